@@ -1,0 +1,41 @@
+# Commands of the synthesis, elaboration and simulation tools
+
+GATESYN ?= gatesyn
+POPPY   ?= poppy
+
+TOOL_THREADS ?= $(shell nproc)
+SYNTH_EFFORT ?= medium
+
+# Synthesis of $(TOP) from the macro-free list $(1) into folder $(2)
+SYNTH_CMD = \
+  SYNTH_TOP='$(TOP)' \
+  SYNTH_FILE_LIST='$(1)' \
+  SYNTH_SDC='$(SDC)' \
+  SYNTH_OUT='$(2)' \
+  SYNTH_CELL_LIBS='$(SLOW_LIB_FILES)' \
+  SYNTH_MACRO_LIBS='$(or $(MACRO_LIB_FILES),none)' \
+  SYNTH_DONT_USE='$(DONT_USE_CELLS)' \
+  SYNTH_THREADS='$(TOOL_THREADS)' \
+  SYNTH_PARAMS='$(PARAMS)' \
+  SYNTH_EFFORT='$(SYNTH_EFFORT)' \
+  $(GATESYN) --run-record $(2)/run.json tools/synth.tcl
+
+# Elaboration check of $(TOP) from the macro-free list $(1), with the macro models as trusted black boxes
+ELAB_CMD = \
+  $(GATESYN) --run-record $(2)/run.json lint \
+    --top $(TOP) \
+    --rules chip \
+    --no-latches \
+    --threads $(TOOL_THREADS) \
+    $(addprefix -G ,$(PARAMS)) \
+    $(foreach model,$(MODEL_FILES),--ours $(model)) \
+    $(foreach macro,$(MACROS),--blackbox $(macro)) \
+    -f $(1)
+
+# The simulator, for test Makefiles that include this file
+SIM_RUN      = $(POPPY) sim
+SIM_VERILATE = $(POPPY) verilate
+
+# Synthesis tool, for the check that CI can run
+SYNTH_TOOL        = $(GATESYN)
+SYNTH_VERSION_CMD = $(GATESYN) --version
