@@ -1,0 +1,190 @@
+# Quantock-D2D
+
+TOP       ?= qd_top
+FILE_LIST ?= rtl/qd.f
+MODEL_DIR ?= rtl/models
+SDC       ?= syn/qd_top.sdc
+PARAMS    ?=
+BUILD     ?= build
+
+# Every file in the model folder is the simulation model of one macro of the same name
+MODEL_FILES := $(sort $(wildcard $(MODEL_DIR)/*.sv))
+MACROS      := $(basename $(notdir $(MODEL_FILES)))
+
+include syn/asap7.mk
+include tools/tools.mk
+
+SHELL := bash
+.SHELLFLAGS := -o pipefail -c
+
+.PHONY: all versions lint test test-summary elab model synth clean FORCE
+
+all: lint test elab
+
+# Check that a named input exists
+define need_file
+	@test -f $(1) || { echo "$(2): $(1) does not exist"; exit 1; }
+endef
+
+# Flatten nested file lists into one word a line and leave out the macro models
+define flatten_list
+	@mkdir -p $(dir $(2))
+	@awk -v macros="$(MACROS)" ' \
+	  function expand(path,   line, status, count, i, words, folder, base) { \
+	    while ((status = (getline line < path)) > 0) { \
+	      sub(/\/\/.*/, "", line); \
+	      if (line ~ /^[ \t]*#/) continue; \
+	      count = split(line, words); \
+	      for (i = 1; i <= count; i++) { \
+	        if (words[i] == "-f") { expand(words[++i]); continue } \
+	        if (words[i] == "-F") { folder = path; sub(/[^\/]*$$/, "", folder); expand(folder words[++i]); continue } \
+	        base = words[i]; sub(/.*\//, "", base); sub(/\.s?v$$/, "", base); \
+	        if (!(base in macro)) print words[i]; \
+	      } \
+	    } \
+	    if (status < 0) { print "cannot read " path > "/dev/stderr"; exit 1 } \
+	    close(path); \
+	  } \
+	  BEGIN { count = split(macros, names); for (i = 1; i <= count; i++) macro[names[i]] = 1; expand(ARGV[1]); exit }' \
+	  $(1) > $(2)
+endef
+
+# Versions of the tools that CI needs
+versions: FORCE
+	@for command in verilator slang $(SYNTH_TOOL); do \
+	  command -v $$command > /dev/null || { echo "versions: $$command is not on PATH"; exit 1; }; \
+	done
+	@verilator --version
+	@slang --version
+	@$(SYNTH_VERSION_CMD)
+
+# Lint
+# Lint covers the simulation build and the synthesis build, which defines SYNTHESIS. Verilator and slang read the
+# macro models in both builds, because they need a body for every instance and the models carry the pin names and
+# widths of the macros' Liberty views. Synthesis and the elaboration check take the macros as black boxes instead.
+LINT_BUILDS   := simulation synthesis
+LINT_DEFINES_simulation :=
+LINT_DEFINES_synthesis  := +define+SYNTHESIS
+
+lint: $(foreach build,$(LINT_BUILDS),lint-verilator-$(build) lint-slang-$(build))
+
+lint-verilator-%: FORCE
+	$(call need_file,$(FILE_LIST),lint)
+	@echo "lint: Verilator -Wall, $* build of $(TOP)"
+	@verilator --lint-only --quiet -Wall --top-module $(TOP) $(LINT_DEFINES_$*) $(addprefix -G,$(PARAMS)) lint/verilator.vlt -f $(FILE_LIST)
+	@echo "lint: Verilator, $* build clean"
+
+lint-slang-%: FORCE
+	$(call need_file,$(FILE_LIST),lint)
+	@echo "lint: slang, $* build of $(TOP)"
+	@slang --quiet --top $(TOP) $(LINT_DEFINES_$*) $(addprefix -G ,$(PARAMS)) -f lint/slang.f -f $(FILE_LIST)
+	@echo "lint: slang, $* build clean"
+
+# Tests
+# Each test folder has a Makefile whose default target builds and runs the test and fails on a failure. A folder
+# named in dv/known_issues.txt still runs, but its failure does not fail the target.
+TEST_ROOT    ?= dv
+TEST_DIRS    := $(patsubst %/,%,$(sort $(wildcard $(TEST_ROOT)/unit/*/)) $(wildcard $(TEST_ROOT)/top/))
+TEST_NAMES   := $(patsubst $(TEST_ROOT)/%,%,$(TEST_DIRS))
+TEST_RESULTS := $(foreach name,$(TEST_NAMES),$(BUILD)/test/$(name).result)
+TEST_JOBS    ?= $(shell nproc)
+TEST_TIMEOUT ?= 1200
+KNOWN_ISSUES := $(TEST_ROOT)/known_issues.txt
+
+test: FORCE
+	@$(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(TEST_JOBS)) test-summary
+
+$(BUILD)/test/%.result: FORCE
+	@mkdir -p $(dir $@)
+	@echo "test: $* started"
+	@start=$$(date +%s); \
+	if [ -f $(TEST_ROOT)/$*/Makefile ]; then \
+	  timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory -C $(TEST_ROOT)/$* > $(BUILD)/test/$*.log 2>&1; status=$$?; \
+	else \
+	  echo "$(TEST_ROOT)/$* has no Makefile" > $(BUILD)/test/$*.log; status=1; \
+	fi; \
+	seconds=$$(( $$(date +%s) - start )); \
+	echo "$$status $$seconds" > $@; \
+	if [ $$status -eq 0 ]; then word=passed; elif [ $$status -eq 124 ]; then word="timed out"; else word=failed; fi; \
+	echo "test: $* $$word in $$seconds s"
+
+test-summary: $(TEST_RESULTS)
+	@passed=0; failed=0; unexpected=0; \
+	echo "test: summary"; \
+	for name in $(TEST_NAMES); do \
+	  read -r status seconds < $(BUILD)/test/$$name.result; \
+	  reason=""; \
+	  if [ -f $(KNOWN_ISSUES) ]; then \
+	    reason=$$(awk -v name="$$name" '$$1 !~ /^#/ && ($$1 == name || $$1 == "$(TEST_ROOT)/" name || name ~ "/" $$1 "$$") { $$1 = ""; sub(/^ +/, ""); print; exit }' $(KNOWN_ISSUES)); \
+	  fi; \
+	  if [ $$status -eq 0 ]; then \
+	    passed=$$((passed + 1)); \
+	    if [ -n "$$reason" ]; then note=" (listed as a known issue, which can now be removed)"; else note=""; fi; \
+	    printf '  PASS  %-24s %5s s%s\n' "$$name" "$$seconds" "$$note"; \
+	  elif [ -n "$$reason" ]; then \
+	    failed=$$((failed + 1)); \
+	    printf '  FAIL  %-24s %5s s  known issue: %s\n' "$$name" "$$seconds" "$$reason"; \
+	  else \
+	    failed=$$((failed + 1)); unexpected=$$((unexpected + 1)); \
+	    printf '  FAIL  %-24s %5s s  log %s\n' "$$name" "$$seconds" "$(BUILD)/test/$$name.log"; \
+	    tail -n 20 $(BUILD)/test/$$name.log | sed 's/^/        /'; \
+	  fi; \
+	done; \
+	if [ -z "$(TEST_NAMES)" ]; then echo "test: no test folder under $(TEST_ROOT)/unit or $(TEST_ROOT)/top"; unexpected=1; fi; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$unexpected -eq 0
+
+# Elaboration check
+elab: FORCE
+	$(call need_file,$(FILE_LIST),elab)
+	$(call flatten_list,$(FILE_LIST),$(BUILD)/elab/design.f)
+	@echo "elab: synthesis reads $(TOP) and checks for latches, loops, undriven and multiply driven nets"
+	@$(call ELAB_CMD,$(BUILD)/elab/design.f,$(BUILD)/elab)
+	@echo "elab: $(TOP) clean"
+
+# Synthesis
+SYNTH_DIR ?= $(BUILD)/synth
+
+synth: FORCE
+	$(call need_file,$(FILE_LIST),synth)
+	@test -d "$(LIB_DIR)" || { echo "synth: no ASAP7 libraries in '$(LIB_DIR)' (set FLOW_HOME)"; exit 1; }
+	@for lib in $(MACRO_LIB_FILES); do test -f $$lib || { echo "synth: no Liberty view $$lib for a macro model"; exit 1; }; done
+	$(call flatten_list,$(FILE_LIST),$(SYNTH_DIR)/design.f)
+	@echo "synth: $(TOP) for ASAP7 at the slow corner, reports in $(SYNTH_DIR)"
+	@$(call SYNTH_CMD,$(SYNTH_DIR)/design.f,$(SYNTH_DIR)) 2>&1 | tee $(SYNTH_DIR)/synth.log
+
+# Murphi models
+MODEL_SOURCES ?= $(sort $(wildcard dv/model/*.m))
+MODEL_TIMEOUT ?= 600
+
+model: FORCE
+	@test -n "$(MODEL_SOURCES)" || { echo "model: no Murphi model in dv/model"; exit 1; }
+	@mkdir -p $(BUILD)/model
+	@passed=0; failed=0; \
+	for source in $(MODEL_SOURCES); do \
+	  name=$$(basename $$source .m); \
+	  echo "model: $$name, generating and compiling the checker"; \
+	  status=0; \
+	  rumur --output $(BUILD)/model/$$name.c $$source \
+	    && cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread \
+	    || status=$$?; \
+	  if [ $$status -eq 0 ]; then \
+	    echo "model: $$name, checking"; \
+	    timeout $(MODEL_TIMEOUT) $(BUILD)/model/$$name || status=$$?; \
+	    echo; \
+	  fi; \
+	  if [ $$status -eq 0 ]; then \
+	    passed=$$((passed + 1)); echo "model: $$name passed"; \
+	  elif [ $$status -eq 124 ]; then \
+	    failed=$$((failed + 1)); echo "model: $$name ran past $(MODEL_TIMEOUT) s and was stopped"; \
+	  else \
+	    failed=$$((failed + 1)); echo "model: $$name failed"; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

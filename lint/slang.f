@@ -1,0 +1,17 @@
+// Strictness of the slang pass
+-Wextra
+-Wpedantic
+-Wconversion
+-Wunused
+-Werror
+--error-limit 0
+
+// Waivers
+// $clog2 returns a signed integer, and widths are declared int unsigned.
+-Wno-sign-conversion
+// The primitive list holds every primitive and macro model, and one build uses only some of them.
+-Wno-unused-def
+// The shared package also serves the testbenches and checkers, which use names that the RTL does not.
+-Wno-unused-package-parameter
+-Wno-unused-package-typedef
+-Wno-unused-package-subroutine
