@@ -1,0 +1,493 @@
+// Packer and unpacker pair testbench
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <deque>
+#include <memory>
+#include <random>
+#include <vector>
+
+#include "txpk_flit.h"
+#include "verilated.h"
+
+#ifdef QD_PKRX_AXI
+#include "Vpkrx_axi.h"
+using Top = Vpkrx_axi;
+constexpr bool kAxiStream = true;
+#else
+#include "Vpkrx.h"
+using Top = Vpkrx;
+constexpr bool kAxiStream = false;
+#endif
+
+using namespace txpk;
+
+namespace {
+
+// qd_rxent_t, least significant field first
+constexpr int kEntBits = 720;
+constexpr int kEntAtagLsb = 512;
+constexpr int kEntMaskLsb = 528;
+constexpr int kEntHeadLsb = 592;
+constexpr int kCreditBits = 9;
+constexpr int kPlenty = 400;
+constexpr int kDrain = 1500;
+
+template <typename Wide>
+void extract_bytes(const Wide& port, int lsb, uint8_t* bytes, int count) {
+  for (int i = 0; i < count; i++) {
+    uint8_t value = 0;
+    for (int b = 0; b < 8; b++) {
+      int pos = lsb + 8 * i + b;
+      if ((port[pos / 32] >> (pos % 32)) & 1) value = static_cast<uint8_t>(value | (1u << b));
+    }
+    bytes[i] = value;
+  }
+}
+
+struct Entry {
+  bool has_head = false;
+  int head_bytes = 0;
+  uint8_t head[16] = {};
+  bool has_mask = false;
+  uint8_t mask[8] = {};
+  bool has_line = false;
+  uint16_t atag = 0;
+  uint8_t data[64] = {};
+  uint64_t serial = 0;
+};
+
+struct Config {
+  const char* name = "";
+  uint64_t seed = 1;
+  long cycles = 20000;
+  double arrive = 0.3;
+  bool saturate_dat = false;
+  int credit_max = 8;
+  double grant = 0.85;
+  double duplicate = 0.2;
+  double flush = 0.0;
+  double owed_rate = 0.2;
+};
+
+class Pair {
+ public:
+  Pair(VerilatedContext* context, const Config& config)
+      : cfg_(config), rng_(config.seed), context_(context), top_(new Top{context}) {
+    rep_.phase = cfg_.name;
+    for (int p = 0; p < kPools; p++) {
+      limit_[p] = cfg_.credit_max > 0 ? 1 + static_cast<int>(rng_() % cfg_.credit_max) : kPlenty;
+      credit_[p] = limit_[p];
+    }
+    sources_ = kAxiStream ? kSources : 4;
+  }
+
+  Report run(long& messages, long& flits) {
+    int errors_before = context_->errorCount();
+    reset();
+    for (long n = 0; n < cfg_.cycles; n++) step(n >= cfg_.cycles - kDrain);
+    for (int p = 0; p < kPools; p++) {
+      rep_.check(expected_[p].empty(), cycle_, "pool %d: %zu messages never reached the receive queue", p,
+                 expected_[p].size());
+    }
+    for (int s = 0; s < sources_; s++) {
+      rep_.check(queue_[s].empty(), cycle_, "source %d not drained", s);
+    }
+    rep_.check(expected_crd_.empty(), cycle_, "%zu credit-return fields never arrived", expected_crd_.size());
+    rep_.check(top_->up_crd_partial == 0, cycle_, "partial line flags still set after the drain");
+    rep_.check(context_->errorCount() == errors_before, cycle_, "%d checker assertions failed",
+               context_->errorCount() - errors_before);
+    messages = pushed_;
+    flits = accepted_;
+    return rep_;
+  }
+
+ private:
+  struct Half {
+    bool valid = false;
+    bool half1 = false;
+    bool accept = false;
+    uint32_t words[32] = {};
+  };
+
+  Config cfg_;
+  std::mt19937_64 rng_;
+  VerilatedContext* context_;
+  std::unique_ptr<Top> top_;
+  Report rep_;
+  int sources_ = 4;
+  std::deque<Msg> queue_[kSources];
+  std::deque<Entry> expected_[kPools];
+  std::deque<uint32_t> expected_crd_;
+  std::deque<uint32_t> sent_crd_;
+  int limit_[kPools] = {};
+  int credit_[kPools] = {};
+  int owed_[kPools] = {};
+  std::vector<std::pair<long, int>> returns_;
+  long cycle_ = 0;
+  bool plan_phase_ = false;
+  uint64_t serial_ = 1;
+  Half link_;                 // half at the unpacker input this cycle
+  Half last_flit_[2];         // last payload flit, sent again as a duplicate
+  bool have_last_ = false;
+  std::deque<std::pair<long, bool>> decisions_;
+  long pushed_ = 0;
+  long accepted_ = 0;
+
+  bool chance(double p) { return p > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
+
+  int pick_kind(int source) {
+    switch (source) {
+      case 0: return chance(0.35) ? kMkCWreq : kMkCReq;
+      case 1: return kMkCSnp;
+      case 2: return kMkCRsp;
+      case 3: return kMkCDat;
+      case 4: return chance(0.5) ? kMkAWreq : kMkARreq;
+      case 5: return kMkARsp;
+      case 6: return kMkADat;
+      default: return kMkSDat;
+    }
+  }
+
+  void reset() {
+    top_->clk = 0;
+    top_->rst_n = 0;
+    top_->lsm_tx_adv = 1;
+    top_->cfg_weight_proto = 0x224;
+    top_->cfg_weight_coh = 0x4212;
+    for (int i = 0; i < 4; i++) {
+      top_->clk = 0;
+      top_->eval();
+      top_->clk = 1;
+      top_->eval();
+    }
+    top_->rst_n = 1;
+  }
+
+  void drive(bool plan, bool grant, bool flush) {
+    top_->lsm_tx_adv = 1;
+    top_->lsm_pk_flush = flush;
+    top_->lsm_up_flush = flush;
+    top_->rp_pk_plan_s1 = plan;
+    top_->rp_pk_grant_s1 = grant;
+    uint32_t valid = 0;
+    uint32_t words[kMsgWords];
+    for (int s = 0; s < kSources; s++) {
+      for (int lane = 0; lane < 2; lane++) {
+        if (static_cast<int>(queue_[s].size()) > lane) {
+          valid |= 1u << (2 * s + lane);
+          pack_msg(queue_[s][lane], words);
+        } else {
+          std::memset(words, 0, sizeof(words));
+        }
+        insert_bits(top_->src_pk_msg, (2 * s + lane) * kMsgBits, words, kMsgBits);
+      }
+    }
+    top_->src_pk_valid = valid;
+    for (int p = 0; p < kPools; p++) {
+      uint32_t count = static_cast<uint32_t>(credit_[p]);
+      insert_bits(top_->crd_pk_credit, p * kCreditBits, &count, kCreditBits);
+    }
+    uint32_t ret = 0;
+    bool pending = false;
+    for (int p = 0; p < kPools; p++) {
+      ret |= static_cast<uint32_t>(std::min(owed_[p], 7)) << (kRetBits * p);
+      pending = pending || owed_[p] > 0;
+    }
+    top_->crd_pk_ret = ret;
+    top_->crd_pk_ret_pending = pending;
+
+    // Unpacker side, as the link state machine and the replay unit present it
+    top_->lsm_up_valid_r1 = link_.valid;
+    top_->lsm_up_half1_r1 = link_.half1;
+    for (int w = 0; w < 32; w++) top_->lsm_up_data_r1[w] = link_.words[w];
+    bool done = !decisions_.empty() && decisions_.front().first == cycle_;
+    top_->rp_up_done_r3 = done;
+    top_->rp_up_accept_r3 = done && decisions_.front().second;
+    if (done) decisions_.pop_front();
+  }
+
+  void step(bool draining) {
+    bool plan = plan_phase_;
+    bool flush = !draining && chance(cfg_.flush);
+    bool grant = plan && (draining || chance(cfg_.grant));
+    drive(plan, grant, flush);
+    top_->clk = 0;
+    top_->eval();
+
+    uint32_t pops = top_->pk_src_pop;
+    uint32_t debits = top_->pk_crd_debit;
+    bool taken = top_->pk_crd_ret_taken;
+    Half out;
+    out.valid = top_->pk_rp_valid_s3;
+    out.half1 = top_->pk_rp_half1_s3;
+    for (int w = 0; w < 32; w++) out.words[w] = top_->pk_rp_data_s3[w];
+
+    check_pushes();
+    rep_.check(!top_->up_lsm_bad_encoding, cycle_, "unpacker flagged an encoding error");
+    if (top_->up_crd_ret_valid) {
+      uint32_t ret = top_->up_crd_ret;
+      rep_.check(!expected_crd_.empty() && ret == expected_crd_.front(), cycle_,
+                 "credit returns %08x arrived, expected %08x", ret,
+                 expected_crd_.empty() ? 0u : expected_crd_.front());
+      if (!expected_crd_.empty()) expected_crd_.pop_front();
+    }
+
+    top_->clk = 1;
+    top_->eval();
+
+    if (flush) {
+      apply_flush();
+    } else {
+      apply_pops(pops);
+      for (int p = 0; p < kPools; p++) credit_[p] -= static_cast<int>((debits >> (3 * p)) & 7);
+      if (taken) {
+        uint32_t ret = top_->crd_pk_ret;
+        sent_crd_.push_back(ret);
+        for (int p = 0; p < kPools; p++) owed_[p] -= static_cast<int>((ret >> (kRetBits * p)) & 7);
+      }
+      route(out, plan);
+    }
+    plan_phase_ = !plan_phase_;
+    deliver_returns();
+    if (!draining) {
+      arrivals();
+      if (chance(cfg_.owed_rate)) owed_[rng_() % kPools]++;
+    }
+    cycle_++;
+  }
+
+  // Put the packer's half, an idle half or a duplicate on the link for the next cycle
+  void route(const Half& out, bool half0_slot) {
+    // Framing starts with a half 0 after reset and after every link reset
+    if (half0_slot) framed_ = true;
+    if (!framed_) {
+      rep_.check(!out.valid, cycle_, "packer half before the first flit slot");
+      link_ = Half{};
+      return;
+    }
+    Half next;
+    next.valid = true;
+    next.half1 = !half0_slot;
+    if (half0_slot) {
+      if (out.valid && !out.half1) {
+        slot_ = kSlotPayload;
+      } else if (have_last_ && chance(cfg_.duplicate)) {
+        slot_ = kSlotDuplicate;
+      } else {
+        slot_ = kSlotIdle;
+      }
+    } else if (slot_ == kSlotPayload) {
+      rep_.check(out.valid && out.half1, cycle_, "half 1 missing after half 0");
+    } else {
+      rep_.check(!out.valid, cycle_, "half 1 without half 0");
+    }
+    int half = half0_slot ? 0 : 1;
+    if (slot_ == kSlotPayload) {
+      next = out;
+      next.accept = true;
+      last_flit_[half] = next;
+    } else if (slot_ == kSlotDuplicate) {
+      next = last_flit_[half];
+      next.accept = false;
+    }
+    if (!half0_slot) {
+      if (slot_ == kSlotPayload) {
+        have_last_ = true;
+        accepted_++;
+        rep_.check(!sent_crd_.empty(), cycle_, "payload flit without a credit-return commit");
+        if (!sent_crd_.empty()) {
+          expected_crd_.push_back(sent_crd_.front());
+          sent_crd_.pop_front();
+        }
+      }
+      // Half 1 is at the unpacker input next cycle, the decision two cycles after that
+      decisions_.push_back({cycle_ + 3, next.accept});
+    }
+    link_ = next;
+  }
+
+  enum SlotKind { kSlotIdle, kSlotPayload, kSlotDuplicate };
+  SlotKind slot_ = kSlotIdle;
+  bool framed_ = false;
+
+  void apply_pops(uint32_t pops) {
+    for (int s = 0; s < kSources; s++) {
+      int count = static_cast<int>((pops >> (2 * s)) & 1) + static_cast<int>((pops >> (2 * s + 1)) & 1);
+      for (int i = 0; i < count && !queue_[s].empty(); i++) {
+        Msg m = queue_[s].front();
+        queue_[s].pop_front();
+        expect(m);
+      }
+    }
+  }
+
+  // Receive entries the message must produce
+  void expect(const Msg& m) {
+    Entry head;
+    head.serial = m.serial;
+    head.has_head = true;
+    head.head_bytes = m.full ? 16 : 8;
+    std::memcpy(head.head, m.head, 16);
+    if (!m.full) std::memset(head.head + 8, 0, 8);
+    if (m.kind == kMkCReq || m.kind == kMkCWreq) {
+      head.has_mask = true;
+      if (m.ext) {
+        std::memcpy(head.mask, m.mask, 8);
+      } else {
+        std::memset(head.mask, 0xFF, 8);
+      }
+    }
+    int line_pool = kind_line_pool(m.kind);
+    if (m.line && line_pool < 0) {
+      head.has_line = true;
+      head.atag = m.atag;
+      std::memcpy(head.data, m.data, 64);
+    }
+    expected_[kind_pool(m.kind)].push_back(head);
+    if (m.line && line_pool >= 0) {
+      Entry line;
+      line.serial = m.serial;
+      line.has_line = true;
+      line.atag = m.atag;
+      std::memcpy(line.data, m.data, 64);
+      expected_[line_pool].push_back(line);
+    }
+  }
+
+  void check_pushes() {
+    uint32_t valid = top_->up_rx_valid;
+    for (int p = 0; p < kPools; p++) {
+      bool lane0 = (valid >> (2 * p)) & 1;
+      bool lane1 = (valid >> (2 * p + 1)) & 1;
+      rep_.check(!lane1 || lane0, cycle_, "pool %d pushes lane 1 without lane 0", p);
+      for (int lane = 0; lane < 2; lane++) {
+        if (!((valid >> (2 * p + lane)) & 1)) continue;
+        int base = (2 * p + lane) * kEntBits;
+        uint8_t head[16], mask[8], data[64], atag[2];
+        extract_bytes(top_->up_rx_ent, base + kEntHeadLsb, head, 16);
+        extract_bytes(top_->up_rx_ent, base + kEntMaskLsb, mask, 8);
+        extract_bytes(top_->up_rx_ent, base + kEntAtagLsb, atag, 2);
+        extract_bytes(top_->up_rx_ent, base, data, 64);
+        pushed_++;
+        if (expected_[p].empty()) {
+          rep_.check(false, cycle_, "pool %d push with nothing outstanding", p);
+          continue;
+        }
+        Entry e = expected_[p].front();
+        expected_[p].pop_front();
+        if (e.has_head) {
+          rep_.check(std::memcmp(head, e.head, 16) == 0, cycle_, "pool %d head of serial %llu differs", p,
+                     static_cast<unsigned long long>(e.serial));
+        }
+        if (e.has_mask) {
+          rep_.check(std::memcmp(mask, e.mask, 8) == 0, cycle_, "pool %d mask of serial %llu differs", p,
+                     static_cast<unsigned long long>(e.serial));
+        }
+        if (e.has_line) {
+          uint16_t tag = static_cast<uint16_t>(atag[0] | atag[1] << 8);
+          rep_.check(std::memcmp(data, e.data, 64) == 0, cycle_, "pool %d line of serial %llu differs", p,
+                     static_cast<unsigned long long>(e.serial));
+          rep_.check(tag == e.atag, cycle_, "pool %d tag %04x of serial %llu, expected %04x", p, tag,
+                     static_cast<unsigned long long>(e.serial), e.atag);
+        }
+        // The receiver frees the entry some time later
+        returns_.push_back({cycle_ + 3 + static_cast<long>(rng_() % 30), p});
+      }
+    }
+  }
+
+  void apply_flush() {
+    for (auto& q : expected_) q.clear();
+    expected_crd_.clear();
+    sent_crd_.clear();
+    decisions_.clear();
+    returns_.clear();
+    link_ = Half{};
+    have_last_ = false;
+    framed_ = false;
+    slot_ = kSlotIdle;
+    for (int p = 0; p < kPools; p++) {
+      credit_[p] = limit_[p];
+      owed_[p] = 0;
+    }
+  }
+
+  void deliver_returns() {
+    for (size_t i = 0; i < returns_.size();) {
+      if (returns_[i].first <= cycle_) {
+        int p = returns_[i].second;
+        credit_[p]++;
+        rep_.check(credit_[p] <= limit_[p], cycle_, "pool %d credit above its limit", p);
+        returns_[i] = returns_.back();
+        returns_.pop_back();
+      } else {
+        i++;
+      }
+    }
+  }
+
+  void arrivals() {
+    for (int s = 0; s < sources_; s++) {
+      if (cfg_.saturate_dat && s == 3) {
+        while (queue_[s].size() < 8) queue_[s].push_back(make_msg(rng_, pick_kind(s), chance(0.4), serial_++));
+      } else if (chance(cfg_.arrive) && queue_[s].size() < 8) {
+        queue_[s].push_back(make_msg(rng_, pick_kind(s), chance(0.4), serial_++));
+      }
+    }
+  }
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+  context->errorLimit(1 << 30);
+  int passed = 0;
+  int failed = 0;
+  std::printf("Packer to unpacker, %s\n", kAxiStream ? "every kind" : "coherent kinds");
+
+  std::vector<Config> tests;
+  for (uint64_t seed : {1, 2, 3}) {
+    Config c;
+    c.name = "random";
+    c.seed = seed;
+    c.arrive = 0.1 + 0.1 * static_cast<double>(seed);
+    tests.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "data_stream";
+    c.seed = 4;
+    c.saturate_dat = true;
+    c.credit_max = 0;
+    c.grant = 1.0;
+    c.arrive = 0.05;
+    tests.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "link_reset";
+    c.seed = 5;
+    c.flush = 0.002;
+    tests.push_back(c);
+  }
+
+  for (const Config& c : tests) {
+    long messages = 0;
+    long flits = 0;
+    Pair pair(context.get(), c);
+    Report rep = pair.run(messages, flits);
+    bool ok = rep.errors == 0 && rep.checks > 0 && messages > 0;
+    (ok ? passed : failed)++;
+    std::printf("%s %-12s seed %-3llu %8ld checks  %ld entries from %ld accepted flits\n", ok ? "PASS" : "FAIL",
+                c.name, static_cast<unsigned long long>(c.seed), rep.checks, messages, flits);
+    std::fflush(stdout);
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

@@ -1,0 +1,716 @@
+// Packer unit testbench
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <deque>
+#include <memory>
+#include <random>
+#include <vector>
+
+#include "Vqd_txpk.h"
+#include "txpk_flit.h"
+#include "verilated.h"
+
+using namespace txpk;
+
+namespace {
+
+constexpr int kCreditBits = 9;
+constexpr int kDebitBits = 3;
+constexpr int kPlenty = 400;
+constexpr int kIdleLatencyMax = 3;
+
+struct Config {
+  const char* name = "";
+  uint64_t seed = 1;
+  long cycles = 20000;
+  double arrive[kSources] = {};
+  bool saturate[kSources] = {};
+  double wreq = 0.3;
+  double partial = 0.4;
+  double awreq = 0.5;
+  int limit[kPools] = {};
+  int delay_min = 4;
+  int delay_max = 40;
+  double grant = 1.0;
+  double hold_off = 0.0;
+  int hold_len = 40;
+  bool x8 = false;
+  double flush = 0.0;
+  double owed_rate = 0.0;
+  uint32_t weight_proto = 0x224;
+  uint32_t weight_coh = 0x4212;
+  bool drain = true;
+  int queue_depth = 8;
+  long starve_bound = 0;
+  long measure_from = -1;
+  bool idle_latency = false;
+};
+
+struct Stats {
+  long flits = 0;
+  long lines = 0;
+  long msgs = 0;
+  long measured_flits = 0;
+  long measured_lines = 0;
+  long measured_msgs = 0;
+  long max_wait[kSources] = {};
+  long latency_max[2] = {};
+  long latency_min[2] = {1 << 30, 1 << 30};
+  long latency_count[2] = {};
+  long delivered[kSources] = {};
+  long cover[kCoverPoints] = {};
+};
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, const Config& config)
+      : cfg_(config), rng_(config.seed), context_(context), top_(new Vqd_txpk{context}) {
+    rep_.phase = cfg_.name;
+    for (int p = 0; p < kPools; p++) {
+      limit_[p] = cfg_.limit[p] < 0 ? 0 : (cfg_.limit[p] == 0 ? kPlenty : cfg_.limit[p]);
+      credit_[p] = limit_[p];
+    }
+    reader_.on_delivered = [this](const Msg& m, long) { schedule_return(m); };
+  }
+
+  Report run(Stats& stats) {
+    errors_before_ = context_->errorCount();
+    reset();
+    long hold = 0;
+    for (long n = 0; n < cfg_.cycles; n++) {
+      bool draining = cfg_.drain && n >= cfg_.cycles - drain_cycles();
+      if (hold > 0) hold--;
+      if (!draining && hold == 0 && chance(cfg_.hold_off)) hold = 1 + static_cast<long>(rng_() % cfg_.hold_len);
+      bool flush = !draining && chance(cfg_.flush);
+      bool grant = draining || (hold == 0 && chance(cfg_.grant));
+      if (cfg_.idle_latency && !draining) idle_arrivals(n);
+      step(grant, flush, draining);
+      if (n == cfg_.measure_from) {
+        base_flits_ = reader_.flits;
+        base_lines_ = reader_.lines;
+        base_msgs_ = total_delivered();
+      }
+      // Stop measuring when the drain starts, because the queues then run dry
+      if (cfg_.measure_from >= 0 && n == cfg_.cycles - drain_cycles()) {
+        end_flits_ = reader_.flits;
+        end_lines_ = reader_.lines;
+        end_msgs_ = total_delivered();
+      }
+    }
+    finish(stats);
+    rep_.check(context_->errorCount() == errors_before_, cycle_, "%d checker assertions failed",
+               context_->errorCount() - errors_before_);
+    return rep_;
+  }
+
+ private:
+  Config cfg_;
+  std::mt19937_64 rng_;
+  VerilatedContext* context_;
+  std::unique_ptr<Vqd_txpk> top_;
+  Report rep_;
+  FlitReader reader_;
+  std::deque<Msg> queue_[kSources];
+  int limit_[kPools] = {};
+  int credit_[kPools] = {};
+  int owed_[kPools] = {};
+  std::vector<std::pair<long, int>> returns_;
+  long cycle_ = 0;
+  long adv_count_ = 0;
+  bool plan_phase_ = false;
+  uint64_t serial_ = 1;
+  std::deque<long> expect_half0_;
+  std::deque<long> expect_half1_;
+  uint8_t half0_[kHalfBytes] = {};
+  long half0_cycle_ = -1;
+  bool have_half0_ = false;
+  long base_flits_ = 0;
+  long base_lines_ = 0;
+  long base_msgs_ = 0;
+  long end_flits_ = 0;
+  long end_lines_ = 0;
+  long end_msgs_ = 0;
+  long max_wait_[kSources] = {};
+  Stats* stats_ = nullptr;
+  long lat_max_[2] = {};
+  long lat_min_[2] = {1 << 30, 1 << 30};
+  long lat_count_[2] = {};
+  long idle_next_ = 0;
+  int errors_before_ = 0;
+  int idle_kind_ = 0;
+
+  bool chance(double p) { return p > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
+
+  long drain_cycles() const { return cfg_.x8 ? 3000 : 1500; }
+
+  long total_delivered() const {
+    long total = 0;
+    for (int s = 0; s < kSources; s++) total += reader_.delivered[s];
+    return total;
+  }
+
+  int pick_kind(int source) {
+    switch (source) {
+      case 0: return chance(cfg_.wreq) ? kMkCWreq : kMkCReq;
+      case 1: return kMkCSnp;
+      case 2: return kMkCRsp;
+      case 3: return kMkCDat;
+      case 4: return chance(cfg_.awreq) ? kMkAWreq : kMkARreq;
+      case 5: return kMkARsp;
+      case 6: return kMkADat;
+      default: return kMkSDat;
+    }
+  }
+
+  void push(int source, int kind) {
+    Msg m = make_msg(rng_, kind, chance(cfg_.partial), serial_++);
+    queue_[source].push_back(m);
+  }
+
+  void reset() {
+    top_->clk = 0;
+    top_->rst_n = 0;
+    top_->lsm_tx_adv = 1;
+    top_->lsm_pk_flush = 0;
+    top_->rp_pk_plan_s1 = 0;
+    top_->rp_pk_grant_s1 = 0;
+    top_->crd_pk_ret_pending = 0;
+    top_->cfg_weight_proto = cfg_.weight_proto;
+    top_->cfg_weight_coh = cfg_.weight_coh;
+    for (int i = 0; i < 4; i++) {
+      top_->clk = 0;
+      top_->eval();
+      rep_.check(!top_->pk_rp_valid_s3, cycle_, "valid half during reset");
+      top_->clk = 1;
+      top_->eval();
+    }
+    top_->rst_n = 1;
+  }
+
+  void drive(bool adv, bool plan, bool grant, bool flush) {
+    top_->lsm_tx_adv = adv;
+    top_->lsm_pk_flush = flush;
+    top_->rp_pk_plan_s1 = plan;
+    top_->rp_pk_grant_s1 = grant;
+    uint32_t valid = 0;
+    uint32_t words[kMsgWords];
+    for (int s = 0; s < kSources; s++) {
+      for (int lane = 0; lane < 2; lane++) {
+        if (static_cast<int>(queue_[s].size()) > lane) {
+          Msg& m = queue_[s][lane];
+          if (lane == 0 && m.visible < 0) {
+            m.visible = cycle_;
+            m.visible_plan = plan;
+          }
+          valid |= 1u << (2 * s + lane);
+          pack_msg(m, words);
+        } else {
+          std::memset(words, 0, sizeof(words));
+        }
+        insert_bits(top_->src_pk_msg, (2 * s + lane) * kMsgBits, words, kMsgBits);
+      }
+    }
+    top_->src_pk_valid = valid;
+    for (int p = 0; p < kPools; p++) {
+      uint32_t count = static_cast<uint32_t>(credit_[p]);
+      insert_bits(top_->crd_pk_credit, p * kCreditBits, &count, kCreditBits);
+    }
+    uint32_t ret = 0;
+    bool pending = false;
+    for (int p = 0; p < kPools; p++) {
+      ret |= static_cast<uint32_t>(std::min(owed_[p], 7)) << (kRetBits * p);
+      pending = pending || owed_[p] > 0;
+    }
+    top_->crd_pk_ret = ret;
+    top_->crd_pk_ret_pending = pending;
+  }
+
+  void step(bool grant_wanted, bool flush, bool draining) {
+    bool adv = !cfg_.x8 || (cycle_ % 2 == 0);
+    bool plan = adv && plan_phase_;
+    bool grant = plan && grant_wanted;
+    drive(adv, plan, grant, flush);
+    top_->clk = 0;
+    top_->eval();
+
+    // Sample what the packer did this cycle
+    uint32_t pops = top_->pk_src_pop;
+    uint32_t debits = top_->pk_crd_debit;
+    bool taken = top_->pk_crd_ret_taken;
+    bool out_valid = top_->pk_rp_valid_s3;
+    bool out_half1 = top_->pk_rp_half1_s3;
+    uint8_t out[kHalfBytes];
+    for (int w = 0; w < kHalfBytes / 4; w++) {
+      uint32_t word = top_->pk_rp_data_s3[w];
+      for (int b = 0; b < 4; b++) out[4 * w + b] = static_cast<uint8_t>(word >> (8 * b));
+    }
+
+    check_pops(pops, debits, adv, flush);
+    check_returns(taken, adv, plan, grant, flush);
+    if (adv && !flush) check_output(out_valid, out_half1, out);
+
+    top_->clk = 1;
+    top_->eval();
+
+    // Apply the cycle's effects
+    if (flush) {
+      apply_flush();
+    } else {
+      apply_pops(pops);
+    }
+    if (adv) {
+      adv_count_++;
+      plan_phase_ = !plan_phase_;
+    }
+    deliver_returns();
+    if (!draining) {
+      arrivals();
+      if (chance(cfg_.owed_rate)) owed_[rng_() % kPools]++;
+    }
+    cycle_++;
+  }
+
+  void check_pops(uint32_t pops, uint32_t debits, bool adv, bool flush) {
+    int expect_debit[kPools] = {};
+    int popping = 0;
+    for (int s = 0; s < kSources; s++) {
+      bool lane0 = (pops >> (2 * s)) & 1;
+      bool lane1 = (pops >> (2 * s + 1)) & 1;
+      if (!lane0 && !lane1) continue;
+      popping++;
+      rep_.check(!lane1 || lane0, cycle_, "source %d pops lane 1 without lane 0", s);
+      rep_.check(static_cast<int>(queue_[s].size()) >= (lane1 ? 2 : 1), cycle_, "source %d pops an empty lane", s);
+      rep_.check(adv && !flush, cycle_, "pop outside an advancing cycle");
+      for (int lane = 0; lane < (lane1 ? 2 : 1) && lane < static_cast<int>(queue_[s].size()); lane++) {
+        const Msg& m = queue_[s][lane];
+        expect_debit[kind_pool(m.kind)]++;
+        if (kind_line_pool(m.kind) >= 0) expect_debit[kind_line_pool(m.kind)]++;
+      }
+    }
+    rep_.check(popping <= 1, cycle_, "%d sources popped in one cycle", popping);
+    for (int p = 0; p < kPools; p++) {
+      int debit = static_cast<int>((debits >> (kDebitBits * p)) & 7);
+      rep_.check(debit == expect_debit[p], cycle_, "pool %d debit %d, pops need %d", p, debit, expect_debit[p]);
+      rep_.check(debit <= credit_[p], cycle_, "pool %d debit %d with %d credits", p, debit, credit_[p]);
+      credit_[p] -= debit;
+    }
+  }
+
+  void check_returns(bool taken, bool adv, bool plan, bool grant, bool flush) {
+    bool pending = top_->crd_pk_ret_pending;
+    if (taken) {
+      rep_.check(adv && plan && grant && !flush, cycle_, "returns taken outside a granted plan cycle");
+      uint32_t ret = top_->crd_pk_ret;
+      reader_.expected_crd.push_back(ret);
+      for (int p = 0; p < kPools; p++) owed_[p] -= static_cast<int>((ret >> (kRetBits * p)) & 7);
+      expect_half0_.push_back(adv_count_ + 2);
+      expect_half1_.push_back(adv_count_ + 3);
+    } else {
+      rep_.check(!(grant && pending && !flush), cycle_, "credit returns pending but no flit planned");
+    }
+  }
+
+  void check_output(bool valid, bool half1, const uint8_t* out) {
+    bool want0 = !expect_half0_.empty() && expect_half0_.front() == adv_count_;
+    bool want1 = !expect_half1_.empty() && expect_half1_.front() == adv_count_;
+    rep_.check(valid == (want0 || want1), cycle_, "half valid %d, expected %d", valid, want0 || want1);
+    if (!valid) return;
+    rep_.check(half1 == want1, cycle_, "half1 flag %d, expected %d", half1, want1);
+    if (want0) expect_half0_.pop_front();
+    if (want1) expect_half1_.pop_front();
+    if (!half1) {
+      std::memcpy(half0_, out, kHalfBytes);
+      half0_cycle_ = cycle_;
+      have_half0_ = true;
+      return;
+    }
+    rep_.check(have_half0_, cycle_, "half 1 without half 0");
+    if (!have_half0_) return;
+    have_half0_ = false;
+    long before = total_delivered();
+    std::deque<Msg> heads[kSources];
+    for (int s = 0; s < kSources; s++) heads[s] = reader_.expected[s];
+    reader_.read(half0_, out, half0_cycle_, rep_);
+
+    // Waiting and latency of the heads this flit carried
+    for (int s = 0; s < kSources; s++) {
+      size_t taken = heads[s].size() - reader_.expected[s].size();
+      for (size_t i = 0; i < taken; i++) {
+        const Msg& m = heads[s][i];
+        long latency = half0_cycle_ - m.visible;
+        if (cfg_.idle_latency) {
+          int phase = m.visible_plan ? 0 : 1;
+          lat_max_[phase] = std::max(lat_max_[phase], latency);
+          lat_min_[phase] = std::min(lat_min_[phase], latency);
+          lat_count_[phase]++;
+        }
+      }
+    }
+    (void)before;
+  }
+
+  void apply_pops(uint32_t pops) {
+    for (int s = 0; s < kSources; s++) {
+      int count = static_cast<int>((pops >> (2 * s)) & 1) + static_cast<int>((pops >> (2 * s + 1)) & 1);
+      for (int i = 0; i < count && !queue_[s].empty(); i++) {
+        Msg m = queue_[s].front();
+        queue_[s].pop_front();
+        if (m.visible >= 0) max_wait_[s] = std::max(max_wait_[s], cycle_ - m.visible);
+        reader_.expected[s].push_back(m);
+      }
+    }
+  }
+
+  void apply_flush() {
+    reader_.reset();
+    expect_half0_.clear();
+    expect_half1_.clear();
+    have_half0_ = false;
+    returns_.clear();
+    for (int p = 0; p < kPools; p++) {
+      credit_[p] = limit_[p];
+      owed_[p] = 0;
+    }
+  }
+
+  void schedule_return(const Msg& m) {
+    long delay = cfg_.delay_min + static_cast<long>(rng_() % (cfg_.delay_max - cfg_.delay_min + 1));
+    returns_.push_back({cycle_ + delay, kind_pool(m.kind)});
+    if (kind_line_pool(m.kind) >= 0) returns_.push_back({cycle_ + delay, kind_line_pool(m.kind)});
+  }
+
+  void deliver_returns() {
+    for (size_t i = 0; i < returns_.size();) {
+      if (returns_[i].first <= cycle_) {
+        int p = returns_[i].second;
+        credit_[p]++;
+        rep_.check(credit_[p] <= limit_[p], cycle_, "pool %d credit above its limit", p);
+        returns_[i] = returns_.back();
+        returns_.pop_back();
+      } else {
+        i++;
+      }
+    }
+  }
+
+  void arrivals() {
+    for (int s = 0; s < kSources; s++) {
+      int depth = static_cast<int>(queue_[s].size());
+      if (cfg_.saturate[s]) {
+        while (depth < cfg_.queue_depth) {
+          push(s, pick_kind(s));
+          depth++;
+        }
+      } else if (chance(cfg_.arrive[s]) && depth < cfg_.queue_depth) {
+        push(s, pick_kind(s));
+        if (chance(0.5) && depth + 1 < cfg_.queue_depth) push(s, pick_kind(s));
+      }
+    }
+  }
+
+  // One message at a time into an idle packer, alternating kinds and flit phases
+  void idle_arrivals(long n) {
+    bool idle = reader_.owed_slots() == 0 && !have_half0_ && expect_half0_.empty() && expect_half1_.empty();
+    for (int s = 0; s < kSources; s++) idle = idle && queue_[s].empty() && reader_.expected[s].empty();
+    if (!idle || n < idle_next_) return;
+    static const int kinds[] = {kMkCReq, kMkCWreq, kMkCSnp, kMkCRsp, kMkCDat, kMkARreq, kMkAWreq,
+                                kMkARsp, kMkADat,  kMkSDat};
+    int kind = kinds[idle_kind_ % 10];
+    Msg m = make_msg(rng_, kind, (idle_kind_ / 10) % 2 == 1, serial_++);
+    queue_[m.source].push_back(m);
+    idle_kind_++;
+    idle_next_ = n + 6 + static_cast<long>(rng_() % 3);
+  }
+
+  void finish(Stats& stats) {
+    if (cfg_.drain) {
+      for (int s = 0; s < kSources; s++) {
+        if (cfg_.limit[kind_pool(pick_kind_for_check(s))] < 0) continue;
+        rep_.check(queue_[s].empty(), cycle_, "source %d still holds %zu messages after the drain", s,
+                   queue_[s].size());
+        rep_.check(reader_.expected[s].empty(), cycle_, "source %d: %zu popped messages never arrived", s,
+                   reader_.expected[s].size());
+      }
+      rep_.check(reader_.owed_slots() == 0, cycle_, "a line is still incomplete after the drain");
+    }
+    if (cfg_.starve_bound > 0) {
+      for (int s = 0; s < kSources; s++) {
+        rep_.check(max_wait_[s] <= cfg_.starve_bound, cycle_, "source %d waited %ld cycles", s, max_wait_[s]);
+      }
+    }
+    stats.flits = reader_.flits;
+    stats.lines = reader_.lines;
+    stats.msgs = total_delivered();
+    stats.measured_flits = end_flits_ - base_flits_;
+    stats.measured_lines = end_lines_ - base_lines_;
+    stats.measured_msgs = end_msgs_ - base_msgs_;
+    for (int s = 0; s < kSources; s++) {
+      stats.max_wait[s] = max_wait_[s];
+      stats.delivered[s] = reader_.delivered[s];
+    }
+    for (int point = 0; point < kCoverPoints; point++) stats.cover[point] = reader_.cover[point];
+    for (int p = 0; p < 2; p++) {
+      stats.latency_max[p] = lat_max_[p];
+      stats.latency_min[p] = lat_min_[p];
+      stats.latency_count[p] = lat_count_[p];
+    }
+  }
+
+  int pick_kind_for_check(int source) const {
+    static const int kinds[kSources] = {kMkCReq, kMkCSnp, kMkCRsp, kMkCDat, kMkARreq, kMkARsp, kMkADat, kMkSDat};
+    return kinds[source];
+  }
+};
+
+struct Tally {
+  int passed = 0;
+  int failed = 0;
+  void add(const char* name, uint64_t seed, const Report& rep, const char* extra) {
+    bool ok = rep.errors == 0 && rep.checks > 0;
+    if (ok) {
+      passed++;
+    } else {
+      failed++;
+    }
+    std::printf("%s %-14s seed %-4llu %8ld checks %s%s\n", ok ? "PASS" : "FAIL", name,
+                static_cast<unsigned long long>(seed), rep.checks, extra, "");
+    std::fflush(stdout);
+  }
+};
+
+Config base_mixed(const char* name, uint64_t seed) {
+  Config c;
+  c.name = name;
+  c.seed = seed;
+  std::mt19937_64 rng(seed * 7919);
+  for (int s = 0; s < kSources; s++) c.arrive[s] = 0.05 + 0.3 * std::uniform_real_distribution<double>(0, 1)(rng);
+  for (int p = 0; p < kPools; p++) c.limit[p] = 1 + static_cast<int>(rng() % 8);
+  c.grant = 0.8;
+  c.hold_off = 0.01;
+  c.owed_rate = 0.2;
+  c.delay_min = 4;
+  c.delay_max = 60;
+  c.weight_proto = static_cast<uint32_t>(rng() & 0xFFF);
+  c.weight_coh = static_cast<uint32_t>(rng() & 0xFFFF);
+  return c;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  // Count failed assertions per test instead of stopping at the first
+  context->fatalOnError(false);
+  context->errorLimit(1 << 30);
+  Tally tally;
+  char extra[256];
+  long cover[kCoverPoints] = {};
+  auto gather = [&cover](const Stats& st) {
+    for (int point = 0; point < kCoverPoints; point++) cover[point] += st.cover[point];
+  };
+
+  // Idle latency, every kind in both flit phases
+  {
+    Config c;
+    c.name = "idle_latency";
+    c.seed = 11;
+    c.cycles = 4000;
+    c.idle_latency = true;
+    c.owed_rate = 0.0;
+    Stats st;
+    Bench bench(context.get(), c);
+    Report rep = bench.run(st);
+    rep.check(st.latency_count[0] > 20 && st.latency_count[1] > 20, 0, "too few latency samples");
+    rep.check(st.latency_max[0] <= 2, 0, "head shown in a plan cycle reached half 0 after %ld cycles",
+              st.latency_max[0]);
+    rep.check(st.latency_max[1] <= kIdleLatencyMax, 0, "head reached half 0 after %ld cycles", st.latency_max[1]);
+    std::snprintf(extra, sizeof(extra),
+                  "  head to half 0: %ld cycles in a plan cycle, %ld in the other (port to PHY %ld)",
+                  st.latency_max[0], st.latency_max[1], std::max(st.latency_max[0], st.latency_max[1]) + 3);
+    tally.add(c.name, c.seed, rep, extra);
+  }
+
+  // Read data stream
+  {
+    Config c;
+    c.name = "cdat_stream";
+    c.seed = 21;
+    c.cycles = 6000;
+    c.saturate[3] = true;
+    c.measure_from = 1000;
+    c.drain = true;
+    Stats st;
+    Bench bench(context.get(), c);
+    Report rep = bench.run(st);
+    double per_flit = st.measured_flits ? static_cast<double>(st.measured_lines) / st.measured_flits : 0;
+    rep.check(per_flit >= 2.85, 0, "%.3f lines per flit, below 2.85", per_flit);
+    std::snprintf(extra, sizeof(extra), "  %.3f lines per flit over %ld flits", per_flit, st.measured_flits);
+    tally.add(c.name, c.seed, rep, extra);
+  }
+
+  // One-slot request stream
+  {
+    Config c;
+    c.name = "creq_stream";
+    c.seed = 22;
+    c.cycles = 6000;
+    c.saturate[0] = true;
+    c.wreq = 0.0;
+    c.measure_from = 1000;
+    Stats st;
+    Bench bench(context.get(), c);
+    Report rep = bench.run(st);
+    double per_flit = st.measured_flits ? static_cast<double>(st.measured_msgs) / st.measured_flits : 0;
+    rep.check(per_flit >= 4.0 - 1e-9, 0, "%.3f requests per flit, below 4", per_flit);
+    std::snprintf(extra, sizeof(extra), "  %.3f requests per flit over %ld flits", per_flit, st.measured_flits);
+    tally.add(c.name, c.seed, rep, extra);
+  }
+
+  // Random traffic of every kind at x16 and x8
+  for (uint64_t seed : {1, 2, 3, 4}) {
+    Config c = base_mixed("mixed_x16", seed);
+    c.cycles = 30000;
+    Stats st;
+    Bench bench(context.get(), c);
+    Report rep = bench.run(st);
+    gather(st);
+    std::snprintf(extra, sizeof(extra), "  %ld flits, %ld messages, %ld lines", st.flits, st.msgs, st.lines);
+    tally.add(c.name, c.seed, rep, extra);
+  }
+  for (uint64_t seed : {5, 6}) {
+    Config c = base_mixed("mixed_x8", seed);
+    c.cycles = 30000;
+    c.x8 = true;
+    Stats st;
+    Bench bench(context.get(), c);
+    Report rep = bench.run(st);
+    gather(st);
+    std::snprintf(extra, sizeof(extra), "  %ld flits, %ld messages, %ld lines", st.flits, st.msgs, st.lines);
+    tally.add(c.name, c.seed, rep, extra);
+  }
+
+  // Link resets in mid-traffic
+  for (uint64_t seed : {7, 8}) {
+    Config c = base_mixed("flush", seed);
+    c.cycles = 30000;
+    c.flush = 0.002;
+    Stats st;
+    Bench bench(context.get(), c);
+    Report rep = bench.run(st);
+    gather(st);
+    std::snprintf(extra, sizeof(extra), "  %ld flits, %ld messages", st.flits, st.msgs);
+    tally.add(c.name, c.seed, rep, extra);
+  }
+
+  // Every source saturated: nobody starves, weights shape the shares
+  for (uint64_t seed : {9, 10, 15}) {
+    Config c;
+    c.name = "saturated";
+    c.seed = seed;
+    c.cycles = 20000;
+    for (int s = 0; s < kSources; s++) c.saturate[s] = true;
+    c.grant = 0.9;
+    c.owed_rate = 0.1;
+    c.starve_bound = 200;
+    if (seed == 10) {
+      c.weight_proto = 0x118;
+      c.weight_coh = 0x8111;
+    }
+    // The largest head, a partial write with its line, at the lowest weight
+    if (seed == 15) {
+      c.wreq = 1.0;
+      c.partial = 1.0;
+      c.weight_proto = 0x11F;
+      c.weight_coh = 0xFF11;
+    }
+    Stats st;
+    Bench bench(context.get(), c);
+    Report rep = bench.run(st);
+    int len = std::snprintf(extra, sizeof(extra), "  max wait");
+    for (int s = 0; s < kSources; s++) len += std::snprintf(extra + len, sizeof(extra) - len, " %ld", st.max_wait[s]);
+    len += std::snprintf(extra + len, sizeof(extra) - len, ", messages");
+    for (int s = 0; s < kSources; s++) len += std::snprintf(extra + len, sizeof(extra) - len, " %ld", st.delivered[s]);
+    tally.add(c.name, c.seed, rep, extra);
+  }
+
+  // Shares follow the weights when every head fits
+  {
+    Config c;
+    c.name = "weights";
+    c.seed = 14;
+    c.cycles = 20000;
+    for (int s : {0, 1, 2, 4, 5}) c.saturate[s] = true;
+    c.wreq = 0.0;
+    c.awreq = 0.0;
+    c.weight_proto = 0x013;  // coherent 3, AXI 1
+    c.weight_coh = 0x0421;   // REQ 1, SNP 2, RSP 4
+    Stats st;
+    Bench bench(context.get(), c);
+    Report rep = bench.run(st);
+    double req = static_cast<double>(st.delivered[0]);
+    double coh = req + static_cast<double>(st.delivered[1] + st.delivered[2]);
+    double axi = static_cast<double>(st.delivered[4] + st.delivered[5]);
+    auto near = [](double value, double target) { return value > 0.9 * target && value < 1.1 * target; };
+    rep.check(axi > 0 && near(coh / axi, 3.0), 0, "coherent to AXI %.2f, weights give 3", axi > 0 ? coh / axi : 0);
+    rep.check(req > 0 && near(st.delivered[1] / req, 2.0) && near(st.delivered[2] / req, 4.0), 0,
+              "coherent shares %ld:%ld:%ld, weights give 1:2:4", st.delivered[0], st.delivered[1], st.delivered[2]);
+    rep.check(st.delivered[5] > 0 && near(st.delivered[4] / static_cast<double>(st.delivered[5]), 1.0), 0,
+              "AXI shares %ld:%ld, expected equal", st.delivered[4], st.delivered[5]);
+    std::snprintf(extra, sizeof(extra), "  messages %ld %ld %ld | %ld %ld (weights 3: 1 2 4 | 1: 1 1)", st.delivered[0],
+                  st.delivered[1], st.delivered[2], st.delivered[4], st.delivered[5]);
+    tally.add(c.name, c.seed, rep, extra);
+  }
+
+  // Requests without credit hold back no response
+  {
+    Config c = base_mixed("rsp_no_wait", 12);
+    c.cycles = 20000;
+    c.saturate[0] = true;
+    c.limit[kCReq] = -1;
+    c.limit[kCWd] = -1;
+    Stats st;
+    Bench bench(context.get(), c);
+    Report rep = bench.run(st);
+    rep.check(st.delivered[0] == 0, 0, "requests sent without credit");
+    rep.check(st.delivered[2] > 100 && st.delivered[3] > 100, 0, "responses held back (%ld, %ld)", st.delivered[2],
+              st.delivered[3]);
+    std::snprintf(extra, sizeof(extra), "  responses %ld, data %ld", st.delivered[2], st.delivered[3]);
+    tally.add(c.name, c.seed, rep, extra);
+  }
+
+  // Credit returns alone
+  {
+    Config c;
+    c.name = "credit_only";
+    c.seed = 13;
+    c.cycles = 5000;
+    c.owed_rate = 0.3;
+    c.grant = 0.7;
+    Stats st;
+    Bench bench(context.get(), c);
+    Report rep = bench.run(st);
+    rep.check(st.flits > 500, 0, "only %ld credit-return flits", st.flits);
+    std::snprintf(extra, sizeof(extra), "  %ld flits with returns only", st.flits);
+    tally.add(c.name, c.seed, rep, extra);
+  }
+
+  // Every layout case came up in the random tests
+  {
+    Report rep;
+    rep.phase = "cover";
+    int len = 0;
+    for (int point = 0; point < kCoverPoints; point++) {
+      rep.check(cover[point] > 0, 0, "%s never seen", cover_name(point));
+      len += std::snprintf(extra + len, sizeof(extra) - len, "%s%s %ld", point ? ", " : "  ", cover_name(point),
+                           cover[point]);
+    }
+    tally.add("cover", 0, rep, extra);
+  }
+
+  std::printf("%d passed, %d failed\n", tally.passed, tally.failed);
+  return tally.failed == 0 ? 0 : 1;
+}

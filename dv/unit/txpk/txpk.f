@@ -1,0 +1,6 @@
+rtl/pkg/qd_pkg.sv
+rtl/link/qd_txpk_fit.sv
+rtl/link/qd_txpk_arb.sv
+rtl/link/qd_txpk_img.sv
+rtl/link/qd_txpk.sv
+dv/chk/qd_txpk_chk.sv
