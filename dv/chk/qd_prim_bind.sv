@@ -1,0 +1,64 @@
+// Checker bindings for the primitives
+
+bind qd_fifo qd_fifo_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_qd_fifo_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .flush    (flush),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (count)
+);
+
+bind qd_fifo_2w qd_fifo_2w_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_qd_fifo_2w_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .flush    (flush),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .out_valid(out_valid),
+    .out_data (out_data),
+    .out_pop  (out_pop),
+    .count    (count)
+);
+
+bind qd_rqueue qd_rqueue_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_qd_rqueue_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .flush    (flush),
+    .in_valid (in_valid),
+    .out_valid(out_valid),
+    .out_data (out_data),
+    .out_pop  (out_pop),
+    .free     (free),
+    .overflow (overflow)
+);
+
+bind qd_ram_1p qd_ram_1p_chk #(
+    .DEPTH(DEPTH)
+) u_qd_ram_1p_chk (
+    .clk (clk),
+    .en  (en),
+    .addr(addr)
+);
+
+bind qd_ram_1r1w qd_ram_1r1w_chk #(
+    .DEPTH(DEPTH)
+) u_qd_ram_1r1w_chk (
+    .clk  (clk),
+    .wen  (wen),
+    .waddr(waddr),
+    .ren  (ren),
+    .raddr(raddr)
+);

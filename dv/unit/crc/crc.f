@@ -1,0 +1,2 @@
+rtl/pkg/qd_pkg.sv
+rtl/link/qd_crc.sv

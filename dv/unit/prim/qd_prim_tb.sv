@@ -1,0 +1,246 @@
+// Primitive testbench
+
+module qd_prim_tb;
+
+  localparam int unsigned CASES = 21;
+
+  logic [CASES-1:0] done;
+  int unsigned passed[CASES];
+  int unsigned failed[CASES];
+
+  qd_fifo_tb_case #(
+      .WIDTH(16),
+      .DEPTH(2),
+      .SEED (11)
+  ) u_fifo_d2 (
+      .done  (done[0]),
+      .passed(passed[0]),
+      .failed(failed[0])
+  );
+
+  qd_fifo_tb_case #(
+      .WIDTH(8),
+      .DEPTH(5),
+      .SEED (12)
+  ) u_fifo_d5 (
+      .done  (done[1]),
+      .passed(passed[1]),
+      .failed(failed[1])
+  );
+
+  qd_fifo_tb_case #(
+      .WIDTH(33),
+      .DEPTH(8),
+      .SEED (13)
+  ) u_fifo_d8 (
+      .done  (done[2]),
+      .passed(passed[2]),
+      .failed(failed[2])
+  );
+
+  qd_fifo_2w_tb_case #(
+      .WIDTH(16),
+      .DEPTH(4),
+      .SEED (21)
+  ) u_fifo_2w_d4 (
+      .done  (done[3]),
+      .passed(passed[3]),
+      .failed(failed[3])
+  );
+
+  qd_fifo_2w_tb_case #(
+      .WIDTH(512),
+      .DEPTH(8),
+      .SEED (22)
+  ) u_fifo_2w_d8 (
+      .done  (done[4]),
+      .passed(passed[4]),
+      .failed(failed[4])
+  );
+
+  // Flop banks
+  qd_rqueue_tb_case #(
+      .WIDTH(16),
+      .DEPTH(256),
+      .SEED (31)
+  ) u_rqueue_flops (
+      .done  (done[5]),
+      .passed(passed[5]),
+      .failed(failed[5])
+  );
+
+  // Banks of fakeregfile_64x64
+  qd_rqueue_tb_case #(
+      .WIDTH       (160),
+      .DEPTH       (64),
+      .EXPECT_SHAPE(1),
+      .SEED        (32)
+  ) u_rqueue_64x64 (
+      .done  (done[6]),
+      .passed(passed[6]),
+      .failed(failed[6])
+  );
+
+  // Banks of fakeregfile_128x64
+  qd_rqueue_tb_case #(
+      .WIDTH       (100),
+      .DEPTH       (256),
+      .EXPECT_SHAPE(0),
+      .SEED        (33)
+  ) u_rqueue_128x64 (
+      .done  (done[7]),
+      .passed(passed[7]),
+      .failed(failed[7])
+  );
+
+  // One-port flops
+  qd_ram_1p_tb_case #(
+      .DEPTH(64),
+      .WIDTH(32),
+      .SEED (41)
+  ) u_1p_flops (
+      .done  (done[8]),
+      .passed(passed[8]),
+      .failed(failed[8])
+  );
+
+  // Two rows and two columns of fakeram7_256x256, the last column padded
+  qd_ram_1p_tb_case #(
+      .DEPTH       (320),
+      .WIDTH       (300),
+      .EXPECT_SHAPE(1),
+      .SEED        (42)
+  ) u_1p_256x256 (
+      .done  (done[9]),
+      .passed(passed[9]),
+      .failed(failed[9])
+  );
+
+  // Three columns of fakeram7_64x256
+  qd_ram_1p_tb_case #(
+      .DEPTH       (64),
+      .WIDTH       (520),
+      .EXPECT_SHAPE(0),
+      .SEED        (43)
+  ) u_1p_64x256 (
+      .done  (done[10]),
+      .passed(passed[10]),
+      .failed(failed[10])
+  );
+
+  // One fakeram7_128x64, partly used
+  qd_ram_1p_tb_case #(
+      .DEPTH       (100),
+      .WIDTH       (60),
+      .EXPECT_SHAPE(2),
+      .SEED        (44)
+  ) u_1p_128x64 (
+      .done  (done[11]),
+      .passed(passed[11]),
+      .failed(failed[11])
+  );
+
+  // Replay buffer shape
+  qd_ram_1p_tb_case #(
+      .DEPTH       (128),
+      .WIDTH       (1152),
+      .EXPECT_SHAPE(1),
+      .SEED        (45)
+  ) u_1p_replay (
+      .done  (done[12]),
+      .passed(passed[12]),
+      .failed(failed[12])
+  );
+
+  // One-read one-write flops
+  qd_ram_1r1w_tb_case #(
+      .DEPTH(32),
+      .WIDTH(64),
+      .SEED (46)
+  ) u_1r1w_flops (
+      .done  (done[13]),
+      .passed(passed[13]),
+      .failed(failed[13])
+  );
+
+  // Two columns of fakeregfile_128x64
+  qd_ram_1r1w_tb_case #(
+      .DEPTH       (128),
+      .WIDTH       (100),
+      .EXPECT_SHAPE(0),
+      .SEED        (47)
+  ) u_1r1w_128x64 (
+      .done  (done[14]),
+      .passed(passed[14]),
+      .failed(failed[14])
+  );
+
+  // Two columns of fakeregfile_64x64
+  qd_ram_1r1w_tb_case #(
+      .DEPTH       (64),
+      .WIDTH       (100),
+      .EXPECT_SHAPE(1),
+      .SEED        (48)
+  ) u_1r1w_64x64 (
+      .done  (done[15]),
+      .passed(passed[15]),
+      .failed(failed[15])
+  );
+
+  // Three rows of fakeregfile_128x64 for a depth short of a power of two
+  qd_ram_1r1w_tb_case #(
+      .DEPTH       (300),
+      .WIDTH       (70),
+      .EXPECT_SHAPE(0),
+      .SEED        (49)
+  ) u_1r1w_rows (
+      .done  (done[16]),
+      .passed(passed[16]),
+      .failed(failed[16])
+  );
+
+  qd_secded_tb_case #(
+      .DATA_W        (64),
+      .EXPECT_CHECK_W(8),
+      .SEED          (51)
+  ) u_secded_64 (
+      .done  (done[17]),
+      .passed(passed[17]),
+      .failed(failed[17])
+  );
+
+  qd_secded_tb_case #(
+      .DATA_W        (32),
+      .EXPECT_CHECK_W(7),
+      .SEED          (52)
+  ) u_secded_32 (
+      .done  (done[18]),
+      .passed(passed[18]),
+      .failed(failed[18])
+  );
+
+  qd_secded_tb_case #(
+      .DATA_W        (128),
+      .EXPECT_CHECK_W(9),
+      .PATTERNS      (6),
+      .SEED          (53)
+  ) u_secded_128 (
+      .done  (done[19]),
+      .passed(passed[19]),
+      .failed(failed[19])
+  );
+
+  qd_rst_sync_tb_case u_rst_sync (
+      .done  (done[20]),
+      .passed(passed[20]),
+      .failed(failed[20])
+  );
+
+  initial begin
+    wait (&done);
+    $display("%0d passed, %0d failed", passed.sum(), failed.sum());
+    if (failed.sum() != 0 || passed.sum() == 0) $fatal(1, "primitive tests failed");
+    $finish;
+  end
+
+endmodule

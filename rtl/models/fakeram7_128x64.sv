@@ -1,0 +1,24 @@
+// Simulation model of fakeram7_128x64
+
+module fakeram7_128x64 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 6:0] addr_in,
+    input  logic [63:0] wd_in,
+    output logic [63:0] rd_out
+);
+
+  logic [63:0] mem_q[128];
+
+  // Write, or read into the output register, which holds between reads
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem_q[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= mem_q[addr_in];
+    end
+  end
+
+endmodule

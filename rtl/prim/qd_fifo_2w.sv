@@ -1,0 +1,111 @@
+// Two-lane flop FIFO
+
+module qd_fifo_2w #(
+    parameter  int unsigned WIDTH   = 8,
+    parameter  int unsigned DEPTH   = 4,
+    localparam int unsigned COUNT_W = unsigned'($clog2(DEPTH + 1))
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          flush,
+    input  logic [        1:0]            in_valid,
+    output logic                          in_ready,
+    input  logic [        1:0][WIDTH-1:0] in_data,
+    output logic [        1:0]            out_valid,
+    output logic [        1:0][WIDTH-1:0] out_data,
+    input  logic [        1:0]            out_pop,
+    output logic [COUNT_W-1:0]            count
+);
+
+  localparam int unsigned PTR_W = unsigned'($clog2(DEPTH));
+  localparam int unsigned MAX_BITS = 4096;
+  localparam logic [COUNT_W-1:0] READY_LIMIT = COUNT_W'(DEPTH - 2);
+  localparam logic [COUNT_W-1:0] ONE = COUNT_W'(1);
+
+  // Check the parameters
+  if (DEPTH != 4 && DEPTH != 8) begin : g_depth_check
+    $error("qd_fifo_2w supports DEPTH 4 or 8");
+  end
+  if (WIDTH * DEPTH > MAX_BITS) begin : g_size_check
+    $error("qd_fifo_2w holds at most 4096 bits, use a RAM wrapper");
+  end
+
+  logic [        1:0] push;
+  logic [  PTR_W-1:0] push_count;
+  logic [  PTR_W-1:0] pop_count;
+  logic [COUNT_W-1:0] count_d;
+  logic [  PTR_W-1:0] wr_d;
+  logic [  PTR_W-1:0] rd_d;
+
+  logic               ready_q;
+  logic [        1:0] valid_q;
+  logic [COUNT_W-1:0] count_q;
+  logic [  PTR_W-1:0] wr_q;
+  logic [  PTR_W-1:0] wr_next_q;
+  logic [  PTR_W-1:0] rd_q;
+  logic [  PTR_W-1:0] rd_next_q;
+  logic [  WIDTH-1:0] entry_q    [DEPTH];
+
+  // Take pushes and pops, lane 1 only with lane 0
+  assign push[0] = in_valid[0] && ready_q;
+  assign push[1] = in_valid[1] && push[0];
+  assign push_count = PTR_W'(push[0]) + PTR_W'(push[1]);
+  assign pop_count = PTR_W'(out_pop[0]) + PTR_W'(out_pop[1]);
+
+  assign count_d = count_q + COUNT_W'(push_count) - COUNT_W'(pop_count);
+  assign wr_d = wr_q + push_count;
+  assign rd_d = rd_q + pop_count;
+
+  // Update the control state. A flush drops a push of the same cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q   <= 1'b0;
+      valid_q   <= '0;
+      count_q   <= '0;
+      wr_q      <= '0;
+      wr_next_q <= PTR_W'(1);
+      rd_q      <= '0;
+      rd_next_q <= PTR_W'(1);
+    end else if (flush) begin
+      ready_q   <= 1'b1;
+      valid_q   <= '0;
+      count_q   <= '0;
+      wr_q      <= '0;
+      wr_next_q <= PTR_W'(1);
+      rd_q      <= '0;
+      rd_next_q <= PTR_W'(1);
+    end else begin
+      ready_q   <= (count_d <= READY_LIMIT);
+      valid_q   <= {count_d > ONE, count_d != '0};
+      count_q   <= count_d;
+      wr_q      <= wr_d;
+      wr_next_q <= wr_d + 1'b1;
+      rd_q      <= rd_d;
+      rd_next_q <= rd_d + 1'b1;
+    end
+  end
+
+  // Write the entries
+  for (genvar i = 0; i < DEPTH; i++) begin : g_entry
+    localparam logic [PTR_W-1:0] INDEX = PTR_W'(i);
+
+    logic write_lane0;
+    logic write_lane1;
+
+    assign write_lane0 = push[0] && (wr_q == INDEX);
+    assign write_lane1 = push[1] && (wr_next_q == INDEX);
+
+    always_ff @(posedge clk) begin
+      if (write_lane0 || write_lane1) begin
+        entry_q[i] <= write_lane0 ? in_data[0] : in_data[1];
+      end
+    end
+  end
+
+  assign in_ready = ready_q;
+  assign out_valid = valid_q;
+  assign out_data[0] = entry_q[rd_q];
+  assign out_data[1] = entry_q[rd_next_q];
+  assign count = count_q;
+
+endmodule
