@@ -309,7 +309,8 @@ package qd_pkg;
     FATAL_CRD_OVF    = 4'd3,
     FATAL_RETRAIN    = 4'd4,
     FATAL_PEER_RESET = 4'd5,
-    FATAL_PEER_ERROR = 4'd6
+    FATAL_PEER_ERROR = 4'd6,
+    FATAL_CONFIG     = 4'd7
   } qd_fatal_e;
 
   // Link states

@@ -1,0 +1,315 @@
+Link states
+===========
+
+The link state machine (``qd_lsm``) brings the link up, keeps the two dies in step through every retrain and resets
+the link after a fatal error. It owns the PHY framing and the sideband, and it tells the replay unit, the credit
+pools, the packer, the unpacker and the coherent port when to run, when to resynchronize and when to flush. The
+credit pools (``qd_crd``) are described at the end of this document because their initialization is driven from here.
+
+States
+------
+
+The state is visible in ``LINK_STATUS`` bits 3:0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - State
+     - What the adapter does
+     - Leaves for
+   * - 0
+     - Reset
+     - One cycle after ``rst_n`` is released
+     - Parameter exchange
+   * - 1
+     - Parameter exchange
+     - Sends PARAM every 64 cycles, holds the other units flushed
+     - Resynchronization, or retrain while it waits for the link
+   * - 2
+     - Resynchronization
+     - Runs one round (SEQ_SYNC, DRAINED, CRD_INIT, CRD_DONE), replays, sends no new payload
+     - Active, or retrain on a link fall
+   * - 3
+     - Active
+     - Sends new payload flits and takes new port traffic
+     - Retrain on a link fall, resynchronization when the peer starts a newer round
+   * - 4
+     - Retrain
+     - Waits for ``phy_link_up`` on a known flit boundary
+     - Resynchronization
+   * - 5, 6
+     - Low-power drain, low power
+     - Not built in this release
+     - None
+   * - 7
+     - Link reset
+     - Pulses the link reset, flushes, sends ERROR when this die found the error
+     - Parameter exchange
+
+A fatal error, a received ERROR or a peer reset moves every state after parameter exchange to link reset.
+
+Parameter exchange
+------------------
+
+PARAM carries the role, ``peer_seen``, version 1 and both widths as supported. ``peer_seen`` is set once any PARAM
+of the peer has arrived, and a PARAM is sent at once when it becomes set. The adapter repeats PARAM every 64 cycles
+and leaves the state when it has received a PARAM with ``peer_seen`` set and has sent at least one itself. Neither die
+therefore depends on the other leaving reset first, and a die that stops repeating has always told the other that
+it was seen.
+
+A PARAM from a peer of the same role or of another version is a configuration error. The adapter stays in parameter
+exchange and shows cause 7 in ``LINK_STATUS`` bits 15:12 until a correct PARAM arrives. ``qd_fatal_e`` has no name
+for this cause yet.
+
+After parameter exchange the adapter needs the link up on a known flit boundary. A boundary is known after a rise of
+``phy_link_up`` that this die has seen since its last link reset. A link that is already up when ``rst_n`` is
+released, or that stayed up through a link reset, has no known boundary, so the adapter asks the PHY to retrain it.
+The retrain also drops flits of the old session that are still on the main band.
+
+Framing
+-------
+
+At x16 the CRC stage register drives ``phy_tx_data`` directly and the transmit pipeline advances every cycle.
+``phy_tx_valid`` follows the pipeline's own valid flag while the link is up, starting at the first half 0 after
+link-up. The receive side registers every valid half and counts halves from link-up, so the first valid half after
+a rise is half 0.
+
+The width is sampled when ``phy_link_up`` rises. At x8 the pipeline advances every other cycle. A half goes out as
+bits 511:0 then bits 1023:512, both in bits 511:0 of ``phy_tx_data``, and bits 1023:512 are zero. On receive the first
+beat is written into the low half of the receive register and the second into the high half, and the half is valid
+in the cycle after its second beat. Lane degrade needs nothing more: a retrain that comes back at x8 runs at x8.
+
+Resynchronization
+-----------------
+
+Every round of resynchronization has a 4-bit epoch, carried in every SEQ_SYNC, DRAINED, CRD_INIT and CRD_DONE.
+A round starts when the link is up on a known boundary after parameter exchange or after a retrain. The new epoch is
+the old one plus one, or the peer's epoch when a newer one has already arrived. An epoch is newer when it is one to
+seven ahead, modulo 16. Parameter exchange resets the epoch to zero, so the first round is epoch 1.
+
+.. list-table:: One round
+   :header-rows: 1
+
+   * - Step
+     - Condition
+     - Action
+   * - 1
+     - Round starts
+     - Send SEQ_SYNC with ``rp_lsm_next_seq``
+   * - 2
+     - The peer's SEQ_SYNC of this epoch has arrived
+     - Pulse ``lsm_rp_sync_valid`` with its number, once
+   * - 3
+     - SEQ_SYNC sent and ``rp_lsm_empty``
+     - Send DRAINED
+   * - 4
+     - DRAINED sent and the peer's DRAINED of this epoch received
+     - Pulse ``lsm_crd_snap``, then send CRD_INIT for pools 0 to 9 with the snapshot counts
+   * - 5
+     - Each CRD_INIT of this epoch as it arrives
+     - Load it into the credit pools
+   * - 6
+     - All ten loaded and all ten of this die's CRD_INIT sent
+     - Send CRD_DONE
+   * - 7
+     - Loaded, CRD_DONE sent and the peer's CRD_DONE of this epoch received
+     - Become active
+
+Messages of an older epoch are dropped. SEQ_SYNC and DRAINED of a newer epoch can arrive before this die has started
+that round, for example when its own ``phy_link_up`` rises later than the peer's. They are kept, and the round that
+starts next takes the peer's epoch. When such a message arrives in resynchronization or in the active state, the
+round restarts at once with the peer's epoch. CRD_INIT and CRD_DONE are only taken in the die's own round, because
+the peer sends them only after it has seen this die's DRAINED of the same round.
+
+CRD_DONE exists because the sideband can be slower than the main band. A die that loaded the peer's CRD_INIT and
+sent new payload at once could deliver credit returns to the peer before the peer's own load, which would then
+overwrite them.
+
+Retrain
+-------
+
+A retrain starts on a fall of ``phy_link_up``, whether the PHY retrains on its own or on request. A request comes from
+``rp_lsm_retrain_req``, from ``LINK_CTRL`` bit 0 or from the resynchronization timeout, and only in resynchronization
+or the active state. The adapter holds ``phy_retrain_req`` until ``phy_retrain_ack`` and asks again only after the
+link has fallen. A fall during resynchronization abandons the round, and the next rise starts a new one.
+
+A round that is not active 4,096 cycles after it started counts as a failed retrain and requests another. A round
+that restarts for a newer peer epoch keeps its timer running. ``RETRAIN_LIMIT`` failures in a row are fatal, so with
+the reset value of 4 the fourth timeout resets the link. A value of 0 or 1 makes the first timeout fatal. The count
+clears when the link becomes active.
+
+Link reset
+----------
+
+.. list-table:: Causes
+   :header-rows: 1
+
+   * - Source
+     - Cause in ``LINK_STATUS``
+     - ERROR sent
+   * - ``rp_lsm_fatal`` (uncorrectable replay-buffer error)
+     - 1
+     - yes
+   * - ``rp_lsm_bad_stream``, ``up_lsm_bad_encoding``
+     - 2
+     - yes
+   * - ``crd_lsm_overflow``, ``cp_lsm_overflow``
+     - 3
+     - yes
+   * - ``RETRAIN_LIMIT`` reached
+     - 4
+     - yes
+   * - PARAM with ``peer_seen`` clear after parameter exchange
+     - 5
+     - no
+   * - ERROR received after parameter exchange
+     - 6
+     - no
+   * - ``LINK_CTRL`` bit 1
+     - 0
+     - yes, with cause 0
+
+When several sources fire in one cycle, the lowest cause number wins. On entry the adapter pulses
+``lsm_cp_link_reset`` for one cycle and raises ``lsm_rp_flush``, ``lsm_up_flush``, ``lsm_pk_flush`` and
+``lsm_crd_clear``. The four flush outputs stay high through parameter exchange and the retrain that follows, until the
+first round starts, so nothing of the old session reaches the new one. ERROR, when it is sent, goes ahead of the
+first PARAM. An ERROR that arrives during parameter exchange is ignored, because the in-order sideband delivers the
+echo of a link reset before the peer's first PARAM. A die in reset sends nothing on the sideband.
+
+Reset of one die
+----------------
+
+The die that was reset starts in parameter exchange with its link up and no known flit boundary. The running die
+sees its PARAM with ``peer_seen`` clear and performs a link reset without sending ERROR. Both then ask for a retrain,
+and the link comes back with a new boundary in both directions. A die in parameter exchange repeats PARAM for as long
+as the peer stays in reset.
+
+Outputs to other units
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``lsm_tx_adv``
+     - Transmit pipeline advances. Always high at x16 and while the link is down, every other cycle at x8
+   * - ``lsm_rx_valid_r1``, ``lsm_rx_half1_r1``, ``lsm_rx_data_r1``
+     - Framed receive half, registered
+   * - ``lsm_rp_active``, ``lsm_cp_active``
+     - High in the active state
+   * - ``lsm_rp_sync_valid``, ``lsm_rp_sync_seq``
+     - One pulse a round with the peer's next expected sequence number
+   * - ``lsm_rp_flush``, ``lsm_up_flush``, ``lsm_pk_flush``, ``lsm_crd_clear``
+     - High from reset or link reset until the first round starts
+   * - ``lsm_cp_link_reset``
+     - One-cycle pulse on entry to link reset
+   * - ``lsm_crd_snap``
+     - One pulse a round, before the first CRD_INIT
+   * - ``lsm_crd_load_valid``, ``lsm_crd_load_pool``, ``lsm_crd_load_count``
+     - One pulse for each CRD_INIT of the round
+
+The replay unit must keep ``rp_lsm_empty`` low while a flit that the packer was granted is still on its way into the
+replay buffer, because DRAINED follows ``rp_lsm_empty`` directly.
+
+Status and events
+-----------------
+
+``LINK_STATUS`` shows the state, ``phy_link_up`` as registered, the width sampled at the last link-up, the epoch and the
+cause of the last link reset. The events are one-cycle pulses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Pulses when
+   * - ``retrain``
+     - ``phy_link_up`` falls in resynchronization or the active state
+   * - ``retrain_fail``
+     - A round times out
+   * - ``link_reset``
+     - Link reset is entered
+   * - ``proto_err``
+     - Link reset is entered for an encoding error
+   * - ``crd_overflow``
+     - Link reset is entered for a credit overflow
+   * - ``peer_reset``
+     - Link reset is entered for a peer reset
+   * - ``link_up``
+     - The active state is entered
+
+Credit pools
+------------
+
+``qd_crd`` keeps two counts for each of the ten pools. The spendable count is what this die may still send to the
+peer. It is loaded from the peer's CRD_INIT, debited by the packer (visible in the next cycle) and raised by the
+returns in every accepted flit. The owed count is what this die must return. It rises by ``cp_crd_free`` and falls by
+exactly the offered ``crd_pk_ret`` when the packer takes the returns. ``crd_pk_ret`` offers at most 7 a pool, and
+``crd_pk_ret_pending`` is high while anything is owed. Both outputs are registered.
+
+A spendable count above the peer's pool size is a credit overflow. The pool size comes from the table of advertised
+receive entries in the interface specification, by the peer's role. The last loaded value is not the limit, because
+a load after a retrain or a link reset advertises only the entries free at that time, and the returns of the others
+follow it.
+
+At ``lsm_crd_snap`` the adapter records, for every pool, ``cp_crd_avail`` less one when ``up_crd_partial`` is set,
+because the peer already spent the credit of a partly received line. The owed count restarts from the frees of the
+same cycle. ``cp_crd_avail`` must therefore count the entries free at the start of the cycle, without the frees
+signalled in it. ``lsm_crd_clear`` sets every count to zero.
+
+Timers and limits
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - PARAM repeat
+     - 64 cycles
+   * - Resynchronization timeout
+     - 4,096 cycles from the start of the round (parameter ``RESYNC_TIMEOUT``)
+   * - Failed retrains in a row that are fatal
+     - ``RETRAIN_LIMIT``, reset 4
+   * - Sideband transmit queue
+     - 4 messages
+   * - Epoch
+     - 4 bits, newer when one to seven ahead
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/lsm`` joins two dies, each a ``qd_lsm`` and a ``qd_crd``, through a PHY model (30
+cycles each way, retrains on request or on command, x8 or x16, link-up skew) and an in-order sideband model with
+latency and backpressure. Stand-ins take the place of the CRC stage (numbered halves), the replay unit, the packer,
+the unpacker and the port. They keep a credit-flow model of both directions with replay buffers, acks, receive queues,
+partly received lines and returns. You run it with ``make -C dv/unit/lsm test`` (``SEED`` selects the seed), and it
+ends with a line of passed and failed scenarios.
+
+The testbench checks every received half against the sender's numbering, every load against the peer's snapshot,
+every SEQ_SYNC hand-over against the message that carried it, the CRD_INIT and CRD_DONE of the round at every
+activation, and credit conservation in every cycle in which a die is active. The checkers ``qd_lsm_chk`` and
+``qd_crd_chk`` are bound to the units and run in the same simulation.
+
+.. list-table:: Scenarios
+   :header-rows: 1
+
+   * - Scenario
+     - What it covers
+   * - Power-on, traffic, drain
+     - First initialization, credit flow at x16, every credit back at the end
+   * - PHY, replay and software retrains
+     - One new epoch a retrain, the request handshake
+   * - Degrade to x8 and back
+     - Gearbox in both directions, width sampled at link-up
+   * - Retrain in resynchronization, skewed link-up, slow sideband
+     - Abandoned rounds, SEQ_SYNC ahead of a die's own link-up, a sideband slower than the main band
+   * - Stale epoch, peer round ahead
+     - Old messages dropped, joining a newer round from the active state
+   * - Six fatal causes, both dies at once, retrain limit
+     - Causes, ERROR only from the die that found the error, recovery
+   * - Reset of either die, resets far apart, link up during parameter exchange
+     - PARAM repeat, peer reset, retrain for the flit boundary, parameter exchange straight into a round
+   * - Same role
+     - Configuration error held in parameter exchange

@@ -1,0 +1,176 @@
+// Credit pool checks
+
+module qd_crd_chk
+  import qd_pkg::*;
+(
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              role,
+    input logic     [POOLS-1:0][  CRD_W-1:0] crd_pk_credit,
+    input logic     [POOLS-1:0][DEBIT_W-1:0] pk_crd_debit,
+    input logic     [POOLS-1:0][  RET_W-1:0] crd_pk_ret,
+    input logic                              crd_pk_ret_pending,
+    input logic                              pk_crd_ret_taken,
+    input logic                              up_crd_ret_valid,
+    input logic     [POOLS-1:0][  RET_W-1:0] up_crd_ret,
+    input logic     [POOLS-1:0]              up_crd_partial,
+    input logic     [POOLS-1:0][        1:0] cp_crd_free,
+    input logic     [POOLS-1:0][  CRD_W-1:0] cp_crd_avail,
+    input logic                              lsm_crd_snap,
+    input logic     [POOLS-1:0][  CRD_W-1:0] crd_lsm_init,
+    input logic                              lsm_crd_load_valid,
+    input qd_pool_e                          lsm_crd_load_pool,
+    input logic     [CRD_W-1:0]              lsm_crd_load_count,
+    input logic                              lsm_crd_clear,
+    input logic                              crd_lsm_overflow
+);
+
+  localparam int MAX_ENTRIES = 256;
+  localparam int RET_MAX = 7;
+
+  int unsigned failures = 0;
+
+  // Peer's pool sizes, as in the table of advertised receive entries
+  localparam int HOST_SIZES[POOLS] = '{0, 0, 64, 256, 256, 0, 0, 0, 0, 0};
+  localparam int HOME_SIZES[POOLS] = '{256, 256, 0, 64, 64, 0, 0, 0, 0, 0};
+
+  // Independent count of spendable credits and returns owed
+  int               credit_ghost[POOLS];
+  int               owed_ghost  [POOLS];
+  logic [POOLS-1:0] above_ghost;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int pool = 0; pool < POOLS; pool++) begin
+        credit_ghost[pool] <= 0;
+        owed_ghost[pool]   <= 0;
+      end
+    end else if (lsm_crd_clear) begin
+      for (int pool = 0; pool < POOLS; pool++) begin
+        credit_ghost[pool] <= 0;
+        owed_ghost[pool]   <= 0;
+      end
+    end else begin
+      for (int pool = 0; pool < POOLS; pool++) begin
+        if (lsm_crd_load_valid && lsm_crd_load_pool == qd_pool_e'(pool)) begin
+          credit_ghost[pool] <= int'(lsm_crd_load_count);
+        end else begin
+          credit_ghost[pool] <= credit_ghost[pool] - int'(pk_crd_debit[pool]) +
+              (up_crd_ret_valid ? int'(up_crd_ret[pool]) : 0);
+        end
+        if (lsm_crd_snap) begin
+          owed_ghost[pool] <= int'(cp_crd_free[pool]);
+        end else begin
+          owed_ghost[pool] <= owed_ghost[pool] + int'(cp_crd_free[pool]) -
+              (pk_crd_ret_taken ? int'(crd_pk_ret[pool]) : 0);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int pool = 0; pool < POOLS; pool++) begin
+      above_ghost[pool] = credit_ghost[pool] > ((role == ROLE_HOST) ? HOME_SIZES[pool] :
+                                                                     HOST_SIZES[pool]);
+    end
+  end
+
+  // Spendable credits follow loads, debits and returns
+  for (genvar pool = 0; pool < POOLS; pool++) begin : g_pool
+    a_credit_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (credit_ghost[pool] >= 0 && credit_ghost[pool] < 512) |->
+        int'(crd_pk_credit[pool]) == credit_ghost[pool])
+    else begin
+      failures++;
+      $error("pool %0d: credit %0d, expected %0d", pool, crd_pk_credit[pool], credit_ghost[pool]);
+    end
+
+    a_no_overspend :
+    assert property (@(posedge clk) disable iff (!rst_n) pk_crd_debit[pool] <= crd_pk_credit[pool])
+    else begin
+      failures++;
+      $error("pool %0d: debit %0d above credit %0d", pool, pk_crd_debit[pool], crd_pk_credit[pool]);
+    end
+
+    a_quiet_load :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (lsm_crd_load_valid && lsm_crd_load_pool == qd_pool_e'(pool)) |->
+        (pk_crd_debit[pool] == '0) && !(up_crd_ret_valid && up_crd_ret[pool] != '0))
+    else begin
+      failures++;
+      $error("pool %0d: debit or return in the load cycle", pool);
+    end
+
+    a_return_offer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(crd_pk_ret[pool]) == ((owed_ghost[pool] > RET_MAX) ? RET_MAX : owed_ghost[pool]))
+    else begin
+      failures++;
+      $error("pool %0d: offers %0d returns, owes %0d", pool, crd_pk_ret[pool], owed_ghost[pool]);
+    end
+
+    a_owed_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      owed_ghost[pool] >= 0 && owed_ghost[pool] <= MAX_ENTRIES)
+    else begin
+      failures++;
+      $error("pool %0d: %0d returns owed", pool, owed_ghost[pool]);
+    end
+
+    a_init_snapshot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lsm_crd_snap && !lsm_crd_clear |=>
+        crd_lsm_init[pool] == $past(
+        cp_crd_avail[pool] - CRD_W'(up_crd_partial[pool])
+    ))
+    else begin
+      failures++;
+      $error("pool %0d: CRD_INIT count %0d does not match the snapshot", pool, crd_lsm_init[pool]);
+    end
+  end
+
+  // Returns are taken only when offered, never in a snapshot cycle
+  a_take_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) pk_crd_ret_taken |-> crd_pk_ret_pending)
+  else begin
+    failures++;
+    $error("returns taken with none pending");
+  end
+
+  a_take_snap :
+  assert property (@(posedge clk) disable iff (!rst_n) lsm_crd_snap |-> !pk_crd_ret_taken)
+  else begin
+    failures++;
+    $error("returns taken in the snapshot cycle");
+  end
+
+  a_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    crd_pk_ret_pending == (owed_ghost.sum() with (int'(item != 0)) != 0))
+  else begin
+    failures++;
+    $error("pending flag disagrees with the returns owed");
+  end
+
+  // A count above the peer's pool size is reported in the next cycle
+  a_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !lsm_crd_clear ##1 !lsm_crd_clear |-> crd_lsm_overflow == $past(
+      |above_ghost
+  ))
+  else begin
+    failures++;
+    $error("credit overflow flag is %0d", crd_lsm_overflow);
+  end
+
+  c_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) crd_lsm_overflow);
+
+  c_return_cap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    crd_pk_ret_pending && crd_pk_ret[POOL_C_RSP] == 3'd7);
+
+endmodule
+
+bind qd_crd qd_crd_chk u_crd_chk (.*);

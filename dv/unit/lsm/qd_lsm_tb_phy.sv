@@ -1,0 +1,169 @@
+// PHY model for two dies
+
+module qd_lsm_tb_phy
+  import qd_pkg::*;
+(
+    input logic clk,
+
+    // Die A
+    input  logic [HALF_W-1:0] a_tx_data,
+    input  logic              a_tx_valid,
+    output logic [HALF_W-1:0] a_rx_data,
+    output logic              a_rx_valid,
+    output logic              a_link_up,
+    output logic              a_width_x8,
+    input  logic              a_retrain_req,
+    output logic              a_retrain_ack,
+
+    // Die B
+    input  logic [HALF_W-1:0] b_tx_data,
+    input  logic              b_tx_valid,
+    output logic [HALF_W-1:0] b_rx_data,
+    output logic              b_rx_valid,
+    output logic              b_link_up,
+    output logic              b_width_x8,
+    input  logic              b_retrain_req,
+    output logic              b_retrain_ack
+);
+
+  localparam int unsigned BEAT_W = HALF_W / 2;
+
+  typedef struct packed {
+    int unsigned       due;
+    logic [HALF_W-1:0] data;
+  } beat_t;
+
+  int unsigned latency = 30;
+  int unsigned train_cycles = 60;
+  int unsigned ack_delay = 4;
+  int unsigned skew_a = 0;
+  int unsigned skew_b = 0;
+  bit          next_x8 = 1'b0;
+  bit          hold_down = 1'b1;
+  bit          force_retrain = 1'b0;
+  bit          up = 1'b0;
+  bit          x8 = 1'b0;
+  int unsigned cycle = 0;
+  int unsigned up_cycles = 0;
+  int unsigned train_left = 0;
+  int unsigned a_req_wait = 0;
+  int unsigned b_req_wait = 0;
+  int unsigned retrains = 0;
+  int unsigned requested = 0;
+  beat_t       to_a                 [$];
+  beat_t       to_b                 [$];
+
+  initial begin
+    a_rx_data     = '0;
+    a_rx_valid    = 1'b0;
+    a_link_up     = 1'b0;
+    a_width_x8    = 1'b0;
+    a_retrain_ack = 1'b0;
+    b_rx_data     = '0;
+    b_rx_valid    = 1'b0;
+    b_link_up     = 1'b0;
+    b_width_x8    = 1'b0;
+    b_retrain_ack = 1'b0;
+  end
+
+  function automatic logic [HALF_W-1:0] lanes(logic [HALF_W-1:0] data);
+    logic [HALF_W-1:0] out;
+    out = data;
+    if (x8) begin
+      for (int unsigned word = BEAT_W / 32; word < HALF_W / 32; word++) begin
+        out[32*word+:32] = $urandom();
+      end
+    end
+    return out;
+  endfunction
+
+  task automatic go_down();
+    up         = 1'b0;
+    train_left = train_cycles;
+    to_a.delete();
+    to_b.delete();
+    retrains++;
+  endtask
+
+  always @(negedge clk) begin
+    cycle++;
+    a_retrain_ack = 1'b0;
+    b_retrain_ack = 1'b0;
+
+    // Acknowledge a held request after a short delay and retrain
+    if (a_retrain_req) begin
+      a_req_wait++;
+    end else begin
+      a_req_wait = 0;
+    end
+    if (b_retrain_req) begin
+      b_req_wait++;
+    end else begin
+      b_req_wait = 0;
+    end
+    if (a_req_wait == ack_delay) begin
+      a_retrain_ack = 1'b1;
+      requested++;
+      if (up) begin
+        go_down();
+      end
+    end
+    if (b_req_wait == ack_delay) begin
+      b_retrain_ack = 1'b1;
+      requested++;
+      if (up) begin
+        go_down();
+      end
+    end
+
+    // Retrain on the test's command
+    if (force_retrain) begin
+      force_retrain = 1'b0;
+      go_down();
+    end
+
+    // Train
+    if (!up && !hold_down) begin
+      if (train_left > 0) begin
+        train_left--;
+      end else begin
+        up        = 1'b1;
+        x8        = next_x8;
+        up_cycles = 0;
+      end
+    end else if (up) begin
+      up_cycles++;
+    end
+
+    a_link_up  = up && (up_cycles >= skew_a);
+    b_link_up  = up && (up_cycles >= skew_b);
+    a_width_x8 = x8;
+    b_width_x8 = x8;
+
+    // Carry data with a fixed latency, on lanes 0 to 7 only at x8
+    if (up && a_tx_valid && a_link_up) begin
+      to_b.push_back('{due: cycle + latency, data: a_tx_data});
+    end
+    if (up && b_tx_valid && b_link_up) begin
+      to_a.push_back('{due: cycle + latency, data: b_tx_data});
+    end
+
+    a_rx_valid = 1'b0;
+    b_rx_valid = 1'b0;
+    if (to_a.size() > 0 && to_a[0].due <= cycle) begin
+      a_rx_valid = a_link_up;
+      a_rx_data  = lanes(to_a[0].data);
+      to_a.pop_front();
+    end else begin
+      a_rx_data = {HALF_W / 32{$urandom()}};
+    end
+    if (to_b.size() > 0 && to_b[0].due <= cycle) begin
+      b_rx_valid = b_link_up;
+      b_rx_data  = lanes(to_b[0].data);
+      to_b.pop_front();
+    end else begin
+      b_rx_data = {HALF_W / 32{$urandom()}};
+    end
+  end
+
+endmodule

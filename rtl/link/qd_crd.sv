@@ -1,0 +1,155 @@
+// Credit pools
+
+module qd_crd
+  import qd_pkg::*;
+(
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              role,
+    output logic     [POOLS-1:0][  CRD_W-1:0] crd_pk_credit,
+    input  logic     [POOLS-1:0][DEBIT_W-1:0] pk_crd_debit,
+    output logic     [POOLS-1:0][  RET_W-1:0] crd_pk_ret,
+    output logic                              crd_pk_ret_pending,
+    input  logic                              pk_crd_ret_taken,
+    input  logic                              up_crd_ret_valid,
+    input  logic     [POOLS-1:0][  RET_W-1:0] up_crd_ret,
+    input  logic     [POOLS-1:0]              up_crd_partial,
+    input  logic     [POOLS-1:0][        1:0] cp_crd_free,
+    input  logic     [POOLS-1:0][  CRD_W-1:0] cp_crd_avail,
+    input  logic                              lsm_crd_snap,
+    output logic     [POOLS-1:0][  CRD_W-1:0] crd_lsm_init,
+    input  logic                              lsm_crd_load_valid,
+    input  qd_pool_e                          lsm_crd_load_pool,
+    input  logic     [CRD_W-1:0]              lsm_crd_load_count,
+    input  logic                              lsm_crd_clear,
+    output logic                              crd_lsm_overflow
+);
+
+  // One spare bit keeps a count that overflows from wrapping back into range
+  localparam int unsigned SUM_W = CRD_W + 1;
+  localparam logic [RET_W-1:0] RET_MAX = {RET_W{1'b1}};
+
+  logic [POOLS-1:0][SUM_W-1:0] credit_d;
+  logic [POOLS-1:0][SUM_W-1:0] credit_q;
+  logic [POOLS-1:0][CRD_W-1:0] limit;
+  logic [POOLS-1:0]            load_hit;
+  logic [POOLS-1:0]            above_limit;
+
+  logic [POOLS-1:0][CRD_W-1:0] owed_d;
+  logic [POOLS-1:0][CRD_W-1:0] owed_q;
+  logic [POOLS-1:0][RET_W-1:0] ret_d;
+  logic [POOLS-1:0][RET_W-1:0] ret_q;
+  logic                        pending_q;
+  logic                        overflow_q;
+
+  logic [POOLS-1:0][CRD_W-1:0] init_q;
+
+  // Decode the pool being loaded
+  always_comb begin
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      load_hit[pool] = lsm_crd_load_valid && (lsm_crd_load_pool == qd_pool_e'(pool));
+    end
+  end
+
+  // Spend, return and load
+  always_comb begin
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      credit_d[pool] = credit_q[pool] - SUM_W'(pk_crd_debit[pool]);
+      if (up_crd_ret_valid) begin
+        credit_d[pool] = credit_d[pool] + SUM_W'(up_crd_ret[pool]);
+      end
+      if (load_hit[pool]) begin
+        credit_d[pool] = SUM_W'(lsm_crd_load_count);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= '0;
+    end else if (lsm_crd_clear) begin
+      credit_q <= '0;
+    end else begin
+      credit_q <= credit_d;
+    end
+  end
+
+  // Compare with the peer's pool size rather than the last load. A load after a retrain or link
+  // reset advertises only the entries free at that time, and the returns of the others follow it.
+  always_comb begin
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      limit[pool]       = pool_entries(qd_pool_e'(pool), !role);
+      above_limit[pool] = credit_q[pool] > SUM_W'(limit[pool]);
+    end
+  end
+
+  // Flag an overflow one cycle after the count, to keep the compare off the adder path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overflow_q <= 1'b0;
+    end else if (lsm_crd_clear) begin
+      overflow_q <= 1'b0;
+    end else begin
+      overflow_q <= |above_limit;
+    end
+  end
+
+  // Returns owed to the peer
+  always_comb begin
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      owed_d[pool] = owed_q[pool] + CRD_W'(cp_crd_free[pool]);
+      if (pk_crd_ret_taken) begin
+        owed_d[pool] = owed_d[pool] - CRD_W'(ret_q[pool]);
+      end
+
+      // The snapshot already counts every entry freed before this cycle
+      if (lsm_crd_snap) begin
+        owed_d[pool] = CRD_W'(cp_crd_free[pool]);
+      end
+
+      ret_d[pool] = (owed_d[pool] > CRD_W'(RET_MAX)) ? RET_MAX : owed_d[pool][RET_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q    <= '0;
+      ret_q     <= '0;
+      pending_q <= 1'b0;
+    end else if (lsm_crd_clear) begin
+      owed_q    <= '0;
+      ret_q     <= '0;
+      pending_q <= 1'b0;
+    end else begin
+      owed_q    <= owed_d;
+      ret_q     <= ret_d;
+      pending_q <= |owed_d;
+    end
+  end
+
+  // Advertised free entries, less those held by partly received lines
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_q <= '0;
+    end else if (lsm_crd_clear) begin
+      init_q <= '0;
+    end else if (lsm_crd_snap) begin
+      for (int unsigned pool = 0; pool < POOLS; pool++) begin
+        init_q[pool] <= cp_crd_avail[pool] - CRD_W'(up_crd_partial[pool]);
+      end
+    end
+  end
+
+  // Outputs
+  always_comb begin
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      crd_pk_credit[pool] = credit_q[pool][CRD_W-1:0];
+    end
+  end
+
+  assign crd_pk_ret         = ret_q;
+  assign crd_pk_ret_pending = pending_q;
+  assign crd_lsm_init       = init_q;
+  assign crd_lsm_overflow   = overflow_q;
+
+endmodule
