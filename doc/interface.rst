@@ -539,8 +539,9 @@ counts. The counts advertised at initialization are:
      - 0
      - 0
 
-A receiver that gets a message with no entry for it, or a return that takes a pool above its initial count, raises a
-fatal credit overflow.
+A receiver that gets a message with no entry for it, or a return that takes a pool above the peer's count in this
+table, raises a fatal credit overflow. The count advertised after a retrain is only the free entries, and the returns
+for the entries in use follow it, so the table's count and not the last advertised one is the limit.
 
 Latency
 -------
@@ -586,6 +587,7 @@ read-write registers. Counters saturate at all ones and clear when written with 
      - ``LINK_STATUS``
      - RO
      - 3:0 link state (``qd_lstate_e``), 4 link up, 5 width x8, 11:8 epoch, 15:12 last fatal cause
+       (``qd_fatal_e``; 7 is a peer of the same role or another version)
    * - 0x00C
      - ``REPLAY_TIMEOUT``
      - RW
