@@ -18,7 +18,7 @@ module qd_rxup_dec
 
   // Kinds accepted in each size
   function automatic logic full_ok(logic [3:0] kind);
-    case (kind)
+    case (qd_kind_e'(kind))
       MK_C_REQ, MK_C_WREQ, MK_C_SNP: full_ok = 1'b1;
       MK_A_RREQ, MK_A_WREQ:          full_ok = AXI_STR_EN;
       default:                       full_ok = 1'b0;
@@ -26,7 +26,7 @@ module qd_rxup_dec
   endfunction
 
   function automatic logic half_ok(logic [3:0] kind);
-    case (kind)
+    case (qd_kind_e'(kind))
       MK_C_RSP, MK_C_DAT:           half_ok = 1'b1;
       MK_A_RSP, MK_A_DAT, MK_S_DAT: half_ok = AXI_STR_EN;
       default:                      half_ok = 1'b0;

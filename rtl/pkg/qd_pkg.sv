@@ -384,7 +384,7 @@ package qd_pkg;
 
   // Kind classification
   function automatic logic kind_valid(logic [3:0] kind);
-    case (kind)
+    case (qd_kind_e'(kind))
       MK_C_REQ, MK_C_WREQ, MK_C_SNP, MK_A_RREQ, MK_A_WREQ, MK_C_RSP, MK_C_DAT, MK_A_RSP, MK_A_DAT,
       MK_S_DAT: kind_valid = 1'b1;
       default:  kind_valid = 1'b0;
@@ -396,7 +396,7 @@ package qd_pkg;
   endfunction
 
   function automatic logic kind_line(logic [3:0] kind);
-    case (kind)
+    case (qd_kind_e'(kind))
       MK_C_WREQ, MK_A_WREQ, MK_C_DAT, MK_A_DAT, MK_S_DAT: kind_line = 1'b1;
       default: kind_line = 1'b0;
     endcase
