@@ -1,0 +1,169 @@
+// Checker for qd_rply
+
+module qd_rply_chk
+  import qd_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    lsm_tx_adv,
+    input logic                    lsm_rp_active,
+    input logic                    lsm_rp_flush,
+    input logic                    rp_lsm_empty,
+    input logic                    rp_lsm_retrain_req,
+    input logic                    rp_lsm_fatal,
+    input logic                    rp_lsm_bad_stream,
+    input logic                    rp_pk_plan_s1,
+    input logic                    rp_pk_grant_s1,
+    input logic                    pk_rp_valid_s3,
+    input logic                    pk_rp_half1_s3,
+    input logic                    rp_cc_valid_s3,
+    input logic                    rp_cc_half1_s3,
+    input logic       [HALF_W-1:0] rp_cc_data_s3,
+    input logic                    cc_rx_valid_r3,
+    input logic                    cc_rx_half1_r3,
+    input logic                    rp_up_done_r3,
+    input logic                    rp_up_accept_r3,
+    input qd_rp_evt_t              rp_flt_evt,
+    input logic                    rb_read,
+    input logic                    rb_write,
+    input logic       [ SEQ_W-1:0] used,
+    input logic       [ SEQ_W-1:0] next_q,
+    input logic       [ SEQ_W-1:0] send_q
+);
+
+  // Follow each grant to its halves at s3
+  logic grant_s2_q;
+  logic grant_s3_q;
+  logic half0_taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_s2_q    <= 1'b0;
+      grant_s3_q    <= 1'b0;
+      half0_taken_q <= 1'b0;
+    end else if (lsm_rp_flush) begin
+      grant_s2_q    <= 1'b0;
+      grant_s3_q    <= 1'b0;
+      half0_taken_q <= 1'b0;
+    end else if (lsm_tx_adv) begin
+      grant_s2_q    <= rp_pk_plan_s1 && rp_pk_grant_s1;
+      grant_s3_q    <= grant_s2_q;
+      half0_taken_q <= grant_s3_q && pk_rp_valid_s3 && !pk_rp_half1_s3;
+    end
+  end
+
+  // Check the flit phase and the grants
+  a_plan_toggles :
+  assert property (@(posedge clk) disable iff (!rst_n) lsm_tx_adv |=> $changed(rp_pk_plan_s1));
+
+  a_plan_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !lsm_tx_adv |=> $stable(rp_pk_plan_s1));
+
+  a_plan_is_half0 :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_pk_plan_s1 == !rp_cc_half1_s3);
+
+  a_grant_in_plan :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_pk_grant_s1 |-> rp_pk_plan_s1);
+
+  a_grant_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rp_pk_grant_s1 |-> lsm_rp_active && !lsm_rp_flush);
+
+  a_grant_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rp_pk_grant_s1 |-> used < SEQ_W'(RPLY_FLITS));
+
+  // Check the packer's halves against the grants
+  a_packer_granted :
+  assert property (@(posedge clk) disable iff (!rst_n || lsm_rp_flush)
+      lsm_tx_adv && pk_rp_valid_s3 && !pk_rp_half1_s3 |-> grant_s3_q && rp_pk_plan_s1);
+
+  a_packer_half1 :
+  assert property (@(posedge clk) disable iff (!rst_n || lsm_rp_flush)
+      lsm_tx_adv && half0_taken_q |-> pk_rp_valid_s3 && pk_rp_half1_s3);
+
+  // Send a half every stage advance, idle halves all zero
+  a_always_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_cc_valid_s3);
+
+  a_idle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rp_cc_half1_s3 && rp_cc_data_s3[1:0] == STREAM_IDLE |-> rp_cc_data_s3 == '0);
+
+  // A replayed half that failed its check goes out as all ones
+  logic rb_bad;
+
+  assign rb_bad = rp_lsm_fatal || rp_flt_evt.rb_uncorrectable;
+
+  a_no_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n || rb_bad)
+      !rp_cc_half1_s3 |-> !rp_cc_data_s3[1]);
+
+  // Keep the RAM port to one access a cycle
+  a_ram_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rb_read && rb_write));
+
+  // Keep the sequence state inside the window
+  a_used_window :
+  assert property (@(posedge clk) disable iff (!rst_n) used <= SEQ_W'(RPLY_FLITS));
+
+  a_send_window :
+  assert property (@(posedge clk) disable iff (!rst_n) (next_q - send_q) <= SEQ_W'(RPLY_FLITS));
+
+  a_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rp_lsm_empty |-> used == '0 && !grant_s2_q && !grant_s3_q);
+
+  // Answer every half 1 exactly once
+  a_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rp_up_done_r3 == (cc_rx_valid_r3 && cc_rx_half1_r3));
+
+  a_accept_done :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_up_accept_r3 |-> rp_up_done_r3);
+
+  // Pulse the link requests
+  a_retrain_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_lsm_retrain_req |=> !rp_lsm_retrain_req);
+
+  a_retrain_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rp_lsm_retrain_req |-> rp_flt_evt.retrain_req && rp_flt_evt.replay);
+
+  a_fatal_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rp_lsm_fatal |=> rp_flt_evt.rb_uncorrectable);
+
+  a_bad_stream_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_lsm_bad_stream |=> !rp_lsm_bad_stream);
+
+endmodule
+
+bind qd_rply qd_rply_chk u_qd_rply_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .lsm_tx_adv        (lsm_tx_adv),
+    .lsm_rp_active     (lsm_rp_active),
+    .lsm_rp_flush      (lsm_rp_flush),
+    .rp_lsm_empty      (rp_lsm_empty),
+    .rp_lsm_retrain_req(rp_lsm_retrain_req),
+    .rp_lsm_fatal      (rp_lsm_fatal),
+    .rp_lsm_bad_stream (rp_lsm_bad_stream),
+    .rp_pk_plan_s1     (rp_pk_plan_s1),
+    .rp_pk_grant_s1    (rp_pk_grant_s1),
+    .pk_rp_valid_s3    (pk_rp_valid_s3),
+    .pk_rp_half1_s3    (pk_rp_half1_s3),
+    .rp_cc_valid_s3    (rp_cc_valid_s3),
+    .rp_cc_half1_s3    (rp_cc_half1_s3),
+    .rp_cc_data_s3     (rp_cc_data_s3),
+    .cc_rx_valid_r3    (cc_rx_valid_r3),
+    .cc_rx_half1_r3    (cc_rx_half1_r3),
+    .rp_up_done_r3     (rp_up_done_r3),
+    .rp_up_accept_r3   (rp_up_accept_r3),
+    .rp_flt_evt        (rp_flt_evt),
+    .rb_read           (rb_read),
+    .rb_write          (rb_write),
+    .used              (used),
+    .next_q            (next_q),
+    .send_q            (send_q)
+);

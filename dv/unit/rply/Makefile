@@ -1,0 +1,37 @@
+# Replay unit test
+
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+UNIT := $(ROOT)/dv/unit/rply
+BUILD := $(ROOT)/build/rply/unit
+VERILATOR ?= verilator
+SEED ?= 1
+RUN_ARGS ?= +verilator+rand+reset+2 +seed=$(SEED)
+
+SOURCES := $(addprefix $(ROOT)/,$(shell cat $(UNIT)/rply.f))
+HARNESS := $(UNIT)/tb_qd_rply.cpp
+
+.PHONY: all test run build lint clean
+
+all: test
+
+build: $(BUILD)/Vqd_rply_tb
+
+$(BUILD)/Vqd_rply_tb: $(SOURCES) $(HARNESS) $(UNIT)/rply.f
+	@mkdir -p $(BUILD)
+	@echo "Building the replay testbench in $(BUILD)"
+	cd $(ROOT) && $(VERILATOR) --cc --exe --build -j 2 --assert \
+	  --x-assign unique --x-initial unique -Wno-fatal \
+	  -f $(UNIT)/rply.f --top-module qd_rply_tb $(HARNESS) \
+	  -CFLAGS -O1 -Mdir $(BUILD) -o Vqd_rply_tb > $(BUILD).log 2>&1 || (cat $(BUILD).log; exit 1)
+
+test run: build
+	$(BUILD)/Vqd_rply_tb $(RUN_ARGS)
+
+lint:
+	cd $(ROOT) && $(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM \
+	  rtl/pkg/qd_pkg.sv rtl/prim/qd_secded_pkg.sv rtl/prim/qd_secded_enc.sv rtl/prim/qd_secded_dec.sv \
+	  rtl/models/fakeram7_*.sv rtl/prim/qd_ram_1p.sv \
+	  rtl/link/qd_rply_rb.sv rtl/link/qd_rply_rx.sv rtl/link/qd_rply.sv --top-module qd_rply
+
+clean:
+	rm -rf $(BUILD) $(BUILD).log

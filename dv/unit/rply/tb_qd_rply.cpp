@@ -1,0 +1,697 @@
+// Replay unit testbench
+
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vqd_rply_tb.h"
+#include "Vqd_rply_tb__Dpi.h"
+#include "svdpi.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kWords = 32;
+constexpr int kSeqMask = 0xff;
+constexpr int kLatency = 30;
+constexpr int kSidebandLatency = 50;
+constexpr int kCodeBits = 72;
+
+// Event bits of qd_rp_evt_t, most significant field first
+enum Event {
+  kRbUncorrectable = 0,
+  kRbCorrected,
+  kRetrainReq,
+  kTimerExpiry,
+  kReplay,
+  kNakRcvd,
+  kNakSent,
+  kCrcErrH1,
+  kCrcErrH0,
+  kEvents
+};
+
+struct Half {
+  bool half1 = false;
+  bool bad = false;
+  uint32_t w[kWords] = {};
+  int stream() const { return w[0] & 3; }
+  int seq() const { return (w[0] >> 2) & kSeqMask; }
+  int ack() const { return (w[0] >> 10) & kSeqMask; }
+  bool nak() const { return (w[0] >> 18) & 1; }
+};
+
+struct InFlight {
+  long due = 0;
+  Half half;
+};
+
+uint32_t mix(uint64_t x) {
+  x ^= x >> 33;
+  x *= 0xff51afd7ed558ccdULL;
+  x ^= x >> 33;
+  x *= 0xc4ceb9fe1a85ec53ULL;
+  x ^= x >> 33;
+  return static_cast<uint32_t>(x);
+}
+
+// Build the halves the packer model offers for one flit
+void make_flit(int side, uint64_t serial, Half& h0, Half& h1) {
+  for (int i = 0; i < kWords; i++) {
+    h0.w[i] = mix((serial << 8) ^ (side << 6) ^ i);
+    h1.w[i] = mix((serial << 8) ^ (side << 6) ^ 0x20 ^ i);
+  }
+  // Header: payload stream, seq, ack and nak zero, the rest random
+  h0.w[0] = (h0.w[0] & ~0x7ffffu) | 1u;
+  h0.w[2] = static_cast<uint32_t>(serial);
+  h0.w[3] = static_cast<uint32_t>(side);
+  h1.w[0] = static_cast<uint32_t>(serial);
+  h0.w[31] = 0;
+  h1.w[31] = 0;
+  h0.half1 = false;
+  h1.half1 = true;
+}
+
+struct Scenario {
+  std::string name;
+  uint64_t seed = 1;
+  bool x8 = false;
+  long traffic = 4000;
+  double fill = 0.8;
+  double loss[2] = {0.0, 0.0};
+  int timeout = 256;
+  long drain_limit = 60000;
+  // Optional hooks: per-cycle control and a corruption choice per transmitted half
+  std::function<void(class Bench&)> hook;
+  std::function<bool(class Bench&, int, const Half&)> corrupt;
+  std::function<bool(class Bench&)> verdict;
+};
+
+class Bench {
+ public:
+  explicit Bench(const Scenario& sc) : sc_(sc), rng_(sc.seed), ctx_(new VerilatedContext) {
+    ctx_->randReset(2);
+    ctx_->fatalOnError(false);
+    top_.reset(new Vqd_rply_tb{ctx_.get()});
+    svSetScope(svGetScopeFromName("TOP.qd_rply_tb"));
+  }
+
+  // Public state for the hooks
+  long cycle = 0;
+  bool link_up = true;
+  bool active[2] = {true, true};
+  bool flush[2] = {false, false};
+  long evt_count[2][kEvents] = {};
+  long evt_first[2][kEvents] = {};
+  long retrain_cycles[2][4] = {};
+  long plans_stalled[2] = {};
+  long accepted[2] = {};
+  long generated[2] = {};
+  long bad_streams[2] = {};
+  long naks_on_wire[2] = {};
+  long sent_new_seq_count[2][256] = {};
+  std::vector<long> replay_cycles[2];
+  bool traffic_on = true;
+  int errors = 0;
+
+  void fail(const char* fmt, ...) {
+    if (errors < 10) {
+      va_list args;
+      va_start(args, fmt);
+      std::printf("  FAIL %s cycle %ld: ", sc_.name.c_str(), cycle);
+      std::vprintf(fmt, args);
+      std::printf("\n");
+      va_end(args);
+    }
+    errors++;
+  }
+
+  bool empty(int side) const { return (top_->empty >> side) & 1; }
+  int next_seq(int side) const { return (top_->next_seq >> (8 * side)) & kSeqMask; }
+  void flip(int side, int row, int bit) { flip_bit(side, row, bit); }
+
+  // Start a resynchronization round: each die sends its next expected number over the sideband
+  void start_round() {
+    for (int side = 0; side < 2; side++) {
+      sync_due_[1 - side] = cycle + kSidebandLatency;
+      sync_val_[1 - side] = next_seq(side);
+    }
+    round_open_ = true;
+  }
+
+  // Take the link down, losing every half on the wire, and bring it up after a while
+  void link_down(long duration) {
+    link_up = false;
+    up_at_ = cycle + duration;
+    for (int d = 0; d < 2; d++) {
+      wire_[d].clear();
+      framed_[d] = false;
+    }
+    active[0] = active[1] = false;
+    round_open_ = false;
+    sync_due_[0] = sync_due_[1] = -1;
+  }
+
+  // Reset the link on both dies: flush, and start both sequences again
+  void link_reset(long duration) {
+    link_down(duration);
+    flush[0] = flush[1] = true;
+    flush_until_ = cycle + 20;
+  }
+
+  bool run() {
+    reset();
+    long end = sc_.traffic;
+    long limit = sc_.traffic + sc_.drain_limit;
+    while (cycle < limit) {
+      traffic_on = cycle < end;
+      if (sc_.hook) sc_.hook(*this);
+      link_control();
+      step();
+      if (cycle >= end && drained()) break;
+    }
+    if (cycle >= limit)
+      std::printf("  empty %d, link up %d, round open %d, packer %zu/%zu\n", top_->empty, link_up, round_open_,
+                  packer_[0].size(), packer_[1].size());
+    if (cycle >= limit) fail("did not drain: generated %ld/%ld accepted %ld/%ld", generated[0], generated[1],
+                             accepted[1], accepted[0]);
+    for (int s = 0; s < 2; s++) {
+      if (delivered_serial_[1 - s] != next_serial_[s])
+        fail("side %d delivered %llu of %llu flits", 1 - s, (unsigned long long)delivered_serial_[1 - s],
+             (unsigned long long)next_serial_[s]);
+    }
+    if (sc_.verdict && !sc_.verdict(*this)) fail("scenario verdict failed");
+    if (ctx_->gotError()) fail("assertion failed");
+    top_->final();
+    std::printf("  %s: %ld cycles, flits %ld/%ld, replays %ld/%ld, naks %ld/%ld, timer %ld/%ld, crc errors %ld/%ld\n",
+                sc_.name.c_str(), cycle, generated[0], generated[1], evt_count[0][kReplay], evt_count[1][kReplay],
+                evt_count[0][kNakSent], evt_count[1][kNakSent], evt_count[0][kTimerExpiry],
+                evt_count[1][kTimerExpiry], evt_count[0][kCrcErrH0] + evt_count[0][kCrcErrH1],
+                evt_count[1][kCrcErrH0] + evt_count[1][kCrcErrH1]);
+    return errors == 0;
+  }
+
+ private:
+  Scenario sc_;
+  std::mt19937_64 rng_;
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<Vqd_rply_tb> top_;
+  std::deque<InFlight> wire_[2];
+  bool framed_[2] = {true, true};
+  long up_at_ = -1;
+  long flush_until_ = -1;
+  bool round_open_ = false;
+  long sync_due_[2] = {-1, -1};
+  int sync_val_[2] = {};
+  long adv_count_[2] = {};
+  std::map<long, std::pair<Half, uint64_t>> packer_[2];
+  uint64_t next_serial_[2] = {};
+  uint64_t delivered_serial_[2] = {};
+  std::map<uint64_t, std::pair<Half, Half>> sent_[2];
+  std::map<long, Half> rx_r1_[2];
+  Half last_h0_[2];
+  bool have_h0_[2] = {};
+  int model_expected_[2] = {};
+  bool model_h0_ok_[2] = {};
+
+  bool chance(double p) { return p > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
+
+  bool drained() const {
+    if (!link_up || round_open_ || flush[0] || flush[1]) return false;
+    for (int s = 0; s < 2; s++) {
+      if (!((top_->empty >> s) & 1)) return false;
+      if (delivered_serial_[1 - s] != next_serial_[s]) return false;
+      if (!packer_[s].empty()) return false;
+    }
+    return true;
+  }
+
+  void reset() {
+    top_->clk = 0;
+    top_->rst_n = 0;
+    top_->cfg_timeout = sc_.timeout;
+    top_->adv = 3;
+    top_->eval();
+    top_->clk = 1;
+    top_->eval();
+    top_->clk = 0;
+    top_->rst_n = 1;
+    top_->eval();
+  }
+
+  void link_control() {
+    if (flush_until_ >= 0 && cycle >= flush_until_) {
+      flush[0] = flush[1] = false;
+      flush_until_ = -1;
+      for (int s = 0; s < 2; s++) {
+        // Discard what was in flight: the new session starts with the next flit generated
+        packer_[s].clear();
+        sent_[s].clear();
+        delivered_serial_[1 - s] = next_serial_[s];
+        model_expected_[1 - s] = 0;
+        have_h0_[1 - s] = false;
+        rx_r1_[1 - s].clear();
+      }
+    }
+    if (!link_up && cycle >= up_at_ && flush_until_ < 0) {
+      link_up = true;
+      start_round();
+    }
+    for (int s = 0; s < 2; s++) {
+      top_->sync_valid &= ~(1u << s);
+      if (sync_due_[s] >= 0 && cycle == sync_due_[s]) {
+        top_->sync_valid |= 1u << s;
+        top_->sync_seq = (top_->sync_seq & ~(0xffu << (8 * s))) | (static_cast<uint32_t>(sync_val_[s]) << (8 * s));
+        sync_due_[s] = -2;
+      }
+    }
+    if (round_open_ && sync_due_[0] == -2 && sync_due_[1] == -2 && empty(0) && empty(1)) {
+      round_open_ = false;
+      active[0] = active[1] = true;
+    }
+  }
+
+  void step() {
+    bool adv_now[2];
+    for (int s = 0; s < 2; s++) adv_now[s] = !sc_.x8 || (cycle % 2 == 0);
+    top_->adv = (adv_now[0] ? 1 : 0) | (adv_now[1] ? 2 : 0);
+    // Leave the active state at the end, as for a resynchronization, so that rp_lsm_empty can rise
+    bool hold = !traffic_on;
+    top_->active = (active[0] && !hold ? 1 : 0) | (active[1] && !hold ? 2 : 0);
+    top_->flush = (flush[0] ? 1 : 0) | (flush[1] ? 2 : 0);
+
+    // Drive the packer halves due at this advance
+    for (int s = 0; s < 2; s++) {
+      auto it = packer_[s].find(adv_count_[s]);
+      bool valid = it != packer_[s].end();
+      top_->pk_valid = (top_->pk_valid & ~(1u << s)) | ((valid ? 1u : 0u) << s);
+      const Half* h = valid ? &it->second.first : nullptr;
+      top_->pk_half1 = (top_->pk_half1 & ~(1u << s)) | (((valid && h->half1) ? 1u : 0u) << s);
+      for (int i = 0; i < kWords; i++) top_->pk_data[s * kWords + i] = valid ? h->w[i] : 0;
+    }
+
+    // Deliver received halves at r1
+    for (int d = 0; d < 2; d++) {
+      int r = 1 - d;
+      bool valid = !wire_[d].empty() && wire_[d].front().due == cycle;
+      top_->rx_valid = (top_->rx_valid & ~(1u << r)) | ((valid ? 1u : 0u) << r);
+      if (valid) {
+        const Half& h = wire_[d].front().half;
+        top_->rx_half1 = (top_->rx_half1 & ~(1u << r)) | ((h.half1 ? 1u : 0u) << r);
+        for (int i = 0; i < kWords; i++) top_->rx_data[r * kWords + i] = h.w[i];
+        rx_r1_[r][cycle] = h;
+        wire_[d].pop_front();
+      }
+    }
+
+    top_->clk = 0;
+    top_->eval();
+
+    // Compare the receive sequence state with the model
+    for (int r = 0; r < 2; r++) {
+      if (!flush[r] && next_seq(r) != model_expected_[r])
+        fail("side %d next_seq %d, model %d", r, next_seq(r), model_expected_[r]);
+    }
+
+    for (int s = 0; s < 2; s++) {
+      observe_tx(s, adv_now[s]);
+      observe_rx(s);
+      uint32_t evt = (top_->evt >> (9 * s)) & 0x1ff;
+      for (int e = 0; e < kEvents; e++) {
+        if ((evt >> e) & 1) {
+          if (evt_count[s][e] == 0) evt_first[s][e] = cycle;
+          evt_count[s][e]++;
+        }
+      }
+      if ((evt >> kReplay) & 1) replay_cycles[s].push_back(cycle);
+      if ((top_->retrain_req >> s) & 1) {
+        if (evt_count[s][kRetrainReq] <= 4) retrain_cycles[s][evt_count[s][kRetrainReq] - 1] = cycle;
+      }
+      if ((top_->bad_stream >> s) & 1) bad_streams[s]++;
+      if (adv_now[s]) adv_count_[s]++;
+    }
+
+    top_->clk = 1;
+    top_->eval();
+    cycle++;
+  }
+
+  void observe_tx(int s, bool adv) {
+    if (!adv) return;
+    bool plan = (top_->plan >> s) & 1;
+    bool grant = (top_->grant >> s) & 1;
+    if (plan && active[s] && !grant) plans_stalled[s]++;
+    if (plan && grant) {
+      if (traffic_on && chance(sc_.fill)) {
+        Half h0, h1;
+        make_flit(s, next_serial_[s], h0, h1);
+        sent_[s][next_serial_[s]] = {h0, h1};
+        packer_[s][adv_count_[s] + 2] = {h0, next_serial_[s]};
+        packer_[s][adv_count_[s] + 3] = {h1, next_serial_[s]};
+        next_serial_[s]++;
+        generated[s]++;
+      }
+    }
+    packer_[s].erase(adv_count_[s]);
+
+    // Put the transmitted half on the wire
+    if (!((top_->tx_valid >> s) & 1)) return;
+    Half h;
+    h.half1 = (top_->tx_half1 >> s) & 1;
+    for (int i = 0; i < kWords; i++) h.w[i] = top_->tx_data[s * kWords + i];
+    if (!h.half1 && h.nak()) naks_on_wire[s]++;
+    if (!h.half1 && h.stream() == 1) sent_new_seq_count[s][h.seq()]++;
+    if (!link_up) return;
+    if (!framed_[s]) {
+      if (h.half1) return;
+      framed_[s] = true;
+    }
+    bool hit = chance(sc_.loss[s] / 2);
+    if (sc_.corrupt && sc_.corrupt(*this, s, h)) hit = true;
+    if (hit) {
+      int bit = static_cast<int>(rng_() % 992);
+      h.w[bit / 32] ^= 1u << (bit % 32);
+      h.bad = true;
+    }
+    wire_[s].push_back({cycle + kLatency, h});
+  }
+
+  // Check each flit decision against the model of the receiver
+  void observe_rx(int r) {
+    int sender = 1 - r;
+    bool done = (top_->done >> r) & 1;
+    bool accept = (top_->accept >> r) & 1;
+    auto it = rx_r1_[r].find(cycle - 2);
+    bool expect_done = it != rx_r1_[r].end() && it->second.half1;
+    if (it != rx_r1_[r].end() && !it->second.half1) {
+      last_h0_[r] = it->second;
+      have_h0_[r] = true;
+    }
+    if (done != expect_done) fail("side %d done %d, expected %d", r, done, expect_done);
+    if (it != rx_r1_[r].end()) rx_r1_[r].erase(it);
+    if (!expect_done) {
+      if (accept) fail("side %d accept without done", r);
+      return;
+    }
+    const Half& h0 = last_h0_[r];
+    const Half& h1 = it->second;
+    bool model = !flush[r] && have_h0_[r] && !h0.bad && !h1.bad && h0.stream() == 1 && h0.seq() == model_expected_[r];
+    have_h0_[r] = false;
+    if (accept != model) {
+      fail("side %d accept %d, model %d (seq %d expected %d, bad %d/%d)", r, accept, model, h0.seq(),
+           model_expected_[r], h0.bad, h1.bad);
+      return;
+    }
+    if (!accept) return;
+    model_expected_[r] = (model_expected_[r] + 1) & kSeqMask;
+    accepted[r]++;
+    uint64_t serial = h0.w[2];
+    if (serial != (delivered_serial_[r] & 0xffffffffu)) {
+      fail("side %d accepted serial %llu, expected %llu", r, (unsigned long long)serial,
+           (unsigned long long)delivered_serial_[r]);
+      return;
+    }
+    auto ref = sent_[sender].find(delivered_serial_[r]);
+    if (ref == sent_[sender].end()) {
+      fail("side %d accepted serial %llu that was never sent", r, (unsigned long long)serial);
+      return;
+    }
+    for (int i = 0; i < 31; i++) {
+      uint32_t mask = (i == 0) ? ~0x7fffcu : ~0u;
+      if ((h0.w[i] ^ ref->second.first.w[i]) & mask) fail("side %d serial %llu half 0 word %d differs", r,
+                                                         (unsigned long long)serial, i);
+      if (h1.w[i] != ref->second.second.w[i]) fail("side %d serial %llu half 1 word %d differs", r,
+                                                   (unsigned long long)serial, i);
+    }
+    sent_[sender].erase(ref);
+    delivered_serial_[r]++;
+  }
+};
+
+// Build the scenario list
+std::vector<Scenario> scenarios(uint64_t seed) {
+  std::vector<Scenario> list;
+  auto add = [&](Scenario sc) {
+    sc.seed = seed * 1000 + list.size();
+    list.push_back(sc);
+  };
+
+  {
+    Scenario sc;
+    sc.name = "clean_x16";
+    sc.verdict = [](Bench& b) {
+      return b.evt_count[0][kReplay] == 0 && b.evt_count[1][kReplay] == 0 && b.naks_on_wire[0] == 0 &&
+             b.naks_on_wire[1] == 0 && b.generated[0] > 1000;
+    };
+    add(sc);
+  }
+  {
+    Scenario sc;
+    sc.name = "clean_x8";
+    sc.x8 = true;
+    sc.verdict = [](Bench& b) { return b.evt_count[0][kReplay] == 0 && b.generated[0] > 500; };
+    add(sc);
+  }
+  {
+    // The only ack for a full buffer is lost once, and the next flit carries it
+    Scenario sc;
+    sc.name = "full_buffer_ack_lost_once";
+    sc.fill = 1.0;
+    sc.traffic = 1500;
+    sc.timeout = 2000;
+    auto first = std::make_shared<bool>(true);
+    sc.corrupt = [first](Bench& b, int s, const Half& h) {
+      if (s != 1) return false;
+      if (b.cycle >= 100 && b.cycle < 500) return true;
+      if (b.cycle >= 500 && *first && !h.half1) {
+        *first = false;
+        return true;
+      }
+      return false;
+    };
+    sc.verdict = [](Bench& b) {
+      return b.plans_stalled[0] > 20 && b.evt_count[0][kTimerExpiry] == 0 && b.evt_count[0][kReplay] == 0;
+    };
+    add(sc);
+  }
+  {
+    // The acks stay lost until the timer replays the full buffer
+    Scenario sc;
+    sc.name = "full_buffer_timer";
+    sc.fill = 1.0;
+    sc.traffic = 1500;
+    sc.corrupt = [](Bench& b, int s, const Half&) { return s == 1 && b.cycle >= 100 && b.cycle < 800; };
+    sc.verdict = [](Bench& b) {
+      return b.plans_stalled[0] > 20 && b.evt_count[0][kTimerExpiry] >= 1 && b.evt_count[0][kRetrainReq] == 0 &&
+             b.evt_count[1][kNakSent] == 0;
+    };
+    add(sc);
+  }
+  {
+    // NAKs whose replays cross the sequence wrap
+    Scenario sc;
+    sc.name = "nak_across_wrap";
+    sc.fill = 1.0;
+    sc.traffic = 3000;
+    auto hits = std::make_shared<int>(0);
+    sc.corrupt = [hits](Bench& b, int s, const Half& h) {
+      if (s != 0 || h.half1 || h.stream() != 1) return false;
+      if (*hits == 0 && h.seq() == 255 && b.sent_new_seq_count[0][255] == 1) {
+        (*hits)++;
+        return true;
+      }
+      if (*hits == 1 && h.seq() == 0 && b.sent_new_seq_count[0][0] >= 3) {
+        (*hits)++;
+        return true;
+      }
+      return false;
+    };
+    sc.verdict = [hits](Bench& b) {
+      return *hits == 2 && b.evt_count[0][kNakRcvd] == 2 && b.evt_count[0][kReplay] == 2 &&
+             b.evt_count[0][kTimerExpiry] == 0;
+    };
+    add(sc);
+  }
+  {
+    // Four replays without progress ask for a retrain
+    Scenario sc;
+    sc.name = "four_replays_retrain";
+    sc.traffic = 3500;
+    sc.corrupt = [](Bench& b, int s, const Half&) { return s == 0 && b.cycle >= 500 && b.cycle < 2200; };
+    sc.verdict = [](Bench& b) {
+      if (b.evt_count[0][kRetrainReq] < 1) return false;
+      long first = b.retrain_cycles[0][0];
+      int before = 0;
+      for (long c : b.replay_cycles[0]) {
+        if (c >= 500 && c <= first) before++;
+      }
+      std::printf("  retrain request at cycle %ld after %d replays\n", first, before);
+      return before == 4;
+    };
+    add(sc);
+  }
+  {
+    // A single-bit error in a replayed half is corrected
+    Scenario sc;
+    sc.name = "rb_single_bit";
+    sc.fill = 1.0;
+    sc.traffic = 1500;
+    auto done = std::make_shared<bool>(false);
+    sc.corrupt = [done](Bench& b, int s, const Half& h) {
+      if (s != 0 || *done || h.half1 || h.stream() != 1 || h.seq() != 40) return false;
+      *done = true;
+      b.flip(0, 80, 5 * kCodeBits + 17);
+      b.flip(0, 81, 9 * kCodeBits + 3);
+      return true;
+    };
+    sc.verdict = [](Bench& b) {
+      return b.evt_count[0][kRbCorrected] == 2 && b.evt_count[0][kRbUncorrectable] == 0 &&
+             b.evt_count[0][kReplay] == 1;
+    };
+    add(sc);
+  }
+  {
+    // A double-bit error is fatal, the peer never accepts the half, and a link reset recovers
+    Scenario sc;
+    sc.name = "rb_double_bit";
+    sc.fill = 1.0;
+    sc.traffic = 2500;
+    auto done = std::make_shared<bool>(false);
+    auto reset_done = std::make_shared<bool>(false);
+    sc.corrupt = [done](Bench& b, int s, const Half& h) {
+      if (s != 0 || *done || h.half1 || h.stream() != 1 || h.seq() != 40) return false;
+      *done = true;
+      b.flip(0, 80, 5 * kCodeBits + 17);
+      b.flip(0, 80, 5 * kCodeBits + 40);
+      return true;
+    };
+    sc.hook = [reset_done](Bench& b) {
+      // Reset the link a while after the fatal error, as the sideband would
+      if (!*reset_done && b.evt_count[0][kRbUncorrectable] > 0 && b.cycle > b.evt_first[0][kRbUncorrectable] + 100) {
+        *reset_done = true;
+        b.link_reset(200);
+      }
+    };
+    sc.verdict = [](Bench& b) {
+      std::printf("  uncorrectable %ld, peer bad stream %ld, accepted %ld\n", b.evt_count[0][kRbUncorrectable],
+                  b.bad_streams[1], b.accepted[1]);
+      return b.evt_count[0][kRbUncorrectable] == 1 && b.bad_streams[1] >= 1 && b.accepted[1] > 300;
+    };
+    add(sc);
+  }
+  {
+    // An error in an idle flit makes a NAK with nothing to replay
+    Scenario sc;
+    sc.name = "idle_error";
+    sc.fill = 0.0;
+    sc.traffic = 1000;
+    auto hits = std::make_shared<int>(0);
+    sc.corrupt = [hits](Bench& b, int s, const Half& h) {
+      if (s != 0 || b.cycle < 301 || *hits > 0 || h.half1) return false;
+      ++*hits;
+      return true;
+    };
+    sc.verdict = [hits](Bench& b) {
+      return *hits == 1 && b.evt_count[1][kNakSent] == 1 && b.evt_count[0][kNakRcvd] == 1 &&
+             b.evt_count[0][kReplay] == 0;
+    };
+    add(sc);
+  }
+  {
+    Scenario sc;
+    sc.name = "random_loss_1e-2";
+    sc.traffic = 30000;
+    sc.loss[0] = sc.loss[1] = 0.01;
+    sc.verdict = [](Bench& b) { return b.evt_count[0][kReplay] > 10 && b.evt_count[1][kReplay] > 10; };
+    add(sc);
+  }
+  {
+    Scenario sc;
+    sc.name = "random_loss_1e-3";
+    sc.traffic = 60000;
+    sc.loss[0] = sc.loss[1] = 0.001;
+    sc.verdict = [](Bench& b) { return b.evt_count[0][kReplay] > 2 && b.evt_count[1][kReplay] > 2; };
+    add(sc);
+  }
+  {
+    Scenario sc;
+    sc.name = "random_loss_x8_1e-2";
+    sc.x8 = true;
+    sc.traffic = 30000;
+    sc.loss[0] = sc.loss[1] = 0.01;
+    sc.verdict = [](Bench& b) { return b.evt_count[0][kReplay] > 5 && b.evt_count[1][kReplay] > 5; };
+    add(sc);
+  }
+  {
+    Scenario sc;
+    sc.name = "heavy_loss_1e-1";
+    sc.traffic = 20000;
+    sc.loss[0] = sc.loss[1] = 0.1;
+    add(sc);
+  }
+  {
+    // Retrains in mid-traffic, one of them during the resynchronization round of another
+    Scenario sc;
+    sc.name = "retrain_resync";
+    sc.traffic = 12000;
+    sc.loss[0] = sc.loss[1] = 0.01;
+    sc.hook = [](Bench& b) {
+      if (b.cycle == 2000 || b.cycle == 6000 || b.cycle == 6330) b.link_down(300);
+    };
+    add(sc);
+  }
+  {
+    // A link reset in mid-traffic empties both dies and restarts the sequence numbers
+    Scenario sc;
+    sc.name = "link_reset";
+    sc.traffic = 8000;
+    sc.loss[0] = sc.loss[1] = 0.01;
+    auto checked = std::make_shared<int>(0);
+    sc.hook = [checked](Bench& b) {
+      if (b.cycle == 3000) b.link_reset(300);
+      if (b.cycle == 3010) {
+        for (int s = 0; s < 2; s++) {
+          if (b.empty(s) && b.next_seq(s) == 0) ++*checked;
+        }
+      }
+    };
+    sc.verdict = [checked](Bench&) { return *checked == 2; };
+    add(sc);
+  }
+  return list;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  const char* only = nullptr;
+  for (int i = 1; i < argc; i++) {
+    if (!std::strncmp(argv[i], "+seed=", 6)) seed = std::strtoull(argv[i] + 6, nullptr, 10);
+    if (!std::strncmp(argv[i], "+only=", 6)) only = argv[i] + 6;
+  }
+  int passed = 0;
+  int failed = 0;
+  for (auto& sc : scenarios(seed)) {
+    if (only && sc.name != only) continue;
+    std::printf("Running %s\n", sc.name.c_str());
+    std::fflush(stdout);
+    Bench bench(sc);
+    bool ok = bench.run();
+    std::printf("%s %s\n", ok ? "PASS" : "FAIL", sc.name.c_str());
+    std::fflush(stdout);
+    (ok ? passed : failed)++;
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

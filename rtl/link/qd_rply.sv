@@ -1,0 +1,401 @@
+// Replay unit
+
+module qd_rply
+  import qd_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    lsm_tx_adv,
+    input  logic       [      15:0] cfg_rp_timeout,
+    // Link state
+    input  logic                    lsm_rp_active,
+    input  logic                    lsm_rp_flush,
+    input  logic                    lsm_rp_sync_valid,
+    input  logic       [ SEQ_W-1:0] lsm_rp_sync_seq,
+    output logic       [ SEQ_W-1:0] rp_lsm_next_seq,
+    output logic                    rp_lsm_empty,
+    output logic                    rp_lsm_retrain_req,
+    output logic                    rp_lsm_fatal,
+    // Packer
+    output logic                    rp_pk_plan_s1,
+    output logic                    rp_pk_grant_s1,
+    input  logic                    pk_rp_valid_s3,
+    input  logic                    pk_rp_half1_s3,
+    input  logic       [HALF_W-1:0] pk_rp_data_s3,
+    // CRC generator
+    output logic                    rp_cc_valid_s3,
+    output logic                    rp_cc_half1_s3,
+    output logic       [HALF_W-1:0] rp_cc_data_s3,
+    output logic       [ SEQ_W-1:0] rp_cc_ack_s4,
+    output logic                    rp_cc_nak_s4,
+    // Receive
+    input  logic                    lsm_rp_rx_valid_r1,
+    input  logic                    lsm_rp_rx_half1_r1,
+    input  logic       [ HDR_W-1:0] lsm_rp_rx_hdr_r1,
+    input  logic                    cc_rx_valid_r3,
+    input  logic                    cc_rx_half1_r3,
+    input  logic                    cc_rx_good_r3,
+    output logic                    rp_up_done_r3,
+    output logic                    rp_up_accept_r3,
+    output logic                    rp_lsm_bad_stream,
+    // Events for the counters
+    output qd_rp_evt_t              rp_flt_evt
+);
+
+  localparam int unsigned ROW_W = $clog2(2 * RPLY_FLITS);
+  localparam int unsigned IDX_W = $clog2(RPLY_FLITS);
+  localparam int unsigned TIMER_W = 16;
+  localparam int unsigned TRIES_W = 3;
+  localparam logic [TRIES_W-1:0] RETRAIN_TRIES = 3'd4;
+
+  typedef struct packed {
+    logic             grant;
+    logic             replay;
+    logic [SEQ_W-1:0] seq;
+  } qd_rply_slot_t;
+
+  // Flit phase and slots
+  logic                        phase_q;
+  logic                        plan;
+  qd_rply_slot_t               slot_plan;
+  qd_rply_slot_t               slot_s2_q;
+  logic                        grant_s3_q;
+  logic                        replay_s3_q;
+
+  // Sequence state
+  logic          [  SEQ_W-1:0] next_q;
+  logic          [  SEQ_W-1:0] base_q;
+  logic          [  SEQ_W-1:0] send_q;
+  logic          [  SEQ_W-1:0] start_q;
+  logic          [  SEQ_W-1:0] used;
+  logic                        running;
+  logic                        room;
+  logic                        grant;
+  logic                        replay_go;
+
+  // New flits at s3
+  logic                        take_new;
+  logic                        send_new;
+  logic                        new_h1_q;
+  logic                        send_new_h1_q;
+  logic          [  IDX_W-1:0] new_seq_q;
+  logic          [ HALF_W-1:0] new_half;
+
+  // Replay buffer
+  logic                        rb_read;
+  logic                        rb_write;
+  logic          [  ROW_W-1:0] rb_row;
+  logic          [ HALF_W-1:0] rb_rdata;
+  logic                        rb_rdata_bad;
+  logic                        rb_corrected;
+  logic                        rb_uncorrectable;
+
+  // Transmit stage 4
+  logic                        valid_s4_q;
+  logic                        half1_s4_q;
+  logic                        nak_sent;
+
+  // Receive side
+  logic          [  SEQ_W-1:0] rx_ack;
+  logic                        rx_nak;
+  logic                        peer_valid_r4;
+  logic          [  SEQ_W-1:0] peer_ack_r4;
+  logic                        peer_nak_r4;
+  logic                        rx_bad_stream;
+  logic                        rx_crc_err_h0;
+  logic                        rx_crc_err_h1;
+
+  // Acks, naks, timer and resynchronization
+  logic          [  SEQ_W-1:0] ack_start;
+  logic          [  SEQ_W-1:0] ack_span;
+  logic                        ack_in_window;
+  logic                        ack_progress;
+  logic                        nak_taken;
+  logic          [  SEQ_W-1:0] sync_span;
+  logic                        sync_in_window;
+  logic          [  SEQ_W-1:0] sync_start;
+  logic          [TIMER_W-1:0] timer_q;
+  logic                        timer_expire;
+  logic                        timer_clear;
+  logic                        restart;
+  logic          [  SEQ_W-1:0] restart_seq;
+  logic                        replay_event;
+  logic          [TRIES_W-1:0] tries_q;
+  logic          [TRIES_W-1:0] tries_next;
+  logic                        retrain;
+  qd_rp_evt_t                  evt_q;
+
+  // Toggle the flit phase. Half 0 of the slot planned now reaches s3 two advances later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= 1'b0;
+    end else if (lsm_tx_adv) begin
+      phase_q <= !phase_q;
+    end
+  end
+
+  assign plan = !phase_q;
+
+  // Count stored flits
+  assign used = next_q - base_q;
+  assign running = (send_q != next_q);
+  assign room = (used + SEQ_W'(grant_s3_q)) < SEQ_W'(RPLY_FLITS);
+
+  // Plan the slot. A replay may not follow a granted slot at once, because its reads would meet
+  // that slot's writes on the one RAM port.
+  assign grant = plan && lsm_rp_active && !lsm_rp_flush && room && !running;
+  assign replay_go = plan && !lsm_rp_flush && running && !grant_s3_q;
+
+  always_comb begin
+    slot_plan        = '0;
+    slot_plan.grant  = grant;
+    slot_plan.replay = replay_go;
+    slot_plan.seq    = send_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_s2_q   <= '0;
+      grant_s3_q  <= 1'b0;
+      replay_s3_q <= 1'b0;
+    end else if (lsm_rp_flush) begin
+      slot_s2_q   <= '0;
+      grant_s3_q  <= 1'b0;
+      replay_s3_q <= 1'b0;
+    end else if (lsm_tx_adv) begin
+      if (plan) begin
+        slot_s2_q <= slot_plan;
+      end else begin
+        grant_s3_q  <= slot_s2_q.grant;
+        replay_s3_q <= slot_s2_q.replay;
+      end
+    end
+  end
+
+  assign rp_pk_plan_s1 = plan;
+  assign rp_pk_grant_s1 = grant;
+
+  // Take a granted flit at s3. It is stored even when a replay started after its grant, and then
+  // goes out with that replay instead of now.
+  assign take_new = plan && grant_s3_q && pk_rp_valid_s3 && !pk_rp_half1_s3 && !lsm_rp_flush;
+  assign send_new = take_new && !running;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      new_h1_q      <= 1'b0;
+      send_new_h1_q <= 1'b0;
+      new_seq_q     <= '0;
+    end else if (lsm_rp_flush) begin
+      new_h1_q      <= 1'b0;
+      send_new_h1_q <= 1'b0;
+    end else if (lsm_tx_adv && plan) begin
+      new_h1_q      <= take_new;
+      send_new_h1_q <= send_new;
+      new_seq_q     <= next_q[IDX_W-1:0];
+    end
+  end
+
+  // Insert the sequence number into a new half 0
+  always_comb begin
+    new_half = pk_rp_data_s3;
+    if (plan) begin
+      new_half[HDR_SEQ_LSB+:SEQ_W] = next_q;
+      new_half[1:0] = STREAM_PAYLOAD;
+    end
+  end
+
+  // Read a replayed half two advances ahead of s3 and write a new half at s3
+  assign rb_read  = (plan && replay_go) || (!plan && slot_s2_q.replay && !lsm_rp_flush);
+  assign rb_write = plan ? take_new : (new_h1_q && !lsm_rp_flush);
+
+  always_comb begin
+    if (plan) begin
+      rb_row = replay_go ? {send_q[IDX_W-1:0], 1'b0} : {next_q[IDX_W-1:0], 1'b0};
+    end else begin
+      rb_row = slot_s2_q.replay ? {slot_s2_q.seq[IDX_W-1:0], 1'b1} : {new_seq_q, 1'b1};
+    end
+  end
+
+  qd_rply_rb u_rb (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lsm_tx_adv         (lsm_tx_adv),
+      .rp_rb_read         (rb_read),
+      .rp_rb_write        (rb_write),
+      .rp_rb_row          (rb_row),
+      .rp_rb_wdata        (new_half),
+      .rb_rp_rdata        (rb_rdata),
+      .rb_rp_rdata_bad    (rb_rdata_bad),
+      .rb_rp_corrected    (rb_corrected),
+      .rb_rp_uncorrectable(rb_uncorrectable)
+  );
+
+  // Choose the half for the CRC stage. A replayed half that failed its check goes out as all ones,
+  // so the peer sees a reserved stream or invalid slot kinds and never accepts it.
+  always_comb begin
+    rp_cc_data_s3 = '0;
+    if (plan ? send_new : send_new_h1_q) begin
+      rp_cc_data_s3 = new_half;
+    end else if (replay_s3_q) begin
+      rp_cc_data_s3 = rb_rdata_bad ? '1 : rb_rdata;
+    end
+  end
+
+  assign rp_cc_valid_s3 = 1'b1;
+  assign rp_cc_half1_s3 = phase_q;
+
+  // Send the ack and nak at s4
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s4_q <= 1'b0;
+      half1_s4_q <= 1'b0;
+    end else if (lsm_tx_adv) begin
+      valid_s4_q <= rp_cc_valid_s3;
+      half1_s4_q <= rp_cc_half1_s3;
+    end
+  end
+
+  assign nak_sent = lsm_tx_adv && valid_s4_q && !half1_s4_q && rx_nak && !lsm_rp_flush;
+  assign rp_cc_ack_s4 = rx_ack;
+  assign rp_cc_nak_s4 = rx_nak;
+
+  qd_rply_rx u_rx (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lsm_rp_flush       (lsm_rp_flush),
+      .lsm_rp_rx_valid_r1 (lsm_rp_rx_valid_r1),
+      .lsm_rp_rx_half1_r1 (lsm_rp_rx_half1_r1),
+      .lsm_rp_rx_hdr_r1   (lsm_rp_rx_hdr_r1),
+      .cc_rx_valid_r3     (cc_rx_valid_r3),
+      .cc_rx_half1_r3     (cc_rx_half1_r3),
+      .cc_rx_good_r3      (cc_rx_good_r3),
+      .rp_up_done_r3      (rp_up_done_r3),
+      .rp_up_accept_r3    (rp_up_accept_r3),
+      .tx_rx_nak_sent     (nak_sent),
+      .rx_tx_ack          (rx_ack),
+      .rx_tx_nak          (rx_nak),
+      .rx_tx_next_seq     (rp_lsm_next_seq),
+      .rx_tx_peer_valid_r4(peer_valid_r4),
+      .rx_tx_peer_ack_r4  (peer_ack_r4),
+      .rx_tx_peer_nak_r4  (peer_nak_r4),
+      .rx_bad_stream      (rx_bad_stream),
+      .rx_crc_err_h0      (rx_crc_err_h0),
+      .rx_crc_err_h1      (rx_crc_err_h1)
+  );
+
+  // Check the peer's ack against the unacknowledged window
+  assign ack_start = peer_ack_r4 + SEQ_W'(1'b1);
+  assign ack_span = ack_start - base_q;
+  assign ack_in_window = peer_valid_r4 && (ack_span <= used);
+  assign ack_progress = ack_in_window && (ack_span != '0) && !lsm_rp_sync_valid;
+  assign nak_taken = ack_in_window && peer_nak_r4 && !lsm_rp_sync_valid &&
+      !(running && (ack_start == start_q));
+
+  // Free up to the peer's next expected number, or replay everything when it lies outside
+  assign sync_span = lsm_rp_sync_seq - base_q;
+  assign sync_in_window = (sync_span <= used);
+  assign sync_start = sync_in_window ? lsm_rp_sync_seq : base_q;
+
+  // Pick the replay start
+  assign timer_expire = (used != '0) && !ack_progress && !lsm_rp_sync_valid &&
+      ({1'b0, timer_q} + 17'd1 >= {1'b0, cfg_rp_timeout});
+  assign restart = lsm_rp_sync_valid || timer_expire || nak_taken;
+
+  always_comb begin
+    if (lsm_rp_sync_valid) begin
+      restart_seq = sync_start;
+    end else if (timer_expire) begin
+      restart_seq = base_q;
+    end else begin
+      restart_seq = ack_start;
+    end
+  end
+
+  assign replay_event = restart && (restart_seq != next_q) && !lsm_rp_flush;
+
+  // Update the sequence state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_q  <= '0;
+      base_q  <= '0;
+      send_q  <= '0;
+      start_q <= '0;
+    end else if (lsm_rp_flush) begin
+      next_q  <= '0;
+      base_q  <= '0;
+      send_q  <= '0;
+      start_q <= '0;
+    end else begin
+      if (lsm_tx_adv && take_new) begin
+        next_q <= next_q + SEQ_W'(1'b1);
+      end
+
+      if (lsm_rp_sync_valid && sync_in_window) begin
+        base_q <= lsm_rp_sync_seq;
+      end else if (ack_progress) begin
+        base_q <= ack_start;
+      end
+
+      if (restart) begin
+        send_q  <= restart_seq;
+        start_q <= restart_seq;
+      end else if (lsm_tx_adv && (replay_go || send_new)) begin
+        send_q <= send_q + SEQ_W'(1'b1);
+      end
+    end
+  end
+
+  // Run the replay timer while flits wait for an ack
+  assign timer_clear = lsm_rp_flush || (used == '0) || ack_progress || timer_expire ||
+      lsm_rp_sync_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timer_q <= '0;
+    end else if (timer_clear) begin
+      timer_q <= '0;
+    end else begin
+      timer_q <= timer_q + TIMER_W'(1'b1);
+    end
+  end
+
+  // Count replays without progress
+  assign tries_next = tries_q + TRIES_W'(1'b1);
+  assign retrain = replay_event && (tries_next == RETRAIN_TRIES) && !ack_progress &&
+      !lsm_rp_sync_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tries_q <= '0;
+    end else if (lsm_rp_flush || ack_progress || lsm_rp_sync_valid || retrain) begin
+      tries_q <= '0;
+    end else if (replay_event) begin
+      tries_q <= tries_next;
+    end
+  end
+
+  // Register the events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_q <= '0;
+    end else begin
+      evt_q.crc_err_h0       <= rx_crc_err_h0;
+      evt_q.crc_err_h1       <= rx_crc_err_h1;
+      evt_q.nak_sent         <= nak_sent;
+      evt_q.nak_rcvd         <= peer_valid_r4 && peer_nak_r4;
+      evt_q.replay           <= replay_event;
+      evt_q.timer_expiry     <= timer_expire && !lsm_rp_flush;
+      evt_q.retrain_req      <= retrain;
+      evt_q.rb_corrected     <= rb_corrected;
+      evt_q.rb_uncorrectable <= rb_uncorrectable;
+    end
+  end
+
+  assign rp_flt_evt         = evt_q;
+
+  assign rp_lsm_empty       = (used == '0) && !slot_s2_q.grant && !grant_s3_q;
+  assign rp_lsm_retrain_req = evt_q.retrain_req;
+  assign rp_lsm_fatal       = rb_uncorrectable;
+  assign rp_lsm_bad_stream  = rx_bad_stream;
+
+endmodule
