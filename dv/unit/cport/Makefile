@@ -1,0 +1,43 @@
+# Coherent port unit test
+
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+BUILD := $(ROOT)/build/cport
+VERILATOR ?= verilator
+SEEDS ?= 1 2 3 4
+CYCLES ?= 40000
+RUN_ARGS ?= +verilator+rand+reset+2
+
+SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/unit/cport/cport.f))
+HARNESS := $(ROOT)/dv/unit/cport/tb_qd_cport.cpp
+BIN := $(BUILD)/obj/Vqd_cport_tb
+
+.PHONY: all run build clean
+
+all: run
+
+build: $(BIN)
+
+$(BIN): $(SOURCES) $(HARNESS)
+	@mkdir -p $(BUILD)
+	@echo "Building the coherent port testbench in $(BUILD)"
+	cd $(ROOT) && $(VERILATOR) --cc --exe --build -j 2 --assert -Wno-fatal \
+	  --x-assign unique --x-initial unique -CFLAGS -O1 \
+	  -f dv/unit/cport/cport.f --top-module qd_cport_tb $(HARNESS) \
+	  -Mdir $(BUILD)/obj -o Vqd_cport_tb > $(BUILD)/build.log 2>&1 || (cat $(BUILD)/build.log; exit 1)
+
+# Every seed runs in turn; the overflow run expects the overflow pulses it provokes
+run: build
+	@passed=0; failed=0; \
+	for seed in $(SEEDS); do \
+	  echo "== seed $$seed"; \
+	  if $(BIN) $(RUN_ARGS) +seed=$$seed +cycles=$(CYCLES); then passed=$$((passed+1)); \
+	  else failed=$$((failed+1)); fi; \
+	done; \
+	echo "== overflow"; \
+	if $(BIN) $(RUN_ARGS) +seed=9 +overflow +qd_cport_overflow_ok +qd_rqueue_overflow_ok; then \
+	  passed=$$((passed+1)); else failed=$$((failed+1)); fi; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+clean:
+	rm -rf $(BUILD)/obj $(BUILD)/build.log

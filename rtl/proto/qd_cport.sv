@@ -1,0 +1,616 @@
+// Coherent ports and their queues
+
+module qd_cport
+  import qd_pkg::*;
+  import qd_cport_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic role,
+
+    // Host requester port
+    input  logic     [1:0] rq_req_valid,
+    output logic           rq_req_ready,
+    input  qd_creq_t [1:0] rq_req,
+    output logic           rq_snp_valid,
+    input  logic           rq_snp_ready,
+    output qd_csnp_t       rq_snp,
+    output logic     [1:0] rq_cmp_valid,
+    input  logic           rq_cmp_ready,
+    output qd_crsp_t [1:0] rq_cmp,
+    input  logic     [1:0] rq_srsp_valid,
+    output logic           rq_srsp_ready,
+    input  qd_crsp_t [1:0] rq_srsp,
+    output logic     [1:0] rq_rdat_valid,
+    input  logic           rq_rdat_ready,
+    output qd_cdat_t [1:0] rq_rdat,
+    input  logic     [1:0] rq_sdat_valid,
+    output logic           rq_sdat_ready,
+    input  qd_cdat_t [1:0] rq_sdat,
+
+    // Home memory-controller port
+    output logic     [1:0] mc_req_valid,
+    input  logic           mc_req_ready,
+    output qd_creq_t [1:0] mc_req,
+    input  logic           mc_snp_valid,
+    output logic           mc_snp_ready,
+    input  qd_csnp_t       mc_snp,
+    input  logic     [1:0] mc_cmp_valid,
+    output logic           mc_cmp_ready,
+    input  qd_crsp_t [1:0] mc_cmp,
+    output logic     [1:0] mc_srsp_valid,
+    input  logic           mc_srsp_ready,
+    output qd_crsp_t [1:0] mc_srsp,
+    input  logic     [1:0] mc_rdat_valid,
+    output logic           mc_rdat_ready,
+    input  qd_cdat_t [1:0] mc_rdat,
+    output logic     [1:0] mc_sdat_valid,
+    input  logic           mc_sdat_ready,
+    output qd_cdat_t [1:0] mc_sdat,
+
+    // Packer
+    output logic      [C_SRCS-1:0][1:0] cp_pk_valid,
+    output qd_txmsg_t [C_SRCS-1:0][1:0] cp_pk_msg,
+    input  logic      [C_SRCS-1:0][1:0] pk_cp_pop,
+
+    // Unpacker
+    input logic      [POOLS-1:0][1:0] up_rx_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the coherent pools have queues here, and each keeps the fields its class uses
+    input qd_rxent_t [POOLS-1:0][1:0] up_rx_ent,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Credits
+    output logic [POOLS-1:0][      1:0] cp_crd_free,
+    output logic [POOLS-1:0][CRD_W-1:0] cp_crd_avail,
+
+    // Link state
+    output logic cp_lsm_overflow,
+    input  logic lsm_cp_link_reset,
+    // Requests are taken whether or not the link is up, so the link state is not used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    (* unused *)
+    input  logic lsm_cp_active
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned SNP_FREE_W = $clog2(SNP_DEPTH + 1);
+  localparam int unsigned HDAT_FREE_W = $clog2(HOME_DAT_DEPTH + 1);
+  localparam int unsigned REQ_ENTRY_W = $bits(qd_cp_req_t);
+  localparam int unsigned LINE_ENTRY_W = $bits(qd_cp_line_t);
+  localparam int unsigned RXREQ_ENTRY_W = $bits(qd_cp_rxreq_t);
+  localparam logic [CRD_W-1:0] HOME_RSP_HIDDEN = CRD_W'(RSP_DEPTH - HOME_RSP_ENTRIES);
+
+  logic                                              host;
+  logic                                              home;
+  logic                                              link_reset_late_q;
+
+  // Transmit queues
+  logic         [            1:0]                    txq_req_in_valid;
+  qd_cp_req_t   [            1:0]                    txq_req_in_data;
+  logic                                              txq_req_ready;
+  logic         [            1:0]                    txq_req_out_valid;
+  qd_cp_req_t   [            1:0]                    txq_req_out_data;
+  logic         [            1:0]                    txq_snp_in_valid;
+  logic         [            1:0][   SNP_HEAD_W-1:0] txq_snp_in_data;
+  logic                                              txq_snp_ready;
+  logic         [            1:0]                    txq_snp_out_valid;
+  logic         [            1:0][   SNP_HEAD_W-1:0] txq_snp_out_data;
+  logic         [            1:0]                    txq_rsp_in_valid;
+  logic         [            1:0][   RSP_HEAD_W-1:0] txq_rsp_in_data;
+  logic                                              txq_rsp_ready;
+  logic         [            1:0]                    txq_rsp_out_valid;
+  logic         [            1:0][   RSP_HEAD_W-1:0] txq_rsp_out_data;
+  logic         [            1:0]                    txq_dat_in_valid;
+  qd_cp_line_t  [            1:0]                    txq_dat_in_data;
+  logic                                              txq_dat_ready;
+  logic         [            1:0]                    txq_dat_out_valid;
+  qd_cp_line_t  [            1:0]                    txq_dat_out_data;
+  logic         [            1:0][  REQ_ENTRY_W-1:0] txq_req_in_raw;
+  logic         [            1:0][  REQ_ENTRY_W-1:0] txq_req_out_raw;
+  logic         [            1:0][ LINE_ENTRY_W-1:0] txq_dat_in_raw;
+  logic         [            1:0][ LINE_ENTRY_W-1:0] txq_dat_out_raw;
+
+  // Host ports to the queues
+  logic         [            1:0]                    host_txq_req_valid;
+  qd_cp_req_t   [            1:0]                    host_txq_req_data;
+  logic         [            1:0]                    host_txq_rsp_valid;
+  logic         [            1:0][   RSP_HEAD_W-1:0] host_txq_rsp_data;
+  logic         [            1:0]                    host_txq_dat_valid;
+  qd_cp_line_t  [            1:0]                    host_txq_dat_data;
+  logic         [            1:0]                    host_rxq_rsp_pop;
+  logic         [            1:0]                    host_rxq_dat_pop;
+  logic                                              host_rxq_snp_pop;
+  logic                                              host_rxq_snp_flush;
+
+  // Home ports to the queues
+  logic                                              home_txq_snp_valid;
+  logic         [ SNP_HEAD_W-1:0]                    home_txq_snp_data;
+  logic         [            1:0]                    home_txq_rsp_valid;
+  logic         [            1:0][   RSP_HEAD_W-1:0] home_txq_rsp_data;
+  logic         [            1:0]                    home_txq_dat_valid;
+  qd_cp_line_t  [            1:0]                    home_txq_dat_data;
+  logic         [            1:0]                    home_rxq_req_pop;
+  logic         [            1:0]                    home_rxq_wd_pop;
+  logic         [            1:0]                    home_rxq_rsp_pop;
+  logic         [            1:0]                    home_rxq_dat_pop;
+
+  // Receive queues
+  logic         [            1:0]                    rxq_req_in_valid;
+  qd_cp_rxreq_t [            1:0]                    rxq_req_in_data;
+  logic         [            1:0]                    rxq_req_out_valid;
+  qd_cp_rxreq_t [            1:0]                    rxq_req_out_data;
+  logic         [            1:0]                    rxq_req_pop;
+  logic         [      CRD_W-1:0]                    rxq_req_free;
+  logic                                              rxq_req_overflow;
+  logic         [            1:0]                    rxq_line_in_valid;
+  qd_cp_line_t  [            1:0]                    rxq_line_in_data;
+  logic         [            1:0]                    rxq_line_out_valid;
+  qd_cp_line_t  [            1:0]                    rxq_line_out_data;
+  logic         [            1:0]                    rxq_line_pop;
+  logic         [      CRD_W-1:0]                    rxq_line_free;
+  logic                                              rxq_line_overflow;
+  logic         [            1:0]                    rxq_snp_in_valid;
+  logic         [            1:0][   SNP_HEAD_W-1:0] rxq_snp_in_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The snoop port takes one a cycle, so lane 1 of the queue head is not used
+  logic         [            1:0]                    rxq_snp_out_valid;
+  logic         [            1:0][   SNP_HEAD_W-1:0] rxq_snp_out_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [            1:0]                    rxq_snp_pop;
+  logic         [ SNP_FREE_W-1:0]                    rxq_snp_free;
+  logic                                              rxq_snp_overflow;
+  logic         [            1:0]                    rxq_rsp_in_valid;
+  logic         [            1:0][   RSP_HEAD_W-1:0] rxq_rsp_in_data;
+  logic         [            1:0]                    rxq_rsp_out_valid;
+  logic         [            1:0][   RSP_HEAD_W-1:0] rxq_rsp_out_data;
+  logic         [            1:0]                    rxq_rsp_pop;
+  logic         [      CRD_W-1:0]                    rxq_rsp_free;
+  logic                                              rxq_rsp_overflow;
+  logic         [            1:0]                    rxq_hdat_in_valid;
+  qd_cp_line_t  [            1:0]                    rxq_hdat_in_data;
+  logic         [            1:0]                    rxq_hdat_out_valid;
+  qd_cp_line_t  [            1:0]                    rxq_hdat_out_data;
+  logic         [            1:0]                    rxq_hdat_pop;
+  logic         [            1:0][RXREQ_ENTRY_W-1:0] rxq_req_in_raw;
+  logic         [            1:0][RXREQ_ENTRY_W-1:0] rxq_req_out_raw;
+  logic         [            1:0][ LINE_ENTRY_W-1:0] rxq_line_in_raw;
+  logic         [            1:0][ LINE_ENTRY_W-1:0] rxq_hdat_in_raw;
+  logic         [            1:0][ LINE_ENTRY_W-1:0] rxq_line_out_raw;
+  logic         [            1:0][ LINE_ENTRY_W-1:0] rxq_hdat_out_raw;
+  logic         [HDAT_FREE_W-1:0]                    rxq_hdat_free;
+  logic                                              rxq_hdat_overflow;
+
+  // Pushes seen by the trackers
+  logic         [            1:0]                    rxq_wreq_in_valid;
+  logic         [      CRD_W-1:0]                    home_req_free;
+  logic         [      CRD_W-1:0]                    home_wd_free;
+  logic         [            1:0][        CID_W-1:0] rsp_push_id;
+  logic         [            1:0][        CID_W-1:0] dat_push_id;
+  logic         [            1:0][        SID_W-1:0] rsp_push_sid;
+  logic         [            1:0][        SID_W-1:0] dat_push_sid;
+
+  // Overflow
+  logic         [      POOLS-1:0]                    pool_taken;
+  logic                                              stray_push;
+  logic         [      CRD_W-1:0]                    home_rsp_need;
+  logic                                              home_rsp_over;
+  logic                                              overflow_q;
+
+  assign host = (role == ROLE_HOST);
+  assign home = (role == ROLE_HOME);
+
+  // Delay the link reset by one cycle for the trackers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_reset_late_q <= 1'b0;
+    end else begin
+      link_reset_late_q <= lsm_cp_link_reset;
+    end
+  end
+
+  // Requester and memory-controller ports
+  qd_cport_host u_host (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .active            (host),
+      .lsm_cp_link_reset (lsm_cp_link_reset),
+      .link_reset_late   (link_reset_late_q),
+      .rq_req_valid      (rq_req_valid),
+      .rq_req_ready      (rq_req_ready),
+      .rq_req            (rq_req),
+      .rq_snp_valid      (rq_snp_valid),
+      .rq_snp_ready      (rq_snp_ready),
+      .rq_snp            (rq_snp),
+      .rq_cmp_valid      (rq_cmp_valid),
+      .rq_cmp_ready      (rq_cmp_ready),
+      .rq_cmp            (rq_cmp),
+      .rq_srsp_valid     (rq_srsp_valid),
+      .rq_srsp_ready     (rq_srsp_ready),
+      .rq_srsp           (rq_srsp),
+      .rq_rdat_valid     (rq_rdat_valid),
+      .rq_rdat_ready     (rq_rdat_ready),
+      .rq_rdat           (rq_rdat),
+      .rq_sdat_valid     (rq_sdat_valid),
+      .rq_sdat_ready     (rq_sdat_ready),
+      .rq_sdat           (rq_sdat),
+      .host_txq_req_valid(host_txq_req_valid),
+      .txq_host_req_ready(txq_req_ready),
+      .host_txq_req_data (host_txq_req_data),
+      .host_txq_rsp_valid(host_txq_rsp_valid),
+      .txq_host_rsp_ready(txq_rsp_ready),
+      .host_txq_rsp_data (host_txq_rsp_data),
+      .host_txq_dat_valid(host_txq_dat_valid),
+      .txq_host_dat_ready(txq_dat_ready),
+      .host_txq_dat_data (host_txq_dat_data),
+      .rxq_host_rsp_valid(rxq_rsp_out_valid),
+      .rxq_host_rsp_data (rxq_rsp_out_data),
+      .host_rxq_rsp_pop  (host_rxq_rsp_pop),
+      .rxq_host_dat_valid(rxq_line_out_valid),
+      .rxq_host_dat_data (rxq_line_out_data),
+      .host_rxq_dat_pop  (host_rxq_dat_pop),
+      .rxq_host_snp_valid(rxq_snp_out_valid[0]),
+      .rxq_host_snp_data (rxq_snp_out_data[0]),
+      .host_rxq_snp_pop  (host_rxq_snp_pop),
+      .host_rxq_snp_flush(host_rxq_snp_flush),
+      .up_host_rsp_push  (host ? rxq_rsp_in_valid : 2'b00),
+      .up_host_rsp_id    (rsp_push_id),
+      .up_host_dat_push  (host ? rxq_line_in_valid : 2'b00),
+      .up_host_dat_id    (dat_push_id)
+  );
+
+  qd_cport_home u_home (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .active            (home),
+      .lsm_cp_link_reset (lsm_cp_link_reset),
+      .link_reset_late   (link_reset_late_q),
+      .mc_req_valid      (mc_req_valid),
+      .mc_req_ready      (mc_req_ready),
+      .mc_req            (mc_req),
+      .mc_snp_valid      (mc_snp_valid),
+      .mc_snp_ready      (mc_snp_ready),
+      .mc_snp            (mc_snp),
+      .mc_cmp_valid      (mc_cmp_valid),
+      .mc_cmp_ready      (mc_cmp_ready),
+      .mc_cmp            (mc_cmp),
+      .mc_srsp_valid     (mc_srsp_valid),
+      .mc_srsp_ready     (mc_srsp_ready),
+      .mc_srsp           (mc_srsp),
+      .mc_rdat_valid     (mc_rdat_valid),
+      .mc_rdat_ready     (mc_rdat_ready),
+      .mc_rdat           (mc_rdat),
+      .mc_sdat_valid     (mc_sdat_valid),
+      .mc_sdat_ready     (mc_sdat_ready),
+      .mc_sdat           (mc_sdat),
+      .home_txq_snp_valid(home_txq_snp_valid),
+      .txq_home_snp_ready(txq_snp_ready),
+      .home_txq_snp_data (home_txq_snp_data),
+      .home_txq_rsp_valid(home_txq_rsp_valid),
+      .txq_home_rsp_ready(txq_rsp_ready),
+      .home_txq_rsp_data (home_txq_rsp_data),
+      .home_txq_dat_valid(home_txq_dat_valid),
+      .txq_home_dat_ready(txq_dat_ready),
+      .home_txq_dat_data (home_txq_dat_data),
+      .rxq_home_req_valid(rxq_req_out_valid),
+      .rxq_home_req_data (rxq_req_out_data),
+      .home_rxq_req_pop  (home_rxq_req_pop),
+      .rxq_home_req_free (home_req_free),
+      .rxq_home_wd_valid (rxq_line_out_valid),
+      .rxq_home_wd_data  (rxq_line_out_data),
+      .home_rxq_wd_pop   (home_rxq_wd_pop),
+      .rxq_home_wd_free  (home_wd_free),
+      .rxq_home_rsp_valid(rxq_rsp_out_valid),
+      .rxq_home_rsp_data (rxq_rsp_out_data),
+      .home_rxq_rsp_pop  (home_rxq_rsp_pop),
+      .rxq_home_dat_valid(rxq_hdat_out_valid),
+      .rxq_home_dat_data (rxq_hdat_out_data),
+      .home_rxq_dat_pop  (home_rxq_dat_pop),
+      .up_home_req_push  (rxq_req_in_valid),
+      .up_home_wreq_push (rxq_wreq_in_valid),
+      .up_home_wd_push   (home ? rxq_line_in_valid : 2'b00),
+      .up_home_rsp_push  (home ? rxq_rsp_in_valid : 2'b00),
+      .up_home_rsp_id    (rsp_push_sid),
+      .up_home_dat_push  (rxq_hdat_in_valid),
+      .up_home_dat_id    (dat_push_sid)
+  );
+
+  // Transmit queues, shared by the roles where both send the class
+  assign txq_req_in_valid = host_txq_req_valid;
+  assign txq_req_in_data  = host_txq_req_data;
+  assign txq_snp_in_valid = {1'b0, home_txq_snp_valid};
+  assign txq_snp_in_data  = {home_txq_snp_data, home_txq_snp_data};
+  assign txq_rsp_in_valid = home ? home_txq_rsp_valid : host_txq_rsp_valid;
+  assign txq_rsp_in_data  = home ? home_txq_rsp_data : host_txq_rsp_data;
+  assign txq_dat_in_valid = home ? home_txq_dat_valid : host_txq_dat_valid;
+  assign txq_dat_in_data  = home ? home_txq_dat_data : host_txq_dat_data;
+
+  qd_fifo_2w #(
+      .WIDTH(REQ_ENTRY_W),
+      .DEPTH(TX_LINE_DEPTH)
+  ) u_txq_req (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (lsm_cp_link_reset),
+      .in_valid (txq_req_in_valid),
+      .in_ready (txq_req_ready),
+      .in_data  (txq_req_in_raw),
+      .out_valid(txq_req_out_valid),
+      .out_data (txq_req_out_raw),
+      .out_pop  (pk_cp_pop[SRC_C_REQ]),
+      // The queue occupancy is not needed here
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  qd_fifo_2w #(
+      .WIDTH(SNP_HEAD_W),
+      .DEPTH(TX_HEAD_DEPTH)
+  ) u_txq_snp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (lsm_cp_link_reset),
+      .in_valid (txq_snp_in_valid),
+      .in_ready (txq_snp_ready),
+      .in_data  (txq_snp_in_data),
+      .out_valid(txq_snp_out_valid),
+      .out_data (txq_snp_out_data),
+      .out_pop  (pk_cp_pop[SRC_C_SNP]),
+      // The queue occupancy is not needed here
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  qd_fifo_2w #(
+      .WIDTH(RSP_HEAD_W),
+      .DEPTH(TX_HEAD_DEPTH)
+  ) u_txq_rsp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (lsm_cp_link_reset),
+      .in_valid (txq_rsp_in_valid),
+      .in_ready (txq_rsp_ready),
+      .in_data  (txq_rsp_in_data),
+      .out_valid(txq_rsp_out_valid),
+      .out_data (txq_rsp_out_data),
+      .out_pop  (pk_cp_pop[SRC_C_RSP]),
+      // The queue occupancy is not needed here
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  qd_fifo_2w #(
+      .WIDTH(LINE_ENTRY_W),
+      .DEPTH(TX_LINE_DEPTH)
+  ) u_txq_dat (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (lsm_cp_link_reset),
+      .in_valid (txq_dat_in_valid),
+      .in_ready (txq_dat_ready),
+      .in_data  (txq_dat_in_raw),
+      .out_valid(txq_dat_out_valid),
+      .out_data (txq_dat_out_raw),
+      .out_pop  (pk_cp_pop[SRC_C_DAT]),
+      // The queue occupancy is not needed here
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Queue heads for the packer
+  always_comb begin
+    cp_pk_valid = '0;
+    cp_pk_msg = '0;
+    cp_pk_valid[SRC_C_REQ] = txq_req_out_valid;
+    cp_pk_valid[SRC_C_SNP] = txq_snp_out_valid;
+    cp_pk_valid[SRC_C_RSP] = txq_rsp_out_valid;
+    cp_pk_valid[SRC_C_DAT] = txq_dat_out_valid;
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      cp_pk_msg[SRC_C_REQ][lane] = req_txmsg(txq_req_out_data[lane]);
+      cp_pk_msg[SRC_C_SNP][lane] = snp_txmsg(txq_snp_out_data[lane]);
+      cp_pk_msg[SRC_C_RSP][lane] = rsp_txmsg(txq_rsp_out_data[lane]);
+      cp_pk_msg[SRC_C_DAT][lane] = dat_txmsg(txq_dat_out_data[lane]);
+    end
+  end
+
+  // Route the unpacker's pushes; the line queue holds C_WD at the home and C_DAT at the host
+  assign rxq_req_in_valid  = home ? up_rx_valid[POOL_C_REQ] : 2'b00;
+  assign rxq_line_in_valid = home ? up_rx_valid[POOL_C_WD] : up_rx_valid[POOL_C_DAT];
+  assign rxq_snp_in_valid  = host ? up_rx_valid[POOL_C_SNP] : 2'b00;
+  assign rxq_rsp_in_valid  = up_rx_valid[POOL_C_RSP];
+  assign rxq_hdat_in_valid = home ? up_rx_valid[POOL_C_DAT] : 2'b00;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_push
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A line entry has no byte mask
+    qd_rxent_t line_ent;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign line_ent = home ? up_rx_ent[POOL_C_WD][lane] : up_rx_ent[POOL_C_DAT][lane];
+
+    assign rxq_req_in_data[lane].head = up_rx_ent[POOL_C_REQ][lane].head[REQ_HEAD_W-1:0];
+    assign rxq_req_in_data[lane].mask = up_rx_ent[POOL_C_REQ][lane].mask;
+    assign rxq_line_in_data[lane].head = line_ent.head[RSP_HEAD_W-1:0];
+    assign rxq_line_in_data[lane].atag = line_ent.atag;
+    assign rxq_line_in_data[lane].data = line_ent.data;
+    assign rxq_snp_in_data[lane] = up_rx_ent[POOL_C_SNP][lane].head[SNP_HEAD_W-1:0];
+    assign rxq_rsp_in_data[lane] = up_rx_ent[POOL_C_RSP][lane].head[RSP_HEAD_W-1:0];
+    assign rxq_hdat_in_data[lane].head = up_rx_ent[POOL_C_DAT][lane].head[RSP_HEAD_W-1:0];
+    assign rxq_hdat_in_data[lane].atag = up_rx_ent[POOL_C_DAT][lane].atag;
+    assign rxq_hdat_in_data[lane].data = up_rx_ent[POOL_C_DAT][lane].data;
+
+    assign rxq_wreq_in_valid[lane] = rxq_req_in_valid[lane] && req_has_line(rxq_req_in_data[lane]);
+    assign rsp_push_id[lane] = rsp_decode(rxq_rsp_in_data[lane]).id;
+    assign dat_push_id[lane] = rsp_decode(rxq_line_in_data[lane].head).id;
+    assign rsp_push_sid[lane] = rsp_sid(rxq_rsp_in_data[lane]);
+    assign dat_push_sid[lane] = rsp_sid(rxq_hdat_in_data[lane].head);
+  end
+
+  // Receive queues
+  qd_rqueue #(
+      .WIDTH(RXREQ_ENTRY_W),
+      .DEPTH(REQ_DEPTH)
+  ) u_rxq_req (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (rxq_req_in_valid),
+      .in_data  (rxq_req_in_raw),
+      .out_valid(rxq_req_out_valid),
+      .out_data (rxq_req_out_raw),
+      .out_pop  (rxq_req_pop),
+      .free     (rxq_req_free),
+      .overflow (rxq_req_overflow)
+  );
+
+  qd_rqueue #(
+      .WIDTH(LINE_ENTRY_W),
+      .DEPTH(LINE_DEPTH)
+  ) u_rxq_line (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (rxq_line_in_valid),
+      .in_data  (rxq_line_in_raw),
+      .out_valid(rxq_line_out_valid),
+      .out_data (rxq_line_out_raw),
+      .out_pop  (rxq_line_pop),
+      .free     (rxq_line_free),
+      .overflow (rxq_line_overflow)
+  );
+
+  qd_rqueue #(
+      .WIDTH(SNP_HEAD_W),
+      .DEPTH(SNP_DEPTH)
+  ) u_rxq_snp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (host_rxq_snp_flush),
+      .in_valid (rxq_snp_in_valid),
+      .in_data  (rxq_snp_in_data),
+      .out_valid(rxq_snp_out_valid),
+      .out_data (rxq_snp_out_data),
+      .out_pop  (rxq_snp_pop),
+      .free     (rxq_snp_free),
+      .overflow (rxq_snp_overflow)
+  );
+
+  qd_rqueue #(
+      .WIDTH(RSP_HEAD_W),
+      .DEPTH(RSP_DEPTH)
+  ) u_rxq_rsp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (rxq_rsp_in_valid),
+      .in_data  (rxq_rsp_in_data),
+      .out_valid(rxq_rsp_out_valid),
+      .out_data (rxq_rsp_out_data),
+      .out_pop  (rxq_rsp_pop),
+      .free     (rxq_rsp_free),
+      .overflow (rxq_rsp_overflow)
+  );
+
+  qd_rqueue #(
+      .WIDTH(LINE_ENTRY_W),
+      .DEPTH(HOME_DAT_DEPTH)
+  ) u_rxq_hdat (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (rxq_hdat_in_valid),
+      .in_data  (rxq_hdat_in_raw),
+      .out_valid(rxq_hdat_out_valid),
+      .out_data (rxq_hdat_out_raw),
+      .out_pop  (rxq_hdat_pop),
+      .free     (rxq_hdat_free),
+      .overflow (rxq_hdat_overflow)
+  );
+
+  // Queue entries as flat words
+  for (genvar lane = 0; lane < 2; lane++) begin : g_entry
+    assign txq_req_in_raw[lane] = txq_req_in_data[lane];
+    assign txq_dat_in_raw[lane] = txq_dat_in_data[lane];
+    assign rxq_req_in_raw[lane] = rxq_req_in_data[lane];
+    assign rxq_line_in_raw[lane] = rxq_line_in_data[lane];
+    assign rxq_hdat_in_raw[lane] = rxq_hdat_in_data[lane];
+    assign txq_req_out_data[lane] = qd_cp_req_t'(txq_req_out_raw[lane]);
+    assign txq_dat_out_data[lane] = qd_cp_line_t'(txq_dat_out_raw[lane]);
+    assign rxq_req_out_data[lane] = qd_cp_rxreq_t'(rxq_req_out_raw[lane]);
+    assign rxq_line_out_data[lane] = qd_cp_line_t'(rxq_line_out_raw[lane]);
+    assign rxq_hdat_out_data[lane] = qd_cp_line_t'(rxq_hdat_out_raw[lane]);
+  end
+
+  // The home trackers count the request and write-line queues only in the home role
+  assign home_req_free = rxq_req_free;
+  assign home_wd_free  = home ? rxq_line_free : CRD_W'(LINE_DEPTH);
+
+  assign rxq_req_pop   = home_rxq_req_pop;
+  assign rxq_line_pop  = home ? home_rxq_wd_pop : host_rxq_dat_pop;
+  assign rxq_snp_pop   = {1'b0, host_rxq_snp_pop};
+  assign rxq_rsp_pop   = home ? home_rxq_rsp_pop : host_rxq_rsp_pop;
+  assign rxq_hdat_pop  = home_rxq_dat_pop;
+
+  // Entries freed and advertised per pool
+  always_comb begin
+    cp_crd_free  = '0;
+    cp_crd_avail = '0;
+    if (home) begin
+      cp_crd_free[POOL_C_REQ] = lane_count(rxq_req_pop);
+      cp_crd_free[POOL_C_WD] = lane_count(rxq_line_pop);
+      cp_crd_free[POOL_C_RSP] = lane_count(rxq_rsp_pop);
+      cp_crd_free[POOL_C_DAT] = lane_count(rxq_hdat_pop);
+      cp_crd_avail[POOL_C_REQ] = rxq_req_free;
+      cp_crd_avail[POOL_C_WD] = rxq_line_free;
+      cp_crd_avail[POOL_C_RSP] =
+          (rxq_rsp_free > HOME_RSP_HIDDEN) ? rxq_rsp_free - HOME_RSP_HIDDEN : '0;
+      cp_crd_avail[POOL_C_DAT] = CRD_W'(rxq_hdat_free);
+    end else begin
+      cp_crd_free[POOL_C_SNP]  = lane_count(rxq_snp_pop);
+      cp_crd_free[POOL_C_RSP]  = lane_count(rxq_rsp_pop);
+      cp_crd_free[POOL_C_DAT]  = lane_count(rxq_line_pop);
+      cp_crd_avail[POOL_C_SNP] = CRD_W'(rxq_snp_free);
+      cp_crd_avail[POOL_C_RSP] = rxq_rsp_free;
+      cp_crd_avail[POOL_C_DAT] = rxq_line_free;
+    end
+  end
+
+  // A push into a pool this role does not take, or past an advertised count, is an overflow
+  always_comb begin
+    pool_taken = '0;
+    if (home) begin
+      pool_taken[POOL_C_REQ] = 1'b1;
+      pool_taken[POOL_C_WD]  = 1'b1;
+    end else begin
+      pool_taken[POOL_C_SNP] = 1'b1;
+    end
+    pool_taken[POOL_C_RSP] = 1'b1;
+    pool_taken[POOL_C_DAT] = 1'b1;
+
+    stray_push = 1'b0;
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      if (!pool_taken[pool] && (up_rx_valid[pool] != '0)) begin
+        stray_push = 1'b1;
+      end
+    end
+  end
+
+  assign home_rsp_need = HOME_RSP_HIDDEN + CRD_W'(lane_count(rxq_rsp_in_valid));
+  assign home_rsp_over = home && (rxq_rsp_free < home_rsp_need);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overflow_q <= 1'b0;
+    end else begin
+      overflow_q <= stray_push || home_rsp_over;
+    end
+  end
+
+  assign cp_lsm_overflow = overflow_q || rxq_req_overflow || rxq_line_overflow ||
+      rxq_snp_overflow || rxq_rsp_overflow || rxq_hdat_overflow;
+
+endmodule
