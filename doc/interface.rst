@@ -14,9 +14,9 @@ Clock, reset and roles
 
 There is one clock, ``clk``, at 480 MHz. ``rst_n`` is an active-low asynchronous reset, released through the reset
 synchronizer. The strap is captured in the first cycle after the release and must be stable from then on. The units
-leave reset one cycle after the strap is captured, so the first cycle in which a port can accept a transfer is the
-fourth rising edge after ``rst_n`` rises (two synchronizer stages, one strap cycle, one cycle for the first registered
-ready).
+leave reset one cycle after the strap is captured, and the port readies are registered, so the first rising edge at
+which a port can take a transfer is the fifth after ``rst_n`` rises (two synchronizer stages, one strap cycle, the
+units' first cycle out of reset and the first registered ready).
 
 No port accepts a transfer while the adapter is in reset. Every ready and valid output is low during reset.
 
@@ -108,7 +108,10 @@ PHY and sideband
      - 32, 1
      - Sideband message in, always accepted
 
-The first valid half after ``phy_link_up`` rises is half 0 of a flit, in both directions. At x16 a flit takes two
+The first valid half after ``phy_link_up`` rises is half 0 of a flit, in both directions. Halves sent while the PHY
+is down, or in flight when ``phy_link_up`` falls, are lost. The adapter keeps its transmit sequence running through a
+retrain, so after the link comes back the sequence numbers on the wire can jump forward: flits that were lost are
+sent again by the replay that resynchronization or a NAK starts. At x16 a flit takes two
 consecutive valid cycles (half 0, then half 1); the adapter sends flits back to back while the link is up, idle flits
 when it has nothing else. At x8 each half takes two valid beats, bits 511:0 of the half first.
 

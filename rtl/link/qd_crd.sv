@@ -11,6 +11,7 @@ module qd_crd
     output logic     [POOLS-1:0][  RET_W-1:0] crd_pk_ret,
     output logic                              crd_pk_ret_pending,
     input  logic                              pk_crd_ret_taken,
+    input  logic     [POOLS-1:0][ HELD_W-1:0] pk_crd_held,
     input  logic                              up_crd_ret_valid,
     input  logic     [POOLS-1:0][  RET_W-1:0] up_crd_ret,
     input  logic     [POOLS-1:0]              up_crd_partial,
@@ -58,8 +59,9 @@ module qd_crd
       if (up_crd_ret_valid) begin
         credit_d[pool] = credit_d[pool] + SUM_W'(up_crd_ret[pool]);
       end
+      // Messages the packer debited before the load and has not sent yet take entries the peer counts as free
       if (load_hit[pool]) begin
-        credit_d[pool] = SUM_W'(lsm_crd_load_count);
+        credit_d[pool] = SUM_W'(lsm_crd_load_count) - SUM_W'(pk_crd_held[pool]) - SUM_W'(pk_crd_debit[pool]);
       end
     end
   end

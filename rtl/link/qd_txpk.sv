@@ -17,6 +17,7 @@ module qd_txpk
     input  logic      [ POOLS-1:0][   RET_W-1:0] crd_pk_ret,
     input  logic                                 crd_pk_ret_pending,
     output logic                                 pk_crd_ret_taken,
+    output logic      [ POOLS-1:0][  HELD_W-1:0] pk_crd_held,
     input  logic                                 rp_pk_plan_s1,
     input  logic                                 rp_pk_grant_s1,
     output logic                                 pk_rp_valid_s3,
@@ -29,6 +30,7 @@ module qd_txpk
   // open frame and the next take starts the other buffer.
   localparam int unsigned BUFS = 2;
   localparam int unsigned ENTRIES = 4;
+  localparam int unsigned FRAME_HELD_W = HELD_W - 1;
   localparam int unsigned ENTRY_W = $clog2(ENTRIES);
   localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
   localparam int unsigned POS_W = 6;
@@ -115,6 +117,7 @@ module qd_txpk
   logic      [   SRCS-1:0]                           src_request;
   logic      [   SRCS-1:0]                           src_eligible;
   logic      [   SRCS-1:0]                           src_second;
+  logic      [   SRCS-1:0]                           arb_winner;
   logic      [   SRCS-1:0]                           take_winner;
 
   logic                                              take_any;
@@ -128,6 +131,8 @@ module qd_txpk
   logic      [ENTRY_W-1:0]                           take_last_line;
 
   logic                                              plan_commit;
+  logic      [        1:0][POOLS-1:0][FRAME_HELD_W-1:0] held_d;
+  logic      [        1:0][POOLS-1:0][FRAME_HELD_W-1:0] held_q;
   logic                                              plan_empty;
   logic                                              plan_buf;
   logic                                              fast_close;
@@ -139,10 +144,11 @@ module qd_txpk
   assign plan_cycle = lsm_tx_adv && rp_pk_plan_s1 && !lsm_pk_flush;
   assign take_enable = lsm_tx_adv && !lsm_pk_flush;
 
-  // Choose the frame the take goes into
+  // Choose the frame the take goes into. The advance and the flush are left out of the placement and the
+  // arbitration and gate only the take, because they arrive late and no state moves without them.
   assign open_carry = carry_out(open_pos_q, open_owe_q);
   assign open_busy = (buf_count_q[open_buf_q] != '0) || (buf_carry_in_q[open_buf_q] != '0);
-  assign close_open = plan_cycle && !closed_wait_q && open_busy;
+  assign close_open = rp_pk_plan_s1 && !closed_wait_q && open_busy;
   assign target_buf = close_open ? !open_buf_q : open_buf_q;
   assign base_pos = close_open ? POS_W'({open_carry, 1'b0}) : open_pos_q;
   assign base_owe = close_open ? '0 : open_owe_q;
@@ -193,7 +199,7 @@ module qd_txpk
       assign src_credit_two[source] = (head_credit > CRD_W'(1));
     end
 
-    assign src_request[source] = take_enable && src_pk_valid[source][0] && src_credit_one[source];
+    assign src_request[source] = src_pk_valid[source][0] && src_credit_one[source];
     assign src_eligible[source] = src_request[source] && src_fit[source][0] &&
         (base_count < COUNT_W'(ENTRIES));
     assign src_second[source] = src_pk_valid[source][1] && src_credit_two[source] &&
@@ -209,8 +215,11 @@ module qd_txpk
       .cfg_weight_coh  (cfg_weight_coh),
       .src_request     (src_request),
       .src_eligible    (src_eligible),
-      .take_winner     (take_winner)
+      .take_winner     (arb_winner)
   );
+
+  // Take only in an advancing cycle
+  assign take_winner = take_enable ? arb_winner : '0;
 
   // Select the winner's lanes and placement
   always_comb begin
@@ -221,7 +230,7 @@ module qd_txpk
     take_pos   = base_pos;
     take_owe   = base_owe;
     for (int unsigned source = 0; source < SRCS; source++) begin
-      if (take_winner[source]) begin
+      if (arb_winner[source]) begin
         take_two   = src_second[source];
         take_msg   = src_pk_msg[source];
         take_hdr   = src_hdr[source];
@@ -268,6 +277,38 @@ module qd_txpk
   assign plan_empty = !(closed_wait_q || open_busy || take_any);
   assign plan_buf = closed_wait_q ? !open_buf_q : open_buf_q;
   assign pk_crd_ret_taken = plan_commit;
+
+  // Count what each frame has debited and not yet sent. A retrain can leave such messages in the frames while
+  // the credit unit loads the peer's CRD_INIT, which counts their entries as free, so the load takes them off.
+  always_comb begin
+    for (int unsigned frame = 0; frame < 2; frame++) begin
+      held_d[frame] = held_q[frame];
+      if (plan_commit && (plan_buf == 1'(frame))) begin
+        held_d[frame] = '0;
+      end
+      if (!fast_close && (target_buf == 1'(frame))) begin
+        for (int unsigned pool = 0; pool < POOLS; pool++) begin
+          held_d[frame][pool] = held_d[frame][pool] + FRAME_HELD_W'(pk_crd_debit[pool]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else if (lsm_pk_flush) begin
+      held_q <= '0;
+    end else if (lsm_tx_adv) begin
+      held_q <= held_d;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      pk_crd_held[pool] = HELD_W'(held_q[0][pool]) + HELD_W'(held_q[1][pool]);
+    end
+  end
 
   always_comb begin
     closed_wait_d = closed_wait_q;

@@ -234,6 +234,7 @@ module qd_top
   logic [POOLS-1:0][RET_W-1:0]   crd_pk_ret;
   logic                          crd_pk_ret_pending;
   logic                          pk_crd_ret_taken;
+  logic [POOLS-1:0][HELD_W-1:0]  pk_crd_held;
   logic                          up_crd_ret_valid;
   logic [POOLS-1:0][RET_W-1:0]   up_crd_ret;
   logic [POOLS-1:0]              up_crd_partial;
@@ -351,6 +352,7 @@ module qd_top
     .crd_pk_ret         (crd_pk_ret),
     .crd_pk_ret_pending (crd_pk_ret_pending),
     .pk_crd_ret_taken   (pk_crd_ret_taken),
+    .pk_crd_held        (pk_crd_held),
     .rp_pk_plan_s1      (rp_pk_plan_s1),
     .rp_pk_grant_s1     (rp_pk_grant_s1),
     .pk_rp_valid_s3     (pk_rp_valid_s3),
@@ -439,6 +441,7 @@ module qd_top
     .crd_pk_ret        (crd_pk_ret),
     .crd_pk_ret_pending(crd_pk_ret_pending),
     .pk_crd_ret_taken  (pk_crd_ret_taken),
+    .pk_crd_held       (pk_crd_held),
     .up_crd_ret_valid  (up_crd_ret_valid),
     .up_crd_ret        (up_crd_ret),
     .up_crd_partial    (up_crd_partial),

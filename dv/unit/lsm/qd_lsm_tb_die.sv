@@ -146,6 +146,7 @@ module qd_lsm_tb_die
       .role              (role),
       .crd_pk_credit     (crd_pk_credit),
       .pk_crd_debit      (pk_crd_debit),
+      .pk_crd_held       ('0),
       .crd_pk_ret        (crd_pk_ret),
       .crd_pk_ret_pending(crd_pk_ret_pending),
       .pk_crd_ret_taken  (pk_crd_ret_taken),

@@ -53,6 +53,7 @@ module qd_pkrx_tb
       .crd_pk_ret        (crd_pk_ret),
       .crd_pk_ret_pending(crd_pk_ret_pending),
       .pk_crd_ret_taken  (pk_crd_ret_taken),
+      .pk_crd_held       (),
       .rp_pk_plan_s1     (rp_pk_plan_s1),
       .rp_pk_grant_s1    (rp_pk_grant_s1),
       .pk_rp_valid_s3    (pk_rp_valid_s3),
