@@ -184,6 +184,16 @@ model: FORCE
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
+# Mutants
+# Every row of the mutant table runs against its own test in a copy of the sources under $(BUILD)/mutants
+MUTANT_JOBS    ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n / 2 : 1 )))
+MUTANT_TIMEOUT ?= 900
+
+.PHONY: mutants
+
+mutants: FORCE
+	@python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants
+
 clean:
 	rm -rf $(BUILD)
 
