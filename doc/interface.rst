@@ -345,6 +345,9 @@ No order is kept across channels: a snoop and the read data of the same line can
 allow that. The memory controller must treat ``mc_req`` as ordered per line only; later releases with the tag
 checker keep order per line and let requests to other lines pass.
 
+At ``mc_req`` the mask is all ones unless the request is a partial write, the data is zero except for
+``REQ_WR_LINE``, and ``atag`` is zero except for ``REQ_WR_LINE`` and ``REQ_WR_TAGS``.
+
 Identifiers are the agents' own. A requester must not reuse a request identifier before its completion has been
 taken, and a memory controller must not reuse a snoop identifier before the answer has been taken.
 
@@ -362,7 +365,13 @@ causes). Neither die needs a reset. Each adapter does the following:
   ``ST_UNKNOWN``, never as invalid. Requests already received are still issued at ``mc_req``, and the completions the
   memory controller returns for them are taken and discarded. A new request whose identifier is still in flight at
   the memory controller from before the link reset waits until that old completion has been taken.
-- Messages in the transmit queues, the replay buffer and partly received lines are discarded.
+- Messages in the transmit queues, the replay buffer and partly received lines are discarded. A write whose request
+  or line was lost this way is not issued at ``mc_req``; its requester has its ``ST_ERR`` completion.
+
+An error RDAT carries ``DAT_RD_S`` for ``REQ_RD_SHARED``, ``DAT_RD_U`` for ``REQ_RD_UNIQUE`` and ``DAT_RD_I`` for
+``REQ_RD_CUR``. The home delivers the snoop answers it had already received before the link reset, and answers only
+the remaining open snoops with ``ST_UNKNOWN``, with bits 7:6 of the identifier zero. The home tracks snoops by
+identifier bits 5:0; bits 7:6 of an answer's identifier pass through unchanged.
 
 Afterwards the link initializes again and new traffic flows. Completions and answers after the link reset belong to
 requests and snoops taken after it.
