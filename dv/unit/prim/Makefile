@@ -4,6 +4,10 @@ ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD := $(ROOT)/build/prim/tb
 VERILATOR ?= verilator
 RUN_ARGS ?= +verilator+rand+reset+2
+SIM_SEED ?= 1
+
+include $(ROOT)/tools/tools.mk
+include $(ROOT)/tools/sim.mk
 
 SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/prim/prim.f $(ROOT)/dv/unit/prim/chk.f)) \
   $(wildcard $(ROOT)/dv/unit/prim/*.sv)
@@ -16,9 +20,29 @@ RUNS := normal overflow
 ARGS_normal :=
 ARGS_overflow := +qd_rqueue_overflow_ok
 
-.PHONY: all build run clean lint
+# The simulator runs the normal case once in four states, so that an unknown value reaching a check fails it, then
+# both cases with the primitives and macro models started from random values
+SIM_PARTS := $(basename $(notdir $(filter-out %_pkg.sv,$(shell cat $(ROOT)/rtl/prim/prim.f))))
+SIM_RANDOM := $(call SIM_RANDOM_START_OPTS,$(SIM_SEED),$(SIM_PARTS))
+SIM_RUNS := four_state random_start overflow
+SIM_ARGS_four_state :=
+SIM_ARGS_random_start := $(SIM_RANDOM)
+SIM_ARGS_overflow := $(SIM_RANDOM) $(ARGS_overflow)
 
-all: run
+.PHONY: all build run sim clean lint
+
+# Run the testbench in Verilator, then in the simulator
+all:
+	@passed=0; failed=0; \
+	for pass in run:Verilator sim:simulator; do \
+	  if $(MAKE) --no-print-directory $${pass%%:*}; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); echo "== $${pass#*:} FAILED"; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
 
 build: $(BINARY)
 
@@ -40,6 +64,20 @@ run: build
 	    failed=$$((failed + 1)); echo "== $$run run FAILED"; \
 	  fi; \
 	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+# Compile and run in the simulator, which needs no build folder
+sim:
+	@passed=0; failed=0; \
+	$(foreach run,$(SIM_RUNS), \
+	  echo "== $(subst _, ,$(run)) run in the simulator, seed $(SIM_SEED)"; \
+	  if (cd $(ROOT) && $(SIM_RUN) -f rtl/prim/prim.f -f dv/unit/prim/chk.f $(BENCH_FILES) --top qd_prim_tb \
+	    $(call SIM_SEED_OPTS,$(SIM_SEED)) $(SIM_ARGS_$(run))); then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); echo "== $(subst _, ,$(run)) run FAILED"; \
+	  fi;) \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
