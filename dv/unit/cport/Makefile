@@ -10,19 +10,34 @@ RUN_ARGS ?= +verilator+rand+reset+2
 SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/unit/cport/cport.f))
 HARNESS := $(ROOT)/dv/unit/cport/tb_qd_cport.cpp
 BIN := $(BUILD)/obj/Vqd_cport_tb
+SIM_BUILD := $(ROOT)/build/sim/cport
+SIM_BIN := $(SIM_BUILD)/Vqd_cport_tb
+VERILATE_FLAGS := --cc --exe --build -j 2 --assert -Wno-fatal --x-assign unique --x-initial unique -CFLAGS -O1 \
+  -f dv/unit/cport/cport.f --top-module qd_cport_tb $(HARNESS)
 
-.PHONY: all run build clean
+include $(ROOT)/tools/tools.mk
 
-all: run
+.PHONY: all run build sim sim-build clean
+
+# Run the testbench in Verilator, then in the simulator
+all:
+	@passed=0; failed=0; \
+	for pass in run:Verilator sim:simulator; do \
+	  if $(MAKE) --no-print-directory $${pass%%:*}; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); echo "== $${pass#*:} FAILED"; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
 
 build: $(BIN)
 
 $(BIN): $(SOURCES) $(HARNESS)
 	@mkdir -p $(BUILD)
 	@echo "Building the coherent port testbench in $(BUILD)"
-	cd $(ROOT) && $(VERILATOR) --cc --exe --build -j 2 --assert -Wno-fatal \
-	  --x-assign unique --x-initial unique -CFLAGS -O1 \
-	  -f dv/unit/cport/cport.f --top-module qd_cport_tb $(HARNESS) \
+	cd $(ROOT) && $(VERILATOR) $(VERILATE_FLAGS) \
 	  -Mdir $(BUILD)/obj -o Vqd_cport_tb > $(BUILD)/build.log 2>&1 || (cat $(BUILD)/build.log; exit 1)
 
 # Every seed runs in turn; the overflow run expects the overflow pulses it provokes
@@ -39,5 +54,18 @@ run: build
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
+# The simulator runs one seed and the overflow run; Verilator runs every seed
+sim-build: $(SIM_BIN)
+
+$(SIM_BIN): $(SOURCES) $(HARNESS)
+	@mkdir -p $(SIM_BUILD)
+	@echo "Building the coherent port testbench for the simulator in $(SIM_BUILD)"
+	cd $(ROOT) && $(SIM_VERILATE) $(VERILATE_FLAGS) -Mdir $(SIM_BUILD) -o Vqd_cport_tb > $(SIM_BUILD).log 2>&1 || \
+	  (cat $(SIM_BUILD).log; exit 1)
+
+sim: sim-build
+	$(SIM_BIN) $(RUN_ARGS) +seed=1 +cycles=$(CYCLES)
+	$(SIM_BIN) $(RUN_ARGS) +seed=9 +overflow +qd_cport_overflow_ok +qd_rqueue_overflow_ok
+
 clean:
-	rm -rf $(BUILD)/obj $(BUILD)/build.log
+	rm -rf $(BUILD)/obj $(BUILD)/build.log $(SIM_BUILD) $(SIM_BUILD).log

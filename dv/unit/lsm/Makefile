@@ -4,6 +4,11 @@ ROOT  ?= ../../..
 BUILD ?= $(ROOT)/build/lsm
 SEED  ?= 1
 
+include $(ROOT)/tools/tools.mk
+include $(ROOT)/tools/sim.mk
+
+RANDOM_START_MODULES := qd_lsm qd_lsm_phy qd_lsm_sb qd_crd qd_fifo
+
 SOURCES = \
   $(ROOT)/rtl/pkg/qd_pkg.sv \
   $(ROOT)/rtl/prim/qd_fifo.sv \
@@ -19,14 +24,33 @@ SOURCES = \
   qd_lsm_tb_die.sv \
   qd_lsm_tb.sv
 
-.PHONY: test build clean
+.PHONY: all test build sim clean
+
+# Run the testbench in Verilator, then in the simulator
+all:
+	@passed=0; failed=0; \
+	for pass in test:Verilator sim:simulator; do \
+	  if $(MAKE) --no-print-directory $${pass%%:*}; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); echo "== $${pass#*:} FAILED"; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
 
 test: build
 	$(BUILD)/obj/Vqd_lsm_tb +verilator+seed+$(SEED) +verilator+error+limit+1000
 
+# Compile and run the same testbench in the simulator, with the units started from random values
+sim:
+	$(SIM_RUN) $(SOURCES) --top qd_lsm_tb --timescale 1ns/1ps $(call SIM_SEED_OPTS,$(SEED)) \
+	  $(call SIM_RANDOM_START_OPTS,$(SEED),$(RANDOM_START_MODULES))
+
 build: $(BUILD)/obj/Vqd_lsm_tb
 
 $(BUILD)/obj/Vqd_lsm_tb: $(SOURCES)
+	@mkdir -p $(BUILD)
 	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND \
 	  --timescale 1ns/1ps --top-module qd_lsm_tb -Mdir $(BUILD)/obj $(SOURCES)
 
