@@ -39,3 +39,7 @@ SIM_VERILATE = $(POPPY) verilate
 # Synthesis tool, for the check that CI can run
 SYNTH_TOOL        = $(GATESYN)
 SYNTH_VERSION_CMD = $(GATESYN) --version
+
+# Simulator, for the check that CI can run
+SIM_TOOL        = $(POPPY)
+SIM_VERSION_CMD = $(POPPY) --version
