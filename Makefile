@@ -51,12 +51,13 @@ endef
 
 # Versions of the tools that CI needs
 versions: FORCE
-	@for command in verilator slang $(SYNTH_TOOL); do \
+	@for command in verilator slang $(SYNTH_TOOL) $(SIM_TOOL); do \
 	  command -v $$command > /dev/null || { echo "versions: $$command is not on PATH"; exit 1; }; \
 	done
 	@verilator --version
 	@slang --version
 	@$(SYNTH_VERSION_CMD)
+	@$(SIM_VERSION_CMD)
 
 # Lint
 # Lint covers the simulation build and the synthesis build, which defines SYNTHESIS. Verilator and slang read the
