@@ -2,23 +2,36 @@
 
 module qd_txpk_chk
   import qd_pkg::*;
-(
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                lsm_tx_adv,
-    input logic                                lsm_pk_flush,
-    input logic      [  SRCS-1:0][        1:0] src_pk_valid,
-    input qd_txmsg_t [  SRCS-1:0][        1:0] src_pk_msg,
-    input logic      [  SRCS-1:0][        1:0] pk_src_pop,
-    input logic      [ POOLS-1:0][  CRD_W-1:0] crd_pk_credit,
-    input logic      [ POOLS-1:0][DEBIT_W-1:0] pk_crd_debit,
-    input logic                                crd_pk_ret_pending,
-    input logic                                pk_crd_ret_taken,
-    input logic                                rp_pk_plan_s1,
-    input logic                                rp_pk_grant_s1,
-    input logic                                pk_rp_valid_s3,
-    input logic                                pk_rp_half1_s3,
-    input logic      [HALF_W-1:0]              pk_rp_data_s3
+#(
+    parameter int unsigned POS_W   = 6,
+    parameter int unsigned OWE_W   = 2,
+    parameter int unsigned COUNT_W = 3,
+    parameter int unsigned CARRY_W = 3
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 lsm_tx_adv,
+    input logic                                 lsm_pk_flush,
+    input logic      [   SRCS-1:0][        1:0] src_pk_valid,
+    input qd_txmsg_t [   SRCS-1:0][        1:0] src_pk_msg,
+    input logic      [   SRCS-1:0][        1:0] pk_src_pop,
+    input logic      [  POOLS-1:0][  CRD_W-1:0] crd_pk_credit,
+    input logic      [  POOLS-1:0][DEBIT_W-1:0] pk_crd_debit,
+    input logic                                 crd_pk_ret_pending,
+    input logic                                 pk_crd_ret_taken,
+    input logic                                 rp_pk_plan_s1,
+    input logic                                 rp_pk_grant_s1,
+    input logic                                 pk_rp_valid_s3,
+    input logic                                 pk_rp_half1_s3,
+    input logic      [ HALF_W-1:0]              pk_rp_data_s3,
+    // Open frame state
+    input logic                                 open_buf_q,
+    input logic      [  POS_W-1:0]              open_pos_q,
+    input logic      [  OWE_W-1:0]              open_owe_q,
+    input logic                                 open_busy_q,
+    input logic      [CARRY_W-1:0]              open_carry_q,
+    input logic      [        1:0][COUNT_W-1:0] buf_count_q,
+    input logic      [        1:0][CARRY_W-1:0] buf_carry_in_q
 );
 
   localparam int unsigned OWED_W = 6;
@@ -277,13 +290,37 @@ module qd_txpk_chk
         sample |-> class_d[pool] <= NUM_W'(CLASS_MAX));
   end
 
+  // Check the open frame flags against the frame state they stand for
+  int unsigned open_end;
+  int unsigned open_carry_expected;
+
+  always_comb begin
+    open_end = int'(open_pos_q) / 2;
+    if (open_pos_q[0]) begin
+      open_end = open_end + 1 + int'(open_owe_q) * LINE_SLOTS;
+    end
+    open_carry_expected = (open_end > SLOTS) ? open_end - SLOTS : 0;
+  end
+
+  a_open_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_busy_q == ((buf_count_q[open_buf_q] != '0) || (buf_carry_in_q[open_buf_q] != '0)));
+
+  a_open_carry :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(open_carry_q) == open_carry_expected);
+
   // Keep the output quiet in reset
   a_reset_quiet :
   assert property (@(posedge clk) armed && !rst_n |-> !pk_rp_valid_s3);
 
 endmodule
 
-bind qd_txpk qd_txpk_chk u_qd_txpk_chk (
+bind qd_txpk qd_txpk_chk #(
+    .POS_W  (POS_W),
+    .OWE_W  (OWE_W),
+    .COUNT_W(COUNT_W),
+    .CARRY_W(CARRY_W)
+) u_qd_txpk_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .lsm_tx_adv        (lsm_tx_adv),
@@ -299,5 +336,12 @@ bind qd_txpk qd_txpk_chk u_qd_txpk_chk (
     .rp_pk_grant_s1    (rp_pk_grant_s1),
     .pk_rp_valid_s3    (pk_rp_valid_s3),
     .pk_rp_half1_s3    (pk_rp_half1_s3),
-    .pk_rp_data_s3     (pk_rp_data_s3)
+    .pk_rp_data_s3     (pk_rp_data_s3),
+    .open_buf_q        (open_buf_q),
+    .open_pos_q        (open_pos_q),
+    .open_owe_q        (open_owe_q),
+    .open_busy_q       (open_busy_q),
+    .open_carry_q      (open_carry_q),
+    .buf_count_q       (buf_count_q),
+    .buf_carry_in_q    (buf_carry_in_q)
 );

@@ -76,9 +76,9 @@ module qd_rxup
     endcase
   endfunction
 
-  function automatic logic [CNT_W-1:0] count_below(logic [POS-1:0] bits, int unsigned pos);
-    logic [POS-1:0] below;
-    below = (POS'(1) << pos) - POS'(1);
+  function automatic logic [CNT_W-1:0] count_below(logic [HALF_POS-1:0] bits, int unsigned pos);
+    logic [HALF_POS-1:0] below;
+    below = (HALF_POS'(1) << pos) - HALF_POS'(1);
     count_below = CNT_W'($countones(bits & below));
   endfunction
 
@@ -170,28 +170,39 @@ module qd_rxup
 
   // Decode half 1 and gather data slots
 
-  logic                                         h1_load;
-  logic [HALF_SLOTS-1:0][SLOT_W-1:0]            h1_slot;
-  logic [HALF_SLOTS-1:0][ TAG_W-1:0]            h1_tag;
-  logic [HALF_SLOTS-1:0][       1:0][POOLS-1:0] h1_cls;
-  logic [HALF_SLOTS-1:0][       1:0]            h1_line;
-  logic [HALF_SLOTS-1:0]                        h1_partial;
-  logic                                         h1_mask_out;
-  logic                                         h1_err_kind;
-  logic                                         h1_err_mask;
-  logic [     SLOTS-1:0][GRAN_W-1:0]            flit_gran;
-  logic [     SLOTS-1:0][GRAN_W-1:0]            cmp_gran;
+  logic                                           h1_load;
+  logic [HALF_SLOTS-1:0][  SLOT_W-1:0]            h1_slot;
+  logic [HALF_SLOTS-1:0][   TAG_W-1:0]            h1_tag;
+  logic [HALF_SLOTS-1:0][         1:0][POOLS-1:0] h1_cls;
+  logic [HALF_SLOTS-1:0][         1:0]            h1_line;
+  logic [HALF_SLOTS-1:0]                          h1_partial;
+  logic                                           h1_mask_out;
+  logic                                           h1_err_kind;
+  logic                                           h1_err_mask;
+  logic [     SLOTS-1:0][  GRAN_W-1:0]            flit_gran;
+  logic [     SLOTS-1:0][  GRAN_W-1:0]            cmp_gran;
 
-  logic                                         h0_valid_r1;
-  logic                                         flit_valid_r2;
-  logic [HALF_SLOTS-1:0][SLOT_W-1:0]            h1_slot_r2;
-  logic [HALF_SLOTS-1:0][       1:0][POOLS-1:0] h1_cls_r2;
-  logic [HALF_SLOTS-1:0][       1:0]            h1_line_r2;
-  logic [HALF_SLOTS-1:0]                        h1_partial_r2;
-  logic                                         h1_mask_out_r2;
-  logic                                         h1_err_kind_r2;
-  logic                                         h1_err_mask_r2;
-  logic [     SLOTS-1:0][GRAN_W-1:0]            cmp_gran_r2;
+  logic                                           h0_valid_r1;
+  logic                                           flit_valid_r2;
+  logic [HALF_SLOTS-1:0][  SLOT_W-1:0]            h1_slot_r2;
+  logic [HALF_SLOTS-1:0][         1:0][POOLS-1:0] h1_cls_r2;
+  logic [HALF_SLOTS-1:0][         1:0]            h1_line_r2;
+  logic [HALF_SLOTS-1:0]                          h1_partial_r2;
+  logic                                           h1_mask_out_r2;
+  logic                                           h1_err_kind_r2;
+  logic                                           h1_err_mask_r2;
+  logic [     SLOTS-1:0][  GRAN_W-1:0]            cmp_gran_r2;
+
+  logic [     POOLS-1:0][HALF_POS-1:0]            h0_cls_bits;
+  logic [  HALF_POS-1:0]                          h0_line_bits;
+  logic [     POOLS-1:0][HALF_POS-1:0][CNT_W-1:0] h0_cls_pre;
+  logic [     POOLS-1:0][   CNT_W-1:0]            h0_cls_tot;
+  logic [  HALF_POS-1:0][   CNT_W-1:0]            h0_line_pre;
+  logic [     CNT_W-1:0]                          h0_line_tot;
+  logic [     POOLS-1:0][HALF_POS-1:0][CNT_W-1:0] h0_cls_pre_r2;
+  logic [     POOLS-1:0][   CNT_W-1:0]            h0_cls_tot_r2;
+  logic [  HALF_POS-1:0][   CNT_W-1:0]            h0_line_pre_r2;
+  logic [     CNT_W-1:0]                          h0_line_tot_r2;
 
   assign h1_load = lsm_up_valid_r1 && lsm_up_half1_r1;
 
@@ -252,6 +263,29 @@ module qd_rxup
     end
   end
 
+  // Count the messages and lines of half 0 in the cycle that half 1 arrives in. The next cycle then
+  // counts across half 1 alone, to keep the header selection within one cycle.
+  always_comb begin
+    for (int unsigned s = 0; s < HALF_SLOTS; s++) begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        h0_line_bits[2*s+k] = h0_line_r1[s][k];
+        for (int unsigned p = 0; p < POOLS; p++) begin
+          h0_cls_bits[p][2*s+k] = h0_cls_r1[s][k][p];
+        end
+      end
+    end
+    for (int unsigned p = 0; p < POOLS; p++) begin
+      for (int unsigned h = 0; h < HALF_POS; h++) begin
+        h0_cls_pre[p][h] = count_below(h0_cls_bits[p], h);
+      end
+      h0_cls_tot[p] = CNT_W'($countones(h0_cls_bits[p]));
+    end
+    for (int unsigned h = 0; h < HALF_POS; h++) begin
+      h0_line_pre[h] = count_below(h0_line_bits, h);
+    end
+    h0_line_tot = CNT_W'($countones(h0_line_bits));
+  end
+
   always_ff @(posedge clk) begin
     if (h1_load) begin
       h1_slot_r2     <= h1_slot;
@@ -262,6 +296,10 @@ module qd_rxup
       h1_err_kind_r2 <= h1_err_kind;
       h1_err_mask_r2 <= h1_err_mask;
       cmp_gran_r2    <= cmp_gran;
+      h0_cls_pre_r2  <= h0_cls_pre;
+      h0_cls_tot_r2  <= h0_cls_tot;
+      h0_line_pre_r2 <= h0_line_pre;
+      h0_line_tot_r2 <= h0_line_tot;
     end
   end
 
@@ -329,17 +367,19 @@ module qd_rxup
     end
   end
 
-  // Count messages before each position
+  // Count messages before each position, half 0 from its registered counts
   always_comb begin
     for (int unsigned p = 0; p < POOLS; p++) begin
-      for (int unsigned h = 0; h < POS; h++) begin
-        cls_pre[p][h] = count_below(cls_pos[p], h);
+      for (int unsigned h = 0; h < HALF_POS; h++) begin
+        cls_pre[p][h] = h0_cls_pre_r2[p][h];
+        cls_pre[p][HALF_POS+h] = h0_cls_tot_r2[p] + count_below(cls_pos[p][POS-1:HALF_POS], h);
       end
     end
-    for (int unsigned h = 0; h < POS; h++) begin
-      line_pre[h] = count_below(line_pos, h);
+    for (int unsigned h = 0; h < HALF_POS; h++) begin
+      line_pre[h] = h0_line_pre_r2[h];
+      line_pre[HALF_POS+h] = h0_line_tot_r2 + count_below(line_pos[POS-1:HALF_POS], h);
     end
-    line_tot = CNT_W'($countones(line_pos));
+    line_tot = h0_line_tot_r2 + CNT_W'($countones(line_pos[POS-1:HALF_POS]));
   end
 
   // Select up to four header messages a pool

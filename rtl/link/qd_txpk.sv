@@ -67,92 +67,95 @@ module qd_txpk
   endfunction
 
   // Frame buffers
-  qd_txmsg_t [   BUFS-1:0][ENTRIES-1:0]              buf_msg_q;
-  logic      [   BUFS-1:0][ENTRIES-1:0][ HPOS_W-1:0] buf_hdr_q;
-  logic      [   BUFS-1:0][ENTRIES-1:0][DSLOT_W-1:0] buf_dslot_q;
-  logic      [   BUFS-1:0][COUNT_W-1:0]              buf_count_q;
-  logic      [   BUFS-1:0][CARRY_W-1:0]              buf_carry_in_q;
-  logic      [   BUFS-1:0][CARRY_W-1:0]              buf_carry_out_q;
-  logic      [   BUFS-1:0][ENTRY_W-1:0]              buf_last_line_q;
+  qd_txmsg_t [   BUFS-1:0][ENTRIES-1:0]                   buf_msg_q;
+  logic      [   BUFS-1:0][ENTRIES-1:0][      HPOS_W-1:0] buf_hdr_q;
+  logic      [   BUFS-1:0][ENTRIES-1:0][     DSLOT_W-1:0] buf_dslot_q;
+  logic      [   BUFS-1:0][COUNT_W-1:0]                   buf_count_q;
+  logic      [   BUFS-1:0][CARRY_W-1:0]                   buf_carry_in_q;
+  logic      [   BUFS-1:0][CARRY_W-1:0]                   buf_carry_out_q;
+  logic      [   BUFS-1:0][ENTRY_W-1:0]                   buf_last_line_q;
 
   // Open frame
-  logic                                              open_buf_q;
-  logic      [  POS_W-1:0]                           open_pos_q;
-  logic      [  OWE_W-1:0]                           open_owe_q;
-  logic                                              closed_wait_q;
+  logic                                                   open_buf_q;
+  logic      [  POS_W-1:0]                                open_pos_q;
+  logic      [  OWE_W-1:0]                                open_owe_q;
+  logic                                                   open_busy_q;
+  logic      [CARRY_W-1:0]                                open_carry_q;
+  logic                                                   closed_wait_q;
 
   // Plan and image stages
-  logic                                              plan_empty_q;
-  logic                                              plan_buf_q;
-  logic      [  POOLS-1:0][  RET_W-1:0]              plan_crd_q;
-  logic                                              img_half0_q;
-  logic                                              img_half1_q;
-  logic      [ LINE_W-1:0]                           carry_data_q;
-  logic      [ ATAG_W-1:0]                           carry_atag_q;
-  logic                                              out_valid_q;
-  logic                                              out_half1_q;
-  logic      [ HALF_W-1:0]                           out_data_q;
+  logic                                                   plan_empty_q;
+  logic                                                   plan_buf_q;
+  logic      [  POOLS-1:0][  RET_W-1:0]                   plan_crd_q;
+  logic                                                   img_half0_q;
+  logic                                                   img_half1_q;
+  logic      [ LINE_W-1:0]                                carry_data_q;
+  logic      [ ATAG_W-1:0]                                carry_atag_q;
+  logic                                                   out_valid_q;
+  logic                                                   out_half1_q;
+  logic      [ HALF_W-1:0]                                out_data_q;
 
   // Take stage
-  logic                                              plan_cycle;
-  logic                                              take_enable;
-  logic                                              open_busy;
-  logic      [CARRY_W-1:0]                           open_carry;
-  logic                                              close_open;
-  logic                                              target_buf;
-  logic      [  POS_W-1:0]                           base_pos;
-  logic      [  OWE_W-1:0]                           base_owe;
-  logic      [COUNT_W-1:0]                           base_count;
+  logic                                                   plan_cycle;
+  logic                                                   take_enable;
+  logic                                                   close_open;
+  logic                                                   target_buf;
+  logic      [  POS_W-1:0]                                base_pos;
+  logic      [  OWE_W-1:0]                                base_owe;
+  logic      [COUNT_W-1:0]                                base_count;
+  logic      [CARRY_W-1:0]                                base_carry;
 
-  logic      [   SRCS-1:0][        1:0]              src_full;
-  logic      [   SRCS-1:0][        1:0]              src_line;
-  logic      [   SRCS-1:0][        1:0]              src_ext;
-  logic      [   SRCS-1:0][        1:0]              src_fit;
-  logic      [   SRCS-1:0][        1:0][ HPOS_W-1:0] src_hdr;
-  logic      [   SRCS-1:0][        1:0][DSLOT_W-1:0] src_dslot;
-  logic      [   SRCS-1:0][        1:0][  POS_W-1:0] src_pos;
-  logic      [   SRCS-1:0][        1:0][  OWE_W-1:0] src_owe;
-  logic      [   SRCS-1:0]                           src_credit_one;
-  logic      [   SRCS-1:0]                           src_credit_two;
-  logic      [   SRCS-1:0]                           src_request;
-  logic      [   SRCS-1:0]                           src_eligible;
-  logic      [   SRCS-1:0]                           src_second;
-  logic      [   SRCS-1:0]                           arb_winner;
-  logic      [   SRCS-1:0]                           take_winner;
+  logic      [   SRCS-1:0][        1:0]                   src_full;
+  logic      [   SRCS-1:0][        1:0]                   src_line;
+  logic      [   SRCS-1:0][        1:0]                   src_ext;
+  logic      [   SRCS-1:0][        1:0]                   src_fit;
+  logic      [   SRCS-1:0][        1:0][      HPOS_W-1:0] src_hdr;
+  logic      [   SRCS-1:0][        1:0][     DSLOT_W-1:0] src_dslot;
+  logic      [   SRCS-1:0][        1:0][       POS_W-1:0] src_pos;
+  logic      [   SRCS-1:0][        1:0][       OWE_W-1:0] src_owe;
+  logic      [   SRCS-1:0][        1:0][     CARRY_W-1:0] src_carry;
+  logic      [   SRCS-1:0]                                src_credit_one;
+  logic      [   SRCS-1:0]                                src_credit_two;
+  logic      [   SRCS-1:0]                                src_request;
+  logic      [   SRCS-1:0]                                src_eligible;
+  logic      [   SRCS-1:0]                                src_second;
+  logic      [   SRCS-1:0]                                arb_winner;
+  logic      [   SRCS-1:0]                                take_winner;
 
-  logic                                              take_any;
-  logic                                              take_two;
-  qd_txmsg_t [        1:0]                           take_msg;
-  logic      [        1:0][ HPOS_W-1:0]              take_hdr;
-  logic      [        1:0][DSLOT_W-1:0]              take_dslot;
-  logic      [  POS_W-1:0]                           take_pos;
-  logic      [  OWE_W-1:0]                           take_owe;
-  logic      [COUNT_W-1:0]                           take_count;
-  logic      [ENTRY_W-1:0]                           take_last_line;
+  logic                                                   take_any;
+  logic                                                   take_two;
+  qd_txmsg_t [        1:0]                                take_msg;
+  logic      [        1:0][ HPOS_W-1:0]                   take_hdr;
+  logic      [        1:0][DSLOT_W-1:0]                   take_dslot;
+  logic      [  POS_W-1:0]                                take_pos;
+  logic      [  OWE_W-1:0]                                take_owe;
+  logic      [CARRY_W-1:0]                                take_carry;
+  logic      [COUNT_W-1:0]                                take_count;
+  logic      [ENTRY_W-1:0]                                take_last_line;
 
-  logic                                              plan_commit;
-  logic      [        1:0][POOLS-1:0][FRAME_HELD_W-1:0] held_d;
-  logic      [        1:0][POOLS-1:0][FRAME_HELD_W-1:0] held_q;
-  logic                                              plan_empty;
-  logic                                              plan_buf;
-  logic                                              fast_close;
-  logic                                              closed_wait_d;
+  logic                                                   plan_commit;
+  logic      [        1:0][  POOLS-1:0][FRAME_HELD_W-1:0] held_d;
+  logic      [        1:0][  POOLS-1:0][FRAME_HELD_W-1:0] held_q;
+  logic                                                   plan_empty;
+  logic                                                   plan_buf;
+  logic                                                   fast_close;
+  logic                                                   closed_wait_d;
 
-  logic      [ HALF_W-1:0]                           img_data;
-  logic                                              img_active;
+  logic      [ HALF_W-1:0]                                img_data;
+  logic                                                   img_active;
 
   assign plan_cycle = lsm_tx_adv && rp_pk_plan_s1 && !lsm_pk_flush;
   assign take_enable = lsm_tx_adv && !lsm_pk_flush;
 
   // Choose the frame the take goes into. The advance and the flush are left out of the placement and the
-  // arbitration and gate only the take, because they arrive late and no state moves without them.
-  assign open_carry = carry_out(open_pos_q, open_owe_q);
-  assign open_busy = (buf_count_q[open_buf_q] != '0) || (buf_carry_in_q[open_buf_q] != '0);
-  assign close_open = rp_pk_plan_s1 && !closed_wait_q && open_busy;
+  // arbitration and gate only the take, because they arrive late and no state moves without them. Whether the
+  // open frame is busy and what it would carry out are kept in flops for the same reason.
+  assign close_open = rp_pk_plan_s1 && !closed_wait_q && open_busy_q;
   assign target_buf = close_open ? !open_buf_q : open_buf_q;
-  assign base_pos = close_open ? POS_W'({open_carry, 1'b0}) : open_pos_q;
+  assign base_pos = close_open ? POS_W'({open_carry_q, 1'b0}) : open_pos_q;
   assign base_owe = close_open ? '0 : open_owe_q;
   assign base_count = close_open ? '0 : buf_count_q[open_buf_q];
+  assign base_carry = carry_out(base_pos, base_owe);
 
   // Place and qualify each source's head lanes
   for (genvar source = 0; source < SRCS; source++) begin : g_src
@@ -181,6 +184,10 @@ module qd_txpk
         .lane_pos  (src_pos[source]),
         .lane_owe  (src_owe[source])
     );
+
+    for (genvar lane = 0; lane < 2; lane++) begin : g_carry
+      assign src_carry[source][lane] = carry_out(src_pos[source][lane], src_owe[source][lane]);
+    end
 
     // Credits for one head, then for both
     assign head_credit = crd_pk_credit[SRC_POOL[source]];
@@ -229,6 +236,7 @@ module qd_txpk
     take_dslot = '0;
     take_pos   = base_pos;
     take_owe   = base_owe;
+    take_carry = base_carry;
     for (int unsigned source = 0; source < SRCS; source++) begin
       if (arb_winner[source]) begin
         take_two   = src_second[source];
@@ -237,6 +245,7 @@ module qd_txpk
         take_dslot = src_dslot[source];
         take_pos   = src_second[source] ? src_pos[source][1] : src_pos[source][0];
         take_owe   = src_second[source] ? src_owe[source][1] : src_owe[source][0];
+        take_carry = src_second[source] ? src_carry[source][1] : src_carry[source][0];
       end
     end
   end
@@ -271,10 +280,10 @@ module qd_txpk
 
   // Commit a plan. A granted plan cycle sends the waiting closed frame, else the open frame closed now, else
   // whatever this take put into an empty frame, else a flit with credit returns only.
-  assign fast_close = plan_cycle && rp_pk_grant_s1 && !closed_wait_q && !open_busy && take_any;
+  assign fast_close = plan_cycle && rp_pk_grant_s1 && !closed_wait_q && !open_busy_q && take_any;
   assign plan_commit = plan_cycle && rp_pk_grant_s1 &&
-      (closed_wait_q || open_busy || take_any || crd_pk_ret_pending);
-  assign plan_empty = !(closed_wait_q || open_busy || take_any);
+      (closed_wait_q || open_busy_q || take_any || crd_pk_ret_pending);
+  assign plan_empty = !(closed_wait_q || open_busy_q || take_any);
   assign plan_buf = closed_wait_q ? !open_buf_q : open_buf_q;
   assign pk_crd_ret_taken = plan_commit;
 
@@ -325,6 +334,8 @@ module qd_txpk
       open_buf_q      <= 1'b0;
       open_pos_q      <= '0;
       open_owe_q      <= '0;
+      open_busy_q     <= 1'b0;
+      open_carry_q    <= '0;
       closed_wait_q   <= 1'b0;
       buf_count_q     <= '0;
       buf_carry_in_q  <= '0;
@@ -334,6 +345,8 @@ module qd_txpk
       open_buf_q      <= 1'b0;
       open_pos_q      <= '0;
       open_owe_q      <= '0;
+      open_busy_q     <= 1'b0;
+      open_carry_q    <= '0;
       closed_wait_q   <= 1'b0;
       buf_count_q     <= '0;
       buf_carry_in_q  <= '0;
@@ -346,8 +359,10 @@ module qd_txpk
         open_buf_q                   <= !open_buf_q;
         open_pos_q                   <= '0;
         open_owe_q                   <= '0;
+        open_busy_q                  <= 1'b0;
+        open_carry_q                 <= '0;
         buf_count_q[open_buf_q]      <= take_count;
-        buf_carry_out_q[open_buf_q]  <= carry_out(take_pos, take_owe);
+        buf_carry_out_q[open_buf_q]  <= take_carry;
         buf_last_line_q[open_buf_q]  <= take_last_line;
         buf_count_q[!open_buf_q]     <= '0;
         buf_carry_in_q[!open_buf_q]  <= '0;
@@ -355,11 +370,15 @@ module qd_txpk
       end else begin
         if (close_open) begin
           open_buf_q                  <= !open_buf_q;
-          buf_carry_out_q[open_buf_q] <= open_carry;
-          buf_carry_in_q[target_buf]  <= open_carry;
+          open_busy_q                 <= take_any || (open_carry_q != '0);
+          buf_carry_out_q[open_buf_q] <= open_carry_q;
+          buf_carry_in_q[target_buf]  <= open_carry_q;
+        end else begin
+          open_busy_q <= open_busy_q || take_any;
         end
         open_pos_q                  <= take_pos;
         open_owe_q                  <= take_owe;
+        open_carry_q                <= take_carry;
         buf_count_q[target_buf]     <= take_count;
         buf_last_line_q[target_buf] <= take_last_line;
       end

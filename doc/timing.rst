@@ -1,0 +1,171 @@
+Timing
+======
+
+The adapter is synthesized whole for ASAP7 at the slow corner (RVT cells, SS libraries) against its one clock of
+480 MHz (2,083 ps). The constraints are in ``syn/qd_top.sdc``. Every input and output has a delay of a fifth of the
+period, and the only exception is the false path from ``rst_n``, which the reset synchronizer takes at any time.
+Synthesis keeps a RAM wrapper of up to 4,096 bits in flops and maps a larger one to the platform's ``fakeram7`` and
+``fakeregfile`` macros.
+
+Running synthesis
+-----------------
+
+You run synthesis of the whole design with::
+
+   make synth
+
+The reports are written to ``build/synth``, and the log ends with the worst setup slack and the worst endpoint of
+each unit. ``tools/README.rst`` lists the report files. The slacks are taken from the netlist with an ideal clock
+and with wire loads estimated from fan-out. Synthesis also prints its own estimate of the layout, with wires, clock
+tree and port buffers, and that estimate can differ in either direction.
+
+Note that synthesis gives spare time back as area. The slack of a path that is not the worst one can therefore
+move by 100 ps or more after a change elsewhere in the design. The unpacker header selection moved from +204 ps to
+-70 ps in this way before it was pipelined, with no change to its RTL.
+
+Results
+-------
+
+The figures below come from one run of ``make synth`` on ``rtl/qd.f``.
+
+.. list-table:: Totals
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 232,910
+   * - Register bits
+     - 41,724
+   * - Area, macros included
+     - 57,945 µm²
+   * - Macros
+     - 47 (24 ``fakeregfile_128x64``, 18 ``fakeregfile_64x64``, 5 ``fakeram7_256x256``)
+   * - Worst setup slack
+     - -21.7 ps
+   * - Total negative slack
+     - -33.6 ps over 3 endpoints
+   * - Margin by the layout estimate of synthesis
+     - +29 ps
+
+Each unit has two figures. The first is the worst path that ends in the unit and starts elsewhere (another unit or
+an input port), and the second the worst path that starts and ends in it. The primitives are the FIFOs, receive
+queues and RAM wrappers of ``rtl/prim`` wherever they are instantiated. Every worst endpoint is the data pin of a
+flop. The worst macro input pin (``wdata_in`` of a request queue macro) has 229.1 ps and the worst output port
+(``apb_prdata``) 486.6 ps.
+
+.. list-table:: Worst setup slack by unit (ps)
+   :header-rows: 1
+
+   * - Unit
+     - Into
+     - Inside
+     - What limits it
+   * - ``qd_cport``
+     - 206.0
+     - 360.3
+     - Request queue head through the home's issue decision into the counters of old entries
+   * - ``qd_txpk``
+     - 342.5
+     - 327.7
+     - Slot placement of the queue heads, arbitration and the write enables of the frame buffers
+   * - ``qd_rply``
+     - 314.9
+     - 406.9
+     - SECDED check of the replay buffer read data, from the macro clock
+   * - ``qd_crc``
+     - 558.0
+     - 1,178.7
+     - Half selection in the replay unit followed by the first CRC stage
+   * - ``qd_rxup``
+     - 427.3
+     - 257.3
+     - Data slot numbering of half 0, and the header selection by prefix counts
+   * - ``qd_crd``
+     - -21.7
+     - 249.9
+     - Debit from the packer's take followed by the credit adder
+   * - ``qd_lsm``
+     - 663.3
+     - 471.3
+     - State decode into the credit initialization index
+   * - ``qd_flt``
+     - 591.3
+     - 577.0
+     - Error counter increment, and the APB address decode
+   * - Primitives
+     - 25.1
+     - 36.3
+     - Memory-controller read data through the home's stale filter into the transmit data queue, and the
+       request queue head through the issue decision into the line queue's pop
+
+RAM mapping
+-----------
+
+Each receive queue has two banks, one for even entries and one for odd ones. The replay buffer holds 128 halves of
+16 SECDED words of 72 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Words a bank
+     - Bits a bank
+     - Mapping
+   * - Replay buffer (``qd_rply``)
+     - 128
+     - 147,456
+     - 5 ``fakeram7_256x256``
+   * - Request queue (``u_rxq_req``)
+     - 128
+     - above 4,096
+     - 3 ``fakeregfile_128x64`` a bank
+   * - Line A queue (``u_rxq_line``)
+     - 128
+     - above 4,096
+     - 9 ``fakeregfile_128x64`` a bank
+   * - Line B queue (``u_rxq_hdat``)
+     - 32
+     - above 4,096
+     - 9 ``fakeregfile_64x64`` a bank
+   * - Response queue (``u_rxq_rsp``)
+     - 128
+     - 2,432
+     - Flops
+   * - Snoop queue (``u_rxq_snp``)
+     - 32
+     - 1,856
+     - Flops
+
+Every wrapper above 4,096 bits became macros. The largest flop arrays left are the packer's two frame buffers
+(5,424 bits), which are read in parallel by the flit image, and the transmit queues of the coherent port.
+
+Known issues
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Endpoint
+     - Slack (ps)
+     - Path and proposed fix
+   * - ``u_crd.credit_q[9]``
+     - -21.7
+     - The packer's take (placement, arbitration and debit) arrives at 1.33 ns, and the credit count then
+       subtracts the debit, adds the return and, on a load, subtracts the held and debited counts. The fix is in
+       ``qd_crd``: add the return and form the load value from the held count ahead of the debit, so that the debit
+       (0 to 2) is the last step, or select among three sums prepared for each debit value.
+   * - ``u_crd.credit_q[8]``
+     - -11.7
+     - Same path
+   * - ``u_crd.credit_q[49]``
+     - -0.2
+     - Same path, another pool
+
+What was not run
+----------------
+
+These figures cover synthesis at the slow corner only. Placement, routing, clock tree synthesis and extraction were
+not run, so no wire is timed from the layout. Hold timing, the fast corner and other threshold voltages were not
+checked, and neither were recovery and removal of the asynchronous resets, which are unbuffered until placement.
+The netlist was not checked for equivalence with the RTL.
