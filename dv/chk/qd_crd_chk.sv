@@ -11,6 +11,7 @@ module qd_crd_chk
     input logic     [POOLS-1:0][  RET_W-1:0] crd_pk_ret,
     input logic                              crd_pk_ret_pending,
     input logic                              pk_crd_ret_taken,
+    input logic     [POOLS-1:0][ HELD_W-1:0] pk_crd_held,
     input logic                              up_crd_ret_valid,
     input logic     [POOLS-1:0][  RET_W-1:0] up_crd_ret,
     input logic     [POOLS-1:0]              up_crd_partial,
@@ -53,7 +54,8 @@ module qd_crd_chk
     end else begin
       for (int pool = 0; pool < POOLS; pool++) begin
         if (lsm_crd_load_valid && lsm_crd_load_pool == qd_pool_e'(pool)) begin
-          credit_ghost[pool] <= int'(lsm_crd_load_count);
+          credit_ghost[pool] <= int'(lsm_crd_load_count) - int'(pk_crd_held[pool]) -
+              int'(pk_crd_debit[pool]);
         end else begin
           credit_ghost[pool] <= credit_ghost[pool] - int'(pk_crd_debit[pool]) +
               (up_crd_ret_valid ? int'(up_crd_ret[pool]) : 0);
@@ -96,10 +98,18 @@ module qd_crd_chk
     a_quiet_load :
     assert property (@(posedge clk) disable iff (!rst_n)
       (lsm_crd_load_valid && lsm_crd_load_pool == qd_pool_e'(pool)) |->
-        (pk_crd_debit[pool] == '0) && !(up_crd_ret_valid && up_crd_ret[pool] != '0))
+        !(up_crd_ret_valid && up_crd_ret[pool] != '0))
     else begin
       failures++;
-      $error("pool %0d: debit or return in the load cycle", pool);
+      $error("pool %0d: return in the load cycle", pool);
+    end
+
+    // One source is taken a cycle, at most two lanes, so a pool never loses more than two credits a cycle
+    a_debit_two :
+    assert property (@(posedge clk) disable iff (!rst_n) pk_crd_debit[pool] <= DEBIT_W'(2))
+    else begin
+      failures++;
+      $error("pool %0d: debit of %0d in one cycle", pool, pk_crd_debit[pool]);
     end
 
     a_return_offer :
@@ -130,12 +140,13 @@ module qd_crd_chk
     end
   end
 
-  // Returns are taken only when offered, never in a snapshot cycle
+  // Every payload flit takes the returns on offer, which are all zero when none are owed
   a_take_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) pk_crd_ret_taken |-> crd_pk_ret_pending)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pk_crd_ret_taken && !crd_pk_ret_pending |-> crd_pk_ret == '0)
   else begin
     failures++;
-    $error("returns taken with none pending");
+    $error("returns offered with none owed");
   end
 
   a_take_snap :

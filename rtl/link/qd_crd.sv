@@ -30,6 +30,9 @@ module qd_crd
   localparam int unsigned SUM_W = CRD_W + 1;
   localparam logic [RET_W-1:0] RET_MAX = {RET_W{1'b1}};
 
+  logic [POOLS-1:0][SUM_W-1:0] credit_base;
+  logic [POOLS-1:0][SUM_W-1:0] credit_less1;
+  logic [POOLS-1:0][SUM_W-1:0] credit_less2;
   logic [POOLS-1:0][SUM_W-1:0] credit_d;
   logic [POOLS-1:0][SUM_W-1:0] credit_q;
   logic [POOLS-1:0][CRD_W-1:0] limit;
@@ -52,17 +55,27 @@ module qd_crd
     end
   end
 
-  // Spend, return and load
+  // Spend, return and load. The debit arrives late in the cycle, so the sums for debits of zero, one and two
+  // are formed first and the debit only selects one; the packer never debits a pool more than twice a cycle.
   always_comb begin
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      credit_d[pool] = credit_q[pool] - SUM_W'(pk_crd_debit[pool]);
+      credit_base[pool] = credit_q[pool];
       if (up_crd_ret_valid) begin
-        credit_d[pool] = credit_d[pool] + SUM_W'(up_crd_ret[pool]);
+        credit_base[pool] = credit_base[pool] + SUM_W'(up_crd_ret[pool]);
       end
+
       // Messages the packer debited before the load and has not sent yet take entries the peer counts as free
       if (load_hit[pool]) begin
-        credit_d[pool] = SUM_W'(lsm_crd_load_count) - SUM_W'(pk_crd_held[pool]) - SUM_W'(pk_crd_debit[pool]);
+        credit_base[pool] = SUM_W'(lsm_crd_load_count) - SUM_W'(pk_crd_held[pool]);
       end
+
+      credit_less1[pool] = credit_base[pool] - SUM_W'(1);
+      credit_less2[pool] = credit_base[pool] - SUM_W'(2);
+      case (pk_crd_debit[pool])
+        3'd0:    credit_d[pool] = credit_base[pool];
+        3'd1:    credit_d[pool] = credit_less1[pool];
+        default: credit_d[pool] = credit_less2[pool];
+      endcase
     end
   end
 

@@ -645,7 +645,8 @@ module qd_lsm_tb;
         if (traffic_on) begin
           for (int pool = 0; pool < POOLS; pool++) begin
             if (crd_pk_credit[die][pool] != '0 && $urandom_range(1) == 1) begin
-              count = $urandom_range(min_int(int'(crd_pk_credit[die][pool]), 3), 1);
+              // The packer never debits a pool more than twice a cycle
+              count = $urandom_range(min_int(int'(crd_pk_credit[die][pool]), 2), 1);
               flit.msgs[pool] = DEBIT_W'(count);
               pk_crd_debit[die][pool] = DEBIT_W'(count);
               any = 1'b1;

@@ -1,0 +1,13 @@
+dv/chk/qd_fifo_chk.sv
+dv/chk/qd_fifo_2w_chk.sv
+dv/chk/qd_rqueue_chk.sv
+dv/chk/qd_ram_1p_chk.sv
+dv/chk/qd_ram_1r1w_chk.sv
+dv/chk/qd_prim_bind.sv
+dv/chk/qd_crd_chk.sv
+dv/chk/qd_lsm_chk.sv
+dv/chk/qd_rply_chk.sv
+dv/chk/qd_rxup_chk.sv
+dv/chk/qd_txpk_chk.sv
+dv/chk/qd_cport_chk.sv
+dv/chk/qd_top_chk.sv
