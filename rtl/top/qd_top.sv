@@ -189,7 +189,8 @@ module qd_top
     end
   end
 
-  assign rst_n_unit = strap_done;
+  // Assert the units' reset with the synchronized reset itself, so it never waits for a clock edge
+  assign rst_n_unit = strap_done && rst_n_sync;
 
   // Registers
   qd_cfg_t    flt_cfg;
