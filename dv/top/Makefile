@@ -1,0 +1,89 @@
+# Top-level testbench
+
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+BUILD ?= $(ROOT)/build/verif
+VERILATOR ?= verilator
+FILELIST ?= $(ROOT)/rtl/qd.f
+CHECKERS := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/chk/chk.f))
+JOBS ?= 4
+TRACE ?= 0
+SCALE ?= 1
+PAR ?= 2
+CXX ?= g++
+
+TESTS ?= link_up:1 link_up_skew_host:2 link_up_skew_home:3 directed_coherent:1 \
+  random_coherent:11 random_coherent:12 random_coherent:13 random_coherent:14 stall:15 \
+  latency:1 throughput:1 retrain:41 retrain_slow_sideband:42 reset_host:21 reset_home:22 first_cycle:1 link_reset:51 errors:31 errors_heavy:32
+TARGETS ?= targets_latency:1 targets_throughput:1 targets_goodput:1
+
+HARNESS := $(addprefix $(ROOT)/dv/top/,qd_tb.cpp)
+HEADERS := $(wildcard $(ROOT)/dv/top/*.h)
+OBJ := $(BUILD)/obj$(if $(filter 1,$(TRACE)),_trace)
+BIN := $(OBJ)/Vqd_top
+LOGS := $(BUILD)/logs
+SIM_OBJ := $(ROOT)/build/sim/top
+SIM_BIN := $(SIM_OBJ)/Vqd_top
+SIM_LOGS := $(ROOT)/build/sim/top_logs
+
+include $(ROOT)/tools/tools.mk
+
+VFLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique -Wno-fatal \
+  --top-module qd_top -CFLAGS "-O2 -std=c++17 -I$(ROOT)/dv/top" -LDFLAGS -lz
+ifeq ($(TRACE),1)
+VFLAGS += --trace-fst
+endif
+
+.PHONY: all build test targets selftest sim sim-build clean
+
+# Run the model self-test, the tests and the target checks in Verilator, then the tests in the simulator
+all:
+	@passed=0; failed=0; \
+	for pass in selftest:self-test test:tests targets:targets sim:simulator; do \
+	  if $(MAKE) --no-print-directory $${pass%%:*}; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); echo "== $${pass#*:} FAILED"; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+build: $(BIN)
+
+$(BIN): $(HARNESS) $(HEADERS) $(CHECKERS) $(FILELIST)
+	@mkdir -p $(OBJ)
+	@echo "Building the top-level testbench in $(OBJ)"
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -f $(FILELIST) $(CHECKERS) $(HARNESS) -Mdir $(OBJ) -o Vqd_top \
+	  > $(BUILD)/build.log 2>&1 || (tail -n 40 $(BUILD)/build.log; exit 1)
+
+# Each test runs as its own process, so a crash fails only that test
+test:
+	@$(MAKE) --no-print-directory build || echo "testbench build failed, every test fails"
+	@sh $(ROOT)/dv/top/run_tests.sh $(BIN) $(LOGS) $(SCALE) $(PAR) $(TESTS)
+
+targets:
+	@$(MAKE) --no-print-directory build || echo "testbench build failed, every target check fails"
+	@sh $(ROOT)/dv/top/run_tests.sh $(BIN) $(LOGS) $(SCALE) $(PAR) $(TARGETS)
+
+# Build the same harness with the simulator and run every test in it
+sim-build: $(SIM_BIN)
+
+$(SIM_BIN): $(HARNESS) $(HEADERS) $(CHECKERS) $(FILELIST)
+	@mkdir -p $(SIM_OBJ)
+	@echo "Building the top-level testbench for the simulator in $(SIM_OBJ)"
+	cd $(ROOT) && $(SIM_VERILATE) $(VFLAGS) -f $(FILELIST) $(CHECKERS) $(HARNESS) -Mdir $(SIM_OBJ) -o Vqd_top \
+	  > $(SIM_OBJ).log 2>&1 || (tail -n 40 $(SIM_OBJ).log; exit 1)
+
+sim:
+	@$(MAKE) --no-print-directory sim-build || echo "simulator build failed, every test fails"
+	@sh $(ROOT)/dv/top/run_tests.sh $(SIM_BIN) $(SIM_LOGS) $(SCALE) $(PAR) $(TESTS)
+
+selftest: $(BUILD)/qd_selftest
+	$(BUILD)/qd_selftest
+
+$(BUILD)/qd_selftest: $(ROOT)/dv/top/qd_selftest.cpp $(HEADERS)
+	@mkdir -p $(BUILD)
+	$(CXX) -std=c++17 -O2 -Wall -o $@ $(ROOT)/dv/top/qd_selftest.cpp -lz
+
+clean:
+	rm -rf $(OBJ) $(LOGS) $(BUILD)/qd_selftest $(BUILD)/build.log $(SIM_OBJ) $(SIM_OBJ).log $(SIM_LOGS)

@@ -1,0 +1,639 @@
+// Two-die testbench with scoreboard
+
+#pragma once
+
+#include <cstdarg>
+#include <functional>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "qd_agents.h"
+#include "qd_phy.h"
+
+namespace qd {
+
+enum : int { HOST = 0, HOME = 1 };
+
+// Register master on one die
+class ApbMaster {
+ public:
+  struct Op {
+    bool write;
+    uint32_t addr, data;
+    std::function<void(uint32_t, bool)> done;
+  };
+  std::deque<Op> ops;
+
+  void read(uint32_t addr, std::function<void(uint32_t, bool)> done) { ops.push_back({false, addr, 0, done}); }
+  void write(uint32_t addr, uint32_t data) { ops.push_back({true, addr, data, nullptr}); }
+  bool idle() const { return ops.empty(); }
+  void reset() {
+    ops.clear();
+    phase_ = 0;
+  }
+
+  void drive(DieIo& io) {
+    if (phase_ == 0 && !ops.empty()) phase_ = 1;
+    io.apb_psel = phase_ != 0;
+    io.apb_penable = phase_ == 2;
+    if (phase_) {
+      io.apb_pwrite = ops.front().write;
+      io.apb_paddr = ops.front().addr;
+      io.apb_pwdata = ops.front().data;
+      io.apb_pstrb = 0xf;
+    }
+  }
+
+  void sample(const DieIo& io) {
+    if (phase_ == 1) {
+      phase_ = 2;
+    } else if (phase_ == 2 && io.apb_pready) {
+      Op op = ops.front();
+      ops.pop_front();
+      phase_ = 0;
+      if (op.done) op.done(io.apb_prdata, io.apb_pslverr);
+    }
+  }
+
+ private:
+  int phase_ = 0;
+};
+
+struct Token {
+  Req req;
+  int epoch = 0;
+  uint64_t take = 0;
+  bool executed = false, done = false, abandoned = false;
+  Outcome expect;
+};
+
+template <class T> struct Expect {
+  T msg;
+  int64_t token;
+  int epoch;
+};
+
+// Compare requests on the fields each opcode defines
+inline bool req_match(const Req& a, const Req& b) {
+  bool line = a.op == REQ_WR_LINE;
+  return a.op == b.op && a.id == b.id && a.laddr == b.laddr && a.ptag == b.ptag && a.tagop == b.tagop &&
+         a.gmask == b.gmask && a.atag == b.atag && (!line || (a.mask == b.mask && a.data == b.data));
+}
+template <class T> bool same(const T& a, const T& b) { return a == b; }
+template <> inline bool same<Req>(const Req& a, const Req& b) { return req_match(a, b); }
+
+class Bench {
+ public:
+  Dut& dut;
+  uint64_t seed;
+  Rng rng;
+  DieIo io[2];
+  Phy phy;
+  HostAgent host;
+  McModel mc;
+  RefModel ref;
+  ApbMaster apb[2];
+  uint64_t now = 0;
+  int errors = 0;
+  int max_errors = 20;
+  bool verbose = false;
+
+  bool rst[2] = {false, false};  // true while held in reset
+  uint64_t release_at[2] = {5, 5};
+  int link_state[2] = {-1, -1};
+  uint32_t link_status[2] = {0, 0};
+  uint64_t link_state_cycle[2] = {0, 0};
+  bool poll = true;
+  int poll_every = 32;
+  int epoch = 0;
+  bool window_open = false;
+  bool window_left_active = false;
+  int window_die = -1;
+  uint64_t window_release = 0;
+  std::vector<Token> tokens;
+  uint64_t lost_messages = 0;
+
+  // Per-channel counts of transfers at the ports
+  uint64_t taken_rdat_lanes = 0;
+  uint64_t completed = 0;
+
+  // First cycle a message is valid at a receiving port, keyed by channel and id
+  std::map<std::pair<int, int>, uint64_t> first_valid;
+  std::map<std::pair<int, int>, uint64_t> take_cycle;
+  enum Channel { CH_REQ, CH_SNP, CH_CMP, CH_SRSP, CH_RDAT, CH_SDAT };
+
+  Bench(Dut& d, uint64_t s) : dut(d), seed(s), rng(s * 1000003 + 17) {
+    io[HOST].role_home = false;
+    io[HOME].role_home = true;
+    Report err = [this](const std::string& text) { fail("%s", text.c_str()); };
+    phy.error = err;
+    phy.note = [this](const std::string& text) {
+      if (verbose || text.find("ahead of the wire") != std::string::npos) say("%s", text.c_str());
+    };
+    phy.sb_note = [this](const std::string& text) {
+      if (verbose || text.find(" ERROR ") != std::string::npos) say("%s", text.c_str());
+    };
+    mc.error = err;
+    rst[HOST] = rst[HOME] = true;
+  }
+
+  void start() { phy.start(seed); }
+
+  void say(const char* fmt, ...) {
+    va_list args;
+    va_start(args, fmt);
+    printf("[%8llu] ", (unsigned long long)now);
+    vprintf(fmt, args);
+    printf("\n");
+    va_end(args);
+    fflush(stdout);
+  }
+
+  void fail(const char* fmt, ...) {
+    ++errors;
+    if (errors > max_errors) return;
+    va_list args;
+    va_start(args, fmt);
+    printf("[%8llu] ERROR: ", (unsigned long long)now);
+    vprintf(fmt, args);
+    printf("\n");
+    va_end(args);
+    fflush(stdout);
+  }
+
+  bool tolerant(int e) const { return window_open || e < epoch; }
+
+  // Reset control
+  void reset_die(int die, int hold) {
+    rst[die] = true;
+    release_at[die] = now + hold;
+    link_state[die] = -1;
+    apb[die].reset();
+    window_left_active = true;
+    if (die == HOST) {
+      for (auto& entry : host.outstanding) tokens[entry.second].abandoned = true;
+      host.reset();
+    } else {
+      mc.cancel();
+    }
+    open_window(die);
+  }
+
+  void open_window(int die) {
+    window_open = true;
+    window_die = die;
+    window_left_active = false;
+    window_release = now;
+    for (auto& m : phy.monitor) {
+      m.restart();
+      m.error = nullptr;
+    }
+  }
+
+  void close_window() {
+    window_open = false;
+    ++epoch;
+    for (auto& m : phy.monitor) {
+      m.restart();
+      m.error = phy.error;
+    }
+    say("link back after reset, epoch %d", epoch);
+  }
+
+  // One clock cycle
+  void step() {
+    for (int d = 0; d < 2; ++d) {
+      if (rst[d] && now >= release_at[d]) {
+        rst[d] = false;
+        window_release = now;
+        if (verbose) say("%s released from reset", d ? "home" : "host");
+      }
+      io[d].rst_n = !rst[d];
+    }
+    phy.drive(io, now);
+    drive_host(io[HOST]);
+    drive_home(io[HOME]);
+    for (int d = 0; d < 2; ++d) {
+      if (poll && !rst[d] && now >= release_at[d] + 8 && apb[d].idle() && now % poll_every == uint64_t(d)) {
+        apb[d].read(0x008, [this, d](uint32_t value, bool) {
+          if (verbose && (value & 0xffff) != (link_status[d] & 0xffff))
+            say("%s LINK_STATUS 0x%04x: state %u, epoch %u, last fatal cause %u", d ? "home" : "host", value & 0xffff,
+                value & 0xf, (value >> 8) & 0xf, (value >> 12) & 0xf);
+          link_status[d] = value;
+          link_state[d] = int(value & 0xf);
+          if (window_open && d == window_die && link_state[d] != LS_ACTIVE) window_left_active = true;
+          link_state_cycle[d] = now;
+        });
+      }
+      if (rst[d]) {
+        io[d].apb_psel = io[d].apb_penable = false;
+      } else {
+        apb[d].drive(io[d]);
+      }
+    }
+    dut.settle(io);
+    for (int d = 0; d < 2; ++d) {
+      if (rst[d] && now > 0) quiet_in_reset(d);
+      else apb[d].sample(io[d]);
+    }
+    sample_host(io[HOST]);
+    sample_home(io[HOME]);
+    phy.sample(io, now);
+    if (window_open && window_left_active && !rst[window_die] && link_state[window_die] == LS_ACTIVE &&
+        link_state_cycle[window_die] > window_release && link_state[1 - window_die] == LS_ACTIVE)
+      close_window();
+    int assertion_errors = dut.assertion_errors();
+    if (assertion_errors > reported_assertions_) {
+      fail("%d assertion failure(s) in the port checker", assertion_errors - reported_assertions_);
+      reported_assertions_ = assertion_errors;
+    }
+    dut.clock();
+    ++now;
+  }
+
+  void run(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles && errors <= max_errors; ++i) step();
+  }
+
+  bool run_until(std::function<bool()> done, uint64_t timeout, const char* what) {
+    uint64_t end = now + timeout;
+    while (!done()) {
+      if (now >= end) {
+        fail("timeout after %llu cycles waiting for %s", (unsigned long long)timeout, what);
+        return false;
+      }
+      if (errors > max_errors) return false;
+      step();
+    }
+    return true;
+  }
+
+  bool both_active() const { return link_state[0] == LS_ACTIVE && link_state[1] == LS_ACTIVE && !window_open; }
+
+  bool wait_active(uint64_t timeout = 40000) { return run_until([this] { return both_active(); }, timeout, "both links active"); }
+
+  // Pause new traffic while a link reset is open
+  bool traffic_paused() const { return window_open; }
+
+  // Quiesce and check that nothing is left
+  bool drain(uint64_t timeout = 30000) {
+    bool ok = run_until([this] { return host.idle() && mc.idle(); }, timeout, "outstanding traffic to drain");
+    if (!ok) {
+      say("outstanding at host: %zu requests, queued %zu; memory controller: %zu pending, %zu open snoops",
+          host.outstanding.size(), host.req.queue.size(), mc.pending.size(), mc.open_snoops.size());
+      int shown = 0;
+      for (auto& entry : host.outstanding) {
+        if (shown++ >= 5) break;
+        const Token& t = tokens[entry.second];
+        say("  waiting: %s taken at %llu, executed %d", str(t.req).c_str(), (unsigned long long)t.take, t.executed);
+      }
+      for (auto& entry : mc.open_snoops) {
+        if (shown++ >= 10) break;
+        say("  snoop waiting: %s", str(entry.second.snp).c_str());
+      }
+    }
+    run(200);
+    check_end();
+    return ok;
+  }
+
+  void check_end() {
+    check_fifo(fifo_req_, "mc_req");
+    check_fifo(fifo_snp_, "rq_snp");
+    check_fifo(fifo_cmp_, "rq_cmp");
+    check_fifo(fifo_rdat_, "rq_rdat");
+    check_fifo(fifo_srsp_, "mc_srsp");
+    check_fifo(fifo_sdat_, "mc_sdat");
+    for (size_t i = 0; i < tokens.size(); ++i)
+      if (!tokens[i].done && !tokens[i].abandoned) {
+        fail("request never completed: %s", str(tokens[i].req).c_str());
+        break;
+      }
+
+    // Compare memory and tags with the reference
+    int diffs = 0;
+    for (auto& entry : ref.mem.lines) {
+      MemLine& model = mc.mem.at(entry.first);
+      if (model.data != entry.second.data || model.tags != entry.second.tags) {
+        if (diffs++ < 3)
+          fail("memory line 0x%llx holds data#%08x tags 0x%04x, reference data#%08x tags 0x%04x",
+               (unsigned long long)entry.first, line_sum(model.data), model.tags, line_sum(entry.second.data),
+               entry.second.tags);
+      }
+    }
+    for (auto& entry : mc.mem.lines)
+      if (!ref.mem.lines.count(entry.first) && diffs++ < 3)
+        fail("memory line 0x%llx touched but never executed by the reference", (unsigned long long)entry.first);
+  }
+
+  // Statistics for the result line
+  void summary() {
+    say("requests %zu, completed %llu, executed %llu, snoops %llu answered %llu (unknown %llu), lost in resets %llu",
+        tokens.size(), (unsigned long long)completed, (unsigned long long)mc.executed,
+        (unsigned long long)mc.snoops_sent, (unsigned long long)mc.snoops_answered,
+        (unsigned long long)mc.unknown_answers, (unsigned long long)lost_messages);
+    for (int d = 0; d < 2; ++d) {
+      const FlitMonitor& m = phy.monitor[d];
+      say("%s: %llu payload flits (%llu new, %llu replayed), %llu idle, %llu bad CRC, %llu messages, %llu lines, %llu injected errors",
+          m.name.c_str(), (unsigned long long)m.payload_flits, (unsigned long long)m.new_flits,
+          (unsigned long long)m.replayed_flits, (unsigned long long)m.idle_flits, (unsigned long long)m.bad_crc_flits,
+          (unsigned long long)m.messages, (unsigned long long)m.lines, (unsigned long long)phy.injected[d]);
+    }
+    say("payload flits ahead of the wire after a link rise: host %llu, home %llu",
+        (unsigned long long)phy.monitor[0].gaps_after_rise, (unsigned long long)phy.monitor[1].gaps_after_rise);
+    say("LINK_STATUS host 0x%04x home 0x%04x", link_status[0] & 0xffff, link_status[1] & 0xffff);
+    say("transmitted halves with a bad CRC: %llu, PHY retrains %llu", (unsigned long long)phy.crc_failures,
+        (unsigned long long)phy.retrains);
+  }
+
+ private:
+  std::deque<Expect<Req>> fifo_req_;
+  std::deque<Expect<Snp>> fifo_snp_;
+  std::deque<Expect<Rsp>> fifo_cmp_, fifo_srsp_;
+  std::deque<Expect<Dat>> fifo_rdat_, fifo_sdat_;
+  int reported_assertions_ = 0;
+
+  template <class T> bool skippable(const Expect<T>& e) const {
+    if (tolerant(e.epoch)) return true;
+    return e.token >= 0 && (tokens[e.token].done || tokens[e.token].abandoned);
+  }
+
+  template <class T> void check_fifo(std::deque<Expect<T>>& fifo, const char* port) {
+    for (auto& e : fifo)
+      if (!skippable(e)) {
+        fail("%s never delivered %s", port, str(e.msg).c_str());
+        return;
+      }
+  }
+
+  // Match a delivered message with the oldest one sent on its channel
+  template <class T> bool match(std::deque<Expect<T>>& fifo, const T& seen, Expect<T>& out, const char* port) {
+    while (!fifo.empty()) {
+      Expect<T>& front = fifo.front();
+      if (same(front.msg, seen)) {
+        out = front;
+        fifo.pop_front();
+        return true;
+      }
+      if (!skippable(front)) break;
+      ++lost_messages;
+      fifo.pop_front();
+    }
+    for (size_t i = 0; i < fifo.size() && i < 512; ++i)
+      if (same(fifo[i].msg, seen)) {
+        fail("%s delivered %s out of order, expected %s first", port, str(seen).c_str(), str(fifo.front().msg).c_str());
+        out = fifo[i];
+        fifo.erase(fifo.begin() + i);
+        return true;
+      }
+    if (fifo.empty()) {
+      fail("%s delivered %s, nothing was sent", port, str(seen).c_str());
+      return false;
+    }
+    fail("%s delivered %s, expected %s", port, str(seen).c_str(), str(fifo.front().msg).c_str());
+
+    // Take the oldest message with the same identifier as the one meant, to avoid a cascade
+    if (fifo.front().msg.id != seen.id) return false;
+    out = fifo.front();
+    fifo.pop_front();
+    return true;
+  }
+
+  // Name the outputs that are not low in reset
+  void quiet_in_reset(int d) {
+    const DieIo& p = io[d];
+    std::string busy;
+    auto add = [&](bool high, const char* name) {
+      if (high) busy += std::string(" ") + name;
+    };
+    add(p.phy_tx_valid, "phy_tx_valid");
+    add(p.sb_tx_valid, "sb_tx_valid");
+    add(p.phy_retrain_req, "phy_retrain_req");
+    add(p.rq_req.ready, "rq_req_ready");
+    add(p.rq_snp.valid, "rq_snp_valid");
+    add(p.rq_cmp.valid, "rq_cmp_valid");
+    add(p.rq_srsp.ready, "rq_srsp_ready");
+    add(p.rq_rdat.valid, "rq_rdat_valid");
+    add(p.rq_sdat.ready, "rq_sdat_ready");
+    add(p.mc_req.valid, "mc_req_valid");
+    add(p.mc_snp.ready, "mc_snp_ready");
+    add(p.mc_cmp.ready, "mc_cmp_ready");
+    add(p.mc_srsp.valid, "mc_srsp_valid");
+    add(p.mc_rdat.ready, "mc_rdat_ready");
+    add(p.mc_sdat.valid, "mc_sdat_valid");
+    add(p.apb_pready, "apb_pready");
+    if (!busy.empty() && quiet_reports_++ < 3) fail("%s in reset drives%s high", d ? "home" : "host", busy.c_str());
+  }
+  int quiet_reports_ = 0;
+
+  void watch(int channel, uint8_t valid, int id0, int id1) {
+    if (valid & 1) first_valid.emplace(std::make_pair(channel, id0), now);
+    if (valid & 2) first_valid.emplace(std::make_pair(channel, id1), now);
+  }
+
+  // Host die ports
+  void drive_host(DieIo& p) {
+    p.mc_req.ready = p.mc_snp.valid = false;
+    p.mc_cmp.valid = p.mc_rdat.valid = 0;
+    p.mc_srsp.ready = p.mc_sdat.ready = false;
+    if (rst[HOST]) {
+      p.rq_req.valid = p.rq_srsp.valid = p.rq_sdat.valid = 0;
+      p.rq_snp.ready = p.rq_cmp.ready = p.rq_rdat.ready = false;
+      return;
+    }
+    host.req.drive(p.rq_req, rng);
+    host.srsp.drive(p.rq_srsp, rng);
+    host.sdat.drive(p.rq_sdat, rng);
+    p.rq_snp.ready = rng.chance(host.snp_ready);
+    p.rq_cmp.ready = rng.chance(host.cmp_ready);
+    p.rq_rdat.ready = rng.chance(host.rdat_ready);
+  }
+
+  void sample_host(DieIo& p) {
+    if (rst[HOST]) return;
+    watch(CH_SNP, p.rq_snp.valid ? 1 : 0, p.rq_snp.msg.id, 0);
+    watch(CH_CMP, p.rq_cmp.valid, p.rq_cmp.msg[0].id, p.rq_cmp.msg[1].id);
+    watch(CH_RDAT, p.rq_rdat.valid, p.rq_rdat.msg[0].id, p.rq_rdat.msg[1].id);
+
+    // Requests taken
+    for (auto& item : host.req.taken(p.rq_req)) {
+      Token t;
+      t.req = item.msg;
+      t.epoch = epoch;
+      t.take = now;
+      tokens.push_back(t);
+      int64_t token = int64_t(tokens.size() - 1);
+      host.outstanding[item.msg.id] = token;
+      fifo_req_.push_back({item.msg, token, epoch});
+      take_cycle[{CH_REQ, item.msg.id}] = now;
+      if (verbose) say("rq_req %s", str(item.msg).c_str());
+    }
+
+    // Snoop answers taken
+    for (auto& item : host.srsp.taken(p.rq_srsp)) {
+      fifo_srsp_.push_back({item.msg, -1, int(item.tag)});
+      take_cycle[{CH_SRSP, item.msg.id}] = now;
+    }
+    for (auto& item : host.sdat.taken(p.rq_sdat)) {
+      fifo_sdat_.push_back({item.msg, -1, int(item.tag)});
+      take_cycle[{CH_SDAT, item.msg.id}] = now;
+    }
+
+    // Snoops delivered
+    if (p.rq_snp.valid && p.rq_snp.ready) {
+      Expect<Snp> e;
+      if (match(fifo_snp_, p.rq_snp.msg, e, "rq_snp")) host.snoop(p.rq_snp.msg, e.epoch);
+    }
+
+    // Completions delivered
+    for (auto& rsp : received(p.rq_cmp)) completion(&rsp, nullptr);
+    for (auto& dat : received(p.rq_rdat)) {
+      ++taken_rdat_lanes;
+      completion(nullptr, &dat);
+    }
+  }
+
+  void completion(const Rsp* rsp, const Dat* dat) {
+    uint8_t id = rsp ? rsp->id : dat->id;
+    uint8_t status = rsp ? rsp->status : dat->status;
+    const char* port = rsp ? "rq_cmp" : "rq_rdat";
+    std::string text = rsp ? str(*rsp) : str(*dat);
+    int64_t token = -1;
+    if (status == ST_ERR) {
+      auto found = host.outstanding.find(id);
+      if (found == host.outstanding.end()) {
+        fail("%s delivered %s for an identifier with nothing outstanding", port, text.c_str());
+        return;
+      }
+      token = found->second;
+      Token& t = tokens[token];
+      if (!tolerant(t.epoch)) fail("%s delivered %s without a link reset", port, text.c_str());
+      bool read = t.req.op <= REQ_RD_CUR;
+      if (read != (dat != nullptr)) fail("%s delivered %s for %s", port, text.c_str(), str(t.req).c_str());
+      if (dat) {
+        Outcome allowed = RefModel().execute(t.req);
+        if (!(allowed.opcodes >> dat->op & 1) || dat->atag != 0 || dat->data != Line{})
+          fail("ST_ERR read data %s for %s is not zero data and tag with a read opcode", text.c_str(),
+               str(t.req).c_str());
+      } else if (rsp->op != RSP_CMP) {
+        fail("ST_ERR completion %s is not RSP_CMP", text.c_str());
+      }
+    } else {
+      if (rsp) {
+        Expect<Rsp> e;
+        if (!match(fifo_cmp_, *rsp, e, port)) return;
+        token = e.token;
+      } else {
+        Expect<Dat> e;
+        if (!match(fifo_rdat_, *dat, e, port)) return;
+        token = e.token;
+      }
+      auto found = host.outstanding.find(id);
+      if (found == host.outstanding.end() || found->second != token) {
+        fail("%s delivered %s, which belongs to no outstanding request with that identifier", port, text.c_str());
+        return;
+      }
+
+      // Compare with the reference's prediction
+      Token& t = tokens[token];
+      const Outcome& x = t.expect;
+      bool read = t.req.op <= REQ_RD_CUR;
+      if (!t.executed) fail("%s completion for a request never issued at mc_req", port);
+      if (read != (dat != nullptr)) fail("%s delivered %s for %s", port, text.c_str(), str(t.req).c_str());
+      uint8_t op = rsp ? rsp->op : dat->op;
+      bool ok = (x.opcodes >> op & 1) && status == x.status;
+      if (dat) ok = ok && dat->atag == x.atag && dat->data == x.data;
+      if (!ok) {
+        Dat want;
+        want.id = id;
+        want.status = x.status;
+        want.atag = x.atag;
+        want.data = x.data;
+        fail("%s delivered %s for %s, reference predicts opcodes 0x%x %s", port, text.c_str(), str(t.req).c_str(),
+             x.opcodes, str(want).c_str());
+      }
+
+      // Keep what the requester now holds
+      if (dat && status == ST_OK && t.req.op != REQ_RD_CUR) {
+        HostAgent::Cached line{dat->op == DAT_RD_U ? 2 : 1, dat->data, dat->atag};
+        host.cache[t.req.laddr] = line;
+      }
+    }
+    tokens[token].done = true;
+    host.complete(id);
+    ++completed;
+  }
+
+  // Home die ports
+  void drive_home(DieIo& p) {
+    p.rq_req.valid = p.rq_srsp.valid = p.rq_sdat.valid = 0;
+    p.rq_snp.ready = p.rq_cmp.ready = p.rq_rdat.ready = false;
+    if (rst[HOME]) {
+      p.mc_req.ready = p.mc_srsp.ready = p.mc_sdat.ready = false;
+      p.mc_snp.valid = false;
+      p.mc_cmp.valid = p.mc_rdat.valid = 0;
+      return;
+    }
+    mc.tick(now, rng, epoch, !traffic_paused());
+    mc.snp.drive(p.mc_snp, rng);
+    mc.cmp.drive(p.mc_cmp, rng);
+    mc.rdat.drive(p.mc_rdat, rng);
+    p.mc_req.ready = rng.chance(mc.req_ready);
+    p.mc_srsp.ready = rng.chance(mc.srsp_ready);
+    p.mc_sdat.ready = rng.chance(mc.sdat_ready);
+  }
+
+  void sample_home(DieIo& p) {
+    if (rst[HOME]) return;
+    watch(CH_REQ, p.mc_req.valid, p.mc_req.msg[0].id, p.mc_req.msg[1].id);
+    watch(CH_SRSP, p.mc_srsp.valid, p.mc_srsp.msg[0].id, p.mc_srsp.msg[1].id);
+    watch(CH_SDAT, p.mc_sdat.valid, p.mc_sdat.msg[0].id, p.mc_sdat.msg[1].id);
+
+    // Snoops and completions taken
+    for (auto& item : mc.snp.taken(p.mc_snp)) {
+      fifo_snp_.push_back({item.msg, -1, mc.open_snoops.count(item.msg.id) ? mc.open_snoops[item.msg.id].epoch : epoch});
+      take_cycle[{CH_SNP, item.msg.id}] = now;
+    }
+    for (auto& item : mc.cmp.taken(p.mc_cmp)) {
+      fifo_cmp_.push_back({item.msg, item.tag, item.tag >= 0 ? tokens[item.tag].epoch : epoch});
+      take_cycle[{CH_CMP, item.msg.id}] = now;
+    }
+    for (auto& item : mc.rdat.taken(p.mc_rdat)) {
+      fifo_rdat_.push_back({item.msg, item.tag, item.tag >= 0 ? tokens[item.tag].epoch : epoch});
+      take_cycle[{CH_RDAT, item.msg.id}] = now;
+    }
+
+    // Requests reaching the memory controller
+    for (auto& req : received(p.mc_req)) {
+      Expect<Req> e;
+      int64_t token = -1;
+      if (match(fifo_req_, req, e, "mc_req")) {
+        token = e.token;
+        Token& t = tokens[token];
+        if (t.executed) fail("mc_req issued %s twice", str(req).c_str());
+        t.executed = true;
+        t.expect = ref.execute(t.req);
+      }
+      if (verbose) say("mc_req %s", str(req).c_str());
+      mc.execute(req, token, now, rng);
+    }
+
+    // Snoop answers reaching the memory controller
+    for (auto& rsp : received(p.mc_srsp)) {
+      auto open = mc.open_snoops.find(rsp.id);
+      if (rsp.status == ST_UNKNOWN) {
+        mc.answer(rsp.id, rsp.op, false, rsp.status, open != mc.open_snoops.end() && tolerant(open->second.epoch));
+        continue;
+      }
+      Expect<Rsp> e;
+      if (match(fifo_srsp_, rsp, e, "mc_srsp")) mc.answer(rsp.id, rsp.op, false, rsp.status, false);
+    }
+    for (auto& dat : received(p.mc_sdat)) {
+      Expect<Dat> e;
+      if (match(fifo_sdat_, dat, e, "mc_sdat")) mc.answer(dat.id, dat.op, true, dat.status, false);
+    }
+  }
+};
+
+}  // namespace qd

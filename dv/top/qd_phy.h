@@ -1,0 +1,487 @@
+// PHY, sideband and flit monitor models
+
+#pragma once
+
+#include <zlib.h>
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "qd_io.h"
+
+namespace qd {
+
+// CRC of one half as zlib computes it
+inline uint32_t half_crc(const uint32_t* words) {
+  uint8_t bytes[128];
+  memcpy(bytes, words, 128);
+  return uint32_t(crc32(0L, bytes, 124));
+}
+
+inline bool half_crc_ok(const uint32_t* words) { return half_crc(words) == words[31]; }
+
+// Pool counts advertised at initialization, by role
+inline int advertised(int pool, bool home) {
+  static const int host_counts[10] = {0, 0, 64, 256, 256, 0, 0, 0, 0, 0};
+  static const int home_counts[10] = {256, 256, 0, 64, 64, 0, 0, 0, 0, 0};
+  return home ? home_counts[pool] : host_counts[pool];
+}
+
+// One message seen in a transmitted flit
+struct FlitMsg {
+  uint8_t kind = 0, op = 0, id = 0, status = 0;
+  uint64_t laddr = 0;
+  uint64_t announce_cycle = 0;  // half 0 of the flit with the header
+  uint64_t complete_cycle = 0;  // half 0 of the flit with the last data slot
+  bool complete = false;
+  Line data{};
+  uint16_t tags = 0;
+};
+
+// Decoder and rule checker for the flits one die transmits
+class FlitMonitor {
+ public:
+  std::string name;
+  Report error;
+  uint64_t idle_flits = 0, payload_flits = 0, new_flits = 0, replayed_flits = 0, bad_crc_flits = 0;
+  uint64_t messages = 0, lines = 0;
+  uint64_t gaps_after_rise = 0;
+  Report note;
+  std::vector<FlitMsg> log;
+  bool keep_log = false;
+
+  // Forget the session, but keep the framing, which only a link rise sets
+  void restart() {
+    have_seq_ = false;
+    pending_.clear();
+    stored_.clear();
+  }
+
+  void link_down() {
+    half_ = 0;
+    after_rise_ = true;
+    gap_run_ = 0;
+  }
+
+  void half(uint64_t cycle, const uint32_t* words) {
+    if (half_ == 0) {
+      memcpy(h0_, words, 128);
+      h0_cycle_ = cycle;
+      half_ = 1;
+      return;
+    }
+    half_ = 0;
+    flit(h0_, words, h0_cycle_);
+  }
+
+ private:
+  int half_ = 0;
+  uint32_t h0_[HALF_WORDS];
+  uint64_t h0_cycle_ = 0;
+  bool have_seq_ = false;
+  bool after_rise_ = true;
+  int gap_run_ = 0;
+  uint8_t next_seq_ = 0;
+  std::deque<size_t> pending_;  // log index of each line still missing data slots
+  std::map<uint8_t, std::vector<uint32_t>> stored_;
+  std::vector<int> slot_count_;
+
+  void fail(const std::string& text) {
+    if (error) error(name + ": " + text);
+  }
+
+  static uint64_t slot_bits(const uint32_t* h0, const uint32_t* h1, int slot, int lsb, int width) {
+    if (slot < 7) return get_bits(h0, 64 + 128 * slot + lsb, width);
+    return get_bits(h1, 128 * (slot - 7) + lsb, width);
+  }
+
+  void flit(const uint32_t* h0, const uint32_t* h1, uint64_t cycle) {
+    if (!half_crc_ok(h0) || !half_crc_ok(h1)) {
+      ++bad_crc_flits;
+      return;
+    }
+    uint64_t hdr = get_bits(h0, 0, 64);
+    unsigned stream = hdr & 3;
+    unsigned seq = (hdr >> 2) & 0xff;
+    uint32_t slot_map = (hdr >> 19) & 0x3fff;
+    uint64_t crd = (hdr >> 33) & ((1ull << 30) - 1);
+    if (stream >= 2) {
+      fail("reserved stream code " + std::to_string(stream));
+      return;
+    }
+
+    // Check idle flits are empty
+    if (stream == 0) {
+      ++idle_flits;
+      bool dirty = seq != 0 || slot_map != 0 || crd != 0 || (hdr >> 63) != 0;
+      for (int w = 2; w < 31 && !dirty; ++w) dirty = h0[w] != 0;
+      for (int w = 0; w < 31 && !dirty; ++w) dirty = h1[w] != 0;
+      if (dirty) fail("idle flit with a non-zero field");
+      return;
+    }
+    ++payload_flits;
+    if ((hdr >> 63) != 0) fail("reserved header bit set");
+
+    // Compare replays with the first copy, ack, nak and CRCs aside
+    std::vector<uint32_t> image(h0, h0 + 31);
+    image.insert(image.end(), h1, h1 + 31);
+    image[0] &= ~(0x1ffu << 10);
+    if (have_seq_ && seq != next_seq_) {
+      uint8_t behind = uint8_t(next_seq_ - seq);
+      if (behind >= 1 && behind <= 64) {
+        ++replayed_flits;
+        after_rise_ = false;
+        auto found = stored_.find(uint8_t(seq));
+        if (found != stored_.end() && found->second != image)
+          fail("replayed flit " + std::to_string(seq) + " differs from its first copy");
+        return;
+      }
+      std::string text = "payload flit sequence " + std::to_string(seq) + " where " + std::to_string(next_seq_) +
+                         " or a replay was expected";
+      // Skip a flit that ran ahead of the wire after a link rise, the receiver drops it and its replay follows
+      if (after_rise_) {
+        ++gaps_after_rise;
+        if (++gap_run_ > 16) fail("more than 16 payload flits ahead of the wire after a link rise");
+        if (note && gaps_after_rise <= 5) note(name + ": payload flit ahead of the wire after a link rise: " + text);
+        return;
+      }
+      fail(text);
+    }
+    after_rise_ = false;
+    have_seq_ = true;
+    next_seq_ = uint8_t(seq + 1);
+    stored_.erase(uint8_t(seq - 64));
+    stored_[uint8_t(seq)] = image;
+    ++new_flits;
+    decode(h0, h1, slot_map, cycle, seq);
+  }
+
+  size_t record(const FlitMsg& msg) {
+    log.push_back(msg);
+    ++messages;
+    return log.size() - 1;
+  }
+
+  void decode(const uint32_t* h0, const uint32_t* h1, uint32_t slot_map, uint64_t cycle, unsigned seq) {
+    int class_count[16] = {};
+    std::string where = " in flit " + std::to_string(seq);
+
+    // Reserved bits of the tag slot
+    if (get_bits(h0, 960 + 28, 4) != 0 || get_bits(h1, 896 + 28, 64) != 0 || get_bits(h1, 896 + 92, 4) != 0)
+      fail("tag slot reserved bits set" + where);
+
+    // Check a straddled line continues at slot 0
+    if (!pending_.empty()) {
+      int remaining = 4 - slot_count_[pending_.front()];
+      for (int s = 0; s < remaining; ++s)
+        if (!((slot_map >> s) & 1)) {
+          fail("missing straddle continuation at slot " + std::to_string(s) + where);
+          break;
+        }
+    }
+
+    bool mask_next = false;
+    for (int s = 0; s < 14; ++s) {
+      bool data_slot = (slot_map >> s) & 1;
+      unsigned tag = s < 7 ? unsigned(get_bits(h0, 960 + 4 * s, 4)) : unsigned(get_bits(h1, 896 + 4 * (s - 7), 4));
+      if (mask_next) {
+        mask_next = false;
+        if (data_slot) {
+          fail("mask slot " + std::to_string(s) + " is a data slot" + where);
+          continue;
+        }
+        half_message(h0, h1, s, 1, cycle, class_count, where);
+        continue;
+      }
+      if (data_slot) {
+        if (pending_.empty()) {
+          fail("data slot " + std::to_string(s) + " with no announced line" + where);
+          continue;
+        }
+        FlitMsg& line = log[pending_.front()];
+        int done = slot_count_[pending_.front()];
+        for (int b = 0; b < 16; ++b) line.data[16 * done + b] = uint8_t(slot_bits(h0, h1, s, 8 * b, 8));
+        line.tags |= uint16_t(tag << (4 * done));
+        ++slot_count_[pending_.front()];
+        if (done + 1 == 4) {
+          line.complete = true;
+          line.complete_cycle = cycle;
+          ++lines;
+          pending_.pop_front();
+        }
+        continue;
+      }
+
+      unsigned kind = unsigned(slot_bits(h0, h1, s, 0, 4));
+      if (kind == MK_C_REQ || kind == MK_C_WREQ) {
+        FlitMsg msg;
+        msg.kind = uint8_t(kind);
+        msg.op = uint8_t(slot_bits(h0, h1, s, 4, 4));
+        msg.id = uint8_t(slot_bits(h0, h1, s, 8, 8));
+        msg.laddr = slot_bits(h0, h1, s, 16, 42);
+        msg.announce_cycle = cycle;
+        bool partial = slot_bits(h0, h1, s, 68, 1);
+        uint64_t atag = slot_bits(h0, h1, s, 69, 16);
+        if (slot_bits(h0, h1, s, 85, 43) != 0) fail("request slot reserved bits set" + where);
+        if (atag != 0 && msg.op != REQ_WR_TAGS) fail("request slot atag set for opcode " + std::to_string(msg.op) + where);
+        if (kind == MK_C_REQ && partial) fail("partial bit on a request without a line" + where);
+        if (kind == MK_C_WREQ) {
+          if (partial) {
+            if (s == 13) fail("mask slot outside the flit" + where);
+            mask_next = true;
+          }
+          announce(msg);
+        } else {
+          msg.complete = true;
+          msg.complete_cycle = cycle;
+          record(msg);
+        }
+        ++class_count[0];
+        continue;
+      }
+      if (kind == MK_C_SNP) {
+        FlitMsg msg;
+        msg.kind = MK_C_SNP;
+        msg.op = uint8_t(slot_bits(h0, h1, s, 4, 4));
+        msg.id = uint8_t(slot_bits(h0, h1, s, 8, 6));
+        msg.laddr = slot_bits(h0, h1, s, 16, 42);
+        msg.announce_cycle = msg.complete_cycle = cycle;
+        msg.complete = true;
+        if (slot_bits(h0, h1, s, 14, 2) != 0 || slot_bits(h0, h1, s, 58, 64) != 0 || slot_bits(h0, h1, s, 122, 6) != 0)
+          fail("snoop slot reserved bits set" + where);
+        record(msg);
+        ++class_count[2];
+        continue;
+      }
+      if (kind != 0 && kind < 8) {
+        fail("invalid full-slot kind " + std::to_string(kind) + where);
+        continue;
+      }
+      half_message(h0, h1, s, 0, cycle, class_count, where);
+      half_message(h0, h1, s, 1, cycle, class_count, where);
+    }
+    if (mask_next) fail("mask slot outside the flit" + where);
+    if (pending_.size() > 1) fail("more than one incomplete line at the end of the flit" + where);
+    for (int c = 0; c < 16; ++c)
+      if (class_count[c] > 4) fail("more than four messages of class " + std::to_string(c) + where);
+  }
+
+  void announce(FlitMsg& msg) {
+    size_t index = record(msg);
+    slot_count_.resize(log.size(), 0);
+    pending_.push_back(index);
+  }
+
+  void half_message(const uint32_t* h0, const uint32_t* h1, int s, int upper, uint64_t cycle, int* class_count,
+                    const std::string& where) {
+    int base = 64 * upper;
+    unsigned kind = unsigned(slot_bits(h0, h1, s, base, 4));
+    if (kind == MK_NONE) {
+      if (slot_bits(h0, h1, s, base, 64) != 0) fail("empty half-slot with bits set" + where);
+      return;
+    }
+    if (kind != MK_C_RSP && kind != MK_C_DAT) {
+      fail("invalid half-slot kind " + std::to_string(kind) + where);
+      return;
+    }
+    FlitMsg msg;
+    msg.kind = uint8_t(kind);
+    msg.op = uint8_t(slot_bits(h0, h1, s, base + 4, 4));
+    msg.id = uint8_t(slot_bits(h0, h1, s, base + 8, 8));
+    msg.status = uint8_t(slot_bits(h0, h1, s, base + 16, 3));
+    msg.announce_cycle = cycle;
+    if (slot_bits(h0, h1, s, base + 19, 45) != 0) fail("half-slot reserved bits set" + where);
+    if (kind == MK_C_DAT) {
+      announce(msg);
+      ++class_count[4];
+    } else {
+      msg.complete = true;
+      msg.complete_cycle = cycle;
+      record(msg);
+      slot_count_.resize(log.size(), 0);
+      ++class_count[3];
+    }
+  }
+};
+
+struct PhyConfig {
+  int latency = 30;
+  int sb_latency = 20;
+  uint64_t first_up = 20;
+  int down_cycles = 300;
+  double flit_error_rate[2] = {0.0, 0.0};
+  std::set<uint64_t> error_flits[2];
+  double sb_ready_rate = 0.8;
+};
+
+// Lossless PHY with fixed latency, retrain handshake, error injection and a sideband
+class Phy {
+ public:
+  PhyConfig cfg;
+  Report error;
+  Report note;
+  Report sb_note;
+  FlitMonitor monitor[2];
+  uint64_t crc_failures = 0;
+  uint64_t injected[2] = {0, 0};
+  uint64_t flits[2] = {0, 0};
+  uint64_t retrains = 0;
+  uint64_t halves_tx[2] = {0, 0};
+  bool link_up = false;
+  std::vector<std::pair<uint64_t, uint32_t>> sb_log[2];
+
+  void start(uint64_t seed) {
+    rng_.seed(seed * 7919 + 11);
+    for (int d = 0; d < 2; ++d) {
+      ring_[d].assign(cfg.latency, Stage{});
+      monitor[d].name = d == 0 ? "host tx" : "home tx";
+      monitor[d].error = error;
+      monitor[d].note = note;
+      sb_queue_[d].clear();
+    }
+    up_at_ = cfg.first_up;
+  }
+
+  int next_half(int d) const { return half_phase_[d]; }
+
+  // Drop the link now, as a PHY does when it retrains on its own
+  void force_retrain(uint64_t now) { take_down(now); }
+
+  void drive(DieIo io[2], uint64_t now) {
+    // Link state and retrain handshake
+    bool ack[2] = {false, false};
+    if (!link_up && now >= up_at_) {
+      link_up = true;
+      for (int d = 0; d < 2; ++d) monitor[d].link_down();
+      if (note) note("phy link up");
+    }
+    for (int d = 0; d < 2; ++d) {
+      if (!req_seen_[d]) acked_[d] = false;
+      if (req_seen_[d] && !acked_[d]) {
+        if (!link_up) {
+          ack[d] = true;
+          acked_[d] = true;
+        } else if (retrain_at_ == 0) {
+          retrain_at_ = now + 3 + rng_() % 4;
+        }
+      }
+    }
+    if (link_up && retrain_at_ != 0 && now >= retrain_at_) {
+      retrain_at_ = 0;
+      for (int d = 0; d < 2; ++d)
+        if (req_seen_[d] && !acked_[d]) {
+          ack[d] = true;
+          acked_[d] = true;
+        }
+      take_down(now);
+    }
+
+    // Main band
+    for (int d = 0; d < 2; ++d) {
+      Stage& stage = ring_[1 - d][now % cfg.latency];
+      io[d].phy_link_up = link_up;
+      io[d].phy_width_x8 = false;
+      io[d].phy_retrain_ack = ack[d];
+      io[d].phy_rx_valid = link_up && stage.valid;
+      memcpy(io[d].phy_rx_data, stage.data, sizeof stage.data);
+    }
+
+    // Sideband
+    for (int d = 0; d < 2; ++d) {
+      auto& queue = sb_queue_[1 - d];
+      io[d].sb_rx_valid = false;
+      if (!queue.empty() && queue.front().first <= now) {
+        io[d].sb_rx_valid = true;
+        io[d].sb_rx_msg = queue.front().second;
+        queue.pop_front();
+      }
+      io[d].sb_tx_ready = std::uniform_real_distribution<double>(0, 1)(rng_) < cfg.sb_ready_rate;
+    }
+  }
+
+  void sample(DieIo io[2], uint64_t now) {
+    for (int d = 0; d < 2; ++d) {
+      req_seen_[d] = io[d].phy_retrain_req && io[d].rst_n;
+      Stage& stage = ring_[d][now % cfg.latency];
+      stage.valid = link_up && io[d].phy_tx_valid;
+      memcpy(stage.data, io[d].phy_tx_data, sizeof stage.data);
+      if (stage.valid) {
+        ++halves_tx[d];
+        if (!half_crc_ok(stage.data)) {
+          ++crc_failures;
+          if (error && crc_failures <= 5)
+            error(std::string(d ? "home" : "host") + " transmitted a half with a bad CRC at cycle " +
+                  std::to_string(now));
+        }
+        monitor[d].half(now, stage.data);
+        inject(d, stage);
+      }
+      if (io[d].sb_tx_valid && io[d].sb_tx_ready && io[d].rst_n) {
+        sb_queue_[d].push_back({now + cfg.sb_latency, io[d].sb_tx_msg});
+        sb_log[d].push_back({now, io[d].sb_tx_msg});
+        if (sb_note) {
+          static const char* names[16] = {"NONE", "PARAM", "SEQ_SYNC", "DRAINED", "CRD_INIT", "CRD_DONE", "LP_REQ",
+                                          "LP_ACK", "LP_NAK", "ERROR", "T10", "T11", "T12", "T13", "T14", "T15"};
+          uint32_t m = io[d].sb_tx_msg;
+          char text[120];
+          snprintf(text, sizeof text, "%s sideband %s epoch %u payload 0x%06x", d ? "home" : "host", names[m >> 28],
+                   (m >> 24) & 0xf, m & 0xffffff);
+          sb_note(text);
+        }
+      }
+    }
+  }
+
+ private:
+  struct Stage {
+    bool valid = false;
+    uint32_t data[HALF_WORDS] = {};
+  };
+  std::vector<Stage> ring_[2];
+  std::deque<std::pair<uint64_t, uint32_t>> sb_queue_[2];
+  std::mt19937_64 rng_;
+  uint64_t up_at_ = 0, retrain_at_ = 0;
+  bool req_seen_[2] = {false, false};
+  bool acked_[2] = {false, false};
+  int half_phase_[2] = {0, 0};
+  int corrupt_half_[2] = {-1, -1};
+
+  void take_down(uint64_t now) {
+    link_up = false;
+    ++retrains;
+    up_at_ = now + cfg.down_cycles + rng_() % 100;
+    for (int d = 0; d < 2; ++d) {
+      for (Stage& stage : ring_[d]) stage.valid = false;
+      monitor[d].link_down();
+      half_phase_[d] = 0;
+    }
+    if (note) note("phy retrain, link down until cycle " + std::to_string(up_at_));
+  }
+
+  void inject(int d, Stage& stage) {
+    if (half_phase_[d] == 0) {
+      bool hit = cfg.error_flits[d].count(flits[d]) != 0;
+      if (cfg.flit_error_rate[d] > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < cfg.flit_error_rate[d])
+        hit = true;
+      corrupt_half_[d] = hit ? int(rng_() % 2) : -1;
+      ++flits[d];
+      if (hit) ++injected[d];
+    }
+    if (corrupt_half_[d] == half_phase_[d]) {
+      int flips = 1 + int(rng_() % 3);
+      for (int i = 0; i < flips; ++i) {
+        int bit = int(rng_() % 1024);
+        stage.data[bit >> 5] ^= 1u << (bit & 31);
+      }
+    }
+    half_phase_[d] ^= 1;
+  }
+};
+
+}  // namespace qd

@@ -1,0 +1,323 @@
+// Two-die testbench on the Verilated adapter
+
+#include <memory>
+
+#include "Vqd_top.h"
+#include "qd_tests.h"
+#include "verilated.h"
+#if VM_TRACE
+#include "verilated_fst_c.h"
+#endif
+
+using namespace qd;
+
+namespace {
+
+// Copy packed words to and from Verilated ports
+template <std::size_t N> void to_port(VlWide<N>& port, const uint32_t* w) {
+  for (std::size_t i = 0; i < N; ++i) port[i] = w[i];
+}
+inline void to_port(QData& port, const uint32_t* w) { port = uint64_t(w[0]) | (uint64_t(w[1]) << 32); }
+inline void to_port(IData& port, const uint32_t* w) { port = w[0]; }
+template <std::size_t N> void from_port(const VlWide<N>& port, uint32_t* w) {
+  for (std::size_t i = 0; i < N; ++i) w[i] = port[i];
+}
+inline void from_port(QData port, uint32_t* w) {
+  w[0] = uint32_t(port);
+  w[1] = uint32_t(port >> 32);
+}
+inline void from_port(IData port, uint32_t* w) { w[0] = port; }
+
+template <class P, class T> void put(P& port, const Lanes<T>& lanes) {
+  uint32_t w[48] = {};
+  pack(w, 0, lanes.msg[0]);
+  pack(w, bits_of<T>(), lanes.msg[1]);
+  to_port(port, w);
+}
+
+template <class P, class T> void get(const P& port, Lanes<T>& lanes) {
+  uint32_t w[48] = {};
+  from_port(port, w);
+  unpack(w, 0, lanes.msg[0]);
+  unpack(w, bits_of<T>(), lanes.msg[1]);
+}
+
+class VlDut : public Dut {
+ public:
+  VlDut(VerilatedContext* context, bool trace) : ctx_(context) {
+    top_[0] = std::make_unique<Vqd_top>(ctx_, "host");
+    top_[1] = std::make_unique<Vqd_top>(ctx_, "home");
+
+    // Give the asynchronous reset a falling edge, as at power-on
+    for (auto& t : top_) {
+      t->clk = 0;
+      t->rst_n = 1;
+      t->eval();
+      t->rst_n = 0;
+      t->eval();
+    }
+#if VM_TRACE
+    if (trace) {
+      ctx_->traceEverOn(true);
+      for (int d = 0; d < 2; ++d) {
+        trace_[d] = std::make_unique<VerilatedFstC>();
+        top_[d]->trace(trace_[d].get(), 99);
+        trace_[d]->open(d ? "home.fst" : "host.fst");
+      }
+    }
+#else
+    (void)trace;
+#endif
+  }
+
+  ~VlDut() override {
+#if VM_TRACE
+    for (auto& t : trace_)
+      if (t) t->close();
+#endif
+  }
+
+  void settle(DieIo io[2]) override {
+    for (int d = 0; d < 2; ++d) {
+      Vqd_top& t = *top_[d];
+      DieIo& p = io[d];
+      t.clk = 0;
+      t.rst_n = p.rst_n;
+      t.role_home = p.role_home;
+
+      // PHY and sideband
+      to_port(t.phy_rx_data, p.phy_rx_data);
+      t.phy_rx_valid = p.phy_rx_valid;
+      t.phy_link_up = p.phy_link_up;
+      t.phy_width_x8 = p.phy_width_x8;
+      t.phy_retrain_ack = p.phy_retrain_ack;
+      t.sb_tx_ready = p.sb_tx_ready;
+      t.sb_rx_msg = p.sb_rx_msg;
+      t.sb_rx_valid = p.sb_rx_valid;
+
+      // Requester port inputs
+      t.rq_req_valid = p.rq_req.valid;
+      put(t.rq_req, p.rq_req);
+      t.rq_snp_ready = p.rq_snp.ready;
+      t.rq_cmp_ready = p.rq_cmp.ready;
+      t.rq_srsp_valid = p.rq_srsp.valid;
+      put(t.rq_srsp, p.rq_srsp);
+      t.rq_rdat_ready = p.rq_rdat.ready;
+      t.rq_sdat_valid = p.rq_sdat.valid;
+      put(t.rq_sdat, p.rq_sdat);
+
+      // Memory-controller port inputs
+      t.mc_req_ready = p.mc_req.ready;
+      t.mc_snp_valid = p.mc_snp.valid;
+      uint32_t w[2] = {};
+      pack(w, 0, p.mc_snp.msg);
+      to_port(t.mc_snp, w);
+      t.mc_cmp_valid = p.mc_cmp.valid;
+      put(t.mc_cmp, p.mc_cmp);
+      t.mc_srsp_ready = p.mc_srsp.ready;
+      t.mc_rdat_valid = p.mc_rdat.valid;
+      put(t.mc_rdat, p.mc_rdat);
+      t.mc_sdat_ready = p.mc_sdat.ready;
+
+      // Registers
+      t.apb_psel = p.apb_psel;
+      t.apb_penable = p.apb_penable;
+      t.apb_pwrite = p.apb_pwrite;
+      t.apb_paddr = p.apb_paddr;
+      t.apb_pwdata = p.apb_pwdata;
+      t.apb_pstrb = p.apb_pstrb;
+      t.apb_pprot = 0;
+
+      // Ports held idle in this release
+      t.tl_req_ready = 0;
+      t.tl_rdata_valid = 0;
+      t.tl_wrsp_valid = 0;
+      t.s_axi_awvalid = 0;
+      t.s_axi_wvalid = 0;
+      t.s_axi_bready = 0;
+      t.s_axi_arvalid = 0;
+      t.s_axi_rready = 0;
+      t.m_axi_awready = 0;
+      t.m_axi_wready = 0;
+      t.m_axi_bvalid = 0;
+      t.m_axi_arready = 0;
+      t.m_axi_rvalid = 0;
+      t.st_in_valid = 0;
+      t.st_out_ready = 0;
+
+      t.eval();
+
+      // Outputs
+      from_port(t.phy_tx_data, p.phy_tx_data);
+      p.phy_tx_valid = t.phy_tx_valid;
+      p.phy_retrain_req = t.phy_retrain_req;
+      p.sb_tx_msg = t.sb_tx_msg;
+      p.sb_tx_valid = t.sb_tx_valid;
+      p.rq_req.ready = t.rq_req_ready;
+      p.rq_snp.valid = t.rq_snp_valid;
+      from_port(t.rq_snp, w);
+      unpack(w, 0, p.rq_snp.msg);
+      p.rq_cmp.valid = t.rq_cmp_valid;
+      get(t.rq_cmp, p.rq_cmp);
+      p.rq_srsp.ready = t.rq_srsp_ready;
+      p.rq_rdat.valid = t.rq_rdat_valid;
+      get(t.rq_rdat, p.rq_rdat);
+      p.rq_sdat.ready = t.rq_sdat_ready;
+      p.mc_req.valid = t.mc_req_valid;
+      get(t.mc_req, p.mc_req);
+      p.mc_snp.ready = t.mc_snp_ready;
+      p.mc_cmp.ready = t.mc_cmp_ready;
+      p.mc_srsp.valid = t.mc_srsp_valid;
+      get(t.mc_srsp, p.mc_srsp);
+      p.mc_rdat.ready = t.mc_rdat_ready;
+      p.mc_sdat.valid = t.mc_sdat_valid;
+      get(t.mc_sdat, p.mc_sdat);
+      p.apb_prdata = t.apb_prdata;
+      p.apb_pready = t.apb_pready;
+      p.apb_pslverr = t.apb_pslverr;
+      p.irq = t.irq;
+    }
+    ctx_->timeInc(1);
+  }
+
+  void clock() override {
+    dump();
+    for (auto& t : top_) {
+      t->clk = 1;
+      t->eval();
+    }
+    ctx_->timeInc(1);
+    dump();
+  }
+
+  int assertion_errors() const override { return ctx_->errorCount(); }
+
+ private:
+  VerilatedContext* ctx_;
+  std::unique_ptr<Vqd_top> top_[2];
+#if VM_TRACE
+  std::unique_ptr<VerilatedFstC> trace_[2];
+  void dump() {
+    for (auto& t : trace_)
+      if (t) t->dump(ctx_->time());
+  }
+#else
+  void dump() {}
+#endif
+};
+
+struct Args {
+  std::string test = "link_up";
+  uint64_t seed = 1;
+  double scale = 1.0;
+  bool verbose = false;
+  bool trace = false;
+  int sb_latency = 20;
+};
+
+// Run one bench on a fresh pair of models
+template <class Body> int run_bench(const Args& a, int argc, char** argv, Body body) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+  context->errorLimit(1000000);
+  VlDut dut(context.get(), a.trace);
+  Bench bench(dut, a.seed);
+  bench.verbose = a.verbose;
+  bench.phy.cfg.sb_latency = a.sb_latency;
+  body(bench);
+  bench.summary();
+  return bench.errors;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Args a;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg.rfind("+test=", 0) == 0) a.test = arg.substr(6);
+    if (arg.rfind("+seed=", 0) == 0) a.seed = std::stoull(arg.substr(6));
+    if (arg.rfind("+scale=", 0) == 0) a.scale = std::stod(arg.substr(7));
+    if (arg == "+verbose") a.verbose = true;
+    if (arg == "+trace") a.trace = true;
+    if (arg.rfind("+sb_latency=", 0) == 0) a.sb_latency = std::stoi(arg.substr(12));
+  }
+  printf("test %s seed %llu\n", a.test.c_str(), (unsigned long long)a.seed);
+  TestOptions o;
+  o.scale = a.scale;
+  int errors = 0;
+  bool known = true;
+  std::string note;
+  char text[200];
+
+  if (a.test == "link_up") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_link_up(b, o, -1); });
+  } else if (a.test == "link_up_skew_host") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_link_up(b, o, HOST); });
+  } else if (a.test == "link_up_skew_home") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_link_up(b, o, HOME); });
+  } else if (a.test == "directed_coherent") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_directed(b, o); });
+  } else if (a.test == "random_coherent") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_random(b, o); });
+  } else if (a.test == "latency" || a.test == "targets_latency") {
+    Figures fig;
+    errors = run_bench(a, argc, argv, [&](Bench& b) { fig = test_latency(b, o); });
+    if (a.test == "targets_latency") {
+      snprintf(text, sizeof text, "TARGET latency: worst port to PHY %d (at most 6), last half to port %d (at most 8)",
+               fig.worst_tx, fig.worst_rx);
+      note = text;
+      if (fig.worst_tx < 0 || fig.worst_rx < 0 || fig.worst_tx > 6 || fig.worst_rx > 8) ++errors;
+    }
+  } else if (a.test == "throughput" || a.test == "targets_throughput") {
+    Figures fig;
+    errors = run_bench(a, argc, argv, [&](Bench& b) { fig = test_throughput(b, o, 0.0); });
+    if (a.test == "targets_throughput") {
+      snprintf(text, sizeof text, "TARGET throughput: %.3f lines per flit (at least 2.85)", fig.lines_per_flit);
+      note = text;
+      if (fig.lines_per_flit < 2.85) ++errors;
+    }
+  } else if (a.test == "targets_goodput") {
+
+    // Measure over a long window, since about one flit in 500 is lost
+    o.scale = std::max(o.scale, 5.0);
+    Figures clean, lossy;
+    errors = run_bench(a, argc, argv, [&](Bench& b) { clean = test_throughput(b, o, 0.0); });
+    errors += run_bench(a, argc, argv, [&](Bench& b) { lossy = test_throughput(b, o, 1e-3); });
+    double ratio = clean.lines_per_flit > 0 ? lossy.lines_per_flit / clean.lines_per_flit : 0;
+    snprintf(text, sizeof text, "TARGET goodput: %.3f of the error-free run (%.3f against %.3f lines per flit, at least 0.95)",
+             ratio, lossy.lines_per_flit, clean.lines_per_flit);
+    note = text;
+    if (ratio < 0.95) ++errors;
+  } else if (a.test == "reset_host") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_reset(b, o, HOST); });
+  } else if (a.test == "reset_home") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_reset(b, o, HOME); });
+  } else if (a.test == "first_cycle") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_first_cycle(b, o); });
+  } else if (a.test == "retrain") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_retrain(b, o, 20); });
+  } else if (a.test == "retrain_slow_sideband") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_retrain(b, o, 150); });
+  } else if (a.test == "errors") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_errors(b, o, 1e-3); });
+  } else if (a.test == "errors_heavy") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_errors(b, o, 1e-2); });
+  } else if (a.test == "stall") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_stall(b, o); });
+  } else if (a.test == "link_reset") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_link_reset(b, o); });
+  } else {
+    known = false;
+  }
+
+  if (!known) {
+    printf("RESULT %s seed=%llu: FAIL (no such test)\n", a.test.c_str(), (unsigned long long)a.seed);
+    return 1;
+  }
+  if (!note.empty()) printf("%s\n", note.c_str());
+  printf("RESULT %s seed=%llu: %s (%d errors)\n", a.test.c_str(), (unsigned long long)a.seed, errors ? "FAIL" : "PASS",
+         errors);
+  return errors ? 1 : 0;
+}
