@@ -15,6 +15,8 @@ TESTS ?= link_up:1 link_up_skew_host:2 link_up_skew_home:3 directed_coherent:1 \
   random_coherent:11 random_coherent:12 random_coherent:13 random_coherent:14 stall:15 \
   latency:1 throughput:1 retrain:41 retrain_slow_sideband:42 reset_host:21 reset_home:22 first_cycle:1 link_reset:51 errors:31 errors_heavy:32
 TARGETS ?= targets_latency:1 targets_throughput:1 targets_goodput:1
+# The simulator's build of the harness runs many times slower, so it runs a short list; Verilator runs them all
+SIM_TESTS ?= link_up:1 directed_coherent:1 latency:1 first_cycle:1
 
 HARNESS := $(addprefix $(ROOT)/dv/top/,qd_tb.cpp)
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h)
@@ -65,7 +67,7 @@ targets:
 	@$(MAKE) --no-print-directory build || echo "testbench build failed, every target check fails"
 	@sh $(ROOT)/dv/top/run_tests.sh $(BIN) $(LOGS) $(SCALE) $(PAR) $(TARGETS)
 
-# Build the same harness with the simulator and run every test in it
+# Build the same harness with the simulator and run the short list in it
 sim-build: $(SIM_BIN)
 
 $(SIM_BIN): $(HARNESS) $(HEADERS) $(CHECKERS) $(FILELIST)
@@ -76,7 +78,7 @@ $(SIM_BIN): $(HARNESS) $(HEADERS) $(CHECKERS) $(FILELIST)
 
 sim:
 	@$(MAKE) --no-print-directory sim-build || echo "simulator build failed, every test fails"
-	@sh $(ROOT)/dv/top/run_tests.sh $(SIM_BIN) $(SIM_LOGS) $(SCALE) $(PAR) $(TESTS)
+	@sh $(ROOT)/dv/top/run_tests.sh $(SIM_BIN) $(SIM_LOGS) $(SCALE) $(PAR) $(SIM_TESTS)
 
 selftest: $(BUILD)/qd_selftest
 	$(BUILD)/qd_selftest
