@@ -143,24 +143,38 @@ Every wrapper above 4,096 bits became macros. The largest flop arrays left are t
 Known issues
 ------------
 
-.. list-table::
+The figures above come from the first full run. The credit unit was then changed to select its count by the late
+debit among sums prepared in advance, which was the fix proposed for its paths, and ``make synth`` was run again on
+the changed design. That second run is worse, and the clock is still missed. The table lists its failing units, with
+the best figure of the two runs in the last column.
+
+.. list-table:: Second run of ``make synth``
    :header-rows: 1
 
-   * - Endpoint
+   * - Unit
+     - Worst endpoint
      - Slack (ps)
-     - Path and proposed fix
-   * - ``u_crd.credit_q[9]``
+     - Best of both runs (ps)
+   * - ``qd_crd``
+     - ``credit_q[39]``, from the replay unit's flit phase through the packer's take and debit
+     - -121.9
      - -21.7
-     - The packer's take (placement, arbitration and debit) arrives at 1.33 ns, and the credit count then
-       subtracts the debit, adds the return and, on a load, subtracts the held and debited counts. The fix is in
-       ``qd_crd``: add the return and form the load value from the held count ahead of the debit, so that the debit
-       (0 to 2) is the last step, or select among three sums prepared for each debit value.
-   * - ``u_crd.credit_q[8]``
-     - -11.7
-     - Same path
-   * - ``u_crd.credit_q[49]``
-     - -0.2
-     - Same path, another pool
+   * - ``qd_cport``
+     - ``u_txq_dat.entry_q[3]``, from ``mc_rdat`` through the home's stale-identifier filter into the transmit
+       data queue
+     - -90.2
+     - 25.1
+   * - ``qd_txpk``
+     - ``buf_msg_q``, from the flit phase through placement into the frame buffer write enables
+     - -73.6
+     - 327.7
+
+The second run has 229,768 cells and 41,724 register bits, a worst slack of -121.9 ps and a total negative slack of
+-42,287 ps, most of it on the transmit data queue of the coherent port. Its own estimate of the layout meets the
+clock with 8 ps to spare. The fixes not yet made are these: register the memory-controller completion inputs ahead of
+the stale-identifier lookup, or let the lookup qualify only the queue's push count; apply the packer's debit one cycle
+later in the credit unit and let the packer subtract its own debit of the previous cycle; and take the flit phase out
+of the packer's placement by computing both phases' placements and selecting late.
 
 What was not run
 ----------------
