@@ -13,7 +13,10 @@ CXX ?= g++
 
 TESTS ?= link_up:1 link_up_skew_host:2 link_up_skew_home:3 directed_coherent:1 \
   random_coherent:11 random_coherent:12 random_coherent:13 random_coherent:14 stall:15 \
-  latency:1 throughput:1 retrain:41 retrain_slow_sideband:42 reset_host:21 reset_home:22 first_cycle:1 link_reset:51 errors:31 errors_heavy:32
+  latency:1 throughput:1 retrain:41 retrain_slow_sideband:42 reset_host:21 reset_home:22 first_cycle:1 link_reset:51 errors:31 errors_heavy:32 \
+  errors_long:33 counters:61 full_buffer_ack:62 full_buffer_timer:63 seq_wrap:64 retrain_credits:65 retrain_nested:66 \
+  fatal_encoding:67 fatal_credit:68 fatal_retrain:69 fatal_retrain_oneway:70 fatal_peer:71 r1_straddle:72 \
+  r2_snoop_unknown:73 r4_skew_host:74 r4_skew_home:75
 TARGETS ?= targets_latency:1 targets_throughput:1 targets_goodput:1
 # The simulator's build of the harness runs many times slower, so it runs a short list; Verilator runs them all
 SIM_TESTS ?= link_up:1 directed_coherent:1 latency:1 first_cycle:1

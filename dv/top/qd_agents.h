@@ -209,6 +209,12 @@ class McModel {
   std::vector<Pending> pending;
   std::map<int, OpenSnoop> open_snoops;
   uint64_t executed = 0, snoops_sent = 0, snoops_answered = 0, unknown_answers = 0;
+  struct Answer {
+    uint8_t id, op;
+    bool data;
+    uint8_t status;
+  };
+  std::vector<Answer> answer_log;
   Report error;
 
   McModel() : cmp(), rdat(), snp() { snp.two_lanes = false; }
@@ -286,6 +292,7 @@ class McModel {
 
   // Check one answer against the snoop it closes
   void answer(uint8_t id, uint8_t op, bool data, uint8_t status, bool tolerant) {
+    answer_log.push_back({id, op, data, status});
     auto found = open_snoops.find(id);
     if (found == open_snoops.end()) {
       fail("answer for snoop id " + std::to_string(id) + " that is not open");

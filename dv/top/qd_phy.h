@@ -52,6 +52,8 @@ class FlitMonitor {
   uint64_t idle_flits = 0, payload_flits = 0, new_flits = 0, replayed_flits = 0, bad_crc_flits = 0;
   uint64_t messages = 0, lines = 0;
   uint64_t gaps_after_rise = 0;
+  uint64_t replay_starts = 0;
+  uint64_t kinds[16] = {};
   Report note;
   std::vector<FlitMsg> log;
   bool keep_log = false;
@@ -59,6 +61,7 @@ class FlitMonitor {
   // Forget the session, but keep the framing, which only a link rise sets
   void restart() {
     have_seq_ = false;
+    in_replay_ = false;
     pending_.clear();
     stored_.clear();
   }
@@ -67,6 +70,7 @@ class FlitMonitor {
     half_ = 0;
     after_rise_ = true;
     gap_run_ = 0;
+    in_replay_ = false;
   }
 
   void half(uint64_t cycle, const uint32_t* words) {
@@ -88,6 +92,8 @@ class FlitMonitor {
   bool after_rise_ = true;
   int gap_run_ = 0;
   uint8_t next_seq_ = 0;
+  bool in_replay_ = false;
+  uint8_t last_seq_ = 0;
   std::deque<size_t> pending_;  // log index of each line still missing data slots
   std::map<uint8_t, std::vector<uint32_t>> stored_;
   std::vector<int> slot_count_;
@@ -137,6 +143,11 @@ class FlitMonitor {
       if (behind >= 1 && behind <= 64) {
         ++replayed_flits;
         after_rise_ = false;
+
+        // Count a replay start where the replayed sequence does not continue
+        if (!in_replay_ || uint8_t(seq) != uint8_t(last_seq_ + 1)) ++replay_starts;
+        in_replay_ = true;
+        last_seq_ = uint8_t(seq);
         auto found = stored_.find(uint8_t(seq));
         if (found != stored_.end() && found->second != image)
           fail("replayed flit " + std::to_string(seq) + " differs from its first copy");
@@ -155,6 +166,8 @@ class FlitMonitor {
     }
     after_rise_ = false;
     have_seq_ = true;
+    in_replay_ = false;
+    last_seq_ = uint8_t(seq);
     next_seq_ = uint8_t(seq + 1);
     stored_.erase(uint8_t(seq - 64));
     stored_[uint8_t(seq)] = image;
@@ -165,6 +178,7 @@ class FlitMonitor {
   size_t record(const FlitMsg& msg) {
     log.push_back(msg);
     ++messages;
+    ++kinds[msg.kind & 15];
     return log.size() - 1;
   }
 
@@ -334,6 +348,14 @@ class Phy {
   uint64_t retrains = 0;
   uint64_t halves_tx[2] = {0, 0};
   bool link_up = false;
+
+  // Wire counts by receiving die: bad halves by half, NAKs in a good half 0; NAKs by sending die
+  uint64_t rx_bad[2][2] = {{0, 0}, {0, 0}};
+  uint64_t rx_nak[2] = {0, 0};
+  uint64_t tx_nak[2] = {0, 0};
+
+  // Test hook that may change a transmitted half after the monitor has seen it
+  std::function<void(int die, int half, uint32_t* data, uint64_t now)> tamper;
   std::vector<std::pair<uint64_t, uint32_t>> sb_log[2];
 
   void start(uint64_t seed) {
@@ -390,6 +412,10 @@ class Phy {
       io[d].phy_retrain_ack = ack[d];
       io[d].phy_rx_valid = link_up && stage.valid;
       memcpy(io[d].phy_rx_data, stage.data, sizeof stage.data);
+      if (link_up && stage.valid) {
+        if (stage.bad) ++rx_bad[d][stage.half];
+        else if (stage.half == 0 && ((stage.data[0] >> 18) & 1)) ++rx_nak[d];
+      }
     }
 
     // Sideband
@@ -420,7 +446,11 @@ class Phy {
                   std::to_string(now));
         }
         monitor[d].half(now, stage.data);
+        if (half_phase_[d] == 0 && ((stage.data[0] >> 18) & 1)) ++tx_nak[d];
+        stage.half = half_phase_[d];
         inject(d, stage);
+        if (tamper) tamper(d, stage.half, stage.data, now);
+        stage.bad = !half_crc_ok(stage.data);
       }
       if (io[d].sb_tx_valid && io[d].sb_tx_ready && io[d].rst_n) {
         sb_queue_[d].push_back({now + cfg.sb_latency, io[d].sb_tx_msg});
@@ -441,6 +471,8 @@ class Phy {
  private:
   struct Stage {
     bool valid = false;
+    bool bad = false;
+    int half = 0;
     uint32_t data[HALF_WORDS] = {};
   };
   std::vector<Stage> ring_[2];

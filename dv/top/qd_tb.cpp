@@ -3,7 +3,7 @@
 #include <memory>
 
 #include "Vqd_top.h"
-#include "qd_tests.h"
+#include "qd_tests_link.h"
 #include "verilated.h"
 #if VM_TRACE
 #include "verilated_fst_c.h"
@@ -308,6 +308,38 @@ int main(int argc, char** argv) {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_stall(b, o); });
   } else if (a.test == "link_reset") {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_link_reset(b, o); });
+  } else if (a.test == "counters") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_counters(b, o); });
+  } else if (a.test == "full_buffer_ack") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_full_buffer(b, o, false); });
+  } else if (a.test == "full_buffer_timer") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_full_buffer(b, o, true); });
+  } else if (a.test == "seq_wrap") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_seq_wrap(b, o); });
+  } else if (a.test == "retrain_credits") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_retrain_credits(b, o); });
+  } else if (a.test == "retrain_nested") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_retrain_nested(b, o); });
+  } else if (a.test == "fatal_encoding") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_fatal(b, o, FATAL_ENCODING_CASE); });
+  } else if (a.test == "fatal_credit") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_fatal(b, o, FATAL_CREDIT_CASE); });
+  } else if (a.test == "fatal_retrain") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_fatal(b, o, FATAL_RETRAIN_CASE); });
+  } else if (a.test == "fatal_retrain_oneway") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_fatal(b, o, FATAL_RETRAIN_ONEWAY_CASE); });
+  } else if (a.test == "fatal_peer") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_fatal(b, o, FATAL_PEER_CASE); });
+  } else if (a.test == "r1_straddle") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_r1_straddle(b, o); });
+  } else if (a.test == "r2_snoop_unknown") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_r2_snoop_unknown(b, o); });
+  } else if (a.test == "r4_skew_host") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_r4_skew(b, o, HOST); });
+  } else if (a.test == "r4_skew_home") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_r4_skew(b, o, HOME); });
+  } else if (a.test == "errors_long") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_errors_long(b, o); });
   } else {
     known = false;
   }

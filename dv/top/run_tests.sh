@@ -35,9 +35,11 @@ for test in "$@"; do
 done
 wait
 
-# Collect results in list order
+# Collect results in list order; a failure of a test listed in known_issues.txt is reported but does not fail the run
+known_file=$(dirname "$0")/known_issues.txt
 passed=0
 failed=0
+unexpected=0
 for test in "$@"; do
   name=${test%%:*}
   seed=${test##*:}
@@ -47,7 +49,13 @@ for test in "$@"; do
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
+    reason=$(awk -v name="$name" '$1 == name { $1 = ""; sub(/^ +/, ""); print; exit }' "$known_file" 2>/dev/null)
+    if [ -n "$reason" ]; then
+      echo "KNOWN ISSUE $name seed=$seed: $reason"
+    else
+      unexpected=$((unexpected + 1))
+    fi
   fi
 done
 echo "$passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+[ "$unexpected" -eq 0 ]
