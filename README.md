@@ -5,36 +5,39 @@ package, and the strap `role_home` selects the host or the home role. It carries
 256-byte flits with a CRC-32 per half and go-back-N replay, at one flit every two cycles of a 480 MHz clock.
 
 ```
-          host die                                                   home die
- +-----------------------------+                       +-----------------------------+
- | requester   +-----------+   |                       |   +-----------+  memory     |
- | port -----> | qd_cport  |   |                       |   | qd_cport  |  controller |
- |  rq_*  <--- | queues    |   |                       |   | queues    | <---> mc_*  |
- |             +-----------+   |                       |   +-----------+             |
- |    qd_txpk |      ^ qd_rxup |                       | qd_txpk |      ^ qd_rxup    |
- |            v      |         |                       |         v      |            |
- |  qd_rply  qd_crc  qd_crd    |   PHY 1,024 bits/cycle|  qd_rply  qd_crc  qd_crd    |
- |        qd_lsm  ---------------------------------------- qd_lsm                     |
- |                 ---------------------------------------                            |
- |  qd_flt (APB4, irq)         |   sideband 32 bits    |  qd_flt (APB4, irq)         |
- +-----------------------------+                       +-----------------------------+
+           host die                                                    home die
+ +------------------------------+                      +------------------------------+
+ |  requester     +----------+  |                      |  +----------+    memory       |
+ |  port rq_* <-> | qd_cport |  |                      |  | qd_cport | <-> controller  |
+ |                +----------+  |                      |  +----------+     port mc_*   |
+ |          qd_txpk |    ^ qd_rxup                     qd_txpk |    ^ qd_rxup          |
+ |                  v    |      |                      |       v    |                 |
+ |     qd_crd   qd_rply  qd_crc |   PHY, 1,024 bits    |  qd_rply  qd_crc   qd_crd     |
+ |                  qd_lsm <----+--- each way a cycle -+---> qd_lsm                    |
+ |                         <----+--- sideband 32 bits -+--->                           |
+ |  qd_flt: APB4, irq           |                      |  qd_flt: APB4, irq           |
+ +------------------------------+                      +------------------------------+
 ```
 
 ## Features
 
 - Host and home roles from one RTL design, selected by a strap.
-- Coherent requester port (host) and memory-controller port (home), two messages a cycle on requests, responses and
-  data, 256 outstanding requests, tag fields carried end to end.
-- Slot packer with weighted, credit-gated round robin, paired half-slot messages, lines straddling flits and an idle
-  fast path.
-- Unpacker with speculative slot decode, straddled-line reassembly and credit-return reporting.
+- Coherent requester port (host) and memory-controller port (home): two messages a cycle on requests, responses and
+  data, 256 outstanding requests, 64 snoops, tag fields carried end to end, error completion of every outstanding
+  request and snoop after a link reset.
+- Slot packer with weighted, credit-gated round robin, paired half-slot messages, lines straddling flits, credit-only
+  flits and an idle fast path.
+- Unpacker with slot decode overlapped with the CRC check, straddled-line reassembly that survives replays, and
+  credit-return reporting.
 - Two-stage CRC-32 generator and checker, 1,024 bits a cycle, with the ack and NAK inserted in the last stage.
-- Link state machine with repeated parameter exchange, resynchronization in epochs, credit initialization, retrain
-  and link reset, and an x8 framing mode.
+- Replay unit with a 64-flit replay buffer in a one-port RAM with SECDED, ack in every flit, one NAK per error
+  episode, replay timer and retrain escalation.
+- Link state machine with repeated parameter exchange, resynchronization rounds with epochs, credit initialization
+  that survives retrains, retrain, link reset, and x8 framing.
 - APB4 registers with error counters and an interrupt; the C header is `sw/qd_regs.h`.
 
-The interface is specified in `doc/interface.rst`, the design in `doc/design.rst`, the link states in
-`doc/link_states.rst` and the design review in `doc/design_review.rst`.
+You can find the ports, flit format and registers in `doc/interface.rst`, the design in `doc/design.rst`, the link
+states in `doc/link_states.rst`, the design review in `doc/design_review.rst` and the timing in `doc/timing.rst`.
 
 ## Building and testing
 
@@ -45,20 +48,39 @@ make lint test elab
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the simulation and synthesis builds. `make test` runs every unit
-testbench in `dv/unit` and the two-die testbench in `dv/top`. `make elab` has synthesis read the whole design and
-fail on latches, combinational loops and undriven or multiply driven nets. `make synth` synthesizes the design for
-ASAP7 at 480 MHz, and `make model` runs the Murphi models (not part of CI). The tools that run each step, and their
-versions, are listed in `tools/README.rst`. `.ci/run` installs what CI needs and runs the test command.
+testbench in `dv/unit` and the two-die testbench in `dv/top`, each in Verilator and in the simulator. `make elab` has
+synthesis read the whole design and fail on latches, combinational loops and undriven or multiply driven nets.
+`make mutants` runs the table of deliberate test bugs in `dv/mutants`. `make synth` synthesizes the design for ASAP7
+at 480 MHz, and `make model` runs the Murphi models in `dv/model`; neither is part of CI. The tools that run each
+step, and their versions, are listed in `tools/README.rst`. `.ci/run` installs what CI needs and runs the test
+command.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Idle latency, port to PHY transmit | at most 6 cycles | to be measured | `make test` (`dv/top`, latency) |
-| Idle latency, last received half to port | at most 8 cycles | to be measured | `make test` (`dv/top`, latency) |
+| Idle latency, port to PHY transmit, worst over both flit phases | at most 6 cycles | 6 cycles | `make test` (`dv/top`, targets_latency) |
+| Idle latency, last received half to port | at most 8 cycles | 5 cycles | `make test` (`dv/top`, targets_latency) |
+| All 64-byte reads home to host, lines per flit at the host port | at least 2.85 | 2.994 | `make test` (`dv/top`, targets_throughput) |
+| Goodput with 1 flit in 1,000 corrupted each way, 30 cycles of PHY latency, 20 of memory latency | at least 95% | 95.6% | `make test` (`dv/top`, targets_goodput) |
+| Worst setup slack at 480 MHz, ASAP7 slow corner | 0 ps or more | -121.9 ps | `make synth` |
 
 ## Known issues
 
+- Timing: the clock is missed at the slow corner by 121.9 ps in the last run of `make synth` (best run -21.7 ps),
+  on paths through the credit unit, the home's completion input and the packer. `doc/timing.rst` lists them with
+  the fixes not yet made. Placement and routing were not run.
+- No NAK is sent for a flit lost while the peer's replay buffer fills, and the peer recovers by its replay timer
+  (`dv/top` tests full_buffer_ack and full_buffer_timer).
+- A link corrupted in one direction only retrains forever instead of reaching the retrain limit, because each
+  retrain request restarts the resynchronization timeout (`dv/top` test fatal_retrain_oneway).
+- The link state checker flags a retrain request made while the link is already down for the peer's retrain; the
+  link still comes up (`dv/top` test r4_skew_home).
+- A flit carries at most four messages in all, because the packer takes at most two messages a cycle, so a flit of
+  mixed small messages is not filled.
+- An uncorrectable replay-buffer error cannot be provoked from the ports, so only the replay unit's own testbench
+  covers it.
 - The AXI4 bridge, the stream unit, the tag checker, the tag cache and the fault ring are not built. Their ports are
-  present and held idle.
-- Low-power entry and exit are not built.
+  present and held idle, and their message kinds are rejected as encoding errors.
+- Low-power entry and exit are not built. Lane degrade is only the x8 framing, which no top-level test runs.
+- Line and branch coverage, formal proofs and the layout flow are not run.
