@@ -87,7 +87,9 @@ struct Scenario {
   bool x8 = false;
   long traffic = 4000;
   double fill = 0.8;
+  double fill_side1 = -1.0;
   double loss[2] = {0.0, 0.0};
+  long sync_latency[2] = {kSidebandLatency, kSidebandLatency};
   int timeout = 256;
   long drain_limit = 60000;
   // Optional hooks: per-cycle control and a corruption choice per transmitted half
@@ -98,7 +100,7 @@ struct Scenario {
 
 class Bench {
  public:
-  explicit Bench(const Scenario& sc) : sc_(sc), rng_(sc.seed), ctx_(new VerilatedContext) {
+  explicit Bench(const Scenario& sc) : sc_(sc), rng_(sc.seed), junk_(sc.seed ^ 0x6a756e6bULL), ctx_(new VerilatedContext) {
     ctx_->randReset(2);
     ctx_->fatalOnError(false);
     top_.reset(new Vqd_rply_tb{ctx_.get()});
@@ -118,7 +120,14 @@ class Bench {
   long generated[2] = {};
   long bad_streams[2] = {};
   long naks_on_wire[2] = {};
+  long stale_syncs[2] = {};
+  long duplicates[2] = {};
+  long duplicates_at_sync[2] = {};
+  long syncs[2] = {};
+  long empty_checks = 0;
   long sent_new_seq_count[2][256] = {};
+  long idle_checked[2] = {};
+  long releases_up[2] = {};
   std::vector<long> replay_cycles[2];
   bool traffic_on = true;
   int errors = 0;
@@ -142,7 +151,7 @@ class Bench {
   // Start a resynchronization round: each die sends its next expected number over the sideband
   void start_round() {
     for (int side = 0; side < 2; side++) {
-      sync_due_[1 - side] = cycle + kSidebandLatency;
+      sync_due_[1 - side] = cycle + sc_.sync_latency[1 - side];
       sync_val_[1 - side] = next_seq(side);
     }
     round_open_ = true;
@@ -166,6 +175,16 @@ class Bench {
     link_down(duration);
     flush[0] = flush[1] = true;
     flush_until_ = cycle + 20;
+  }
+
+  // Reset the link and hold the flush until the round starts, a while after the link is up again, as the link
+  // state machine does. The flush ends in the slot after a plan slot when after_plan is set, else after a half 1.
+  void link_reset_held(long duration, long up_time, bool after_plan) {
+    link_down(duration);
+    flush[0] = flush[1] = true;
+    flush_until_ = up_at_ + up_time;
+    hold_round_ = true;
+    release_after_plan_ = after_plan;
   }
 
   bool run() {
@@ -203,12 +222,17 @@ class Bench {
  private:
   Scenario sc_;
   std::mt19937_64 rng_;
+  std::mt19937 junk_;
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Vqd_rply_tb> top_;
   std::deque<InFlight> wire_[2];
   bool framed_[2] = {true, true};
   long up_at_ = -1;
   long flush_until_ = -1;
+  bool hold_round_ = false;
+  bool release_after_plan_ = false;
+  bool last_plan_ = false;
+  bool tx_idle_h0_[2] = {};
   bool round_open_ = false;
   long sync_due_[2] = {-1, -1};
   int sync_val_[2] = {};
@@ -249,26 +273,37 @@ class Bench {
   }
 
   void link_control() {
-    if (flush_until_ >= 0 && cycle >= flush_until_) {
+    bool held_release = !hold_round_ || (link_up && last_plan_ == release_after_plan_);
+    if (flush_until_ >= 0 && cycle >= flush_until_ && held_release) {
       flush[0] = flush[1] = false;
       flush_until_ = -1;
       for (int s = 0; s < 2; s++) {
-        // Discard what was in flight: the new session starts with the next flit generated
+        // Discard what was in flight: the new session starts with the next flit generated. Halves still on a
+        // live link are idle and keep their place in the receive pipeline.
         packer_[s].clear();
         sent_[s].clear();
         delivered_serial_[1 - s] = next_serial_[s];
         model_expected_[1 - s] = 0;
         have_h0_[1 - s] = false;
-        rx_r1_[1 - s].clear();
+        if (!link_up) rx_r1_[1 - s].clear();
+        if (link_up) releases_up[s]++;
+      }
+      if (hold_round_) {
+        hold_round_ = false;
+        start_round();
       }
     }
-    if (!link_up && cycle >= up_at_ && flush_until_ < 0) {
+    if (!link_up && cycle >= up_at_ && (flush_until_ < 0 || hold_round_)) {
       link_up = true;
-      start_round();
+      if (!hold_round_) start_round();
     }
     for (int s = 0; s < 2; s++) {
       top_->sync_valid &= ~(1u << s);
       if (sync_due_[s] >= 0 && cycle == sync_due_[s]) {
+        // A number the peer has already moved past is stale by the time it arrives
+        if (next_seq(1 - s) != sync_val_[s]) stale_syncs[s]++;
+        syncs[s]++;
+        duplicates_at_sync[1 - s] = duplicates[1 - s];
         top_->sync_valid |= 1u << s;
         top_->sync_seq = (top_->sync_seq & ~(0xffu << (8 * s))) | (static_cast<uint32_t>(sync_val_[s]) << (8 * s));
         sync_due_[s] = -2;
@@ -296,7 +331,8 @@ class Bench {
       top_->pk_valid = (top_->pk_valid & ~(1u << s)) | ((valid ? 1u : 0u) << s);
       const Half* h = valid ? &it->second.first : nullptr;
       top_->pk_half1 = (top_->pk_half1 & ~(1u << s)) | (((valid && h->half1) ? 1u : 0u) << s);
-      for (int i = 0; i < kWords; i++) top_->pk_data[s * kWords + i] = valid ? h->w[i] : 0;
+      // Data without valid is meaningless, so drive it with junk
+      for (int i = 0; i < kWords; i++) top_->pk_data[s * kWords + i] = valid ? h->w[i] : junk_();
     }
 
     // Deliver received halves at r1
@@ -320,6 +356,15 @@ class Bench {
     for (int r = 0; r < 2; r++) {
       if (!flush[r] && next_seq(r) != model_expected_[r])
         fail("side %d next_seq %d, model %d", r, next_seq(r), model_expected_[r]);
+    }
+
+    // An empty replay unit has every flit it was granted accepted by the peer
+    for (int s = 0; s < 2; s++) {
+      if (flush[0] || flush[1] || !empty(s)) continue;
+      empty_checks++;
+      if (delivered_serial_[1 - s] != next_serial_[s])
+        fail("side %d empty with %llu of %llu flits accepted", s, (unsigned long long)delivered_serial_[1 - s],
+             (unsigned long long)next_serial_[s]);
     }
 
     for (int s = 0; s < 2; s++) {
@@ -348,10 +393,12 @@ class Bench {
   void observe_tx(int s, bool adv) {
     if (!adv) return;
     bool plan = (top_->plan >> s) & 1;
+    if (s == 0) last_plan_ = plan;
     bool grant = (top_->grant >> s) & 1;
     if (plan && active[s] && !grant) plans_stalled[s]++;
     if (plan && grant) {
-      if (traffic_on && chance(sc_.fill)) {
+      double fill = (s == 1 && sc_.fill_side1 >= 0) ? sc_.fill_side1 : sc_.fill;
+      if (traffic_on && chance(fill)) {
         Half h0, h1;
         make_flit(s, next_serial_[s], h0, h1);
         sent_[s][next_serial_[s]] = {h0, h1};
@@ -375,6 +422,7 @@ class Bench {
       if (h.half1) return;
       framed_[s] = true;
     }
+    check_idle(s, h);
     bool hit = chance(sc_.loss[s] / 2);
     if (sc_.corrupt && sc_.corrupt(*this, s, h)) hit = true;
     if (hit) {
@@ -383,6 +431,17 @@ class Bench {
       h.bad = true;
     }
     wire_[s].push_back({cycle + kLatency, h});
+  }
+
+  // Check that an idle flit carries ack and NAK only, with every other field and slot zero, CRC aside
+  void check_idle(int s, const Half& h) {
+    if (!h.half1) tx_idle_h0_[s] = h.stream() == 0;
+    if (!tx_idle_h0_[s]) return;
+    uint32_t first = h.half1 ? h.w[0] : h.w[0] & ~0x7fc00u;
+    bool zero = first == 0;
+    for (int i = 1; i < 31; i++) zero = zero && h.w[i] == 0;
+    if (!zero) fail("side %d sent a non-zero field in half %d of an idle flit", s, h.half1 ? 1 : 0);
+    idle_checked[s]++;
   }
 
   // Check each flit decision against the model of the receiver
@@ -405,6 +464,8 @@ class Bench {
     const Half& h0 = last_h0_[r];
     const Half& h1 = it->second;
     bool model = !flush[r] && have_h0_[r] && !h0.bad && !h1.bad && h0.stream() == 1 && h0.seq() == model_expected_[r];
+    int behind = (model_expected_[r] - h0.seq()) & kSeqMask;
+    if (have_h0_[r] && !h0.bad && !h1.bad && h0.stream() == 1 && behind >= 1 && behind <= 64) duplicates[r]++;
     have_h0_[r] = false;
     if (accept != model) {
       fail("side %d accept %d, model %d (seq %d expected %d, bad %d/%d)", r, accept, model, h0.seq(),
@@ -607,6 +668,122 @@ std::vector<Scenario> scenarios(uint64_t seed) {
     add(sc);
   }
   {
+    // The peer sends only idle flits, and the one that held the ack for a full buffer is corrupted
+    Scenario sc;
+    sc.name = "ack_in_idle";
+    sc.fill = 1.0;
+    sc.fill_side1 = 0.0;
+    sc.traffic = 1500;
+    sc.timeout = 2000;
+    auto first = std::make_shared<bool>(true);
+    sc.corrupt = [first](Bench& b, int s, const Half& h) {
+      if (s != 1) return false;
+      if (b.cycle >= 100 && b.cycle < 500) return true;
+      if (b.cycle >= 500 && *first && !h.half1) {
+        *first = false;
+        return true;
+      }
+      return false;
+    };
+    sc.verdict = [](Bench& b) {
+      return b.generated[1] == 0 && b.plans_stalled[0] > 20 && b.evt_count[0][kTimerExpiry] == 0 &&
+             b.evt_count[0][kReplay] == 0;
+    };
+    add(sc);
+  }
+  {
+    // The only NAK of an episode is lost, and the sender's timer recovers
+    Scenario sc;
+    sc.name = "lost_nak_timer";
+    sc.fill = 1.0;
+    sc.fill_side1 = 0.0;
+    sc.traffic = 2000;
+    auto hits = std::make_shared<int>(0);
+    sc.corrupt = [hits](Bench& b, int s, const Half& h) {
+      if (h.half1) return false;
+      if (s == 0 && *hits == 0 && h.stream() == 1 && h.seq() == 20) {
+        ++*hits;
+        return true;
+      }
+      if (s == 1 && *hits == 1 && h.nak()) {
+        ++*hits;
+        return true;
+      }
+      return false;
+    };
+    sc.verdict = [hits](Bench& b) {
+      return *hits == 2 && b.naks_on_wire[1] == 1 && b.evt_count[0][kNakRcvd] == 0 &&
+             b.evt_count[0][kTimerExpiry] >= 1;
+    };
+    add(sc);
+  }
+  {
+    // SEQ_SYNC arrives after replays and acks in idle flits have freed the flits it covers
+    Scenario sc;
+    sc.name = "stale_seq_sync";
+    sc.fill = 1.0;
+    sc.traffic = 4000;
+    sc.sync_latency[0] = sc.sync_latency[1] = 1200;
+    sc.hook = [](Bench& b) {
+      if (b.cycle == 1000) b.link_down(200);
+    };
+    sc.verdict = [](Bench& b) {
+      // A stale number frees nothing and replays nothing the peer already has
+      std::printf("  stale SEQ_SYNC %ld/%ld, duplicates after it %ld/%ld\n", b.stale_syncs[0], b.stale_syncs[1],
+                  b.duplicates[0] - b.duplicates_at_sync[0], b.duplicates[1] - b.duplicates_at_sync[1]);
+      return b.stale_syncs[0] >= 1 && b.stale_syncs[1] >= 1 && b.evt_count[0][kTimerExpiry] >= 1 &&
+             b.duplicates[0] == b.duplicates_at_sync[0] && b.duplicates[1] == b.duplicates_at_sync[1];
+    };
+    add(sc);
+  }
+  {
+    // One die gets the peer's SEQ_SYNC at once, the other long after
+    Scenario sc;
+    sc.name = "early_seq_sync";
+    sc.fill = 1.0;
+    sc.traffic = 4000;
+    sc.loss[0] = sc.loss[1] = 0.01;
+    sc.sync_latency[0] = 1;
+    sc.sync_latency[1] = 700;
+    sc.hook = [](Bench& b) {
+      if (b.cycle == 1000 || b.cycle == 2500) b.link_down(150);
+    };
+    sc.verdict = [](Bench& b) { return b.syncs[0] == 2 && b.syncs[1] == 2; };
+    add(sc);
+  }
+  {
+    // A second retrain after one die has the peer's SEQ_SYNC and before the other has it
+    Scenario sc;
+    sc.name = "retrain_in_resync";
+    sc.fill = 1.0;
+    sc.traffic = 5000;
+    sc.loss[0] = sc.loss[1] = 0.01;
+    sc.sync_latency[0] = 20;
+    sc.sync_latency[1] = 400;
+    sc.hook = [](Bench& b) {
+      if (b.cycle == 1000 || b.cycle == 1300) b.link_down(200);
+    };
+    sc.verdict = [](Bench& b) { return b.syncs[0] == 2 && b.syncs[1] == 1; };
+    add(sc);
+  }
+  {
+    // The link leaves the active state again and again with grants in flight and flits unacknowledged
+    Scenario sc;
+    sc.name = "drained_before_empty";
+    sc.fill = 1.0;
+    sc.traffic = 8000;
+    sc.loss[0] = sc.loss[1] = 0.01;
+    sc.hook = [](Bench& b) {
+      bool on = (b.cycle / 97) % 3 != 2;
+      b.active[0] = b.active[1] = on && b.link_up;
+    };
+    sc.verdict = [](Bench& b) {
+      std::printf("  empty checked in %ld cycles\n", b.empty_checks);
+      return b.empty_checks > 200;
+    };
+    add(sc);
+  }
+  {
     Scenario sc;
     sc.name = "random_loss_1e-2";
     sc.traffic = 30000;
@@ -665,6 +842,23 @@ std::vector<Scenario> scenarios(uint64_t seed) {
       }
     };
     sc.verdict = [checked](Bench&) { return *checked == 2; };
+    add(sc);
+  }
+  {
+    // Link resets whose flush ends while the link is up, once into a half 1 and once into a half 0
+    Scenario sc;
+    sc.name = "flush_after_link_up";
+    sc.traffic = 8000;
+    sc.loss[0] = sc.loss[1] = 0.01;
+    sc.hook = [](Bench& b) {
+      if (b.cycle == 3000) b.link_reset_held(300, 41, true);
+      if (b.cycle == 5000) b.link_reset_held(300, 41, false);
+    };
+    sc.verdict = [](Bench& b) {
+      std::printf("  flush ends with the link up %ld/%ld, idle halves checked %ld/%ld\n", b.releases_up[0],
+                  b.releases_up[1], b.idle_checked[0], b.idle_checked[1]);
+      return b.releases_up[0] == 2 && b.releases_up[1] == 2 && b.idle_checked[0] > 0 && b.idle_checked[1] > 0;
+    };
     add(sc);
   }
   return list;
