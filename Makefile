@@ -122,6 +122,7 @@ test-summary: $(TEST_RESULTS)
 	    passed=$$((passed + 1)); \
 	    if [ -n "$$reason" ]; then note=" (listed as a known issue, which can now be removed)"; else note=""; fi; \
 	    printf '  PASS  %-24s %5s s%s\n' "$$name" "$$seconds" "$$note"; \
+	    grep '^KNOWN ISSUE' $(BUILD)/test/$$name.log | sed 's/^/        /'; \
 	  elif [ -n "$$reason" ]; then \
 	    failed=$$((failed + 1)); \
 	    printf '  FAIL  %-24s %5s s  known issue: %s\n' "$$name" "$$seconds" "$$reason"; \
@@ -155,39 +156,21 @@ synth: FORCE
 	@$(call SYNTH_CMD,$(SYNTH_DIR)/design.f,$(SYNTH_DIR)) 2>&1 | tee $(SYNTH_DIR)/synth.log
 
 # Murphi models
-MODEL_SOURCES ?= $(sort $(wildcard dv/model/*.m))
+MODEL_SCRIPTS ?= $(sort $(wildcard dv/model/*.sh))
 MODEL_TIMEOUT ?= 600
 
 model: FORCE
-	@test -n "$(MODEL_SOURCES)" || { echo "model: no Murphi model in dv/model"; exit 1; }
-	@mkdir -p $(BUILD)/model
-	@passed=0; failed=0; \
-	for source in $(MODEL_SOURCES); do \
-	  name=$$(basename $$source .m); \
-	  echo "model: $$name, generating and compiling the checker"; \
-	  status=0; \
-	  rumur --output $(BUILD)/model/$$name.c $$source \
-	    && cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread \
-	    || status=$$?; \
-	  if [ $$status -eq 0 ]; then \
-	    echo "model: $$name, checking"; \
-	    timeout $(MODEL_TIMEOUT) $(BUILD)/model/$$name || status=$$?; \
-	    echo; \
-	  fi; \
-	  if [ $$status -eq 0 ]; then \
-	    passed=$$((passed + 1)); echo "model: $$name passed"; \
-	  elif [ $$status -eq 124 ]; then \
-	    failed=$$((failed + 1)); echo "model: $$name ran past $(MODEL_TIMEOUT) s and was stopped"; \
-	  else \
-	    failed=$$((failed + 1)); echo "model: $$name failed"; \
-	  fi; \
+	@test -n "$(MODEL_SCRIPTS)" || { echo "model: no model script in dv/model"; exit 1; }
+	@status=0; \
+	for script in $(MODEL_SCRIPTS); do \
+	  echo "model: $$script"; \
+	  timeout $(MODEL_TIMEOUT) sh $$script $(BUILD)/model || status=1; \
 	done; \
-	echo "$$passed passed, $$failed failed"; \
-	test $$failed -eq 0
+	exit $$status
 
 # Mutants
 # Every row of the mutant table runs against its own test in a copy of the sources under $(BUILD)/mutants
-MUTANT_JOBS    ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n / 2 : 1 )))
+MUTANT_JOBS    ?= $(shell nproc)
 MUTANT_TIMEOUT ?= 900
 
 .PHONY: mutants
