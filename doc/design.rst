@@ -168,7 +168,9 @@ across a link reset, and tracks the 64 snoop identifiers to answer the open ones
 Link layer
 ----------
 
-The link states, the resynchronization round, retrain and link reset are described in ``doc/link_states.rst``.
+The link states, the resynchronization round, retrain and link reset are described in ``doc/link_states.rst``, and
+the replay, ack and resynchronization rules in ``doc/link.rst``. Both were checked against the Murphi model in
+``dv/model``, which ``make model`` runs.
 
 Credit pools
 ------------
