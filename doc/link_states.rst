@@ -135,6 +135,8 @@ or the active state. The adapter holds ``phy_retrain_req`` until ``phy_retrain_a
 link has fallen. A fall during resynchronization abandons the round, and the next rise starts a new one.
 
 A round that is not active 4,096 cycles after it started counts as a failed retrain and requests another. A round
+that the replay unit ends with a retrain request before it is active counts as a failed retrain too, because a link
+that loses every flit in one direction would otherwise retrain forever without reaching the timeout. A round
 that restarts for a newer peer epoch keeps its timer running. ``RETRAIN_LIMIT`` failures in a row are fatal, so with
 the reset value of 4 the fourth timeout resets the link. A value of 0 or 1 makes the first timeout fatal. The count
 clears when the link becomes active.

@@ -142,8 +142,9 @@ module qd_lsm_chk
     $error("retrain request dropped before its acknowledge");
   end
 
+  // The request is registered, so the link can fall in the cycle between the decision and the request
   a_retrain_up :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(phy_retrain_req) |-> fr_st_link_up)
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(phy_retrain_req) |-> $past(fr_st_link_up))
   else begin
     failures++;
     $error("retrain requested while the link was down");

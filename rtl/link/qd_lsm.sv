@@ -171,6 +171,7 @@ module qd_lsm
   logic                             lreset_enter;
   logic                             timer_expire;
   logic         [              3:0] fail_count_next;
+  logic                             round_fail;
   logic                             retrain_fatal;
   logic                             retrain_trigger;
   logic                             framing_trigger;
@@ -272,8 +273,11 @@ module qd_lsm
 
   // Count cycles in resynchronization against the timeout
   assign timer_expire = (state_q == LS_RESYNC) && (timer_q == TIMEOUT_LAST) && !timer_fired_q;
+  // A round also fails when the replay unit asks for a retrain before it is active. Otherwise a link that
+  // loses every flit one way would retrain forever, because each retrain restarts the timeout.
+  assign round_fail = timer_expire || ((state_q == LS_RESYNC) && rp_lsm_retrain_req);
   assign fail_count_next = fail_count_q + 1'b1;
-  assign retrain_fatal = timer_expire && (fail_count_next >= cfg.retrain_limit);
+  assign retrain_fatal = round_fail && (fail_count_next >= cfg.retrain_limit);
 
   // Pick the cause of a local fatal error
   always_comb begin
@@ -300,7 +304,7 @@ module qd_lsm
   assign framing_trigger = (state_q == LS_RETRAIN) && fr_st_link_up && !framed_q &&
       !fr_st_link_rise;
   assign retrain_trigger = !retrain_asked_q && !lreset_enter && (framing_trigger ||
-      (((state_q == LS_RESYNC) || (state_q == LS_ACTIVE)) &&
+      (((state_q == LS_RESYNC) || (state_q == LS_ACTIVE)) && fr_st_link_up &&
        (rp_lsm_retrain_req || cfg.sw_retrain || timer_expire)));
 
   // Choose the next sideband message, one a cycle, in protocol order
@@ -580,7 +584,7 @@ module qd_lsm
       end
       if (go_active) begin
         fail_count_q <= '0;
-      end else if (timer_expire) begin
+      end else if (round_fail) begin
         fail_count_q <= fail_count_next;
       end
     end
@@ -644,7 +648,7 @@ module qd_lsm
       evt_q <= '0;
     end else begin
       evt_q.retrain      <= go_retrain && !lreset_enter;
-      evt_q.retrain_fail <= timer_expire;
+      evt_q.retrain_fail <= round_fail;
       evt_q.link_reset   <= lreset_enter;
       evt_q.proto_err    <= lreset_enter && local_fatal && local_cause == FATAL_ENCODING;
       evt_q.crd_overflow <= lreset_enter && local_fatal && local_cause == FATAL_CRD_OVF;

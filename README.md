@@ -72,10 +72,6 @@ command.
   the fixes not yet made. Placement and routing were not run.
 - No NAK is sent for a flit lost while the peer's replay buffer fills, and the peer recovers by its replay timer
   (`dv/top` tests full_buffer_ack and full_buffer_timer).
-- A link corrupted in one direction only retrains forever instead of reaching the retrain limit, because each
-  retrain request restarts the resynchronization timeout (`dv/top` test fatal_retrain_oneway).
-- The link state checker flags a retrain request made while the link is already down for the peer's retrain; the
-  link still comes up (`dv/top` test r4_skew_home).
 - A flit carries at most four messages in all, because the packer takes at most two messages a cycle, so a flit of
   mixed small messages is not filled.
 - An uncorrectable replay-buffer error cannot be provoked from the ports, so only the replay unit's own testbench
