@@ -34,7 +34,7 @@ A row whose covering test does not exist yet says so.
        then overwrites them. Credits leak on every retrain.
      - High
      - CRD_DONE after loading; new payload only after loading and receiving the peer's CRD_DONE.
-     - Murphi model (``make model``); retrain tests at the top level are not written yet
+     - Murphi model (``make model``); ``retrain_slow_sideband`` and ``retrain_credits`` in ``dv/top``
    * - 4
      - A low-power request while the peer streams never drains, and a request waits at a closed port without limit.
      - High
@@ -73,33 +73,36 @@ A row whose covering test does not exist yet says so.
      - High
      - Both directions corrupted in the goodput run, full-rate pools of 256, ack and NAK from a good half 0, 20 cycles
        of memory latency in target runs.
-     - Pool sizes in ``qd_cport``; the goodput run is not written yet
+     - ``targets_goodput`` and ``errors_long`` in ``dv/top``
    * - 11
      - After a credit stall one flit can bring 14 requests or 28 responses, more than a receive queue takes.
      - High
      - At most four messages of a class in a flit; the commit spreads over both cycles of the flit period.
-     - Assertion in ``qd_txpk_chk``; rule checked by the decoders of ``dv/unit/txpk`` and ``dv/unit/pkrx``
+     - Assertion in ``qd_txpk_chk``; rule checked by the decoders of ``dv/unit/txpk``, ``dv/unit/pkrx`` and the
+       flit monitor of ``dv/top``; ``stall`` in ``dv/top`` releases long stalls at every consumer
    * - 12
      - Credit check, weighted arbitration and a running sum of slot sizes take about 2.7 ns, more than a cycle.
      - Medium
      - Two-cycle allocation with an idle fast path.
-     - Idle latency in ``dv/top`` (``latency``); ``make synth`` timing of ``qd_txpk``
+     - ``latency`` and ``targets_latency`` in ``dv/top``; ``make synth`` timing of ``qd_txpk`` (``doc/timing.rst``)
    * - R1
      - A straddled line's header was accepted before a retrain. The receiver's queue is empty, so CRD_INIT
        advertises every entry, and the rest of the line arrives after the load without a new debit: one line more
        than the queue holds. A flit packed but not yet sequenced at the retrain has the same fault, and its header
        returns credits that CRD_INIT already counted.
      - High
-     - A partly received line reserves its entry and is left out of CRD_INIT. Every planned flit is sequenced, so no
-       flit is packed but unsequenced at a retrain.
-     - Unit rule in ``qd_crd``; a top-level retrain test with a straddled line is not written yet
+     - A partly received line reserves its entry and is left out of CRD_INIT. Every granted flit is sequenced, and
+       the messages the packer has debited but not yet planned are taken off the credit load. The second part was
+       found by ``retrain`` in ``dv/top``, which saw a credit overflow before it was fixed.
+     - ``r1_straddle``, ``retrain`` and ``retrain_credits`` in ``dv/top``; the resynchronization configuration of
+       the Murphi model
    * - R2
      - A link reset answers a home snoop as invalid while the host's caches, which are not reset, still hold the
        line modified. Another requester then gets stale data.
      - High
      - Open snoops are answered ``ST_UNKNOWN``, never as invalid, so the memory controller poisons or blocks the
        line.
-     - ``reset_host`` in ``dv/top``
+     - ``r2_snoop_unknown``, ``link_reset`` and ``reset_host`` in ``dv/top``
    * - R3
      - The hazard tracker frees a held write's entry before the write reaches the memory controller, so a later
        same-line read passes it. Plain requests hold no entries at all.
@@ -112,7 +115,8 @@ A row whose covering test does not exist yet says so.
      - High
      - A die leaves the exchange only after receiving a PARAM with ``peer_seen`` set and sending at least one with
        ``peer_seen`` set.
-     - ``link_up`` in ``dv/top`` with resets released far apart; ``dv/unit/lsm``
+     - ``r4_skew_host`` and ``r4_skew_home`` in ``dv/top`` (reset skews swept around the PARAM interval);
+       ``dv/unit/lsm``
    * - R5
      - A reset of one adapter leaves transactions open at its own ports, and old tag-line data can fill a new miss.
      - High
