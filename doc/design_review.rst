@@ -22,7 +22,7 @@ A row whose covering test does not exist yet says so.
      - High
      - PARAM repeats until the peer's PARAM with ``peer_seen`` arrives. A PARAM with ``peer_seen`` clear after
        initialization is a peer reset and causes a link reset.
-     - ``reset_host``, ``reset_home`` and ``link_up`` (resets released far apart) in ``dv/top``
+     - ``reset_host``, ``reset_home``, ``fatal_peer``, ``link_up_skew_host`` and ``link_up_skew_home`` in ``dv/top``
    * - 2
      - A fatal link error during a tag-store stream can only be cleared by ``rst_n``, which loses every dirty tag
        line.
