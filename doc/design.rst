@@ -240,3 +240,18 @@ Limits
      - 2 (REQ, RSP, DAT), 1 (SNP)
    * - Credit return per pool per flit
      - 7
+
+Rules for the tag units
+-----------------------
+
+The tag checker and the tag cache are not built in this release. The following rules bind them, and their tests
+must cover each:
+
+- Every request that is held or waiting in the tag checker holds a hazard-tracker entry, plain requests included.
+  The entry is freed only when the memory-controller port accepts the request, or when the request is suppressed or
+  completes without a memory access. A later request to the same line never passes it.
+- Every tag op (check, fetch and store) holds its entry until its lookup resolves.
+- The tag line of address A is at carve-out base + ((A - protected base) >> 11) x 64, and the carve-out lies outside
+  the protected range.
+- A reset of the home adapter cancels the tag-line reads outstanding at the tag-line memory, so that old read data
+  never fills a new miss.
