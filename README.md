@@ -79,4 +79,6 @@ command.
 - The AXI4 bridge, the stream unit, the tag checker, the tag cache and the fault ring are not built. Their ports are
   present and held idle, and their message kinds are rejected as encoding errors.
 - Low-power entry and exit are not built. Lane degrade is only the x8 framing, which no top-level test runs.
+- The mutant table in `dv/mutants` holds 27 of the 30 mutants (the top level's share is not drawn), and its runs
+  and survivors are not finished, so CI does not run `make mutants`.
 - Line and branch coverage, formal proofs and the layout flow are not run.
