@@ -6,6 +6,7 @@ import glob
 import hashlib
 import os
 import re
+import shlex
 import subprocess
 import sys
 import tempfile
@@ -348,9 +349,9 @@ def mutations(line, start, end, complete, enums):
     return results
 
 
-# Table records: seed, share, mutant, waive and removed, tab-separated
+# Table records: seed, share, quick, mutant, waive and removed, tab-separated
 def read_table(path=TABLE):
-    table = {"seed": None, "share": {}, "mutant": [], "waive": {}, "removed": []}
+    table = {"seed": None, "share": {}, "quick": {}, "mutant": [], "waive": {}, "removed": []}
     with open(path) as handle:
         for line in handle:
             fields = line.rstrip("\n").split("\t")
@@ -361,6 +362,8 @@ def read_table(path=TABLE):
             elif fields[0] == "share":
                 table["share"][fields[1]] = {"control": int(fields[2]), "data": int(fields[3]),
                                              "test": fields[4], "files": fields[5].split()}
+            elif fields[0] == "quick":
+                table["quick"][fields[1]] = shlex.split(fields[2])
             elif fields[0] == "mutant":
                 keys = ("id", "unit", "kind", "file", "line", "operator", "test", "old", "new")
                 table["mutant"].append(dict(zip(keys, fields[1:])))
