@@ -1298,10 +1298,17 @@ void Bench::reuse_test() {
     snp_rate_ = 1.0;
     std::size_t reqs = sent_reqs_.size();
     std::size_t snps = sent_snps_.size();
-    while (sent_reqs_.size() == reqs || sent_snps_.size() == snps) {
+    long start = now_;
+    while ((sent_reqs_.size() == reqs || sent_snps_.size() == snps) && now_ - start < 2000) {
       step();
       if (sent_reqs_.size() > reqs) req_rate_ = 0.0;
       if (sent_snps_.size() > snps) snp_rate_ = 0.0;
+    }
+
+    // Stop the test when the ports never took the request and the snoop
+    if (!t_.check(sent_reqs_.size() > reqs && sent_snps_.size() > snps,
+                  "reuse round %d: request or snoop not taken in 2000 cycles", round)) {
+      return;
     }
     for (int i = 0; i < 40; i++) step();
 

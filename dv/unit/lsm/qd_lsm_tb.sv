@@ -284,6 +284,7 @@ module qd_lsm_tb;
   int unsigned             active_count          [DIES];
   int unsigned             peer_rst_count        [DIES];
   int unsigned             early_sync            [DIES];
+  int unsigned             early_drained         [DIES];
   int unsigned             loads_checked = 0;
   int unsigned             conserve_checks = 0;
 
@@ -406,6 +407,11 @@ module qd_lsm_tb;
           peer_done[die][epoch] = 1'b0;
           if (sts[die].state == LS_RETRAIN) begin
             early_sync[die]++;
+          end
+        end
+        SB_DRAINED: begin
+          if (sts[die].state == LS_RETRAIN) begin
+            early_drained[die]++;
           end
         end
         SB_CRD_INIT: peer_init[die][epoch][body.pool] = 1'b1;
@@ -891,6 +897,7 @@ module qd_lsm_tb;
       active_count[die]      = 0;
       peer_rst_count[die]    = 0;
       early_sync[die]        = 0;
+      early_drained[die]     = 0;
       req_retrain[die]       = 1'b0;
       req_sw_retrain[die]    = 1'b0;
       req_sw_reset[die]      = 1'b0;
@@ -1239,6 +1246,35 @@ module qd_lsm_tb;
     tick(2000);
     phase_end(ok);
 
+    // The peer's DRAINED follows its SEQ_SYNC before this die's link is up, and the number handed over is still
+    // the one that SEQ_SYNC carried. Die A sends nothing new, so that its replay buffer is empty at the retrain.
+    phase_start("drained_ahead");
+    ok       = 1'b1;
+    send_pct = 0;
+    waited   = 0;
+    while (rbuf[DIE_A].size() != 0 && waited < 2000) begin
+      tick(1);
+      waited++;
+    end
+    expect_true(rbuf[DIE_A].size() == 0, "die A's replay buffer must empty", ok);
+    expect_true(rx_exp[DIE_A] != '0, "die A's next expected number must not be zero", ok);
+    count               = early_drained[DIE_B];
+    // Keep the skew at the main band's latency, because the PHY model drops halves that arrive before a die's
+    // link is up
+    u_phy.skew_b        = 30;
+    u_sb_ab.latency     = 2;
+    u_sb_ba.latency     = 2;
+    u_phy.force_retrain = 1'b1;
+    tick(5);
+    wait_active(4000, ok);
+    expect_true(early_drained[DIE_B] > count, "DRAINED must reach die B before its link is up", ok);
+    u_phy.skew_b    = 0;
+    u_sb_ab.latency = 8;
+    u_sb_ba.latency = 8;
+    send_pct        = 70;
+    tick(1500);
+    phase_end(ok);
+
     // Stop traffic and check every credit comes home
     phase_start("drain");
     ok         = 1'b1;
@@ -1265,6 +1301,11 @@ module qd_lsm_tb;
     phase_end(ok);
 
     $display("%0d passed, %0d failed", passed, failed);
+
+    // End with an error status, so that make sees a failed scenario
+    if (failed != 0) begin
+      $fatal(1, "%0d of %0d scenarios failed", failed, passed + failed);
+    end
     $finish;
   end
 
@@ -1273,7 +1314,7 @@ module qd_lsm_tb;
     #2000000;
     $display("ERROR timeout");
     $display("%0d passed, %0d failed", passed, failed + 1);
-    $finish;
+    $fatal(1, "the run did not finish");
   end
 
 endmodule

@@ -100,7 +100,8 @@ struct Scenario {
 
 class Bench {
  public:
-  explicit Bench(const Scenario& sc) : sc_(sc), rng_(sc.seed), junk_(sc.seed ^ 0x6a756e6bULL), ctx_(new VerilatedContext) {
+  explicit Bench(const Scenario& sc)
+      : sc_(sc), rng_(sc.seed), junk_(sc.seed ^ 0x6a756e6bULL), ctx_(new VerilatedContext) {
     ctx_->randReset(2);
     ctx_->fatalOnError(false);
     top_.reset(new Vqd_rply_tb{ctx_.get()});
