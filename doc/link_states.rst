@@ -287,7 +287,7 @@ cycles each way, retrains on request or on command, x8 or x16, link-up skew) and
 latency and backpressure. Stand-ins take the place of the CRC stage (numbered halves), the replay unit, the packer,
 the unpacker and the port. They keep a credit-flow model of both directions with replay buffers, acks, receive queues,
 partly received lines and returns. You run it with ``make -C dv/unit/lsm test`` (``SEED`` selects the seed), and it
-ends with a line of passed and failed scenarios.
+ends with a line of passed and failed scenarios and stops with an error when a scenario failed.
 
 The testbench checks every received half against the sender's numbering, every load against the peer's snapshot,
 every SEQ_SYNC hand-over against the message that carried it, the CRD_INIT and CRD_DONE of the round at every
@@ -315,3 +315,6 @@ activation, and credit conservation in every cycle in which a die is active. The
      - PARAM repeat, peer reset, retrain for the flit boundary, parameter exchange straight into a round
    * - Same role
      - Configuration error held in parameter exchange
+   * - SEQ_SYNC and DRAINED ahead of link-up
+     - The peer's SEQ_SYNC and DRAINED kept when both arrive before this die's link is up, and the number handed over
+       taken from that SEQ_SYNC
