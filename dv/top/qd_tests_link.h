@@ -229,8 +229,27 @@ inline void irq_clear(Bench& b, int die) {
 }
 
 // Error counters against the wire, retrain and link-reset counts, and the interrupt
+// Check that an unmapped offset completes with pslverr, as the register map specifies
+inline void expect_unmapped(Bench& b, int die, uint32_t addr) {
+  bool done = false, err = false;
+  b.apb[die].read(addr, [&](uint32_t, bool e) {
+    err = e;
+    done = true;
+  });
+  if (!b.run_until([&] { return done; }, 3000, "an unmapped register read")) {
+    b.apb[die].reset();
+    return;
+  }
+  if (!err) b.fail("%s unmapped offset 0x%03x read completed without pslverr", die_name(die), addr);
+}
+
 inline void test_counters(Bench& b, const TestOptions& o) {
   if (!power_on(b, o)) return;
+
+  // Offsets just past the counters and between the blocks are unmapped
+  for (int d = 0; d < 2; ++d) {
+    for (uint32_t addr : {0x01Cu, 0x068u, 0x06Cu, 0x07Cu, 0x088u}) expect_unmapped(b, d, addr);
+  }
   set_backpressure(b, 0.9);
   b.mc.lat_min = 10;
   b.mc.lat_max = 30;
