@@ -79,6 +79,10 @@ command.
 - The AXI4 bridge, the stream unit, the tag checker, the tag cache and the fault ring are not built. Their ports are
   present and held idle, and their message kinds are rejected as encoding errors.
 - Low-power entry and exit are not built. Lane degrade is only the x8 framing, which no top-level test runs.
-- The mutant table in `dv/mutants` holds 27 of the 30 mutants (the top level's share is not drawn), and its runs
-  and survivors are not finished, so CI does not run `make mutants`.
+- A second Murphi model, run outside the project, found that a SEQ_SYNC held on the sideband for longer than about
+  192 acknowledged flits (about 400 cycles at x16), while only one die retrains, can fall back inside the sender's
+  window and free flits that the peer never accepted. The fix (send the ack of the SEQ_SYNC number until the peer's
+  SEQ_SYNC of the same round is taken) is not made, and the interface specification sets no limit on sideband latency.
+- `make mutants` is not run by CI yet. In its quick mode, with the tests already passed, 29 of the 30 rows were
+  killed; the last one (m28) got a new check in the top-level counters test and still has to be rerun.
 - Line and branch coverage, formal proofs and the layout flow are not run.
