@@ -83,6 +83,6 @@ command.
   192 acknowledged flits (about 400 cycles at x16), while only one die retrains, can fall back inside the sender's
   window and free flits that the peer never accepted. The fix (send the ack of the SEQ_SYNC number until the peer's
   SEQ_SYNC of the same round is taken) is not made, and the interface specification sets no limit on sideband latency.
-- `make mutants` is not run by CI yet. In its quick mode, with the tests already passed, 29 of the 30 rows were
-  killed; the last one (m28) got a new check in the top-level counters test and still has to be rerun.
+- `make mutants` is not run by CI yet. In its quick mode, with the tests already passed, all 30 rows were killed;
+  m28 after the top-level counters test gained a check of unmapped register offsets.
 - Line and branch coverage, formal proofs and the layout flow are not run.
