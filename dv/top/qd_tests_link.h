@@ -44,9 +44,9 @@ inline bool until_with(Bench& b, Traffic* t, std::function<bool()> done, uint64_
 
 inline const char* die_name(int d) { return d ? "home" : "host"; }
 
-// Register access over APB, one access at a time
-inline bool reg_read(Bench& b, int die, uint32_t addr, uint32_t& value) {
-  bool done = false, err = false;
+// Register access over APB, one access at a time; false when the read never completed
+inline bool apb_read(Bench& b, int die, uint32_t addr, uint32_t& value, bool& err) {
+  bool done = false;
   b.apb[die].read(addr, [&](uint32_t v, bool e) {
     value = v;
     err = e;
@@ -56,6 +56,12 @@ inline bool reg_read(Bench& b, int die, uint32_t addr, uint32_t& value) {
     b.apb[die].reset();
     return false;
   }
+  return true;
+}
+
+inline bool reg_read(Bench& b, int die, uint32_t addr, uint32_t& value) {
+  bool err = false;
+  if (!apb_read(b, die, addr, value, err)) return false;
   if (err) b.fail("%s register 0x%03x read completed with pslverr", die_name(die), addr);
   return !err;
 }
@@ -231,16 +237,10 @@ inline void irq_clear(Bench& b, int die) {
 // Error counters against the wire, retrain and link-reset counts, and the interrupt
 // Check that an unmapped offset completes with pslverr, as the register map specifies
 inline void expect_unmapped(Bench& b, int die, uint32_t addr) {
-  bool done = false, err = false;
-  b.apb[die].read(addr, [&](uint32_t, bool e) {
-    err = e;
-    done = true;
-  });
-  if (!b.run_until([&] { return done; }, 3000, "an unmapped register read")) {
-    b.apb[die].reset();
-    return;
-  }
-  if (!err) b.fail("%s unmapped offset 0x%03x read completed without pslverr", die_name(die), addr);
+  uint32_t value = 0;
+  bool err = false;
+  if (apb_read(b, die, addr, value, err) && !err)
+    b.fail("%s unmapped offset 0x%03x read completed without pslverr", die_name(die), addr);
 }
 
 inline void test_counters(Bench& b, const TestOptions& o) {
