@@ -244,8 +244,7 @@ Limits
 Rules for the tag units
 -----------------------
 
-The tag checker and the tag cache are not built in this release. The following rules bind them, and their tests
-must cover each:
+The following rules bind the tag checker and the tag cache, and their tests must cover each:
 
 - Every request that is held or waiting in the tag checker holds a hazard-tracker entry, plain requests included.
   The entry is freed only when the memory-controller port accepts the request, or when the request is suppressed or
@@ -255,3 +254,56 @@ must cover each:
   the protected range.
 - A reset of the home adapter cancels the tag-line reads outstanding at the tag-line memory, so that old read data
   never fills a new miss.
+- The tag checker sends the tag cache at most one lookup at a time for any one 64-byte line, because a tag op holds
+  its tracker entry until its lookup is done. Lookups of different lines of one tag line can be in the cache
+  together, and the cache must keep each line's stores and checks in the order they arrived.
+
+Tag path
+--------
+
+On the home die ``qd_tagx`` sits between the memory-controller side of ``qd_cport`` and the ``mc_req``, ``mc_cmp``
+and ``mc_rdat`` ports; the snoop channels bypass it. ``qd_tagc`` serves its lookups and owns the tag-line port.
+``qd_flt`` holds the tag registers and the fault ring. All three are reset by ``rst_n`` only and never by a link
+reset. At the host, the checker passes nothing, because the host's memory-controller side is idle, and the tag
+cache stays empty.
+
+.. list-table:: Interfaces of the tag path
+   :header-rows: 1
+
+   * - Signals
+     - From, to
+     - Meaning
+   * - ``cp_tx_req_valid[1:0]``, ``tx_cp_req_ready``, ``cp_tx_req[1:0]``
+     - ``qd_cport``, ``qd_tagx``
+     - Requests in the home's order, the two-lane handshake of the ports
+   * - ``tx_cp_cmp_valid[1:0]``, ``cp_tx_cmp_ready``, ``tx_cp_cmp[1:0]``
+     - ``qd_tagx``, ``qd_cport``
+     - Completions, from the memory controller or made by the checker
+   * - ``tx_cp_rdat_valid[1:0]``, ``cp_tx_rdat_ready``, ``tx_cp_rdat[1:0]``
+     - ``qd_tagx``, ``qd_cport``
+     - Read data with its tag result applied
+   * - ``tx_tc_look_valid[1:0]``, ``tc_tx_look_ready``, ``tx_tc_look[1:0]``
+     - ``qd_tagx``, ``qd_tagc``
+     - Lookups (``qd_tlook_t``), two a cycle with the two-lane handshake. A store lookup carries its tags in
+       ``stag`` and its granules in ``gmask``
+   * - ``tc_tx_done_valid[1:0]``, ``tc_tx_done[1:0]``
+     - ``qd_tagc``, ``qd_tagx``
+     - One result (``qd_tdone_t``) for every lookup, by ticket, in any order across lines, always taken. ``atag``
+       holds the line's four tags as ordered at the lookup and ``uncorr`` its damaged granules. A store's result
+       means that every later lookup sees the store
+   * - ``flt_tag_cfg``
+     - ``qd_flt``, both
+     - ``qd_tag_cfg_t`` from ``TAG_CTRL`` and the range registers
+   * - ``flt_tc_rop_valid``, ``flt_tc_rop``, ``tc_flt_rop_busy``
+     - ``qd_flt``, ``qd_tagc``
+     - Range operation start pulse (``qd_tag_rop_t``), sent only while not busy
+   * - ``tx_flt_fault_valid[1:0]``, ``tx_flt_fault[1:0]``
+     - ``qd_tagx``, ``qd_flt``
+     - Fault records (``qd_fault_t``), lane 0 first, always taken
+   * - ``tx_flt_evt``, ``tc_flt_evt``
+     - ``qd_tagx``, ``qd_tagc``, ``qd_flt``
+     - Counter and interrupt events (``qd_tx_evt_t``, ``qd_tc_evt_t``)
+
+The types are in ``rtl/pkg/qd_tag_pkg.sv``. A lookup names its tag line by number, (line address - protected base)
+>> 5, and the 64-byte line inside it by ``chunk``, so the tag cache adds the carve-out base only when it builds a
+tag-line address.

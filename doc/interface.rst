@@ -28,11 +28,10 @@ No port accepts a transfer while the adapter is in reset. Every ready and valid 
    * - Host (``role_home`` = 0)
      - PHY, sideband, coherent requester port (``rq_*``), APB4 and interrupt
    * - Home (``role_home`` = 1)
-     - PHY, sideband, memory-controller port (``mc_*``), APB4 and interrupt
+     - PHY, sideband, memory-controller port (``mc_*``), tag-line port (``tl_*``), APB4 and interrupt
 
-Ports of the other role are held idle: outputs not valid and ready low. The tag-line port, the AXI4 subordinate and
-manager and the stream ports are present in both roles and are held idle in this release (see the README's known
-issues).
+Ports of the other role are held idle: outputs not valid and ready low. The AXI4 subordinate and manager and the
+stream ports are present in both roles and are held idle in this release (see the README's known issues).
 
 Reset of one die
 ~~~~~~~~~~~~~~~~
@@ -200,7 +199,7 @@ Tag-line port, AXI4, stream and APB4
    * - Tag line (home)
      - ``tl_req_valid``, ``tl_req_ready``, ``tl_req_write``, ``tl_req_addr[47:0]``, ``tl_req_data[511:0]``,
        ``tl_rdata_valid``, ``tl_rdata_ready``, ``tl_rdata[511:0]``, ``tl_wrsp_valid``, ``tl_wrsp_ready``
-     - Read data returns in request order. Held idle in this release
+     - See Tag-line port. Held idle by the host
    * - AXI4 subordinate
      - ``s_axi_*``: AW, W, B, AR and R with 6-bit IDs, 48-bit addresses, 256-bit data
      - Held idle in this release (ready low, valid low)
@@ -327,14 +326,173 @@ the line's 16-bit allocation tag and the line.
      - 3
      - Snoop answered by the home adapter after a link reset. The line's state and data at the host are unknown,
        so the memory controller must poison or block the line. Opcode ``RSP_CMP``
+   * - ``ST_TAG_ERR``
+     - 4
+     - The stored tags of a touched granule were found uncorrectable at the home. Data is zero for a read, and a
+       write is not performed
 
 Tags
 ~~~~
 
-The adapter carries ``ptag``, ``tagop``, ``gmask`` and ``atag`` unchanged from the requester to the memory-controller
-port, and ``status`` and ``atag`` of every completion unchanged back. In this release the home adapter performs no
-tag op itself: the memory controller executes the tag ops (check, fetch, store) and reports ``ST_TAG_MISM``. The tag
-check unit and the tag cache are not built yet.
+Memory is tagged in 16-byte granules, one 4-bit allocation tag each, so a line has four granules and a 16-bit
+allocation tag (granule g in bits 4g+3:4g). The host carries ``ptag``, ``tagop``, ``gmask`` and ``atag`` of every
+request to the home unchanged, and the home adapter performs the tag op itself. The memory controller keeps data
+only: at ``mc_req`` the fields ``ptag``, ``tagop``, ``gmask`` and ``atag`` are zero, and the ``atag`` of ``mc_rdat``
+is ignored.
+
+Tag checking is on when ``TAG_CTRL.enable`` is set. A request performs its tag op only when tag checking is on and
+its line lies in the protected range, ``TAG_PROT_BASE`` <= address < ``TAG_PROT_LIMIT``. Every other request behaves
+as if its tag op were none. The allocation tags of protected memory live in a carve-out of DRAM, reached through
+the tag-line port and cached in a 64 KB tag cache. A tag line holds the 128 tags of 2 KB of protected memory. The tag
+line of byte address A is at ``TAG_CARVE_BASE`` + ((A - ``TAG_PROT_BASE``) >> 11) x 64, and the tag of A is nibble
+((A - ``TAG_PROT_BASE``) >> 4) mod 128 of it, nibble n in bits 4n+3:4n. The carve-out must lie outside the protected
+range.
+
+.. list-table:: Tag ops at the home
+   :header-rows: 1
+
+   * - Request
+     - Tag op
+     - What the home does
+     - Completion
+   * - Read
+     - none
+     - Read
+     - RDAT ``ST_OK``, ``atag`` zero
+   * - Read
+     - check
+     - Read, and ``ptag`` compared with the tag of every granule in ``gmask``
+     - Match: RDAT ``ST_OK``, ``atag`` zero. Mismatch in sync mode: RDAT ``ST_TAG_MISM``, zero data. Mismatch in
+       async mode: RDAT ``ST_OK`` with the data
+   * - Read
+     - fetch
+     - Read, and the line's tags returned
+     - RDAT ``ST_OK`` with the line's 16-bit allocation tag in ``atag``
+   * - ``REQ_WR_LINE``
+     - none
+     - Write
+     - CMP ``ST_OK`` from the memory controller
+   * - ``REQ_WR_LINE``
+     - check
+     - Sync mode: held until checked, then written on a match and suppressed on a mismatch (no memory access).
+       Async mode: written at once, checked beside it
+     - Sync mismatch: CMP ``ST_TAG_MISM`` from the adapter. Otherwise CMP ``ST_OK`` from the memory controller
+   * - ``REQ_WR_LINE``
+     - store
+     - Tags of the granules in ``gmask`` set from ``atag``, then the line written
+     - CMP ``ST_OK`` from the memory controller
+   * - ``REQ_WR_TAGS``
+     - store
+     - Tags of the granules in ``gmask`` set from ``atag``, no memory access
+     - CMP ``ST_OK`` from the adapter
+   * - ``REQ_EVICT``
+     - none
+     - Passed to the memory controller
+     - CMP from the memory controller
+
+Any other pairing (a read with store, a write with fetch, ``REQ_WR_TAGS`` without store, ``REQ_EVICT`` with a tag
+op) is performed as if its tag op were none and counted in ``CNT_TAG_BADOP``; a ``REQ_WR_TAGS`` performed this way,
+and a ``REQ_WR_TAGS`` outside the protected range, completes ``ST_OK`` from the adapter with no memory access. The
+read opcodes are ``REQ_RD_SHARED``, ``REQ_RD_UNIQUE`` and ``REQ_RD_CUR``; the RDAT opcode is the one the memory
+controller returned, or for an adapter-made completion the one given under Errors and link reset.
+
+Every mismatch, in either mode, writes a fault record (see Fault ring) and counts in ``CNT_TAG_MISM``. A sync-mode
+mismatching write makes no memory access. A request whose touched granules include one whose stored tag is
+uncorrectable completes ``ST_TAG_ERR`` in either mode (zero data for a read, no memory access for a write, no tag
+stored for a store) and writes a fault record with the uncorrectable flag. For a fetch, every granule of the line
+counts as touched. The damaged tags give ``ST_TAG_ERR`` until their tag line leaves the tag cache by an invalidate
+or an eviction; a flush or an eviction never writes damaged tags to the carve-out, which keeps its older tags for
+those granules.
+
+Tag order
+~~~~~~~~~
+
+Every check or fetch sees the last tag stored to its granule in the home's order, the order in which requests leave
+the home's request queue, whether that tag is in the tag cache, in flight or in the carve-out. The home keeps order
+per line: a request never passes an earlier request to the same 64-byte line, at ``mc_req`` or in the tag path.
+Requests to different lines may pass each other. A write with a tag op is issued at ``mc_req`` only after its tags
+have been checked or stored, so its completion always follows the tag op.
+
+.. list-table:: Requests that meet
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A check or fetch after a store to the same granule, the store still in flight
+     - The check or fetch waits behind the store and sees the stored tag
+   * - A store after a check or fetch to the same line
+     - The check or fetch sees the older tag, even when it has to fetch its tag line first
+   * - A plain read or write after a held sync-mode checked write to the same line
+     - It waits until the write has been checked and issued, or suppressed. A mismatching write is completed
+       ``ST_TAG_MISM`` and the later request goes ahead normally
+   * - Requests to different lines, one of them held
+     - Order is free: the later request may reach ``mc_req`` first
+   * - Requests to different lines that share a tag line
+     - Order is free, and each sees the tags stored before it to its own granules
+   * - A store during a flush of a range that holds its line
+     - The store is never lost. It is written to the carve-out by this flush if it reached the tag cache before the
+       flush passed its tag line, and otherwise stays dirty in the cache
+   * - An invalidate of a range that holds dirty tag lines
+     - The dirty lines are dropped without a write-back, so their stores are lost. Use ``ROP_FLUSH_INVALIDATE`` to
+       keep them
+   * - A new range command while one runs
+     - Ignored; ``TAG_RANGE_STATUS.busy`` tells you when to write the next one
+   * - The tracker's 64 entries all in use
+     - The home's request queue stops; nothing is dropped
+   * - Every miss buffer of the tag cache busy
+     - Lookups that miss wait; nothing is dropped and order per line is kept
+
+Tag-line port
+~~~~~~~~~~~~~
+
+The home reaches the tag carve-out through the tag-line port. Each request moves one 64-byte tag line. Reads return
+``tl_rdata`` in request order, and every write returns one ``tl_wrsp`` pulse, in request order. The adapter writes
+whole tag lines only and never reads a line from the carve-out while its own write of that line waits for its
+response. Every address is 64-byte aligned and lies in the carve-out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``tl_req_valid``, ``tl_req_ready``
+     - out, in
+     - 1, 1
+     - Request handshake
+   * - ``tl_req_write``
+     - out
+     - 1
+     - 1 for a write, 0 for a read
+   * - ``tl_req_addr``
+     - out
+     - 48
+     - Byte address of the tag line
+   * - ``tl_req_data``
+     - out
+     - 512
+     - Tag line of a write, nibble n in bits 4n+3:4n; zero for a read
+   * - ``tl_rdata_valid``, ``tl_rdata_ready``, ``tl_rdata``
+     - in, out, in
+     - 1, 1, 512
+     - Read data, in read request order
+   * - ``tl_wrsp_valid``, ``tl_wrsp_ready``
+     - in, out
+     - 1, 1
+     - Write response, in write request order
+
+The host holds the port idle. At the home, ``tl_rdata_ready`` and ``tl_wrsp_ready`` are high whenever the adapter is
+out of reset.
+
+Reset of the tag path
+~~~~~~~~~~~~~~~~~~~~~
+
+A link reset never resets the tag checker or the tag cache, and loses no dirty tag: requests already received at the
+home finish their tag ops, and their completions are discarded as described under Errors and link reset. ``rst_n``
+of the home adapter clears the tag cache, so dirty tags that were not flushed are lost; you must flush the tag cache
+before you reset a home adapter. ``rst_n`` also cancels the tag-line reads outstanding at the tag-line memory (see
+Reset of one die). The tag registers return to their reset values, so tag checking is off after ``rst_n``.
 
 Ordering
 ~~~~~~~~
@@ -342,11 +500,11 @@ Ordering
 Each class is a FIFO through the link. Requests leave ``mc_req`` in the order they entered ``rq_req``, lane 0 before
 lane 1. Snoops, completions, read data, snoop responses and snoop data keep their own order within their channel.
 No order is kept across channels: a snoop and the read data of the same line can pass each other, and the agents must
-allow that. The memory controller must treat ``mc_req`` as ordered per line only; later releases with the tag
-checker keep order per line and let requests to other lines pass.
+allow that. At ``mc_req`` order is kept per line and is free across lines (see Tag order), and the memory
+controller must not rely on more.
 
-At ``mc_req`` the mask is all ones unless the request is a partial write, the data is zero except for
-``REQ_WR_LINE``, and ``atag`` is zero except for ``REQ_WR_LINE`` and ``REQ_WR_TAGS``.
+At ``mc_req`` the mask is all ones unless the request is a partial write, and the data is zero except for
+``REQ_WR_LINE``.
 
 Identifiers are the agents' own. A requester must not reuse a request identifier before its completion has been
 taken, and a memory controller must not reuse a snoop identifier before the answer has been taken.
@@ -659,10 +817,112 @@ read-write registers. Counters saturate at all ones and clear when written with 
    * - 0x080
      - ``IRQ_STATUS``
      - W1C
-     - 0 fatal link error, 1 link reset done, 2 retrain, 3 corrected replay-buffer error, 4 link up
+     - 0 fatal link error, 1 link reset done, 2 retrain, 3 corrected replay-buffer error, 4 link up, 8 fault record
+       written, 9 fault record lost, 10 corrected tag error, 11 uncorrectable tag error, 12 range operation done
    * - 0x084
      - ``IRQ_ENABLE``
      - RW
      - Same bits; ``irq`` is high while any enabled status bit is set. Reset 0
+   * - 0x100
+     - ``TAG_CTRL``
+     - RW
+     - 0 enable tag checking, 1 sync mode (0 is async). Reset 0. Change the mode only while no tagged request is
+       in flight; a request takes the mode in force when it leaves the home's request queue
+   * - 0x104
+     - ``TAG_PROT_BASE``
+     - RW
+     - 31:0 byte address bits 47:16 of the first protected byte. Reset 0
+   * - 0x108
+     - ``TAG_PROT_LIMIT``
+     - RW
+     - 31:0 byte address bits 47:16 of the first byte after the protected range. Reset 0
+   * - 0x10C
+     - ``TAG_CARVE_BASE``
+     - RW
+     - 31:0 byte address bits 47:16 of the tag carve-out. Reset 0. Change the three range registers only while tag
+       checking is off and the tag cache holds no valid line (after ``ROP_FLUSH_INVALIDATE`` of the whole range)
+   * - 0x110
+     - ``TAG_RANGE_BASE``
+     - RW
+     - 31:0 byte address bits 47:16 of the first byte of a range operation. Reset 0
+   * - 0x114
+     - ``TAG_RANGE_LIMIT``
+     - RW
+     - 31:0 byte address bits 47:16 of the first byte after the range. Reset 0
+   * - 0x118
+     - ``TAG_RANGE_CMD``
+     - WO
+     - 1:0 write 1 (``ROP_FLUSH``) to write back every dirty tag line of the range and keep it clean, 2
+       (``ROP_INVALIDATE``) to drop every tag line of the range, dirty ones without a write-back, 3
+       (``ROP_FLUSH_INVALIDATE``) to write back and drop. Ignored while busy. Reads as zero
+   * - 0x11C
+     - ``TAG_RANGE_STATUS``
+     - RO
+     - 0 busy, 1 done (set when an operation ends, cleared by the next command). An operation ends when every
+       write-back it made has had its ``tl_wrsp``
+   * - 0x120
+     - ``FAULT_COUNT``
+     - RO
+     - 6:0 records held in the fault ring, 0 to 64
+   * - 0x124
+     - ``FAULT_OVERFLOW``
+     - RC
+     - Fault records lost because the ring was full
+   * - 0x128
+     - ``FAULT_ADDR_LO``
+     - RO
+     - Oldest record: 31:6 line address bits 31:6, 3:0 mismatching or damaged granules. Zero when the ring is empty
+   * - 0x12C
+     - ``FAULT_ADDR_HI``
+     - RO
+     - Oldest record: 15:0 line address bits 47:32
+   * - 0x130
+     - ``FAULT_INFO``
+     - RO
+     - Oldest record: 7:0 request identifier, 11:8 pointer tag, 27:12 the line's allocation tags as read, 31:28 request
+       opcode
+   * - 0x134
+     - ``FAULT_INFO2``
+     - RO
+     - Oldest record: 1:0 tag op, 2 sync mode, 3 uncorrectable
+   * - 0x138
+     - ``FAULT_POP``
+     - WO
+     - Any write removes the oldest record. Ignored when the ring is empty
+   * - 0x140
+     - ``CNT_TAG_MISM``
+     - RC
+     - Tag mismatches, both modes
+   * - 0x144
+     - ``CNT_TAG_CORR``
+     - RC
+     - Corrected single-bit errors in the stored tags
+   * - 0x148
+     - ``CNT_TAG_UNCORR``
+     - RC
+     - Uncorrectable errors in the stored tags, one per damaged 64-bit word found
+   * - 0x14C
+     - ``CNT_TAG_BADOP``
+     - RC
+     - Requests whose tag op does not fit their opcode
+   * - 0x150
+     - ``CNT_TL_READ``
+     - RC
+     - Tag-line reads issued
+   * - 0x154
+     - ``CNT_TL_WRITE``
+     - RC
+     - Tag-line writes issued
+
+Fault ring
+~~~~~~~~~~
+
+The home keeps the last tag faults in a ring of 64 records. A record is written for every request that mismatches,
+in either mode, and for every request that meets a damaged tag; a request writes at most one record. Records enter in
+the order the faults are found, which is free across lines. The oldest record is read through ``FAULT_ADDR_LO``,
+``FAULT_ADDR_HI``, ``FAULT_INFO`` and ``FAULT_INFO2`` and removed by a write to ``FAULT_POP``. When the ring is full
+a new record is dropped and counted in ``FAULT_OVERFLOW``, and interrupt bit 9 is set. The allocation tags of a
+record are the four tags of the line as the tag cache held them, with the nibble of a damaged granule zero. The tag
+registers and the fault ring exist at the host too, where they have no effect and the ring stays empty.
 
 The C header ``sw/qd_regs.h`` gives the same map for software.

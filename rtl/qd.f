@@ -1,4 +1,5 @@
 rtl/pkg/qd_pkg.sv
+rtl/pkg/qd_tag_pkg.sv
 rtl/prim/qd_secded_pkg.sv
 rtl/proto/qd_cport_pkg.sv
 rtl/models/fakeram7_64x256.sv

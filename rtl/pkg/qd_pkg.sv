@@ -179,7 +179,8 @@ package qd_pkg;
     ST_OK       = 3'd0,
     ST_ERR      = 3'd1,
     ST_TAG_MISM = 3'd2,
-    ST_UNKNOWN  = 3'd3
+    ST_UNKNOWN  = 3'd3,
+    ST_TAG_ERR  = 3'd4
   } qd_status_e;
 
   // Coherent messages at the ports

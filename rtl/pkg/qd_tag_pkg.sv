@@ -1,0 +1,109 @@
+// Home tag path definitions
+
+package qd_tag_pkg;
+
+  import qd_pkg::*;
+
+  // Tag lines
+  localparam int unsigned TLINE_BYTES = 64;
+  localparam int unsigned TLINE_W = 512;
+  localparam int unsigned TLINE_SPAN_LOG2 = 11;
+  localparam int unsigned TLINE_NUM_W = ADDR_W - TLINE_SPAN_LOG2;
+  localparam int unsigned TCHUNK_W = TLINE_SPAN_LOG2 - 6;
+  localparam int unsigned TLINE_NIBBLES = TLINE_W / TAG_W;
+
+  // Range registers hold byte address bits 47:16
+  localparam int unsigned RANGE_LSB = 16;
+  localparam int unsigned RANGE_W = ADDR_W - RANGE_LSB;
+
+  // Hazard tracker
+  localparam int unsigned TRK_ENTRIES = 64;
+  localparam int unsigned TICKET_W = $clog2(TRK_ENTRIES);
+
+  // Tag cache geometry
+  localparam int unsigned TC_SETS = 128;
+  localparam int unsigned TC_WAYS = 8;
+  localparam int unsigned TC_BANKS = 4;
+  localparam int unsigned TC_MSHRS = 16;
+
+  // Fault ring
+  localparam int unsigned FLT_ENTRIES = 64;
+
+  // Tag configuration from the registers
+  typedef struct packed {
+    logic               enable;
+    logic               sync;
+    logic [RANGE_W-1:0] prot_base;
+    logic [RANGE_W-1:0] prot_limit;
+    logic [RANGE_W-1:0] carve_base;
+  } qd_tag_cfg_t;
+
+  // Range operation codes of TAG_RANGE_CMD
+  typedef enum logic [1:0] {
+    ROP_NONE           = 2'd0,
+    ROP_FLUSH          = 2'd1,
+    ROP_INVALIDATE     = 2'd2,
+    ROP_FLUSH_INVALIDATE = 2'd3
+  } qd_rop_e;
+
+  // Range operation request, a one-cycle pulse while the cache is not busy
+  typedef struct packed {
+    qd_rop_e            op;
+    logic [RANGE_W-1:0] base;
+    logic [RANGE_W-1:0] limit;
+  } qd_tag_rop_t;
+
+  // Tag lookup from the checker to the cache
+  typedef struct packed {
+    logic                   store;
+    logic [TLINE_NUM_W-1:0] tline;
+    logic [TCHUNK_W-1:0]    chunk;
+    logic [GRANULES-1:0]    gmask;
+    logic [ATAG_W-1:0]      stag;
+    logic [TICKET_W-1:0]    ticket;
+  } qd_tlook_t;
+
+  // Lookup result from the cache to the checker
+  typedef struct packed {
+    logic [TICKET_W-1:0] ticket;
+    logic [ATAG_W-1:0]   atag;
+    logic [GRANULES-1:0] uncorr;
+  } qd_tdone_t;
+
+  // Fault record
+  typedef struct packed {
+    logic [LADDR_W-1:0]  laddr;
+    logic [GRANULES-1:0] gfail;
+    logic [CID_W-1:0]    id;
+    logic [TAG_W-1:0]    ptag;
+    logic [ATAG_W-1:0]   atag;
+    logic [3:0]          opcode;
+    qd_tagop_e           tagop;
+    logic                sync;
+    logic                uncorr;
+  } qd_fault_t;
+
+  // Tag cache events for the counters, one-cycle pulses
+  typedef struct packed {
+    logic [1:0] corrected;
+    logic [1:0] uncorrectable;
+    logic       tl_read;
+    logic       tl_write;
+    logic       range_done;
+  } qd_tc_evt_t;
+
+  // Tag checker events for the counters, one-cycle pulses, up to two a cycle
+  typedef struct packed {
+    logic [1:0] mismatch;
+    logic [1:0] badop;
+  } qd_tx_evt_t;
+
+  // Tag line number of a line address inside the protected range
+  function automatic logic [TLINE_NUM_W-1:0] tline_of(logic [LADDR_W-1:0] laddr,
+                                                      logic [RANGE_W-1:0] prot_base);
+    logic [LADDR_W-1:0] offset;
+    offset = laddr - {prot_base, {(RANGE_LSB - 6) {1'b0}}};
+    tline_of = offset[LADDR_W-1:TCHUNK_W];
+  endfunction
+
+endpackage
