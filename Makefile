@@ -175,8 +175,15 @@ MUTANT_TIMEOUT ?= 900
 
 .PHONY: mutants
 
+# When make test ran earlier in the same make call, without -k, it has passed, because make stops at a failed
+# target, so the mutant runs skip the unchanged tests
+goals_before = $(if $(2),$(if $(filter $(1),$(firstword $(2))),,$(firstword $(2)) \
+  $(call goals_before,$(1),$(wordlist 2,$(words $(2)),$(2)))))
+MUTANT_BASELINE := $(if $(findstring k,$(firstword -$(MAKEFLAGS))),,$(if \
+  $(filter test,$(call goals_before,mutants,$(MAKECMDGOALS))),QD_TESTS_PASSED=1))
+
 mutants: FORCE
-	@python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants
+	@$(MUTANT_BASELINE) python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)

@@ -44,13 +44,14 @@ states in `doc/link_states.rst`, the design review in `doc/design_review.rst` an
 The test command is:
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the simulation and synthesis builds. `make test` runs every unit
 testbench in `dv/unit` and the two-die testbench in `dv/top`, each in Verilator and in the simulator. `make elab` has
 synthesis read the whole design and fail on latches, combinational loops and undriven or multiply driven nets.
-`make mutants` runs the table of deliberate test bugs in `dv/mutants`. `make synth` synthesizes the design for ASAP7
+`make mutants` runs the table of deliberate test bugs in `dv/mutants`, each against its test in quick mode, and
+after a passed `make test` in the same call it skips the runs of the unchanged tests. `make synth` synthesizes the design for ASAP7
 at 480 MHz, and `make model` runs the Murphi models in `dv/model`; neither is part of CI. The tools that run each
 step, and their versions, are listed in `tools/README.rst`. `.ci/run` installs what CI needs and runs the test
 command.
@@ -83,6 +84,4 @@ command.
   192 acknowledged flits (about 400 cycles at x16), while only one die retrains, can fall back inside the sender's
   window and free flits that the peer never accepted. The fix (send the ack of the SEQ_SYNC number until the peer's
   SEQ_SYNC of the same round is taken) is not made, and the interface specification sets no limit on sideband latency.
-- `make mutants` is not run by CI yet. In its quick mode, with the tests already passed, all 30 rows were killed;
-  m28 after the top-level counters test gained a check of unmapped register offsets.
 - Line and branch coverage, formal proofs and the layout flow are not run.
