@@ -120,9 +120,11 @@ module qd_rply_rx
     end
   end
 
-  // Decide the flit when half 1 is checked
+  // Decide the flit when half 1 is checked. A half 1 without its half 0 is the tail of a flit cut by
+  // the end of a flush and opens no episode, because nothing would close that episode until the peer
+  // sends payload, and the NAK of a later real loss would be held back until then.
   assign flit_accept = half1_done && h0_accept_q && cc_rx_good_r3 && !lsm_rp_flush;
-  assign flit_error = half1_done && (!h0_seen_q || !h0_good_q || !cc_rx_good_r3 || h0_gap_q);
+  assign flit_error = half1_done && h0_seen_q && (!h0_good_q || !cc_rx_good_r3 || h0_gap_q);
 
   assign rp_up_done_r3 = half1_done;
   assign rp_up_accept_r3 = flit_accept;
