@@ -115,8 +115,15 @@ sent again by the replay that resynchronization or a NAK starts. At x16 a flit t
 consecutive valid cycles (half 0, then half 1); the adapter sends flits back to back while the link is up, idle flits
 when it has nothing else. At x8 each half takes two valid beats, bits 511:0 of the half first.
 
-The sideband is reliable and in order, with its own latency. It carries the messages in the table below, one a
-transfer, each ``{type[31:28], epoch[27:24], payload[23:0]}``.
+A PHY may also retrain at one die only, and the other die's ``phy_link_up`` then stays high. The PHY must cut and
+resume the retraining die's halves on flit boundaries in both directions, so that the die whose link stayed up keeps
+its framing.
+
+The sideband is reliable and in order, with its own latency. The latency from a transfer on ``sb_tx_*`` to
+``sb_rx_valid`` at the peer must be at most 700 cycles. A retrain that only one die sees takes five sideband
+crossings to resynchronize, and the round must finish within the resynchronization timeout of 4,096 cycles. The
+sideband carries the messages in the table below, one a transfer, each ``{type[31:28], epoch[27:24],
+payload[23:0]}``.
 
 .. list-table:: Sideband messages
    :header-rows: 1

@@ -30,6 +30,21 @@ Ack and NAK are taken from every flit whose half 0 CRC is good, whatever the CRC
 sequence number. Idle flits, duplicates and flits discarded in an error episode therefore still deliver acks. Nothing
 is taken from a flit whose half 0 CRC is bad.
 
+Ack hold
+--------
+
+A SEQ_SYNC frees flits at the peer like an ack, but it travels on the sideband and can arrive long after the acks
+that the main band carried in the meantime. When only one die retrains, the other stays active and keeps sending new
+flits. If it could move its window 192 flits past the SEQ_SYNC number, that number would fall back inside its window
+and free flits that were never accepted.
+
+A die therefore holds its sent ack from the start of every round until it has taken the peer's SEQ_SYNC of that
+round. While held, the sent ack is the lesser of the real ack and the ack of the first held cycle plus 128. The peer's
+window then stays less than 192 past the SEQ_SYNC number, and the peer can still send about 190 flits before it
+waits, so a sideband within the latency limit of the interface specification does not stall it long enough for four
+replays to ask for a retrain. A hold that is still set when a later round starts keeps its value. The NAK is not
+affected, and the SEQ_SYNC itself always carries the real next expected number.
+
 Receive rules
 -------------
 
@@ -54,7 +69,10 @@ A receiver compares the sequence number *S* of each payload flit with its next e
      - Fatal link error.
 
 Opening an error episode owes exactly one NAK, which is set in the next half 0 transmitted, whatever its kind. No
-other NAK is sent until the episode closes, and only the acceptance of the expected flit closes it. A bad CRC on an
+other NAK is sent until the episode closes, and only the acceptance of the expected flit closes it. A half 1 that
+arrives without its half 0, which happens only when a flush ends between the two halves of a flit, is dropped and
+opens no episode. Such an episode would stay open until the peer next sent payload and hold back the NAK of a later
+real loss, for example of the flit that carries the only ack for a full replay buffer. A bad CRC on an
 idle flit also opens an episode, because a bad half 0 cannot be told apart from a payload flit. The episode survives
 a retrain, and the replay that follows the peer's SEQ_SYNC closes it. If the NAK is lost, the peer's replay timer
 recovers the link.
@@ -91,12 +109,13 @@ number to 0, closes any error episode, cancels any replay and clears the replay 
 Model
 -----
 
-The Murphi model ``dv/model/qd_link.m`` holds two dies, each with a replay buffer of four flits and 3-bit sequence
-numbers, a main band in each direction that corrupts flits, an in-order sideband and a credit pool of two. A received
+The Murphi model ``dv/model/qd_link.m`` holds two dies, each with a replay buffer of four flits (two in the
+one-sided configuration) and 3-bit sequence numbers, a main band in each direction that corrupts flits, an in-order sideband and a credit pool of two. A received
 flit is good, bad in half 0 (nothing used) or bad in half 1 (ack and NAK used). The replay timer may expire at any
 time while flits are unacknowledged, which covers every timeout value. The rules above and the round of the Link
 states specification are in the model, scaled down: a duplicate is 1 to 4 behind, a gap 1 to 3 ahead, and the 4-bit
-epoch is 2 bits with one epoch ahead counted as newer. ``dv/model/qd_link.sh`` builds and runs it (apt package rumur,
+epoch is 2 bits with one epoch ahead counted as newer. The ack hold caps the ack at 8 - 2 x the buffer size past its
+held value, which scales the design's 128 (256 - 2 x 64). ``dv/model/qd_link.sh`` builds and runs it (apt package rumur,
 C compiled with -O2 -mcx16), and ends with a line of passed and failed configurations.
 
 The model checks these properties:
@@ -125,8 +144,8 @@ The model checks these properties:
    * - CRD_DONE
      - The peer's CRD_INIT loaded, its CRD_DONE not yet received
 
-The model runs in two configurations, because one that holds both would not finish in five minutes. Together they
-take about three minutes on eight cores.
+The model runs in three configurations, because one that holds all of them would not finish in five minutes.
+Together they take under five minutes on two cores.
 
 .. list-table:: Model results
    :header-rows: 1
@@ -137,19 +156,27 @@ take about three minutes on eight cores.
      - Result
    * - replay
      - One die fills its buffer with message flits and flits of other traffic, the other returns credits. No retrain.
-     - 1.12 million
+     - 2.10 million
      - Pass
    * - resync
      - The PHY may retrain the link at any point, also during resynchronization. The message die sends message flits
        only, so its buffer holds at most two flits.
-     - 1.27 million
+     - 1.78 million
+     - Pass
+   * - one_sided
+     - The PHY retrains one die alone at any point, and the other die stays active and sends flits of other traffic
+       without limit while the SEQ_SYNC waits on the sideband. No messages, two-flit buffers.
+     - 0.20 million
      - Pass
 
 The model leaves out the following:
 
 * Only one die sends messages, and the other sends credit returns. The rules are the same on both dies, and acks and
   returns still travel both ways in sequenced, replayed flits.
-* At most one flit is in flight in each direction of the main band.
+* At most one flit is in flight in each direction of the main band, and it is overtaken by at most two new flits
+  of the other direction. The real main band holds about 15 flits against a window of 64. Without the bound, a flit
+  held back for ever would bring an ack that aliases only in the model's small sequence space.
+* Only one die retrains alone, and only while it is not a round ahead, so that the 2-bit epoch cannot alias.
 * A flit is lost without a CRC error only in a retrain, as on the real PHY.
 * An idle flit is only sent when it carries an ack the peer has not yet had, or a NAK.
 * The replay count is not kept. The resync configuration lets a retrain begin at any point, which covers every point at
@@ -171,6 +198,9 @@ These rules were fixed while the model was built, and the RTL follows them.
 * Any bad CRC opens an error episode, also on an idle flit, and the episode survives a retrain.
 * A NAK with a stale ack is ignored, and a NAK replays from the flit after its ack.
 * SEQ_SYNC is applied as an ack of *N* - 1 under the window rule, followed by a replay that is not counted.
+* The sent ack is held from the start of a round until the peer's SEQ_SYNC of the round is taken. With the cap at 5
+  past the held value in the one-sided configuration the model passes, and at 6 it finds ack aliasing, so the
+  design's 128 is well inside the limit of 191.
 * DRAINED needs only an empty own replay buffer, not the peer's SEQ_SYNC.
 * CRD_INIT goes out in the same step that completes the DRAINED exchange, and pending returns clear in the same cycle.
 
@@ -226,6 +256,11 @@ case against the RTL.
        buffer whose acks were lost.
      - Sequence aliasing
      - qd_rply
+   * - ``late_seq_sync``
+     - No ack hold. One die retrains alone, the other sends and frees more than a window of flits while the
+       SEQ_SYNC waits on the sideband, and the SEQ_SYNC frees flits that were never accepted.
+     - Ack aliasing
+     - top level, qd_rply (``ack_hold_cap``)
 
 Faults that the model tolerated, with the link still correct but slower: acks taken only when both halves are good,
 a NAK applied before its ack, SEQ_SYNC without its replay, and an episode that never closes.

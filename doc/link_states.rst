@@ -96,10 +96,10 @@ seven ahead, modulo 16. Parameter exchange resets the epoch to zero, so the firs
      - Action
    * - 1
      - Round starts
-     - Send SEQ_SYNC with ``rp_lsm_next_seq``
+     - Hold the sent ack (``lsm_rp_ack_hold``) and send SEQ_SYNC with ``rp_lsm_next_seq``
    * - 2
      - The peer's SEQ_SYNC of this epoch has arrived
-     - Pulse ``lsm_rp_sync_valid`` with its number, once
+     - Pulse ``lsm_rp_sync_valid`` with its number, once, and release the ack hold
    * - 3
      - SEQ_SYNC sent and ``rp_lsm_empty``
      - Send DRAINED
@@ -137,7 +137,8 @@ link has fallen. A fall during resynchronization abandons the round, and the nex
 A round that is not active 4,096 cycles after it started counts as a failed retrain and requests another. A round
 that the replay unit ends with a retrain request before it is active counts as a failed retrain too, because a link
 that loses every flit in one direction would otherwise retrain forever without reaching the timeout. A round
-that restarts for a newer peer epoch keeps its timer running. ``RETRAIN_LIMIT`` failures in a row are fatal, so with
+that restarts for a newer peer epoch during resynchronization keeps its timer running, and one entered from the
+active state starts it at zero. ``RETRAIN_LIMIT`` failures in a row are fatal, so with
 the reset value of 4 the fourth timeout resets the link. A value of 0 or 1 makes the first timeout fatal. The count
 clears when the link becomes active.
 
@@ -203,6 +204,8 @@ Outputs to other units
      - High in the active state
    * - ``lsm_rp_sync_valid``, ``lsm_rp_sync_seq``
      - One pulse a round with the peer's next expected sequence number
+   * - ``lsm_rp_ack_hold``
+     - High from every round start until the peer's SEQ_SYNC of the current round is handed over, or a link reset
    * - ``lsm_rp_flush``, ``lsm_up_flush``, ``lsm_pk_flush``, ``lsm_crd_clear``
      - High from reset or link reset until the first round starts
    * - ``lsm_cp_link_reset``

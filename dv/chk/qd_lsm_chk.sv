@@ -32,6 +32,7 @@ module qd_lsm_chk
     input logic lsm_rp_active,
     input logic lsm_rp_flush,
     input logic lsm_rp_sync_valid,
+    input logic lsm_rp_ack_hold,
     input logic lsm_crd_snap,
     input logic lsm_crd_load_valid,
     input logic lsm_crd_clear,
@@ -284,6 +285,31 @@ module qd_lsm_chk
   else begin
     failures++;
     $error("sideband message %0d out of order", st_sb_tx_msg.mtype);
+  end
+
+  // The ack hold starts with every round and ends only with the peer's SEQ_SYNC or a link reset
+  a_hold_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == LS_RESYNC && ($past(state_q) != LS_RESYNC || epoch_q != $past(epoch_q)) |->
+      lsm_rp_ack_hold)
+  else begin
+    failures++;
+    $error("round started without the ack hold");
+  end
+
+  a_hold_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $fell(lsm_rp_ack_hold) |-> lsm_rp_sync_valid || state_q == LS_LRESET)
+  else begin
+    failures++;
+    $error("ack hold ended without the peer's SEQ_SYNC");
+  end
+
+  a_hold_active :
+  assert property (@(posedge clk) disable iff (!rst_n) lsm_rp_active |-> !lsm_rp_ack_hold)
+  else begin
+    failures++;
+    $error("active with the ack held");
   end
 
   a_sb_setup :

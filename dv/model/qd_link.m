@@ -9,7 +9,13 @@
 -- payload flits whose slots hold traffic the model does not follow, which fill the replay
 -- buffer. Side B sends payload flits that return credits. The rules are the same for both sides.
 -- With RETRAIN the PHY may retrain the link at any point. That covers every point at which the
--- replay count could ask for a retrain, so the count itself is not kept.
+-- replay count could ask for a retrain, so the count itself is not kept. With ONE_SIDED the PHY
+-- retrains side A alone, side B stays active and joins the round when A's SEQ_SYNC arrives, and
+-- only side B sends payload, flits of other traffic, so its sequence can run far ahead while that
+-- SEQ_SYNC waits on the sideband. A flit on the main band is overtaken by at most AGE_MAX new
+-- flits of the other direction. The real main band holds about 15 flits each way against a window
+-- of 64, and a flit held back for ever would bring an ack that aliases in the model's small
+-- sequence space only.
 
 const
   SEQ_N: 8;
@@ -19,8 +25,11 @@ const
   POOL_N: 2;
   EPOCH_N: 4;
   REL_MIN: -8;
+  AGE_MAX: 2;
+  ACK_CAP: SEQ_N - 2 * RB_N;
   OTHER_FLITS: true;
   RETRAIN: false;
+  ONE_SIDED: false;
   SIDE_A: 0;
   SIDE_B: 1;
 
@@ -39,6 +48,7 @@ type
     nak: boolean;
     msg: boolean;
     ret: crd_t;
+    age: 0..AGE_MAX;
   end;
 
   main_t: record
@@ -83,6 +93,8 @@ type
     expect: rel_t;
     episode: boolean;
     nak_pend: boolean;
+    hold: boolean;
+    hold_ack: rel_t;
     in_use: crd_t;
     pend_ret: crd_t;
 
@@ -202,6 +214,9 @@ begin
     side[s].rp_ptr := side[s].rp_ptr > k ? side[s].rp_ptr - k : 0;
   endif;
   side[p].expect := side[p].expect - k;
+  if side[p].hold then
+    side[p].hold_ack := side[p].hold_ack - k;
+  endif;
   for i: 0..CH_N-1 do
     if i < main[s].n & main[s].f[i].payload then
       main[s].f[i].seq := main[s].f[i].seq - k;
@@ -255,7 +270,12 @@ end;
 -- Fill ack and nak of an outgoing flit
 procedure stamp(s: side_t; var f: flit_t);
 begin
-  f.ack := side[s].expect - 1;
+  if side[s].hold & side[s].expect - 1 > side[s].hold_ack + ACK_CAP then
+    f.ack := side[s].hold_ack + ACK_CAP;
+  else
+    f.ack := side[s].expect - 1;
+  endif;
+  f.age := 0;
   f.nak := side[s].nak_pend;
   side[s].nak_pend := false;
 end;
@@ -284,6 +304,19 @@ begin
   side[s].init_loaded := false;
   side[s].done_sent := false;
   side[s].done_rcvd := false;
+end;
+
+-- Start a round and cap the sent ack at ACK_CAP past the number before its SEQ_SYNC, unless already
+-- capped by an earlier round
+procedure start_round(s: side_t);
+begin
+  side[s].link := RESYNC;
+  clear_round(s);
+  if !side[s].hold then
+    side[s].hold := true;
+    side[s].hold_ack := side[s].expect - 1;
+  endif;
+  sb_send(s, SEQ_SYNC, side[s].expect, 0);
 end;
 
 -- Resynchronization steps that follow from the state alone
@@ -324,8 +357,9 @@ ruleset s: side_t; p: side_t; k: new_kind_t do
   rule "send new payload flit"
     s != p & main_up() & side[s].link = ACTIVE & !side[s].rp_on & side[s].count < RB_N &
     main[s].n < CH_N &
-    (k = K_MSG & s = SIDE_A & side[s].credits > 0 |
-     k = K_OTHER & s = SIDE_A & OTHER_FLITS |
+    forall i: 0..CH_N-1 do i >= main[p].n | main[p].f[i].age < AGE_MAX endforall &
+    (k = K_MSG & s = SIDE_A & side[s].credits > 0 & !ONE_SIDED |
+     k = K_OTHER & (s = SIDE_A & OTHER_FLITS | s = SIDE_B & ONE_SIDED) |
      k = K_RET & side[s].pend_ret > 0)
   ==>
   var f: flit_t;
@@ -348,6 +382,11 @@ ruleset s: side_t; p: side_t; k: new_kind_t do
     side[s].count := side[s].count + 1;
     stamp(s, f);
     main_push(s, f);
+    for i: 0..CH_N-1 do
+      if i < main[p].n then
+        main[p].f[i].age := main[p].f[i].age + 1;
+      endif;
+    endfor;
     advance_both(s, p);
   end;
 endruleset;
@@ -478,9 +517,7 @@ ruleset s: side_t; p: side_t do
     endif;
     if epoch_dist(m.epoch, side[s].epoch) = 1 then
       side[s].epoch := m.epoch;
-      side[s].link := RESYNC;
-      clear_round(s);
-      sb_send(s, SEQ_SYNC, side[s].expect, 0);
+      start_round(s);
       epoch_normalize();
       m.epoch := side[s].epoch;
     endif;
@@ -491,6 +528,8 @@ ruleset s: side_t; p: side_t do
           error "unexpected SEQ_SYNC";
         endif;
         side[s].sync_rcvd := true;
+        side[s].hold := false;
+        undefine side[s].hold_ack;
         take_ack(s, p, m.sync - 1, current);
         start_replay(s);
       case DRAINED:
@@ -541,6 +580,23 @@ begin
   endfor;
 end;
 
+-- Side A alone retrains, while it is not ahead of side B, so that its epoch stays within one round
+rule "PHY retrains side A alone"
+  ONE_SIDED &
+  forall s: side_t do !side[s].retrain_pend endforall &
+  side[SIDE_A].epoch <= side[SIDE_B].epoch &
+  forall i: 0..SB_N-1 do
+    i >= sb[SIDE_B].n | sb[SIDE_B].m[i].epoch - side[SIDE_A].epoch > -2
+  endforall
+==>
+begin
+  for s: side_t do
+    main[s].n := 0;
+    undefine main[s].f;
+  endfor;
+  side[SIDE_A].retrain_pend := true;
+end;
+
 ruleset s: side_t; p: side_t do
   rule "side enters resynchronization"
     s != p & side[s].retrain_pend & sb_room(s)
@@ -548,9 +604,7 @@ ruleset s: side_t; p: side_t do
   begin
     side[s].retrain_pend := false;
     side[s].epoch := side[s].epoch + 1;
-    side[s].link := RESYNC;
-    clear_round(s);
-    sb_send(s, SEQ_SYNC, side[s].expect, 0);
+    start_round(s);
     epoch_normalize();
     advance_both(s, p);
   end;
@@ -568,6 +622,7 @@ begin
     side[s].expect := 0;
     side[s].episode := false;
     side[s].nak_pend := false;
+    side[s].hold := false;
     side[s].in_use := 0;
     side[s].pend_ret := 0;
     side[s].link := ACTIVE;
@@ -589,14 +644,23 @@ invariant "the peer has accepted every freed flit and no flit beyond the last se
     s = p | (side[p].expect >= 0 & side[p].expect <= side[s].count)
   endforall endforall;
 
+function unaccepted_msgs(s: side_t; p: side_t): cnt_t;
+var n: cnt_t;
+begin
+  n := 0;
+  for i: 0..RB_N-1 do
+    if i < side[s].count then
+      if side[p].expect <= i & side[s].buf[i].msg then
+        n := n + 1;
+      endif;
+    endif;
+  endfor;
+  return n;
+end;
+
 invariant "messages in flight are the unaccepted flits that carry one"
   forall s: side_t do forall p: side_t do
-    s = p |
-    side[s].msg_flight =
-      (side[s].count > 0 & side[p].expect <= 0 & side[s].buf[0].msg ? 1 : 0) +
-      (side[s].count > 1 & side[p].expect <= 1 & side[s].buf[1].msg ? 1 : 0) +
-      (side[s].count > 2 & side[p].expect <= 2 & side[s].buf[2].msg ? 1 : 0) +
-      (side[s].count > 3 & side[p].expect <= 3 & side[s].buf[3].msg ? 1 : 0)
+    s = p | side[s].msg_flight = unaccepted_msgs(s, p)
   endforall endforall;
 
 invariant "credits conserved"
@@ -631,6 +695,9 @@ cover "stale sideband message"
   !RETRAIN | exists s: side_t do exists p: side_t do
     s != p & sb[p].n > 0 & sb[p].m[0].epoch < side[s].epoch & !side[s].retrain_pend
   endexists endexists;
+
+cover "side B far ahead while A's SEQ_SYNC waits"
+  !ONE_SIDED | (side[SIDE_A].hold & side[SIDE_B].link = ACTIVE & side[SIDE_B].count = RB_N);
 
 cover "one side active while the other loads credits"
   !RETRAIN | exists s: side_t do exists p: side_t do

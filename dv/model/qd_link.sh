@@ -8,10 +8,11 @@ threads=${THREADS:-0}
 mkdir -p "$out"
 fail=0
 
-# Build and check one configuration: name, OTHER_FLITS, RETRAIN
+# Build and check one configuration: name, OTHER_FLITS, RETRAIN, ONE_SIDED, RB_N
 run() {
   name=$1
   sed -e "s/^  OTHER_FLITS: .*/  OTHER_FLITS: $2;/" -e "s/^  RETRAIN: .*/  RETRAIN: $3;/" \
+    -e "s/^  ONE_SIDED: .*/  ONE_SIDED: $4;/" -e "s/^  RB_N: .*/  RB_N: $5;/" \
     "$here/qd_link.m" > "$out/qd_link_$name.m"
   rumur --quiet --threads "$threads" --pack-state off --scalarset-schedules off \
     --set-capacity 2000000000 --output "$out/qd_link_$name.c" "$out/qd_link_$name.m"
@@ -28,8 +29,9 @@ run() {
   fi
 }
 
-run replay true false
-run resync false true
+run replay true false false 4
+run resync false true false 4
+run one_sided false false true 2
 
-echo "$((2 - fail)) passed, $fail failed"
+echo "$((3 - fail)) passed, $fail failed"
 [ "$fail" -eq 0 ]

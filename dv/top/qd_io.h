@@ -72,6 +72,14 @@ class Dut {
   virtual void settle(DieIo io[2]) = 0;
   virtual void clock() = 0;
   virtual int assertion_errors() const { return 0; }
+
+  // Flip one stored bit of a die's replay buffer row, false when the build has no way to reach it
+  virtual bool flip_replay_bit(int die, int row, int bit) {
+    (void)die;
+    (void)row;
+    (void)bit;
+    return false;
+  }
 };
 
 }  // namespace qd

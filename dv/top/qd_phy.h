@@ -334,7 +334,7 @@ struct PhyConfig {
   double sb_ready_rate = 0.8;
 };
 
-// Lossless PHY with fixed latency, retrain handshake, error injection and a sideband
+// Lossless PHY with fixed latency, retrain handshake, lane degrade, error injection and a sideband
 class Phy {
  public:
   PhyConfig cfg;
@@ -346,8 +346,10 @@ class Phy {
   uint64_t injected[2] = {0, 0};
   uint64_t flits[2] = {0, 0};
   uint64_t retrains = 0;
+  uint64_t one_die_drops[2] = {0, 0};
   uint64_t halves_tx[2] = {0, 0};
   bool link_up = false;
+  bool width_x8 = false;
 
   // Wire counts by receiving die: bad halves by half, NAKs in a good half 0; NAKs by sending die
   uint64_t rx_bad[2][2] = {{0, 0}, {0, 0}};
@@ -372,16 +374,52 @@ class Phy {
 
   int next_half(int d) const { return half_phase_[d]; }
 
+  // True while the die sees its link up
+  bool die_up(int d) const { return link_up && !die_down_[d]; }
+
   // Drop the link now, as a PHY does when it retrains on its own
   void force_retrain(uint64_t now) { take_down(now); }
+
+  // Retrain into a new width, which the dies sample at the next rise
+  void degrade(uint64_t now, bool x8) {
+    next_x8_ = x8;
+    take_down(now);
+  }
+
+  // Drop the link at one die only, at the next flit boundary of its transmit side, while the other
+  // die stays up and keeps its framing
+  void drop_one(int die, int cycles) {
+    drop_pending_[die] = true;
+    drop_cycles_[die] = cycles;
+  }
 
   void drive(DieIo io[2], uint64_t now) {
     // Link state and retrain handshake
     bool ack[2] = {false, false};
     if (!link_up && now >= up_at_) {
       link_up = true;
-      for (int d = 0; d < 2; ++d) monitor[d].link_down();
-      if (note) note("phy link up");
+      width_x8 = next_x8_;
+      for (int d = 0; d < 2; ++d) {
+        monitor[d].link_down();
+        die_down_[d] = false;
+        rx_wait_[d] = false;
+      }
+      if (note) note(std::string("phy link up at ") + (width_x8 ? "x8" : "x16"));
+    }
+    for (int d = 0; d < 2; ++d) {
+      if (link_up && drop_pending_[d] && !die_down_[d] && half_phase_[d] == 0 && beat_[d] == 0) {
+        drop_pending_[d] = false;
+        die_down_[d] = true;
+        die_up_at_[d] = now + uint64_t(drop_cycles_[d]);
+        ++one_die_drops[d];
+        monitor[d].link_down();
+        if (note) note(std::string(d ? "home" : "host") + " alone retrains until cycle " + std::to_string(die_up_at_[d]));
+      } else if (die_down_[d] && now >= die_up_at_[d]) {
+        die_down_[d] = false;
+        rx_wait_[d] = true;
+        monitor[d].link_down();
+        if (note) note(std::string(d ? "home" : "host") + " link up again alone");
+      }
     }
     for (int d = 0; d < 2; ++d) {
       if (!req_seen_[d]) acked_[d] = false;
@@ -404,17 +442,20 @@ class Phy {
       take_down(now);
     }
 
-    // Main band
+    // Main band. A die that comes up alone takes the peer's beats from the next flit start on.
     for (int d = 0; d < 2; ++d) {
       Stage& stage = ring_[1 - d][now % cfg.latency];
-      io[d].phy_link_up = link_up;
-      io[d].phy_width_x8 = false;
+      bool up = die_up(d);
+      if (up && rx_wait_[d] && stage.valid && stage.flit_start) rx_wait_[d] = false;
+      bool valid = up && stage.valid && !rx_wait_[d];
+      io[d].phy_link_up = up;
+      io[d].phy_width_x8 = width_x8;
       io[d].phy_retrain_ack = ack[d];
-      io[d].phy_rx_valid = link_up && stage.valid;
+      io[d].phy_rx_valid = valid;
       memcpy(io[d].phy_rx_data, stage.data, sizeof stage.data);
-      if (link_up && stage.valid) {
+      if (valid && stage.half_end) {
         if (stage.bad) ++rx_bad[d][stage.half];
-        else if (stage.half == 0 && ((stage.data[0] >> 18) & 1)) ++rx_nak[d];
+        else if (stage.nak) ++rx_nak[d];
       }
     }
 
@@ -433,25 +474,44 @@ class Phy {
 
   void sample(DieIo io[2], uint64_t now) {
     for (int d = 0; d < 2; ++d) {
-      req_seen_[d] = io[d].phy_retrain_req && io[d].rst_n;
+      bool req = io[d].phy_retrain_req && io[d].rst_n;
+      if (req && !req_seen_[d] && note) note(std::string(d ? "home" : "host") + " asks the PHY to retrain");
+      req_seen_[d] = req;
       Stage& stage = ring_[d][now % cfg.latency];
-      stage.valid = link_up && io[d].phy_tx_valid;
+      stage.valid = die_up(d) && io[d].phy_tx_valid;
+      stage.half_end = false;
+      stage.flit_start = false;
+      stage.bad = false;
+      stage.nak = false;
       memcpy(stage.data, io[d].phy_tx_data, sizeof stage.data);
-      if (stage.valid) {
-        ++halves_tx[d];
-        if (!half_crc_ok(stage.data)) {
-          ++crc_failures;
-          if (error && crc_failures <= 5)
-            error(std::string(d ? "home" : "host") + " transmitted a half with a bad CRC at cycle " +
-                  std::to_string(now));
-        }
-        monitor[d].half(now, stage.data);
-        if (half_phase_[d] == 0 && ((stage.data[0] >> 18) & 1)) ++tx_nak[d];
-        stage.half = half_phase_[d];
-        inject(d, stage);
-        if (tamper) tamper(d, stage.half, stage.data, now);
-        stage.bad = !half_crc_ok(stage.data);
+      if (!stage.valid) continue;
+      stage.flit_start = half_phase_[d] == 0 && beat_[d] == 0;
+      if (!width_x8) {
+        finish_half(d, stage, stage.data, now);
+        continue;
       }
+
+      // Gather the two beats of a half at x8, then write the checked half back into both
+      for (int w = HALF_WORDS / 2; w < HALF_WORDS; ++w)
+        if (stage.data[w] != 0 && error && x8_errors_++ < 5)
+          error(std::string(d ? "home" : "host") + " drove lanes 8 to 15 at x8 at cycle " + std::to_string(now));
+      if (beat_[d] == 0) {
+        memcpy(gather_[d], stage.data, sizeof(uint32_t) * HALF_WORDS / 2);
+        first_beat_[d] = int(now % cfg.latency);
+        beat_[d] = 1;
+        continue;
+      }
+      uint32_t half[HALF_WORDS];
+      memcpy(half, gather_[d], sizeof(uint32_t) * HALF_WORDS / 2);
+      memcpy(half + HALF_WORDS / 2, stage.data, sizeof(uint32_t) * HALF_WORDS / 2);
+      finish_half(d, stage, half, now);
+      memcpy(ring_[d][first_beat_[d]].data, half, sizeof(uint32_t) * HALF_WORDS / 2);
+      memcpy(stage.data, half + HALF_WORDS / 2, sizeof(uint32_t) * HALF_WORDS / 2);
+      beat_[d] = 0;
+    }
+
+    // Sideband
+    for (int d = 0; d < 2; ++d) {
       if (io[d].sb_tx_valid && io[d].sb_tx_ready && io[d].rst_n) {
         sb_queue_[d].push_back({now + cfg.sb_latency, io[d].sb_tx_msg});
         sb_log[d].push_back({now, io[d].sb_tx_msg});
@@ -471,7 +531,10 @@ class Phy {
  private:
   struct Stage {
     bool valid = false;
+    bool half_end = false;
+    bool flit_start = false;
     bool bad = false;
+    bool nak = false;
     int half = 0;
     uint32_t data[HALF_WORDS] = {};
   };
@@ -483,6 +546,34 @@ class Phy {
   bool acked_[2] = {false, false};
   int half_phase_[2] = {0, 0};
   int corrupt_half_[2] = {-1, -1};
+  bool next_x8_ = false;
+  int beat_[2] = {0, 0};
+  int first_beat_[2] = {0, 0};
+  uint32_t gather_[2][HALF_WORDS] = {};
+  int x8_errors_ = 0;
+  bool drop_pending_[2] = {false, false};
+  bool die_down_[2] = {false, false};
+  bool rx_wait_[2] = {false, false};
+  int drop_cycles_[2] = {0, 0};
+  uint64_t die_up_at_[2] = {0, 0};
+
+  // Check, monitor, corrupt and mark one whole transmitted half
+  void finish_half(int d, Stage& stage, uint32_t* half, uint64_t now) {
+    ++halves_tx[d];
+    if (!half_crc_ok(half)) {
+      ++crc_failures;
+      if (error && crc_failures <= 5)
+        error(std::string(d ? "home" : "host") + " transmitted a half with a bad CRC at cycle " + std::to_string(now));
+    }
+    monitor[d].half(now, half);
+    if (half_phase_[d] == 0 && ((half[0] >> 18) & 1)) ++tx_nak[d];
+    stage.half = half_phase_[d];
+    stage.half_end = true;
+    inject(d, half);
+    if (tamper) tamper(d, stage.half, half, now);
+    stage.bad = !half_crc_ok(half);
+    stage.nak = stage.half == 0 && ((half[0] >> 18) & 1);
+  }
 
   void take_down(uint64_t now) {
     link_up = false;
@@ -492,11 +583,14 @@ class Phy {
       for (Stage& stage : ring_[d]) stage.valid = false;
       monitor[d].link_down();
       half_phase_[d] = 0;
+      beat_[d] = 0;
+      die_down_[d] = false;
+      drop_pending_[d] = false;
     }
     if (note) note("phy retrain, link down until cycle " + std::to_string(up_at_));
   }
 
-  void inject(int d, Stage& stage) {
+  void inject(int d, uint32_t* half) {
     if (half_phase_[d] == 0) {
       bool hit = cfg.error_flits[d].count(flits[d]) != 0;
       if (cfg.flit_error_rate[d] > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < cfg.flit_error_rate[d])
@@ -509,7 +603,7 @@ class Phy {
       int flips = 1 + int(rng_() % 3);
       for (int i = 0; i < flips; ++i) {
         int bit = int(rng_() % 1024);
-        stage.data[bit >> 5] ^= 1u << (bit & 31);
+        half[bit >> 5] ^= 1u << (bit & 31);
       }
     }
     half_phase_[d] ^= 1;

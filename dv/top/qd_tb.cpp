@@ -3,7 +3,9 @@
 #include <memory>
 
 #include "Vqd_top.h"
-#include "qd_tests_link.h"
+#include "Vqd_top__Dpi.h"
+#include "svdpi.h"
+#include "qd_tests_phy.h"
 #include "verilated.h"
 #if VM_TRACE
 #include "verilated_fst_c.h"
@@ -192,6 +194,19 @@ class VlDut : public Dut {
 
   int assertion_errors() const override { return ctx_->errorCount(); }
 
+  // Reach the replay buffer's macro model through its exported function. Bit b of a row sits in macro
+  // column b / 256.
+  bool flip_replay_bit(int die, int row, int bit) override {
+    char name[200];
+    snprintf(name, sizeof name, "%s.qd_top.u_rply.u_rb.u_ram.g_macro.g_row[0].g_col[%d].g_256x256.u_macro",
+             die ? "home" : "host", bit / 256);
+    svScope scope = svGetScopeFromName(name);
+    if (!scope) return false;
+    svSetScope(scope);
+    fakeram7_256x256_flip(row, bit % 256);
+    return true;
+  }
+
  private:
   VerilatedContext* ctx_;
   std::unique_ptr<Vqd_top> top_[2];
@@ -338,6 +353,21 @@ int main(int argc, char** argv) {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_r4_skew(b, o, HOST); });
   } else if (a.test == "r4_skew_home") {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_r4_skew(b, o, HOME); });
+  } else if (a.test == "late_seq_sync") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_late_seq_sync(b, o); });
+  } else if (a.test == "degrade_retrain_credits" || a.test == "degrade_retrain_in_resync") {
+    double x16 = 0, x8 = 0;
+    bool nested = a.test == "degrade_retrain_in_resync";
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_degrade(b, o, nested, x16, x8); });
+    double ratio = x16 > 0 ? x8 / x16 : 0;
+    snprintf(text, sizeof text, "TARGET x8 throughput: %.3f lines per cycle at x8 against %.3f at x16 (%.2f, about 0.5)",
+             x8, x16, ratio);
+    note = text;
+    if (ratio < 0.45 || ratio > 0.55) ++errors;
+  } else if (a.test == "rb_corrected") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_rb_error(b, o, false); });
+  } else if (a.test == "rb_uncorrectable") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_rb_error(b, o, true); });
   } else if (a.test == "errors_long") {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_errors_long(b, o); });
   } else {

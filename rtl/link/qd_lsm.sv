@@ -44,6 +44,7 @@ module qd_lsm
     output logic             lsm_rp_active,
     output logic             lsm_rp_flush,
     output logic             lsm_rp_sync_valid,
+    output logic             lsm_rp_ack_hold,
     output logic [SEQ_W-1:0] lsm_rp_sync_seq,
     input  logic [SEQ_W-1:0] rp_lsm_next_seq,
     input  logic             rp_lsm_empty,
@@ -110,6 +111,7 @@ module qd_lsm
   logic         [        POOLS-1:0] loaded_q;
   logic                             done_sent_q;
   logic                             done_rcvd_q;
+  logic                             ack_hold_q;
 
   // Newest round seen from the peer
   logic         [      EPOCH_W-1:0] peer_epoch_q;
@@ -520,6 +522,20 @@ module qd_lsm
     end
   end
 
+  // Hold the sent ack near the number of this die's SEQ_SYNC until the peer's SEQ_SYNC of the round is
+  // taken. A peer that is still active keeps sending new flits, and without the hold it could free 192
+  // flits past that number, so that a late SEQ_SYNC would alias into its window. A hold that is still
+  // set when a later round starts keeps its number.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_hold_q <= 1'b0;
+    end else if (lreset_enter || sync_now) begin
+      ack_hold_q <= 1'b0;
+    end else if (round_start || round_restart) begin
+      ack_hold_q <= 1'b1;
+    end
+  end
+
   // Newest round of the peer. Its SEQ_SYNC and DRAINED can arrive before this die starts it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -573,7 +589,9 @@ module qd_lsm
       timer_fired_q <= 1'b0;
       fail_count_q  <= '0;
     end else begin
-      if (round_start) begin
+      // Start the timeout with every round entered from outside resynchronization. A restart from the active
+      // state must not inherit the count of an earlier round.
+      if (round_start || (round_restart && state_q == LS_ACTIVE)) begin
         timer_q       <= '0;
         timer_fired_q <= 1'b0;
       end else if (state_q == LS_RESYNC && !timer_fired_q) begin
@@ -664,6 +682,7 @@ module qd_lsm
   assign lsm_rp_flush       = fresh_q;
   assign lsm_rp_sync_valid  = sync_valid_q;
   assign lsm_rp_sync_seq    = sync_seq_q;
+  assign lsm_rp_ack_hold    = ack_hold_q;
 
   assign lsm_crd_snap       = snap_q;
   assign lsm_crd_load_valid = load_valid_q;

@@ -6,6 +6,7 @@ module qd_rply_rx
     input  logic             clk,
     input  logic             rst_n,
     input  logic             lsm_rp_flush,
+    input  logic             lsm_rp_ack_hold,
     // Received halves
     input  logic             lsm_rp_rx_valid_r1,
     input  logic             lsm_rp_rx_half1_r1,
@@ -34,6 +35,7 @@ module qd_rply_rx
 );
 
   localparam logic [SEQ_W-1:0] ACK_NONE = '1;
+  localparam logic [SEQ_W-1:0] ACK_CAP = SEQ_W'(2 ** SEQ_W - 2 * RPLY_FLITS);
   localparam int unsigned LINK_W = HDR_NAK_BIT + 1;
 
   logic       [LINK_W-1:0] hdr_r2_q;
@@ -60,6 +62,9 @@ module qd_rply_rx
   logic       [ SEQ_W-1:0] ack_q;
   logic                    episode_q;
   logic                    owed_q;
+  logic                    hold_q;
+  logic       [ SEQ_W-1:0] hold_ack_q;
+  logic       [ SEQ_W-1:0] hold_ahead;
   logic                    peer_valid_q;
   logic       [ SEQ_W-1:0] peer_ack_q;
   logic                    peer_nak_q;
@@ -154,7 +159,26 @@ module qd_rply_rx
     end
   end
 
-  assign rx_tx_ack = ack_q;
+  // Cap the sent ack while the link state machine holds it, at 128 past the ack of the first held cycle.
+  // The peer's window then stays less than 192 past this die's SEQ_SYNC number, so the SEQ_SYNC can never
+  // alias, and the peer still progresses for about 400 cycles, which keeps its replay count from asking
+  // for a retrain while the SEQ_SYNC is on its way.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= lsm_rp_ack_hold && !lsm_rp_flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lsm_rp_ack_hold && !hold_q) begin
+      hold_ack_q <= ack_q;
+    end
+  end
+
+  assign hold_ahead = ack_q - hold_ack_q;
+  assign rx_tx_ack = (hold_q && (hold_ahead > ACK_CAP)) ? hold_ack_q + ACK_CAP : ack_q;
   assign rx_tx_nak = owed_q;
   assign rx_tx_next_seq = expected_q;
 

@@ -21,4 +21,13 @@ module fakeram7_256x256 (
     end
   end
 
+`ifdef QD_RAM_INJECT
+  // Flip one stored bit, for error injection by a testbench that defines QD_RAM_INJECT
+  function automatic void fakeram7_256x256_flip(input int row, input int bit_index);
+    mem_q[row[7:0]][bit_index[7:0]] ^= 1'b1;
+  endfunction
+
+  export "DPI-C" function fakeram7_256x256_flip;
+`endif
+
 endmodule

@@ -253,6 +253,7 @@ module qd_top
   logic                          lsm_rp_active;
   logic                          lsm_rp_flush;
   logic                          lsm_rp_sync_valid;
+  logic                          lsm_rp_ack_hold;
   logic [SEQ_W-1:0]              lsm_rp_sync_seq;
   logic [SEQ_W-1:0]              rp_lsm_next_seq;
   logic                          rp_lsm_empty;
@@ -369,6 +370,7 @@ module qd_top
     .lsm_rp_active     (lsm_rp_active),
     .lsm_rp_flush      (lsm_rp_flush),
     .lsm_rp_sync_valid (lsm_rp_sync_valid),
+    .lsm_rp_ack_hold   (lsm_rp_ack_hold),
     .lsm_rp_sync_seq   (lsm_rp_sync_seq),
     .rp_lsm_next_seq   (rp_lsm_next_seq),
     .rp_lsm_empty      (rp_lsm_empty),
@@ -487,6 +489,7 @@ module qd_top
     .lsm_rp_active      (lsm_rp_active),
     .lsm_rp_flush       (lsm_rp_flush),
     .lsm_rp_sync_valid  (lsm_rp_sync_valid),
+    .lsm_rp_ack_hold    (lsm_rp_ack_hold),
     .lsm_rp_sync_seq    (lsm_rp_sync_seq),
     .rp_lsm_next_seq    (rp_lsm_next_seq),
     .rp_lsm_empty       (rp_lsm_empty),

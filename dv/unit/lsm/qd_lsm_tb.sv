@@ -36,6 +36,7 @@ module qd_lsm_tb;
   logic                                 lsm_rp_active      [DIES];
   logic                                 lsm_rp_flush       [DIES];
   logic                                 lsm_rp_sync_valid  [DIES];
+  logic                                 lsm_rp_ack_hold    [DIES];
   logic       [ SEQ_W-1:0]              lsm_rp_sync_seq    [DIES];
   logic       [ SEQ_W-1:0]              rp_lsm_next_seq    [DIES];
   logic                                 rp_lsm_empty       [DIES];
@@ -97,6 +98,7 @@ module qd_lsm_tb;
       .lsm_rp_active      (lsm_rp_active[DIE_A]),
       .lsm_rp_flush       (lsm_rp_flush[DIE_A]),
       .lsm_rp_sync_valid  (lsm_rp_sync_valid[DIE_A]),
+      .lsm_rp_ack_hold    (lsm_rp_ack_hold[DIE_A]),
       .lsm_rp_sync_seq    (lsm_rp_sync_seq[DIE_A]),
       .rp_lsm_next_seq    (rp_lsm_next_seq[DIE_A]),
       .rp_lsm_empty       (rp_lsm_empty[DIE_A]),
@@ -156,6 +158,7 @@ module qd_lsm_tb;
       .lsm_rp_active      (lsm_rp_active[DIE_B]),
       .lsm_rp_flush       (lsm_rp_flush[DIE_B]),
       .lsm_rp_sync_valid  (lsm_rp_sync_valid[DIE_B]),
+      .lsm_rp_ack_hold    (lsm_rp_ack_hold[DIE_B]),
       .lsm_rp_sync_seq    (lsm_rp_sync_seq[DIE_B]),
       .rp_lsm_next_seq    (rp_lsm_next_seq[DIE_B]),
       .rp_lsm_empty       (rp_lsm_empty[DIE_B]),

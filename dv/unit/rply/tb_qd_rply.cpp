@@ -131,6 +131,9 @@ class Bench {
   long releases_up[2] = {};
   std::vector<long> replay_cycles[2];
   bool traffic_on = true;
+  bool ack_hold[2] = {false, false};
+  int hold_base[2] = {-1, -1};
+  int hold_ahead_max[2] = {0, 0};
   int errors = 0;
 
   void fail(const char* fmt, ...) {
@@ -324,6 +327,7 @@ class Bench {
     bool hold = !traffic_on;
     top_->active = (active[0] && !hold ? 1 : 0) | (active[1] && !hold ? 2 : 0);
     top_->flush = (flush[0] ? 1 : 0) | (flush[1] ? 2 : 0);
+    top_->ack_hold = (ack_hold[0] ? 1 : 0) | (ack_hold[1] ? 2 : 0);
 
     // Drive the packer halves due at this advance
     for (int s = 0; s < 2; s++) {
@@ -417,6 +421,12 @@ class Bench {
     h.half1 = (top_->tx_half1 >> s) & 1;
     for (int i = 0; i < kWords; i++) h.w[i] = top_->tx_data[s * kWords + i];
     if (!h.half1 && h.nak()) naks_on_wire[s]++;
+
+    // Track how far the sent ack runs past its value when the hold began
+    if (!h.half1 && ack_hold[s]) {
+      if (hold_base[s] < 0) hold_base[s] = h.ack();
+      hold_ahead_max[s] = std::max(hold_ahead_max[s], (h.ack() - hold_base[s]) & kSeqMask);
+    }
     if (!h.half1 && h.stream() == 1) sent_new_seq_count[s][h.seq()]++;
     if (!link_up) return;
     if (!framed_[s]) {
@@ -521,6 +531,22 @@ std::vector<Scenario> scenarios(uint64_t seed) {
     sc.name = "clean_x8";
     sc.x8 = true;
     sc.verdict = [](Bench& b) { return b.evt_count[0][kReplay] == 0 && b.generated[0] > 500; };
+    add(sc);
+  }
+  {
+    // Side 0 holds its ack while side 1 streams, so the sent ack must stop 128 past its value at the start
+    Scenario sc;
+    sc.name = "ack_hold_cap";
+    sc.fill = 1.0;
+    sc.traffic = 3000;
+    sc.timeout = 4000;
+    sc.hook = [](Bench& b) { b.ack_hold[0] = b.cycle >= 200 && b.cycle < 1500; };
+    sc.verdict = [](Bench& b) {
+      std::printf("  sent ack ran %d past its value when the hold began, side 1 stalled at %ld plans\n",
+                  b.hold_ahead_max[0], b.plans_stalled[1]);
+      // The first half 0 seen may have been stamped a flit before the hold took its value
+      return b.hold_ahead_max[0] >= 128 && b.hold_ahead_max[0] <= 129 && b.plans_stalled[1] > 100;
+    };
     add(sc);
   }
   {
