@@ -33,7 +33,8 @@ package, and the strap `role_home` selects the host or the home role. It carries
 - Replay unit with a 64-flit replay buffer in a one-port RAM with SECDED, ack in every flit, one NAK per error
   episode, replay timer and retrain escalation.
 - Link state machine with repeated parameter exchange, resynchronization rounds with epochs, credit initialization
-  that survives retrains, retrain, link reset, and x8 framing.
+  that survives retrains, retrain, link reset, lane degrade to x8 and back through a retrain, and an ack hold that
+  keeps a SEQ_SYNC on a slow sideband from aliasing when one die retrains alone.
 - APB4 registers with error counters and an interrupt; the C header is `sw/qd_regs.h`.
 
 You can find the ports, flit format and registers in `doc/interface.rst`, the design in `doc/design.rst`, the link
@@ -63,6 +64,7 @@ command.
 | Idle latency, last received half to port | at most 8 cycles | 5 cycles | `make test` (`dv/top`, targets_latency) |
 | All 64-byte reads home to host, lines per flit at the host port | at least 2.85 | 2.994 | `make test` (`dv/top`, targets_throughput) |
 | Goodput with 1 flit in 1,000 corrupted each way, 30 cycles of PHY latency, 20 of memory latency | at least 95% | 95.6% | `make test` (`dv/top`, targets_goodput) |
+| Read stream at x8 against x16, lines per cycle at the host port | about half | 0.750 against 1.499 (0.50) | `make test` (`dv/top`, degrade_retrain_credits) |
 | Worst setup slack at 480 MHz, ASAP7 slow corner | 0 ps or more | -121.9 ps | `make synth` |
 
 ## Known issues
@@ -70,19 +72,13 @@ command.
 - Timing: the clock is missed at the slow corner by 121.9 ps in the last run of `make synth` (best run -21.7 ps),
   on paths through the credit unit, the home's completion input and the packer. `doc/timing.rst` lists them with
   the fixes not yet made. Placement and routing were not run.
-- No NAK is sent for a flit lost while the peer's replay buffer fills, and the peer recovers by its replay timer
-  (`dv/top` tests full_buffer_ack and full_buffer_timer).
 - A flit carries at most four messages in all, because the packer takes at most two messages a cycle, so a flit of
   mixed small messages is not filled.
-- An uncorrectable replay-buffer error cannot be provoked from the ports, so only the replay unit's own testbench
-  covers it.
 - The AXI4 bridge, the stream unit, the tag checker, the tag cache and the fault ring are not built. Their ports are
   present and held idle, and their message kinds are rejected as encoding errors.
-- Low-power entry and exit are not built. Lane degrade is only the x8 framing, which no top-level test runs.
-- A second Murphi model, run outside the project, found that a SEQ_SYNC held on the sideband for longer than about
-  192 acknowledged flits (about 400 cycles at x16), while only one die retrains, can fall back inside the sender's
-  window and free flits that the peer never accepted. The fix (send the ack of the SEQ_SYNC number until the peer's
-  SEQ_SYNC of the same round is taken) is not made, and the interface specification sets no limit on sideband latency.
+- Low-power entry and exit are not built.
+- The sideband latency must stay within 700 cycles (interface specification, PHY and sideband), because a round after
+  a retrain of one die takes five sideband crossings and must end within the resynchronization timeout.
 - `make mutants` is not run by CI yet. In its quick mode, with the tests already passed, all 30 rows were killed;
   m28 after the top-level counters test gained a check of unmapped register offsets.
 - Line and branch coverage, formal proofs and the layout flow are not run.
