@@ -24,8 +24,10 @@ rtl/link/qd_rply_rx.sv
 rtl/link/qd_rply.sv
 rtl/link/qd_rxup_dec.sv
 rtl/link/qd_rxup.sv
+rtl/link/qd_txpk_pkg.sv
 rtl/link/qd_txpk_arb.sv
 rtl/link/qd_txpk_fit.sv
+rtl/link/qd_txpk_plan.sv
 rtl/link/qd_txpk_img.sv
 rtl/link/qd_txpk.sv
 rtl/proto/qd_cport_pick.sv

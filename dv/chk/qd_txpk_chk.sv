@@ -2,36 +2,39 @@
 
 module qd_txpk_chk
   import qd_pkg::*;
-#(
-    parameter int unsigned POS_W   = 6,
-    parameter int unsigned OWE_W   = 2,
-    parameter int unsigned COUNT_W = 3,
-    parameter int unsigned CARRY_W = 3
-) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 lsm_tx_adv,
-    input logic                                 lsm_pk_flush,
-    input logic      [   SRCS-1:0][        1:0] src_pk_valid,
-    input qd_txmsg_t [   SRCS-1:0][        1:0] src_pk_msg,
-    input logic      [   SRCS-1:0][        1:0] pk_src_pop,
-    input logic      [  POOLS-1:0][  CRD_W-1:0] crd_pk_credit,
-    input logic      [  POOLS-1:0][DEBIT_W-1:0] pk_crd_debit,
-    input logic                                 crd_pk_ret_pending,
-    input logic                                 pk_crd_ret_taken,
-    input logic                                 rp_pk_plan_s1,
-    input logic                                 rp_pk_grant_s1,
-    input logic                                 pk_rp_valid_s3,
-    input logic                                 pk_rp_half1_s3,
-    input logic      [ HALF_W-1:0]              pk_rp_data_s3,
-    // Open frame state
-    input logic                                 open_buf_q,
-    input logic      [  POS_W-1:0]              open_pos_q,
-    input logic      [  OWE_W-1:0]              open_owe_q,
-    input logic                                 open_busy_q,
-    input logic      [CARRY_W-1:0]              open_carry_q,
-    input logic      [        1:0][COUNT_W-1:0] buf_count_q,
-    input logic      [        1:0][CARRY_W-1:0] buf_carry_in_q
+  import qd_txpk_pkg::*;
+(
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic                                               lsm_tx_adv,
+    input logic                                               lsm_pk_flush,
+    input logic       [  SRCS-1:0][           1:0]            src_pk_valid,
+    input qd_txmsg_t  [  SRCS-1:0][           1:0]            src_pk_msg,
+    input logic       [  SRCS-1:0][           1:0]            pk_src_pop,
+    input logic       [ POOLS-1:0][     CRD_W-1:0]            crd_pk_credit,
+    input logic       [ POOLS-1:0][   DEBIT_W-1:0]            pk_crd_debit,
+    input logic                                               crd_pk_ret_pending,
+    input logic                                               pk_crd_ret_taken,
+    input logic                                               rp_pk_plan_s1,
+    input logic                                               rp_pk_grant_s1,
+    input logic                                               pk_rp_valid_s3,
+    input logic                                               pk_rp_half1_s3,
+    input logic       [HALF_W-1:0]                            pk_rp_data_s3,
+    // Frame state
+    input logic                                               open_buf_q,
+    input logic       [USED_W-1:0]                            open_used_q,
+    input logic                                               open_line_q,
+    input logic                                               open_busy_q,
+    input logic       [       1:0][      SRCS-1:0][CNT_W-1:0] buf_count_q,
+    input logic       [       1:0][   ENTRIES-1:0]            ent_ext_q,
+    input logic       [       1:0][LINE_CNT_W-1:0]            buf_lines_q,
+    input logic       [       1:0][   CARRY_W-1:0]            buf_carry_in_q,
+    input logic       [       1:0][   CARRY_W-1:0]            buf_carry_out_q,
+    // Plan
+    input logic                                               img_half0_q,
+    input logic                                               plan_empty_q,
+    input logic                                               plan_buf_q,
+    input qd_pk_sel_t [ SLOTS-1:0]                            plan_sel_q
 );
 
   localparam int unsigned OWED_W = 6;
@@ -54,16 +57,15 @@ module qd_txpk_chk
         pk_src_pop[source][1] |-> pk_src_pop[source][0]);
   end
 
-  logic [SRCS-1:0] src_popped;
-
-  always_comb begin
-    for (int unsigned source = 0; source < SRCS; source++) begin
-      src_popped[source] = |pk_src_pop[source];
+  // Every head has the size of its source, and only requests carry a mask
+  for (genvar source = 0; source < SRCS; source++) begin : g_shape
+    for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+      a_head_shape :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          src_pk_valid[source][lane] |-> src_pk_msg[source][lane].full == SRC_FULL[source] &&
+          (!src_pk_msg[source][lane].ext || (source == SRC_MASKED)));
     end
   end
-
-  a_pop_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(src_popped));
 
   a_pop_advance :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -71,17 +73,6 @@ module qd_txpk_chk
 
   // Debits follow the pops and never exceed the credits
   logic [POOLS-1:0][DEBIT_W-1:0] debit_expected;
-
-  localparam qd_pool_e SRC_POOL[SRCS] = '{
-      POOL_C_REQ,
-      POOL_C_SNP,
-      POOL_C_RSP,
-      POOL_C_DAT,
-      POOL_A_REQ,
-      POOL_A_RSP,
-      POOL_A_DAT,
-      POOL_S_DAT
-  };
 
   always_comb begin
     debit_expected = '0;
@@ -290,24 +281,110 @@ module qd_txpk_chk
         sample |-> class_d[pool] <= NUM_W'(CLASS_MAX));
   end
 
-  // Check the open frame flags against the frame state they stand for
-  int unsigned open_end;
-  int unsigned open_carry_expected;
-
-  always_comb begin
-    open_end = int'(open_pos_q) / 2;
-    if (open_pos_q[0]) begin
-      open_end = open_end + 1 + int'(open_owe_q) * LINE_SLOTS;
-    end
-    open_carry_expected = (open_end > SLOTS) ? open_end - SLOTS : 0;
-  end
+  // Keep the open frame within one flit, or one line's data slots past it
+  a_open_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_used_q <= (open_line_q ? STRADDLE_HALVES : FLIT_HALVES));
 
   a_open_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
       open_busy_q == ((buf_count_q[open_buf_q] != '0) || (buf_carry_in_q[open_buf_q] != '0)));
 
-  a_open_carry :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(open_carry_q) == open_carry_expected);
+  for (genvar frame = 0; frame < 2; frame++) begin : g_frame
+    for (genvar source = 0; source < SRCS; source++) begin : g_count
+      a_class_room :
+      assert property (@(posedge clk) disable iff (!rst_n) buf_count_q[frame][source] <= CNT_W'(ENTRIES));
+    end
+
+    a_line_room :
+    assert property (@(posedge clk) disable iff (!rst_n) buf_lines_q[frame] <= LINE_CNT_W'(LINES));
+  end
+
+  // Find every message of the planned frame exactly once in the plan, so no two share a slot
+  logic [   SRCS-1:0][ENTRIES-1:0][2:0] head_seen;
+  logic [ENTRIES-1:0][        2:0]      mask_seen;
+  logic [  LINES-1:0][        2:0]      granules_seen;
+  logic                                 bad_mask_place;
+  logic                                 bad_carry_place;
+
+  always_comb begin
+    head_seen = '0;
+    mask_seen = '0;
+    granules_seen = '0;
+    bad_mask_place = 1'b0;
+    bad_carry_place = 1'b0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      case (plan_sel_q[slot].kind)
+        SEL_FULL: head_seen[plan_sel_q[slot].src][plan_sel_q[slot].ent] += 3'd1;
+        SEL_HALF: begin
+          head_seen[plan_sel_q[slot].src][plan_sel_q[slot].ent] += 3'd1;
+          if (plan_sel_q[slot].hi_valid) begin
+            head_seen[plan_sel_q[slot].hi_src][plan_sel_q[slot].hi_ent] += 3'd1;
+          end
+        end
+        SEL_MASK: begin
+          mask_seen[plan_sel_q[slot].ent] += 3'd1;
+          if ((slot == 0) || (plan_sel_q[slot-1].kind != SEL_FULL) ||
+              (plan_sel_q[slot-1].src != SRC_W'(SRC_MASKED)) ||
+              (plan_sel_q[slot-1].ent != plan_sel_q[slot].ent)) begin
+            bad_mask_place = 1'b1;
+          end
+        end
+        SEL_LINE: granules_seen[plan_sel_q[slot].line] += 3'd1;
+        SEL_CARRY: begin
+          if ((slot >= 32'(buf_carry_in_q[plan_buf_q])) ||
+              (32'(plan_sel_q[slot].gran) != slot + LINE_SLOTS - 32'(buf_carry_in_q[plan_buf_q]))) begin
+            bad_carry_place = 1'b1;
+          end
+        end
+        default:  ;
+      endcase
+    end
+  end
+
+  for (genvar source = 0; source < SRCS; source++) begin : g_seen
+    for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+      a_head_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          img_half0_q && !plan_empty_q |->
+          head_seen[source][entry] == ((entry < 32'(buf_count_q[plan_buf_q][source])) ? 3'd1 : 3'd0));
+    end
+  end
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_mask
+    a_mask_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        img_half0_q && !plan_empty_q |->
+        mask_seen[entry] == ((entry < 32'(buf_count_q[plan_buf_q][SRC_MASKED])) &&
+        ent_ext_q[plan_buf_q][entry] ? 3'd1 : 3'd0));
+  end
+
+  a_mask_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n) img_half0_q && !plan_empty_q |-> !bad_mask_place);
+
+  a_carry_first :
+  assert property (@(posedge clk) disable iff (!rst_n) img_half0_q && !plan_empty_q |-> !bad_carry_place);
+
+  // Every line's four data slots are in the flit, but for those the last one leaves to the next
+  int unsigned granules_total;
+
+  always_comb begin
+    granules_total = 0;
+    for (int unsigned line = 0; line < LINES; line++) begin
+      granules_total += 32'(granules_seen[line]);
+    end
+  end
+
+  a_lines_placed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      img_half0_q && !plan_empty_q |->
+      granules_total + 32'(buf_carry_out_q[plan_buf_q]) == LINE_SLOTS * 32'(buf_lines_q[plan_buf_q]));
+
+  for (genvar line = 0; line < LINES; line++) begin : g_line
+    a_line_granules :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        img_half0_q && !plan_empty_q && (line >= 32'(buf_lines_q[plan_buf_q])) |-> granules_seen[line] == '0);
+  end
 
   // Keep the output quiet in reset
   a_reset_quiet :
@@ -315,12 +392,7 @@ module qd_txpk_chk
 
 endmodule
 
-bind qd_txpk qd_txpk_chk #(
-    .POS_W  (POS_W),
-    .OWE_W  (OWE_W),
-    .COUNT_W(COUNT_W),
-    .CARRY_W(CARRY_W)
-) u_qd_txpk_chk (
+bind qd_txpk qd_txpk_chk u_qd_txpk_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .lsm_tx_adv        (lsm_tx_adv),
@@ -338,10 +410,16 @@ bind qd_txpk qd_txpk_chk #(
     .pk_rp_half1_s3    (pk_rp_half1_s3),
     .pk_rp_data_s3     (pk_rp_data_s3),
     .open_buf_q        (open_buf_q),
-    .open_pos_q        (open_pos_q),
-    .open_owe_q        (open_owe_q),
+    .open_used_q       (open_used_q),
+    .open_line_q       (open_line_q),
     .open_busy_q       (open_busy_q),
-    .open_carry_q      (open_carry_q),
     .buf_count_q       (buf_count_q),
-    .buf_carry_in_q    (buf_carry_in_q)
+    .ent_ext_q         (ent_ext_q),
+    .buf_lines_q       (buf_lines_q),
+    .buf_carry_in_q    (buf_carry_in_q),
+    .buf_carry_out_q   (buf_carry_out_q),
+    .img_half0_q       (img_half0_q),
+    .plan_empty_q      (plan_empty_q),
+    .plan_buf_q        (plan_buf_q),
+    .plan_sel_q        (plan_sel_q)
 );

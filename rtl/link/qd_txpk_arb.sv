@@ -2,6 +2,7 @@
 
 module qd_txpk_arb
   import qd_pkg::*;
+  import qd_txpk_pkg::*;
 (
     input  logic                            clk,
     input  logic                            rst_n,
@@ -10,170 +11,166 @@ module qd_txpk_arb
     input  logic [PROTOS-1:0][WEIGHT_W-1:0] cfg_weight_proto,
     input  logic [C_SRCS-1:0][WEIGHT_W-1:0] cfg_weight_coh,
     input  logic [  SRCS-1:0]               src_request,
-    input  logic [  SRCS-1:0]               src_eligible,
-    output logic [  SRCS-1:0]               take_winner
+    input  logic [  SRCS-1:0][         1:0] src_taken,
+    output logic [  SRCS-1:0][    SRCS-1:0] src_before
 );
 
-  // Each group (protocols, coherent sources, AXI sources) keeps a holder and the turns it has used. A source
-  // that requests but whose head does not fit keeps its turn while others fill the flit, and it fits at the
-  // latest at the start of the next flit. The turn passes over a source only when it does not request.
+  // Three groups share one scheme: the protocols, the coherent channels and the AXI channels. Every member
+  // has a balance that each message it sends lowers by one. Members with a positive balance come first, each
+  // group in the order of its rotating pointer. When no requesting member has a positive balance, every
+  // balance grows by its weight, up to the weight, and the pointer moves on.
+  localparam int unsigned GROUPS = 3;
+  localparam int unsigned G_PROTO = 0;
+  localparam int unsigned G_COH = 1;
+  localparam int unsigned G_AXI = 2;
   localparam int unsigned GROUP_MAX = 4;
-  localparam int unsigned IDX_W = $clog2(GROUP_MAX);
-  localparam int unsigned A_SRCS = 3;
-  localparam int unsigned AXI_BASE = 32'(SRC_A_REQ);
+  localparam int unsigned IDX_W = 2;
+  localparam int unsigned BAL_W = 7;
+  localparam int unsigned NUM_W = 4;
+  localparam int unsigned AXI_SRCS = 3;
+  localparam int unsigned GROUP_SIZE[GROUPS] = '{PROTOS, C_SRCS, AXI_SRCS};
+  localparam logic signed [BAL_W-1:0] BAL_FLOOR = -BAL_W'(32);
 
-  typedef struct packed {
-    logic             found;
-    logic [IDX_W-1:0] index;
-  } pick_t;
-
-  typedef struct packed {
-    logic [IDX_W-1:0]    hold;
-    logic [WEIGHT_W-1:0] used;
-  } turn_t;
-
-  function automatic pick_t rotate_pick(logic [GROUP_MAX-1:0] bits, logic [IDX_W-1:0] start,
-                                        int unsigned size);
-    pick_t result;
-    result = '0;
-    for (int unsigned offset = size; offset > 0; offset--) begin
-      logic [IDX_W:0] wrapped;
-      wrapped = (IDX_W + 1)'(start) + (IDX_W + 1)'(offset - 1);
-      if (wrapped >= (IDX_W + 1)'(size)) begin
-        wrapped = wrapped - (IDX_W + 1)'(size);
-      end
-      if (bits[wrapped[IDX_W-1:0]]) begin
-        result = '{found: 1'b1, index: wrapped[IDX_W-1:0]};
-      end
+  // Member of each source in its protocol's group
+  function automatic int unsigned src_member(int unsigned source);
+    if (source < C_SRCS) begin
+      return source;
     end
-    return result;
+    return (source < 32'(SRC_S_DAT)) ? source - C_SRCS : 0;
   endfunction
 
-  // Move the turn to the first requester, then count a win by it
-  function automatic turn_t advance(turn_t turn, logic [IDX_W-1:0] lead, logic [IDX_W-1:0] win,
-                                    logic [WEIGHT_W-1:0] weight, int unsigned size);
-    turn_t                result;
-    logic  [WEIGHT_W-1:0] used;
-    logic  [WEIGHT_W-1:0] turns;
+  typedef logic signed [BAL_W-1:0] bal_t;
 
-    used   = (lead == turn.hold) ? turn.used : '0;
-    turns  = (weight == '0) ? WEIGHT_W'(1) : weight;
-    result = '{hold: lead, used: used};
-    if (win == lead) begin
-      if (used + WEIGHT_W'(1) >= turns) begin
-        result.hold = (32'(lead) == size - 1) ? '0 : lead + IDX_W'(1);
-        result.used = '0;
-      end else begin
-        result.used = used + WEIGHT_W'(1);
-      end
-    end
-    return result;
-  endfunction
+  bal_t [GROUPS-1:0][GROUP_MAX-1:0]                bal_q;
+  bal_t [GROUPS-1:0][GROUP_MAX-1:0]                bal_d;
+  logic [GROUPS-1:0][    IDX_W-1:0]                ptr_q;
+  logic [GROUPS-1:0][    IDX_W-1:0]                ptr_d;
+  logic [GROUPS-1:0][GROUP_MAX-1:0]                req_q;
+  logic [GROUPS-1:0][GROUP_MAX-1:0]                req;
+  logic [GROUPS-1:0][GROUP_MAX-1:0][    NUM_W-1:0] num_q;
+  logic [GROUPS-1:0][GROUP_MAX-1:0][    NUM_W-1:0] num;
+  logic [GROUPS-1:0][GROUP_MAX-1:0][ WEIGHT_W-1:0] weight;
+  logic [GROUPS-1:0][GROUP_MAX-1:0][GROUP_MAX-1:0] member_before;
 
-  turn_t                 proto_turn_q;
-  turn_t                 coh_turn_q;
-  turn_t                 axi_turn_q;
-  turn_t                 proto_turn_d;
-  turn_t                 coh_turn_d;
-  turn_t                 axi_turn_d;
-
-  logic  [GROUP_MAX-1:0] proto_request;
-  logic  [GROUP_MAX-1:0] proto_eligible;
-  logic  [GROUP_MAX-1:0] coh_request;
-  logic  [GROUP_MAX-1:0] coh_eligible;
-  logic  [GROUP_MAX-1:0] axi_request;
-  logic  [GROUP_MAX-1:0] axi_eligible;
-  pick_t                 proto_lead;
-  pick_t                 proto_win;
-  pick_t                 coh_lead;
-  pick_t                 coh_win;
-  pick_t                 axi_lead;
-  pick_t                 axi_win;
-  logic  [   PROTOS-1:0] proto_pick;
-  logic  [   C_SRCS-1:0] coh_pick;
-  logic  [   A_SRCS-1:0] axi_pick;
-  logic  [ WEIGHT_W-1:0] proto_weight;
-  logic  [ WEIGHT_W-1:0] coh_weight;
-
-  // Gather requests and eligibility by group
-  assign coh_request = src_request[C_SRCS-1:0];
-  assign coh_eligible = src_eligible[C_SRCS-1:0];
-  assign axi_request = {1'b0, src_request[AXI_BASE+:A_SRCS]};
-  assign axi_eligible = {1'b0, src_eligible[AXI_BASE+:A_SRCS]};
-  assign proto_request = {1'b0, src_request[SRC_S_DAT], |axi_request, |coh_request};
-  assign proto_eligible = {1'b0, src_eligible[SRC_S_DAT], |axi_eligible, |coh_eligible};
-
-  // Rotate from each holder to the first requester and the first eligible
-  assign proto_lead = rotate_pick(proto_request, proto_turn_q.hold, PROTOS);
-  assign proto_win  = rotate_pick(proto_eligible, proto_turn_q.hold, PROTOS);
-  assign coh_lead   = rotate_pick(coh_request, coh_turn_q.hold, C_SRCS);
-  assign coh_win    = rotate_pick(coh_eligible, coh_turn_q.hold, C_SRCS);
-  assign axi_lead   = rotate_pick(axi_request, axi_turn_q.hold, A_SRCS);
-  assign axi_win    = rotate_pick(axi_eligible, axi_turn_q.hold, A_SRCS);
-
+  // Gather requests, sent messages and weights by group
   always_comb begin
-    proto_pick = '0;
-    coh_pick   = '0;
-    axi_pick   = '0;
-    for (int unsigned index = 0; index < GROUP_MAX; index++) begin
-      if (index < PROTOS) begin
-        proto_pick[index] = proto_win.found && (proto_win.index == IDX_W'(index));
+    req    = '0;
+    num    = '0;
+    weight = '0;
+    for (int unsigned source = 0; source < SRCS; source++) begin
+      int unsigned proto;
+      int unsigned member;
+      proto  = src_proto(source);
+      member = src_member(source);
+      req[G_PROTO][proto] |= src_request[source];
+      num[G_PROTO][proto] += NUM_W'(src_taken[source][0]) + NUM_W'(src_taken[source][1]);
+      if (proto == PROTO_COH) begin
+        req[G_COH][member] = src_request[source];
+        num[G_COH][member] = NUM_W'(src_taken[source][0]) + NUM_W'(src_taken[source][1]);
       end
-      if (index < C_SRCS) begin
-        coh_pick[index] = coh_win.found && (coh_win.index == IDX_W'(index));
+      if (proto == PROTO_AXI) begin
+        req[G_AXI][member] = src_request[source];
+        num[G_AXI][member] = NUM_W'(src_taken[source][0]) + NUM_W'(src_taken[source][1]);
       end
-      if (index < A_SRCS) begin
-        axi_pick[index] = axi_win.found && (axi_win.index == IDX_W'(index));
+    end
+    for (int unsigned member = 0; member < GROUP_MAX; member++) begin
+      if (member < PROTOS) begin
+        weight[G_PROTO][member] = (cfg_weight_proto[member] == '0) ? WEIGHT_W'(1) : cfg_weight_proto[member];
+      end
+      if (member < C_SRCS) begin
+        weight[G_COH][member] = (cfg_weight_coh[member] == '0) ? WEIGHT_W'(1) : cfg_weight_coh[member];
+      end
+      if (member < AXI_SRCS) begin
+        weight[G_AXI][member] = WEIGHT_W'(1);
       end
     end
   end
 
-  assign take_winner = {
-    proto_pick[PROTO_STR],
-    axi_pick & {A_SRCS{proto_pick[PROTO_AXI]}},
-    coh_pick & {C_SRCS{proto_pick[PROTO_COH]}}
-  };
+  // Order each group from the registered balances and pointer
+  for (genvar group = 0; group < GROUPS; group++) begin : g_order
+    logic [GROUP_MAX-1:0][IDX_W:0] key;
 
-  // Look up the weights of the groups' first requesters
-  always_comb begin
-    case (proto_lead.index)
-      IDX_W'(PROTO_AXI): proto_weight = cfg_weight_proto[PROTO_AXI];
-      IDX_W'(PROTO_STR): proto_weight = cfg_weight_proto[PROTO_STR];
-      default:           proto_weight = cfg_weight_proto[PROTO_COH];
-    endcase
+    always_comb begin
+      for (int unsigned member = 0; member < GROUP_MAX; member++) begin
+        logic [IDX_W:0] turn;
+        turn = (IDX_W + 1)'(member) - (IDX_W + 1)'(ptr_q[group]);
+        if (turn[IDX_W]) begin
+          turn = turn + (IDX_W + 1)'(GROUP_SIZE[group]);
+        end
+        key[member] = {bal_q[group][member] <= 0, turn[IDX_W-1:0]};
+      end
+      for (int unsigned member = 0; member < GROUP_MAX; member++) begin
+        for (int unsigned other = 0; other < GROUP_MAX; other++) begin
+          member_before[group][member][other] = (member < GROUP_SIZE[group]) &&
+              (other < GROUP_SIZE[group]) && (key[other] < key[member]);
+        end
+      end
+    end
   end
 
-  assign coh_weight = cfg_weight_coh[coh_lead.index];
-
-  // Advance the turns of the groups that took part in this take
+  // Put each source behind the sources of earlier protocols and earlier members of its own
   always_comb begin
-    proto_turn_d = proto_turn_q;
-    coh_turn_d   = coh_turn_q;
-    axi_turn_d   = axi_turn_q;
-    if (proto_win.found && proto_lead.found) begin
-      proto_turn_d = advance(proto_turn_q, proto_lead.index, proto_win.index, proto_weight, PROTOS);
+    for (int unsigned source = 0; source < SRCS; source++) begin
+      for (int unsigned other = 0; other < SRCS; other++) begin
+        if (src_proto(other) != src_proto(source)) begin
+          src_before[source][other] = member_before[G_PROTO][src_proto(source)][src_proto(other)];
+        end else if (src_proto(source) == PROTO_COH) begin
+          src_before[source][other] = member_before[G_COH][src_member(source)][src_member(other)];
+        end else if (src_proto(source) == PROTO_AXI) begin
+          src_before[source][other] = member_before[G_AXI][src_member(source)][src_member(other)];
+        end else begin
+          src_before[source][other] = 1'b0;
+        end
+      end
     end
-    if (proto_pick[PROTO_COH] && coh_lead.found) begin
-      coh_turn_d = advance(coh_turn_q, coh_lead.index, coh_win.index, coh_weight, C_SRCS);
-    end
-    if (proto_pick[PROTO_AXI] && axi_lead.found) begin
-      axi_turn_d = advance(axi_turn_q, axi_lead.index, axi_win.index, WEIGHT_W'(1), A_SRCS);
+  end
+
+  // Charge last cycle's messages and refill a group whose requesters have all spent their balance. The
+  // charge lags the take by one cycle to keep the balances off the take path.
+  always_comb begin
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      logic refill;
+      refill = 1'b1;
+      for (int unsigned member = 0; member < GROUP_MAX; member++) begin
+        bal_t charged;
+        charged = bal_q[group][member] - bal_t'({1'b0, num_q[group][member]});
+        bal_d[group][member] = (charged < BAL_FLOOR) ? BAL_FLOOR : charged;
+        if (req_q[group][member] && (bal_d[group][member] > 0)) begin
+          refill = 1'b0;
+        end
+      end
+      ptr_d[group] = ptr_q[group];
+      for (int unsigned member = 0; member < GROUP_MAX; member++) begin
+        bal_t filled;
+        bal_t limit;
+        limit  = bal_t'({1'b0, weight[group][member]});
+        filled = bal_d[group][member] + limit;
+        if (refill) begin
+          bal_d[group][member] = (filled > limit) ? limit : filled;
+        end
+      end
+      if (refill) begin
+        ptr_d[group] = (32'(ptr_q[group]) == GROUP_SIZE[group] - 1) ? '0 : ptr_q[group] + IDX_W'(1);
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      proto_turn_q <= '0;
-      coh_turn_q   <= '0;
-      axi_turn_q   <= '0;
+      bal_q <= '0;
+      ptr_q <= '0;
+      req_q <= '0;
+      num_q <= '0;
     end else if (lsm_pk_flush) begin
-      proto_turn_q <= '0;
-      coh_turn_q   <= '0;
-      axi_turn_q   <= '0;
+      bal_q <= '0;
+      ptr_q <= '0;
+      req_q <= '0;
+      num_q <= '0;
     end else if (lsm_tx_adv) begin
-      proto_turn_q <= proto_turn_d;
-      coh_turn_q   <= coh_turn_d;
-      axi_turn_q   <= axi_turn_d;
+      bal_q <= bal_d;
+      ptr_q <= ptr_d;
+      req_q <= req;
+      num_q <= num;
     end
   end
 

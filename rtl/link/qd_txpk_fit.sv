@@ -1,95 +1,154 @@
-// Packer slot placement
+// Packer take and fit
 
 module qd_txpk_fit
   import qd_pkg::*;
-#(
-    parameter int unsigned POS_W   = 6,
-    parameter int unsigned HPOS_W  = 5,
-    parameter int unsigned DSLOT_W = 5,
-    parameter int unsigned OWE_W   = 2
-) (
-    input  logic [POS_W-1:0]              base_pos,
-    input  logic [OWE_W-1:0]              base_owe,
-    input  logic [      1:0]              msg_full,
-    input  logic [      1:0]              msg_line,
-    input  logic [      1:0]              msg_ext,
-    output logic [      1:0]              lane_fit,
-    output logic [      1:0][ HPOS_W-1:0] lane_hdr,
-    output logic [      1:0][DSLOT_W-1:0] lane_dslot,
-    output logic [      1:0][  POS_W-1:0] lane_pos,
-    output logic [      1:0][  OWE_W-1:0] lane_owe
+  import qd_txpk_pkg::*;
+(
+    input  logic [  SRCS-1:0][      1:0] src_valid,
+    input  logic [  SRCS-1:0][      1:0] src_line,
+    input  logic [  SRCS-1:0][      1:0] src_ext,
+    input  logic [ POOLS-1:0][CRD_W-1:0] crd_credit,
+    input  logic [  SRCS-1:0][CNT_W-1:0] base_count,
+    input  logic [USED_W-1:0]            base_used,
+    input  logic                         base_line,
+    input  logic                         base_single,
+    input  logic [  SRCS-1:0][ SRCS-1:0] src_before,
+    output logic [  SRCS-1:0]            src_request,
+    output logic [  SRCS-1:0][      1:0] src_take,
+    output logic [USED_W-1:0]            take_used,
+    output logic                         take_line
 );
 
-  // Positions count half-slots. Data slots of the lines announced in a slot follow that slot as soon as it
-  // closes, so the state is the next free half-slot and the lines the open slot still owes.
-  localparam logic [POS_W-1:0] FLIT_HALVES = POS_W'(2 * SLOTS);
-  localparam logic [POS_W-1:0] LINE_HALVES = POS_W'(2 * LINE_SLOTS);
-  localparam logic [POS_W-1:0] LAST_FIRST_LINE = POS_W'(SLOTS - 1 - LINE_SLOTS);
+  // Every source that has credit and room in the frame asks for its lane 0, or for both lanes. A source gets
+  // what it asks for when that fits behind what every earlier source asks for, where an earlier source that
+  // could not fit even alone is left out. The sum of the requests is an upper bound of what is taken, so no
+  // second pass is needed and the take is one adder tree deep. A head that does not fit holds back the later
+  // sources of its own protocol, which would otherwise spend the protocol's turn and starve it.
+  localparam int unsigned SUM_W = 8;
 
-  typedef struct packed {
-    logic               fit;
-    logic [HPOS_W-1:0]  hdr;
-    logic [DSLOT_W-1:0] dslot;
-    logic [POS_W-1:0]   pos;
-    logic [OWE_W-1:0]   owe;
-  } place_t;
+  logic [ SRCS-1:0][COST_W-1:0] cost_one;
+  logic [ SRCS-1:0][COST_W-1:0] cost_two;
+  logic [ SRCS-1:0]             line_one;
+  logic [ SRCS-1:0]             line_two;
+  logic [ SRCS-1:0]             want_one;
+  logic [ SRCS-1:0]             want_two;
+  logic [ SRCS-1:0]             alone_one;
+  logic [ SRCS-1:0]             alone_two;
+  logic [ SRCS-1:0][ SUM_W-1:0] demand;
+  logic [ SRCS-1:0]             demand_line;
+  logic [ SRCS-1:0][ SUM_W-1:0] ahead;
+  logic [ SRCS-1:0]             ahead_line;
+  logic [ SRCS-1:0]             single;
+  logic [ SRCS-1:0]             held_back;
+  logic [SUM_W-1:0]             room_flat;
+  logic [SUM_W-1:0]             room_line;
 
-  function automatic place_t place(logic [POS_W-1:0] pos, logic [OWE_W-1:0] owe, logic full,
-                                   logic line, logic ext);
-    place_t             result;
-    logic   [POS_W-1:0] slot_pos;
-    logic   [POS_W-1:0] next_pos;
-    logic   [OWE_W-1:0] next_owe;
+  assign room_line = SUM_W'(STRADDLE_HALVES) - SUM_W'(base_used);
+  assign room_flat = base_line ? room_line : SUM_W'(FLIT_HALVES) - SUM_W'(base_used);
 
-    result = '0;
-    if (!full) begin
-      // Put a half message in the next free half
-      result.hdr = pos[HPOS_W-1:0];
-      result.dslot = DSLOT_W'(pos[POS_W-1:1]) + DSLOT_W'(1) + DSLOT_W'(owe) * DSLOT_W'(LINE_SLOTS);
-      // Keep the first of two lines in one slot complete, so at most one line runs past the flit
-      result.fit = (pos < FLIT_HALVES) &&
-          !(line && (owe != '0) && (POS_W'(pos[POS_W-1:1]) > LAST_FIRST_LINE));
-      next_pos = pos + POS_W'(1);
-      next_owe = owe + OWE_W'(line);
-      if (pos[0]) begin
-        result.pos = next_pos + POS_W'(next_owe) * LINE_HALVES;
-        result.owe = '0;
-      end else begin
-        result.pos = next_pos;
-        result.owe = next_owe;
-      end
-    end else begin
-      // Put a full message on a slot boundary, closing an open slot first
-      slot_pos   = pos[0] ? (pos + POS_W'(1) + POS_W'(owe) * LINE_HALVES) : pos;
-      result.hdr = slot_pos[HPOS_W-1:0];
-      if (ext) begin
-        result.fit   = slot_pos < (FLIT_HALVES - POS_W'(2));
-        result.dslot = DSLOT_W'(slot_pos[POS_W-1:1]) + DSLOT_W'(2);
-        result.pos   = slot_pos + POS_W'(3);
-        result.owe   = OWE_W'(line);
-      end else begin
-        result.fit   = slot_pos < FLIT_HALVES;
-        result.dslot = DSLOT_W'(slot_pos[POS_W-1:1]) + DSLOT_W'(1);
-        result.pos   = slot_pos + POS_W'(2) + (line ? LINE_HALVES : '0);
-        result.owe   = '0;
-      end
+  // Size, credit and class room of each source
+  for (genvar source = 0; source < SRCS; source++) begin : g_src
+    logic [CRD_W-1:0] head_credit;
+    logic             credit_one;
+    logic             credit_two;
+    logic [      1:0] ext;
+
+    assign ext = SRC_FULL[source] ? src_ext[source] : 2'b00;
+    assign cost_one[source] = msg_cost(SRC_FULL[source], src_line[source][0], ext[0]);
+    assign cost_two[source] = cost_one[source] + msg_cost(
+        SRC_FULL[source], src_line[source][1], ext[1]
+    );
+    assign line_one[source] = src_line[source][0];
+    assign line_two[source] = src_line[source][0] || src_line[source][1];
+
+    assign head_credit = crd_credit[SRC_POOL[source]];
+    if (SRC_WD[source]) begin : g_wd
+      logic [CRD_W-1:0] line_credit;
+      logic [      1:0] lines_wanted;
+
+      assign line_credit  = crd_credit[src_line_pool(source)];
+      assign lines_wanted = 2'(src_line[source][0]) + 2'(src_line[source][1]);
+      assign credit_one   = (head_credit != '0) && (!src_line[source][0] || (line_credit != '0));
+      assign credit_two   = (head_credit > CRD_W'(1)) && (CRD_W'(lines_wanted) <= line_credit);
+    end else begin : g_plain
+      assign credit_one = (head_credit != '0);
+      assign credit_two = (head_credit > CRD_W'(1));
     end
-    return result;
-  endfunction
 
-  place_t first;
-  place_t second;
+    assign want_one[source] = src_valid[source][0] && credit_one && (base_count[source] < CNT_W'(ENTRIES));
+    assign want_two[source] = want_one[source] && src_valid[source][1] && credit_two &&
+        (base_count[source] < CNT_W'(ENTRIES - 1)) && !base_single;
+    assign src_request[source] = want_one[source];
 
-  // Place lane 0, then lane 1 behind it
-  always_comb begin
-    first  = place(base_pos, base_owe, msg_full[0], msg_line[0], msg_ext[0]);
-    second = place(first.pos, first.owe, msg_full[1], msg_line[1], msg_ext[1]);
+    // Ask for what fits in the room alone
+    assign alone_one[source] = want_one[source] &&
+        (SUM_W'(cost_one[source]) <= (line_one[source] ? room_line : room_flat));
+    assign alone_two[source] = want_two[source] &&
+        (SUM_W'(cost_two[source]) <= (line_two[source] ? room_line : room_flat));
+    assign demand[source] = alone_two[source] ? SUM_W'(cost_two[source]) :
+        (alone_one[source] ? SUM_W'(cost_one[source]) : '0);
+    assign demand_line[source] = alone_two[source] ? line_two[source] : (alone_one[source] && line_one[source]);
   end
 
-  assign lane_fit   = {second.fit && first.fit, first.fit};
-  assign lane_hdr   = {second.hdr, first.hdr};
-  assign lane_dslot = {second.dslot, first.dslot};
-  assign lane_pos   = {second.pos, first.pos};
-  assign lane_owe   = {second.owe, first.owe};
+  // Sum the demands of the earlier sources
+  always_comb begin
+    for (int unsigned source = 0; source < SRCS; source++) begin
+      ahead[source] = '0;
+      ahead_line[source] = 1'b0;
+      held_back[source] = 1'b0;
+      for (int unsigned other = 0; other < SRCS; other++) begin
+        if (src_before[source][other]) begin
+          ahead[source] = ahead[source] + demand[other];
+          ahead_line[source] = ahead_line[source] || demand_line[other];
+          if ((src_proto(other) == src_proto(source)) && want_one[other] && !alone_one[other]) begin
+            held_back[source] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // An empty frame in a plan cycle goes out at once with the first requester's lane 0
+  always_comb begin
+    for (int unsigned source = 0; source < SRCS; source++) begin
+      single[source] = want_one[source];
+      for (int unsigned other = 0; other < SRCS; other++) begin
+        if (src_before[source][other] && want_one[other]) begin
+          single[source] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Take what fits behind the earlier demands
+  always_comb begin
+    take_used = '0;
+    take_line = 1'b0;
+    for (int unsigned source = 0; source < SRCS; source++) begin
+      logic [SUM_W-1:0] end_one;
+      logic [SUM_W-1:0] end_two;
+      logic             fit_one;
+      logic             fit_two;
+
+      end_one = ahead[source] + SUM_W'(cost_one[source]);
+      end_two = ahead[source] + SUM_W'(cost_two[source]);
+      fit_one = end_one <= ((ahead_line[source] || line_one[source]) ? room_line : room_flat);
+      fit_two = end_two <= ((ahead_line[source] || line_two[source]) ? room_line : room_flat);
+      if (base_single) begin
+        src_take[source] = {1'b0, single[source]};
+      end else begin
+        src_take[source][1] = alone_two[source] && fit_two && !held_back[source];
+        src_take[source][0] = ((alone_two[source] && fit_two) || (alone_one[source] && fit_one)) &&
+            !held_back[source];
+      end
+      if (src_take[source][1]) begin
+        take_used = take_used + USED_W'(cost_two[source]);
+        take_line = take_line || line_two[source];
+      end else if (src_take[source][0]) begin
+        take_used = take_used + USED_W'(cost_one[source]);
+        take_line = take_line || line_one[source];
+      end
+    end
+  end
 
 endmodule

@@ -275,12 +275,10 @@ class Bench {
 
   void check_pops(uint32_t pops, uint32_t debits, bool adv, bool flush) {
     int expect_debit[kPools] = {};
-    int popping = 0;
     for (int s = 0; s < kSources; s++) {
       bool lane0 = (pops >> (2 * s)) & 1;
       bool lane1 = (pops >> (2 * s + 1)) & 1;
       if (!lane0 && !lane1) continue;
-      popping++;
       rep_.check(!lane1 || lane0, cycle_, "source %d pops lane 1 without lane 0", s);
       rep_.check(static_cast<int>(queue_[s].size()) >= (lane1 ? 2 : 1), cycle_, "source %d pops an empty lane", s);
       rep_.check(adv && !flush, cycle_, "pop outside an advancing cycle");
@@ -290,7 +288,6 @@ class Bench {
         if (kind_line_pool(m.kind) >= 0) expect_debit[kind_line_pool(m.kind)]++;
       }
     }
-    rep_.check(popping <= 1, cycle_, "%d sources popped in one cycle", popping);
     for (int p = 0; p < kPools; p++) {
       int debit = static_cast<int>((debits >> (kDebitBits * p)) & 7);
       rep_.check(debit == expect_debit[p], cycle_, "pool %d debit %d, pops need %d", p, debit, expect_debit[p]);

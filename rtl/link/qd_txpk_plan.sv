@@ -1,0 +1,155 @@
+// Packer slot plan
+
+module qd_txpk_plan
+  import qd_pkg::*;
+  import qd_txpk_pkg::*;
+(
+    input  logic       [      SRCS-1:0][CNT_W-1:0] frame_count,
+    input  logic       [   ENTRIES-1:0]            frame_ext,
+    input  logic       [   CARRY_W-1:0]            frame_carry,
+    input  logic       [LINE_CNT_W-1:0]            frame_lines,
+    input  logic       [     LINES-1:0][KEY_W-1:0] frame_key,
+    output qd_pk_sel_t [     SLOTS-1:0]            plan_sel,
+    output logic       [     SLOTS-1:0]            plan_map,
+    output logic       [LINE_IDX_W-1:0]            plan_last
+);
+
+  // The layout is fixed by the frame's counts: the continued line, the full-slot messages by source with
+  // each mask in the slot after its request, the half-slot messages by source, then the data slots of the
+  // announced lines in the order of their headers.
+  localparam int unsigned POS_W = 6;
+
+  logic [ENTRIES-1:0][     POS_W-1:0] req_slot;
+  logic [ENTRIES-1:0]                 req_ext;
+  logic [FULL_SRCS:0][     POS_W-1:0] full_base;
+  logic [HALF_SRCS:0][     POS_W-1:0] half_base;
+  logic [  POS_W-1:0]                 data_base;
+  logic [  LINES-1:0][LINE_IDX_W-1:0] line_rank;
+  logic [  LINES-1:0][LINE_IDX_W-1:0] rank_line;
+  logic [  LINES-1:0]                 line_live;
+
+  // Lay out the requests and their masks
+  always_comb begin
+    logic [POS_W-1:0] next;
+    next = POS_W'(frame_carry);
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      req_ext[entry] = frame_ext[entry] && (CNT_W'(entry) < frame_count[SRC_MASKED]);
+      req_slot[entry] = next;
+      next = next + POS_W'(1) + POS_W'(req_ext[entry]);
+    end
+  end
+
+  // Find where each source's run starts
+  always_comb begin
+    logic [POS_W-1:0] next;
+    next = POS_W'(frame_carry);
+    full_base[0] = next;
+    for (int unsigned index = 0; index < FULL_SRCS; index++) begin
+      next = next + POS_W'(frame_count[FULL_ORDER[index]]);
+      if (FULL_ORDER[index] == SRC_MASKED) begin
+        for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+          next = next + POS_W'(req_ext[entry]);
+        end
+      end
+      full_base[index+1] = next;
+    end
+    next = {next[POS_W-2:0], 1'b0};
+    half_base[0] = next;
+    for (int unsigned index = 0; index < HALF_SRCS; index++) begin
+      next = next + POS_W'(frame_count[HALF_ORDER[index]]);
+      half_base[index+1] = next;
+    end
+    data_base = (next + POS_W'(1)) >> 1;
+  end
+
+  // Rank the lines by the layout place of their headers
+  always_comb begin
+    for (int unsigned line = 0; line < LINES; line++) begin
+      line_live[line] = LINE_CNT_W'(line) < frame_lines;
+      line_rank[line] = '0;
+      for (int unsigned other = 0; other < LINES; other++) begin
+        if ((LINE_CNT_W'(other) < frame_lines) && (frame_key[other] < frame_key[line])) begin
+          line_rank[line] = line_rank[line] + LINE_IDX_W'(1);
+        end
+      end
+    end
+    for (int unsigned rank = 0; rank < LINES; rank++) begin
+      rank_line[rank] = '0;
+      for (int unsigned line = 0; line < LINES; line++) begin
+        if (line_live[line] && (line_rank[line] == LINE_IDX_W'(rank))) begin
+          rank_line[rank] = LINE_IDX_W'(line);
+        end
+      end
+    end
+    plan_last = rank_line[LINE_IDX_W'(frame_lines-LINE_CNT_W'(1))];
+  end
+
+  // Choose the content of each slot
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      logic [POS_W-1:0] pos;
+      logic [POS_W-1:0] low;
+      logic [POS_W-1:0] high;
+      logic [POS_W-1:0] offset;
+
+      pos = POS_W'(slot);
+      low = POS_W'(2 * slot);
+      high = POS_W'(2 * slot + 1);
+      plan_sel[slot] = '0;
+
+      // Data slots
+      if (pos < POS_W'(frame_carry)) begin
+        plan_sel[slot].kind = SEL_CARRY;
+        plan_sel[slot].gran = GRAN_W'(pos + POS_W'(LINE_SLOTS) - POS_W'(frame_carry));
+      end
+      offset = pos - data_base;
+      if ((pos >= data_base) && (offset < POS_W'(LINE_SLOTS) * POS_W'(frame_lines))) begin
+        plan_sel[slot].kind = SEL_LINE;
+        plan_sel[slot].line = rank_line[offset[LINE_IDX_W+GRAN_W-1:GRAN_W]];
+        plan_sel[slot].gran = offset[GRAN_W-1:0];
+      end
+
+      // Full-slot messages and masks
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (CNT_W'(entry) < frame_count[SRC_MASKED]) begin
+          if (pos == req_slot[entry]) begin
+            plan_sel[slot].kind = SEL_FULL;
+            plan_sel[slot].src  = SRC_W'(SRC_MASKED);
+            plan_sel[slot].ent  = ENT_W'(entry);
+          end
+          if (req_ext[entry] && (pos == req_slot[entry] + POS_W'(1))) begin
+            plan_sel[slot].kind = SEL_MASK;
+            plan_sel[slot].ent  = ENT_W'(entry);
+          end
+        end
+      end
+      for (int unsigned index = 1; index < FULL_SRCS; index++) begin
+        offset = pos - full_base[index];
+        if ((pos >= full_base[index]) && (pos < full_base[index+1])) begin
+          plan_sel[slot].kind = SEL_FULL;
+          plan_sel[slot].src  = SRC_W'(FULL_ORDER[index]);
+          plan_sel[slot].ent  = offset[ENT_W-1:0];
+        end
+      end
+
+      // Half-slot messages
+      for (int unsigned index = 0; index < HALF_SRCS; index++) begin
+        offset = low - half_base[index];
+        if ((low >= half_base[index]) && (low < half_base[index+1])) begin
+          plan_sel[slot].kind = SEL_HALF;
+          plan_sel[slot].src  = SRC_W'(HALF_ORDER[index]);
+          plan_sel[slot].ent  = offset[ENT_W-1:0];
+        end
+        offset = high - half_base[index];
+        if ((high >= half_base[index]) && (high < half_base[index+1])) begin
+          plan_sel[slot].hi_valid = 1'b1;
+          plan_sel[slot].hi_src   = SRC_W'(HALF_ORDER[index]);
+          plan_sel[slot].hi_ent   = offset[ENT_W-1:0];
+        end
+      end
+
+      plan_map[slot] = (plan_sel[slot].kind == SEL_CARRY) || (plan_sel[slot].kind == SEL_LINE);
+    end
+  end
+
+endmodule
