@@ -47,6 +47,7 @@ struct Config {
   long starve_bound = 0;
   long measure_from = -1;
   bool idle_latency = false;
+  unsigned fill_pools = 0;  // pools whose flits must carry four each, or fill the flit
 };
 
 struct Stats {
@@ -62,6 +63,11 @@ struct Stats {
   long latency_count[2] = {};
   long delivered[kSources] = {};
   long cover[kCoverPoints] = {};
+  long fill_flits = 0;
+  long fill_ok = 0;
+  long fill_halves = 0;
+  long fill_msgs = 0;
+  long fill_four = 0;
 };
 
 class Bench {
@@ -88,6 +94,7 @@ class Bench {
       bool grant = draining || (hold == 0 && chance(cfg_.grant));
       if (cfg_.idle_latency && !draining) idle_arrivals(n);
       step(grant, flush, draining);
+      measuring_ = cfg_.measure_from >= 0 && n >= cfg_.measure_from && n < cfg_.cycles - drain_cycles();
       if (n == cfg_.measure_from) {
         base_flits_ = reader_.flits;
         base_lines_ = reader_.lines;
@@ -139,6 +146,12 @@ class Bench {
   long lat_min_[2] = {1 << 30, 1 << 30};
   long lat_count_[2] = {};
   long idle_next_ = 0;
+  bool measuring_ = false;
+  long fill_flits_ = 0;
+  long fill_ok_ = 0;
+  long fill_halves_ = 0;
+  long fill_msgs_ = 0;
+  long fill_four_ = 0;
   int errors_before_ = 0;
   int idle_kind_ = 0;
 
@@ -331,6 +344,7 @@ class Bench {
     std::deque<Msg> heads[kSources];
     for (int s = 0; s < kSources; s++) heads[s] = reader_.expected[s];
     reader_.read(half0_, out, half0_cycle_, rep_);
+    if (measuring_ && cfg_.fill_pools != 0) count_fill();
 
     // Waiting and latency of the heads this flit carried
     for (int s = 0; s < kSources; s++) {
@@ -347,6 +361,24 @@ class Bench {
       }
     }
     (void)before;
+  }
+
+  // A flit of backlogged small messages holds four of each class, or leaves at most one slot free
+  void count_fill() {
+    bool four = true;
+    int msgs = 0;
+    for (int p = 0; p < kPools; p++) {
+      msgs += reader_.last_class[p];
+      if ((cfg_.fill_pools >> p) & 1) four = four && reader_.last_class[p] == kClassMax;
+    }
+    bool full = reader_.last_halves >= 2 * kSlots - 2;
+    fill_flits_++;
+    fill_halves_ += reader_.last_halves;
+    fill_msgs_ += msgs;
+    if (four) fill_four_++;
+    if (four || full) fill_ok_++;
+    rep_.check(four || full, cycle_, "flit with %d messages in %d half-slots, neither four of each class nor full", msgs,
+               reader_.last_halves);
   }
 
   void apply_pops(uint32_t pops) {
@@ -449,6 +481,11 @@ class Bench {
       stats.delivered[s] = reader_.delivered[s];
     }
     for (int point = 0; point < kCoverPoints; point++) stats.cover[point] = reader_.cover[point];
+    stats.fill_flits = fill_flits_;
+    stats.fill_ok = fill_ok_;
+    stats.fill_halves = fill_halves_;
+    stats.fill_msgs = fill_msgs_;
+    stats.fill_four = fill_four_;
     for (int p = 0; p < 2; p++) {
       stats.latency_max[p] = lat_max_[p];
       stats.latency_min[p] = lat_min_[p];
@@ -634,31 +671,101 @@ int main(int argc, char** argv) {
     tally.add(c.name, c.seed, rep, extra);
   }
 
-  // Shares follow the weights when every head fits
-  {
+  // Backlogged small messages of every class fill the flit, four of each class up to fourteen slots
+  struct FillCase {
+    const char* name;
+    uint64_t seed;
+    std::vector<int> sources;
+  };
+  for (const FillCase& fc : {FillCase{"fill_coherent", 16, {0, 1, 2}}, FillCase{"fill_all", 17, {0, 1, 2, 4, 5}}}) {
     Config c;
-    c.name = "weights";
-    c.seed = 14;
-    c.cycles = 20000;
-    for (int s : {0, 1, 2, 4, 5}) c.saturate[s] = true;
+    c.name = fc.name;
+    c.seed = fc.seed;
+    c.cycles = 8000;
     c.wreq = 0.0;
     c.awreq = 0.0;
-    c.weight_proto = 0x013;  // coherent 3, AXI 1
-    c.weight_coh = 0x0421;   // REQ 1, SNP 2, RSP 4
+    c.measure_from = 500;
+    for (int s : fc.sources) {
+      c.saturate[s] = true;
+      c.fill_pools |= 1u << kind_pool(s == 0 ? kMkCReq : (s == 1 ? kMkCSnp : (s == 2 ? kMkCRsp : (s == 4 ? kMkARreq : kMkARsp))));
+    }
+    Stats st;
+    Bench bench(context.get(), c);
+    Report rep = bench.run(st);
+    rep.check(st.fill_flits > 1000, 0, "only %ld flits measured", st.fill_flits);
+    double msgs = st.fill_flits ? static_cast<double>(st.fill_msgs) / st.fill_flits : 0;
+    double slots = st.fill_flits ? static_cast<double>(st.fill_halves) / (2.0 * st.fill_flits) : 0;
+    std::snprintf(extra, sizeof(extra), "  %.2f messages and %.2f slots a flit, %ld of %ld flits with four of each class",
+                  msgs, slots, st.fill_four, st.fill_flits);
+    tally.add(c.name, c.seed, rep, extra);
+  }
+
+  // Protocol shares follow the weights when lines contend for the flit
+  {
+    Config c;
+    c.name = "weights_proto";
+    c.seed = 14;
+    c.cycles = 20000;
+    for (int s : {3, 4, 6, 7}) c.saturate[s] = true;
+    c.awreq = 1.0;
+    c.weight_proto = 0x124;  // coherent 4, AXI 2, stream 1
+    Stats st;
+    Bench bench(context.get(), c);
+    Report rep = bench.run(st);
+    double coh = static_cast<double>(st.delivered[3]);
+    double axi = static_cast<double>(st.delivered[4] + st.delivered[6]);
+    double str = static_cast<double>(st.delivered[7]);
+    auto near = [](double value, double target) { return value > 0.9 * target && value < 1.1 * target; };
+    rep.check(str > 0 && near(coh / str, 4.0) && near(axi / str, 2.0), 0,
+              "coherent, AXI and stream shares %.0f:%.0f:%.0f, weights give 4:2:1", coh, axi, str);
+    rep.check(st.delivered[6] > 0 && near(st.delivered[4] / static_cast<double>(st.delivered[6]), 1.0), 0,
+              "AXI shares %ld:%ld, expected equal", st.delivered[4], st.delivered[6]);
+    std::snprintf(extra, sizeof(extra), "  lines %ld | %ld %ld | %ld (weights 4 | 2 | 1)", st.delivered[3],
+                  st.delivered[4], st.delivered[6], st.delivered[7]);
+    tally.add(c.name, c.seed, rep, extra);
+  }
+
+  // Coherent channel shares follow their weights
+  {
+    Config c;
+    c.name = "weights_coh";
+    c.seed = 18;
+    c.cycles = 20000;
+    for (int s : {0, 1, 3}) c.saturate[s] = true;
+    c.wreq = 1.0;
+    c.partial = 0.0;
+    c.weight_coh = 0x3021;  // REQ 1, SNP 2, DAT 3
     Stats st;
     Bench bench(context.get(), c);
     Report rep = bench.run(st);
     double req = static_cast<double>(st.delivered[0]);
-    double coh = req + static_cast<double>(st.delivered[1] + st.delivered[2]);
-    double axi = static_cast<double>(st.delivered[4] + st.delivered[5]);
     auto near = [](double value, double target) { return value > 0.9 * target && value < 1.1 * target; };
-    rep.check(axi > 0 && near(coh / axi, 3.0), 0, "coherent to AXI %.2f, weights give 3", axi > 0 ? coh / axi : 0);
-    rep.check(req > 0 && near(st.delivered[1] / req, 2.0) && near(st.delivered[2] / req, 4.0), 0,
-              "coherent shares %ld:%ld:%ld, weights give 1:2:4", st.delivered[0], st.delivered[1], st.delivered[2]);
-    rep.check(st.delivered[5] > 0 && near(st.delivered[4] / static_cast<double>(st.delivered[5]), 1.0), 0,
-              "AXI shares %ld:%ld, expected equal", st.delivered[4], st.delivered[5]);
-    std::snprintf(extra, sizeof(extra), "  messages %ld %ld %ld | %ld %ld (weights 3: 1 2 4 | 1: 1 1)", st.delivered[0],
-                  st.delivered[1], st.delivered[2], st.delivered[4], st.delivered[5]);
+    rep.check(req > 0 && near(st.delivered[1] / req, 2.0) && near(st.delivered[3] / req, 3.0), 0,
+              "coherent shares %ld:%ld:%ld, weights give 1:2:3", st.delivered[0], st.delivered[1], st.delivered[3]);
+    std::snprintf(extra, sizeof(extra), "  messages %ld %ld %ld (weights 1 2 3)", st.delivered[0], st.delivered[1],
+                  st.delivered[3]);
+    tally.add(c.name, c.seed, rep, extra);
+  }
+
+  // Weight 1 beside weight 15 never starves
+  {
+    Config c;
+    c.name = "weight_one";
+    c.seed = 19;
+    c.cycles = 20000;
+    for (int s = 0; s < kSources; s++) c.saturate[s] = true;
+    c.wreq = 0.5;
+    c.partial = 0.5;
+    c.weight_proto = 0x1FF;  // stream 1
+    c.weight_coh = 0xF1FF;   // response 1
+    c.starve_bound = 200;
+    Stats st;
+    Bench bench(context.get(), c);
+    Report rep = bench.run(st);
+    rep.check(st.delivered[2] > 100 && st.delivered[7] > 100, 0, "weight-1 sources sent %ld and %ld", st.delivered[2],
+              st.delivered[7]);
+    int len = std::snprintf(extra, sizeof(extra), "  max wait");
+    for (int s = 0; s < kSources; s++) len += std::snprintf(extra + len, sizeof(extra) - len, " %ld", st.max_wait[s]);
     tally.add(c.name, c.seed, rep, extra);
   }
 

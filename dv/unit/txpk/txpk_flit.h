@@ -203,7 +203,6 @@ enum Cover {
   kCoverStraddle3,
   kCoverStraddle4,
   kCoverMask,
-  kCoverMaskShared,
   kCoverLinePair,
   kCoverHeaderLast,
   kCoverClassFull,
@@ -213,7 +212,7 @@ enum Cover {
 
 inline const char* cover_name(int point) {
   static const char* names[kCoverPoints] = {
-      "straddle 1", "straddle 2", "straddle 3", "straddle 4", "mask", "mask slot shared",
+      "straddle 1", "straddle 2", "straddle 3", "straddle 4", "mask",
       "two lines in a slot", "header in slot 13", "four of a class", "returns only"};
   return names[point];
 }
@@ -226,6 +225,9 @@ class FlitReader {
   std::function<void(const Msg&, long)> on_delivered;
   long flits = 0;
   long empty_flits = 0;
+  // Messages of each pool and half-slots in use in the last flit read
+  int last_class[kPools] = {};
+  int last_halves = 0;
   long delivered[kSources] = {};
   long lines = 0;
 
@@ -281,6 +283,7 @@ class FlitReader {
     }
 
     int class_count[kPools] = {};
+    int halves = 0;
     bool mask_next = false;
     Msg* mask_owner = nullptr;
     bool any_message = false;
@@ -289,6 +292,7 @@ class FlitReader {
       const uint8_t* slot = (s < kHalfSlots) ? half0 + 8 + 16 * s : half1 + 16 * (s - kHalfSlots);
       int tag = tag_of(half0, half1, s);
       if ((slot_map >> s) & 1) {
+        halves += 2;
         rep.check(!mask_next, cycle, "mask slot %d is a data slot", s);
         mask_next = false;
         if (pending_lines_.empty()) {
@@ -311,9 +315,9 @@ class FlitReader {
       rep.check(tag == 0, cycle, "tag of non-data slot %d not zero", s);
       if (mask_next) {
         mask_next = false;
+        halves += 2;
         rep.check(std::memcmp(slot, mask_owner->mask, 8) == 0, cycle, "mask in slot %d differs", s);
         cover[kCoverMask]++;
-        if ((slot[8] & 0xF) != 0) cover[kCoverMaskShared]++;
         read_half(slot + 8, s, 1, class_count, cycle, rep, any_message);
         continue;
       }
@@ -323,6 +327,7 @@ class FlitReader {
         if (!kind_known(kind)) continue;
         Msg* m = announce(slot, 16, kind, cycle, rep);
         any_message = true;
+        halves += 2;
         class_count[kind_pool(kind)]++;
         if (m != nullptr && kind == kMkCWreq && (slot[8] & 0x10)) {
           mask_next = true;
@@ -346,6 +351,9 @@ class FlitReader {
       rep.check(class_count[p] <= kClassMax, cycle, "%d messages of pool %d in one flit", class_count[p], p);
       if (class_count[p] == kClassMax) cover[kCoverClassFull]++;
     }
+    for (int p = 0; p < kPools; p++) last_class[p] = class_count[p];
+    last_halves = halves + half_messages_;
+    half_messages_ = 0;
     if (!any_message && owed == 0) {
       empty_flits++;
       cover[kCoverReturnsOnly]++;
@@ -359,6 +367,7 @@ class FlitReader {
   };
   std::deque<Line> pending_lines_;
   Msg partial_;
+  int half_messages_ = 0;
 
   static int tag_of(const uint8_t* half0, const uint8_t* half1, int s) {
     if (s < kHalfSlots) {
@@ -384,6 +393,7 @@ class FlitReader {
     if (!kind_known(kind) || kind_is_full(kind)) return;
     announce(half, 8, kind, cycle, rep);
     any_message = true;
+    half_messages_++;
     class_count[kind_pool(kind)]++;
   }
 
