@@ -22,8 +22,8 @@ module qd_txpk_chk
     input logic       [HALF_W-1:0]                            pk_rp_data_s3,
     // Frame state
     input logic                                               open_buf_q,
-    input logic       [USED_W-1:0]                            open_used_q,
-    input logic                                               open_line_q,
+    input logic       [USED_W-1:0]                            open_used,
+    input logic                                               open_line,
     input logic                                               open_busy_q,
     input logic       [       1:0][      SRCS-1:0][CNT_W-1:0] buf_count_q,
     input logic       [       1:0][   ENTRIES-1:0]            ent_ext_q,
@@ -284,7 +284,7 @@ module qd_txpk_chk
   // Keep the open frame within one flit, or one line's data slots past it
   a_open_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      open_used_q <= (open_line_q ? STRADDLE_HALVES : FLIT_HALVES));
+      open_used <= (open_line ? STRADDLE_HALVES : FLIT_HALVES));
 
   a_open_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -410,8 +410,8 @@ bind qd_txpk qd_txpk_chk u_qd_txpk_chk (
     .pk_rp_half1_s3    (pk_rp_half1_s3),
     .pk_rp_data_s3     (pk_rp_data_s3),
     .open_buf_q        (open_buf_q),
-    .open_used_q       (open_used_q),
-    .open_line_q       (open_line_q),
+    .open_used       (open_used),
+    .open_line       (open_line),
     .open_busy_q       (open_busy_q),
     .buf_count_q       (buf_count_q),
     .ent_ext_q         (ent_ext_q),

@@ -28,7 +28,8 @@ module qd_txpk
 
   // A flit is built in one of two frames. Every cycle each source whose heads fit is popped into the open
   // frame, which only counts the half-slots it uses. A plan cycle closes the open frame and lays out its
-  // slots from the registered counts, so the slot positions never wait for the take.
+  // slots from the registered counts, so the slot positions never wait for the take. Lines are staged for a
+  // cycle before they are written into the frame, so their write enables never wait for the take either.
   localparam int unsigned BUFS = 2;
   localparam int unsigned FRAME_HELD_W = HELD_W - 1;
   localparam int unsigned LANES = 2 * SRCS;
@@ -45,12 +46,31 @@ module qd_txpk
   logic       [      BUFS-1:0][   CARRY_W-1:0]                               buf_carry_in_q;
   logic       [      BUFS-1:0][   CARRY_W-1:0]                               buf_carry_out_q;
 
-  // Open frame
+  // Open frame, whose size is kept as a base and each source's last take
   logic                                                                      open_buf_q;
-  logic       [    USED_W-1:0]                                               open_used_q;
-  logic                                                                      open_line_q;
+  logic       [    USED_W-1:0]                                               used_base_q;
+  logic       [      SRCS-1:0][    COST_W-1:0]                               used_take_q;
+  logic                                                                      line_base_q;
+  logic       [      SRCS-1:0]                                               line_take_q;
   logic                                                                      open_busy_q;
   logic                                                                      closed_wait_q;
+  logic       [    USED_W-1:0]                                               open_used;
+  logic                                                                      open_line;
+
+  // Lines staged on their way into the frame
+  logic       [     LANES-1:0][    LINE_W-1:0]                               stage_data_q;
+  logic       [     LANES-1:0][    ATAG_W-1:0]                               stage_atag_q;
+  logic       [     LANES-1:0]                                               stage_line_q;
+  logic       [     LANES-1:0][LINE_CNT_W-1:0]                               stage_idx_q;
+  logic       [     LANES-1:0][     KEY_W-1:0]                               stage_key_q;
+  logic                                                                      stage_buf_q;
+  logic       [     LINES-1:0]                                               stage_hit;
+  logic       [     LINES-1:0][    LINE_W-1:0]                               stage_data;
+  logic       [     LINES-1:0][    ATAG_W-1:0]                               stage_atag;
+  logic       [     LINES-1:0][     KEY_W-1:0]                               stage_key;
+  logic       [      BUFS-1:0][     LINES-1:0][      LINE_W-1:0]             line_data;
+  logic       [      BUFS-1:0][     LINES-1:0][      ATAG_W-1:0]             line_atag;
+  logic       [      BUFS-1:0][     LINES-1:0][       KEY_W-1:0]             line_key;
 
   // Plan and image stages
   logic                                                                      plan_empty_q;
@@ -70,26 +90,30 @@ module qd_txpk
   // Take stage
   logic                                                                      plan_cycle;
   logic                                                                      take_enable;
+  logic                                                                      plan_take;
   logic                                                                      close_open;
   logic                                                                      take_single;
   logic                                                                      target_buf;
   logic       [   CARRY_W-1:0]                                               open_carry;
-  logic       [    USED_W-1:0]                                               base_used;
-  logic                                                                      base_line;
   logic       [      SRCS-1:0][     CNT_W-1:0]                               base_count;
   logic       [LINE_CNT_W-1:0]                                               base_lines;
 
   logic       [      SRCS-1:0][           1:0]                               src_line;
   logic       [      SRCS-1:0][           1:0]                               src_ext;
   logic       [      SRCS-1:0]                                               src_request;
+  logic       [      SRCS-1:0]                                               plan_request;
   logic       [      SRCS-1:0][      SRCS-1:0]                               src_before;
-  logic       [      SRCS-1:0][           1:0]                               fit_take;
-  logic       [    USED_W-1:0]                                               fit_used;
-  logic                                                                      fit_line;
+  logic       [      SRCS-1:0][           1:0]                               open_fit_take;
+  logic       [      SRCS-1:0][    COST_W-1:0]                               open_fit_cost;
+  logic       [      SRCS-1:0]                                               open_fit_line;
+  logic       [      SRCS-1:0][           1:0]                               plan_fit_take;
+  logic       [      SRCS-1:0][    COST_W-1:0]                               plan_fit_cost;
+  logic       [      SRCS-1:0]                                               plan_fit_line;
   logic       [      SRCS-1:0][           1:0]                               take;
+  logic       [      SRCS-1:0][    COST_W-1:0]                               take_cost;
+  logic       [      SRCS-1:0]                                               take_line;
   logic                                                                      take_any;
-  logic       [    USED_W-1:0]                                               take_used;
-  logic                                                                      take_line;
+  logic                                                                      single_any;
   logic       [      SRCS-1:0][     CNT_W-1:0]                               take_count;
   logic       [     LANES-1:0]                                               lane_line;
   logic       [     LANES-1:0][LINE_CNT_W-1:0]                               lane_line_idx;
@@ -115,21 +139,31 @@ module qd_txpk
   assign plan_cycle  = lsm_tx_adv && rp_pk_plan_s1 && !lsm_pk_flush;
   assign take_enable = lsm_tx_adv && !lsm_pk_flush;
 
-  // Choose the frame the take goes into. The advance and the flush are left out of the fit and the
-  // arbitration and gate only the take, because they arrive late and no state moves without them.
-  assign close_open  = rp_pk_plan_s1 && !closed_wait_q && open_busy_q;
-  assign take_single = rp_pk_plan_s1 && !closed_wait_q && !open_busy_q;
+  // Sum the open frame
+  always_comb begin
+    open_used = used_base_q;
+    for (int unsigned source = 0; source < SRCS; source++) begin
+      open_used = open_used + USED_W'(used_take_q[source]);
+    end
+  end
+
+  assign open_line   = line_base_q || (line_take_q != '0);
+  assign open_carry  = carry_of(open_used);
+
+  // Choose the frame the take goes into. Both takes are fitted, one into the open frame and one into a new
+  // frame, and the flit phase selects between them late. The advance and the flush also arrive late and
+  // gate only the take, because no state moves without them.
+  assign plan_take   = rp_pk_plan_s1 && !closed_wait_q;
+  assign close_open  = plan_take && open_busy_q;
+  assign take_single = plan_take && !open_busy_q;
   assign target_buf  = close_open ? !open_buf_q : open_buf_q;
-  assign open_carry  = carry_of(open_used_q);
-  assign base_used   = close_open ? USED_W'({open_carry, 1'b0}) : open_used_q;
-  assign base_line   = close_open ? 1'b0 : open_line_q;
   assign base_lines  = close_open ? '0 : buf_lines_q[open_buf_q];
 
   always_comb begin
     for (int unsigned source = 0; source < SRCS; source++) begin
       base_count[source] = close_open ? '0 : buf_count_q[open_buf_q][source];
       for (int unsigned lane = 0; lane < 2; lane++) begin
-        src_line[source][lane] = src_pk_msg[source][lane].line;
+        src_line[source][lane] = src_pk_msg[source][lane].line && SRC_LINE[source];
         src_ext[source][lane]  = src_pk_msg[source][lane].ext;
       end
     end
@@ -148,27 +182,53 @@ module qd_txpk
       .src_before      (src_before)
   );
 
-  qd_txpk_fit u_fit (
+  qd_txpk_fit u_fit_open (
       .src_valid  (src_pk_valid),
       .src_line   (src_line),
       .src_ext    (src_ext),
       .crd_credit (crd_pk_credit),
-      .base_count (base_count),
-      .base_used  (base_used),
-      .base_line  (base_line),
-      .base_single(take_single),
+      .base_count (buf_count_q[open_buf_q]),
+      .base_used  (open_used),
+      .base_line  (open_line),
+      .base_single(1'b0),
       .src_before (src_before),
       .src_request(src_request),
-      .src_take   (fit_take),
-      .take_used  (fit_used),
-      .take_line  (fit_line)
+      .src_take   (open_fit_take),
+      .take_cost  (open_fit_cost),
+      .take_line  (open_fit_line)
+  );
+
+  // A new frame starts with the data slots the open one leaves over; an empty one takes one message
+  qd_txpk_fit u_fit_plan (
+      .src_valid  (src_pk_valid),
+      .src_line   (src_line),
+      .src_ext    (src_ext),
+      .crd_credit (crd_pk_credit),
+      .base_count ('0),
+      .base_used  (USED_W'({open_carry, 1'b0})),
+      .base_line  (1'b0),
+      .base_single(!open_busy_q),
+      .src_before (src_before),
+      .src_request(plan_request),
+      .src_take   (plan_fit_take),
+      .take_cost  (plan_fit_cost),
+      .take_line  (plan_fit_line)
   );
 
   // Take only in an advancing cycle
-  assign take = take_enable ? fit_take : '0;
-  assign take_any = |take;
-  assign take_used = take_enable ? fit_used : '0;
-  assign take_line = take_enable && fit_line;
+  always_comb begin
+    take      = '0;
+    take_cost = '0;
+    take_line = '0;
+    if (take_enable) begin
+      take      = plan_take ? plan_fit_take : open_fit_take;
+      take_cost = plan_take ? plan_fit_cost : open_fit_cost;
+      take_line = plan_take ? plan_fit_line : open_fit_line;
+    end
+  end
+
+  assign take_any   = |take;
+  assign single_any = |plan_request;
 
   always_comb begin
     for (int unsigned source = 0; source < SRCS; source++) begin
@@ -202,11 +262,11 @@ module qd_txpk
   end
 
   // Commit a plan. A granted plan cycle sends the waiting closed frame, else the open frame closed now, else
-  // the one message this take put into an empty frame, else a flit with credit returns only.
-  assign fast_close = plan_cycle && rp_pk_grant_s1 && take_single && take_any;
+  // the one message this take puts into an empty frame, else a flit with credit returns only.
+  assign fast_close = plan_cycle && rp_pk_grant_s1 && take_single && single_any;
   assign plan_commit = plan_cycle && rp_pk_grant_s1 &&
-      (closed_wait_q || open_busy_q || take_any || crd_pk_ret_pending);
-  assign plan_empty = !(closed_wait_q || open_busy_q || take_any);
+      (closed_wait_q || open_busy_q || single_any || crd_pk_ret_pending);
+  assign plan_empty = !(closed_wait_q || open_busy_q || single_any);
   assign plan_buf = closed_wait_q ? !open_buf_q : open_buf_q;
   assign pk_crd_ret_taken = plan_commit;
 
@@ -255,8 +315,10 @@ module qd_txpk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_buf_q      <= 1'b0;
-      open_used_q     <= '0;
-      open_line_q     <= 1'b0;
+      used_base_q     <= '0;
+      used_take_q     <= '0;
+      line_base_q     <= 1'b0;
+      line_take_q     <= '0;
       open_busy_q     <= 1'b0;
       closed_wait_q   <= 1'b0;
       buf_count_q     <= '0;
@@ -265,8 +327,10 @@ module qd_txpk
       buf_carry_out_q <= '0;
     end else if (lsm_pk_flush) begin
       open_buf_q      <= 1'b0;
-      open_used_q     <= '0;
-      open_line_q     <= 1'b0;
+      used_base_q     <= '0;
+      used_take_q     <= '0;
+      line_base_q     <= 1'b0;
+      line_take_q     <= '0;
       open_busy_q     <= 1'b0;
       closed_wait_q   <= 1'b0;
       buf_count_q     <= '0;
@@ -278,8 +342,10 @@ module qd_txpk
       if (fast_close) begin
         // The frame goes out with only this message, which never straddles from an empty frame
         open_buf_q                  <= !open_buf_q;
-        open_used_q                 <= '0;
-        open_line_q                 <= 1'b0;
+        used_base_q                 <= '0;
+        used_take_q                 <= '0;
+        line_base_q                 <= 1'b0;
+        line_take_q                 <= '0;
         open_busy_q                 <= 1'b0;
         buf_count_q[open_buf_q]     <= take_count;
         buf_lines_q[open_buf_q]     <= take_lines;
@@ -291,13 +357,17 @@ module qd_txpk
         if (close_open) begin
           open_buf_q                  <= !open_buf_q;
           open_busy_q                 <= take_any || (open_carry != '0);
+          used_base_q                 <= USED_W'({open_carry, 1'b0});
+          line_base_q                 <= 1'b0;
           buf_carry_out_q[open_buf_q] <= open_carry;
           buf_carry_in_q[target_buf]  <= open_carry;
         end else begin
           open_busy_q <= open_busy_q || take_any;
+          used_base_q <= open_used;
+          line_base_q <= open_line;
         end
-        open_used_q             <= base_used + take_used;
-        open_line_q             <= base_line || take_line;
+        used_take_q             <= take_cost;
+        line_take_q             <= take_line;
         buf_count_q[target_buf] <= take_count;
         buf_lines_q[target_buf] <= take_lines;
       end
@@ -323,16 +393,76 @@ module qd_txpk
     end
   end
 
-  // Store the lines taken
+  // Stage every line lane, and the place in the frame of those taken
   always_ff @(posedge clk) begin
+    if (lsm_tx_adv) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (SRC_LINE[lane/2]) begin
+          stage_data_q[lane] <= src_pk_msg[lane/2][lane%2].data;
+          stage_atag_q[lane] <= src_pk_msg[lane/2][lane%2].atag;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_line_q <= '0;
+      stage_idx_q  <= '0;
+      stage_key_q  <= '0;
+      stage_buf_q  <= 1'b0;
+    end else if (lsm_pk_flush) begin
+      stage_line_q <= '0;
+    end else if (lsm_tx_adv) begin
+      stage_line_q <= lane_line;
+      stage_idx_q  <= lane_line_idx;
+      stage_buf_q  <= target_buf;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        stage_key_q[lane] <= {src_rank(lane / 2), ENT_W'(base_count[lane/2] + CNT_W'(lane % 2))};
+      end
+    end
+  end
+
+  // Select the staged line of each frame line
+  always_comb begin
+    stage_hit  = '0;
+    stage_data = '0;
+    stage_atag = '0;
+    stage_key  = '0;
     for (int unsigned line = 0; line < LINES; line++) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        if (lane_line[lane] && (lane_line_idx[lane] == LINE_CNT_W'(line))) begin
-          line_data_q[target_buf][line] <= src_pk_msg[lane/2][lane%2].data;
-          line_atag_q[target_buf][line] <= src_pk_msg[lane/2][lane%2].atag;
-          line_key_q[target_buf][line] <= {
-            src_rank(lane / 2), ENT_W'(base_count[lane/2] + CNT_W'(lane % 2))
-          };
+        if (SRC_LINE[lane/2] && stage_line_q[lane] && (stage_idx_q[lane] == LINE_CNT_W'(line))) begin
+          stage_hit[line] = 1'b1;
+          stage_data[line] |= stage_data_q[lane];
+          stage_atag[line] |= stage_atag_q[lane];
+          stage_key[line] |= stage_key_q[lane];
+        end
+      end
+    end
+  end
+
+  // Write the staged lines, and read them through until written
+  always_ff @(posedge clk) begin
+    for (int unsigned line = 0; line < LINES; line++) begin
+      if (stage_hit[line]) begin
+        line_data_q[stage_buf_q][line] <= stage_data[line];
+        line_atag_q[stage_buf_q][line] <= stage_atag[line];
+        line_key_q[stage_buf_q][line]  <= stage_key[line];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned frame = 0; frame < BUFS; frame++) begin
+      for (int unsigned line = 0; line < LINES; line++) begin
+        if (stage_hit[line] && (stage_buf_q == 1'(frame))) begin
+          line_data[frame][line] = stage_data[line];
+          line_atag[frame][line] = stage_atag[line];
+          line_key[frame][line]  = stage_key[line];
+        end else begin
+          line_data[frame][line] = line_data_q[frame][line];
+          line_atag[frame][line] = line_atag_q[frame][line];
+          line_key[frame][line]  = line_key_q[frame][line];
         end
       end
     end
@@ -344,7 +474,7 @@ module qd_txpk
       .frame_ext  (ent_ext_q[plan_buf]),
       .frame_carry(buf_carry_in_q[plan_buf]),
       .frame_lines(buf_lines_q[plan_buf]),
-      .frame_key  (line_key_q[plan_buf]),
+      .frame_key  (line_key[plan_buf]),
       .plan_sel   (frame_sel),
       .plan_map   (frame_map),
       .plan_last  (frame_last)
@@ -360,7 +490,7 @@ module qd_txpk
 
       ext = (source == SRC_MASKED) && src_ext[source][0];
       data_slot = ext ? SLOT_IDX_W'(2) : SLOT_IDX_W'(1);
-      if (take[source][0]) begin
+      if (plan_fit_take[source][0]) begin
         fast_sel[0].kind = SRC_FULL[source] ? SEL_FULL : SEL_HALF;
         fast_sel[0].src  = SRC_W'(source);
         if (ext) begin
@@ -414,8 +544,8 @@ module qd_txpk
   // Keep the straddling line once its own flit has gone
   always_ff @(posedge clk) begin
     if (lsm_tx_adv && img_half1_q && !plan_empty_q && (buf_carry_out_q[plan_buf_q] != '0)) begin
-      carry_data_q <= line_data_q[plan_buf_q][plan_last_q];
-      carry_atag_q <= line_atag_q[plan_buf_q][plan_last_q];
+      carry_data_q <= line_data[plan_buf_q][plan_last_q];
+      carry_atag_q <= line_atag[plan_buf_q][plan_last_q];
     end
   end
 
@@ -427,8 +557,8 @@ module qd_txpk
       .img_map   (plan_map_q),
       .ent_head  (ent_head_q[plan_buf_q]),
       .ent_mask  (ent_mask_q[plan_buf_q]),
-      .line_data (line_data_q[plan_buf_q]),
-      .line_atag (line_atag_q[plan_buf_q]),
+      .line_data (line_data[plan_buf_q]),
+      .line_atag (line_atag[plan_buf_q]),
       .carry_data(carry_data_q),
       .carry_atag(carry_atag_q),
       .img_crd   (plan_crd_q),

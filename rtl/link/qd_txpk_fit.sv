@@ -4,19 +4,19 @@ module qd_txpk_fit
   import qd_pkg::*;
   import qd_txpk_pkg::*;
 (
-    input  logic [  SRCS-1:0][      1:0] src_valid,
-    input  logic [  SRCS-1:0][      1:0] src_line,
-    input  logic [  SRCS-1:0][      1:0] src_ext,
-    input  logic [ POOLS-1:0][CRD_W-1:0] crd_credit,
-    input  logic [  SRCS-1:0][CNT_W-1:0] base_count,
-    input  logic [USED_W-1:0]            base_used,
-    input  logic                         base_line,
-    input  logic                         base_single,
-    input  logic [  SRCS-1:0][ SRCS-1:0] src_before,
-    output logic [  SRCS-1:0]            src_request,
-    output logic [  SRCS-1:0][      1:0] src_take,
-    output logic [USED_W-1:0]            take_used,
-    output logic                         take_line
+    input  logic [  SRCS-1:0][       1:0] src_valid,
+    input  logic [  SRCS-1:0][       1:0] src_line,
+    input  logic [  SRCS-1:0][       1:0] src_ext,
+    input  logic [ POOLS-1:0][ CRD_W-1:0] crd_credit,
+    input  logic [  SRCS-1:0][ CNT_W-1:0] base_count,
+    input  logic [USED_W-1:0]             base_used,
+    input  logic                          base_line,
+    input  logic                          base_single,
+    input  logic [  SRCS-1:0][  SRCS-1:0] src_before,
+    output logic [  SRCS-1:0]             src_request,
+    output logic [  SRCS-1:0][       1:0] src_take,
+    output logic [  SRCS-1:0][COST_W-1:0] take_cost,
+    output logic [  SRCS-1:0]             take_line
 );
 
   // Every source that has credit and room in the frame asks for its lane 0, or for both lanes. A source gets
@@ -122,8 +122,6 @@ module qd_txpk_fit
 
   // Take what fits behind the earlier demands
   always_comb begin
-    take_used = '0;
-    take_line = 1'b0;
     for (int unsigned source = 0; source < SRCS; source++) begin
       logic [SUM_W-1:0] end_one;
       logic [SUM_W-1:0] end_two;
@@ -141,12 +139,14 @@ module qd_txpk_fit
         src_take[source][0] = ((alone_two[source] && fit_two) || (alone_one[source] && fit_one)) &&
             !held_back[source];
       end
+      take_cost[source] = '0;
+      take_line[source] = 1'b0;
       if (src_take[source][1]) begin
-        take_used = take_used + USED_W'(cost_two[source]);
-        take_line = take_line || line_two[source];
+        take_cost[source] = cost_two[source];
+        take_line[source] = line_two[source];
       end else if (src_take[source][0]) begin
-        take_used = take_used + USED_W'(cost_one[source]);
-        take_line = take_line || line_one[source];
+        take_cost[source] = cost_one[source];
+        take_line[source] = line_one[source];
       end
     end
   end

@@ -38,6 +38,8 @@ package qd_txpk_pkg;
       POOL_S_DAT
   };
   localparam logic [SRCS-1:0] SRC_WD = SRCS'((1 << SRC_C_REQ) | (1 << SRC_A_REQ));
+  localparam logic [SRCS-1:0] SRC_LINE = SRCS'((1 << SRC_C_REQ) | (1 << SRC_C_DAT) | (1 << SRC_A_REQ) |
+      (1 << SRC_A_DAT) | (1 << SRC_S_DAT));
 
   function automatic qd_pool_e src_line_pool(int unsigned source);
     return (source == 32'(SRC_C_REQ)) ? POOL_C_WD : POOL_A_WD;
