@@ -70,6 +70,9 @@ struct Config {
   double duplicate = 0.2;
   double flush = 0.0;
   double owed_rate = 0.2;
+  unsigned saturate = 0;  // sources kept full
+  bool reads_only = false;
+  double fill_min = 0.0;  // messages a flit, at least
 };
 
 class Pair {
@@ -84,7 +87,7 @@ class Pair {
     sources_ = kAxiStream ? kSources : 4;
   }
 
-  Report run(long& messages, long& flits) {
+  Report run(long& messages, long& flits, double& per_flit) {
     int errors_before = context_->errorCount();
     reset();
     for (long n = 0; n < cfg_.cycles; n++) step(n >= cfg_.cycles - kDrain);
@@ -101,6 +104,11 @@ class Pair {
                context_->errorCount() - errors_before);
     messages = pushed_;
     flits = accepted_;
+    per_flit = accepted_ ? static_cast<double>(popped_) / accepted_ : 0;
+    if (cfg_.fill_min > 0) {
+      rep_.check(per_flit >= cfg_.fill_min, cycle_, "%.2f messages a flit, expected at least %.2f", per_flit,
+                 cfg_.fill_min);
+    }
     return rep_;
   }
 
@@ -135,16 +143,17 @@ class Pair {
   std::deque<std::pair<long, bool>> decisions_;
   long pushed_ = 0;
   long accepted_ = 0;
+  long popped_ = 0;
 
   bool chance(double p) { return p > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
 
   int pick_kind(int source) {
     switch (source) {
-      case 0: return chance(0.35) ? kMkCWreq : kMkCReq;
+      case 0: return !cfg_.reads_only && chance(0.35) ? kMkCWreq : kMkCReq;
       case 1: return kMkCSnp;
       case 2: return kMkCRsp;
       case 3: return kMkCDat;
-      case 4: return chance(0.5) ? kMkAWreq : kMkARreq;
+      case 4: return !cfg_.reads_only && chance(0.5) ? kMkAWreq : kMkARreq;
       case 5: return kMkARsp;
       case 6: return kMkADat;
       default: return kMkSDat;
@@ -252,6 +261,7 @@ class Pair {
     }
     plan_phase_ = !plan_phase_;
     deliver_returns();
+    draining_ = draining;
     if (!draining) {
       arrivals();
       if (chance(cfg_.owed_rate)) owed_[rng_() % kPools]++;
@@ -309,6 +319,8 @@ class Pair {
     link_ = next;
   }
 
+  bool draining_ = false;
+
   enum SlotKind { kSlotIdle, kSlotPayload, kSlotDuplicate };
   SlotKind slot_ = kSlotIdle;
   bool framed_ = false;
@@ -319,6 +331,7 @@ class Pair {
       for (int i = 0; i < count && !queue_[s].empty(); i++) {
         Msg m = queue_[s].front();
         queue_[s].pop_front();
+        popped_++;
         expect(m);
       }
     }
@@ -431,7 +444,9 @@ class Pair {
 
   void arrivals() {
     for (int s = 0; s < sources_; s++) {
-      if (cfg_.saturate_dat && s == 3) {
+      if (((cfg_.saturate >> s) & 1) && !draining_) {
+        while (queue_[s].size() < 8) queue_[s].push_back(make_msg(rng_, pick_kind(s), chance(0.4), serial_++));
+      } else if (cfg_.saturate_dat && s == 3) {
         while (queue_[s].size() < 8) queue_[s].push_back(make_msg(rng_, pick_kind(s), chance(0.4), serial_++));
       } else if (chance(cfg_.arrive) && queue_[s].size() < 8) {
         queue_[s].push_back(make_msg(rng_, pick_kind(s), chance(0.4), serial_++));
@@ -477,15 +492,32 @@ int main(int argc, char** argv) {
     tests.push_back(c);
   }
 
+  // Backlogged small messages of every class the build sends, four of each class up to fourteen slots
+  {
+    Config c;
+    c.name = "small_fill";
+    c.seed = 6;
+    c.saturate = kAxiStream ? 0x37 : 0x07;
+    c.reads_only = true;
+    c.credit_max = 0;
+    c.grant = 1.0;
+    c.duplicate = 0.0;
+    c.arrive = 0.0;
+    c.fill_min = kAxiStream ? 17.0 : 11.9;
+    tests.push_back(c);
+  }
+
   for (const Config& c : tests) {
     long messages = 0;
     long flits = 0;
+    double per_flit = 0;
     Pair pair(context.get(), c);
-    Report rep = pair.run(messages, flits);
+    Report rep = pair.run(messages, flits, per_flit);
     bool ok = rep.errors == 0 && rep.checks > 0 && messages > 0;
     (ok ? passed : failed)++;
-    std::printf("%s %-12s seed %-3llu %8ld checks  %ld entries from %ld accepted flits\n", ok ? "PASS" : "FAIL",
-                c.name, static_cast<unsigned long long>(c.seed), rep.checks, messages, flits);
+    std::printf("%s %-12s seed %-3llu %8ld checks  %ld entries from %ld accepted flits, %.2f messages a flit\n",
+                ok ? "PASS" : "FAIL", c.name, static_cast<unsigned long long>(c.seed), rep.checks, messages, flits,
+                per_flit);
     std::fflush(stdout);
   }
   std::printf("%d passed, %d failed\n", passed, failed);
