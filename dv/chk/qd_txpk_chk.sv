@@ -27,7 +27,7 @@ module qd_txpk_chk
     input logic                                               open_busy_q,
     input logic       [       1:0][      SRCS-1:0][CNT_W-1:0] buf_count_q,
     input logic       [       1:0][   ENTRIES-1:0]            ent_ext_q,
-    input logic       [       1:0][LINE_CNT_W-1:0]            buf_lines_q,
+    input logic       [       1:0][LINE_CNT_W-1:0]            frame_lines,
     input logic       [       1:0][   CARRY_W-1:0]            buf_carry_in_q,
     input logic       [       1:0][   CARRY_W-1:0]            buf_carry_out_q,
     // Plan
@@ -297,7 +297,7 @@ module qd_txpk_chk
     end
 
     a_line_room :
-    assert property (@(posedge clk) disable iff (!rst_n) buf_lines_q[frame] <= LINE_CNT_W'(LINES));
+    assert property (@(posedge clk) disable iff (!rst_n) frame_lines[frame] <= LINE_CNT_W'(LINES));
   end
 
   // Find every message of the planned frame exactly once in the plan, so no two share a slot
@@ -378,12 +378,12 @@ module qd_txpk_chk
   a_lines_placed :
   assert property (@(posedge clk) disable iff (!rst_n)
       img_half0_q && !plan_empty_q |->
-      granules_total + 32'(buf_carry_out_q[plan_buf_q]) == LINE_SLOTS * 32'(buf_lines_q[plan_buf_q]));
+      granules_total + 32'(buf_carry_out_q[plan_buf_q]) == LINE_SLOTS * 32'(frame_lines[plan_buf_q]));
 
   for (genvar line = 0; line < LINES; line++) begin : g_line
     a_line_granules :
     assert property (@(posedge clk) disable iff (!rst_n)
-        img_half0_q && !plan_empty_q && (line >= 32'(buf_lines_q[plan_buf_q])) |-> granules_seen[line] == '0);
+        img_half0_q && !plan_empty_q && (line >= 32'(frame_lines[plan_buf_q])) |-> granules_seen[line] == '0);
   end
 
   // Keep the output quiet in reset
@@ -415,7 +415,7 @@ bind qd_txpk qd_txpk_chk u_qd_txpk_chk (
     .open_busy_q       (open_busy_q),
     .buf_count_q       (buf_count_q),
     .ent_ext_q         (ent_ext_q),
-    .buf_lines_q       (buf_lines_q),
+    .frame_lines       (frame_lines),
     .buf_carry_in_q    (buf_carry_in_q),
     .buf_carry_out_q   (buf_carry_out_q),
     .img_half0_q       (img_half0_q),

@@ -61,7 +61,10 @@ module qd_txpk
   logic       [     LANES-1:0][    LINE_W-1:0]                               stage_data_q;
   logic       [     LANES-1:0][    ATAG_W-1:0]                               stage_atag_q;
   logic       [     LANES-1:0]                                               stage_line_q;
-  logic       [     LANES-1:0][LINE_CNT_W-1:0]                               stage_idx_q;
+  logic       [     LANES-1:0][LINE_CNT_W-1:0]                               stage_idx;
+  logic       [LINE_CNT_W-1:0]                                               stage_base_q;
+  logic       [LINE_CNT_W-1:0]                                               stage_count;
+  logic       [      BUFS-1:0][LINE_CNT_W-1:0]                               frame_lines;
   logic       [     LANES-1:0][     KEY_W-1:0]                               stage_key_q;
   logic                                                                      stage_buf_q;
   logic       [     LINES-1:0]                                               stage_hit;
@@ -116,8 +119,6 @@ module qd_txpk
   logic                                                                      single_any;
   logic       [      SRCS-1:0][     CNT_W-1:0]                               take_count;
   logic       [     LANES-1:0]                                               lane_line;
-  logic       [     LANES-1:0][LINE_CNT_W-1:0]                               lane_line_idx;
-  logic       [LINE_CNT_W-1:0]                                               take_lines;
 
   logic                                                                      plan_commit;
   logic                                                                      plan_empty;
@@ -157,7 +158,7 @@ module qd_txpk
   assign close_open  = plan_take && open_busy_q;
   assign take_single = plan_take && !open_busy_q;
   assign target_buf  = close_open ? !open_buf_q : open_buf_q;
-  assign base_lines  = close_open ? '0 : buf_lines_q[open_buf_q];
+  assign base_lines  = close_open ? '0 : frame_lines[open_buf_q];
 
   always_comb begin
     for (int unsigned source = 0; source < SRCS; source++) begin
@@ -236,16 +237,11 @@ module qd_txpk
     end
   end
 
-  // Number the lines taken, in source order after the frame's own
+  // Mark the lines taken
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       lane_line[lane] = take[lane/2][lane%2] && src_line[lane/2][lane%2];
     end
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      lane_line_idx[lane] = base_lines +
-          LINE_CNT_W'($countones(lane_line & ((LANES'(1) << lane) - LANES'(1))));
-    end
-    take_lines = base_lines + LINE_CNT_W'($countones(lane_line));
   end
 
   // Pop and debit what was taken
@@ -322,7 +318,6 @@ module qd_txpk
       open_busy_q     <= 1'b0;
       closed_wait_q   <= 1'b0;
       buf_count_q     <= '0;
-      buf_lines_q     <= '0;
       buf_carry_in_q  <= '0;
       buf_carry_out_q <= '0;
     end else if (lsm_pk_flush) begin
@@ -334,7 +329,6 @@ module qd_txpk
       open_busy_q     <= 1'b0;
       closed_wait_q   <= 1'b0;
       buf_count_q     <= '0;
-      buf_lines_q     <= '0;
       buf_carry_in_q  <= '0;
       buf_carry_out_q <= '0;
     end else if (lsm_tx_adv) begin
@@ -348,10 +342,8 @@ module qd_txpk
         line_take_q                 <= '0;
         open_busy_q                 <= 1'b0;
         buf_count_q[open_buf_q]     <= take_count;
-        buf_lines_q[open_buf_q]     <= take_lines;
         buf_carry_out_q[open_buf_q] <= '0;
         buf_count_q[!open_buf_q]    <= '0;
-        buf_lines_q[!open_buf_q]    <= '0;
         buf_carry_in_q[!open_buf_q] <= '0;
       end else begin
         if (close_open) begin
@@ -369,7 +361,6 @@ module qd_txpk
         used_take_q             <= take_cost;
         line_take_q             <= take_line;
         buf_count_q[target_buf] <= take_count;
-        buf_lines_q[target_buf] <= take_lines;
       end
     end
   end
@@ -408,17 +399,44 @@ module qd_txpk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_line_q <= '0;
-      stage_idx_q  <= '0;
+      stage_base_q <= '0;
       stage_key_q  <= '0;
       stage_buf_q  <= 1'b0;
     end else if (lsm_pk_flush) begin
       stage_line_q <= '0;
     end else if (lsm_tx_adv) begin
       stage_line_q <= lane_line;
-      stage_idx_q  <= lane_line_idx;
+      stage_base_q <= base_lines;
       stage_buf_q  <= target_buf;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         stage_key_q[lane] <= {src_rank(lane / 2), ENT_W'(base_count[lane/2] + CNT_W'(lane % 2))};
+      end
+    end
+  end
+
+  // Number the staged lines after the frame's own, and count them into their frame at the next advance
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      stage_idx[lane] = stage_base_q +
+          LINE_CNT_W'($countones(stage_line_q & ((LANES'(1) << lane) - LANES'(1))));
+    end
+    stage_count = LINE_CNT_W'($countones(stage_line_q));
+    for (int unsigned frame = 0; frame < BUFS; frame++) begin
+      frame_lines[frame] = buf_lines_q[frame] + ((stage_buf_q == 1'(frame)) ? stage_count : '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_lines_q <= '0;
+    end else if (lsm_pk_flush) begin
+      buf_lines_q <= '0;
+    end else if (lsm_tx_adv) begin
+      buf_lines_q <= frame_lines;
+      if (fast_close) begin
+        buf_lines_q[!open_buf_q] <= '0;
+      end else if (close_open) begin
+        buf_lines_q[target_buf] <= '0;
       end
     end
   end
@@ -431,7 +449,7 @@ module qd_txpk
     stage_key  = '0;
     for (int unsigned line = 0; line < LINES; line++) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        if (SRC_LINE[lane/2] && stage_line_q[lane] && (stage_idx_q[lane] == LINE_CNT_W'(line))) begin
+        if (SRC_LINE[lane/2] && stage_line_q[lane] && (stage_idx[lane] == LINE_CNT_W'(line))) begin
           stage_hit[line] = 1'b1;
           stage_data[line] |= stage_data_q[lane];
           stage_atag[line] |= stage_atag_q[lane];
@@ -473,7 +491,7 @@ module qd_txpk
       .frame_count(buf_count_q[plan_buf]),
       .frame_ext  (ent_ext_q[plan_buf]),
       .frame_carry(buf_carry_in_q[plan_buf]),
-      .frame_lines(buf_lines_q[plan_buf]),
+      .frame_lines(frame_lines[plan_buf]),
       .frame_key  (line_key[plan_buf]),
       .plan_sel   (frame_sel),
       .plan_map   (frame_map),

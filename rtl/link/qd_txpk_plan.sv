@@ -30,36 +30,48 @@ module qd_txpk_plan
 
   // Lay out the requests and their masks
   always_comb begin
-    logic [POS_W-1:0] next;
-    next = POS_W'(frame_carry);
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       req_ext[entry] = frame_ext[entry] && (CNT_W'(entry) < frame_count[SRC_MASKED]);
-      req_slot[entry] = next;
-      next = next + POS_W'(1) + POS_W'(req_ext[entry]);
+    end
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      req_slot[entry] = POS_W'(frame_carry) + POS_W'(entry) +
+          POS_W'($countones(req_ext & ((ENTRIES'(1) << entry) - ENTRIES'(1))));
     end
   end
 
-  // Find where each source's run starts
+  // Find where each source's run starts. Every base is its own sum of the counts prior it, to keep the
+  // adders side by side rather than in a chain.
   always_comb begin
-    logic [POS_W-1:0] next;
-    next = POS_W'(frame_carry);
-    full_base[0] = next;
-    for (int unsigned index = 0; index < FULL_SRCS; index++) begin
-      next = next + POS_W'(frame_count[FULL_ORDER[index]]);
-      if (FULL_ORDER[index] == SRC_MASKED) begin
-        for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-          next = next + POS_W'(req_ext[entry]);
+    logic [POS_W-1:0] masks;
+    logic [POS_W-1:0] full_end;
+    logic [POS_W-1:0] halves;
+
+    masks = POS_W'($countones(req_ext));
+    for (int unsigned index = 0; index <= FULL_SRCS; index++) begin
+      full_base[index] = POS_W'(frame_carry);
+      for (int unsigned prior = 0; prior < FULL_SRCS; prior++) begin
+        if (prior < index) begin
+          full_base[index] = full_base[index] + POS_W'(frame_count[FULL_ORDER[prior]]);
+          if (FULL_ORDER[prior] == SRC_MASKED) begin
+            full_base[index] = full_base[index] + masks;
+          end
         end
       end
-      full_base[index+1] = next;
     end
-    next = {next[POS_W-2:0], 1'b0};
-    half_base[0] = next;
+    full_end = full_base[FULL_SRCS];
+    for (int unsigned index = 0; index <= HALF_SRCS; index++) begin
+      half_base[index] = {full_end[POS_W-2:0], 1'b0};
+      for (int unsigned prior = 0; prior < HALF_SRCS; prior++) begin
+        if (prior < index) begin
+          half_base[index] = half_base[index] + POS_W'(frame_count[HALF_ORDER[prior]]);
+        end
+      end
+    end
+    halves = '0;
     for (int unsigned index = 0; index < HALF_SRCS; index++) begin
-      next = next + POS_W'(frame_count[HALF_ORDER[index]]);
-      half_base[index+1] = next;
+      halves = halves + POS_W'(frame_count[HALF_ORDER[index]]);
     end
-    data_base = (next + POS_W'(1)) >> 1;
+    data_base = full_end + ((halves + POS_W'(1)) >> 1);
   end
 
   // Rank the lines by the layout place of their headers
