@@ -104,21 +104,64 @@ CRC computed over the rest of the half, and a transmitted ack is never older tha
 Packer
 ------
 
-The packer takes queue heads into one of two frame buffers of four messages. In every cycle one source wins the
-weighted round robin, and up to two of its head lanes are popped and debited and placed in the open frame at slot
-positions fixed at that moment. A plan cycle closes the open frame, and the next take starts the other buffer. The
-cycle after the plan only selects slot contents from the registered positions, so the slot multiplexers never wait
-for arbitration. The idle fast path is the same take made in the plan cycle into an empty frame: it lands at slot 0,
-or with a data header in slot 0 and its line in slots 1 to 4, and the flit goes out with it.
+The packer builds each flit in one of two frames. In every advancing cycle it takes from all sources at once: each
+source whose lane 0 has credit, room in its class and space in the frame is popped, with its lane 1 when that fits
+too, and the taken heads are written into the frame at the next entries of their source. A frame holds up to four
+entries a source, so a flit carries at most four messages of each class, and up to four lines. The take only counts
+the space it uses. The slot positions are worked out in the plan cycle from the frame's registered counts, and the
+cycle after the plan selects slot contents from the registered plan, so neither the positions nor the slot
+multiplexers wait for the take.
 
-The weights count wins. A source that requests but does not fit keeps its turn while other sources fill the flit,
-and the turn moves on only when the source stops requesting. The AXI sources would rotate with a weight of 1 each.
-A line's data slots follow the slot of its header, two data headers can share a slot, and one line can straddle
-into the next payload flit. A granted plan cycle with nothing to send and credit returns owed produces a payload
-flit with no slots.
+Space is counted in half-slots against the flit's 28. A frame that announces a line may count up to 36, because the
+data slots of its last line can run up to four slots into the next payload flit.
 
-Because a flit is built from two takes of at most two messages each, a flit carries at most four messages in all.
-This meets the four-a-class rule and both throughput figures, and it caps a flit of mixed small messages at four.
+.. list-table:: Half-slots a message takes
+   :header-rows: 1
+
+   * - Message
+     - Half-slots
+   * - Request, snoop, AXI request
+     - 2
+   * - Partial write, with its mask in the next slot
+     - 4
+   * - Response, data header
+     - 1
+   * - Line, added to its header
+     - 8
+
+The plan lays out a frame in a fixed order: the continued data slots of a straddled line, then the full-slot
+messages by source (coherent requests, each partial write followed by its mask slot, then snoops, then AXI requests),
+then the half-slot messages paired two a slot by source (coherent responses, coherent data, AXI responses, AXI data,
+stream data), then the data slots of every announced line in the order of their headers. The upper half of a mask
+slot is left empty, so that the layout uses exactly the space the take counted. Each line is staged for one cycle
+after its take and then written into one of the frame's four line entries, so the line write enables do not depend on
+the take. Reads of the frame see a staged line before it is written.
+
+The take is fitted twice in every cycle, once into the open frame and once into a new frame that starts with the data
+slots the open frame leaves over. The flit phase chooses between the two at the end, and the advance and the flush
+only gate the result. A source takes what it asks for when that fits behind the sum of what every source ahead of it
+in the arbitration order asks for. A source whose head cannot fit even alone is left out of that sum, and it holds
+back the later sources of its own protocol, so that they cannot spend its protocol's turn. The sum of the requests
+bounds what is taken, so the take is one adder tree deep.
+
+A plan cycle with a grant sends the frame that waits for a grant, else the open frame, which it closes. When the
+frame is empty, the plan cycle takes only the lane 0 of the first requester in arbitration order and sends it at once
+(the idle fast path). Its head is placed in slot 0, a mask in slot 1 and a line in the four slots after them, so the
+message reaches half 0 two cycles after the plan cycle. A message that arrives in the other cycle is taken into the
+open frame and planned in the next cycle. A granted plan cycle with nothing to send and credit returns owed produces a
+payload flit with no slots.
+
+Arbitration is weighted round robin in three groups: the protocols (coherent, AXI and stream) with
+``ARB_WEIGHT_PROTO``, the coherent channels with ``ARB_WEIGHT_COH``, and the three AXI channels with a weight of 1
+each. Every member of a group keeps a balance, which every message it sends lowers by one. Members with a positive
+balance come first, in the order of the group's rotating pointer, and the others follow in the same order. When no
+requesting member of a group has a positive balance, every balance grows by its weight, up to the weight, and the
+pointer moves on. A source is ordered by its protocol first and by its channel within the protocol. The weights
+count messages and show only when the flit is the bottleneck, because every source that fits is taken. A weight of
+0 counts as 1. The balances are charged one cycle after the take, which keeps them off the take path.
+
+No source starves. The first requester in the order keeps its place until it sends, because no refill happens while
+it requests with a positive balance, and its head fits in a new frame.
 
 The packer counts, per frame and pool, the messages it has debited and not yet sent. A retrain can leave such
 messages in the frames while the credit unit loads the peer's CRD_INIT, which counts their entries as free, so the
@@ -234,7 +277,13 @@ Limits
      - 8 bits, window of 64
    * - Messages of one class in a flit
      - 4
+   * - Slots a flit fills
+     - 14, or 18 with the last line's data running into the next flit
+   * - Lines announced in a flit
+     - 4
    * - Incomplete lines at the end of a flit
+     - 1
+   * - Messages the fast path sends in a flit
      - 1
    * - Messages a port channel takes a cycle
      - 2 (REQ, RSP, DAT), 1 (SNP)

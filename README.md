@@ -25,8 +25,9 @@ package, and the strap `role_home` selects the host or the home role. It carries
 - Coherent requester port (host) and memory-controller port (home): two messages a cycle on requests, responses and
   data, 256 outstanding requests, 64 snoops, tag fields carried end to end, error completion of every outstanding
   request and snoop after a link reset.
-- Slot packer with weighted, credit-gated round robin, paired half-slot messages, lines straddling flits, credit-only
-  flits and an idle fast path.
+- Slot packer that takes every source in one cycle, up to four messages of each class in a flit, with weighted,
+  credit-gated round robin, paired half-slot messages, lines straddling flits, credit-only flits and an idle fast
+  path.
 - Unpacker with slot decode overlapped with the CRC check, straddled-line reassembly that survives replays, and
   credit-return reporting.
 - Two-stage CRC-32 generator and checker, 1,024 bits a cycle, with the ack and NAK inserted in the last stage.
@@ -72,8 +73,6 @@ command.
   the fixes not yet made. Placement and routing were not run.
 - No NAK is sent for a flit lost while the peer's replay buffer fills, and the peer recovers by its replay timer
   (`dv/top` tests full_buffer_ack and full_buffer_timer).
-- A flit carries at most four messages in all, because the packer takes at most two messages a cycle, so a flit of
-  mixed small messages is not filled.
 - An uncorrectable replay-buffer error cannot be provoked from the ports, so only the replay unit's own testbench
   covers it.
 - The AXI4 bridge, the stream unit, the tag checker, the tag cache and the fault ring are not built. Their ports are
