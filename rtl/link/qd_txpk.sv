@@ -131,6 +131,9 @@ module qd_txpk
   qd_pk_sel_t [     SLOTS-1:0]                                               frame_sel;
   logic       [     SLOTS-1:0]                                               frame_map;
   logic       [LINE_IDX_W-1:0]                                               frame_last;
+  qd_pk_sel_t [      BUFS-1:0][     SLOTS-1:0]                               buf_sel;
+  logic       [      BUFS-1:0][     SLOTS-1:0]                               buf_map;
+  logic       [      BUFS-1:0][LINE_IDX_W-1:0]                               buf_last;
   qd_pk_sel_t [     SLOTS-1:0]                                               fast_sel;
   logic       [     SLOTS-1:0]                                               fast_map;
 
@@ -486,17 +489,23 @@ module qd_txpk
     end
   end
 
-  // Lay out the frame being planned
-  qd_txpk_plan u_plan (
-      .frame_count(buf_count_q[plan_buf]),
-      .frame_ext  (ent_ext_q[plan_buf]),
-      .frame_carry(buf_carry_in_q[plan_buf]),
-      .frame_lines(frame_lines[plan_buf]),
-      .frame_key  (line_key[plan_buf]),
-      .plan_sel   (frame_sel),
-      .plan_map   (frame_map),
-      .plan_last  (frame_last)
-  );
+  // Lay out both frames and choose the one being planned late
+  for (genvar frame = 0; frame < BUFS; frame++) begin : g_plan
+    qd_txpk_plan u_plan (
+        .frame_count(buf_count_q[frame]),
+        .frame_ext  (ent_ext_q[frame]),
+        .frame_carry(buf_carry_in_q[frame]),
+        .frame_lines(frame_lines[frame]),
+        .frame_key  (line_key[frame]),
+        .plan_sel   (buf_sel[frame]),
+        .plan_map   (buf_map[frame]),
+        .plan_last  (buf_last[frame])
+    );
+  end
+
+  assign frame_sel  = buf_sel[plan_buf];
+  assign frame_map  = buf_map[plan_buf];
+  assign frame_last = buf_last[plan_buf];
 
   // Lay out a lone message at slot 0, its mask in slot 1 and its line after both
   always_comb begin
