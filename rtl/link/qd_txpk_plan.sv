@@ -39,39 +39,40 @@ module qd_txpk_plan
     end
   end
 
-  // Find where each source's run starts. Every base is its own sum of the counts prior it, to keep the
-  // adders side by side rather than in a chain.
+  // Find where each source's run starts. The sums are written as balanced trees, because a chain of adders
+  // through all eight counts does not fit the plan cycle.
   always_comb begin
     logic [POS_W-1:0] masks;
+    logic [POS_W-1:0] head_req;
+    logic [POS_W-1:0] head_snp;
     logic [POS_W-1:0] full_end;
-    logic [POS_W-1:0] halves;
+    logic [POS_W-1:0] half_one;
+    logic [POS_W-1:0] half_two;
+    logic [POS_W-1:0] half_three;
+    logic [POS_W-1:0] half_four;
+    logic [POS_W-1:0] half_all;
 
     masks = POS_W'($countones(req_ext));
-    for (int unsigned index = 0; index <= FULL_SRCS; index++) begin
-      full_base[index] = POS_W'(frame_carry);
-      for (int unsigned prior = 0; prior < FULL_SRCS; prior++) begin
-        if (prior < index) begin
-          full_base[index] = full_base[index] + POS_W'(frame_count[FULL_ORDER[prior]]);
-          if (FULL_ORDER[prior] == SRC_MASKED) begin
-            full_base[index] = full_base[index] + masks;
-          end
-        end
-      end
-    end
-    full_end = full_base[FULL_SRCS];
-    for (int unsigned index = 0; index <= HALF_SRCS; index++) begin
-      half_base[index] = {full_end[POS_W-2:0], 1'b0};
-      for (int unsigned prior = 0; prior < HALF_SRCS; prior++) begin
-        if (prior < index) begin
-          half_base[index] = half_base[index] + POS_W'(frame_count[HALF_ORDER[prior]]);
-        end
-      end
-    end
-    halves = '0;
-    for (int unsigned index = 0; index < HALF_SRCS; index++) begin
-      halves = halves + POS_W'(frame_count[HALF_ORDER[index]]);
-    end
-    data_base = full_end + ((halves + POS_W'(1)) >> 1);
+    head_req = POS_W'(frame_carry) + POS_W'(frame_count[FULL_ORDER[0]]);
+    head_snp = masks + POS_W'(frame_count[FULL_ORDER[1]]);
+    full_base[0] = POS_W'(frame_carry);
+    full_base[1] = head_req + masks;
+    full_base[2] = head_req + head_snp;
+    full_end = (head_req + head_snp) + POS_W'(frame_count[FULL_ORDER[2]]);
+    full_base[3] = full_end;
+
+    half_one = POS_W'(frame_count[HALF_ORDER[0]]);
+    half_two = POS_W'(frame_count[HALF_ORDER[0]]) + POS_W'(frame_count[HALF_ORDER[1]]);
+    half_three = half_two + POS_W'(frame_count[HALF_ORDER[2]]);
+    half_four = half_two + (POS_W'(frame_count[HALF_ORDER[2]]) + POS_W'(frame_count[HALF_ORDER[3]]));
+    half_all = half_four + POS_W'(frame_count[HALF_ORDER[4]]);
+    half_base[0] = {full_end[POS_W-2:0], 1'b0};
+    half_base[1] = {full_end[POS_W-2:0], 1'b0} + half_one;
+    half_base[2] = {full_end[POS_W-2:0], 1'b0} + half_two;
+    half_base[3] = {full_end[POS_W-2:0], 1'b0} + half_three;
+    half_base[4] = {full_end[POS_W-2:0], 1'b0} + half_four;
+    half_base[5] = {full_end[POS_W-2:0], 1'b0} + half_all;
+    data_base = full_end + ((half_all + POS_W'(1)) >> 1);
   end
 
   // Rank the lines by the layout place of their headers
