@@ -421,5 +421,5 @@ bind qd_txpk qd_txpk_chk u_qd_txpk_chk (
     .img_half0_q       (img_half0_q),
     .plan_empty_q      (plan_empty_q),
     .plan_buf_q        (plan_buf_q),
-    .plan_sel_q        (plan_sel_q)
+    .plan_sel_q        (img_sel)
 );

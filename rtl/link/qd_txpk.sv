@@ -35,110 +35,110 @@ module qd_txpk
   localparam int unsigned LANES = 2 * SRCS;
 
   // Frames
-  logic       [      BUFS-1:0][      SRCS-1:0][     ENTRIES-1:0][SLOT_W-1:0] ent_head_q;
-  logic       [      BUFS-1:0][   ENTRIES-1:0][      MASK_W-1:0]             ent_mask_q;
-  logic       [      BUFS-1:0][   ENTRIES-1:0]                               ent_ext_q;
-  logic       [      BUFS-1:0][      SRCS-1:0][       CNT_W-1:0]             buf_count_q;
-  logic       [      BUFS-1:0][     LINES-1:0][      LINE_W-1:0]             line_data_q;
-  logic       [      BUFS-1:0][     LINES-1:0][      ATAG_W-1:0]             line_atag_q;
-  logic       [      BUFS-1:0][     LINES-1:0][       KEY_W-1:0]             line_key_q;
-  logic       [      BUFS-1:0][LINE_CNT_W-1:0]                               buf_lines_q;
-  logic       [      BUFS-1:0][   CARRY_W-1:0]                               buf_carry_in_q;
-  logic       [      BUFS-1:0][   CARRY_W-1:0]                               buf_carry_out_q;
+  logic        [      BUFS-1:0][      SRCS-1:0][     ENTRIES-1:0][SLOT_W-1:0] ent_head_q;
+  logic        [      BUFS-1:0][   ENTRIES-1:0][      MASK_W-1:0]             ent_mask_q;
+  logic        [      BUFS-1:0][   ENTRIES-1:0]                               ent_ext_q;
+  logic        [      BUFS-1:0][      SRCS-1:0][       CNT_W-1:0]             buf_count_q;
+  logic        [      BUFS-1:0][     LINES-1:0][      LINE_W-1:0]             line_data_q;
+  logic        [      BUFS-1:0][     LINES-1:0][      ATAG_W-1:0]             line_atag_q;
+  logic        [      BUFS-1:0][     LINES-1:0][       KEY_W-1:0]             line_key_q;
+  logic        [      BUFS-1:0][LINE_CNT_W-1:0]                               buf_lines_q;
+  logic        [      BUFS-1:0][   CARRY_W-1:0]                               buf_carry_in_q;
+  logic        [      BUFS-1:0][   CARRY_W-1:0]                               buf_carry_out_q;
 
   // Open frame, whose size is kept as a base and each source's last take
-  logic                                                                      open_buf_q;
-  logic       [    USED_W-1:0]                                               used_base_q;
-  logic       [      SRCS-1:0][    COST_W-1:0]                               used_take_q;
-  logic                                                                      line_base_q;
-  logic       [      SRCS-1:0]                                               line_take_q;
-  logic                                                                      open_busy_q;
-  logic                                                                      closed_wait_q;
-  logic       [    USED_W-1:0]                                               open_used;
-  logic                                                                      open_line;
+  logic                                                                       open_buf_q;
+  logic        [    USED_W-1:0]                                               used_base_q;
+  logic        [      SRCS-1:0][    COST_W-1:0]                               used_take_q;
+  logic                                                                       line_base_q;
+  logic        [      SRCS-1:0]                                               line_take_q;
+  logic                                                                       open_busy_q;
+  logic                                                                       closed_wait_q;
+  logic        [    USED_W-1:0]                                               open_used;
+  logic                                                                       open_line;
 
   // Lines staged on their way into the frame
-  logic       [     LANES-1:0][    LINE_W-1:0]                               stage_data_q;
-  logic       [     LANES-1:0][    ATAG_W-1:0]                               stage_atag_q;
-  logic       [     LANES-1:0]                                               stage_line_q;
-  logic       [     LANES-1:0][LINE_CNT_W-1:0]                               stage_idx;
-  logic       [LINE_CNT_W-1:0]                                               stage_base_q;
-  logic       [LINE_CNT_W-1:0]                                               stage_count;
-  logic       [      BUFS-1:0][LINE_CNT_W-1:0]                               frame_lines;
-  logic       [     LANES-1:0][     KEY_W-1:0]                               stage_key_q;
-  logic                                                                      stage_buf_q;
-  logic       [     LINES-1:0]                                               stage_hit;
-  logic       [     LINES-1:0][    LINE_W-1:0]                               stage_data;
-  logic       [     LINES-1:0][    ATAG_W-1:0]                               stage_atag;
-  logic       [     LINES-1:0][     KEY_W-1:0]                               stage_key;
-  logic       [      BUFS-1:0][     LINES-1:0][      LINE_W-1:0]             line_data;
-  logic       [      BUFS-1:0][     LINES-1:0][      ATAG_W-1:0]             line_atag;
-  logic       [      BUFS-1:0][     LINES-1:0][       KEY_W-1:0]             line_key;
+  logic        [     LANES-1:0][    LINE_W-1:0]                               stage_data_q;
+  logic        [     LANES-1:0][    ATAG_W-1:0]                               stage_atag_q;
+  logic        [     LANES-1:0]                                               stage_line_q;
+  logic        [     LANES-1:0][LINE_CNT_W-1:0]                               stage_idx;
+  logic        [LINE_CNT_W-1:0]                                               stage_base_q;
+  logic        [LINE_CNT_W-1:0]                                               stage_count;
+  logic        [      BUFS-1:0][LINE_CNT_W-1:0]                               frame_lines;
+  logic        [     LANES-1:0][     KEY_W-1:0]                               stage_key_q;
+  logic                                                                       stage_buf_q;
+  logic        [     LINES-1:0]                                               stage_hit;
+  logic        [     LINES-1:0][    LINE_W-1:0]                               stage_data;
+  logic        [     LINES-1:0][    ATAG_W-1:0]                               stage_atag;
+  logic        [     LINES-1:0][     KEY_W-1:0]                               stage_key;
+  logic        [      BUFS-1:0][     LINES-1:0][      LINE_W-1:0]             line_data;
+  logic        [      BUFS-1:0][     LINES-1:0][      ATAG_W-1:0]             line_atag;
+  logic        [      BUFS-1:0][     LINES-1:0][       KEY_W-1:0]             line_key;
 
   // Plan and image stages
-  logic                                                                      plan_empty_q;
-  logic                                                                      plan_buf_q;
-  logic       [     POOLS-1:0][     RET_W-1:0]                               plan_crd_q;
-  qd_pk_sel_t [     SLOTS-1:0]                                               plan_sel_q;
-  logic       [     SLOTS-1:0]                                               plan_map_q;
-  logic       [LINE_IDX_W-1:0]                                               plan_last_q;
-  logic                                                                      img_half0_q;
-  logic                                                                      img_half1_q;
-  logic       [    LINE_W-1:0]                                               carry_data_q;
-  logic       [    ATAG_W-1:0]                                               carry_atag_q;
-  logic                                                                      out_valid_q;
-  logic                                                                      out_half1_q;
-  logic       [    HALF_W-1:0]                                               out_data_q;
+  logic                                                                       plan_empty_q;
+  logic                                                                       plan_buf_q;
+  logic        [     POOLS-1:0][     RET_W-1:0]                               plan_crd_q;
+  qd_pk_sel_t  [     SLOTS-1:0]                                               plan_sel_q;
+  logic        [     SLOTS-1:0]                                               plan_map_q;
+  logic                                                                       img_half0_q;
+  logic                                                                       img_half1_q;
+  logic        [    LINE_W-1:0]                                               carry_data_q;
+  logic        [    ATAG_W-1:0]                                               carry_atag_q;
+  logic                                                                       out_valid_q;
+  logic                                                                       out_half1_q;
+  logic        [    HALF_W-1:0]                                               out_data_q;
 
   // Take stage
-  logic                                                                      plan_cycle;
-  logic                                                                      take_enable;
-  logic                                                                      plan_take;
-  logic                                                                      close_open;
-  logic                                                                      take_single;
-  logic                                                                      target_buf;
-  logic       [   CARRY_W-1:0]                                               open_carry;
-  logic       [      SRCS-1:0][     CNT_W-1:0]                               base_count;
-  logic       [LINE_CNT_W-1:0]                                               base_lines;
+  logic                                                                       plan_cycle;
+  logic                                                                       take_enable;
+  logic                                                                       plan_take;
+  logic                                                                       close_open;
+  logic                                                                       take_single;
+  logic                                                                       target_buf;
+  logic        [   CARRY_W-1:0]                                               open_carry;
+  logic        [      SRCS-1:0][     CNT_W-1:0]                               base_count;
+  logic        [LINE_CNT_W-1:0]                                               base_lines;
 
-  logic       [      SRCS-1:0][           1:0]                               src_line;
-  logic       [      SRCS-1:0][           1:0]                               src_ext;
-  logic       [      SRCS-1:0]                                               src_request;
-  logic       [      SRCS-1:0]                                               plan_request;
-  logic       [      SRCS-1:0][      SRCS-1:0]                               src_before;
-  logic       [      SRCS-1:0][           1:0]                               open_fit_take;
-  logic       [      SRCS-1:0][    COST_W-1:0]                               open_fit_cost;
-  logic       [      SRCS-1:0]                                               open_fit_line;
-  logic       [      SRCS-1:0][           1:0]                               plan_fit_take;
-  logic       [      SRCS-1:0][    COST_W-1:0]                               plan_fit_cost;
-  logic       [      SRCS-1:0]                                               plan_fit_line;
-  logic       [      SRCS-1:0][           1:0]                               take;
-  logic       [      SRCS-1:0][    COST_W-1:0]                               take_cost;
-  logic       [      SRCS-1:0]                                               take_line;
-  logic                                                                      take_any;
-  logic                                                                      single_any;
-  logic       [      SRCS-1:0][     CNT_W-1:0]                               take_count;
-  logic       [     LANES-1:0]                                               lane_line;
+  logic        [      SRCS-1:0][           1:0]                               src_line;
+  logic        [      SRCS-1:0][           1:0]                               src_ext;
+  logic        [      SRCS-1:0]                                               src_request;
+  logic        [      SRCS-1:0]                                               plan_request;
+  logic        [      SRCS-1:0][      SRCS-1:0]                               src_before;
+  logic        [      SRCS-1:0][           1:0]                               open_fit_take;
+  logic        [      SRCS-1:0][    COST_W-1:0]                               open_fit_cost;
+  logic        [      SRCS-1:0]                                               open_fit_line;
+  logic        [      SRCS-1:0][           1:0]                               plan_fit_take;
+  logic        [      SRCS-1:0][    COST_W-1:0]                               plan_fit_cost;
+  logic        [      SRCS-1:0]                                               plan_fit_line;
+  logic        [      SRCS-1:0][           1:0]                               take;
+  logic        [      SRCS-1:0][    COST_W-1:0]                               take_cost;
+  logic        [      SRCS-1:0]                                               take_line;
+  logic                                                                       take_any;
+  logic                                                                       single_any;
+  logic        [      SRCS-1:0][     CNT_W-1:0]                               take_count;
+  logic        [     LANES-1:0]                                               lane_line;
 
-  logic                                                                      plan_commit;
-  logic                                                                      plan_empty;
-  logic                                                                      plan_buf;
-  logic                                                                      fast_close;
-  logic                                                                      closed_wait_d;
-  logic       [           1:0][     POOLS-1:0][FRAME_HELD_W-1:0]             held_d;
-  logic       [           1:0][     POOLS-1:0][FRAME_HELD_W-1:0]             held_q;
+  logic                                                                       plan_commit;
+  logic                                                                       plan_empty;
+  logic                                                                       plan_buf;
+  logic                                                                       fast_close;
+  logic                                                                       closed_wait_d;
+  logic        [           1:0][     POOLS-1:0][FRAME_HELD_W-1:0]             held_d;
+  logic        [           1:0][     POOLS-1:0][FRAME_HELD_W-1:0]             held_q;
+  qd_pk_base_t [      BUFS-1:0]                                               buf_base;
+  qd_pk_base_t                                                                plan_base_q;
+  logic                                                                       plan_fast_q;
+  qd_pk_sel_t  [     SLOTS-1:0]                                               slot_sel;
+  logic        [     SLOTS-1:0]                                               slot_map;
+  logic        [LINE_IDX_W-1:0]                                               slot_last;
+  qd_pk_sel_t  [     SLOTS-1:0]                                               img_sel;
+  logic        [     SLOTS-1:0]                                               img_map;
+  qd_pk_sel_t  [     SLOTS-1:0]                                               fast_sel;
+  logic        [     SLOTS-1:0]                                               fast_map;
 
-  qd_pk_sel_t [     SLOTS-1:0]                                               frame_sel;
-  logic       [     SLOTS-1:0]                                               frame_map;
-  logic       [LINE_IDX_W-1:0]                                               frame_last;
-  qd_pk_sel_t [      BUFS-1:0][     SLOTS-1:0]                               buf_sel;
-  logic       [      BUFS-1:0][     SLOTS-1:0]                               buf_map;
-  logic       [      BUFS-1:0][LINE_IDX_W-1:0]                               buf_last;
-  qd_pk_sel_t [     SLOTS-1:0]                                               fast_sel;
-  logic       [     SLOTS-1:0]                                               fast_map;
-
-  logic       [    HALF_W-1:0]                                               img_data;
-  logic                                                                      img_active;
+  logic        [    HALF_W-1:0]                                               img_data;
+  logic                                                                       img_active;
 
   assign plan_cycle  = lsm_tx_adv && rp_pk_plan_s1 && !lsm_pk_flush;
   assign take_enable = lsm_tx_adv && !lsm_pk_flush;
@@ -489,7 +489,8 @@ module qd_txpk
     end
   end
 
-  // Lay out both frames and choose the one being planned late
+  // Lay out both frames and choose the one being planned late. The plan registers where each run starts,
+  // and the slots are decoded from it in the next cycle.
   for (genvar frame = 0; frame < BUFS; frame++) begin : g_plan
     qd_txpk_plan u_plan (
         .frame_count(buf_count_q[frame]),
@@ -497,15 +498,9 @@ module qd_txpk
         .frame_carry(buf_carry_in_q[frame]),
         .frame_lines(frame_lines[frame]),
         .frame_key  (line_key[frame]),
-        .plan_sel   (buf_sel[frame]),
-        .plan_map   (buf_map[frame]),
-        .plan_last  (buf_last[frame])
+        .plan_base  (buf_base[frame])
     );
   end
-
-  assign frame_sel  = buf_sel[plan_buf];
-  assign frame_map  = buf_map[plan_buf];
-  assign frame_last = buf_last[plan_buf];
 
   // Lay out a lone message at slot 0, its mask in slot 1 and its line after both
   always_comb begin
@@ -542,7 +537,8 @@ module qd_txpk
       plan_crd_q   <= '0;
       plan_sel_q   <= '0;
       plan_map_q   <= '0;
-      plan_last_q  <= '0;
+      plan_base_q  <= '0;
+      plan_fast_q  <= 1'b0;
       img_half0_q  <= 1'b0;
       img_half1_q  <= 1'b0;
     end else if (lsm_pk_flush) begin
@@ -551,7 +547,8 @@ module qd_txpk
       plan_crd_q   <= '0;
       plan_sel_q   <= '0;
       plan_map_q   <= '0;
-      plan_last_q  <= '0;
+      plan_base_q  <= '0;
+      plan_fast_q  <= 1'b0;
       img_half0_q  <= 1'b0;
       img_half1_q  <= 1'b0;
     end else if (lsm_tx_adv) begin
@@ -559,9 +556,10 @@ module qd_txpk
         plan_empty_q <= plan_empty;
         plan_buf_q   <= plan_buf;
         plan_crd_q   <= crd_pk_ret;
-        plan_sel_q   <= fast_close ? fast_sel : frame_sel;
-        plan_map_q   <= fast_close ? fast_map : frame_map;
-        plan_last_q  <= frame_last;
+        plan_sel_q   <= fast_sel;
+        plan_map_q   <= fast_map;
+        plan_base_q  <= buf_base[plan_buf];
+        plan_fast_q  <= fast_close;
       end
       img_half0_q <= plan_cycle && plan_commit;
       img_half1_q <= img_half0_q;
@@ -571,17 +569,28 @@ module qd_txpk
   // Keep the straddling line once its own flit has gone
   always_ff @(posedge clk) begin
     if (lsm_tx_adv && img_half1_q && !plan_empty_q && (buf_carry_out_q[plan_buf_q] != '0)) begin
-      carry_data_q <= line_data[plan_buf_q][plan_last_q];
-      carry_atag_q <= line_atag[plan_buf_q][plan_last_q];
+      carry_data_q <= line_data[plan_buf_q][slot_last];
+      carry_atag_q <= line_atag[plan_buf_q][slot_last];
     end
   end
+
+  // Decode the slots of the planned frame
+  qd_txpk_slot u_slot (
+      .base     (plan_base_q),
+      .slot_sel (slot_sel),
+      .slot_map (slot_map),
+      .slot_last(slot_last)
+  );
+
+  assign img_sel = plan_fast_q ? plan_sel_q : slot_sel;
+  assign img_map = plan_fast_q ? plan_map_q : slot_map;
 
   // Build the half of the planned flit
   qd_txpk_img u_img (
       .img_half1 (img_half1_q),
       .img_empty (plan_empty_q),
-      .img_sel   (plan_sel_q),
-      .img_map   (plan_map_q),
+      .img_sel   (img_sel),
+      .img_map   (img_map),
       .ent_head  (ent_head_q[plan_buf_q]),
       .ent_mask  (ent_mask_q[plan_buf_q]),
       .line_data (line_data[plan_buf_q]),

@@ -47,12 +47,12 @@ module qd_txpk_arb
   logic [GROUPS-1:0][    IDX_W-1:0]                ptr_d;
   logic [GROUPS-1:0][GROUP_MAX-1:0]                req_q;
   logic [GROUPS-1:0][GROUP_MAX-1:0]                req;
-  logic [GROUPS-1:0][GROUP_MAX-1:0][    NUM_W-1:0] num_q;
+  logic [  SRCS-1:0][          1:0]                taken_q;
   logic [GROUPS-1:0][GROUP_MAX-1:0][    NUM_W-1:0] num;
   logic [GROUPS-1:0][GROUP_MAX-1:0][ WEIGHT_W-1:0] weight;
   logic [GROUPS-1:0][GROUP_MAX-1:0][GROUP_MAX-1:0] member_before;
 
-  // Gather requests, sent messages and weights by group
+  // Gather requests, last cycle's messages and weights by group
   always_comb begin
     req    = '0;
     num    = '0;
@@ -63,14 +63,14 @@ module qd_txpk_arb
       proto  = src_proto(source);
       member = src_member(source);
       req[G_PROTO][proto] |= src_request[source];
-      num[G_PROTO][proto] += NUM_W'(src_taken[source][0]) + NUM_W'(src_taken[source][1]);
+      num[G_PROTO][proto] += NUM_W'(taken_q[source][0]) + NUM_W'(taken_q[source][1]);
       if (proto == PROTO_COH) begin
         req[G_COH][member] = src_request[source];
-        num[G_COH][member] = NUM_W'(src_taken[source][0]) + NUM_W'(src_taken[source][1]);
+        num[G_COH][member] = NUM_W'(taken_q[source][0]) + NUM_W'(taken_q[source][1]);
       end
       if (proto == PROTO_AXI) begin
         req[G_AXI][member] = src_request[source];
-        num[G_AXI][member] = NUM_W'(src_taken[source][0]) + NUM_W'(src_taken[source][1]);
+        num[G_AXI][member] = NUM_W'(taken_q[source][0]) + NUM_W'(taken_q[source][1]);
       end
     end
     for (int unsigned member = 0; member < GROUP_MAX; member++) begin
@@ -133,7 +133,7 @@ module qd_txpk_arb
       refill = 1'b1;
       for (int unsigned member = 0; member < GROUP_MAX; member++) begin
         bal_t charged;
-        charged = bal_q[group][member] - bal_t'({1'b0, num_q[group][member]});
+        charged = bal_q[group][member] - bal_t'({1'b0, num[group][member]});
         bal_d[group][member] = (charged < BAL_FLOOR) ? BAL_FLOOR : charged;
         if (req_q[group][member] && (bal_d[group][member] > 0)) begin
           refill = 1'b0;
@@ -157,20 +157,20 @@ module qd_txpk_arb
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bal_q <= '0;
-      ptr_q <= '0;
-      req_q <= '0;
-      num_q <= '0;
+      bal_q   <= '0;
+      ptr_q   <= '0;
+      req_q   <= '0;
+      taken_q <= '0;
     end else if (lsm_pk_flush) begin
-      bal_q <= '0;
-      ptr_q <= '0;
-      req_q <= '0;
-      num_q <= '0;
+      bal_q   <= '0;
+      ptr_q   <= '0;
+      req_q   <= '0;
+      taken_q <= '0;
     end else if (lsm_tx_adv) begin
-      bal_q <= bal_d;
-      ptr_q <= ptr_d;
-      req_q <= req;
-      num_q <= num;
+      bal_q   <= bal_d;
+      ptr_q   <= ptr_d;
+      req_q   <= req;
+      taken_q <= src_taken;
     end
   end
 

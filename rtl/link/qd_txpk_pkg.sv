@@ -15,6 +15,7 @@ package qd_txpk_pkg;
   localparam int unsigned CARRY_W = 3;
   localparam int unsigned SRC_W = 3;
   localparam int unsigned GRAN_W = 2;
+  localparam int unsigned POS_W = 6;
 
   // Space is counted in half-slots. A frame may run past the flit by one line's data slots.
   localparam int unsigned USED_W = 6;
@@ -119,5 +120,18 @@ package qd_txpk_pkg;
     logic [LINE_IDX_W-1:0] line;
     logic [GRAN_W-1:0]     gran;
   } qd_pk_sel_t;
+
+  // Layout of a planned frame: where each run of messages starts, and the lines in the order of their headers
+  typedef struct packed {
+    logic [CARRY_W-1:0]               carry;
+    logic [CNT_W-1:0]                 req_count;
+    logic [ENTRIES-1:0]               req_ext;
+    logic [ENTRIES-1:0][POS_W-1:0]    req_slot;
+    logic [FULL_SRCS:0][POS_W-1:0]    full_base;
+    logic [HALF_SRCS:0][POS_W-1:0]    half_base;
+    logic [POS_W-1:0]                 data_base;
+    logic [LINE_CNT_W-1:0]            lines;
+    logic [LINES-1:0][LINE_IDX_W-1:0] rank_line;
+  } qd_pk_base_t;
 
 endpackage

@@ -4,20 +4,17 @@ module qd_txpk_plan
   import qd_pkg::*;
   import qd_txpk_pkg::*;
 (
-    input  logic       [      SRCS-1:0][CNT_W-1:0] frame_count,
-    input  logic       [   ENTRIES-1:0]            frame_ext,
-    input  logic       [   CARRY_W-1:0]            frame_carry,
-    input  logic       [LINE_CNT_W-1:0]            frame_lines,
-    input  logic       [     LINES-1:0][KEY_W-1:0] frame_key,
-    output qd_pk_sel_t [     SLOTS-1:0]            plan_sel,
-    output logic       [     SLOTS-1:0]            plan_map,
-    output logic       [LINE_IDX_W-1:0]            plan_last
+    input  logic        [      SRCS-1:0][CNT_W-1:0] frame_count,
+    input  logic        [   ENTRIES-1:0]            frame_ext,
+    input  logic        [   CARRY_W-1:0]            frame_carry,
+    input  logic        [LINE_CNT_W-1:0]            frame_lines,
+    input  logic        [     LINES-1:0][KEY_W-1:0] frame_key,
+    output qd_pk_base_t                             plan_base
 );
 
   // The layout is fixed by the frame's counts: the continued line, the full-slot messages by source with
   // each mask in the slot after its request, the half-slot messages by source, then the data slots of the
   // announced lines in the order of their headers.
-  localparam int unsigned POS_W = 6;
 
   logic [ENTRIES-1:0][     POS_W-1:0] req_slot;
   logic [ENTRIES-1:0]                 req_ext;
@@ -94,75 +91,18 @@ module qd_txpk_plan
         end
       end
     end
-    plan_last = rank_line[LINE_IDX_W'(frame_lines-LINE_CNT_W'(1))];
   end
 
-  // Choose the content of each slot
-  always_comb begin
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      logic [POS_W-1:0] pos;
-      logic [POS_W-1:0] low;
-      logic [POS_W-1:0] high;
-      logic [POS_W-1:0] offset;
-
-      pos = POS_W'(slot);
-      low = POS_W'(2 * slot);
-      high = POS_W'(2 * slot + 1);
-      plan_sel[slot] = '0;
-
-      // Data slots
-      if (pos < POS_W'(frame_carry)) begin
-        plan_sel[slot].kind = SEL_CARRY;
-        plan_sel[slot].gran = GRAN_W'(pos + POS_W'(LINE_SLOTS) - POS_W'(frame_carry));
-      end
-      offset = pos - data_base;
-      if ((pos >= data_base) && (offset < POS_W'(LINE_SLOTS) * POS_W'(frame_lines))) begin
-        plan_sel[slot].kind = SEL_LINE;
-        plan_sel[slot].line = rank_line[offset[LINE_IDX_W+GRAN_W-1:GRAN_W]];
-        plan_sel[slot].gran = offset[GRAN_W-1:0];
-      end
-
-      // Full-slot messages and masks
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (CNT_W'(entry) < frame_count[SRC_MASKED]) begin
-          if (pos == req_slot[entry]) begin
-            plan_sel[slot].kind = SEL_FULL;
-            plan_sel[slot].src  = SRC_W'(SRC_MASKED);
-            plan_sel[slot].ent  = ENT_W'(entry);
-          end
-          if (req_ext[entry] && (pos == req_slot[entry] + POS_W'(1))) begin
-            plan_sel[slot].kind = SEL_MASK;
-            plan_sel[slot].ent  = ENT_W'(entry);
-          end
-        end
-      end
-      for (int unsigned index = 1; index < FULL_SRCS; index++) begin
-        offset = pos - full_base[index];
-        if ((pos >= full_base[index]) && (pos < full_base[index+1])) begin
-          plan_sel[slot].kind = SEL_FULL;
-          plan_sel[slot].src  = SRC_W'(FULL_ORDER[index]);
-          plan_sel[slot].ent  = offset[ENT_W-1:0];
-        end
-      end
-
-      // Half-slot messages
-      for (int unsigned index = 0; index < HALF_SRCS; index++) begin
-        offset = low - half_base[index];
-        if ((low >= half_base[index]) && (low < half_base[index+1])) begin
-          plan_sel[slot].kind = SEL_HALF;
-          plan_sel[slot].src  = SRC_W'(HALF_ORDER[index]);
-          plan_sel[slot].ent  = offset[ENT_W-1:0];
-        end
-        offset = high - half_base[index];
-        if ((high >= half_base[index]) && (high < half_base[index+1])) begin
-          plan_sel[slot].hi_valid = 1'b1;
-          plan_sel[slot].hi_src   = SRC_W'(HALF_ORDER[index]);
-          plan_sel[slot].hi_ent   = offset[ENT_W-1:0];
-        end
-      end
-
-      plan_map[slot] = (plan_sel[slot].kind == SEL_CARRY) || (plan_sel[slot].kind == SEL_LINE);
-    end
-  end
+  assign plan_base = '{
+          carry: frame_carry,
+          req_count: frame_count[SRC_MASKED],
+          req_ext: req_ext,
+          req_slot: req_slot,
+          full_base: full_base,
+          half_base: half_base,
+          data_base: data_base,
+          lines: frame_lines,
+          rank_line: rank_line
+      };
 
 endmodule
