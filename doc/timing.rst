@@ -137,8 +137,9 @@ Each receive queue has two banks, one for even entries and one for odd ones. The
      - 1,856
      - Flops
 
-Every wrapper above 4,096 bits became macros. The largest flop arrays left are the packer's two frame buffers
-(5,424 bits), which are read in parallel by the flit image, and the transmit queues of the coherent port.
+Every wrapper above 4,096 bits became macros. The largest flop arrays left are the packer's two frames and its line
+staging register (about 15,000 bits in all), which are read in parallel by the flit image or written whole every
+cycle, and the transmit queues of the coherent port.
 
 Known issues
 ------------
@@ -172,9 +173,53 @@ the best figure of the two runs in the last column.
 The second run has 229,768 cells and 41,724 register bits, a worst slack of -121.9 ps and a total negative slack of
 -42,287 ps, most of it on the transmit data queue of the coherent port. Its own estimate of the layout meets the
 clock with 8 ps to spare. The fixes not yet made are these: register the memory-controller completion inputs ahead of
-the stale-identifier lookup, or let the lookup qualify only the queue's push count; apply the packer's debit one cycle
-later in the credit unit and let the packer subtract its own debit of the previous cycle; and take the flit phase out
-of the packer's placement by computing both phases' placements and selecting late.
+the stale-identifier lookup, or let the lookup qualify only the queue's push count; and apply the packer's debit one
+cycle later in the credit unit and let the packer subtract its own debit of the previous cycle. The packer has been
+rebuilt since that run, and its paths are described below.
+
+The packer alone
+----------------
+
+The packer takes from every source in one cycle, so its take is a sum over the arbitration order followed by a
+compare, and its plan is a set of sums over the frame's counts. Four structural choices keep these paths inside the
+cycle:
+
+- The take is fitted twice, into the open frame and into a new frame, and the flit phase selects the result, so
+  ``rp_pk_plan_s1`` only drives the last multiplexer.
+- The open frame's size is kept as a base and each source's cost of the last take, summed at the start of the next
+  cycle. Nothing is added after the take except the per-source count.
+- Lines go through a staging register before they are written into the frame, so the line write enables come from
+  registers. The balances of the arbiter are charged from the registered take for the same reason.
+- Both frames are laid out every cycle and the planned one is chosen late. The plan registers where each run of
+  messages starts, and the slots are decoded from that in the cycle that multiplexes them.
+
+You synthesize the packer alone with ``make synth TOP=qd_txpk``. Its inputs and outputs then carry the delays of the
+full design's constraints (a fifth of the period), which the packer does not see inside the adapter, where its inputs
+come from flops.
+
+.. list-table:: The packer alone, slow corner, 480 MHz
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 115,042
+   * - Register bits
+     - 17,629
+   * - Area
+     - 15,449 µm²
+   * - Worst setup slack, to an output
+     - +68.7 ps (``pk_crd_debit``, from ``crd_pk_credit`` through the take)
+   * - Worst setup slack, to a flop
+     - +100.4 ps (``held_q``, through the take and the debit)
+   * - Margin by the layout estimate of synthesis
+     - +48 ps
+
+Inside the adapter the take feeds the debit into the credit unit's adder in the same cycle, which is the path that
+failed in the second full run. The full design has not been synthesized with the new packer. The largest flop arrays
+of the packer are the head entries of the two frames (two frames of eight sources with four entries each), the line
+staging register and the eight line entries.
+
 
 What was not run
 ----------------
