@@ -39,10 +39,6 @@ module qd_txpk
   logic        [      BUFS-1:0][   ENTRIES-1:0][      MASK_W-1:0]             ent_mask_q;
   logic        [      BUFS-1:0][   ENTRIES-1:0]                               ent_ext_q;
   logic        [      BUFS-1:0][      SRCS-1:0][       CNT_W-1:0]             buf_count_q;
-  logic        [      BUFS-1:0][     LINES-1:0][      LINE_W-1:0]             line_data_q;
-  logic        [      BUFS-1:0][     LINES-1:0][      ATAG_W-1:0]             line_atag_q;
-  logic        [      BUFS-1:0][     LINES-1:0][       KEY_W-1:0]             line_key_q;
-  logic        [      BUFS-1:0][LINE_CNT_W-1:0]                               buf_lines_q;
   logic        [      BUFS-1:0][   CARRY_W-1:0]                               buf_carry_in_q;
   logic        [      BUFS-1:0][   CARRY_W-1:0]                               buf_carry_out_q;
 
@@ -57,20 +53,13 @@ module qd_txpk
   logic        [    USED_W-1:0]                                               open_used;
   logic                                                                       open_line;
 
-  // Lines staged on their way into the frame
-  logic        [     LANES-1:0][    LINE_W-1:0]                               stage_data_q;
-  logic        [     LANES-1:0][    ATAG_W-1:0]                               stage_atag_q;
-  logic        [     LANES-1:0]                                               stage_line_q;
-  logic        [     LANES-1:0][LINE_CNT_W-1:0]                               stage_idx;
-  logic        [LINE_CNT_W-1:0]                                               stage_base_q;
-  logic        [LINE_CNT_W-1:0]                                               stage_count;
+  // Lines on their way into the frame
   logic        [      BUFS-1:0][LINE_CNT_W-1:0]                               frame_lines;
-  logic        [     LANES-1:0][     KEY_W-1:0]                               stage_key_q;
-  logic                                                                       stage_buf_q;
-  logic        [     LINES-1:0]                                               stage_hit;
-  logic        [     LINES-1:0][    LINE_W-1:0]                               stage_data;
-  logic        [     LINES-1:0][    ATAG_W-1:0]                               stage_atag;
-  logic        [     LINES-1:0][     KEY_W-1:0]                               stage_key;
+  logic        [     LANES-1:0][    LINE_W-1:0]                               lane_data;
+  logic        [     LANES-1:0][    ATAG_W-1:0]                               lane_atag;
+  logic        [     LANES-1:0][     KEY_W-1:0]                               lane_key;
+  logic                                                                       clear_valid;
+  logic                                                                       clear_buf;
   logic        [      BUFS-1:0][     LINES-1:0][      LINE_W-1:0]             line_data;
   logic        [      BUFS-1:0][     LINES-1:0][      ATAG_W-1:0]             line_atag;
   logic        [      BUFS-1:0][     LINES-1:0][       KEY_W-1:0]             line_key;
@@ -387,107 +376,36 @@ module qd_txpk
     end
   end
 
-  // Stage every line lane, and the place in the frame of those taken
-  always_ff @(posedge clk) begin
-    if (lsm_tx_adv) begin
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        if (SRC_LINE[lane/2]) begin
-          stage_data_q[lane] <= src_pk_msg[lane/2][lane%2].data;
-          stage_atag_q[lane] <= src_pk_msg[lane/2][lane%2].atag;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_line_q <= '0;
-      stage_base_q <= '0;
-      stage_key_q  <= '0;
-      stage_buf_q  <= 1'b0;
-    end else if (lsm_pk_flush) begin
-      stage_line_q <= '0;
-    end else if (lsm_tx_adv) begin
-      stage_line_q <= lane_line;
-      stage_base_q <= base_lines;
-      stage_buf_q  <= target_buf;
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        stage_key_q[lane] <= {src_rank(lane / 2), ENT_W'(base_count[lane/2] + CNT_W'(lane % 2))};
-      end
-    end
-  end
-
-  // Number the staged lines after the frame's own, and count them into their frame at the next advance
+  // Stage the lines and keep them in the frames
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      stage_idx[lane] = stage_base_q +
-          LINE_CNT_W'($countones(stage_line_q & ((LANES'(1) << lane) - LANES'(1))));
-    end
-    stage_count = LINE_CNT_W'($countones(stage_line_q));
-    for (int unsigned frame = 0; frame < BUFS; frame++) begin
-      frame_lines[frame] = buf_lines_q[frame] + ((stage_buf_q == 1'(frame)) ? stage_count : '0);
+      lane_data[lane] = src_pk_msg[lane/2][lane%2].data;
+      lane_atag[lane] = src_pk_msg[lane/2][lane%2].atag;
+      lane_key[lane]  = {src_rank(lane / 2), ENT_W'(base_count[lane/2] + CNT_W'(lane % 2))};
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      buf_lines_q <= '0;
-    end else if (lsm_pk_flush) begin
-      buf_lines_q <= '0;
-    end else if (lsm_tx_adv) begin
-      buf_lines_q <= frame_lines;
-      if (fast_close) begin
-        buf_lines_q[!open_buf_q] <= '0;
-      end else if (close_open) begin
-        buf_lines_q[target_buf] <= '0;
-      end
-    end
-  end
+  assign clear_valid = fast_close || close_open;
+  assign clear_buf   = fast_close ? !open_buf_q : target_buf;
 
-  // Select the staged line of each frame line
-  always_comb begin
-    stage_hit  = '0;
-    stage_data = '0;
-    stage_atag = '0;
-    stage_key  = '0;
-    for (int unsigned line = 0; line < LINES; line++) begin
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        if (SRC_LINE[lane/2] && stage_line_q[lane] && (stage_idx[lane] == LINE_CNT_W'(line))) begin
-          stage_hit[line] = 1'b1;
-          stage_data[line] |= stage_data_q[lane];
-          stage_atag[line] |= stage_atag_q[lane];
-          stage_key[line] |= stage_key_q[lane];
-        end
-      end
-    end
-  end
-
-  // Write the staged lines, and read them through until written
-  always_ff @(posedge clk) begin
-    for (int unsigned line = 0; line < LINES; line++) begin
-      if (stage_hit[line]) begin
-        line_data_q[stage_buf_q][line] <= stage_data[line];
-        line_atag_q[stage_buf_q][line] <= stage_atag[line];
-        line_key_q[stage_buf_q][line]  <= stage_key[line];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned frame = 0; frame < BUFS; frame++) begin
-      for (int unsigned line = 0; line < LINES; line++) begin
-        if (stage_hit[line] && (stage_buf_q == 1'(frame))) begin
-          line_data[frame][line] = stage_data[line];
-          line_atag[frame][line] = stage_atag[line];
-          line_key[frame][line]  = stage_key[line];
-        end else begin
-          line_data[frame][line] = line_data_q[frame][line];
-          line_atag[frame][line] = line_atag_q[frame][line];
-          line_key[frame][line]  = line_key_q[frame][line];
-        end
-      end
-    end
-  end
+  qd_txpk_line u_line (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lsm_tx_adv  (lsm_tx_adv),
+      .lsm_pk_flush(lsm_pk_flush),
+      .lane_data   (lane_data),
+      .lane_atag   (lane_atag),
+      .lane_key    (lane_key),
+      .lane_line   (lane_line),
+      .take_base   (base_lines),
+      .take_buf    (target_buf),
+      .clear_valid (clear_valid),
+      .clear_buf   (clear_buf),
+      .frame_lines (frame_lines),
+      .line_data   (line_data),
+      .line_atag   (line_atag),
+      .line_key    (line_key)
+  );
 
   // Lay out both frames and choose the one being planned late. The plan registers where each run starts,
   // and the slots are decoded from it in the next cycle.
