@@ -2,6 +2,7 @@
 
 module qd_txpk
   import qd_pkg::*;
+  import qd_txpk_pkg::*;
 (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -25,194 +26,143 @@ module qd_txpk
     output logic      [HALF_W-1:0]               pk_rp_data_s3
 );
 
-  // A flit is built in one of two frame buffers of four messages. The queue heads are taken, one source a cycle
-  // and at most two lanes, into the open frame at positions fixed when they are taken. A plan cycle closes the
-  // open frame and the next take starts the other buffer.
+  // A flit is built in one of two frames. Every cycle each source whose heads fit is popped into the open
+  // frame, which only counts the half-slots it uses. A plan cycle closes the open frame and lays out its
+  // slots from the registered counts, so the slot positions never wait for the take. Lines are staged for a
+  // cycle before they are written into the frame, so their write enables never wait for the take either.
   localparam int unsigned BUFS = 2;
-  localparam int unsigned ENTRIES = 4;
   localparam int unsigned FRAME_HELD_W = HELD_W - 1;
-  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
-  localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
-  localparam int unsigned POS_W = 6;
-  localparam int unsigned HPOS_W = 5;
-  localparam int unsigned DSLOT_W = 5;
-  localparam int unsigned OWE_W = 2;
-  localparam int unsigned CARRY_W = 3;
-  localparam int unsigned END_W = POS_W;
-  localparam logic [END_W-1:0] FLIT_SLOTS = END_W'(SLOTS);
+  localparam int unsigned LANES = 2 * SRCS;
 
-  // Map each source to its pools
-  localparam qd_pool_e SRC_POOL[SRCS] = '{
-      POOL_C_REQ,
-      POOL_C_SNP,
-      POOL_C_RSP,
-      POOL_C_DAT,
-      POOL_A_REQ,
-      POOL_A_RSP,
-      POOL_A_DAT,
-      POOL_S_DAT
-  };
-  localparam logic [SRCS-1:0] SRC_WD = SRCS'((1 << SRC_C_REQ) | (1 << SRC_A_REQ));
+  // Frames
+  logic        [      BUFS-1:0][      SRCS-1:0][     ENTRIES-1:0][SLOT_W-1:0] ent_head_q;
+  logic        [      BUFS-1:0][   ENTRIES-1:0][      MASK_W-1:0]             ent_mask_q;
+  logic        [      BUFS-1:0][   ENTRIES-1:0]                               ent_ext_q;
+  logic        [      BUFS-1:0][      SRCS-1:0][       CNT_W-1:0]             buf_count_q;
+  logic        [      BUFS-1:0][   CARRY_W-1:0]                               buf_carry_in_q;
+  logic        [      BUFS-1:0][   CARRY_W-1:0]                               buf_carry_out_q;
 
-  function automatic qd_pool_e line_pool(int unsigned source);
-    return (source == 32'(SRC_C_REQ)) ? POOL_C_WD : POOL_A_WD;
-  endfunction
+  // Open frame, whose size is kept as a base and each source's last take
+  logic                                                                       open_buf_q;
+  logic        [    USED_W-1:0]                                               used_base_q;
+  logic        [      SRCS-1:0][    COST_W-1:0]                               used_take_q;
+  logic                                                                       line_base_q;
+  logic        [      SRCS-1:0]                                               line_take_q;
+  logic                                                                       open_busy_q;
+  logic                                                                       closed_wait_q;
+  logic        [    USED_W-1:0]                                               open_used;
+  logic                                                                       open_line;
 
-  // Count the data slots a closing frame leaves to the next flit
-  function automatic logic [CARRY_W-1:0] carry_out(logic [POS_W-1:0] pos, logic [OWE_W-1:0] owe);
-    logic [END_W-1:0] slot_end;
-    slot_end = pos[0] ? (END_W'(pos[POS_W-1:1]) + END_W'(1) + END_W'(owe) * END_W'(LINE_SLOTS)) :
-        END_W'(pos[POS_W-1:1]);
-    return (slot_end > FLIT_SLOTS) ? CARRY_W'(slot_end - FLIT_SLOTS) : '0;
-  endfunction
-
-  // Frame buffers
-  qd_txmsg_t [   BUFS-1:0][ENTRIES-1:0]                   buf_msg_q;
-  logic      [   BUFS-1:0][ENTRIES-1:0][      HPOS_W-1:0] buf_hdr_q;
-  logic      [   BUFS-1:0][ENTRIES-1:0][     DSLOT_W-1:0] buf_dslot_q;
-  logic      [   BUFS-1:0][COUNT_W-1:0]                   buf_count_q;
-  logic      [   BUFS-1:0][CARRY_W-1:0]                   buf_carry_in_q;
-  logic      [   BUFS-1:0][CARRY_W-1:0]                   buf_carry_out_q;
-  logic      [   BUFS-1:0][ENTRY_W-1:0]                   buf_last_line_q;
-
-  // Open frame
-  logic                                                   open_buf_q;
-  logic      [  POS_W-1:0]                                open_pos_q;
-  logic      [  OWE_W-1:0]                                open_owe_q;
-  logic                                                   open_busy_q;
-  logic      [CARRY_W-1:0]                                open_carry_q;
-  logic                                                   closed_wait_q;
+  // Lines on their way into the frame
+  logic        [      BUFS-1:0][LINE_CNT_W-1:0]                               frame_lines;
+  logic        [     LANES-1:0][    LINE_W-1:0]                               lane_data;
+  logic        [     LANES-1:0][    ATAG_W-1:0]                               lane_atag;
+  logic        [     LANES-1:0][     KEY_W-1:0]                               lane_key;
+  logic                                                                       clear_valid;
+  logic                                                                       clear_buf;
+  logic        [      BUFS-1:0][     LINES-1:0][      LINE_W-1:0]             line_data;
+  logic        [      BUFS-1:0][     LINES-1:0][      ATAG_W-1:0]             line_atag;
+  logic        [      BUFS-1:0][     LINES-1:0][       KEY_W-1:0]             line_key;
 
   // Plan and image stages
-  logic                                                   plan_empty_q;
-  logic                                                   plan_buf_q;
-  logic      [  POOLS-1:0][  RET_W-1:0]                   plan_crd_q;
-  logic                                                   img_half0_q;
-  logic                                                   img_half1_q;
-  logic      [ LINE_W-1:0]                                carry_data_q;
-  logic      [ ATAG_W-1:0]                                carry_atag_q;
-  logic                                                   out_valid_q;
-  logic                                                   out_half1_q;
-  logic      [ HALF_W-1:0]                                out_data_q;
+  logic                                                                       plan_empty_q;
+  logic                                                                       plan_buf_q;
+  logic        [     POOLS-1:0][     RET_W-1:0]                               plan_crd_q;
+  qd_pk_sel_t  [     SLOTS-1:0]                                               plan_sel_q;
+  logic        [     SLOTS-1:0]                                               plan_map_q;
+  logic                                                                       img_half0_q;
+  logic                                                                       img_half1_q;
+  logic        [    LINE_W-1:0]                                               carry_data_q;
+  logic        [    ATAG_W-1:0]                                               carry_atag_q;
+  logic                                                                       out_valid_q;
+  logic                                                                       out_half1_q;
+  logic        [    HALF_W-1:0]                                               out_data_q;
 
   // Take stage
-  logic                                                   plan_cycle;
-  logic                                                   take_enable;
-  logic                                                   close_open;
-  logic                                                   target_buf;
-  logic      [  POS_W-1:0]                                base_pos;
-  logic      [  OWE_W-1:0]                                base_owe;
-  logic      [COUNT_W-1:0]                                base_count;
-  logic      [CARRY_W-1:0]                                base_carry;
+  logic                                                                       plan_cycle;
+  logic                                                                       take_enable;
+  logic                                                                       plan_take;
+  logic                                                                       close_open;
+  logic                                                                       take_single;
+  logic                                                                       target_buf;
+  logic        [   CARRY_W-1:0]                                               open_carry;
+  logic        [      SRCS-1:0][     CNT_W-1:0]                               base_count;
+  logic        [LINE_CNT_W-1:0]                                               base_lines;
 
-  logic      [   SRCS-1:0][        1:0]                   src_full;
-  logic      [   SRCS-1:0][        1:0]                   src_line;
-  logic      [   SRCS-1:0][        1:0]                   src_ext;
-  logic      [   SRCS-1:0][        1:0]                   src_fit;
-  logic      [   SRCS-1:0][        1:0][      HPOS_W-1:0] src_hdr;
-  logic      [   SRCS-1:0][        1:0][     DSLOT_W-1:0] src_dslot;
-  logic      [   SRCS-1:0][        1:0][       POS_W-1:0] src_pos;
-  logic      [   SRCS-1:0][        1:0][       OWE_W-1:0] src_owe;
-  logic      [   SRCS-1:0][        1:0][     CARRY_W-1:0] src_carry;
-  logic      [   SRCS-1:0]                                src_credit_one;
-  logic      [   SRCS-1:0]                                src_credit_two;
-  logic      [   SRCS-1:0]                                src_request;
-  logic      [   SRCS-1:0]                                src_eligible;
-  logic      [   SRCS-1:0]                                src_second;
-  logic      [   SRCS-1:0]                                arb_winner;
-  logic      [   SRCS-1:0]                                take_winner;
+  logic        [      SRCS-1:0][           1:0]                               src_line;
+  logic        [      SRCS-1:0][           1:0]                               src_ext;
+  logic        [      SRCS-1:0]                                               src_request;
+  logic        [      SRCS-1:0]                                               plan_request;
+  logic        [      SRCS-1:0][      SRCS-1:0]                               src_before;
+  logic        [      SRCS-1:0][           1:0]                               open_fit_take;
+  logic        [      SRCS-1:0][    COST_W-1:0]                               open_fit_cost;
+  logic        [      SRCS-1:0]                                               open_fit_line;
+  logic        [      SRCS-1:0][           1:0]                               plan_fit_take;
+  logic        [      SRCS-1:0][    COST_W-1:0]                               plan_fit_cost;
+  logic        [      SRCS-1:0]                                               plan_fit_line;
+  logic        [      SRCS-1:0][           1:0]                               take;
+  logic        [      SRCS-1:0][    COST_W-1:0]                               take_cost;
+  logic        [      SRCS-1:0]                                               take_line;
+  logic                                                                       take_any;
+  logic                                                                       single_any;
+  logic        [      SRCS-1:0][     CNT_W-1:0]                               take_count;
+  logic        [     LANES-1:0]                                               lane_line;
 
-  logic                                                   take_any;
-  logic                                                   take_two;
-  qd_txmsg_t [        1:0]                                take_msg;
-  logic      [        1:0][ HPOS_W-1:0]                   take_hdr;
-  logic      [        1:0][DSLOT_W-1:0]                   take_dslot;
-  logic      [  POS_W-1:0]                                take_pos;
-  logic      [  OWE_W-1:0]                                take_owe;
-  logic      [CARRY_W-1:0]                                take_carry;
-  logic      [COUNT_W-1:0]                                take_count;
-  logic      [ENTRY_W-1:0]                                take_last_line;
+  logic                                                                       plan_commit;
+  logic                                                                       plan_empty;
+  logic                                                                       plan_buf;
+  logic                                                                       fast_close;
+  logic                                                                       closed_wait_d;
+  logic        [           1:0][     POOLS-1:0][FRAME_HELD_W-1:0]             held_d;
+  logic        [           1:0][     POOLS-1:0][FRAME_HELD_W-1:0]             held_q;
+  qd_pk_base_t [      BUFS-1:0]                                               buf_base;
+  qd_pk_base_t                                                                plan_base_q;
+  logic                                                                       plan_fast_q;
+  qd_pk_sel_t  [     SLOTS-1:0]                                               slot_sel;
+  logic        [     SLOTS-1:0]                                               slot_map;
+  logic        [LINE_IDX_W-1:0]                                               slot_last;
+  qd_pk_sel_t  [     SLOTS-1:0]                                               img_sel;
+  logic        [     SLOTS-1:0]                                               img_map;
+  qd_pk_sel_t  [     SLOTS-1:0]                                               fast_sel;
+  logic        [     SLOTS-1:0]                                               fast_map;
 
-  logic                                                   plan_commit;
-  logic      [        1:0][  POOLS-1:0][FRAME_HELD_W-1:0] held_d;
-  logic      [        1:0][  POOLS-1:0][FRAME_HELD_W-1:0] held_q;
-  logic                                                   plan_empty;
-  logic                                                   plan_buf;
-  logic                                                   fast_close;
-  logic                                                   closed_wait_d;
+  logic        [    HALF_W-1:0]                                               img_data;
+  logic                                                                       img_active;
 
-  logic      [ HALF_W-1:0]                                img_data;
-  logic                                                   img_active;
-
-  assign plan_cycle = lsm_tx_adv && rp_pk_plan_s1 && !lsm_pk_flush;
+  assign plan_cycle  = lsm_tx_adv && rp_pk_plan_s1 && !lsm_pk_flush;
   assign take_enable = lsm_tx_adv && !lsm_pk_flush;
 
-  // Choose the frame the take goes into. The advance and the flush are left out of the placement and the
-  // arbitration and gate only the take, because they arrive late and no state moves without them. Whether the
-  // open frame is busy and what it would carry out are kept in flops for the same reason.
-  assign close_open = rp_pk_plan_s1 && !closed_wait_q && open_busy_q;
-  assign target_buf = close_open ? !open_buf_q : open_buf_q;
-  assign base_pos = close_open ? POS_W'({open_carry_q, 1'b0}) : open_pos_q;
-  assign base_owe = close_open ? '0 : open_owe_q;
-  assign base_count = close_open ? '0 : buf_count_q[open_buf_q];
-  assign base_carry = carry_out(base_pos, base_owe);
-
-  // Place and qualify each source's head lanes
-  for (genvar source = 0; source < SRCS; source++) begin : g_src
-    logic [CRD_W-1:0] head_credit;
-
-    for (genvar lane = 0; lane < 2; lane++) begin : g_lane
-      assign src_full[source][lane] = src_pk_msg[source][lane].full;
-      assign src_line[source][lane] = src_pk_msg[source][lane].line;
-      assign src_ext[source][lane]  = src_pk_msg[source][lane].ext;
+  // Sum the open frame
+  always_comb begin
+    open_used = used_base_q;
+    for (int unsigned source = 0; source < SRCS; source++) begin
+      open_used = open_used + USED_W'(used_take_q[source]);
     end
-
-    qd_txpk_fit #(
-        .POS_W  (POS_W),
-        .HPOS_W (HPOS_W),
-        .DSLOT_W(DSLOT_W),
-        .OWE_W  (OWE_W)
-    ) u_fit (
-        .base_pos  (base_pos),
-        .base_owe  (base_owe),
-        .msg_full  (src_full[source]),
-        .msg_line  (src_line[source]),
-        .msg_ext   (src_ext[source]),
-        .lane_fit  (src_fit[source]),
-        .lane_hdr  (src_hdr[source]),
-        .lane_dslot(src_dslot[source]),
-        .lane_pos  (src_pos[source]),
-        .lane_owe  (src_owe[source])
-    );
-
-    for (genvar lane = 0; lane < 2; lane++) begin : g_carry
-      assign src_carry[source][lane] = carry_out(src_pos[source][lane], src_owe[source][lane]);
-    end
-
-    // Credits for one head, then for both
-    assign head_credit = crd_pk_credit[SRC_POOL[source]];
-    if (SRC_WD[source]) begin : g_wd
-      logic [CRD_W-1:0] line_credit;
-      logic [      1:0] lines_wanted;
-
-      assign line_credit = crd_pk_credit[line_pool(source)];
-      assign lines_wanted = 2'(src_line[source][0]) + 2'(src_line[source][1]);
-      assign src_credit_one[source] = (head_credit != '0) &&
-          (!src_line[source][0] || (line_credit != '0));
-      assign src_credit_two[source] = (head_credit > CRD_W'(1)) &&
-          (CRD_W'(lines_wanted) <= line_credit);
-    end else begin : g_plain
-      assign src_credit_one[source] = (head_credit != '0);
-      assign src_credit_two[source] = (head_credit > CRD_W'(1));
-    end
-
-    assign src_request[source] = src_pk_valid[source][0] && src_credit_one[source];
-    assign src_eligible[source] = src_request[source] && src_fit[source][0] &&
-        (base_count < COUNT_W'(ENTRIES));
-    assign src_second[source] = src_pk_valid[source][1] && src_credit_two[source] &&
-        src_fit[source][1] && (base_count < COUNT_W'(ENTRIES - 1));
   end
 
+  assign open_line   = line_base_q || (line_take_q != '0);
+  assign open_carry  = carry_of(open_used);
+
+  // Choose the frame the take goes into. Both takes are fitted, one into the open frame and one into a new
+  // frame, and the flit phase selects between them late. The advance and the flush also arrive late and
+  // gate only the take, because no state moves without them.
+  assign plan_take   = rp_pk_plan_s1 && !closed_wait_q;
+  assign close_open  = plan_take && open_busy_q;
+  assign take_single = plan_take && !open_busy_q;
+  assign target_buf  = close_open ? !open_buf_q : open_buf_q;
+  assign base_lines  = close_open ? '0 : frame_lines[open_buf_q];
+
+  always_comb begin
+    for (int unsigned source = 0; source < SRCS; source++) begin
+      base_count[source] = close_open ? '0 : buf_count_q[open_buf_q][source];
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        src_line[source][lane] = src_pk_msg[source][lane].line && SRC_LINE[source];
+        src_ext[source][lane]  = src_pk_msg[source][lane].ext;
+      end
+    end
+  end
+
+  // Arbitrate and fit
   qd_txpk_arb u_arb (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -221,45 +171,68 @@ module qd_txpk
       .cfg_weight_proto(cfg_weight_proto),
       .cfg_weight_coh  (cfg_weight_coh),
       .src_request     (src_request),
-      .src_eligible    (src_eligible),
-      .take_winner     (arb_winner)
+      .src_taken       (take),
+      .src_before      (src_before)
+  );
+
+  qd_txpk_fit u_fit_open (
+      .src_valid  (src_pk_valid),
+      .src_line   (src_line),
+      .src_ext    (src_ext),
+      .crd_credit (crd_pk_credit),
+      .base_count (buf_count_q[open_buf_q]),
+      .base_used  (open_used),
+      .base_line  (open_line),
+      .base_single(1'b0),
+      .src_before (src_before),
+      .src_request(src_request),
+      .src_take   (open_fit_take),
+      .take_cost  (open_fit_cost),
+      .take_line  (open_fit_line)
+  );
+
+  // A new frame starts with the data slots the open one leaves over; an empty one takes one message
+  qd_txpk_fit u_fit_plan (
+      .src_valid  (src_pk_valid),
+      .src_line   (src_line),
+      .src_ext    (src_ext),
+      .crd_credit (crd_pk_credit),
+      .base_count ('0),
+      .base_used  (USED_W'({open_carry, 1'b0})),
+      .base_line  (1'b0),
+      .base_single(!open_busy_q),
+      .src_before (src_before),
+      .src_request(plan_request),
+      .src_take   (plan_fit_take),
+      .take_cost  (plan_fit_cost),
+      .take_line  (plan_fit_line)
   );
 
   // Take only in an advancing cycle
-  assign take_winner = take_enable ? arb_winner : '0;
-
-  // Select the winner's lanes and placement
   always_comb begin
-    take_two   = 1'b0;
-    take_msg   = '0;
-    take_hdr   = '0;
-    take_dslot = '0;
-    take_pos   = base_pos;
-    take_owe   = base_owe;
-    take_carry = base_carry;
-    for (int unsigned source = 0; source < SRCS; source++) begin
-      if (arb_winner[source]) begin
-        take_two   = src_second[source];
-        take_msg   = src_pk_msg[source];
-        take_hdr   = src_hdr[source];
-        take_dslot = src_dslot[source];
-        take_pos   = src_second[source] ? src_pos[source][1] : src_pos[source][0];
-        take_owe   = src_second[source] ? src_owe[source][1] : src_owe[source][0];
-        take_carry = src_second[source] ? src_carry[source][1] : src_carry[source][0];
-      end
+    take      = '0;
+    take_cost = '0;
+    take_line = '0;
+    if (take_enable) begin
+      take      = plan_take ? plan_fit_take : open_fit_take;
+      take_cost = plan_take ? plan_fit_cost : open_fit_cost;
+      take_line = plan_take ? plan_fit_line : open_fit_line;
     end
   end
 
-  assign take_any   = |take_winner;
-  assign take_count = base_count + COUNT_W'(take_any) + COUNT_W'(take_two);
+  assign take_any   = |take;
+  assign single_any = |plan_request;
 
   always_comb begin
-    take_last_line = close_open ? '0 : buf_last_line_q[open_buf_q];
-    if (take_any && take_msg[0].line) begin
-      take_last_line = ENTRY_W'(base_count);
+    for (int unsigned source = 0; source < SRCS; source++) begin
+      take_count[source] = base_count[source] + CNT_W'(take[source][0]) + CNT_W'(take[source][1]);
     end
-    if (take_two && take_msg[1].line) begin
-      take_last_line = ENTRY_W'(base_count) + ENTRY_W'(1);
+  end
+
+  // Mark the lines taken
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      lane_line[lane] = take[lane/2][lane%2] && src_line[lane/2][lane%2];
     end
   end
 
@@ -267,30 +240,28 @@ module qd_txpk
   always_comb begin
     pk_crd_debit = '0;
     for (int unsigned source = 0; source < SRCS; source++) begin
-      pk_src_pop[source] = {take_winner[source] && src_second[source], take_winner[source]};
-      if (take_winner[source]) begin
-        pk_crd_debit[SRC_POOL[source]] = DEBIT_W'(1) + DEBIT_W'(src_second[source]);
-        if (SRC_WD[source]) begin
-          pk_crd_debit[line_pool(source)] = DEBIT_W'(src_line[source][0]) +
-              DEBIT_W'(src_second[source] && src_line[source][1]);
-        end
+      pk_src_pop[source] = take[source];
+      pk_crd_debit[SRC_POOL[source]] = DEBIT_W'(take[source][0]) + DEBIT_W'(take[source][1]);
+      if (SRC_WD[source]) begin
+        pk_crd_debit[src_line_pool(source)] = DEBIT_W'(take[source][0] && src_line[source][0]) +
+            DEBIT_W'(take[source][1] && src_line[source][1]);
       end
     end
   end
 
   // Commit a plan. A granted plan cycle sends the waiting closed frame, else the open frame closed now, else
-  // whatever this take put into an empty frame, else a flit with credit returns only.
-  assign fast_close = plan_cycle && rp_pk_grant_s1 && !closed_wait_q && !open_busy_q && take_any;
+  // the one message this take puts into an empty frame, else a flit with credit returns only.
+  assign fast_close = plan_cycle && rp_pk_grant_s1 && take_single && single_any;
   assign plan_commit = plan_cycle && rp_pk_grant_s1 &&
-      (closed_wait_q || open_busy_q || take_any || crd_pk_ret_pending);
-  assign plan_empty = !(closed_wait_q || open_busy_q || take_any);
+      (closed_wait_q || open_busy_q || single_any || crd_pk_ret_pending);
+  assign plan_empty = !(closed_wait_q || open_busy_q || single_any);
   assign plan_buf = closed_wait_q ? !open_buf_q : open_buf_q;
   assign pk_crd_ret_taken = plan_commit;
 
   // Count what each frame has debited and not yet sent. A retrain can leave such messages in the frames while
   // the credit unit loads the peer's CRD_INIT, which counts their entries as free, so the load takes them off.
   always_comb begin
-    for (int unsigned frame = 0; frame < 2; frame++) begin
+    for (int unsigned frame = 0; frame < BUFS; frame++) begin
       held_d[frame] = held_q[frame];
       if (plan_commit && (plan_buf == 1'(frame))) begin
         held_d[frame] = '0;
@@ -332,72 +303,145 @@ module qd_txpk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_buf_q      <= 1'b0;
-      open_pos_q      <= '0;
-      open_owe_q      <= '0;
+      used_base_q     <= '0;
+      used_take_q     <= '0;
+      line_base_q     <= 1'b0;
+      line_take_q     <= '0;
       open_busy_q     <= 1'b0;
-      open_carry_q    <= '0;
       closed_wait_q   <= 1'b0;
       buf_count_q     <= '0;
       buf_carry_in_q  <= '0;
       buf_carry_out_q <= '0;
-      buf_last_line_q <= '0;
     end else if (lsm_pk_flush) begin
       open_buf_q      <= 1'b0;
-      open_pos_q      <= '0;
-      open_owe_q      <= '0;
+      used_base_q     <= '0;
+      used_take_q     <= '0;
+      line_base_q     <= 1'b0;
+      line_take_q     <= '0;
       open_busy_q     <= 1'b0;
-      open_carry_q    <= '0;
       closed_wait_q   <= 1'b0;
       buf_count_q     <= '0;
       buf_carry_in_q  <= '0;
       buf_carry_out_q <= '0;
-      buf_last_line_q <= '0;
     end else if (lsm_tx_adv) begin
       closed_wait_q <= closed_wait_d;
       if (fast_close) begin
-        // The frame goes out with only this take, which never straddles from an empty frame
-        open_buf_q                   <= !open_buf_q;
-        open_pos_q                   <= '0;
-        open_owe_q                   <= '0;
-        open_busy_q                  <= 1'b0;
-        open_carry_q                 <= '0;
-        buf_count_q[open_buf_q]      <= take_count;
-        buf_carry_out_q[open_buf_q]  <= take_carry;
-        buf_last_line_q[open_buf_q]  <= take_last_line;
-        buf_count_q[!open_buf_q]     <= '0;
-        buf_carry_in_q[!open_buf_q]  <= '0;
-        buf_last_line_q[!open_buf_q] <= '0;
+        // The frame goes out with only this message, which never straddles from an empty frame
+        open_buf_q                  <= !open_buf_q;
+        used_base_q                 <= '0;
+        used_take_q                 <= '0;
+        line_base_q                 <= 1'b0;
+        line_take_q                 <= '0;
+        open_busy_q                 <= 1'b0;
+        buf_count_q[open_buf_q]     <= take_count;
+        buf_carry_out_q[open_buf_q] <= '0;
+        buf_count_q[!open_buf_q]    <= '0;
+        buf_carry_in_q[!open_buf_q] <= '0;
       end else begin
         if (close_open) begin
           open_buf_q                  <= !open_buf_q;
-          open_busy_q                 <= take_any || (open_carry_q != '0);
-          buf_carry_out_q[open_buf_q] <= open_carry_q;
-          buf_carry_in_q[target_buf]  <= open_carry_q;
+          open_busy_q                 <= take_any || (open_carry != '0);
+          used_base_q                 <= USED_W'({open_carry, 1'b0});
+          line_base_q                 <= 1'b0;
+          buf_carry_out_q[open_buf_q] <= open_carry;
+          buf_carry_in_q[target_buf]  <= open_carry;
         end else begin
           open_busy_q <= open_busy_q || take_any;
+          used_base_q <= open_used;
+          line_base_q <= open_line;
         end
-        open_pos_q                  <= take_pos;
-        open_owe_q                  <= take_owe;
-        open_carry_q                <= take_carry;
-        buf_count_q[target_buf]     <= take_count;
-        buf_last_line_q[target_buf] <= take_last_line;
+        used_take_q             <= take_cost;
+        line_take_q             <= take_line;
+        buf_count_q[target_buf] <= take_count;
       end
     end
   end
 
-  // Store the taken messages
+  // Store the heads at the next entries of their source; entries past the count are free
   always_ff @(posedge clk) begin
-    if (take_any) begin
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (ENTRY_W'(entry) == ENTRY_W'(base_count)) begin
-          buf_msg_q[target_buf][entry]   <= take_msg[0];
-          buf_hdr_q[target_buf][entry]   <= take_hdr[0];
-          buf_dslot_q[target_buf][entry] <= take_dslot[0];
+    if (lsm_tx_adv) begin
+      for (int unsigned source = 0; source < SRCS; source++) begin
+        for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+          for (int unsigned lane = 0; lane < 2; lane++) begin
+            if (CNT_W'(entry) == base_count[source] + CNT_W'(lane)) begin
+              ent_head_q[target_buf][source][entry] <= src_pk_msg[source][lane].head;
+              if (source == SRC_MASKED) begin
+                ent_mask_q[target_buf][entry] <= src_pk_msg[source][lane].mask;
+                ent_ext_q[target_buf][entry]  <= src_pk_msg[source][lane].ext;
+              end
+            end
+          end
         end
-        if (take_two && (ENTRY_W'(entry) == ENTRY_W'(base_count) + ENTRY_W'(1))) begin
-          buf_msg_q[target_buf][entry]   <= take_msg[1];
-          buf_hdr_q[target_buf][entry]   <= take_hdr[1];
-          buf_dslot_q[target_buf][entry] <= take_dslot[1];
+      end
+    end
+  end
+
+  // Stage the lines and keep them in the frames
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      lane_data[lane] = src_pk_msg[lane/2][lane%2].data;
+      lane_atag[lane] = src_pk_msg[lane/2][lane%2].atag;
+      lane_key[lane]  = {src_rank(lane / 2), ENT_W'(base_count[lane/2] + CNT_W'(lane % 2))};
+    end
+  end
+
+  assign clear_valid = fast_close || close_open;
+  assign clear_buf   = fast_close ? !open_buf_q : target_buf;
+
+  qd_txpk_line u_line (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lsm_tx_adv  (lsm_tx_adv),
+      .lsm_pk_flush(lsm_pk_flush),
+      .lane_data   (lane_data),
+      .lane_atag   (lane_atag),
+      .lane_key    (lane_key),
+      .lane_line   (lane_line),
+      .take_base   (base_lines),
+      .take_buf    (target_buf),
+      .clear_valid (clear_valid),
+      .clear_buf   (clear_buf),
+      .frame_lines (frame_lines),
+      .line_data   (line_data),
+      .line_atag   (line_atag),
+      .line_key    (line_key)
+  );
+
+  // Lay out both frames and choose the one being planned late. The plan registers where each run starts,
+  // and the slots are decoded from it in the next cycle.
+  for (genvar frame = 0; frame < BUFS; frame++) begin : g_plan
+    qd_txpk_plan u_plan (
+        .frame_count(buf_count_q[frame]),
+        .frame_ext  (ent_ext_q[frame]),
+        .frame_carry(buf_carry_in_q[frame]),
+        .frame_lines(frame_lines[frame]),
+        .frame_key  (line_key[frame]),
+        .plan_base  (buf_base[frame])
+    );
+  end
+
+  // Lay out a lone message at slot 0, its mask in slot 1 and its line after both
+  always_comb begin
+    fast_sel = '0;
+    fast_map = '0;
+    for (int unsigned source = 0; source < SRCS; source++) begin
+      logic                  ext;
+      logic [SLOT_IDX_W-1:0] data_slot;
+
+      ext = (source == SRC_MASKED) && src_ext[source][0];
+      data_slot = ext ? SLOT_IDX_W'(2) : SLOT_IDX_W'(1);
+      if (plan_fit_take[source][0]) begin
+        fast_sel[0].kind = SRC_FULL[source] ? SEL_FULL : SEL_HALF;
+        fast_sel[0].src  = SRC_W'(source);
+        if (ext) begin
+          fast_sel[1].kind = SEL_MASK;
+        end
+        for (int unsigned granule = 0; granule < LINE_SLOTS; granule++) begin
+          if (src_line[source][0]) begin
+            fast_sel[data_slot+SLOT_IDX_W'(granule)].kind = SEL_LINE;
+            fast_sel[data_slot+SLOT_IDX_W'(granule)].gran = GRAN_W'(granule);
+            fast_map[data_slot+SLOT_IDX_W'(granule)] = 1'b1;
+          end
         end
       end
     end
@@ -409,12 +453,20 @@ module qd_txpk
       plan_empty_q <= 1'b0;
       plan_buf_q   <= 1'b0;
       plan_crd_q   <= '0;
+      plan_sel_q   <= '0;
+      plan_map_q   <= '0;
+      plan_base_q  <= '0;
+      plan_fast_q  <= 1'b0;
       img_half0_q  <= 1'b0;
       img_half1_q  <= 1'b0;
     end else if (lsm_pk_flush) begin
       plan_empty_q <= 1'b0;
       plan_buf_q   <= 1'b0;
       plan_crd_q   <= '0;
+      plan_sel_q   <= '0;
+      plan_map_q   <= '0;
+      plan_base_q  <= '0;
+      plan_fast_q  <= 1'b0;
       img_half0_q  <= 1'b0;
       img_half1_q  <= 1'b0;
     end else if (lsm_tx_adv) begin
@@ -422,6 +474,10 @@ module qd_txpk
         plan_empty_q <= plan_empty;
         plan_buf_q   <= plan_buf;
         plan_crd_q   <= crd_pk_ret;
+        plan_sel_q   <= fast_sel;
+        plan_map_q   <= fast_map;
+        plan_base_q  <= buf_base[plan_buf];
+        plan_fast_q  <= fast_close;
       end
       img_half0_q <= plan_cycle && plan_commit;
       img_half1_q <= img_half0_q;
@@ -431,30 +487,36 @@ module qd_txpk
   // Keep the straddling line once its own flit has gone
   always_ff @(posedge clk) begin
     if (lsm_tx_adv && img_half1_q && !plan_empty_q && (buf_carry_out_q[plan_buf_q] != '0)) begin
-      carry_data_q <= buf_msg_q[plan_buf_q][buf_last_line_q[plan_buf_q]].data;
-      carry_atag_q <= buf_msg_q[plan_buf_q][buf_last_line_q[plan_buf_q]].atag;
+      carry_data_q <= line_data[plan_buf_q][slot_last];
+      carry_atag_q <= line_atag[plan_buf_q][slot_last];
     end
   end
 
+  // Decode the slots of the planned frame
+  qd_txpk_slot u_slot (
+      .base     (plan_base_q),
+      .slot_sel (slot_sel),
+      .slot_map (slot_map),
+      .slot_last(slot_last)
+  );
+
+  assign img_sel = plan_fast_q ? plan_sel_q : slot_sel;
+  assign img_map = plan_fast_q ? plan_map_q : slot_map;
+
   // Build the half of the planned flit
-  qd_txpk_img #(
-      .ENTRIES(ENTRIES),
-      .COUNT_W(COUNT_W),
-      .HPOS_W (HPOS_W),
-      .DSLOT_W(DSLOT_W),
-      .CARRY_W(CARRY_W)
-  ) u_img (
-      .img_half1  (img_half1_q),
-      .img_empty  (plan_empty_q),
-      .ent_count  (buf_count_q[plan_buf_q]),
-      .ent_msg    (buf_msg_q[plan_buf_q]),
-      .ent_hdr    (buf_hdr_q[plan_buf_q]),
-      .ent_dslot  (buf_dslot_q[plan_buf_q]),
-      .carry_slots(buf_carry_in_q[plan_buf_q]),
-      .carry_data (carry_data_q),
-      .carry_atag (carry_atag_q),
-      .img_crd    (plan_crd_q),
-      .img_data   (img_data)
+  qd_txpk_img u_img (
+      .img_half1 (img_half1_q),
+      .img_empty (plan_empty_q),
+      .img_sel   (img_sel),
+      .img_map   (img_map),
+      .ent_head  (ent_head_q[plan_buf_q]),
+      .ent_mask  (ent_mask_q[plan_buf_q]),
+      .line_data (line_data[plan_buf_q]),
+      .line_atag (line_atag[plan_buf_q]),
+      .carry_data(carry_data_q),
+      .carry_atag(carry_atag_q),
+      .img_crd   (plan_crd_q),
+      .img_data  (img_data)
   );
 
   assign img_active = img_half0_q || img_half1_q;
