@@ -60,6 +60,18 @@ class ApbMaster {
   int phase_ = 0;
 };
 
+// Agents of further ports, stepped beside the coherent ones
+class BenchUnit {
+ public:
+  virtual ~BenchUnit() {}
+  virtual void drive(DieIo io[2], uint64_t now) = 0;
+  virtual void sample(DieIo io[2], uint64_t now) = 0;
+  virtual void die_reset(int die) { (void)die; }
+  virtual void link_back() {}
+  virtual bool idle() const { return true; }
+  virtual void check_end() {}
+};
+
 struct Token {
   Req req;
   int epoch = 0;
@@ -113,6 +125,7 @@ class Bench {
   uint64_t window_release = 0;
   std::vector<Token> tokens;
   uint64_t lost_messages = 0;
+  std::vector<BenchUnit*> units;
 
   // Per-channel counts of transfers at the ports
   uint64_t taken_rdat_lanes = 0;
@@ -177,6 +190,7 @@ class Bench {
     } else {
       mc.cancel();
     }
+    for (BenchUnit* unit : units) unit->die_reset(die);
     open_window(die);
   }
 
@@ -199,6 +213,7 @@ class Bench {
       m.error = phy.error;
     }
     say("link back after reset, epoch %d", epoch);
+    for (BenchUnit* unit : units) unit->link_back();
   }
 
   // One clock cycle
@@ -214,6 +229,7 @@ class Bench {
     phy.drive(io, now);
     drive_host(io[HOST]);
     drive_home(io[HOME]);
+    for (BenchUnit* unit : units) unit->drive(io, now);
     for (int d = 0; d < 2; ++d) {
       if (poll && !rst[d] && now >= release_at[d] + 8 && apb[d].idle() && now % poll_every == uint64_t(d)) {
         apb[d].read(0x008, [this, d](uint32_t value, bool) {
@@ -239,6 +255,7 @@ class Bench {
     }
     sample_host(io[HOST]);
     sample_home(io[HOME]);
+    for (BenchUnit* unit : units) unit->sample(io, now);
     phy.sample(io, now);
     if (window_open && window_left_active && !rst[window_die] && link_state[window_die] == LS_ACTIVE &&
         link_state_cycle[window_die] > window_release && link_state[1 - window_die] == LS_ACTIVE)
@@ -278,7 +295,7 @@ class Bench {
 
   // Quiesce and check that nothing is left
   bool drain(uint64_t timeout = 30000) {
-    bool ok = run_until([this] { return host.idle() && mc.idle(); }, timeout, "outstanding traffic to drain");
+    bool ok = run_until([this] { return host.idle() && mc.idle() && units_idle(); }, timeout, "outstanding traffic to drain");
     if (!ok) {
       say("outstanding at host: %zu requests, queued %zu; memory controller: %zu pending, %zu open snoops",
           host.outstanding.size(), host.req.queue.size(), mc.pending.size(), mc.open_snoops.size());
@@ -298,7 +315,14 @@ class Bench {
     return ok;
   }
 
+  bool units_idle() const {
+    for (BenchUnit* unit : units)
+      if (!unit->idle()) return false;
+    return true;
+  }
+
   void check_end() {
+    for (BenchUnit* unit : units) unit->check_end();
     check_fifo(fifo_req_, "mc_req");
     check_fifo(fifo_snp_, "rq_snp");
     check_fifo(fifo_cmp_, "rq_cmp");

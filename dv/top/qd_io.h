@@ -4,6 +4,7 @@
 
 #include <functional>
 
+#include "qd_axi_io.h"
 #include "qd_msg.h"
 
 namespace qd {
@@ -57,6 +58,12 @@ struct DieIo {
   Lanes<Rsp> mc_srsp;
   Lanes<Dat> mc_rdat;
   Lanes<Dat> mc_sdat;
+
+  // AXI4 subordinate and manager, stream in and out
+  AxiPort s_axi;
+  AxiPort m_axi;
+  StreamPort st_in;
+  StreamPort st_out;
 
   // Registers
   bool apb_psel = false, apb_penable = false, apb_pwrite = false;

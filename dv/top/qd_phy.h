@@ -58,6 +58,9 @@ class FlitMonitor {
   std::vector<FlitMsg> log;
   bool keep_log = false;
 
+  // Per accepted new flit: messages by pool and half-slots in use
+  std::function<void(const int* pool_count, int halves, uint64_t cycle)> on_flit;
+
   // Forget the session, but keep the framing, which only a link rise sets
   void restart() {
     have_seq_ = false;
@@ -273,12 +276,33 @@ class FlitMonitor {
         ++class_count[2];
         continue;
       }
+      if (kind == MK_A_RREQ || kind == MK_A_WREQ) {
+        FlitMsg msg;
+        msg.kind = uint8_t(kind);
+        msg.announce_cycle = cycle;
+        if (kind == MK_A_WREQ) {
+          announce(msg);
+        } else {
+          msg.complete = true;
+          msg.complete_cycle = cycle;
+          record(msg);
+          slot_count_.resize(log.size(), 0);
+        }
+        ++class_count[5];
+        continue;
+      }
       if (kind != 0 && kind < 8) {
         fail("invalid full-slot kind " + std::to_string(kind) + where);
         continue;
       }
       half_message(h0, h1, s, 0, cycle, class_count, where);
       half_message(h0, h1, s, 1, cycle, class_count, where);
+    }
+    if (on_flit) {
+      int halves = 0;
+      for (int s = 0; s < 14; ++s)
+        halves += (slot_bits(h0, h1, s, 0, 64) != 0 || ((slot_map >> s) & 1)) + (slot_bits(h0, h1, s, 64, 64) != 0 || ((slot_map >> s) & 1));
+      on_flit(class_count, halves, cycle);
     }
     if (mask_next) fail("mask slot outside the flit" + where);
     if (pending_.size() > 1) fail("more than one incomplete line at the end of the flit" + where);
@@ -298,6 +322,22 @@ class FlitMonitor {
     unsigned kind = unsigned(slot_bits(h0, h1, s, base, 4));
     if (kind == MK_NONE) {
       if (slot_bits(h0, h1, s, base, 64) != 0) fail("empty half-slot with bits set" + where);
+      return;
+    }
+    if (kind == MK_A_RSP || kind == MK_A_DAT || kind == MK_S_DAT) {
+      FlitMsg msg;
+      msg.kind = uint8_t(kind);
+      msg.announce_cycle = cycle;
+      int pool = kind == MK_A_RSP ? 7 : kind == MK_A_DAT ? 8 : 9;
+      ++class_count[pool];
+      if (kind == MK_A_RSP) {
+        msg.complete = true;
+        msg.complete_cycle = cycle;
+        record(msg);
+        slot_count_.resize(log.size(), 0);
+      } else {
+        announce(msg);
+      }
       return;
     }
     if (kind != MK_C_RSP && kind != MK_C_DAT) {

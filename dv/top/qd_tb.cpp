@@ -3,6 +3,8 @@
 #include <memory>
 
 #include "Vqd_top.h"
+#include "qd_axi_ports.h"
+#include "qd_tests_axi.h"
 #include "qd_tests_link.h"
 #include "verilated.h"
 #if VM_TRACE
@@ -132,18 +134,7 @@ class VlDut : public Dut {
       t.tl_req_ready = 0;
       t.tl_rdata_valid = 0;
       t.tl_wrsp_valid = 0;
-      t.s_axi_awvalid = 0;
-      t.s_axi_wvalid = 0;
-      t.s_axi_bready = 0;
-      t.s_axi_arvalid = 0;
-      t.s_axi_rready = 0;
-      t.m_axi_awready = 0;
-      t.m_axi_wready = 0;
-      t.m_axi_bvalid = 0;
-      t.m_axi_arready = 0;
-      t.m_axi_rvalid = 0;
-      t.st_in_valid = 0;
-      t.st_out_ready = 0;
+      axi_inputs(t, p);
 
       t.eval();
 
@@ -176,6 +167,7 @@ class VlDut : public Dut {
       p.apb_pready = t.apb_pready;
       p.apb_pslverr = t.apb_pslverr;
       p.irq = t.irq;
+      axi_outputs(t, p);
     }
     ctx_->timeInc(1);
   }
@@ -340,6 +332,11 @@ int main(int argc, char** argv) {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_r4_skew(b, o, HOME); });
   } else if (a.test == "errors_long") {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_errors_long(b, o); });
+  } else if (axi_test_known(a.test)) {
+    AxiOutcome outcome;
+    errors = run_bench(a, argc, argv, [&](Bench& b) { outcome = run_axi_test(b, o, a.test); });
+    errors += outcome.missed;
+    note = outcome.note;
   } else {
     known = false;
   }

@@ -1,0 +1,620 @@
+// AXI4 and stream top-level tests
+
+#pragma once
+
+#include <memory>
+
+#include "qd_axi.h"
+#include "qd_stream.h"
+#include "qd_tests_link.h"
+
+namespace qd {
+
+struct AxiOutcome {
+  int missed = 0;
+  std::string note;
+};
+
+// Address windows of the two memories, apart so that a stray address is seen
+constexpr uint64_t AXI_WINDOW[2] = {0x0000123400000000ull, 0x0000567800000000ull};
+
+// Strobes of one write beat inside its lanes
+inline uint32_t random_strobe(Rng& rng, uint32_t lanes, int style) {
+  if (style == 0) return lanes;
+  if (style == 1) return lanes & uint32_t(rng.bits()) & uint32_t(rng.bits());
+  if (style == 2) return 0;
+  return lanes & uint32_t(rng.bits());
+}
+
+// A write or read burst with random payload, strobes chosen by style (0 full, 1 sparse, 2 empty, 3 mixed)
+inline AxiTxn make_txn(Rng& rng, bool write, const Burst& burst, int style = 3) {
+  AxiTxn t;
+  t.write = write;
+  t.burst = burst;
+  if (write) {
+    for (int beat = 0; beat < beat_count(burst); ++beat) {
+      Beat data;
+      for (auto& byte : data) byte = uint8_t(rng.bits());
+      t.data.push_back(data);
+      int pick = style == 3 ? int(rng.below(10)) : style;
+      int beat_style = style == 3 ? (pick < 6 ? 0 : pick < 8 ? 1 : pick < 9 ? 3 : 2) : style;
+      t.strb.push_back(random_strobe(rng, beat_lanes(burst, beat), beat_style));
+    }
+  }
+  return t;
+}
+
+// A legal burst of random type, size and length in a window of pages
+inline Burst random_burst(Rng& rng, uint64_t window, int pages, bool long_bursts = true) {
+  Burst b;
+  b.id = uint8_t(rng.below(64));
+  int type = int(rng.below(10));
+  b.burst = type < 6 ? BURST_INCR : type < 8 ? BURST_WRAP : BURST_FIXED;
+  b.size = rng.chance(0.6) ? 5 : uint8_t(rng.below(6));
+  uint64_t bytes = 1ull << b.size;
+  uint64_t page = window + rng.below(uint64_t(pages)) * 4096;
+  if (b.burst == BURST_WRAP) {
+    static const uint8_t lens[4] = {1, 3, 7, 15};
+    b.len = lens[rng.below(4)];
+    b.addr = page + (rng.below(4096) & ~(bytes - 1));
+    return b;
+  }
+  if (b.burst == BURST_FIXED) {
+    b.len = uint8_t(rng.below(16));
+    b.addr = page + rng.below(4096 - bytes + 1);
+    return b;
+  }
+  uint64_t max_beats = 4096 / bytes;
+  uint64_t beats = long_bursts && rng.chance(0.3) ? 1 + rng.below(std::min<uint64_t>(256, max_beats))
+                                                  : 1 + rng.below(std::min<uint64_t>(8, max_beats));
+  uint64_t first = rng.below(max_beats - beats + 1) * bytes;
+  b.len = uint8_t(beats - 1);
+  b.addr = page + first + (rng.chance(0.3) ? rng.below(bytes) : 0);
+  return b;
+}
+
+// Random AXI and stream traffic from both dies, beside the coherent traffic
+struct AxiTraffic {
+  AxiUnit& axi;
+  StreamUnit* stream = nullptr;
+  double rate[2] = {0.3, 0.3};
+  double stream_rate[2] = {0.05, 0.05};
+  double write_share = 0.5;
+  int pages = 64;
+  size_t max_out = 96;
+  bool long_bursts = true;
+  bool on = true;
+  uint64_t issued[2] = {0, 0}, packets[2] = {0, 0};
+  int max_packet = 600;
+
+  explicit AxiTraffic(AxiUnit& unit) : axi(unit) {}
+
+  void tick(Bench& b) {
+    if (!on || b.traffic_paused()) return;
+    for (int d = 0; d < 2; ++d) {
+      if (axi.manager[d].outstanding() < max_out && b.rng.chance(rate[d])) {
+        Burst bu = random_burst(b.rng, AXI_WINDOW[1 - d], pages, long_bursts);
+        if (axi.issue(d, make_txn(b.rng, b.rng.chance(write_share), bu))) ++issued[d];
+      }
+      if (stream && stream->source[d].packets.size() < 4 && b.rng.chance(stream_rate[d])) {
+        size_t length = 1 + b.rng.below(uint64_t(max_packet));
+        std::vector<uint8_t> packet(length);
+        for (auto& byte : packet) byte = uint8_t(b.rng.bits());
+        stream->send(d, packet);
+        ++packets[d];
+      }
+    }
+  }
+};
+
+inline void axi_backpressure(AxiUnit& axi, StreamUnit* stream, double rate) {
+  for (int d = 0; d < 2; ++d) {
+    AxiManager& m = axi.manager[d];
+    m.aw_show = m.w_show = m.ar_show = m.b_ready = m.r_ready = rate;
+    AxiMemory& mem = axi.memory[d];
+    mem.aw_ready = mem.w_ready = mem.ar_ready = mem.b_show = mem.r_show = rate;
+    if (stream) {
+      stream->source[d].show = rate;
+      stream->sink_ready[d] = rate;
+    }
+  }
+}
+
+// Run with every kind of traffic for a number of cycles
+inline void run_mixed(Bench& b, AxiTraffic& axi, Traffic* coherent, uint64_t cycles) {
+  uint64_t next = b.now + 5000;
+  for (uint64_t i = 0; i < cycles && b.errors <= b.max_errors; ++i) {
+    axi.tick(b);
+    if (coherent) coherent->tick(b);
+    b.step();
+    if (b.now >= next) {
+      next += 5000;
+      b.say("AXI issued host %llu home %llu, B %llu/%llu, R bursts %llu/%llu; stream beats out %llu/%llu",
+            (unsigned long long)axi.issued[0], (unsigned long long)axi.issued[1],
+            (unsigned long long)axi.axi.manager[0].b_count, (unsigned long long)axi.axi.manager[1].b_count,
+            (unsigned long long)axi.axi.manager[0].r_count, (unsigned long long)axi.axi.manager[1].r_count,
+            axi.stream ? (unsigned long long)axi.stream->delivered_beats[0] : 0ull,
+            axi.stream ? (unsigned long long)axi.stream->delivered_beats[1] : 0ull);
+    }
+  }
+}
+
+inline void axi_summary(Bench& b, AxiUnit& axi, StreamUnit* stream) {
+  for (int d = 0; d < 2; ++d) {
+    const AxiManager& m = axi.manager[d];
+    b.say("%s s_axi: %llu writes (%llu W beats), %llu reads (%llu R beats), %llu error completions; m_axi: %llu AW, "
+          "%llu W beats, %llu AR, %llu R beats",
+          m.name.c_str(), (unsigned long long)m.aw_count, (unsigned long long)m.w_beats, (unsigned long long)m.ar_count,
+          (unsigned long long)m.r_beats, (unsigned long long)m.error_completions,
+          (unsigned long long)axi.memory[d].aw_count, (unsigned long long)axi.memory[d].w_beats,
+          (unsigned long long)axi.memory[d].ar_count, (unsigned long long)axi.memory[d].r_beats);
+    if (stream)
+      b.say("%s st_out: %llu beats, %llu bytes, %llu packets, %llu beats skipped", d ? "home" : "host",
+            (unsigned long long)stream->delivered_beats[d], (unsigned long long)stream->delivered_bytes[d],
+            (unsigned long long)stream->delivered_packets[d], (unsigned long long)stream->skipped[d]);
+  }
+  b.say("AXI transactions completed %llu, checked %llu", (unsigned long long)axi.completed_txns,
+        (unsigned long long)axi.checked_txns);
+}
+
+// Wait for one transaction issued alone to finish
+inline bool axi_one(Bench& b, AxiUnit& axi, int die, const AxiTxn& t, uint64_t timeout = 20000) {
+  if (!axi.issue(die, t)) {
+    b.fail("directed transaction %s conflicts with one outstanding", str(t.burst).c_str());
+    return false;
+  }
+  return b.run_until([&] { return axi.manager[die].idle(); }, timeout, "a directed AXI transaction");
+}
+
+// Every burst type, size and length edge, written and read back both ways
+inline void test_axi_directed(Bench& b, const TestOptions& o) {
+  if (!power_on(b, o)) return;
+  AxiUnit axi(b);
+  for (int d = 0; d < 2; ++d) {
+    uint64_t base = AXI_WINDOW[1 - d] + 0x100000;
+    uint64_t page = base;
+    int count = 0;
+    auto both = [&](Burst bu, int style) {
+      bu.id = uint8_t(count++ % 64);
+      if (!axi_one(b, axi, d, make_txn(b.rng, true, bu, style))) return;
+      axi_one(b, axi, d, make_txn(b.rng, false, bu));
+    };
+    b.say("%s to %s: INCR lengths 1 and 256, and up to a 4 KB boundary", die_name(d), die_name(1 - d));
+    both(Burst{0, page, 0, 5, BURST_INCR}, 0);
+    both(Burst{0, page + 4096, 255, 4, BURST_INCR}, 0);
+    both(Burst{0, page + 8192, 127, 5, BURST_INCR}, 0);
+    both(Burst{0, page + 3 * 4096 + 4096 - 32, 0, 5, BURST_INCR}, 0);
+    both(Burst{0, page + 4 * 4096 + 4096 - 8 * 32, 7, 5, BURST_INCR}, 3);
+    both(Burst{0, page + 5 * 4096 + 4096 - 256 * 16, 255, 4, BURST_INCR}, 3);
+    page += 6 * 4096;
+
+    b.say("%s to %s: WRAP of 2, 4, 8 and 16 beats at every size, from a start inside the span", die_name(d),
+          die_name(1 - d));
+    for (uint8_t size = 0; size <= 5; ++size)
+      for (uint8_t len : {1, 3, 7, 15}) {
+        uint64_t span = (uint64_t(len) + 1) << size;
+        uint64_t start = page + span * 3 + (span / 2 + (1ull << size)) % span;
+        both(Burst{0, start & ~((1ull << size) - 1), len, size, BURST_WRAP}, 3);
+        page += 4096;
+      }
+
+    b.say("%s to %s: FIXED, narrow and unaligned transfers", die_name(d), die_name(1 - d));
+    for (uint8_t size = 0; size <= 5; ++size) {
+      both(Burst{0, page + 0x40 + 3, 3, size, BURST_FIXED}, 3);
+      both(Burst{0, page + 0x200 + 5, 15, size, BURST_FIXED}, 3);
+      both(Burst{0, page + 0x400 + 7, 9, size, BURST_INCR}, 3);
+      both(Burst{0, page + 0x800 + 1 + 64, 0, size, BURST_INCR}, 3);
+      page += 4096;
+    }
+
+    b.say("%s to %s: sparse and empty strobes", die_name(d), die_name(1 - d));
+    both(Burst{0, page, 15, 5, BURST_INCR}, 1);
+    both(Burst{0, page + 0x400, 15, 5, BURST_INCR}, 2);
+    both(Burst{0, page + 0x800, 31, 5, BURST_INCR}, 3);
+    both(Burst{0, page + 0xc00 + 17, 20, 3, BURST_INCR}, 1);
+    page += 4096;
+
+    b.say("%s to %s: reads of memory never written", die_name(d), die_name(1 - d));
+    for (int i = 0; i < 8; ++i) {
+      Burst bu = random_burst(b.rng, page, 4);
+      axi_one(b, axi, d, make_txn(b.rng, false, bu));
+    }
+  }
+  axi_summary(b, axi, nullptr);
+  b.drain();
+}
+
+// Random bursts both ways with every channel backpressured, error pages and reordering
+inline void test_axi_random(Bench& b, const TestOptions& o, double pressure) {
+  if (!power_on(b, o)) return;
+  AxiUnit axi(b);
+  AxiTraffic t(axi);
+  axi_backpressure(axi, nullptr, pressure);
+  for (int d = 0; d < 2; ++d) {
+    axi.memory[d].lat_min = 1;
+    axi.memory[d].lat_max = 60;
+    for (int i = 0; i < 3; ++i)
+      axi.ref[d].errors.pages[(AXI_WINDOW[d] >> 12) + b.rng.below(uint64_t(t.pages))] =
+          i == 2 ? RESP_DECERR : RESP_SLVERR;
+  }
+  run_mixed(b, t, nullptr, uint64_t(30000 * o.scale));
+  t.on = false;
+  b.drain(60000);
+  axi_summary(b, axi, nullptr);
+}
+
+// Sixty-four identifiers in flight from each die, several deep
+inline void test_axi_ids(Bench& b, const TestOptions& o) {
+  if (!power_on(b, o)) return;
+  AxiUnit axi(b);
+  for (int d = 0; d < 2; ++d) {
+    axi.memory[d].lat_min = 200;
+    axi.memory[d].lat_max = 400;
+  }
+  for (int round = 0; round < 3; ++round) {
+    for (int d = 0; d < 2; ++d)
+      for (int depth = 0; depth < 2; ++depth)
+        for (int id = 0; id < 64; ++id) {
+          Burst bu{uint8_t(id), AXI_WINDOW[1 - d] + uint64_t(round * 256 + depth * 64 + id) * 4096, uint8_t(b.rng.below(4)),
+                   5, BURST_INCR};
+          axi.issue(d, make_txn(b.rng, (id + depth + round) % 2 == 0, bu));
+        }
+    size_t peak[2] = {0, 0};
+    b.run_until(
+        [&] {
+          for (int d = 0; d < 2; ++d) {
+            std::set<int> ids;
+            for (auto& e : axi.manager[d].writes) ids.insert(e.first);
+            for (auto& e : axi.manager[d].reads) ids.insert(e.first);
+            peak[d] = std::max(peak[d], ids.size());
+          }
+          return axi.idle();
+        },
+        40000, "the identifier round to finish");
+    b.say("round %d: peak identifiers in flight host %zu, home %zu", round, peak[0], peak[1]);
+    for (int d = 0; d < 2; ++d)
+      if (peak[d] < 64) b.fail("%s had only %zu identifiers in flight, the test wants 64", die_name(d), peak[d]);
+  }
+  axi_summary(b, axi, nullptr);
+  (void)o;
+  b.drain();
+}
+
+// Packets of every length edge both ways
+inline void test_stream_directed(Bench& b, const TestOptions& o) {
+  if (!power_on(b, o)) return;
+  StreamUnit st(b);
+  for (int d = 0; d < 2; ++d)
+    for (size_t length : {1, 2, 63, 64, 65, 127, 128, 129, 1000, 4096}) {
+      std::vector<uint8_t> packet(length);
+      for (auto& byte : packet) byte = uint8_t(b.rng.bits());
+      st.send(d, packet);
+    }
+  b.run_until([&] { return st.idle(); }, 20000, "the directed packets");
+  for (int d = 0; d < 2; ++d)
+    if (st.delivered_packets[d] != 10) b.fail("%s st_out delivered %llu packets of 10", die_name(d),
+                                              (unsigned long long)st.delivered_packets[d]);
+  (void)o;
+  b.drain();
+}
+
+// Random packets both ways with backpressure at both ends
+inline void test_stream_random(Bench& b, const TestOptions& o) {
+  if (!power_on(b, o)) return;
+  StreamUnit st(b);
+  AxiUnit axi(b);
+  AxiTraffic t(axi);
+  t.stream = &st;
+  t.rate[0] = t.rate[1] = 0;
+  t.stream_rate[0] = t.stream_rate[1] = 0.3;
+  axi_backpressure(axi, &st, 0.6);
+  run_mixed(b, t, nullptr, uint64_t(20000 * o.scale));
+  t.on = false;
+  b.drain();
+  axi_summary(b, axi, &st);
+}
+
+// AXI and stream both ways with coherent traffic, optionally under flit errors and retrains
+inline void test_axi_mixed(Bench& b, const TestOptions& o, double error_rate, int retrains) {
+  b.phy.cfg.flit_error_rate[0] = b.phy.cfg.flit_error_rate[1] = error_rate;
+  if (!power_on(b, o)) return;
+  StreamUnit st(b);
+  AxiUnit axi(b);
+  AxiTraffic t(axi);
+  t.stream = &st;
+  axi_backpressure(axi, &st, 0.8);
+  set_backpressure(b, 0.9);
+  b.mc.lat_min = 5;
+  b.mc.lat_max = 30;
+  Traffic coherent;
+  coherent.lines = line_pool(b.rng, 64);
+  coherent.rate = 0.3;
+  b.mc.snoop_lines.assign(coherent.lines.begin(), coherent.lines.begin() + 8);
+  b.mc.snoop_rate = 0.03;
+  uint64_t cycles = uint64_t(20000 * o.scale);
+  for (int round = 0; round <= retrains; ++round) {
+    run_mixed(b, t, &coherent, cycles / uint64_t(retrains + 1));
+    if (round < retrains) {
+      b.say("PHY retrains with %zu AXI transactions outstanding", axi.manager[0].outstanding() + axi.manager[1].outstanding());
+      b.phy.force_retrain(b.now);
+    }
+  }
+  t.on = false;
+  coherent.on = false;
+  b.mc.snoop_rate = 0;
+  b.drain(60000);
+  axi_summary(b, axi, &st);
+}
+
+// A link reset, or a reset of one die, with AXI and stream traffic outstanding
+inline void test_axi_reset(Bench& b, const TestOptions& o, int die, bool link_reset) {
+  if (!power_on(b, o)) return;
+  StreamUnit st(b);
+  AxiUnit axi(b);
+  AxiTraffic t(axi);
+  t.stream = &st;
+  axi_backpressure(axi, &st, 0.8);
+  set_backpressure(b, 0.8);
+  b.mc.lat_min = 1;
+  b.mc.lat_max = 40;
+  Traffic coherent;
+  coherent.lines = line_pool(b.rng, 32);
+  coherent.rate = 0.3;
+  for (int round = 0; round < 4; ++round) {
+    run_mixed(b, t, &coherent, uint64_t(3000 * o.scale));
+    int which = die < 0 ? round & 1 : die;
+    b.say("%s at the %s with %zu and %zu AXI transactions and %zu and %zu stream beats outstanding",
+          link_reset ? "software link reset" : "reset", die_name(which), axi.manager[0].outstanding(),
+          axi.manager[1].outstanding(), st.expect[0].size(), st.expect[1].size());
+    if (link_reset) {
+      b.apb[which].write(0x004, 0x2);
+      b.open_window(which);
+    } else {
+      b.reset_die(which, 40 + int(b.rng.below(40)));
+    }
+    if (!wait_window(b, nullptr)) return;
+  }
+  run_mixed(b, t, &coherent, uint64_t(3000 * o.scale));
+  t.on = false;
+  coherent.on = false;
+  b.drain(60000);
+  axi_summary(b, axi, &st);
+}
+
+// A transfer at every AXI and stream input in the first cycle a port can take it
+inline void test_axi_first_cycle(Bench& b, const TestOptions& o) {
+  b.start();
+  StreamUnit st(b);
+  AxiUnit axi(b);
+  b.release_at[HOST] = b.release_at[HOME] = 5;
+  b.poll = false;
+
+  // Offer at the fifth edge after release, one channel of each kind per die
+  auto offer = [&](int die, const char* when) {
+    uint64_t release = b.release_at[die];
+    uint64_t fifth = release + 4;
+    b.run_until([&] { return b.now >= fifth; }, 200, "the fifth edge");
+    uint64_t aw = axi.manager[die].aw_count, ar = axi.manager[die].ar_count, w = axi.manager[die].w_beats;
+    uint64_t in = st.source[die].beats;
+    uint64_t page = AXI_WINDOW[1 - die] + (b.now & 0xff) * 4096;
+    axi.issue(die, make_txn(b.rng, true, Burst{1, page, 1, 5, BURST_INCR}, 0));
+    axi.issue(die, make_txn(b.rng, false, Burst{2, page + 0x800, 3, 5, BURST_INCR}));
+    axi.manager[die].w_before_aw = true;
+    st.send(die, std::vector<uint8_t>(100, uint8_t(die + 1)));
+    b.step();
+    axi.manager[die].w_before_aw = false;
+    b.poll = true;
+    bool took[4] = {axi.manager[die].aw_count > aw, axi.manager[die].w_beats > w, axi.manager[die].ar_count > ar,
+                    st.source[die].beats > in};
+    static const char* names[4] = {"s_axi AW", "s_axi W", "s_axi AR", "st_in"};
+    for (int i = 0; i < 4; ++i) {
+      b.say("%s: %s %s the transfer at the fifth edge after release", when, die_name(die), names[i],
+            took[i] ? "took" : "did not take");
+      if (!took[i]) b.fail("%s: %s %s did not take a transfer at the fifth edge after release", when, die_name(die), names[i]);
+    }
+  };
+  offer(HOST, "power on");
+  offer(HOME, "power on");
+  b.wait_active(60000);
+  b.run_until([&] { return axi.idle() && st.idle(); }, 20000, "the first transfers to complete");
+  for (int die : {HOST, HOME}) {
+    b.poll = false;
+    b.reset_die(die, 30);
+    offer(die, die ? "home reset" : "host reset");
+    b.run_until([&] { return !b.window_open; }, 80000, "the link after the reset");
+    b.run_until([&] { return axi.idle() && st.idle(); }, 20000, "first transfers to complete");
+  }
+  (void)o;
+  axi_summary(b, axi, &st);
+  b.drain();
+}
+
+// Beats a cycle at the ports with the link to AXI or streams alone
+inline AxiOutcome test_axi_rate(Bench& b, const TestOptions& o) {
+  AxiOutcome out;
+  if (!power_on(b, o)) {
+    ++out.missed;
+    return out;
+  }
+  StreamUnit st(b);
+  AxiUnit axi(b);
+  const uint64_t window = uint64_t(4000 * std::max(0.5, o.scale));
+  double rate[4] = {0, 0, 0, 0};
+  static const char* names[4] = {"AXI writes, W beats at s_axi", "AXI reads, R beats at s_axi",
+                                 "stream, beats at st_in", "stream, beats at st_out"};
+  for (int kind = 0; kind < 2; ++kind) {
+    uint64_t page = 0;
+    uint64_t start_beats = 0, start = 0;
+    auto beats = [&] { return kind == 0 ? axi.manager[HOST].w_beats : axi.manager[HOST].r_beats; };
+    for (uint64_t i = 0; i < window + 2000 && b.errors <= b.max_errors; ++i) {
+      while (axi.manager[HOST].outstanding() < 32) {
+        Burst bu{uint8_t(page % 64), AXI_WINDOW[HOME] + 0x2000000 + (page % 1024) * 4096, 127, 5, BURST_INCR};
+        ++page;
+        if (!axi.issue(HOST, make_txn(b.rng, kind == 0, bu, 0))) break;
+      }
+      if (i == 2000) {
+        start_beats = beats();
+        start = b.now;
+      }
+      b.step();
+    }
+    rate[kind] = double(beats() - start_beats) / double(b.now - start);
+    b.run_until([&] { return axi.idle(); }, 40000, "the rate run to finish");
+  }
+  for (int kind = 2; kind < 4; ++kind) {
+    uint64_t start_in = 0, start_out = 0, start = 0;
+    for (uint64_t i = 0; i < window + 2000 && b.errors <= b.max_errors; ++i) {
+      while (st.source[HOST].packets.size() < 4) st.send(HOST, std::vector<uint8_t>(4096, uint8_t(i)));
+      if (i == 2000) {
+        start_in = st.source[HOST].beats;
+        start_out = st.delivered_beats[HOME];
+        start = b.now;
+      }
+      b.step();
+    }
+    rate[kind] = kind == 2 ? double(st.source[HOST].beats - start_in) / double(b.now - start)
+                           : double(st.delivered_beats[HOME] - start_out) / double(b.now - start);
+    st.source[HOST].packets.clear();
+    b.run_until([&] { return st.idle(); }, 40000, "the stream run to finish");
+  }
+  char text[400];
+  int used = snprintf(text, sizeof text, "TARGET port rate with the link alone:");
+  for (int k = 0; k < 4; ++k) {
+    b.say("%s: %.3f beats a cycle (target 1)", names[k], rate[k]);
+    used += snprintf(text + used, sizeof text - size_t(used), " %s %.3f%s", k < 2 ? (k ? "R" : "W") : (k == 2 ? "st_in" : "st_out"),
+                     rate[k], k < 3 ? "," : "");
+    if (rate[k] < 0.99) ++out.missed;
+  }
+  snprintf(text + used, sizeof text - size_t(used), " beats a cycle (at least 1)");
+  out.note = text;
+  b.drain();
+  return out;
+}
+
+// Flit composition with every class backlogged by small messages, and the protocols' shares
+inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
+  AxiOutcome out;
+  if (!power_on(b, o)) {
+    ++out.missed;
+    return out;
+  }
+  StreamUnit st(b);
+  AxiUnit axi(b);
+  set_backpressure(b, 1.0);
+  b.mc.lat_min = b.mc.lat_max = 20;
+  b.mc.snoop_lines = line_pool(b.rng, 64);
+  b.mc.snoop_rate = 1.0;
+
+  // Count by pool over a window of new flits from each die
+  uint64_t flits[2] = {0, 0}, messages[2][10] = {}, full_flits[2] = {0, 0}, short_flits[2] = {0, 0};
+  bool counting = false;
+  for (int d = 0; d < 2; ++d)
+    b.phy.monitor[d].on_flit = [&, d](const int* pool, int halves, uint64_t) {
+      if (!counting) return;
+      ++flits[d];
+      for (int p = 0; p < 10; ++p) messages[d][p] += uint64_t(pool[p]);
+      if (halves >= 27) ++full_flits[d];
+      else ++short_flits[d];
+    };
+  uint64_t next_line = 0x200000;
+  uint64_t page = 0;
+  const uint64_t window = uint64_t(6000 * std::max(0.5, o.scale));
+  for (uint64_t i = 0; i < window + 3000 && b.errors <= b.max_errors; ++i) {
+    while (b.host.req.queue.size() < 4 && b.host.free_ids() > 0) {
+      Req r;
+      r.op = REQ_EVICT;
+      r.laddr = next_line++;
+      r.gmask = 0xf;
+      b.host.issue(r);
+    }
+    for (int d = 0; d < 2; ++d)
+      while (axi.manager[d].outstanding() < 48) {
+        Burst bu{uint8_t(page % 64), AXI_WINDOW[1 - d] + 0x3000000 + (page % 4096) * 64, 0, 0, BURST_INCR};
+        ++page;
+        AxiTxn t = make_txn(b.rng, page % 2 == 0, bu, 0);
+        if (!axi.issue(d, t)) break;
+      }
+    for (int d = 0; d < 2; ++d)
+      while (st.source[d].packets.size() < 4) st.send(d, std::vector<uint8_t>(1, uint8_t(i)));
+    counting = i >= 3000;
+    b.step();
+  }
+  counting = false;
+  static const char* pools[10] = {"C_REQ", "C_WD", "C_SNP", "C_RSP", "C_DAT", "A_REQ", "A_WD", "A_RSP", "A_DAT", "S_DAT"};
+  char text[600];
+  int used = snprintf(text, sizeof text, "TARGET flit mix with every class backlogged:");
+  for (int d = 0; d < 2; ++d) {
+    if (!flits[d]) {
+      ++out.missed;
+      continue;
+    }
+    std::string line;
+    double proto[3] = {0, 0, 0};
+    for (int p = 0; p < 10; ++p) {
+      if (!messages[d][p]) continue;
+      char part[60];
+      snprintf(part, sizeof part, " %s %.2f", pools[p], double(messages[d][p]) / double(flits[d]));
+      line += part;
+      proto[p < 5 ? 0 : p < 9 ? 1 : 2] += double(messages[d][p]);
+    }
+    double total = proto[0] + proto[1] + proto[2];
+    b.say("%s: %llu flits, messages a flit by pool:%s; %llu flits with all 14 slots used", die_name(d),
+          (unsigned long long)flits[d], line.c_str(), (unsigned long long)full_flits[d]);
+    b.say("%s: protocol shares of messages coherent %.2f, AXI %.2f, stream %.2f (weights 4, 2, 2)", die_name(d),
+          proto[0] / total, proto[1] / total, proto[2] / total);
+    used += snprintf(text + used, sizeof text - size_t(used), " %s%s; shares %.2f %.2f %.2f (weights 4 2 2);",
+                     die_name(d), line.c_str(), proto[0] / total, proto[1] / total, proto[2] / total);
+
+    // Four of each backlogged class, up to the fourteen slots
+    for (int p = 0; p < 10; ++p) {
+      if (!messages[d][p]) continue;
+      double per_flit = double(messages[d][p]) / double(flits[d]);
+      if (per_flit < 3.5 && short_flits[d] > flits[d] / 10) {
+        b.say("%s: %s averages %.2f messages a flit, below four, while flits have free slots", die_name(d), pools[p],
+              per_flit);
+        ++out.missed;
+      }
+    }
+    const double weight[3] = {0.5, 0.25, 0.25};
+    for (int k = 0; k < 3; ++k)
+      if (std::fabs(proto[k] / total - weight[k]) > 0.1 && full_flits[d] > flits[d] / 2) {
+        b.say("%s: protocol %d share %.2f is off its weight %.2f", die_name(d), k, proto[k] / total, weight[k]);
+        ++out.missed;
+      }
+  }
+  out.note = text;
+  b.mc.snoop_rate = 0;
+  b.drain(60000);
+  return out;
+}
+
+inline bool axi_test_known(const std::string& name) {
+  static const char* names[] = {"axi_directed",  "axi_random",     "axi_random_stall", "axi_ids",
+                                "stream_directed", "stream_random", "axi_mixed",        "axi_mixed_errors",
+                                "axi_link_reset", "axi_reset_host", "axi_reset_home",   "axi_first_cycle",
+                                "targets_axi_rate", "targets_axi_share"};
+  for (const char* n : names)
+    if (name == n) return true;
+  return false;
+}
+
+inline AxiOutcome run_axi_test(Bench& b, const TestOptions& o, const std::string& name) {
+  AxiOutcome out;
+  if (name == "axi_directed") test_axi_directed(b, o);
+  if (name == "axi_random") test_axi_random(b, o, 0.8);
+  if (name == "axi_random_stall") test_axi_random(b, o, 0.3);
+  if (name == "axi_ids") test_axi_ids(b, o);
+  if (name == "stream_directed") test_stream_directed(b, o);
+  if (name == "stream_random") test_stream_random(b, o);
+  if (name == "axi_mixed") test_axi_mixed(b, o, 0.0, 0);
+  if (name == "axi_mixed_errors") test_axi_mixed(b, o, 5e-3, 3);
+  if (name == "axi_link_reset") test_axi_reset(b, o, -1, true);
+  if (name == "axi_reset_host") test_axi_reset(b, o, HOST, false);
+  if (name == "axi_reset_home") test_axi_reset(b, o, HOME, false);
+  if (name == "axi_first_cycle") test_axi_first_cycle(b, o);
+  if (name == "targets_axi_rate") out = test_axi_rate(b, o);
+  if (name == "targets_axi_share") out = test_axi_share(b, o);
+  return out;
+}
+
+}  // namespace qd
