@@ -12,7 +12,7 @@
 
 namespace qd {
 
-// Burst arithmetic of the AXI4 specification
+// Burst arithmetic of the AXI4 rules
 struct Burst {
   uint8_t id = 0;
   uint64_t addr = 0;
@@ -34,7 +34,7 @@ inline uint64_t beat_addr(const Burst& b, int beat) {
   return lower + ((b.addr - lower + uint64_t(beat) * bytes) % span);
 }
 
-// Byte lanes a beat uses, as a strobe mask
+// Byte lanes a beat touches, as a strobe mask
 inline uint32_t beat_lanes(const Burst& b, int beat) {
   uint64_t addr = beat_addr(b, beat);
   uint64_t bytes = beat_bytes(b);
@@ -46,14 +46,14 @@ inline uint32_t beat_lanes(const Burst& b, int beat) {
   return mask;
 }
 
-inline std::string legal_burst(const Burst& b) {
+// Why the subordinate port does not support a burst, empty when it does
+inline std::string unsupported(const Burst& b) {
   if (b.size > 5) return "size wider than the bus";
   if (b.burst == 3) return "reserved burst type";
   if (b.burst == BURST_WRAP) {
     if (b.len != 1 && b.len != 3 && b.len != 7 && b.len != 15) return "WRAP length not 2, 4, 8 or 16";
     if (b.addr & (beat_bytes(b) - 1)) return "WRAP start not aligned to the size";
   }
-  if (b.burst == BURST_FIXED && b.len > 15) return "FIXED longer than 16 beats";
   if (b.burst == BURST_INCR) {
     uint64_t first = b.addr & ~(beat_bytes(b) - 1);
     uint64_t last = first + uint64_t(beat_count(b)) * beat_bytes(b) - 1;
@@ -70,6 +70,15 @@ inline std::string str(const Burst& b) {
   return text;
 }
 
+// Line requests of a burst: first beat of each run of beats in one line
+inline std::vector<int> run_starts(const Burst& b) {
+  std::vector<int> starts;
+  for (int beat = 0; beat < beat_count(b); ++beat)
+    if (beat == 0 || b.burst == BURST_FIXED || (beat_addr(b, beat) >> 6) != (beat_addr(b, beat - 1) >> 6))
+      starts.push_back(beat);
+  return starts;
+}
+
 // Initial content of the memory behind a die's manager port
 inline uint8_t initial_axi_byte(int die, uint64_t addr) {
   return uint8_t(mix64((addr >> 3) * 2 + uint64_t(die) + 0x3c1ull) >> (8 * (addr & 7)));
@@ -81,12 +90,8 @@ class AxiImage {
   int die = 0;
   std::map<uint64_t, Line> lines;
 
-  uint8_t read(uint64_t addr) {
-    return line(addr >> 6)[addr & 63];
-  }
+  uint8_t read(uint64_t addr) { return line(addr >> 6)[addr & 63]; }
   void write(uint64_t addr, uint8_t value) { line(addr >> 6)[addr & 63] = value; }
-
- private:
   Line& line(uint64_t laddr) {
     auto found = lines.find(laddr);
     if (found != lines.end()) return found->second;
@@ -105,21 +110,33 @@ struct ErrorPages {
   }
 };
 
+// One line request as the manager port of the far die must issue it
+struct LineReq {
+  bool write = false;
+  uint8_t id = 0;
+  uint64_t laddr = 0;
+  uint64_t mask = 0;
+  Line data{};
+  int epoch = 0;
+};
+
 // One transaction at a subordinate port
 struct AxiTxn {
   bool write = false;
   Burst burst;
+  std::string unsupported;
   std::vector<Beat> data;
   std::vector<uint32_t> strb;
   std::vector<Beat> expect;
-  std::vector<uint32_t> lanes;
+  std::vector<int> run_length;  // at the first beat of each run, zero elsewhere
   uint8_t resp = RESP_OKAY;
-  bool resp_either = false;
   int epoch = 0;
   uint64_t issued = 0, taken = 0;
   int beats_done = 0;
   bool w_done = false;
+  uint64_t generation = 0;
   std::vector<uint64_t> line_list;
+  std::vector<LineReq> requests;
 };
 
 // Reference of the memory behind one die, with the claims that keep transactions apart
@@ -127,14 +144,10 @@ class AxiRef {
  public:
   AxiImage image;
   ErrorPages errors;
-
-  // Bytes an outstanding write will store, and how many writes still may store them
-  std::map<uint64_t, uint8_t> pending;
-  std::set<uint64_t> late;
+  std::deque<LineReq> expect_reads, expect_writes;
   std::map<uint64_t, int> readers;
   std::set<uint64_t> writers;
   std::set<uint64_t> poisoned;
-  std::set<uint64_t> ever_read;
 
   bool free_for(const std::vector<uint64_t>& lines, bool write) const {
     for (uint64_t l : lines) {
@@ -147,10 +160,7 @@ class AxiRef {
   void claim(const AxiTxn& t) {
     for (uint64_t l : t.line_list) {
       if (t.write) writers.insert(l);
-      else {
-        ++readers[l];
-        ever_read.insert(l);
-      }
+      else ++readers[l];
     }
   }
 
@@ -161,61 +171,68 @@ class AxiRef {
     }
   }
 
-  // Lines whose content is unknown after a reset stay claimed for good
+  // Lines a write may or may not have changed stay claimed for good
   void poison(const AxiTxn& t) {
-    for (uint64_t l : t.line_list) poisoned.insert(l);
-    if (!t.write) return;
-    for (int beat = 0; beat < beat_count(t.burst); ++beat) {
-      uint64_t base = beat_addr(t.burst, beat) & ~uint64_t(AXI_BYTES - 1);
-      for (int i = 0; i < AXI_BYTES; ++i)
-        if (t.strb[beat] >> i & 1) late.insert(base + uint64_t(i));
-    }
+    if (t.write)
+      for (uint64_t l : t.line_list) poisoned.insert(l);
   }
 };
 
 inline std::vector<uint64_t> burst_lines(const Burst& b) {
   std::set<uint64_t> lines;
-  for (int beat = 0; beat < beat_count(b); ++beat) {
-    uint64_t addr = beat_addr(b, beat);
-    uint64_t aligned = addr & ~(beat_bytes(b) - 1);
-    lines.insert(addr >> 6);
-    lines.insert((aligned + beat_bytes(b) - 1) >> 6);
-  }
+  if (!unsupported(b).empty()) return {};
+  for (int beat = 0; beat < beat_count(b); ++beat) lines.insert(beat_addr(b, beat) >> 6);
   return std::vector<uint64_t>(lines.begin(), lines.end());
 }
 
-// Build the expected beats of a transaction from the reference, and apply a write to it
+// Build the expected beats and line requests of a transaction, and apply a write to the reference
 inline void prepare(AxiTxn& t, AxiRef& ref) {
   int beats = beat_count(t.burst);
-  t.lanes.resize(size_t(beats));
-  for (int beat = 0; beat < beats; ++beat) t.lanes[beat] = beat_lanes(t.burst, beat);
+  t.unsupported = unsupported(t.burst);
   t.line_list = burst_lines(t.burst);
+  t.run_length.assign(size_t(beats), 0);
+  t.expect.assign(size_t(beats), Beat{});
+  if (!t.unsupported.empty()) {
+    t.resp = RESP_SLVERR;
+    return;
+  }
   t.resp = ref.errors.resp(t.burst.addr);
+  std::vector<int> starts = run_starts(t.burst);
+  for (size_t r = 0; r < starts.size(); ++r) {
+    int first = starts[r];
+    int end = r + 1 < starts.size() ? starts[r + 1] : beats;
+    t.run_length[size_t(first)] = end - first;
+    LineReq req;
+    req.write = t.write;
+    req.id = t.burst.id;
+    req.laddr = beat_addr(t.burst, first) >> 6;
+    if (t.write) {
+      for (int beat = first; beat < end; ++beat) {
+        uint64_t base = beat_addr(t.burst, beat) & ~uint64_t(AXI_BYTES - 1);
+        uint32_t lanes = beat_lanes(t.burst, beat) & t.strb[size_t(beat)];
+        for (int i = 0; i < AXI_BYTES; ++i)
+          if (lanes >> i & 1) {
+            int byte = int((base + uint64_t(i)) & 63);
+            req.mask |= 1ull << byte;
+            req.data[size_t(byte)] = t.data[size_t(beat)][size_t(i)];
+          }
+      }
+    }
+    t.requests.push_back(req);
+  }
   if (!t.write) {
-    t.expect.assign(size_t(beats), Beat{});
     for (int beat = 0; beat < beats; ++beat) {
       uint64_t base = beat_addr(t.burst, beat) & ~uint64_t(AXI_BYTES - 1);
-      for (int i = 0; i < AXI_BYTES; ++i)
-        if (t.lanes[beat] >> i & 1) t.expect[beat][i] = ref.image.read(base + uint64_t(i));
+      for (int i = 0; i < AXI_BYTES; ++i) t.expect[size_t(beat)][size_t(i)] = ref.image.read(base + uint64_t(i));
     }
     return;
   }
 
-  // A write to an error page stores nothing
-  bool any = false;
-  for (int beat = 0; beat < beats; ++beat) {
-    uint64_t base = beat_addr(t.burst, beat) & ~uint64_t(AXI_BYTES - 1);
-    for (int i = 0; i < AXI_BYTES; ++i)
-      if (t.strb[beat] >> i & 1) {
-        any = true;
-        if (t.resp != RESP_OKAY) continue;
-        ref.image.write(base + uint64_t(i), t.data[beat][i]);
-        ref.pending[base + uint64_t(i)] = t.data[beat][i];
-      }
-  }
-
-  // A burst with no strobe set may never reach the memory, so its error is not certain
-  if (!any && t.resp != RESP_OKAY) t.resp_either = true;
+  // A write to an error page stores nothing; later line requests of the burst win
+  if (t.resp != RESP_OKAY) return;
+  for (const LineReq& req : t.requests)
+    for (int i = 0; i < 64; ++i)
+      if (req.mask >> i & 1) ref.image.write(req.laddr * 64 + uint64_t(i), req.data[size_t(i)]);
 }
 
 // Manager agent that drives the subordinate port of one die
@@ -229,25 +246,14 @@ class AxiManager {
   std::map<int, std::deque<AxiTxn>> writes, reads;
   uint64_t w_beats = 0, r_beats = 0, b_count = 0, r_count = 0, aw_count = 0, ar_count = 0;
   uint64_t error_completions = 0;
-  uint64_t first_w_beat = 0, last_w_beat = 0, first_r_beat = 0, last_r_beat = 0;
+  size_t open_reads = 0, open_writes = 0, peak_reads = 0, peak_writes = 0;
+  std::function<void(const AxiTxn&, bool strict)> completed;
+  std::function<void(const AxiTxn&)> address_taken;
 
-  size_t outstanding() const {
-    size_t n = aw_queue.size() + ar_queue.size();
-    for (auto& e : writes) n += e.second.size();
-    for (auto& e : reads) n += e.second.size();
-    return n;
-  }
-  size_t in_flight(int id) const {
-    size_t n = 0;
-    auto w = writes.find(id);
-    if (w != writes.end()) n += w->second.size();
-    auto r = reads.find(id);
-    if (r != reads.end()) n += r->second.size();
-    return n;
-  }
+  size_t outstanding() const { return aw_queue.size() + ar_queue.size() + open_reads + open_writes; }
   bool idle() const { return outstanding() == 0; }
 
-  // Drop everything on a reset of this die; the caller poisons what may still land
+  // Drop everything on a reset of this die
   std::vector<AxiTxn> abandon() {
     std::vector<AxiTxn> lost;
     for (auto& t : aw_queue) lost.push_back(t);
@@ -261,11 +267,15 @@ class AxiManager {
     writes.clear();
     reads.clear();
     w_order_.clear();
+    open_reads = open_writes = 0;
     aw_shown_ = ar_shown_ = w_shown_ = false;
+    w_lead_ = 0;
+    run_left_ = 0;
+    b_waiting_ = r_waiting_ = false;
     return lost;
   }
 
-  void drive(AxiPort& p, Rng& rng, uint64_t now) {
+  void drive(AxiPort& p, Rng& rng) {
     // Address channels hold what they show
     if (!aw_shown_ && !aw_queue.empty() && rng.chance(aw_show)) aw_shown_ = true;
     p.aw.valid = aw_shown_;
@@ -274,7 +284,7 @@ class AxiManager {
     p.ar.valid = ar_shown_;
     if (ar_shown_) set_addr(p.ar, ar_queue.front().burst);
 
-    // Write data in address order
+    // Write data in address order, WLAST on the last beat
     const AxiTxn* wt = nullptr;
     int beat = 0;
     if (!w_order_.empty()) {
@@ -287,35 +297,37 @@ class AxiManager {
     if (!w_shown_ && wt && rng.chance(w_show)) w_shown_ = true;
     p.w.valid = w_shown_ && wt;
     if (p.w.valid) {
-      p.w.data = wt->data[beat];
-      p.w.strb = wt->strb[beat];
+      p.w.data = wt->data[size_t(beat)];
+      p.w.strb = wt->strb[size_t(beat)];
       p.w.last = beat == beat_count(wt->burst) - 1;
     }
     p.b.ready = rng.chance(b_ready);
     p.r.ready = rng.chance(r_ready);
-    (void)now;
   }
 
   // Take the handshakes of this cycle and check the responses
   void sample(const AxiPort& p, Bench& b) {
     uint64_t now = b.now;
+    check_stable(p, b);
     if (p.aw.valid && p.aw.ready) {
       AxiTxn t = aw_queue.front();
       aw_queue.pop_front();
       t.taken = now;
+      t.generation = generation_;
       int lead = w_lead_;
       w_lead_ = 0;
       auto& q = writes[t.burst.id];
       q.push_back(t);
       ++aw_count;
+      if (++open_writes > 64) b.fail("%s s_axi took a 65th open write burst", name.c_str());
+      peak_writes = std::max(peak_writes, open_writes);
       if (lead < beat_count(t.burst)) w_order_.push_back({&q.back(), lead});
       else q.back().w_done = true;
       aw_shown_ = false;
+      if (address_taken) address_taken(t);
     }
     if (p.w.valid && p.w.ready) {
       ++w_beats;
-      if (!first_w_beat) first_w_beat = now;
-      last_w_beat = now;
       w_shown_ = false;
       if (!w_order_.empty()) {
         auto& head = w_order_.front();
@@ -331,16 +343,17 @@ class AxiManager {
       AxiTxn t = ar_queue.front();
       ar_queue.pop_front();
       t.taken = now;
+      t.generation = generation_;
       reads[t.burst.id].push_back(t);
       ++ar_count;
+      if (++open_reads > 64) b.fail("%s s_axi took a 65th open read burst", name.c_str());
+      peak_reads = std::max(peak_reads, open_reads);
       ar_shown_ = false;
+      if (address_taken) address_taken(t);
     }
     if (p.b.valid && p.b.ready) take_b(p.b, b);
     if (p.r.valid && p.r.ready) take_r(p.r, b);
-    check_stable(p, b);
   }
-
-  std::function<void(const AxiTxn&, bool ok)> completed;
 
  private:
   std::deque<std::pair<AxiTxn*, int>> w_order_;
@@ -349,6 +362,20 @@ class AxiManager {
   AxiB last_b_;
   AxiR last_r_;
   bool b_waiting_ = false, r_waiting_ = false;
+  int run_left_ = 0, run_id_ = -1;
+
+  // A generation ends whenever no burst is open; a link reset cuts the bursts of one generation per ID
+  uint64_t generation_ = 0;
+  std::map<int, uint64_t> cut_reads_, cut_writes_;
+
+  void closed() {
+    if (open_reads + open_writes == 0) ++generation_;
+  }
+
+  bool was_cut(const std::map<int, uint64_t>& cuts, const AxiTxn& t) const {
+    auto found = cuts.find(t.burst.id);
+    return found != cuts.end() && found->second == t.generation;
+  }
 
   static void set_addr(AxiAddr& a, const Burst& b) {
     a.id = b.id;
@@ -381,27 +408,34 @@ class AxiManager {
     if (!t.w_done) {
       b.fail("%s s_axi B for %s before its last W beat", name.c_str(), str(t.burst).c_str());
       AxiTxn* head = &found->second.front();
-      w_order_.erase(std::remove_if(w_order_.begin(), w_order_.end(), [head](const std::pair<AxiTxn*, int>& e) {
-                       return e.first == head;
-                     }),
+      w_order_.erase(std::remove_if(w_order_.begin(), w_order_.end(),
+                                    [head](const std::pair<AxiTxn*, int>& e) { return e.first == head; }),
                      w_order_.end());
     }
     found->second.pop_front();
     if (found->second.empty()) writes.erase(found);
+    --open_writes;
+    closed();
     bool tolerant = b.tolerant(t.epoch);
-    bool ok = bb.resp == t.resp || (t.resp_either && bb.resp == RESP_OKAY);
-    if (!ok && tolerant && (bb.resp == RESP_SLVERR || bb.resp == RESP_OKAY)) ok = true;
+
+    // A link reset answers a first part of each ID normally and the rest with SLVERR
+    bool ok = bb.resp == t.resp;
+    if (tolerant && !ok && bb.resp == RESP_SLVERR) {
+      cut_writes_[bb.id] = t.generation;
+      ok = true;
+    } else if (tolerant && was_cut(cut_writes_, t) && bb.resp != RESP_SLVERR) {
+      b.fail("%s s_axi B id %u answered normally after an SLVERR of the same ID ended by a link reset", name.c_str(),
+             bb.id);
+    }
     if (!ok)
-      b.fail("%s s_axi B for write %s has BRESP %u, reference predicts %u", name.c_str(), str(t.burst).c_str(), bb.resp,
-             t.resp);
+      b.fail("%s s_axi B for write %s%s has BRESP %u, reference predicts %u", name.c_str(), str(t.burst).c_str(),
+             t.unsupported.empty() ? "" : (" (" + t.unsupported + ")").c_str(), bb.resp, t.resp);
     if (bb.resp != RESP_OKAY) ++error_completions;
-    if (completed) completed(t, !tolerant);
+    if (completed) completed(t, !tolerant && bb.resp == t.resp);
   }
 
   void take_r(const AxiR& rr, Bench& b) {
     ++r_beats;
-    if (!first_r_beat) first_r_beat = b.now;
-    last_r_beat = b.now;
     auto found = reads.find(rr.id);
     if (found == reads.end() || found->second.empty()) {
       b.fail("%s s_axi R id %u with no read outstanding", name.c_str(), rr.id);
@@ -411,32 +445,50 @@ class AxiManager {
     int beat = t.beats_done++;
     bool final_beat = t.beats_done == beat_count(t.burst);
     bool tolerant = b.tolerant(t.epoch);
-    if (rr.last != final_beat)
-      b.fail("%s s_axi R beat %d of %s has RLAST %d", name.c_str(), beat, str(t.burst).c_str(), rr.last);
-    bool resp_ok = rr.resp == t.resp || (tolerant && rr.resp == RESP_SLVERR);
-    if (!resp_ok)
-      b.fail("%s s_axi R beat %d of %s has RRESP %u, reference predicts %u", name.c_str(), beat, str(t.burst).c_str(),
-             rr.resp, t.resp);
-    if (rr.resp == RESP_OKAY) {
-      for (int i = 0; i < AXI_BYTES; ++i)
-        if ((t.lanes[beat] >> i & 1) && rr.data[i] != t.expect[beat][i]) {
-          b.fail("%s s_axi R beat %d of %s: byte lane %d is 0x%02x, reference 0x%02x", name.c_str(), beat,
-                 str(t.burst).c_str(), i, rr.data[i], t.expect[beat][i]);
-          break;
-        }
-    } else if (beat == 0) {
-      ++error_completions;
+    std::string what = "beat " + std::to_string(beat) + " of " + str(t.burst) +
+                       (t.unsupported.empty() ? "" : " (" + t.unsupported + ")");
+    if (rr.last != final_beat) b.fail("%s s_axi R %s has RLAST %d", name.c_str(), what.c_str(), rr.last);
+
+    // The beats of one line request are consecutive
+    if (run_left_ > 0 && rr.id != run_id_ && !tolerant)
+      b.fail("%s s_axi R %s cuts into a line request of ID %d", name.c_str(), what.c_str(), run_id_);
+    if (run_left_ == 0 || rr.id != run_id_) {
+      run_left_ = t.run_length[size_t(beat)];
+      run_id_ = rr.id;
     }
+    if (run_left_ > 0) --run_left_;
+
+    // Data and response, with the cut a link reset makes: SLVERR and zero data
+    bool cut = tolerant && t.unsupported.empty() && rr.resp == RESP_SLVERR && rr.data == Beat{};
+    if (cut) {
+      cut_reads_[rr.id] = t.generation;
+    } else if (tolerant && was_cut(cut_reads_, t)) {
+      b.fail("%s s_axi R %s answered normally after an SLVERR of the same ID ended by a link reset", name.c_str(),
+             what.c_str());
+    } else if (rr.resp != t.resp) {
+      b.fail("%s s_axi R %s has RRESP %u, reference predicts %u", name.c_str(), what.c_str(), rr.resp, t.resp);
+    }
+    Beat want = cut || !t.unsupported.empty() ? Beat{} : t.expect[size_t(beat)];
+    if (rr.data != want) {
+      int lane = 0;
+      while (lane < AXI_BYTES && rr.data[size_t(lane)] == want[size_t(lane)]) ++lane;
+      b.fail("%s s_axi R %s: byte lane %d is 0x%02x, reference 0x%02x", name.c_str(), what.c_str(), lane,
+             rr.data[size_t(lane)], want[size_t(lane)]);
+    }
+    if (rr.resp != RESP_OKAY && beat == 0) ++error_completions;
     if (final_beat || rr.last) {
       AxiTxn done = t;
       found->second.pop_front();
       if (found->second.empty()) reads.erase(found);
+      --open_reads;
+      closed();
+      ++r_count;
       if (completed) completed(done, !tolerant);
     }
   }
 };
 
-// Memory on the manager port of one die: random latency, reordering across identifiers and backpressure
+// Memory on the manager port of one die: random latency, reordering across IDs and backpressure
 class AxiMemory {
  public:
   int die = 0;
@@ -445,17 +497,15 @@ class AxiMemory {
   int lat_min = 2, lat_max = 30;
   bool interleave = true;
   AxiImage image;
-  ErrorPages* errors = nullptr;
   AxiRef* ref = nullptr;
-  uint64_t aw_count = 0, ar_count = 0, w_beats = 0, r_beats = 0;
-  std::vector<Burst> issued_writes, issued_reads;
-  bool keep_log = false;
+  Bench* bench = nullptr;
+  uint64_t aw_count = 0, ar_count = 0, w_beats = 0, r_beats = 0, b_count = 0;
+  size_t open_reads = 0, open_writes = 0, peak_reads = 0, peak_writes = 0;
+  uint64_t first_valid_aw = 0, first_valid_ar = 0;
 
-  bool idle() const {
-    return aw_.empty() && pending_b_.empty() && pending_r_.empty() && !b_shown_ && !r_shown_ && w_.empty();
-  }
+  bool idle() const { return aw_.empty() && pending_b_.empty() && pending_r_.empty() && !b_shown_ && !r_shown_; }
 
-  // A reset of this die cancels what is outstanding here, as the interface specification asks of the agents
+  // A reset of this die cancels what is outstanding here
   void cancel() {
     aw_.clear();
     w_.clear();
@@ -464,6 +514,7 @@ class AxiMemory {
     b_shown_ = r_shown_ = false;
     r_current_ = -1;
     aw_wait_ = ar_wait_ = w_wait_ = false;
+    open_reads = open_writes = 0;
   }
 
   void drive(AxiPort& p, Rng& rng, uint64_t now) {
@@ -471,7 +522,7 @@ class AxiMemory {
     p.w.ready = rng.chance(w_ready);
     p.ar.ready = rng.chance(ar_ready);
 
-    // Write responses, oldest per identifier, any identifier first
+    // Write responses, oldest of each ID, any ID first
     if (!b_shown_) {
       std::vector<size_t> due;
       std::set<int> seen;
@@ -494,7 +545,7 @@ class AxiMemory {
       p.b.resp = b_.resp;
     }
 
-    // Read data, one burst per identifier at a time, interleaved across identifiers
+    // Read data, one burst of each ID at a time, interleaved across IDs
     if (!r_shown_) {
       if (r_current_ < 0 || interleave) pick_read(rng, now);
       if (r_current_ >= 0 && rng.chance(r_show)) {
@@ -502,11 +553,8 @@ class AxiMemory {
         r_.id = pr.burst.id;
         r_.resp = pr.resp;
         r_.last = pr.beat == beat_count(pr.burst) - 1;
-        r_.data = Beat{};
         uint64_t base = beat_addr(pr.burst, pr.beat) & ~uint64_t(AXI_BYTES - 1);
-        uint32_t lanes = beat_lanes(pr.burst, pr.beat);
-        for (int i = 0; i < AXI_BYTES; ++i)
-          r_.data[i] = (lanes >> i & 1) ? image.read(base + uint64_t(i)) : uint8_t(rng.bits());
+        for (int i = 0; i < AXI_BYTES; ++i) r_.data[size_t(i)] = image.read(base + uint64_t(i));
         r_shown_ = true;
       }
     }
@@ -522,13 +570,17 @@ class AxiMemory {
   void sample(const AxiPort& p, Bench& b) {
     uint64_t now = b.now;
     check_stable(p, b);
+    if (p.aw.valid && !first_valid_aw) first_valid_aw = now;
+    if (p.ar.valid && !first_valid_ar) first_valid_ar = now;
     if (p.aw.valid && p.aw.ready) {
       Burst bu = burst_of(p.aw);
-      std::string why = legal_burst(bu);
-      if (!why.empty()) b.fail("%s m_axi AW %s: %s", name.c_str(), str(bu).c_str(), why.c_str());
-      aw_.push_back({bu, 0, false, RESP_OKAY});
+      check_form(bu, "AW", b);
+      PendingW w{bu, 0, false, ref ? ref->errors.resp(bu.addr) : uint8_t(RESP_OKAY), LineReq{}, false};
+      w.known = ref && match(ref->expect_writes, bu, w.expect, "AW", b);
+      aw_.push_back(w);
       ++aw_count;
-      if (keep_log) issued_writes.push_back(bu);
+      if (++open_writes > 256) b.fail("%s m_axi has more than 256 writes outstanding", name.c_str());
+      peak_writes = std::max(peak_writes, open_writes);
     }
     if (p.w.valid && p.w.ready) {
       ++w_beats;
@@ -537,37 +589,31 @@ class AxiMemory {
 
     // Apply write beats once their address is known
     while (!w_.empty()) {
-      PendingW* head = nullptr;
-      for (auto& a : aw_)
-        if (!a.data_done) {
-          head = &a;
-          break;
-        }
-      if (!head) break;
+      auto head = std::find_if(aw_.begin(), aw_.end(), [](const PendingW& x) { return !x.data_done; });
+      if (head == aw_.end()) break;
       WBeat wb = w_.front();
       w_.pop_front();
       apply(*head, wb, b);
       if (head->data_done) {
         pending_b_.push_back({head->burst.id, head->resp, now + lat(b.rng)});
-        aw_.erase(std::find_if(aw_.begin(), aw_.end(), [](const PendingW& x) { return x.data_done; }));
+        aw_.erase(head);
       }
     }
     if (p.ar.valid && p.ar.ready) {
       Burst bu = burst_of(p.ar);
-      std::string why = legal_burst(bu);
-      if (!why.empty()) b.fail("%s m_axi AR %s: %s", name.c_str(), str(bu).c_str(), why.c_str());
-      if (ref)
-        for (uint64_t l : burst_lines(bu))
-          if (!ref->ever_read.count(l)) {
-            b.fail("%s m_axi AR %s reads line 0x%llx that no subordinate read asked for", name.c_str(), str(bu).c_str(),
-                   (unsigned long long)l);
-            break;
-          }
-      pending_r_.push_back({bu, 0, errors ? errors->resp(bu.addr) : uint8_t(RESP_OKAY), now + lat(b.rng)});
+      check_form(bu, "AR", b);
+      LineReq expect;
+      if (ref) match(ref->expect_reads, bu, expect, "AR", b);
+      pending_r_.push_back({bu, 0, ref ? ref->errors.resp(bu.addr) : uint8_t(RESP_OKAY), now + lat(b.rng)});
       ++ar_count;
-      if (keep_log) issued_reads.push_back(bu);
+      if (++open_reads > 256) b.fail("%s m_axi has more than 256 reads outstanding", name.c_str());
+      peak_reads = std::max(peak_reads, open_reads);
     }
-    if (b_shown_ && p.b.ready) b_shown_ = false;
+    if (b_shown_ && p.b.ready) {
+      b_shown_ = false;
+      ++b_count;
+      if (open_writes) --open_writes;
+    }
     if (r_shown_ && p.r.ready) {
       ++r_beats;
       r_shown_ = false;
@@ -575,6 +621,7 @@ class AxiMemory {
       if (++pr.beat == beat_count(pr.burst)) {
         pending_r_.erase(pending_r_.begin() + r_current_);
         r_current_ = -1;
+        if (open_reads) --open_reads;
       }
     }
   }
@@ -585,6 +632,8 @@ class AxiMemory {
     int beat;
     bool data_done;
     uint8_t resp;
+    LineReq expect;
+    bool known;
   };
   struct WBeat {
     Beat data;
@@ -645,7 +694,35 @@ class AxiMemory {
     last_w_ = p.w;
   }
 
+  // Every transaction at the manager port is one line: two beats of 32 bytes, INCR, at the line address
+  void check_form(const Burst& bu, const char* channel, Bench& b) {
+    if (bu.len != 1 || bu.size != 5 || bu.burst != BURST_INCR || (bu.addr & 63) != 0)
+      b.fail("%s m_axi %s %s is not a line transaction (AxLEN 1, AxSIZE 5, INCR, line address)", name.c_str(), channel,
+             str(bu).c_str());
+  }
+
+  // The next line request crossing from the other die, skipping those a link reset may have dropped
+  bool match(std::deque<LineReq>& queue, const Burst& bu, LineReq& out, const char* channel, Bench& b) {
+    while (!queue.empty()) {
+      const LineReq& front = queue.front();
+      if (front.id == bu.id && front.laddr == (bu.addr >> 6)) {
+        out = front;
+        queue.pop_front();
+        return true;
+      }
+      if (!b.tolerant(front.epoch)) break;
+      queue.pop_front();
+    }
+    if (queue.empty())
+      b.fail("%s m_axi %s %s, no line request was sent", name.c_str(), channel, str(bu).c_str());
+    else
+      b.fail("%s m_axi %s %s, reference expects id %u line 0x%llx", name.c_str(), channel, str(bu).c_str(),
+             queue.front().id, (unsigned long long)queue.front().laddr);
+    return false;
+  }
+
   void pick_read(Rng& rng, uint64_t now) {
+    if (r_current_ >= 0 && pending_r_[size_t(r_current_)].beat > 0 && !rng.chance(0.3)) return;
     std::vector<int> due;
     std::set<int> seen;
     for (size_t i = 0; i < pending_r_.size(); ++i) {
@@ -654,7 +731,6 @@ class AxiMemory {
       seen.insert(id);
       if (pending_r_[i].due <= now) due.push_back(int(i));
     }
-    if (r_current_ >= 0 && pending_r_[size_t(r_current_)].beat > 0 && !rng.chance(0.3)) return;
     if (!due.empty()) r_current_ = due[rng.below(due.size())];
   }
 
@@ -663,33 +739,18 @@ class AxiMemory {
     bool final_beat = w.beat == beat_count(w.burst);
     if (wb.last != final_beat)
       b.fail("%s m_axi W beat %d of %s has WLAST %d", name.c_str(), beat, str(w.burst).c_str(), wb.last);
-    uint32_t lanes = beat_lanes(w.burst, beat);
-    if (wb.strb & ~lanes)
-      b.fail("%s m_axi W beat %d of %s strobes lanes 0x%08x outside its lanes 0x%08x", name.c_str(), beat,
-             str(w.burst).c_str(), wb.strb, lanes);
-    uint8_t resp = errors ? errors->resp(w.burst.addr) : uint8_t(RESP_OKAY);
-    w.resp = resp;
     uint64_t base = beat_addr(w.burst, beat) & ~uint64_t(AXI_BYTES - 1);
-    int reported = 0;
-    for (int i = 0; i < AXI_BYTES; ++i) {
-      if (!(wb.strb >> i & 1)) continue;
-      uint64_t addr = base + uint64_t(i);
-      if (ref) {
-        auto found = ref->pending.find(addr);
-        bool late = ref->late.count(addr) != 0;
-        if (found == ref->pending.end() && !late && resp == RESP_OKAY) {
-          if (reported++ == 0)
-            b.fail("%s m_axi W beat %d of %s writes byte 0x%llx that no subordinate write asked for", name.c_str(),
-                   beat, str(w.burst).c_str(), (unsigned long long)addr);
-        } else if (found != ref->pending.end()) {
-          if (found->second != wb.data[i] && reported++ == 0)
-            b.fail("%s m_axi W beat %d of %s writes 0x%02x to byte 0x%llx, the subordinate write gave 0x%02x",
-                   name.c_str(), beat, str(w.burst).c_str(), wb.data[i], (unsigned long long)addr, found->second);
-          ref->pending.erase(found);
-        }
-      }
-      if (resp == RESP_OKAY) image.write(addr, wb.data[i]);
+    if (w.known) {
+      int half = int((base >> 5) & 1);
+      uint32_t strb = uint32_t(w.expect.mask >> (32 * half));
+      Beat data;
+      for (int i = 0; i < AXI_BYTES; ++i) data[size_t(i)] = w.expect.data[size_t(32 * half + i)];
+      if (wb.strb != strb || wb.data != data)
+        b.fail("%s m_axi W beat %d of %s has WSTRB 0x%08x, the line request gives 0x%08x%s", name.c_str(), beat,
+               str(w.burst).c_str(), wb.strb, strb, wb.data != data ? ", and its data differs" : "");
     }
+    for (int i = 0; i < AXI_BYTES; ++i)
+      if ((wb.strb >> i & 1) && w.resp == RESP_OKAY) image.write(base + uint64_t(i), wb.data[size_t(i)]);
     if (final_beat || wb.last) w.data_done = true;
   }
 };
@@ -708,9 +769,17 @@ class AxiUnit : public BenchUnit {
       manager[d].die = memory[d].die = ref[d].image.die = memory[d].image.die = d;
       manager[d].name = d ? "home" : "host";
       memory[d].name = d ? "home" : "host";
-      memory[d].errors = &ref[d].errors;
       memory[d].ref = &ref[d];
       manager[d].completed = [this, d](const AxiTxn& t, bool strict) { complete(1 - d, t, strict); };
+
+      // Line requests leave in AR order, and in W order, which is AW order
+      manager[d].address_taken = [this, d](const AxiTxn& t) {
+        AxiRef& r = ref[1 - d];
+        for (LineReq req : t.requests) {
+          req.epoch = b.epoch;
+          (t.write ? r.expect_writes : r.expect_reads).push_back(req);
+        }
+      };
     }
     b.units.push_back(this);
   }
@@ -743,7 +812,7 @@ class AxiUnit : public BenchUnit {
         io[d].m_axi = AxiPort{};
         continue;
       }
-      manager[d].drive(io[d].s_axi, b.rng, now);
+      manager[d].drive(io[d].s_axi, b.rng);
       memory[d].drive(io[d].m_axi, b.rng, now);
     }
   }
@@ -773,21 +842,21 @@ class AxiUnit : public BenchUnit {
       int diffs = 0;
       for (auto& entry : ref[d].image.lines) {
         if (ref[d].poisoned.count(entry.first)) continue;
-        for (int i = 0; i < 64; ++i) {
-          uint64_t addr = entry.first * 64 + uint64_t(i);
-          if (memory[d].image.read(addr) != entry.second[i]) {
-            if (diffs++ < 3)
-              b.fail("%s AXI memory byte 0x%llx holds 0x%02x, reference 0x%02x", d ? "home" : "host",
-                     (unsigned long long)addr, memory[d].image.read(addr), entry.second[i]);
-            break;
-          }
+        Line& seen = memory[d].image.line(entry.first);
+        if (seen != entry.second && diffs++ < 3) {
+          int i = 0;
+          while (seen[size_t(i)] == entry.second[size_t(i)]) ++i;
+          b.fail("%s AXI memory byte 0x%llx holds 0x%02x, reference 0x%02x", d ? "home" : "host",
+                 (unsigned long long)(entry.first * 64 + uint64_t(i)), seen[size_t(i)], entry.second[size_t(i)]);
         }
       }
-      for (auto& entry : ref[d].pending)
-        if (!ref[d].poisoned.count(entry.first >> 6) && !ref[d].late.count(entry.first)) {
-          b.fail("%s AXI memory byte 0x%llx was never written", d ? "home" : "host", (unsigned long long)entry.first);
-          break;
-        }
+      for (auto* queue : {&ref[d].expect_reads, &ref[d].expect_writes})
+        for (const LineReq& req : *queue)
+          if (!b.tolerant(req.epoch)) {
+            b.fail("%s m_axi never issued the %s line request id %u line 0x%llx", d ? "home" : "host",
+                   req.write ? "write" : "read", req.id, (unsigned long long)req.laddr);
+            break;
+          }
     }
   }
 
@@ -797,21 +866,8 @@ class AxiUnit : public BenchUnit {
   void complete(int target, const AxiTxn& t, bool strict) {
     AxiRef& r = ref[target];
     ++completed_txns;
-    if (!strict) {
-      r.poison(t);
-    } else {
-      ++checked_txns;
-
-      // Every byte of a completed write has reached the memory
-      if (t.write && t.resp == RESP_OKAY)
-        for (uint64_t l : t.line_list)
-          for (int i = 0; i < 64; ++i)
-            if (r.pending.count(l * 64 + uint64_t(i))) {
-              b.fail("s_axi B for write %s before byte 0x%llx reached the memory", str(t.burst).c_str(),
-                     (unsigned long long)(l * 64 + uint64_t(i)));
-              r.pending.erase(l * 64 + uint64_t(i));
-            }
-    }
+    if (strict) ++checked_txns;
+    else r.poison(t);
     r.release(t);
   }
 

@@ -227,6 +227,8 @@ class FlitMonitor {
         line.tags |= uint16_t(tag << (4 * done));
         ++slot_count_[pending_.front()];
         if (done + 1 == 4) {
+          if (line.tags != 0 && line.kind != MK_C_WREQ && line.kind != MK_C_DAT)
+            fail("AXI or stream line with a non-zero allocation tag" + where);
           line.complete = true;
           line.complete_cycle = cycle;
           ++lines;
@@ -279,7 +281,11 @@ class FlitMonitor {
       if (kind == MK_A_RREQ || kind == MK_A_WREQ) {
         FlitMsg msg;
         msg.kind = uint8_t(kind);
+        msg.id = uint8_t(slot_bits(h0, h1, s, 4, 6));
+        msg.laddr = slot_bits(h0, h1, s, 10, 42);
         msg.announce_cycle = cycle;
+        if (slot_bits(h0, h1, s, 52, 12) != 0) fail("AXI request slot reserved bits set" + where);
+        if (kind == MK_A_RREQ && slot_bits(h0, h1, s, 64, 64) != 0) fail("AXI read request with a mask" + where);
         if (kind == MK_A_WREQ) {
           announce(msg);
         } else {
@@ -328,6 +334,14 @@ class FlitMonitor {
       FlitMsg msg;
       msg.kind = uint8_t(kind);
       msg.announce_cycle = cycle;
+      if (kind == MK_S_DAT) {
+        msg.op = uint8_t(slot_bits(h0, h1, s, base + 4, 1));
+        msg.status = uint8_t(slot_bits(h0, h1, s, base + 5, 7));
+      } else {
+        msg.id = uint8_t(slot_bits(h0, h1, s, base + 4, 6));
+        msg.status = uint8_t(slot_bits(h0, h1, s, base + 10, 2));
+      }
+      if (slot_bits(h0, h1, s, base + 12, 52) != 0) fail("AXI or stream half-slot reserved bits set" + where);
       int pool = kind == MK_A_RSP ? 7 : kind == MK_A_DAT ? 8 : 9;
       ++class_count[pool];
       if (kind == MK_A_RSP) {

@@ -60,7 +60,7 @@ inline Burst random_burst(Rng& rng, uint64_t window, int pages, bool long_bursts
     return b;
   }
   if (b.burst == BURST_FIXED) {
-    b.len = uint8_t(rng.below(16));
+    b.len = uint8_t(long_bursts && rng.chance(0.1) ? rng.below(256) : rng.below(16));
     b.addr = page + rng.below(4096 - bytes + 1);
     return b;
   }
@@ -80,6 +80,7 @@ struct AxiTraffic {
   double rate[2] = {0.3, 0.3};
   double stream_rate[2] = {0.05, 0.05};
   double write_share = 0.5;
+  double unsupported_rate = 0.02;
   int pages = 64;
   size_t max_out = 96;
   bool long_bursts = true;
@@ -94,6 +95,17 @@ struct AxiTraffic {
     for (int d = 0; d < 2; ++d) {
       if (axi.manager[d].outstanding() < max_out && b.rng.chance(rate[d])) {
         Burst bu = random_burst(b.rng, AXI_WINDOW[1 - d], pages, long_bursts);
+        if (b.rng.chance(unsupported_rate)) {
+          int pick = int(b.rng.below(3));
+          if (pick == 0) bu.burst = 3;
+          if (pick == 1) bu.size = uint8_t(6 + b.rng.below(2));
+          if (pick == 2) {
+            bu.burst = BURST_INCR;
+            bu.size = 5;
+            bu.len = 3;
+            bu.addr = (bu.addr | 0xfff) - 63;
+          }
+        }
         if (axi.issue(d, make_txn(b.rng, b.rng.chance(write_share), bu))) ++issued[d];
       }
       if (stream && stream->source[d].packets.size() < 4 && b.rng.chance(stream_rate[d])) {
@@ -149,9 +161,10 @@ inline void axi_summary(Bench& b, AxiUnit& axi, StreamUnit* stream) {
           (unsigned long long)axi.memory[d].aw_count, (unsigned long long)axi.memory[d].w_beats,
           (unsigned long long)axi.memory[d].ar_count, (unsigned long long)axi.memory[d].r_beats);
     if (stream)
-      b.say("%s st_out: %llu beats, %llu bytes, %llu packets, %llu beats skipped", d ? "home" : "host",
+      b.say("%s st_out: %llu beats, %llu bytes, %llu packets, %llu cut and %llu lost by link resets", d ? "home" : "host",
             (unsigned long long)stream->delivered_beats[d], (unsigned long long)stream->delivered_bytes[d],
-            (unsigned long long)stream->delivered_packets[d], (unsigned long long)stream->skipped[d]);
+            (unsigned long long)stream->delivered_packets[d], (unsigned long long)stream->cut_packets[d],
+            (unsigned long long)stream->lost_packets[d]);
   }
   b.say("AXI transactions completed %llu, checked %llu", (unsigned long long)axi.completed_txns,
         (unsigned long long)axi.checked_txns);
@@ -213,6 +226,23 @@ inline void test_axi_directed(Bench& b, const TestOptions& o) {
     both(Burst{0, page + 0x800, 31, 5, BURST_INCR}, 3);
     both(Burst{0, page + 0xc00 + 17, 20, 3, BURST_INCR}, 1);
     page += 4096;
+
+    b.say("%s to %s: FIXED of 256 beats, and WRAP bursts that visit a line twice", die_name(d), die_name(1 - d));
+    both(Burst{0, page + 0x100 + 9, 255, 5, BURST_FIXED}, 3);
+    both(Burst{0, page + 0x400 + 32, 3, 5, BURST_WRAP}, 3);
+    both(Burst{0, page + 0x800 + 96, 7, 5, BURST_WRAP}, 3);
+    both(Burst{0, page + 0xc00 + 48, 15, 4, BURST_WRAP}, 3);
+    page += 4096;
+
+    b.say("%s to %s: unsupported bursts, answered with SLVERR and nothing sent", die_name(d), die_name(1 - d));
+    both(Burst{0, page + 0x40, 3, 5, 3}, 3);
+    both(Burst{0, page + 0x80, 1, 6, BURST_INCR}, 3);
+    both(Burst{0, page + 0x80, 0, 7, BURST_FIXED}, 3);
+    both(Burst{0, page + 0x100, 2, 5, BURST_WRAP}, 3);
+    both(Burst{0, page + 0x100 + 4, 3, 3, BURST_WRAP}, 3);
+    both(Burst{0, page + 4096 - 64, 3, 5, BURST_INCR}, 3);
+    both(Burst{0, page + 4096 - 2, 255, 0, BURST_INCR}, 3);
+    page += 2 * 4096;
 
     b.say("%s to %s: reads of memory never written", die_name(d), die_name(1 - d));
     for (int i = 0; i < 8; ++i) {
@@ -280,20 +310,34 @@ inline void test_axi_ids(Bench& b, const TestOptions& o) {
   b.drain();
 }
 
-// Packets of every length edge both ways
+// Packets of every length edge both ways, and last-beat counts of 0 and above 64
 inline void test_stream_directed(Bench& b, const TestOptions& o) {
   if (!power_on(b, o)) return;
   StreamUnit st(b);
-  for (int d = 0; d < 2; ++d)
-    for (size_t length : {1, 2, 63, 64, 65, 127, 128, 129, 1000, 4096}) {
-      std::vector<uint8_t> packet(length);
+  const int lengths[] = {1, 2, 63, 64, 65, 127, 128, 129, 1000, 4096};
+  const int odd_counts[][2] = {{64, 0}, {128, 0}, {64, 65}, {192, 127}, {1, 100}};
+  int total = 0;
+  for (int d = 0; d < 2; ++d) {
+    for (int length : lengths) {
+      std::vector<uint8_t> packet(static_cast<size_t>(length));
       for (auto& byte : packet) byte = uint8_t(b.rng.bits());
       st.send(d, packet);
     }
+    for (auto& odd : odd_counts) {
+      std::vector<uint8_t> packet(static_cast<size_t>(odd[0]));
+      for (auto& byte : packet) byte = uint8_t(b.rng.bits());
+      st.send(d, packet, odd[1]);
+    }
+  }
+  total = int(sizeof lengths / sizeof lengths[0] + sizeof odd_counts / sizeof odd_counts[0]);
+  b.say("sending %d packets each way, five with a last-beat count of 0 or above 64", total);
   b.run_until([&] { return st.idle(); }, 20000, "the directed packets");
-  for (int d = 0; d < 2; ++d)
-    if (st.delivered_packets[d] != 10) b.fail("%s st_out delivered %llu packets of 10", die_name(d),
-                                              (unsigned long long)st.delivered_packets[d]);
+  for (int d = 0; d < 2; ++d) {
+    b.say("%s st_out delivered %llu packets, %llu beats", die_name(d), (unsigned long long)st.delivered_packets[d],
+          (unsigned long long)st.delivered_beats[d]);
+    if (st.delivered_packets[d] != uint64_t(total))
+      b.fail("%s st_out delivered %llu packets of %d", die_name(d), (unsigned long long)st.delivered_packets[d], total);
+  }
   (void)o;
   b.drain();
 }
@@ -389,38 +433,52 @@ inline void test_axi_first_cycle(Bench& b, const TestOptions& o) {
   b.release_at[HOST] = b.release_at[HOME] = 5;
   b.poll = false;
 
-  // Offer at the fifth edge after release, one channel of each kind per die
-  auto offer = [&](int die, const char* when) {
-    uint64_t release = b.release_at[die];
-    uint64_t fifth = release + 4;
+  // Offer at the fifth edge after release; W follows its AW, so its first chance is the sixth edge
+  auto offer = [&](std::vector<int> dies, const char* when) {
+    uint64_t fifth = b.release_at[dies[0]] + 4;
     b.run_until([&] { return b.now >= fifth; }, 200, "the fifth edge");
-    uint64_t aw = axi.manager[die].aw_count, ar = axi.manager[die].ar_count, w = axi.manager[die].w_beats;
-    uint64_t in = st.source[die].beats;
-    uint64_t page = AXI_WINDOW[1 - die] + (b.now & 0xff) * 4096;
-    axi.issue(die, make_txn(b.rng, true, Burst{1, page, 1, 5, BURST_INCR}, 0));
-    axi.issue(die, make_txn(b.rng, false, Burst{2, page + 0x800, 3, 5, BURST_INCR}));
-    axi.manager[die].w_before_aw = true;
-    st.send(die, std::vector<uint8_t>(100, uint8_t(die + 1)));
+    uint64_t aw[2], ar[2], w[2], in[2];
+    for (int die : dies) {
+      aw[die] = axi.manager[die].aw_count;
+      ar[die] = axi.manager[die].ar_count;
+      w[die] = axi.manager[die].w_beats;
+      in[die] = st.source[die].beats;
+      uint64_t page = AXI_WINDOW[1 - die] + 0x4000000 + (b.now & 0xff) * 4096;
+      axi.issue(die, make_txn(b.rng, true, Burst{1, page, 1, 5, BURST_INCR}, 0));
+      axi.issue(die, make_txn(b.rng, false, Burst{2, page + 0x800, 3, 5, BURST_INCR}));
+      axi.manager[die].w_before_aw = true;
+      st.send(die, std::vector<uint8_t>(100, uint8_t(die + 1)));
+    }
     b.step();
-    axi.manager[die].w_before_aw = false;
+    bool took[2][4];
+    for (int die : dies) {
+      axi.manager[die].w_before_aw = false;
+      took[die][0] = axi.manager[die].aw_count > aw[die];
+      took[die][2] = axi.manager[die].ar_count > ar[die];
+      took[die][3] = st.source[die].beats > in[die];
+    }
+    b.step();
     b.poll = true;
-    bool took[4] = {axi.manager[die].aw_count > aw, axi.manager[die].w_beats > w, axi.manager[die].ar_count > ar,
-                    st.source[die].beats > in};
     static const char* names[4] = {"s_axi AW", "s_axi W", "s_axi AR", "st_in"};
-    for (int i = 0; i < 4; ++i) {
-      b.say("%s: %s %s the transfer at the fifth edge after release", when, die_name(die), names[i],
-            took[i] ? "took" : "did not take");
-      if (!took[i]) b.fail("%s: %s %s did not take a transfer at the fifth edge after release", when, die_name(die), names[i]);
+    for (int die : dies) {
+      took[die][1] = axi.manager[die].w_beats > w[die];
+      for (int i = 0; i < 4; ++i) {
+        const char* edge = i == 1 ? "sixth" : "fifth";
+        b.say("%s: %s %s %s the transfer offered at the fifth edge by the %s edge", when, die_name(die), names[i],
+              took[die][i] ? "took" : "did not take", edge);
+        if (!took[die][i])
+          b.fail("%s: %s %s had not taken its transfer by the %s edge after release", when, die_name(die), names[i],
+                 edge);
+      }
     }
   };
-  offer(HOST, "power on");
-  offer(HOME, "power on");
+  offer({HOST, HOME}, "power on");
   b.wait_active(60000);
   b.run_until([&] { return axi.idle() && st.idle(); }, 20000, "the first transfers to complete");
   for (int die : {HOST, HOME}) {
     b.poll = false;
     b.reset_die(die, 30);
-    offer(die, die ? "home reset" : "host reset");
+    offer({die}, die ? "home reset" : "host reset");
     b.run_until([&] { return !b.window_open; }, 80000, "the link after the reset");
     b.run_until([&] { return axi.idle() && st.idle(); }, 20000, "first transfers to complete");
   }
@@ -491,7 +549,31 @@ inline AxiOutcome test_axi_rate(Bench& b, const TestOptions& o) {
   return out;
 }
 
-// Flit composition with every class backlogged by small messages, and the protocols' shares
+// Messages a flit by pool, from the flits a die transmits
+struct FlitTally {
+  struct Flit {
+    uint64_t cycle;
+    int pool[10];
+    int halves;
+  };
+  std::vector<Flit> flits;
+
+  void attach(FlitMonitor& monitor) {
+    monitor.on_flit = [this](const int* pool, int halves, uint64_t cycle) {
+      Flit f{cycle, {}, halves};
+      for (int p = 0; p < 10; ++p) f.pool[p] = pool[p];
+      flits.push_back(f);
+    };
+  }
+};
+
+static const char* const POOL_NAMES[10] = {"C_REQ", "C_WD",  "C_SNP", "C_RSP", "C_DAT",
+                                           "A_REQ", "A_WD",  "A_RSP", "A_DAT", "S_DAT"};
+
+// Half-slots a message of a pool takes, its line included
+inline int pool_halves(int pool) { return pool == 0 || pool == 2 || pool == 5 ? 2 : pool == 3 || pool == 7 ? 1 : 9; }
+
+// Flit composition with every class backlogged, and the protocols' shares
 inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
   AxiOutcome out;
   if (!power_on(b, o)) {
@@ -500,26 +582,17 @@ inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
   }
   StreamUnit st(b);
   AxiUnit axi(b);
+  FlitTally tally[2];
+  for (int d = 0; d < 2; ++d) tally[d].attach(b.phy.monitor[d]);
   set_backpressure(b, 1.0);
   b.mc.lat_min = b.mc.lat_max = 20;
   b.mc.snoop_lines = line_pool(b.rng, 64);
   b.mc.snoop_rate = 1.0;
 
-  // Count by pool over a window of new flits from each die
-  uint64_t flits[2] = {0, 0}, messages[2][10] = {}, full_flits[2] = {0, 0}, short_flits[2] = {0, 0};
-  bool counting = false;
-  for (int d = 0; d < 2; ++d)
-    b.phy.monitor[d].on_flit = [&, d](const int* pool, int halves, uint64_t) {
-      if (!counting) return;
-      ++flits[d];
-      for (int p = 0; p < 10; ++p) messages[d][p] += uint64_t(pool[p]);
-      if (halves >= 27) ++full_flits[d];
-      else ++short_flits[d];
-    };
+  // Host: evictions, snoop answers, AXI line reads and write responses; home: snoops, completions, AXI lines, streams
   uint64_t next_line = 0x200000;
-  uint64_t page = 0;
-  const uint64_t window = uint64_t(6000 * std::max(0.5, o.scale));
-  for (uint64_t i = 0; i < window + 3000 && b.errors <= b.max_errors; ++i) {
+  uint64_t read_page = 0, write_page = 0;
+  auto feed = [&](uint64_t i) {
     while (b.host.req.queue.size() < 4 && b.host.free_ids() > 0) {
       Req r;
       r.op = REQ_EVICT;
@@ -527,63 +600,119 @@ inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
       r.gmask = 0xf;
       b.host.issue(r);
     }
-    for (int d = 0; d < 2; ++d)
-      while (axi.manager[d].outstanding() < 48) {
-        Burst bu{uint8_t(page % 64), AXI_WINDOW[1 - d] + 0x3000000 + (page % 4096) * 64, 0, 0, BURST_INCR};
-        ++page;
-        AxiTxn t = make_txn(b.rng, page % 2 == 0, bu, 0);
-        if (!axi.issue(d, t)) break;
-      }
-    for (int d = 0; d < 2; ++d)
-      while (st.source[d].packets.size() < 4) st.send(d, std::vector<uint8_t>(1, uint8_t(i)));
-    counting = i >= 3000;
+    while (axi.manager[HOST].ar_queue.size() < 2) {
+      Burst bu{uint8_t(read_page % 64), AXI_WINDOW[HOME] + 0x3000000 + (read_page % 512) * 4096, 127, 5, BURST_INCR};
+      ++read_page;
+      if (!axi.issue(HOST, make_txn(b.rng, false, bu))) break;
+    }
+    while (axi.manager[HOME].aw_queue.size() < 2) {
+      Burst bu{uint8_t(write_page % 64), AXI_WINDOW[HOST] + 0x3000000 + (write_page % 512) * 4096, 127, 5, BURST_INCR};
+      ++write_page;
+      if (!axi.issue(HOME, make_txn(b.rng, true, bu, 0))) break;
+    }
+    while (st.source[HOME].packets.size() < 4) st.send(HOME, std::vector<uint8_t>(256, uint8_t(i)));
+  };
+
+  // Steady state
+  const uint64_t window = uint64_t(6000 * std::max(0.5, o.scale));
+  size_t steady_from[2] = {0, 0};
+  for (uint64_t i = 0; i < window + 3000 && b.errors <= b.max_errors; ++i) {
+    if (i == 3000)
+      for (int d = 0; d < 2; ++d) steady_from[d] = tally[d].flits.size();
+    feed(i);
     b.step();
   }
-  counting = false;
-  static const char* pools[10] = {"C_REQ", "C_WD", "C_SNP", "C_RSP", "C_DAT", "A_REQ", "A_WD", "A_RSP", "A_DAT", "S_DAT"};
-  char text[600];
-  int used = snprintf(text, sizeof text, "TARGET flit mix with every class backlogged:");
-  for (int d = 0; d < 2; ++d) {
-    if (!flits[d]) {
-      ++out.missed;
-      continue;
-    }
-    std::string line;
-    double proto[3] = {0, 0, 0};
-    for (int p = 0; p < 10; ++p) {
-      if (!messages[d][p]) continue;
-      char part[60];
-      snprintf(part, sizeof part, " %s %.2f", pools[p], double(messages[d][p]) / double(flits[d]));
-      line += part;
-      proto[p < 5 ? 0 : p < 9 ? 1 : 2] += double(messages[d][p]);
-    }
-    double total = proto[0] + proto[1] + proto[2];
-    b.say("%s: %llu flits, messages a flit by pool:%s; %llu flits with all 14 slots used", die_name(d),
-          (unsigned long long)flits[d], line.c_str(), (unsigned long long)full_flits[d]);
-    b.say("%s: protocol shares of messages coherent %.2f, AXI %.2f, stream %.2f (weights 4, 2, 2)", die_name(d),
-          proto[0] / total, proto[1] / total, proto[2] / total);
-    used += snprintf(text + used, sizeof text - size_t(used), " %s%s; shares %.2f %.2f %.2f (weights 4 2 2);",
-                     die_name(d), line.c_str(), proto[0] / total, proto[1] / total, proto[2] / total);
+  size_t steady_to[2] = {tally[0].flits.size(), tally[1].flits.size()};
 
-    // Four of each backlogged class, up to the fourteen slots
-    for (int p = 0; p < 10; ++p) {
-      if (!messages[d][p]) continue;
-      double per_flit = double(messages[d][p]) / double(flits[d]);
-      if (per_flit < 3.5 && short_flits[d] > flits[d] / 10) {
-        b.say("%s: %s averages %.2f messages a flit, below four, while flits have free slots", die_name(d), pools[p],
-              per_flit);
-        ++out.missed;
-      }
-    }
-    const double weight[3] = {0.5, 0.25, 0.25};
-    for (int k = 0; k < 3; ++k)
-      if (std::fabs(proto[k] / total - weight[k]) > 0.1 && full_flits[d] > flits[d] / 2) {
-        b.say("%s: protocol %d share %.2f is off its weight %.2f", die_name(d), k, proto[k] / total, weight[k]);
-        ++out.missed;
-      }
+  // Backlog every class behind a retrain, then take the first flits after it
+  uint64_t falls = b.phy.retrains;
+  b.phy.force_retrain(b.now);
+  uint64_t i = 0;
+  until_with(b, nullptr, [&] { feed(i++); return b.phy.retrains > falls && b.both_active(); }, 40000,
+             "the link after the retrain");
+  uint64_t relink = b.now;
+  for (int k = 0; k < 400; ++k) {
+    feed(i++);
+    b.step();
   }
-  out.note = text;
   b.mc.snoop_rate = 0;
+
+  // Average messages a flit by pool over a range of flits
+  auto average = [&](int d, size_t from, size_t to, double* per_pool, double& halves) {
+    std::fill(per_pool, per_pool + 10, 0.0);
+    halves = 0;
+    for (size_t f = from; f < to; ++f) {
+      for (int p = 0; p < 10; ++p) per_pool[p] += tally[d].flits[f].pool[p];
+      halves += tally[d].flits[f].halves;
+    }
+    double n = double(std::max<size_t>(1, to - from));
+    for (int p = 0; p < 10; ++p) per_pool[p] /= n;
+    halves /= n;
+  };
+  auto describe = [&](const double* per_pool) {
+    std::string text;
+    for (int p = 0; p < 10; ++p)
+      if (per_pool[p] > 0) {
+        char part[40];
+        snprintf(part, sizeof part, " %s %.2f", POOL_NAMES[p], per_pool[p]);
+        text += part;
+      }
+    return text;
+  };
+
+  std::string note = "TARGET flit mix:";
+  for (int d = 0; d < 2; ++d) {
+    double per_pool[10], halves;
+    average(d, steady_from[d], steady_to[d], per_pool, halves);
+    double proto[3] = {0, 0, 0};
+    for (int p = 0; p < 10; ++p) proto[p < 5 ? 0 : p < 9 ? 1 : 2] += per_pool[p];
+    double total = proto[0] + proto[1] + proto[2];
+    b.say("%s steady state, %zu flits: messages a flit%s, %.1f of 28 half-slots used", die_name(d),
+          steady_to[d] - steady_from[d], describe(per_pool).c_str(), halves);
+    if (total > 0)
+      b.say("%s steady state: protocol shares of messages coherent %.2f, AXI %.2f, stream %.2f (weights 4, 2, 2)",
+            die_name(d), proto[0] / total, proto[1] / total, proto[2] / total);
+
+    // Shares follow the weights where all three protocols compete for full flits
+    if (d == HOME) {
+      const double weight[3] = {0.5, 0.25, 0.25};
+      char part[160];
+      snprintf(part, sizeof part, " home shares %.2f %.2f %.2f (weights 0.50 0.25 0.25, within 0.10);", proto[0] / total,
+               proto[1] / total, proto[2] / total);
+      note += part;
+      for (int k = 0; k < 3; ++k)
+        if (total == 0 || std::fabs(proto[k] / total - weight[k]) > 0.1) {
+          b.say("home: protocol %d share %.2f is off its weight %.2f", k, total ? proto[k] / total : 0.0, weight[k]);
+          ++out.missed;
+        }
+    }
+  }
+
+  // Host flits right after the retrain: four of each backlogged class, up to the fourteen slots
+  size_t first = 0;
+  while (first < tally[HOST].flits.size() && tally[HOST].flits[first].cycle < relink) ++first;
+  while (first < tally[HOST].flits.size() && tally[HOST].flits[first].halves == 0) ++first;
+  size_t last = std::min(first + 6, tally[HOST].flits.size());
+  double per_pool[10], halves;
+  average(HOST, first, last, per_pool, halves);
+  int demand = 0;
+  for (int p = 0; p < 10; ++p)
+    if (per_pool[p] > 0) demand += 4 * pool_halves(p);
+  b.say("host, first %zu flits after the retrain: messages a flit%s, %.1f of 28 half-slots used (four of each needs %d)",
+        last - first, describe(per_pool).c_str(), halves, demand);
+  char part[300];
+  snprintf(part, sizeof part, " host after a retrain%s, %.1f half-slots (four of each class, or 28 half-slots)",
+           describe(per_pool).c_str(), halves);
+  note += part;
+  if (last - first < 6) ++out.missed;
+  for (int p = 0; p < 10; ++p) {
+    if (per_pool[p] == 0) continue;
+    if (per_pool[p] < 4 && halves < 27) {
+      b.say("host: %s carries %.2f a flit, below four, with half-slots free", POOL_NAMES[p], per_pool[p]);
+      ++out.missed;
+    }
+  }
+  out.note = note;
   b.drain(60000);
   return out;
 }
