@@ -21,6 +21,10 @@ Units
    * - ``qd_cport``
      - Coherent requester port (host) and memory-controller port (home), transmit queues, receive queues, the host's
        outstanding table, snoop tracking and error completion
+   * - ``qd_axib``
+     - AXI4 subordinate and manager bridges, burst splitting, write packing, per-ID burst tables, AXI queues
+   * - ``qd_strm``
+     - Stream transmit and receive queues, packet abort after a link reset
    * - ``qd_txpk``
      - Weighted, credit-gated arbiter and slot packer
    * - ``qd_rply``
@@ -165,6 +169,66 @@ discards their answers after a link reset. The home side pairs each write reques
 two requests a cycle, keeps a stale bit per request identifier for requests in flight at the memory controller
 across a link reset, and tracks the 64 snoop identifiers to answer the open ones after a link reset.
 
+AXI bridge
+----------
+
+``qd_axib`` holds the subordinate bridge (``qd_axib_rd`` for AR and R, ``qd_axib_wr`` for AW, W and B), the manager
+bridge (``qd_axib_mgr``) and the AXI queues. ``qd_axib_pkg`` holds the beat arithmetic that all three share. Every
+burst is walked in runs: a run is the beats of one burst that fall in one line, and one function gives, from the
+current address, size, burst type, wrap window and beats left, the length of the run and the address after it. Only
+address bits 11:0 move, because no accepted burst crosses 4 KB, so the arithmetic is 12 bits wide.
+
+.. list-table:: AXI pipelines
+   :header-rows: 1
+
+   * - Path
+     - Stages
+   * - AR to link
+     - The first run is computed from the port in the handshake cycle and its line request is pushed into the A_REQ
+       transmit queue in that cycle. The splitter register then sends one line request a cycle
+   * - W to link
+     - A walker steps through the head burst of the AW queue, one W beat a cycle, and merges the touched lanes into
+       a line buffer. The beat that ends a run pushes the line request with itself merged in
+   * - Link to R
+     - The A_DAT queue head looks up the head burst of its ID and loads a run register with the line, the first beat
+       address and the beat count. R beats leave the run register one a cycle, and the next run loads in the cycle
+       of the last beat
+   * - Link to B
+     - The A_RSP queue head looks up the head burst of its ID and counts the response. The last one pushes the B
+       queue
+   * - Link to ``m_axi``
+     - The A_REQ queue head loads the AR register, or the AW register and the two-beat W register together with the
+       A_WD queue head
+   * - ``m_axi`` to link
+     - B is pushed into the A_RSP transmit queue at its handshake. A first R beat is written into a per-ID half-line
+       RAM (64 x 256 bits) and into a register. A second beat whose ID matches the register is pushed at once,
+       otherwise the first half is read from the RAM and pushed a cycle later
+
+Per-ID order is kept by two burst tables of 64 entries, one for reads and one for writes. An entry holds the burst's
+ID and a wait count, the number of older open bursts of the same ID when it was taken. The entry with wait 0 is the
+head of its ID. A response compares its ID against all 64 entries to find that head, and freeing an entry lowers the
+wait count of the other entries of its ID. No list is walked, and bursts of other IDs never wait. A read entry keeps
+the walk state of the next R beat. A write entry counts the line requests sent and answered, has a flag set by the
+walker once the last W beat is taken, and keeps the largest response.
+
+An unsupported burst gets an entry with its error flag set and sends nothing. When it reaches the head of its ID, an
+error run (SLVERR, all remaining beats) is made for it, a read by the R side and a write by the B side once the
+walker has taken its W beats. The same error runs answer every open burst after a link reset, once the receive queue
+of that side is empty. AR and AW stay closed from the link reset until both tables are empty, and the walker and
+splitter send nothing for the old bursts, so no stale response can arrive.
+
+The manager counts its outstanding reads and writes. After a link reset it flushes its A_REQ and A_WD receive queues,
+finishes the transactions it holds, drops their responses and issues nothing new until both counts reach zero.
+
+Stream unit
+-----------
+
+``qd_strm`` turns every input beat into one ``MK_S_DAT`` message in a four-entry transmit queue in the handshake
+cycle. The receive queue holds 256 lines, and its head drives ``st_out`` directly. The unit remembers whether the
+last beat pushed into the receive queue ended a packet. On a link reset that leaves a packet open, it counts the
+entries still queued and inserts the abort beat when they have gone. On the input side, a link reset in the middle of a
+packet sets a flag that drops the input beats up to the packet's last beat.
+
 Link layer
 ----------
 
@@ -200,6 +264,21 @@ messages a cycle, so a corrupted flit in either direction does not stall the sen
    * - Response
      - 256
      - C_RSP at both dies (64 advertised at the home)
+   * - AXI request
+     - 128 line requests
+     - A_REQ at both dies
+   * - AXI write line
+     - 128 lines
+     - A_WD at both dies
+   * - AXI response
+     - 128
+     - A_RSP at both dies
+   * - AXI read line
+     - 128 lines with header
+     - A_DAT at both dies
+   * - Stream
+     - 256 lines with header
+     - S_DAT at both dies
 
 A partly received line holds its entry. The unpacker reports it, and the credit unit leaves it out of the count it
 advertises in CRD_INIT, because the peer already spent the credit for it when it sent the line's header.
@@ -240,6 +319,10 @@ Limits
      - 2 (REQ, RSP, DAT), 1 (SNP)
    * - Credit return per pool per flit
      - 7
+   * - Open AXI bursts at the subordinate
+     - 64 reads, 64 writes
+   * - Outstanding ``m_axi`` transactions
+     - 256 reads, 256 writes
 
 Rules for the tag units
 -----------------------

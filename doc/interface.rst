@@ -26,13 +26,12 @@ No port accepts a transfer while the adapter is in reset. Every ready and valid 
    * - Role
      - Active ports
    * - Host (``role_home`` = 0)
-     - PHY, sideband, coherent requester port (``rq_*``), APB4 and interrupt
+     - PHY, sideband, coherent requester port (``rq_*``), AXI4 subordinate and manager, stream, APB4 and interrupt
    * - Home (``role_home`` = 1)
-     - PHY, sideband, memory-controller port (``mc_*``), APB4 and interrupt
+     - PHY, sideband, memory-controller port (``mc_*``), AXI4 subordinate and manager, stream, APB4 and interrupt
 
-Ports of the other role are held idle: outputs not valid and ready low. The tag-line port, the AXI4 subordinate and
-manager and the stream ports are present in both roles and are held idle in this release (see the README's known
-issues).
+Ports of the other role are held idle: outputs not valid and ready low. The tag-line port is present in both roles
+and is held idle in this release (see the README's known issues).
 
 Reset of one die
 ~~~~~~~~~~~~~~~~
@@ -201,16 +200,12 @@ Tag-line port, AXI4, stream and APB4
      - ``tl_req_valid``, ``tl_req_ready``, ``tl_req_write``, ``tl_req_addr[47:0]``, ``tl_req_data[511:0]``,
        ``tl_rdata_valid``, ``tl_rdata_ready``, ``tl_rdata[511:0]``, ``tl_wrsp_valid``, ``tl_wrsp_ready``
      - Read data returns in request order. Held idle in this release
-   * - AXI4 subordinate
-     - ``s_axi_*``: AW, W, B, AR and R with 6-bit IDs, 48-bit addresses, 256-bit data
-     - Held idle in this release (ready low, valid low)
-   * - AXI4 manager
-     - ``m_axi_*``: the same channels turned around
-     - Held idle in this release
+   * - AXI4 subordinate and manager
+     - ``s_axi_*`` and ``m_axi_*``
+     - See AXI4 bridge
    * - Stream
-     - ``st_in_valid``, ``st_in_ready``, ``st_in_data[511:0]``, ``st_in_last``, ``st_in_bytes[6:0]`` and the same
-       ``st_out_*``
-     - Held idle in this release
+     - ``st_in_*`` and ``st_out_*``
+     - See Stream
    * - APB4
      - ``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr[11:0]``, ``apb_pwdata[31:0]``, ``apb_pstrb[3:0]``,
        ``apb_pprot[2:0]``, ``apb_prdata[31:0]``, ``apb_pready``, ``apb_pslverr``; ``irq``
@@ -376,6 +371,205 @@ identifier bits 5:0; bits 7:6 of an answer's identifier pass through unchanged.
 Afterwards the link initializes again and new traffic flows. Completions and answers after the link reset belong to
 requests and snoops taken after it.
 
+AXI4 bridge
+-----------
+
+Both dies have an AXI4 subordinate port (``s_axi_*``) and an AXI4 manager port (``m_axi_*``) in both roles. A burst
+taken at the subordinate port of one die is split into line requests of at most 64 bytes. They cross the link and are
+issued as transactions at the manager port of the other die, and the responses come back the same way and are rebuilt
+into R beats and one B a burst. Both ports have 256-bit data, 6-bit IDs and 48-bit byte addresses. The other AXI4
+signals (lock, cache, protection, QoS, region and user) are not present, and every transaction is a normal access.
+
+.. list-table:: AXI4 ports (``s_axi_*`` as listed, ``m_axi_*`` the same names with every direction turned around)
+   :header-rows: 1
+
+   * - Channel
+     - Ports
+     - Dir at ``s_axi``
+   * - AW
+     - ``awvalid``, ``awready``, ``awid[5:0]``, ``awaddr[47:0]``, ``awlen[7:0]``, ``awsize[2:0]``, ``awburst[1:0]``
+     - in (``awready`` out)
+   * - W
+     - ``wvalid``, ``wready``, ``wdata[255:0]``, ``wstrb[31:0]``, ``wlast``
+     - in (``wready`` out)
+   * - B
+     - ``bvalid``, ``bready``, ``bid[5:0]``, ``bresp[1:0]``
+     - out (``bready`` in)
+   * - AR
+     - ``arvalid``, ``arready``, ``arid[5:0]``, ``araddr[47:0]``, ``arlen[7:0]``, ``arsize[2:0]``, ``arburst[1:0]``
+     - in (``arready`` out)
+   * - R
+     - ``rvalid``, ``rready``, ``rid[5:0]``, ``rdata[255:0]``, ``rresp[1:0]``, ``rlast``
+     - out (``rready`` in)
+
+Bursts at the subordinate port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Bursts accepted
+   :header-rows: 1
+
+   * - AxBURST
+     - Beats (AxLEN + 1)
+     - AxSIZE
+     - Address
+   * - FIXED (0)
+     - 1 to 256
+     - 0 to 5 (1 to 32 bytes)
+     - Any
+   * - INCR (1)
+     - 1 to 256
+     - 0 to 5
+     - Any, with the last byte in the same 4 KB page as AxADDR
+   * - WRAP (2)
+     - 2, 4, 8 or 16
+     - 0 to 5
+     - Aligned to the size
+
+A burst outside this table (AxBURST 3, AxSIZE 6 or 7, a WRAP burst of another length or with an unaligned address, an
+INCR burst that crosses a 4 KB boundary) is unsupported. It is taken, sends nothing over the link and is answered
+with SLVERR: a read by AxLEN + 1 R beats with zero data, a write by one B after its AxLEN + 1 W beats have been taken.
+It keeps its place in the order of its ID.
+
+Beat addresses follow the AXI4 rules. The first beat is at AxADDR. A later beat is at the next size-aligned address
+(INCR), at the same address (FIXED), or at the next size-aligned address inside the wrap window of
+(AxLEN + 1) x 2^AxSIZE bytes, aligned to its own size (WRAP). A beat touches the bytes from its address to the end of
+its size-aligned container, all within one 64-byte line, on the byte lanes given by those addresses modulo 32.
+
+The beats of a burst are grouped into line requests in beat order. A new line request starts at the first beat, at
+every beat whose line (address bits 47:6) differs from that of the beat before, and at every beat of a FIXED burst.
+An INCR burst therefore makes one request for each line it touches, a FIXED burst one request a beat, and a WRAP
+burst one request for each run of beats in one line. A WRAP burst whose window is larger than a line and that starts
+inside a line visits that line twice and sends two requests for it. Since lines are aligned, no request crosses 4 KB.
+
+A write line request carries the line address, the ID, a 64-bit byte mask and the 64 bytes of the line. Mask bit i is
+set when a beat of the request touches byte i of the line and has the strobe of that byte's lane set. Strobes of lanes
+that the beat does not touch are ignored. Data bytes whose mask bit is clear are zero. A line whose mask is all ones
+is a full line. A line request with a zero mask is still sent. The subordinate takes W beats only for a burst whose AW
+it has taken, in AW order, and counts AxLEN + 1 beats without checking WLAST.
+
+A read line request carries the line address and the ID. Each R beat carries as RDATA the aligned 32 bytes of the
+returned line that hold the beat's address (line bytes 0 to 31 when address bit 5 is clear, bytes 32 to 63 when it is
+set), so every lane the beat touches holds its byte. RLAST is high on the last beat of the burst.
+
+.. list-table:: Responses at the subordinate port
+   :header-rows: 1
+
+   * - Response
+     - Value
+   * - RRESP of a beat
+     - The response of the line request that holds the beat. SLVERR with zero RDATA for an unsupported burst and
+       for a beat that a link reset ended
+   * - BRESP of a burst
+     - The largest RESP code among the responses of its line requests (OKAY 0, EXOKAY 1, SLVERR 2, DECERR 3). SLVERR
+       for an unsupported burst and for a burst that a link reset ended
+
+Transactions at the manager port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every line request is issued as one transaction with the request's ID at the line address (address bits 5:0 zero),
+with AxLEN 1, AxSIZE 5 and AxBURST INCR. A read returns the whole line in two beats, bytes 0 to 31 in the first and
+bytes 32 to 63 in the second, and the line's response is the larger RRESP of the two beats. A write sends bytes 0 to
+31 of the line with WSTRB equal to mask bits 31:0, then bytes 32 to 63 with mask bits 63:32 and WLAST, also when the
+mask is zero. The line's response is the BRESP. Because a read fetches all 64 bytes of the line whatever bytes the
+burst touched, read-sensitive locations must not be placed behind the bridge.
+
+Transactions are issued in the order in which their line requests crossed the link, reads and writes in one order,
+at most one a cycle. The W beats of a write may be valid before its AW handshake, and W beats follow AW order. R beats
+of different IDs may interleave at ``m_axi``, and the manager rebuilds each line by its ID. Backpressure on every
+channel is held without loss: a transaction waits at AR, AW or W until it is taken, and ``m_axi_rready`` and
+``m_axi_bready`` fall while the response queues toward the link are full.
+
+Ordering
+~~~~~~~~
+
+- The R beats of the bursts of one ID come in AR order, and the B responses of one ID in AW order.
+- Across IDs the order is free. R beats of bursts with different IDs may interleave, but only between line
+  requests: the beats of one line request are always consecutive at ``s_axi_r``.
+- Reads and writes are not ordered against each other, even with the same ID and address. A manager that needs a
+  read to see its write must wait for the write's B.
+- Line requests cross the link in one order, read requests in AR order and write requests in the order of the W beat
+  that ends each line, and the far manager port issues them in that order. Two accesses of one ID therefore reach
+  the far port in order.
+
+.. list-table:: Outstanding limits
+   :header-rows: 1
+
+   * - Limit
+     - Value
+   * - Read bursts taken at ``s_axi`` and not yet fully answered
+     - 64 (AR waits while 64 are open)
+   * - Write bursts taken at ``s_axi`` and not yet answered
+     - 64 (AW waits while 64 are open)
+   * - Read transactions outstanding at ``m_axi``
+     - 256
+   * - Write transactions outstanding at ``m_axi``
+     - 256
+
+Link reset and reset of one die
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the subordinate port, after a link reset, AR and AW are not taken until every burst taken before the link reset
+has been answered. Every line response that had been received before the link reset is delivered normally. Every
+other outstanding R beat is answered with SLVERR and zero data, and every outstanding write is answered by one B with
+SLVERR once all its W beats have been taken, since W beats are still taken. Per-ID order still holds, so for each ID
+a first part of the outstanding beats and bursts is answered normally and the rest with SLVERR. No line request of a
+burst taken before the link reset is sent after it.
+
+At the manager port, line requests that were received and not yet issued are discarded. Transactions already valid
+at ``m_axi`` complete normally, with all their W beats, and their responses are taken and discarded. No new
+transaction is issued until all of them have completed. A write answered with SLVERR at the subordinate may
+therefore have been performed at the far side.
+
+A reset of one die resets the link for the other, which then acts as above. Nothing is taken at the ports of the die
+in reset.
+
+Stream
+------
+
+Each die has a stream input (``st_in_*``) and a stream output (``st_out_*``) in both roles. Packets taken at the
+input of one die come out at the output of the other, one 64-byte beat a cycle each way when the link is otherwise
+idle.
+
+.. list-table:: Stream ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``st_in_valid``, ``st_in_ready``
+     - in, out
+     - 1, 1
+     - Beat handshake
+   * - ``st_in_data``
+     - in
+     - 512
+     - Byte i in bits 8i+7:8i
+   * - ``st_in_last``
+     - in
+     - 1
+     - Last beat of a packet
+   * - ``st_in_bytes``
+     - in
+     - 7
+     - Bytes in the last beat, 1 to 64, in bytes 0 to count - 1. Read only on a last beat
+   * - ``st_out_valid``, ``st_out_ready``, ``st_out_data``, ``st_out_last``, ``st_out_bytes``
+     - out, in, out, out, out
+     - 1, 1, 512, 1, 7
+     - The same at the output
+
+A packet is one or more beats and ends with a last beat. Every beat that is not last carries 64 bytes and is
+delivered with ``st_out_bytes`` 64. A last beat is delivered with its count, except that a count of 0 or above 64 is
+delivered as 64. All 512 data bits of every beat are delivered unchanged, including bytes past the count. Beats and
+packets keep their order. Each beat crosses the link as one ``MK_S_DAT`` message with its line.
+
+A link reset discards the beats in the transmit path, so a packet is delivered whole, cut short, or not at all. A
+packet that the output had started and cannot finish is ended by one extra beat with ``st_out_last`` high,
+``st_out_bytes`` 0 and zero data. A count of 0 appears nowhere else. When a link reset comes while the input is in
+the middle of a packet, the input takes and discards the rest of that packet up to and including its last beat, so
+that no fragment is delivered as a packet. Beats are taken at the input while the link is down until the transmit
+queue is full.
+
 Flit format
 -----------
 
@@ -494,13 +688,20 @@ whole slot. Otherwise each half is decoded on its own, and kind 0 marks an empty
      - A_RSP, A_DAT, S_DAT
      - no, yes, yes
 
-Codes 6, 7, 13, 14 and 15 are invalid. The AXI and stream kinds are reserved for the AXI bridge and the stream unit,
-which are not built in this release, so the adapter never sends them and treats them as an encoding error.
+Codes 6, 7, 13, 14 and 15 are invalid.
 
 A request (``MK_C_REQ``, ``MK_C_WREQ``) is ``qd_slot_req_t``: kind 3:0, opcode 7:4, id 15:8, line address 57:16,
 pointer tag 61:58, tag op 63:62, granule mask 67:64, partial 68, allocation tag 84:69 (``REQ_WR_TAGS`` only, zero
 otherwise), the rest zero. A snoop is ``qd_slot_snp_t``: kind 3:0, opcode 7:4, id 13:8, line address 57:16, the rest
 zero. A response or a data header is ``qd_hslot_rsp_t``: kind 3:0, opcode 7:4, id 15:8, status 18:16, the rest zero.
+
+An AXI line request (``MK_A_RREQ``, ``MK_A_WREQ``) is ``qd_slot_areq_t``: kind 3:0, AXI ID 9:4, line address 51:10,
+bits 63:52 zero, and the byte mask in bits 127:64 (bit i for byte i of the line). The mask of a ``MK_A_RREQ`` is zero.
+A ``MK_A_WREQ`` always carries its mask in its own slot and never has a mask extension, whether its line is full
+(mask all ones) or partial. An AXI write response or read-data header (``MK_A_RSP``, ``MK_A_DAT``) is
+``qd_hslot_arsp_t``: kind 3:0, AXI ID 9:4, response 11:10 (the AXI RESP code), the rest zero. A stream header
+(``MK_S_DAT``) is ``qd_hslot_sdat_t``: kind 3:0, last 4, byte count 11:5, the rest zero. The lines that follow
+``MK_A_WREQ`` (pool A_WD), ``MK_A_DAT`` and ``MK_S_DAT`` carry zero allocation tags, and receivers ignore them.
 
 Lines. Every message with a line announces one line of four data slots, which carry bytes 16g to 16g+15 of the line
 in data slot g. Data slots are assigned to announced lines in announcement order (slot order, bits 63:0 before
@@ -547,9 +748,12 @@ counts. The counts advertised at initialization are:
    * - C_DAT
      - 256
      - 64
-   * - A_REQ, A_WD, A_RSP, A_DAT, S_DAT
-     - 0
-     - 0
+   * - A_REQ, A_WD, A_RSP, A_DAT
+     - 128 each
+     - 128 each
+   * - S_DAT
+     - 256
+     - 256
 
 A receiver that gets a message with no entry for it, or a return that takes a pool above the peer's count in this
 table, raises a fatal credit overflow. The count advertised after a retrain is only the free entries, and the returns
@@ -562,6 +766,11 @@ The transmit latency is counted from the cycle in which a message is taken at a 
 which half 0 of the flit that carries it is valid at ``phy_tx_data``. The receive latency is counted from the cycle in
 which the last half of the flit that carries a message is valid at ``phy_rx_data`` (cycle 0) to the first cycle in
 which the message is valid at its port. Both are measured with an idle link at x16.
+
+On the AXI ports a line request is taken with the AR handshake of its burst's first line, or with the W beat that
+ends the line, and a response with the last R beat or the B handshake at ``m_axi``. A message is valid at its port
+when the first R beat of its line, the B of a one-line write burst, or the AR or AW of its transaction at ``m_axi``
+is valid. A stream beat is taken and delivered with its own handshake.
 
 .. list-table:: Latency targets
    :header-rows: 1

@@ -248,6 +248,31 @@ package qd_pkg;
     qd_kind_e         kind;
   } qd_hslot_rsp_t;
 
+  // Full-slot AXI line request image
+  typedef struct packed {
+    logic [MASK_W-1:0]   mask;
+    logic [11:0]         rsvd;
+    logic [LADDR_W-1:0]  laddr;
+    logic [AXI_ID_W-1:0] id;
+    qd_kind_e            kind;
+  } qd_slot_areq_t;
+
+  // Half-slot AXI response and read-data header image
+  typedef struct packed {
+    logic [51:0]         rsvd;
+    logic [1:0]          resp;
+    logic [AXI_ID_W-1:0] id;
+    qd_kind_e            kind;
+  } qd_hslot_arsp_t;
+
+  // Half-slot stream header image
+  typedef struct packed {
+    logic [51:0] rsvd;
+    logic [6:0]  bytes;
+    logic        last;
+    qd_kind_e    kind;
+  } qd_hslot_sdat_t;
+
   // Message offered to the packer by a transmit queue
   typedef struct packed {
     logic              full;
@@ -420,6 +445,8 @@ package qd_pkg;
       POOL_C_SNP: pool_entries = (role == ROLE_HOST) ? 9'd64 : 9'd0;
       POOL_C_RSP: pool_entries = (role == ROLE_HOST) ? 9'd256 : 9'd64;
       POOL_C_DAT: pool_entries = (role == ROLE_HOST) ? 9'd256 : 9'd64;
+      POOL_A_REQ, POOL_A_WD, POOL_A_RSP, POOL_A_DAT: pool_entries = 9'd128;
+      POOL_S_DAT: pool_entries = 9'd256;
       default:    pool_entries = 9'd0;
     endcase
   endfunction
