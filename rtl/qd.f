@@ -1,6 +1,7 @@
 rtl/pkg/qd_pkg.sv
 rtl/prim/qd_secded_pkg.sv
 rtl/proto/qd_cport_pkg.sv
+rtl/proto/qd_axib_pkg.sv
 rtl/models/fakeram7_64x256.sv
 rtl/models/fakeram7_256x256.sv
 rtl/models/fakeram7_128x64.sv
@@ -33,5 +34,10 @@ rtl/proto/qd_cport_merge.sv
 rtl/proto/qd_cport_host.sv
 rtl/proto/qd_cport_home.sv
 rtl/proto/qd_cport.sv
+rtl/proto/qd_axib_rd.sv
+rtl/proto/qd_axib_wr.sv
+rtl/proto/qd_axib_mgr.sv
+rtl/proto/qd_axib.sv
+rtl/proto/qd_strm.sv
 rtl/regs/qd_flt.sv
 rtl/top/qd_top.sv

@@ -2,6 +2,7 @@
 
 module qd_top
   import qd_pkg::*;
+  import qd_axib_pkg::A_SRCS;
 (
   input  logic                  clk,
   input  logic                  rst_n,
@@ -241,6 +242,13 @@ module qd_top
   logic [POOLS-1:0]              up_crd_partial;
   logic [POOLS-1:0][1:0]         cp_crd_free;
   logic [POOLS-1:0][CRD_W-1:0]   cp_crd_avail;
+  logic [POOLS-1:0][1:0]         ax_crd_free;
+  logic [POOLS-1:0][CRD_W-1:0]   ax_crd_avail;
+  logic [1:0]                    st_crd_free;
+  logic [CRD_W-1:0]              st_crd_avail;
+  logic [POOLS-1:0][1:0]         port_crd_free;
+  logic [POOLS-1:0][CRD_W-1:0]   port_crd_avail;
+  logic [POOLS-1:0][1:0]         up_cp_valid;
   logic [POOLS-1:0][CRD_W-1:0]   crd_lsm_init;
   logic                          crd_lsm_overflow;
   logic                          lsm_crd_snap;
@@ -265,11 +273,30 @@ module qd_top
   logic                          lsm_cp_active;
   logic                          lsm_cp_link_reset;
   logic                          cp_lsm_overflow;
+  logic                          ax_lsm_overflow;
+  logic                          st_lsm_overflow;
+  logic                          port_lsm_overflow;
 
   // Coherent port queues
   logic [C_SRCS-1:0][1:0]        cp_pk_valid;
   qd_txmsg_t [C_SRCS-1:0][1:0]   cp_pk_msg;
   logic [C_SRCS-1:0][1:0]        pk_cp_pop;
+
+  // AXI and stream queues
+  logic [A_SRCS-1:0][1:0]        ax_pk_valid;
+  qd_txmsg_t [A_SRCS-1:0][1:0]   ax_pk_msg;
+  logic [1:0]                    st_pk_valid;
+  qd_txmsg_t [1:0]               st_pk_msg;
+
+  // Give the coherent port the coherent pools only
+  always_comb begin
+    up_cp_valid = up_rx_valid;
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      if (pool > POOL_C_DAT) begin
+        up_cp_valid[pool] = 2'b00;
+      end
+    end
+  end
 
   qd_cport u_cport (
     .clk              (clk),
@@ -314,7 +341,7 @@ module qd_top
     .cp_pk_valid      (cp_pk_valid),
     .cp_pk_msg        (cp_pk_msg),
     .pk_cp_pop        (pk_cp_pop),
-    .up_rx_valid      (up_rx_valid),
+    .up_rx_valid      (up_cp_valid),
     .up_rx_ent        (up_rx_ent),
     .cp_crd_free      (cp_crd_free),
     .cp_crd_avail     (cp_crd_avail),
@@ -323,20 +350,127 @@ module qd_top
     .lsm_cp_link_reset(lsm_cp_link_reset)
   );
 
-  // Connect the coherent sources; the AXI and stream sources are not built yet
+  qd_axib u_axib (
+    .clk              (clk),
+    .rst_n            (rst_n_unit),
+    .s_axi_awvalid    (s_axi_awvalid),
+    .s_axi_awready    (s_axi_awready),
+    .s_axi_awid       (s_axi_awid),
+    .s_axi_awaddr     (s_axi_awaddr),
+    .s_axi_awlen      (s_axi_awlen),
+    .s_axi_awsize     (s_axi_awsize),
+    .s_axi_awburst    (s_axi_awburst),
+    .s_axi_wvalid     (s_axi_wvalid),
+    .s_axi_wready     (s_axi_wready),
+    .s_axi_wdata      (s_axi_wdata),
+    .s_axi_wstrb      (s_axi_wstrb),
+    .s_axi_wlast      (s_axi_wlast),
+    .s_axi_bvalid     (s_axi_bvalid),
+    .s_axi_bready     (s_axi_bready),
+    .s_axi_bid        (s_axi_bid),
+    .s_axi_bresp      (s_axi_bresp),
+    .s_axi_arvalid    (s_axi_arvalid),
+    .s_axi_arready    (s_axi_arready),
+    .s_axi_arid       (s_axi_arid),
+    .s_axi_araddr     (s_axi_araddr),
+    .s_axi_arlen      (s_axi_arlen),
+    .s_axi_arsize     (s_axi_arsize),
+    .s_axi_arburst    (s_axi_arburst),
+    .s_axi_rvalid     (s_axi_rvalid),
+    .s_axi_rready     (s_axi_rready),
+    .s_axi_rid        (s_axi_rid),
+    .s_axi_rdata      (s_axi_rdata),
+    .s_axi_rresp      (s_axi_rresp),
+    .s_axi_rlast      (s_axi_rlast),
+    .m_axi_awvalid    (m_axi_awvalid),
+    .m_axi_awready    (m_axi_awready),
+    .m_axi_awid       (m_axi_awid),
+    .m_axi_awaddr     (m_axi_awaddr),
+    .m_axi_awlen      (m_axi_awlen),
+    .m_axi_awsize     (m_axi_awsize),
+    .m_axi_awburst    (m_axi_awburst),
+    .m_axi_wvalid     (m_axi_wvalid),
+    .m_axi_wready     (m_axi_wready),
+    .m_axi_wdata      (m_axi_wdata),
+    .m_axi_wstrb      (m_axi_wstrb),
+    .m_axi_wlast      (m_axi_wlast),
+    .m_axi_bvalid     (m_axi_bvalid),
+    .m_axi_bready     (m_axi_bready),
+    .m_axi_bid        (m_axi_bid),
+    .m_axi_bresp      (m_axi_bresp),
+    .m_axi_arvalid    (m_axi_arvalid),
+    .m_axi_arready    (m_axi_arready),
+    .m_axi_arid       (m_axi_arid),
+    .m_axi_araddr     (m_axi_araddr),
+    .m_axi_arlen      (m_axi_arlen),
+    .m_axi_arsize     (m_axi_arsize),
+    .m_axi_arburst    (m_axi_arburst),
+    .m_axi_rvalid     (m_axi_rvalid),
+    .m_axi_rready     (m_axi_rready),
+    .m_axi_rid        (m_axi_rid),
+    .m_axi_rdata      (m_axi_rdata),
+    .m_axi_rresp      (m_axi_rresp),
+    .m_axi_rlast      (m_axi_rlast),
+    .ax_pk_valid      (ax_pk_valid),
+    .ax_pk_msg        (ax_pk_msg),
+    .pk_ax_pop        (pk_src_pop[SRC_A_DAT:SRC_A_REQ]),
+    .up_rx_valid      (up_rx_valid),
+    .up_rx_ent        (up_rx_ent),
+    .ax_crd_free      (ax_crd_free),
+    .ax_crd_avail     (ax_crd_avail),
+    .ax_lsm_overflow  (ax_lsm_overflow),
+    .lsm_ax_link_reset(lsm_cp_link_reset)
+  );
+
+  qd_strm u_strm (
+    .clk              (clk),
+    .rst_n            (rst_n_unit),
+    .st_in_valid      (st_in_valid),
+    .st_in_ready      (st_in_ready),
+    .st_in_data       (st_in_data),
+    .st_in_last       (st_in_last),
+    .st_in_bytes      (st_in_bytes),
+    .st_out_valid     (st_out_valid),
+    .st_out_ready     (st_out_ready),
+    .st_out_data      (st_out_data),
+    .st_out_last      (st_out_last),
+    .st_out_bytes     (st_out_bytes),
+    .st_pk_valid      (st_pk_valid),
+    .st_pk_msg        (st_pk_msg),
+    .pk_st_pop        (pk_src_pop[SRC_S_DAT]),
+    .up_st_valid      (up_rx_valid[POOL_S_DAT]),
+    .up_st_ent        (up_rx_ent[POOL_S_DAT]),
+    .st_crd_free      (st_crd_free),
+    .st_crd_avail     (st_crd_avail),
+    .st_lsm_overflow  (st_lsm_overflow),
+    .lsm_st_link_reset(lsm_cp_link_reset)
+  );
+
+  // Connect the sources in the packer's order
   always_comb begin
-    for (int unsigned src = 0; src < SRCS; src++) begin
-      if (src < C_SRCS) begin
-        src_pk_valid[src] = cp_pk_valid[src];
-        src_pk_msg[src]   = cp_pk_msg[src];
-      end else begin
-        src_pk_valid[src] = 2'b00;
-        src_pk_msg[src]   = {2{qd_txmsg_t'(0)}};
-      end
+    for (int unsigned src = 0; src < C_SRCS; src++) begin
+      src_pk_valid[src] = cp_pk_valid[src];
+      src_pk_msg[src]   = cp_pk_msg[src];
     end
+    for (int unsigned src = 0; src < A_SRCS; src++) begin
+      src_pk_valid[32'(SRC_A_REQ)+src] = ax_pk_valid[src];
+      src_pk_msg[32'(SRC_A_REQ)+src]   = ax_pk_msg[src];
+    end
+    src_pk_valid[SRC_S_DAT] = st_pk_valid;
+    src_pk_msg[SRC_S_DAT]   = st_pk_msg;
   end
 
   assign pk_cp_pop = pk_src_pop[C_SRCS-1:0];
+
+  // Merge the freed and free entries; each pool belongs to exactly one unit
+  always_comb begin
+    port_crd_free  = cp_crd_free | ax_crd_free;
+    port_crd_avail = cp_crd_avail | ax_crd_avail;
+    port_crd_free[POOL_S_DAT]  = st_crd_free;
+    port_crd_avail[POOL_S_DAT] = st_crd_avail;
+  end
+
+  assign port_lsm_overflow = cp_lsm_overflow || ax_lsm_overflow || st_lsm_overflow;
 
   qd_txpk u_txpk (
     .clk                (clk),
@@ -416,7 +550,9 @@ module qd_top
     .cc_rx_good_r3     (cc_rx_good_r3)
   );
 
-  qd_rxup u_rxup (
+  qd_rxup #(
+    .AXI_STR_EN(1'b1)
+  ) u_rxup (
     .clk                (clk),
     .rst_n              (rst_n_unit),
     .lsm_up_valid_r1    (lsm_rx_valid_r1),
@@ -446,8 +582,8 @@ module qd_top
     .up_crd_ret_valid  (up_crd_ret_valid),
     .up_crd_ret        (up_crd_ret),
     .up_crd_partial    (up_crd_partial),
-    .cp_crd_free       (cp_crd_free),
-    .cp_crd_avail      (cp_crd_avail),
+    .cp_crd_free       (port_crd_free),
+    .cp_crd_avail      (port_crd_avail),
     .lsm_crd_snap      (lsm_crd_snap),
     .crd_lsm_init      (crd_lsm_init),
     .lsm_crd_load_valid(lsm_crd_load_valid),
@@ -505,7 +641,7 @@ module qd_top
     .lsm_pk_flush       (lsm_pk_flush),
     .lsm_cp_active      (lsm_cp_active),
     .lsm_cp_link_reset  (lsm_cp_link_reset),
-    .cp_lsm_overflow    (cp_lsm_overflow)
+    .cp_lsm_overflow    (port_lsm_overflow)
   );
 
   qd_flt u_flt (
@@ -537,52 +673,8 @@ module qd_top
   assign tl_rdata_ready = 1'b0;
   assign tl_wrsp_ready  = 1'b0;
 
-  assign s_axi_awready  = 1'b0;
-  assign s_axi_wready   = 1'b0;
-  assign s_axi_bvalid   = 1'b0;
-  assign s_axi_bid      = '0;
-  assign s_axi_bresp    = '0;
-  assign s_axi_arready  = 1'b0;
-  assign s_axi_rvalid   = 1'b0;
-  assign s_axi_rid      = '0;
-  assign s_axi_rdata    = '0;
-  assign s_axi_rresp    = '0;
-  assign s_axi_rlast    = 1'b0;
-
-  assign m_axi_awvalid  = 1'b0;
-  assign m_axi_awid     = '0;
-  assign m_axi_awaddr   = '0;
-  assign m_axi_awlen    = '0;
-  assign m_axi_awsize   = '0;
-  assign m_axi_awburst  = '0;
-  assign m_axi_wvalid   = 1'b0;
-  assign m_axi_wdata    = '0;
-  assign m_axi_wstrb    = '0;
-  assign m_axi_wlast    = 1'b0;
-  assign m_axi_bready   = 1'b0;
-  assign m_axi_arvalid  = 1'b0;
-  assign m_axi_arid     = '0;
-  assign m_axi_araddr   = '0;
-  assign m_axi_arlen    = '0;
-  assign m_axi_arsize   = '0;
-  assign m_axi_arburst  = '0;
-  assign m_axi_rready   = 1'b0;
-
-  assign st_in_ready    = 1'b0;
-  assign st_out_valid   = 1'b0;
-  assign st_out_data    = '0;
-  assign st_out_last    = 1'b0;
-  assign st_out_bytes   = '0;
-
-  // Inputs of the idle ports and the AXI and stream pops are not used yet
+  // Inputs of the idle tag-line port are not used yet
   logic unused_idle_inputs;
-  assign unused_idle_inputs = ^{tl_req_ready, tl_rdata_valid, tl_rdata, tl_wrsp_valid,
-                                s_axi_awvalid, s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize,
-                                s_axi_awburst, s_axi_wvalid, s_axi_wdata, s_axi_wstrb, s_axi_wlast,
-                                s_axi_bready, s_axi_arvalid, s_axi_arid, s_axi_araddr, s_axi_arlen,
-                                s_axi_arsize, s_axi_arburst, s_axi_rready, m_axi_awready, m_axi_wready,
-                                m_axi_bvalid, m_axi_bid, m_axi_bresp, m_axi_arready, m_axi_rvalid,
-                                m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast, st_in_valid, st_in_data,
-                                st_in_last, st_in_bytes, st_out_ready, pk_src_pop[SRCS-1:C_SRCS]};
+  assign unused_idle_inputs = ^{tl_req_ready, tl_rdata_valid, tl_rdata, tl_wrsp_valid};
 
 endmodule

@@ -1,0 +1,526 @@
+// AXI4 bridge and its queues
+
+module qd_axib
+  import qd_pkg::*;
+  import qd_axib_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // AXI4 subordinate
+    input  logic                  s_axi_awvalid,
+    output logic                  s_axi_awready,
+    input  logic [  AXI_ID_W-1:0] s_axi_awid,
+    input  logic [    ADDR_W-1:0] s_axi_awaddr,
+    input  logic [     LEN_W-1:0] s_axi_awlen,
+    input  logic [    SIZE_W-1:0] s_axi_awsize,
+    input  logic [           1:0] s_axi_awburst,
+    input  logic                  s_axi_wvalid,
+    output logic                  s_axi_wready,
+    input  logic [AXI_DATA_W-1:0] s_axi_wdata,
+    input  logic [AXI_STRB_W-1:0] s_axi_wstrb,
+    input  logic                  s_axi_wlast,
+    output logic                  s_axi_bvalid,
+    input  logic                  s_axi_bready,
+    output logic [  AXI_ID_W-1:0] s_axi_bid,
+    output logic [    RESP_W-1:0] s_axi_bresp,
+    input  logic                  s_axi_arvalid,
+    output logic                  s_axi_arready,
+    input  logic [  AXI_ID_W-1:0] s_axi_arid,
+    input  logic [    ADDR_W-1:0] s_axi_araddr,
+    input  logic [     LEN_W-1:0] s_axi_arlen,
+    input  logic [    SIZE_W-1:0] s_axi_arsize,
+    input  logic [           1:0] s_axi_arburst,
+    output logic                  s_axi_rvalid,
+    input  logic                  s_axi_rready,
+    output logic [  AXI_ID_W-1:0] s_axi_rid,
+    output logic [AXI_DATA_W-1:0] s_axi_rdata,
+    output logic [    RESP_W-1:0] s_axi_rresp,
+    output logic                  s_axi_rlast,
+
+    // AXI4 manager
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [    ADDR_W-1:0] m_axi_awaddr,
+    output logic [     LEN_W-1:0] m_axi_awlen,
+    output logic [    SIZE_W-1:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    input  logic                  m_axi_bvalid,
+    output logic                  m_axi_bready,
+    input  logic [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic [    RESP_W-1:0] m_axi_bresp,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+    output logic [  AXI_ID_W-1:0] m_axi_arid,
+    output logic [    ADDR_W-1:0] m_axi_araddr,
+    output logic [     LEN_W-1:0] m_axi_arlen,
+    output logic [    SIZE_W-1:0] m_axi_arsize,
+    output logic [           1:0] m_axi_arburst,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready,
+    input  logic [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [    RESP_W-1:0] m_axi_rresp,
+    input  logic                  m_axi_rlast,
+
+    // Packer
+    output logic      [A_SRCS-1:0][1:0] ax_pk_valid,
+    output qd_txmsg_t [A_SRCS-1:0][1:0] ax_pk_msg,
+    input  logic      [A_SRCS-1:0][1:0] pk_ax_pop,
+
+    // Unpacker
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the AXI pools have queues here, and each keeps the fields its class uses
+    input logic      [POOLS-1:0][1:0] up_rx_valid,
+    input qd_rxent_t [POOLS-1:0][1:0] up_rx_ent,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Credits
+    output logic [POOLS-1:0][      1:0] ax_crd_free,
+    output logic [POOLS-1:0][CRD_W-1:0] ax_crd_avail,
+
+    // Link state
+    output logic ax_lsm_overflow,
+    input  logic lsm_ax_link_reset
+);
+
+  localparam int unsigned LREQ_W = $bits(qd_ax_lreq_t);
+  localparam int unsigned RXREQ_W = $bits(qd_ax_rxreq_t);
+  localparam int unsigned RSP_W = $bits(qd_ax_rsp_t);
+  localparam int unsigned DAT_W = $bits(qd_ax_dat_t);
+  localparam int unsigned RX_FREE_W = $clog2(RX_DEPTH + 1);
+  localparam int unsigned TX_LINE_CNT_W = $clog2(TX_LINE_DEPTH + 1);
+  localparam logic [RX_FREE_W-1:0] RX_EMPTY = RX_FREE_W'(RX_DEPTH);
+  localparam int unsigned A_REQ = 0;
+  localparam int unsigned A_RSP = 1;
+  localparam int unsigned A_DAT = 2;
+
+  logic                                   closed_q;
+  logic                                   unused_wlast;
+  logic                                   rd_idle;
+  logic                                   wr_idle;
+
+  // Subordinate to the request queue
+  logic                                   rd_txq_valid;
+  logic         [AXI_ID_W-1:0]            rd_txq_id;
+  logic         [ LADDR_W-1:0]            rd_txq_laddr;
+  logic                                   wr_txq_valid;
+  logic         [AXI_ID_W-1:0]            wr_txq_id;
+  logic         [ LADDR_W-1:0]            wr_txq_laddr;
+  logic         [  MASK_W-1:0]            wr_txq_mask;
+  logic         [  LINE_W-1:0]            wr_txq_data;
+  qd_ax_lreq_t                            rd_lreq;
+  qd_ax_lreq_t                            wr_lreq;
+  logic         [         1:0]            txq_req_in_valid;
+  logic         [         1:0][LREQ_W-1:0] txq_req_in_data;
+  logic                                   txq_req_ready;
+  logic         [         1:0]            txq_req_out_valid;
+  logic         [         1:0][LREQ_W-1:0] txq_req_out_data;
+
+  // Manager to the response queues
+  logic                                   mgr_txq_rsp_valid;
+  qd_ax_rsp_t                             mgr_txq_rsp;
+  logic                                   txq_rsp_ready;
+  logic         [         1:0]            txq_rsp_out_valid;
+  logic         [         1:0][ RSP_W-1:0] txq_rsp_out_data;
+  logic         [         1:0]            mgr_txq_dat_valid;
+  qd_ax_dat_t   [         1:0]            mgr_txq_dat;
+  logic                                   txq_dat_ready;
+  logic         [TX_LINE_CNT_W-1:0]       txq_dat_count;
+  logic         [         1:0]            txq_dat_out_valid;
+  logic         [         1:0][ DAT_W-1:0] txq_dat_out_data;
+
+  // Receive queues. Each is read one entry a cycle, so lane 1 of its head is not used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [         1:0]            rxq_req_in_valid;
+  logic         [         1:0][RXREQ_W-1:0] rxq_req_in_data;
+  logic         [         1:0]            rxq_req_out_valid;
+  logic         [         1:0][RXREQ_W-1:0] rxq_req_out_data;
+  logic                                   rxq_req_pop;
+  logic         [RX_FREE_W-1:0]           rxq_req_free;
+  logic                                   rxq_req_overflow;
+  logic         [         1:0]            rxq_wd_in_valid;
+  logic         [         1:0][LINE_W-1:0] rxq_wd_in_data;
+  logic         [         1:0]            rxq_wd_out_valid;
+  logic         [         1:0][LINE_W-1:0] rxq_wd_out_data;
+  logic                                   rxq_wd_pop;
+  logic         [RX_FREE_W-1:0]           rxq_wd_free;
+  logic                                   rxq_wd_overflow;
+  logic         [         1:0][ RSP_W-1:0] rxq_rsp_in_data;
+  logic         [         1:0]            rxq_rsp_out_valid;
+  logic         [         1:0][ RSP_W-1:0] rxq_rsp_out_data;
+  logic                                   rxq_rsp_pop;
+  logic         [RX_FREE_W-1:0]           rxq_rsp_free;
+  logic                                   rxq_rsp_overflow;
+  logic         [         1:0][ DAT_W-1:0] rxq_dat_in_data;
+  logic         [         1:0]            rxq_dat_out_valid;
+  logic         [         1:0][ DAT_W-1:0] rxq_dat_out_data;
+  logic                                   rxq_dat_pop;
+  logic         [RX_FREE_W-1:0]           rxq_dat_free;
+  logic                                   rxq_dat_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Count W beats by AWLEN
+  assign unused_wlast = s_axi_wlast;
+
+  // Close AR and AW from a link reset until every older burst is answered
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_q <= 1'b0;
+    end else if (lsm_ax_link_reset) begin
+      closed_q <= 1'b1;
+    end else if (rd_idle && wr_idle) begin
+      closed_q <= 1'b0;
+    end
+  end
+
+  qd_axib_rd u_rd (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axi_arvalid    (s_axi_arvalid),
+      .s_axi_arready    (s_axi_arready),
+      .s_axi_arid       (s_axi_arid),
+      .s_axi_araddr     (s_axi_araddr),
+      .s_axi_arlen      (s_axi_arlen),
+      .s_axi_arsize     (s_axi_arsize),
+      .s_axi_arburst    (s_axi_arburst),
+      .s_axi_rvalid     (s_axi_rvalid),
+      .s_axi_rready     (s_axi_rready),
+      .s_axi_rid        (s_axi_rid),
+      .s_axi_rdata      (s_axi_rdata),
+      .s_axi_rresp      (s_axi_rresp),
+      .s_axi_rlast      (s_axi_rlast),
+      .rd_txq_valid     (rd_txq_valid),
+      .rd_txq_id        (rd_txq_id),
+      .rd_txq_laddr     (rd_txq_laddr),
+      .txq_rd_ready     (txq_req_ready),
+      .rxq_rd_valid     (rxq_dat_out_valid[0]),
+      .rxq_rd_dat       (qd_ax_dat_t'(rxq_dat_out_data[0])),
+      .rxq_rd_empty     (rxq_dat_free == RX_EMPTY),
+      .rd_rxq_pop       (rxq_dat_pop),
+      .lsm_ax_link_reset(lsm_ax_link_reset),
+      .ax_closed        (closed_q),
+      .rd_idle          (rd_idle)
+  );
+
+  qd_axib_wr u_wr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_awid   (s_axi_awid),
+      .s_axi_awaddr (s_axi_awaddr),
+      .s_axi_awlen  (s_axi_awlen),
+      .s_axi_awsize (s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_wvalid (s_axi_wvalid),
+      .s_axi_wready (s_axi_wready),
+      .s_axi_wdata  (s_axi_wdata),
+      .s_axi_wstrb  (s_axi_wstrb),
+      .s_axi_bvalid (s_axi_bvalid),
+      .s_axi_bready (s_axi_bready),
+      .s_axi_bid    (s_axi_bid),
+      .s_axi_bresp  (s_axi_bresp),
+      .wr_txq_valid (wr_txq_valid),
+      .wr_txq_id    (wr_txq_id),
+      .wr_txq_laddr (wr_txq_laddr),
+      .wr_txq_mask  (wr_txq_mask),
+      .wr_txq_data  (wr_txq_data),
+      .txq_wr_ready (txq_req_ready),
+      .rxq_wr_valid (rxq_rsp_out_valid[0]),
+      .rxq_wr_rsp   (qd_ax_rsp_t'(rxq_rsp_out_data[0])),
+      .rxq_wr_empty (rxq_rsp_free == RX_EMPTY),
+      .wr_rxq_pop   (rxq_rsp_pop),
+      .ax_closed    (closed_q),
+      .wr_idle      (wr_idle)
+  );
+
+  qd_axib_mgr u_mgr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .m_axi_arvalid    (m_axi_arvalid),
+      .m_axi_arready    (m_axi_arready),
+      .m_axi_arid       (m_axi_arid),
+      .m_axi_araddr     (m_axi_araddr),
+      .m_axi_arlen      (m_axi_arlen),
+      .m_axi_arsize     (m_axi_arsize),
+      .m_axi_arburst    (m_axi_arburst),
+      .m_axi_rvalid     (m_axi_rvalid),
+      .m_axi_rready     (m_axi_rready),
+      .m_axi_rid        (m_axi_rid),
+      .m_axi_rdata      (m_axi_rdata),
+      .m_axi_rresp      (m_axi_rresp),
+      .m_axi_rlast      (m_axi_rlast),
+      .rxq_mgr_req_valid(rxq_req_out_valid[0]),
+      .rxq_mgr_req      (qd_ax_rxreq_t'(rxq_req_out_data[0])),
+      .mgr_rxq_req_pop  (rxq_req_pop),
+      .rxq_mgr_wd_valid (rxq_wd_out_valid[0]),
+      .rxq_mgr_wd_data  (rxq_wd_out_data[0]),
+      .mgr_rxq_wd_pop   (rxq_wd_pop),
+      .mgr_txq_rsp_valid(mgr_txq_rsp_valid),
+      .mgr_txq_rsp      (mgr_txq_rsp),
+      .txq_mgr_rsp_ready(txq_rsp_ready),
+      .mgr_txq_dat_valid(mgr_txq_dat_valid),
+      .mgr_txq_dat      (mgr_txq_dat),
+      .txq_mgr_dat_ready(txq_dat_ready),
+      .txq_mgr_dat_count(txq_dat_count),
+      .lsm_ax_link_reset(lsm_ax_link_reset)
+  );
+
+  // Line requests, reads in lane 0 when both come in one cycle
+  always_comb begin
+    rd_lreq       = '0;
+    rd_lreq.id    = rd_txq_id;
+    rd_lreq.laddr = rd_txq_laddr;
+    wr_lreq       = '0;
+    wr_lreq.write = 1'b1;
+    wr_lreq.id    = wr_txq_id;
+    wr_lreq.laddr = wr_txq_laddr;
+    wr_lreq.mask  = wr_txq_mask;
+    wr_lreq.data  = wr_txq_data;
+  end
+
+  assign txq_req_in_valid   = {rd_txq_valid && wr_txq_valid, rd_txq_valid || wr_txq_valid};
+  assign txq_req_in_data[0] = rd_txq_valid ? rd_lreq : wr_lreq;
+  assign txq_req_in_data[1] = wr_lreq;
+
+  qd_fifo_2w #(
+      .WIDTH(LREQ_W),
+      .DEPTH(TX_LINE_DEPTH)
+  ) u_txq_req (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (lsm_ax_link_reset),
+      .in_valid (txq_req_in_valid),
+      .in_ready (txq_req_ready),
+      .in_data  (txq_req_in_data),
+      .out_valid(txq_req_out_valid),
+      .out_data (txq_req_out_data),
+      .out_pop  (pk_ax_pop[A_REQ]),
+      // The queue occupancy is not needed here
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  qd_fifo_2w #(
+      .WIDTH(RSP_W),
+      .DEPTH(TX_RSP_DEPTH)
+  ) u_txq_rsp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (lsm_ax_link_reset),
+      .in_valid ({1'b0, mgr_txq_rsp_valid}),
+      .in_ready (txq_rsp_ready),
+      .in_data  ({mgr_txq_rsp, mgr_txq_rsp}),
+      .out_valid(txq_rsp_out_valid),
+      .out_data (txq_rsp_out_data),
+      .out_pop  (pk_ax_pop[A_RSP]),
+      // The queue occupancy is not needed here
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  qd_fifo_2w #(
+      .WIDTH(DAT_W),
+      .DEPTH(TX_LINE_DEPTH)
+  ) u_txq_dat (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (lsm_ax_link_reset),
+      .in_valid (mgr_txq_dat_valid),
+      .in_ready (txq_dat_ready),
+      .in_data  (mgr_txq_dat),
+      .out_valid(txq_dat_out_valid),
+      .out_data (txq_dat_out_data),
+      .out_pop  (pk_ax_pop[A_DAT]),
+      .count    (txq_dat_count)
+  );
+
+  // Queue heads for the packer
+  always_comb begin
+    ax_pk_valid[A_REQ] = txq_req_out_valid;
+    ax_pk_valid[A_RSP] = txq_rsp_out_valid;
+    ax_pk_valid[A_DAT] = txq_dat_out_valid;
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      qd_ax_lreq_t    lreq;
+      qd_ax_rsp_t     rsp;
+      qd_ax_dat_t     dat;
+      qd_slot_areq_t  req_slot;
+      qd_hslot_arsp_t rsp_slot;
+      qd_hslot_arsp_t dat_slot;
+
+      lreq = qd_ax_lreq_t'(txq_req_out_data[lane]);
+      rsp = qd_ax_rsp_t'(txq_rsp_out_data[lane]);
+      dat = qd_ax_dat_t'(txq_dat_out_data[lane]);
+
+      req_slot = '0;
+      req_slot.kind = lreq.write ? MK_A_WREQ : MK_A_RREQ;
+      req_slot.id = lreq.id;
+      req_slot.laddr = lreq.laddr;
+      req_slot.mask = lreq.write ? lreq.mask : '0;
+      ax_pk_msg[A_REQ][lane] = '0;
+      ax_pk_msg[A_REQ][lane].full = 1'b1;
+      ax_pk_msg[A_REQ][lane].line = lreq.write;
+      ax_pk_msg[A_REQ][lane].head = req_slot;
+      ax_pk_msg[A_REQ][lane].data = lreq.data;
+
+      rsp_slot = '0;
+      rsp_slot.kind = MK_A_RSP;
+      rsp_slot.id = rsp.id;
+      rsp_slot.resp = rsp.resp;
+      ax_pk_msg[A_RSP][lane] = '0;
+      ax_pk_msg[A_RSP][lane].head = SLOT_W'(rsp_slot);
+
+      dat_slot = '0;
+      dat_slot.kind = MK_A_DAT;
+      dat_slot.id = dat.id;
+      dat_slot.resp = dat.resp;
+      ax_pk_msg[A_DAT][lane] = '0;
+      ax_pk_msg[A_DAT][lane].line = 1'b1;
+      ax_pk_msg[A_DAT][lane].head = SLOT_W'(dat_slot);
+      ax_pk_msg[A_DAT][lane].data = dat.data;
+    end
+  end
+
+  // Receive entries
+  for (genvar lane = 0; lane < 2; lane++) begin : g_push
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The reserved fields of the images are not kept
+    qd_slot_areq_t  req_slot;
+    qd_hslot_arsp_t rsp_slot;
+    qd_hslot_arsp_t dat_slot;
+    /* verilator lint_on UNUSEDSIGNAL */
+    qd_ax_rxreq_t   rxreq;
+    qd_ax_rsp_t     rsp;
+    qd_ax_dat_t     dat;
+
+    assign req_slot = qd_slot_areq_t'(up_rx_ent[POOL_A_REQ][lane].head);
+    assign rsp_slot = qd_hslot_arsp_t'(up_rx_ent[POOL_A_RSP][lane].head[HSLOT_W-1:0]);
+    assign dat_slot = qd_hslot_arsp_t'(up_rx_ent[POOL_A_DAT][lane].head[HSLOT_W-1:0]);
+
+    assign rxreq.write = (req_slot.kind == MK_A_WREQ);
+    assign rxreq.id = req_slot.id;
+    assign rxreq.laddr = req_slot.laddr;
+    assign rxreq.mask = req_slot.mask;
+    assign rsp.id = rsp_slot.id;
+    assign rsp.resp = rsp_slot.resp;
+    assign dat.id = dat_slot.id;
+    assign dat.resp = dat_slot.resp;
+    assign dat.data = up_rx_ent[POOL_A_DAT][lane].data;
+
+    assign rxq_req_in_data[lane] = rxreq;
+    assign rxq_wd_in_data[lane] = up_rx_ent[POOL_A_WD][lane].data;
+    assign rxq_rsp_in_data[lane] = rsp;
+    assign rxq_dat_in_data[lane] = dat;
+  end
+
+  // The manager's queues are flushed by a link reset and the subordinate's are kept
+  assign rxq_req_in_valid = lsm_ax_link_reset ? 2'b00 : up_rx_valid[POOL_A_REQ];
+  assign rxq_wd_in_valid  = lsm_ax_link_reset ? 2'b00 : up_rx_valid[POOL_A_WD];
+
+  qd_rqueue #(
+      .WIDTH(RXREQ_W),
+      .DEPTH(RX_DEPTH)
+  ) u_rxq_req (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (lsm_ax_link_reset),
+      .in_valid (rxq_req_in_valid),
+      .in_data  (rxq_req_in_data),
+      .out_valid(rxq_req_out_valid),
+      .out_data (rxq_req_out_data),
+      .out_pop  ({1'b0, rxq_req_pop}),
+      .free     (rxq_req_free),
+      .overflow (rxq_req_overflow)
+  );
+
+  qd_rqueue #(
+      .WIDTH(LINE_W),
+      .DEPTH(RX_DEPTH)
+  ) u_rxq_wd (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (lsm_ax_link_reset),
+      .in_valid (rxq_wd_in_valid),
+      .in_data  (rxq_wd_in_data),
+      .out_valid(rxq_wd_out_valid),
+      .out_data (rxq_wd_out_data),
+      .out_pop  ({1'b0, rxq_wd_pop}),
+      .free     (rxq_wd_free),
+      .overflow (rxq_wd_overflow)
+  );
+
+  qd_rqueue #(
+      .WIDTH(RSP_W),
+      .DEPTH(RX_DEPTH)
+  ) u_rxq_rsp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (up_rx_valid[POOL_A_RSP]),
+      .in_data  (rxq_rsp_in_data),
+      .out_valid(rxq_rsp_out_valid),
+      .out_data (rxq_rsp_out_data),
+      .out_pop  ({1'b0, rxq_rsp_pop}),
+      .free     (rxq_rsp_free),
+      .overflow (rxq_rsp_overflow)
+  );
+
+  qd_rqueue #(
+      .WIDTH(DAT_W),
+      .DEPTH(RX_DEPTH)
+  ) u_rxq_dat (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (up_rx_valid[POOL_A_DAT]),
+      .in_data  (rxq_dat_in_data),
+      .out_valid(rxq_dat_out_valid),
+      .out_data (rxq_dat_out_data),
+      .out_pop  ({1'b0, rxq_dat_pop}),
+      .free     (rxq_dat_free),
+      .overflow (rxq_dat_overflow)
+  );
+
+  // Entries freed and advertised per pool
+  always_comb begin
+    ax_crd_free = '0;
+    ax_crd_avail = '0;
+    ax_crd_free[POOL_A_REQ] = {1'b0, rxq_req_pop};
+    ax_crd_free[POOL_A_WD] = {1'b0, rxq_wd_pop};
+    ax_crd_free[POOL_A_RSP] = {1'b0, rxq_rsp_pop};
+    ax_crd_free[POOL_A_DAT] = {1'b0, rxq_dat_pop};
+    ax_crd_avail[POOL_A_REQ] = CRD_W'(rxq_req_free);
+    ax_crd_avail[POOL_A_WD] = CRD_W'(rxq_wd_free);
+    ax_crd_avail[POOL_A_RSP] = CRD_W'(rxq_rsp_free);
+    ax_crd_avail[POOL_A_DAT] = CRD_W'(rxq_dat_free);
+  end
+
+  assign ax_lsm_overflow = rxq_req_overflow || rxq_wd_overflow || rxq_rsp_overflow ||
+      rxq_dat_overflow;
+
+endmodule

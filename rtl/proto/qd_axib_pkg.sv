@@ -1,0 +1,212 @@
+// AXI bridge definitions
+
+package qd_axib_pkg;
+
+  import qd_pkg::*;
+
+  // Burst types and responses
+  localparam logic [1:0] BURST_FIXED = 2'd0;
+  localparam logic [1:0] BURST_INCR = 2'd1;
+  localparam logic [1:0] BURST_WRAP = 2'd2;
+  localparam logic [1:0] RESP_OKAY = 2'd0;
+  localparam logic [1:0] RESP_SLVERR = 2'd2;
+
+  // Widths
+  localparam int unsigned PAGE_W = 12;
+  localparam int unsigned LEN_W = 8;
+  localparam int unsigned SIZE_W = 3;
+  localparam int unsigned BEATS_W = 9;
+  localparam int unsigned RESP_W = 2;
+  localparam int unsigned HI_W = ADDR_W - PAGE_W;
+  localparam int unsigned LANES = AXI_STRB_W;
+  localparam int unsigned AXI_IDS = 64;
+  localparam int unsigned A_SRCS = 3;
+  localparam logic [SIZE_W-1:0] SIZE_MAX = 3'd5;
+
+  // Burst tables and outstanding limits
+  localparam int unsigned BURSTS = 64;
+  localparam int unsigned BURST_IDX_W = 6;
+  localparam int unsigned OPEN_W = 7;
+  localparam int unsigned MGR_MAX = 256;
+  localparam int unsigned MGR_CNT_W = 9;
+
+  // Queue depths
+  localparam int unsigned RX_DEPTH = 128;
+  localparam int unsigned TX_LINE_DEPTH = 4;
+  localparam int unsigned TX_RSP_DEPTH = 8;
+
+  // Address command as taken at AR or AW
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [ADDR_W-1:0]   addr;
+    logic [LEN_W-1:0]    len;
+    logic [SIZE_W-1:0]   size;
+    logic [1:0]          burst;
+  } qd_ax_t;
+
+  // Walk state of a burst at its next beat
+  typedef struct packed {
+    logic [PAGE_W-1:0]  addr;
+    logic [SIZE_W-1:0]  size;
+    logic [1:0]         burst;
+    logic [PAGE_W-1:0]  wrap;
+    logic [BEATS_W-1:0] left;
+  } qd_walk_t;
+
+  // Beats of one burst in one line
+  typedef struct packed {
+    logic [BEATS_W-1:0] beats;
+    logic               last;
+    qd_walk_t           next;
+  } qd_run_t;
+
+  // Line request on its way to the link
+  typedef struct packed {
+    logic                write;
+    logic [AXI_ID_W-1:0] id;
+    logic [LADDR_W-1:0]  laddr;
+    logic [MASK_W-1:0]   mask;
+    logic [LINE_W-1:0]   data;
+  } qd_ax_lreq_t;
+
+  // Line request as received, its line kept apart
+  typedef struct packed {
+    logic                write;
+    logic [AXI_ID_W-1:0] id;
+    logic [LADDR_W-1:0]  laddr;
+    logic [MASK_W-1:0]   mask;
+  } qd_ax_rxreq_t;
+
+  // Response, with or without its line
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [RESP_W-1:0]   resp;
+  } qd_ax_rsp_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [RESP_W-1:0]   resp;
+    logic [LINE_W-1:0]   data;
+  } qd_ax_dat_t;
+
+  // The beat functions take whole commands and walk states and use only the fields they need
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  function automatic logic [PAGE_W-1:0] size_mask(logic [SIZE_W-1:0] size);
+    size_mask = PAGE_W'((13'd1 << size) - 13'd1);
+  endfunction
+
+  // Unsupported bursts
+  function automatic logic ax_bad(qd_ax_t ax);
+    logic [PAGE_W+1:0] last_byte;
+    logic [PAGE_W-1:0] align;
+    logic [PAGE_W-1:0] first_byte;
+
+    align = size_mask(ax.size);
+    first_byte = ax.addr[PAGE_W-1:0] & ~align;
+    last_byte = (PAGE_W + 2)'(first_byte) + ((PAGE_W + 2)'(ax.len) << ax.size) + (PAGE_W + 2)'(align);
+    ax_bad = 1'b0;
+    if (ax.burst == 2'd3 || ax.size > SIZE_MAX) begin
+      ax_bad = 1'b1;
+    end
+    if (ax.burst == BURST_WRAP && ((ax.len != 8'd1 && ax.len != 8'd3 && ax.len != 8'd7 &&
+                                    ax.len != 8'd15) || (ax.addr[PAGE_W-1:0] & align) != '0)) begin
+      ax_bad = 1'b1;
+    end
+    if (ax.burst == BURST_INCR && last_byte[PAGE_W+1:PAGE_W] != 2'd0) begin
+      ax_bad = 1'b1;
+    end
+  endfunction
+
+  // Walk state at the first beat
+  function automatic qd_walk_t walk_start(qd_ax_t ax);
+    walk_start.addr = ax.addr[PAGE_W-1:0];
+    walk_start.size = ax.size;
+    walk_start.burst = ax.burst;
+    walk_start.wrap = '0;
+    if (ax.burst == BURST_WRAP) begin
+      walk_start.wrap = PAGE_W'(((13'(ax.len) + 13'd1) << ax.size) - 13'd1);
+    end
+    walk_start.left = BEATS_W'(ax.len) + BEATS_W'(1);
+  endfunction
+
+  // Address after a number of beats
+  function automatic logic [PAGE_W-1:0] walk_addr(qd_walk_t walk, logic [BEATS_W-1:0] beats);
+    logic [PAGE_W-1:0] aligned;
+    logic [PAGE_W-1:0] span;
+
+    aligned = walk.addr & ~size_mask(walk.size);
+    span = PAGE_W'({3'd0, beats} << walk.size);
+    case (walk.burst)
+      BURST_FIXED: walk_addr = walk.addr;
+      BURST_WRAP: walk_addr = (aligned & ~walk.wrap) | ((aligned + span) & walk.wrap);
+      default: walk_addr = aligned + span;
+    endcase
+  endfunction
+
+  // Beats up to the end of the current line
+  function automatic qd_run_t walk_run(qd_walk_t walk);
+    logic [PAGE_W-1:0] aligned;
+    logic [       6:0] to_end;
+    logic [BEATS_W-1:0] beats;
+
+    aligned = walk.addr & ~size_mask(walk.size);
+    to_end = (7'd64 - {1'b0, aligned[5:0]}) >> walk.size;
+    if (walk.burst == BURST_FIXED) begin
+      beats = BEATS_W'(1);
+    end else if (walk.burst == BURST_WRAP && walk.wrap < PAGE_W'(LINE_BYTES)) begin
+      beats = walk.left;
+    end else if (walk.left < BEATS_W'(to_end)) begin
+      beats = walk.left;
+    end else begin
+      beats = BEATS_W'(to_end);
+    end
+
+    walk_run.beats = beats;
+    walk_run.last = (beats == walk.left);
+    walk_run.next = walk;
+    walk_run.next.addr = walk_addr(walk, beats);
+    walk_run.next.left = walk.left - beats;
+  endfunction
+
+  // Byte lanes a beat touches
+  function automatic logic [LANES-1:0] beat_lanes(logic [PAGE_W-1:0] addr, logic [SIZE_W-1:0] size);
+    logic [PAGE_W-1:0] align;
+    logic [       4:0] first;
+    logic [       4:0] last;
+    logic [   LANES:0] upto;
+    logic [   LANES:0] below;
+
+    align = size_mask(size);
+    first = addr[4:0];
+    last = addr[4:0] | align[4:0];
+    upto = ((LANES + 1)'(2) << last) - (LANES + 1)'(1);
+    below = ((LANES + 1)'(1) << first) - (LANES + 1)'(1);
+    beat_lanes = LANES'(upto & ~below);
+  endfunction
+
+  // A beat that ends its line, so the next beat starts another line request
+  function automatic logic beat_ends_line(qd_walk_t walk);
+    logic [PAGE_W-1:0] align;
+
+    align = size_mask(walk.size);
+    if (walk.burst == BURST_FIXED || walk.left == BEATS_W'(1)) begin
+      beat_ends_line = 1'b1;
+    end else if (walk.burst == BURST_WRAP && walk.wrap < PAGE_W'(LINE_BYTES)) begin
+      beat_ends_line = 1'b0;
+    end else begin
+      beat_ends_line = ((walk.addr[5:0] | align[5:0]) == 6'h3F);
+    end
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [RESP_W-1:0] resp_max(logic [RESP_W-1:0] a, logic [RESP_W-1:0] b);
+    resp_max = (a > b) ? a : b;
+  endfunction
+
+  function automatic logic [1:0] lane_count(logic [1:0] lanes);
+    lane_count = {1'b0, lanes[0]} + {1'b0, lanes[1]};
+  endfunction
+
+endpackage

@@ -1,0 +1,292 @@
+// AXI read bridge, subordinate side
+
+module qd_axib_rd
+  import qd_pkg::*;
+  import qd_axib_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Subordinate AR and R
+    input  logic                  s_axi_arvalid,
+    output logic                  s_axi_arready,
+    input  logic [  AXI_ID_W-1:0] s_axi_arid,
+    input  logic [    ADDR_W-1:0] s_axi_araddr,
+    input  logic [     LEN_W-1:0] s_axi_arlen,
+    input  logic [    SIZE_W-1:0] s_axi_arsize,
+    input  logic [           1:0] s_axi_arburst,
+    output logic                  s_axi_rvalid,
+    input  logic                  s_axi_rready,
+    output logic [  AXI_ID_W-1:0] s_axi_rid,
+    output logic [AXI_DATA_W-1:0] s_axi_rdata,
+    output logic [    RESP_W-1:0] s_axi_rresp,
+    output logic                  s_axi_rlast,
+
+    // Line requests toward the link
+    output logic                rd_txq_valid,
+    output logic [AXI_ID_W-1:0] rd_txq_id,
+    output logic [ LADDR_W-1:0] rd_txq_laddr,
+    input  logic                txq_rd_ready,
+
+    // Read lines from the link
+    input  logic       rxq_rd_valid,
+    input  qd_ax_dat_t rxq_rd_dat,
+    input  logic       rxq_rd_empty,
+    output logic       rd_rxq_pop,
+
+    // Link reset
+    input  logic lsm_ax_link_reset,
+    input  logic ax_closed,
+    output logic rd_idle
+);
+
+  function automatic logic [BURST_IDX_W-1:0] first_set(logic [BURSTS-1:0] bits);
+    first_set = '0;
+    for (int i = BURSTS - 1; i >= 0; i--) begin
+      if (bits[i]) begin
+        first_set = BURST_IDX_W'(i);
+      end
+    end
+  endfunction
+
+  // AR intake
+  qd_ax_t                                    ar_cmd;
+  logic                                      ar_take;
+  logic                                      ar_bad;
+  qd_walk_t                                  ar_walk;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The splitter needs only the end and the next state of a run
+  qd_run_t                                   ar_run;
+  qd_run_t                                   split_run;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Splitter
+  logic                                      split_busy_q;
+  qd_walk_t                                  split_walk_q;
+  logic     [    HI_W-1:0]                   split_hi_q;
+  logic     [AXI_ID_W-1:0]                   split_id_q;
+  logic                                      split_send;
+
+  // Burst table
+  logic     [  BURSTS-1:0]                   ent_valid_q;
+  logic     [  BURSTS-1:0][    AXI_ID_W-1:0] ent_id_q;
+  logic     [  BURSTS-1:0][ BURST_IDX_W-1:0] ent_wait_q;
+  logic     [  BURSTS-1:0]                   ent_bad_q;
+  qd_walk_t [  BURSTS-1:0]                   ent_walk_q;
+  logic     [    OPEN_W-1:0]                 open_q;
+  logic     [BURST_IDX_W-1:0]                alloc_idx;
+  logic     [BURST_IDX_W-1:0]                alloc_wait;
+
+  // Run selection
+  logic     [  BURSTS-1:0]                   ent_head;
+  logic     [  BURSTS-1:0]                   bad_head;
+  logic     [  BURSTS-1:0]                   line_head;
+  logic                                      bad_any;
+  logic                                      line_found;
+  logic                                      drain_any;
+  logic                                      sel_valid;
+  logic                                      sel_err;
+  logic     [BURST_IDX_W-1:0]                sel_idx;
+  qd_walk_t                                  sel_walk;
+  qd_run_t                                   sel_run;
+  logic                                      run_load;
+  logic                                      run_free;
+  logic                                      free_any;
+  logic     [    AXI_ID_W-1:0]               free_id;
+
+  // Run register
+  logic                                      run_valid_q;
+  logic     [    AXI_ID_W-1:0]               run_id_q;
+  logic     [      RESP_W-1:0]               run_resp_q;
+  logic                                      run_last_q;
+  logic     [     BEATS_W-1:0]               run_count_q;
+  qd_walk_t                                  run_walk_q;
+  logic     [      LINE_W-1:0]               run_data_q;
+  logic                                      beat_take;
+  logic                                      run_done;
+
+  // Take AR while the splitter is free and the table has room
+  assign ar_cmd.id = s_axi_arid;
+  assign ar_cmd.addr = s_axi_araddr;
+  assign ar_cmd.len = s_axi_arlen;
+  assign ar_cmd.size = s_axi_arsize;
+  assign ar_cmd.burst = s_axi_arburst;
+
+  assign s_axi_arready = txq_rd_ready && !split_busy_q && !ax_closed && (open_q != OPEN_W'(BURSTS));
+  assign ar_take = s_axi_arvalid && s_axi_arready;
+  assign ar_bad = ax_bad(ar_cmd);
+  assign ar_walk = walk_start(ar_cmd);
+  assign ar_run = walk_run(ar_walk);
+
+  // Send the first line in the handshake cycle, the rest one a cycle
+  assign split_run = walk_run(split_walk_q);
+  assign split_send = split_busy_q && txq_rd_ready;
+
+  always_comb begin
+    rd_txq_valid = 1'b0;
+    rd_txq_id    = split_id_q;
+    rd_txq_laddr = {split_hi_q, split_walk_q.addr[PAGE_W-1:6]};
+    if (split_send) begin
+      rd_txq_valid = 1'b1;
+    end else if (ar_take && !ar_bad) begin
+      rd_txq_valid = 1'b1;
+      rd_txq_id    = s_axi_arid;
+      rd_txq_laddr = s_axi_araddr[ADDR_W-1:6];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_busy_q <= 1'b0;
+    end else if (lsm_ax_link_reset) begin
+      split_busy_q <= 1'b0;
+    end else if (split_send) begin
+      split_busy_q <= !split_run.last;
+    end else if (ar_take && !ar_bad) begin
+      split_busy_q <= !ar_run.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (split_send) begin
+      split_walk_q <= split_run.next;
+    end else if (ar_take) begin
+      split_walk_q <= ar_run.next;
+      split_hi_q   <= s_axi_araddr[ADDR_W-1:PAGE_W];
+      split_id_q   <= s_axi_arid;
+    end
+  end
+
+  // Find the free entry and the bursts of the same ID ahead of it
+  assign alloc_idx = first_set(~ent_valid_q);
+
+  always_comb begin
+    alloc_wait = '0;
+    for (int unsigned e = 0; e < BURSTS; e++) begin
+      if (ent_valid_q[e] && (ent_id_q[e] == s_axi_arid) && !(run_free && (sel_idx == BURST_IDX_W'(e)))) begin
+        alloc_wait = alloc_wait + 1'b1;
+      end
+    end
+  end
+
+  // Pick the next run: unsupported bursts first, then received lines, then error runs after a link reset
+  always_comb begin
+    for (int unsigned e = 0; e < BURSTS; e++) begin
+      ent_head[e]  = ent_valid_q[e] && (ent_wait_q[e] == '0);
+      bad_head[e]  = ent_head[e] && ent_bad_q[e];
+      line_head[e] = ent_head[e] && (ent_id_q[e] == rxq_rd_dat.id);
+    end
+  end
+
+  assign bad_any    = |bad_head;
+  assign line_found = |line_head;
+  assign drain_any  = ax_closed && rxq_rd_empty && (|ent_head);
+
+  always_comb begin
+    sel_valid = 1'b0;
+    sel_err   = 1'b0;
+    sel_idx   = '0;
+    if (bad_any) begin
+      sel_valid = 1'b1;
+      sel_err   = 1'b1;
+      sel_idx   = first_set(bad_head);
+    end else if (rxq_rd_valid) begin
+      sel_valid = line_found;
+      sel_idx   = first_set(line_head);
+    end else if (drain_any) begin
+      sel_valid = 1'b1;
+      sel_err   = 1'b1;
+      sel_idx   = first_set(ent_head);
+    end
+  end
+
+  assign sel_walk = ent_walk_q[sel_idx];
+
+  always_comb begin
+    sel_run = walk_run(sel_walk);
+    if (sel_err) begin
+      sel_run.beats = sel_walk.left;
+      sel_run.last  = 1'b1;
+    end
+  end
+
+  // Load the run register as the last beat of the current run leaves
+  assign beat_take = run_valid_q && s_axi_rready;
+  assign run_done = beat_take && (run_count_q == BEATS_W'(1));
+  assign run_load = sel_valid && (!run_valid_q || run_done);
+  assign run_free = run_load && sel_run.last;
+  assign free_any = run_free;
+  assign free_id = ent_id_q[sel_idx];
+
+  // Pop a used line, and drop a line that no open burst waits for
+  assign rd_rxq_pop = rxq_rd_valid && !bad_any && (line_found ? run_load : 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_valid_q <= 1'b0;
+    end else if (run_load) begin
+      run_valid_q <= 1'b1;
+    end else if (run_done) begin
+      run_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (run_load) begin
+      run_id_q    <= ent_id_q[sel_idx];
+      run_resp_q  <= sel_err ? RESP_SLVERR : rxq_rd_dat.resp;
+      run_last_q  <= sel_run.last;
+      run_count_q <= sel_run.beats;
+      run_walk_q  <= sel_walk;
+      run_data_q  <= sel_err ? '0 : rxq_rd_dat.data;
+    end else if (beat_take) begin
+      run_count_q     <= run_count_q - BEATS_W'(1);
+      run_walk_q.addr <= walk_addr(run_walk_q, BEATS_W'(1));
+    end
+  end
+
+  // R beats from the run register
+  assign s_axi_rvalid = run_valid_q;
+  assign s_axi_rid = run_id_q;
+  assign s_axi_rdata = run_walk_q.addr[5] ? run_data_q[LINE_W-1:AXI_DATA_W] : run_data_q[AXI_DATA_W-1:0];
+  assign s_axi_rresp = run_resp_q;
+  assign s_axi_rlast = run_last_q && (run_count_q == BEATS_W'(1));
+
+  // Update the table
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_valid_q <= '0;
+      open_q      <= '0;
+    end else begin
+      for (int unsigned e = 0; e < BURSTS; e++) begin
+        if (ar_take && (alloc_idx == BURST_IDX_W'(e))) begin
+          ent_valid_q[e] <= 1'b1;
+        end else if (run_free && (sel_idx == BURST_IDX_W'(e))) begin
+          ent_valid_q[e] <= 1'b0;
+        end
+      end
+      open_q <= open_q + OPEN_W'(ar_take) - OPEN_W'(run_free);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < BURSTS; e++) begin
+      if (ar_take && (alloc_idx == BURST_IDX_W'(e))) begin
+        ent_id_q[e]   <= s_axi_arid;
+        ent_wait_q[e] <= alloc_wait;
+        ent_bad_q[e]  <= ar_bad;
+        ent_walk_q[e] <= ar_walk;
+      end else begin
+        if (free_any && ent_valid_q[e] && (ent_id_q[e] == free_id) && (ent_wait_q[e] != '0)) begin
+          ent_wait_q[e] <= ent_wait_q[e] - 1'b1;
+        end
+        if (run_load && !sel_run.last && (sel_idx == BURST_IDX_W'(e))) begin
+          ent_walk_q[e] <= sel_run.next;
+        end
+      end
+    end
+  end
+
+  assign rd_idle = (open_q == '0);
+
+endmodule

@@ -1,0 +1,338 @@
+// AXI write bridge, subordinate side
+
+module qd_axib_wr
+  import qd_pkg::*;
+  import qd_axib_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Subordinate AW, W and B
+    input  logic                  s_axi_awvalid,
+    output logic                  s_axi_awready,
+    input  logic [  AXI_ID_W-1:0] s_axi_awid,
+    input  logic [    ADDR_W-1:0] s_axi_awaddr,
+    input  logic [     LEN_W-1:0] s_axi_awlen,
+    input  logic [    SIZE_W-1:0] s_axi_awsize,
+    input  logic [           1:0] s_axi_awburst,
+    input  logic                  s_axi_wvalid,
+    output logic                  s_axi_wready,
+    input  logic [AXI_DATA_W-1:0] s_axi_wdata,
+    input  logic [AXI_STRB_W-1:0] s_axi_wstrb,
+    output logic                  s_axi_bvalid,
+    input  logic                  s_axi_bready,
+    output logic [  AXI_ID_W-1:0] s_axi_bid,
+    output logic [    RESP_W-1:0] s_axi_bresp,
+
+    // Line requests toward the link
+    output logic                wr_txq_valid,
+    output logic [AXI_ID_W-1:0] wr_txq_id,
+    output logic [ LADDR_W-1:0] wr_txq_laddr,
+    output logic [  MASK_W-1:0] wr_txq_mask,
+    output logic [  LINE_W-1:0] wr_txq_data,
+    input  logic                txq_wr_ready,
+
+    // Write responses from the link
+    input  logic       rxq_wr_valid,
+    input  qd_ax_rsp_t rxq_wr_rsp,
+    input  logic       rxq_wr_empty,
+    output logic       wr_rxq_pop,
+
+    // Link reset
+    input  logic ax_closed,
+    output logic wr_idle
+);
+
+  localparam int unsigned AWQ_DEPTH = 4;
+
+  typedef struct packed {
+    qd_ax_t                 ax;
+    logic                   bad;
+    logic [BURST_IDX_W-1:0] idx;
+  } qd_awq_t;
+
+  localparam int unsigned AWQ_W = $bits(qd_awq_t);
+  localparam int unsigned B_W = $bits(qd_ax_rsp_t);
+
+  function automatic logic [BURST_IDX_W-1:0] first_set(logic [BURSTS-1:0] bits);
+    first_set = '0;
+    for (int i = BURSTS - 1; i >= 0; i--) begin
+      if (bits[i]) begin
+        first_set = BURST_IDX_W'(i);
+      end
+    end
+  endfunction
+
+  // AW intake
+  qd_ax_t                                    aw_cmd;
+  logic                                      aw_take;
+  logic                                      awq_ready;
+  qd_awq_t                                   awq_in;
+  logic                                      awq_valid;
+  logic     [       AWQ_W-1:0]               awq_raw;
+  qd_awq_t                                   awq_head;
+  logic                                      awq_pop;
+
+  // Walker
+  logic                                      walk_active_q;
+  qd_walk_t                                  walk_q;
+  logic     [        HI_W-1:0]               walk_hi_q;
+  logic     [    AXI_ID_W-1:0]               walk_id_q;
+  logic     [ BURST_IDX_W-1:0]               walk_idx_q;
+  logic                                      walk_bad_q;
+  logic     [      MASK_W-1:0]               walk_mask_q;
+  logic     [      LINE_W-1:0]               walk_data_q;
+  logic                                      beat_take;
+  logic                                      beat_ends;
+  logic                                      beat_last;
+  logic                                      line_send;
+  logic     [       LANES-1:0]               beat_strb;
+  logic     [      MASK_W-1:0]               merge_mask;
+  logic     [      LINE_W-1:0]               merge_data;
+
+  // Burst table
+  logic     [      BURSTS-1:0]               ent_valid_q;
+  logic     [      BURSTS-1:0][AXI_ID_W-1:0] ent_id_q;
+  logic     [      BURSTS-1:0][BURST_IDX_W-1:0] ent_wait_q;
+  logic     [      BURSTS-1:0]               ent_bad_q;
+  logic     [      BURSTS-1:0]               ent_all_q;
+  logic     [      BURSTS-1:0][ BEATS_W-1:0] ent_sent_q;
+  logic     [      BURSTS-1:0][ BEATS_W-1:0] ent_done_q;
+  logic     [      BURSTS-1:0][  RESP_W-1:0] ent_resp_q;
+  logic     [      OPEN_W-1:0]               open_q;
+  logic     [ BURST_IDX_W-1:0]               alloc_idx;
+  logic     [ BURST_IDX_W-1:0]               alloc_wait;
+
+  // Responses
+  logic     [      BURSTS-1:0]               ent_head;
+  logic     [      BURSTS-1:0]               bad_head;
+  logic     [      BURSTS-1:0]               drain_head;
+  logic     [      BURSTS-1:0]               rsp_head;
+  logic                                      bq_ready;
+  logic                                      bq_push;
+  qd_ax_rsp_t                                bq_in;
+  logic     [         B_W-1:0]               bq_raw;
+  qd_ax_rsp_t                                bq_head;
+  logic                                      act_bad;
+  logic                                      act_rsp;
+  logic                                      act_drain;
+  logic     [ BURST_IDX_W-1:0]               act_idx;
+  logic                                      rsp_found;
+  logic                                      rsp_complete;
+  logic     [      RESP_W-1:0]               rsp_resp;
+  logic                                      ent_free;
+
+  // Take AW while the table and the AW queue have room
+  assign aw_cmd.id = s_axi_awid;
+  assign aw_cmd.addr = s_axi_awaddr;
+  assign aw_cmd.len = s_axi_awlen;
+  assign aw_cmd.size = s_axi_awsize;
+  assign aw_cmd.burst = s_axi_awburst;
+
+  assign s_axi_awready = awq_ready && !ax_closed && (open_q != OPEN_W'(BURSTS));
+  assign aw_take = s_axi_awvalid && s_axi_awready;
+
+  assign awq_in.ax = aw_cmd;
+  assign awq_in.bad = ax_bad(aw_cmd);
+  assign awq_in.idx = alloc_idx;
+
+  qd_fifo #(
+      .WIDTH(AWQ_W),
+      .DEPTH(AWQ_DEPTH)
+  ) u_awq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (aw_take),
+      .in_ready (awq_ready),
+      .in_data  (awq_in),
+      .out_valid(awq_valid),
+      .out_ready(awq_pop),
+      .out_data (awq_raw),
+      // The queue occupancy is not needed here
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign awq_head = qd_awq_t'(awq_raw);
+
+  // Take W beats of the burst at the walker, and hold a beat that ends a line until the queue has room
+  assign beat_ends = beat_ends_line(walk_q);
+  assign beat_last = (walk_q.left == BEATS_W'(1));
+  assign s_axi_wready = walk_active_q && (!beat_ends || walk_bad_q || ax_closed || txq_wr_ready);
+  assign beat_take = s_axi_wvalid && s_axi_wready;
+  assign line_send = beat_take && beat_ends && !walk_bad_q && !ax_closed;
+  assign awq_pop = awq_valid && (!walk_active_q || (beat_take && beat_last));
+
+  // Merge the touched, strobed lanes into the line
+  assign beat_strb = s_axi_wstrb & beat_lanes(walk_q.addr, walk_q.size);
+
+  always_comb begin
+    merge_mask = walk_mask_q;
+    merge_data = walk_data_q;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (beat_strb[lane]) begin
+        merge_mask[{walk_q.addr[5], 5'(lane)}] = 1'b1;
+        merge_data[{walk_q.addr[5], 5'(lane)}*8+:8] = s_axi_wdata[lane*8+:8];
+      end
+    end
+  end
+
+  assign wr_txq_valid = line_send;
+  assign wr_txq_id = walk_id_q;
+  assign wr_txq_laddr = {walk_hi_q, walk_q.addr[PAGE_W-1:6]};
+  assign wr_txq_mask = merge_mask;
+  assign wr_txq_data = merge_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_active_q <= 1'b0;
+    end else if (awq_pop) begin
+      walk_active_q <= 1'b1;
+    end else if (beat_take && beat_last) begin
+      walk_active_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (awq_pop) begin
+      walk_q      <= walk_start(awq_head.ax);
+      walk_hi_q   <= awq_head.ax.addr[ADDR_W-1:PAGE_W];
+      walk_id_q   <= awq_head.ax.id;
+      walk_idx_q  <= awq_head.idx;
+      walk_bad_q  <= awq_head.bad;
+      walk_mask_q <= '0;
+      walk_data_q <= '0;
+    end else if (beat_take) begin
+      walk_q.addr <= walk_addr(walk_q, BEATS_W'(1));
+      walk_q.left <= walk_q.left - BEATS_W'(1);
+      walk_mask_q <= beat_ends ? '0 : merge_mask;
+      walk_data_q <= beat_ends ? '0 : merge_data;
+    end
+  end
+
+  // Find the free entry and the bursts of the same ID ahead of it
+  assign alloc_idx = first_set(~ent_valid_q);
+
+  always_comb begin
+    alloc_wait = '0;
+    for (int unsigned e = 0; e < BURSTS; e++) begin
+      if (ent_valid_q[e] && (ent_id_q[e] == s_axi_awid) && !(ent_free && (act_idx == BURST_IDX_W'(e)))) begin
+        alloc_wait = alloc_wait + 1'b1;
+      end
+    end
+  end
+
+  // Answer unsupported bursts first, then received responses, then open bursts after a link reset
+  always_comb begin
+    for (int unsigned e = 0; e < BURSTS; e++) begin
+      ent_head[e]   = ent_valid_q[e] && (ent_wait_q[e] == '0);
+      bad_head[e]   = ent_head[e] && ent_all_q[e] && ent_bad_q[e];
+      drain_head[e] = ent_head[e] && ent_all_q[e];
+      rsp_head[e]   = ent_head[e] && (ent_id_q[e] == rxq_wr_rsp.id);
+    end
+  end
+
+  assign rsp_found = |rsp_head;
+
+  always_comb begin
+    act_bad   = 1'b0;
+    act_rsp   = 1'b0;
+    act_drain = 1'b0;
+    act_idx   = '0;
+    if (|bad_head) begin
+      act_bad = bq_ready;
+      act_idx = first_set(bad_head);
+    end else if (rxq_wr_valid) begin
+      act_rsp = bq_ready && rsp_found;
+      act_idx = first_set(rsp_head);
+    end else if (ax_closed && rxq_wr_empty && (|drain_head)) begin
+      act_drain = bq_ready;
+      act_idx = first_set(drain_head);
+    end
+  end
+
+  assign rsp_resp = resp_max(ent_resp_q[act_idx], rxq_wr_rsp.resp);
+  assign rsp_complete = ent_all_q[act_idx] && (ent_done_q[act_idx] + BEATS_W'(1) == ent_sent_q[act_idx]);
+  assign ent_free = act_bad || act_drain || (act_rsp && rsp_complete);
+
+  // Pop a used response, and drop one that no open burst waits for
+  assign wr_rxq_pop = rxq_wr_valid && !(|bad_head) && (rsp_found ? act_rsp : 1'b1);
+
+  assign bq_push = ent_free;
+  assign bq_in.id = ent_id_q[act_idx];
+  assign bq_in.resp = act_rsp ? rsp_resp : RESP_SLVERR;
+
+  qd_fifo #(
+      .WIDTH(B_W),
+      .DEPTH(4)
+  ) u_bq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (bq_push),
+      .in_ready (bq_ready),
+      .in_data  (bq_in),
+      .out_valid(s_axi_bvalid),
+      .out_ready(s_axi_bready),
+      .out_data (bq_raw),
+      // The queue occupancy is not needed here
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign bq_head     = qd_ax_rsp_t'(bq_raw);
+  assign s_axi_bid   = bq_head.id;
+  assign s_axi_bresp = bq_head.resp;
+
+  // Update the table
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_valid_q <= '0;
+      open_q      <= '0;
+    end else begin
+      for (int unsigned e = 0; e < BURSTS; e++) begin
+        if (aw_take && (alloc_idx == BURST_IDX_W'(e))) begin
+          ent_valid_q[e] <= 1'b1;
+        end else if (ent_free && (act_idx == BURST_IDX_W'(e))) begin
+          ent_valid_q[e] <= 1'b0;
+        end
+      end
+      open_q <= open_q + OPEN_W'(aw_take) - OPEN_W'(ent_free);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < BURSTS; e++) begin
+      if (aw_take && (alloc_idx == BURST_IDX_W'(e))) begin
+        ent_id_q[e]   <= s_axi_awid;
+        ent_wait_q[e] <= alloc_wait;
+        ent_bad_q[e]  <= awq_in.bad;
+        ent_all_q[e]  <= 1'b0;
+        ent_sent_q[e] <= '0;
+        ent_done_q[e] <= '0;
+        ent_resp_q[e] <= RESP_OKAY;
+      end else begin
+        if (ent_free && ent_valid_q[e] && (ent_id_q[e] == ent_id_q[act_idx]) &&
+            (ent_wait_q[e] != '0)) begin
+          ent_wait_q[e] <= ent_wait_q[e] - 1'b1;
+        end
+        if (beat_take && beat_last && (walk_idx_q == BURST_IDX_W'(e))) begin
+          ent_all_q[e] <= 1'b1;
+        end
+        if (line_send && (walk_idx_q == BURST_IDX_W'(e))) begin
+          ent_sent_q[e] <= ent_sent_q[e] + BEATS_W'(1);
+        end
+        if (act_rsp && (act_idx == BURST_IDX_W'(e))) begin
+          ent_done_q[e] <= ent_done_q[e] + BEATS_W'(1);
+          ent_resp_q[e] <= rsp_resp;
+        end
+      end
+    end
+  end
+
+  assign wr_idle = (open_q == '0);
+
+endmodule

@@ -1,0 +1,220 @@
+// Stream port and its queues
+
+module qd_strm
+  import qd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Stream input
+    input  logic              st_in_valid,
+    output logic              st_in_ready,
+    input  logic [LINE_W-1:0] st_in_data,
+    input  logic              st_in_last,
+    input  logic [       6:0] st_in_bytes,
+
+    // Stream output
+    output logic              st_out_valid,
+    input  logic              st_out_ready,
+    output logic [LINE_W-1:0] st_out_data,
+    output logic              st_out_last,
+    output logic [       6:0] st_out_bytes,
+
+    // Packer
+    output logic      [1:0] st_pk_valid,
+    output qd_txmsg_t [1:0] st_pk_msg,
+    input  logic      [1:0] pk_st_pop,
+
+    // Unpacker, S_DAT pool only
+    input logic      [1:0] up_st_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the stream header half of the slot image is used
+    input qd_rxent_t [1:0] up_st_ent,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Credits
+    output logic [      1:0] st_crd_free,
+    output logic [CRD_W-1:0] st_crd_avail,
+
+    // Link state
+    output logic st_lsm_overflow,
+    input  logic lsm_st_link_reset
+);
+
+  localparam int unsigned TX_DEPTH = 4;
+  localparam int unsigned RX_DEPTH = 256;
+  localparam int unsigned FREE_W = $clog2(RX_DEPTH + 1);
+  localparam logic [6:0] FULL_BEAT = 7'd64;
+
+  typedef struct packed {
+    logic              last;
+    logic [6:0]        bytes;
+    logic [LINE_W-1:0] data;
+  } qd_st_beat_t;
+
+  localparam int unsigned BEAT_W = $bits(qd_st_beat_t);
+
+  // Input
+  logic                            in_take;
+  logic                            in_mid_q;
+  logic                            in_drop_q;
+  qd_st_beat_t                     in_beat;
+  logic        [            1:0]   txq_out_valid;
+  logic        [            1:0][BEAT_W-1:0] txq_out_data;
+
+  // Output
+  qd_st_beat_t [            1:0]   rx_beat;
+  logic        [            1:0][BEAT_W-1:0] rxq_in_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The output takes one beat a cycle, so lane 1 of the queue head is not used
+  logic        [            1:0]   rxq_out_valid;
+  logic        [            1:0][BEAT_W-1:0] rxq_out_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            rxq_pop;
+  logic        [     FREE_W-1:0]   rxq_free;
+  qd_st_beat_t                     out_beat;
+  logic                            tail_open_q;
+  logic                            tail_open_d;
+  logic                            abort_q;
+  logic        [     FREE_W-1:0]   abort_count_q;
+  logic        [     FREE_W-1:0]   queued_after;
+  logic                            abort_now;
+
+  // Take a beat, and give non-last beats and bad counts a full count
+  assign in_take = st_in_valid && st_in_ready;
+  assign in_beat.last = st_in_last;
+  assign in_beat.bytes = (st_in_last && st_in_bytes != '0 && st_in_bytes <= FULL_BEAT) ? st_in_bytes :
+      FULL_BEAT;
+  assign in_beat.data = st_in_data;
+
+  // Drop the rest of a packet that a link reset cut
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_mid_q  <= 1'b0;
+      in_drop_q <= 1'b0;
+    end else begin
+      if (in_take) begin
+        in_mid_q <= !st_in_last;
+      end
+      if (lsm_st_link_reset) begin
+        in_drop_q <= in_take ? !st_in_last : in_mid_q;
+      end else if (in_take && st_in_last) begin
+        in_drop_q <= 1'b0;
+      end
+    end
+  end
+
+  qd_fifo_2w #(
+      .WIDTH(BEAT_W),
+      .DEPTH(TX_DEPTH)
+  ) u_txq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (lsm_st_link_reset),
+      .in_valid ({1'b0, in_take && !in_drop_q}),
+      .in_ready (st_in_ready),
+      .in_data  ({in_beat, in_beat}),
+      .out_valid(txq_out_valid),
+      .out_data (txq_out_data),
+      .out_pop  (pk_st_pop),
+      // The queue occupancy is not needed here
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Queue heads for the packer
+  always_comb begin
+    st_pk_valid = txq_out_valid;
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      qd_st_beat_t    beat;
+      qd_hslot_sdat_t slot;
+
+      beat = qd_st_beat_t'(txq_out_data[lane]);
+      slot = '0;
+      slot.kind = MK_S_DAT;
+      slot.last = beat.last;
+      slot.bytes = beat.bytes;
+      st_pk_msg[lane] = '0;
+      st_pk_msg[lane].line = 1'b1;
+      st_pk_msg[lane].head = SLOT_W'(slot);
+      st_pk_msg[lane].data = beat.data;
+    end
+  end
+
+  // Receive queue
+  for (genvar lane = 0; lane < 2; lane++) begin : g_push
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The kind and the reserved bits are not kept
+    qd_hslot_sdat_t slot;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign slot = qd_hslot_sdat_t'(up_st_ent[lane].head[HSLOT_W-1:0]);
+    assign rx_beat[lane].last = slot.last;
+    assign rx_beat[lane].bytes = slot.bytes;
+    assign rx_beat[lane].data = up_st_ent[lane].data;
+    assign rxq_in_data[lane] = rx_beat[lane];
+  end
+
+  qd_rqueue #(
+      .WIDTH(BEAT_W),
+      .DEPTH(RX_DEPTH)
+  ) u_rxq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (up_st_valid),
+      .in_data  (rxq_in_data),
+      .out_valid(rxq_out_valid),
+      .out_data (rxq_out_data),
+      .out_pop  ({1'b0, rxq_pop}),
+      .free     (rxq_free),
+      .overflow (st_lsm_overflow)
+  );
+
+  // Track whether the queue tail leaves a packet open
+  always_comb begin
+    tail_open_d = tail_open_q;
+    if (up_st_valid[1]) begin
+      tail_open_d = !rx_beat[1].last;
+    end else if (up_st_valid[0]) begin
+      tail_open_d = !rx_beat[0].last;
+    end
+  end
+
+  // Count the entries that leave before the abort beat
+  assign queued_after = FREE_W'(RX_DEPTH) - rxq_free + FREE_W'(up_st_valid[0]) +
+      FREE_W'(up_st_valid[1]) - FREE_W'(rxq_pop);
+  assign abort_now = abort_q && (abort_count_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_open_q   <= 1'b0;
+      abort_q       <= 1'b0;
+      abort_count_q <= '0;
+    end else begin
+      tail_open_q <= lsm_st_link_reset ? 1'b0 : tail_open_d;
+      if (lsm_st_link_reset && tail_open_d && !abort_q) begin
+        abort_q       <= 1'b1;
+        abort_count_q <= queued_after;
+      end else if (abort_now && st_out_ready) begin
+        abort_q <= 1'b0;
+      end else if (abort_q && rxq_pop) begin
+        abort_count_q <= abort_count_q - 1'b1;
+      end
+    end
+  end
+
+  // Deliver the queue head, or the abort beat in its place
+  assign out_beat = qd_st_beat_t'(rxq_out_data[0]);
+  assign rxq_pop = rxq_out_valid[0] && st_out_ready && !abort_now;
+
+  assign st_out_valid = abort_now || rxq_out_valid[0];
+  assign st_out_data = abort_now ? '0 : out_beat.data;
+  assign st_out_last = abort_now || out_beat.last;
+  assign st_out_bytes = abort_now ? '0 : out_beat.bytes;
+
+  assign st_crd_free = {1'b0, rxq_pop};
+  assign st_crd_avail = CRD_W'(rxq_free);
+
+endmodule
