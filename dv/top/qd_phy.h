@@ -28,8 +28,8 @@ inline bool half_crc_ok(const uint32_t* words) { return half_crc(words) == words
 
 // Pool counts advertised at initialization, by role
 inline int advertised(int pool, bool home) {
-  static const int host_counts[10] = {0, 0, 64, 256, 256, 0, 0, 0, 0, 0};
-  static const int home_counts[10] = {256, 256, 0, 64, 64, 0, 0, 0, 0, 0};
+  static const int host_counts[10] = {0, 0, 64, 256, 256, 128, 128, 128, 128, 256};
+  static const int home_counts[10] = {256, 256, 0, 64, 64, 128, 128, 128, 128, 256};
   return home ? home_counts[pool] : host_counts[pool];
 }
 
