@@ -1,5 +1,6 @@
 // Checks of the testbench models without the adapter
 
+#include "qd_axi_selftest.h"
 #include "qd_ideal.h"
 #include "qd_tests.h"
 
@@ -218,6 +219,7 @@ int main() {
   check_packing();
   check_reference();
   check_monitor();
+  result("axi_arithmetic", check_axi_arithmetic());
 
   TestOptions o;
   o.ideal = true;

@@ -457,18 +457,26 @@ inline void test_axi_first_cycle(Bench& b, const TestOptions& o) {
       took[die][2] = axi.manager[die].ar_count > ar[die];
       took[die][3] = st.source[die].beats > in[die];
     }
-    b.step();
+    uint64_t w_edge[2] = {0, 0};
+    for (int k = 0; k < 6; ++k) {
+      b.step();
+      for (int die : dies)
+        if (!w_edge[die] && axi.manager[die].w_beats > w[die]) w_edge[die] = b.now - 1 - b.release_at[die] + 1;
+    }
     b.poll = true;
     static const char* names[4] = {"s_axi AW", "s_axi W", "s_axi AR", "st_in"};
     for (int die : dies) {
-      took[die][1] = axi.manager[die].w_beats > w[die];
+      took[die][1] = w_edge[die] != 0;
       for (int i = 0; i < 4; ++i) {
-        const char* edge = i == 1 ? "sixth" : "fifth";
-        b.say("%s: %s %s %s the transfer offered at the fifth edge by the %s edge", when, die_name(die), names[i],
-              took[die][i] ? "took" : "did not take", edge);
+        if (i == 1)
+          b.say("%s: %s s_axi W, valid from the fifth edge behind its AW, was taken at edge %llu after release", when,
+                die_name(die), (unsigned long long)w_edge[die]);
+        else
+          b.say("%s: %s %s %s the transfer at the fifth edge after release", when, die_name(die), names[i],
+                took[die][i] ? "took" : "did not take");
         if (!took[die][i])
-          b.fail("%s: %s %s had not taken its transfer by the %s edge after release", when, die_name(die), names[i],
-                 edge);
+          b.fail("%s: %s %s had not taken its transfer %s", when, die_name(die), names[i],
+                 i == 1 ? "six edges after its AW" : "at the fifth edge after release");
       }
     }
   };
@@ -496,55 +504,71 @@ inline AxiOutcome test_axi_rate(Bench& b, const TestOptions& o) {
   }
   StreamUnit st(b);
   AxiUnit axi(b);
-  const uint64_t window = uint64_t(4000 * std::max(0.5, o.scale));
-  double rate[4] = {0, 0, 0, 0};
-  static const char* names[4] = {"AXI writes, W beats at s_axi", "AXI reads, R beats at s_axi",
-                                 "stream, beats at st_in", "stream, beats at st_out"};
-  for (int kind = 0; kind < 2; ++kind) {
-    uint64_t page = 0;
-    uint64_t start_beats = 0, start = 0;
-    auto beats = [&] { return kind == 0 ? axi.manager[HOST].w_beats : axi.manager[HOST].r_beats; };
-    for (uint64_t i = 0; i < window + 2000 && b.errors <= b.max_errors; ++i) {
-      while (axi.manager[HOST].outstanding() < 32) {
-        Burst bu{uint8_t(page % 64), AXI_WINDOW[HOME] + 0x2000000 + (page % 1024) * 4096, 127, 5, BURST_INCR};
+  const uint64_t warm = 2000, window = uint64_t(4000 * std::max(0.5, o.scale));
+
+  // Long INCR bursts from one die, counting W or R beats at its subordinate port
+  auto axi_rate = [&](int die, bool write, bool interleave) {
+    axi.memory[1 - die].interleave = interleave;
+    axi.memory[1 - die].lat_min = interleave ? 2 : 20;
+    axi.memory[1 - die].lat_max = interleave ? 30 : 20;
+    uint64_t page = 0, start_beats = 0, start = 0;
+    auto beats = [&] { return write ? axi.manager[die].w_beats : axi.manager[die].r_beats; };
+    for (uint64_t i = 0; i < window + warm && b.errors <= b.max_errors; ++i) {
+      while (axi.manager[die].outstanding() < 32) {
+        Burst bu{uint8_t(page % 64), AXI_WINDOW[1 - die] + 0x2000000 + (page % 1024) * 4096, 127, 5, BURST_INCR};
         ++page;
-        if (!axi.issue(HOST, make_txn(b.rng, kind == 0, bu, 0))) break;
+        if (!axi.issue(die, make_txn(b.rng, write, bu, 0))) break;
       }
-      if (i == 2000) {
+      if (i == warm) {
         start_beats = beats();
         start = b.now;
       }
       b.step();
     }
-    rate[kind] = double(beats() - start_beats) / double(b.now - start);
-    b.run_until([&] { return axi.idle(); }, 40000, "the rate run to finish");
-  }
-  for (int kind = 2; kind < 4; ++kind) {
+    double rate = double(beats() - start_beats) / double(b.now - start);
+    b.run_until([&] { return axi.idle(); }, 40000, "the AXI rate run to finish");
+    b.say("%s %s, %s at s_axi: %.3f beats a cycle (target 1)", die_name(die), write ? "writes" : "reads",
+          write ? "W beats" : interleave ? "R beats, memory interleaving lines of different IDs" : "R beats", rate);
+    return rate;
+  };
+
+  // Packets of 64 beats from one die, counting beats at both ends
+  auto stream_rate = [&](int die, double& in_rate, double& out_rate) {
     uint64_t start_in = 0, start_out = 0, start = 0;
-    for (uint64_t i = 0; i < window + 2000 && b.errors <= b.max_errors; ++i) {
-      while (st.source[HOST].packets.size() < 4) st.send(HOST, std::vector<uint8_t>(4096, uint8_t(i)));
-      if (i == 2000) {
-        start_in = st.source[HOST].beats;
-        start_out = st.delivered_beats[HOME];
+    for (uint64_t i = 0; i < window + warm && b.errors <= b.max_errors; ++i) {
+      while (st.source[die].packets.size() < 4) st.send(die, std::vector<uint8_t>(4096, uint8_t(i)));
+      if (i == warm) {
+        start_in = st.source[die].beats;
+        start_out = st.delivered_beats[1 - die];
         start = b.now;
       }
       b.step();
     }
-    rate[kind] = kind == 2 ? double(st.source[HOST].beats - start_in) / double(b.now - start)
-                           : double(st.delivered_beats[HOME] - start_out) / double(b.now - start);
-    st.source[HOST].packets.clear();
-    b.run_until([&] { return st.idle(); }, 40000, "the stream run to finish");
+    in_rate = double(st.source[die].beats - start_in) / double(b.now - start);
+    out_rate = double(st.delivered_beats[1 - die] - start_out) / double(b.now - start);
+    b.run_until([&] { return st.idle(); }, 40000, "the stream rate run to finish");
+    b.say("%s stream: %.3f beats a cycle at st_in, %.3f at the %s st_out (target 1)", die_name(die), in_rate, out_rate,
+          die_name(1 - die));
+  };
+
+  double worst[4] = {2, 2, 2, 2};
+  for (int die = 0; die < 2; ++die) {
+    worst[0] = std::min(worst[0], axi_rate(die, true, false));
+    worst[1] = std::min(worst[1], axi_rate(die, false, false));
+    axi_rate(die, false, true);
+    double in_rate, out_rate;
+    stream_rate(die, in_rate, out_rate);
+    worst[2] = std::min(worst[2], in_rate);
+    worst[3] = std::min(worst[3], out_rate);
   }
-  char text[400];
-  int used = snprintf(text, sizeof text, "TARGET port rate with the link alone:");
-  for (int k = 0; k < 4; ++k) {
-    b.say("%s: %.3f beats a cycle (target 1)", names[k], rate[k]);
-    used += snprintf(text + used, sizeof text - size_t(used), " %s %.3f%s", k < 2 ? (k ? "R" : "W") : (k == 2 ? "st_in" : "st_out"),
-                     rate[k], k < 3 ? "," : "");
-    if (rate[k] < 0.99) ++out.missed;
-  }
-  snprintf(text + used, sizeof text - size_t(used), " beats a cycle (at least 1)");
+  char text[300];
+  snprintf(text, sizeof text,
+           "TARGET port rate with the link alone, worst die: W %.3f, R %.3f, st_in %.3f, st_out %.3f beats a cycle "
+           "(at least 0.99)",
+           worst[0], worst[1], worst[2], worst[3]);
   out.note = text;
+  for (double rate : worst)
+    if (rate < 0.99) ++out.missed;
   b.drain();
   return out;
 }
@@ -628,8 +652,7 @@ inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
   uint64_t falls = b.phy.retrains;
   b.phy.force_retrain(b.now);
   uint64_t i = 0;
-  until_with(b, nullptr, [&] { feed(i++); return b.phy.retrains > falls && b.both_active(); }, 40000,
-             "the link after the retrain");
+  wait_relinked(b, nullptr, falls, 40000, [&] { feed(i++); });
   uint64_t relink = b.now;
   for (int k = 0; k < 400; ++k) {
     feed(i++);
