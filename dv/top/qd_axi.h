@@ -268,6 +268,7 @@ class AxiManager {
     reads.clear();
     w_order_.clear();
     open_reads = open_writes = 0;
+    ++generation_;
     aw_shown_ = ar_shown_ = w_shown_ = false;
     w_lead_ = 0;
     run_left_ = 0;
@@ -313,6 +314,7 @@ class AxiManager {
       AxiTxn t = aw_queue.front();
       aw_queue.pop_front();
       t.taken = now;
+      t.epoch = b.epoch;
       t.generation = generation_;
       int lead = w_lead_;
       w_lead_ = 0;
@@ -343,6 +345,7 @@ class AxiManager {
       AxiTxn t = ar_queue.front();
       ar_queue.pop_front();
       t.taken = now;
+      t.epoch = b.epoch;
       t.generation = generation_;
       reads[t.burst.id].push_back(t);
       ++ar_count;
@@ -366,15 +369,26 @@ class AxiManager {
 
   // A generation ends whenever no burst is open; a link reset cuts the bursts of one generation per ID
   uint64_t generation_ = 0;
-  std::map<int, uint64_t> cut_reads_, cut_writes_;
+  struct Cut {
+    uint64_t generation, cycle, taken;
+  };
+  std::map<int, Cut> cut_reads_, cut_writes_;
 
   void closed() {
     if (open_reads + open_writes == 0) ++generation_;
   }
 
-  bool was_cut(const std::map<int, uint64_t>& cuts, const AxiTxn& t) const {
+  bool was_cut(const std::map<int, Cut>& cuts, const AxiTxn& t) const {
     auto found = cuts.find(t.burst.id);
-    return found != cuts.end() && found->second == t.generation;
+    return found != cuts.end() && found->second.generation == t.generation;
+  }
+
+  std::string cut_text(const std::map<int, Cut>& cuts, const AxiTxn& t) const {
+    const Cut& c = cuts.at(t.burst.id);
+    char text[200];
+    snprintf(text, sizeof text, " (this burst taken at cycle %llu; the SLVERR at cycle %llu ended a burst taken at %llu)",
+             (unsigned long long)t.taken, (unsigned long long)c.cycle, (unsigned long long)c.taken);
+    return text;
   }
 
   static void set_addr(AxiAddr& a, const Burst& b) {
@@ -421,11 +435,11 @@ class AxiManager {
     // A link reset answers a first part of each ID normally and the rest with SLVERR
     bool ok = bb.resp == t.resp;
     if (tolerant && !ok && bb.resp == RESP_SLVERR) {
-      cut_writes_[bb.id] = t.generation;
+      cut_writes_[bb.id] = Cut{t.generation, b.now, t.taken};
       ok = true;
     } else if (tolerant && was_cut(cut_writes_, t) && bb.resp != RESP_SLVERR) {
-      b.fail("%s s_axi B id %u answered normally after an SLVERR of the same ID ended by a link reset", name.c_str(),
-             bb.id);
+      b.fail("%s s_axi B id %u answered normally after an SLVERR of the same ID ended by a link reset%s", name.c_str(),
+             bb.id, cut_text(cut_writes_, t).c_str());
     }
     if (!ok)
       b.fail("%s s_axi B for write %s%s has BRESP %u, reference predicts %u", name.c_str(), str(t.burst).c_str(),
@@ -461,10 +475,10 @@ class AxiManager {
     // Data and response, with the cut a link reset makes: SLVERR and zero data
     bool cut = tolerant && t.unsupported.empty() && rr.resp == RESP_SLVERR && rr.data == Beat{};
     if (cut) {
-      cut_reads_[rr.id] = t.generation;
+      if (!was_cut(cut_reads_, t)) cut_reads_[rr.id] = Cut{t.generation, b.now, t.taken};
     } else if (tolerant && was_cut(cut_reads_, t)) {
-      b.fail("%s s_axi R %s answered normally after an SLVERR of the same ID ended by a link reset", name.c_str(),
-             what.c_str());
+      b.fail("%s s_axi R %s answered normally after an SLVERR of the same ID ended by a link reset%s", name.c_str(),
+             what.c_str(), cut_text(cut_reads_, t).c_str());
     } else if (rr.resp != t.resp) {
       b.fail("%s s_axi R %s has RRESP %u, reference predicts %u", name.c_str(), what.c_str(), rr.resp, t.resp);
     }

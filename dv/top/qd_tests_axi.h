@@ -740,11 +740,131 @@ inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
   return out;
 }
 
+// First handshake and first valid cycles at the AXI and stream ports since the probe was armed
+class PortProbe : public BenchUnit {
+ public:
+  enum Event { AR_TAKE, W_LAST_TAKE, M_B_TAKE, M_R_LAST_TAKE, ST_IN_TAKE, M_AR_VALID, M_AW_VALID, S_B_VALID,
+               S_R_VALID, ST_OUT_VALID, EVENTS };
+  Bench& b;
+  uint64_t at[2][EVENTS];
+
+  explicit PortProbe(Bench& bench) : b(bench) {
+    arm();
+    b.units.push_back(this);
+  }
+  ~PortProbe() override { b.units.erase(std::find(b.units.begin(), b.units.end(), this)); }
+
+  void arm() {
+    for (auto& die : at)
+      for (auto& cycle : die) cycle = 0;
+  }
+  void drive(DieIo io[2], uint64_t now) override {
+    (void)io;
+    (void)now;
+  }
+  void sample(DieIo io[2], uint64_t now) override {
+    for (int d = 0; d < 2; ++d) {
+      const DieIo& p = io[d];
+      note(d, AR_TAKE, p.s_axi.ar.valid && p.s_axi.ar.ready, now);
+      note(d, W_LAST_TAKE, p.s_axi.w.valid && p.s_axi.w.ready && p.s_axi.w.last, now);
+      note(d, M_B_TAKE, p.m_axi.b.valid && p.m_axi.b.ready, now);
+      note(d, M_R_LAST_TAKE, p.m_axi.r.valid && p.m_axi.r.ready && p.m_axi.r.last, now);
+      note(d, ST_IN_TAKE, p.st_in.valid && p.st_in.ready, now);
+      note(d, M_AR_VALID, p.m_axi.ar.valid, now);
+      note(d, M_AW_VALID, p.m_axi.aw.valid, now);
+      note(d, S_B_VALID, p.s_axi.b.valid, now);
+      note(d, S_R_VALID, p.s_axi.r.valid, now);
+      note(d, ST_OUT_VALID, p.st_out.valid, now);
+    }
+  }
+
+ private:
+  void note(int d, int event, bool seen, uint64_t now) {
+    if (seen && !at[d][event]) at[d][event] = now;
+  }
+};
+
+// Idle latency of every AXI and stream message kind, over both flit phases
+inline AxiOutcome test_axi_latency(Bench& b, const TestOptions& o) {
+  AxiOutcome out;
+  if (!power_on(b, o)) {
+    ++out.missed;
+    return out;
+  }
+  StreamUnit st(b);
+  AxiUnit axi(b);
+  PortProbe probe(b);
+  b.run(300);
+
+  struct Kind {
+    const char* name;
+    int kind, take, valid;
+    bool by_id;
+  };
+  const Kind kinds[] = {
+      {"AXI read request", MK_A_RREQ, PortProbe::AR_TAKE, PortProbe::M_AR_VALID, true},
+      {"AXI write request", MK_A_WREQ, PortProbe::W_LAST_TAKE, PortProbe::M_AW_VALID, true},
+      {"AXI write response", MK_A_RSP, PortProbe::M_B_TAKE, PortProbe::S_B_VALID, true},
+      {"AXI read data", MK_A_DAT, PortProbe::M_R_LAST_TAKE, PortProbe::S_R_VALID, true},
+      {"stream beat", MK_S_DAT, PortProbe::ST_IN_TAKE, PortProbe::ST_OUT_VALID, false},
+  };
+  int worst_tx = -1, worst_rx = -1;
+  bool phase_seen[5][2] = {};
+  uint64_t page = 0;
+  for (int die = 0; die < 2; ++die)
+    for (int k = 0; k < 5; ++k)
+      for (int trial = 0; trial < 8 && b.errors <= b.max_errors; ++trial) {
+        const Kind& kind = kinds[k];
+        int sender = k == 2 || k == 3 ? 1 - die : die;
+        axi.memory[1 - die].lat_min = axi.memory[1 - die].lat_max = 4 + trial;
+        b.run(uint64_t(trial % 4));
+        probe.arm();
+        uint8_t id = uint8_t((k * 8 + trial) % 64);
+        Burst line{id, AXI_WINDOW[1 - die] + 0x5000000 + (page++ % 256) * 4096, 1, 5, BURST_INCR};
+        if (k == 4) st.send(die, std::vector<uint8_t>(64, uint8_t(trial)));
+        else axi.issue(die, make_txn(b.rng, k == 1 || k == 2, line, 0));
+
+        // Wait for the message at its far port
+        int far = 1 - sender;
+        if (!b.run_until([&] { return probe.at[far][kind.valid] != 0; }, 3000, kind.name)) break;
+        uint64_t take = probe.at[sender][kind.take];
+        const FlitMsg* found = nullptr;
+        for (const FlitMsg& m : b.phy.monitor[sender].log)
+          if (m.kind == kind.kind && m.announce_cycle >= take && (!kind.by_id || m.id == id)) {
+            found = &m;
+            break;
+          }
+        if (!take || !found || !found->complete) {
+          b.fail("no transmitted flit carries the %s taken at cycle %llu", kind.name, (unsigned long long)take);
+          continue;
+        }
+        int tx = int(found->announce_cycle - take);
+        int rx = int(probe.at[far][kind.valid] - (found->complete_cycle + 1 + uint64_t(b.phy.cfg.latency)));
+        phase_seen[k][take & 1] = true;
+        b.say("latency %-18s from the %s, taken at cycle %llu: port to PHY %d cycles, last half to port %d cycles",
+              kind.name, die_name(sender), (unsigned long long)take, tx, rx);
+        worst_tx = std::max(worst_tx, tx);
+        worst_rx = std::max(worst_rx, rx);
+        b.run_until([&] { return axi.idle() && st.idle(); }, 5000, "the latency transfer to finish");
+        b.run(20);
+      }
+  for (int k = 0; k < 5; ++k)
+    if (!phase_seen[k][0] || !phase_seen[k][1]) b.fail("%s was not measured at both flit phases", kinds[k].name);
+  char text[200];
+  snprintf(text, sizeof text,
+           "TARGET AXI and stream latency: worst port to PHY %d (at most 6), last half to port %d (at most 8)", worst_tx,
+           worst_rx);
+  out.note = text;
+  if (worst_tx < 0 || worst_rx < 0 || worst_tx > 6 || worst_rx > 8) ++out.missed;
+  b.drain();
+  return out;
+}
+
 inline bool axi_test_known(const std::string& name) {
   static const char* names[] = {"axi_directed",  "axi_random",     "axi_random_stall", "axi_ids",
                                 "stream_directed", "stream_random", "axi_mixed",        "axi_mixed_errors",
                                 "axi_link_reset", "axi_reset_host", "axi_reset_home",   "axi_first_cycle",
-                                "targets_axi_rate", "targets_axi_share"};
+                                "targets_axi_rate", "targets_axi_share", "targets_axi_latency"};
   for (const char* n : names)
     if (name == n) return true;
   return false;
@@ -766,6 +886,7 @@ inline AxiOutcome run_axi_test(Bench& b, const TestOptions& o, const std::string
   if (name == "axi_first_cycle") test_axi_first_cycle(b, o);
   if (name == "targets_axi_rate") out = test_axi_rate(b, o);
   if (name == "targets_axi_share") out = test_axi_share(b, o);
+  if (name == "targets_axi_latency") out = test_axi_latency(b, o);
   return out;
 }
 
