@@ -310,12 +310,16 @@ class AxiManager {
   void sample(const AxiPort& p, Bench& b) {
     uint64_t now = b.now;
     check_stable(p, b);
+
+    // Responses first, so that a burst answered in this cycle counts as answered
+    if (p.b.valid && p.b.ready) take_b(p.b, b);
+    if (p.r.valid && p.r.ready) take_r(p.r, b);
     if (p.aw.valid && p.aw.ready) {
       AxiTxn t = aw_queue.front();
       aw_queue.pop_front();
       t.taken = now;
       t.epoch = b.epoch;
-      t.generation = generation_;
+      t.generation = new_generation("AW", b);
       int lead = w_lead_;
       w_lead_ = 0;
       auto& q = writes[t.burst.id];
@@ -346,7 +350,7 @@ class AxiManager {
       ar_queue.pop_front();
       t.taken = now;
       t.epoch = b.epoch;
-      t.generation = generation_;
+      t.generation = new_generation("AR", b);
       reads[t.burst.id].push_back(t);
       ++ar_count;
       if (++open_reads > 64) b.fail("%s s_axi took a 65th open read burst", name.c_str());
@@ -354,8 +358,6 @@ class AxiManager {
       ar_shown_ = false;
       if (address_taken) address_taken(t);
     }
-    if (p.b.valid && p.b.ready) take_b(p.b, b);
-    if (p.r.valid && p.r.ready) take_r(p.r, b);
   }
 
  private:
@@ -374,8 +376,33 @@ class AxiManager {
   };
   std::map<int, Cut> cut_reads_, cut_writes_;
 
+  bool cut_seen_ = false;
+  int order_reports_ = 0;
+
   void closed() {
-    if (open_reads + open_writes == 0) ++generation_;
+    if (open_reads + open_writes != 0) return;
+    ++generation_;
+    cut_seen_ = false;
+  }
+
+  // After a link reset, AR and AW stay closed until every burst taken before it has been answered
+  uint64_t new_generation(const char* channel, Bench& b) {
+    if (!cut_seen_) return generation_;
+    uint64_t oldest = ~0ull;
+    size_t open = 0;
+    for (auto* table : {&reads, &writes})
+      for (auto& entry : *table)
+        for (const AxiTxn& t : entry.second)
+          if (t.generation == generation_) {
+            ++open;
+            oldest = std::min(oldest, t.taken);
+          }
+    if (open && order_reports_++ < 3)
+      b.fail("%s s_axi took %s after a link reset while %zu bursts taken before it are unanswered (oldest taken at "
+             "cycle %llu)",
+             name.c_str(), channel, open, (unsigned long long)oldest);
+    cut_seen_ = false;
+    return ++generation_;
   }
 
   bool was_cut(const std::map<int, Cut>& cuts, const AxiTxn& t) const {
@@ -436,6 +463,7 @@ class AxiManager {
     bool ok = bb.resp == t.resp;
     if (tolerant && !ok && bb.resp == RESP_SLVERR) {
       cut_writes_[bb.id] = Cut{t.generation, b.now, t.taken};
+      cut_seen_ = true;
       ok = true;
     } else if (tolerant && was_cut(cut_writes_, t) && bb.resp != RESP_SLVERR) {
       b.fail("%s s_axi B id %u answered normally after an SLVERR of the same ID ended by a link reset%s", name.c_str(),
@@ -476,6 +504,7 @@ class AxiManager {
     bool cut = tolerant && t.unsupported.empty() && rr.resp == RESP_SLVERR && rr.data == Beat{};
     if (cut) {
       if (!was_cut(cut_reads_, t)) cut_reads_[rr.id] = Cut{t.generation, b.now, t.taken};
+      cut_seen_ = true;
     } else if (tolerant && was_cut(cut_reads_, t)) {
       b.fail("%s s_axi R %s answered normally after an SLVERR of the same ID ended by a link reset%s", name.c_str(),
              what.c_str(), cut_text(cut_reads_, t).c_str());
