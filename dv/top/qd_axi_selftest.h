@@ -2,6 +2,7 @@
 
 #pragma once
 
+#include "qd_ideal.h"
 #include "qd_tests_axi.h"
 
 namespace qd {
@@ -74,6 +75,130 @@ inline bool check_axi_arithmetic() {
   expect(ref.image.read(0x103e) == 30 && ref.image.read(0x1040) == 16 && ref.image.read(0x1042) == 34 &&
              ref.image.read(0x1043) == initial_axi_byte(0, 0x1043),
          "reference image after the write");
+  return ok;
+}
+
+// Faults fed straight into the scoreboards, each of which must be reported
+inline bool check_axi_faults() {
+  IdealDut dut;
+  Bench b(dut, 1);
+  b.max_errors = 1000;
+  b.rst[HOST] = b.rst[HOME] = false;
+  AxiUnit axi(b);
+  StreamUnit st(b);
+  bool ok = true;
+  auto caught = [&](const char* what, std::function<void()> fault) {
+    int before = b.errors;
+    fault();
+    bool seen = b.errors > before;
+    printf("  %s: %s\n", what, seen ? "reported" : "NOT REPORTED");
+    ok = ok && seen;
+  };
+  uint64_t base = AXI_WINDOW[HOME];
+  AxiManager& host = axi.manager[HOST];
+
+  // Take a read at the subordinate port
+  auto take_read = [&](Burst bu) -> AxiTxn {
+    axi.issue(HOST, make_txn(b.rng, false, bu));
+    AxiTxn t = host.ar_queue.front();
+    AxiPort p;
+    p.ar.valid = p.ar.ready = true;
+    host.sample(p, b);
+    return t;
+  };
+  auto r_beat = [&](uint8_t id, const Beat& data, bool last, uint8_t resp = RESP_OKAY) {
+    AxiPort p;
+    p.r.valid = p.r.ready = true;
+    p.r.id = id;
+    p.r.data = data;
+    p.r.last = last;
+    p.r.resp = resp;
+    host.sample(p, b);
+  };
+
+  AxiTxn t = take_read(Burst{1, base, 1, 5, BURST_INCR});
+  caught("R data with one byte changed", [&] {
+    Beat wrong = t.expect[0];
+    wrong[5] ^= 0x10;
+    r_beat(1, wrong, false);
+  });
+  caught("RLAST missing on the last beat", [&] { r_beat(1, t.expect[1], false); });
+
+  AxiTxn first = take_read(Burst{2, base + 0x1000, 3, 5, BURST_INCR});
+  AxiTxn second = take_read(Burst{3, base + 0x2000, 3, 5, BURST_INCR});
+  caught("R beats of one line request split by another ID", [&] {
+    r_beat(2, first.expect[0], false);
+    r_beat(3, second.expect[0], false);
+  });
+  caught("RRESP other than the reference's", [&] { r_beat(2, first.expect[1], false, RESP_SLVERR); });
+
+  // Writes at the subordinate port and their line transactions at the far manager port
+  AxiTxn w = make_txn(b.rng, true, Burst{4, base + 0x3010, 0, 4, BURST_INCR}, 0);
+  axi.issue(HOST, w);
+  AxiPort aw;
+  aw.aw.valid = aw.aw.ready = true;
+  host.sample(aw, b);
+  AxiMemory& far = axi.memory[HOME];
+  caught("manager-port write that is not a line transaction", [&] {
+    AxiPort m;
+    m.aw.valid = m.aw.ready = true;
+    m.aw.id = 4;
+    m.aw.addr = base + 0x3010;
+    m.aw.len = 0;
+    m.aw.size = 4;
+    m.aw.burst = BURST_INCR;
+    m.w.valid = m.w.ready = m.w.last = true;
+    far.sample(m, b);
+  });
+  AxiTxn w2 = make_txn(b.rng, true, Burst{5, base + 0x4000, 1, 5, BURST_INCR}, 0);
+  axi.issue(HOST, w2);
+  host.sample(aw, b);
+  caught("manager-port write strobes that differ from the line request", [&] {
+    AxiPort m;
+    m.aw.valid = m.aw.ready = true;
+    m.aw.id = 5;
+    m.aw.addr = base + 0x4000;
+    m.aw.len = 1;
+    m.aw.size = 5;
+    m.aw.burst = BURST_INCR;
+    m.w.valid = m.w.ready = true;
+    m.w.data = w2.data[0];
+    m.w.strb = 0x7fffffffu;
+    far.sample(m, b);
+  });
+  caught("manager-port read of a line no request asked for", [&] {
+    AxiPort m;
+    m.ar.valid = m.ar.ready = true;
+    m.ar.id = 9;
+    m.ar.addr = base + 0x9000;
+    m.ar.len = 1;
+    m.ar.size = 5;
+    m.ar.burst = BURST_INCR;
+    far.sample(m, b);
+  });
+
+  // Stream beats delivered wrong
+  DieIo io[2];
+  st.send(HOST, std::vector<uint8_t>(100, 0x5a));
+  st.drive(io, 0);
+  io[HOST].st_in.ready = true;
+  st.sample(io, 0);
+  StreamPort out = io[HOST].st_in;
+  out.bytes = 64;
+  caught("stream beat with one byte changed", [&] {
+    DieIo deliver[2];
+    deliver[HOME].st_out = out;
+    deliver[HOME].st_out.data[3] ^= 1;
+    deliver[HOME].st_out.valid = deliver[HOME].st_out.ready = true;
+    st.sample(deliver, 1);
+  });
+  caught("stream abort beat without a link reset", [&] {
+    DieIo deliver[2];
+    deliver[HOME].st_out.valid = deliver[HOME].st_out.ready = true;
+    deliver[HOME].st_out.last = true;
+    deliver[HOME].st_out.bytes = 0;
+    st.sample(deliver, 2);
+  });
   return ok;
 }
 

@@ -220,6 +220,7 @@ int main() {
   check_reference();
   check_monitor();
   result("axi_arithmetic", check_axi_arithmetic());
+  result("axi_stream_faults_caught", check_axi_faults());
 
   TestOptions o;
   o.ideal = true;
