@@ -388,19 +388,20 @@ class AxiManager {
   // After a link reset, AR and AW stay closed until every burst taken before it has been answered
   uint64_t new_generation(const char* channel, Bench& b) {
     if (!cut_seen_) return generation_;
-    uint64_t oldest = ~0ull;
+    const AxiTxn* oldest = nullptr;
     size_t open = 0;
     for (auto* table : {&reads, &writes})
       for (auto& entry : *table)
         for (const AxiTxn& t : entry.second)
           if (t.generation == generation_) {
             ++open;
-            oldest = std::min(oldest, t.taken);
+            if (!oldest || t.taken < oldest->taken) oldest = &t;
           }
-    if (open && order_reports_++ < 3)
-      b.fail("%s s_axi took %s after a link reset while %zu bursts taken before it are unanswered (oldest taken at "
-             "cycle %llu)",
-             name.c_str(), channel, open, (unsigned long long)oldest);
+    if (oldest && order_reports_++ < 3)
+      b.fail("%s s_axi took %s after a link reset while %zu bursts taken before it are unanswered, the oldest the %s "
+             "%s taken at cycle %llu",
+             name.c_str(), channel, open, oldest->write ? "write" : "read", str(oldest->burst).c_str(),
+             (unsigned long long)oldest->taken);
     cut_seen_ = false;
     return ++generation_;
   }
@@ -463,7 +464,7 @@ class AxiManager {
     bool ok = bb.resp == t.resp;
     if (tolerant && !ok && bb.resp == RESP_SLVERR) {
       cut_writes_[bb.id] = Cut{t.generation, b.now, t.taken};
-      cut_seen_ = true;
+      cut_seen_ = cut_seen_ || t.generation == generation_;
       ok = true;
     } else if (tolerant && was_cut(cut_writes_, t) && bb.resp != RESP_SLVERR) {
       b.fail("%s s_axi B id %u answered normally after an SLVERR of the same ID ended by a link reset%s", name.c_str(),
@@ -504,7 +505,7 @@ class AxiManager {
     bool cut = tolerant && t.unsupported.empty() && rr.resp == RESP_SLVERR && rr.data == Beat{};
     if (cut) {
       if (!was_cut(cut_reads_, t)) cut_reads_[rr.id] = Cut{t.generation, b.now, t.taken};
-      cut_seen_ = true;
+      cut_seen_ = cut_seen_ || t.generation == generation_;
     } else if (tolerant && was_cut(cut_reads_, t)) {
       b.fail("%s s_axi R %s answered normally after an SLVERR of the same ID ended by a link reset%s", name.c_str(),
              what.c_str(), cut_text(cut_reads_, t).c_str());

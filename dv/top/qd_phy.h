@@ -64,6 +64,7 @@ class FlitMonitor {
   // Forget the session, but keep the framing, which only a link rise sets
   void restart() {
     have_seq_ = false;
+    fresh_ = true;
     in_replay_ = false;
     pending_.clear();
     stored_.clear();
@@ -96,6 +97,7 @@ class FlitMonitor {
   int gap_run_ = 0;
   uint8_t next_seq_ = 0;
   bool in_replay_ = false;
+  bool fresh_ = false;
   uint8_t last_seq_ = 0;
   std::deque<size_t> pending_;  // log index of each line still missing data slots
   std::map<uint8_t, std::vector<uint32_t>> stored_;
@@ -203,8 +205,14 @@ class FlitMonitor {
         }
     }
 
+    // Skip the continuation of a line announced before a restart
+    int first_slot = 0;
+    if (fresh_ && pending_.empty())
+      while (first_slot < 14 && ((slot_map >> first_slot) & 1)) ++first_slot;
+    fresh_ = false;
+
     bool mask_next = false;
-    for (int s = 0; s < 14; ++s) {
+    for (int s = first_slot; s < 14; ++s) {
       bool data_slot = (slot_map >> s) & 1;
       unsigned tag = s < 7 ? unsigned(get_bits(h0, 960 + 4 * s, 4)) : unsigned(get_bits(h1, 896 + 4 * (s - 7), 4));
       if (mask_next) {
