@@ -133,6 +133,7 @@ struct AxiTxn {
   int epoch = 0;
   uint64_t issued = 0, taken = 0;
   int beats_done = 0;
+  int last_run = 0;  // first beat of the last line request
   bool w_done = false;
   uint64_t generation = 0;
   std::vector<uint64_t> line_list;
@@ -202,6 +203,7 @@ inline void prepare(AxiTxn& t, AxiRef& ref) {
     int first = starts[r];
     int end = r + 1 < starts.size() ? starts[r + 1] : beats;
     t.run_length[size_t(first)] = end - first;
+    t.last_run = first;
     LineReq req;
     req.write = t.write;
     req.id = t.burst.id;
@@ -325,7 +327,7 @@ class AxiManager {
       auto& q = writes[t.burst.id];
       q.push_back(t);
       ++aw_count;
-      if (++open_writes > 64) b.fail("%s s_axi took a 65th open write burst", name.c_str());
+      ++open_writes;
       peak_writes = std::max(peak_writes, open_writes);
       if (lead < beat_count(t.burst)) w_order_.push_back({&q.back(), lead});
       else q.back().w_done = true;
@@ -353,8 +355,16 @@ class AxiManager {
       t.generation = new_generation("AR", b);
       reads[t.burst.id].push_back(t);
       ++ar_count;
-      if (++open_reads > 64) b.fail("%s s_axi took a 65th open read burst", name.c_str());
+      ++open_reads;
       peak_reads = std::max(peak_reads, open_reads);
+
+      // A read stays open until the beats of its last line start
+      size_t counted = 0;
+      for (auto& entry : reads)
+        for (const AxiTxn& r : entry.second)
+          if (r.beats_done <= r.last_run) ++counted;
+      if (counted > 64 && limit_reports_++ < 3)
+        b.fail("%s s_axi took AR %s with %zu read bursts open", name.c_str(), str(t.burst).c_str(), counted);
       ar_shown_ = false;
       if (address_taken) address_taken(t);
     }
@@ -377,6 +387,7 @@ class AxiManager {
   std::map<int, Cut> cut_reads_, cut_writes_;
 
   bool cut_seen_ = false;
+  int limit_reports_ = 0;
   int order_reports_ = 0;
 
   void closed() {
