@@ -1,0 +1,627 @@
+// AXI bridge unit testbench: an AXI manager on s_axi, a memory on m_axi, the link looped back
+
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "Vqd_axib_tb.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kFixed = 0;
+constexpr int kIncr = 1;
+constexpr int kWrap = 2;
+constexpr int kOkay = 0;
+constexpr int kSlvErr = 2;
+constexpr int kDecErr = 3;
+constexpr uint64_t kWritePages = uint64_t{1} << 47;
+
+uint64_t mix(uint64_t x) {
+  x += 0x9E3779B97F4A7C15ull;
+  x = (x ^ (x >> 30)) * 0xBF58476D1CE4E5B9ull;
+  x = (x ^ (x >> 27)) * 0x94D049BB133111EBull;
+  return x ^ (x >> 31);
+}
+
+// Contents of memory never written, and the response of each line
+uint8_t fill_byte(uint64_t addr) { return static_cast<uint8_t>(mix(addr) >> 17); }
+
+int line_resp(uint64_t line) {
+  uint64_t h = mix(line * 7 + 3) % 32;
+  if (h == 0) return kSlvErr;
+  if (h == 1) return kDecErr;
+  return kOkay;
+}
+
+struct Config {
+  std::string name;
+  uint32_t seed = 1;
+  int bursts = 400;
+  int ids = 8;
+  int max_size = 5;
+  int long_chance = 20;
+  int bad_chance = 3;
+  int master_gap = 20;
+  int r_ready = 80;
+  int b_ready = 80;
+  int m_ready = 80;
+  int m_resp = 60;
+  int link_send = 200;
+  int wd_late = 40;
+  int reset_every = 0;
+};
+
+struct Beat {
+  uint64_t addr = 0;
+  uint32_t lanes = 0;
+  int line = 0;
+};
+
+struct Burst {
+  bool write = false;
+  int id = 0;
+  uint64_t addr = 0;
+  int len = 0;
+  int size = 0;
+  int type = kIncr;
+  bool bad = false;
+  std::vector<Beat> beats;
+  std::vector<uint64_t> lines;
+  std::vector<std::array<uint8_t, 32>> wdata;
+  std::vector<uint32_t> wstrb;
+  int next = 0;
+  int expect_resp = kOkay;
+  bool w_done = false;
+  bool answered = false;
+  bool reset_hit = false;
+};
+
+// Split a burst the way the specification reads
+void plan_burst(Burst& b) {
+  uint64_t bytes = uint64_t{1} << b.size;
+  uint64_t aligned = b.addr & ~(bytes - 1);
+  uint64_t last_byte = aligned + uint64_t(b.len) * bytes + bytes - 1;
+  b.bad = (b.type == 3) || (b.size > 5);
+  if (b.type == kWrap) {
+    bool len_ok = b.len == 1 || b.len == 3 || b.len == 7 || b.len == 15;
+    if (!len_ok || (b.addr & (bytes - 1)) != 0) b.bad = true;
+  }
+  if (b.type == kIncr && (last_byte >> 12) != (b.addr >> 12)) b.bad = true;
+  if (b.bad) {
+    b.expect_resp = kSlvErr;
+    return;
+  }
+  uint64_t window = uint64_t(b.len + 1) * bytes;
+  uint64_t base = b.addr & ~(window - 1);
+  for (int i = 0; i <= b.len; i++) {
+    Beat beat;
+    if (b.type == kFixed) {
+      beat.addr = b.addr;
+    } else if (b.type == kIncr) {
+      beat.addr = (i == 0) ? b.addr : aligned + uint64_t(i) * bytes;
+    } else {
+      beat.addr = base + ((b.addr - base + uint64_t(i) * bytes) % window);
+    }
+    uint64_t end = beat.addr | (bytes - 1);
+    for (uint64_t a = beat.addr; a <= end; a++) beat.lanes |= 1u << (a % 32);
+    bool new_line = (i == 0) || (b.type == kFixed) || ((beat.addr >> 6) != (b.beats.back().addr >> 6));
+    if (new_line) b.lines.push_back(beat.addr >> 6);
+    beat.line = static_cast<int>(b.lines.size()) - 1;
+    b.beats.push_back(beat);
+  }
+  b.expect_resp = kOkay;
+  for (uint64_t line : b.lines) b.expect_resp = std::max(b.expect_resp, line_resp(line));
+}
+
+struct MRead {
+  int id;
+  uint64_t addr;
+  int beat = 0;
+};
+
+struct MWrite {
+  int id;
+  uint64_t addr;
+};
+
+struct MResp {
+  int id;
+  int resp;
+  long ready;
+};
+
+class Bench {
+ public:
+  explicit Bench(const Config& cfg) : cfg_(cfg), rng_(cfg.seed), dut_(new Vqd_axib_tb) {}
+
+  int run();
+
+ private:
+  int chance(int percent) { return static_cast<int>(rng_() % 100) < percent; }
+  void fail(const char* what, int id = -1) {
+    if (errors_ < 10) std::printf("  cycle %ld: %s (id %d)\n", cycle_, what, id);
+    errors_++;
+  }
+  uint8_t mem(uint64_t a) const {
+    auto it = mem_.find(a);
+    return it == mem_.end() ? fill_byte(a) : it->second;
+  }
+  Burst make_burst();
+  void tick();
+  void drive();
+  void sample();
+
+  Config cfg_;
+  std::mt19937_64 rng_;
+  std::unique_ptr<Vqd_axib_tb> dut_;
+  long cycle_ = 0;
+  int errors_ = 0;
+  uint64_t page_ = 0;
+
+  std::vector<std::unique_ptr<Burst>> all_;
+  std::deque<Burst*> ar_queue_, aw_queue_, w_queue_;
+  std::map<int, std::deque<Burst*>> r_expect_, b_expect_;
+  std::map<int, std::deque<uint64_t>> rd_lines_, wr_lines_;
+  int w_beat_ = 0;
+  bool ar_hold_ = false, aw_hold_ = false, w_hold_ = false;
+  int issued_ = 0;
+
+  // Last R beat, to check that a line request's beats stay together
+  bool r_open_ = false;
+  int r_open_id_ = 0;
+
+  // Memory side
+  std::unordered_map<uint64_t, uint8_t> mem_;
+  std::map<int, std::deque<MRead>> m_reads_;
+  std::deque<MWrite> m_aw_;
+  std::deque<std::pair<std::array<uint8_t, 32>, uint32_t>> m_w_;
+  std::vector<std::deque<MResp>> m_b_ = std::vector<std::deque<MResp>>(64);
+  bool m_r_hold_ = false, m_b_hold_ = false;
+  int m_r_id_ = 0, m_b_id_ = 0;
+  long reset_at_ = 0;
+  int resets_ = 0;
+  long lines_read_ = 0, lines_written_ = 0, beats_r_ = 0, beats_w_ = 0;
+};
+
+Burst Bench::make_burst() {
+  Burst b;
+  b.write = chance(50);
+  b.id = static_cast<int>(rng_() % cfg_.ids);
+  int pick = static_cast<int>(rng_() % 100);
+  b.type = pick < 15 ? kFixed : (pick < 80 ? kIncr : kWrap);
+  b.size = static_cast<int>(rng_() % (cfg_.max_size + 1));
+  if (chance(50)) b.size = cfg_.max_size;
+  if (b.type == kWrap) {
+    static const int lens[] = {1, 3, 7, 15};
+    b.len = lens[rng_() % 4];
+  } else if (b.type == kFixed) {
+    b.len = static_cast<int>(rng_() % 16);
+  } else if (chance(cfg_.long_chance)) {
+    b.len = static_cast<int>(rng_() % 256);
+  } else {
+    b.len = static_cast<int>(rng_() % 8);
+  }
+  uint64_t bytes = uint64_t{1} << b.size;
+  uint64_t page = (mix(++page_ + cfg_.seed * 1000003ull) & 0x7FFFFFFull) << 12;
+  if (b.write) page |= kWritePages;
+  uint64_t span = uint64_t(b.len + 1) * bytes;
+  uint64_t offset = span >= 4096 ? 0 : rng_() % (4096 - span + 1);
+  if (b.type == kWrap) offset &= ~(bytes - 1);
+  if (chance(50)) offset &= ~uint64_t{63};
+  b.addr = page + offset;
+
+  // Unsupported bursts of every kind
+  if (chance(cfg_.bad_chance)) {
+    switch (rng_() % 4) {
+      case 0: b.type = 3; break;
+      case 1: b.size = 6 + static_cast<int>(rng_() % 2); break;
+      case 2: b.type = kWrap; b.len = 2; break;
+      default: b.type = kIncr; b.addr = page + 4096 - bytes; b.len = 1 + static_cast<int>(rng_() % 8); break;
+    }
+  }
+  plan_burst(b);
+  if (b.write) {
+    for (int i = 0; i <= b.len; i++) {
+      std::array<uint8_t, 32> data;
+      for (auto& byte : data) byte = static_cast<uint8_t>(rng_());
+      b.wdata.push_back(data);
+      uint32_t strb = static_cast<uint32_t>(rng_());
+      if (chance(50)) strb = 0xFFFFFFFFu;
+      b.wstrb.push_back(strb);
+    }
+  }
+  return b;
+}
+
+void Bench::drive() {
+  auto* d = dut_.get();
+
+  // Link reset pulses
+  d->link_reset = 0;
+  if (cfg_.reset_every && cycle_ >= reset_at_ && issued_ < cfg_.bursts) {
+    d->link_reset = 1;
+    resets_++;
+    reset_at_ = cycle_ + cfg_.reset_every / 2 + static_cast<long>(rng_() % cfg_.reset_every);
+    for (auto& b : all_) {
+      if (!b->answered) b->reset_hit = true;
+    }
+  }
+
+  // New bursts
+  while (issued_ < cfg_.bursts && ar_queue_.size() + aw_queue_.size() < 4) {
+    all_.push_back(std::make_unique<Burst>(make_burst()));
+    Burst* b = all_.back().get();
+    (b->write ? aw_queue_ : ar_queue_).push_back(b);
+    if (b->write) w_queue_.push_back(b);
+    issued_++;
+  }
+
+  // AR, AW and W with gaps
+  if (!ar_hold_ && !ar_queue_.empty() && !chance(cfg_.master_gap)) ar_hold_ = true;
+  d->s_axi_arvalid = ar_hold_;
+  if (ar_hold_) {
+    Burst* b = ar_queue_.front();
+    d->s_axi_arid = b->id;
+    d->s_axi_araddr = b->addr;
+    d->s_axi_arlen = b->len;
+    d->s_axi_arsize = b->size;
+    d->s_axi_arburst = b->type;
+  }
+  if (!aw_hold_ && !aw_queue_.empty() && !chance(cfg_.master_gap)) aw_hold_ = true;
+  d->s_axi_awvalid = aw_hold_;
+  if (aw_hold_) {
+    Burst* b = aw_queue_.front();
+    d->s_axi_awid = b->id;
+    d->s_axi_awaddr = b->addr;
+    d->s_axi_awlen = b->len;
+    d->s_axi_awsize = b->size;
+    d->s_axi_awburst = b->type;
+  }
+  if (!w_hold_ && !w_queue_.empty() && !chance(cfg_.master_gap)) w_hold_ = true;
+  d->s_axi_wvalid = w_hold_;
+  if (w_hold_) {
+    Burst* b = w_queue_.front();
+    for (int word = 0; word < 8; word++) {
+      uint32_t v = 0;
+      for (int k = 0; k < 4; k++) v |= uint32_t(b->wdata[w_beat_][word * 4 + k]) << (8 * k);
+      d->s_axi_wdata[word] = v;
+    }
+    d->s_axi_wstrb = b->wstrb[w_beat_];
+    d->s_axi_wlast = (w_beat_ == b->len);
+  }
+  d->s_axi_rready = chance(cfg_.r_ready);
+  d->s_axi_bready = chance(cfg_.b_ready);
+
+  // Memory side: ready and responses
+  d->m_axi_arready = chance(cfg_.m_ready);
+  d->m_axi_awready = chance(cfg_.m_ready);
+  d->m_axi_wready = chance(cfg_.m_ready);
+  if (!m_r_hold_ && chance(cfg_.m_resp)) {
+    std::vector<int> ids;
+    for (auto& [id, q] : m_reads_) {
+      if (!q.empty()) ids.push_back(id);
+    }
+    if (!ids.empty()) {
+      m_r_id_ = ids[rng_() % ids.size()];
+      m_r_hold_ = true;
+    }
+  }
+  d->m_axi_rvalid = m_r_hold_;
+  if (m_r_hold_) {
+    MRead& r = m_reads_[m_r_id_].front();
+    uint64_t base = r.addr + 32 * r.beat;
+    for (int word = 0; word < 8; word++) {
+      uint32_t v = 0;
+      for (int k = 0; k < 4; k++) v |= uint32_t(mem(base + word * 4 + k)) << (8 * k);
+      d->m_axi_rdata[word] = v;
+    }
+    d->m_axi_rid = m_r_id_;
+    d->m_axi_rresp = line_resp(r.addr >> 6);
+    d->m_axi_rlast = r.beat == 1;
+  }
+  if (!m_b_hold_ && chance(cfg_.m_resp)) {
+    std::vector<int> ids;
+    for (int id = 0; id < 64; id++) {
+      if (!m_b_[id].empty() && m_b_[id].front().ready <= cycle_) ids.push_back(id);
+    }
+    if (!ids.empty()) {
+      m_b_id_ = ids[rng_() % ids.size()];
+      m_b_hold_ = true;
+    }
+  }
+  d->m_axi_bvalid = m_b_hold_;
+  if (m_b_hold_) {
+    d->m_axi_bid = m_b_id_;
+    d->m_axi_bresp = m_b_[m_b_id_].front().resp;
+  }
+}
+
+// Take the handshakes of this cycle before the clock edge
+void Bench::sample() {
+  auto* d = dut_.get();
+
+  if (d->overflow) fail("receive queue overflow");
+  if (d->credit_error) fail("credit above the pool size");
+
+  if (d->s_axi_arvalid && d->s_axi_arready) {
+    Burst* b = ar_queue_.front();
+    ar_queue_.pop_front();
+    ar_hold_ = false;
+    r_expect_[b->id].push_back(b);
+    for (uint64_t line : b->lines) rd_lines_[b->id].push_back(line);
+  }
+  if (d->s_axi_awvalid && d->s_axi_awready) {
+    Burst* b = aw_queue_.front();
+    aw_queue_.pop_front();
+    aw_hold_ = false;
+    b_expect_[b->id].push_back(b);
+    for (uint64_t line : b->lines) wr_lines_[b->id].push_back(line);
+  }
+  if (d->s_axi_wvalid && d->s_axi_wready) {
+    Burst* b = w_queue_.front();
+    beats_w_++;
+    w_hold_ = false;
+    if (++w_beat_ > b->len) {
+      w_beat_ = 0;
+      b->w_done = true;
+      w_queue_.pop_front();
+    }
+  }
+
+  // R beats against the head burst of their ID
+  if (d->s_axi_rvalid && d->s_axi_rready) {
+    int id = d->s_axi_rid;
+    beats_r_++;
+    if (r_open_ && id != r_open_id_) fail("R beats of two line requests interleave", id);
+    auto& q = r_expect_[id];
+    if (q.empty()) {
+      fail("R beat with no open burst", id);
+    } else {
+      Burst* b = q.front();
+      int i = b->next++;
+      bool last = (i == b->len);
+      if (bool(d->s_axi_rlast) != last) fail("RLAST wrong", id);
+      bool zero = true;
+      bool match = !b->bad;
+      int resp = b->bad ? kSlvErr : line_resp(b->beats[i].addr >> 6);
+      uint64_t half = b->bad ? 0 : (b->beats[i].addr & ~uint64_t{31});
+      for (int word = 0; word < 8; word++) {
+        uint32_t got = d->s_axi_rdata[word];
+        if (got != 0) zero = false;
+        if (!b->bad) {
+          uint32_t want = 0;
+          for (int k = 0; k < 4; k++) want |= uint32_t(fill_byte(half + word * 4 + k)) << (8 * k);
+          if (got != want) match = false;
+        }
+      }
+      bool normal = (int(d->s_axi_rresp) == resp) && (b->bad ? zero : match);
+      bool reset_err = b->reset_hit && int(d->s_axi_rresp) == kSlvErr && zero;
+      if (!normal && !reset_err) fail("R beat data or response wrong", id);
+      r_open_ = !last && !b->bad && !reset_err && (b->beats[i + 1].line == b->beats[i].line);
+      r_open_id_ = id;
+      if (last) {
+        b->answered = true;
+        q.pop_front();
+      }
+    }
+  }
+
+  // B against the head burst of its ID
+  if (d->s_axi_bvalid && d->s_axi_bready) {
+    int id = d->s_axi_bid;
+    auto& q = b_expect_[id];
+    if (q.empty()) {
+      fail("B with no open burst", id);
+    } else {
+      Burst* b = q.front();
+      q.pop_front();
+      if (!b->w_done) fail("B before the last W beat", id);
+      int resp = d->s_axi_bresp;
+      if (resp != b->expect_resp && !(b->reset_hit && resp == kSlvErr)) fail("BRESP wrong", id);
+      b->answered = true;
+      if (resp != b->expect_resp) b->reset_hit = true;
+    }
+  }
+
+  // Memory side handshakes
+  if (d->m_axi_arvalid && d->m_axi_arready) {
+    int id = d->m_axi_arid;
+    uint64_t addr = d->m_axi_araddr;
+    lines_read_++;
+    if (d->m_axi_arlen != 1 || d->m_axi_arsize != 5 || d->m_axi_arburst != kIncr || (addr & 63))
+      fail("manager AR shape", id);
+    auto& q = rd_lines_[id];
+    if (cfg_.reset_every) {
+      while (!q.empty() && q.front() != (addr >> 6)) q.pop_front();
+    }
+    if (q.empty() || q.front() != (addr >> 6)) {
+      fail("manager AR out of order or unexpected", id);
+    } else {
+      q.pop_front();
+    }
+    m_reads_[id].push_back({id, addr, 0});
+  }
+  if (d->m_axi_awvalid && d->m_axi_awready) {
+    int id = d->m_axi_awid;
+    uint64_t addr = d->m_axi_awaddr;
+    lines_written_++;
+    if (d->m_axi_awlen != 1 || d->m_axi_awsize != 5 || d->m_axi_awburst != kIncr || (addr & 63))
+      fail("manager AW shape", id);
+    auto& q = wr_lines_[id];
+    if (cfg_.reset_every) {
+      while (!q.empty() && q.front() != (addr >> 6)) q.pop_front();
+    }
+    if (q.empty() || q.front() != (addr >> 6)) {
+      fail("manager AW out of order or unexpected", id);
+    } else {
+      q.pop_front();
+    }
+    m_aw_.push_back({id, addr});
+  }
+  if (d->m_axi_wvalid && d->m_axi_wready) {
+    std::array<uint8_t, 32> data;
+    for (int word = 0; word < 8; word++) {
+      for (int k = 0; k < 4; k++) data[word * 4 + k] = static_cast<uint8_t>(d->m_axi_wdata[word] >> (8 * k));
+    }
+    if (bool(d->m_axi_wlast) != (m_w_.size() % 2 == 1)) fail("manager WLAST");
+    m_w_.push_back({data, d->m_axi_wstrb});
+  }
+  while (!m_aw_.empty() && m_w_.size() >= 2) {
+    MWrite w = m_aw_.front();
+    m_aw_.pop_front();
+    for (int beat = 0; beat < 2; beat++) {
+      auto& [data, strb] = m_w_.front();
+      for (int lane = 0; lane < 32; lane++) {
+        if (strb & (1u << lane)) mem_[w.addr + 32 * beat + lane] = data[lane];
+      }
+      m_w_.pop_front();
+    }
+    long delay = 1 + static_cast<long>(rng_() % 20);
+    m_b_[w.id].push_back({w.id, line_resp(w.addr >> 6), cycle_ + delay});
+  }
+  if (d->m_axi_rvalid && d->m_axi_rready) {
+    MRead& r = m_reads_[m_r_id_].front();
+    m_r_hold_ = false;
+    if (++r.beat == 2) m_reads_[m_r_id_].pop_front();
+  }
+  if (d->m_axi_bvalid && d->m_axi_bready) {
+    m_b_[m_b_id_].pop_front();
+    m_b_hold_ = false;
+  }
+}
+
+void Bench::tick() {
+  dut_->clk = 0;
+  dut_->eval();
+  drive();
+  dut_->eval();
+  sample();
+  dut_->clk = 1;
+  dut_->eval();
+  cycle_++;
+}
+
+int Bench::run() {
+  auto* d = dut_.get();
+  d->link_send_chance = cfg_.link_send;
+  d->link_wd_late_chance = cfg_.wd_late;
+  d->rst_n = 0;
+  d->clk = 0;
+  d->eval();
+  for (int i = 0; i < 4; i++) {
+    d->clk = 1;
+    d->eval();
+    d->clk = 0;
+    d->eval();
+    if (d->s_axi_arready || d->s_axi_awready || d->s_axi_wready || d->s_axi_rvalid || d->s_axi_bvalid ||
+        d->m_axi_arvalid || d->m_axi_awvalid || d->m_axi_wvalid || d->m_axi_rready || d->m_axi_bready)
+      fail("port open during reset");
+  }
+  d->rst_n = 1;
+  reset_at_ = cfg_.reset_every;
+
+  long limit = 2000 + static_cast<long>(cfg_.bursts) * 600;
+  long last_report = 0;
+  while (cycle_ < limit) {
+    tick();
+    bool done = issued_ == cfg_.bursts && ar_queue_.empty() && aw_queue_.empty() && w_queue_.empty();
+    for (auto& b : all_) done = done && b->answered;
+    if (done) break;
+    if (cycle_ - last_report >= 20000) {
+      last_report = cycle_;
+      std::printf("  cycle %ld: %d bursts issued\n", cycle_, issued_);
+    }
+  }
+  for (auto& b : all_) {
+    if (!b->answered) {
+      fail("burst never answered", b->id);
+      break;
+    }
+  }
+
+  // Line requests not issued at the manager port
+  if (!cfg_.reset_every) {
+    for (auto& [id, q] : rd_lines_) {
+      if (!q.empty()) fail("read line requests missing at the manager port", id);
+    }
+    for (auto& [id, q] : wr_lines_) {
+      if (!q.empty()) fail("write line requests missing at the manager port", id);
+    }
+  }
+
+  // Memory image of every write answered normally
+  long checked = 0;
+  for (auto& b : all_) {
+    if (!b->write || b->bad || b->reset_hit) continue;
+    std::unordered_map<uint64_t, uint8_t> want;
+    for (int i = 0; i <= b->len; i++) {
+      const Beat& beat = b->beats[i];
+      uint64_t half = beat.addr & ~uint64_t{31};
+      for (int lane = 0; lane < 32; lane++) {
+        if ((beat.lanes & b->wstrb[i] & (1u << lane)) != 0) want[half + lane] = b->wdata[i][lane];
+      }
+    }
+    uint64_t page = b->addr & ~uint64_t{4095};
+    for (uint64_t a = page; a < page + 4096; a++) {
+      auto it = want.find(a);
+      uint8_t expect = it == want.end() ? fill_byte(a) : it->second;
+      if (mem(a) != expect) {
+        fail("memory byte wrong after a write", b->id);
+        break;
+      }
+    }
+    checked++;
+  }
+
+  std::printf("  %ld cycles, %d bursts, %ld R beats, %ld W beats, %ld lines read, %ld lines written, %ld writes "
+              "checked in memory, %d link resets\n",
+              cycle_, issued_, beats_r_, beats_w_, lines_read_, lines_written_, checked, resets_);
+  return errors_;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  std::vector<Config> tests;
+  auto add = [&](const char* name, uint32_t seed, auto tweak) {
+    Config c;
+    c.name = name;
+    c.seed = seed;
+    tweak(c);
+    tests.push_back(c);
+  };
+  add("random_few_ids", 1, [](Config&) {});
+  add("random_all_ids", 2, [](Config& c) { c.ids = 64; });
+  add("one_id", 3, [](Config& c) { c.ids = 1; });
+  add("narrow", 4, [](Config& c) { c.max_size = 2; c.long_chance = 40; });
+  add("long_bursts", 5, [](Config& c) { c.long_chance = 90; c.bursts = 150; });
+  add("backpressure", 6, [](Config& c) { c.r_ready = 25; c.b_ready = 25; c.m_ready = 30; c.link_send = 60; });
+  add("full_rate", 7, [](Config& c) { c.master_gap = 0; c.r_ready = 100; c.b_ready = 100; c.m_ready = 100;
+                                      c.m_resp = 100; c.link_send = 255; c.wd_late = 0; });
+  add("unsupported", 8, [](Config& c) { c.bad_chance = 40; });
+  add("link_reset", 9, [](Config& c) { c.reset_every = 3000; c.bursts = 600; });
+  add("link_reset_busy", 10, [](Config& c) { c.reset_every = 800; c.bursts = 600; c.r_ready = 40; });
+
+  const char* only = std::getenv("AXIB_TEST");
+  int passed = 0, failed = 0;
+  for (auto& cfg : tests) {
+    if (only && cfg.name != only) continue;
+    std::printf("axib: %s, seed %u\n", cfg.name.c_str(), cfg.seed);
+    Bench bench(cfg);
+    int errors = bench.run();
+    std::printf("axib: %s %s\n", cfg.name.c_str(), errors ? "FAILED" : "passed");
+    (errors ? failed : passed)++;
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
