@@ -11,3 +11,6 @@ dv/chk/qd_rxup_chk.sv
 dv/chk/qd_txpk_chk.sv
 dv/chk/qd_cport_chk.sv
 dv/chk/qd_top_chk.sv
+dv/chk/qd_axib_chk.sv
+dv/chk/qd_axib_tab_chk.sv
+dv/chk/qd_strm_chk.sv

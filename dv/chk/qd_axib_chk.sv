@@ -1,0 +1,117 @@
+// Checker for qd_axib
+
+`define QD_AXIB_HOLD(NAME, VALID, READY, PAYLOAD) \
+  NAME``_hold_a : assert property (@(posedge clk) disable iff (!rst_n) \
+    VALID && !READY |=> VALID && $stable(PAYLOAD));
+
+module qd_axib_chk
+  import qd_pkg::*;
+  import qd_axib_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Subordinate port
+    input logic                  s_axi_awready,
+    input logic                  s_axi_wready,
+    input logic                  s_axi_arready,
+    input logic                  s_axi_bvalid,
+    input logic                  s_axi_bready,
+    input logic [  AXI_ID_W-1:0] s_axi_bid,
+    input logic [    RESP_W-1:0] s_axi_bresp,
+    input logic                  s_axi_rvalid,
+    input logic                  s_axi_rready,
+    input logic [  AXI_ID_W-1:0] s_axi_rid,
+    input logic [AXI_DATA_W-1:0] s_axi_rdata,
+    input logic [    RESP_W-1:0] s_axi_rresp,
+    input logic                  s_axi_rlast,
+
+    // Manager port
+    input logic                  m_axi_awvalid,
+    input logic                  m_axi_awready,
+    input logic [  AXI_ID_W-1:0] m_axi_awid,
+    input logic [    ADDR_W-1:0] m_axi_awaddr,
+    input logic [     LEN_W-1:0] m_axi_awlen,
+    input logic [    SIZE_W-1:0] m_axi_awsize,
+    input logic [           1:0] m_axi_awburst,
+    input logic                  m_axi_wvalid,
+    input logic                  m_axi_wready,
+    input logic [AXI_DATA_W-1:0] m_axi_wdata,
+    input logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    input logic                  m_axi_wlast,
+    input logic                  m_axi_bready,
+    input logic                  m_axi_arvalid,
+    input logic                  m_axi_arready,
+    input logic [  AXI_ID_W-1:0] m_axi_arid,
+    input logic [    ADDR_W-1:0] m_axi_araddr,
+    input logic [     LEN_W-1:0] m_axi_arlen,
+    input logic [    SIZE_W-1:0] m_axi_arsize,
+    input logic [           1:0] m_axi_arburst,
+    input logic                  m_axi_rready,
+
+    // Queues and link reset
+    input logic [1:0] txq_req_in_valid,
+    input logic       txq_req_ready,
+    input logic       mgr_txq_rsp_valid,
+    input logic       txq_rsp_ready,
+    input logic [1:0] mgr_txq_dat_valid,
+    input logic       txq_dat_ready,
+    input logic       closed_q,
+    input logic       lsm_ax_link_reset
+);
+
+  logic armed;
+
+  // Wait for the first edge, which applies a reset held from time zero
+  initial armed = 1'b0;
+  always @(posedge clk) armed <= 1'b1;
+
+  // Closed while in reset
+  a_reset_closed :
+  assert property (@(posedge clk) armed && !rst_n |->
+      !s_axi_awready && !s_axi_wready && !s_axi_arready && !s_axi_bvalid && !s_axi_rvalid &&
+      !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !m_axi_bready && !m_axi_rready);
+
+  // Outputs held until taken
+  `QD_AXIB_HOLD(a_s_b, s_axi_bvalid, s_axi_bready, {s_axi_bid, s_axi_bresp})
+  `QD_AXIB_HOLD(a_s_r, s_axi_rvalid, s_axi_rready, {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast})
+  `QD_AXIB_HOLD(a_m_aw, m_axi_awvalid, m_axi_awready, {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize,
+                                                       m_axi_awburst})
+  `QD_AXIB_HOLD(a_m_w, m_axi_wvalid, m_axi_wready, {m_axi_wdata, m_axi_wstrb, m_axi_wlast})
+  `QD_AXIB_HOLD(a_m_ar, m_axi_arvalid, m_axi_arready, {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize,
+                                                       m_axi_arburst})
+
+  // Every manager transaction is one aligned line
+  a_m_ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
+      m_axi_arlen == LEN_W'(1) && m_axi_arsize == SIZE_MAX && m_axi_arburst == BURST_INCR &&
+      m_axi_araddr[5:0] == '0);
+
+  a_m_aw_shape :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
+      m_axi_awlen == LEN_W'(1) && m_axi_awsize == SIZE_MAX && m_axi_awburst == BURST_INCR &&
+      m_axi_awaddr[5:0] == '0);
+
+  // No push is lost at a full transmit queue
+  a_txq_req_push :
+  assert property (@(posedge clk) disable iff (!rst_n) txq_req_in_valid[0] |-> txq_req_ready);
+
+  a_txq_rsp_push :
+  assert property (@(posedge clk) disable iff (!rst_n) mgr_txq_rsp_valid |-> txq_rsp_ready);
+
+  a_txq_dat_push :
+  assert property (@(posedge clk) disable iff (!rst_n) mgr_txq_dat_valid[0] |-> txq_dat_ready);
+
+  a_txq_dat_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) mgr_txq_dat_valid[1] |-> mgr_txq_dat_valid[0]);
+
+  // No new burst while older ones are answered after a link reset
+  a_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) closed_q |-> !s_axi_arready && !s_axi_awready);
+
+  a_closed_set :
+  assert property (@(posedge clk) disable iff (!rst_n) lsm_ax_link_reset |=> closed_q);
+
+endmodule
+
+bind qd_axib qd_axib_chk u_qd_axib_chk (.*);

@@ -1,0 +1,59 @@
+// Checker for the burst tables of qd_axib_rd and qd_axib_wr
+
+module qd_axib_tab_chk
+  import qd_pkg::*;
+  import qd_axib_pkg::*;
+(
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic [BURSTS-1:0]                        ent_valid_q,
+    input logic [BURSTS-1:0][   AXI_ID_W-1:0]       ent_id_q,
+    input logic [BURSTS-1:0][BURST_IDX_W-1:0]       ent_wait_q,
+    input logic [  OPEN_W-1:0]                      open_q
+);
+
+  logic [AXI_IDS-1:0] head_seen;
+  logic               head_twice;
+  logic [ OPEN_W-1:0] valid_count;
+  logic [AXI_IDS-1:0][OPEN_W-1:0] id_count;
+  logic               wait_bad;
+
+  // Count heads and entries per ID
+  always_comb begin
+    head_seen   = '0;
+    head_twice  = 1'b0;
+    valid_count = '0;
+    id_count    = '0;
+    for (int unsigned e = 0; e < BURSTS; e++) begin
+      if (ent_valid_q[e]) begin
+        valid_count = valid_count + 1'b1;
+        id_count[ent_id_q[e]] = id_count[ent_id_q[e]] + 1'b1;
+        if (ent_wait_q[e] == '0) begin
+          head_twice = head_twice || head_seen[ent_id_q[e]];
+          head_seen[ent_id_q[e]] = 1'b1;
+        end
+      end
+    end
+    wait_bad = 1'b0;
+    for (int unsigned e = 0; e < BURSTS; e++) begin
+      if (ent_valid_q[e] && OPEN_W'(ent_wait_q[e]) >= id_count[ent_id_q[e]]) begin
+        wait_bad = 1'b1;
+      end
+    end
+  end
+
+  // One head per ID, and every wait count below the bursts of its ID
+  a_one_head :
+  assert property (@(posedge clk) disable iff (!rst_n) !head_twice);
+
+  a_wait_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !wait_bad);
+
+  // Every open burst holds exactly one entry
+  a_open_count :
+  assert property (@(posedge clk) disable iff (!rst_n) open_q == valid_count);
+
+endmodule
+
+bind qd_axib_rd qd_axib_tab_chk u_qd_axib_tab_chk (.*);
+bind qd_axib_wr qd_axib_tab_chk u_qd_axib_tab_chk (.*);

@@ -1,0 +1,46 @@
+// Checker for qd_strm
+
+module qd_strm_chk
+  import qd_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic              st_in_ready,
+    input logic              st_out_valid,
+    input logic              st_out_ready,
+    input logic [LINE_W-1:0] st_out_data,
+    input logic              st_out_last,
+    input logic [       6:0] st_out_bytes,
+    input logic              abort_now
+);
+
+  logic armed;
+
+  // Wait for the first edge, which applies a reset held from time zero
+  initial armed = 1'b0;
+  always @(posedge clk) armed <= 1'b1;
+
+  // Closed while in reset
+  a_reset_closed :
+  assert property (@(posedge clk) armed && !rst_n |-> !st_in_ready && !st_out_valid);
+
+  // Output held until taken
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) st_out_valid && !st_out_ready |=>
+      st_out_valid && $stable({st_out_data, st_out_last, st_out_bytes}));
+
+  // Counts: 64 inside a packet, 1 to 64 on a last beat, 0 only on the abort beat
+  a_count_inner :
+  assert property (@(posedge clk) disable iff (!rst_n) st_out_valid && !st_out_last |-> st_out_bytes == 7'd64);
+
+  a_count_last :
+  assert property (@(posedge clk) disable iff (!rst_n) st_out_valid && st_out_last && !abort_now |->
+      st_out_bytes != '0 && st_out_bytes <= 7'd64);
+
+  a_abort_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_now |->
+      st_out_valid && st_out_last && st_out_bytes == '0 && st_out_data == '0);
+
+endmodule
+
+bind qd_strm qd_strm_chk u_qd_strm_chk (.*);
