@@ -225,8 +225,10 @@ Stream unit
 
 ``qd_strm`` turns every input beat into one ``MK_S_DAT`` message in a four-entry transmit queue in the handshake
 cycle. The receive queue holds 256 lines, and its head drives ``st_out`` directly. The unit remembers whether the
-last beat pushed into the receive queue ended a packet. On a link reset that leaves a packet open, it counts the
-entries still queued and inserts the abort beat when they have gone. On the input side, a link reset in the middle of a
+last beat pushed into the receive queue ended a packet. When a link reset leaves a packet open, the first beat pushed
+after it carries a cut flag, and the output sends the abort beat in front of that beat. If the queue runs empty
+before any beat follows, the abort beat is sent at once. Because the mark travels in the queue, every cut packet is
+ended, however many link resets come while the output is stalled. On the input side, a link reset in the middle of a
 packet sets a flag that drops the input beats up to the packet's last beat.
 
 Link layer

@@ -100,6 +100,7 @@ module qd_top_chk
   logic       host_ports_quiet;
   logic       home_ports_quiet;
   logic       spare_ports_quiet;
+  logic       axi_stream_quiet;
   logic       accept_ready;
 
   // Count edges after reset release
@@ -123,17 +124,19 @@ module qd_top_chk
       && !rq_srsp_ready && (rq_rdat_valid == 2'b00) && !rq_sdat_ready;
   assign home_ports_quiet = (mc_req_valid == 2'b00) && !mc_snp_ready && !mc_cmp_ready
       && (mc_srsp_valid == 2'b00) && !mc_rdat_ready && (mc_sdat_valid == 2'b00);
-  assign spare_ports_quiet = !tl_req_valid && !tl_rdata_ready && !tl_wrsp_ready && !s_axi_awready
-      && !s_axi_wready && !s_axi_bvalid && !s_axi_arready && !s_axi_rvalid && !m_axi_awvalid
-      && !m_axi_wvalid && !m_axi_bready && !m_axi_arvalid && !m_axi_rready && !st_in_ready
-      && !st_out_valid;
+  assign spare_ports_quiet = !tl_req_valid && !tl_rdata_ready && !tl_wrsp_ready;
+  assign axi_stream_quiet = !s_axi_awready && !s_axi_wready && !s_axi_bvalid && !s_axi_arready
+      && !s_axi_rvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready && !m_axi_arvalid
+      && !m_axi_rready && !st_in_ready && !st_out_valid;
   assign accept_ready = rq_req_ready || rq_srsp_ready || rq_sdat_ready || mc_snp_ready
-      || mc_cmp_ready || mc_rdat_ready || (apb_psel && apb_penable && apb_pready);
+      || mc_cmp_ready || mc_rdat_ready || (apb_psel && apb_penable && apb_pready) || s_axi_awready
+      || s_axi_wready || s_axi_arready || m_axi_bready || m_axi_rready || st_in_ready;
 
   // Quiet outputs in reset
   reset_quiet_a :
   assert property (@(posedge clk)
-    !rst_n && reset_held_q |-> host_ports_quiet && home_ports_quiet && spare_ports_quiet && !phy_tx_valid
+    !rst_n && reset_held_q |-> host_ports_quiet && home_ports_quiet && spare_ports_quiet && axi_stream_quiet
+      && !phy_tx_valid
       && !sb_tx_valid && !apb_pready);
 
   // Nothing accepted before the fifth edge after release

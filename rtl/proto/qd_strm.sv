@@ -47,6 +47,7 @@ module qd_strm
   localparam logic [6:0] FULL_BEAT = 7'd64;
 
   typedef struct packed {
+    logic              cut;
     logic              last;
     logic [6:0]        bytes;
     logic [LINE_W-1:0] data;
@@ -75,13 +76,15 @@ module qd_strm
   qd_st_beat_t                     out_beat;
   logic                            tail_open_q;
   logic                            tail_open_d;
-  logic                            abort_q;
-  logic        [     FREE_W-1:0]   abort_count_q;
-  logic        [     FREE_W-1:0]   queued_after;
+  logic                            cut_pending_q;
+  logic                            cut_done_q;
+  logic                            rxq_empty;
   logic                            abort_now;
+  logic                            abort_take;
 
   // Take a beat, and give non-last beats and bad counts a full count
   assign in_take = st_in_valid && st_in_ready;
+  assign in_beat.cut = 1'b0;
   assign in_beat.last = st_in_last;
   assign in_beat.bytes = (st_in_last && st_in_bytes != '0 && st_in_bytes <= FULL_BEAT) ? st_in_bytes :
       FULL_BEAT;
@@ -150,6 +153,7 @@ module qd_strm
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign slot = qd_hslot_sdat_t'(up_st_ent[lane].head[HSLOT_W-1:0]);
+    assign rx_beat[lane].cut = (lane == 0) && cut_pending_q && !abort_take;
     assign rx_beat[lane].last = slot.last;
     assign rx_beat[lane].bytes = slot.bytes;
     assign rx_beat[lane].data = up_st_ent[lane].data;
@@ -182,31 +186,34 @@ module qd_strm
     end
   end
 
-  // Count the entries that leave before the abort beat
-  assign queued_after = FREE_W'(RX_DEPTH) - rxq_free + FREE_W'(up_st_valid[0]) +
-      FREE_W'(up_st_valid[1]) - FREE_W'(rxq_pop);
-  assign abort_now = abort_q && (abort_count_q == '0);
+  // A packet cut by a link reset is ended before the first beat pushed after it, or at once when the queue
+  // runs empty first, so that every cut is ended however many come before the output drains.
+  assign rxq_empty = !rxq_out_valid[0] && (rxq_free == FREE_W'(RX_DEPTH));
+  assign out_beat = qd_st_beat_t'(rxq_out_data[0]);
+  assign abort_now = (rxq_out_valid[0] && out_beat.cut && !cut_done_q) || (cut_pending_q && rxq_empty);
+  assign abort_take = abort_now && st_out_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tail_open_q   <= 1'b0;
-      abort_q       <= 1'b0;
-      abort_count_q <= '0;
+      cut_pending_q <= 1'b0;
+      cut_done_q    <= 1'b0;
     end else begin
       tail_open_q <= lsm_st_link_reset ? 1'b0 : tail_open_d;
-      if (lsm_st_link_reset && tail_open_d && !abort_q) begin
-        abort_q       <= 1'b1;
-        abort_count_q <= queued_after;
-      end else if (abort_now && st_out_ready) begin
-        abort_q <= 1'b0;
-      end else if (abort_q && rxq_pop) begin
-        abort_count_q <= abort_count_q - 1'b1;
+      if (lsm_st_link_reset && tail_open_d) begin
+        cut_pending_q <= 1'b1;
+      end else if (up_st_valid[0] || (abort_take && !rxq_out_valid[0])) begin
+        cut_pending_q <= 1'b0;
+      end
+      if (rxq_pop) begin
+        cut_done_q <= 1'b0;
+      end else if (abort_take && rxq_out_valid[0]) begin
+        cut_done_q <= 1'b1;
       end
     end
   end
 
-  // Deliver the queue head, or the abort beat in its place
-  assign out_beat = qd_st_beat_t'(rxq_out_data[0]);
+  // Deliver the queue head, or the abort beat in front of it
   assign rxq_pop = rxq_out_valid[0] && st_out_ready && !abort_now;
 
   assign st_out_valid = abort_now || rxq_out_valid[0];

@@ -2,7 +2,8 @@
 
 Quantock-D2D is a die-to-die adapter for a 16-lane, 30.72 GT/s short-reach link. One design sits on both dies of a
 package, and the strap `role_home` selects the host or the home role. It carries a coherent memory protocol in
-256-byte flits with a CRC-32 per half and go-back-N replay, at one flit every two cycles of a 480 MHz clock.
+256-byte flits with a CRC-32 per half and go-back-N replay, at one flit every two cycles of a 480 MHz clock, together
+with AXI4 and a 512-bit stream in both directions.
 
 ```
            host die                                                    home die
@@ -10,6 +11,8 @@ package, and the strap `role_home` selects the host or the home role. It carries
  |  requester     +----------+  |                      |  +----------+    memory       |
  |  port rq_* <-> | qd_cport |  |                      |  | qd_cport | <-> controller  |
  |                +----------+  |                      |  +----------+     port mc_*   |
+ |  s_axi, m_axi <-> qd_axib    |                      |     qd_axib <-> s_axi, m_axi  |
+ |  st_in, st_out <-> qd_strm   |                      |     qd_strm <-> st_in, st_out |
  |          qd_txpk |    ^ qd_rxup                     qd_txpk |    ^ qd_rxup          |
  |                  v    |      |                      |       v    |                 |
  |     qd_crd   qd_rply  qd_crc |   PHY, 1,024 bits    |  qd_rply  qd_crc   qd_crd     |
@@ -25,6 +28,11 @@ package, and the strap `role_home` selects the host or the home role. It carries
 - Coherent requester port (host) and memory-controller port (home): two messages a cycle on requests, responses and
   data, 256 outstanding requests, 64 snoops, tag fields carried end to end, error completion of every outstanding
   request and snoop after a link reset.
+- AXI4 subordinate and manager ports on both dies, 256-bit data and 64 IDs: FIXED, INCR and WRAP bursts of every
+  size and length split into 64-byte line requests, write strobes packed into byte masks, per-ID order with no order
+  across IDs, one R and one W beat a cycle, and SLVERR for unsupported bursts and for bursts cut by a link reset.
+- 512-bit stream ports on both dies with packet order, byte counts on last beats, and an abort beat that ends a
+  packet cut by a link reset.
 - Slot packer with weighted, credit-gated round robin, paired half-slot messages, lines straddling flits, credit-only
   flits and an idle fast path.
 - Unpacker with slot decode overlapped with the CRC check, straddled-line reassembly that survives replays, and
@@ -76,8 +84,9 @@ command.
   mixed small messages is not filled.
 - An uncorrectable replay-buffer error cannot be provoked from the ports, so only the replay unit's own testbench
   covers it.
-- The AXI4 bridge, the stream unit, the tag checker, the tag cache and the fault ring are not built. Their ports are
-  present and held idle, and their message kinds are rejected as encoding errors.
+- The tag checker, the tag cache and the fault ring are not built. Their ports are present and held idle.
+- The AXI bridge's burst-table lookup (64 ID compares, a priority pick and the run arithmetic in one cycle) has not
+  been through synthesis timing and is likely to miss the clock.
 - Low-power entry and exit are not built. Lane degrade is only the x8 framing, which no top-level test runs.
 - A second Murphi model, run outside the project, found that a SEQ_SYNC held on the sideband for longer than about
   192 acknowledged flits (about 400 cycles at x16), while only one die retrains, can fall back inside the sender's
