@@ -130,7 +130,10 @@ module qd_strm
   always_comb begin
     st_pk_valid = txq_out_valid;
     for (int unsigned lane = 0; lane < 2; lane++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The cut flag is used on the receive side only
       qd_st_beat_t    beat;
+      /* verilator lint_on UNUSEDSIGNAL */
       qd_hslot_sdat_t slot;
 
       beat = qd_st_beat_t'(txq_out_data[lane]);
