@@ -74,12 +74,13 @@ module qd_axib_chk
 
   // Outputs held until taken
   `QD_AXIB_HOLD(a_s_b, s_axi_bvalid, s_axi_bready, {s_axi_bid, s_axi_bresp})
-  `QD_AXIB_HOLD(a_s_r, s_axi_rvalid, s_axi_rready, {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast})
-  `QD_AXIB_HOLD(a_m_aw, m_axi_awvalid, m_axi_awready, {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize,
-                                                       m_axi_awburst})
+  `QD_AXIB_HOLD(a_s_r, s_axi_rvalid, s_axi_rready, {
+                s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast})
+  `QD_AXIB_HOLD(a_m_aw, m_axi_awvalid, m_axi_awready, {m_axi_awid, m_axi_awaddr, m_axi_awlen,
+                                                       m_axi_awsize, m_axi_awburst})
   `QD_AXIB_HOLD(a_m_w, m_axi_wvalid, m_axi_wready, {m_axi_wdata, m_axi_wstrb, m_axi_wlast})
-  `QD_AXIB_HOLD(a_m_ar, m_axi_arvalid, m_axi_arready, {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize,
-                                                       m_axi_arburst})
+  `QD_AXIB_HOLD(a_m_ar, m_axi_arvalid, m_axi_arready, {m_axi_arid, m_axi_araddr, m_axi_arlen,
+                                                       m_axi_arsize, m_axi_arburst})
 
   // Every manager transaction is one aligned line
   a_m_ar_shape :

@@ -4,19 +4,19 @@ module qd_axib_tab_chk
   import qd_pkg::*;
   import qd_axib_pkg::*;
 (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic [BURSTS-1:0]                        ent_valid_q,
-    input logic [BURSTS-1:0][   AXI_ID_W-1:0]       ent_id_q,
-    input logic [BURSTS-1:0][BURST_IDX_W-1:0]       ent_wait_q,
-    input logic [  OPEN_W-1:0]                      open_q
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic [BURSTS-1:0]                  ent_valid_q,
+    input logic [BURSTS-1:0][   AXI_ID_W-1:0] ent_id_q,
+    input logic [BURSTS-1:0][BURST_IDX_W-1:0] ent_wait_q,
+    input logic [OPEN_W-1:0]                  open_q
 );
 
-  logic [AXI_IDS-1:0] head_seen;
-  logic               head_twice;
-  logic [ OPEN_W-1:0] valid_count;
+  logic [AXI_IDS-1:0]             head_seen;
+  logic                           head_twice;
+  logic [ OPEN_W-1:0]             valid_count;
   logic [AXI_IDS-1:0][OPEN_W-1:0] id_count;
-  logic               wait_bad;
+  logic                           wait_bad;
 
   // Count heads and entries per ID
   always_comb begin

@@ -27,7 +27,9 @@ module qd_strm_chk
   // Output held until taken
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n) st_out_valid && !st_out_ready |=>
-      st_out_valid && $stable({st_out_data, st_out_last, st_out_bytes}));
+      st_out_valid && $stable(
+      {st_out_data, st_out_last, st_out_bytes}
+  ));
 
   // Counts: 64 inside a packet, 1 to 64 on a last beat, 0 only on the abort beat
   a_count_inner :

@@ -101,69 +101,69 @@ module qd_axib
   localparam int unsigned A_RSP = 1;
   localparam int unsigned A_DAT = 2;
 
-  logic                                   closed_q;
-  logic                                   unused_wlast;
-  logic                                   rd_idle;
-  logic                                   wr_idle;
+  logic                                         closed_q;
+  logic                                         unused_wlast;
+  logic                                         rd_idle;
+  logic                                         wr_idle;
 
   // Subordinate to the request queue
-  logic                                   rd_txq_valid;
-  logic         [AXI_ID_W-1:0]            rd_txq_id;
-  logic         [ LADDR_W-1:0]            rd_txq_laddr;
-  logic                                   wr_txq_valid;
-  logic         [AXI_ID_W-1:0]            wr_txq_id;
-  logic         [ LADDR_W-1:0]            wr_txq_laddr;
-  logic         [  MASK_W-1:0]            wr_txq_mask;
-  logic         [  LINE_W-1:0]            wr_txq_data;
-  qd_ax_lreq_t                            rd_lreq;
-  qd_ax_lreq_t                            wr_lreq;
-  logic         [         1:0]            txq_req_in_valid;
-  logic         [         1:0][LREQ_W-1:0] txq_req_in_data;
-  logic                                   txq_req_ready;
-  logic         [         1:0]            txq_req_out_valid;
-  logic         [         1:0][LREQ_W-1:0] txq_req_out_data;
+  logic                                         rd_txq_valid;
+  logic        [     AXI_ID_W-1:0]              rd_txq_id;
+  logic        [      LADDR_W-1:0]              rd_txq_laddr;
+  logic                                         wr_txq_valid;
+  logic        [     AXI_ID_W-1:0]              wr_txq_id;
+  logic        [      LADDR_W-1:0]              wr_txq_laddr;
+  logic        [       MASK_W-1:0]              wr_txq_mask;
+  logic        [       LINE_W-1:0]              wr_txq_data;
+  qd_ax_lreq_t                                  rd_lreq;
+  qd_ax_lreq_t                                  wr_lreq;
+  logic        [              1:0]              txq_req_in_valid;
+  logic        [              1:0][ LREQ_W-1:0] txq_req_in_data;
+  logic                                         txq_req_ready;
+  logic        [              1:0]              txq_req_out_valid;
+  logic        [              1:0][ LREQ_W-1:0] txq_req_out_data;
 
   // Manager to the response queues
-  logic                                   mgr_txq_rsp_valid;
-  qd_ax_rsp_t                             mgr_txq_rsp;
-  logic                                   txq_rsp_ready;
-  logic         [         1:0]            txq_rsp_out_valid;
-  logic         [         1:0][ RSP_W-1:0] txq_rsp_out_data;
-  logic         [         1:0]            mgr_txq_dat_valid;
-  qd_ax_dat_t   [         1:0]            mgr_txq_dat;
-  logic                                   txq_dat_ready;
-  logic         [TX_LINE_CNT_W-1:0]       txq_dat_count;
-  logic         [         1:0]            txq_dat_out_valid;
-  logic         [         1:0][ DAT_W-1:0] txq_dat_out_data;
+  logic                                         mgr_txq_rsp_valid;
+  qd_ax_rsp_t                                   mgr_txq_rsp;
+  logic                                         txq_rsp_ready;
+  logic        [              1:0]              txq_rsp_out_valid;
+  logic        [              1:0][  RSP_W-1:0] txq_rsp_out_data;
+  logic        [              1:0]              mgr_txq_dat_valid;
+  qd_ax_dat_t  [              1:0]              mgr_txq_dat;
+  logic                                         txq_dat_ready;
+  logic        [TX_LINE_CNT_W-1:0]              txq_dat_count;
+  logic        [              1:0]              txq_dat_out_valid;
+  logic        [              1:0][  DAT_W-1:0] txq_dat_out_data;
 
   // Receive queues. Each is read one entry a cycle, so lane 1 of its head is not used.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [         1:0]            rxq_req_in_valid;
-  logic         [         1:0][RXREQ_W-1:0] rxq_req_in_data;
-  logic         [         1:0]            rxq_req_out_valid;
-  logic         [         1:0][RXREQ_W-1:0] rxq_req_out_data;
-  logic                                   rxq_req_pop;
-  logic         [RX_FREE_W-1:0]           rxq_req_free;
-  logic                                   rxq_req_overflow;
-  logic         [         1:0]            rxq_wd_in_valid;
-  logic         [         1:0][LINE_W-1:0] rxq_wd_in_data;
-  logic         [         1:0]            rxq_wd_out_valid;
-  logic         [         1:0][LINE_W-1:0] rxq_wd_out_data;
-  logic                                   rxq_wd_pop;
-  logic         [RX_FREE_W-1:0]           rxq_wd_free;
-  logic                                   rxq_wd_overflow;
-  logic         [         1:0][ RSP_W-1:0] rxq_rsp_in_data;
-  logic         [         1:0]            rxq_rsp_out_valid;
-  logic         [         1:0][ RSP_W-1:0] rxq_rsp_out_data;
-  logic                                   rxq_rsp_pop;
-  logic         [RX_FREE_W-1:0]           rxq_rsp_free;
-  logic                                   rxq_rsp_overflow;
-  logic         [         1:0][ DAT_W-1:0] rxq_dat_in_data;
-  logic         [         1:0]            rxq_dat_out_valid;
-  logic         [         1:0][ DAT_W-1:0] rxq_dat_out_data;
-  logic                                   rxq_dat_pop;
-  logic         [RX_FREE_W-1:0]           rxq_dat_free;
-  logic                                   rxq_dat_overflow;
+  logic        [              1:0]              rxq_req_in_valid;
+  logic        [              1:0][RXREQ_W-1:0] rxq_req_in_data;
+  logic        [              1:0]              rxq_req_out_valid;
+  logic        [              1:0][RXREQ_W-1:0] rxq_req_out_data;
+  logic                                         rxq_req_pop;
+  logic        [    RX_FREE_W-1:0]              rxq_req_free;
+  logic                                         rxq_req_overflow;
+  logic        [              1:0]              rxq_wd_in_valid;
+  logic        [              1:0][ LINE_W-1:0] rxq_wd_in_data;
+  logic        [              1:0]              rxq_wd_out_valid;
+  logic        [              1:0][ LINE_W-1:0] rxq_wd_out_data;
+  logic                                         rxq_wd_pop;
+  logic        [    RX_FREE_W-1:0]              rxq_wd_free;
+  logic                                         rxq_wd_overflow;
+  logic        [              1:0][  RSP_W-1:0] rxq_rsp_in_data;
+  logic        [              1:0]              rxq_rsp_out_valid;
+  logic        [              1:0][  RSP_W-1:0] rxq_rsp_out_data;
+  logic                                         rxq_rsp_pop;
+  logic        [    RX_FREE_W-1:0]              rxq_rsp_free;
+  logic                                         rxq_rsp_overflow;
+  logic        [              1:0][  DAT_W-1:0] rxq_dat_in_data;
+  logic        [              1:0]              rxq_dat_out_valid;
+  logic        [              1:0][  DAT_W-1:0] rxq_dat_out_data;
+  logic                                         rxq_dat_pop;
+  logic        [    RX_FREE_W-1:0]              rxq_dat_free;
+  logic                                         rxq_dat_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Count W beats by AWLEN

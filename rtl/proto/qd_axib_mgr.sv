@@ -39,20 +39,20 @@ module qd_axib_mgr
     input  logic                  m_axi_rlast,
 
     // Line requests and write lines from the link
-    input  logic                 rxq_mgr_req_valid,
-    input  qd_ax_rxreq_t         rxq_mgr_req,
-    output logic                 mgr_rxq_req_pop,
-    input  logic                 rxq_mgr_wd_valid,
-    input  logic  [LINE_W-1:0]   rxq_mgr_wd_data,
-    output logic                 mgr_rxq_wd_pop,
+    input  logic                      rxq_mgr_req_valid,
+    input  qd_ax_rxreq_t              rxq_mgr_req,
+    output logic                      mgr_rxq_req_pop,
+    input  logic                      rxq_mgr_wd_valid,
+    input  logic         [LINE_W-1:0] rxq_mgr_wd_data,
+    output logic                      mgr_rxq_wd_pop,
 
     // Responses toward the link
-    output logic                                mgr_txq_rsp_valid,
-    output qd_ax_rsp_t                          mgr_txq_rsp,
-    input  logic                                txq_mgr_rsp_ready,
-    output logic       [                   1:0] mgr_txq_dat_valid,
-    output qd_ax_dat_t [                   1:0] mgr_txq_dat,
-    input  logic                                txq_mgr_dat_ready,
+    output logic                                     mgr_txq_rsp_valid,
+    output qd_ax_rsp_t                               mgr_txq_rsp,
+    input  logic                                     txq_mgr_rsp_ready,
+    output logic       [                        1:0] mgr_txq_dat_valid,
+    output qd_ax_dat_t [                        1:0] mgr_txq_dat,
+    input  logic                                     txq_mgr_dat_ready,
     input  logic       [$clog2(TX_LINE_DEPTH+1)-1:0] txq_mgr_dat_count,
 
     // Link reset
@@ -65,47 +65,47 @@ module qd_axib_mgr
   localparam logic [MGR_CNT_W-1:0] MGR_LIMIT = MGR_CNT_W'(MGR_MAX - 1);
 
   // Drain after a link reset
-  logic                             drain_q;
-  logic [MGR_CNT_W-1:0]             rd_out_q;
-  logic [MGR_CNT_W-1:0]             wr_out_q;
+  logic                                   drain_q;
+  logic       [MGR_CNT_W-1:0]             rd_out_q;
+  logic       [MGR_CNT_W-1:0]             wr_out_q;
 
   // Issue registers
-  logic                             issue_rd;
-  logic                             issue_wr;
-  logic                             ar_free;
-  logic                             aw_free;
-  logic                             w_free;
-  logic                             ar_valid_q;
-  logic [ AXI_ID_W-1:0]             ar_id_q;
-  logic [  LADDR_W-1:0]             ar_laddr_q;
-  logic                             aw_valid_q;
-  logic [ AXI_ID_W-1:0]             aw_id_q;
-  logic [  LADDR_W-1:0]             aw_laddr_q;
-  logic                             w_valid_q;
-  logic                             w_beat_q;
-  logic [   LINE_W-1:0]             w_data_q;
-  logic [   MASK_W-1:0]             w_mask_q;
-  logic                             w_take;
+  logic                                   issue_rd;
+  logic                                   issue_wr;
+  logic                                   ar_free;
+  logic                                   aw_free;
+  logic                                   w_free;
+  logic                                   ar_valid_q;
+  logic       [ AXI_ID_W-1:0]             ar_id_q;
+  logic       [  LADDR_W-1:0]             ar_laddr_q;
+  logic                                   aw_valid_q;
+  logic       [ AXI_ID_W-1:0]             aw_id_q;
+  logic       [  LADDR_W-1:0]             aw_laddr_q;
+  logic                                   w_valid_q;
+  logic                                   w_beat_q;
+  logic       [   LINE_W-1:0]             w_data_q;
+  logic       [   MASK_W-1:0]             w_mask_q;
+  logic                                   w_take;
 
   // Read return
-  logic                             r_take;
-  logic                             r_first;
-  logic                             r_direct;
-  logic                             b_take;
-  logic                             first_valid_q;
-  logic [ AXI_ID_W-1:0]             first_id_q;
-  logic [   BEAT_W-1:0]             first_data_q;
-  logic [   RESP_W-1:0]             first_resp_q;
-  logic [ AXI_IDS-1:0][RESP_W-1:0]  id_resp_q;
-  logic                             late_valid_q;
-  logic [ AXI_ID_W-1:0]             late_id_q;
-  logic [   BEAT_W-1:0]             late_data_q;
-  logic [   RESP_W-1:0]             late_resp_q;
-  logic [   BEAT_W-1:0]             ram_rdata;
-  qd_ax_dat_t                       late_dat;
-  qd_ax_dat_t                       direct_dat;
-  logic                             late_push;
-  logic                             direct_push;
+  logic                                   r_take;
+  logic                                   r_first;
+  logic                                   r_direct;
+  logic                                   b_take;
+  logic                                   first_valid_q;
+  logic       [ AXI_ID_W-1:0]             first_id_q;
+  logic       [   BEAT_W-1:0]             first_data_q;
+  logic       [   RESP_W-1:0]             first_resp_q;
+  logic       [  AXI_IDS-1:0][RESP_W-1:0] id_resp_q;
+  logic                                   late_valid_q;
+  logic       [ AXI_ID_W-1:0]             late_id_q;
+  logic       [   BEAT_W-1:0]             late_data_q;
+  logic       [   RESP_W-1:0]             late_resp_q;
+  logic       [   BEAT_W-1:0]             ram_rdata;
+  qd_ax_dat_t                             late_dat;
+  qd_ax_dat_t                             direct_dat;
+  logic                                   late_push;
+  logic                                   direct_push;
 
   // Issue the queue head when its channel is free
   assign ar_free = !ar_valid_q || m_axi_arready;
@@ -224,10 +224,10 @@ module qd_axib_mgr
 
   always_ff @(posedge clk) begin
     if (r_first) begin
-      first_id_q              <= m_axi_rid;
-      first_data_q            <= m_axi_rdata;
-      first_resp_q            <= m_axi_rresp;
-      id_resp_q[m_axi_rid]    <= m_axi_rresp;
+      first_id_q           <= m_axi_rid;
+      first_data_q         <= m_axi_rdata;
+      first_resp_q         <= m_axi_rresp;
+      id_resp_q[m_axi_rid] <= m_axi_rresp;
     end
     if (r_take && m_axi_rlast && !r_direct) begin
       late_id_q   <= m_axi_rid;

@@ -120,10 +120,10 @@ package qd_axib_pkg;
 
   // Walk state at the first beat
   function automatic qd_walk_t walk_start(qd_ax_t ax);
-    walk_start.addr = ax.addr[PAGE_W-1:0];
-    walk_start.size = ax.size;
+    walk_start.addr  = ax.addr[PAGE_W-1:0];
+    walk_start.size  = ax.size;
     walk_start.burst = ax.burst;
-    walk_start.wrap = '0;
+    walk_start.wrap  = '0;
     if (ax.burst == BURST_WRAP) begin
       walk_start.wrap = PAGE_W'(((13'(ax.len) + 13'd1) << ax.size) - 13'd1);
     end
@@ -146,12 +146,12 @@ package qd_axib_pkg;
 
   // Beats up to the end of the current line
   function automatic qd_run_t walk_run(qd_walk_t walk);
-    logic [PAGE_W-1:0] aligned;
-    logic [       6:0] to_end;
+    logic [ PAGE_W-1:0] aligned;
+    logic [        6:0] to_end;
     logic [BEATS_W-1:0] beats;
 
     aligned = walk.addr & ~size_mask(walk.size);
-    to_end = (7'd64 - {1'b0, aligned[5:0]}) >> walk.size;
+    to_end  = (7'd64 - {1'b0, aligned[5:0]}) >> walk.size;
     if (walk.burst == BURST_FIXED) begin
       beats = BEATS_W'(1);
     end else if (walk.burst == BURST_WRAP && walk.wrap < PAGE_W'(LINE_BYTES)) begin

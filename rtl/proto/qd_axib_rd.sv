@@ -50,60 +50,60 @@ module qd_axib_rd
   endfunction
 
   // AR intake
-  qd_ax_t                                    ar_cmd;
-  logic                                      ar_take;
-  logic                                      ar_bad;
-  qd_walk_t                                  ar_walk;
+  qd_ax_t                                      ar_cmd;
+  logic                                        ar_take;
+  logic                                        ar_bad;
+  qd_walk_t                                    ar_walk;
   /* verilator lint_off UNUSEDSIGNAL */
   // The splitter needs only the end and the next state of a run
-  qd_run_t                                   ar_run;
-  qd_run_t                                   split_run;
+  qd_run_t                                     ar_run;
+  qd_run_t                                     split_run;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Splitter
-  logic                                      split_busy_q;
-  qd_walk_t                                  split_walk_q;
-  logic     [    HI_W-1:0]                   split_hi_q;
-  logic     [AXI_ID_W-1:0]                   split_id_q;
-  logic                                      split_send;
+  logic                                        split_busy_q;
+  qd_walk_t                                    split_walk_q;
+  logic     [       HI_W-1:0]                  split_hi_q;
+  logic     [   AXI_ID_W-1:0]                  split_id_q;
+  logic                                        split_send;
 
   // Burst table
-  logic     [  BURSTS-1:0]                   ent_valid_q;
-  logic     [  BURSTS-1:0][    AXI_ID_W-1:0] ent_id_q;
-  logic     [  BURSTS-1:0][ BURST_IDX_W-1:0] ent_wait_q;
-  logic     [  BURSTS-1:0]                   ent_bad_q;
-  qd_walk_t [  BURSTS-1:0]                   ent_walk_q;
-  logic     [    OPEN_W-1:0]                 open_q;
-  logic     [BURST_IDX_W-1:0]                alloc_idx;
-  logic     [BURST_IDX_W-1:0]                alloc_wait;
+  logic     [     BURSTS-1:0]                  ent_valid_q;
+  logic     [     BURSTS-1:0][   AXI_ID_W-1:0] ent_id_q;
+  logic     [     BURSTS-1:0][BURST_IDX_W-1:0] ent_wait_q;
+  logic     [     BURSTS-1:0]                  ent_bad_q;
+  qd_walk_t [     BURSTS-1:0]                  ent_walk_q;
+  logic     [     OPEN_W-1:0]                  open_q;
+  logic     [BURST_IDX_W-1:0]                  alloc_idx;
+  logic     [BURST_IDX_W-1:0]                  alloc_wait;
 
   // Run selection
-  logic     [  BURSTS-1:0]                   ent_head;
-  logic     [  BURSTS-1:0]                   bad_head;
-  logic     [  BURSTS-1:0]                   line_head;
-  logic                                      bad_any;
-  logic                                      line_found;
-  logic                                      drain_any;
-  logic                                      sel_valid;
-  logic                                      sel_err;
-  logic     [BURST_IDX_W-1:0]                sel_idx;
-  qd_walk_t                                  sel_walk;
-  qd_run_t                                   sel_run;
-  logic                                      run_load;
-  logic                                      run_free;
-  logic                                      free_any;
-  logic     [    AXI_ID_W-1:0]               free_id;
+  logic     [     BURSTS-1:0]                  ent_head;
+  logic     [     BURSTS-1:0]                  bad_head;
+  logic     [     BURSTS-1:0]                  line_head;
+  logic                                        bad_any;
+  logic                                        line_found;
+  logic                                        drain_any;
+  logic                                        sel_valid;
+  logic                                        sel_err;
+  logic     [BURST_IDX_W-1:0]                  sel_idx;
+  qd_walk_t                                    sel_walk;
+  qd_run_t                                     sel_run;
+  logic                                        run_load;
+  logic                                        run_free;
+  logic                                        free_any;
+  logic     [   AXI_ID_W-1:0]                  free_id;
 
   // Run register
-  logic                                      run_valid_q;
-  logic     [    AXI_ID_W-1:0]               run_id_q;
-  logic     [      RESP_W-1:0]               run_resp_q;
-  logic                                      run_last_q;
-  logic     [     BEATS_W-1:0]               run_count_q;
-  qd_walk_t                                  run_walk_q;
-  logic     [      LINE_W-1:0]               run_data_q;
-  logic                                      beat_take;
-  logic                                      run_done;
+  logic                                        run_valid_q;
+  logic     [   AXI_ID_W-1:0]                  run_id_q;
+  logic     [     RESP_W-1:0]                  run_resp_q;
+  logic                                        run_last_q;
+  logic     [    BEATS_W-1:0]                  run_count_q;
+  qd_walk_t                                    run_walk_q;
+  logic     [     LINE_W-1:0]                  run_data_q;
+  logic                                        beat_take;
+  logic                                        run_done;
 
   // Take AR while the splitter is free and the table has room
   assign ar_cmd.id = s_axi_arid;

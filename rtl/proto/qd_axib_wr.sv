@@ -64,63 +64,63 @@ module qd_axib_wr
   endfunction
 
   // AW intake
-  qd_ax_t                                    aw_cmd;
-  logic                                      aw_take;
-  logic                                      awq_ready;
-  qd_awq_t                                   awq_in;
-  logic                                      awq_valid;
-  logic     [       AWQ_W-1:0]               awq_raw;
-  qd_awq_t                                   awq_head;
-  logic                                      awq_pop;
+  qd_ax_t                                        aw_cmd;
+  logic                                          aw_take;
+  logic                                          awq_ready;
+  qd_awq_t                                       awq_in;
+  logic                                          awq_valid;
+  logic       [      AWQ_W-1:0]                  awq_raw;
+  qd_awq_t                                       awq_head;
+  logic                                          awq_pop;
 
   // Walker
-  logic                                      walk_active_q;
-  qd_walk_t                                  walk_q;
-  logic     [        HI_W-1:0]               walk_hi_q;
-  logic     [    AXI_ID_W-1:0]               walk_id_q;
-  logic     [ BURST_IDX_W-1:0]               walk_idx_q;
-  logic                                      walk_bad_q;
-  logic     [      MASK_W-1:0]               walk_mask_q;
-  logic     [      LINE_W-1:0]               walk_data_q;
-  logic                                      beat_take;
-  logic                                      beat_ends;
-  logic                                      beat_last;
-  logic                                      line_send;
-  logic     [       LANES-1:0]               beat_strb;
-  logic     [      MASK_W-1:0]               merge_mask;
-  logic     [      LINE_W-1:0]               merge_data;
+  logic                                          walk_active_q;
+  qd_walk_t                                      walk_q;
+  logic       [       HI_W-1:0]                  walk_hi_q;
+  logic       [   AXI_ID_W-1:0]                  walk_id_q;
+  logic       [BURST_IDX_W-1:0]                  walk_idx_q;
+  logic                                          walk_bad_q;
+  logic       [     MASK_W-1:0]                  walk_mask_q;
+  logic       [     LINE_W-1:0]                  walk_data_q;
+  logic                                          beat_take;
+  logic                                          beat_ends;
+  logic                                          beat_last;
+  logic                                          line_send;
+  logic       [      LANES-1:0]                  beat_strb;
+  logic       [     MASK_W-1:0]                  merge_mask;
+  logic       [     LINE_W-1:0]                  merge_data;
 
   // Burst table
-  logic     [      BURSTS-1:0]               ent_valid_q;
-  logic     [      BURSTS-1:0][AXI_ID_W-1:0] ent_id_q;
-  logic     [      BURSTS-1:0][BURST_IDX_W-1:0] ent_wait_q;
-  logic     [      BURSTS-1:0]               ent_bad_q;
-  logic     [      BURSTS-1:0]               ent_all_q;
-  logic     [      BURSTS-1:0][ BEATS_W-1:0] ent_sent_q;
-  logic     [      BURSTS-1:0][ BEATS_W-1:0] ent_done_q;
-  logic     [      BURSTS-1:0][  RESP_W-1:0] ent_resp_q;
-  logic     [      OPEN_W-1:0]               open_q;
-  logic     [ BURST_IDX_W-1:0]               alloc_idx;
-  logic     [ BURST_IDX_W-1:0]               alloc_wait;
+  logic       [     BURSTS-1:0]                  ent_valid_q;
+  logic       [     BURSTS-1:0][   AXI_ID_W-1:0] ent_id_q;
+  logic       [     BURSTS-1:0][BURST_IDX_W-1:0] ent_wait_q;
+  logic       [     BURSTS-1:0]                  ent_bad_q;
+  logic       [     BURSTS-1:0]                  ent_all_q;
+  logic       [     BURSTS-1:0][    BEATS_W-1:0] ent_sent_q;
+  logic       [     BURSTS-1:0][    BEATS_W-1:0] ent_done_q;
+  logic       [     BURSTS-1:0][     RESP_W-1:0] ent_resp_q;
+  logic       [     OPEN_W-1:0]                  open_q;
+  logic       [BURST_IDX_W-1:0]                  alloc_idx;
+  logic       [BURST_IDX_W-1:0]                  alloc_wait;
 
   // Responses
-  logic     [      BURSTS-1:0]               ent_head;
-  logic     [      BURSTS-1:0]               bad_head;
-  logic     [      BURSTS-1:0]               drain_head;
-  logic     [      BURSTS-1:0]               rsp_head;
-  logic                                      bq_ready;
-  logic                                      bq_push;
-  qd_ax_rsp_t                                bq_in;
-  logic     [         B_W-1:0]               bq_raw;
-  qd_ax_rsp_t                                bq_head;
-  logic                                      act_bad;
-  logic                                      act_rsp;
-  logic                                      act_drain;
-  logic     [ BURST_IDX_W-1:0]               act_idx;
-  logic                                      rsp_found;
-  logic                                      rsp_complete;
-  logic     [      RESP_W-1:0]               rsp_resp;
-  logic                                      ent_free;
+  logic       [     BURSTS-1:0]                  ent_head;
+  logic       [     BURSTS-1:0]                  bad_head;
+  logic       [     BURSTS-1:0]                  drain_head;
+  logic       [     BURSTS-1:0]                  rsp_head;
+  logic                                          bq_ready;
+  logic                                          bq_push;
+  qd_ax_rsp_t                                    bq_in;
+  logic       [        B_W-1:0]                  bq_raw;
+  qd_ax_rsp_t                                    bq_head;
+  logic                                          act_bad;
+  logic                                          act_rsp;
+  logic                                          act_drain;
+  logic       [BURST_IDX_W-1:0]                  act_idx;
+  logic                                          rsp_found;
+  logic                                          rsp_complete;
+  logic       [     RESP_W-1:0]                  rsp_resp;
+  logic                                          ent_free;
 
   // Take AW while the table and the AW queue have room
   assign aw_cmd.id = s_axi_awid;
@@ -249,7 +249,7 @@ module qd_axib_wr
       act_idx = first_set(rsp_head);
     end else if (ax_closed && rxq_wr_empty && (|drain_head)) begin
       act_drain = bq_ready;
-      act_idx = first_set(drain_head);
+      act_idx   = first_set(drain_head);
     end
   end
 

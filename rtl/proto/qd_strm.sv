@@ -56,31 +56,31 @@ module qd_strm
   localparam int unsigned BEAT_W = $bits(qd_st_beat_t);
 
   // Input
-  logic                            in_take;
-  logic                            in_mid_q;
-  logic                            in_drop_q;
-  qd_st_beat_t                     in_beat;
-  logic        [            1:0]   txq_out_valid;
-  logic        [            1:0][BEAT_W-1:0] txq_out_data;
+  logic                                 in_take;
+  logic                                 in_mid_q;
+  logic                                 in_drop_q;
+  qd_st_beat_t                          in_beat;
+  logic        [       1:0]             txq_out_valid;
+  logic        [       1:0][BEAT_W-1:0] txq_out_data;
 
   // Output
-  qd_st_beat_t [            1:0]   rx_beat;
-  logic        [            1:0][BEAT_W-1:0] rxq_in_data;
+  qd_st_beat_t [       1:0]             rx_beat;
+  logic        [       1:0][BEAT_W-1:0] rxq_in_data;
   /* verilator lint_off UNUSEDSIGNAL */
   // The output takes one beat a cycle, so lane 1 of the queue head is not used
-  logic        [            1:0]   rxq_out_valid;
-  logic        [            1:0][BEAT_W-1:0] rxq_out_data;
+  logic        [       1:0]             rxq_out_valid;
+  logic        [       1:0][BEAT_W-1:0] rxq_out_data;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                            rxq_pop;
-  logic        [     FREE_W-1:0]   rxq_free;
-  qd_st_beat_t                     out_beat;
-  logic                            tail_open_q;
-  logic                            tail_open_d;
-  logic                            cut_pending_q;
-  logic                            cut_done_q;
-  logic                            rxq_empty;
-  logic                            abort_now;
-  logic                            abort_take;
+  logic                                 rxq_pop;
+  logic        [FREE_W-1:0]             rxq_free;
+  qd_st_beat_t                          out_beat;
+  logic                                 tail_open_q;
+  logic                                 tail_open_d;
+  logic                                 cut_pending_q;
+  logic                                 cut_done_q;
+  logic                                 rxq_empty;
+  logic                                 abort_now;
+  logic                                 abort_take;
 
   // Take a beat, and give non-last beats and bad counts a full count
   assign in_take = st_in_valid && st_in_ready;

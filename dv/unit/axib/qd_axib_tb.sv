@@ -84,28 +84,28 @@ module qd_axib_tb
   localparam int unsigned CREDITS = 128;
   localparam int unsigned CRD_CNT_W = 9;
 
-  logic      [A_SRCS-1:0][1:0] ax_pk_valid;
-  qd_txmsg_t [A_SRCS-1:0][1:0] ax_pk_msg;
-  logic      [A_SRCS-1:0][1:0] pk_ax_pop;
-  logic      [ POOLS-1:0][1:0] up_rx_valid;
-  qd_rxent_t [ POOLS-1:0][1:0] up_rx_ent;
-  logic      [ POOLS-1:0][1:0] ax_crd_free;
-  logic      [ POOLS-1:0][CRD_W-1:0] ax_crd_avail;
+  logic      [    A_SRCS-1:0][          1:0] ax_pk_valid;
+  qd_txmsg_t [    A_SRCS-1:0][          1:0] ax_pk_msg;
+  logic      [    A_SRCS-1:0][          1:0] pk_ax_pop;
+  logic      [     POOLS-1:0][          1:0] up_rx_valid;
+  qd_rxent_t [     POOLS-1:0][          1:0] up_rx_ent;
+  logic      [     POOLS-1:0][          1:0] ax_crd_free;
+  logic      [     POOLS-1:0][    CRD_W-1:0] ax_crd_avail;
 
   // Credits of A_REQ, A_WD, A_RSP and A_DAT
   logic      [LINK_POOLS-1:0][CRD_CNT_W-1:0] credit_q;
-  logic                        reinit_q;
+  logic                                      reinit_q;
 
   // Delay line of the three sources
-  logic      [A_SRCS-1:0][DELAY-1:0] line_valid_q;
-  qd_txmsg_t [A_SRCS-1:0][DELAY-1:0] line_msg_q;
-  logic                              wd_hold_q;
-  qd_txmsg_t                         wd_msg_q;
-  logic      [31:0]                  lfsr_q;
-  logic      [A_SRCS-1:0]            send;
-  logic      [LINK_POOLS-1:0]        debit;
-  logic                              wd_late;
-  logic                              new_line;
+  logic      [    A_SRCS-1:0][    DELAY-1:0] line_valid_q;
+  qd_txmsg_t [    A_SRCS-1:0][    DELAY-1:0] line_msg_q;
+  logic                                      wd_hold_q;
+  qd_txmsg_t                                 wd_msg_q;
+  logic      [          31:0]                lfsr_q;
+  logic      [    A_SRCS-1:0]                send;
+  logic      [LINK_POOLS-1:0]                debit;
+  logic                                      wd_late;
+  logic                                      new_line;
 
   qd_axib u_axib (
       .clk              (clk),
@@ -203,7 +203,7 @@ module qd_axib_tb
   end
 
   // Deliver after the delay; a write line may come one cycle after its request
-  assign wd_late = (lfsr_q[31:24] < link_wd_late_chance);
+  assign wd_late  = (lfsr_q[31:24] < link_wd_late_chance);
   assign new_line = line_valid_q[0][DELAY-1] && line_msg_q[0][DELAY-1].line;
 
   always_comb begin
@@ -249,7 +249,7 @@ module qd_axib_tb
         line_valid_q[src] <= link_reset ? '0 : {line_valid_q[src][DELAY-2:0], send[src]};
       end
       wd_hold_q <= !link_reset && new_line && (wd_hold_q || wd_late);
-      reinit_q <= link_reset;
+      reinit_q  <= link_reset;
       for (int unsigned pool = 0; pool < LINK_POOLS; pool++) begin
         if (reinit_q) begin
           credit_q[pool] <= ax_crd_avail[POOL_A_REQ+pool];

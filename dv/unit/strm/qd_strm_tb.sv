@@ -24,19 +24,19 @@ module qd_strm_tb
   localparam int unsigned DELAY = 10;
   localparam int unsigned CREDITS = 256;
 
-  logic      [      1:0]            st_pk_valid;
-  qd_txmsg_t [      1:0]            st_pk_msg;
-  logic      [      1:0]            pk_st_pop;
-  logic      [      1:0]            up_st_valid;
-  qd_rxent_t [      1:0]            up_st_ent;
-  logic      [      1:0]            st_crd_free;
-  logic      [CRD_W-1:0]            st_crd_avail;
-  logic      [CRD_W-1:0]            credit_q;
-  logic                             reinit_q;
-  logic      [  DELAY-1:0]          line_valid_q;
-  qd_txmsg_t [  DELAY-1:0]          line_msg_q;
-  logic      [     15:0]            lfsr_q;
-  logic                             send;
+  logic      [      1:0] st_pk_valid;
+  qd_txmsg_t [      1:0] st_pk_msg;
+  logic      [      1:0] pk_st_pop;
+  logic      [      1:0] up_st_valid;
+  qd_rxent_t [      1:0] up_st_ent;
+  logic      [      1:0] st_crd_free;
+  logic      [CRD_W-1:0] st_crd_avail;
+  logic      [CRD_W-1:0] credit_q;
+  logic                  reinit_q;
+  logic      [DELAY-1:0] line_valid_q;
+  qd_txmsg_t [DELAY-1:0] line_msg_q;
+  logic      [     15:0] lfsr_q;
+  logic                  send;
 
   qd_strm u_strm (
       .clk              (clk),
