@@ -496,9 +496,9 @@ Ordering
 
    * - Limit
      - Value
-   * - Read bursts taken at ``s_axi`` and not yet fully answered
+   * - Open read bursts at ``s_axi``, from the AR handshake until the R beats of the burst's last line start
      - 64 (AR waits while 64 are open)
-   * - Write bursts taken at ``s_axi`` and not yet answered
+   * - Open write bursts at ``s_axi``, from the AW handshake until the B is queued
      - 64 (AW waits while 64 are open)
    * - Read transactions outstanding at ``m_axi``
      - 256
