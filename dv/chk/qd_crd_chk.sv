@@ -32,8 +32,8 @@ module qd_crd_chk
   int unsigned failures = 0;
 
   // Peer's pool sizes, as in the table of advertised receive entries
-  localparam int HOST_SIZES[POOLS] = '{0, 0, 64, 256, 256, 0, 0, 0, 0, 0};
-  localparam int HOME_SIZES[POOLS] = '{256, 256, 0, 64, 64, 0, 0, 0, 0, 0};
+  localparam int HOST_SIZES[POOLS] = '{0, 0, 64, 256, 256, 128, 128, 128, 128, 256};
+  localparam int HOME_SIZES[POOLS] = '{256, 256, 0, 64, 64, 128, 128, 128, 128, 256};
 
   // Independent count of spendable credits and returns owed
   int               credit_ghost[POOLS];
