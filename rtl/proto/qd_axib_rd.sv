@@ -40,6 +40,10 @@ module qd_axib_rd
     output logic rd_idle
 );
 
+  function automatic logic [BURSTS-1:0] lowest_set(logic [BURSTS-1:0] bits);
+    lowest_set = bits & (~bits + BURSTS'(1));
+  endfunction
+
   function automatic logic [BURST_IDX_W-1:0] first_set(logic [BURSTS-1:0] bits);
     first_set = '0;
     for (int i = BURSTS - 1; i >= 0; i--) begin
@@ -86,7 +90,8 @@ module qd_axib_rd
   logic                                        drain_any;
   logic                                        sel_valid;
   logic                                        sel_err;
-  logic     [BURST_IDX_W-1:0]                  sel_idx;
+  logic     [     BURSTS-1:0]                  sel_hot;
+  logic     [   AXI_ID_W-1:0]                  sel_id;
   qd_walk_t                                    sel_walk;
   qd_run_t                                     sel_run;
   logic                                        run_load;
@@ -163,7 +168,7 @@ module qd_axib_rd
   always_comb begin
     alloc_wait = '0;
     for (int unsigned e = 0; e < BURSTS; e++) begin
-      if (ent_valid_q[e] && (ent_id_q[e] == s_axi_arid) && !(run_free && (sel_idx == BURST_IDX_W'(e)))) begin
+      if (ent_valid_q[e] && (ent_id_q[e] == s_axi_arid) && !(run_free && sel_hot[e])) begin
         alloc_wait = alloc_wait + 1'b1;
       end
     end
@@ -185,22 +190,32 @@ module qd_axib_rd
   always_comb begin
     sel_valid = 1'b0;
     sel_err   = 1'b0;
-    sel_idx   = '0;
+    sel_hot   = '0;
     if (bad_any) begin
       sel_valid = 1'b1;
       sel_err   = 1'b1;
-      sel_idx   = first_set(bad_head);
+      sel_hot   = lowest_set(bad_head);
     end else if (rxq_rd_valid) begin
       sel_valid = line_found;
-      sel_idx   = first_set(line_head);
+      sel_hot   = line_head;
     end else if (drain_any) begin
       sel_valid = 1'b1;
       sel_err   = 1'b1;
-      sel_idx   = first_set(ent_head);
+      sel_hot   = lowest_set(ent_head);
     end
   end
 
-  assign sel_walk = ent_walk_q[sel_idx];
+  // Select the entry with AND-OR gates, since at most one bit is set
+  always_comb begin
+    sel_walk = '0;
+    sel_id   = '0;
+    for (int unsigned e = 0; e < BURSTS; e++) begin
+      if (sel_hot[e]) begin
+        sel_walk = sel_walk | ent_walk_q[e];
+        sel_id   = sel_id | ent_id_q[e];
+      end
+    end
+  end
 
   always_comb begin
     sel_run = walk_run(sel_walk);
@@ -216,7 +231,7 @@ module qd_axib_rd
   assign run_load = sel_valid && (!run_valid_q || run_done);
   assign run_free = run_load && sel_run.last;
   assign free_any = run_free;
-  assign free_id = ent_id_q[sel_idx];
+  assign free_id = sel_id;
 
   // Pop a used line, and drop a line that no open burst waits for
   assign rd_rxq_pop = rxq_rd_valid && !bad_any && (line_found ? run_load : 1'b1);
@@ -233,7 +248,7 @@ module qd_axib_rd
 
   always_ff @(posedge clk) begin
     if (run_load) begin
-      run_id_q    <= ent_id_q[sel_idx];
+      run_id_q    <= sel_id;
       run_resp_q  <= sel_err ? RESP_SLVERR : rxq_rd_dat.resp;
       run_last_q  <= sel_run.last;
       run_count_q <= sel_run.beats;
@@ -261,7 +276,7 @@ module qd_axib_rd
       for (int unsigned e = 0; e < BURSTS; e++) begin
         if (ar_take && (alloc_idx == BURST_IDX_W'(e))) begin
           ent_valid_q[e] <= 1'b1;
-        end else if (run_free && (sel_idx == BURST_IDX_W'(e))) begin
+        end else if (run_free && sel_hot[e]) begin
           ent_valid_q[e] <= 1'b0;
         end
       end
@@ -280,7 +295,7 @@ module qd_axib_rd
         if (free_any && ent_valid_q[e] && (ent_id_q[e] == free_id) && (ent_wait_q[e] != '0)) begin
           ent_wait_q[e] <= ent_wait_q[e] - 1'b1;
         end
-        if (run_load && !sel_run.last && (sel_idx == BURST_IDX_W'(e))) begin
+        if (run_load && !sel_run.last && sel_hot[e]) begin
           ent_walk_q[e] <= sel_run.next;
         end
       end

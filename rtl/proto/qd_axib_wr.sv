@@ -54,6 +54,10 @@ module qd_axib_wr
   localparam int unsigned AWQ_W = $bits(qd_awq_t);
   localparam int unsigned B_W = $bits(qd_ax_rsp_t);
 
+  function automatic logic [BURSTS-1:0] lowest_set(logic [BURSTS-1:0] bits);
+    lowest_set = bits & (~bits + BURSTS'(1));
+  endfunction
+
   function automatic logic [BURST_IDX_W-1:0] first_set(logic [BURSTS-1:0] bits);
     first_set = '0;
     for (int i = BURSTS - 1; i >= 0; i--) begin
@@ -116,7 +120,12 @@ module qd_axib_wr
   logic                                          act_bad;
   logic                                          act_rsp;
   logic                                          act_drain;
-  logic       [BURST_IDX_W-1:0]                  act_idx;
+  logic       [     BURSTS-1:0]                  act_hot;
+  logic       [   AXI_ID_W-1:0]                  act_id;
+  logic                                          act_all;
+  logic       [    BEATS_W-1:0]                  act_sent;
+  logic       [    BEATS_W-1:0]                  act_done;
+  logic       [     RESP_W-1:0]                  act_resp;
   logic                                          rsp_found;
   logic                                          rsp_complete;
   logic       [     RESP_W-1:0]                  rsp_resp;
@@ -218,7 +227,7 @@ module qd_axib_wr
   always_comb begin
     alloc_wait = '0;
     for (int unsigned e = 0; e < BURSTS; e++) begin
-      if (ent_valid_q[e] && (ent_id_q[e] == s_axi_awid) && !(ent_free && (act_idx == BURST_IDX_W'(e)))) begin
+      if (ent_valid_q[e] && (ent_id_q[e] == s_axi_awid) && !(ent_free && act_hot[e])) begin
         alloc_wait = alloc_wait + 1'b1;
       end
     end
@@ -240,28 +249,46 @@ module qd_axib_wr
     act_bad   = 1'b0;
     act_rsp   = 1'b0;
     act_drain = 1'b0;
-    act_idx   = '0;
+    act_hot   = '0;
     if (|bad_head) begin
       act_bad = bq_ready;
-      act_idx = first_set(bad_head);
+      act_hot = lowest_set(bad_head);
     end else if (rxq_wr_valid) begin
       act_rsp = bq_ready && rsp_found;
-      act_idx = first_set(rsp_head);
+      act_hot = rsp_head;
     end else if (ax_closed && rxq_wr_empty && (|drain_head)) begin
       act_drain = bq_ready;
-      act_idx   = first_set(drain_head);
+      act_hot   = lowest_set(drain_head);
     end
   end
 
-  assign rsp_resp = resp_max(ent_resp_q[act_idx], rxq_wr_rsp.resp);
-  assign rsp_complete = ent_all_q[act_idx] && (ent_done_q[act_idx] + BEATS_W'(1) == ent_sent_q[act_idx]);
+  // Select the entry with AND-OR gates, since at most one bit is set
+  always_comb begin
+    act_id   = '0;
+    act_all  = 1'b0;
+    act_sent = '0;
+    act_done = '0;
+    act_resp = '0;
+    for (int unsigned e = 0; e < BURSTS; e++) begin
+      if (act_hot[e]) begin
+        act_id   = act_id | ent_id_q[e];
+        act_all  = act_all | ent_all_q[e];
+        act_sent = act_sent | ent_sent_q[e];
+        act_done = act_done | ent_done_q[e];
+        act_resp = act_resp | ent_resp_q[e];
+      end
+    end
+  end
+
+  assign rsp_resp = resp_max(act_resp, rxq_wr_rsp.resp);
+  assign rsp_complete = act_all && (act_done + BEATS_W'(1) == act_sent);
   assign ent_free = act_bad || act_drain || (act_rsp && rsp_complete);
 
   // Pop a used response, and drop one that no open burst waits for
   assign wr_rxq_pop = rxq_wr_valid && !(|bad_head) && (rsp_found ? act_rsp : 1'b1);
 
   assign bq_push = ent_free;
-  assign bq_in.id = ent_id_q[act_idx];
+  assign bq_in.id = act_id;
   assign bq_in.resp = act_rsp ? rsp_resp : RESP_SLVERR;
 
   qd_fifo #(
@@ -296,7 +323,7 @@ module qd_axib_wr
       for (int unsigned e = 0; e < BURSTS; e++) begin
         if (aw_take && (alloc_idx == BURST_IDX_W'(e))) begin
           ent_valid_q[e] <= 1'b1;
-        end else if (ent_free && (act_idx == BURST_IDX_W'(e))) begin
+        end else if (ent_free && act_hot[e]) begin
           ent_valid_q[e] <= 1'b0;
         end
       end
@@ -315,8 +342,7 @@ module qd_axib_wr
         ent_done_q[e] <= '0;
         ent_resp_q[e] <= RESP_OKAY;
       end else begin
-        if (ent_free && ent_valid_q[e] && (ent_id_q[e] == ent_id_q[act_idx]) &&
-            (ent_wait_q[e] != '0)) begin
+        if (ent_free && ent_valid_q[e] && (ent_id_q[e] == act_id) && (ent_wait_q[e] != '0)) begin
           ent_wait_q[e] <= ent_wait_q[e] - 1'b1;
         end
         if (beat_take && beat_last && (walk_idx_q == BURST_IDX_W'(e))) begin
@@ -325,7 +351,7 @@ module qd_axib_wr
         if (line_send && (walk_idx_q == BURST_IDX_W'(e))) begin
           ent_sent_q[e] <= ent_sent_q[e] + BEATS_W'(1);
         end
-        if (act_rsp && (act_idx == BURST_IDX_W'(e))) begin
+        if (act_rsp && act_hot[e]) begin
           ent_done_q[e] <= ent_done_q[e] + BEATS_W'(1);
           ent_resp_q[e] <= rsp_resp;
         end
