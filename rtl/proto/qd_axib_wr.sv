@@ -106,6 +106,7 @@ module qd_axib_wr
   logic       [     OPEN_W-1:0]                  open_q;
   logic       [BURST_IDX_W-1:0]                  alloc_idx;
   logic       [BURST_IDX_W-1:0]                  alloc_wait;
+  logic       [BURST_IDX_W-1:0]                  alloc_count;
 
   // Responses
   logic       [     BURSTS-1:0]                  ent_head;
@@ -225,13 +226,16 @@ module qd_axib_wr
   assign alloc_idx = first_set(~ent_valid_q);
 
   always_comb begin
-    alloc_wait = '0;
+    alloc_count = '0;
     for (int unsigned e = 0; e < BURSTS; e++) begin
-      if (ent_valid_q[e] && (ent_id_q[e] == s_axi_awid) && !(ent_free && act_hot[e])) begin
-        alloc_wait = alloc_wait + 1'b1;
+      if (ent_valid_q[e] && (ent_id_q[e] == s_axi_awid)) begin
+        alloc_count = alloc_count + 1'b1;
       end
     end
   end
+
+  // Leave out a burst of the same ID freed in this cycle; the free comes late, so it only selects
+  assign alloc_wait = (ent_free && (act_id == s_axi_awid)) ? alloc_count - 1'b1 : alloc_count;
 
   // Answer unsupported bursts first, then received responses, then open bursts after a link reset
   always_comb begin
