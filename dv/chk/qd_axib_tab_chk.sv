@@ -9,7 +9,8 @@ module qd_axib_tab_chk
     input logic [BURSTS-1:0]                  ent_valid_q,
     input logic [BURSTS-1:0][   AXI_ID_W-1:0] ent_id_q,
     input logic [BURSTS-1:0][BURST_IDX_W-1:0] ent_wait_q,
-    input logic [OPEN_W-1:0]                  open_q
+    input logic [OPEN_W-1:0]                  open_q,
+    input logic                               alloc_pend_q
 );
 
   logic [AXI_IDS-1:0]             head_seen;
@@ -51,7 +52,8 @@ module qd_axib_tab_chk
 
   // Every open burst holds exactly one entry
   a_open_count :
-  assert property (@(posedge clk) disable iff (!rst_n) open_q == valid_count);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_q == valid_count + OPEN_W'(alloc_pend_q));
 
 endmodule
 

@@ -81,6 +81,11 @@ module qd_axib_rd
   logic     [BURST_IDX_W-1:0]                  alloc_idx;
   logic     [BURST_IDX_W-1:0]                  alloc_wait;
   logic     [BURST_IDX_W-1:0]                  alloc_count;
+  logic                                        alloc_pend_q;
+  logic     [BURST_IDX_W-1:0]                  alloc_idx_q;
+  logic     [   AXI_ID_W-1:0]                  alloc_id_q;
+  logic                                        alloc_bad_q;
+  qd_walk_t                                    alloc_walk_q;
 
   // Run selection
   logic     [     BURSTS-1:0]                  ent_head;
@@ -164,19 +169,38 @@ module qd_axib_rd
   end
 
   // Find the free entry and the bursts of the same ID ahead of it
-  assign alloc_idx = first_set(~ent_valid_q);
+  // Fill the entry in the cycle after AR, keeping the port off the wait count; the open count and the
+  // reserved index already include it, and no line of the burst can return that soon
+  assign alloc_idx = first_set(~ent_valid_q & ~(BURSTS'(alloc_pend_q) << alloc_idx_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_pend_q <= 1'b0;
+    end else begin
+      alloc_pend_q <= ar_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_take) begin
+      alloc_idx_q  <= alloc_idx;
+      alloc_id_q   <= s_axi_arid;
+      alloc_bad_q  <= ar_bad;
+      alloc_walk_q <= ar_walk;
+    end
+  end
 
   always_comb begin
     alloc_count = '0;
     for (int unsigned e = 0; e < BURSTS; e++) begin
-      if (ent_valid_q[e] && (ent_id_q[e] == s_axi_arid)) begin
+      if (ent_valid_q[e] && (ent_id_q[e] == alloc_id_q)) begin
         alloc_count = alloc_count + 1'b1;
       end
     end
   end
 
   // Leave out a burst of the same ID freed in this cycle; the free comes late, so it only selects
-  assign alloc_wait = (run_free && (sel_id == s_axi_arid)) ? alloc_count - 1'b1 : alloc_count;
+  assign alloc_wait = (run_free && (sel_id == alloc_id_q)) ? alloc_count - 1'b1 : alloc_count;
 
   // Pick the next run: unsupported bursts first, then received lines, then error runs after a link reset
   always_comb begin
@@ -278,7 +302,7 @@ module qd_axib_rd
       open_q      <= '0;
     end else begin
       for (int unsigned e = 0; e < BURSTS; e++) begin
-        if (ar_take && (alloc_idx == BURST_IDX_W'(e))) begin
+        if (alloc_pend_q && (alloc_idx_q == BURST_IDX_W'(e))) begin
           ent_valid_q[e] <= 1'b1;
         end else if (run_free && sel_hot[e]) begin
           ent_valid_q[e] <= 1'b0;
@@ -290,11 +314,11 @@ module qd_axib_rd
 
   always_ff @(posedge clk) begin
     for (int unsigned e = 0; e < BURSTS; e++) begin
-      if (ar_take && (alloc_idx == BURST_IDX_W'(e))) begin
-        ent_id_q[e]   <= s_axi_arid;
+      if (alloc_pend_q && (alloc_idx_q == BURST_IDX_W'(e))) begin
+        ent_id_q[e]   <= alloc_id_q;
         ent_wait_q[e] <= alloc_wait;
-        ent_bad_q[e]  <= ar_bad;
-        ent_walk_q[e] <= ar_walk;
+        ent_bad_q[e]  <= alloc_bad_q;
+        ent_walk_q[e] <= alloc_walk_q;
       end else begin
         if (free_any && ent_valid_q[e] && (ent_id_q[e] == free_id) && (ent_wait_q[e] != '0)) begin
           ent_wait_q[e] <= ent_wait_q[e] - 1'b1;

@@ -107,6 +107,10 @@ module qd_axib_wr
   logic       [BURST_IDX_W-1:0]                  alloc_idx;
   logic       [BURST_IDX_W-1:0]                  alloc_wait;
   logic       [BURST_IDX_W-1:0]                  alloc_count;
+  logic                                          alloc_pend_q;
+  logic       [BURST_IDX_W-1:0]                  alloc_idx_q;
+  logic       [   AXI_ID_W-1:0]                  alloc_id_q;
+  logic                                          alloc_bad_q;
 
   // Responses
   logic       [     BURSTS-1:0]                  ent_head;
@@ -223,19 +227,37 @@ module qd_axib_wr
   end
 
   // Find the free entry and the bursts of the same ID ahead of it
-  assign alloc_idx = first_set(~ent_valid_q);
+  // Fill the entry in the cycle after AW, keeping the port off the wait count; the open count and the
+  // reserved index already include it, and the walker reaches the burst a cycle later still
+  assign alloc_idx = first_set(~ent_valid_q & ~(BURSTS'(alloc_pend_q) << alloc_idx_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_pend_q <= 1'b0;
+    end else begin
+      alloc_pend_q <= aw_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_take) begin
+      alloc_idx_q <= alloc_idx;
+      alloc_id_q  <= s_axi_awid;
+      alloc_bad_q <= awq_in.bad;
+    end
+  end
 
   always_comb begin
     alloc_count = '0;
     for (int unsigned e = 0; e < BURSTS; e++) begin
-      if (ent_valid_q[e] && (ent_id_q[e] == s_axi_awid)) begin
+      if (ent_valid_q[e] && (ent_id_q[e] == alloc_id_q)) begin
         alloc_count = alloc_count + 1'b1;
       end
     end
   end
 
   // Leave out a burst of the same ID freed in this cycle; the free comes late, so it only selects
-  assign alloc_wait = (ent_free && (act_id == s_axi_awid)) ? alloc_count - 1'b1 : alloc_count;
+  assign alloc_wait = (ent_free && (act_id == alloc_id_q)) ? alloc_count - 1'b1 : alloc_count;
 
   // Answer unsupported bursts first, then received responses, then open bursts after a link reset
   always_comb begin
@@ -325,7 +347,7 @@ module qd_axib_wr
       open_q      <= '0;
     end else begin
       for (int unsigned e = 0; e < BURSTS; e++) begin
-        if (aw_take && (alloc_idx == BURST_IDX_W'(e))) begin
+        if (alloc_pend_q && (alloc_idx_q == BURST_IDX_W'(e))) begin
           ent_valid_q[e] <= 1'b1;
         end else if (ent_free && act_hot[e]) begin
           ent_valid_q[e] <= 1'b0;
@@ -337,10 +359,10 @@ module qd_axib_wr
 
   always_ff @(posedge clk) begin
     for (int unsigned e = 0; e < BURSTS; e++) begin
-      if (aw_take && (alloc_idx == BURST_IDX_W'(e))) begin
-        ent_id_q[e]   <= s_axi_awid;
+      if (alloc_pend_q && (alloc_idx_q == BURST_IDX_W'(e))) begin
+        ent_id_q[e]   <= alloc_id_q;
         ent_wait_q[e] <= alloc_wait;
-        ent_bad_q[e]  <= awq_in.bad;
+        ent_bad_q[e]  <= alloc_bad_q;
         ent_all_q[e]  <= 1'b0;
         ent_sent_q[e] <= '0;
         ent_done_q[e] <= '0;
