@@ -168,9 +168,8 @@ module qd_axib_rd
     end
   end
 
-  // Find the free entry and the bursts of the same ID ahead of it
-  // Fill the entry in the cycle after AR, keeping the port off the wait count; the open count and the
-  // reserved index already include it, and no line of the burst can return that soon
+  // Reserve a free entry and fill it in the cycle after AR. This keeps the port off the wait count, and
+  // no response of the burst can arrive that soon. The open count already includes the reserved entry.
   assign alloc_idx = first_set(~ent_valid_q & ~(BURSTS'(alloc_pend_q) << alloc_idx_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -190,6 +189,7 @@ module qd_axib_rd
     end
   end
 
+  // Count the open bursts of the same ID
   always_comb begin
     alloc_count = '0;
     for (int unsigned e = 0; e < BURSTS; e++) begin
@@ -199,7 +199,7 @@ module qd_axib_rd
     end
   end
 
-  // Leave out a burst of the same ID freed in this cycle; the free comes late, so it only selects
+  // Leave out a burst of the same ID freed in this cycle. The free comes late, so it only drives a select.
   assign alloc_wait = (run_free && (sel_id == alloc_id_q)) ? alloc_count - 1'b1 : alloc_count;
 
   // Pick the next run: unsupported bursts first, then received lines, then error runs after a link reset

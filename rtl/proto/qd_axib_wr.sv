@@ -226,9 +226,8 @@ module qd_axib_wr
     end
   end
 
-  // Find the free entry and the bursts of the same ID ahead of it
-  // Fill the entry in the cycle after AW, keeping the port off the wait count; the open count and the
-  // reserved index already include it, and the walker reaches the burst a cycle later still
+  // Reserve a free entry and fill it in the cycle after AW. This keeps the port off the wait count, and
+  // no response of the burst can arrive that soon. The open count already includes the reserved entry.
   assign alloc_idx = first_set(~ent_valid_q & ~(BURSTS'(alloc_pend_q) << alloc_idx_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -247,6 +246,7 @@ module qd_axib_wr
     end
   end
 
+  // Count the open bursts of the same ID
   always_comb begin
     alloc_count = '0;
     for (int unsigned e = 0; e < BURSTS; e++) begin
@@ -256,7 +256,7 @@ module qd_axib_wr
     end
   end
 
-  // Leave out a burst of the same ID freed in this cycle; the free comes late, so it only selects
+  // Leave out a burst of the same ID freed in this cycle. The free comes late, so it only drives a select.
   assign alloc_wait = (ent_free && (act_id == alloc_id_q)) ? alloc_count - 1'b1 : alloc_count;
 
   // Answer unsupported bursts first, then received responses, then open bursts after a link reset
