@@ -206,8 +206,11 @@ address bits 11:0 move, because no accepted burst crosses 4 KB, so the arithmeti
 
 Per-ID order is kept by two burst tables of 64 entries, one for reads and one for writes. An entry holds the burst's
 ID and a wait count, the number of older open bursts of the same ID when it was taken. The entry with wait 0 is the
-head of its ID. A response compares its ID against all 64 entries to find that head, and freeing an entry lowers the
-wait count of the other entries of its ID. No list is walked, and bursts of other IDs never wait. A read entry keeps
+head of its ID. A response compares its ID against all 64 entries to find that head, which selects the entry one-hot,
+and freeing an entry lowers the wait count of the other entries of its ID. No list is walked, and bursts of other IDs
+never wait. The entry index is reserved at the address handshake and the entry is filled in the next cycle, so the
+ID compares and the population count of the wait count start from a register and not from the port. A burst freed in
+the filling cycle is taken out of the new wait count by a late select. A read entry keeps
 the walk state of the next R beat. A write entry counts the line requests sent and answered, has a flag set by the
 walker once the last W beat is taken, and keeps the largest response.
 
@@ -225,8 +228,10 @@ Stream unit
 
 ``qd_strm`` turns every input beat into one ``MK_S_DAT`` message in a four-entry transmit queue in the handshake
 cycle. The receive queue holds 256 lines, and its head drives ``st_out`` directly. The unit remembers whether the
-last beat pushed into the receive queue ended a packet. On a link reset that leaves a packet open, it counts the
-entries still queued and inserts the abort beat when they have gone. On the input side, a link reset in the middle of a
+last beat pushed into the receive queue ended a packet. When a link reset leaves a packet open, the first beat pushed
+after it carries a cut flag, and the output sends the abort beat in front of that beat. If the queue runs empty
+before any beat follows, the abort beat is sent at once. Because the mark travels in the queue, every cut packet is
+ended, however many link resets come while the output is stalled. On the input side, a link reset in the middle of a
 packet sets a flag that drops the input beats up to the packet's last beat.
 
 Link layer

@@ -40,6 +40,10 @@ module qd_axib_rd
     output logic rd_idle
 );
 
+  function automatic logic [BURSTS-1:0] lowest_set(logic [BURSTS-1:0] bits);
+    lowest_set = bits & (~bits + BURSTS'(1));
+  endfunction
+
   function automatic logic [BURST_IDX_W-1:0] first_set(logic [BURSTS-1:0] bits);
     first_set = '0;
     for (int i = BURSTS - 1; i >= 0; i--) begin
@@ -50,60 +54,67 @@ module qd_axib_rd
   endfunction
 
   // AR intake
-  qd_ax_t                                    ar_cmd;
-  logic                                      ar_take;
-  logic                                      ar_bad;
-  qd_walk_t                                  ar_walk;
+  qd_ax_t                                      ar_cmd;
+  logic                                        ar_take;
+  logic                                        ar_bad;
+  qd_walk_t                                    ar_walk;
   /* verilator lint_off UNUSEDSIGNAL */
   // The splitter needs only the end and the next state of a run
-  qd_run_t                                   ar_run;
-  qd_run_t                                   split_run;
+  qd_run_t                                     ar_run;
+  qd_run_t                                     split_run;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Splitter
-  logic                                      split_busy_q;
-  qd_walk_t                                  split_walk_q;
-  logic     [    HI_W-1:0]                   split_hi_q;
-  logic     [AXI_ID_W-1:0]                   split_id_q;
-  logic                                      split_send;
+  logic                                        split_busy_q;
+  qd_walk_t                                    split_walk_q;
+  logic     [       HI_W-1:0]                  split_hi_q;
+  logic     [   AXI_ID_W-1:0]                  split_id_q;
+  logic                                        split_send;
 
   // Burst table
-  logic     [  BURSTS-1:0]                   ent_valid_q;
-  logic     [  BURSTS-1:0][    AXI_ID_W-1:0] ent_id_q;
-  logic     [  BURSTS-1:0][ BURST_IDX_W-1:0] ent_wait_q;
-  logic     [  BURSTS-1:0]                   ent_bad_q;
-  qd_walk_t [  BURSTS-1:0]                   ent_walk_q;
-  logic     [    OPEN_W-1:0]                 open_q;
-  logic     [BURST_IDX_W-1:0]                alloc_idx;
-  logic     [BURST_IDX_W-1:0]                alloc_wait;
+  logic     [     BURSTS-1:0]                  ent_valid_q;
+  logic     [     BURSTS-1:0][   AXI_ID_W-1:0] ent_id_q;
+  logic     [     BURSTS-1:0][BURST_IDX_W-1:0] ent_wait_q;
+  logic     [     BURSTS-1:0]                  ent_bad_q;
+  qd_walk_t [     BURSTS-1:0]                  ent_walk_q;
+  logic     [     OPEN_W-1:0]                  open_q;
+  logic     [BURST_IDX_W-1:0]                  alloc_idx;
+  logic     [BURST_IDX_W-1:0]                  alloc_wait;
+  logic     [BURST_IDX_W-1:0]                  alloc_count;
+  logic                                        alloc_pend_q;
+  logic     [BURST_IDX_W-1:0]                  alloc_idx_q;
+  logic     [   AXI_ID_W-1:0]                  alloc_id_q;
+  logic                                        alloc_bad_q;
+  qd_walk_t                                    alloc_walk_q;
 
   // Run selection
-  logic     [  BURSTS-1:0]                   ent_head;
-  logic     [  BURSTS-1:0]                   bad_head;
-  logic     [  BURSTS-1:0]                   line_head;
-  logic                                      bad_any;
-  logic                                      line_found;
-  logic                                      drain_any;
-  logic                                      sel_valid;
-  logic                                      sel_err;
-  logic     [BURST_IDX_W-1:0]                sel_idx;
-  qd_walk_t                                  sel_walk;
-  qd_run_t                                   sel_run;
-  logic                                      run_load;
-  logic                                      run_free;
-  logic                                      free_any;
-  logic     [    AXI_ID_W-1:0]               free_id;
+  logic     [     BURSTS-1:0]                  ent_head;
+  logic     [     BURSTS-1:0]                  bad_head;
+  logic     [     BURSTS-1:0]                  line_head;
+  logic                                        bad_any;
+  logic                                        line_found;
+  logic                                        drain_any;
+  logic                                        sel_valid;
+  logic                                        sel_err;
+  logic     [     BURSTS-1:0]                  sel_hot;
+  logic     [   AXI_ID_W-1:0]                  sel_id;
+  qd_walk_t                                    sel_walk;
+  qd_run_t                                     sel_run;
+  logic                                        run_load;
+  logic                                        run_free;
+  logic                                        free_any;
+  logic     [   AXI_ID_W-1:0]                  free_id;
 
   // Run register
-  logic                                      run_valid_q;
-  logic     [    AXI_ID_W-1:0]               run_id_q;
-  logic     [      RESP_W-1:0]               run_resp_q;
-  logic                                      run_last_q;
-  logic     [     BEATS_W-1:0]               run_count_q;
-  qd_walk_t                                  run_walk_q;
-  logic     [      LINE_W-1:0]               run_data_q;
-  logic                                      beat_take;
-  logic                                      run_done;
+  logic                                        run_valid_q;
+  logic     [   AXI_ID_W-1:0]                  run_id_q;
+  logic     [     RESP_W-1:0]                  run_resp_q;
+  logic                                        run_last_q;
+  logic     [    BEATS_W-1:0]                  run_count_q;
+  qd_walk_t                                    run_walk_q;
+  logic     [     LINE_W-1:0]                  run_data_q;
+  logic                                        beat_take;
+  logic                                        run_done;
 
   // Take AR while the splitter is free and the table has room
   assign ar_cmd.id = s_axi_arid;
@@ -157,17 +168,39 @@ module qd_axib_rd
     end
   end
 
-  // Find the free entry and the bursts of the same ID ahead of it
-  assign alloc_idx = first_set(~ent_valid_q);
+  // Reserve a free entry and fill it in the cycle after AR. This keeps the port off the wait count, and
+  // no response of the burst can arrive that soon. The open count already includes the reserved entry.
+  assign alloc_idx = first_set(~ent_valid_q & ~(BURSTS'(alloc_pend_q) << alloc_idx_q));
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_pend_q <= 1'b0;
+    end else begin
+      alloc_pend_q <= ar_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_take) begin
+      alloc_idx_q  <= alloc_idx;
+      alloc_id_q   <= s_axi_arid;
+      alloc_bad_q  <= ar_bad;
+      alloc_walk_q <= ar_walk;
+    end
+  end
+
+  // Count the open bursts of the same ID
   always_comb begin
-    alloc_wait = '0;
+    alloc_count = '0;
     for (int unsigned e = 0; e < BURSTS; e++) begin
-      if (ent_valid_q[e] && (ent_id_q[e] == s_axi_arid) && !(run_free && (sel_idx == BURST_IDX_W'(e)))) begin
-        alloc_wait = alloc_wait + 1'b1;
+      if (ent_valid_q[e] && (ent_id_q[e] == alloc_id_q)) begin
+        alloc_count = alloc_count + 1'b1;
       end
     end
   end
+
+  // Leave out a burst of the same ID freed in this cycle. The free comes late, so it only drives a select.
+  assign alloc_wait = (run_free && (sel_id == alloc_id_q)) ? alloc_count - 1'b1 : alloc_count;
 
   // Pick the next run: unsupported bursts first, then received lines, then error runs after a link reset
   always_comb begin
@@ -185,22 +218,32 @@ module qd_axib_rd
   always_comb begin
     sel_valid = 1'b0;
     sel_err   = 1'b0;
-    sel_idx   = '0;
+    sel_hot   = '0;
     if (bad_any) begin
       sel_valid = 1'b1;
       sel_err   = 1'b1;
-      sel_idx   = first_set(bad_head);
+      sel_hot   = lowest_set(bad_head);
     end else if (rxq_rd_valid) begin
       sel_valid = line_found;
-      sel_idx   = first_set(line_head);
+      sel_hot   = line_head;
     end else if (drain_any) begin
       sel_valid = 1'b1;
       sel_err   = 1'b1;
-      sel_idx   = first_set(ent_head);
+      sel_hot   = lowest_set(ent_head);
     end
   end
 
-  assign sel_walk = ent_walk_q[sel_idx];
+  // Select the entry with AND-OR gates, since at most one bit is set
+  always_comb begin
+    sel_walk = '0;
+    sel_id   = '0;
+    for (int unsigned e = 0; e < BURSTS; e++) begin
+      if (sel_hot[e]) begin
+        sel_walk = sel_walk | ent_walk_q[e];
+        sel_id   = sel_id | ent_id_q[e];
+      end
+    end
+  end
 
   always_comb begin
     sel_run = walk_run(sel_walk);
@@ -216,7 +259,7 @@ module qd_axib_rd
   assign run_load = sel_valid && (!run_valid_q || run_done);
   assign run_free = run_load && sel_run.last;
   assign free_any = run_free;
-  assign free_id = ent_id_q[sel_idx];
+  assign free_id = sel_id;
 
   // Pop a used line, and drop a line that no open burst waits for
   assign rd_rxq_pop = rxq_rd_valid && !bad_any && (line_found ? run_load : 1'b1);
@@ -233,7 +276,7 @@ module qd_axib_rd
 
   always_ff @(posedge clk) begin
     if (run_load) begin
-      run_id_q    <= ent_id_q[sel_idx];
+      run_id_q    <= sel_id;
       run_resp_q  <= sel_err ? RESP_SLVERR : rxq_rd_dat.resp;
       run_last_q  <= sel_run.last;
       run_count_q <= sel_run.beats;
@@ -259,9 +302,9 @@ module qd_axib_rd
       open_q      <= '0;
     end else begin
       for (int unsigned e = 0; e < BURSTS; e++) begin
-        if (ar_take && (alloc_idx == BURST_IDX_W'(e))) begin
+        if (alloc_pend_q && (alloc_idx_q == BURST_IDX_W'(e))) begin
           ent_valid_q[e] <= 1'b1;
-        end else if (run_free && (sel_idx == BURST_IDX_W'(e))) begin
+        end else if (run_free && sel_hot[e]) begin
           ent_valid_q[e] <= 1'b0;
         end
       end
@@ -271,16 +314,16 @@ module qd_axib_rd
 
   always_ff @(posedge clk) begin
     for (int unsigned e = 0; e < BURSTS; e++) begin
-      if (ar_take && (alloc_idx == BURST_IDX_W'(e))) begin
-        ent_id_q[e]   <= s_axi_arid;
+      if (alloc_pend_q && (alloc_idx_q == BURST_IDX_W'(e))) begin
+        ent_id_q[e]   <= alloc_id_q;
         ent_wait_q[e] <= alloc_wait;
-        ent_bad_q[e]  <= ar_bad;
-        ent_walk_q[e] <= ar_walk;
+        ent_bad_q[e]  <= alloc_bad_q;
+        ent_walk_q[e] <= alloc_walk_q;
       end else begin
         if (free_any && ent_valid_q[e] && (ent_id_q[e] == free_id) && (ent_wait_q[e] != '0)) begin
           ent_wait_q[e] <= ent_wait_q[e] - 1'b1;
         end
-        if (run_load && !sel_run.last && (sel_idx == BURST_IDX_W'(e))) begin
+        if (run_load && !sel_run.last && sel_hot[e]) begin
           ent_walk_q[e] <= sel_run.next;
         end
       end

@@ -54,6 +54,10 @@ module qd_axib_wr
   localparam int unsigned AWQ_W = $bits(qd_awq_t);
   localparam int unsigned B_W = $bits(qd_ax_rsp_t);
 
+  function automatic logic [BURSTS-1:0] lowest_set(logic [BURSTS-1:0] bits);
+    lowest_set = bits & (~bits + BURSTS'(1));
+  endfunction
+
   function automatic logic [BURST_IDX_W-1:0] first_set(logic [BURSTS-1:0] bits);
     first_set = '0;
     for (int i = BURSTS - 1; i >= 0; i--) begin
@@ -64,63 +68,73 @@ module qd_axib_wr
   endfunction
 
   // AW intake
-  qd_ax_t                                    aw_cmd;
-  logic                                      aw_take;
-  logic                                      awq_ready;
-  qd_awq_t                                   awq_in;
-  logic                                      awq_valid;
-  logic     [       AWQ_W-1:0]               awq_raw;
-  qd_awq_t                                   awq_head;
-  logic                                      awq_pop;
+  qd_ax_t                                        aw_cmd;
+  logic                                          aw_take;
+  logic                                          awq_ready;
+  qd_awq_t                                       awq_in;
+  logic                                          awq_valid;
+  logic       [      AWQ_W-1:0]                  awq_raw;
+  qd_awq_t                                       awq_head;
+  logic                                          awq_pop;
 
   // Walker
-  logic                                      walk_active_q;
-  qd_walk_t                                  walk_q;
-  logic     [        HI_W-1:0]               walk_hi_q;
-  logic     [    AXI_ID_W-1:0]               walk_id_q;
-  logic     [ BURST_IDX_W-1:0]               walk_idx_q;
-  logic                                      walk_bad_q;
-  logic     [      MASK_W-1:0]               walk_mask_q;
-  logic     [      LINE_W-1:0]               walk_data_q;
-  logic                                      beat_take;
-  logic                                      beat_ends;
-  logic                                      beat_last;
-  logic                                      line_send;
-  logic     [       LANES-1:0]               beat_strb;
-  logic     [      MASK_W-1:0]               merge_mask;
-  logic     [      LINE_W-1:0]               merge_data;
+  logic                                          walk_active_q;
+  qd_walk_t                                      walk_q;
+  logic       [       HI_W-1:0]                  walk_hi_q;
+  logic       [   AXI_ID_W-1:0]                  walk_id_q;
+  logic       [BURST_IDX_W-1:0]                  walk_idx_q;
+  logic                                          walk_bad_q;
+  logic       [     MASK_W-1:0]                  walk_mask_q;
+  logic       [     LINE_W-1:0]                  walk_data_q;
+  logic                                          beat_take;
+  logic                                          beat_ends;
+  logic                                          beat_last;
+  logic                                          line_send;
+  logic       [      LANES-1:0]                  beat_strb;
+  logic       [     MASK_W-1:0]                  merge_mask;
+  logic       [     LINE_W-1:0]                  merge_data;
 
   // Burst table
-  logic     [      BURSTS-1:0]               ent_valid_q;
-  logic     [      BURSTS-1:0][AXI_ID_W-1:0] ent_id_q;
-  logic     [      BURSTS-1:0][BURST_IDX_W-1:0] ent_wait_q;
-  logic     [      BURSTS-1:0]               ent_bad_q;
-  logic     [      BURSTS-1:0]               ent_all_q;
-  logic     [      BURSTS-1:0][ BEATS_W-1:0] ent_sent_q;
-  logic     [      BURSTS-1:0][ BEATS_W-1:0] ent_done_q;
-  logic     [      BURSTS-1:0][  RESP_W-1:0] ent_resp_q;
-  logic     [      OPEN_W-1:0]               open_q;
-  logic     [ BURST_IDX_W-1:0]               alloc_idx;
-  logic     [ BURST_IDX_W-1:0]               alloc_wait;
+  logic       [     BURSTS-1:0]                  ent_valid_q;
+  logic       [     BURSTS-1:0][   AXI_ID_W-1:0] ent_id_q;
+  logic       [     BURSTS-1:0][BURST_IDX_W-1:0] ent_wait_q;
+  logic       [     BURSTS-1:0]                  ent_bad_q;
+  logic       [     BURSTS-1:0]                  ent_all_q;
+  logic       [     BURSTS-1:0][    BEATS_W-1:0] ent_sent_q;
+  logic       [     BURSTS-1:0][    BEATS_W-1:0] ent_done_q;
+  logic       [     BURSTS-1:0][     RESP_W-1:0] ent_resp_q;
+  logic       [     OPEN_W-1:0]                  open_q;
+  logic       [BURST_IDX_W-1:0]                  alloc_idx;
+  logic       [BURST_IDX_W-1:0]                  alloc_wait;
+  logic       [BURST_IDX_W-1:0]                  alloc_count;
+  logic                                          alloc_pend_q;
+  logic       [BURST_IDX_W-1:0]                  alloc_idx_q;
+  logic       [   AXI_ID_W-1:0]                  alloc_id_q;
+  logic                                          alloc_bad_q;
 
   // Responses
-  logic     [      BURSTS-1:0]               ent_head;
-  logic     [      BURSTS-1:0]               bad_head;
-  logic     [      BURSTS-1:0]               drain_head;
-  logic     [      BURSTS-1:0]               rsp_head;
-  logic                                      bq_ready;
-  logic                                      bq_push;
-  qd_ax_rsp_t                                bq_in;
-  logic     [         B_W-1:0]               bq_raw;
-  qd_ax_rsp_t                                bq_head;
-  logic                                      act_bad;
-  logic                                      act_rsp;
-  logic                                      act_drain;
-  logic     [ BURST_IDX_W-1:0]               act_idx;
-  logic                                      rsp_found;
-  logic                                      rsp_complete;
-  logic     [      RESP_W-1:0]               rsp_resp;
-  logic                                      ent_free;
+  logic       [     BURSTS-1:0]                  ent_head;
+  logic       [     BURSTS-1:0]                  bad_head;
+  logic       [     BURSTS-1:0]                  drain_head;
+  logic       [     BURSTS-1:0]                  rsp_head;
+  logic                                          bq_ready;
+  logic                                          bq_push;
+  qd_ax_rsp_t                                    bq_in;
+  logic       [        B_W-1:0]                  bq_raw;
+  qd_ax_rsp_t                                    bq_head;
+  logic                                          act_bad;
+  logic                                          act_rsp;
+  logic                                          act_drain;
+  logic       [     BURSTS-1:0]                  act_hot;
+  logic       [   AXI_ID_W-1:0]                  act_id;
+  logic                                          act_all;
+  logic       [    BEATS_W-1:0]                  act_sent;
+  logic       [    BEATS_W-1:0]                  act_done;
+  logic       [     RESP_W-1:0]                  act_resp;
+  logic                                          rsp_found;
+  logic                                          rsp_complete;
+  logic       [     RESP_W-1:0]                  rsp_resp;
+  logic                                          ent_free;
 
   // Take AW while the table and the AW queue have room
   assign aw_cmd.id = s_axi_awid;
@@ -212,17 +226,38 @@ module qd_axib_wr
     end
   end
 
-  // Find the free entry and the bursts of the same ID ahead of it
-  assign alloc_idx = first_set(~ent_valid_q);
+  // Reserve a free entry and fill it in the cycle after AW. This keeps the port off the wait count, and
+  // no response of the burst can arrive that soon. The open count already includes the reserved entry.
+  assign alloc_idx = first_set(~ent_valid_q & ~(BURSTS'(alloc_pend_q) << alloc_idx_q));
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_pend_q <= 1'b0;
+    end else begin
+      alloc_pend_q <= aw_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_take) begin
+      alloc_idx_q <= alloc_idx;
+      alloc_id_q  <= s_axi_awid;
+      alloc_bad_q <= awq_in.bad;
+    end
+  end
+
+  // Count the open bursts of the same ID
   always_comb begin
-    alloc_wait = '0;
+    alloc_count = '0;
     for (int unsigned e = 0; e < BURSTS; e++) begin
-      if (ent_valid_q[e] && (ent_id_q[e] == s_axi_awid) && !(ent_free && (act_idx == BURST_IDX_W'(e)))) begin
-        alloc_wait = alloc_wait + 1'b1;
+      if (ent_valid_q[e] && (ent_id_q[e] == alloc_id_q)) begin
+        alloc_count = alloc_count + 1'b1;
       end
     end
   end
+
+  // Leave out a burst of the same ID freed in this cycle. The free comes late, so it only drives a select.
+  assign alloc_wait = (ent_free && (act_id == alloc_id_q)) ? alloc_count - 1'b1 : alloc_count;
 
   // Answer unsupported bursts first, then received responses, then open bursts after a link reset
   always_comb begin
@@ -240,28 +275,46 @@ module qd_axib_wr
     act_bad   = 1'b0;
     act_rsp   = 1'b0;
     act_drain = 1'b0;
-    act_idx   = '0;
+    act_hot   = '0;
     if (|bad_head) begin
       act_bad = bq_ready;
-      act_idx = first_set(bad_head);
+      act_hot = lowest_set(bad_head);
     end else if (rxq_wr_valid) begin
       act_rsp = bq_ready && rsp_found;
-      act_idx = first_set(rsp_head);
+      act_hot = rsp_head;
     end else if (ax_closed && rxq_wr_empty && (|drain_head)) begin
       act_drain = bq_ready;
-      act_idx = first_set(drain_head);
+      act_hot   = lowest_set(drain_head);
     end
   end
 
-  assign rsp_resp = resp_max(ent_resp_q[act_idx], rxq_wr_rsp.resp);
-  assign rsp_complete = ent_all_q[act_idx] && (ent_done_q[act_idx] + BEATS_W'(1) == ent_sent_q[act_idx]);
+  // Select the entry with AND-OR gates, since at most one bit is set
+  always_comb begin
+    act_id   = '0;
+    act_all  = 1'b0;
+    act_sent = '0;
+    act_done = '0;
+    act_resp = '0;
+    for (int unsigned e = 0; e < BURSTS; e++) begin
+      if (act_hot[e]) begin
+        act_id   = act_id | ent_id_q[e];
+        act_all  = act_all | ent_all_q[e];
+        act_sent = act_sent | ent_sent_q[e];
+        act_done = act_done | ent_done_q[e];
+        act_resp = act_resp | ent_resp_q[e];
+      end
+    end
+  end
+
+  assign rsp_resp = resp_max(act_resp, rxq_wr_rsp.resp);
+  assign rsp_complete = act_all && (act_done + BEATS_W'(1) == act_sent);
   assign ent_free = act_bad || act_drain || (act_rsp && rsp_complete);
 
   // Pop a used response, and drop one that no open burst waits for
   assign wr_rxq_pop = rxq_wr_valid && !(|bad_head) && (rsp_found ? act_rsp : 1'b1);
 
   assign bq_push = ent_free;
-  assign bq_in.id = ent_id_q[act_idx];
+  assign bq_in.id = act_id;
   assign bq_in.resp = act_rsp ? rsp_resp : RESP_SLVERR;
 
   qd_fifo #(
@@ -294,9 +347,9 @@ module qd_axib_wr
       open_q      <= '0;
     end else begin
       for (int unsigned e = 0; e < BURSTS; e++) begin
-        if (aw_take && (alloc_idx == BURST_IDX_W'(e))) begin
+        if (alloc_pend_q && (alloc_idx_q == BURST_IDX_W'(e))) begin
           ent_valid_q[e] <= 1'b1;
-        end else if (ent_free && (act_idx == BURST_IDX_W'(e))) begin
+        end else if (ent_free && act_hot[e]) begin
           ent_valid_q[e] <= 1'b0;
         end
       end
@@ -306,17 +359,16 @@ module qd_axib_wr
 
   always_ff @(posedge clk) begin
     for (int unsigned e = 0; e < BURSTS; e++) begin
-      if (aw_take && (alloc_idx == BURST_IDX_W'(e))) begin
-        ent_id_q[e]   <= s_axi_awid;
+      if (alloc_pend_q && (alloc_idx_q == BURST_IDX_W'(e))) begin
+        ent_id_q[e]   <= alloc_id_q;
         ent_wait_q[e] <= alloc_wait;
-        ent_bad_q[e]  <= awq_in.bad;
+        ent_bad_q[e]  <= alloc_bad_q;
         ent_all_q[e]  <= 1'b0;
         ent_sent_q[e] <= '0;
         ent_done_q[e] <= '0;
         ent_resp_q[e] <= RESP_OKAY;
       end else begin
-        if (ent_free && ent_valid_q[e] && (ent_id_q[e] == ent_id_q[act_idx]) &&
-            (ent_wait_q[e] != '0)) begin
+        if (ent_free && ent_valid_q[e] && (ent_id_q[e] == act_id) && (ent_wait_q[e] != '0)) begin
           ent_wait_q[e] <= ent_wait_q[e] - 1'b1;
         end
         if (beat_take && beat_last && (walk_idx_q == BURST_IDX_W'(e))) begin
@@ -325,7 +377,7 @@ module qd_axib_wr
         if (line_send && (walk_idx_q == BURST_IDX_W'(e))) begin
           ent_sent_q[e] <= ent_sent_q[e] + BEATS_W'(1);
         end
-        if (act_rsp && (act_idx == BURST_IDX_W'(e))) begin
+        if (act_rsp && act_hot[e]) begin
           ent_done_q[e] <= ent_done_q[e] + BEATS_W'(1);
           ent_resp_q[e] <= rsp_resp;
         end
