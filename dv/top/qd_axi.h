@@ -230,7 +230,7 @@ inline void prepare(AxiTxn& t, AxiRef& ref) {
     return;
   }
 
-  // A write to an error page stores nothing; later line requests of the burst win
+  // Store nothing for a write to an error page, and let later line requests of a burst win
   if (t.resp != RESP_OKAY) return;
   for (const LineReq& req : t.requests)
     for (int i = 0; i < 64; ++i)
@@ -379,7 +379,7 @@ class AxiManager {
   bool b_waiting_ = false, r_waiting_ = false;
   int run_left_ = 0, run_id_ = -1;
 
-  // A generation ends whenever no burst is open; a link reset cuts the bursts of one generation per ID
+  // A generation ends whenever no burst is open. A link reset cuts the bursts of one generation per ID
   uint64_t generation_ = 0;
   struct Cut {
     uint64_t generation, cycle, taken;
@@ -425,7 +425,7 @@ class AxiManager {
   std::string cut_text(const std::map<int, Cut>& cuts, const AxiTxn& t) const {
     const Cut& c = cuts.at(t.burst.id);
     char text[200];
-    snprintf(text, sizeof text, " (this burst taken at cycle %llu; the SLVERR at cycle %llu ended a burst taken at %llu)",
+    snprintf(text, sizeof text, " (this burst taken at cycle %llu, the SLVERR at cycle %llu ended one taken at %llu)",
              (unsigned long long)t.taken, (unsigned long long)c.cycle, (unsigned long long)c.taken);
     return text;
   }
@@ -840,7 +840,7 @@ class AxiUnit : public BenchUnit {
   }
   ~AxiUnit() override { b.units.erase(std::find(b.units.begin(), b.units.end(), this)); }
 
-  // Queue a transaction from a die to the memory of the other die; false when its lines are busy
+  // Queue a transaction from a die to the memory of the other die, or return false when its lines are busy
   bool issue(int die, AxiTxn t) {
     AxiRef& r = ref[1 - die];
     t.line_list = burst_lines(t.burst);

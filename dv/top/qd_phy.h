@@ -314,8 +314,11 @@ class FlitMonitor {
     }
     if (on_flit) {
       int halves = 0;
-      for (int s = 0; s < 14; ++s)
-        halves += (slot_bits(h0, h1, s, 0, 64) != 0 || ((slot_map >> s) & 1)) + (slot_bits(h0, h1, s, 64, 64) != 0 || ((slot_map >> s) & 1));
+      for (int s = 0; s < 14; ++s) {
+        bool data_slot = (slot_map >> s) & 1;
+        halves += int(data_slot || slot_bits(h0, h1, s, 0, 64) != 0);
+        halves += int(data_slot || slot_bits(h0, h1, s, 64, 64) != 0);
+      }
       on_flit(class_count, halves, cycle);
     }
     if (mask_next) fail("mask slot outside the flit" + where);

@@ -161,7 +161,7 @@ inline void axi_summary(Bench& b, AxiUnit& axi, StreamUnit* stream) {
           (unsigned long long)axi.memory[d].aw_count, (unsigned long long)axi.memory[d].w_beats,
           (unsigned long long)axi.memory[d].ar_count, (unsigned long long)axi.memory[d].r_beats);
     if (stream)
-      b.say("%s st_out: %llu beats, %llu bytes, %llu packets, %llu cut and %llu lost by link resets", d ? "home" : "host",
+      b.say("%s st_out: %llu beats, %llu bytes, %llu packets, %llu cut and %llu lost by link resets", die_name(d),
             (unsigned long long)stream->delivered_beats[d], (unsigned long long)stream->delivered_bytes[d],
             (unsigned long long)stream->delivered_packets[d], (unsigned long long)stream->cut_packets[d],
             (unsigned long long)stream->lost_packets[d]);
@@ -285,8 +285,8 @@ inline void test_axi_ids(Bench& b, const TestOptions& o) {
     for (int d = 0; d < 2; ++d)
       for (int depth = 0; depth < 2; ++depth)
         for (int id = 0; id < 64; ++id) {
-          Burst bu{uint8_t(id), AXI_WINDOW[1 - d] + uint64_t(round * 256 + depth * 64 + id) * 4096, uint8_t(b.rng.below(4)),
-                   5, BURST_INCR};
+          uint64_t page = uint64_t(round * 256 + depth * 64 + id);
+          Burst bu{uint8_t(id), AXI_WINDOW[1 - d] + page * 4096, uint8_t(b.rng.below(4)), 5, BURST_INCR};
           axi.issue(d, make_txn(b.rng, (id + depth + round) % 2 == 0, bu));
         }
     size_t peak[2] = {0, 0};
@@ -379,7 +379,8 @@ inline void test_axi_mixed(Bench& b, const TestOptions& o, double error_rate, in
   for (int round = 0; round <= retrains; ++round) {
     run_mixed(b, t, &coherent, cycles / uint64_t(retrains + 1));
     if (round < retrains) {
-      b.say("PHY retrains with %zu AXI transactions outstanding", axi.manager[0].outstanding() + axi.manager[1].outstanding());
+      b.say("PHY retrains with %zu AXI transactions outstanding",
+            axi.manager[0].outstanding() + axi.manager[1].outstanding());
       b.phy.force_retrain(b.now);
     }
   }
@@ -433,7 +434,7 @@ inline void test_axi_first_cycle(Bench& b, const TestOptions& o) {
   b.release_at[HOST] = b.release_at[HOME] = 5;
   b.poll = false;
 
-  // Offer at the fifth edge after release; W follows its AW, so its first chance is the sixth edge
+  // Offer at the fifth edge after release. W follows its AW, so its first chance is the sixth edge
   auto offer = [&](std::vector<int> dies, const char* when) {
     uint64_t fifth = b.release_at[dies[0]] + 4;
     b.run_until([&] { return b.now >= fifth; }, 200, "the fifth edge");
@@ -613,7 +614,7 @@ inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
   b.mc.snoop_lines = line_pool(b.rng, 64);
   b.mc.snoop_rate = 1.0;
 
-  // Host: evictions, snoop answers, AXI line reads and write responses; home: snoops, completions, AXI lines, streams
+  // Feed evictions, snoop answers, AXI reads and write responses from the host, and the rest from the home
   uint64_t next_line = 0x200000;
   uint64_t read_page = 0, write_page = 0;
   auto feed = [&](uint64_t i) {
@@ -700,8 +701,8 @@ inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
     if (d == HOME) {
       const double weight[3] = {0.5, 0.25, 0.25};
       char part[160];
-      snprintf(part, sizeof part, " home shares %.2f %.2f %.2f (weights 0.50 0.25 0.25, within 0.10);", proto[0] / total,
-               proto[1] / total, proto[2] / total);
+      snprintf(part, sizeof part, " home shares %.2f %.2f %.2f (weights 0.50 0.25 0.25, within 0.10);",
+               proto[0] / total, proto[1] / total, proto[2] / total);
       note += part;
       for (int k = 0; k < 3; ++k)
         if (total == 0 || std::fabs(proto[k] / total - weight[k]) > 0.1) {
@@ -721,8 +722,9 @@ inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
   int demand = 0;
   for (int p = 0; p < 10; ++p)
     if (per_pool[p] > 0) demand += 4 * pool_halves(p);
-  b.say("host, first %zu flits after the retrain: messages a flit%s, %.1f of 28 half-slots used (four of each needs %d)",
-        last - first, describe(per_pool).c_str(), halves, demand);
+  b.say("host, first %zu flits after the retrain: messages a flit%s, %.1f of 28 half-slots used",
+        last - first, describe(per_pool).c_str(), halves);
+  b.say("four of each class seen there needs %d half-slots", demand);
   char part[300];
   snprintf(part, sizeof part, " host after a retrain%s, %.1f half-slots (four of each class, or 28 half-slots)",
            describe(per_pool).c_str(), halves);
@@ -852,8 +854,8 @@ inline AxiOutcome test_axi_latency(Bench& b, const TestOptions& o) {
     if (!phase_seen[k][0] || !phase_seen[k][1]) b.fail("%s was not measured at both flit phases", kinds[k].name);
   char text[200];
   snprintf(text, sizeof text,
-           "TARGET AXI and stream latency: worst port to PHY %d (at most 6), last half to port %d (at most 8)", worst_tx,
-           worst_rx);
+           "TARGET AXI and stream latency: worst port to PHY %d (at most 6), last half to port %d (at most 8)",
+           worst_tx, worst_rx);
   out.note = text;
   if (worst_tx < 0 || worst_rx < 0 || worst_tx > 6 || worst_rx > 8) ++out.missed;
   b.drain();
