@@ -28,8 +28,8 @@ inline bool half_crc_ok(const uint32_t* words) { return half_crc(words) == words
 
 // Pool counts advertised at initialization, by role
 inline int advertised(int pool, bool home) {
-  static const int host_counts[10] = {0, 0, 64, 256, 256, 0, 0, 0, 0, 0};
-  static const int home_counts[10] = {256, 256, 0, 64, 64, 0, 0, 0, 0, 0};
+  static const int host_counts[10] = {0, 0, 64, 256, 256, 128, 128, 128, 128, 256};
+  static const int home_counts[10] = {256, 256, 0, 64, 64, 128, 128, 128, 128, 256};
   return home ? home_counts[pool] : host_counts[pool];
 }
 
@@ -58,9 +58,13 @@ class FlitMonitor {
   std::vector<FlitMsg> log;
   bool keep_log = false;
 
+  // Per accepted new flit: messages by pool and half-slots in use
+  std::function<void(const int* pool_count, int halves, uint64_t cycle)> on_flit;
+
   // Forget the session, but keep the framing, which only a link rise sets
   void restart() {
     have_seq_ = false;
+    fresh_ = true;
     in_replay_ = false;
     pending_.clear();
     stored_.clear();
@@ -93,6 +97,7 @@ class FlitMonitor {
   int gap_run_ = 0;
   uint8_t next_seq_ = 0;
   bool in_replay_ = false;
+  bool fresh_ = false;
   uint8_t last_seq_ = 0;
   std::deque<size_t> pending_;  // log index of each line still missing data slots
   std::map<uint8_t, std::vector<uint32_t>> stored_;
@@ -200,8 +205,14 @@ class FlitMonitor {
         }
     }
 
+    // Skip the continuation of a line announced before a restart
+    int first_slot = 0;
+    if (fresh_ && pending_.empty())
+      while (first_slot < 14 && ((slot_map >> first_slot) & 1)) ++first_slot;
+    fresh_ = false;
+
     bool mask_next = false;
-    for (int s = 0; s < 14; ++s) {
+    for (int s = first_slot; s < 14; ++s) {
       bool data_slot = (slot_map >> s) & 1;
       unsigned tag = s < 7 ? unsigned(get_bits(h0, 960 + 4 * s, 4)) : unsigned(get_bits(h1, 896 + 4 * (s - 7), 4));
       if (mask_next) {
@@ -224,6 +235,8 @@ class FlitMonitor {
         line.tags |= uint16_t(tag << (4 * done));
         ++slot_count_[pending_.front()];
         if (done + 1 == 4) {
+          if (line.tags != 0 && line.kind != MK_C_WREQ && line.kind != MK_C_DAT)
+            fail("AXI or stream line with a non-zero allocation tag" + where);
           line.complete = true;
           line.complete_cycle = cycle;
           ++lines;
@@ -273,12 +286,40 @@ class FlitMonitor {
         ++class_count[2];
         continue;
       }
+      if (kind == MK_A_RREQ || kind == MK_A_WREQ) {
+        FlitMsg msg;
+        msg.kind = uint8_t(kind);
+        msg.id = uint8_t(slot_bits(h0, h1, s, 4, 6));
+        msg.laddr = slot_bits(h0, h1, s, 10, 42);
+        msg.announce_cycle = cycle;
+        if (slot_bits(h0, h1, s, 52, 12) != 0) fail("AXI request slot reserved bits set" + where);
+        if (kind == MK_A_RREQ && slot_bits(h0, h1, s, 64, 64) != 0) fail("AXI read request with a mask" + where);
+        if (kind == MK_A_WREQ) {
+          announce(msg);
+        } else {
+          msg.complete = true;
+          msg.complete_cycle = cycle;
+          record(msg);
+          slot_count_.resize(log.size(), 0);
+        }
+        ++class_count[5];
+        continue;
+      }
       if (kind != 0 && kind < 8) {
         fail("invalid full-slot kind " + std::to_string(kind) + where);
         continue;
       }
       half_message(h0, h1, s, 0, cycle, class_count, where);
       half_message(h0, h1, s, 1, cycle, class_count, where);
+    }
+    if (on_flit) {
+      int halves = 0;
+      for (int s = 0; s < 14; ++s) {
+        bool data_slot = (slot_map >> s) & 1;
+        halves += int(data_slot || slot_bits(h0, h1, s, 0, 64) != 0);
+        halves += int(data_slot || slot_bits(h0, h1, s, 64, 64) != 0);
+      }
+      on_flit(class_count, halves, cycle);
     }
     if (mask_next) fail("mask slot outside the flit" + where);
     if (pending_.size() > 1) fail("more than one incomplete line at the end of the flit" + where);
@@ -298,6 +339,30 @@ class FlitMonitor {
     unsigned kind = unsigned(slot_bits(h0, h1, s, base, 4));
     if (kind == MK_NONE) {
       if (slot_bits(h0, h1, s, base, 64) != 0) fail("empty half-slot with bits set" + where);
+      return;
+    }
+    if (kind == MK_A_RSP || kind == MK_A_DAT || kind == MK_S_DAT) {
+      FlitMsg msg;
+      msg.kind = uint8_t(kind);
+      msg.announce_cycle = cycle;
+      if (kind == MK_S_DAT) {
+        msg.op = uint8_t(slot_bits(h0, h1, s, base + 4, 1));
+        msg.status = uint8_t(slot_bits(h0, h1, s, base + 5, 7));
+      } else {
+        msg.id = uint8_t(slot_bits(h0, h1, s, base + 4, 6));
+        msg.status = uint8_t(slot_bits(h0, h1, s, base + 10, 2));
+      }
+      if (slot_bits(h0, h1, s, base + 12, 52) != 0) fail("AXI or stream half-slot reserved bits set" + where);
+      int pool = kind == MK_A_RSP ? 7 : kind == MK_A_DAT ? 8 : 9;
+      ++class_count[pool];
+      if (kind == MK_A_RSP) {
+        msg.complete = true;
+        msg.complete_cycle = cycle;
+        record(msg);
+        slot_count_.resize(log.size(), 0);
+      } else {
+        announce(msg);
+      }
       return;
     }
     if (kind != MK_C_RSP && kind != MK_C_DAT) {

@@ -1,0 +1,936 @@
+// AXI4 agents, memory model and reference
+
+#pragma once
+
+#include <deque>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "qd_bench.h"
+
+namespace qd {
+
+// Burst arithmetic of the AXI4 rules
+struct Burst {
+  uint8_t id = 0;
+  uint64_t addr = 0;
+  uint8_t len = 0;
+  uint8_t size = 5;
+  uint8_t burst = BURST_INCR;
+};
+
+inline int beat_count(const Burst& b) { return int(b.len) + 1; }
+inline uint64_t beat_bytes(const Burst& b) { return 1ull << b.size; }
+
+inline uint64_t beat_addr(const Burst& b, int beat) {
+  uint64_t bytes = beat_bytes(b);
+  uint64_t aligned = b.addr & ~(bytes - 1);
+  if (b.burst == BURST_FIXED || beat == 0) return b.addr;
+  if (b.burst == BURST_INCR) return aligned + uint64_t(beat) * bytes;
+  uint64_t span = bytes * uint64_t(beat_count(b));
+  uint64_t lower = b.addr & ~(span - 1);
+  return lower + ((b.addr - lower + uint64_t(beat) * bytes) % span);
+}
+
+// Byte lanes a beat touches, as a strobe mask
+inline uint32_t beat_lanes(const Burst& b, int beat) {
+  uint64_t addr = beat_addr(b, beat);
+  uint64_t bytes = beat_bytes(b);
+  uint64_t aligned = addr & ~(bytes - 1);
+  int low = int(addr % AXI_BYTES);
+  int high = int((aligned + bytes - 1) % AXI_BYTES);
+  uint32_t mask = 0;
+  for (int i = low; i <= high; ++i) mask |= 1u << i;
+  return mask;
+}
+
+// Why the subordinate port does not support a burst, empty when it does
+inline std::string unsupported(const Burst& b) {
+  if (b.size > 5) return "size wider than the bus";
+  if (b.burst == 3) return "reserved burst type";
+  if (b.burst == BURST_WRAP) {
+    if (b.len != 1 && b.len != 3 && b.len != 7 && b.len != 15) return "WRAP length not 2, 4, 8 or 16";
+    if (b.addr & (beat_bytes(b) - 1)) return "WRAP start not aligned to the size";
+  }
+  if (b.burst == BURST_INCR) {
+    uint64_t first = b.addr & ~(beat_bytes(b) - 1);
+    uint64_t last = first + uint64_t(beat_count(b)) * beat_bytes(b) - 1;
+    if ((b.addr >> 12) != (last >> 12)) return "INCR crosses a 4 KB boundary";
+  }
+  return "";
+}
+
+inline std::string str(const Burst& b) {
+  static const char* kinds[4] = {"FIXED", "INCR", "WRAP", "RSVD"};
+  char text[120];
+  snprintf(text, sizeof text, "id %u addr 0x%llx len %u size %u %s", b.id, (unsigned long long)b.addr, b.len, b.size,
+           kinds[b.burst & 3]);
+  return text;
+}
+
+// Line requests of a burst: first beat of each run of beats in one line
+inline std::vector<int> run_starts(const Burst& b) {
+  std::vector<int> starts;
+  for (int beat = 0; beat < beat_count(b); ++beat)
+    if (beat == 0 || b.burst == BURST_FIXED || (beat_addr(b, beat) >> 6) != (beat_addr(b, beat - 1) >> 6))
+      starts.push_back(beat);
+  return starts;
+}
+
+// Initial content of the memory behind a die's manager port
+inline uint8_t initial_axi_byte(int die, uint64_t addr) {
+  return uint8_t(mix64((addr >> 3) * 2 + uint64_t(die) + 0x3c1ull) >> (8 * (addr & 7)));
+}
+
+// Byte image of one die's AXI memory
+class AxiImage {
+ public:
+  int die = 0;
+  std::map<uint64_t, Line> lines;
+
+  uint8_t read(uint64_t addr) { return line(addr >> 6)[addr & 63]; }
+  void write(uint64_t addr, uint8_t value) { line(addr >> 6)[addr & 63] = value; }
+  Line& line(uint64_t laddr) {
+    auto found = lines.find(laddr);
+    if (found != lines.end()) return found->second;
+    Line fresh;
+    for (int i = 0; i < 64; ++i) fresh[i] = initial_axi_byte(die, laddr * 64 + uint64_t(i));
+    return lines[laddr] = fresh;
+  }
+};
+
+// Error pages of a memory, one response code for every access to the page
+struct ErrorPages {
+  std::map<uint64_t, uint8_t> pages;
+  uint8_t resp(uint64_t addr) const {
+    auto found = pages.find(addr >> 12);
+    return found == pages.end() ? uint8_t(RESP_OKAY) : found->second;
+  }
+};
+
+// One line request as the manager port of the far die must issue it
+struct LineReq {
+  bool write = false;
+  uint8_t id = 0;
+  uint64_t laddr = 0;
+  uint64_t mask = 0;
+  Line data{};
+  int epoch = 0;
+};
+
+// One transaction at a subordinate port
+struct AxiTxn {
+  bool write = false;
+  Burst burst;
+  std::string unsupported;
+  std::vector<Beat> data;
+  std::vector<uint32_t> strb;
+  std::vector<Beat> expect;
+  std::vector<int> run_length;  // at the first beat of each run, zero elsewhere
+  uint8_t resp = RESP_OKAY;
+  int epoch = 0;
+  uint64_t issued = 0, taken = 0;
+  int beats_done = 0;
+  int last_run = 0;  // first beat of the last line request
+  bool w_done = false;
+  uint64_t generation = 0;
+  std::vector<uint64_t> line_list;
+  std::vector<LineReq> requests;
+};
+
+// Reference of the memory behind one die, with the claims that keep transactions apart
+class AxiRef {
+ public:
+  AxiImage image;
+  ErrorPages errors;
+  std::deque<LineReq> expect_reads, expect_writes;
+  std::map<uint64_t, int> readers;
+  std::set<uint64_t> writers;
+  std::set<uint64_t> poisoned;
+
+  bool free_for(const std::vector<uint64_t>& lines, bool write) const {
+    for (uint64_t l : lines) {
+      if (poisoned.count(l) || writers.count(l)) return false;
+      if (write && readers.count(l)) return false;
+    }
+    return true;
+  }
+
+  void claim(const AxiTxn& t) {
+    for (uint64_t l : t.line_list) {
+      if (t.write) writers.insert(l);
+      else ++readers[l];
+    }
+  }
+
+  void release(const AxiTxn& t) {
+    for (uint64_t l : t.line_list) {
+      if (t.write) writers.erase(l);
+      else if (--readers[l] <= 0) readers.erase(l);
+    }
+  }
+
+  // Lines a write may or may not have changed stay claimed for good
+  void poison(const AxiTxn& t) {
+    if (t.write)
+      for (uint64_t l : t.line_list) poisoned.insert(l);
+  }
+};
+
+inline std::vector<uint64_t> burst_lines(const Burst& b) {
+  std::set<uint64_t> lines;
+  if (!unsupported(b).empty()) return {};
+  for (int beat = 0; beat < beat_count(b); ++beat) lines.insert(beat_addr(b, beat) >> 6);
+  return std::vector<uint64_t>(lines.begin(), lines.end());
+}
+
+// Build the expected beats and line requests of a transaction, and apply a write to the reference
+inline void prepare(AxiTxn& t, AxiRef& ref) {
+  int beats = beat_count(t.burst);
+  t.unsupported = unsupported(t.burst);
+  t.line_list = burst_lines(t.burst);
+  t.run_length.assign(size_t(beats), 0);
+  t.expect.assign(size_t(beats), Beat{});
+  if (!t.unsupported.empty()) {
+    t.resp = RESP_SLVERR;
+    return;
+  }
+  t.resp = ref.errors.resp(t.burst.addr);
+  std::vector<int> starts = run_starts(t.burst);
+  for (size_t r = 0; r < starts.size(); ++r) {
+    int first = starts[r];
+    int end = r + 1 < starts.size() ? starts[r + 1] : beats;
+    t.run_length[size_t(first)] = end - first;
+    t.last_run = first;
+    LineReq req;
+    req.write = t.write;
+    req.id = t.burst.id;
+    req.laddr = beat_addr(t.burst, first) >> 6;
+    if (t.write) {
+      for (int beat = first; beat < end; ++beat) {
+        uint64_t base = beat_addr(t.burst, beat) & ~uint64_t(AXI_BYTES - 1);
+        uint32_t lanes = beat_lanes(t.burst, beat) & t.strb[size_t(beat)];
+        for (int i = 0; i < AXI_BYTES; ++i)
+          if (lanes >> i & 1) {
+            int byte = int((base + uint64_t(i)) & 63);
+            req.mask |= 1ull << byte;
+            req.data[size_t(byte)] = t.data[size_t(beat)][size_t(i)];
+          }
+      }
+    }
+    t.requests.push_back(req);
+  }
+  if (!t.write) {
+    for (int beat = 0; beat < beats; ++beat) {
+      uint64_t base = beat_addr(t.burst, beat) & ~uint64_t(AXI_BYTES - 1);
+      for (int i = 0; i < AXI_BYTES; ++i) t.expect[size_t(beat)][size_t(i)] = ref.image.read(base + uint64_t(i));
+    }
+    return;
+  }
+
+  // Store nothing for a write to an error page, and let later line requests of a burst win
+  if (t.resp != RESP_OKAY) return;
+  for (const LineReq& req : t.requests)
+    for (int i = 0; i < 64; ++i)
+      if (req.mask >> i & 1) ref.image.write(req.laddr * 64 + uint64_t(i), req.data[size_t(i)]);
+}
+
+// Manager agent that drives the subordinate port of one die
+class AxiManager {
+ public:
+  int die = 0;
+  std::string name;
+  double aw_show = 1.0, w_show = 1.0, ar_show = 1.0, b_ready = 1.0, r_ready = 1.0;
+  bool w_before_aw = false;
+  std::deque<AxiTxn> aw_queue, ar_queue;
+  std::map<int, std::deque<AxiTxn>> writes, reads;
+  uint64_t w_beats = 0, r_beats = 0, b_count = 0, r_count = 0, aw_count = 0, ar_count = 0;
+  uint64_t error_completions = 0;
+  size_t open_reads = 0, open_writes = 0, peak_reads = 0, peak_writes = 0;
+  std::function<void(const AxiTxn&, bool strict)> completed;
+  std::function<void(const AxiTxn&)> address_taken;
+
+  size_t outstanding() const { return aw_queue.size() + ar_queue.size() + open_reads + open_writes; }
+  bool idle() const { return outstanding() == 0; }
+
+  // Drop everything on a reset of this die
+  std::vector<AxiTxn> abandon() {
+    std::vector<AxiTxn> lost;
+    for (auto& t : aw_queue) lost.push_back(t);
+    for (auto& t : ar_queue) lost.push_back(t);
+    for (auto& e : writes)
+      for (auto& t : e.second) lost.push_back(t);
+    for (auto& e : reads)
+      for (auto& t : e.second) lost.push_back(t);
+    aw_queue.clear();
+    ar_queue.clear();
+    writes.clear();
+    reads.clear();
+    w_order_.clear();
+    open_reads = open_writes = 0;
+    ++generation_;
+    aw_shown_ = ar_shown_ = w_shown_ = false;
+    w_lead_ = 0;
+    run_left_ = 0;
+    b_waiting_ = r_waiting_ = false;
+    return lost;
+  }
+
+  void drive(AxiPort& p, Rng& rng) {
+    // Address channels hold what they show
+    if (!aw_shown_ && !aw_queue.empty() && rng.chance(aw_show)) aw_shown_ = true;
+    p.aw.valid = aw_shown_;
+    if (aw_shown_) set_addr(p.aw, aw_queue.front().burst);
+    if (!ar_shown_ && !ar_queue.empty() && rng.chance(ar_show)) ar_shown_ = true;
+    p.ar.valid = ar_shown_;
+    if (ar_shown_) set_addr(p.ar, ar_queue.front().burst);
+
+    // Write data in address order, WLAST on the last beat
+    const AxiTxn* wt = nullptr;
+    int beat = 0;
+    if (!w_order_.empty()) {
+      wt = w_order_.front().first;
+      beat = w_order_.front().second;
+    } else if (w_before_aw && !aw_queue.empty() && w_lead_ < beat_count(aw_queue.front().burst)) {
+      wt = &aw_queue.front();
+      beat = w_lead_;
+    }
+    if (!w_shown_ && wt && rng.chance(w_show)) w_shown_ = true;
+    p.w.valid = w_shown_ && wt;
+    if (p.w.valid) {
+      p.w.data = wt->data[size_t(beat)];
+      p.w.strb = wt->strb[size_t(beat)];
+      p.w.last = beat == beat_count(wt->burst) - 1;
+    }
+    p.b.ready = rng.chance(b_ready);
+    p.r.ready = rng.chance(r_ready);
+  }
+
+  // Take the handshakes of this cycle and check the responses
+  void sample(const AxiPort& p, Bench& b) {
+    uint64_t now = b.now;
+    check_stable(p, b);
+
+    // Responses first, so that a burst answered in this cycle counts as answered
+    if (p.b.valid && p.b.ready) take_b(p.b, b);
+    if (p.r.valid && p.r.ready) take_r(p.r, b);
+    if (p.aw.valid && p.aw.ready) {
+      AxiTxn t = aw_queue.front();
+      aw_queue.pop_front();
+      t.taken = now;
+      t.epoch = b.epoch;
+      t.generation = new_generation("AW", b);
+      int lead = w_lead_;
+      w_lead_ = 0;
+      auto& q = writes[t.burst.id];
+      q.push_back(t);
+      ++aw_count;
+      ++open_writes;
+      peak_writes = std::max(peak_writes, open_writes);
+      if (lead < beat_count(t.burst)) w_order_.push_back({&q.back(), lead});
+      else q.back().w_done = true;
+      aw_shown_ = false;
+      if (address_taken) address_taken(t);
+    }
+    if (p.w.valid && p.w.ready) {
+      ++w_beats;
+      w_shown_ = false;
+      if (!w_order_.empty()) {
+        auto& head = w_order_.front();
+        if (++head.second == beat_count(head.first->burst)) {
+          head.first->w_done = true;
+          w_order_.pop_front();
+        }
+      } else {
+        ++w_lead_;
+      }
+    }
+    if (p.ar.valid && p.ar.ready) {
+      AxiTxn t = ar_queue.front();
+      ar_queue.pop_front();
+      t.taken = now;
+      t.epoch = b.epoch;
+      t.generation = new_generation("AR", b);
+      reads[t.burst.id].push_back(t);
+      ++ar_count;
+      ++open_reads;
+      peak_reads = std::max(peak_reads, open_reads);
+
+      // A read stays open until the beats of its last line start
+      size_t counted = 0;
+      for (auto& entry : reads)
+        for (const AxiTxn& r : entry.second)
+          if (r.beats_done <= r.last_run) ++counted;
+      if (counted > 64 && limit_reports_++ < 3)
+        b.fail("%s s_axi took AR %s with %zu read bursts open", name.c_str(), str(t.burst).c_str(), counted);
+      ar_shown_ = false;
+      if (address_taken) address_taken(t);
+    }
+  }
+
+ private:
+  std::deque<std::pair<AxiTxn*, int>> w_order_;
+  bool aw_shown_ = false, ar_shown_ = false, w_shown_ = false;
+  int w_lead_ = 0;
+  AxiB last_b_;
+  AxiR last_r_;
+  bool b_waiting_ = false, r_waiting_ = false;
+  int run_left_ = 0, run_id_ = -1;
+
+  // A generation ends whenever no burst is open. A link reset cuts the bursts of one generation per ID
+  uint64_t generation_ = 0;
+  struct Cut {
+    uint64_t generation, cycle, taken;
+  };
+  std::map<int, Cut> cut_reads_, cut_writes_;
+
+  bool cut_seen_ = false;
+  int limit_reports_ = 0;
+  int order_reports_ = 0;
+
+  void closed() {
+    if (open_reads + open_writes != 0) return;
+    ++generation_;
+    cut_seen_ = false;
+  }
+
+  // After a link reset, AR and AW stay closed until every burst taken before it has been answered
+  uint64_t new_generation(const char* channel, Bench& b) {
+    if (!cut_seen_) return generation_;
+    const AxiTxn* oldest = nullptr;
+    size_t open = 0;
+    for (auto* table : {&reads, &writes})
+      for (auto& entry : *table)
+        for (const AxiTxn& t : entry.second)
+          if (t.generation == generation_) {
+            ++open;
+            if (!oldest || t.taken < oldest->taken) oldest = &t;
+          }
+    if (oldest && order_reports_++ < 3)
+      b.fail("%s s_axi took %s after a link reset while %zu bursts taken before it are unanswered, the oldest the %s "
+             "%s taken at cycle %llu",
+             name.c_str(), channel, open, oldest->write ? "write" : "read", str(oldest->burst).c_str(),
+             (unsigned long long)oldest->taken);
+    cut_seen_ = false;
+    return ++generation_;
+  }
+
+  bool was_cut(const std::map<int, Cut>& cuts, const AxiTxn& t) const {
+    auto found = cuts.find(t.burst.id);
+    return found != cuts.end() && found->second.generation == t.generation;
+  }
+
+  std::string cut_text(const std::map<int, Cut>& cuts, const AxiTxn& t) const {
+    const Cut& c = cuts.at(t.burst.id);
+    char text[200];
+    snprintf(text, sizeof text, " (this burst taken at cycle %llu, the SLVERR at cycle %llu ended one taken at %llu)",
+             (unsigned long long)t.taken, (unsigned long long)c.cycle, (unsigned long long)c.taken);
+    return text;
+  }
+
+  static void set_addr(AxiAddr& a, const Burst& b) {
+    a.id = b.id;
+    a.addr = b.addr;
+    a.len = b.len;
+    a.size = b.size;
+    a.burst = b.burst;
+  }
+
+  void check_stable(const AxiPort& p, Bench& b) {
+    if (b_waiting_ && (!p.b.valid || p.b.id != last_b_.id || p.b.resp != last_b_.resp))
+      b.fail("%s s_axi B changed or dropped while waiting for bready", name.c_str());
+    if (r_waiting_ && (!p.r.valid || p.r.id != last_r_.id || p.r.resp != last_r_.resp || p.r.last != last_r_.last ||
+                       p.r.data != last_r_.data))
+      b.fail("%s s_axi R changed or dropped while waiting for rready", name.c_str());
+    b_waiting_ = p.b.valid && !p.b.ready;
+    r_waiting_ = p.r.valid && !p.r.ready;
+    last_b_ = p.b;
+    last_r_ = p.r;
+  }
+
+  void take_b(const AxiB& bb, Bench& b) {
+    ++b_count;
+    auto found = writes.find(bb.id);
+    if (found == writes.end() || found->second.empty()) {
+      b.fail("%s s_axi B id %u with no write outstanding", name.c_str(), bb.id);
+      return;
+    }
+    AxiTxn t = found->second.front();
+    if (!t.w_done) {
+      b.fail("%s s_axi B for %s before its last W beat", name.c_str(), str(t.burst).c_str());
+      AxiTxn* head = &found->second.front();
+      w_order_.erase(std::remove_if(w_order_.begin(), w_order_.end(),
+                                    [head](const std::pair<AxiTxn*, int>& e) { return e.first == head; }),
+                     w_order_.end());
+    }
+    found->second.pop_front();
+    if (found->second.empty()) writes.erase(found);
+    --open_writes;
+    closed();
+    bool tolerant = b.tolerant(t.epoch);
+
+    // A link reset answers a first part of each ID normally and the rest with SLVERR
+    bool ok = bb.resp == t.resp;
+    if (tolerant && !ok && bb.resp == RESP_SLVERR) {
+      cut_writes_[bb.id] = Cut{t.generation, b.now, t.taken};
+      cut_seen_ = cut_seen_ || t.generation == generation_;
+      ok = true;
+    } else if (tolerant && was_cut(cut_writes_, t) && bb.resp != RESP_SLVERR) {
+      b.fail("%s s_axi B id %u answered normally after an SLVERR of the same ID ended by a link reset%s", name.c_str(),
+             bb.id, cut_text(cut_writes_, t).c_str());
+    }
+    if (!ok)
+      b.fail("%s s_axi B for write %s%s has BRESP %u, reference predicts %u", name.c_str(), str(t.burst).c_str(),
+             t.unsupported.empty() ? "" : (" (" + t.unsupported + ")").c_str(), bb.resp, t.resp);
+    if (bb.resp != RESP_OKAY) ++error_completions;
+    if (completed) completed(t, !tolerant && bb.resp == t.resp);
+  }
+
+  void take_r(const AxiR& rr, Bench& b) {
+    ++r_beats;
+    auto found = reads.find(rr.id);
+    if (found == reads.end() || found->second.empty()) {
+      b.fail("%s s_axi R id %u with no read outstanding", name.c_str(), rr.id);
+      return;
+    }
+    AxiTxn& t = found->second.front();
+    int beat = t.beats_done++;
+    bool final_beat = t.beats_done == beat_count(t.burst);
+    bool tolerant = b.tolerant(t.epoch);
+    std::string what = "beat " + std::to_string(beat) + " of " + str(t.burst) +
+                       (t.unsupported.empty() ? "" : " (" + t.unsupported + ")");
+    if (rr.last != final_beat) b.fail("%s s_axi R %s has RLAST %d", name.c_str(), what.c_str(), rr.last);
+
+    // The beats of one line request are consecutive
+    if (run_left_ > 0 && rr.id != run_id_ && !tolerant)
+      b.fail("%s s_axi R %s cuts into a line request of ID %d", name.c_str(), what.c_str(), run_id_);
+    if (run_left_ == 0 || rr.id != run_id_) {
+      run_left_ = t.run_length[size_t(beat)];
+      run_id_ = rr.id;
+    }
+    if (run_left_ > 0) --run_left_;
+
+    // Data and response, with the cut a link reset makes: SLVERR and zero data
+    bool cut = tolerant && t.unsupported.empty() && rr.resp == RESP_SLVERR && rr.data == Beat{};
+    if (cut) {
+      if (!was_cut(cut_reads_, t)) cut_reads_[rr.id] = Cut{t.generation, b.now, t.taken};
+      cut_seen_ = cut_seen_ || t.generation == generation_;
+    } else if (tolerant && was_cut(cut_reads_, t)) {
+      b.fail("%s s_axi R %s answered normally after an SLVERR of the same ID ended by a link reset%s", name.c_str(),
+             what.c_str(), cut_text(cut_reads_, t).c_str());
+    } else if (rr.resp != t.resp) {
+      b.fail("%s s_axi R %s has RRESP %u, reference predicts %u", name.c_str(), what.c_str(), rr.resp, t.resp);
+    }
+    Beat want = cut || !t.unsupported.empty() ? Beat{} : t.expect[size_t(beat)];
+    if (rr.data != want) {
+      int lane = 0;
+      while (lane < AXI_BYTES && rr.data[size_t(lane)] == want[size_t(lane)]) ++lane;
+      b.fail("%s s_axi R %s: byte lane %d is 0x%02x, reference 0x%02x", name.c_str(), what.c_str(), lane,
+             rr.data[size_t(lane)], want[size_t(lane)]);
+    }
+    if (rr.resp != RESP_OKAY && beat == 0) ++error_completions;
+    if (final_beat || rr.last) {
+      AxiTxn done = t;
+      found->second.pop_front();
+      if (found->second.empty()) reads.erase(found);
+      --open_reads;
+      closed();
+      ++r_count;
+      if (completed) completed(done, !tolerant);
+    }
+  }
+};
+
+// Memory on the manager port of one die: random latency, reordering across IDs and backpressure
+class AxiMemory {
+ public:
+  int die = 0;
+  std::string name;
+  double aw_ready = 1.0, w_ready = 1.0, ar_ready = 1.0, b_show = 1.0, r_show = 1.0;
+  int lat_min = 2, lat_max = 30;
+  bool interleave = true;
+  AxiImage image;
+  AxiRef* ref = nullptr;
+  Bench* bench = nullptr;
+  uint64_t aw_count = 0, ar_count = 0, w_beats = 0, r_beats = 0, b_count = 0;
+  size_t open_reads = 0, open_writes = 0, peak_reads = 0, peak_writes = 0;
+  uint64_t first_valid_aw = 0, first_valid_ar = 0;
+
+  bool idle() const { return aw_.empty() && pending_b_.empty() && pending_r_.empty() && !b_shown_ && !r_shown_; }
+
+  // A reset of this die cancels what is outstanding here
+  void cancel() {
+    aw_.clear();
+    w_.clear();
+    pending_b_.clear();
+    pending_r_.clear();
+    b_shown_ = r_shown_ = false;
+    r_current_ = -1;
+    aw_wait_ = ar_wait_ = w_wait_ = false;
+    open_reads = open_writes = 0;
+  }
+
+  void drive(AxiPort& p, Rng& rng, uint64_t now) {
+    p.aw.ready = rng.chance(aw_ready);
+    p.w.ready = rng.chance(w_ready);
+    p.ar.ready = rng.chance(ar_ready);
+
+    // Write responses, oldest of each ID, any ID first
+    if (!b_shown_) {
+      std::vector<size_t> due;
+      std::set<int> seen;
+      for (size_t i = 0; i < pending_b_.size(); ++i) {
+        if (seen.count(pending_b_[i].id)) continue;
+        seen.insert(pending_b_[i].id);
+        if (pending_b_[i].due <= now) due.push_back(i);
+      }
+      if (!due.empty() && rng.chance(b_show)) {
+        size_t pick = due[rng.below(due.size())];
+        b_.id = uint8_t(pending_b_[pick].id);
+        b_.resp = pending_b_[pick].resp;
+        pending_b_.erase(pending_b_.begin() + long(pick));
+        b_shown_ = true;
+      }
+    }
+    p.b.valid = b_shown_;
+    if (b_shown_) {
+      p.b.id = b_.id;
+      p.b.resp = b_.resp;
+    }
+
+    // Read data, one burst of each ID at a time, interleaved across IDs
+    if (!r_shown_) {
+      if (r_current_ < 0 || interleave) pick_read(rng, now);
+      if (r_current_ >= 0 && rng.chance(r_show)) {
+        PendingR& pr = pending_r_[size_t(r_current_)];
+        r_.id = pr.burst.id;
+        r_.resp = pr.resp;
+        r_.last = pr.beat == beat_count(pr.burst) - 1;
+        uint64_t base = beat_addr(pr.burst, pr.beat) & ~uint64_t(AXI_BYTES - 1);
+        for (int i = 0; i < AXI_BYTES; ++i) r_.data[size_t(i)] = image.read(base + uint64_t(i));
+        r_shown_ = true;
+      }
+    }
+    p.r.valid = r_shown_;
+    if (r_shown_) {
+      p.r.id = r_.id;
+      p.r.resp = r_.resp;
+      p.r.last = r_.last;
+      p.r.data = r_.data;
+    }
+  }
+
+  void sample(const AxiPort& p, Bench& b) {
+    uint64_t now = b.now;
+    check_stable(p, b);
+    if (p.aw.valid && !first_valid_aw) first_valid_aw = now;
+    if (p.ar.valid && !first_valid_ar) first_valid_ar = now;
+    if (p.aw.valid && p.aw.ready) {
+      Burst bu = burst_of(p.aw);
+      check_form(bu, "AW", b);
+      PendingW w{bu, 0, false, ref ? ref->errors.resp(bu.addr) : uint8_t(RESP_OKAY), LineReq{}, false};
+      w.known = ref && match(ref->expect_writes, bu, w.expect, "AW", b);
+      aw_.push_back(w);
+      ++aw_count;
+      if (++open_writes > 256) b.fail("%s m_axi has more than 256 writes outstanding", name.c_str());
+      peak_writes = std::max(peak_writes, open_writes);
+    }
+    if (p.w.valid && p.w.ready) {
+      ++w_beats;
+      w_.push_back({p.w.data, p.w.strb, p.w.last});
+    }
+
+    // Apply write beats once their address is known
+    while (!w_.empty()) {
+      auto head = std::find_if(aw_.begin(), aw_.end(), [](const PendingW& x) { return !x.data_done; });
+      if (head == aw_.end()) break;
+      WBeat wb = w_.front();
+      w_.pop_front();
+      apply(*head, wb, b);
+      if (head->data_done) {
+        pending_b_.push_back({head->burst.id, head->resp, now + lat(b.rng)});
+        aw_.erase(head);
+      }
+    }
+    if (p.ar.valid && p.ar.ready) {
+      Burst bu = burst_of(p.ar);
+      check_form(bu, "AR", b);
+      LineReq expect;
+      if (ref) match(ref->expect_reads, bu, expect, "AR", b);
+      pending_r_.push_back({bu, 0, ref ? ref->errors.resp(bu.addr) : uint8_t(RESP_OKAY), now + lat(b.rng)});
+      ++ar_count;
+      if (++open_reads > 256) b.fail("%s m_axi has more than 256 reads outstanding", name.c_str());
+      peak_reads = std::max(peak_reads, open_reads);
+    }
+    if (b_shown_ && p.b.ready) {
+      b_shown_ = false;
+      ++b_count;
+      if (open_writes) --open_writes;
+    }
+    if (r_shown_ && p.r.ready) {
+      ++r_beats;
+      r_shown_ = false;
+      PendingR& pr = pending_r_[size_t(r_current_)];
+      if (++pr.beat == beat_count(pr.burst)) {
+        pending_r_.erase(pending_r_.begin() + r_current_);
+        r_current_ = -1;
+        if (open_reads) --open_reads;
+      }
+    }
+  }
+
+ private:
+  struct PendingW {
+    Burst burst;
+    int beat;
+    bool data_done;
+    uint8_t resp;
+    LineReq expect;
+    bool known;
+  };
+  struct WBeat {
+    Beat data;
+    uint32_t strb;
+    bool last;
+  };
+  struct PendingB {
+    int id;
+    uint8_t resp;
+    uint64_t due;
+  };
+  struct PendingR {
+    Burst burst;
+    int beat;
+    uint8_t resp;
+    uint64_t due;
+  };
+  std::deque<PendingW> aw_;
+  std::deque<WBeat> w_;
+  std::vector<PendingB> pending_b_;
+  std::vector<PendingR> pending_r_;
+  AxiB b_;
+  AxiR r_;
+  bool b_shown_ = false, r_shown_ = false;
+  int r_current_ = -1;
+  bool aw_wait_ = false, ar_wait_ = false, w_wait_ = false;
+  AxiAddr last_aw_, last_ar_;
+  AxiW last_w_;
+
+  int lat(Rng& rng) const { return lat_min + int(rng.below(uint64_t(lat_max - lat_min + 1))); }
+
+  static Burst burst_of(const AxiAddr& a) {
+    Burst b;
+    b.id = a.id;
+    b.addr = a.addr;
+    b.len = a.len;
+    b.size = a.size;
+    b.burst = a.burst;
+    return b;
+  }
+
+  static bool same_addr(const AxiAddr& a, const AxiAddr& b) {
+    return a.id == b.id && a.addr == b.addr && a.len == b.len && a.size == b.size && a.burst == b.burst;
+  }
+
+  void check_stable(const AxiPort& p, Bench& b) {
+    if (aw_wait_ && (!p.aw.valid || !same_addr(p.aw, last_aw_)))
+      b.fail("%s m_axi AW changed or dropped while waiting for awready", name.c_str());
+    if (ar_wait_ && (!p.ar.valid || !same_addr(p.ar, last_ar_)))
+      b.fail("%s m_axi AR changed or dropped while waiting for arready", name.c_str());
+    if (w_wait_ && (!p.w.valid || p.w.data != last_w_.data || p.w.strb != last_w_.strb || p.w.last != last_w_.last))
+      b.fail("%s m_axi W changed or dropped while waiting for wready", name.c_str());
+    aw_wait_ = p.aw.valid && !p.aw.ready;
+    ar_wait_ = p.ar.valid && !p.ar.ready;
+    w_wait_ = p.w.valid && !p.w.ready;
+    last_aw_ = p.aw;
+    last_ar_ = p.ar;
+    last_w_ = p.w;
+  }
+
+  // Every transaction at the manager port is one line: two beats of 32 bytes, INCR, at the line address
+  void check_form(const Burst& bu, const char* channel, Bench& b) {
+    if (bu.len != 1 || bu.size != 5 || bu.burst != BURST_INCR || (bu.addr & 63) != 0)
+      b.fail("%s m_axi %s %s is not a line transaction (AxLEN 1, AxSIZE 5, INCR, line address)", name.c_str(), channel,
+             str(bu).c_str());
+  }
+
+  // The next line request crossing from the other die, skipping those a link reset may have dropped
+  bool match(std::deque<LineReq>& queue, const Burst& bu, LineReq& out, const char* channel, Bench& b) {
+    while (!queue.empty()) {
+      const LineReq& front = queue.front();
+      if (front.id == bu.id && front.laddr == (bu.addr >> 6)) {
+        out = front;
+        queue.pop_front();
+        return true;
+      }
+      if (!b.tolerant(front.epoch)) break;
+      queue.pop_front();
+    }
+    if (queue.empty())
+      b.fail("%s m_axi %s %s, no line request was sent", name.c_str(), channel, str(bu).c_str());
+    else
+      b.fail("%s m_axi %s %s, reference expects id %u line 0x%llx", name.c_str(), channel, str(bu).c_str(),
+             queue.front().id, (unsigned long long)queue.front().laddr);
+    return false;
+  }
+
+  void pick_read(Rng& rng, uint64_t now) {
+    if (r_current_ >= 0 && pending_r_[size_t(r_current_)].beat > 0 && !rng.chance(0.3)) return;
+    std::vector<int> due;
+    std::set<int> seen;
+    for (size_t i = 0; i < pending_r_.size(); ++i) {
+      int id = pending_r_[i].burst.id;
+      if (seen.count(id)) continue;
+      seen.insert(id);
+      if (pending_r_[i].due <= now) due.push_back(int(i));
+    }
+    if (!due.empty()) r_current_ = due[rng.below(due.size())];
+  }
+
+  void apply(PendingW& w, const WBeat& wb, Bench& b) {
+    int beat = w.beat++;
+    bool final_beat = w.beat == beat_count(w.burst);
+    if (wb.last != final_beat)
+      b.fail("%s m_axi W beat %d of %s has WLAST %d", name.c_str(), beat, str(w.burst).c_str(), wb.last);
+    uint64_t base = beat_addr(w.burst, beat) & ~uint64_t(AXI_BYTES - 1);
+    if (w.known) {
+      int half = int((base >> 5) & 1);
+      uint32_t strb = uint32_t(w.expect.mask >> (32 * half));
+      Beat data;
+      for (int i = 0; i < AXI_BYTES; ++i) data[size_t(i)] = w.expect.data[size_t(32 * half + i)];
+      if (wb.strb != strb || wb.data != data)
+        b.fail("%s m_axi W beat %d of %s has WSTRB 0x%08x, the line request gives 0x%08x%s", name.c_str(), beat,
+               str(w.burst).c_str(), wb.strb, strb, wb.data != data ? ", and its data differs" : "");
+    }
+    for (int i = 0; i < AXI_BYTES; ++i)
+      if ((wb.strb >> i & 1) && w.resp == RESP_OKAY) image.write(base + uint64_t(i), wb.data[size_t(i)]);
+    if (final_beat || wb.last) w.data_done = true;
+  }
+};
+
+// AXI traffic both ways: the manager on each die's subordinate port reaches the memory of the other die
+class AxiUnit : public BenchUnit {
+ public:
+  Bench& b;
+  AxiManager manager[2];
+  AxiMemory memory[2];
+  AxiRef ref[2];  // by the die that holds the memory
+  uint64_t completed_txns = 0, checked_txns = 0;
+
+  explicit AxiUnit(Bench& bench) : b(bench) {
+    for (int d = 0; d < 2; ++d) {
+      manager[d].die = memory[d].die = ref[d].image.die = memory[d].image.die = d;
+      manager[d].name = d ? "home" : "host";
+      memory[d].name = d ? "home" : "host";
+      memory[d].ref = &ref[d];
+      manager[d].completed = [this, d](const AxiTxn& t, bool strict) { complete(1 - d, t, strict); };
+
+      // Line requests leave in AR order, and in W order, which is AW order
+      manager[d].address_taken = [this, d](const AxiTxn& t) {
+        AxiRef& r = ref[1 - d];
+        for (LineReq req : t.requests) {
+          req.epoch = b.epoch;
+          (t.write ? r.expect_writes : r.expect_reads).push_back(req);
+        }
+      };
+    }
+    b.units.push_back(this);
+  }
+  ~AxiUnit() override { b.units.erase(std::find(b.units.begin(), b.units.end(), this)); }
+
+  // Queue a transaction from a die to the memory of the other die, or return false when its lines are busy
+  bool issue(int die, AxiTxn t) {
+    AxiRef& r = ref[1 - die];
+    t.line_list = burst_lines(t.burst);
+    if (!r.free_for(t.line_list, t.write)) return false;
+    t.epoch = b.epoch;
+    t.issued = b.now;
+    prepare(t, r);
+    r.claim(t);
+    if (t.write) manager[die].aw_queue.push_back(t);
+    else manager[die].ar_queue.push_back(t);
+    return true;
+  }
+
+  bool idle() const override {
+    for (int d = 0; d < 2; ++d)
+      if (!manager[d].idle() || !memory[d].idle()) return false;
+    return true;
+  }
+
+  void drive(DieIo io[2], uint64_t now) override {
+    for (int d = 0; d < 2; ++d) {
+      if (b.rst[d]) {
+        io[d].s_axi = AxiPort{};
+        io[d].m_axi = AxiPort{};
+        continue;
+      }
+      manager[d].drive(io[d].s_axi, b.rng);
+      memory[d].drive(io[d].m_axi, b.rng, now);
+    }
+  }
+
+  void sample(DieIo io[2], uint64_t now) override {
+    for (int d = 0; d < 2; ++d) {
+      if (b.rst[d]) {
+        if (now > 0) quiet_in_reset(d, io[d]);
+        continue;
+      }
+      manager[d].sample(io[d].s_axi, b);
+      memory[d].sample(io[d].m_axi, b);
+    }
+  }
+
+  // A reset of a die ends its manager's transactions and what its memory holds outstanding
+  void die_reset(int die) override {
+    for (AxiTxn& t : manager[die].abandon()) {
+      ref[1 - die].poison(t);
+      ref[1 - die].release(t);
+    }
+    memory[die].cancel();
+  }
+
+  void check_end() override {
+    for (int d = 0; d < 2; ++d) {
+      int diffs = 0;
+      for (auto& entry : ref[d].image.lines) {
+        if (ref[d].poisoned.count(entry.first)) continue;
+        Line& seen = memory[d].image.line(entry.first);
+        if (seen != entry.second && diffs++ < 3) {
+          int i = 0;
+          while (seen[size_t(i)] == entry.second[size_t(i)]) ++i;
+          b.fail("%s AXI memory byte 0x%llx holds 0x%02x, reference 0x%02x", d ? "home" : "host",
+                 (unsigned long long)(entry.first * 64 + uint64_t(i)), seen[size_t(i)], entry.second[size_t(i)]);
+        }
+      }
+      for (auto* queue : {&ref[d].expect_reads, &ref[d].expect_writes})
+        for (const LineReq& req : *queue)
+          if (!b.tolerant(req.epoch)) {
+            b.fail("%s m_axi never issued the %s line request id %u line 0x%llx", d ? "home" : "host",
+                   req.write ? "write" : "read", req.id, (unsigned long long)req.laddr);
+            break;
+          }
+    }
+  }
+
+ private:
+  int quiet_reports_ = 0;
+
+  void complete(int target, const AxiTxn& t, bool strict) {
+    AxiRef& r = ref[target];
+    ++completed_txns;
+    if (strict) ++checked_txns;
+    else r.poison(t);
+    r.release(t);
+  }
+
+  void quiet_in_reset(int d, const DieIo& p) {
+    bool busy = p.s_axi.aw.ready || p.s_axi.w.ready || p.s_axi.ar.ready || p.s_axi.b.valid || p.s_axi.r.valid ||
+                p.m_axi.aw.valid || p.m_axi.w.valid || p.m_axi.ar.valid || p.m_axi.b.ready || p.m_axi.r.ready;
+    if (busy && quiet_reports_++ < 3) b.fail("%s in reset drives an AXI ready or valid high", d ? "home" : "host");
+  }
+};
+
+}  // namespace qd
