@@ -16,12 +16,18 @@ TESTS ?= link_up:1 link_up_skew_host:2 link_up_skew_home:3 directed_coherent:1 \
   latency:1 throughput:1 retrain:41 retrain_slow_sideband:42 reset_host:21 reset_home:22 first_cycle:1 link_reset:51 errors:31 errors_heavy:32 \
   errors_long:33 counters:61 full_buffer_ack:62 full_buffer_timer:63 seq_wrap:64 retrain_credits:65 retrain_nested:66 \
   fatal_encoding:67 fatal_credit:68 fatal_retrain:69 fatal_retrain_oneway:70 fatal_peer:71 r1_straddle:72 \
-  r2_snoop_unknown:73 r4_skew_host:74 r4_skew_home:75
-TARGETS ?= targets_latency:1 targets_throughput:1 targets_goodput:1
+  r2_snoop_unknown:73 r4_skew_host:74 r4_skew_home:75 \
+  tag_directed:101 tag_random_sync:102 tag_random_async:103 tag_partial_store_fill_victim:104 \
+  tag_sync_mismatch_read_behind:105 tag_held_write_mc_stall:106 tag_plain_write_behind_check:107 \
+  tag_tracker_full:108 tag_mshrs_busy:109 tag_range_ops:110 tag_range_ops:111 tag_reset_home:112 \
+  tag_link_reset_stores:113 tag_fault_overflow:114 tag_fault_overflow:115 tag_first_cycle:116 \
+  tag_fetch_then_store:117 tag_ecc_single:118 tag_ecc_double:119
+TARGETS ?= targets_latency:1 targets_throughput:1 targets_goodput:1 targets_tag_flush:1 targets_tag_checked_throughput:1
 # The simulator's build of the harness runs many times slower, so it runs a short list; Verilator runs them all
-SIM_TESTS ?= link_up:1 directed_coherent:1 latency:1 first_cycle:1
+SIM_TESTS ?= link_up:1 directed_coherent:1 latency:1 first_cycle:1 tag_directed:101
 
 HARNESS := $(addprefix $(ROOT)/dv/top/,qd_tb.cpp)
+VLT := $(ROOT)/dv/top/qd_tb.vlt
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h)
 OBJ := $(BUILD)/obj$(if $(filter 1,$(TRACE)),_trace)
 BIN := $(OBJ)/Vqd_top
@@ -55,10 +61,10 @@ all:
 
 build: $(BIN)
 
-$(BIN): $(HARNESS) $(HEADERS) $(CHECKERS) $(FILELIST)
+$(BIN): $(HARNESS) $(VLT) $(HEADERS) $(CHECKERS) $(FILELIST)
 	@mkdir -p $(OBJ)
 	@echo "Building the top-level testbench in $(OBJ)"
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -f $(FILELIST) $(CHECKERS) $(HARNESS) -Mdir $(OBJ) -o Vqd_top \
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -f $(FILELIST) $(VLT) $(CHECKERS) $(HARNESS) -Mdir $(OBJ) -o Vqd_top \
 	  > $(BUILD)/build.log 2>&1 || (tail -n 40 $(BUILD)/build.log; exit 1)
 
 # Each test runs as its own process, so a crash fails only that test
@@ -73,10 +79,10 @@ targets:
 # Build the same harness with the simulator and run the short list in it
 sim-build: $(SIM_BIN)
 
-$(SIM_BIN): $(HARNESS) $(HEADERS) $(CHECKERS) $(FILELIST)
+$(SIM_BIN): $(HARNESS) $(VLT) $(HEADERS) $(CHECKERS) $(FILELIST)
 	@mkdir -p $(SIM_OBJ)
 	@echo "Building the top-level testbench for the simulator in $(SIM_OBJ)"
-	cd $(ROOT) && $(SIM_VERILATE) $(VFLAGS) -f $(FILELIST) $(CHECKERS) $(HARNESS) -Mdir $(SIM_OBJ) -o Vqd_top \
+	cd $(ROOT) && $(SIM_VERILATE) $(VFLAGS) -f $(FILELIST) $(VLT) $(CHECKERS) $(HARNESS) -Mdir $(SIM_OBJ) -o Vqd_top \
 	  > $(SIM_OBJ).log 2>&1 || (tail -n 40 $(SIM_OBJ).log; exit 1)
 
 sim:

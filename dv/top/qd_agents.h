@@ -116,14 +116,7 @@ struct Outcome {
   Line data{};
 };
 
-inline bool tag_check_fails(const Req& req, uint16_t tags) {
-  if (req.tagop != TAGOP_CHECK) return false;
-  for (int g = 0; g < 4; ++g)
-    if (((req.gmask >> g) & 1) && ((tags >> (4 * g)) & 0xf) != req.ptag) return true;
-  return false;
-}
-
-// Transaction-level reference of the memory side
+// Transaction-level reference of the memory side; the home's tag path is modelled in qd_tagref.h
 class RefModel {
  public:
   Memory mem;
@@ -131,7 +124,6 @@ class RefModel {
   Outcome execute(const Req& req) {
     Outcome out;
     MemLine& line = mem.at(req.laddr);
-    bool mismatch = tag_check_fails(req, line.tags);
     switch (req.op) {
       case REQ_RD_SHARED:
       case REQ_RD_UNIQUE:
@@ -140,45 +132,18 @@ class RefModel {
         out.opcodes = req.op == REQ_RD_SHARED ? (1 << DAT_RD_S) | (1 << DAT_RD_U)
                       : req.op == REQ_RD_UNIQUE ? (1 << DAT_RD_U)
                                                 : (1 << DAT_RD_I);
-        if (mismatch) {
-          out.status = ST_TAG_MISM;
-        } else {
-          out.data = line.data;
-          if (req.tagop == TAGOP_FETCH) out.atag = line.tags;
-        }
+        out.data = line.data;
         break;
       case REQ_WR_LINE:
         out.opcodes = 1 << RSP_CMP;
-        if (mismatch) {
-          out.status = ST_TAG_MISM;
-          break;
-        }
         for (int i = 0; i < 64; ++i)
           if ((req.mask >> i) & 1) line.data[i] = req.data[i];
-        if (req.tagop == TAGOP_STORE) store_tags(line, req);
-        break;
-      case REQ_WR_TAGS:
-        out.opcodes = 1 << RSP_CMP;
-        if (mismatch) {
-          out.status = ST_TAG_MISM;
-          break;
-        }
-        store_tags(line, req);
         break;
       default:
         out.opcodes = 1 << RSP_CMP;
         break;
     }
     return out;
-  }
-
- private:
-  static void store_tags(MemLine& line, const Req& req) {
-    for (int g = 0; g < 4; ++g)
-      if ((req.gmask >> g) & 1) {
-        line.tags = uint16_t(line.tags & ~(0xf << (4 * g)));
-        line.tags = uint16_t(line.tags | (req.atag & (0xf << (4 * g))));
-      }
   }
 };
 
@@ -219,14 +184,10 @@ class McModel {
 
   McModel() : cmp(), rdat(), snp() { snp.two_lanes = false; }
 
-  // Execute a request as the memory controller's own rule says
+  // Execute a request on data only; the tag fields at mc_req are zero and the atag of mc_rdat is ignored
   void execute(const Req& req, int64_t token, uint64_t now, Rng& rng) {
     ++executed;
     MemLine& line = mem.at(req.laddr);
-    bool mismatch = false;
-    if (req.tagop == TAGOP_CHECK)
-      for (int g = 0; g < 4; ++g)
-        if ((req.gmask >> g & 1) && ((line.tags >> (4 * g)) & 0xf) != req.ptag) mismatch = true;
     Pending item{};
     item.token = token;
     item.due = now + lat_min + rng.below(uint64_t(lat_max - lat_min + 1));
@@ -236,23 +197,16 @@ class McModel {
       item.dat.op = req.op == REQ_RD_UNIQUE ? DAT_RD_U
                     : req.op == REQ_RD_CUR  ? DAT_RD_I
                                             : (rng.chance(0.5) ? DAT_RD_S : DAT_RD_U);
-      if (mismatch) {
-        item.dat.status = ST_TAG_MISM;
-      } else {
-        item.dat.data = line.data;
-        item.dat.atag = req.tagop == TAGOP_FETCH ? line.tags : 0;
-      }
+      item.dat.data = line.data;
+      item.dat.atag = uint16_t(rng.bits());
     } else {
       item.rsp.id = req.id;
       item.rsp.op = RSP_CMP;
-      item.rsp.status = mismatch ? ST_TAG_MISM : ST_OK;
-      if (!mismatch && req.op == REQ_WR_LINE) {
+      item.rsp.status = ST_OK;
+      if (req.op == REQ_WR_LINE) {
         for (int i = 0; i < 64; ++i)
           if (req.mask >> i & 1) line.data[i] = req.data[i];
       }
-      bool tags = !mismatch && (req.op == REQ_WR_TAGS || (req.op == REQ_WR_LINE && req.tagop == TAGOP_STORE));
-      for (int g = 0; g < 4 && tags; ++g)
-        if (req.gmask >> g & 1) line.tags = uint16_t((line.tags & ~(0xf << (4 * g))) | (req.atag & (0xf << (4 * g))));
     }
     pending.push_back(item);
   }

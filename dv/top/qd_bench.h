@@ -10,6 +10,7 @@
 
 #include "qd_agents.h"
 #include "qd_phy.h"
+#include "qd_tagref.h"
 
 namespace qd {
 
@@ -66,6 +67,7 @@ struct Token {
   uint64_t take = 0;
   bool executed = false, done = false, abandoned = false;
   Outcome expect;
+  TagPlan tag;
 };
 
 template <class T> struct Expect {
@@ -93,6 +95,8 @@ class Bench {
   HostAgent host;
   McModel mc;
   RefModel ref;
+  TagMem tagmem;
+  TagRef tagref;
   ApbMaster apb[2];
   uint64_t now = 0;
   int errors = 0;
@@ -135,6 +139,7 @@ class Bench {
       if (verbose || text.find(" ERROR ") != std::string::npos) say("%s", text.c_str());
     };
     mc.error = err;
+    tagmem.error = err;
     rst[HOST] = rst[HOME] = true;
   }
 
@@ -172,10 +177,16 @@ class Bench {
     apb[die].reset();
     window_left_active = true;
     if (die == HOST) {
-      for (auto& entry : host.outstanding) tokens[entry.second].abandoned = true;
+      for (auto& entry : host.outstanding) {
+        Token& t = tokens[entry.second];
+        t.abandoned = true;
+        tagref.lost(t.req, t.tag, entry.second);
+      }
       host.reset();
     } else {
       mc.cancel();
+      tagmem.reset();
+      tagref.home_reset();
     }
     open_window(die);
   }
@@ -315,11 +326,10 @@ class Bench {
     int diffs = 0;
     for (auto& entry : ref.mem.lines) {
       MemLine& model = mc.mem.at(entry.first);
-      if (model.data != entry.second.data || model.tags != entry.second.tags) {
+      if (model.data != entry.second.data) {
         if (diffs++ < 3)
-          fail("memory line 0x%llx holds data#%08x tags 0x%04x, reference data#%08x tags 0x%04x",
-               (unsigned long long)entry.first, line_sum(model.data), model.tags, line_sum(entry.second.data),
-               entry.second.tags);
+          fail("memory line 0x%llx holds data#%08x, reference data#%08x", (unsigned long long)entry.first,
+               line_sum(model.data), line_sum(entry.second.data));
       }
     }
     for (auto& entry : mc.mem.lines)
@@ -400,6 +410,83 @@ class Bench {
     return true;
   }
 
+  // Fields that the memory controller must see as zero or all ones
+  void check_mc_form(Req& req) {
+    bool partial = req.op == REQ_WR_LINE && req.mask != ~0ull;
+    bool data = req.op == REQ_WR_LINE;
+    if ((req.ptag || req.tagop || req.gmask || req.atag) && form_reports_++ < 3)
+      fail("mc_req %s carries tag fields, which must be zero", str(req).c_str());
+    if (((!partial && req.mask != ~0ull) || (!data && req.data != Line{})) && form_reports_++ < 3)
+      fail("mc_req %s has a mask other than all ones or data on a request without a line", str(req).c_str());
+    req.ptag = req.tagop = req.gmask = 0;
+    req.atag = 0;
+  }
+  int form_reports_ = 0;
+
+  // Match a request at mc_req; order holds per line and is free across lines
+  int64_t match_req(const Req& seen) {
+    while (!fifo_req_.empty() && skippable(fifo_req_.front())) {
+      if (tolerant(fifo_req_.front().epoch)) ++lost_messages;
+      fifo_req_.pop_front();
+    }
+    size_t i = 0;
+    while (i < fifo_req_.size() && !(fifo_req_[i].msg == seen)) ++i;
+    if (i == fifo_req_.size()) {
+      fail("mc_req delivered %s, which no request waiting at the home matches", str(seen).c_str());
+      return -1;
+    }
+    int64_t token = fifo_req_[i].token;
+    for (size_t j = 0; j < i;) {
+      Expect<Req>& e = fifo_req_[j];
+      if (e.msg.laddr != seen.laddr || skippable(e)) {
+        ++j;
+        continue;
+      }
+      if (tokens[e.token].tag.mc == MC_MAYBE) {
+        fifo_req_.erase(fifo_req_.begin() + long(j));
+        --i;
+        continue;
+      }
+      fail("mc_req delivered %s before the earlier request %s to the same line", str(seen).c_str(),
+           str(e.msg).c_str());
+      break;
+    }
+    fifo_req_.erase(fifo_req_.begin() + long(i));
+    return token;
+  }
+
+  // A completion made by the adapter, or one whose tags are known only as a choice
+  void check_by_id(Token& t, const Rsp* rsp, const Dat* dat, const std::string& text) {
+    const TagPlan& p = t.tag;
+    bool read = is_read(t.req.op);
+    if (read != (dat != nullptr)) {
+      fail("%s delivered for %s", text.c_str(), str(t.req).c_str());
+      return;
+    }
+    if (rsp) {
+      if (rsp->op != RSP_CMP || rsp->status != p.status)
+        fail("rq_cmp delivered %s for %s, expected RSP_CMP with status %u", text.c_str(), str(t.req).c_str(),
+             p.status);
+      return;
+    }
+    bool from_mc = t.executed;
+    bool op_ok = from_mc ? (t.expect.opcodes >> dat->op & 1) != 0 : dat->op == adapter_rdat_op(t.req.op);
+    bool ok = op_ok;
+    if (!p.loose) {
+      ok = ok && dat->status == p.status && dat->atag == 0 && dat->data == Line{};
+    } else if (dat->status == ST_OK) {
+      ok = ok && from_mc && dat->data == t.expect.data;
+      if (p.tagop == TAGOP_FETCH) ok = ok && tagref.settle_fetch(t.req.laddr, dat->atag);
+      else ok = ok && dat->atag == 0;
+    } else {
+      ok = ok && dat->status == ST_TAG_MISM && tagref.cfg.sync && p.tagop == TAGOP_CHECK && dat->atag == 0 &&
+           dat->data == Line{};
+    }
+    if (!ok)
+      fail("rq_rdat delivered %s for %s, expected status %u%s from the %s", text.c_str(), str(t.req).c_str(), p.status,
+           p.loose ? " or a choice after a lost store" : "", from_mc ? "memory controller" : "adapter");
+  }
+
   // Name the outputs that are not low in reset
   void quiet_in_reset(int d) {
     const DieIo& p = io[d];
@@ -423,9 +510,12 @@ class Bench {
     add(p.mc_rdat.ready, "mc_rdat_ready");
     add(p.mc_sdat.valid, "mc_sdat_valid");
     add(p.apb_pready, "apb_pready");
+    add(p.tl.req_valid, "tl_req_valid");
+    add(p.tl.rdata_ready, "tl_rdata_ready");
+    add(p.tl.wrsp_ready, "tl_wrsp_ready");
     if (!busy.empty() && quiet_reports_++ < 3) fail("%s in reset drives%s high", d ? "home" : "host", busy.c_str());
   }
-  int quiet_reports_ = 0;
+  int quiet_reports_ = 0, idle_reports_ = 0;
 
   void watch(int channel, uint8_t valid, int id0, int id1) {
     if (valid & 1) first_valid.emplace(std::make_pair(channel, id0), now);
@@ -437,6 +527,7 @@ class Bench {
     p.mc_req.ready = p.mc_snp.valid = false;
     p.mc_cmp.valid = p.mc_rdat.valid = 0;
     p.mc_srsp.ready = p.mc_sdat.ready = false;
+    p.tl.req_ready = p.tl.rdata_valid = p.tl.wrsp_valid = false;
     if (rst[HOST]) {
       p.rq_req.valid = p.rq_srsp.valid = p.rq_sdat.valid = 0;
       p.rq_snp.ready = p.rq_cmp.ready = p.rq_rdat.ready = false;
@@ -452,6 +543,8 @@ class Bench {
 
   void sample_host(DieIo& p) {
     if (rst[HOST]) return;
+    if ((p.tl.req_valid || p.tl.rdata_ready || p.tl.wrsp_ready) && idle_reports_++ < 3)
+      fail("host drives its tag-line port, which it must hold idle");
     watch(CH_SNP, p.rq_snp.valid ? 1 : 0, p.rq_snp.msg.id, 0);
     watch(CH_CMP, p.rq_cmp.valid, p.rq_cmp.msg[0].id, p.rq_cmp.msg[1].id);
     watch(CH_RDAT, p.rq_rdat.valid, p.rq_rdat.msg[0].id, p.rq_rdat.msg[1].id);
@@ -462,10 +555,11 @@ class Bench {
       t.req = item.msg;
       t.epoch = epoch;
       t.take = now;
+      int64_t token = int64_t(tokens.size());
+      t.tag = tagref.predict(item.msg, token);
       tokens.push_back(t);
-      int64_t token = int64_t(tokens.size() - 1);
       host.outstanding[item.msg.id] = token;
-      fifo_req_.push_back({item.msg, token, epoch});
+      if (t.tag.mc != MC_NEVER) fifo_req_.push_back({TagRef::mc_form(item.msg), token, epoch});
       take_cycle[{CH_REQ, item.msg.id}] = now;
       if (verbose) say("rq_req %s", str(item.msg).c_str());
     }
@@ -519,39 +613,52 @@ class Bench {
       } else if (rsp->op != RSP_CMP) {
         fail("ST_ERR completion %s is not RSP_CMP", text.c_str());
       }
+      tagref.lost(t.req, t.tag, token);
     } else {
-      if (rsp) {
-        Expect<Rsp> e;
-        if (!match(fifo_cmp_, *rsp, e, port)) return;
-        token = e.token;
-      } else {
-        Expect<Dat> e;
-        if (!match(fifo_rdat_, *dat, e, port)) return;
-        token = e.token;
-      }
       auto found = host.outstanding.find(id);
-      if (found == host.outstanding.end() || found->second != token) {
-        fail("%s delivered %s, which belongs to no outstanding request with that identifier", port, text.c_str());
+      if (found == host.outstanding.end()) {
+        fail("%s delivered %s for an identifier with nothing outstanding", port, text.c_str());
         return;
       }
-
-      // Compare with the reference's prediction
+      token = found->second;
       Token& t = tokens[token];
-      const Outcome& x = t.expect;
-      bool read = t.req.op <= REQ_RD_CUR;
-      if (!t.executed) fail("%s completion for a request never issued at mc_req", port);
-      if (read != (dat != nullptr)) fail("%s delivered %s for %s", port, text.c_str(), str(t.req).c_str());
-      uint8_t op = rsp ? rsp->op : dat->op;
-      bool ok = (x.opcodes >> op & 1) && status == x.status;
-      if (dat) ok = ok && dat->atag == x.atag && dat->data == x.data;
-      if (!ok) {
-        Dat want;
-        want.id = id;
-        want.status = x.status;
-        want.atag = x.atag;
-        want.data = x.data;
-        fail("%s delivered %s for %s, reference predicts opcodes 0x%x %s", port, text.c_str(), str(t.req).c_str(),
-             x.opcodes, str(want).c_str());
+      bool by_id = t.tag.loose || t.tag.mc == MC_NEVER || (t.tag.mc == MC_MAYBE && !t.executed);
+      if (by_id) {
+        check_by_id(t, rsp, dat, text);
+      } else {
+        // Match with the oldest completion of the channel to check its order
+        int64_t matched = -1;
+        if (rsp) {
+          Expect<Rsp> e;
+          if (!match(fifo_cmp_, *rsp, e, port)) return;
+          matched = e.token;
+        } else {
+          Expect<Dat> e;
+          if (!match(fifo_rdat_, *dat, e, port)) return;
+          matched = e.token;
+        }
+        if (matched != token) {
+          fail("%s delivered %s, which belongs to no outstanding request with that identifier", port, text.c_str());
+          return;
+        }
+
+        // Compare with the reference's prediction
+        const Outcome& x = t.expect;
+        bool read = t.req.op <= REQ_RD_CUR;
+        if (!t.executed) fail("%s completion for a request never issued at mc_req", port);
+        if (read != (dat != nullptr)) fail("%s delivered %s for %s", port, text.c_str(), str(t.req).c_str());
+        uint8_t op = rsp ? rsp->op : dat->op;
+        bool ok = (x.opcodes >> op & 1) && status == x.status;
+        if (dat) ok = ok && dat->atag == x.atag && dat->data == x.data;
+        if (!ok) {
+          Dat want;
+          want.id = id;
+          want.status = x.status;
+          want.atag = x.atag;
+          want.data = x.data;
+          fail("%s delivered %s for %s, reference predicts opcodes 0x%x %s", port, text.c_str(), str(t.req).c_str(),
+               x.opcodes, str(want).c_str());
+        }
       }
 
       // Keep what the requester now holds
@@ -573,8 +680,10 @@ class Bench {
       p.mc_req.ready = p.mc_srsp.ready = p.mc_sdat.ready = false;
       p.mc_snp.valid = false;
       p.mc_cmp.valid = p.mc_rdat.valid = 0;
+      p.tl.req_ready = p.tl.rdata_valid = p.tl.wrsp_valid = false;
       return;
     }
+    tagmem.drive(p.tl, now, rng);
     mc.tick(now, rng, epoch, !traffic_paused());
     mc.snp.drive(p.mc_snp, rng);
     mc.cmp.drive(p.mc_cmp, rng);
@@ -586,6 +695,7 @@ class Bench {
 
   void sample_home(DieIo& p) {
     if (rst[HOME]) return;
+    tagmem.sample(p.tl, now, rng);
     watch(CH_REQ, p.mc_req.valid, p.mc_req.msg[0].id, p.mc_req.msg[1].id);
     watch(CH_SRSP, p.mc_srsp.valid, p.mc_srsp.msg[0].id, p.mc_srsp.msg[1].id);
     watch(CH_SDAT, p.mc_sdat.valid, p.mc_sdat.msg[0].id, p.mc_sdat.msg[1].id);
@@ -596,24 +706,34 @@ class Bench {
       take_cycle[{CH_SNP, item.msg.id}] = now;
     }
     for (auto& item : mc.cmp.taken(p.mc_cmp)) {
+      if (item.tag >= 0) item.msg.status = tokens[item.tag].expect.status;
       fifo_cmp_.push_back({item.msg, item.tag, item.tag >= 0 ? tokens[item.tag].epoch : epoch});
       take_cycle[{CH_CMP, item.msg.id}] = now;
     }
     for (auto& item : mc.rdat.taken(p.mc_rdat)) {
+      if (item.tag >= 0) {
+        const Outcome& x = tokens[item.tag].expect;
+        item.msg.status = x.status;
+        item.msg.atag = x.atag;
+        if (x.status != ST_OK) item.msg.data = Line{};
+      }
       fifo_rdat_.push_back({item.msg, item.tag, item.tag >= 0 ? tokens[item.tag].epoch : epoch});
       take_cycle[{CH_RDAT, item.msg.id}] = now;
     }
 
     // Requests reaching the memory controller
     for (auto& req : received(p.mc_req)) {
-      Expect<Req> e;
-      int64_t token = -1;
-      if (match(fifo_req_, req, e, "mc_req")) {
-        token = e.token;
+      check_mc_form(req);
+      int64_t token = match_req(req);
+      if (token >= 0) {
         Token& t = tokens[token];
         if (t.executed) fail("mc_req issued %s twice", str(req).c_str());
+        if (t.done) fail("mc_req issued %s after its completion", str(req).c_str());
         t.executed = true;
-        t.expect = ref.execute(t.req);
+        t.expect = ref.execute(TagRef::mc_form(t.req));
+        t.expect.status = t.tag.status;
+        t.expect.atag = t.tag.atag;
+        if (t.tag.zero_data) t.expect.data = Line{};
       }
       if (verbose) say("mc_req %s", str(req).c_str());
       mc.execute(req, token, now, rng);

@@ -46,11 +46,14 @@ class IdealDut : public Dut {
     DieIo& h = io_[0];
     DieIo& m = io_[1];
     take(h.rq_req, req_);
+    home_tags_off();
     take(m.mc_cmp, cmp_);
     size_t before = rdat_.size();
     take(m.mc_rdat, rdat_);
-    for (size_t i = before; i < rdat_.size(); ++i)
+    for (size_t i = before; i < rdat_.size(); ++i) {
+      rdat_[i].second.atag = 0;
       if (rdat_count_++ == corrupt_rdat) rdat_[i].second.data[5] ^= 0x10;
+    }
     if (m.mc_cmp.ready && m.mc_cmp.valid) {
       int lanes = m.mc_cmp.valid == 3 ? 2 : 1;
       for (int i = 0; i < lanes; ++i)
@@ -59,7 +62,9 @@ class IdealDut : public Dut {
     take(h.rq_srsp, srsp_);
     take(h.rq_sdat, sdat_);
     if (m.mc_snp.valid && m.mc_snp.ready) snp_.push_back({now_ + latency, m.mc_snp.msg});
+    size_t before_pop = req_.size();
     pop(m.mc_req, req_);
+    seen_req_ -= before_pop - req_.size();
     pop(h.rq_cmp, cmp_);
     pop(h.rq_rdat, rdat_);
     pop(m.mc_srsp, srsp_);
@@ -77,6 +82,28 @@ class IdealDut : public Dut {
   Queue<Rsp> cmp_, srsp_;
   Queue<Dat> rdat_, sdat_;
   Queue<Snp> snp_;
+
+  size_t seen_req_ = 0;
+
+  // Act as the home with tag checking off: tag fields cleared, tag stores completed at once
+  void home_tags_off() {
+    for (size_t i = seen_req_; i < req_.size();) {
+      Req& r = req_[i].second;
+      if (r.op == REQ_WR_TAGS) {
+        cmp_.push_back({req_[i].first + uint64_t(latency), Rsp{RSP_CMP, r.id, ST_OK}});
+        req_.erase(req_.begin() + long(i));
+        continue;
+      }
+      r.ptag = r.tagop = r.gmask = 0;
+      r.atag = 0;
+      if (r.op != REQ_WR_LINE) {
+        r.mask = ~0ull;
+        r.data = Line{};
+      }
+      ++i;
+    }
+    seen_req_ = req_.size();
+  }
 
   template <class T> void show(Queue<T>& q, Lanes<T>& port, int width) {
     port.valid = 0;

@@ -22,6 +22,16 @@ struct One {
   Snp msg;
 };
 
+// Home tag-line port
+struct TagLinePort {
+  bool req_valid = false, req_ready = false, req_write = false;
+  uint64_t req_addr = 0;
+  uint32_t req_data[16] = {};
+  bool rdata_valid = false, rdata_ready = false;
+  uint32_t rdata[16] = {};
+  bool wrsp_valid = false, wrsp_ready = false;
+};
+
 struct DieIo {
   // Straps and reset
   bool rst_n = false;
@@ -58,6 +68,9 @@ struct DieIo {
   Lanes<Dat> mc_rdat;
   Lanes<Dat> mc_sdat;
 
+  // Tag-line port
+  TagLinePort tl;
+
   // Registers
   bool apb_psel = false, apb_penable = false, apb_pwrite = false;
   uint32_t apb_paddr = 0, apb_pwdata = 0, apb_pstrb = 0xf;
@@ -72,6 +85,14 @@ class Dut {
   virtual void settle(DieIo io[2]) = 0;
   virtual void clock() = 0;
   virtual int assertion_errors() const { return 0; }
+
+  // A 64-bit word of a macro model's memory, found by the end of its instance path; null when absent
+  virtual uint64_t* memory_word(int die, const std::string& path_end, int row) {
+    (void)die;
+    (void)path_end;
+    (void)row;
+    return nullptr;
+  }
 };
 
 }  // namespace qd

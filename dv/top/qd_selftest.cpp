@@ -81,15 +81,28 @@ static void check_packing() {
 
 static void check_reference() {
   RefModel ref;
-  uint64_t laddr = 0x55;
-  uint16_t tags0 = initial_tags(laddr);
+  TagRef tags;
+  tags.cfg.enable = tags.cfg.sync = true;
+  tags.cfg.base = 0x200000000ull;
+  tags.cfg.limit = tags.cfg.base + (64ull << 20);
+  tags.cfg.carve = 0x100000000ull;
+  uint64_t laddr = (tags.cfg.base >> 6) + 0x55;
+  uint64_t tline = tags.cfg.carve + (0x55 * 64 >> 11) * 64;
+  TagLine carved = initial_tag_line(tline);
+  uint16_t tags0 = 0;
+  for (int g = 0; g < 4; ++g) tags0 = uint16_t(tags0 | (nibble_of(carved, (0x55 * 4 + g) % 128) << (4 * g)));
+
+  // Fetch from the carve-out, and a plain read with the tag fields cleared
   Req fetch;
   fetch.op = REQ_RD_SHARED;
   fetch.laddr = laddr;
   fetch.tagop = TAGOP_FETCH;
   fetch.gmask = 0xf;
-  Outcome o = ref.execute(fetch);
-  bool ok = o.atag == tags0 && o.data == initial_line(laddr) && o.status == ST_OK && o.opcodes == 3;
+  TagPlan p = tags.predict(fetch, 0);
+  Outcome o = ref.execute(TagRef::mc_form(fetch));
+  bool ok = p.atag == tags0 && p.mc == MC_MUST && o.data == initial_line(laddr) && o.opcodes == 3;
+  Req plain = TagRef::mc_form(fetch);
+  ok = ok && plain.tagop == 0 && plain.gmask == 0 && plain.mask == ~0ull;
 
   // Store two granules, then checks that pass and fail
   Req store;
@@ -98,19 +111,20 @@ static void check_reference() {
   store.tagop = TAGOP_STORE;
   store.gmask = 0x6;
   store.atag = 0x9a70;
-  ref.execute(store);
+  p = tags.predict(store, 1);
   uint16_t tags1 = uint16_t((tags0 & 0xf00f) | 0x0a70);
-  ok = ok && ref.mem.at(laddr).tags == tags1;
+  ok = ok && p.mc == MC_NEVER && p.status == ST_OK && tags.line_tags(laddr) == tags1;
   Req check = fetch;
   check.tagop = TAGOP_CHECK;
   check.gmask = 0x2;
   check.ptag = 7;
-  ok = ok && ref.execute(check).status == ST_OK && ref.execute(check).atag == 0;
+  p = tags.predict(check, 2);
+  ok = ok && p.status == ST_OK && p.atag == 0 && !p.fault;
   check.gmask = 0x6;
-  Outcome miss = ref.execute(check);
-  ok = ok && miss.status == ST_TAG_MISM && miss.data == Line{};
+  p = tags.predict(check, 3);
+  ok = ok && p.status == ST_TAG_MISM && p.zero_data && p.fault && p.rec.gfail == 0x4 && p.rec.atag == tags1;
 
-  // Suppressed and partial writes
+  // Suppressed write in sync mode, and the same write forwarded in async mode
   Req write;
   write.op = REQ_WR_LINE;
   write.laddr = laddr;
@@ -119,13 +133,22 @@ static void check_reference() {
   write.ptag = 0xb;
   write.mask = 0x00000000ffff0000ull;
   write.data.fill(0xee);
-  ok = ok && ref.execute(write).status == ST_TAG_MISM && ref.mem.at(laddr).data == initial_line(laddr);
-  write.ptag = 0xa;
-  write.gmask = 0x4;
-  ok = ok && ref.execute(write).status == ST_OK;
+  p = tags.predict(write, 4);
+  ok = ok && p.status == ST_TAG_MISM && p.mc == MC_NEVER;
+  tags.cfg.sync = false;
+  p = tags.predict(write, 5);
+  ok = ok && p.status == ST_OK && p.mc == MC_MUST && p.fault && !p.rec.sync;
+  ref.execute(TagRef::mc_form(write));
   Line expect = initial_line(laddr);
   for (int i = 16; i < 32; ++i) expect[i] = 0xee;
-  ok = ok && ref.mem.at(laddr).data == expect && ref.mem.at(laddr).tags == tags1;
+  ok = ok && ref.mem.at(laddr).data == expect && tags.mismatches == 3 && tags.faults.size() == 3;
+
+  // Tag checking off: every request behaves as if its tag op were none
+  tags.cfg.enable = false;
+  p = tags.predict(check, 6);
+  ok = ok && !p.active && p.status == ST_OK && p.atag == 0 && p.mc == MC_MUST;
+  p = tags.predict(store, 7);
+  ok = ok && !p.active && p.mc == MC_NEVER && tags.line_tags(laddr) == tags1;
   result("reference_model_hand_trace", ok);
 }
 

@@ -4,7 +4,9 @@
 
 #include "Vqd_top.h"
 #include "qd_tests_link.h"
+#include "qd_tests_tag.h"
 #include "verilated.h"
+#include "verilated_syms.h"
 #if VM_TRACE
 #include "verilated_fst_c.h"
 #endif
@@ -128,10 +130,13 @@ class VlDut : public Dut {
       t.apb_pstrb = p.apb_pstrb;
       t.apb_pprot = 0;
 
+      // Tag-line port
+      t.tl_req_ready = p.tl.req_ready;
+      t.tl_rdata_valid = p.tl.rdata_valid;
+      to_port(t.tl_rdata, p.tl.rdata);
+      t.tl_wrsp_valid = p.tl.wrsp_valid;
+
       // Ports held idle in this release
-      t.tl_req_ready = 0;
-      t.tl_rdata_valid = 0;
-      t.tl_wrsp_valid = 0;
       t.s_axi_awvalid = 0;
       t.s_axi_wvalid = 0;
       t.s_axi_bready = 0;
@@ -172,6 +177,12 @@ class VlDut : public Dut {
       p.mc_rdat.ready = t.mc_rdat_ready;
       p.mc_sdat.valid = t.mc_sdat_valid;
       get(t.mc_sdat, p.mc_sdat);
+      p.tl.req_valid = t.tl_req_valid;
+      p.tl.req_write = t.tl_req_write;
+      p.tl.req_addr = t.tl_req_addr;
+      from_port(t.tl_req_data, p.tl.req_data);
+      p.tl.rdata_ready = t.tl_rdata_ready;
+      p.tl.wrsp_ready = t.tl_wrsp_ready;
       p.apb_prdata = t.apb_prdata;
       p.apb_pready = t.apb_pready;
       p.apb_pslverr = t.apb_pslverr;
@@ -191,6 +202,20 @@ class VlDut : public Dut {
   }
 
   int assertion_errors() const override { return ctx_->errorCount(); }
+
+  uint64_t* memory_word(int die, const std::string& path_end, int row) override {
+    std::string start = die ? "home." : "host.";
+    for (auto& entry : *ctx_->scopeNameMap()) {
+      std::string name = entry.first;
+      if (name.rfind(start, 0) != 0 || name.size() < path_end.size() ||
+          name.compare(name.size() - path_end.size(), path_end.size(), path_end) != 0)
+        continue;
+      const VerilatedVar* var = entry.second->varFind("mem_q");
+      if (!var || row < 0 || row >= var->elements(1)) return nullptr;
+      return static_cast<uint64_t*>(var->datap()) + row;
+    }
+    return nullptr;
+  }
 
  private:
   VerilatedContext* ctx_;
@@ -340,6 +365,11 @@ int main(int argc, char** argv) {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_r4_skew(b, o, HOME); });
   } else if (a.test == "errors_long") {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_errors_long(b, o); });
+  } else if (is_tag_test(a.test)) {
+    TagResult r;
+    errors = run_bench(a, argc, argv, [&](Bench& b) { r = tag_test(a.test, b, o); });
+    errors += r.missed;
+    note = r.note;
   } else {
     known = false;
   }
