@@ -755,7 +755,10 @@ inline void test_tag_reset_home(Bench& b, const TestOptions& o) {
     }
     b.run_until([&] { return b.tagmem.reads_out.size() >= 8; }, 5000, "tag-line reads outstanding");
     b.say("resetting the home with %zu tag-line reads outstanding", b.tagmem.reads_out.size());
+    TagCfg keep = b.tagref.cfg;
     b.reset_die(HOME, 40 + int(b.rng.below(40)));
+    b.tagref.cfg = keep;
+    b.tagref.cfg.enable = b.tagref.cfg.sync = false;
     b.tagmem.lat_min = b.tagmem.lat_max = 40;
     if (!b.run_until([&] { return !b.window_open; }, 80000, "the link after the home reset")) return;
     wait_quiet(b, 40000, "the requests cut by the reset");
@@ -796,7 +799,7 @@ inline void test_tag_link_reset_stores(Bench& b, const TestOptions& o) {
     first += 40;
     size_t next = 0;
     bool armed = true;
-    uint64_t trigger = b.now + 600 + b.rng.below(600);
+    uint64_t trigger = b.now + 200 + b.rng.below(500);
     int die = round % 2;
     b.phy.tamper = nullptr;
     while (next < stream_lines.size() || !b.host.idle()) {
@@ -1103,7 +1106,7 @@ inline bool test_tag_flush_target(Bench& b, const TestOptions& o, double& per_gr
   b.host.req.pair_rate = 1.0;
   b.tagmem.lat_min = b.tagmem.lat_max = 40;
   uint64_t start_line = b.tagref.cfg.base >> 6;
-  uint64_t tline0 = 64 + b.rng.below(64);
+  uint64_t tline0 = 32 * (2 + b.rng.below(4));
   uint64_t first = start_line + tline0 * 32;
   uint64_t stores = 65536, issued = 0;
   uint64_t start = b.now;
