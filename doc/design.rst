@@ -307,3 +307,127 @@ cache stays empty.
 The types are in ``rtl/pkg/qd_tag_pkg.sv``. A lookup names its tag line by number, (line address - protected base)
 >> 5, and the 64-byte line inside it by ``chunk``, so the tag cache adds the carve-out base only when it builds a
 tag-line address.
+
+Tag checker
+~~~~~~~~~~~
+
+``qd_tagx`` takes up to two requests a cycle from ``qd_cport`` and gives every one a hazard-tracker entry in the
+cycle it is taken. The tracker has 64 entries in two banks of 32, even and odd entry numbers. Lane 0 is written into
+one bank and lane 1 into the other, and the bank that lane 0 takes alternates whenever a single request arrives. The
+request ready is registered and is high only while each bank has a free entry, so a full tracker stops the home's
+request queue and nothing is dropped. The line address, identifier, opcode and tag fields of an entry are flops. The
+fields that ``mc_req`` needs (opcode, identifier, line address, byte mask and line) are written into a 1R1W RAM per
+bank, so the held write data stays out of flops.
+
+Same-line order is kept by a chain per line. Each entry carries a tail flag and a predecessor number. A new request
+compares its line address with the tail entries only, 64 compares a lane, and lane 1 also compares with lane 0. A hit
+makes the new entry wait on that predecessor and takes the tail flag from it. The compares read flops and the
+request as it leaves ``qd_cport``, so they fit the cycle and no RAM is searched. When an entry is freed, its number
+is broadcast and its successor stops waiting in the same cycle. An entry that is not waiting is the head of its
+line, and only a head may look up its tags, go to ``mc_req`` or complete. Requests to different lines never wait on
+each other.
+
+.. list-table:: Entry contents at allocation
+   :header-rows: 1
+
+   * - Request
+     - Lookup
+     - Memory access
+     - Completion made by the checker
+   * - Plain request (tag checking off, outside the protected range, tag op none or one that does not fit)
+     - no
+     - yes
+     - no
+   * - ``REQ_WR_TAGS`` that performs no store
+     - no
+     - no
+     - ``ST_OK``
+   * - Read with check or fetch
+     - yes
+     - yes, once the lookup has been sent
+     - no
+   * - ``REQ_WR_LINE`` with check or store
+     - yes
+     - yes, once the lookup result allows it
+     - ``ST_TAG_MISM`` or ``ST_TAG_ERR`` in place of the access
+   * - ``REQ_WR_TAGS`` with store
+     - yes
+     - no
+     - ``ST_OK`` or ``ST_TAG_ERR``
+
+An entry is freed in the cycle in which its last duty ends: ``mc_req`` takes it, its lookup result arrives, or its
+completion enters the completion queue. A read can therefore reach the memory controller before its lookup result,
+while its entry, and every later request to its line, waits for that result.
+
+Pipeline
+^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - t0
+     - Request taken, class and range decoded, chain compare, entry and payload RAM written, ``CNT_TAG_BADOP``
+       event
+   * - t1
+     - Heads picked for lookup (one even, one odd entry, round robin), tag-line number computed and the lookup
+       register loaded. Heads picked for ``mc_req`` and their payload RAM read
+   * - t2
+     - Request valid at ``mc_req`` from the RAM output. Lookup valid at the tag cache
+   * - tn
+     - Lookup result taken from the tag cache and registered
+   * - tn + 1
+     - Result compared with the entry, entry updated, read result stored by identifier, fault record and
+       mismatch event registered
+
+Each bank has one output slot at ``mc_req``, the read port of its RAM. A slot is reloaded only when it is empty or
+``mc_req`` takes it, so the payload stays stable while it waits. The slots hold different lines, so their lane order
+is free. The idle path adds two cycles between ``qd_cport`` and ``mc_req``. A checked read is picked for
+``mc_req`` one cycle after its lookup has been sent, and a checked write or a store one cycle after its result has
+been compared.
+
+The lookup result holds the four tags of the line and its damaged granules. A touched granule (every granule for a
+fetch, the ``gmask`` granules otherwise) that is damaged gives ``ST_TAG_ERR``. Otherwise a check compares the
+pointer tag with the tag of every ``gmask`` granule. The mode is the one in force when the request was taken.
+
+Read data
+^^^^^^^^^
+
+The read result of every identifier is kept in three tables of 256 entries: a known flag, a 2-bit status (OK,
+mismatch, damaged) and the 16-bit tag returned by a fetch. A plain read is known when it is taken, and a checked
+read when its result is compared. Read data from ``mc_rdat`` keeps its order. It passes straight to ``qd_cport`` in
+the same cycle when nothing is buffered, its result is known and ``qd_cport`` is ready, so plain reads add no cycle.
+Otherwise it enters a 64-line queue in two 1R1W RAM banks, and the head leaves when its result is known. The
+``mc_rdat`` ready is registered and stays high while the queue has room for two more lines. A mismatch in sync mode
+and a damaged granule replace the data with zero and set the status, and a fetch returns the tags in ``atag``. The
+``atag`` of ``mc_rdat`` is not used.
+
+Because read data keeps its order, a read whose lookup waits for a tag-line fill holds back the read data behind
+it. The lookup of every read at ``mc_req`` has already been sent, so the wait always ends.
+
+Completions
+^^^^^^^^^^^
+
+Completions made by the checker (``REQ_WR_TAGS``, a suppressed sync-mode write and a write or store with a damaged
+granule) are picked from the heads, two a cycle, into an 8-entry queue of ``RSP_CMP`` messages. This queue and
+``mc_cmp`` are merged into the completion channel of ``qd_cport``. A waiting source keeps the channel until it is
+taken, and otherwise the two alternate. ``mc_cmp`` adds no cycle when the checker has nothing to send.
+
+Faults
+^^^^^^
+
+A mismatch (in either mode) or a damaged touched granule makes one fault record, registered in the cycle after the
+compare, two a cycle on ``tx_flt_fault``. ``qd_flt`` writes them into the fault ring in lane order. The ring holds 64
+records of 82 bits in two 1R1W banks of 32, record n in bank n mod 2, so two records a cycle can be written. The
+oldest record is read continuously from its bank and shown through the ``FAULT_*`` registers. A record that finds
+the ring full is counted in ``FAULT_OVERFLOW``. ``CNT_TAG_BADOP`` counts requests that have checking on and lie in
+the protected range, and whose tag op does not fit their opcode.
+
+Reset
+^^^^^
+
+``rst_n`` clears the tracker, the result tables, the read data queue and the completion queue. A link reset does not
+reach the checker: the requests it holds finish, and ``qd_cport`` drops the completions and read data of requests
+from before the link reset. A new request with the identifier of an old one is taken only after the old completion
+has passed through the checker, so the result tables never hold two requests of one identifier.
