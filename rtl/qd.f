@@ -1,5 +1,6 @@
 rtl/pkg/qd_pkg.sv
 rtl/pkg/qd_tag_pkg.sv
+rtl/tag/qd_tagx_pkg.sv
 rtl/prim/qd_secded_pkg.sv
 rtl/proto/qd_cport_pkg.sv
 rtl/models/fakeram7_64x256.sv
@@ -34,5 +35,9 @@ rtl/proto/qd_cport_merge.sv
 rtl/proto/qd_cport_host.sv
 rtl/proto/qd_cport_home.sv
 rtl/proto/qd_cport.sv
+rtl/tag/qd_tagx_pick.sv
+rtl/tag/qd_tagx_trk.sv
+rtl/tag/qd_tagx_rdat.sv
+rtl/tag/qd_tagx.sv
 rtl/regs/qd_flt.sv
 rtl/top/qd_top.sv

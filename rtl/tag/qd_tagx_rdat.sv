@@ -1,0 +1,171 @@
+// Tag checker read data
+
+module qd_tagx_rdat
+  import qd_pkg::*;
+  import qd_tagx_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic active,
+
+    // Read results by identifier
+    input logic [1:0]                  trk_rd_alloc_valid,
+    input logic [1:0][      CID_W-1:0] trk_rd_alloc_id,
+    input logic [1:0]                  trk_rd_alloc_known,
+    input logic [1:0]                  trk_rd_done_valid,
+    input logic [1:0][      CID_W-1:0] trk_rd_done_id,
+    input logic [1:0][      RES_W-1:0] trk_rd_done_res,
+    input logic [1:0][     ATAG_W-1:0] trk_rd_done_atag,
+
+    // Read data from the memory controller
+    input  logic     [1:0] mc_rdat_valid,
+    output logic           mc_rdat_ready,
+    input  qd_cdat_t [1:0] mc_rdat,
+
+    // Read data to the coherent port
+    output logic     [1:0] tx_cp_rdat_valid,
+    input  logic           cp_tx_rdat_ready,
+    output qd_cdat_t [1:0] tx_cp_rdat
+);
+
+  localparam int unsigned DAT_W = $bits(qd_cdat_t);
+  localparam int unsigned COUNT_W = $clog2(RDAT_DEPTH + 1);
+  localparam logic [COUNT_W-1:0] READY_LIMIT = COUNT_W'(RDAT_DEPTH - 2);
+
+  logic     [          1:0]            take;
+  logic     [          1:0]            pass_valid;
+  logic     [          1:0]            head_valid;
+  logic     [          1:0]            sent;
+  logic     [          1:0]            push;
+  logic     [          1:0][DAT_W-1:0] push_data;
+  logic     [          1:0]            pop;
+  logic                                empty;
+  logic     [          1:0]            queue_valid;
+  logic     [          1:0][DAT_W-1:0] queue_raw;
+  qd_cdat_t [          1:0]            queue_data;
+  qd_cdat_t [          1:0]            source;
+  logic     [      COUNT_W-1:0]        count_d;
+
+  logic     [        C_IDS-1:0]        known_q;
+  logic     [C_IDS-1:0][RES_W-1:0]     res_q;
+  logic     [C_IDS-1:0][ATAG_W-1:0]    atag_q;
+  logic     [      COUNT_W-1:0]        count_q;
+  logic                                ready_q;
+
+  function automatic logic [1:0] lane_count(logic [1:0] lanes);
+    lane_count = {1'b0, lanes[0]} + {1'b0, lanes[1]};
+  endfunction
+
+  // Keep the tag result of every identifier
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      known_q <= '0;
+    end else begin
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        if (trk_rd_alloc_valid[lane]) begin
+          known_q[trk_rd_alloc_id[lane]] <= trk_rd_alloc_known[lane];
+        end
+        if (trk_rd_done_valid[lane]) begin
+          known_q[trk_rd_done_id[lane]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      if (trk_rd_alloc_valid[lane]) begin
+        res_q[trk_rd_alloc_id[lane]]  <= RES_OK;
+        atag_q[trk_rd_alloc_id[lane]] <= '0;
+      end
+      if (trk_rd_done_valid[lane]) begin
+        res_q[trk_rd_done_id[lane]]  <= trk_rd_done_res[lane];
+        atag_q[trk_rd_done_id[lane]] <= trk_rd_done_atag[lane];
+      end
+    end
+  end
+
+  // Pass read data straight on while nothing is queued and its result is known
+  assign empty = (count_q == '0);
+  assign take = mc_rdat_valid & {2{ready_q}};
+  assign pass_valid[0] = empty && take[0] && known_q[mc_rdat[0].id];
+  assign pass_valid[1] = pass_valid[0] && take[1] && known_q[mc_rdat[1].id];
+
+  // Otherwise the queue head leaves once its result is known
+  assign head_valid[0] = queue_valid[0] && known_q[queue_data[0].id];
+  assign head_valid[1] = head_valid[0] && queue_valid[1] && known_q[queue_data[1].id];
+
+  assign tx_cp_rdat_valid = empty ? pass_valid : head_valid;
+  assign source = empty ? mc_rdat : queue_data;
+  assign sent = tx_cp_rdat_valid & {2{cp_tx_rdat_ready}};
+
+  // Apply the result; a failed check or damaged tags give zero data
+  for (genvar lane = 0; lane < 2; lane++) begin : g_out
+    logic [RES_W-1:0] res;
+
+    assign res = res_q[source[lane].id];
+    assign queue_data[lane] = qd_cdat_t'(queue_raw[lane]);
+
+    always_comb begin
+      tx_cp_rdat[lane] = source[lane];
+      tx_cp_rdat[lane].atag = atag_q[source[lane].id];
+      if (res != RES_OK) begin
+        tx_cp_rdat[lane].status = res_status(res);
+        tx_cp_rdat[lane].data = '0;
+      end
+    end
+  end
+
+  // Queue what was taken and not passed on, oldest first
+  always_comb begin
+    push = '0;
+    push_data[0] = mc_rdat[0];
+    push_data[1] = mc_rdat[1];
+    pop = '0;
+    if (empty) begin
+      if (sent[0]) begin
+        push[0] = take[1] && !sent[1];
+        push_data[0] = mc_rdat[1];
+      end else begin
+        push = take;
+      end
+    end else begin
+      push = take;
+      pop = sent;
+    end
+  end
+
+  assign count_d = count_q + COUNT_W'(lane_count(push)) - COUNT_W'(lane_count(pop));
+
+  qd_rqueue #(
+      .WIDTH(DAT_W),
+      .DEPTH(RDAT_DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (push),
+      .in_data  (push_data),
+      .out_valid(queue_valid),
+      .out_data (queue_raw),
+      .out_pop  (pop),
+      // The count here already tells the room, and the ready keeps the queue from overflowing
+      /* verilator lint_off PINCONNECTEMPTY */
+      .free     (),
+      .overflow ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+      ready_q <= 1'b0;
+    end else begin
+      count_q <= count_d;
+      ready_q <= active && (count_d <= READY_LIMIT);
+    end
+  end
+
+  assign mc_rdat_ready = ready_q;
+
+endmodule

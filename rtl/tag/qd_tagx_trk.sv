@@ -1,0 +1,595 @@
+// Tag checker hazard tracker
+
+module qd_tagx_trk
+  import qd_pkg::*;
+  import qd_tag_pkg::*;
+  import qd_tagx_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input logic        active,
+    input qd_tag_cfg_t cfg,
+
+    // Requests from the coherent port
+    input  logic     [1:0] cp_tx_req_valid,
+    output logic           tx_cp_req_ready,
+    input  qd_creq_t [1:0] cp_tx_req,
+
+    // Memory controller requests
+    output logic     [1:0] mc_req_valid,
+    input  logic           mc_req_ready,
+    output qd_creq_t [1:0] mc_req,
+
+    // Tag cache
+    output logic      [1:0] tx_tc_look_valid,
+    input  logic            tc_tx_look_ready,
+    output qd_tlook_t [1:0] tx_tc_look,
+    input  logic      [1:0] tc_tx_done_valid,
+    input  qd_tdone_t [1:0] tc_tx_done,
+
+    // Completions made here
+    output logic     [1:0] trk_cmp_valid,
+    input  logic           trk_cmp_ready,
+    output qd_crsp_t [1:0] trk_cmp,
+
+    // Read results by identifier
+    output logic [1:0]                      trk_rd_alloc_valid,
+    output logic [1:0][        CID_W-1:0]   trk_rd_alloc_id,
+    output logic [1:0]                      trk_rd_alloc_known,
+    output logic [1:0]                      trk_rd_done_valid,
+    output logic [1:0][        CID_W-1:0]   trk_rd_done_id,
+    output logic [1:0][RES_W-1:0]           trk_rd_done_res,
+    output logic [1:0][       ATAG_W-1:0]   trk_rd_done_atag,
+
+    // Faults and events
+    output logic       [1:0] tx_flt_fault_valid,
+    output qd_fault_t  [1:0] tx_flt_fault,
+    output qd_tx_evt_t       tx_flt_evt
+);
+
+  localparam int unsigned ENTRIES = TRK_ENTRIES;
+  localparam int unsigned ROWS = ENTRIES / 2;
+  localparam int unsigned ROW_W = TICKET_W - 1;
+  localparam int unsigned REGION_LSB = RANGE_LSB - 6;
+
+  // Fields that the memory controller sees
+  typedef struct packed {
+    logic [3:0]         opcode;
+    logic [CID_W-1:0]   id;
+    logic [LADDR_W-1:0] laddr;
+    logic [MASK_W-1:0]  mask;
+    logic [LINE_W-1:0]  data;
+  } payload_t;
+
+  localparam int unsigned PAYLOAD_W = $bits(payload_t);
+
+  // Fields that the tag op needs
+  typedef struct packed {
+    logic [CID_W-1:0]    id;
+    logic [3:0]          opcode;
+    logic [TAG_W-1:0]    ptag;
+    logic [GRANULES-1:0] gmask;
+    logic [ATAG_W-1:0]   stag;
+    qd_tagop_e           tagop;
+    logic                check;
+    logic                fetch;
+    logic                store;
+    logic                sync;
+    logic                read;
+  } meta_t;
+
+  // Request decode
+  logic      [        1:0]                    take;
+  logic      [        1:0]                    lane_read;
+  logic      [        1:0]                    lane_wline;
+  logic      [        1:0]                    lane_wtags;
+  logic      [        1:0]                    lane_range;
+  logic      [        1:0]                    lane_fit;
+  logic      [        1:0]                    lane_tagged;
+  logic      [        1:0]                    lane_badop;
+  meta_t     [        1:0]                    lane_meta;
+  payload_t  [        1:0]                    lane_payload;
+
+  // Allocation
+  logic      [        1:0]                    lane_bank;
+  logic      [        1:0][     ROW_W-1:0]    free_row;
+  logic      [        1:0][  TICKET_W-1:0]    lane_entry;
+  logic      [        1:0][   ENTRIES-1:0]    lane_match;
+  logic      [        1:0][  TICKET_W-1:0]    lane_pred;
+  logic      [        1:0]                    lane_wait;
+  logic                                       same_line;
+  logic      [ ENTRIES-1:0]                   alloc;
+  logic      [ ENTRIES-1:0]                   tail_clear;
+
+  // Entry events
+  logic      [ ENTRIES-1:0]                   taken_now;
+  logic      [ ENTRIES-1:0]                   pushed_now;
+  logic      [ ENTRIES-1:0]                   free_now;
+  logic      [ ENTRIES-1:0]                   look_req;
+  logic      [ ENTRIES-1:0]                   issue_req;
+  logic      [ ENTRIES-1:0]                   cmp_req;
+  logic      [ ENTRIES-1:0]                   look_load_set;
+  logic      [ ENTRIES-1:0]                   issue_load_set;
+  logic      [ ENTRIES-1:0]                   done_set;
+  logic      [ ENTRIES-1:0]                   suppress_set;
+  logic      [ ENTRIES-1:0]                   valid_d;
+
+  // Picks
+  logic      [        1:0]                    look_pick_valid;
+  logic      [        1:0][     ROW_W-1:0]    look_pick_row;
+  logic      [        1:0]                    issue_pick_valid;
+  logic      [        1:0][     ROW_W-1:0]    issue_pick_row;
+  logic      [        1:0]                    cmp_pick_valid;
+  logic      [        1:0][     ROW_W-1:0]    cmp_pick_row;
+  logic                                       look_load;
+  logic      [        1:0]                    issue_load;
+  logic                                       mc_taken;
+  logic      [        1:0][ PAYLOAD_W-1:0]    bank_rdata;
+  qd_tlook_t [        1:0]                    look_pick;
+  qd_crsp_t  [        1:0]                    cmp_pick;
+  logic      [        1:0]                    cmp_push;
+
+  // Lookup results
+  logic      [        1:0]                    done_err;
+  logic      [        1:0]                    done_mism;
+  logic      [        1:0][  GRANULES-1:0]    done_bad;
+  logic      [        1:0][  GRANULES-1:0]    done_diff;
+  logic      [        1:0][    ATAG_W-1:0]    done_atag;
+  logic      [        1:0][     RES_W-1:0]    done_res;
+  meta_t     [        1:0]                    done_meta;
+  logic      [        1:0]                    fault_valid;
+  qd_fault_t [        1:0]                    fault;
+
+  // Entry state
+  logic      [ ENTRIES-1:0]                   valid_q;
+  logic      [ ENTRIES-1:0]                   tail_q;
+  logic      [ ENTRIES-1:0]                   wait_q;
+  logic      [ ENTRIES-1:0][  TICKET_W-1:0]   pred_q;
+  logic      [ ENTRIES-1:0]                   need_look_q;
+  logic      [ ENTRIES-1:0]                   look_sent_q;
+  logic      [ ENTRIES-1:0]                   look_done_q;
+  logic      [ ENTRIES-1:0]                   need_mem_q;
+  logic      [ ENTRIES-1:0]                   issue_q;
+  logic      [ ENTRIES-1:0]                   need_cmp_q;
+  logic      [ ENTRIES-1:0][     RES_W-1:0]   res_q;
+  logic      [ ENTRIES-1:0][   LADDR_W-1:0]   laddr_q;
+  meta_t     [ ENTRIES-1:0]                   meta_q;
+  logic                                       ready_q;
+  logic                                       bank_turn_q;
+  logic      [        1:0]                    slot_valid_q;
+  logic      [        1:0][     ROW_W-1:0]    slot_row_q;
+  logic      [        1:0]                    look_valid_q;
+  qd_tlook_t [        1:0]                    look_out_q;
+  logic      [        1:0]                    done_valid_q;
+  qd_tdone_t [        1:0]                    done_q;
+  logic      [        1:0]                    fault_valid_q;
+  qd_fault_t [        1:0]                    fault_q;
+  qd_tx_evt_t                                 evt_q;
+
+  function automatic logic [TICKET_W-1:0] entry_of(logic [ROW_W-1:0] row, logic bank);
+    entry_of = {row, bank};
+  endfunction
+
+  function automatic logic [ENTRIES-1:0] read_vec(meta_t [ENTRIES-1:0] meta);
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      read_vec[e] = meta[e].read;
+    end
+  endfunction
+
+  function automatic logic [ROWS-1:0] bank_of(logic [ENTRIES-1:0] vector, int unsigned bank);
+    for (int unsigned row = 0; row < ROWS; row++) begin
+      bank_of[row] = vector[2*row+bank];
+    end
+  endfunction
+
+  // Decode each request; a tag op is performed only inside the protected range with checking on
+  assign tx_cp_req_ready = ready_q;
+  assign take = cp_tx_req_valid & {2{ready_q}};
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_decode
+    qd_creq_t               req;
+    logic     [RANGE_W-1:0] region;
+
+    assign req = cp_tx_req[lane];
+    assign region = req.laddr[LADDR_W-1:REGION_LSB];
+
+    assign lane_read[lane] = (req.opcode == REQ_RD_SHARED) || (req.opcode == REQ_RD_UNIQUE) ||
+        (req.opcode == REQ_RD_CUR);
+    assign lane_wline[lane] = (req.opcode == REQ_WR_LINE);
+    assign lane_wtags[lane] = (req.opcode == REQ_WR_TAGS);
+    assign lane_range[lane] = cfg.enable && (region >= cfg.prot_base) && (region < cfg.prot_limit);
+    assign lane_fit[lane] =
+        (lane_read[lane] && (req.tagop == TAGOP_CHECK || req.tagop == TAGOP_FETCH)) ||
+        (lane_wline[lane] && (req.tagop == TAGOP_CHECK || req.tagop == TAGOP_STORE)) ||
+        (lane_wtags[lane] && req.tagop == TAGOP_STORE);
+    assign lane_tagged[lane] = lane_range[lane] && lane_fit[lane];
+    assign lane_badop[lane] = lane_range[lane] && !lane_fit[lane] &&
+        (req.tagop != TAGOP_NONE || lane_wtags[lane]);
+
+    assign lane_meta[lane].id = req.id;
+    assign lane_meta[lane].opcode = req.opcode;
+    assign lane_meta[lane].ptag = req.ptag;
+    assign lane_meta[lane].gmask = req.gmask;
+    assign lane_meta[lane].stag = req.atag;
+    assign lane_meta[lane].tagop = req.tagop;
+    assign lane_meta[lane].check = lane_tagged[lane] && req.tagop == TAGOP_CHECK;
+    assign lane_meta[lane].fetch = lane_tagged[lane] && req.tagop == TAGOP_FETCH;
+    assign lane_meta[lane].store = lane_tagged[lane] && req.tagop == TAGOP_STORE;
+    assign lane_meta[lane].sync = cfg.sync;
+    assign lane_meta[lane].read = lane_read[lane];
+
+    assign lane_payload[lane].opcode = req.opcode;
+    assign lane_payload[lane].id = req.id;
+    assign lane_payload[lane].laddr = req.laddr;
+    assign lane_payload[lane].mask = req.mask;
+    assign lane_payload[lane].data = req.data;
+  end
+
+  // Give lane 0 one bank and lane 1 the other, and find the lowest free row of each
+  assign lane_bank[0] = bank_turn_q;
+  assign lane_bank[1] = !bank_turn_q;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      free_row[bank] = '0;
+      for (int row = int'(ROWS) - 1; row >= 0; row--) begin
+        if (!valid_q[2*row+int'(bank)]) begin
+          free_row[bank] = ROW_W'(row);
+        end
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_entry_of
+    assign lane_entry[lane] = entry_of(free_row[lane_bank[lane]], lane_bank[lane]);
+  end
+
+  // Compare with the tail of every line; at most one tail matches a line
+  always_comb begin
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      lane_pred[lane] = '0;
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        lane_match[lane][e] = valid_q[e] && tail_q[e] &&
+            (laddr_q[e] == cp_tx_req[lane].laddr);
+        if (lane_match[lane][e]) begin
+          lane_pred[lane] = lane_pred[lane] | TICKET_W'(e);
+        end
+      end
+    end
+  end
+
+  assign same_line = (cp_tx_req[1].laddr == cp_tx_req[0].laddr);
+
+  // A predecessor freed in this cycle no longer holds the new entry
+  assign lane_wait[0] = (lane_match[0] & ~free_now) != '0;
+  assign lane_wait[1] = same_line || ((lane_match[1] & ~free_now) != '0);
+
+  always_comb begin
+    alloc = '0;
+    tail_clear = '0;
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      if (take[lane]) begin
+        alloc[lane_entry[lane]] = 1'b1;
+        tail_clear = tail_clear | lane_match[lane];
+      end
+    end
+  end
+
+  // Entry events of this cycle
+  assign mc_taken = mc_req_valid[0] && mc_req_ready;
+
+  always_comb begin
+    taken_now = '0;
+    pushed_now = '0;
+    look_load_set = '0;
+    issue_load_set = '0;
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      if (mc_taken && slot_valid_q[bank]) begin
+        taken_now[entry_of(slot_row_q[bank], bank[0])] = 1'b1;
+      end
+      if (cmp_push[bank]) begin
+        pushed_now[entry_of(cmp_pick_row[bank], bank[0])] = 1'b1;
+      end
+      if (look_load && look_pick_valid[bank]) begin
+        look_load_set[entry_of(look_pick_row[bank], bank[0])] = 1'b1;
+      end
+      if (issue_load[bank]) begin
+        issue_load_set[entry_of(issue_pick_row[bank], bank[0])] = 1'b1;
+      end
+    end
+  end
+
+  // An entry is freed in the cycle in which its last duty ends
+  assign free_now = valid_q & (~need_mem_q | taken_now) & (~need_look_q | look_done_q) & (~need_cmp_q | pushed_now);
+  assign valid_d = (valid_q & ~free_now) | alloc;
+
+  // Requests that a head may make
+  assign look_req = valid_q & ~wait_q & need_look_q & ~look_sent_q;
+  assign issue_req = valid_q & ~wait_q & need_mem_q & ~issue_q &
+      (~need_look_q | look_done_q | (look_sent_q & read_vec(meta_q)));
+  assign cmp_req = valid_q & ~wait_q & need_cmp_q & (~need_look_q | look_done_q);
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    localparam logic BANK = 1'(bank);
+
+    qd_tagx_pick #(
+        .WIDTH(ROWS)
+    ) u_look_pick (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .req       (bank_of(look_req, bank)),
+        .take      (look_load),
+        .pick_valid(look_pick_valid[bank]),
+        .pick_idx  (look_pick_row[bank])
+    );
+
+    qd_tagx_pick #(
+        .WIDTH(ROWS)
+    ) u_issue_pick (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .req       (bank_of(issue_req, bank)),
+        .take      (issue_load[bank]),
+        .pick_valid(issue_pick_valid[bank]),
+        .pick_idx  (issue_pick_row[bank])
+    );
+
+    qd_tagx_pick #(
+        .WIDTH(ROWS)
+    ) u_cmp_pick (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .req       (bank_of(cmp_req, bank)),
+        .take      (cmp_push[bank]),
+        .pick_valid(cmp_pick_valid[bank]),
+        .pick_idx  (cmp_pick_row[bank])
+    );
+
+    // Reload a slot only when it is empty or taken, so the RAM output holds the waiting request
+    assign issue_load[bank] = issue_pick_valid[bank] && (!slot_valid_q[bank] || mc_taken);
+
+    qd_ram_1r1w #(
+        .DEPTH(ROWS),
+        .WIDTH(PAYLOAD_W)
+    ) u_payload (
+        .clk  (clk),
+        .wen  ((take[0] && lane_bank[0] == BANK) || (take[1] && lane_bank[1] == BANK)),
+        .waddr(free_row[bank]),
+        .wdata((lane_bank[0] == BANK) ? lane_payload[0] : lane_payload[1]),
+        .ren  (issue_load[bank]),
+        .raddr(issue_pick_row[bank]),
+        .rdata(bank_rdata[bank])
+    );
+
+    // Build the lookup of the picked head
+    logic [TICKET_W-1:0] look_entry;
+    logic [TICKET_W-1:0] cmp_entry;
+    logic [LADDR_W-1:0]  look_offset;
+
+    assign look_entry = entry_of(look_pick_row[bank], BANK);
+    assign cmp_entry = entry_of(cmp_pick_row[bank], BANK);
+
+    // The protected base is 64 KB aligned, so the low offset bits are the chunk
+    assign look_offset = laddr_q[look_entry] - {cfg.prot_base, {REGION_LSB{1'b0}}};
+
+    assign look_pick[bank].store = meta_q[look_entry].store;
+    assign look_pick[bank].tline = look_offset[LADDR_W-1:TCHUNK_W];
+    assign look_pick[bank].chunk = look_offset[TCHUNK_W-1:0];
+    assign look_pick[bank].gmask = meta_q[look_entry].gmask;
+    assign look_pick[bank].stag = meta_q[look_entry].store ? meta_q[look_entry].stag : '0;
+    assign look_pick[bank].ticket = look_entry;
+
+    // Completion of the picked head
+    assign cmp_pick[bank].opcode = RSP_CMP;
+    assign cmp_pick[bank].id = meta_q[cmp_entry].id;
+    assign cmp_pick[bank].status = res_status(res_q[cmp_entry]);
+  end
+
+  // Present the slots at the memory-controller port with tag fields zero
+  for (genvar lane = 0; lane < 2; lane++) begin : g_mc_lane
+    payload_t pay;
+
+    assign pay = payload_t'(bank_rdata[(lane == 0 && slot_valid_q[0]) ? 0 : 1]);
+
+    always_comb begin
+      mc_req[lane] = '0;
+      mc_req[lane].opcode = pay.opcode;
+      mc_req[lane].id = pay.id;
+      mc_req[lane].laddr = pay.laddr;
+      mc_req[lane].mask = pay.mask;
+      mc_req[lane].data = pay.data;
+    end
+  end
+
+  assign mc_req_valid = {&slot_valid_q, |slot_valid_q};
+
+  // Load the lookup register when it is empty or taken
+  assign look_load = !look_valid_q[0] || tc_tx_look_ready;
+  assign tx_tc_look_valid = look_valid_q;
+  assign tx_tc_look = look_out_q;
+
+  // Push completions while the queue has room for two
+  assign cmp_push = cmp_pick_valid & {2{trk_cmp_ready}};
+  assign trk_cmp_valid = {&cmp_push, |cmp_push};
+  assign trk_cmp[0] = cmp_push[0] ? cmp_pick[0] : cmp_pick[1];
+  assign trk_cmp[1] = cmp_pick[1];
+
+  // Compare the registered lookup results with their entries
+  for (genvar lane = 0; lane < 2; lane++) begin : g_done
+    meta_t m;
+
+    assign m = meta_q[done_q[lane].ticket];
+    assign done_meta[lane] = m;
+
+    always_comb begin
+      done_bad[lane] = done_q[lane].uncorr & (m.fetch ? {GRANULES{1'b1}} : m.gmask);
+      for (int unsigned g = 0; g < GRANULES; g++) begin
+        done_atag[lane][g*TAG_W+:TAG_W] = done_q[lane].uncorr[g] ? '0 : done_q[lane].atag[g*TAG_W+:TAG_W];
+        done_diff[lane][g] = m.gmask[g] && !done_q[lane].uncorr[g] &&
+            (done_q[lane].atag[g*TAG_W+:TAG_W] != m.ptag);
+      end
+    end
+
+    assign done_err[lane] = done_bad[lane] != '0;
+    assign done_mism[lane] = m.check && (done_diff[lane] != '0) && !done_err[lane];
+    assign done_res[lane] = done_err[lane] ? RES_ERR : (done_mism[lane] && m.sync) ? RES_MISM : RES_OK;
+
+    assign fault_valid[lane] = done_valid_q[lane] && (done_err[lane] || done_mism[lane]);
+    assign fault[lane].laddr = laddr_q[done_q[lane].ticket];
+    assign fault[lane].gfail = done_err[lane] ? done_bad[lane] : done_diff[lane];
+    assign fault[lane].id = m.id;
+    assign fault[lane].ptag = m.ptag;
+    assign fault[lane].atag = done_atag[lane];
+    assign fault[lane].opcode = m.opcode;
+    assign fault[lane].tagop = m.tagop;
+    assign fault[lane].sync = m.sync;
+    assign fault[lane].uncorr = done_err[lane];
+
+    assign trk_rd_done_valid[lane] = done_valid_q[lane] && m.read;
+    assign trk_rd_done_id[lane] = m.id;
+    assign trk_rd_done_res[lane] = done_res[lane];
+    assign trk_rd_done_atag[lane] = (m.fetch && !done_err[lane]) ? done_atag[lane] : '0;
+
+    assign trk_rd_alloc_valid[lane] = take[lane] && lane_read[lane];
+    assign trk_rd_alloc_id[lane] = cp_tx_req[lane].id;
+    assign trk_rd_alloc_known[lane] = !lane_tagged[lane];
+  end
+
+  // A damaged granule or a sync-mode mismatch replaces the write by a completion
+  always_comb begin
+    done_set = '0;
+    suppress_set = '0;
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      if (done_valid_q[lane]) begin
+        done_set[done_q[lane].ticket] = 1'b1;
+        if (!done_meta[lane].read && done_res[lane] != RES_OK) begin
+          suppress_set[done_q[lane].ticket] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Entry control state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q     <= '0;
+      tail_q      <= '0;
+      wait_q      <= '0;
+      pred_q      <= '0;
+      need_look_q      <= '0;
+      look_sent_q <= '0;
+      look_done_q <= '0;
+      need_mem_q       <= '0;
+      issue_q     <= '0;
+      need_cmp_q       <= '0;
+      res_q       <= '0;
+    end else begin
+      valid_q <= valid_d;
+      tail_q  <= tail_q & ~tail_clear;
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        if (wait_q[e] && free_now[pred_q[e]]) begin
+          wait_q[e] <= 1'b0;
+        end
+        if (look_load_set[e]) begin
+          look_sent_q[e] <= 1'b1;
+        end
+        if (issue_load_set[e]) begin
+          issue_q[e] <= 1'b1;
+        end
+        if (taken_now[e]) begin
+          need_mem_q[e] <= 1'b0;
+        end
+        if (done_set[e]) begin
+          look_done_q[e] <= 1'b1;
+        end
+        if (suppress_set[e]) begin
+          need_mem_q[e] <= 1'b0;
+          need_cmp_q[e] <= 1'b1;
+        end
+      end
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        if (done_valid_q[lane] && !done_meta[lane].read) begin
+          res_q[done_q[lane].ticket] <= done_res[lane];
+        end
+      end
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        if (take[lane]) begin
+          tail_q[lane_entry[lane]]      <= (lane == 1) || !(take[1] && same_line);
+          wait_q[lane_entry[lane]]      <= lane_wait[lane];
+          pred_q[lane_entry[lane]]      <= (lane == 1 && same_line) ? lane_entry[0] : lane_pred[lane];
+          need_look_q[lane_entry[lane]]      <= lane_tagged[lane];
+          look_sent_q[lane_entry[lane]] <= 1'b0;
+          look_done_q[lane_entry[lane]] <= 1'b0;
+          need_mem_q[lane_entry[lane]]       <= !lane_wtags[lane];
+          issue_q[lane_entry[lane]]     <= 1'b0;
+          need_cmp_q[lane_entry[lane]]       <= lane_wtags[lane];
+          res_q[lane_entry[lane]]       <= RES_OK;
+        end
+      end
+    end
+  end
+
+  // Entry fields
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      if (take[lane]) begin
+        laddr_q[lane_entry[lane]] <= cp_tx_req[lane].laddr;
+        meta_q[lane_entry[lane]]  <= lane_meta[lane];
+      end
+    end
+  end
+
+  // Port state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q      <= 1'b0;
+      bank_turn_q  <= 1'b0;
+      slot_valid_q <= '0;
+      slot_row_q   <= '0;
+      look_valid_q <= '0;
+      done_valid_q <= '0;
+      fault_valid_q <= '0;
+      evt_q        <= '0;
+    end else begin
+      ready_q <= active && (bank_of(~valid_d, 0) != '0) && (bank_of(~valid_d, 1) != '0);
+      if (take[0] && !take[1]) begin
+        bank_turn_q <= !bank_turn_q;
+      end
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        if (issue_load[bank]) begin
+          slot_valid_q[bank] <= 1'b1;
+          slot_row_q[bank]   <= issue_pick_row[bank];
+        end else if (mc_taken) begin
+          slot_valid_q[bank] <= 1'b0;
+        end
+      end
+      if (look_load) begin
+        look_valid_q <= {&look_pick_valid, |look_pick_valid};
+      end
+      done_valid_q <= tc_tx_done_valid;
+      fault_valid_q <= {&fault_valid, |fault_valid};
+      evt_q.mismatch <= {done_valid_q[1] && done_mism[1], done_valid_q[0] && done_mism[0]};
+      evt_q.badop <= take & lane_badop;
+    end
+  end
+
+  // Payload registers
+  always_ff @(posedge clk) begin
+    if (look_load) begin
+      look_out_q[0] <= look_pick_valid[0] ? look_pick[0] : look_pick[1];
+      look_out_q[1] <= look_pick[1];
+    end
+    done_q <= tc_tx_done;
+    fault_q[0] <= fault_valid[0] ? fault[0] : fault[1];
+    fault_q[1] <= fault[1];
+  end
+
+  assign tx_flt_fault_valid = fault_valid_q;
+  assign tx_flt_fault = fault_q;
+  assign tx_flt_evt = evt_q;
+
+  // The carve-out base is for the tag cache alone
+  logic unused_cfg;
+  assign unused_cfg = ^cfg.carve_base;
+
+endmodule
