@@ -69,8 +69,14 @@ module qd_tagx
   logic [1:0][RES_W-1:0]           trk_rd_done_res;
   logic [1:0][ATAG_W-1:0]          trk_rd_done_atag;
 
-  // Only the home checks tags; the host side of the port is idle
-  assign active = (role == ROLE_HOME);
+  // Only the home checks tags, and nothing passes in reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+    end else begin
+      active <= (role == ROLE_HOME);
+    end
+  end
 
   qd_tagx_trk u_trk (
       .clk               (clk),

@@ -1,0 +1,996 @@
+// Tag checker testbench
+
+module qd_tagx_tb;
+  import qd_pkg::*;
+  import qd_tag_pkg::*;
+  import qd_tagx_tb_pkg::*;
+
+  localparam int unsigned LINES = 40;
+  localparam logic [RANGE_W-1:0] PROT_BASE = 32'h0000_0123;
+  localparam logic [RANGE_W-1:0] PROT_LIMIT = 32'h0000_0125;
+  localparam logic [RANGE_W-1:0] CARVE_BASE = 32'h0000_4000;
+  localparam logic [LADDR_W-1:0] LINE_BASE = {PROT_BASE, 10'd0} + 42'h3F0;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  logic        rst_n;
+  qd_tag_cfg_t cfg;
+
+  // Ports of the checker
+  logic       [1:0] cp_tx_req_valid;
+  logic             tx_cp_req_ready;
+  qd_creq_t   [1:0] cp_tx_req;
+  logic       [1:0] tx_cp_cmp_valid;
+  logic             cp_tx_cmp_ready;
+  qd_crsp_t   [1:0] tx_cp_cmp;
+  logic       [1:0] tx_cp_rdat_valid;
+  logic             cp_tx_rdat_ready;
+  qd_cdat_t   [1:0] tx_cp_rdat;
+  logic       [1:0] mc_req_valid;
+  logic             mc_req_ready;
+  qd_creq_t   [1:0] mc_req;
+  logic       [1:0] mc_cmp_valid;
+  logic             mc_cmp_ready;
+  qd_crsp_t   [1:0] mc_cmp;
+  logic       [1:0] mc_rdat_valid;
+  logic             mc_rdat_ready;
+  qd_cdat_t   [1:0] mc_rdat;
+  logic       [1:0] tx_tc_look_valid;
+  logic             tc_tx_look_ready;
+  qd_tlook_t  [1:0] tx_tc_look;
+  logic       [1:0] tc_tx_done_valid;
+  qd_tdone_t  [1:0] tc_tx_done;
+  logic       [1:0] tx_flt_fault_valid;
+  qd_fault_t  [1:0] tx_flt_fault;
+  qd_tx_evt_t       tx_flt_evt;
+
+  // Outputs of a host-role instance that sees the same inputs
+  logic       [1:0] host_req_ready;
+  logic       [1:0] host_mc_req_valid;
+  logic       [1:0] host_look_valid;
+  logic       [1:0] host_cmp_valid;
+  logic       [1:0] host_rdat_valid;
+  logic       [1:0] host_ready;
+  logic       [1:0] host_fault_valid;
+
+  qd_tagx u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .role              (ROLE_HOME),
+      .flt_tag_cfg       (cfg),
+      .cp_tx_req_valid   (cp_tx_req_valid),
+      .tx_cp_req_ready   (tx_cp_req_ready),
+      .cp_tx_req         (cp_tx_req),
+      .tx_cp_cmp_valid   (tx_cp_cmp_valid),
+      .cp_tx_cmp_ready   (cp_tx_cmp_ready),
+      .tx_cp_cmp         (tx_cp_cmp),
+      .tx_cp_rdat_valid  (tx_cp_rdat_valid),
+      .cp_tx_rdat_ready  (cp_tx_rdat_ready),
+      .tx_cp_rdat        (tx_cp_rdat),
+      .mc_req_valid      (mc_req_valid),
+      .mc_req_ready      (mc_req_ready),
+      .mc_req            (mc_req),
+      .mc_cmp_valid      (mc_cmp_valid),
+      .mc_cmp_ready      (mc_cmp_ready),
+      .mc_cmp            (mc_cmp),
+      .mc_rdat_valid     (mc_rdat_valid),
+      .mc_rdat_ready     (mc_rdat_ready),
+      .mc_rdat           (mc_rdat),
+      .tx_tc_look_valid  (tx_tc_look_valid),
+      .tc_tx_look_ready  (tc_tx_look_ready),
+      .tx_tc_look        (tx_tc_look),
+      .tc_tx_done_valid  (tc_tx_done_valid),
+      .tc_tx_done        (tc_tx_done),
+      .tx_flt_fault_valid(tx_flt_fault_valid),
+      .tx_flt_fault      (tx_flt_fault),
+      .tx_flt_evt        (tx_flt_evt)
+  );
+
+  // The host role must take nothing and show nothing
+  /* verilator lint_off PINCONNECTEMPTY */
+  qd_tagx u_host (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .role              (ROLE_HOST),
+      .flt_tag_cfg       (cfg),
+      .cp_tx_req_valid   (cp_tx_req_valid),
+      .tx_cp_req_ready   (host_ready[0]),
+      .cp_tx_req         (cp_tx_req),
+      .tx_cp_cmp_valid   (host_cmp_valid),
+      .cp_tx_cmp_ready   (cp_tx_cmp_ready),
+      .tx_cp_cmp         (),
+      .tx_cp_rdat_valid  (host_rdat_valid),
+      .cp_tx_rdat_ready  (cp_tx_rdat_ready),
+      .tx_cp_rdat        (),
+      .mc_req_valid      (host_mc_req_valid),
+      .mc_req_ready      (mc_req_ready),
+      .mc_req            (),
+      .mc_cmp_valid      (mc_cmp_valid),
+      .mc_cmp_ready      (host_req_ready[0]),
+      .mc_cmp            (mc_cmp),
+      .mc_rdat_valid     (mc_rdat_valid),
+      .mc_rdat_ready     (host_req_ready[1]),
+      .mc_rdat           (mc_rdat),
+      .tx_tc_look_valid  (host_look_valid),
+      .tc_tx_look_ready  (tc_tx_look_ready),
+      .tx_tc_look        (),
+      .tc_tx_done_valid  (2'b00),
+      .tc_tx_done        (tc_tx_done),
+      .tx_flt_fault_valid(host_fault_valid),
+      .tx_flt_fault      (),
+      .tx_flt_evt        ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign host_ready[1] = 1'b0;
+
+  // Knobs of the current phase
+  int unsigned show_pct = 70;
+  int unsigned pair_pct = 50;
+  int unsigned mc_ready_pct = 80;
+  int unsigned mc_lat_min = 2;
+  int unsigned mc_lat_max = 30;
+  int unsigned look_ready_pct = 80;
+  int unsigned look_lat_min = 1;
+  int unsigned look_lat_max = 20;
+  int unsigned miss_pct = 10;
+  int unsigned cp_ready_pct = 80;
+  int unsigned damage_rate = 0;
+  bit          mc_hold = 0;
+
+  int unsigned errors = 0;
+  longint      now = 0;
+
+  // Reference model, run in the home's order at the request port
+  expect_t                      exp_by_id    [C_IDS];
+  bit                           outstanding  [C_IDS];
+  bit                           mem_seen     [C_IDS];
+  logic         [   ATAG_W-1:0] ref_tags     [logic [LADDR_W-1:0]];
+  logic         [   LINE_W-1:0] ref_line     [logic [LADDR_W-1:0]];
+  look_expect_t                 look_expect  [logic [LADDR_W-1:0]][$];
+  qd_fault_t                    fault_expect [$];
+  int unsigned                  mism_expect = 0;
+  int unsigned                  badop_expect = 0;
+  int unsigned                  mism_seen = 0;
+  int unsigned                  badop_seen = 0;
+  longint                       accept_seq = 0;
+  int unsigned                  completed = 0;
+  int unsigned                  faults_seen = 0;
+
+  // Memory controller and tag cache models
+  logic         [   LINE_W-1:0] mc_line      [logic [LADDR_W-1:0]];
+  longint                       mc_last_seq  [logic [LADDR_W-1:0]];
+  mc_item_t                     mc_pending   [$];
+  logic         [   ATAG_W-1:0] tc_tags      [logic [LADDR_W-1:0]];
+  bit                           tc_busy_line [logic [LADDR_W-1:0]];
+  bit                           tc_busy_tick [TRK_ENTRIES];
+  done_item_t                   tc_pending   [$];
+  logic         [LADDR_W-1:0]   tc_tick_line [TRK_ENTRIES];
+
+  // Requests waiting to be offered, and free identifiers
+  qd_creq_t                     drive_q      [$];
+  bit                           id_free      [C_IDS];
+  bit                           id_queued    [C_IDS];
+
+  // Counters for the throughput and latency figures
+  longint                       mc_taken_count = 0;
+  longint                       accept_cycle [C_IDS];
+  int                           first_mc_delay = -1;
+  bit                           in_reset = 1'b0;
+  bit                           started = 1'b0;
+
+  function automatic void fail(string text);
+    errors++;
+    $error("%0d: %s", now, text);
+  endfunction
+
+  function automatic int unsigned pick(int unsigned low, int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int unsigned pct);
+    return ($urandom % 100) < pct;
+  endfunction
+
+  function automatic logic [ATAG_W-1:0] ref_tags_of(logic [LADDR_W-1:0] laddr);
+    if (!ref_tags.exists(laddr)) ref_tags[laddr] = initial_tags(laddr);
+    return ref_tags[laddr];
+  endfunction
+
+  function automatic logic [LINE_W-1:0] ref_line_of(logic [LADDR_W-1:0] laddr);
+    if (!ref_line.exists(laddr)) ref_line[laddr] = initial_line(laddr);
+    return ref_line[laddr];
+  endfunction
+
+  function automatic logic in_range(logic [LADDR_W-1:0] laddr);
+    return cfg.enable && laddr[LADDR_W-1:10] >= cfg.prot_base && laddr[LADDR_W-1:10] < cfg.prot_limit;
+  endfunction
+
+  // Predict the outcome of a request as the specification gives it
+  function automatic void ref_accept(qd_creq_t req);
+    expect_t             e;
+    logic                read;
+    logic                wline;
+    logic                wtags;
+    logic                fit;
+    logic                performed;
+    logic [  ATAG_W-1:0] tags;
+    logic [GRANULES-1:0] damage;
+    logic [GRANULES-1:0] touched;
+    logic [GRANULES-1:0] bad;
+    logic [GRANULES-1:0] diff;
+    qd_fault_t           record;
+    logic                record_valid;
+
+    read = is_read_op(req.opcode);
+    wline = req.opcode == REQ_WR_LINE;
+    wtags = req.opcode == REQ_WR_TAGS;
+    fit = (read && (req.tagop == TAGOP_CHECK || req.tagop == TAGOP_FETCH)) ||
+        (wline && (req.tagop == TAGOP_CHECK || req.tagop == TAGOP_STORE)) ||
+        (wtags && req.tagop == TAGOP_STORE);
+    performed = in_range(req.laddr) && fit;
+    if (in_range(req.laddr) && !fit && (req.tagop != TAGOP_NONE || wtags)) badop_expect++;
+
+    tags = ref_tags_of(req.laddr);
+    damage = initial_damage(req.laddr, damage_rate);
+    touched = (performed && req.tagop == TAGOP_FETCH) ? 4'hF : req.gmask;
+    bad = performed ? (damage & touched) : '0;
+    diff = '0;
+    for (int unsigned g = 0; g < GRANULES; g++) begin
+      diff[g] = req.gmask[g] && !damage[g] && tags[4*g+:4] != req.ptag;
+    end
+    if (!(performed && req.tagop == TAGOP_CHECK)) diff = '0;
+
+    e.read = read;
+    e.opcode = req.opcode;
+    e.laddr = req.laddr;
+    e.status = ST_OK;
+    e.data = '0;
+    e.atag = '0;
+    e.mem = !wtags;
+    e.line_write = wline;
+    e.seq = accept_seq++;
+
+    record = '0;
+    record.laddr = req.laddr;
+    record.id = req.id;
+    record.ptag = req.ptag;
+    record.atag = clean_tags(tags, damage);
+    record.opcode = req.opcode;
+    record.tagop = req.tagop;
+    record.sync = cfg.sync;
+    record_valid = 1'b0;
+
+    if (bad != '0) begin
+      e.status = ST_TAG_ERR;
+      e.mem = read;
+      record.gfail = bad;
+      record.uncorr = 1'b1;
+      record_valid = 1'b1;
+    end else if (diff != '0) begin
+      mism_expect++;
+      record.gfail = diff;
+      record_valid = 1'b1;
+      if (cfg.sync) begin
+        e.status = ST_TAG_MISM;
+        e.mem = read;
+      end
+    end
+
+    // Stores and writes change the state seen by later requests of the line
+    if (performed && req.tagop == TAGOP_STORE && bad == '0) begin
+      ref_tags[req.laddr] = store_tags(tags, req.atag, req.gmask);
+    end
+    if (wline && e.mem) begin
+      ref_line[req.laddr] = byte_merge(ref_line_of(req.laddr), req.data, req.mask);
+    end
+    if (read) begin
+      if (e.status == ST_OK) e.data = ref_line_of(req.laddr);
+      if (performed && req.tagop == TAGOP_FETCH && e.status == ST_OK) e.atag = tags;
+    end
+    if (performed) begin
+      look_expect_t look;
+      look.store = req.tagop == TAGOP_STORE;
+      look.gmask = req.gmask;
+      look.stag = look.store ? req.atag : '0;
+      look_expect[req.laddr].push_back(look);
+    end
+    if (record_valid) fault_expect.push_back(record);
+
+    if (outstanding[req.id]) fail($sformatf("identifier %0d reused while outstanding", req.id));
+    exp_by_id[req.id] = e;
+    outstanding[req.id] = 1'b1;
+    mem_seen[req.id] = 1'b0;
+    accept_cycle[req.id] = now;
+  endfunction
+
+  // Make a random request to one of the test lines
+  function automatic qd_creq_t make_request(int unsigned id, int unsigned opcode_mix);
+    qd_creq_t            req;
+    int unsigned         kind;
+    logic [GRANULES-1:0] gmask;
+    logic [  ATAG_W-1:0] tags;
+
+    req = '0;
+    req.id = CID_W'(id);
+    if (chance(8)) begin
+      req.laddr = {PROT_LIMIT, 10'd0} + LADDR_W'(pick(0, 7));
+    end else begin
+      req.laddr = LINE_BASE + LADDR_W'(pick(0, LINES - 1));
+    end
+    kind = $urandom % 100;
+    if (opcode_mix == 1) kind = 0;
+    if (kind < 45) begin
+      req.opcode = 4'(pick(0, 2));
+      req.tagop = chance(70) ? TAGOP_CHECK : chance(80) ? TAGOP_FETCH : qd_tagop_e'(pick(0, 3));
+    end else if (kind < 80) begin
+      req.opcode = REQ_WR_LINE;
+      req.tagop = chance(50) ? TAGOP_CHECK : chance(80) ? TAGOP_STORE : qd_tagop_e'(pick(0, 3));
+    end else if (kind < 95) begin
+      req.opcode = REQ_WR_TAGS;
+      req.tagop = chance(85) ? TAGOP_STORE : qd_tagop_e'(pick(0, 3));
+    end else begin
+      req.opcode = REQ_EVICT;
+      req.tagop = chance(80) ? TAGOP_NONE : qd_tagop_e'(pick(0, 3));
+    end
+    gmask = GRANULES'(pick(1, 15));
+    req.gmask = gmask;
+    tags = ref_tags_of(req.laddr);
+    req.ptag = tags[4*(($urandom % 4))+:4];
+    for (int unsigned g = 0; g < GRANULES; g++) begin
+      if (gmask[g] && chance(85)) begin
+        req.ptag = tags[4*g+:4];
+        break;
+      end
+    end
+    req.mask = '1;
+    if (req.opcode == REQ_WR_LINE) begin
+      for (int unsigned w = 0; w < LINE_W / 32; w++) req.data[32*w+:32] = $urandom;
+      if (chance(40)) req.mask = {$urandom, $urandom};
+      req.atag = ATAG_W'($urandom);
+    end
+    if (req.opcode == REQ_WR_TAGS) req.atag = ATAG_W'($urandom);
+    return req;
+  endfunction
+
+  function automatic int take_free_id();
+    int start;
+    start = int'($urandom % C_IDS);
+    for (int i = 0; i < int'(C_IDS); i++) begin
+      int id;
+      id = (start + i) % int'(C_IDS);
+      if (id_free[id]) begin
+        id_free[id] = 1'b0;
+        return id;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Drive the request port, holding offered lanes until taken
+  always @(posedge clk) begin
+    now <= now + 1;
+    if (!rst_n) begin
+      cp_tx_req_valid <= '0;
+    end else begin
+      int unsigned shown;
+      shown = 0;
+      if (cp_tx_req_valid[0] && tx_cp_req_ready) begin
+        ref_accept(drive_q.pop_front());
+        if (cp_tx_req_valid[1]) ref_accept(drive_q.pop_front());
+      end else begin
+        shown = cp_tx_req_valid[1] ? 2 : cp_tx_req_valid[0] ? 1 : 0;
+      end
+      if (shown == 0 && drive_q.size() > 0 && chance(show_pct)) shown = 1;
+      if (shown == 1 && drive_q.size() > 1 && chance(pair_pct)) shown = 2;
+      cp_tx_req_valid <= (shown == 2) ? 2'b11 : (shown == 1) ? 2'b01 : 2'b00;
+      cp_tx_req[0] <= (drive_q.size() > 0) ? drive_q[0] : '0;
+      cp_tx_req[1] <= (drive_q.size() > 1) ? drive_q[1] : '0;
+    end
+  end
+
+  // Memory controller: data only, in order per line, completions in any order
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mc_req_ready <= 1'b0;
+      mc_cmp_valid <= '0;
+      mc_rdat_valid <= '0;
+    end else begin
+      if (mc_req_valid[0] && mc_req_ready) begin
+        for (int unsigned lane = 0; lane < 2; lane++) begin
+          if (mc_req_valid[lane]) mc_accept(mc_req[lane]);
+        end
+      end
+      if (mc_cmp_valid[0] && mc_cmp_ready) mc_cmp_valid <= '0;
+      if (mc_rdat_valid[0] && mc_rdat_ready) mc_rdat_valid <= '0;
+      if (!(mc_cmp_valid[0] && !mc_cmp_ready)) mc_show(1'b0);
+      if (!(mc_rdat_valid[0] && !mc_rdat_ready)) mc_show(1'b1);
+      mc_req_ready <= !mc_hold && chance(mc_ready_pct);
+    end
+  end
+
+  function automatic void mc_accept(qd_creq_t req);
+    mc_item_t item;
+    if (req.ptag != '0 || req.tagop != TAGOP_NONE || req.gmask != '0 || req.atag != '0) begin
+      fail($sformatf("request %0d reaches the memory controller with tag fields", req.id));
+    end
+    if (!outstanding[req.id] || mem_seen[req.id] || !exp_by_id[req.id].mem) begin
+      fail($sformatf("request %0d reaches the memory controller unexpectedly", req.id));
+      return;
+    end
+    if (exp_by_id[req.id].laddr != req.laddr || exp_by_id[req.id].opcode != req.opcode) begin
+      fail($sformatf("request %0d reaches the memory controller changed", req.id));
+    end
+    if (mc_last_seq.exists(req.laddr) && mc_last_seq[req.laddr] > exp_by_id[req.id].seq) begin
+      fail($sformatf("request %0d passes an earlier request to line %h", req.id, req.laddr));
+    end
+    mc_last_seq[req.laddr] = exp_by_id[req.id].seq;
+    mem_seen[req.id] = 1'b1;
+    mc_taken_count++;
+    if (first_mc_delay < 0) first_mc_delay = int'(now - accept_cycle[req.id]);
+    if (!mc_line.exists(req.laddr)) mc_line[req.laddr] = initial_line(req.laddr);
+
+    item = '{default: '0};
+    item.due = now + longint'(pick(mc_lat_min, mc_lat_max));
+    item.read = is_read_op(req.opcode);
+    if (item.read) begin
+      item.dat.opcode = read_dat_op(req.opcode);
+      item.dat.id = req.id;
+      item.dat.status = ST_OK;
+      item.dat.atag = ATAG_W'($urandom);
+      item.dat.data = mc_line[req.laddr];
+    end else begin
+      if (req.opcode == REQ_WR_LINE) mc_line[req.laddr] = byte_merge(mc_line[req.laddr], req.data, req.mask);
+      item.cmp.opcode = RSP_CMP;
+      item.cmp.id = req.id;
+      item.cmp.status = ST_OK;
+    end
+    mc_pending.push_back(item);
+  endfunction
+
+  // Offer up to two due messages of one channel, picked in any order
+  function automatic void mc_show(logic read);
+    int unsigned lanes;
+    lanes = 0;
+    for (int i = 0; i < mc_pending.size() && lanes < 2; i++) begin
+      if (mc_pending[i].read == read && mc_pending[i].due <= now && chance(60)) begin
+        if (read) begin
+          mc_rdat[lanes] <= mc_pending[i].dat;
+        end else begin
+          mc_cmp[lanes] <= mc_pending[i].cmp;
+        end
+        mc_pending.delete(i);
+        i--;
+        lanes++;
+      end
+    end
+    if (read) mc_rdat_valid <= (lanes == 2) ? 2'b11 : (lanes == 1) ? 2'b01 : 2'b00;
+    else mc_cmp_valid <= (lanes == 2) ? 2'b11 : (lanes == 1) ? 2'b01 : 2'b00;
+  endfunction
+
+  // Tag cache: one lookup a line at a time, results in any order, always taken
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tc_tx_look_ready <= 1'b0;
+      tc_tx_done_valid <= '0;
+    end else begin
+      int unsigned lanes;
+      if (tx_tc_look_valid[0] && tc_tx_look_ready) begin
+        for (int unsigned lane = 0; lane < 2; lane++) begin
+          if (tx_tc_look_valid[lane]) tc_accept(tx_tc_look[lane]);
+        end
+      end
+      lanes = 0;
+      for (int i = 0; i < tc_pending.size() && lanes < 2; i++) begin
+        if (tc_pending[i].due <= now && chance(70)) begin
+          tc_tx_done[lanes] <= tc_pending[i].done;
+          tc_busy_line.delete(tc_tick_line[tc_pending[i].done.ticket]);
+          tc_busy_tick[tc_pending[i].done.ticket] = 1'b0;
+          tc_pending.delete(i);
+          i--;
+          lanes++;
+        end
+      end
+      tc_tx_done_valid <= (lanes == 2) ? 2'b11 : (lanes == 1) ? 2'b01 : 2'b00;
+      tc_tx_look_ready <= chance(look_ready_pct);
+    end
+  end
+
+  function automatic void tc_accept(qd_tlook_t look);
+    logic [LADDR_W-1:0] laddr;
+    done_item_t         item;
+    logic [ATAG_W-1:0]  tags;
+    logic [GRANULES-1:0] damage;
+    look_expect_t       want;
+
+    laddr = {cfg.prot_base, 10'd0} + {look.tline, look.chunk};
+    if (tc_busy_line.exists(laddr)) fail($sformatf("second lookup of line %h while one is outstanding", laddr));
+    if (tc_busy_tick[look.ticket]) fail($sformatf("ticket %0d reused while outstanding", look.ticket));
+    if (!look_expect.exists(laddr) || look_expect[laddr].size() == 0) begin
+      fail($sformatf("unexpected lookup of line %h", laddr));
+    end else begin
+      want = look_expect[laddr].pop_front();
+      if (want.store != look.store || want.gmask != look.gmask || want.stag != look.stag) begin
+        fail($sformatf("lookup of line %h differs: store %0d gmask %h stag %h", laddr, look.store, look.gmask,
+                       look.stag));
+      end
+    end
+    tc_busy_line[laddr] = 1'b1;
+    tc_busy_tick[look.ticket] = 1'b1;
+    tc_tick_line[look.ticket] = laddr;
+
+    if (!tc_tags.exists(laddr)) tc_tags[laddr] = initial_tags(laddr);
+    tags = tc_tags[laddr];
+    damage = initial_damage(laddr, damage_rate);
+    if (look.store && (damage & look.gmask) == '0) tc_tags[laddr] = store_tags(tags, look.stag, look.gmask);
+
+    item.due = now + longint'(chance(miss_pct) ? pick(40, 120) : pick(look_lat_min, look_lat_max));
+    item.done.ticket = look.ticket;
+    item.done.atag = tags;
+    item.done.uncorr = damage;
+    tc_pending.push_back(item);
+  endfunction
+
+  // Check completions and read data at the coherent port
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cp_tx_cmp_ready  <= 1'b0;
+      cp_tx_rdat_ready <= 1'b0;
+    end else begin
+      if (tx_cp_cmp_valid[0] && cp_tx_cmp_ready) begin
+        for (int unsigned lane = 0; lane < 2; lane++) begin
+          if (tx_cp_cmp_valid[lane]) check_cmp(tx_cp_cmp[lane]);
+        end
+      end
+      if (tx_cp_rdat_valid[0] && cp_tx_rdat_ready) begin
+        for (int unsigned lane = 0; lane < 2; lane++) begin
+          if (tx_cp_rdat_valid[lane]) check_rdat(tx_cp_rdat[lane]);
+        end
+      end
+      cp_tx_cmp_ready  <= chance(cp_ready_pct);
+      cp_tx_rdat_ready <= chance(cp_ready_pct);
+    end
+  end
+
+  function automatic void finish_id(int unsigned id);
+    outstanding[id] = 1'b0;
+    id_free[id] = 1'b1;
+    completed++;
+  endfunction
+
+  function automatic void check_cmp(qd_crsp_t cmp);
+    expect_t e;
+    if (!outstanding[cmp.id] || exp_by_id[cmp.id].read) begin
+      fail($sformatf("completion of %0d, which is not an outstanding write", cmp.id));
+      return;
+    end
+    e = exp_by_id[cmp.id];
+    if (cmp.opcode != RSP_CMP || cmp.status != e.status) begin
+      fail($sformatf("completion of %0d: status %0d, expected %0d", cmp.id, cmp.status, e.status));
+    end
+    if (e.mem != mem_seen[cmp.id]) begin
+      fail($sformatf("completion of %0d: memory access %0d, expected %0d", cmp.id, mem_seen[cmp.id], e.mem));
+    end
+    finish_id(cmp.id);
+  endfunction
+
+  function automatic void check_rdat(qd_cdat_t dat);
+    expect_t e;
+    if (!outstanding[dat.id] || !exp_by_id[dat.id].read) begin
+      fail($sformatf("read data of %0d, which is not an outstanding read", dat.id));
+      return;
+    end
+    e = exp_by_id[dat.id];
+    if (dat.opcode != 4'(read_dat_op(e.opcode)) || dat.status != e.status || dat.atag != e.atag ||
+        dat.data != e.data) begin
+      fail($sformatf("read data of %0d at line %h: status %0d atag %h, expected status %0d atag %h%s", dat.id,
+                     e.laddr, dat.status, dat.atag, e.status, e.atag, (dat.data != e.data) ? ", data differs" : ""));
+    end
+    finish_id(dat.id);
+  endfunction
+
+  // Match fault records and count events
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        if (tx_flt_fault_valid[lane]) check_fault(tx_flt_fault[lane]);
+        if (tx_flt_evt.mismatch[lane]) mism_seen++;
+        if (tx_flt_evt.badop[lane]) badop_seen++;
+      end
+      if (tx_flt_fault_valid[1] && !tx_flt_fault_valid[0]) fail("fault lane 1 without lane 0");
+    end
+  end
+
+  function automatic void check_fault(qd_fault_t record);
+    faults_seen++;
+    for (int i = 0; i < fault_expect.size(); i++) begin
+      if (fault_expect[i].id == record.id && fault_expect[i].laddr == record.laddr) begin
+        if (fault_expect[i] != record) begin
+          fail($sformatf("fault record of %0d: got %h, expected %h", record.id, record, fault_expect[i]));
+        end
+        fault_expect.delete(i);
+        return;
+      end
+    end
+    fail($sformatf("unexpected fault record of %0d at line %h", record.id, record.laddr));
+  endfunction
+
+  // The host role and the reset keep every port idle
+  always @(posedge clk) begin
+    if (started && (host_ready != '0 || host_req_ready != '0 || host_mc_req_valid != '0 || host_look_valid != '0 ||
+        host_cmp_valid != '0 || host_rdat_valid != '0 || host_fault_valid != '0)) begin
+      fail("the host-role checker takes or shows a transfer");
+    end
+    if (in_reset && (tx_cp_req_ready || mc_req_valid != '0 || mc_rdat_ready || mc_cmp_ready ||
+                     tx_tc_look_valid != '0 || tx_cp_cmp_valid != '0 || tx_cp_rdat_valid != '0)) begin
+      fail("a port takes or shows a transfer in reset");
+    end
+  end
+
+  // Phase helpers
+  task automatic queue_requests(int unsigned count, int unsigned opcode_mix);
+    for (int unsigned n = 0; n < count; n++) begin
+      int id;
+      id = take_free_id();
+      while (id < 0) begin
+        @(negedge clk);
+        id = take_free_id();
+      end
+      drive_q.push_back(make_request(id, opcode_mix));
+      while (drive_q.size() > 8) @(negedge clk);
+    end
+  endtask
+
+  task automatic drain(string name);
+    int unsigned waited;
+    waited = 0;
+    while (drive_q.size() != 0 || outstanding_count() != 0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 50000) begin
+        fail($sformatf("%s: %0d requests never completed", name, outstanding_count()));
+        return;
+      end
+    end
+    repeat (150) @(negedge clk);
+    if (fault_expect.size() != 0) fail($sformatf("%s: %0d fault records missing", name, fault_expect.size()));
+    if (mism_seen != mism_expect) fail($sformatf("%s: %0d mismatch events, expected %0d", name, mism_seen, mism_expect));
+    if (badop_seen != badop_expect) fail($sformatf("%s: %0d bad-op events, expected %0d", name, badop_seen, badop_expect));
+    $display("%0d: %s done, %0d requests completed, %0d fault records, %0d mismatches, %0d bad ops, %0d errors",
+             now, name, completed, faults_seen, mism_seen, badop_seen, errors);
+  endtask
+
+  function automatic int unsigned outstanding_count();
+    int unsigned count;
+    count = 0;
+    for (int unsigned id = 0; id < C_IDS; id++) count += outstanding[id] ? 1 : 0;
+    return count;
+  endfunction
+
+  task automatic set_mode(logic enable, logic sync);
+    cfg.enable = enable;
+    cfg.sync = sync;
+  endtask
+
+  task automatic reset_models();
+    drive_q.delete();
+    mc_pending.delete();
+    tc_pending.delete();
+    tc_busy_line.delete();
+    look_expect.delete();
+    fault_expect.delete();
+    for (int unsigned id = 0; id < C_IDS; id++) begin
+      outstanding[id] = 1'b0;
+      id_free[id] = 1'b1;
+    end
+    for (int unsigned t = 0; t < TRK_ENTRIES; t++) tc_busy_tick[t] = 1'b0;
+    mc_last_seq.delete();
+
+    // Requests in flight are cancelled, so take the models' state as the new reference
+    ref_tags = tc_tags;
+    ref_line = mc_line;
+    mism_expect = 0;
+    mism_seen = 0;
+    badop_expect = 0;
+    badop_seen = 0;
+  endtask
+
+  task automatic apply_reset(int unsigned cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    in_reset = 1'b1;
+    repeat (cycles) @(negedge clk);
+    reset_models();
+    @(negedge clk);
+    in_reset = 1'b0;
+    rst_n = 1'b1;
+  endtask
+
+  task automatic set_knobs(int unsigned show, int unsigned mc_ready, int unsigned look_ready, int unsigned cp_ready);
+    show_pct = show;
+    mc_ready_pct = mc_ready;
+    look_ready_pct = look_ready;
+    cp_ready_pct = cp_ready;
+  endtask
+
+  // Directed order cases on one line
+  task automatic directed_cases();
+    qd_creq_t req;
+    logic [LADDR_W-1:0] line;
+    logic [ATAG_W-1:0] tags;
+    int id;
+
+    // A sync-mode mismatching write with a same-line read queued behind it
+    set_mode(1'b1, 1'b1);
+    line = LINE_BASE + 42'd3;
+    tags = ref_tags_of(line);
+    id = take_free_id();
+    req = '0;
+    req.id = CID_W'(id);
+    req.opcode = REQ_WR_LINE;
+    req.laddr = line;
+    req.tagop = TAGOP_CHECK;
+    req.gmask = 4'b0001;
+    req.ptag = tags[3:0] ^ 4'h5;
+    req.mask = '1;
+    req.data = {16{32'hA5A5_0001}};
+    drive_q.push_back(req);
+    id = take_free_id();
+    req = '0;
+    req.id = CID_W'(id);
+    req.opcode = REQ_RD_SHARED;
+    req.laddr = line;
+    req.mask = '1;
+    drive_q.push_back(req);
+
+    // A store followed at once by a check and a fetch of the same granule
+    line = LINE_BASE + 42'd4;
+    id = take_free_id();
+    req = '0;
+    req.id = CID_W'(id);
+    req.opcode = REQ_WR_TAGS;
+    req.laddr = line;
+    req.tagop = TAGOP_STORE;
+    req.gmask = 4'b0100;
+    req.atag = 16'h0900;
+    drive_q.push_back(req);
+    id = take_free_id();
+    req = '0;
+    req.id = CID_W'(id);
+    req.opcode = REQ_RD_UNIQUE;
+    req.laddr = line;
+    req.tagop = TAGOP_CHECK;
+    req.gmask = 4'b0100;
+    req.ptag = 4'h9;
+    req.mask = '1;
+    drive_q.push_back(req);
+
+    // A fetch followed at once by a store to the same granule sees the older tag
+    id = take_free_id();
+    req = '0;
+    req.id = CID_W'(id);
+    req.opcode = REQ_RD_CUR;
+    req.laddr = line;
+    req.tagop = TAGOP_FETCH;
+    req.gmask = 4'b1111;
+    req.mask = '1;
+    drive_q.push_back(req);
+    id = take_free_id();
+    req = '0;
+    req.id = CID_W'(id);
+    req.opcode = REQ_WR_LINE;
+    req.laddr = line;
+    req.tagop = TAGOP_STORE;
+    req.gmask = 4'b0100;
+    req.atag = 16'h0300;
+    req.mask = '1;
+    req.data = {16{32'h5A5A_0002}};
+    drive_q.push_back(req);
+    drain("directed same-line cases");
+  endtask
+
+  // Measure the idle path with tag checking off
+  task automatic idle_latency();
+    qd_creq_t req;
+    int id;
+    int unsigned rdat_lag;
+    set_mode(1'b0, 1'b0);
+    set_knobs(100, 100, 100, 100);
+    mc_lat_min = 1;
+    mc_lat_max = 1;
+    repeat (20) @(negedge clk);
+    first_mc_delay = -1;
+    id = take_free_id();
+    req = '0;
+    req.id = CID_W'(id);
+    req.opcode = REQ_RD_SHARED;
+    req.laddr = LINE_BASE;
+    req.mask = '1;
+    drive_q.push_back(req);
+    rdat_lag = 0;
+    while (!mc_rdat_valid[0]) @(negedge clk);
+    if (!tx_cp_rdat_valid[0]) fail("read data with a known result is not passed on in its own cycle");
+    drain("idle latency");
+    if (first_mc_delay != 2) fail($sformatf("idle request reaches the memory controller after %0d cycles, not 2",
+                                            first_mc_delay));
+    $display("idle path: request to memory controller %0d cycles, read data 0 cycles", first_mc_delay);
+  endtask
+
+  // Checked reads two a cycle on distinct lines with every port ready
+  task automatic read_throughput();
+    longint start_cycle;
+    longint start_count;
+    real rate;
+    set_mode(1'b1, 1'b1);
+    set_knobs(100, 100, 100, 100);
+    mc_lat_min = 20;
+    mc_lat_max = 20;
+    look_lat_min = 4;
+    look_lat_max = 6;
+    miss_pct = 0;
+    damage_rate = 0;
+    pair_pct = 100;
+    fork
+      begin
+        for (int unsigned n = 0; n < 2000; n++) begin
+          qd_creq_t req;
+          int id;
+          id = take_free_id();
+          while (id < 0) begin
+            @(negedge clk);
+            id = take_free_id();
+          end
+          req = '0;
+          req.id = CID_W'(id);
+          req.opcode = REQ_RD_SHARED;
+          req.laddr = {PROT_BASE, 10'd0} + LADDR_W'(n);
+          req.tagop = TAGOP_CHECK;
+          req.gmask = 4'hF;
+          req.ptag = 4'h0;
+          req.mask = '1;
+          drive_q.push_back(req);
+          while (drive_q.size() > 8) @(negedge clk);
+        end
+      end
+      begin
+        repeat (200) @(negedge clk);
+        start_cycle = now;
+        start_count = mc_taken_count;
+        repeat (600) @(negedge clk);
+        rate = real'(mc_taken_count - start_count) / real'(now - start_cycle);
+        $display("checked reads reach the memory controller at %0.3f a cycle (target 1.43)", rate);
+        if (rate < 1.43) fail($sformatf("checked read rate %0.3f is under 1.43 a cycle", rate));
+      end
+    join
+    pair_pct = 50;
+    drain("checked read throughput");
+  endtask
+
+  // Stall the memory controller until the tracker fills, then let it go
+  task automatic full_tracker();
+    int unsigned stalled;
+    set_mode(1'b1, 1'b0);
+    set_knobs(100, 80, 80, 80);
+    mc_hold = 1'b1;
+    fork
+      queue_requests(150, 0);
+      begin
+        stalled = 0;
+        while (stalled < 20) begin
+          @(negedge clk);
+          stalled = (drive_q.size() > 0 && !tx_cp_req_ready) ? stalled + 1 : 0;
+        end
+        $display("%0d: tracker full, request port stopped", now);
+        repeat (50) @(negedge clk);
+        mc_hold = 1'b0;
+      end
+    join
+    drain("full tracker");
+  endtask
+
+  // Reset in mid-traffic, then offer a request in the first cycle after it
+  task automatic reset_mid_traffic();
+    set_mode(1'b1, 1'b1);
+    set_knobs(80, 70, 70, 70);
+    fork
+      queue_requests(60, 0);
+    join_none
+    repeat (40) @(negedge clk);
+    disable fork;
+    apply_reset(5);
+    begin
+      qd_creq_t req;
+      int id;
+      id = take_free_id();
+      req = '0;
+      req.id = CID_W'(id);
+      req.opcode = REQ_RD_SHARED;
+      req.laddr = LINE_BASE + 42'd7;
+      req.tagop = TAGOP_CHECK;
+      req.gmask = 4'h3;
+      req.ptag = ref_tags_of(req.laddr) & 4'hF;
+      req.mask = '1;
+      drive_q.push_back(req);
+    end
+    queue_requests(200, 0);
+    drain("reset in mid-traffic");
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tag checker testbench, seed %0d", seed);
+
+    cfg = '0;
+    cfg.prot_base = PROT_BASE;
+    cfg.prot_limit = PROT_LIMIT;
+    cfg.carve_base = CARVE_BASE;
+    cp_tx_req = '0;
+    mc_cmp = '0;
+    mc_rdat = '0;
+    tc_tx_done = '0;
+    rst_n = 1'b1;
+    #0.5;
+    in_reset = 1'b1;
+    rst_n = 1'b0;
+    reset_models();
+    started = 1'b1;
+    repeat (4) @(negedge clk);
+    in_reset = 1'b0;
+    rst_n = 1'b1;
+
+    $display("phase: plain traffic with tag checking off");
+    set_mode(1'b0, 1'b0);
+    queue_requests(400, 0);
+    drain("tag checking off");
+
+    idle_latency();
+    mc_lat_min = 2;
+    mc_lat_max = 30;
+    look_lat_min = 1;
+    look_lat_max = 20;
+    miss_pct = 10;
+
+    $display("phase: sync mode");
+    set_mode(1'b1, 1'b1);
+    set_knobs(70, 80, 80, 80);
+    queue_requests(1500, 0);
+    drain("sync mode");
+
+    $display("phase: async mode with damaged tags");
+    damage_rate = 5;
+    set_mode(1'b1, 1'b0);
+    queue_requests(1500, 0);
+    drain("async mode");
+
+    $display("phase: sync mode with damaged tags and back-pressure");
+    set_mode(1'b1, 1'b1);
+    set_knobs(90, 40, 40, 40);
+    queue_requests(1500, 0);
+    drain("sync mode with back-pressure");
+    damage_rate = 0;
+
+    $display("phase: directed same-line cases");
+    set_knobs(100, 100, 100, 100);
+    directed_cases();
+
+    $display("phase: full tracker");
+    full_tracker();
+
+    $display("phase: reset in mid-traffic");
+    reset_mid_traffic();
+
+    $display("phase: checked read throughput");
+    read_throughput();
+
+    if (errors == 0) begin
+      $display("PASS: tag checker testbench, %0d requests", completed);
+      $finish;
+    end else begin
+      $fatal(1, "FAIL: tag checker testbench, %0d errors", errors);
+    end
+  end
+
+endmodule
