@@ -157,6 +157,7 @@ module qd_tagx_trk
   logic                                       ready_q;
   logic                                       bank_turn_q;
   logic      [        1:0]                    slot_valid_q;
+  logic                                       first_bank_q;
   logic      [        1:0][     ROW_W-1:0]    slot_row_q;
   logic      [        1:0]                    look_valid_q;
   qd_tlook_t [        1:0]                    look_out_q;
@@ -385,11 +386,12 @@ module qd_tagx_trk
     assign cmp_pick[bank].status = res_status(res_q[cmp_entry]);
   end
 
-  // Present the slots at the memory-controller port with tag fields zero
+  // Present the slots at the memory-controller port with tag fields zero. A waiting lane 0
+  // keeps its lane when the other slot is loaded behind it.
   for (genvar lane = 0; lane < 2; lane++) begin : g_mc_lane
     payload_t pay;
 
-    assign pay = payload_t'(bank_rdata[(lane == 0 && slot_valid_q[0]) ? 0 : 1]);
+    assign pay = payload_t'(bank_rdata[(lane == 0) ? first_bank_q : !first_bank_q]);
 
     always_comb begin
       mc_req[lane] = '0;
@@ -546,6 +548,7 @@ module qd_tagx_trk
       bank_turn_q  <= 1'b0;
       slot_valid_q <= '0;
       slot_row_q   <= '0;
+      first_bank_q <= 1'b0;
       look_valid_q <= '0;
       done_valid_q <= '0;
       fault_valid_q <= '0;
@@ -554,6 +557,9 @@ module qd_tagx_trk
       ready_q <= active && (bank_of(~valid_d, 0) != '0) && (bank_of(~valid_d, 1) != '0);
       if (take[0] && !take[1]) begin
         bank_turn_q <= !bank_turn_q;
+      end
+      if (mc_taken || slot_valid_q == '0) begin
+        first_bank_q <= !issue_load[0];
       end
       for (int unsigned bank = 0; bank < 2; bank++) begin
         if (issue_load[bank]) begin
