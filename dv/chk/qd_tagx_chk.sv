@@ -11,33 +11,33 @@ module qd_tagx_chk
   import qd_pkg::*;
   import qd_tag_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                role,
-    input logic      [       1:0]              cp_tx_req_valid,
-    input logic                                tx_cp_req_ready,
-    input qd_creq_t  [       1:0]              cp_tx_req,
-    input logic      [       1:0]              tx_cp_cmp_valid,
-    input logic                                cp_tx_cmp_ready,
-    input qd_crsp_t  [       1:0]              tx_cp_cmp,
-    input logic      [       1:0]              tx_cp_rdat_valid,
-    input logic                                cp_tx_rdat_ready,
-    input qd_cdat_t  [       1:0]              tx_cp_rdat,
-    input logic      [       1:0]              mc_req_valid,
-    input logic                                mc_req_ready,
-    input qd_creq_t  [       1:0]              mc_req,
-    input logic      [       1:0]              mc_cmp_valid,
-    input logic                                mc_cmp_ready,
-    input qd_crsp_t  [       1:0]              mc_cmp,
-    input logic      [       1:0]              mc_rdat_valid,
-    input logic                                mc_rdat_ready,
-    input qd_cdat_t  [       1:0]              mc_rdat,
-    input logic      [       1:0]              tx_tc_look_valid,
-    input logic                                tc_tx_look_ready,
-    input qd_tlook_t [       1:0]              tx_tc_look,
-    input logic      [       1:0]              tc_tx_done_valid,
-    input qd_tdone_t [       1:0]              tc_tx_done,
-    input logic      [       1:0]              tx_flt_fault_valid,
+    input logic            clk,
+    input logic            rst_n,
+    input logic            role,
+    input logic      [1:0] cp_tx_req_valid,
+    input logic            tx_cp_req_ready,
+    input qd_creq_t  [1:0] cp_tx_req,
+    input logic      [1:0] tx_cp_cmp_valid,
+    input logic            cp_tx_cmp_ready,
+    input qd_crsp_t  [1:0] tx_cp_cmp,
+    input logic      [1:0] tx_cp_rdat_valid,
+    input logic            cp_tx_rdat_ready,
+    input qd_cdat_t  [1:0] tx_cp_rdat,
+    input logic      [1:0] mc_req_valid,
+    input logic            mc_req_ready,
+    input qd_creq_t  [1:0] mc_req,
+    input logic      [1:0] mc_cmp_valid,
+    input logic            mc_cmp_ready,
+    input qd_crsp_t  [1:0] mc_cmp,
+    input logic      [1:0] mc_rdat_valid,
+    input logic            mc_rdat_ready,
+    input qd_cdat_t  [1:0] mc_rdat,
+    input logic      [1:0] tx_tc_look_valid,
+    input logic            tc_tx_look_ready,
+    input qd_tlook_t [1:0] tx_tc_look,
+    input logic      [1:0] tc_tx_done_valid,
+    input qd_tdone_t [1:0] tc_tx_done,
+    input logic      [1:0] tx_flt_fault_valid,
 
     // Tracker state
     input logic [TRK_ENTRIES-1:0]               trk_valid,
@@ -55,22 +55,22 @@ module qd_tagx_chk
 
   localparam int unsigned COUNT_W = $clog2(TRK_ENTRIES + 1);
 
-  logic                                 armed;
-  logic                                 home;
-  logic             [    COUNT_W-1:0]   held_q;
-  logic             [    COUNT_W-1:0]   valid_count;
-  logic             [    COUNT_W-1:0]   free_count;
-  logic             [            1:0]   req_take;
-  logic             [            1:0]   cmp_take;
-  logic             [            1:0]   rdat_take;
-  logic             [            1:0]   look_take;
-  logic             [            1:0]   mc_take;
-  logic                                 heads_clash;
-  logic                                 chain_broken;
-  logic             [TRK_ENTRIES-1:0]   look_open_q;
-  logic             [TRK_ENTRIES-1:0][LADDR_W-1:0] look_key_q;
-  logic             [      C_IDS-1:0]   open_q;
-  logic             [      C_IDS-1:0]   at_mc_q;
+  logic                                armed;
+  logic                                home;
+  logic [    COUNT_W-1:0]              held_q;
+  logic [    COUNT_W-1:0]              valid_count;
+  logic [    COUNT_W-1:0]              free_count;
+  logic [            1:0]              req_take;
+  logic [            1:0]              cmp_take;
+  logic [            1:0]              rdat_take;
+  logic [            1:0]              look_take;
+  logic [            1:0]              mc_take;
+  logic                                heads_clash;
+  logic                                chain_broken;
+  logic [TRK_ENTRIES-1:0]              look_open_q;
+  logic [TRK_ENTRIES-1:0][LADDR_W-1:0] look_key_q;
+  logic [      C_IDS-1:0]              open_q;
+  logic [      C_IDS-1:0]              at_mc_q;
 
   // Wait for the first edge, which applies a reset held from time zero
   initial armed = 1'b0;
@@ -119,10 +119,10 @@ module qd_tagx_chk
   // Every taken request holds exactly one entry until it is freed
   always_comb begin
     valid_count = '0;
-    free_count = '0;
+    free_count  = '0;
     for (int unsigned e = 0; e < TRK_ENTRIES; e++) begin
       valid_count = valid_count + COUNT_W'(trk_valid[e]);
-      free_count = free_count + COUNT_W'(trk_free_now[e]);
+      free_count  = free_count + COUNT_W'(trk_free_now[e]);
     end
   end
 
@@ -155,7 +155,7 @@ module qd_tagx_chk
 
   // Same-line order: one head a line, and every waiting entry waits on a live entry of its line
   always_comb begin
-    heads_clash = 1'b0;
+    heads_clash  = 1'b0;
     chain_broken = 1'b0;
     for (int unsigned a = 0; a < TRK_ENTRIES; a++) begin
       if (trk_valid[a] && trk_wait[a] &&

@@ -47,27 +47,27 @@ module qd_tagx
 
   localparam int unsigned CMP_W = $bits(qd_crsp_t);
 
-  logic                            active;
+  logic                       active;
 
-  logic [1:0]                      trk_cmp_valid;
-  logic                            trk_cmp_ready;
-  qd_crsp_t [1:0]                  trk_cmp;
-  logic [1:0][CMP_W-1:0]           trk_cmp_raw;
-  logic [1:0]                      cmpq_valid;
-  logic [1:0][CMP_W-1:0]           cmpq_raw;
-  qd_crsp_t [1:0]                  cmpq_data;
-  logic [1:0]                      cmpq_pop;
-  logic                            cmpq_take;
-  logic [1:0]                      mc_cmp_shown;
-  logic [1:0]                      mc_cmp_pop;
+  logic     [1:0]             trk_cmp_valid;
+  logic                       trk_cmp_ready;
+  qd_crsp_t [1:0]             trk_cmp;
+  logic     [1:0][ CMP_W-1:0] trk_cmp_raw;
+  logic     [1:0]             cmpq_valid;
+  logic     [1:0][ CMP_W-1:0] cmpq_raw;
+  qd_crsp_t [1:0]             cmpq_data;
+  logic     [1:0]             cmpq_pop;
+  logic                       cmpq_take;
+  logic     [1:0]             mc_cmp_shown;
+  logic     [1:0]             mc_cmp_pop;
 
-  logic [1:0]                      trk_rd_alloc_valid;
-  logic [1:0][CID_W-1:0]           trk_rd_alloc_id;
-  logic [1:0]                      trk_rd_alloc_known;
-  logic [1:0]                      trk_rd_done_valid;
-  logic [1:0][CID_W-1:0]           trk_rd_done_id;
-  logic [1:0][RES_W-1:0]           trk_rd_done_res;
-  logic [1:0][ATAG_W-1:0]          trk_rd_done_atag;
+  logic     [1:0]             trk_rd_alloc_valid;
+  logic     [1:0][ CID_W-1:0] trk_rd_alloc_id;
+  logic     [1:0]             trk_rd_alloc_known;
+  logic     [1:0]             trk_rd_done_valid;
+  logic     [1:0][ CID_W-1:0] trk_rd_done_id;
+  logic     [1:0][ RES_W-1:0] trk_rd_done_res;
+  logic     [1:0][ATAG_W-1:0] trk_rd_done_atag;
 
   // Only the home checks tags, and nothing passes in reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -131,7 +131,7 @@ module qd_tagx
   // Queue the completions made here
   for (genvar lane = 0; lane < 2; lane++) begin : g_cmp_raw
     assign trk_cmp_raw[lane] = trk_cmp[lane];
-    assign cmpq_data[lane] = qd_crsp_t'(cmpq_raw[lane]);
+    assign cmpq_data[lane]   = qd_crsp_t'(cmpq_raw[lane]);
   end
 
   qd_fifo_2w #(

@@ -9,13 +9,13 @@ module qd_tagx_rdat
     input logic active,
 
     // Read results by identifier
-    input logic [1:0]                  trk_rd_alloc_valid,
-    input logic [1:0][      CID_W-1:0] trk_rd_alloc_id,
-    input logic [1:0]                  trk_rd_alloc_known,
-    input logic [1:0]                  trk_rd_done_valid,
-    input logic [1:0][      CID_W-1:0] trk_rd_done_id,
-    input logic [1:0][      RES_W-1:0] trk_rd_done_res,
-    input logic [1:0][     ATAG_W-1:0] trk_rd_done_atag,
+    input logic [1:0]             trk_rd_alloc_valid,
+    input logic [1:0][ CID_W-1:0] trk_rd_alloc_id,
+    input logic [1:0]             trk_rd_alloc_known,
+    input logic [1:0]             trk_rd_done_valid,
+    input logic [1:0][ CID_W-1:0] trk_rd_done_id,
+    input logic [1:0][ RES_W-1:0] trk_rd_done_res,
+    input logic [1:0][ATAG_W-1:0] trk_rd_done_atag,
 
     // Read data from the memory controller
     input  logic     [1:0] mc_rdat_valid,
@@ -32,25 +32,25 @@ module qd_tagx_rdat
   localparam int unsigned COUNT_W = $clog2(RDAT_DEPTH + 1);
   localparam logic [COUNT_W-1:0] READY_LIMIT = COUNT_W'(RDAT_DEPTH - 2);
 
-  logic     [          1:0]            take;
-  logic     [          1:0]            pass_valid;
-  logic     [          1:0]            head_valid;
-  logic     [          1:0]            sent;
-  logic     [          1:0]            push;
-  logic     [          1:0][DAT_W-1:0] push_data;
-  logic     [          1:0]            pop;
-  logic                                empty;
-  logic     [          1:0]            queue_valid;
-  logic     [          1:0][DAT_W-1:0] queue_raw;
-  qd_cdat_t [          1:0]            queue_data;
-  qd_cdat_t [          1:0]            source;
-  logic     [      COUNT_W-1:0]        count_d;
+  logic     [        1:0]             take;
+  logic     [        1:0]             pass_valid;
+  logic     [        1:0]             head_valid;
+  logic     [        1:0]             sent;
+  logic     [        1:0]             push;
+  logic     [        1:0][ DAT_W-1:0] push_data;
+  logic     [        1:0]             pop;
+  logic                               empty;
+  logic     [        1:0]             queue_valid;
+  logic     [        1:0][ DAT_W-1:0] queue_raw;
+  qd_cdat_t [        1:0]             queue_data;
+  qd_cdat_t [        1:0]             source;
+  logic     [COUNT_W-1:0]             count_d;
 
-  logic     [        C_IDS-1:0]        known_q;
-  logic     [C_IDS-1:0][RES_W-1:0]     res_q;
-  logic     [C_IDS-1:0][ATAG_W-1:0]    atag_q;
-  logic     [      COUNT_W-1:0]        count_q;
-  logic                                ready_q;
+  logic     [  C_IDS-1:0]             known_q;
+  logic     [  C_IDS-1:0][ RES_W-1:0] res_q;
+  logic     [  C_IDS-1:0][ATAG_W-1:0] atag_q;
+  logic     [COUNT_W-1:0]             count_q;
+  logic                               ready_q;
 
   function automatic logic [1:0] lane_count(logic [1:0] lanes);
     lane_count = {1'b0, lanes[0]} + {1'b0, lanes[1]};
@@ -111,7 +111,7 @@ module qd_tagx_rdat
       tx_cp_rdat[lane].atag = atag_q[source[lane].id];
       if (res != RES_OK) begin
         tx_cp_rdat[lane].status = res_status(res);
-        tx_cp_rdat[lane].data = '0;
+        tx_cp_rdat[lane].data   = '0;
       end
     end
   end
@@ -131,7 +131,7 @@ module qd_tagx_rdat
       end
     end else begin
       push = take;
-      pop = sent;
+      pop  = sent;
     end
   end
 

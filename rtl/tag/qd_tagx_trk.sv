@@ -33,13 +33,13 @@ module qd_tagx_trk
     output qd_crsp_t [1:0] trk_cmp,
 
     // Read results by identifier
-    output logic [1:0]                      trk_rd_alloc_valid,
-    output logic [1:0][        CID_W-1:0]   trk_rd_alloc_id,
-    output logic [1:0]                      trk_rd_alloc_known,
-    output logic [1:0]                      trk_rd_done_valid,
-    output logic [1:0][        CID_W-1:0]   trk_rd_done_id,
-    output logic [1:0][RES_W-1:0]           trk_rd_done_res,
-    output logic [1:0][       ATAG_W-1:0]   trk_rd_done_atag,
+    output logic [1:0]             trk_rd_alloc_valid,
+    output logic [1:0][ CID_W-1:0] trk_rd_alloc_id,
+    output logic [1:0]             trk_rd_alloc_known,
+    output logic [1:0]             trk_rd_done_valid,
+    output logic [1:0][ CID_W-1:0] trk_rd_done_id,
+    output logic [1:0][ RES_W-1:0] trk_rd_done_res,
+    output logic [1:0][ATAG_W-1:0] trk_rd_done_atag,
 
     // Faults and events
     output logic       [1:0] tx_flt_fault_valid,
@@ -79,93 +79,93 @@ module qd_tagx_trk
   } meta_t;
 
   // Request decode
-  logic      [        1:0]                    take;
-  logic      [        1:0]                    lane_read;
-  logic      [        1:0]                    lane_wline;
-  logic      [        1:0]                    lane_wtags;
-  logic      [        1:0]                    lane_range;
-  logic      [        1:0]                    lane_fit;
-  logic      [        1:0]                    lane_tagged;
-  logic      [        1:0]                    lane_badop;
-  meta_t     [        1:0]                    lane_meta;
-  payload_t  [        1:0]                    lane_payload;
+  logic       [        1:0]                take;
+  logic       [        1:0]                lane_read;
+  logic       [        1:0]                lane_wline;
+  logic       [        1:0]                lane_wtags;
+  logic       [        1:0]                lane_range;
+  logic       [        1:0]                lane_fit;
+  logic       [        1:0]                lane_tagged;
+  logic       [        1:0]                lane_badop;
+  meta_t      [        1:0]                lane_meta;
+  payload_t   [        1:0]                lane_payload;
 
   // Allocation
-  logic      [        1:0]                    lane_bank;
-  logic      [        1:0][     ROW_W-1:0]    free_row;
-  logic      [        1:0][  TICKET_W-1:0]    lane_entry;
-  logic      [        1:0][   ENTRIES-1:0]    lane_match;
-  logic      [        1:0][  TICKET_W-1:0]    lane_pred;
-  logic      [        1:0]                    lane_wait;
-  logic                                       same_line;
-  logic      [ ENTRIES-1:0]                   alloc;
-  logic      [ ENTRIES-1:0]                   tail_clear;
+  logic       [        1:0]                lane_bank;
+  logic       [        1:0][    ROW_W-1:0] free_row;
+  logic       [        1:0][ TICKET_W-1:0] lane_entry;
+  logic       [        1:0][  ENTRIES-1:0] lane_match;
+  logic       [        1:0][ TICKET_W-1:0] lane_pred;
+  logic       [        1:0]                lane_wait;
+  logic                                    same_line;
+  logic       [ENTRIES-1:0]                alloc;
+  logic       [ENTRIES-1:0]                tail_clear;
 
   // Entry events
-  logic      [ ENTRIES-1:0]                   taken_now;
-  logic      [ ENTRIES-1:0]                   pushed_now;
-  logic      [ ENTRIES-1:0]                   free_now;
-  logic      [ ENTRIES-1:0]                   look_req;
-  logic      [ ENTRIES-1:0]                   issue_req;
-  logic      [ ENTRIES-1:0]                   cmp_req;
-  logic      [ ENTRIES-1:0]                   look_load_set;
-  logic      [ ENTRIES-1:0]                   issue_load_set;
-  logic      [ ENTRIES-1:0]                   done_set;
-  logic      [ ENTRIES-1:0]                   suppress_set;
-  logic      [ ENTRIES-1:0]                   valid_d;
+  logic       [ENTRIES-1:0]                taken_now;
+  logic       [ENTRIES-1:0]                pushed_now;
+  logic       [ENTRIES-1:0]                free_now;
+  logic       [ENTRIES-1:0]                look_req;
+  logic       [ENTRIES-1:0]                issue_req;
+  logic       [ENTRIES-1:0]                cmp_req;
+  logic       [ENTRIES-1:0]                look_load_set;
+  logic       [ENTRIES-1:0]                issue_load_set;
+  logic       [ENTRIES-1:0]                done_set;
+  logic       [ENTRIES-1:0]                suppress_set;
+  logic       [ENTRIES-1:0]                valid_d;
 
   // Picks
-  logic      [        1:0]                    look_pick_valid;
-  logic      [        1:0][     ROW_W-1:0]    look_pick_row;
-  logic      [        1:0]                    issue_pick_valid;
-  logic      [        1:0][     ROW_W-1:0]    issue_pick_row;
-  logic      [        1:0]                    cmp_pick_valid;
-  logic      [        1:0][     ROW_W-1:0]    cmp_pick_row;
-  logic                                       look_load;
-  logic      [        1:0]                    issue_load;
-  logic                                       mc_taken;
-  logic      [        1:0][ PAYLOAD_W-1:0]    bank_rdata;
-  qd_tlook_t [        1:0]                    look_pick;
-  qd_crsp_t  [        1:0]                    cmp_pick;
-  logic      [        1:0]                    cmp_push;
+  logic       [        1:0]                look_pick_valid;
+  logic       [        1:0][    ROW_W-1:0] look_pick_row;
+  logic       [        1:0]                issue_pick_valid;
+  logic       [        1:0][    ROW_W-1:0] issue_pick_row;
+  logic       [        1:0]                cmp_pick_valid;
+  logic       [        1:0][    ROW_W-1:0] cmp_pick_row;
+  logic                                    look_load;
+  logic       [        1:0]                issue_load;
+  logic                                    mc_taken;
+  logic       [        1:0][PAYLOAD_W-1:0] bank_rdata;
+  qd_tlook_t  [        1:0]                look_pick;
+  qd_crsp_t   [        1:0]                cmp_pick;
+  logic       [        1:0]                cmp_push;
 
   // Lookup results
-  logic      [        1:0]                    done_err;
-  logic      [        1:0]                    done_mism;
-  logic      [        1:0][  GRANULES-1:0]    done_bad;
-  logic      [        1:0][  GRANULES-1:0]    done_diff;
-  logic      [        1:0][    ATAG_W-1:0]    done_atag;
-  logic      [        1:0][     RES_W-1:0]    done_res;
-  meta_t     [        1:0]                    done_meta;
-  logic      [        1:0]                    fault_valid;
-  qd_fault_t [        1:0]                    fault;
+  logic       [        1:0]                done_err;
+  logic       [        1:0]                done_mism;
+  logic       [        1:0][ GRANULES-1:0] done_bad;
+  logic       [        1:0][ GRANULES-1:0] done_diff;
+  logic       [        1:0][   ATAG_W-1:0] done_atag;
+  logic       [        1:0][    RES_W-1:0] done_res;
+  meta_t      [        1:0]                done_meta;
+  logic       [        1:0]                fault_valid;
+  qd_fault_t  [        1:0]                fault;
 
   // Entry state
-  logic      [ ENTRIES-1:0]                   valid_q;
-  logic      [ ENTRIES-1:0]                   tail_q;
-  logic      [ ENTRIES-1:0]                   wait_q;
-  logic      [ ENTRIES-1:0][  TICKET_W-1:0]   pred_q;
-  logic      [ ENTRIES-1:0]                   need_look_q;
-  logic      [ ENTRIES-1:0]                   look_sent_q;
-  logic      [ ENTRIES-1:0]                   look_done_q;
-  logic      [ ENTRIES-1:0]                   need_mem_q;
-  logic      [ ENTRIES-1:0]                   issue_q;
-  logic      [ ENTRIES-1:0]                   need_cmp_q;
-  logic      [ ENTRIES-1:0][     RES_W-1:0]   res_q;
-  logic      [ ENTRIES-1:0][   LADDR_W-1:0]   laddr_q;
-  meta_t     [ ENTRIES-1:0]                   meta_q;
-  logic                                       ready_q;
-  logic                                       bank_turn_q;
-  logic      [        1:0]                    slot_valid_q;
-  logic                                       first_bank_q;
-  logic      [        1:0][     ROW_W-1:0]    slot_row_q;
-  logic      [        1:0]                    look_valid_q;
-  qd_tlook_t [        1:0]                    look_out_q;
-  logic      [        1:0]                    done_valid_q;
-  qd_tdone_t [        1:0]                    done_q;
-  logic      [        1:0]                    fault_valid_q;
-  qd_fault_t [        1:0]                    fault_q;
-  qd_tx_evt_t                                 evt_q;
+  logic       [ENTRIES-1:0]                valid_q;
+  logic       [ENTRIES-1:0]                tail_q;
+  logic       [ENTRIES-1:0]                wait_q;
+  logic       [ENTRIES-1:0][ TICKET_W-1:0] pred_q;
+  logic       [ENTRIES-1:0]                need_look_q;
+  logic       [ENTRIES-1:0]                look_sent_q;
+  logic       [ENTRIES-1:0]                look_done_q;
+  logic       [ENTRIES-1:0]                need_mem_q;
+  logic       [ENTRIES-1:0]                issue_q;
+  logic       [ENTRIES-1:0]                need_cmp_q;
+  logic       [ENTRIES-1:0][    RES_W-1:0] res_q;
+  logic       [ENTRIES-1:0][  LADDR_W-1:0] laddr_q;
+  meta_t      [ENTRIES-1:0]                meta_q;
+  logic                                    ready_q;
+  logic                                    bank_turn_q;
+  logic       [        1:0]                slot_valid_q;
+  logic                                    first_bank_q;
+  logic       [        1:0][    ROW_W-1:0] slot_row_q;
+  logic       [        1:0]                look_valid_q;
+  qd_tlook_t  [        1:0]                look_out_q;
+  logic       [        1:0]                done_valid_q;
+  qd_tdone_t  [        1:0]                done_q;
+  logic       [        1:0]                fault_valid_q;
+  qd_fault_t  [        1:0]                fault_q;
+  qd_tx_evt_t                              evt_q;
 
   function automatic logic [TICKET_W-1:0] entry_of(logic [ROW_W-1:0] row, logic bank);
     entry_of = {row, bank};
@@ -250,8 +250,7 @@ module qd_tagx_trk
     for (int unsigned lane = 0; lane < 2; lane++) begin
       lane_pred[lane] = '0;
       for (int unsigned e = 0; e < ENTRIES; e++) begin
-        lane_match[lane][e] = valid_q[e] && tail_q[e] &&
-            (laddr_q[e] == cp_tx_req[lane].laddr);
+        lane_match[lane][e] = valid_q[e] && tail_q[e] && (laddr_q[e] == cp_tx_req[lane].laddr);
         if (lane_match[lane][e]) begin
           lane_pred[lane] = lane_pred[lane] | TICKET_W'(e);
         end
@@ -307,7 +306,9 @@ module qd_tagx_trk
   // Requests that a head may make
   assign look_req = valid_q & ~wait_q & need_look_q & ~look_sent_q;
   assign issue_req = valid_q & ~wait_q & need_mem_q & ~issue_q &
-      (~need_look_q | look_done_q | (look_sent_q & read_vec(meta_q)));
+      (~need_look_q | look_done_q | (look_sent_q & read_vec(
+      meta_q
+  )));
   assign cmp_req = valid_q & ~wait_q & need_cmp_q & (~need_look_q | look_done_q);
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
@@ -365,7 +366,7 @@ module qd_tagx_trk
     // Build the lookup of the picked head
     logic [TICKET_W-1:0] look_entry;
     logic [TICKET_W-1:0] cmp_entry;
-    logic [LADDR_W-1:0]  look_offset;
+    logic [ LADDR_W-1:0] look_offset;
 
     assign look_entry = entry_of(look_pick_row[bank], BANK);
     assign cmp_entry = entry_of(cmp_pick_row[bank], BANK);
@@ -391,7 +392,7 @@ module qd_tagx_trk
   for (genvar lane = 0; lane < 2; lane++) begin : g_mc_lane
     payload_t pay;
 
-    assign pay = payload_t'(bank_rdata[(lane == 0) ? first_bank_q : !first_bank_q]);
+    assign pay = payload_t'(bank_rdata[(lane==0)?first_bank_q : !first_bank_q]);
 
     always_comb begin
       mc_req[lane] = '0;
@@ -478,12 +479,12 @@ module qd_tagx_trk
       tail_q      <= '0;
       wait_q      <= '0;
       pred_q      <= '0;
-      need_look_q      <= '0;
+      need_look_q <= '0;
       look_sent_q <= '0;
       look_done_q <= '0;
-      need_mem_q       <= '0;
+      need_mem_q  <= '0;
       issue_q     <= '0;
-      need_cmp_q       <= '0;
+      need_cmp_q  <= '0;
       res_q       <= '0;
     end else begin
       valid_q <= valid_d;
@@ -516,16 +517,16 @@ module qd_tagx_trk
       end
       for (int unsigned lane = 0; lane < 2; lane++) begin
         if (take[lane]) begin
-          tail_q[lane_entry[lane]]      <= (lane == 1) || !(take[1] && same_line);
-          wait_q[lane_entry[lane]]      <= lane_wait[lane];
-          pred_q[lane_entry[lane]]      <= (lane == 1 && same_line) ? lane_entry[0] : lane_pred[lane];
-          need_look_q[lane_entry[lane]]      <= lane_tagged[lane];
+          tail_q[lane_entry[lane]] <= (lane == 1) || !(take[1] && same_line);
+          wait_q[lane_entry[lane]] <= lane_wait[lane];
+          pred_q[lane_entry[lane]] <= (lane == 1 && same_line) ? lane_entry[0] : lane_pred[lane];
+          need_look_q[lane_entry[lane]] <= lane_tagged[lane];
           look_sent_q[lane_entry[lane]] <= 1'b0;
           look_done_q[lane_entry[lane]] <= 1'b0;
-          need_mem_q[lane_entry[lane]]       <= !lane_wtags[lane];
-          issue_q[lane_entry[lane]]     <= 1'b0;
-          need_cmp_q[lane_entry[lane]]       <= lane_wtags[lane];
-          res_q[lane_entry[lane]]       <= RES_OK;
+          need_mem_q[lane_entry[lane]] <= !lane_wtags[lane];
+          issue_q[lane_entry[lane]] <= 1'b0;
+          need_cmp_q[lane_entry[lane]] <= lane_wtags[lane];
+          res_q[lane_entry[lane]] <= RES_OK;
         end
       end
     end
@@ -544,15 +545,15 @@ module qd_tagx_trk
   // Port state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q      <= 1'b0;
-      bank_turn_q  <= 1'b0;
-      slot_valid_q <= '0;
-      slot_row_q   <= '0;
-      first_bank_q <= 1'b0;
-      look_valid_q <= '0;
-      done_valid_q <= '0;
+      ready_q       <= 1'b0;
+      bank_turn_q   <= 1'b0;
+      slot_valid_q  <= '0;
+      slot_row_q    <= '0;
+      first_bank_q  <= 1'b0;
+      look_valid_q  <= '0;
+      done_valid_q  <= '0;
       fault_valid_q <= '0;
-      evt_q        <= '0;
+      evt_q         <= '0;
     end else begin
       ready_q <= active && (bank_of(~valid_d, 0) != '0) && (bank_of(~valid_d, 1) != '0);
       if (take[0] && !take[1]) begin

@@ -14,45 +14,45 @@ module qd_tagx_tb;
   logic clk = 1'b0;
   always #1 clk = ~clk;
 
-  logic        rst_n;
-  qd_tag_cfg_t cfg;
+  logic              rst_n;
+  qd_tag_cfg_t       cfg;
 
   // Ports of the checker
-  logic       [1:0] cp_tx_req_valid;
-  logic             tx_cp_req_ready;
-  qd_creq_t   [1:0] cp_tx_req;
-  logic       [1:0] tx_cp_cmp_valid;
-  logic             cp_tx_cmp_ready;
-  qd_crsp_t   [1:0] tx_cp_cmp;
-  logic       [1:0] tx_cp_rdat_valid;
-  logic             cp_tx_rdat_ready;
-  qd_cdat_t   [1:0] tx_cp_rdat;
-  logic       [1:0] mc_req_valid;
-  logic             mc_req_ready;
-  qd_creq_t   [1:0] mc_req;
-  logic       [1:0] mc_cmp_valid;
-  logic             mc_cmp_ready;
-  qd_crsp_t   [1:0] mc_cmp;
-  logic       [1:0] mc_rdat_valid;
-  logic             mc_rdat_ready;
-  qd_cdat_t   [1:0] mc_rdat;
-  logic       [1:0] tx_tc_look_valid;
-  logic             tc_tx_look_ready;
-  qd_tlook_t  [1:0] tx_tc_look;
-  logic       [1:0] tc_tx_done_valid;
-  qd_tdone_t  [1:0] tc_tx_done;
-  logic       [1:0] tx_flt_fault_valid;
-  qd_fault_t  [1:0] tx_flt_fault;
-  qd_tx_evt_t       tx_flt_evt;
+  logic        [1:0] cp_tx_req_valid;
+  logic              tx_cp_req_ready;
+  qd_creq_t    [1:0] cp_tx_req;
+  logic        [1:0] tx_cp_cmp_valid;
+  logic              cp_tx_cmp_ready;
+  qd_crsp_t    [1:0] tx_cp_cmp;
+  logic        [1:0] tx_cp_rdat_valid;
+  logic              cp_tx_rdat_ready;
+  qd_cdat_t    [1:0] tx_cp_rdat;
+  logic        [1:0] mc_req_valid;
+  logic              mc_req_ready;
+  qd_creq_t    [1:0] mc_req;
+  logic        [1:0] mc_cmp_valid;
+  logic              mc_cmp_ready;
+  qd_crsp_t    [1:0] mc_cmp;
+  logic        [1:0] mc_rdat_valid;
+  logic              mc_rdat_ready;
+  qd_cdat_t    [1:0] mc_rdat;
+  logic        [1:0] tx_tc_look_valid;
+  logic              tc_tx_look_ready;
+  qd_tlook_t   [1:0] tx_tc_look;
+  logic        [1:0] tc_tx_done_valid;
+  qd_tdone_t   [1:0] tc_tx_done;
+  logic        [1:0] tx_flt_fault_valid;
+  qd_fault_t   [1:0] tx_flt_fault;
+  qd_tx_evt_t        tx_flt_evt;
 
   // Outputs of a host-role instance that sees the same inputs
-  logic       [1:0] host_req_ready;
-  logic       [1:0] host_mc_req_valid;
-  logic       [1:0] host_look_valid;
-  logic       [1:0] host_cmp_valid;
-  logic       [1:0] host_rdat_valid;
-  logic       [1:0] host_ready;
-  logic       [1:0] host_fault_valid;
+  logic        [1:0] host_req_ready;
+  logic        [1:0] host_mc_req_valid;
+  logic        [1:0] host_look_valid;
+  logic        [1:0] host_cmp_valid;
+  logic        [1:0] host_rdat_valid;
+  logic        [1:0] host_ready;
+  logic        [1:0] host_fault_valid;
 
   qd_tagx u_dut (
       .clk               (clk),
@@ -126,59 +126,59 @@ module qd_tagx_tb;
   assign host_ready[1] = 1'b0;
 
   // Knobs of the current phase
-  int unsigned show_pct = 70;
-  int unsigned pair_pct = 50;
-  int unsigned mc_ready_pct = 80;
-  int unsigned mc_lat_min = 2;
-  int unsigned mc_lat_max = 30;
-  int unsigned look_ready_pct = 80;
-  int unsigned look_lat_min = 1;
-  int unsigned look_lat_max = 20;
-  int unsigned miss_pct = 10;
-  int unsigned cp_ready_pct = 80;
-  int unsigned damage_rate = 0;
-  bit          mc_hold = 0;
+  int unsigned                show_pct = 70;
+  int unsigned                pair_pct = 50;
+  int unsigned                mc_ready_pct = 80;
+  int unsigned                mc_lat_min = 2;
+  int unsigned                mc_lat_max = 30;
+  int unsigned                look_ready_pct = 80;
+  int unsigned                look_lat_min = 1;
+  int unsigned                look_lat_max = 20;
+  int unsigned                miss_pct = 10;
+  int unsigned                cp_ready_pct = 80;
+  int unsigned                damage_rate = 0;
+  bit                         mc_hold = 0;
 
-  int unsigned errors = 0;
-  longint      now = 0;
+  int unsigned                errors = 0;
+  longint                     now = 0;
 
   // Reference model, run in the home's order at the request port
-  expect_t                      exp_by_id    [C_IDS];
-  bit                           outstanding  [C_IDS];
-  bit                           mem_seen     [C_IDS];
-  logic         [   ATAG_W-1:0] ref_tags     [logic [LADDR_W-1:0]];
-  logic         [   LINE_W-1:0] ref_line     [logic [LADDR_W-1:0]];
-  look_expect_t                 look_expect  [logic [LADDR_W-1:0]][$];
-  qd_fault_t                    fault_expect [$];
-  int unsigned                  mism_expect = 0;
-  int unsigned                  badop_expect = 0;
-  int unsigned                  mism_seen = 0;
-  int unsigned                  badop_seen = 0;
-  longint                       accept_seq = 0;
-  int unsigned                  completed = 0;
-  int unsigned                  faults_seen = 0;
+  expect_t                    exp_by_id           [      C_IDS];
+  bit                         outstanding         [      C_IDS];
+  bit                         mem_seen            [      C_IDS];
+  logic         [ ATAG_W-1:0] ref_tags            [logic         [LADDR_W-1:0]];
+  logic         [ LINE_W-1:0] ref_line            [logic         [LADDR_W-1:0]];
+  look_expect_t               look_expect         [logic         [LADDR_W-1:0]] [$];
+  qd_fault_t                  fault_expect        [          $];
+  int unsigned                mism_expect = 0;
+  int unsigned                badop_expect = 0;
+  int unsigned                mism_seen = 0;
+  int unsigned                badop_seen = 0;
+  longint                     accept_seq = 0;
+  int unsigned                completed = 0;
+  int unsigned                faults_seen = 0;
 
   // Memory controller and tag cache models
-  logic         [   LINE_W-1:0] mc_line      [logic [LADDR_W-1:0]];
-  longint                       mc_last_seq  [logic [LADDR_W-1:0]];
-  mc_item_t                     mc_pending   [$];
-  logic         [   ATAG_W-1:0] tc_tags      [logic [LADDR_W-1:0]];
-  bit                           tc_busy_line [logic [LADDR_W-1:0]];
-  bit                           tc_busy_tick [TRK_ENTRIES];
-  done_item_t                   tc_pending   [$];
-  logic         [LADDR_W-1:0]   tc_tick_line [TRK_ENTRIES];
+  logic         [ LINE_W-1:0] mc_line             [logic         [LADDR_W-1:0]];
+  longint                     mc_last_seq         [logic         [LADDR_W-1:0]];
+  mc_item_t                   mc_pending          [          $];
+  logic         [ ATAG_W-1:0] tc_tags             [logic         [LADDR_W-1:0]];
+  bit                         tc_busy_line        [logic         [LADDR_W-1:0]];
+  bit                         tc_busy_tick        [TRK_ENTRIES];
+  done_item_t                 tc_pending          [          $];
+  logic         [LADDR_W-1:0] tc_tick_line        [TRK_ENTRIES];
 
   // Requests waiting to be offered, and free identifiers
-  qd_creq_t                     drive_q      [$];
-  bit                           id_free      [C_IDS];
-  bit                           id_queued    [C_IDS];
+  qd_creq_t                   drive_q             [          $];
+  bit                         id_free             [      C_IDS];
+  bit                         id_queued           [      C_IDS];
 
   // Counters for the throughput and latency figures
-  longint                       mc_taken_count = 0;
-  longint                       accept_cycle [C_IDS];
-  int                           first_mc_delay = -1;
-  bit                           in_reset = 1'b0;
-  bit                           started = 1'b0;
+  longint                     mc_taken_count = 0;
+  longint                     accept_cycle        [      C_IDS];
+  int                         first_mc_delay = -1;
+  bit                         in_reset = 1'b0;
+  bit                         started = 1'b0;
 
   function automatic void fail(string text);
     errors++;
@@ -209,19 +209,19 @@ module qd_tagx_tb;
 
   // Predict the outcome of a request as the specification gives it
   function automatic void ref_accept(qd_creq_t req);
-    expect_t             e;
-    logic                read;
-    logic                wline;
-    logic                wtags;
-    logic                fit;
-    logic                performed;
-    logic [  ATAG_W-1:0] tags;
-    logic [GRANULES-1:0] damage;
-    logic [GRANULES-1:0] touched;
-    logic [GRANULES-1:0] bad;
-    logic [GRANULES-1:0] diff;
-    qd_fault_t           record;
-    logic                record_valid;
+    expect_t                  e;
+    logic                     read;
+    logic                     wline;
+    logic                     wtags;
+    logic                     fit;
+    logic                     performed;
+    logic      [  ATAG_W-1:0] tags;
+    logic      [GRANULES-1:0] damage;
+    logic      [GRANULES-1:0] touched;
+    logic      [GRANULES-1:0] bad;
+    logic      [GRANULES-1:0] diff;
+    qd_fault_t                record;
+    logic                     record_valid;
 
     read = is_read_op(req.opcode);
     wline = req.opcode == REQ_WR_LINE;
@@ -293,7 +293,7 @@ module qd_tagx_tb;
       look_expect_t look;
       look.store = req.tagop == TAGOP_STORE;
       look.gmask = req.gmask;
-      look.stag = look.store ? req.atag : '0;
+      look.stag  = look.store ? req.atag : '0;
       look_expect[req.laddr].push_back(look);
     end
     if (record_valid) fault_expect.push_back(record);
@@ -307,10 +307,10 @@ module qd_tagx_tb;
 
   // Make a random request to one of the test lines
   function automatic qd_creq_t make_request(int unsigned id, int unsigned opcode_mix);
-    qd_creq_t            req;
-    int unsigned         kind;
-    logic [GRANULES-1:0] gmask;
-    logic [  ATAG_W-1:0] tags;
+    qd_creq_t                   req;
+    int unsigned                kind;
+    logic        [GRANULES-1:0] gmask;
+    logic        [  ATAG_W-1:0] tags;
 
     req = '0;
     req.id = CID_W'(id);
@@ -323,21 +323,21 @@ module qd_tagx_tb;
     if (opcode_mix == 1) kind = 0;
     if (kind < 45) begin
       req.opcode = 4'(pick(0, 2));
-      req.tagop = chance(70) ? TAGOP_CHECK : chance(80) ? TAGOP_FETCH : qd_tagop_e'(pick(0, 3));
+      req.tagop  = chance(70) ? TAGOP_CHECK : chance(80) ? TAGOP_FETCH : qd_tagop_e'(pick(0, 3));
     end else if (kind < 80) begin
       req.opcode = REQ_WR_LINE;
-      req.tagop = chance(50) ? TAGOP_CHECK : chance(80) ? TAGOP_STORE : qd_tagop_e'(pick(0, 3));
+      req.tagop  = chance(50) ? TAGOP_CHECK : chance(80) ? TAGOP_STORE : qd_tagop_e'(pick(0, 3));
     end else if (kind < 95) begin
       req.opcode = REQ_WR_TAGS;
-      req.tagop = chance(85) ? TAGOP_STORE : qd_tagop_e'(pick(0, 3));
+      req.tagop  = chance(85) ? TAGOP_STORE : qd_tagop_e'(pick(0, 3));
     end else begin
       req.opcode = REQ_EVICT;
-      req.tagop = chance(80) ? TAGOP_NONE : qd_tagop_e'(pick(0, 3));
+      req.tagop  = chance(80) ? TAGOP_NONE : qd_tagop_e'(pick(0, 3));
     end
     gmask = GRANULES'(pick(1, 15));
     req.gmask = gmask;
     tags = ref_tags_of(req.laddr);
-    req.ptag = tags[4*(($urandom % 4))+:4];
+    req.ptag = tags[4*(($urandom%4))+:4];
     for (int unsigned g = 0; g < GRANULES; g++) begin
       if (gmask[g] && chance(85)) begin
         req.ptag = tags[4*g+:4];
@@ -393,8 +393,8 @@ module qd_tagx_tb;
   // Memory controller: data only, in order per line, completions in any order
   always @(posedge clk) begin
     if (!rst_n) begin
-      mc_req_ready <= 1'b0;
-      mc_cmp_valid <= '0;
+      mc_req_ready  <= 1'b0;
+      mc_cmp_valid  <= '0;
       mc_rdat_valid <= '0;
     end else begin
       if (mc_req_valid[0] && mc_req_ready) begin
@@ -441,7 +441,8 @@ module qd_tagx_tb;
       item.dat.atag = ATAG_W'($urandom);
       item.dat.data = mc_line[req.laddr];
     end else begin
-      if (req.opcode == REQ_WR_LINE) mc_line[req.laddr] = byte_merge(mc_line[req.laddr], req.data, req.mask);
+      if (req.opcode == REQ_WR_LINE)
+        mc_line[req.laddr] = byte_merge(mc_line[req.laddr], req.data, req.mask);
       item.cmp.opcode = RSP_CMP;
       item.cmp.id = req.id;
       item.cmp.status = ST_OK;
@@ -498,22 +499,29 @@ module qd_tagx_tb;
   end
 
   function automatic void tc_accept(qd_tlook_t look);
-    logic [LADDR_W-1:0] laddr;
-    done_item_t         item;
-    logic [ATAG_W-1:0]  tags;
-    logic [GRANULES-1:0] damage;
-    look_expect_t       want;
+    logic         [ LADDR_W-1:0] laddr;
+    done_item_t                  item;
+    logic         [  ATAG_W-1:0] tags;
+    logic         [GRANULES-1:0] damage;
+    look_expect_t                want;
 
     laddr = {cfg.prot_base, 10'd0} + {look.tline, look.chunk};
-    if (tc_busy_line.exists(laddr)) fail($sformatf("second lookup of line %h while one is outstanding", laddr));
-    if (tc_busy_tick[look.ticket]) fail($sformatf("ticket %0d reused while outstanding", look.ticket));
+    if (tc_busy_line.exists(laddr))
+      fail($sformatf("second lookup of line %h while one is outstanding", laddr));
+    if (tc_busy_tick[look.ticket])
+      fail($sformatf("ticket %0d reused while outstanding", look.ticket));
     if (!look_expect.exists(laddr) || look_expect[laddr].size() == 0) begin
       fail($sformatf("unexpected lookup of line %h", laddr));
     end else begin
       want = look_expect[laddr].pop_front();
       if (want.store != look.store || want.gmask != look.gmask || want.stag != look.stag) begin
-        fail($sformatf("lookup of line %h differs: store %0d gmask %h stag %h", laddr, look.store, look.gmask,
-                       look.stag));
+        fail($sformatf(
+             "lookup of line %h differs: store %0d gmask %h stag %h",
+             laddr,
+             look.store,
+             look.gmask,
+             look.stag
+             ));
       end
     end
     tc_busy_line[laddr] = 1'b1;
@@ -521,9 +529,10 @@ module qd_tagx_tb;
     tc_tick_line[look.ticket] = laddr;
 
     if (!tc_tags.exists(laddr)) tc_tags[laddr] = initial_tags(laddr);
-    tags = tc_tags[laddr];
+    tags   = tc_tags[laddr];
     damage = initial_damage(laddr, damage_rate);
-    if (look.store && (damage & look.gmask) == '0) tc_tags[laddr] = store_tags(tags, look.stag, look.gmask);
+    if (look.store && (damage & look.gmask) == '0)
+      tc_tags[laddr] = store_tags(tags, look.stag, look.gmask);
 
     item.due = now + longint'(chance(miss_pct) ? pick(40, 120) : pick(look_lat_min, look_lat_max));
     item.done.ticket = look.ticket;
@@ -570,7 +579,8 @@ module qd_tagx_tb;
       fail($sformatf("completion of %0d: status %0d, expected %0d", cmp.id, cmp.status, e.status));
     end
     if (e.mem != mem_seen[cmp.id]) begin
-      fail($sformatf("completion of %0d: memory access %0d, expected %0d", cmp.id, mem_seen[cmp.id], e.mem));
+      fail($sformatf(
+           "completion of %0d: memory access %0d, expected %0d", cmp.id, mem_seen[cmp.id], e.mem));
     end
     finish_id(cmp.id);
   endfunction
@@ -582,10 +592,19 @@ module qd_tagx_tb;
       return;
     end
     e = exp_by_id[dat.id];
-    if (dat.opcode != 4'(read_dat_op(e.opcode)) || dat.status != e.status || dat.atag != e.atag ||
-        dat.data != e.data) begin
-      fail($sformatf("read data of %0d at line %h: status %0d atag %h, expected status %0d atag %h%s", dat.id,
-                     e.laddr, dat.status, dat.atag, e.status, e.atag, (dat.data != e.data) ? ", data differs" : ""));
+    if (dat.opcode != 4'(read_dat_op(
+            e.opcode
+        )) || dat.status != e.status || dat.atag != e.atag || dat.data != e.data) begin
+      fail($sformatf(
+           "read data of %0d at line %h: status %0d atag %h, expected status %0d atag %h%s",
+           dat.id,
+           e.laddr,
+           dat.status,
+           dat.atag,
+           e.status,
+           e.atag,
+           (dat.data != e.data) ? ", data differs" : ""
+           ));
     end
     finish_id(dat.id);
   endfunction
@@ -607,7 +626,8 @@ module qd_tagx_tb;
     for (int i = 0; i < fault_expect.size(); i++) begin
       if (fault_expect[i].id == record.id && fault_expect[i].laddr == record.laddr) begin
         if (fault_expect[i] != record) begin
-          fail($sformatf("fault record of %0d: got %h, expected %h", record.id, record, fault_expect[i]));
+          fail($sformatf(
+               "fault record of %0d: got %h, expected %h", record.id, record, fault_expect[i]));
         end
         fault_expect.delete(i);
         return;
@@ -654,11 +674,15 @@ module qd_tagx_tb;
       end
     end
     repeat (150) @(negedge clk);
-    if (fault_expect.size() != 0) fail($sformatf("%s: %0d fault records missing", name, fault_expect.size()));
-    if (mism_seen != mism_expect) fail($sformatf("%s: %0d mismatch events, expected %0d", name, mism_seen, mism_expect));
-    if (badop_seen != badop_expect) fail($sformatf("%s: %0d bad-op events, expected %0d", name, badop_seen, badop_expect));
-    $display("%0d: %s done, %0d requests completed, %0d fault records, %0d mismatches, %0d bad ops, %0d errors",
-             now, name, completed, faults_seen, mism_seen, badop_seen, errors);
+    if (fault_expect.size() != 0)
+      fail($sformatf("%s: %0d fault records missing", name, fault_expect.size()));
+    if (mism_seen != mism_expect)
+      fail($sformatf("%s: %0d mismatch events, expected %0d", name, mism_seen, mism_expect));
+    if (badop_seen != badop_expect)
+      fail($sformatf("%s: %0d bad-op events, expected %0d", name, badop_seen, badop_expect));
+    $display(
+        "%0d: %s done, %0d requests completed, %0d fault records, %0d mismatches, %0d bad ops, %0d errors",
+        now, name, completed, faults_seen, mism_seen, badop_seen, errors);
   endtask
 
   function automatic int unsigned outstanding_count();
@@ -670,7 +694,7 @@ module qd_tagx_tb;
 
   task automatic set_mode(logic enable, logic sync);
     cfg.enable = enable;
-    cfg.sync = sync;
+    cfg.sync   = sync;
   endtask
 
   task automatic reset_models();
@@ -707,7 +731,8 @@ module qd_tagx_tb;
     rst_n = 1'b1;
   endtask
 
-  task automatic set_knobs(int unsigned show, int unsigned mc_ready, int unsigned look_ready, int unsigned cp_ready);
+  task automatic set_knobs(int unsigned show, int unsigned mc_ready, int unsigned look_ready,
+                           int unsigned cp_ready);
     show_pct = show;
     mc_ready_pct = mc_ready;
     look_ready_pct = look_ready;
@@ -810,11 +835,14 @@ module qd_tagx_tb;
     drive_q.push_back(req);
     rdat_lag = 0;
     while (!mc_rdat_valid[0]) @(negedge clk);
-    if (!tx_cp_rdat_valid[0]) fail("read data with a known result is not passed on in its own cycle");
+    if (!tx_cp_rdat_valid[0])
+      fail("read data with a known result is not passed on in its own cycle");
     drain("idle latency");
-    if (first_mc_delay != 2) fail($sformatf("idle request reaches the memory controller after %0d cycles, not 2",
-                                            first_mc_delay));
-    $display("idle path: request to memory controller %0d cycles, read data 0 cycles", first_mc_delay);
+    if (first_mc_delay != 2)
+      fail($sformatf(
+           "idle request reaches the memory controller after %0d cycles, not 2", first_mc_delay));
+    $display("idle path: request to memory controller %0d cycles, read data 0 cycles",
+             first_mc_delay);
   endtask
 
   // Checked reads two a cycle on distinct lines with every port ready

@@ -20,9 +20,9 @@ package qd_tagx_tb_pkg;
 
   // A lookup the tag cache must see for a line, in line order
   typedef struct {
-    logic              store;
+    logic                store;
     logic [GRANULES-1:0] gmask;
-    logic [ATAG_W-1:0] stag;
+    logic [ATAG_W-1:0]   stag;
   } look_expect_t;
 
   // A message waiting for its cycle
@@ -79,7 +79,8 @@ package qd_tagx_tb_pkg;
     return old;
   endfunction
 
-  function automatic logic [ATAG_W-1:0] clean_tags(logic [ATAG_W-1:0] tags, logic [GRANULES-1:0] damage);
+  function automatic logic [ATAG_W-1:0] clean_tags(logic [ATAG_W-1:0] tags,
+                                                   logic [GRANULES-1:0] damage);
     for (int unsigned g = 0; g < GRANULES; g++) begin
       if (damage[g]) begin
         tags[4*g+:4] = '0;
