@@ -39,5 +39,7 @@ rtl/tag/qd_tagx_pick.sv
 rtl/tag/qd_tagx_trk.sv
 rtl/tag/qd_tagx_rdat.sv
 rtl/tag/qd_tagx.sv
+rtl/regs/qd_flt_ring.sv
+rtl/regs/qd_flt_tag.sv
 rtl/regs/qd_flt.sv
 rtl/top/qd_top.sv

@@ -2,6 +2,7 @@
 
 module qd_flt
   import qd_pkg::*;
+  import qd_tag_pkg::*;
 (
   input  logic                  clk,
   input  logic                  rst_n,
@@ -24,7 +25,17 @@ module qd_flt
   output qd_cfg_t               flt_cfg,
   input  qd_ls_sts_t            lsm_flt_sts,
   input  qd_ls_evt_t            lsm_flt_evt,
-  input  qd_rp_evt_t            rp_flt_evt
+  input  qd_rp_evt_t            rp_flt_evt,
+
+  // Tag path
+  output qd_tag_cfg_t           flt_tag_cfg,
+  output logic                  flt_tc_rop_valid,
+  output qd_tag_rop_t           flt_tc_rop,
+  input  logic                  tc_flt_rop_busy,
+  input  logic [1:0]            tx_flt_fault_valid,
+  input  qd_fault_t [1:0]       tx_flt_fault,
+  input  qd_tx_evt_t            tx_flt_evt,
+  input  qd_tc_evt_t            tc_flt_evt
 );
 
   // Register offsets
@@ -41,7 +52,7 @@ module qd_flt
 
   localparam int unsigned COUNTERS = 10;
   localparam int unsigned CNT_W = 32;
-  localparam int unsigned IRQS = 5;
+  localparam int unsigned IRQS = 13;
 
   localparam logic [15:0] ID_CODE = 16'h0D2D;
   localparam logic [7:0] ID_VERSION = 8'd1;
@@ -64,6 +75,8 @@ module qd_flt
   localparam int unsigned IRQ_RETRAIN = 2;
   localparam int unsigned IRQ_RB_CORR = 3;
   localparam int unsigned IRQ_LINK_UP = 4;
+  localparam int unsigned IRQ_TAG_LSB = 8;
+  localparam int unsigned IRQ_TAG_BITS = 5;
 
   logic                              apb_access;
   logic                              apb_wr;
@@ -85,6 +98,9 @@ module qd_flt
   logic [IRQS-1:0]                   irq_enable_q;
   logic [IRQS-1:0]                   irq_set;
   logic                              irq_q;
+  logic                              tag_hit;
+  logic [31:0]                       tag_rdata;
+  logic [IRQ_TAG_BITS-1:0]           tag_irq_set;
 
   // Decode the access phase
   assign apb_access = apb_psel && apb_penable;
@@ -120,6 +136,8 @@ module qd_flt
         if (apb_paddr[APB_ADDR_W-1:6] == REG_CNT_BASE[APB_ADDR_W-1:6] && apb_paddr[1:0] == 2'd0 &&
             apb_paddr[5:2] < 4'(COUNTERS)) begin
           rdata = cnt_q[apb_paddr[5:2]];
+        end else if (tag_hit) begin
+          rdata = tag_rdata;
         end else begin
           addr_hit = 1'b0;
         end
@@ -223,6 +241,7 @@ module qd_flt
     irq_set[IRQ_RETRAIN]    = lsm_flt_evt.retrain;
     irq_set[IRQ_RB_CORR]    = rp_flt_evt.rb_corrected;
     irq_set[IRQ_LINK_UP]    = lsm_flt_evt.link_up;
+    irq_set[IRQ_TAG_LSB+:IRQ_TAG_BITS] = tag_irq_set;
   end
 
   // Status is write-one-to-clear; a new event in the same cycle wins
@@ -252,9 +271,30 @@ module qd_flt
 
   assign irq = irq_q;
 
+  // Tag registers, counters and fault ring
+  qd_flt_tag u_tag (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .reg_wr            (apb_wr),
+    .reg_addr          (apb_paddr),
+    .reg_wdata         (apb_pwdata),
+    .reg_wmask         (wmask),
+    .reg_hit           (tag_hit),
+    .reg_rdata         (tag_rdata),
+    .flt_tag_cfg       (flt_tag_cfg),
+    .flt_tc_rop_valid  (flt_tc_rop_valid),
+    .flt_tc_rop        (flt_tc_rop),
+    .tc_flt_rop_busy   (tc_flt_rop_busy),
+    .tx_flt_fault_valid(tx_flt_fault_valid),
+    .tx_flt_fault      (tx_flt_fault),
+    .tx_flt_evt        (tx_flt_evt),
+    .tc_flt_evt        (tc_flt_evt),
+    .tag_irq_set       (tag_irq_set)
+  );
+
   // Protection attributes are accepted and not checked; the other events reach software through the status
   logic unused_inputs;
-  assign unused_inputs = ^{apb_pprot, apb_pwdata[31:16], wmask[31:16], lsm_flt_evt.retrain_fail,
+  assign unused_inputs = ^{apb_pprot, lsm_flt_evt.retrain_fail,
                            lsm_flt_evt.peer_reset, rp_flt_evt.retrain_req, rp_flt_evt.rb_uncorrectable};
 
 endmodule

@@ -2,6 +2,7 @@
 
 module qd_top
   import qd_pkg::*;
+  import qd_tag_pkg::*;
 (
   input  logic                  clk,
   input  logic                  rst_n,
@@ -266,6 +267,30 @@ module qd_top
   logic                          lsm_cp_link_reset;
   logic                          cp_lsm_overflow;
 
+  // Home tag path
+  logic [1:0]                    cp_tx_req_valid;
+  logic                          tx_cp_req_ready;
+  qd_creq_t [1:0]                cp_tx_req;
+  logic [1:0]                    tx_cp_cmp_valid;
+  logic                          cp_tx_cmp_ready;
+  qd_crsp_t [1:0]                tx_cp_cmp;
+  logic [1:0]                    tx_cp_rdat_valid;
+  logic                          cp_tx_rdat_ready;
+  qd_cdat_t [1:0]                tx_cp_rdat;
+  logic [1:0]                    tx_tc_look_valid;
+  logic                          tc_tx_look_ready;
+  qd_tlook_t [1:0]               tx_tc_look;
+  logic [1:0]                    tc_tx_done_valid;
+  qd_tdone_t [1:0]               tc_tx_done;
+  qd_tag_cfg_t                   flt_tag_cfg;
+  logic                          flt_tc_rop_valid;
+  qd_tag_rop_t                   flt_tc_rop;
+  logic                          tc_flt_rop_busy;
+  logic [1:0]                    tx_flt_fault_valid;
+  qd_fault_t [1:0]               tx_flt_fault;
+  qd_tx_evt_t                    tx_flt_evt;
+  qd_tc_evt_t                    tc_flt_evt;
+
   // Coherent port queues
   logic [C_SRCS-1:0][1:0]        cp_pk_valid;
   qd_txmsg_t [C_SRCS-1:0][1:0]   cp_pk_msg;
@@ -293,21 +318,21 @@ module qd_top
     .rq_sdat_valid    (rq_sdat_valid),
     .rq_sdat_ready    (rq_sdat_ready),
     .rq_sdat          (rq_sdat),
-    .mc_req_valid     (mc_req_valid),
-    .mc_req_ready     (mc_req_ready),
-    .mc_req           (mc_req),
+    .mc_req_valid     (cp_tx_req_valid),
+    .mc_req_ready     (tx_cp_req_ready),
+    .mc_req           (cp_tx_req),
     .mc_snp_valid     (mc_snp_valid),
     .mc_snp_ready     (mc_snp_ready),
     .mc_snp           (mc_snp),
-    .mc_cmp_valid     (mc_cmp_valid),
-    .mc_cmp_ready     (mc_cmp_ready),
-    .mc_cmp           (mc_cmp),
+    .mc_cmp_valid     (tx_cp_cmp_valid),
+    .mc_cmp_ready     (cp_tx_cmp_ready),
+    .mc_cmp           (tx_cp_cmp),
     .mc_srsp_valid    (mc_srsp_valid),
     .mc_srsp_ready    (mc_srsp_ready),
     .mc_srsp          (mc_srsp),
-    .mc_rdat_valid    (mc_rdat_valid),
-    .mc_rdat_ready    (mc_rdat_ready),
-    .mc_rdat          (mc_rdat),
+    .mc_rdat_valid    (tx_cp_rdat_valid),
+    .mc_rdat_ready    (cp_tx_rdat_ready),
+    .mc_rdat          (tx_cp_rdat),
     .mc_sdat_valid    (mc_sdat_valid),
     .mc_sdat_ready    (mc_sdat_ready),
     .mc_sdat          (mc_sdat),
@@ -322,6 +347,47 @@ module qd_top
     .lsm_cp_active    (lsm_cp_active),
     .lsm_cp_link_reset(lsm_cp_link_reset)
   );
+
+  // Tag checker between the memory-controller side of the port and the mc_* ports
+  qd_tagx u_tagx (
+    .clk               (clk),
+    .rst_n             (rst_n_unit),
+    .role              (role_q),
+    .flt_tag_cfg       (flt_tag_cfg),
+    .cp_tx_req_valid   (cp_tx_req_valid),
+    .tx_cp_req_ready   (tx_cp_req_ready),
+    .cp_tx_req         (cp_tx_req),
+    .tx_cp_cmp_valid   (tx_cp_cmp_valid),
+    .cp_tx_cmp_ready   (cp_tx_cmp_ready),
+    .tx_cp_cmp         (tx_cp_cmp),
+    .tx_cp_rdat_valid  (tx_cp_rdat_valid),
+    .cp_tx_rdat_ready  (cp_tx_rdat_ready),
+    .tx_cp_rdat        (tx_cp_rdat),
+    .mc_req_valid      (mc_req_valid),
+    .mc_req_ready      (mc_req_ready),
+    .mc_req            (mc_req),
+    .mc_cmp_valid      (mc_cmp_valid),
+    .mc_cmp_ready      (mc_cmp_ready),
+    .mc_cmp            (mc_cmp),
+    .mc_rdat_valid     (mc_rdat_valid),
+    .mc_rdat_ready     (mc_rdat_ready),
+    .mc_rdat           (mc_rdat),
+    .tx_tc_look_valid  (tx_tc_look_valid),
+    .tc_tx_look_ready  (tc_tx_look_ready),
+    .tx_tc_look        (tx_tc_look),
+    .tc_tx_done_valid  (tc_tx_done_valid),
+    .tc_tx_done        (tc_tx_done),
+    .tx_flt_fault_valid(tx_flt_fault_valid),
+    .tx_flt_fault      (tx_flt_fault),
+    .tx_flt_evt        (tx_flt_evt)
+  );
+
+  // The tag cache is not in this build, so no lookup is answered and TAG_CTRL.enable must stay clear
+  assign tc_tx_look_ready = 1'b0;
+  assign tc_tx_done_valid = 2'b00;
+  assign tc_tx_done       = '0;
+  assign tc_flt_rop_busy  = 1'b0;
+  assign tc_flt_evt       = '0;
 
   // Connect the coherent sources; the AXI and stream sources are not built yet
   always_comb begin
@@ -526,7 +592,15 @@ module qd_top
     .flt_cfg    (flt_cfg),
     .lsm_flt_sts(lsm_flt_sts),
     .lsm_flt_evt(lsm_flt_evt),
-    .rp_flt_evt (rp_flt_evt)
+    .rp_flt_evt (rp_flt_evt),
+    .flt_tag_cfg       (flt_tag_cfg),
+    .flt_tc_rop_valid  (flt_tc_rop_valid),
+    .flt_tc_rop        (flt_tc_rop),
+    .tc_flt_rop_busy   (tc_flt_rop_busy),
+    .tx_flt_fault_valid(tx_flt_fault_valid),
+    .tx_flt_fault      (tx_flt_fault),
+    .tx_flt_evt        (tx_flt_evt),
+    .tc_flt_evt        (tc_flt_evt)
   );
 
   // Hold the ports of units that are not built yet idle
@@ -576,7 +650,7 @@ module qd_top
 
   // Inputs of the idle ports and the AXI and stream pops are not used yet
   logic unused_idle_inputs;
-  assign unused_idle_inputs = ^{tl_req_ready, tl_rdata_valid, tl_rdata, tl_wrsp_valid,
+  assign unused_idle_inputs = ^{tx_tc_look_valid, tx_tc_look, flt_tc_rop_valid, flt_tc_rop, tl_req_ready, tl_rdata_valid, tl_rdata, tl_wrsp_valid,
                                 s_axi_awvalid, s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize,
                                 s_axi_awburst, s_axi_wvalid, s_axi_wdata, s_axi_wstrb, s_axi_wlast,
                                 s_axi_bready, s_axi_arvalid, s_axi_arid, s_axi_araddr, s_axi_arlen,
