@@ -425,10 +425,10 @@ class Bench {
 
   // Match a request at mc_req; order holds per line and is free across lines
   int64_t match_req(const Req& seen) {
-    while (!fifo_req_.empty() && skippable(fifo_req_.front())) {
-      if (tolerant(fifo_req_.front().epoch)) ++lost_messages;
+    // Requests cut by a link reset may still be issued after their error completion, so only others are dropped
+    while (!fifo_req_.empty() && fifo_req_.front().token >= 0 && !tolerant(fifo_req_.front().epoch) &&
+           tokens[fifo_req_.front().token].done)
       fifo_req_.pop_front();
-    }
     size_t i = 0;
     while (i < fifo_req_.size() && !(fifo_req_[i].msg == seen)) ++i;
     if (i == fifo_req_.size()) {
@@ -438,8 +438,14 @@ class Bench {
     int64_t token = fifo_req_[i].token;
     for (size_t j = 0; j < i;) {
       Expect<Req>& e = fifo_req_[j];
-      if (e.msg.laddr != seen.laddr || skippable(e)) {
+      if (e.msg.laddr != seen.laddr) {
         ++j;
+        continue;
+      }
+      if (skippable(e)) {
+        if (tolerant(e.epoch)) ++lost_messages;
+        fifo_req_.erase(fifo_req_.begin() + long(j));
+        --i;
         continue;
       }
       if (tokens[e.token].tag.mc == MC_MAYBE) {
@@ -728,7 +734,7 @@ class Bench {
       if (token >= 0) {
         Token& t = tokens[token];
         if (t.executed) fail("mc_req issued %s twice", str(req).c_str());
-        if (t.done) fail("mc_req issued %s after its completion", str(req).c_str());
+        if (t.done && !tolerant(t.epoch)) fail("mc_req issued %s after its completion", str(req).c_str());
         t.executed = true;
         t.expect = ref.execute(TagRef::mc_form(t.req));
         t.expect.status = t.tag.status;
