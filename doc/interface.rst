@@ -375,7 +375,7 @@ range.
    * - ``REQ_WR_LINE``
      - check
      - Sync mode: held until checked, then written on a match and suppressed on a mismatch (no memory access).
-       Async mode: written at once, checked beside it
+       Async mode: held until checked, then written on a match or a mismatch
      - Sync mismatch: CMP ``ST_TAG_MISM`` from the adapter. Otherwise CMP ``ST_OK`` from the memory controller
    * - ``REQ_WR_LINE``
      - store
@@ -391,12 +391,14 @@ range.
      - CMP from the memory controller
 
 Any other pairing (a read with store, a write with fetch, ``REQ_WR_TAGS`` without store, ``REQ_EVICT`` with a tag
-op) is performed as if its tag op were none and counted in ``CNT_TAG_BADOP``; a ``REQ_WR_TAGS`` performed this way,
-and a ``REQ_WR_TAGS`` outside the protected range, completes ``ST_OK`` from the adapter with no memory access. The
+op) is performed as if its tag op were none. It is counted in ``CNT_TAG_BADOP`` when tag checking is on and its line
+lies in the protected range, and not otherwise. A ``REQ_WR_TAGS`` that stores no tags (a bad pairing, outside the
+protected range or with tag checking off) completes ``ST_OK`` from the adapter with no memory access. The
 read opcodes are ``REQ_RD_SHARED``, ``REQ_RD_UNIQUE`` and ``REQ_RD_CUR``; the RDAT opcode is the one the memory
 controller returned, or for an adapter-made completion the one given under Errors and link reset.
 
-Every mismatch, in either mode, writes a fault record (see Fault ring) and counts in ``CNT_TAG_MISM``. A sync-mode
+Every mismatch, in either mode, writes a fault record (see Fault ring) and counts in ``CNT_TAG_MISM``. A damaged
+touched granule takes precedence over a mismatch: such a request is neither counted nor recorded as a mismatch. A sync-mode
 mismatching write makes no memory access. A request whose touched granules include one whose stored tag is
 uncorrectable completes ``ST_TAG_ERR`` in either mode (zero data for a read, no memory access for a write, no tag
 stored for a store) and writes a fault record with the uncorrectable flag. For a fetch, every granule of the line
