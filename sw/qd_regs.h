@@ -23,6 +23,29 @@
 #define QD_REG_IRQ_STATUS        0x080u
 #define QD_REG_IRQ_ENABLE        0x084u
 
+/* Tag path */
+#define QD_REG_TAG_CTRL          0x100u
+#define QD_REG_TAG_PROT_BASE     0x104u
+#define QD_REG_TAG_PROT_LIMIT    0x108u
+#define QD_REG_TAG_CARVE_BASE    0x10Cu
+#define QD_REG_TAG_RANGE_BASE    0x110u
+#define QD_REG_TAG_RANGE_LIMIT   0x114u
+#define QD_REG_TAG_RANGE_CMD     0x118u
+#define QD_REG_TAG_RANGE_STATUS  0x11Cu
+#define QD_REG_FAULT_COUNT       0x120u
+#define QD_REG_FAULT_OVERFLOW    0x124u
+#define QD_REG_FAULT_ADDR_LO     0x128u
+#define QD_REG_FAULT_ADDR_HI     0x12Cu
+#define QD_REG_FAULT_INFO        0x130u
+#define QD_REG_FAULT_INFO2       0x134u
+#define QD_REG_FAULT_POP         0x138u
+#define QD_REG_CNT_TAG_MISM      0x140u
+#define QD_REG_CNT_TAG_CORR      0x144u
+#define QD_REG_CNT_TAG_UNCORR    0x148u
+#define QD_REG_CNT_TAG_BADOP     0x14Cu
+#define QD_REG_CNT_TL_READ       0x150u
+#define QD_REG_CNT_TL_WRITE      0x154u
+
 /* ID */
 #define QD_ID_CODE_SHIFT         16u
 #define QD_ID_CODE               0x0D2Du
@@ -65,5 +88,36 @@
 #define QD_IRQ_RETRAIN     (1u << 2)
 #define QD_IRQ_RB_CORR     (1u << 3)
 #define QD_IRQ_LINK_UP     (1u << 4)
+#define QD_IRQ_FAULT       (1u << 8)
+#define QD_IRQ_FAULT_LOST  (1u << 9)
+#define QD_IRQ_TAG_CORR    (1u << 10)
+#define QD_IRQ_TAG_UNCORR  (1u << 11)
+#define QD_IRQ_RANGE_DONE  (1u << 12)
+
+/* TAG_CTRL */
+#define QD_TAG_CTRL_ENABLE  (1u << 0)
+#define QD_TAG_CTRL_SYNC    (1u << 1)
+
+/* Range registers hold byte address bits 47:16 */
+#define QD_TAG_RANGE_SHIFT  16u
+
+/* TAG_RANGE_CMD and TAG_RANGE_STATUS */
+#define QD_ROP_FLUSH             1u
+#define QD_ROP_INVALIDATE        2u
+#define QD_ROP_FLUSH_INVALIDATE  3u
+#define QD_TAG_RANGE_BUSY        (1u << 0)
+#define QD_TAG_RANGE_DONE        (1u << 1)
+
+/* Oldest fault record */
+#define QD_FAULT_ADDR_LO_LINE_MASK  0xFFFFFFC0u
+#define QD_FAULT_ADDR_LO_GFAIL_MASK 0xFu
+#define QD_FAULT_ADDR_HI_MASK       0xFFFFu
+#define QD_FAULT_INFO_ID_MASK       0xFFu
+#define QD_FAULT_INFO_PTAG_SHIFT    8u
+#define QD_FAULT_INFO_ATAG_SHIFT    12u
+#define QD_FAULT_INFO_OPCODE_SHIFT  28u
+#define QD_FAULT_INFO2_TAGOP_MASK   0x3u
+#define QD_FAULT_INFO2_SYNC         (1u << 2)
+#define QD_FAULT_INFO2_UNCORR       (1u << 3)
 
 #endif
