@@ -93,6 +93,9 @@ module qd_tagx_trk
   // Allocation
   logic       [        1:0]                lane_bank;
   logic       [        1:0][    ROW_W-1:0] free_row;
+  logic       [        1:0][    ROW_W-1:0] free_row_d;
+  logic       [        1:0]                free_any_d;
+  logic       [ENTRIES-1:0]                held_next;
   logic       [        1:0][ TICKET_W-1:0] lane_entry;
   logic       [        1:0][  ENTRIES-1:0] lane_match;
   logic       [        1:0][ TICKET_W-1:0] lane_pred;
@@ -155,6 +158,7 @@ module qd_tagx_trk
   logic       [ENTRIES-1:0][  LADDR_W-1:0] laddr_q;
   meta_t      [ENTRIES-1:0]                meta_q;
   logic                                    ready_q;
+  logic       [        1:0][    ROW_W-1:0] free_row_q;
   logic                                    bank_turn_q;
   logic       [        1:0]                slot_valid_q;
   logic                                    first_bank_q;
@@ -226,16 +230,22 @@ module qd_tagx_trk
     assign lane_payload[lane].data = req.data;
   end
 
-  // Give lane 0 one bank and lane 1 the other, and find the lowest free row of each
+  // Give lane 0 one bank and lane 1 the other. The free row of each bank is chosen a cycle
+  // ahead from the entries neither held nor allocated then, so an entry freed in that cycle
+  // is offered one cycle later and the search stays off the allocation path.
   assign lane_bank[0] = bank_turn_q;
   assign lane_bank[1] = !bank_turn_q;
+  assign free_row = free_row_q;
+  assign held_next = valid_q | alloc;
 
   always_comb begin
     for (int unsigned bank = 0; bank < 2; bank++) begin
-      free_row[bank] = '0;
+      free_row_d[bank] = '0;
+      free_any_d[bank] = 1'b0;
       for (int row = int'(ROWS) - 1; row >= 0; row--) begin
-        if (!valid_q[2*row+int'(bank)]) begin
-          free_row[bank] = ROW_W'(row);
+        if (!held_next[2*row+int'(bank)]) begin
+          free_row_d[bank] = ROW_W'(row);
+          free_any_d[bank] = 1'b1;
         end
       end
     end
@@ -546,6 +556,7 @@ module qd_tagx_trk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_q       <= 1'b0;
+      free_row_q    <= '0;
       bank_turn_q   <= 1'b0;
       slot_valid_q  <= '0;
       slot_row_q    <= '0;
@@ -555,7 +566,8 @@ module qd_tagx_trk
       fault_valid_q <= '0;
       evt_q         <= '0;
     end else begin
-      ready_q <= active && (bank_of(~valid_d, 0) != '0) && (bank_of(~valid_d, 1) != '0);
+      ready_q <= active && free_any_d[0] && free_any_d[1];
+      free_row_q <= free_row_d;
       if (take[0] && !take[1]) begin
         bank_turn_q <= !bank_turn_q;
       end
