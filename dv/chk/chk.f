@@ -12,3 +12,4 @@ dv/chk/qd_txpk_chk.sv
 dv/chk/qd_cport_chk.sv
 dv/chk/qd_top_chk.sv
 dv/chk/qd_tagx_chk.sv
+dv/chk/qd_flt_tag_chk.sv

@@ -13,10 +13,10 @@ module qd_flt_ring
     input qd_fault_t [1:0] in_record,
 
     // Oldest record and its removal
-    input  logic               pop,
-    output logic [COUNT_W-1:0] count,
-    output logic               head_valid,
-    output qd_fault_t          head,
+    input  logic                    pop,
+    output logic      [COUNT_W-1:0] count,
+    output logic                    head_valid,
+    output qd_fault_t               head,
 
     // Records written and dropped this cycle
     output logic       written,
@@ -59,10 +59,10 @@ module qd_flt_ring
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     localparam logic BANK = 1'(bank);
 
-    logic             wen;
-    logic [ROW_W-1:0] waddr;
-    qd_fault_t        wdata;
-    logic [ROW_W-1:0] oldest_row;
+    logic                  wen;
+    logic      [ROW_W-1:0] waddr;
+    qd_fault_t             wdata;
+    logic      [ROW_W-1:0] oldest_row;
 
     assign wen = (accept[0] && wr_q[0] == BANK) || (accept[1] && wr_next[0] == BANK);
     assign waddr = (wr_q[0] == BANK) ? wr_q[PTR_W-1:1] : wr_next[PTR_W-1:1];

@@ -20,8 +20,8 @@ module qd_flt_tag
     output logic              flt_tc_rop_valid,
     output qd_tag_rop_t       flt_tc_rop,
     input  logic              tc_flt_rop_busy,
-    input  logic       [1:0]  tx_flt_fault_valid,
-    input  qd_fault_t  [1:0]  tx_flt_fault,
+    input  logic        [1:0] tx_flt_fault_valid,
+    input  qd_fault_t   [1:0] tx_flt_fault,
     input  qd_tx_evt_t        tx_flt_evt,
     input  qd_tc_evt_t        tc_flt_evt,
 
@@ -66,30 +66,30 @@ module qd_flt_tag
   localparam int unsigned IRQ_TAG_UNCORR = 3;
   localparam int unsigned IRQ_RANGE_DONE = 4;
 
-  logic        [           1:0]            ctrl_q;
-  logic        [   RANGE_W-1:0]            prot_base_q;
-  logic        [   RANGE_W-1:0]            prot_limit_q;
-  logic        [   RANGE_W-1:0]            carve_base_q;
-  logic        [   RANGE_W-1:0]            range_base_q;
-  logic        [   RANGE_W-1:0]            range_limit_q;
+  logic      [             1:0]            ctrl_q;
+  logic      [     RANGE_W-1:0]            prot_base_q;
+  logic      [     RANGE_W-1:0]            prot_limit_q;
+  logic      [     RANGE_W-1:0]            carve_base_q;
+  logic      [     RANGE_W-1:0]            range_base_q;
+  logic      [     RANGE_W-1:0]            range_limit_q;
   logic                                    rop_valid_q;
   qd_rop_e                                 rop_op_q;
   logic                                    range_done_q;
-  logic        [  COUNTERS-1:0][CNT_W-1:0] cnt_q;
-  logic        [     CNT_W-1:0]            overflow_q;
+  logic      [    COUNTERS-1:0][CNT_W-1:0] cnt_q;
+  logic      [       CNT_W-1:0]            overflow_q;
 
   logic                                    busy;
   logic                                    cmd_write;
   logic                                    cmd_take;
   logic                                    pop;
-  logic        [RING_COUNT_W-1:0]          ring_count;
+  logic      [RING_COUNT_W-1:0]            ring_count;
   logic                                    head_valid;
   qd_fault_t                               head;
   qd_fault_t                               shown;
   logic                                    written;
-  logic        [           1:0]            dropped;
-  logic        [  COUNTERS-1:0][      1:0] cnt_add;
-  logic        [  COUNTERS-1:0]            cnt_clr;
+  logic      [             1:0]            dropped;
+  logic      [    COUNTERS-1:0][      1:0] cnt_add;
+  logic      [    COUNTERS-1:0]            cnt_clr;
 
   function automatic logic [1:0] lane_count(logic [1:0] lanes);
     lane_count = {1'b0, lanes[0]} + {1'b0, lanes[1]};
@@ -150,11 +150,11 @@ module qd_flt_tag
       range_limit_q <= '0;
     end else if (reg_wr) begin
       case (reg_addr)
-        REG_TAG_CTRL:        ctrl_q <= (ctrl_q & ~reg_wmask[1:0]) | (reg_wdata[1:0] & reg_wmask[1:0]);
-        REG_TAG_PROT_BASE:   prot_base_q <= merge(prot_base_q, reg_wdata, reg_wmask);
-        REG_TAG_PROT_LIMIT:  prot_limit_q <= merge(prot_limit_q, reg_wdata, reg_wmask);
-        REG_TAG_CARVE_BASE:  carve_base_q <= merge(carve_base_q, reg_wdata, reg_wmask);
-        REG_TAG_RANGE_BASE:  range_base_q <= merge(range_base_q, reg_wdata, reg_wmask);
+        REG_TAG_CTRL: ctrl_q <= (ctrl_q & ~reg_wmask[1:0]) | (reg_wdata[1:0] & reg_wmask[1:0]);
+        REG_TAG_PROT_BASE: prot_base_q <= merge(prot_base_q, reg_wdata, reg_wmask);
+        REG_TAG_PROT_LIMIT: prot_limit_q <= merge(prot_limit_q, reg_wdata, reg_wmask);
+        REG_TAG_CARVE_BASE: carve_base_q <= merge(carve_base_q, reg_wdata, reg_wmask);
+        REG_TAG_RANGE_BASE: range_base_q <= merge(range_base_q, reg_wdata, reg_wmask);
         REG_TAG_RANGE_LIMIT: range_limit_q <= merge(range_limit_q, reg_wdata, reg_wmask);
         default: ;
       endcase

@@ -1,4 +1,4 @@
-# Tag checker unit testbench
+# Tag checker, tag register and fault ring unit testbenches
 
 ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD := $(ROOT)/build/tagx
@@ -8,13 +8,20 @@ SIM_SEED ?= 1
 include $(ROOT)/tools/tools.mk
 include $(ROOT)/tools/sim.mk
 
-SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/unit/tagx/tagx.f))
-RANDOM_START_MODULES := qd_tagx qd_tagx_trk qd_tagx_rdat qd_tagx_pick qd_rqueue qd_fifo_2w qd_cport_merge
-BINARY := $(BUILD)/obj/Vqd_tagx_tb
+BENCHES := tagx flt
+TOP_tagx := qd_tagx_tb
+TOP_flt := qd_flt_tb
+SOURCES_tagx := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/unit/tagx/tagx.f))
+SOURCES_flt := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/unit/tagx/flt.f))
+RANDOM_START_tagx := qd_tagx qd_tagx_trk qd_tagx_rdat qd_tagx_pick qd_rqueue qd_fifo_2w qd_cport_merge
+RANDOM_START_flt := qd_flt qd_flt_tag qd_flt_ring
+
+VERILATE := verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND \
+  --x-assign unique --x-initial unique --timescale 1ns/1ps
 
 .PHONY: all run build sim clean
 
-# Run the testbench in Verilator, then in the simulator
+# Run the testbenches in Verilator, then in the simulator
 all:
 	@passed=0; failed=0; \
 	for pass in run:Verilator sim:simulator; do \
@@ -27,31 +34,43 @@ all:
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
-build: $(BINARY)
+build: $(foreach bench,$(BENCHES),$(BUILD)/$(bench)/V$(TOP_$(bench)))
 
-$(BINARY): $(SOURCES)
-	@mkdir -p $(BUILD)
-	@echo "Building the tag checker testbench in $(BUILD)"
-	cd $(ROOT) && verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND \
-	  --x-assign unique --x-initial unique --timescale 1ns/1ps --top-module qd_tagx_tb -Mdir $(BUILD)/obj \
-	  -f dv/unit/tagx/tagx.f > $(BUILD)/build.log 2>&1 || (cat $(BUILD)/build.log; exit 1)
+define bench_rule
+$(BUILD)/$(1)/V$(TOP_$(1)): $(SOURCES_$(1))
+	@mkdir -p $(BUILD)/$(1)
+	@echo "Building the $(1) testbench in $(BUILD)/$(1)"
+	cd $(ROOT) && $(VERILATE) --top-module $(TOP_$(1)) -Mdir $(BUILD)/$(1) -f dv/unit/tagx/$(1).f \
+	  > $(BUILD)/$(1).log 2>&1 || (cat $(BUILD)/$(1).log; exit 1)
+endef
 
-# Every seed runs in turn from random flop values
+$(foreach bench,$(BENCHES),$(eval $(call bench_rule,$(bench))))
+
+# Every seed of every bench runs in turn from random flop values
 run: build
 	@passed=0; failed=0; \
-	for seed in $(SEEDS); do \
-	  echo "== seed $$seed"; \
-	  if $(BINARY) +verilator+rand+reset+2 +verilator+error+limit+100 +verilator+seed+$$seed +seed=$$seed; then passed=$$((passed+1)); \
-	  else failed=$$((failed+1)); fi; \
+	for bench in $(BENCHES); do \
+	  for seed in $(SEEDS); do \
+	    echo "== $$bench seed $$seed"; \
+	    if $(BUILD)/$$bench/V$$(test $$bench = tagx && echo $(TOP_tagx) || echo $(TOP_flt)) \
+	      +verilator+rand+reset+2 +verilator+error+limit+100 +verilator+seed+$$seed +seed=$$seed; then \
+	      passed=$$((passed+1)); else failed=$$((failed+1)); fi; \
+	  done; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
-# The simulator runs one seed with the checker started from random values
-sim:
-	cd $(ROOT) && $(SIM_RUN) -f dv/unit/tagx/tagx.f --top qd_tagx_tb --timescale 1ns/1ps \
-	  $(call SIM_SEED_OPTS,$(SIM_SEED)) $(call SIM_RANDOM_START_OPTS,$(SIM_SEED),$(RANDOM_START_MODULES)) \
+# The simulator runs one seed of each bench with the units started from random values
+define sim_commands
+	@echo "== $(1) in the simulator"
+	cd $(ROOT) && $(SIM_RUN) -f dv/unit/tagx/$(1).f --top $(TOP_$(1)) --timescale 1ns/1ps \
+	  $(call SIM_SEED_OPTS,$(SIM_SEED)) $(call SIM_RANDOM_START_OPTS,$(SIM_SEED),$(RANDOM_START_$(1))) \
 	  +seed=$(SIM_SEED)
+
+endef
+
+sim:
+	$(foreach bench,$(BENCHES),$(call sim_commands,$(bench)))
 
 clean:
 	rm -rf $(BUILD)
