@@ -7,9 +7,10 @@ package, and the strap `role_home` selects the host or the home role. It carries
 ```
            host die                                                    home die
  +------------------------------+                      +------------------------------+
- |  requester     +----------+  |                      |  +----------+    memory       |
- |  port rq_* <-> | qd_cport |  |                      |  | qd_cport | <-> controller  |
- |                +----------+  |                      |  +----------+     port mc_*   |
+ |  requester     +----------+  |                      |  +----------+   +---------+  |
+ |  port rq_* <-> | qd_cport |  |                      |  | qd_cport |<->| qd_tagx |<-+-> mc_*
+ |                +----------+  |                      |  +----------+   +---------+  |
+ |                              |                      |  qd_tagc <-> tag lines tl_*  |
  |          qd_txpk |    ^ qd_rxup                     qd_txpk |    ^ qd_rxup          |
  |                  v    |      |                      |       v    |                 |
  |     qd_crd   qd_rply  qd_crc |   PHY, 1,024 bits    |  qd_rply  qd_crc   qd_crd     |
@@ -34,6 +35,10 @@ package, and the strap `role_home` selects the host or the home role. It carries
   episode, replay timer and retrain escalation.
 - Link state machine with repeated parameter exchange, resynchronization rounds with epochs, credit initialization
   that survives retrains, retrain, link reset, and x8 framing.
+- Home tag checker in sync and async modes: a 64-entry same-line hazard tracker taking two requests a cycle, two
+  tag lookups a cycle, read data held until its tag result is known, adapter-made completions for suppressed writes,
+  tag stores and damaged tags, and fault records with the requester, pointer and allocation tags.
+- Tag registers, a 64-record fault ring with an overflow count, tag counters and interrupts.
 - APB4 registers with error counters and an interrupt; the C header is `sw/qd_regs.h`.
 
 You can find the ports, flit format and registers in `doc/interface.rst`, the design in `doc/design.rst`, the link
@@ -76,8 +81,14 @@ command.
   mixed small messages is not filled.
 - An uncorrectable replay-buffer error cannot be provoked from the ports, so only the replay unit's own testbench
   covers it.
-- The AXI4 bridge, the stream unit, the tag checker, the tag cache and the fault ring are not built. Their ports are
-  present and held idle, and their message kinds are rejected as encoding errors.
+- The AXI4 bridge, the stream unit and the tag cache are not built. Their ports are present and held idle, and the
+  AXI and stream message kinds are rejected as encoding errors. Until the tag cache is in place no tag lookup is
+  answered, so `TAG_CTRL.enable` must stay clear.
+- The top-level testbench still expects the tag fields at `mc_req`, the tag ops performed by its memory-controller
+  model and every request in channel order at `mc_req`, so its tests fail against the tag checker, which zeroes the
+  tag fields, completes `REQ_WR_TAGS` itself and lets requests to different lines pass each other.
+- Read data keeps its order through the tag checker, so a read whose lookup waits for a tag-line fill holds back the
+  read data behind it.
 - Low-power entry and exit are not built. Lane degrade is only the x8 framing, which no top-level test runs.
 - A second Murphi model, run outside the project, found that a SEQ_SYNC held on the sideband for longer than about
   192 acknowledged flits (about 400 cycles at x16), while only one die retrains, can fall back inside the sender's
