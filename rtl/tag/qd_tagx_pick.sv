@@ -1,8 +1,10 @@
 // Round-robin pick of one request
 
-module qd_tagx_pick #(
-    parameter  int unsigned WIDTH = 32,
-    localparam int unsigned IDX_W = unsigned'($clog2(WIDTH))
+module qd_tagx_pick
+  import qd_tagx_pkg::*;
+#(
+    localparam int unsigned WIDTH = TRK_ROWS,
+    localparam int unsigned IDX_W = TRK_ROW_W
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -16,6 +18,8 @@ module qd_tagx_pick #(
   logic [WIDTH-1:0] upper;
   logic [IDX_W-1:0] upper_idx;
   logic [IDX_W-1:0] lower_idx;
+  logic             upper_any;
+  logic             lower_any;
 
   logic [IDX_W-1:0] next_q;
 
@@ -28,22 +32,12 @@ module qd_tagx_pick #(
 
   assign upper = req & above;
 
-  // Find the lowest set bit of each half of the search
-  always_comb begin
-    upper_idx = '0;
-    lower_idx = '0;
-    for (int i = int'(WIDTH) - 1; i >= 0; i--) begin
-      if (upper[i]) begin
-        upper_idx = IDX_W'(i);
-      end
-      if (req[i]) begin
-        lower_idx = IDX_W'(i);
-      end
-    end
-  end
+  // Find the lowest request at or after the pointer, or else the lowest of all
+  assign {upper_any, upper_idx} = first_set(upper);
+  assign {lower_any, lower_idx} = first_set(req);
 
-  assign pick_valid = (req != '0);
-  assign pick_idx   = (upper != '0) ? upper_idx : lower_idx;
+  assign pick_valid = lower_any;
+  assign pick_idx = upper_any ? upper_idx : lower_idx;
 
   // Move the pointer past a taken pick
   always_ff @(posedge clk or negedge rst_n) begin

@@ -3,6 +3,7 @@
 package qd_tagx_pkg;
 
   import qd_pkg::*;
+  import qd_tag_pkg::*;
 
   // Tag result of a request
   localparam int unsigned RES_W = 2;
@@ -15,6 +16,40 @@ package qd_tagx_pkg;
 
   // Completions made by the checker
   localparam int unsigned CMP_DEPTH = 8;
+
+  // Tracker banks
+  localparam int unsigned TRK_ROWS = TRK_ENTRIES / 2;
+  localparam int unsigned TRK_ROW_W = TICKET_W - 1;
+
+  // Lowest set bit of a bank vector as {found, index}, by a tree of pairs rather than a ripple
+  function automatic logic [TRK_ROW_W:0] first_set(logic [TRK_ROWS-1:0] vector);
+    logic [TRK_ROWS-1:0]                found;
+    logic [TRK_ROWS-1:0][TRK_ROW_W-1:0] index;
+    found = vector;
+    index = '0;
+    for (int unsigned level = 0; (TRK_ROWS >> level) > 1; level++) begin
+      for (int unsigned k = 0; k < (TRK_ROWS >> (level + 1)); k++) begin
+        index[k] = found[2*k] ? index[2*k] : (index[2*k+1] | (TRK_ROW_W'(1) << level));
+        found[k] = found[2*k] | found[2*k+1];
+      end
+    end
+    return {found[0], index[0]};
+  endfunction
+
+  // Unsigned a < b as a tree of (less, equal) pairs, log-deep rather than a ripple
+  function automatic logic less_than(logic [RANGE_W-1:0] a, logic [RANGE_W-1:0] b);
+    logic [RANGE_W-1:0] less;
+    logic [RANGE_W-1:0] equal;
+    less  = ~a & b;
+    equal = ~(a ^ b);
+    for (int unsigned width = RANGE_W; width > 1; width = width / 2) begin
+      for (int unsigned k = 0; k < width / 2; k++) begin
+        less[k]  = less[2*k+1] | (equal[2*k+1] & less[2*k]);
+        equal[k] = equal[2*k+1] & equal[2*k];
+      end
+    end
+    return less[0];
+  endfunction
 
   function automatic qd_status_e res_status(logic [RES_W-1:0] res);
     case (res)

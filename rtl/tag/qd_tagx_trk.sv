@@ -202,7 +202,11 @@ module qd_tagx_trk
         (req.opcode == REQ_RD_CUR);
     assign lane_wline[lane] = (req.opcode == REQ_WR_LINE);
     assign lane_wtags[lane] = (req.opcode == REQ_WR_TAGS);
-    assign lane_range[lane] = cfg.enable && (region >= cfg.prot_base) && (region < cfg.prot_limit);
+    assign lane_range[lane] = cfg.enable && !less_than(
+        region, cfg.prot_base
+    ) && less_than(
+        region, cfg.prot_limit
+    );
     assign lane_fit[lane] =
         (lane_read[lane] && (req.tagop == TAGOP_CHECK || req.tagop == TAGOP_FETCH)) ||
         (lane_wline[lane] && (req.tagop == TAGOP_CHECK || req.tagop == TAGOP_STORE)) ||
@@ -238,18 +242,10 @@ module qd_tagx_trk
   assign free_row = free_row_q;
   assign held_next = valid_q | alloc;
 
-  always_comb begin
-    for (int unsigned bank = 0; bank < 2; bank++) begin
-      free_row_d[bank] = '0;
-      free_any_d[bank] = 1'b0;
-      for (int row = int'(ROWS) - 1; row >= 0; row--) begin
-        if (!held_next[2*row+int'(bank)]) begin
-          free_row_d[bank] = ROW_W'(row);
-          free_any_d[bank] = 1'b1;
-        end
-      end
-    end
+  for (genvar bank = 0; bank < 2; bank++) begin : g_free
+    assign {free_any_d[bank], free_row_d[bank]} = first_set(bank_of(~held_next, bank));
   end
+
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_entry_of
     assign lane_entry[lane] = entry_of(free_row[lane_bank[lane]], lane_bank[lane]);
@@ -324,9 +320,7 @@ module qd_tagx_trk
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     localparam logic BANK = 1'(bank);
 
-    qd_tagx_pick #(
-        .WIDTH(ROWS)
-    ) u_look_pick (
+    qd_tagx_pick u_look_pick (
         .clk       (clk),
         .rst_n     (rst_n),
         .req       (bank_of(look_req, bank)),
@@ -335,9 +329,7 @@ module qd_tagx_trk
         .pick_idx  (look_pick_row[bank])
     );
 
-    qd_tagx_pick #(
-        .WIDTH(ROWS)
-    ) u_issue_pick (
+    qd_tagx_pick u_issue_pick (
         .clk       (clk),
         .rst_n     (rst_n),
         .req       (bank_of(issue_req, bank)),
@@ -346,9 +338,7 @@ module qd_tagx_trk
         .pick_idx  (issue_pick_row[bank])
     );
 
-    qd_tagx_pick #(
-        .WIDTH(ROWS)
-    ) u_cmp_pick (
+    qd_tagx_pick u_cmp_pick (
         .clk       (clk),
         .rst_n     (rst_n),
         .req       (bank_of(cmp_req, bank)),
