@@ -2,6 +2,7 @@ rtl/pkg/qd_pkg.sv
 rtl/pkg/qd_tag_pkg.sv
 rtl/prim/qd_secded_pkg.sv
 rtl/proto/qd_cport_pkg.sv
+rtl/tag/qd_tagc_pkg.sv
 rtl/models/fakeram7_64x256.sv
 rtl/models/fakeram7_256x256.sv
 rtl/models/fakeram7_128x64.sv
@@ -34,5 +35,11 @@ rtl/proto/qd_cport_merge.sv
 rtl/proto/qd_cport_host.sv
 rtl/proto/qd_cport_home.sv
 rtl/proto/qd_cport.sv
+rtl/tag/qd_tagc_bank.sv
+rtl/tag/qd_tagc_mshr.sv
+rtl/tag/qd_tagc_wb.sv
+rtl/tag/qd_tagc_wait.sv
+rtl/tag/qd_tagc_walk.sv
+rtl/tag/qd_tagc.sv
 rtl/regs/qd_flt.sv
 rtl/top/qd_top.sv

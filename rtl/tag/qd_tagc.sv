@@ -1,0 +1,490 @@
+// Tag cache
+
+module qd_tagc
+  import qd_pkg::*;
+  import qd_tag_pkg::*;
+  import qd_tagc_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    // The cache needs only the protected and carve-out bases
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  qd_tag_cfg_t              flt_tag_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Lookups from the tag checker
+    input  logic        [       1:0] tx_tc_look_valid,
+    output logic                     tc_tx_look_ready,
+    input  qd_tlook_t   [       1:0] tx_tc_look,
+    // Results
+    output logic        [       1:0] tc_tx_done_valid,
+    output qd_tdone_t   [       1:0] tc_tx_done,
+    // Range operations
+    input  logic                     flt_tc_rop_valid,
+    input  qd_tag_rop_t              flt_tc_rop,
+    output logic                     tc_flt_rop_busy,
+    // Counter events
+    output qd_tc_evt_t               tc_flt_evt,
+    // Tag-line port
+    output logic                     tl_req_valid,
+    input  logic                     tl_req_ready,
+    output logic                     tl_req_write,
+    output logic        [ADDR_W-1:0] tl_req_addr,
+    output logic        [LINE_W-1:0] tl_req_data,
+    input  logic                     tl_rdata_valid,
+    output logic                     tl_rdata_ready,
+    input  logic        [LINE_W-1:0] tl_rdata,
+    input  logic                     tl_wrsp_valid,
+    output logic                     tl_wrsp_ready
+);
+
+  localparam int unsigned LOOK_W = $bits(qd_tlook_t);
+  localparam int unsigned INPUT_DEPTH = 8;
+  localparam int unsigned RESERVE_STAGES = 3;
+
+  // Input FIFO
+  logic      [1:0]             in_valid;
+  logic      [1:0][LOOK_W-1:0] in_data;
+  logic      [1:0]             in_pop;
+  qd_tlook_t [1:0]             in_look;
+
+  qd_fifo_2w #(
+      .WIDTH(LOOK_W),
+      .DEPTH(INPUT_DEPTH)
+  ) u_input (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (tx_tc_look_valid),
+      .in_ready (tc_tx_look_ready),
+      .in_data  (tx_tc_look),
+      .out_valid(in_valid),
+      .out_data (in_data),
+      .out_pop  (in_pop),
+      // The occupancy is not needed here
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign in_look = in_data;
+
+  // Units around the banks
+  logic         [         1:0]                  again_valid;
+  qd_tc_park_t  [         1:0]                  again_look;
+  logic         [         1:0][   TICKET_W-1:0] again_ticket;
+  logic         [         1:0]                  again_woken;
+  logic         [         1:0][     MSHR_W-1:0] again_mshr;
+  logic         [         1:0]                  again_taken;
+
+  logic                                         fill_valid;
+  logic         [  MSHR_W-1:0]                  fill_mshr;
+  logic         [ TLINE_W-1:0]                  fill_data;
+  logic         [TC_MSHRS-1:0][TLINE_NUM_W-1:0] mshr_tline;
+  logic         [TC_MSHRS-1:0][      WAY_W-1:0] mshr_way;
+
+  logic                                         walk_req_valid;
+  logic         [   SET_W-1:0]                  walk_req_set;
+  logic         [   WAY_W-1:0]                  walk_req_way;
+  logic                                         walk_req_taken;
+  qd_tc_range_t                                 walk_range;
+
+  // Dispatch: a fill, then lookups that run again, then input lookups, then the walker
+  qd_tc_op_t    [TC_BANKS-1:0]                  op_t0;
+
+  always_comb begin
+    logic [TC_BANKS-1:0] taken;
+    logic [         1:0] used;
+    logic [  BANK_W-1:0] bank;
+    logic [  BANK_W-1:0] first_bank;
+
+    op_t0          = '0;
+    taken          = '0;
+    used           = '0;
+    again_taken    = '0;
+    in_pop         = '0;
+    walk_req_taken = 1'b0;
+
+    if (fill_valid) begin
+      bank              = mshr_tline[fill_mshr][BANK_W-1:0];
+      taken[bank]       = 1'b1;
+      op_t0[bank].valid = 1'b1;
+      op_t0[bank].kind  = TOP_FILL;
+      op_t0[bank].tline = mshr_tline[fill_mshr];
+      op_t0[bank].way   = mshr_way[fill_mshr];
+      op_t0[bank].mshr  = fill_mshr;
+    end
+
+    for (int s = 0; s < 2; s++) begin
+      bank = again_look[s].tline[BANK_W-1:0];
+      if (again_valid[s] && !taken[bank] && used < 2'd2) begin
+        taken[bank]                = 1'b1;
+        used                       = used + 1'b1;
+        again_taken[s]             = 1'b1;
+        op_t0[bank].valid          = 1'b1;
+        op_t0[bank].kind           = TOP_LOOK;
+        op_t0[bank].tline          = again_look[s].tline;
+        op_t0[bank].look[0].valid  = 1'b1;
+        op_t0[bank].look[0].store  = again_look[s].store;
+        op_t0[bank].look[0].chunk  = again_look[s].chunk;
+        op_t0[bank].look[0].gmask  = again_look[s].gmask;
+        op_t0[bank].look[0].stag   = again_look[s].stag;
+        op_t0[bank].look[0].ticket = again_ticket[s];
+        op_t0[bank].look[0].woken  = again_woken[s];
+        op_t0[bank].look[0].mshr   = again_mshr[s];
+      end
+    end
+
+    first_bank = in_look[0].tline[BANK_W-1:0];
+    if (in_valid[0] && !taken[first_bank] && used < 2'd2) begin
+      taken[first_bank]                = 1'b1;
+      used                             = used + 1'b1;
+      in_pop[0]                        = 1'b1;
+      op_t0[first_bank].valid          = 1'b1;
+      op_t0[first_bank].kind           = TOP_LOOK;
+      op_t0[first_bank].tline          = in_look[0].tline;
+      op_t0[first_bank].look[0].valid  = 1'b1;
+      op_t0[first_bank].look[0].store  = in_look[0].store;
+      op_t0[first_bank].look[0].chunk  = in_look[0].chunk;
+      op_t0[first_bank].look[0].gmask  = in_look[0].gmask;
+      op_t0[first_bank].look[0].stag   = in_look[0].stag;
+      op_t0[first_bank].look[0].ticket = in_look[0].ticket;
+
+      bank                             = in_look[1].tline[BANK_W-1:0];
+      if (in_valid[1] && used < 2'd2) begin
+        if (in_look[1].tline == in_look[0].tline) begin
+          in_pop[1]                        = 1'b1;
+          op_t0[first_bank].look[1].valid  = 1'b1;
+          op_t0[first_bank].look[1].store  = in_look[1].store;
+          op_t0[first_bank].look[1].chunk  = in_look[1].chunk;
+          op_t0[first_bank].look[1].gmask  = in_look[1].gmask;
+          op_t0[first_bank].look[1].stag   = in_look[1].stag;
+          op_t0[first_bank].look[1].ticket = in_look[1].ticket;
+        end else if (!taken[bank]) begin
+          taken[bank]                = 1'b1;
+          in_pop[1]                  = 1'b1;
+          op_t0[bank].valid          = 1'b1;
+          op_t0[bank].kind           = TOP_LOOK;
+          op_t0[bank].tline          = in_look[1].tline;
+          op_t0[bank].look[0].valid  = 1'b1;
+          op_t0[bank].look[0].store  = in_look[1].store;
+          op_t0[bank].look[0].chunk  = in_look[1].chunk;
+          op_t0[bank].look[0].gmask  = in_look[1].gmask;
+          op_t0[bank].look[0].stag   = in_look[1].stag;
+          op_t0[bank].look[0].ticket = in_look[1].ticket;
+        end
+      end
+    end
+
+    bank = walk_req_set[BANK_W-1:0];
+    if (walk_req_valid && !taken[bank]) begin
+      walk_req_taken    = 1'b1;
+      op_t0[bank].valid = 1'b1;
+      op_t0[bank].kind  = TOP_WALK;
+      op_t0[bank].tline = TLINE_NUM_W'(walk_req_set);
+      op_t0[bank].way   = walk_req_way;
+    end
+  end
+
+  // Carry the fill data to t4
+  logic [TLINE_W-1:0] fill_data_t1;
+  logic [TLINE_W-1:0] fill_data_t2;
+  logic [TLINE_W-1:0] fill_data_t3;
+  logic [TLINE_W-1:0] fill_data_t4;
+  logic [        2:0] fill_move;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_move <= '0;
+    end else begin
+      fill_move <= {fill_move[1:0], fill_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_valid) fill_data_t1 <= fill_data;
+    if (fill_move[0]) fill_data_t2 <= fill_data_t1;
+    if (fill_move[1]) fill_data_t3 <= fill_data_t2;
+    if (fill_move[2]) fill_data_t4 <= fill_data_t3;
+  end
+
+  // Write-back entries reserved in t2, one bank a cycle
+  logic [      TC_BANKS-1:0] wb_request_t2;
+  logic [      TC_BANKS-1:0] wb_grant_t2;
+  logic                      wb_full_t2;
+  logic [            WB_W:0] wb_free_entries;
+  logic [RESERVE_STAGES-1:0] reserved_q;
+  logic [            WB_W:0] reserved_count;
+
+  always_comb begin
+    reserved_count = '0;
+    for (int s = 0; s < RESERVE_STAGES; s++) begin
+      reserved_count = reserved_count + (WB_W + 1)'(reserved_q[s]);
+    end
+  end
+
+  assign wb_full_t2 = wb_free_entries <= reserved_count;
+
+  always_comb begin
+    wb_grant_t2 = '0;
+    for (int b = TC_BANKS - 1; b >= 0; b--) begin
+      if (wb_request_t2[b] && !wb_full_t2) wb_grant_t2 = TC_BANKS'(1) << b;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q <= '0;
+    end else begin
+      reserved_q <= {reserved_q[RESERVE_STAGES-2:0], |wb_grant_t2};
+    end
+  end
+
+  // Banks
+  logic        [TC_BANKS-1:0][  SET_W-1:0]             held_set;
+  logic        [TC_BANKS-1:0][TC_WAYS-1:0]             held_ways;
+  logic        [TC_BANKS-1:0][        1:0]             woken_valid;
+  logic        [TC_BANKS-1:0][        1:0][MSHR_W-1:0] woken_mshr;
+  qd_tc_mq_t   [TC_BANKS-1:0]                          mq_t5;
+  qd_tc_ma_t   [TC_BANKS-1:0]                          ma_t5;
+  qd_tc_end_t  [TC_BANKS-1:0][        1:0]             end_t5;
+  qd_tc_copy_t [TC_BANKS-1:0]                          copy_t5;
+  logic        [TC_BANKS-1:0]                          fill_done_t5;
+  logic        [TC_BANKS-1:0][ MSHR_W-1:0]             fill_mshr_t5;
+  logic        [TC_BANKS-1:0]                          walk_done_t5;
+  logic        [TC_BANKS-1:0]                          walk_again_t5;
+  logic        [TC_BANKS-1:0][TC_WAYS-1:0]             walk_valid;
+  logic        [TC_BANKS-1:0][TC_WAYS-1:0]             walk_dirty;
+  logic        [   SET_W-1:0]                          view_set;
+
+  for (genvar b = 0; b < TC_BANKS; b++) begin : g_bank
+    qd_tagc_bank u_bank (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .op_t0         (op_t0[b]),
+        .fill_data_t4  (fill_data_t4),
+        .walk_range    (walk_range),
+        .set_t2        (held_set[b]),
+        .held_t2       (held_ways[b]),
+        .wb_request_t2 (wb_request_t2[b]),
+        .wb_grant_t2   (wb_grant_t2[b]),
+        .wb_full_t2    (wb_full_t2),
+        .woken_valid_t2(woken_valid[b]),
+        .woken_mshr_t2 (woken_mshr[b]),
+        .mq_t5         (mq_t5[b]),
+        .ma_t5         (ma_t5[b]),
+        .end_t5        (end_t5[b]),
+        .copy_t5       (copy_t5[b]),
+        .fill_done_t5  (fill_done_t5[b]),
+        .fill_mshr_t5  (fill_mshr_t5[b]),
+        .walk_done_t5  (walk_done_t5[b]),
+        .walk_again_t5 (walk_again_t5[b]),
+        .walk_set      (view_set[SET_W-1:BANK_W]),
+        .walk_valid    (walk_valid[b]),
+        .walk_dirty    (walk_dirty[b])
+    );
+  end
+
+  // Gather the outcomes of t5: at most two lookups, one fill and one copy a cycle
+  qd_tc_end_t  [         1:0]      lane_t5;
+  logic                            fill_done;
+  logic        [  MSHR_W-1:0]      fill_done_mshr;
+  qd_tc_copy_t                     copy;
+  logic        [TC_BANKS-1:0][1:0] attach;
+
+  always_comb begin
+    logic found;
+    lane_t5        = '0;
+    found          = 1'b0;
+    fill_done      = 1'b0;
+    fill_done_mshr = '0;
+    copy           = '0;
+    for (int b = 0; b < TC_BANKS; b++) begin
+      for (int l = 0; l < 2; l++) begin
+        if (end_t5[b][l].valid) begin
+          if (found) begin
+            lane_t5[1] = end_t5[b][l];
+          end else begin
+            lane_t5[0] = end_t5[b][l];
+            found      = 1'b1;
+          end
+        end
+        attach[b][l] = end_t5[b][l].valid && end_t5[b][l].outcome == OUT_WAIT_FILL;
+      end
+      if (fill_done_t5[b]) begin
+        fill_done      = 1'b1;
+        fill_done_mshr = fill_mshr_t5[b];
+      end
+      if (copy_t5[b].valid) copy = copy_t5[b];
+    end
+  end
+
+  // Miss buffers
+  logic                mshr_free_event;
+  logic [TC_MSHRS-1:0] wb_holds;
+  logic [TC_MSHRS-1:0] wb_complete;
+  logic                read_valid;
+  logic [  MSHR_W-1:0] read_mshr;
+  logic                read_taken;
+  logic                copy_valid;
+  logic [  MSHR_W-1:0] copy_mshr;
+  logic                copy_taken;
+  logic                rdata_fill;
+  logic [  MSHR_W-1:0] rdata_mshr;
+
+  qd_tagc_mshr u_mshr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .held_set      (held_set),
+      .held_ways     (held_ways),
+      .woken_valid   (woken_valid),
+      .woken_mshr    (woken_mshr),
+      .mq            (mq_t5),
+      .ma            (ma_t5),
+      .attach        (attach),
+      .fill_done     (fill_done),
+      .fill_done_mshr(fill_done_mshr),
+      .entry_tline   (mshr_tline),
+      .entry_way     (mshr_way),
+      .wb_holds      (wb_holds),
+      .wb_complete   (wb_complete),
+      .read_valid    (read_valid),
+      .read_mshr     (read_mshr),
+      .read_taken    (read_taken),
+      .copy_valid    (copy_valid),
+      .copy_mshr     (copy_mshr),
+      .copy_taken    (copy_taken),
+      .rdata_fill    (rdata_fill),
+      .rdata_mshr    (rdata_mshr),
+      .free_event    (mshr_free_event)
+  );
+
+  // Write-back buffer and tag-line port
+  logic wb_free_event;
+  logic walk_pending;
+  logic tl_read_event;
+  logic tl_write_event;
+
+  qd_tagc_wb u_wb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .carve_base     (flt_tag_cfg.carve_base),
+      .copy_in        (copy),
+      .free_entries   (wb_free_entries),
+      .mshr_tline     (mshr_tline),
+      .mshr_holds     (wb_holds),
+      .mshr_complete  (wb_complete),
+      .mshr_read_valid(read_valid),
+      .mshr_read_id   (read_mshr),
+      .mshr_read_taken(read_taken),
+      .mshr_copy_valid(copy_valid),
+      .mshr_copy_id   (copy_mshr),
+      .mshr_copy_taken(copy_taken),
+      .fill_valid     (fill_valid),
+      .fill_mshr      (fill_mshr),
+      .fill_data      (fill_data),
+      .rdata_fill     (rdata_fill),
+      .rdata_mshr     (rdata_mshr),
+      .free_event     (wb_free_event),
+      .walk_pending   (walk_pending),
+      .tl_read_event  (tl_read_event),
+      .tl_write_event (tl_write_event),
+      .tl_req_valid   (tl_req_valid),
+      .tl_req_ready   (tl_req_ready),
+      .tl_req_write   (tl_req_write),
+      .tl_req_addr    (tl_req_addr),
+      .tl_req_data    (tl_req_data),
+      .tl_rdata_valid (tl_rdata_valid),
+      .tl_rdata_ready (tl_rdata_ready),
+      .tl_rdata       (tl_rdata),
+      .tl_wrsp_valid  (tl_wrsp_valid),
+      .tl_wrsp_ready  (tl_wrsp_ready)
+  );
+
+  // Waiting table
+  qd_tc_end_t [1:0] park_t5;
+
+  always_comb begin
+    park_t5 = lane_t5;
+    for (int l = 0; l < 2; l++) begin
+      park_t5[l].valid = lane_t5[l].valid && lane_t5[l].outcome != OUT_DONE;
+    end
+  end
+
+  qd_tagc_wait u_wait (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .park        (park_t5),
+      .fill_done   (fill_done),
+      .fill_mshr   (fill_done_mshr),
+      .free_event  (mshr_free_event || wb_free_event),
+      .again_valid (again_valid),
+      .again_look  (again_look),
+      .again_ticket(again_ticket),
+      .again_woken (again_woken),
+      .again_mshr  (again_mshr),
+      .again_taken (again_taken)
+  );
+
+  // Range walker
+  logic range_done;
+  logic walk_done;
+  logic walk_again;
+
+  assign walk_done  = |walk_done_t5;
+  assign walk_again = |walk_again_t5;
+
+  qd_tagc_walk u_walk (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .prot_base      (flt_tag_cfg.prot_base),
+      .rop_valid      (flt_tc_rop_valid),
+      .rop            (flt_tc_rop),
+      .busy           (tc_flt_rop_busy),
+      .walk_range     (walk_range),
+      .view_set       (view_set),
+      .view_valid     (walk_valid[view_set[BANK_W-1:0]]),
+      .view_dirty     (walk_dirty[view_set[BANK_W-1:0]]),
+      .req_valid      (walk_req_valid),
+      .req_set        (walk_req_set),
+      .req_way        (walk_req_way),
+      .req_taken      (walk_req_taken),
+      .op_done        (walk_done),
+      .op_again       (walk_again),
+      .wb_walk_pending(walk_pending),
+      .range_done     (range_done)
+  );
+
+  // Results and events, registered
+  logic [1:0] result_valid;
+
+  for (genvar l = 0; l < 2; l++) begin : g_result
+    assign result_valid[l] = lane_t5[l].valid && lane_t5[l].outcome == OUT_DONE;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tc_tx_done_valid <= '0;
+      tc_flt_evt       <= '0;
+    end else begin
+      tc_tx_done_valid <= result_valid;
+      for (int l = 0; l < 2; l++) begin
+        tc_flt_evt.corrected[l]     <= lane_t5[l].valid && lane_t5[l].corrected;
+        tc_flt_evt.uncorrectable[l] <= result_valid[l] && lane_t5[l].damaged;
+      end
+      tc_flt_evt.tl_read    <= tl_read_event;
+      tc_flt_evt.tl_write   <= tl_write_event;
+      tc_flt_evt.range_done <= range_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < 2; l++) begin
+      if (result_valid[l]) begin
+        tc_tx_done[l].ticket <= lane_t5[l].ticket;
+        tc_tx_done[l].atag   <= lane_t5[l].atag;
+        tc_tx_done[l].uncorr <= lane_t5[l].uncorr;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,712 @@
+// Tag cache bank pipeline
+
+module qd_tagc_bank
+  import qd_pkg::*;
+  import qd_tag_pkg::*;
+  import qd_tagc_pkg::*;
+(
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  qd_tc_op_t                              op_t0,
+    input  logic         [TLINE_W-1:0]             fill_data_t4,
+    input  qd_tc_range_t                           walk_range,
+    // Miss buffers and write-back buffer in t2
+    output logic         [  SET_W-1:0]             set_t2,
+    input  logic         [TC_WAYS-1:0]             held_t2,
+    output logic                                   wb_request_t2,
+    input  logic                                   wb_grant_t2,
+    input  logic                                   wb_full_t2,
+    output logic         [        1:0]             woken_valid_t2,
+    output logic         [        1:0][MSHR_W-1:0] woken_mshr_t2,
+    // Outcomes in t5
+    output qd_tc_mq_t                              mq_t5,
+    input  qd_tc_ma_t                              ma_t5,
+    output qd_tc_end_t   [        1:0]             end_t5,
+    output qd_tc_copy_t                            copy_t5,
+    output logic                                   fill_done_t5,
+    output logic         [ MSHR_W-1:0]             fill_mshr_t5,
+    output logic                                   walk_done_t5,
+    output logic                                   walk_again_t5,
+    // Walker view of one set
+    input  logic         [ BSET_W-1:0]             walk_set,
+    output logic         [TC_WAYS-1:0]             walk_valid,
+    output logic         [TC_WAYS-1:0]             walk_dirty
+);
+
+  localparam int unsigned NIBBLES = TLINE_NIBBLES;
+
+  // Tree pseudo-LRU victim and update
+  function automatic logic [WAY_W-1:0] plru_victim(logic [PLRU_W-1:0] tree);
+    logic top;
+    logic mid;
+    logic low;
+    top = tree[0];
+    mid = tree[1+top];
+    low = tree[3+2*top+mid];
+    return {top, mid, low};
+  endfunction
+
+  function automatic logic [PLRU_W-1:0] plru_touch(logic [PLRU_W-1:0] tree, logic [WAY_W-1:0] way);
+    logic [PLRU_W-1:0] next;
+    next = tree;
+    next[0] = !way[2];
+    next[1+way[2]] = !way[1];
+    next[3+2*way[2]+way[1]] = !way[0];
+    return next;
+  endfunction
+
+  // Lowest set bit
+  function automatic logic [WAY_W-1:0] first_way(logic [TC_WAYS-1:0] ways);
+    logic [WAY_W-1:0] way;
+    way = '0;
+    for (int w = TC_WAYS - 1; w >= 0; w--) begin
+      if (ways[w]) way = WAY_W'(w);
+    end
+    return way;
+  endfunction
+
+  // Line state flops
+  logic [BSETS-1:0][TC_WAYS-1:0] valid_q;
+  logic [BSETS-1:0][TC_WAYS-1:0] dirty_q;
+  logic [BSETS-1:0][ PLRU_W-1:0] plru_q;
+
+  assign walk_valid = valid_q[walk_set];
+  assign walk_dirty = dirty_q[walk_set];
+
+  // ---------------------------------------------------------------- t1
+  logic      busy_t1;
+  qd_tc_op_t op_t1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_t1 <= 1'b0;
+    end else begin
+      busy_t1 <= op_t0.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_t0.valid) begin
+      op_t1 <= op_t0;
+    end
+  end
+
+  // Directory array
+  logic [BSET_W-1:0] bset_t3;
+  logic              dir_wen_t3;
+  logic [ DIR_W-1:0] dir_row_t3;
+  logic [ DIR_W-1:0] dir_rdata_t2;
+
+  qd_ram_1r1w #(
+      .DEPTH(BSETS),
+      .WIDTH(DIR_W)
+  ) u_dir (
+      .clk  (clk),
+      .wen  (dir_wen_t3),
+      .waddr(bset_t3),
+      .wdata(dir_row_t3),
+      .ren  (busy_t1),
+      .raddr(op_t1.tline[SET_W-1:BANK_W]),
+      .rdata(dir_rdata_t2)
+  );
+
+  // ---------------------------------------------------------------- t2
+  logic      busy_t2;
+  qd_tc_op_t op_t2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_t2 <= 1'b0;
+    end else begin
+      busy_t2 <= busy_t1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (busy_t1) begin
+      op_t2 <= op_t1;
+    end
+  end
+
+  // Later stages seen by t2
+  logic                   busy_t3;
+  logic                   busy_t4;
+  logic                   busy_t5;
+  logic                   has_way_t3;
+  logic                   has_way_t4;
+  logic                   has_way_t5;
+  logic [     BSET_W-1:0] bset_t4;
+  logic [     BSET_W-1:0] bset_t5;
+  logic [      WAY_W-1:0] way_t3;
+  logic [      WAY_W-1:0] way_t4;
+  logic [      WAY_W-1:0] way_t5;
+  logic                   dir_wen_t4;
+  logic [      DIR_W-1:0] dir_row_t4;
+
+  logic [     BSET_W-1:0] bset_t2;
+  logic [      DIR_W-1:0] dir_view_t2;
+  logic [    TC_WAYS-1:0] valid_t2;
+  logic [    TC_WAYS-1:0] dirty_t2;
+  logic [    TC_WAYS-1:0] hit_ways_t2;
+  logic [    TC_WAYS-1:0] pinned_t2;
+  logic [    TC_WAYS-1:0] free_t2;
+  logic [    TC_WAYS-1:0] clean_free_t2;
+  logic [    TC_WAYS-1:0] empty_free_t2;
+  logic [      WAY_W-1:0] plru_way_t2;
+  logic [      WAY_W-1:0] prefer_way_t2;
+  logic                   prefer_found_t2;
+  logic                   hit_t2;
+  logic [      WAY_W-1:0] hit_way_t2;
+  logic                   look_t2;
+  logic                   walk_t2;
+  logic [      WAY_W-1:0] way_t2;
+  logic                   alloc_t2;
+  logic                   evict_t2;
+  logic                   again_t2;
+  logic                   again_free_t2;
+  logic                   act_t2;
+  logic                   copy_t2;
+  logic                   in_range_t2;
+  logic [TLINE_NUM_W-1:0] walk_tline_t2;
+  logic [      DIR_W-1:0] dir_new_t2;
+
+  assign bset_t2  = op_t2.tline[SET_W-1:BANK_W];
+  assign set_t2   = op_t2.tline[SET_W-1:0];
+  assign look_t2  = busy_t2 && op_t2.kind == TOP_LOOK;
+  assign walk_t2  = busy_t2 && op_t2.kind == TOP_WALK;
+  assign valid_t2 = valid_q[bset_t2];
+  assign dirty_t2 = dirty_q[bset_t2];
+
+  // Forward the directory rows written in t3 and t4
+  always_comb begin
+    dir_view_t2 = dir_rdata_t2;
+    if (dir_wen_t4 && bset_t4 == bset_t2) dir_view_t2 = dir_row_t4;
+    if (dir_wen_t3 && bset_t3 == bset_t2) dir_view_t2 = dir_row_t3;
+  end
+
+  // Compare
+  for (genvar w = 0; w < TC_WAYS; w++) begin : g_hit
+    assign hit_ways_t2[w] = valid_t2[w] &&
+        dir_view_t2[w*DTAG_W+:DTAG_W] == op_t2.tline[TLINE_NUM_W-1:SET_W];
+  end
+
+  assign hit_t2     = |hit_ways_t2;
+  assign hit_way_t2 = first_way(hit_ways_t2);
+
+  // Pin the ways of t3 to t5
+  always_comb begin
+    pinned_t2 = '0;
+    if (has_way_t3 && bset_t3 == bset_t2) pinned_t2[way_t3] = 1'b1;
+    if (has_way_t4 && bset_t4 == bset_t2) pinned_t2[way_t4] = 1'b1;
+    if (has_way_t5 && bset_t5 == bset_t2) pinned_t2[way_t5] = 1'b1;
+  end
+
+  // Choose a victim: an empty way, then the tree's way, then the lowest free way
+  assign free_t2       = ~pinned_t2 & ~held_t2;
+  assign empty_free_t2 = free_t2 & ~valid_t2;
+  assign clean_free_t2 = free_t2 & ~(valid_t2 & dirty_t2);
+  assign plru_way_t2   = plru_victim(plru_q[bset_t2]);
+
+  always_comb begin
+    prefer_found_t2 = 1'b1;
+    if (|empty_free_t2) begin
+      prefer_way_t2 = first_way(empty_free_t2);
+    end else if (free_t2[plru_way_t2]) begin
+      prefer_way_t2 = plru_way_t2;
+    end else begin
+      prefer_way_t2   = first_way(free_t2);
+      prefer_found_t2 = |free_t2;
+    end
+  end
+
+  // Walker's line and range
+  assign walk_tline_t2 = {dir_view_t2[op_t2.way*DTAG_W+:DTAG_W], op_t2.tline[SET_W-1:0]};
+  assign in_range_t2   = walk_tline_t2 >= walk_range.low && walk_tline_t2 < walk_range.high;
+
+  // Ask for a write-back entry for a dirty victim or a dirty line to flush
+  always_comb begin
+    wb_request_t2 = 1'b0;
+    if (look_t2 && !hit_t2 && prefer_found_t2) begin
+      wb_request_t2 = valid_t2[prefer_way_t2] && dirty_t2[prefer_way_t2];
+    end
+    if (walk_t2 && walk_range.op != ROP_INVALIDATE) begin
+      wb_request_t2 = valid_t2[op_t2.way] && dirty_t2[op_t2.way] && in_range_t2 &&
+          free_t2[op_t2.way];
+    end
+  end
+
+  // Decide the way and the action
+  always_comb begin
+    way_t2        = op_t2.way;
+    alloc_t2      = 1'b0;
+    evict_t2      = 1'b0;
+    again_t2      = 1'b0;
+    again_free_t2 = 1'b0;
+    act_t2        = 1'b0;
+    copy_t2       = 1'b0;
+    if (look_t2) begin
+      if (hit_t2) begin
+        way_t2 = hit_way_t2;
+      end else if (prefer_found_t2 && (!wb_request_t2 || wb_grant_t2)) begin
+        way_t2   = prefer_way_t2;
+        alloc_t2 = 1'b1;
+        evict_t2 = wb_request_t2;
+      end else if (|clean_free_t2) begin
+        way_t2   = first_way(clean_free_t2);
+        alloc_t2 = 1'b1;
+      end else begin
+        again_t2      = 1'b1;
+        again_free_t2 = |held_t2 || (wb_request_t2 && wb_full_t2);
+      end
+    end else if (walk_t2) begin
+      if (valid_t2[op_t2.way] && in_range_t2) begin
+        if (!free_t2[op_t2.way] || (wb_request_t2 && !wb_grant_t2)) begin
+          again_t2 = 1'b1;
+        end else begin
+          act_t2  = 1'b1;
+          copy_t2 = wb_request_t2;
+        end
+      end
+    end
+  end
+
+  // New directory row of an allocation
+  always_comb begin
+    dir_new_t2 = dir_view_t2;
+    dir_new_t2[way_t2*DTAG_W+:DTAG_W] = op_t2.tline[TLINE_NUM_W-1:SET_W];
+  end
+
+  // Wake the miss buffer of a lookup that ran again
+  for (genvar l = 0; l < 2; l++) begin : g_woken
+    assign woken_valid_t2[l] = look_t2 && op_t2.look[l].valid && op_t2.look[l].woken;
+    assign woken_mshr_t2[l]  = op_t2.look[l].mshr;
+  end
+
+  // Update valid bits and replacement
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      plru_q  <= '0;
+    end else begin
+      if (look_t2 && !again_t2) begin
+        plru_q[bset_t2] <= plru_touch(plru_q[bset_t2], way_t2);
+      end
+      if (alloc_t2) begin
+        valid_q[bset_t2][way_t2] <= 1'b1;
+      end
+      if (act_t2 && walk_range.op != ROP_FLUSH) begin
+        valid_q[bset_t2][way_t2] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- t3
+  qd_tc_op_t                   op_t3;
+  logic                        alloc_t3;
+  logic                        evict_t3;
+  logic                        again_t3;
+  logic                        again_free_t3;
+  logic                        act_t3;
+  logic                        copy_t3;
+  logic      [TLINE_NUM_W-1:0] victim_t3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_t3    <= 1'b0;
+      dir_wen_t3 <= 1'b0;
+    end else begin
+      busy_t3    <= busy_t2;
+      dir_wen_t3 <= alloc_t2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (busy_t2) begin
+      op_t3         <= op_t2;
+      way_t3        <= way_t2;
+      alloc_t3      <= alloc_t2;
+      evict_t3      <= evict_t2;
+      again_t3      <= again_t2;
+      again_free_t3 <= again_free_t2;
+      act_t3        <= act_t2;
+      copy_t3       <= copy_t2;
+      victim_t3     <= {dir_view_t2[way_t2*DTAG_W+:DTAG_W], op_t2.tline[SET_W-1:0]};
+      dir_row_t3    <= dir_new_t2;
+    end
+  end
+
+  assign bset_t3    = op_t3.tline[SET_W-1:BANK_W];
+  assign has_way_t3 = busy_t3 && !again_t3;
+
+  // Row arrays
+  logic               row_wen_t5;
+  logic [ BROW_W-1:0] row_addr_t5;
+  logic [  ROW_W-1:0] row_raw_t5;
+  logic [NIBBLES-1:0] row_mask_t5;
+  logic [  ROW_W-1:0] data_rdata_t4;
+  logic [NIBBLES-1:0] mask_rdata_t4;
+
+  qd_ram_1r1w #(
+      .DEPTH(BROWS),
+      .WIDTH(ROW_W)
+  ) u_data (
+      .clk  (clk),
+      .wen  (row_wen_t5),
+      .waddr(row_addr_t5),
+      .wdata(row_raw_t5),
+      .ren  (has_way_t3),
+      .raddr({bset_t3, way_t3}),
+      .rdata(data_rdata_t4)
+  );
+
+  qd_ram_1r1w #(
+      .DEPTH(BROWS),
+      .WIDTH(NIBBLES)
+  ) u_mask (
+      .clk  (clk),
+      .wen  (row_wen_t5),
+      .waddr(row_addr_t5),
+      .wdata(row_mask_t5),
+      .ren  (has_way_t3),
+      .raddr({bset_t3, way_t3}),
+      .rdata(mask_rdata_t4)
+  );
+
+  // ---------------------------------------------------------------- t4
+  qd_tc_op_t                   op_t4;
+  logic                        alloc_t4;
+  logic                        evict_t4;
+  logic                        again_t4;
+  logic                        again_free_t4;
+  logic                        act_t4;
+  logic                        copy_t4;
+  logic      [TLINE_NUM_W-1:0] victim_t4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_t4    <= 1'b0;
+      dir_wen_t4 <= 1'b0;
+    end else begin
+      busy_t4    <= busy_t3;
+      dir_wen_t4 <= dir_wen_t3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (busy_t3) begin
+      op_t4         <= op_t3;
+      way_t4        <= way_t3;
+      alloc_t4      <= alloc_t3;
+      evict_t4      <= evict_t3;
+      again_t4      <= again_t3;
+      again_free_t4 <= again_free_t3;
+      act_t4        <= act_t3;
+      copy_t4       <= copy_t3;
+      victim_t4     <= victim_t3;
+    end
+    if (dir_wen_t3) begin
+      dir_row_t4 <= dir_row_t3;
+    end
+  end
+
+  assign bset_t4    = op_t4.tline[SET_W-1:BANK_W];
+  assign has_way_t4 = busy_t4 && !again_t4;
+
+  // Decode every word
+  logic [TLINE_W-1:0] read_data_t4;
+  logic [  WORDS-1:0] read_single_t4;
+  logic [  WORDS-1:0] read_double_t4;
+
+  for (genvar k = 0; k < WORDS; k++) begin : g_dec
+    qd_secded_dec #(
+        .DATA_W(WORD_W)
+    ) u_dec (
+        .data_in     (data_rdata_t4[k*WORD_W+:WORD_W]),
+        .check_in    (data_rdata_t4[TLINE_W+k*CHECK_W+:CHECK_W]),
+        .data_out    (read_data_t4[k*WORD_W+:WORD_W]),
+        .single_error(read_single_t4[k]),
+        .double_error(read_double_t4[k])
+    );
+  end
+
+  // Forward the rows written in t5 and t6
+  logic               row_wen_t6;
+  logic [ BROW_W-1:0] row_addr_t6;
+  logic [  ROW_W-1:0] row_raw_t6;
+  logic [NIBBLES-1:0] row_mask_t6;
+  logic [  WORDS-1:0] row_damaged_t5;
+  logic [  WORDS-1:0] row_damaged_t6;
+
+  logic [ BROW_W-1:0] row_addr_t4;
+  logic [  ROW_W-1:0] cur_raw_t4;
+  logic [TLINE_W-1:0] cur_data_t4;
+  logic [NIBBLES-1:0] cur_mask_t4;
+  logic [  WORDS-1:0] cur_damaged_t4;
+  logic [  WORDS-1:0] cur_single_t4;
+  logic [NIBBLES-1:0] damaged_nibbles_t4;
+
+  assign row_addr_t4 = {bset_t4, way_t4};
+
+  always_comb begin
+    cur_raw_t4     = data_rdata_t4;
+    cur_data_t4    = read_data_t4;
+    cur_mask_t4    = mask_rdata_t4;
+    cur_damaged_t4 = read_double_t4;
+    cur_single_t4  = read_single_t4;
+    if (row_wen_t6 && row_addr_t6 == row_addr_t4) begin
+      cur_raw_t4     = row_raw_t6;
+      cur_data_t4    = row_raw_t6[TLINE_W-1:0];
+      cur_mask_t4    = row_mask_t6;
+      cur_damaged_t4 = row_damaged_t6;
+      cur_single_t4  = '0;
+    end
+    if (row_wen_t5 && row_addr_t5 == row_addr_t4) begin
+      cur_raw_t4     = row_raw_t5;
+      cur_data_t4    = row_raw_t5[TLINE_W-1:0];
+      cur_mask_t4    = row_mask_t5;
+      cur_damaged_t4 = row_damaged_t5;
+      cur_single_t4  = '0;
+    end
+  end
+
+  for (genvar k = 0; k < WORDS; k++) begin : g_damaged
+    assign damaged_nibbles_t4[k*WORD_NIBBLES+:WORD_NIBBLES] = {WORD_NIBBLES{cur_damaged_t4[k]}};
+  end
+
+  // Merge
+  logic                     look_t4;
+  logic                     fill_t4;
+  logic       [TLINE_W-1:0] new_data_t4;
+  logic       [NIBBLES-1:0] new_mask_t4;
+  logic       [  WORDS-1:0] new_damaged_t4;
+  logic                     wen_t4;
+  logic                     stored_t4;
+  qd_tc_end_t [        1:0] end_t4;
+
+  assign look_t4 = busy_t4 && op_t4.kind == TOP_LOOK;
+  assign fill_t4 = busy_t4 && op_t4.kind == TOP_FILL;
+
+  always_comb begin
+    logic [WORD_SEL_W-1:0] word;
+    logic [  GRANULES-1:0] chunk_valid;
+    new_data_t4    = cur_data_t4;
+    new_mask_t4    = cur_mask_t4;
+    new_damaged_t4 = cur_damaged_t4;
+    wen_t4         = 1'b0;
+    stored_t4      = 1'b0;
+    end_t4         = '0;
+    word           = '0;
+    chunk_valid    = '0;
+
+    if (look_t4) begin
+      if (again_t4) begin
+        wen_t4 = 1'b0;
+      end else if (alloc_t4) begin
+        new_data_t4    = '0;
+        new_mask_t4    = '0;
+        new_damaged_t4 = '0;
+        wen_t4         = 1'b1;
+      end else if (|cur_single_t4) begin
+        wen_t4 = 1'b1;
+      end
+
+      for (int l = 0; l < 2; l++) begin
+        word                 = op_t4.look[l].chunk[TCHUNK_W-1-:WORD_SEL_W];
+        chunk_valid          = cur_mask_t4[op_t4.look[l].chunk*GRANULES+:GRANULES];
+        end_t4[l].valid      = op_t4.look[l].valid;
+        end_t4[l].ticket     = op_t4.look[l].ticket;
+        end_t4[l].park.store = op_t4.look[l].store;
+        end_t4[l].park.tline = op_t4.tline;
+        end_t4[l].park.chunk = op_t4.look[l].chunk;
+        end_t4[l].park.gmask = op_t4.look[l].gmask;
+        end_t4[l].park.stag  = op_t4.look[l].stag;
+        end_t4[l].corrected  = !alloc_t4 && !again_t4 && cur_single_t4[word];
+        end_t4[l].outcome    = OUT_DONE;
+
+        if (again_t4) begin
+          end_t4[l].outcome = again_free_t4 ? OUT_WAIT_FREE : OUT_AGAIN;
+        end else if (op_t4.look[l].store) begin
+          if (!alloc_t4 && cur_damaged_t4[word]) begin
+            end_t4[l].uncorr  = '1;
+            end_t4[l].damaged = 1'b1;
+          end else begin
+            for (int g = 0; g < GRANULES; g++) begin
+              if (op_t4.look[l].gmask[g]) begin
+                new_data_t4[(op_t4.look[l].chunk*GRANULES+g)*TAG_W+:TAG_W] =
+                    op_t4.look[l].stag[g*TAG_W+:TAG_W];
+                new_mask_t4[op_t4.look[l].chunk*GRANULES+g] = 1'b1;
+              end
+            end
+            wen_t4    = 1'b1;
+            stored_t4 = 1'b1;
+          end
+        end else if (alloc_t4) begin
+          end_t4[l].outcome = OUT_WAIT_FILL;
+        end else if (cur_damaged_t4[word]) begin
+          end_t4[l].uncorr  = '1;
+          end_t4[l].damaged = 1'b1;
+        end else if (&chunk_valid) begin
+          end_t4[l].atag = cur_data_t4[op_t4.look[l].chunk*ATAG_W+:ATAG_W];
+        end else begin
+          end_t4[l].outcome = OUT_WAIT_FILL;
+        end
+      end
+    end
+
+    // Keep every valid nibble and take the fill for the rest
+    if (fill_t4) begin
+      for (int n = 0; n < NIBBLES; n++) begin
+        if (!cur_mask_t4[n] && !damaged_nibbles_t4[n]) begin
+          new_data_t4[n*TAG_W+:TAG_W] = fill_data_t4[n*TAG_W+:TAG_W];
+        end
+      end
+      new_mask_t4 = '1;
+      wen_t4      = 1'b1;
+    end
+  end
+
+  // Encode, keeping damaged words as they were read
+  logic [ROW_W-1:0] new_raw_t4;
+
+  for (genvar k = 0; k < WORDS; k++) begin : g_enc
+    logic [CHECK_W-1:0] check;
+
+    qd_secded_enc #(
+        .DATA_W(WORD_W)
+    ) u_enc (
+        .data_in  (new_data_t4[k*WORD_W+:WORD_W]),
+        .check_out(check)
+    );
+
+    assign new_raw_t4[k*WORD_W+:WORD_W] = new_damaged_t4[k] ? cur_raw_t4[k*WORD_W+:WORD_W] :
+        new_data_t4[k*WORD_W+:WORD_W];
+    assign new_raw_t4[TLINE_W+k*CHECK_W+:CHECK_W] = new_damaged_t4[k] ?
+        cur_raw_t4[TLINE_W+k*CHECK_W+:CHECK_W] : check;
+  end
+
+  // ---------------------------------------------------------------- t5
+  // The lookups of t5 travel in end_q_t5, so only the kind, line and miss buffer of op_t5 are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  qd_tc_op_t                    op_t5;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         alloc_t5;
+  logic                         evict_t5;
+  logic                         again_t5;
+  logic                         act_t5;
+  logic                         copy_t5_q;
+  logic                         stored_t5;
+  logic       [TLINE_NUM_W-1:0] victim_t5;
+  qd_tc_end_t [            1:0] end_q_t5;
+  logic       [    TLINE_W-1:0] copy_data_t5;
+  logic       [    NIBBLES-1:0] copy_vmask_t5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_t5    <= 1'b0;
+      row_wen_t5 <= 1'b0;
+    end else begin
+      busy_t5    <= busy_t4;
+      row_wen_t5 <= busy_t4 && wen_t4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (busy_t4) begin
+      op_t5          <= op_t4;
+      way_t5         <= way_t4;
+      alloc_t5       <= alloc_t4;
+      evict_t5       <= evict_t4;
+      again_t5       <= again_t4;
+      act_t5         <= act_t4;
+      copy_t5_q      <= copy_t4;
+      stored_t5      <= stored_t4;
+      victim_t5      <= victim_t4;
+      end_q_t5       <= end_t4;
+      row_addr_t5    <= row_addr_t4;
+      row_raw_t5     <= new_raw_t4;
+      row_mask_t5    <= new_mask_t4;
+      row_damaged_t5 <= new_damaged_t4;
+    end
+    if (busy_t4 && (evict_t4 || copy_t4)) begin
+      copy_data_t5  <= cur_data_t4;
+      copy_vmask_t5 <= cur_mask_t4 & ~damaged_nibbles_t4;
+    end
+  end
+
+  assign bset_t5    = op_t5.tline[SET_W-1:BANK_W];
+  assign has_way_t5 = busy_t5 && !again_t5;
+
+  // Dirty bits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dirty_q <= '0;
+    end else if (busy_t5) begin
+      if (op_t5.kind == TOP_LOOK && (stored_t5 || alloc_t5)) begin
+        dirty_q[bset_t5][way_t5] <= stored_t5;
+      end
+      if (op_t5.kind == TOP_WALK && act_t5) begin
+        dirty_q[bset_t5][way_t5] <= 1'b0;
+      end
+    end
+  end
+
+  // Miss buffer of lookups that need a fill
+  logic look_t5;
+
+  assign look_t5 = busy_t5 && op_t5.kind == TOP_LOOK;
+
+  always_comb begin
+    mq_t5.need  = 1'b0;
+    mq_t5.tline = op_t5.tline;
+    mq_t5.way   = way_t5;
+    for (int l = 0; l < 2; l++) begin
+      if (look_t5 && end_q_t5[l].valid && end_q_t5[l].outcome == OUT_WAIT_FILL) begin
+        mq_t5.need = 1'b1;
+      end
+    end
+  end
+
+  // Lookups leaving the pipeline
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      end_t5[l]       = end_q_t5[l];
+      end_t5[l].valid = look_t5 && end_q_t5[l].valid;
+      end_t5[l].mshr  = ma_t5.mshr;
+      if (end_q_t5[l].outcome == OUT_WAIT_FILL && !ma_t5.found && !ma_t5.granted) begin
+        end_t5[l].outcome = ma_t5.none_free ? OUT_WAIT_FREE : OUT_AGAIN;
+      end
+    end
+  end
+
+  // Line into the write-back buffer
+  assign copy_t5.valid = busy_t5 && (evict_t5 || (op_t5.kind == TOP_WALK && copy_t5_q));
+  assign copy_t5.walk  = op_t5.kind == TOP_WALK;
+  assign copy_t5.tline = victim_t5;
+  assign copy_t5.vmask = copy_vmask_t5;
+  assign copy_t5.data  = copy_data_t5;
+
+  // Fill and walker outcomes
+  assign fill_done_t5  = busy_t5 && op_t5.kind == TOP_FILL;
+  assign fill_mshr_t5  = op_t5.mshr;
+  assign walk_done_t5  = busy_t5 && op_t5.kind == TOP_WALK && !again_t5;
+  assign walk_again_t5 = busy_t5 && op_t5.kind == TOP_WALK && again_t5;
+
+  // ---------------------------------------------------------------- t6
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_wen_t6 <= 1'b0;
+    end else begin
+      row_wen_t6 <= row_wen_t5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_wen_t5) begin
+      row_addr_t6    <= row_addr_t5;
+      row_raw_t6     <= row_raw_t5;
+      row_mask_t6    <= row_mask_t5;
+      row_damaged_t6 <= row_damaged_t5;
+    end
+  end
+
+endmodule

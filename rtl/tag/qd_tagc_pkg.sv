@@ -1,0 +1,127 @@
+// Tag cache definitions
+
+package qd_tagc_pkg;
+
+  import qd_pkg::*;
+  import qd_tag_pkg::*;
+
+  // Geometry
+  localparam int unsigned SET_W = $clog2(TC_SETS);
+  localparam int unsigned WAY_W = $clog2(TC_WAYS);
+  localparam int unsigned BANK_W = $clog2(TC_BANKS);
+  localparam int unsigned BSET_W = SET_W - BANK_W;
+  localparam int unsigned BSETS = TC_SETS / TC_BANKS;
+  localparam int unsigned BROWS = BSETS * TC_WAYS;
+  localparam int unsigned BROW_W = BSET_W + WAY_W;
+  localparam int unsigned DTAG_W = TLINE_NUM_W - SET_W;
+  localparam int unsigned DIR_W = DTAG_W * TC_WAYS;
+  localparam int unsigned PLRU_W = TC_WAYS - 1;
+  localparam int unsigned MSHR_W = $clog2(TC_MSHRS);
+
+  // Rows: eight SECDED words, data bits first and all check bits above them
+  localparam int unsigned WORDS = 8;
+  localparam int unsigned WORD_W = TLINE_W / WORDS;
+  localparam int unsigned WORD_NIBBLES = WORD_W / TAG_W;
+  localparam int unsigned CHECK_W = 8;
+  localparam int unsigned ROW_W = TLINE_W + WORDS * CHECK_W;
+  localparam int unsigned CHUNKS = 1 << TCHUNK_W;
+  localparam int unsigned WORD_SEL_W = $clog2(WORDS);
+
+  // Write-back buffer
+  localparam int unsigned WB_ENTRIES = 4;
+  localparam int unsigned WB_W = $clog2(WB_ENTRIES);
+
+  // Lookups waiting on one miss buffer
+  localparam int unsigned WAITERS_W = TICKET_W + 1;
+
+  // Operation kinds
+  typedef enum logic [1:0] {
+    TOP_LOOK = 2'd0,
+    TOP_FILL = 2'd1,
+    TOP_WALK = 2'd2
+  } qd_tc_kind_e;
+
+  // Outcome of a lookup in t5
+  typedef enum logic [1:0] {
+    OUT_DONE      = 2'd0,
+    OUT_WAIT_FILL = 2'd1,
+    OUT_WAIT_FREE = 2'd2,
+    OUT_AGAIN     = 2'd3
+  } qd_tc_out_e;
+
+  // One lookup inside an operation
+  typedef struct packed {
+    logic                valid;
+    logic                store;
+    logic [TCHUNK_W-1:0] chunk;
+    logic [GRANULES-1:0] gmask;
+    logic [ATAG_W-1:0]   stag;
+    logic [TICKET_W-1:0] ticket;
+    logic                woken;
+    logic [MSHR_W-1:0]   mshr;
+  } qd_tc_look_t;
+
+  // Operation dispatched into a bank
+  typedef struct packed {
+    logic                   valid;
+    qd_tc_kind_e            kind;
+    logic [TLINE_NUM_W-1:0] tline;
+    qd_tc_look_t [1:0]      look;
+    logic [WAY_W-1:0]       way;
+    logic [MSHR_W-1:0]      mshr;
+  } qd_tc_op_t;
+
+  // Lookup waiting to run again, kept by ticket
+  typedef struct packed {
+    logic                   store;
+    logic [TLINE_NUM_W-1:0] tline;
+    logic [TCHUNK_W-1:0]    chunk;
+    logic [GRANULES-1:0]    gmask;
+    logic [ATAG_W-1:0]      stag;
+  } qd_tc_park_t;
+
+  // Lookup leaving t5
+  typedef struct packed {
+    logic                valid;
+    qd_tc_out_e          outcome;
+    logic [MSHR_W-1:0]   mshr;
+    logic [TICKET_W-1:0] ticket;
+    logic [ATAG_W-1:0]   atag;
+    logic [GRANULES-1:0] uncorr;
+    logic                corrected;
+    logic                damaged;
+    qd_tc_park_t         park;
+  } qd_tc_end_t;
+
+  // Miss buffer query of t5
+  typedef struct packed {
+    logic                   need;
+    logic [TLINE_NUM_W-1:0] tline;
+    logic [WAY_W-1:0]       way;
+  } qd_tc_mq_t;
+
+  // Miss buffer answer of t5
+  typedef struct packed {
+    logic              found;
+    logic              granted;
+    logic              none_free;
+    logic [MSHR_W-1:0] mshr;
+  } qd_tc_ma_t;
+
+  // Line copied into the write-back buffer
+  typedef struct packed {
+    logic                     valid;
+    logic                     walk;
+    logic [TLINE_NUM_W-1:0]   tline;
+    logic [TLINE_NIBBLES-1:0] vmask;
+    logic [TLINE_W-1:0]       data;
+  } qd_tc_copy_t;
+
+  // Range walked, as tag line numbers
+  typedef struct packed {
+    qd_rop_e                op;
+    logic [TLINE_NUM_W-1:0] low;
+    logic [TLINE_NUM_W-1:0] high;
+  } qd_tc_range_t;
+
+endpackage

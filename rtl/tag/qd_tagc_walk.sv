@@ -1,0 +1,118 @@
+// Tag cache range walker
+
+module qd_tagc_walk
+  import qd_tag_pkg::*;
+  import qd_tagc_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic         [RANGE_W-1:0] prot_base,
+    input  logic                       rop_valid,
+    input  qd_tag_rop_t                rop,
+    output logic                       busy,
+    output qd_tc_range_t               walk_range,
+    // View of the set being walked
+    output logic         [  SET_W-1:0] view_set,
+    input  logic         [TC_WAYS-1:0] view_valid,
+    input  logic         [TC_WAYS-1:0] view_dirty,
+    // Operations
+    output logic                       req_valid,
+    output logic         [  SET_W-1:0] req_set,
+    output logic         [  WAY_W-1:0] req_way,
+    input  logic                       req_taken,
+    input  logic                       op_done,
+    input  logic                       op_again,
+    // Write-backs
+    input  logic                       wb_walk_pending,
+    output logic                       range_done
+);
+
+  typedef enum logic [1:0] {
+    WK_IDLE  = 2'd0,
+    WK_WALK  = 2'd1,
+    WK_DRAIN = 2'd2
+  } qd_wk_state_e;
+
+  localparam int unsigned LINE_SHIFT = TLINE_NUM_W - RANGE_W;
+
+  // Tag line number of a range register, clamped at the protected base
+  function automatic logic [TLINE_NUM_W-1:0] tline_of_range(logic [RANGE_W-1:0] value,
+                                                            logic [RANGE_W-1:0] base);
+    logic [RANGE_W:0] offset;
+    offset = {1'b0, value} - {1'b0, base};
+    if (offset[RANGE_W]) return '0;
+    return {offset[RANGE_W-1:0], {LINE_SHIFT{1'b0}}};
+  endfunction
+
+  qd_wk_state_e               state_q;
+  logic         [  SET_W-1:0] set_q;
+  logic         [TC_WAYS-1:0] visited_q;
+  logic                       inflight_q;
+  logic         [  WAY_W-1:0] way_q;
+  logic         [TC_WAYS-1:0] candidates;
+  logic         [  WAY_W-1:0] first;
+
+  assign busy       = state_q != WK_IDLE;
+  assign view_set   = set_q;
+
+  // Ways still to visit in this set
+  assign candidates = view_valid & (walk_range.op == ROP_FLUSH ? view_dirty : '1) & ~visited_q;
+
+  always_comb begin
+    first = '0;
+    for (int w = TC_WAYS - 1; w >= 0; w--) begin
+      if (candidates[w]) first = WAY_W'(w);
+    end
+  end
+
+  assign req_valid = state_q == WK_WALK && !inflight_q && |candidates;
+  assign req_set = set_q;
+  assign req_way = first;
+
+  assign range_done = state_q == WK_DRAIN && !wb_walk_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q    <= WK_IDLE;
+      set_q      <= '0;
+      visited_q  <= '0;
+      inflight_q <= 1'b0;
+      way_q      <= '0;
+      walk_range <= '{op: ROP_NONE, default: '0};
+    end else begin
+      case (state_q)
+        WK_IDLE: begin
+          if (rop_valid && rop.op != ROP_NONE) begin
+            state_q         <= WK_WALK;
+            set_q           <= '0;
+            visited_q       <= '0;
+            walk_range.op   <= rop.op;
+            walk_range.low  <= tline_of_range(rop.base, prot_base);
+            walk_range.high <= tline_of_range(rop.limit, prot_base);
+          end
+        end
+        WK_WALK: begin
+          if (req_taken) begin
+            inflight_q <= 1'b1;
+            way_q      <= first;
+          end else if (!inflight_q && !(|candidates)) begin
+            visited_q <= '0;
+            set_q     <= set_q + 1'b1;
+            if (&set_q) state_q <= WK_DRAIN;
+          end
+          if (op_done) begin
+            inflight_q       <= 1'b0;
+            visited_q[way_q] <= 1'b1;
+          end
+          if (op_again) begin
+            inflight_q <= 1'b0;
+          end
+        end
+        default: begin
+          if (!wb_walk_pending) state_q <= WK_IDLE;
+        end
+      endcase
+    end
+  end
+
+endmodule

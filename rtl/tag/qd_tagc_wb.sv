@@ -1,0 +1,341 @@
+// Tag cache write-back buffer and tag-line port
+
+module qd_tagc_wb
+  import qd_pkg::*;
+  import qd_tag_pkg::*;
+  import qd_tagc_pkg::*;
+(
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic        [ RANGE_W-1:0]                  carve_base,
+    // Lines from the banks, one a cycle
+    input  qd_tc_copy_t                                 copy_in,
+    output logic        [      WB_W:0]                  free_entries,
+    // Miss buffers
+    input  logic        [TC_MSHRS-1:0][TLINE_NUM_W-1:0] mshr_tline,
+    output logic        [TC_MSHRS-1:0]                  mshr_holds,
+    output logic        [TC_MSHRS-1:0]                  mshr_complete,
+    input  logic                                        mshr_read_valid,
+    input  logic        [  MSHR_W-1:0]                  mshr_read_id,
+    output logic                                        mshr_read_taken,
+    input  logic                                        mshr_copy_valid,
+    input  logic        [  MSHR_W-1:0]                  mshr_copy_id,
+    output logic                                        mshr_copy_taken,
+    // Fill register
+    output logic                                        fill_valid,
+    output logic        [  MSHR_W-1:0]                  fill_mshr,
+    output logic        [ TLINE_W-1:0]                  fill_data,
+    output logic                                        rdata_fill,
+    output logic        [  MSHR_W-1:0]                  rdata_mshr,
+    // Events
+    output logic                                        free_event,
+    output logic                                        walk_pending,
+    output logic                                        tl_read_event,
+    output logic                                        tl_write_event,
+    // Tag-line port
+    output logic                                        tl_req_valid,
+    input  logic                                        tl_req_ready,
+    output logic                                        tl_req_write,
+    output logic        [  ADDR_W-1:0]                  tl_req_addr,
+    output logic        [  LINE_W-1:0]                  tl_req_data,
+    input  logic                                        tl_rdata_valid,
+    output logic                                        tl_rdata_ready,
+    input  logic        [  LINE_W-1:0]                  tl_rdata,
+    input  logic                                        tl_wrsp_valid,
+    output logic                                        tl_wrsp_ready
+);
+
+  localparam int unsigned NIBBLES = TLINE_NIBBLES;
+  localparam int unsigned SRC_W = 1 + MSHR_W;
+  localparam int unsigned READS = TC_MSHRS + WB_ENTRIES;
+
+  typedef enum logic [1:0] {
+    WB_FILL  = 2'd0,
+    WB_FSENT = 2'd1,
+    WB_READY = 2'd2,
+    WB_WSENT = 2'd3
+  } qd_wb_state_e;
+
+  // Merge a line into the valid nibbles of an entry
+  function automatic logic [TLINE_W-1:0] merge(logic [TLINE_W-1:0] data, logic [NIBBLES-1:0] vmask,
+                                               logic [TLINE_W-1:0] source);
+    logic [TLINE_W-1:0] merged;
+    for (int n = 0; n < NIBBLES; n++) begin
+      merged[n*TAG_W+:TAG_W] = vmask[n] ? data[n*TAG_W+:TAG_W] : source[n*TAG_W+:TAG_W];
+    end
+    return merged;
+  endfunction
+
+  logic         [WB_ENTRIES-1:0]                  valid_q;
+  qd_wb_state_e [WB_ENTRIES-1:0]                  state_q;
+  logic         [WB_ENTRIES-1:0]                  walk_q;
+  logic         [WB_ENTRIES-1:0][TLINE_NUM_W-1:0] tline_q;
+  logic         [WB_ENTRIES-1:0][    NIBBLES-1:0] vmask_q;
+  logic         [WB_ENTRIES-1:0][    TLINE_W-1:0] data_q;
+  logic         [      WB_W-1:0]                  head_q;
+  logic         [      WB_W-1:0]                  write_q;
+  logic         [      WB_W-1:0]                  tail_q;
+  logic         [        WB_W:0]                  count_q;
+
+  assign free_entries   = (WB_W + 1)'(WB_ENTRIES) - count_q;
+  assign tl_rdata_ready = rst_n;
+  assign tl_wrsp_ready  = rst_n;
+
+  // Age of an entry, zero for the oldest
+  function automatic logic [WB_W-1:0] age(logic [WB_W-1:0] index, logic [WB_W-1:0] head);
+    return index - head;
+  endfunction
+
+  // Youngest entry of each miss buffer's line
+  always_comb begin
+    mshr_holds    = '0;
+    mshr_complete = '0;
+    for (int m = 0; m < TC_MSHRS; m++) begin
+      logic [WB_W-1:0] best_age;
+      best_age = '0;
+      for (int e = 0; e < WB_ENTRIES; e++) begin
+        if (valid_q[e] && tline_q[e] == mshr_tline[m] && (!mshr_holds[m] || age(
+                WB_W'(e), head_q
+            ) >= best_age)) begin
+          mshr_holds[m]    = 1'b1;
+          mshr_complete[m] = state_q[e] == WB_READY || state_q[e] == WB_WSENT;
+          best_age         = age(WB_W'(e), head_q);
+        end
+      end
+    end
+  end
+
+  logic [WB_W-1:0] copy_entry;
+
+  always_comb begin
+    logic [WB_W-1:0] best_age;
+    copy_entry = '0;
+    best_age   = '0;
+    for (int e = 0; e < WB_ENTRIES; e++) begin
+      if (valid_q[e] && tline_q[e] == mshr_tline[mshr_copy_id] && age(
+              WB_W'(e), head_q
+          ) >= best_age) begin
+        copy_entry = WB_W'(e);
+        best_age   = age(WB_W'(e), head_q);
+      end
+    end
+  end
+
+  // Oldest entry to complete, and its youngest older entry of the same line
+  logic            complete_found;
+  logic [WB_W-1:0] complete_entry;
+  logic            source_found;
+  logic [WB_W-1:0] source_entry;
+  logic            source_ready;
+
+  always_comb begin
+    complete_found = 1'b0;
+    complete_entry = '0;
+    for (int a = WB_ENTRIES - 1; a >= 0; a--) begin
+      logic [WB_W-1:0] e;
+      e = head_q + WB_W'(a);
+      if (valid_q[e] && state_q[e] == WB_FILL) begin
+        complete_found = 1'b1;
+        complete_entry = e;
+      end
+    end
+    source_found = 1'b0;
+    source_entry = '0;
+    for (int a = 0; a < WB_ENTRIES; a++) begin
+      logic [WB_W-1:0] e;
+      e = head_q + WB_W'(a);
+      if (valid_q[e] && age(
+              e, head_q
+          ) < age(
+              complete_entry, head_q
+          ) && tline_q[e] == tline_q[complete_entry]) begin
+        source_found = 1'b1;
+        source_entry = e;
+      end
+    end
+    source_ready = state_q[source_entry] == WB_READY || state_q[source_entry] == WB_WSENT;
+  end
+
+  // Read order
+  logic             order_push;
+  logic [SRC_W-1:0] order_push_data;
+  // Every miss buffer and write-back entry has at most one read, so the order FIFO never fills
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic             order_ready;
+  logic             order_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SRC_W-1:0] order_head;
+  logic             rdata_to_wb;
+
+  qd_fifo #(
+      .WIDTH(SRC_W),
+      .DEPTH(READS)
+  ) u_order (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (order_push),
+      .in_ready (order_ready),
+      .in_data  (order_push_data),
+      .out_valid(order_valid),
+      .out_ready(tl_rdata_valid),
+      .out_data (order_head),
+      // Every read has its entry, so the count is not needed
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign rdata_to_wb = tl_rdata_valid && order_head[SRC_W-1];
+  assign rdata_fill  = tl_rdata_valid && !order_head[SRC_W-1];
+  assign rdata_mshr  = order_head[MSHR_W-1:0];
+
+  // Choose the next request: the write in order, then a completion read, then a miss buffer read
+  logic                   req_load;
+  logic                   next_valid;
+  logic                   next_write;
+  logic [TLINE_NUM_W-1:0] next_tline;
+  logic [    TLINE_W-1:0] next_data;
+  logic                   take_write;
+  logic                   take_complete;
+  logic                   write_ready;
+
+  assign req_load    = !tl_req_valid || tl_req_ready;
+  assign write_ready = valid_q[write_q] && state_q[write_q] == WB_READY;
+
+  always_comb begin
+    take_write      = 1'b0;
+    take_complete   = 1'b0;
+    mshr_read_taken = 1'b0;
+    next_valid      = 1'b0;
+    next_write      = 1'b0;
+    next_tline      = mshr_tline[mshr_read_id];
+    next_data       = data_q[write_q];
+    if (req_load) begin
+      if (write_ready) begin
+        take_write = 1'b1;
+        next_valid = 1'b1;
+        next_write = 1'b1;
+        next_tline = tline_q[write_q];
+      end else if (complete_found && !source_found) begin
+        take_complete = 1'b1;
+        next_valid    = 1'b1;
+        next_tline    = tline_q[complete_entry];
+      end else if (mshr_read_valid) begin
+        mshr_read_taken = 1'b1;
+        next_valid      = 1'b1;
+      end
+    end
+  end
+
+  assign order_push = take_complete || mshr_read_taken;
+  assign order_push_data = take_complete ? {1'b1, MSHR_W'(complete_entry)} : {1'b0, mshr_read_id};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tl_req_valid <= 1'b0;
+    end else if (req_load) begin
+      tl_req_valid <= next_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_load && next_valid) begin
+      tl_req_write <= next_write;
+      tl_req_addr  <= {carve_base, {RANGE_LSB{1'b0}}} + ADDR_W'({next_tline, 6'b0});
+      tl_req_data  <= next_write ? next_data : '0;
+    end
+  end
+
+  assign tl_read_event  = tl_req_valid && tl_req_ready && !tl_req_write;
+  assign tl_write_event = tl_req_valid && tl_req_ready && tl_req_write;
+
+  // Complete from an older entry when tag-line data does not need the merge port
+  logic merge_from_entry;
+
+  assign merge_from_entry = complete_found && source_found && source_ready && !rdata_to_wb;
+
+  // Copy a line for a miss buffer when no read data arrives for one
+  assign mshr_copy_taken  = mshr_copy_valid && !rdata_fill;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_valid <= 1'b0;
+    end else begin
+      fill_valid <= rdata_fill || mshr_copy_taken;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rdata_fill) begin
+      fill_mshr <= rdata_mshr;
+      fill_data <= tl_rdata;
+    end else if (mshr_copy_taken) begin
+      fill_mshr <= mshr_copy_id;
+      fill_data <= data_q[copy_entry];
+    end
+  end
+
+  // Entries
+  logic            freed;
+  logic [WB_W-1:0] rdata_entry;
+
+  assign freed       = tl_wrsp_valid && rst_n;
+  assign rdata_entry = order_head[WB_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      state_q <= {WB_ENTRIES{WB_FILL}};
+      walk_q  <= '0;
+      head_q  <= '0;
+      write_q <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      if (copy_in.valid) begin
+        valid_q[tail_q] <= 1'b1;
+        state_q[tail_q] <= (&copy_in.vmask) ? WB_READY : WB_FILL;
+        walk_q[tail_q]  <= copy_in.walk;
+        tail_q          <= tail_q + 1'b1;
+      end
+      if (take_complete) begin
+        state_q[complete_entry] <= WB_FSENT;
+      end
+      if (rdata_to_wb || merge_from_entry) begin
+        state_q[rdata_to_wb?rdata_entry : complete_entry] <= WB_READY;
+      end
+      if (take_write) begin
+        state_q[write_q] <= WB_WSENT;
+        write_q          <= write_q + 1'b1;
+      end
+      if (freed) begin
+        valid_q[head_q] <= 1'b0;
+        walk_q[head_q]  <= 1'b0;
+        head_q          <= head_q + 1'b1;
+      end
+      count_q <= count_q + (WB_W + 1)'(copy_in.valid) - (WB_W + 1)'(freed);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (copy_in.valid) begin
+      tline_q[tail_q] <= copy_in.tline;
+      vmask_q[tail_q] <= copy_in.vmask;
+      data_q[tail_q]  <= copy_in.data;
+    end
+    if (rdata_to_wb) begin
+      data_q[rdata_entry]  <= merge(data_q[rdata_entry], vmask_q[rdata_entry], tl_rdata);
+      vmask_q[rdata_entry] <= '1;
+    end else if (merge_from_entry) begin
+      data_q[complete_entry] <= merge(
+          data_q[complete_entry], vmask_q[complete_entry], data_q[source_entry]
+      );
+      vmask_q[complete_entry] <= '1;
+    end
+  end
+
+  assign free_event   = freed;
+  assign walk_pending = |walk_q;
+
+endmodule
