@@ -290,6 +290,10 @@ module qd_top
   qd_fault_t [1:0]               tx_flt_fault;
   qd_tx_evt_t                    tx_flt_evt;
   qd_tc_evt_t                    tc_flt_evt;
+  logic                          tag_home;
+  logic                          tc_tl_req_valid;
+  logic                          tc_tl_rdata_ready;
+  logic                          tc_tl_wrsp_ready;
 
   // Coherent port queues
   logic [C_SRCS-1:0][1:0]        cp_pk_valid;
@@ -382,12 +386,37 @@ module qd_top
     .tx_flt_evt        (tx_flt_evt)
   );
 
-  // The tag cache is not in this build, so no lookup is answered and TAG_CTRL.enable must stay clear
-  assign tc_tx_look_ready = 1'b0;
-  assign tc_tx_done_valid = 2'b00;
-  assign tc_tx_done       = '0;
-  assign tc_flt_rop_busy  = 1'b0;
-  assign tc_flt_evt       = '0;
+  // Tag cache; the host holds the tag-line port idle
+  assign tag_home = (role_q == ROLE_HOME);
+
+  qd_tagc u_tagc (
+    .clk             (clk),
+    .rst_n           (rst_n_unit),
+    .flt_tag_cfg     (flt_tag_cfg),
+    .tx_tc_look_valid(tx_tc_look_valid),
+    .tc_tx_look_ready(tc_tx_look_ready),
+    .tx_tc_look      (tx_tc_look),
+    .tc_tx_done_valid(tc_tx_done_valid),
+    .tc_tx_done      (tc_tx_done),
+    .flt_tc_rop_valid(flt_tc_rop_valid && tag_home),
+    .flt_tc_rop      (flt_tc_rop),
+    .tc_flt_rop_busy (tc_flt_rop_busy),
+    .tc_flt_evt      (tc_flt_evt),
+    .tl_req_valid    (tc_tl_req_valid),
+    .tl_req_ready    (tl_req_ready && tag_home),
+    .tl_req_write    (tl_req_write),
+    .tl_req_addr     (tl_req_addr),
+    .tl_req_data     (tl_req_data),
+    .tl_rdata_valid  (tl_rdata_valid && tag_home),
+    .tl_rdata_ready  (tc_tl_rdata_ready),
+    .tl_rdata        (tl_rdata),
+    .tl_wrsp_valid   (tl_wrsp_valid && tag_home),
+    .tl_wrsp_ready   (tc_tl_wrsp_ready)
+  );
+
+  assign tl_req_valid   = tc_tl_req_valid && tag_home;
+  assign tl_rdata_ready = tc_tl_rdata_ready && tag_home;
+  assign tl_wrsp_ready  = tc_tl_wrsp_ready && tag_home;
 
   // Connect the coherent sources; the AXI and stream sources are not built yet
   always_comb begin
@@ -604,13 +633,6 @@ module qd_top
   );
 
   // Hold the ports of units that are not built yet idle
-  assign tl_req_valid   = 1'b0;
-  assign tl_req_write   = 1'b0;
-  assign tl_req_addr    = '0;
-  assign tl_req_data    = '0;
-  assign tl_rdata_ready = 1'b0;
-  assign tl_wrsp_ready  = 1'b0;
-
   assign s_axi_awready  = 1'b0;
   assign s_axi_wready   = 1'b0;
   assign s_axi_bvalid   = 1'b0;
@@ -650,8 +672,7 @@ module qd_top
 
   // Inputs of the idle ports and the AXI and stream pops are not used yet
   logic unused_idle_inputs;
-  assign unused_idle_inputs = ^{tx_tc_look_valid, tx_tc_look, flt_tc_rop_valid, flt_tc_rop, tl_req_ready, tl_rdata_valid, tl_rdata, tl_wrsp_valid,
-                                s_axi_awvalid, s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize,
+  assign unused_idle_inputs = ^{s_axi_awvalid, s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize,
                                 s_axi_awburst, s_axi_wvalid, s_axi_wdata, s_axi_wstrb, s_axi_wlast,
                                 s_axi_bready, s_axi_arvalid, s_axi_arid, s_axi_araddr, s_axi_arlen,
                                 s_axi_arsize, s_axi_arburst, s_axi_rready, m_axi_awready, m_axi_wready,
