@@ -122,8 +122,9 @@ module qd_top_chk
   assign host_ports_quiet = !rq_req_ready && !rq_snp_valid && (rq_cmp_valid == 2'b00)
       && !rq_srsp_ready && (rq_rdat_valid == 2'b00) && !rq_sdat_ready;
   assign home_ports_quiet = (mc_req_valid == 2'b00) && !mc_snp_ready && !mc_cmp_ready
-      && (mc_srsp_valid == 2'b00) && !mc_rdat_ready && (mc_sdat_valid == 2'b00);
-  assign spare_ports_quiet = !tl_req_valid && !tl_rdata_ready && !tl_wrsp_ready && !s_axi_awready
+      && (mc_srsp_valid == 2'b00) && !mc_rdat_ready && (mc_sdat_valid == 2'b00) && !tl_req_valid
+      && !tl_rdata_ready && !tl_wrsp_ready;
+  assign spare_ports_quiet = !s_axi_awready
       && !s_axi_wready && !s_axi_bvalid && !s_axi_arready && !s_axi_rvalid && !m_axi_awvalid
       && !m_axi_wvalid && !m_axi_bready && !m_axi_arvalid && !m_axi_rready && !st_in_ready
       && !st_out_valid;
