@@ -1,8 +1,10 @@
 rtl/pkg/qd_pkg.sv
 rtl/pkg/qd_tag_pkg.sv
+rtl/tag/qd_tagx_pkg.sv
 rtl/prim/qd_secded_pkg.sv
 rtl/proto/qd_cport_pkg.sv
 rtl/proto/qd_axib_pkg.sv
+rtl/tag/qd_tagc_pkg.sv
 rtl/models/fakeram7_64x256.sv
 rtl/models/fakeram7_256x256.sv
 rtl/models/fakeram7_128x64.sv
@@ -44,5 +46,17 @@ rtl/proto/qd_axib_wr.sv
 rtl/proto/qd_axib_mgr.sv
 rtl/proto/qd_axib.sv
 rtl/proto/qd_strm.sv
+rtl/tag/qd_tagx_pick.sv
+rtl/tag/qd_tagx_trk.sv
+rtl/tag/qd_tagx_rdat.sv
+rtl/tag/qd_tagx.sv
+rtl/regs/qd_flt_ring.sv
+rtl/regs/qd_flt_tag.sv
+rtl/tag/qd_tagc_bank.sv
+rtl/tag/qd_tagc_mshr.sv
+rtl/tag/qd_tagc_wb.sv
+rtl/tag/qd_tagc_wait.sv
+rtl/tag/qd_tagc_walk.sv
+rtl/tag/qd_tagc.sv
 rtl/regs/qd_flt.sv
 rtl/top/qd_top.sv

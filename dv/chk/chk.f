@@ -14,3 +14,5 @@ dv/chk/qd_top_chk.sv
 dv/chk/qd_axib_chk.sv
 dv/chk/qd_axib_tab_chk.sv
 dv/chk/qd_strm_chk.sv
+dv/chk/qd_tagx_chk.sv
+dv/chk/qd_flt_tag_chk.sv

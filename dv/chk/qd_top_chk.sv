@@ -99,7 +99,6 @@ module qd_top_chk
   logic       start_done;
   logic       host_ports_quiet;
   logic       home_ports_quiet;
-  logic       spare_ports_quiet;
   logic       axi_stream_quiet;
   logic       accept_ready;
 
@@ -123,8 +122,8 @@ module qd_top_chk
   assign host_ports_quiet = !rq_req_ready && !rq_snp_valid && (rq_cmp_valid == 2'b00)
       && !rq_srsp_ready && (rq_rdat_valid == 2'b00) && !rq_sdat_ready;
   assign home_ports_quiet = (mc_req_valid == 2'b00) && !mc_snp_ready && !mc_cmp_ready
-      && (mc_srsp_valid == 2'b00) && !mc_rdat_ready && (mc_sdat_valid == 2'b00);
-  assign spare_ports_quiet = !tl_req_valid && !tl_rdata_ready && !tl_wrsp_ready;
+      && (mc_srsp_valid == 2'b00) && !mc_rdat_ready && (mc_sdat_valid == 2'b00) && !tl_req_valid
+      && !tl_rdata_ready && !tl_wrsp_ready;
   assign axi_stream_quiet = !s_axi_awready && !s_axi_wready && !s_axi_bvalid && !s_axi_arready
       && !s_axi_rvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready && !m_axi_arvalid
       && !m_axi_rready && !st_in_ready && !st_out_valid;
@@ -135,7 +134,7 @@ module qd_top_chk
   // Quiet outputs in reset
   reset_quiet_a :
   assert property (@(posedge clk)
-    !rst_n && reset_held_q |-> host_ports_quiet && home_ports_quiet && spare_ports_quiet && axi_stream_quiet
+    !rst_n && reset_held_q |-> host_ports_quiet && home_ports_quiet && axi_stream_quiet
       && !phy_tx_valid
       && !sb_tx_valid && !apb_pready);
 
@@ -143,15 +142,13 @@ module qd_top_chk
   start_quiet_a :
   assert property (@(posedge clk) disable iff (!rst_n) !start_done |-> !accept_ready);
 
-  // Idle ports of the other role and of units not built
+  // Idle ports of the other role
   host_role_quiet_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     start_done && !role_home |-> home_ports_quiet);
   home_role_quiet_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     start_done && role_home |-> host_ports_quiet);
-  spare_quiet_a :
-  assert property (@(posedge clk) disable iff (!rst_n) spare_ports_quiet);
 
   // Strap stable after release
   role_stable_a :

@@ -19,12 +19,19 @@ TESTS ?= link_up:1 link_up_skew_host:2 link_up_skew_home:3 directed_coherent:1 \
   r2_snoop_unknown:73 r4_skew_host:74 r4_skew_home:75 late_seq_sync:76 degrade_retrain_credits:77 \
   degrade_retrain_in_resync:78 rb_corrected:79 rb_uncorrectable:80 \
   axi_directed:1 axi_random:81 axi_random:82 axi_random_stall:83 axi_ids:84 stream_directed:1 stream_random:85 \
-  axi_mixed:86 axi_mixed_errors:87 axi_link_reset:88 axi_reset_host:89 axi_reset_home:90 axi_first_cycle:1
-TARGETS ?= targets_latency:1 targets_throughput:1 targets_goodput:1 targets_axi_rate:1 targets_axi_share:1 targets_axi_latency:1
+  axi_mixed:86 axi_mixed_errors:87 axi_link_reset:88 axi_reset_host:89 axi_reset_home:90 axi_first_cycle:1 \
+  tag_directed:101 tag_random_sync:102 tag_random_async:103 tag_partial_store_fill_victim:104 \
+  tag_sync_mismatch_read_behind:105 tag_held_write_mc_stall:106 tag_plain_write_behind_check:107 \
+  tag_tracker_full:108 tag_mshrs_busy:109 tag_range_ops:110 tag_range_ops:111 tag_reset_home:112 \
+  tag_link_reset_stores:113 tag_fault_overflow:114 tag_fault_overflow:115 tag_first_cycle:116 \
+  tag_fetch_then_store:117 tag_ecc_single:118 tag_ecc_double:119
+TARGETS ?= targets_latency:1 targets_throughput:1 targets_goodput:1 targets_axi_rate:1 targets_axi_share:1 \
+  targets_axi_latency:1 targets_tag_flush:1 targets_tag_checked_throughput:1
 # The simulator's build of the harness runs many times slower, so it runs a short list; Verilator runs them all
-SIM_TESTS ?= link_up:1 directed_coherent:1 latency:1 first_cycle:1 stream_directed:1 axi_first_cycle:1
+SIM_TESTS ?= link_up:1 directed_coherent:1 latency:1 first_cycle:1 stream_directed:1 axi_first_cycle:1 tag_directed:101
 
 HARNESS := $(addprefix $(ROOT)/dv/top/,qd_tb.cpp)
+VLT := $(ROOT)/dv/top/qd_tb.vlt
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h)
 OBJ := $(BUILD)/obj$(if $(filter 1,$(TRACE)),_trace)
 BIN := $(OBJ)/Vqd_top
@@ -58,10 +65,10 @@ all:
 
 build: $(BIN)
 
-$(BIN): $(HARNESS) $(HEADERS) $(CHECKERS) $(FILELIST)
+$(BIN): $(HARNESS) $(VLT) $(HEADERS) $(CHECKERS) $(FILELIST)
 	@mkdir -p $(OBJ)
 	@echo "Building the top-level testbench in $(OBJ)"
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -f $(FILELIST) $(CHECKERS) $(HARNESS) -Mdir $(OBJ) -o Vqd_top \
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -f $(FILELIST) $(VLT) $(CHECKERS) $(HARNESS) -Mdir $(OBJ) -o Vqd_top \
 	  > $(BUILD)/build.log 2>&1 || (tail -n 40 $(BUILD)/build.log; exit 1)
 
 # Each test runs as its own process, so a crash fails only that test
@@ -76,10 +83,10 @@ targets:
 # Build the same harness with the simulator and run the short list in it
 sim-build: $(SIM_BIN)
 
-$(SIM_BIN): $(HARNESS) $(HEADERS) $(CHECKERS) $(FILELIST)
+$(SIM_BIN): $(HARNESS) $(VLT) $(HEADERS) $(CHECKERS) $(FILELIST)
 	@mkdir -p $(SIM_OBJ)
 	@echo "Building the top-level testbench for the simulator in $(SIM_OBJ)"
-	cd $(ROOT) && $(SIM_VERILATE) $(VFLAGS) -f $(FILELIST) $(CHECKERS) $(HARNESS) -Mdir $(SIM_OBJ) -o Vqd_top \
+	cd $(ROOT) && $(SIM_VERILATE) $(VFLAGS) -f $(FILELIST) $(VLT) $(CHECKERS) $(HARNESS) -Mdir $(SIM_OBJ) -o Vqd_top \
 	  > $(SIM_OBJ).log 2>&1 || (tail -n 40 $(SIM_OBJ).log; exit 1)
 
 sim:

@@ -23,6 +23,16 @@ struct One {
   Snp msg;
 };
 
+// Home tag-line port
+struct TagLinePort {
+  bool req_valid = false, req_ready = false, req_write = false;
+  uint64_t req_addr = 0;
+  uint32_t req_data[16] = {};
+  bool rdata_valid = false, rdata_ready = false;
+  uint32_t rdata[16] = {};
+  bool wrsp_valid = false, wrsp_ready = false;
+};
+
 struct DieIo {
   // Straps and reset
   bool rst_n = false;
@@ -64,6 +74,8 @@ struct DieIo {
   AxiPort m_axi;
   StreamPort st_in;
   StreamPort st_out;
+  // Tag-line port
+  TagLinePort tl;
 
   // Registers
   bool apb_psel = false, apb_penable = false, apb_pwrite = false;
@@ -86,6 +98,14 @@ class Dut {
     (void)row;
     (void)bit;
     return false;
+  }
+
+  // A 64-bit word of a macro model's memory, found by the end of its instance path; null when absent
+  virtual uint64_t* memory_word(int die, const std::string& path_end, int row) {
+    (void)die;
+    (void)path_end;
+    (void)row;
+    return nullptr;
   }
 };
 

@@ -7,8 +7,10 @@
 #include "qd_axi_ports.h"
 #include "qd_tests_axi.h"
 #include "qd_tests_phy.h"
+#include "qd_tests_tag.h"
 #include "svdpi.h"
 #include "verilated.h"
+#include "verilated_syms.h"
 #if VM_TRACE
 #include "verilated_fst_c.h"
 #endif
@@ -132,10 +134,13 @@ class VlDut : public Dut {
       t.apb_pstrb = p.apb_pstrb;
       t.apb_pprot = 0;
 
-      // Ports held idle in this release
-      t.tl_req_ready = 0;
-      t.tl_rdata_valid = 0;
-      t.tl_wrsp_valid = 0;
+      // Tag-line port
+      t.tl_req_ready = p.tl.req_ready;
+      t.tl_rdata_valid = p.tl.rdata_valid;
+      to_port(t.tl_rdata, p.tl.rdata);
+      t.tl_wrsp_valid = p.tl.wrsp_valid;
+
+      // AXI4 and stream
       axi_inputs(t, p);
 
       t.eval();
@@ -165,6 +170,12 @@ class VlDut : public Dut {
       p.mc_rdat.ready = t.mc_rdat_ready;
       p.mc_sdat.valid = t.mc_sdat_valid;
       get(t.mc_sdat, p.mc_sdat);
+      p.tl.req_valid = t.tl_req_valid;
+      p.tl.req_write = t.tl_req_write;
+      p.tl.req_addr = t.tl_req_addr;
+      from_port(t.tl_req_data, p.tl.req_data);
+      p.tl.rdata_ready = t.tl_rdata_ready;
+      p.tl.wrsp_ready = t.tl_wrsp_ready;
       p.apb_prdata = t.apb_prdata;
       p.apb_pready = t.apb_pready;
       p.apb_pslverr = t.apb_pslverr;
@@ -197,6 +208,20 @@ class VlDut : public Dut {
     svSetScope(scope);
     fakeram7_256x256_flip(row, bit % 256);
     return true;
+  }
+
+  uint64_t* memory_word(int die, const std::string& path_end, int row) override {
+    std::string start = die ? "home." : "host.";
+    for (auto& entry : *ctx_->scopeNameMap()) {
+      std::string name = entry.first;
+      if (name.rfind(start, 0) != 0 || name.size() < path_end.size() ||
+          name.compare(name.size() - path_end.size(), path_end.size(), path_end) != 0)
+        continue;
+      const VerilatedVar* var = entry.second->varFind("mem_q");
+      if (!var || row < 0 || row >= var->elements(1)) return nullptr;
+      return static_cast<uint64_t*>(var->datap()) + row;
+    }
+    return nullptr;
   }
 
  private:
@@ -367,6 +392,11 @@ int main(int argc, char** argv) {
     errors = run_bench(a, argc, argv, [&](Bench& b) { outcome = run_axi_test(b, o, a.test); });
     errors += outcome.missed;
     note = outcome.note;
+  } else if (is_tag_test(a.test)) {
+    TagResult r;
+    errors = run_bench(a, argc, argv, [&](Bench& b) { r = tag_test(a.test, b, o); });
+    errors += r.missed;
+    note = r.note;
   } else {
     known = false;
   }

@@ -3,6 +3,7 @@
 module qd_top
   import qd_pkg::*;
   import qd_axib_pkg::A_SRCS;
+  import qd_tag_pkg::*;
 (
   input  logic                  clk,
   input  logic                  rst_n,
@@ -278,6 +279,34 @@ module qd_top
   logic                          st_lsm_overflow;
   logic                          port_lsm_overflow;
 
+  // Home tag path
+  logic [1:0]                    cp_tx_req_valid;
+  logic                          tx_cp_req_ready;
+  qd_creq_t [1:0]                cp_tx_req;
+  logic [1:0]                    tx_cp_cmp_valid;
+  logic                          cp_tx_cmp_ready;
+  qd_crsp_t [1:0]                tx_cp_cmp;
+  logic [1:0]                    tx_cp_rdat_valid;
+  logic                          cp_tx_rdat_ready;
+  qd_cdat_t [1:0]                tx_cp_rdat;
+  logic [1:0]                    tx_tc_look_valid;
+  logic                          tc_tx_look_ready;
+  qd_tlook_t [1:0]               tx_tc_look;
+  logic [1:0]                    tc_tx_done_valid;
+  qd_tdone_t [1:0]               tc_tx_done;
+  qd_tag_cfg_t                   flt_tag_cfg;
+  logic                          flt_tc_rop_valid;
+  qd_tag_rop_t                   flt_tc_rop;
+  logic                          tc_flt_rop_busy;
+  logic [1:0]                    tx_flt_fault_valid;
+  qd_fault_t [1:0]               tx_flt_fault;
+  qd_tx_evt_t                    tx_flt_evt;
+  qd_tc_evt_t                    tc_flt_evt;
+  logic                          tag_home;
+  logic                          tc_tl_req_valid;
+  logic                          tc_tl_rdata_ready;
+  logic                          tc_tl_wrsp_ready;
+
   // Coherent port queues
   logic [C_SRCS-1:0][1:0]        cp_pk_valid;
   qd_txmsg_t [C_SRCS-1:0][1:0]   cp_pk_msg;
@@ -321,21 +350,21 @@ module qd_top
     .rq_sdat_valid    (rq_sdat_valid),
     .rq_sdat_ready    (rq_sdat_ready),
     .rq_sdat          (rq_sdat),
-    .mc_req_valid     (mc_req_valid),
-    .mc_req_ready     (mc_req_ready),
-    .mc_req           (mc_req),
+    .mc_req_valid     (cp_tx_req_valid),
+    .mc_req_ready     (tx_cp_req_ready),
+    .mc_req           (cp_tx_req),
     .mc_snp_valid     (mc_snp_valid),
     .mc_snp_ready     (mc_snp_ready),
     .mc_snp           (mc_snp),
-    .mc_cmp_valid     (mc_cmp_valid),
-    .mc_cmp_ready     (mc_cmp_ready),
-    .mc_cmp           (mc_cmp),
+    .mc_cmp_valid     (tx_cp_cmp_valid),
+    .mc_cmp_ready     (cp_tx_cmp_ready),
+    .mc_cmp           (tx_cp_cmp),
     .mc_srsp_valid    (mc_srsp_valid),
     .mc_srsp_ready    (mc_srsp_ready),
     .mc_srsp          (mc_srsp),
-    .mc_rdat_valid    (mc_rdat_valid),
-    .mc_rdat_ready    (mc_rdat_ready),
-    .mc_rdat          (mc_rdat),
+    .mc_rdat_valid    (tx_cp_rdat_valid),
+    .mc_rdat_ready    (cp_tx_rdat_ready),
+    .mc_rdat          (tx_cp_rdat),
     .mc_sdat_valid    (mc_sdat_valid),
     .mc_sdat_ready    (mc_sdat_ready),
     .mc_sdat          (mc_sdat),
@@ -446,6 +475,72 @@ module qd_top
     .st_lsm_overflow  (st_lsm_overflow),
     .lsm_st_link_reset(lsm_cp_link_reset)
   );
+
+  // Tag checker between the memory-controller side of the port and the mc_* ports
+  qd_tagx u_tagx (
+    .clk               (clk),
+    .rst_n             (rst_n_unit),
+    .role              (role_q),
+    .flt_tag_cfg       (flt_tag_cfg),
+    .cp_tx_req_valid   (cp_tx_req_valid),
+    .tx_cp_req_ready   (tx_cp_req_ready),
+    .cp_tx_req         (cp_tx_req),
+    .tx_cp_cmp_valid   (tx_cp_cmp_valid),
+    .cp_tx_cmp_ready   (cp_tx_cmp_ready),
+    .tx_cp_cmp         (tx_cp_cmp),
+    .tx_cp_rdat_valid  (tx_cp_rdat_valid),
+    .cp_tx_rdat_ready  (cp_tx_rdat_ready),
+    .tx_cp_rdat        (tx_cp_rdat),
+    .mc_req_valid      (mc_req_valid),
+    .mc_req_ready      (mc_req_ready),
+    .mc_req            (mc_req),
+    .mc_cmp_valid      (mc_cmp_valid),
+    .mc_cmp_ready      (mc_cmp_ready),
+    .mc_cmp            (mc_cmp),
+    .mc_rdat_valid     (mc_rdat_valid),
+    .mc_rdat_ready     (mc_rdat_ready),
+    .mc_rdat           (mc_rdat),
+    .tx_tc_look_valid  (tx_tc_look_valid),
+    .tc_tx_look_ready  (tc_tx_look_ready),
+    .tx_tc_look        (tx_tc_look),
+    .tc_tx_done_valid  (tc_tx_done_valid),
+    .tc_tx_done        (tc_tx_done),
+    .tx_flt_fault_valid(tx_flt_fault_valid),
+    .tx_flt_fault      (tx_flt_fault),
+    .tx_flt_evt        (tx_flt_evt)
+  );
+
+  // Tag cache; the host holds the tag-line port idle
+  assign tag_home = (role_q == ROLE_HOME);
+
+  qd_tagc u_tagc (
+    .clk             (clk),
+    .rst_n           (rst_n_unit),
+    .flt_tag_cfg     (flt_tag_cfg),
+    .tx_tc_look_valid(tx_tc_look_valid),
+    .tc_tx_look_ready(tc_tx_look_ready),
+    .tx_tc_look      (tx_tc_look),
+    .tc_tx_done_valid(tc_tx_done_valid),
+    .tc_tx_done      (tc_tx_done),
+    .flt_tc_rop_valid(flt_tc_rop_valid && tag_home),
+    .flt_tc_rop      (flt_tc_rop),
+    .tc_flt_rop_busy (tc_flt_rop_busy),
+    .tc_flt_evt      (tc_flt_evt),
+    .tl_req_valid    (tc_tl_req_valid),
+    .tl_req_ready    (tl_req_ready && tag_home),
+    .tl_req_write    (tl_req_write),
+    .tl_req_addr     (tl_req_addr),
+    .tl_req_data     (tl_req_data),
+    .tl_rdata_valid  (tl_rdata_valid && tag_home),
+    .tl_rdata_ready  (tc_tl_rdata_ready),
+    .tl_rdata        (tl_rdata),
+    .tl_wrsp_valid   (tl_wrsp_valid && tag_home),
+    .tl_wrsp_ready   (tc_tl_wrsp_ready)
+  );
+
+  assign tl_req_valid   = tc_tl_req_valid && tag_home;
+  assign tl_rdata_ready = tc_tl_rdata_ready && tag_home;
+  assign tl_wrsp_ready  = tc_tl_wrsp_ready && tag_home;
 
   // Connect the sources in the packer's order
   always_comb begin
@@ -665,19 +760,15 @@ module qd_top
     .flt_cfg    (flt_cfg),
     .lsm_flt_sts(lsm_flt_sts),
     .lsm_flt_evt(lsm_flt_evt),
-    .rp_flt_evt (rp_flt_evt)
+    .rp_flt_evt (rp_flt_evt),
+    .flt_tag_cfg       (flt_tag_cfg),
+    .flt_tc_rop_valid  (flt_tc_rop_valid),
+    .flt_tc_rop        (flt_tc_rop),
+    .tc_flt_rop_busy   (tc_flt_rop_busy),
+    .tx_flt_fault_valid(tx_flt_fault_valid),
+    .tx_flt_fault      (tx_flt_fault),
+    .tx_flt_evt        (tx_flt_evt),
+    .tc_flt_evt        (tc_flt_evt)
   );
-
-  // Hold the ports of units that are not built yet idle
-  assign tl_req_valid   = 1'b0;
-  assign tl_req_write   = 1'b0;
-  assign tl_req_addr    = '0;
-  assign tl_req_data    = '0;
-  assign tl_rdata_ready = 1'b0;
-  assign tl_wrsp_ready  = 1'b0;
-
-  // Inputs of the idle tag-line port are not used yet
-  logic unused_idle_inputs;
-  assign unused_idle_inputs = ^{tl_req_ready, tl_rdata_valid, tl_rdata, tl_wrsp_valid};
 
 endmodule

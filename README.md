@@ -2,17 +2,15 @@
 
 Quantock-D2D is a die-to-die adapter for a 16-lane, 30.72 GT/s short-reach link. One design sits on both dies of a
 package, and the strap `role_home` selects the host or the home role. It carries a coherent memory protocol in
-256-byte flits with a CRC-32 per half and go-back-N replay, at one flit every two cycles of a 480 MHz clock, together
-with AXI4 and a 512-bit stream in both directions.
+256-byte flits with a CRC-32 per half and go-back-N replay, at one flit every two cycles of a 480 MHz clock.
 
 ```
            host die                                                    home die
  +------------------------------+                      +------------------------------+
- |  requester     +----------+  |                      |  +----------+    memory       |
- |  port rq_* <-> | qd_cport |  |                      |  | qd_cport | <-> controller  |
- |                +----------+  |                      |  +----------+     port mc_*   |
- |  s_axi, m_axi <-> qd_axib    |                      |     qd_axib <-> s_axi, m_axi  |
- |  st_in, st_out <-> qd_strm   |                      |     qd_strm <-> st_in, st_out |
+ |  requester     +----------+  |                      |  +----------+   +---------+  |
+ |  port rq_* <-> | qd_cport |  |                      |  | qd_cport |<->| qd_tagx |<-+-> mc_*
+ |                +----------+  |                      |  +----------+   +---------+  |
+ |                              |                      |  qd_tagc <-> tag lines tl_*  |
  |          qd_txpk |    ^ qd_rxup                     qd_txpk |    ^ qd_rxup          |
  |                  v    |      |                      |       v    |                 |
  |     qd_crd   qd_rply  qd_crc |   PHY, 1,024 bits    |  qd_rply  qd_crc   qd_crd     |
@@ -28,11 +26,6 @@ with AXI4 and a 512-bit stream in both directions.
 - Coherent requester port (host) and memory-controller port (home): two messages a cycle on requests, responses and
   data, 256 outstanding requests, 64 snoops, tag fields carried end to end, error completion of every outstanding
   request and snoop after a link reset.
-- AXI4 subordinate and manager ports on both dies, 256-bit data and 64 IDs: FIXED, INCR and WRAP bursts of every
-  size and length split into 64-byte line requests, write strobes packed into byte masks, per-ID order with no order
-  across IDs, one R and one W beat a cycle, and SLVERR for unsupported bursts and for bursts cut by a link reset.
-- 512-bit stream ports on both dies with packet order, byte counts on last beats, and an abort beat that ends a
-  packet cut by a link reset.
 - Slot packer with weighted, credit-gated round robin, paired half-slot messages, lines straddling flits, credit-only
   flits and an idle fast path.
 - Unpacker with slot decode overlapped with the CRC check, straddled-line reassembly that survives replays, and
@@ -42,6 +35,10 @@ with AXI4 and a 512-bit stream in both directions.
   episode, replay timer and retrain escalation.
 - Link state machine with repeated parameter exchange, resynchronization rounds with epochs, credit initialization
   that survives retrains, retrain, link reset, and x8 framing.
+- Home tag checker in sync and async modes: a 64-entry same-line hazard tracker taking two requests a cycle, two
+  tag lookups a cycle, read data held until its tag result is known, adapter-made completions for suppressed writes,
+  tag stores and damaged tags, and fault records with the requester, pointer and allocation tags.
+- Tag registers, a 64-record fault ring with an overflow count, tag counters and interrupts.
 - APB4 registers with error counters and an interrupt; the C header is `sw/qd_regs.h`.
 
 You can find the ports, flit format and registers in `doc/interface.rst`, the design in `doc/design.rst`, the link
@@ -84,9 +81,14 @@ command.
   mixed small messages is not filled.
 - An uncorrectable replay-buffer error cannot be provoked from the ports, so only the replay unit's own testbench
   covers it.
-- The tag checker, the tag cache and the fault ring are not built. Their ports are present and held idle.
-- The AXI bridge's burst-table lookup (64 ID compares, a priority pick and the run arithmetic in one cycle) has not
-  been through synthesis timing and is likely to miss the clock.
+- The AXI4 bridge, the stream unit and the tag cache are not built. Their ports are present and held idle, and the
+  AXI and stream message kinds are rejected as encoding errors. Until the tag cache is in place no tag lookup is
+  answered, so `TAG_CTRL.enable` must stay clear.
+- The top-level testbench still expects the tag fields at `mc_req`, the tag ops performed by its memory-controller
+  model and every request in channel order at `mc_req`, so its tests fail against the tag checker, which zeroes the
+  tag fields, completes `REQ_WR_TAGS` itself and lets requests to different lines pass each other.
+- Read data keeps its order through the tag checker, so a read whose lookup waits for a tag-line fill holds back the
+  read data behind it.
 - Low-power entry and exit are not built. Lane degrade is only the x8 framing, which no top-level test runs.
 - A second Murphi model, run outside the project, found that a SEQ_SYNC held on the sideband for longer than about
   192 acknowledged flits (about 400 cycles at x16), while only one die retrains, can fall back inside the sender's
