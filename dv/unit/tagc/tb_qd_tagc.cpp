@@ -1,0 +1,1120 @@
+// Tag cache testbench
+
+#include <algorithm>
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vqd_tagc_tb.h"
+#include "Vqd_tagc_tb__Dpi.h"
+#include "svdpi.h"
+#include "tagc_model.h"
+#include "verilated.h"
+
+using namespace tagc;
+
+namespace {
+
+constexpr int kTickets = 64;
+constexpr long kRangeTimeout = 40000;
+constexpr int kReportLimit = 12;
+
+// Protected memory at 2 GB, 256 MB long; the carve-out at 1 GB
+constexpr uint32_t kProtBase = 0x8000;
+constexpr uint32_t kProtLimit = 0x9000;
+constexpr uint32_t kCarveBase = 0x4000;
+
+// Throughput needed with every read checked: 2.85 lines a flit at one flit per two cycles
+constexpr double kLookupRateTarget = 2.85 / 2;
+
+struct Lookup {
+  bool store = false;
+  uint64_t tline = 0;
+  int chunk = 0;
+  uint8_t gmask = 0xf;
+  uint16_t stag = 0;
+};
+
+struct Lane {
+  bool valid = false;
+  int ticket = 0;
+  Lookup look;
+};
+
+struct Outstanding {
+  bool live = false;
+  Lookup look;
+  Expect expect;
+  long cycle = 0;
+};
+
+struct Traffic {
+  std::vector<uint64_t> pool;
+  double store = 0.4;
+  double lane0 = 0.8;
+  double lane1 = 0.6;
+  double same_line = 0.5;
+  double full_mask = 0.3;
+  int chunks = 8;
+  double rop = 0.0;
+  bool invalidates = true;
+};
+
+struct Scenario {
+  std::string name;
+  uint64_t seed = 1;
+  std::function<void(class Bench&)> body;
+};
+
+uint64_t key(uint64_t tline, int chunk) { return tline * kChunks + static_cast<uint64_t>(chunk); }
+
+void set_field(uint32_t* words, int lsb, int width, uint64_t value) {
+  for (int b = 0; b < width; b++) {
+    int bit = lsb + b;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> b) & 1) words[bit / 32] |= mask;
+    else words[bit / 32] &= ~mask;
+  }
+}
+
+class Bench {
+ public:
+  Bench(const Scenario& sc, uint64_t seed)
+      : name_(sc.name),
+        seed_(seed),
+        rng_(seed),
+        memory_(config(), seed * 0x9e3779b97f4a7c15ULL, seed ^ 0x6d656d6fULL),
+        model_(memory_),
+        ctx_(new VerilatedContext) {
+    ctx_->randReset(2);
+    ctx_->fatalOnError(false);
+    top_.reset(new Vqd_tagc_tb{ctx_.get()});
+    svSetScope(svGetScopeFromName("TOP.qd_tagc_tb"));
+    memory_.fail = [this](const std::string& text) { fail("%s", text.c_str()); };
+    memory_.known_line = [this](uint64_t tline) { return named_.count(tline) != 0; };
+    memory_.on_write = [this](uint64_t tline, const Line& value) { check_write(tline, value); };
+    for (int t = kTickets - 1; t >= 0; t--) free_tickets_.push_back(t);
+  }
+
+  static Config config() {
+    Config cfg;
+    cfg.prot_base = kProtBase;
+    cfg.prot_limit = kProtLimit;
+    cfg.carve_base = kCarveBase;
+    return cfg;
+  }
+
+  TagMemory& memory() { return memory_; }
+  TagModel& model() { return model_; }
+  std::mt19937_64& rng() { return rng_; }
+  long cycle() const { return cycle_; }
+  int errors() const { return errors_; }
+  long corrected() const { return corrected_; }
+  long uncorrectable() const { return uncorrectable_; }
+
+  void fail(const char* fmt, ...) {
+    if (errors_ < kReportLimit) {
+      va_list args;
+      va_start(args, fmt);
+      std::printf("  FAIL %s seed %llu cycle %ld: ", name_.c_str(), static_cast<unsigned long long>(seed_), cycle_);
+      std::vprintf(fmt, args);
+      std::printf("\n");
+      std::fflush(stdout);
+      va_end(args);
+    }
+    errors_++;
+  }
+
+  void note(const char* fmt, ...) {
+    va_list args;
+    va_start(args, fmt);
+    std::printf("  %s: ", name_.c_str());
+    std::vprintf(fmt, args);
+    std::printf("\n");
+    std::fflush(stdout);
+    va_end(args);
+  }
+
+  bool chance(double p) { return p >= 1.0 || (p > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < p); }
+  int draw(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
+  uint64_t unit_of(uint64_t tline) const { return kProtBase + (tline >> (kRangeLsb - kTagLineSpanLog2)); }
+
+  // Reset the adapter from power-up, with a lookup waiting in the first cycle after reset when asked
+  void power_up(int cycles) {
+    rst_n_ = false;
+    for (int i = 0; i < cycles; i++) step();
+    rst_n_ = true;
+  }
+
+  // Reset in mid-traffic: everything outstanding is cancelled
+  void reset_pulse(int cycles) {
+    rst_n_ = false;
+    memory_.reset();
+    model_.reset_to_memory();
+    for (int t = 0; t < kTickets; t++) {
+      if (outstanding_[t].live) {
+        outstanding_[t].live = false;
+        busy_chunks_.erase(key(outstanding_[t].look.tline, outstanding_[t].look.chunk));
+        free_tickets_.push_back(t);
+      }
+    }
+    for (int i = 0; i < cycles; i++) step();
+    if (range_.active) {
+      range_.active = false;
+      model_.range_end();
+    }
+    rst_n_ = true;
+  }
+
+  // Queue a lookup for the directed driver, which sends them in order
+  void send(const Lookup& look) {
+    named_.insert(look.tline);
+    directed_.push_back(look);
+  }
+
+  bool lookups_idle() const { return directed_.empty() && !lanes_[0].valid && live_count() == 0; }
+  int live_count() const {
+    int count = 0;
+    for (auto& entry : outstanding_) count += entry.live ? 1 : 0;
+    return count;
+  }
+
+  // Run until every queued lookup has its result
+  bool finish_lookups(long limit) {
+    long end = cycle_ + limit;
+    while (!lookups_idle() && cycle_ < end) step();
+    if (!lookups_idle()) {
+      fail("%d lookups still without a result after %ld cycles", live_count(), limit);
+      dump_outstanding();
+      return false;
+    }
+    return true;
+  }
+
+  // Run until no lookup is outstanding and the tag-line port has been idle for a while
+  bool settle_port(long limit) {
+    if (!finish_lookups(limit)) return false;
+    long end = cycle_ + limit;
+    long idle = 0;
+    while (cycle_ < end && idle < 40) {
+      step();
+      bool quiet = memory_.idle() && !tl_request_seen_ && !range_.active;
+      idle = quiet ? idle + 1 : 0;
+    }
+    if (idle < 40) {
+      fail("tag-line port not idle after %ld cycles (reads %zu, writes %zu outstanding)", limit,
+           memory_.reads_outstanding(), memory_.writes_outstanding());
+      return false;
+    }
+    return true;
+  }
+
+  void run(long cycles) {
+    for (long i = 0; i < cycles; i++) step();
+  }
+
+  // Random traffic for a number of cycles
+  void random_traffic(const Traffic& traffic, long cycles) {
+    for (uint64_t tline : traffic.pool) named_.insert(tline);
+    traffic_ = &traffic;
+    for (long i = 0; i < cycles; i++) {
+      if (traffic.rop > 0 && !range_.active && !rop_pulse_ && rst_n_ && chance(traffic.rop)) random_range(traffic);
+      step();
+    }
+    traffic_ = nullptr;
+  }
+
+  // Start a range operation; it is sent in the next cycle
+  void start_range(int op, uint32_t base, uint32_t limit, bool quiet) {
+    rop_pulse_ = true;
+    rop_op_ = op;
+    rop_base_ = base;
+    rop_limit_ = limit;
+    rop_quiet_ = quiet;
+  }
+
+  bool wait_range(long limit) {
+    long end = cycle_ + limit;
+    while ((rop_pulse_ || range_.active) && cycle_ < end) step();
+    if (rop_pulse_ || range_.active) {
+      fail("range operation %d [0x%x, 0x%x) not done after %ld cycles", range_.op, range_.base, range_.limit, limit);
+      return false;
+    }
+    return true;
+  }
+
+  // A range operation with no traffic, checked exactly
+  bool quiet_range(int op, uint32_t base, uint32_t limit) {
+    if (!settle_port(20000)) return false;
+    long writes = memory_.writes;
+    start_range(op, base, limit, true);
+    if (!wait_range(kRangeTimeout)) return false;
+    uint64_t first;
+    uint64_t last;
+    config().range_lines(base, limit, first, last);
+    if (op == kRopInvalidate) {
+      if (memory_.writes != writes)
+        fail("invalidate [0x%x, 0x%x) wrote %ld tag lines", base, limit, memory_.writes - writes);
+      model_.drop_to_memory(first, last);
+    } else {
+      compare_memory(first, last, op == kRopFlush ? "flush" : "flush-invalidate");
+      if (op == kRopFlushInvalidate) model_.drop_to_memory(first, last);
+    }
+    return true;
+  }
+
+  // The memory must hold exactly the model's tags for every line in [first, last)
+  int compare_memory(uint64_t first, uint64_t last, const char* what) {
+    int wrong = 0;
+    for (uint64_t tline : model_.lines()) {
+      if (tline < first || tline >= last) continue;
+      for (int n = 0; n < kNibbles; n++) {
+        Granule& granule = model_.granule(tline, n);
+        if (granule.damaged) continue;
+        uint8_t held = memory_.nibble(tline, n);
+        if (!granule.known) {
+          fail("after %s, line %llu nibble %d is still unsettled", what, (unsigned long long)tline, n);
+          wrong++;
+        } else if (held != granule.value) {
+          if (wrong < 4)
+            fail("after %s, line %llu nibble %d holds %x in memory, model %x (tag lost)", what,
+                 (unsigned long long)tline, n, held, granule.value);
+          wrong++;
+        }
+      }
+    }
+    if (wrong > 4) fail("after %s, %d nibbles differ from the model", what, wrong);
+    if (wrong == 0) model_.synchronize();
+    return wrong;
+  }
+
+  // Check every chunk of every line with an unsettled tag, then flush everything and compare
+  void final_flush() {
+    if (!settle_port(20000)) return;
+    for (uint64_t tline : model_.lines()) {
+      for (int chunk = 0; chunk < kChunks; chunk++) {
+        bool unsettled = false;
+        for (int g = 0; g < kGranules; g++) unsettled |= !model_.granule(tline, chunk * kGranules + g).known;
+        if (unsettled) send({false, tline, chunk, 0xf, 0});
+      }
+    }
+    quiet_range(kRopFlush, kProtBase, kProtLimit);
+    long before = memory_.writes;
+    quiet_range(kRopFlush, kProtBase, kProtLimit);
+    if (memory_.writes != before) fail("a second flush wrote %ld lines; the first left them dirty", memory_.writes - before);
+    check_event_counts();
+  }
+
+  void check_event_counts() {
+    if (event_reads_ != memory_.reads) fail("tl_read events %ld, tag-line reads %ld", event_reads_, memory_.reads);
+    if (event_writes_ != memory_.writes)
+      fail("tl_write events %ld, tag-line writes %ld", event_writes_, memory_.writes);
+  }
+
+  // Measure the lookup rate of a queued stream from its first to its last handshake
+  double measured_rate() const {
+    if (taken_count_ == 0) return 0;
+    return static_cast<double>(taken_count_) / static_cast<double>(last_taken_ - first_taken_ + 1);
+  }
+  void start_rate() {
+    taken_count_ = 0;
+    first_taken_ = -1;
+    last_taken_ = -1;
+  }
+
+  // Find the way of a line in the data array by its contents, which the model knows exactly
+  int find_way(uint64_t tline) {
+    int set = static_cast<int>(tline % kSets);
+    int found = -1;
+    for (int way = 0; way < kWays; way++) {
+      bool same = true;
+      for (int word = 0; word < 8 && same; word++) {
+        uint64_t held = static_cast<uint64_t>(data_access(set % 4, 8 * (set / 4) + way, word, 0));
+        uint64_t expected = 0;
+        for (int n = 0; n < 16; n++)
+          expected |= static_cast<uint64_t>(model_.granule(tline, 16 * word + n).value) << (4 * n);
+        same = held == expected;
+      }
+      if (same) {
+        if (found >= 0) fail("line %llu matches ways %d and %d of set %d", (unsigned long long)tline, found, way, set);
+        found = way;
+      }
+    }
+    if (found < 0) fail("line %llu not found in the data array of set %d", (unsigned long long)tline, set);
+    return found;
+  }
+
+  // Flip data bit (0 to 63) or check bit (64 to 71) of one SECDED word of a line
+  void flip(uint64_t tline, int way, int word, int bit) {
+    int set = static_cast<int>(tline % kSets);
+    int row = 8 * (set / 4) + way;
+    if (bit < 64) data_access(set % 4, row, word, static_cast<long long>(1ULL << bit));
+    else data_access(set % 4, row, 8, static_cast<long long>(1ULL << (8 * word + bit - 64)));
+  }
+
+  bool finish() {
+    if (ctx_->gotError()) fail("assertion failed");
+    top_->final();
+    return errors_ == 0;
+  }
+
+  Vqd_tagc_tb* top() { return top_.get(); }
+
+ private:
+  struct RangeState {
+    bool active = false;
+    bool quiet = false;
+    int op = 0;
+    uint32_t base = 0;
+    uint32_t limit = 0;
+    uint64_t first = 0;
+    uint64_t last = 0;
+    long start = 0;
+    long done = -1;
+  };
+
+  std::string name_;
+  uint64_t seed_;
+  std::mt19937_64 rng_;
+  TagMemory memory_;
+  TagModel model_;
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<Vqd_tagc_tb> top_;
+
+  long cycle_ = 0;
+  int errors_ = 0;
+  bool rst_n_ = false;
+
+  Lane lanes_[2];
+  std::deque<Lookup> directed_;
+  const Traffic* traffic_ = nullptr;
+  std::vector<int> free_tickets_;
+  Outstanding outstanding_[kTickets];
+  std::set<uint64_t> busy_chunks_;
+  std::set<uint64_t> named_;
+
+  bool rop_pulse_ = false;
+  bool rop_quiet_ = false;
+  int rop_op_ = 0;
+  uint32_t rop_base_ = 0;
+  uint32_t rop_limit_ = 0;
+  RangeState range_;
+
+  bool tl_request_seen_ = false;
+  bool tl_held_ = false;
+  bool tl_held_write_ = false;
+  uint64_t tl_held_addr_ = 0;
+  uint32_t tl_held_data_[kLineWords] = {};
+
+  long corrected_ = 0;
+  long uncorrectable_ = 0;
+  long event_reads_ = 0;
+  long event_writes_ = 0;
+  long range_dones_ = 0;
+
+  long taken_count_ = 0;
+  long first_taken_ = -1;
+  long last_taken_ = -1;
+
+  void dump_outstanding() {
+    int shown = 0;
+    for (int t = 0; t < kTickets && shown < 4; t++) {
+      if (!outstanding_[t].live) continue;
+      auto& o = outstanding_[t];
+      std::printf("    ticket %d: %s line %llu chunk %d since cycle %ld\n", t, o.look.store ? "store" : "check",
+                  (unsigned long long)o.look.tline, o.look.chunk, o.cycle);
+      shown++;
+    }
+  }
+
+  // Random range operation over part of the pool, or all of protected memory
+  void random_range(const Traffic& traffic) {
+    int op = traffic.invalidates ? draw(1, 3) : (chance(0.5) ? kRopFlush : kRopFlushInvalidate);
+    uint32_t base = kProtBase;
+    uint32_t limit = kProtLimit;
+    if (!chance(0.2)) {
+      uint64_t tline = traffic.pool[draw(0, static_cast<int>(traffic.pool.size()) - 1)];
+      base = static_cast<uint32_t>(unit_of(tline)) - static_cast<uint32_t>(draw(0, 1));
+      limit = base + static_cast<uint32_t>(draw(1, 6));
+    }
+    start_range(op, base, limit, false);
+  }
+
+  Lookup random_lookup(const Traffic& traffic, const Lookup* beside) {
+    Lookup look;
+    for (int attempt = 0; attempt < 8; attempt++) {
+      if (beside && chance(traffic.same_line)) look.tline = beside->tline;
+      else look.tline = traffic.pool[draw(0, static_cast<int>(traffic.pool.size()) - 1)];
+      look.chunk = draw(0, traffic.chunks - 1);
+      bool clash = busy_chunks_.count(key(look.tline, look.chunk)) != 0;
+      if (beside && beside->tline == look.tline && beside->chunk == look.chunk) clash = true;
+      if (!clash) break;
+      look.chunk = -1;
+    }
+    look.store = chance(traffic.store);
+    look.gmask = chance(traffic.full_mask) ? 0xf : static_cast<uint8_t>(draw(1, 15));
+    look.stag = static_cast<uint16_t>(rng_());
+    return look;
+  }
+
+  // Place lookups on free lanes; a waiting lane keeps its lookup
+  void fill_lanes() {
+    if (free_tickets_.size() < 2) return;
+    auto place = [&](int lane, const Lookup& look) {
+      lanes_[lane].valid = true;
+      lanes_[lane].look = look;
+      lanes_[lane].ticket = free_tickets_.back();
+      free_tickets_.pop_back();
+      busy_chunks_.insert(key(look.tline, look.chunk));
+    };
+    if (!directed_.empty()) {
+      if (!lanes_[0].valid && busy_chunks_.count(key(directed_.front().tline, directed_.front().chunk)) == 0) {
+        place(0, directed_.front());
+        directed_.pop_front();
+      }
+      if (lanes_[0].valid && !lanes_[1].valid && !directed_.empty() &&
+          busy_chunks_.count(key(directed_.front().tline, directed_.front().chunk)) == 0) {
+        place(1, directed_.front());
+        directed_.pop_front();
+      }
+      return;
+    }
+    if (!traffic_) return;
+    if (!lanes_[0].valid && chance(traffic_->lane0)) {
+      Lookup look = random_lookup(*traffic_, nullptr);
+      if (look.chunk >= 0) place(0, look);
+    }
+    if (lanes_[0].valid && !lanes_[1].valid && chance(traffic_->lane1)) {
+      Lookup look = random_lookup(*traffic_, &lanes_[0].look);
+      if (look.chunk >= 0) place(1, look);
+    }
+  }
+
+  void drive() {
+    top_->rst_n = rst_n_;
+    top_->prot_base = kProtBase;
+    top_->prot_limit = kProtLimit;
+    top_->carve_base = kCarveBase;
+
+    // Lookup lanes
+    uint32_t tline_words[3] = {};
+    uint32_t valid = 0, store = 0, chunk = 0, gmask = 0, stag = 0, ticket = 0;
+    for (int lane = 0; lane < 2; lane++) {
+      const Lane& l = lanes_[lane];
+      Lookup look = l.look;
+      if (!l.valid) {
+        look.tline = rng_() & ((1ULL << 37) - 1);
+        look.chunk = draw(0, 31);
+        look.stag = static_cast<uint16_t>(rng_());
+      }
+      valid |= (l.valid ? 1u : 0u) << lane;
+      store |= (look.store ? 1u : 0u) << lane;
+      set_field(tline_words, 37 * lane, 37, look.tline);
+      chunk |= static_cast<uint32_t>(look.chunk & 31) << (5 * lane);
+      gmask |= static_cast<uint32_t>(look.gmask & 15) << (4 * lane);
+      stag |= static_cast<uint32_t>(look.stag) << (16 * lane);
+      ticket |= static_cast<uint32_t>(l.valid ? l.ticket : draw(0, 63)) << (6 * lane);
+    }
+    top_->look_valid = valid;
+    top_->look_store = store;
+    for (int w = 0; w < 3; w++) top_->look_tline[w] = tline_words[w];
+    top_->look_chunk = chunk;
+    top_->look_gmask = gmask;
+    top_->look_stag = stag;
+    top_->look_ticket = ticket;
+
+    // Range operation pulse
+    top_->rop_valid = rop_pulse_ && rst_n_ ? 1 : 0;
+    top_->rop_op = rop_op_;
+    top_->rop_base = rop_base_;
+    top_->rop_limit = rop_limit_;
+
+    // Tag-line memory
+    top_->tl_req_ready = rst_n_ && memory_.draw_ready(cycle_) ? 1 : 0;
+    const Line* data = rst_n_ ? memory_.offer_read(cycle_) : nullptr;
+    top_->tl_rdata_valid = data ? 1 : 0;
+    uint32_t words[kLineWords] = {};
+    for (int w = 0; w < kLineWords; w++) {
+      if (data) {
+        for (int n = 0; n < 8; n++) words[w] |= static_cast<uint32_t>((*data)[w * 8 + n]) << (4 * n);
+      } else {
+        words[w] = static_cast<uint32_t>(rng_());
+      }
+      top_->tl_rdata[w] = words[w];
+    }
+    top_->tl_wrsp_valid = rst_n_ && memory_.offer_write_response(cycle_) ? 1 : 0;
+  }
+
+ public:
+  void step() {
+    fill_lanes();
+    drive();
+    top_->clk = 0;
+    top_->eval();
+
+    if (!rst_n_) {
+      observe_reset();
+    } else {
+      observe_results();
+      observe_port();
+      observe_events();
+      observe_range();
+    }
+    bool taken = rst_n_ && lanes_[0].valid && top_->look_ready;
+    bool rop_sent = rop_pulse_ && rst_n_;
+
+    top_->clk = 1;
+    top_->eval();
+
+    if (rop_sent) {
+      rop_pulse_ = false;
+      range_ = RangeState();
+      range_.active = true;
+      range_.quiet = rop_quiet_;
+      range_.op = rop_op_;
+      range_.base = rop_base_;
+      range_.limit = rop_limit_;
+      range_.start = cycle_;
+      config().range_lines(rop_base_, rop_limit_, range_.first, range_.last);
+      model_.range_start(rop_op_, range_.first, range_.last);
+    }
+    if (taken) take_lookups();
+    cycle_++;
+  }
+
+ private:
+  void take_lookups() {
+    for (int lane = 0; lane < 2; lane++) {
+      Lane& l = lanes_[lane];
+      if (!l.valid) continue;
+      Outstanding& o = outstanding_[l.ticket];
+      o.live = true;
+      o.look = l.look;
+      o.cycle = cycle_;
+      o.expect = model_.lookup(l.look.tline, l.look.chunk, l.look.store, l.look.gmask, l.look.stag);
+      l.valid = false;
+      if (first_taken_ < 0) first_taken_ = cycle_;
+      last_taken_ = cycle_;
+      taken_count_++;
+    }
+  }
+
+  void observe_reset() {
+    tl_held_ = false;
+    if (top_->look_ready) fail("lookup ready during reset");
+    if (top_->done_valid) fail("result during reset");
+    if (top_->tl_req_valid) fail("tag-line request during reset");
+    if (top_->evt_range_done || top_->evt_tl_read || top_->evt_tl_write) fail("event pulse during reset");
+  }
+
+  void observe_results() {
+    for (int lane = 0; lane < 2; lane++) {
+      if (!((top_->done_valid >> lane) & 1)) continue;
+      int ticket = (top_->done_ticket >> (6 * lane)) & 63;
+      uint16_t atag = static_cast<uint16_t>(top_->done_atag >> (16 * lane));
+      uint8_t uncorr = (top_->done_uncorr >> (4 * lane)) & 15;
+      check_result(ticket, atag, uncorr);
+    }
+  }
+
+  void check_result(int ticket, uint16_t atag, uint8_t uncorr) {
+    Outstanding& o = outstanding_[ticket];
+    if (!o.live) {
+      fail("result for ticket %d, which has no lookup outstanding", ticket);
+      return;
+    }
+    const Lookup& look = o.look;
+    const Expect& e = o.expect;
+    if (e.store) {
+      uint8_t must = e.damaged & e.gmask;
+      if ((uncorr & must) != must || (uncorr & ~e.damaged))
+        fail("store ticket %d line %llu chunk %d gmask %x: uncorr %x, damaged %x", ticket,
+             (unsigned long long)look.tline, look.chunk, look.gmask, uncorr, e.damaged);
+    } else {
+      if (uncorr != e.damaged)
+        fail("check ticket %d line %llu chunk %d (taken cycle %ld): uncorr %x, expected %x", ticket,
+             (unsigned long long)look.tline, look.chunk, o.cycle, uncorr, e.damaged);
+      for (int g = 0; g < kGranules; g++) {
+        uint8_t seen = (atag >> (4 * g)) & 0xf;
+        int nibble = look.chunk * kGranules + g;
+        if ((e.damaged >> g) & 1) {
+          if (seen != 0)
+            fail("check ticket %d line %llu chunk %d granule %d damaged, atag nibble %x, expected 0", ticket,
+                 (unsigned long long)look.tline, look.chunk, g, seen);
+        } else if (e.known[g]) {
+          if (seen != e.value[g])
+            fail("check ticket %d line %llu chunk %d granule %d (taken cycle %ld): atag %x, expected %x", ticket,
+                 (unsigned long long)look.tline, look.chunk, g, o.cycle, seen, e.value[g]);
+        } else if (!((e.candidates[g] >> seen) & 1)) {
+          fail("check ticket %d line %llu chunk %d granule %d after an invalidate: atag %x, allowed mask %04x", ticket,
+               (unsigned long long)look.tline, look.chunk, g, seen, e.candidates[g]);
+        } else if (e.settles) {
+          model_.settle(look.tline, nibble, seen);
+        }
+      }
+    }
+    o.live = false;
+    busy_chunks_.erase(key(look.tline, look.chunk));
+    free_tickets_.push_back(ticket);
+  }
+
+  void check_write(uint64_t tline, const Line& value) {
+    for (int n = 0; n < kNibbles; n++) {
+      Granule& granule = model_.granule(tline, n);
+      if (granule.damaged) {
+        if (value[n] != memory_.nibble(tline, n))
+          fail("write of line %llu changes damaged nibble %d from %x to %x", (unsigned long long)tline, n,
+               memory_.nibble(tline, n), value[n]);
+      } else if (!model_.may_write(tline, n, value[n])) {
+        fail("write of line %llu nibble %d: %x was never stored there", (unsigned long long)tline, n, value[n]);
+      }
+    }
+  }
+
+  void observe_port() {
+    if (!top_->tl_rdata_ready) fail("tl_rdata_ready low out of reset");
+    if (!top_->tl_wrsp_ready) fail("tl_wrsp_ready low out of reset");
+    if (top_->tl_rdata_valid && top_->tl_rdata_ready) memory_.read_taken();
+    if (top_->tl_wrsp_valid && top_->tl_wrsp_ready) memory_.write_response_taken();
+
+    bool valid = top_->tl_req_valid;
+    tl_request_seen_ = valid;
+    uint32_t data[kLineWords];
+    for (int w = 0; w < kLineWords; w++) data[w] = top_->tl_req_data[w];
+    bool write = top_->tl_req_write;
+    uint64_t address = top_->tl_req_addr;
+    if (tl_held_) {
+      if (!valid) fail("tag-line request withdrawn before it was taken");
+      else if (write != tl_held_write_ || address != tl_held_addr_ ||
+               std::memcmp(data, tl_held_data_, sizeof data) != 0)
+        fail("tag-line request changed while waiting (0x%llx to 0x%llx)", (unsigned long long)tl_held_addr_,
+             (unsigned long long)address);
+    }
+    if (valid && top_->tl_req_ready) {
+      memory_.request(cycle_, write, address, data);
+      tl_held_ = false;
+    } else if (valid) {
+      tl_held_ = true;
+      tl_held_write_ = write;
+      tl_held_addr_ = address;
+      std::memcpy(tl_held_data_, data, sizeof data);
+    } else {
+      tl_held_ = false;
+    }
+  }
+
+  void observe_events() {
+    corrected_ += __builtin_popcount(top_->evt_corrected);
+    uncorrectable_ += __builtin_popcount(top_->evt_uncorrectable);
+    event_reads_ += top_->evt_tl_read;
+    event_writes_ += top_->evt_tl_write;
+  }
+
+  void observe_range() {
+    bool busy = top_->rop_busy;
+    bool done = top_->evt_range_done;
+    if (done) {
+      range_dones_++;
+      if (!range_.active || range_.done >= 0) {
+        fail("range_done with no range operation running");
+      } else {
+        range_.done = cycle_;
+        if (range_.quiet && memory_.writes_outstanding() != 0)
+          fail("range_done with %zu tag-line writes still waiting for a response", memory_.writes_outstanding());
+      }
+    }
+    if (!range_.active) {
+      if (busy) fail("busy with no range operation running");
+      return;
+    }
+    if (range_.done < 0) {
+      if (!busy && !done) fail("busy low while range operation %d runs (started cycle %ld)", range_.op, range_.start);
+      if (cycle_ - range_.start > kRangeTimeout) {
+        fail("range operation %d started at cycle %ld never finished", range_.op, range_.start);
+        range_.active = false;
+        model_.range_end();
+      }
+      return;
+    }
+    if (cycle_ > range_.done && busy) {
+      fail("busy still high a cycle after range_done");
+    }
+    if (!busy) {
+      range_.active = false;
+      model_.range_end();
+    }
+  }
+
+};
+
+// Scenarios
+
+// A few sets, several lines each, so that stores, fills and victim write-backs meet
+std::vector<uint64_t> set_pool(std::mt19937_64& rng, const std::vector<int>& sets, int lines_per_set, int blocks) {
+  std::vector<uint64_t> pool;
+  std::vector<int> order(blocks);
+  for (int b = 0; b < blocks; b++) order[b] = b;
+  std::shuffle(order.begin(), order.end(), rng);
+  for (int set : sets)
+    for (int i = 0; i < lines_per_set; i++) pool.push_back(static_cast<uint64_t>(order[i % blocks]) * kSets + set);
+  return pool;
+}
+
+void random_run(Bench& bench, Traffic traffic, long cycles) {
+  bench.power_up(4);
+  bench.random_traffic(traffic, cycles);
+  bench.final_flush();
+  bench.note("%ld cycles, tag-line reads %ld, writes %ld, read-while-write %ld", bench.cycle(), bench.memory().reads,
+             bench.memory().writes, bench.memory().read_while_write);
+}
+
+// Fill a line whole, then dirty a few of its chunks
+void prepare_line(Bench& b, uint64_t tline, const std::vector<int>& stored) {
+  for (int chunk = 0; chunk < kChunks; chunk++) b.send({false, tline, chunk, 0xf, 0});
+  for (int chunk : stored) b.send({true, tline, chunk, 0xf, static_cast<uint16_t>(b.rng()())});
+  b.settle_port(20000);
+}
+
+void check_chunks(Bench& b, uint64_t tline, const std::vector<int>& chunks) {
+  for (int chunk : chunks) b.send({false, tline, chunk, 0xf, 0});
+  b.finish_lookups(20000);
+}
+
+void ecc_scenarios(std::vector<Scenario>& list, uint64_t seed) {
+  list.push_back({"ecc_single", seed + 9, [](Bench& b) {
+                    b.power_up(4);
+                    const uint64_t line = 5 * kSets + 22;
+                    prepare_line(b, line, {9, 30});
+                    int way = b.find_way(line);
+                    if (way < 0) return;
+                    // One data bit of word 2 (chunks 8 to 11), then one check bit of word 7 (chunks 28 to 31)
+                    long before = b.corrected();
+                    b.flip(line, way, 2, 17);
+                    check_chunks(b, line, {9, 8});
+                    if (b.corrected() == before) b.fail("single data-bit error not counted as corrected");
+                    before = b.corrected();
+                    b.flip(line, way, 7, 64 + 3);
+                    check_chunks(b, line, {30});
+                    if (b.corrected() == before) b.fail("single check-bit error not counted as corrected");
+                    if (b.uncorrectable() != 0) b.fail("%ld uncorrectable events for single errors", b.uncorrectable());
+                    b.final_flush();
+                  }});
+
+  list.push_back({"ecc_double", seed + 10, [](Bench& b) {
+                    b.power_up(4);
+                    const uint64_t line = 7 * kSets + 45;
+                    const uint32_t unit = b.unit_of(line);
+                    prepare_line(b, line, {5, 12});
+                    int way = b.find_way(line);
+                    if (way < 0) return;
+                    // Two bits of word 1 (chunks 4 to 7), whose chunk 5 is dirty
+                    uint8_t older[16];
+                    for (int n = 0; n < 16; n++) older[n] = b.memory().nibble(line, 16 + n);
+                    b.flip(line, way, 1, 5);
+                    b.flip(line, way, 1, 40);
+                    b.model().damage(line, 16, 16);
+                    check_chunks(b, line, {5, 6, 12, 5});
+                    if (b.uncorrectable() == 0) b.fail("double error not counted");
+                    // A store to a damaged granule stores nothing; one to another word goes ahead
+                    b.send({true, line, 4, 0x3, 0x00ff});
+                    b.send({true, line, 13, 0xf, 0x2468});
+                    b.finish_lookups(20000);
+                    check_chunks(b, line, {4, 7, 13});
+                    // A flush keeps the carve-out's older tags for the damaged word and keeps the damage
+                    b.quiet_range(kRopFlush, unit, unit + 1);
+                    for (int n = 0; n < 16; n++)
+                      if (b.memory().nibble(line, 16 + n) != older[n])
+                        b.fail("flush wrote damaged nibble %d: %x, older %x", 16 + n, b.memory().nibble(line, 16 + n),
+                               older[n]);
+                    check_chunks(b, line, {5});
+                    // An invalidate ends the damage
+                    b.quiet_range(kRopInvalidate, unit, unit + 1);
+                    check_chunks(b, line, {4, 5, 6, 7, 12, 13});
+                    b.final_flush();
+                  }});
+
+  list.push_back({"ecc_eviction", seed + 11, [](Bench& b) {
+                    b.power_up(4);
+                    const int set = 90;
+                    const uint64_t line = 2 * kSets + set;
+                    prepare_line(b, line, {2, 6});
+                    int way = b.find_way(line);
+                    if (way < 0) return;
+                    uint8_t older[16];
+                    for (int n = 0; n < 16; n++) older[n] = b.memory().nibble(line, 16 + n);
+                    b.flip(line, way, 1, 0);
+                    b.flip(line, way, 1, 63);
+                    b.model().damage(line, 16, 16);
+                    check_chunks(b, line, {6});
+                    // Sixteen other lines of the set, twice over, push the damaged line out
+                    for (int round = 0; round < 2; round++)
+                      for (int i = 0; i < 16; i++) b.send({false, static_cast<uint64_t>(10 + i) * kSets + set, 0, 0xf, 0});
+                    b.settle_port(40000);
+                    for (int n = 0; n < 16; n++)
+                      if (b.memory().nibble(line, 16 + n) != older[n])
+                        b.fail("eviction wrote damaged nibble %d: %x, older %x", 16 + n,
+                               b.memory().nibble(line, 16 + n), older[n]);
+                    bool evicted = false;
+                    for (uint64_t written : b.memory().write_log) evicted |= written == line;
+                    if (!evicted) b.fail("the dirty damaged line was not written back after 32 misses in its set");
+                    b.model().undamage(line);
+                    long reads = b.memory().reads;
+                    check_chunks(b, line, {6, 2, 5});
+                    if (b.memory().reads == reads) b.fail("the damaged line was not read again after its eviction");
+                    b.final_flush();
+                  }});
+}
+
+std::vector<Scenario> scenarios(uint64_t seed) {
+  std::vector<Scenario> list;
+
+  list.push_back({"directed_basic", seed, [](Bench& b) {
+                    b.power_up(4);
+                    // Fill, hit, store and check back on two lines of one set
+                    uint64_t a = 3 * kSets + 5;
+                    uint64_t c = 9 * kSets + 5;
+                    for (int chunk = 0; chunk < 4; chunk++) b.send({false, a, chunk, 0xf, 0});
+                    b.send({true, a, 1, 0x5, 0xabcd});
+                    b.send({false, a, 1, 0xf, 0});
+                    b.send({true, c, 7, 0x8, 0x9000});
+                    b.send({false, c, 7, 0x1, 0});
+                    b.send({true, c, 7, 0x1, 0x0003});
+                    b.send({false, c, 7, 0x1, 0});
+                    b.finish_lookups(5000);
+                    b.final_flush();
+                  }});
+
+  list.push_back({"random_sets", seed + 1, [](Bench& b) {
+                    Traffic t;
+                    t.pool = set_pool(b.rng(), {3, 35, 70, 100}, 12, 16);
+                    t.rop = 0.0008;
+                    random_run(b, t, 20000);
+                  }});
+
+  list.push_back({"random_pressure", seed + 2, [](Bench& b) {
+                    Traffic t;
+                    t.pool = set_pool(b.rng(), {17, 81}, 24, 32);
+                    t.store = 0.6;
+                    t.chunks = 32;
+                    t.lane0 = 1.0;
+                    t.lane1 = 0.9;
+                    t.rop = 0.0004;
+                    b.memory().read_latency_min = 40;
+                    b.memory().read_latency_max = 120;
+                    b.memory().write_latency_min = 30;
+                    b.memory().write_latency_max = 150;
+                    b.memory().ready_chance = 0.5;
+                    b.memory().stall_every = 700;
+                    b.memory().stall_length = 120;
+                    random_run(b, t, 20000);
+                  }});
+
+  list.push_back({"random_fast", seed + 3, [](Bench& b) {
+                    Traffic t;
+                    t.pool = set_pool(b.rng(), {0, 1, 64, 127}, 10, 12);
+                    t.store = 0.5;
+                    t.chunks = 4;
+                    t.same_line = 0.8;
+                    t.lane0 = 1.0;
+                    t.lane1 = 1.0;
+                    t.rop = 0.001;
+                    b.memory().read_latency_min = 1;
+                    b.memory().read_latency_max = 4;
+                    b.memory().write_latency_min = 1;
+                    b.memory().write_latency_max = 4;
+                    b.memory().ready_chance = 1.0;
+                    b.memory().response_chance = 1.0;
+                    random_run(b, t, 15000);
+                  }});
+
+  list.push_back({"store_meets_fill_and_writeback", seed + 4, [](Bench& b) {
+                    b.power_up(4);
+                    b.memory().read_latency_min = 60;
+                    b.memory().read_latency_max = 80;
+                    b.memory().write_latency_min = 60;
+                    b.memory().write_latency_max = 80;
+                    b.memory().ready_chance = 0.6;
+                    // Fill set 42 with partial dirty lines allocated by stores
+                    const int set = 42;
+                    std::vector<uint64_t> lines;
+                    for (int i = 0; i < 12; i++) lines.push_back(static_cast<uint64_t>(i + 1) * kSets + set);
+                    for (int i = 0; i < kWays; i++) b.send({true, lines[i], 2, 0x6, static_cast<uint16_t>(0x1111 * (i + 1))});
+                    b.finish_lookups(20000);
+                    // Misses that evict partial dirty victims, with partial stores to the victims and the new lines
+                    for (int i = kWays; i < 12; i++) {
+                      b.send({false, lines[i], 0, 0xf, 0});
+                      b.send({true, lines[i], 1, 0x4, 0x0500});
+                      b.send({true, lines[i - kWays], 3, 0x2, 0x00a0});
+                      b.send({false, lines[i - kWays], 2, 0xf, 0});
+                      b.send({true, lines[i], 0, 0x1, 0x000e});
+                      b.send({false, lines[i - kWays], 3, 0xf, 0});
+                      b.send({false, lines[i], 1, 0xf, 0});
+                    }
+                    b.finish_lookups(40000);
+                    for (uint64_t line : lines)
+                      for (int chunk = 0; chunk < 4; chunk++) b.send({false, line, chunk, 0xf, 0});
+                    b.finish_lookups(40000);
+                    b.final_flush();
+                  }});
+
+  list.push_back({"range_ops", seed + 5, [](Bench& b) {
+                    b.power_up(4);
+                    // Dirty lines in four 64 KB units, then one quiet operation of each kind
+                    std::vector<uint64_t> lines;
+                    for (int unit = 0; unit < 4; unit++)
+                      for (int i = 0; i < 3; i++) lines.push_back(static_cast<uint64_t>(unit) * 32 + 64 + i * 7);
+                    auto dirty = [&](uint16_t tag) {
+                      for (uint64_t line : lines)
+                        for (int chunk = 0; chunk < 3; chunk++) {
+                          b.send({false, line, chunk + 8, 0xf, 0});
+                          b.send({true, line, chunk, static_cast<uint8_t>(1 + chunk), static_cast<uint16_t>(tag + chunk)});
+                        }
+                      b.finish_lookups(20000);
+                    };
+                    uint32_t unit0 = kProtBase + 2;
+                    dirty(0x1234);
+                    b.quiet_range(kRopFlush, unit0, unit0 + 1);
+                    long before = b.memory().writes;
+                    b.quiet_range(kRopFlush, unit0, unit0 + 1);
+                    if (b.memory().writes != before) b.fail("flushed lines were left dirty");
+                    b.quiet_range(kRopInvalidate, unit0 + 1, unit0 + 2);
+                    b.quiet_range(kRopFlushInvalidate, unit0 + 2, unit0 + 3);
+                    b.quiet_range(kRopInvalidate, kProtLimit, kProtLimit + 4);
+                    b.quiet_range(kRopFlush, unit0 + 3, unit0 + 3);
+                    // Lines dropped by an invalidate must be read again on their next lookup
+                    long reads = b.memory().reads;
+                    for (uint64_t line : lines)
+                      if (line >= 96 && line < 160) b.send({false, line, 0, 0xf, 0});
+                    b.finish_lookups(20000);
+                    if (b.memory().reads - reads != 6)
+                      b.fail("after invalidates, 6 dropped lines looked up, %ld tag-line reads", b.memory().reads - reads);
+                    dirty(0x5a5a);
+                    b.quiet_range(kRopFlushInvalidate, kProtBase, kProtLimit);
+                    b.final_flush();
+                  }});
+
+  list.push_back({"reset_in_traffic", seed + 6, [](Bench& b) {
+                    Traffic t;
+                    t.pool = set_pool(b.rng(), {9, 73}, 12, 16);
+                    t.store = 0.5;
+                    t.rop = 0.0005;
+                    b.memory().read_latency_min = 20;
+                    b.memory().read_latency_max = 60;
+                    b.power_up(4);
+                    for (int round = 0; round < 3; round++) {
+                      b.random_traffic(t, 3000);
+                      long waited = 0;
+                      while (b.memory().reads_outstanding() < 2 && waited < 2000) {
+                        b.random_traffic(t, 1);
+                        waited++;
+                      }
+                      if (b.memory().reads_outstanding() < 2) b.fail("no tag-line reads outstanding to reset under");
+                      uint64_t line = b.memory().read_log.back();
+                      b.note("reset with %zu tag-line reads outstanding", b.memory().reads_outstanding());
+                      // Reset, then a lookup of a line that was being read, waiting in the first cycle after reset
+                      b.send({false, line, 5, 0xf, 0});
+                      b.send({true, line, 6, 0xf, 0x7777});
+                      b.reset_pulse(3 + round);
+                      b.random_traffic(t, 2000);
+                    }
+                    b.final_flush();
+                  }});
+
+  list.push_back({"throughput", seed + 7, [](Bench& b) {
+                    b.memory().read_latency_min = 4;
+                    b.memory().read_latency_max = 8;
+                    b.memory().ready_chance = 1.0;
+                    b.memory().response_chance = 1.0;
+                    b.power_up(4);
+                    const uint64_t first = 4096;
+                    const int count = 64;
+                    double rates[3];
+                    for (int pass = 0; pass < 3; pass++) {
+                      b.start_rate();
+                      for (int i = 0; i < count; i++)
+                        for (int chunk = 0; chunk < kChunks; chunk++)
+                          b.send({pass == 2, first + i, chunk, 0xf, static_cast<uint16_t>(0x1111 * (i & 15))});
+                      b.finish_lookups(50000);
+                      rates[pass] = b.measured_rate();
+                    }
+                    b.note("sequential chunks, lookups per cycle: %.3f missing, %.3f hitting, %.3f storing", rates[0],
+                           rates[1], rates[2]);
+                    bool pass = rates[1] >= kLookupRateTarget;
+                    std::printf("TARGET lookup rate: %.3f a cycle on sequential hits (target: at least %.3f, 2.85 lines "
+                                "a flit at one flit per two cycles) %s\n",
+                                rates[1], kLookupRateTarget, pass ? "PASS" : "FAIL");
+                    if (!pass) b.fail("sequential hits at %.3f lookups a cycle", rates[1]);
+                    b.final_flush();
+                  }});
+
+  list.push_back({"coalescing", seed + 8, [](Bench& b) {
+                    b.memory().ready_chance = 0.8;
+                    b.power_up(4);
+                    // 1 MB of single-granule stores, each tag line whole before the next
+                    const uint64_t first = 1024;
+                    const int count = 512;
+                    b.start_rate();
+                    long granules = 0;
+                    for (int i = 0; i < count; i++) {
+                      for (int g = 0; g < kGranules; g++)
+                        for (int chunk = 0; chunk < kChunks; chunk++) {
+                          b.send({true, first + i, chunk, static_cast<uint8_t>(1 << g),
+                                  static_cast<uint16_t>(b.rng()())});
+                          granules++;
+                        }
+                    }
+                    b.finish_lookups(400000);
+                    double rate = b.measured_rate();
+                    uint32_t base = b.unit_of(first);
+                    b.quiet_range(kRopFlush, base, base + 16);
+                    long reads = b.memory().reads;
+                    long writes = b.memory().writes;
+                    bool pass = reads == 0 && writes * 128 <= granules;
+                    std::printf("TARGET coalescing: reads=%ld writes=%ld granules=%ld (target: 0 reads, at most 1 write "
+                                "per 128 granules) %s\n",
+                                reads, writes, granules, pass ? "PASS" : "FAIL");
+                    b.note("store stream at %.3f lookups a cycle", rate);
+                    if (!pass) b.fail("coalescing target missed");
+                    b.check_event_counts();
+                  }});
+
+  ecc_scenarios(list, seed);
+  return list;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  const char* only = nullptr;
+  for (int i = 1; i < argc; i++) {
+    if (!std::strncmp(argv[i], "+seed=", 6)) seed = std::strtoull(argv[i] + 6, nullptr, 10);
+    if (!std::strncmp(argv[i], "+only=", 6)) only = argv[i] + 6;
+  }
+  int passed = 0;
+  int failed = 0;
+  for (auto& sc : scenarios(seed)) {
+    if (only && sc.name != only) continue;
+    std::printf("Running %s\n", sc.name.c_str());
+    std::fflush(stdout);
+    Bench bench(sc, sc.seed);
+    sc.body(bench);
+    bool ok = bench.finish();
+    std::printf("%s %s\n", ok ? "PASS" : "FAIL", sc.name.c_str());
+    std::fflush(stdout);
+    (ok ? passed : failed)++;
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
