@@ -151,6 +151,10 @@ class Bench {
 
   // Reset the adapter from power-up, with a lookup waiting in the first cycle after reset when asked
   void power_up(int cycles) {
+    // Start with the reset released so that asserting it is an edge
+    top_->clk = 0;
+    top_->rst_n = 1;
+    top_->eval();
     rst_n_ = false;
     for (int i = 0; i < cycles; i++) step();
     rst_n_ = true;
@@ -173,6 +177,10 @@ class Bench {
       range_.active = false;
       model_.range_end();
     }
+    count_base_[0] = memory_.reads;
+    count_base_[1] = memory_.writes;
+    count_base_[2] = event_reads_;
+    count_base_[3] = event_writes_;
     rst_n_ = true;
   }
 
@@ -315,10 +323,14 @@ class Bench {
     check_event_counts();
   }
 
+  // Count from the last reset, because a reset may cut off the pulse of a request taken just before it
   void check_event_counts() {
-    if (event_reads_ != memory_.reads) fail("tl_read events %ld, tag-line reads %ld", event_reads_, memory_.reads);
-    if (event_writes_ != memory_.writes)
-      fail("tl_write events %ld, tag-line writes %ld", event_writes_, memory_.writes);
+    long reads = memory_.reads - count_base_[0];
+    long writes = memory_.writes - count_base_[1];
+    long read_events = event_reads_ - count_base_[2];
+    long write_events = event_writes_ - count_base_[3];
+    if (read_events != reads) fail("tl_read events %ld, tag-line reads %ld", read_events, reads);
+    if (write_events != writes) fail("tl_write events %ld, tag-line writes %ld", write_events, writes);
   }
 
   // Measure the lookup rate of a queued stream from its first to its last handshake
@@ -369,6 +381,12 @@ class Bench {
   }
 
   Vqd_tagc_tb* top() { return top_.get(); }
+
+  void summary() {
+    note("%ld cycles, %ld results checked, %ld tags settled after invalidates, range operations %ld/%ld/%ld "
+         "(flush/invalidate/both), tag-line reads %ld, writes %ld",
+         cycle_, results_, settled_, ops_[1], ops_[2], ops_[3], memory_.reads, memory_.writes);
+  }
 
  private:
   struct RangeState {
@@ -421,6 +439,10 @@ class Bench {
   long event_reads_ = 0;
   long event_writes_ = 0;
   long range_dones_ = 0;
+  long results_ = 0;
+  long settled_ = 0;
+  long ops_[4] = {};
+  long count_base_[4] = {};
 
   long taken_count_ = 0;
   long first_taken_ = -1;
@@ -585,6 +607,7 @@ class Bench {
       range_.base = rop_base_;
       range_.limit = rop_limit_;
       range_.start = cycle_;
+      ops_[rop_op_ & 3]++;
       config().range_lines(rop_base_, rop_limit_, range_.first, range_.last);
       model_.range_start(rop_op_, range_.first, range_.last);
     }
@@ -660,9 +683,11 @@ class Bench {
                (unsigned long long)look.tline, look.chunk, g, seen, e.candidates[g]);
         } else if (e.settles) {
           model_.settle(look.tline, nibble, seen);
+          settled_++;
         }
       }
     }
+    results_++;
     o.live = false;
     busy_chunks_.erase(key(look.tline, look.chunk));
     free_tickets_.push_back(ticket);
@@ -774,8 +799,7 @@ void random_run(Bench& bench, Traffic traffic, long cycles) {
   bench.power_up(4);
   bench.random_traffic(traffic, cycles);
   bench.final_flush();
-  bench.note("%ld cycles, tag-line reads %ld, writes %ld, read-while-write %ld", bench.cycle(), bench.memory().reads,
-             bench.memory().writes, bench.memory().read_while_write);
+  bench.summary();
 }
 
 // Fill a line whole, then dirty a few of its chunks
@@ -1028,6 +1052,7 @@ std::vector<Scenario> scenarios(uint64_t seed) {
                       b.random_traffic(t, 2000);
                     }
                     b.final_flush();
+                    b.summary();
                   }});
 
   list.push_back({"throughput", seed + 7, [](Bench& b) {
