@@ -114,6 +114,8 @@ class Bench {
     return cfg;
   }
 
+  bool rop_in_reset = false;
+
   TagMemory& memory() { return memory_; }
   TagModel& model() { return model_; }
   std::mt19937_64& rng() { return rng_; }
@@ -317,6 +319,8 @@ class Bench {
       }
     }
     quiet_range(kRopFlush, kProtBase, kProtLimit);
+    if (!injected_ && (corrected_ != 0 || uncorrectable_ != 0))
+      fail("%ld corrected and %ld uncorrectable events with no error injected", corrected_, uncorrectable_);
     long before = memory_.writes;
     quiet_range(kRopFlush, kProtBase, kProtLimit);
     if (memory_.writes != before) fail("a second flush wrote %ld lines; the first left them dirty", memory_.writes - before);
@@ -370,6 +374,7 @@ class Bench {
   void flip(uint64_t tline, int way, int word, int bit) {
     int set = static_cast<int>(tline % kSets);
     int row = 8 * (set / 4) + way;
+    injected_ = true;
     if (bit < 64) data_access(set % 4, row, word, static_cast<long long>(1ULL << bit));
     else data_access(set % 4, row, 8, static_cast<long long>(1ULL << (8 * word + bit - 64)));
   }
@@ -443,6 +448,7 @@ class Bench {
   long settled_ = 0;
   long ops_[4] = {};
   long count_base_[4] = {};
+  bool injected_ = false;
 
   long taken_count_ = 0;
   long first_taken_ = -1;
@@ -556,7 +562,7 @@ class Bench {
     top_->look_ticket = ticket;
 
     // Range operation pulse
-    top_->rop_valid = rop_pulse_ && rst_n_ ? 1 : 0;
+    top_->rop_valid = (rop_pulse_ && rst_n_) || (!rst_n_ && rop_in_reset) ? 1 : 0;
     top_->rop_op = rop_op_;
     top_->rop_base = rop_base_;
     top_->rop_limit = rop_limit_;
@@ -1048,7 +1054,10 @@ std::vector<Scenario> scenarios(uint64_t seed) {
                       // Reset, then a lookup of a line that was being read, waiting in the first cycle after reset
                       b.send({false, line, 5, 0xf, 0});
                       b.send({true, line, 6, 0xf, 0x7777});
+                      // A range operation offered during reset must not be taken
+                      b.rop_in_reset = round == 1;
                       b.reset_pulse(3 + round);
+                      b.rop_in_reset = false;
                       b.random_traffic(t, 2000);
                     }
                     b.final_flush();
