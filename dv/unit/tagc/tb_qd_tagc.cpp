@@ -28,6 +28,7 @@ namespace {
 constexpr int kTickets = 64;
 constexpr long kRangeTimeout = 40000;
 constexpr int kReportLimit = 12;
+constexpr long kOwedCycles = 2000;
 
 // Protected memory at 2 GB, 256 MB long; the carve-out at 1 GB
 constexpr uint32_t kProtBase = 0x8000;
@@ -167,6 +168,8 @@ class Bench {
     rst_n_ = false;
     memory_.reset();
     model_.reset_to_memory();
+    stores_open_.clear();
+    owed_.clear();
     for (int t = 0; t < kTickets; t++) {
       if (outstanding_[t].live) {
         outstanding_[t].live = false;
@@ -448,6 +451,14 @@ class Bench {
   long settled_ = 0;
   long ops_[4] = {};
   long count_base_[4] = {};
+  struct Owed {
+    long deadline;
+    Line tags;
+  };
+  std::map<uint64_t, int> stores_open_;
+  std::map<uint64_t, long> last_store_;
+  std::vector<uint64_t> flushed_;
+  std::map<uint64_t, Owed> owed_;
   bool injected_ = false;
 
   long taken_count_ = 0;
@@ -597,6 +608,7 @@ class Bench {
       observe_port();
       observe_events();
       observe_range();
+      check_owed();
     }
     bool taken = rst_n_ && lanes_[0].valid && top_->look_ready;
     bool rop_sent = rop_pulse_ && rst_n_;
@@ -614,8 +626,12 @@ class Bench {
       range_.limit = rop_limit_;
       range_.start = cycle_;
       ops_[rop_op_ & 3]++;
+      flushed_.clear();
       config().range_lines(rop_base_, rop_limit_, range_.first, range_.last);
       model_.range_start(rop_op_, range_.first, range_.last);
+      if (rop_op_ != kRopInvalidate)
+        for (uint64_t tline : model_.lines())
+          if (tline >= range_.first && tline < range_.last && !stores_open_.count(tline)) flushed_.push_back(tline);
     }
     if (taken) take_lookups();
     cycle_++;
@@ -631,6 +647,10 @@ class Bench {
       o.look = l.look;
       o.cycle = cycle_;
       o.expect = model_.lookup(l.look.tline, l.look.chunk, l.look.store, l.look.gmask, l.look.stag);
+      if (l.look.store) {
+        stores_open_[l.look.tline]++;
+        last_store_[l.look.tline] = cycle_;
+      }
       l.valid = false;
       if (first_taken_ < 0) first_taken_ = cycle_;
       last_taken_ = cycle_;
@@ -693,13 +713,49 @@ class Bench {
         }
       }
     }
+    if (look.store && --stores_open_[look.tline] == 0) stores_open_.erase(look.tline);
     results_++;
     o.live = false;
     busy_chunks_.erase(key(look.tline, look.chunk));
     free_tickets_.push_back(ticket);
   }
 
+  // A line whose stores all had their results before a flush began, and which took no store since, must reach
+  // the memory by the end of the flush. A copy already evicted may still sit in the write-back buffer, so such a
+  // line may instead be written within kOwedCycles with the tags it had at range_done.
+  void owe_flushed_lines() {
+    for (uint64_t tline : flushed_) {
+      auto it = last_store_.find(tline);
+      if (it != last_store_.end() && it->second >= range_.start) continue;
+      Line expected;
+      bool exact = true;
+      bool same = true;
+      for (int n = 0; n < kNibbles; n++) {
+        Granule& granule = model_.granule(tline, n);
+        exact &= granule.known && !granule.damaged;
+        expected[n] = granule.value;
+        same &= memory_.nibble(tline, n) == granule.value;
+      }
+      if (exact && !same) owed_[tline] = {cycle_ + kOwedCycles, expected};
+    }
+    flushed_.clear();
+  }
+
+  void check_owed() {
+    for (auto it = owed_.begin(); it != owed_.end();) {
+      if (cycle_ > it->second.deadline) {
+        fail("line %llu was dirty before a flush in traffic and is still not written %ld cycles after range_done",
+             (unsigned long long)it->first, kOwedCycles);
+        it = owed_.erase(it);
+      } else {
+        ++it;
+      }
+    }
+  }
+
   void check_write(uint64_t tline, const Line& value) {
+    auto owed = owed_.find(tline);
+    if (owed != owed_.end() && owed->second.tags == value) owed_.erase(owed);
     for (int n = 0; n < kNibbles; n++) {
       Granule& granule = model_.granule(tline, n);
       if (granule.damaged) {
@@ -762,6 +818,7 @@ class Bench {
         range_.done = cycle_;
         if (range_.quiet && memory_.writes_outstanding() != 0)
           fail("range_done with %zu tag-line writes still waiting for a response", memory_.writes_outstanding());
+        if (!range_.quiet) owe_flushed_lines();
       }
     }
     if (!range_.active) {
