@@ -1,9 +1,18 @@
 rtl/pkg/qd_pkg.sv
 rtl/pkg/qd_tag_pkg.sv
 rtl/prim/qd_secded_pkg.sv
-rtl/prim/qd_secded_enc.sv
-rtl/prim/qd_secded_dec.sv
+rtl/tag/qd_tagc_pkg.sv
 rtl/models/fakeregfile_128x64.sv
 rtl/models/fakeregfile_64x64.sv
+rtl/prim/qd_secded_enc.sv
+rtl/prim/qd_secded_dec.sv
+rtl/prim/qd_fifo.sv
+rtl/prim/qd_fifo_2w.sv
 rtl/prim/qd_ram_1r1w.sv
+rtl/tag/qd_tagc_bank.sv
+rtl/tag/qd_tagc_mshr.sv
+rtl/tag/qd_tagc_wb.sv
+rtl/tag/qd_tagc_wait.sv
+rtl/tag/qd_tagc_walk.sv
+rtl/tag/qd_tagc.sv
 dv/unit/tagc/qd_tagc_tb.sv

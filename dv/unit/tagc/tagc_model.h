@@ -288,7 +288,7 @@ class TagModel {
       if (invalidate_open_ && in_range(tline)) {
         // The invalidate may drop this store or keep it
         uint16_t before = granule.known ? static_cast<uint16_t>(1u << granule.value) : granule.candidates;
-        granule.candidates = before | static_cast<uint16_t>(1u << tag) |
+        granule.candidates = before | granule.history | static_cast<uint16_t>(1u << tag) |
                              static_cast<uint16_t>(1u << memory_.nibble(tline, chunk * kGranules + g));
         granule.known = false;
       } else {
@@ -319,7 +319,9 @@ class TagModel {
       for (int n = 0; n < kNibbles; n++) {
         Granule& granule = entry.second[n];
         uint8_t stored = memory_.nibble(entry.first, n);
-        if (granule.known && granule.value == stored) continue;
+        // An evicted copy still on its way to the memory may hold any older stored tag
+        uint16_t only = static_cast<uint16_t>(1u << granule.value);
+        if (granule.known && granule.value == stored && (granule.history | only) == only) continue;
         uint16_t before = granule.known ? static_cast<uint16_t>(1u << granule.value) : granule.candidates;
         granule.candidates = before | granule.history | static_cast<uint16_t>(1u << stored);
         granule.known = false;

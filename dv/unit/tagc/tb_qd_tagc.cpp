@@ -30,6 +30,9 @@ constexpr long kRangeTimeout = 40000;
 constexpr int kReportLimit = 12;
 constexpr long kOwedCycles = 2000;
 
+// A tag line to trace (+trace=N), or none
+int64_t trace_line = -1;
+
 // Protected memory at 2 GB, 256 MB long; the carve-out at 1 GB
 constexpr uint32_t kProtBase = 0x8000;
 constexpr uint32_t kProtLimit = 0x9000;
@@ -626,9 +629,12 @@ class Bench {
       range_.limit = rop_limit_;
       range_.start = cycle_;
       ops_[rop_op_ & 3]++;
+      if (trace_line >= 0)
+        std::printf("    trace cycle %ld: range operation %d [0x%x, 0x%x)\n", cycle_, rop_op_, rop_base_, rop_limit_);
       flushed_.clear();
       config().range_lines(rop_base_, rop_limit_, range_.first, range_.last);
       model_.range_start(rop_op_, range_.first, range_.last);
+      if (rop_op_ == kRopInvalidate) widen_outstanding();
       if (rop_op_ != kRopInvalidate)
         for (uint64_t tline : model_.lines())
           if (tline >= range_.first && tline < range_.last && !stores_open_.count(tline)) flushed_.push_back(tline);
@@ -647,6 +653,9 @@ class Bench {
       o.look = l.look;
       o.cycle = cycle_;
       o.expect = model_.lookup(l.look.tline, l.look.chunk, l.look.store, l.look.gmask, l.look.stag);
+      if (static_cast<int64_t>(l.look.tline) == trace_line)
+        std::printf("    trace cycle %ld: %s chunk %d gmask %x stag %04x ticket %d\n", cycle_,
+                    l.look.store ? "store" : "check", l.look.chunk, l.look.gmask, l.look.stag, l.ticket);
       if (l.look.store) {
         stores_open_[l.look.tline]++;
         last_store_[l.look.tline] = cycle_;
@@ -713,6 +722,9 @@ class Bench {
         }
       }
     }
+    if (static_cast<int64_t>(look.tline) == trace_line)
+      std::printf("    trace cycle %ld: result ticket %d chunk %d atag %04x uncorr %x\n", cycle_, ticket, look.chunk, atag,
+                  uncorr);
     if (look.store && --stores_open_[look.tline] == 0) stores_open_.erase(look.tline);
     results_++;
     o.live = false;
@@ -753,7 +765,30 @@ class Bench {
     }
   }
 
+  // A check still in flight when an invalidate starts races the walk, so it may see the tag it was ordered after or
+  // what the invalidate leaves
+  void widen_outstanding() {
+    for (auto& o : outstanding_) {
+      if (!o.live || o.look.store || o.look.tline < range_.first || o.look.tline >= range_.last) continue;
+      for (int g = 0; g < kGranules; g++) {
+        int nibble = o.look.chunk * kGranules + g;
+        Granule& granule = model_.granule(o.look.tline, nibble);
+        uint16_t before = o.expect.known[g] ? static_cast<uint16_t>(1u << o.expect.value[g]) : o.expect.candidates[g];
+        uint16_t after = granule.known ? static_cast<uint16_t>(1u << granule.value) : granule.candidates;
+        o.expect.candidates[g] = before | after | static_cast<uint16_t>(1u << memory_.nibble(o.look.tline, nibble));
+        o.expect.known[g] = false;
+      }
+      o.expect.settles = false;
+    }
+  }
+
   void check_write(uint64_t tline, const Line& value) {
+    if (static_cast<int64_t>(tline) == trace_line) {
+      std::printf("    trace cycle %ld: write, chunks", cycle_);
+      for (int chunk = 0; chunk < kChunks; chunk++)
+        std::printf(" %x%x%x%x", value[4 * chunk + 3], value[4 * chunk + 2], value[4 * chunk + 1], value[4 * chunk]);
+      std::printf("\n");
+    }
     auto owed = owed_.find(tline);
     if (owed != owed_.end() && owed->second.tags == value) owed_.erase(owed);
     for (int n = 0; n < kNibbles; n++) {
@@ -771,7 +806,11 @@ class Bench {
   void observe_port() {
     if (!top_->tl_rdata_ready) fail("tl_rdata_ready low out of reset");
     if (!top_->tl_wrsp_ready) fail("tl_wrsp_ready low out of reset");
-    if (top_->tl_rdata_valid && top_->tl_rdata_ready) memory_.read_taken();
+    if (top_->tl_rdata_valid && top_->tl_rdata_ready) {
+      if (static_cast<int64_t>(memory_.offered_read_line()) == trace_line)
+        std::printf("    trace cycle %ld: read data returned\n", cycle_);
+      memory_.read_taken();
+    }
     if (top_->tl_wrsp_valid && top_->tl_wrsp_ready) memory_.write_response_taken();
 
     bool valid = top_->tl_req_valid;
@@ -788,6 +827,8 @@ class Bench {
              (unsigned long long)address);
     }
     if (valid && top_->tl_req_ready) {
+      if (!write && address == config().line_address(static_cast<uint64_t>(trace_line)))
+        std::printf("    trace cycle %ld: read\n", cycle_);
       memory_.request(cycle_, write, address, data);
       tl_held_ = false;
     } else if (valid) {
@@ -812,6 +853,7 @@ class Bench {
     bool done = top_->evt_range_done;
     if (done) {
       range_dones_++;
+      if (trace_line >= 0) std::printf("    trace cycle %ld: range_done\n", cycle_);
       if (!range_.active || range_.done >= 0) {
         fail("range_done with no range operation running");
       } else {
@@ -1192,6 +1234,7 @@ int main(int argc, char** argv) {
   for (int i = 1; i < argc; i++) {
     if (!std::strncmp(argv[i], "+seed=", 6)) seed = std::strtoull(argv[i] + 6, nullptr, 10);
     if (!std::strncmp(argv[i], "+only=", 6)) only = argv[i] + 6;
+    if (!std::strncmp(argv[i], "+trace=", 7)) trace_line = std::strtoll(argv[i] + 7, nullptr, 10);
   }
   int passed = 0;
   int failed = 0;
