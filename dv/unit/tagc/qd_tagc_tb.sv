@@ -105,8 +105,8 @@ module qd_tagc_tb
       .tl_wrsp_ready    (tl_wrsp_ready)
   );
 
-  // Data array words, reached through the macro models. A data row of bank b sits in macro row r / 128 at
-  // address r mod 128; columns 0 to 7 hold data words 0 to 7 and column 8 their check bits.
+  // Reach the data array words through the macro models. Data row r of a bank sits in macro row r / 128 at
+  // address r mod 128. Columns 0 to 7 hold data words 0 to 7, and column 8 holds their check bits.
   `define QD_TC_DATA(bank, row, col) \
   u_tagc.g_bank[bank].u_bank.u_data.g_macro.g_row[row].g_col[col].g_128x64.u_macro.mem_q
 

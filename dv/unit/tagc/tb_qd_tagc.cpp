@@ -30,15 +30,16 @@ constexpr long kRangeTimeout = 40000;
 constexpr int kReportLimit = 12;
 constexpr long kOwedCycles = 2000;
 
-// A tag line to trace (+trace=N), or none
+// Seed of the run (+seed=N) and a tag line to trace (+trace=N)
+uint64_t run_seed = 1;
 int64_t trace_line = -1;
 
-// Protected memory at 2 GB, 256 MB long; the carve-out at 1 GB
+// Protected memory of 256 MB at 2 GB, and the carve-out at 1 GB
 constexpr uint32_t kProtBase = 0x8000;
 constexpr uint32_t kProtLimit = 0x9000;
 constexpr uint32_t kCarveBase = 0x4000;
 
-// Throughput needed with every read checked: 2.85 lines a flit at one flit per two cycles
+// Lookups a cycle needed when every read is checked, 2.85 lines a flit at one flit per two cycles
 constexpr double kLookupRateTarget = 2.85 / 2;
 
 struct Lookup {
@@ -95,7 +96,6 @@ class Bench {
  public:
   Bench(const Scenario& sc, uint64_t seed)
       : name_(sc.name),
-        seed_(seed),
         rng_(seed),
         memory_(config(), seed * 0x9e3779b97f4a7c15ULL, seed ^ 0x6d656d6fULL),
         model_(memory_),
@@ -132,7 +132,7 @@ class Bench {
     if (errors_ < kReportLimit) {
       va_list args;
       va_start(args, fmt);
-      std::printf("  FAIL %s seed %llu cycle %ld: ", name_.c_str(), static_cast<unsigned long long>(seed_), cycle_);
+      std::printf("  FAIL %s (+seed=%llu) cycle %ld: ", name_.c_str(), static_cast<unsigned long long>(run_seed), cycle_);
       std::vprintf(fmt, args);
       std::printf("\n");
       std::fflush(stdout);
@@ -155,7 +155,7 @@ class Bench {
   int draw(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
   uint64_t unit_of(uint64_t tline) const { return kProtBase + (tline >> (kRangeLsb - kTagLineSpanLog2)); }
 
-  // Reset the adapter from power-up, with a lookup waiting in the first cycle after reset when asked
+  // Reset the cache from power-up
   void power_up(int cycles) {
     // Start with the reset released so that asserting it is an edge
     top_->clk = 0;
@@ -166,7 +166,7 @@ class Bench {
     rst_n_ = true;
   }
 
-  // Reset in mid-traffic: everything outstanding is cancelled
+  // Reset in mid-traffic, which cancels everything outstanding
   void reset_pulse(int cycles) {
     rst_n_ = false;
     memory_.reset();
@@ -239,7 +239,7 @@ class Bench {
     for (long i = 0; i < cycles; i++) step();
   }
 
-  // Random traffic for a number of cycles
+  // Run random traffic for a number of cycles
   void random_traffic(const Traffic& traffic, long cycles) {
     for (uint64_t tline : traffic.pool) named_.insert(tline);
     traffic_ = &traffic;
@@ -250,7 +250,7 @@ class Bench {
     traffic_ = nullptr;
   }
 
-  // Start a range operation; it is sent in the next cycle
+  // Send a range operation in the next cycle
   void start_range(int op, uint32_t base, uint32_t limit, bool quiet) {
     rop_pulse_ = true;
     rop_op_ = op;
@@ -413,7 +413,6 @@ class Bench {
   };
 
   std::string name_;
-  uint64_t seed_;
   std::mt19937_64 rng_;
   TagMemory memory_;
   TagModel model_;
@@ -479,7 +478,7 @@ class Bench {
     }
   }
 
-  // Random range operation over part of the pool, or all of protected memory
+  // Start a range operation over part of the pool, or over all of protected memory
   void random_range(const Traffic& traffic) {
     int op = traffic.invalidates ? draw(1, 3) : (chance(0.5) ? kRopFlush : kRopFlushInvalidate);
     uint32_t base = kProtBase;
@@ -509,7 +508,7 @@ class Bench {
     return look;
   }
 
-  // Place lookups on free lanes; a waiting lane keeps its lookup
+  // Place lookups on free lanes, keeping a waiting lane as it is
   void fill_lanes() {
     if (free_tickets_.size() < 2) return;
     auto place = [&](int lane, const Lookup& look) {
@@ -936,6 +935,7 @@ void ecc_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                     check_chunks(b, line, {30});
                     if (b.corrected() == before) b.fail("single check-bit error not counted as corrected");
                     if (b.uncorrectable() != 0) b.fail("%ld uncorrectable events for single errors", b.uncorrectable());
+                    b.note("way %d, %ld corrected events", way, b.corrected());
                     b.final_flush();
                   }});
 
@@ -954,7 +954,7 @@ void ecc_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                     b.model().damage(line, 16, 16);
                     check_chunks(b, line, {5, 6, 12, 5});
                     if (b.uncorrectable() == 0) b.fail("double error not counted");
-                    // A store to a damaged granule stores nothing; one to another word goes ahead
+                    // Store to a damaged granule, which stores nothing, and to another word
                     b.send({true, line, 4, 0x3, 0x00ff});
                     b.send({true, line, 13, 0xf, 0x2468});
                     b.finish_lookups(20000);
@@ -969,6 +969,7 @@ void ecc_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                     // An invalidate ends the damage
                     b.quiet_range(kRopInvalidate, unit, unit + 1);
                     check_chunks(b, line, {4, 5, 6, 7, 12, 13});
+                    b.note("way %d, %ld uncorrectable events", way, b.uncorrectable());
                     b.final_flush();
                   }});
 
@@ -1000,6 +1001,7 @@ void ecc_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                     long reads = b.memory().reads;
                     check_chunks(b, line, {6, 2, 5});
                     if (b.memory().reads == reads) b.fail("the damaged line was not read again after its eviction");
+                    b.note("way %d, %ld uncorrectable events", way, b.uncorrectable());
                     b.final_flush();
                   }});
 }
@@ -1020,6 +1022,34 @@ std::vector<Scenario> scenarios(uint64_t seed) {
                     b.send({true, c, 7, 0x1, 0x0003});
                     b.send({false, c, 7, 0x1, 0});
                     b.finish_lookups(5000);
+                    b.final_flush();
+                  }});
+
+  list.push_back({"same_line_meets", seed + 12, [](Bench& b) {
+                    b.power_up(4);
+                    b.memory().read_latency_min = 30;
+                    b.memory().read_latency_max = 40;
+                    // A check that must fetch its line, with stores to the other chunks of the line right behind it
+                    for (int i = 0; i < 6; i++) {
+                      uint64_t line = static_cast<uint64_t>(20 + i) * kSets + 11 + i;
+                      b.send({false, line, 3, 0xf, 0});
+                      b.send({true, line, 4, static_cast<uint8_t>(1 + i), static_cast<uint16_t>(0x1357 * (i + 1))});
+                      b.send({true, line, 2, 0xf, static_cast<uint16_t>(0x2468 * (i + 1))});
+                      b.send({false, line, 5, 0xf, 0});
+                      b.send({true, line, 3, 0x9, 0x7007});
+                      b.send({false, line, 4, 0xf, 0});
+                      b.send({false, line, 2, 0xf, 0});
+                      b.send({false, line, 3, 0xf, 0});
+                    }
+                    b.finish_lookups(20000);
+                    // Stores to every chunk of one row, two a cycle, then every chunk checked
+                    const uint64_t row_line = 33 * kSets + 7;
+                    for (int pass = 0; pass < 3; pass++)
+                      for (int chunk = 0; chunk < kChunks; chunk++)
+                        b.send({true, row_line, chunk, static_cast<uint8_t>(pass == 1 ? 0x5 : 0xf),
+                                static_cast<uint16_t>(b.rng()())});
+                    for (int chunk = 0; chunk < kChunks; chunk++) b.send({false, row_line, chunk, 0xf, 0});
+                    b.finish_lookups(20000);
                     b.final_flush();
                   }});
 
@@ -1236,6 +1266,7 @@ int main(int argc, char** argv) {
     if (!std::strncmp(argv[i], "+only=", 6)) only = argv[i] + 6;
     if (!std::strncmp(argv[i], "+trace=", 7)) trace_line = std::strtoll(argv[i] + 7, nullptr, 10);
   }
+  run_seed = seed;
   int passed = 0;
   int failed = 0;
   for (auto& sc : scenarios(seed)) {
