@@ -32,7 +32,8 @@ Units
    * - ``qd_crd``
      - Credit pools, coalesced returns, credit initialization
    * - ``qd_lsm``
-     - PHY framing, sideband, parameter exchange, resynchronization, retrain, link reset
+     - PHY framing, sideband, parameter exchange, resynchronization with the ack hold, retrain, lane degrade,
+       low-power entry, drain and wake (``qd_lsm_lp``), link reset
    * - ``qd_flt``
      - APB4 registers, error counters, interrupt
 

@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before the design work by reviewers who had no part in it. They worked concrete cases through
 it and reported only faults they could show. A second reading of the plan and the requirements added the cases
-numbered R1 to R5. The table gives each failing case, its severity, the fix, and the test or run that covers it.
+numbered R1 to R5, and a Murphi model of a retrain that only one die sees added R6. The table gives each failing case, its severity, the fix, and the test or run that covers it.
 A row whose covering test does not exist yet says so.
 
 .. list-table::
@@ -39,7 +39,7 @@ A row whose covering test does not exist yet says so.
      - A low-power request while the peer streams never drains, and a request waits at a closed port without limit.
      - High
      - LP_REQ before any port closes, LP_NAK from a busy peer, drain timer and wake on a waiting request.
-     - Not built yet: low power is not in this release
+     - ``lp_peer_streams``, ``lp_port_at_drain_end``, ``lp_drain_faults`` and ``lp_entry_exit`` in ``dv/top``
    * - 5
      - A held sync-checked write lets a later write to another line reach the memory controller first, against the
        stated per-class order.
@@ -123,3 +123,13 @@ A row whose covering test does not exist yet says so.
      - ``rst_n`` also cancels every outstanding transaction of the agents attached to that adapter. The harness
        agents do the same.
      - Interface specification (Reset of one die); ``reset_host`` and ``reset_home`` in ``dv/top``
+   * - R6
+     - One die retrains alone and the other stays active. Its SEQ_SYNC waits on a slow sideband while the active
+       die sends and frees more than 192 flits, so the SEQ_SYNC number falls back inside the active die's window and
+       frees flits that were never accepted.
+     - High
+     - From the start of each round until it takes the peer's SEQ_SYNC, a die caps its sent ack at 128 past its
+       value when the round began. The sideband latency is limited to 700 cycles so that the round ends within the
+       resynchronization timeout.
+     - ``one_sided`` configuration of the Murphi model (``make model``); ``late_seq_sync`` in ``dv/top``;
+       ``ack_hold_cap`` in ``dv/unit/rply``

@@ -139,7 +139,8 @@ payload[23:0]}``.
      - bits 7:0 the sender's next expected receive sequence number
    * - DRAINED
      - 3
-     - none
+     - none in resynchronization; during a low-power drain, bits 7:0 the sender's next expected receive sequence
+       number
    * - CRD_INIT
      - 4
      - bits 3:0 pool, bits 12:4 count of free receive entries
@@ -148,7 +149,7 @@ payload[23:0]}``.
      - none
    * - LP_REQ, LP_ACK, LP_NAK
      - 6, 7, 8
-     - none (low power is not built in this release)
+     - none
    * - ERROR
      - 9
      - bits 3:0 fatal cause (``qd_fatal_e``)
@@ -580,6 +581,26 @@ which the message is valid at its port. Both are measured with an idle link at x
    * - Last received half to port
      - at most 8 cycles
 
+Low power
+---------
+
+Software asks for low power through ``LP_CTRL`` bit 0, or the adapter asks by itself after ``LP_IDLE`` quiet cycles.
+The adapter then sends LP_REQ. A peer whose request ports saw a request within the last 64 cycles answers LP_NAK,
+and the outcome is refused. Otherwise the peer answers LP_ACK and both dies drain.
+
+During the drain the request ports are closed: ``rq_req_ready`` (host), ``mc_snp_ready`` (home) and the readies of
+the AXI4 subordinate's request channels and of the stream input are held low. Every other channel keeps running, so
+every outstanding request is answered, every snoop is completed and every credit returns. When both dies have
+nothing left to send, acknowledge, return, consume or answer, they stop transmitting at a flit boundary, and
+``phy_tx_valid`` stays low until the exit. The PHY link stays up.
+
+The drain is abandoned and the ports reopen when the drain timer (``LP_DRAIN``) expires, when a valid request waits
+at a closed port, or when a retrain or a link reset comes first. In low power, a valid request at any request port, a
+write of ``LP_CTRL`` bit 1 on either die, or the peer's abandon message wakes the adapter, which asks the PHY for a
+retrain. The link then comes back through resynchronization, and the request waiting at the port is taken once the
+port reopens. No transfer is lost, and the waiting request is taken exactly once. Each outcome is recorded in
+``LP_STATUS`` and sets ``IRQ_STATUS`` bit 5.
+
 Registers
 ---------
 
@@ -623,6 +644,23 @@ read-write registers. Counters saturate at all ones and clear when written with 
      - ``ARB_WEIGHT_COH``
      - RW
      - 3:0 REQ, 7:4 SNP, 11:8 RSP, 15:12 DAT; reset 2, 1, 2, 4
+   * - 0x020
+     - ``LP_CTRL``
+     - WO
+     - 0 request low power, 1 wake (write one, self-clearing)
+   * - 0x024
+     - ``LP_IDLE``
+     - RW
+     - 15:0 quiet cycles after which the adapter asks for low power by itself, 0 for never; reset 0
+   * - 0x028
+     - ``LP_DRAIN``
+     - RW
+     - 15:0 drain timer in cycles; reset 4096
+   * - 0x02C
+     - ``LP_STATUS``
+     - RO
+     - 2:0 outcome of the last attempt (``qd_lp_result_e``: 0 none, 1 entered, 2 refused, 3 drain timer, 4 request at
+       a closed port, 5 abandoned by the peer, a retrain or a link reset, 6 woken), 8 draining, 9 in low power
    * - 0x040
      - ``CNT_CRC_ERR_H0``
      - RC
@@ -666,7 +704,8 @@ read-write registers. Counters saturate at all ones and clear when written with 
    * - 0x080
      - ``IRQ_STATUS``
      - W1C
-     - 0 fatal link error, 1 link reset done, 2 retrain, 3 corrected replay-buffer error, 4 link up
+     - 0 fatal link error, 1 link reset done, 2 retrain, 3 corrected replay-buffer error, 4 link up, 5 new
+       low-power outcome in ``LP_STATUS``
    * - 0x084
      - ``IRQ_ENABLE``
      - RW

@@ -33,15 +33,19 @@ The state is visible in ``LINK_STATUS`` bits 3:0.
    * - 3
      - Active
      - Sends new payload flits and takes new port traffic
-     - Retrain on a link fall, resynchronization when the peer starts a newer round
+     - Retrain on a link fall, resynchronization when the peer starts a newer round, low-power drain
    * - 4
      - Retrain
      - Waits for ``phy_link_up`` on a known flit boundary
      - Resynchronization
-   * - 5, 6
-     - Low-power drain, low power
-     - Not built in this release
-     - None
+   * - 5
+     - Low-power drain
+     - Closes the request ports and runs as in the active state until both dies are quiet
+     - Low power, active when the drain is abandoned, retrain on a link fall
+   * - 6
+     - Low power
+     - Transmits nothing, asks for a retrain on a wake
+     - Retrain on the link fall that the wake causes
    * - 7
      - Link reset
      - Pulses the link reset, flushes, sends ERROR when this die found the error
@@ -142,6 +146,50 @@ active state starts it at zero. ``RETRAIN_LIMIT`` failures in a row are fatal, s
 the reset value of 4 the fourth timeout resets the link. A value of 0 or 1 makes the first timeout fatal. The count
 clears when the link becomes active.
 
+Low power
+---------
+
+A die asks for low power when software writes ``LP_CTRL`` bit 0, or when ``LP_IDLE`` is not zero and the die has
+been quiet with no request at its ports for that many cycles. It sends LP_REQ in the active state. The peer answers
+LP_NAK when a request was valid at one of its request ports within the last 64 cycles, and LP_ACK otherwise. A die
+that answers LP_ACK, or that takes LP_ACK for its own request, enters the drain. A die that receives LP_REQ while its
+own is on the way answers it by the same rule, so two requests that cross both end in a drain. A die that takes
+LP_ACK while a request waits at its port abandons at once.
+
+A die is quiet when its replay buffer is empty, no credit return is owed, no transmit queue holds a message, every
+receive pool is free, no output port holds a message and no request or snoop of its own waits for an answer
+(``cp_lsm_idle``). Whenever a draining die has been quiet for a cycle with a receive sequence number it has not yet
+reported, it sends DRAINED with that number (its next expected sequence number). It enters low power when it is
+still quiet, its last DRAINED carries its current next expected number, and the peer's last DRAINED carries this
+die's next transmit sequence number. The peer's DRAINED then shows that the peer was quiet after it had accepted
+every flit of this die, so neither die can be given new work again, and the die's own DRAINED shows the same to the
+peer. The transmitter stops at the next flit boundary.
+
+.. list-table:: Leaving the drain
+   :header-rows: 1
+
+   * - Event
+     - Action
+     - ``LP_STATUS`` outcome
+   * - Drain timer (``LP_DRAIN``) expires
+     - Send LP_NAK, back to active
+     - 3
+   * - A request is valid at a closed port
+     - Send LP_NAK, back to active
+     - 4
+   * - LP_NAK from the peer
+     - Back to active
+     - 5
+   * - Retrain, newer peer round or link reset
+     - As in the active state
+     - 5
+
+In low power, a valid request at a request port, ``LP_CTRL`` bit 1 or LP_NAK from the peer asks the PHY for a
+retrain, and the outcome becomes 6. The peer sees the link fall and leaves low power too. Both dies then run a round
+of resynchronization, which reopens the link with a new epoch. Every LP message carries the current epoch, and
+messages of another epoch are dropped. A DRAINED of the current epoch that arrives outside a drain is dropped as
+well.
+
 Link reset
 ----------
 
@@ -201,7 +249,9 @@ Outputs to other units
    * - ``lsm_rx_valid_r1``, ``lsm_rx_half1_r1``, ``lsm_rx_data_r1``
      - Framed receive half, registered
    * - ``lsm_rp_active``, ``lsm_cp_active``
-     - High in the active state
+     - High in the active state and in the low-power drain
+   * - ``lsm_top_closed``
+     - High in the low-power drain and in low power; the top level gates the request ports with it
    * - ``lsm_rp_sync_valid``, ``lsm_rp_sync_seq``
      - One pulse a round with the peer's next expected sequence number
    * - ``lsm_rp_ack_hold``
@@ -243,6 +293,8 @@ cause of the last link reset. The events are one-cycle pulses.
      - Link reset is entered for a peer reset
    * - ``link_up``
      - The active state is entered
+   * - ``lp``
+     - A low-power attempt has a new outcome
 
 Credit pools
 ------------

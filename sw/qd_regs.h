@@ -10,6 +10,10 @@
 #define QD_REG_RETRAIN_LIMIT     0x010u
 #define QD_REG_ARB_WEIGHT_PROTO  0x014u
 #define QD_REG_ARB_WEIGHT_COH    0x018u
+#define QD_REG_LP_CTRL           0x020u
+#define QD_REG_LP_IDLE           0x024u
+#define QD_REG_LP_DRAIN          0x028u
+#define QD_REG_LP_STATUS         0x02Cu
 #define QD_REG_CNT_CRC_ERR_H0    0x040u
 #define QD_REG_CNT_CRC_ERR_H1    0x044u
 #define QD_REG_CNT_NAK_SENT      0x048u
@@ -32,6 +36,22 @@
 /* LINK_CTRL */
 #define QD_LINK_CTRL_RETRAIN     (1u << 0)
 #define QD_LINK_CTRL_LINK_RESET  (1u << 1)
+
+/* LP_CTRL */
+#define QD_LP_CTRL_REQUEST       (1u << 0)
+#define QD_LP_CTRL_WAKE          (1u << 1)
+
+/* LP_STATUS */
+#define QD_LP_STATUS_RESULT_MASK  0x7u
+#define QD_LP_STATUS_DRAINING     (1u << 8)
+#define QD_LP_STATUS_LOW_POWER    (1u << 9)
+#define QD_LP_NONE      0u
+#define QD_LP_ENTERED   1u
+#define QD_LP_REFUSED   2u
+#define QD_LP_TIMEOUT   3u
+#define QD_LP_PORT      4u
+#define QD_LP_PEER      5u
+#define QD_LP_WOKEN     6u
 
 /* LINK_STATUS */
 #define QD_LINK_STATUS_STATE_MASK   0xFu
@@ -65,5 +85,6 @@
 #define QD_IRQ_RETRAIN     (1u << 2)
 #define QD_IRQ_RB_CORR     (1u << 3)
 #define QD_IRQ_LINK_UP     (1u << 4)
+#define QD_IRQ_LP          (1u << 5)
 
 #endif

@@ -72,8 +72,10 @@ module qd_lsm_chk
 
   assign push = st_sb_tx_valid && sb_st_tx_ready;
   assign push_crd = qd_sb_crd_t'(st_sb_tx_msg.payload);
+  // A DRAINED in the low-power drain reports the drain and is not part of a round
   assign push_round = push &&
-      st_sb_tx_msg.mtype inside {SB_SEQ_SYNC, SB_DRAINED, SB_CRD_INIT, SB_CRD_DONE};
+      st_sb_tx_msg.mtype inside {SB_SEQ_SYNC, SB_DRAINED, SB_CRD_INIT, SB_CRD_DONE} &&
+      !(st_sb_tx_msg.mtype == SB_DRAINED && state_q == LS_LP_DRAIN);
 
   // A round begins in the first cycle of a new epoch or of resynchronization
   assign round_new = state_q == LS_LRESET || epoch_q != epoch_last_q ||
@@ -310,6 +312,24 @@ module qd_lsm_chk
   else begin
     failures++;
     $error("active with the ack held");
+  end
+
+  // Low power is entered only through the drain, and the drain only from the active state
+  a_lp_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state_q != LS_LP || $past(state_q) == LS_LP || $past(state_q) == LS_LP_DRAIN) &&
+    (state_q != LS_LP_DRAIN || $past(state_q) == LS_LP_DRAIN || $past(state_q) == LS_ACTIVE))
+  else begin
+    failures++;
+    $error("low-power state entered out of order");
+  end
+
+  a_lp_req :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push && st_sb_tx_msg.mtype == SB_LP_REQ |-> state_q == LS_ACTIVE)
+  else begin
+    failures++;
+    $error("LP_REQ sent outside the active state");
   end
 
   a_sb_setup :

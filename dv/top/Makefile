@@ -17,7 +17,8 @@ TESTS ?= link_up:1 link_up_skew_host:2 link_up_skew_home:3 directed_coherent:1 \
   errors_long:33 counters:61 full_buffer_ack:62 full_buffer_timer:63 seq_wrap:64 retrain_credits:65 retrain_nested:66 \
   fatal_encoding:67 fatal_credit:68 fatal_retrain:69 fatal_retrain_oneway:70 fatal_peer:71 r1_straddle:72 \
   r2_snoop_unknown:73 r4_skew_host:74 r4_skew_home:75 late_seq_sync:76 degrade_retrain_credits:77 \
-  degrade_retrain_in_resync:78 rb_corrected:79 rb_uncorrectable:80
+  degrade_retrain_in_resync:78 rb_corrected:79 rb_uncorrectable:80 lp_entry_exit:81 lp_both:82 lp_peer_streams:83 \
+  lp_port_at_drain_end:84 lp_drain_faults:85 lp_reset:86
 TARGETS ?= targets_latency:1 targets_throughput:1 targets_goodput:1
 # The simulator's build of the harness runs many times slower, so it runs a short list; Verilator runs them all
 SIM_TESTS ?= link_up:1 directed_coherent:1 latency:1 first_cycle:1

@@ -5,7 +5,7 @@
 #include "Vqd_top.h"
 #include "Vqd_top__Dpi.h"
 #include "svdpi.h"
-#include "qd_tests_phy.h"
+#include "qd_tests_lp.h"
 #include "verilated.h"
 #if VM_TRACE
 #include "verilated_fst_c.h"
@@ -368,6 +368,18 @@ int main(int argc, char** argv) {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_rb_error(b, o, false); });
   } else if (a.test == "rb_uncorrectable") {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_rb_error(b, o, true); });
+  } else if (a.test == "lp_entry_exit") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_lp_entry_exit(b, o); });
+  } else if (a.test == "lp_both") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_lp_both(b, o); });
+  } else if (a.test == "lp_peer_streams") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_lp_peer_streams(b, o); });
+  } else if (a.test == "lp_port_at_drain_end") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_lp_port_at_drain_end(b, o); });
+  } else if (a.test == "lp_drain_faults") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_lp_drain_faults(b, o); });
+  } else if (a.test == "lp_reset") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_lp_reset(b, o); });
   } else if (a.test == "errors_long") {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_errors_long(b, o); });
   } else {

@@ -209,7 +209,7 @@ inline void reseal(uint32_t* data) { data[31] = half_crc(data); }
 inline void irq_setup(Bench& b, uint32_t enable) {
   for (int d = 0; d < 2; ++d) {
     reg_write(b, d, QD_REG_IRQ_ENABLE, enable);
-    reg_write(b, d, QD_REG_IRQ_STATUS, 0x1f);
+    reg_write(b, d, QD_REG_IRQ_STATUS, 0x3f);
   }
 }
 
@@ -229,7 +229,7 @@ inline void expect_irq(Bench& b, int die, bool level, const char* when) {
 
 // Clear IRQ_STATUS through write-one and check irq falls
 inline void irq_clear(Bench& b, int die) {
-  reg_write(b, die, QD_REG_IRQ_STATUS, 0x1f);
+  reg_write(b, die, QD_REG_IRQ_STATUS, 0x3f);
   b.run(2);
   expect_irq(b, die, false, "after IRQ_STATUS was cleared");
 }

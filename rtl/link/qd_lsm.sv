@@ -67,7 +67,13 @@ module qd_lsm
     output logic lsm_pk_flush,
     output logic lsm_cp_active,
     output logic lsm_cp_link_reset,
-    input  logic cp_lsm_overflow
+    input  logic cp_lsm_overflow,
+
+    // Low power
+    input  logic             top_lsm_quiet,
+    input  logic             top_lsm_port_wait,
+    input  logic [SEQ_W-1:0] rp_lsm_tx_next,
+    output logic             lsm_top_closed
 );
 
   localparam int unsigned PARAM_PERIOD = 64;
@@ -78,118 +84,134 @@ module qd_lsm
   localparam logic [POOL_IDX_W-1:0] POOL_IDX_DONE = POOL_IDX_W'(POOLS);
 
   // Framing and sideband
-  logic                             fr_st_link_up;
-  logic                             fr_st_link_rise;
-  logic                             fr_st_link_fall;
-  logic                             fr_st_width_x8;
-  logic                             st_sb_tx_valid;
-  qd_sb_msg_t                       st_sb_tx_msg;
-  logic                             sb_st_tx_ready;
-  logic                             sb_st_rx_valid;
-  qd_sb_msg_t                       sb_st_rx_msg;
+  logic                              fr_st_link_up;
+  logic                              fr_st_link_rise;
+  logic                              fr_st_link_fall;
+  logic                              fr_st_width_x8;
+  logic                              st_sb_tx_valid;
+  qd_sb_msg_t                        st_sb_tx_msg;
+  logic                              sb_st_tx_ready;
+  logic                              sb_st_rx_valid;
+  qd_sb_msg_t                        sb_st_rx_msg;
 
   // State
-  qd_lstate_e                       state_q;
-  logic                             fresh_q;
-  logic                             framed_q;
+  qd_lstate_e                        state_q;
+  logic                              fresh_q;
+  logic                              framed_q;
 
   // Parameter exchange
-  logic                             peer_seen_q;
-  logic                             seen_sent_q;
-  logic                             seen_rcvd_q;
-  logic                             param_pend_q;
-  logic         [PARAM_TIMER_W-1:0] param_timer_q;
-  logic                             config_bad_q;
+  logic                              peer_seen_q;
+  logic                              seen_sent_q;
+  logic                              seen_rcvd_q;
+  logic                              param_pend_q;
+  logic          [PARAM_TIMER_W-1:0] param_timer_q;
+  logic                              config_bad_q;
 
   // Own round
-  logic         [      EPOCH_W-1:0] epoch_q;
-  logic                             sync_sent_q;
-  logic                             sync_taken_q;
-  logic                             drained_sent_q;
-  logic                             snapped_q;
-  logic         [   POOL_IDX_W-1:0] init_idx_q;
-  logic         [        POOLS-1:0] loaded_q;
-  logic                             done_sent_q;
-  logic                             done_rcvd_q;
-  logic                             ack_hold_q;
+  logic          [      EPOCH_W-1:0] epoch_q;
+  logic                              sync_sent_q;
+  logic                              sync_taken_q;
+  logic                              drained_sent_q;
+  logic                              snapped_q;
+  logic          [   POOL_IDX_W-1:0] init_idx_q;
+  logic          [        POOLS-1:0] loaded_q;
+  logic                              done_sent_q;
+  logic                              done_rcvd_q;
+  logic                              ack_hold_q;
 
   // Newest round seen from the peer
-  logic         [      EPOCH_W-1:0] peer_epoch_q;
-  logic                             peer_sync_q;
-  logic         [        SEQ_W-1:0] peer_sync_seq_q;
-  logic                             peer_drained_q;
+  logic          [      EPOCH_W-1:0] peer_epoch_q;
+  logic                              peer_sync_q;
+  logic          [        SEQ_W-1:0] peer_sync_seq_q;
+  logic                              peer_drained_q;
 
   // Retrain
-  logic                             retrain_req_q;
-  logic                             retrain_asked_q;
-  logic         [    TIMEOUT_W-1:0] timer_q;
-  logic                             timer_fired_q;
-  logic         [              3:0] fail_count_q;
+  logic                              retrain_req_q;
+  logic                              retrain_asked_q;
+  logic          [    TIMEOUT_W-1:0] timer_q;
+  logic                              timer_fired_q;
+  logic          [              3:0] fail_count_q;
 
   // Link reset
-  qd_fatal_e                        last_fatal_q;
-  logic                             error_pend_q;
-  qd_fatal_e                        error_cause_q;
+  qd_fatal_e                         last_fatal_q;
+  logic                              error_pend_q;
+  qd_fatal_e                         error_cause_q;
 
   // Registered outputs
-  logic                             sync_valid_q;
-  logic         [        SEQ_W-1:0] sync_seq_q;
-  logic                             snap_q;
-  logic                             load_valid_q;
-  qd_pool_e                         load_pool_q;
-  logic         [        CRD_W-1:0] load_count_q;
-  logic                             link_reset_q;
-  qd_ls_evt_t                       evt_q;
+  logic                              sync_valid_q;
+  logic          [        SEQ_W-1:0] sync_seq_q;
+  logic                              snap_q;
+  logic                              load_valid_q;
+  qd_pool_e                          load_pool_q;
+  logic          [        CRD_W-1:0] load_count_q;
+  logic                              link_reset_q;
+  qd_ls_evt_t                        evt_q;
 
   // Decode
-  logic                             rx_param;
-  logic                             rx_error;
-  logic                             rx_sync;
-  logic                             rx_drained;
-  logic                             rx_init;
-  logic                             rx_done;
-  qd_sb_param_t                     rx_param_body;
-  qd_sb_crd_t                       rx_crd_body;
-  logic                             rx_peer_same;
-  logic                             rx_peer_newer;
-  logic                             rx_own_round;
-  logic                             peer_take;
-  logic                             in_setup;
-  logic                             running;
-  logic                             peer_ahead;
-  logic         [      EPOCH_W-1:0] next_epoch;
+  logic                              rx_param;
+  logic                              rx_error;
+  logic                              rx_sync;
+  logic                              rx_drained;
+  logic                              rx_init;
+  logic                              rx_done;
+  qd_sb_param_t                      rx_param_body;
+  qd_sb_crd_t                        rx_crd_body;
+  logic                              rx_peer_same;
+  logic                              rx_peer_newer;
+  logic                              rx_own_round;
+  logic                              peer_take;
+  logic                              in_setup;
+  logic                              running;
+  logic                              peer_ahead;
+  logic          [      EPOCH_W-1:0] next_epoch;
 
   // Transitions
-  logic                             param_done;
-  logic                             link_ready;
-  logic                             round_start;
-  logic                             round_restart;
-  logic                             go_active;
-  logic                             go_retrain;
-  logic                             local_fatal;
-  qd_fatal_e                        local_cause;
-  logic                             peer_reset;
-  logic                             peer_error;
-  logic                             lreset_enter;
-  logic                             timer_expire;
-  logic         [              3:0] fail_count_next;
-  logic                             round_fail;
-  logic                             retrain_fatal;
-  logic                             retrain_trigger;
-  logic                             framing_trigger;
+  logic                              param_done;
+  logic                              link_ready;
+  logic                              round_start;
+  logic                              round_restart;
+  logic                              go_active;
+  logic                              go_retrain;
+  logic                              local_fatal;
+  qd_fatal_e                         local_cause;
+  logic                              peer_reset;
+  logic                              peer_error;
+  logic                              lreset_enter;
+  logic                              timer_expire;
+  logic          [              3:0] fail_count_next;
+  logic                              round_fail;
+  logic                              retrain_fatal;
+  logic                              retrain_trigger;
+  logic                              framing_trigger;
 
   // Sideband transmit
-  logic                             send_error;
-  logic                             send_param;
-  logic                             send_sync;
-  logic                             send_drained;
-  logic                             send_init;
-  logic                             send_done;
-  logic                             tx_push;
-  logic                             snap_now;
-  logic                             sync_now;
-  qd_sb_param_t                     tx_param_body;
-  qd_sb_crd_t                       tx_crd_body;
+  logic                              send_error;
+  logic                              send_param;
+  logic                              send_sync;
+  logic                              send_drained;
+  logic                              send_init;
+  logic                              send_done;
+  logic                              tx_push;
+  logic                              lp_state;
+  logic                              send_lp;
+  logic                              rx_lp_req;
+  logic                              rx_lp_ack;
+  logic                              rx_lp_nak;
+  logic                              rx_lp_drained;
+  logic                              rx_lp_epoch;
+  logic                              lp_tx_valid;
+  qd_sb_type_e                       lp_tx_type;
+  logic          [        SEQ_W-1:0] lp_tx_seq;
+  logic                              lp_go_drain;
+  logic                              lp_go_active;
+  logic                              lp_go_sleep;
+  logic                              lp_wake;
+  qd_lp_result_e                     lp_result;
+  logic                              lp_event;
+  logic                              snap_now;
+  logic                              sync_now;
+  qd_sb_param_t                      tx_param_body;
+  qd_sb_crd_t                        tx_crd_body;
 
   // Epoch a is newer than b when it is one to seven rounds ahead
   function automatic logic epoch_newer(logic [EPOCH_W-1:0] a, logic [EPOCH_W-1:0] b);
@@ -211,6 +233,7 @@ module qd_lsm
       .cc_lsm_valid_s5(cc_lsm_valid_s5),
       .cc_lsm_half1_s5(cc_lsm_half1_s5),
       .cc_lsm_data_s5 (cc_lsm_data_s5),
+      .st_fr_tx_stop  (state_q == LS_LP),
       .lsm_rx_valid_r1(lsm_rx_valid_r1),
       .lsm_rx_half1_r1(lsm_rx_half1_r1),
       .lsm_rx_data_r1 (lsm_rx_data_r1),
@@ -248,13 +271,22 @@ module qd_lsm
   assign rx_peer_newer = epoch_newer(sb_st_rx_msg.epoch, peer_epoch_q);
   assign rx_own_round = (state_q == LS_RESYNC) && (sb_st_rx_msg.epoch == epoch_q);
 
+  // Low-power messages belong to the current epoch. A DRAINED of that epoch outside resynchronization
+  // reports a drain.
+  assign lp_state = (state_q == LS_ACTIVE) || (state_q == LS_LP_DRAIN) || (state_q == LS_LP);
+  assign rx_lp_epoch = lp_state && (sb_st_rx_msg.epoch == epoch_q);
+  assign rx_lp_req = sb_st_rx_valid && sb_st_rx_msg.mtype == SB_LP_REQ && rx_lp_epoch;
+  assign rx_lp_ack = sb_st_rx_valid && sb_st_rx_msg.mtype == SB_LP_ACK && rx_lp_epoch;
+  assign rx_lp_nak = sb_st_rx_valid && sb_st_rx_msg.mtype == SB_LP_NAK && rx_lp_epoch;
+  assign rx_lp_drained = rx_drained && rx_lp_epoch;
+
   // Split setup (reset, link reset, parameter exchange) from the running link
   assign in_setup = (state_q == LS_RESET) || (state_q == LS_LRESET) || (state_q == LS_PARAM);
   assign running = !in_setup;
 
   // Keep SEQ_SYNC and DRAINED of the peer's newest round, once the peer's PARAM has shown that
   // nothing of an older session is still on the way
-  assign peer_take = (running || peer_seen_q) && (rx_sync || rx_drained) &&
+  assign peer_take = (running || peer_seen_q) && (rx_sync || (rx_drained && !rx_lp_drained)) &&
       (rx_peer_newer || rx_peer_same);
 
   // Join the peer's round when it is ahead, otherwise start the next one
@@ -267,9 +299,9 @@ module qd_lsm
   // A round needs the link up on a known flit boundary
   assign link_ready = fr_st_link_up && framed_q && !fr_st_link_fall;
   assign round_start = ((state_q == LS_RETRAIN) || param_done) && link_ready;
-  assign round_restart = ((state_q == LS_RESYNC) || (state_q == LS_ACTIVE)) && peer_ahead &&
-      fr_st_link_up && !fr_st_link_fall;
-  assign go_retrain = ((state_q == LS_RESYNC) || (state_q == LS_ACTIVE)) && fr_st_link_fall;
+  assign round_restart = ((state_q == LS_RESYNC) || lp_state) && peer_ahead && fr_st_link_up &&
+      !fr_st_link_fall;
+  assign go_retrain = ((state_q == LS_RESYNC) || lp_state) && fr_st_link_fall;
   assign go_active     = (state_q == LS_RESYNC) && (&loaded_q) && done_sent_q && done_rcvd_q &&
       !peer_ahead && !fr_st_link_fall;
 
@@ -307,7 +339,7 @@ module qd_lsm
       !fr_st_link_rise;
   assign retrain_trigger = !retrain_asked_q && !lreset_enter && (framing_trigger ||
       (((state_q == LS_RESYNC) || (state_q == LS_ACTIVE)) && fr_st_link_up &&
-       (rp_lsm_retrain_req || cfg.sw_retrain || timer_expire)));
+       (rp_lsm_retrain_req || cfg.sw_retrain || timer_expire)) || (lp_wake && fr_st_link_up));
 
   // Choose the next sideband message, one a cycle, in protocol order
   assign send_error = (state_q == LS_LRESET) && error_pend_q;
@@ -318,6 +350,7 @@ module qd_lsm
       (init_idx_q != POOL_IDX_DONE);
   assign send_done    = (state_q == LS_RESYNC) && (init_idx_q == POOL_IDX_DONE) && (&loaded_q) &&
       !done_sent_q;
+  assign send_lp = lp_state && lp_tx_valid;
 
   always_comb begin
     tx_param_body           = '0;
@@ -352,6 +385,9 @@ module qd_lsm
       st_sb_tx_msg.payload = 24'(tx_crd_body);
     end else if (send_done) begin
       st_sb_tx_msg.mtype = SB_CRD_DONE;
+    end else if (send_lp) begin
+      st_sb_tx_msg.mtype   = lp_tx_type;
+      st_sb_tx_msg.payload = 24'(lp_tx_seq);
     end else begin
       st_sb_tx_valid = 1'b0;
     end
@@ -413,6 +449,26 @@ module qd_lsm
             end
           end
           LS_ACTIVE: begin
+            if (go_retrain) begin
+              state_q <= LS_RETRAIN;
+            end else if (round_restart) begin
+              state_q <= LS_RESYNC;
+            end else if (lp_go_drain) begin
+              state_q <= LS_LP_DRAIN;
+            end
+          end
+          LS_LP_DRAIN: begin
+            if (go_retrain) begin
+              state_q <= LS_RETRAIN;
+            end else if (round_restart) begin
+              state_q <= LS_RESYNC;
+            end else if (lp_go_active) begin
+              state_q <= LS_ACTIVE;
+            end else if (lp_go_sleep) begin
+              state_q <= LS_LP;
+            end
+          end
+          LS_LP: begin
             if (go_retrain) begin
               state_q <= LS_RETRAIN;
             end else if (round_restart) begin
@@ -591,7 +647,7 @@ module qd_lsm
     end else begin
       // Start the timeout with every round entered from outside resynchronization. A restart from the active
       // state must not inherit the count of an earlier round.
-      if (round_start || (round_restart && state_q == LS_ACTIVE)) begin
+      if (round_start || (round_restart && state_q != LS_RESYNC)) begin
         timer_q       <= '0;
         timer_fired_q <= 1'b0;
       end else if (state_q == LS_RESYNC && !timer_fired_q) begin
@@ -635,6 +691,38 @@ module qd_lsm
     end
   end
 
+  qd_lsm_lp u_lp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_lp_req(cfg.lp_req),
+      .cfg_lp_wake(cfg.lp_wake),
+      .cfg_lp_idle(cfg.lp_idle),
+      .cfg_lp_drain(cfg.lp_drain),
+      .state_q(state_q),
+      .go_retrain(go_retrain || round_restart),
+      .lreset_enter(lreset_enter),
+      .rx_lp_req(rx_lp_req),
+      .rx_lp_ack(rx_lp_ack),
+      .rx_lp_nak(rx_lp_nak),
+      .rx_lp_drained(rx_lp_drained),
+      .rx_lp_drained_seq(sb_st_rx_msg.payload[SEQ_W-1:0]),
+      .top_lsm_quiet(top_lsm_quiet),
+      .top_lsm_port_wait(top_lsm_port_wait),
+      .rp_lsm_next_seq(rp_lsm_next_seq),
+      .rp_lsm_tx_next(rp_lsm_tx_next),
+      .lp_tx_valid(lp_tx_valid),
+      .lp_tx_type(lp_tx_type),
+      .lp_tx_seq(lp_tx_seq),
+      .lp_tx_taken      (tx_push && send_lp && !send_error && !send_param && !send_sync &&
+                         !send_drained && !send_init && !send_done),
+      .lp_go_drain(lp_go_drain),
+      .lp_go_active(lp_go_active),
+      .lp_go_sleep(lp_go_sleep),
+      .lp_wake(lp_wake),
+      .lp_result(lp_result),
+      .lp_event(lp_event)
+  );
+
   // Registered pulses to the replay unit, credit pools and port
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -672,13 +760,14 @@ module qd_lsm
       evt_q.crd_overflow <= lreset_enter && local_fatal && local_cause == FATAL_CRD_OVF;
       evt_q.peer_reset   <= lreset_enter && !local_fatal && peer_reset;
       evt_q.link_up      <= go_active && !lreset_enter;
+      evt_q.lp           <= lp_event;
     end
   end
 
   // Outputs
   assign phy_retrain_req    = retrain_req_q;
 
-  assign lsm_rp_active      = (state_q == LS_ACTIVE);
+  assign lsm_rp_active      = (state_q == LS_ACTIVE) || (state_q == LS_LP_DRAIN);
   assign lsm_rp_flush       = fresh_q;
   assign lsm_rp_sync_valid  = sync_valid_q;
   assign lsm_rp_sync_seq    = sync_seq_q;
@@ -692,7 +781,8 @@ module qd_lsm
 
   assign lsm_up_flush       = fresh_q;
   assign lsm_pk_flush       = fresh_q;
-  assign lsm_cp_active      = (state_q == LS_ACTIVE);
+  assign lsm_cp_active      = (state_q == LS_ACTIVE) || (state_q == LS_LP_DRAIN);
+  assign lsm_top_closed     = (state_q == LS_LP_DRAIN) || (state_q == LS_LP);
   assign lsm_cp_link_reset  = link_reset_q;
 
   always_comb begin
@@ -702,6 +792,7 @@ module qd_lsm
     lsm_flt_sts.width_x8   = fr_st_width_x8;
     lsm_flt_sts.epoch      = epoch_q;
     lsm_flt_sts.last_fatal = last_fatal_q;
+    lsm_flt_sts.lp_result  = lp_result;
   end
 
   assign lsm_flt_evt = evt_q;

@@ -19,6 +19,7 @@ module qd_lsm_phy
     input  logic              cc_lsm_valid_s5,
     input  logic              cc_lsm_half1_s5,
     input  logic [HALF_W-1:0] cc_lsm_data_s5,
+    input  logic              st_fr_tx_stop,
 
     // Receive pipeline
     output logic              lsm_rx_valid_r1,
@@ -47,6 +48,7 @@ module qd_lsm_phy
   logic              tx_beat_q;
   logic              tx_adv_q;
   logic              tx_start;
+  logic              tx_stop;
   logic              tx_on_q;
 
   logic              rx_x8;
@@ -100,14 +102,16 @@ module qd_lsm_phy
   end
 
   // Start at the first half 0 after link-up, then follow the pipeline's own valid
+  // Stop at the next flit boundary while low power holds st_fr_tx_stop
   assign tx_start     = !cc_lsm_half1_s5 && !tx_beat_q;
-  assign phy_tx_valid = up_q && cc_lsm_valid_s5 && (tx_on_q || tx_start);
+  assign tx_stop      = st_fr_tx_stop && tx_start;
+  assign phy_tx_valid = up_q && cc_lsm_valid_s5 && !tx_stop && (tx_on_q || tx_start);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_on_q <= 1'b0;
     end else begin
-      tx_on_q <= up_q && (tx_on_q || (cc_lsm_valid_s5 && tx_start));
+      tx_on_q <= up_q && !tx_stop && (tx_on_q || (cc_lsm_valid_s5 && tx_start));
     end
   end
 

@@ -14,6 +14,8 @@ module qd_rply
     input  logic                    lsm_rp_ack_hold,
     input  logic       [ SEQ_W-1:0] lsm_rp_sync_seq,
     output logic       [ SEQ_W-1:0] rp_lsm_next_seq,
+    output logic       [ SEQ_W-1:0] rp_lsm_tx_next,
+    output logic                    rp_lsm_acked,
     output logic                    rp_lsm_empty,
     output logic                    rp_lsm_retrain_req,
     output logic                    rp_lsm_fatal,
@@ -396,6 +398,8 @@ module qd_rply
   assign rp_flt_evt         = evt_q;
 
   assign rp_lsm_empty       = (used == '0) && !slot_s2_q.grant && !grant_s3_q;
+  assign rp_lsm_tx_next     = next_q;
+  assign rp_lsm_acked       = (used == '0);
   assign rp_lsm_retrain_req = evt_q.retrain_req;
   assign rp_lsm_fatal       = rb_uncorrectable;
   assign rp_lsm_bad_stream  = rx_bad_stream;

@@ -348,7 +348,19 @@ package qd_pkg;
     logic crd_overflow;
     logic peer_reset;
     logic link_up;
+    logic lp;
   } qd_ls_evt_t;
+
+  // Outcome of the last low-power attempt
+  typedef enum logic [2:0] {
+    LP_NONE    = 3'd0,
+    LP_ENTERED = 3'd1,
+    LP_REFUSED = 3'd2,
+    LP_TIMEOUT = 3'd3,
+    LP_PORT    = 3'd4,
+    LP_PEER    = 3'd5,
+    LP_WOKEN   = 3'd6
+  } qd_lp_result_e;
 
   // Register-driven configuration
   typedef struct packed {
@@ -356,6 +368,10 @@ package qd_pkg;
     logic [3:0]                       retrain_limit;
     logic                             sw_retrain;
     logic                             sw_link_reset;
+    logic                             lp_req;
+    logic                             lp_wake;
+    logic [15:0]                      lp_idle;
+    logic [15:0]                      lp_drain;
     logic [PROTOS-1:0][WEIGHT_W-1:0]  weight_proto;
     logic [C_SRCS-1:0][WEIGHT_W-1:0]  weight_coh;
   } qd_cfg_t;
@@ -367,6 +383,7 @@ package qd_pkg;
     logic               width_x8;
     logic [EPOCH_W-1:0] epoch;
     qd_fatal_e          last_fatal;
+    qd_lp_result_e      lp_result;
   } qd_ls_sts_t;
 
   // Pool a kind debits first

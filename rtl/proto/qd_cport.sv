@@ -66,6 +66,7 @@ module qd_cport
 
     // Link state
     output logic cp_lsm_overflow,
+    output logic cp_lsm_idle,
     input  logic lsm_cp_link_reset,
     // Requests are taken whether or not the link is up, so the link state is not used here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -84,6 +85,8 @@ module qd_cport
   logic                                              host;
   logic                                              home;
   logic                                              link_reset_late_q;
+  logic                                              host_idle;
+  logic                                              home_idle;
 
   // Transmit queues
   logic         [            1:0]                    txq_req_in_valid;
@@ -256,7 +259,8 @@ module qd_cport
       .up_host_rsp_push  (host ? rxq_rsp_in_valid : 2'b00),
       .up_host_rsp_id    (rsp_push_id),
       .up_host_dat_push  (host ? rxq_line_in_valid : 2'b00),
-      .up_host_dat_id    (dat_push_id)
+      .up_host_dat_id    (dat_push_id),
+      .host_lsm_idle     (host_idle)
   );
 
   qd_cport_home u_home (
@@ -312,18 +316,22 @@ module qd_cport
       .up_home_rsp_push  (home ? rxq_rsp_in_valid : 2'b00),
       .up_home_rsp_id    (rsp_push_sid),
       .up_home_dat_push  (rxq_hdat_in_valid),
-      .up_home_dat_id    (dat_push_sid)
+      .up_home_dat_id    (dat_push_sid),
+      .home_lsm_idle     (home_idle)
   );
+
+  // Report no request or snoop of this die waiting for its answer
+  assign cp_lsm_idle = home ? home_idle : host_idle;
 
   // Transmit queues, shared by the roles where both send the class
   assign txq_req_in_valid = host_txq_req_valid;
-  assign txq_req_in_data  = host_txq_req_data;
+  assign txq_req_in_data = host_txq_req_data;
   assign txq_snp_in_valid = {1'b0, home_txq_snp_valid};
-  assign txq_snp_in_data  = {home_txq_snp_data, home_txq_snp_data};
+  assign txq_snp_in_data = {home_txq_snp_data, home_txq_snp_data};
   assign txq_rsp_in_valid = home ? home_txq_rsp_valid : host_txq_rsp_valid;
-  assign txq_rsp_in_data  = home ? home_txq_rsp_data : host_txq_rsp_data;
+  assign txq_rsp_in_data = home ? home_txq_rsp_data : host_txq_rsp_data;
   assign txq_dat_in_valid = home ? home_txq_dat_valid : host_txq_dat_valid;
-  assign txq_dat_in_data  = home ? home_txq_dat_data : host_txq_dat_data;
+  assign txq_dat_in_data = home ? home_txq_dat_data : host_txq_dat_data;
 
   qd_fifo_2w #(
       .WIDTH(REQ_ENTRY_W),

@@ -58,13 +58,14 @@ module qd_cport_home
     output logic         [      1:0]                 home_rxq_dat_pop,
 
     // Entries entering the receive queues
-    input logic [1:0]            up_home_req_push,
-    input logic [1:0]            up_home_wreq_push,
-    input logic [1:0]            up_home_wd_push,
-    input logic [1:0]            up_home_rsp_push,
-    input logic [1:0][SID_W-1:0] up_home_rsp_id,
-    input logic [1:0]            up_home_dat_push,
-    input logic [1:0][SID_W-1:0] up_home_dat_id
+    input  logic [1:0]            up_home_req_push,
+    input  logic [1:0]            up_home_wreq_push,
+    input  logic [1:0]            up_home_wd_push,
+    input  logic [1:0]            up_home_rsp_push,
+    input  logic [1:0][SID_W-1:0] up_home_rsp_id,
+    input  logic [1:0]            up_home_dat_push,
+    input  logic [1:0][SID_W-1:0] up_home_dat_id,
+    output logic                  home_lsm_idle
 );
 
   function automatic logic [CRD_W-1:0] count(logic [1:0] lanes);
@@ -349,5 +350,7 @@ module qd_cport_home
       snp_rcv_q  <= rcv_set | (snp_rcv_q & ~delivered);
     end
   end
+
+  assign home_lsm_idle = (snp_open_q == '0);
 
 endmodule

@@ -54,10 +54,11 @@ module qd_cport_host
     output logic                                         host_rxq_snp_flush,
 
     // Completions entering the receive queues
-    input logic [1:0]            up_host_rsp_push,
-    input logic [1:0][CID_W-1:0] up_host_rsp_id,
-    input logic [1:0]            up_host_dat_push,
-    input logic [1:0][CID_W-1:0] up_host_dat_id
+    input  logic [1:0]            up_host_rsp_push,
+    input  logic [1:0][CID_W-1:0] up_host_rsp_id,
+    input  logic [1:0]            up_host_dat_push,
+    input  logic [1:0][CID_W-1:0] up_host_dat_id,
+    output logic                  host_lsm_idle
 );
 
   localparam int unsigned DOP_W = 2;
@@ -178,6 +179,8 @@ module qd_cport_host
       rcv_q <= rcv_set | (rcv_q & ~rcv_clear);
     end
   end
+
+  assign host_lsm_idle = (out_q == '0);
 
   for (genvar id = 0; id < C_IDS; id++) begin : g_attr
     logic lane;

@@ -35,13 +35,17 @@ module qd_flt
   localparam logic [APB_ADDR_W-1:0] REG_RETRAIN_LIMIT = 12'h010;
   localparam logic [APB_ADDR_W-1:0] REG_ARB_WEIGHT_PROTO = 12'h014;
   localparam logic [APB_ADDR_W-1:0] REG_ARB_WEIGHT_COH = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_LP_CTRL = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_LP_IDLE = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_LP_DRAIN = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_LP_STATUS = 12'h02C;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_BASE = 12'h040;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h080;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h084;
 
   localparam int unsigned COUNTERS = 10;
   localparam int unsigned CNT_W = 32;
-  localparam int unsigned IRQS = 5;
+  localparam int unsigned IRQS = 6;
 
   localparam logic [15:0] ID_CODE = 16'h0D2D;
   localparam logic [7:0] ID_VERSION = 8'd1;
@@ -64,6 +68,7 @@ module qd_flt
   localparam int unsigned IRQ_RETRAIN = 2;
   localparam int unsigned IRQ_RB_CORR = 3;
   localparam int unsigned IRQ_LINK_UP = 4;
+  localparam int unsigned IRQ_LP = 5;
 
   logic                              apb_access;
   logic                              apb_wr;
@@ -78,6 +83,10 @@ module qd_flt
   logic [C_SRCS-1:0][WEIGHT_W-1:0]   weight_coh_q;
   logic                              sw_retrain_q;
   logic                              sw_link_reset_q;
+  logic                              lp_req_q;
+  logic                              lp_wake_q;
+  logic [15:0]                       lp_idle_q;
+  logic [15:0]                       lp_drain_q;
   logic [COUNTERS-1:0][CNT_W-1:0]    cnt_q;
   logic [COUNTERS-1:0]               cnt_inc;
   logic [COUNTERS-1:0]               cnt_clr;
@@ -114,6 +123,14 @@ module qd_flt
       REG_RETRAIN_LIMIT:    rdata = {28'd0, retrain_limit_q};
       REG_ARB_WEIGHT_PROTO: rdata = {20'd0, weight_proto_q};
       REG_ARB_WEIGHT_COH:   rdata = {16'd0, weight_coh_q};
+      REG_LP_CTRL:          rdata = '0;
+      REG_LP_IDLE:          rdata = {16'd0, lp_idle_q};
+      REG_LP_DRAIN:         rdata = {16'd0, lp_drain_q};
+      REG_LP_STATUS: begin
+        rdata[2:0] = lsm_flt_sts.lp_result;
+        rdata[8]   = lsm_flt_sts.state == LS_LP_DRAIN;
+        rdata[9]   = lsm_flt_sts.state == LS_LP;
+      end
       REG_IRQ_STATUS:       rdata = {{(32 - IRQS) {1'b0}}, irq_status_q};
       REG_IRQ_ENABLE:       rdata = {{(32 - IRQS) {1'b0}}, irq_enable_q};
       default: begin
@@ -139,6 +156,8 @@ module qd_flt
       retrain_limit_q <= 4'd4;
       weight_proto_q  <= {4'd2, 4'd2, 4'd4};
       weight_coh_q    <= {4'd4, 4'd2, 4'd1, 4'd2};
+      lp_idle_q       <= 16'd0;
+      lp_drain_q      <= 16'd4096;
     end else if (apb_wr) begin
       case (apb_paddr)
         REG_REPLAY_TIMEOUT: begin
@@ -153,6 +172,12 @@ module qd_flt
         REG_ARB_WEIGHT_COH: begin
           weight_coh_q <= (weight_coh_q & ~wmask[15:0]) | (apb_pwdata[15:0] & wmask[15:0]);
         end
+        REG_LP_IDLE: begin
+          lp_idle_q <= (lp_idle_q & ~wmask[15:0]) | (apb_pwdata[15:0] & wmask[15:0]);
+        end
+        REG_LP_DRAIN: begin
+          lp_drain_q <= (lp_drain_q & ~wmask[15:0]) | (apb_pwdata[15:0] & wmask[15:0]);
+        end
         default: ;
       endcase
     end
@@ -163,9 +188,13 @@ module qd_flt
     if (!rst_n) begin
       sw_retrain_q    <= 1'b0;
       sw_link_reset_q <= 1'b0;
+      lp_req_q        <= 1'b0;
+      lp_wake_q       <= 1'b0;
     end else begin
       sw_retrain_q    <= apb_wr && apb_paddr == REG_LINK_CTRL && apb_pstrb[0] && apb_pwdata[0];
       sw_link_reset_q <= apb_wr && apb_paddr == REG_LINK_CTRL && apb_pstrb[0] && apb_pwdata[1];
+      lp_req_q        <= apb_wr && apb_paddr == REG_LP_CTRL && apb_pstrb[0] && apb_pwdata[0];
+      lp_wake_q       <= apb_wr && apb_paddr == REG_LP_CTRL && apb_pstrb[0] && apb_pwdata[1];
     end
   end
 
@@ -175,6 +204,10 @@ module qd_flt
     flt_cfg.retrain_limit = retrain_limit_q;
     flt_cfg.sw_retrain    = sw_retrain_q;
     flt_cfg.sw_link_reset = sw_link_reset_q;
+    flt_cfg.lp_req        = lp_req_q;
+    flt_cfg.lp_wake       = lp_wake_q;
+    flt_cfg.lp_idle       = lp_idle_q;
+    flt_cfg.lp_drain      = lp_drain_q;
     flt_cfg.weight_proto  = weight_proto_q;
     flt_cfg.weight_coh    = weight_coh_q;
   end
@@ -223,6 +256,7 @@ module qd_flt
     irq_set[IRQ_RETRAIN]    = lsm_flt_evt.retrain;
     irq_set[IRQ_RB_CORR]    = rp_flt_evt.rb_corrected;
     irq_set[IRQ_LINK_UP]    = lsm_flt_evt.link_up;
+    irq_set[IRQ_LP]         = lsm_flt_evt.lp;
   end
 
   // Status is write-one-to-clear; a new event in the same cycle wins

@@ -266,18 +266,57 @@ module qd_top
   logic                          lsm_cp_active;
   logic                          lsm_cp_link_reset;
   logic                          cp_lsm_overflow;
+  logic                          cp_lsm_idle;
+
+  // Low power
+  logic                          lsm_top_closed;
+  logic                          top_lsm_port_wait;
+  logic                          top_lsm_quiet;
+  logic [SEQ_W-1:0]              rp_lsm_tx_next;
+  logic                          rp_lsm_acked;
+  logic [1:0]                    port_rq_req_valid;
+  logic                          port_rq_req_ready;
+  logic                          port_mc_snp_valid;
+  logic                          port_mc_snp_ready;
+  logic                          rx_pools_free;
+  logic                          ports_out_idle;
 
   // Coherent port queues
   logic [C_SRCS-1:0][1:0]        cp_pk_valid;
   qd_txmsg_t [C_SRCS-1:0][1:0]   cp_pk_msg;
   logic [C_SRCS-1:0][1:0]        pk_cp_pop;
 
+  // Close the request ports in low power by gating valid and ready. A request offered at a closed port
+  // abandons the drain or wakes the link.
+  assign port_rq_req_valid = lsm_top_closed ? 2'b00 : rq_req_valid;
+  assign rq_req_ready      = port_rq_req_ready && !lsm_top_closed;
+  assign port_mc_snp_valid = mc_snp_valid && !lsm_top_closed;
+  assign mc_snp_ready      = port_mc_snp_ready && !lsm_top_closed;
+  assign top_lsm_port_wait = ((role_q == ROLE_HOST) && (rq_req_valid != 2'b00)) ||
+      ((role_q == ROLE_HOME) && mc_snp_valid) || s_axi_awvalid || s_axi_wvalid || s_axi_arvalid ||
+      st_in_valid;
+
+  // The die is quiet when nothing waits to be sent, acknowledged, returned, consumed or answered
+  always_comb begin
+    rx_pools_free = 1'b1;
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      if (cp_crd_avail[pool] != pool_entries(qd_pool_e'(pool), role_q)) begin
+        rx_pools_free = 1'b0;
+      end
+    end
+  end
+
+  assign ports_out_idle = !rq_snp_valid && (rq_cmp_valid == 2'b00) && (rq_rdat_valid == 2'b00) &&
+      (mc_req_valid == 2'b00) && (mc_srsp_valid == 2'b00) && (mc_sdat_valid == 2'b00);
+  assign top_lsm_quiet = rp_lsm_acked && !crd_pk_ret_pending && (cp_pk_valid == '0) && cp_lsm_idle &&
+      rx_pools_free && ports_out_idle;
+
   qd_cport u_cport (
     .clk              (clk),
     .rst_n            (rst_n_unit),
     .role             (role_q),
-    .rq_req_valid     (rq_req_valid),
-    .rq_req_ready     (rq_req_ready),
+    .rq_req_valid     (port_rq_req_valid),
+    .rq_req_ready     (port_rq_req_ready),
     .rq_req           (rq_req),
     .rq_snp_valid     (rq_snp_valid),
     .rq_snp_ready     (rq_snp_ready),
@@ -297,8 +336,8 @@ module qd_top
     .mc_req_valid     (mc_req_valid),
     .mc_req_ready     (mc_req_ready),
     .mc_req           (mc_req),
-    .mc_snp_valid     (mc_snp_valid),
-    .mc_snp_ready     (mc_snp_ready),
+    .mc_snp_valid     (port_mc_snp_valid),
+    .mc_snp_ready     (port_mc_snp_ready),
     .mc_snp           (mc_snp),
     .mc_cmp_valid     (mc_cmp_valid),
     .mc_cmp_ready     (mc_cmp_ready),
@@ -320,6 +359,7 @@ module qd_top
     .cp_crd_free      (cp_crd_free),
     .cp_crd_avail     (cp_crd_avail),
     .cp_lsm_overflow  (cp_lsm_overflow),
+    .cp_lsm_idle      (cp_lsm_idle),
     .lsm_cp_active    (lsm_cp_active),
     .lsm_cp_link_reset(lsm_cp_link_reset)
   );
@@ -373,6 +413,8 @@ module qd_top
     .lsm_rp_ack_hold   (lsm_rp_ack_hold),
     .lsm_rp_sync_seq   (lsm_rp_sync_seq),
     .rp_lsm_next_seq   (rp_lsm_next_seq),
+    .rp_lsm_tx_next    (rp_lsm_tx_next),
+    .rp_lsm_acked      (rp_lsm_acked),
     .rp_lsm_empty      (rp_lsm_empty),
     .rp_lsm_retrain_req(rp_lsm_retrain_req),
     .rp_lsm_fatal      (rp_lsm_fatal),
@@ -508,7 +550,11 @@ module qd_top
     .lsm_pk_flush       (lsm_pk_flush),
     .lsm_cp_active      (lsm_cp_active),
     .lsm_cp_link_reset  (lsm_cp_link_reset),
-    .cp_lsm_overflow    (cp_lsm_overflow)
+    .cp_lsm_overflow    (cp_lsm_overflow),
+    .top_lsm_quiet      (top_lsm_quiet),
+    .top_lsm_port_wait  (top_lsm_port_wait),
+    .rp_lsm_tx_next     (rp_lsm_tx_next),
+    .lsm_top_closed     (lsm_top_closed)
   );
 
   qd_flt u_flt (

@@ -7,13 +7,14 @@ SEED  ?= 1
 include $(ROOT)/tools/tools.mk
 include $(ROOT)/tools/sim.mk
 
-RANDOM_START_MODULES := qd_lsm qd_lsm_phy qd_lsm_sb qd_crd qd_fifo
+RANDOM_START_MODULES := qd_lsm qd_lsm_phy qd_lsm_sb qd_lsm_lp qd_crd qd_fifo
 
 SOURCES = \
   $(ROOT)/rtl/pkg/qd_pkg.sv \
   $(ROOT)/rtl/prim/qd_fifo.sv \
   $(ROOT)/rtl/link/qd_lsm_phy.sv \
   $(ROOT)/rtl/link/qd_lsm_sb.sv \
+  $(ROOT)/rtl/link/qd_lsm_lp.sv \
   $(ROOT)/rtl/link/qd_lsm.sv \
   $(ROOT)/rtl/link/qd_crd.sv \
   $(ROOT)/dv/chk/qd_lsm_chk.sv \

@@ -139,7 +139,11 @@ module qd_lsm_tb_die
       .lsm_pk_flush       (lsm_pk_flush),
       .lsm_cp_active      (lsm_cp_active),
       .lsm_cp_link_reset  (lsm_cp_link_reset),
-      .cp_lsm_overflow    (cp_lsm_overflow)
+      .cp_lsm_overflow    (cp_lsm_overflow),
+      .top_lsm_quiet      (1'b0),
+      .top_lsm_port_wait  (1'b0),
+      .rp_lsm_tx_next     ('0),
+      .lsm_top_closed     ()
   );
 
   qd_crd u_crd (

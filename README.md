@@ -35,6 +35,8 @@ package, and the strap `role_home` selects the host or the home role. It carries
 - Link state machine with repeated parameter exchange, resynchronization rounds with epochs, credit initialization
   that survives retrains, retrain, link reset, lane degrade to x8 and back through a retrain, and an ack hold that
   keeps a SEQ_SYNC on a slow sideband from aliasing when one die retrains alone.
+- Low power requested by software or an idle timer, refused by a busy peer, with a joint drain of both dies behind
+  closed request ports, a drain timer, and a wake through a retrain on a port request, software or the peer.
 - APB4 registers with error counters and an interrupt; the C header is `sw/qd_regs.h`.
 
 You can find the ports, flit format and registers in `doc/interface.rst`, the design in `doc/design.rst`, the link
@@ -76,7 +78,9 @@ command.
   mixed small messages is not filled.
 - The AXI4 bridge, the stream unit, the tag checker, the tag cache and the fault ring are not built. Their ports are
   present and held idle, and their message kinds are rejected as encoding errors.
-- Low-power entry and exit are not built.
+- Low power closes only the coherent request ports, because the AXI4 subordinate and the stream input are not
+  built. A valid request at those ports already keeps the link out of low power.
+- The low-power drain handshake is not model-checked. Only the replay and resynchronization protocol is.
 - The sideband latency must stay within 700 cycles (interface specification, PHY and sideband), because a round after
   a retrain of one die takes five sideband crossings and must end within the resynchronization timeout.
 - `make mutants` is not run by CI yet. In its quick mode, with the tests already passed, all 30 rows were killed;
