@@ -344,6 +344,10 @@ the unpacker and the port. They keep a credit-flow model of both directions with
 partly received lines and returns. You run it with ``make -C dv/unit/lsm test`` (``SEED`` selects the seed), and it
 ends with a line of passed and failed scenarios and stops with an error when a scenario failed.
 
+The stand-ins never report a quiet die, so the testbench does not reach the low-power states. The drain, the
+abandon cases and the wake are tested at the top level (``lp_entry_exit``, ``lp_both``, ``lp_peer_streams``,
+``lp_port_at_drain_end``, ``lp_drain_faults`` and ``lp_reset`` in ``dv/top``).
+
 The testbench checks every received half against the sender's numbering, every load against the peer's snapshot,
 every SEQ_SYNC hand-over against the message that carried it, the CRD_INIT and CRD_DONE of the round at every
 activation, and credit conservation in every cycle in which a die is active. The checkers ``qd_lsm_chk`` and
