@@ -87,6 +87,7 @@ module qd_axib
 
     // Link state
     output logic ax_lsm_overflow,
+    output logic ax_lsm_idle,
     input  logic lsm_ax_link_reset
 );
 
@@ -168,6 +169,9 @@ module qd_axib
 
   // Count W beats by AWLEN
   assign unused_wlast = s_axi_wlast;
+
+  // Report no open burst, for the low-power drain
+  assign ax_lsm_idle = rd_idle && wr_idle;
 
   // Close AR and AW from a link reset until every older burst is answered
   always_ff @(posedge clk or negedge rst_n) begin

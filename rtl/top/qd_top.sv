@@ -306,6 +306,28 @@ module qd_top
   logic                          tc_tl_req_valid;
   logic                          tc_tl_rdata_ready;
   logic                          tc_tl_wrsp_ready;
+  logic                          cp_lsm_idle;
+
+  // Low power
+  logic                          lsm_top_closed;
+  logic                          top_lsm_port_wait;
+  logic                          top_lsm_quiet;
+  logic [SEQ_W-1:0]              rp_lsm_tx_next;
+  logic                          rp_lsm_acked;
+  logic [1:0]                    port_rq_req_valid;
+  logic                          port_rq_req_ready;
+  logic                          port_mc_snp_valid;
+  logic                          port_mc_snp_ready;
+  logic                          rx_pools_free;
+  logic                          ports_out_idle;
+  logic                          ports_out_idle_coh;
+  logic                          port_s_axi_awvalid;
+  logic                          port_s_axi_awready;
+  logic                          port_s_axi_arvalid;
+  logic                          port_s_axi_arready;
+  logic                          port_st_in_valid;
+  logic                          port_st_in_ready;
+  logic                          ax_lsm_idle;
 
   // Coherent port queues
   logic [C_SRCS-1:0][1:0]        cp_pk_valid;
@@ -328,12 +350,44 @@ module qd_top
     end
   end
 
+  // Close the request ports in low power by gating valid and ready. A request offered at a closed port
+  // abandons the drain or wakes the link. W beats of bursts already taken keep flowing, so a drain can finish.
+  assign port_rq_req_valid = lsm_top_closed ? 2'b00 : rq_req_valid;
+  assign rq_req_ready      = port_rq_req_ready && !lsm_top_closed;
+  assign port_mc_snp_valid = mc_snp_valid && !lsm_top_closed;
+  assign mc_snp_ready      = port_mc_snp_ready && !lsm_top_closed;
+  assign port_s_axi_awvalid = s_axi_awvalid && !lsm_top_closed;
+  assign s_axi_awready      = port_s_axi_awready && !lsm_top_closed;
+  assign port_s_axi_arvalid = s_axi_arvalid && !lsm_top_closed;
+  assign s_axi_arready      = port_s_axi_arready && !lsm_top_closed;
+  assign port_st_in_valid   = st_in_valid && !lsm_top_closed;
+  assign st_in_ready        = port_st_in_ready && !lsm_top_closed;
+  assign top_lsm_port_wait = ((role_q == ROLE_HOST) && (rq_req_valid != 2'b00)) ||
+      ((role_q == ROLE_HOME) && mc_snp_valid) || s_axi_awvalid || s_axi_arvalid || st_in_valid;
+
+  // The die is quiet when nothing waits to be sent, acknowledged, returned, consumed or answered
+  always_comb begin
+    rx_pools_free = 1'b1;
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      if (port_crd_avail[pool] != pool_entries(qd_pool_e'(pool), role_q)) begin
+        rx_pools_free = 1'b0;
+      end
+    end
+  end
+
+  assign ports_out_idle_coh = !rq_snp_valid && (rq_cmp_valid == 2'b00) && (rq_rdat_valid == 2'b00) &&
+      (mc_req_valid == 2'b00) && (mc_srsp_valid == 2'b00) && (mc_sdat_valid == 2'b00);
+  assign ports_out_idle = ports_out_idle_coh && !s_axi_bvalid && !s_axi_rvalid && !m_axi_awvalid &&
+      !m_axi_wvalid && !m_axi_arvalid && !st_out_valid;
+  assign top_lsm_quiet = rp_lsm_acked && !crd_pk_ret_pending && (cp_pk_valid == '0) && (ax_pk_valid == '0) &&
+      (st_pk_valid == '0) && cp_lsm_idle && ax_lsm_idle && rx_pools_free && ports_out_idle;
+
   qd_cport u_cport (
     .clk              (clk),
     .rst_n            (rst_n_unit),
     .role             (role_q),
-    .rq_req_valid     (rq_req_valid),
-    .rq_req_ready     (rq_req_ready),
+    .rq_req_valid     (port_rq_req_valid),
+    .rq_req_ready     (port_rq_req_ready),
     .rq_req           (rq_req),
     .rq_snp_valid     (rq_snp_valid),
     .rq_snp_ready     (rq_snp_ready),
@@ -353,8 +407,8 @@ module qd_top
     .mc_req_valid     (cp_tx_req_valid),
     .mc_req_ready     (tx_cp_req_ready),
     .mc_req           (cp_tx_req),
-    .mc_snp_valid     (mc_snp_valid),
-    .mc_snp_ready     (mc_snp_ready),
+    .mc_snp_valid     (port_mc_snp_valid),
+    .mc_snp_ready     (port_mc_snp_ready),
     .mc_snp           (mc_snp),
     .mc_cmp_valid     (tx_cp_cmp_valid),
     .mc_cmp_ready     (cp_tx_cmp_ready),
@@ -376,6 +430,7 @@ module qd_top
     .cp_crd_free      (cp_crd_free),
     .cp_crd_avail     (cp_crd_avail),
     .cp_lsm_overflow  (cp_lsm_overflow),
+    .cp_lsm_idle      (cp_lsm_idle),
     .lsm_cp_active    (lsm_cp_active),
     .lsm_cp_link_reset(lsm_cp_link_reset)
   );
@@ -383,8 +438,8 @@ module qd_top
   qd_axib u_axib (
     .clk              (clk),
     .rst_n            (rst_n_unit),
-    .s_axi_awvalid    (s_axi_awvalid),
-    .s_axi_awready    (s_axi_awready),
+    .s_axi_awvalid    (port_s_axi_awvalid),
+    .s_axi_awready    (port_s_axi_awready),
     .s_axi_awid       (s_axi_awid),
     .s_axi_awaddr     (s_axi_awaddr),
     .s_axi_awlen      (s_axi_awlen),
@@ -399,8 +454,8 @@ module qd_top
     .s_axi_bready     (s_axi_bready),
     .s_axi_bid        (s_axi_bid),
     .s_axi_bresp      (s_axi_bresp),
-    .s_axi_arvalid    (s_axi_arvalid),
-    .s_axi_arready    (s_axi_arready),
+    .s_axi_arvalid    (port_s_axi_arvalid),
+    .s_axi_arready    (port_s_axi_arready),
     .s_axi_arid       (s_axi_arid),
     .s_axi_araddr     (s_axi_araddr),
     .s_axi_arlen      (s_axi_arlen),
@@ -449,14 +504,15 @@ module qd_top
     .ax_crd_free      (ax_crd_free),
     .ax_crd_avail     (ax_crd_avail),
     .ax_lsm_overflow  (ax_lsm_overflow),
+    .ax_lsm_idle      (ax_lsm_idle),
     .lsm_ax_link_reset(lsm_cp_link_reset)
   );
 
   qd_strm u_strm (
     .clk              (clk),
     .rst_n            (rst_n_unit),
-    .st_in_valid      (st_in_valid),
-    .st_in_ready      (st_in_ready),
+    .st_in_valid      (port_st_in_valid),
+    .st_in_ready      (port_st_in_ready),
     .st_in_data       (st_in_data),
     .st_in_last       (st_in_last),
     .st_in_bytes      (st_in_bytes),
@@ -602,6 +658,8 @@ module qd_top
     .lsm_rp_ack_hold   (lsm_rp_ack_hold),
     .lsm_rp_sync_seq   (lsm_rp_sync_seq),
     .rp_lsm_next_seq   (rp_lsm_next_seq),
+    .rp_lsm_tx_next    (rp_lsm_tx_next),
+    .rp_lsm_acked      (rp_lsm_acked),
     .rp_lsm_empty      (rp_lsm_empty),
     .rp_lsm_retrain_req(rp_lsm_retrain_req),
     .rp_lsm_fatal      (rp_lsm_fatal),
@@ -739,7 +797,11 @@ module qd_top
     .lsm_pk_flush       (lsm_pk_flush),
     .lsm_cp_active      (lsm_cp_active),
     .lsm_cp_link_reset  (lsm_cp_link_reset),
-    .cp_lsm_overflow    (port_lsm_overflow)
+    .cp_lsm_overflow    (port_lsm_overflow),
+    .top_lsm_quiet      (top_lsm_quiet),
+    .top_lsm_port_wait  (top_lsm_port_wait),
+    .rp_lsm_tx_next     (rp_lsm_tx_next),
+    .lsm_top_closed     (lsm_top_closed)
   );
 
   qd_flt u_flt (
