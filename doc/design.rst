@@ -277,8 +277,8 @@ Limits
      - 8 bits, window of 64
    * - Messages of one class in a flit
      - 4
-   * - Slots a flit fills
-     - 14, or 18 with the last line's data running into the next flit
+   * - Slots a frame counts
+     - 14, or 18 when the data slots of its last line run into the next flit
    * - Lines announced in a flit
      - 4
    * - Incomplete lines at the end of a flit
