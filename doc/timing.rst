@@ -203,17 +203,17 @@ come from flops.
    * - Figure
      - Value
    * - Cells
-     - 115,042
+     - 115,392
    * - Register bits
      - 17,629
    * - Area
-     - 15,449 µm²
+     - 15,468 µm²
    * - Worst setup slack, to an output
-     - +68.7 ps (``pk_crd_debit``, from ``crd_pk_credit`` through the take)
+     - +32.5 ps (``pk_crd_debit``, from ``crd_pk_credit`` through the take)
    * - Worst setup slack, to a flop
-     - +100.4 ps (``held_q``, through the take and the debit)
+     - +42.0 ps (``held_q``, from ``crd_pk_credit`` through the take and the debit)
    * - Margin by the layout estimate of synthesis
-     - +48 ps
+     - +24 ps
 
 Inside the adapter the take feeds the debit into the credit unit's adder in the same cycle, which is the path that
 failed in the second full run. The full design has not been synthesized with the new packer. The largest flop arrays
