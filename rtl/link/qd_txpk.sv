@@ -191,7 +191,7 @@ module qd_txpk
       .take_line  (open_fit_line)
   );
 
-  // A new frame starts with the data slots the open one leaves over; an empty one takes one message
+  // Fit a new frame, which starts with the data slots the open one leaves over, or one lone message
   qd_txpk_fit u_fit_plan (
       .src_valid  (src_pk_valid),
       .src_line   (src_line),
@@ -357,7 +357,7 @@ module qd_txpk
     end
   end
 
-  // Store the heads at the next entries of their source; entries past the count are free
+  // Store the heads at the next entries of their source, since entries past the count are free
   always_ff @(posedge clk) begin
     if (lsm_tx_adv) begin
       for (int unsigned source = 0; source < SRCS; source++) begin

@@ -80,7 +80,7 @@ package qd_txpk_pkg;
     return '0;
   endfunction
 
-  // Half-slots a message takes; a mask takes the whole next slot
+  // Count the half-slots of a message, with a whole slot for a mask
   function automatic logic [COST_W-1:0] msg_cost(logic full, logic line, logic ext);
     logic [COST_W-1:0] cost;
     cost = full ? COST_W'(2) : COST_W'(1);
