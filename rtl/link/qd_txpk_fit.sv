@@ -10,6 +10,7 @@ module qd_txpk_fit
     input  logic [ POOLS-1:0][ CRD_W-1:0] crd_credit,
     input  logic [  SRCS-1:0][ CNT_W-1:0] base_count,
     input  logic [USED_W-1:0]             base_used,
+    input  logic [USED_W-1:0]             base_bound,
     input  logic                          base_line,
     input  logic                          base_single,
     input  logic [  SRCS-1:0][  SRCS-1:0] src_before,
@@ -24,6 +25,10 @@ module qd_txpk_fit
   // could not fit even alone is left out. The sum of the requests is an upper bound of what is taken, so no
   // second pass is needed and the take is one adder tree deep. A head that does not fit holds back the later
   // sources of its own protocol, which would otherwise spend the protocol's turn and starve it.
+  //
+  // Whether a head fits alone is judged against a lower bound of the space used (base_bound), which is known
+  // early. Judging too many heads as fitting only adds to the sums and holds back fewer sources, so the final
+  // check against the exact space (base_used) stays safe, and the exact space stays off the adder tree.
   localparam int unsigned SUM_W = 8;
 
   logic [ SRCS-1:0][COST_W-1:0] cost_one;
@@ -42,9 +47,13 @@ module qd_txpk_fit
   logic [ SRCS-1:0]             held_back;
   logic [SUM_W-1:0]             room_flat;
   logic [SUM_W-1:0]             room_line;
+  logic [SUM_W-1:0]             bound_flat;
+  logic [SUM_W-1:0]             bound_line;
 
-  assign room_line = SUM_W'(STRADDLE_HALVES) - SUM_W'(base_used);
-  assign room_flat = base_line ? room_line : SUM_W'(FLIT_HALVES) - SUM_W'(base_used);
+  assign room_line  = SUM_W'(STRADDLE_HALVES) - SUM_W'(base_used);
+  assign room_flat  = base_line ? room_line : SUM_W'(FLIT_HALVES) - SUM_W'(base_used);
+  assign bound_line = SUM_W'(STRADDLE_HALVES) - SUM_W'(base_bound);
+  assign bound_flat = base_line ? bound_line : SUM_W'(FLIT_HALVES) - SUM_W'(base_bound);
 
   // Size, credit and class room of each source
   for (genvar source = 0; source < SRCS; source++) begin : g_src
@@ -82,9 +91,9 @@ module qd_txpk_fit
 
     // Ask for what fits in the room alone
     assign alone_one[source] = want_one[source] &&
-        (SUM_W'(cost_one[source]) <= (line_one[source] ? room_line : room_flat));
+        (SUM_W'(cost_one[source]) <= (line_one[source] ? bound_line : bound_flat));
     assign alone_two[source] = want_two[source] &&
-        (SUM_W'(cost_two[source]) <= (line_two[source] ? room_line : room_flat));
+        (SUM_W'(cost_two[source]) <= (line_two[source] ? bound_line : bound_flat));
     assign demand[source] = alone_two[source] ? SUM_W'(cost_two[source]) :
         (alone_one[source] ? SUM_W'(cost_one[source]) : '0);
     assign demand_line[source] = alone_two[source] ? line_two[source] : (alone_one[source] && line_one[source]);
@@ -123,15 +132,18 @@ module qd_txpk_fit
   // Take what fits behind the earlier demands
   always_comb begin
     for (int unsigned source = 0; source < SRCS; source++) begin
-      logic [SUM_W-1:0] end_one;
-      logic [SUM_W-1:0] end_two;
+      logic [SUM_W-1:0] room_one;
+      logic [SUM_W-1:0] room_two;
       logic             fit_one;
       logic             fit_two;
 
-      end_one = ahead[source] + SUM_W'(cost_one[source]);
-      end_two = ahead[source] + SUM_W'(cost_two[source]);
-      fit_one = end_one <= ((ahead_line[source] || line_one[source]) ? room_line : room_flat);
-      fit_two = end_two <= ((ahead_line[source] || line_two[source]) ? room_line : room_flat);
+      // Compare the earlier demands with the room left for this source's own heads
+      room_one = (ahead_line[source] || line_one[source]) ? room_line : room_flat;
+      room_two = (ahead_line[source] || line_two[source]) ? room_line : room_flat;
+      fit_one = (SUM_W'(cost_one[source]) <= room_one) &&
+          (ahead[source] <= room_one - SUM_W'(cost_one[source]));
+      fit_two = (SUM_W'(cost_two[source]) <= room_two) &&
+          (ahead[source] <= room_two - SUM_W'(cost_two[source]));
       if (base_single) begin
         src_take[source] = {1'b0, single[source]};
       end else begin
