@@ -141,8 +141,9 @@ The take is fitted twice in every cycle, once into the open frame and once into 
 slots the open frame leaves over. The flit phase chooses between the two at the end, and the advance and the flush
 only gate the result. A source takes what it asks for when that fits behind the sum of what every source ahead of it
 in the arbitration order asks for. A source whose head cannot fit even alone is left out of that sum, and it holds
-back the later sources of its own protocol, so that they cannot spend its protocol's turn. The sum of the requests
-bounds what is taken, so the take is one adder tree deep.
+back the later sources of its own protocol, so that they cannot spend its protocol's turn. Whether a head fits alone
+is judged against the frame's size before the last take, which is known early, and only the final compare uses the
+exact size. The sum of the requests bounds what is taken, so the take is one adder tree deep.
 
 A plan cycle with a grant sends the frame that waits for a grant, else the open frame, which it closes. When the
 frame is empty, the plan cycle takes only the lane 0 of the first requester in arbitration order and sends it at once
