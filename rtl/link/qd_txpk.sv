@@ -45,6 +45,8 @@ module qd_txpk
   // Open frame, whose size is kept as a base and each source's last take
   logic                                                                       open_buf_q;
   logic        [    USED_W-1:0]                                               used_base_q;
+  logic        [    USED_W-1:0]                                               bound_line_q;
+  logic        [    USED_W-1:0]                                               bound_flat_q;
   logic        [      SRCS-1:0][    COST_W-1:0]                               used_take_q;
   logic                                                                       line_base_q;
   logic        [      SRCS-1:0]                                               line_take_q;
@@ -132,6 +134,11 @@ module qd_txpk
   assign plan_cycle  = lsm_tx_adv && rp_pk_plan_s1 && !lsm_pk_flush;
   assign take_enable = lsm_tx_adv && !lsm_pk_flush;
 
+  // Keep the room left before the last take, which bounds the room from above and is known early
+  function automatic logic [USED_W-1:0] room_of(logic [USED_W-1:0] limit, logic [USED_W-1:0] used);
+    return (used > limit) ? '0 : limit - used;
+  endfunction
+
   // Sum the open frame
   always_comb begin
     open_used = used_base_q;
@@ -176,38 +183,40 @@ module qd_txpk
   );
 
   qd_txpk_fit u_fit_open (
-      .src_valid  (src_pk_valid),
-      .src_line   (src_line),
-      .src_ext    (src_ext),
-      .crd_credit (crd_pk_credit),
-      .base_count (buf_count_q[open_buf_q]),
-      .base_used  (open_used),
-      .base_bound (used_base_q),
-      .base_line  (open_line),
-      .base_single(1'b0),
-      .src_before (src_before),
-      .src_request(src_request),
-      .src_take   (open_fit_take),
-      .take_cost  (open_fit_cost),
-      .take_line  (open_fit_line)
+      .src_valid      (src_pk_valid),
+      .src_line       (src_line),
+      .src_ext        (src_ext),
+      .crd_credit     (crd_pk_credit),
+      .base_count     (buf_count_q[open_buf_q]),
+      .base_used      (open_used),
+      .bound_line_room(bound_line_q),
+      .bound_flat_room(bound_flat_q),
+      .base_line      (open_line),
+      .base_single    (1'b0),
+      .src_before     (src_before),
+      .src_request    (src_request),
+      .src_take       (open_fit_take),
+      .take_cost      (open_fit_cost),
+      .take_line      (open_fit_line)
   );
 
   // Fit a new frame, which starts with the data slots the open one leaves over, or one lone message
   qd_txpk_fit u_fit_plan (
-      .src_valid  (src_pk_valid),
-      .src_line   (src_line),
-      .src_ext    (src_ext),
-      .crd_credit (crd_pk_credit),
-      .base_count ('0),
-      .base_used  (USED_W'({open_carry, 1'b0})),
-      .base_bound ('0),
-      .base_line  (1'b0),
-      .base_single(!open_busy_q),
-      .src_before (src_before),
-      .src_request(plan_request),
-      .src_take   (plan_fit_take),
-      .take_cost  (plan_fit_cost),
-      .take_line  (plan_fit_line)
+      .src_valid      (src_pk_valid),
+      .src_line       (src_line),
+      .src_ext        (src_ext),
+      .crd_credit     (crd_pk_credit),
+      .base_count     ('0),
+      .base_used      (USED_W'({open_carry, 1'b0})),
+      .bound_line_room(STRADDLE_HALVES),
+      .bound_flat_room(FLIT_HALVES),
+      .base_line      (1'b0),
+      .base_single    (!open_busy_q),
+      .src_before     (src_before),
+      .src_request    (plan_request),
+      .src_take       (plan_fit_take),
+      .take_cost      (plan_fit_cost),
+      .take_line      (plan_fit_line)
   );
 
   // Take only in an advancing cycle
@@ -306,6 +315,8 @@ module qd_txpk
     if (!rst_n) begin
       open_buf_q      <= 1'b0;
       used_base_q     <= '0;
+      bound_line_q    <= STRADDLE_HALVES;
+      bound_flat_q    <= FLIT_HALVES;
       used_take_q     <= '0;
       line_base_q     <= 1'b0;
       line_take_q     <= '0;
@@ -317,6 +328,8 @@ module qd_txpk
     end else if (lsm_pk_flush) begin
       open_buf_q      <= 1'b0;
       used_base_q     <= '0;
+      bound_line_q    <= STRADDLE_HALVES;
+      bound_flat_q    <= FLIT_HALVES;
       used_take_q     <= '0;
       line_base_q     <= 1'b0;
       line_take_q     <= '0;
@@ -331,6 +344,8 @@ module qd_txpk
         // The frame goes out with only this message, which never straddles from an empty frame
         open_buf_q                  <= !open_buf_q;
         used_base_q                 <= '0;
+        bound_line_q                <= STRADDLE_HALVES;
+        bound_flat_q                <= FLIT_HALVES;
         used_take_q                 <= '0;
         line_base_q                 <= 1'b0;
         line_take_q                 <= '0;
@@ -344,13 +359,17 @@ module qd_txpk
           open_buf_q                  <= !open_buf_q;
           open_busy_q                 <= take_any || (open_carry != '0);
           used_base_q                 <= USED_W'({open_carry, 1'b0});
+          bound_line_q                <= room_of(STRADDLE_HALVES, USED_W'({open_carry, 1'b0}));
+          bound_flat_q                <= room_of(FLIT_HALVES, USED_W'({open_carry, 1'b0}));
           line_base_q                 <= 1'b0;
           buf_carry_out_q[open_buf_q] <= open_carry;
           buf_carry_in_q[target_buf]  <= open_carry;
         end else begin
-          open_busy_q <= open_busy_q || take_any;
-          used_base_q <= open_used;
-          line_base_q <= open_line;
+          open_busy_q  <= open_busy_q || take_any;
+          used_base_q  <= open_used;
+          bound_line_q <= room_of(STRADDLE_HALVES, open_used);
+          bound_flat_q <= room_of(FLIT_HALVES, open_used);
+          line_base_q  <= open_line;
         end
         used_take_q             <= take_cost;
         line_take_q             <= take_line;

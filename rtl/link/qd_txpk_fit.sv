@@ -10,7 +10,8 @@ module qd_txpk_fit
     input  logic [ POOLS-1:0][ CRD_W-1:0] crd_credit,
     input  logic [  SRCS-1:0][ CNT_W-1:0] base_count,
     input  logic [USED_W-1:0]             base_used,
-    input  logic [USED_W-1:0]             base_bound,
+    input  logic [USED_W-1:0]             bound_line_room,
+    input  logic [USED_W-1:0]             bound_flat_room,
     input  logic                          base_line,
     input  logic                          base_single,
     input  logic [  SRCS-1:0][  SRCS-1:0] src_before,
@@ -26,8 +27,8 @@ module qd_txpk_fit
   // second pass is needed and the take is one adder tree deep. A head that does not fit holds back the later
   // sources of its own protocol, which would otherwise spend the protocol's turn and starve it.
   //
-  // Whether a head fits alone is judged against a lower bound of the space used (base_bound), which is known
-  // early. Judging too many heads as fitting only adds to the sums and holds back fewer sources, so the final
+  // Whether a head fits alone is judged against an upper bound of the room left (bound_line_room and
+  // bound_flat_room), which is known early. Judging too many heads as fitting only adds to the sums and holds back fewer sources, so the final
   // check against the exact space (base_used) stays safe, and the exact space stays off the adder tree.
   localparam int unsigned SUM_W = 8;
 
@@ -52,8 +53,8 @@ module qd_txpk_fit
 
   assign room_line  = SUM_W'(STRADDLE_HALVES) - SUM_W'(base_used);
   assign room_flat  = base_line ? room_line : SUM_W'(FLIT_HALVES) - SUM_W'(base_used);
-  assign bound_line = SUM_W'(STRADDLE_HALVES) - SUM_W'(base_bound);
-  assign bound_flat = base_line ? bound_line : SUM_W'(FLIT_HALVES) - SUM_W'(base_bound);
+  assign bound_line = SUM_W'(bound_line_room);
+  assign bound_flat = base_line ? bound_line : SUM_W'(bound_flat_room);
 
   // Size, credit and class room of each source
   for (genvar source = 0; source < SRCS; source++) begin : g_src
