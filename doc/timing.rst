@@ -194,32 +194,37 @@ cycle:
   messages starts, and the slots are decoded from that in the cycle that multiplexes them.
 
 You synthesize the packer alone with ``make synth TOP=qd_txpk``. Its inputs and outputs then carry the delays of the
-full design's constraints (a fifth of the period), which the packer does not see inside the adapter, where its inputs
-come from flops.
+full design's constraints (a fifth of the period each), which leaves 1,249 ps from a queue head or a credit count to
+the pops and debits. Inside the adapter those inputs come from flops.
 
-.. list-table:: The packer alone, slow corner, 480 MHz
+.. list-table:: The packer alone, slow corner, 480 MHz, last run
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 115,392
+     - 114,683
    * - Register bits
-     - 17,629
+     - 17,640
    * - Area
-     - 15,468 µm²
+     - 15,543 µm²
    * - Worst setup slack, to an output
-     - +32.5 ps (``pk_crd_debit``, from ``crd_pk_credit`` through the take)
+     - -19.6 ps (``pk_crd_debit``, from the line flag of a queue head through the take)
    * - Worst setup slack, to a flop
-     - +42.0 ps (``held_q``, from ``crd_pk_credit`` through the take and the debit)
+     - +123.7 ps (``open_busy_q``)
    * - Margin by the layout estimate of synthesis
-     - +24 ps
+     - +65 ps
 
-Inside the adapter the take feeds the debit into the credit unit's adder in the same cycle, which is the path that
-failed in the second full run. The full design has not been synthesized with the new packer. The largest flop arrays
-of the packer are the head entries of the two frames (two frames of eight sources with four entries each), the line
-staging register and the eight line entries.
+The path from a queue head through the take to the pops and debits moves by about 50 ps from run to run. The run
+before the last, on the same take, met it with +34.1 ps, and a run at high effort missed it by 74.0 ps. Every path
+that starts and ends at a flop of the packer meets the clock with 40 ps or more.
 
+In the full design the take feeds the debit into the credit unit's adder in the same cycle. Two runs of ``make
+synth`` on the design with this packer gave worst slacks of -74.7 ps and -184.8 ps, and in both the credit unit's
+``credit_q`` missed the clock by 70 to 185 ps on that path, while the packer's own flops missed by at most 36 ps. The
+fix proposed above for the credit unit (apply the debit one cycle later, and let the packer subtract its own debit
+of the previous cycle) takes this path apart. The largest flop arrays of the packer are the head entries of the two
+frames (eight sources with four entries each), the line staging register and the eight line entries.
 
 What was not run
 ----------------
