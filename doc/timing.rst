@@ -181,13 +181,14 @@ The packer alone
 ----------------
 
 The packer takes from every source in one cycle, so its take is a sum over the arbitration order followed by a
-compare, and its plan is a set of sums over the frame's counts. Four structural choices keep these paths inside the
-cycle:
+compare, and its plan is a set of sums over the frame's counts. These choices shorten both:
 
 - The take is fitted twice, into the open frame and into a new frame, and the flit phase selects the result, so
   ``rp_pk_plan_s1`` only drives the last multiplexer.
 - The open frame's size is kept as a base and each source's cost of the last take, summed at the start of the next
   cycle. Nothing is added after the take except the per-source count.
+- Whether a head fits alone is judged against the room left before the last take, which is kept in flops, so the
+  exact size only meets the adder tree at the final compare.
 - Lines go through a staging register before they are written into the frame, so the line write enables come from
   registers. The balances of the arbiter are charged from the registered take for the same reason.
 - Both frames are laid out every cycle and the planned one is chosen late. The plan registers where each run of
