@@ -517,7 +517,7 @@ class AxiManager {
     if (cut) {
       if (!was_cut(cut_reads_, t)) cut_reads_[rr.id] = Cut{t.generation, b.now, t.taken};
       cut_seen_ = cut_seen_ || t.generation == generation_;
-    } else if (tolerant && was_cut(cut_reads_, t)) {
+    } else if (tolerant && was_cut(cut_reads_, t) && t.unsupported.empty()) {
       b.fail("%s s_axi R %s answered normally after an SLVERR of the same ID ended by a link reset%s", name.c_str(),
              what.c_str(), cut_text(cut_reads_, t).c_str());
     } else if (rr.resp != t.resp) {
