@@ -345,6 +345,7 @@ class AxiManager {
         }
       } else {
         ++w_lead_;
+        if (early_w_reports_++ < 3) b.fail("%s s_axi took a W beat before the AW of its burst", name.c_str());
       }
     }
     if (p.ar.valid && p.ar.ready) {
@@ -387,7 +388,7 @@ class AxiManager {
   std::map<int, Cut> cut_reads_, cut_writes_;
 
   bool cut_seen_ = false;
-  int limit_reports_ = 0;
+  int limit_reports_ = 0, early_w_reports_ = 0;
   int order_reports_ = 0;
 
   void closed() {

@@ -260,6 +260,9 @@ inline void test_axi_random(Bench& b, const TestOptions& o, double pressure) {
   AxiUnit axi(b);
   AxiTraffic t(axi);
   axi_backpressure(axi, nullptr, pressure);
+
+  // Offer W beats ahead of their AW from the host, which the subordinate must not take early
+  axi.manager[HOST].w_before_aw = true;
   for (int d = 0; d < 2; ++d) {
     axi.memory[d].lat_min = 1;
     axi.memory[d].lat_max = 60;
