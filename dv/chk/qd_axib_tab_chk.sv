@@ -4,13 +4,14 @@ module qd_axib_tab_chk
   import qd_pkg::*;
   import qd_axib_pkg::*;
 (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic [BURSTS-1:0]                  ent_valid_q,
-    input logic [BURSTS-1:0][   AXI_ID_W-1:0] ent_id_q,
-    input logic [BURSTS-1:0][BURST_IDX_W-1:0] ent_wait_q,
-    input logic [OPEN_W-1:0]                  open_q,
-    input logic                               alloc_pend_q
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic [ BURSTS-1:0]                  ent_valid_q,
+    input logic [ BURSTS-1:0][   AXI_ID_W-1:0] ent_id_q,
+    input logic [ BURSTS-1:0][BURST_IDX_W-1:0] ent_wait_q,
+    input logic [ OPEN_W-1:0]                  open_q,
+    input logic                                alloc_pend_q,
+    input logic [AXI_IDS-1:0][     OPEN_W-1:0] id_open_q
 );
 
   logic [AXI_IDS-1:0]             head_seen;
@@ -49,6 +50,10 @@ module qd_axib_tab_chk
 
   a_wait_range :
   assert property (@(posedge clk) disable iff (!rst_n) !wait_bad);
+
+  // The per-ID counts match the table
+  a_id_open :
+  assert property (@(posedge clk) disable iff (!rst_n) id_open_q == id_count);
 
   // Every open burst holds exactly one entry
   a_open_count :

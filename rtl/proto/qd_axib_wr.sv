@@ -108,6 +108,7 @@ module qd_axib_wr
   logic       [BURST_IDX_W-1:0]                  alloc_wait;
   logic       [BURST_IDX_W-1:0]                  alloc_count;
   logic                                          alloc_pend_q;
+  logic       [    AXI_IDS-1:0][     OPEN_W-1:0] id_open_q;
   logic       [BURST_IDX_W-1:0]                  alloc_idx_q;
   logic       [   AXI_ID_W-1:0]                  alloc_id_q;
   logic                                          alloc_bad_q;
@@ -246,18 +247,22 @@ module qd_axib_wr
     end
   end
 
-  // Count the open bursts of the same ID
-  always_comb begin
-    alloc_count = '0;
-    for (int unsigned e = 0; e < BURSTS; e++) begin
-      if (ent_valid_q[e] && (ent_id_q[e] == alloc_id_q)) begin
-        alloc_count = alloc_count + 1'b1;
+  // Keep the open bursts of each ID counted, since a population count over the table is too slow
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_open_q <= '0;
+    end else begin
+      for (int unsigned id = 0; id < AXI_IDS; id++) begin
+        id_open_q[id] <= id_open_q[id] + OPEN_W'(alloc_pend_q && (alloc_id_q == AXI_ID_W'(id))) -
+            OPEN_W'(ent_free && (act_id == AXI_ID_W'(id)));
       end
     end
   end
 
+  assign alloc_count = BURST_IDX_W'(id_open_q[alloc_id_q]);
+
   // Leave out a burst of the same ID freed in this cycle. The free comes late, so it only drives a select.
-  assign alloc_wait = (ent_free && (act_id == alloc_id_q)) ? alloc_count - 1'b1 : alloc_count;
+  assign alloc_wait  = (ent_free && (act_id == alloc_id_q)) ? alloc_count - 1'b1 : alloc_count;
 
   // Answer unsupported bursts first, then received responses, then open bursts after a link reset
   always_comb begin
