@@ -61,7 +61,7 @@ module qd_axib_mgr
 
   localparam int unsigned BEAT_W = AXI_DATA_W;
   localparam int unsigned COUNT_W = $clog2(TX_LINE_DEPTH + 1);
-  localparam logic [COUNT_W-1:0] DAT_ROOM = COUNT_W'(1);
+  localparam logic [COUNT_W-1:0] DAT_ROOM = COUNT_W'(TX_LINE_DEPTH - 2);
   localparam logic [MGR_CNT_W-1:0] MGR_LIMIT = MGR_CNT_W'(MGR_MAX - 1);
 
   // Drain after a link reset

@@ -101,6 +101,7 @@ module qd_axib_rd
   logic     [   AXI_ID_W-1:0]                  sel_id;
   qd_walk_t                                    sel_walk;
   qd_run_t                                     sel_run;
+  qd_run_t  [     BURSTS-1:0]                  ent_run;
   logic                                        run_load;
   logic                                        run_free;
   logic                                        free_any;
@@ -238,20 +239,25 @@ module qd_axib_rd
     end
   end
 
+  // Work out every entry's next run ahead of the selection, which is the late signal
+  always_comb begin
+    for (int unsigned e = 0; e < BURSTS; e++) begin
+      ent_run[e] = walk_run(ent_walk_q[e]);
+    end
+  end
+
   // Select the entry with AND-OR gates, since at most one bit is set
   always_comb begin
     sel_walk = '0;
     sel_id   = '0;
+    sel_run  = '0;
     for (int unsigned e = 0; e < BURSTS; e++) begin
       if (sel_hot[e]) begin
         sel_walk = sel_walk | ent_walk_q[e];
         sel_id   = sel_id | ent_id_q[e];
+        sel_run  = sel_run | ent_run[e];
       end
     end
-  end
-
-  always_comb begin
-    sel_run = walk_run(sel_walk);
     if (sel_err) begin
       sel_run.beats = sel_walk.left;
       sel_run.last  = 1'b1;

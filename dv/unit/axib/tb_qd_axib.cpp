@@ -58,6 +58,9 @@ struct Config {
   int link_send = 200;
   int wd_late = 40;
   int reset_every = 0;
+  int write_share = 50;
+  int fixed_len = -1;
+  double min_rate = 0;
 };
 
 struct Beat {
@@ -194,10 +197,11 @@ class Bench {
 
 Burst Bench::make_burst() {
   Burst b;
-  b.write = chance(50);
+  b.write = chance(cfg_.write_share);
   b.id = static_cast<int>(rng_() % cfg_.ids);
   int pick = static_cast<int>(rng_() % 100);
   b.type = pick < 15 ? kFixed : (pick < 80 ? kIncr : kWrap);
+  if (cfg_.fixed_len >= 0) b.type = kIncr;
   b.size = static_cast<int>(rng_() % (cfg_.max_size + 1));
   if (chance(50)) b.size = cfg_.max_size;
   if (b.type == kWrap) {
@@ -205,6 +209,8 @@ Burst Bench::make_burst() {
     b.len = lens[rng_() % 4];
   } else if (b.type == kFixed) {
     b.len = static_cast<int>(rng_() % 16);
+  } else if (cfg_.fixed_len >= 0) {
+    b.len = cfg_.fixed_len;
   } else if (chance(cfg_.long_chance)) {
     b.len = static_cast<int>(rng_() % 256);
   } else {
@@ -217,6 +223,10 @@ Burst Bench::make_burst() {
   uint64_t offset = span >= 4096 ? 0 : rng_() % (4096 - span + 1);
   if (b.type == kWrap) offset &= ~(bytes - 1);
   if (chance(50)) offset &= ~uint64_t{63};
+  if (cfg_.fixed_len >= 0) {
+    b.size = 5;
+    offset = 0;
+  }
   b.addr = page + offset;
 
   // Unsupported bursts of every kind
@@ -582,6 +592,11 @@ int Bench::run() {
     checked++;
   }
 
+  // One beat a cycle on R or W once traffic runs
+  double rate = double(beats_r_ + beats_w_) / double(cycle_);
+  if (rate < cfg_.min_rate) fail("beats a cycle below the rate");
+
+  std::printf("  %.3f beats a cycle\n", rate);
   std::printf("  %ld cycles, %d bursts, %ld R beats, %ld W beats, %ld lines read, %ld lines written, %ld writes "
               "checked in memory, %d link resets\n",
               cycle_, issued_, beats_r_, beats_w_, lines_read_, lines_written_, checked, resets_);
@@ -608,6 +623,12 @@ int main(int argc, char** argv) {
   add("backpressure", 6, [](Config& c) { c.r_ready = 25; c.b_ready = 25; c.m_ready = 30; c.link_send = 60; });
   add("full_rate", 7, [](Config& c) { c.master_gap = 0; c.r_ready = 100; c.b_ready = 100; c.m_ready = 100;
                                       c.m_resp = 100; c.link_send = 255; c.wd_late = 0; });
+  add("read_rate", 11, [](Config& c) { c.write_share = 0; c.fixed_len = 15; c.bad_chance = 0; c.master_gap = 0;
+                                      c.r_ready = 100; c.m_ready = 100; c.m_resp = 100; c.link_send = 255;
+                                      c.bursts = 200; c.min_rate = 0.95; });
+  add("write_rate", 12, [](Config& c) { c.write_share = 100; c.fixed_len = 15; c.bad_chance = 0; c.master_gap = 0;
+                                       c.b_ready = 100; c.m_ready = 100; c.m_resp = 100; c.link_send = 255;
+                                       c.wd_late = 0; c.bursts = 200; c.min_rate = 0.95; });
   add("unsupported", 8, [](Config& c) { c.bad_chance = 40; });
   add("link_reset", 9, [](Config& c) { c.reset_every = 3000; c.bursts = 600; });
   add("link_reset_busy", 10, [](Config& c) { c.reset_every = 800; c.bursts = 600; c.r_ready = 40; });
