@@ -4,14 +4,16 @@ module qd_axib_tab_chk
   import qd_pkg::*;
   import qd_axib_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic [ BURSTS-1:0]                  ent_valid_q,
-    input logic [ BURSTS-1:0][   AXI_ID_W-1:0] ent_id_q,
-    input logic [ BURSTS-1:0][BURST_IDX_W-1:0] ent_wait_q,
-    input logic [ OPEN_W-1:0]                  open_q,
-    input logic                                alloc_pend_q,
-    input logic [AXI_IDS-1:0][     OPEN_W-1:0] id_open_q
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic [  BURSTS-1:0]                  ent_valid_q,
+    input logic [  BURSTS-1:0][   AXI_ID_W-1:0] ent_id_q,
+    input logic [  BURSTS-1:0][BURST_IDX_W-1:0] ent_wait_q,
+    input logic [  OPEN_W-1:0]                  open_q,
+    input logic                                 alloc_pend_q,
+    input logic [ AXI_IDS-1:0][     OPEN_W-1:0] id_open_q,
+    input logic                                 free_q,
+    input logic [AXI_ID_W-1:0]                  free_id_q
 );
 
   logic [AXI_IDS-1:0]             head_seen;
@@ -19,9 +21,14 @@ module qd_axib_tab_chk
   logic [ OPEN_W-1:0]             valid_count;
   logic [AXI_IDS-1:0][OPEN_W-1:0] id_count;
   logic                           wait_bad;
+  logic [AXI_IDS-1:0][OPEN_W-1:0] late_count;
 
-  // Count heads and entries per ID
+  // Count heads and entries per ID; the entry freed in the cycle before still counts for its ID
   always_comb begin
+    late_count = '0;
+    if (free_q) begin
+      late_count[free_id_q] = OPEN_W'(1);
+    end
     head_seen   = '0;
     head_twice  = 1'b0;
     valid_count = '0;
@@ -38,7 +45,7 @@ module qd_axib_tab_chk
     end
     wait_bad = 1'b0;
     for (int unsigned e = 0; e < BURSTS; e++) begin
-      if (ent_valid_q[e] && OPEN_W'(ent_wait_q[e]) >= id_count[ent_id_q[e]]) begin
+      if (ent_valid_q[e] && OPEN_W'(ent_wait_q[e]) >= id_count[ent_id_q[e]] + late_count[ent_id_q[e]]) begin
         wait_bad = 1'b1;
       end
     end
@@ -53,7 +60,7 @@ module qd_axib_tab_chk
 
   // The per-ID counts match the table
   a_id_open :
-  assert property (@(posedge clk) disable iff (!rst_n) id_open_q == id_count);
+  assert property (@(posedge clk) disable iff (!rst_n) id_open_q == id_count + late_count);
 
   // Every open burst holds exactly one entry
   a_open_count :

@@ -83,6 +83,8 @@ module qd_axib_rd
   logic     [BURST_IDX_W-1:0]                  alloc_count;
   logic                                        alloc_pend_q;
   logic     [    AXI_IDS-1:0][     OPEN_W-1:0] id_open_q;
+  logic                                        free_q;
+  logic     [   AXI_ID_W-1:0]                  free_id_q;
   logic     [BURST_IDX_W-1:0]                  alloc_idx_q;
   logic     [   AXI_ID_W-1:0]                  alloc_id_q;
   logic                                        alloc_bad_q;
@@ -104,8 +106,6 @@ module qd_axib_rd
   qd_run_t  [     BURSTS-1:0]                  ent_run;
   logic                                        run_load;
   logic                                        run_free;
-  logic                                        free_any;
-  logic     [   AXI_ID_W-1:0]                  free_id;
 
   // Run register
   logic                                        run_valid_q;
@@ -191,6 +191,22 @@ module qd_axib_rd
     end
   end
 
+  // Apply a free to the wait and open counts one cycle late, off the lookup path. The next burst of the ID
+  // becomes its head a cycle later, and a new burst of the ID makes up for the late count.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q <= 1'b0;
+    end else begin
+      free_q <= run_free;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (run_free) begin
+      free_id_q <= sel_id;
+    end
+  end
+
   // Keep the open bursts of each ID counted, since a population count over the table is too slow
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,15 +214,15 @@ module qd_axib_rd
     end else begin
       for (int unsigned id = 0; id < AXI_IDS; id++) begin
         id_open_q[id] <= id_open_q[id] + OPEN_W'(alloc_pend_q && (alloc_id_q == AXI_ID_W'(id))) -
-            OPEN_W'(run_free && (sel_id == AXI_ID_W'(id)));
+            OPEN_W'(free_q && (free_id_q == AXI_ID_W'(id)));
       end
     end
   end
 
   assign alloc_count = BURST_IDX_W'(id_open_q[alloc_id_q]);
 
-  // Leave out a burst of the same ID freed in this cycle. The free comes late, so it only drives a select.
-  assign alloc_wait  = (run_free && (sel_id == alloc_id_q)) ? alloc_count - 1'b1 : alloc_count;
+  // Leave out a burst of the same ID freed in the cycle before, whose decrement this entry misses
+  assign alloc_wait  = (free_q && (free_id_q == alloc_id_q)) ? alloc_count - 1'b1 : alloc_count;
 
   // Pick the next run: unsupported bursts first, then received lines, then error runs after a link reset
   always_comb begin
@@ -265,15 +281,13 @@ module qd_axib_rd
   end
 
   // Load the run register as the last beat of the current run leaves
-  assign beat_take = run_valid_q && s_axi_rready;
-  assign run_done = beat_take && (run_count_q == BEATS_W'(1));
-  assign run_load = sel_valid && (!run_valid_q || run_done);
-  assign run_free = run_load && sel_run.last;
-  assign free_any = run_free;
-  assign free_id = sel_id;
+  assign beat_take  = run_valid_q && s_axi_rready;
+  assign run_done   = beat_take && (run_count_q == BEATS_W'(1));
+  assign run_load   = sel_valid && (!run_valid_q || run_done);
+  assign run_free   = run_load && sel_run.last;
 
-  // Pop a used line, and drop a line that no open burst waits for
-  assign rd_rxq_pop = rxq_rd_valid && !bad_any && (line_found ? run_load : 1'b1);
+  // Pop a used line, and drop a line that no open burst waits for once a late free has settled
+  assign rd_rxq_pop = rxq_rd_valid && !bad_any && (line_found ? run_load : !free_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -331,7 +345,7 @@ module qd_axib_rd
         ent_bad_q[e]  <= alloc_bad_q;
         ent_walk_q[e] <= alloc_walk_q;
       end else begin
-        if (free_any && ent_valid_q[e] && (ent_id_q[e] == free_id) && (ent_wait_q[e] != '0)) begin
+        if (free_q && ent_valid_q[e] && (ent_id_q[e] == free_id_q) && (ent_wait_q[e] != '0)) begin
           ent_wait_q[e] <= ent_wait_q[e] - 1'b1;
         end
         if (run_load && !sel_run.last && sel_hot[e]) begin

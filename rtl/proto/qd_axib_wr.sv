@@ -109,6 +109,8 @@ module qd_axib_wr
   logic       [BURST_IDX_W-1:0]                  alloc_count;
   logic                                          alloc_pend_q;
   logic       [    AXI_IDS-1:0][     OPEN_W-1:0] id_open_q;
+  logic                                          free_q;
+  logic       [   AXI_ID_W-1:0]                  free_id_q;
   logic       [BURST_IDX_W-1:0]                  alloc_idx_q;
   logic       [   AXI_ID_W-1:0]                  alloc_id_q;
   logic                                          alloc_bad_q;
@@ -247,6 +249,22 @@ module qd_axib_wr
     end
   end
 
+  // Apply a free to the wait and open counts one cycle late, off the lookup path. The next burst of the ID
+  // becomes its head a cycle later, and a new burst of the ID makes up for the late count.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q <= 1'b0;
+    end else begin
+      free_q <= ent_free;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ent_free) begin
+      free_id_q <= act_id;
+    end
+  end
+
   // Keep the open bursts of each ID counted, since a population count over the table is too slow
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -254,15 +272,15 @@ module qd_axib_wr
     end else begin
       for (int unsigned id = 0; id < AXI_IDS; id++) begin
         id_open_q[id] <= id_open_q[id] + OPEN_W'(alloc_pend_q && (alloc_id_q == AXI_ID_W'(id))) -
-            OPEN_W'(ent_free && (act_id == AXI_ID_W'(id)));
+            OPEN_W'(free_q && (free_id_q == AXI_ID_W'(id)));
       end
     end
   end
 
   assign alloc_count = BURST_IDX_W'(id_open_q[alloc_id_q]);
 
-  // Leave out a burst of the same ID freed in this cycle. The free comes late, so it only drives a select.
-  assign alloc_wait  = (ent_free && (act_id == alloc_id_q)) ? alloc_count - 1'b1 : alloc_count;
+  // Leave out a burst of the same ID freed in the cycle before, whose decrement this entry misses
+  assign alloc_wait  = (free_q && (free_id_q == alloc_id_q)) ? alloc_count - 1'b1 : alloc_count;
 
   // Answer unsupported bursts first, then received responses, then open bursts after a link reset
   always_comb begin
@@ -315,8 +333,8 @@ module qd_axib_wr
   assign rsp_complete = act_all && (act_done + BEATS_W'(1) == act_sent);
   assign ent_free = act_bad || act_drain || (act_rsp && rsp_complete);
 
-  // Pop a used response, and drop one that no open burst waits for
-  assign wr_rxq_pop = rxq_wr_valid && !(|bad_head) && (rsp_found ? act_rsp : 1'b1);
+  // Pop a used response, and drop one that no open burst waits for once a late free has settled
+  assign wr_rxq_pop = rxq_wr_valid && !(|bad_head) && (rsp_found ? act_rsp : !free_q);
 
   assign bq_push = ent_free;
   assign bq_in.id = act_id;
@@ -373,7 +391,7 @@ module qd_axib_wr
         ent_done_q[e] <= '0;
         ent_resp_q[e] <= RESP_OKAY;
       end else begin
-        if (ent_free && ent_valid_q[e] && (ent_id_q[e] == act_id) && (ent_wait_q[e] != '0)) begin
+        if (free_q && ent_valid_q[e] && (ent_id_q[e] == free_id_q) && (ent_wait_q[e] != '0)) begin
           ent_wait_q[e] <= ent_wait_q[e] - 1'b1;
         end
         if (beat_take && beat_last && (walk_idx_q == BURST_IDX_W'(e))) begin
