@@ -207,10 +207,11 @@ address bits 11:0 move, because no accepted burst crosses 4 KB, so the arithmeti
 Per-ID order is kept by two burst tables of 64 entries, one for reads and one for writes. An entry holds the burst's
 ID and a wait count, the number of older open bursts of the same ID when it was taken. The entry with wait 0 is the
 head of its ID. A response compares its ID against all 64 entries to find that head, which selects the entry one-hot,
-and freeing an entry lowers the wait count of the other entries of its ID. No list is walked, and bursts of other IDs
-never wait. The entry index is reserved at the address handshake and the entry is filled in the next cycle, so the
-ID compares and the population count of the wait count start from a register and not from the port. A burst freed in
-the filling cycle is taken out of the new wait count by a late select. A read entry keeps
+and every entry's next run is computed ahead of that selection. Freeing an entry lowers the wait count of the other
+entries of its ID in the next cycle, so the next burst of the ID becomes its head one cycle after the free, and a
+response that finds no head in that cycle waits for it. No list is walked, and bursts of other IDs never wait. The
+entry index is reserved at the address handshake and the entry is filled in the next cycle from a per-ID count of
+open bursts, so nothing on the way to the wait count starts at the port. A read entry keeps
 the walk state of the next R beat. A write entry counts the line requests sent and answered, has a flag set by the
 walker once the last W beat is taken, and keeps the largest response.
 
