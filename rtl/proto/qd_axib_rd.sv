@@ -66,6 +66,7 @@ module qd_axib_rd
 
   // Splitter
   logic                                        split_busy_q;
+  logic                                        split_skip_q;
   qd_walk_t                                    split_walk_q;
   logic     [       HI_W-1:0]                  split_hi_q;
   logic     [   AXI_ID_W-1:0]                  split_id_q;
@@ -131,9 +132,11 @@ module qd_axib_rd
   assign ar_walk = walk_start(ar_cmd);
   assign ar_run = walk_run(ar_walk);
 
-  // Send the first line in the handshake cycle, the rest one a cycle
+  // Send the first line in the handshake cycle and the rest one a cycle. The splitter keeps the start state
+  // and steps past the first line in the next cycle without sending, because the step from the port misses
+  // the clock.
   assign split_run = walk_run(split_walk_q);
-  assign split_send = split_busy_q && txq_rd_ready;
+  assign split_send = split_busy_q && !split_skip_q && txq_rd_ready;
 
   always_comb begin
     rd_txq_valid = 1'b0;
@@ -160,11 +163,19 @@ module qd_axib_rd
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_skip_q <= 1'b0;
+    end else begin
+      split_skip_q <= ar_take && !ar_bad && !ar_run.last && !lsm_ax_link_reset;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (split_send) begin
+    if (split_send || split_skip_q) begin
       split_walk_q <= split_run.next;
     end else if (ar_take) begin
-      split_walk_q <= ar_run.next;
+      split_walk_q <= ar_walk;
       split_hi_q   <= s_axi_araddr[ADDR_W-1:PAGE_W];
       split_id_q   <= s_axi_arid;
     end
