@@ -18,7 +18,7 @@ TESTS ?= link_up:1 link_up_skew_host:2 link_up_skew_home:3 directed_coherent:1 \
   fatal_encoding:67 fatal_credit:68 fatal_retrain:69 fatal_retrain_oneway:70 fatal_peer:71 r1_straddle:72 \
   r2_snoop_unknown:73 r4_skew_host:74 r4_skew_home:75 \
   axi_directed:1 axi_random:81 axi_random:82 axi_random_stall:83 axi_ids:84 stream_directed:1 stream_random:85 \
-  axi_mixed:86 axi_mixed_errors:87 axi_link_reset:88 axi_reset_host:89 axi_reset_home:90 axi_first_cycle:1
+  axi_mixed:86 axi_mixed_errors:87 axi_link_reset:88 axi_reset_host:89 axi_reset_home:90 axi_first_cycle:1 stream_reset:91
 TARGETS ?= targets_latency:1 targets_throughput:1 targets_goodput:1 targets_axi_rate:1 targets_axi_share:1 targets_axi_latency:1
 # The simulator's build of the harness runs many times slower, so it runs a short list; Verilator runs them all
 SIM_TESTS ?= link_up:1 directed_coherent:1 latency:1 first_cycle:1 stream_directed:1 axi_first_cycle:1

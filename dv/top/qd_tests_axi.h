@@ -429,6 +429,57 @@ inline void test_axi_reset(Bench& b, const TestOptions& o, int die, bool link_re
   axi_summary(b, axi, &st);
 }
 
+// Link resets in the middle of long packets, two of them while both outputs are stalled
+inline void test_stream_reset(Bench& b, const TestOptions& o) {
+  if (!power_on(b, o)) return;
+  StreamUnit st(b);
+  auto feed = [&] {
+    for (int d = 0; d < 2; ++d)
+      if (st.source[d].packets.size() < 3) {
+        std::vector<uint8_t> packet(size_t(600 + b.rng.below(2400)));
+        for (auto& byte : packet) byte = uint8_t(b.rng.bits());
+        st.send(d, packet);
+      }
+  };
+  auto run_fed = [&](uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles && b.errors <= b.max_errors; ++i) {
+      feed();
+      b.step();
+    }
+  };
+  auto link_reset = [&](int die) {
+    b.say("software link reset at the %s with %zu and %zu packets on their way", die_name(die), st.expect[0].size(),
+          st.expect[1].size());
+    b.apb[die].write(0x004, 0x2);
+    b.open_window(die);
+    return b.run_until([&] {
+      feed();
+      return !b.window_open;
+    }, 80000, "the link to come back after the link reset");
+  };
+  for (int round = 0; round < 3; ++round) {
+    st.sink_ready[0] = st.sink_ready[1] = 0.8;
+    run_fed(uint64_t(1500 * o.scale) + b.rng.below(200));
+    if (!link_reset(round & 1)) return;
+
+    // Stall both outputs across two more link resets
+    st.sink_ready[0] = st.sink_ready[1] = 0;
+    b.say("stalling both stream outputs");
+    run_fed(300 + b.rng.below(100));
+    if (!link_reset(HOST) || !link_reset(HOME)) return;
+    st.sink_ready[0] = st.sink_ready[1] = 0.8;
+    b.say("releasing the stream outputs");
+    run_fed(uint64_t(1500 * o.scale));
+  }
+  b.run_until([&] { return st.idle(); }, 40000, "the packets to drain");
+  for (int d = 0; d < 2; ++d)
+    b.say("%s st_out: %llu packets, %llu cut by an abort beat, %llu lost whole", die_name(d),
+          (unsigned long long)st.delivered_packets[d], (unsigned long long)st.cut_packets[d],
+          (unsigned long long)st.lost_packets[d]);
+  if (st.cut_packets[0] + st.cut_packets[1] == 0) b.fail("no link reset cut a packet, so no abort beat was checked");
+  b.drain();
+}
+
 // A transfer at every AXI and stream input in the first cycle a port can take it
 inline void test_axi_first_cycle(Bench& b, const TestOptions& o) {
   b.start();
@@ -869,7 +920,7 @@ inline bool axi_test_known(const std::string& name) {
   static const char* names[] = {"axi_directed",  "axi_random",     "axi_random_stall", "axi_ids",
                                 "stream_directed", "stream_random", "axi_mixed",        "axi_mixed_errors",
                                 "axi_link_reset", "axi_reset_host", "axi_reset_home",   "axi_first_cycle",
-                                "targets_axi_rate", "targets_axi_share", "targets_axi_latency"};
+                                "targets_axi_rate", "targets_axi_share", "targets_axi_latency", "stream_reset"};
   for (const char* n : names)
     if (name == n) return true;
   return false;
@@ -889,6 +940,7 @@ inline AxiOutcome run_axi_test(Bench& b, const TestOptions& o, const std::string
   if (name == "axi_reset_host") test_axi_reset(b, o, HOST, false);
   if (name == "axi_reset_home") test_axi_reset(b, o, HOME, false);
   if (name == "axi_first_cycle") test_axi_first_cycle(b, o);
+  if (name == "stream_reset") test_stream_reset(b, o);
   if (name == "targets_axi_rate") out = test_axi_rate(b, o);
   if (name == "targets_axi_share") out = test_axi_share(b, o);
   if (name == "targets_axi_latency") out = test_axi_latency(b, o);
