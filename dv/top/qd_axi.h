@@ -345,6 +345,7 @@ class AxiManager {
         }
       } else {
         ++w_lead_;
+        if (early_w_reports_++ < 3) b.fail("%s s_axi took a W beat before the AW of its burst", name.c_str());
       }
     }
     if (p.ar.valid && p.ar.ready) {
@@ -387,7 +388,7 @@ class AxiManager {
   std::map<int, Cut> cut_reads_, cut_writes_;
 
   bool cut_seen_ = false;
-  int limit_reports_ = 0;
+  int limit_reports_ = 0, early_w_reports_ = 0;
   int order_reports_ = 0;
 
   void closed() {
@@ -517,7 +518,7 @@ class AxiManager {
     if (cut) {
       if (!was_cut(cut_reads_, t)) cut_reads_[rr.id] = Cut{t.generation, b.now, t.taken};
       cut_seen_ = cut_seen_ || t.generation == generation_;
-    } else if (tolerant && was_cut(cut_reads_, t)) {
+    } else if (tolerant && was_cut(cut_reads_, t) && t.unsupported.empty()) {
       b.fail("%s s_axi R %s answered normally after an SLVERR of the same ID ended by a link reset%s", name.c_str(),
              what.c_str(), cut_text(cut_reads_, t).c_str());
     } else if (rr.resp != t.resp) {

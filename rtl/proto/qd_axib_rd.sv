@@ -66,6 +66,7 @@ module qd_axib_rd
 
   // Splitter
   logic                                        split_busy_q;
+  logic                                        split_skip_q;
   qd_walk_t                                    split_walk_q;
   logic     [       HI_W-1:0]                  split_hi_q;
   logic     [   AXI_ID_W-1:0]                  split_id_q;
@@ -82,6 +83,9 @@ module qd_axib_rd
   logic     [BURST_IDX_W-1:0]                  alloc_wait;
   logic     [BURST_IDX_W-1:0]                  alloc_count;
   logic                                        alloc_pend_q;
+  logic     [    AXI_IDS-1:0][     OPEN_W-1:0] id_open_q;
+  logic                                        free_q;
+  logic     [   AXI_ID_W-1:0]                  free_id_q;
   logic     [BURST_IDX_W-1:0]                  alloc_idx_q;
   logic     [   AXI_ID_W-1:0]                  alloc_id_q;
   logic                                        alloc_bad_q;
@@ -100,10 +104,9 @@ module qd_axib_rd
   logic     [   AXI_ID_W-1:0]                  sel_id;
   qd_walk_t                                    sel_walk;
   qd_run_t                                     sel_run;
+  qd_run_t  [     BURSTS-1:0]                  ent_run;
   logic                                        run_load;
   logic                                        run_free;
-  logic                                        free_any;
-  logic     [   AXI_ID_W-1:0]                  free_id;
 
   // Run register
   logic                                        run_valid_q;
@@ -129,9 +132,11 @@ module qd_axib_rd
   assign ar_walk = walk_start(ar_cmd);
   assign ar_run = walk_run(ar_walk);
 
-  // Send the first line in the handshake cycle, the rest one a cycle
+  // Send the first line in the handshake cycle and the rest one a cycle. The splitter keeps the start state
+  // and steps past the first line in the next cycle without sending, because the step from the port misses
+  // the clock.
   assign split_run = walk_run(split_walk_q);
-  assign split_send = split_busy_q && txq_rd_ready;
+  assign split_send = split_busy_q && !split_skip_q && txq_rd_ready;
 
   always_comb begin
     rd_txq_valid = 1'b0;
@@ -158,11 +163,19 @@ module qd_axib_rd
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_skip_q <= 1'b0;
+    end else begin
+      split_skip_q <= ar_take && !ar_bad && !ar_run.last && !lsm_ax_link_reset;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (split_send) begin
+    if (split_send || split_skip_q) begin
       split_walk_q <= split_run.next;
     end else if (ar_take) begin
-      split_walk_q <= ar_run.next;
+      split_walk_q <= ar_walk;
       split_hi_q   <= s_axi_araddr[ADDR_W-1:PAGE_W];
       split_id_q   <= s_axi_arid;
     end
@@ -189,18 +202,38 @@ module qd_axib_rd
     end
   end
 
-  // Count the open bursts of the same ID
-  always_comb begin
-    alloc_count = '0;
-    for (int unsigned e = 0; e < BURSTS; e++) begin
-      if (ent_valid_q[e] && (ent_id_q[e] == alloc_id_q)) begin
-        alloc_count = alloc_count + 1'b1;
+  // Apply a free to the wait and open counts one cycle late, off the lookup path. The next burst of the ID
+  // becomes its head a cycle later, and a new burst of the ID makes up for the late count.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q <= 1'b0;
+    end else begin
+      free_q <= run_free;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (run_free) begin
+      free_id_q <= sel_id;
+    end
+  end
+
+  // Keep the open bursts of each ID counted, since a population count over the table is too slow
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_open_q <= '0;
+    end else begin
+      for (int unsigned id = 0; id < AXI_IDS; id++) begin
+        id_open_q[id] <= id_open_q[id] + OPEN_W'(alloc_pend_q && (alloc_id_q == AXI_ID_W'(id))) -
+            OPEN_W'(free_q && (free_id_q == AXI_ID_W'(id)));
       end
     end
   end
 
-  // Leave out a burst of the same ID freed in this cycle. The free comes late, so it only drives a select.
-  assign alloc_wait = (run_free && (sel_id == alloc_id_q)) ? alloc_count - 1'b1 : alloc_count;
+  assign alloc_count = BURST_IDX_W'(id_open_q[alloc_id_q]);
+
+  // Leave out a burst of the same ID freed in the cycle before, whose decrement this entry misses
+  assign alloc_wait  = (free_q && (free_id_q == alloc_id_q)) ? alloc_count - 1'b1 : alloc_count;
 
   // Pick the next run: unsupported bursts first, then received lines, then error runs after a link reset
   always_comb begin
@@ -233,20 +266,25 @@ module qd_axib_rd
     end
   end
 
+  // Work out every entry's next run ahead of the selection, which is the late signal
+  always_comb begin
+    for (int unsigned e = 0; e < BURSTS; e++) begin
+      ent_run[e] = walk_run(ent_walk_q[e]);
+    end
+  end
+
   // Select the entry with AND-OR gates, since at most one bit is set
   always_comb begin
     sel_walk = '0;
     sel_id   = '0;
+    sel_run  = '0;
     for (int unsigned e = 0; e < BURSTS; e++) begin
       if (sel_hot[e]) begin
         sel_walk = sel_walk | ent_walk_q[e];
         sel_id   = sel_id | ent_id_q[e];
+        sel_run  = sel_run | ent_run[e];
       end
     end
-  end
-
-  always_comb begin
-    sel_run = walk_run(sel_walk);
     if (sel_err) begin
       sel_run.beats = sel_walk.left;
       sel_run.last  = 1'b1;
@@ -254,15 +292,13 @@ module qd_axib_rd
   end
 
   // Load the run register as the last beat of the current run leaves
-  assign beat_take = run_valid_q && s_axi_rready;
-  assign run_done = beat_take && (run_count_q == BEATS_W'(1));
-  assign run_load = sel_valid && (!run_valid_q || run_done);
-  assign run_free = run_load && sel_run.last;
-  assign free_any = run_free;
-  assign free_id = sel_id;
+  assign beat_take  = run_valid_q && s_axi_rready;
+  assign run_done   = beat_take && (run_count_q == BEATS_W'(1));
+  assign run_load   = sel_valid && (!run_valid_q || run_done);
+  assign run_free   = run_load && sel_run.last;
 
-  // Pop a used line, and drop a line that no open burst waits for
-  assign rd_rxq_pop = rxq_rd_valid && !bad_any && (line_found ? run_load : 1'b1);
+  // Pop a used line, and drop a line that no open burst waits for once a late free has settled
+  assign rd_rxq_pop = rxq_rd_valid && !bad_any && (line_found ? run_load : !free_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -320,7 +356,7 @@ module qd_axib_rd
         ent_bad_q[e]  <= alloc_bad_q;
         ent_walk_q[e] <= alloc_walk_q;
       end else begin
-        if (free_any && ent_valid_q[e] && (ent_id_q[e] == free_id) && (ent_wait_q[e] != '0)) begin
+        if (free_q && ent_valid_q[e] && (ent_id_q[e] == free_id_q) && (ent_wait_q[e] != '0)) begin
           ent_wait_q[e] <= ent_wait_q[e] - 1'b1;
         end
         if (run_load && !sel_run.last && sel_hot[e]) begin
