@@ -44,6 +44,13 @@ module qd_tagx_rdat
   logic     [        1:0][ DAT_W-1:0] queue_raw;
   qd_cdat_t [        1:0]             queue_data;
   qd_cdat_t [        1:0]             source;
+  logic     [COUNT_W-1:0]             occupancy;
+  logic                               show_skid;
+  logic     [        1:0]             skid_show;
+  logic     [        1:0]             skid_d;
+  qd_cdat_t [        1:0]             skid_data_d;
+  logic     [        1:0]             skid_valid_q;
+  qd_cdat_t [        1:0]             skid_q;
   logic     [COUNT_W-1:0]             count_d;
 
   logic     [  C_IDS-1:0]             known_q;
@@ -85,18 +92,35 @@ module qd_tagx_rdat
     end
   end
 
-  // Pass read data straight on while nothing is queued and its result is known
+  // Read data leaves in arrival order: first the queue, then the skid register, then new
+  // arrivals, which pass straight on when nothing older waits and their result is known.
+  // Arrivals that do not pass wait one cycle in the skid register and are queued from there,
+  // so the late pass decision never reaches the queue's counters.
   assign empty = (count_q == '0);
+  assign show_skid = empty && skid_valid_q[0];
   assign take = mc_rdat_valid & {2{ready_q}};
-  assign pass_valid[0] = empty && take[0] && known_q[mc_rdat[0].id];
+  assign pass_valid[0] = empty && !skid_valid_q[0] && take[0] && known_q[mc_rdat[0].id];
   assign pass_valid[1] = pass_valid[0] && take[1] && known_q[mc_rdat[1].id];
 
-  // Otherwise the queue head leaves once its result is known
+  assign skid_show[0] = skid_valid_q[0] && known_q[skid_q[0].id];
+  assign skid_show[1] = skid_show[0] && skid_valid_q[1] && known_q[skid_q[1].id];
+
   assign head_valid[0] = queue_valid[0] && known_q[queue_data[0].id];
   assign head_valid[1] = head_valid[0] && queue_valid[1] && known_q[queue_data[1].id];
 
-  assign tx_cp_rdat_valid = empty ? pass_valid : head_valid;
-  assign source = empty ? mc_rdat : queue_data;
+  always_comb begin
+    if (!empty) begin
+      tx_cp_rdat_valid = head_valid;
+      source = queue_data;
+    end else if (show_skid) begin
+      tx_cp_rdat_valid = skid_show;
+      source = skid_q;
+    end else begin
+      tx_cp_rdat_valid = pass_valid;
+      source = mc_rdat;
+    end
+  end
+
   assign sent = tx_cp_rdat_valid & {2{cp_tx_rdat_ready}};
 
   // Apply the result; a failed check or damaged tags give zero data
@@ -116,26 +140,34 @@ module qd_tagx_rdat
     end
   end
 
-  // Queue what was taken and not passed on, oldest first
+  // Keep arrivals that did not pass on, oldest first
   always_comb begin
-    push = '0;
-    push_data[0] = mc_rdat[0];
-    push_data[1] = mc_rdat[1];
-    pop = '0;
-    if (empty) begin
-      if (sent[0]) begin
-        push[0] = take[1] && !sent[1];
-        push_data[0] = mc_rdat[1];
-      end else begin
-        push = take;
-      end
-    end else begin
-      push = take;
-      pop  = sent;
+    skid_d = take;
+    skid_data_d = mc_rdat;
+    if (!empty || skid_valid_q[0]) begin
+      skid_d = take;
+    end else if (sent[0]) begin
+      skid_d = {1'b0, take[1] && !sent[1]};
+      skid_data_d[0] = mc_rdat[1];
     end
   end
 
-  assign count_d = count_q + COUNT_W'(lane_count(push)) - COUNT_W'(lane_count(pop));
+  // Queue what the skid register held and did not send, and pop what the queue sent
+  always_comb begin
+    push = skid_valid_q;
+    push_data[0] = skid_q[0];
+    push_data[1] = skid_q[1];
+    pop = '0;
+    if (!empty) begin
+      pop = sent;
+    end else if (show_skid && sent[0]) begin
+      push = {1'b0, skid_valid_q[1] && !sent[1]};
+      push_data[0] = skid_q[1];
+    end
+  end
+
+  assign count_d   = count_q + COUNT_W'(lane_count(push)) - COUNT_W'(lane_count(pop));
+  assign occupancy = count_d + COUNT_W'(lane_count(take));
 
   qd_rqueue #(
       .WIDTH(DAT_W),
@@ -158,12 +190,18 @@ module qd_tagx_rdat
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_q <= '0;
-      ready_q <= 1'b0;
+      count_q      <= '0;
+      ready_q      <= 1'b0;
+      skid_valid_q <= '0;
     end else begin
-      count_q <= count_d;
-      ready_q <= active && (count_d <= READY_LIMIT);
+      count_q      <= count_d;
+      ready_q      <= active && (occupancy <= READY_LIMIT);
+      skid_valid_q <= skid_d;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    skid_q <= skid_data_d;
   end
 
   assign mc_rdat_ready = ready_q;
