@@ -5,6 +5,7 @@ BUILD ?= $(ROOT)/build/verif
 VERILATOR ?= verilator
 FILELIST ?= $(ROOT)/rtl/qd.f
 CHECKERS := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/chk/chk.f))
+RTL := $(addprefix $(ROOT)/,$(shell cat $(FILELIST)))
 JOBS ?= 4
 TRACE ?= 0
 SCALE ?= 1
@@ -61,7 +62,7 @@ all:
 
 build: $(BIN)
 
-$(BIN): $(HARNESS) $(VLT) $(HEADERS) $(CHECKERS) $(FILELIST)
+$(BIN): $(HARNESS) $(VLT) $(HEADERS) $(CHECKERS) $(FILELIST) $(RTL)
 	@mkdir -p $(OBJ)
 	@echo "Building the top-level testbench in $(OBJ)"
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -f $(FILELIST) $(VLT) $(CHECKERS) $(HARNESS) -Mdir $(OBJ) -o Vqd_top \
@@ -79,7 +80,7 @@ targets:
 # Build the same harness with the simulator and run the short list in it
 sim-build: $(SIM_BIN)
 
-$(SIM_BIN): $(HARNESS) $(VLT) $(HEADERS) $(CHECKERS) $(FILELIST)
+$(SIM_BIN): $(HARNESS) $(VLT) $(HEADERS) $(CHECKERS) $(FILELIST) $(RTL)
 	@mkdir -p $(SIM_OBJ)
 	@echo "Building the top-level testbench for the simulator in $(SIM_OBJ)"
 	cd $(ROOT) && $(SIM_VERILATE) $(VFLAGS) -f $(FILELIST) $(VLT) $(CHECKERS) $(HARNESS) -Mdir $(SIM_OBJ) -o Vqd_top \
