@@ -15,8 +15,10 @@ run_one() {
   log="$logs/$name-$seed.log"
   echo "running $name seed $seed"
   if [ -x "$bin" ]; then
+    start=$(date +%s)
     "$bin" +test="$name" +seed="$seed" +scale="$scale" +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
     echo $? > "$log.rc"
+    echo "finished $name seed $seed in $(( $(date +%s) - start )) s"
   else
     echo "testbench binary missing" > "$log"
     echo 1 > "$log.rc"
