@@ -2,6 +2,8 @@
 
 #pragma once
 
+#include <memory>
+
 #include "qd_tests_link.h"
 
 namespace qd {
@@ -74,19 +76,24 @@ struct TagBench {
   }
 
   // Poll TAG_RANGE_STATUS until done and not busy
+  // Keep the poll state on the heap, because a read still queued when this returns completes later
   void wait_range(std::function<void()> beside = nullptr, uint64_t timeout = 200000) {
-    bool done = false, pending = false;
+    struct Poll {
+      bool done = false, pending = false;
+    };
+    auto poll = std::make_shared<Poll>();
     b.run_until(
         [&] {
           if (beside) beside();
-          if (!pending && b.apb[HOME].idle()) {
-            pending = true;
-            b.apb[HOME].read(REG_TAG_RANGE_STATUS, [&](uint32_t v, bool) {
-              pending = false;
-              done = (v & 3) == 2;
+          if (poll->done) return true;
+          if (!poll->pending && b.apb[HOME].idle()) {
+            poll->pending = true;
+            b.apb[HOME].read(REG_TAG_RANGE_STATUS, [poll](uint32_t v, bool) {
+              poll->pending = false;
+              poll->done = (v & 3) == 2;
             });
           }
-          return done;
+          return false;
         },
         timeout, "a range operation to finish");
   }
@@ -1008,9 +1015,15 @@ inline bool flip_tag_word(Bench& b, uint64_t tline, int k, int flips) {
   int set = int(tline & 127), bank = set % 4;
   for (int way = 0; way < 8; ++way) {
     int row = 8 * (set / 4) + way;
+    // Allow the RAM wrapper's block that picks the macro size between the column and the macro
     char path[200];
-    snprintf(path, sizeof path, ".g_bank[%d].u_bank.u_data.g_macro.g_row[%d].g_col[%d].u_macro", bank, row / 128, k);
-    uint64_t* word = b.dut.memory_word(HOME, path, row % 128);
+    uint64_t* word = nullptr;
+    for (const char* pick : {"", ".g_128x64"}) {
+      snprintf(path, sizeof path, ".g_bank[%d].u_bank.u_data.g_macro.g_row[%d].g_col[%d]%s.u_macro", bank, row / 128,
+               k, pick);
+      word = b.dut.memory_word(HOME, path, row % 128);
+      if (word) break;
+    }
     if (!word) {
       b.fail("cannot reach the tag cache's data macro ...%s at row %d", path, row % 128);
       return false;
