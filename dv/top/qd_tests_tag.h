@@ -125,6 +125,7 @@ struct TagBench {
   // Read and remove every record in the ring
   uint64_t pop_faults() {
     uint32_t count = 0;
+    bool quiet = b.host.idle();
     if (!reg_read(b, HOME, REG_FAULT_COUNT, count)) return 0;
     count &= 0x7f;
     if (count > 64) b.fail("FAULT_COUNT reads %u, above the ring's 64 records", count);
@@ -151,7 +152,7 @@ struct TagBench {
     }
     uint32_t after = 0;
     reg_read(b, HOME, REG_FAULT_COUNT, after);
-    if (count > 0 && count <= 64 && (after & 0x7f) > 0 && b.host.idle())
+    if (count > 0 && count <= 64 && (after & 0x7f) > 0 && quiet)
       b.fail("FAULT_COUNT reads %u after every record was popped on a quiet home", after & 0x7f);
     return count;
   }
@@ -164,13 +165,12 @@ struct TagBench {
     return v;
   }
 
-  // Compare the ring, the counters and the carve-out with the reference on a quiet home
-  void finish(bool compare_tl = true) {
-    b.drain();
+  // Empty the ring on a quiet home and account for every expected record
+  void settle_faults() {
     while (pop_faults() > 0 && b.errors <= b.max_errors) {
     }
     read_overflow();
-    uint64_t left = 0;
+    uint64_t left = b.tagref.skipped;
     for (auto& e : b.tagref.faults)
       if (!e.optional) ++left;
     b.say("fault ring: %llu records read, %llu lost by overflow, %llu expected records not seen",
@@ -183,6 +183,14 @@ struct TagBench {
         if (!e.optional && shown++ < 3) b.say("  missing %s", str(e.rec).c_str());
     }
     b.tagref.faults.clear();
+    b.tagref.skipped = 0;
+    overflow = 0;
+  }
+
+  // Compare the ring, the counters and the carve-out with the reference on a quiet home
+  void finish(bool compare_tl = true) {
+    b.drain();
+    settle_faults();
     check_counters(compare_tl);
     flush_and_compare();
   }
@@ -744,9 +752,7 @@ inline void test_tag_reset_home(Bench& b, const TestOptions& o) {
   for (int round = 0; round < 3; ++round) {
     run_tagged(b, tb, t, 3000);
     wait_quiet(b, 40000, "traffic before the flush");
-    while (tb.pop_faults() > 0) {
-    }
-    b.tagref.faults.clear();
+    tb.settle_faults();
     tb.range_op(ROP_FLUSH_INVALIDATE, b.tagref.cfg.base, b.tagref.cfg.limit);
     b.tagref.flushed_range(b.tagref.cfg.base, b.tagref.cfg.limit);
     tb.compare_carve();
@@ -943,9 +949,7 @@ inline void test_tag_first_cycle(Bench& b, const TestOptions& o) {
   t.bad_rate = 0;
   run_tagged(b, tb, t, 2000);
   wait_quiet(b, 40000, "traffic before the flush");
-  while (tb.pop_faults() > 0) {
-  }
-  b.tagref.faults.clear();
+  tb.settle_faults();
   tb.range_op(ROP_FLUSH, b.tagref.cfg.base, b.tagref.cfg.limit);
   b.tagref.flushed_range(b.tagref.cfg.base, b.tagref.cfg.limit);
 
