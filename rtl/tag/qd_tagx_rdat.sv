@@ -35,7 +35,9 @@ module qd_tagx_rdat
   logic     [        1:0]             take;
   logic     [        1:0]             pass_valid;
   logic     [        1:0]             head_valid;
-  logic     [        1:0]             sent;
+  logic     [        1:0]             sent_pass;
+  logic     [        1:0]             sent_skid;
+  logic     [        1:0]             sent_queue;
   logic     [        1:0]             push;
   logic     [        1:0][ DAT_W-1:0] push_data;
   logic     [        1:0]             pop;
@@ -121,7 +123,10 @@ module qd_tagx_rdat
     end
   end
 
-  assign sent = tx_cp_rdat_valid & {2{cp_tx_rdat_ready}};
+  // Take each source's sends from its own valid, so the queue counters never see mc_rdat
+  assign sent_pass  = pass_valid & {2{cp_tx_rdat_ready}};
+  assign sent_skid  = skid_show & {2{cp_tx_rdat_ready}};
+  assign sent_queue = head_valid & {2{cp_tx_rdat_ready}};
 
   // Apply the result; a failed check or damaged tags give zero data
   for (genvar lane = 0; lane < 2; lane++) begin : g_out
@@ -146,8 +151,8 @@ module qd_tagx_rdat
     skid_data_d = mc_rdat;
     if (!empty || skid_valid_q[0]) begin
       skid_d = take;
-    end else if (sent[0]) begin
-      skid_d = {1'b0, take[1] && !sent[1]};
+    end else if (sent_pass[0]) begin
+      skid_d = {1'b0, take[1] && !sent_pass[1]};
       skid_data_d[0] = mc_rdat[1];
     end
   end
@@ -159,9 +164,9 @@ module qd_tagx_rdat
     push_data[1] = skid_q[1];
     pop = '0;
     if (!empty) begin
-      pop = sent;
-    end else if (show_skid && sent[0]) begin
-      push = {1'b0, skid_valid_q[1] && !sent[1]};
+      pop = sent_queue;
+    end else if (sent_skid[0]) begin
+      push = {1'b0, skid_valid_q[1] && !sent_skid[1]};
       push_data[0] = skid_q[1];
     end
   end
