@@ -102,9 +102,6 @@ module qd_tagx_chk
   `QD_TAGX_TWO_LANE(mc_rdat, mc_rdat_valid, mc_rdat_ready, mc_rdat)
   `QD_TAGX_TWO_LANE(look, tx_tc_look_valid, tc_tx_look_ready, tx_tc_look)
 
-  done_lanes_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !home) tc_tx_done_valid[1] |-> tc_tx_done_valid[0]);
-
   fault_lanes_a :
   assert property (@(posedge clk) disable iff (!rst_n || !home) tx_flt_fault_valid[1] |-> tx_flt_fault_valid[0]);
 

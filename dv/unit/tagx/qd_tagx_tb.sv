@@ -1,6 +1,8 @@
 // Tag checker testbench
 
-module qd_tagx_tb;
+module qd_tagx_tb #(
+    parameter bit REAL_CACHE = 1'b0
+);
   import qd_pkg::*;
   import qd_tag_pkg::*;
   import qd_tagx_tb_pkg::*;
@@ -163,6 +165,7 @@ module qd_tagx_tb;
   longint                     mc_last_seq         [logic         [LADDR_W-1:0]];
   mc_item_t                   mc_pending          [          $];
   logic         [ ATAG_W-1:0] tc_tags             [logic         [LADDR_W-1:0]];
+  logic         [ LINE_W-1:0] tl_mem              [logic         [ ADDR_W-1:0]];
   bit                         tc_busy_line        [logic         [LADDR_W-1:0]];
   bit                         tc_busy_tick        [TRK_ENTRIES];
   done_item_t                 tc_pending          [          $];
@@ -193,8 +196,32 @@ module qd_tagx_tb;
     return ($urandom % 100) < pct;
   endfunction
 
+  // Tag lines of the carve-out start with the same tags as every model
+  function automatic logic [LINE_W-1:0] tl_line_of(logic [ADDR_W-1:0] addr);
+    logic [LINE_W-1:0] line;
+    logic [LADDR_W-1:0] first;
+    if (tl_mem.exists(addr)) return tl_mem[addr];
+    first = {cfg.prot_base, 10'd0} + LADDR_W'(((addr - {cfg.carve_base, 16'd0}) >> 6) << 5);
+    for (int unsigned n = 0; n < TLINE_NIBBLES; n++) begin
+      logic [ATAG_W-1:0] tags;
+      tags = initial_tags(first + LADDR_W'(n / 4));
+      line[4*n+:4] = tags[4*(n%4)+:4];
+    end
+    return line;
+  endfunction
+
+  function automatic logic [ATAG_W-1:0] carve_tags_of(logic [LADDR_W-1:0] laddr);
+    logic [LADDR_W-1:0] offset;
+    logic [ADDR_W-1:0] addr;
+    logic [LINE_W-1:0] line;
+    offset = laddr - {cfg.prot_base, 10'd0};
+    addr = {cfg.carve_base, 16'd0} + (ADDR_W'(offset >> 5) << 6);
+    line = tl_line_of(addr);
+    return line[ATAG_W*offset[4:0]+:ATAG_W];
+  endfunction
+
   function automatic logic [ATAG_W-1:0] ref_tags_of(logic [LADDR_W-1:0] laddr);
-    if (!ref_tags.exists(laddr)) ref_tags[laddr] = initial_tags(laddr);
+    if (!ref_tags.exists(laddr)) ref_tags[laddr] = REAL_CACHE ? carve_tags_of(laddr) : initial_tags(laddr);
     return ref_tags[laddr];
   endfunction
 
@@ -470,40 +497,27 @@ module qd_tagx_tb;
     else mc_cmp_valid <= (lanes == 2) ? 2'b11 : (lanes == 1) ? 2'b01 : 2'b00;
   endfunction
 
-  // Tag cache: one lookup a line at a time, results in any order, always taken
+  // Check every lookup: one a line at a time, each ticket once, in the order the lines expect
   always @(posedge clk) begin
-    if (!rst_n) begin
-      tc_tx_look_ready <= 1'b0;
-      tc_tx_done_valid <= '0;
-    end else begin
-      int unsigned lanes;
+    if (rst_n) begin
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        if (tc_tx_done_valid[lane]) begin
+          if (!tc_busy_tick[tc_tx_done[lane].ticket]) fail("lookup result for a ticket with no lookup");
+          tc_busy_line.delete(tc_tick_line[tc_tx_done[lane].ticket]);
+          tc_busy_tick[tc_tx_done[lane].ticket] = 1'b0;
+        end
+      end
       if (tx_tc_look_valid[0] && tc_tx_look_ready) begin
         for (int unsigned lane = 0; lane < 2; lane++) begin
-          if (tx_tc_look_valid[lane]) tc_accept(tx_tc_look[lane]);
+          if (tx_tc_look_valid[lane]) look_check(tx_tc_look[lane]);
         end
       end
-      lanes = 0;
-      for (int i = 0; i < tc_pending.size() && lanes < 2; i++) begin
-        if (tc_pending[i].due <= now && chance(70)) begin
-          tc_tx_done[lanes] <= tc_pending[i].done;
-          tc_busy_line.delete(tc_tick_line[tc_pending[i].done.ticket]);
-          tc_busy_tick[tc_pending[i].done.ticket] = 1'b0;
-          tc_pending.delete(i);
-          i--;
-          lanes++;
-        end
-      end
-      tc_tx_done_valid <= (lanes == 2) ? 2'b11 : (lanes == 1) ? 2'b01 : 2'b00;
-      tc_tx_look_ready <= chance(look_ready_pct);
     end
   end
 
-  function automatic void tc_accept(qd_tlook_t look);
-    logic         [ LADDR_W-1:0] laddr;
-    done_item_t                  item;
-    logic         [  ATAG_W-1:0] tags;
-    logic         [GRANULES-1:0] damage;
-    look_expect_t                want;
+  function automatic void look_check(qd_tlook_t look);
+    logic         [LADDR_W-1:0] laddr;
+    look_expect_t               want;
 
     laddr = {cfg.prot_base, 10'd0} + {look.tline, look.chunk};
     if (tc_busy_line.exists(laddr))
@@ -515,31 +529,152 @@ module qd_tagx_tb;
     end else begin
       want = look_expect[laddr].pop_front();
       if (want.store != look.store || want.gmask != look.gmask || want.stag != look.stag) begin
-        fail($sformatf(
-             "lookup of line %h differs: store %0d gmask %h stag %h",
-             laddr,
-             look.store,
-             look.gmask,
-             look.stag
-             ));
+        fail($sformatf("lookup of line %h differs: store %0d gmask %h stag %h", laddr, look.store, look.gmask,
+                       look.stag));
       end
     end
     tc_busy_line[laddr] = 1'b1;
     tc_busy_tick[look.ticket] = 1'b1;
     tc_tick_line[look.ticket] = laddr;
-
-    if (!tc_tags.exists(laddr)) tc_tags[laddr] = initial_tags(laddr);
-    tags   = tc_tags[laddr];
-    damage = initial_damage(laddr, damage_rate);
-    if (look.store && (damage & look.gmask) == '0)
-      tc_tags[laddr] = store_tags(tags, look.stag, look.gmask);
-
-    item.due = now + longint'(chance(miss_pct) ? pick(40, 120) : pick(look_lat_min, look_lat_max));
-    item.done.ticket = look.ticket;
-    item.done.atag = tags;
-    item.done.uncorr = damage;
-    tc_pending.push_back(item);
   endfunction
+
+  if (!REAL_CACHE) begin : g_model
+    // Tag cache model: results in any order, always taken
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        tc_tx_look_ready <= 1'b0;
+        tc_tx_done_valid <= '0;
+      end else begin
+        int unsigned lanes;
+        if (tx_tc_look_valid[0] && tc_tx_look_ready) begin
+          for (int unsigned lane = 0; lane < 2; lane++) begin
+            if (tx_tc_look_valid[lane]) tc_accept(tx_tc_look[lane]);
+          end
+        end
+        lanes = 0;
+        for (int i = 0; i < tc_pending.size() && lanes < 2; i++) begin
+          if (tc_pending[i].due <= now && chance(70)) begin
+            tc_tx_done[lanes] <= tc_pending[i].done;
+            tc_pending.delete(i);
+            i--;
+            lanes++;
+          end
+        end
+        tc_tx_done_valid <= (lanes == 2) ? 2'b11 : (lanes == 1) ? 2'b01 : 2'b00;
+        tc_tx_look_ready <= chance(look_ready_pct);
+      end
+    end
+
+    function automatic void tc_accept(qd_tlook_t look);
+      logic       [ LADDR_W-1:0] laddr;
+      done_item_t                item;
+      logic       [  ATAG_W-1:0] tags;
+      logic       [GRANULES-1:0] damage;
+
+      laddr = {cfg.prot_base, 10'd0} + {look.tline, look.chunk};
+      if (!tc_tags.exists(laddr)) tc_tags[laddr] = initial_tags(laddr);
+      tags   = tc_tags[laddr];
+      damage = initial_damage(laddr, damage_rate);
+      if (look.store && (damage & look.gmask) == '0) begin
+        tc_tags[laddr] = store_tags(tags, look.stag, look.gmask);
+      end
+
+      item.due = now + longint'(chance(miss_pct) ? pick(40, 120) : pick(look_lat_min, look_lat_max));
+      item.done.ticket = look.ticket;
+      item.done.atag = tags;
+      item.done.uncorr = damage;
+      tc_pending.push_back(item);
+    endfunction
+  end else begin : g_cache
+    // The tag cache itself, with a tag-line memory that answers in order
+    logic              tl_req_valid;
+    logic              tl_req_ready;
+    logic              tl_req_write;
+    logic [ADDR_W-1:0] tl_req_addr;
+    logic [LINE_W-1:0] tl_req_data;
+    logic              tl_rdata_valid;
+    logic              tl_rdata_ready;
+    logic [LINE_W-1:0] tl_rdata;
+    logic              tl_wrsp_valid;
+    logic              tl_wrsp_ready;
+    logic              rop_busy;
+    qd_tc_evt_t        tc_evt;
+    tl_item_t          read_q  [$];
+    tl_item_t          write_q [$];
+    int unsigned       writes_open[logic [ADDR_W-1:0]];
+
+    qd_tagc u_tagc (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .flt_tag_cfg     (cfg),
+        .tx_tc_look_valid(tx_tc_look_valid),
+        .tc_tx_look_ready(tc_tx_look_ready),
+        .tx_tc_look      (tx_tc_look),
+        .tc_tx_done_valid(tc_tx_done_valid),
+        .tc_tx_done      (tc_tx_done),
+        .flt_tc_rop_valid(1'b0),
+        .flt_tc_rop      ('0),
+        .tc_flt_rop_busy (rop_busy),
+        .tc_flt_evt      (tc_evt),
+        .tl_req_valid    (tl_req_valid),
+        .tl_req_ready    (tl_req_ready),
+        .tl_req_write    (tl_req_write),
+        .tl_req_addr     (tl_req_addr),
+        .tl_req_data     (tl_req_data),
+        .tl_rdata_valid  (tl_rdata_valid),
+        .tl_rdata_ready  (tl_rdata_ready),
+        .tl_rdata        (tl_rdata),
+        .tl_wrsp_valid   (tl_wrsp_valid),
+        .tl_wrsp_ready   (tl_wrsp_ready)
+    );
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        tl_req_ready   <= 1'b0;
+        tl_rdata_valid <= 1'b0;
+        tl_wrsp_valid  <= 1'b0;
+        read_q.delete();
+        write_q.delete();
+        writes_open.delete();
+      end else begin
+        if (tl_req_valid && tl_req_ready) tl_accept(tl_req_write, tl_req_addr, tl_req_data);
+        if (tl_rdata_valid && tl_rdata_ready) void'(read_q.pop_front());
+        if (tl_wrsp_valid && tl_wrsp_ready) begin
+          writes_open[write_q[0].addr]--;
+          void'(write_q.pop_front());
+        end
+        if (!tl_rdata_ready || !tl_wrsp_ready) fail("a tag-line response ready is low out of reset");
+        tl_rdata_valid <= read_q.size() > 0 && read_q[0].due <= now;
+        tl_rdata <= (read_q.size() > 0) ? read_q[0].data : '0;
+        tl_wrsp_valid <= write_q.size() > 0 && write_q[0].due <= now;
+        tl_req_ready <= chance(look_ready_pct);
+      end
+    end
+
+    function automatic void tl_accept(logic write, logic [ADDR_W-1:0] addr, logic [LINE_W-1:0] data);
+      tl_item_t item;
+      logic [ADDR_W-1:0] carve;
+      logic [ADDR_W-1:0] size;
+      carve = {cfg.carve_base, 16'd0};
+      size = ADDR_W'({cfg.prot_limit - cfg.prot_base, 16'd0} >> 5);
+      if (addr[5:0] != '0 || addr < carve || addr >= carve + size) begin
+        fail($sformatf("tag-line access at %h outside the carve-out", addr));
+      end
+      item.due = now + longint'(pick(look_lat_min + 10, look_lat_max + 20));
+      item.addr = addr;
+      if (write) begin
+        tl_mem[addr] = data;
+        writes_open[addr]++;
+        write_q.push_back(item);
+      end else begin
+        if (writes_open.exists(addr) && writes_open[addr] != 0) begin
+          fail($sformatf("tag line %h read while its write waits for a response", addr));
+        end
+        item.data = tl_line_of(addr);
+        read_q.push_back(item);
+      end
+    endfunction
+  end
 
   // Check completions and read data at the coherent port
   always @(posedge clk) begin
@@ -711,8 +846,10 @@ module qd_tagx_tb;
     for (int unsigned t = 0; t < TRK_ENTRIES; t++) tc_busy_tick[t] = 1'b0;
     mc_last_seq.delete();
 
-    // Requests in flight are cancelled, so take the models' state as the new reference
-    ref_tags = tc_tags;
+    // Requests in flight are cancelled, so take the models' state as the new reference. The
+    // tag cache loses its dirty lines in reset, which leaves the carve-out.
+    if (REAL_CACHE) ref_tags.delete();
+    else ref_tags = tc_tags;
     ref_line = mc_line;
     mism_expect = 0;
     mism_seen = 0;
@@ -988,7 +1125,7 @@ module qd_tagx_tb;
     drain("sync mode");
 
     $display("phase: async mode with damaged tags");
-    damage_rate = 5;
+    damage_rate = REAL_CACHE ? 0 : 5;
     set_mode(1'b1, 1'b0);
     queue_requests(1500, 0);
     drain("async mode");

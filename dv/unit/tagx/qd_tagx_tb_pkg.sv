@@ -38,6 +38,13 @@ package qd_tagx_tb_pkg;
     qd_tdone_t done;
   } done_item_t;
 
+  // A tag-line read or write waiting for its answer
+  typedef struct {
+    longint             due;
+    logic [ADDR_W-1:0]  addr;
+    logic [LINE_W-1:0]  data;
+  } tl_item_t;
+
   // Initial line contents, tags and damaged granules, shared by every model
   function automatic logic [63:0] mix(logic [63:0] value);
     logic [63:0] x;
