@@ -376,7 +376,7 @@ Pipeline
    * - t2
      - Request valid at ``mc_req`` from the RAM output. Lookup valid at the tag cache
    * - tn
-     - Lookup result taken from the tag cache and registered
+     - Lookup result taken from the tag cache and registered. Either lane may carry a result alone
    * - tn + 1
      - Result compared with the entry, entry updated, read result stored by identifier, fault record and
        mismatch event registered
