@@ -69,6 +69,8 @@ command.
 | All 64-byte reads home to host, lines per flit at the host port | at least 2.85 | 2.994 | `make test` (`dv/top`, targets_throughput) |
 | Goodput with 1 flit in 1,000 corrupted each way, 30 cycles of PHY latency, 20 of memory latency | at least 95% | 95.6% | `make test` (`dv/top`, targets_goodput) |
 | Worst setup slack at 480 MHz, ASAP7 slow corner | 0 ps or more | -121.9 ps | `make synth` |
+| Worst setup slack of the tag checker alone, same corner | 0 ps or more | 14.2 ps | `make synth TOP=qd_tagx` |
+| Checked reads reaching the memory controller, tag checker with a tag cache model | at least 1.43 a cycle | 2.0 | `make test` (`dv/unit/tagx`) |
 
 ## Known issues
 
@@ -81,9 +83,11 @@ command.
   mixed small messages is not filled.
 - An uncorrectable replay-buffer error cannot be provoked from the ports, so only the replay unit's own testbench
   covers it.
-- The AXI4 bridge, the stream unit and the tag cache are not built. Their ports are present and held idle, and the
-  AXI and stream message kinds are rejected as encoding errors. Until the tag cache is in place no tag lookup is
-  answered, so `TAG_CTRL.enable` must stay clear.
+- The AXI4 bridge and the stream unit are not built. Their ports are present and held idle, and their message kinds
+  are rejected as encoding errors.
+- Checked reads over sequential lines reach the memory controller at about 0.95 a cycle instead of 1.43 when the
+  tag checker runs with the tag cache (`dv/unit/tagxc`), because every read holds its tracker entry until its
+  lookup returns and lookups that wait for a tag-line fill take 46 cycles on average.
 - The top-level testbench still expects the tag fields at `mc_req`, the tag ops performed by its memory-controller
   model and every request in channel order at `mc_req`, so its tests fail against the tag checker, which zeroes the
   tag fields, completes `REQ_WR_TAGS` itself and lets requests to different lines pass each other.
