@@ -457,10 +457,13 @@ inline void test_tag_partial_store_fill_victim(Bench& b, const TestOptions& o) {
     wait_quiet(b, 20000, "the stores that fill a set");
 
     // A miss in the full set, then partial stores to the new line and to every line of the set
-    b.tagmem.lat_min = b.tagmem.lat_max = 400;
+    int lat = 400;
+    b.tagmem.lat_min = b.tagmem.lat_max = lat;
     uint64_t newcomer = first + 128 * 8;
     b.say("round %d: set %llu full of partial dirty lines, fetch of tag line %llu", round, (unsigned long long)set,
           (unsigned long long)newcomer);
+    std::map<uint64_t, std::vector<std::pair<uint64_t, bool>>> seen;
+    b.tagmem.on_request = [&seen](uint64_t addr, bool write, uint64_t now) { seen[addr].push_back({now, write}); };
     b.host.issue(make_req(REQ_RD_SHARED, prot_line(b, newcomer, 3), TAGOP_FETCH));
     for (int k = 0; k <= 8; ++k) {
       Req s = make_req(REQ_WR_TAGS, prot_line(b, first + 128 * uint64_t(k), 5 + b.rng.below(20)), TAGOP_STORE,
@@ -473,7 +476,35 @@ inline void test_tag_partial_store_fill_victim(Bench& b, const TestOptions& o) {
     b.host.issue(s);
     for (int k = 0; k <= 8; ++k)
       b.host.issue(make_req(REQ_RD_CUR, prot_line(b, first + 128 * uint64_t(k), b.rng.below(32)), TAGOP_FETCH));
+    uint64_t issued = b.now;
     wait_quiet(b, 40000, "the stores into the waiting lines");
+    b.tagmem.on_request = nullptr;
+
+    // Check that the stores met a pending fill of the new line and a victim filled before its write-back
+    auto reads_of = [&](uint64_t addr) {
+      for (auto& r : seen[addr])
+        if (!r.second) return int64_t(r.first);
+      return int64_t(-1);
+    };
+    int64_t new_fill = reads_of(b.tagref.tline_addr(prot_line(b, newcomer, 0)));
+    int64_t victim_fill = -1, victim_write = -1;
+    for (int k = 0; k < 8 && victim_write < 0; ++k) {
+      uint64_t addr = b.tagref.tline_addr(prot_line(b, first + 128 * uint64_t(k), 0));
+      int64_t fill = reads_of(addr);
+      for (auto& r : seen[addr])
+        if (r.second && fill >= 0 && int64_t(r.first) > fill) {
+          victim_fill = fill;
+          victim_write = int64_t(r.first);
+          break;
+        }
+    }
+    b.say("round %d: new line filled from cycle %lld, a victim filled from %lld and written back at %lld, stores "
+          "issued by %llu",
+          round, (long long)new_fill, (long long)victim_fill, (long long)victim_write, (unsigned long long)issued);
+    if (new_fill < 0 || victim_write < 0)
+      b.fail("round %d never had the new line's fill and a victim's fill and write-back at the tag-line port", round);
+    else if (int64_t(issued) >= new_fill + lat || int64_t(issued) >= victim_fill + lat)
+      b.fail("round %d issued its stores after a fill had returned, so they met no pending fill", round);
 
     // Read everything back
     b.tagmem.lat_min = b.tagmem.lat_max = 30;
