@@ -143,6 +143,11 @@ class TagMem {
       writes_out.push_back({due(now, rng, writes_out.empty() ? 0 : writes_out.back().due), addr});
     } else {
       ++reads;
+      static const uint32_t zero[16] = {};
+      if (memcmp(p.req_data, zero, sizeof zero) != 0) {
+        snprintf(text, sizeof text, "read of 0x%llx carries non-zero tl_req_data", (unsigned long long)addr);
+        fail(text);
+      }
       if (unanswered.count(addr)) {
         snprintf(text, sizeof text, "read of 0x%llx while its write waits for its response", (unsigned long long)addr);
         fail(text);

@@ -808,9 +808,12 @@ inline void test_tag_reset_home(Bench& b, const TestOptions& o) {
     wait_quiet(b, 40000, "the requests cut by the reset");
 
     // Tag checking is off until software configures it again
-    uint32_t v = 0xffffffff;
-    reg_read(b, HOME, REG_TAG_CTRL, v);
-    if (v & 3) b.fail("TAG_CTRL reads 0x%x after the home's reset", v);
+    for (uint32_t r : {REG_TAG_CTRL, REG_TAG_PROT_BASE, REG_TAG_PROT_LIMIT, REG_TAG_CARVE_BASE, REG_TAG_RANGE_BASE,
+                       REG_TAG_RANGE_LIMIT}) {
+      uint32_t v = 0xffffffff;
+      reg_read(b, HOME, r, v);
+      if (v != 0) b.fail("tag register 0x%03x reads 0x%x after the home's reset, not its reset value 0", r, v);
+    }
     uint64_t x = t.lines[0];
     uint64_t reads = b.tagmem.reads;
     b.host.issue(make_req(REQ_RD_CUR, x, TAGOP_FETCH));
