@@ -414,6 +414,16 @@ inline void test_tag_directed(Bench& b, const TestOptions& o) {
   one_request(b, c);
   one_request(b, make_req(REQ_RD_SHARED, outside, TAGOP_FETCH));
   one_request(b, make_req(REQ_RD_SHARED, (b.tagref.cfg.base >> 6) - 1, TAGOP_FETCH));
+
+  // Store and fetch at the first and last protected lines, whose tags sit at the ends of the carve-out
+  for (uint64_t edge : {b.tagref.cfg.base >> 6, (b.tagref.cfg.limit >> 6) - 1}) {
+    one_request(b, make_req(REQ_RD_SHARED, edge, TAGOP_FETCH));
+    Req es = make_req(REQ_WR_TAGS, edge, TAGOP_STORE, 0x9);
+    es.atag = uint16_t(0x7005 ^ (edge & 0xff0));
+    one_request(b, es);
+    one_request(b, make_req(REQ_RD_CUR, edge, TAGOP_FETCH));
+  }
+  one_request(b, make_req(REQ_RD_SHARED, b.tagref.cfg.limit >> 6, TAGOP_FETCH));
   tb.finish();
 }
 
