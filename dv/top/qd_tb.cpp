@@ -6,7 +6,13 @@
 #include "qd_tests_link.h"
 #include "qd_tests_tag.h"
 #include "verilated.h"
+// Take the scope table only where the build provides it; without it the tag error injection fails its test
+#if __has_include("verilated_syms.h")
 #include "verilated_syms.h"
+#define QD_SCOPE_TABLE 1
+#else
+#define QD_SCOPE_TABLE 0
+#endif
 #if VM_TRACE
 #include "verilated_fst_c.h"
 #endif
@@ -204,6 +210,7 @@ class VlDut : public Dut {
   int assertion_errors() const override { return ctx_->errorCount(); }
 
   uint64_t* memory_word(int die, const std::string& path_end, int row) override {
+#if QD_SCOPE_TABLE
     std::string start = die ? "home." : "host.";
     for (auto& entry : *ctx_->scopeNameMap()) {
       std::string name = entry.first;
@@ -214,6 +221,11 @@ class VlDut : public Dut {
       if (!var || row < 0 || row >= var->elements(1)) return nullptr;
       return static_cast<uint64_t*>(var->datap()) + row;
     }
+#else
+    (void)die;
+    (void)path_end;
+    (void)row;
+#endif
     return nullptr;
   }
 
