@@ -18,9 +18,9 @@ TESTS ?= link_up:1 link_up_skew_host:2 link_up_skew_home:3 directed_coherent:1 \
   errors_long:33 counters:61 full_buffer_ack:62 full_buffer_timer:63 seq_wrap:64 retrain_credits:65 retrain_nested:66 \
   fatal_encoding:67 fatal_credit:68 fatal_retrain:69 fatal_retrain_oneway:70 fatal_peer:71 r1_straddle:72 \
   r2_snoop_unknown:73 r4_skew_host:74 r4_skew_home:75 \
-  tag_directed:101 tag_random_sync:102 tag_random_async:103 tag_partial_store_fill_victim:104 \
-  tag_sync_mismatch_read_behind:105 tag_held_write_mc_stall:106 tag_plain_write_behind_check:107 \
-  tag_tracker_full:108 tag_mshrs_busy:109 tag_range_ops:110 tag_range_ops:111 tag_reset_home:112 \
+  tag_directed:101 tag_random_sync:102 tag_random_async:103 tag_random_evict:120 tag_random_evict:121 \
+  tag_partial_store_fill_victim:104 tag_sync_mismatch_read_behind:105 tag_held_write_mc_stall:106 \
+  tag_plain_write_behind_check:107 tag_tracker_full:108 tag_mshrs_busy:109 tag_range_ops:110 tag_range_ops:111 tag_reset_home:112 \
   tag_link_reset_stores:113 tag_fault_overflow:114 tag_fault_overflow:115 tag_first_cycle:116 \
   tag_fetch_then_store:117 tag_ecc_single:118 tag_ecc_double:119
 TARGETS ?= targets_latency:1 targets_throughput:1 targets_goodput:1 targets_tag_flush:1 targets_tag_checked_throughput:1

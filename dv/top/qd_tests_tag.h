@@ -447,6 +447,37 @@ inline void test_tag_random(Bench& b, const TestOptions& o, bool sync) {
   tb.finish();
 }
 
+// Random tagged traffic over more tag lines than two sets hold, so lines are evicted, written back and filled again
+inline void test_tag_random_evict(Bench& b, const TestOptions& o) {
+  TagBench tb(b);
+  if (!tag_start(b, tb, o, b.seed % 2 == 0, 256)) return;
+  set_backpressure(b, 0.8);
+  b.mc.lat_min = 1;
+  b.mc.lat_max = 30;
+  b.tagmem.lat_min = 10;
+  b.tagmem.lat_max = 80;
+  b.tagmem.req_ready = 0.8;
+  TagTraffic t;
+  t.bad_rate = 0.01;
+
+  // Pick twelve tag lines in each of two sets, four data lines of each
+  uint64_t tlines = (b.tagref.cfg.limit - b.tagref.cfg.base) >> 11;
+  for (int s = 0; s < 2; ++s) {
+    uint64_t set = b.rng.below(128);
+    for (int k = 0; k < 12; ++k) {
+      uint64_t tline = set + 128 * (1 + b.rng.below(tlines / 128 - 1));
+      for (int i = 0; i < 4; ++i) t.lines.push_back(prot_line(b, tline, b.rng.below(32)));
+    }
+  }
+  run_tagged(b, tb, t, uint64_t(20000 * o.scale));
+  wait_quiet(b, 40000, "the traffic");
+  uint64_t reads = b.tagmem.reads - tb.marks.tl_reads, writes = b.tagmem.writes - tb.marks.tl_writes;
+  b.say("%llu tag-line reads and %llu write-backs during the traffic", (unsigned long long)reads,
+        (unsigned long long)writes);
+  if (writes == 0) b.fail("no tag line was written back, so no dirty line was evicted");
+  tb.finish();
+}
+
 // Full cache sets: a partial store reaches a line whose fill and victim write-back both wait
 inline void test_tag_partial_store_fill_victim(Bench& b, const TestOptions& o) {
   TagBench tb(b);
@@ -1262,7 +1293,7 @@ struct TagResult {
 
 inline const std::vector<std::string>& tag_test_names() {
   static const std::vector<std::string> names = {
-      "tag_directed", "tag_random_sync", "tag_random_async", "tag_partial_store_fill_victim",
+      "tag_directed", "tag_random_sync", "tag_random_async", "tag_random_evict", "tag_partial_store_fill_victim",
       "tag_sync_mismatch_read_behind", "tag_held_write_mc_stall", "tag_plain_write_behind_check", "tag_tracker_full",
       "tag_mshrs_busy", "tag_range_ops", "tag_reset_home", "tag_link_reset_stores", "tag_fault_overflow",
       "tag_first_cycle", "tag_fetch_then_store", "tag_ecc_single", "tag_ecc_double", "targets_tag_flush",
@@ -1282,6 +1313,7 @@ inline TagResult tag_test(const std::string& name, Bench& b, const TestOptions& 
   if (name == "tag_directed") test_tag_directed(b, o);
   else if (name == "tag_random_sync") test_tag_random(b, o, true);
   else if (name == "tag_random_async") test_tag_random(b, o, false);
+  else if (name == "tag_random_evict") test_tag_random_evict(b, o);
   else if (name == "tag_partial_store_fill_victim") test_tag_partial_store_fill_victim(b, o);
   else if (name == "tag_sync_mismatch_read_behind") test_tag_sync_mismatch_read_behind(b, o);
   else if (name == "tag_held_write_mc_stall") test_tag_held_write_mc_stall(b, o);
