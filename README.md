@@ -89,8 +89,9 @@ command.
   tag checker runs with the tag cache (`dv/unit/tagxc`), because every read holds its tracker entry until its
   lookup returns and lookups that wait for a tag-line fill take 46 cycles on average.
 - The top-level testbench still expects the tag fields at `mc_req`, the tag ops performed by its memory-controller
-  model and every request in channel order at `mc_req`, so its tests fail against the tag checker, which zeroes the
-  tag fields, completes `REQ_WR_TAGS` itself and lets requests to different lines pass each other.
+  model, every request in channel order at `mc_req` and an idle tag-line port, so its tests fail against the tag
+  path, which zeroes the tag fields, completes `REQ_WR_TAGS` itself, lets requests to different lines pass each
+  other and drives the tag-line port at the home.
 - Read data keeps its order through the tag checker, so a read whose lookup waits for a tag-line fill holds back the
   read data behind it.
 - Low-power entry and exit are not built. Lane degrade is only the x8 framing, which no top-level test runs.
