@@ -33,8 +33,12 @@ Units
      - Credit pools, coalesced returns, credit initialization
    * - ``qd_lsm``
      - PHY framing, sideband, parameter exchange, resynchronization, retrain, link reset
+   * - ``qd_tagx``
+     - Home tag check, 64-entry same-line hazard tracker, read data hold, checker-made completions, fault records
+   * - ``qd_tagc``
+     - 64 KB tag cache and the tag-line port
    * - ``qd_flt``
-     - APB4 registers, error counters, interrupt
+     - APB4 registers, error counters, interrupt, tag registers and the fault ring
 
 The primitives in ``rtl/prim`` are the FIFOs (``qd_fifo``, ``qd_fifo_2w``), the RAM-backed receive queue
 (``qd_rqueue``), the RAM wrappers (``qd_ram_1p``, ``qd_ram_1r1w``), the SECDED encoder and decoder and the reset
