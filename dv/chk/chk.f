@@ -11,3 +11,4 @@ dv/chk/qd_rxup_chk.sv
 dv/chk/qd_txpk_chk.sv
 dv/chk/qd_cport_chk.sv
 dv/chk/qd_top_chk.sv
+dv/chk/qd_tagc_chk.sv

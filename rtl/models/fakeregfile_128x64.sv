@@ -12,7 +12,7 @@ module fakeregfile_128x64 (
     input  logic [63:0] wmask_in
 );
 
-  logic [63:0] mem_q[128];
+  logic [63:0] mem_q[128]  /*verilator public_flat_rw*/;
 
   // Write the bits under the mask
   always_ff @(posedge wclk) begin

@@ -12,7 +12,7 @@ module fakeregfile_64x64 (
     input  logic [63:0] wmask_in
 );
 
-  logic [63:0] mem_q[64];
+  logic [63:0] mem_q[64]  /*verilator public_flat_rw*/;
 
   // Write the bits under the mask
   always_ff @(posedge wclk) begin

@@ -207,35 +207,69 @@ module qd_tagc
     if (fill_move[2]) fill_data_t4 <= fill_data_t3;
   end
 
-  // Write-back entries reserved in t2, one bank a cycle
-  logic [      TC_BANKS-1:0] wb_request_t2;
-  logic [      TC_BANKS-1:0] wb_grant_t2;
+  // Write-back entries: one bank a cycle may take one in t2 while there is room after the entries
+  // taken in t3 to t5. The turn rotates, but stays up to HOLD_MAX cycles with a bank that was
+  // refused for want of it, because a lookup that runs again could otherwise keep step with the
+  // rotation and never find its turn.
+  localparam int unsigned HOLD_W = 4;
+
+  logic [      TC_BANKS-1:0] wb_allow_t2;
+  logic [      TC_BANKS-1:0] wb_take_t2;
+  logic [      TC_BANKS-1:0] wb_want_t2;
   logic                      wb_full_t2;
   logic [            WB_W:0] wb_free_entries;
   logic [RESERVE_STAGES-1:0] reserved_q;
   logic [            WB_W:0] reserved_count;
+  logic [            WB_W:0] taken_count;
+  logic [      TC_BANKS-1:0] want_q;
+  logic [      TC_BANKS-1:0] want_next;
+  logic [        BANK_W-1:0] turn_q;
+  logic [        BANK_W-1:0] turn_next;
+  logic [        HOLD_W-1:0] hold_q;
+  logic                      room_q;
 
   always_comb begin
     reserved_count = '0;
     for (int s = 0; s < RESERVE_STAGES; s++) begin
       reserved_count = reserved_count + (WB_W + 1)'(reserved_q[s]);
     end
+    taken_count = reserved_count + (WB_W + 1)'(|wb_take_t2);
   end
 
-  assign wb_full_t2 = wb_free_entries <= reserved_count;
+  // Pass the turn to the next bank that wants it, else to the next bank
+  assign want_next = (want_q | wb_want_t2) & ~wb_take_t2;
 
   always_comb begin
-    wb_grant_t2 = '0;
-    for (int b = TC_BANKS - 1; b >= 0; b--) begin
-      if (wb_request_t2[b] && !wb_full_t2) wb_grant_t2 = TC_BANKS'(1) << b;
+    turn_next = turn_q + 1'b1;
+    for (int k = TC_BANKS - 1; k >= 1; k--) begin
+      if (want_next[turn_q+BANK_W'(k)]) turn_next = turn_q + BANK_W'(k);
     end
   end
+
+  for (genvar b = 0; b < TC_BANKS; b++) begin : g_allow
+    assign wb_allow_t2[b] = room_q && turn_q == BANK_W'(b);
+  end
+
+  assign wb_full_t2 = !room_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reserved_q <= '0;
+      want_q     <= '0;
+      turn_q     <= '0;
+      hold_q     <= '0;
+      room_q     <= 1'b0;
     end else begin
-      reserved_q <= {reserved_q[RESERVE_STAGES-2:0], |wb_grant_t2};
+      reserved_q <= {reserved_q[RESERVE_STAGES-2:0], |wb_take_t2};
+      want_q     <= want_next;
+      room_q     <= wb_free_entries > taken_count;
+      if (want_next[turn_q] && !(&hold_q)) begin
+        hold_q <= hold_q + 1'b1;
+      end else begin
+        turn_q <= turn_next;
+        hold_q <= '0;
+        if (want_next[turn_q]) want_q[turn_q] <= 1'b0;
+      end
     end
   end
 
@@ -246,7 +280,7 @@ module qd_tagc
   logic        [TC_BANKS-1:0][        1:0][MSHR_W-1:0] woken_mshr;
   qd_tc_mq_t   [TC_BANKS-1:0]                          mq_t5;
   qd_tc_ma_t   [TC_BANKS-1:0]                          ma_t5;
-  qd_tc_end_t  [TC_BANKS-1:0][        1:0]             end_t5;
+  qd_tc_end_t  [TC_BANKS-1:0][        1:0]             end_t6;
   qd_tc_copy_t [TC_BANKS-1:0]                          copy_t5;
   logic        [TC_BANKS-1:0]                          fill_done_t5;
   logic        [TC_BANKS-1:0][ MSHR_W-1:0]             fill_mshr_t5;
@@ -263,16 +297,17 @@ module qd_tagc
         .op_t0         (op_t0[b]),
         .fill_data_t4  (fill_data_t4),
         .walk_range    (walk_range),
-        .set_t2        (held_set[b]),
-        .held_t2       (held_ways[b]),
-        .wb_request_t2 (wb_request_t2[b]),
-        .wb_grant_t2   (wb_grant_t2[b]),
+        .set_t1        (held_set[b]),
+        .held_t1       (held_ways[b]),
+        .wb_allow_t2   (wb_allow_t2[b]),
+        .wb_take_t2    (wb_take_t2[b]),
+        .wb_want_t2    (wb_want_t2[b]),
         .wb_full_t2    (wb_full_t2),
         .woken_valid_t2(woken_valid[b]),
         .woken_mshr_t2 (woken_mshr[b]),
         .mq_t5         (mq_t5[b]),
         .ma_t5         (ma_t5[b]),
-        .end_t5        (end_t5[b]),
+        .end_t6        (end_t6[b]),
         .copy_t5       (copy_t5[b]),
         .fill_done_t5  (fill_done_t5[b]),
         .fill_mshr_t5  (fill_mshr_t5[b]),
@@ -284,32 +319,34 @@ module qd_tagc
     );
   end
 
-  // Gather the outcomes of t5: at most two lookups, one fill and one copy a cycle
-  qd_tc_end_t  [         1:0]      lane_t5;
-  logic                            fill_done;
-  logic        [  MSHR_W-1:0]      fill_done_mshr;
-  qd_tc_copy_t                     copy;
-  logic        [TC_BANKS-1:0][1:0] attach;
+  // Gather the outcomes: at most two lookups in t6, one fill and one copy in t5 a cycle
+  qd_tc_end_t  [         1:0]             lane_t6;
+  logic                                   fill_done;
+  logic        [  MSHR_W-1:0]             fill_done_mshr;
+  qd_tc_copy_t                            copy;
+  logic        [TC_BANKS-1:0][       1:0] attach;
+  logic        [TC_BANKS-1:0][MSHR_W-1:0] attach_mshr;
 
   always_comb begin
     logic found;
-    lane_t5        = '0;
+    lane_t6        = '0;
     found          = 1'b0;
     fill_done      = 1'b0;
     fill_done_mshr = '0;
     copy           = '0;
     for (int b = 0; b < TC_BANKS; b++) begin
       for (int l = 0; l < 2; l++) begin
-        if (end_t5[b][l].valid) begin
+        if (end_t6[b][l].valid) begin
           if (found) begin
-            lane_t5[1] = end_t5[b][l];
+            lane_t6[1] = end_t6[b][l];
           end else begin
-            lane_t5[0] = end_t5[b][l];
+            lane_t6[0] = end_t6[b][l];
             found      = 1'b1;
           end
         end
-        attach[b][l] = end_t5[b][l].valid && end_t5[b][l].outcome == OUT_WAIT_FILL;
+        attach[b][l] = end_t6[b][l].valid && end_t6[b][l].outcome == OUT_WAIT_FILL;
       end
+      attach_mshr[b] = end_t6[b][0].mshr;
       if (fill_done_t5[b]) begin
         fill_done      = 1'b1;
         fill_done_mshr = fill_mshr_t5[b];
@@ -341,6 +378,7 @@ module qd_tagc
       .mq            (mq_t5),
       .ma            (ma_t5),
       .attach        (attach),
+      .attach_mshr   (attach_mshr),
       .fill_done     (fill_done),
       .fill_done_mshr(fill_done_mshr),
       .entry_tline   (mshr_tline),
@@ -401,19 +439,19 @@ module qd_tagc
   );
 
   // Waiting table
-  qd_tc_end_t [1:0] park_t5;
+  qd_tc_end_t [1:0] park_t6;
 
   always_comb begin
-    park_t5 = lane_t5;
+    park_t6 = lane_t6;
     for (int l = 0; l < 2; l++) begin
-      park_t5[l].valid = lane_t5[l].valid && lane_t5[l].outcome != OUT_DONE;
+      park_t6[l].valid = lane_t6[l].valid && lane_t6[l].outcome != OUT_DONE;
     end
   end
 
   qd_tagc_wait u_wait (
       .clk         (clk),
       .rst_n       (rst_n),
-      .park        (park_t5),
+      .park        (park_t6),
       .fill_done   (fill_done),
       .fill_mshr   (fill_done_mshr),
       .free_event  (mshr_free_event || wb_free_event),
@@ -454,11 +492,22 @@ module qd_tagc
       .range_done     (range_done)
   );
 
-  // Results and events, registered
-  logic [1:0] result_valid;
+  // Results and events, registered, with the first result on lane 0
+  logic       [1:0] done_t6;
+  logic       [1:0] result_valid;
+  qd_tc_end_t [1:0] result;
 
   for (genvar l = 0; l < 2; l++) begin : g_result
-    assign result_valid[l] = lane_t5[l].valid && lane_t5[l].outcome == OUT_DONE;
+    assign done_t6[l] = lane_t6[l].valid && lane_t6[l].outcome == OUT_DONE;
+  end
+
+  always_comb begin
+    result_valid = done_t6;
+    result       = lane_t6;
+    if (!done_t6[0]) begin
+      result_valid = {1'b0, done_t6[1]};
+      result[0]    = lane_t6[1];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -468,8 +517,8 @@ module qd_tagc
     end else begin
       tc_tx_done_valid <= result_valid;
       for (int l = 0; l < 2; l++) begin
-        tc_flt_evt.corrected[l]     <= lane_t5[l].valid && lane_t5[l].corrected;
-        tc_flt_evt.uncorrectable[l] <= result_valid[l] && lane_t5[l].damaged;
+        tc_flt_evt.corrected[l]     <= lane_t6[l].valid && lane_t6[l].corrected;
+        tc_flt_evt.uncorrectable[l] <= result_valid[l] && result[l].damaged;
       end
       tc_flt_evt.tl_read    <= tl_read_event;
       tc_flt_evt.tl_write   <= tl_write_event;
@@ -480,9 +529,9 @@ module qd_tagc
   always_ff @(posedge clk) begin
     for (int l = 0; l < 2; l++) begin
       if (result_valid[l]) begin
-        tc_tx_done[l].ticket <= lane_t5[l].ticket;
-        tc_tx_done[l].atag   <= lane_t5[l].atag;
-        tc_tx_done[l].uncorr <= lane_t5[l].uncorr;
+        tc_tx_done[l].ticket <= result[l].ticket;
+        tc_tx_done[l].atag   <= result[l].atag;
+        tc_tx_done[l].uncorr <= result[l].uncorr;
       end
     end
   end

@@ -10,18 +10,19 @@ module qd_tagc_bank
     input  qd_tc_op_t                              op_t0,
     input  logic         [TLINE_W-1:0]             fill_data_t4,
     input  qd_tc_range_t                           walk_range,
-    // Miss buffers and write-back buffer in t2
-    output logic         [  SET_W-1:0]             set_t2,
-    input  logic         [TC_WAYS-1:0]             held_t2,
-    output logic                                   wb_request_t2,
-    input  logic                                   wb_grant_t2,
+    // Miss buffers in t1, write-back entries in t2
+    output logic         [  SET_W-1:0]             set_t1,
+    input  logic         [TC_WAYS-1:0]             held_t1,
+    input  logic                                   wb_allow_t2,
     input  logic                                   wb_full_t2,
+    output logic                                   wb_take_t2,
+    output logic                                   wb_want_t2,
     output logic         [        1:0]             woken_valid_t2,
     output logic         [        1:0][MSHR_W-1:0] woken_mshr_t2,
     // Outcomes in t5
     output qd_tc_mq_t                              mq_t5,
     input  qd_tc_ma_t                              ma_t5,
-    output qd_tc_end_t   [        1:0]             end_t5,
+    output qd_tc_end_t   [        1:0]             end_t6,
     output qd_tc_copy_t                            copy_t5,
     output logic                                   fill_done_t5,
     output logic         [ MSHR_W-1:0]             fill_mshr_t5,
@@ -91,6 +92,8 @@ module qd_tagc_bank
     end
   end
 
+  assign set_t1 = op_t1.tline[SET_W-1:0];
+
   // Directory array
   logic [BSET_W-1:0] bset_t3;
   logic              dir_wen_t3;
@@ -122,66 +125,78 @@ module qd_tagc_bank
     end
   end
 
+  logic [TC_WAYS-1:0] held_t2;
+
   always_ff @(posedge clk) begin
     if (busy_t1) begin
-      op_t2 <= op_t1;
+      op_t2   <= op_t1;
+      held_t2 <= held_t1;
     end
   end
 
   // Later stages seen by t2
-  logic                   busy_t3;
-  logic                   busy_t4;
-  logic                   busy_t5;
-  logic                   has_way_t3;
-  logic                   has_way_t4;
-  logic                   has_way_t5;
-  logic [     BSET_W-1:0] bset_t4;
-  logic [     BSET_W-1:0] bset_t5;
-  logic [      WAY_W-1:0] way_t3;
-  logic [      WAY_W-1:0] way_t4;
-  logic [      WAY_W-1:0] way_t5;
-  logic                   dir_wen_t4;
-  logic [      DIR_W-1:0] dir_row_t4;
+  qd_tc_op_t                   op_t3;
+  qd_tc_op_t                   op_t4;
+  logic                        busy_t3;
+  logic                        busy_t4;
+  logic                        busy_t5;
+  logic                        has_way_t3;
+  logic                        has_way_t4;
+  logic                        has_way_t5;
+  logic      [     BSET_W-1:0] bset_t4;
+  logic      [     BSET_W-1:0] bset_t5;
+  logic      [      WAY_W-1:0] way_t3;
+  logic      [      WAY_W-1:0] way_t4;
+  logic      [      WAY_W-1:0] way_t5;
+  logic                        dir_wen_t4;
+  logic                        has_way_t6;
+  logic      [     BSET_W-1:0] bset_t6;
+  logic      [      WAY_W-1:0] way_t6;
 
-  logic [     BSET_W-1:0] bset_t2;
-  logic [      DIR_W-1:0] dir_view_t2;
-  logic [    TC_WAYS-1:0] valid_t2;
-  logic [    TC_WAYS-1:0] dirty_t2;
-  logic [    TC_WAYS-1:0] hit_ways_t2;
-  logic [    TC_WAYS-1:0] pinned_t2;
-  logic [    TC_WAYS-1:0] free_t2;
-  logic [    TC_WAYS-1:0] clean_free_t2;
-  logic [    TC_WAYS-1:0] empty_free_t2;
-  logic [      WAY_W-1:0] plru_way_t2;
-  logic [      WAY_W-1:0] prefer_way_t2;
-  logic                   prefer_found_t2;
-  logic                   hit_t2;
-  logic [      WAY_W-1:0] hit_way_t2;
-  logic                   look_t2;
-  logic                   walk_t2;
-  logic [      WAY_W-1:0] way_t2;
-  logic                   alloc_t2;
-  logic                   evict_t2;
-  logic                   again_t2;
-  logic                   again_free_t2;
-  logic                   act_t2;
-  logic                   copy_t2;
-  logic                   in_range_t2;
-  logic [TLINE_NUM_W-1:0] walk_tline_t2;
-  logic [      DIR_W-1:0] dir_new_t2;
+  logic      [     BSET_W-1:0] bset_t2;
+  logic      [      DIR_W-1:0] dir_view_t2;
+  logic      [    TC_WAYS-1:0] valid_t2;
+  logic      [    TC_WAYS-1:0] dirty_t2;
+  logic      [    TC_WAYS-1:0] hit_ways_t2;
+  logic      [    TC_WAYS-1:0] pinned_t2;
+  logic      [    TC_WAYS-1:0] free_t2;
+  logic      [    TC_WAYS-1:0] clean_free_t2;
+  logic      [    TC_WAYS-1:0] empty_free_t2;
+  logic      [      WAY_W-1:0] plru_way_t2;
+  logic      [      WAY_W-1:0] prefer_way_t2;
+  logic                        prefer_found_t2;
+  logic                        prefer_dirty_t2;
+  logic                        hit_t2;
+  logic      [      WAY_W-1:0] hit_way_t2;
+  logic                        look_t2;
+  logic                        walk_t2;
+  logic      [      WAY_W-1:0] way_t2;
+  logic                        alloc_t2;
+  logic                        evict_t2;
+  logic                        again_t2;
+  logic                        again_free_t2;
+  logic                        act_t2;
+  logic                        copy_t2;
+  logic                        in_range_t2;
+  logic      [TLINE_NUM_W-1:0] walk_tline_t2;
+  logic                        walk_dirty_t2;
 
   assign bset_t2  = op_t2.tline[SET_W-1:BANK_W];
-  assign set_t2   = op_t2.tline[SET_W-1:0];
+
   assign look_t2  = busy_t2 && op_t2.kind == TOP_LOOK;
   assign walk_t2  = busy_t2 && op_t2.kind == TOP_WALK;
   assign valid_t2 = valid_q[bset_t2];
   assign dirty_t2 = dirty_q[bset_t2];
 
-  // Forward the directory rows written in t3 and t4
+  // Forward the tags allocated in t3 and t4
   always_comb begin
     dir_view_t2 = dir_rdata_t2;
-    if (dir_wen_t4 && bset_t4 == bset_t2) dir_view_t2 = dir_row_t4;
-    if (dir_wen_t3 && bset_t3 == bset_t2) dir_view_t2 = dir_row_t3;
+    if (dir_wen_t4 && bset_t4 == bset_t2) begin
+      dir_view_t2[way_t4*DTAG_W+:DTAG_W] = op_t4.tline[TLINE_NUM_W-1:SET_W];
+    end
+    if (dir_wen_t3 && bset_t3 == bset_t2) begin
+      dir_view_t2[way_t3*DTAG_W+:DTAG_W] = op_t3.tline[TLINE_NUM_W-1:SET_W];
+    end
   end
 
   // Compare
@@ -193,12 +208,14 @@ module qd_tagc_bank
   assign hit_t2     = |hit_ways_t2;
   assign hit_way_t2 = first_way(hit_ways_t2);
 
-  // Pin the ways of t3 to t5
+  // Pin the ways of t3 to t6. The held ways were asked for in t1, so a miss buffer allocated in
+  // t5 meanwhile is covered by the pin of its lookup in t6.
   always_comb begin
     pinned_t2 = '0;
     if (has_way_t3 && bset_t3 == bset_t2) pinned_t2[way_t3] = 1'b1;
     if (has_way_t4 && bset_t4 == bset_t2) pinned_t2[way_t4] = 1'b1;
     if (has_way_t5 && bset_t5 == bset_t2) pinned_t2[way_t5] = 1'b1;
+    if (has_way_t6 && bset_t6 == bset_t2) pinned_t2[way_t6] = 1'b1;
   end
 
   // Choose a victim: an empty way, then the tree's way, then the lowest free way
@@ -219,23 +236,15 @@ module qd_tagc_bank
     end
   end
 
+  assign prefer_dirty_t2 = valid_t2[prefer_way_t2] && dirty_t2[prefer_way_t2];
+
   // Walker's line and range
   assign walk_tline_t2 = {dir_view_t2[op_t2.way*DTAG_W+:DTAG_W], op_t2.tline[SET_W-1:0]};
-  assign in_range_t2   = walk_tline_t2 >= walk_range.low && walk_tline_t2 < walk_range.high;
+  assign in_range_t2 = walk_tline_t2 >= walk_range.low && walk_tline_t2 < walk_range.high;
+  assign walk_dirty_t2 = dirty_t2[op_t2.way] && walk_range.op != ROP_INVALIDATE;
 
-  // Ask for a write-back entry for a dirty victim or a dirty line to flush
-  always_comb begin
-    wb_request_t2 = 1'b0;
-    if (look_t2 && !hit_t2 && prefer_found_t2) begin
-      wb_request_t2 = valid_t2[prefer_way_t2] && dirty_t2[prefer_way_t2];
-    end
-    if (walk_t2 && walk_range.op != ROP_INVALIDATE) begin
-      wb_request_t2 = valid_t2[op_t2.way] && dirty_t2[op_t2.way] && in_range_t2 &&
-          free_t2[op_t2.way];
-    end
-  end
-
-  // Decide the way and the action
+  // Decide the way and the action. A dirty victim or a flush takes a write-back entry, which
+  // only the bank allowed in this cycle may do.
   always_comb begin
     way_t2        = op_t2.way;
     alloc_t2      = 1'b0;
@@ -247,34 +256,35 @@ module qd_tagc_bank
     if (look_t2) begin
       if (hit_t2) begin
         way_t2 = hit_way_t2;
-      end else if (prefer_found_t2 && (!wb_request_t2 || wb_grant_t2)) begin
+      end else if (prefer_found_t2 && (!prefer_dirty_t2 || wb_allow_t2)) begin
         way_t2   = prefer_way_t2;
         alloc_t2 = 1'b1;
-        evict_t2 = wb_request_t2;
+        evict_t2 = prefer_dirty_t2;
       end else if (|clean_free_t2) begin
         way_t2   = first_way(clean_free_t2);
         alloc_t2 = 1'b1;
       end else begin
         again_t2      = 1'b1;
-        again_free_t2 = |held_t2 || (wb_request_t2 && wb_full_t2);
+        again_free_t2 = |held_t2 || (prefer_dirty_t2 && wb_full_t2);
       end
     end else if (walk_t2) begin
       if (valid_t2[op_t2.way] && in_range_t2) begin
-        if (!free_t2[op_t2.way] || (wb_request_t2 && !wb_grant_t2)) begin
+        if (!free_t2[op_t2.way] || (walk_dirty_t2 && !wb_allow_t2)) begin
           again_t2 = 1'b1;
         end else begin
           act_t2  = 1'b1;
-          copy_t2 = wb_request_t2;
+          copy_t2 = walk_dirty_t2;
         end
       end
     end
   end
 
-  // New directory row of an allocation
-  always_comb begin
-    dir_new_t2 = dir_view_t2;
-    dir_new_t2[way_t2*DTAG_W+:DTAG_W] = op_t2.tline[TLINE_NUM_W-1:SET_W];
-  end
+  assign wb_take_t2 = evict_t2 || copy_t2;
+
+  // Ask for the turn when only the missing turn stopped a dirty victim or a flush
+  assign wb_want_t2 = !wb_allow_t2 && !wb_full_t2 &&
+      ((look_t2 && !hit_t2 && prefer_found_t2 && prefer_dirty_t2 && !(|clean_free_t2)) ||
+       (walk_t2 && valid_t2[op_t2.way] && in_range_t2 && free_t2[op_t2.way] && walk_dirty_t2));
 
   // Wake the miss buffer of a lookup that ran again
   for (genvar l = 0; l < 2; l++) begin : g_woken
@@ -301,14 +311,14 @@ module qd_tagc_bank
   end
 
   // ---------------------------------------------------------------- t3
-  qd_tc_op_t                   op_t3;
-  logic                        alloc_t3;
-  logic                        evict_t3;
-  logic                        again_t3;
-  logic                        again_free_t3;
-  logic                        act_t3;
-  logic                        copy_t3;
-  logic      [TLINE_NUM_W-1:0] victim_t3;
+  logic                   alloc_t3;
+  logic                   evict_t3;
+  logic                   again_t3;
+  logic                   again_free_t3;
+  logic                   act_t3;
+  logic                   copy_t3;
+  logic [      DIR_W-1:0] dir_view_t3;
+  logic [TLINE_NUM_W-1:0] victim_t3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,12 +340,18 @@ module qd_tagc_bank
       again_free_t3 <= again_free_t2;
       act_t3        <= act_t2;
       copy_t3       <= copy_t2;
-      victim_t3     <= {dir_view_t2[way_t2*DTAG_W+:DTAG_W], op_t2.tline[SET_W-1:0]};
-      dir_row_t3    <= dir_new_t2;
+      dir_view_t3   <= dir_view_t2;
     end
   end
 
-  assign bset_t3    = op_t3.tline[SET_W-1:BANK_W];
+  assign bset_t3   = op_t3.tline[SET_W-1:BANK_W];
+  assign victim_t3 = {dir_view_t3[way_t3*DTAG_W+:DTAG_W], op_t3.tline[SET_W-1:0]};
+
+  // New directory row of an allocation
+  always_comb begin
+    dir_row_t3 = dir_view_t3;
+    dir_row_t3[way_t3*DTAG_W+:DTAG_W] = op_t3.tline[TLINE_NUM_W-1:SET_W];
+  end
   assign has_way_t3 = busy_t3 && !again_t3;
 
   // Row arrays
@@ -373,14 +389,13 @@ module qd_tagc_bank
   );
 
   // ---------------------------------------------------------------- t4
-  qd_tc_op_t                   op_t4;
-  logic                        alloc_t4;
-  logic                        evict_t4;
-  logic                        again_t4;
-  logic                        again_free_t4;
-  logic                        act_t4;
-  logic                        copy_t4;
-  logic      [TLINE_NUM_W-1:0] victim_t4;
+  logic                   alloc_t4;
+  logic                   evict_t4;
+  logic                   again_t4;
+  logic                   again_free_t4;
+  logic                   act_t4;
+  logic                   copy_t4;
+  logic [TLINE_NUM_W-1:0] victim_t4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -404,9 +419,7 @@ module qd_tagc_bank
       copy_t4       <= copy_t3;
       victim_t4     <= victim_t3;
     end
-    if (dir_wen_t3) begin
-      dir_row_t4 <= dir_row_t3;
-    end
+
   end
 
   assign bset_t4    = op_t4.tline[SET_W-1:BANK_W];
@@ -666,7 +679,9 @@ module qd_tagc_bank
     end
   end
 
-  // Lookups leaving the pipeline
+  // Lookups leaving the pipeline, registered in t6
+  qd_tc_end_t [1:0] end_t5;
+
   always_comb begin
     for (int l = 0; l < 2; l++) begin
       end_t5[l]       = end_q_t5[l];
@@ -692,13 +707,30 @@ module qd_tagc_bank
   assign walk_again_t5 = busy_t5 && op_t5.kind == TOP_WALK && again_t5;
 
   // ---------------------------------------------------------------- t6
+  logic busy_t6;
+  logic again_t6;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_wen_t6 <= 1'b0;
+      busy_t6    <= 1'b0;
+      end_t6     <= '0;
     end else begin
       row_wen_t6 <= row_wen_t5;
+      busy_t6    <= busy_t5;
+      end_t6     <= end_t5;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (busy_t5) begin
+      bset_t6  <= bset_t5;
+      way_t6   <= way_t5;
+      again_t6 <= again_t5;
+    end
+  end
+
+  assign has_way_t6 = busy_t6 && !again_t6;
 
   always_ff @(posedge clk) begin
     if (row_wen_t5) begin

@@ -16,6 +16,7 @@ module qd_tagc_mshr
     input  qd_tc_mq_t [TC_BANKS-1:0]                              mq,
     output qd_tc_ma_t [TC_BANKS-1:0]                              ma,
     input  logic      [TC_BANKS-1:0][            1:0]             attach,
+    input  logic      [TC_BANKS-1:0][     MSHR_W-1:0]             attach_mshr,
     // Fill merged in t5
     input  logic                                                  fill_done,
     input  logic      [  MSHR_W-1:0]                              fill_done_mshr,
@@ -138,7 +139,7 @@ module qd_tagc_mshr
     for (int m = 0; m < TC_MSHRS; m++) begin
       waiters_next[m] = waiters_q[m];
       for (int b = 0; b < TC_BANKS; b++) begin
-        if ((ma[b].found || ma[b].granted) && ma[b].mshr == MSHR_W'(m)) begin
+        if (attach_mshr[b] == MSHR_W'(m)) begin
           waiters_next[m] = waiters_next[m] + WAITERS_W'(attach[b][0]) + WAITERS_W'(attach[b][1]);
         end
         for (int l = 0; l < 2; l++) begin

@@ -21,7 +21,7 @@ module qd_tagc_wait
     input  logic        [       1:0]               again_taken
 );
 
-  localparam int unsigned RECENT = 4;
+  localparam int unsigned RECENT = 5;
 
   typedef enum logic [1:0] {
     WT_FREE      = 2'd0,
@@ -144,10 +144,18 @@ module qd_tagc_wait
         end
       end
       for (int p = 0; p < 2; p++) begin
+        // A fill merged in the cycle of the park wakes it at once
         if (park[p].valid) begin
           woken_q[park[p].ticket] <= 1'b0;
           case (park[p].outcome)
-            OUT_WAIT_FILL: state_q[park[p].ticket] <= WT_WAIT_FILL;
+            OUT_WAIT_FILL: begin
+              if (fill_done && fill_mshr == park[p].mshr) begin
+                state_q[park[p].ticket] <= WT_READY;
+                woken_q[park[p].ticket] <= 1'b1;
+              end else begin
+                state_q[park[p].ticket] <= WT_WAIT_FILL;
+              end
+            end
             OUT_WAIT_FREE: state_q[park[p].ticket] <= recent_free ? WT_READY : WT_WAIT_FREE;
             default:       state_q[park[p].ticket] <= WT_READY;
           endcase

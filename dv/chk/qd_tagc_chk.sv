@@ -1,0 +1,199 @@
+// Checker for qd_tagc
+
+module qd_tagc_chk
+  import qd_pkg::*;
+  import qd_tag_pkg::*;
+  import qd_tagc_pkg::*;
+(
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic       [         1:0]                  tx_tc_look_valid,
+    input logic                                       tc_tx_look_ready,
+    input qd_tlook_t  [         1:0]                  tx_tc_look,
+    input logic       [         1:0]                  tc_tx_done_valid,
+    input qd_tdone_t  [         1:0]                  tc_tx_done,
+    input logic                                       flt_tc_rop_valid,
+    input logic                                       tc_flt_rop_busy,
+    input qd_tc_evt_t                                 tc_flt_evt,
+    input logic                                       tl_req_valid,
+    input logic                                       tl_req_ready,
+    input logic                                       tl_req_write,
+    input logic       [  ADDR_W-1:0]                  tl_req_addr,
+    input logic       [  LINE_W-1:0]                  tl_req_data,
+    input logic                                       tl_rdata_ready,
+    input logic                                       tl_wrsp_valid,
+    input logic                                       tl_wrsp_ready,
+    input logic       [TC_MSHRS-1:0]                  mshr_valid,
+    input logic       [TC_MSHRS-1:0][TLINE_NUM_W-1:0] mshr_tline,
+    input logic       [TC_MSHRS-1:0][      WAY_W-1:0] mshr_way
+);
+
+  localparam int unsigned WRITES = 8;
+  localparam int unsigned WRITE_PTR_W = $clog2(WRITES);
+
+  logic armed;
+
+  // Wait for the first edge, which applies a reset held from time zero
+  initial armed = 1'b0;
+  always @(posedge clk) armed <= 1'b1;
+
+  // Follow the outstanding tickets and stores
+  logic [TRK_ENTRIES-1:0] open_q;
+  logic [TRK_ENTRIES-1:0] store_q;
+  logic [            1:0] look_taken;
+
+  assign look_taken = tc_tx_look_ready ? tx_tc_look_valid : 2'b00;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q  <= '0;
+      store_q <= '0;
+    end else begin
+      for (int l = 0; l < 2; l++) begin
+        if (tc_tx_done_valid[l]) open_q[tc_tx_done[l].ticket] <= 1'b0;
+      end
+      for (int l = 0; l < 2; l++) begin
+        if (look_taken[l]) begin
+          open_q[tx_tc_look[l].ticket]  <= 1'b1;
+          store_q[tx_tc_look[l].ticket] <= tx_tc_look[l].store;
+        end
+      end
+    end
+  end
+
+  // Follow the writes that wait for their response
+  logic [     WRITES-1:0][ADDR_W-1:0] write_addr_q;
+  logic [WRITE_PTR_W-1:0]             write_head_q;
+  logic [WRITE_PTR_W-1:0]             write_tail_q;
+  logic [  WRITE_PTR_W:0]             write_count_q;
+  logic                               write_taken;
+  logic                               read_taken;
+  logic                               read_hazard;
+
+  assign write_taken = tl_req_valid && tl_req_ready && tl_req_write;
+  assign read_taken  = tl_req_valid && tl_req_ready && !tl_req_write;
+
+  always_comb begin
+    read_hazard = 1'b0;
+    for (int w = 0; w < WRITES; w++) begin
+      logic [WRITE_PTR_W-1:0] offset;
+      offset = WRITE_PTR_W'(w) - write_head_q;
+      if ({1'b0, offset} < write_count_q && write_addr_q[w] == tl_req_addr) read_hazard = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_head_q  <= '0;
+      write_tail_q  <= '0;
+      write_count_q <= '0;
+    end else begin
+      if (write_taken) begin
+        write_addr_q[write_tail_q] <= tl_req_addr;
+        write_tail_q               <= write_tail_q + 1'b1;
+      end
+      if (tl_wrsp_valid) write_head_q <= write_head_q + 1'b1;
+      write_count_q <= write_count_q + (WRITE_PTR_W + 1)'(write_taken) -
+          (WRITE_PTR_W + 1)'(tl_wrsp_valid);
+    end
+  end
+
+  // Closed while in reset
+  a_reset_closed :
+  assert property (@(posedge clk) armed && !rst_n |-> !tc_tx_look_ready && !tl_req_valid &&
+      tc_tx_done_valid == '0);
+
+  // Lookups
+  a_look_lane_order :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_tc_look_valid[1] |-> tx_tc_look_valid[0]);
+
+  a_ticket_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      look_taken[0] |-> !open_q[tx_tc_look[0].ticket] &&
+      !(look_taken[1] && (open_q[tx_tc_look[1].ticket] ||
+      tx_tc_look[1].ticket == tx_tc_look[0].ticket)));
+
+  // Results
+  a_result_lane_order :
+  assert property (@(posedge clk) disable iff (!rst_n) tc_tx_done_valid[1] |-> tc_tx_done_valid[0]);
+
+  a_result_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tc_tx_done_valid[0] |-> open_q[tc_tx_done[0].ticket] && !(tc_tx_done_valid[1] &&
+      (!open_q[tc_tx_done[1].ticket] || tc_tx_done[1].ticket == tc_tx_done[0].ticket)));
+
+  a_store_result_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tc_tx_done_valid[0] && store_q[tc_tx_done[0].ticket] |-> tc_tx_done[0].atag == '0);
+
+  // Tag-line port
+  a_tl_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) tl_rdata_ready && tl_wrsp_ready);
+
+  a_tl_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tl_req_valid && !tl_req_ready |=> tl_req_valid && $stable(
+      tl_req_write
+  ) && $stable(
+      tl_req_addr
+  ) && $stable(
+      tl_req_data
+  ));
+
+  a_tl_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) tl_req_valid |-> tl_req_addr[5:0] == '0);
+
+  a_tl_read_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tl_req_valid && !tl_req_write |-> tl_req_data == '0);
+
+  a_no_read_during_write :
+  assert property (@(posedge clk) disable iff (!rst_n) read_taken |-> !read_hazard);
+
+  a_write_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) tl_wrsp_valid |-> write_count_q != '0);
+
+  // Miss buffers hold distinct lines and distinct ways
+  for (genvar m = 0; m < TC_MSHRS; m++) begin : g_mshr
+    for (genvar n = m + 1; n < TC_MSHRS; n++) begin : g_other
+      a_mshr_distinct :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          mshr_valid[m] && mshr_valid[n] |-> mshr_tline[m] != mshr_tline[n] &&
+          !(mshr_tline[m][SET_W-1:0] == mshr_tline[n][SET_W-1:0] && mshr_way[m] == mshr_way[n]));
+    end
+  end
+
+  // Range operations
+  a_rop_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_tc_rop_valid |-> !tc_flt_rop_busy);
+
+  a_range_done_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) tc_flt_evt.range_done |-> $past(
+      tc_flt_rop_busy
+  ));
+
+endmodule
+
+bind qd_tagc qd_tagc_chk u_qd_tagc_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .tx_tc_look_valid(tx_tc_look_valid),
+    .tc_tx_look_ready(tc_tx_look_ready),
+    .tx_tc_look      (tx_tc_look),
+    .tc_tx_done_valid(tc_tx_done_valid),
+    .tc_tx_done      (tc_tx_done),
+    .flt_tc_rop_valid(flt_tc_rop_valid),
+    .tc_flt_rop_busy (tc_flt_rop_busy),
+    .tc_flt_evt      (tc_flt_evt),
+    .tl_req_valid    (tl_req_valid),
+    .tl_req_ready    (tl_req_ready),
+    .tl_req_write    (tl_req_write),
+    .tl_req_addr     (tl_req_addr),
+    .tl_req_data     (tl_req_data),
+    .tl_rdata_ready  (tl_rdata_ready),
+    .tl_wrsp_valid   (tl_wrsp_valid),
+    .tl_wrsp_ready   (tl_wrsp_ready),
+    .mshr_valid      (u_mshr.valid_q),
+    .mshr_tline      (u_mshr.tline_q),
+    .mshr_way        (u_mshr.way_q)
+);
