@@ -103,7 +103,7 @@ package qd_tag_pkg;
                                                       logic [RANGE_W-1:0] prot_base);
     logic [LADDR_W-1:0] offset;
     offset = laddr - {prot_base, {(RANGE_LSB - 6) {1'b0}}};
-    tline_of = offset[LADDR_W-1:TCHUNK_W];
+    tline_of = TLINE_NUM_W'(offset >> TCHUNK_W);
   endfunction
 
 endpackage
