@@ -207,10 +207,10 @@ module qd_tagc
     if (fill_move[2]) fill_data_t4 <= fill_data_t3;
   end
 
-  // Write-back entries: one bank a cycle may take one in t2 while there is room after the entries
-  // taken in t3 to t5. The turn rotates, but stays up to HOLD_MAX cycles with a bank that was
-  // refused for want of it, because a lookup that runs again could otherwise keep step with the
-  // rotation and never find its turn.
+  // Write-back entries: one bank a cycle may take one in t2, in turn, while two are free beyond
+  // those taken in t3 to t5, which covers a take in the current cycle. The turn rotates, but stays
+  // up to HOLD_MAX cycles with a bank that was refused for want of it, because a lookup that runs
+  // again could otherwise keep step with the rotation and never find its turn.
   localparam int unsigned HOLD_W = 4;
 
   logic [      TC_BANKS-1:0] wb_allow_t2;
@@ -218,9 +218,10 @@ module qd_tagc
   logic [      TC_BANKS-1:0] wb_want_t2;
   logic                      wb_full_t2;
   logic [            WB_W:0] wb_free_entries;
-  logic [RESERVE_STAGES-1:0] reserved_q;
+  logic                      take_t3_q;
+  logic [      TC_BANKS-1:0] want_t3_q;
+  logic [RESERVE_STAGES-2:0] reserved_q;
   logic [            WB_W:0] reserved_count;
-  logic [            WB_W:0] taken_count;
   logic [      TC_BANKS-1:0] want_q;
   logic [      TC_BANKS-1:0] want_next;
   logic [        BANK_W-1:0] turn_q;
@@ -229,15 +230,14 @@ module qd_tagc
   logic                      room_q;
 
   always_comb begin
-    reserved_count = '0;
-    for (int s = 0; s < RESERVE_STAGES; s++) begin
+    reserved_count = (WB_W + 1)'(take_t3_q);
+    for (int s = 0; s < RESERVE_STAGES - 1; s++) begin
       reserved_count = reserved_count + (WB_W + 1)'(reserved_q[s]);
     end
-    taken_count = reserved_count + (WB_W + 1)'(|wb_take_t2);
   end
 
   // Pass the turn to the next bank that wants it, else to the next bank
-  assign want_next = (want_q | wb_want_t2) & ~wb_take_t2;
+  assign want_next = want_q | want_t3_q;
 
   always_comb begin
     turn_next = turn_q + 1'b1;
@@ -254,21 +254,25 @@ module qd_tagc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      take_t3_q  <= 1'b0;
+      want_t3_q  <= '0;
       reserved_q <= '0;
       want_q     <= '0;
       turn_q     <= '0;
       hold_q     <= '0;
       room_q     <= 1'b0;
     end else begin
-      reserved_q <= {reserved_q[RESERVE_STAGES-2:0], |wb_take_t2};
+      take_t3_q  <= |wb_take_t2;
+      want_t3_q  <= wb_want_t2;
+      reserved_q <= {reserved_q[RESERVE_STAGES-3:0], take_t3_q};
       want_q     <= want_next;
-      room_q     <= wb_free_entries > taken_count;
-      if (want_next[turn_q] && !(&hold_q)) begin
+      room_q     <= wb_free_entries > reserved_count + 1'b1;
+      if (want_next[turn_q] && !(&hold_q) && !take_t3_q) begin
         hold_q <= hold_q + 1'b1;
       end else begin
         turn_q <= turn_next;
         hold_q <= '0;
-        if (want_next[turn_q]) want_q[turn_q] <= 1'b0;
+        want_q[turn_q] <= 1'b0;
       end
     end
   end

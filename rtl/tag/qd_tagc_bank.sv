@@ -135,6 +135,14 @@ module qd_tagc_bank
   end
 
   // Later stages seen by t2
+  logic                        alloc_t3;
+  logic                        evict_t3;
+  logic                        again_t3;
+  logic                        again_free_t3;
+  logic                        act_t3;
+  logic                        copy_t3;
+  logic      [      DIR_W-1:0] dir_view_t3;
+  logic      [TLINE_NUM_W-1:0] victim_t3;
   qd_tc_op_t                   op_t3;
   qd_tc_op_t                   op_t4;
   logic                        busy_t3;
@@ -181,28 +189,48 @@ module qd_tagc_bank
   logic      [TLINE_NUM_W-1:0] walk_tline_t2;
   logic                        walk_dirty_t2;
 
-  assign bset_t2  = op_t2.tline[SET_W-1:BANK_W];
+  assign bset_t2 = op_t2.tline[SET_W-1:BANK_W];
 
-  assign look_t2  = busy_t2 && op_t2.kind == TOP_LOOK;
-  assign walk_t2  = busy_t2 && op_t2.kind == TOP_WALK;
-  assign valid_t2 = valid_q[bset_t2];
-  assign dirty_t2 = dirty_q[bset_t2];
-
-  // Forward the tags allocated in t3 and t4
+  assign look_t2 = busy_t2 && op_t2.kind == TOP_LOOK;
+  assign walk_t2 = busy_t2 && op_t2.kind == TOP_WALK;
+  // Valid bits, with the update of t3 applied
   always_comb begin
-    dir_view_t2 = dir_rdata_t2;
-    if (dir_wen_t4 && bset_t4 == bset_t2) begin
-      dir_view_t2[way_t4*DTAG_W+:DTAG_W] = op_t4.tline[TLINE_NUM_W-1:SET_W];
-    end
-    if (dir_wen_t3 && bset_t3 == bset_t2) begin
-      dir_view_t2[way_t3*DTAG_W+:DTAG_W] = op_t3.tline[TLINE_NUM_W-1:SET_W];
+    valid_t2 = valid_q[bset_t2];
+    if (busy_t3 && bset_t3 == bset_t2) begin
+      if (alloc_t3) valid_t2[way_t3] = 1'b1;
+      if (act_t3 && walk_range.op != ROP_FLUSH) valid_t2[way_t3] = 1'b0;
     end
   end
+  assign dirty_t2 = dirty_q[bset_t2];
 
-  // Compare
+  // Compare every way with the array, and with the tags allocated in t3 and t4 where they apply
+  logic same_t3_t2;
+  logic same_t4_t2;
+  logic match_t3_t2;
+  logic match_t4_t2;
+
+  assign same_t3_t2  = dir_wen_t3 && bset_t3 == bset_t2;
+  assign same_t4_t2  = dir_wen_t4 && bset_t4 == bset_t2;
+  assign match_t3_t2 = op_t3.tline[TLINE_NUM_W-1:SET_W] == op_t2.tline[TLINE_NUM_W-1:SET_W];
+  assign match_t4_t2 = op_t4.tline[TLINE_NUM_W-1:SET_W] == op_t2.tline[TLINE_NUM_W-1:SET_W];
+
+  always_comb begin
+    dir_view_t2 = dir_rdata_t2;
+    if (same_t4_t2) dir_view_t2[way_t4*DTAG_W+:DTAG_W] = op_t4.tline[TLINE_NUM_W-1:SET_W];
+    if (same_t3_t2) dir_view_t2[way_t3*DTAG_W+:DTAG_W] = op_t3.tline[TLINE_NUM_W-1:SET_W];
+  end
+
   for (genvar w = 0; w < TC_WAYS; w++) begin : g_hit
-    assign hit_ways_t2[w] = valid_t2[w] &&
-        dir_view_t2[w*DTAG_W+:DTAG_W] == op_t2.tline[TLINE_NUM_W-1:SET_W];
+    logic read_match;
+
+    assign read_match = dir_rdata_t2[w*DTAG_W+:DTAG_W] == op_t2.tline[TLINE_NUM_W-1:SET_W];
+
+    always_comb begin
+      hit_ways_t2[w] = read_match;
+      if (same_t4_t2 && way_t4 == WAY_W'(w)) hit_ways_t2[w] = match_t4_t2;
+      if (same_t3_t2 && way_t3 == WAY_W'(w)) hit_ways_t2[w] = match_t3_t2;
+      hit_ways_t2[w] = hit_ways_t2[w] && valid_t2[w];
+    end
   end
 
   assign hit_t2     = |hit_ways_t2;
@@ -292,33 +320,7 @@ module qd_tagc_bank
     assign woken_mshr_t2[l]  = op_t2.look[l].mshr;
   end
 
-  // Update valid bits and replacement
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q <= '0;
-      plru_q  <= '0;
-    end else begin
-      if (look_t2 && !again_t2) begin
-        plru_q[bset_t2] <= plru_touch(plru_q[bset_t2], way_t2);
-      end
-      if (alloc_t2) begin
-        valid_q[bset_t2][way_t2] <= 1'b1;
-      end
-      if (act_t2 && walk_range.op != ROP_FLUSH) begin
-        valid_q[bset_t2][way_t2] <= 1'b0;
-      end
-    end
-  end
-
   // ---------------------------------------------------------------- t3
-  logic                   alloc_t3;
-  logic                   evict_t3;
-  logic                   again_t3;
-  logic                   again_free_t3;
-  logic                   act_t3;
-  logic                   copy_t3;
-  logic [      DIR_W-1:0] dir_view_t3;
-  logic [TLINE_NUM_W-1:0] victim_t3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -346,6 +348,24 @@ module qd_tagc_bank
 
   assign bset_t3   = op_t3.tline[SET_W-1:BANK_W];
   assign victim_t3 = {dir_view_t3[way_t3*DTAG_W+:DTAG_W], op_t3.tline[SET_W-1:0]};
+
+  // Update valid bits and replacement a cycle after the decision, which t2 sees forwarded
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      plru_q  <= '0;
+    end else if (busy_t3) begin
+      if (op_t3.kind == TOP_LOOK && !again_t3) begin
+        plru_q[bset_t3] <= plru_touch(plru_q[bset_t3], way_t3);
+      end
+      if (alloc_t3) begin
+        valid_q[bset_t3][way_t3] <= 1'b1;
+      end
+      if (act_t3 && walk_range.op != ROP_FLUSH) begin
+        valid_q[bset_t3][way_t3] <= 1'b0;
+      end
+    end
+  end
 
   // New directory row of an allocation
   always_comb begin

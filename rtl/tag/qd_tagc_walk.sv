@@ -29,8 +29,9 @@ module qd_tagc_walk
 
   typedef enum logic [1:0] {
     WK_IDLE  = 2'd0,
-    WK_WALK  = 2'd1,
-    WK_DRAIN = 2'd2
+    WK_START = 2'd1,
+    WK_WALK  = 2'd2,
+    WK_DRAIN = 2'd3
   } qd_wk_state_e;
 
   localparam int unsigned LINE_SHIFT = TLINE_NUM_W - RANGE_W;
@@ -45,6 +46,8 @@ module qd_tagc_walk
   endfunction
 
   qd_wk_state_e               state_q;
+  qd_tag_rop_t                rop_q;
+  logic         [RANGE_W-1:0] prot_base_q;
   logic         [  SET_W-1:0] set_q;
   logic         [TC_WAYS-1:0] visited_q;
   logic                       inflight_q;
@@ -71,6 +74,14 @@ module qd_tagc_walk
 
   assign range_done = state_q == WK_DRAIN && !wb_walk_pending;
 
+  // Take the command and the protected base into flops before the subtractions
+  always_ff @(posedge clk) begin
+    if (state_q == WK_IDLE && rop_valid) begin
+      rop_q       <= rop;
+      prot_base_q <= prot_base;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q    <= WK_IDLE;
@@ -83,13 +94,16 @@ module qd_tagc_walk
       case (state_q)
         WK_IDLE: begin
           if (rop_valid && rop.op != ROP_NONE) begin
-            state_q         <= WK_WALK;
-            set_q           <= '0;
-            visited_q       <= '0;
-            walk_range.op   <= rop.op;
-            walk_range.low  <= tline_of_range(rop.base, prot_base);
-            walk_range.high <= tline_of_range(rop.limit, prot_base);
+            state_q <= WK_START;
           end
+        end
+        WK_START: begin
+          state_q         <= WK_WALK;
+          set_q           <= '0;
+          visited_q       <= '0;
+          walk_range.op   <= rop_q.op;
+          walk_range.low  <= tline_of_range(rop_q.base, prot_base_q);
+          walk_range.high <= tline_of_range(rop_q.limit, prot_base_q);
         end
         WK_WALK: begin
           if (req_taken) begin
