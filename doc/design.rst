@@ -315,15 +315,15 @@ Tag cache
 its directory tag is ``tline[36:7]``. The sets are spread over four banks by ``tline[1:0]``, and each bank has its
 own copy of the lookup pipeline, its own directory, mask and data arrays, and its own forwarding registers. Two
 lookups a cycle go ahead when they fall in different banks, or when they name the same tag line, in which case they
-share one pass through the pipeline. Lookups that do not finish in the pipeline wait in a table indexed by ticket
-and go through the pipeline again later.
+share one pass through the pipeline. A lookup that does not finish in the pipeline waits in a table indexed by
+ticket and goes through the pipeline again later.
 
 Arrays
 ^^^^^^
 
-Every bank keeps its sets 4s+b (b the bank) at row s of its directory and at rows 8s+w (w the way) of its mask and
-data arrays. The arrays are 1R1W RAMs (``qd_ram_1r1w``), which tile ``fakeregfile_128x64`` or
-``fakeregfile_64x64`` macros.
+Every bank keeps set 4s+b (b the bank) at row s of its directory and at rows 8s+w (w the way) of its mask and data
+arrays. The arrays are 1R1W RAMs (``qd_ram_1r1w``), which tile ``fakeregfile_128x64`` or ``fakeregfile_64x64``
+macros.
 
 .. list-table:: Arrays of one bank
    :header-rows: 1
@@ -348,12 +348,14 @@ data arrays. The arrays are 1R1W RAMs (``qd_ram_1r1w``), which tile ``fakeregfil
 The line valid bits, dirty bits and the replacement state are flops, so ``rst_n`` empties the cache at once and
 the RAMs need no reset.
 
-Data word k of a line holds nibbles 16k to 16k+15, so it holds chunks 4k to 4k+3. Its check bits are those of
-``qd_secded_enc`` with 64 data bits. A data row of bank b lies in macro row r/128 and macro column k of the
-wrapper, at macro address r mod 128, where r = 8s+w is the row. In the simulation model you can reach the word as
-``g_bank[b].u_bank.u_data.g_macro.g_row[r/128].g_col[k].u_macro.mem_q[r mod 128]`` below the ``qd_tagc`` instance,
-and the check bits of all eight words as ``g_col[8]`` of the same row, word k in bits 8k+7:8k. To damage word k
-of every way of set s, you flip bits in the eight rows 8(s/4) to 8(s/4)+7 of bank s mod 4.
+Data word k of a line holds nibbles 16k to 16k+15, that is chunks 4k to 4k+3. Its check bits are those of
+``qd_secded_enc`` with 64 data bits. Row r = 8s+w of bank b lies at address r mod 128 of macro row r/128, and data
+word k lies in macro column k. The check bits of all eight words lie in column 8, word k in bits 8k+7:8k. Below the
+``qd_tagc`` instance the macro is
+``g_bank[b].u_bank.u_data.g_macro.g_row[r/128].g_col[k].g_128x64.u_macro``, and its array ``mem_q`` is marked
+public in the simulation model, so a C++ testbench can flip its bits. To damage word k of every way of set s, you
+flip bits of ``mem_q`` at addresses 8(s/4) mod 128 to 8(s/4) mod 128 + 7 of macro row (8(s/4))/128 in bank s mod
+4, column k for a data bit and column 8 for a check bit.
 
 Lookup pipeline
 ^^^^^^^^^^^^^^^
@@ -369,33 +371,35 @@ Every stage below is one cycle, and signals carry the stage as the suffix ``_t0`
    * - t0
      - Dispatch. Each bank takes at most one operation, and at most two lookups are dispatched in all
    * - t1
-     - Directory read of the set
+     - Directory read of the set. The ways of the set held by miss buffers are looked up
    * - t2
-     - Tag compare with the directory writes of t3 and t4 forwarded, hit or victim way, valid and replacement
-       update, write-back buffer reservation
+     - Tag compare with the allocations of t3 and t4 forwarded, hit or victim way, write-back entry taken
    * - t3
-     - Directory write of an allocation. Mask and data read of the hit or victim line
+     - Directory write, valid and replacement update of the decision of t2. Mask and data read of the hit or victim
+       line
    * - t4
      - SECDED decode, forwarding of the rows written in t5 and t6, merge, encode, and the outcome of every lookup
    * - t5
-     - Mask and data write. Dirty bits, miss buffers, waiting table and write-back buffer updated. Results out
+     - Mask and data write. Dirty bits, miss buffer found or allocated, line copied into the write-back buffer,
+       fill and walker outcomes
    * - t6
-     - Written row held for forwarding
+     - Written row held for forwarding. Lookups leave: results, waiting table, miss buffer waiter counts
 
 The dispatcher chooses in this order: a fill, then lookups from the waiting table, then the two oldest lookups of
 the input FIFO, then the range walker. A fill always finds its bank free, because nothing else outranks it. The
 input FIFO is taken in order, so when the oldest lookup finds its bank taken, the other waits too. Two input lookups
-in one bank with different tag lines take two cycles.
+in one bank with different tag lines take two cycles. Results leave in the cycle after t6, lane 0 first.
 
 The data read and its write are two stages apart, and a read of a row that is being written returns the old
 contents. A later operation on the same row therefore takes the row from the registers of t5 or t6 instead of the
-array, the younger of the two when both match. The same holds for the directory, whose allocations are written in
-t3 and forwarded from t3 and t4 to the compare in t2. A lookup, a store included, thus costs one pass and one
+array, the younger of the two when both match. In the same way the tags allocated in t3 and t4, and the valid bit
+set or cleared in t3, are forwarded to the compare in t2. A lookup, a store included, thus costs one pass and one
 array cycle.
 
-A way that an operation in t3, t4 or t5 of its bank works on is pinned, and is never chosen as a victim. Pinning
-keeps a line in place from its compare to the end of its write, so that a miss buffer, a dirty bit or a copy into
-the write-back buffer made in t5 always belongs to the line that was compared.
+A way that an operation in t3, t4, t5 or t6 of its bank works on is pinned, and is never chosen as a victim or
+acted on by the walker. Pinning keeps a line in place from its compare to the end of its write, so that a miss
+buffer, a dirty bit or a copy into the write-back buffer made in t5 belongs to the line that was compared. The held
+ways are looked up in t1, so a miss buffer allocated in the next cycle is covered by the pin of its lookup in t6.
 
 Lookups
 ^^^^^^^
@@ -405,21 +409,21 @@ Lookups
 
    * - Case
      - Outcome
-   * - Check or fetch, every nibble of the chunk valid or damaged
-     - Result with the chunk's tags, damaged granules in ``uncorr`` and zero in ``atag``
+   * - Check or fetch, every nibble of the chunk valid, or the chunk's word damaged
+     - Result with the chunk's tags, or ``uncorr`` all ones and zero tags for a damaged word
    * - Check or fetch, a nibble of the chunk invalid
      - Waits on the miss buffer of the line, which is allocated if the line has none
    * - Check or fetch that misses
      - Allocates a way with an empty mask, then waits on a new miss buffer
    * - Store that hits
-     - Nibbles of ``gmask`` written and made valid, line dirty, result. When a granule of ``gmask`` lies in a
-       damaged word, nothing is written and the result reports the damaged granules
+     - Nibbles of ``gmask`` written and made valid, line dirty, result. When the chunk's word is damaged, nothing is
+       written and the result has ``uncorr`` all ones
    * - Store that misses
      - Allocates a way without a fill, with only the stored nibbles valid, line dirty, result
 
-A result leaves in t5, so a store's result comes after its row write has started, and every lookup dispatched
-after it takes the new row from the array or the forwarding registers. At most two lookups are dispatched a cycle
-and the pipeline has a fixed length, so at most two results come out a cycle and no result queue is needed.
+A store's result leaves after its row write, so every lookup dispatched after it takes the new row from the array
+or the forwarding registers. At most two lookups are dispatched a cycle and the pipeline has a fixed length, so at
+most two results come out a cycle and no result queue is needed.
 
 The checker never has two lookups of one chunk outstanding, so a lookup's chunk cannot change between its dispatch
 and its result. Lookups of different chunks of one tag line therefore need no order among themselves, and a lookup
@@ -427,7 +431,7 @@ that waits and runs again later still returns the tags as they were when it arri
 the line as a whole: the forwarding, the pinning and the merge on fill make sure that no store to another chunk of
 the same line is lost while a lookup waits.
 
-A lookup that cannot finish in t4 is parked in the waiting table, at the entry of its ticket, with its reason:
+A lookup that cannot finish is parked in the waiting table in t6, at the entry of its ticket, with its reason:
 
 .. list-table:: Waiting reasons
    :header-rows: 1
@@ -435,22 +439,29 @@ A lookup that cannot finish in t4 is parked in the waiting table, at the entry o
    * - Reason
      - Runs again
    * - Its miss buffer has no fill yet
-     - When the fill has been merged
-   * - Every miss buffer busy, or the write-back buffer full for a dirty victim
-     - When a miss buffer or a write-back buffer entry is freed
-   * - Every way of its set pinned or held by a miss buffer, or its t5 resources taken by another bank
+     - When the fill has been merged, at once if that happens in the cycle of the park
+   * - Every miss buffer busy, or no victim because ways are held by miss buffers, or a dirty victim with the
+       write-back buffer full
+     - When a miss buffer or a write-back entry is freed. A free in the five cycles before the park counts, so
+       the lookup never waits for an event that has passed
+   * - No victim because ways are pinned, the write-back turn is with another bank, or another bank took the only
+       new miss buffer of the cycle
      - At once
 
-Entries that may run again are picked two a cycle into a pair of registers that the dispatcher reads.
+Entries that may run again are picked two a cycle, the lowest and the highest ready ticket, into a pair of
+registers that the dispatcher reads.
 
 Replacement
 ^^^^^^^^^^^
 
-Each set keeps a 7-bit tree pseudo-LRU, updated in t2 for every hit and allocation. The victim is the first
+Each set keeps a 7-bit tree pseudo-LRU, updated in t3 for every hit and allocation. The victim is the first
 invalid way that is neither pinned nor held by a miss buffer, else the way the tree points to if it may be taken,
-else the lowest way that may be taken. A dirty victim needs a write-back buffer entry, reserved in t2. When none is
-left, a clean way is taken if there is one, and otherwise the lookup waits. Only one bank reserves an entry a cycle,
-so at most one line enters the write-back buffer a cycle.
+else the lowest way that may be taken. A dirty victim needs a write-back entry. Only the bank that has the turn
+may take one in t2, and only while two entries are free beyond those taken in t3 to t5, so at most one line enters
+the write-back buffer a cycle and the turn can be computed from flops. When the bank may not take one, a clean way
+is taken if there is one, and otherwise the lookup runs again. The turn moves on every cycle, but a bank that was
+refused for want of it keeps it for up to 15 cycles. Without that hold a lookup that runs again every eight cycles
+kept step with the four-cycle rotation and was refused forever, which the unit's own random test found.
 
 Miss buffers
 ^^^^^^^^^^^^
@@ -460,11 +471,10 @@ with a miss buffer is held: it is never a victim and the range walker waits for 
 line, unless the write-back buffer holds the line, in which case it takes the line from the youngest entry for it
 once that entry is complete, or reads the carve-out once that entry's write has had its response. The fill data
 goes into the fill register and is dispatched in the next cycle. The fill pass reads the row, keeps every valid
-nibble, takes the fill for every other nibble, writes the row with a full mask and wakes the waiting lookups. A
-miss buffer is freed when its fill has been merged and every lookup that waited on it has passed t2 again, so a
-woken lookup always finds its line.
-
-Only one miss buffer is allocated a cycle, by the lowest bank that needs one in t5.
+nibble and every damaged word, takes the fill for every other nibble, writes the row with a full mask and wakes the
+waiting lookups. A miss buffer is freed when its fill has been merged and every lookup that waited on it has passed
+t2 again, so a woken lookup always finds its line. Only one miss buffer is allocated a cycle, by the lowest bank
+that needs one in t5.
 
 Write-back buffer
 ^^^^^^^^^^^^^^^^^
@@ -478,22 +488,22 @@ nibbles are kept and the rest taken from the read. Because an older entry of the
 before a younger one, and a read of a line waits for every older entry of it, the cache never reads a tag line
 while its own write of it waits for its response.
 
-Tag-line requests come from the miss buffers, the write-back buffer's completion reads and its writes, one a cycle.
-Writes go first, then completion reads, then miss buffer reads, lowest first. A FIFO records the source of every
-read, and read data always goes to the oldest.
+Tag-line requests come from the miss buffers, the write-back buffer's completion reads and its writes, one a cycle
+through a request register. Writes go first, then completion reads, then miss buffer reads, lowest first. A FIFO
+records the source of every read, and read data always goes to the oldest.
 
 Range walker
 ^^^^^^^^^^^^
 
-A range command is turned into tag line numbers once, from (base - protected base) x 32 to (limit - protected base)
-x 32, clamped at zero. The walker steps through the sets in order and, inside a set, through the valid ways (for a
-flush, the valid dirty ways) that it has not yet visited, choosing from the flops. A set with nothing to visit takes
-one cycle. For every other way it dispatches one operation and waits for its outcome in t5. The operation compares
-the way's directory tag with the range in t2, and in t5 copies an in-range dirty line into the write-back buffer
-(flush, flush-invalidate) and clears its dirty bit, or drops the line (invalidate, flush-invalidate). A held line is
-visited again when its miss buffer is freed, and a full write-back buffer makes the walker try the way again.
-``tc_flt_rop_busy`` stays high until the walk is done and every write-back it made has had its response, and then
-``range_done`` pulses.
+The walker registers the command and turns it into tag line numbers in the next cycle, from (base - protected
+base) x 32 to (limit - protected base) x 32, each clamped at zero. It then steps through the sets in order and,
+inside a set, through the valid ways (for a flush, the valid dirty ways) that it has not yet visited, choosing from
+the flops. A set with nothing to visit takes one cycle. For every other way it dispatches one operation and waits
+for its outcome in t5. The operation compares the way's tag with the range in t2. A line in the range that is
+pinned, held by a miss buffer, or dirty without a write-back turn makes the walker try the way again. Otherwise an
+invalidate or flush-invalidate clears its valid bit in t3, and in t5 a flush or flush-invalidate copies a dirty line
+into the write-back buffer and every action clears the dirty bit. ``tc_flt_rop_busy`` stays high until the walk is
+done and every write-back it made has had its response, and then ``range_done`` pulses.
 
 A store counts as reached when its result has left. A flush visits a set's ways with the dirty bits of the cycle in
 which it samples the set, so every store whose result left by then is written back. A later store to a line already
@@ -506,20 +516,45 @@ Every data word has its own SECDED code. In t4 all eight words of a row are deco
 corrected, and the corrected row is written back, so the error is scrubbed. A double error makes the whole word
 damaged: its 16 granules report ``uncorr`` and zero tags, a store to any of them stores nothing, and a merge writes
 the word back as it was read, so the damage stays until the line is evicted or invalidated. When the line is
-written back, the nibbles of a damaged word count as invalid, so the carve-out keeps its older tags for them. The
-events count the word that holds the lookup's chunk, one for each lookup that meets it. The directory and the masks
-carry no code.
+written back, the nibbles of a damaged word count as invalid, so the carve-out keeps its older tags for them. A
+lookup counts a corrected error in the word of its chunk when it reads the row, and a damaged word with its result.
+The directory and the masks carry no code.
 
 Stalls and bypasses
 ^^^^^^^^^^^^^^^^^^^
 
 Nothing in a bank pipeline stalls. A lookup that meets a full resource leaves the pipeline for the waiting table,
 and the input FIFO takes no new lookups while it lacks room for two. The bypasses are the row forwarding from t5
-and t6 to t4, the directory forwarding from t3 and t4 to t2, the valid and dirty flops, which are written at the end
-of t2 and t5 and read directly, and a miss that takes its fill from the write-back buffer.
+and t6 to t4, the tag and valid forwarding from t3 and t4 to t2, the dirty flops, which are written at the end of
+t5 and read directly, and a miss that takes its fill from the write-back buffer.
 
 Reset
 ^^^^^
 
 ``rst_n`` clears every valid and dirty bit, the miss buffers, the write-back buffer, the waiting table, the input
 FIFO and the walker, so dirty tags are lost. Reads outstanding at the tag-line memory must be cancelled with it.
+
+Model check
+^^^^^^^^^^^
+
+``dv/model/qd_tagc.m`` models one bank with one set of two ways, three tag lines of two chunks with one 1-bit
+granule each, two miss buffers, a write-back buffer of one entry, and a tag-line memory that serves reads and
+writes from two separate queues at any time. The stages t1 to t6 move together in one clock rule with the
+forwarding, pinning, held ways, waiting and merge rules above, and ghost tags hold the last value stored to every
+chunk. It checks that every check sees the last tag stored to its chunk, that the newest tag of every chunk can be
+found in the cache, the write-back buffer, a write in flight or the carve-out whenever the pipeline is empty, that a
+flush writes back every store that reached the cache, that no miss buffer holds an invalid line, that no read passes
+a write of its own line, and that no state is stuck with lookups waiting. ``dv/model/qd_tagc.sh`` runs it in three
+configurations: lookups alone, lookups with flushes and flush-invalidates, and a smaller run that also proves that
+every lookup can always get its result and every walk can end.
+
+The model leaves out the second lane, the banks, SECDED, the waiting table's reasons and wake window, the
+replacement tree (it keeps the last way used), the write-back turn, write-back completion from an older entry, which
+needs two entries, plain invalidates, whose lost stores the ghost would have to follow, and the tag-line address.
+The cache never looks at a tag value, so only one chunk is stored with both values and every other store writes
+zero. Lines and chunks are symmetric, so a lost or stale tag of any chunk has a twin run in which the watched chunk
+plays its part. The checker sends at most two lookups at a time and a bounded number in all.
+
+The model found that a walker operation behind a lookup that had just allocated a line could drop that line before
+the lookup allocated its miss buffer in t5, leaving a miss buffer on an invalid way. The walker now acts only on a
+way that is neither pinned nor held.

@@ -135,6 +135,8 @@ module qd_tagc_bank
   end
 
   // Later stages seen by t2
+  logic                        set_t3_t2_q;
+  logic                        set_t4_t2_q;
   logic                        alloc_t3;
   logic                        evict_t3;
   logic                        again_t3;
@@ -185,9 +187,8 @@ module qd_tagc_bank
   logic                        again_free_t2;
   logic                        act_t2;
   logic                        copy_t2;
-  logic                        in_range_t2;
-  logic      [TLINE_NUM_W-1:0] walk_tline_t2;
   logic                        walk_dirty_t2;
+  logic                        walk_behind_t2;
 
   assign bset_t2 = op_t2.tline[SET_W-1:BANK_W];
 
@@ -196,10 +197,7 @@ module qd_tagc_bank
   // Valid bits, with the update of t3 applied
   always_comb begin
     valid_t2 = valid_q[bset_t2];
-    if (busy_t3 && bset_t3 == bset_t2) begin
-      if (alloc_t3) valid_t2[way_t3] = 1'b1;
-      if (act_t3 && walk_range.op != ROP_FLUSH) valid_t2[way_t3] = 1'b0;
-    end
+    if (alloc_t3 && busy_t3 && set_t3_t2_q) valid_t2[way_t3] = 1'b1;
   end
   assign dirty_t2 = dirty_q[bset_t2];
 
@@ -209,10 +207,17 @@ module qd_tagc_bank
   logic match_t3_t2;
   logic match_t4_t2;
 
-  assign same_t3_t2  = dir_wen_t3 && bset_t3 == bset_t2;
-  assign same_t4_t2  = dir_wen_t4 && bset_t4 == bset_t2;
-  assign match_t3_t2 = op_t3.tline[TLINE_NUM_W-1:SET_W] == op_t2.tline[TLINE_NUM_W-1:SET_W];
-  assign match_t4_t2 = op_t4.tline[TLINE_NUM_W-1:SET_W] == op_t2.tline[TLINE_NUM_W-1:SET_W];
+  // Compare the tag lines a cycle ahead, while the operations are in t1, t2 and t3
+
+  always_ff @(posedge clk) begin
+    set_t3_t2_q <= op_t2.tline[SET_W-1:BANK_W] == op_t1.tline[SET_W-1:BANK_W];
+    set_t4_t2_q <= op_t3.tline[SET_W-1:BANK_W] == op_t1.tline[SET_W-1:BANK_W];
+    match_t3_t2 <= op_t2.tline[TLINE_NUM_W-1:SET_W] == op_t1.tline[TLINE_NUM_W-1:SET_W];
+    match_t4_t2 <= op_t3.tline[TLINE_NUM_W-1:SET_W] == op_t1.tline[TLINE_NUM_W-1:SET_W];
+  end
+
+  assign same_t3_t2 = dir_wen_t3 && set_t3_t2_q;
+  assign same_t4_t2 = dir_wen_t4 && set_t4_t2_q;
 
   always_comb begin
     dir_view_t2 = dir_rdata_t2;
@@ -266,10 +271,11 @@ module qd_tagc_bank
 
   assign prefer_dirty_t2 = valid_t2[prefer_way_t2] && dirty_t2[prefer_way_t2];
 
-  // Walker's line and range
-  assign walk_tline_t2 = {dir_view_t2[op_t2.way*DTAG_W+:DTAG_W], op_t2.tline[SET_W-1:0]};
-  assign in_range_t2 = walk_tline_t2 >= walk_range.low && walk_tline_t2 < walk_range.high;
+  // The walker's line is compared with the range in t3. A lookup of a set whose line the walker
+  // may drop in t3 runs again, because the valid bit it would need is decided after its compare.
   assign walk_dirty_t2 = dirty_t2[op_t2.way] && walk_range.op != ROP_INVALIDATE;
+  assign walk_behind_t2 = busy_t3 && op_t3.kind == TOP_WALK && act_t3 && set_t3_t2_q &&
+      walk_range.op != ROP_FLUSH;
 
   // Decide the way and the action. A dirty victim or a flush takes a write-back entry, which
   // only the bank allowed in this cycle may do.
@@ -281,7 +287,9 @@ module qd_tagc_bank
     again_free_t2 = 1'b0;
     act_t2        = 1'b0;
     copy_t2       = 1'b0;
-    if (look_t2) begin
+    if (look_t2 && walk_behind_t2) begin
+      again_t2 = 1'b1;
+    end else if (look_t2) begin
       if (hit_t2) begin
         way_t2 = hit_way_t2;
       end else if (prefer_found_t2 && (!prefer_dirty_t2 || wb_allow_t2)) begin
@@ -296,7 +304,7 @@ module qd_tagc_bank
         again_free_t2 = |held_t2 || (prefer_dirty_t2 && wb_full_t2);
       end
     end else if (walk_t2) begin
-      if (valid_t2[op_t2.way] && in_range_t2) begin
+      if (valid_t2[op_t2.way]) begin
         if (!free_t2[op_t2.way] || (walk_dirty_t2 && !wb_allow_t2)) begin
           again_t2 = 1'b1;
         end else begin
@@ -312,7 +320,7 @@ module qd_tagc_bank
   // Ask for the turn when only the missing turn stopped a dirty victim or a flush
   assign wb_want_t2 = !wb_allow_t2 && !wb_full_t2 &&
       ((look_t2 && !hit_t2 && prefer_found_t2 && prefer_dirty_t2 && !(|clean_free_t2)) ||
-       (walk_t2 && valid_t2[op_t2.way] && in_range_t2 && free_t2[op_t2.way] && walk_dirty_t2));
+       (walk_t2 && valid_t2[op_t2.way] && free_t2[op_t2.way] && walk_dirty_t2));
 
   // Wake the miss buffer of a lookup that ran again
   for (genvar l = 0; l < 2; l++) begin : g_woken
@@ -349,6 +357,13 @@ module qd_tagc_bank
   assign bset_t3   = op_t3.tline[SET_W-1:BANK_W];
   assign victim_t3 = {dir_view_t3[way_t3*DTAG_W+:DTAG_W], op_t3.tline[SET_W-1:0]};
 
+  // Walker's range check
+  logic walk_t3;
+  logic in_range_t3;
+
+  assign walk_t3     = op_t3.kind == TOP_WALK;
+  assign in_range_t3 = victim_t3 >= walk_range.low && victim_t3 < walk_range.high;
+
   // Update valid bits and replacement a cycle after the decision, which t2 sees forwarded
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -361,7 +376,7 @@ module qd_tagc_bank
       if (alloc_t3) begin
         valid_q[bset_t3][way_t3] <= 1'b1;
       end
-      if (act_t3 && walk_range.op != ROP_FLUSH) begin
+      if (act_t3 && walk_t3 && in_range_t3 && walk_range.op != ROP_FLUSH) begin
         valid_q[bset_t3][way_t3] <= 1'b0;
       end
     end
@@ -433,10 +448,10 @@ module qd_tagc_bank
       way_t4        <= way_t3;
       alloc_t4      <= alloc_t3;
       evict_t4      <= evict_t3;
-      again_t4      <= again_t3;
+      again_t4      <= again_t3 && (!walk_t3 || in_range_t3);
       again_free_t4 <= again_free_t3;
-      act_t4        <= act_t3;
-      copy_t4       <= copy_t3;
+      act_t4        <= act_t3 && in_range_t3;
+      copy_t4       <= copy_t3 && in_range_t3;
       victim_t4     <= victim_t3;
     end
 
