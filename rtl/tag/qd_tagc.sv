@@ -282,6 +282,10 @@ module qd_tagc
   logic        [TC_BANKS-1:0][TC_WAYS-1:0]             held_ways;
   logic        [TC_BANKS-1:0][        1:0]             woken_valid;
   logic        [TC_BANKS-1:0][        1:0][MSHR_W-1:0] woken_mshr;
+  logic        [TC_BANKS-1:0][  SET_W-1:0]             find_set;
+  logic        [TC_BANKS-1:0][  WAY_W-1:0]             find_way;
+  logic        [TC_BANKS-1:0]                          find_hit;
+  logic        [TC_BANKS-1:0][ MSHR_W-1:0]             find_mshr;
   qd_tc_mq_t   [TC_BANKS-1:0]                          mq_t5;
   qd_tc_ma_t   [TC_BANKS-1:0]                          ma_t5;
   qd_tc_end_t  [TC_BANKS-1:0][        1:0]             end_t6;
@@ -309,6 +313,10 @@ module qd_tagc
         .wb_full_t2    (wb_full_t2),
         .woken_valid_t2(woken_valid[b]),
         .woken_mshr_t2 (woken_mshr[b]),
+        .find_set_t4   (find_set[b]),
+        .find_way_t4   (find_way[b]),
+        .find_hit_t4   (find_hit[b]),
+        .find_mshr_t4  (find_mshr[b]),
         .mq_t5         (mq_t5[b]),
         .ma_t5         (ma_t5[b]),
         .end_t6        (end_t6[b]),
@@ -379,6 +387,10 @@ module qd_tagc
       .held_ways     (held_ways),
       .woken_valid   (woken_valid),
       .woken_mshr    (woken_mshr),
+      .find_set      (find_set),
+      .find_way      (find_way),
+      .find_hit      (find_hit),
+      .find_mshr     (find_mshr),
       .mq            (mq_t5),
       .ma            (ma_t5),
       .attach        (attach),

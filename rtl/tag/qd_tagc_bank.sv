@@ -20,6 +20,10 @@ module qd_tagc_bank
     output logic         [        1:0]             woken_valid_t2,
     output logic         [        1:0][MSHR_W-1:0] woken_mshr_t2,
     // Outcomes in t5
+    output logic         [  SET_W-1:0]             find_set_t4,
+    output logic         [  WAY_W-1:0]             find_way_t4,
+    input  logic                                   find_hit_t4,
+    input  logic         [ MSHR_W-1:0]             find_mshr_t4,
     output qd_tc_mq_t                              mq_t5,
     input  qd_tc_ma_t                              ma_t5,
     output qd_tc_end_t   [        1:0]             end_t6,
@@ -135,6 +139,8 @@ module qd_tagc_bank
   end
 
   // Later stages seen by t2
+  logic                        got_t6;
+  logic      [     MSHR_W-1:0] got_mshr_t6;
   logic                        set_t3_t2_q;
   logic                        set_t4_t2_q;
   logic                        alloc_t3;
@@ -479,7 +485,6 @@ module qd_tagc_bank
 
   // Forward the rows written in t5 and t6
   logic               row_wen_t6;
-  logic [ BROW_W-1:0] row_addr_t6;
   logic [  ROW_W-1:0] row_raw_t6;
   logic [NIBBLES-1:0] row_mask_t6;
   logic [  WORDS-1:0] row_damaged_t5;
@@ -495,20 +500,41 @@ module qd_tagc_bank
 
   assign row_addr_t4 = {bset_t4, way_t4};
 
+  // Compare the row with the rows ahead a cycle early, in t3, to keep the wide selects short
+  logic forward_t5_q;
+  logic forward_t6_q;
+
+  always_ff @(posedge clk) begin
+    forward_t5_q <= row_addr_t4 == {bset_t3, way_t3};
+    forward_t6_q <= row_addr_t5 == {bset_t3, way_t3};
+  end
+
+  // Look up the line's miss buffer in t4, for t5
+  logic              found_t5;
+  logic [MSHR_W-1:0] found_mshr_t5;
+
+  assign find_set_t4 = op_t4.tline[SET_W-1:0];
+  assign find_way_t4 = way_t4;
+
+  always_ff @(posedge clk) begin
+    found_t5      <= find_hit_t4;
+    found_mshr_t5 <= find_mshr_t4;
+  end
+
   always_comb begin
     cur_raw_t4     = data_rdata_t4;
     cur_data_t4    = read_data_t4;
     cur_mask_t4    = mask_rdata_t4;
     cur_damaged_t4 = read_double_t4;
     cur_single_t4  = read_single_t4;
-    if (row_wen_t6 && row_addr_t6 == row_addr_t4) begin
+    if (row_wen_t6 && forward_t6_q) begin
       cur_raw_t4     = row_raw_t6;
       cur_data_t4    = row_raw_t6[TLINE_W-1:0];
       cur_mask_t4    = row_mask_t6;
       cur_damaged_t4 = row_damaged_t6;
       cur_single_t4  = '0;
     end
-    if (row_wen_t5 && row_addr_t5 == row_addr_t4) begin
+    if (row_wen_t5 && forward_t5_q) begin
       cur_raw_t4     = row_raw_t5;
       cur_data_t4    = row_raw_t5[TLINE_W-1:0];
       cur_mask_t4    = row_mask_t5;
@@ -705,8 +731,14 @@ module qd_tagc_bank
 
   always_comb begin
     mq_t5.need  = 1'b0;
+    mq_t5.found = found_t5;
+    mq_t5.mshr  = found_mshr_t5;
     mq_t5.tline = op_t5.tline;
     mq_t5.way   = way_t5;
+    if (got_t6 && bset_t6 == bset_t5 && way_t6 == way_t5) begin
+      mq_t5.found = 1'b1;
+      mq_t5.mshr  = got_mshr_t6;
+    end
     for (int l = 0; l < 2; l++) begin
       if (look_t5 && end_q_t5[l].valid && end_q_t5[l].outcome == OUT_WAIT_FILL) begin
         mq_t5.need = 1'b1;
@@ -757,6 +789,19 @@ module qd_tagc_bank
     end
   end
 
+  // Miss buffer that the lookups of t6 found or were given, which the t4 lookup of t5 missed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      got_t6 <= 1'b0;
+    end else begin
+      got_t6 <= look_t5 && mq_t5.need && (ma_t5.found || ma_t5.granted);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    got_mshr_t6 <= ma_t5.mshr;
+  end
+
   always_ff @(posedge clk) begin
     if (busy_t5) begin
       bset_t6  <= bset_t5;
@@ -769,7 +814,6 @@ module qd_tagc_bank
 
   always_ff @(posedge clk) begin
     if (row_wen_t5) begin
-      row_addr_t6    <= row_addr_t5;
       row_raw_t6     <= row_raw_t5;
       row_mask_t6    <= row_mask_t5;
       row_damaged_t6 <= row_damaged_t5;

@@ -13,6 +13,11 @@ module qd_tagc_mshr
     input  logic      [TC_BANKS-1:0][            1:0]             woken_valid,
     input  logic      [TC_BANKS-1:0][            1:0][MSHR_W-1:0] woken_mshr,
     // Queries of t5 and the lookups that wait
+    // Miss buffer of each bank's t4 line
+    input  logic      [TC_BANKS-1:0][      SET_W-1:0]             find_set,
+    input  logic      [TC_BANKS-1:0][      WAY_W-1:0]             find_way,
+    output logic      [TC_BANKS-1:0]                              find_hit,
+    output logic      [TC_BANKS-1:0][     MSHR_W-1:0]             find_mshr,
     input  qd_tc_mq_t [TC_BANKS-1:0]                              mq,
     output qd_tc_ma_t [TC_BANKS-1:0]                              ma,
     input  logic      [TC_BANKS-1:0][            1:0]             attach,
@@ -91,19 +96,27 @@ module qd_tagc_mshr
   end
 
   always_comb begin
+    find_hit  = '0;
+    find_mshr = '0;
+    for (int b = 0; b < TC_BANKS; b++) begin
+      for (int m = 0; m < TC_MSHRS; m++) begin
+        if (valid_q[m] && tline_q[m][SET_W-1:0] == find_set[b] && way_q[m] == find_way[b]) begin
+          find_hit[b]  = 1'b1;
+          find_mshr[b] = MSHR_W'(m);
+        end
+      end
+    end
+  end
+
+  always_comb begin
     ma           = '0;
     granted      = 1'b0;
     granted_bank = '0;
     for (int b = 0; b < TC_BANKS; b++) begin
-      for (int m = 0; m < TC_MSHRS; m++) begin
-        if (valid_q[m] && tline_q[m][SET_W-1:0] == mq[b].tline[SET_W-1:0] &&
-            way_q[m] == mq[b].way) begin
-          ma[b].found = mq[b].need;
-          ma[b].mshr  = MSHR_W'(m);
-        end
-      end
+      ma[b].found     = mq[b].need && mq[b].found;
+      ma[b].mshr      = mq[b].mshr;
       ma[b].none_free = !any_free;
-      if (mq[b].need && !ma[b].found && any_free && !granted) begin
+      if (mq[b].need && !mq[b].found && any_free && !granted) begin
         granted       = 1'b1;
         granted_bank  = BANK_W'(b);
         ma[b].granted = 1'b1;

@@ -96,6 +96,8 @@ package qd_tagc_pkg;
   // Miss buffer query of t5
   typedef struct packed {
     logic                   need;
+    logic                   found;
+    logic [MSHR_W-1:0]      mshr;
     logic [TLINE_NUM_W-1:0] tline;
     logic [WAY_W-1:0]       way;
   } qd_tc_mq_t;
