@@ -139,6 +139,7 @@ module qd_tagc_bank
   end
 
   // Later stages seen by t2
+  logic                        same_row_t6_t5_q;
   logic                        got_t6;
   logic      [     MSHR_W-1:0] got_mshr_t6;
   logic                        set_t3_t2_q;
@@ -165,9 +166,6 @@ module qd_tagc_bank
   logic      [      WAY_W-1:0] way_t4;
   logic      [      WAY_W-1:0] way_t5;
   logic                        dir_wen_t4;
-  logic                        has_way_t6;
-  logic      [     BSET_W-1:0] bset_t6;
-  logic      [      WAY_W-1:0] way_t6;
 
   logic      [     BSET_W-1:0] bset_t2;
   logic      [      DIR_W-1:0] dir_view_t2;
@@ -247,14 +245,21 @@ module qd_tagc_bank
   assign hit_t2     = |hit_ways_t2;
   assign hit_way_t2 = first_way(hit_ways_t2);
 
+  // Pin the ways that t4 to t6 will hold a cycle ahead, from the operations in t3 to t5
+  logic [TC_WAYS-1:0] pinned_later_t2;
+
+  always_ff @(posedge clk) begin
+    pinned_later_t2 <= '0;
+    if (has_way_t3 && bset_t3 == op_t1.tline[SET_W-1:BANK_W]) pinned_later_t2[way_t3] <= 1'b1;
+    if (has_way_t4 && bset_t4 == op_t1.tline[SET_W-1:BANK_W]) pinned_later_t2[way_t4] <= 1'b1;
+    if (has_way_t5 && bset_t5 == op_t1.tline[SET_W-1:BANK_W]) pinned_later_t2[way_t5] <= 1'b1;
+  end
+
   // Pin the ways of t3 to t6. The held ways were asked for in t1, so a miss buffer allocated in
   // t5 meanwhile is covered by the pin of its lookup in t6.
   always_comb begin
-    pinned_t2 = '0;
-    if (has_way_t3 && bset_t3 == bset_t2) pinned_t2[way_t3] = 1'b1;
-    if (has_way_t4 && bset_t4 == bset_t2) pinned_t2[way_t4] = 1'b1;
-    if (has_way_t5 && bset_t5 == bset_t2) pinned_t2[way_t5] = 1'b1;
-    if (has_way_t6 && bset_t6 == bset_t2) pinned_t2[way_t6] = 1'b1;
+    pinned_t2 = pinned_later_t2;
+    if (has_way_t3 && set_t3_t2_q) pinned_t2[way_t3] = 1'b1;
   end
 
   // Choose a victim: an empty way, then the tree's way, then the lowest free way
@@ -735,7 +740,7 @@ module qd_tagc_bank
     mq_t5.mshr  = found_mshr_t5;
     mq_t5.tline = op_t5.tline;
     mq_t5.way   = way_t5;
-    if (got_t6 && bset_t6 == bset_t5 && way_t6 == way_t5) begin
+    if (got_t6 && same_row_t6_t5_q) begin
       mq_t5.found = 1'b1;
       mq_t5.mshr  = got_mshr_t6;
     end
@@ -774,22 +779,23 @@ module qd_tagc_bank
   assign walk_again_t5 = busy_t5 && op_t5.kind == TOP_WALK && again_t5;
 
   // ---------------------------------------------------------------- t6
-  logic busy_t6;
-  logic again_t6;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_wen_t6 <= 1'b0;
-      busy_t6    <= 1'b0;
       end_t6     <= '0;
     end else begin
       row_wen_t6 <= row_wen_t5;
-      busy_t6    <= busy_t5;
       end_t6     <= end_t5;
     end
   end
 
-  // Miss buffer that the lookups of t6 found or were given, which the t4 lookup of t5 missed
+  // Miss buffer that the lookups of t6 found or were given, which the t4 lookup of t5 missed. The
+  // rows are compared a cycle ahead.
+
+  always_ff @(posedge clk) begin
+    same_row_t6_t5_q <= {bset_t5, way_t5} == {bset_t4, way_t4};
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       got_t6 <= 1'b0;
@@ -802,15 +808,7 @@ module qd_tagc_bank
     got_mshr_t6 <= ma_t5.mshr;
   end
 
-  always_ff @(posedge clk) begin
-    if (busy_t5) begin
-      bset_t6  <= bset_t5;
-      way_t6   <= way_t5;
-      again_t6 <= again_t5;
-    end
-  end
 
-  assign has_way_t6 = busy_t6 && !again_t6;
 
   always_ff @(posedge clk) begin
     if (row_wen_t5) begin
