@@ -378,10 +378,11 @@ Every stage below is one cycle, and signals carry the stage as the suffix ``_t0`
      - Directory write, valid and replacement update of the decision of t2. Mask and data read of the hit or victim
        line
    * - t4
-     - SECDED decode, forwarding of the rows written in t5 and t6, merge, encode, and the outcome of every lookup
+     - SECDED decode, forwarding of the rows written in t5 and t6, merge, encode, and the outcome of every lookup.
+       The line's miss buffer is looked up
    * - t5
-     - Mask and data write. Dirty bits, miss buffer found or allocated, line copied into the write-back buffer,
-       fill and walker outcomes
+     - Mask and data write. Dirty bits, miss buffer allocated, line copied into the write-back buffer, fill and
+       walker outcomes
    * - t6
      - Written row held for forwarding. Lookups leave: results, waiting table, miss buffer waiter counts
 
@@ -473,8 +474,9 @@ once that entry is complete, or reads the carve-out once that entry's write has 
 goes into the fill register and is dispatched in the next cycle. The fill pass reads the row, keeps every valid
 nibble and every damaged word, takes the fill for every other nibble, writes the row with a full mask and wakes the
 waiting lookups. A miss buffer is freed when its fill has been merged and every lookup that waited on it has passed
-t2 again, so a woken lookup always finds its line. Only one miss buffer is allocated a cycle, by the lowest bank
-that needs one in t5.
+t2 again, so a woken lookup always finds its line. A lookup finds the miss buffer of its line in t4, and takes
+the one that the operation ahead of it in the bank found or was given in t5, which the look-up in t4 could not
+see. Only one miss buffer is allocated a cycle, by the lowest bank that needs one in t5.
 
 Write-back buffer
 ^^^^^^^^^^^^^^^^^
@@ -548,7 +550,7 @@ a write of its own line, and that no state is stuck with lookups waiting. ``dv/m
 configurations: lookups alone, lookups with flushes and flush-invalidates, and a smaller run that also proves that
 every lookup can always get its result and every walk can end.
 
-The model leaves out the second lane, the banks, SECDED, the waiting table's reasons and wake window, the
+The model finds the miss buffer in t5 rather than in t4, and it leaves out the second lane, the banks, SECDED, the waiting table's reasons and wake window, the
 replacement tree (it keeps the last way used), the write-back turn, write-back completion from an older entry, which
 needs two entries, plain invalidates, whose lost stores the ghost would have to follow, and the tag-line address.
 The cache never looks at a tag value, so only one chunk is stored with both values and every other store writes
