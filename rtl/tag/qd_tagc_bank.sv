@@ -139,6 +139,7 @@ module qd_tagc_bank
   end
 
   // Later stages seen by t2
+  logic      [TLINE_NUM_W-1:0] walk_line_t3;
   logic                        same_row_t6_t5_q;
   logic                        got_t6;
   logic      [     MSHR_W-1:0] got_mshr_t6;
@@ -362,6 +363,7 @@ module qd_tagc_bank
       act_t3        <= act_t2;
       copy_t3       <= copy_t2;
       dir_view_t3   <= dir_view_t2;
+      walk_line_t3  <= {dir_view_t2[op_t2.way*DTAG_W+:DTAG_W], op_t2.tline[SET_W-1:0]};
     end
   end
 
@@ -373,7 +375,7 @@ module qd_tagc_bank
   logic in_range_t3;
 
   assign walk_t3     = op_t3.kind == TOP_WALK;
-  assign in_range_t3 = victim_t3 >= walk_range.low && victim_t3 < walk_range.high;
+  assign in_range_t3 = walk_line_t3 >= walk_range.low && walk_line_t3 < walk_range.high;
 
   // Update valid bits and replacement a cycle after the decision, which t2 sees forwarded
   always_ff @(posedge clk or negedge rst_n) begin
