@@ -464,13 +464,24 @@ module qd_tagc
     end
   end
 
+  // Register the free events, which the waiting table's window allows for
+  logic free_event_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_event_q <= 1'b0;
+    end else begin
+      free_event_q <= mshr_free_event || wb_free_event;
+    end
+  end
+
   qd_tagc_wait u_wait (
       .clk         (clk),
       .rst_n       (rst_n),
       .park        (park_t6),
       .fill_done   (fill_done),
       .fill_mshr   (fill_done_mshr),
-      .free_event  (mshr_free_event || wb_free_event),
+      .free_event  (free_event_q),
       .again_valid (again_valid),
       .again_look  (again_look),
       .again_ticket(again_ticket),

@@ -21,7 +21,7 @@ module qd_tagc_wait
     input  logic        [       1:0]               again_taken
 );
 
-  localparam int unsigned RECENT = 5;
+  localparam int unsigned RECENT = 6;
 
   typedef enum logic [1:0] {
     WT_FREE      = 2'd0,
@@ -35,7 +35,8 @@ module qd_tagc_wait
   logic         [TRK_ENTRIES-1:0][MSHR_W-1:0] mshr_q;
   qd_tc_park_t  [TRK_ENTRIES-1:0]             look_q;
 
-  // A miss buffer or write-back entry freed while a lookup was on its way to t5 counts for it
+  // A miss buffer or write-back entry freed between the t1 of a lookup and its park in t6 counts for
+  // it, so the lookup never waits for an event that has passed. The events arrive a cycle late.
   logic         [     RECENT-1:0]             recent_q;
   logic                                       recent_free;
 

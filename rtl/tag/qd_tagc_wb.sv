@@ -49,6 +49,9 @@ module qd_tagc_wb
   localparam int unsigned SRC_W = 1 + MSHR_W;
   localparam int unsigned READS = TC_MSHRS + WB_ENTRIES;
 
+  // Round the read order FIFO up to a power-of-two ring behind its head register
+  localparam int unsigned ORDER_DEPTH = (1 << $clog2(READS)) + 1;
+
   typedef enum logic [1:0] {
     WB_FILL  = 2'd0,
     WB_FSENT = 2'd1,
@@ -169,7 +172,7 @@ module qd_tagc_wb
 
   qd_fifo #(
       .WIDTH(SRC_W),
-      .DEPTH(READS)
+      .DEPTH(ORDER_DEPTH)
   ) u_order (
       .clk      (clk),
       .rst_n    (rst_n),
