@@ -443,8 +443,8 @@ A lookup that cannot finish is parked in the waiting table in t6, at the entry o
      - When the fill has been merged, at once if that happens in the cycle of the park
    * - Every miss buffer busy, or no victim because ways are held by miss buffers, or a dirty victim with the
        write-back buffer full
-     - When a miss buffer or a write-back entry is freed. A free in the five cycles before the park counts, so
-       the lookup never waits for an event that has passed
+     - When a miss buffer or a write-back entry is freed. A free between the lookup's t1 and its park counts,
+       so the lookup never waits for an event that has passed
    * - No victim because ways are pinned, the write-back turn is with another bank, or another bank took the only
        new miss buffer of the cycle
      - At once
