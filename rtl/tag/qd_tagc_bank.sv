@@ -10,18 +10,23 @@ module qd_tagc_bank
     input  qd_tc_op_t                              op_t0,
     input  logic         [TLINE_W-1:0]             fill_data_t4,
     input  qd_tc_range_t                           walk_range,
-    // Miss buffers and write-back buffer in t2
-    output logic         [  SET_W-1:0]             set_t2,
-    input  logic         [TC_WAYS-1:0]             held_t2,
-    output logic                                   wb_request_t2,
-    input  logic                                   wb_grant_t2,
+    // Miss buffers in t1, write-back entries in t2
+    output logic         [  SET_W-1:0]             set_t1,
+    input  logic         [TC_WAYS-1:0]             held_t1,
+    input  logic                                   wb_allow_t2,
     input  logic                                   wb_full_t2,
+    output logic                                   wb_take_t2,
+    output logic                                   wb_want_t2,
     output logic         [        1:0]             woken_valid_t2,
     output logic         [        1:0][MSHR_W-1:0] woken_mshr_t2,
     // Outcomes in t5
+    output logic         [  SET_W-1:0]             find_set_t4,
+    output logic         [  WAY_W-1:0]             find_way_t4,
+    input  logic                                   find_hit_t4,
+    input  logic         [ MSHR_W-1:0]             find_mshr_t4,
     output qd_tc_mq_t                              mq_t5,
     input  qd_tc_ma_t                              ma_t5,
-    output qd_tc_end_t   [        1:0]             end_t5,
+    output qd_tc_end_t   [        1:0]             end_t6,
     output qd_tc_copy_t                            copy_t5,
     output logic                                   fill_done_t5,
     output logic         [ MSHR_W-1:0]             fill_mshr_t5,
@@ -91,6 +96,8 @@ module qd_tagc_bank
     end
   end
 
+  assign set_t1 = op_t1.tline[SET_W-1:0];
+
   // Directory array
   logic [BSET_W-1:0] bset_t3;
   logic              dir_wen_t3;
@@ -122,83 +129,138 @@ module qd_tagc_bank
     end
   end
 
+  logic [TC_WAYS-1:0] held_t2;
+
   always_ff @(posedge clk) begin
     if (busy_t1) begin
-      op_t2 <= op_t1;
+      op_t2   <= op_t1;
+      held_t2 <= held_t1;
     end
   end
 
   // Later stages seen by t2
-  logic                   busy_t3;
-  logic                   busy_t4;
-  logic                   busy_t5;
-  logic                   has_way_t3;
-  logic                   has_way_t4;
-  logic                   has_way_t5;
-  logic [     BSET_W-1:0] bset_t4;
-  logic [     BSET_W-1:0] bset_t5;
-  logic [      WAY_W-1:0] way_t3;
-  logic [      WAY_W-1:0] way_t4;
-  logic [      WAY_W-1:0] way_t5;
-  logic                   dir_wen_t4;
-  logic [      DIR_W-1:0] dir_row_t4;
+  logic      [TLINE_NUM_W-1:0] walk_line_t3;
+  logic                        same_row_t6_t5_q;
+  logic                        got_t6;
+  logic      [     MSHR_W-1:0] got_mshr_t6;
+  logic                        set_t3_t2_q;
+  logic                        set_t4_t2_q;
+  logic                        alloc_t3;
+  logic                        evict_t3;
+  logic                        again_t3;
+  logic                        again_free_t3;
+  logic                        act_t3;
+  logic                        copy_t3;
+  logic      [      DIR_W-1:0] dir_view_t3;
+  logic      [TLINE_NUM_W-1:0] victim_t3;
+  qd_tc_op_t                   op_t3;
+  qd_tc_op_t                   op_t4;
+  logic                        busy_t3;
+  logic                        busy_t4;
+  logic                        busy_t5;
+  logic                        has_way_t3;
+  logic                        has_way_t4;
+  logic                        has_way_t5;
+  logic      [     BSET_W-1:0] bset_t4;
+  logic      [     BSET_W-1:0] bset_t5;
+  logic      [      WAY_W-1:0] way_t3;
+  logic      [      WAY_W-1:0] way_t4;
+  logic      [      WAY_W-1:0] way_t5;
+  logic                        dir_wen_t4;
 
-  logic [     BSET_W-1:0] bset_t2;
-  logic [      DIR_W-1:0] dir_view_t2;
-  logic [    TC_WAYS-1:0] valid_t2;
-  logic [    TC_WAYS-1:0] dirty_t2;
-  logic [    TC_WAYS-1:0] hit_ways_t2;
-  logic [    TC_WAYS-1:0] pinned_t2;
-  logic [    TC_WAYS-1:0] free_t2;
-  logic [    TC_WAYS-1:0] clean_free_t2;
-  logic [    TC_WAYS-1:0] empty_free_t2;
-  logic [      WAY_W-1:0] plru_way_t2;
-  logic [      WAY_W-1:0] prefer_way_t2;
-  logic                   prefer_found_t2;
-  logic                   hit_t2;
-  logic [      WAY_W-1:0] hit_way_t2;
-  logic                   look_t2;
-  logic                   walk_t2;
-  logic [      WAY_W-1:0] way_t2;
-  logic                   alloc_t2;
-  logic                   evict_t2;
-  logic                   again_t2;
-  logic                   again_free_t2;
-  logic                   act_t2;
-  logic                   copy_t2;
-  logic                   in_range_t2;
-  logic [TLINE_NUM_W-1:0] walk_tline_t2;
-  logic [      DIR_W-1:0] dir_new_t2;
+  logic      [     BSET_W-1:0] bset_t2;
+  logic      [      DIR_W-1:0] dir_view_t2;
+  logic      [    TC_WAYS-1:0] valid_t2;
+  logic      [    TC_WAYS-1:0] dirty_t2;
+  logic      [    TC_WAYS-1:0] hit_ways_t2;
+  logic      [    TC_WAYS-1:0] pinned_t2;
+  logic      [    TC_WAYS-1:0] free_t2;
+  logic      [    TC_WAYS-1:0] clean_free_t2;
+  logic      [    TC_WAYS-1:0] empty_free_t2;
+  logic      [      WAY_W-1:0] plru_way_t2;
+  logic      [      WAY_W-1:0] prefer_way_t2;
+  logic                        prefer_found_t2;
+  logic                        prefer_dirty_t2;
+  logic                        hit_t2;
+  logic      [      WAY_W-1:0] hit_way_t2;
+  logic                        look_t2;
+  logic                        walk_t2;
+  logic      [      WAY_W-1:0] way_t2;
+  logic                        alloc_t2;
+  logic                        evict_t2;
+  logic                        again_t2;
+  logic                        again_free_t2;
+  logic                        act_t2;
+  logic                        copy_t2;
+  logic                        walk_dirty_t2;
+  logic                        walk_behind_t2;
 
-  assign bset_t2  = op_t2.tline[SET_W-1:BANK_W];
-  assign set_t2   = op_t2.tline[SET_W-1:0];
-  assign look_t2  = busy_t2 && op_t2.kind == TOP_LOOK;
-  assign walk_t2  = busy_t2 && op_t2.kind == TOP_WALK;
-  assign valid_t2 = valid_q[bset_t2];
+  assign bset_t2 = op_t2.tline[SET_W-1:BANK_W];
+
+  assign look_t2 = busy_t2 && op_t2.kind == TOP_LOOK;
+  assign walk_t2 = busy_t2 && op_t2.kind == TOP_WALK;
+  // Valid bits, with the update of t3 applied
+  always_comb begin
+    valid_t2 = valid_q[bset_t2];
+    if (alloc_t3 && busy_t3 && set_t3_t2_q) valid_t2[way_t3] = 1'b1;
+  end
   assign dirty_t2 = dirty_q[bset_t2];
 
-  // Forward the directory rows written in t3 and t4
-  always_comb begin
-    dir_view_t2 = dir_rdata_t2;
-    if (dir_wen_t4 && bset_t4 == bset_t2) dir_view_t2 = dir_row_t4;
-    if (dir_wen_t3 && bset_t3 == bset_t2) dir_view_t2 = dir_row_t3;
+  // Compare every way with the array, and with the tags allocated in t3 and t4 where they apply
+  logic same_t3_t2;
+  logic same_t4_t2;
+  logic match_t3_t2;
+  logic match_t4_t2;
+
+  // Compare the tag lines a cycle ahead, while the operations are in t1, t2 and t3
+
+  always_ff @(posedge clk) begin
+    set_t3_t2_q <= op_t2.tline[SET_W-1:BANK_W] == op_t1.tline[SET_W-1:BANK_W];
+    set_t4_t2_q <= op_t3.tline[SET_W-1:BANK_W] == op_t1.tline[SET_W-1:BANK_W];
+    match_t3_t2 <= op_t2.tline[TLINE_NUM_W-1:SET_W] == op_t1.tline[TLINE_NUM_W-1:SET_W];
+    match_t4_t2 <= op_t3.tline[TLINE_NUM_W-1:SET_W] == op_t1.tline[TLINE_NUM_W-1:SET_W];
   end
 
-  // Compare
+  assign same_t3_t2 = dir_wen_t3 && set_t3_t2_q;
+  assign same_t4_t2 = dir_wen_t4 && set_t4_t2_q;
+
+  always_comb begin
+    dir_view_t2 = dir_rdata_t2;
+    if (same_t4_t2) dir_view_t2[way_t4*DTAG_W+:DTAG_W] = op_t4.tline[TLINE_NUM_W-1:SET_W];
+    if (same_t3_t2) dir_view_t2[way_t3*DTAG_W+:DTAG_W] = op_t3.tline[TLINE_NUM_W-1:SET_W];
+  end
+
   for (genvar w = 0; w < TC_WAYS; w++) begin : g_hit
-    assign hit_ways_t2[w] = valid_t2[w] &&
-        dir_view_t2[w*DTAG_W+:DTAG_W] == op_t2.tline[TLINE_NUM_W-1:SET_W];
+    logic read_match;
+
+    assign read_match = dir_rdata_t2[w*DTAG_W+:DTAG_W] == op_t2.tline[TLINE_NUM_W-1:SET_W];
+
+    always_comb begin
+      hit_ways_t2[w] = read_match;
+      if (same_t4_t2 && way_t4 == WAY_W'(w)) hit_ways_t2[w] = match_t4_t2;
+      if (same_t3_t2 && way_t3 == WAY_W'(w)) hit_ways_t2[w] = match_t3_t2;
+      hit_ways_t2[w] = hit_ways_t2[w] && valid_t2[w];
+    end
   end
 
   assign hit_t2     = |hit_ways_t2;
   assign hit_way_t2 = first_way(hit_ways_t2);
 
-  // Pin the ways of t3 to t5
+  // Pin the ways that t4 to t6 will hold a cycle ahead, from the operations in t3 to t5
+  logic [TC_WAYS-1:0] pinned_later_t2;
+
+  always_ff @(posedge clk) begin
+    pinned_later_t2 <= '0;
+    if (has_way_t3 && bset_t3 == op_t1.tline[SET_W-1:BANK_W]) pinned_later_t2[way_t3] <= 1'b1;
+    if (has_way_t4 && bset_t4 == op_t1.tline[SET_W-1:BANK_W]) pinned_later_t2[way_t4] <= 1'b1;
+    if (has_way_t5 && bset_t5 == op_t1.tline[SET_W-1:BANK_W]) pinned_later_t2[way_t5] <= 1'b1;
+  end
+
+  // Pin the ways of t3 to t6. The held ways were asked for in t1, so a miss buffer allocated in
+  // t5 meanwhile is covered by the pin of its lookup in t6.
   always_comb begin
-    pinned_t2 = '0;
-    if (has_way_t3 && bset_t3 == bset_t2) pinned_t2[way_t3] = 1'b1;
-    if (has_way_t4 && bset_t4 == bset_t2) pinned_t2[way_t4] = 1'b1;
-    if (has_way_t5 && bset_t5 == bset_t2) pinned_t2[way_t5] = 1'b1;
+    pinned_t2 = pinned_later_t2;
+    if (has_way_t3 && set_t3_t2_q) pinned_t2[way_t3] = 1'b1;
   end
 
   // Choose a victim: an empty way, then the tree's way, then the lowest free way
@@ -219,23 +281,16 @@ module qd_tagc_bank
     end
   end
 
-  // Walker's line and range
-  assign walk_tline_t2 = {dir_view_t2[op_t2.way*DTAG_W+:DTAG_W], op_t2.tline[SET_W-1:0]};
-  assign in_range_t2   = walk_tline_t2 >= walk_range.low && walk_tline_t2 < walk_range.high;
+  assign prefer_dirty_t2 = valid_t2[prefer_way_t2] && dirty_t2[prefer_way_t2];
 
-  // Ask for a write-back entry for a dirty victim or a dirty line to flush
-  always_comb begin
-    wb_request_t2 = 1'b0;
-    if (look_t2 && !hit_t2 && prefer_found_t2) begin
-      wb_request_t2 = valid_t2[prefer_way_t2] && dirty_t2[prefer_way_t2];
-    end
-    if (walk_t2 && walk_range.op != ROP_INVALIDATE) begin
-      wb_request_t2 = valid_t2[op_t2.way] && dirty_t2[op_t2.way] && in_range_t2 &&
-          free_t2[op_t2.way];
-    end
-  end
+  // The walker's line is compared with the range in t3. A lookup of a set whose line the walker
+  // may drop in t3 runs again, because the valid bit it would need is decided after its compare.
+  assign walk_dirty_t2 = dirty_t2[op_t2.way] && walk_range.op != ROP_INVALIDATE;
+  assign walk_behind_t2 = busy_t3 && op_t3.kind == TOP_WALK && act_t3 && set_t3_t2_q &&
+      walk_range.op != ROP_FLUSH;
 
-  // Decide the way and the action
+  // Decide the way and the action. A dirty victim or a flush takes a write-back entry, which
+  // only the bank allowed in this cycle may do.
   always_comb begin
     way_t2        = op_t2.way;
     alloc_t2      = 1'b0;
@@ -244,37 +299,40 @@ module qd_tagc_bank
     again_free_t2 = 1'b0;
     act_t2        = 1'b0;
     copy_t2       = 1'b0;
-    if (look_t2) begin
+    if (look_t2 && walk_behind_t2) begin
+      again_t2 = 1'b1;
+    end else if (look_t2) begin
       if (hit_t2) begin
         way_t2 = hit_way_t2;
-      end else if (prefer_found_t2 && (!wb_request_t2 || wb_grant_t2)) begin
+      end else if (prefer_found_t2 && (!prefer_dirty_t2 || wb_allow_t2)) begin
         way_t2   = prefer_way_t2;
         alloc_t2 = 1'b1;
-        evict_t2 = wb_request_t2;
+        evict_t2 = prefer_dirty_t2;
       end else if (|clean_free_t2) begin
         way_t2   = first_way(clean_free_t2);
         alloc_t2 = 1'b1;
       end else begin
         again_t2      = 1'b1;
-        again_free_t2 = |held_t2 || (wb_request_t2 && wb_full_t2);
+        again_free_t2 = |held_t2 || (prefer_dirty_t2 && wb_full_t2);
       end
     end else if (walk_t2) begin
-      if (valid_t2[op_t2.way] && in_range_t2) begin
-        if (!free_t2[op_t2.way] || (wb_request_t2 && !wb_grant_t2)) begin
+      if (valid_t2[op_t2.way]) begin
+        if (!free_t2[op_t2.way] || (walk_dirty_t2 && !wb_allow_t2)) begin
           again_t2 = 1'b1;
         end else begin
           act_t2  = 1'b1;
-          copy_t2 = wb_request_t2;
+          copy_t2 = walk_dirty_t2;
         end
       end
     end
   end
 
-  // New directory row of an allocation
-  always_comb begin
-    dir_new_t2 = dir_view_t2;
-    dir_new_t2[way_t2*DTAG_W+:DTAG_W] = op_t2.tline[TLINE_NUM_W-1:SET_W];
-  end
+  assign wb_take_t2 = evict_t2 || copy_t2;
+
+  // Ask for the turn when only the missing turn stopped a dirty victim or a flush
+  assign wb_want_t2 = !wb_allow_t2 && !wb_full_t2 &&
+      ((look_t2 && !hit_t2 && prefer_found_t2 && prefer_dirty_t2 && !(|clean_free_t2)) ||
+       (walk_t2 && valid_t2[op_t2.way] && free_t2[op_t2.way] && walk_dirty_t2));
 
   // Wake the miss buffer of a lookup that ran again
   for (genvar l = 0; l < 2; l++) begin : g_woken
@@ -282,33 +340,7 @@ module qd_tagc_bank
     assign woken_mshr_t2[l]  = op_t2.look[l].mshr;
   end
 
-  // Update valid bits and replacement
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q <= '0;
-      plru_q  <= '0;
-    end else begin
-      if (look_t2 && !again_t2) begin
-        plru_q[bset_t2] <= plru_touch(plru_q[bset_t2], way_t2);
-      end
-      if (alloc_t2) begin
-        valid_q[bset_t2][way_t2] <= 1'b1;
-      end
-      if (act_t2 && walk_range.op != ROP_FLUSH) begin
-        valid_q[bset_t2][way_t2] <= 1'b0;
-      end
-    end
-  end
-
   // ---------------------------------------------------------------- t3
-  qd_tc_op_t                   op_t3;
-  logic                        alloc_t3;
-  logic                        evict_t3;
-  logic                        again_t3;
-  logic                        again_free_t3;
-  logic                        act_t3;
-  logic                        copy_t3;
-  logic      [TLINE_NUM_W-1:0] victim_t3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,12 +362,44 @@ module qd_tagc_bank
       again_free_t3 <= again_free_t2;
       act_t3        <= act_t2;
       copy_t3       <= copy_t2;
-      victim_t3     <= {dir_view_t2[way_t2*DTAG_W+:DTAG_W], op_t2.tline[SET_W-1:0]};
-      dir_row_t3    <= dir_new_t2;
+      dir_view_t3   <= dir_view_t2;
+      walk_line_t3  <= {dir_view_t2[op_t2.way*DTAG_W+:DTAG_W], op_t2.tline[SET_W-1:0]};
     end
   end
 
-  assign bset_t3    = op_t3.tline[SET_W-1:BANK_W];
+  assign bset_t3   = op_t3.tline[SET_W-1:BANK_W];
+  assign victim_t3 = {dir_view_t3[way_t3*DTAG_W+:DTAG_W], op_t3.tline[SET_W-1:0]};
+
+  // Walker's range check
+  logic walk_t3;
+  logic in_range_t3;
+
+  assign walk_t3     = op_t3.kind == TOP_WALK;
+  assign in_range_t3 = walk_line_t3 >= walk_range.low && walk_line_t3 < walk_range.high;
+
+  // Update valid bits and replacement a cycle after the decision, which t2 sees forwarded
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      plru_q  <= '0;
+    end else if (busy_t3) begin
+      if (op_t3.kind == TOP_LOOK && !again_t3) begin
+        plru_q[bset_t3] <= plru_touch(plru_q[bset_t3], way_t3);
+      end
+      if (alloc_t3) begin
+        valid_q[bset_t3][way_t3] <= 1'b1;
+      end
+      if (act_t3 && walk_t3 && in_range_t3 && walk_range.op != ROP_FLUSH) begin
+        valid_q[bset_t3][way_t3] <= 1'b0;
+      end
+    end
+  end
+
+  // New directory row of an allocation
+  always_comb begin
+    dir_row_t3 = dir_view_t3;
+    dir_row_t3[way_t3*DTAG_W+:DTAG_W] = op_t3.tline[TLINE_NUM_W-1:SET_W];
+  end
   assign has_way_t3 = busy_t3 && !again_t3;
 
   // Row arrays
@@ -373,14 +437,13 @@ module qd_tagc_bank
   );
 
   // ---------------------------------------------------------------- t4
-  qd_tc_op_t                   op_t4;
-  logic                        alloc_t4;
-  logic                        evict_t4;
-  logic                        again_t4;
-  logic                        again_free_t4;
-  logic                        act_t4;
-  logic                        copy_t4;
-  logic      [TLINE_NUM_W-1:0] victim_t4;
+  logic                   alloc_t4;
+  logic                   evict_t4;
+  logic                   again_t4;
+  logic                   again_free_t4;
+  logic                   act_t4;
+  logic                   copy_t4;
+  logic [TLINE_NUM_W-1:0] victim_t4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -398,15 +461,13 @@ module qd_tagc_bank
       way_t4        <= way_t3;
       alloc_t4      <= alloc_t3;
       evict_t4      <= evict_t3;
-      again_t4      <= again_t3;
+      again_t4      <= again_t3 && (!walk_t3 || in_range_t3);
       again_free_t4 <= again_free_t3;
-      act_t4        <= act_t3;
-      copy_t4       <= copy_t3;
+      act_t4        <= act_t3 && in_range_t3;
+      copy_t4       <= copy_t3 && in_range_t3;
       victim_t4     <= victim_t3;
     end
-    if (dir_wen_t3) begin
-      dir_row_t4 <= dir_row_t3;
-    end
+
   end
 
   assign bset_t4    = op_t4.tline[SET_W-1:BANK_W];
@@ -431,7 +492,6 @@ module qd_tagc_bank
 
   // Forward the rows written in t5 and t6
   logic               row_wen_t6;
-  logic [ BROW_W-1:0] row_addr_t6;
   logic [  ROW_W-1:0] row_raw_t6;
   logic [NIBBLES-1:0] row_mask_t6;
   logic [  WORDS-1:0] row_damaged_t5;
@@ -447,20 +507,41 @@ module qd_tagc_bank
 
   assign row_addr_t4 = {bset_t4, way_t4};
 
+  // Compare the row with the rows ahead a cycle early, in t3, to keep the wide selects short
+  logic forward_t5_q;
+  logic forward_t6_q;
+
+  always_ff @(posedge clk) begin
+    forward_t5_q <= row_addr_t4 == {bset_t3, way_t3};
+    forward_t6_q <= row_addr_t5 == {bset_t3, way_t3};
+  end
+
+  // Look up the line's miss buffer in t4, for t5
+  logic              found_t5;
+  logic [MSHR_W-1:0] found_mshr_t5;
+
+  assign find_set_t4 = op_t4.tline[SET_W-1:0];
+  assign find_way_t4 = way_t4;
+
+  always_ff @(posedge clk) begin
+    found_t5      <= find_hit_t4;
+    found_mshr_t5 <= find_mshr_t4;
+  end
+
   always_comb begin
     cur_raw_t4     = data_rdata_t4;
     cur_data_t4    = read_data_t4;
     cur_mask_t4    = mask_rdata_t4;
     cur_damaged_t4 = read_double_t4;
     cur_single_t4  = read_single_t4;
-    if (row_wen_t6 && row_addr_t6 == row_addr_t4) begin
+    if (row_wen_t6 && forward_t6_q) begin
       cur_raw_t4     = row_raw_t6;
       cur_data_t4    = row_raw_t6[TLINE_W-1:0];
       cur_mask_t4    = row_mask_t6;
       cur_damaged_t4 = row_damaged_t6;
       cur_single_t4  = '0;
     end
-    if (row_wen_t5 && row_addr_t5 == row_addr_t4) begin
+    if (row_wen_t5 && forward_t5_q) begin
       cur_raw_t4     = row_raw_t5;
       cur_data_t4    = row_raw_t5[TLINE_W-1:0];
       cur_mask_t4    = row_mask_t5;
@@ -657,8 +738,14 @@ module qd_tagc_bank
 
   always_comb begin
     mq_t5.need  = 1'b0;
+    mq_t5.found = found_t5;
+    mq_t5.mshr  = found_mshr_t5;
     mq_t5.tline = op_t5.tline;
     mq_t5.way   = way_t5;
+    if (got_t6 && same_row_t6_t5_q) begin
+      mq_t5.found = 1'b1;
+      mq_t5.mshr  = got_mshr_t6;
+    end
     for (int l = 0; l < 2; l++) begin
       if (look_t5 && end_q_t5[l].valid && end_q_t5[l].outcome == OUT_WAIT_FILL) begin
         mq_t5.need = 1'b1;
@@ -666,7 +753,9 @@ module qd_tagc_bank
     end
   end
 
-  // Lookups leaving the pipeline
+  // Lookups leaving the pipeline, registered in t6
+  qd_tc_end_t [1:0] end_t5;
+
   always_comb begin
     for (int l = 0; l < 2; l++) begin
       end_t5[l]       = end_q_t5[l];
@@ -695,14 +784,36 @@ module qd_tagc_bank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_wen_t6 <= 1'b0;
+      end_t6     <= '0;
     end else begin
       row_wen_t6 <= row_wen_t5;
+      end_t6     <= end_t5;
+    end
+  end
+
+  // Miss buffer that the lookups of t6 found or were given, which the t4 lookup of t5 missed. The
+  // rows are compared a cycle ahead.
+
+  always_ff @(posedge clk) begin
+    same_row_t6_t5_q <= {bset_t5, way_t5} == {bset_t4, way_t4};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      got_t6 <= 1'b0;
+    end else begin
+      got_t6 <= look_t5 && mq_t5.need && (ma_t5.found || ma_t5.granted);
     end
   end
 
   always_ff @(posedge clk) begin
+    got_mshr_t6 <= ma_t5.mshr;
+  end
+
+
+
+  always_ff @(posedge clk) begin
     if (row_wen_t5) begin
-      row_addr_t6    <= row_addr_t5;
       row_raw_t6     <= row_raw_t5;
       row_mask_t6    <= row_mask_t5;
       row_damaged_t6 <= row_damaged_t5;

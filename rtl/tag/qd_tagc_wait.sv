@@ -21,7 +21,7 @@ module qd_tagc_wait
     input  logic        [       1:0]               again_taken
 );
 
-  localparam int unsigned RECENT = 4;
+  localparam int unsigned RECENT = 6;
 
   typedef enum logic [1:0] {
     WT_FREE      = 2'd0,
@@ -35,7 +35,8 @@ module qd_tagc_wait
   logic         [TRK_ENTRIES-1:0][MSHR_W-1:0] mshr_q;
   qd_tc_park_t  [TRK_ENTRIES-1:0]             look_q;
 
-  // A miss buffer or write-back entry freed while a lookup was on its way to t5 counts for it
+  // A miss buffer or write-back entry freed between the t1 of a lookup and its park in t6 counts for
+  // it, so the lookup never waits for an event that has passed. The events arrive a cycle late.
   logic         [     RECENT-1:0]             recent_q;
   logic                                       recent_free;
 
@@ -144,10 +145,18 @@ module qd_tagc_wait
         end
       end
       for (int p = 0; p < 2; p++) begin
+        // A fill merged in the cycle of the park wakes it at once
         if (park[p].valid) begin
           woken_q[park[p].ticket] <= 1'b0;
           case (park[p].outcome)
-            OUT_WAIT_FILL: state_q[park[p].ticket] <= WT_WAIT_FILL;
+            OUT_WAIT_FILL: begin
+              if (fill_done && fill_mshr == park[p].mshr) begin
+                state_q[park[p].ticket] <= WT_READY;
+                woken_q[park[p].ticket] <= 1'b1;
+              end else begin
+                state_q[park[p].ticket] <= WT_WAIT_FILL;
+              end
+            end
             OUT_WAIT_FREE: state_q[park[p].ticket] <= recent_free ? WT_READY : WT_WAIT_FREE;
             default:       state_q[park[p].ticket] <= WT_READY;
           endcase
