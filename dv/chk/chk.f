@@ -16,3 +16,4 @@ dv/chk/qd_axib_tab_chk.sv
 dv/chk/qd_strm_chk.sv
 dv/chk/qd_tagx_chk.sv
 dv/chk/qd_flt_tag_chk.sv
+dv/chk/qd_tagc_chk.sv

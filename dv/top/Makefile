@@ -5,6 +5,7 @@ BUILD ?= $(ROOT)/build/verif
 VERILATOR ?= verilator
 FILELIST ?= $(ROOT)/rtl/qd.f
 CHECKERS := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/chk/chk.f))
+RTL := $(addprefix $(ROOT)/,$(shell cat $(FILELIST)))
 JOBS ?= 4
 TRACE ?= 0
 SCALE ?= 1
@@ -22,10 +23,10 @@ TESTS ?= link_up:1 link_up_skew_host:2 link_up_skew_home:3 directed_coherent:1 \
   axi_directed:1 axi_random:81 axi_random:82 axi_random_stall:83 axi_ids:84 stream_directed:1 stream_random:85 \
   axi_mixed:86 axi_mixed_errors:87 axi_link_reset:88 axi_reset_host:89 axi_reset_home:90 axi_first_cycle:1 \
   stream_reset:91 \
-  tag_directed:101 tag_random_sync:102 tag_random_async:103 tag_partial_store_fill_victim:104 \
-  tag_sync_mismatch_read_behind:105 tag_held_write_mc_stall:106 tag_plain_write_behind_check:107 \
-  tag_tracker_full:108 tag_mshrs_busy:109 tag_range_ops:110 tag_range_ops:111 tag_reset_home:112 \
-  tag_link_reset_stores:113 tag_fault_overflow:114 tag_fault_overflow:115 tag_first_cycle:116 \
+  tag_directed:101 tag_random_sync:102 tag_random_async:103 tag_random_evict:120 tag_random_evict:121 \
+  tag_partial_store_fill_victim:104 tag_sync_mismatch_read_behind:105 tag_held_write_mc_stall:106 \
+  tag_plain_write_behind_check:107 tag_tracker_full:108 tag_mshrs_busy:109 tag_range_ops:110 tag_range_ops:111 \
+  tag_reset_home:112 tag_link_reset_stores:113 tag_fault_overflow:114 tag_fault_overflow:115 tag_first_cycle:116 \
   tag_fetch_then_store:117 tag_ecc_single:118 tag_ecc_double:119
 TARGETS ?= targets_latency:1 targets_throughput:1 targets_goodput:1 targets_axi_rate:1 targets_axi_share:1 \
   targets_axi_latency:1 targets_tag_flush:1 targets_tag_checked_throughput:1
@@ -67,7 +68,7 @@ all:
 
 build: $(BIN)
 
-$(BIN): $(HARNESS) $(VLT) $(HEADERS) $(CHECKERS) $(FILELIST)
+$(BIN): $(HARNESS) $(VLT) $(HEADERS) $(CHECKERS) $(FILELIST) $(RTL)
 	@mkdir -p $(OBJ)
 	@echo "Building the top-level testbench in $(OBJ)"
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -f $(FILELIST) $(VLT) $(CHECKERS) $(HARNESS) -Mdir $(OBJ) -o Vqd_top \
@@ -85,7 +86,7 @@ targets:
 # Build the same harness with the simulator and run the short list in it
 sim-build: $(SIM_BIN)
 
-$(SIM_BIN): $(HARNESS) $(VLT) $(HEADERS) $(CHECKERS) $(FILELIST)
+$(SIM_BIN): $(HARNESS) $(VLT) $(HEADERS) $(CHECKERS) $(FILELIST) $(RTL)
 	@mkdir -p $(SIM_OBJ)
 	@echo "Building the top-level testbench for the simulator in $(SIM_OBJ)"
 	cd $(ROOT) && $(SIM_VERILATE) $(VFLAGS) -f $(FILELIST) $(VLT) $(CHECKERS) $(HARNESS) -Mdir $(SIM_OBJ) -o Vqd_top \

@@ -2,6 +2,8 @@
 
 #pragma once
 
+#include <memory>
+
 #include "qd_tests_link.h"
 
 namespace qd {
@@ -74,19 +76,24 @@ struct TagBench {
   }
 
   // Poll TAG_RANGE_STATUS until done and not busy
+  // Keep the poll state on the heap, because a read still queued when this returns completes later
   void wait_range(std::function<void()> beside = nullptr, uint64_t timeout = 200000) {
-    bool done = false, pending = false;
+    struct Poll {
+      bool done = false, pending = false;
+    };
+    auto poll = std::make_shared<Poll>();
     b.run_until(
         [&] {
           if (beside) beside();
-          if (!pending && b.apb[HOME].idle()) {
-            pending = true;
-            b.apb[HOME].read(REG_TAG_RANGE_STATUS, [&](uint32_t v, bool) {
-              pending = false;
-              done = (v & 3) == 2;
+          if (poll->done) return true;
+          if (!poll->pending && b.apb[HOME].idle()) {
+            poll->pending = true;
+            b.apb[HOME].read(REG_TAG_RANGE_STATUS, [poll](uint32_t v, bool) {
+              poll->pending = false;
+              poll->done = (v & 3) == 2;
             });
           }
-          return done;
+          return false;
         },
         timeout, "a range operation to finish");
   }
@@ -118,6 +125,7 @@ struct TagBench {
   // Read and remove every record in the ring
   uint64_t pop_faults() {
     uint32_t count = 0;
+    bool quiet = b.host.idle();
     if (!reg_read(b, HOME, REG_FAULT_COUNT, count)) return 0;
     count &= 0x7f;
     if (count > 64) b.fail("FAULT_COUNT reads %u, above the ring's 64 records", count);
@@ -144,7 +152,7 @@ struct TagBench {
     }
     uint32_t after = 0;
     reg_read(b, HOME, REG_FAULT_COUNT, after);
-    if (count > 0 && count <= 64 && (after & 0x7f) > 0 && b.host.idle())
+    if (count > 0 && count <= 64 && (after & 0x7f) > 0 && quiet)
       b.fail("FAULT_COUNT reads %u after every record was popped on a quiet home", after & 0x7f);
     return count;
   }
@@ -157,13 +165,12 @@ struct TagBench {
     return v;
   }
 
-  // Compare the ring, the counters and the carve-out with the reference on a quiet home
-  void finish(bool compare_tl = true) {
-    b.drain();
+  // Empty the ring on a quiet home and account for every expected record
+  void settle_faults() {
     while (pop_faults() > 0 && b.errors <= b.max_errors) {
     }
     read_overflow();
-    uint64_t left = 0;
+    uint64_t left = b.tagref.skipped;
     for (auto& e : b.tagref.faults)
       if (!e.optional) ++left;
     b.say("fault ring: %llu records read, %llu lost by overflow, %llu expected records not seen",
@@ -176,6 +183,14 @@ struct TagBench {
         if (!e.optional && shown++ < 3) b.say("  missing %s", str(e.rec).c_str());
     }
     b.tagref.faults.clear();
+    b.tagref.skipped = 0;
+    overflow = 0;
+  }
+
+  // Compare the ring, the counters and the carve-out with the reference on a quiet home
+  void finish(bool compare_tl = true) {
+    b.drain();
+    settle_faults();
     check_counters(compare_tl);
     flush_and_compare();
   }
@@ -399,6 +414,16 @@ inline void test_tag_directed(Bench& b, const TestOptions& o) {
   one_request(b, c);
   one_request(b, make_req(REQ_RD_SHARED, outside, TAGOP_FETCH));
   one_request(b, make_req(REQ_RD_SHARED, (b.tagref.cfg.base >> 6) - 1, TAGOP_FETCH));
+
+  // Store and fetch at the first and last protected lines, whose tags sit at the ends of the carve-out
+  for (uint64_t edge : {b.tagref.cfg.base >> 6, (b.tagref.cfg.limit >> 6) - 1}) {
+    one_request(b, make_req(REQ_RD_SHARED, edge, TAGOP_FETCH));
+    Req es = make_req(REQ_WR_TAGS, edge, TAGOP_STORE, 0x9);
+    es.atag = uint16_t(0x7005 ^ (edge & 0xff0));
+    one_request(b, es);
+    one_request(b, make_req(REQ_RD_CUR, edge, TAGOP_FETCH));
+  }
+  one_request(b, make_req(REQ_RD_SHARED, b.tagref.cfg.limit >> 6, TAGOP_FETCH));
   tb.finish();
 }
 
@@ -422,6 +447,37 @@ inline void test_tag_random(Bench& b, const TestOptions& o, bool sync) {
   tb.finish();
 }
 
+// Random tagged traffic over more tag lines than two sets hold, so lines are evicted, written back and filled again
+inline void test_tag_random_evict(Bench& b, const TestOptions& o) {
+  TagBench tb(b);
+  if (!tag_start(b, tb, o, b.seed % 2 == 0, 256)) return;
+  set_backpressure(b, 0.8);
+  b.mc.lat_min = 1;
+  b.mc.lat_max = 30;
+  b.tagmem.lat_min = 10;
+  b.tagmem.lat_max = 80;
+  b.tagmem.req_ready = 0.8;
+  TagTraffic t;
+  t.bad_rate = 0.01;
+
+  // Pick twelve tag lines in each of two sets, four data lines of each
+  uint64_t tlines = (b.tagref.cfg.limit - b.tagref.cfg.base) >> 11;
+  for (int s = 0; s < 2; ++s) {
+    uint64_t set = b.rng.below(128);
+    for (int k = 0; k < 12; ++k) {
+      uint64_t tline = set + 128 * (1 + b.rng.below(tlines / 128 - 1));
+      for (int i = 0; i < 4; ++i) t.lines.push_back(prot_line(b, tline, b.rng.below(32)));
+    }
+  }
+  run_tagged(b, tb, t, uint64_t(20000 * o.scale));
+  wait_quiet(b, 40000, "the traffic");
+  uint64_t reads = b.tagmem.reads - tb.marks.tl_reads, writes = b.tagmem.writes - tb.marks.tl_writes;
+  b.say("%llu tag-line reads and %llu write-backs during the traffic", (unsigned long long)reads,
+        (unsigned long long)writes);
+  if (writes == 0) b.fail("no tag line was written back, so no dirty line was evicted");
+  tb.finish();
+}
+
 // Full cache sets: a partial store reaches a line whose fill and victim write-back both wait
 inline void test_tag_partial_store_fill_victim(Bench& b, const TestOptions& o) {
   TagBench tb(b);
@@ -442,10 +498,13 @@ inline void test_tag_partial_store_fill_victim(Bench& b, const TestOptions& o) {
     wait_quiet(b, 20000, "the stores that fill a set");
 
     // A miss in the full set, then partial stores to the new line and to every line of the set
-    b.tagmem.lat_min = b.tagmem.lat_max = 400;
+    int lat = 400;
+    b.tagmem.lat_min = b.tagmem.lat_max = lat;
     uint64_t newcomer = first + 128 * 8;
     b.say("round %d: set %llu full of partial dirty lines, fetch of tag line %llu", round, (unsigned long long)set,
           (unsigned long long)newcomer);
+    std::map<uint64_t, std::vector<std::pair<uint64_t, bool>>> seen;
+    b.tagmem.on_request = [&seen](uint64_t addr, bool write, uint64_t now) { seen[addr].push_back({now, write}); };
     b.host.issue(make_req(REQ_RD_SHARED, prot_line(b, newcomer, 3), TAGOP_FETCH));
     for (int k = 0; k <= 8; ++k) {
       Req s = make_req(REQ_WR_TAGS, prot_line(b, first + 128 * uint64_t(k), 5 + b.rng.below(20)), TAGOP_STORE,
@@ -458,7 +517,35 @@ inline void test_tag_partial_store_fill_victim(Bench& b, const TestOptions& o) {
     b.host.issue(s);
     for (int k = 0; k <= 8; ++k)
       b.host.issue(make_req(REQ_RD_CUR, prot_line(b, first + 128 * uint64_t(k), b.rng.below(32)), TAGOP_FETCH));
+    uint64_t issued = b.now;
     wait_quiet(b, 40000, "the stores into the waiting lines");
+    b.tagmem.on_request = nullptr;
+
+    // Check that the stores met a pending fill of the new line and a victim filled before its write-back
+    auto reads_of = [&](uint64_t addr) {
+      for (auto& r : seen[addr])
+        if (!r.second) return int64_t(r.first);
+      return int64_t(-1);
+    };
+    int64_t new_fill = reads_of(b.tagref.tline_addr(prot_line(b, newcomer, 0)));
+    int64_t victim_fill = -1, victim_write = -1;
+    for (int k = 0; k < 8 && victim_write < 0; ++k) {
+      uint64_t addr = b.tagref.tline_addr(prot_line(b, first + 128 * uint64_t(k), 0));
+      int64_t fill = reads_of(addr);
+      for (auto& r : seen[addr])
+        if (r.second && fill >= 0 && int64_t(r.first) > fill) {
+          victim_fill = fill;
+          victim_write = int64_t(r.first);
+          break;
+        }
+    }
+    b.say("round %d: new line filled from cycle %lld, a victim filled from %lld and written back at %lld, stores "
+          "issued by %llu",
+          round, (long long)new_fill, (long long)victim_fill, (long long)victim_write, (unsigned long long)issued);
+    if (new_fill < 0 || victim_write < 0)
+      b.fail("round %d never had the new line's fill and a victim's fill and write-back at the tag-line port", round);
+    else if (int64_t(issued) >= new_fill + lat || int64_t(issued) >= victim_fill + lat)
+      b.fail("round %d issued its stores after a fill had returned, so they met no pending fill", round);
 
     // Read everything back
     b.tagmem.lat_min = b.tagmem.lat_max = 30;
@@ -737,9 +824,7 @@ inline void test_tag_reset_home(Bench& b, const TestOptions& o) {
   for (int round = 0; round < 3; ++round) {
     run_tagged(b, tb, t, 3000);
     wait_quiet(b, 40000, "traffic before the flush");
-    while (tb.pop_faults() > 0) {
-    }
-    b.tagref.faults.clear();
+    tb.settle_faults();
     tb.range_op(ROP_FLUSH_INVALIDATE, b.tagref.cfg.base, b.tagref.cfg.limit);
     b.tagref.flushed_range(b.tagref.cfg.base, b.tagref.cfg.limit);
     tb.compare_carve();
@@ -764,9 +849,12 @@ inline void test_tag_reset_home(Bench& b, const TestOptions& o) {
     wait_quiet(b, 40000, "the requests cut by the reset");
 
     // Tag checking is off until software configures it again
-    uint32_t v = 0xffffffff;
-    reg_read(b, HOME, REG_TAG_CTRL, v);
-    if (v & 3) b.fail("TAG_CTRL reads 0x%x after the home's reset", v);
+    for (uint32_t r : {REG_TAG_CTRL, REG_TAG_PROT_BASE, REG_TAG_PROT_LIMIT, REG_TAG_CARVE_BASE, REG_TAG_RANGE_BASE,
+                       REG_TAG_RANGE_LIMIT}) {
+      uint32_t v = 0xffffffff;
+      reg_read(b, HOME, r, v);
+      if (v != 0) b.fail("tag register 0x%03x reads 0x%x after the home's reset, not its reset value 0", r, v);
+    }
     uint64_t x = t.lines[0];
     uint64_t reads = b.tagmem.reads;
     b.host.issue(make_req(REQ_RD_CUR, x, TAGOP_FETCH));
@@ -936,9 +1024,7 @@ inline void test_tag_first_cycle(Bench& b, const TestOptions& o) {
   t.bad_rate = 0;
   run_tagged(b, tb, t, 2000);
   wait_quiet(b, 40000, "traffic before the flush");
-  while (tb.pop_faults() > 0) {
-  }
-  b.tagref.faults.clear();
+  tb.settle_faults();
   tb.range_op(ROP_FLUSH, b.tagref.cfg.base, b.tagref.cfg.limit);
   b.tagref.flushed_range(b.tagref.cfg.base, b.tagref.cfg.limit);
 
@@ -1008,9 +1094,15 @@ inline bool flip_tag_word(Bench& b, uint64_t tline, int k, int flips) {
   int set = int(tline & 127), bank = set % 4;
   for (int way = 0; way < 8; ++way) {
     int row = 8 * (set / 4) + way;
+    // Allow the RAM wrapper's block that picks the macro size between the column and the macro
     char path[200];
-    snprintf(path, sizeof path, ".g_bank[%d].u_bank.u_data.g_macro.g_row[%d].g_col[%d].u_macro", bank, row / 128, k);
-    uint64_t* word = b.dut.memory_word(HOME, path, row % 128);
+    uint64_t* word = nullptr;
+    for (const char* pick : {"", ".g_128x64"}) {
+      snprintf(path, sizeof path, ".g_bank[%d].u_bank.u_data.g_macro.g_row[%d].g_col[%d]%s.u_macro", bank, row / 128,
+               k, pick);
+      word = b.dut.memory_word(HOME, path, row % 128);
+      if (word) break;
+    }
     if (!word) {
       b.fail("cannot reach the tag cache's data macro ...%s at row %d", path, row % 128);
       return false;
@@ -1201,7 +1293,7 @@ struct TagResult {
 
 inline const std::vector<std::string>& tag_test_names() {
   static const std::vector<std::string> names = {
-      "tag_directed", "tag_random_sync", "tag_random_async", "tag_partial_store_fill_victim",
+      "tag_directed", "tag_random_sync", "tag_random_async", "tag_random_evict", "tag_partial_store_fill_victim",
       "tag_sync_mismatch_read_behind", "tag_held_write_mc_stall", "tag_plain_write_behind_check", "tag_tracker_full",
       "tag_mshrs_busy", "tag_range_ops", "tag_reset_home", "tag_link_reset_stores", "tag_fault_overflow",
       "tag_first_cycle", "tag_fetch_then_store", "tag_ecc_single", "tag_ecc_double", "targets_tag_flush",
@@ -1221,6 +1313,7 @@ inline TagResult tag_test(const std::string& name, Bench& b, const TestOptions& 
   if (name == "tag_directed") test_tag_directed(b, o);
   else if (name == "tag_random_sync") test_tag_random(b, o, true);
   else if (name == "tag_random_async") test_tag_random(b, o, false);
+  else if (name == "tag_random_evict") test_tag_random_evict(b, o);
   else if (name == "tag_partial_store_fill_victim") test_tag_partial_store_fill_victim(b, o);
   else if (name == "tag_sync_mismatch_read_behind") test_tag_sync_mismatch_read_behind(b, o);
   else if (name == "tag_held_write_mc_stall") test_tag_held_write_mc_stall(b, o);
