@@ -99,6 +99,7 @@ class TagMemory {
   long responses = 0;
   long dropped = 0;
   long read_while_write = 0;
+  size_t most_reads = 0;
 
   const Line& line(uint64_t tline) {
     auto it = mem_.find(tline);
@@ -160,6 +161,7 @@ class TagMemory {
       long due = cycle + draw(read_latency_min, read_latency_max);
       if (!read_queue_.empty() && due < read_queue_.back().due) due = read_queue_.back().due;
       read_queue_.push_back({due, tline, line(tline)});
+      if (read_queue_.size() > most_reads) most_reads = read_queue_.size();
       reads++;
       read_log.push_back(tline);
     }

@@ -395,8 +395,8 @@ class Bench {
 
   void summary() {
     note("%ld cycles, %ld results checked, %ld tags settled after invalidates, range operations %ld/%ld/%ld "
-         "(flush/invalidate/both), tag-line reads %ld, writes %ld",
-         cycle_, results_, settled_, ops_[1], ops_[2], ops_[3], memory_.reads, memory_.writes);
+         "(flush/invalidate/both), tag-line reads %ld, writes %ld, at most %zu reads outstanding",
+         cycle_, results_, settled_, ops_[1], ops_[2], ops_[3], memory_.reads, memory_.writes, memory_.most_reads);
   }
 
  private:
@@ -1076,6 +1076,25 @@ std::vector<Scenario> scenarios(uint64_t seed) {
                     b.memory().stall_every = 700;
                     b.memory().stall_length = 120;
                     random_run(b, t, 20000);
+                  }});
+
+  list.push_back({"random_wide", seed + 13, [](Bench& b) {
+                    Traffic t;
+                    std::vector<int> sets;
+                    for (int set = 0; set < kSets; set += 3) sets.push_back(set);
+                    t.pool = set_pool(b.rng(), sets, 10, 16);
+                    t.store = 0.35;
+                    t.chunks = 32;
+                    t.lane0 = 1.0;
+                    t.lane1 = 1.0;
+                    t.same_line = 0.3;
+                    t.rop = 0.0003;
+                    b.memory().read_latency_min = 100;
+                    b.memory().read_latency_max = 200;
+                    b.memory().write_latency_min = 100;
+                    b.memory().write_latency_max = 250;
+                    b.memory().ready_chance = 0.8;
+                    random_run(b, t, 15000);
                   }});
 
   list.push_back({"random_fast", seed + 3, [](Bench& b) {
