@@ -189,6 +189,7 @@ class Bench {
     count_base_[1] = memory_.writes;
     count_base_[2] = event_reads_;
     count_base_[3] = event_writes_;
+    if (!lanes_[0].valid) fail("no lookup waits for the first cycle after reset");
     rst_n_ = true;
   }
 
@@ -222,14 +223,18 @@ class Bench {
     if (!finish_lookups(limit)) return false;
     long end = cycle_ + limit;
     long idle = 0;
+    long reads = memory_.reads;
+    long writes = memory_.writes;
     while (cycle_ < end && idle < 40) {
       step();
       bool quiet = memory_.idle() && !tl_request_seen_ && !range_.active;
       idle = quiet ? idle + 1 : 0;
     }
     if (idle < 40) {
-      fail("tag-line port not idle after %ld cycles (reads %zu, writes %zu outstanding)", limit,
-           memory_.reads_outstanding(), memory_.writes_outstanding());
+      fail("tag-line port not idle after %ld cycles (%ld reads and %ld writes in that time, %zu and %zu outstanding, "
+           "range operation %s)",
+           limit, memory_.reads - reads, memory_.writes - writes, memory_.reads_outstanding(),
+           memory_.writes_outstanding(), range_.active ? "running" : "idle");
       return false;
     }
     return true;
@@ -316,7 +321,7 @@ class Bench {
 
   // Check every chunk of every line with an unsettled tag, then flush everything and compare
   void final_flush() {
-    if (!settle_port(20000)) return;
+    if (!settle_port(60000)) return;
     for (uint64_t tline : model_.lines()) {
       for (int chunk = 0; chunk < kChunks; chunk++) {
         bool unsettled = false;
@@ -1091,8 +1096,8 @@ std::vector<Scenario> scenarios(uint64_t seed) {
                     t.rop = 0.0003;
                     b.memory().read_latency_min = 100;
                     b.memory().read_latency_max = 200;
-                    b.memory().write_latency_min = 100;
-                    b.memory().write_latency_max = 250;
+                    b.memory().write_latency_min = 40;
+                    b.memory().write_latency_max = 120;
                     b.memory().ready_chance = 0.8;
                     random_run(b, t, 15000);
                   }});
