@@ -978,6 +978,34 @@ void ecc_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                     b.final_flush();
                   }});
 
+  list.push_back({"ecc_flush", seed + 14, [](Bench& b) {
+                    b.power_up(4);
+                    const uint64_t line = 4 * kSets + 63;
+                    const uint32_t unit = b.unit_of(line);
+                    prepare_line(b, line, {1, 17, 30});
+                    int way = b.find_way(line);
+                    if (way < 0) return;
+                    // Errors that no lookup has met before the flush reads the line: one bit in word 0, two in word 4
+                    uint8_t older[16];
+                    for (int n = 0; n < 16; n++) older[n] = b.memory().nibble(line, 64 + n);
+                    b.flip(line, way, 0, 6);
+                    b.flip(line, way, 4, 9);
+                    b.flip(line, way, 4, 64 + 2);
+                    b.model().damage(line, 64, 16);
+                    b.quiet_range(kRopFlush, unit, unit + 1);
+                    for (int n = 0; n < 16; n++)
+                      if (b.memory().nibble(line, 64 + n) != older[n])
+                        b.fail("flush wrote damaged nibble %d: %x, older %x", 64 + n, b.memory().nibble(line, 64 + n),
+                               older[n]);
+                    check_chunks(b, line, {1, 17, 30});
+                    // A flush-invalidate drops the line and its damage
+                    b.quiet_range(kRopFlushInvalidate, unit, unit + 1);
+                    check_chunks(b, line, {1, 16, 17, 30});
+                    if (b.corrected() == 0 || b.uncorrectable() == 0)
+                      b.fail("%ld corrected and %ld uncorrectable events", b.corrected(), b.uncorrectable());
+                    b.final_flush();
+                  }});
+
   list.push_back({"ecc_eviction", seed + 11, [](Bench& b) {
                     b.power_up(4);
                     const int set = 90;
