@@ -15,4 +15,5 @@ rtl/tag/qd_tagc_wb.sv
 rtl/tag/qd_tagc_wait.sv
 rtl/tag/qd_tagc_walk.sv
 rtl/tag/qd_tagc.sv
+dv/chk/qd_tagc_chk.sv
 dv/unit/tagc/qd_tagc_tb.sv
