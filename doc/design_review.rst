@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before the design work by reviewers who had no part in it. They worked concrete cases through
 it and reported only faults they could show. A second reading of the plan and the requirements added the cases
-numbered R1 to R5, and a Murphi model of a retrain that only one die sees added R6. The table gives each failing case, its severity, the fix, and the test or run that covers it.
-A row whose covering test does not exist yet says so.
+numbered R1 to R5, and a Murphi model of a retrain that only one die sees added R6. The table gives each failing
+case, its severity, the fix, and the test or run that covers it. A row whose covering test does not exist yet says
+so.
 
 .. list-table::
    :header-rows: 1
@@ -28,7 +29,8 @@ A row whose covering test does not exist yet says so.
        line.
      - High
      - A fatal error causes a link reset that needs no die reset. The tag units are never reset by the link.
-     - Not built yet: the tag cache is not in this release
+     - ``tag_link_reset_stores`` in ``dv/top`` (software link resets and a fatal encoding error in a tag-store
+       stream, then every granule fetched)
    * - 3
      - After a retrain, credit returns in the first new flit reach the peer before the peer loads CRD_INIT, which
        then overwrites them. Credits leak on every retrain.
@@ -46,28 +48,32 @@ A row whose covering test does not exist yet says so.
      - Medium
      - The link keeps every class in order into the receiving die. At the memory-controller port order is kept per
        line and is free across lines.
-     - Specified in the interface specification (Ordering). The tag checker that makes use of it is not built yet
+     - Interface specification (Ordering, Tag order); ``tag_held_write_mc_stall`` and ``tag_tracker_full`` in
+       ``dv/top``, whose scoreboard rejects a same-line reorder at ``mc_req`` and accepts any cross-line order
    * - 6
      - A fetch of an invalid nibble starts a fill, a store to the same granule passes it, and the fill hands the
        fetch the newer tag.
      - High
      - Every tag op holds a hazard-tracker entry until its lookup resolves.
-     - Not built yet: the tag checker is not in this release
+     - ``tag_fetch_then_store`` in ``dv/top``; the design-review cases of ``dv/unit/tagc``; the tracker assertions of
+       ``qd_tagx_chk``
    * - 7
      - With a non-zero protected base, tag-line addresses fall outside the carve-out.
      - High
      - Tag-line address = carve-out base + ((A - protected base) >> 11) x 64.
-     - Not built yet: the tag cache is not in this release
+     - Every tag test in ``dv/top`` and ``dv/unit/tagc`` runs with a non-zero protected base, and their tag-line
+       memory models fail an access outside the carve-out
    * - 8
      - Nibble stores on one-port RAMs without a write mask cost two port cycles and read stale rows back to back.
      - High
      - 1R1W arrays in four banks, written two stages after the lookup, with forwarding.
-     - Not built yet: the tag cache is not in this release
+     - Back-to-back store cases and the store rate of ``dv/unit/tagc``; ``targets_tag_flush`` in ``dv/top``
    * - 9
      - Checked reads at one tag lookup a cycle cap the link at 2.0 lines a flit.
      - High
      - Two lookups a cycle, and two accesses to one tag line share a lookup.
-     - Not built yet: the tag cache is not in this release
+     - Lookup rate of ``dv/unit/tagc`` (2.0 a cycle on hits); ``targets_tag_checked_throughput`` in ``dv/top``, which
+       misses its target (see the README's known issues)
    * - 10
      - At 1 in 1,000 corrupted flits each way, a C_DAT pool of 192 stalls the home and goodput falls to about 94%.
      - High
@@ -107,9 +113,10 @@ A row whose covering test does not exist yet says so.
      - The hazard tracker frees a held write's entry before the write reaches the memory controller, so a later
        same-line read passes it. Plain requests hold no entries at all.
      - High
-     - Not built yet. Rule for the tag checker: every held or waiting request holds an entry until the
-       memory-controller port accepts it, or it is suppressed or completes without a memory access.
-     - Not built yet
+     - Every held or waiting request holds a tracker entry until the memory-controller port accepts it, or it is
+       suppressed or completes without a memory access.
+     - ``tag_held_write_mc_stall``, ``tag_plain_write_behind_check`` and ``tag_sync_mismatch_read_behind`` in
+       ``dv/top``; the tracker assertions of ``qd_tagx_chk``
    * - R4
      - One die stops repeating PARAM before the other has been told it was seen, and the link never comes up.
      - High
@@ -122,7 +129,8 @@ A row whose covering test does not exist yet says so.
      - High
      - ``rst_n`` also cancels every outstanding transaction of the agents attached to that adapter. The harness
        agents do the same.
-     - Interface specification (Reset of one die); ``reset_host`` and ``reset_home`` in ``dv/top``
+     - Interface specification (Reset of one die); ``reset_host``, ``reset_home`` and ``tag_reset_home`` in
+       ``dv/top``
    * - R6
      - One die retrains alone and the other stays active. Its SEQ_SYNC waits on a slow sideband while the active
        die sends and frees more than 192 flits, so the SEQ_SYNC number falls back inside the active die's window and
@@ -133,3 +141,109 @@ A row whose covering test does not exist yet says so.
        resynchronization timeout.
      - ``one_sided`` configuration of the Murphi model (``make model``); ``late_seq_sync`` in ``dv/top``;
        ``ack_hold_cap`` in ``dv/unit/rply``
+
+Review of the tag path, the AXI bridge, the stream, the packer and low power
+-----------------------------------------------------------------------------
+
+The specification of the home tag path, the AXI bridge and the stream, the packer that fills the flit and low power
+was reviewed in the same way by a reviewer who had no part in it and read only the requirements, the plan and these
+documents. The packer held in every case worked. The table lists the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - After ``rst_n`` the tag data RAMs hold random bits. A store or check that allocates a way decodes the old
+       row, finds a word uncorrectable and answers ``ST_TAG_ERR`` for a tag that was never damaged.
+     - High
+     - An allocation writes a freshly encoded row and clears the damaged words without decoding the old row, and
+       only a lookup of a line already held reports damage.
+     - Every run of ``dv/unit/tagc`` and the tag tests of ``dv/top`` start from random RAM contents and fail on an
+       error event without an injected error
+   * - T2
+     - Checked read data waits in the tag checker for its tag result, and the plain data behind it waits too. When
+       the memory controller serves the tag-line port from the same scheduler, a full read-data queue stops
+       ``mc_rdat``, the tag-line read of the missing tag line never issues, and the home hangs.
+     - High
+     - The interface specification (Tag-line port) now requires that the tag-line port never waits on the
+       ``mc_*`` handshakes. Reserving a read-data entry before a checked read is issued, which would remove the
+       requirement, is not built.
+     - Not covered: no test shares one scheduler between the two ports (README known issues)
+   * - T3
+     - Right after reset, sequential checked reads miss once per tag line, every lookup of the line waits for the
+       fill and runs the pipeline again, and every waiting read holds a tracker entry, so checked reads reach about
+       1.9 lines a flit instead of 2.85.
+     - Medium
+     - Not fixed: waiting lookups are answered from a second pass, and the 64 tracker entries cover about 45
+       cycles of tag-line latency at the full read rate.
+     - ``targets_tag_checked_throughput`` in ``dv/top``, which misses its target (README known issues)
+   * - T4
+     - The directory and the nibble-valid masks carry no code, so a single upset in them gives a wrong check or a
+       write-back to the wrong tag line without any report.
+     - Medium
+     - Not fixed; the stored tags have SECDED, the directory and masks do not (README known issues).
+     - Not covered
+   * - T5
+     - A dirty word damaged by a double error and never looked up is filled from the carve-out at its eviction or
+       flush, so 16 granules fall back to older tags and nothing is counted or recorded.
+     - Medium
+     - Not fixed: the eviction and flush copy does not report a damaged word (README known issues).
+     - Not covered
+   * - T6
+     - A partial dirty line evicted just before a range command still waits in the write-back buffer for its
+       completion read when the command reports done, so a reset of the home or a new carve-out base at done loses
+       or misplaces that write-back.
+     - Medium
+     - Not fixed: done waits for the write-backs the walk made, not for older entries of the write-back buffer
+       (README known issues).
+     - Not covered
+   * - T7
+     - The tag of a line is freed in the cycle a new request to the same line compares with it, and the new request
+       waits on an entry that is reused two cycles later, which can close a waiting cycle.
+     - Medium
+     - The tracker ignores a tail freed in the same cycle, so the new request becomes the head of its line. The AXI
+       burst table's same-cycle free and reserve was not checked against this case.
+     - Tracker assertions of ``qd_tagx_chk`` and ``tag_tracker_full`` in ``dv/top``; the AXI case is not covered
+   * - T8
+     - Low power is entered while an AXI write waits for its B at the peer's manager port, because the drain looked
+       at the coherent port only, and the B then waits at a die that transmits nothing.
+     - High
+     - A die is quiet only when the AXI bridge has no open burst and the AXI and stream transmit queues are empty,
+       and low power closes the AXI address channels and the stream input as it closes the coherent request port.
+     - Not covered by a test of its own: ``lp_*`` in ``dv/top`` run coherent traffic only
+   * - T9
+     - Both dies are in low power and the PHY retrains only the die that wakes. The other die waits for a link fall
+       that never comes, and the waking die fails its retrain four times and resets the link.
+     - Medium
+     - Not fixed (README known issues).
+     - Not covered
+   * - T10
+     - With one die retraining alone, a 700-cycle sideband and the slowest sideband rate, a resynchronization round
+       ends just after the 4,096-cycle timeout.
+     - Medium
+     - Not fixed: the interface specification bounds the sideband latency but not its message rate (README known
+       issues).
+     - Not covered
+   * - T11
+     - After a link reset the AXI subordinate takes neither AR nor AW until both burst tables are empty, so a master
+       that feeds a write's W beats from a new read deadlocks.
+     - Low
+     - Not fixed: the address channels reopen together.
+     - Not covered
+   * - T12
+     - A fault-ring pop and a new record in the same cycle, with the ring full, have no stated outcome.
+     - Low
+     - Not fixed in the specification.
+     - Not covered
+   * - T13
+     - A DRAINED left from an abandoned drain of the same epoch lets one die enter low power before the other has
+       its LP_ACK.
+     - Low
+     - Not fixed; the replay timer and the drain timer recover it.
+     - Not covered

@@ -440,7 +440,8 @@ have been checked or stored, so its completion always follows the tag op.
        flush passed its tag line, and otherwise stays dirty in the cache
    * - An invalidate of a range that holds dirty tag lines
      - The dirty lines are dropped without a write-back, so their stores are lost. Use ``ROP_FLUSH_INVALIDATE`` to
-       keep them
+       keep them. A check or fetch still in the tag path when the invalidate starts may see either the dropped tag
+       or the carve-out's older one
    * - A new range command while one runs
      - Ignored; ``TAG_RANGE_STATUS.busy`` tells you when to write the next one
    * - The tracker's 64 entries all in use
@@ -489,7 +490,9 @@ response. Every address is 64-byte aligned and lies in the carve-out.
      - Write response, in write request order
 
 The host holds the port idle. At the home, ``tl_rdata_ready`` and ``tl_wrsp_ready`` are high whenever the adapter is
-out of reset.
+out of reset. Read data from ``mc_rdat`` can wait in the adapter for the tag result of its read, so the tag-line
+memory must answer tag-line requests without waiting on any ``mc_*`` handshake; a memory controller that serves both
+ports must not let a stalled ``mc_rdat`` hold back a tag-line read.
 
 Reset of the tag path
 ~~~~~~~~~~~~~~~~~~~~~
@@ -503,8 +506,9 @@ Reset of one die). The tag registers return to their reset values, so tag checki
 Ordering
 ~~~~~~~~
 
-Each class is a FIFO through the link. Requests leave ``mc_req`` in the order they entered ``rq_req``, lane 0 before
-lane 1. Snoops, completions, read data, snoop responses and snoop data keep their own order within their channel.
+Each class is a FIFO through the link. Requests reach the home's request queue in the order they entered ``rq_req``,
+lane 0 before lane 1, and that is the home's order. Snoops, completions, read data, snoop responses and snoop data
+keep their own order within their channel.
 No order is kept across channels: a snoop and the read data of the same line can pass each other, and the agents must
 allow that. At ``mc_req`` order is kept per line and is free across lines (see Tag order), and the memory
 controller must not rely on more.

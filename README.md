@@ -1,45 +1,59 @@
 # Quantock-D2D
 
 Quantock-D2D is a die-to-die adapter for a 16-lane, 30.72 GT/s short-reach link. One design sits on both dies of a
-package, and the strap `role_home` selects the host or the home role. It carries a coherent memory protocol in
-256-byte flits with a CRC-32 per half and go-back-N replay, at one flit every two cycles of a 480 MHz clock.
+package, and the strap `role_home` selects the host or the home role. It carries a coherent memory protocol, AXI4
+and 512-bit streams in 256-byte flits with a CRC-32 per half and go-back-N replay, at one flit every two cycles of a
+480 MHz clock. On the home die it checks the 4-bit memory tags of every 16-byte granule through a 64 KB tag cache
+in front of a tag carve-out in DRAM.
 
 ```
-           host die                                                    home die
- +------------------------------+                      +------------------------------+
- |  requester     +----------+  |                      |  +----------+   +---------+  |
- |  port rq_* <-> | qd_cport |  |                      |  | qd_cport |<->| qd_tagx |<-+-> mc_*
- |                +----------+  |                      |  +----------+   +---------+  |
- |                              |                      |  qd_tagc <-> tag lines tl_*  |
- |          qd_txpk |    ^ qd_rxup                     qd_txpk |    ^ qd_rxup          |
- |                  v    |      |                      |       v    |                 |
- |     qd_crd   qd_rply  qd_crc |   PHY, 1,024 bits    |  qd_rply  qd_crc   qd_crd     |
- |                  qd_lsm <----+--- each way a cycle -+---> qd_lsm                    |
- |                         <----+--- sideband 32 bits -+--->                           |
- |  qd_flt: APB4, irq           |                      |  qd_flt: APB4, irq           |
- +------------------------------+                      +------------------------------+
+              host die                                                       home die
+ +-----------------------------------+                 +---------------------------------------------+
+ | rq_* <-> qd_cport                 |                 |                 qd_cport <-> qd_tagx <-> mc_*|
+ | s_axi_*, m_axi_* <-> qd_axib      |                 |                             qd_tagc <-> tl_* |
+ | st_in_*, st_out_* <-> qd_strm     |                 |  qd_axib <-> s_axi_*, m_axi_*                |
+ |                                   |                 |  qd_strm <-> st_in_*, st_out_*               |
+ |      qd_txpk |       ^ qd_rxup    |                 |      qd_txpk |       ^ qd_rxup               |
+ |              v       |            | PHY, 1,024 bits |              v       |                       |
+ |  qd_crd   qd_rply   qd_crc        | each way        |  qd_crd   qd_rply   qd_crc                   |
+ |              qd_lsm <-------------+-----------------+--------> qd_lsm                              |
+ |                     <-------------+- sideband 32 b -+-------->                                     |
+ |  qd_flt: APB4, irq                |                 |  qd_flt: APB4, irq, tag registers, faults    |
+ +-----------------------------------+                 +---------------------------------------------+
 ```
 
 ## Features
 
 - Host and home roles from one RTL design, selected by a strap.
 - Coherent requester port (host) and memory-controller port (home): two messages a cycle on requests, responses and
-  data, 256 outstanding requests, 64 snoops, tag fields carried end to end, error completion of every outstanding
-  request and snoop after a link reset.
-- Slot packer with weighted, credit-gated round robin, paired half-slot messages, lines straddling flits, credit-only
-  flits and an idle fast path.
+  data, 256 outstanding requests, 64 snoops, error completion of every outstanding request and snoop after a link
+  reset.
+- Home tag checker in sync and async modes: a 64-entry same-line hazard tracker taking two requests a cycle, two
+  tag lookups a cycle, read data held until its tag result is known, adapter-made completions for suppressed writes,
+  tag stores and damaged tags, and fault records with the requester, pointer and allocation tags.
+- Home tag cache of 1,024 tag lines in 128 sets of 8 ways: four set banks, SECDED on the stored tags, 16 miss
+  buffers, nibble-valid masks, allocation without a fill for stores, merge on fill, a write-back buffer that fills
+  partial victims before writing them, and flush and invalidate by address range beside traffic.
+- AXI4 subordinate and manager ports on both dies, 256-bit data and 64 IDs: FIXED, INCR and WRAP bursts of every
+  size and length split into 64-byte line requests, write strobes packed into byte masks, per-ID order with no order
+  across IDs, one R and one W beat a cycle, and SLVERR for unsupported bursts and for bursts cut by a link reset.
+- 512-bit stream ports on both dies with packet order, byte counts on last beats, and an abort beat that ends a
+  packet cut by a link reset.
+- Slot packer that takes every source in one cycle, up to four messages of each class in a flit, with weighted,
+  credit-gated round robin over the three protocols and the coherent and AXI channels, paired half-slot messages,
+  lines straddling flits, credit-only flits and an idle fast path.
 - Unpacker with slot decode overlapped with the CRC check, straddled-line reassembly that survives replays, and
   credit-return reporting.
 - Two-stage CRC-32 generator and checker, 1,024 bits a cycle, with the ack and NAK inserted in the last stage.
 - Replay unit with a 64-flit replay buffer in a one-port RAM with SECDED, ack in every flit, one NAK per error
   episode, replay timer and retrain escalation.
 - Link state machine with repeated parameter exchange, resynchronization rounds with epochs, credit initialization
-  that survives retrains, retrain, link reset, and x8 framing.
-- Home tag checker in sync and async modes: a 64-entry same-line hazard tracker taking two requests a cycle, two
-  tag lookups a cycle, read data held until its tag result is known, adapter-made completions for suppressed writes,
-  tag stores and damaged tags, and fault records with the requester, pointer and allocation tags.
-- Tag registers, a 64-record fault ring with an overflow count, tag counters and interrupts.
-- APB4 registers with error counters and an interrupt; the C header is `sw/qd_regs.h`.
+  that survives retrains, retrain, link reset, lane degrade to x8 and back through a retrain, and an ack hold that
+  keeps a SEQ_SYNC on a slow sideband from aliasing when one die retrains alone.
+- Low power requested by software or an idle timer, refused by a busy peer, with a joint drain of both dies behind
+  closed request ports, a drain timer, and a wake through a retrain on a port request, software or the peer.
+- APB4 registers with error counters, tag registers, a 64-record fault ring and an interrupt; the C header is
+  `sw/qd_regs.h`.
 
 You can find the ports, flit format and registers in `doc/interface.rst`, the design in `doc/design.rst`, the link
 states in `doc/link_states.rst`, the design review in `doc/design_review.rst` and the timing in `doc/timing.rst`.
