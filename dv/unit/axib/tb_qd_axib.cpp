@@ -483,6 +483,14 @@ void Bench::sample() {
       for (int k = 0; k < 4; k++) data[word * 4 + k] = static_cast<uint8_t>(d->m_axi_wdata[word] >> (8 * k));
     }
     if (bool(d->m_axi_wlast) != (m_w_.size() % 2 == 1)) fail("manager WLAST");
+
+    // Check that bytes outside the line's mask are zero
+    for (int lane = 0; lane < 32; lane++) {
+      if (!(d->m_axi_wstrb & (1u << lane)) && data[lane] != 0) {
+        fail("manager W byte with a clear strobe is not zero");
+        break;
+      }
+    }
     m_w_.push_back({data, d->m_axi_wstrb});
   }
   while (!m_aw_.empty() && m_w_.size() >= 2) {
