@@ -140,7 +140,7 @@ payload[23:0]}``.
    * - DRAINED
      - 3
      - none in resynchronization; during a low-power drain, bits 7:0 the sender's next expected receive sequence
-       number
+       number and bits 11:8 the attempt
    * - CRD_INIT
      - 4
      - bits 3:0 pool, bits 12:4 count of free receive entries
@@ -149,7 +149,7 @@ payload[23:0]}``.
      - none
    * - LP_REQ, LP_ACK, LP_NAK
      - 6, 7, 8
-     - none
+     - bits 11:8 the attempt (bit 11 the requester's role, bits 10:8 its request number)
    * - ERROR
      - 9
      - bits 3:0 fatal cause (``qd_fatal_e``)

@@ -152,9 +152,10 @@ Low power
 A die asks for low power when software writes ``LP_CTRL`` bit 0, or when ``LP_IDLE`` is not zero and the die has
 been quiet with no request at its ports for that many cycles. It sends LP_REQ in the active state. The peer answers
 LP_NAK when a request was valid at one of its request ports within the last 64 cycles, and LP_ACK otherwise. A die
-that answers LP_ACK, or that takes LP_ACK for its own request, enters the drain. A die that receives LP_REQ while its
-own is on the way answers it by the same rule, so two requests that cross both end in a drain. A die that takes
-LP_ACK while a request waits at its port abandons at once.
+that answers LP_ACK, or that takes LP_ACK for its own request, enters the drain. Requests that cross are joined into
+the host's attempt: a host whose own request is on the way ignores the home's LP_REQ, and a home in the same case
+answers the host's request by the rule above and withdraws its own. A die that takes LP_ACK while a request waits at
+its port abandons at once.
 
 A die is quiet when its replay buffer is empty, no credit return is owed, no transmit queue holds a message, every
 receive pool is free, no output port holds a message and no request or snoop of its own waits for an answer
@@ -189,6 +190,22 @@ retrain, and the outcome becomes 6. The peer sees the link fall and leaves low p
 of resynchronization, which reopens the link with a new epoch. Every LP message carries the current epoch, and
 messages of another epoch are dropped. A DRAINED of the current epoch that arrives outside a drain is dropped as
 well.
+
+Every LP message names its attempt by the requester's role and a 3-bit request number that the requester counts
+up. A die takes LP_ACK or a refusing LP_NAK only for its own outstanding request, and DRAINED or an abandoning LP_NAK
+only for the drain it is in. A die that refuses the peer's request also withdraws its own, so that a crossing LP_ACK
+cannot start a drain that the refused peer has already left.
+
+The Murphi model ``dv/model/qd_lp.m`` holds the drain handshake: two dies with one request each at their ports,
+answers, credit returns, acks that only a transmitting die delivers, one low-power request a die, busy refusals,
+the drain timer at any point and retrains. It checks that a die in low power and a peer that drains or sleeps are
+both quiet with nothing in flight, and that a sleeping die whose peer has left the drain has the peer's LP_NAK on
+its way, and that two dies out of the active state are in the same attempt unless an LP_NAK is on its way. The
+request number is 1 bit in the model. The model found the rules above: without the withdrawal, or with messages that
+do not name their attempt, a die sleeps on an answer or a DRAINED of an older attempt while its peer works. Without the
+host's precedence, two crossing requests drain in two attempts that never meet, which the same-attempt check and
+``lp_both`` in ``dv/top`` both find. The model leaves out progress, which would not finish in five minutes, the idle timer, and the x8 and
+one-die retrains. Progress is tested at the top level.
 
 Link reset
 ----------

@@ -202,6 +202,7 @@ module qd_lsm
   logic                              lp_tx_valid;
   qd_sb_type_e                       lp_tx_type;
   logic          [        SEQ_W-1:0] lp_tx_seq;
+  logic          [     LP_TAG_W-1:0] lp_tx_tag;
   logic                              lp_go_drain;
   logic                              lp_go_active;
   logic                              lp_go_sleep;
@@ -387,7 +388,7 @@ module qd_lsm
       st_sb_tx_msg.mtype = SB_CRD_DONE;
     end else if (send_lp) begin
       st_sb_tx_msg.mtype   = lp_tx_type;
-      st_sb_tx_msg.payload = 24'(lp_tx_seq);
+      st_sb_tx_msg.payload = 24'({lp_tx_tag, lp_tx_seq});
     end else begin
       st_sb_tx_valid = 1'b0;
     end
@@ -706,6 +707,8 @@ module qd_lsm
       .rx_lp_nak(rx_lp_nak),
       .rx_lp_drained(rx_lp_drained),
       .rx_lp_drained_seq(sb_st_rx_msg.payload[SEQ_W-1:0]),
+      .rx_lp_tag(sb_st_rx_msg.payload[SEQ_W+:LP_TAG_W]),
+      .role(role),
       .top_lsm_quiet(top_lsm_quiet),
       .top_lsm_port_wait(top_lsm_port_wait),
       .rp_lsm_next_seq(rp_lsm_next_seq),
@@ -713,6 +716,7 @@ module qd_lsm
       .lp_tx_valid(lp_tx_valid),
       .lp_tx_type(lp_tx_type),
       .lp_tx_seq(lp_tx_seq),
+      .lp_tx_tag(lp_tx_tag),
       .lp_tx_taken      (tx_push && send_lp && !send_error && !send_param && !send_sync &&
                          !send_drained && !send_init && !send_done),
       .lp_go_drain(lp_go_drain),

@@ -351,6 +351,9 @@ package qd_pkg;
     logic lp;
   } qd_ls_evt_t;
 
+  // Low-power attempt tag in LP_REQ, LP_ACK, LP_NAK and a drain's DRAINED: requester role, request number
+  localparam int unsigned LP_TAG_W = 4;
+
   // Outcome of the last low-power attempt
   typedef enum logic [2:0] {
     LP_NONE    = 3'd0,

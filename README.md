@@ -80,7 +80,8 @@ command.
   present and held idle, and their message kinds are rejected as encoding errors.
 - Low power closes only the coherent request ports, because the AXI4 subordinate and the stream input are not
   built. A valid request at those ports already keeps the link out of low power.
-- The low-power drain handshake is not model-checked. Only the replay and resynchronization protocol is.
+- The low-power model (`dv/model/qd_lp.m`) checks safety only, with one request and one low-power attempt a die.
+  Progress of the drain is tested at the top level only.
 - The sideband latency must stay within 700 cycles (interface specification, PHY and sideband), because a round after
   a retrain of one die takes five sideband crossings and must end within the resynchronization timeout.
 - `make mutants` is not run by CI yet. In its quick mode, with the tests already passed, all 30 rows were killed;
