@@ -95,6 +95,10 @@ module qd_axib_rd
   logic     [     BURSTS-1:0]                  ent_head;
   logic     [     BURSTS-1:0]                  bad_head;
   logic     [     BURSTS-1:0]                  line_head;
+  logic     [     BURSTS-1:0]                  bad_pick_q;
+  logic     [     BURSTS-1:0]                  drain_pick_q;
+  logic     [     BURSTS-1:0]                  bad_sel;
+  logic     [     BURSTS-1:0]                  drain_sel;
   logic                                        bad_any;
   logic                                        line_found;
   logic                                        drain_any;
@@ -240,13 +244,27 @@ module qd_axib_rd
     for (int unsigned e = 0; e < BURSTS; e++) begin
       ent_head[e]  = ent_valid_q[e] && (ent_wait_q[e] == '0);
       bad_head[e]  = ent_head[e] && ent_bad_q[e];
-      line_head[e] = ent_head[e] && (ent_id_q[e] == rxq_rd_dat.id);
+      line_head[e] = ent_head[e] && !ent_bad_q[e] && (ent_id_q[e] == rxq_rd_dat.id);
     end
   end
 
-  assign bad_any    = |bad_head;
+  // Register the pick among unsupported and drained heads, since the search is slow, and keep it while the
+  // entry still qualifies
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bad_pick_q   <= '0;
+      drain_pick_q <= '0;
+    end else begin
+      bad_pick_q   <= lowest_set(bad_head);
+      drain_pick_q <= lowest_set(ent_head);
+    end
+  end
+
+  assign bad_sel    = bad_pick_q & bad_head;
+  assign drain_sel  = drain_pick_q & ent_head;
+  assign bad_any    = |bad_sel;
   assign line_found = |line_head;
-  assign drain_any  = ax_closed && rxq_rd_empty && (|ent_head);
+  assign drain_any  = ax_closed && rxq_rd_empty && (|drain_sel);
 
   always_comb begin
     sel_valid = 1'b0;
@@ -255,14 +273,14 @@ module qd_axib_rd
     if (bad_any) begin
       sel_valid = 1'b1;
       sel_err   = 1'b1;
-      sel_hot   = lowest_set(bad_head);
+      sel_hot   = bad_sel;
     end else if (rxq_rd_valid) begin
       sel_valid = line_found;
       sel_hot   = line_head;
     end else if (drain_any) begin
       sel_valid = 1'b1;
       sel_err   = 1'b1;
-      sel_hot   = lowest_set(ent_head);
+      sel_hot   = drain_sel;
     end
   end
 
@@ -292,13 +310,13 @@ module qd_axib_rd
   end
 
   // Load the run register as the last beat of the current run leaves
-  assign beat_take  = run_valid_q && s_axi_rready;
-  assign run_done   = beat_take && (run_count_q == BEATS_W'(1));
-  assign run_load   = sel_valid && (!run_valid_q || run_done);
-  assign run_free   = run_load && sel_run.last;
+  assign beat_take = run_valid_q && s_axi_rready;
+  assign run_done = beat_take && (run_count_q == BEATS_W'(1));
+  assign run_load = sel_valid && (!run_valid_q || run_done);
+  assign run_free = run_load && sel_run.last;
 
   // Pop a used line, and drop a line that no open burst waits for once a late free has settled
-  assign rd_rxq_pop = rxq_rd_valid && !bad_any && (line_found ? run_load : !free_q);
+  assign rd_rxq_pop = rxq_rd_valid && !bad_any && (line_found ? run_load : !free_q && !(|bad_head));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

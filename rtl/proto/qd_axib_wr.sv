@@ -119,6 +119,10 @@ module qd_axib_wr
   logic       [     BURSTS-1:0]                  ent_head;
   logic       [     BURSTS-1:0]                  bad_head;
   logic       [     BURSTS-1:0]                  drain_head;
+  logic       [     BURSTS-1:0]                  bad_pick_q;
+  logic       [     BURSTS-1:0]                  drain_pick_q;
+  logic       [     BURSTS-1:0]                  bad_sel;
+  logic       [     BURSTS-1:0]                  drain_sel;
   logic       [     BURSTS-1:0]                  rsp_head;
   logic                                          bq_ready;
   logic                                          bq_push;
@@ -288,9 +292,24 @@ module qd_axib_wr
       ent_head[e]   = ent_valid_q[e] && (ent_wait_q[e] == '0);
       bad_head[e]   = ent_head[e] && ent_all_q[e] && ent_bad_q[e];
       drain_head[e] = ent_head[e] && ent_all_q[e];
-      rsp_head[e]   = ent_head[e] && (ent_id_q[e] == rxq_wr_rsp.id);
+      rsp_head[e]   = ent_head[e] && !ent_bad_q[e] && (ent_id_q[e] == rxq_wr_rsp.id);
     end
   end
+
+  // Register the pick among unsupported and drained heads, since the search is slow, and keep it while the
+  // entry still qualifies
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bad_pick_q   <= '0;
+      drain_pick_q <= '0;
+    end else begin
+      bad_pick_q   <= lowest_set(bad_head);
+      drain_pick_q <= lowest_set(drain_head);
+    end
+  end
+
+  assign bad_sel   = bad_pick_q & bad_head;
+  assign drain_sel = drain_pick_q & drain_head;
 
   assign rsp_found = |rsp_head;
 
@@ -299,15 +318,15 @@ module qd_axib_wr
     act_rsp   = 1'b0;
     act_drain = 1'b0;
     act_hot   = '0;
-    if (|bad_head) begin
+    if (|bad_sel) begin
       act_bad = bq_ready;
-      act_hot = lowest_set(bad_head);
+      act_hot = bad_sel;
     end else if (rxq_wr_valid) begin
       act_rsp = bq_ready && rsp_found;
       act_hot = rsp_head;
-    end else if (ax_closed && rxq_wr_empty && (|drain_head)) begin
+    end else if (ax_closed && rxq_wr_empty && (|drain_sel)) begin
       act_drain = bq_ready;
-      act_hot   = lowest_set(drain_head);
+      act_hot   = drain_sel;
     end
   end
 
@@ -334,7 +353,7 @@ module qd_axib_wr
   assign ent_free = act_bad || act_drain || (act_rsp && rsp_complete);
 
   // Pop a used response, and drop one that no open burst waits for once a late free has settled
-  assign wr_rxq_pop = rxq_wr_valid && !(|bad_head) && (rsp_found ? act_rsp : !free_q);
+  assign wr_rxq_pop = rxq_wr_valid && !(|bad_sel) && (rsp_found ? act_rsp : !free_q && !(|bad_head));
 
   assign bq_push = ent_free;
   assign bq_in.id = act_id;
