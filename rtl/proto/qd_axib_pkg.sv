@@ -149,6 +149,7 @@ package qd_axib_pkg;
     logic [ PAGE_W-1:0] aligned;
     logic [        6:0] to_end;
     logic [BEATS_W-1:0] beats;
+    logic [ PAGE_W-1:0] next_line;
 
     aligned = walk.addr & ~size_mask(walk.size);
     to_end  = (7'd64 - {1'b0, aligned[5:0]}) >> walk.size;
@@ -162,10 +163,16 @@ package qd_axib_pkg;
       beats = BEATS_W'(to_end);
     end
 
+    // A run that leaves beats over ends at its line end, so the next run starts at the next line
+    next_line = {walk.addr[PAGE_W-1:6] + 6'd1, 6'd0};
     walk_run.beats = beats;
     walk_run.last = (beats == walk.left);
     walk_run.next = walk;
-    walk_run.next.addr = walk_addr(walk, beats);
+    case (walk.burst)
+      BURST_FIXED: walk_run.next.addr = walk.addr;
+      BURST_WRAP: walk_run.next.addr = (walk.addr & ~walk.wrap) | (next_line & walk.wrap);
+      default: walk_run.next.addr = next_line;
+    endcase
     walk_run.next.left = walk.left - beats;
   endfunction
 
