@@ -509,9 +509,10 @@ Link reset and reset of one die
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 At the subordinate port, after a link reset, AR and AW are not taken until every burst taken before the link reset
-is no longer open, which means that the R beats of its last line have started or its B is queued. Every line response that had been received before the link reset is delivered normally. Every
-other outstanding R beat is answered with SLVERR and zero data, and every outstanding write is answered by one B with
-SLVERR once all its W beats have been taken, since W beats are still taken. Per-ID order still holds, so for each ID
+is no longer open, which means that the R beats of its last line have started or its B is queued. Every line
+response that had been received before the link reset is delivered normally. Every other outstanding R beat is
+answered with SLVERR and zero data, and every outstanding write is answered by one B with SLVERR once all its W beats
+have been taken, since W beats are still taken. Per-ID order still holds, so for each ID
 a first part of the outstanding beats and bursts is answered normally and the rest with SLVERR. No line request of a
 burst taken before the link reset is sent after it.
 
