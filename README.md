@@ -85,8 +85,9 @@ command.
 - An uncorrectable replay-buffer error cannot be provoked from the ports, so only the replay unit's own testbench
   covers it.
 - The tag checker, the tag cache and the fault ring are not built. Their ports are present and held idle.
-- The AXI bridge's burst-table lookup (64 ID compares, a priority pick and the run arithmetic in one cycle) has not
-  been through synthesis timing and is likely to miss the clock.
+- Timing of the AXI bridge: synthesized alone (`make synth TOP=qd_axib`), it misses the clock by 50.3 ps at the slow
+  corner, on the read side's pick of the next burst to drain and on the response queue's count. It has not been part
+  of a full `make synth` run.
 - Low-power entry and exit are not built. Lane degrade is only the x8 framing, which no top-level test runs.
 - A second Murphi model, run outside the project, found that a SEQ_SYNC held on the sideband for longer than about
   192 acknowledged flits (about 400 cycles at x16), while only one die retrains, can fall back inside the sender's
