@@ -385,7 +385,7 @@ class AxiManager {
   struct Cut {
     uint64_t generation, cycle, taken;
   };
-  std::map<int, Cut> cut_reads_, cut_writes_;
+  std::map<int, Cut> cut_reads_;
 
   bool cut_seen_ = false;
   int limit_reports_ = 0, early_w_reports_ = 0;
@@ -397,23 +397,22 @@ class AxiManager {
     cut_seen_ = false;
   }
 
-  // After a link reset, AR and AW stay closed until every burst taken before it has been answered
+  // After a link reset, AR and AW stay closed until no older read is open, that is until the beats of its last line
+  // have started. An older write stays open until its B is queued inside the bridge, which the port does not show.
   uint64_t new_generation(const char* channel, Bench& b) {
     if (!cut_seen_) return generation_;
     const AxiTxn* oldest = nullptr;
     size_t open = 0;
-    for (auto* table : {&reads, &writes})
-      for (auto& entry : *table)
-        for (const AxiTxn& t : entry.second)
-          if (t.generation == generation_) {
-            ++open;
-            if (!oldest || t.taken < oldest->taken) oldest = &t;
-          }
+    for (auto& entry : reads)
+      for (const AxiTxn& t : entry.second)
+        if (t.generation == generation_ && t.beats_done <= t.last_run) {
+          ++open;
+          if (!oldest || t.taken < oldest->taken) oldest = &t;
+        }
     if (oldest && order_reports_++ < 3)
-      b.fail("%s s_axi took %s after a link reset while %zu bursts taken before it are unanswered, the oldest the %s "
-             "%s taken at cycle %llu",
-             name.c_str(), channel, open, oldest->write ? "write" : "read", str(oldest->burst).c_str(),
-             (unsigned long long)oldest->taken);
+      b.fail("%s s_axi took %s after a link reset while %zu read bursts taken before it are open, the oldest %s taken "
+             "at cycle %llu",
+             name.c_str(), channel, open, str(oldest->burst).c_str(), (unsigned long long)oldest->taken);
     cut_seen_ = false;
     return ++generation_;
   }
@@ -472,15 +471,12 @@ class AxiManager {
     closed();
     bool tolerant = b.tolerant(t.epoch);
 
-    // A link reset answers a first part of each ID normally and the rest with SLVERR
+    // A link reset answers the writes it ends with SLVERR. A write taken after it may already be open when the older
+    // B leaves, so the order of normal and SLVERR answers of one ID is not checked for writes
     bool ok = bb.resp == t.resp;
     if (tolerant && !ok && bb.resp == RESP_SLVERR) {
-      cut_writes_[bb.id] = Cut{t.generation, b.now, t.taken};
       cut_seen_ = cut_seen_ || t.generation == generation_;
       ok = true;
-    } else if (tolerant && was_cut(cut_writes_, t) && bb.resp != RESP_SLVERR) {
-      b.fail("%s s_axi B id %u answered normally after an SLVERR of the same ID ended by a link reset%s", name.c_str(),
-             bb.id, cut_text(cut_writes_, t).c_str());
     }
     if (!ok)
       b.fail("%s s_axi B for write %s%s has BRESP %u, reference predicts %u", name.c_str(), str(t.burst).c_str(),
