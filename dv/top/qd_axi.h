@@ -134,6 +134,7 @@ struct AxiTxn {
   uint64_t issued = 0, taken = 0;
   int beats_done = 0;
   int last_run = 0;  // first beat of the last line request
+  bool error_run = false;  // the SLVERR beats that end a burst have started
   bool w_done = false;
   uint64_t generation = 0;
   std::vector<uint64_t> line_list;
@@ -363,7 +364,7 @@ class AxiManager {
       size_t counted = 0;
       for (auto& entry : reads)
         for (const AxiTxn& r : entry.second)
-          if (r.beats_done <= r.last_run) ++counted;
+          if (r.beats_done <= r.last_run && !r.error_run) ++counted;
       if (counted > 64 && limit_reports_++ < 3)
         b.fail("%s s_axi took AR %s with %zu read bursts open", name.c_str(), str(t.burst).c_str(), counted);
       ar_shown_ = false;
@@ -397,15 +398,16 @@ class AxiManager {
     cut_seen_ = false;
   }
 
-  // After a link reset, AR and AW stay closed until no older read is open, that is until the beats of its last line
-  // have started. An older write stays open until its B is queued inside the bridge, which the port does not show.
+  // After a link reset, AR and AW stay closed until no older read is open, that is until the beats of its last line,
+  // or the SLVERR beats that end it, have started. An older write stays open until its B is queued inside the
+  // bridge, which the port does not show.
   uint64_t new_generation(const char* channel, Bench& b) {
     if (!cut_seen_) return generation_;
     const AxiTxn* oldest = nullptr;
     size_t open = 0;
     for (auto& entry : reads)
       for (const AxiTxn& t : entry.second)
-        if (t.generation == generation_ && t.beats_done <= t.last_run) {
+        if (t.generation == generation_ && t.beats_done <= t.last_run && !t.error_run) {
           ++open;
           if (!oldest || t.taken < oldest->taken) oldest = &t;
         }
@@ -511,6 +513,7 @@ class AxiManager {
 
     // Data and response, with the cut a link reset makes: SLVERR and zero data
     bool cut = tolerant && t.unsupported.empty() && rr.resp == RESP_SLVERR && rr.data == Beat{};
+    if (cut || !t.unsupported.empty()) t.error_run = true;
     if (cut) {
       if (!was_cut(cut_reads_, t)) cut_reads_[rr.id] = Cut{t.generation, b.now, t.taken};
       cut_seen_ = cut_seen_ || t.generation == generation_;
