@@ -259,7 +259,28 @@ module qd_tagc_wb
   assign merge_from_entry = complete_found && source_found && source_ready && !rdata_to_wb;
 
   // Copy a line for a miss buffer when no read data arrives for one
-  assign mshr_copy_taken  = mshr_copy_valid && !rdata_fill;
+  // The entry is chosen a cycle ahead, and the copy is dropped when that entry was freed meanwhile
+  logic              pick_valid_q;
+  logic              pick_kept_q;
+  logic [MSHR_W-1:0] pick_mshr_q;
+  logic [  WB_W-1:0] pick_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+    end else begin
+      pick_valid_q <= mshr_copy_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pick_kept_q  <= !(tl_wrsp_valid && head_q == copy_entry);
+    pick_mshr_q  <= mshr_copy_id;
+    pick_entry_q <= copy_entry;
+  end
+
+  assign mshr_copy_taken = pick_valid_q && pick_kept_q && mshr_copy_valid &&
+      mshr_copy_id == pick_mshr_q && !rdata_fill;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -274,8 +295,8 @@ module qd_tagc_wb
       fill_mshr <= rdata_mshr;
       fill_data <= tl_rdata;
     end else if (mshr_copy_taken) begin
-      fill_mshr <= mshr_copy_id;
-      fill_data <= data_q[copy_entry];
+      fill_mshr <= pick_mshr_q;
+      fill_data <= data_q[pick_entry_q];
     end
   end
 
