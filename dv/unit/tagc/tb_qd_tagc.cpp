@@ -189,6 +189,7 @@ class Bench {
     count_base_[1] = memory_.writes;
     count_base_[2] = event_reads_;
     count_base_[3] = event_writes_;
+    if (!lanes_[0].valid) fail("no lookup waits for the first cycle after reset");
     rst_n_ = true;
   }
 
@@ -222,14 +223,18 @@ class Bench {
     if (!finish_lookups(limit)) return false;
     long end = cycle_ + limit;
     long idle = 0;
+    long reads = memory_.reads;
+    long writes = memory_.writes;
     while (cycle_ < end && idle < 40) {
       step();
       bool quiet = memory_.idle() && !tl_request_seen_ && !range_.active;
       idle = quiet ? idle + 1 : 0;
     }
     if (idle < 40) {
-      fail("tag-line port not idle after %ld cycles (reads %zu, writes %zu outstanding)", limit,
-           memory_.reads_outstanding(), memory_.writes_outstanding());
+      fail("tag-line port not idle after %ld cycles (%ld reads and %ld writes in that time, %zu and %zu outstanding, "
+           "range operation %s)",
+           limit, memory_.reads - reads, memory_.writes - writes, memory_.reads_outstanding(),
+           memory_.writes_outstanding(), range_.active ? "running" : "idle");
       return false;
     }
     return true;
@@ -316,7 +321,7 @@ class Bench {
 
   // Check every chunk of every line with an unsettled tag, then flush everything and compare
   void final_flush() {
-    if (!settle_port(20000)) return;
+    if (!settle_port(60000)) return;
     for (uint64_t tline : model_.lines()) {
       for (int chunk = 0; chunk < kChunks; chunk++) {
         bool unsettled = false;
@@ -395,8 +400,8 @@ class Bench {
 
   void summary() {
     note("%ld cycles, %ld results checked, %ld tags settled after invalidates, range operations %ld/%ld/%ld "
-         "(flush/invalidate/both), tag-line reads %ld, writes %ld",
-         cycle_, results_, settled_, ops_[1], ops_[2], ops_[3], memory_.reads, memory_.writes);
+         "(flush/invalidate/both), tag-line reads %ld, writes %ld, at most %zu reads outstanding",
+         cycle_, results_, settled_, ops_[1], ops_[2], ops_[3], memory_.reads, memory_.writes, memory_.most_reads);
   }
 
  private:
@@ -973,6 +978,34 @@ void ecc_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                     b.final_flush();
                   }});
 
+  list.push_back({"ecc_flush", seed + 14, [](Bench& b) {
+                    b.power_up(4);
+                    const uint64_t line = 4 * kSets + 63;
+                    const uint32_t unit = b.unit_of(line);
+                    prepare_line(b, line, {1, 17, 30});
+                    int way = b.find_way(line);
+                    if (way < 0) return;
+                    // Errors that no lookup has met before the flush reads the line: one bit in word 0, two in word 4
+                    uint8_t older[16];
+                    for (int n = 0; n < 16; n++) older[n] = b.memory().nibble(line, 64 + n);
+                    b.flip(line, way, 0, 6);
+                    b.flip(line, way, 4, 9);
+                    b.flip(line, way, 4, 64 + 2);
+                    b.model().damage(line, 64, 16);
+                    b.quiet_range(kRopFlush, unit, unit + 1);
+                    for (int n = 0; n < 16; n++)
+                      if (b.memory().nibble(line, 64 + n) != older[n])
+                        b.fail("flush wrote damaged nibble %d: %x, older %x", 64 + n, b.memory().nibble(line, 64 + n),
+                               older[n]);
+                    check_chunks(b, line, {1, 17, 30});
+                    // A flush-invalidate drops the line and its damage
+                    b.quiet_range(kRopFlushInvalidate, unit, unit + 1);
+                    check_chunks(b, line, {1, 16, 17, 30});
+                    if (b.corrected() == 0 || b.uncorrectable() == 0)
+                      b.fail("%ld corrected and %ld uncorrectable events", b.corrected(), b.uncorrectable());
+                    b.final_flush();
+                  }});
+
   list.push_back({"ecc_eviction", seed + 11, [](Bench& b) {
                     b.power_up(4);
                     const int set = 90;
@@ -1076,6 +1109,25 @@ std::vector<Scenario> scenarios(uint64_t seed) {
                     b.memory().stall_every = 700;
                     b.memory().stall_length = 120;
                     random_run(b, t, 20000);
+                  }});
+
+  list.push_back({"random_wide", seed + 13, [](Bench& b) {
+                    Traffic t;
+                    std::vector<int> sets;
+                    for (int set = 0; set < kSets; set += 3) sets.push_back(set);
+                    t.pool = set_pool(b.rng(), sets, 10, 16);
+                    t.store = 0.35;
+                    t.chunks = 32;
+                    t.lane0 = 1.0;
+                    t.lane1 = 1.0;
+                    t.same_line = 0.3;
+                    t.rop = 0.0003;
+                    b.memory().read_latency_min = 100;
+                    b.memory().read_latency_max = 200;
+                    b.memory().write_latency_min = 40;
+                    b.memory().write_latency_max = 120;
+                    b.memory().ready_chance = 0.8;
+                    random_run(b, t, 15000);
                   }});
 
   list.push_back({"random_fast", seed + 3, [](Bench& b) {
