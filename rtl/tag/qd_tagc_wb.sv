@@ -261,7 +261,9 @@ module qd_tagc_wb
   // Copy a line for a miss buffer when no read data arrives for one
   // The entry is chosen a cycle ahead, and the copy is dropped when that entry was freed meanwhile
   logic              pick_valid_q;
-  logic              pick_kept_q;
+  logic              pick_freed_q;
+  logic [  WB_W-1:0] pick_head_q;
+  logic              pick_kept;
   logic [MSHR_W-1:0] pick_mshr_q;
   logic [  WB_W-1:0] pick_entry_q;
 
@@ -274,12 +276,15 @@ module qd_tagc_wb
   end
 
   always_ff @(posedge clk) begin
-    pick_kept_q  <= !(tl_wrsp_valid && head_q == copy_entry);
+    pick_freed_q <= tl_wrsp_valid;
+    pick_head_q  <= head_q;
     pick_mshr_q  <= mshr_copy_id;
     pick_entry_q <= copy_entry;
   end
 
-  assign mshr_copy_taken = pick_valid_q && pick_kept_q && mshr_copy_valid &&
+  assign pick_kept = !(pick_freed_q && pick_head_q == pick_entry_q);
+
+  assign mshr_copy_taken = pick_valid_q && pick_kept && mshr_copy_valid &&
       mshr_copy_id == pick_mshr_q && !rdata_fill;
 
   always_ff @(posedge clk or negedge rst_n) begin
