@@ -198,6 +198,8 @@ module qd_tagc_wb
   logic                   next_valid;
   logic                   next_write;
   logic [TLINE_NUM_W-1:0] next_tline;
+  logic [TLINE_NUM_W-1:0] req_tline;
+  logic [    RANGE_W-1:0] req_carve;
   logic [    TLINE_W-1:0] next_data;
   logic                   take_write;
   logic                   take_complete;
@@ -245,12 +247,16 @@ module qd_tagc_wb
   always_ff @(posedge clk) begin
     if (req_load && next_valid) begin
       tl_req_write <= next_write;
-      tl_req_addr  <= {carve_base, {RANGE_LSB{1'b0}}} + ADDR_W'({next_tline, 6'b0});
+      req_tline    <= next_tline;
+      req_carve    <= carve_base;
       tl_req_data  <= next_write ? next_data : '0;
     end
   end
 
-  assign tl_read_event  = tl_req_valid && tl_req_ready && !tl_req_write;
+  // Add the carve-out base after the request register, where the port has most of the cycle
+  assign tl_req_addr = {req_carve, {RANGE_LSB{1'b0}}} + ADDR_W'({req_tline, 6'b0});
+
+  assign tl_read_event = tl_req_valid && tl_req_ready && !tl_req_write;
   assign tl_write_event = tl_req_valid && tl_req_ready && tl_req_write;
 
   // Complete from an older entry when tag-line data does not need the merge port
