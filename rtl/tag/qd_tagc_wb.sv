@@ -90,39 +90,29 @@ module qd_tagc_wb
   endfunction
 
   // Youngest entry of each miss buffer's line
+  logic [TC_MSHRS-1:0][WB_W-1:0] youngest;
+  logic [    WB_W-1:0]           copy_entry;
+
   always_comb begin
     mshr_holds    = '0;
     mshr_complete = '0;
+    youngest      = '0;
     for (int m = 0; m < TC_MSHRS; m++) begin
-      logic [WB_W-1:0] best_age;
-      best_age = '0;
       for (int e = 0; e < WB_ENTRIES; e++) begin
         if (valid_q[e] && tline_q[e] == mshr_tline[m] && (!mshr_holds[m] || age(
                 WB_W'(e), head_q
-            ) >= best_age)) begin
+            ) >= age(
+                youngest[m], head_q
+            ))) begin
           mshr_holds[m]    = 1'b1;
           mshr_complete[m] = state_q[e] == WB_READY || state_q[e] == WB_WSENT;
-          best_age         = age(WB_W'(e), head_q);
+          youngest[m]      = WB_W'(e);
         end
       end
     end
   end
 
-  logic [WB_W-1:0] copy_entry;
-
-  always_comb begin
-    logic [WB_W-1:0] best_age;
-    copy_entry = '0;
-    best_age   = '0;
-    for (int e = 0; e < WB_ENTRIES; e++) begin
-      if (valid_q[e] && tline_q[e] == mshr_tline[mshr_copy_id] && age(
-              WB_W'(e), head_q
-          ) >= best_age) begin
-        copy_entry = WB_W'(e);
-        best_age   = age(WB_W'(e), head_q);
-      end
-    end
-  end
+  assign copy_entry = youngest[mshr_copy_id];
 
   // Oldest entry to complete, and its youngest older entry of the same line
   logic            complete_found;
