@@ -85,9 +85,9 @@ command.
   covers it.
 - The AXI4 bridge and the stream unit are not built. Their ports are present and held idle, and their message kinds
   are rejected as encoding errors.
-- Checked reads over sequential lines reach the memory controller at about 0.95 a cycle instead of 1.43 when the
+- Checked reads over sequential lines reach the memory controller at about 0.9 a cycle instead of 1.43 when the
   tag checker runs with the tag cache (`dv/unit/tagxc`), because every read holds its tracker entry until its
-  lookup returns and lookups that wait for a tag-line fill take 46 cycles on average.
+  lookup returns and lookups that wait for a tag-line fill take 50 cycles on average.
 - The top-level testbench still expects the tag fields at `mc_req`, the tag ops performed by its memory-controller
   model, every request in channel order at `mc_req` and an idle tag-line port, so its tests fail against the tag
   path, which zeroes the tag fields, completes `REQ_WR_TAGS` itself, lets requests to different lines pass each
