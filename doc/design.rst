@@ -315,14 +315,14 @@ tag-line address.
 Tag checker
 ~~~~~~~~~~~
 
-``qd_tagx`` takes up to two requests a cycle from ``qd_cport`` and gives every one a hazard-tracker entry in the
-cycle it is taken. The tracker has 64 entries in two banks of 32, even and odd entry numbers. Lane 0 is written into
-one bank and lane 1 into the other, and the bank that lane 0 takes alternates whenever a single request arrives. The
-free row of each bank is chosen a cycle ahead from the entries that are neither held nor being allocated, so an
-entry freed in a cycle can be allocated again two cycles later. The request ready is registered and is high only
-while each bank has such a free row, so a full tracker stops the home's request queue and nothing is dropped. The line address, identifier, opcode and tag fields of an entry are flops. The
-fields that ``mc_req`` needs (opcode, identifier, line address, byte mask and line) are written into a 1R1W RAM per
-bank, so the held write data stays out of flops.
+``qd_tagx`` takes up to two requests a cycle from ``qd_cport`` and gives every one a hazard-tracker entry in the cycle
+it is taken. The tracker has 64 entries in two banks of 32, even and odd entry numbers. Lane 0 is written into one
+bank and lane 1 into the other, and the bank that lane 0 takes alternates whenever a single request arrives. The free
+row of each bank is chosen a cycle ahead from the entries that are neither held nor being allocated, so an entry freed
+in a cycle can be allocated again two cycles later. The request ready is registered and is high only while each bank
+has such a free row, so a full tracker stops the home's request queue and nothing is dropped. The line address,
+identifier, opcode and tag fields of an entry are flops. The fields that ``mc_req`` needs (opcode, identifier, line
+address, byte mask and line) are written into a 1R1W RAM per bank, so the held write data stays out of flops.
 
 Same-line order is kept by a chain per line. Each entry carries a tail flag and a predecessor number. A new request
 compares its line address with the tail entries only, 64 compares a lane, and lane 1 also compares with lane 0. A hit
@@ -400,15 +400,14 @@ Read data
 ^^^^^^^^^
 
 The read result of every identifier is kept in three tables of 256 entries: a known flag, a 2-bit status (OK,
-mismatch, damaged) and the 16-bit tag returned by a fetch. A plain read is known when it is taken, and a checked
-read when its result is compared. Read data from ``mc_rdat`` keeps its order. It passes straight to ``qd_cport`` in
-the same cycle when nothing older waits, its result is known and ``qd_cport`` is ready, so plain reads add no cycle.
-Otherwise it waits one cycle in a two-line skid register, where it is offered again, and then enters a 64-line
-queue in two 1R1W RAM banks, whose head leaves when its result is known. The skid register keeps the late pass
-decision away from the queue's counters. The ``mc_rdat`` ready is registered and stays high while the queue can take
-the lines in the skid register and two more. A mismatch in sync mode
-and a damaged granule replace the data with zero and set the status, and a fetch returns the tags in ``atag``. The
-``atag`` of ``mc_rdat`` is not used.
+mismatch, damaged) and the 16-bit tag returned by a fetch. A plain read is known when it is taken, and a checked read
+when its result is compared. Read data from ``mc_rdat`` keeps its order. It passes straight to ``qd_cport`` in the
+same cycle when nothing older waits, its result is known and ``qd_cport`` is ready, so plain reads add no cycle.
+Otherwise it waits one cycle in a two-line skid register, where it is offered again, and then enters a 64-line queue
+in two 1R1W RAM banks, whose head leaves when its result is known. The skid register keeps the late pass decision away
+from the queue's counters. The ``mc_rdat`` ready is registered and stays high while the queue can take the lines in
+the skid register and two more. A mismatch in sync mode and a damaged granule replace the data with zero and set the
+status, and a fetch returns the tags in ``atag``. The ``atag`` of ``mc_rdat`` is not used.
 
 Because read data keeps its order, a read whose lookup waits for a tag-line fill holds back the read data behind
 it. The lookup of every read at ``mc_req`` has already been sent, so the wait always ends.
