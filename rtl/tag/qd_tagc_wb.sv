@@ -49,6 +49,9 @@ module qd_tagc_wb
   localparam int unsigned SRC_W = 1 + MSHR_W;
   localparam int unsigned READS = TC_MSHRS + WB_ENTRIES;
 
+  // Round the read order FIFO up to a power-of-two ring behind its head register
+  localparam int unsigned ORDER_DEPTH = (1 << $clog2(READS)) + 1;
+
   typedef enum logic [1:0] {
     WB_FILL  = 2'd0,
     WB_FSENT = 2'd1,
@@ -87,39 +90,29 @@ module qd_tagc_wb
   endfunction
 
   // Youngest entry of each miss buffer's line
+  logic [TC_MSHRS-1:0][WB_W-1:0] youngest;
+  logic [    WB_W-1:0]           copy_entry;
+
   always_comb begin
     mshr_holds    = '0;
     mshr_complete = '0;
+    youngest      = '0;
     for (int m = 0; m < TC_MSHRS; m++) begin
-      logic [WB_W-1:0] best_age;
-      best_age = '0;
       for (int e = 0; e < WB_ENTRIES; e++) begin
         if (valid_q[e] && tline_q[e] == mshr_tline[m] && (!mshr_holds[m] || age(
                 WB_W'(e), head_q
-            ) >= best_age)) begin
+            ) >= age(
+                youngest[m], head_q
+            ))) begin
           mshr_holds[m]    = 1'b1;
           mshr_complete[m] = state_q[e] == WB_READY || state_q[e] == WB_WSENT;
-          best_age         = age(WB_W'(e), head_q);
+          youngest[m]      = WB_W'(e);
         end
       end
     end
   end
 
-  logic [WB_W-1:0] copy_entry;
-
-  always_comb begin
-    logic [WB_W-1:0] best_age;
-    copy_entry = '0;
-    best_age   = '0;
-    for (int e = 0; e < WB_ENTRIES; e++) begin
-      if (valid_q[e] && tline_q[e] == mshr_tline[mshr_copy_id] && age(
-              WB_W'(e), head_q
-          ) >= best_age) begin
-        copy_entry = WB_W'(e);
-        best_age   = age(WB_W'(e), head_q);
-      end
-    end
-  end
+  assign copy_entry = youngest[mshr_copy_id];
 
   // Oldest entry to complete, and its youngest older entry of the same line
   logic            complete_found;
@@ -169,7 +162,7 @@ module qd_tagc_wb
 
   qd_fifo #(
       .WIDTH(SRC_W),
-      .DEPTH(READS)
+      .DEPTH(ORDER_DEPTH)
   ) u_order (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -195,6 +188,8 @@ module qd_tagc_wb
   logic                   next_valid;
   logic                   next_write;
   logic [TLINE_NUM_W-1:0] next_tline;
+  logic [TLINE_NUM_W-1:0] req_tline;
+  logic [    RANGE_W-1:0] req_carve;
   logic [    TLINE_W-1:0] next_data;
   logic                   take_write;
   logic                   take_complete;
@@ -242,12 +237,16 @@ module qd_tagc_wb
   always_ff @(posedge clk) begin
     if (req_load && next_valid) begin
       tl_req_write <= next_write;
-      tl_req_addr  <= {carve_base, {RANGE_LSB{1'b0}}} + ADDR_W'({next_tline, 6'b0});
+      req_tline    <= next_tline;
+      req_carve    <= carve_base;
       tl_req_data  <= next_write ? next_data : '0;
     end
   end
 
-  assign tl_read_event  = tl_req_valid && tl_req_ready && !tl_req_write;
+  // Add the carve-out base after the request register, where the port has most of the cycle
+  assign tl_req_addr = {req_carve, {RANGE_LSB{1'b0}}} + ADDR_W'({req_tline, 6'b0});
+
+  assign tl_read_event = tl_req_valid && tl_req_ready && !tl_req_write;
   assign tl_write_event = tl_req_valid && tl_req_ready && tl_req_write;
 
   // Complete from an older entry when tag-line data does not need the merge port
@@ -256,7 +255,33 @@ module qd_tagc_wb
   assign merge_from_entry = complete_found && source_found && source_ready && !rdata_to_wb;
 
   // Copy a line for a miss buffer when no read data arrives for one
-  assign mshr_copy_taken  = mshr_copy_valid && !rdata_fill;
+  // The entry is chosen a cycle ahead, and the copy is dropped when that entry was freed meanwhile
+  logic              pick_valid_q;
+  logic              pick_freed_q;
+  logic [  WB_W-1:0] pick_head_q;
+  logic              pick_kept;
+  logic [MSHR_W-1:0] pick_mshr_q;
+  logic [  WB_W-1:0] pick_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+    end else begin
+      pick_valid_q <= mshr_copy_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pick_freed_q <= tl_wrsp_valid;
+    pick_head_q  <= head_q;
+    pick_mshr_q  <= mshr_copy_id;
+    pick_entry_q <= copy_entry;
+  end
+
+  assign pick_kept = !(pick_freed_q && pick_head_q == pick_entry_q);
+
+  assign mshr_copy_taken = pick_valid_q && pick_kept && mshr_copy_valid &&
+      mshr_copy_id == pick_mshr_q && !rdata_fill;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,8 +296,8 @@ module qd_tagc_wb
       fill_mshr <= rdata_mshr;
       fill_data <= tl_rdata;
     end else if (mshr_copy_taken) begin
-      fill_mshr <= mshr_copy_id;
-      fill_data <= data_q[copy_entry];
+      fill_mshr <= pick_mshr_q;
+      fill_data <= data_q[pick_entry_q];
     end
   end
 
