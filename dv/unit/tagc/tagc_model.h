@@ -89,6 +89,7 @@ class TagMemory {
   double response_chance = 0.9;
   long stall_every = 0;
   long stall_length = 0;
+  bool hold_write_responses = false;
 
   Fail fail;
   WriteCheck on_write;
@@ -173,7 +174,8 @@ class TagMemory {
     return offer_read_ ? &read_queue_.front().data : nullptr;
   }
   bool offer_write_response(long cycle) {
-    offer_wrsp_ = !write_queue_.empty() && write_queue_.front().due <= cycle && chance(response_chance);
+    offer_wrsp_ = !hold_write_responses && !write_queue_.empty() && write_queue_.front().due <= cycle &&
+                  chance(response_chance);
     return offer_wrsp_;
   }
   uint64_t offered_read_line() const { return read_queue_.front().tline; }

@@ -353,6 +353,7 @@ class Bench {
     if (taken_count_ == 0) return 0;
     return static_cast<double>(taken_count_) / static_cast<double>(last_taken_ - first_taken_ + 1);
   }
+  long last_taken() const { return last_taken_; }
   void start_rate() {
     taken_count_ = 0;
     first_taken_ = -1;
@@ -1039,6 +1040,170 @@ void ecc_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                   }});
 }
 
+// Lines of set 0 around a check that misses, and a walk over four of them that reaches the set right behind it.
+// With full set the miss takes a victim way, otherwise the way left free.
+void walk_behind_miss(Bench& b, int op, const char* what, bool full) {
+  const uint64_t missed = 40 * kSets;
+  const uint64_t spare = missed + kSets;
+  const uint64_t dirty_in = missed + 2 * kSets;
+  const uint64_t clean_in = missed + 3 * kSets;
+  const uint64_t dirty_out = missed - kSets;
+  const std::vector<uint64_t> clean_out = {missed + 5 * kSets, missed + 6 * kSets, missed + 7 * kSets,
+                                           missed + 8 * kSets};
+  const uint32_t base = b.unit_of(missed);
+  const uint32_t limit = b.unit_of(clean_in) + 1;
+  uint64_t first;
+  uint64_t last;
+  Bench::config().range_lines(base, limit, first, last);
+  std::vector<uint64_t> clean = clean_out;
+  clean.push_back(clean_in);
+  if (full) clean.push_back(spare);
+  const std::vector<int> chunks = {3, 9, 20};
+  int trials = 0;
+
+  for (int delay = -3; delay <= 50; delay++) {
+    int chunk = (delay + 3) % kChunks;
+
+    // Drop the missed line and the spare one, then fill the others
+    if (!b.quiet_range(kRopInvalidate, base, b.unit_of(spare) + 1)) return;
+    for (uint64_t line : clean)
+      for (int c : chunks) b.send({false, line, c, 0xf, 0});
+    if (!b.finish_lookups(20000)) return;
+
+    // Dirty one line inside the range and one outside, last, so that neither is the victim
+    b.send({true, dirty_in, 3, 0xf, static_cast<uint16_t>(b.rng()())});
+    b.send({true, dirty_in, 20, 0x5, static_cast<uint16_t>(b.rng()())});
+    for (int c : chunks) b.send({false, dirty_in, c, 0xf, 0});
+    if (!b.finish_lookups(20000)) return;
+    b.send({true, dirty_out, 9, 0xf, static_cast<uint16_t>(b.rng()())});
+    for (int c : chunks) b.send({false, dirty_out, c, 0xf, 0});
+    if (!b.settle_port(20000)) return;
+    long writes = b.memory().writes;
+    size_t read_mark = b.memory().read_log.size();
+
+    // Start the walk a few cycles before or after the missing check is taken
+    if (delay >= 0) {
+      long taken = b.last_taken();
+      b.send({false, missed, chunk, 0xf, 0});
+      for (int i = 0; i < 100 && b.last_taken() == taken; i++) b.step();
+      if (b.last_taken() == taken) b.fail("the check of line %llu was not taken", (unsigned long long)missed);
+      b.run(delay);
+      b.start_range(op, base, limit, false);
+    } else {
+      b.start_range(op, base, limit, false);
+      b.run(-delay);
+      b.send({false, missed, chunk, 0xf, 0});
+    }
+    if (!b.wait_range(kRangeTimeout) || !b.settle_port(20000)) return;
+
+    // Compare what the walk wrote
+    long written = b.memory().writes - writes;
+    if (op == kRopInvalidate && written != 0)
+      b.fail("%s at delay %d wrote %ld tag lines, expected none", what, delay, written);
+    if (op == kRopFlushInvalidate) {
+      if (written != 1) b.fail("%s at delay %d wrote %ld tag lines, expected 1", what, delay, written);
+      b.compare_memory(first, last, what);
+    }
+    b.model().drop_to_memory(first, last);
+
+    // Check every line again, and the missed chunk
+    for (uint64_t line : clean)
+      for (int c : chunks) b.send({false, line, c, 0xf, 0});
+    for (int c : chunks) b.send({false, dirty_in, c, 0xf, 0});
+    for (int c : chunks) b.send({false, dirty_out, c, 0xf, 0});
+    b.send({false, missed, chunk, 0xf, 0});
+    if (!b.finish_lookups(20000)) return;
+    for (uint64_t line : {dirty_in, clean_in}) {
+      auto from = b.memory().read_log.begin() + static_cast<long>(read_mark);
+      if (std::find(from, b.memory().read_log.end(), line) == b.memory().read_log.end())
+        b.fail("%s at delay %d left line %llu in the cache", what, delay, (unsigned long long)line);
+    }
+
+    // Any second result would now meet a free ticket
+    b.run(300);
+    trials++;
+  }
+  b.note("%s with the set %s: %d walks, started from 3 cycles before to 50 cycles after the miss", what,
+         full ? "full" : "one way short", trials);
+}
+
+void walk_scenarios(std::vector<Scenario>& list, uint64_t seed) {
+  list.push_back({"walk_drop_behind_miss", seed + 15, [](Bench& b) {
+                    b.power_up(4);
+                    b.memory().read_latency_min = 150;
+                    b.memory().read_latency_max = 180;
+                    b.memory().ready_chance = 1.0;
+                    b.memory().response_chance = 1.0;
+                    for (bool full : {true, false}) {
+                      walk_behind_miss(b, kRopInvalidate, "invalidate", full);
+                      walk_behind_miss(b, kRopFlushInvalidate, "flush-invalidate", full);
+                    }
+                    b.final_flush();
+                    b.summary();
+                  }});
+
+  list.push_back({"writeback_turn_in_step", seed + 16, [](Bench& b) {
+                    b.power_up(4);
+                    b.memory().ready_chance = 1.0;
+                    b.memory().response_chance = 1.0;
+                    const long bound = 2000;
+                    uint64_t block = 60;
+                    long slowest = 0;
+                    // Every bank, with the responses resuming at each phase of the turn
+                    for (int round = 0; round < 16; round++) {
+                      const int set = 52 + round % 4;
+                      const long hold = 300 + round / 4;
+
+                      // Fill the set's eight ways with whole dirty lines
+                      std::vector<uint64_t> lines;
+                      for (int i = 0; i < kWays; i++) lines.push_back(block++ * kSets + set);
+                      for (uint64_t line : lines) b.send({false, line, 0, 0xf, 0});
+                      for (uint64_t line : lines) b.send({true, line, 1, 0xf, static_cast<uint16_t>(b.rng()())});
+                      if (!b.settle_port(20000)) return;
+
+                      // Hold the write responses and evict dirty lines with store misses until one has to wait
+                      b.memory().hold_write_responses = true;
+                      uint64_t waiting = 0;
+                      for (int i = 0; i < 8 && waiting == 0; i++) {
+                        uint64_t line = block++ * kSets + set;
+                        b.send({true, line, 2, 0xf, static_cast<uint16_t>(b.rng()())});
+                        for (int c = 0; c < 200 && !b.lookups_idle(); c++) b.step();
+                        if (!b.lookups_idle()) waiting = line;
+                      }
+                      if (waiting == 0) {
+                        b.fail("set %d: eight store misses over dirty lines all finished with write responses held", set);
+                        b.memory().hold_write_responses = false;
+                        return;
+                      }
+                      size_t held = b.memory().writes_outstanding();
+
+                      // Keep the write-back buffer full, then let the responses go
+                      b.run(hold);
+                      if (b.lookups_idle())
+                        b.fail("set %d: store to line %llu finished with every way dirty and %zu writes held", set,
+                               (unsigned long long)waiting, held);
+                      b.memory().hold_write_responses = false;
+                      long resumed = b.cycle();
+                      if (!b.finish_lookups(bound)) {
+                        b.fail("set %d: store to line %llu not done %ld cycles after the write responses resumed", set,
+                               (unsigned long long)waiting, bound);
+                        return;
+                      }
+                      long took = b.cycle() - resumed;
+                      slowest = std::max(slowest, took);
+
+                      // Check the stored chunk and a neighbour
+                      b.send({false, waiting, 2, 0xf, 0});
+                      b.send({false, waiting, 3, 0xf, 0});
+                      if (!b.settle_port(20000)) return;
+                      b.note("set %d: %zu writes held for %ld cycles, store done %ld cycles after they resumed", set,
+                             held, hold, took);
+                    }
+                    b.note("slowest store %ld cycles after the write responses resumed (bound %ld)", slowest, bound);
+                    b.final_flush();
+                  }});
+}
+
 std::vector<Scenario> scenarios(uint64_t seed) {
   std::vector<Scenario> list;
 
@@ -1304,6 +1469,7 @@ std::vector<Scenario> scenarios(uint64_t seed) {
                   }});
 
   ecc_scenarios(list, seed);
+  walk_scenarios(list, seed);
   return list;
 }
 
