@@ -69,7 +69,7 @@ command.
 | All 64-byte reads home to host, lines per flit at the host port | at least 2.85 | 3.000 | `make test` (`dv/top`, targets_throughput) |
 | Goodput with 1 flit in 1,000 corrupted each way, 30 cycles of PHY latency, 20 of memory latency | at least 95% | 95.5% | `make test` (`dv/top`, targets_goodput) |
 | 16-byte tag stores over 1 MB, then a flush: tag-line reads, and tag-line writes per 128 granules | no reads, at most 1 write | 0 reads, 1.0 write | `make test` (`dv/top`, targets_tag_flush) |
-| All 64-byte reads home to host, every read checked in sync mode, lines per flit at the host port | at least 2.85 | 1.855 | `make test` (`dv/top`, targets_tag_checked_throughput) |
+| All 64-byte reads home to host, every read checked in sync mode, lines per flit at the host port | at least 2.85 | 1.828 | `make test` (`dv/top`, targets_tag_checked_throughput) |
 | Worst setup slack at 480 MHz, ASAP7 slow corner | 0 ps or more | -121.9 ps | `make synth` |
 | Worst setup slack of the tag checker alone, same corner | 0 ps or more | 14.2 ps | `make synth TOP=qd_tagx` |
 | Checked reads reaching the memory controller, tag checker with a tag cache model | at least 1.43 a cycle | 2.0 | `make test` (`dv/unit/tagx`) |
@@ -90,7 +90,7 @@ command.
 - Checked reads over sequential lines reach the memory controller at about 0.95 a cycle instead of 1.43 when the
   tag checker runs with the tag cache (`dv/unit/tagxc`), because every read holds its tracker entry until its
   lookup returns and lookups that wait for a tag-line fill take 46 cycles on average. In the two-die testbench the
-  host port then gets 1.855 lines per flit with every read checked (`dv/top`, targets_tag_checked_throughput).
+  host port then gets 1.828 lines per flit with every read checked (`dv/top`, targets_tag_checked_throughput).
 - Read data keeps its order through the tag checker, so a read whose lookup waits for a tag-line fill holds back the
   read data behind it.
 - Low-power entry and exit are not built. Lane degrade is only the x8 framing, which no top-level test runs.
