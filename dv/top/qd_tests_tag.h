@@ -1094,15 +1094,10 @@ inline bool flip_tag_word(Bench& b, uint64_t tline, int k, int flips) {
   int set = int(tline & 127), bank = set % 4;
   for (int way = 0; way < 8; ++way) {
     int row = 8 * (set / 4) + way;
-    // Allow the RAM wrapper's block that picks the macro size between the column and the macro
     char path[200];
-    uint64_t* word = nullptr;
-    for (const char* pick : {"", ".g_128x64"}) {
-      snprintf(path, sizeof path, ".g_bank[%d].u_bank.u_data.g_macro.g_row[%d].g_col[%d]%s.u_macro", bank, row / 128,
-               k, pick);
-      word = b.dut.memory_word(HOME, path, row % 128);
-      if (word) break;
-    }
+    snprintf(path, sizeof path, ".g_bank[%d].u_bank.u_data.g_macro.g_row[%d].g_col[%d].g_128x64.u_macro", bank,
+             row / 128, k);
+    uint64_t* word = b.dut.memory_word(HOME, path, row % 128);
     if (!word) {
       b.fail("cannot reach the tag cache's data macro ...%s at row %d", path, row % 128);
       return false;
