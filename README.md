@@ -87,9 +87,9 @@ command.
   covers it.
 - The AXI4 bridge and the stream unit are not built. Their ports are present and held idle, and their message kinds
   are rejected as encoding errors.
-- Checked reads over sequential lines reach the memory controller at about 0.95 a cycle instead of 1.43 when the
+- Checked reads over sequential lines reach the memory controller at about 0.9 a cycle instead of 1.43 when the
   tag checker runs with the tag cache (`dv/unit/tagxc`), because every read holds its tracker entry until its
-  lookup returns and lookups that wait for a tag-line fill take 46 cycles on average. In the two-die testbench the
+  lookup returns and lookups that wait for a tag-line fill take 50 cycles on average. In the two-die testbench the
   host port then gets 1.828 lines per flit with every read checked (`dv/top`, targets_tag_checked_throughput).
 - Read data keeps its order through the tag checker, so a read whose lookup waits for a tag-line fill holds back the
   read data behind it.
