@@ -314,9 +314,9 @@ inline void run_tagged(Bench& b, TagBench& tb, TagTraffic& t, uint64_t cycles, u
   while (b.now < end && b.errors <= b.max_errors) {
     t.tick(b);
     b.step();
+    // Leave FAULT_OVERFLOW to the quiet settle, because a record dropped between its read and its clear is lost
     if (b.now >= next_pop) {
       tb.pop_faults();
-      tb.read_overflow();
       next_pop = b.now + pop_every;
       b.say("%llu tagged requests issued, %llu completed", (unsigned long long)t.issued,
             (unsigned long long)b.completed);
