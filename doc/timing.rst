@@ -227,6 +227,66 @@ fix proposed above for the credit unit (apply the debit one cycle later, and let
 of the previous cycle) takes this path apart. The largest flop arrays of the packer are the head entries of the two
 frames (eight sources with four entries each), the line staging register and the eight line entries.
 
+Full design with the tag path, AXI and stream
+---------------------------------------------
+
+After the tag checker, the tag cache, the AXI bridge, the stream unit, low power and the new packer were added,
+``make synth`` was run twice on the whole design. The first run had a worst slack of -1,067.1 ps, in the tag cache's
+replacement state. The units then pipelined their worst paths, and the second run, whose figures the table gives,
+has 678,747 cells, 123,488 register bits, an area of 172,418 µm² with the macros, a worst setup slack of -885.5 ps
+and a total negative slack of -131,747 ps. Its own estimate of the layout meets the clock with 85 ps to spare, so
+most of the gap is the wire-load estimate of the netlist report. The clock is missed, and this is listed as a known
+issue with the best figure of the two runs, -885.5 ps.
+
+.. list-table:: Worst setup slack into each unit, second run with every unit (ps)
+   :header-rows: 1
+
+   * - Unit
+     - Slack
+     - Worst endpoint
+   * - ``qd_tagc``
+     - -885.5
+     - ``way_t3`` of a bank, the victim or hit way chosen in t2
+   * - ``qd_crd``
+     - -142.0
+     - ``credit_q``, the packer's take and debit into the credit adder
+   * - ``qd_txpk``
+     - -91.2
+     - ``held_q``, the held-debit counts of the frames
+   * - ``qd_axib``
+     - -87.4
+     - ``ent_walk_q`` of the read side's burst table
+   * - ``qd_tagx``
+     - -70.1
+     - ``look_out_q``, the lookup register loaded from the tracker's pick
+   * - ``qd_cport``
+     - -61.2
+     - ``valid_q`` of the response transmit queue
+   * - ``qd_flt``
+     - -42.4
+     - ``cnt_q`` of the tag counters
+   * - ``qd_strm``
+     - 0.6
+     - ``valid_q`` of the transmit queue
+   * - ``qd_rxup``
+     - 233.9
+     - A header register of a pool
+   * - ``qd_rply``
+     - 430.4
+     - The replay buffer's corrected flag
+   * - ``qd_lsm``
+     - 469.3
+     - The low-power idle timer
+   * - ``qd_crc``
+     - 491.6
+     - A part register of the second transmit stage
+
+Synthesized alone, the tag cache reached -110.6 ps (``make synth TOP=qd_tagc``), the tag checker +14.2 ps
+(``make synth TOP=qd_tagx``), the AXI bridge -50.3 ps (``make synth TOP=qd_axib``) and the packer -19.6 ps, so the
+full design's paths through these units are longer than their own runs show. The fixes not yet made are these:
+choose the tag cache's way in t2 from precomputed compares and register it before it addresses the arrays; move
+the packer's debit a cycle later in the credit unit; and register the tag counters' increments.
+
 What was not run
 ----------------
 

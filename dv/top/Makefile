@@ -9,7 +9,7 @@ RTL := $(addprefix $(ROOT)/,$(shell cat $(FILELIST)))
 JOBS ?= 4
 TRACE ?= 0
 SCALE ?= 1
-PAR ?= 2
+PAR ?= 6
 CXX ?= g++
 
 TESTS ?= link_up:1 link_up_skew_host:2 link_up_skew_home:3 directed_coherent:1 \

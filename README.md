@@ -63,14 +63,16 @@ states in `doc/link_states.rst`, the design review in `doc/design_review.rst` an
 The test command is:
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the simulation and synthesis builds. `make test` runs every unit
 testbench in `dv/unit` and the two-die testbench in `dv/top`, each in Verilator and in the simulator. `make elab` has
 synthesis read the whole design and fail on latches, combinational loops and undriven or multiply driven nets.
-`make mutants` runs the table of deliberate test bugs in `dv/mutants`. `make synth` synthesizes the design for ASAP7
-at 480 MHz, and `make model` runs the Murphi models in `dv/model`; neither is part of CI. The tools that run each
+`make mutants` runs the table of deliberate test bugs in `dv/mutants`, each against its test in quick mode, and
+after a passed `make test` in the same call it skips the runs of the unchanged tests. `make synth` synthesizes the
+design for ASAP7 at 480 MHz, and `make model` runs the Murphi models of the link, low power and the tag cache
+pipeline in `dv/model`; neither is part of CI. The tools that run each
 step, and their versions, are listed in `tools/README.rst`. `.ci/run` installs what CI needs and runs the test
 command.
 
@@ -83,35 +85,50 @@ command.
 | All 64-byte reads home to host, lines per flit at the host port | at least 2.85 | 3.000 | `make test` (`dv/top`, targets_throughput) |
 | Goodput with 1 flit in 1,000 corrupted each way, 30 cycles of PHY latency, 20 of memory latency | at least 95% | 95.5% | `make test` (`dv/top`, targets_goodput) |
 | 16-byte tag stores over 1 MB, then a flush: tag-line reads, and tag-line writes per 128 granules | no reads, at most 1 write | 0 reads, 1.0 write | `make test` (`dv/top`, targets_tag_flush) |
-| All 64-byte reads home to host, every read checked in sync mode, lines per flit at the host port | at least 2.85 | 1.855 | `make test` (`dv/top`, targets_tag_checked_throughput) |
-| Worst setup slack at 480 MHz, ASAP7 slow corner | 0 ps or more | -121.9 ps | `make synth` |
-| Worst setup slack of the tag checker alone, same corner | 0 ps or more | 14.2 ps | `make synth TOP=qd_tagx` |
-| Checked reads reaching the memory controller, tag checker with a tag cache model | at least 1.43 a cycle | 2.0 | `make test` (`dv/unit/tagx`) |
+| All 64-byte reads home to host, every read checked in sync mode, lines per flit at the host port | at least 2.85 | 1.828 | `make test` (`dv/top`, targets_tag_checked_throughput) |
+| Reads home to host at x8 against x16, lines a cycle at the host port | about half | 0.750 against 1.500 | `make test` (`dv/top`, degrade_retrain_credits) |
+| AXI W and R beats, and stream beats each way, with the link to themselves | one a cycle | 1.000 | `make test` (`dv/top`, targets_axi_rate) |
+| Tag lookups a cycle on sequential hits, tag cache alone | at least 1.43 | 2.000 | `make test` (`dv/unit/tagc`) |
+| Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -885.5 ps | `make synth` |
 
 ## Known issues
 
-- Timing: the clock is missed at the slow corner by 121.9 ps in the last run of `make synth` (best run -21.7 ps),
-  on paths through the credit unit, the home's completion input and the packer. `doc/timing.rst` lists them with
-  the fixes not yet made. Placement and routing were not run.
-- No NAK is sent for a flit lost while the peer's replay buffer fills, and the peer recovers by its replay timer
-  (`dv/top` tests full_buffer_ack and full_buffer_timer).
-- A flit carries at most four messages in all, because the packer takes at most two messages a cycle, so a flit of
-  mixed small messages is not filled.
-- An uncorrectable replay-buffer error cannot be provoked from the ports, so only the replay unit's own testbench
-  covers it.
-- The AXI4 bridge and the stream unit are not built. Their ports are present and held idle, and their message kinds
-  are rejected as encoding errors.
-- Checked reads over sequential lines reach the memory controller at about 0.95 a cycle instead of 1.43 when the
-  tag checker runs with the tag cache (`dv/unit/tagxc`), because every read holds its tracker entry until its
-  lookup returns and lookups that wait for a tag-line fill take 46 cycles on average. In the two-die testbench the
-  host port then gets 1.855 lines per flit with every read checked (`dv/top`, targets_tag_checked_throughput).
+- Timing: the clock is missed at the slow corner. The best of two runs of `make synth` on the whole design with
+  every unit has a worst slack of -885.5 ps, in the tag cache's way choice, and paths in the credit unit, the packer,
+  the AXI bridge, the tag checker, the coherent port and the tag counters miss by 40 to 145 ps. `doc/timing.rst`
+  lists them with the fixes not yet made. Placement and routing were not run.
+- Checked reads miss their throughput target: with every read checked in sync mode the host port gets 1.828 lines a
+  flit against 2.85 (`dv/top`, targets_tag_checked_throughput), and the tag checker with the tag cache passes about
+  0.9 checked reads a cycle to the memory controller against 1.43 (`dv/unit/tagxc`). Every read holds its tracker
+  entry until its lookup returns, and a lookup that waits for a tag-line fill takes about 50 cycles, so 64 entries
+  cover about 45 cycles of tag latency at the full read rate. Lookups that waited for a fill also run the pipeline a
+  second time.
+- With every class backlogged with small messages, the flit mix measured at the PHY after a retrain does not reach
+  four of each class (`dv/top`, targets_axi_share), although the packer's own testbench fills 14 slots (`dv/unit/txpk`,
+  fill_all) and its pair testbench carries 12 to 17 messages a flit (`dv/unit/pkrx`, small_fill).
 - Read data keeps its order through the tag checker, so a read whose lookup waits for a tag-line fill holds back the
-  read data behind it.
-- Low-power entry and exit are not built. Lane degrade is only the x8 framing, which no top-level test runs.
-- A second Murphi model, run outside the project, found that a SEQ_SYNC held on the sideband for longer than about
-  192 acknowledged flits (about 400 cycles at x16), while only one die retrains, can fall back inside the sender's
-  window and free flits that the peer never accepted. The fix (send the ack of the SEQ_SYNC number until the peer's
-  SEQ_SYNC of the same round is taken) is not made, and the interface specification sets no limit on sideband latency.
-- `make mutants` is not run by CI yet. In its quick mode, with the tests already passed, all 30 rows were killed;
-  m28 after the top-level counters test gained a check of unmapped register offsets.
-- Line and branch coverage, formal proofs and the layout flow are not run.
+  read data behind it. The tag-line memory must therefore never wait on the memory-controller port (interface
+  specification, Tag-line port); reserving read-data space before a checked read is issued would remove that rule
+  and is not built.
+- The tag cache's directory and nibble-valid masks carry no code (only the stored tags have SECDED), a dirty word
+  damaged by a double error and never looked up is filled from the carve-out at its eviction or flush without being
+  counted, and a range command can report done while an older partial write-back still waits in the write-back
+  buffer. Findings T4 to T6 of the design review.
+- Low power does not recover quickly when the PHY retrains only the waking die, and with one die retraining alone,
+  a 700-cycle sideband at its slowest message rate can miss the resynchronization timeout. Findings T9 and T10 of the
+  design review. The low-power model (`dv/model/qd_lp.m`) checks safety only, with one request and one attempt a
+  die, and the low-power tests run coherent traffic only, so the drain's wait for open AXI bursts has no test.
+- After a link reset the AXI subordinate reopens AR and AW together, so a master that feeds a write's W beats from a
+  new read can deadlock (finding T11). The AXI bridge reads whole 64-byte lines at the manager port, so
+  read-sensitive locations must not sit behind it.
+- The sideband latency must stay within 700 cycles (interface specification, PHY and sideband), because a round after
+  a retrain of one die takes five sideband crossings and must end within the resynchronization timeout.
+- The two tag cache scenarios written for the faults that the Murphi model and a random test found
+  (walk_drop_behind_miss and writeback_turn_in_step in `dv/unit/tagc`) pass, but were not seen to fail on the RTL
+  from before the fixes, so they are not shown to catch those faults.
+- The mutant table holds 39 rows: the first 30 were shared among the units that existed then, and the tag cache, the
+  tag checker and the AXI bridge got three each when their tests first passed. One row (m41) is waived as
+  equivalent under the AXI protocol.
+- `make model` runs three models. Each script finished in under five minutes on two or three threads, so the whole
+  target takes about ten.
+- Line and branch coverage, formal proofs, placement and routing, and the equivalence check are not run.
