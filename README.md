@@ -118,6 +118,9 @@ command.
   a 700-cycle sideband at its slowest message rate can miss the resynchronization timeout. Findings T9 and T10 of the
   design review. The low-power model (`dv/model/qd_lp.m`) checks safety only, with one request and one attempt a
   die, and the low-power tests run coherent traffic only, so the drain's wait for open AXI bursts has no test.
+- In one stalled random AXI run (`dv/top`, axi_random_stall seed 83) the home's subordinate takes an AR while 65 read
+  bursts are open, one above the limit of 64. This was first seen with the reworked packer and is not yet traced to
+  the bridge's open count or to the testbench's.
 - After a link reset the AXI subordinate reopens AR and AW together, so a master that feeds a write's W beats from a
   new read can deadlock (finding T11). The AXI bridge reads whole 64-byte lines at the manager port, so
   read-sensitive locations must not sit behind it.
