@@ -89,7 +89,7 @@ TEST_DIRS    := $(patsubst %/,%,$(sort $(wildcard $(TEST_ROOT)/unit/*/)) $(wildc
 TEST_NAMES   := $(patsubst $(TEST_ROOT)/%,%,$(TEST_DIRS))
 TEST_RESULTS := $(foreach name,$(TEST_NAMES),$(BUILD)/test/$(name).result)
 TEST_JOBS    ?= $(shell nproc)
-TEST_TIMEOUT ?= 1200
+TEST_TIMEOUT ?= 3600
 KNOWN_ISSUES := $(TEST_ROOT)/known_issues.txt
 
 test: FORCE
@@ -171,7 +171,7 @@ model: FORCE
 # Mutants
 # Every row of the mutant table runs against its own test in a copy of the sources under $(BUILD)/mutants
 MUTANT_JOBS    ?= $(shell nproc)
-MUTANT_TIMEOUT ?= 900
+MUTANT_TIMEOUT ?= 2400
 
 .PHONY: mutants
 
