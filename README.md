@@ -134,4 +134,7 @@ command.
   equivalent under the AXI protocol.
 - `make model` runs three models. Each script finished in under five minutes on two or three threads, so the whole
   target takes about ten.
+- The test command takes about an hour on eight cores, far above the ten minutes aimed at. The two-die testbench's
+  build in Verilator takes about 11 minutes, nearly all of it one compilation unit, its build in the simulator about
+  as long, and the mutant runs of the top level rebuild it three times.
 - Line and branch coverage, formal proofs, placement and routing, and the equivalence check are not run.
