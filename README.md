@@ -88,7 +88,7 @@ command.
 | All 64-byte reads home to host, every read checked in sync mode, lines per flit at the host port | at least 2.85 | 1.828 | `make test` (`dv/top`, targets_tag_checked_throughput) |
 | Reads home to host at x8 against x16, lines a cycle at the host port | about half | 0.750 against 1.500 | `make test` (`dv/top`, degrade_retrain_credits) |
 | AXI W and R beats, and stream beats each way, with the link to themselves | one a cycle | 1.000 | `make test` (`dv/top`, targets_axi_rate) |
-| Tag lookups a cycle on sequential hits, tag cache alone | at least 1.43 | 2.000 | `make test` (`dv/unit/tagc`) |
+| Tag lookups a cycle on sequential hits, tag cache alone | at least 1.43, the read rate of 2.85 lines a flit | 2.000 | `make test` (`dv/unit/tagc`) |
 | Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -885.5 ps | `make synth` |
 
 ## Known issues
