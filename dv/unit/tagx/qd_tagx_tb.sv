@@ -395,6 +395,15 @@ module qd_tagx_tb #(
     return -1;
   endfunction
 
+  // Stop a run that hangs. A whole run takes about 9,000 cycles, so the bound leaves wide room for slow models.
+  localparam longint WATCHDOG_CYCLES = 200_000;
+
+  always @(posedge clk) begin
+    if (now == WATCHDOG_CYCLES) begin
+      $fatal(1, "FAIL: cycle watchdog, the tag checker testbench ran %0d cycles", now);
+    end
+  end
+
   // Drive the request port, holding offered lanes until taken
   always @(posedge clk) begin
     now <= now + 1;
