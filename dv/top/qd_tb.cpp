@@ -6,6 +6,7 @@
 #include "Vqd_top__Dpi.h"
 #include "qd_axi_ports.h"
 #include "qd_tests_axi.h"
+#include "qd_tests_axi_link.h"
 #include "qd_tests_lp.h"
 #include "qd_tests_phy.h"
 #include "qd_tests_tag.h"
@@ -415,6 +416,11 @@ int main(int argc, char** argv) {
   } else if (axi_test_known(a.test)) {
     AxiOutcome outcome;
     errors = run_bench(a, argc, argv, [&](Bench& b) { outcome = run_axi_test(b, o, a.test); });
+    errors += outcome.missed;
+    note = outcome.note;
+  } else if (axi_link_test_known(a.test)) {
+    AxiOutcome outcome;
+    errors = run_bench(a, argc, argv, [&](Bench& b) { outcome = run_axi_link_test(b, o, a.test); });
     errors += outcome.missed;
     note = outcome.note;
   } else if (is_tag_test(a.test)) {
