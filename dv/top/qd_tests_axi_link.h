@@ -448,8 +448,77 @@ inline void test_axi_reset_reopen(Bench& b, const TestOptions& o) {
   b.drain(60000);
 }
 
+// First valid cycle of every AXI and stream output of one die since its release
+class OutputProbe : public BenchUnit {
+ public:
+  enum Port { M_AW, M_W, M_AR, S_B, S_R, ST_OUT, PORTS };
+  Bench& b;
+  int die;
+  uint64_t first[PORTS] = {};
+
+  OutputProbe(Bench& bench, int which) : b(bench), die(which) { b.units.push_back(this); }
+  ~OutputProbe() override { b.units.erase(std::find(b.units.begin(), b.units.end(), this)); }
+
+  bool all_seen() const {
+    for (uint64_t cycle : first)
+      if (!cycle) return false;
+    return true;
+  }
+  void drive(DieIo io[2], uint64_t now) override {
+    (void)io;
+    (void)now;
+  }
+  void sample(DieIo io[2], uint64_t now) override {
+    if (b.rst[die]) return;
+    const DieIo& p = io[die];
+    bool valid[PORTS] = {p.m_axi.aw.valid, p.m_axi.w.valid, p.m_axi.ar.valid, p.s_axi.b.valid, p.s_axi.r.valid,
+                         p.st_out.valid};
+    for (int port = 0; port < PORTS; ++port)
+      if (valid[port] && !first[port]) first[port] = now;
+  }
+};
+
+// After a reset of either die, traffic offered on both sides from the first cycle out of reset, with every ready
+// of the die's AXI and stream outputs high from that cycle, until each output has carried a transfer
+inline void test_axi_first_cycle_out(Bench& b, const TestOptions& o) {
+  if (!power_on(b, o)) return;
+  StreamUnit st(b);
+  AxiUnit axi(b);
+  static const char* names[OutputProbe::PORTS] = {"m_axi AW", "m_axi W", "m_axi AR", "s_axi B", "s_axi R", "st_out"};
+  uint64_t page = 0;
+  for (int die : {HOST, HOME}) {
+    b.say("resetting the %s, with traffic offered on both sides from its first cycle out of reset", die_name(die));
+    b.reset_die(die, 150);
+    OutputProbe probe(b, die);
+    uint64_t release = b.release_at[die];
+    if (!b.run_until([&] { return b.now >= release; }, 1000, "the release")) return;
+
+    // Offer transfers toward the die and from it
+    for (int side : {die, 1 - die}) {
+      uint64_t base = AXI_WINDOW[1 - side] + 0x7e00000 + (page++ % 256) * 4096;
+      axi.issue(side, make_txn(b.rng, true, Burst{30, base, 3, 5, BURST_INCR}, 3));
+      axi.issue(side, make_txn(b.rng, false, Burst{31, base + 0x800, 3, 5, BURST_INCR}));
+      st.send(side, std::vector<uint8_t>(size_t(130 + page), uint8_t(page)));
+    }
+    b.step();
+    for (int port = 0; port < OutputProbe::PORTS; ++port)
+      if (probe.first[port] == release)
+        b.fail("%s %s is valid in the first cycle after reset", die_name(die), names[port]);
+    if (!b.run_until([&] { return probe.all_seen() && axi.idle() && st.idle(); }, 80000,
+                     "a transfer at every output of the reset die"))
+      return;
+    for (int port = 0; port < OutputProbe::PORTS; ++port)
+      b.say("  %s %s: first valid %llu cycles after release", die_name(die), names[port],
+            (unsigned long long)(probe.first[port] - release));
+    if (!b.run_until([&] { return !b.window_open; }, 80000, "the link after the reset")) return;
+  }
+  axi_summary(b, axi, &st);
+  b.drain(60000);
+}
+
 inline bool axi_link_test_known(const std::string& name) {
-  return name == "axi_burst_edges" || name == "axi_degrade" || name == "lp_axi" || name == "axi_reset_reopen";
+  return name == "axi_burst_edges" || name == "axi_degrade" || name == "lp_axi" || name == "axi_reset_reopen" ||
+         name == "axi_first_cycle_out";
 }
 
 inline AxiOutcome run_axi_link_test(Bench& b, const TestOptions& o, const std::string& name) {
@@ -458,6 +527,7 @@ inline AxiOutcome run_axi_link_test(Bench& b, const TestOptions& o, const std::s
   if (name == "axi_degrade") out = test_axi_degrade(b, o);
   if (name == "lp_axi") test_lp_axi(b, o);
   if (name == "axi_reset_reopen") test_axi_reset_reopen(b, o);
+  if (name == "axi_first_cycle_out") test_axi_first_cycle_out(b, o);
   return out;
 }
 
