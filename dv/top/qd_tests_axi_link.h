@@ -286,18 +286,22 @@ inline void test_lp_axi(Bench& b, const TestOptions& o) {
     axi.memory[d].lat_min = 200;
     axi.memory[d].lat_max = 600;
     axi.memory[d].b_show = axi.memory[d].r_show = 0.5;
-    st.sink_ready[d] = 0.2;
   }
   const int rounds = int(std::max(4.0, 8 * o.scale));
   for (int round = 0; round < rounds && b.errors <= b.max_errors; ++round) {
     int asker = round % 2 ? HOME : HOST;
+
+    // Hold both stream outputs until the request, so that packets wait there through the drain
+    st.sink_ready[0] = st.sink_ready[1] = 0;
     lp_load(b, axi, st, page, 8);
     if (!lp_ports_taken(b, axi, st)) return;
     size_t bursts = axi_outstanding(axi), packets = stream_outstanding(st);
     b.say("round %d: the %s asks for low power with %zu AXI bursts and %zu packets outstanding", round,
           die_name(asker), bursts, packets);
     if (bursts == 0) b.fail("no AXI burst was outstanding at the request, so the drain's wait is not tested");
+    if (packets == 0) b.fail("no stream packet was outstanding at the request");
     reg_write(b, asker, QD_REG_LP_CTRL, QD_LP_CTRL_REQUEST);
+    st.sink_ready[0] = st.sink_ready[1] = 0.2;
 
     // A request at a closed port in the drain abandons it every third round
     if (round % 3 == 2) {
@@ -493,23 +497,40 @@ inline void test_axi_first_cycle_out(Bench& b, const TestOptions& o) {
     uint64_t release = b.release_at[die];
     if (!b.run_until([&] { return b.now >= release; }, 1000, "the release")) return;
 
-    // Offer transfers toward the die and from it
-    for (int side : {die, 1 - die}) {
+    // Offer transfers from both sides, and again from the peer whenever its last ones are done, since those the
+    // peer takes before its own link reset are cut
+    auto offer = [&](int side) {
       uint64_t base = AXI_WINDOW[1 - side] + 0x7e00000 + (page++ % 256) * 4096;
       axi.issue(side, make_txn(b.rng, true, Burst{30, base, 3, 5, BURST_INCR}, 3));
       axi.issue(side, make_txn(b.rng, false, Burst{31, base + 0x800, 3, 5, BURST_INCR}));
-      st.send(side, std::vector<uint8_t>(size_t(130 + page), uint8_t(page)));
-    }
+      st.send(side, std::vector<uint8_t>(size_t(130 + page % 64), uint8_t(page)));
+    };
+    offer(die);
+    offer(1 - die);
     b.step();
     for (int port = 0; port < OutputProbe::PORTS; ++port)
       if (probe.first[port] == release)
         b.fail("%s %s is valid in the first cycle after reset", die_name(die), names[port]);
-    if (!b.run_until([&] { return probe.all_seen() && axi.idle() && st.idle(); }, 80000,
-                     "a transfer at every output of the reset die"))
-      return;
+    bool ok = b.run_until(
+        [&] {
+          if (probe.all_seen() && axi.idle() && st.idle()) return true;
+          if (!probe.all_seen() && axi.manager[1 - die].idle() && st.source[1 - die].idle()) offer(1 - die);
+          return false;
+        },
+        20000, "a transfer at every output of the reset die");
     for (int port = 0; port < OutputProbe::PORTS; ++port)
-      b.say("  %s %s: first valid %llu cycles after release", die_name(die), names[port],
-            (unsigned long long)(probe.first[port] - release));
+      if (probe.first[port])
+        b.say("  %s %s: first valid %llu cycles after release", die_name(die), names[port],
+              (unsigned long long)(probe.first[port] - release));
+      else
+        b.say("  %s %s: never valid", die_name(die), names[port]);
+    if (!ok) {
+      for (int d = 0; d < 2; ++d)
+        b.say("  %s s_axi: %zu AW and %zu AR waiting, %zu writes and %zu reads open; st_in %zu packets waiting",
+              die_name(d), axi.manager[d].aw_queue.size(), axi.manager[d].ar_queue.size(), axi.manager[d].open_writes,
+              axi.manager[d].open_reads, st.source[d].packets.size());
+      return;
+    }
     if (!b.run_until([&] { return !b.window_open; }, 80000, "the link after the reset")) return;
   }
   axi_summary(b, axi, &st);
