@@ -355,29 +355,40 @@ inline void test_axi_reset_reopen(Bench& b, const TestOptions& o) {
     return wait_window(b, nullptr);
   };
 
-  // Offer a new read and a new write and check neither is taken for a while
-  auto offer_new = [&](int die, uint64_t& ar_before, uint64_t& aw_before) {
+  // Offer a new read and a new write, and note when either is taken while the old burst is held open
+  uint64_t ar_before = 0, aw_before = 0, ar_at = 0, aw_at = 0, closed_at = 0, r_valid_at = 0;
+  auto watch = [&](int die, std::function<bool()> old_closed) {
+    AxiManager& m = axi.manager[die];
+    if (!closed_at && old_closed()) closed_at = b.now - 1;
+    if (!ar_at && m.ar_count != ar_before) ar_at = b.now - 1;
+    if (!aw_at && m.aw_count != aw_before) aw_at = b.now - 1;
+    if (!r_valid_at && b.io[die].s_axi.r.valid) r_valid_at = b.now - 1;
+  };
+  auto offer_new = [&](int die, std::function<bool()> old_closed) {
     AxiManager& m = axi.manager[die];
     ar_before = m.ar_count;
     aw_before = m.aw_count;
+    ar_at = aw_at = closed_at = r_valid_at = 0;
     axi.issue(die, make_txn(b.rng, false, Burst{21, next_page(die), 3, 5, BURST_INCR}));
     axi.issue(die, make_txn(b.rng, true, Burst{22, next_page(die), 3, 5, BURST_INCR}, 0));
-    b.run(1500);
-    bool took = m.ar_count != ar_before || m.aw_count != aw_before;
-    b.say("  %s s_axi %s the new AR and AW in 1,500 cycles", die_name(die), took ? "took" : "did not take");
+    uint64_t offered = b.now;
+    for (int i = 0; i < 1500 && b.errors <= b.max_errors; ++i) {
+      b.step();
+      watch(die, old_closed);
+    }
+    bool took = ar_at || aw_at;
+    b.say("  %s s_axi offered a new AR and AW at cycle %llu: AR taken at %llu, AW at %llu, first R valid at %llu (0 "
+          "for none)",
+          die_name(die), (unsigned long long)offered, (unsigned long long)ar_at, (unsigned long long)aw_at,
+          (unsigned long long)r_valid_at);
     return !took;
   };
 
-  // Step until both new addresses are taken, noting when the old burst closed
-  auto reopen = [&](int die, uint64_t ar_before, uint64_t aw_before, std::function<bool()> old_closed,
-                    uint64_t& closed_at, uint64_t& ar_at, uint64_t& aw_at) {
-    AxiManager& m = axi.manager[die];
-    closed_at = ar_at = aw_at = 0;
+  // Release the old burst and step until both new addresses are taken
+  auto reopen = [&](int die, std::function<bool()> old_closed) {
     return b.run_until(
         [&] {
-          if (!closed_at && old_closed()) closed_at = b.now - 1;
-          if (!ar_at && m.ar_count != ar_before) ar_at = b.now - 1;
-          if (!aw_at && m.aw_count != aw_before) aw_at = b.now - 1;
+          watch(die, old_closed);
           return ar_at && aw_at;
         },
         20000, "the new AR and AW to be taken");
@@ -396,13 +407,12 @@ inline void test_axi_reset_reopen(Bench& b, const TestOptions& o) {
     b.run(100);
     if (!link_reset(resetter)) return;
     b.run(200);
-    uint64_t ar_before, aw_before;
-    if (!offer_new(die, ar_before, aw_before))
+    auto write_closed = [&] { return m.w_beats >= w_old + 16; };
+    if (!offer_new(die, write_closed))
       b.fail("%s s_axi took a new address while a write from before the link reset waits for its W beats",
              die_name(die));
     m.w_show = 1.0;
-    uint64_t closed_at, ar_at, aw_at;
-    if (!reopen(die, ar_before, aw_before, [&] { return m.w_beats >= w_old + 16; }, closed_at, ar_at, aw_at)) return;
+    if (!reopen(die, write_closed)) return;
     b.say("  last old W beat at cycle %llu, new AR taken at %llu, new AW at %llu", (unsigned long long)closed_at,
           (unsigned long long)ar_at, (unsigned long long)aw_at);
     if (!closed_at || ar_at <= closed_at || aw_at <= closed_at)
@@ -426,14 +436,14 @@ inline void test_axi_reset_reopen(Bench& b, const TestOptions& o) {
       b.run(200);
       if (!link_reset(resetter)) return;
       b.run(200);
-      if (!offer_new(die, ar_before, aw_before))
+
+      // The old read's last line starts at its seventh beat
+      auto read_closed = [&] { return m.r_beats >= r_old + 7; };
+      if (!offer_new(die, read_closed))
         b.fail("%s s_axi took a new address while a read from before the link reset has its R beats stalled",
                die_name(die));
       m.r_ready = 1.0;
-
-      // The old read's last line starts at its seventh beat
-      if (!reopen(die, ar_before, aw_before, [&] { return m.r_beats >= r_old + 7; }, closed_at, ar_at, aw_at))
-        return;
+      if (!reopen(die, read_closed)) return;
       b.say("  old read's last line started at cycle %llu, new AR taken at %llu, new AW at %llu",
             (unsigned long long)closed_at, (unsigned long long)ar_at, (unsigned long long)aw_at);
       if (!closed_at || ar_at < closed_at || aw_at < closed_at)
