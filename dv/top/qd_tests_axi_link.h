@@ -104,7 +104,8 @@ inline void test_axi_burst_edges(Bench& b, const TestOptions& o) {
   b.drain();
 }
 
-// Traffic both ways through a degrade to x8 and back, with a retrain at x8, and the read beat rate at each width
+// Traffic both ways under flit errors through a degrade to x8 and back, with a retrain at x8, and the read beat rate
+// at each width
 inline AxiOutcome test_axi_degrade(Bench& b, const TestOptions& o) {
   AxiOutcome out;
   if (!power_on(b, o)) {
@@ -133,9 +134,10 @@ inline AxiOutcome test_axi_degrade(Bench& b, const TestOptions& o) {
   double x16 = axi_read_rate(b, axi, HOST, window);
   b.say("host AXI reads at x16: %.3f R beats a cycle", x16);
 
-  // Start the mix
+  // Start the mix, with one flit in 500 corrupted each way while it runs
   auto mix = [&](bool on) {
     t.on = coherent.on = on;
+    b.phy.cfg.flit_error_rate[0] = b.phy.cfg.flit_error_rate[1] = on ? 2e-3 : 0.0;
     axi_backpressure(axi, &st, on ? 0.9 : 1.0);
     for (int d = 0; d < 2; ++d) {
       axi.memory[d].lat_min = 2;
@@ -288,6 +290,7 @@ inline void test_lp_axi(Bench& b, const TestOptions& o) {
     axi.memory[d].b_show = axi.memory[d].r_show = 0.5;
   }
   const int rounds = int(std::max(4.0, 8 * o.scale));
+  int held_b_rounds = 0;
   for (int round = 0; round < rounds && b.errors <= b.max_errors; ++round) {
     int asker = round % 2 ? HOME : HOST;
 
@@ -296,8 +299,11 @@ inline void test_lp_axi(Bench& b, const TestOptions& o) {
     lp_load(b, axi, st, page, 8);
     if (!lp_ports_taken(b, axi, st)) return;
     size_t bursts = axi_outstanding(axi), packets = stream_outstanding(st);
-    b.say("round %d: the %s asks for low power with %zu AXI bursts and %zu packets outstanding", round,
-          die_name(asker), bursts, packets);
+    size_t held_b = axi.memory[0].open_writes + axi.memory[1].open_writes;
+    held_b_rounds += held_b != 0;
+    b.say("round %d: the %s asks for low power with %zu AXI bursts, %zu line writes waiting for their B at the manager "
+          "ports and %zu packets outstanding",
+          round, die_name(asker), bursts, held_b, packets);
     if (bursts == 0) b.fail("no AXI burst was outstanding at the request, so the drain's wait is not tested");
     if (packets == 0) b.fail("no stream packet was outstanding at the request");
     reg_write(b, asker, QD_REG_LP_CTRL, QD_LP_CTRL_REQUEST);
@@ -338,6 +344,7 @@ inline void test_lp_axi(Bench& b, const TestOptions& o) {
     if (!b.run_until([&] { return axi.idle() && st.idle(); }, 30000, "the waking transfer to complete")) return;
     for (int d = 0; d < 2; ++d) expect_lp_result(b, d, QD_LP_WOKEN);
   }
+  if (held_b_rounds == 0) b.fail("no request found a write waiting for its B at a manager port");
   axi_summary(b, axi, &st);
   b.drain(60000);
 }
