@@ -301,12 +301,20 @@ inline void test_lp_axi(Bench& b, const TestOptions& o) {
     size_t bursts = axi_outstanding(axi), packets = stream_outstanding(st);
     size_t held_b = axi.memory[0].open_writes + axi.memory[1].open_writes;
     held_b_rounds += held_b != 0;
-    b.say("round %d: the %s asks for low power with %zu AXI bursts, %zu line writes waiting for their B at the manager "
-          "ports and %zu packets outstanding",
-          round, die_name(asker), bursts, held_b, packets);
+    b.say("round %d: %zu AXI bursts, %zu line writes waiting for their B at the manager ports and %zu packets "
+          "outstanding",
+          round, bursts, held_b, packets);
     if (bursts == 0) b.fail("no AXI burst was outstanding at the request, so the drain's wait is not tested");
     if (packets == 0) b.fail("no stream packet was outstanding at the request");
-    reg_write(b, asker, QD_REG_LP_CTRL, QD_LP_CTRL_REQUEST);
+
+    // Ask by software, or in some rounds by the idle timer
+    bool by_timer = round % 6 == 1;
+    if (by_timer) {
+      b.say("the %s's idle timer asks for low power after 300 quiet cycles", die_name(asker));
+      reg_write(b, asker, QD_REG_LP_IDLE, 300);
+    } else {
+      request_lp(b, asker);
+    }
     st.sink_ready[0] = st.sink_ready[1] = 0.2;
 
     // A request at a closed port in the drain abandons it every third round
@@ -323,6 +331,7 @@ inline void test_lp_axi(Bench& b, const TestOptions& o) {
 
     // Low power only once nothing is outstanding on either die
     if (!wait_low_power(b, 30000)) return;
+    if (by_timer) reg_write(b, asker, QD_REG_LP_IDLE, 0);
     b.say("both dies in low power");
     if (!axi.idle() || !st.idle())
       b.fail("low power entered with %zu AXI bursts and %zu stream packets outstanding", axi_outstanding(axi),
