@@ -7,19 +7,6 @@
 
 namespace qd {
 
-// Wait with AXI, stream and coherent traffic running
-inline bool until_mixed(Bench& b, AxiTraffic& t, Traffic* coherent, std::function<bool()> done, uint64_t timeout,
-                        const char* what) {
-  return b.run_until(
-      [&] {
-        if (done()) return true;
-        t.tick(b);
-        if (coherent) coherent->tick(b);
-        return false;
-      },
-      timeout, what);
-}
-
 inline size_t axi_outstanding(const AxiUnit& axi) {
   return axi.manager[0].outstanding() + axi.manager[1].outstanding();
 }
