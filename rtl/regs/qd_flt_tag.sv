@@ -76,7 +76,10 @@ module qd_flt_tag
   qd_rop_e                                 rop_op_q;
   logic                                    range_done_q;
   logic      [    COUNTERS-1:0][CNT_W-1:0] cnt_q;
+  logic      [    COUNTERS-1:0][      1:0] cnt_add_q;
   logic      [       CNT_W-1:0]            overflow_q;
+  logic      [             1:0]            overflow_add_q;
+  logic                                    overflow_clr;
 
   logic                                    busy;
   logic                                    cmd_write;
@@ -225,6 +228,23 @@ module qd_flt_tag
     end
   end
 
+  assign overflow_clr = reg_wr && reg_addr == REG_FAULT_OVERFLOW;
+
+  // Register the increments ahead of the adders, which are too slow behind the tag checker's events. A
+  // clear drops the increments of its own cycle and of the one before, so that a counter still holds
+  // exactly the events after the write.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_add_q      <= '0;
+      overflow_add_q <= '0;
+    end else begin
+      for (int unsigned idx = 0; idx < COUNTERS; idx++) begin
+        cnt_add_q[idx] <= cnt_clr[idx] ? 2'd0 : cnt_add[idx];
+      end
+      overflow_add_q <= overflow_clr ? 2'd0 : lane_count(dropped);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_q      <= '0;
@@ -233,14 +253,14 @@ module qd_flt_tag
       for (int unsigned idx = 0; idx < COUNTERS; idx++) begin
         if (cnt_clr[idx]) begin
           cnt_q[idx] <= '0;
-        end else if (cnt_add[idx] != '0) begin
-          cnt_q[idx] <= saturate_add(cnt_q[idx], cnt_add[idx]);
+        end else if (cnt_add_q[idx] != '0) begin
+          cnt_q[idx] <= saturate_add(cnt_q[idx], cnt_add_q[idx]);
         end
       end
-      if (reg_wr && reg_addr == REG_FAULT_OVERFLOW) begin
+      if (overflow_clr) begin
         overflow_q <= '0;
-      end else if (dropped != '0) begin
-        overflow_q <= saturate_add(overflow_q, lane_count(dropped));
+      end else if (overflow_add_q != '0) begin
+        overflow_q <= saturate_add(overflow_q, overflow_add_q);
       end
     end
   end
