@@ -134,6 +134,10 @@ module qd_cport_home
   logic        [S_IDS-1:0]            rsp_rcv_set;
   logic        [S_IDS-1:0]            dat_rcv_set;
   logic        [S_IDS-1:0]            delivered;
+  logic        [      1:0]            srsp_pop_q;
+  logic        [      1:0][SID_W-1:0] srsp_pop_sid_q;
+  logic        [      1:0]            sdat_pop_q;
+  logic        [      1:0][SID_W-1:0] sdat_pop_sid_q;
   logic        [S_IDS-1:0]            unknown_clear;
   logic        [      1:0]            unknown_valid;
   logic        [      1:0][SID_W-1:0] unknown_id;
@@ -339,7 +343,24 @@ module qd_cport_home
   assign rsp_rcv_set = sid_set(up_home_rsp_push, up_home_rsp_id);
   assign dat_rcv_set = sid_set(up_home_dat_push, up_home_dat_id);
   assign rcv_set = rsp_rcv_set | dat_rcv_set;
-  assign delivered = sid_set(srsp_pop, srsp_sid) | sid_set(sdat_pop, sdat_sid);
+  assign delivered = sid_set(srsp_pop_q, srsp_pop_sid_q) | sid_set(sdat_pop_q, sdat_pop_sid_q);
+
+  // Close a delivered snoop a cycle after its pop, which keeps the pops short into the receive queues.
+  // The memory controller does not reuse the identifier before the answer is taken.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      srsp_pop_q <= '0;
+      sdat_pop_q <= '0;
+    end else begin
+      srsp_pop_q <= srsp_pop;
+      sdat_pop_q <= sdat_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    srsp_pop_sid_q <= srsp_sid;
+    sdat_pop_sid_q <= sdat_sid;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

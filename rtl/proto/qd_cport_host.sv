@@ -78,6 +78,10 @@ module qd_cport_host
   logic     [     C_IDS-1:0]            rsp_rcv_set;
   logic     [     C_IDS-1:0]            dat_rcv_set;
   logic     [     C_IDS-1:0]            rcv_clear;
+  logic     [           1:0]            cmp_pop_q;
+  logic     [           1:0][CID_W-1:0] cmp_pop_id_q;
+  logic     [           1:0]            rdat_pop_q;
+  logic     [           1:0][CID_W-1:0] rdat_pop_id_q;
   logic     [     C_IDS-1:0]            error_set;
 
   // Completions
@@ -164,8 +168,26 @@ module qd_cport_host
   assign rsp_rcv_set = cid_set(up_host_rsp_push, up_host_rsp_id);
   assign dat_rcv_set = cid_set(up_host_dat_push, up_host_dat_id);
   assign rcv_set = rsp_rcv_set | dat_rcv_set;
-  assign rcv_clear = cid_set(cmp_pop, cmp_queue_id) | cid_set(rdat_pop, rdat_queue_id);
+  assign rcv_clear = cid_set(cmp_pop_q, cmp_pop_id_q) | cid_set(rdat_pop_q, rdat_pop_id_q);
   assign out_clear = rcv_clear | cmp_pick_clear | rdat_pick_clear;
+
+  // Clear a delivered request a cycle after its pop, which keeps the pops off the identifier decode and
+  // short into the receive queues. The identifier is not reused before its completion is taken, so
+  // the late clear never meets a new request with the same identifier.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_pop_q  <= '0;
+      rdat_pop_q <= '0;
+    end else begin
+      cmp_pop_q  <= cmp_pop;
+      rdat_pop_q <= rdat_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cmp_pop_id_q  <= cmp_queue_id;
+    rdat_pop_id_q <= rdat_queue_id;
+  end
 
   // Requests with no completion received by the end of the window complete with an error
   assign error_set = out_q & ~rcv_q & ~rcv_set;
