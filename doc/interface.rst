@@ -972,8 +972,9 @@ nothing left to send, acknowledge, return, consume or answer, they stop transmit
 The drain is abandoned and the ports reopen when the drain timer (``LP_DRAIN``) expires, when a valid request waits
 at a closed port, or when a retrain or a link reset comes first. In low power, a valid request at any request port, a
 write of ``LP_CTRL`` bit 1 on either die, or the peer's abandon message wakes the adapter, which asks the PHY for a
-retrain. The link then comes back through resynchronization, and the request waiting at the port is taken once the
-port reopens. No transfer is lost, and the waiting request is taken exactly once. Each outcome is recorded in
+retrain. The PHY may retrain both dies or only the waking one. In the second case the other die, whose link stays
+up, leaves low power when the waking die's SEQ_SYNC arrives on the sideband and joins its round. The link then comes
+back through resynchronization, and the request waiting at the port is taken once the port reopens. No transfer is lost, and the waiting request is taken exactly once. Each outcome is recorded in
 ``LP_STATUS`` and sets ``IRQ_STATUS`` bit 5.
 
 Registers
@@ -1184,7 +1185,10 @@ The home keeps the last tag faults in a ring of 64 records. A record is written 
 in either mode, and for every request that meets a damaged tag; a request writes at most one record. Records enter in
 the order the faults are found, which is free across lines. The oldest record is read through ``FAULT_ADDR_LO``,
 ``FAULT_ADDR_HI``, ``FAULT_INFO`` and ``FAULT_INFO2`` and removed by a write to ``FAULT_POP``. When the ring is full
-a new record is dropped and counted in ``FAULT_OVERFLOW``, and interrupt bit 9 is set. The allocation tags of a
+a new record is dropped and counted in ``FAULT_OVERFLOW``, and interrupt bit 9 is set. Records that arrive in the cycle of a
+``FAULT_POP`` write find the ring as it was before the pop. With the ring full such a record is dropped and counted,
+and the pop still removes the oldest record, so the ring holds 63 records afterwards. With one entry left, the first
+of two such records is kept and the second is dropped. The allocation tags of a
 record are the four tags of the line as the tag cache held them, with the nibble of a damaged granule zero. The tag
 registers and the fault ring exist at the host too, where they have no effect and the ring stays empty.
 

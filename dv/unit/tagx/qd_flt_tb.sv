@@ -54,9 +54,10 @@ module qd_flt_tb;
   qd_tc_evt_t                   tc_flt_evt;
 
   int unsigned                  errors = 0;
-  qd_fault_t                    ring_model         [$];
+  qd_fault_t                    ring_model           [$];
   int unsigned                  lost_model = 0;
   int unsigned                  rop_pulses = 0;
+  int unsigned                  pop_meets_record = 0;
   qd_tag_rop_t                  rop_seen;
 
   qd_flt u_dut (
@@ -92,6 +93,14 @@ module qd_flt_tb;
     errors++;
     $error("%s", text);
   endfunction
+
+  // Count pops that meet a new record at the ports in one cycle
+  always @(posedge clk) begin
+    if (rst_n && apb_psel && apb_penable && apb_pwrite && apb_paddr == REG_FAULT_POP &&
+        tx_flt_fault_valid[0]) begin
+      pop_meets_record++;
+    end
+  end
 
   // Record range operation pulses
   always @(posedge clk) begin
@@ -195,6 +204,7 @@ module qd_flt_tb;
     qd_tx_evt_t         tx_evt;
     qd_tc_evt_t         tc_evt;
     int unsigned        seed;
+    int unsigned        base_lost;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -347,6 +357,35 @@ module qd_flt_tb;
       if (ring_model.size() % 16 == 0) check_head("draining");
     end
     check_head("drained ring");
+
+    // Records that meet a pop find the ring as it was before the pop. With the ring full a record is
+    // dropped and counted, and with one entry left only lane 0 is kept.
+    $display("phase: a pop and new records in the same cycle with the ring full");
+    write_reg(REG_FAULT_OVERFLOW, '0);
+    base_lost = lost_model;
+    pop_meets_record = 0;
+    while (ring_model.size() < FLT_ENTRIES) send_faults(random_fault(), random_fault(), 1);
+    for (int unsigned count = 1; count <= 2; count++) begin
+      fork
+        write_reg(REG_FAULT_POP, '0);
+        begin
+          @(negedge clk);
+          send_faults(random_fault(), random_fault(), count);
+        end
+      join
+      void'(ring_model.pop_front());
+      check_head($sformatf("pop beside %0d records with the ring full", count));
+      expect_reg(REG_FAULT_OVERFLOW, 32'(lost_model - base_lost), $sformatf(
+                 "FAULT_OVERFLOW after a pop beside %0d records", count));
+    end
+    if (pop_meets_record != 2)
+      fail($sformatf("%0d pops met a record in one cycle, expected 2", pop_meets_record));
+    if (lost_model - base_lost != 2) fail("the model lost other than one record at each pop");
+    while (ring_model.size() != 0) begin
+      write_reg(REG_FAULT_POP, '0);
+      void'(ring_model.pop_front());
+    end
+    check_head("ring drained after the full-ring pops");
 
     $display("phase: reset clears the tag registers and the ring");
     send_faults(random_fault(), random_fault(), 2);
