@@ -122,8 +122,8 @@ seven ahead, modulo 16. Parameter exchange resets the epoch to zero, so the firs
 
 Messages of an older epoch are dropped. SEQ_SYNC and DRAINED of a newer epoch can arrive before this die has started
 that round, for example when its own ``phy_link_up`` rises later than the peer's. They are kept, and the round that
-starts next takes the peer's epoch. When such a message arrives in resynchronization or in the active state, the
-round restarts at once with the peer's epoch. CRD_INIT and CRD_DONE are only taken in the die's own round, because
+starts next takes the peer's epoch. When such a message arrives in resynchronization, in the active state, in the
+low-power drain or in low power, the round restarts at once with the peer's epoch. CRD_INIT and CRD_DONE are only taken in the die's own round, because
 the peer sends them only after it has seen this die's DRAINED of the same round.
 
 CRD_DONE exists because the sideband can be slower than the main band. A die that loaded the peer's CRD_INIT and
@@ -186,8 +186,10 @@ peer. The transmitter stops at the next flit boundary.
      - 5
 
 In low power, a valid request at a request port, ``LP_CTRL`` bit 1 or LP_NAK from the peer asks the PHY for a
-retrain, and the outcome becomes 6. The peer sees the link fall and leaves low power too. Both dies then run a round
-of resynchronization, which reopens the link with a new epoch. Every LP message carries the current epoch, and
+retrain, and the outcome becomes 6. Both dies then run a round of resynchronization, which reopens the link with a
+new epoch. The peer leaves low power when its own link falls, or, when the PHY retrains only the waking die, when
+the waking die's SEQ_SYNC of the new epoch arrives. The peer then joins that round as it would from the active state,
+so the link reopens without a second retrain and the round fits the timeout as any one-die retrain does. Every LP message carries the current epoch, and
 messages of another epoch are dropped. A DRAINED of the current epoch that arrives outside a drain is dropped as
 well.
 
@@ -198,14 +200,17 @@ cannot start a drain that the refused peer has already left.
 
 The Murphi model ``dv/model/qd_lp.m`` holds the drain handshake: two dies with one request each at their ports,
 answers, credit returns, acks that only a transmitting die delivers, one low-power request a die, busy refusals,
-the drain timer at any point and retrains. It checks that a die in low power and a peer that drains or sleeps are
+the drain timer at any point, retrains of both dies, and wakes in which the PHY retrains only the waking die. A round
+is cut down to the exchange of SEQ_SYNC, with messages of another epoch dropped. It checks that a die in low power and a peer that drains or sleeps are
 both quiet with nothing in flight, and that a sleeping die whose peer has left the drain has the peer's LP_NAK on
-its way, and that two dies out of the active state are in the same attempt unless an LP_NAK is on its way. The
+its way, that two dies that drain or sleep are in the same attempt unless an LP_NAK is on its way, that a sleeping
+die whose peer runs a newer round has that round's SEQ_SYNC on its way, and that two active dies share an epoch. The
 request number is 1 bit in the model. The model found the rules above: without the withdrawal, or with messages that
 do not name their attempt, a die sleeps on an answer or a DRAINED of an older attempt while its peer works. Without the
 host's precedence, two crossing requests drain in two attempts that never meet, which the same-attempt check and
-``lp_both`` in ``dv/top`` both find. The model leaves out progress, which would not finish in five minutes, the idle timer, and the x8 and
-one-die retrains. Progress is tested at the top level.
+``lp_both`` in ``dv/top`` both find. A sleeping die that ignored the peer's newer round, and waited for a link fall
+instead, breaks the check on SEQ_SYNC. The model leaves out progress, which would not finish in five minutes, the idle timer, x8, one-die retrains outside low
+power and the steps of the round after SEQ_SYNC. Progress is tested at the top level.
 
 Link reset
 ----------
@@ -363,7 +368,7 @@ ends with a line of passed and failed scenarios and stops with an error when a s
 
 The stand-ins never report a quiet die, so the testbench does not reach the low-power states. The drain, the
 abandon cases and the wake are tested at the top level (``lp_entry_exit``, ``lp_both``, ``lp_peer_streams``,
-``lp_port_at_drain_end``, ``lp_drain_faults`` and ``lp_reset`` in ``dv/top``).
+``lp_port_at_drain_end``, ``lp_drain_faults``, ``lp_reset`` and ``lp_wake_one_sided`` in ``dv/top``).
 
 The testbench checks every received half against the sender's numbering, every load against the peer's snapshot,
 every SEQ_SYNC hand-over against the message that carried it, the CRD_INIT and CRD_DONE of the round at every

@@ -5,7 +5,9 @@
 -- counted exactly and never lost, because replay is the other model's subject. A die transmits,
 -- and so delivers acks, only outside low power. Each side may ask for low power up to LP_N times,
 -- the drain timer may expire at any point of a drain, and a retrain ends every drain and wakes
--- every sleeping die, as the wake does on the real link.
+-- every sleeping die, as the wake does on the real link. A sleeping die may also wake with a retrain
+-- that only its own link sees. It then runs a round of a new epoch, which its peer must join from
+-- the round's SYNC alone, because the peer's link stays up.
 
 const
   REQ_N: 1;
@@ -15,15 +17,17 @@ const
   SEQ_MAX: 12;
   HOST: 0;
   NUM_N: 2;
+  EPOCH_MAX: 2;
 
 type
   side_t: 0..1;
   seq_t: 0..SEQ_MAX;
   num_t: 0..NUM_N-1;
   tag_t: 0..2*NUM_N-1;
-  state_t: enum {ACTIVE, DRAIN, LOW};
+  epoch_t: 0..EPOCH_MAX;
+  state_t: enum {ACTIVE, DRAIN, LOW, RESYNC};
   kind_t: enum {REQ, RSP, RET};
-  sb_kind_t: enum {LP_REQ, LP_ACK, LP_NAK, DRAINED};
+  sb_kind_t: enum {LP_REQ, LP_ACK, LP_NAK, DRAINED, SYNC};
 
   flit_t: record
     kind: kind_t;
@@ -38,6 +42,7 @@ type
     kind: sb_kind_t;
     seq: seq_t;
     tag: tag_t;
+    epoch: epoch_t;
   end;
 
   sb_t: record
@@ -68,6 +73,8 @@ type
     drained_seq: seq_t;
     peer_drained: boolean;
     peer_seq: seq_t;
+    epoch: epoch_t;
+    peer_sync: boolean;
   end;
 
 var
@@ -90,7 +97,10 @@ begin
   if k = DRAINED then
     m.seq := v;
   endif;
-  m.tag := t;
+  if k != SYNC then
+    m.tag := t;
+  endif;
+  m.epoch := side[s].epoch;
   sb[s].m[sb[s].n] := m;
   sb[s].n := sb[s].n + 1;
 end;
@@ -134,24 +144,44 @@ begin
   side[s].drain_tag := t;
 end;
 
--- A retrain ends every drain and low-power state, and its new epoch drops every LP message
+procedure forget_lp(s: side_t);
+begin
+  side[s].ack_pend := false;
+  side[s].nak_pend := false;
+  undefine side[s].nak_tag;
+end;
+
+-- A retrain of both dies ends every drain and low-power state, and its new epoch drops every message
+-- of the old one. No message outlives it, so the epoch restarts at zero on both dies, which keeps the
+-- state space small.
 procedure retrain();
 begin
   for s: side_t do
     to_active(s);
-    side[s].ack_pend := false;
-    side[s].nak_pend := false;
-    undefine side[s].nak_tag;
+    forget_lp(s);
+    side[s].epoch := 0;
+    side[s].peer_sync := false;
     sb[s].n := 0;
     undefine sb[s].m;
   endfor;
+end;
+
+-- Start a round of epoch e, which sends SYNC and leaves every LP attempt behind
+procedure start_round(s: side_t; e: epoch_t);
+begin
+  to_active(s);
+  forget_lp(s);
+  side[s].state := RESYNC;
+  side[s].epoch := e;
+  side[s].peer_sync := false;
+  sb_send(s, SYNC, 0, 0);
 end;
 
 -- Port traffic
 
 ruleset s: side_t do
   rule "request arrives at the port"
-    side[s].issued < REQ_N
+    side[s].issued < REQ_N & side[s].state != RESYNC
   ==>
   begin
     switch side[s].state
@@ -177,7 +207,7 @@ endruleset;
 
 ruleset s: side_t; p: side_t; k: kind_t do
   rule "send payload flit"
-    s != p & side[s].state != LOW & main[s].n < CH_N & side[s].next < SEQ_MAX &
+    s != p & (side[s].state = ACTIVE | side[s].state = DRAIN) & main[s].n < CH_N & side[s].next < SEQ_MAX &
     (k = REQ & side[s].txq_req > 0 | k = RSP & side[s].txq_rsp > 0 | k = RET & side[s].owed_ret > 0)
   ==>
   var f: flit_t;
@@ -307,48 +337,88 @@ ruleset s: side_t; p: side_t do
     retrain();
   end;
 
-  -- The answer to LP_REQ is LP_NAK when the peer's ports are busy, which may be true at any time. A
-  -- refusal also withdraws the refusing die's own request, and requests that cross are joined into the
-  -- host's attempt, which a host that has asked keeps. Every LP message names its attempt by the
-  -- requester and a request number, so that a message of an abandoned attempt never acts on a newer one.
-  rule "receive sideband message"
-    s != p & sb[p].n > 0
+  -- Any wake (a port request, software or the peer's LP_NAK) with a PHY that retrains only this die
+  rule "die wakes and retrains alone"
+    s != p & side[s].state = LOW & side[s].epoch < EPOCH_MAX & sb[s].n < SB_N
+  ==>
+  begin
+    start_round(s, side[s].epoch + 1);
+  end;
+
+  -- A round ends once the peer's SYNC of the same epoch has arrived. The rest of the round (DRAINED and
+  -- the credit exchange) is the link model's subject.
+  rule "round completes"
+    s != p & side[s].state = RESYNC & side[s].peer_sync
+  ==>
+  begin
+    side[s].state := ACTIVE;
+    side[s].peer_sync := false;
+  end;
+
+  -- A SYNC of a newer epoch starts the same round here from any state, including low power, whose link
+  -- did not fall
+  rule "receive SYNC"
+    s != p & sb[p].n > 0 & sb[p].m[0].kind = SYNC &
+    (sb[p].m[0].epoch <= side[s].epoch | sb[s].n < SB_N)
   ==>
   var m: sb_msg_t;
   begin
     m := sb[p].m[0];
     sb_pop(p);
-    switch m.kind
-    case LP_REQ:
-      if side[s].state = ACTIVE & !(s = HOST & side[s].asked) then
-        side[s].ack_pend := true;
-        to_drain(s, m.tag);
-      endif;
-    case LP_ACK:
-      if side[s].state = ACTIVE & side[s].asked & m.tag = req_tag(s) then
-        to_drain(s, m.tag);
-      endif;
-    case LP_NAK:
-      if side[s].state = ACTIVE then
-        if side[s].asked & m.tag = req_tag(s) then
-          side[s].asked := false;
+    if m.epoch > side[s].epoch then
+      start_round(s, m.epoch);
+      side[s].peer_sync := true;
+    elsif m.epoch = side[s].epoch & side[s].state = RESYNC then
+      side[s].peer_sync := true;
+    endif;
+  end;
+
+  -- The answer to LP_REQ is LP_NAK when the peer's ports are busy, which may be true at any time. A
+  -- refusal also withdraws the refusing die's own request, and requests that cross are joined into the
+  -- host's attempt, which a host that has asked keeps. Every LP message names its attempt by the
+  -- requester and a request number, so that a message of an abandoned attempt never acts on a newer one.
+  rule "receive sideband message"
+    s != p & sb[p].n > 0 & sb[p].m[0].kind != SYNC
+  ==>
+  var m: sb_msg_t;
+  begin
+    m := sb[p].m[0];
+    sb_pop(p);
+    -- Messages of another epoch, and every LP message during a round, are dropped
+    if m.epoch = side[s].epoch & side[s].state != RESYNC then
+      switch m.kind
+      case LP_REQ:
+        if side[s].state = ACTIVE & !(s = HOST & side[s].asked) then
+          side[s].ack_pend := true;
+          to_drain(s, m.tag);
         endif;
-      elsif side[s].state = DRAIN & m.tag = side[s].drain_tag then
-        to_active(s);
-      elsif side[s].state = LOW & m.tag = side[s].drain_tag then
-        retrain();
-      endif;
-    case DRAINED:
-      if side[s].state = DRAIN & m.tag = side[s].drain_tag then
-        side[s].peer_drained := true;
-        side[s].peer_seq := m.seq;
-      endif;
-    endswitch;
+      case LP_ACK:
+        if side[s].state = ACTIVE & side[s].asked & m.tag = req_tag(s) then
+          to_drain(s, m.tag);
+        endif;
+      case LP_NAK:
+        if side[s].state = ACTIVE then
+          if side[s].asked & m.tag = req_tag(s) then
+            side[s].asked := false;
+          endif;
+        elsif side[s].state = DRAIN & m.tag = side[s].drain_tag then
+          to_active(s);
+        elsif side[s].state = LOW & m.tag = side[s].drain_tag then
+          retrain();
+        endif;
+      case DRAINED:
+        if side[s].state = DRAIN & m.tag = side[s].drain_tag then
+          side[s].peer_drained := true;
+          side[s].peer_seq := m.seq;
+        endif;
+      case SYNC:
+      endswitch;
+    endif;
   end;
 
   rule "busy peer refuses"
     s != p & sb[p].n > 0 & sb[p].m[0].kind = LP_REQ & side[s].state = ACTIVE &
-    !(s = HOST & side[s].asked)
+    sb[p].m[0].epoch = side[s].epoch & !(s = HOST & side[s].asked)
   ==>
   begin
     side[s].nak_pend := true;
@@ -383,6 +453,8 @@ begin
     side[s].drain_tag := 0;
     undefine side[s].nak_tag;
     clear_drain(s);
+    side[s].epoch := 0;
+    side[s].peer_sync := false;
     main[s].n := 0;
     sb[s].n := 0;
   endfor;
@@ -403,9 +475,22 @@ invariant "a die in low power whose peer abandoned the drain has the peer's LP_N
   endforall endforall;
 
 invariant "two dies that drain or sleep at once are in the same attempt"
-  side[0].state = ACTIVE | side[1].state = ACTIVE | side[0].drain_tag = side[1].drain_tag |
+  side[0].state != DRAIN & side[0].state != LOW | side[1].state != DRAIN & side[1].state != LOW |
+  side[0].drain_tag = side[1].drain_tag |
   exists s: side_t do side[s].nak_pend | exists i: 0..SB_N-1 do
     i < sb[s].n & sb[s].m[i].kind = LP_NAK endexists endexists;
+
+invariant "a die in low power whose peer runs a newer round has that round's SYNC on its way"
+  forall s: side_t do forall p: side_t do
+    s = p | side[s].state != LOW | side[p].state != RESYNC & side[p].epoch <= side[s].epoch |
+    exists i: 0..SB_N-1 do i < sb[p].n & sb[p].m[i].kind = SYNC & sb[p].m[i].epoch > side[s].epoch endexists
+  endforall endforall;
+
+invariant "two active dies are in the same epoch"
+  side[0].state != ACTIVE | side[1].state != ACTIVE | side[0].epoch = side[1].epoch;
+
+cover "a die wakes alone while its peer sleeps"
+  exists s: side_t do side[s].state = RESYNC & side[1 - s].state = LOW endexists;
 
 cover "both dies in low power"
   forall s: side_t do side[s].state = LOW endforall;
