@@ -287,6 +287,41 @@ full design's paths through these units are longer than their own runs show. The
 choose the tag cache's way in t2 from precomputed compares and register it before it addresses the arrays; move
 the packer's debit a cycle later in the credit unit; and register the tag counters' increments.
 
+The coherent port and the register block alone
+-----------------------------------------------
+
+Two paths of the coherent port and one of the register block were moved out of the cycle. The host's completion
+and read-data pops and the home's snoop-answer pops now clear the identifier tables a cycle later, from registers,
+so a pop drives only its receive queue and the credit count. The tag counters and ``FAULT_OVERFLOW`` add an
+increment registered a cycle earlier, and a clear drops the registered increment with the current one, so a
+counter still holds exactly the events after the write.
+
+.. list-table:: Units alone, slow corner, 480 MHz
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack before (ps)
+     - Worst slack after (ps)
+     - Margin by the layout estimate (ps)
+     - Worst endpoint after
+   * - ``qd_cport`` (``make synth TOP=qd_cport``)
+     - -37.3
+     - +43.8
+     - +15
+     - ``ram_count_q`` of the line receive queue, from the request queue head through the home's issue decision
+   * - ``qd_flt`` (``make synth TOP=qd_flt``)
+     - -57.0
+     - +58.6
+     - +65
+     - Read data register of a fault-ring bank, from ``apb_paddr`` through the pop
+
+The worst path of the coherent port before the change ran from the completion queue's valid flag through the pop
+into the queue's stage registers (``stage_q`` of the response receive queue). The response transmit queue's
+``valid_q``, which missed by 61.2 ps in the full design, is not limited inside the port. Alone, the queue's worst
+endpoint has 187.5 ps. In the full design its input is the tag checker's completion output, which reaches the port
+late and then passes the stale-identifier lookup before the push. That path is not changed, because registering the
+completion inputs would add a cycle to the transmit latency, which is at its limit of 6 cycles.
+
 What was not run
 ----------------
 
