@@ -320,7 +320,8 @@ into the queue's stage registers (``stage_q`` of the response receive queue). Th
 ``valid_q``, which missed by 61.2 ps in the full design, is not limited inside the port. Alone, the queue's worst
 endpoint has 187.5 ps. In the full design its input is the tag checker's completion output, which reaches the port
 late and then passes the stale-identifier lookup before the push. That path is not changed, because registering the
-completion inputs would add a cycle to the transmit latency, which is at its limit of 6 cycles.
+completion inputs would add a cycle to the transmit latency of completions, and the worst measured transmit
+latency already equals the target of 6 cycles.
 
 What was not run
 ----------------
