@@ -397,6 +397,10 @@ struct PhyConfig {
   double flit_error_rate[2] = {0.0, 0.0};
   std::set<uint64_t> error_flits[2];
   double sb_ready_rate = 0.8;
+  // When not zero, take a sideband message only in every sb_ready_period-th cycle instead of at random
+  int sb_ready_period = 0;
+  // Serve a retrain request by retraining only the die that asked, as a PHY may while the peer is idle
+  bool retrain_alone = false;
 };
 
 // Lossless PHY with fixed latency, retrain handshake, lane degrade, error injection and a sideband
@@ -492,6 +496,10 @@ class Phy {
         if (!link_up) {
           ack[d] = true;
           acked_[d] = true;
+        } else if (cfg.retrain_alone) {
+          ack[d] = true;
+          acked_[d] = true;
+          drop_one(d, cfg.down_cycles + int(rng_() % 100));
         } else if (retrain_at_ == 0) {
           retrain_at_ = now + 3 + rng_() % 4;
         }
@@ -533,7 +541,10 @@ class Phy {
         io[d].sb_rx_msg = queue.front().second;
         queue.pop_front();
       }
-      io[d].sb_tx_ready = std::uniform_real_distribution<double>(0, 1)(rng_) < cfg.sb_ready_rate;
+      if (cfg.sb_ready_period > 0)
+        io[d].sb_tx_ready = now % uint64_t(cfg.sb_ready_period) == 0;
+      else
+        io[d].sb_tx_ready = std::uniform_real_distribution<double>(0, 1)(rng_) < cfg.sb_ready_rate;
     }
   }
 

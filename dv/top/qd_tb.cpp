@@ -385,6 +385,8 @@ int main(int argc, char** argv) {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_r4_skew(b, o, HOME); });
   } else if (a.test == "late_seq_sync") {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_late_seq_sync(b, o); });
+  } else if (a.test == "resync_sideband_limits") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_resync_sideband_limits(b, o); });
   } else if (a.test == "degrade_retrain_credits" || a.test == "degrade_retrain_in_resync") {
     double x16 = 0, x8 = 0;
     bool nested = a.test == "degrade_retrain_in_resync";
@@ -410,6 +412,8 @@ int main(int argc, char** argv) {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_lp_drain_faults(b, o); });
   } else if (a.test == "lp_reset") {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_lp_reset(b, o); });
+  } else if (a.test == "lp_wake_one_sided") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_lp_wake_one_sided(b, o); });
   } else if (a.test == "errors_long") {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_errors_long(b, o); });
   } else if (axi_test_known(a.test)) {

@@ -53,9 +53,8 @@ inline bool ports_quiet(Bench& b) {
   return true;
 }
 
-// Wake by the chosen means and wait for both links to come back through a retrain
-inline bool wake(Bench& b, int how) {
-  uint64_t falls = b.phy.retrains;
+// Wake by the chosen means: 0 a host request, 1 software at the host, 2 software at the home, 3 a home snoop
+inline int start_wake(Bench& b, int how) {
   Req r;
   r.op = REQ_RD_SHARED;
   r.laddr = 0x7a0000 + b.now % 4096;
@@ -64,20 +63,26 @@ inline bool wake(Bench& b, int how) {
     case 0:
       b.say("a request arrives at the host's closed port");
       b.host.issue(r);
-      break;
+      return HOST;
     case 1:
       b.say("software wakes the host");
       reg_write(b, HOST, QD_REG_LP_CTRL, QD_LP_CTRL_WAKE);
-      break;
+      return HOST;
     case 2:
       b.say("software wakes the home");
       reg_write(b, HOME, QD_REG_LP_CTRL, QD_LP_CTRL_WAKE);
-      break;
+      return HOME;
     default:
       b.say("a snoop arrives at the home's closed port");
       b.mc.issue_snoop(SNP_SHARED, 0x7b0000 + b.now % 4096, b.epoch);
-      break;
+      return HOME;
   }
+}
+
+// Wake and wait for both links to come back through a retrain
+inline bool wake(Bench& b, int how) {
+  uint64_t falls = b.phy.retrains;
+  start_wake(b, how);
   if (!wait_relinked(b, nullptr, falls)) return false;
   return b.run_until([&] { return b.host.idle() && b.mc.idle(); }, 20000, "the waking request to complete");
 }
@@ -337,6 +342,69 @@ inline void test_lp_reset(Bench& b, const TestOptions& o) {
     if (b.completed == done) b.fail("no request completed after the reset in low power");
   }
   t.on = false;
+  b.drain();
+}
+
+// The PHY retrains only the die that wakes, by each of the four wakes. The sleeping die keeps its link up and
+// must join the waking die's round from its SEQ_SYNC, so the link comes back with no second retrain.
+inline void test_lp_wake_one_sided(Bench& b, const TestOptions& o) {
+  if (!power_on(b, o)) return;
+  set_backpressure(b, 1.0);
+  b.mc.lat_min = 5;
+  b.mc.lat_max = 40;
+  Traffic t;
+  t.lines = line_pool(b.rng, 32);
+  clear_counters(b);
+  uint64_t falls = b.phy.retrains;
+  uint64_t drops_before[2] = {b.phy.one_die_drops[HOST], b.phy.one_die_drops[HOME]};
+  for (int how = 0; how < 4; ++how) {
+    t.on = true;
+    run_with(b, t, 1000);
+    t.on = false;
+    if (!ports_quiet(b)) return;
+    request_lp(b, how % 2 ? HOME : HOST);
+    if (!wait_low_power(b)) return;
+    expect_silent(b, 200);
+
+    // Wake with the PHY retraining the waking die alone
+    uint64_t drops[2] = {b.phy.one_die_drops[HOST], b.phy.one_die_drops[HOME]};
+    b.phy.cfg.retrain_alone = true;
+    uint64_t start = b.now;
+    int waker = start_wake(b, how);
+    int sleeper = 1 - waker;
+    bool left[2] = {false, false};
+    bool back = b.run_until(
+        [&] {
+          for (int d = 0; d < 2; ++d) left[d] = left[d] || b.link_state[d] != int(QD_LS_LP);
+          return left[HOST] && left[HOME] && b.both_active();
+        },
+        20000, "both links active after the one-sided wake");
+    b.phy.cfg.retrain_alone = false;
+    if (!back) return;
+    b.say("the %s woke alone, both links active %llu cycles later", die_name(waker),
+          (unsigned long long)(b.now - start));
+    if (b.phy.one_die_drops[waker] != drops[waker] + 1)
+      b.fail("the %s retrained %llu times alone, expected once", die_name(waker),
+             (unsigned long long)(b.phy.one_die_drops[waker] - drops[waker]));
+    if (b.phy.one_die_drops[sleeper] != drops[sleeper])
+      b.fail("the sleeping %s retrained alone", die_name(sleeper));
+    if (b.phy.retrains != falls) b.fail("the link fell at both dies during the one-sided wake");
+    for (int d = 0; d < 2; ++d) expect_lp_result(b, d, QD_LP_WOKEN);
+    if (!b.run_until([&] { return b.host.idle() && b.mc.idle(); }, 20000, "the waking request to complete")) return;
+  }
+
+  // Every retrain was one die's own, and none ended in a link reset
+  t.on = true;
+  uint64_t done = b.completed;
+  run_with(b, t, 1500);
+  t.on = false;
+  if (b.completed == done) b.fail("no request completed after the last one-sided wake");
+  for (int d = 0; d < 2; ++d) {
+    Counters c;
+    if (!read_counters(b, d, c)) return;
+    expect_count(b, d, C_RETRAIN, c[C_RETRAIN], b.phy.one_die_drops[d] - drops_before[d]);
+    expect_count(b, d, C_LINK_RESET, c[C_LINK_RESET], 0);
+  }
   b.drain();
 }
 

@@ -9,6 +9,12 @@ namespace qd {
 // Longest sideband latency the interface specification allows, in cycles
 constexpr int SB_LATENCY_LIMIT = 700;
 
+// Slowest sideband the interface specification allows: one message taken in every this many cycles
+constexpr int SB_PERIOD_LIMIT = 16;
+
+// Resynchronization timeout of the link state machine, in cycles
+constexpr uint64_t RESYNC_TIMEOUT_CYCLES = 4096;
+
 // Sideband message type of SEQ_SYNC, in bits 31:28
 constexpr uint32_t SB_TYPE_SEQ_SYNC = 2;
 
@@ -115,6 +121,74 @@ inline void test_late_seq_sync(Bench& b, const TestOptions& o) {
   uint64_t next_line = 0x700000;
   for (int which = 0; which < 7; ++which)
     if (!pool_run(b, which, -1, next_line)) return;
+  b.drain();
+}
+
+// One die retrains alone under a stream while the sideband runs at its longest latency and its slowest rate, so
+// that every round takes its five sideband crossings at their slowest. Each die's round must end within the
+// resynchronization timeout, and no round may fail into a further retrain.
+inline void test_resync_sideband_limits(Bench& b, const TestOptions& o) {
+  b.phy.cfg.sb_latency = SB_LATENCY_LIMIT;
+  b.phy.cfg.sb_ready_period = SB_PERIOD_LIMIT;
+  b.poll_every = 8;
+  if (!power_on(b, o)) return;
+  set_backpressure(b, 1.0);
+  b.host.req.pair_rate = 1.0;
+  b.mc.lat_min = b.mc.lat_max = 20;
+  clear_counters(b);
+  uint64_t falls = b.phy.retrains;
+  uint64_t longest = 0;
+  Stream s;
+  for (int round = 0; round < 4; ++round) {
+    int die = round % 2 ? HOME : HOST;
+    s.writes = die == HOME;
+    run_fed(b, s, 1500);
+    uint64_t drops = b.phy.one_die_drops[HOST] + b.phy.one_die_drops[HOME];
+    b.say("round %d: the %s retrains alone, sideband latency %d cycles, one message in %d cycles", round,
+          die_name(die), SB_LATENCY_LIMIT, SB_PERIOD_LIMIT);
+    b.phy.drop_one(die, 200 + int(b.rng.below(200)));
+
+    // Time each die's round from its entry into resynchronization, as the status polls see it
+    bool entered[2] = {false, false}, active[2] = {false, false};
+    uint64_t since[2] = {0, 0}, took[2] = {0, 0};
+    if (!until_fed(
+            b, s,
+            [&] {
+              for (int d = 0; d < 2; ++d) {
+                if (!entered[d] && b.link_state[d] == int(QD_LS_RESYNC)) {
+                  entered[d] = true;
+                  since[d] = b.link_state_cycle[d];
+                } else if (entered[d] && !active[d] && b.link_state[d] == int(QD_LS_ACTIVE)) {
+                  active[d] = true;
+                  took[d] = b.link_state_cycle[d] - since[d];
+                }
+              }
+              return active[HOST] && active[HOME];
+            },
+            40000, "both links active after the one-die retrain"))
+      return;
+    for (int d = 0; d < 2; ++d) {
+      b.say("  the %s's round took about %llu cycles of %llu", die_name(d), (unsigned long long)took[d],
+            (unsigned long long)RESYNC_TIMEOUT_CYCLES);
+      longest = std::max(longest, took[d]);
+    }
+    uint64_t extra = b.phy.one_die_drops[HOST] + b.phy.one_die_drops[HOME] - drops - 1;
+    if (extra != 0 || b.phy.retrains != falls)
+      b.fail("round %d: a round failed into %llu further retrains", round,
+             (unsigned long long)(extra + b.phy.retrains - falls));
+    run_fed(b, s, 1000);
+  }
+  b.say("longest round %llu cycles, timeout %llu", (unsigned long long)longest,
+        (unsigned long long)RESYNC_TIMEOUT_CYCLES);
+  if (longest >= RESYNC_TIMEOUT_CYCLES) b.fail("a round took %llu cycles", (unsigned long long)longest);
+  s.on = false;
+  until_with(b, nullptr, [&] { return b.host.idle() && b.mc.idle(); }, 30000, "the streams to complete");
+  for (int d = 0; d < 2; ++d) {
+    Counters c;
+    if (!read_counters(b, d, c)) return;
+    expect_count(b, d, C_RETRAIN, c[C_RETRAIN], b.phy.one_die_drops[d]);
+    expect_count(b, d, C_LINK_RESET, c[C_LINK_RESET], 0);
+  }
   b.drain();
 }
 
