@@ -221,15 +221,17 @@ documents. The packer held in every case worked. The table lists the findings.
      - Both dies are in low power and the PHY retrains only the die that wakes. The other die waits for a link fall
        that never comes, and the waking die fails its retrain four times and resets the link.
      - Medium
-     - Not fixed (README known issues).
-     - Not covered
+     - A die in low power joins a newer round when the peer's SEQ_SYNC arrives, as it does in the active state, so
+       the sleeping die leaves low power without a link fall and the round ends in time.
+     - ``lp_wake_one_sided`` in ``dv/top``, and the one-sided wake of ``dv/model/qd_lp.m``
    * - T10
      - With one die retraining alone, a 700-cycle sideband and the slowest sideband rate, a resynchronization round
        ends just after the 4,096-cycle timeout.
      - Medium
-     - Not fixed: the interface specification bounds the sideband latency but not its message rate (README known
-       issues).
-     - Not covered
+     - The interface specification bounds the sideband rate as well: ``sb_tx_ready`` must be high at least once in
+       every 16 cycles while a message waits.
+     - ``resync_sideband_limits`` in ``dv/top``: one-die retrains at 700 cycles of latency and one message in 16
+       cycles, longest round about 3,000 cycles
    * - T11
      - After a link reset the AXI subordinate takes neither AR nor AW until both burst tables are empty, so a master
        that feeds a write's W beats from a new read deadlocks.
@@ -239,11 +241,14 @@ documents. The packer held in every case worked. The table lists the findings.
    * - T12
      - A fault-ring pop and a new record in the same cycle, with the ring full, have no stated outcome.
      - Low
-     - Not fixed in the specification.
-     - Not covered
+     - Records that meet a pop find the ring as it was before the pop. With the ring full the record is dropped and
+       counted, and the pop removes the oldest record.
+     - The same-cycle phase of the fault ring testbench in ``dv/unit/tagx``
    * - T13
      - A DRAINED left from an abandoned drain of the same epoch lets one die enter low power before the other has
        its LP_ACK.
      - Low
-     - Not fixed; the replay timer and the drain timer recover it.
-     - Not covered
+     - Fixed by the attempt named in every LP message: a die counts a DRAINED only in the drain of the attempt it
+       names, and the in-order sideband delivers the peer's DRAINED of an abandoned attempt before the peer's LP_REQ or
+       LP_ACK that starts any later drain.
+     - The same-attempt check of ``dv/model/qd_lp.m``; no top-level test makes a DRAINED cross an abandon

@@ -118,9 +118,12 @@ A PHY may also retrain at one die only, and the other die's ``phy_link_up`` then
 resume the retraining die's halves on flit boundaries in both directions, so that the die whose link stayed up keeps
 its framing.
 
-The sideband is reliable and in order, with its own latency. The latency from a transfer on ``sb_tx_*`` to
-``sb_rx_valid`` at the peer must be at most 700 cycles. A retrain that only one die sees takes five sideband
-crossings to resynchronize, and the round must finish within the resynchronization timeout of 4,096 cycles. The
+The sideband is reliable and in order, with its own latency and rate. The latency from a transfer on ``sb_tx_*``
+to ``sb_rx_valid`` at the peer must be at most 700 cycles, and ``sb_tx_ready`` must be high at least once in every
+16 cycles while ``sb_tx_valid`` is high. A retrain that only one die sees takes up to five sideband crossings to
+resynchronize, and each die sends 13 messages in the round. At both limits that is at most 3,708 cycles of
+sideband time, which leaves the flits and acks on the main band room within the resynchronization timeout of 4,096
+cycles. The
 sideband carries the messages in the table below, one a transfer, each ``{type[31:28], epoch[27:24],
 payload[23:0]}``.
 

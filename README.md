@@ -114,18 +114,17 @@ command.
   damaged by a double error and never looked up is filled from the carve-out at its eviction or flush without being
   counted, and a range command can report done while an older partial write-back still waits in the write-back
   buffer. Findings T4 to T6 of the design review.
-- Low power does not recover quickly when the PHY retrains only the waking die, and with one die retraining alone,
-  a 700-cycle sideband at its slowest message rate can miss the resynchronization timeout. Findings T9 and T10 of the
-  design review. The low-power model (`dv/model/qd_lp.m`) checks safety only, with one request and one attempt a
-  die, and the low-power tests run coherent traffic only, so the drain's wait for open AXI bursts has no test.
+- The low-power model (`dv/model/qd_lp.m`) checks safety only, with one request and one attempt a die, and the
+  low-power tests run coherent traffic only, so the drain's wait for open AXI bursts has no test.
 - In one stalled random AXI run (`dv/top`, axi_random_stall seed 83) the home's subordinate takes an AR while 65 read
   bursts are open, one above the limit of 64. This was first seen with the reworked packer and is not yet traced to
   the bridge's open count or to the testbench's.
 - After a link reset the AXI subordinate reopens AR and AW together, so a master that feeds a write's W beats from a
   new read can deadlock (finding T11). The AXI bridge reads whole 64-byte lines at the manager port, so
   read-sensitive locations must not sit behind it.
-- The sideband latency must stay within 700 cycles (interface specification, PHY and sideband), because a round after
-  a retrain of one die takes five sideband crossings and must end within the resynchronization timeout.
+- The sideband latency must stay within 700 cycles, and the sideband must take a message at least once in every 16
+  cycles (interface specification, PHY and sideband), because a round after a retrain of one die takes five sideband
+  crossings and must end within the resynchronization timeout.
 - The two tag cache scenarios written for the faults that the Murphi model and a random test found
   (walk_drop_behind_miss and writeback_turn_in_step in `dv/unit/tagc`) pass, but were not seen to fail on the RTL
   from before the fixes, so they are not shown to catch those faults.
