@@ -118,14 +118,12 @@ A PHY may also retrain at one die only, and the other die's ``phy_link_up`` then
 resume the retraining die's halves on flit boundaries in both directions, so that the die whose link stayed up keeps
 its framing.
 
-The sideband is reliable and in order, with its own latency and rate. The latency from a transfer on ``sb_tx_*``
-to ``sb_rx_valid`` at the peer must be at most 700 cycles, and ``sb_tx_ready`` must be high at least once in every
-16 cycles while ``sb_tx_valid`` is high. A retrain that only one die sees takes up to five sideband crossings to
-resynchronize, and each die sends 13 messages in the round. At both limits that is at most 3,708 cycles of
-sideband time, which leaves the flits and acks on the main band room within the resynchronization timeout of 4,096
-cycles. The
-sideband carries the messages in the table below, one a transfer, each ``{type[31:28], epoch[27:24],
-payload[23:0]}``.
+The sideband is reliable and in order, with its own latency and rate. The latency from a transfer on ``sb_tx_*`` to
+``sb_rx_valid`` at the peer must be at most 700 cycles, and ``sb_tx_ready`` must be high at least once in every 16
+cycles while ``sb_tx_valid`` is high. A retrain that only one die sees takes up to five sideband crossings to
+resynchronize, and each die sends 13 messages in the round. At both limits that is at most 3,708 cycles of sideband
+time, which leaves the flits and acks on the main band room within the resynchronization timeout of 4,096 cycles. The
+sideband carries the messages in the table below, one a transfer, each ``{type[31:28], epoch[27:24], payload[23:0]}``.
 
 .. list-table:: Sideband messages
    :header-rows: 1
@@ -972,13 +970,14 @@ every outstanding request is answered, every snoop is completed and every credit
 nothing left to send, acknowledge, return, consume or answer, they stop transmitting at a flit boundary, and
 ``phy_tx_valid`` stays low until the exit. The PHY link stays up.
 
-The drain is abandoned and the ports reopen when the drain timer (``LP_DRAIN``) expires, when a valid request waits
-at a closed port, or when a retrain or a link reset comes first. In low power, a valid request at any request port, a
+The drain is abandoned and the ports reopen when the drain timer (``LP_DRAIN``) expires, when a valid request waits at
+a closed port, or when a retrain or a link reset comes first. In low power, a valid request at any request port, a
 write of ``LP_CTRL`` bit 1 on either die, or the peer's abandon message wakes the adapter, which asks the PHY for a
-retrain. The PHY may retrain both dies or only the waking one. In the second case the other die, whose link stays
-up, leaves low power when the waking die's SEQ_SYNC arrives on the sideband and joins its round. The link then comes
-back through resynchronization, and the request waiting at the port is taken once the port reopens. No transfer is lost, and the waiting request is taken exactly once. Each outcome is recorded in
-``LP_STATUS`` and sets ``IRQ_STATUS`` bit 5.
+retrain. The PHY may retrain both dies or only the waking one. In the second case the other die, whose link stays up,
+leaves low power when the waking die's SEQ_SYNC arrives on the sideband and joins its round. The link then comes back
+through resynchronization, and the request waiting at the port is taken once the port reopens. No transfer is lost,
+and the waiting request is taken exactly once. Each outcome is recorded in ``LP_STATUS`` and sets ``IRQ_STATUS`` bit
+5.
 
 Registers
 ---------
@@ -1184,15 +1183,15 @@ read-write registers. Counters saturate at all ones and clear when written with 
 Fault ring
 ~~~~~~~~~~
 
-The home keeps the last tag faults in a ring of 64 records. A record is written for every request that mismatches,
-in either mode, and for every request that meets a damaged tag; a request writes at most one record. Records enter in
-the order the faults are found, which is free across lines. The oldest record is read through ``FAULT_ADDR_LO``,
-``FAULT_ADDR_HI``, ``FAULT_INFO`` and ``FAULT_INFO2`` and removed by a write to ``FAULT_POP``. When the ring is full
-a new record is dropped and counted in ``FAULT_OVERFLOW``, and interrupt bit 9 is set. Records that arrive in the cycle of a
-``FAULT_POP`` write find the ring as it was before the pop. With the ring full such a record is dropped and counted,
-and the pop still removes the oldest record, so the ring holds 63 records afterwards. With one entry left, the first
-of two such records is kept and the second is dropped. The allocation tags of a
-record are the four tags of the line as the tag cache held them, with the nibble of a damaged granule zero. The tag
-registers and the fault ring exist at the host too, where they have no effect and the ring stays empty.
+The home keeps the last tag faults in a ring of 64 records. A record is written for every request that mismatches, in
+either mode, and for every request that meets a damaged tag; a request writes at most one record. Records enter in the
+order the faults are found, which is free across lines. The oldest record is read through ``FAULT_ADDR_LO``,
+``FAULT_ADDR_HI``, ``FAULT_INFO`` and ``FAULT_INFO2`` and removed by a write to ``FAULT_POP``. When the ring is full a
+new record is dropped and counted in ``FAULT_OVERFLOW``, and interrupt bit 9 is set. Records that arrive in the cycle
+of a ``FAULT_POP`` write find the ring as it was before the pop. With the ring full such a record is dropped and
+counted, and the pop still removes the oldest record, so the ring holds 63 records afterwards. With one entry left,
+the first of two such records is kept and the second is dropped. The allocation tags of a record are the four tags of
+the line as the tag cache held them, with the nibble of a damaged granule zero. The tag registers and the fault ring
+exist at the host too, where they have no effect and the ring stays empty.
 
 The C header ``sw/qd_regs.h`` gives the same map for software.

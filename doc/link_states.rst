@@ -122,9 +122,9 @@ seven ahead, modulo 16. Parameter exchange resets the epoch to zero, so the firs
 
 Messages of an older epoch are dropped. SEQ_SYNC and DRAINED of a newer epoch can arrive before this die has started
 that round, for example when its own ``phy_link_up`` rises later than the peer's. They are kept, and the round that
-starts next takes the peer's epoch. When such a message arrives in resynchronization, in the active state, in the
-low-power drain or in low power, the round restarts at once with the peer's epoch. CRD_INIT and CRD_DONE are only taken in the die's own round, because
-the peer sends them only after it has seen this die's DRAINED of the same round.
+starts next takes the peer's epoch. When such a message arrives in resynchronization, in the active state, in the low-
+power drain or in low power, the round restarts at once with the peer's epoch. CRD_INIT and CRD_DONE are only taken in
+the die's own round, because the peer sends them only after it has seen this die's DRAINED of the same round.
 
 CRD_DONE exists because the sideband can be slower than the main band. A die that loaded the peer's CRD_INIT and
 sent new payload at once could deliver credit returns to the peer before the peer's own load, which would then
@@ -185,13 +185,13 @@ peer. The transmitter stops at the next flit boundary.
      - As in the active state
      - 5
 
-In low power, a valid request at a request port, ``LP_CTRL`` bit 1 or LP_NAK from the peer asks the PHY for a
-retrain, and the outcome becomes 6. Both dies then run a round of resynchronization, which reopens the link with a
-new epoch. The peer leaves low power when its own link falls, or, when the PHY retrains only the waking die, when
-the waking die's SEQ_SYNC of the new epoch arrives. The peer then joins that round as it would from the active state,
-so the link reopens without a second retrain and the round fits the timeout as any one-die retrain does. Every LP message carries the current epoch, and
-messages of another epoch are dropped. A DRAINED of the current epoch that arrives outside a drain is dropped as
-well.
+In low power, a valid request at a request port, ``LP_CTRL`` bit 1 or LP_NAK from the peer asks the PHY for a retrain,
+and the outcome becomes 6. Both dies then run a round of resynchronization, which reopens the link with a new epoch.
+The peer leaves low power when its own link falls, or, when the PHY retrains only the waking die, when the waking
+die's SEQ_SYNC of the new epoch arrives. The peer then joins that round as it would from the active state, so the link
+reopens without a second retrain, and the round fits the timeout as any one-die retrain does. Every LP message carries
+the current epoch, and messages of another epoch are dropped. A DRAINED of the current epoch that arrives outside a
+drain is dropped as well.
 
 Every LP message names its attempt by the requester's role and a 3-bit request number that the requester counts
 up. A die takes LP_ACK or a refusing LP_NAK only for its own outstanding request, and DRAINED or an abandoning LP_NAK
@@ -199,18 +199,19 @@ only for the drain it is in. A die that refuses the peer's request also withdraw
 cannot start a drain that the refused peer has already left.
 
 The Murphi model ``dv/model/qd_lp.m`` holds the drain handshake: two dies with one request each at their ports,
-answers, credit returns, acks that only a transmitting die delivers, one low-power request a die, busy refusals,
-the drain timer at any point, retrains of both dies, and wakes in which the PHY retrains only the waking die. A round
-is cut down to the exchange of SEQ_SYNC, with messages of another epoch dropped. It checks that a die in low power and a peer that drains or sleeps are
-both quiet with nothing in flight, and that a sleeping die whose peer has left the drain has the peer's LP_NAK on
-its way, that two dies that drain or sleep are in the same attempt unless an LP_NAK is on its way, that a sleeping
-die whose peer runs a newer round has that round's SEQ_SYNC on its way, and that two active dies share an epoch. The
-request number is 1 bit in the model. The model found the rules above: without the withdrawal, or with messages that
-do not name their attempt, a die sleeps on an answer or a DRAINED of an older attempt while its peer works. Without the
-host's precedence, two crossing requests drain in two attempts that never meet, which the same-attempt check and
-``lp_both`` in ``dv/top`` both find. A sleeping die that ignored the peer's newer round, and waited for a link fall
-instead, breaks the check on SEQ_SYNC. The model leaves out progress, which would not finish in five minutes, the idle timer, x8, one-die retrains outside low
-power and the steps of the round after SEQ_SYNC. Progress is tested at the top level.
+answers, credit returns, acks that only a transmitting die delivers, one low-power request a die, busy refusals, the
+drain timer at any point, retrains of both dies, and wakes in which the PHY retrains only the waking die. A round is
+cut down to the exchange of SEQ_SYNC, with messages of another epoch dropped. The model checks that a die in low power
+and a peer that drains or sleeps are both quiet with nothing in flight, that a sleeping die whose peer has left the
+drain has the peer's LP_NAK on its way, that two dies that drain or sleep are in the same attempt unless an LP_NAK is
+on its way, that a sleeping die whose peer runs a newer round has that round's SEQ_SYNC on its way, and that two
+active dies share an epoch. The request number is 1 bit in the model. The model found the rules above: without the
+withdrawal, or with messages that do not name their attempt, a die sleeps on an answer or a DRAINED of an older
+attempt while its peer works. Without the host's precedence, two crossing requests drain in two attempts that never
+meet, which the same-attempt check and ``lp_both`` in ``dv/top`` both find. A sleeping die that ignored the peer's
+newer round, and waited for a link fall instead, breaks the check on SEQ_SYNC. The model leaves out progress, which
+would not finish in five minutes, the idle timer, x8, one-die retrains outside low power and the steps of the round
+after SEQ_SYNC. Progress is tested at the top level.
 
 Link reset
 ----------
