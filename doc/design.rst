@@ -516,10 +516,13 @@ Pipeline
      - Request taken, class and range decoded, chain compare, entry and payload RAM written, ``CNT_TAG_BADOP``
        event
    * - t1
-     - Heads picked for lookup (one even, one odd entry, round robin), tag-line number computed and the lookup
-       register loaded. Heads picked for ``mc_req`` and their payload RAM read
+     - Heads picked for lookup (one even, one odd entry, round robin) into the pick registers, with their line
+       address and tag fields. Heads picked for ``mc_req`` and their payload RAM read
    * - t2
-     - Request valid at ``mc_req`` from the RAM output. Lookup valid at the tag cache
+     - Request valid at ``mc_req`` from the RAM output. Tag-line number computed from the pick registers and the
+       lookup register loaded
+   * - t3
+     - Lookup valid at the tag cache
    * - tn
      - Lookup result taken from the tag cache and registered. Either lane may carry a result alone
    * - tn + 1
@@ -529,8 +532,11 @@ Pipeline
 Each bank has one output slot at ``mc_req``, the read port of its RAM. A slot is reloaded only when it is empty or
 ``mc_req`` takes it, so the payload stays stable while it waits. The slots hold different lines, so their lane order
 is free. The idle path adds two cycles between ``qd_cport`` and ``mc_req``. A checked read is picked for
-``mc_req`` one cycle after its lookup has been sent, and a checked write or a store one cycle after its result has
-been compared.
+``mc_req`` one cycle after its lookup has been picked, and a checked write or a store one cycle after its result
+has been compared. The pick registers move into the lookup register whenever it is empty or taken, and they
+are loaded whenever they are empty or move on, so a stalled tag cache holds at most four picked lookups. The
+protected base is registered before the subtraction, so a change of ``PROT_BASE`` reaches the lookups a cycle
+later.
 
 The lookup result holds the four tags of the line and its damaged granules. A touched granule (every granule for a
 fetch, the ``gmask`` granules otherwise) that is damaged gives ``ST_TAG_ERR``. Otherwise a check compares the
@@ -545,7 +551,8 @@ when its result is compared. Read data from ``mc_rdat`` keeps its order. It pass
 same cycle when nothing older waits, its result is known and ``qd_cport`` is ready, so plain reads add no cycle.
 Otherwise it waits one cycle in a two-line skid register, where it is offered again, and then enters a 64-line queue
 in two 1R1W RAM banks, whose head leaves when its result is known. The skid register keeps the late pass decision away
-from the queue's counters. The ``mc_rdat`` ready is registered and stays high while the queue can take the lines in
+from the queue's counters. It also carries the known flag of each line, taken from the table with the updates of the
+cycle of arrival applied, so the table is not indexed again from the skid register. The ``mc_rdat`` ready is registered and stays high while the queue can take the lines in
 the skid register and two more. A mismatch in sync mode and a damaged granule replace the data with zero and set the
 status, and a fetch returns the tags in ``atag``. The ``atag`` of ``mc_rdat`` is not used.
 
@@ -586,7 +593,7 @@ its directory tag is ``tline[36:7]``. The sets are spread over four banks by ``t
 own copy of the lookup pipeline, its own directory, mask and data arrays, and its own forwarding registers. Two
 lookups a cycle go ahead when they fall in different banks, or when they name the same tag line, in which case they
 share one pass through the pipeline. A lookup that does not finish in the pipeline waits in a table indexed by
-ticket and goes through the pipeline again later.
+ticket. It is answered from its line's fill when the fill is merged, or goes through the pipeline again later.
 
 Arrays
 ^^^^^^
@@ -665,7 +672,8 @@ The data read and its write are two stages apart, and a read of a row that is be
 contents. A later operation on the same row therefore takes the row from the registers of t5 or t6 instead of the
 array, the younger of the two when both match. In the same way the tags allocated in t3 and t4, and the valid bit
 set or cleared in t3, are forwarded to the compare in t2. A lookup, a store included, thus costs one pass and one
-array cycle.
+array cycle. The way chosen in t2 is registered both as a number, which addresses the arrays in t3, and one-hot,
+which the forwarding into t2 and the valid update use, so the way choice feeds no decoder on its way back into t2.
 
 A way that an operation in t3, t4, t5 or t6 of its bank works on is pinned, and is never chosen as a victim or
 acted on by the walker. Pinning keeps a line in place from its compare to the end of its write, so that a miss
@@ -710,7 +718,8 @@ A lookup that cannot finish is parked in the waiting table in t6, at the entry o
    * - Reason
      - Runs again
    * - Its miss buffer has no fill yet
-     - When the fill has been merged, at once if that happens in the cycle of the park
+     - Does not run again when the answer register takes the fill (see below). Otherwise when the fill has been
+       merged, at once if that happens in the cycle of the park
    * - Every miss buffer busy, or no victim because ways are held by miss buffers, or a dirty victim with the
        write-back buffer full
      - When a miss buffer or a write-back entry is freed. A free between the lookup's t1 and its park counts,
@@ -721,6 +730,17 @@ A lookup that cannot finish is parked in the waiting table in t6, at the entry o
 
 Entries that may run again are picked two a cycle, the lowest and the highest ready ticket, into a pair of
 registers that the dispatcher reads.
+
+When a fill is merged in t5, the answer register takes the merged row and the damaged flags of its words, if it is
+free. Every lookup that waits on that miss buffer is then marked as answered instead of ready. The answered entries
+are picked two a cycle in the same way into a second pair of registers, and their results (the chunk's tags from the
+register, or ``uncorr`` all ones and zero tags for a damaged word) leave in the result lanes that t6 leaves free, so
+a result from the pipeline is never delayed. The register is free again once no entry is marked and both answer
+registers are empty. A fill that finds the register busy wakes its lookups, which run the pipeline again. The answer
+equals what the lookup would read in a second pass, because the checker keeps every other lookup of its chunk behind
+it and the merge keeps every stored nibble. Sequential checked reads miss once a tag line and leave nearly every
+lookup of the line waiting on that miss, so without the answer register each of them would take a second pass and
+halve the lookup rate.
 
 Replacement
 ^^^^^^^^^^^
@@ -742,9 +762,10 @@ with a miss buffer is held: it is never a victim and the range walker waits for 
 line, unless the write-back buffer holds the line, in which case it takes the line from the youngest entry for it
 once that entry is complete, or reads the carve-out once that entry's write has had its response. The fill data
 goes into the fill register and is dispatched in the next cycle. The fill pass reads the row, keeps every valid
-nibble and every damaged word, takes the fill for every other nibble, writes the row with a full mask and wakes the
-waiting lookups. A miss buffer is freed when its fill has been merged and every lookup that waited on it has passed
-t2 again, so a woken lookup always finds its line. A lookup finds the miss buffer of its line in t4, and takes
+nibble and every damaged word, takes the fill for every other nibble, writes the row with a full mask and answers
+or wakes the waiting lookups. A miss buffer is freed when its fill has been merged and every woken lookup has passed
+t2 again, so a woken lookup always finds its line. A fill that the answer register takes leaves no lookup to wake,
+except one that parks in the cycle of the merge. A lookup finds the miss buffer of its line in t4, and takes
 the one that the operation ahead of it in the bank found or was given in t5, which the look-up in t4 could not
 see. Only one miss buffer is allocated a cycle, by the lowest bank that needs one in t5.
 
@@ -767,8 +788,9 @@ records the source of every read, and read data always goes to the oldest.
 Range walker
 ^^^^^^^^^^^^
 
-The walker registers the command and turns it into tag line numbers in the next cycle, from (base - protected
-base) x 32 to (limit - protected base) x 32, each clamped at zero. It then steps through the sets in order and,
+The walker registers the command and turns it into tag line numbers over the next two cycles, from (base -
+protected base) x 32 to (limit - protected base) x 32, each clamped at zero. The low halves are subtracted in the
+first cycle and the high halves with the borrow in the second. It then steps through the sets in order and,
 inside a set, through the valid ways (for a flush, the valid dirty ways) that it has not yet visited, choosing from
 the flops. A set with nothing to visit takes one cycle. For every other way it dispatches one operation and waits
 for its outcome in t5. The operation compares the way's tag with the range in t2. A line in the range that is
@@ -817,11 +839,13 @@ chunk. It checks that every check sees the last tag stored to its chunk, that th
 found in the cache, the write-back buffer, a write in flight or the carve-out whenever the pipeline is empty, that a
 flush writes back every store that reached the cache, that no miss buffer holds an invalid line, that no read passes
 a write of its own line, and that no state is stuck with lookups waiting. ``dv/model/qd_tagc.sh`` runs it in three
-configurations: lookups alone, lookups with flushes and flush-invalidates, and a smaller run that also proves that
-every lookup can always get its result and every walk can end.
+configurations: lookups alone with waiting lookups answered from the fill, a smaller run with flushes and
+flush-invalidates that also proves that every lookup can always get its result and every walk can end, and lookups
+alone with waiting lookups woken to run again, as when the answer register is busy.
 
-The model finds the miss buffer in t5 rather than in t4, and it leaves out the second lane, the banks, SECDED, the waiting table's reasons and wake window, the
-replacement tree (it keeps the last way used), the write-back turn, write-back completion from an older entry, which
+The model finds the miss buffer in t5 rather than in t4, answers waiting lookups as the fill passes t5 rather than
+from a register, and it leaves out the second lane, the banks, SECDED, the waiting table's reasons and wake window,
+the replacement tree (it keeps the last way used), the write-back turn, write-back completion from an older entry, which
 needs two entries, plain invalidates, whose lost stores the ghost would have to follow, and the tag-line address.
 The cache never looks at a tag value, so only one chunk is stored with both values and every other store writes
 zero. Lines and chunks are symmetric, so a lost or stale tag of any chunk has a twin run in which the watched chunk

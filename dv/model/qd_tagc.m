@@ -8,6 +8,8 @@
 -- checker keeps at most one lookup a chunk and at most MAX_OUT lookups outstanding, and the
 -- ghost holds the last tag stored to every chunk. The checker sends LOOKS lookups in all, the
 -- walker runs only with WALK, and PROGRESS adds the proof that every lookup can always finish.
+-- With ANSWER the lookups waiting on a fill are answered from the merged row as the fill
+-- passes t5, and without it they are woken and run the pipeline again.
 
 -- The cache never looks at a tag value, so only one chunk (WATCH_LINE, WATCH_CHUNK) is stored
 -- with both values and every other store writes zero. A lost or stale tag of any chunk has a
@@ -25,6 +27,7 @@ const
   WATCH_CHUNK: 0;
   WALK: true;
   PROGRESS: true;
+  ANSWER: true;
 
 type
   way_t: 0..WAYS-1;
@@ -452,9 +455,16 @@ begin
     for y: line_t do for d: chunk_t do
       if slot[y][d].st = L_WAIT then
         if slot[y][d].mshr = m then
-          slot[y][d].st := L_READY;
-          undefine slot[y][d].mshr;
-          slot[y][d].woken := m;
+          if ANSWER then
+            assert y = op.line & op.row.mask[d] "an answered lookup waited on the merged line";
+            assert op.row.data[d] = ghost[y][d] "an answered check sees the last tag stored to its chunk";
+            mshr[m].waiters := mshr[m].waiters - 1;
+            clear_slot(y, d);
+          else
+            slot[y][d].st := L_READY;
+            undefine slot[y][d].mshr;
+            slot[y][d].woken := m;
+          endif;
         endif;
       endif;
     endfor endfor;

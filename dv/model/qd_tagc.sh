@@ -8,11 +8,11 @@ threads=${THREADS:-0}
 mkdir -p "$out"
 fail=0
 
-# Build and check one configuration: name, WALK, LOOKS, PROGRESS
+# Build and check one configuration: name, WALK, LOOKS, PROGRESS, ANSWER
 run() {
   name=$1
   sed -e "s/^  WALK: .*/  WALK: $2;/" -e "s/^  LOOKS: .*/  LOOKS: $3;/" -e "s/^  PROGRESS: .*/  PROGRESS: $4;/" \
-    "$here/qd_tagc.m" > "$out/qd_tagc_$name.m"
+    -e "s/^  ANSWER: .*/  ANSWER: $5;/" "$here/qd_tagc.m" > "$out/qd_tagc_$name.m"
   rumur --quiet --threads "$threads" --pack-state off --scalarset-schedules off --deadlock-detection stuck \
     --set-capacity 2000000000 --output "$out/qd_tagc_$name.c" "$out/qd_tagc_$name.m"
   cc -std=c11 -O2 -mcx16 -o "$out/qd_tagc_$name" "$out/qd_tagc_$name.c" -lpthread
@@ -28,8 +28,9 @@ run() {
   fi
 }
 
-run lookups false 4 false
-run walk true 2 true
+run lookups false 4 false true
+run walk true 2 true true
+run rerun false 4 false false
 
-echo "$((2 - fail)) passed, $fail failed"
+echo "$((3 - fail)) passed, $fail failed"
 [ "$fail" -eq 0 ]

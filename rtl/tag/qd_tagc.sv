@@ -69,27 +69,30 @@ module qd_tagc
   assign in_look = in_data;
 
   // Units around the banks
-  logic         [         1:0]                  again_valid;
-  qd_tc_park_t  [         1:0]                  again_look;
-  logic         [         1:0][   TICKET_W-1:0] again_ticket;
-  logic         [         1:0]                  again_woken;
-  logic         [         1:0][     MSHR_W-1:0] again_mshr;
-  logic         [         1:0]                  again_taken;
+  logic         [            1:0]                  again_valid;
+  qd_tc_park_t  [            1:0]                  again_look;
+  logic         [            1:0][   TICKET_W-1:0] again_ticket;
+  logic         [            1:0]                  again_woken;
+  logic         [            1:0][     MSHR_W-1:0] again_mshr;
+  logic         [            1:0]                  again_taken;
 
-  logic                                         fill_valid;
-  logic         [  MSHR_W-1:0]                  fill_mshr;
-  logic         [ TLINE_W-1:0]                  fill_data;
-  logic         [TC_MSHRS-1:0][TLINE_NUM_W-1:0] mshr_tline;
-  logic         [TC_MSHRS-1:0][      WAY_W-1:0] mshr_way;
+  logic                                            fill_valid;
+  logic         [     MSHR_W-1:0]                  fill_mshr;
+  logic         [    TLINE_W-1:0]                  fill_data;
+  logic         [   TC_MSHRS-1:0][TLINE_NUM_W-1:0] mshr_tline;
+  logic         [   TC_MSHRS-1:0][      WAY_W-1:0] mshr_way;
+  logic                                            fill_answer;
+  logic         [TLINE_NUM_W-1:0]                  fill_tline;
+  logic         [      WAY_W-1:0]                  fill_way;
 
-  logic                                         walk_req_valid;
-  logic         [   SET_W-1:0]                  walk_req_set;
-  logic         [   WAY_W-1:0]                  walk_req_way;
-  logic                                         walk_req_taken;
-  qd_tc_range_t                                 walk_range;
+  logic                                            walk_req_valid;
+  logic         [      SET_W-1:0]                  walk_req_set;
+  logic         [      WAY_W-1:0]                  walk_req_way;
+  logic                                            walk_req_taken;
+  qd_tc_range_t                                    walk_range;
 
   // Dispatch: a fill, then lookups that run again, then input lookups, then the walker
-  qd_tc_op_t    [TC_BANKS-1:0]                  op_t0;
+  qd_tc_op_t    [   TC_BANKS-1:0]                  op_t0;
 
   always_comb begin
     logic [TC_BANKS-1:0] taken;
@@ -105,12 +108,12 @@ module qd_tagc
     walk_req_taken = 1'b0;
 
     if (fill_valid) begin
-      bank              = mshr_tline[fill_mshr][BANK_W-1:0];
+      bank              = fill_tline[BANK_W-1:0];
       taken[bank]       = 1'b1;
       op_t0[bank].valid = 1'b1;
       op_t0[bank].kind  = TOP_FILL;
-      op_t0[bank].tline = mshr_tline[fill_mshr];
-      op_t0[bank].way   = mshr_way[fill_mshr];
+      op_t0[bank].tline = fill_tline;
+      op_t0[bank].way   = fill_way;
       op_t0[bank].mshr  = fill_mshr;
     end
 
@@ -292,6 +295,8 @@ module qd_tagc
   qd_tc_copy_t [TC_BANKS-1:0]                          copy_t5;
   logic        [TC_BANKS-1:0]                          fill_done_t5;
   logic        [TC_BANKS-1:0][ MSHR_W-1:0]             fill_mshr_t5;
+  logic        [TC_BANKS-1:0][TLINE_W-1:0]             fill_line_t5;
+  logic        [TC_BANKS-1:0][  WORDS-1:0]             fill_damaged_t5;
   logic        [TC_BANKS-1:0]                          walk_done_t5;
   logic        [TC_BANKS-1:0]                          walk_again_t5;
   logic        [TC_BANKS-1:0][TC_WAYS-1:0]             walk_valid;
@@ -300,34 +305,36 @@ module qd_tagc
 
   for (genvar b = 0; b < TC_BANKS; b++) begin : g_bank
     qd_tagc_bank u_bank (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .op_t0         (op_t0[b]),
-        .fill_data_t4  (fill_data_t4),
-        .walk_range    (walk_range),
-        .set_t1        (held_set[b]),
-        .held_t1       (held_ways[b]),
-        .wb_allow_t2   (wb_allow_t2[b]),
-        .wb_take_t2    (wb_take_t2[b]),
-        .wb_want_t2    (wb_want_t2[b]),
-        .wb_full_t2    (wb_full_t2),
-        .woken_valid_t2(woken_valid[b]),
-        .woken_mshr_t2 (woken_mshr[b]),
-        .find_set_t4   (find_set[b]),
-        .find_way_t4   (find_way[b]),
-        .find_hit_t4   (find_hit[b]),
-        .find_mshr_t4  (find_mshr[b]),
-        .mq_t5         (mq_t5[b]),
-        .ma_t5         (ma_t5[b]),
-        .end_t6        (end_t6[b]),
-        .copy_t5       (copy_t5[b]),
-        .fill_done_t5  (fill_done_t5[b]),
-        .fill_mshr_t5  (fill_mshr_t5[b]),
-        .walk_done_t5  (walk_done_t5[b]),
-        .walk_again_t5 (walk_again_t5[b]),
-        .walk_set      (view_set[SET_W-1:BANK_W]),
-        .walk_valid    (walk_valid[b]),
-        .walk_dirty    (walk_dirty[b])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .op_t0          (op_t0[b]),
+        .fill_data_t4   (fill_data_t4),
+        .walk_range     (walk_range),
+        .set_t1         (held_set[b]),
+        .held_t1        (held_ways[b]),
+        .wb_allow_t2    (wb_allow_t2[b]),
+        .wb_take_t2     (wb_take_t2[b]),
+        .wb_want_t2     (wb_want_t2[b]),
+        .wb_full_t2     (wb_full_t2),
+        .woken_valid_t2 (woken_valid[b]),
+        .woken_mshr_t2  (woken_mshr[b]),
+        .find_set_t4    (find_set[b]),
+        .find_way_t4    (find_way[b]),
+        .find_hit_t4    (find_hit[b]),
+        .find_mshr_t4   (find_mshr[b]),
+        .mq_t5          (mq_t5[b]),
+        .ma_t5          (ma_t5[b]),
+        .end_t6         (end_t6[b]),
+        .copy_t5        (copy_t5[b]),
+        .fill_done_t5   (fill_done_t5[b]),
+        .fill_mshr_t5   (fill_mshr_t5[b]),
+        .fill_line_t5   (fill_line_t5[b]),
+        .fill_damaged_t5(fill_damaged_t5[b]),
+        .walk_done_t5   (walk_done_t5[b]),
+        .walk_again_t5  (walk_again_t5[b]),
+        .walk_set       (view_set[SET_W-1:BANK_W]),
+        .walk_valid     (walk_valid[b]),
+        .walk_dirty     (walk_dirty[b])
     );
   end
 
@@ -335,17 +342,21 @@ module qd_tagc
   qd_tc_end_t  [         1:0]             lane_t6;
   logic                                   fill_done;
   logic        [  MSHR_W-1:0]             fill_done_mshr;
+  logic        [ TLINE_W-1:0]             fill_done_line;
+  logic        [   WORDS-1:0]             fill_done_damaged;
   qd_tc_copy_t                            copy;
   logic        [TC_BANKS-1:0][       1:0] attach;
   logic        [TC_BANKS-1:0][MSHR_W-1:0] attach_mshr;
 
   always_comb begin
     logic found;
-    lane_t6        = '0;
-    found          = 1'b0;
-    fill_done      = 1'b0;
-    fill_done_mshr = '0;
-    copy           = '0;
+    lane_t6           = '0;
+    found             = 1'b0;
+    fill_done         = 1'b0;
+    fill_done_mshr    = '0;
+    fill_done_line    = '0;
+    fill_done_damaged = '0;
+    copy              = '0;
     for (int b = 0; b < TC_BANKS; b++) begin
       for (int l = 0; l < 2; l++) begin
         if (end_t6[b][l].valid) begin
@@ -360,8 +371,10 @@ module qd_tagc
       end
       attach_mshr[b] = end_t6[b][0].mshr;
       if (fill_done_t5[b]) begin
-        fill_done      = 1'b1;
-        fill_done_mshr = fill_mshr_t5[b];
+        fill_done         = 1'b1;
+        fill_done_mshr    = fill_mshr_t5[b];
+        fill_done_line    = fill_line_t5[b];
+        fill_done_damaged = fill_damaged_t5[b];
       end
       if (copy_t5[b].valid) copy = copy_t5[b];
     end
@@ -397,6 +410,7 @@ module qd_tagc
       .attach_mshr   (attach_mshr),
       .fill_done     (fill_done),
       .fill_done_mshr(fill_done_mshr),
+      .fill_answer   (fill_answer),
       .entry_tline   (mshr_tline),
       .entry_way     (mshr_way),
       .wb_holds      (wb_holds),
@@ -411,6 +425,22 @@ module qd_tagc
       .rdata_mshr    (rdata_mshr),
       .free_event    (mshr_free_event)
   );
+
+  // Keep the fill's line and way beside the fill register, which loads in the same cycle, so the
+  // dispatcher does not index the miss buffers. A copy is taken only for the miss buffer that was
+  // asked for a cycle earlier, so its registered number selects the line.
+  logic [MSHR_W-1:0] copy_mshr_q;
+
+  always_ff @(posedge clk) begin
+    copy_mshr_q <= copy_mshr;
+    if (rdata_fill) begin
+      fill_tline <= mshr_tline[rdata_mshr];
+      fill_way   <= mshr_way[rdata_mshr];
+    end else if (copy_taken) begin
+      fill_tline <= mshr_tline[copy_mshr_q];
+      fill_way   <= mshr_way[copy_mshr_q];
+    end
+  end
 
   // Write-back buffer and tag-line port
   logic wb_free_event;
@@ -454,6 +484,45 @@ module qd_tagc
       .tl_wrsp_ready  (tl_wrsp_ready)
   );
 
+  // Answer registers. A merged fill is kept in a free one while the lookups that waited on it are
+  // answered from it, two a cycle in the result lanes that t6 leaves free, so they take no second
+  // pass. Two registers let a fill arrive while the previous one still drains. A fill that finds
+  // both busy wakes its lookups to run again instead.
+  logic [1:0]               answer_busy_q;
+  logic [1:0][ TLINE_W-1:0] answer_line_q;
+  logic [1:0][   WORDS-1:0] answer_damaged_q;
+  logic                     fill_register;
+  logic [1:0]               answer_valid;
+  logic [1:0][TICKET_W-1:0] answer_ticket;
+  logic [1:0][TCHUNK_W-1:0] answer_chunk;
+  logic [1:0]               answer_register;
+  logic [1:0]               answer_taken;
+  logic [1:0]               answer_idle;
+
+  assign fill_register = answer_busy_q[0];
+  assign fill_answer   = fill_done && !(&answer_busy_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_busy_q <= '0;
+    end else begin
+      for (int r = 0; r < 2; r++) begin
+        if (fill_answer && fill_register == 1'(r)) begin
+          answer_busy_q[r] <= 1'b1;
+        end else if (answer_idle[r]) begin
+          answer_busy_q[r] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_answer) begin
+      answer_line_q[fill_register]    <= fill_done_line;
+      answer_damaged_q[fill_register] <= fill_done_damaged;
+    end
+  end
+
   // Waiting table
   qd_tc_end_t [1:0] park_t6;
 
@@ -476,18 +545,26 @@ module qd_tagc
   end
 
   qd_tagc_wait u_wait (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .park        (park_t6),
-      .fill_done   (fill_done),
-      .fill_mshr   (fill_done_mshr),
-      .free_event  (free_event_q),
-      .again_valid (again_valid),
-      .again_look  (again_look),
-      .again_ticket(again_ticket),
-      .again_woken (again_woken),
-      .again_mshr  (again_mshr),
-      .again_taken (again_taken)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .park           (park_t6),
+      .fill_done      (fill_done),
+      .fill_mshr      (fill_done_mshr),
+      .fill_answer    (fill_answer),
+      .fill_register  (fill_register),
+      .free_event     (free_event_q),
+      .answer_valid   (answer_valid),
+      .answer_ticket  (answer_ticket),
+      .answer_chunk   (answer_chunk),
+      .answer_register(answer_register),
+      .answer_taken   (answer_taken),
+      .answer_idle    (answer_idle),
+      .again_valid    (again_valid),
+      .again_look     (again_look),
+      .again_ticket   (again_ticket),
+      .again_woken    (again_woken),
+      .again_mshr     (again_mshr),
+      .again_taken    (again_taken)
   );
 
   // Range walker
@@ -528,12 +605,44 @@ module qd_tagc
     assign done_t6[l] = lane_t6[l].valid && lane_t6[l].outcome == OUT_DONE;
   end
 
+  // Build the answers of the answer register
+  qd_tc_end_t [1:0] answer;
+
+  always_comb begin
+    answer = '0;
+    for (int s = 0; s < 2; s++) begin
+      answer[s].valid  = answer_valid[s];
+      answer[s].ticket = answer_ticket[s];
+      if (answer_damaged_q[answer_register[s]][answer_chunk[s][TCHUNK_W-1-:WORD_SEL_W]]) begin
+        answer[s].uncorr  = '1;
+        answer[s].damaged = 1'b1;
+      end else begin
+        answer[s].atag = answer_line_q[answer_register[s]][answer_chunk[s]*ATAG_W+:ATAG_W];
+      end
+    end
+  end
+
+  // Fill the lanes that t6 leaves free with answers, oldest slot first
   always_comb begin
     result_valid = done_t6;
     result       = lane_t6;
     if (!done_t6[0]) begin
       result_valid = {1'b0, done_t6[1]};
       result[0]    = lane_t6[1];
+    end
+    answer_taken = '0;
+    for (int s = 0; s < 2; s++) begin
+      if (answer_valid[s]) begin
+        if (!result_valid[0]) begin
+          result_valid[0] = 1'b1;
+          result[0]       = answer[s];
+          answer_taken[s] = 1'b1;
+        end else if (!result_valid[1]) begin
+          result_valid[1] = 1'b1;
+          result[1]       = answer[s];
+          answer_taken[s] = 1'b1;
+        end
+      end
     end
   end
 

@@ -30,6 +30,8 @@ module qd_tagc_bank
     output qd_tc_copy_t                            copy_t5,
     output logic                                   fill_done_t5,
     output logic         [ MSHR_W-1:0]             fill_mshr_t5,
+    output logic         [TLINE_W-1:0]             fill_line_t5,
+    output logic         [  WORDS-1:0]             fill_damaged_t5,
     output logic                                   walk_done_t5,
     output logic                                   walk_again_t5,
     // Walker view of one set
@@ -68,6 +70,22 @@ module qd_tagc_bank
       if (ways[w]) way = WAY_W'(w);
     end
     return way;
+  endfunction
+
+  // Lowest set bit, one-hot
+  function automatic logic [TC_WAYS-1:0] first_hot(logic [TC_WAYS-1:0] ways);
+    logic [TC_WAYS-1:0] hot;
+    logic               below;
+    below = 1'b0;
+    for (int w = 0; w < TC_WAYS; w++) begin
+      hot[w] = ways[w] && !below;
+      below  = below || ways[w];
+    end
+    return hot;
+  endfunction
+
+  function automatic logic [TC_WAYS-1:0] way_hot(logic [WAY_W-1:0] way);
+    return TC_WAYS'(1) << way;
   endfunction
 
   // Line state flops
@@ -165,6 +183,8 @@ module qd_tagc_bank
   logic      [     BSET_W-1:0] bset_t5;
   logic      [      WAY_W-1:0] way_t3;
   logic      [      WAY_W-1:0] way_t4;
+  logic      [    TC_WAYS-1:0] way_hot_t3;
+  logic      [    TC_WAYS-1:0] way_hot_t4;
   logic      [      WAY_W-1:0] way_t5;
   logic                        dir_wen_t4;
 
@@ -186,6 +206,8 @@ module qd_tagc_bank
   logic                        look_t2;
   logic                        walk_t2;
   logic      [      WAY_W-1:0] way_t2;
+  logic      [    TC_WAYS-1:0] way_hot_t2;
+  logic      [    TC_WAYS-1:0] prefer_hot_t2;
   logic                        alloc_t2;
   logic                        evict_t2;
   logic                        again_t2;
@@ -199,11 +221,9 @@ module qd_tagc_bank
 
   assign look_t2 = busy_t2 && op_t2.kind == TOP_LOOK;
   assign walk_t2 = busy_t2 && op_t2.kind == TOP_WALK;
-  // Valid bits, with the update of t3 applied
-  always_comb begin
-    valid_t2 = valid_q[bset_t2];
-    if (alloc_t3 && busy_t3 && set_t3_t2_q) valid_t2[way_t3] = 1'b1;
-  end
+  // Valid bits, with the update of t3 applied. The ways of t3 and t4 are also kept one-hot, so
+  // that the forwarding into the way choice needs no decoder.
+  assign valid_t2 = valid_q[bset_t2] | ({TC_WAYS{alloc_t3 && busy_t3 && set_t3_t2_q}} & way_hot_t3);
   assign dirty_t2 = dirty_q[bset_t2];
 
   // Compare every way with the array, and with the tags allocated in t3 and t4 where they apply
@@ -226,8 +246,14 @@ module qd_tagc_bank
 
   always_comb begin
     dir_view_t2 = dir_rdata_t2;
-    if (same_t4_t2) dir_view_t2[way_t4*DTAG_W+:DTAG_W] = op_t4.tline[TLINE_NUM_W-1:SET_W];
-    if (same_t3_t2) dir_view_t2[way_t3*DTAG_W+:DTAG_W] = op_t3.tline[TLINE_NUM_W-1:SET_W];
+    for (int w = 0; w < TC_WAYS; w++) begin
+      if (same_t4_t2 && way_hot_t4[w]) begin
+        dir_view_t2[w*DTAG_W+:DTAG_W] = op_t4.tline[TLINE_NUM_W-1:SET_W];
+      end
+      if (same_t3_t2 && way_hot_t3[w]) begin
+        dir_view_t2[w*DTAG_W+:DTAG_W] = op_t3.tline[TLINE_NUM_W-1:SET_W];
+      end
+    end
   end
 
   for (genvar w = 0; w < TC_WAYS; w++) begin : g_hit
@@ -237,8 +263,8 @@ module qd_tagc_bank
 
     always_comb begin
       hit_ways_t2[w] = read_match;
-      if (same_t4_t2 && way_t4 == WAY_W'(w)) hit_ways_t2[w] = match_t4_t2;
-      if (same_t3_t2 && way_t3 == WAY_W'(w)) hit_ways_t2[w] = match_t3_t2;
+      if (same_t4_t2 && way_hot_t4[w]) hit_ways_t2[w] = match_t4_t2;
+      if (same_t3_t2 && way_hot_t3[w]) hit_ways_t2[w] = match_t3_t2;
       hit_ways_t2[w] = hit_ways_t2[w] && valid_t2[w];
     end
   end
@@ -258,10 +284,7 @@ module qd_tagc_bank
 
   // Pin the ways of t3 to t6. The held ways were asked for in t1, so a miss buffer allocated in
   // t5 meanwhile is covered by the pin of its lookup in t6.
-  always_comb begin
-    pinned_t2 = pinned_later_t2;
-    if (has_way_t3 && set_t3_t2_q) pinned_t2[way_t3] = 1'b1;
-  end
+  assign pinned_t2     = pinned_later_t2 | ({TC_WAYS{has_way_t3 && set_t3_t2_q}} & way_hot_t3);
 
   // Choose a victim: an empty way, then the tree's way, then the lowest free way
   assign free_t2       = ~pinned_t2 & ~held_t2;
@@ -273,15 +296,18 @@ module qd_tagc_bank
     prefer_found_t2 = 1'b1;
     if (|empty_free_t2) begin
       prefer_way_t2 = first_way(empty_free_t2);
+      prefer_hot_t2 = first_hot(empty_free_t2);
     end else if (free_t2[plru_way_t2]) begin
       prefer_way_t2 = plru_way_t2;
+      prefer_hot_t2 = way_hot(plru_way_t2);
     end else begin
       prefer_way_t2   = first_way(free_t2);
+      prefer_hot_t2   = first_hot(free_t2);
       prefer_found_t2 = |free_t2;
     end
   end
 
-  assign prefer_dirty_t2 = valid_t2[prefer_way_t2] && dirty_t2[prefer_way_t2];
+  assign prefer_dirty_t2 = |(prefer_hot_t2 & valid_t2 & dirty_t2);
 
   // The walker's line is compared with the range in t3. A lookup of a set whose line the walker
   // may drop in t3 runs again, because the valid bit it would need is decided after its compare.
@@ -293,6 +319,7 @@ module qd_tagc_bank
   // only the bank allowed in this cycle may do.
   always_comb begin
     way_t2        = op_t2.way;
+    way_hot_t2    = way_hot(op_t2.way);
     alloc_t2      = 1'b0;
     evict_t2      = 1'b0;
     again_t2      = 1'b0;
@@ -303,14 +330,17 @@ module qd_tagc_bank
       again_t2 = 1'b1;
     end else if (look_t2) begin
       if (hit_t2) begin
-        way_t2 = hit_way_t2;
+        way_t2     = hit_way_t2;
+        way_hot_t2 = first_hot(hit_ways_t2);
       end else if (prefer_found_t2 && (!prefer_dirty_t2 || wb_allow_t2)) begin
-        way_t2   = prefer_way_t2;
-        alloc_t2 = 1'b1;
-        evict_t2 = prefer_dirty_t2;
+        way_t2     = prefer_way_t2;
+        way_hot_t2 = prefer_hot_t2;
+        alloc_t2   = 1'b1;
+        evict_t2   = prefer_dirty_t2;
       end else if (|clean_free_t2) begin
-        way_t2   = first_way(clean_free_t2);
-        alloc_t2 = 1'b1;
+        way_t2     = first_way(clean_free_t2);
+        way_hot_t2 = first_hot(clean_free_t2);
+        alloc_t2   = 1'b1;
       end else begin
         again_t2      = 1'b1;
         again_free_t2 = |held_t2 || (prefer_dirty_t2 && wb_full_t2);
@@ -356,6 +386,7 @@ module qd_tagc_bank
     if (busy_t2) begin
       op_t3         <= op_t2;
       way_t3        <= way_t2;
+      way_hot_t3    <= way_hot_t2;
       alloc_t3      <= alloc_t2;
       evict_t3      <= evict_t2;
       again_t3      <= again_t2;
@@ -367,8 +398,17 @@ module qd_tagc_bank
     end
   end
 
-  assign bset_t3   = op_t3.tline[SET_W-1:BANK_W];
-  assign victim_t3 = {dir_view_t3[way_t3*DTAG_W+:DTAG_W], op_t3.tline[SET_W-1:0]};
+  assign bset_t3 = op_t3.tline[SET_W-1:BANK_W];
+
+  // Select the victim's tag with the one-hot way, which keeps the load on the way flops low
+  always_comb begin
+    logic [DTAG_W-1:0] victim_tag;
+    victim_tag = '0;
+    for (int w = 0; w < TC_WAYS; w++) begin
+      victim_tag = victim_tag | (dir_view_t3[w*DTAG_W+:DTAG_W] & {DTAG_W{way_hot_t3[w]}});
+    end
+    victim_t3 = {victim_tag, op_t3.tline[SET_W-1:0]};
+  end
 
   // Walker's range check
   logic walk_t3;
@@ -387,10 +427,10 @@ module qd_tagc_bank
         plru_q[bset_t3] <= plru_touch(plru_q[bset_t3], way_t3);
       end
       if (alloc_t3) begin
-        valid_q[bset_t3][way_t3] <= 1'b1;
+        valid_q[bset_t3] <= valid_q[bset_t3] | way_hot_t3;
       end
       if (act_t3 && walk_t3 && in_range_t3 && walk_range.op != ROP_FLUSH) begin
-        valid_q[bset_t3][way_t3] <= 1'b0;
+        valid_q[bset_t3] <= valid_q[bset_t3] & ~way_hot_t3;
       end
     end
   end
@@ -398,7 +438,9 @@ module qd_tagc_bank
   // New directory row of an allocation
   always_comb begin
     dir_row_t3 = dir_view_t3;
-    dir_row_t3[way_t3*DTAG_W+:DTAG_W] = op_t3.tline[TLINE_NUM_W-1:SET_W];
+    for (int w = 0; w < TC_WAYS; w++) begin
+      if (way_hot_t3[w]) dir_row_t3[w*DTAG_W+:DTAG_W] = op_t3.tline[TLINE_NUM_W-1:SET_W];
+    end
   end
   assign has_way_t3 = busy_t3 && !again_t3;
 
@@ -459,6 +501,7 @@ module qd_tagc_bank
     if (busy_t3) begin
       op_t4         <= op_t3;
       way_t4        <= way_t3;
+      way_hot_t4    <= way_hot_t3;
       alloc_t4      <= alloc_t3;
       evict_t4      <= evict_t3;
       again_t4      <= again_t3 && (!walk_t3 || in_range_t3);
@@ -769,16 +812,20 @@ module qd_tagc_bank
 
   // Line into the write-back buffer
   assign copy_t5.valid = busy_t5 && (evict_t5 || (op_t5.kind == TOP_WALK && copy_t5_q));
-  assign copy_t5.walk  = op_t5.kind == TOP_WALK;
+  assign copy_t5.walk = op_t5.kind == TOP_WALK;
   assign copy_t5.tline = victim_t5;
   assign copy_t5.vmask = copy_vmask_t5;
-  assign copy_t5.data  = copy_data_t5;
+  assign copy_t5.data = copy_data_t5;
 
   // Fill and walker outcomes
   assign fill_done_t5  = busy_t5 && op_t5.kind == TOP_FILL;
   assign fill_mshr_t5  = op_t5.mshr;
   assign walk_done_t5  = busy_t5 && op_t5.kind == TOP_WALK && !again_t5;
   assign walk_again_t5 = busy_t5 && op_t5.kind == TOP_WALK && again_t5;
+
+  // Merged row of a fill, for the answer registers
+  assign fill_line_t5    = row_raw_t5[TLINE_W-1:0];
+  assign fill_damaged_t5 = row_damaged_t5;
 
   // ---------------------------------------------------------------- t6
   always_ff @(posedge clk or negedge rst_n) begin

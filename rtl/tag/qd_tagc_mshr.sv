@@ -25,6 +25,7 @@ module qd_tagc_mshr
     // Fill merged in t5
     input  logic                                                  fill_done,
     input  logic      [  MSHR_W-1:0]                              fill_done_mshr,
+    input  logic                                                  fill_answer,
     // Entries for the write-back buffer and the fill register
     output logic      [TC_MSHRS-1:0][TLINE_NUM_W-1:0]             entry_tline,
     output logic      [TC_MSHRS-1:0][      WAY_W-1:0]             entry_way,
@@ -150,7 +151,8 @@ module qd_tagc_mshr
 
   always_comb begin
     for (int m = 0; m < TC_MSHRS; m++) begin
-      waiters_next[m] = waiters_q[m];
+      // The lookups waiting on an answered fill never run again
+      waiters_next[m] = (fill_answer && fill_done && fill_done_mshr == MSHR_W'(m)) ? '0 : waiters_q[m];
       for (int b = 0; b < TC_BANKS; b++) begin
         if (attach_mshr[b] == MSHR_W'(m)) begin
           waiters_next[m] = waiters_next[m] + WAITERS_W'(attach[b][0]) + WAITERS_W'(attach[b][1]);

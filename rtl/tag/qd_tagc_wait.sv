@@ -11,7 +11,16 @@ module qd_tagc_wait
     // Wake events
     input  logic                                   fill_done,
     input  logic        [MSHR_W-1:0]               fill_mshr,
+    input  logic                                   fill_answer,
+    input  logic                                   fill_register,
     input  logic                                   free_event,
+    // Lookups answered from the answer registers
+    output logic        [       1:0]               answer_valid,
+    output logic        [       1:0][TICKET_W-1:0] answer_ticket,
+    output logic        [       1:0][TCHUNK_W-1:0] answer_chunk,
+    output logic        [       1:0]               answer_register,
+    input  logic        [       1:0]               answer_taken,
+    output logic        [       1:0]               answer_idle,
     // Lookups to run again
     output logic        [       1:0]               again_valid,
     output qd_tc_park_t [       1:0]               again_look,
@@ -30,10 +39,45 @@ module qd_tagc_wait
     WT_READY     = 2'd3
   } qd_wt_state_e;
 
+  // Lowest and highest set bit of a ticket vector as {found, index}, by trees of pairs, because a
+  // search chain over 64 entries does not fit the cycle
+  function automatic logic [TICKET_W:0] lowest(logic [TRK_ENTRIES-1:0] vector);
+    logic [TRK_ENTRIES-1:0]               found;
+    logic [TRK_ENTRIES-1:0][TICKET_W-1:0] index;
+    found = vector;
+    index = '0;
+    for (int unsigned level = 0; (TRK_ENTRIES >> level) > 1; level++) begin
+      for (int unsigned k = 0; k < (TRK_ENTRIES >> (level + 1)); k++) begin
+        index[k] = found[2*k] ? index[2*k] : (index[2*k+1] | (TICKET_W'(1) << level));
+        found[k] = found[2*k] | found[2*k+1];
+      end
+    end
+    return {found[0], index[0]};
+  endfunction
+
+  function automatic logic [TICKET_W:0] highest(logic [TRK_ENTRIES-1:0] vector);
+    logic [TRK_ENTRIES-1:0]               found;
+    logic [TRK_ENTRIES-1:0][TICKET_W-1:0] index;
+    found = vector;
+    index = '0;
+    for (int unsigned level = 0; (TRK_ENTRIES >> level) > 1; level++) begin
+      for (int unsigned k = 0; k < (TRK_ENTRIES >> (level + 1)); k++) begin
+        index[k] = found[2*k+1] ? (index[2*k+1] | (TICKET_W'(1) << level)) : index[2*k];
+        found[k] = found[2*k] | found[2*k+1];
+      end
+    end
+    return {found[0], index[0]};
+  endfunction
+
   qd_wt_state_e [TRK_ENTRIES-1:0]             state_q;
   logic         [TRK_ENTRIES-1:0]             woken_q;
   logic         [TRK_ENTRIES-1:0][MSHR_W-1:0] mshr_q;
   qd_tc_park_t  [TRK_ENTRIES-1:0]             look_q;
+
+  // Entries answered from the answer register are marked in flops of their own and leave the
+  // state free, so the two pickers do not share one update path
+  logic         [TRK_ENTRIES-1:0]             answer_q;
+  logic         [TRK_ENTRIES-1:0]             register_q;
 
   // A miss buffer or write-back entry freed between the t1 of a lookup and its park in t6 counts for
   // it, so the lookup never waits for an event that has passed. The events arrive a cycle late.
@@ -62,23 +106,85 @@ module qd_tagc_wait
   end
 
   always_comb begin
-    low_found  = 1'b0;
-    low_index  = '0;
-    high_found = 1'b0;
-    high_index = '0;
-    for (int t = TRK_ENTRIES - 1; t >= 0; t--) begin
-      if (ready[t]) begin
-        low_found = 1'b1;
-        low_index = TICKET_W'(t);
+    {low_found, low_index}   = lowest(ready);
+    {high_found, high_index} = highest(ready);
+    high_found               = high_found && high_index != low_index;
+  end
+
+  // Pick answered entries the same way
+  logic                              answer_low_found;
+  logic [TICKET_W-1:0]               answer_low_index;
+  logic                              answer_high_found;
+  logic [TICKET_W-1:0]               answer_high_index;
+  logic [         1:0]               answer_load;
+  logic [         1:0]               answer_open;
+  logic [         1:0][TICKET_W-1:0] answer_index;
+
+  always_comb begin
+    {answer_low_found, answer_low_index} = lowest(answer_q);
+    {answer_high_found, answer_high_index} = highest(answer_q);
+    answer_high_found = answer_high_found && answer_high_index != answer_low_index;
+  end
+
+  assign answer_open = ~answer_valid | answer_taken;
+
+  always_comb begin
+    answer_load  = '0;
+    answer_index = {answer_high_index, answer_low_index};
+    if (answer_open[0] && answer_open[1]) begin
+      answer_load = {answer_high_found, answer_low_found};
+    end else if (answer_open[0]) begin
+      answer_load[0] = answer_low_found;
+    end else if (answer_open[1]) begin
+      answer_load[1]  = answer_low_found;
+      answer_index[1] = answer_low_index;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_valid <= '0;
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        if (answer_open[s]) answer_valid[s] <= answer_load[s];
       end
     end
-    for (int t = 0; t < TRK_ENTRIES; t++) begin
-      if (ready[t]) begin
-        high_found = 1'b1;
-        high_index = TICKET_W'(t);
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (answer_load[s]) begin
+        answer_ticket[s] <= answer_index[s];
+        answer_chunk[s] <= look_q[answer_index[s]].chunk;
+        answer_register[s] <= register_q[answer_index[s]];
       end
     end
-    high_found = high_found && high_index != low_index;
+  end
+
+  for (genvar r = 0; r < 2; r++) begin : g_idle
+    logic [TRK_ENTRIES-1:0] marked;
+    assign marked = answer_q & (r == 0 ? ~register_q : register_q);
+    assign answer_idle[r] = !(|marked) && !(answer_valid[0] && answer_register[0] == 1'(r)) &&
+        !(answer_valid[1] && answer_register[1] == 1'(r));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_q   <= '0;
+      register_q <= '0;
+    end else begin
+      for (int t = 0; t < TRK_ENTRIES; t++) begin
+        if (state_q[t] == WT_WAIT_FILL && fill_done && fill_answer && mshr_q[t] == fill_mshr) begin
+          answer_q[t]   <= 1'b1;
+          register_q[t] <= fill_register;
+        end
+      end
+      for (int s = 0; s < 2; s++) begin
+        if (answer_load[s]) begin
+          answer_q[answer_index[s]] <= 1'b0;
+        end
+      end
+    end
   end
 
   // Load the pick registers
@@ -132,8 +238,8 @@ module qd_tagc_wait
     end else begin
       for (int t = 0; t < TRK_ENTRIES; t++) begin
         if (state_q[t] == WT_WAIT_FILL && fill_done && mshr_q[t] == fill_mshr) begin
-          state_q[t] <= WT_READY;
-          woken_q[t] <= 1'b1;
+          state_q[t] <= fill_answer ? WT_FREE : WT_READY;
+          woken_q[t] <= !fill_answer;
         end
         if (state_q[t] == WT_WAIT_FREE && free_event) begin
           state_q[t] <= WT_READY;

@@ -27,27 +27,37 @@ module qd_tagc_walk
     output logic                       range_done
 );
 
-  typedef enum logic [1:0] {
-    WK_IDLE  = 2'd0,
-    WK_START = 2'd1,
-    WK_WALK  = 2'd2,
-    WK_DRAIN = 2'd3
+  typedef enum logic [2:0] {
+    WK_IDLE  = 3'd0,
+    WK_START = 3'd1,
+    WK_RANGE = 3'd2,
+    WK_WALK  = 3'd3,
+    WK_DRAIN = 3'd4
   } qd_wk_state_e;
 
   localparam int unsigned LINE_SHIFT = TLINE_NUM_W - RANGE_W;
+  localparam int unsigned LOW_W = RANGE_W / 2;
+  localparam int unsigned HIGH_W = RANGE_W - LOW_W;
 
-  // Tag line number of a range register, clamped at the protected base
-  function automatic logic [TLINE_NUM_W-1:0] tline_of_range(logic [RANGE_W-1:0] value,
-                                                            logic [RANGE_W-1:0] base);
-    logic [RANGE_W:0] offset;
-    offset = {1'b0, value} - {1'b0, base};
-    if (offset[RANGE_W]) return '0;
-    return {offset[RANGE_W-1:0], {LINE_SHIFT{1'b0}}};
+  // Low half of a range register minus the protected base, with its borrow on top
+  function automatic logic [LOW_W:0] low_offset(logic [LOW_W-1:0] value, logic [LOW_W-1:0] base);
+    return {1'b0, value} - {1'b0, base};
+  endfunction
+
+  // Tag line number from the high half, clamped at the protected base
+  function automatic logic [TLINE_NUM_W-1:0] tline_of_range(
+      logic [HIGH_W-1:0] value, logic [HIGH_W-1:0] base, logic [LOW_W:0] low);
+    logic [HIGH_W:0] high;
+    high = {1'b0, value} - {1'b0, base} - (HIGH_W + 1)'(low[LOW_W]);
+    if (high[HIGH_W]) return '0;
+    return {high[HIGH_W-1:0], low[LOW_W-1:0], {LINE_SHIFT{1'b0}}};
   endfunction
 
   qd_wk_state_e               state_q;
   qd_tag_rop_t                rop_q;
   logic         [RANGE_W-1:0] prot_base_q;
+  logic         [    LOW_W:0] low_base_q;
+  logic         [    LOW_W:0] low_limit_q;
   logic         [  SET_W-1:0] set_q;
   logic         [TC_WAYS-1:0] visited_q;
   logic                       inflight_q;
@@ -82,6 +92,14 @@ module qd_tagc_walk
     end
   end
 
+  // Subtract the low halves a cycle ahead of the high halves
+  always_ff @(posedge clk) begin
+    if (state_q == WK_START) begin
+      low_base_q  <= low_offset(rop_q.base[LOW_W-1:0], prot_base_q[LOW_W-1:0]);
+      low_limit_q <= low_offset(rop_q.limit[LOW_W-1:0], prot_base_q[LOW_W-1:0]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q    <= WK_IDLE;
@@ -98,12 +116,19 @@ module qd_tagc_walk
           end
         end
         WK_START: begin
-          state_q         <= WK_WALK;
-          set_q           <= '0;
-          visited_q       <= '0;
-          walk_range.op   <= rop_q.op;
-          walk_range.low  <= tline_of_range(rop_q.base, prot_base_q);
-          walk_range.high <= tline_of_range(rop_q.limit, prot_base_q);
+          state_q <= WK_RANGE;
+        end
+        WK_RANGE: begin
+          state_q <= WK_WALK;
+          set_q <= '0;
+          visited_q <= '0;
+          walk_range.op <= rop_q.op;
+          walk_range.low <= tline_of_range(
+              rop_q.base[RANGE_W-1:LOW_W], prot_base_q[RANGE_W-1:LOW_W], low_base_q
+          );
+          walk_range.high <= tline_of_range(
+              rop_q.limit[RANGE_W-1:LOW_W], prot_base_q[RANGE_W-1:LOW_W], low_limit_q
+          );
         end
         WK_WALK: begin
           if (req_taken) begin

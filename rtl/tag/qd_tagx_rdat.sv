@@ -52,6 +52,9 @@ module qd_tagx_rdat
   logic     [        1:0]             skid_d;
   qd_cdat_t [        1:0]             skid_data_d;
   logic     [        1:0]             skid_valid_q;
+  logic     [        1:0]             skid_known_q;
+  logic     [        1:0]             arrive_known;
+  logic     [        1:0]             skid_known_d;
   qd_cdat_t [        1:0]             skid_q;
   logic     [COUNT_W-1:0]             count_d;
 
@@ -104,8 +107,8 @@ module qd_tagx_rdat
   assign pass_valid[0] = empty && !skid_valid_q[0] && take[0] && known_q[mc_rdat[0].id];
   assign pass_valid[1] = pass_valid[0] && take[1] && known_q[mc_rdat[1].id];
 
-  assign skid_show[0] = skid_valid_q[0] && known_q[skid_q[0].id];
-  assign skid_show[1] = skid_show[0] && skid_valid_q[1] && known_q[skid_q[1].id];
+  assign skid_show[0] = skid_valid_q[0] && skid_known_q[0];
+  assign skid_show[1] = skid_show[0] && skid_valid_q[1] && skid_known_q[1];
 
   assign head_valid[0] = queue_valid[0] && known_q[queue_data[0].id];
   assign head_valid[1] = head_valid[0] && queue_valid[1] && known_q[queue_data[1].id];
@@ -145,15 +148,33 @@ module qd_tagx_rdat
     end
   end
 
+  // Find whether each arrival's result is known in the next cycle, with this cycle's updates
+  // applied, so the skid register carries it and does not index the table
+  always_comb begin
+    for (int unsigned arrival = 0; arrival < 2; arrival++) begin
+      arrive_known[arrival] = known_q[mc_rdat[arrival].id];
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        if (trk_rd_alloc_valid[lane] && trk_rd_alloc_id[lane] == mc_rdat[arrival].id) begin
+          arrive_known[arrival] = trk_rd_alloc_known[lane];
+        end
+        if (trk_rd_done_valid[lane] && trk_rd_done_id[lane] == mc_rdat[arrival].id) begin
+          arrive_known[arrival] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Keep arrivals that did not pass on, oldest first
   always_comb begin
     skid_d = take;
     skid_data_d = mc_rdat;
+    skid_known_d = arrive_known;
     if (!empty || skid_valid_q[0]) begin
       skid_d = take;
     end else if (sent_pass[0]) begin
       skid_d = {1'b0, take[1] && !sent_pass[1]};
       skid_data_d[0] = mc_rdat[1];
+      skid_known_d[0] = arrive_known[1];
     end
   end
 
@@ -206,7 +227,8 @@ module qd_tagx_rdat
   end
 
   always_ff @(posedge clk) begin
-    skid_q <= skid_data_d;
+    skid_q       <= skid_data_d;
+    skid_known_q <= skid_known_d;
   end
 
   assign mc_rdat_ready = ready_q;

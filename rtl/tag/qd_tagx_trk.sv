@@ -63,6 +63,18 @@ module qd_tagx_trk
 
   localparam int unsigned PAYLOAD_W = $bits(payload_t);
 
+  // Picked head on its way to the lookup register
+  typedef struct packed {
+    logic                store;
+    logic [LADDR_W-1:0]  laddr;
+    logic [GRANULES-1:0] gmask;
+    logic [ATAG_W-1:0]   stag;
+    logic [TICKET_W-1:0] ticket;
+  } pick_t;
+
+  localparam int unsigned LOW_W = RANGE_W / 2;
+  localparam int unsigned HIGH_W = RANGE_W - LOW_W;
+
   // Fields that the tag op needs
   typedef struct packed {
     logic [CID_W-1:0]    id;
@@ -125,10 +137,12 @@ module qd_tagx_trk
   logic       [        1:0]                cmp_pick_valid;
   logic       [        1:0][    ROW_W-1:0] cmp_pick_row;
   logic                                    look_load;
+  logic                                    out_load;
   logic       [        1:0]                issue_load;
   logic                                    mc_taken;
   logic       [        1:0][PAYLOAD_W-1:0] bank_rdata;
-  qd_tlook_t  [        1:0]                look_pick;
+  pick_t      [        1:0]                look_pick;
+  qd_tlook_t  [        1:0]                look_next;
   qd_crsp_t   [        1:0]                cmp_pick;
   logic       [        1:0]                cmp_push;
 
@@ -163,6 +177,9 @@ module qd_tagx_trk
   logic       [        1:0]                slot_valid_q;
   logic                                    first_bank_q;
   logic       [        1:0][    ROW_W-1:0] slot_row_q;
+  logic       [        1:0]                pick_valid_q;
+  pick_t      [        1:0]                pick_q;
+  logic       [RANGE_W-1:0]                prot_base_q;
   logic       [        1:0]                look_valid_q;
   qd_tlook_t  [        1:0]                look_out_q;
   logic       [        1:0]                done_valid_q;
@@ -173,6 +190,20 @@ module qd_tagx_trk
 
   function automatic logic [TICKET_W-1:0] entry_of(logic [ROW_W-1:0] row, logic bank);
     entry_of = {row, bank};
+  endfunction
+
+  // Line address minus the protected base. The high half is subtracted twice, with and without
+  // the borrow of the low half, because a ripple through the whole region does not fit the cycle.
+  function automatic logic [LADDR_W-1:0] region_offset(logic [LADDR_W-1:0] laddr,
+                                                       logic [RANGE_W-1:0] base);
+    logic [RANGE_W-1:0] region;
+    logic [LOW_W:0] low;
+    logic [HIGH_W-1:0] high;
+    region = laddr[LADDR_W-1:REGION_LSB];
+    low = {1'b0, region[LOW_W-1:0]} - {1'b0, base[LOW_W-1:0]};
+    high = low[LOW_W] ? region[RANGE_W-1:LOW_W] - base[RANGE_W-1:LOW_W] - HIGH_W'(1) :
+        region[RANGE_W-1:LOW_W] - base[RANGE_W-1:LOW_W];
+    return {high, low[LOW_W-1:0], laddr[REGION_LSB-1:0]};
   endfunction
 
   function automatic logic [ENTRIES-1:0] read_vec(meta_t [ENTRIES-1:0] meta);
@@ -371,15 +402,21 @@ module qd_tagx_trk
     assign look_entry = entry_of(look_pick_row[bank], BANK);
     assign cmp_entry = entry_of(cmp_pick_row[bank], BANK);
 
-    // The protected base is 64 KB aligned, so the low offset bits are the chunk
-    assign look_offset = laddr_q[look_entry] - {cfg.prot_base, {REGION_LSB{1'b0}}};
-
     assign look_pick[bank].store = meta_q[look_entry].store;
-    assign look_pick[bank].tline = look_offset[LADDR_W-1:TCHUNK_W];
-    assign look_pick[bank].chunk = look_offset[TCHUNK_W-1:0];
+    assign look_pick[bank].laddr = laddr_q[look_entry];
     assign look_pick[bank].gmask = meta_q[look_entry].gmask;
     assign look_pick[bank].stag = meta_q[look_entry].store ? meta_q[look_entry].stag : '0;
     assign look_pick[bank].ticket = look_entry;
+
+    // The protected base is 64 KB aligned, so the low offset bits are the chunk
+    assign look_offset = region_offset(pick_q[bank].laddr, prot_base_q);
+
+    assign look_next[bank].store = pick_q[bank].store;
+    assign look_next[bank].tline = look_offset[LADDR_W-1:TCHUNK_W];
+    assign look_next[bank].chunk = look_offset[TCHUNK_W-1:0];
+    assign look_next[bank].gmask = pick_q[bank].gmask;
+    assign look_next[bank].stag = pick_q[bank].stag;
+    assign look_next[bank].ticket = pick_q[bank].ticket;
 
     // Completion of the picked head
     assign cmp_pick[bank].opcode = RSP_CMP;
@@ -406,8 +443,11 @@ module qd_tagx_trk
 
   assign mc_req_valid = {&slot_valid_q, |slot_valid_q};
 
-  // Load the lookup register when it is empty or taken
-  assign look_load = !look_valid_q[0] || tc_tx_look_ready;
+  // Load the lookup register when it is empty or taken, and the pick registers when they are
+  // empty or move on. The picked head is registered to keep the tracker search and the offset
+  // subtraction in separate cycles.
+  assign out_load = !look_valid_q[0] || tc_tx_look_ready;
+  assign look_load = out_load || pick_valid_q == '0;
   assign tx_tc_look_valid = look_valid_q;
   assign tx_tc_look = look_out_q;
 
@@ -551,6 +591,8 @@ module qd_tagx_trk
       slot_valid_q  <= '0;
       slot_row_q    <= '0;
       first_bank_q  <= 1'b0;
+      pick_valid_q  <= '0;
+      prot_base_q   <= '0;
       look_valid_q  <= '0;
       done_valid_q  <= '0;
       fault_valid_q <= '0;
@@ -573,7 +615,11 @@ module qd_tagx_trk
         end
       end
       if (look_load) begin
-        look_valid_q <= {&look_pick_valid, |look_pick_valid};
+        pick_valid_q <= look_pick_valid;
+      end
+      prot_base_q <= cfg.prot_base;
+      if (out_load) begin
+        look_valid_q <= {&pick_valid_q, |pick_valid_q};
       end
       done_valid_q <= tc_tx_done_valid;
       fault_valid_q <= {&fault_valid, |fault_valid};
@@ -585,8 +631,11 @@ module qd_tagx_trk
   // Payload registers
   always_ff @(posedge clk) begin
     if (look_load) begin
-      look_out_q[0] <= look_pick_valid[0] ? look_pick[0] : look_pick[1];
-      look_out_q[1] <= look_pick[1];
+      pick_q <= look_pick;
+    end
+    if (out_load) begin
+      look_out_q[0] <= pick_valid_q[0] ? look_next[0] : look_next[1];
+      look_out_q[1] <= look_next[1];
     end
     done_q <= tc_tx_done;
     fault_q[0] <= fault_valid[0] ? fault[0] : fault[1];
