@@ -718,7 +718,7 @@ A lookup that cannot finish is parked in the waiting table in t6, at the entry o
    * - Reason
      - Runs again
    * - Its miss buffer has no fill yet
-     - Does not run again when the answer register takes the fill (see below). Otherwise when the fill has been
+     - Does not run again when an answer register takes the fill (see below). Otherwise when the fill has been
        merged, at once if that happens in the cycle of the park
    * - Every miss buffer busy, or no victim because ways are held by miss buffers, or a dirty victim with the
        write-back buffer full
@@ -728,19 +728,21 @@ A lookup that cannot finish is parked in the waiting table in t6, at the entry o
        new miss buffer of the cycle
      - At once
 
-Entries that may run again are picked two a cycle, the lowest and the highest ready ticket, into a pair of
-registers that the dispatcher reads.
+Entries that may run again are picked, the lowest and the highest ready ticket, into a pair of registers that the
+dispatcher reads. A register that the dispatcher takes is reloaded in the next cycle, so each register offers a
+lookup every second cycle at most.
 
-When a fill is merged in t5, the answer register takes the merged row and the damaged flags of its words, if it is
-free. Every lookup that waits on that miss buffer is then marked as answered instead of ready. The answered entries
-are picked two a cycle in the same way into a second pair of registers, and their results (the chunk's tags from the
-register, or ``uncorr`` all ones and zero tags for a damaged word) leave in the result lanes that t6 leaves free, so
-a result from the pipeline is never delayed. The register is free again once no entry is marked and both answer
-registers are empty. A fill that finds the register busy wakes its lookups, which run the pipeline again. The answer
-equals what the lookup would read in a second pass, because the checker keeps every other lookup of its chunk behind
-it and the merge keeps every stored nibble. Sequential checked reads miss once a tag line and leave nearly every
-lookup of the line waiting on that miss, so without the answer register each of them would take a second pass and
-halve the lookup rate.
+When a fill is merged in t5, a free one of the two answer registers takes the merged row and the damaged flags of
+its words. Every lookup that waits on that miss buffer is then marked as answered by that register instead of ready.
+The answered entries are picked two a cycle into a second pair of registers, and their results (the chunk's tags
+from the answer register, or ``uncorr`` all ones and zero tags for a damaged word) leave in the result lanes that t6
+leaves free, so a result from the pipeline is never delayed. An answer register is free again once no entry is
+marked for it and no picked answer comes from it. A fill that finds both busy wakes its lookups, which run the
+pipeline again. Two registers are needed because the tag-line latency varies, so the fills of a sequential read
+stream can come closer together than the 16 cycles that 32 answers take. The answer equals what the lookup would
+read in a second pass, because the checker keeps every other lookup of its chunk behind it and the merge keeps every
+stored nibble. Sequential checked reads miss once a tag line and leave nearly every lookup of the line waiting on
+that miss, so without the answer registers each of them would take a second pass and halve the lookup rate.
 
 Replacement
 ^^^^^^^^^^^
@@ -764,7 +766,7 @@ once that entry is complete, or reads the carve-out once that entry's write has 
 goes into the fill register and is dispatched in the next cycle. The fill pass reads the row, keeps every valid
 nibble and every damaged word, takes the fill for every other nibble, writes the row with a full mask and answers
 or wakes the waiting lookups. A miss buffer is freed when its fill has been merged and every woken lookup has passed
-t2 again, so a woken lookup always finds its line. A fill that the answer register takes leaves no lookup to wake,
+t2 again, so a woken lookup always finds its line. A fill that an answer register takes leaves no lookup to wake,
 except one that parks in the cycle of the merge. A lookup finds the miss buffer of its line in t4, and takes
 the one that the operation ahead of it in the bank found or was given in t5, which the look-up in t4 could not
 see. Only one miss buffer is allocated a cycle, by the lowest bank that needs one in t5.
@@ -841,10 +843,10 @@ flush writes back every store that reached the cache, that no miss buffer holds 
 a write of its own line, and that no state is stuck with lookups waiting. ``dv/model/qd_tagc.sh`` runs it in three
 configurations: lookups alone with waiting lookups answered from the fill, a smaller run with flushes and
 flush-invalidates that also proves that every lookup can always get its result and every walk can end, and lookups
-alone with waiting lookups woken to run again, as when the answer register is busy.
+alone with waiting lookups woken to run again, as when both answer registers are busy.
 
 The model finds the miss buffer in t5 rather than in t4, answers waiting lookups as the fill passes t5 rather than
-from a register, and it leaves out the second lane, the banks, SECDED, the waiting table's reasons and wake window,
+from a register, leaves out the second answer register, and it leaves out the second lane, the banks, SECDED, the waiting table's reasons and wake window,
 the replacement tree (it keeps the last way used), the write-back turn, write-back completion from an older entry, which
 needs two entries, plain invalidates, whose lost stores the ghost would have to follow, and the tag-line address.
 The cache never looks at a tag value, so only one chunk is stored with both values and every other store writes

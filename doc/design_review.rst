@@ -180,9 +180,9 @@ documents. The packer held in every case worked. The table lists the findings.
        fill and runs the pipeline again, and every waiting read holds a tracker entry, so checked reads reach about
        1.9 lines a flit instead of 2.85.
      - Medium
-     - Not fixed: waiting lookups are answered from a second pass, and the 64 tracker entries cover about 45
-       cycles of tag-line latency at the full read rate.
-     - ``targets_tag_checked_throughput`` in ``dv/top``, which misses its target (README known issues)
+     - Lookups that wait on a fill are answered from the merged line in one of two answer registers, in the
+       result lanes that the pipeline leaves free, and take no second pass (Tag cache, Lookups).
+     - Checked read throughput of ``dv/unit/tagxc``; ``targets_tag_checked_throughput`` in ``dv/top``
    * - T4
      - The directory and the nibble-valid masks carry no code, so a single upset in them gives a wrong check or a
        write-back to the wrong tag line without any report.

@@ -426,20 +426,16 @@ module qd_tagc
       .free_event    (mshr_free_event)
   );
 
-  // Keep the fill's line and way beside the fill register, which loads in the same cycle, so the
-  // dispatcher does not index the miss buffers. A copy is taken only for the miss buffer that was
-  // asked for a cycle earlier, so its registered number selects the line.
+  // Keep the fill's line and way beside the fill register, which is dispatched in the cycle after it
+  // loads, so the dispatcher does not index the miss buffers. A copy is taken only for the miss
+  // buffer that was asked for a cycle earlier, so its registered number selects the line. The
+  // flops load every cycle, because the copy's take decides too late to enable them.
   logic [MSHR_W-1:0] copy_mshr_q;
 
   always_ff @(posedge clk) begin
     copy_mshr_q <= copy_mshr;
-    if (rdata_fill) begin
-      fill_tline <= mshr_tline[rdata_mshr];
-      fill_way   <= mshr_way[rdata_mshr];
-    end else if (copy_taken) begin
-      fill_tline <= mshr_tline[copy_mshr_q];
-      fill_way   <= mshr_way[copy_mshr_q];
-    end
+    fill_tline  <= rdata_fill ? mshr_tline[rdata_mshr] : mshr_tline[copy_mshr_q];
+    fill_way    <= rdata_fill ? mshr_way[rdata_mshr] : mshr_way[copy_mshr_q];
   end
 
   // Write-back buffer and tag-line port

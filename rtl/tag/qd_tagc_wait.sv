@@ -187,13 +187,17 @@ module qd_tagc_wait
     end
   end
 
-  // Load the pick registers
+  // Load the pick registers. A taken register is reloaded in the next cycle and hidden from the
+  // dispatcher meanwhile, because the take arrives late from the dispatcher and feeds every entry.
   logic [1:0]               load;
   logic [1:0]               load_found;
   logic [1:0][TICKET_W-1:0] load_index;
   logic [1:0]               slot_open;
+  logic [1:0]               slot_valid_q;
+  logic [1:0]               taken_q;
 
-  assign slot_open = ~again_valid | again_taken;
+  assign slot_open   = ~slot_valid_q | taken_q;
+  assign again_valid = slot_valid_q & ~taken_q;
 
   always_comb begin
     load       = '0;
@@ -211,10 +215,12 @@ module qd_tagc_wait
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      again_valid <= '0;
+      slot_valid_q <= '0;
+      taken_q      <= '0;
     end else begin
+      taken_q <= again_taken;
       for (int s = 0; s < 2; s++) begin
-        if (slot_open[s]) again_valid[s] <= load[s];
+        if (slot_open[s]) slot_valid_q[s] <= load[s];
       end
     end
   end
