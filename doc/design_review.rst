@@ -180,9 +180,12 @@ documents. The packer held in every case worked. The table lists the findings.
        fill and runs the pipeline again, and every waiting read holds a tracker entry, so checked reads reach about
        1.9 lines a flit instead of 2.85.
      - Medium
-     - Lookups that wait on a fill are answered from the merged line in one of two answer registers, in the
-       result lanes that the pipeline leaves free, and take no second pass (Tag cache, Lookups).
-     - Checked read throughput of ``dv/unit/tagxc``; ``targets_tag_checked_throughput`` in ``dv/top``
+     - Partly fixed: lookups that wait on a fill are answered from the merged line in one of two answer
+       registers, in the result lanes that the pipeline leaves free, and take no second pass (Tag cache,
+       Lookups). Every read still holds its tracker entry until its lookup returns, so the target is still
+       missed (README known issues).
+     - Checked read throughput of ``dv/unit/tagxc`` and ``targets_tag_checked_throughput`` in ``dv/top``, both
+       listed as known issues
    * - T4
      - The directory and the nibble-valid masks carry no code, so a single upset in them gives a wrong check or a
        write-back to the wrong tag line without any report.

@@ -284,8 +284,63 @@ issue with the best figure of the two runs, -885.5 ps.
 Synthesized alone, the tag cache reached -110.6 ps (``make synth TOP=qd_tagc``), the tag checker +14.2 ps
 (``make synth TOP=qd_tagx``), the AXI bridge -50.3 ps (``make synth TOP=qd_axib``) and the packer -19.6 ps, so the
 full design's paths through these units are longer than their own runs show. The fixes not yet made are these:
-choose the tag cache's way in t2 from precomputed compares and register it before it addresses the arrays; move
-the packer's debit a cycle later in the credit unit; and register the tag counters' increments.
+move the packer's debit a cycle later in the credit unit, and register the tag counters' increments. The tag
+units were changed since, as the next section describes, and the whole design was not synthesized again.
+
+The tag units alone
+-------------------
+
+You synthesize the tag cache and the tag checker alone with::
+
+   make synth TOP=qd_tagc
+   make synth TOP=qd_tagx
+
+Their inputs and outputs then carry the delays of the full design's constraints. Each unit should meet the clock
+alone with at least 50 ps to spare, because the whole design adds wire load. These changes were made for timing:
+
+- The tag cache registers the way chosen in t2 also as a one-hot vector. The forwarding into t2, the victim's tag,
+  the new directory row and the valid bits use it, so the way flops drive no decoder and few loads. A run in
+  which the way flops drove the forwarding decoders directly missed by 780 ps at ``walk_line_t3``, almost all of
+  it in unbuffered fan-out.
+- The fill's tag line and way are copied into flops beside the fill register, so the dispatcher no longer indexes
+  the miss buffers.
+- The waiting table picks its lowest and highest entries with trees of pairs, keeps answered lookups in flops of
+  their own, and reloads a pick register a cycle after the dispatcher takes it.
+- The range walker subtracts the low and high halves of the range in two cycles.
+- The tag checker registers its lookup pick (line address and tag fields) before the tag-line number is computed,
+  subtracts the protected base in two halves with the high half computed for both borrows, registers the
+  protected base, and carries the known flag of its read data in the skid register.
+
+.. list-table:: The tag units alone, slow corner, 480 MHz, last runs
+   :header-rows: 1
+
+   * - Unit
+     - Effort
+     - Worst setup slack (ps)
+     - Worst endpoint
+     - Cells
+   * - ``qd_tagx``
+     - medium
+     - +64.3
+     - ``need_mem_q`` of the tracker, from the registered lookup result
+     - 84,908
+   * - ``qd_tagc``
+     - medium
+     - -177.8
+     - ``ring_count_q`` of the tag-line read order, from the write-back state through the request choice
+     - 175,045
+   * - ``qd_tagc``
+     - high
+     - -172.0
+     - ``plru_q`` of a bank, the replacement update from the way of t3
+     - 169,571
+
+The tag checker meets its target. The tag cache does not, and its worst path moves from run to run. On nearly the
+same RTL, runs ended at -98.7 ps (the waiting table's take from the dispatcher), -5.5 ps (the fill's line flops),
+-177.8 ps and -172.0 ps, each time in a different place, and the first two paths were changed after their runs.
+The last medium run also has -103.1 ps at the dirty bits of one bank. The fixes not yet made are these: read the replacement state of the set a cycle
+early and forward the update of t3 to it, and register the choice of the tag-line request before it reaches the
+read order FIFO.
 
 What was not run
 ----------------

@@ -85,7 +85,8 @@ command.
 | All 64-byte reads home to host, lines per flit at the host port | at least 2.85 | 3.000 | `make test` (`dv/top`, targets_throughput) |
 | Goodput with 1 flit in 1,000 corrupted each way, 30 cycles of PHY latency, 20 of memory latency | at least 95% | 95.5% | `make test` (`dv/top`, targets_goodput) |
 | 16-byte tag stores over 1 MB, then a flush: tag-line reads, and tag-line writes per 128 granules | no reads, at most 1 write | 0 reads, 1.0 write | `make test` (`dv/top`, targets_tag_flush) |
-| All 64-byte reads home to host, every read checked in sync mode, lines per flit at the host port | at least 2.85 | 1.828 | `make test` (`dv/top`, targets_tag_checked_throughput) |
+| All 64-byte reads home to host, every read checked in sync mode, lines per flit at the host port | at least 2.85 | 2.000 | `make test` (`dv/top`, targets_tag_checked_throughput) |
+| Checked reads on sequential lines at the memory controller, tag checker with the tag cache, lines a cycle | at least 1.43 | 1.413 to 1.440 | `make test` (`dv/unit/tagxc`) |
 | Reads home to host at x8 against x16, lines a cycle at the host port | about half | 0.750 against 1.500 | `make test` (`dv/top`, degrade_retrain_credits) |
 | AXI W and R beats, and stream beats each way, with the link to themselves | one a cycle | 1.000 | `make test` (`dv/top`, targets_axi_rate) |
 | Tag lookups a cycle on sequential hits, tag cache alone | at least 1.43, the read rate of 2.85 lines a flit | 2.000 | `make test` (`dv/unit/tagc`) |
@@ -96,13 +97,15 @@ command.
 - Timing: the clock is missed at the slow corner. The best of two runs of `make synth` on the whole design with
   every unit has a worst slack of -885.5 ps, in the tag cache's way choice, and paths in the credit unit, the packer,
   the AXI bridge, the tag checker, the coherent port and the tag counters miss by 40 to 145 ps. `doc/timing.rst`
-  lists them with the fixes not yet made. Placement and routing were not run.
-- Checked reads miss their throughput target: with every read checked in sync mode the host port gets 1.828 lines a
-  flit against 2.85 (`dv/top`, targets_tag_checked_throughput), and the tag checker with the tag cache passes about
-  0.9 checked reads a cycle to the memory controller against 1.43 (`dv/unit/tagxc`). Every read holds its tracker
-  entry until its lookup returns, and a lookup that waits for a tag-line fill takes about 50 cycles, so 64 entries
-  cover about 45 cycles of tag latency at the full read rate. Lookups that waited for a fill also run the pipeline a
-  second time.
+  lists them with the fixes not yet made. The tag cache and the tag checker were changed for timing after that run,
+  and the whole design was not synthesized again. Alone, the tag checker meets the clock with 64.3 ps to spare, and
+  the tag cache misses it by 172 to 178 ps, in a different place in each run. Placement and routing were not run.
+- Checked reads miss their throughput target: with every read checked in sync mode the host port gets 2.000 lines a
+  flit against 2.85 (`dv/top`, targets_tag_checked_throughput), and the tag checker with the tag cache passes 1.413
+  to 1.440 checked reads a cycle to the memory controller against 1.43 (`dv/unit/tagxc`, which fails in the
+  simulator's run). Lookups that wait for a tag-line fill are now answered from the merged line, but every read
+  still holds its tracker entry until its lookup returns, and sequential reads miss once a tag line. With the
+  40-cycle tag-line memory of the two-die testbench, 64 entries then cover about one read a cycle.
 - With every class backlogged with small messages, the flit mix measured at the PHY after a retrain does not reach
   four of each class (`dv/top`, targets_axi_share), although the packer's own testbench fills 14 slots (`dv/unit/txpk`,
   fill_all) and its pair testbench carries 12 to 17 messages a flit (`dv/unit/pkrx`, small_fill).
