@@ -799,7 +799,10 @@ for its outcome in t5. The operation compares the way's tag with the range in t2
 pinned, held by a miss buffer, or dirty without a write-back turn makes the walker try the way again. Otherwise an
 invalidate or flush-invalidate clears its valid bit in t3, and in t5 a flush or flush-invalidate copies a dirty line
 into the write-back buffer and every action clears the dirty bit. ``tc_flt_rop_busy`` stays high until the walk is
-done and every write-back it made has had its response, and then ``range_done`` pulses.
+done and every write-back it made has had its response, and then ``range_done`` pulses. The lines that are in the
+write-back buffer when the command is taken are marked as the walk's own, so done also waits for them. Without
+that, a partial line evicted just before the command could still wait for its completion read at done, and a reset
+or a new carve-out base at that point would lose or misplace it.
 
 A store counts as reached when its result has left. A flush visits a set's ways with the dirty bits of the cycle in
 which it samples the set, so every store whose result left by then is written back. A later store to a line already

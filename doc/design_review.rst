@@ -203,9 +203,9 @@ documents. The packer held in every case worked. The table lists the findings.
        completion read when the command reports done, so a reset of the home or a new carve-out base at done loses
        or misplaces that write-back.
      - Medium
-     - Not fixed: done waits for the write-backs the walk made, not for older entries of the write-back buffer
-       (README known issues).
-     - Not covered
+     - The entries in the write-back buffer when a command is taken are marked as the walk's own, so done waits
+       for their responses too (Tag cache, Range walker).
+     - ``range_waits_older_writeback`` in ``dv/unit/tagc``, which fails without the fix
    * - T7
      - The tag of a line is freed in the cycle a new request to the same line compares with it, and the new request
        waits on an entry that is reused two cycles later, which can close a waiting cycle.

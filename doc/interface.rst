@@ -1122,7 +1122,7 @@ read-write registers. Counters saturate at all ones and clear when written with 
      - ``TAG_RANGE_STATUS``
      - RO
      - 0 busy, 1 done (set when an operation ends, cleared by the next command). An operation ends when every
-       write-back it made has had its ``tl_wrsp``
+       write-back it made, and every write-back that was waiting when it started, has had its ``tl_wrsp``
    * - 0x120
      - ``FAULT_COUNT``
      - RO

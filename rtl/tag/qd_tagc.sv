@@ -440,15 +440,19 @@ module qd_tagc
 
   // Write-back buffer and tag-line port
   logic wb_free_event;
+  logic walk_start;
   logic walk_pending;
   logic tl_read_event;
   logic tl_write_event;
+
+  assign walk_start = flt_tc_rop_valid && flt_tc_rop.op != ROP_NONE && !tc_flt_rop_busy;
 
   qd_tagc_wb u_wb (
       .clk            (clk),
       .rst_n          (rst_n),
       .carve_base     (flt_tag_cfg.carve_base),
       .copy_in        (copy),
+      .walk_start     (walk_start),
       .free_entries   (wb_free_entries),
       .mshr_tline     (mshr_tline),
       .mshr_holds     (wb_holds),

@@ -10,6 +10,7 @@ module qd_tagc_wb
     input  logic        [ RANGE_W-1:0]                  carve_base,
     // Lines from the banks, one a cycle
     input  qd_tc_copy_t                                 copy_in,
+    input  logic                                        walk_start,
     output logic        [      WB_W:0]                  free_entries,
     // Miss buffers
     input  logic        [TC_MSHRS-1:0][TLINE_NUM_W-1:0] mshr_tline,
@@ -318,6 +319,10 @@ module qd_tagc_wb
       tail_q  <= '0;
       count_q <= '0;
     end else begin
+      // A range command also waits for the lines that were in the buffer when it started
+      if (walk_start) begin
+        walk_q <= walk_q | valid_q;
+      end
       if (copy_in.valid) begin
         valid_q[tail_q] <= 1'b1;
         state_q[tail_q] <= (&copy_in.vmask) ? WB_READY : WB_FILL;

@@ -1142,6 +1142,43 @@ void walk_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                     b.summary();
                   }});
 
+  list.push_back({"range_waits_older_writeback", seed + 17, [](Bench& b) {
+                    b.power_up(4);
+                    b.memory().read_latency_min = 400;
+                    b.memory().read_latency_max = 400;
+                    b.memory().ready_chance = 1.0;
+                    b.memory().response_chance = 1.0;
+                    const int set = 37;
+                    uint64_t block = 700;
+
+                    // Store one chunk of a line, so it is dirty and only partly valid
+                    uint64_t partial = block++ * kSets + set;
+                    b.send({true, partial, 0, 0xf, 0x5a5a});
+                    if (!b.finish_lookups(2000)) return;
+
+                    // Evict it with store misses, so it waits in the write-back buffer for its completion read
+                    long reads = b.memory().reads;
+                    for (int i = 0; i < kWays; i++) b.send({true, block++ * kSets + set, 1, 0xf, 0x1234});
+                    if (!b.finish_lookups(2000)) return;
+                    b.run(20);
+                    if (b.memory().reads == reads || b.memory().written(partial)) {
+                      b.fail("line %llu was not left waiting for its completion read (reads %ld to %ld)",
+                             (unsigned long long)partial, reads, b.memory().reads);
+                      return;
+                    }
+
+                    // A flush of an empty range must still wait for that write-back
+                    b.note("flush started with line %llu in the write-back buffer, %zu reads outstanding",
+                           (unsigned long long)partial, b.memory().reads_outstanding());
+                    b.start_range(kRopFlush, kProtBase + 0x100, kProtBase + 0x100, true);
+                    if (!b.wait_range(kRangeTimeout)) return;
+                    if (!b.memory().written(partial))
+                      b.fail("range_done before the write-back of line %llu, which was in the buffer at the start",
+                             (unsigned long long)partial);
+                    b.final_flush();
+                    b.summary();
+                  }});
+
   list.push_back({"writeback_turn_in_step", seed + 16, [](Bench& b) {
                     b.power_up(4);
                     b.memory().ready_chance = 1.0;

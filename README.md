@@ -113,10 +113,9 @@ command.
   read data behind it. The tag-line memory must therefore never wait on the memory-controller port (interface
   specification, Tag-line port); reserving read-data space before a checked read is issued would remove that rule
   and is not built.
-- The tag cache's directory and nibble-valid masks carry no code (only the stored tags have SECDED), a dirty word
+- The tag cache's directory and nibble-valid masks carry no code (only the stored tags have SECDED), and a dirty word
   damaged by a double error and never looked up is filled from the carve-out at its eviction or flush without being
-  counted, and a range command can report done while an older partial write-back still waits in the write-back
-  buffer. Findings T4 to T6 of the design review.
+  counted. Findings T4 and T5 of the design review.
 - Low power does not recover quickly when the PHY retrains only the waking die, and with one die retraining alone,
   a 700-cycle sideband at its slowest message rate can miss the resynchronization timeout. Findings T9 and T10 of the
   design review. The low-power model (`dv/model/qd_lp.m`) checks safety only, with one request and one attempt a
