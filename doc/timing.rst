@@ -326,19 +326,16 @@ alone with at least 50 ps to spare, because the whole design adds wire load. The
      - 84,908
    * - ``qd_tagc``
      - medium
-     - -177.8
-     - ``ring_count_q`` of the tag-line read order, from the write-back state through the request choice
-     - 175,045
-   * - ``qd_tagc``
-     - high
-     - -172.0
-     - ``plru_q`` of a bank, the replacement update from the way of t3
-     - 169,571
+     - +2.1
+     - ``end_q_t5`` of a bank, the outcome of t4 behind the row forwarding select, which drives the whole row
+     - 175,983
 
-The tag checker meets its target. The tag cache does not, and its worst path moves from run to run. On nearly the
-same RTL, runs ended at -98.7 ps (the waiting table's take from the dispatcher), -5.5 ps (the fill's line flops),
--177.8 ps and -172.0 ps, each time in a different place, and the first two paths were changed after their runs.
-The last medium run also has -103.1 ps at the dirty bits of one bank. The fixes not yet made are these: read the replacement state of the set a cycle
+The tag checker meets its target. The tag cache meets the clock in its last run but not the 50 ps margin, and its
+worst path moves from run to run. On nearly the same RTL, runs ended at -98.7 ps (the waiting table's take from the
+dispatcher), -5.5 ps (the fill's line flops), -177.8 ps (the tag-line read order, from the write-back state through
+the request choice, with -103.1 ps at the dirty bits of one bank), -172.0 ps at high effort (the replacement state)
+and +2.1 ps, each time in a different place. The first two paths were changed after their runs. The fixes not yet
+made are these: duplicate the row forwarding selects of t4, read the replacement state of the set a cycle
 early and forward the update of t3 to it, and register the choice of the tag-line request before it reaches the
 read order FIFO.
 

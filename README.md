@@ -99,7 +99,8 @@ command.
   the AXI bridge, the tag checker, the coherent port and the tag counters miss by 40 to 145 ps. `doc/timing.rst`
   lists them with the fixes not yet made. The tag cache and the tag checker were changed for timing after that run,
   and the whole design was not synthesized again. Alone, the tag checker meets the clock with 64.3 ps to spare, and
-  the tag cache misses it by 172 to 178 ps, in a different place in each run. Placement and routing were not run.
+  the tag cache ranges from -177.8 ps to +2.1 ps on nearly the same RTL, in a different place in each run, and had
+  +2.1 ps in the last run, short of the 50 ps kept for the whole design's wire load. Placement and routing were not run.
 - Checked reads miss their throughput target: with every read checked in sync mode the host port gets 2.000 lines a
   flit against 2.85 (`dv/top`, targets_tag_checked_throughput), and the tag checker with the tag cache passes 1.413
   to 1.440 checked reads a cycle to the memory controller against 1.43 (`dv/unit/tagxc`, which fails in the
