@@ -180,9 +180,12 @@ documents. The packer held in every case worked. The table lists the findings.
        fill and runs the pipeline again, and every waiting read holds a tracker entry, so checked reads reach about
        1.9 lines a flit instead of 2.85.
      - Medium
-     - Not fixed: waiting lookups are answered from a second pass, and the 64 tracker entries cover about 45
-       cycles of tag-line latency at the full read rate.
-     - ``targets_tag_checked_throughput`` in ``dv/top``, which misses its target (README known issues)
+     - Partly fixed: lookups that wait on a fill are answered from the merged line in one of two answer
+       registers, in the result lanes that the pipeline leaves free, and take no second pass (Tag cache,
+       Lookups). Every read still holds its tracker entry until its lookup returns, so the target is still
+       missed (README known issues).
+     - Checked read throughput of ``dv/unit/tagxc`` and ``targets_tag_checked_throughput`` in ``dv/top``, both
+       listed as known issues
    * - T4
      - The directory and the nibble-valid masks carry no code, so a single upset in them gives a wrong check or a
        write-back to the wrong tag line without any report.
@@ -200,9 +203,9 @@ documents. The packer held in every case worked. The table lists the findings.
        completion read when the command reports done, so a reset of the home or a new carve-out base at done loses
        or misplaces that write-back.
      - Medium
-     - Not fixed: done waits for the write-backs the walk made, not for older entries of the write-back buffer
-       (README known issues).
-     - Not covered
+     - The entries in the write-back buffer when a command is taken are marked as the walk's own, so done waits
+       for their responses too (Tag cache, Range walker).
+     - ``range_waits_older_writeback`` in ``dv/unit/tagc``, which fails without the fix
    * - T7
      - The tag of a line is freed in the cycle a new request to the same line compares with it, and the new request
        waits on an entry that is reused two cycles later, which can close a waiting cycle.
