@@ -12,6 +12,13 @@ SCALE ?= 1
 PAR ?= 6
 CXX ?= g++
 
+# A coverage build also counts the cover points of the whole design
+COVERAGE_UNIT := top
+include $(ROOT)/dv/cov/cov.mk
+ifeq ($(COVERAGE),1)
+CHECKERS += $(ROOT)/dv/cov/qd_cov_points.sv
+endif
+
 TESTS ?= link_up:1 link_up_skew_host:2 link_up_skew_home:3 directed_coherent:1 \
   random_coherent:11 random_coherent:12 random_coherent:13 random_coherent:14 stall:15 \
   latency:1 throughput:1 retrain:41 retrain_slow_sideband:42 reset_host:21 reset_home:22 first_cycle:1 link_reset:51 errors:31 errors_heavy:32 \
@@ -36,7 +43,7 @@ SIM_TESTS ?= link_up:1 directed_coherent:1 latency:1 first_cycle:1 stream_direct
 HARNESS := $(addprefix $(ROOT)/dv/top/,qd_tb.cpp)
 VLT := $(ROOT)/dv/top/qd_tb.vlt
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h)
-OBJ := $(BUILD)/obj$(if $(filter 1,$(TRACE)),_trace)
+OBJ := $(BUILD)/obj$(if $(filter 1,$(TRACE)),_trace)$(COVERAGE_SUFFIX)
 BIN := $(OBJ)/Vqd_top
 LOGS := $(BUILD)/logs
 SIM_OBJ := $(ROOT)/build/sim/top

@@ -11,6 +11,11 @@
 #include "qd_tests_tag.h"
 #include "svdpi.h"
 #include "verilated.h"
+
+#if VM_COVERAGE
+#include "qd_cov.h"
+#endif
+
 // Take the scope table only where the build provides it; without it the tag error injection fails its test
 #if __has_include("verilated_syms.h")
 #include "verilated_syms.h"
@@ -272,6 +277,9 @@ template <class Body> int run_bench(const Args& a, int argc, char** argv, Body b
   bench.phy.cfg.sb_latency = a.sb_latency;
   body(bench);
   bench.summary();
+#if VM_COVERAGE
+  qd_coverage_write(context.get());
+#endif
   return bench.errors;
 }
 

@@ -3,12 +3,14 @@
 SHELL := /bin/bash
 
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
-BUILD := $(ROOT)/build/axib
+BUILD = $(ROOT)/build/axib$(COVERAGE_SUFFIX)
 SIM_BUILD := $(ROOT)/build/sim/axib
 VERILATOR ?= verilator
 RUN_ARGS ?= +verilator+rand+reset+2
 
 include $(ROOT)/tools/tools.mk
+COVERAGE_UNIT := axib
+include $(ROOT)/dv/cov/cov.mk
 
 VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal \
   --top-module qd_axib_tb -CFLAGS -O2 -CFLAGS -std=c++17

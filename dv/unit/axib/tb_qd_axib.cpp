@@ -15,6 +15,10 @@
 #include "Vqd_axib_tb.h"
 #include "verilated.h"
 
+#if VM_COVERAGE
+#include "qd_cov.h"
+#endif
+
 namespace {
 
 constexpr int kFixed = 0;
@@ -147,6 +151,10 @@ class Bench {
   explicit Bench(const Config& cfg) : cfg_(cfg), rng_(cfg.seed), dut_(new Vqd_axib_tb) {}
 
   int run();
+
+#if VM_COVERAGE
+  ~Bench() { qd_coverage_write(dut_->contextp()); }
+#endif
 
  private:
   int chance(int percent) { return static_cast<int>(rng_() % 100) < percent; }

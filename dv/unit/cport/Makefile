@@ -1,7 +1,7 @@
 # Coherent port unit test
 
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
-BUILD := $(ROOT)/build/cport
+BUILD = $(ROOT)/build/cport$(COVERAGE_SUFFIX)
 VERILATOR ?= verilator
 SEEDS ?= 1 2 3 4
 CYCLES ?= 40000
@@ -9,13 +9,15 @@ RUN_ARGS ?= +verilator+rand+reset+2
 
 SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/unit/cport/cport.f))
 HARNESS := $(ROOT)/dv/unit/cport/tb_qd_cport.cpp
-BIN := $(BUILD)/obj/Vqd_cport_tb
+BIN = $(BUILD)/obj/Vqd_cport_tb
 SIM_BUILD := $(ROOT)/build/sim/cport
 SIM_BIN := $(SIM_BUILD)/Vqd_cport_tb
 VERILATE_FLAGS := --cc --exe --build -j 2 --assert -Wno-fatal --x-assign unique --x-initial unique -CFLAGS -O1 \
   -f dv/unit/cport/cport.f --top-module qd_cport_tb $(HARNESS)
 
 include $(ROOT)/tools/tools.mk
+COVERAGE_UNIT := cport
+include $(ROOT)/dv/cov/cov.mk
 
 .PHONY: all run build sim sim-build clean
 

@@ -1,12 +1,14 @@
 # CRC unit test
 
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
-BUILD := $(ROOT)/build/prim/crc
+BUILD = $(ROOT)/build/prim/crc$(COVERAGE_SUFFIX)
 SIM_BUILD := $(ROOT)/build/sim/crc
 VERILATOR ?= verilator
 RUN_ARGS ?= +verilator+rand+reset+2
 
 include $(ROOT)/tools/tools.mk
+COVERAGE_UNIT := crc
+include $(ROOT)/dv/cov/cov.mk
 
 SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/unit/crc/crc.f))
 HARNESS := $(ROOT)/dv/unit/crc/tb_qd_crc.cpp

@@ -12,6 +12,10 @@
 #include "Vqd_crc.h"
 #include "verilated.h"
 
+#if VM_COVERAGE
+#include "qd_cov.h"
+#endif
+
 namespace {
 
 constexpr int kHalfBytes = 128;
@@ -95,6 +99,10 @@ class Bench {
     std::printf("seed %u: %ld transmit halves, %ld receive halves (%ld corrupted)\n", seed_,
                 tx_checked_, rx_checked_, rx_corrupted_);
   }
+
+#if VM_COVERAGE
+  ~Bench() { qd_coverage_write(dut_->contextp()); }
+#endif
 
  private:
   std::unique_ptr<Vqd_crc> dut_;

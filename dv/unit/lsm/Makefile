@@ -6,6 +6,8 @@ SEED  ?= 1
 
 include $(ROOT)/tools/tools.mk
 include $(ROOT)/tools/sim.mk
+COVERAGE_UNIT := lsm
+include $(ROOT)/dv/cov/cov.mk
 
 RANDOM_START_MODULES := qd_lsm qd_lsm_phy qd_lsm_sb qd_lsm_lp qd_crd qd_fifo
 
@@ -41,19 +43,20 @@ all:
 	test $$failed -eq 0
 
 test: build
-	$(BUILD)/obj/Vqd_lsm_tb +verilator+seed+$(SEED) +verilator+error+limit+1000
+	$(BUILD)/obj$(COVERAGE_SUFFIX)/Vqd_lsm_tb +verilator+seed+$(SEED) +verilator+error+limit+1000 \
+	  $(call coverage_file,seed$(SEED))
 
 # Compile and run the same testbench in the simulator, with the units started from random values
 sim:
 	$(SIM_RUN) $(SOURCES) --top qd_lsm_tb --timescale 1ns/1ps $(call SIM_SEED_OPTS,$(SEED)) \
 	  $(call SIM_RANDOM_START_OPTS,$(SEED),$(RANDOM_START_MODULES))
 
-build: $(BUILD)/obj/Vqd_lsm_tb
+build: $(BUILD)/obj$(COVERAGE_SUFFIX)/Vqd_lsm_tb
 
-$(BUILD)/obj/Vqd_lsm_tb: $(SOURCES)
+$(BUILD)/obj$(COVERAGE_SUFFIX)/Vqd_lsm_tb: $(SOURCES)
 	@mkdir -p $(BUILD)
-	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND \
-	  --timescale 1ns/1ps --top-module qd_lsm_tb -Mdir $(BUILD)/obj $(SOURCES)
+	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND $(COVERAGE_FLAGS) \
+	  --timescale 1ns/1ps --top-module qd_lsm_tb -Mdir $(BUILD)/obj$(COVERAGE_SUFFIX) $(SOURCES)
 
 clean:
 	rm -rf $(BUILD)/obj

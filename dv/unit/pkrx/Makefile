@@ -1,12 +1,14 @@
 # Packer and unpacker pair test
 
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
-BUILD := $(ROOT)/build/txpk/pkrx
+BUILD = $(ROOT)/build/txpk/pkrx$(COVERAGE_SUFFIX)
 SIM_BUILD := $(ROOT)/build/sim/pkrx
 VERILATOR ?= verilator
 RUN_ARGS ?= +verilator+rand+reset+2
 
 include $(ROOT)/tools/tools.mk
+COVERAGE_UNIT := pkrx
+include $(ROOT)/dv/cov/cov.mk
 
 VFLAGS := --cc --exe --build -j 2 --assert -Wno-fatal --x-assign unique --x-initial unique \
   -CFLAGS -O1 -CFLAGS -I$(ROOT)/dv/unit/txpk

@@ -12,6 +12,10 @@
 #include "txpk_flit.h"
 #include "verilated.h"
 
+#if VM_COVERAGE
+#include "qd_cov.h"
+#endif
+
 #ifdef QD_PKRX_AXI
 #include "Vpkrx_axi.h"
 using Top = Vpkrx_axi;
@@ -111,6 +115,10 @@ class Pair {
     }
     return rep_;
   }
+
+#if VM_COVERAGE
+  ~Pair() { qd_coverage_write(context_); }
+#endif
 
  private:
   struct Half {

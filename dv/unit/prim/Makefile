@@ -1,19 +1,21 @@
 # Primitive unit tests
 
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
-BUILD := $(ROOT)/build/prim/tb
+BUILD = $(ROOT)/build/prim/tb$(COVERAGE_SUFFIX)
 VERILATOR ?= verilator
 RUN_ARGS ?= +verilator+rand+reset+2
 SIM_SEED ?= 1
 
 include $(ROOT)/tools/tools.mk
 include $(ROOT)/tools/sim.mk
+COVERAGE_UNIT := prim
+include $(ROOT)/dv/cov/cov.mk
 
 SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/prim/prim.f $(ROOT)/dv/unit/prim/chk.f)) \
   $(wildcard $(ROOT)/dv/unit/prim/*.sv)
 BENCH_FILES := dv/unit/prim/qd_tb_pkg.sv $(filter-out %/qd_tb_pkg.sv,$(patsubst $(ROOT)/%,%, \
   $(wildcard $(ROOT)/dv/unit/prim/*.sv)))
-BINARY := $(BUILD)/Vqd_prim_tb
+BINARY = $(BUILD)/Vqd_prim_tb
 
 # The second run lets the queue checker accept drops, and the queue cases overflow on purpose
 RUNS := normal overflow
@@ -58,7 +60,7 @@ run: build
 	for run in $(RUNS); do \
 	  echo "== $$run run"; \
 	  if [ $$run = overflow ]; then args="$(ARGS_overflow)"; else args="$(ARGS_normal)"; fi; \
-	  if $(BINARY) $(RUN_ARGS) $$args; then \
+	  if $(BINARY) $(RUN_ARGS) $$args $(call coverage_file,$$run); then \
 	    passed=$$((passed + 1)); \
 	  else \
 	    failed=$$((failed + 1)); echo "== $$run run FAILED"; \

@@ -2,7 +2,7 @@
 
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 UNIT := $(ROOT)/dv/unit/rply
-BUILD := $(ROOT)/build/rply/unit
+BUILD = $(ROOT)/build/rply/unit$(COVERAGE_SUFFIX)
 VERILATOR ?= verilator
 SEED ?= 1
 RUN_ARGS ?= +verilator+rand+reset+2 +seed=$(SEED)
@@ -14,6 +14,8 @@ VERILATE_FLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial
   -f $(UNIT)/rply.f --top-module qd_rply_tb $(HARNESS) -CFLAGS -O1
 
 include $(ROOT)/tools/tools.mk
+COVERAGE_UNIT := rply
+include $(ROOT)/dv/cov/cov.mk
 
 .PHONY: all test run build sim sim-build lint clean
 

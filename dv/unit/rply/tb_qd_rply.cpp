@@ -18,6 +18,10 @@
 #include "svdpi.h"
 #include "verilated.h"
 
+#if VM_COVERAGE
+#include "qd_cov.h"
+#endif
+
 namespace {
 
 constexpr int kWords = 32;
@@ -215,6 +219,9 @@ class Bench {
     if (sc_.verdict && !sc_.verdict(*this)) fail("scenario verdict failed");
     if (ctx_->gotError()) fail("assertion failed");
     top_->final();
+#if VM_COVERAGE
+    qd_coverage_write(ctx_.get());
+#endif
     std::printf("  %s: %ld cycles, flits %ld/%ld, replays %ld/%ld, naks %ld/%ld, timer %ld/%ld, crc errors %ld/%ld\n",
                 sc_.name.c_str(), cycle, generated[0], generated[1], evt_count[0][kReplay], evt_count[1][kReplay],
                 evt_count[0][kNakSent], evt_count[1][kNakSent], evt_count[0][kTimerExpiry],

@@ -3,12 +3,14 @@
 SHELL := /bin/bash
 
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
-BUILD := $(ROOT)/build/rxup
+BUILD = $(ROOT)/build/rxup$(COVERAGE_SUFFIX)
 SIM_BUILD := $(ROOT)/build/sim/rxup
 VERILATOR ?= verilator
 RUN_ARGS ?= +verilator+rand+reset+2
 
 include $(ROOT)/tools/tools.mk
+COVERAGE_UNIT := rxup
+include $(ROOT)/dv/cov/cov.mk
 
 VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
   -Wno-SYNCASYNCNET -CFLAGS -O1 -CFLAGS -I$(ROOT)/dv/unit/rxup

@@ -17,6 +17,10 @@
 #include "rxup_flit.h"
 #include "verilated.h"
 
+#if VM_COVERAGE
+#include "qd_cov.h"
+#endif
+
 #ifdef QD_RXUP_AXI
 #include "Vrxup_axi.h"
 using Dut = Vrxup_axi;
@@ -137,6 +141,9 @@ class Bench {
       std::printf("  FAIL %s: %d assertion(s) failed\n", sc_.name.c_str(), ctx_->errorCount());
     }
     dut_->final();
+#if VM_COVERAGE
+    qd_coverage_write(ctx_.get());
+#endif
     return stats_;
   }
 

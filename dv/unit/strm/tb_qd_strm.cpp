@@ -13,6 +13,10 @@
 #include "Vqd_strm_tb.h"
 #include "verilated.h"
 
+#if VM_COVERAGE
+#include "qd_cov.h"
+#endif
+
 namespace {
 
 constexpr int kWords = 16;
@@ -38,6 +42,10 @@ class Bench {
  public:
   explicit Bench(const Config& cfg) : cfg_(cfg), rng_(cfg.seed), dut_(new Vqd_strm_tb) {}
   int run();
+
+#if VM_COVERAGE
+  ~Bench() { qd_coverage_write(dut_->contextp()); }
+#endif
 
  private:
   bool chance(int percent) { return static_cast<int>(rng_() % 100) < percent; }

@@ -2,7 +2,7 @@
 
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 UNIT := $(ROOT)/dv/unit/tagc
-BUILD := $(ROOT)/build/tagc/unit
+BUILD = $(ROOT)/build/tagc/unit$(COVERAGE_SUFFIX)
 SIM_BUILD := $(ROOT)/build/sim/tagc
 VERILATOR ?= verilator
 CXX ?= g++
@@ -16,6 +16,8 @@ VERILATE_FLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial
   -f $(UNIT)/tagc.f --top-module qd_tagc_tb $(HARNESS) -CFLAGS -O1 -CFLAGS -I$(UNIT)
 
 include $(ROOT)/tools/tools.mk
+COVERAGE_UNIT := tagc
+include $(ROOT)/dv/cov/cov.mk
 
 .PHONY: all model test run build sim sim-build clean
 

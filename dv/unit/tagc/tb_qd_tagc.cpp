@@ -21,6 +21,10 @@
 #include "tagc_model.h"
 #include "verilated.h"
 
+#if VM_COVERAGE
+#include "qd_cov.h"
+#endif
+
 using namespace tagc;
 
 namespace {
@@ -394,6 +398,9 @@ class Bench {
   bool finish() {
     if (ctx_->gotError()) fail("assertion failed");
     top_->final();
+#if VM_COVERAGE
+    qd_coverage_write(ctx_.get());
+#endif
     return errors_ == 0;
   }
 

@@ -1,12 +1,14 @@
 # Tag checker, tag register and fault ring unit testbenches
 
 ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
-BUILD := $(ROOT)/build/tagx
+BUILD = $(ROOT)/build/tagx$(COVERAGE_SUFFIX)
 SEEDS ?= 1 2 3
 SIM_SEED ?= 1
 
 include $(ROOT)/tools/tools.mk
 include $(ROOT)/tools/sim.mk
+COVERAGE_UNIT := tagx
+include $(ROOT)/dv/cov/cov.mk
 
 BENCHES := tagx flt
 TOP_tagx := qd_tagx_tb
@@ -16,7 +18,7 @@ SOURCES_flt := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/unit/tagx/flt.f))
 RANDOM_START_tagx := qd_tagx qd_tagx_trk qd_tagx_rdat qd_tagx_pick qd_rqueue qd_fifo_2w qd_cport_merge
 RANDOM_START_flt := qd_flt qd_flt_tag qd_flt_ring
 
-VERILATE := verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND \
+VERILATE := verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND $(COVERAGE_FLAGS) \
   --x-assign unique --x-initial unique --timescale 1ns/1ps
 
 .PHONY: all run build sim clean
@@ -53,7 +55,8 @@ run: build
 	  for seed in $(SEEDS); do \
 	    echo "== $$bench seed $$seed"; \
 	    if $(BUILD)/$$bench/V$$(test $$bench = tagx && echo $(TOP_tagx) || echo $(TOP_flt)) \
-	      +verilator+rand+reset+2 +verilator+error+limit+100 +verilator+seed+$$seed +seed=$$seed; then \
+	      +verilator+rand+reset+2 +verilator+error+limit+100 +verilator+seed+$$seed +seed=$$seed \
+	      $(call coverage_file,$${bench}_$$seed); then \
 	      passed=$$((passed+1)); else failed=$$((failed+1)); fi; \
 	  done; \
 	done; \

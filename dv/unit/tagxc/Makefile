@@ -1,16 +1,18 @@
 # Tag checker with the tag cache, unit testbench
 
 ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
-BUILD := $(ROOT)/build/tagxc
+BUILD = $(ROOT)/build/tagxc$(COVERAGE_SUFFIX)
 SEEDS ?= 1 2
 SIM_SEED ?= 1
 
 include $(ROOT)/tools/tools.mk
 include $(ROOT)/tools/sim.mk
+COVERAGE_UNIT := tagxc
+include $(ROOT)/dv/cov/cov.mk
 
 SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/unit/tagxc/tagxc.f))
 RANDOM_START_MODULES := qd_tagx qd_tagx_trk qd_tagx_rdat qd_tagx_pick qd_rqueue qd_fifo_2w qd_cport_merge qd_tagc
-BINARY := $(BUILD)/obj/Vqd_tagx_tb_cache
+BINARY = $(BUILD)/obj/Vqd_tagx_tb_cache
 
 .PHONY: all run build sim clean
 
@@ -32,7 +34,7 @@ build: $(BINARY)
 $(BINARY): $(SOURCES)
 	@mkdir -p $(BUILD)
 	@echo "Building the tag checker and tag cache testbench in $(BUILD)"
-	cd $(ROOT) && verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND \
+	cd $(ROOT) && verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND $(COVERAGE_FLAGS) \
 	  --x-assign unique --x-initial unique --timescale 1ns/1ps --top-module qd_tagx_tb_cache -Mdir $(BUILD)/obj \
 	  -f dv/unit/tagxc/tagxc.f > $(BUILD)/build.log 2>&1 || (cat $(BUILD)/build.log; exit 1)
 
@@ -41,7 +43,8 @@ run: build
 	@passed=0; failed=0; \
 	for seed in $(SEEDS); do \
 	  echo "== seed $$seed"; \
-	  if $(BINARY) +verilator+rand+reset+2 +verilator+error+limit+100 +verilator+seed+$$seed +seed=$$seed; then \
+	  if $(BINARY) +verilator+rand+reset+2 +verilator+error+limit+100 +verilator+seed+$$seed +seed=$$seed \
+	    $(call coverage_file,seed$$seed); then \
 	    passed=$$((passed+1)); else failed=$$((failed+1)); fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \

@@ -1,12 +1,14 @@
 # Packer unit test
 
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
-BUILD := $(ROOT)/build/txpk/unit
+BUILD = $(ROOT)/build/txpk/unit$(COVERAGE_SUFFIX)
 SIM_BUILD := $(ROOT)/build/sim/txpk
 VERILATOR ?= verilator
 RUN_ARGS ?= +verilator+rand+reset+2
 
 include $(ROOT)/tools/tools.mk
+COVERAGE_UNIT := txpk
+include $(ROOT)/dv/cov/cov.mk
 
 SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/unit/txpk/txpk.f))
 HARNESS := $(ROOT)/dv/unit/txpk/tb_qd_txpk.cpp

@@ -13,6 +13,10 @@
 #include "txpk_flit.h"
 #include "verilated.h"
 
+#if VM_COVERAGE
+#include "qd_cov.h"
+#endif
+
 using namespace txpk;
 
 namespace {
@@ -112,6 +116,10 @@ class Bench {
                context_->errorCount() - errors_before_);
     return rep_;
   }
+
+#if VM_COVERAGE
+  ~Bench() { qd_coverage_write(top_->contextp()); }
+#endif
 
  private:
   Config cfg_;
