@@ -93,7 +93,9 @@ TEST_TIMEOUT ?= 3600
 KNOWN_ISSUES := $(TEST_ROOT)/known_issues.txt
 
 test: FORCE
-	@$(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(TEST_JOBS)) test-summary
+	@$(if $(filter 1,$(COVERAGE)),rm -rf $(COVERAGE_DATA); echo "test: counting coverage into $(COVERAGE_DATA)")
+	@$(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(TEST_JOBS)) test-summary \
+	  $(COVERAGE_ARGS)
 
 $(BUILD)/test/%.result: FORCE
 	@mkdir -p $(dir $@)
@@ -135,6 +137,32 @@ test-summary: $(TEST_RESULTS)
 	if [ -z "$(TEST_NAMES)" ]; then echo "test: no test folder under $(TEST_ROOT)/unit or $(TEST_ROOT)/top"; unexpected=1; fi; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$unexpected -eq 0
+
+# Coverage
+# With COVERAGE=1 every test folder builds its Verilator testbenches to count lines, branches and cover points.
+# COVERAGE is 1 by default when coverage is among the goals, so that make test in the same call leaves the counts
+# and each testbench is built and run once. make coverage runs the tests of a folder itself only when the folder
+# left no counts, then merges them and fails on a shortfall or a missed cover point not listed as a known issue.
+COVERAGE        ?= $(if $(filter coverage,$(MAKECMDGOALS)),1,0)
+COVERAGE_DATA   ?= $(abspath $(BUILD))/cov/data
+COVERAGE_OUT    ?= $(BUILD)/cov
+COVERAGE_TARGET ?= 90
+COVERAGE_ARGS   := COVERAGE=$(COVERAGE) COVERAGE_DATA=$(COVERAGE_DATA)
+
+.PHONY: coverage
+
+coverage: FORCE
+	@missing=""; \
+	for name in $(TEST_NAMES); do \
+	  ls $(COVERAGE_DATA)/$$(basename $$name)/*.dat > /dev/null 2>&1 || missing="$$missing $$name"; \
+	done; \
+	if [ -n "$$missing" ]; then \
+	  echo "coverage: no counts from$$missing, running their tests"; \
+	  $(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(TEST_JOBS)) test-summary \
+	    COVERAGE=1 COVERAGE_DATA=$(COVERAGE_DATA) TEST_NAMES="$$missing" || exit 1; \
+	fi
+	@python3 dv/cov/report.py --data $(COVERAGE_DATA) --benches "$(notdir $(TEST_NAMES))" \
+	  --exclusions dv/cov/exclusions.txt --known $(KNOWN_ISSUES) --out $(COVERAGE_OUT) --target $(COVERAGE_TARGET)
 
 # Elaboration check
 elab: FORCE
@@ -182,8 +210,9 @@ goals_before = $(if $(2),$(if $(filter $(1),$(firstword $(2))),,$(firstword $(2)
 MUTANT_BASELINE := $(if $(findstring k,$(firstword -$(MAKEFLAGS))),,$(if \
   $(filter test,$(call goals_before,mutants,$(MAKECMDGOALS))),QD_TESTS_PASSED=1))
 
+# The mutant runs never count coverage, even when make was called with COVERAGE=1
 mutants: FORCE
-	@$(MUTANT_BASELINE) python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants
+	@$(MUTANT_BASELINE) COVERAGE=0 MAKEFLAGS="$(filter-out COVERAGE=%,$(MAKEFLAGS))" python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)

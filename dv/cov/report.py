@@ -1,0 +1,257 @@
+#!/usr/bin/env python3
+# Coverage merge and check
+
+import argparse
+import collections
+import glob
+import os
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+
+# Verilator's point types counted as line and branch coverage, and its type of cover property points
+LINE = "line"
+BRANCH = "branch"
+USER = "user"
+
+# Folders whose cover properties are the test plan's cover points
+COVER_FOLDERS = ("dv/chk/", "dv/cov/")
+
+
+def say(text):
+    print("coverage: " + text, flush=True)
+
+
+def fail(text):
+    say("FAILED, " + text)
+    sys.exit(1)
+
+
+# Run a coverage tool from the repository folder
+def run_tool(command):
+    try:
+        return subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    except OSError as error:
+        fail(f"cannot run {command[0]}: {error}")
+
+
+# Read one count file into a list of (fields, count)
+def read_counts(path):
+    points = []
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        first = handle.readline()
+        if not first.startswith("# SystemC::Coverage"):
+            fail(f"{path} is not a coverage count file")
+        for number, line in enumerate(handle, 2):
+            line = line.rstrip("\n")
+            if not line:
+                continue
+            if not line.startswith("C '") or "' " not in line:
+                fail(f"{path} line {number} cannot be parsed")
+            key, count = line[3:].rsplit("' ", 1)
+            fields = {}
+            for item in key.split("\x01")[1:]:
+                name, _, value = item.partition("\x02")
+                fields[name] = value
+            if "f" not in fields or "l" not in fields or "t" not in fields:
+                fail(f"{path} line {number} lacks a file, line or type field")
+            points.append((fields, int(count)))
+    return points
+
+
+# Read the exclusion list: a file under rtl/, an optional line or line range, and a reason
+def read_exclusions(path):
+    exclusions = []
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            words = line.split(None, 1)
+            if len(words) < 2:
+                fail(f"exclusion on line {number} of {path} gives no reason")
+            where, reason = words
+            file_name, _, lines = where.partition(":")
+            if not file_name.startswith("rtl/") or not os.path.isfile(os.path.join(ROOT, file_name)):
+                fail(f"exclusion on line {number} of {path} names no file under rtl/: {file_name}")
+            first, last = 0, 1 << 30
+            if lines:
+                low, _, high = lines.partition("-")
+                first = int(low)
+                last = int(high) if high else first
+            exclusions.append({"file": file_name, "first": first, "last": last, "reason": reason, "line": number,
+                               "points": 0})
+    return exclusions
+
+
+# Read the known issues that cover a coverage shortfall, keyed by the names that start with coverage/
+def read_known(path):
+    known = {}
+    if not os.path.isfile(path):
+        return known
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            words = line.strip().split(None, 1)
+            if len(words) == 2 and words[0].startswith("coverage/"):
+                known[words[0][len("coverage/"):]] = words[1]
+    return known
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def figure(hit, total):
+    return f"{hit:5d}/{total:<5d} {percent(hit, total):5.1f}%"
+
+
+# Give a source path as the counts hold it relative to the repository. A testbench that names its sources from
+# its own folder leaves paths that start with ../ there.
+def source_name(path):
+    if os.path.isabs(path):
+        return os.path.relpath(path, ROOT)
+    while path.startswith(("../", "./")):
+        path = path.split("/", 1)[1]
+    return path
+
+
+# Name the unit of an RTL file: the primitives and macro models by folder, every other file by its qd_ prefix
+def unit_of(file_name):
+    folder = file_name.split("/")[1]
+    if folder in ("prim", "models", "pkg"):
+        return folder
+    base = os.path.basename(file_name)[:-len(".sv")]
+    return base.split("_")[1] if base.startswith("qd_") else base
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--data", required=True, help="folder with one subfolder of count files a testbench")
+    parser.add_argument("--benches", required=True, help="testbench names that must have counts")
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--known", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--target", type=float, default=90.0)
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+
+    # Check that every testbench left counts
+    files = []
+    for bench in args.benches.split():
+        found = sorted(glob.glob(os.path.join(args.data, bench, "*.dat")))
+        if not found:
+            fail(f"no counts from {bench} in {os.path.join(args.data, bench)}")
+        say(f"{bench}: {len(found)} count files")
+        files += found
+
+    # Merge the counts
+    merged = os.path.join(args.out, "merged.dat")
+    say(f"merging {len(files)} count files into {merged}")
+    list_file = os.path.join(args.out, "inputs.txt")
+    with open(list_file, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(files) + "\n")
+    result = run_tool(["verilator_coverage", "--write", merged] + files)
+    if result.returncode != 0 or not os.path.isfile(merged):
+        print(result.stdout + result.stderr)
+        fail("verilator_coverage could not merge the counts")
+
+    # Annotate the sources for reading the misses
+    annotated = os.path.join(args.out, "annotated")
+    result = run_tool(["verilator_coverage", "--annotate", annotated, merged])
+    if result.returncode != 0:
+        print(result.stdout + result.stderr)
+        fail("verilator_coverage could not annotate the sources")
+    say(f"annotated sources in {annotated}")
+
+    # Fold the points of every instance and testbench into one point a source location
+    design = collections.defaultdict(int)
+    covers = collections.defaultdict(int)
+    for fields, count in read_counts(merged):
+        file_name = source_name(fields["f"])
+        kind = fields["t"]
+        line = int(fields["l"])
+        if kind in (LINE, BRANCH) and file_name.startswith("rtl/"):
+            key = (file_name, line, fields.get("n", ""), kind, fields.get("o", ""))
+            design[key] = max(design[key], count)
+        elif kind == USER and file_name.startswith(COVER_FOLDERS):
+            name = os.path.basename(file_name)[:-len(".sv")] + "." + fields.get("o", "cover") + f" (line {line})"
+            covers[name] += count
+    if not design:
+        fail("the merged counts hold no line or branch point of a file under rtl/")
+
+    # Leave out the excluded points
+    exclusions = read_exclusions(args.exclusions)
+    tally = collections.defaultdict(lambda: [0, 0, 0, 0])
+    misses = []
+    excluded = 0
+    for (file_name, line, _, kind, comment), count in sorted(design.items()):
+        rule = next((e for e in exclusions if e["file"] == file_name and e["first"] <= line <= e["last"]), None)
+        if rule:
+            rule["points"] += 1
+            excluded += 1
+            continue
+        slot = 0 if kind == LINE else 2
+        tally[file_name][slot + 1] += 1
+        if count:
+            tally[file_name][slot] += 1
+        else:
+            misses.append(f"{file_name}:{line} {kind} {comment}")
+    for rule in exclusions:
+        if rule["points"] == 0:
+            fail(f"exclusion on line {rule['line']} of {args.exclusions} matches no point")
+    say(f"{excluded} points excluded by {len(exclusions)} entries of {os.path.relpath(args.exclusions, ROOT)}")
+    with open(os.path.join(args.out, "misses.txt"), "w", encoding="utf-8") as handle:
+        handle.write("\n".join(misses) + "\n")
+
+    # Report every file, every unit and the total
+    say("per file, line points then branch points")
+    units = collections.defaultdict(lambda: [0, 0, 0, 0])
+    total = [0, 0, 0, 0]
+    for file_name in sorted(tally):
+        counts = tally[file_name]
+        print(f"  {file_name:34s} line {figure(counts[0], counts[1])}   branch {figure(counts[2], counts[3])}")
+        for index in range(4):
+            units[unit_of(file_name)][index] += counts[index]
+            total[index] += counts[index]
+    say("per unit, line points then branch points")
+    for unit in sorted(units):
+        counts = units[unit]
+        print(f"  {unit:34s} line {figure(counts[0], counts[1])}   branch {figure(counts[2], counts[3])}")
+    line_percent = percent(total[0], total[1])
+    branch_percent = percent(total[2], total[3])
+    print(f"  {'total':34s} line {figure(total[0], total[1])}   branch {figure(total[2], total[3])}")
+    print(f"COVERAGE line {line_percent:.1f}% branch {branch_percent:.1f}% target {args.target:.0f}%", flush=True)
+
+    # Report the cover points
+    if not covers:
+        fail("the merged counts hold no cover point")
+    known = read_known(args.known)
+    unexpected = 0
+    say(f"{len(covers)} cover points")
+    for name in sorted(covers):
+        label = name.split(" ")[0]
+        if covers[name]:
+            print(f"  HIT   {name} {covers[name]}")
+        elif label in known:
+            print(f"  MISS  {name}  known issue: {known[label]}")
+        else:
+            print(f"  MISS  {name}")
+            unexpected += 1
+
+    # Check the totals against the target
+    for kind, value in (("line", line_percent), ("branch", branch_percent)):
+        if value >= args.target:
+            continue
+        if kind in known:
+            print(f"KNOWN ISSUE coverage/{kind}: {known[kind]}")
+        else:
+            say(f"{kind} coverage {value:.1f}% is below {args.target:.0f}%")
+            unexpected += 1
+    if unexpected:
+        fail(f"{unexpected} shortfalls or missed cover points not listed in {os.path.relpath(args.known, ROOT)}")
+    say("passed")
+
+
+if __name__ == "__main__":
+    main()
