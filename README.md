@@ -63,12 +63,19 @@ states in `doc/link_states.rst`, the design review in `doc/design_review.rst` an
 The test command is:
 
 ```
-make lint test elab mutants
+make lint test elab coverage mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the simulation and synthesis builds. `make test` runs every unit
 testbench in `dv/unit` and the two-die testbench in `dv/top`, each in Verilator and in the simulator. `make elab` has
 synthesis read the whole design and fail on latches, combinational loops and undriven or multiply driven nets.
+`make coverage` merges the line, branch and cover point counts of the Verilator runs of every testbench and
+reports them for each file and unit under `rtl/` and in total. When `coverage` is among the goals, `make test`
+builds its Verilator testbenches with coverage counting (or set `COVERAGE=1`), so that each testbench is built and
+run once. A folder that left no counts has its tests run again by `make coverage`. The target fails when line or
+branch coverage is below 90% or a cover point is never hit, unless `dv/known_issues.txt` lists that shortfall.
+Points left out of the figures are listed with their reasons in `dv/cov/exclusions.txt`, and the merged counts,
+annotated sources and missed points are written to `build/cov`.
 `make mutants` runs the table of deliberate test bugs in `dv/mutants`, each against its test in quick mode, and
 after a passed `make test` in the same call it skips the runs of the unchanged tests. `make synth` synthesizes the
 design for ASAP7 at 480 MHz, and `make model` runs the Murphi models of the link, low power and the tag cache
