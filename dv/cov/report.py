@@ -5,6 +5,7 @@ import argparse
 import collections
 import glob
 import os
+import re
 import subprocess
 import sys
 
@@ -17,6 +18,9 @@ USER = "user"
 
 # Folders whose cover properties are the test plan's cover points
 COVER_FOLDERS = ("dv/chk/", "dv/cov/")
+
+# Source file field of a point's key
+SOURCE_FIELD = re.compile("\x01f\x02([^\x01']*)")
 
 
 def say(text):
@@ -145,13 +149,31 @@ def main():
         say(f"{bench}: {len(found)} count files")
         files += found
 
+    # Keep the points of the RTL and of the checkers' cover properties, each source named relative to the
+    # repository so that the annotation finds it
+    inputs = os.path.join(args.out, "inputs")
+    os.makedirs(inputs, exist_ok=True)
+    for stale in glob.glob(os.path.join(inputs, "*.dat")):
+        os.remove(stale)
+    copies = []
+    for index, path in enumerate(files):
+        kept = []
+        with open(path, encoding="utf-8", errors="surrogateescape") as handle:
+            for line in handle:
+                match = SOURCE_FIELD.search(line)
+                if line.startswith("#"):
+                    kept.append(line)
+                elif match and source_name(match.group(1)).startswith(("rtl/",) + COVER_FOLDERS):
+                    kept.append(line[:match.start(1)] + source_name(match.group(1)) + line[match.end(1):])
+        copy = os.path.join(inputs, f"{index:05d}.dat")
+        with open(copy, "w", encoding="utf-8", errors="surrogateescape") as handle:
+            handle.writelines(kept)
+        copies.append(copy)
+
     # Merge the counts
     merged = os.path.join(args.out, "merged.dat")
     say(f"merging {len(files)} count files into {merged}")
-    list_file = os.path.join(args.out, "inputs.txt")
-    with open(list_file, "w", encoding="utf-8") as handle:
-        handle.write("\n".join(files) + "\n")
-    result = run_tool(["verilator_coverage", "--write", merged] + files)
+    result = run_tool(["verilator_coverage", "--write", merged] + [os.path.abspath(copy) for copy in copies])
     if result.returncode != 0 or not os.path.isfile(merged):
         print(result.stdout + result.stderr)
         fail("verilator_coverage could not merge the counts")
