@@ -161,7 +161,7 @@ coverage: FORCE
 	  $(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(TEST_JOBS)) test-summary \
 	    COVERAGE=1 COVERAGE_DATA=$(COVERAGE_DATA) TEST_NAMES="$$missing" || exit 1; \
 	fi
-	@python3 dv/cov/report.py --data $(COVERAGE_DATA) --benches "$(notdir $(TEST_NAMES))" \
+	@python3 dv/cov/report.py --data $(COVERAGE_DATA) --benches "$(TEST_NAMES)" \
 	  --exclusions dv/cov/exclusions.txt --known $(KNOWN_ISSUES) --out $(COVERAGE_OUT) --target $(COVERAGE_TARGET)
 
 # Elaboration check

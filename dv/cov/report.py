@@ -102,6 +102,18 @@ def read_known(path):
     return known
 
 
+# Read the test folders whose failure is a known issue
+def read_failing(path):
+    failing = {}
+    if os.path.isfile(path):
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                words = line.strip().split(None, 1)
+                if len(words) == 2 and not words[0].startswith("#"):
+                    failing[words[0]] = words[1]
+    return failing
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -132,7 +144,7 @@ def unit_of(file_name):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True, help="folder with one subfolder of count files a testbench")
-    parser.add_argument("--benches", required=True, help="testbench names that must have counts")
+    parser.add_argument("--benches", required=True, help="test folders, such as unit/crc, that must have counts")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--known", required=True)
     parser.add_argument("--out", required=True)
@@ -140,14 +152,22 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
 
-    # Check that every testbench left counts
+    # Check that every testbench left counts. A run stopped by a failed assertion writes none, so a folder whose
+    # failure is a known issue may have none.
+    failing = read_failing(args.known)
     files = []
     for bench in args.benches.split():
-        found = sorted(glob.glob(os.path.join(args.data, bench, "*.dat")))
-        if not found:
-            fail(f"no counts from {bench} in {os.path.join(args.data, bench)}")
-        say(f"{bench}: {len(found)} count files")
+        folder = os.path.join(args.data, os.path.basename(bench))
+        found = sorted(glob.glob(os.path.join(folder, "*.dat")))
+        if found:
+            say(f"{bench}: {len(found)} count files")
+        elif bench in failing:
+            print(f"KNOWN ISSUE {bench} left no counts: {failing[bench]}", flush=True)
+        else:
+            fail(f"no counts from {bench} in {folder}")
         files += found
+    if not files:
+        fail("no counts at all")
 
     # Keep the points of the RTL and of the checkers' cover properties, each source named relative to the
     # repository so that the annotation finds it
