@@ -11,7 +11,9 @@ import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 
-# Verilator's point types counted as line and branch coverage, and its type of cover property points
+# Verilator's point types counted as line and branch coverage, and its type of cover property points. Its line
+# points are blocks of statements and the arms of if and case, so line coverage is counted over the source lines
+# that they span.
 LINE = "line"
 BRANCH = "branch"
 USER = "user"
@@ -100,6 +102,16 @@ def read_known(path):
             if len(words) == 2 and words[0].startswith("coverage/"):
                 known[words[0][len("coverage/"):]] = words[1]
     return known
+
+
+# List the source lines of a line point: its S field, such as 12-15,18, or else its own line. A source line
+# counts as covered when every line point that spans it was hit.
+def source_lines(field, line):
+    numbers = set()
+    for part in filter(None, field.split(",")):
+        low, _, high = part.partition("-")
+        numbers.update(range(int(low), int(high or low) + 1))
+    return numbers or {line}
 
 
 # Read the test folders whose failure is a known issue
@@ -208,6 +220,7 @@ def main():
 
     # Fold the points of every instance and testbench into one point a source location
     design = collections.defaultdict(int)
+    spans = {}
     covers = collections.defaultdict(int)
     for fields, count in read_counts(merged):
         file_name = source_name(fields["f"])
@@ -216,6 +229,7 @@ def main():
         if kind in (LINE, BRANCH) and file_name.startswith("rtl/"):
             key = (file_name, line, fields.get("n", ""), kind, fields.get("o", ""))
             design[key] = max(design[key], count)
+            spans[key] = source_lines(fields.get("S", ""), line)
         elif kind == USER and file_name.startswith(COVER_FOLDERS):
             name = os.path.basename(file_name)[:-len(".sv")] + "." + fields.get("o", "cover") + f" (line {line})"
             covers[name] += count
@@ -225,6 +239,7 @@ def main():
     # Leave out the excluded points
     exclusions = read_exclusions(args.exclusions)
     tally = collections.defaultdict(lambda: [0, 0, 0, 0])
+    lines = {}
     misses = []
     excluded = 0
     for (file_name, line, _, kind, comment), count in sorted(design.items()):
@@ -233,12 +248,19 @@ def main():
             rule["points"] += 1
             excluded += 1
             continue
-        slot = 0 if kind == LINE else 2
-        tally[file_name][slot + 1] += 1
-        if count:
-            tally[file_name][slot] += 1
+        if kind == LINE:
+            for number in spans[(file_name, line, _, kind, comment)]:
+                lines[(file_name, number)] = lines.get((file_name, number), True) and count > 0
         else:
+            tally[file_name][3] += 1
+            if count:
+                tally[file_name][2] += 1
+        if not count:
             misses.append(f"{file_name}:{line} {kind} {comment}")
+    for (file_name, _), hit in lines.items():
+        tally[file_name][1] += 1
+        if hit:
+            tally[file_name][0] += 1
     for rule in exclusions:
         if rule["points"] == 0:
             fail(f"exclusion on line {rule['line']} of {args.exclusions} matches no point")
@@ -247,7 +269,7 @@ def main():
         handle.write("\n".join(misses) + "\n")
 
     # Report every file, every unit and the total
-    say("per file, line points then branch points")
+    say("per file, source lines then branch points")
     units = collections.defaultdict(lambda: [0, 0, 0, 0])
     total = [0, 0, 0, 0]
     for file_name in sorted(tally):
@@ -256,7 +278,7 @@ def main():
         for index in range(4):
             units[unit_of(file_name)][index] += counts[index]
             total[index] += counts[index]
-    say("per unit, line points then branch points")
+    say("per unit, source lines then branch points")
     for unit in sorted(units):
         counts = units[unit]
         print(f"  {unit:34s} line {figure(counts[0], counts[1])}   branch {figure(counts[2], counts[3])}")
