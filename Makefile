@@ -142,7 +142,8 @@ test-summary: $(TEST_RESULTS)
 # With COVERAGE=1 every test folder builds its Verilator testbenches to count lines, branches and cover points.
 # COVERAGE is 1 by default when coverage is among the goals, so that make test in the same call leaves the counts
 # and each testbench is built and run once. make coverage runs the tests of a folder itself only when the folder
-# left no counts, then merges them and fails on a shortfall or a missed cover point not listed as a known issue.
+# left no counts, unless its failure is a known issue, because a run stopped by a failed assertion writes none. It
+# then merges the counts and fails on a shortfall or a missed cover point not listed as a known issue.
 COVERAGE        ?= $(if $(filter coverage,$(MAKECMDGOALS)),1,0)
 COVERAGE_DATA   ?= $(abspath $(BUILD))/cov/data
 COVERAGE_OUT    ?= $(BUILD)/cov
@@ -154,7 +155,8 @@ COVERAGE_ARGS   := COVERAGE=$(COVERAGE) COVERAGE_DATA=$(COVERAGE_DATA)
 coverage: FORCE
 	@missing=""; \
 	for name in $(TEST_NAMES); do \
-	  ls $(COVERAGE_DATA)/$$(basename $$name)/*.dat > /dev/null 2>&1 || missing="$$missing $$name"; \
+	  ls $(COVERAGE_DATA)/$$(basename $$name)/*.dat > /dev/null 2>&1 || \
+	    grep -q "^$$name " $(KNOWN_ISSUES) 2> /dev/null || missing="$$missing $$name"; \
 	done; \
 	if [ -n "$$missing" ]; then \
 	  echo "coverage: no counts from$$missing, running their tests"; \
