@@ -72,10 +72,15 @@ synthesis read the whole design and fail on latches, combinational loops and und
 `make coverage` merges the line, branch and cover point counts of the Verilator runs of every testbench and
 reports them for each file and unit under `rtl/` and in total. When `coverage` is among the goals, `make test`
 builds its Verilator testbenches with coverage counting (or set `COVERAGE=1`), so that each testbench is built and
-run once. A folder that left no counts has its tests run again by `make coverage`. The target fails when line or
+run once. A folder that left no counts has its tests run again by `make coverage`, unless its failure is a known
+issue. The target fails when line or
 branch coverage is below 90% or a cover point is never hit, unless `dv/known_issues.txt` lists that shortfall.
 Points left out of the figures are listed with their reasons in `dv/cov/exclusions.txt`, and the merged counts,
-annotated sources and missed points are written to `build/cov`.
+annotated sources and missed points are written to `build/cov`. Besides the cover properties of the checkers,
+`dv/cov/qd_cov_points.sv` marks five corner cases in the two-die testbench: a corrupted flit arriving at a full
+replay buffer, a NAK whose replay crosses the sequence wrap, a partial tag store done on a line whose fill waits
+behind its victim write-back, a retrain at x8 with credits outstanding, and a sync-mode mismatching write with a
+same-line access waiting on it.
 `make mutants` runs the table of deliberate test bugs in `dv/mutants`, each against its test in quick mode, and
 after a passed `make test` in the same call it skips the runs of the unchanged tests. `make synth` synthesizes the
 design for ASAP7 at 480 MHz, and `make model` runs the Murphi models of the link, low power and the tag cache
@@ -97,6 +102,30 @@ command.
 | AXI W and R beats, and stream beats each way, with the link to themselves | one a cycle | 1.000 | `make test` (`dv/top`, targets_axi_rate) |
 | Tag lookups a cycle on sequential hits, tag cache alone | at least 1.43, the read rate of 2.85 lines a flit | 2.000 | `make test` (`dv/unit/tagc`) |
 | Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -885.5 ps | `make synth` |
+| Line coverage of `rtl/`, every testbench merged | at least 90% | 99.4% (2,102 of 2,114 lines) | `make coverage` |
+| Branch coverage of `rtl/`, every testbench merged | at least 90% | 99.4% (1,258 of 1,266 branches) | `make coverage` |
+| Cover points of the checkers and the corner cases | every one hit | 29 of 29 | `make coverage` |
+
+Line coverage counts the source lines that Verilator's line points span, and a line is covered when each of its
+points was hit in some testbench. Verilator places no line points on continuous assignments, so those are not
+counted. The figures for each unit, from the same run, are:
+
+| Unit | Lines | Branches |
+| --- | --- | --- |
+| AXI bridge (`qd_axib`) | 100.0% (222 of 222) | 100.0% (140 of 140) |
+| Coherent port (`qd_cport`) | 100.0% (88 of 88) | 100.0% (104 of 104) |
+| CRC (`qd_crc`) | 100.0% (12 of 12) | 100.0% (16 of 16) |
+| Credits (`qd_crd`) | 100.0% (57 of 57) | 100.0% (12 of 12) |
+| Fault ring and registers (`qd_flt`) | 94.5% (154 of 163) | 97.8% (45 of 46) |
+| Link state machine (`qd_lsm`) | 99.0% (286 of 289) | 97.4% (150 of 154) |
+| Primitives (`rtl/prim`) | 100.0% (111 of 111) | 100.0% (72 of 72) |
+| Replay (`qd_rply`) | 100.0% (121 of 121) | 100.0% (64 of 64) |
+| Unpacker (`qd_rxup`) | 100.0% (195 of 195) | 100.0% (86 of 86) |
+| Streams (`qd_strm`) | 100.0% (26 of 26) | 100.0% (24 of 24) |
+| Tag cache (`qd_tagc`) | 100.0% (373 of 373) | 99.6% (267 of 268) |
+| Tag checker (`qd_tagx`) | 100.0% (98 of 98) | 100.0% (96 of 96) |
+| Top level (`qd_top`) | 100.0% (24 of 24) | 100.0% (8 of 8) |
+| Packer (`qd_txpk`) | 100.0% (335 of 335) | 98.9% (174 of 176) |
 
 ## Known issues
 
@@ -144,4 +173,9 @@ command.
 - The test command takes about an hour on eight cores, far above the ten minutes aimed at. The two-die testbench's
   build in Verilator takes about 11 minutes, nearly all of it one compilation unit, its build in the simulator about
   as long, and the mutant runs of the top level rebuild it three times.
-- Line and branch coverage, formal proofs, placement and routing, and the equivalence check are not run.
+- The tag checker and tag cache testbench (`dv/unit/tagxc`) stops at its failed rate check, so it writes no coverage
+  counts and `make coverage` merges the other testbenches without it.
+- Coverage counting slows the Verilator builds and runs of `make test` when `coverage` is among the goals. The AXI
+  bridge testbench took 34% more processor time with counting (3.47 s against 2.59 s), and the counting build of the
+  two-die testbench took 72 minutes while other builds shared the eight cores. The mutant runs never count coverage.
+- Formal proofs, placement and routing, and the equivalence check are not run.
