@@ -73,8 +73,8 @@ synthesis read the whole design and fail on latches, combinational loops and und
 reports them for each file and unit under `rtl/` and in total. When `coverage` is among the goals, `make test`
 builds its Verilator testbenches with coverage counting (or set `COVERAGE=1`), so that each testbench is built and
 run once. A folder that left no counts has its tests run again by `make coverage`, unless its failure is a known
-issue. The target fails when line or
-branch coverage is below 90% or a cover point is never hit, unless `dv/known_issues.txt` lists that shortfall.
+issue. The target fails when line or branch coverage is below 90% or a cover point is never hit, unless
+`dv/known_issues.txt` lists that shortfall.
 Points left out of the figures are listed with their reasons in `dv/cov/exclusions.txt`, and the merged counts,
 annotated sources and missed points are written to `build/cov`. Besides the cover properties of the checkers,
 `dv/cov/qd_cov_points.sv` marks five corner cases in the two-die testbench: a corrupted flit arriving at a full
