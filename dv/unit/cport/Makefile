@@ -19,6 +19,9 @@ include $(ROOT)/tools/tools.mk
 COVERAGE_UNIT := cport
 include $(ROOT)/dv/cov/cov.mk
 
+# The harness writes its own counts, to the file that +coverage_file= names
+cport_counts = $(if $(filter 1,$(COVERAGE)),+coverage_file=$(QD_COVERAGE_DIR)/$(1).dat)
+
 .PHONY: all run build sim sim-build clean
 
 # Run the testbench in Verilator, then in the simulator
@@ -47,11 +50,12 @@ run: build
 	@passed=0; failed=0; \
 	for seed in $(SEEDS); do \
 	  echo "== seed $$seed"; \
-	  if $(BIN) $(RUN_ARGS) +seed=$$seed +cycles=$(CYCLES); then passed=$$((passed+1)); \
+	  if $(BIN) $(RUN_ARGS) +seed=$$seed +cycles=$(CYCLES) $(call cport_counts,seed$$seed); then \
+	    passed=$$((passed+1)); \
 	  else failed=$$((failed+1)); fi; \
 	done; \
 	echo "== overflow"; \
-	if $(BIN) $(RUN_ARGS) +seed=9 +overflow +qd_cport_overflow_ok +qd_rqueue_overflow_ok; then \
+	if $(BIN) $(RUN_ARGS) +seed=9 +overflow +qd_cport_overflow_ok +qd_rqueue_overflow_ok $(call cport_counts,overflow); then \
 	  passed=$$((passed+1)); else failed=$$((failed+1)); fi; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0

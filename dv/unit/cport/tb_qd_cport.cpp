@@ -19,10 +19,6 @@
 #include "Vqd_cport_tb.h"
 #include "verilated.h"
 
-#if VM_COVERAGE
-#include "qd_cov.h"
-#endif
-
 namespace {
 
 // Codes from the interface specification
@@ -373,10 +369,6 @@ class Bench {
   }
 
   int run();
-
-#if VM_COVERAGE
-  ~Bench() { qd_coverage_write(top_->contextp()); }
-#endif
 
  private:
   // Simulation
