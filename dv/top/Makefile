@@ -12,12 +12,10 @@ SCALE ?= 1
 PAR ?= 6
 CXX ?= g++
 
-# A coverage build also counts the cover points of the whole design
+# A coverage build also counts the corner case cover points, in Verilator only
 COVERAGE_UNIT := top
 include $(ROOT)/dv/cov/cov.mk
-ifeq ($(COVERAGE),1)
-CHECKERS += $(ROOT)/dv/cov/qd_cov_points.sv
-endif
+COVER_POINTS := $(if $(filter 1,$(COVERAGE)),$(ROOT)/dv/cov/qd_cov_points.sv)
 
 TESTS ?= link_up:1 link_up_skew_host:2 link_up_skew_home:3 directed_coherent:1 \
   random_coherent:11 random_coherent:12 random_coherent:13 random_coherent:14 stall:15 \
@@ -75,7 +73,8 @@ all:
 
 build: $(BIN)
 
-$(BIN): $(HARNESS) $(VLT) $(HEADERS) $(CHECKERS) $(FILELIST) $(RTL)
+$(BIN): CHECKERS += $(COVER_POINTS)
+$(BIN): $(HARNESS) $(VLT) $(HEADERS) $(CHECKERS) $(FILELIST) $(RTL) $(COVER_POINTS)
 	@mkdir -p $(OBJ)
 	@echo "Building the top-level testbench in $(OBJ)"
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -f $(FILELIST) $(VLT) $(CHECKERS) $(HARNESS) -Mdir $(OBJ) -o Vqd_top \
