@@ -12,6 +12,11 @@ SCALE ?= 1
 PAR ?= 6
 CXX ?= g++
 
+# A coverage build also counts the corner case cover points, in Verilator only
+COVERAGE_UNIT := top
+include $(ROOT)/dv/cov/cov.mk
+COVER_POINTS := $(if $(filter 1,$(COVERAGE)),$(ROOT)/dv/cov/qd_cov_points.sv)
+
 TESTS ?= link_up:1 link_up_skew_host:2 link_up_skew_home:3 directed_coherent:1 \
   random_coherent:11 random_coherent:12 random_coherent:13 random_coherent:14 stall:15 \
   latency:1 throughput:1 retrain:41 retrain_slow_sideband:42 reset_host:21 reset_home:22 first_cycle:1 link_reset:51 errors:31 errors_heavy:32 \
@@ -37,7 +42,7 @@ SIM_TESTS ?= link_up:1 directed_coherent:1 latency:1 first_cycle:1 stream_direct
 HARNESS := $(addprefix $(ROOT)/dv/top/,qd_tb.cpp)
 VLT := $(ROOT)/dv/top/qd_tb.vlt
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h)
-OBJ := $(BUILD)/obj$(if $(filter 1,$(TRACE)),_trace)
+OBJ := $(BUILD)/obj$(if $(filter 1,$(TRACE)),_trace)$(COVERAGE_SUFFIX)
 BIN := $(OBJ)/Vqd_top
 LOGS := $(BUILD)/logs
 SIM_OBJ := $(ROOT)/build/sim/top
@@ -69,7 +74,8 @@ all:
 
 build: $(BIN)
 
-$(BIN): $(HARNESS) $(VLT) $(HEADERS) $(CHECKERS) $(FILELIST) $(RTL)
+$(BIN): CHECKERS += $(COVER_POINTS)
+$(BIN): $(HARNESS) $(VLT) $(HEADERS) $(CHECKERS) $(FILELIST) $(RTL) $(COVER_POINTS)
 	@mkdir -p $(OBJ)
 	@echo "Building the top-level testbench in $(OBJ)"
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -f $(FILELIST) $(VLT) $(CHECKERS) $(HARNESS) -Mdir $(OBJ) -o Vqd_top \

@@ -1,7 +1,7 @@
 # Coherent port unit test
 
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
-BUILD := $(ROOT)/build/cport
+BUILD = $(ROOT)/build/cport$(COVERAGE_SUFFIX)
 VERILATOR ?= verilator
 SEEDS ?= 1 2 3 4
 CYCLES ?= 40000
@@ -9,13 +9,18 @@ RUN_ARGS ?= +verilator+rand+reset+2
 
 SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/unit/cport/cport.f))
 HARNESS := $(ROOT)/dv/unit/cport/tb_qd_cport.cpp
-BIN := $(BUILD)/obj/Vqd_cport_tb
+BIN = $(BUILD)/obj/Vqd_cport_tb
 SIM_BUILD := $(ROOT)/build/sim/cport
 SIM_BIN := $(SIM_BUILD)/Vqd_cport_tb
 VERILATE_FLAGS := --cc --exe --build -j 2 --assert -Wno-fatal --x-assign unique --x-initial unique -CFLAGS -O1 \
   -f dv/unit/cport/cport.f --top-module qd_cport_tb $(HARNESS)
 
 include $(ROOT)/tools/tools.mk
+COVERAGE_UNIT := cport
+include $(ROOT)/dv/cov/cov.mk
+
+# The harness writes its own counts, to the file that +coverage_file= names
+cport_counts = $(if $(filter 1,$(COVERAGE)),+coverage_file=$(QD_COVERAGE_DIR)/$(1).dat)
 
 .PHONY: all run build sim sim-build clean
 
@@ -45,11 +50,12 @@ run: build
 	@passed=0; failed=0; \
 	for seed in $(SEEDS); do \
 	  echo "== seed $$seed"; \
-	  if $(BIN) $(RUN_ARGS) +seed=$$seed +cycles=$(CYCLES); then passed=$$((passed+1)); \
+	  if $(BIN) $(RUN_ARGS) +seed=$$seed +cycles=$(CYCLES) $(call cport_counts,seed$$seed); then \
+	    passed=$$((passed+1)); \
 	  else failed=$$((failed+1)); fi; \
 	done; \
 	echo "== overflow"; \
-	if $(BIN) $(RUN_ARGS) +seed=9 +overflow +qd_cport_overflow_ok +qd_rqueue_overflow_ok; then \
+	if $(BIN) $(RUN_ARGS) +seed=9 +overflow +qd_cport_overflow_ok +qd_rqueue_overflow_ok $(call cport_counts,overflow); then \
 	  passed=$$((passed+1)); else failed=$$((failed+1)); fi; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
