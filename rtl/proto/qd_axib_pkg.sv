@@ -148,32 +148,38 @@ package qd_axib_pkg;
   function automatic qd_run_t walk_run(qd_walk_t walk);
     logic [ PAGE_W-1:0] aligned;
     logic [        6:0] to_end;
-    logic [BEATS_W-1:0] beats;
+    logic [BEATS_W-1:0] rest;
+    logic               fits;
     logic [ PAGE_W-1:0] next_line;
 
     aligned = walk.addr & ~size_mask(walk.size);
-    to_end  = (7'd64 - {1'b0, aligned[5:0]}) >> walk.size;
-    if (walk.burst == BURST_FIXED) begin
-      beats = BEATS_W'(1);
-    end else if (walk.burst == BURST_WRAP && walk.wrap < PAGE_W'(LINE_BYTES)) begin
-      beats = walk.left;
-    end else if (walk.left < BEATS_W'(to_end)) begin
-      beats = walk.left;
-    end else begin
-      beats = BEATS_W'(to_end);
-    end
+    to_end = (7'd64 - {1'b0, aligned[5:0]}) >> walk.size;
+
+    // Subtract and compare side by side, since a subtraction behind the compare is too slow for the table
+    rest = walk.left - BEATS_W'(to_end);
+    fits = (walk.left <= BEATS_W'(to_end));
 
     // A run that leaves beats over ends at its line end, so the next run starts at the next line
     next_line = {walk.addr[PAGE_W-1:6] + 6'd1, 6'd0};
-    walk_run.beats = beats;
-    walk_run.last = (beats == walk.left);
     walk_run.next = walk;
+    if (walk.burst == BURST_FIXED) begin
+      walk_run.beats = BEATS_W'(1);
+      walk_run.last = (walk.left == BEATS_W'(1));
+      walk_run.next.left = walk.left - BEATS_W'(1);
+    end else if ((walk.burst == BURST_WRAP && walk.wrap < PAGE_W'(LINE_BYTES)) || fits) begin
+      walk_run.beats = walk.left;
+      walk_run.last = 1'b1;
+      walk_run.next.left = '0;
+    end else begin
+      walk_run.beats = BEATS_W'(to_end);
+      walk_run.last = 1'b0;
+      walk_run.next.left = rest;
+    end
     case (walk.burst)
       BURST_FIXED: walk_run.next.addr = walk.addr;
       BURST_WRAP: walk_run.next.addr = (walk.addr & ~walk.wrap) | (next_line & walk.wrap);
       default: walk_run.next.addr = next_line;
     endcase
-    walk_run.next.left = walk.left - beats;
   endfunction
 
   // Byte lanes a beat touches
@@ -207,6 +213,27 @@ package qd_axib_pkg;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Lowest set bit, by a prefix OR in log steps, since the carry of ~bits + 1 ripples through the table
+  function automatic logic [BURSTS-1:0] lowest_set(logic [BURSTS-1:0] bits);
+    logic [BURSTS-1:0] seen;
+
+    seen = bits;
+    for (int unsigned step = 1; step < BURSTS; step = step * 2) begin
+      seen = seen | (seen << step);
+    end
+    lowest_set = bits & ~(seen << 1);
+  endfunction
+
+  // Index of a one-hot vector
+  function automatic logic [BURST_IDX_W-1:0] hot_index(logic [BURSTS-1:0] hot);
+    hot_index = '0;
+    for (int unsigned e = 0; e < BURSTS; e++) begin
+      if (hot[e]) begin
+        hot_index = hot_index | BURST_IDX_W'(e);
+      end
+    end
+  endfunction
 
   function automatic logic [RESP_W-1:0] resp_max(logic [RESP_W-1:0] a, logic [RESP_W-1:0] b);
     resp_max = (a > b) ? a : b;
