@@ -56,7 +56,8 @@ module qd_axib_chk
     input logic       txq_rsp_ready,
     input logic [1:0] mgr_txq_dat_valid,
     input logic       txq_dat_ready,
-    input logic       closed_q,
+    input logic       rd_closed_q,
+    input logic       wr_closed_q,
     input logic       lsm_ax_link_reset
 );
 
@@ -106,12 +107,15 @@ module qd_axib_chk
   a_txq_dat_lanes :
   assert property (@(posedge clk) disable iff (!rst_n) mgr_txq_dat_valid[1] |-> mgr_txq_dat_valid[0]);
 
-  // No new burst while older ones are answered after a link reset
-  a_closed :
-  assert property (@(posedge clk) disable iff (!rst_n) closed_q |-> !s_axi_arready && !s_axi_awready);
+  // No new burst while older ones of the same side are answered after a link reset
+  a_rd_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_closed_q |-> !s_axi_arready);
+
+  a_wr_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_closed_q |-> !s_axi_awready);
 
   a_closed_set :
-  assert property (@(posedge clk) disable iff (!rst_n) lsm_ax_link_reset |=> closed_q);
+  assert property (@(posedge clk) disable iff (!rst_n) lsm_ax_link_reset |=> rd_closed_q && wr_closed_q);
 
 endmodule
 

@@ -102,7 +102,8 @@ module qd_axib
   localparam int unsigned A_RSP = 1;
   localparam int unsigned A_DAT = 2;
 
-  logic                                         closed_q;
+  logic                                         rd_closed_q;
+  logic                                         wr_closed_q;
   logic                                         unused_wlast;
   logic                                         rd_idle;
   logic                                         wr_idle;
@@ -171,16 +172,27 @@ module qd_axib
   assign unused_wlast = s_axi_wlast;
 
   // Report no open burst, for the low-power drain
-  assign ax_lsm_idle = rd_idle && wr_idle;
+  assign ax_lsm_idle  = rd_idle && wr_idle;
 
-  // Close AR and AW from a link reset until every older burst is answered
+  // Close AR and AW from a link reset until the older bursts of their own side are answered. They reopen
+  // apart, so a master that feeds old W beats from a new read makes progress.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      closed_q <= 1'b0;
+      rd_closed_q <= 1'b0;
     end else if (lsm_ax_link_reset) begin
-      closed_q <= 1'b1;
-    end else if (rd_idle && wr_idle) begin
-      closed_q <= 1'b0;
+      rd_closed_q <= 1'b1;
+    end else if (rd_idle) begin
+      rd_closed_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_closed_q <= 1'b0;
+    end else if (lsm_ax_link_reset) begin
+      wr_closed_q <= 1'b1;
+    end else if (wr_idle) begin
+      wr_closed_q <= 1'b0;
     end
   end
 
@@ -209,7 +221,7 @@ module qd_axib
       .rxq_rd_empty     (rxq_dat_free == RX_EMPTY),
       .rd_rxq_pop       (rxq_dat_pop),
       .lsm_ax_link_reset(lsm_ax_link_reset),
-      .ax_closed        (closed_q),
+      .ax_closed        (rd_closed_q),
       .rd_idle          (rd_idle)
   );
 
@@ -241,7 +253,7 @@ module qd_axib
       .rxq_wr_rsp   (qd_ax_rsp_t'(rxq_rsp_out_data[0])),
       .rxq_wr_empty (rxq_rsp_free == RX_EMPTY),
       .wr_rxq_pop   (rxq_rsp_pop),
-      .ax_closed    (closed_q),
+      .ax_closed    (wr_closed_q),
       .wr_idle      (wr_idle)
   );
 
