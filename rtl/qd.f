@@ -42,6 +42,7 @@ rtl/proto/qd_cport_merge.sv
 rtl/proto/qd_cport_host.sv
 rtl/proto/qd_cport_home.sv
 rtl/proto/qd_cport.sv
+rtl/proto/qd_axib_tab.sv
 rtl/proto/qd_axib_rd.sv
 rtl/proto/qd_axib_wr.sv
 rtl/proto/qd_axib_mgr.sv

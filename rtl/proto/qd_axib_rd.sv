@@ -40,88 +40,69 @@ module qd_axib_rd
     output logic rd_idle
 );
 
-  function automatic logic [BURSTS-1:0] lowest_set(logic [BURSTS-1:0] bits);
-    lowest_set = bits & (~bits + BURSTS'(1));
-  endfunction
-
-  function automatic logic [BURST_IDX_W-1:0] first_set(logic [BURSTS-1:0] bits);
-    first_set = '0;
-    for (int i = BURSTS - 1; i >= 0; i--) begin
-      if (bits[i]) begin
-        first_set = BURST_IDX_W'(i);
-      end
-    end
-  endfunction
-
   // AR intake
-  qd_ax_t                                      ar_cmd;
-  logic                                        ar_take;
-  logic                                        ar_bad;
-  qd_walk_t                                    ar_walk;
+  qd_ax_t                                   ar_cmd;
+  logic                                     ar_take;
+  logic                                     ar_bad;
+  qd_walk_t                                 ar_walk;
   /* verilator lint_off UNUSEDSIGNAL */
   // The splitter needs only the end and the next state of a run
-  qd_run_t                                     ar_run;
-  qd_run_t                                     split_run;
+  qd_run_t                                  ar_run;
+  qd_run_t                                  split_run;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Splitter
-  logic                                        split_busy_q;
-  logic                                        split_skip_q;
-  qd_walk_t                                    split_walk_q;
-  logic     [       HI_W-1:0]                  split_hi_q;
-  logic     [   AXI_ID_W-1:0]                  split_id_q;
-  logic                                        split_send;
+  logic                                     split_busy_q;
+  logic                                     split_skip_q;
+  qd_walk_t                                 split_walk_q;
+  logic     [       HI_W-1:0]               split_hi_q;
+  logic     [   AXI_ID_W-1:0]               split_id_q;
+  logic                                     split_send;
 
   // Burst table
-  logic     [     BURSTS-1:0]                  ent_valid_q;
-  logic     [     BURSTS-1:0][   AXI_ID_W-1:0] ent_id_q;
-  logic     [     BURSTS-1:0][BURST_IDX_W-1:0] ent_wait_q;
-  logic     [     BURSTS-1:0]                  ent_bad_q;
-  qd_walk_t [     BURSTS-1:0]                  ent_walk_q;
-  logic     [     OPEN_W-1:0]                  open_q;
-  logic     [BURST_IDX_W-1:0]                  alloc_idx;
-  logic     [BURST_IDX_W-1:0]                  alloc_wait;
-  logic     [BURST_IDX_W-1:0]                  alloc_count;
-  logic                                        alloc_pend_q;
-  logic     [    AXI_IDS-1:0][     OPEN_W-1:0] id_open_q;
-  logic                                        free_q;
-  logic     [   AXI_ID_W-1:0]                  free_id_q;
-  logic     [BURST_IDX_W-1:0]                  alloc_idx_q;
-  logic     [   AXI_ID_W-1:0]                  alloc_id_q;
-  logic                                        alloc_bad_q;
-  qd_walk_t                                    alloc_walk_q;
+  logic                                     tab_full;
+  logic                                     tab_fill;
+  logic     [BURST_IDX_W-1:0]               tab_fill_idx;
+  logic                                     tab_close;
+  logic                                     free_late;
+  logic     [     BURSTS-1:0][AXI_ID_W-1:0] ent_id;
+  logic     [     BURSTS-1:0]               ent_bad_q;
+  qd_walk_t [     BURSTS-1:0]               ent_walk_q;
+  logic                                     alloc_bad_q;
+  qd_walk_t                                 alloc_walk_q;
 
   // Run selection
-  logic     [     BURSTS-1:0]                  ent_head;
-  logic     [     BURSTS-1:0]                  bad_head;
-  logic     [     BURSTS-1:0]                  line_head;
-  logic     [     BURSTS-1:0]                  bad_pick_q;
-  logic     [     BURSTS-1:0]                  drain_pick_q;
-  logic     [     BURSTS-1:0]                  bad_sel;
-  logic     [     BURSTS-1:0]                  drain_sel;
-  logic                                        bad_any;
-  logic                                        line_found;
-  logic                                        drain_any;
-  logic                                        sel_valid;
-  logic                                        sel_err;
-  logic     [     BURSTS-1:0]                  sel_hot;
-  logic     [   AXI_ID_W-1:0]                  sel_id;
-  qd_walk_t                                    sel_walk;
-  qd_run_t                                     sel_run;
-  qd_run_t  [     BURSTS-1:0]                  ent_run;
-  logic                                        run_load;
-  logic                                        run_free;
+  logic     [     BURSTS-1:0]               ent_head;
+  logic     [     BURSTS-1:0]               bad_head;
+  logic     [     BURSTS-1:0]               line_head;
+  logic     [     BURSTS-1:0]               bad_pick_q;
+  logic     [     BURSTS-1:0]               drain_pick_q;
+  logic     [     BURSTS-1:0]               bad_sel;
+  logic     [     BURSTS-1:0]               drain_sel;
+  logic                                     bad_any;
+  logic                                     line_found;
+  logic                                     drain_any;
+  logic                                     sel_valid;
+  logic                                     sel_err;
+  logic     [     BURSTS-1:0]               sel_hot;
+  logic     [   AXI_ID_W-1:0]               sel_id;
+  qd_walk_t                                 sel_walk;
+  qd_run_t                                  sel_run;
+  qd_run_t  [     BURSTS-1:0]               ent_run;
+  logic                                     run_load;
+  logic                                     run_free;
 
   // Run register
-  logic                                        run_valid_q;
-  logic     [   AXI_ID_W-1:0]                  run_id_q;
-  logic     [     RESP_W-1:0]                  run_resp_q;
-  logic                                        run_last_q;
-  logic     [    BEATS_W-1:0]                  run_count_q;
-  qd_walk_t                                    run_walk_q;
-  logic     [     LINE_W-1:0]                  run_data_q;
-  logic                                        beat_take;
-  logic                                        run_done;
+  logic                                     run_valid_q;
+  logic     [   AXI_ID_W-1:0]               run_id_q;
+  logic     [     RESP_W-1:0]               run_resp_q;
+  logic                                     run_last_q;
+  logic                                     run_first_q;
+  logic     [    BEATS_W-1:0]               run_count_q;
+  qd_walk_t                                 run_walk_q;
+  logic     [     LINE_W-1:0]               run_data_q;
+  logic                                     beat_take;
+  logic                                     run_done;
 
   // Take AR while the splitter is free and the table has room
   assign ar_cmd.id = s_axi_arid;
@@ -130,7 +111,7 @@ module qd_axib_rd
   assign ar_cmd.size = s_axi_arsize;
   assign ar_cmd.burst = s_axi_arburst;
 
-  assign s_axi_arready = txq_rd_ready && !split_busy_q && !ax_closed && (open_q != OPEN_W'(BURSTS));
+  assign s_axi_arready = txq_rd_ready && !split_busy_q && !ax_closed && !tab_full;
   assign ar_take = s_axi_arvalid && s_axi_arready;
   assign ar_bad = ax_bad(ar_cmd);
   assign ar_walk = walk_start(ar_cmd);
@@ -185,66 +166,42 @@ module qd_axib_rd
     end
   end
 
-  // Reserve a free entry and fill it in the cycle after AR. This keeps the port off the wait count, and
-  // no response of the burst can arrive that soon. The open count already includes the reserved entry.
-  assign alloc_idx = first_set(~ent_valid_q & ~(BURSTS'(alloc_pend_q) << alloc_idx_q));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_pend_q <= 1'b0;
-    end else begin
-      alloc_pend_q <= ar_take;
-    end
-  end
-
+  // Keep the bad flag and start state for the entry, which the table fills in the next cycle
   always_ff @(posedge clk) begin
     if (ar_take) begin
-      alloc_idx_q  <= alloc_idx;
-      alloc_id_q   <= s_axi_arid;
       alloc_bad_q  <= ar_bad;
       alloc_walk_q <= ar_walk;
     end
   end
 
-  // Apply a free to the wait and open counts one cycle late, off the lookup path. The next burst of the ID
-  // becomes its head a cycle later, and a new burst of the ID makes up for the late count.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_q <= 1'b0;
-    end else begin
-      free_q <= run_free;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (run_free) begin
-      free_id_q <= sel_id;
-    end
-  end
-
-  // Keep the open bursts of each ID counted, since a population count over the table is too slow
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      id_open_q <= '0;
-    end else begin
-      for (int unsigned id = 0; id < AXI_IDS; id++) begin
-        id_open_q[id] <= id_open_q[id] + OPEN_W'(alloc_pend_q && (alloc_id_q == AXI_ID_W'(id))) -
-            OPEN_W'(free_q && (free_id_q == AXI_ID_W'(id)));
-      end
-    end
-  end
-
-  assign alloc_count = BURST_IDX_W'(id_open_q[alloc_id_q]);
-
-  // Leave out a burst of the same ID freed in the cycle before, whose decrement this entry misses
-  assign alloc_wait  = (free_q && (free_id_q == alloc_id_q)) ? alloc_count - 1'b1 : alloc_count;
+  // A burst stays open until the first beat of its last run is taken
+  qd_axib_tab u_tab (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .take     (ar_take),
+      .take_id  (s_axi_arid),
+      // The read side fills its own fields from the fill index
+      /* verilator lint_off PINCONNECTEMPTY */
+      .take_idx (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .full     (tab_full),
+      .fill     (tab_fill),
+      .fill_idx (tab_fill_idx),
+      .free     (run_free),
+      .free_hot (sel_hot),
+      .free_id  (sel_id),
+      .close    (tab_close),
+      .idle     (rd_idle),
+      .ent_head (ent_head),
+      .ent_id   (ent_id),
+      .free_late(free_late)
+  );
 
   // Pick the next run: unsupported bursts first, then received lines, then error runs after a link reset
   always_comb begin
     for (int unsigned e = 0; e < BURSTS; e++) begin
-      ent_head[e]  = ent_valid_q[e] && (ent_wait_q[e] == '0);
       bad_head[e]  = ent_head[e] && ent_bad_q[e];
-      line_head[e] = ent_head[e] && !ent_bad_q[e] && (ent_id_q[e] == rxq_rd_dat.id);
+      line_head[e] = ent_head[e] && !ent_bad_q[e] && (ent_id[e] == rxq_rd_dat.id);
     end
   end
 
@@ -299,7 +256,7 @@ module qd_axib_rd
     for (int unsigned e = 0; e < BURSTS; e++) begin
       if (sel_hot[e]) begin
         sel_walk = sel_walk | ent_walk_q[e];
-        sel_id   = sel_id | ent_id_q[e];
+        sel_id   = sel_id | ent_id[e];
         sel_run  = sel_run | ent_run[e];
       end
     end
@@ -316,7 +273,7 @@ module qd_axib_rd
   assign run_free = run_load && sel_run.last;
 
   // Pop a used line, and drop a line that no open burst waits for once a late free has settled
-  assign rd_rxq_pop = rxq_rd_valid && !bad_any && (line_found ? run_load : !free_q && !(|bad_head));
+  assign rd_rxq_pop = rxq_rd_valid && !bad_any && (line_found ? run_load : !free_late && !(|bad_head));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -327,6 +284,18 @@ module qd_axib_rd
       run_valid_q <= 1'b0;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_first_q <= 1'b0;
+    end else if (run_load) begin
+      run_first_q <= 1'b1;
+    end else if (beat_take) begin
+      run_first_q <= 1'b0;
+    end
+  end
+
+  assign tab_close = beat_take && run_first_q && run_last_q;
 
   always_ff @(posedge clk) begin
     if (run_load) begin
@@ -349,41 +318,16 @@ module qd_axib_rd
   assign s_axi_rresp = run_resp_q;
   assign s_axi_rlast = run_last_q && (run_count_q == BEATS_W'(1));
 
-  // Update the table
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ent_valid_q <= '0;
-      open_q      <= '0;
-    end else begin
-      for (int unsigned e = 0; e < BURSTS; e++) begin
-        if (alloc_pend_q && (alloc_idx_q == BURST_IDX_W'(e))) begin
-          ent_valid_q[e] <= 1'b1;
-        end else if (run_free && sel_hot[e]) begin
-          ent_valid_q[e] <= 1'b0;
-        end
-      end
-      open_q <= open_q + OPEN_W'(ar_take) - OPEN_W'(run_free);
-    end
-  end
-
+  // Update the read fields of the table
   always_ff @(posedge clk) begin
     for (int unsigned e = 0; e < BURSTS; e++) begin
-      if (alloc_pend_q && (alloc_idx_q == BURST_IDX_W'(e))) begin
-        ent_id_q[e]   <= alloc_id_q;
-        ent_wait_q[e] <= alloc_wait;
+      if (tab_fill && (tab_fill_idx == BURST_IDX_W'(e))) begin
         ent_bad_q[e]  <= alloc_bad_q;
         ent_walk_q[e] <= alloc_walk_q;
-      end else begin
-        if (free_q && ent_valid_q[e] && (ent_id_q[e] == free_id_q) && (ent_wait_q[e] != '0)) begin
-          ent_wait_q[e] <= ent_wait_q[e] - 1'b1;
-        end
-        if (run_load && !sel_run.last && sel_hot[e]) begin
-          ent_walk_q[e] <= sel_run.next;
-        end
+      end else if (run_load && !sel_run.last && sel_hot[e]) begin
+        ent_walk_q[e] <= sel_run.next;
       end
     end
   end
-
-  assign rd_idle = (open_q == '0);
 
 endmodule

@@ -54,94 +54,74 @@ module qd_axib_wr
   localparam int unsigned AWQ_W = $bits(qd_awq_t);
   localparam int unsigned B_W = $bits(qd_ax_rsp_t);
 
-  function automatic logic [BURSTS-1:0] lowest_set(logic [BURSTS-1:0] bits);
-    lowest_set = bits & (~bits + BURSTS'(1));
-  endfunction
-
-  function automatic logic [BURST_IDX_W-1:0] first_set(logic [BURSTS-1:0] bits);
-    first_set = '0;
-    for (int i = BURSTS - 1; i >= 0; i--) begin
-      if (bits[i]) begin
-        first_set = BURST_IDX_W'(i);
-      end
-    end
-  endfunction
-
   // AW intake
-  qd_ax_t                                        aw_cmd;
-  logic                                          aw_take;
-  logic                                          awq_ready;
-  qd_awq_t                                       awq_in;
-  logic                                          awq_valid;
-  logic       [      AWQ_W-1:0]                  awq_raw;
-  qd_awq_t                                       awq_head;
-  logic                                          awq_pop;
+  qd_ax_t                                     aw_cmd;
+  logic                                       aw_take;
+  logic                                       awq_ready;
+  qd_awq_t                                    awq_in;
+  logic                                       awq_valid;
+  logic       [      AWQ_W-1:0]               awq_raw;
+  qd_awq_t                                    awq_head;
+  logic                                       awq_pop;
 
   // Walker
-  logic                                          walk_active_q;
-  qd_walk_t                                      walk_q;
-  logic       [       HI_W-1:0]                  walk_hi_q;
-  logic       [   AXI_ID_W-1:0]                  walk_id_q;
-  logic       [BURST_IDX_W-1:0]                  walk_idx_q;
-  logic                                          walk_bad_q;
-  logic       [     MASK_W-1:0]                  walk_mask_q;
-  logic       [     LINE_W-1:0]                  walk_data_q;
-  logic                                          beat_take;
-  logic                                          beat_ends;
-  logic                                          beat_last;
-  logic                                          line_send;
-  logic       [      LANES-1:0]                  beat_strb;
-  logic       [     MASK_W-1:0]                  merge_mask;
-  logic       [     LINE_W-1:0]                  merge_data;
+  logic                                       walk_active_q;
+  qd_walk_t                                   walk_q;
+  logic       [       HI_W-1:0]               walk_hi_q;
+  logic       [   AXI_ID_W-1:0]               walk_id_q;
+  logic       [BURST_IDX_W-1:0]               walk_idx_q;
+  logic                                       walk_bad_q;
+  logic       [     MASK_W-1:0]               walk_mask_q;
+  logic       [     LINE_W-1:0]               walk_data_q;
+  logic                                       beat_take;
+  logic                                       beat_ends;
+  logic                                       beat_last;
+  logic                                       line_send;
+  logic       [      LANES-1:0]               beat_strb;
+  logic       [     MASK_W-1:0]               merge_mask;
+  logic       [     LINE_W-1:0]               merge_data;
 
   // Burst table
-  logic       [     BURSTS-1:0]                  ent_valid_q;
-  logic       [     BURSTS-1:0][   AXI_ID_W-1:0] ent_id_q;
-  logic       [     BURSTS-1:0][BURST_IDX_W-1:0] ent_wait_q;
-  logic       [     BURSTS-1:0]                  ent_bad_q;
-  logic       [     BURSTS-1:0]                  ent_all_q;
-  logic       [     BURSTS-1:0][    BEATS_W-1:0] ent_sent_q;
-  logic       [     BURSTS-1:0][    BEATS_W-1:0] ent_done_q;
-  logic       [     BURSTS-1:0][     RESP_W-1:0] ent_resp_q;
-  logic       [     OPEN_W-1:0]                  open_q;
-  logic       [BURST_IDX_W-1:0]                  alloc_idx;
-  logic       [BURST_IDX_W-1:0]                  alloc_wait;
-  logic       [BURST_IDX_W-1:0]                  alloc_count;
-  logic                                          alloc_pend_q;
-  logic       [    AXI_IDS-1:0][     OPEN_W-1:0] id_open_q;
-  logic                                          free_q;
-  logic       [   AXI_ID_W-1:0]                  free_id_q;
-  logic       [BURST_IDX_W-1:0]                  alloc_idx_q;
-  logic       [   AXI_ID_W-1:0]                  alloc_id_q;
-  logic                                          alloc_bad_q;
+  logic                                       tab_full;
+  logic       [BURST_IDX_W-1:0]               take_idx;
+  logic                                       tab_fill;
+  logic       [BURST_IDX_W-1:0]               tab_fill_idx;
+  logic                                       free_late;
+  logic       [     BURSTS-1:0][AXI_ID_W-1:0] ent_id;
+  logic       [     BURSTS-1:0]               ent_bad_q;
+  logic       [     BURSTS-1:0]               ent_all_q;
+  logic       [     BURSTS-1:0][ BEATS_W-1:0] ent_sent_q;
+  logic       [     BURSTS-1:0][ BEATS_W-1:0] ent_done_q;
+  logic       [     BURSTS-1:0][  RESP_W-1:0] ent_resp_q;
+  logic                                       alloc_bad_q;
 
   // Responses
-  logic       [     BURSTS-1:0]                  ent_head;
-  logic       [     BURSTS-1:0]                  bad_head;
-  logic       [     BURSTS-1:0]                  drain_head;
-  logic       [     BURSTS-1:0]                  bad_pick_q;
-  logic       [     BURSTS-1:0]                  drain_pick_q;
-  logic       [     BURSTS-1:0]                  bad_sel;
-  logic       [     BURSTS-1:0]                  drain_sel;
-  logic       [     BURSTS-1:0]                  rsp_head;
-  logic                                          bq_ready;
-  logic                                          bq_push;
-  qd_ax_rsp_t                                    bq_in;
-  logic       [        B_W-1:0]                  bq_raw;
-  qd_ax_rsp_t                                    bq_head;
-  logic                                          act_bad;
-  logic                                          act_rsp;
-  logic                                          act_drain;
-  logic       [     BURSTS-1:0]                  act_hot;
-  logic       [   AXI_ID_W-1:0]                  act_id;
-  logic                                          act_all;
-  logic       [    BEATS_W-1:0]                  act_sent;
-  logic       [    BEATS_W-1:0]                  act_done;
-  logic       [     RESP_W-1:0]                  act_resp;
-  logic                                          rsp_found;
-  logic                                          rsp_complete;
-  logic       [     RESP_W-1:0]                  rsp_resp;
-  logic                                          ent_free;
+  logic       [     BURSTS-1:0]               ent_head;
+  logic       [     BURSTS-1:0]               bad_head;
+  logic       [     BURSTS-1:0]               drain_head;
+  logic       [     BURSTS-1:0]               bad_pick_q;
+  logic       [     BURSTS-1:0]               drain_pick_q;
+  logic       [     BURSTS-1:0]               bad_sel;
+  logic       [     BURSTS-1:0]               drain_sel;
+  logic       [     BURSTS-1:0]               rsp_head;
+  logic                                       bq_ready;
+  logic                                       bq_push;
+  qd_ax_rsp_t                                 bq_in;
+  logic       [        B_W-1:0]               bq_raw;
+  qd_ax_rsp_t                                 bq_head;
+  logic                                       act_bad;
+  logic                                       act_rsp;
+  logic                                       act_drain;
+  logic       [     BURSTS-1:0]               act_hot;
+  logic       [   AXI_ID_W-1:0]               act_id;
+  logic                                       act_all;
+  logic       [    BEATS_W-1:0]               act_sent;
+  logic       [    BEATS_W-1:0]               act_done;
+  logic       [     RESP_W-1:0]               act_resp;
+  logic                                       rsp_found;
+  logic                                       rsp_complete;
+  logic       [     RESP_W-1:0]               rsp_resp;
+  logic                                       ent_free;
 
   // Take AW while the table and the AW queue have room
   assign aw_cmd.id = s_axi_awid;
@@ -150,12 +130,12 @@ module qd_axib_wr
   assign aw_cmd.size = s_axi_awsize;
   assign aw_cmd.burst = s_axi_awburst;
 
-  assign s_axi_awready = awq_ready && !ax_closed && (open_q != OPEN_W'(BURSTS));
+  assign s_axi_awready = awq_ready && !ax_closed && !tab_full;
   assign aw_take = s_axi_awvalid && s_axi_awready;
 
   assign awq_in.ax = aw_cmd;
   assign awq_in.bad = ax_bad(aw_cmd);
-  assign awq_in.idx = alloc_idx;
+  assign awq_in.idx = take_idx;
 
   qd_fifo #(
       .WIDTH(AWQ_W),
@@ -233,66 +213,39 @@ module qd_axib_wr
     end
   end
 
-  // Reserve a free entry and fill it in the cycle after AW. This keeps the port off the wait count, and
-  // no response of the burst can arrive that soon. The open count already includes the reserved entry.
-  assign alloc_idx = first_set(~ent_valid_q & ~(BURSTS'(alloc_pend_q) << alloc_idx_q));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_pend_q <= 1'b0;
-    end else begin
-      alloc_pend_q <= aw_take;
-    end
-  end
-
+  // Keep the bad flag for the entry, which the table fills in the next cycle
   always_ff @(posedge clk) begin
     if (aw_take) begin
-      alloc_idx_q <= alloc_idx;
-      alloc_id_q  <= s_axi_awid;
       alloc_bad_q <= awq_in.bad;
     end
   end
 
-  // Apply a free to the wait and open counts one cycle late, off the lookup path. The next burst of the ID
-  // becomes its head a cycle later, and a new burst of the ID makes up for the late count.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_q <= 1'b0;
-    end else begin
-      free_q <= ent_free;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ent_free) begin
-      free_id_q <= act_id;
-    end
-  end
-
-  // Keep the open bursts of each ID counted, since a population count over the table is too slow
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      id_open_q <= '0;
-    end else begin
-      for (int unsigned id = 0; id < AXI_IDS; id++) begin
-        id_open_q[id] <= id_open_q[id] + OPEN_W'(alloc_pend_q && (alloc_id_q == AXI_ID_W'(id))) -
-            OPEN_W'(free_q && (free_id_q == AXI_ID_W'(id)));
-      end
-    end
-  end
-
-  assign alloc_count = BURST_IDX_W'(id_open_q[alloc_id_q]);
-
-  // Leave out a burst of the same ID freed in the cycle before, whose decrement this entry misses
-  assign alloc_wait  = (free_q && (free_id_q == alloc_id_q)) ? alloc_count - 1'b1 : alloc_count;
+  // A burst stays open until its B is queued
+  qd_axib_tab u_tab (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .take     (aw_take),
+      .take_id  (s_axi_awid),
+      .take_idx (take_idx),
+      .full     (tab_full),
+      .fill     (tab_fill),
+      .fill_idx (tab_fill_idx),
+      .free     (ent_free),
+      .free_hot (act_hot),
+      .free_id  (act_id),
+      .close    (ent_free),
+      .idle     (wr_idle),
+      .ent_head (ent_head),
+      .ent_id   (ent_id),
+      .free_late(free_late)
+  );
 
   // Answer unsupported bursts first, then received responses, then open bursts after a link reset
   always_comb begin
     for (int unsigned e = 0; e < BURSTS; e++) begin
-      ent_head[e]   = ent_valid_q[e] && (ent_wait_q[e] == '0);
       bad_head[e]   = ent_head[e] && ent_all_q[e] && ent_bad_q[e];
       drain_head[e] = ent_head[e] && ent_all_q[e];
-      rsp_head[e]   = ent_head[e] && !ent_bad_q[e] && (ent_id_q[e] == rxq_wr_rsp.id);
+      rsp_head[e]   = ent_head[e] && !ent_bad_q[e] && (ent_id[e] == rxq_wr_rsp.id);
     end
   end
 
@@ -339,7 +292,7 @@ module qd_axib_wr
     act_resp = '0;
     for (int unsigned e = 0; e < BURSTS; e++) begin
       if (act_hot[e]) begin
-        act_id   = act_id | ent_id_q[e];
+        act_id   = act_id | ent_id[e];
         act_all  = act_all | ent_all_q[e];
         act_sent = act_sent | ent_sent_q[e];
         act_done = act_done | ent_done_q[e];
@@ -353,7 +306,7 @@ module qd_axib_wr
   assign ent_free = act_bad || act_drain || (act_rsp && rsp_complete);
 
   // Pop a used response, and drop one that no open burst waits for once a late free has settled
-  assign wr_rxq_pop = rxq_wr_valid && !(|bad_sel) && (rsp_found ? act_rsp : !free_q && !(|bad_head));
+  assign wr_rxq_pop = rxq_wr_valid && !(|bad_sel) && (rsp_found ? act_rsp : !free_late && !(|bad_head));
 
   assign bq_push = ent_free;
   assign bq_in.id = act_id;
@@ -382,37 +335,16 @@ module qd_axib_wr
   assign s_axi_bid   = bq_head.id;
   assign s_axi_bresp = bq_head.resp;
 
-  // Update the table
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ent_valid_q <= '0;
-      open_q      <= '0;
-    end else begin
-      for (int unsigned e = 0; e < BURSTS; e++) begin
-        if (alloc_pend_q && (alloc_idx_q == BURST_IDX_W'(e))) begin
-          ent_valid_q[e] <= 1'b1;
-        end else if (ent_free && act_hot[e]) begin
-          ent_valid_q[e] <= 1'b0;
-        end
-      end
-      open_q <= open_q + OPEN_W'(aw_take) - OPEN_W'(ent_free);
-    end
-  end
-
+  // Update the write fields of the table
   always_ff @(posedge clk) begin
     for (int unsigned e = 0; e < BURSTS; e++) begin
-      if (alloc_pend_q && (alloc_idx_q == BURST_IDX_W'(e))) begin
-        ent_id_q[e]   <= alloc_id_q;
-        ent_wait_q[e] <= alloc_wait;
+      if (tab_fill && (tab_fill_idx == BURST_IDX_W'(e))) begin
         ent_bad_q[e]  <= alloc_bad_q;
         ent_all_q[e]  <= 1'b0;
         ent_sent_q[e] <= '0;
         ent_done_q[e] <= '0;
         ent_resp_q[e] <= RESP_OKAY;
       end else begin
-        if (free_q && ent_valid_q[e] && (ent_id_q[e] == free_id_q) && (ent_wait_q[e] != '0)) begin
-          ent_wait_q[e] <= ent_wait_q[e] - 1'b1;
-        end
         if (beat_take && beat_last && (walk_idx_q == BURST_IDX_W'(e))) begin
           ent_all_q[e] <= 1'b1;
         end
@@ -426,7 +358,5 @@ module qd_axib_wr
       end
     end
   end
-
-  assign wr_idle = (open_q == '0);
 
 endmodule

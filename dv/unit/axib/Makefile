@@ -17,7 +17,14 @@ SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/unit/axib/axib.f))
 HARNESS := $(ROOT)/dv/unit/axib/tb_qd_axib.cpp
 BINDS :=
 
-.PHONY: all run build sim sim-build clean
+# The burst table alone, with its checker
+TAB_BUILD := $(ROOT)/build/axib_tab
+TAB_FILES := rtl/pkg/qd_pkg.sv rtl/proto/qd_axib_pkg.sv rtl/proto/qd_axib_tab.sv dv/chk/qd_axib_tab_chk.sv
+TAB_HARNESS := $(ROOT)/dv/unit/axib/tb_qd_axib_tab.cpp
+TAB_VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal \
+  --top-module qd_axib_tab -CFLAGS -O2 -CFLAGS -std=c++17
+
+.PHONY: all run build tab-build sim sim-build clean
 
 # Run the testbench in Verilator, then in the simulator
 all:
@@ -32,7 +39,7 @@ all:
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
-build: $(BUILD)/Vqd_axib_tb
+build: $(BUILD)/Vqd_axib_tb $(TAB_BUILD)/Vqd_axib_tab
 
 $(BUILD)/Vqd_axib_tb: $(SOURCES) $(HARNESS) $(BINDS)
 	@mkdir -p $(BUILD)
@@ -40,7 +47,17 @@ $(BUILD)/Vqd_axib_tb: $(SOURCES) $(HARNESS) $(BINDS)
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -f dv/unit/axib/axib.f $(BINDS) $(HARNESS) -Mdir $(BUILD) \
 	  -o Vqd_axib_tb > $(BUILD)/build.log 2>&1 || (tail -n 40 $(BUILD)/build.log; exit 1)
 
+$(TAB_BUILD)/Vqd_axib_tab: $(addprefix $(ROOT)/,$(TAB_FILES)) $(TAB_HARNESS)
+	@mkdir -p $(TAB_BUILD)
+	@echo "Building the burst table testbench"
+	cd $(ROOT) && $(VERILATOR) $(TAB_VFLAGS) $(TAB_FILES) $(TAB_HARNESS) -Mdir $(TAB_BUILD) -o Vqd_axib_tab \
+	  > $(TAB_BUILD)/build.log 2>&1 || (tail -n 40 $(TAB_BUILD)/build.log; exit 1)
+
+tab-build: $(TAB_BUILD)/Vqd_axib_tab
+
+# Run the burst table alone, then the bridge
 run: build
+	$(TAB_BUILD)/Vqd_axib_tab $(RUN_ARGS)
 	$(BUILD)/Vqd_axib_tb $(RUN_ARGS)
 
 sim-build: $(SIM_BUILD)/Vqd_axib_tb
@@ -56,4 +73,4 @@ sim: sim-build
 	AXIB_TEST=random_few_ids $(SIM_BUILD)/Vqd_axib_tb $(RUN_ARGS)
 
 clean:
-	rm -rf $(BUILD) $(SIM_BUILD)
+	rm -rf $(BUILD) $(TAB_BUILD) $(SIM_BUILD)

@@ -10,6 +10,7 @@ rtl/prim/qd_fifo.sv
 rtl/prim/qd_fifo_2w.sv
 rtl/prim/qd_ram_1r1w.sv
 rtl/prim/qd_rqueue.sv
+rtl/proto/qd_axib_tab.sv
 rtl/proto/qd_axib_rd.sv
 rtl/proto/qd_axib_wr.sv
 rtl/proto/qd_axib_mgr.sv

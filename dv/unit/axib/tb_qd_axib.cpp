@@ -61,6 +61,8 @@ struct Config {
   int write_share = 50;
   int fixed_len = -1;
   double min_rate = 0;
+  bool fill_table = false;
+  bool read_feeds_w = false;
 };
 
 struct Beat {
@@ -86,6 +88,10 @@ struct Burst {
   bool w_done = false;
   bool answered = false;
   bool reset_hit = false;
+  bool aw_taken = false;
+  bool cut = false;
+  int last_start = 0;
+  long taken = 0;
 };
 
 // Split a burst the way the specification reads
@@ -123,6 +129,8 @@ void plan_burst(Burst& b) {
   }
   b.expect_resp = kOkay;
   for (uint64_t line : b.lines) b.expect_resp = std::max(b.expect_resp, line_resp(line));
+  b.last_start = 0;
+  while (b.beats[b.last_start].line + 1 < static_cast<int>(b.lines.size())) b.last_start++;
 }
 
 struct MRead {
@@ -158,7 +166,8 @@ class Bench {
     auto it = mem_.find(a);
     return it == mem_.end() ? fill_byte(a) : it->second;
   }
-  Burst make_burst();
+  Burst make_burst(bool read_only = false);
+  int open_reads() const;
   void tick();
   void drive();
   void sample();
@@ -192,12 +201,16 @@ class Bench {
   int m_r_id_ = 0, m_b_id_ = 0;
   long reset_at_ = 0;
   int resets_ = 0;
+  size_t peak_open_ = 0;
+  bool w_gate_ = false;
+  long gate_cycle_ = 0;
+  int gates_ = 0;
   long lines_read_ = 0, lines_written_ = 0, beats_r_ = 0, beats_w_ = 0;
 };
 
-Burst Bench::make_burst() {
+Burst Bench::make_burst(bool read_only) {
   Burst b;
-  b.write = chance(cfg_.write_share);
+  b.write = chance(cfg_.write_share) && !read_only;
   b.id = static_cast<int>(rng_() % cfg_.ids);
   int pick = static_cast<int>(rng_() % 100);
   b.type = pick < 15 ? kFixed : (pick < 80 ? kIncr : kWrap);
@@ -252,19 +265,18 @@ Burst Bench::make_burst() {
   return b;
 }
 
-void Bench::drive() {
-  auto* d = dut_.get();
-
-  // Link reset pulses
-  d->link_reset = 0;
-  if (cfg_.reset_every && cycle_ >= reset_at_ && issued_ < cfg_.bursts) {
-    d->link_reset = 1;
-    resets_++;
-    reset_at_ = cycle_ + cfg_.reset_every / 2 + static_cast<long>(rng_() % cfg_.reset_every);
-    for (auto& b : all_) {
-      if (!b->answered) b->reset_hit = true;
+int Bench::open_reads() const {
+  int open = 0;
+  for (auto& [id, q] : r_expect_) {
+    for (const Burst* b : q) {
+      if (b->next <= b->last_start && !b->cut) open++;
     }
   }
+  return open;
+}
+
+void Bench::drive() {
+  auto* d = dut_.get();
 
   // New bursts
   while (issued_ < cfg_.bursts && ar_queue_.size() + aw_queue_.size() < 4) {
@@ -273,6 +285,33 @@ void Bench::drive() {
     (b->write ? aw_queue_ : ar_queue_).push_back(b);
     if (b->write) w_queue_.push_back(b);
     issued_++;
+  }
+
+  // Keep a read waiting while W is held for one
+  if (w_gate_ && ar_queue_.empty()) {
+    all_.push_back(std::make_unique<Burst>(make_burst(true)));
+    ar_queue_.push_back(all_.back().get());
+    issued_++;
+  }
+
+  // Link reset pulses. A burst made in this cycle can still be taken in it, together with the link reset,
+  // so it may be cut as well.
+  d->link_reset = 0;
+  bool w_open = !w_queue_.empty() && w_queue_.front()->aw_taken;
+  if (cfg_.reset_every && cycle_ >= reset_at_ && issued_ < cfg_.bursts && (w_open || !cfg_.read_feeds_w)) {
+    d->link_reset = 1;
+    resets_++;
+    reset_at_ = cycle_ + cfg_.reset_every / 2 + static_cast<long>(rng_() % cfg_.reset_every);
+    for (auto& b : all_) {
+      if (!b->answered) b->reset_hit = true;
+    }
+
+    // Hold new W beats until a read taken after the link reset is answered
+    if (cfg_.read_feeds_w && !w_gate_) {
+      w_gate_ = true;
+      gate_cycle_ = cycle_;
+      gates_++;
+    }
   }
 
   // AR, AW and W with gaps
@@ -296,7 +335,7 @@ void Bench::drive() {
     d->s_axi_awsize = b->size;
     d->s_axi_awburst = b->type;
   }
-  if (!w_hold_ && !w_queue_.empty() && !chance(cfg_.master_gap)) w_hold_ = true;
+  if (!w_hold_ && !w_queue_.empty() && !w_gate_ && !chance(cfg_.master_gap)) w_hold_ = true;
   d->s_axi_wvalid = w_hold_;
   if (w_hold_) {
     Burst* b = w_queue_.front();
@@ -367,6 +406,7 @@ void Bench::sample() {
     ar_queue_.pop_front();
     ar_hold_ = false;
     r_expect_[b->id].push_back(b);
+    b->taken = cycle_;
     for (uint64_t line : b->lines) rd_lines_[b->id].push_back(line);
   }
   if (d->s_axi_awvalid && d->s_axi_awready) {
@@ -374,6 +414,7 @@ void Bench::sample() {
     aw_queue_.pop_front();
     aw_hold_ = false;
     b_expect_[b->id].push_back(b);
+    b->aw_taken = true;
     for (uint64_t line : b->lines) wr_lines_[b->id].push_back(line);
   }
   if (d->s_axi_wvalid && d->s_axi_wready) {
@@ -416,13 +457,23 @@ void Bench::sample() {
       bool normal = (int(d->s_axi_rresp) == resp) && (b->bad ? zero : match);
       bool reset_err = b->reset_hit && int(d->s_axi_rresp) == kSlvErr && zero;
       if (!normal && !reset_err) fail("R beat data or response wrong", id);
+      if (!normal && reset_err) b->cut = true;
       r_open_ = !last && !b->bad && !reset_err && (b->beats[i + 1].line == b->beats[i].line);
       r_open_id_ = id;
       if (last) {
         b->answered = true;
         q.pop_front();
+        if (w_gate_ && b->taken > gate_cycle_) w_gate_ = false;
       }
     }
+  }
+
+  // A read is open from its AR until the first beat of its last line, or of the SLVERR beats that cut it, is
+  // taken. A beat taken in this cycle already counts.
+  if (d->s_axi_arvalid && d->s_axi_arready) {
+    size_t open = static_cast<size_t>(open_reads());
+    peak_open_ = std::max(peak_open_, open);
+    if (open > 64) fail("AR taken with more than 64 read bursts open", d->s_axi_arid);
   }
 
   // B against the head burst of its ID
@@ -551,9 +602,13 @@ int Bench::run() {
   long last_report = 0;
   while (cycle_ < limit) {
     tick();
-    bool done = issued_ == cfg_.bursts && ar_queue_.empty() && aw_queue_.empty() && w_queue_.empty();
+    bool done = issued_ >= cfg_.bursts && ar_queue_.empty() && aw_queue_.empty() && w_queue_.empty();
     for (auto& b : all_) done = done && b->answered;
     if (done) break;
+    if (w_gate_ && cycle_ - gate_cycle_ > 20000) {
+      fail("W held for a read after a link reset, and no such read was answered");
+      break;
+    }
     if (cycle_ - last_report >= 20000) {
       last_report = cycle_;
       std::printf("  cycle %ld: %d bursts issued\n", cycle_, issued_);
@@ -600,6 +655,10 @@ int Bench::run() {
     checked++;
   }
 
+  // The runs meant to reach the limits must reach them
+  if (cfg_.fill_table && peak_open_ < 64) fail("the read table never filled");
+  if (cfg_.read_feeds_w && gates_ == 0) fail("no link reset found a write waiting for W beats");
+
   // One beat a cycle on R or W once traffic runs
   double rate = double(beats_r_ + beats_w_) / double(cycle_);
   if (rate < cfg_.min_rate) fail("beats a cycle below the rate");
@@ -608,6 +667,7 @@ int Bench::run() {
   std::printf("  %ld cycles, %d bursts, %ld R beats, %ld W beats, %ld lines read, %ld lines written, %ld writes "
               "checked in memory, %d link resets\n",
               cycle_, issued_, beats_r_, beats_w_, lines_read_, lines_written_, checked, resets_);
+  std::printf("  at most %zu read bursts open at an AR, %d link resets held W for a read\n", peak_open_, gates_);
   return errors_;
 }
 
@@ -640,6 +700,11 @@ int main(int argc, char** argv) {
   add("unsupported", 8, [](Config& c) { c.bad_chance = 40; });
   add("link_reset", 9, [](Config& c) { c.reset_every = 3000; c.bursts = 600; });
   add("link_reset_busy", 10, [](Config& c) { c.reset_every = 800; c.bursts = 600; c.r_ready = 40; });
+  add("read_table_full", 13, [](Config& c) { c.write_share = 0; c.ids = 64; c.long_chance = 0; c.master_gap = 0;
+                                            c.r_ready = 5; c.m_ready = 100; c.m_resp = 100; c.link_send = 255;
+                                            c.bursts = 600; c.fill_table = true; });
+  add("read_feeds_w", 14, [](Config& c) { c.reset_every = 1500; c.bursts = 400; c.fill_table = false;
+                                         c.read_feeds_w = true; });
 
   const char* only = std::getenv("AXIB_TEST");
   int passed = 0, failed = 0;
