@@ -221,8 +221,8 @@ across a link reset, and tracks the 64 snoop identifiers to answer the open ones
 AXI bridge
 ----------
 
-``qd_axib`` holds the subordinate bridge (``qd_axib_rd`` for AR and R, ``qd_axib_wr`` for AW, W and B), the manager
-bridge (``qd_axib_mgr``) and the AXI queues. ``qd_axib_pkg`` holds the beat arithmetic that all three share. Every
+``qd_axib`` holds the subordinate bridge (``qd_axib_rd`` for AR and R, ``qd_axib_wr`` for AW, W and B, each with a
+burst table ``qd_axib_tab``), the manager bridge (``qd_axib_mgr``) and the AXI queues. ``qd_axib_pkg`` holds the beat arithmetic that all three share. Every
 burst is walked in runs: a run is the beats of one burst that fall in one line, and one function gives, from the
 current address, size, burst type, wrap window and beats left, the length of the run and the address after it. Only
 address bits 11:0 move, because no accepted burst crosses 4 KB, so the arithmetic is 12 bits wide.
@@ -253,22 +253,46 @@ address bits 11:0 move, because no accepted burst crosses 4 KB, so the arithmeti
        RAM (64 x 256 bits) and into a register. A second beat whose ID matches the register is pushed at once,
        otherwise the first half is read from the RAM and pushed a cycle later
 
-Per-ID order is kept by two burst tables of 64 entries, one for reads and one for writes. An entry holds the burst's
-ID and a wait count, the number of older open bursts of the same ID when it was taken. The entry with wait 0 is the
-head of its ID. A response compares its ID against all 64 entries to find that head, which selects the entry one-hot,
-and every entry's next run is computed ahead of that selection. Freeing an entry lowers the wait count of the other
-entries of its ID in the next cycle, so the next burst of the ID becomes its head one cycle after the free, and a
-response that finds no head in that cycle waits for it. No list is walked, and bursts of other IDs never wait. The
-entry index is reserved at the address handshake and the entry is filled in the next cycle from a per-ID count of
-open bursts, so nothing on the way to the wait count starts at the port. A read entry keeps
-the walk state of the next R beat. A write entry counts the line requests sent and answered, has a flag set by the
-walker once the last W beat is taken, and keeps the largest response.
+Per-ID order is kept by two burst tables of 64 entries, one for reads and one for writes, both built from
+``qd_axib_tab``. An entry holds the burst's ID and a wait count, the number of older open bursts of the same ID when
+it was taken. The entry with wait 0 is the head of its ID. A response compares its ID against all 64 entries to find
+that head, which selects the entry one-hot, and every entry's next run is computed ahead of that selection. No list
+is walked, and bursts of other IDs never wait.
+
+The entry index is reserved at the address handshake and the entry is filled in the next cycle from a per-ID count
+of open bursts, so nothing on the way to the wait count starts at the port. Freeing an entry lowers the wait counts
+of the other entries of its ID, and the per-ID count, one cycle late, so the next burst of the ID becomes its head
+two cycles after the free, and a response that finds no head in between waits for it. The late decrement makes the
+fill depend on where the free falls:
+
+.. list-table:: Free and fill of the same ID
+   :header-rows: 1
+
+   * - Free of the head, relative to the fill
+     - Wait count of the new entry
+   * - Two or more cycles before
+     - The per-ID count, which already excludes the freed burst
+   * - One cycle before
+     - The per-ID count less one, because the late decrement passes the new entry by
+   * - In the same cycle or later
+     - The per-ID count, and the late decrement then lowers the new entry with the others
+
+A freed entry is reserved again at the earliest in the cycle after the free, so no new burst waits on a freed
+entry. ``dv/unit/axib`` checks these cases against a model of the table at every offset between the free and the
+handshake.
+
+The table also keeps the open count that closes the address channel at 64. A write burst is open until its B is
+queued, which is the free of its entry. A read burst leaves the table when its last run is loaded into the run
+register, but stays open until the first beat of that run is taken, so a stalled ``s_axi_rready`` keeps it counted.
+A read entry keeps the walk state of the next R beat. A write entry counts the line requests sent and answered, has
+a flag set by the walker once the last W beat is taken, and keeps the largest response.
 
 An unsupported burst gets an entry with its error flag set and sends nothing. When it reaches the head of its ID, an
 error run (SLVERR, all remaining beats) is made for it, a read by the R side and a write by the B side once the
 walker has taken its W beats. The same error runs answer every open burst after a link reset, once the receive queue
-of that side is empty. AR and AW stay closed from the link reset until both tables are empty, and the walker and
-splitter send nothing for the old bursts, so no stale response can arrive.
+of that side is empty. From the link reset, AR stays closed until the read table has no open burst, and AW until the
+write table has none. The two sides reopen apart, so a master that feeds an old write's W beats from a new read
+makes progress. The walker and splitter send nothing for the old bursts, so no stale response can arrive.
 
 The manager counts its outstanding reads and writes. After a link reset it flushes its A_REQ and A_WD receive queues,
 finishes the transactions it holds, drops their responses and issues nothing new until both counts reach zero.

@@ -208,8 +208,10 @@ documents. The packer held in every case worked. The table lists the findings.
        waits on an entry that is reused two cycles later, which can close a waiting cycle.
      - Medium
      - The tracker ignores a tail freed in the same cycle, so the new request becomes the head of its line. The AXI
-       burst table's same-cycle free and reserve was not checked against this case.
-     - Tracker assertions of ``qd_tagx_chk`` and ``tag_tracker_full`` in ``dv/top``; the AXI case is not covered
+       burst table counts older bursts instead of pointing at an entry, and its fill takes the late decrement of a
+       free into account in each of the three cycles where they meet, so the case does not arise there.
+     - Tracker assertions of ``qd_tagx_chk`` and ``tag_tracker_full`` in ``dv/top``; for the AXI table,
+       ``free_beside_take`` in ``dv/unit/axib`` and the assertions of ``qd_axib_tab_chk``
    * - T8
      - Low power is entered while an AXI write waits for its B at the peer's manager port, because the drain looked
        at the coherent port only, and the B then waits at a die that transmits nothing.
@@ -234,8 +236,9 @@ documents. The packer held in every case worked. The table lists the findings.
      - After a link reset the AXI subordinate takes neither AR nor AW until both burst tables are empty, so a master
        that feeds a write's W beats from a new read deadlocks.
      - Low
-     - Not fixed: the address channels reopen together.
-     - Not covered
+     - AR reopens when no older read is open and AW when no older write is open, each on its own, and the
+       interface specification says so.
+     - ``read_feeds_w`` in ``dv/unit/axib``
    * - T12
      - A fault-ring pop and a new record in the same cycle, with the ring full, have no stated outcome.
      - Low

@@ -669,7 +669,8 @@ Ordering
 
    * - Limit
      - Value
-   * - Open read bursts at ``s_axi``, from the AR handshake until the R beats of the burst's last line start
+   * - Open read bursts at ``s_axi``, from the AR handshake until the handshake of the first R beat of the
+       burst's last line request, or of the SLVERR beats that end it
      - 64 (AR waits while 64 are open)
    * - Open write bursts at ``s_axi``, from the AW handshake until the B is queued
      - 64 (AW waits while 64 are open)
@@ -681,9 +682,10 @@ Ordering
 Link reset and reset of one die
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-At the subordinate port, after a link reset, AR and AW are not taken until every burst taken before the link reset
-is no longer open, which means that the R beats of its last line have started or its B is queued. Every line
-response that had been received before the link reset is delivered normally. Every other outstanding R beat is
+At the subordinate port, after a link reset, AR is not taken until no read burst taken before the link reset is
+open, and AW is not taken until no write burst taken before it is open. The two channels reopen independently, so a
+master may hold the W beats of an older write until a new read has been answered. Every line response that had been
+received before the link reset is delivered normally. Every other outstanding R beat is
 answered with SLVERR and zero data, and every outstanding write is answered by one B with SLVERR once all its W beats
 have been taken, since W beats are still taken. Per-ID order still holds, so for each ID
 a first part of the outstanding beats and bursts is answered normally and the rest with SLVERR. No line request of a
