@@ -10,6 +10,8 @@ module qd_axib_tab_chk
     input logic [  BURSTS-1:0][   AXI_ID_W-1:0] ent_id_q,
     input logic [  BURSTS-1:0][BURST_IDX_W-1:0] ent_wait_q,
     input logic [  BURSTS-1:0]                  ent_head_q,
+    input logic [  BURSTS-1:0]                  ent_bad_q,
+    input logic [ AXI_IDS-1:0]                  id_head_q,
     input logic [  OPEN_W-1:0]                  open_q,
     input logic                                 alloc_pend_q,
     input logic [ AXI_IDS-1:0][     OPEN_W-1:0] id_open_q,
@@ -23,6 +25,7 @@ module qd_axib_tab_chk
   logic [AXI_IDS-1:0]             id_used;
   logic                           head_missing;
   logic [ BURSTS-1:0]             head_want;
+  logic [AXI_IDS-1:0]             id_head_want;
   logic                           head_twice;
   logic [ OPEN_W-1:0]             valid_count;
   logic [AXI_IDS-1:0][OPEN_W-1:0] id_count;
@@ -45,14 +48,18 @@ module qd_axib_tab_chk
     if (free_q) begin
       late_count[free_id_q] = OPEN_W'(1);
     end
-    head_seen   = '0;
-    head_want   = '0;
-    id_used     = '0;
-    head_twice  = 1'b0;
-    valid_count = '0;
-    id_count    = '0;
+    head_seen    = '0;
+    head_want    = '0;
+    id_head_want = '0;
+    id_used      = '0;
+    head_twice   = 1'b0;
+    valid_count  = '0;
+    id_count     = '0;
     for (int unsigned e = 0; e < BURSTS; e++) begin
       head_want[e] = ent_valid_q[e] && (ent_wait_q[e] == '0);
+      if (head_want[e] && !ent_bad_q[e]) begin
+        id_head_want[ent_id_q[e]] = 1'b1;
+      end
       if (ent_valid_q[e]) begin
         id_used[ent_id_q[e]] = 1'b1;
         valid_count = valid_count + 1'b1;
@@ -84,6 +91,10 @@ module qd_axib_tab_chk
   // The head flags follow the wait counts
   a_head_flag :
   assert property (@(posedge clk) disable iff (!rst_n) ent_head_q == head_want);
+
+  // The per-ID flags name exactly the IDs whose head is a supported burst
+  a_id_head :
+  assert property (@(posedge clk) disable iff (!rst_n) id_head_q == id_head_want);
 
   // Every ID with entries has its head, except in the cycle after one of its bursts was freed
   a_head_present :

@@ -66,9 +66,9 @@ module qd_axib_rd
   logic                                     tab_close;
   logic                                     free_late;
   logic     [     BURSTS-1:0][AXI_ID_W-1:0] ent_id;
-  logic     [     BURSTS-1:0]               ent_bad_q;
+  logic     [     BURSTS-1:0]               ent_bad;
+  logic     [    AXI_IDS-1:0]               id_head;
   qd_walk_t [     BURSTS-1:0]               ent_walk_q;
-  logic                                     alloc_bad_q;
   qd_walk_t                                 alloc_walk_q;
 
   // Run selection
@@ -166,10 +166,9 @@ module qd_axib_rd
     end
   end
 
-  // Keep the bad flag and start state for the entry, which the table fills in the next cycle
+  // Keep the start state for the entry, which the table fills in the next cycle
   always_ff @(posedge clk) begin
     if (ar_take) begin
-      alloc_bad_q  <= ar_bad;
       alloc_walk_q <= ar_walk;
     end
   end
@@ -180,6 +179,7 @@ module qd_axib_rd
       .rst_n    (rst_n),
       .take     (ar_take),
       .take_id  (s_axi_arid),
+      .take_bad (ar_bad),
       // The read side fills its own fields from the fill index
       /* verilator lint_off PINCONNECTEMPTY */
       .take_idx (),
@@ -194,14 +194,16 @@ module qd_axib_rd
       .idle     (rd_idle),
       .ent_head (ent_head),
       .ent_id   (ent_id),
+      .ent_bad  (ent_bad),
+      .id_head  (id_head),
       .free_late(free_late)
   );
 
   // Pick the next run: unsupported bursts first, then received lines, then error runs after a link reset
   always_comb begin
     for (int unsigned e = 0; e < BURSTS; e++) begin
-      bad_head[e]  = ent_head[e] && ent_bad_q[e];
-      line_head[e] = ent_head[e] && !ent_bad_q[e] && (ent_id[e] == rxq_rd_dat.id);
+      bad_head[e]  = ent_head[e] && ent_bad[e];
+      line_head[e] = ent_head[e] && !ent_bad[e] && (ent_id[e] == rxq_rd_dat.id);
     end
   end
 
@@ -220,7 +222,7 @@ module qd_axib_rd
   assign bad_sel    = bad_pick_q & bad_head;
   assign drain_sel  = drain_pick_q & ent_head;
   assign bad_any    = |bad_sel;
-  assign line_found = |line_head;
+  assign line_found = id_head[rxq_rd_dat.id];
   assign drain_any  = ax_closed && rxq_rd_empty && (|drain_sel);
 
   always_comb begin
@@ -322,7 +324,6 @@ module qd_axib_rd
   always_ff @(posedge clk) begin
     for (int unsigned e = 0; e < BURSTS; e++) begin
       if (tab_fill && (tab_fill_idx == BURST_IDX_W'(e))) begin
-        ent_bad_q[e]  <= alloc_bad_q;
         ent_walk_q[e] <= alloc_walk_q;
       end else if (run_load && !sel_run.last && sel_hot[e]) begin
         ent_walk_q[e] <= sel_run.next;

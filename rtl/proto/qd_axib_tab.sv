@@ -10,6 +10,7 @@ module qd_axib_tab
     // Address handshake
     input  logic                   take,
     input  logic [   AXI_ID_W-1:0] take_id,
+    input  logic                   take_bad,
     output logic [BURST_IDX_W-1:0] take_idx,
     output logic                   full,
 
@@ -27,16 +28,24 @@ module qd_axib_tab
     output logic idle,
 
     // Entries
-    output logic [BURSTS-1:0]               ent_head,
-    output logic [BURSTS-1:0][AXI_ID_W-1:0] ent_id,
-    output logic                            free_late
+    output logic [ BURSTS-1:0]               ent_head,
+    output logic [ BURSTS-1:0][AXI_ID_W-1:0] ent_id,
+    output logic [ BURSTS-1:0]               ent_bad,
+    output logic [AXI_IDS-1:0]               id_head,
+    output logic                             free_late
 );
 
   logic [     BURSTS-1:0]                  ent_valid_q;
   logic [     BURSTS-1:0][   AXI_ID_W-1:0] ent_id_q;
   logic [     BURSTS-1:0][BURST_IDX_W-1:0] ent_wait_q;
   logic [     BURSTS-1:0]                  ent_head_q;
+  logic [     BURSTS-1:0]                  ent_bad_q;
+  logic [    AXI_IDS-1:0]                  id_head_q;
+  logic                                    alloc_bad_q;
+  logic                                    promote;
   logic [     OPEN_W-1:0]                  open_q;
+  logic [     OPEN_W-1:0]                  open_up;
+  logic [     OPEN_W-1:0]                  open_down;
   logic [BURST_IDX_W-1:0]                  alloc_idx;
   logic [BURST_IDX_W-1:0]                  alloc_wait;
   logic [BURST_IDX_W-1:0]                  alloc_count;
@@ -63,6 +72,7 @@ module qd_axib_tab
     if (take) begin
       alloc_idx_q <= alloc_idx;
       alloc_id_q  <= take_id;
+      alloc_bad_q <= take_bad;
     end
   end
 
@@ -98,7 +108,11 @@ module qd_axib_tab
 
   // Leave out a burst of the same ID freed in the cycle before, whose late decrement skips this entry.
   // A burst freed in the fill cycle itself is still counted, and its late decrement reaches the new entry.
-  assign alloc_wait  = (free_q && (free_id_q == alloc_id_q)) ? alloc_count - 1'b1 : alloc_count;
+  assign alloc_wait = (free_q && (free_id_q == alloc_id_q)) ? alloc_count - 1'b1 : alloc_count;
+
+  // Step the open count from values prepared off the free path, which decides close late in the cycle
+  assign open_up = open_q + 1'b1;
+  assign open_down = open_q - 1'b1;
 
   // Update the entries
   always_ff @(posedge clk or negedge rst_n) begin
@@ -113,7 +127,11 @@ module qd_axib_tab
           ent_valid_q[e] <= 1'b0;
         end
       end
-      open_q <= open_q + OPEN_W'(take) - OPEN_W'(close);
+      if (take && !close) begin
+        open_q <= open_up;
+      end else if (close && !take) begin
+        open_q <= open_down;
+      end
     end
   end
 
@@ -122,6 +140,7 @@ module qd_axib_tab
       if (alloc_pend_q && (alloc_idx_q == BURST_IDX_W'(e))) begin
         ent_id_q[e]   <= alloc_id_q;
         ent_wait_q[e] <= alloc_wait;
+        ent_bad_q[e]  <= alloc_bad_q;
       end else if (free_q && ent_valid_q[e] && (ent_id_q[e] == free_id_q) && (ent_wait_q[e] != '0)) begin
         ent_wait_q[e] <= ent_wait_q[e] - 1'b1;
       end
@@ -146,6 +165,34 @@ module qd_axib_tab
     end
   end
 
+  // Find the supported burst that the late decrement makes the head of its ID
+  always_comb begin
+    promote = 1'b0;
+    for (int unsigned e = 0; e < BURSTS; e++) begin
+      if (ent_valid_q[e] && (ent_id_q[e] == free_id_q) && (ent_wait_q[e] == BURST_IDX_W'(1)) &&
+          !ent_bad_q[e]) begin
+        promote = 1'b1;
+      end
+    end
+  end
+
+  // Flag each ID whose head is a supported burst, so a response finds its head without the compare
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_head_q <= '0;
+    end else begin
+      if (free) begin
+        id_head_q[free_id] <= 1'b0;
+      end
+      if (alloc_pend_q && (alloc_wait == '0) && !alloc_bad_q) begin
+        id_head_q[alloc_id_q] <= 1'b1;
+      end
+      if (free_q && promote) begin
+        id_head_q[free_id_q] <= 1'b1;
+      end
+    end
+  end
+
   // Outputs
   assign ent_head  = ent_head_q;
 
@@ -155,6 +202,8 @@ module qd_axib_tab
   assign fill_idx  = alloc_idx_q;
   assign idle      = (open_q == '0);
   assign ent_id    = ent_id_q;
+  assign ent_bad   = ent_bad_q;
+  assign id_head   = id_head_q;
   assign free_late = free_q;
 
 endmodule

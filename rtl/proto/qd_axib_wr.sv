@@ -88,12 +88,12 @@ module qd_axib_wr
   logic       [BURST_IDX_W-1:0]               tab_fill_idx;
   logic                                       free_late;
   logic       [     BURSTS-1:0][AXI_ID_W-1:0] ent_id;
-  logic       [     BURSTS-1:0]               ent_bad_q;
+  logic       [     BURSTS-1:0]               ent_bad;
+  logic       [    AXI_IDS-1:0]               id_head;
   logic       [     BURSTS-1:0]               ent_all_q;
   logic       [     BURSTS-1:0][ BEATS_W-1:0] ent_sent_q;
   logic       [     BURSTS-1:0][ BEATS_W-1:0] ent_done_q;
   logic       [     BURSTS-1:0][  RESP_W-1:0] ent_resp_q;
-  logic                                       alloc_bad_q;
 
   // Responses
   logic       [     BURSTS-1:0]               ent_head;
@@ -114,9 +114,8 @@ module qd_axib_wr
   logic                                       act_drain;
   logic       [     BURSTS-1:0]               act_hot;
   logic       [   AXI_ID_W-1:0]               act_id;
-  logic                                       act_all;
-  logic       [    BEATS_W-1:0]               act_sent;
-  logic       [    BEATS_W-1:0]               act_done;
+  logic       [     BURSTS-1:0]               ent_one_left;
+  logic                                       act_one_left;
   logic       [     RESP_W-1:0]               act_resp;
   logic                                       rsp_found;
   logic                                       rsp_complete;
@@ -213,19 +212,13 @@ module qd_axib_wr
     end
   end
 
-  // Keep the bad flag for the entry, which the table fills in the next cycle
-  always_ff @(posedge clk) begin
-    if (aw_take) begin
-      alloc_bad_q <= awq_in.bad;
-    end
-  end
-
   // A burst stays open until its B is queued
   qd_axib_tab u_tab (
       .clk      (clk),
       .rst_n    (rst_n),
       .take     (aw_take),
       .take_id  (s_axi_awid),
+      .take_bad (awq_in.bad),
       .take_idx (take_idx),
       .full     (tab_full),
       .fill     (tab_fill),
@@ -237,15 +230,17 @@ module qd_axib_wr
       .idle     (wr_idle),
       .ent_head (ent_head),
       .ent_id   (ent_id),
+      .ent_bad  (ent_bad),
+      .id_head  (id_head),
       .free_late(free_late)
   );
 
   // Answer unsupported bursts first, then received responses, then open bursts after a link reset
   always_comb begin
     for (int unsigned e = 0; e < BURSTS; e++) begin
-      bad_head[e]   = ent_head[e] && ent_all_q[e] && ent_bad_q[e];
+      bad_head[e]   = ent_head[e] && ent_all_q[e] && ent_bad[e];
       drain_head[e] = ent_head[e] && ent_all_q[e];
-      rsp_head[e]   = ent_head[e] && !ent_bad_q[e] && (ent_id[e] == rxq_wr_rsp.id);
+      rsp_head[e]   = ent_head[e] && !ent_bad[e] && (ent_id[e] == rxq_wr_rsp.id);
     end
   end
 
@@ -264,7 +259,7 @@ module qd_axib_wr
   assign bad_sel   = bad_pick_q & bad_head;
   assign drain_sel = drain_pick_q & drain_head;
 
-  assign rsp_found = |rsp_head;
+  assign rsp_found = id_head[rxq_wr_rsp.id];
 
   always_comb begin
     act_bad   = 1'b0;
@@ -283,26 +278,29 @@ module qd_axib_wr
     end
   end
 
+  // Mark the entries that wait for their last response, ahead of the selection
+  always_comb begin
+    for (int unsigned e = 0; e < BURSTS; e++) begin
+      ent_one_left[e] = ent_all_q[e] && (ent_done_q[e] + BEATS_W'(1) == ent_sent_q[e]);
+    end
+  end
+
   // Select the entry with AND-OR gates, since at most one bit is set
   always_comb begin
-    act_id   = '0;
-    act_all  = 1'b0;
-    act_sent = '0;
-    act_done = '0;
+    act_id = '0;
+    act_one_left = 1'b0;
     act_resp = '0;
     for (int unsigned e = 0; e < BURSTS; e++) begin
       if (act_hot[e]) begin
-        act_id   = act_id | ent_id[e];
-        act_all  = act_all | ent_all_q[e];
-        act_sent = act_sent | ent_sent_q[e];
-        act_done = act_done | ent_done_q[e];
+        act_id = act_id | ent_id[e];
+        act_one_left = act_one_left | ent_one_left[e];
         act_resp = act_resp | ent_resp_q[e];
       end
     end
   end
 
   assign rsp_resp = resp_max(act_resp, rxq_wr_rsp.resp);
-  assign rsp_complete = act_all && (act_done + BEATS_W'(1) == act_sent);
+  assign rsp_complete = act_one_left;
   assign ent_free = act_bad || act_drain || (act_rsp && rsp_complete);
 
   // Pop a used response, and drop one that no open burst waits for once a late free has settled
@@ -339,7 +337,6 @@ module qd_axib_wr
   always_ff @(posedge clk) begin
     for (int unsigned e = 0; e < BURSTS; e++) begin
       if (tab_fill && (tab_fill_idx == BURST_IDX_W'(e))) begin
-        ent_bad_q[e]  <= alloc_bad_q;
         ent_all_q[e]  <= 1'b0;
         ent_sent_q[e] <= '0;
         ent_done_q[e] <= '0;
