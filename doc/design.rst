@@ -256,8 +256,9 @@ address bits 11:0 move, because no accepted burst crosses 4 KB, so the arithmeti
 Per-ID order is kept by two burst tables of 64 entries, one for reads and one for writes, both built from
 ``qd_axib_tab``. An entry holds the burst's ID and a wait count, the number of older open bursts of the same ID when
 it was taken. The entry with wait 0 is the head of its ID. A response compares its ID against all 64 entries to find
-that head, which selects the entry one-hot, and every entry's next run is computed ahead of that selection. No list
-is walked, and bursts of other IDs never wait.
+that head, which selects the entry one-hot, and every entry's next run is computed ahead of that selection. Whether
+the response is taken at all is decided from a per-ID flag, set while the head of the ID is a supported burst, so
+the pop of the receive queue does not wait for the compare. No list is walked, and bursts of other IDs never wait.
 
 The entry index is reserved at the address handshake and the entry is filled in the next cycle from a per-ID count
 of open bursts, so nothing on the way to the wait count starts at the port. Freeing an entry lowers the wait counts

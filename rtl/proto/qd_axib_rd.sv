@@ -87,7 +87,10 @@ module qd_axib_rd
   logic     [     BURSTS-1:0]               sel_hot;
   logic     [   AXI_ID_W-1:0]               sel_id;
   qd_walk_t                                 sel_walk;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Each entry steps to its own next state, so the selected run gives only its beat count and end
   qd_run_t                                  sel_run;
+  /* verilator lint_on UNUSEDSIGNAL */
   qd_run_t  [     BURSTS-1:0]               ent_run;
   logic                                     run_load;
   logic                                     run_free;
@@ -320,13 +323,14 @@ module qd_axib_rd
   assign s_axi_rresp = run_resp_q;
   assign s_axi_rlast = run_last_q && (run_count_q == BEATS_W'(1));
 
-  // Update the read fields of the table
+  // Step the selected entry to its own next run, so the selection does not fan the next state out to every
+  // entry
   always_ff @(posedge clk) begin
     for (int unsigned e = 0; e < BURSTS; e++) begin
       if (tab_fill && (tab_fill_idx == BURST_IDX_W'(e))) begin
         ent_walk_q[e] <= alloc_walk_q;
-      end else if (run_load && !sel_run.last && sel_hot[e]) begin
-        ent_walk_q[e] <= sel_run.next;
+      end else if (run_load && !sel_err && sel_hot[e] && !ent_run[e].last) begin
+        ent_walk_q[e] <= ent_run[e].next;
       end
     end
   end

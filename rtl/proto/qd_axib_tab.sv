@@ -43,6 +43,9 @@ module qd_axib_tab
   logic [    AXI_IDS-1:0]                  id_head_q;
   logic                                    alloc_bad_q;
   logic                                    promote;
+  logic [    AXI_IDS-1:0]                  id_none;
+  logic [    AXI_IDS-1:0]                  id_one;
+  logic                                    alloc_first;
   logic [     OPEN_W-1:0]                  open_q;
   logic [     OPEN_W-1:0]                  open_up;
   logic [     OPEN_W-1:0]                  open_down;
@@ -114,6 +117,16 @@ module qd_axib_tab
   assign open_up = open_q + 1'b1;
   assign open_down = open_q - 1'b1;
 
+  // Tell whether the new entry is the head of its ID from per-ID flags, which is faster than its wait count
+  always_comb begin
+    for (int unsigned id = 0; id < AXI_IDS; id++) begin
+      id_none[id] = (id_open_q[id] == '0);
+      id_one[id]  = (id_open_q[id] == OPEN_W'(1));
+    end
+  end
+
+  assign alloc_first = id_none[alloc_id_q] || (id_one[alloc_id_q] && free_q && (free_id_q == alloc_id_q));
+
   // Update the entries
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,7 +167,7 @@ module qd_axib_tab
     end else begin
       for (int unsigned e = 0; e < BURSTS; e++) begin
         if (alloc_pend_q && (alloc_idx_q == BURST_IDX_W'(e))) begin
-          ent_head_q[e] <= (alloc_wait == '0);
+          ent_head_q[e] <= alloc_first;
         end else if (free && free_hot[e]) begin
           ent_head_q[e] <= 1'b0;
         end else if (free_q && ent_valid_q[e] && (ent_id_q[e] == free_id_q) &&
@@ -184,7 +197,7 @@ module qd_axib_tab
       if (free) begin
         id_head_q[free_id] <= 1'b0;
       end
-      if (alloc_pend_q && (alloc_wait == '0) && !alloc_bad_q) begin
+      if (alloc_pend_q && alloc_first && !alloc_bad_q) begin
         id_head_q[alloc_id_q] <= 1'b1;
       end
       if (free_q && promote) begin
