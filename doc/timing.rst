@@ -283,9 +283,51 @@ issue with the best figure of the two runs, -885.5 ps.
 
 Synthesized alone, the tag cache reached -110.6 ps (``make synth TOP=qd_tagc``), the tag checker +14.2 ps
 (``make synth TOP=qd_tagx``), the AXI bridge -50.3 ps (``make synth TOP=qd_axib``) and the packer -19.6 ps, so the
-full design's paths through these units are longer than their own runs show. The fixes not yet made are these:
+full design's paths through these units are longer than their own runs show. The AXI bridge has since been
+reworked and meets the clock alone (see below), and the whole design has not been synthesized again with it. The fixes not yet made are these:
 choose the tag cache's way in t2 from precomputed compares and register it before it addresses the arrays; move
 the packer's debit a cycle later in the credit unit; and register the tag counters' increments.
+
+The AXI bridge alone
+--------------------
+
+You synthesize the bridge alone with ``make synth TOP=qd_axib``. Its worst paths ran through the 64 entries of a
+burst table: the pick of the lowest head was a ripple through the table, each entry's next run subtracted behind a
+compare, the selected next state was fanned out to every entry, and the pop of a receive queue waited for the ID
+compare. These changes removed them:
+
+- The lowest set bit is found by a prefix OR in six steps.
+- A run's remaining beats are subtracted beside the compare, and a selected read entry steps to its own next run.
+- The head flags, a flag per ID whose head is a supported burst, and the bad flags are kept in flops. A response is
+  taken or left by the flag of its ID, and the compare only selects the entry.
+- A new entry's head flag comes from per-ID flags for no and for one open burst, not from its wait count.
+- A write entry that waits for its last response is marked before the selection, and the open count steps by
+  values prepared before the free.
+
+.. list-table:: The AXI bridge alone, slow corner, 480 MHz, last run
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 99,585
+   * - Register bits
+     - 20,228
+   * - Area
+     - 23,893.5 µm²
+   * - Worst setup slack
+     - +3.2 ps (``ram_count_q`` of the write response receive queue, from its head through the pop)
+   * - Worst setup slack into the read side
+     - +79.9 ps (``alloc_idx_q`` of the read table)
+   * - Worst setup slack into the write side
+     - +123.5 ps (``open_q`` of the write table)
+   * - Margin by the layout estimate of synthesis
+     - +27 ps
+
+The first run on the unchanged bridge gave -36.7 ps, and the four runs between moved by up to 180 ps as synthesis
+traded spare time for area. The path that is left starts at the head of a receive queue, passes the per-ID flag of
+the write side into the pop, and spends about 1 ns inside the queue primitive on its count. Its margin is small, so
+a further run can miss by a few picoseconds.
 
 What was not run
 ----------------
