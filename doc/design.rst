@@ -222,8 +222,8 @@ AXI bridge
 ----------
 
 ``qd_axib`` holds the subordinate bridge (``qd_axib_rd`` for AR and R, ``qd_axib_wr`` for AW, W and B, each with a
-burst table ``qd_axib_tab``), the manager bridge (``qd_axib_mgr``) and the AXI queues. ``qd_axib_pkg`` holds the beat arithmetic that all three share. Every
-burst is walked in runs: a run is the beats of one burst that fall in one line, and one function gives, from the
+burst table ``qd_axib_tab``), the manager bridge (``qd_axib_mgr``) and the AXI queues. ``qd_axib_pkg`` holds the
+beat arithmetic that all three share. Every burst is walked in runs: a run is the beats of one burst that fall in one line, and one function gives, from the
 current address, size, burst type, wrap window and beats left, the length of the run and the address after it. Only
 address bits 11:0 move, because no accepted burst crosses 4 KB, so the arithmetic is 12 bits wide.
 
