@@ -175,7 +175,9 @@ it requests with a positive balance, and its head fits in a new frame.
 
 The packer counts, per frame and pool, the messages it has debited and not yet sent. A retrain can leave such
 messages in the frames while the credit unit loads the peer's CRD_INIT, which counts their entries as free, so the
-load takes them off.
+load takes them off. The debit of a take is registered and added to its frame's count in the next cycle, and the
+count reported to the credit unit is the two frames' counts plus that registered debit. A frame that is sent in the
+cycle the registered debit arrives drops it with the rest of its count, because those messages leave in it.
 
 Unpacker
 --------
@@ -337,6 +339,14 @@ messages a cycle, so a corrupted flit in either direction does not stall the sen
 
 A partly received line holds its entry. The unpacker reports it, and the credit unit leaves it out of the count it
 advertises in CRD_INIT, because the peer already spent the credit for it when it sent the line's header.
+
+The credit unit registers the packer's debit and applies it one cycle after the take, so the take never reaches
+the credit adder. The stored count is then ahead of what may be spent by that registered debit, and the count shown
+to the packer is the stored count less the registered debit. This count falls by every debit in the cycle after it,
+like the stored count did before, so no message is sent without credit and the packer never overdraws a pool. A
+CRD_INIT load replaces the stored count with the advertised entries less the packer's held count, and the held count
+includes the registered debit, which is therefore taken off once. Credits are conserved, because every debit
+reaches the stored count once, through the adder or through the load.
 
 Every flit the packer plans after a grant from the replay unit is sequenced and stored, even when the link leaves
 the active state in the meantime, so the credit returns in its header are part of the replay that completes before

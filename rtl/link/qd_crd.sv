@@ -30,23 +30,22 @@ module qd_crd
   localparam int unsigned SUM_W = CRD_W + 1;
   localparam logic [RET_W-1:0] RET_MAX = {RET_W{1'b1}};
 
-  logic [POOLS-1:0][SUM_W-1:0] credit_base;
-  logic [POOLS-1:0][SUM_W-1:0] credit_less1;
-  logic [POOLS-1:0][SUM_W-1:0] credit_less2;
-  logic [POOLS-1:0][SUM_W-1:0] credit_d;
-  logic [POOLS-1:0][SUM_W-1:0] credit_q;
-  logic [POOLS-1:0][CRD_W-1:0] limit;
-  logic [POOLS-1:0]            load_hit;
-  logic [POOLS-1:0]            above_limit;
+  logic [POOLS-1:0][  SUM_W-1:0] credit_d;
+  logic [POOLS-1:0][  SUM_W-1:0] credit_q;
+  logic [POOLS-1:0][DEBIT_W-1:0] debit_q;
+  logic [POOLS-1:0][  SUM_W-1:0] spendable;
+  logic [POOLS-1:0][  CRD_W-1:0] limit;
+  logic [POOLS-1:0]              load_hit;
+  logic [POOLS-1:0]              above_limit;
 
-  logic [POOLS-1:0][CRD_W-1:0] owed_d;
-  logic [POOLS-1:0][CRD_W-1:0] owed_q;
-  logic [POOLS-1:0][RET_W-1:0] ret_d;
-  logic [POOLS-1:0][RET_W-1:0] ret_q;
-  logic                        pending_q;
-  logic                        overflow_q;
+  logic [POOLS-1:0][  CRD_W-1:0] owed_d;
+  logic [POOLS-1:0][  CRD_W-1:0] owed_q;
+  logic [POOLS-1:0][  RET_W-1:0] ret_d;
+  logic [POOLS-1:0][  RET_W-1:0] ret_q;
+  logic                          pending_q;
+  logic                          overflow_q;
 
-  logic [POOLS-1:0][CRD_W-1:0] init_q;
+  logic [POOLS-1:0][  CRD_W-1:0] init_q;
 
   // Decode the pool being loaded
   always_comb begin
@@ -55,37 +54,34 @@ module qd_crd
     end
   end
 
-  // Spend, return and load. The debit arrives late in the cycle, so the sums for debits of zero, one and two
-  // are formed first and the debit only selects one; the packer never debits a pool more than twice a cycle.
+  // Apply each debit a cycle after the take. The take ends late in the cycle, so the debit is registered
+  // first, and the stored count keeps it until the next cycle takes it off.
   always_comb begin
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      credit_base[pool] = credit_q[pool];
+      spendable[pool] = credit_q[pool] - SUM_W'(debit_q[pool]);
+      credit_d[pool]  = spendable[pool];
       if (up_crd_ret_valid) begin
-        credit_base[pool] = credit_base[pool] + SUM_W'(up_crd_ret[pool]);
+        credit_d[pool] = credit_d[pool] + SUM_W'(up_crd_ret[pool]);
       end
 
-      // Messages the packer debited before the load and has not sent yet take entries the peer counts as free
+      // Messages the packer debited before the load and has not sent yet take entries the peer counts as free.
+      // The held count includes the registered debit, which the load replaces.
       if (load_hit[pool]) begin
-        credit_base[pool] = SUM_W'(lsm_crd_load_count) - SUM_W'(pk_crd_held[pool]);
+        credit_d[pool] = SUM_W'(lsm_crd_load_count) - SUM_W'(pk_crd_held[pool]);
       end
-
-      credit_less1[pool] = credit_base[pool] - SUM_W'(1);
-      credit_less2[pool] = credit_base[pool] - SUM_W'(2);
-      case (pk_crd_debit[pool])
-        3'd0:    credit_d[pool] = credit_base[pool];
-        3'd1:    credit_d[pool] = credit_less1[pool];
-        default: credit_d[pool] = credit_less2[pool];
-      endcase
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q <= '0;
+      debit_q  <= '0;
     end else if (lsm_crd_clear) begin
       credit_q <= '0;
+      debit_q  <= '0;
     end else begin
       credit_q <= credit_d;
+      debit_q  <= pk_crd_debit;
     end
   end
 
@@ -94,7 +90,7 @@ module qd_crd
   always_comb begin
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
       limit[pool]       = pool_entries(qd_pool_e'(pool), !role);
-      above_limit[pool] = credit_q[pool] > SUM_W'(limit[pool]);
+      above_limit[pool] = spendable[pool] > SUM_W'(limit[pool]);
     end
   end
 
@@ -158,7 +154,7 @@ module qd_crd
   // Outputs
   always_comb begin
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      crd_pk_credit[pool] = credit_q[pool][CRD_W-1:0];
+      crd_pk_credit[pool] = spendable[pool][CRD_W-1:0];
     end
   end
 

@@ -117,6 +117,9 @@ module qd_txpk
   logic                                                                       closed_wait_d;
   logic        [           1:0][     POOLS-1:0][FRAME_HELD_W-1:0]             held_d;
   logic        [           1:0][     POOLS-1:0][FRAME_HELD_W-1:0]             held_q;
+  logic        [     POOLS-1:0][   DEBIT_W-1:0]                               late_debit_q;
+  logic                                                                       late_buf_q;
+  logic                                                                       late_held_q;
   qd_pk_base_t [      BUFS-1:0]                                               buf_base;
   qd_pk_base_t                                                                plan_base_q;
   logic                                                                       plan_fast_q;
@@ -271,33 +274,48 @@ module qd_txpk
 
   // Count what each frame has debited and not yet sent. A retrain can leave such messages in the frames while
   // the credit unit loads the peer's CRD_INIT, which counts their entries as free, so the load takes them off.
+  // The debit is registered before it is added to its frame, to keep the take off the counters, and a frame
+  // sent in that cycle drops it with the rest of its count.
   always_comb begin
     for (int unsigned frame = 0; frame < BUFS; frame++) begin
       held_d[frame] = held_q[frame];
+      if (late_held_q && (late_buf_q == 1'(frame))) begin
+        for (int unsigned pool = 0; pool < POOLS; pool++) begin
+          held_d[frame][pool] = held_d[frame][pool] + FRAME_HELD_W'(late_debit_q[pool]);
+        end
+      end
       if (plan_commit && (plan_buf == 1'(frame))) begin
         held_d[frame] = '0;
-      end
-      if (!fast_close && (target_buf == 1'(frame))) begin
-        for (int unsigned pool = 0; pool < POOLS; pool++) begin
-          held_d[frame][pool] = held_d[frame][pool] + FRAME_HELD_W'(pk_crd_debit[pool]);
-        end
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q <= '0;
+      held_q       <= '0;
+      late_debit_q <= '0;
+      late_buf_q   <= 1'b0;
+      late_held_q  <= 1'b0;
     end else if (lsm_pk_flush) begin
-      held_q <= '0;
+      held_q       <= '0;
+      late_debit_q <= '0;
+      late_buf_q   <= 1'b0;
+      late_held_q  <= 1'b0;
     end else if (lsm_tx_adv) begin
-      held_q <= held_d;
+      held_q       <= held_d;
+      late_debit_q <= pk_crd_debit;
+      late_buf_q   <= target_buf;
+      late_held_q  <= !fast_close;
     end
   end
 
+  // Report the held messages with the registered debit, which is not in a frame count yet
   always_comb begin
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
       pk_crd_held[pool] = HELD_W'(held_q[0][pool]) + HELD_W'(held_q[1][pool]);
+      if (late_held_q) begin
+        pk_crd_held[pool] = pk_crd_held[pool] + HELD_W'(late_debit_q[pool]);
+      end
     end
   end
 
