@@ -196,36 +196,44 @@ compare, and its plan is a set of sums over the frame's counts. These choices sh
 
 You synthesize the packer alone with ``make synth TOP=qd_txpk``. Its inputs and outputs then carry the delays of the
 full design's constraints (a fifth of the period each), which leaves 1,249 ps from a queue head or a credit count to
-the pops and debits. Inside the adapter those inputs come from flops.
+the pops and debits. Inside the adapter the queue heads come from flops, and the credit count from the credit
+unit's subtraction of its registered debit, which the input delay of the packer's own run stands for.
 
-.. list-table:: The packer alone, slow corner, 480 MHz, last run
+.. list-table:: The packer and the credit unit alone, slow corner, 480 MHz, last run
    :header-rows: 1
 
    * - Figure
-     - Value
+     - ``qd_txpk``
+     - ``qd_crd``
    * - Cells
-     - 114,683
+     - 115,040
+     - 2,023
    * - Register bits
-     - 17,640
+     - 17,654
+     - 342
    * - Area
-     - 15,543 µm²
+     - 15,522 µm²
+     - 293 µm²
    * - Worst setup slack, to an output
-     - -19.6 ps (``pk_crd_debit``, from the line flag of a queue head through the take)
+     - +61.6 ps (``pk_crd_debit``, from the line flag of a queue head through the take)
+     - +1,124.6 ps (``crd_pk_credit``)
    * - Worst setup slack, to a flop
-     - +123.7 ps (``open_busy_q``)
+     - +242.6 ps (``open_busy_q``)
+     - +379.1 ps (``pending_q``, from ``lsm_crd_snap``), +546.5 ps into ``credit_q``
    * - Margin by the layout estimate of synthesis
-     - +65 ps
+     - +70 ps
+     - +437 ps
 
-The path from a queue head through the take to the pops and debits moves by about 50 ps from run to run. The run
-before the last, on the same take, met it with +34.1 ps, and a run at high effort missed it by 74.0 ps. Every path
-that starts and ends at a flop of the packer meets the clock with 40 ps or more.
+You synthesize the credit unit alone with ``make synth TOP=qd_crd``. The path from a queue head through the take to
+the pops and debits moves by about 50 ps from run to run. Earlier runs of the packer alone, before the debit was
+registered, gave -19.6 ps, +34.1 ps and, at high effort, -74.0 ps on the same path.
 
-In the full design the take feeds the debit into the credit unit's adder in the same cycle. Two runs of ``make
-synth`` on the design with this packer gave worst slacks of -74.7 ps and -184.8 ps, and in both the credit unit's
-``credit_q`` missed the clock by 70 to 185 ps on that path, while the packer's own flops missed by at most 36 ps. The
-fix proposed above for the credit unit (apply the debit one cycle later, and let the packer subtract its own debit
-of the previous cycle) takes this path apart. The largest flop arrays of the packer are the head entries of the two
-frames (eight sources with four entries each), the line staging register and the eight line entries.
+The take used to feed the debit into the credit unit's adder in the same cycle, and in two runs of ``make synth`` on
+the whole design the credit unit's ``credit_q`` missed the clock by 70 to 185 ps on that path. The credit unit now
+registers the debit and applies it a cycle later, and it shows the packer the stored count less the registered
+debit, so the take ends at a register in both units. The packer adds each debit to its frame's held count a cycle
+later for the same reason. The largest flop arrays of the packer are the head entries of the two frames (eight
+sources with four entries each), the line staging register and the eight line entries.
 
 Full design with the tag path, AXI and stream
 ---------------------------------------------
