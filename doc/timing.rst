@@ -292,8 +292,13 @@ issue with the best figure of the two runs, -885.5 ps.
 Synthesized alone, the tag cache reached -110.6 ps (``make synth TOP=qd_tagc``), the tag checker +14.2 ps
 (``make synth TOP=qd_tagx``), the AXI bridge -50.3 ps (``make synth TOP=qd_axib``) and the packer -19.6 ps, so the
 full design's paths through these units are longer than their own runs show. The fixes not yet made are these:
-choose the tag cache's way in t2 from precomputed compares and register it before it addresses the arrays; move
-the packer's debit a cycle later in the credit unit; and register the tag counters' increments.
+choose the tag cache's way in t2 from precomputed compares and register it before it addresses the arrays, and
+register the tag counters' increments.
+
+The packer's debit was then registered in the credit unit and in the packer's held counts (see The packer alone),
+and one more run of ``make synth`` on the whole design gave +69.7 ps into the credit unit (``ret_q``) and +44.8 ps
+into the packer (``buf_count_q``). That run had 676,632 cells and a worst slack of -392.1 ps, in the tag cache's
+``way_t3``. Its other figures are not in the table above, because the other units' paths move from run to run.
 
 What was not run
 ----------------
