@@ -147,15 +147,17 @@ after its take and then written into one of the frame's four line entries, so th
 the take. Reads of the frame see a staged line before it is written.
 
 The take is fitted twice in every cycle, once into the open frame and once into a new frame that starts with the data
-slots the open frame leaves over. The flit phase chooses between the two at the end, and the advance and the flush
-only gate the result. A source takes what it asks for when that fits behind the sum of what every source ahead of it
+slots the open frame leaves over. The flit phase and the grant choose between the two at the end, and the advance
+and the flush only gate the result. A source takes what it asks for when that fits behind the sum of what every source ahead of it
 in the arbitration order asks for. A source whose head cannot fit even alone is left out of that sum, and it holds
 back the later sources of its own protocol, so that they cannot spend its protocol's turn. Whether a head fits alone
 is judged against the frame's size before the last take, which is known early, and only the final compare uses the
 exact size. The sum of the requests bounds what is taken, so the take is one adder tree deep.
 
-A plan cycle with a grant sends the frame that waits for a grant, else the open frame, which it closes. When the
-frame is empty, the plan cycle takes only the lane 0 of the first requester in arbitration order and sends it at once
+A plan cycle with a grant closes the open frame and sends it. A plan cycle without a grant, during a replay or
+while the link is not active, leaves the open frame open, so it keeps taking until it holds four entries of each
+source or runs out of room, and the first flit after a replay or a retrain leaves as full as the queues allow. When
+the frame is empty, the plan cycle takes only the lane 0 of the first requester in arbitration order and sends it at once
 (the idle fast path). Its head is placed in slot 0, a mask in slot 1 and a line in the four slots after them, so the
 message reaches half 0 two cycles after the plan cycle. A message that arrives in the other cycle is taken into the
 open frame and planned in the next cycle. A granted plan cycle with nothing to send and credit returns owed produces a

@@ -51,7 +51,6 @@ module qd_txpk
   logic                                                                       line_base_q;
   logic        [      SRCS-1:0]                                               line_take_q;
   logic                                                                       open_busy_q;
-  logic                                                                       closed_wait_q;
   logic        [    USED_W-1:0]                                               open_used;
   logic                                                                       open_line;
 
@@ -112,9 +111,7 @@ module qd_txpk
 
   logic                                                                       plan_commit;
   logic                                                                       plan_empty;
-  logic                                                                       plan_buf;
   logic                                                                       fast_close;
-  logic                                                                       closed_wait_d;
   logic        [           1:0][     POOLS-1:0][FRAME_HELD_W-1:0]             held_d;
   logic        [           1:0][     POOLS-1:0][FRAME_HELD_W-1:0]             held_q;
   logic        [     POOLS-1:0][   DEBIT_W-1:0]                               late_debit_q;
@@ -155,8 +152,9 @@ module qd_txpk
 
   // Choose the frame the take goes into. Both takes are fitted, one into the open frame and one into a new
   // frame, and the flit phase selects between them late. The advance and the flush also arrive late and
-  // gate only the take, because no state moves without them.
-  assign plan_take   = rp_pk_plan_s1 && !closed_wait_q;
+  // gate only the take, because no state moves without them. Without a grant the open frame stays open and
+  // keeps filling, so a flit that waits out a replay or a retrain leaves full.
+  assign plan_take   = rp_pk_plan_s1 && rp_pk_grant_s1;
   assign close_open  = plan_take && open_busy_q;
   assign take_single = plan_take && !open_busy_q;
   assign target_buf  = close_open ? !open_buf_q : open_buf_q;
@@ -263,13 +261,11 @@ module qd_txpk
     end
   end
 
-  // Commit a plan. A granted plan cycle sends the waiting closed frame, else the open frame closed now, else
-  // the one message this take puts into an empty frame, else a flit with credit returns only.
-  assign fast_close = plan_cycle && rp_pk_grant_s1 && take_single && single_any;
-  assign plan_commit = plan_cycle && rp_pk_grant_s1 &&
-      (closed_wait_q || open_busy_q || single_any || crd_pk_ret_pending);
-  assign plan_empty = !(closed_wait_q || open_busy_q || single_any);
-  assign plan_buf = closed_wait_q ? !open_buf_q : open_buf_q;
+  // Commit a plan. A granted plan cycle sends the open frame, which it closes, else the one message this take
+  // puts into an empty frame, else a flit with credit returns only.
+  assign fast_close = plan_cycle && take_single && single_any;
+  assign plan_commit = plan_cycle && rp_pk_grant_s1 && (open_busy_q || single_any || crd_pk_ret_pending);
+  assign plan_empty = !(open_busy_q || single_any);
   assign pk_crd_ret_taken = plan_commit;
 
   // Count what each frame has debited and not yet sent. A retrain can leave such messages in the frames while
@@ -284,7 +280,7 @@ module qd_txpk
           held_d[frame][pool] = held_d[frame][pool] + FRAME_HELD_W'(late_debit_q[pool]);
         end
       end
-      if (plan_commit && (plan_buf == 1'(frame))) begin
+      if (plan_commit && (open_buf_q == 1'(frame))) begin
         held_d[frame] = '0;
       end
     end
@@ -319,15 +315,6 @@ module qd_txpk
     end
   end
 
-  always_comb begin
-    closed_wait_d = closed_wait_q;
-    if (plan_cycle && rp_pk_grant_s1) begin
-      closed_wait_d = 1'b0;
-    end else if (close_open) begin
-      closed_wait_d = 1'b1;
-    end
-  end
-
   // Update the frame state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -339,7 +326,6 @@ module qd_txpk
       line_base_q     <= 1'b0;
       line_take_q     <= '0;
       open_busy_q     <= 1'b0;
-      closed_wait_q   <= 1'b0;
       buf_count_q     <= '0;
       buf_carry_in_q  <= '0;
       buf_carry_out_q <= '0;
@@ -352,12 +338,10 @@ module qd_txpk
       line_base_q     <= 1'b0;
       line_take_q     <= '0;
       open_busy_q     <= 1'b0;
-      closed_wait_q   <= 1'b0;
       buf_count_q     <= '0;
       buf_carry_in_q  <= '0;
       buf_carry_out_q <= '0;
     end else if (lsm_tx_adv) begin
-      closed_wait_q <= closed_wait_d;
       if (fast_close) begin
         // The frame goes out with only this message, which never straddles from an empty frame
         open_buf_q                  <= !open_buf_q;
@@ -511,11 +495,11 @@ module qd_txpk
     end else if (lsm_tx_adv) begin
       if (plan_cycle) begin
         plan_empty_q <= plan_empty;
-        plan_buf_q   <= plan_buf;
+        plan_buf_q   <= open_buf_q;
         plan_crd_q   <= crd_pk_ret;
         plan_sel_q   <= fast_sel;
         plan_map_q   <= fast_map;
-        plan_base_q  <= buf_base[plan_buf];
+        plan_base_q  <= buf_base[open_buf_q];
         plan_fast_q  <= fast_close;
       end
       img_half0_q <= plan_cycle && plan_commit;
