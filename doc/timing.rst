@@ -206,22 +206,22 @@ unit's subtraction of its registered debit, which the input delay of the packer'
      - ``qd_txpk``
      - ``qd_crd``
    * - Cells
-     - 115,040
+     - 113,768
      - 2,023
    * - Register bits
-     - 17,654
+     - 17,653
      - 342
    * - Area
-     - 15,522 µm²
+     - 15,527 µm²
      - 293 µm²
    * - Worst setup slack, to an output
-     - +61.6 ps (``pk_crd_debit``, from the line flag of a queue head through the take)
+     - +59.7 ps (``pk_crd_debit``, from the line flag of a queue head through the take)
      - +1,124.6 ps (``crd_pk_credit``)
    * - Worst setup slack, to a flop
-     - +242.6 ps (``open_busy_q``)
+     - +163.8 ps (``plan_base_q``)
      - +379.1 ps (``pending_q``, from ``lsm_crd_snap``), +546.5 ps into ``credit_q``
    * - Margin by the layout estimate of synthesis
-     - +70 ps
+     - +71 ps
      - +437 ps
 
 You synthesize the credit unit alone with ``make synth TOP=qd_crd``. The path from a queue head through the take to

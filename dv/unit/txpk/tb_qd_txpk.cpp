@@ -48,6 +48,7 @@ struct Config {
   long measure_from = -1;
   bool idle_latency = false;
   unsigned fill_pools = 0;  // pools whose flits must carry four each, or fill the flit
+  int fill_after_hold = 0;  // check only the first flit after a grant hold of at least this many cycles
 };
 
 struct Stats {
@@ -86,10 +87,17 @@ class Bench {
     errors_before_ = context_->errorCount();
     reset();
     long hold = 0;
+    long hold_length = 0;
     for (long n = 0; n < cfg_.cycles; n++) {
       bool draining = cfg_.drain && n >= cfg_.cycles - drain_cycles();
-      if (hold > 0) hold--;
-      if (!draining && hold == 0 && chance(cfg_.hold_off)) hold = 1 + static_cast<long>(rng_() % cfg_.hold_len);
+      if (hold > 0) {
+        hold--;
+        if (hold == 0 && cfg_.fill_after_hold > 0 && hold_length >= cfg_.fill_after_hold) hold_ended_ = true;
+      }
+      if (!draining && hold == 0 && chance(cfg_.hold_off)) {
+        hold = 1 + static_cast<long>(rng_() % cfg_.hold_len);
+        hold_length = hold;
+      }
       bool flush = !draining && chance(cfg_.flush);
       bool grant = draining || (hold == 0 && chance(cfg_.grant));
       if (cfg_.idle_latency && !draining) idle_arrivals(n);
@@ -152,6 +160,7 @@ class Bench {
   long fill_halves_ = 0;
   long fill_msgs_ = 0;
   long fill_four_ = 0;
+  bool hold_ended_ = false;
   int errors_before_ = 0;
   int idle_kind_ = 0;
 
@@ -344,7 +353,8 @@ class Bench {
     std::deque<Msg> heads[kSources];
     for (int s = 0; s < kSources; s++) heads[s] = reader_.expected[s];
     reader_.read(half0_, out, half0_cycle_, rep_);
-    if (measuring_ && cfg_.fill_pools != 0) count_fill();
+    if (measuring_ && cfg_.fill_pools != 0 && (cfg_.fill_after_hold == 0 || hold_ended_)) count_fill();
+    hold_ended_ = false;
 
     // Waiting and latency of the heads this flit carried
     for (int s = 0; s < kSources; s++) {
@@ -697,6 +707,33 @@ int main(int argc, char** argv) {
     double slots = st.fill_flits ? static_cast<double>(st.fill_halves) / (2.0 * st.fill_flits) : 0;
     std::snprintf(extra, sizeof(extra), "  %.2f messages and %.2f slots a flit, %ld of %ld flits with four of each class",
                   msgs, slots, st.fill_four, st.fill_flits);
+    tally.add(c.name, c.seed, rep, extra);
+  }
+
+  // Queues that fill while grants are held back send four of each class in the first flit after the hold
+  {
+    Config c;
+    c.name = "fill_after_hold";
+    c.seed = 20;
+    c.cycles = 20000;
+    c.wreq = 0.0;
+    c.awreq = 0.0;
+    c.measure_from = 500;
+    c.hold_off = 0.02;
+    c.hold_len = 60;
+    c.fill_after_hold = 24;
+    for (int s : {0, 2, 4, 5}) {
+      c.arrive[s] = 0.5;
+      c.fill_pools |= 1u << kind_pool(s == 0 ? kMkCReq : (s == 2 ? kMkCRsp : (s == 4 ? kMkARreq : kMkARsp)));
+    }
+    Stats st;
+    Bench bench(context.get(), c);
+    Report rep = bench.run(st);
+    rep.check(st.fill_flits > 50, 0, "only %ld flits after a hold measured", st.fill_flits);
+    rep.check(st.fill_four == st.fill_flits, 0, "%ld of %ld flits after a hold with four of each class", st.fill_four,
+              st.fill_flits);
+    std::snprintf(extra, sizeof(extra), "  %ld of %ld flits after a hold with four of each class", st.fill_four,
+                  st.fill_flits);
     tally.add(c.name, c.seed, rep, extra);
   }
 
