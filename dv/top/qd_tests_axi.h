@@ -692,29 +692,6 @@ inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
     while (st.source[HOME].packets.size() < 4) st.send(HOME, std::vector<uint8_t>(256, uint8_t(i)));
   };
 
-  // Steady state
-  const uint64_t window = uint64_t(6000 * std::max(0.5, o.scale));
-  size_t steady_from[2] = {0, 0};
-  for (uint64_t i = 0; i < window + 3000 && b.errors <= b.max_errors; ++i) {
-    if (i == 3000)
-      for (int d = 0; d < 2; ++d) steady_from[d] = tally[d].flits.size();
-    feed(i);
-    b.step();
-  }
-  size_t steady_to[2] = {tally[0].flits.size(), tally[1].flits.size()};
-
-  // Backlog every class behind a retrain, then take the first flits after it
-  uint64_t falls = b.phy.retrains;
-  b.phy.force_retrain(b.now);
-  uint64_t i = 0;
-  wait_relinked(b, nullptr, falls, 40000, [&] { feed(i++); });
-  uint64_t relink = b.now;
-  for (int k = 0; k < 400; ++k) {
-    feed(i++);
-    b.step();
-  }
-  b.mc.snoop_rate = 0;
-
   // Average messages a flit by pool over a range of flits
   auto average = [&](int d, size_t from, size_t to, double* per_pool, double& halves) {
     std::fill(per_pool, per_pool + 10, 0.0);
@@ -737,60 +714,235 @@ inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
       }
     return text;
   };
+  auto coherent = [](const FlitTally::Flit& f) { return f.pool[0] + f.pool[1] + f.pool[2] + f.pool[3] + f.pool[4]; };
 
   std::string note = "TARGET flit mix:";
-  for (int d = 0; d < 2; ++d) {
-    double per_pool[10], halves;
-    average(d, steady_from[d], steady_to[d], per_pool, halves);
-    double proto[3] = {0, 0, 0};
-    for (int p = 0; p < 10; ++p) proto[p < 5 ? 0 : p < 9 ? 1 : 2] += per_pool[p];
-    double total = proto[0] + proto[1] + proto[2];
-    b.say("%s steady state, %zu flits: messages a flit%s, %.1f of 28 half-slots used", die_name(d),
-          steady_to[d] - steady_from[d], describe(per_pool).c_str(), halves);
-    if (total > 0)
-      b.say("%s steady state: protocol shares of messages coherent %.2f, AXI %.2f, stream %.2f (weights 4, 2, 2)",
-            die_name(d), proto[0] / total, proto[1] / total, proto[2] / total);
+  uint64_t i = 0;
+  const uint64_t window = uint64_t(6000 * std::max(0.5, o.scale));
+
+  // Run the home with one set of protocol weights and check the shares it sends
+  struct WeightCase {
+    uint32_t reg;
+    double weight[3];
+    int starve_bound;
+  };
+  auto measure_shares = [&](const WeightCase& wc) {
+    reg_write(b, HOME, QD_REG_ARB_WEIGHT_PROTO, wc.reg);
+    size_t from[2] = {0, 0};
+    for (uint64_t k = 0; k < window + 3000 && b.errors <= b.max_errors; ++k) {
+      if (k == 3000)
+        for (int d = 0; d < 2; ++d) from[d] = tally[d].flits.size();
+      feed(i++);
+      b.step();
+    }
+    size_t to[2] = {tally[0].flits.size(), tally[1].flits.size()};
+    double share[3] = {0, 0, 0};
+    for (int d = 0; d < 2; ++d) {
+      double per_pool[10], halves;
+      average(d, from[d], to[d], per_pool, halves);
+      double proto[3] = {0, 0, 0};
+      for (int p = 0; p < 10; ++p) proto[p < 5 ? 0 : p < 9 ? 1 : 2] += per_pool[p];
+      double total = proto[0] + proto[1] + proto[2];
+      b.say("%s, home weights 0x%03x, %zu flits: messages a flit%s, %.1f of 28 half-slots used", die_name(d), wc.reg,
+            to[d] - from[d], describe(per_pool).c_str(), halves);
+      if (total > 0)
+        b.say("%s, home weights 0x%03x: protocol shares of messages coherent %.2f, AXI %.2f, stream %.2f", die_name(d),
+              wc.reg, proto[0] / total, proto[1] / total, proto[2] / total);
+      if (d == HOME)
+        for (int k = 0; k < 3; ++k) share[k] = total > 0 ? proto[k] / total : 0;
+    }
 
     // Shares follow the weights where all three protocols compete for full flits
-    if (d == HOME) {
-      const double weight[3] = {0.5, 0.25, 0.25};
-      char part[160];
-      snprintf(part, sizeof part, " home shares %.2f %.2f %.2f (weights 0.50 0.25 0.25, within 0.10);",
-               proto[0] / total, proto[1] / total, proto[2] / total);
+    double sum = wc.weight[0] + wc.weight[1] + wc.weight[2];
+    char part[200];
+    snprintf(part, sizeof part, " weights 0x%03x home shares %.2f %.2f %.2f (expected %.2f %.2f %.2f, within 0.10);",
+             wc.reg, share[0], share[1], share[2], wc.weight[0] / sum, wc.weight[1] / sum, wc.weight[2] / sum);
+    note += part;
+    for (int k = 0; k < 3; ++k)
+      if (to[HOME] == from[HOME] || std::fabs(share[k] - wc.weight[k] / sum) > 0.1) {
+        b.say("home: protocol %d share %.2f is off its weight %.2f", k, share[k], wc.weight[k] / sum);
+        ++out.missed;
+      }
+
+    // A coherent protocol of weight 1 keeps sending, with its snoops and completions always waiting
+    if (wc.starve_bound > 0) {
+      int run = 0, longest = 0;
+      for (size_t f = from[HOME]; f < to[HOME]; ++f) {
+        run = coherent(tally[HOME].flits[f]) ? 0 : run + 1;
+        longest = std::max(longest, run);
+      }
+      b.say("home, weights 0x%03x: at most %d flits in a row without a coherent message (bound %d)", wc.reg, longest,
+            wc.starve_bound);
+      snprintf(part, sizeof part, " coherent gap %d flits (at most %d);", longest, wc.starve_bound);
       note += part;
-      for (int k = 0; k < 3; ++k)
-        if (total == 0 || std::fabs(proto[k] / total - weight[k]) > 0.1) {
-          b.say("home: protocol %d share %.2f is off its weight %.2f", k, total ? proto[k] / total : 0.0, weight[k]);
-          ++out.missed;
-        }
+      if (longest > wc.starve_bound || share[0] == 0) {
+        b.say("home: the weight-1 coherent protocol waited %d flits", longest);
+        ++out.missed;
+      }
     }
+  };
+
+  // Steady state at the reset weights, then at two other sets, one with weight 1 beside weight 15. A round of the
+  // weight-1 case is 31 messages, about ten home flits, so three rounds bound its gap.
+  b.say("home protocol shares at the reset weights, coherent 4, AXI 2, stream 2");
+  measure_shares(WeightCase{0x224, {4, 2, 2}, 0});
+  b.say("home protocol shares at coherent 1, AXI 2, stream 2");
+  measure_shares(WeightCase{0x221, {1, 2, 2}, 0});
+  b.say("home protocol shares at coherent 1, AXI 15, stream 15");
+  measure_shares(WeightCase{0xFF1, {1, 15, 15}, 32});
+  reg_write(b, HOME, QD_REG_ARB_WEIGHT_PROTO, 0x224);
+
+  // Drain, so that every credit is back and no host class has a message inside the adapter
+  b.say("draining before the backlog");
+  b.mc.snoop_rate = 0;
+  if (!b.run_until([&] { return b.host.idle() && b.mc.idle() && b.units_idle(); }, 60000, "the traffic to drain")) {
+    ++out.missed;
+    out.note = note;
+    return out;
   }
 
-  // Host flits right after the retrain: four of each backlogged class, up to the fourteen slots
-  size_t first = 0;
-  while (first < tally[HOST].flits.size() && tally[HOST].flits[first].cycle < relink) ++first;
+  // Host classes counted by what their ports took: evictions, snoop answers, one-line AXI reads, write responses
+  const int CLASSES = 4;
+  const int CLASS_POOL[CLASSES] = {0, 3, 5, 7};
+  auto taken_now = [&](uint64_t* taken) {
+    uint64_t waiting = b.host.srsp.queue.size() + size_t(b.host.srsp.shown()) + b.host.sdat.queue.size() +
+                       size_t(b.host.sdat.shown());
+    taken[0] = b.tokens.size();
+    taken[1] = b.host.answered - waiting;
+    taken[2] = axi.manager[HOST].ar_count;
+    taken[3] = axi.memory[HOST].b_count;
+  };
+  uint64_t base[CLASSES];
+  taken_now(base);
+  size_t phase_flit = tally[HOST].flits.size();
+  uint64_t phase_cycle = b.now;
+  std::vector<std::array<uint64_t, CLASSES>> taken_at;
+  auto record = [&] {
+    std::array<uint64_t, CLASSES> taken;
+    taken_now(taken.data());
+    for (int k = 0; k < CLASSES; ++k) taken[size_t(k)] -= base[k];
+    while (taken_at.size() <= b.now - phase_cycle) taken_at.push_back(taken);
+  };
+
+  // Hold the snoop answers and the write responses at the host while snoops and writes arrive
+  b.say("holding snoop answers and write responses at the host");
+  b.host.srsp.show_rate = 0;
+  axi.memory[HOST].b_show = 0;
+  b.mc.snoop_rate = 1.0;
+  for (int k = 0; k < 1500; ++k) {
+    record();
+    while (axi.manager[HOME].aw_queue.size() < 2) {
+      Burst bu{uint8_t(write_page % 64), AXI_WINDOW[HOST] + 0x3000000 + (write_page % 512) * 4096, 127, 5, BURST_INCR};
+      ++write_page;
+      if (!axi.issue(HOME, make_txn(b.rng, true, bu, 0))) break;
+    }
+    b.step();
+  }
+  b.mc.snoop_rate = 0;
+
+  // Release everything at the retrain, with both lanes of every two-lane port, and keep every class fed
+  bool host_left = false;
+  uint64_t host_active = 0;
+  auto backlog = [&] {
+    record();
+    host_left = host_left || b.link_state[HOST] != LS_ACTIVE;
+    if (host_left && !host_active && b.link_state[HOST] == LS_ACTIVE) host_active = b.now;
+    while (b.host.req.queue.size() < 16 && b.host.free_ids() > 0) {
+      Req r;
+      r.op = REQ_EVICT;
+      r.laddr = next_line++;
+      r.gmask = 0xf;
+      b.host.issue(r);
+    }
+    while (axi.manager[HOST].ar_queue.size() < 8) {
+      Burst bu{uint8_t(read_page % 64), AXI_WINDOW[HOME] + 0x3000000 + (read_page % 4096) * 64, 1, 5, BURST_INCR};
+      ++read_page;
+      if (!axi.issue(HOST, make_txn(b.rng, false, bu))) break;
+    }
+  };
+  b.say("held %llu snoop answers; retraining with every host class fed",
+        (unsigned long long)(b.host.srsp.queue.size() + size_t(b.host.srsp.shown())));
+  uint64_t falls = b.phy.retrains;
+  b.phy.force_retrain(b.now);
+  b.host.srsp.show_rate = 1.0;
+  b.host.srsp.pair_rate = 1.0;
+  b.host.req.pair_rate = 1.0;
+  axi.memory[HOST].b_show = 1.0;
+  if (!wait_relinked(b, nullptr, falls, 40000, backlog)) {
+    ++out.missed;
+    out.note = note;
+    return out;
+  }
+  for (int k = 0; k < 400; ++k) {
+    backlog();
+    b.step();
+  }
+  b.host.srsp.pair_rate = b.host.req.pair_rate = 0.7;
+
+  // A class is backlogged for a flit when four of its messages were taken at the port early enough to reach the
+  // flit's frame and were not sent before it. The flit's frame takes its heads four and five cycles before half 0,
+  // and the monitor stamps a flit at half 1, so ten cycles before the stamp leaves a cycle of margin. The first
+  // flits counted are the host's first new ones once it is active again, which can be before the home is, and
+  // not the flits that the fall cut off and resynchronization sends again. The bench sees the link state a few
+  // cycles late, so flits stamped up to twelve cycles before it count, which is long after resynchronization's
+  // own flits, because CRD_INIT and CRD_DONE cross the sideband between them.
+  const uint64_t REACH = 10;
+  const uint64_t STATE_LAG = 12;
+  const size_t FLITS = 12;
+  std::array<uint64_t, CLASSES> sent{};
+  for (size_t f = phase_flit; f < tally[HOST].flits.size() && tally[HOST].flits[f].cycle + STATE_LAG < host_active; ++f)
+    for (int k = 0; k < CLASSES; ++k) sent[size_t(k)] += uint64_t(tally[HOST].flits[f].pool[CLASS_POOL[k]]);
+  size_t first = phase_flit;
+  while (first < tally[HOST].flits.size() && tally[HOST].flits[first].cycle + STATE_LAG < host_active) ++first;
   while (first < tally[HOST].flits.size() && tally[HOST].flits[first].halves == 0) ++first;
-  size_t last = std::min(first + 6, tally[HOST].flits.size());
+  size_t last = std::min(first + FLITS, tally[HOST].flits.size());
+  int all_backlogged = 0, short_flits = 0;
+  for (size_t f = first; f < last; ++f) {
+    const FlitTally::Flit& flit = tally[HOST].flits[f];
+    uint64_t reach = flit.cycle - REACH;
+    const std::array<uint64_t, CLASSES>& taken =
+        taken_at[size_t(std::min<uint64_t>(reach - phase_cycle, taken_at.size() - 1))];
+    int backlogged = 0;
+    std::string text;
+    for (int k = 0; k < CLASSES; ++k) {
+      int count = flit.pool[CLASS_POOL[k]];
+      bool waiting = taken[size_t(k)] >= sent[size_t(k)] + 4;
+      char part[60];
+      snprintf(part, sizeof part, " %s %d%s", POOL_NAMES[CLASS_POOL[k]], count, waiting ? "" : " (not backlogged)");
+      text += part;
+      if (waiting) {
+        ++backlogged;
+        if (count < 4 && flit.halves < 27) {
+          ++short_flits;
+          b.say("host: %s carries %d in the flit at cycle %llu, below four, with %d half-slots used and %llu waiting",
+                POOL_NAMES[CLASS_POOL[k]], count, (unsigned long long)flit.cycle, flit.halves,
+                (unsigned long long)(taken[size_t(k)] - sent[size_t(k)]));
+        }
+      }
+      sent[size_t(k)] += uint64_t(count);
+    }
+    if (backlogged == CLASSES) ++all_backlogged;
+    b.say("host flit %zu after the retrain, cycle %llu:%s, %d of 28 half-slots", f - first,
+          (unsigned long long)flit.cycle, text.c_str(), flit.halves);
+  }
   double per_pool[10], halves;
   average(HOST, first, last, per_pool, halves);
-  int demand = 0;
-  for (int p = 0; p < 10; ++p)
-    if (per_pool[p] > 0) demand += 4 * pool_halves(p);
-  b.say("host, first %zu flits after the retrain: messages a flit%s, %.1f of 28 half-slots used",
-        last - first, describe(per_pool).c_str(), halves);
-  b.say("four of each class seen there needs %d half-slots", demand);
+  b.say("host, first %zu flits after the retrain: messages a flit%s, %.1f of 28 half-slots used, %d with every class "
+        "backlogged",
+        last - first, describe(per_pool).c_str(), halves, all_backlogged);
   char part[300];
-  snprintf(part, sizeof part, " host after a retrain%s, %.1f half-slots (four of each class, or 28 half-slots)",
-           describe(per_pool).c_str(), halves);
+  snprintf(part, sizeof part,
+           " host after a retrain%s, %.1f half-slots, %d of %zu flits with all four classes backlogged, %d short "
+           "(four of each backlogged class, or 27 half-slots)",
+           describe(per_pool).c_str(), halves, all_backlogged, last - first, short_flits);
   note += part;
-  if (last - first < 6) ++out.missed;
-  for (int p = 0; p < 10; ++p) {
-    if (per_pool[p] == 0) continue;
-    if (per_pool[p] < 4 && halves < 27) {
-      b.say("host: %s carries %.2f a flit, below four, with half-slots free", POOL_NAMES[p], per_pool[p]);
-      ++out.missed;
-    }
+  // The AXI classes come one a cycle from their ports, so only their queued backlog gives four a flit, and the
+  // coherent ports give exactly four a flit once their backlog is gone. One flit must find all four backlogged.
+  if (!host_active || last - first < FLITS || all_backlogged < 1) {
+    b.say("host: %d flits after the retrain had every class backlogged, at least one is needed", all_backlogged);
+    ++out.missed;
   }
+  out.missed += short_flits;
   out.note = note;
   b.drain(60000);
   return out;
