@@ -296,9 +296,33 @@ choose the tag cache's way in t2 from precomputed compares and register it befor
 register the tag counters' increments.
 
 The packer's debit was then registered in the credit unit and in the packer's held counts (see The packer alone),
-and one more run of ``make synth`` on the whole design gave +69.7 ps into the credit unit (``ret_q``) and +44.8 ps
-into the packer (``buf_count_q``). That run had 676,632 cells and a worst slack of -392.1 ps, in the tag cache's
-``way_t3``. Its other figures are not in the table above, because the other units' paths move from run to run.
+and two more runs of ``make synth`` on the whole design followed. They are given in the table below and not in the
+one above, because the other units' paths move from run to run. The second run also has the packer's open frame
+kept open through plan cycles without a grant.
+
+.. list-table:: Whole-design runs after the debit was registered
+   :header-rows: 1
+
+   * - Figure
+     - First run
+     - Second run
+   * - Cells
+     - 676,632
+     - 673,483
+   * - Worst setup slack
+     - -392.1 ps (tag cache ``way_t3``)
+     - -242.4 ps (tag cache ``way_t3``)
+   * - Into ``qd_crd``
+     - +69.7 ps (``ret_q``)
+     - +89.4 ps (``pending_q``)
+   * - Into ``qd_txpk``
+     - +44.8 ps (``buf_count_q``)
+     - -4.2 ps (``plan_base_q``)
+
+The packer's path in the second run starts at the line staging register and runs through the line count of a frame
+into the layout of both frames and the plan register, with the line count buffered to a fan-out of 230. It does not
+pass the grant, and it met the clock by more than 44.8 ps in the first run, so it moves with the run like the other
+paths of the packer. It is not fixed. Registering each frame's line count with the staged line would take it apart.
 
 What was not run
 ----------------
