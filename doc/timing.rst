@@ -319,10 +319,10 @@ kept open through plan cycles without a grant.
      - +44.8 ps (``buf_count_q``)
      - -4.2 ps (``plan_base_q``)
 
-The packer's path in the second run starts at the line staging register and runs through the line count of a frame
-into the layout of both frames and the plan register, with the line count buffered to a fan-out of 230. It does not
-pass the grant, and it met the clock by more than 44.8 ps in the first run, so it moves with the run like the other
-paths of the packer. It is not fixed. Registering each frame's line count with the staged line would take it apart.
+The packer's path in the second run starts at the line staging register (``stage_line_q``) and ends at the plan
+register, through the frame layout, with one net on it buffered to a fan-out of 230. It met the clock by more than
+44.8 ps in the first run, so it moves with the run like the other paths of the packer. It is not fixed. Counting
+each frame's lines in a register of its own, written with the staged line, would take it apart.
 
 What was not run
 ----------------
