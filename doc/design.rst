@@ -170,7 +170,9 @@ balance come first, in the order of the group's rotating pointer, and the others
 requesting member of a group has a positive balance, every balance grows by its weight, up to the weight, and the
 pointer moves on. A source is ordered by its protocol first and by its channel within the protocol. The weights
 count messages and show only when the flit is the bottleneck, because every source that fits is taken. A weight of
-0 counts as 1. The balances are charged one cycle after the take, which keeps them off the take path.
+0 counts as 1. Note that a protocol that has spent its balance still takes the room that the others leave in a take,
+so a protocol of small messages at a low weight beside line traffic gets more than its weight's share (coherent at
+weight 1 beside AXI and stream at 15 took about a quarter of the home's messages). The balances are charged one cycle after the take, which keeps them off the take path.
 
 No source starves. The first requester in the order keeps its place until it sends, because no refill happens while
 it requests with a positive balance, and its head fits in a new frame.
