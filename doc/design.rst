@@ -147,32 +147,33 @@ after its take and then written into one of the frame's four line entries, so th
 the take. Reads of the frame see a staged line before it is written.
 
 The take is fitted twice in every cycle, once into the open frame and once into a new frame that starts with the data
-slots the open frame leaves over. The flit phase and the grant choose between the two at the end, and the advance
-and the flush only gate the result. A source takes what it asks for when that fits behind the sum of what every source ahead of it
-in the arbitration order asks for. A source whose head cannot fit even alone is left out of that sum, and it holds
-back the later sources of its own protocol, so that they cannot spend its protocol's turn. Whether a head fits alone
-is judged against the frame's size before the last take, which is known early, and only the final compare uses the
-exact size. The sum of the requests bounds what is taken, so the take is one adder tree deep.
+slots the open frame leaves over. The flit phase and the grant choose between the two at the end, and the advance and
+the flush only gate the result. A source takes what it asks for when that fits behind the sum of what every source
+ahead of it in the arbitration order asks for. A source whose head cannot fit even alone is left out of that sum, and
+it holds back the later sources of its own protocol, so that they cannot spend its protocol's turn. Whether a head
+fits alone is judged against the frame's size before the last take, which is known early, and only the final compare
+uses the exact size. The sum of the requests bounds what is taken, so the take is one adder tree deep.
 
-A plan cycle with a grant closes the open frame and sends it. A plan cycle without a grant, during a replay or
-while the link is not active, leaves the open frame open, so it keeps taking until it holds four entries of each
-source or runs out of room, and the first flit after a replay or a retrain leaves as full as the queues allow. When
-the frame is empty, the plan cycle takes only the lane 0 of the first requester in arbitration order and sends it at once
-(the idle fast path). Its head is placed in slot 0, a mask in slot 1 and a line in the four slots after them, so the
-message reaches half 0 two cycles after the plan cycle. A message that arrives in the other cycle is taken into the
-open frame and planned in the next cycle. A granted plan cycle with nothing to send and credit returns owed produces a
-payload flit with no slots.
+A plan cycle with a grant closes the open frame and sends it. A plan cycle without a grant, during a replay or while
+the link is not active, leaves the open frame open, so it keeps taking until it holds four entries of each source or
+runs out of room, and the first flit after a replay or a retrain leaves as full as the queues allow. When the frame is
+empty, the plan cycle takes only the lane 0 of the first requester in arbitration order and sends it at once (the idle
+fast path). Its head is placed in slot 0, a mask in slot 1 and a line in the four slots after them, so the message
+reaches half 0 two cycles after the plan cycle. A message that arrives in the other cycle is taken into the open frame
+and planned in the next cycle. A granted plan cycle with nothing to send and credit returns owed produces a payload
+flit with no slots.
 
 Arbitration is weighted round robin in three groups: the protocols (coherent, AXI and stream) with
 ``ARB_WEIGHT_PROTO``, the coherent channels with ``ARB_WEIGHT_COH``, and the three AXI channels with a weight of 1
 each. Every member of a group keeps a balance, which every message it sends lowers by one. Members with a positive
 balance come first, in the order of the group's rotating pointer, and the others follow in the same order. When no
 requesting member of a group has a positive balance, every balance grows by its weight, up to the weight, and the
-pointer moves on. A source is ordered by its protocol first and by its channel within the protocol. The weights
-count messages and show only when the flit is the bottleneck, because every source that fits is taken. A weight of
-0 counts as 1. Note that a protocol that has spent its balance still takes the room that the others leave in a take,
-so a protocol of small messages at a low weight beside line traffic gets more than its weight's share (coherent at
-weight 1 beside AXI and stream at 15 took about a quarter of the home's messages). The balances are charged one cycle after the take, which keeps them off the take path.
+pointer moves on. A source is ordered by its protocol first and by its channel within the protocol. The weights count
+messages and show only when the flit is the bottleneck, because every source that fits is taken. A weight of 0 counts
+as 1. Note that a protocol that has spent its balance still takes the room that the others leave in a take, so a
+protocol of small messages at a low weight beside line traffic gets more than its weight's share (coherent at weight 1
+beside AXI and stream at 15 took about a quarter of the home's messages). The balances are charged one cycle after the
+take, which keeps them off the take path.
 
 No source starves. The first requester in the order keeps its place until it sends, because no refill happens while
 it requests with a positive balance, and its head fits in a new frame.
@@ -344,13 +345,12 @@ messages a cycle, so a corrupted flit in either direction does not stall the sen
 A partly received line holds its entry. The unpacker reports it, and the credit unit leaves it out of the count it
 advertises in CRD_INIT, because the peer already spent the credit for it when it sent the line's header.
 
-The credit unit registers the packer's debit and applies it one cycle after the take, so the take never reaches
-the credit adder. The stored count is then ahead of what may be spent by that registered debit, and the count shown
-to the packer is the stored count less the registered debit. This count falls by every debit in the cycle after it,
-like the stored count did before, so no message is sent without credit and the packer never overdraws a pool. A
-CRD_INIT load replaces the stored count with the advertised entries less the packer's held count, and the held count
-includes the registered debit, which is therefore taken off once. Credits are conserved, because every debit
-reaches the stored count once, through the adder or through the load.
+The credit unit registers the packer's debit and applies it one cycle after the take, so the take never reaches the
+credit adder. The registered debit is not yet taken off the stored count, so the count shown to the packer is the
+stored count less that debit. The count shown falls by each debit in the cycle after the take, so no message is sent
+without credit and the packer never overdraws a pool. A CRD_INIT load replaces the stored count with the advertised
+entries less the packer's held count, and the held count includes the registered debit, which is therefore taken off
+once. Credits are conserved, because every debit reaches the stored count once, through the adder or through the load.
 
 Every flit the packer plans after a grant from the replay unit is sequenced and stored, even when the link leaves
 the active state in the meantime, so the credit returns in its header are part of the replay that completes before
