@@ -883,11 +883,11 @@ inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
   // flit's frame and were not sent before it. The flit's frame takes its heads four and five cycles before half 0,
   // and the monitor stamps a flit at half 1, so ten cycles before the stamp leaves a cycle of margin. The first
   // flits counted are the host's first new ones once it is active again, which can be before the home is, and
-  // not the flits that the fall cut off and resynchronization sends again. The bench sees the link state a few
-  // cycles late, so flits stamped up to twelve cycles before it count, which is long after resynchronization's
-  // own flits, because CRD_INIT and CRD_DONE cross the sideband between them.
+  // not the flits that the fall cut off and resynchronization sends again. The bench polls the link state every
+  // 32 cycles over APB, so flits stamped up to 40 cycles before it saw the host active count. That is still after
+  // resynchronization's own flits, because every CRD_INIT and CRD_DONE crosses the sideband between them.
   const uint64_t REACH = 10;
-  const uint64_t STATE_LAG = 12;
+  const uint64_t STATE_LAG = 40;
   const size_t FLITS = 12;
   std::array<uint64_t, CLASSES> sent{};
   for (size_t f = phase_flit; f < tally[HOST].flits.size() && tally[HOST].flits[f].cycle + STATE_LAG < host_active; ++f)
