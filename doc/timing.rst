@@ -196,36 +196,44 @@ compare, and its plan is a set of sums over the frame's counts. These choices sh
 
 You synthesize the packer alone with ``make synth TOP=qd_txpk``. Its inputs and outputs then carry the delays of the
 full design's constraints (a fifth of the period each), which leaves 1,249 ps from a queue head or a credit count to
-the pops and debits. Inside the adapter those inputs come from flops.
+the pops and debits. Inside the adapter the queue heads come from flops, and the credit count from the credit
+unit's subtraction of its registered debit, which the input delay of the packer's own run stands for.
 
-.. list-table:: The packer alone, slow corner, 480 MHz, last run
+.. list-table:: The packer and the credit unit alone, slow corner, 480 MHz, last run
    :header-rows: 1
 
    * - Figure
-     - Value
+     - ``qd_txpk``
+     - ``qd_crd``
    * - Cells
-     - 114,683
+     - 113,768
+     - 2,023
    * - Register bits
-     - 17,640
+     - 17,653
+     - 342
    * - Area
-     - 15,543 µm²
+     - 15,527 µm²
+     - 293 µm²
    * - Worst setup slack, to an output
-     - -19.6 ps (``pk_crd_debit``, from the line flag of a queue head through the take)
+     - +59.7 ps (``pk_crd_debit``, from the line flag of a queue head through the take)
+     - +1,124.6 ps (``crd_pk_credit``)
    * - Worst setup slack, to a flop
-     - +123.7 ps (``open_busy_q``)
+     - +163.8 ps (``plan_base_q``)
+     - +379.1 ps (``pending_q``, from ``lsm_crd_snap``), +546.5 ps into ``credit_q``
    * - Margin by the layout estimate of synthesis
-     - +65 ps
+     - +71 ps
+     - +437 ps
 
-The path from a queue head through the take to the pops and debits moves by about 50 ps from run to run. The run
-before the last, on the same take, met it with +34.1 ps, and a run at high effort missed it by 74.0 ps. Every path
-that starts and ends at a flop of the packer meets the clock with 40 ps or more.
+You synthesize the credit unit alone with ``make synth TOP=qd_crd``. The path from a queue head through the take to
+the pops and debits moves by about 50 ps from run to run. Earlier runs of the packer alone, before the debit was
+registered, gave -19.6 ps, +34.1 ps and, at high effort, -74.0 ps on the same path.
 
-In the full design the take feeds the debit into the credit unit's adder in the same cycle. Two runs of ``make
-synth`` on the design with this packer gave worst slacks of -74.7 ps and -184.8 ps, and in both the credit unit's
-``credit_q`` missed the clock by 70 to 185 ps on that path, while the packer's own flops missed by at most 36 ps. The
-fix proposed above for the credit unit (apply the debit one cycle later, and let the packer subtract its own debit
-of the previous cycle) takes this path apart. The largest flop arrays of the packer are the head entries of the two
-frames (eight sources with four entries each), the line staging register and the eight line entries.
+The take used to feed the debit into the credit unit's adder in the same cycle, and in two runs of ``make synth`` on
+the whole design the credit unit's ``credit_q`` missed the clock by 70 to 185 ps on that path. The credit unit now
+registers the debit and applies it a cycle later, and it shows the packer the stored count less the registered
+debit, so the take ends at a register in both units. The packer adds each debit to its frame's held count a cycle
+later for the same reason. The largest flop arrays of the packer are the head entries of the two frames (eight
+sources with four entries each), the line staging register and the eight line entries.
 
 Full design with the tag path, AXI and stream
 ---------------------------------------------
@@ -415,6 +423,38 @@ The first run on the unchanged bridge gave -36.7 ps, and the four runs between m
 traded spare time for area. The path that is left starts at the head of a receive queue, passes the per-ID flag of
 the write side into the pop, and spends about 1 ns inside the queue primitive on its count. Its margin is small, so
 a further run can miss by a few picoseconds.
+
+Whole design after the credit change
+------------------------------------
+
+The packer's debit was then registered in the credit unit and in the packer's held counts (see The packer alone),
+and two more runs of ``make synth`` on the whole design followed. They are given in the table below and not in the
+one above, because the other units' paths move from run to run. The second run also has the packer's open frame
+kept open through plan cycles without a grant.
+
+.. list-table:: Whole-design runs after the debit was registered
+   :header-rows: 1
+
+   * - Figure
+     - First run
+     - Second run
+   * - Cells
+     - 676,632
+     - 673,483
+   * - Worst setup slack
+     - -392.1 ps (tag cache ``way_t3``)
+     - -242.4 ps (tag cache ``way_t3``)
+   * - Into ``qd_crd``
+     - +69.7 ps (``ret_q``)
+     - +89.4 ps (``pending_q``)
+   * - Into ``qd_txpk``
+     - +44.8 ps (``buf_count_q``)
+     - -4.2 ps (``plan_base_q``)
+
+The packer's path in the second run starts at the line staging register (``stage_line_q``) and ends at the plan
+register, through the frame layout, with one net on it buffered to a fan-out of 230. It met the clock by more than
+44.8 ps in the first run, so it moves with the run like the other paths of the packer. It is not fixed. Counting
+each frame's lines in a register of its own, written with the staged line, would take it apart.
 
 What was not run
 ----------------
