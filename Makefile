@@ -17,7 +17,7 @@ include tools/tools.mk
 SHELL := bash
 .SHELLFLAGS := -o pipefail -c
 
-.PHONY: all versions lint test test-summary elab model synth clean FORCE
+.PHONY: all versions lint test test-summary elab model formal synth clean FORCE
 
 all: lint test elab
 
@@ -167,6 +167,23 @@ model: FORCE
 	  timeout $(MODEL_TIMEOUT) sh $$script $(BUILD)/model || status=1; \
 	done; \
 	exit $$status
+
+# Formal proofs
+# Each job file in formal/ is one proof. A failed, errored, undecided, timed-out or unreadable proof fails the target.
+FORMAL_FILES   ?= $(sort $(wildcard formal/*.sby))
+FORMAL_JOBS    ?= 2
+FORMAL_TIMEOUT ?= 300
+
+formal: FORCE
+	@command -v sby > /dev/null || { echo "formal: sby is not on PATH"; exit 1; }
+	@command -v yosys > /dev/null || { echo "formal: yosys is not on PATH"; exit 1; }
+	@test -n "$(FORMAL_FILES)" || { echo "formal: no job file in formal/"; exit 1; }
+	@echo "formal: $(words $(FORMAL_FILES)) proofs, $(FORMAL_JOBS) at a time"
+	@mkdir -p $(BUILD)/formal
+	@printf '%s\n' $(FORMAL_FILES) | \
+	  xargs -P $(FORMAL_JOBS) -I {} bash formal/prove.sh {} $(BUILD)/formal $(FORMAL_TIMEOUT) || \
+	  { echo "formal: FAILED"; exit 1; }
+	@echo "formal: every proof passed"
 
 # Mutants
 # Every row of the mutant table runs against its own test in a copy of the sources under $(BUILD)/mutants
