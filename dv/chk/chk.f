@@ -17,3 +17,9 @@ dv/chk/qd_strm_chk.sv
 dv/chk/qd_tagx_chk.sv
 dv/chk/qd_flt_tag_chk.sv
 dv/chk/qd_tagc_chk.sv
+dv/chk/qd_fifo_order_chk.sv
+dv/chk/qd_fifo_2w_order_chk.sv
+dv/chk/qd_rqueue_order_chk.sv
+dv/chk/qd_order_bind.sv
+dv/chk/qd_crd_loop_chk.sv
+dv/chk/qd_rply_window_chk.sv
