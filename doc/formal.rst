@@ -1,0 +1,158 @@
+Formal proofs
+=============
+
+The queues, the credit pools and the replay unit are proved with SymbiYosys. Each proof has a small harness in
+``formal/`` that instantiates one unit, drives its inputs freely within the rules of its interface and checks the
+properties with immediate assertions, because the proof flow reads no SVA implications or sequences. Each harness
+starts in reset and keeps whatever auxiliary state its properties need, such as push and pop numbers or a count of
+the credits held by the peer.
+
+Order is proved with a watched entry. The harness picks a push number at random at the start of the proof, stores the
+data of that push and checks that the pop with the same number returns it. Because the number is free, the proof
+covers every entry, and it shows that nothing is lost, duplicated or reordered. A data width of 2 bits is enough for
+this, because a fault can always give the watched entry data that differs from its neighbours.
+
+The same properties are written as concurrent SVA in bound checkers in ``dv/chk``, so they run in every top-level
+test in Verilator and in the simulator. In simulation the queue checkers keep a full model of the queue instead of a
+watched entry.
+
+Running the proofs
+------------------
+
+You run every proof with::
+
+   make formal
+
+The target prints one line a proof with its result, engine, kind of proof and run time, and fails when a proof
+fails, errors, stays undecided or runs past ``FORMAL_TIMEOUT`` (300 s), when ``sby`` or ``yosys`` is missing, or when
+the result cannot be read from the log. ``FORMAL_JOBS`` (2) sets how many proofs run at once. The work folders and
+logs are written to ``build/formal``. The whole target takes about three minutes on two cores.
+
+Properties
+----------
+
+.. list-table:: Proofs
+   :header-rows: 1
+
+   * - Proof
+     - Unit
+     - Properties
+     - Size
+     - Engine
+     - Bound
+     - SVA checker
+   * - ``qd_fifo``
+     - ``qd_fifo``
+     - Every pop returns the entry of the same push number, the count equals pushes less pops, the head is valid
+       exactly when the count is not zero
+     - 4 entries of 2 bits
+     - abc pdr
+     - Unbounded
+     - ``qd_fifo_order_chk``
+   * - ``qd_fifo_2w``
+     - ``qd_fifo_2w``
+     - The same, with lane 0 numbered ahead of lane 1
+     - 4 entries of 2 bits
+     - abc pdr
+     - Unbounded
+     - ``qd_fifo_2w_order_chk``
+   * - ``qd_rqueue``
+     - ``qd_rqueue``
+     - The same through the RAM banks and the output stage, free entries equal the depth less what is held, and
+       nothing is dropped while the sender keeps to its credits
+     - 8 entries of 2 bits
+     - abc bmc3
+     - Bounded, 9 cycles
+     - ``qd_rqueue_order_chk``
+   * - ``qd_crd``
+     - ``qd_crd``
+     - Credits plus those held by the peer equal the peer's pool after a load or a clear, the peer never holds more
+       than its pool, returns on offer never exceed those owed, every freed entry is owed once, the pending flag
+       matches the returns owed, and the overflow flag stays low
+     - Full size, 10 pools
+     - smtbmc, yices
+     - Unbounded, k-induction at depth 3
+     - ``qd_crd_loop_chk``
+   * - ``qd_rply``
+     - ``qd_rply``
+     - The window holds at most 64 flits with the granted flit in flight, acks move the window forward and never past
+       the newest flit, a replay reads only rows not yet written again, and a stored flit stays in the window until
+       an ack or a resynchronization covers it
+     - Full size, 8-bit sequence numbers
+     - smtbmc, yices
+     - Unbounded, k-induction at depth 6
+     - ``qd_rply_window_chk``
+   * - ``qd_rply_progress``
+     - ``qd_rply``
+     - A window that waits for an ack starts a replay within ``cfg_rp_timeout`` cycles
+     - Full size, timeout of 1 to 6 cycles
+     - abc pdr
+     - Unbounded
+     - ``qd_rply_window_chk``
+
+Assumptions
+-----------
+
+Each harness assumes only what the neighbouring unit guarantees. The two-lane queues get a lane 1 request only with
+lane 0 and a pop only of a valid lane. The receive queue gets no more writes than it has free entries.
+
+The credit harness keeps the role strap fixed. The packer spends at most two credits a pool a cycle and never more
+than the pool holds, and it takes no returns in a snapshot cycle. The peer returns only credits that it holds, sends
+no return in the cycle of a load, and loads no more than its pool and no less than the credits held and spent in
+that cycle. The receive queues free no more entries than the own pool holds.
+
+The replay harness cuts the replay buffer and the receive side out of the proof, so the read data, the peer's acks
+and naks and the SEQ_SYNC numbers are free. A flit's ack is taken as covering it when the ack lies in the window and
+the flit lies before the acked number, and a resynchronization when its number lies in the window and the flit lies
+before it. The window proof also proves two helper invariants that make it inductive: the window plus the granted
+flit in flight holds at most 64 flits, and the replay pointer plus that flit lies at most 64 flits behind the newest.
+
+Note that the replay pointer can fall behind the window when an ack arrives during a replay. The unit then resends
+flits that the peer has already taken and drops, which is harmless because their rows have not been written again.
+
+Fault checks
+------------
+
+Each proof was shown to fail on a copy of the RTL with a one-line fault. The faulted copies are not kept.
+
+.. list-table:: Faults
+   :header-rows: 1
+
+   * - Proof
+     - Fault
+     - Result
+   * - ``qd_fifo``
+     - A push into an empty head skips the ring check, so it can overtake entries in the ring
+     - Fails at step 6
+   * - ``qd_fifo_2w``
+     - Lane 1 writes at the lane 0 pointer
+     - Fails
+   * - ``qd_rqueue``
+     - The first RAM lane always takes lane 0 data, also when lane 0 went through the bypass
+     - Fails
+   * - ``qd_crd``
+     - A debit of one credit is not taken off the pool
+     - Fails
+   * - ``qd_crd``
+     - A snapshot drops the entries freed in its own cycle
+     - Fails
+   * - ``qd_rply``
+     - A new flit is granted when the window already holds 64
+     - Undecided: the induction fails and the base case passes to depth 6, because a full window is first reached
+       after about 130 cycles
+   * - ``qd_rply``
+     - An ack moves the window one flit past the acked number
+     - Fails
+   * - ``qd_rply_progress``
+     - The replay timer expires one cycle late
+     - Fails
+
+Limits
+------
+
+The receive queue proof is bounded to 9 cycles, because the watched-entry proof through the RAM banks did not close
+with abc pdr within 15 minutes. Nine cycles fill and empty all 8 entries once and wrap both pointers.
+
+The tag checker's hazard tracker (a later access to a line never passes an earlier pending one, an entry is never
+held twice) and the AXI bridge's per-ID order have no proof yet. Their tests and bound checkers in ``dv/chk`` cover
+them in simulation only.
