@@ -24,20 +24,20 @@ module qd_crd_fv
   // Ghost counts are wide enough that no legal sequence wraps them
   localparam int unsigned GHOST_W = CRD_W + 2;
 
-  logic     [POOLS-1:0][  CRD_W-1:0] crd_pk_credit;
-  logic     [POOLS-1:0][  RET_W-1:0] crd_pk_ret;
-  logic                              crd_pk_ret_pending;
-  logic     [POOLS-1:0][  CRD_W-1:0] crd_lsm_init;
-  logic                              crd_lsm_overflow;
+  logic [POOLS-1:0][  CRD_W-1:0] crd_pk_credit;
+  logic [POOLS-1:0][  RET_W-1:0] crd_pk_ret;
+  logic                          crd_pk_ret_pending;
+  logic [POOLS-1:0][  CRD_W-1:0] crd_lsm_init;
+  logic                          crd_lsm_overflow;
 
-  logic                              started_q = 1'b0;
-  logic                              role_q;
-  logic     [POOLS-1:0][GHOST_W-1:0] outstanding_q;
-  logic     [POOLS-1:0][GHOST_W-1:0] owed_ghost_q;
-  logic     [POOLS-1:0]              loaded_q;
-  logic     [POOLS-1:0][GHOST_W-1:0] peer_size;
-  logic     [POOLS-1:0][GHOST_W-1:0] own_size;
-  logic     [POOLS-1:0]              load_hit;
+  logic                          started_q = 1'b0;
+  logic                          role_q;
+  logic [POOLS-1:0][GHOST_W-1:0] outstanding_q;
+  logic [POOLS-1:0][GHOST_W-1:0] owed_ghost_q;
+  logic [POOLS-1:0]              loaded_q;
+  logic [POOLS-1:0][GHOST_W-1:0] peer_size;
+  logic [POOLS-1:0][GHOST_W-1:0] own_size;
+  logic [POOLS-1:0]              load_hit;
 
   qd_crd u_dut (
       .clk               (clk),
@@ -116,7 +116,7 @@ module qd_crd_fv
       loaded_q <= '1;
       for (int unsigned pool = 0; pool < POOLS; pool++) begin
         outstanding_q[pool] <= peer_size[pool];
-        owed_ghost_q[pool] <= '0;
+        owed_ghost_q[pool]  <= '0;
       end
     end else begin
       for (int unsigned pool = 0; pool < POOLS; pool++) begin

@@ -5,32 +5,32 @@ module qd_rqueue_fv #(
     parameter  int unsigned DEPTH   = 8,
     localparam int unsigned COUNT_W = unsigned'($clog2(DEPTH + 1))
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       flush,
-    input logic [1:0]                 in_valid,
-    input logic [1:0][     WIDTH-1:0] in_data,
-    input logic [1:0]                 out_pop
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  flush,
+    input logic [1:0]            in_valid,
+    input logic [1:0][WIDTH-1:0] in_data,
+    input logic [1:0]            out_pop
 );
 
   localparam int unsigned INDEX_W = COUNT_W + 1;
 
-  logic                            overflow;
-  logic         [        1:0]      out_valid;
-  logic         [        1:0][WIDTH-1:0] out_data;
-  logic         [COUNT_W-1:0]      free;
-  logic         [        1:0]      push;
-  logic         [INDEX_W-1:0]      push_total;
-  logic         [INDEX_W-1:0]      pop_total;
-  logic         [        1:0]      push_watch;
-  logic         [        1:0]      pop_watch;
+  logic                          overflow;
+  logic [        1:0]            out_valid;
+  logic [        1:0][WIDTH-1:0] out_data;
+  logic [COUNT_W-1:0]            free;
+  logic [        1:0]            push;
+  logic [INDEX_W-1:0]            push_total;
+  logic [INDEX_W-1:0]            pop_total;
+  logic [        1:0]            push_watch;
+  logic [        1:0]            pop_watch;
 
-  logic                            started_q = 1'b0;
-  logic         [INDEX_W-1:0]      watch_q;
-  logic         [INDEX_W-1:0]      pushed_q;
-  logic         [INDEX_W-1:0]      popped_q;
-  logic                            held_q;
-  logic         [  WIDTH-1:0]      held_data_q;
+  logic                          started_q = 1'b0;
+  logic [INDEX_W-1:0]            watch_q;
+  logic [INDEX_W-1:0]            pushed_q;
+  logic [INDEX_W-1:0]            popped_q;
+  logic                          held_q;
+  logic [  WIDTH-1:0]            held_data_q;
 
   qd_rqueue #(
       .WIDTH(WIDTH),

@@ -92,8 +92,7 @@ module qd_crd_loop_chk
 
     // Returns on offer never exceed those owed
     a_crd_return_owed :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        int'(crd_pk_ret[pool]) <= owed[pool]);
+    assert property (@(posedge clk) disable iff (!rst_n) int'(crd_pk_ret[pool]) <= owed[pool]);
   end
 
   a_crd_pending :

@@ -17,10 +17,10 @@ module qd_fifo_2w_order_chk #(
     input logic [COUNT_W-1:0]            count
 );
 
-  logic [1:0]            push;
-  logic [1:0][WIDTH-1:0] expected;
-  int unsigned           held;
-  logic      [WIDTH-1:0] model    [$];
+  logic        [      1:0]            push;
+  logic        [      1:0][WIDTH-1:0] expected;
+  int unsigned                        held;
+  logic        [WIDTH-1:0]            model    [$];
 
   assign push[0] = in_valid[0] && in_ready;
   assign push[1] = in_valid[1] && push[0];

@@ -17,11 +17,11 @@ module qd_fifo_order_chk #(
     input logic [COUNT_W-1:0] count
 );
 
-  logic             push;
-  logic             pop;
-  logic [WIDTH-1:0] expected;
-  int unsigned      held;
-  logic [WIDTH-1:0] model    [$];
+  logic                    push;
+  logic                    pop;
+  logic        [WIDTH-1:0] expected;
+  int unsigned             held;
+  logic        [WIDTH-1:0] model    [$];
 
   assign push = in_valid && in_ready;
   assign pop  = out_valid && out_ready;

@@ -20,14 +20,14 @@ module qd_rply_window_chk
     input logic [SEQ_W-1:0] peer_ack_r4
 );
 
-  logic [SEQ_W-1:0] used;
-  logic [SEQ_W-1:0] ack_span;
-  logic [SEQ_W-1:0] sync_span;
-  logic [SEQ_W-1:0] watch_offset;
-  logic             watch_acked;
-  logic             watch_q;
-  logic [SEQ_W-1:0] watch_seq_q;
-  int unsigned      wait_cycles;
+  logic        [SEQ_W-1:0] used;
+  logic        [SEQ_W-1:0] ack_span;
+  logic        [SEQ_W-1:0] sync_span;
+  logic        [SEQ_W-1:0] watch_offset;
+  logic                    watch_acked;
+  logic                    watch_q;
+  logic        [SEQ_W-1:0] watch_seq_q;
+  int unsigned             wait_cycles;
 
   assign used = next_q - base_q;
 
@@ -67,8 +67,11 @@ module qd_rply_window_chk
 
   // Acks only move the window forward, and never past the last stored flit
   a_rply_ack_forward :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !lsm_rp_flush |=> (base_q - $past(base_q)) <= $past(used));
+  assert property (@(posedge clk) disable iff (!rst_n) !lsm_rp_flush |=> (base_q - $past(
+      base_q
+  )) <= $past(
+      used
+  ));
 
   // A replay reads only rows not yet written again
   a_rply_replay_row :

@@ -16,10 +16,10 @@ module qd_rqueue_order_chk #(
     input logic [COUNT_W-1:0]            free
 );
 
-  logic [1:0]            accepted;
-  logic [1:0][WIDTH-1:0] expected;
-  int unsigned           held;
-  logic      [WIDTH-1:0] model    [$];
+  logic        [      1:0]            accepted;
+  logic        [      1:0][WIDTH-1:0] expected;
+  int unsigned                        held;
+  logic        [WIDTH-1:0]            model    [$];
 
   // Take the lanes that fit, as the queue does, so that a deliberate overflow keeps the model right
   assign accepted[0] = in_valid[0] && !flush && (free != '0);
