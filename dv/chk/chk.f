@@ -23,3 +23,4 @@ dv/chk/qd_rqueue_order_chk.sv
 dv/chk/qd_order_bind.sv
 dv/chk/qd_crd_loop_chk.sv
 dv/chk/qd_rply_window_chk.sv
+dv/chk/qd_tagx_trk_order_chk.sv
