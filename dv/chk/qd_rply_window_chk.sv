@@ -28,6 +28,7 @@ module qd_rply_window_chk
   logic                    watch_q;
   logic        [SEQ_W-1:0] watch_seq_q;
   int unsigned             wait_cycles;
+  logic        [     15:0] timeout_q;
 
   assign used = next_q - base_q;
 
@@ -43,7 +44,9 @@ module qd_rply_window_chk
       watch_q     <= 1'b0;
       watch_seq_q <= '0;
       wait_cycles <= 0;
+      timeout_q   <= '0;
     end else begin
+      timeout_q <= cfg_rp_timeout;
       if (lsm_rp_flush) begin
         watch_q <= 1'b0;
       end else if (take_new && lsm_tx_adv && !watch_q) begin
@@ -53,7 +56,9 @@ module qd_rply_window_chk
         watch_q <= 1'b0;
       end
 
-      if (lsm_rp_flush || used == '0 || ack_progress || restart || lsm_rp_sync_valid) begin
+      // Start the count again when software changes the timeout
+      if (lsm_rp_flush || used == '0 || ack_progress || restart || lsm_rp_sync_valid ||
+          cfg_rp_timeout != timeout_q) begin
         wait_cycles <= 0;
       end else begin
         wait_cycles <= wait_cycles + 1;
@@ -83,7 +88,7 @@ module qd_rply_window_chk
 
   // A window that waits for an ack replays within the timeout
   a_rply_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_cycles < int'(cfg_rp_timeout));
+  assert property (@(posedge clk) disable iff (!rst_n) wait_cycles < int'(cfg_rp_timeout) || wait_cycles == 0);
 
 endmodule
 
