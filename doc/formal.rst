@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-The queues, the credit pools and the replay unit are proved with SymbiYosys. Each proof has a small harness in
+The queues, the credit pools, the replay unit and the tag checker's hazard tracker are proved with SymbiYosys. Each proof has a small harness in
 ``formal/`` that instantiates one unit, drives its inputs freely within the rules of its interface and checks the
 properties with immediate assertions, because the proof flow reads no SVA implications or sequences. Each harness
 starts in reset and keeps whatever auxiliary state its properties need, such as push and pop numbers or a count of
@@ -89,6 +89,14 @@ Properties
      - abc pdr
      - Unbounded
      - ``qd_rply_window_chk``
+   * - ``qd_tagx_trk``
+     - ``qd_tagx_trk``
+     - A request never takes an entry that is still held, and a later request to a line makes no lookup, memory
+       request or completion, and is not freed, while an earlier request to that line is held
+     - Full size, 64 entries
+     - smtbmc, yices
+     - Bounded, 6 cycles
+     - ``qd_tagx_trk_order_chk``
 
 Assumptions
 -----------
@@ -106,6 +114,11 @@ and naks and the SEQ_SYNC numbers are free. A flit's ack is taken as covering it
 the flit lies before the acked number, and a resynchronization when its number lies in the window and the flit lies
 before it. The window proof also proves two helper invariants that make it inductive: the window plus the granted
 flit in flight holds at most 64 flits, and the replay pointer plus that flit lies at most 64 flits behind the newest.
+
+The tracker harness cuts the payload RAM out of the proof, so the payload read back is free. It watches two
+entries picked at random, an earlier and a later one. The tag cache answers only lookups that were sent and not yet
+answered, each once. Without that rule the proof finds a false fault, in which an answer for an entry that never
+sent a lookup suppresses a write that already waits in the memory request stage.
 
 Note that the replay pointer can fall behind the window when an ack arrives during a replay. The unit then resends
 flits that the peer has already taken and drops, which is harmless because their rows have not been written again.
@@ -146,6 +159,12 @@ Each proof was shown to fail on a copy of the RTL with a one-line fault. The fau
    * - ``qd_rply_progress``
      - The replay timer expires one cycle late
      - Fails
+   * - ``qd_tagx_trk``
+     - The free row search leaves out the entries allocated in the same cycle
+     - Fails
+   * - ``qd_tagx_trk``
+     - A lane 0 request never waits for an earlier request to its line
+     - Fails
 
 Limits
 ------
@@ -153,6 +172,7 @@ Limits
 The receive queue proof is bounded to 9 cycles, because the watched-entry proof through the RAM banks did not close
 with abc pdr within 15 minutes. Nine cycles fill and empty all 8 entries once and wrap both pointers.
 
-The tag checker's hazard tracker (a later access to a line never passes an earlier pending one, an entry is never
-held twice) and the AXI bridge's per-ID order have no proof yet. Their tests and bound checkers in ``dv/chk`` cover
-them in simulation only.
+The hazard tracker proof is bounded to 6 cycles, because each further cycle takes several minutes. Six cycles
+reach a few requests on one line with their lookups and memory requests, far from a full tracker.
+
+The AXI bridge's per-ID order has no proof. Its tests and bound checkers cover it in simulation only.

@@ -70,8 +70,8 @@ make lint test elab formal mutants
 `make lint` runs Verilator `-Wall` and slang on the simulation and synthesis builds. `make test` runs every unit
 testbench in `dv/unit` and the two-die testbench in `dv/top`, each in Verilator and in the simulator. `make elab` has
 synthesis read the whole design and fail on latches, combinational loops and undriven or multiply driven nets.
-`make formal` proves queue order, credit conservation, the replay window and the replay timeout with SymbiYosys on
-the harnesses in `formal/`, and fails on any proof that fails or stays undecided.
+`make formal` proves queue order, credit conservation, the replay window, the replay timeout and the hazard
+tracker's order with SymbiYosys on the harnesses in `formal/`, and fails on any proof that fails or stays undecided.
 `make mutants` runs the table of deliberate test bugs in `dv/mutants`, each against its test in quick mode, and
 after a passed `make test` in the same call it skips the runs of the unchanged tests. `make synth` synthesizes the
 design for ASAP7 at 480 MHz, and `make model` runs the Murphi models of the link, low power and the tag cache
@@ -140,6 +140,6 @@ command.
 - The test command takes about an hour on eight cores, far above the ten minutes aimed at. The two-die testbench's
   build in Verilator takes about 11 minutes, nearly all of it one compilation unit, its build in the simulator about
   as long, and the mutant runs of the top level rebuild it three times.
-- Line and branch coverage, placement and routing, and the equivalence check are not run. The receive queue's order
-  proof is bounded to 9 cycles, and the tag checker's hazard tracker and the AXI bridge's per-ID order have no formal
-  proof.
+- Line and branch coverage, placement and routing, and the equivalence check are not run. The order proofs of the
+  receive queue and the tag checker's hazard tracker are bounded to 9 and 6 cycles, and the AXI bridge's per-ID
+  order has no formal proof.
