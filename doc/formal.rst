@@ -26,7 +26,7 @@ You run every proof with::
 The target prints one line a proof with its result, engine, kind of proof and run time, and fails when a proof
 fails, errors, stays undecided or runs past ``FORMAL_TIMEOUT`` (300 s), when ``sby`` or ``yosys`` is missing, or when
 the result cannot be read from the log. ``FORMAL_JOBS`` (2) sets how many proofs run at once. The work folders and
-logs are written to ``build/formal``. The whole target takes about three minutes on two cores.
+logs are written to ``build/formal``. The whole target took 4.5 minutes with two proofs at a time on a busy machine, and about 100 s of processor time.
 
 Properties
 ----------
@@ -170,7 +170,7 @@ Limits
 ------
 
 The receive queue proof is bounded to 9 cycles, because the watched-entry proof through the RAM banks did not close
-with abc pdr within 15 minutes. Nine cycles fill and empty all 8 entries once and wrap both pointers.
+with abc pdr in ten minutes. Nine cycles fill and empty all 8 entries once and wrap both pointers.
 
 The hazard tracker proof is bounded to 6 cycles, because each further cycle takes several minutes. Six cycles
 reach a few requests on one line with their lookups and memory requests, far from a full tracker.
