@@ -1,9 +1,9 @@
 Formal proofs
 =============
 
-The queues, the credit pools, the replay unit and the tag checker's hazard tracker are proved with SymbiYosys. Each proof has a small harness in
-``formal/`` that instantiates one unit, drives its inputs freely within the rules of its interface and checks the
-properties with immediate assertions, because the proof flow reads no SVA implications or sequences. Each harness
+The queues, the credit pools, the replay unit and the tag checker's hazard tracker are proved with SymbiYosys.
+Each proof has a small harness in ``formal/`` that instantiates one unit, drives its inputs freely within the rules of its interface and checks
+the properties with immediate assertions, because the proof flow reads no SVA implications or sequences. Each harness
 starts in reset and keeps whatever auxiliary state its properties need, such as push and pop numbers or a count of
 the credits held by the peer.
 
@@ -26,7 +26,8 @@ You run every proof with::
 The target prints one line a proof with its result, engine, kind of proof and run time, and fails when a proof
 fails, errors, stays undecided or runs past ``FORMAL_TIMEOUT`` (300 s), when ``sby`` or ``yosys`` is missing, or when
 the result cannot be read from the log. ``FORMAL_JOBS`` (2) sets how many proofs run at once. The work folders and
-logs are written to ``build/formal``. The whole target took 4.5 minutes with two proofs at a time on a busy machine, and about 100 s of processor time.
+logs are written to ``build/formal``. The whole target took 4.5 minutes with two proofs at a time on a busy
+machine, and about 100 s of processor time.
 
 Properties
 ----------
