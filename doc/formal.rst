@@ -4,8 +4,8 @@ Formal proofs
 The queues, the credit pools, the replay unit and the tag checker's hazard tracker are proved with SymbiYosys.
 Each proof has a small harness in ``formal/`` that instantiates one unit, drives its inputs freely within the
 rules of its interface and checks the properties with immediate assertions, because the proof flow reads no SVA
-implications or sequences. Each harness starts in reset and keeps whatever auxiliary state its properties need, such as push and pop numbers or a count of
-the credits held by the peer.
+implications or sequences. Each harness starts in reset and keeps whatever auxiliary state its properties need,
+such as push and pop numbers or a count of the credits held by the peer.
 
 Order is proved with a watched entry. The harness picks a push number at random at the start of the proof, stores the
 data of that push and checks that the pop with the same number returns it. Because the number is free, the proof
