@@ -56,14 +56,15 @@ in front of a tag carve-out in DRAM.
   `sw/qd_regs.h`.
 
 You can find the ports, flit format and registers in `doc/interface.rst`, the design in `doc/design.rst`, the link
-states in `doc/link_states.rst`, the design review in `doc/design_review.rst` and the timing in `doc/timing.rst`.
+states in `doc/link_states.rst`, the design review in `doc/design_review.rst`, the timing in `doc/timing.rst` and
+the formal proofs in `doc/formal.rst`.
 
 ## Building and testing
 
 The test command is:
 
 ```
-make lint test elab coverage mutants
+make lint test elab coverage formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the simulation and synthesis builds. `make test` runs every unit
@@ -81,6 +82,8 @@ annotated sources and missed points are written to `build/cov`. Besides the cove
 replay buffer, a NAK whose replay crosses the sequence wrap, a partial tag store done on a line whose fill waits
 behind its victim write-back, a retrain at x8 with credits outstanding, and a sync-mode mismatching write with a
 same-line access waiting on it.
+`make formal` proves queue order, credit conservation, the replay window, the replay timeout and the hazard
+tracker's order with SymbiYosys on the harnesses in `formal/`, and fails on any proof that fails or stays undecided.
 `make mutants` runs the table of deliberate test bugs in `dv/mutants`, each against its test in quick mode, and
 after a passed `make test` in the same call it skips the runs of the unchanged tests. `make synth` synthesizes the
 design for ASAP7 at 480 MHz, and `make model` runs the Murphi models of the link, low power and the tag cache
@@ -180,3 +183,6 @@ counted. The figures for each unit, from the same run, are:
   bridge testbench took 34% more processor time with counting (3.47 s against 2.59 s), and the counting build of the
   two-die testbench took 72 minutes while other builds shared the eight cores. The mutant runs never count coverage.
 - Formal proofs, placement and routing, and the equivalence check are not run.
+- Line and branch coverage, placement and routing, and the equivalence check are not run. The order proofs of the
+  receive queue and the tag checker's hazard tracker are bounded to 9 and 6 cycles, and the AXI bridge's per-ID
+  order has no formal proof.
