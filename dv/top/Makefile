@@ -77,11 +77,11 @@ $(BIN): $(HARNESS) $(VLT) $(HEADERS) $(CHECKERS) $(FILELIST) $(RTL)
 # Each test runs as its own process, so a crash fails only that test
 test:
 	@$(MAKE) --no-print-directory build || echo "testbench build failed, every test fails"
-	@sh $(ROOT)/dv/top/run_tests.sh $(BIN) $(LOGS) $(SCALE) $(PAR) $(TESTS)
+	@bash $(ROOT)/dv/top/run_tests.sh $(BIN) $(LOGS) $(SCALE) $(PAR) $(TESTS)
 
 targets:
 	@$(MAKE) --no-print-directory build || echo "testbench build failed, every target check fails"
-	@sh $(ROOT)/dv/top/run_tests.sh $(BIN) $(LOGS) $(SCALE) $(PAR) $(TARGETS)
+	@bash $(ROOT)/dv/top/run_tests.sh $(BIN) $(LOGS) $(SCALE) $(PAR) $(TARGETS)
 
 # Build the same harness with the simulator and run the short list in it
 sim-build: $(SIM_BIN)
@@ -94,7 +94,7 @@ $(SIM_BIN): $(HARNESS) $(VLT) $(HEADERS) $(CHECKERS) $(FILELIST) $(RTL)
 
 sim:
 	@$(MAKE) --no-print-directory sim-build || echo "simulator build failed, every test fails"
-	@sh $(ROOT)/dv/top/run_tests.sh $(SIM_BIN) $(SIM_LOGS) $(SCALE) $(PAR) $(SIM_TESTS)
+	@bash $(ROOT)/dv/top/run_tests.sh $(SIM_BIN) $(SIM_LOGS) $(SCALE) $(PAR) $(SIM_TESTS)
 
 selftest: $(BUILD)/qd_selftest
 	$(BUILD)/qd_selftest

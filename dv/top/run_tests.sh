@@ -1,4 +1,4 @@
-#!/bin/sh
+#!/usr/bin/env bash
 # Top-level test runner
 
 bin=$1
@@ -7,6 +7,7 @@ scale=$3
 jobs=$4
 shift 4
 mkdir -p "$logs"
+here=$(dirname "$0")
 
 # Run one test into its own log
 run_one() {
@@ -18,27 +19,42 @@ run_one() {
     start=$(date +%s)
     "$bin" +test="$name" +seed="$seed" +scale="$scale" +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
     echo $? > "$log.rc"
-    echo "finished $name seed $seed in $(( $(date +%s) - start )) s"
+    seconds=$(( $(date +%s) - start ))
+    echo "$seconds" > "$log.seconds"
+    echo "finished $name seed $seed in $seconds s"
   else
     echo "testbench binary missing" > "$log"
     echo 1 > "$log.rc"
   fi
 }
 
-# Start the tests, a few at a time
-running=0
-for test in "$@"; do
-  run_one "$test" &
-  running=$((running + 1))
-  if [ "$running" -ge "$jobs" ]; then
-    wait
-    running=0
+# Expected seconds of a test: its last run here, else the figure in test_seconds.txt, else unknown (first)
+expected_seconds() {
+  name=${1%%:*}
+  seed=${1##*:}
+  if [ -f "$logs/$name-$seed.log.seconds" ]; then
+    cat "$logs/$name-$seed.log.seconds"
+    return
   fi
+  awk -v name="$name" -v seed="$seed" -v scale="$scale" \
+    '$1 == name && $2 == seed { found = 1; print int($3 * scale); exit } END { if (!found) print 1000000 }' \
+    "$here/test_seconds.txt" 2> /dev/null || echo 1000000
+}
+
+# Order the tests longest first, so that the last ones to start are short
+order=$(for test in "$@"; do echo "$(expected_seconds "$test") $test"; done | sort -k1,1nr -s | cut -d' ' -f2)
+
+# Keep the pool full, starting the next test as soon as one ends
+for test in $order; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  run_one "$test" &
 done
 wait
 
 # Collect results in list order; a failure of a test listed in known_issues.txt is reported but does not fail the run
-known_file=$(dirname "$0")/known_issues.txt
+known_file=$here/known_issues.txt
 passed=0
 failed=0
 unexpected=0
