@@ -87,7 +87,8 @@ lint-slang-%: FORCE
 TEST_ROOT    ?= dv
 TEST_DIRS    := $(patsubst %/,%,$(sort $(wildcard $(TEST_ROOT)/unit/*/)) $(wildcard $(TEST_ROOT)/top/))
 TEST_NAMES   := $(patsubst $(TEST_ROOT)/%,%,$(TEST_DIRS))
-TEST_RESULTS := $(foreach name,$(TEST_NAMES),$(BUILD)/test/$(name).result)
+# Start the top-level folder first, because its build and tests take longest
+TEST_RESULTS := $(foreach name,$(filter top,$(TEST_NAMES)) $(filter-out top,$(TEST_NAMES)),$(BUILD)/test/$(name).result)
 TEST_JOBS    ?= $(shell nproc)
 TEST_TIMEOUT ?= 3600
 KNOWN_ISSUES := $(TEST_ROOT)/known_issues.txt
