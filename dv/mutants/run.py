@@ -215,13 +215,14 @@ def main():
         base_result = {test: "passed" for test in tests}
         baselines = {}
 
-    # Start the rows that took longest last time first
+    # Start the rows that took longest last time first. Rows not timed yet go first, those of the top-level test
+    # ahead of the others, because its build is by far the longest.
     times_path = os.path.join(args.work, TIMES_FILE)
     last = {}
     if os.path.exists(times_path):
         with open(times_path) as handle:
             last = {fields[0]: float(fields[1]) for fields in (line.split() for line in handle) if len(fields) == 2}
-    rows_by_time = sorted(rows, key=lambda row: -last.get(row["id"], float("inf")))
+    rows_by_time = sorted(rows, key=lambda row: (-last.get(row["id"], float("inf")), row["test"].split()[0] != "top"))
 
     # Run the unchanged tests and the mutants together
     started = time.time()
