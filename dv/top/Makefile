@@ -6,7 +6,7 @@ VERILATOR ?= verilator
 FILELIST ?= $(ROOT)/rtl/qd.f
 CHECKERS := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/chk/chk.f))
 RTL := $(addprefix $(ROOT)/,$(shell cat $(FILELIST)))
-JOBS ?= 4
+JOBS ?= $(shell nproc)
 TRACE ?= 0
 SCALE ?= 1
 PAR ?= 6
@@ -45,8 +45,15 @@ SIM_LOGS := $(ROOT)/build/sim/top_logs
 
 include $(ROOT)/tools/tools.mk
 
+# Compile the model's evaluation code at -O1 and its one-time set-up code unoptimized. At -O2 a few of the large
+# generated files take several minutes each to compile, for tests that run only about a tenth faster.
+OPT_FAST ?= -O1
+OPT_SLOW ?= -O0
+OPT_GLOBAL ?= -O2
+
 VFLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique -Wno-fatal +define+QD_RAM_INJECT \
-  --top-module qd_top -CFLAGS "-O2 -std=c++17 -I$(ROOT)/dv/top" -LDFLAGS -lz
+  --top-module qd_top -CFLAGS "-std=c++17 -I$(ROOT)/dv/top" -LDFLAGS -lz \
+  -MAKEFLAGS OPT_FAST=$(OPT_FAST) -MAKEFLAGS OPT_SLOW=$(OPT_SLOW) -MAKEFLAGS OPT_GLOBAL=$(OPT_GLOBAL)
 ifeq ($(TRACE),1)
 VFLAGS += --trace-fst
 endif
