@@ -101,7 +101,8 @@ $(SIM_BIN): $(HARNESS) $(VLT) $(HEADERS) $(CHECKERS) $(FILELIST) $(RTL)
 
 sim:
 	@$(MAKE) --no-print-directory sim-build || echo "simulator build failed, every test fails"
-	@bash $(ROOT)/dv/top/run_tests.sh $(SIM_BIN) $(SIM_LOGS) $(SCALE) $(PAR) $(SIM_TESTS)
+	@TEST_SECONDS=$(ROOT)/dv/top/sim_test_seconds.txt \
+	  bash $(ROOT)/dv/top/run_tests.sh $(SIM_BIN) $(SIM_LOGS) $(SCALE) $(PAR) $(SIM_TESTS)
 
 selftest: $(BUILD)/qd_selftest
 	$(BUILD)/qd_selftest

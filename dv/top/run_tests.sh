@@ -28,17 +28,20 @@ run_one() {
   fi
 }
 
-# Expected seconds of a test: its last run here, else the figure in test_seconds.txt, else unknown (first)
+# Expected seconds of a test: its last run here, else the figure in the seconds file, else unknown (first)
+seconds_file=${TEST_SECONDS:-$here/test_seconds.txt}
 expected_seconds() {
   name=${1%%:*}
   seed=${1##*:}
   if [ -f "$logs/$name-$seed.log.seconds" ]; then
     cat "$logs/$name-$seed.log.seconds"
-    return
+  elif [ -f "$seconds_file" ]; then
+    awk -v name="$name" -v seed="$seed" -v scale="$scale" \
+      '$1 == name && $2 == seed { found = 1; print int($3 * scale); exit } END { if (!found) print 1000000 }' \
+      "$seconds_file"
+  else
+    echo 1000000
   fi
-  awk -v name="$name" -v seed="$seed" -v scale="$scale" \
-    '$1 == name && $2 == seed { found = 1; print int($3 * scale); exit } END { if (!found) print 1000000 }' \
-    "$here/test_seconds.txt" 2> /dev/null || echo 1000000
 }
 
 # Order the tests longest first, so that the last ones to start are short
