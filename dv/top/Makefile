@@ -58,13 +58,27 @@ ifeq ($(TRACE),1)
 VFLAGS += --trace-fst
 endif
 
-.PHONY: all build test targets selftest sim sim-build clean
+.PHONY: all build test targets checks selftest sim sim-build clean
 
-# Run the model self-test, the tests and the target checks in Verilator, then the tests in the simulator
+# Run the model self-test, the tests and target checks in Verilator, and the tests in the simulator. The
+# simulator's pass builds and runs beside the others from the start, and its output is printed after theirs.
+SIM_PASS_LOG := $(SIM_OBJ)_pass.log
+
 all:
-	@passed=0; failed=0; \
-	for pass in selftest:self-test test:tests targets:targets sim:simulator; do \
-	  if $(MAKE) --no-print-directory $${pass%%:*}; then \
+	@mkdir -p $(dir $(SIM_PASS_LOG)); \
+	rm -f $(SIM_PASS_LOG).rc; \
+	echo "Starting the simulator's pass, output in $(SIM_PASS_LOG)"; \
+	( $(MAKE) --no-print-directory sim > $(SIM_PASS_LOG) 2>&1; echo $$? > $(SIM_PASS_LOG).rc ) & \
+	passed=0; failed=0; \
+	for pass in selftest:self-test checks:Verilator sim:simulator; do \
+	  if [ $${pass%%:*} = sim ]; then \
+	    wait; \
+	    cat $(SIM_PASS_LOG); \
+	    status=$$(cat $(SIM_PASS_LOG).rc 2> /dev/null || echo 1); \
+	  else \
+	    $(MAKE) --no-print-directory $${pass%%:*}; status=$$?; \
+	  fi; \
+	  if [ $$status -eq 0 ]; then \
 	    passed=$$((passed + 1)); \
 	  else \
 	    failed=$$((failed + 1)); echo "== $${pass#*:} FAILED"; \
@@ -89,6 +103,11 @@ test:
 targets:
 	@$(MAKE) --no-print-directory build || echo "testbench build failed, every target check fails"
 	@bash $(ROOT)/dv/top/run_tests.sh $(BIN) $(LOGS) $(SCALE) $(PAR) $(TARGETS)
+
+# Run the tests and the target checks from one pool, so that the long target checks start early
+checks:
+	@$(MAKE) --no-print-directory build || echo "testbench build failed, every test and target check fails"
+	@bash $(ROOT)/dv/top/run_tests.sh $(BIN) $(LOGS) $(SCALE) $(PAR) $(TESTS) $(TARGETS)
 
 # Build the same harness with the simulator and run the short list in it
 sim-build: $(SIM_BIN)
