@@ -76,6 +76,11 @@ pipeline in `dv/model`; neither is part of CI. The tools that run each
 step, and their versions, are listed in `tools/README.rst`. `.ci/run` installs what CI needs and runs the test
 command.
 
+In `dv/top` the simulator's pass is built and run beside the Verilator passes, and the tests and target checks share
+one pool of `PAR` runs (six by default). The runner starts the longest tests first, by the seconds listed for each
+test in `dv/top/test_seconds.txt` (Verilator) and `dv/top/sim_test_seconds.txt` (simulator). A test that is not
+listed there starts ahead of the others, so add a line for each new test once you have timed it.
+
 ## Measured results
 
 | Figure | Target | Measured | Make target |
@@ -134,7 +139,12 @@ command.
   equivalent under the AXI protocol.
 - `make model` runs three models. Each script finished in under five minutes on two or three threads, so the whole
   target takes about ten.
-- The test command takes about an hour on eight cores, far above the ten minutes aimed at. The two-die testbench's
-  build in Verilator takes about 11 minutes, nearly all of it one compilation unit, its build in the simulator about
-  as long, and the mutant runs of the top level rebuild it three times.
+- The test command took about an hour on eight cores before its schedule was reworked, far above the ten minutes
+  aimed at, and it has not been timed whole since. Its parts were timed on eight cores that other builds kept at a
+  load average of 20 to 28, so their CPU time is the better guide. The two-die testbench's Verilator build took 982
+  CPU seconds (22.5 minutes) with the model at -O2 and takes 258 (5.4 minutes) at -O1, where its tests use about a
+  tenth more CPU time. Its tests and target checks take about 900 CPU seconds, and by each test's measured time the
+  shared pool ends in 38% of the time that batches of six followed by the target checks took. Its build and tests in
+  the simulator, which run beside them, take about 290 CPU seconds, and one unit testbench (`dv/unit/axib`) took 183.
+  The mutant runs of the top level rebuild the testbench three times.
 - Line and branch coverage, formal proofs, placement and routing, and the equivalence check are not run.
