@@ -10,8 +10,9 @@ RUN_ARGS ?= +verilator+rand+reset+2
 
 include $(ROOT)/tools/tools.mk
 
+# Compile the model at -O1 and its set-up code unoptimized, which halves the build for about the same run time
 VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal \
-  --top-module qd_strm_tb -CFLAGS -O2 -CFLAGS -std=c++17
+  --top-module qd_strm_tb -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2
 
 SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/unit/strm/strm.f))
 HARNESS := $(ROOT)/dv/unit/strm/tb_qd_strm.cpp
