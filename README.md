@@ -139,14 +139,14 @@ listed there starts ahead of the others, so add a line for each new test once yo
   equivalent under the AXI protocol.
 - `make model` runs three models. Each script finished in under five minutes on two or three threads, so the whole
   target takes about ten.
-- The test command took about an hour on eight cores before its schedule was reworked, far above the ten minutes
-  aimed at, and it has not been timed whole since. Its parts were timed on eight cores that other builds kept at a
-  load average of 7 to 28, so their CPU time is the better guide. The two-die testbench's Verilator build took 982
-  CPU seconds (22.5 minutes) with the model at -O2 and takes 258 (5.4 minutes) at -O1, where its tests use about a
-  tenth more CPU time. Its tests and target checks take about 900 CPU seconds, and by each test's measured time the
-  shared pool ends in 38% of the time that batches of six followed by the target checks took. Its build and tests in
-  the simulator, which run beside them, take about 290 CPU seconds. The whole folder took 1,603 CPU seconds (33
-  minutes with two build jobs and two tests at a time) and passed, apart from its three known issues. The unit
-  testbenches in `dv/unit/axib` and `dv/unit/tagc` took 183 and 113 CPU seconds. The mutant runs of the top level
-  rebuild the testbench three times.
+- The test command took about an hour on eight cores before its schedule was reworked, far above the ten minutes aimed
+  at, and it has not been timed whole since. Its parts were timed on eight cores that other builds kept at a load
+  average of 7 to 28, so their CPU time is the better guide. With four jobs at a load average of about 9, the two-die
+  testbench's Verilator build took 9.6 minutes and 955 CPU seconds with the model at -O2, and takes 2.3 minutes and
+  320 CPU seconds at -O1, where its tests use about a tenth more CPU time. Its tests and target checks take about 900
+  CPU seconds, and by each test's measured time the shared pool ends in 38% of the time that batches of six followed
+  by the target checks took. Its build and tests in the simulator, which run beside them, take about 290 CPU seconds.
+  The whole folder took 1,603 CPU seconds (33 minutes with two build jobs and two tests at a time) and passed, apart
+  from its three known issues. The unit testbenches in `dv/unit/axib`, with its model now at -O1, and `dv/unit/tagc`
+  take 110 and 113 CPU seconds. The mutant runs of the top level rebuild the testbench three times.
 - Line and branch coverage, formal proofs, placement and routing, and the equivalence check are not run.
