@@ -6,7 +6,7 @@ VERILATOR ?= verilator
 FILELIST ?= $(ROOT)/rtl/qd.f
 CHECKERS := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/chk/chk.f))
 RTL := $(addprefix $(ROOT)/,$(shell cat $(FILELIST)))
-JOBS ?= 4
+JOBS ?= $(shell nproc)
 TRACE ?= 0
 SCALE ?= 1
 PAR ?= 6
@@ -51,19 +51,40 @@ SIM_LOGS := $(ROOT)/build/sim/top_logs
 
 include $(ROOT)/tools/tools.mk
 
+# Compile the model's evaluation code at -O1 and its one-time set-up code unoptimized. At -O2 a few of the large
+# generated files take several minutes each to compile, for tests that run only about a tenth faster.
+OPT_FAST ?= -O1
+OPT_SLOW ?= -O0
+OPT_GLOBAL ?= -O2
+
 VFLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique -Wno-fatal +define+QD_RAM_INJECT \
-  --top-module qd_top -CFLAGS "-O2 -std=c++17 -I$(ROOT)/dv/top" -LDFLAGS -lz
+  --top-module qd_top -CFLAGS "-std=c++17 -I$(ROOT)/dv/top" -LDFLAGS -lz \
+  -MAKEFLAGS OPT_FAST=$(OPT_FAST) -MAKEFLAGS OPT_SLOW=$(OPT_SLOW) -MAKEFLAGS OPT_GLOBAL=$(OPT_GLOBAL)
 ifeq ($(TRACE),1)
 VFLAGS += --trace-fst
 endif
 
-.PHONY: all build test targets selftest sim sim-build clean
+.PHONY: all build test targets checks selftest sim sim-build clean
 
-# Run the model self-test, the tests and the target checks in Verilator, then the tests in the simulator
+# Run the model self-test, the tests and target checks in Verilator, and the tests in the simulator. The
+# simulator's pass builds and runs beside the others from the start, and its output is printed after theirs.
+SIM_PASS_LOG := $(SIM_OBJ)_pass.log
+
 all:
-	@passed=0; failed=0; \
-	for pass in selftest:self-test test:tests targets:targets sim:simulator; do \
-	  if $(MAKE) --no-print-directory $${pass%%:*}; then \
+	@mkdir -p $(dir $(SIM_PASS_LOG)); \
+	rm -f $(SIM_PASS_LOG).rc; \
+	echo "Starting the simulator's pass, output in $(SIM_PASS_LOG)"; \
+	( $(MAKE) --no-print-directory sim > $(SIM_PASS_LOG) 2>&1; echo $$? > $(SIM_PASS_LOG).rc ) & \
+	passed=0; failed=0; \
+	for pass in selftest:self-test checks:Verilator sim:simulator; do \
+	  if [ $${pass%%:*} = sim ]; then \
+	    wait; \
+	    cat $(SIM_PASS_LOG); \
+	    status=$$(cat $(SIM_PASS_LOG).rc 2> /dev/null || echo 1); \
+	  else \
+	    $(MAKE) --no-print-directory $${pass%%:*}; status=$$?; \
+	  fi; \
+	  if [ $$status -eq 0 ]; then \
 	    passed=$$((passed + 1)); \
 	  else \
 	    failed=$$((failed + 1)); echo "== $${pass#*:} FAILED"; \
@@ -84,11 +105,16 @@ $(BIN): $(HARNESS) $(VLT) $(HEADERS) $(CHECKERS) $(FILELIST) $(RTL) $(COVER_POIN
 # Each test runs as its own process, so a crash fails only that test
 test:
 	@$(MAKE) --no-print-directory build || echo "testbench build failed, every test fails"
-	@sh $(ROOT)/dv/top/run_tests.sh $(BIN) $(LOGS) $(SCALE) $(PAR) $(TESTS)
+	@bash $(ROOT)/dv/top/run_tests.sh $(BIN) $(LOGS) $(SCALE) $(PAR) $(TESTS)
 
 targets:
 	@$(MAKE) --no-print-directory build || echo "testbench build failed, every target check fails"
-	@sh $(ROOT)/dv/top/run_tests.sh $(BIN) $(LOGS) $(SCALE) $(PAR) $(TARGETS)
+	@bash $(ROOT)/dv/top/run_tests.sh $(BIN) $(LOGS) $(SCALE) $(PAR) $(TARGETS)
+
+# Run the tests and the target checks from one pool, so that the long target checks start early
+checks:
+	@$(MAKE) --no-print-directory build || echo "testbench build failed, every test and target check fails"
+	@bash $(ROOT)/dv/top/run_tests.sh $(BIN) $(LOGS) $(SCALE) $(PAR) $(TESTS) $(TARGETS)
 
 # Build the same harness with the simulator and run the short list in it
 sim-build: $(SIM_BIN)
@@ -101,7 +127,8 @@ $(SIM_BIN): $(HARNESS) $(VLT) $(HEADERS) $(CHECKERS) $(FILELIST) $(RTL)
 
 sim:
 	@$(MAKE) --no-print-directory sim-build || echo "simulator build failed, every test fails"
-	@sh $(ROOT)/dv/top/run_tests.sh $(SIM_BIN) $(SIM_LOGS) $(SCALE) $(PAR) $(SIM_TESTS)
+	@TEST_SECONDS=$(ROOT)/dv/top/sim_test_seconds.txt \
+	  bash $(ROOT)/dv/top/run_tests.sh $(SIM_BIN) $(SIM_LOGS) $(SCALE) $(PAR) $(SIM_TESTS)
 
 selftest: $(BUILD)/qd_selftest
 	$(BUILD)/qd_selftest

@@ -91,6 +91,11 @@ pipeline in `dv/model`; neither is part of CI. The tools that run each
 step, and their versions, are listed in `tools/README.rst`. `.ci/run` installs what CI needs and runs the test
 command.
 
+In `dv/top` the simulator's pass is built and run beside the Verilator passes, and the tests and target checks share
+one pool of `PAR` runs (six by default). The runner starts the longest tests first, by the seconds listed for each
+test in `dv/top/test_seconds.txt` (Verilator) and `dv/top/sim_test_seconds.txt` (simulator). A test that is not
+listed there starts ahead of the others, so add a line for each new test once you have timed it.
+
 ## Measured results
 
 | Figure | Target | Measured | Make target |
@@ -174,15 +179,20 @@ counted. The figures for each unit, from the same run, are:
   equivalent under the AXI protocol.
 - `make model` runs three models. Each script finished in under five minutes on two or three threads, so the whole
   target takes about ten.
-- The test command takes about an hour on eight cores, far above the ten minutes aimed at. The two-die testbench's
-  build in Verilator takes about 11 minutes, nearly all of it one compilation unit, its build in the simulator about
-  as long, and the mutant runs of the top level rebuild it three times.
+- The test command took about an hour on eight cores before its schedule was reworked, far above the ten minutes aimed
+  at, and it has not been timed whole since. Its parts were timed on eight cores that other builds kept at a load
+  average of 7 to 28, so their CPU time is the better guide. With four jobs at a load average of about 9, the two-die
+  testbench's Verilator build took 9.6 minutes and 955 CPU seconds with the model at -O2, and takes 2.3 minutes and
+  320 CPU seconds at -O1, where its tests use about a tenth more CPU time. Its tests and target checks take about 900
+  CPU seconds, and by each test's measured time the shared pool ends in 38% of the time that batches of six followed
+  by the target checks took. Its build and tests in the simulator, which run beside them, take about 290 CPU seconds.
+  The whole folder took 1,603 CPU seconds (33 minutes with two build jobs and two tests at a time) and passed, apart
+  from its three known issues. The unit testbenches in `dv/unit/axib`, with its model now at -O1, and `dv/unit/tagc`
+  take 110 and 113 CPU seconds. The mutant runs of the top level rebuild the testbench three times.
 - The tag checker and tag cache testbench (`dv/unit/tagxc`) stops at its failed rate check, so it writes no coverage
   counts and `make coverage` merges the other testbenches without it.
 - Coverage counting slows the Verilator builds and runs of `make test` when `coverage` is among the goals. The AXI
   bridge testbench took 34% more processor time with counting (3.47 s against 2.59 s), and the counting build of the
   two-die testbench took 72 minutes while other builds shared the eight cores. The mutant runs never count coverage.
-- Formal proofs, placement and routing, and the equivalence check are not run.
-- Line and branch coverage, placement and routing, and the equivalence check are not run. The order proofs of the
-  receive queue and the tag checker's hazard tracker are bounded to 9 and 6 cycles, and the AXI bridge's per-ID
-  order has no formal proof.
+- Placement and routing, and the equivalence check are not run. The order proofs of the receive queue and the tag
+  checker's hazard tracker are bounded to 9 and 6 cycles, and the AXI bridge's per-ID order has no formal proof.
