@@ -136,6 +136,7 @@ struct AxiTxn {
   int last_run = 0;  // first beat of the last line request
   bool error_run = false;  // the SLVERR beats that end a burst have started
   bool w_done = false;
+  bool before_reset = false;  // taken before a link reset known to have happened
   uint64_t generation = 0;
   std::vector<uint64_t> line_list;
   std::vector<LineReq> requests;
@@ -313,6 +314,7 @@ class AxiManager {
   void sample(const AxiPort& p, Bench& b) {
     uint64_t now = b.now;
     check_stable(p, b);
+    follow_window(b);
 
     // Responses first, so that a burst answered in this cycle counts as answered
     if (p.b.valid && p.b.ready) take_b(p.b, b);
@@ -322,7 +324,8 @@ class AxiManager {
       aw_queue.pop_front();
       t.taken = now;
       t.epoch = b.epoch;
-      t.generation = new_generation("AW", b);
+      t.generation = generation_;
+      check_reopen_aw(t, b);
       int lead = w_lead_;
       w_lead_ = 0;
       auto& q = writes[t.burst.id];
@@ -354,17 +357,18 @@ class AxiManager {
       ar_queue.pop_front();
       t.taken = now;
       t.epoch = b.epoch;
-      t.generation = new_generation("AR", b);
+      t.generation = generation_;
+      check_reopen_ar(t, b);
       reads[t.burst.id].push_back(t);
       ++ar_count;
       ++open_reads;
       peak_reads = std::max(peak_reads, open_reads);
 
-      // A read stays open until the beats of its last line start
+      // Count the reads still open
       size_t counted = 0;
       for (auto& entry : reads)
         for (const AxiTxn& r : entry.second)
-          if (r.beats_done <= r.last_run && !r.error_run) ++counted;
+          if (read_open(r)) ++counted;
       if (counted > 64 && limit_reports_++ < 3)
         b.fail("%s s_axi took AR %s with %zu read bursts open", name.c_str(), str(t.burst).c_str(), counted);
       ar_shown_ = false;
@@ -381,42 +385,84 @@ class AxiManager {
   bool b_waiting_ = false, r_waiting_ = false;
   int run_left_ = 0, run_id_ = -1;
 
-  // A generation ends whenever no burst is open. A link reset cuts the bursts of one generation per ID
+  // A link reset cuts the reads of one generation per ID, and the first cut starts the next generation
   uint64_t generation_ = 0;
   struct Cut {
     uint64_t generation, cycle, taken;
   };
   std::map<int, Cut> cut_reads_;
 
-  bool cut_seen_ = false;
+  bool window_seen_ = false, reset_pending_ = false;
+  uint64_t window_start_ = 0;
   int limit_reports_ = 0, early_w_reports_ = 0;
-  int order_reports_ = 0;
+  int ar_reopen_reports_ = 0, aw_reopen_reports_ = 0;
 
-  void closed() {
-    if (open_reads + open_writes != 0) return;
-    ++generation_;
-    cut_seen_ = false;
+  // A read is open until the first beat of its last line, or the first of the SLVERR beats that end it, is taken
+  static bool read_open(const AxiTxn& t) { return t.beats_done <= t.last_run && !t.error_run; }
+
+  // Note where a link reset window starts. Bursts taken before it are marked once the reset is known to have
+  // happened, from a cut of a burst taken since the last link reset or from the link coming back
+  void follow_window(const Bench& b) {
+    if (b.window_open && !window_seen_) {
+      window_start_ = b.now;
+      reset_pending_ = true;
+    }
+    if (!b.window_open && reset_pending_) mark_before_reset();
+    window_seen_ = b.window_open;
   }
 
-  // After a link reset, AR and AW stay closed until no older read is open, that is until the beats of its last line,
-  // or the SLVERR beats that end it, have started. An older write stays open until its B is queued inside the
-  // bridge, which the port does not show.
-  uint64_t new_generation(const char* channel, Bench& b) {
-    if (!cut_seen_) return generation_;
+  void mark_before_reset() {
+    reset_pending_ = false;
+    for (auto& entry : reads)
+      for (AxiTxn& t : entry.second)
+        if (t.taken < window_start_) t.before_reset = true;
+    for (auto& entry : writes)
+      for (AxiTxn& t : entry.second)
+        if (t.taken < window_start_) t.before_reset = true;
+  }
+
+  // Mark the reads of the generation that a cut ends. AR stays closed from the link reset until the cut read's first
+  // SLVERR beat, so none of them was taken after the reset
+  void read_cut(const AxiTxn& t, const Bench& b) {
+    if (reset_pending_ && t.epoch == b.epoch) mark_before_reset();
+    if (t.generation != generation_) return;
+    for (auto& entry : reads)
+      for (AxiTxn& r : entry.second)
+        if (r.generation == generation_) r.before_reset = true;
+    ++generation_;
+  }
+
+  // Check AR against the reads taken before a link reset
+  void check_reopen_ar(const AxiTxn& t, Bench& b) {
     const AxiTxn* oldest = nullptr;
     size_t open = 0;
     for (auto& entry : reads)
-      for (const AxiTxn& t : entry.second)
-        if (t.generation == generation_ && t.beats_done <= t.last_run && !t.error_run) {
+      for (const AxiTxn& r : entry.second)
+        if (r.before_reset && read_open(r)) {
           ++open;
-          if (!oldest || t.taken < oldest->taken) oldest = &t;
+          if (!oldest || r.taken < oldest->taken) oldest = &r;
         }
-    if (oldest && order_reports_++ < 3)
-      b.fail("%s s_axi took %s after a link reset while %zu read bursts taken before it are open, the oldest %s taken "
-             "at cycle %llu",
-             name.c_str(), channel, open, str(oldest->burst).c_str(), (unsigned long long)oldest->taken);
-    cut_seen_ = false;
-    return ++generation_;
+    if (oldest && ar_reopen_reports_++ < 3)
+      b.fail("%s s_axi took AR %s after a link reset while %zu read bursts taken before it are open, the oldest %s "
+             "taken at cycle %llu",
+             name.c_str(), str(t.burst).c_str(), open, str(oldest->burst).c_str(), (unsigned long long)oldest->taken);
+  }
+
+  // Check AW against the writes taken before a link reset. Such a write is open until its B is queued inside the
+  // bridge, which the port does not show, so only a write still waiting for W beats is certainly open
+  void check_reopen_aw(const AxiTxn& t, Bench& b) {
+    const AxiTxn* oldest = nullptr;
+    size_t open = 0;
+    for (auto& entry : writes)
+      for (const AxiTxn& w : entry.second)
+        if (w.before_reset && !w.w_done) {
+          ++open;
+          if (!oldest || w.taken < oldest->taken) oldest = &w;
+        }
+    if (oldest && aw_reopen_reports_++ < 3)
+      b.fail("%s s_axi took AW %s after a link reset while %zu write bursts taken before it wait for W beats, the "
+             "oldest %s taken at cycle %llu",
+             name.c_str(), str(t.burst).c_str(), open, str(oldest->burst).c_str(), (unsigned long long)oldest->taken);
   }
 
   bool was_cut(const std::map<int, Cut>& cuts, const AxiTxn& t) const {
@@ -470,14 +516,13 @@ class AxiManager {
     found->second.pop_front();
     if (found->second.empty()) writes.erase(found);
     --open_writes;
-    closed();
     bool tolerant = b.tolerant(t.epoch);
 
     // A link reset answers the writes it ends with SLVERR. A write taken after it may already be open when the older
     // B leaves, so the order of normal and SLVERR answers of one ID is not checked for writes
     bool ok = bb.resp == t.resp;
     if (tolerant && !ok && bb.resp == RESP_SLVERR) {
-      cut_seen_ = cut_seen_ || t.generation == generation_;
+      if (reset_pending_ && t.epoch == b.epoch) mark_before_reset();
       ok = true;
     }
     if (!ok)
@@ -516,7 +561,7 @@ class AxiManager {
     if (cut || !t.unsupported.empty()) t.error_run = true;
     if (cut) {
       if (!was_cut(cut_reads_, t)) cut_reads_[rr.id] = Cut{t.generation, b.now, t.taken};
-      cut_seen_ = cut_seen_ || t.generation == generation_;
+      read_cut(t, b);
     } else if (tolerant && was_cut(cut_reads_, t) && t.unsupported.empty()) {
       b.fail("%s s_axi R %s answered normally after an SLVERR of the same ID ended by a link reset%s", name.c_str(),
              what.c_str(), cut_text(cut_reads_, t).c_str());
@@ -536,7 +581,6 @@ class AxiManager {
       found->second.pop_front();
       if (found->second.empty()) reads.erase(found);
       --open_reads;
-      closed();
       ++r_count;
       if (completed) completed(done, !tolerant);
     }
