@@ -345,7 +345,7 @@ inline void test_lp_axi(Bench& b, const TestOptions& o) {
   b.drain(60000);
 }
 
-// After a link reset, no AR or AW is taken while a burst taken before it is open
+// After a link reset, AR waits for the reads taken before it and AW for the writes, each on its own
 inline void test_axi_reset_reopen(Bench& b, const TestOptions& o) {
   if (!power_on(b, o)) return;
   AxiUnit axi(b);
@@ -358,50 +358,50 @@ inline void test_axi_reset_reopen(Bench& b, const TestOptions& o) {
     return wait_window(b, nullptr);
   };
 
-  // Offer a new read and a new write, and note when either is taken while the old burst is held open
-  uint64_t ar_before = 0, aw_before = 0, ar_at = 0, aw_at = 0, closed_at = 0, r_valid_at = 0;
-  auto watch = [&](int die, std::function<bool()> old_closed) {
+  // Note the cycle of the first handshake of the new AR and the new AW
+  uint64_t ar_before = 0, aw_before = 0, ar_at = 0, aw_at = 0;
+  auto watch = [&](int die) {
     AxiManager& m = axi.manager[die];
-    if (!closed_at && old_closed()) closed_at = b.now - 1;
     if (!ar_at && m.ar_count != ar_before) ar_at = b.now - 1;
     if (!aw_at && m.aw_count != aw_before) aw_at = b.now - 1;
-    if (!r_valid_at && b.io[die].s_axi.r.valid) r_valid_at = b.now - 1;
   };
-  auto offer_new = [&](int die, std::function<bool()> old_closed) {
+  auto step_watching = [&](int die, int cycles) {
+    for (int i = 0; i < cycles && b.errors <= b.max_errors; ++i) {
+      b.step();
+      watch(die);
+    }
+  };
+
+  // Offer a new read and a new write
+  auto offer_new = [&](int die) {
     AxiManager& m = axi.manager[die];
     ar_before = m.ar_count;
     aw_before = m.aw_count;
-    ar_at = aw_at = closed_at = r_valid_at = 0;
+    ar_at = aw_at = 0;
     axi.issue(die, make_txn(b.rng, false, Burst{21, next_page(die), 3, 5, BURST_INCR}));
     axi.issue(die, make_txn(b.rng, true, Burst{22, next_page(die), 3, 5, BURST_INCR}, 0));
-    uint64_t offered = b.now;
-    for (int i = 0; i < 1500 && b.errors <= b.max_errors; ++i) {
-      b.step();
-      watch(die, old_closed);
-    }
-    bool took = ar_at || aw_at;
-    b.say("  %s s_axi offered a new AR and AW at cycle %llu: AR taken at %llu, AW at %llu, first R valid at %llu (0 "
-          "for none)",
-          die_name(die), (unsigned long long)offered, (unsigned long long)ar_at, (unsigned long long)aw_at,
-          (unsigned long long)r_valid_at);
-    return !took;
+    b.say("  %s s_axi offers a new AR and AW at cycle %llu", die_name(die), (unsigned long long)b.now);
   };
 
-  // Release the old burst and step until both new addresses are taken
-  auto reopen = [&](int die, std::function<bool()> old_closed) {
-    return b.run_until(
+  // Let exactly the given number of old R beats through, then stall R again
+  auto take_r_beats = [&](int die, uint64_t count) {
+    AxiManager& m = axi.manager[die];
+    m.r_ready = 1.0;
+    bool ok = b.run_until(
         [&] {
-          watch(die, old_closed);
-          return ar_at && aw_at;
+          watch(die);
+          return m.r_beats >= count;
         },
-        20000, "the new AR and AW to be taken");
+        3000, "the old read's R beats");
+    m.r_ready = 0;
+    return ok;
   };
 
   for (int die : {HOST, HOME}) {
     AxiManager& m = axi.manager[die];
     int resetter = int(b.rng.below(2));
 
-    // An open write whose W beats are held back keeps AR and AW closed
+    // An old write whose W beats are held back keeps AW closed and leaves AR open
     b.say("%s: a 16-beat write is taken and its W beats held back across a link reset", die_name(die));
     m.w_show = 0;
     uint64_t aw_old = m.aw_count, w_old = m.w_beats;
@@ -410,26 +410,45 @@ inline void test_axi_reset_reopen(Bench& b, const TestOptions& o) {
     b.run(100);
     if (!link_reset(resetter)) return;
     b.run(200);
-    auto write_closed = [&] { return m.w_beats >= w_old + 16; };
-    if (!offer_new(die, write_closed))
-      b.fail("%s s_axi took a new address while a write from before the link reset waits for its W beats",
+    uint64_t reads_done = m.r_count;
+    offer_new(die);
+    step_watching(die, 1500);
+    b.say("  with the old W beats held: new AR taken at cycle %llu, new AW at %llu, %llu reads answered (0 for none)",
+          (unsigned long long)ar_at, (unsigned long long)aw_at, (unsigned long long)(m.r_count - reads_done));
+    if (!ar_at)
+      b.fail("%s s_axi did not take a new AR in 1500 cycles while only a write from before the link reset was open",
              die_name(die));
+    else if (m.r_count == reads_done)
+      b.fail("%s s_axi did not answer the new read while the old write's W beats were held", die_name(die));
+    if (aw_at)
+      b.fail("%s s_axi took a new AW while a write from before the link reset waits for its W beats", die_name(die));
+
+    // Release the old W beats and note the last one
     m.w_show = 1.0;
-    if (!reopen(die, write_closed)) return;
-    b.say("  last old W beat at cycle %llu, new AR taken at %llu, new AW at %llu", (unsigned long long)closed_at,
-          (unsigned long long)ar_at, (unsigned long long)aw_at);
-    if (!closed_at || ar_at <= closed_at || aw_at <= closed_at)
-      b.fail("%s s_axi took a new address before the old write's last W beat", die_name(die));
+    uint64_t w_last_at = 0;
+    if (!b.run_until(
+            [&] {
+              watch(die);
+              if (!w_last_at && m.w_beats >= w_old + 16) w_last_at = b.now - 1;
+              return ar_at && aw_at;
+            },
+            20000, "the new AR and AW to be taken"))
+      return;
+    b.say("  last old W beat at cycle %llu, new AW taken at %llu", (unsigned long long)w_last_at,
+          (unsigned long long)aw_at);
+    if (!w_last_at || aw_at <= w_last_at)
+      b.fail("%s s_axi took the new AW before the old write's last W beat", die_name(die));
     if (!b.run_until([&] { return axi.idle(); }, 20000, "the bursts to finish")) return;
 
-    // An open read whose R beats are stalled keeps AR and AW closed, with its data received or cut by the reset
+    // An old read with its R beats stalled keeps AR closed and leaves AW open. Its data is either received before
+    // the link reset or cut by it
     for (bool received : {true, false}) {
       b.say("%s: an 8-beat read %s the link reset, with its R beats stalled", die_name(die),
             received ? "answered before" : "still at the far memory at");
       axi.memory[1 - die].lat_min = axi.memory[1 - die].lat_max = received ? 20 : 4000;
       m.r_ready = 0;
       uint64_t ar_far = axi.memory[1 - die].ar_count, r_far = axi.memory[1 - die].r_beats;
-      uint64_t r_old = m.r_beats, errors_old = m.error_completions;
+      uint64_t r_old = m.r_beats, errors_old = m.error_completions, writes_done = m.b_count;
       axi.issue(die, make_txn(b.rng, false, Burst{9, next_page(die), 7, 5, BURST_INCR}));
       bool ok = received ? b.run_until([&] { return axi.memory[1 - die].r_beats >= r_far + 8; }, 3000,
                                        "the far memory to answer the old read")
@@ -440,17 +459,33 @@ inline void test_axi_reset_reopen(Bench& b, const TestOptions& o) {
       if (!link_reset(resetter)) return;
       b.run(200);
 
-      // The old read's last line starts at its seventh beat
-      auto read_closed = [&] { return m.r_beats >= r_old + 7; };
-      if (!offer_new(die, read_closed))
-        b.fail("%s s_axi took a new address while a read from before the link reset has its R beats stalled",
+      // Take the received read's beats up to its last line, which starts at the seventh beat
+      if (received && !take_r_beats(die, r_old + 6)) return;
+      offer_new(die);
+      step_watching(die, 1500);
+      b.say("  with the old read open: new AR taken at cycle %llu, new AW at %llu, %llu writes answered",
+            (unsigned long long)ar_at, (unsigned long long)aw_at, (unsigned long long)(m.b_count - writes_done));
+      if (ar_at)
+        b.fail("%s s_axi took a new AR while a read from before the link reset was open, %s", die_name(die),
+               received ? "with the first beat of its last line not taken" : "with none of its SLVERR beats taken");
+      if (!aw_at)
+        b.fail("%s s_axi did not take a new AW in 1500 cycles while only a read from before the link reset was open",
                die_name(die));
+
+      // Take the one beat that closes the old read and keep the rest stalled
+      uint64_t closing = received ? r_old + 7 : r_old + 1;
+      if (!take_r_beats(die, closing)) return;
+      uint64_t closed_at = b.now - 1;
+      step_watching(die, 1500);
+      b.say("  old read closed by its beat %llu at cycle %llu, new AR taken at %llu with the later beats stalled",
+            (unsigned long long)(closing - r_old), (unsigned long long)closed_at, (unsigned long long)ar_at);
+      if (ar_at && ar_at < closed_at)
+        b.fail("%s s_axi took the new AR before the old read closed", die_name(die));
+      if (!ar_at)
+        b.fail("%s s_axi did not take a new AR in 1500 cycles after %s of a read from before the link reset was "
+               "taken",
+               die_name(die), received ? "the first beat of the last line" : "the first SLVERR beat");
       m.r_ready = 1.0;
-      if (!reopen(die, read_closed)) return;
-      b.say("  old read's last line started at cycle %llu, new AR taken at %llu, new AW at %llu",
-            (unsigned long long)closed_at, (unsigned long long)ar_at, (unsigned long long)aw_at);
-      if (!closed_at || ar_at < closed_at || aw_at < closed_at)
-        b.fail("%s s_axi took a new address before the old read's last line started", die_name(die));
       if (!b.run_until([&] { return axi.idle(); }, 20000, "the bursts to finish")) return;
       uint64_t errored = m.error_completions - errors_old;
       b.say("  old read answered %s", errored ? "with SLVERR" : "normally");
