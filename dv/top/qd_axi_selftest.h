@@ -202,4 +202,81 @@ inline bool check_axi_faults() {
   return ok;
 }
 
+// Reopening after a link reset: AR against the older reads and AW against the older writes, each reported on its
+// own, and the crossings that the reopening rule allows left alone
+inline bool check_axi_reopen() {
+  bool ok = true;
+  auto run_case = [&](const char* what, bool want_report, int& errors, std::function<void()> handshake) {
+    int before = errors;
+    handshake();
+    bool seen = errors > before;
+    printf("  %s: %s\n", what, seen ? "reported" : "not reported");
+    ok = ok && seen == want_report;
+  };
+  uint64_t base = AXI_WINDOW[HOME] + 0x10000;
+
+  for (int part = 0; part < 2; ++part) {
+    IdealDut dut;
+    Bench b(dut, 7);
+    b.max_errors = 1000;
+    b.rst[HOST] = b.rst[HOME] = false;
+    AxiUnit axi(b);
+    AxiManager& host = axi.manager[HOST];
+    auto take = [&](bool write, Burst bu) -> AxiTxn {
+      axi.issue(HOST, make_txn(b.rng, write, bu, 0));
+      AxiTxn t = write ? host.aw_queue.front() : host.ar_queue.front();
+      AxiPort p;
+      (write ? p.aw : p.ar).valid = true;
+      (write ? p.aw : p.ar).ready = true;
+      host.sample(p, b);
+      ++b.now;
+      return t;
+    };
+    auto r_beat = [&](uint8_t id, const Beat& data, bool last, uint8_t resp) {
+      AxiPort p;
+      p.r.valid = p.r.ready = true;
+      p.r.id = id;
+      p.r.data = data;
+      p.r.last = last;
+      p.r.resp = resp;
+      host.sample(p, b);
+      ++b.now;
+    };
+
+    // Take an old read of four lines and an old write with its W beats held, then reset the link
+    b.now = 10;
+    take(false, Burst{10, base, 7, 5, BURST_INCR});
+    AxiTxn received = take(false, Burst{11, base + 0x1000, 7, 5, BURST_INCR});
+    take(true, Burst{12, base + 0x2000, 1, 5, BURST_INCR});
+    b.now = 20;
+    b.open_window(HOME);
+    host.sample(AxiPort{}, b);
+    b.now = 30;
+    b.close_window();
+    host.sample(AxiPort{}, b);
+    b.now = 40;
+
+    if (part == 0) {
+      // Spend the AW budget first, so that a wrong AR must still be reported
+      for (int i = 0; i < 3; ++i)
+        run_case("new AW while an older write waits for its W beats", true, b.errors,
+                 [&] { take(true, Burst{uint8_t(20 + i), base + 0x3000 + uint64_t(i) * 0x1000, 0, 5, BURST_INCR}); });
+      run_case("new AR while older reads are open, after three AW reports", true, b.errors,
+               [&] { take(false, Burst{30, base + 0x8000, 0, 5, BURST_INCR}); });
+      continue;
+    }
+
+    // Close the cut read by its first SLVERR beats, and take the received read up to its last line
+    r_beat(10, Beat{}, false, RESP_SLVERR);
+    r_beat(10, Beat{}, false, RESP_SLVERR);
+    for (int beat = 0; beat < 6; ++beat) r_beat(11, received.expect[size_t(beat)], false, received.resp);
+    run_case("new AR before the first beat of an older read's last line", true, b.errors,
+             [&] { take(false, Burst{31, base + 0x9000, 0, 5, BURST_INCR}); });
+    r_beat(11, received.expect[6], false, received.resp);
+    run_case("new AR with the older reads closed and an older write open", false, b.errors,
+             [&] { take(false, Burst{32, base + 0xa000, 0, 5, BURST_INCR}); });
+  }
+  return ok;
+}
+
 }  // namespace qd

@@ -244,6 +244,7 @@ int main() {
   check_monitor();
   result("axi_arithmetic", check_axi_arithmetic());
   result("axi_stream_faults_caught", check_axi_faults());
+  result("axi_reopen_checked", check_axi_reopen());
 
   TestOptions o;
   o.ideal = true;
