@@ -534,7 +534,6 @@ module qd_tagc_bank
   end
 
   // Forward the rows written in t5 and t6
-  logic               row_wen_t6;
   logic [  ROW_W-1:0] row_raw_t6;
   logic [NIBBLES-1:0] row_mask_t6;
   logic [  WORDS-1:0] row_damaged_t5;
@@ -550,13 +549,14 @@ module qd_tagc_bank
 
   assign row_addr_t4 = {bset_t4, way_t4};
 
-  // Compare the row with the rows ahead a cycle early, in t3, to keep the wide selects short
-  logic forward_t5_q;
-  logic forward_t6_q;
+  // Compare the row with the rows ahead a cycle early, in t3. Each word gets its own copy of the
+  // selects, because a single select flop driving the whole row was the worst path of the bank.
+  logic [WORDS-1:0] forward_t5_q;
+  logic [WORDS-1:0] forward_t6_q;
 
   always_ff @(posedge clk) begin
-    forward_t5_q <= row_addr_t4 == {bset_t3, way_t3};
-    forward_t6_q <= row_addr_t5 == {bset_t3, way_t3};
+    forward_t5_q <= {WORDS{row_addr_t4 == {bset_t3, way_t3}}};
+    forward_t6_q <= {WORDS{row_wen_t5 && row_addr_t5 == {bset_t3, way_t3}}};
   end
 
   // Look up the line's miss buffer in t4, for t5
@@ -571,25 +571,35 @@ module qd_tagc_bank
     found_mshr_t5 <= find_mshr_t4;
   end
 
-  always_comb begin
-    cur_raw_t4     = data_rdata_t4;
-    cur_data_t4    = read_data_t4;
-    cur_mask_t4    = mask_rdata_t4;
-    cur_damaged_t4 = read_double_t4;
-    cur_single_t4  = read_single_t4;
-    if (row_wen_t6 && forward_t6_q) begin
-      cur_raw_t4     = row_raw_t6;
-      cur_data_t4    = row_raw_t6[TLINE_W-1:0];
-      cur_mask_t4    = row_mask_t6;
-      cur_damaged_t4 = row_damaged_t6;
-      cur_single_t4  = '0;
-    end
-    if (row_wen_t5 && forward_t5_q) begin
-      cur_raw_t4     = row_raw_t5;
-      cur_data_t4    = row_raw_t5[TLINE_W-1:0];
-      cur_mask_t4    = row_mask_t5;
-      cur_damaged_t4 = row_damaged_t5;
-      cur_single_t4  = '0;
+  // Select the row word by word: the write of t5, then that of t6, then the array
+  for (genvar k = 0; k < WORDS; k++) begin : g_forward
+    localparam int unsigned DATA_LSB = k * WORD_W;
+    localparam int unsigned CHECK_LSB = TLINE_W + k * CHECK_W;
+    localparam int unsigned MASK_LSB = k * WORD_NIBBLES;
+
+    always_comb begin
+      cur_raw_t4[DATA_LSB+:WORD_W]        = data_rdata_t4[DATA_LSB+:WORD_W];
+      cur_raw_t4[CHECK_LSB+:CHECK_W]      = data_rdata_t4[CHECK_LSB+:CHECK_W];
+      cur_data_t4[DATA_LSB+:WORD_W]       = read_data_t4[DATA_LSB+:WORD_W];
+      cur_mask_t4[MASK_LSB+:WORD_NIBBLES] = mask_rdata_t4[MASK_LSB+:WORD_NIBBLES];
+      cur_damaged_t4[k]                   = read_double_t4[k];
+      cur_single_t4[k]                    = read_single_t4[k];
+      if (forward_t6_q[k]) begin
+        cur_raw_t4[DATA_LSB+:WORD_W]        = row_raw_t6[DATA_LSB+:WORD_W];
+        cur_raw_t4[CHECK_LSB+:CHECK_W]      = row_raw_t6[CHECK_LSB+:CHECK_W];
+        cur_data_t4[DATA_LSB+:WORD_W]       = row_raw_t6[DATA_LSB+:WORD_W];
+        cur_mask_t4[MASK_LSB+:WORD_NIBBLES] = row_mask_t6[MASK_LSB+:WORD_NIBBLES];
+        cur_damaged_t4[k]                   = row_damaged_t6[k];
+        cur_single_t4[k]                    = 1'b0;
+      end
+      if (row_wen_t5 && forward_t5_q[k]) begin
+        cur_raw_t4[DATA_LSB+:WORD_W]        = row_raw_t5[DATA_LSB+:WORD_W];
+        cur_raw_t4[CHECK_LSB+:CHECK_W]      = row_raw_t5[CHECK_LSB+:CHECK_W];
+        cur_data_t4[DATA_LSB+:WORD_W]       = row_raw_t5[DATA_LSB+:WORD_W];
+        cur_mask_t4[MASK_LSB+:WORD_NIBBLES] = row_mask_t5[MASK_LSB+:WORD_NIBBLES];
+        cur_damaged_t4[k]                   = row_damaged_t5[k];
+        cur_single_t4[k]                    = 1'b0;
+      end
     end
   end
 
@@ -830,11 +840,9 @@ module qd_tagc_bank
   // ---------------------------------------------------------------- t6
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_wen_t6 <= 1'b0;
-      end_t6     <= '0;
+      end_t6 <= '0;
     end else begin
-      row_wen_t6 <= row_wen_t5;
-      end_t6     <= end_t5;
+      end_t6 <= end_t5;
     end
   end
 
