@@ -291,6 +291,7 @@ module qd_tagc
   logic        [TC_BANKS-1:0][ MSHR_W-1:0]             find_mshr;
   qd_tc_mq_t   [TC_BANKS-1:0]                          mq_t5;
   qd_tc_ma_t   [TC_BANKS-1:0]                          ma_t5;
+  logic        [TC_BANKS-1:0][        1:0]             end_valid_t5;
   qd_tc_end_t  [TC_BANKS-1:0][        1:0]             end_t6;
   qd_tc_copy_t [TC_BANKS-1:0]                          copy_t5;
   logic        [TC_BANKS-1:0]                          fill_done_t5;
@@ -324,6 +325,7 @@ module qd_tagc
         .find_mshr_t4   (find_mshr[b]),
         .mq_t5          (mq_t5[b]),
         .ma_t5          (ma_t5[b]),
+        .end_valid_t5   (end_valid_t5[b]),
         .end_t6         (end_t6[b]),
         .copy_t5        (copy_t5[b]),
         .fill_done_t5   (fill_done_t5[b]),
@@ -338,6 +340,46 @@ module qd_tagc
     );
   end
 
+  // Pick the lanes of t6 a cycle ahead from the valid bits of t5: the first lookup goes to lane 0
+  // and the last to lane 1. The picks are one-hot flops, because the priority chain over the banks'
+  // outcomes was the worst path into the waiting table.
+  localparam int unsigned ENDS = TC_BANKS * 2;
+
+  logic [ENDS-1:0] end_valid;
+  logic [ENDS-1:0] first_pick;
+  logic [ENDS-1:0] last_pick;
+  logic [ENDS-1:0] first_pick_t6;
+  logic [ENDS-1:0] last_pick_t6;
+
+  assign end_valid = end_valid_t5;
+
+  always_comb begin
+    logic below;
+    logic above;
+    below      = 1'b0;
+    first_pick = '0;
+    for (int e = 0; e < ENDS; e++) begin
+      first_pick[e] = end_valid[e] && !below;
+      below         = below || end_valid[e];
+    end
+    above     = 1'b0;
+    last_pick = '0;
+    for (int e = ENDS - 1; e >= 0; e--) begin
+      last_pick[e] = end_valid[e] && !first_pick[e] && !above;
+      above        = above || (end_valid[e] && !first_pick[e]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_pick_t6 <= '0;
+      last_pick_t6  <= '0;
+    end else begin
+      first_pick_t6 <= first_pick;
+      last_pick_t6  <= last_pick;
+    end
+  end
+
   // Gather the outcomes: at most two lookups in t6, one fill and one copy in t5 a cycle
   qd_tc_end_t  [         1:0]             lane_t6;
   logic                                   fill_done;
@@ -349,9 +391,7 @@ module qd_tagc
   logic        [TC_BANKS-1:0][MSHR_W-1:0] attach_mshr;
 
   always_comb begin
-    logic found;
     lane_t6           = '0;
-    found             = 1'b0;
     fill_done         = 1'b0;
     fill_done_mshr    = '0;
     fill_done_line    = '0;
@@ -359,14 +399,8 @@ module qd_tagc
     copy              = '0;
     for (int b = 0; b < TC_BANKS; b++) begin
       for (int l = 0; l < 2; l++) begin
-        if (end_t6[b][l].valid) begin
-          if (found) begin
-            lane_t6[1] = end_t6[b][l];
-          end else begin
-            lane_t6[0] = end_t6[b][l];
-            found      = 1'b1;
-          end
-        end
+        lane_t6[0]   = lane_t6[0] | (end_t6[b][l] & {$bits(qd_tc_end_t){first_pick_t6[b*2+l]}});
+        lane_t6[1]   = lane_t6[1] | (end_t6[b][l] & {$bits(qd_tc_end_t){last_pick_t6[b*2+l]}});
         attach[b][l] = end_t6[b][l].valid && end_t6[b][l].outcome == OUT_WAIT_FILL;
       end
       attach_mshr[b] = end_t6[b][0].mshr;

@@ -26,6 +26,7 @@ module qd_tagc_bank
     input  logic         [ MSHR_W-1:0]             find_mshr_t4,
     output qd_tc_mq_t                              mq_t5,
     input  qd_tc_ma_t                              ma_t5,
+    output logic         [        1:0]             end_valid_t5,
     output qd_tc_end_t   [        1:0]             end_t6,
     output qd_tc_copy_t                            copy_t5,
     output logic                                   fill_done_t5,
@@ -818,6 +819,10 @@ module qd_tagc_bank
         end_t5[l].outcome = ma_t5.none_free ? OUT_WAIT_FREE : OUT_AGAIN;
       end
     end
+  end
+
+  for (genvar l = 0; l < 2; l++) begin : g_end_valid
+    assign end_valid_t5[l] = end_t5[l].valid;
   end
 
   // Line into the write-back buffer

@@ -292,14 +292,11 @@ module qd_tagc_wb
     end
   end
 
+  // Load the fill register every cycle, and let fill_valid mark it. The copy's take decides too
+  // late to enable the whole line.
   always_ff @(posedge clk) begin
-    if (rdata_fill) begin
-      fill_mshr <= rdata_mshr;
-      fill_data <= tl_rdata;
-    end else if (mshr_copy_taken) begin
-      fill_mshr <= pick_mshr_q;
-      fill_data <= data_q[pick_entry_q];
-    end
+    fill_mshr <= rdata_fill ? rdata_mshr : pick_mshr_q;
+    fill_data <= rdata_fill ? tl_rdata : data_q[pick_entry_q];
   end
 
   // Entries
