@@ -399,8 +399,8 @@ module qd_tagc
     copy              = '0;
     for (int b = 0; b < TC_BANKS; b++) begin
       for (int l = 0; l < 2; l++) begin
-        lane_t6[0]   = lane_t6[0] | (end_t6[b][l] & {$bits(qd_tc_end_t){first_pick_t6[b*2+l]}});
-        lane_t6[1]   = lane_t6[1] | (end_t6[b][l] & {$bits(qd_tc_end_t){last_pick_t6[b*2+l]}});
+        lane_t6[0]   = lane_t6[0] | (end_t6[b][l] & {$bits(qd_tc_end_t) {first_pick_t6[b*2+l]}});
+        lane_t6[1]   = lane_t6[1] | (end_t6[b][l] & {$bits(qd_tc_end_t) {last_pick_t6[b*2+l]}});
         attach[b][l] = end_t6[b][l].valid && end_t6[b][l].outcome == OUT_WAIT_FILL;
       end
       attach_mshr[b] = end_t6[b][0].mshr;

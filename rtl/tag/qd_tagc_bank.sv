@@ -535,17 +535,17 @@ module qd_tagc_bank
   end
 
   // Forward the rows written in t5 and t6
-  logic [  ROW_W-1:0] row_raw_t6;
+  logic [ROW_W-1:0] row_raw_t6;
   logic [NIBBLES-1:0] row_mask_t6;
-  logic [  WORDS-1:0] row_damaged_t5;
-  logic [  WORDS-1:0] row_damaged_t6;
+  logic [WORDS-1:0] row_damaged_t5;
+  logic [WORDS-1:0] row_damaged_t6;
 
-  logic [ BROW_W-1:0] row_addr_t4;
-  logic [  ROW_W-1:0] cur_raw_t4;
+  logic [BROW_W-1:0] row_addr_t4;
+  logic [WORDS*CHECK_W-1:0] cur_check_t4;
   logic [TLINE_W-1:0] cur_data_t4;
   logic [NIBBLES-1:0] cur_mask_t4;
-  logic [  WORDS-1:0] cur_damaged_t4;
-  logic [  WORDS-1:0] cur_single_t4;
+  logic [WORDS-1:0] cur_damaged_t4;
+  logic [WORDS-1:0] cur_single_t4;
   logic [NIBBLES-1:0] damaged_nibbles_t4;
 
   assign row_addr_t4 = {bset_t4, way_t4};
@@ -579,23 +579,20 @@ module qd_tagc_bank
     localparam int unsigned MASK_LSB = k * WORD_NIBBLES;
 
     always_comb begin
-      cur_raw_t4[DATA_LSB+:WORD_W]        = data_rdata_t4[DATA_LSB+:WORD_W];
-      cur_raw_t4[CHECK_LSB+:CHECK_W]      = data_rdata_t4[CHECK_LSB+:CHECK_W];
+      cur_check_t4[k*CHECK_W+:CHECK_W]    = data_rdata_t4[CHECK_LSB+:CHECK_W];
       cur_data_t4[DATA_LSB+:WORD_W]       = read_data_t4[DATA_LSB+:WORD_W];
       cur_mask_t4[MASK_LSB+:WORD_NIBBLES] = mask_rdata_t4[MASK_LSB+:WORD_NIBBLES];
       cur_damaged_t4[k]                   = read_double_t4[k];
       cur_single_t4[k]                    = read_single_t4[k];
       if (forward_t6_q[k]) begin
-        cur_raw_t4[DATA_LSB+:WORD_W]        = row_raw_t6[DATA_LSB+:WORD_W];
-        cur_raw_t4[CHECK_LSB+:CHECK_W]      = row_raw_t6[CHECK_LSB+:CHECK_W];
+        cur_check_t4[k*CHECK_W+:CHECK_W]    = row_raw_t6[CHECK_LSB+:CHECK_W];
         cur_data_t4[DATA_LSB+:WORD_W]       = row_raw_t6[DATA_LSB+:WORD_W];
         cur_mask_t4[MASK_LSB+:WORD_NIBBLES] = row_mask_t6[MASK_LSB+:WORD_NIBBLES];
         cur_damaged_t4[k]                   = row_damaged_t6[k];
         cur_single_t4[k]                    = 1'b0;
       end
       if (row_wen_t5 && forward_t5_q[k]) begin
-        cur_raw_t4[DATA_LSB+:WORD_W]        = row_raw_t5[DATA_LSB+:WORD_W];
-        cur_raw_t4[CHECK_LSB+:CHECK_W]      = row_raw_t5[CHECK_LSB+:CHECK_W];
+        cur_check_t4[k*CHECK_W+:CHECK_W]    = row_raw_t5[CHECK_LSB+:CHECK_W];
         cur_data_t4[DATA_LSB+:WORD_W]       = row_raw_t5[DATA_LSB+:WORD_W];
         cur_mask_t4[MASK_LSB+:WORD_NIBBLES] = row_mask_t5[MASK_LSB+:WORD_NIBBLES];
         cur_damaged_t4[k]                   = row_damaged_t5[k];
@@ -700,7 +697,9 @@ module qd_tagc_bank
     end
   end
 
-  // Encode, keeping damaged words as they were read
+  // Encode, keeping damaged words as they were read. Only the check bits need the select: the
+  // decoder flips no bit of a word with a double error, and nothing is merged into such a word, so
+  // its data bits are already the raw ones. This keeps the late damaged flag off the data bits.
   logic [ROW_W-1:0] new_raw_t4;
 
   for (genvar k = 0; k < WORDS; k++) begin : g_enc
@@ -713,10 +712,9 @@ module qd_tagc_bank
         .check_out(check)
     );
 
-    assign new_raw_t4[k*WORD_W+:WORD_W] = new_damaged_t4[k] ? cur_raw_t4[k*WORD_W+:WORD_W] :
-        new_data_t4[k*WORD_W+:WORD_W];
+    assign new_raw_t4[k*WORD_W+:WORD_W] = new_data_t4[k*WORD_W+:WORD_W];
     assign new_raw_t4[TLINE_W+k*CHECK_W+:CHECK_W] = new_damaged_t4[k] ?
-        cur_raw_t4[TLINE_W+k*CHECK_W+:CHECK_W] : check;
+        cur_check_t4[k*CHECK_W+:CHECK_W] : check;
   end
 
   // ---------------------------------------------------------------- t5
