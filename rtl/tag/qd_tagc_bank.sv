@@ -732,6 +732,8 @@ module qd_tagc_bank
   qd_tc_end_t [            1:0] end_q_t5;
   logic       [    TLINE_W-1:0] copy_data_t5;
   logic       [    NIBBLES-1:0] copy_vmask_t5;
+  logic       [      BSETS-1:0] set_hot_t5;
+  logic       [    TC_WAYS-1:0] way_hot_t5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -747,6 +749,8 @@ module qd_tagc_bank
     if (busy_t4) begin
       op_t5          <= op_t4;
       way_t5         <= way_t4;
+      set_hot_t5     <= BSETS'(1) << bset_t4;
+      way_hot_t5     <= way_hot_t4;
       alloc_t5       <= alloc_t4;
       evict_t5       <= evict_t4;
       again_t5       <= again_t4;
@@ -769,16 +773,23 @@ module qd_tagc_bank
   assign bset_t5    = op_t5.tline[SET_W-1:BANK_W];
   assign has_way_t5 = busy_t5 && !again_t5;
 
-  // Dirty bits
+  // Write the dirty bits through the set and way decoded in t4. Decoding the binary way in t5 was
+  // the worst path of the bank.
+  logic dirty_write_t5;
+  logic dirty_value_t5;
+
+  assign dirty_write_t5 = busy_t5 && ((op_t5.kind == TOP_LOOK && (stored_t5 || alloc_t5)) ||
+                                      (op_t5.kind == TOP_WALK && act_t5));
+  assign dirty_value_t5 = op_t5.kind == TOP_LOOK && stored_t5;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dirty_q <= '0;
-    end else if (busy_t5) begin
-      if (op_t5.kind == TOP_LOOK && (stored_t5 || alloc_t5)) begin
-        dirty_q[bset_t5][way_t5] <= stored_t5;
-      end
-      if (op_t5.kind == TOP_WALK && act_t5) begin
-        dirty_q[bset_t5][way_t5] <= 1'b0;
+    end else begin
+      for (int s = 0; s < BSETS; s++) begin
+        for (int w = 0; w < TC_WAYS; w++) begin
+          if (dirty_write_t5 && set_hot_t5[s] && way_hot_t5[w]) dirty_q[s][w] <= dirty_value_t5;
+        end
       end
     end
   end
