@@ -153,6 +153,8 @@ module qd_tagc_wb
   // Read order
   logic             order_push;
   logic [SRC_W-1:0] order_push_data;
+  logic             order_push_q;
+  logic [SRC_W-1:0] order_push_data_q;
   // Every miss buffer and write-back entry has at most one read, so the order FIFO never fills
   /* verilator lint_off UNUSEDSIGNAL */
   logic             order_ready;
@@ -168,9 +170,9 @@ module qd_tagc_wb
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (order_push),
+      .in_valid (order_push_q),
       .in_ready (order_ready),
-      .in_data  (order_push_data),
+      .in_data  (order_push_data_q),
       .out_valid(order_valid),
       .out_ready(tl_rdata_valid),
       .out_data (order_head),
@@ -226,6 +228,21 @@ module qd_tagc_wb
 
   assign order_push = take_complete || mshr_read_taken;
   assign order_push_data = take_complete ? {1'b1, MSHR_W'(complete_entry)} : {1'b0, mshr_read_id};
+
+  // Push the read's source into the order FIFO a cycle after the choice, which is late. The
+  // entry still reaches the head before the read data can, because the request leaves a cycle
+  // after the choice and its data comes at least a cycle after it is accepted.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_push_q <= 1'b0;
+    end else begin
+      order_push_q <= order_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    order_push_data_q <= order_push_data;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
