@@ -299,7 +299,7 @@ module qd_tagc_wb
   assign pick_kept = !(pick_freed_q && pick_head_q == pick_entry_q);
 
   assign mshr_copy_taken = pick_valid_q && pick_kept && mshr_copy_valid &&
-      mshr_copy_id == pick_mshr_q && !rdata_fill;
+      mshr_copy_id == pick_mshr_q && !tl_rdata_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -310,10 +310,11 @@ module qd_tagc_wb
   end
 
   // Load the fill register every cycle, and let fill_valid mark it. The copy's take decides too
-  // late to enable the whole line.
+  // late to enable the whole line, so a copy also waits out any read data, and the line is chosen
+  // by the port's valid alone.
   always_ff @(posedge clk) begin
-    fill_mshr <= rdata_fill ? rdata_mshr : pick_mshr_q;
-    fill_data <= rdata_fill ? tl_rdata : data_q[pick_entry_q];
+    fill_mshr <= tl_rdata_valid ? rdata_mshr : pick_mshr_q;
+    fill_data <= tl_rdata_valid ? tl_rdata : data_q[pick_entry_q];
   end
 
   // Entries
