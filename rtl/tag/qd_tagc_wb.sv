@@ -90,24 +90,34 @@ module qd_tagc_wb
     return index - head;
   endfunction
 
-  // Youngest entry of each miss buffer's line
-  logic [TC_MSHRS-1:0][WB_W-1:0] youngest;
-  logic [    WB_W-1:0]           copy_entry;
+  // Youngest entry of each miss buffer's line. The lines are compared by index first, and the
+  // matches are then walked from the head, so no age is computed behind the compare.
+  logic [  TC_MSHRS-1:0][WB_ENTRIES-1:0] line_hit;
+  logic [WB_ENTRIES-1:0]                 entry_ready;
+  logic [  TC_MSHRS-1:0][      WB_W-1:0] youngest;
+  logic [      WB_W-1:0]                 copy_entry;
+
+  always_comb begin
+    for (int e = 0; e < WB_ENTRIES; e++) begin
+      entry_ready[e] = state_q[e] == WB_READY || state_q[e] == WB_WSENT;
+      for (int m = 0; m < TC_MSHRS; m++) begin
+        line_hit[m][e] = valid_q[e] && tline_q[e] == mshr_tline[m];
+      end
+    end
+  end
 
   always_comb begin
     mshr_holds    = '0;
     mshr_complete = '0;
     youngest      = '0;
     for (int m = 0; m < TC_MSHRS; m++) begin
-      for (int e = 0; e < WB_ENTRIES; e++) begin
-        if (valid_q[e] && tline_q[e] == mshr_tline[m] && (!mshr_holds[m] || age(
-                WB_W'(e), head_q
-            ) >= age(
-                youngest[m], head_q
-            ))) begin
-          mshr_holds[m]    = 1'b1;
-          mshr_complete[m] = state_q[e] == WB_READY || state_q[e] == WB_WSENT;
-          youngest[m]      = WB_W'(e);
+      mshr_holds[m] = |line_hit[m];
+      for (int a = 0; a < WB_ENTRIES; a++) begin
+        logic [WB_W-1:0] e;
+        e = head_q + WB_W'(a);
+        if (line_hit[m][e]) begin
+          mshr_complete[m] = entry_ready[e];
+          youngest[m]      = e;
         end
       end
     end
