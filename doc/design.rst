@@ -762,8 +762,9 @@ Miss buffers
 Each of the 16 miss buffers holds one tag line, its set and way, and the number of lookups waiting on it. A line
 with a miss buffer is held: it is never a victim and the range walker waits for it. A miss buffer reads its tag
 line, unless the write-back buffer holds the line, in which case it takes the line from the youngest entry for it
-once that entry is complete, or reads the carve-out once that entry's write has had its response. The fill data
-goes into the fill register and is dispatched in the next cycle. The fill pass reads the row, keeps every valid
+once that entry is complete, or reads the carve-out once that entry's write has had its response. Such a copy
+waits in any cycle with read data on the tag-line port. The fill data goes into the fill register and is dispatched
+in the next cycle. The fill pass reads the row, keeps every valid
 nibble and every damaged word, takes the fill for every other nibble, writes the row with a full mask and answers
 or wakes the waiting lookups. A miss buffer is freed when its fill has been merged and every woken lookup has passed
 t2 again, so a woken lookup always finds its line. A fill that an answer register takes leaves no lookup to wake,
@@ -785,7 +786,8 @@ while its own write of it waits for its response.
 
 Tag-line requests come from the miss buffers, the write-back buffer's completion reads and its writes, one a cycle
 through a request register. Writes go first, then completion reads, then miss buffer reads, lowest first. A FIFO
-records the source of every read, and read data always goes to the oldest.
+records the source of every read, and read data always goes to the oldest. The source enters the FIFO a cycle after
+the request is chosen, so read data must come at least one cycle after its request is accepted.
 
 Range walker
 ^^^^^^^^^^^^

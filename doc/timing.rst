@@ -310,6 +310,19 @@ alone with at least 50 ps to spare, because the whole design adds wire load. The
 - The tag checker registers its lookup pick (line address and tag fields) before the tag-line number is computed,
   subtracts the protected base in two halves with the high half computed for both borrows, registers the
   protected base, and carries the known flag of its read data in the skid register.
+- Each word of a bank's row has its own forwarding selects in t4. Synthesis joins these equal flops again, so the
+  gain comes from the smaller select logic of each word. The select of t6 also holds the row's write enable.
+- The encode of t4 selects only the check bits of a damaged word. The decoder flips no bit of a word with a double
+  error, and nothing is merged into such a word, so its data bits are already the raw ones.
+- The dirty bits are written through a one-hot set and way registered in t4, instead of the binary way of t5,
+  which drove every dirty bit of the bank through one unbuffered inverter.
+- The result lanes of t6 are picked a cycle ahead from the valid bits of t5, as one-hot flops, so the outcomes of
+  the banks reach the waiting table through an AND-OR instead of a priority chain.
+- The fill register of the write-back buffer loads every cycle and chooses its line by the port's read valid
+  alone. A copy from an entry waits in any cycle with read data.
+- The read order FIFO takes each read's source a cycle after the request is chosen.
+- The write-back buffer compares every entry's line with every miss buffer first, and then walks the matches from
+  the head to find the youngest entry, with no age subtraction behind the compare.
 
 .. list-table:: The tag units alone, slow corner, 480 MHz, last runs
    :header-rows: 1
@@ -326,18 +339,50 @@ alone with at least 50 ps to spare, because the whole design adds wire load. The
      - 84,908
    * - ``qd_tagc``
      - medium
-     - +2.1
-     - ``end_q_t5`` of a bank, the outcome of t4 behind the row forwarding select, which drives the whole row
-     - 175,983
+     - +58.0
+     - ``end_q_t5`` of a bank, the outcome of t4 behind the row write enable of t5
+     - 168,708
 
-The tag checker meets its target. The tag cache meets the clock in its last run but not the 50 ps margin, and its
-worst path moves from run to run. On nearly the same RTL, runs ended at -98.7 ps (the waiting table's take from the
-dispatcher), -5.5 ps (the fill's line flops), -177.8 ps (the tag-line read order, from the write-back state through
-the request choice, with -103.1 ps at the dirty bits of one bank), -172.0 ps at high effort (the replacement state)
-and +2.1 ps, each time in a different place. The first two paths were changed after their runs. The fixes not yet
-made are these: duplicate the row forwarding selects of t4, read the replacement state of the set a cycle
-early and forward the update of t3 to it, and register the choice of the tag-line request before it reaches the
-read order FIFO.
+Both units meet the clock with the 50 ps margin. The tag cache's figure comes from two consecutive runs of
+``make synth TOP=qd_tagc TOOL_THREADS=4`` on the same RTL, which gave the same netlist and +58.0 ps both times.
+Its layout estimate (note FLOW-040) meets the clock with 35 ps to spare. The next endpoints are the write-back
+buffer's data entries at +70.3 ps and the other banks' rows at +142 ps or more. A run at high effort
+(``make synth TOP=qd_tagc SYNTH_EFFORT=high``) on the same RTL ended at +28.8 ps, at ``data_q`` of the write-back
+buffer, from its head pointer through the choice of the source entry for a merge. It therefore misses the margin,
+and the medium effort of the flow is the one that meets it.
+
+Each change above was synthesized in turn, and the worst path moved every time:
+
+.. list-table:: Tag cache runs in order, medium effort (ps)
+   :header-rows: 1
+
+   * - After
+     - Worst setup slack
+     - Worst endpoint
+   * - The previous RTL
+     - +2.1
+     - ``end_q_t5`` of a bank, behind the row forwarding select
+   * - Forwarding selects by word
+     - -107.1
+     - ``state_q`` of the waiting table, from the banks' outcomes
+   * - Lane picks and the fill register
+     - +45.9
+     - ``row_raw_t5`` of a bank, behind the damaged flag of a word
+   * - Check-bit select
+     - -52.3
+     - ``dirty_q`` of a bank, from the binary way of t5
+   * - One-hot dirty write
+     - +17.2
+     - The read order FIFO's count, from the request choice
+   * - Order FIFO a cycle later
+     - -31.7
+     - ``fill_tline``, from the port's read valid through the fill register's select
+   * - Fill line by the read valid
+     - +46.9
+     - ``pick_entry_q`` of the write-back buffer and the miss buffers' state, from the line compares
+   * - Youngest entry from the head
+     - +58.0
+     - ``end_q_t5`` of a bank, behind the row write enable of t5
 
 What was not run
 ----------------
