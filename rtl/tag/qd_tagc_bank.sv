@@ -550,14 +550,13 @@ module qd_tagc_bank
 
   assign row_addr_t4 = {bset_t4, way_t4};
 
-  // Compare the row with the rows ahead a cycle early, in t3. Each word gets its own copy of the
-  // selects, because a single select flop driving the whole row was the worst path of the bank.
-  logic [WORDS-1:0] forward_t5_q;
-  logic [WORDS-1:0] forward_t6_q;
+  // Compare the row with the rows ahead a cycle early, in t3, to keep the wide selects short
+  logic forward_t5_q;
+  logic forward_t6_q;
 
   always_ff @(posedge clk) begin
-    forward_t5_q <= {WORDS{row_addr_t4 == {bset_t3, way_t3}}};
-    forward_t6_q <= {WORDS{row_wen_t5 && row_addr_t5 == {bset_t3, way_t3}}};
+    forward_t5_q <= row_addr_t4 == {bset_t3, way_t3};
+    forward_t6_q <= row_wen_t5 && row_addr_t5 == {bset_t3, way_t3};
   end
 
   // Look up the line's miss buffer in t4, for t5
@@ -584,14 +583,14 @@ module qd_tagc_bank
       cur_mask_t4[MASK_LSB+:WORD_NIBBLES] = mask_rdata_t4[MASK_LSB+:WORD_NIBBLES];
       cur_damaged_t4[k]                   = read_double_t4[k];
       cur_single_t4[k]                    = read_single_t4[k];
-      if (forward_t6_q[k]) begin
+      if (forward_t6_q) begin
         cur_check_t4[k*CHECK_W+:CHECK_W]    = row_raw_t6[CHECK_LSB+:CHECK_W];
         cur_data_t4[DATA_LSB+:WORD_W]       = row_raw_t6[DATA_LSB+:WORD_W];
         cur_mask_t4[MASK_LSB+:WORD_NIBBLES] = row_mask_t6[MASK_LSB+:WORD_NIBBLES];
         cur_damaged_t4[k]                   = row_damaged_t6[k];
         cur_single_t4[k]                    = 1'b0;
       end
-      if (row_wen_t5 && forward_t5_q[k]) begin
+      if (row_wen_t5 && forward_t5_q) begin
         cur_check_t4[k*CHECK_W+:CHECK_W]    = row_raw_t5[CHECK_LSB+:CHECK_W];
         cur_data_t4[DATA_LSB+:WORD_W]       = row_raw_t5[DATA_LSB+:WORD_W];
         cur_mask_t4[MASK_LSB+:WORD_NIBBLES] = row_mask_t5[MASK_LSB+:WORD_NIBBLES];
