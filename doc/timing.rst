@@ -310,8 +310,9 @@ alone with at least 50 ps to spare, because the whole design adds wire load. The
 - The tag checker registers its lookup pick (line address and tag fields) before the tag-line number is computed,
   subtracts the protected base in two halves with the high half computed for both borrows, registers the
   protected base, and carries the known flag of its read data in the skid register.
-- Each word of a bank's row has its own forwarding selects in t4. Synthesis joins these equal flops again, so the
-  gain comes from the smaller select logic of each word. The select of t6 also holds the row's write enable.
+- The row forwarding of t4 selects word by word, and the select of t6 also holds the row's write enable. Copies of
+  the select flops for each word were tried, but synthesis joins equal flops, and the run with a single pair was
+  better.
 - The encode of t4 selects only the check bits of a damaged word. The decoder flips no bit of a word with a double
   error, and nothing is merged into such a word, so its data bits are already the raw ones.
 - The dirty bits are written through a one-hot set and way registered in t4, instead of the binary way of t5,
@@ -339,17 +340,17 @@ alone with at least 50 ps to spare, because the whole design adds wire load. The
      - 84,908
    * - ``qd_tagc``
      - medium
-     - +58.0
-     - ``end_q_t5`` of a bank, the outcome of t4 behind the row write enable of t5
-     - 168,708
+     - +77.0
+     - ``row_raw_t5`` of a bank, from the row read through the decode and merge of t4
+     - 167,971
 
 Both units meet the clock with the 50 ps margin. The tag cache's figure comes from two consecutive runs of
-``make synth TOP=qd_tagc TOOL_THREADS=4`` on the same RTL, which gave the same netlist and +58.0 ps both times.
-Its layout estimate (note FLOW-040) meets the clock with 35 ps to spare. The next endpoints are the write-back
-buffer's data entries at +70.3 ps and the other banks' rows at +142 ps or more. A run at high effort
-(``make synth TOP=qd_tagc SYNTH_EFFORT=high``) on the same RTL ended at +28.8 ps, at ``data_q`` of the write-back
-buffer, from its head pointer through the choice of the source entry for a merge. It therefore misses the margin,
-and the medium effort of the flow is the one that meets it.
+``make synth TOP=qd_tagc TOOL_THREADS=4`` on the same RTL, which gave the same netlist and +77.0 ps both times.
+Its layout estimate (note FLOW-040) meets the clock with 27 ps to spare. The next endpoints are the waiting table's
+answer registers at +89.0 ps and the other banks' rows at +124.8 ps or more. A run at high effort
+(``make synth TOP=qd_tagc SYNTH_EFFORT=high``) on the same RTL ended at +35.2 ps, at ``data_q`` of the write-back
+buffer, from its head pointer through the choice of the source entry for a merge. It misses the margin, so the
+figure holds for the medium effort of the flow only.
 
 Each change above was synthesized in turn, and the worst path moved every time:
 
@@ -362,7 +363,7 @@ Each change above was synthesized in turn, and the worst path moved every time:
    * - The previous RTL
      - +2.1
      - ``end_q_t5`` of a bank, behind the row forwarding select
-   * - Forwarding selects by word
+   * - Forwarding selects copied for each word
      - -107.1
      - ``state_q`` of the waiting table, from the banks' outcomes
    * - Lane picks and the fill register
@@ -383,6 +384,9 @@ Each change above was synthesized in turn, and the worst path moved every time:
    * - Youngest entry from the head
      - +58.0
      - ``end_q_t5`` of a bank, behind the row write enable of t5
+   * - One pair of forwarding selects
+     - +77.0
+     - ``row_raw_t5`` of a bank, from the row read through the decode and merge of t4
 
 What was not run
 ----------------
