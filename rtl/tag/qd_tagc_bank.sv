@@ -26,6 +26,7 @@ module qd_tagc_bank
     input  logic         [ MSHR_W-1:0]             find_mshr_t4,
     output qd_tc_mq_t                              mq_t5,
     input  qd_tc_ma_t                              ma_t5,
+    output logic         [        1:0]             end_valid_t5,
     output qd_tc_end_t   [        1:0]             end_t6,
     output qd_tc_copy_t                            copy_t5,
     output logic                                   fill_done_t5,
@@ -534,18 +535,17 @@ module qd_tagc_bank
   end
 
   // Forward the rows written in t5 and t6
-  logic               row_wen_t6;
-  logic [  ROW_W-1:0] row_raw_t6;
+  logic [ROW_W-1:0] row_raw_t6;
   logic [NIBBLES-1:0] row_mask_t6;
-  logic [  WORDS-1:0] row_damaged_t5;
-  logic [  WORDS-1:0] row_damaged_t6;
+  logic [WORDS-1:0] row_damaged_t5;
+  logic [WORDS-1:0] row_damaged_t6;
 
-  logic [ BROW_W-1:0] row_addr_t4;
-  logic [  ROW_W-1:0] cur_raw_t4;
+  logic [BROW_W-1:0] row_addr_t4;
+  logic [WORDS*CHECK_W-1:0] cur_check_t4;
   logic [TLINE_W-1:0] cur_data_t4;
   logic [NIBBLES-1:0] cur_mask_t4;
-  logic [  WORDS-1:0] cur_damaged_t4;
-  logic [  WORDS-1:0] cur_single_t4;
+  logic [WORDS-1:0] cur_damaged_t4;
+  logic [WORDS-1:0] cur_single_t4;
   logic [NIBBLES-1:0] damaged_nibbles_t4;
 
   assign row_addr_t4 = {bset_t4, way_t4};
@@ -556,7 +556,7 @@ module qd_tagc_bank
 
   always_ff @(posedge clk) begin
     forward_t5_q <= row_addr_t4 == {bset_t3, way_t3};
-    forward_t6_q <= row_addr_t5 == {bset_t3, way_t3};
+    forward_t6_q <= row_wen_t5 && row_addr_t5 == {bset_t3, way_t3};
   end
 
   // Look up the line's miss buffer in t4, for t5
@@ -571,25 +571,32 @@ module qd_tagc_bank
     found_mshr_t5 <= find_mshr_t4;
   end
 
-  always_comb begin
-    cur_raw_t4     = data_rdata_t4;
-    cur_data_t4    = read_data_t4;
-    cur_mask_t4    = mask_rdata_t4;
-    cur_damaged_t4 = read_double_t4;
-    cur_single_t4  = read_single_t4;
-    if (row_wen_t6 && forward_t6_q) begin
-      cur_raw_t4     = row_raw_t6;
-      cur_data_t4    = row_raw_t6[TLINE_W-1:0];
-      cur_mask_t4    = row_mask_t6;
-      cur_damaged_t4 = row_damaged_t6;
-      cur_single_t4  = '0;
-    end
-    if (row_wen_t5 && forward_t5_q) begin
-      cur_raw_t4     = row_raw_t5;
-      cur_data_t4    = row_raw_t5[TLINE_W-1:0];
-      cur_mask_t4    = row_mask_t5;
-      cur_damaged_t4 = row_damaged_t5;
-      cur_single_t4  = '0;
+  // Select the row word by word: the write of t5, then that of t6, then the array
+  for (genvar k = 0; k < WORDS; k++) begin : g_forward
+    localparam int unsigned DATA_LSB = k * WORD_W;
+    localparam int unsigned CHECK_LSB = TLINE_W + k * CHECK_W;
+    localparam int unsigned MASK_LSB = k * WORD_NIBBLES;
+
+    always_comb begin
+      cur_check_t4[k*CHECK_W+:CHECK_W]    = data_rdata_t4[CHECK_LSB+:CHECK_W];
+      cur_data_t4[DATA_LSB+:WORD_W]       = read_data_t4[DATA_LSB+:WORD_W];
+      cur_mask_t4[MASK_LSB+:WORD_NIBBLES] = mask_rdata_t4[MASK_LSB+:WORD_NIBBLES];
+      cur_damaged_t4[k]                   = read_double_t4[k];
+      cur_single_t4[k]                    = read_single_t4[k];
+      if (forward_t6_q) begin
+        cur_check_t4[k*CHECK_W+:CHECK_W]    = row_raw_t6[CHECK_LSB+:CHECK_W];
+        cur_data_t4[DATA_LSB+:WORD_W]       = row_raw_t6[DATA_LSB+:WORD_W];
+        cur_mask_t4[MASK_LSB+:WORD_NIBBLES] = row_mask_t6[MASK_LSB+:WORD_NIBBLES];
+        cur_damaged_t4[k]                   = row_damaged_t6[k];
+        cur_single_t4[k]                    = 1'b0;
+      end
+      if (row_wen_t5 && forward_t5_q) begin
+        cur_check_t4[k*CHECK_W+:CHECK_W]    = row_raw_t5[CHECK_LSB+:CHECK_W];
+        cur_data_t4[DATA_LSB+:WORD_W]       = row_raw_t5[DATA_LSB+:WORD_W];
+        cur_mask_t4[MASK_LSB+:WORD_NIBBLES] = row_mask_t5[MASK_LSB+:WORD_NIBBLES];
+        cur_damaged_t4[k]                   = row_damaged_t5[k];
+        cur_single_t4[k]                    = 1'b0;
+      end
     end
   end
 
@@ -689,7 +696,9 @@ module qd_tagc_bank
     end
   end
 
-  // Encode, keeping damaged words as they were read
+  // Encode, keeping damaged words as they were read. Only the check bits need the select: the
+  // decoder flips no bit of a word with a double error, and nothing is merged into such a word, so
+  // its data bits are already the raw ones. This keeps the late damaged flag off the data bits.
   logic [ROW_W-1:0] new_raw_t4;
 
   for (genvar k = 0; k < WORDS; k++) begin : g_enc
@@ -702,10 +711,9 @@ module qd_tagc_bank
         .check_out(check)
     );
 
-    assign new_raw_t4[k*WORD_W+:WORD_W] = new_damaged_t4[k] ? cur_raw_t4[k*WORD_W+:WORD_W] :
-        new_data_t4[k*WORD_W+:WORD_W];
+    assign new_raw_t4[k*WORD_W+:WORD_W] = new_data_t4[k*WORD_W+:WORD_W];
     assign new_raw_t4[TLINE_W+k*CHECK_W+:CHECK_W] = new_damaged_t4[k] ?
-        cur_raw_t4[TLINE_W+k*CHECK_W+:CHECK_W] : check;
+        cur_check_t4[k*CHECK_W+:CHECK_W] : check;
   end
 
   // ---------------------------------------------------------------- t5
@@ -723,6 +731,8 @@ module qd_tagc_bank
   qd_tc_end_t [            1:0] end_q_t5;
   logic       [    TLINE_W-1:0] copy_data_t5;
   logic       [    NIBBLES-1:0] copy_vmask_t5;
+  logic       [      BSETS-1:0] set_hot_t5;
+  logic       [    TC_WAYS-1:0] way_hot_t5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -738,6 +748,8 @@ module qd_tagc_bank
     if (busy_t4) begin
       op_t5          <= op_t4;
       way_t5         <= way_t4;
+      set_hot_t5     <= BSETS'(1) << bset_t4;
+      way_hot_t5     <= way_hot_t4;
       alloc_t5       <= alloc_t4;
       evict_t5       <= evict_t4;
       again_t5       <= again_t4;
@@ -760,16 +772,23 @@ module qd_tagc_bank
   assign bset_t5    = op_t5.tline[SET_W-1:BANK_W];
   assign has_way_t5 = busy_t5 && !again_t5;
 
-  // Dirty bits
+  // Write the dirty bits through the set and way decoded in t4. Decoding the binary way in t5 was
+  // the worst path of the bank.
+  logic dirty_write_t5;
+  logic dirty_value_t5;
+
+  assign dirty_write_t5 = busy_t5 && ((op_t5.kind == TOP_LOOK && (stored_t5 || alloc_t5)) ||
+                                      (op_t5.kind == TOP_WALK && act_t5));
+  assign dirty_value_t5 = op_t5.kind == TOP_LOOK && stored_t5;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dirty_q <= '0;
-    end else if (busy_t5) begin
-      if (op_t5.kind == TOP_LOOK && (stored_t5 || alloc_t5)) begin
-        dirty_q[bset_t5][way_t5] <= stored_t5;
-      end
-      if (op_t5.kind == TOP_WALK && act_t5) begin
-        dirty_q[bset_t5][way_t5] <= 1'b0;
+    end else begin
+      for (int s = 0; s < BSETS; s++) begin
+        for (int w = 0; w < TC_WAYS; w++) begin
+          if (dirty_write_t5 && set_hot_t5[s] && way_hot_t5[w]) dirty_q[s][w] <= dirty_value_t5;
+        end
       end
     end
   end
@@ -810,6 +829,10 @@ module qd_tagc_bank
     end
   end
 
+  for (genvar l = 0; l < 2; l++) begin : g_end_valid
+    assign end_valid_t5[l] = end_t5[l].valid;
+  end
+
   // Line into the write-back buffer
   assign copy_t5.valid = busy_t5 && (evict_t5 || (op_t5.kind == TOP_WALK && copy_t5_q));
   assign copy_t5.walk = op_t5.kind == TOP_WALK;
@@ -830,11 +853,9 @@ module qd_tagc_bank
   // ---------------------------------------------------------------- t6
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_wen_t6 <= 1'b0;
-      end_t6     <= '0;
+      end_t6 <= '0;
     end else begin
-      row_wen_t6 <= row_wen_t5;
-      end_t6     <= end_t5;
+      end_t6 <= end_t5;
     end
   end
 

@@ -90,24 +90,34 @@ module qd_tagc_wb
     return index - head;
   endfunction
 
-  // Youngest entry of each miss buffer's line
-  logic [TC_MSHRS-1:0][WB_W-1:0] youngest;
-  logic [    WB_W-1:0]           copy_entry;
+  // Youngest entry of each miss buffer's line. The lines are compared by index first, and the
+  // matches are then walked from the head, so no age is computed behind the compare.
+  logic [  TC_MSHRS-1:0][WB_ENTRIES-1:0] line_hit;
+  logic [WB_ENTRIES-1:0]                 entry_ready;
+  logic [  TC_MSHRS-1:0][      WB_W-1:0] youngest;
+  logic [      WB_W-1:0]                 copy_entry;
+
+  always_comb begin
+    for (int e = 0; e < WB_ENTRIES; e++) begin
+      entry_ready[e] = state_q[e] == WB_READY || state_q[e] == WB_WSENT;
+      for (int m = 0; m < TC_MSHRS; m++) begin
+        line_hit[m][e] = valid_q[e] && tline_q[e] == mshr_tline[m];
+      end
+    end
+  end
 
   always_comb begin
     mshr_holds    = '0;
     mshr_complete = '0;
     youngest      = '0;
     for (int m = 0; m < TC_MSHRS; m++) begin
-      for (int e = 0; e < WB_ENTRIES; e++) begin
-        if (valid_q[e] && tline_q[e] == mshr_tline[m] && (!mshr_holds[m] || age(
-                WB_W'(e), head_q
-            ) >= age(
-                youngest[m], head_q
-            ))) begin
-          mshr_holds[m]    = 1'b1;
-          mshr_complete[m] = state_q[e] == WB_READY || state_q[e] == WB_WSENT;
-          youngest[m]      = WB_W'(e);
+      mshr_holds[m] = |line_hit[m];
+      for (int a = 0; a < WB_ENTRIES; a++) begin
+        logic [WB_W-1:0] e;
+        e = head_q + WB_W'(a);
+        if (line_hit[m][e]) begin
+          mshr_complete[m] = entry_ready[e];
+          youngest[m]      = e;
         end
       end
     end
@@ -153,6 +163,8 @@ module qd_tagc_wb
   // Read order
   logic             order_push;
   logic [SRC_W-1:0] order_push_data;
+  logic             order_push_q;
+  logic [SRC_W-1:0] order_push_data_q;
   // Every miss buffer and write-back entry has at most one read, so the order FIFO never fills
   /* verilator lint_off UNUSEDSIGNAL */
   logic             order_ready;
@@ -168,9 +180,9 @@ module qd_tagc_wb
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (order_push),
+      .in_valid (order_push_q),
       .in_ready (order_ready),
-      .in_data  (order_push_data),
+      .in_data  (order_push_data_q),
       .out_valid(order_valid),
       .out_ready(tl_rdata_valid),
       .out_data (order_head),
@@ -227,6 +239,21 @@ module qd_tagc_wb
   assign order_push = take_complete || mshr_read_taken;
   assign order_push_data = take_complete ? {1'b1, MSHR_W'(complete_entry)} : {1'b0, mshr_read_id};
 
+  // Push the read's source into the order FIFO a cycle after the choice, which is late. The
+  // entry still reaches the head before the read data can, because the request leaves a cycle
+  // after the choice and its data comes at least a cycle after it is accepted.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_push_q <= 1'b0;
+    end else begin
+      order_push_q <= order_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    order_push_data_q <= order_push_data;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tl_req_valid <= 1'b0;
@@ -282,7 +309,7 @@ module qd_tagc_wb
   assign pick_kept = !(pick_freed_q && pick_head_q == pick_entry_q);
 
   assign mshr_copy_taken = pick_valid_q && pick_kept && mshr_copy_valid &&
-      mshr_copy_id == pick_mshr_q && !rdata_fill;
+      mshr_copy_id == pick_mshr_q && !tl_rdata_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -292,14 +319,12 @@ module qd_tagc_wb
     end
   end
 
+  // Load the fill register every cycle, and let fill_valid mark it. The copy's take decides too
+  // late to enable the whole line, so a copy also waits out any read data, and the line is chosen
+  // by the port's valid alone.
   always_ff @(posedge clk) begin
-    if (rdata_fill) begin
-      fill_mshr <= rdata_mshr;
-      fill_data <= tl_rdata;
-    end else if (mshr_copy_taken) begin
-      fill_mshr <= pick_mshr_q;
-      fill_data <= data_q[pick_entry_q];
-    end
+    fill_mshr <= tl_rdata_valid ? rdata_mshr : pick_mshr_q;
+    fill_data <= tl_rdata_valid ? tl_rdata : data_q[pick_entry_q];
   end
 
   // Entries
