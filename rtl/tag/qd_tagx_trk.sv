@@ -201,7 +201,7 @@ module qd_tagx_trk
     logic [HIGH_W-1:0] high;
     region = laddr[LADDR_W-1:REGION_LSB];
     low = {1'b0, region[LOW_W-1:0]} - {1'b0, base[LOW_W-1:0]};
-    high = low[LOW_W] ? region[RANGE_W-1:LOW_W] - base[RANGE_W-1:LOW_W] - HIGH_W'(1) :
+    high = low[LOW_W] ? region[RANGE_W-1:LOW_W] + ~base[RANGE_W-1:LOW_W] :
         region[RANGE_W-1:LOW_W] - base[RANGE_W-1:LOW_W];
     return {high, low[LOW_W-1:0], laddr[REGION_LSB-1:0]};
   endfunction
