@@ -36,6 +36,12 @@ module qd_fifo_2w #(
   logic [COUNT_W-1:0] count_d;
   logic [  PTR_W-1:0] wr_d;
   logic [  PTR_W-1:0] rd_d;
+  logic [COUNT_W-1:0] count_case [    3];
+  logic               ready_case [    3];
+  logic [        1:0] valid_case [    3];
+  logic [        1:0] pop_index;
+  logic               ready_d;
+  logic [        1:0] valid_d;
 
   logic               ready_q;
   logic [        1:0] valid_q;
@@ -52,9 +58,21 @@ module qd_fifo_2w #(
   assign push_count = PTR_W'(push[0]) + PTR_W'(push[1]);
   assign pop_count = PTR_W'(out_pop[0]) + PTR_W'(out_pop[1]);
 
-  assign count_d = count_q + COUNT_W'(push_count) - COUNT_W'(pop_count);
   assign wr_d = wr_q + push_count;
   assign rd_d = rd_q + pop_count;
+
+  // Prepare the count and flags for every pop count. The pops come late from the packer, so
+  // they only select among these.
+  for (genvar p = 0; p < 3; p++) begin : g_pop_case
+    assign count_case[p] = count_q + COUNT_W'(push_count) - COUNT_W'(p);
+    assign ready_case[p] = count_case[p] <= READY_LIMIT;
+    assign valid_case[p] = {count_case[p] > ONE, count_case[p] != '0};
+  end
+
+  assign pop_index = {&out_pop, ^out_pop};
+  assign count_d   = count_case[pop_index];
+  assign ready_d   = ready_case[pop_index];
+  assign valid_d   = valid_case[pop_index];
 
   // Update the control state. A flush drops a push of the same cycle.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -75,8 +93,8 @@ module qd_fifo_2w #(
       rd_q      <= '0;
       rd_next_q <= PTR_W'(1);
     end else begin
-      ready_q   <= (count_d <= READY_LIMIT);
-      valid_q   <= {count_d > ONE, count_d != '0};
+      ready_q   <= ready_d;
+      valid_q   <= valid_d;
       count_q   <= count_d;
       wr_q      <= wr_d;
       wr_next_q <= wr_d + 1'b1;
