@@ -32,13 +32,15 @@ module qd_fifo_2w #(
 
   logic [        1:0] push;
   logic [  PTR_W-1:0] push_count;
-  logic [  PTR_W-1:0] pop_count;
   logic [COUNT_W-1:0] count_d;
   logic [  PTR_W-1:0] wr_d;
   logic [  PTR_W-1:0] rd_d;
-  logic [COUNT_W-1:0] count_case [    3];
-  logic               ready_case [    3];
-  logic [        1:0] valid_case [    3];
+  logic [COUNT_W-1:0] count_case  [    3];
+  logic               ready_case  [    3];
+  logic [        1:0] valid_case  [    3];
+  logic [  PTR_W-1:0] rd_case     [    3];
+  logic [  PTR_W-1:0] rd_next_case[    3];
+  logic [  PTR_W-1:0] rd_next_d;
   logic [        1:0] pop_index;
   logic               ready_d;
   logic [        1:0] valid_d;
@@ -50,29 +52,31 @@ module qd_fifo_2w #(
   logic [  PTR_W-1:0] wr_next_q;
   logic [  PTR_W-1:0] rd_q;
   logic [  PTR_W-1:0] rd_next_q;
-  logic [  WIDTH-1:0] entry_q    [DEPTH];
+  logic [  WIDTH-1:0] entry_q     [DEPTH];
 
   // Take pushes and pops, lane 1 only with lane 0
   assign push[0] = in_valid[0] && ready_q;
   assign push[1] = in_valid[1] && push[0];
   assign push_count = PTR_W'(push[0]) + PTR_W'(push[1]);
-  assign pop_count = PTR_W'(out_pop[0]) + PTR_W'(out_pop[1]);
 
   assign wr_d = wr_q + push_count;
-  assign rd_d = rd_q + pop_count;
 
-  // Prepare the count and flags for every pop count. The pops come late from the packer, so
-  // they only select among these.
+  // Prepare the count, flags and read pointers for every pop count. The pops come late from the
+  // packer, so they only select among these.
   for (genvar p = 0; p < 3; p++) begin : g_pop_case
     assign count_case[p] = count_q + COUNT_W'(push_count) - COUNT_W'(p);
     assign ready_case[p] = count_case[p] <= READY_LIMIT;
     assign valid_case[p] = {count_case[p] > ONE, count_case[p] != '0};
+    assign rd_case[p] = rd_q + PTR_W'(p);
+    assign rd_next_case[p] = rd_next_q + PTR_W'(p);
   end
 
   assign pop_index = {&out_pop, ^out_pop};
-  assign count_d   = count_case[pop_index];
-  assign ready_d   = ready_case[pop_index];
-  assign valid_d   = valid_case[pop_index];
+  assign count_d = count_case[pop_index];
+  assign ready_d = ready_case[pop_index];
+  assign valid_d = valid_case[pop_index];
+  assign rd_d = rd_case[pop_index];
+  assign rd_next_d = rd_next_case[pop_index];
 
   // Update the control state. A flush drops a push of the same cycle.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -99,7 +103,7 @@ module qd_fifo_2w #(
       wr_q      <= wr_d;
       wr_next_q <= wr_d + 1'b1;
       rd_q      <= rd_d;
-      rd_next_q <= rd_d + 1'b1;
+      rd_next_q <= rd_next_d;
     end
   end
 
