@@ -456,6 +456,56 @@ register, through the frame layout, with one net on it buffered to a fan-out of 
 44.8 ps in the first run, so it moves with the run like the other paths of the packer. It is not fixed. Counting
 each frame's lines in a register of its own, written with the staged line, would take it apart.
 
+The coherent port and the tag checker in the whole design
+---------------------------------------------------------
+
+A later run of ``make synth`` on the whole design left two paths outside the AXI bridge below the clock. The
+coherent port missed by 37.2 ps at ``valid_q`` of its data transmit queue, on a path from the request queue head
+through the packer's take into the queue's pops. The tag checker missed by 3.4 ps at ``look_out_q``, where the
+protected base was subtracted from the high half and then decremented for the borrow, two ripples in a row.
+
+These changes were made, with no cycle added to any path:
+
+- The tag checker adds the inverted base to the high half when the low half borrows, which is the same value as the
+  subtraction less one and takes a single adder.
+- The two-lane FIFO (``qd_fifo_2w``) prepares its next count, its ready and valid flags and both read pointers for
+  no pop, one pop and two pops from its own flops and the pushes. The pops only select among them.
+
+.. list-table:: Runs after the change, slow corner, 480 MHz
+   :header-rows: 1
+
+   * - Run
+     - Worst setup slack (ps)
+     - Worst endpoint
+     - Cells
+   * - ``make synth TOP=qd_tagx``
+     - +65.8
+     - ``tx_cp_rdat``, from ``mc_rdat``, and +167.1 into the tracker
+     - 85,089
+   * - ``make synth TOP=qd_cport``, count and flags selected
+     - +48.0
+     - ``stage_q`` of the request receive queue, from its head through the home's issue decision
+     - 108,688
+   * - ``make synth TOP=qd_cport``, read pointers also selected
+     - +11.8
+     - The same path as in the run above
+     - 106,952
+   * - ``make synth``, count and flags selected
+     - -230.4 (into the port -188.9, into the tag checker +103.6)
+     - ``rd_next_q`` of the response transmit queue, from the AXI bridge's queue head through the packer's take
+     - 685,891
+   * - ``make synth``, read pointers also selected
+     - -300.7 (into the port -57.2, into the tag checker +117.7)
+     - ``rd_q`` of the request transmit queue, from ``line_take_q`` of the packer
+     - 682,743
+
+The tag checker meets its target of 50 ps alone and in the whole design. The coherent port does not. In the whole
+design its worst path is now almost all inside the packer, and the queue adds only the last multiplexer behind the
+pop. Alone, its worst path is in the request receive queue (``qd_rqueue``), which these changes did not touch, and it
+moved from +48.0 ps to +11.8 ps between two runs. The fixes not yet made are these: select the output stage of the
+receive queue by pop signals prepared for each pop count, duplicate the pop that drives the stage's 400 bits, and
+shorten the packer's take to its pops.
+
 What was not run
 ----------------
 
