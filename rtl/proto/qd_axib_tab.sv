@@ -36,6 +36,9 @@ module qd_axib_tab
 );
 
   logic [     BURSTS-1:0]                  ent_valid_q;
+  logic [     BURSTS-1:0]                  ent_busy_q;
+  logic [     BURSTS-1:0]                  alloc_hot;
+  logic [     BURSTS-1:0]                  fill_hot_q;
   logic [     BURSTS-1:0][   AXI_ID_W-1:0] ent_id_q;
   logic [     BURSTS-1:0][BURST_IDX_W-1:0] ent_wait_q;
   logic [     BURSTS-1:0]                  ent_head_q;
@@ -61,13 +64,25 @@ module qd_axib_tab
 
   // Reserve a free entry at the handshake and fill it in the next cycle. This keeps the port off the wait
   // count, and no response of the burst can arrive that soon. The open count already includes the entry.
-  assign alloc_idx = hot_index(lowest_set(~ent_valid_q & ~(BURSTS'(alloc_pend_q) << alloc_idx_q)));
+  // The busy flag is set at the handshake, so the search starts from flops alone.
+  assign alloc_hot = lowest_set(~ent_busy_q);
+  assign alloc_idx = hot_index(alloc_hot);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_pend_q <= 1'b0;
+      fill_hot_q   <= '0;
+      ent_busy_q   <= '0;
     end else begin
       alloc_pend_q <= take;
+      fill_hot_q   <= take ? alloc_hot : '0;
+      for (int unsigned e = 0; e < BURSTS; e++) begin
+        if (take && alloc_hot[e]) begin
+          ent_busy_q[e] <= 1'b1;
+        end else if (free && free_hot[e]) begin
+          ent_busy_q[e] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -134,7 +149,7 @@ module qd_axib_tab
       open_q      <= '0;
     end else begin
       for (int unsigned e = 0; e < BURSTS; e++) begin
-        if (alloc_pend_q && (alloc_idx_q == BURST_IDX_W'(e))) begin
+        if (fill_hot_q[e]) begin
           ent_valid_q[e] <= 1'b1;
         end else if (free && free_hot[e]) begin
           ent_valid_q[e] <= 1'b0;
@@ -150,7 +165,7 @@ module qd_axib_tab
 
   always_ff @(posedge clk) begin
     for (int unsigned e = 0; e < BURSTS; e++) begin
-      if (alloc_pend_q && (alloc_idx_q == BURST_IDX_W'(e))) begin
+      if (fill_hot_q[e]) begin
         ent_id_q[e]   <= alloc_id_q;
         ent_wait_q[e] <= alloc_wait;
         ent_bad_q[e]  <= alloc_bad_q;
@@ -166,7 +181,7 @@ module qd_axib_tab
       ent_head_q <= '0;
     end else begin
       for (int unsigned e = 0; e < BURSTS; e++) begin
-        if (alloc_pend_q && (alloc_idx_q == BURST_IDX_W'(e))) begin
+        if (fill_hot_q[e]) begin
           ent_head_q[e] <= alloc_first;
         end else if (free && free_hot[e]) begin
           ent_head_q[e] <= 1'b0;
