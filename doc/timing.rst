@@ -398,6 +398,8 @@ compare. These changes removed them:
 - A new entry's head flag comes from per-ID flags for no and for one open burst, not from its wait count.
 - A write entry that waits for its last response is marked before the selection, and the open count steps by
   values prepared before the free.
+- A free entry is searched in a busy vector that is set at the address handshake and cleared by the free. The
+  search starts from flops alone, and the entry is filled in the next cycle from a registered one-hot vector.
 
 .. list-table:: The AXI bridge alone, slow corner, 480 MHz, last run
    :header-rows: 1
@@ -405,24 +407,26 @@ compare. These changes removed them:
    * - Figure
      - Value
    * - Cells
-     - 99,585
+     - 101,598
    * - Register bits
-     - 20,228
+     - 20,484
    * - Area
-     - 23,893.5 µm²
+     - 24,064.9 µm²
    * - Worst setup slack
-     - +3.2 ps (``ram_count_q`` of the write response receive queue, from its head through the pop)
-   * - Worst setup slack into the read side
-     - +79.9 ps (``alloc_idx_q`` of the read table)
+     - +47.3 ps (``id_head_q`` of the read table, from ``ent_walk_q`` through the free)
    * - Worst setup slack into the write side
-     - +123.5 ps (``open_q`` of the write table)
+     - +120.4 ps (the write response queue ``u_bq``)
    * - Margin by the layout estimate of synthesis
-     - +27 ps
+     - +38 ps
 
-The first run on the unchanged bridge gave -36.7 ps, and the four runs between moved by up to 180 ps as synthesis
-traded spare time for area. The path that is left starts at the head of a receive queue, passes the per-ID flag of
-the write side into the pop, and spends about 1 ns inside the queue primitive on its count. Its margin is small, so
-a further run can miss by a few picoseconds.
+Before the busy vector, the whole design missed by 140.1 ps into ``alloc_idx_q`` of the read table. The pending
+flag masked the entry reserved in the cycle before, so it fanned out to every entry ahead of a ripple search. In
+the whole design (``make synth``) the worst endpoint inside the bridge is now ``ent_head_q`` of the read table at
+-6.3 ps, and the worst into the bridge is ``ready_q`` of the response transmit queue at -27.2 ps, which starts in
+the packer. Both bridge paths start at a read entry's walk state, pick the run of the selected entry and reach
+every entry and ID flag through the free strobe. Gating each entry with its own last flag, or applying the ID flag
+clear last, gave less margin in the bridge alone (-11.0 ps and +37.0 ps), because synthesis moved other paths by
+more than it gained.
 
 Whole design after the credit change
 ------------------------------------
