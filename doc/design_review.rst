@@ -221,7 +221,7 @@ documents. The packer held in every case worked. The table lists the findings.
      - High
      - A die is quiet only when the AXI bridge has no open burst and the AXI and stream transmit queues are empty,
        and low power closes the AXI address channels and the stream input as it closes the coherent request port.
-     - Not covered by a test of its own: ``lp_*`` in ``dv/top`` run coherent traffic only
+     - ``lp_axi`` in ``dv/top``, with AXI bursts and stream packets of both dies outstanding at each request
    * - T9
      - Both dies are in low power and the PHY retrains only the die that wakes. The other die waits for a link fall
        that never comes, and the waking die fails its retrain four times and resets the link.
@@ -243,7 +243,7 @@ documents. The packer held in every case worked. The table lists the findings.
      - Low
      - AR reopens when no older read is open and AW when no older write is open, each on its own, and the
        interface specification says so.
-     - ``read_feeds_w`` in ``dv/unit/axib``
+     - ``read_feeds_w`` in ``dv/unit/axib``; ``axi_reset_reopen`` in ``dv/top``
    * - T12
      - A fault-ring pop and a new record in the same cycle, with the ring full, have no stated outcome.
      - Low

@@ -36,7 +36,8 @@ in front of a tag carve-out in DRAM.
   partial victims before writing them, and flush and invalidate by address range beside traffic.
 - AXI4 subordinate and manager ports on both dies, 256-bit data and 64 IDs: FIXED, INCR and WRAP bursts of every
   size and length split into 64-byte line requests, write strobes packed into byte masks, per-ID order with no order
-  across IDs, one R and one W beat a cycle, and SLVERR for unsupported bursts and for bursts cut by a link reset.
+  across IDs, one R and one W beat a cycle, SLVERR for unsupported bursts and for bursts cut by a link reset, and AR
+  and AW reopened apart after a link reset, each once the older bursts of its own side are answered.
 - 512-bit stream ports on both dies with packet order, byte counts on last beats, and an abort beat that ends a
   packet cut by a link reset.
 - Slot packer that takes every source in one cycle, up to four messages of each class in a flit, with weighted,
@@ -51,13 +52,14 @@ in front of a tag carve-out in DRAM.
   that survives retrains, retrain, link reset, lane degrade to x8 and back through a retrain, and an ack hold that
   keeps a SEQ_SYNC on a slow sideband from aliasing when one die retrains alone.
 - Low power requested by software or an idle timer, refused by a busy peer, with a joint drain of both dies behind
-  closed request ports, a drain timer, and a wake through a retrain on a port request, software or the peer.
+  closed request ports, a drain timer, and a wake through a retrain on a port request, software or the peer, also
+  when the PHY retrains only the die that wakes.
 - APB4 registers with error counters, tag registers, a 64-record fault ring and an interrupt; the C header is
   `sw/qd_regs.h`.
 
 You can find the ports, flit format and registers in `doc/interface.rst`, the design in `doc/design.rst`, the link
-states in `doc/link_states.rst`, the design review in `doc/design_review.rst`, the timing in `doc/timing.rst` and
-the formal proofs in `doc/formal.rst`.
+states in `doc/link_states.rst`, the design review in `doc/design_review.rst`, the timing in `doc/timing.rst`, the
+verification plan in `doc/verification.rst` and the formal proofs in `doc/formal.rst`.
 
 ## Building and testing
 
@@ -70,25 +72,17 @@ make lint test elab coverage formal mutants
 `make lint` runs Verilator `-Wall` and slang on the simulation and synthesis builds. `make test` runs every unit
 testbench in `dv/unit` and the two-die testbench in `dv/top`, each in Verilator and in the simulator. `make elab` has
 synthesis read the whole design and fail on latches, combinational loops and undriven or multiply driven nets.
-`make coverage` merges the line, branch and cover point counts of the Verilator runs of every testbench and
-reports them for each file and unit under `rtl/` and in total. When `coverage` is among the goals, `make test`
-builds its Verilator testbenches with coverage counting (or set `COVERAGE=1`), so that each testbench is built and
-run once. A folder that left no counts has its tests run again by `make coverage`, unless its failure is a known
-issue. The target fails when line or branch coverage is below 90% or a cover point is never hit, unless
-`dv/known_issues.txt` lists that shortfall.
-Points left out of the figures are listed with their reasons in `dv/cov/exclusions.txt`, and the merged counts,
-annotated sources and missed points are written to `build/cov`. Besides the cover properties of the checkers,
-`dv/cov/qd_cov_points.sv` marks five corner cases in the two-die testbench: a corrupted flit arriving at a full
-replay buffer, a NAK whose replay crosses the sequence wrap, a partial tag store done on a line whose fill waits
-behind its victim write-back, a retrain at x8 with credits outstanding, and a sync-mode mismatching write with a
-same-line access waiting on it.
+`make coverage` merges the line, branch and cover point counts of the Verilator runs of every testbench, reports
+them for each unit under `rtl/` and in total, and fails when line or branch coverage is below 90% or a cover point
+is never hit. When `coverage` is among the goals, `make test` builds its Verilator testbenches with coverage
+counting, so each testbench is built and run once; the exclusions and their reasons are in `dv/cov/exclusions.txt`.
 `make formal` proves queue order, credit conservation, the replay window, the replay timeout and the hazard
 tracker's order with SymbiYosys on the harnesses in `formal/`, and fails on any proof that fails or stays undecided.
 `make mutants` runs the table of deliberate test bugs in `dv/mutants`, each against its test in quick mode, and
 after a passed `make test` in the same call it skips the runs of the unchanged tests. `make synth` synthesizes the
 design for ASAP7 at 480 MHz, and `make model` runs the Murphi models of the link, low power and the tag cache
-pipeline in `dv/model`; neither is part of CI. The tools that run each
-step, and their versions, are listed in `tools/README.rst`. `.ci/run` installs what CI needs and runs the test
+pipeline in `dv/model`; neither is part of CI. The tools that run each step, and their versions, are listed in
+`tools/README.rst`. `.ci/run` installs what CI needs and runs the test
 command.
 
 In `dv/top` the simulator's pass is built and run beside the Verilator passes, and the tests and target checks share
@@ -138,61 +132,58 @@ counted. The figures for each unit, from the same run, are:
 
 ## Known issues
 
-- Timing: the clock is missed at the slow corner. The best of two runs of `make synth` on the whole design with
-  every unit has a worst slack of -885.5 ps, in the tag cache's way choice, and paths in the credit unit, the packer,
-  the AXI bridge, the tag checker, the coherent port and the tag counters miss by 40 to 145 ps. `doc/timing.rst`
-  lists them with the fixes not yet made. The tag cache and the tag checker were changed for timing after that run,
-  and the whole design was not synthesized again. Alone, the tag checker meets the clock with 64.3 ps to spare, and
-  the tag cache ranges from -177.8 ps to +2.1 ps on nearly the same RTL, in a different place in each run, and had
-  +2.1 ps in the last run, short of the 50 ps kept for the whole design's wire load. Placement and routing were not run.
+- Timing: the clock is missed at the slow corner. The whole design's worst setup slack in the last run of `make synth`
+  is SLACK_FIGURE, and `doc/timing.rst` lists the failing paths by unit with the fixes not yet made. Alone, the tag
+  cache meets the clock with 77.0 ps to spare at the default effort (35.2 ps at high effort), the tag checker with
+  65.8 ps, the AXI bridge with 47.3 ps and the coherent port with 11.8 ps, so the last two are short of the 50 ps
+  kept for the whole design's wire load. The worst path moves between runs of nearly the same RTL. Placement,
+  routing, hold timing and the fast corner were not run.
 - Checked reads miss their throughput target: with every read checked in sync mode the host port gets 2.000 lines a
   flit against 2.85 (`dv/top`, targets_tag_checked_throughput), and the tag checker with the tag cache passes 1.413
-  to 1.440 checked reads a cycle to the memory controller against 1.43 (`dv/unit/tagxc`, which fails in the
-  simulator's run). Lookups that wait for a tag-line fill are now answered from the merged line, but every read
-  still holds its tracker entry until its lookup returns, and sequential reads miss once a tag line. With the
-  40-cycle tag-line memory of the two-die testbench, 64 entries then cover about one read a cycle.
-- With every class backlogged with small messages, the flit mix measured at the PHY after a retrain does not reach
-  four of each class (`dv/top`, targets_axi_share), although the packer's own testbench fills 14 slots (`dv/unit/txpk`,
-  fill_all) and its pair testbench carries 12 to 17 messages a flit (`dv/unit/pkrx`, small_fill).
+  to 1.440 checked reads a cycle to the memory controller against 1.43 (`dv/unit/tagxc`, which passes in Verilator
+  and fails in the simulator's run, so the folder is listed). Lookups that wait for a tag-line fill are answered
+  from the merged line, but every read still holds its tracker entry until its lookup returns, and sequential reads
+  miss once a tag line. With the 40-cycle tag-line memory of the two-die testbench, 64 entries cover about one read a
+  cycle.
+- The protocols' shares of the home's flits follow the reset weights (4, 2 and 2), but not a weight of 1 for the
+  coherent protocol beside 2 for AXI and stream (0.38 of the messages against 0.20) or beside 15 (0.23 against 0.03),
+  because a protocol that has spent its weight still fills the half-slots that the lines of the others leave in a
+  take (`dv/top`, targets_axi_share). A weight-1 protocol is not starved (at most 27 flits apart, bound 32). After a
+  retrain with every class backlogged the host's flits carry four of each backlogged class. The AXI classes carry
+  four a flit only from a queued backlog, because their ports deliver one message a cycle.
 - Read data keeps its order through the tag checker, so a read whose lookup waits for a tag-line fill holds back the
-  read data behind it. The tag-line memory must therefore never wait on the memory-controller port (interface
-  specification, Tag-line port); reserving read-data space before a checked read is issued would remove that rule
-  and is not built.
+  read data behind it. The tag-line memory must therefore never wait on the memory-controller port, and its read
+  data must come at least a cycle after the request (interface specification, Tag-line port). Reserving read-data
+  space before a checked read is issued would remove the first rule and is not built.
 - The tag cache's directory and nibble-valid masks carry no code (only the stored tags have SECDED), and a dirty word
   damaged by a double error and never looked up is filled from the carve-out at its eviction or flush without being
-  counted. Findings T4 and T5 of the design review.
-- The low-power model (`dv/model/qd_lp.m`) checks safety only, with one request and one attempt a die.
-- In one stalled random AXI run (`dv/top`, axi_random_stall seed 83) the home's subordinate takes an AR while 65 read
-  bursts are open, one above the limit of 64. This was first seen with the reworked packer and is not yet traced to
-  the bridge's open count or to the testbench's.
-- After a link reset the AXI subordinate reopens AR and AW together, so a master that feeds a write's W beats from a
-  new read can deadlock (finding T11). The AXI bridge reads whole 64-byte lines at the manager port, so
-  read-sensitive locations must not sit behind it.
+  counted. Findings T4 and T5 of the design review. No test makes a lookup answered from a fill meet a damaged word.
+- The AXI bridge reads whole 64-byte lines at the manager port, so read-sensitive locations must not sit behind it.
+  The specification does not say on which side of a link reset a burst falls when it is taken in the cycle the
+  reset cuts it. The top-level check of the AW reopening after a link reset sees only old writes that still wait
+  for W beats, because a write response queued inside the bridge is not visible at the ports.
 - The sideband latency must stay within 700 cycles, and the sideband must take a message at least once in every 16
   cycles (interface specification, PHY and sideband), because a round after a retrain of one die takes five sideband
   crossings and must end within the resynchronization timeout.
+- The low-power model (`dv/model/qd_lp.m`) checks safety only, with one request and one attempt a die, and a retrain
+  of both dies resets its epoch to zero. A stale DRAINED of an abandoned drain (finding T13) is covered by the model
+  only.
 - The two tag cache scenarios written for the faults that the Murphi model and a random test found
   (walk_drop_behind_miss and writeback_turn_in_step in `dv/unit/tagc`) pass, but were not seen to fail on the RTL
   from before the fixes, so they are not shown to catch those faults.
 - The mutant table holds 39 rows: the first 30 were shared among the units that existed then, and the tag cache, the
   tag checker and the AXI bridge got three each when their tests first passed. One row (m41) is waived as
   equivalent under the AXI protocol.
+- The order proofs of the receive queue and the tag checker's hazard tracker are bounded to 9 and 6 cycles, a planted
+  fault that grants into a full replay window leaves the window proof undecided rather than failed, and the AXI bridge's per-ID order
+  has no formal proof. The concurrent versions of the proofs in `dv/chk` run in every top-level test but were not
+  shown to fail on a planted fault. The credit checker stops checking a pool after the peer returns more credits
+  than it holds (as fatal_credit does on purpose) until the next clear.
+- Line coverage counts only lines inside procedural blocks, and code of a unit instantiated more than once counts
+  once. The tag checker and tag cache testbench (`dv/unit/tagxc`) stops at its failed rate check, so it writes no
+  coverage counts and `make coverage` merges the other testbenches without it.
 - `make model` runs three models. Each script finished in under five minutes on two or three threads, so the whole
   target takes about ten.
-- The test command took about an hour on eight cores before its schedule was reworked, far above the ten minutes aimed
-  at, and it has not been timed whole since. Its parts were timed on eight cores that other builds kept at a load
-  average of 7 to 28, so their CPU time is the better guide. With four jobs at a load average of about 9, the two-die
-  testbench's Verilator build took 9.6 minutes and 955 CPU seconds with the model at -O2, and takes 2.3 minutes and
-  320 CPU seconds at -O1, where its tests use about a tenth more CPU time. Its tests and target checks take about 900
-  CPU seconds, and by each test's measured time the shared pool ends in 38% of the time that batches of six followed
-  by the target checks took. Its build and tests in the simulator, which run beside them, take about 290 CPU seconds.
-  The whole folder took 1,603 CPU seconds (33 minutes with two build jobs and two tests at a time) and passed, apart
-  from its three known issues. The unit testbenches in `dv/unit/axib`, with its model now at -O1, and `dv/unit/tagc`
-  take 110 and 113 CPU seconds. The mutant runs of the top level rebuild the testbench three times.
-- The tag checker and tag cache testbench (`dv/unit/tagxc`) stops at its failed rate check, so it writes no coverage
-  counts and `make coverage` merges the other testbenches without it.
-- Coverage counting slows the Verilator builds and runs of `make test` when `coverage` is among the goals. The AXI
-  bridge testbench took 34% more processor time with counting (3.47 s against 2.59 s), and the counting build of the
-  two-die testbench took 72 minutes while other builds shared the eight cores. The mutant runs never count coverage.
-- Placement and routing, and the equivalence check are not run. The order proofs of the receive queue and the tag
-  checker's hazard tracker are bounded to 9 and 6 cycles, and the AXI bridge's per-ID order has no formal proof.
+- The test command took CI_TIME on eight cores, above the ten minutes aimed at for lint, test and elab and the half
+  hour aimed at with coverage, formal and mutants. CI_DETAIL
+- Placement and routing (`make pnr`) and the equivalence check of a routed netlist are not built.
