@@ -182,7 +182,9 @@ The packer counts, per frame and pool, the messages it has debited and not yet s
 messages in the frames while the credit unit loads the peer's CRD_INIT, which counts their entries as free, so the
 load takes them off. The debit of a take is registered and added to its frame's count in the next cycle, and the
 count reported to the credit unit is the two frames' counts plus that registered debit. A frame that is sent in the
-cycle the registered debit arrives drops it with the rest of its count, because those messages leave in it.
+cycle the registered debit arrives drops it with the rest of its count, because those messages leave in it. A take
+that the idle fast path sends in its own cycle is already gone, so its registered debit is marked and never added
+to a frame count.
 
 Unpacker
 --------

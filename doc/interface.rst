@@ -492,7 +492,7 @@ response. Every address is 64-byte aligned and lies in the carve-out.
 
 The host holds the port idle. At the home, ``tl_rdata_ready`` and ``tl_wrsp_ready`` are high whenever the adapter is
 out of reset. Read data must arrive at least one cycle after the cycle in which its request is accepted, because the
-adapter records the destination of each read a cycle after the request handshake. Read data from ``mc_rdat`` can wait in the adapter for the tag result of its read, so the tag-line
+adapter records the destination of each read one cycle after it chooses the request. Read data from ``mc_rdat`` can wait in the adapter for the tag result of its read, so the tag-line
 memory must answer tag-line requests without waiting on any ``mc_*`` handshake; a memory controller that serves both
 ports must not let a stalled ``mc_rdat`` hold back a tag-line read.
 

@@ -41,11 +41,12 @@ The state is visible in ``LINK_STATUS`` bits 3:0.
    * - 5
      - Low-power drain
      - Closes the request ports and runs as in the active state until both dies are quiet
-     - Low power, active when the drain is abandoned, retrain on a link fall
+     - Low power, active when the drain is abandoned, retrain on a link fall, resynchronization when the peer
+       starts a newer round
    * - 6
      - Low power
      - Transmits nothing, asks for a retrain on a wake
-     - Retrain on the link fall that the wake causes
+     - Retrain on the link fall that the wake causes, resynchronization when the peer starts a newer round
    * - 7
      - Link reset
      - Pulses the link reset, flushes, sends ERROR when this die found the error
