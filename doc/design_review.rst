@@ -258,3 +258,72 @@ documents. The packer held in every case worked. The table lists the findings.
        names, and the in-order sideband delivers the peer's DRAINED of an abandoned attempt before the peer's LP_REQ or
        LP_ACK that starts any later drain.
      - The same-attempt check of ``dv/model/qd_lp.m``; no top-level test makes a DRAINED cross an abandon
+
+Review of the changed bridge table, credit debit, tag cache answers and low-power join
+-------------------------------------------------------------------------------------
+
+The shared AXI burst table with its read-open rule and separate reopening, the packer's debit registered a cycle
+after the take, the open frame kept filling without a grant, the tag cache's answers from the merged line and the
+range-done rule, the tag-line read timing, the one-sided wake, the sideband rate bound and the fault ring's pop were
+reviewed in the same way from the specification alone. The reviewer found the table's free and fill, the reopening,
+the credit load with the registered debit, the answer registers and the join of a one-sided wake sound. The table
+lists the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T14
+     - The idle fast path sends its take in the take's own cycle. If the registered debit were then added to the
+       frame that was sent, the held count would stay one too high, and each CRD_INIT load after an idle message
+       would take one credit off a pool for good.
+     - High
+     - The packer marks the registered debit of a fast-path take and never adds it to a frame count. This was
+       already built and is now written in the design specification (Packer).
+     - Credit checker and ``retrain_credits``, ``lp_entry_exit`` in ``dv/top``; no test of a fast-path take
+       followed at once by a retrain
+   * - T15
+     - A lookup still in the tag path when a range command is taken (a read parked on a busy miss buffer) misses
+       later and evicts a partial dirty line, whose write-back is neither the walk's own nor marked, so done can
+       pulse while that write-back still waits for its completion read.
+     - Medium
+     - Not fixed: done would also have to wait for an empty write-back buffer and no lookup in flight (README
+       known issues).
+     - Not covered
+   * - T16
+     - The sideband budget of a one-die round counts 13 messages, but its critical chain has 14, so the bound is
+       3,724 cycles, which leaves about 372 cycles of the 4,096-cycle timeout for the main band. A full replay at x8
+       and its ack round trip take most of that.
+     - Low
+     - Not fixed: the rate rule is kept and the margin is thin (README known issues).
+     - ``resync_sideband_limits`` in ``dv/top`` runs at the limits at x16 only
+   * - T17
+     - Answers from the merged line only use result lanes that t6 leaves free, so checked reads that hit in both
+       banks every cycle can hold them back without a bound, and the read data behind them waits in order.
+     - Low
+     - Not fixed: no lane is reserved for a waiting answer.
+     - Not covered
+   * - T18
+     - The state table of the link states did not list resynchronization as an exit of the low-power drain and of
+       low power, which the one-sided wake uses.
+     - Low
+     - The table now lists it.
+     - ``lp_wake_one_sided`` in ``dv/top``
+   * - T19
+     - A pop of an empty fault ring in the cycle of a new record has no stated outcome, and the first of two records
+       in one cycle is not named.
+     - Low
+     - Not fixed in the specification.
+     - Not covered
+   * - T20
+     - The reason given for the tag-line read timing named the request handshake, and a write-back copy that waits
+       in every cycle with tag-line read data has no bound.
+     - Low
+     - The reason now names the request choice. The copy's wait is not bounded; it can only starve with a tag-line
+       latency of about 7 cycles or less and every lookup missing.
+     - Not covered
