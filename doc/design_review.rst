@@ -285,8 +285,8 @@ lists the findings.
      - High
      - The packer marks the registered debit of a fast-path take and never adds it to a frame count. This was
        already built and is now written in the design specification (Packer).
-     - Credit checker and ``retrain_credits``, ``lp_entry_exit`` in ``dv/top``; no test of a fast-path take
-       followed at once by a retrain
+     - The credit checker of every top-level test, which checks conservation after each CRD_INIT load; no test
+       aims a retrain at the cycle after a fast-path take
    * - T15
      - A lookup still in the tag path when a range command is taken (a read parked on a busy miss buffer) misses
        later and evicts a partial dirty line, whose write-back is neither the walk's own nor marked, so done can

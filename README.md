@@ -104,7 +104,7 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | Reads home to host at x8 against x16, lines a cycle at the host port | about half | 0.750 against 1.500 | `make test` (`dv/top`, degrade_retrain_credits) |
 | AXI W and R beats, and stream beats each way, with the link to themselves | one a cycle | 1.000 | `make test` (`dv/top`, targets_axi_rate) |
 | Tag lookups a cycle on sequential hits, tag cache alone | at least 1.43, the read rate of 2.85 lines a flit | 2.000 | `make test` (`dv/unit/tagc`) |
-| Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -885.5 ps | `make synth` |
+| Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -124.7 ps | `make synth` |
 | Line coverage of `rtl/`, every testbench merged | at least 90% | 99.4% (2,102 of 2,114 lines) | `make coverage` |
 | Branch coverage of `rtl/`, every testbench merged | at least 90% | 99.4% (1,258 of 1,266 branches) | `make coverage` |
 | Cover points of the checkers and the corner cases | every one hit | 29 of 29 | `make coverage` |
@@ -133,7 +133,7 @@ counted. The figures for each unit, from the same run, are:
 ## Known issues
 
 - Timing: the clock is missed at the slow corner. The whole design's worst setup slack in the last run of `make synth`
-  is SLACK_FIGURE, and `doc/timing.rst` lists the failing paths by unit with the fixes not yet made. Alone, the tag
+  is -124.7 ps (down from -885.5 ps), and `doc/timing.rst` lists the failing paths by unit with the fixes not yet made. Alone, the tag
   cache meets the clock with 77.0 ps to spare at the default effort (35.2 ps at high effort), the tag checker with
   65.8 ps, the AXI bridge with 47.3 ps and the coherent port with 11.8 ps, so the last two are short of the 50 ps
   kept for the whole design's wire load. The worst path moves between runs of nearly the same RTL. Placement,
@@ -158,13 +158,19 @@ counted. The figures for each unit, from the same run, are:
 - The tag cache's directory and nibble-valid masks carry no code (only the stored tags have SECDED), and a dirty word
   damaged by a double error and never looked up is filled from the carve-out at its eviction or flush without being
   counted. Findings T4 and T5 of the design review. No test makes a lookup answered from a fill meet a damaged word.
+- A range command can report done while a write-back still waits, when a lookup that was already in the tag path at
+  the command misses later and evicts a partial dirty line (finding T15), so wait for the write-back buffer to
+  drain before you move the carve-out. Answers from a merged tag line take only result lanes that hits leave free,
+  with no bound on the wait (T17), and a write-back copy waiting on tag-line read data has no bound either (T20).
+- A pop of an empty fault ring in the cycle of a new record has no stated outcome (finding T19).
 - The AXI bridge reads whole 64-byte lines at the manager port, so read-sensitive locations must not sit behind it.
   The specification does not say on which side of a link reset a burst falls when it is taken in the cycle the
   reset cuts it. The top-level check of the AW reopening after a link reset sees only old writes that still wait
   for W beats, because a write response queued inside the bridge is not visible at the ports.
 - The sideband latency must stay within 700 cycles, and the sideband must take a message at least once in every 16
   cycles (interface specification, PHY and sideband), because a round after a retrain of one die takes five sideband
-  crossings and must end within the resynchronization timeout.
+  crossings and must end within the resynchronization timeout. At these limits the round leaves about 372 of the
+  4,096 cycles for the main band (finding T16), and the limits were tested at x16 only.
 - The low-power model (`dv/model/qd_lp.m`) checks safety only, with one request and one attempt a die, and a retrain
   of both dies resets its epoch to zero. A stale DRAINED of an abandoned drain (finding T13) is covered by the model
   only.
