@@ -559,6 +559,55 @@ moved from +48.0 ps to +11.8 ps between two runs. The fixes not yet made are the
 receive queue by pop signals prepared for each pop count, duplicate the pop that drives the stage's 400 bits, and
 shorten the packer's take to its pops.
 
+Whole design with every change
+------------------------------
+
+After the changes of the sections above were joined, ``make synth`` was run on the whole design once more. It has
+679,525 cells and 125,930 register bits, a worst setup slack of -124.7 ps and a total negative slack of -1,375.2 ps,
+against -885.5 ps and -131,747 ps in the first runs with every unit. Its own estimate of the layout meets the clock
+with 82 ps to spare. The clock is still missed, and the best figure, -124.7 ps, is listed as a known issue.
+
+.. list-table:: Worst setup slack into each unit, last whole-design run (ps)
+   :header-rows: 1
+
+   * - Unit
+     - Slack
+     - Worst endpoint
+   * - ``qd_cport``
+     - -124.7
+     - ``ready_q`` of the response transmit queue
+   * - ``qd_tagx``
+     - -73.7
+     - ``free_row_q`` of the tracker
+   * - ``qd_txpk``
+     - -33.9
+     - ``open_busy_q``
+   * - ``qd_strm``
+     - -28.0
+     - ``rd_q`` of the transmit queue
+   * - ``qd_tagc``
+     - -14.4
+     - ``free_event_q``
+   * - ``qd_axib``
+     - -8.6
+     - ``count_q`` of the response transmit queue
+   * - ``qd_crd``
+     - +29.3
+     - ``pending_q``
+   * - ``qd_flt``
+     - +55.4
+     - ``cnt_q`` of the tag counters
+   * - ``qd_rxup``
+     - +123.9
+     - ``new_pool_r3``
+   * - ``qd_lsm``, ``qd_rply``, ``qd_crc``
+     - +449.6 or more
+     - 
+
+The transmit queues of the coherent port, the AXI bridge and the stream unit are popped by the packer's take, which
+arrives late in the cycle, so their worst paths start in the packer. Registering the take before the pops, or
+preparing each queue's next state for every take count as the two-lane FIFO now does, are the fixes not yet made.
+
 What was not run
 ----------------
 
