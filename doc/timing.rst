@@ -604,9 +604,12 @@ with 82 ps to spare. The clock is still missed, and the best figure, -124.7 ps, 
      - +449.6 or more
      - 
 
-The transmit queues of the coherent port, the AXI bridge and the stream unit are popped by the packer's take, which
-arrives late in the cycle, so their worst paths start in the packer. Registering the take before the pops, or
-preparing each queue's next state for every take count as the two-lane FIFO now does, are the fixes not yet made.
+The coherent port's worst path starts at the ``mc_cmp_valid`` input, passes the tag checker's completion output and
+the stale-identifier lookup, and ends at the ready flag of the response transmit queue. The stream unit's starts in
+the packer's take, and the AXI bridge's at the head of the coherent port's request queue, which the packer reads
+before it takes, so both end in a transmit queue's pop. Registering the completion inputs (which costs a cycle of
+latency that the target does not allow), and preparing each transmit queue's next state for every take count as
+the two-lane FIFO now does, are the fixes not yet made.
 
 What was not run
 ----------------
