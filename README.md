@@ -105,8 +105,8 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | AXI W and R beats, and stream beats each way, with the link to themselves | one a cycle | 1.000 | `make test` (`dv/top`, targets_axi_rate) |
 | Tag lookups a cycle on sequential hits, tag cache alone | at least 1.43, the read rate of 2.85 lines a flit | 2.000 | `make test` (`dv/unit/tagc`) |
 | Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -124.7 ps | `make synth` |
-| Line coverage of `rtl/`, every testbench merged | at least 90% | 99.4% (2,102 of 2,114 lines) | `make coverage` |
-| Branch coverage of `rtl/`, every testbench merged | at least 90% | 99.4% (1,258 of 1,266 branches) | `make coverage` |
+| Line coverage of `rtl/`, every testbench merged | at least 90% | 99.6% (2,251 of 2,260 lines) | `make coverage` |
+| Branch coverage of `rtl/`, every testbench merged | at least 90% | 99.5% (1,313 of 1,320 branches) | `make coverage` |
 | Cover points of the checkers and the corner cases | every one hit | 29 of 29 | `make coverage` |
 
 Line coverage counts the source lines that Verilator's line points span, and a line is covered when each of its
@@ -115,20 +115,20 @@ counted. The figures for each unit, from the same run, are:
 
 | Unit | Lines | Branches |
 | --- | --- | --- |
-| AXI bridge (`qd_axib`) | 100.0% (222 of 222) | 100.0% (140 of 140) |
-| Coherent port (`qd_cport`) | 100.0% (88 of 88) | 100.0% (104 of 104) |
+| AXI bridge (`qd_axib`) | 100.0% (237 of 237) | 100.0% (142 of 142) |
+| Coherent port (`qd_cport`) | 100.0% (96 of 96) | 100.0% (108 of 108) |
 | CRC (`qd_crc`) | 100.0% (12 of 12) | 100.0% (16 of 16) |
-| Credits (`qd_crd`) | 100.0% (57 of 57) | 100.0% (12 of 12) |
-| Fault ring and registers (`qd_flt`) | 94.5% (154 of 163) | 97.8% (45 of 46) |
-| Link state machine (`qd_lsm`) | 99.0% (286 of 289) | 97.4% (150 of 154) |
+| Credits (`qd_crd`) | 100.0% (55 of 55) | 100.0% (12 of 12) |
+| Fault ring and registers (`qd_flt`) | 96.4% (160 of 166) | 98.1% (51 of 52) |
+| Link state machine (`qd_lsm`) | 99.0% (286 of 289) | 98.1% (151 of 154) |
 | Primitives (`rtl/prim`) | 100.0% (111 of 111) | 100.0% (72 of 72) |
 | Replay (`qd_rply`) | 100.0% (121 of 121) | 100.0% (64 of 64) |
 | Unpacker (`qd_rxup`) | 100.0% (195 of 195) | 100.0% (86 of 86) |
 | Streams (`qd_strm`) | 100.0% (26 of 26) | 100.0% (24 of 24) |
-| Tag cache (`qd_tagc`) | 100.0% (373 of 373) | 99.6% (267 of 268) |
-| Tag checker (`qd_tagx`) | 100.0% (98 of 98) | 100.0% (96 of 96) |
+| Tag cache (`qd_tagc`) | 100.0% (481 of 481) | 99.7% (301 of 302) |
+| Tag checker (`qd_tagx`) | 100.0% (112 of 112) | 100.0% (106 of 106) |
 | Top level (`qd_top`) | 100.0% (24 of 24) | 100.0% (8 of 8) |
-| Packer (`qd_txpk`) | 100.0% (335 of 335) | 98.9% (174 of 176) |
+| Packer (`qd_txpk`) | 100.0% (335 of 335) | 98.9% (172 of 174) |
 
 ## Known issues
 
@@ -186,10 +186,12 @@ counted. The figures for each unit, from the same run, are:
   shown to fail on a planted fault. The credit checker stops checking a pool after the peer returns more credits
   than it holds (as fatal_credit does on purpose) until the next clear.
 - Line coverage counts only lines inside procedural blocks, and code of a unit instantiated more than once counts
-  once. The tag checker and tag cache testbench (`dv/unit/tagxc`) stops at its failed rate check, so it writes no
-  coverage counts and `make coverage` merges the other testbenches without it.
+  once. The simulator counts no coverage, so the figures come from the Verilator runs alone.
 - `make model` runs three models. Each script finished in under five minutes on two or three threads, so the whole
   target takes about ten.
-- The test command took CI_TIME on eight cores, above the ten minutes aimed at for lint, test and elab and the half
-  hour aimed at with coverage, formal and mutants. CI_DETAIL
+- The test command took 22.6 minutes in `.ci/run` on a clean clone, on eight cores with nothing else running, above
+  the ten minutes aimed at for lint, test and elab and near the half hour aimed at with coverage, formal and
+  mutants. In that run the two-die testbench folder, built with coverage counting, took 656 s, the longest unit
+  folder (`dv/unit/pkrx`) 342 s, and the mutant runs 598 s. The mutant runs of the top level rebuild the testbench
+  three times.
 - Placement and routing (`make pnr`) and the equivalence check of a routed netlist are not built.
