@@ -7,8 +7,9 @@ rules of its interface and checks the properties with immediate assertions, beca
 implications or sequences. Each harness starts in reset and keeps whatever auxiliary state its properties need,
 such as push and pop numbers or a count of the credits held by the peer.
 
-Order is proved with a watched entry. The harness picks a push number at random at the start of the proof, stores the
-data of that push and checks that the pop with the same number returns it. Because the number is free, the proof
+Order is proved with a watched entry, which the three queue harnesses share (``formal/qd_order_watch_fv.sv``). It
+picks a push number at random at the start of the proof, stores the data of that push and checks that the pop with
+the same number returns it. Because the number is free, the proof
 covers every entry, and it shows that nothing is lost, duplicated or reordered. A data width of 2 bits is enough for
 this, because a fault can always give the watched entry data that differs from its neighbours.
 

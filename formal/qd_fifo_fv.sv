@@ -26,10 +26,6 @@ module qd_fifo_fv #(
   logic               started_q = 1'b0;
   logic [INDEX_W-1:0] pushed_q;
   logic [INDEX_W-1:0] popped_q;
-  logic               held_q;
-  logic [  WIDTH-1:0] held_data_q;
-
-  logic [INDEX_W-1:0] watch_q;
 
   qd_fifo #(
       .WIDTH(WIDTH),
@@ -47,11 +43,8 @@ module qd_fifo_fv #(
       .count    (count)
   );
 
-  // Start in reset, and pick the watched entry at random. The watched number has no initial value
-  // and keeps it, so the proof covers every choice.
+  // Start in reset
   always_ff @(posedge clk) started_q <= 1'b1;
-
-  always_ff @(posedge clk) watch_q <= watch_q;
 
   always_comb begin
     if (!started_q) assume (!rst_n);
@@ -60,32 +53,21 @@ module qd_fifo_fv #(
   assign push = in_valid && in_ready;
   assign pop  = out_valid && out_ready;
 
-  // Follow the watched entry from its push to its pop
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pushed_q <= '0;
-      popped_q <= '0;
-      held_q   <= 1'b0;
-    end else if (flush) begin
-      pushed_q <= '0;
-      popped_q <= '0;
-      held_q   <= 1'b0;
-    end else begin
-      pushed_q <= pushed_q + INDEX_W'(push);
-      popped_q <= popped_q + INDEX_W'(pop);
-      if (push && pushed_q == watch_q) begin
-        held_q <= 1'b1;
-      end else if (pop && popped_q == watch_q) begin
-        held_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (push && pushed_q == watch_q) begin
-      held_data_q <= in_data;
-    end
-  end
+  qd_order_watch_fv #(
+      .WIDTH  (WIDTH),
+      .LANES  (1),
+      .INDEX_W(INDEX_W)
+  ) u_watch (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (flush),
+      .push     (push),
+      .push_data(in_data),
+      .pop      (pop),
+      .pop_data (out_data),
+      .pushed_q (pushed_q),
+      .popped_q (popped_q)
+  );
 
   // Occupancy matches pushes less pops
   always_comb begin
@@ -93,14 +75,6 @@ module qd_fifo_fv #(
       assert (INDEX_W'(count) == pushed_q - popped_q);
       assert (count <= COUNT_W'(DEPTH));
       assert (out_valid == (count != '0));
-    end
-  end
-
-  // The watched pop returns the watched push
-  always_comb begin
-    if (rst_n && pop && popped_q == watch_q) begin
-      assert (held_q);
-      assert (out_data == held_data_q);
     end
   end
 

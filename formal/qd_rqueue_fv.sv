@@ -20,17 +20,10 @@ module qd_rqueue_fv #(
   logic [        1:0][WIDTH-1:0] out_data;
   logic [COUNT_W-1:0]            free;
   logic [        1:0]            push;
-  logic [INDEX_W-1:0]            push_total;
-  logic [INDEX_W-1:0]            pop_total;
-  logic [        1:0]            push_watch;
-  logic [        1:0]            pop_watch;
 
   logic                          started_q = 1'b0;
-  logic [INDEX_W-1:0]            watch_q;
   logic [INDEX_W-1:0]            pushed_q;
   logic [INDEX_W-1:0]            popped_q;
-  logic                          held_q;
-  logic [  WIDTH-1:0]            held_data_q;
 
   qd_rqueue #(
       .WIDTH(WIDTH),
@@ -48,11 +41,8 @@ module qd_rqueue_fv #(
       .overflow (overflow)
   );
 
-  // Start in reset, and pick the watched entry at random. The watched number has no initial value
-  // and keeps it, so the proof covers every choice.
+  // Start in reset
   always_ff @(posedge clk) started_q <= 1'b1;
-
-  always_ff @(posedge clk) watch_q <= watch_q;
 
   always_comb begin
     if (!started_q) assume (!rst_n);
@@ -68,45 +58,25 @@ module qd_rqueue_fv #(
     end
   end
 
-  // Number the lanes in order, lane 0 first
+  // Take the lanes' pushes
   assign push[0] = in_valid[0] && !flush;
   assign push[1] = in_valid[1] && !flush;
-  assign push_total = INDEX_W'(push[0]) + INDEX_W'(push[1]);
-  assign pop_total = INDEX_W'(out_pop[0]) + INDEX_W'(out_pop[1]);
 
-  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
-    assign push_watch[lane] = push[lane] && (pushed_q + INDEX_W'(lane) == watch_q);
-    assign pop_watch[lane]  = out_pop[lane] && (popped_q + INDEX_W'(lane) == watch_q);
-  end
-
-  // Follow the watched entry from its push to its pop
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pushed_q <= '0;
-      popped_q <= '0;
-      held_q   <= 1'b0;
-    end else if (flush) begin
-      pushed_q <= '0;
-      popped_q <= '0;
-      held_q   <= 1'b0;
-    end else begin
-      pushed_q <= pushed_q + push_total;
-      popped_q <= popped_q + pop_total;
-      if (push_watch != '0) begin
-        held_q <= 1'b1;
-      end else if (pop_watch != '0) begin
-        held_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (push_watch[0]) begin
-      held_data_q <= in_data[0];
-    end else if (push_watch[1]) begin
-      held_data_q <= in_data[1];
-    end
-  end
+  qd_order_watch_fv #(
+      .WIDTH  (WIDTH),
+      .LANES  (2),
+      .INDEX_W(INDEX_W)
+  ) u_watch (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (flush),
+      .push     (push),
+      .push_data(in_data),
+      .pop      (out_pop),
+      .pop_data (out_data),
+      .pushed_q (pushed_q),
+      .popped_q (popped_q)
+  );
 
   // Free entries match pushes less pops, and nothing is dropped
   always_comb begin
@@ -114,20 +84,6 @@ module qd_rqueue_fv #(
       assert (INDEX_W'(DEPTH) - INDEX_W'(free) == pushed_q - popped_q);
       assert (free <= COUNT_W'(DEPTH));
       assert (!overflow);
-    end
-  end
-
-  // The watched pop returns the watched push
-  always_comb begin
-    if (rst_n) begin
-      if (pop_watch[0]) begin
-        assert (held_q);
-        assert (out_data[0] == held_data_q);
-      end
-      if (pop_watch[1]) begin
-        assert (held_q);
-        assert (out_data[1] == held_data_q);
-      end
     end
   end
 
