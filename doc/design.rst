@@ -487,7 +487,8 @@ cache stays empty.
      - Fault records (``qd_fault_t``), lane 0 first, always taken
    * - ``tx_flt_evt``, ``tc_flt_evt``
      - ``qd_tagx``, ``qd_tagc``, ``qd_flt``
-     - Counter and interrupt events (``qd_tx_evt_t``, ``qd_tc_evt_t``)
+     - Counter and interrupt events (``qd_tx_evt_t``, ``qd_tc_evt_t``). The tag cache's events also carry its fault
+       records, one a cycle, and the number of words in the damaged-word table
 
 The types are in ``rtl/pkg/qd_tag_pkg.sv``. A lookup names its tag line by number, (line address - protected base)
 >> 5, and the 64-byte line inside it by ``chunk``, so the tag cache adds the carve-out base only when it builds a
@@ -612,11 +613,13 @@ Faults
 ^^^^^^
 
 A mismatch (in either mode) or a damaged touched granule makes one fault record, registered in the cycle after the
-compare, two a cycle on ``tx_flt_fault``. ``qd_flt`` writes them into the fault ring in lane order. The ring holds 64
-records of 82 bits in two 1R1W banks of 32, record n in bank n mod 2, so two records a cycle can be written. The
-oldest record is read continuously from its bank and shown through the ``FAULT_*`` registers. A record that finds
-the ring full is counted in ``FAULT_OVERFLOW``. ``CNT_TAG_BADOP`` counts requests that have checking on and lie in
-the protected range, and whose tag op does not fit their opcode.
+compare, two a cycle on ``tx_flt_fault``. The tag cache sends its own records in ``tc_flt_evt``, one a cycle, with the
+tag line number, which ``qd_flt`` turns into a line address in a register stage. ``qd_flt`` writes the records into
+the fault ring in lane order, the tag checker's two lanes first. The ring holds 64 records in four 1R1W banks of 16,
+record n in bank n mod 4, so three records a cycle can be written. The oldest record is read continuously from its
+bank and shown through the ``FAULT_*`` registers. A record that finds the ring full is counted in
+``FAULT_OVERFLOW``. A pop of an empty ring is ignored, also in a cycle with new records. ``CNT_TAG_BADOP`` counts
+requests that have checking on and lie in the protected range, and whose tag op does not fit their opcode.
 
 Reset
 ^^^^^
@@ -641,7 +644,7 @@ Arrays
 
 Every bank keeps set 4s+b (b the bank) at row s of its directory and at rows 8s+w (w the way) of its mask and data
 arrays. The arrays are 1R1W RAMs (``qd_ram_1r1w``), which tile ``fakeregfile_128x64`` or ``fakeregfile_64x64``
-macros.
+macros. Every array word carries the check bits of ``qd_secded_enc`` for its own data width.
 
 .. list-table:: Arrays of one bank
    :header-rows: 1
@@ -652,12 +655,13 @@ macros.
      - Macros
    * - Directory
      - 32, one a set
-     - Eight 30-bit tags, way w in bits 30w+29:30w
-     - Four ``fakeregfile_64x64`` side by side
+     - Eight 37-bit entries, way w in bits 37w+36:37w: its 30-bit tag in the low bits and 7 check bits above it
+     - Five ``fakeregfile_64x64`` side by side
    * - Mask
      - 256, one a line
-     - Nibble-valid mask, bit n for nibble n
-     - Two rows of two ``fakeregfile_128x64``
+     - Nibble-valid mask, bit n for nibble n, in bits 127:0. Mask word k (bits 16k+15:16k, the valid bits of data
+       word k) has its 6 check bits in bits 128+6k+5:128+6k
+     - Two rows of three ``fakeregfile_128x64``
    * - Data
      - 256, one a line
      - Eight SECDED words: data word k in bits 64k+63:64k, its eight check bits in bits 512+8k+7:512+8k
@@ -666,14 +670,32 @@ macros.
 The line valid bits, dirty bits and the replacement state are flops, so ``rst_n`` empties the cache at once and
 the RAMs need no reset.
 
-Data word k of a line holds nibbles 16k to 16k+15, that is chunks 4k to 4k+3. Its check bits are those of
-``qd_secded_enc`` with 64 data bits. Row r = 8s+w of bank b lies at address r mod 128 of macro row r/128, and data
-word k lies in macro column k. The check bits of all eight words lie in column 8, word k in bits 8k+7:8k. Below the
-``qd_tagc`` instance the macro is
-``g_bank[b].u_bank.u_data.g_macro.g_row[r/128].g_col[k].g_128x64.u_macro``, and its array ``mem_q`` is marked
-public in the simulation model, so a C++ testbench can flip its bits. To damage word k of every way of set s, you
-flip bits of ``mem_q`` at addresses 8(s/4) mod 128 to 8(s/4) mod 128 + 7 of macro row (8(s/4))/128 in bank s mod
-4, column k for a data bit and column 8 for a check bit.
+Data word k of a line holds nibbles 16k to 16k+15, that is chunks 4k to 4k+3. Bit p of a row lies in bit p mod 64
+of macro column p/64. Each macro array ``mem_q`` is marked public in the simulation model, so a C++ testbench can
+flip its bits. Below the ``qd_tagc`` instance the macros are:
+
+.. list-table:: Macros of bank b
+   :header-rows: 1
+
+   * - Array
+     - Macro
+     - Address of set s, way w
+   * - Directory
+     - ``g_bank[b].u_bank.u_dir.g_macro.g_row[0].g_col[c].g_64x64.u_macro``
+     - s/4
+   * - Mask
+     - ``g_bank[b].u_bank.u_mask.g_macro.g_row[r/128].g_col[c].g_128x64.u_macro``
+     - r mod 128, with r = 8(s/4) + w
+   * - Data
+     - ``g_bank[b].u_bank.u_data.g_macro.g_row[r/128].g_col[c].g_128x64.u_macro``
+     - r mod 128, with r = 8(s/4) + w
+
+Here b = s mod 4 and c is the macro column of the bit. For example, to flip bit i (0 to 29) of the tag of way w of
+set s, you flip bit (37w+i) mod 64 of ``mem_q[s/4]`` in directory column (37w+i)/64 of bank s mod 4. For a check
+bit j (0 to 6) the row bit is 37w+30+j. To flip valid bit n of the mask of way w, you flip bit n mod 64 of mask
+column n/64 at address r mod 128, and mask check bit j of word k lies at row bit 128+6k+j, in column 2. To damage
+data word k, you flip bits of data column k, and its check bits in column 8. Two flipped bits of one word make a
+double error and one makes a single error.
 
 Lookup pipeline
 ^^^^^^^^^^^^^^^
@@ -854,13 +876,45 @@ visited leaves the line dirty.
 SECDED
 ^^^^^^
 
-Every data word has its own SECDED code. In t4 all eight words of a row are decoded. A single-bit error is
-corrected, and the corrected row is written back, so the error is scrubbed. A double error makes the whole word
-damaged: its 16 granules report ``uncorr`` and zero tags, a store to any of them stores nothing, and a merge writes
-the word back as it was read, so the damage stays until the line is evicted or invalidated. When the line is
-written back, the nibbles of a damaged word count as invalid, so the carve-out keeps its older tags for them. A
-lookup counts a corrected error in the word of its chunk when it reads the row, and a damaged word with its result.
-The directory and the masks carry no code.
+The directory row of a set is checked in t2, beside the tag compare, and only the entries of valid ways that are not
+forwarded from t3 or t4 count. An error does not change the decision of t2, which would lengthen its paths. Instead,
+in t3 the operation (a lookup or a walker step) takes none of its actions, writes the corrected row and runs again.
+An entry with a double error is dropped by clearing its valid bit, unless its way is pinned or held by a miss buffer,
+in which case nothing is written and the operation runs again later. A dirty line dropped this way makes a fault
+record with its set only. The operations right behind read the row before the rewrite, so they find the same errors
+and repeat it, which is harmless.
+
+In t4 the eight data words and the eight mask words of the row are decoded. A single-bit error is corrected, and the
+row is written back, which scrubs it. A double error in data word k or mask word k of a line that the operation uses
+(a lookup that hits, a fill, a walker step that acts, or a dirty victim) makes the 16 nibbles of the word invalid in
+the written row, so the row is always written with a good code and never holds a damaged word. In a clean line that
+is all, and the next lookup that needs the nibbles fetches them. In a dirty line the nibbles that were valid (all 16
+for a mask word) also enter the damaged-word table. A lookup of the same pass sees them as damaged. The forwarded rows
+of t5 and t6 are never decoded again, so each double error is found once.
+
+Damaged-word table
+^^^^^^^^^^^^^^^^^^
+
+Each bank has its own part of the table (``qd_tagc_dmg``), four entries in flops, each holding a tag line, a word
+number and a 16-bit mask of damaged granules. In t4 the table gives the damaged nibbles of the operation's tag line,
+from its entries and from the update of the operation in t5, which is written at the end of that cycle. A lookup's
+chunk counts as present when each of its nibbles is valid or damaged, and its result marks the damaged granules in
+``uncorr`` with zero tags. A fill passes the damaged nibbles of its line with the merged row to the answer register,
+which answers in the same way.
+
+The update of an operation is registered in t5 and written at the end of t5. Stored nibbles are cleared from every
+entry of their tag line first, and an entry whose mask becomes zero is freed. New damaged words then join the entry of
+the same word or take free entries, lowest word first. A word that finds no free entry is not held and raises the
+table-full event. For an eviction the table is updated for the victim's tag line, and the stores of the allocating
+lookup clear nibbles of its own tag line.
+
+Every operation that finds a double error makes one report in t5: the tag line (or the set for a directory entry),
+the damaged words, whether the line was dirty and whether any word was not held. The reports of the four banks enter
+one report queue of 16 (``qd_tagc_rpt``), up to four a cycle, and leave one a cycle in ``tc_flt_evt``. Every report
+counts in ``CNT_TAG_UNCORR``, and a report of a dirty line becomes a fault record. While the queue is not empty, no
+lookup or walker step is dispatched. In the five cycles that the operations already in t1 to t5 need to leave, at most
+two lookups, one fill and one walker step a cycle add reports, about 15 in all, and afterwards only fills, one a
+cycle at most, which is the rate at which the queue drains. So no report is lost.
 
 Stalls and bypasses
 ^^^^^^^^^^^^^^^^^^^

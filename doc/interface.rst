@@ -403,13 +403,67 @@ read opcodes are ``REQ_RD_SHARED``, ``REQ_RD_UNIQUE`` and ``REQ_RD_CUR``; the RD
 controller returned, or for an adapter-made completion the one given under Errors and link reset.
 
 Every mismatch, in either mode, writes a fault record (see Fault ring) and counts in ``CNT_TAG_MISM``. A damaged
-touched granule takes precedence over a mismatch: such a request is neither counted nor recorded as a mismatch. A sync-mode
-mismatching write makes no memory access. A request whose touched granules include one whose stored tag is
-uncorrectable completes ``ST_TAG_ERR`` in either mode (zero data for a read, no memory access for a write, no tag
-stored for a store) and writes a fault record with the uncorrectable flag. For a fetch, every granule of the line
-counts as touched. The damaged tags give ``ST_TAG_ERR`` until their tag line leaves the tag cache by an invalidate
-or an eviction; a flush or an eviction never writes damaged tags to the carve-out, which keeps its older tags for
-those granules.
+touched granule takes precedence over a mismatch: such a request is neither counted nor recorded as a mismatch. A
+sync-mode mismatching write makes no memory access. A check or fetch whose touched granules include a damaged one
+(see Damaged tags) completes ``ST_TAG_ERR`` in either mode, with zero data for a read and no memory access for a
+write, and writes a fault record with the uncorrectable flag. For a fetch, every granule of the line counts as
+touched. A store is never refused for damage: it stores its tags, and the stored granules are no longer damaged.
+
+Damaged tags
+~~~~~~~~~~~~
+
+The tag cache keeps its data words, nibble-valid masks and directory entries under SECDED. A single-bit error is
+corrected and counted in ``CNT_TAG_CORR``. A double error loses nothing that the carve-out still holds: in a clean
+tag line the affected tags are read again from the carve-out. In a dirty tag line the affected granules become
+damaged, and every check or fetch that touches one of them completes ``ST_TAG_ERR`` until a new tag is stored to
+that granule. Every operation of the tag cache that finds a double error counts once in ``CNT_TAG_UNCORR`` and sets
+interrupt bit 11.
+
+The damaged granules are held in the damaged-word table, which lies outside the tag cache's arrays. It holds 16
+words of 16 granules each, four for the tag lines of each set bank (tag line numbers that are equal modulo 4). A word
+is the 256 bytes of data whose tags share one SECDED word, lines 4k to 4k+3 of a tag line for word k. A word leaves
+the table when every granule in it has had a new tag stored. Neither an eviction, a flush nor an invalidate of its
+tag line removes a word, and ``rst_n`` empties the table. ``TAG_DAMAGED`` gives the number of words held, and
+``TAG_RANGE_STATUS`` gives the number held when the last range operation ended.
+
+.. list-table:: Double errors in the tag cache
+   :header-rows: 1
+
+   * - Where
+     - Clean tag line
+     - Dirty tag line
+   * - Data word k of a line
+     - The 16 tags of the word are read again from the carve-out when a lookup needs them
+     - The valid granules of the word become damaged. Fault record with the tag line and word k
+   * - Nibble-valid mask word k of a line (the valid bits of data word k)
+     - As for data word k
+     - All 16 granules of the word become damaged, because it is not known which were valid. Fault record with the
+       tag line and word k
+   * - Directory entry of a way
+     - The line is dropped and read again from the carve-out when a lookup needs it
+     - The line is dropped. Its tag line is not known, so its granules cannot be held as damaged, and checks and
+       fetches see the carve-out's older tags for them. Fault record with the set only
+
+A double error is found by an operation that uses the row or the directory entry: a lookup that hits, a fill, a
+flush or invalidate that acts on the line, and the eviction of a dirty line. A check or fetch that finds one in its
+own pass is answered as a later one would be: with its damaged granules for a dirty word, even when the table is full,
+and after a fill from the carve-out for a clean one. A store in that pass still stores its tags. A directory error makes
+the lookup run again after the entry has been rewritten, and an entry of a line that waits for a fill, or that an
+older lookup still works on, is dropped once that ends.
+
+When a dirty line with damaged granules is flushed or evicted, its damaged granules are filled from the carve-out
+and the line is written back, so the carve-out keeps its older tags for them, while the table goes on answering
+them as damaged. A check or fetch of a damaged granule whose tag line was evicted still completes ``ST_TAG_ERR``.
+
+When a dirty word is found damaged and its bank's four entries are all in use, interrupt bit 13 is set, the fault
+record carries the not-held flag, and the word's granules fall back to the carve-out's older tags. Store new tags to
+the damaged granules to empty the table.
+
+Every fault record of the tag cache (``FAULT_INFO2`` bit 4) names the first line that its tag line covers,
+``TAG_PROT_BASE`` + tag line number x 2 KB, and lists the damaged words in ``FAULT_INFO2`` bits 15:8, bit k for word
+k. A record of a directory entry has bit 5 set, the tag line number's bits above the set zero and all eight words
+listed. Its request fields (identifier, pointer tag, allocation tags, opcode, tag op, mode and granules) are zero,
+and the uncorrectable flag is set.
 
 Tag order
 ~~~~~~~~~
@@ -501,8 +555,9 @@ Reset of the tag path
 
 A link reset never resets the tag checker or the tag cache, and loses no dirty tag: requests already received at the
 home finish their tag ops, and their completions are discarded as described under Errors and link reset. ``rst_n``
-of the home adapter clears the tag cache, so dirty tags that were not flushed are lost; you must flush the tag cache
-before you reset a home adapter. ``rst_n`` also cancels the tag-line reads outstanding at the tag-line memory (see
+of the home adapter clears the tag cache and empties the damaged-word table, so dirty tags that were not flushed are
+lost and damaged granules read the carve-out's older tags afterwards. You must flush the tag cache before you reset a
+home adapter. ``rst_n`` also cancels the tag-line reads outstanding at the tag-line memory (see
 Reset of one die). The tag registers return to their reset values, so tag checking is off after ``rst_n``.
 
 Ordering
@@ -1087,7 +1142,7 @@ read-write registers. Counters saturate at all ones and clear when written with 
      - W1C
      - 0 fatal link error, 1 link reset done, 2 retrain, 3 corrected replay-buffer error, 4 link up, 5 new
        low-power outcome in ``LP_STATUS``, 8 fault record written, 9 fault record lost, 10 corrected tag error, 11
-       uncorrectable tag error, 12 range operation done
+       uncorrectable tag error, 12 range operation done, 13 damaged-word table full (a damaged word not held)
    * - 0x084
      - ``IRQ_ENABLE``
      - RW
@@ -1127,8 +1182,9 @@ read-write registers. Counters saturate at all ones and clear when written with 
    * - 0x11C
      - ``TAG_RANGE_STATUS``
      - RO
-     - 0 busy, 1 done (set when an operation ends, cleared by the next command). An operation ends when every
-       write-back it made, and every write-back that was waiting when it started, has had its ``tl_wrsp``
+     - 0 busy, 1 done (set when an operation ends, cleared by the next command), 12:8 words in the damaged-word
+       table when the last operation ended (0 to 16). An operation ends when every write-back it made, and every
+       write-back that was waiting when it started, has had its ``tl_wrsp``
    * - 0x120
      - ``FAULT_COUNT``
      - RO
@@ -1153,11 +1209,13 @@ read-write registers. Counters saturate at all ones and clear when written with 
    * - 0x134
      - ``FAULT_INFO2``
      - RO
-     - Oldest record: 1:0 tag op, 2 sync mode, 3 uncorrectable
+     - Oldest record: 1:0 tag op, 2 sync mode, 3 uncorrectable, 4 record of the tag cache, 5 only the set of the tag
+       line is known, 6 not held because the damaged-word table was full, 15:8 damaged words (see Damaged tags)
    * - 0x138
      - ``FAULT_POP``
      - WO
-     - Any write removes the oldest record. Ignored when the ring is empty
+     - Any write removes the oldest record. Ignored when the ring is empty, also in the cycle in which a record
+       arrives
    * - 0x140
      - ``CNT_TAG_MISM``
      - RC
@@ -1165,11 +1223,12 @@ read-write registers. Counters saturate at all ones and clear when written with 
    * - 0x144
      - ``CNT_TAG_CORR``
      - RC
-     - Corrected single-bit errors in the stored tags
+     - Operations of the tag cache that corrected single-bit errors in what they read, one per operation
    * - 0x148
      - ``CNT_TAG_UNCORR``
      - RC
-     - Uncorrectable errors in the stored tags, one per damaged 64-bit word found
+     - Operations of the tag cache that found double errors in what they read, one per operation, clean and dirty
+       lines alike
    * - 0x14C
      - ``CNT_TAG_BADOP``
      - RC
@@ -1182,19 +1241,43 @@ read-write registers. Counters saturate at all ones and clear when written with 
      - ``CNT_TL_WRITE``
      - RC
      - Tag-line writes issued
+   * - 0x158
+     - ``TAG_DAMAGED``
+     - RO
+     - 4:0 words held in the damaged-word table (0 to 16)
 
 Fault ring
 ~~~~~~~~~~
 
 The home keeps the last tag faults in a ring of 64 records. A record is written for every request that mismatches, in
-either mode, and for every request that meets a damaged tag; a request writes at most one record. Records enter in the
-order the faults are found, which is free across lines. The oldest record is read through ``FAULT_ADDR_LO``,
-``FAULT_ADDR_HI``, ``FAULT_INFO`` and ``FAULT_INFO2`` and removed by a write to ``FAULT_POP``. When the ring is full a
-new record is dropped and counted in ``FAULT_OVERFLOW``, and interrupt bit 9 is set. Records that arrive in the cycle
-of a ``FAULT_POP`` write find the ring as it was before the pop. With the ring full such a record is dropped and
-counted, and the pop still removes the oldest record, so the ring holds 63 records afterwards. With one entry left,
-the first of two such records is kept and the second is dropped. The allocation tags of a record are the four tags of
-the line as the tag cache held them, with the nibble of a damaged granule zero. The tag registers and the fault ring
-exist at the host too, where they have no effect and the ring stays empty.
+either mode, for every request that meets a damaged tag, and for every operation of the tag cache that finds a double
+error in a dirty tag line (see Damaged tags). A request writes at most one record. Records enter in the order the
+faults are found, which is free across lines. A record of the tag cache enters a few cycles after its operation, so
+its order against the records of requests that meet the same damage is free. Up to three records enter in one cycle,
+in this order: the tag checker's two lanes, then the tag cache. The tag cache never drops a record on its way to the
+ring.
+
+The oldest record is read through ``FAULT_ADDR_LO``, ``FAULT_ADDR_HI``, ``FAULT_INFO`` and ``FAULT_INFO2`` and removed
+by a write to ``FAULT_POP``. When the ring is full a new record is dropped and counted in ``FAULT_OVERFLOW``, and
+interrupt bit 9 is set. Records that arrive in the cycle of a ``FAULT_POP`` write find the ring as it was before the
+pop:
+
+.. list-table:: Records in the cycle of a ``FAULT_POP`` write
+   :header-rows: 1
+
+   * - Ring before the cycle
+     - Outcome
+   * - Empty
+     - The pop is ignored and every arriving record is kept, so ``FAULT_COUNT`` reads the number of records that
+       arrived
+   * - Full
+     - Every arriving record is dropped and counted, and the pop removes the oldest record, so the ring holds 63
+   * - n records, n between 1 and 63
+     - The first 64 - n arriving records are kept, in the order above, the others are dropped, and the pop removes the
+       oldest record
+
+The allocation tags of a request's record are the four tags of the line as the tag cache held them, with the nibble of
+a damaged granule zero. The tag registers and the fault ring exist at the host too, where they have no effect and the
+ring stays empty.
 
 The C header ``sw/qd_regs.h`` gives the same map for software.
