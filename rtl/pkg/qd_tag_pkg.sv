@@ -26,6 +26,11 @@ package qd_tag_pkg;
   localparam int unsigned TC_BANKS = 4;
   localparam int unsigned TC_MSHRS = 16;
 
+  // Damaged-word table, entries for each bank, and words of a tag line
+  localparam int unsigned TC_DMG_ENTRIES = 4;
+  localparam int unsigned TC_DMG_COUNT_W = $clog2(TC_DMG_ENTRIES * TC_BANKS + 1);
+  localparam int unsigned TC_WORDS = 8;
+
   // Fault ring
   localparam int unsigned FLT_ENTRIES = 64;
 
@@ -83,13 +88,34 @@ package qd_tag_pkg;
     logic                uncorr;
   } qd_fault_t;
 
-  // Tag cache events for the counters, one-cycle pulses
+  // Fault record of the tag cache: the damaged words of one tag line, or a directory entry known by its set
   typedef struct packed {
-    logic [1:0] corrected;
-    logic [1:0] uncorrectable;
-    logic       tl_read;
-    logic       tl_write;
-    logic       range_done;
+    logic [TLINE_NUM_W-1:0] tline;
+    logic [TC_WORDS-1:0]    words;
+    logic                   set_only;
+    logic                   not_held;
+  } qd_tc_fault_t;
+
+  // Fault ring record: a record of either unit, and the fields that only the tag cache fills
+  typedef struct packed {
+    qd_fault_t           fault;
+    logic                cache;
+    logic                set_only;
+    logic                not_held;
+    logic [TC_WORDS-1:0] words;
+  } qd_flt_rec_t;
+
+  // Tag cache events, one-cycle pulses except the count of damaged words held
+  typedef struct packed {
+    logic [TC_BANKS-1:0]       corrected;
+    logic                      uncorrectable;
+    logic                      table_full;
+    logic                      fault_valid;
+    qd_tc_fault_t              fault;
+    logic [TC_DMG_COUNT_W-1:0] damaged_words;
+    logic                      tl_read;
+    logic                      tl_write;
+    logic                      range_done;
   } qd_tc_evt_t;
 
   // Tag checker events for the counters, one-cycle pulses, up to two a cycle

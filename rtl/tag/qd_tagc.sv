@@ -89,6 +89,7 @@ module qd_tagc
   logic         [      SET_W-1:0]                  walk_req_set;
   logic         [      WAY_W-1:0]                  walk_req_way;
   logic                                            walk_req_taken;
+  logic                                            report_busy;
   qd_tc_range_t                                    walk_range;
 
   // Dispatch: a fill, then lookups that run again, then input lookups, then the walker
@@ -116,6 +117,9 @@ module qd_tagc
       op_t0[bank].way   = fill_way;
       op_t0[bank].mshr  = fill_mshr;
     end
+
+    // Hold lookups and the walker while error reports wait, so the report queue never overflows
+    if (report_busy) taken = '1;
 
     for (int s = 0; s < 2; s++) begin
       bank = again_look[s].tline[BANK_W-1:0];
@@ -297,7 +301,11 @@ module qd_tagc
   logic        [TC_BANKS-1:0]                          fill_done_t5;
   logic        [TC_BANKS-1:0][ MSHR_W-1:0]             fill_mshr_t5;
   logic        [TC_BANKS-1:0][TLINE_W-1:0]             fill_line_t5;
-  logic        [TC_BANKS-1:0][  WORDS-1:0]             fill_damaged_t5;
+  logic        [TC_BANKS-1:0][TLINE_NIBBLES-1:0]       fill_damaged_t5;
+  logic        [TC_BANKS-1:0]                          corrected_t5;
+  logic        [TC_BANKS-1:0]                          report_valid_t5;
+  qd_tc_report_t [TC_BANKS-1:0]                        report_t5;
+  logic        [TC_BANKS-1:0][DMG_BANK_COUNT_W-1:0]    damaged_count;
   logic        [TC_BANKS-1:0]                          walk_done_t5;
   logic        [TC_BANKS-1:0]                          walk_again_t5;
   logic        [TC_BANKS-1:0][TC_WAYS-1:0]             walk_valid;
@@ -334,6 +342,10 @@ module qd_tagc
         .fill_damaged_t5(fill_damaged_t5[b]),
         .walk_done_t5   (walk_done_t5[b]),
         .walk_again_t5  (walk_again_t5[b]),
+        .corrected_t5   (corrected_t5[b]),
+        .report_valid_t5(report_valid_t5[b]),
+        .report_t5      (report_t5[b]),
+        .damaged_count  (damaged_count[b]),
         .walk_set       (view_set[SET_W-1:BANK_W]),
         .walk_valid     (walk_valid[b]),
         .walk_dirty     (walk_dirty[b])
@@ -385,7 +397,7 @@ module qd_tagc
   logic                                   fill_done;
   logic        [  MSHR_W-1:0]             fill_done_mshr;
   logic        [ TLINE_W-1:0]             fill_done_line;
-  logic        [   WORDS-1:0]             fill_done_damaged;
+  logic        [TLINE_NIBBLES-1:0]        fill_done_damaged;
   qd_tc_copy_t                            copy;
   logic        [TC_BANKS-1:0][       1:0] attach;
   logic        [TC_BANKS-1:0][MSHR_W-1:0] attach_mshr;
@@ -524,7 +536,7 @@ module qd_tagc
   // both busy wakes its lookups to run again instead.
   logic [1:0]               answer_busy_q;
   logic [1:0][ TLINE_W-1:0] answer_line_q;
-  logic [1:0][   WORDS-1:0] answer_damaged_q;
+  logic [1:0][TLINE_NIBBLES-1:0] answer_damaged_q;
   logic                     fill_register;
   logic [1:0]               answer_valid;
   logic [1:0][TICKET_W-1:0] answer_ticket;
@@ -630,6 +642,28 @@ module qd_tagc
       .range_done     (range_done)
   );
 
+  // Reports of double errors, and the damaged words held in every bank
+  logic                               report_valid;
+  qd_tc_report_t                      report;
+  logic          [TC_DMG_COUNT_W-1:0] damaged_words;
+
+  qd_tagc_rpt u_rpt (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (report_valid_t5),
+      .in_report (report_t5),
+      .out_valid (report_valid),
+      .out_report(report),
+      .busy      (report_busy)
+  );
+
+  always_comb begin
+    damaged_words = '0;
+    for (int b = 0; b < TC_BANKS; b++) begin
+      damaged_words = damaged_words + TC_DMG_COUNT_W'(damaged_count[b]);
+    end
+  end
+
   // Results and events, registered, with the first result on lane 0
   logic       [1:0] done_t6;
   logic       [1:0] result_valid;
@@ -645,13 +679,16 @@ module qd_tagc
   always_comb begin
     answer = '0;
     for (int s = 0; s < 2; s++) begin
+      logic [GRANULES-1:0] damaged;
+      logic [  ATAG_W-1:0] tags;
+      damaged          = answer_damaged_q[answer_register[s]][answer_chunk[s]*GRANULES+:GRANULES];
+      tags             = answer_line_q[answer_register[s]][answer_chunk[s]*ATAG_W+:ATAG_W];
       answer[s].valid  = answer_valid[s];
       answer[s].ticket = answer_ticket[s];
-      if (answer_damaged_q[answer_register[s]][answer_chunk[s][TCHUNK_W-1-:WORD_SEL_W]]) begin
-        answer[s].uncorr  = '1;
-        answer[s].damaged = 1'b1;
-      end else begin
-        answer[s].atag = answer_line_q[answer_register[s]][answer_chunk[s]*ATAG_W+:ATAG_W];
+      answer[s].uncorr = damaged;
+      answer[s].damaged = damaged != '0;
+      for (int g = 0; g < GRANULES; g++) begin
+        answer[s].atag[g*TAG_W+:TAG_W] = damaged[g] ? '0 : tags[g*TAG_W+:TAG_W];
       end
     end
   end
@@ -686,13 +723,15 @@ module qd_tagc
       tc_flt_evt       <= '0;
     end else begin
       tc_tx_done_valid <= result_valid;
-      for (int l = 0; l < 2; l++) begin
-        tc_flt_evt.corrected[l]     <= lane_t6[l].valid && lane_t6[l].corrected;
-        tc_flt_evt.uncorrectable[l] <= result_valid[l] && result[l].damaged;
-      end
-      tc_flt_evt.tl_read    <= tl_read_event;
-      tc_flt_evt.tl_write   <= tl_write_event;
-      tc_flt_evt.range_done <= range_done;
+      tc_flt_evt.corrected     <= corrected_t5;
+      tc_flt_evt.uncorrectable <= report_valid;
+      tc_flt_evt.table_full    <= report_valid && report.dirty && report.fault.not_held;
+      tc_flt_evt.fault_valid   <= report_valid && report.dirty;
+      tc_flt_evt.fault         <= report.fault;
+      tc_flt_evt.damaged_words <= damaged_words;
+      tc_flt_evt.tl_read       <= tl_read_event;
+      tc_flt_evt.tl_write      <= tl_write_event;
+      tc_flt_evt.range_done    <= range_done;
     end
   end
 

@@ -32,9 +32,14 @@ module qd_tagc_bank
     output logic                                   fill_done_t5,
     output logic         [ MSHR_W-1:0]             fill_mshr_t5,
     output logic         [TLINE_W-1:0]             fill_line_t5,
-    output logic         [  WORDS-1:0]             fill_damaged_t5,
+    output logic         [TLINE_NIBBLES-1:0]       fill_damaged_t5,
     output logic                                   walk_done_t5,
     output logic                                   walk_again_t5,
+    // Errors found in t5
+    output logic                                   corrected_t5,
+    output logic                                   report_valid_t5,
+    output qd_tc_report_t                          report_t5,
+    output logic         [DMG_BANK_COUNT_W-1:0]    damaged_count,
     // Walker view of one set
     input  logic         [ BSET_W-1:0]             walk_set,
     output logic         [TC_WAYS-1:0]             walk_valid,
@@ -118,14 +123,14 @@ module qd_tagc_bank
   assign set_t1 = op_t1.tline[SET_W-1:0];
 
   // Directory array
-  logic [BSET_W-1:0] bset_t3;
-  logic              dir_wen_t3;
-  logic [ DIR_W-1:0] dir_row_t3;
-  logic [ DIR_W-1:0] dir_rdata_t2;
+  logic [   BSET_W-1:0] bset_t3;
+  logic                 dir_wen_t3;
+  logic [DIR_ROW_W-1:0] dir_row_t3;
+  logic [DIR_ROW_W-1:0] dir_raw_t2;
 
   qd_ram_1r1w #(
       .DEPTH(BSETS),
-      .WIDTH(DIR_W)
+      .WIDTH(DIR_ROW_W)
   ) u_dir (
       .clk  (clk),
       .wen  (dir_wen_t3),
@@ -133,7 +138,7 @@ module qd_tagc_bank
       .wdata(dir_row_t3),
       .ren  (busy_t1),
       .raddr(op_t1.tline[SET_W-1:BANK_W]),
-      .rdata(dir_rdata_t2)
+      .rdata(dir_raw_t2)
   );
 
   // ---------------------------------------------------------------- t2
@@ -188,6 +193,9 @@ module qd_tagc_bank
   logic      [    TC_WAYS-1:0] way_hot_t4;
   logic      [      WAY_W-1:0] way_t5;
   logic                        dir_wen_t4;
+  logic                        dir_alloc_t3;
+  logic                        dir_fwd_t3;
+  logic                        repair_t3;
 
   logic      [     BSET_W-1:0] bset_t2;
   logic      [      DIR_W-1:0] dir_view_t2;
@@ -220,11 +228,32 @@ module qd_tagc_bank
 
   assign bset_t2 = op_t2.tline[SET_W-1:BANK_W];
 
+  // Split the directory row into tags and check bits
+  logic [   DIR_W-1:0]                  dir_rdata_t2;
+  logic [ TC_WAYS-1:0][DIR_CHECK_W-1:0] dir_check_t2;
+  logic [ TC_WAYS-1:0]                  dir_error_t2;
+
+  for (genvar w = 0; w < TC_WAYS; w++) begin : g_dir_split
+    logic [DIR_CHECK_W-1:0] expected;
+
+    assign dir_rdata_t2[w*DTAG_W+:DTAG_W] = dir_raw_t2[w*DIR_ENTRY_W+:DTAG_W];
+    assign dir_check_t2[w] = dir_raw_t2[w*DIR_ENTRY_W+DTAG_W+:DIR_CHECK_W];
+
+    qd_secded_enc #(
+        .DATA_W(DTAG_W)
+    ) u_check (
+        .data_in  (dir_rdata_t2[w*DTAG_W+:DTAG_W]),
+        .check_out(expected)
+    );
+
+    assign dir_error_t2[w] = expected != dir_check_t2[w];
+  end
+
   assign look_t2 = busy_t2 && op_t2.kind == TOP_LOOK;
   assign walk_t2 = busy_t2 && op_t2.kind == TOP_WALK;
   // Valid bits, with the update of t3 applied. The ways of t3 and t4 are also kept one-hot, so
   // that the forwarding into the way choice needs no decoder.
-  assign valid_t2 = valid_q[bset_t2] | ({TC_WAYS{alloc_t3 && busy_t3 && set_t3_t2_q}} & way_hot_t3);
+  assign valid_t2 = valid_q[bset_t2] | ({TC_WAYS{dir_fwd_t3 && set_t3_t2_q}} & way_hot_t3);
   assign dirty_t2 = dirty_q[bset_t2];
 
   // Compare every way with the array, and with the tags allocated in t3 and t4 where they apply
@@ -242,7 +271,7 @@ module qd_tagc_bank
     match_t4_t2 <= op_t3.tline[TLINE_NUM_W-1:SET_W] == op_t1.tline[TLINE_NUM_W-1:SET_W];
   end
 
-  assign same_t3_t2 = dir_wen_t3 && set_t3_t2_q;
+  assign same_t3_t2 = dir_fwd_t3 && set_t3_t2_q;
   assign same_t4_t2 = dir_wen_t4 && set_t4_t2_q;
 
   always_comb begin
@@ -371,15 +400,40 @@ module qd_tagc_bank
     assign woken_mshr_t2[l]  = op_t2.look[l].mshr;
   end
 
+  // Find the directory errors of the valid ways that t2 read from the array
+  logic [TC_WAYS-1:0] dir_bad_t2;
+
+  for (genvar w = 0; w < TC_WAYS; w++) begin : g_dir_bad
+    assign dir_bad_t2[w] = dir_error_t2[w] && valid_t2[w] && !(same_t3_t2 && way_hot_t3[w]) &&
+        !(same_t4_t2 && way_hot_t4[w]);
+  end
+
   // ---------------------------------------------------------------- t3
+  logic                                  dir_fix_t4;
+  logic                                  dir_fix_t5;
+  logic [TC_WAYS-1:0]                    dir_bad_t3;
+  logic [TC_WAYS-1:0][DIR_CHECK_W-1:0]   dir_check_t3;
+  logic [TC_WAYS-1:0]                    busy_ways_t3;
+  logic                                  ahead_set_t3;
+  logic                                  ahead2_set_t3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_t3    <= 1'b0;
-      dir_wen_t3 <= 1'b0;
+      busy_t3      <= 1'b0;
+      dir_alloc_t3 <= 1'b0;
     end else begin
-      busy_t3    <= busy_t2;
-      dir_wen_t3 <= alloc_t2;
+      busy_t3      <= busy_t2;
+      dir_alloc_t3 <= alloc_t2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (busy_t2) begin
+      dir_bad_t3    <= dir_bad_t2 & {TC_WAYS{look_t2 || walk_t2}};
+      dir_check_t3  <= dir_check_t2;
+      busy_ways_t3  <= pinned_t2 | held_t2;
+      ahead_set_t3  <= set_t3_t2_q;
+      ahead2_set_t3 <= set_t4_t2_q;
     end
   end
 
@@ -424,26 +478,100 @@ module qd_tagc_bank
       valid_q <= '0;
       plru_q  <= '0;
     end else if (busy_t3) begin
-      if (op_t3.kind == TOP_LOOK && !again_t3) begin
+      if (op_t3.kind == TOP_LOOK && !again_t3 && !repair_t3) begin
         plru_q[bset_t3] <= plru_touch(plru_q[bset_t3], way_t3);
       end
-      if (alloc_t3) begin
+      if (alloc_t3 && !repair_t3) begin
         valid_q[bset_t3] <= valid_q[bset_t3] | way_hot_t3;
       end
-      if (act_t3 && walk_t3 && in_range_t3 && walk_range.op != ROP_FLUSH) begin
+      if (act_t3 && walk_t3 && in_range_t3 && walk_range.op != ROP_FLUSH && !repair_t3) begin
         valid_q[bset_t3] <= valid_q[bset_t3] & ~way_hot_t3;
+      end
+      if (repair_t3 && !dir_blocked_t3) begin
+        valid_q[bset_t3] <= valid_q[bset_t3] & ~dir_drop_t3;
       end
     end
   end
 
-  // New directory row of an allocation
+  // Correct the directory entries that t2 found in error. The operation then acts on nothing and
+  // runs again. An operation right behind read the row before this write, so it skips its own
+  // repair when the one ahead of it repaired the same set.
+  logic [    TC_WAYS-1:0] dir_single_t3;
+  logic [    TC_WAYS-1:0] dir_double_t3;
+  logic [      DIR_W-1:0] dir_fixed_t3;
+  logic                   dir_blocked_t3;
+  logic [    TC_WAYS-1:0] dir_drop_t3;
+
+  for (genvar w = 0; w < TC_WAYS; w++) begin : g_dir_fix
+    logic [DTAG_W-1:0] corrected;
+
+    qd_secded_dec #(
+        .DATA_W(DTAG_W)
+    ) u_dec (
+        .data_in     (dir_view_t3[w*DTAG_W+:DTAG_W]),
+        .check_in    (dir_check_t3[w]),
+        .data_out    (corrected),
+        .single_error(dir_single_t3[w]),
+        .double_error(dir_double_t3[w])
+    );
+
+    assign dir_fixed_t3[w*DTAG_W+:DTAG_W] = dir_bad_t3[w] ? corrected : dir_view_t3[w*DTAG_W+:DTAG_W];
+  end
+
+  assign repair_t3 = busy_t3 && (dir_bad_t3 != '0);
+  assign dir_blocked_t3 = (dir_fix_t4 && ahead_set_t3) || (dir_fix_t5 && ahead2_set_t3) ||
+      ((dir_bad_t3 & dir_double_t3 & busy_ways_t3) != '0);
+  assign dir_drop_t3 = dir_bad_t3 & dir_double_t3;
+  assign dir_fwd_t3 = dir_alloc_t3 && !repair_t3;
+  assign dir_wen_t3 = dir_fwd_t3 || (repair_t3 && !dir_blocked_t3);
+
+  // Encode the new directory row: an allocation, or the repaired row
+  logic [DIR_W-1:0] dir_tags_t3;
+
   always_comb begin
-    dir_row_t3 = dir_view_t3;
+    dir_tags_t3 = dir_fixed_t3;
     for (int w = 0; w < TC_WAYS; w++) begin
-      if (way_hot_t3[w]) dir_row_t3[w*DTAG_W+:DTAG_W] = op_t3.tline[TLINE_NUM_W-1:SET_W];
+      if (way_hot_t3[w] && !repair_t3) dir_tags_t3[w*DTAG_W+:DTAG_W] = op_t3.tline[TLINE_NUM_W-1:SET_W];
     end
   end
-  assign has_way_t3 = busy_t3 && !again_t3;
+
+  for (genvar w = 0; w < TC_WAYS; w++) begin : g_dir_enc
+    logic [DIR_CHECK_W-1:0] check;
+
+    qd_secded_enc #(
+        .DATA_W(DTAG_W)
+    ) u_enc (
+        .data_in  (dir_tags_t3[w*DTAG_W+:DTAG_W]),
+        .check_out(check)
+    );
+
+    assign dir_row_t3[w*DIR_ENTRY_W+:DIR_ENTRY_W] = {check, dir_tags_t3[w*DTAG_W+:DTAG_W]};
+  end
+
+  // Keep what the repair found for the counters of t5
+  logic dir_corrected_t4;
+  logic dir_double_t4;
+  logic dir_lost_t4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dir_fix_t4 <= 1'b0;
+      dir_fix_t5 <= 1'b0;
+    end else begin
+      dir_fix_t4 <= repair_t3 && !dir_blocked_t3;
+      dir_fix_t5 <= dir_fix_t4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (busy_t3) begin
+      dir_corrected_t4 <= (dir_bad_t3 & dir_single_t3) != '0;
+      dir_double_t4    <= dir_drop_t3 != '0;
+      dir_lost_t4      <= (dir_drop_t3 & dirty_q[bset_t3]) != '0;
+    end
+  end
+
+  assign has_way_t3 = busy_t3 && !again_t3 && !repair_t3;
 
   // Row arrays
   logic               row_wen_t5;
@@ -451,7 +579,8 @@ module qd_tagc_bank
   logic [  ROW_W-1:0] row_raw_t5;
   logic [NIBBLES-1:0] row_mask_t5;
   logic [  ROW_W-1:0] data_rdata_t4;
-  logic [NIBBLES-1:0] mask_rdata_t4;
+  logic [MASK_ROW_W-1:0] mask_raw_t4;
+  logic [MASK_ROW_W-1:0] mask_raw_t5;
 
   qd_ram_1r1w #(
       .DEPTH(BROWS),
@@ -468,16 +597,28 @@ module qd_tagc_bank
 
   qd_ram_1r1w #(
       .DEPTH(BROWS),
-      .WIDTH(NIBBLES)
+      .WIDTH(MASK_ROW_W)
   ) u_mask (
       .clk  (clk),
       .wen  (row_wen_t5),
       .waddr(row_addr_t5),
-      .wdata(row_mask_t5),
+      .wdata(mask_raw_t5),
       .ren  (has_way_t3),
       .raddr({bset_t3, way_t3}),
-      .rdata(mask_rdata_t4)
+      .rdata(mask_raw_t4)
   );
+
+  // Encode the mask words as they are written
+  for (genvar k = 0; k < WORDS; k++) begin : g_mask_enc
+    qd_secded_enc #(
+        .DATA_W(WORD_NIBBLES)
+    ) u_enc (
+        .data_in  (row_mask_t5[k*WORD_NIBBLES+:WORD_NIBBLES]),
+        .check_out(mask_raw_t5[NIBBLES+k*MASK_CHECK_W+:MASK_CHECK_W])
+    );
+  end
+
+  assign mask_raw_t5[NIBBLES-1:0] = row_mask_t5;
 
   // ---------------------------------------------------------------- t4
   logic                   alloc_t4;
@@ -494,7 +635,7 @@ module qd_tagc_bank
       dir_wen_t4 <= 1'b0;
     end else begin
       busy_t4    <= busy_t3;
-      dir_wen_t4 <= dir_wen_t3;
+      dir_wen_t4 <= dir_fwd_t3;
     end
   end
 
@@ -503,12 +644,12 @@ module qd_tagc_bank
       op_t4         <= op_t3;
       way_t4        <= way_t3;
       way_hot_t4    <= way_hot_t3;
-      alloc_t4      <= alloc_t3;
-      evict_t4      <= evict_t3;
-      again_t4      <= again_t3 && (!walk_t3 || in_range_t3);
-      again_free_t4 <= again_free_t3;
-      act_t4        <= act_t3 && in_range_t3;
-      copy_t4       <= copy_t3 && in_range_t3;
+      alloc_t4      <= alloc_t3 && !repair_t3;
+      evict_t4      <= evict_t3 && !repair_t3;
+      again_t4      <= (again_t3 && (!walk_t3 || in_range_t3)) || repair_t3;
+      again_free_t4 <= again_free_t3 && !repair_t3;
+      act_t4        <= act_t3 && in_range_t3 && !repair_t3;
+      copy_t4       <= copy_t3 && in_range_t3 && !repair_t3;
       victim_t4     <= victim_t3;
     end
 
@@ -534,19 +675,33 @@ module qd_tagc_bank
     );
   end
 
-  // Forward the rows written in t5 and t6
-  logic [ROW_W-1:0] row_raw_t6;
-  logic [NIBBLES-1:0] row_mask_t6;
-  logic [WORDS-1:0] row_damaged_t5;
-  logic [WORDS-1:0] row_damaged_t6;
+  // Decode every mask word
+  logic [NIBBLES-1:0] read_mask_t4;
+  logic [  WORDS-1:0] mask_single_t4;
+  logic [  WORDS-1:0] mask_double_t4;
 
-  logic [BROW_W-1:0] row_addr_t4;
-  logic [WORDS*CHECK_W-1:0] cur_check_t4;
+  for (genvar k = 0; k < WORDS; k++) begin : g_mask_dec
+    qd_secded_dec #(
+        .DATA_W(WORD_NIBBLES)
+    ) u_dec (
+        .data_in     (mask_raw_t4[k*WORD_NIBBLES+:WORD_NIBBLES]),
+        .check_in    (mask_raw_t4[NIBBLES+k*MASK_CHECK_W+:MASK_CHECK_W]),
+        .data_out    (read_mask_t4[k*WORD_NIBBLES+:WORD_NIBBLES]),
+        .single_error(mask_single_t4[k]),
+        .double_error(mask_double_t4[k])
+    );
+  end
+
+  // Forward the rows written in t5 and t6
+  logic [TLINE_W-1:0] row_data_t6;
+  logic [NIBBLES-1:0] row_mask_t6;
+
+  logic [ BROW_W-1:0] row_addr_t4;
   logic [TLINE_W-1:0] cur_data_t4;
   logic [NIBBLES-1:0] cur_mask_t4;
-  logic [WORDS-1:0] cur_damaged_t4;
-  logic [WORDS-1:0] cur_single_t4;
-  logic [NIBBLES-1:0] damaged_nibbles_t4;
+  logic [  WORDS-1:0] cur_double_t4;
+  logic [  WORDS-1:0] cur_single_t4;
+  logic [  WORDS-1:0] cur_mask_lost_t4;
 
   assign row_addr_t4 = {bset_t4, way_t4};
 
@@ -571,79 +726,108 @@ module qd_tagc_bank
     found_mshr_t5 <= find_mshr_t4;
   end
 
-  // Select the row word by word: the write of t5, then that of t6, then the array
+  // Select the row word by word: the write of t5, then that of t6, then the array. A forwarded row
+  // was written with a good code, so only the array can show an error.
   for (genvar k = 0; k < WORDS; k++) begin : g_forward
     localparam int unsigned DATA_LSB = k * WORD_W;
-    localparam int unsigned CHECK_LSB = TLINE_W + k * CHECK_W;
     localparam int unsigned MASK_LSB = k * WORD_NIBBLES;
 
     always_comb begin
-      cur_check_t4[k*CHECK_W+:CHECK_W]    = data_rdata_t4[CHECK_LSB+:CHECK_W];
       cur_data_t4[DATA_LSB+:WORD_W]       = read_data_t4[DATA_LSB+:WORD_W];
-      cur_mask_t4[MASK_LSB+:WORD_NIBBLES] = mask_rdata_t4[MASK_LSB+:WORD_NIBBLES];
-      cur_damaged_t4[k]                   = read_double_t4[k];
-      cur_single_t4[k]                    = read_single_t4[k];
+      cur_mask_t4[MASK_LSB+:WORD_NIBBLES] = read_mask_t4[MASK_LSB+:WORD_NIBBLES];
+      cur_double_t4[k]                    = read_double_t4[k] || mask_double_t4[k];
+      cur_single_t4[k]                    = read_single_t4[k] || mask_single_t4[k];
+      cur_mask_lost_t4[k]                 = mask_double_t4[k];
       if (forward_t6_q) begin
-        cur_check_t4[k*CHECK_W+:CHECK_W]    = row_raw_t6[CHECK_LSB+:CHECK_W];
-        cur_data_t4[DATA_LSB+:WORD_W]       = row_raw_t6[DATA_LSB+:WORD_W];
+        cur_data_t4[DATA_LSB+:WORD_W]       = row_data_t6[DATA_LSB+:WORD_W];
         cur_mask_t4[MASK_LSB+:WORD_NIBBLES] = row_mask_t6[MASK_LSB+:WORD_NIBBLES];
-        cur_damaged_t4[k]                   = row_damaged_t6[k];
+        cur_double_t4[k]                    = 1'b0;
         cur_single_t4[k]                    = 1'b0;
+        cur_mask_lost_t4[k]                 = 1'b0;
       end
       if (row_wen_t5 && forward_t5_q) begin
-        cur_check_t4[k*CHECK_W+:CHECK_W]    = row_raw_t5[CHECK_LSB+:CHECK_W];
         cur_data_t4[DATA_LSB+:WORD_W]       = row_raw_t5[DATA_LSB+:WORD_W];
         cur_mask_t4[MASK_LSB+:WORD_NIBBLES] = row_mask_t5[MASK_LSB+:WORD_NIBBLES];
-        cur_damaged_t4[k]                   = row_damaged_t5[k];
+        cur_double_t4[k]                    = 1'b0;
         cur_single_t4[k]                    = 1'b0;
+        cur_mask_lost_t4[k]                 = 1'b0;
       end
     end
   end
 
-  for (genvar k = 0; k < WORDS; k++) begin : g_damaged
-    assign damaged_nibbles_t4[k*WORD_NIBBLES+:WORD_NIBBLES] = {WORD_NIBBLES{cur_damaged_t4[k]}};
+  // Find the double errors of a row that the operation uses: a lookup that hits, a fill, a flush
+  // copy or a dirty victim. Their nibbles become invalid, and in a dirty line they are damaged.
+  logic                   look_t4;
+  logic                   fill_t4;
+  logic                   walk_t4;
+  logic                   used_t4;
+  logic                   dirty_t4;
+  logic [TLINE_NUM_W-1:0] row_line_t4;
+  logic [      WORDS-1:0] lost_t4;
+  logic [    NIBBLES-1:0] kept_mask_t4;
+  logic [    NIBBLES-1:0] found_t4;
+  logic [    NIBBLES-1:0] table_t4;
+  logic [    NIBBLES-1:0] damaged_t4;
+
+  assign look_t4 = busy_t4 && op_t4.kind == TOP_LOOK;
+  assign fill_t4 = busy_t4 && op_t4.kind == TOP_FILL;
+  assign walk_t4 = busy_t4 && op_t4.kind == TOP_WALK;
+  assign used_t4 = (look_t4 && !again_t4 && (!alloc_t4 || evict_t4)) || fill_t4 || (walk_t4 && copy_t4);
+  assign dirty_t4 = evict_t4 || copy_t4 || dirty_q[bset_t4][way_t4];
+  assign row_line_t4 = (alloc_t4 || walk_t4) ? victim_t4 : op_t4.tline;
+  assign lost_t4 = used_t4 ? cur_double_t4 : '0;
+
+  for (genvar k = 0; k < WORDS; k++) begin : g_lost
+    localparam int unsigned MASK_LSB = k * WORD_NIBBLES;
+
+    assign kept_mask_t4[MASK_LSB+:WORD_NIBBLES] = lost_t4[k] ? '0 : cur_mask_t4[MASK_LSB+:WORD_NIBBLES];
+    assign found_t4[MASK_LSB+:WORD_NIBBLES] = (lost_t4[k] && dirty_t4) ?
+        (cur_mask_lost_t4[k] ? '1 : cur_mask_t4[MASK_LSB+:WORD_NIBBLES]) : '0;
   end
 
+  // Damaged nibbles of the operation's own tag line, held or found in this pass
+  assign damaged_t4 = table_t4 | (alloc_t4 ? '0 : found_t4);
+
   // Merge
-  logic                     look_t4;
-  logic                     fill_t4;
   logic       [TLINE_W-1:0] new_data_t4;
   logic       [NIBBLES-1:0] new_mask_t4;
-  logic       [  WORDS-1:0] new_damaged_t4;
+  logic       [NIBBLES-1:0] stored_nibbles_t4;
   logic                     wen_t4;
   logic                     stored_t4;
   qd_tc_end_t [        1:0] end_t4;
 
-  assign look_t4 = busy_t4 && op_t4.kind == TOP_LOOK;
-  assign fill_t4 = busy_t4 && op_t4.kind == TOP_FILL;
-
   always_comb begin
     logic [WORD_SEL_W-1:0] word;
     logic [  GRANULES-1:0] chunk_valid;
-    new_data_t4    = cur_data_t4;
-    new_mask_t4    = cur_mask_t4;
-    new_damaged_t4 = cur_damaged_t4;
-    wen_t4         = 1'b0;
-    stored_t4      = 1'b0;
-    end_t4         = '0;
-    word           = '0;
-    chunk_valid    = '0;
+    logic [  GRANULES-1:0] chunk_damaged;
+    logic [    ATAG_W-1:0] chunk_tags;
+    new_data_t4       = cur_data_t4;
+    new_mask_t4       = kept_mask_t4;
+    stored_nibbles_t4 = '0;
+    wen_t4            = 1'b0;
+    stored_t4         = 1'b0;
+    end_t4            = '0;
+    word              = '0;
+    chunk_valid       = '0;
+    chunk_damaged     = '0;
+    chunk_tags        = '0;
 
     if (look_t4) begin
       if (again_t4) begin
         wen_t4 = 1'b0;
       end else if (alloc_t4) begin
-        new_data_t4    = '0;
-        new_mask_t4    = '0;
-        new_damaged_t4 = '0;
-        wen_t4         = 1'b1;
-      end else if (|cur_single_t4) begin
+        new_data_t4 = '0;
+        new_mask_t4 = '0;
+        wen_t4      = 1'b1;
+      end else if (cur_single_t4 != '0 || lost_t4 != '0) begin
         wen_t4 = 1'b1;
       end
 
       for (int l = 0; l < 2; l++) begin
         word                 = op_t4.look[l].chunk[TCHUNK_W-1-:WORD_SEL_W];
-        chunk_valid          = cur_mask_t4[op_t4.look[l].chunk*GRANULES+:GRANULES];
+        chunk_valid          = kept_mask_t4[op_t4.look[l].chunk*GRANULES+:GRANULES];
+        chunk_damaged        = damaged_t4[op_t4.look[l].chunk*GRANULES+:GRANULES];
+        chunk_tags           = cur_data_t4[op_t4.look[l].chunk*ATAG_W+:ATAG_W];
         end_t4[l].valid      = op_t4.look[l].valid;
         end_t4[l].ticket     = op_t4.look[l].ticket;
         end_t4[l].park.store = op_t4.look[l].store;
@@ -657,27 +841,24 @@ module qd_tagc_bank
         if (again_t4) begin
           end_t4[l].outcome = again_free_t4 ? OUT_WAIT_FREE : OUT_AGAIN;
         end else if (op_t4.look[l].store) begin
-          if (!alloc_t4 && cur_damaged_t4[word]) begin
-            end_t4[l].uncorr  = '1;
-            end_t4[l].damaged = 1'b1;
-          end else begin
-            for (int g = 0; g < GRANULES; g++) begin
-              if (op_t4.look[l].gmask[g]) begin
-                new_data_t4[(op_t4.look[l].chunk*GRANULES+g)*TAG_W+:TAG_W] =
-                    op_t4.look[l].stag[g*TAG_W+:TAG_W];
-                new_mask_t4[op_t4.look[l].chunk*GRANULES+g] = 1'b1;
-              end
+          for (int g = 0; g < GRANULES; g++) begin
+            if (op_t4.look[l].gmask[g]) begin
+              new_data_t4[(op_t4.look[l].chunk*GRANULES+g)*TAG_W+:TAG_W] =
+                  op_t4.look[l].stag[g*TAG_W+:TAG_W];
+              new_mask_t4[op_t4.look[l].chunk*GRANULES+g] = 1'b1;
+              stored_nibbles_t4[op_t4.look[l].chunk*GRANULES+g] = 1'b1;
             end
-            wen_t4    = 1'b1;
-            stored_t4 = 1'b1;
           end
+          wen_t4    = 1'b1;
+          stored_t4 = 1'b1;
         end else if (alloc_t4) begin
           end_t4[l].outcome = OUT_WAIT_FILL;
-        end else if (cur_damaged_t4[word]) begin
-          end_t4[l].uncorr  = '1;
-          end_t4[l].damaged = 1'b1;
-        end else if (&chunk_valid) begin
-          end_t4[l].atag = cur_data_t4[op_t4.look[l].chunk*ATAG_W+:ATAG_W];
+        end else if (&(chunk_valid | chunk_damaged)) begin
+          end_t4[l].uncorr  = chunk_damaged;
+          end_t4[l].damaged = chunk_damaged != '0;
+          for (int g = 0; g < GRANULES; g++) begin
+            end_t4[l].atag[g*TAG_W+:TAG_W] = chunk_damaged[g] ? '0 : chunk_tags[g*TAG_W+:TAG_W];
+          end
         end else begin
           end_t4[l].outcome = OUT_WAIT_FILL;
         end
@@ -687,18 +868,39 @@ module qd_tagc_bank
     // Keep every valid nibble and take the fill for the rest
     if (fill_t4) begin
       for (int n = 0; n < NIBBLES; n++) begin
-        if (!cur_mask_t4[n] && !damaged_nibbles_t4[n]) begin
+        if (!kept_mask_t4[n]) begin
           new_data_t4[n*TAG_W+:TAG_W] = fill_data_t4[n*TAG_W+:TAG_W];
         end
       end
       new_mask_t4 = '1;
       wen_t4      = 1'b1;
     end
+
+    // Scrub the row of a flush copy
+    if (walk_t4 && copy_t4 && (cur_single_t4 != '0 || lost_t4 != '0)) begin
+      wen_t4 = 1'b1;
+    end
   end
 
-  // Encode, keeping damaged words as they were read. Only the check bits need the select: the
-  // decoder flips no bit of a word with a double error, and nothing is merged into such a word, so
-  // its data bits are already the raw ones. This keeps the late damaged flag off the data bits.
+  // Damaged-word table. The stores of the pass leave it, and damage found in a victim is kept
+  // under the victim's tag line.
+  logic not_held_t5;
+
+  qd_tagc_dmg u_dmg (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .view_tline_t4    (op_t4.tline),
+      .view_nibbles_t4  (table_t4),
+      .update_t4        (stored_t4 || found_t4 != '0),
+      .clear_tline_t4   (op_t4.tline),
+      .clear_nibbles_t4 (stored_nibbles_t4),
+      .insert_tline_t4  (row_line_t4),
+      .insert_nibbles_t4(found_t4 & ~(alloc_t4 ? '0 : stored_nibbles_t4)),
+      .not_held_t5      (not_held_t5),
+      .count            (damaged_count)
+  );
+
+  // Encode every word of the new row
   logic [ROW_W-1:0] new_raw_t4;
 
   for (genvar k = 0; k < WORDS; k++) begin : g_enc
@@ -712,8 +914,7 @@ module qd_tagc_bank
     );
 
     assign new_raw_t4[k*WORD_W+:WORD_W] = new_data_t4[k*WORD_W+:WORD_W];
-    assign new_raw_t4[TLINE_W+k*CHECK_W+:CHECK_W] = new_damaged_t4[k] ?
-        cur_check_t4[k*CHECK_W+:CHECK_W] : check;
+    assign new_raw_t4[TLINE_W+k*CHECK_W+:CHECK_W] = check;
   end
 
   // ---------------------------------------------------------------- t5
@@ -733,6 +934,13 @@ module qd_tagc_bank
   logic       [    NIBBLES-1:0] copy_vmask_t5;
   logic       [      BSETS-1:0] set_hot_t5;
   logic       [    TC_WAYS-1:0] way_hot_t5;
+  logic       [TLINE_NUM_W-1:0] row_line_t5;
+  logic                         dirty_t5;
+  logic       [      WORDS-1:0] lost_t5;
+  logic                         single_t5;
+  logic                         dir_corrected_t5;
+  logic                         dir_double_t5;
+  logic                         dir_lost_t5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -761,11 +969,37 @@ module qd_tagc_bank
       row_addr_t5    <= row_addr_t4;
       row_raw_t5     <= new_raw_t4;
       row_mask_t5    <= new_mask_t4;
-      row_damaged_t5 <= new_damaged_t4;
+      fill_damaged_t5 <= damaged_t4;
+      row_line_t5    <= row_line_t4;
+      dirty_t5       <= dirty_t4;
+      lost_t5        <= lost_t4;
+      single_t5      <= used_t4 && cur_single_t4 != '0;
+      dir_corrected_t5 <= dir_corrected_t4;
+      dir_double_t5  <= dir_double_t4;
+      dir_lost_t5    <= dir_lost_t4;
     end
     if (busy_t4 && (evict_t4 || copy_t4)) begin
       copy_data_t5  <= cur_data_t4;
-      copy_vmask_t5 <= cur_mask_t4 & ~damaged_nibbles_t4;
+      copy_vmask_t5 <= kept_mask_t4;
+    end
+  end
+
+  // Report the errors that the operation found
+  assign corrected_t5 = (busy_t5 && single_t5) || (dir_fix_t5 && dir_corrected_t5);
+  assign report_valid_t5 = (busy_t5 && lost_t5 != '0) || (dir_fix_t5 && dir_double_t5);
+
+  always_comb begin
+    report_t5.fault.tline    = row_line_t5;
+    report_t5.fault.words    = lost_t5;
+    report_t5.fault.set_only = 1'b0;
+    report_t5.fault.not_held = not_held_t5;
+    report_t5.dirty          = dirty_t5;
+    if (dir_fix_t5) begin
+      report_t5.fault.tline    = TLINE_NUM_W'(op_t5.tline[SET_W-1:0]);
+      report_t5.fault.words    = '1;
+      report_t5.fault.set_only = 1'b1;
+      report_t5.fault.not_held = 1'b0;
+      report_t5.dirty          = dir_lost_t5;
     end
   end
 
@@ -847,8 +1081,7 @@ module qd_tagc_bank
   assign walk_again_t5 = busy_t5 && op_t5.kind == TOP_WALK && again_t5;
 
   // Merged row of a fill, for the answer registers
-  assign fill_line_t5    = row_raw_t5[TLINE_W-1:0];
-  assign fill_damaged_t5 = row_damaged_t5;
+  assign fill_line_t5 = row_raw_t5[TLINE_W-1:0];
 
   // ---------------------------------------------------------------- t6
   always_ff @(posedge clk or negedge rst_n) begin
@@ -882,9 +1115,8 @@ module qd_tagc_bank
 
   always_ff @(posedge clk) begin
     if (row_wen_t5) begin
-      row_raw_t6     <= row_raw_t5;
-      row_mask_t6    <= row_mask_t5;
-      row_damaged_t6 <= row_damaged_t5;
+      row_data_t6 <= row_raw_t5[TLINE_W-1:0];
+      row_mask_t6 <= row_mask_t5;
     end
   end
 

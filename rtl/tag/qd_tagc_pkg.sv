@@ -27,6 +27,14 @@ package qd_tagc_pkg;
   localparam int unsigned CHUNKS = 1 << TCHUNK_W;
   localparam int unsigned WORD_SEL_W = $clog2(WORDS);
 
+  // Directory entries and mask words carry their own check bits, data first in each
+  localparam int unsigned DIR_CHECK_W = qd_secded_pkg::check_width(DTAG_W);
+  localparam int unsigned DIR_ENTRY_W = DTAG_W + DIR_CHECK_W;
+  localparam int unsigned DIR_ROW_W = DIR_ENTRY_W * TC_WAYS;
+  localparam int unsigned MASK_CHECK_W = qd_secded_pkg::check_width(WORD_NIBBLES);
+  localparam int unsigned MASK_ROW_W = TLINE_NIBBLES + WORDS * MASK_CHECK_W;
+  localparam int unsigned DMG_BANK_COUNT_W = $clog2(TC_DMG_ENTRIES + 1);
+
   // Write-back buffer
   localparam int unsigned WB_ENTRIES = 4;
   localparam int unsigned WB_W = $clog2(WB_ENTRIES);
@@ -118,6 +126,12 @@ package qd_tagc_pkg;
     logic [TLINE_NIBBLES-1:0] vmask;
     logic [TLINE_W-1:0]       data;
   } qd_tc_copy_t;
+
+  // Double errors found by one operation, for the counters and the fault ring
+  typedef struct packed {
+    qd_tc_fault_t fault;
+    logic         dirty;
+  } qd_tc_report_t;
 
   // Range walked, as tag line numbers
   typedef struct packed {

@@ -26,8 +26,15 @@ module qd_tagc_tb
     input  logic       [   RANGE_W-1:0]       rop_base,
     input  logic       [   RANGE_W-1:0]       rop_limit,
     output logic                              rop_busy,
-    output logic       [           1:0]       evt_corrected,
-    output logic       [           1:0]       evt_uncorrectable,
+    output logic       [           3:0]       evt_corrected,
+    output logic                              evt_uncorrectable,
+    output logic                              evt_table_full,
+    output logic                              evt_fault_valid,
+    output logic       [          36:0]       evt_fault_tline,
+    output logic       [           7:0]       evt_fault_words,
+    output logic                              evt_fault_set_only,
+    output logic                              evt_fault_not_held,
+    output logic       [           4:0]       evt_damaged_words,
     output logic                              evt_tl_read,
     output logic                              evt_tl_write,
     output logic                              evt_range_done,
@@ -76,6 +83,13 @@ module qd_tagc_tb
 
   assign evt_corrected     = evt.corrected;
   assign evt_uncorrectable = evt.uncorrectable;
+  assign evt_table_full     = evt.table_full;
+  assign evt_fault_valid    = evt.fault_valid;
+  assign evt_fault_tline    = evt.fault.tline;
+  assign evt_fault_words    = evt.fault.words;
+  assign evt_fault_set_only = evt.fault.set_only;
+  assign evt_fault_not_held = evt.fault.not_held;
+  assign evt_damaged_words  = evt.damaged_words;
   assign evt_tl_read       = evt.tl_read;
   assign evt_tl_write      = evt.tl_write;
   assign evt_range_done    = evt.range_done;
@@ -152,5 +166,82 @@ module qd_tagc_tb
   `undef QD_TC_ROW
   `undef QD_TC_CASE
   `undef QD_TC_DATA
+
+  // Reach the directory macros: one row of five columns, address s / 4 in bank s mod 4
+  `define QD_TC_DIR(bank, col) u_tagc.g_bank[bank].u_bank.u_dir.g_macro.g_row[0].g_col[col].g_64x64.u_macro.mem_q
+
+  `define QD_TC_DIR_CASE(bank, col) \
+  (bank) * 5 + (col): begin \
+    word = `QD_TC_DIR(bank, col)[address]; \
+    `QD_TC_DIR(bank, col)[address] = word ^ flip; \
+  end
+
+  `define QD_TC_DIR_BANK(bank) \
+  `QD_TC_DIR_CASE(bank, 0) \
+  `QD_TC_DIR_CASE(bank, 1) \
+  `QD_TC_DIR_CASE(bank, 2) \
+  `QD_TC_DIR_CASE(bank, 3) \
+  `QD_TC_DIR_CASE(bank, 4)
+
+  // Read one macro word of a directory row and flip the bits set in flip
+  function automatic longint dir_access(input int bank, input int address, input int column, input longint flip);
+    logic [63:0] word;
+    word = '0;
+    case (bank * 5 + column)
+      `QD_TC_DIR_BANK(0)
+      `QD_TC_DIR_BANK(1)
+      `QD_TC_DIR_BANK(2)
+      `QD_TC_DIR_BANK(3)
+      default: $error("dir_access: no bank %0d column %0d", bank, column);
+    endcase
+    return longint'(word);
+  endfunction
+
+  export "DPI-C" function dir_access;
+
+  `undef QD_TC_DIR_BANK
+  `undef QD_TC_DIR_CASE
+  `undef QD_TC_DIR
+
+  // Reach the mask macros: row r of a bank in macro row r / 128 at address r mod 128, three columns
+  `define QD_TC_MASK(bank, row, col) \
+  u_tagc.g_bank[bank].u_bank.u_mask.g_macro.g_row[row].g_col[col].g_128x64.u_macro.mem_q
+
+  `define QD_TC_MASK_CASE(bank, row, col) \
+  (bank) * 6 + (row) * 3 + (col): begin \
+    word = `QD_TC_MASK(bank, row, col)[address]; \
+    `QD_TC_MASK(bank, row, col)[address] = word ^ flip; \
+  end
+
+  `define QD_TC_MASK_ROW(bank, row) \
+  `QD_TC_MASK_CASE(bank, row, 0) \
+  `QD_TC_MASK_CASE(bank, row, 1) \
+  `QD_TC_MASK_CASE(bank, row, 2)
+
+  // Read one macro word of a mask row and flip the bits set in flip
+  function automatic longint mask_access(input int bank, input int row, input int column, input longint flip);
+    logic [63:0] word;
+    int address;
+    address = row % 128;
+    word = '0;
+    case (bank * 6 + (row / 128) * 3 + column)
+      `QD_TC_MASK_ROW(0, 0)
+      `QD_TC_MASK_ROW(0, 1)
+      `QD_TC_MASK_ROW(1, 0)
+      `QD_TC_MASK_ROW(1, 1)
+      `QD_TC_MASK_ROW(2, 0)
+      `QD_TC_MASK_ROW(2, 1)
+      `QD_TC_MASK_ROW(3, 0)
+      `QD_TC_MASK_ROW(3, 1)
+      default: $error("mask_access: no bank %0d row %0d column %0d", bank, row, column);
+    endcase
+    return longint'(word);
+  endfunction
+
+  export "DPI-C" function mask_access;
+
+  `undef QD_TC_MASK_ROW
+  `undef QD_TC_MASK_CASE
+  `undef QD_TC_MASK
 
 endmodule

@@ -9,6 +9,8 @@ rtl/prim/qd_secded_dec.sv
 rtl/prim/qd_fifo.sv
 rtl/prim/qd_fifo_2w.sv
 rtl/prim/qd_ram_1r1w.sv
+rtl/tag/qd_tagc_dmg.sv
+rtl/tag/qd_tagc_rpt.sv
 rtl/tag/qd_tagc_bank.sv
 rtl/tag/qd_tagc_mshr.sv
 rtl/tag/qd_tagc_wb.sv

@@ -284,7 +284,7 @@ class TagModel {
       expect.known[g] = granule.known;
       expect.candidates[g] = granule.candidates;
     }
-    if (!store || (expect.damaged & gmask)) return expect;
+    if (!store) return expect;
     for (int g = 0; g < kGranules; g++) {
       if (!((gmask >> g) & 1)) continue;
       Granule& granule = tags[chunk * kGranules + g];
@@ -300,6 +300,7 @@ class TagModel {
       }
       granule.value = tag;
       granule.history |= 1u << tag;
+      granule.damaged = false;
     }
     return expect;
   }
@@ -340,26 +341,26 @@ class TagModel {
       if (entry.first < first || entry.first >= last) continue;
       for (int n = 0; n < kNibbles; n++) {
         Granule& granule = entry.second[n];
+        if (granule.damaged) continue;
         granule.value = memory_.nibble(entry.first, n);
         granule.known = true;
-        granule.damaged = false;
       }
     }
   }
 
-  // A double error damages the 16 granules of one SECDED word
+  // A double error in a dirty word damages its granules until a tag is stored to each
   void damage(uint64_t tline, int first, int count) {
     for (int n = first; n < first + count; n++) line(tline)[n].damaged = true;
   }
 
-  // A damaged line that leaves the cache comes back with the memory's tags for its damaged granules
-  void undamage(uint64_t tline) {
-    for (int n = 0; n < kNibbles; n++) {
+  // Granules whose cached tags were lost, which fall back to the memory's tags
+  void lose(uint64_t tline, int first, int count) {
+    for (int n = first; n < first + count; n++) {
       Granule& granule = line(tline)[n];
-      if (!granule.damaged) continue;
       granule.damaged = false;
       granule.known = true;
       granule.value = memory_.nibble(tline, n);
+      granule.history |= 1u << granule.value;
     }
   }
 

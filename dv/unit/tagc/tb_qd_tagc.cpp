@@ -79,6 +79,14 @@ struct Traffic {
   bool invalidates = true;
 };
 
+struct Fault {
+  uint64_t tline = 0;
+  uint8_t words = 0;
+  bool set_only = false;
+  bool not_held = false;
+  long cycle = 0;
+};
+
 struct Scenario {
   std::string name;
   uint64_t seed = 1;
@@ -131,6 +139,10 @@ class Bench {
   int errors() const { return errors_; }
   long corrected() const { return corrected_; }
   long uncorrectable() const { return uncorrectable_; }
+  long table_full() const { return table_full_; }
+  int damaged_words() const { return damaged_words_; }
+  int done_damaged_words() const { return done_damaged_; }
+  const std::vector<Fault>& faults() const { return faults_; }
 
   void fail(const char* fmt, ...) {
     if (errors_ < kReportLimit) {
@@ -386,6 +398,22 @@ class Bench {
     return found;
   }
 
+  // Flip bit (0 to 36) of the directory entry of a way: tag bits first, then the seven check bits
+  void flip_dir(uint64_t tline, int way, int bit) {
+    int set = static_cast<int>(tline % kSets);
+    int row_bit = 37 * way + bit;
+    injected_ = true;
+    dir_access(set % 4, set / 4, row_bit / 64, static_cast<long long>(1ULL << (row_bit % 64)));
+  }
+
+  // Flip bit (0 to 175) of the mask row of a line: valid bit n at n, check bit j of mask word k at 128 + 6k + j
+  void flip_mask(uint64_t tline, int way, int bit) {
+    int set = static_cast<int>(tline % kSets);
+    int row = 8 * (set / 4) + way;
+    injected_ = true;
+    mask_access(set % 4, row, bit / 64, static_cast<long long>(1ULL << (bit % 64)));
+  }
+
   // Flip data bit (0 to 63) or check bit (64 to 71) of one SECDED word of a line
   void flip(uint64_t tline, int way, int word, int bit) {
     int set = static_cast<int>(tline % kSets);
@@ -459,6 +487,10 @@ class Bench {
 
   long corrected_ = 0;
   long uncorrectable_ = 0;
+  long table_full_ = 0;
+  int damaged_words_ = 0;
+  int done_damaged_ = -1;
+  std::vector<Fault> faults_;
   long event_reads_ = 0;
   long event_writes_ = 0;
   long range_dones_ = 0;
@@ -706,10 +738,9 @@ class Bench {
     const Lookup& look = o.look;
     const Expect& e = o.expect;
     if (e.store) {
-      uint8_t must = e.damaged & e.gmask;
-      if ((uncorr & must) != must || (uncorr & ~e.damaged))
-        fail("store ticket %d line %llu chunk %d gmask %x: uncorr %x, damaged %x", ticket,
-             (unsigned long long)look.tline, look.chunk, look.gmask, uncorr, e.damaged);
+      if (uncorr != 0)
+        fail("store ticket %d line %llu chunk %d gmask %x: uncorr %x, a store is never refused for damage", ticket,
+             (unsigned long long)look.tline, look.chunk, look.gmask, uncorr);
     } else {
       if (uncorr != e.damaged)
         fail("check ticket %d line %llu chunk %d (taken cycle %ld): uncorr %x, expected %x", ticket,
@@ -855,7 +886,21 @@ class Bench {
 
   void observe_events() {
     corrected_ += __builtin_popcount(top_->evt_corrected);
-    uncorrectable_ += __builtin_popcount(top_->evt_uncorrectable);
+    uncorrectable_ += top_->evt_uncorrectable;
+    table_full_ += top_->evt_table_full;
+    damaged_words_ = top_->evt_damaged_words;
+    if (top_->evt_fault_valid) {
+      Fault record;
+      record.tline = (static_cast<uint64_t>(top_->evt_fault_tline) & ((1ULL << 37) - 1));
+      record.words = top_->evt_fault_words;
+      record.set_only = top_->evt_fault_set_only;
+      record.not_held = top_->evt_fault_not_held;
+      record.cycle = cycle_;
+      faults_.push_back(record);
+      if (static_cast<int64_t>(record.tline) == trace_line)
+        std::printf("    trace cycle %ld: fault record words %02x%s%s\n", cycle_, record.words,
+                    record.set_only ? " set only" : "", record.not_held ? " not held" : "");
+    }
     event_reads_ += top_->evt_tl_read;
     event_writes_ += top_->evt_tl_write;
   }
@@ -865,6 +910,7 @@ class Bench {
     bool done = top_->evt_range_done;
     if (done) {
       range_dones_++;
+      done_damaged_ = top_->evt_damaged_words;
       if (trace_line >= 0) std::printf("    trace cycle %ld: range_done\n", cycle_);
       if (!range_.active || range_.done >= 0) {
         fail("range_done with no range operation running");
@@ -966,20 +1012,20 @@ void ecc_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                     b.flip(line, way, 1, 40);
                     b.model().damage(line, 16, 16);
                     check_chunks(b, line, {5, 6, 12, 5});
-                    if (b.uncorrectable() == 0) b.fail("double error not counted");
-                    // Store to a damaged granule, which stores nothing, and to another word
+                    if (b.uncorrectable() != 1) b.fail("%ld uncorrectable events, expected 1", b.uncorrectable());
+                    // Store to two damaged granules, which ends their damage only, and to another word
                     b.send({true, line, 4, 0x3, 0x00ff});
                     b.send({true, line, 13, 0xf, 0x2468});
                     b.finish_lookups(20000);
                     check_chunks(b, line, {4, 7, 13});
-                    // A flush keeps the carve-out's older tags for the damaged word and keeps the damage
+                    // A flush keeps the carve-out's older tags for the damaged granules and keeps the damage
                     b.quiet_range(kRopFlush, unit, unit + 1);
-                    for (int n = 0; n < 16; n++)
+                    for (int n = 2; n < 16; n++)
                       if (b.memory().nibble(line, 16 + n) != older[n])
                         b.fail("flush wrote damaged nibble %d: %x, older %x", 16 + n, b.memory().nibble(line, 16 + n),
                                older[n]);
                     check_chunks(b, line, {5});
-                    // An invalidate ends the damage
+                    // An invalidate keeps the damage, which only stores end
                     b.quiet_range(kRopInvalidate, unit, unit + 1);
                     check_chunks(b, line, {4, 5, 6, 7, 12, 13});
                     b.note("way %d, %ld uncorrectable events", way, b.uncorrectable());
@@ -1006,7 +1052,7 @@ void ecc_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                         b.fail("flush wrote damaged nibble %d: %x, older %x", 64 + n, b.memory().nibble(line, 64 + n),
                                older[n]);
                     check_chunks(b, line, {1, 17, 30});
-                    // A flush-invalidate drops the line and its damage
+                    // A flush-invalidate drops the line and keeps the damage
                     b.quiet_range(kRopFlushInvalidate, unit, unit + 1);
                     check_chunks(b, line, {1, 16, 17, 30});
                     if (b.corrected() == 0 || b.uncorrectable() == 0)
@@ -1038,11 +1084,212 @@ void ecc_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                     bool evicted = false;
                     for (uint64_t written : b.memory().write_log) evicted |= written == line;
                     if (!evicted) b.fail("the dirty damaged line was not written back after 32 misses in its set");
-                    b.model().undamage(line);
+                    // The evicted line's damaged granules are still answered as damaged
                     long reads = b.memory().reads;
                     check_chunks(b, line, {6, 2, 5});
                     if (b.memory().reads == reads) b.fail("the damaged line was not read again after its eviction");
                     b.note("way %d, %ld uncorrectable events", way, b.uncorrectable());
+                    b.final_flush();
+                  }});
+}
+
+// Expect exactly one fault record of the tag cache, for a tag line and its damaged words or for a set
+void expect_fault(Bench& b, uint64_t tline, uint8_t words, bool set_only, bool not_held) {
+  if (b.faults().size() != 1) {
+    b.fail("%zu fault records of the tag cache, expected 1", b.faults().size());
+    return;
+  }
+  const Fault& f = b.faults().front();
+  if (f.tline != tline || f.words != words || f.set_only != set_only || f.not_held != not_held)
+    b.fail("fault record line %llu words %02x set only %d not held %d, expected line %llu words %02x set only %d "
+           "not held %d",
+           (unsigned long long)f.tline, f.words, f.set_only, f.not_held, (unsigned long long)tline, words, set_only,
+           not_held);
+}
+
+void expect_counts(Bench& b, long uncorrectable, bool corrected) {
+  if (b.uncorrectable() != uncorrectable)
+    b.fail("%ld uncorrectable events, expected %ld", b.uncorrectable(), uncorrectable);
+  if (corrected != (b.corrected() != 0)) b.fail("%ld corrected events", b.corrected());
+}
+
+// Directory and mask errors in a clean line (all chunks fetched) or a dirty one (two chunks stored)
+void meta_scenarios(std::vector<Scenario>& list, uint64_t seed) {
+  for (int dirty = 0; dirty < 2; dirty++) {
+    const char* kind = dirty ? "dirty" : "clean";
+
+    list.push_back({std::string("dir_single_") + kind, seed + 40 + dirty, [dirty](Bench& b) {
+                      b.power_up(4);
+                      const uint64_t line = 6 * kSets + 33;
+                      prepare_line(b, line, dirty ? std::vector<int>{3, 20} : std::vector<int>{});
+                      int way = b.find_way(line);
+                      if (way < 0) return;
+                      long reads = b.memory().reads;
+                      b.flip_dir(line, way, 11);
+                      check_chunks(b, line, {0, 3, 20});
+                      expect_counts(b, 0, true);
+                      // A second upset of the entry is single again only if the first was scrubbed
+                      long corrected = b.corrected();
+                      b.flip_dir(line, way, 33);
+                      check_chunks(b, line, {1});
+                      if (b.corrected() == corrected) b.fail("check-bit error of the entry not corrected");
+                      expect_counts(b, 0, true);
+                      if (b.memory().reads != reads) b.fail("line read again after a single error");
+                      if (!b.faults().empty()) b.fail("fault record for a single error");
+                      b.final_flush();
+                    }});
+
+    list.push_back({std::string("dir_double_") + kind, seed + 42 + dirty, [dirty](Bench& b) {
+                      b.power_up(4);
+                      const uint64_t line = 11 * kSets + 70;
+                      prepare_line(b, line, dirty ? std::vector<int>{2, 9} : std::vector<int>{});
+                      int way = b.find_way(line);
+                      if (way < 0) return;
+                      long reads = b.memory().reads;
+                      b.flip_dir(line, way, 4);
+                      b.flip_dir(line, way, 19);
+                      // A dirty line is dropped with its stores, which were never written back
+                      if (dirty) b.model().lose(line, 0, kNibbles);
+                      check_chunks(b, line, {2, 9, 0});
+                      expect_counts(b, 1, false);
+                      if (b.memory().reads != reads + 1) b.fail("%ld reads after the drop, expected 1", b.memory().reads - reads);
+                      if (dirty) expect_fault(b, line % kSets, 0xff, true, false);
+                      else if (!b.faults().empty()) b.fail("fault record for a clean line");
+                      if (b.damaged_words() != 0) b.fail("%d damaged words held", b.damaged_words());
+                      b.final_flush();
+                    }});
+
+    list.push_back({std::string("mask_single_") + kind, seed + 44 + dirty, [dirty](Bench& b) {
+                      b.power_up(4);
+                      const uint64_t line = 3 * kSets + 101;
+                      prepare_line(b, line, dirty ? std::vector<int>{9, 30} : std::vector<int>{});
+                      int way = b.find_way(line);
+                      if (way < 0) return;
+                      long reads = b.memory().reads;
+                      // A valid bit of word 2 (chunk 10), then a check bit of mask word 7
+                      b.flip_mask(line, way, 40);
+                      check_chunks(b, line, {10});
+                      long corrected = b.corrected();
+                      b.flip_mask(line, way, 128 + 6 * 7 + 2);
+                      check_chunks(b, line, {30, 9});
+                      if (b.corrected() == corrected) b.fail("check-bit error of the mask not corrected");
+                      expect_counts(b, 0, true);
+                      if (b.memory().reads != reads) b.fail("line read again after a single error");
+                      b.final_flush();
+                    }});
+
+    list.push_back({std::string("mask_double_") + kind, seed + 46 + dirty, [dirty](Bench& b) {
+                      b.power_up(4);
+                      const uint64_t line = 8 * kSets + 58;
+                      prepare_line(b, line, dirty ? std::vector<int>{9, 30} : std::vector<int>{});
+                      int way = b.find_way(line);
+                      if (way < 0) return;
+                      long reads = b.memory().reads;
+                      // Two valid bits of mask word 2 (chunks 8 to 11)
+                      b.flip_mask(line, way, 33);
+                      b.flip_mask(line, way, 46);
+                      if (dirty) b.model().damage(line, 32, 16);
+                      check_chunks(b, line, {9, 8, 12});
+                      expect_counts(b, 1, false);
+                      if (dirty) {
+                        expect_fault(b, line, 0x04, false, false);
+                        if (b.damaged_words() != 1) b.fail("%d damaged words held, expected 1", b.damaged_words());
+                        if (b.memory().reads != reads) b.fail("damaged word read from the carve-out");
+                      } else {
+                        if (!b.faults().empty()) b.fail("fault record for a clean line");
+                        if (b.memory().reads != reads + 1) b.fail("%ld reads after the error, expected 1", b.memory().reads - reads);
+                      }
+                      b.final_flush();
+                    }});
+  }
+}
+
+// Damaged-word table: stores into a damaged word, a flush of a word never looked up, and a full table
+void table_scenarios(std::vector<Scenario>& list, uint64_t seed) {
+  list.push_back({"dmg_store_one", seed + 50, [](Bench& b) {
+                    b.power_up(4);
+                    const uint64_t line = 9 * kSets + 14;
+                    prepare_line(b, line, {12, 29});
+                    int way = b.find_way(line);
+                    if (way < 0) return;
+                    // The store finds the double error in word 3 and stores one granule of it
+                    b.flip(line, way, 3, 7);
+                    b.flip(line, way, 3, 50);
+                    b.model().damage(line, 48, 16);
+                    b.send({true, line, 13, 0x4, 0x0a00});
+                    b.finish_lookups(20000);
+                    check_chunks(b, line, {12, 13, 14, 15});
+                    expect_counts(b, 1, false);
+                    expect_fault(b, line, 0x08, false, false);
+                    if (b.damaged_words() != 1) b.fail("%d damaged words held, expected 1", b.damaged_words());
+                    // Stores to every other granule of the word empty its entry
+                    for (int chunk = 12; chunk < 16; chunk++)
+                      b.send({true, line, chunk, static_cast<uint8_t>(chunk == 13 ? 0xb : 0xf), static_cast<uint16_t>(b.rng()())});
+                    b.finish_lookups(20000);
+                    check_chunks(b, line, {12, 13, 14, 15});
+                    b.run(10);
+                    if (b.damaged_words() != 0) b.fail("%d damaged words held after every granule was stored", b.damaged_words());
+                    b.final_flush();
+                  }});
+
+  list.push_back({"dmg_flush_unseen", seed + 51, [](Bench& b) {
+                    b.power_up(4);
+                    const uint64_t line = 13 * kSets + 87;
+                    const uint32_t unit = b.unit_of(line);
+                    prepare_line(b, line, {20, 21, 2});
+                    int way = b.find_way(line);
+                    if (way < 0) return;
+                    uint8_t older[16];
+                    for (int n = 0; n < 16; n++) older[n] = b.memory().nibble(line, 80 + n);
+                    // No lookup meets the double error in word 5 before the flush
+                    b.flip(line, way, 5, 12);
+                    b.flip(line, way, 5, 64 + 6);
+                    b.model().damage(line, 80, 16);
+                    b.quiet_range(kRopFlush, unit, unit + 1);
+                    expect_counts(b, 1, false);
+                    expect_fault(b, line, 0x20, false, false);
+                    if (b.done_damaged_words() != 1)
+                      b.fail("range done reports %d damaged words, expected 1", b.done_damaged_words());
+                    for (int n = 0; n < 16; n++)
+                      if (b.memory().nibble(line, 80 + n) != older[n])
+                        b.fail("flush wrote damaged nibble %d: %x, older %x", 80 + n, b.memory().nibble(line, 80 + n),
+                               older[n]);
+                    check_chunks(b, line, {20, 21, 22, 23, 2});
+                    b.final_flush();
+                  }});
+
+  list.push_back({"dmg_full", seed + 52, [](Bench& b) {
+                    b.power_up(4);
+                    // Five dirty lines of bank 0, each with a double error in word 0 found by a check
+                    std::vector<uint64_t> lines;
+                    for (int i = 0; i < 5; i++) lines.push_back(static_cast<uint64_t>(i + 2) * kSets + 8 * (i + 1));
+                    for (uint64_t line : lines) prepare_line(b, line, {0, 7});
+                    for (size_t i = 0; i < lines.size(); i++) {
+                      int way = b.find_way(lines[i]);
+                      if (way < 0) return;
+                      b.flip(lines[i], way, 0, 3);
+                      b.flip(lines[i], way, 0, 44);
+                      b.model().damage(lines[i], 0, 16);
+                      check_chunks(b, lines[i], {1});
+                      b.run(10);
+                      if (b.table_full() != (i < 4 ? 0 : 1)) b.fail("%ld table-full events after %zu words", b.table_full(), i + 1);
+                      if (b.faults().size() != i + 1) b.fail("%zu fault records after %zu words", b.faults().size(), i + 1);
+                      else if (b.faults().back().tline != lines[i] || b.faults().back().words != 0x01 ||
+                               b.faults().back().not_held != (i == 4))
+                        b.fail("fault record %zu: line %llu words %02x not held %d", i, (unsigned long long)b.faults().back().tline,
+                               b.faults().back().words, b.faults().back().not_held);
+                    }
+                    if (b.damaged_words() != 4) b.fail("%d damaged words held, expected 4", b.damaged_words());
+                    // The word not held falls back to the carve-out's tags once its own check has its answer
+                    b.model().lose(lines[4], 0, 16);
+                    check_chunks(b, lines[4], {1, 2, 0});
+                    check_chunks(b, lines[0], {2});
+                    // A reset empties the table
+                    b.send({false, lines[1], 3, 0xf, 0});
+                    b.reset_pulse(3);
+                    b.run(4);
+                    if (b.damaged_words() != 0) b.fail("%d damaged words held after reset", b.damaged_words());
+                    check_chunks(b, lines[1], {3, 1});
                     b.final_flush();
                   }});
 }
@@ -1513,6 +1760,8 @@ std::vector<Scenario> scenarios(uint64_t seed) {
                   }});
 
   ecc_scenarios(list, seed);
+  meta_scenarios(list, seed);
+  table_scenarios(list, seed);
   walk_scenarios(list, seed);
   return list;
 }

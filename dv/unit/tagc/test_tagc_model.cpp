@@ -145,17 +145,20 @@ void model() {
   e = tags.lookup(line, 7, false, 0xf, 0);
   expect(e.value[0] == mem.nibble(line, 28), "a quiet invalidate drops the stores");
 
-  // Damage blocks stores and ends at an eviction
+  // Damage stays until a tag is stored to the granule, also through an invalidate
   tags.damage(line, 16, 16);
   e = tags.lookup(line, 5, true, 0x1, 0x0009);
-  expect(e.damaged == 0xf, "a store to a damaged word sees the damage");
+  expect(e.damaged == 0xf, "a store sees the damage of its chunk");
   e = tags.lookup(line, 5, false, 0xf, 0);
-  expect(e.damaged == 0xf && e.value[0] == mem.nibble(line, 20), "a store to a damaged granule stores nothing");
+  expect(e.damaged == 0xe && e.value[0] == 0x9, "a store ends the damage of its granule only");
   e = tags.lookup(line, 8, false, 0xf, 0);
   expect(e.damaged == 0, "other words are not damaged");
-  tags.undamage(line);
+  tags.drop_to_memory(288, 320);
   e = tags.lookup(line, 5, false, 0xf, 0);
-  expect(e.damaged == 0 && e.value[0] == mem.nibble(line, 20), "an evicted line comes back from memory");
+  expect(e.damaged == 0xe, "an invalidate keeps the damage");
+  tags.lose(line, 20, 4);
+  e = tags.lookup(line, 5, false, 0xf, 0);
+  expect(e.damaged == 0 && e.value[0] == mem.nibble(line, 20), "lost granules come back from memory");
 
   // A reset loses what the memory does not hold
   tags.lookup(line, 9, true, 0xf, 0x1234);

@@ -20,6 +20,8 @@ rtl/tag/qd_tagx_pick.sv
 rtl/tag/qd_tagx_trk.sv
 rtl/tag/qd_tagx_rdat.sv
 rtl/tag/qd_tagx.sv
+rtl/tag/qd_tagc_dmg.sv
+rtl/tag/qd_tagc_rpt.sv
 rtl/tag/qd_tagc_bank.sv
 rtl/tag/qd_tagc_mshr.sv
 rtl/tag/qd_tagc_wb.sv
