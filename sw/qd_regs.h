@@ -49,6 +49,7 @@
 #define QD_REG_CNT_TAG_BADOP     0x14Cu
 #define QD_REG_CNT_TL_READ       0x150u
 #define QD_REG_CNT_TL_WRITE      0x154u
+#define QD_REG_TAG_DAMAGED       0x158u
 
 /* ID */
 #define QD_ID_CODE_SHIFT         16u
@@ -114,6 +115,7 @@
 #define QD_IRQ_TAG_CORR    (1u << 10)
 #define QD_IRQ_TAG_UNCORR  (1u << 11)
 #define QD_IRQ_RANGE_DONE  (1u << 12)
+#define QD_IRQ_TABLE_FULL  (1u << 13)
 
 /* TAG_CTRL */
 #define QD_TAG_CTRL_ENABLE  (1u << 0)
@@ -128,6 +130,11 @@
 #define QD_ROP_FLUSH_INVALIDATE  3u
 #define QD_TAG_RANGE_BUSY        (1u << 0)
 #define QD_TAG_RANGE_DONE        (1u << 1)
+#define QD_TAG_RANGE_DAMAGED_SHIFT  8u
+#define QD_TAG_RANGE_DAMAGED_MASK   0x1Fu
+
+/* TAG_DAMAGED */
+#define QD_TAG_DAMAGED_MASK      0x1Fu
 
 /* Oldest fault record */
 #define QD_FAULT_ADDR_LO_LINE_MASK  0xFFFFFFC0u
@@ -140,5 +147,10 @@
 #define QD_FAULT_INFO2_TAGOP_MASK   0x3u
 #define QD_FAULT_INFO2_SYNC         (1u << 2)
 #define QD_FAULT_INFO2_UNCORR       (1u << 3)
+#define QD_FAULT_INFO2_CACHE        (1u << 4)
+#define QD_FAULT_INFO2_SET_ONLY     (1u << 5)
+#define QD_FAULT_INFO2_NOT_HELD     (1u << 6)
+#define QD_FAULT_INFO2_WORDS_SHIFT  8u
+#define QD_FAULT_INFO2_WORDS_MASK   0xFFu
 
 #endif

@@ -16,9 +16,10 @@ module qd_flt_tag_chk
     input logic [           1:0]       tx_flt_fault_valid,
     input logic [   COUNT_W-1:0]       ring_count,
     input logic                        ring_head_valid,
-    input logic [           1:0]       ring_accept,
+    input logic [           2:0]       ring_valid,
+    input logic [           2:0]       ring_accept,
     input logic                        ring_pop,
-    input logic [           1:0]       ring_dropped,
+    input logic [           2:0]       ring_dropped,
     input logic [  COUNTERS-1:0][31:0] cnt,
     input logic [          31:0]       overflow
 );
@@ -30,8 +31,8 @@ module qd_flt_tag_chk
   logic [COUNT_W-1:0] expect_count;
 
   // The ring holds at most 64 records and counts every write and pop
-  assign expect_count = ring_count + COUNT_W'(ring_accept[0]) + COUNT_W'(ring_accept[1]) -
-      COUNT_W'(ring_pop && ring_count != '0);
+  assign expect_count = ring_count + COUNT_W'(ring_accept[0]) + COUNT_W'(ring_accept[1]) +
+      COUNT_W'(ring_accept[2]) - COUNT_W'(ring_pop && ring_count != '0);
 
   ring_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) ring_count <= FULL);
@@ -42,12 +43,23 @@ module qd_flt_tag_chk
   ring_lanes_a :
   assert property (@(posedge clk) disable iff (!rst_n) tx_flt_fault_valid[1] |-> tx_flt_fault_valid[0]);
 
-  // A record is dropped only when the ring is full, and lane 1 never before lane 0
+  // A record is dropped only when the ring is full, and never before a record of an earlier lane
   ring_drop_a :
   assert property (@(posedge clk) disable iff (!rst_n) ring_dropped[0] |-> ring_count == FULL);
 
   ring_drop_order_a :
   assert property (@(posedge clk) disable iff (!rst_n) ring_accept[1] |-> ring_accept[0]);
+
+  ring_drop_cache_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_accept[2] |-> (ring_accept[0] || !ring_valid[0]) && (ring_accept[1] || !ring_valid[1]));
+
+  // A pop of an empty ring is ignored, even beside a new record
+  ring_empty_pop_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_pop && ring_count == '0 |=> ring_count == $past(
+      COUNT_W'(ring_accept[0]) + COUNT_W'(ring_accept[1]) + COUNT_W'(ring_accept[2])
+  ));
 
   ring_head_a :
   assert property (@(posedge clk) disable iff (!rst_n) ring_head_valid |-> ring_count != '0);
@@ -86,6 +98,7 @@ bind qd_flt_tag qd_flt_tag_chk u_qd_flt_tag_chk (
     .tx_flt_fault_valid(tx_flt_fault_valid),
     .ring_count        (ring_count),
     .ring_head_valid   (head_valid),
+    .ring_valid        (ring_valid),
     .ring_accept       (u_ring.accept),
     .ring_pop          (pop),
     .ring_dropped      (dropped),

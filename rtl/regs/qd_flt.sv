@@ -56,7 +56,7 @@ module qd_flt
 
   localparam int unsigned COUNTERS = 10;
   localparam int unsigned CNT_W = 32;
-  localparam int unsigned IRQS = 13;
+  localparam int unsigned IRQS = 14;
 
   localparam logic [15:0] ID_CODE = 16'h0D2D;
   localparam logic [7:0] ID_VERSION = 8'd1;
@@ -80,7 +80,7 @@ module qd_flt
   localparam int unsigned IRQ_RB_CORR = 3;
   localparam int unsigned IRQ_LINK_UP = 4;
   localparam int unsigned IRQ_TAG_LSB = 8;
-  localparam int unsigned IRQ_TAG_BITS = 5;
+  localparam int unsigned IRQ_TAG_BITS = 6;
   localparam int unsigned IRQ_LP = 5;
 
   logic                              apb_access;

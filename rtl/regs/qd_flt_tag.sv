@@ -25,8 +25,8 @@ module qd_flt_tag
     input  qd_tx_evt_t        tx_flt_evt,
     input  qd_tc_evt_t        tc_flt_evt,
 
-    // Interrupt sources for bits 8 to 12
-    output logic [4:0] tag_irq_set
+    // Interrupt sources for bits 8 to 13
+    output logic [5:0] tag_irq_set
 );
 
   localparam logic [APB_ADDR_W-1:0] REG_TAG_CTRL = 12'h100;
@@ -45,6 +45,7 @@ module qd_flt_tag
   localparam logic [APB_ADDR_W-1:0] REG_FAULT_INFO2 = 12'h134;
   localparam logic [APB_ADDR_W-1:0] REG_FAULT_POP = 12'h138;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_TAG_BASE = 12'h140;
+  localparam logic [APB_ADDR_W-1:0] REG_TAG_DAMAGED = 12'h158;
 
   localparam int unsigned COUNTERS = 6;
   localparam int unsigned CNT_W = 32;
@@ -65,6 +66,7 @@ module qd_flt_tag
   localparam int unsigned IRQ_TAG_CORR = 2;
   localparam int unsigned IRQ_TAG_UNCORR = 3;
   localparam int unsigned IRQ_RANGE_DONE = 4;
+  localparam int unsigned IRQ_TABLE_FULL = 5;
 
   logic      [             1:0]            ctrl_q;
   logic      [     RANGE_W-1:0]            prot_base_q;
@@ -75,8 +77,9 @@ module qd_flt_tag
   logic                                    rop_valid_q;
   qd_rop_e                                 rop_op_q;
   logic                                    range_done_q;
+  logic      [TC_DMG_COUNT_W-1:0]          range_damaged_q;
   logic      [    COUNTERS-1:0][CNT_W-1:0] cnt_q;
-  logic      [    COUNTERS-1:0][      1:0] cnt_add_q;
+  logic      [    COUNTERS-1:0][      2:0] cnt_add_q;
   logic      [       CNT_W-1:0]            overflow_q;
   logic      [             1:0]            overflow_add_q;
   logic                                    overflow_clr;
@@ -87,18 +90,18 @@ module qd_flt_tag
   logic                                    pop;
   logic      [RING_COUNT_W-1:0]            ring_count;
   logic                                    head_valid;
-  qd_fault_t                               head;
-  qd_fault_t                               shown;
+  qd_flt_rec_t                             head;
+  qd_flt_rec_t                             shown;
   logic                                    written;
-  logic      [             1:0]            dropped;
-  logic      [    COUNTERS-1:0][      1:0] cnt_add;
+  logic      [             2:0]            dropped;
+  logic      [    COUNTERS-1:0][      2:0] cnt_add;
   logic      [    COUNTERS-1:0]            cnt_clr;
 
-  function automatic logic [1:0] lane_count(logic [1:0] lanes);
-    lane_count = {1'b0, lanes[0]} + {1'b0, lanes[1]};
+  function automatic logic [2:0] lane_count(logic [3:0] lanes);
+    lane_count = 3'(lanes[0]) + 3'(lanes[1]) + 3'(lanes[2]) + 3'(lanes[3]);
   endfunction
 
-  function automatic logic [CNT_W-1:0] saturate_add(logic [CNT_W-1:0] value, logic [1:0] add);
+  function automatic logic [CNT_W-1:0] saturate_add(logic [CNT_W-1:0] value, logic [2:0] add);
     logic [CNT_W:0] sum;
     sum = {1'b0, value} + (CNT_W + 1)'(add);
     saturate_add = sum[CNT_W] ? CNT_MAX : sum[CNT_W-1:0];
@@ -123,14 +126,19 @@ module qd_flt_tag
       REG_TAG_RANGE_BASE:   reg_rdata = range_base_q;
       REG_TAG_RANGE_LIMIT:  reg_rdata = range_limit_q;
       REG_TAG_RANGE_CMD:    reg_rdata = '0;
-      REG_TAG_RANGE_STATUS: reg_rdata = {30'd0, range_done_q, busy};
+      REG_TAG_RANGE_STATUS: reg_rdata = {19'd0, range_damaged_q, 6'd0, range_done_q, busy};
       REG_FAULT_COUNT:      reg_rdata = 32'(ring_count);
       REG_FAULT_OVERFLOW:   reg_rdata = overflow_q;
-      REG_FAULT_ADDR_LO:    reg_rdata = {shown.laddr[25:0], 2'd0, shown.gfail};
-      REG_FAULT_ADDR_HI:    reg_rdata = {16'd0, shown.laddr[LADDR_W-1:26]};
-      REG_FAULT_INFO:       reg_rdata = {shown.opcode, shown.atag, shown.ptag, shown.id};
-      REG_FAULT_INFO2:      reg_rdata = {28'd0, shown.uncorr, shown.sync, shown.tagop};
+      REG_FAULT_ADDR_LO:    reg_rdata = {shown.fault.laddr[25:0], 2'd0, shown.fault.gfail};
+      REG_FAULT_ADDR_HI:    reg_rdata = {16'd0, shown.fault.laddr[LADDR_W-1:26]};
+      REG_FAULT_INFO:
+      reg_rdata = {shown.fault.opcode, shown.fault.atag, shown.fault.ptag, shown.fault.id};
+      REG_FAULT_INFO2: begin
+        reg_rdata = {16'd0, shown.words, 1'b0, shown.not_held, shown.set_only, shown.cache,
+                     shown.fault.uncorr, shown.fault.sync, shown.fault.tagop};
+      end
       REG_FAULT_POP:        reg_rdata = '0;
+      REG_TAG_DAMAGED:      reg_rdata = 32'(tc_flt_evt.damaged_words);
       default: begin
         if (reg_addr[APB_ADDR_W-1:5] == REG_CNT_TAG_BASE[APB_ADDR_W-1:5] && reg_addr[1:0] == 2'd0 &&
             reg_addr[4:2] < 3'(COUNTERS)) begin
@@ -177,10 +185,14 @@ module qd_flt_tag
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rop_valid_q  <= 1'b0;
-      rop_op_q     <= ROP_NONE;
-      range_done_q <= 1'b0;
+      rop_valid_q     <= 1'b0;
+      rop_op_q        <= ROP_NONE;
+      range_done_q    <= 1'b0;
+      range_damaged_q <= '0;
     end else begin
+      if (tc_flt_evt.range_done) begin
+        range_damaged_q <= tc_flt_evt.damaged_words;
+      end
       rop_valid_q <= cmd_take;
       if (cmd_take) begin
         rop_op_q <= qd_rop_e'(reg_wdata[1:0]);
@@ -198,14 +210,51 @@ module qd_flt_tag
   assign flt_tc_rop.base = range_base_q;
   assign flt_tc_rop.limit = range_limit_q;
 
+  // Turn a record of the tag cache into a line address, a cycle after it arrives
+  logic        cache_valid_q;
+  qd_flt_rec_t cache_record_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cache_valid_q <= 1'b0;
+    end else begin
+      cache_valid_q <= tc_flt_evt.fault_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tc_flt_evt.fault_valid) begin
+      cache_record_q              <= '0;
+      cache_record_q.fault.laddr  <= {prot_base_q, (RANGE_LSB - 6)'(0)} +
+          {tc_flt_evt.fault.tline, TCHUNK_W'(0)};
+      cache_record_q.fault.uncorr <= 1'b1;
+      cache_record_q.cache        <= 1'b1;
+      cache_record_q.set_only     <= tc_flt_evt.fault.set_only;
+      cache_record_q.not_held     <= tc_flt_evt.fault.not_held;
+      cache_record_q.words        <= tc_flt_evt.fault.words;
+    end
+  end
+
   // Fault ring
+  logic        [2:0] ring_valid;
+  qd_flt_rec_t [2:0] ring_record;
+
+  always_comb begin
+    ring_valid  = {cache_valid_q, tx_flt_fault_valid};
+    ring_record = '0;
+    for (int l = 0; l < 2; l++) begin
+      ring_record[l].fault = tx_flt_fault[l];
+    end
+    ring_record[2] = cache_record_q;
+  end
+
   assign pop = reg_wr && reg_addr == REG_FAULT_POP;
 
   qd_flt_ring u_ring (
       .clk       (clk),
       .rst_n     (rst_n),
-      .in_valid  (tx_flt_fault_valid),
-      .in_record (tx_flt_fault),
+      .in_valid  (ring_valid),
+      .in_record (ring_record),
       .pop       (pop),
       .count     (ring_count),
       .head_valid(head_valid),
@@ -217,12 +266,12 @@ module qd_flt_tag
   // Saturating counters; a write clears and wins over events in the same cycle
   always_comb begin
     cnt_add                 = '0;
-    cnt_add[CNT_TAG_MISM]   = lane_count(tx_flt_evt.mismatch);
+    cnt_add[CNT_TAG_MISM]   = lane_count({2'b00, tx_flt_evt.mismatch});
     cnt_add[CNT_TAG_CORR]   = lane_count(tc_flt_evt.corrected);
-    cnt_add[CNT_TAG_UNCORR] = lane_count(tc_flt_evt.uncorrectable);
-    cnt_add[CNT_TAG_BADOP]  = lane_count(tx_flt_evt.badop);
-    cnt_add[CNT_TL_READ]    = {1'b0, tc_flt_evt.tl_read};
-    cnt_add[CNT_TL_WRITE]   = {1'b0, tc_flt_evt.tl_write};
+    cnt_add[CNT_TAG_UNCORR] = 3'(tc_flt_evt.uncorrectable);
+    cnt_add[CNT_TAG_BADOP]  = lane_count({2'b00, tx_flt_evt.badop});
+    cnt_add[CNT_TL_READ]    = 3'(tc_flt_evt.tl_read);
+    cnt_add[CNT_TL_WRITE]   = 3'(tc_flt_evt.tl_write);
     for (int unsigned idx = 0; idx < COUNTERS; idx++) begin
       cnt_clr[idx] = reg_wr && reg_addr == REG_CNT_TAG_BASE + APB_ADDR_W'(idx * 4);
     end
@@ -239,9 +288,9 @@ module qd_flt_tag
       overflow_add_q <= '0;
     end else begin
       for (int unsigned idx = 0; idx < COUNTERS; idx++) begin
-        cnt_add_q[idx] <= cnt_clr[idx] ? 2'd0 : cnt_add[idx];
+        cnt_add_q[idx] <= cnt_clr[idx] ? 3'd0 : cnt_add[idx];
       end
-      overflow_add_q <= overflow_clr ? 2'd0 : lane_count(dropped);
+      overflow_add_q <= overflow_clr ? 2'd0 : 2'(lane_count({1'b0, dropped}));
     end
   end
 
@@ -260,7 +309,7 @@ module qd_flt_tag
       if (overflow_clr) begin
         overflow_q <= '0;
       end else if (overflow_add_q != '0) begin
-        overflow_q <= saturate_add(overflow_q, overflow_add_q);
+        overflow_q <= saturate_add(overflow_q, 3'(overflow_add_q));
       end
     end
   end
@@ -269,7 +318,8 @@ module qd_flt_tag
   assign tag_irq_set[IRQ_FAULT]      = written;
   assign tag_irq_set[IRQ_FAULT_LOST] = dropped != '0;
   assign tag_irq_set[IRQ_TAG_CORR]   = tc_flt_evt.corrected != '0;
-  assign tag_irq_set[IRQ_TAG_UNCORR] = tc_flt_evt.uncorrectable != '0;
+  assign tag_irq_set[IRQ_TAG_UNCORR] = tc_flt_evt.uncorrectable;
   assign tag_irq_set[IRQ_RANGE_DONE] = tc_flt_evt.range_done;
+  assign tag_irq_set[IRQ_TABLE_FULL] = tc_flt_evt.table_full;
 
 endmodule

@@ -28,6 +28,8 @@ module qd_flt_tb;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_TAG_BADOP = 12'h14C;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_TL_READ = 12'h150;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_TL_WRITE = 12'h154;
+  localparam logic [APB_ADDR_W-1:0] REG_TAG_DAMAGED = 12'h158;
+  localparam logic [31:0] PROT_BASE = 32'h1234_5678;
 
   logic clk = 1'b0;
   always #1 clk = ~clk;
@@ -54,7 +56,7 @@ module qd_flt_tb;
   qd_tc_evt_t                   tc_flt_evt;
 
   int unsigned                  errors = 0;
-  qd_fault_t                    ring_model           [$];
+  qd_flt_rec_t                  ring_model           [$];
   int unsigned                  lost_model = 0;
   int unsigned                  rop_pulses = 0;
   int unsigned                  pop_meets_record = 0;
@@ -156,11 +158,54 @@ module qd_flt_tb;
     tx_flt_fault[1] = second;
     tx_flt_fault_valid = (count == 2) ? 2'b11 : 2'b01;
     for (int unsigned n = 0; n < count; n++) begin
-      if (ring_model.size() < FLT_ENTRIES) ring_model.push_back(n == 0 ? first : second);
-      else lost_model++;
+      expect_record(checker_record(n == 0 ? first : second));
     end
     @(negedge clk);
     tx_flt_fault_valid = '0;
+  endtask
+
+  function automatic qd_flt_rec_t checker_record(input qd_fault_t fault);
+    qd_flt_rec_t record;
+    record = '0;
+    record.fault = fault;
+    return record;
+  endfunction
+
+  function automatic void expect_record(input qd_flt_rec_t record);
+    if (ring_model.size() < FLT_ENTRIES) ring_model.push_back(record);
+    else lost_model++;
+  endfunction
+
+  // The record that a fault of the tag cache becomes: the first line of its tag line, and its words
+  function automatic qd_flt_rec_t cache_record(input qd_tc_fault_t fault);
+    qd_flt_rec_t record;
+    record = '0;
+    record.fault.laddr = {PROT_BASE, 10'd0} + {fault.tline, 5'd0};
+    record.fault.uncorr = 1'b1;
+    record.cache = 1'b1;
+    record.set_only = fault.set_only;
+    record.not_held = fault.not_held;
+    record.words = fault.words;
+    return record;
+  endfunction
+
+  function automatic qd_tc_fault_t random_cache_fault();
+    qd_tc_fault_t fault;
+    fault.tline = 37'({$urandom, $urandom});
+    fault.words = 8'($urandom);
+    fault.set_only = 1'($urandom);
+    fault.not_held = 1'($urandom);
+    return fault;
+  endfunction
+
+  // Offer one fault of the tag cache, which reaches the ring a cycle later
+  task automatic send_cache_fault(input qd_tc_fault_t fault);
+    @(negedge clk);
+    tc_flt_evt.fault_valid = 1'b1;
+    tc_flt_evt.fault = fault;
+    @(negedge clk);
+    tc_flt_evt.fault_valid = 1'b0;
+    expect_record(cache_record(fault));
   endtask
 
   function automatic qd_fault_t random_fault();
@@ -179,14 +224,15 @@ module qd_flt_tb;
 
   // Check the oldest record against the model, as software reads it
   task automatic check_head(input string name);
-    qd_fault_t head;
+    qd_flt_rec_t head;
     head = (ring_model.size() != 0) ? ring_model[0] : '0;
     expect_reg(REG_FAULT_COUNT, 32'(ring_model.size()), {name, " FAULT_COUNT"});
-    expect_reg(REG_FAULT_ADDR_LO, {head.laddr[25:0], 2'd0, head.gfail}, {name, " FAULT_ADDR_LO"});
-    expect_reg(REG_FAULT_ADDR_HI, {16'd0, head.laddr[41:26]}, {name, " FAULT_ADDR_HI"});
-    expect_reg(REG_FAULT_INFO, {head.opcode, head.atag, head.ptag, head.id}, {name, " FAULT_INFO"});
-    expect_reg(REG_FAULT_INFO2, {28'd0, head.uncorr, head.sync, head.tagop}, {name, " FAULT_INFO2"
-               });
+    expect_reg(REG_FAULT_ADDR_LO, {head.fault.laddr[25:0], 2'd0, head.fault.gfail}, {name, " FAULT_ADDR_LO"});
+    expect_reg(REG_FAULT_ADDR_HI, {16'd0, head.fault.laddr[41:26]}, {name, " FAULT_ADDR_HI"});
+    expect_reg(REG_FAULT_INFO, {head.fault.opcode, head.fault.atag, head.fault.ptag, head.fault.id}, {
+               name, " FAULT_INFO"});
+    expect_reg(REG_FAULT_INFO2, {16'd0, head.words, 1'b0, head.not_held, head.set_only, head.cache,
+                                 head.fault.uncorr, head.fault.sync, head.fault.tagop}, {name, " FAULT_INFO2"});
   endtask
 
   task automatic pulse_events(input qd_tx_evt_t tx_evt, input qd_tc_evt_t tc_evt);
@@ -232,7 +278,7 @@ module qd_flt_tb;
     expect_reg(REG_TAG_RANGE_STATUS, '0, "TAG_RANGE_STATUS after reset");
     write_reg(REG_TAG_CTRL, 32'hFFFF_FFFF);
     expect_reg(REG_TAG_CTRL, 32'h3, "TAG_CTRL");
-    write_reg(REG_TAG_PROT_BASE, 32'h1234_5678);
+    write_reg(REG_TAG_PROT_BASE, PROT_BASE);
     write_reg(REG_TAG_PROT_LIMIT, 32'hAAAA_BBBB);
     write_reg(REG_TAG_PROT_LIMIT, 32'h0000_CC00, 4'b0010);
     write_reg(REG_TAG_CARVE_BASE, 32'h0BAD_F00D);
@@ -243,7 +289,7 @@ module qd_flt_tb;
         flt_tag_cfg.prot_limit != 32'hAAAA_CCBB || flt_tag_cfg.carve_base != 32'h0BAD_F00D) begin
       fail("the tag configuration does not follow the registers");
     end
-    apb(1'b0, 12'h158, '0, '0, rdata, slverr);
+    apb(1'b0, 12'h15C, '0, '0, rdata, slverr);
     if (!slverr) fail("an unmapped offset after the tag registers completes without an error");
 
     $display("phase: range operations");
@@ -282,21 +328,21 @@ module qd_flt_tb;
     tx_evt.mismatch = 2'b11;
     tx_evt.badop = 2'b01;
     tc_evt = '0;
-    tc_evt.corrected = 2'b11;
-    tc_evt.uncorrectable = 2'b10;
+    tc_evt.corrected = 4'b1011;
+    tc_evt.uncorrectable = 1'b1;
     tc_evt.tl_read = 1'b1;
     tc_evt.tl_write = 1'b1;
     pulse_events(tx_evt, tc_evt);
     pulse_events(tx_evt, '0);
     expect_reg(REG_CNT_TAG_MISM, 32'd4, "CNT_TAG_MISM");
-    expect_reg(REG_CNT_TAG_CORR, 32'd2, "CNT_TAG_CORR");
+    expect_reg(REG_CNT_TAG_CORR, 32'd3, "CNT_TAG_CORR");
     expect_reg(REG_CNT_TAG_UNCORR, 32'd1, "CNT_TAG_UNCORR");
     expect_reg(REG_CNT_TAG_BADOP, 32'd2, "CNT_TAG_BADOP");
     expect_reg(REG_CNT_TL_READ, 32'd1, "CNT_TL_READ");
     expect_reg(REG_CNT_TL_WRITE, 32'd1, "CNT_TL_WRITE");
     write_reg(REG_CNT_TAG_MISM, 32'd77);
     expect_reg(REG_CNT_TAG_MISM, 32'd0, "CNT_TAG_MISM after a write");
-    expect_reg(REG_CNT_TAG_CORR, 32'd2, "CNT_TAG_CORR after another counter is cleared");
+    expect_reg(REG_CNT_TAG_CORR, 32'd3, "CNT_TAG_CORR after another counter is cleared");
 
     $display("phase: interrupts");
     expect_reg(REG_IRQ_STATUS, 32'h0000_1C00, "IRQ_STATUS after tag events");
@@ -304,15 +350,43 @@ module qd_flt_tb;
     write_reg(REG_IRQ_ENABLE, 32'h0000_0800);
     repeat (2) @(negedge clk);
     if (!irq) fail("irq is low with an enabled status bit set");
-    write_reg(REG_IRQ_STATUS, 32'h0000_1C00);
+    write_reg(REG_IRQ_STATUS, 32'h0000_3C00);
     expect_reg(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after clearing");
     repeat (2) @(negedge clk);
     if (irq) fail("irq stays high after the status is cleared");
+
+    $display("phase: damaged-word table");
+    expect_reg(REG_TAG_DAMAGED, '0, "TAG_DAMAGED");
+    tc_flt_evt.damaged_words = 5'd7;
+    expect_reg(REG_TAG_DAMAGED, 32'd7, "TAG_DAMAGED with seven words");
+    tc_evt = '0;
+    tc_evt.range_done = 1'b1;
+    tc_evt.damaged_words = 5'd7;
+    pulse_events('0, tc_evt);
+    tc_flt_evt.damaged_words = 5'd16;
+    expect_reg(REG_TAG_RANGE_STATUS, 32'h0000_0702, "TAG_RANGE_STATUS with the words held at done");
+    expect_reg(REG_TAG_DAMAGED, 32'd16, "TAG_DAMAGED with sixteen words");
+    tc_evt = '0;
+    tc_evt.table_full = 1'b1;
+    tc_evt.damaged_words = 5'd16;
+    pulse_events('0, tc_evt);
+    expect_reg(REG_IRQ_STATUS, 32'h0000_3000, "IRQ_STATUS after a full table");
+    write_reg(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    tc_flt_evt.damaged_words = '0;
 
     $display("phase: fault ring");
     check_head("empty ring");
     write_reg(REG_FAULT_POP, '0);
     check_head("pop of an empty ring");
+    for (int unsigned n = 0; n < 3; n++) begin
+      send_cache_fault(random_cache_fault());
+      check_head($sformatf("after tag cache record %0d", n));
+    end
+    while (ring_model.size() != 0) begin
+      write_reg(REG_FAULT_POP, '0);
+      void'(ring_model.pop_front());
+      check_head("after a pop of a tag cache record");
+    end
     for (int unsigned n = 0; n < 5; n++) begin
       send_faults(random_fault(), random_fault(), 1 + (n % 2));
       check_head($sformatf("after record batch %0d", n));
@@ -386,6 +460,44 @@ module qd_flt_tb;
       void'(ring_model.pop_front());
     end
     check_head("ring drained after the full-ring pops");
+
+    // A pop of an empty ring in the cycle in which records arrive is ignored and every record is kept:
+    // the tag checker's two lanes, and a record of the tag cache offered a cycle earlier
+    $display("phase: a pop of an empty ring in the cycle of new records");
+    for (int unsigned count = 1; count <= 3; count++) begin
+      qd_fault_t    first;
+      qd_fault_t    second;
+      qd_tc_fault_t cache;
+      first = random_fault();
+      second = random_fault();
+      cache = random_cache_fault();
+      pop_meets_record = 0;
+      fork
+        write_reg(REG_FAULT_POP, '0);
+        begin
+          @(negedge clk);
+          tc_flt_evt.fault_valid = count == 3;
+          tc_flt_evt.fault = cache;
+          @(negedge clk);
+          tc_flt_evt.fault_valid = 1'b0;
+          tx_flt_fault[0] = first;
+          tx_flt_fault[1] = second;
+          tx_flt_fault_valid = (count == 1) ? 2'b01 : 2'b11;
+          expect_record(checker_record(first));
+          if (count > 1) expect_record(checker_record(second));
+          if (count == 3) expect_record(cache_record(cache));
+          @(negedge clk);
+          tx_flt_fault_valid = '0;
+        end
+      join
+      if (pop_meets_record != 1) fail($sformatf("the pop did not meet %0d records in one cycle", count));
+      check_head($sformatf("pop of an empty ring beside %0d records", count));
+      while (ring_model.size() != 0) begin
+        write_reg(REG_FAULT_POP, '0);
+        void'(ring_model.pop_front());
+      end
+      check_head("ring drained after a pop of an empty ring");
+    end
 
     $display("phase: reset clears the tag registers and the ring");
     send_faults(random_fault(), random_fault(), 2);
