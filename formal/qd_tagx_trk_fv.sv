@@ -45,8 +45,8 @@ module qd_tagx_trk_fv
   logic                                  later_picked;
 
   logic                                  started_q = 1'b0;
-  logic       [TICKET_W-1:0]             earlier_q;
-  logic       [TICKET_W-1:0]             later_q;
+  logic       [TRK_ENTRY_W-1:0]          earlier_q;
+  logic       [TRK_ENTRY_W-1:0]          later_q;
   logic                                  behind_q;
 
   qd_tagx_trk u_dut (

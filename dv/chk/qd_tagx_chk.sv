@@ -42,7 +42,7 @@ module qd_tagx_chk
     // Tracker state
     input logic [TRK_ENTRIES-1:0]               trk_valid,
     input logic [TRK_ENTRIES-1:0]               trk_wait,
-    input logic [TRK_ENTRIES-1:0][TICKET_W-1:0] trk_pred,
+    input logic [TRK_ENTRIES-1:0][TRK_ENTRY_W-1:0] trk_pred,
     input logic [TRK_ENTRIES-1:0][ LADDR_W-1:0] trk_laddr,
     input logic [TRK_ENTRIES-1:0]               trk_need_look,
     input logic [TRK_ENTRIES-1:0]               trk_look_sent,
@@ -67,8 +67,8 @@ module qd_tagx_chk
   logic [            1:0]              mc_take;
   logic                                heads_clash;
   logic                                chain_broken;
-  logic [TRK_ENTRIES-1:0]              look_open_q;
-  logic [TRK_ENTRIES-1:0][LADDR_W-1:0] look_key_q;
+  logic [TAG_TICKETS-1:0]              look_open_q;
+  logic [TAG_TICKETS-1:0][LADDR_W-1:0] look_key_q;
   logic [      C_IDS-1:0]              open_q;
   logic [      C_IDS-1:0]              at_mc_q;
 
@@ -156,7 +156,7 @@ module qd_tagx_chk
     chain_broken = 1'b0;
     for (int unsigned a = 0; a < TRK_ENTRIES; a++) begin
       if (trk_valid[a] && trk_wait[a] &&
-          (!trk_valid[trk_pred[a]] || trk_laddr[trk_pred[a]] != trk_laddr[a] || trk_pred[a] == TICKET_W'(a))) begin
+          (!trk_valid[trk_pred[a]] || trk_laddr[trk_pred[a]] != trk_laddr[a] || trk_pred[a] == TRK_ENTRY_W'(a))) begin
         chain_broken = 1'b1;
       end
       for (int unsigned b = a + 1; b < TRK_ENTRIES; b++) begin
@@ -197,7 +197,7 @@ module qd_tagx_chk
 
     always_comb begin
       line_open = 1'b0;
-      for (int unsigned t = 0; t < TRK_ENTRIES; t++) begin
+      for (int unsigned t = 0; t < TAG_TICKETS; t++) begin
         if (look_open_q[t] && look_key_q[t] == {tx_tc_look[lane].tline, tx_tc_look[lane].chunk}) begin
           line_open = 1'b1;
         end

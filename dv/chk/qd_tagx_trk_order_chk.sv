@@ -9,7 +9,7 @@ module qd_tagx_trk_order_chk
     input logic                             clk,
     input logic                             rst_n,
     input logic [        1:0]               take,
-    input logic [        1:0][TICKET_W-1:0] lane_entry,
+    input logic [        1:0][TRK_ENTRY_W-1:0] lane_entry,
     input logic [ENTRIES-1:0]               valid_q,
     input logic [ENTRIES-1:0][ LADDR_W-1:0] laddr_q,
     input logic [ENTRIES-1:0]               free_now,

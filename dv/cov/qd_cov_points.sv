@@ -31,7 +31,7 @@ module qd_cov_points
     input logic       [            1:0][   TICKET_W-1:0] tx_done_ticket,
     input logic       [TRK_ENTRIES-1:0]                  tx_valid,
     input logic       [TRK_ENTRIES-1:0]                  tx_wait,
-    input logic       [TRK_ENTRIES-1:0][   TICKET_W-1:0] tx_pred
+    input logic       [TRK_ENTRIES-1:0][TRK_ENTRY_W-1:0] tx_pred
 );
 
   // Replay buffer full when a flit arrives corrupted

@@ -18,7 +18,11 @@ package qd_tag_pkg;
 
   // Hazard tracker
   localparam int unsigned TRK_ENTRIES = 64;
-  localparam int unsigned TICKET_W = $clog2(TRK_ENTRIES);
+  localparam int unsigned TRK_ENTRY_W = $clog2(TRK_ENTRIES);
+
+  // Lookup tickets, a pool of their own
+  localparam int unsigned TAG_TICKETS = 128;
+  localparam int unsigned TICKET_W = $clog2(TAG_TICKETS);
 
   // Tag cache geometry
   localparam int unsigned TC_SETS = 128;

@@ -19,7 +19,7 @@ package qd_tagx_pkg;
 
   // Tracker banks
   localparam int unsigned TRK_ROWS = TRK_ENTRIES / 2;
-  localparam int unsigned TRK_ROW_W = TICKET_W - 1;
+  localparam int unsigned TRK_ROW_W = TRK_ENTRY_W - 1;
 
   // Lowest set bit of a bank vector as {found, index}, by a tree of pairs rather than a ripple
   function automatic logic [TRK_ROW_W:0] first_set(logic [TRK_ROWS-1:0] vector);

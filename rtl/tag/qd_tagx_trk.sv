@@ -49,7 +49,7 @@ module qd_tagx_trk
 
   localparam int unsigned ENTRIES = TRK_ENTRIES;
   localparam int unsigned ROWS = ENTRIES / 2;
-  localparam int unsigned ROW_W = TICKET_W - 1;
+  localparam int unsigned ROW_W = TRK_ENTRY_W - 1;
   localparam int unsigned REGION_LSB = RANGE_LSB - 6;
 
   // Fields that the memory controller sees
@@ -108,9 +108,9 @@ module qd_tagx_trk
   logic       [        1:0][    ROW_W-1:0] free_row_d;
   logic       [        1:0]                free_any_d;
   logic       [ENTRIES-1:0]                held_next;
-  logic       [        1:0][ TICKET_W-1:0] lane_entry;
+  logic       [        1:0][ TRK_ENTRY_W-1:0] lane_entry;
   logic       [        1:0][  ENTRIES-1:0] lane_match;
-  logic       [        1:0][ TICKET_W-1:0] lane_pred;
+  logic       [        1:0][ TRK_ENTRY_W-1:0] lane_pred;
   logic       [        1:0]                lane_wait;
   logic                                    same_line;
   logic       [ENTRIES-1:0]                alloc;
@@ -161,7 +161,7 @@ module qd_tagx_trk
   logic       [ENTRIES-1:0]                valid_q;
   logic       [ENTRIES-1:0]                tail_q;
   logic       [ENTRIES-1:0]                wait_q;
-  logic       [ENTRIES-1:0][ TICKET_W-1:0] pred_q;
+  logic       [ENTRIES-1:0][ TRK_ENTRY_W-1:0] pred_q;
   logic       [ENTRIES-1:0]                need_look_q;
   logic       [ENTRIES-1:0]                look_sent_q;
   logic       [ENTRIES-1:0]                look_done_q;
@@ -188,7 +188,7 @@ module qd_tagx_trk
   qd_fault_t  [        1:0]                fault_q;
   qd_tx_evt_t                              evt_q;
 
-  function automatic logic [TICKET_W-1:0] entry_of(logic [ROW_W-1:0] row, logic bank);
+  function automatic logic [TRK_ENTRY_W-1:0] entry_of(logic [ROW_W-1:0] row, logic bank);
     entry_of = {row, bank};
   endfunction
 
@@ -289,7 +289,7 @@ module qd_tagx_trk
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         lane_match[lane][e] = valid_q[e] && tail_q[e] && (laddr_q[e] == cp_tx_req[lane].laddr);
         if (lane_match[lane][e]) begin
-          lane_pred[lane] = lane_pred[lane] | TICKET_W'(e);
+          lane_pred[lane] = lane_pred[lane] | TRK_ENTRY_W'(e);
         end
       end
     end
@@ -395,8 +395,8 @@ module qd_tagx_trk
     );
 
     // Build the lookup of the picked head
-    logic [TICKET_W-1:0] look_entry;
-    logic [TICKET_W-1:0] cmp_entry;
+    logic [TRK_ENTRY_W-1:0] look_entry;
+    logic [TRK_ENTRY_W-1:0] cmp_entry;
     logic [ LADDR_W-1:0] look_offset;
 
     assign look_entry = entry_of(look_pick_row[bank], BANK);
@@ -406,7 +406,7 @@ module qd_tagx_trk
     assign look_pick[bank].laddr = laddr_q[look_entry];
     assign look_pick[bank].gmask = meta_q[look_entry].gmask;
     assign look_pick[bank].stag = meta_q[look_entry].store ? meta_q[look_entry].stag : '0;
-    assign look_pick[bank].ticket = look_entry;
+    assign look_pick[bank].ticket = TICKET_W'(look_entry);
 
     // The protected base is 64 KB aligned, so the low offset bits are the chunk
     assign look_offset = region_offset(pick_q[bank].laddr, prot_base_q);
@@ -461,7 +461,7 @@ module qd_tagx_trk
   for (genvar lane = 0; lane < 2; lane++) begin : g_done
     meta_t m;
 
-    assign m = meta_q[done_q[lane].ticket];
+    assign m = meta_q[TRK_ENTRY_W'(done_q[lane].ticket)];
     assign done_meta[lane] = m;
 
     always_comb begin
@@ -478,7 +478,7 @@ module qd_tagx_trk
     assign done_res[lane] = done_err[lane] ? RES_ERR : (done_mism[lane] && m.sync) ? RES_MISM : RES_OK;
 
     assign fault_valid[lane] = done_valid_q[lane] && (done_err[lane] || done_mism[lane]);
-    assign fault[lane].laddr = laddr_q[done_q[lane].ticket];
+    assign fault[lane].laddr = laddr_q[TRK_ENTRY_W'(done_q[lane].ticket)];
     assign fault[lane].gfail = done_err[lane] ? done_bad[lane] : done_diff[lane];
     assign fault[lane].id = m.id;
     assign fault[lane].ptag = m.ptag;
@@ -504,9 +504,9 @@ module qd_tagx_trk
     suppress_set = '0;
     for (int unsigned lane = 0; lane < 2; lane++) begin
       if (done_valid_q[lane]) begin
-        done_set[done_q[lane].ticket] = 1'b1;
+        done_set[TRK_ENTRY_W'(done_q[lane].ticket)] = 1'b1;
         if (!done_meta[lane].read && done_res[lane] != RES_OK) begin
-          suppress_set[done_q[lane].ticket] = 1'b1;
+          suppress_set[TRK_ENTRY_W'(done_q[lane].ticket)] = 1'b1;
         end
       end
     end
@@ -552,7 +552,7 @@ module qd_tagx_trk
       end
       for (int unsigned lane = 0; lane < 2; lane++) begin
         if (done_valid_q[lane] && !done_meta[lane].read) begin
-          res_q[done_q[lane].ticket] <= done_res[lane];
+          res_q[TRK_ENTRY_W'(done_q[lane].ticket)] <= done_res[lane];
         end
       end
       for (int unsigned lane = 0; lane < 2; lane++) begin

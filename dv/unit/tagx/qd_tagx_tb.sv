@@ -167,9 +167,9 @@ module qd_tagx_tb #(
   logic         [ ATAG_W-1:0] tc_tags             [logic         [LADDR_W-1:0]];
   logic         [ LINE_W-1:0] tl_mem              [logic         [ ADDR_W-1:0]];
   bit                         tc_busy_line        [logic         [LADDR_W-1:0]];
-  bit                         tc_busy_tick        [TRK_ENTRIES];
+  bit                         tc_busy_tick        [TAG_TICKETS];
   done_item_t                 tc_pending          [          $];
-  logic         [LADDR_W-1:0] tc_tick_line        [TRK_ENTRIES];
+  logic         [LADDR_W-1:0] tc_tick_line        [TAG_TICKETS];
 
   // Requests waiting to be offered, and free identifiers
   qd_creq_t                   drive_q             [          $];
@@ -852,7 +852,7 @@ module qd_tagx_tb #(
       outstanding[id] = 1'b0;
       id_free[id] = 1'b1;
     end
-    for (int unsigned t = 0; t < TRK_ENTRIES; t++) tc_busy_tick[t] = 1'b0;
+    for (int unsigned t = 0; t < TAG_TICKETS; t++) tc_busy_tick[t] = 1'b0;
     mc_last_seq.delete();
 
     // Requests in flight are cancelled, so take the models' state as the new reference. The
