@@ -431,17 +431,27 @@ Rules for the tag units
 
 The following rules bind the tag checker and the tag cache, and their tests must cover each:
 
-- Every request that is held or waiting in the tag checker holds a hazard-tracker entry, plain requests included.
-  The entry is freed only when the memory-controller port accepts the request, or when the request is suppressed or
-  completes without a memory access. A later request to the same line never passes it.
-- Every tag op (check, fetch and store) holds its entry until its lookup resolves.
+- Every request that is held or waiting in the tag checker holds a hazard-tracker entry, plain requests included. A
+  later request to the same line never passes it.
+- A read frees its entry once ``mc_req`` has taken it and, for a check or fetch, once its lookup has been accepted by
+  the tag cache or has its result, whichever comes first. A request that makes no memory access frees its entry when
+  its completion is queued.
+- A write with check or store, and a ``REQ_WR_TAGS`` store, hold their entries until their lookup results arrive.
+- Every lookup carries a ticket from a pool of 128 that the tag checker keeps apart from the tracker entries. A
+  ticket is reused only after its result has arrived.
+- The tag cache accepts a check or fetch when it parks the lookup on the miss buffer of its line with the nibbles it
+  found valid recorded. From then on it answers the lookup from those nibbles and the raw fill, never from the merged
+  line. A lookup answered without waiting is accepted by its result. A store, and a lookup parked for a resource,
+  is never accepted early.
+- The tag checker sends the tag cache at most one lookup of any one 64-byte line that is neither accepted nor
+  answered. Accepted lookups of a line and a later lookup of it can be in the cache together, and lookups of
+  different lines of one tag line can be too. The cache answers each at its own place in the order.
+- A tag line with a fill outstanding stays in its way, and is neither evicted, flushed nor written back, until the
+  fill has returned and merged.
 - The tag line of address A is at carve-out base + ((A - protected base) >> 11) x 64, and the carve-out lies outside
   the protected range.
 - A reset of the home adapter cancels the tag-line reads outstanding at the tag-line memory, so that old read data
   never fills a new miss.
-- The tag checker sends the tag cache at most one lookup at a time for any one 64-byte line, because a tag op holds
-  its tracker entry until its lookup is done. Lookups of different lines of one tag line can be in the cache
-  together, and the cache must keep each line's stores and checks in the order they arrived.
 
 Tag path
 --------
@@ -471,6 +481,10 @@ cache stays empty.
      - ``qd_tagx``, ``qd_tagc``
      - Lookups (``qd_tlook_t``), two a cycle with the two-lane handshake. A store lookup carries its tags in
        ``stag`` and its granules in ``gmask``
+   * - ``tc_tx_acc_valid[1:0]``, ``tc_tx_acc[1:0]``
+     - ``qd_tagc``, ``qd_tagx``
+     - Acceptance of a waiting check or fetch, one ticket a lane, lane 0 first, always taken. At most one a lookup,
+       and none for a lookup whose result leaves without waiting
    * - ``tc_tx_done_valid[1:0]``, ``tc_tx_done[1:0]``
      - ``qd_tagc``, ``qd_tagx``
      - One result (``qd_tdone_t``) for every lookup, by ticket, in any order across lines, always taken. ``atag``
@@ -502,7 +516,7 @@ bank and lane 1 into the other, and the bank that lane 0 takes alternates whenev
 row of each bank is chosen a cycle ahead from the entries that are neither held nor being allocated, so an entry freed
 in a cycle can be allocated again two cycles later. The request ready is registered and is high only while each bank
 has such a free row, so a full tracker stops the home's request queue and nothing is dropped. The line address,
-identifier, opcode and tag fields of an entry are flops. The fields that ``mc_req`` needs (opcode, identifier, line
+identifier and lookup fields of an entry are flops. The fields that ``mc_req`` needs (opcode, identifier, line
 address, byte mask and line) are written into a 1R1W RAM per bank, so the held write data stays out of flops.
 
 Same-line order is kept by a chain per line. Each entry carries a tail flag and a predecessor number. A new request
@@ -541,9 +555,23 @@ each other.
      - no
      - ``ST_OK`` or ``ST_TAG_ERR``
 
-An entry is freed in the cycle in which its last duty ends: ``mc_req`` takes it, its lookup result arrives, or its
-completion enters the completion queue. A read can therefore reach the memory controller before its lookup result,
-while its entry, and every later request to its line, waits for that result.
+An entry is freed in the cycle in which its last duty ends. For a read that is the later of the ``mc_req``
+transfer and, with a tag op, the acceptance or result of its lookup. For a checked write or a store it is the later
+of the lookup result and the ``mc_req`` transfer or the queued completion. A checked read therefore reaches the
+memory controller before its tag result, and a later request to its line goes ahead as soon as the tag cache has
+fixed the read's place in the lookup order, which takes a few cycles even when the tag line has to be fetched.
+
+Every lookup takes a ticket when it is picked. The 128 tickets are kept in a free vector, and the lowest and the
+highest free ticket are chosen a cycle ahead for the picks of the two banks, so a bank's lookup is picked only while
+two tickets are free. A ticket table of 128 flop rows holds the identifier, the entry and a bound flag of each ticket.
+The flag is set at the pick and cleared when the lookup of a read is accepted or answered, so an acceptance or result
+reaches the entry only while the entry still belongs to the lookup. The ticket returns to the pool with its result.
+
+The fields that the compare and the fault record need (line address, opcode, tag op, pointer tag, granules, check,
+fetch and mode) are written by identifier when a tagged request is taken, so nothing about a read stays in its entry
+once the entry is freed. They are kept in four 1R1W RAMs of 256 rows: each bank writes its own pair, and each result
+lane reads one RAM of each pair and takes the bank's copy. A requester does not reuse an identifier before its
+completion has been taken, so a row holds its request until the result has been compared.
 
 Pipeline
 ^^^^^^^^
@@ -564,14 +592,21 @@ Pipeline
        lookup register loaded
    * - t3
      - Lookup valid at the tag cache
+   * - ta
+     - Acceptance taken from the tag cache and registered
+   * - ta + 1
+     - Ticket table read, a read's entry marked as accepted
    * - tn
      - Lookup result taken from the tag cache and registered. Either lane may carry a result alone
    * - tn + 1
-     - Result compared with the entry, entry updated, read result stored by identifier, fault record and
-       mismatch event registered
+     - Ticket table read, ticket freed, a read's entry marked as answered, fields read by identifier
+   * - tn + 2
+     - Result compared, a write's entry updated, read result stored by identifier, fault record and mismatch event
+       registered
 
 Each bank has one output slot at ``mc_req``, the read port of its RAM. A slot is reloaded only when it is empty or
-``mc_req`` takes it, so the payload stays stable while it waits. The slots hold different lines, so their lane order
+``mc_req`` takes it, so the payload stays stable while it waits. A read is picked for a slot only while the read data
+buffer has a line for it (see Read data). The slots hold different lines, so their lane order
 is free. The idle path adds two cycles between ``qd_cport`` and ``mc_req``. A checked read is picked for
 ``mc_req`` one cycle after its lookup has been picked, and a checked write or a store one cycle after its result
 has been compared. The pick registers move into the lookup register whenever it is empty or taken, and they
@@ -590,15 +625,25 @@ The read result of every identifier is kept in three tables of 256 entries: a kn
 mismatch, damaged) and the 16-bit tag returned by a fetch. A plain read is known when it is taken, and a checked read
 when its result is compared. Read data from ``mc_rdat`` keeps its order. It passes straight to ``qd_cport`` in the
 same cycle when nothing older waits, its result is known and ``qd_cport`` is ready, so plain reads add no cycle.
-Otherwise it waits one cycle in a two-line skid register, where it is offered again, and then enters a 64-line queue
-in two 1R1W RAM banks, whose head leaves when its result is known. The skid register keeps the late pass decision away
-from the queue's counters. It also carries the known flag of each line, taken from the table with the updates of the
-cycle of arrival applied, so the table is not indexed again from the skid register. The ``mc_rdat`` ready is registered and stays high while the queue can take the lines in
-the skid register and two more. A mismatch in sync mode and a damaged granule replace the data with zero and set the
-status, and a fetch returns the tags in ``atag``. The ``atag`` of ``mc_rdat`` is not used.
+Otherwise it waits one cycle in a two-line skid register, where it is offered again, and then enters a 256-line
+queue in two 1R1W RAM banks of 128, whose head leaves when its result is known. The skid register keeps the late pass
+decision away from the queue's counters. It also carries the known flag of each line, taken from the table with the
+updates of the cycle of arrival applied, so the table is not indexed again from the skid register. A mismatch in
+sync mode and a damaged granule replace the data with zero and set the status, and a fetch returns the tags in
+``atag``. The ``atag`` of ``mc_rdat`` is not used.
+
+Every read reserves a line before it is loaded into its ``mc_req`` slot, and the line is released when its data
+leaves for ``qd_cport``. A registered flag allows the slots to be loaded while at most 254 lines are reserved, which
+leaves room for the two loads of the next cycle. The queue can therefore always take what arrives, and ``mc_rdat``
+is ready in every cycle out of reset. The queue is as deep as the requester's 256 identifiers and as the macro rows
+allow (128 rows a bank). At 1.43 reads a cycle, 256 lines cover 179 cycles from reservation to departure. Up to
+nine of them are spent in the slot, the skid register and the queue's output stage, which leaves the 170 cycles of
+memory latency that the specification states.
 
 Because read data keeps its order, a read whose lookup waits for a tag-line fill holds back the read data behind
-it. The lookup of every read at ``mc_req`` has already been sent, so the wait always ends.
+it. All reads of a tag line get their results when its fill returns, so at the test latencies the queue then holds
+the reads of about 50 cycles, about 72 lines, well inside the 256. The lookup of every read at ``mc_req`` has already
+been sent, so the wait always ends.
 
 Completions
 ^^^^^^^^^^^
@@ -621,7 +666,8 @@ the protected range, and whose tag op does not fit their opcode.
 Reset
 ^^^^^
 
-``rst_n`` clears the tracker, the result tables, the read data queue and the completion queue. A link reset does not
+``rst_n`` clears the tracker, the ticket pool, the result tables, the read data queue and its reservations, and the
+completion queue. A link reset does not
 reach the checker: the requests it holds finish, and ``qd_cport`` drops the completions and read data of requests
 from before the link reset. A new request with the identifier of an old one is taken only after the old completion
 has passed through the checker, so the result tables never hold two requests of one identifier.

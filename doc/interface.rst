@@ -196,6 +196,12 @@ The same channels, turned around: ``mc_req`` (out), ``mc_snp`` (in), ``mc_cmp`` 
 controller), ``mc_srsp`` (out, snoop responses), ``mc_rdat`` (in, read data), ``mc_sdat`` (out, snoop data), with the
 same handshakes and payload types.
 
+At the home, ``mc_rdat_ready`` is high whenever the adapter is out of reset. The adapter reserves a line of its
+256-line read-data buffer before it issues a read at ``mc_req`` and frees it when the read data leaves for the link,
+so read data never waits at ``mc_rdat``, even while its tag result is outstanding. At the full read rate of 1.43
+reads a cycle the buffer covers up to 170 cycles from the cycle ``mc_req`` takes a read to the cycle its data arrives.
+A memory controller that answers more slowly sees reads issued more slowly, never a stalled ``mc_rdat``.
+
 Tag-line port, AXI4, stream and APB4
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -416,8 +422,9 @@ Tag order
 
 Every check or fetch sees the last tag stored to its granule in the home's order, the order in which requests leave
 the home's request queue, whether that tag is in the tag cache, in flight or in the carve-out. The home keeps order
-per line: a request never passes an earlier request to the same 64-byte line, at ``mc_req`` or in the tag path.
-Requests to different lines may pass each other. A write with a tag op is issued at ``mc_req`` only after its tags
+per line: a request never passes an earlier request to the same 64-byte line at ``mc_req``, and every tag op takes
+effect at its own place in that order, even when a later one reaches the tag cache before it has finished. Requests
+to different lines may pass each other. A write with a tag op is issued at ``mc_req`` only after its tags
 have been checked or stored, so its completion always follows the tag op.
 
 .. list-table:: Requests that meet
@@ -427,8 +434,9 @@ have been checked or stored, so its completion always follows the tag op.
      - Outcome
    * - A check or fetch after a store to the same granule, the store still in flight
      - The check or fetch waits behind the store and sees the stored tag
-   * - A store after a check or fetch to the same line
-     - The check or fetch sees the older tag, even when it has to fetch its tag line first
+   * - A store after a check or fetch of a read to the same line
+     - The check or fetch sees the older tag, even when it has to fetch its tag line first. The store does not wait
+       for that fetch, so its completion can come before the read data
    * - A plain read or write after a held sync-mode checked write to the same line
      - It waits until the write has been checked and issued, or suppressed. A mismatching write is completed
        ``ST_TAG_MISM`` and the later request goes ahead normally
@@ -492,9 +500,9 @@ response. Every address is 64-byte aligned and lies in the carve-out.
 
 The host holds the port idle. At the home, ``tl_rdata_ready`` and ``tl_wrsp_ready`` are high whenever the adapter is
 out of reset. Read data must arrive at least one cycle after the cycle in which its request is accepted, because the
-adapter records the destination of each read one cycle after it chooses the request. Read data from ``mc_rdat`` can wait in the adapter for the tag result of its read, so the tag-line
-memory must answer tag-line requests without waiting on any ``mc_*`` handshake; a memory controller that serves both
-ports must not let a stalled ``mc_rdat`` hold back a tag-line read.
+adapter records the destination of each read one cycle after it chooses the request. The tag-line port never waits
+on an ``mc_*`` handshake, and ``mc_rdat`` never waits on the tag-line port, so one memory controller may serve both
+ports in any order.
 
 Reset of the tag path
 ~~~~~~~~~~~~~~~~~~~~~
