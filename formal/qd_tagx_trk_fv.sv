@@ -15,6 +15,9 @@ module qd_tagx_trk_fv
     input logic              tc_tx_look_ready,
     input logic        [1:0] tc_tx_done_valid,
     input qd_tdone_t   [1:0] tc_tx_done,
+    input logic        [1:0] tc_tx_acc_valid,
+    input logic        [1:0][TICKET_W-1:0] tc_tx_acc,
+    input logic              rd_trk_room,
     input logic              trk_cmp_ready
 );
 
@@ -25,6 +28,7 @@ module qd_tagx_trk_fv
   qd_creq_t   [         1:0]             mc_req;
   logic       [         1:0]             tx_tc_look_valid;
   qd_tlook_t  [         1:0]             tx_tc_look;
+  logic       [         1:0]             trk_rd_reserve;
   logic       [         1:0]             trk_cmp_valid;
   qd_crsp_t   [         1:0]             trk_cmp;
   logic       [         1:0]             trk_rd_alloc_valid;
@@ -48,6 +52,9 @@ module qd_tagx_trk_fv
   logic       [TRK_ENTRY_W-1:0]          earlier_q;
   logic       [TRK_ENTRY_W-1:0]          later_q;
   logic                                  behind_q;
+  logic       [TAG_TICKETS-1:0]          open_q;
+  logic       [TAG_TICKETS-1:0]          accepted_q;
+  logic       [TAG_TICKETS-1:0]          store_q;
 
   qd_tagx_trk u_dut (
       .clk               (clk),
@@ -65,6 +72,10 @@ module qd_tagx_trk_fv
       .tx_tc_look        (tx_tc_look),
       .tc_tx_done_valid  (tc_tx_done_valid),
       .tc_tx_done        (tc_tx_done),
+      .tc_tx_acc_valid   (tc_tx_acc_valid),
+      .tc_tx_acc         (tc_tx_acc),
+      .trk_rd_reserve    (trk_rd_reserve),
+      .rd_trk_room       (rd_trk_room),
       .trk_cmp_valid     (trk_cmp_valid),
       .trk_cmp_ready     (trk_cmp_ready),
       .trk_cmp           (trk_cmp),
@@ -93,20 +104,49 @@ module qd_tagx_trk_fv
     assume (earlier_q != later_q);
   end
 
-  // Keep the lane rule of the port. The tag cache answers only lookups that were sent and not yet
-  // answered, each once.
+  // Follow the lookups that the tag cache has taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q     <= '0;
+      accepted_q <= '0;
+    end else begin
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        if (tc_tx_acc_valid[lane]) begin
+          accepted_q[tc_tx_acc[lane]] <= 1'b1;
+        end
+        if (tc_tx_done_valid[lane]) begin
+          open_q[tc_tx_done[lane].ticket] <= 1'b0;
+        end
+      end
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        if (tx_tc_look_valid[lane] && tc_tx_look_ready) begin
+          open_q[tx_tc_look[lane].ticket]     <= 1'b1;
+          accepted_q[tx_tc_look[lane].ticket] <= 1'b0;
+          store_q[tx_tc_look[lane].ticket]    <= tx_tc_look[lane].store;
+        end
+      end
+    end
+  end
+
+  // Keep the lane rule of the port. The tag cache answers only lookups that it has taken and not
+  // yet answered, each once, and accepts only a waiting check or fetch, once.
   always_comb begin
     if (rst_n) begin
       assume (!cp_tx_req_valid[1] || cp_tx_req_valid[0]);
+      assume (!tc_tx_acc_valid[1] || tc_tx_acc_valid[0]);
       for (int unsigned lane = 0; lane < 2; lane++) begin
         if (tc_tx_done_valid[lane]) begin
-          assume (u_dut.valid_q[tc_tx_done[lane].ticket]);
-          assume (u_dut.look_sent_q[tc_tx_done[lane].ticket]);
-          assume (!u_dut.look_done_q[tc_tx_done[lane].ticket]);
+          assume (open_q[tc_tx_done[lane].ticket]);
+        end
+        if (tc_tx_acc_valid[lane]) begin
+          assume (open_q[tc_tx_acc[lane]] && !accepted_q[tc_tx_acc[lane]] && !store_q[tc_tx_acc[lane]]);
         end
       end
       if (tc_tx_done_valid == 2'b11) begin
         assume (tc_tx_done[0].ticket != tc_tx_done[1].ticket);
+      end
+      if (tc_tx_acc_valid == 2'b11) begin
+        assume (tc_tx_acc[0] != tc_tx_acc[1]);
       end
     end
   end
@@ -146,6 +186,16 @@ module qd_tagx_trk_fv
       end
       if (take == 2'b11) begin
         assert (u_dut.lane_entry[0] != u_dut.lane_entry[1]);
+      end
+
+      // A lookup never takes a ticket that is still out
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        if (u_dut.tick_take[bank]) begin
+          assert (u_dut.tick_free_q[u_dut.tick_cand_q[bank]] && !open_q[u_dut.tick_cand_q[bank]]);
+        end
+      end
+      if (u_dut.tick_take == 2'b11) begin
+        assert (u_dut.tick_cand_q[0] != u_dut.tick_cand_q[1]);
       end
 
       // A later request to a line does nothing while an earlier one is held

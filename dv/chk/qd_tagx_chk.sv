@@ -37,6 +37,8 @@ module qd_tagx_chk
     input qd_tlook_t [1:0] tx_tc_look,
     input logic      [1:0] tc_tx_done_valid,
     input qd_tdone_t [1:0] tc_tx_done,
+    input logic      [1:0] tc_tx_acc_valid,
+    input logic      [1:0][TICKET_W-1:0] tc_tx_acc,
     input logic      [1:0] tx_flt_fault_valid,
 
     // Tracker state
@@ -68,6 +70,9 @@ module qd_tagx_chk
   logic                                heads_clash;
   logic                                chain_broken;
   logic [TAG_TICKETS-1:0]              look_open_q;
+  logic [TAG_TICKETS-1:0]              look_acc_q;
+  logic [TAG_TICKETS-1:0]              look_store_q;
+  logic [            1:0]              live_q;
   logic [TAG_TICKETS-1:0][LADDR_W-1:0] look_key_q;
   logic [      C_IDS-1:0]              open_q;
   logic [      C_IDS-1:0]              at_mc_q;
@@ -92,6 +97,19 @@ module qd_tagx_chk
   host_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) !home |->
       !tx_cp_req_ready && !mc_cmp_ready && !mc_rdat_ready && mc_req_valid == '0 && tx_tc_look_valid == '0);
+
+  // Read data is taken in every cycle once the home is out of reset, because every read has its
+  // line reserved before it is issued
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= '0;
+    end else if (live_q != 2'd3) begin
+      live_q <= live_q + 2'd1;
+    end
+  end
+
+  rdat_ready_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !home) live_q == 2'd3 |-> mc_rdat_ready);
 
   // Two-lane handshakes, checked at the home only, where the ports are live
   `QD_TAGX_TWO_LANE(req, cp_tx_req_valid, tx_cp_req_ready, cp_tx_req)
@@ -173,11 +191,18 @@ module qd_tagx_chk
   chain_a :
   assert property (@(posedge clk) disable iff (!rst_n || !home) !chain_broken);
 
-  // No lookup of a line while one is outstanding, and every ticket is answered once
+  // No lookup of a line while one of it is neither accepted nor answered, and every ticket is
+  // accepted at most once and answered once
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       look_open_q <= '0;
+      look_acc_q  <= '0;
     end else begin
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        if (tc_tx_acc_valid[lane]) begin
+          look_acc_q[tc_tx_acc[lane]] <= 1'b1;
+        end
+      end
       for (int unsigned lane = 0; lane < 2; lane++) begin
         if (tc_tx_done_valid[lane]) begin
           look_open_q[tc_tx_done[lane].ticket] <= 1'b0;
@@ -185,8 +210,10 @@ module qd_tagx_chk
       end
       for (int unsigned lane = 0; lane < 2; lane++) begin
         if (look_take[lane]) begin
-          look_open_q[tx_tc_look[lane].ticket] <= 1'b1;
-          look_key_q[tx_tc_look[lane].ticket]  <= {tx_tc_look[lane].tline, tx_tc_look[lane].chunk};
+          look_open_q[tx_tc_look[lane].ticket]  <= 1'b1;
+          look_acc_q[tx_tc_look[lane].ticket]   <= 1'b0;
+          look_store_q[tx_tc_look[lane].ticket] <= tx_tc_look[lane].store;
+          look_key_q[tx_tc_look[lane].ticket]   <= {tx_tc_look[lane].tline, tx_tc_look[lane].chunk};
         end
       end
     end
@@ -198,7 +225,8 @@ module qd_tagx_chk
     always_comb begin
       line_open = 1'b0;
       for (int unsigned t = 0; t < TAG_TICKETS; t++) begin
-        if (look_open_q[t] && look_key_q[t] == {tx_tc_look[lane].tline, tx_tc_look[lane].chunk}) begin
+        if (look_open_q[t] && !look_acc_q[t] &&
+            look_key_q[t] == {tx_tc_look[lane].tline, tx_tc_look[lane].chunk}) begin
           line_open = 1'b1;
         end
       end
@@ -211,7 +239,19 @@ module qd_tagx_chk
     done_open_a :
     assert property (@(posedge clk) disable iff (!rst_n || !home) tc_tx_done_valid[lane] |->
         look_open_q[tc_tx_done[lane].ticket]);
+
+    // The tag cache accepts only a waiting check or fetch, once
+    acc_open_a :
+    assert property (@(posedge clk) disable iff (!rst_n || !home) tc_tx_acc_valid[lane] |->
+        look_open_q[tc_tx_acc[lane]] && !look_acc_q[tc_tx_acc[lane]] && !look_store_q[tc_tx_acc[lane]]);
   end
+
+  acc_lanes_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !home) tc_tx_acc_valid[1] |-> tc_tx_acc_valid[0]);
+
+  acc_pair_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !home) tc_tx_acc_valid == 2'b11 |->
+      tc_tx_acc[0] != tc_tx_acc[1]);
 
   look_pair_a :
   assert property (@(posedge clk) disable iff (!rst_n || !home) look_take == 2'b11 |->
@@ -295,6 +335,8 @@ bind qd_tagx qd_tagx_chk u_qd_tagx_chk (
     .tx_tc_look        (tx_tc_look),
     .tc_tx_done_valid  (tc_tx_done_valid),
     .tc_tx_done        (tc_tx_done),
+    .tc_tx_acc_valid   (tc_tx_acc_valid),
+    .tc_tx_acc         (tc_tx_acc),
     .tx_flt_fault_valid(tx_flt_fault_valid),
     .trk_valid         (u_trk.valid_q),
     .trk_wait          (u_trk.wait_q),

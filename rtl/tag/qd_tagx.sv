@@ -38,6 +38,8 @@ module qd_tagx
     output qd_tlook_t [1:0] tx_tc_look,
     input  logic      [1:0] tc_tx_done_valid,
     input  qd_tdone_t [1:0] tc_tx_done,
+    input  logic      [1:0] tc_tx_acc_valid,
+    input  logic      [1:0][TICKET_W-1:0] tc_tx_acc,
 
     // Faults and events
     output logic       [1:0] tx_flt_fault_valid,
@@ -68,6 +70,8 @@ module qd_tagx
   logic     [1:0][ CID_W-1:0] trk_rd_done_id;
   logic     [1:0][ RES_W-1:0] trk_rd_done_res;
   logic     [1:0][ATAG_W-1:0] trk_rd_done_atag;
+  logic     [1:0]             trk_rd_reserve;
+  logic                       rd_trk_room;
 
   // Only the home checks tags, and nothing passes in reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -94,6 +98,10 @@ module qd_tagx
       .tx_tc_look        (tx_tc_look),
       .tc_tx_done_valid  (tc_tx_done_valid),
       .tc_tx_done        (tc_tx_done),
+      .tc_tx_acc_valid   (tc_tx_acc_valid),
+      .tc_tx_acc         (tc_tx_acc),
+      .trk_rd_reserve    (trk_rd_reserve),
+      .rd_trk_room       (rd_trk_room),
       .trk_cmp_valid     (trk_cmp_valid),
       .trk_cmp_ready     (trk_cmp_ready),
       .trk_cmp           (trk_cmp),
@@ -120,6 +128,8 @@ module qd_tagx
       .trk_rd_done_id    (trk_rd_done_id),
       .trk_rd_done_res   (trk_rd_done_res),
       .trk_rd_done_atag  (trk_rd_done_atag),
+      .trk_rd_reserve    (trk_rd_reserve),
+      .rd_trk_room       (rd_trk_room),
       .mc_rdat_valid     (mc_rdat_valid),
       .mc_rdat_ready     (mc_rdat_ready),
       .mc_rdat           (mc_rdat),

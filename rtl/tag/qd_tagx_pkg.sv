@@ -11,8 +11,8 @@ package qd_tagx_pkg;
   localparam logic [RES_W-1:0] RES_MISM = 2'd1;
   localparam logic [RES_W-1:0] RES_ERR = 2'd2;
 
-  // Read data waiting for its tag result
-  localparam int unsigned RDAT_DEPTH = 64;
+  // Read data waiting for its tag result, one line for every identifier
+  localparam int unsigned RDAT_DEPTH = C_IDS;
 
   // Completions made by the checker
   localparam int unsigned CMP_DEPTH = 8;

@@ -17,6 +17,10 @@ module qd_tagx_rdat
     input logic [1:0][ RES_W-1:0] trk_rd_done_res,
     input logic [1:0][ATAG_W-1:0] trk_rd_done_atag,
 
+    // Lines reserved by reads loaded for the memory controller
+    input  logic [1:0] trk_rd_reserve,
+    output logic       rd_trk_room,
+
     // Read data from the memory controller
     input  logic     [1:0] mc_rdat_valid,
     output logic           mc_rdat_ready,
@@ -30,7 +34,7 @@ module qd_tagx_rdat
 
   localparam int unsigned DAT_W = $bits(qd_cdat_t);
   localparam int unsigned COUNT_W = $clog2(RDAT_DEPTH + 1);
-  localparam logic [COUNT_W-1:0] READY_LIMIT = COUNT_W'(RDAT_DEPTH - 2);
+  localparam logic [COUNT_W-1:0] ROOM_LIMIT = COUNT_W'(RDAT_DEPTH - 2);
 
   logic     [        1:0]             take;
   logic     [        1:0]             pass_valid;
@@ -46,7 +50,8 @@ module qd_tagx_rdat
   logic     [        1:0][ DAT_W-1:0] queue_raw;
   qd_cdat_t [        1:0]             queue_data;
   qd_cdat_t [        1:0]             source;
-  logic     [COUNT_W-1:0]             occupancy;
+  logic     [        1:0]             sent;
+  logic     [COUNT_W-1:0]             reserved_d;
   logic                               show_skid;
   logic     [        1:0]             skid_show;
   logic     [        1:0]             skid_d;
@@ -62,6 +67,8 @@ module qd_tagx_rdat
   logic     [  C_IDS-1:0][ RES_W-1:0] res_q;
   logic     [  C_IDS-1:0][ATAG_W-1:0] atag_q;
   logic     [COUNT_W-1:0]             count_q;
+  logic     [COUNT_W-1:0]             reserved_q;
+  logic                               room_q;
   logic                               ready_q;
 
   function automatic logic [1:0] lane_count(logic [1:0] lanes);
@@ -192,8 +199,13 @@ module qd_tagx_rdat
     end
   end
 
-  assign count_d   = count_q + COUNT_W'(lane_count(push)) - COUNT_W'(lane_count(pop));
-  assign occupancy = count_d + COUNT_W'(lane_count(take));
+  assign count_d = count_q + COUNT_W'(lane_count(push)) - COUNT_W'(lane_count(pop));
+
+  // Count the lines reserved from the slot load of a read to the departure of its data. The
+  // slots are loaded only while the next cycle's two loads still fit, so the queue never fills
+  // and mc_rdat never waits.
+  assign sent = tx_cp_rdat_valid & {2{cp_tx_rdat_ready}};
+  assign reserved_d = reserved_q + COUNT_W'(lane_count(trk_rd_reserve)) - COUNT_W'(lane_count(sent));
 
   qd_rqueue #(
       .WIDTH(DAT_W),
@@ -217,11 +229,15 @@ module qd_tagx_rdat
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q      <= '0;
+      reserved_q   <= '0;
+      room_q       <= 1'b0;
       ready_q      <= 1'b0;
       skid_valid_q <= '0;
     end else begin
       count_q      <= count_d;
-      ready_q      <= active && (occupancy <= READY_LIMIT);
+      reserved_q   <= reserved_d;
+      room_q       <= active && (reserved_d <= ROOM_LIMIT);
+      ready_q      <= active;
       skid_valid_q <= skid_d;
     end
   end
@@ -232,5 +248,6 @@ module qd_tagx_rdat
   end
 
   assign mc_rdat_ready = ready_q;
+  assign rd_trk_room   = room_q;
 
 endmodule

@@ -26,6 +26,12 @@ module qd_tagx_trk
     output qd_tlook_t [1:0] tx_tc_look,
     input  logic      [1:0] tc_tx_done_valid,
     input  qd_tdone_t [1:0] tc_tx_done,
+    input  logic      [1:0] tc_tx_acc_valid,
+    input  logic      [1:0][TICKET_W-1:0] tc_tx_acc,
+
+    // Read data buffer reservations
+    output logic [1:0] trk_rd_reserve,
+    input  logic       rd_trk_room,
 
     // Completions made here
     output logic     [1:0] trk_cmp_valid,
@@ -75,20 +81,28 @@ module qd_tagx_trk
   localparam int unsigned LOW_W = RANGE_W / 2;
   localparam int unsigned HIGH_W = RANGE_W - LOW_W;
 
-  // Fields that the tag op needs
+  // Fields of an entry that its lookup and completion need
   typedef struct packed {
     logic [CID_W-1:0]    id;
-    logic [3:0]          opcode;
-    logic [TAG_W-1:0]    ptag;
     logic [GRANULES-1:0] gmask;
     logic [ATAG_W-1:0]   stag;
-    qd_tagop_e           tagop;
-    logic                check;
-    logic                fetch;
     logic                store;
-    logic                sync;
     logic                read;
   } meta_t;
+
+  // Fields that the compare and the fault record need, kept by identifier
+  typedef struct packed {
+    logic [LADDR_W-1:0]  laddr;
+    logic [3:0]          opcode;
+    qd_tagop_e           tagop;
+    logic [TAG_W-1:0]    ptag;
+    logic [GRANULES-1:0] gmask;
+    logic                check;
+    logic                fetch;
+    logic                sync;
+  } field_t;
+
+  localparam int unsigned FIELD_W = $bits(field_t);
 
   // Request decode
   logic       [        1:0]                take;
@@ -100,6 +114,7 @@ module qd_tagx_trk
   logic       [        1:0]                lane_tagged;
   logic       [        1:0]                lane_badop;
   meta_t      [        1:0]                lane_meta;
+  field_t     [        1:0]                lane_field;
   payload_t   [        1:0]                lane_payload;
 
   // Allocation
@@ -126,6 +141,7 @@ module qd_tagx_trk
   logic       [ENTRIES-1:0]                look_load_set;
   logic       [ENTRIES-1:0]                issue_load_set;
   logic       [ENTRIES-1:0]                done_set;
+  logic       [ENTRIES-1:0]                answer_set;
   logic       [ENTRIES-1:0]                suppress_set;
   logic       [ENTRIES-1:0]                valid_d;
 
@@ -146,14 +162,29 @@ module qd_tagx_trk
   qd_crsp_t   [        1:0]                cmp_pick;
   logic       [        1:0]                cmp_push;
 
+  // Tickets
+  logic       [        1:0]                tick_take;
+  logic       [TAG_TICKETS-1:0]            tick_taken;
+  logic       [TAG_TICKETS-1:0]            tick_returned;
+  logic       [TAG_TICKETS-1:0]            tick_offered;
+  logic       [TAG_TICKETS-1:0]            tick_left;
+  logic       [        1:0]                tick_found_d;
+  logic       [        1:0][ TICKET_W-1:0] tick_cand_d;
+  logic       [        1:0][    CID_W-1:0] look_id;
+  logic       [        1:0][TRK_ENTRY_W-1:0] look_entry_of;
+  logic       [        1:0]                look_read;
+
   // Lookup results
+  logic       [        1:0][    CID_W-1:0] done_id;
+  logic       [        1:0][TRK_ENTRY_W-1:0] done_entry;
+  logic       [        1:0]                done_read;
+  logic       [        1:0][ FIELD_W-1:0]  field_rdata [2];
   logic       [        1:0]                done_err;
   logic       [        1:0]                done_mism;
   logic       [        1:0][ GRANULES-1:0] done_bad;
   logic       [        1:0][ GRANULES-1:0] done_diff;
   logic       [        1:0][   ATAG_W-1:0] done_atag;
   logic       [        1:0][    RES_W-1:0] done_res;
-  meta_t      [        1:0]                done_meta;
   logic       [        1:0]                fault_valid;
   qd_fault_t  [        1:0]                fault;
 
@@ -184,6 +215,20 @@ module qd_tagx_trk
   qd_tlook_t  [        1:0]                look_out_q;
   logic       [        1:0]                done_valid_q;
   qd_tdone_t  [        1:0]                done_q;
+  logic       [        1:0]                acc_valid_q;
+  logic       [        1:0][ TICKET_W-1:0] acc_q;
+  logic       [        1:0]                result_valid_q;
+  qd_tdone_t  [        1:0]                result_q;
+  logic       [        1:0][TRK_ENTRY_W-1:0] result_entry_q;
+  logic       [        1:0][    CID_W-1:0] result_id_q;
+  logic       [        1:0]                result_read_q;
+  logic       [TAG_TICKETS-1:0]            tick_free_q;
+  logic       [        1:0][ TICKET_W-1:0] tick_cand_q;
+  logic                                    tick_ok_q;
+  logic       [TAG_TICKETS-1:0][    CID_W-1:0] tick_id_q;
+  logic       [TAG_TICKETS-1:0][TRK_ENTRY_W-1:0] tick_entry_q;
+  logic       [TAG_TICKETS-1:0]            tick_read_q;
+  logic       [TAG_TICKETS-1:0]            tick_bound_q;
   logic       [        1:0]                fault_valid_q;
   qd_fault_t  [        1:0]                fault_q;
   qd_tx_evt_t                              evt_q;
@@ -204,6 +249,35 @@ module qd_tagx_trk
     high = low[LOW_W] ? region[RANGE_W-1:LOW_W] + ~base[RANGE_W-1:LOW_W] :
         region[RANGE_W-1:LOW_W] - base[RANGE_W-1:LOW_W];
     return {high, low[LOW_W-1:0], laddr[REGION_LSB-1:0]};
+  endfunction
+
+  // Lowest and highest set bits of the ticket vector as {found, index}, by trees of pairs
+  function automatic logic [TICKET_W:0] lowest_set(logic [TAG_TICKETS-1:0] vector);
+    logic [TAG_TICKETS-1:0]               found;
+    logic [TAG_TICKETS-1:0][TICKET_W-1:0] index;
+    found = vector;
+    index = '0;
+    for (int unsigned level = 0; (TAG_TICKETS >> level) > 1; level++) begin
+      for (int unsigned k = 0; k < (TAG_TICKETS >> (level + 1)); k++) begin
+        index[k] = found[2*k] ? index[2*k] : (index[2*k+1] | (TICKET_W'(1) << level));
+        found[k] = found[2*k] | found[2*k+1];
+      end
+    end
+    return {found[0], index[0]};
+  endfunction
+
+  function automatic logic [TICKET_W:0] highest_set(logic [TAG_TICKETS-1:0] vector);
+    logic [TAG_TICKETS-1:0]               found;
+    logic [TAG_TICKETS-1:0][TICKET_W-1:0] index;
+    found = vector;
+    index = '0;
+    for (int unsigned level = 0; (TAG_TICKETS >> level) > 1; level++) begin
+      for (int unsigned k = 0; k < (TAG_TICKETS >> (level + 1)); k++) begin
+        index[k] = found[2*k+1] ? (index[2*k+1] | (TICKET_W'(1) << level)) : index[2*k];
+        found[k] = found[2*k] | found[2*k+1];
+      end
+    end
+    return {found[0], index[0]};
   endfunction
 
   function automatic logic [ENTRIES-1:0] read_vec(meta_t [ENTRIES-1:0] meta);
@@ -247,16 +321,19 @@ module qd_tagx_trk
         (req.tagop != TAGOP_NONE || lane_wtags[lane]);
 
     assign lane_meta[lane].id = req.id;
-    assign lane_meta[lane].opcode = req.opcode;
-    assign lane_meta[lane].ptag = req.ptag;
     assign lane_meta[lane].gmask = req.gmask;
     assign lane_meta[lane].stag = req.atag;
-    assign lane_meta[lane].tagop = req.tagop;
-    assign lane_meta[lane].check = lane_tagged[lane] && req.tagop == TAGOP_CHECK;
-    assign lane_meta[lane].fetch = lane_tagged[lane] && req.tagop == TAGOP_FETCH;
     assign lane_meta[lane].store = lane_tagged[lane] && req.tagop == TAGOP_STORE;
-    assign lane_meta[lane].sync = cfg.sync;
     assign lane_meta[lane].read = lane_read[lane];
+
+    assign lane_field[lane].laddr = req.laddr;
+    assign lane_field[lane].opcode = req.opcode;
+    assign lane_field[lane].tagop = req.tagop;
+    assign lane_field[lane].ptag = req.ptag;
+    assign lane_field[lane].gmask = req.gmask;
+    assign lane_field[lane].check = lane_tagged[lane] && req.tagop == TAGOP_CHECK;
+    assign lane_field[lane].fetch = lane_tagged[lane] && req.tagop == TAGOP_FETCH;
+    assign lane_field[lane].sync = cfg.sync;
 
     assign lane_payload[lane].opcode = req.opcode;
     assign lane_payload[lane].id = req.id;
@@ -327,7 +404,7 @@ module qd_tagx_trk
       if (cmp_push[bank]) begin
         pushed_now[entry_of(cmp_pick_row[bank], bank[0])] = 1'b1;
       end
-      if (look_load && look_pick_valid[bank]) begin
+      if (tick_take[bank]) begin
         look_load_set[entry_of(look_pick_row[bank], bank[0])] = 1'b1;
       end
       if (issue_load[bank]) begin
@@ -345,7 +422,9 @@ module qd_tagx_trk
   assign issue_req = valid_q & ~wait_q & need_mem_q & ~issue_q &
       (~need_look_q | look_done_q | (look_sent_q & read_vec(
       meta_q
-  )));
+  ))) & (~read_vec(
+      meta_q
+  ) | {ENTRIES{rd_trk_room}});
   assign cmp_req = valid_q & ~wait_q & need_cmp_q & (~need_look_q | look_done_q);
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
@@ -355,7 +434,7 @@ module qd_tagx_trk
         .clk       (clk),
         .rst_n     (rst_n),
         .req       (bank_of(look_req, bank)),
-        .take      (look_load),
+        .take      (look_load && tick_ok_q),
         .pick_valid(look_pick_valid[bank]),
         .pick_idx  (look_pick_row[bank])
     );
@@ -394,6 +473,29 @@ module qd_tagx_trk
         .rdata(bank_rdata[bank])
     );
 
+    // Keep the compare and fault fields of every tagged request by identifier, one pair of
+    // copies a bank, so that each result lane has a read port of each bank
+    logic             field_wen;
+    logic             field_lane;
+
+    assign field_lane = (lane_bank[0] == BANK) ? 1'b0 : 1'b1;
+    assign field_wen = take[field_lane] && lane_tagged[field_lane] && lane_bank[field_lane] == BANK;
+
+    for (genvar lane = 0; lane < 2; lane++) begin : g_field
+      qd_ram_1r1w #(
+          .DEPTH(C_IDS),
+          .WIDTH(FIELD_W)
+      ) u_field (
+          .clk  (clk),
+          .wen  (field_wen),
+          .waddr(cp_tx_req[field_lane].id),
+          .wdata(lane_field[field_lane]),
+          .ren  (done_valid_q[lane]),
+          .raddr(done_id[lane]),
+          .rdata(field_rdata[bank][lane])
+      );
+    end
+
     // Build the lookup of the picked head
     logic [TRK_ENTRY_W-1:0] look_entry;
     logic [TRK_ENTRY_W-1:0] cmp_entry;
@@ -401,12 +503,16 @@ module qd_tagx_trk
 
     assign look_entry = entry_of(look_pick_row[bank], BANK);
     assign cmp_entry = entry_of(cmp_pick_row[bank], BANK);
+    assign look_entry_of[bank] = look_entry;
+    assign look_id[bank] = meta_q[look_entry].id;
+    assign look_read[bank] = meta_q[look_entry].read;
+    assign tick_take[bank] = look_load && tick_ok_q && look_pick_valid[bank];
 
     assign look_pick[bank].store = meta_q[look_entry].store;
     assign look_pick[bank].laddr = laddr_q[look_entry];
     assign look_pick[bank].gmask = meta_q[look_entry].gmask;
     assign look_pick[bank].stag = meta_q[look_entry].store ? meta_q[look_entry].stag : '0;
-    assign look_pick[bank].ticket = TICKET_W'(look_entry);
+    assign look_pick[bank].ticket = tick_cand_q[bank];
 
     // The protected base is 64 KB aligned, so the low offset bits are the chunk
     assign look_offset = region_offset(pick_q[bank].laddr, prot_base_q);
@@ -457,19 +563,61 @@ module qd_tagx_trk
   assign trk_cmp[0] = cmp_push[0] ? cmp_pick[0] : cmp_pick[1];
   assign trk_cmp[1] = cmp_pick[1];
 
-  // Compare the registered lookup results with their entries
-  for (genvar lane = 0; lane < 2; lane++) begin : g_done
-    meta_t m;
+  // Pick two free tickets a cycle ahead, leaving out the two offered now whether or not they
+  // are taken, so the choice never waits for the lookup picks
+  always_comb begin
+    tick_taken = '0;
+    tick_returned = '0;
+    tick_offered = '0;
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      if (tick_take[lane]) begin
+        tick_taken[tick_cand_q[lane]] = 1'b1;
+      end
+      if (done_valid_q[lane]) begin
+        tick_returned[done_q[lane].ticket] = 1'b1;
+      end
+      if (tick_ok_q) begin
+        tick_offered[tick_cand_q[lane]] = 1'b1;
+      end
+    end
+  end
 
-    assign m = meta_q[TRK_ENTRY_W'(done_q[lane].ticket)];
-    assign done_meta[lane] = m;
+  assign tick_left = tick_free_q & ~tick_offered;
+  assign {tick_found_d[0], tick_cand_d[0]} = lowest_set(tick_left);
+  assign {tick_found_d[1], tick_cand_d[1]} = highest_set(tick_left);
+
+  // Find the entry and identifier of each acceptance and result from its ticket
+  always_comb begin
+    answer_set = '0;
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      logic [TICKET_W-1:0] acc_ticket;
+      logic [TICKET_W-1:0] done_ticket;
+      acc_ticket = acc_q[lane];
+      done_ticket = done_q[lane].ticket;
+      done_id[lane] = tick_id_q[done_ticket];
+      done_entry[lane] = tick_entry_q[done_ticket];
+      done_read[lane] = tick_read_q[done_ticket];
+      if (acc_valid_q[lane] && tick_bound_q[acc_ticket] && tick_read_q[acc_ticket]) begin
+        answer_set[tick_entry_q[acc_ticket]] = 1'b1;
+      end
+      if (done_valid_q[lane] && tick_bound_q[done_ticket] && done_read[lane]) begin
+        answer_set[done_entry[lane]] = 1'b1;
+      end
+    end
+  end
+
+  // Compare the results with the fields kept by identifier
+  for (genvar lane = 0; lane < 2; lane++) begin : g_done
+    field_t m;
+
+    assign m = field_t'(field_rdata[result_entry_q[lane][0]][lane]);
 
     always_comb begin
-      done_bad[lane] = done_q[lane].uncorr & (m.fetch ? {GRANULES{1'b1}} : m.gmask);
+      done_bad[lane] = result_q[lane].uncorr & (m.fetch ? {GRANULES{1'b1}} : m.gmask);
       for (int unsigned g = 0; g < GRANULES; g++) begin
-        done_atag[lane][g*TAG_W+:TAG_W] = done_q[lane].uncorr[g] ? '0 : done_q[lane].atag[g*TAG_W+:TAG_W];
-        done_diff[lane][g] = m.gmask[g] && !done_q[lane].uncorr[g] &&
-            (done_q[lane].atag[g*TAG_W+:TAG_W] != m.ptag);
+        done_atag[lane][g*TAG_W+:TAG_W] = result_q[lane].uncorr[g] ? '0 : result_q[lane].atag[g*TAG_W+:TAG_W];
+        done_diff[lane][g] = m.gmask[g] && !result_q[lane].uncorr[g] &&
+            (result_q[lane].atag[g*TAG_W+:TAG_W] != m.ptag);
       end
     end
 
@@ -477,10 +625,10 @@ module qd_tagx_trk
     assign done_mism[lane] = m.check && (done_diff[lane] != '0) && !done_err[lane];
     assign done_res[lane] = done_err[lane] ? RES_ERR : (done_mism[lane] && m.sync) ? RES_MISM : RES_OK;
 
-    assign fault_valid[lane] = done_valid_q[lane] && (done_err[lane] || done_mism[lane]);
-    assign fault[lane].laddr = laddr_q[TRK_ENTRY_W'(done_q[lane].ticket)];
+    assign fault_valid[lane] = result_valid_q[lane] && (done_err[lane] || done_mism[lane]);
+    assign fault[lane].laddr = m.laddr;
     assign fault[lane].gfail = done_err[lane] ? done_bad[lane] : done_diff[lane];
-    assign fault[lane].id = m.id;
+    assign fault[lane].id = result_id_q[lane];
     assign fault[lane].ptag = m.ptag;
     assign fault[lane].atag = done_atag[lane];
     assign fault[lane].opcode = m.opcode;
@@ -488,25 +636,29 @@ module qd_tagx_trk
     assign fault[lane].sync = m.sync;
     assign fault[lane].uncorr = done_err[lane];
 
-    assign trk_rd_done_valid[lane] = done_valid_q[lane] && m.read;
-    assign trk_rd_done_id[lane] = m.id;
+    assign trk_rd_done_valid[lane] = result_valid_q[lane] && result_read_q[lane];
+    assign trk_rd_done_id[lane] = result_id_q[lane];
     assign trk_rd_done_res[lane] = done_res[lane];
     assign trk_rd_done_atag[lane] = (m.fetch && !done_err[lane]) ? done_atag[lane] : '0;
 
     assign trk_rd_alloc_valid[lane] = take[lane] && lane_read[lane];
     assign trk_rd_alloc_id[lane] = cp_tx_req[lane].id;
     assign trk_rd_alloc_known[lane] = !lane_tagged[lane];
+
+    assign trk_rd_reserve[lane] = issue_load[lane] &&
+        meta_q[entry_of(issue_pick_row[lane], 1'(lane))].read;
   end
 
-  // A damaged granule or a sync-mode mismatch replaces the write by a completion
+  // A write keeps its entry until its result is compared. A damaged granule or a sync-mode
+  // mismatch replaces the write by a completion.
   always_comb begin
-    done_set = '0;
+    done_set = answer_set;
     suppress_set = '0;
     for (int unsigned lane = 0; lane < 2; lane++) begin
-      if (done_valid_q[lane]) begin
-        done_set[TRK_ENTRY_W'(done_q[lane].ticket)] = 1'b1;
-        if (!done_meta[lane].read && done_res[lane] != RES_OK) begin
-          suppress_set[TRK_ENTRY_W'(done_q[lane].ticket)] = 1'b1;
+      if (result_valid_q[lane] && !result_read_q[lane]) begin
+        done_set[result_entry_q[lane]] = 1'b1;
+        if (done_res[lane] != RES_OK) begin
+          suppress_set[result_entry_q[lane]] = 1'b1;
         end
       end
     end
@@ -551,8 +703,8 @@ module qd_tagx_trk
         end
       end
       for (int unsigned lane = 0; lane < 2; lane++) begin
-        if (done_valid_q[lane] && !done_meta[lane].read) begin
-          res_q[TRK_ENTRY_W'(done_q[lane].ticket)] <= done_res[lane];
+        if (result_valid_q[lane] && !result_read_q[lane]) begin
+          res_q[result_entry_q[lane]] <= done_res[lane];
         end
       end
       for (int unsigned lane = 0; lane < 2; lane++) begin
@@ -595,6 +747,12 @@ module qd_tagx_trk
       prot_base_q   <= '0;
       look_valid_q  <= '0;
       done_valid_q  <= '0;
+      acc_valid_q   <= '0;
+      result_valid_q <= '0;
+      tick_free_q   <= '1;
+      tick_cand_q   <= '0;
+      tick_ok_q     <= 1'b0;
+      tick_bound_q  <= '0;
       fault_valid_q <= '0;
       evt_q         <= '0;
     end else begin
@@ -615,15 +773,33 @@ module qd_tagx_trk
         end
       end
       if (look_load) begin
-        pick_valid_q <= look_pick_valid;
+        pick_valid_q <= tick_take;
       end
       prot_base_q <= cfg.prot_base;
       if (out_load) begin
         look_valid_q <= {&pick_valid_q, |pick_valid_q};
       end
       done_valid_q <= tc_tx_done_valid;
+      acc_valid_q <= tc_tx_acc_valid;
+      result_valid_q <= done_valid_q;
+      tick_free_q <= (tick_free_q & ~tick_taken) | tick_returned;
+      tick_cand_q <= tick_cand_d;
+      tick_ok_q <= active && (&tick_found_d) && (tick_cand_d[0] != tick_cand_d[1]);
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        if (acc_valid_q[lane] && tick_read_q[acc_q[lane]]) begin
+          tick_bound_q[acc_q[lane]] <= 1'b0;
+        end
+        if (done_valid_q[lane]) begin
+          tick_bound_q[done_q[lane].ticket] <= 1'b0;
+        end
+      end
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        if (tick_take[bank]) begin
+          tick_bound_q[tick_cand_q[bank]] <= 1'b1;
+        end
+      end
       fault_valid_q <= {&fault_valid, |fault_valid};
-      evt_q.mismatch <= {done_valid_q[1] && done_mism[1], done_valid_q[0] && done_mism[0]};
+      evt_q.mismatch <= {result_valid_q[1] && done_mism[1], result_valid_q[0] && done_mism[0]};
       evt_q.badop <= take & lane_badop;
     end
   end
@@ -638,6 +814,18 @@ module qd_tagx_trk
       look_out_q[1] <= look_next[1];
     end
     done_q <= tc_tx_done;
+    acc_q <= tc_tx_acc;
+    result_q <= done_q;
+    result_entry_q <= done_entry;
+    result_id_q <= done_id;
+    result_read_q <= done_read;
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      if (tick_take[bank]) begin
+        tick_id_q[tick_cand_q[bank]]    <= look_id[bank];
+        tick_entry_q[tick_cand_q[bank]] <= look_entry_of[bank];
+        tick_read_q[tick_cand_q[bank]]  <= look_read[bank];
+      end
+    end
     fault_q[0] <= fault_valid[0] ? fault[0] : fault[1];
     fault_q[1] <= fault[1];
   end

@@ -294,6 +294,8 @@ module qd_top
   qd_tlook_t [1:0]               tx_tc_look;
   logic [1:0]                    tc_tx_done_valid;
   qd_tdone_t [1:0]               tc_tx_done;
+  logic [1:0]                    tc_tx_acc_valid;
+  logic [1:0][TICKET_W-1:0]      tc_tx_acc;
   qd_tag_cfg_t                   flt_tag_cfg;
   logic                          flt_tc_rop_valid;
   qd_tag_rop_t                   flt_tc_rop;
@@ -561,10 +563,16 @@ module qd_top
     .tx_tc_look        (tx_tc_look),
     .tc_tx_done_valid  (tc_tx_done_valid),
     .tc_tx_done        (tc_tx_done),
+    .tc_tx_acc_valid   (tc_tx_acc_valid),
+    .tc_tx_acc         (tc_tx_acc),
     .tx_flt_fault_valid(tx_flt_fault_valid),
     .tx_flt_fault      (tx_flt_fault),
     .tx_flt_evt        (tx_flt_evt)
   );
+
+  // The tag cache does not accept lookups early yet, so every lookup is accepted by its result
+  assign tc_tx_acc_valid = 2'b00;
+  assign tc_tx_acc = '0;
 
   // Tag cache; the host holds the tag-line port idle
   assign tag_home = (role_q == ROLE_HOME);

@@ -8,6 +8,7 @@ module qd_tagx_tb #(
   import qd_tagx_tb_pkg::*;
 
   localparam int unsigned LINES = 40;
+  localparam int unsigned MC_LONG_LATENCY = 160;
   localparam logic [RANGE_W-1:0] PROT_BASE = 32'h0000_0123;
   localparam logic [RANGE_W-1:0] PROT_LIMIT = 32'h0000_0125;
   localparam logic [RANGE_W-1:0] CARVE_BASE = 32'h0000_4000;
@@ -43,6 +44,8 @@ module qd_tagx_tb #(
   qd_tlook_t   [1:0] tx_tc_look;
   logic        [1:0] tc_tx_done_valid;
   qd_tdone_t   [1:0] tc_tx_done;
+  logic        [1:0] tc_tx_acc_valid;
+  logic        [1:0][TICKET_W-1:0] tc_tx_acc;
   logic        [1:0] tx_flt_fault_valid;
   qd_fault_t   [1:0] tx_flt_fault;
   qd_tx_evt_t        tx_flt_evt;
@@ -84,6 +87,8 @@ module qd_tagx_tb #(
       .tx_tc_look        (tx_tc_look),
       .tc_tx_done_valid  (tc_tx_done_valid),
       .tc_tx_done        (tc_tx_done),
+      .tc_tx_acc_valid   (tc_tx_acc_valid),
+      .tc_tx_acc         (tc_tx_acc),
       .tx_flt_fault_valid(tx_flt_fault_valid),
       .tx_flt_fault      (tx_flt_fault),
       .tx_flt_evt        (tx_flt_evt)
@@ -119,6 +124,8 @@ module qd_tagx_tb #(
       .tx_tc_look        (),
       .tc_tx_done_valid  (2'b00),
       .tc_tx_done        (tc_tx_done),
+      .tc_tx_acc_valid   (2'b00),
+      .tc_tx_acc         (tc_tx_acc),
       .tx_flt_fault_valid(host_fault_valid),
       .tx_flt_fault      (),
       .tx_flt_evt        ()
@@ -166,10 +173,14 @@ module qd_tagx_tb #(
   mc_item_t                   mc_pending          [          $];
   logic         [ ATAG_W-1:0] tc_tags             [logic         [LADDR_W-1:0]];
   logic         [ LINE_W-1:0] tl_mem              [logic         [ ADDR_W-1:0]];
-  bit                         tc_busy_line        [logic         [LADDR_W-1:0]];
+  int unsigned                tc_busy_line        [logic         [LADDR_W-1:0]];
   bit                         tc_busy_tick        [TAG_TICKETS];
+  bit                         tc_acc_tick         [TAG_TICKETS];
+  bit                         tc_store_tick       [TAG_TICKETS];
   done_item_t                 tc_pending          [          $];
+  done_item_t                 tc_acc_pending      [          $];
   logic         [LADDR_W-1:0] tc_tick_line        [TAG_TICKETS];
+  bit                         tc_slow_line        [logic         [LADDR_W-1:0]];
 
   // Requests waiting to be offered, and free identifiers
   qd_creq_t                   drive_q             [          $];
@@ -179,6 +190,8 @@ module qd_tagx_tb #(
   // Counters for the throughput and latency figures
   longint                     mc_taken_count = 0;
   longint                     accept_cycle        [      C_IDS];
+  longint                     finish_cycle        [      C_IDS];
+  int unsigned                live_cycles = 0;
   int                         first_mc_delay = -1;
   bit                         in_reset = 1'b0;
   bit                         started = 1'b0;
@@ -506,14 +519,31 @@ module qd_tagx_tb #(
     else mc_cmp_valid <= (lanes == 2) ? 2'b11 : (lanes == 1) ? 2'b01 : 2'b00;
   endfunction
 
-  // Check every lookup: one a line at a time, each ticket once, in the order the lines expect
+  // Check every lookup: one not yet accepted a line at a time, each ticket once, in the order the
+  // lines expect
+  function automatic void line_release(int unsigned ticket);
+    logic [LADDR_W-1:0] laddr;
+    laddr = tc_tick_line[ticket];
+    if (tc_busy_line.exists(laddr) && tc_busy_line[laddr] == ticket) tc_busy_line.delete(laddr);
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int unsigned lane = 0; lane < 2; lane++) begin
+        if (tc_tx_acc_valid[lane]) begin
+          if (!tc_busy_tick[tc_tx_acc[lane]] || tc_acc_tick[tc_tx_acc[lane]] || tc_store_tick[tc_tx_acc[lane]])
+            fail($sformatf("acceptance of ticket %0d, which has no waiting check or fetch", tc_tx_acc[lane]));
+          line_release(tc_tx_acc[lane]);
+          tc_acc_tick[tc_tx_acc[lane]] = 1'b1;
+        end
+      end
+      if (tc_tx_acc_valid[1] && !tc_tx_acc_valid[0]) fail("acceptance on lane 1 without lane 0");
+      for (int unsigned lane = 0; lane < 2; lane++) begin
         if (tc_tx_done_valid[lane]) begin
           if (!tc_busy_tick[tc_tx_done[lane].ticket]) fail("lookup result for a ticket with no lookup");
-          tc_busy_line.delete(tc_tick_line[tc_tx_done[lane].ticket]);
+          line_release(tc_tx_done[lane].ticket);
           tc_busy_tick[tc_tx_done[lane].ticket] = 1'b0;
+          tc_acc_tick[tc_tx_done[lane].ticket] = 1'b0;
         end
       end
       if (tx_tc_look_valid[0] && tc_tx_look_ready) begin
@@ -530,7 +560,7 @@ module qd_tagx_tb #(
 
     laddr = {cfg.prot_base, 10'd0} + {look.tline, look.chunk};
     if (tc_busy_line.exists(laddr))
-      fail($sformatf("second lookup of line %h while one is outstanding", laddr));
+      fail($sformatf("second lookup of line %h while one is neither accepted nor answered", laddr));
     if (tc_busy_tick[look.ticket])
       fail($sformatf("ticket %0d reused while outstanding", look.ticket));
     if (!look_expect.exists(laddr) || look_expect[laddr].size() == 0) begin
@@ -542,8 +572,10 @@ module qd_tagx_tb #(
                        look.stag));
       end
     end
-    tc_busy_line[laddr] = 1'b1;
+    tc_busy_line[laddr] = look.ticket;
     tc_busy_tick[look.ticket] = 1'b1;
+    tc_acc_tick[look.ticket] = 1'b0;
+    tc_store_tick[look.ticket] = look.store;
     tc_tick_line[look.ticket] = laddr;
   endfunction
 
@@ -553,6 +585,7 @@ module qd_tagx_tb #(
       if (!rst_n) begin
         tc_tx_look_ready <= 1'b0;
         tc_tx_done_valid <= '0;
+        tc_tx_acc_valid  <= '0;
       end else begin
         int unsigned lanes;
         if (tx_tc_look_valid[0] && tc_tx_look_ready) begin
@@ -570,6 +603,16 @@ module qd_tagx_tb #(
           end
         end
         tc_tx_done_valid <= (lanes == 2) ? 2'b11 : (lanes == 1) ? 2'b01 : 2'b00;
+        lanes = 0;
+        for (int i = 0; i < tc_acc_pending.size() && lanes < 2; i++) begin
+          if (tc_acc_pending[i].due <= now) begin
+            tc_tx_acc[lanes] <= tc_acc_pending[i].done.ticket;
+            tc_acc_pending.delete(i);
+            i--;
+            lanes++;
+          end
+        end
+        tc_tx_acc_valid <= (lanes == 2) ? 2'b11 : (lanes == 1) ? 2'b01 : 2'b00;
         tc_tx_look_ready <= chance(look_ready_pct);
       end
     end
@@ -588,10 +631,21 @@ module qd_tagx_tb #(
         tc_tags[laddr] = store_tags(tags, look.stag, look.gmask);
       end
 
-      item.due = now + longint'(chance(miss_pct) ? pick(40, 120) : pick(look_lat_min, look_lat_max));
+      // A check or fetch that waits for its tag line is accepted a few cycles after it is taken
       item.done.ticket = look.ticket;
       item.done.atag = tags;
       item.done.uncorr = damage;
+      if ((tc_slow_line.exists(laddr) && !look.store) || chance(miss_pct)) begin
+        item.due = now + longint'(tc_slow_line.exists(laddr) && !look.store ? 300 : pick(40, 120));
+        if (!look.store) begin
+          done_item_t acc;
+          acc = item;
+          acc.due = now + longint'(pick(2, 6));
+          tc_acc_pending.push_back(acc);
+        end
+      end else begin
+        item.due = now + longint'(pick(look_lat_min, look_lat_max));
+      end
       tc_pending.push_back(item);
     endfunction
   end else begin : g_cache
@@ -611,6 +665,10 @@ module qd_tagx_tb #(
     tl_item_t          read_q  [$];
     tl_item_t          write_q [$];
     int unsigned       writes_open[logic [ADDR_W-1:0]];
+
+    // The tag cache does not accept lookups early yet
+    assign tc_tx_acc_valid = 2'b00;
+    assign tc_tx_acc = '0;
 
     qd_tagc u_tagc (
         .clk             (clk),
@@ -707,6 +765,7 @@ module qd_tagx_tb #(
   end
 
   function automatic void finish_id(int unsigned id);
+    finish_cycle[id] = now;
     outstanding[id] = 1'b0;
     id_free[id] = 1'b1;
     completed++;
@@ -790,6 +849,10 @@ module qd_tagx_tb #(
                      tx_tc_look_valid != '0 || tx_cp_cmp_valid != '0 || tx_cp_rdat_valid != '0)) begin
       fail("a port takes or shows a transfer in reset");
     end
+
+    // Read data is taken in every cycle once the home is out of reset
+    live_cycles = rst_n ? live_cycles + 1 : 0;
+    if (started && live_cycles > 2 && !mc_rdat_ready) fail("mc_rdat_ready is low out of reset");
   end
 
   // Phase helpers
@@ -845,14 +908,19 @@ module qd_tagx_tb #(
     drive_q.delete();
     mc_pending.delete();
     tc_pending.delete();
+    tc_acc_pending.delete();
     tc_busy_line.delete();
+    tc_slow_line.delete();
     look_expect.delete();
     fault_expect.delete();
     for (int unsigned id = 0; id < C_IDS; id++) begin
       outstanding[id] = 1'b0;
       id_free[id] = 1'b1;
     end
-    for (int unsigned t = 0; t < TAG_TICKETS; t++) tc_busy_tick[t] = 1'b0;
+    for (int unsigned t = 0; t < TAG_TICKETS; t++) begin
+      tc_busy_tick[t] = 1'b0;
+      tc_acc_tick[t]  = 1'b0;
+    end
     mc_last_seq.delete();
 
     // Requests in flight are cancelled, so take the models' state as the new reference. The
@@ -992,14 +1060,15 @@ module qd_tagx_tb #(
   endtask
 
   // Checked reads two a cycle on distinct lines with every port ready
-  task automatic read_throughput();
+  task automatic read_throughput(int unsigned mc_latency);
     longint start_cycle;
     longint start_count;
     real rate;
+    $display("phase: checked read throughput at %0d cycles of memory latency", mc_latency);
     set_mode(1'b1, 1'b1);
     set_knobs(100, 100, 100, 100);
-    mc_lat_min = 20;
-    mc_lat_max = 20;
+    mc_lat_min = mc_latency;
+    mc_lat_max = mc_latency;
     look_lat_min = 4;
     look_lat_max = 6;
     miss_pct = 0;
@@ -1028,12 +1097,13 @@ module qd_tagx_tb #(
         end
       end
       begin
-        repeat (200) @(negedge clk);
+        repeat (200 + mc_latency) @(negedge clk);
         start_cycle = now;
         start_count = mc_taken_count;
         repeat (600) @(negedge clk);
         rate = real'(mc_taken_count - start_count) / real'(now - start_cycle);
-        $display("checked reads reach the memory controller at %0.3f a cycle (target 1.43)", rate);
+        $display("checked reads reach the memory controller at %0.3f a cycle (target 1.43) at %0d cycles of memory latency",
+                 rate, mc_latency);
         if (rate < 1.43) fail($sformatf("checked read rate %0.3f is under 1.43 a cycle", rate));
       end
     join
@@ -1089,6 +1159,65 @@ module qd_tagx_tb #(
     end
     queue_requests(200, 0);
     drain("reset in mid-traffic");
+  endtask
+
+  // A store to the granule of a checked read whose tag line is slow to come: the read is accepted
+  // by the tag cache, frees its entry, and the store completes before the read data leaves
+  task automatic early_release();
+    qd_creq_t req;
+    logic [LADDR_W-1:0] line;
+    logic [ATAG_W-1:0] tags;
+    int read_id;
+    int store_id;
+    set_mode(1'b1, 1'b1);
+    set_knobs(100, 100, 100, 100);
+    line = LINE_BASE + 42'd9;
+    if (!REAL_CACHE) tc_slow_line[line] = 1'b1;
+    tags = ref_tags_of(line);
+    read_id = take_free_id();
+    req = '0;
+    req.id = CID_W'(read_id);
+    req.opcode = REQ_RD_SHARED;
+    req.laddr = line;
+    req.tagop = TAGOP_CHECK;
+    req.gmask = 4'b0010;
+    req.ptag = tags[7:4];
+    req.mask = '1;
+    drive_q.push_back(req);
+    store_id = take_free_id();
+    req = '0;
+    req.id = CID_W'(store_id);
+    req.opcode = REQ_WR_TAGS;
+    req.laddr = line;
+    req.tagop = TAGOP_STORE;
+    req.gmask = 4'b0010;
+    req.atag = {8'h00, tags[7:4] ^ 4'h6, 4'h0};
+    drive_q.push_back(req);
+    drain("early release of a checked read");
+    if (!REAL_CACHE) begin
+      if (finish_cycle[store_id] >= finish_cycle[read_id]) begin
+        fail($sformatf("the store completed at %0d, not before the read data of the slow read at %0d",
+                       finish_cycle[store_id], finish_cycle[read_id]));
+      end
+      $display("store completed %0d cycles before the read data of the older checked read",
+               finish_cycle[read_id] - finish_cycle[store_id]);
+      tc_slow_line.delete();
+    end
+  endtask
+
+  // Checked reads whose tag results come long after their read data, so the read data waits in the
+  // checker while the memory controller keeps sending it
+  task automatic slow_results();
+    set_mode(1'b1, 1'b0);
+    set_knobs(100, 100, 100, 100);
+    mc_lat_min = 2;
+    mc_lat_max = 4;
+    miss_pct = 100;
+    pair_pct = 100;
+    queue_requests(600, 1);
+    drain("slow tag results");
+    miss_pct = 10;
+    pair_pct = 50;
   endtask
 
   initial begin
@@ -1156,8 +1285,14 @@ module qd_tagx_tb #(
     $display("phase: reset in mid-traffic");
     reset_mid_traffic();
 
-    $display("phase: checked read throughput");
-    read_throughput();
+    $display("phase: early release of a checked read");
+    early_release();
+
+    $display("phase: slow tag results");
+    slow_results();
+
+    read_throughput(20);
+    read_throughput(MC_LONG_LATENCY);
 
     if (errors == 0) begin
       $display("PASS: tag checker testbench, %0d requests", completed);
