@@ -471,6 +471,10 @@ cache stays empty.
      - ``qd_tagx``, ``qd_tagc``
      - Lookups (``qd_tlook_t``), two a cycle with the two-lane handshake. A store lookup carries its tags in
        ``stag`` and its granules in ``gmask``
+   * - ``tc_tx_acc_valid[1:0]``, ``tc_tx_acc[1:0]``
+     - ``qd_tagc``, ``qd_tagx``
+     - Acceptance of a check or fetch that waits for a tag-line fill, by ticket, lane 0 first, always taken. Its
+       place in the lookup order is fixed, and the checker may send later lookups of its line
    * - ``tc_tx_done_valid[1:0]``, ``tc_tx_done[1:0]``
      - ``qd_tagc``, ``qd_tagx``
      - One result (``qd_tdone_t``) for every lookup, by ticket, in any order across lines, always taken. ``atag``
@@ -633,8 +637,9 @@ Tag cache
 its directory tag is ``tline[36:7]``. The sets are spread over four banks by ``tline[1:0]``, and each bank has its
 own copy of the lookup pipeline, its own directory, mask and data arrays, and its own forwarding registers. Two
 lookups a cycle go ahead when they fall in different banks, or when they name the same tag line, in which case they
-share one pass through the pipeline. A lookup that does not finish in the pipeline waits in a table indexed by
-ticket. It is answered from its line's fill when the fill is merged, or goes through the pipeline again later.
+share one pass through the pipeline. A lookup that does not finish in the pipeline waits in a table of 128
+entries (``TAG_TICKETS``), indexed by ticket. A check or fetch that waits for its line's fill is accepted and later
+answered from the fill, and a lookup that waits for a resource goes through the pipeline again.
 
 Arrays
 ^^^^^^
@@ -745,11 +750,10 @@ A store's result leaves after its row write, so every lookup dispatched after it
 or the forwarding registers. At most two lookups are dispatched a cycle and the pipeline has a fixed length, so at
 most two results come out a cycle and no result queue is needed.
 
-The checker never has two lookups of one chunk outstanding, so a lookup's chunk cannot change between its dispatch
-and its result. Lookups of different chunks of one tag line therefore need no order among themselves, and a lookup
-that waits and runs again later still returns the tags as they were when it arrived. What the cache must keep is
-the line as a whole: the forwarding, the pinning and the merge on fill make sure that no store to another chunk of
-the same line is lost while a lookup waits.
+Lookups of one chunk arrive in the home's order, and the checker sends a new lookup of a chunk only when the
+older one has been accepted or has its result. A lookup that goes through the pipeline again therefore still finds
+its chunk as it was when it arrived. What the cache must keep is the line as a whole: the forwarding, the pinning
+and the merge on fill make sure that no store to another chunk of the same line is lost while a lookup waits.
 
 A lookup that cannot finish is parked in the waiting table in t6, at the entry of its ticket, with its reason:
 
@@ -757,33 +761,51 @@ A lookup that cannot finish is parked in the waiting table in t6, at the entry o
    :header-rows: 1
 
    * - Reason
-     - Runs again
-   * - Its miss buffer has no fill yet
-     - Does not run again when an answer register takes the fill (see below). Otherwise when the fill has been
-       merged, at once if that happens in the cycle of the park
+     - Accepted
+     - Leaves the table
+   * - Check or fetch with a miss buffer for its line, found or new, and a nibble of its chunk invalid
+     - yes
+     - With its answer from the fill (see below), never through the pipeline
    * - Every miss buffer busy, or no victim because ways are held by miss buffers, or a dirty victim with the
        write-back buffer full
-     - When a miss buffer or a write-back entry is freed. A free between the lookup's t1 and its park counts,
-       so the lookup never waits for an event that has passed
+     - no
+     - Runs again when a miss buffer or a write-back entry is freed. A free between the lookup's t1 and its park
+       counts, so the lookup never waits for an event that has passed
    * - No victim because ways are pinned, the write-back turn is with another bank, or another bank took the only
        new miss buffer of the cycle
-     - At once
+     - no
+     - Runs again at once
 
 Entries that may run again are picked, the lowest and the highest ready ticket, into a pair of registers that the
 dispatcher reads. A register that the dispatcher takes is reloaded in the next cycle, so each register offers a
-lookup every second cycle at most.
+lookup every second cycle at most. The park fields that a run needs (store, tag line, chunk, granules and stored
+tags) are kept in 1R1W RAMs, one for each park lane and pick register, and the pick registers are their read data.
 
-When a fill is merged in t5, a free one of the two answer registers takes the merged row and the damaged flags of
-its words. Every lookup that waits on that miss buffer is then marked as answered by that register instead of ready.
-The answered entries are picked two a cycle into a second pair of registers, and their results (the chunk's tags
-from the answer register, or ``uncorr`` all ones and zero tags for a damaged word) leave in the result lanes that t6
-leaves free, so a result from the pipeline is never delayed. An answer register is free again once no entry is
-marked for it and no picked answer comes from it. A fill that finds both busy wakes its lookups, which run the
-pipeline again. Two registers are needed because the tag-line latency varies, so the fills of a sequential read
-stream can come closer together than the 16 cycles that 32 answers take. The answer equals what the lookup would
-read in a second pass, because the checker keeps every other lookup of its chunk behind it and the merge keeps every
-stored nibble. Sequential checked reads miss once a tag line and leave nearly every lookup of the line waiting on
-that miss, so without the answer registers each of them would take a second pass and halve the lookup rate.
+Acceptance
+^^^^^^^^^^
+
+A check or fetch that parks on a miss buffer is accepted. In the same t6 it records, at the entry of its ticket,
+the nibbles of its chunk that were valid in its pass, their tags and the damaged flags of its granules, and
+``tc_tx_acc_valid`` and ``tc_tx_acc`` carry its ticket to the checker in the cycle after t6. The two acceptance
+lanes are filled from lane 0, like the results. A store is never accepted, because its result is its acceptance,
+and neither is a lookup parked for a resource, which runs the pipeline again and is accepted or answered in a later
+pass. A lookup whose result leaves without waiting gets no acceptance pulse.
+
+Once a lookup is accepted its place in the order is fixed. It never goes through the pipeline again, because a
+second pass could see a store that came after it. Its answer is built from what it recorded and the raw fill data,
+never from the merged line: each granule of its chunk takes the recorded tag when the nibble was valid, and
+otherwise the nibble of the tag line as it was read from the carve-out or copied from the write-back buffer. A
+damaged granule answers ``uncorr`` set and a zero tag. The later lookups of the same chunk are answered from the
+line as it is, where stored nibbles win at the merge. The raw fill holds no tag stored after the accepted lookup,
+because the line stays in its way with its fill outstanding (see Miss buffers), so no write-back of it can reach
+the carve-out before the fill has been read.
+
+When a fill passes t5, every entry that waits on its miss buffer, and every lookup that parks on it in that cycle,
+takes its answer into its own entry, so a fill never waits for the lookups it answers and the miss buffer is freed
+at once. The answered entries are picked two a cycle into a pair of answer registers, and their results leave in the
+result lanes that t6 leaves free, so a result from the pipeline is never delayed. The wait for a lane is bounded
+(see Bounded waits). Sequential checked reads miss once a tag line and leave nearly every lookup of the line waiting
+on that miss, so answering them from the fill keeps the lookup rate.
 
 Replacement
 ^^^^^^^^^^^
@@ -800,16 +822,15 @@ kept step with the four-cycle rotation and was refused forever, which the unit's
 Miss buffers
 ^^^^^^^^^^^^
 
-Each of the 16 miss buffers holds one tag line, its set and way, and the number of lookups waiting on it. A line
-with a miss buffer is held: it is never a victim and the range walker waits for it. A miss buffer reads its tag
-line, unless the write-back buffer holds the line, in which case it takes the line from the youngest entry for it
-once that entry is complete, or reads the carve-out once that entry's write has had its response. Such a copy
-waits in any cycle with read data on the tag-line port. The fill data goes into the fill register and is dispatched
-in the next cycle. The fill pass reads the row, keeps every valid
-nibble and every damaged word, takes the fill for every other nibble, writes the row with a full mask and answers
-or wakes the waiting lookups. A miss buffer is freed when its fill has been merged and every woken lookup has passed
-t2 again, so a woken lookup always finds its line. A fill that an answer register takes leaves no lookup to wake,
-except one that parks in the cycle of the merge. A lookup finds the miss buffer of its line in t4, and takes
+Each of the 16 miss buffers holds one tag line and its set and way. A line with a miss buffer is held: it stays
+in its way and is neither evicted, flushed nor written back until its fill has returned and merged. It is never a
+victim, and the range walker waits for it. A miss buffer reads its tag line, unless the write-back buffer holds the
+line, in which case it takes the line from the youngest entry for it once that entry is complete, or reads the
+carve-out once that entry's write has had its response. Such a copy gives way to read data on the tag-line port, and
+no new tag-line read is chosen while it waits. The fill data goes into the fill register and is dispatched in the
+next cycle. The fill pass reads the row, keeps every valid nibble and every damaged word, takes the fill for every
+other nibble, writes the row with a full mask and answers the waiting lookups from the raw fill. A miss buffer is
+freed when its fill has been merged. A lookup finds the miss buffer of its line in t4, and takes
 the one that the operation ahead of it in the bank found or was given in t5, which the look-up in t4 could not
 see. Only one miss buffer is allocated a cycle, by the lowest bank that needs one in t5.
 
@@ -845,7 +866,11 @@ into the write-back buffer and every action clears the dirty bit. ``tc_flt_rop_b
 done and every write-back it made has had its response, and then ``range_done`` pulses. The lines that are in the
 write-back buffer when the command is taken are marked as the walk's own, so done also waits for them. Without
 that, a partial line evicted just before the command could still wait for its completion read at done, and a reset
-or a new carve-out base at that point would lose or misplace it.
+or a new carve-out base at that point would lose or misplace it. Every line that enters the write-back buffer from
+the cycle of the command until the walk has visited the last set is marked too. This covers an eviction decided by a
+lookup that was already in the pipeline at the command, whose line reaches the buffer up to five cycles later, and an
+eviction of a line of the range before the walk reaches its set. Marking stops when the walk ends, so traffic
+cannot hold done back.
 
 A store counts as reached when its result has left. A flush visits a set's ways with the dirty bits of the cycle in
 which it samples the set, so every store whose result left by then is written back. A later store to a line already
@@ -866,9 +891,40 @@ Stalls and bypasses
 ^^^^^^^^^^^^^^^^^^^
 
 Nothing in a bank pipeline stalls. A lookup that meets a full resource leaves the pipeline for the waiting table,
-and the input FIFO takes no new lookups while it lacks room for two. The bypasses are the row forwarding from t5
+and the input FIFO takes no new lookups while it lacks room for two. The dispatcher leaves out every lookup for one
+cycle when an answer has waited eight cycles for a result lane (see Bounded waits). The bypasses are the row forwarding from t5
 and t6 to t4, the tag and valid forwarding from t3 and t4 to t2, the dirty flops, which are written at the end of
 t5 and read directly, and a miss that takes its fill from the write-back buffer.
+
+Bounded waits
+^^^^^^^^^^^^^
+
+No waiting lookup or write-back copy waits without a bound. The bounds below hold whatever the traffic, and the
+unit testbench checks their worst cases.
+
+.. list-table:: Bounds
+   :header-rows: 1
+
+   * - Wait
+     - Bound
+   * - Answer in an answer register, for a result lane
+     - Leaves on ``tc_tx_done`` at most 15 cycles after it was loaded
+   * - The k-th answer of a fill, with no other answers pending
+     - On ``tc_tx_done`` at most 9 + 15 x ceil(k / 2) cycles after the fill's read data were taken at ``tl_rdata``
+       (or after a copy took the fill register)
+   * - Any answer from a fill
+     - On ``tc_tx_done`` at most 1,000 cycles after the fill was merged
+   * - Copy from the write-back buffer for a miss buffer
+     - Takes the fill register after at most 20 more beats of ``tl_rdata``, in the first cycle without read data
+       once the reads already chosen have returned
+
+An answer register counts the cycles it waits. When one of them has waited eight cycles, the dispatcher sends no
+lookup in the next cycle, so six cycles later t6 leaves both result lanes free and both registers leave. Answers are
+picked in batches: the answered entries of one batch are picked, the lowest and the highest ticket at a time, before
+any entry answered later, and a new batch is taken when the old one has been picked. Two batches hold at most the
+128 tickets, so an answer waits for at most 64 pairs. A copy from the write-back buffer gives way to tag-line read
+data, which cannot be held back, and the request register chooses no new read while a copy waits. At most 20 reads
+can be outstanding, one for each other miss buffer and each write-back entry.
 
 Reset
 ^^^^^
@@ -879,26 +935,62 @@ FIFO and the walker, so dirty tags are lost. Reads outstanding at the tag-line m
 Model check
 ^^^^^^^^^^^
 
-``dv/model/qd_tagc.m`` models one bank with one set of two ways, three tag lines of two chunks with one 1-bit
-granule each, two miss buffers, a write-back buffer of one entry, and a tag-line memory that serves reads and
+``dv/model/qd_tagc.m`` models one bank with one set of two ways, three tag lines of two chunks with two 1-bit
+granules each, two miss buffers, a write-back buffer of one entry, and a tag-line memory that serves reads and
 writes from two separate queues at any time. The stages t1 to t6 move together in one clock rule with the
-forwarding, pinning, held ways, waiting and merge rules above, and ghost tags hold the last value stored to every
-chunk. It checks that every check sees the last tag stored to its chunk, that the newest tag of every chunk can be
-found in the cache, the write-back buffer, a write in flight or the carve-out whenever the pipeline is empty, that a
-flush writes back every store that reached the cache, that no miss buffer holds an invalid line, that no read passes
-a write of its own line, and that no state is stuck with lookups waiting. ``dv/model/qd_tagc.sh`` runs it in three
-configurations: lookups alone with waiting lookups answered from the fill, a smaller run with flushes and
-flush-invalidates that also proves that every lookup can always get its result and every walk can end, and lookups
-alone with waiting lookups woken to run again, as when both answer registers are busy.
+forwarding, pinning, held ways and merge rules above, and ghost tags hold the last value stored to every granule.
+The checker keeps at most two lookups outstanding and at most one of a chunk that the cache has not accepted, so a
+check or fetch accepted on a miss buffer can be followed by a store and another lookup of its own granule. The model
+checks that every check sees the last tag stored to its granule before it, that the newest tag of every granule can
+be found in the cache, the write-back buffer, a write in flight or the carve-out whenever the pipeline is empty,
+that a flush writes back every store that reached the cache, that a line with a fill outstanding is never evicted,
+flushed or written back, that no miss buffer holds an invalid line, that no read passes a write of its own line, and
+that no state is stuck with lookups waiting. ``make model`` runs ``dv/model/qd_tagc.sh`` in three configurations,
+with these results on three threads:
+
+.. list-table:: Model runs
+   :header-rows: 1
+
+   * - Configuration
+     - Outcome
+     - States
+     - Time
+   * - Four lookups, accepted lookups answered from the merged line, as before acceptance
+     - Counterexample, as required
+     - 22,197 explored
+     - under 1 s
+   * - Four lookups, accepted lookups answered from their recorded nibbles and the raw fill
+     - Pass
+     - 4,619,097
+     - 111 s
+   * - Two lookups with flushes and flush-invalidates, with the proof that every lookup can always get its result
+       and every walk can end
+     - Pass
+     - 1,230,628
+     - 141 s
+
+The counterexample is the case of the design review: a fetch misses and is accepted on a new miss buffer, a store
+to the same granule hits the allocated line, the fill merges with the stored nibble winning, and the fetch is
+answered with the stored tag instead of the older one from the carve-out. The script fails unless that assertion is
+the one that fails. The unit testbench runs the same sequence (fetch_store_fetch_on_fill).
 
 The model finds the miss buffer in t5 rather than in t4, answers waiting lookups as the fill passes t5 rather than
-from a register, leaves out the second answer register, and it leaves out the second lane, the banks, SECDED, the waiting table's reasons and wake window,
-the replacement tree (it keeps the last way used), the write-back turn, write-back completion from an older entry, which
-needs two entries, plain invalidates, whose lost stores the ghost would have to follow, and the tag-line address.
-The cache never looks at a tag value, so only one chunk is stored with both values and every other store writes
-zero. Lines and chunks are symmetric, so a lost or stale tag of any chunk has a twin run in which the watched chunk
-plays its part. The checker sends at most two lookups at a time and a bounded number in all.
+from answer registers, and it leaves out the second lane, the banks, SECDED, the waiting table's reasons and wake
+window, the result lanes and their bound, the replacement tree (it keeps the last way used), the write-back turn,
+write-back completion from an older entry, which needs two entries, plain invalidates, whose lost stores the ghost
+would have to follow, and the tag-line address. The cache never looks at a tag value, so only one granule is stored
+with both values and every other store writes zero. Lines, chunks and granules are symmetric, so a lost or stale tag
+of any granule has a twin run in which the watched granule plays its part. A store writes one granule. The checker
+sends a bounded number of lookups in all.
 
-The model found that a walker operation behind a lookup that had just allocated a line could drop that line before
-the lookup allocated its miss buffer in t5, leaving a miss buffer on an invalid way. The walker now acts only on a
-way that is neither pinned nor held.
+The writer had to decide when an accepted lookup's place in the order is taken. The model takes its expected tags
+when it parks, which equals its arrival because the checker sends no other lookup of its chunk before the
+acceptance, and it records the chunk's valid nibbles from the row of its own t4, with the writes of t5 and t6
+forwarded. A lookup that parks in the cycle in which its fill passes t5 is answered by that fill, and a lookup
+dispatched after the fill reads the merged row. The fill-held rule is checked as an assertion at every eviction,
+flush and write-back rather than by a run without it, because without it a miss buffer would merge into a way that
+another line has taken, which the design never allows.
+
+An earlier version of the model found that a walker operation behind a lookup that had just allocated a line could
+drop that line before the lookup allocated its miss buffer in t5, leaving a miss buffer on an invalid way. The
+walker now acts only on a way that is neither pinned nor held.

@@ -428,7 +428,11 @@ have been checked or stored, so its completion always follows the tag op.
    * - A check or fetch after a store to the same granule, the store still in flight
      - The check or fetch waits behind the store and sees the stored tag
    * - A store after a check or fetch to the same line
-     - The check or fetch sees the older tag, even when it has to fetch its tag line first
+     - The check or fetch sees the older tag, even when it has to fetch its tag line first and the store reaches
+       the tag cache while it waits
+   * - A check or fetch, then a store to the same granule, then a second check or fetch, while the tag line is
+       being fetched
+     - The first sees the older tag and the second the stored one
    * - A plain read or write after a held sync-mode checked write to the same line
      - It waits until the write has been checked and issued, or suppressed. A mismatching write is completed
        ``ST_TAG_MISM`` and the later request goes ahead normally
@@ -1128,7 +1132,9 @@ read-write registers. Counters saturate at all ones and clear when written with 
      - ``TAG_RANGE_STATUS``
      - RO
      - 0 busy, 1 done (set when an operation ends, cleared by the next command). An operation ends when every
-       write-back it made, and every write-back that was waiting when it started, has had its ``tl_wrsp``
+       write-back it made, every write-back that was waiting when it started, and every write-back that entered the
+       tag cache's write-back buffer before its walk was done (an eviction by a request already in the tag path
+       included), has had its ``tl_wrsp``
    * - 0x120
      - ``FAULT_COUNT``
      - RO

@@ -1,42 +1,51 @@
 -- Tag cache pipeline
 
--- One bank with one set of WAYS ways, LINES tag lines of CHUNKS chunks, and one granule of a
+-- One bank with one set of WAYS ways, LINES tag lines of CHUNKS chunks, and GRANS granules of a
 -- 1-bit tag a chunk. The stages t1 to t6 of the design advance together in one clock rule,
 -- which also dispatches at most one operation into t1. A fill outranks every other dispatch,
 -- and the rest are chosen freely. The tag-line memory serves reads and writes from two separate
 -- in-order queues, so a read that passed a write of its own line would return old tags. The
--- checker keeps at most one lookup a chunk and at most MAX_OUT lookups outstanding, and the
--- ghost holds the last tag stored to every chunk. The checker sends LOOKS lookups in all, the
--- walker runs only with WALK, and PROGRESS adds the proof that every lookup can always finish.
--- With ANSWER the lookups waiting on a fill are answered from the merged row as the fill
--- passes t5, and without it they are woken and run the pipeline again.
+-- checker keeps at most one lookup a chunk that the cache has not accepted and at most MAX_OUT
+-- lookups outstanding, and the ghost holds the last tag stored to every granule. A check or fetch
+-- that waits on a miss buffer is accepted, and the checker may then send later lookups of its
+-- chunk. The checker sends LOOKS lookups in all, the walker runs only with WALK, and PROGRESS adds
+-- the proof that every lookup can always finish. With RAW_FILL an accepted lookup is answered from
+-- the nibbles it found valid and the raw fill, and without it from the merged row, as the cache
+-- did before lookups were accepted.
 
--- The cache never looks at a tag value, so only one chunk (WATCH_LINE, WATCH_CHUNK) is stored
--- with both values and every other store writes zero. A lost or stale tag of any chunk has a
--- twin run in which the watched chunk plays its part, because lines and chunks are symmetric.
+-- The cache never looks at a tag value, so only one granule (WATCH_LINE, WATCH_CHUNK,
+-- WATCH_GRAN) is stored with both values and every other store writes zero. A lost or stale tag
+-- of any granule has a twin run in which the watched granule plays its part, because lines,
+-- chunks and granules are symmetric.
 
 const
   WAYS: 2;
   LINES: 3;
   CHUNKS: 2;
+  GRANS: 2;
   MSHRS: 2;
   MAX_OUT: 2;
   LOOKS: 5;
   RQ_N: 3;
   WATCH_LINE: 0;
   WATCH_CHUNK: 0;
+  WATCH_GRAN: 0;
   WALK: true;
   PROGRESS: true;
-  ANSWER: true;
+  RAW_FILL: true;
 
 type
   way_t: 0..WAYS-1;
   line_t: 0..LINES-1;
   chunk_t: 0..CHUNKS-1;
+  gran_t: 0..GRANS-1;
+  nib_t: 0..CHUNKS*GRANS-1;
   mshr_t: 0..MSHRS-1;
   stage_t: 1..6;
-  wait_t: 0..LINES*CHUNKS;
-  bits_t: array [chunk_t] of boolean;
+  count_t: 0..MAX_OUT;
+  waiter_t: 0..MAX_OUT-1;
+  bits_t: array [nib_t] of boolean;
+  cbits_t: array [gran_t] of boolean;
 
   row_t: record
     mask: bits_t;
@@ -50,8 +59,8 @@ type
     line: line_t;
     chunk: chunk_t;
     store: boolean;
+    gran: gran_t;
     val: boolean;
-    woken: mshr_t;
     way: way_t;
     mshr: mshr_t;
     fill: bits_t;
@@ -66,27 +75,37 @@ type
     row: row_t;
     copy: row_t;
     done: boolean;
-    rval: boolean;
+    known: cbits_t;
+    kval: cbits_t;
   end;
 
-  slot_state_t: enum {L_IDLE, L_PIPE, L_WAIT, L_READY};
+  slot_state_t: enum {L_IDLE, L_PIPE, L_READY};
 
   slot_t: record
     st: slot_state_t;
     store: boolean;
+    gran: gran_t;
     val: boolean;
-    mshr: mshr_t;
-    woken: mshr_t;
   end;
 
-  mshr_state_t: enum {M_WAIT, M_SENT, M_FILLING, M_FILLED};
+  -- Accepted lookup waiting on a fill, with the nibbles of its chunk that it found valid
+  waiter_rec_t: record
+    valid: boolean;
+    line: line_t;
+    chunk: chunk_t;
+    mshr: mshr_t;
+    known: cbits_t;
+    kval: cbits_t;
+    expect: cbits_t;
+  end;
+
+  mshr_state_t: enum {M_WAIT, M_SENT, M_FILLING};
 
   mshr_rec_t: record
     valid: boolean;
     line: line_t;
     way: way_t;
     st: mshr_state_t;
-    waiters: wait_t;
   end;
 
   vb_state_t: enum {V_FILL, V_FSENT, V_READY, V_WSENT};
@@ -143,6 +162,7 @@ var
 
   -- checker and ghost
   slot: array [line_t] of array [chunk_t] of slot_t;
+  waiter: array [waiter_t] of waiter_rec_t;
   ghost: array [line_t] of bits_t;
   since: boolean;
   issued: 0..LOOKS;
@@ -160,14 +180,33 @@ begin
   return !pipe[s].retry;
 end;
 
-function outstanding(): wait_t;
-var n: wait_t;
+function outstanding(): count_t;
+var n: count_t;
 begin
   n := 0;
   for x: line_t do for c: chunk_t do
     if slot[x][c].st != L_IDLE then n := n + 1; endif;
   endfor endfor;
+  for i: waiter_t do
+    if waiter[i].valid then n := n + 1; endif;
+  endfor;
   return n;
+end;
+
+function nib(c: chunk_t; g: gran_t): nib_t;
+begin
+  return c * GRANS + g;
+end;
+
+-- A miss buffer holds the line, so its fill is outstanding
+function fill_held(x: line_t): boolean;
+begin
+  for m: mshr_t do
+    if mshr[m].valid then
+      if mshr[m].line = x then return true; endif;
+    endif;
+  endfor;
+  return false;
 end;
 
 function pinned(w: way_t): boolean;
@@ -262,11 +301,12 @@ end;
 procedure vb_take(x: line_t; r: row_t);
 begin
   assert !vb.valid "the write-back buffer has room";
+  assert !fill_held(x) "a line with a fill outstanding is never written back";
   vb.valid := true;
   vb.line := x;
   vb.vmask := r.mask;
-  for c: chunk_t do
-    vb.data[c] := r.mask[c] & r.data[c];
+  for n: nib_t do
+    vb.data[n] := r.mask[n] & r.data[n];
   endfor;
   if full(r.mask) then vb.st := V_READY; else vb.st := V_FILL; endif;
 end;
@@ -294,15 +334,6 @@ begin
       if valid[i] & tags[i] = op.line then hit := true; w := i; endif;
     endfor;
 
-    if !isundefined(op.woken) then
-      assert hit "a woken lookup finds its line";
-      mshr[op.woken].waiters := mshr[op.woken].waiters - 1;
-      if mshr[op.woken].waiters = 0 & mshr[op.woken].st = M_FILLED then
-        free_mshr(op.woken);
-      endif;
-      undefine op.woken;
-    endif;
-
     if hit then
       op.way := w;
       lru := (w + 1) % WAYS;
@@ -323,6 +354,9 @@ begin
         endif;
       endfor;
       if found then
+        if valid[w] then
+          assert !fill_held(tags[w]) "a line with a fill outstanding is never evicted";
+        endif;
         op.way := w;
         op.alloc := true;
         op.evict := valid[w] & dirty[w];
@@ -340,6 +374,7 @@ begin
       if held(op.way) | pinned(op.way) | vb_taken() then
         op.retry := true;
       else
+        assert !fill_held(tags[op.way]) "a line with a fill outstanding is never flushed";
         op.act := true;
         op.line := tags[op.way];
         if walker.kind = W_FLUSH_INVALIDATE then valid[op.way] := false; endif;
@@ -364,28 +399,33 @@ begin
   if op.kind = OP_LOOK then
     if op.alloc then
       if op.evict then op.copy := r; endif;
-      for c: chunk_t do
-        op.row.mask[c] := op.store & c = op.chunk;
-        op.row.data[c] := op.store & c = op.chunk & op.val;
+      for n: nib_t do
+        op.row.mask[n] := op.store & n = nib(op.chunk, op.gran);
+        op.row.data[n] := op.store & n = nib(op.chunk, op.gran) & op.val;
       endfor;
       op.wen := true;
       op.done := op.store;
     elsif op.store then
       op.row := r;
-      op.row.mask[op.chunk] := true;
-      op.row.data[op.chunk] := op.val;
+      op.row.mask[nib(op.chunk, op.gran)] := true;
+      op.row.data[nib(op.chunk, op.gran)] := op.val;
       op.wen := true;
       op.done := true;
-    elsif r.mask[op.chunk] then
+    endif;
+    -- the nibbles of the chunk as this lookup found them
+    if !op.store then
       op.done := true;
-      op.rval := r.data[op.chunk];
+      for g: gran_t do
+        op.known[g] := !op.alloc & r.mask[nib(op.chunk, g)];
+        op.kval[g] := op.known[g] & r.data[nib(op.chunk, g)];
+        if !op.known[g] then op.done := false; endif;
+      endfor;
     endif;
   elsif op.kind = OP_FILL then
-    for c: chunk_t do
-      op.row.mask[c] := true;
-      if r.mask[c] then op.row.data[c] := r.data[c]; else op.row.data[c] := op.fill[c]; endif;
+    for n: nib_t do
+      op.row.mask[n] := true;
+      if r.mask[n] then op.row.data[n] := r.data[n]; else op.row.data[n] := op.fill[n]; endif;
     endfor;
-    undefine op.fill;
     op.wen := true;
   elsif op.act then
     op.copy := r;
@@ -399,6 +439,8 @@ var x: line_t;
     c: chunk_t;
     found: boolean;
     m: mshr_t;
+    w: waiter_t;
+    answer: boolean;
 begin
   if op.wen then rows[op.way] := op.row; endif;
 
@@ -414,7 +456,9 @@ begin
       if op.store then
         dirty[op.way] := true;
       else
-        assert op.rval = ghost[x][c] "a check sees the last tag stored to its chunk";
+        for g: gran_t do
+          assert op.kval[g] = ghost[x][nib(c, g)] "a check sees the last tag stored to its granule";
+        endfor;
       endif;
       clear_slot(x, c);
     else
@@ -423,7 +467,7 @@ begin
       for i: mshr_t do
         if mshr[i].valid then
           if mshr[i].way = op.way then
-            assert mshr[i].st != M_FILLED & mshr[i].line = x "a waiting lookup finds an unfilled miss buffer of its line";
+            assert mshr[i].line = x "a waiting lookup finds the miss buffer of its line";
             found := true;
             m := i;
           endif;
@@ -437,13 +481,23 @@ begin
           mshr[i].line := x;
           mshr[i].way := op.way;
           mshr[i].st := M_WAIT;
-          mshr[i].waiters := 0;
         endif;
       endfor;
       if found then
-        mshr[m].waiters := mshr[m].waiters + 1;
-        slot[x][c].st := L_WAIT;
-        slot[x][c].mshr := m;
+        -- accepted: its place in the order is fixed and the checker may send the chunk again
+        w := 0;
+        for i: waiter_t do
+          if !waiter[i].valid then w := i; endif;
+        endfor;
+        assert !waiter[w].valid "an accepted lookup has a ticket";
+        waiter[w].valid := true;
+        waiter[w].line := x;
+        waiter[w].chunk := c;
+        waiter[w].mshr := m;
+        waiter[w].known := op.known;
+        waiter[w].kval := op.kval;
+        for g: gran_t do waiter[w].expect[g] := ghost[x][nib(c, g)]; endfor;
+        clear_slot(x, c);
       else
         slot[x][c].st := L_READY;
       endif;
@@ -451,24 +505,29 @@ begin
 
   elsif op.kind = OP_FILL then
     m := op.mshr;
-    mshr[m].st := M_FILLED;
-    for y: line_t do for d: chunk_t do
-      if slot[y][d].st = L_WAIT then
-        if slot[y][d].mshr = m then
-          if ANSWER then
-            assert y = op.line & op.row.mask[d] "an answered lookup waited on the merged line";
-            assert op.row.data[d] = ghost[y][d] "an answered check sees the last tag stored to its chunk";
-            mshr[m].waiters := mshr[m].waiters - 1;
-            clear_slot(y, d);
-          else
-            slot[y][d].st := L_READY;
-            undefine slot[y][d].mshr;
-            slot[y][d].woken := m;
-          endif;
+    for i: waiter_t do
+      if waiter[i].valid then
+        if waiter[i].mshr = m then
+          assert waiter[i].line = op.line "an answered lookup waited on its own line";
+          for g: gran_t do
+            if RAW_FILL then
+              if waiter[i].known[g] then
+                answer := waiter[i].kval[g];
+              else
+                answer := op.fill[nib(waiter[i].chunk, g)];
+              endif;
+            else
+              answer := op.row.data[nib(waiter[i].chunk, g)];
+            endif;
+            assert answer = waiter[i].expect[g] "an answered check sees the last tag stored to its granule before it";
+          endfor;
+          undefine waiter[i];
+          waiter[i].valid := false;
         endif;
       endif;
-    endfor endfor;
-    if mshr[m].waiters = 0 then free_mshr(m); endif;
+    endfor;
+    undefine op.fill;
+    free_mshr(m);
 
   else
     walker.inflight := false;
@@ -580,10 +639,10 @@ begin
   clock(op);
 end;
 
-ruleset x: line_t; c: chunk_t; st: boolean; v: boolean do
+ruleset x: line_t; c: chunk_t; st: boolean; g: gran_t; v: boolean do
   rule "clock with a new lookup from the checker"
-    !fillreg.valid & slot[x][c].st = L_IDLE & outstanding() < MAX_OUT & issued < LOOKS & (st | !v) &
-    (!v | (x = WATCH_LINE & c = WATCH_CHUNK))
+    !fillreg.valid & slot[x][c].st = L_IDLE & outstanding() < MAX_OUT & issued < LOOKS &
+    (st | (!v & g = 0)) & (!v | (x = WATCH_LINE & c = WATCH_CHUNK & g = WATCH_GRAN))
   ==>
   var op: op_t;
   begin
@@ -595,10 +654,12 @@ ruleset x: line_t; c: chunk_t; st: boolean; v: boolean do
     slot[x][c].st := L_PIPE;
     slot[x][c].store := st;
     if st then
+      op.gran := g;
       op.val := v;
+      slot[x][c].gran := g;
       slot[x][c].val := v;
-      ghost[x][c] := v;
-      if walker.busy & x = WATCH_LINE & c = WATCH_CHUNK then since := true; endif;
+      ghost[x][nib(c, g)] := v;
+      if walker.busy & x = WATCH_LINE & c = WATCH_CHUNK & g = WATCH_GRAN then since := true; endif;
     endif;
     clock(op);
   end;
@@ -614,9 +675,10 @@ ruleset x: line_t; c: chunk_t do
     op.line := x;
     op.chunk := c;
     op.store := slot[x][c].store;
-    if op.store then op.val := slot[x][c].val; endif;
-    if !isundefined(slot[x][c].woken) then op.woken := slot[x][c].woken; endif;
-    undefine slot[x][c].woken;
+    if op.store then
+      op.gran := slot[x][c].gran;
+      op.val := slot[x][c].val;
+    endif;
     slot[x][c].st := L_PIPE;
     clock(op);
   end;
@@ -660,7 +722,8 @@ ruleset k: walk_kind_t do
     walker.kind := k;
     walker.next := 0;
     walker.inflight := false;
-    since := slot[WATCH_LINE][WATCH_CHUNK].st != L_IDLE & slot[WATCH_LINE][WATCH_CHUNK].store;
+    since := slot[WATCH_LINE][WATCH_CHUNK].st != L_IDLE & slot[WATCH_LINE][WATCH_CHUNK].store &
+      slot[WATCH_LINE][WATCH_CHUNK].gran = WATCH_GRAN;
   end;
 endruleset;
 
@@ -679,7 +742,7 @@ rule "range done"
   walker.busy & !walker.inflight & walker.next = WAYS & !vb.valid
 ==>
 begin
-  assert since | mem[WATCH_LINE][WATCH_CHUNK] = ghost[WATCH_LINE][WATCH_CHUNK]
+  assert since | mem[WATCH_LINE][nib(WATCH_CHUNK, WATCH_GRAN)] = ghost[WATCH_LINE][nib(WATCH_CHUNK, WATCH_GRAN)]
     "a flush writes back every store that reached the cache";
   undefine walker;
   walker.busy := false;
@@ -700,8 +763,8 @@ begin
   rq_n := rq_n - 1;
   if head.to_vb then
     assert vb.valid & vb.st = V_FSENT & vb.line = head.line "read data completes its write-back entry";
-    for c: chunk_t do
-      if !vb.vmask[c] then vb.data[c] := mem[head.line][c]; endif;
+    for n: nib_t do
+      if !vb.vmask[n] then vb.data[n] := mem[head.line][n]; endif;
     endfor;
     vb.st := V_READY;
   else
@@ -736,14 +799,15 @@ begin
   undefine wq_line;
   undefine wq_data;
   undefine slot;
+  undefine waiter;
   undefine since;
   for w: way_t do
     valid[w] := false;
     dirty[w] := false;
     dir[w] := 0;
-    for c: chunk_t do
-      rows[w].mask[c] := false;
-      rows[w].data[c] := false;
+    for n: nib_t do
+      rows[w].mask[n] := false;
+      rows[w].data[n] := false;
     endfor;
   endfor;
   lru := 0;
@@ -754,10 +818,13 @@ begin
   walker.busy := false;
   rq_n := 0;
   wq_valid := false;
+  for i: waiter_t do waiter[i].valid := false; endfor;
   for x: line_t do
+    for n: nib_t do
+      mem[x][n] := false;
+      ghost[x][n] := false;
+    endfor;
     for c: chunk_t do
-      mem[x][c] := false;
-      ghost[x][c] := false;
       slot[x][c].st := L_IDLE;
     endfor;
   endfor;
@@ -765,26 +832,27 @@ end;
 
 -- Properties
 
--- The newest tag of every chunk can be found: in a valid line that holds the nibble, else in the
--- write-back buffer, else in the write on its way, else in the carve-out.
-function visible(x: line_t; c: chunk_t): boolean;
+-- The newest tag of every granule can be found: in a valid line that holds the nibble, else in
+-- the write-back buffer, else in the write on its way, else in the carve-out.
+function visible(x: line_t; n: nib_t): boolean;
 begin
   for w: way_t do
-    if valid[w] & dir[w] = x & rows[w].mask[c] then return rows[w].data[c]; endif;
+    if valid[w] & dir[w] = x & rows[w].mask[n] then return rows[w].data[n]; endif;
   endfor;
   if vb.valid then
-    if vb.line = x & (vb.vmask[c] | vb.st = V_READY | vb.st = V_WSENT) then return vb.data[c]; endif;
+    if vb.line = x & (vb.vmask[n] | vb.st = V_READY | vb.st = V_WSENT) then return vb.data[n]; endif;
   endif;
   if wq_valid then
-    if wq_line = x then return wq_data[c]; endif;
+    if wq_line = x then return wq_data[n]; endif;
   endif;
-  return mem[x][c];
+  return mem[x][n];
 end;
 
 invariant "no stored tag is lost"
   !pipe_empty() |
-  forall x: line_t do forall c: chunk_t do
-    (slot[x][c].st != L_IDLE & slot[x][c].store) | visible(x, c) = ghost[x][c]
+  forall x: line_t do forall n: nib_t do
+    (slot[x][n / GRANS].st != L_IDLE & slot[x][n / GRANS].store & slot[x][n / GRANS].gran = n % GRANS) |
+    visible(x, n) = ghost[x][n]
   endforall endforall;
 
 invariant "a miss buffer holds a valid line of its own"
@@ -798,8 +866,7 @@ invariant "no read of a line while its write waits for its response"
   endforall;
 
 liveness "every lookup can get its result and every walk can end"
-  !PROGRESS |
-  !walker.busy & forall x: line_t do forall c: chunk_t do slot[x][c].st = L_IDLE endforall endforall;
+  !PROGRESS | !walker.busy & outstanding() = 0;
 
 -- Coverage of the cases the properties must meet
 
@@ -821,3 +888,14 @@ cover "a row is forwarded from t6"
 
 cover "a partial dirty victim is completed by a read"
   vb.valid & vb.st = V_FSENT;
+
+cover "a fetch waits on a fill while a store to its granule passes t5"
+  exists i: waiter_t do
+    waiter[i].valid & busy_op(5) & pipe[5].kind = OP_LOOK & pipe[5].store & !pipe[5].retry &
+    pipe[5].line = waiter[i].line & pipe[5].chunk = waiter[i].chunk
+  endexists;
+
+cover "an accepted lookup found a nibble of its chunk valid"
+  exists i: waiter_t do
+    waiter[i].valid & exists g: gran_t do waiter[i].known[g] endexists
+  endexists;
