@@ -10,6 +10,8 @@ module qd_tagc_chk
     input logic       [         1:0]                  tx_tc_look_valid,
     input logic                                       tc_tx_look_ready,
     input qd_tlook_t  [         1:0]                  tx_tc_look,
+    input logic       [         1:0]                  tc_tx_acc_valid,
+    input logic       [         1:0][   TICKET_W-1:0] tc_tx_acc,
     input logic       [         1:0]                  tc_tx_done_valid,
     input qd_tdone_t  [         1:0]                  tc_tx_done,
     input logic                                       flt_tc_rop_valid,
@@ -25,10 +27,19 @@ module qd_tagc_chk
     input logic                                       tl_wrsp_ready,
     input logic       [TC_MSHRS-1:0]                  mshr_valid,
     input logic       [TC_MSHRS-1:0][TLINE_NUM_W-1:0] mshr_tline,
-    input logic       [TC_MSHRS-1:0][      WAY_W-1:0] mshr_way
+    input logic       [TC_MSHRS-1:0][      WAY_W-1:0] mshr_way,
+    input logic                                       copy_valid,
+    input logic       [TLINE_NUM_W-1:0]               copy_tline,
+    input logic       [         1:0]                  answer_valid,
+    input logic       [         1:0]                  answer_taken
 );
 
   localparam int unsigned WRITES = 8;
+
+  // Miss buffers that hold a tag line
+  function automatic logic [TC_MSHRS-1:0] held_line(logic [TLINE_NUM_W-1:0] tline);
+    for (int m = 0; m < TC_MSHRS; m++) held_line[m] = mshr_tline[m] == tline;
+  endfunction
   localparam int unsigned WRITE_PTR_W = $clog2(WRITES);
 
   logic armed;
@@ -37,20 +48,30 @@ module qd_tagc_chk
   initial armed = 1'b0;
   always @(posedge clk) armed <= 1'b1;
 
-  // Follow the outstanding tickets and stores
-  logic [TRK_ENTRIES-1:0] open_q;
-  logic [TRK_ENTRIES-1:0] store_q;
-  logic [            1:0] look_taken;
+  localparam int unsigned ANSWER_BOUND = 14;
+
+  // Follow the outstanding tickets, stores and accepted lookups
+  logic [TAG_TICKETS-1:0] open_q;
+  logic [TAG_TICKETS-1:0] store_q;
+  logic [TAG_TICKETS-1:0] accepted_q;
+  logic [        1:0] look_taken;
 
   assign look_taken = tc_tx_look_ready ? tx_tc_look_valid : 2'b00;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_q  <= '0;
-      store_q <= '0;
+      open_q     <= '0;
+      store_q    <= '0;
+      accepted_q <= '0;
     end else begin
       for (int l = 0; l < 2; l++) begin
-        if (tc_tx_done_valid[l]) open_q[tc_tx_done[l].ticket] <= 1'b0;
+        if (tc_tx_acc_valid[l]) accepted_q[tc_tx_acc[l]] <= 1'b1;
+      end
+      for (int l = 0; l < 2; l++) begin
+        if (tc_tx_done_valid[l]) begin
+          open_q[tc_tx_done[l].ticket]     <= 1'b0;
+          accepted_q[tc_tx_done[l].ticket] <= 1'b0;
+        end
       end
       for (int l = 0; l < 2; l++) begin
         if (look_taken[l]) begin
@@ -122,6 +143,37 @@ module qd_tagc_chk
       tc_tx_done_valid[0] |-> open_q[tc_tx_done[0].ticket] && !(tc_tx_done_valid[1] &&
       (!open_q[tc_tx_done[1].ticket] || tc_tx_done[1].ticket == tc_tx_done[0].ticket)));
 
+  // Acceptance: once for an open check or fetch, never in the cycle of its result
+  a_accept_lane_order :
+  assert property (@(posedge clk) disable iff (!rst_n) tc_tx_acc_valid[1] |-> tc_tx_acc_valid[0]);
+
+  for (genvar l = 0; l < 2; l++) begin : g_accept
+    a_accept_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tc_tx_acc_valid[l] |-> open_q[tc_tx_acc[l]] && !store_q[tc_tx_acc[l]] &&
+        !accepted_q[tc_tx_acc[l]]);
+
+    a_accept_before_result :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tc_tx_acc_valid[l] |-> !(tc_tx_done_valid[0] && tc_tx_done[0].ticket == tc_tx_acc[l]) &&
+        !(tc_tx_done_valid[1] && tc_tx_done[1].ticket == tc_tx_acc[l]));
+
+    // An answer register takes a result lane within the bound of the design
+    a_answer_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        answer_valid[l] && !$past(answer_valid[l] && !answer_taken[l]) |->
+        ##[0:ANSWER_BOUND] answer_taken[l]);
+  end
+
+  a_accept_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tc_tx_acc_valid[1] |-> tc_tx_acc[1] != tc_tx_acc[0]);
+
+  // A line with a fill outstanding is never evicted, flushed or written back
+  a_fill_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_valid |-> !(|(mshr_valid & held_line(copy_tline))));
+
   a_store_result_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       tc_tx_done_valid[0] && store_q[tc_tx_done[0].ticket] |-> tc_tx_done[0].atag == '0);
@@ -180,6 +232,8 @@ bind qd_tagc qd_tagc_chk u_qd_tagc_chk (
     .tx_tc_look_valid(tx_tc_look_valid),
     .tc_tx_look_ready(tc_tx_look_ready),
     .tx_tc_look      (tx_tc_look),
+    .tc_tx_acc_valid (tc_tx_acc_valid),
+    .tc_tx_acc       (tc_tx_acc),
     .tc_tx_done_valid(tc_tx_done_valid),
     .tc_tx_done      (tc_tx_done),
     .flt_tc_rop_valid(flt_tc_rop_valid),
@@ -195,5 +249,9 @@ bind qd_tagc qd_tagc_chk u_qd_tagc_chk (
     .tl_wrsp_ready   (tl_wrsp_ready),
     .mshr_valid      (u_mshr.valid_q),
     .mshr_tline      (u_mshr.tline_q),
-    .mshr_way        (u_mshr.way_q)
+    .mshr_way        (u_mshr.way_q),
+    .copy_valid      (copy.valid),
+    .copy_tline      (copy.tline),
+    .answer_valid    (answer_valid),
+    .answer_taken    (answer_taken)
 );

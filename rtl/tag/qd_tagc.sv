@@ -15,7 +15,9 @@ module qd_tagc
     input  logic        [       1:0] tx_tc_look_valid,
     output logic                     tc_tx_look_ready,
     input  qd_tlook_t   [       1:0] tx_tc_look,
-    // Results
+    // Acceptance of lookups that wait for a fill, and results
+    output logic        [       1:0] tc_tx_acc_valid,
+    output logic        [       1:0][TICKET_W-1:0] tc_tx_acc,
     output logic        [       1:0] tc_tx_done_valid,
     output qd_tdone_t   [       1:0] tc_tx_done,
     // Range operations
@@ -72,16 +74,14 @@ module qd_tagc
   logic         [            1:0]                  again_valid;
   qd_tc_park_t  [            1:0]                  again_look;
   logic         [            1:0][   TICKET_W-1:0] again_ticket;
-  logic         [            1:0]                  again_woken;
-  logic         [            1:0][     MSHR_W-1:0] again_mshr;
   logic         [            1:0]                  again_taken;
+  logic                                            answer_gap;
 
   logic                                            fill_valid;
   logic         [     MSHR_W-1:0]                  fill_mshr;
   logic         [    TLINE_W-1:0]                  fill_data;
   logic         [   TC_MSHRS-1:0][TLINE_NUM_W-1:0] mshr_tline;
   logic         [   TC_MSHRS-1:0][      WAY_W-1:0] mshr_way;
-  logic                                            fill_answer;
   logic         [TLINE_NUM_W-1:0]                  fill_tline;
   logic         [      WAY_W-1:0]                  fill_way;
 
@@ -90,8 +90,10 @@ module qd_tagc
   logic         [      WAY_W-1:0]                  walk_req_way;
   logic                                            walk_req_taken;
   qd_tc_range_t                                    walk_range;
+  logic                                            walk_marking;
 
-  // Dispatch: a fill, then lookups that run again, then input lookups, then the walker
+  // Dispatch: a fill, then lookups that run again, then input lookups, then the walker. A cycle
+  // asked for by a waiting answer carries no lookup, so that its result lanes are free at t6.
   qd_tc_op_t    [   TC_BANKS-1:0]                  op_t0;
 
   always_comb begin
@@ -119,7 +121,7 @@ module qd_tagc
 
     for (int s = 0; s < 2; s++) begin
       bank = again_look[s].tline[BANK_W-1:0];
-      if (again_valid[s] && !taken[bank] && used < 2'd2) begin
+      if (again_valid[s] && !answer_gap && !taken[bank] && used < 2'd2) begin
         taken[bank]                = 1'b1;
         used                       = used + 1'b1;
         again_taken[s]             = 1'b1;
@@ -132,13 +134,11 @@ module qd_tagc
         op_t0[bank].look[0].gmask  = again_look[s].gmask;
         op_t0[bank].look[0].stag   = again_look[s].stag;
         op_t0[bank].look[0].ticket = again_ticket[s];
-        op_t0[bank].look[0].woken  = again_woken[s];
-        op_t0[bank].look[0].mshr   = again_mshr[s];
       end
     end
 
     first_bank = in_look[0].tline[BANK_W-1:0];
-    if (in_valid[0] && !taken[first_bank] && used < 2'd2) begin
+    if (in_valid[0] && !answer_gap && !taken[first_bank] && used < 2'd2) begin
       taken[first_bank]                = 1'b1;
       used                             = used + 1'b1;
       in_pop[0]                        = 1'b1;
@@ -188,18 +188,19 @@ module qd_tagc
     end
   end
 
-  // Carry the fill data to t4
+  // Carry the fill data to t4 for the merge, and to t5 for the answers, which take it raw
   logic [TLINE_W-1:0] fill_data_t1;
   logic [TLINE_W-1:0] fill_data_t2;
   logic [TLINE_W-1:0] fill_data_t3;
   logic [TLINE_W-1:0] fill_data_t4;
-  logic [        2:0] fill_move;
+  logic [TLINE_W-1:0] fill_data_t5;
+  logic [        3:0] fill_move;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_move <= '0;
     end else begin
-      fill_move <= {fill_move[1:0], fill_valid};
+      fill_move <= {fill_move[2:0], fill_valid};
     end
   end
 
@@ -208,6 +209,7 @@ module qd_tagc
     if (fill_move[0]) fill_data_t2 <= fill_data_t1;
     if (fill_move[1]) fill_data_t3 <= fill_data_t2;
     if (fill_move[2]) fill_data_t4 <= fill_data_t3;
+    if (fill_move[3]) fill_data_t5 <= fill_data_t4;
   end
 
   // Write-back entries: one bank a cycle may take one in t2, in turn, while two are free beyond
@@ -283,8 +285,6 @@ module qd_tagc
   // Banks
   logic        [TC_BANKS-1:0][  SET_W-1:0]             held_set;
   logic        [TC_BANKS-1:0][TC_WAYS-1:0]             held_ways;
-  logic        [TC_BANKS-1:0][        1:0]             woken_valid;
-  logic        [TC_BANKS-1:0][        1:0][MSHR_W-1:0] woken_mshr;
   logic        [TC_BANKS-1:0][  SET_W-1:0]             find_set;
   logic        [TC_BANKS-1:0][  WAY_W-1:0]             find_way;
   logic        [TC_BANKS-1:0]                          find_hit;
@@ -296,8 +296,6 @@ module qd_tagc
   qd_tc_copy_t [TC_BANKS-1:0]                          copy_t5;
   logic        [TC_BANKS-1:0]                          fill_done_t5;
   logic        [TC_BANKS-1:0][ MSHR_W-1:0]             fill_mshr_t5;
-  logic        [TC_BANKS-1:0][TLINE_W-1:0]             fill_line_t5;
-  logic        [TC_BANKS-1:0][  WORDS-1:0]             fill_damaged_t5;
   logic        [TC_BANKS-1:0]                          walk_done_t5;
   logic        [TC_BANKS-1:0]                          walk_again_t5;
   logic        [TC_BANKS-1:0][TC_WAYS-1:0]             walk_valid;
@@ -317,8 +315,6 @@ module qd_tagc
         .wb_take_t2     (wb_take_t2[b]),
         .wb_want_t2     (wb_want_t2[b]),
         .wb_full_t2     (wb_full_t2),
-        .woken_valid_t2 (woken_valid[b]),
-        .woken_mshr_t2  (woken_mshr[b]),
         .find_set_t4    (find_set[b]),
         .find_way_t4    (find_way[b]),
         .find_hit_t4    (find_hit[b]),
@@ -330,8 +326,6 @@ module qd_tagc
         .copy_t5        (copy_t5[b]),
         .fill_done_t5   (fill_done_t5[b]),
         .fill_mshr_t5   (fill_mshr_t5[b]),
-        .fill_line_t5   (fill_line_t5[b]),
-        .fill_damaged_t5(fill_damaged_t5[b]),
         .walk_done_t5   (walk_done_t5[b]),
         .walk_again_t5  (walk_again_t5[b]),
         .walk_set       (view_set[SET_W-1:BANK_W]),
@@ -381,34 +375,24 @@ module qd_tagc
   end
 
   // Gather the outcomes: at most two lookups in t6, one fill and one copy in t5 a cycle
-  qd_tc_end_t  [         1:0]             lane_t6;
-  logic                                   fill_done;
-  logic        [  MSHR_W-1:0]             fill_done_mshr;
-  logic        [ TLINE_W-1:0]             fill_done_line;
-  logic        [   WORDS-1:0]             fill_done_damaged;
-  qd_tc_copy_t                            copy;
-  logic        [TC_BANKS-1:0][       1:0] attach;
-  logic        [TC_BANKS-1:0][MSHR_W-1:0] attach_mshr;
+  qd_tc_end_t  [       1:0] lane_t6;
+  logic                     fill_done;
+  logic        [MSHR_W-1:0] fill_done_mshr;
+  qd_tc_copy_t              copy;
 
   always_comb begin
-    lane_t6           = '0;
-    fill_done         = 1'b0;
-    fill_done_mshr    = '0;
-    fill_done_line    = '0;
-    fill_done_damaged = '0;
-    copy              = '0;
+    lane_t6        = '0;
+    fill_done      = 1'b0;
+    fill_done_mshr = '0;
+    copy           = '0;
     for (int b = 0; b < TC_BANKS; b++) begin
       for (int l = 0; l < 2; l++) begin
-        lane_t6[0]   = lane_t6[0] | (end_t6[b][l] & {$bits(qd_tc_end_t) {first_pick_t6[b*2+l]}});
-        lane_t6[1]   = lane_t6[1] | (end_t6[b][l] & {$bits(qd_tc_end_t) {last_pick_t6[b*2+l]}});
-        attach[b][l] = end_t6[b][l].valid && end_t6[b][l].outcome == OUT_WAIT_FILL;
+        lane_t6[0] = lane_t6[0] | (end_t6[b][l] & {$bits(qd_tc_end_t) {first_pick_t6[b*2+l]}});
+        lane_t6[1] = lane_t6[1] | (end_t6[b][l] & {$bits(qd_tc_end_t) {last_pick_t6[b*2+l]}});
       end
-      attach_mshr[b] = end_t6[b][0].mshr;
       if (fill_done_t5[b]) begin
-        fill_done         = 1'b1;
-        fill_done_mshr    = fill_mshr_t5[b];
-        fill_done_line    = fill_line_t5[b];
-        fill_done_damaged = fill_damaged_t5[b];
+        fill_done      = 1'b1;
+        fill_done_mshr = fill_mshr_t5[b];
       end
       if (copy_t5[b].valid) copy = copy_t5[b];
     end
@@ -432,19 +416,14 @@ module qd_tagc
       .rst_n         (rst_n),
       .held_set      (held_set),
       .held_ways     (held_ways),
-      .woken_valid   (woken_valid),
-      .woken_mshr    (woken_mshr),
       .find_set      (find_set),
       .find_way      (find_way),
       .find_hit      (find_hit),
       .find_mshr     (find_mshr),
       .mq            (mq_t5),
       .ma            (ma_t5),
-      .attach        (attach),
-      .attach_mshr   (attach_mshr),
       .fill_done     (fill_done),
       .fill_done_mshr(fill_done_mshr),
-      .fill_answer   (fill_answer),
       .entry_tline   (mshr_tline),
       .entry_way     (mshr_way),
       .wb_holds      (wb_holds),
@@ -487,6 +466,7 @@ module qd_tagc
       .carve_base     (flt_tag_cfg.carve_base),
       .copy_in        (copy),
       .walk_start     (walk_start),
+      .walk_marking   (walk_marking),
       .free_entries   (wb_free_entries),
       .mshr_tline     (mshr_tline),
       .mshr_holds     (wb_holds),
@@ -518,45 +498,6 @@ module qd_tagc
       .tl_wrsp_ready  (tl_wrsp_ready)
   );
 
-  // Answer registers. A merged fill is kept in a free one while the lookups that waited on it are
-  // answered from it, two a cycle in the result lanes that t6 leaves free, so they take no second
-  // pass. Two registers let a fill arrive while the previous one still drains. A fill that finds
-  // both busy wakes its lookups to run again instead.
-  logic [1:0]               answer_busy_q;
-  logic [1:0][ TLINE_W-1:0] answer_line_q;
-  logic [1:0][   WORDS-1:0] answer_damaged_q;
-  logic                     fill_register;
-  logic [1:0]               answer_valid;
-  logic [1:0][TICKET_W-1:0] answer_ticket;
-  logic [1:0][TCHUNK_W-1:0] answer_chunk;
-  logic [1:0]               answer_register;
-  logic [1:0]               answer_taken;
-  logic [1:0]               answer_idle;
-
-  assign fill_register = answer_busy_q[0];
-  assign fill_answer   = fill_done && !(&answer_busy_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      answer_busy_q <= '0;
-    end else begin
-      for (int r = 0; r < 2; r++) begin
-        if (fill_answer && fill_register == 1'(r)) begin
-          answer_busy_q[r] <= 1'b1;
-        end else if (answer_idle[r]) begin
-          answer_busy_q[r] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fill_answer) begin
-      answer_line_q[fill_register]    <= fill_done_line;
-      answer_damaged_q[fill_register] <= fill_done_damaged;
-    end
-  end
-
   // Waiting table
   qd_tc_end_t [1:0] park_t6;
 
@@ -578,27 +519,30 @@ module qd_tagc
     end
   end
 
+  logic [1:0]                 answer_valid;
+  logic [1:0][  TICKET_W-1:0] answer_ticket;
+  logic [1:0][    ATAG_W-1:0] answer_atag;
+  logic [1:0][  GRANULES-1:0] answer_uncorr;
+  logic [1:0]                 answer_taken;
+
   qd_tagc_wait u_wait (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .park           (park_t6),
-      .fill_done      (fill_done),
-      .fill_mshr      (fill_done_mshr),
-      .fill_answer    (fill_answer),
-      .fill_register  (fill_register),
-      .free_event     (free_event_q),
-      .answer_valid   (answer_valid),
-      .answer_ticket  (answer_ticket),
-      .answer_chunk   (answer_chunk),
-      .answer_register(answer_register),
-      .answer_taken   (answer_taken),
-      .answer_idle    (answer_idle),
-      .again_valid    (again_valid),
-      .again_look     (again_look),
-      .again_ticket   (again_ticket),
-      .again_woken    (again_woken),
-      .again_mshr     (again_mshr),
-      .again_taken    (again_taken)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .park         (park_t6),
+      .fill_done    (fill_done),
+      .fill_mshr    (fill_done_mshr),
+      .fill_raw     (fill_data_t5),
+      .free_event   (free_event_q),
+      .answer_valid (answer_valid),
+      .answer_ticket(answer_ticket),
+      .answer_atag  (answer_atag),
+      .answer_uncorr(answer_uncorr),
+      .answer_taken (answer_taken),
+      .answer_gap   (answer_gap),
+      .again_valid  (again_valid),
+      .again_look   (again_look),
+      .again_ticket (again_ticket),
+      .again_taken  (again_taken)
   );
 
   // Range walker
@@ -627,6 +571,7 @@ module qd_tagc
       .op_done        (walk_done),
       .op_again       (walk_again),
       .wb_walk_pending(walk_pending),
+      .marking        (walk_marking),
       .range_done     (range_done)
   );
 
@@ -639,20 +584,39 @@ module qd_tagc
     assign done_t6[l] = lane_t6[l].valid && lane_t6[l].outcome == OUT_DONE;
   end
 
-  // Build the answers of the answer register
+  // Build the answers of accepted lookups
   qd_tc_end_t [1:0] answer;
 
   always_comb begin
     answer = '0;
     for (int s = 0; s < 2; s++) begin
-      answer[s].valid  = answer_valid[s];
-      answer[s].ticket = answer_ticket[s];
-      if (answer_damaged_q[answer_register[s]][answer_chunk[s][TCHUNK_W-1-:WORD_SEL_W]]) begin
-        answer[s].uncorr  = '1;
-        answer[s].damaged = 1'b1;
-      end else begin
-        answer[s].atag = answer_line_q[answer_register[s]][answer_chunk[s]*ATAG_W+:ATAG_W];
-      end
+      answer[s].valid   = answer_valid[s];
+      answer[s].ticket  = answer_ticket[s];
+      answer[s].atag    = answer_atag[s];
+      answer[s].uncorr  = answer_uncorr[s];
+      answer[s].damaged = |answer_uncorr[s];
+    end
+  end
+
+  // Accept the lookups parked on a miss buffer, lane 0 first
+  logic [1:0] accept_t6;
+
+  for (genvar l = 0; l < 2; l++) begin : g_accept
+    assign accept_t6[l] = lane_t6[l].valid && lane_t6[l].outcome == OUT_WAIT_FILL;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tc_tx_acc_valid <= '0;
+    end else begin
+      tc_tx_acc_valid <= {&accept_t6, |accept_t6};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|accept_t6) begin
+      tc_tx_acc[0] <= accept_t6[0] ? lane_t6[0].ticket : lane_t6[1].ticket;
+      tc_tx_acc[1] <= lane_t6[1].ticket;
     end
   end
 

@@ -17,8 +17,6 @@ module qd_tagc_bank
     input  logic                                   wb_full_t2,
     output logic                                   wb_take_t2,
     output logic                                   wb_want_t2,
-    output logic         [        1:0]             woken_valid_t2,
-    output logic         [        1:0][MSHR_W-1:0] woken_mshr_t2,
     // Outcomes in t5
     output logic         [  SET_W-1:0]             find_set_t4,
     output logic         [  WAY_W-1:0]             find_way_t4,
@@ -31,8 +29,6 @@ module qd_tagc_bank
     output qd_tc_copy_t                            copy_t5,
     output logic                                   fill_done_t5,
     output logic         [ MSHR_W-1:0]             fill_mshr_t5,
-    output logic         [TLINE_W-1:0]             fill_line_t5,
-    output logic         [  WORDS-1:0]             fill_damaged_t5,
     output logic                                   walk_done_t5,
     output logic                                   walk_again_t5,
     // Walker view of one set
@@ -365,12 +361,6 @@ module qd_tagc_bank
       ((look_t2 && !hit_t2 && prefer_found_t2 && prefer_dirty_t2 && !(|clean_free_t2)) ||
        (walk_t2 && valid_t2[op_t2.way] && free_t2[op_t2.way] && walk_dirty_t2));
 
-  // Wake the miss buffer of a lookup that ran again
-  for (genvar l = 0; l < 2; l++) begin : g_woken
-    assign woken_valid_t2[l] = look_t2 && op_t2.look[l].valid && op_t2.look[l].woken;
-    assign woken_mshr_t2[l]  = op_t2.look[l].mshr;
-  end
-
   // ---------------------------------------------------------------- t3
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -676,10 +666,11 @@ module qd_tagc_bank
         end else if (cur_damaged_t4[word]) begin
           end_t4[l].uncorr  = '1;
           end_t4[l].damaged = 1'b1;
-        end else if (&chunk_valid) begin
-          end_t4[l].atag = cur_data_t4[op_t4.look[l].chunk*ATAG_W+:ATAG_W];
         end else begin
-          end_t4[l].outcome = OUT_WAIT_FILL;
+          // Record the chunk as this lookup found it, in case it waits for the fill
+          end_t4[l].atag  = cur_data_t4[op_t4.look[l].chunk*ATAG_W+:ATAG_W];
+          end_t4[l].known = chunk_valid;
+          if (!(&chunk_valid)) end_t4[l].outcome = OUT_WAIT_FILL;
         end
       end
     end
@@ -845,10 +836,6 @@ module qd_tagc_bank
   assign fill_mshr_t5  = op_t5.mshr;
   assign walk_done_t5  = busy_t5 && op_t5.kind == TOP_WALK && !again_t5;
   assign walk_again_t5 = busy_t5 && op_t5.kind == TOP_WALK && again_t5;
-
-  // Merged row of a fill, for the answer registers
-  assign fill_line_t5    = row_raw_t5[TLINE_W-1:0];
-  assign fill_damaged_t5 = row_damaged_t5;
 
   // ---------------------------------------------------------------- t6
   always_ff @(posedge clk or negedge rst_n) begin

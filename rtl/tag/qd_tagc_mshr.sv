@@ -9,23 +9,16 @@ module qd_tagc_mshr
     // Held ways of the set in each bank's t2
     input  logic      [TC_BANKS-1:0][      SET_W-1:0]             held_set,
     output logic      [TC_BANKS-1:0][    TC_WAYS-1:0]             held_ways,
-    // Lookups that ran again, passing t2
-    input  logic      [TC_BANKS-1:0][            1:0]             woken_valid,
-    input  logic      [TC_BANKS-1:0][            1:0][MSHR_W-1:0] woken_mshr,
-    // Queries of t5 and the lookups that wait
-    // Miss buffer of each bank's t4 line
+    // Miss buffer of each bank's t4 line, and the queries of t5
     input  logic      [TC_BANKS-1:0][      SET_W-1:0]             find_set,
     input  logic      [TC_BANKS-1:0][      WAY_W-1:0]             find_way,
     output logic      [TC_BANKS-1:0]                              find_hit,
     output logic      [TC_BANKS-1:0][     MSHR_W-1:0]             find_mshr,
     input  qd_tc_mq_t [TC_BANKS-1:0]                              mq,
     output qd_tc_ma_t [TC_BANKS-1:0]                              ma,
-    input  logic      [TC_BANKS-1:0][            1:0]             attach,
-    input  logic      [TC_BANKS-1:0][     MSHR_W-1:0]             attach_mshr,
     // Fill merged in t5
     input  logic                                                  fill_done,
     input  logic      [  MSHR_W-1:0]                              fill_done_mshr,
-    input  logic                                                  fill_answer,
     // Entries for the write-back buffer and the fill register
     output logic      [TC_MSHRS-1:0][TLINE_NUM_W-1:0]             entry_tline,
     output logic      [TC_MSHRS-1:0][      WAY_W-1:0]             entry_way,
@@ -48,13 +41,11 @@ module qd_tagc_mshr
   typedef enum logic [1:0] {
     MS_WAIT    = 2'd0,
     MS_SENT    = 2'd1,
-    MS_FILLING = 2'd2,
-    MS_FILLED  = 2'd3
+    MS_FILLING = 2'd2
   } qd_ms_state_e;
 
   logic         [TC_MSHRS-1:0]                  valid_q;
   qd_ms_state_e [TC_MSHRS-1:0]                  state_q;
-  logic         [TC_MSHRS-1:0][  WAITERS_W-1:0] waiters_q;
   logic         [TC_MSHRS-1:0][TLINE_NUM_W-1:0] tline_q;
   logic         [TC_MSHRS-1:0][      WAY_W-1:0] way_q;
 
@@ -144,46 +135,20 @@ module qd_tagc_mshr
     end
   end
 
-  // Waiter counts and states
-  logic [TC_MSHRS-1:0]                waiting;
-  logic [TC_MSHRS-1:0][WAITERS_W-1:0] waiters_next;
-  logic [TC_MSHRS-1:0]                free_now;
-
-  always_comb begin
-    for (int m = 0; m < TC_MSHRS; m++) begin
-      // The lookups waiting on an answered fill never run again
-      waiters_next[m] = (fill_answer && fill_done && fill_done_mshr == MSHR_W'(m)) ? '0 : waiters_q[m];
-      for (int b = 0; b < TC_BANKS; b++) begin
-        if (attach_mshr[b] == MSHR_W'(m)) begin
-          waiters_next[m] = waiters_next[m] + WAITERS_W'(attach[b][0]) + WAITERS_W'(attach[b][1]);
-        end
-        for (int l = 0; l < 2; l++) begin
-          if (woken_valid[b][l] && woken_mshr[b][l] == MSHR_W'(m)) begin
-            waiters_next[m] = waiters_next[m] - 1'b1;
-          end
-        end
-      end
-      waiting[m] = |waiters_next[m];
-      free_now[m] = valid_q[m] && !waiting[m] &&
-          (state_q[m] == MS_FILLED || (fill_done && fill_done_mshr == MSHR_W'(m)));
-    end
-  end
-
-  assign free_event = |free_now;
+  // Free a miss buffer when its fill has merged. Its waiting lookups took their answers in the
+  // same cycle, and none of them runs the pipeline again.
+  assign free_event = fill_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q   <= '0;
-      state_q   <= {TC_MSHRS{MS_WAIT}};
-      waiters_q <= '0;
+      valid_q <= '0;
+      state_q <= {TC_MSHRS{MS_WAIT}};
     end else begin
-      waiters_q <= waiters_next;
       for (int m = 0; m < TC_MSHRS; m++) begin
         if (read_taken && read_mshr == MSHR_W'(m)) state_q[m] <= MS_SENT;
         if (copy_taken && copy_mshr == MSHR_W'(m)) state_q[m] <= MS_FILLING;
         if (rdata_fill && rdata_mshr == MSHR_W'(m)) state_q[m] <= MS_FILLING;
-        if (fill_done && fill_done_mshr == MSHR_W'(m)) state_q[m] <= MS_FILLED;
-        if (free_now[m]) valid_q[m] <= 1'b0;
+        if (fill_done && fill_done_mshr == MSHR_W'(m)) valid_q[m] <= 1'b0;
       end
       if (granted) begin
         valid_q[free_index] <= 1'b1;

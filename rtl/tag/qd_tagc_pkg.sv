@@ -31,9 +31,6 @@ package qd_tagc_pkg;
   localparam int unsigned WB_ENTRIES = 4;
   localparam int unsigned WB_W = $clog2(WB_ENTRIES);
 
-  // Lookups waiting on one miss buffer
-  localparam int unsigned WAITERS_W = TICKET_W + 1;
-
   // Operation kinds
   typedef enum logic [1:0] {
     TOP_LOOK = 2'd0,
@@ -57,8 +54,6 @@ package qd_tagc_pkg;
     logic [GRANULES-1:0] gmask;
     logic [ATAG_W-1:0]   stag;
     logic [TICKET_W-1:0] ticket;
-    logic                woken;
-    logic [MSHR_W-1:0]   mshr;
   } qd_tc_look_t;
 
   // Operation dispatched into a bank
@@ -80,13 +75,15 @@ package qd_tagc_pkg;
     logic [ATAG_W-1:0]      stag;
   } qd_tc_park_t;
 
-  // Lookup leaving t5
+  // Lookup leaving t5. A lookup that waits for a fill carries the chunk's tags in atag with their
+  // valid nibbles in known.
   typedef struct packed {
     logic                valid;
     qd_tc_out_e          outcome;
     logic [MSHR_W-1:0]   mshr;
     logic [TICKET_W-1:0] ticket;
     logic [ATAG_W-1:0]   atag;
+    logic [GRANULES-1:0] known;
     logic [GRANULES-1:0] uncorr;
     logic                corrected;
     logic                damaged;

@@ -1,36 +1,37 @@
 // Tag cache waiting table
 
 module qd_tagc_wait
+  import qd_pkg::*;
   import qd_tag_pkg::*;
   import qd_tagc_pkg::*;
 (
     input  logic                                   clk,
     input  logic                                   rst_n,
-    // Lookups that leave t5 without a result
+    // Lookups that leave t6 without a result
     input  qd_tc_end_t  [       1:0]               park,
-    // Wake events
+    // Fill merged in t5, with the tag line as it was read
     input  logic                                   fill_done,
     input  logic        [MSHR_W-1:0]               fill_mshr,
-    input  logic                                   fill_answer,
-    input  logic                                   fill_register,
+    input  logic        [TLINE_W-1:0]              fill_raw,
     input  logic                                   free_event,
-    // Lookups answered from the answer registers
+    // Answers of accepted lookups
     output logic        [       1:0]               answer_valid,
     output logic        [       1:0][TICKET_W-1:0] answer_ticket,
-    output logic        [       1:0][TCHUNK_W-1:0] answer_chunk,
-    output logic        [       1:0]               answer_register,
+    output logic        [       1:0][  ATAG_W-1:0] answer_atag,
+    output logic        [       1:0][GRANULES-1:0] answer_uncorr,
     input  logic        [       1:0]               answer_taken,
-    output logic        [       1:0]               answer_idle,
+    output logic                                   answer_gap,
     // Lookups to run again
     output logic        [       1:0]               again_valid,
     output qd_tc_park_t [       1:0]               again_look,
     output logic        [       1:0][TICKET_W-1:0] again_ticket,
-    output logic        [       1:0]               again_woken,
-    output logic        [       1:0][  MSHR_W-1:0] again_mshr,
     input  logic        [       1:0]               again_taken
 );
 
   localparam int unsigned RECENT = 6;
+  localparam int unsigned PARK_W = $bits(qd_tc_park_t);
+  localparam int unsigned PATIENCE = 8;
+  localparam int unsigned PATIENCE_W = $clog2(PATIENCE + 1);
 
   typedef enum logic [1:0] {
     WT_FREE      = 2'd0,
@@ -40,14 +41,14 @@ module qd_tagc_wait
   } qd_wt_state_e;
 
   // Lowest and highest set bit of a ticket vector as {found, index}, by trees of pairs, because a
-  // search chain over 64 entries does not fit the cycle
-  function automatic logic [TICKET_W:0] lowest(logic [TRK_ENTRIES-1:0] vector);
-    logic [TRK_ENTRIES-1:0]               found;
-    logic [TRK_ENTRIES-1:0][TICKET_W-1:0] index;
+  // search chain over every ticket does not fit the cycle
+  function automatic logic [TICKET_W:0] lowest(logic [TAG_TICKETS-1:0] vector);
+    logic [TAG_TICKETS-1:0]               found;
+    logic [TAG_TICKETS-1:0][TICKET_W-1:0] index;
     found = vector;
     index = '0;
-    for (int unsigned level = 0; (TRK_ENTRIES >> level) > 1; level++) begin
-      for (int unsigned k = 0; k < (TRK_ENTRIES >> (level + 1)); k++) begin
+    for (int unsigned level = 0; (TAG_TICKETS >> level) > 1; level++) begin
+      for (int unsigned k = 0; k < (TAG_TICKETS >> (level + 1)); k++) begin
         index[k] = found[2*k] ? index[2*k] : (index[2*k+1] | (TICKET_W'(1) << level));
         found[k] = found[2*k] | found[2*k+1];
       end
@@ -55,13 +56,13 @@ module qd_tagc_wait
     return {found[0], index[0]};
   endfunction
 
-  function automatic logic [TICKET_W:0] highest(logic [TRK_ENTRIES-1:0] vector);
-    logic [TRK_ENTRIES-1:0]               found;
-    logic [TRK_ENTRIES-1:0][TICKET_W-1:0] index;
+  function automatic logic [TICKET_W:0] highest(logic [TAG_TICKETS-1:0] vector);
+    logic [TAG_TICKETS-1:0]               found;
+    logic [TAG_TICKETS-1:0][TICKET_W-1:0] index;
     found = vector;
     index = '0;
-    for (int unsigned level = 0; (TRK_ENTRIES >> level) > 1; level++) begin
-      for (int unsigned k = 0; k < (TRK_ENTRIES >> (level + 1)); k++) begin
+    for (int unsigned level = 0; (TAG_TICKETS >> level) > 1; level++) begin
+      for (int unsigned k = 0; k < (TAG_TICKETS >> (level + 1)); k++) begin
         index[k] = found[2*k+1] ? (index[2*k+1] | (TICKET_W'(1) << level)) : index[2*k];
         found[k] = found[2*k] | found[2*k+1];
       end
@@ -69,20 +70,34 @@ module qd_tagc_wait
     return {found[0], index[0]};
   endfunction
 
-  qd_wt_state_e [TRK_ENTRIES-1:0]             state_q;
-  logic         [TRK_ENTRIES-1:0]             woken_q;
-  logic         [TRK_ENTRIES-1:0][MSHR_W-1:0] mshr_q;
-  qd_tc_park_t  [TRK_ENTRIES-1:0]             look_q;
+  // Tags of a chunk: the recorded nibble where it was valid, else the raw fill
+  function automatic logic [ATAG_W-1:0] answer_of(logic [ATAG_W-1:0] recorded,
+                                                  logic [GRANULES-1:0] known,
+                                                  logic [GRANULES-1:0] uncorr,
+                                                  logic [ATAG_W-1:0] raw);
+    logic [ATAG_W-1:0] tags;
+    for (int g = 0; g < GRANULES; g++) begin
+      tags[g*TAG_W+:TAG_W] = known[g] ? recorded[g*TAG_W+:TAG_W] : raw[g*TAG_W+:TAG_W];
+      if (uncorr[g]) tags[g*TAG_W+:TAG_W] = '0;
+    end
+    return tags;
+  endfunction
 
-  // Entries answered from the answer register are marked in flops of their own and leave the
-  // state free, so the two pickers do not share one update path
-  logic         [TRK_ENTRIES-1:0]             answer_q;
-  logic         [TRK_ENTRIES-1:0]             register_q;
+  qd_wt_state_e [TAG_TICKETS-1:0]               state_q;
+  logic         [TAG_TICKETS-1:0][  MSHR_W-1:0] mshr_q;
+  logic         [TAG_TICKETS-1:0][TCHUNK_W-1:0] chunk_q;
+  logic         [TAG_TICKETS-1:0][GRANULES-1:0] known_q;
+  logic         [TAG_TICKETS-1:0][  ATAG_W-1:0] tags_q;
+  logic         [TAG_TICKETS-1:0][GRANULES-1:0] uncorr_q;
+
+  // Answered entries are marked in flops of their own, so the two pickers share no update path
+  logic         [TAG_TICKETS-1:0]               answer_q;
+  logic         [TAG_TICKETS-1:0]               batch_q;
 
   // A miss buffer or write-back entry freed between the t1 of a lookup and its park in t6 counts for
   // it, so the lookup never waits for an event that has passed. The events arrive a cycle late.
-  logic         [     RECENT-1:0]             recent_q;
-  logic                                       recent_free;
+  logic         [ RECENT-1:0]               recent_q;
+  logic                                     recent_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,13 +110,13 @@ module qd_tagc_wait
   assign recent_free = free_event || |recent_q;
 
   // Pick the lowest and the highest ready entry
-  logic [TRK_ENTRIES-1:0] ready;
-  logic                   low_found;
-  logic [   TICKET_W-1:0] low_index;
-  logic                   high_found;
-  logic [   TICKET_W-1:0] high_index;
+  logic [ TAG_TICKETS-1:0] ready;
+  logic                low_found;
+  logic [TICKET_W-1:0] low_index;
+  logic                high_found;
+  logic [TICKET_W-1:0] high_index;
 
-  for (genvar t = 0; t < TRK_ENTRIES; t++) begin : g_ready
+  for (genvar t = 0; t < TAG_TICKETS; t++) begin : g_ready
     assign ready[t] = state_q[t] == WT_READY;
   end
 
@@ -111,7 +126,9 @@ module qd_tagc_wait
     high_found               = high_found && high_index != low_index;
   end
 
-  // Pick answered entries the same way
+  // Pick answered entries the same way, batch by batch, so that later answers with lower or higher
+  // tickets cannot keep an answer waiting
+  logic [ TAG_TICKETS-1:0]               serve;
   logic                              answer_low_found;
   logic [TICKET_W-1:0]               answer_low_index;
   logic                              answer_high_found;
@@ -120,9 +137,11 @@ module qd_tagc_wait
   logic [         1:0]               answer_open;
   logic [         1:0][TICKET_W-1:0] answer_index;
 
+  assign serve = answer_q & batch_q;
+
   always_comb begin
-    {answer_low_found, answer_low_index} = lowest(answer_q);
-    {answer_high_found, answer_high_index} = highest(answer_q);
+    {answer_low_found, answer_low_index} = lowest(serve);
+    {answer_high_found, answer_high_index} = highest(serve);
     answer_high_found = answer_high_found && answer_high_index != answer_low_index;
   end
 
@@ -155,47 +174,138 @@ module qd_tagc_wait
     for (int s = 0; s < 2; s++) begin
       if (answer_load[s]) begin
         answer_ticket[s] <= answer_index[s];
-        answer_chunk[s] <= look_q[answer_index[s]].chunk;
-        answer_register[s] <= register_q[answer_index[s]];
+        answer_atag[s]   <= tags_q[answer_index[s]];
+        answer_uncorr[s] <= uncorr_q[answer_index[s]];
       end
     end
   end
 
-  for (genvar r = 0; r < 2; r++) begin : g_idle
-    logic [TRK_ENTRIES-1:0] marked;
-    assign marked = answer_q & (r == 0 ? ~register_q : register_q);
-    assign answer_idle[r] = !(|marked) && !(answer_valid[0] && answer_register[0] == 1'(r)) &&
-        !(answer_valid[1] && answer_register[1] == 1'(r));
+  // Count the cycles each answer register waits for a lane. One that has waited PATIENCE cycles asks
+  // the dispatcher for a cycle without lookups, which frees both lanes six cycles later.
+  logic [1:0][PATIENCE_W-1:0] patience_q;
+  logic [1:0]                 impatient;
+
+  for (genvar s = 0; s < 2; s++) begin : g_patience
+    assign impatient[s] = answer_valid[s] && !answer_taken[s] &&
+        patience_q[s] == PATIENCE_W'(PATIENCE - 1);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      answer_q   <= '0;
-      register_q <= '0;
+      patience_q <= '0;
+      answer_gap <= 1'b0;
     end else begin
-      for (int t = 0; t < TRK_ENTRIES; t++) begin
-        if (state_q[t] == WT_WAIT_FILL && fill_done && fill_answer && mshr_q[t] == fill_mshr) begin
-          answer_q[t]   <= 1'b1;
-          register_q[t] <= fill_register;
+      for (int s = 0; s < 2; s++) begin
+        if (!answer_valid[s] || answer_taken[s]) begin
+          patience_q[s] <= '0;
+        end else if (patience_q[s] != PATIENCE_W'(PATIENCE)) begin
+          patience_q[s] <= patience_q[s] + 1'b1;
         end
+      end
+      answer_gap <= |impatient;
+    end
+  end
+
+  // Take answers into the entries: those waiting on the merged miss buffer, and those parking on it
+  // in the same cycle
+  logic [TAG_TICKETS-1:0] capture;
+
+  for (genvar t = 0; t < TAG_TICKETS; t++) begin : g_capture
+    assign capture[t] = fill_done && state_q[t] == WT_WAIT_FILL && mshr_q[t] == fill_mshr;
+  end
+
+  logic [1:0] park_fill;
+  logic [1:0] park_answered;
+
+  for (genvar p = 0; p < 2; p++) begin : g_park_fill
+    assign park_fill[p] = park[p].valid && park[p].outcome == OUT_WAIT_FILL;
+    assign park_answered[p] = park_fill[p] && fill_done && park[p].mshr == fill_mshr;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_q <= '0;
+      batch_q  <= '0;
+    end else begin
+      answer_q <= answer_q | capture;
+      for (int p = 0; p < 2; p++) begin
+        if (park_answered[p]) answer_q[park[p].ticket] <= 1'b1;
       end
       for (int s = 0; s < 2; s++) begin
         if (answer_load[s]) begin
           answer_q[answer_index[s]] <= 1'b0;
+          batch_q[answer_index[s]]  <= 1'b0;
         end
+      end
+      if (!(|serve)) batch_q <= answer_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < TAG_TICKETS; t++) begin
+      if (capture[t]) begin
+        tags_q[t]  <= answer_of(tags_q[t], known_q[t], uncorr_q[t],
+                                fill_raw[chunk_q[t]*ATAG_W+:ATAG_W]);
+        known_q[t] <= '1;
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (park_fill[p]) begin
+        mshr_q[park[p].ticket]   <= park[p].mshr;
+        chunk_q[park[p].ticket]  <= park[p].park.chunk;
+        uncorr_q[park[p].ticket] <= park[p].uncorr;
+        tags_q[park[p].ticket]   <= park_answered[p] ?
+            answer_of(park[p].atag, park[p].known, park[p].uncorr,
+                      fill_raw[park[p].park.chunk*ATAG_W+:ATAG_W]) : park[p].atag;
+        known_q[park[p].ticket]  <= park_answered[p] ? '1 : park[p].known;
       end
     end
   end
 
+  // Keep the park fields of lookups that run again in RAMs, one for each park lane and pick
+  // register, because the table is too large for flops. The pick registers are the read data.
+  logic [        1:0]             load;
+  logic [        1:0]             load_found;
+  logic [        1:0][TICKET_W-1:0] load_index;
+  logic [        1:0]             slot_open;
+  logic [        1:0]             slot_valid_q;
+  logic [        1:0]             taken_q;
+  logic [TAG_TICKETS-1:0]             lane_q;
+  logic [        1:0]             lane_pick_q;
+  logic [1:0][1:0][PARK_W-1:0]    park_rdata;
+
+  for (genvar p = 0; p < 2; p++) begin : g_park_lane
+    for (genvar s = 0; s < 2; s++) begin : g_pick
+      qd_ram_1r1w #(
+          .DEPTH(TAG_TICKETS),
+          .WIDTH(PARK_W)
+      ) u_park (
+          .clk  (clk),
+          .wen  (park[p].valid),
+          .waddr(park[p].ticket),
+          .wdata(park[p].park),
+          .ren  (load[s]),
+          .raddr(load_index[s]),
+          .rdata(park_rdata[p][s])
+      );
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      if (park[p].valid) lane_q[park[p].ticket] <= 1'(p);
+    end
+    for (int s = 0; s < 2; s++) begin
+      if (load[s]) lane_pick_q[s] <= lane_q[load_index[s]];
+    end
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : g_again_look
+    assign again_look[s] = park_rdata[lane_pick_q[s]][s];
+  end
+
   // Load the pick registers. A taken register is reloaded in the next cycle and hidden from the
   // dispatcher meanwhile, because the take arrives late from the dispatcher and feeds every entry.
-  logic [1:0]               load;
-  logic [1:0]               load_found;
-  logic [1:0][TICKET_W-1:0] load_index;
-  logic [1:0]               slot_open;
-  logic [1:0]               slot_valid_q;
-  logic [1:0]               taken_q;
-
   assign slot_open   = ~slot_valid_q | taken_q;
   assign again_valid = slot_valid_q & ~taken_q;
 
@@ -227,61 +337,30 @@ module qd_tagc_wait
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < 2; s++) begin
-      if (load[s]) begin
-        again_look[s]   <= look_q[load_index[s]];
-        again_ticket[s] <= load_index[s];
-        again_woken[s]  <= woken_q[load_index[s]];
-        again_mshr[s]   <= mshr_q[load_index[s]];
-      end
+      if (load[s]) again_ticket[s] <= load_index[s];
     end
   end
 
   // Entries
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= {TRK_ENTRIES{WT_FREE}};
-      woken_q <= '0;
+      state_q <= {TAG_TICKETS{WT_FREE}};
     end else begin
-      for (int t = 0; t < TRK_ENTRIES; t++) begin
-        if (state_q[t] == WT_WAIT_FILL && fill_done && mshr_q[t] == fill_mshr) begin
-          state_q[t] <= fill_answer ? WT_FREE : WT_READY;
-          woken_q[t] <= !fill_answer;
-        end
-        if (state_q[t] == WT_WAIT_FREE && free_event) begin
-          state_q[t] <= WT_READY;
-        end
+      for (int t = 0; t < TAG_TICKETS; t++) begin
+        if (capture[t]) state_q[t] <= WT_FREE;
+        if (state_q[t] == WT_WAIT_FREE && free_event) state_q[t] <= WT_READY;
       end
       for (int s = 0; s < 2; s++) begin
-        if (load[s]) begin
-          state_q[load_index[s]] <= WT_FREE;
-        end
+        if (load[s]) state_q[load_index[s]] <= WT_FREE;
       end
       for (int p = 0; p < 2; p++) begin
-        // A fill merged in the cycle of the park wakes it at once
         if (park[p].valid) begin
-          woken_q[park[p].ticket] <= 1'b0;
           case (park[p].outcome)
-            OUT_WAIT_FILL: begin
-              if (fill_done && fill_mshr == park[p].mshr) begin
-                state_q[park[p].ticket] <= WT_READY;
-                woken_q[park[p].ticket] <= 1'b1;
-              end else begin
-                state_q[park[p].ticket] <= WT_WAIT_FILL;
-              end
-            end
+            OUT_WAIT_FILL: state_q[park[p].ticket] <= park_answered[p] ? WT_FREE : WT_WAIT_FILL;
             OUT_WAIT_FREE: state_q[park[p].ticket] <= recent_free ? WT_READY : WT_WAIT_FREE;
             default:       state_q[park[p].ticket] <= WT_READY;
           endcase
         end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < 2; p++) begin
-      if (park[p].valid) begin
-        mshr_q[park[p].ticket] <= park[p].mshr;
-        look_q[park[p].ticket] <= park[p].park;
       end
     end
   end

@@ -24,6 +24,7 @@ module qd_tagc_walk
     input  logic                       op_again,
     // Write-backs
     input  logic                       wb_walk_pending,
+    output logic                       marking,
     output logic                       range_done
 );
 
@@ -83,6 +84,9 @@ module qd_tagc_walk
   assign req_way = first;
 
   assign range_done = state_q == WK_DRAIN && !wb_walk_pending;
+
+  // Mark the lines that enter the write-back buffer until every set has been visited
+  assign marking = state_q == WK_START || state_q == WK_RANGE || state_q == WK_WALK;
 
   // Take the command and the protected base into flops before the subtractions
   always_ff @(posedge clk) begin

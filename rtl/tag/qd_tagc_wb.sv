@@ -11,6 +11,7 @@ module qd_tagc_wb
     // Lines from the banks, one a cycle
     input  qd_tc_copy_t                                 copy_in,
     input  logic                                        walk_start,
+    input  logic                                        walk_marking,
     output logic        [      WB_W:0]                  free_entries,
     // Miss buffers
     input  logic        [TC_MSHRS-1:0][TLINE_NUM_W-1:0] mshr_tline,
@@ -196,7 +197,9 @@ module qd_tagc_wb
   assign rdata_fill  = tl_rdata_valid && !order_head[SRC_W-1];
   assign rdata_mshr  = order_head[MSHR_W-1:0];
 
-  // Choose the next request: the write in order, then a completion read, then a miss buffer read
+  // Choose the next request: the write in order, then a completion read, then a miss buffer read.
+  // No read is chosen while a copy for a miss buffer waits, because the copy gives way to read data
+  // and would otherwise wait as long as reads keep coming.
   logic                   req_load;
   logic                   next_valid;
   logic                   next_write;
@@ -207,6 +210,7 @@ module qd_tagc_wb
   logic                   take_write;
   logic                   take_complete;
   logic                   write_ready;
+  logic                   pick_valid_q;
 
   assign req_load    = !tl_req_valid || tl_req_ready;
   assign write_ready = valid_q[write_q] && state_q[write_q] == WB_READY;
@@ -225,11 +229,11 @@ module qd_tagc_wb
         next_valid = 1'b1;
         next_write = 1'b1;
         next_tline = tline_q[write_q];
-      end else if (complete_found && !source_found) begin
+      end else if (complete_found && !source_found && !pick_valid_q) begin
         take_complete = 1'b1;
         next_valid    = 1'b1;
         next_tline    = tline_q[complete_entry];
-      end else if (mshr_read_valid) begin
+      end else if (mshr_read_valid && !pick_valid_q) begin
         mshr_read_taken = 1'b1;
         next_valid      = 1'b1;
       end
@@ -284,7 +288,6 @@ module qd_tagc_wb
 
   // Copy a line for a miss buffer when no read data arrives for one
   // The entry is chosen a cycle ahead, and the copy is dropped when that entry was freed meanwhile
-  logic              pick_valid_q;
   logic              pick_freed_q;
   logic [  WB_W-1:0] pick_head_q;
   logic              pick_kept;
@@ -351,7 +354,7 @@ module qd_tagc_wb
       if (copy_in.valid) begin
         valid_q[tail_q] <= 1'b1;
         state_q[tail_q] <= (&copy_in.vmask) ? WB_READY : WB_FILL;
-        walk_q[tail_q]  <= copy_in.walk;
+        walk_q[tail_q]  <= copy_in.walk || walk_start || walk_marking;
         tail_q          <= tail_q + 1'b1;
       end
       if (take_complete) begin

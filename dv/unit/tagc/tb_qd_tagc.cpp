@@ -29,7 +29,8 @@ using namespace tagc;
 
 namespace {
 
-constexpr int kTickets = 64;
+constexpr int kTickets = 128;
+constexpr int kTicketW = 7;
 constexpr long kRangeTimeout = 40000;
 constexpr int kReportLimit = 12;
 constexpr long kOwedCycles = 2000;
@@ -62,6 +63,7 @@ struct Lane {
 
 struct Outstanding {
   bool live = false;
+  bool accepted = false;
   Lookup look;
   Expect expect;
   long cycle = 0;
@@ -123,6 +125,9 @@ class Bench {
   }
 
   bool rop_in_reset = false;
+
+  // Called with every result before its ticket is freed
+  std::function<void(int, const Outstanding&)> on_result;
 
   TagMemory& memory() { return memory_; }
   TagModel& model() { return model_; }
@@ -194,6 +199,7 @@ class Bench {
     count_base_[2] = event_reads_;
     count_base_[3] = event_writes_;
     if (!lanes_[0].valid) fail("no lookup waits for the first cycle after reset");
+    for (auto& o : outstanding_) o.accepted = false;
     rst_n_ = true;
   }
 
@@ -407,9 +413,9 @@ class Bench {
   Vqd_tagc_tb* top() { return top_.get(); }
 
   void summary() {
-    note("%ld cycles, %ld results checked, %ld tags settled after invalidates, range operations %ld/%ld/%ld "
+    note("%ld cycles, %ld results checked (%ld after acceptance), %ld tags settled after invalidates, range operations %ld/%ld/%ld "
          "(flush/invalidate/both), tag-line reads %ld, writes %ld, at most %zu reads outstanding",
-         cycle_, results_, settled_, ops_[1], ops_[2], ops_[3], memory_.reads, memory_.writes, memory_.most_reads);
+         cycle_, results_, accepts_, settled_, ops_[1], ops_[2], ops_[3], memory_.reads, memory_.writes, memory_.most_reads);
   }
 
  private:
@@ -463,6 +469,8 @@ class Bench {
   long event_writes_ = 0;
   long range_dones_ = 0;
   long results_ = 0;
+  long accepts_ = 0;
+  long accept_cycle_[kTickets] = {};
   long settled_ = 0;
   long ops_[4] = {};
   long count_base_[4] = {};
@@ -577,7 +585,7 @@ class Bench {
       chunk |= static_cast<uint32_t>(look.chunk & 31) << (5 * lane);
       gmask |= static_cast<uint32_t>(look.gmask & 15) << (4 * lane);
       stag |= static_cast<uint32_t>(look.stag) << (16 * lane);
-      ticket |= static_cast<uint32_t>(l.valid ? l.ticket : draw(0, 63)) << (6 * lane);
+      ticket |= static_cast<uint32_t>(l.valid ? l.ticket : draw(0, kTickets - 1)) << (kTicketW * lane);
     }
     top_->look_valid = valid;
     top_->look_store = store;
@@ -683,18 +691,39 @@ class Bench {
     tl_held_ = false;
     if (top_->look_ready) fail("lookup ready during reset");
     if (top_->done_valid) fail("result during reset");
+    if (top_->acc_valid) fail("acceptance during reset");
     if (top_->tl_req_valid) fail("tag-line request during reset");
     if (top_->evt_range_done || top_->evt_tl_read || top_->evt_tl_write) fail("event pulse during reset");
   }
 
   void observe_results() {
     for (int lane = 0; lane < 2; lane++) {
+      if (!((top_->acc_valid >> lane) & 1)) continue;
+      check_accept((top_->acc_ticket >> (kTicketW * lane)) & (kTickets - 1));
+    }
+    if (((top_->acc_valid >> 1) & 1) && !(top_->acc_valid & 1)) fail("acceptance on lane 1 alone");
+    for (int lane = 0; lane < 2; lane++) {
       if (!((top_->done_valid >> lane) & 1)) continue;
-      int ticket = (top_->done_ticket >> (6 * lane)) & 63;
+      int ticket = (top_->done_ticket >> (kTicketW * lane)) & (kTickets - 1);
       uint16_t atag = static_cast<uint16_t>(top_->done_atag >> (16 * lane));
       uint8_t uncorr = (top_->done_uncorr >> (4 * lane)) & 15;
       check_result(ticket, atag, uncorr);
     }
+  }
+
+  // An accepted check or fetch keeps its place in the order, so a later lookup of its chunk may be sent
+  void check_accept(int ticket) {
+    Outstanding& o = outstanding_[ticket];
+    if (!o.live) {
+      fail("acceptance of ticket %d, which has no lookup outstanding", ticket);
+      return;
+    }
+    if (o.look.store) fail("acceptance of store ticket %d", ticket);
+    if (o.accepted) fail("second acceptance of ticket %d", ticket);
+    o.accepted = true;
+    accepts_++;
+    accept_cycle_[ticket] = cycle_;
+    busy_chunks_.erase(key(o.look.tline, o.look.chunk));
   }
 
   void check_result(int ticket, uint16_t atag, uint8_t uncorr) {
@@ -739,8 +768,10 @@ class Bench {
                   uncorr);
     if (look.store && --stores_open_[look.tline] == 0) stores_open_.erase(look.tline);
     results_++;
+    if (on_result) on_result(ticket, o);
+    if (!o.accepted) busy_chunks_.erase(key(look.tline, look.chunk));
     o.live = false;
-    busy_chunks_.erase(key(look.tline, look.chunk));
+    o.accepted = false;
     free_tickets_.push_back(ticket);
   }
 
