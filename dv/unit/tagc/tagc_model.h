@@ -90,6 +90,7 @@ class TagMemory {
   long stall_every = 0;
   long stall_length = 0;
   bool hold_write_responses = false;
+  bool hold_reads = false;
 
   Fail fail;
   WriteCheck on_write;
@@ -170,7 +171,8 @@ class TagMemory {
 
   // Read data offered this cycle, or nullptr
   const Line* offer_read(long cycle) {
-    offer_read_ = !read_queue_.empty() && read_queue_.front().due <= cycle && chance(response_chance);
+    offer_read_ = !hold_reads && !read_queue_.empty() && read_queue_.front().due <= cycle &&
+                  chance(response_chance);
     return offer_read_ ? &read_queue_.front().data : nullptr;
   }
   bool offer_write_response(long cycle) {

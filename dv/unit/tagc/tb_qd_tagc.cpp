@@ -126,8 +126,16 @@ class Bench {
 
   bool rop_in_reset = false;
 
-  // Called with every result before its ticket is freed
-  std::function<void(int, const Outstanding&)> on_result;
+  // Called with every result before its ticket is freed, with every read data beat taken, and at range_done
+  std::function<void(int, const Outstanding&, uint16_t)> on_result;
+  std::function<void(uint64_t)> on_read_data;
+  std::function<void(const Outstanding&)> on_accept;
+  std::function<void()> on_range_done;
+
+  long accepts() const { return accepts_; }
+  long results() const { return results_; }
+  bool accepted(int ticket) const { return outstanding_[ticket].live && outstanding_[ticket].accepted; }
+  bool range_busy() const { return range_.active; }
 
   TagMemory& memory() { return memory_; }
   TagModel& model() { return model_; }
@@ -723,6 +731,7 @@ class Bench {
     o.accepted = true;
     accepts_++;
     accept_cycle_[ticket] = cycle_;
+    if (on_accept) on_accept(o);
     busy_chunks_.erase(key(o.look.tline, o.look.chunk));
   }
 
@@ -768,7 +777,7 @@ class Bench {
                   uncorr);
     if (look.store && --stores_open_[look.tline] == 0) stores_open_.erase(look.tline);
     results_++;
-    if (on_result) on_result(ticket, o);
+    if (on_result) on_result(ticket, o, atag);
     if (!o.accepted) busy_chunks_.erase(key(look.tline, look.chunk));
     o.live = false;
     o.accepted = false;
@@ -852,6 +861,7 @@ class Bench {
     if (top_->tl_rdata_valid && top_->tl_rdata_ready) {
       if (static_cast<int64_t>(memory_.offered_read_line()) == trace_line)
         std::printf("    trace cycle %ld: read data returned\n", cycle_);
+      if (on_read_data) on_read_data(memory_.offered_read_line());
       memory_.read_taken();
     }
     if (top_->tl_wrsp_valid && top_->tl_wrsp_ready) memory_.write_response_taken();
@@ -901,6 +911,7 @@ class Bench {
         fail("range_done with no range operation running");
       } else {
         range_.done = cycle_;
+        if (on_range_done) on_range_done();
         if (range_.quiet && memory_.writes_outstanding() != 0)
           fail("range_done with %zu tag-line writes still waiting for a response", memory_.writes_outstanding());
         if (!range_.quiet) owe_flushed_lines();
@@ -1279,6 +1290,289 @@ void walk_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                   }});
 }
 
+// Run until a condition holds, at most limit cycles
+bool run_until(Bench& b, long limit, const std::function<bool()>& done) {
+  long end = b.cycle() + limit;
+  while (!done() && b.cycle() < end) b.step();
+  return done();
+}
+
+uint16_t memory_tags(Bench& b, uint64_t tline, int chunk) {
+  uint16_t tags = 0;
+  for (int g = 0; g < kGranules; g++)
+    tags |= static_cast<uint16_t>(b.memory().nibble(tline, chunk * kGranules + g) << (4 * g));
+  return tags;
+}
+
+uint16_t model_tags(Bench& b, uint64_t tline, int chunk) {
+  uint16_t tags = 0;
+  for (int g = 0; g < kGranules; g++)
+    tags |= static_cast<uint16_t>(b.model().granule(tline, chunk * kGranules + g).value << (4 * g));
+  return tags;
+}
+
+struct Seen {
+  bool store;
+  long taken;
+  long cycle;
+  uint16_t atag;
+};
+
+void acceptance_scenarios(std::vector<Scenario>& list, uint64_t seed) {
+  // The model's counterexample: a fetch waits for its fill, a store to the same granule passes it, and a second
+  // fetch follows. The first fetch must get the older tag and the second the stored one.
+  list.push_back({"fetch_store_fetch_on_fill", seed + 20, [](Bench& b) {
+                    b.power_up(4);
+                    b.memory().ready_chance = 1.0;
+                    b.memory().response_chance = 1.0;
+                    const uint64_t line = 11 * kSets + 9;
+                    const int chunk = 6;
+                    std::vector<Seen> seen;
+                    b.on_result = [&](int, const Outstanding& o, uint16_t atag) {
+                      if (o.look.tline == line) seen.push_back({o.look.store, o.cycle, b.cycle(), atag});
+                    };
+                    uint16_t older = memory_tags(b, line, chunk);
+                    uint16_t newer = static_cast<uint16_t>((older & 0xfff0) | ((older + 1) & 0xf));
+                    b.memory().hold_reads = true;
+                    b.send({false, line, chunk, 0xf, 0});
+                    b.send({true, line, chunk, 0x1, newer});
+                    b.send({false, line, chunk, 0xf, 0});
+                    bool stored = run_until(b, 500, [&] { return seen.size() == 1; });
+                    if (!stored || !seen[0].store) b.fail("the store did not finish while the first fetch waited");
+                    if (b.accepts() != 1) b.fail("%ld acceptances before the fill, expected 1", b.accepts());
+                    run_until(b, 100, [&] { return b.accepts() == 2; });
+                    if (b.accepts() != 2) b.fail("the second fetch was not accepted on the same fill");
+                    b.memory().hold_reads = false;
+                    if (!b.finish_lookups(2000)) return;
+                    std::sort(seen.begin(), seen.end(), [](const Seen& x, const Seen& y) { return x.taken < y.taken; });
+                    if (seen.size() != 3) {
+                      b.fail("%zu results for the line, expected 3", seen.size());
+                    } else {
+                      if (seen[0].atag != older) b.fail("first fetch got %04x, expected the older %04x", seen[0].atag, older);
+                      if (seen[2].atag != newer) b.fail("second fetch got %04x, expected the stored %04x", seen[2].atag, newer);
+                      b.note("first fetch %04x, store %04x, second fetch %04x, the store's result %ld cycles before the "
+                             "first fetch's", seen[0].atag, newer, seen[2].atag, seen[0].cycle - seen[1].cycle);
+                    }
+                    b.on_result = nullptr;
+                    b.final_flush();
+                  }});
+
+  // Design review row 13: a checked read waits for its fill, stores make the line fully valid, and set pressure
+  // and a flush-invalidate come before the fill returns. The line stays in its way until the fill has merged.
+  list.push_back({"fill_held_line", seed + 21, [](Bench& b) {
+                    b.power_up(4);
+                    b.memory().ready_chance = 1.0;
+                    b.memory().response_chance = 1.0;
+                    const int set = 77;
+                    uint64_t block = 300;
+                    const uint64_t line = block++ * kSets + set;
+                    const uint32_t unit = b.unit_of(line);
+                    b.memory().hold_reads = true;
+                    b.send({false, line, 25, 0x1, 0});
+                    if (!run_until(b, 200, [&] { return b.accepts() == 1; })) b.fail("the checked read was not accepted");
+                    long results = b.results();
+                    for (int chunk = 0; chunk < kChunks; chunk++)
+                      b.send({true, line, chunk, 0xf, static_cast<uint16_t>(b.rng()())});
+                    if (!run_until(b, 2000, [&] { return b.results() == results + kChunks; }))
+                      b.fail("the stores to the line did not finish while its fill was held");
+                    for (int i = 0; i < 10; i++)
+                      b.send({true, block++ * kSets + set, 0, 0xf, static_cast<uint16_t>(b.rng()())});
+                    b.run(200);
+                    b.start_range(kRopFlushInvalidate, unit, unit + 1, false);
+                    b.run(300);
+                    if (!b.range_busy()) b.fail("the flush-invalidate ended while the line's fill was held");
+                    if (b.memory().written(line)) b.fail("line written back while its fill was outstanding");
+                    b.memory().hold_reads = false;
+                    if (!b.wait_range(kRangeTimeout) || !b.settle_port(20000)) return;
+                    uint64_t first;
+                    uint64_t last;
+                    Bench::config().range_lines(unit, unit + 1, first, last);
+                    b.compare_memory(first, last, "flush-invalidate of the held line");
+                    for (int chunk = 0; chunk < kChunks; chunk++) b.send({false, line, chunk, 0xf, 0});
+                    if (!b.finish_lookups(20000)) return;
+                    b.note("line %llu held through 32 stores, 10 misses of its set and a flush-invalidate",
+                           (unsigned long long)line);
+                    b.final_flush();
+                    b.summary();
+                  }});
+
+  // A lookup already in the pipeline at a flush command evicts a partial dirty line of the range, which waits for
+  // its completion read. Done must wait for its write-back.
+  list.push_back({"range_done_after_eviction", seed + 22, [](Bench& b) {
+                    b.power_up(4);
+                    b.memory().ready_chance = 1.0;
+                    b.memory().response_chance = 1.0;
+                    b.memory().read_latency_min = 300;
+                    b.memory().read_latency_max = 300;
+                    uint64_t block = 500;
+                    int trials = 0;
+                    for (int delay = -3; delay <= 8; delay++) {
+                      // Fill an empty set in way order with partial dirty lines, so way 0 is the next victim
+                      const int set = 64 + delay;
+                      std::vector<uint64_t> lines;
+                      for (int i = 0; i < kWays; i++) lines.push_back(block++ * kSets + set);
+                      for (uint64_t line : lines) b.send({true, line, 0, 0xf, static_cast<uint16_t>(b.rng()())});
+                      if (!b.finish_lookups(2000)) return;
+                      const uint64_t victim = lines[0];
+                      const uint32_t unit = b.unit_of(victim);
+                      bool checked = false;
+                      b.on_range_done = [&] {
+                        checked = true;
+                        if (!b.memory().written(victim) || b.memory().pending_writes(victim) != 0)
+                          b.fail("delay %d: range_done before the write-back of line %llu had its response", delay,
+                                 (unsigned long long)victim);
+                        else if (memory_tags(b, victim, 0) != model_tags(b, victim, 0))
+                          b.fail("delay %d: line %llu written with the wrong tags", delay, (unsigned long long)victim);
+                      };
+                      size_t read_mark = b.memory().read_log.size();
+                      uint64_t evicting = block++ * kSets + set;
+                      if (delay < 0) {
+                        b.start_range(kRopFlush, unit, unit + 1, false);
+                        b.run(-delay);
+                        b.send({true, evicting, 1, 0xf, 0x1234});
+                      } else {
+                        b.send({true, evicting, 1, 0xf, 0x1234});
+                        b.run(delay);
+                        b.start_range(kRopFlush, unit, unit + 1, false);
+                      }
+                      if (!b.wait_range(kRangeTimeout)) return;
+                      b.on_range_done = nullptr;
+                      if (!checked) b.fail("delay %d: no range_done seen", delay);
+                      auto from = b.memory().read_log.begin() + static_cast<long>(read_mark);
+                      if (std::find(from, b.memory().read_log.end(), victim) == b.memory().read_log.end())
+                        b.fail("delay %d: line %llu was not the victim", delay, (unsigned long long)victim);
+                      if (!b.settle_port(20000)) return;
+                      trials++;
+                    }
+                    b.note("%d flushes, from 3 cycles before to 8 cycles after the evicting store", trials);
+                    b.final_flush();
+                    b.summary();
+                  }});
+
+  // Worst case of the answers' wait for result lanes: a hundred lookups wait on one fill while hits fill both
+  // lanes in every cycle, so every answer leaves through a cycle without lookups
+  list.push_back({"answer_bound", seed + 23, [](Bench& b) {
+                    b.power_up(4);
+                    b.memory().ready_chance = 1.0;
+                    b.memory().response_chance = 1.0;
+                    b.memory().read_latency_min = 4;
+                    b.memory().read_latency_max = 4;
+                    const uint64_t waited = 13 * kSets + 8;
+                    const uint64_t hit_a = 14 * kSets + 9;
+                    const uint64_t hit_b = 15 * kSets + 10;
+                    const int waiters = 100;
+                    prepare_line(b, hit_a, {});
+                    prepare_line(b, hit_b, {});
+                    long fill = -1;
+                    std::vector<long> answers;
+                    b.on_read_data = [&](uint64_t tline) {
+                      if (tline == waited) fill = b.cycle();
+                    };
+                    b.on_result = [&](int, const Outstanding& o, uint16_t) {
+                      if (o.look.tline == waited) answers.push_back(b.cycle());
+                    };
+                    b.memory().hold_reads = true;
+                    long accepts = b.accepts();
+                    for (int i = 0; i < waiters; i++) b.send({false, waited, i % kChunks, 0xf, 0});
+                    if (!run_until(b, 4000, [&] { return b.accepts() == accepts + waiters; })) {
+                      b.fail("%ld of %d lookups accepted", b.accepts() - accepts, waiters);
+                      return;
+                    }
+                    for (int i = 0; i < 3000; i++) {
+                      b.send({false, hit_a, i % kChunks, 0xf, 0});
+                      b.send({false, hit_b, i % kChunks, 0xf, 0});
+                    }
+                    b.run(100);
+                    long results = b.results();
+                    b.memory().hold_reads = false;
+                    if (!run_until(b, 4000, [&] { return answers.size() == waiters; })) {
+                      b.fail("%zu of %d answers", answers.size(), waiters);
+                      return;
+                    }
+                    long drained = b.cycle();
+                    double rate = static_cast<double>(b.results() - results - waiters) /
+                                  static_cast<double>(drained - fill);
+                    long worst = 0;
+                    for (size_t k = 1; k <= answers.size(); k++) {
+                      long bound = 9 + 15 * static_cast<long>((k + 1) / 2);
+                      long took = answers[k - 1] - fill;
+                      if (took > bound) b.fail("answer %zu after %ld cycles, bound %ld", k, took, bound);
+                      worst = std::max(worst, took - bound);
+                    }
+                    if (answers.back() - fill > 1000 + 6) b.fail("last answer after %ld cycles", answers.back() - fill);
+                    b.note("%d answers in %ld cycles beside %.3f hits a cycle, closest to the bound by %ld cycles",
+                           waiters, answers.back() - fill, rate, -worst);
+                    if (rate < 1.8) b.fail("hits took only %.3f lanes a cycle, so the lanes were not full", rate);
+                    b.on_read_data = nullptr;
+                    b.on_result = nullptr;
+                    if (!b.finish_lookups(20000)) return;
+                    b.final_flush();
+                  }});
+
+  // Worst case of a copy from the write-back buffer: read data arrives in every cycle while it waits
+  list.push_back({"copy_bound", seed + 24, [](Bench& b) {
+                    b.power_up(4);
+                    b.memory().ready_chance = 1.0;
+                    b.memory().response_chance = 1.0;
+                    b.memory().read_latency_min = 2;
+                    b.memory().read_latency_max = 2;
+                    const int set = 40;
+                    uint64_t block = 900;
+                    const uint64_t copied = block++ * kSets + set;
+                    for (int chunk = 0; chunk < kChunks; chunk++)
+                      b.send({true, copied, chunk, 0xf, static_cast<uint16_t>(b.rng()())});
+                    // Dirty the other ways too, so the eviction cannot fall back on a clean way
+                    for (int i = 0; i < kWays - 1; i++) b.send({true, block++ * kSets + set, 0, 0xf, 0x4321});
+                    if (!b.settle_port(20000)) return;
+                    b.memory().hold_write_responses = true;
+                    b.send({false, block++ * kSets + set, 0, 0xf, 0});
+                    if (!b.finish_lookups(2000)) return;
+                    b.run(20);
+                    if (b.memory().pending_writes(copied) == 0) {
+                      b.fail("line %llu is not waiting in the write-back buffer", (unsigned long long)copied);
+                      return;
+                    }
+                    // Misses on other sets keep read data coming in every cycle
+                    uint64_t fresh = 10;
+                    for (int i = 0; i < 800; i++) {
+                      uint64_t tline = fresh++ * kSets + (i % (kSets - 1) + set + 1) % kSets;
+                      b.send({false, tline, 0, 0xf, 0});
+                    }
+                    b.run(60);
+                    long beats = 0;
+                    long accepted = -1;
+                    long answered = -1;
+                    b.on_read_data = [&](uint64_t) { beats++; };
+                    b.on_result = [&](int, const Outstanding& o, uint16_t) {
+                      if (o.look.tline == copied) answered = b.cycle();
+                    };
+                    long beats_at_accept = 0;
+                    b.on_accept = [&](const Outstanding& o) {
+                      if (o.look.tline == copied) {
+                        accepted = b.cycle();
+                        beats_at_accept = beats;
+                      }
+                    };
+                    b.send({false, copied, 3, 0xf, 0});
+                    run_until(b, 2000, [&] { return answered >= 0; });
+                    b.on_accept = nullptr;
+                    if (answered < 0) {
+                      b.fail("the lookup of line %llu, copied from the write-back buffer, got no result",
+                             (unsigned long long)copied);
+                    } else {
+                      long waited = beats - beats_at_accept;
+                      b.note("copy answered %ld cycles after acceptance, %ld read beats meanwhile (bound 20 and the "
+                             "answer's own path)", answered - accepted, waited);
+                      if (waited > 20 + 1) b.fail("%ld read beats passed the waiting copy", waited);
+                    }
+                    b.on_read_data = nullptr;
+                    b.on_result = nullptr;
+                    b.memory().hold_write_responses = false;
+                    if (!b.finish_lookups(20000)) return;
+                    b.final_flush();
+                  }});
+}
+
 std::vector<Scenario> scenarios(uint64_t seed) {
   std::vector<Scenario> list;
 
@@ -1545,6 +1839,7 @@ std::vector<Scenario> scenarios(uint64_t seed) {
 
   ecc_scenarios(list, seed);
   walk_scenarios(list, seed);
+  acceptance_scenarios(list, seed);
   return list;
 }
 
