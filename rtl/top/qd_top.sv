@@ -570,10 +570,6 @@ module qd_top
     .tx_flt_evt        (tx_flt_evt)
   );
 
-  // The tag cache does not accept lookups early yet, so every lookup is accepted by its result
-  assign tc_tx_acc_valid = 2'b00;
-  assign tc_tx_acc = '0;
-
   // Tag cache; the host holds the tag-line port idle
   assign tag_home = (role_q == ROLE_HOME);
 
@@ -584,6 +580,8 @@ module qd_top
     .tx_tc_look_valid(tx_tc_look_valid),
     .tc_tx_look_ready(tc_tx_look_ready),
     .tx_tc_look      (tx_tc_look),
+    .tc_tx_acc_valid (tc_tx_acc_valid),
+    .tc_tx_acc       (tc_tx_acc),
     .tc_tx_done_valid(tc_tx_done_valid),
     .tc_tx_done      (tc_tx_done),
     .flt_tc_rop_valid(flt_tc_rop_valid && tag_home),
