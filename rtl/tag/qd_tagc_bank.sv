@@ -17,8 +17,6 @@ module qd_tagc_bank
     input  logic                                   wb_full_t2,
     output logic                                   wb_take_t2,
     output logic                                   wb_want_t2,
-    output logic         [        1:0]             woken_valid_t2,
-    output logic         [        1:0][MSHR_W-1:0] woken_mshr_t2,
     // Outcomes in t5
     output logic         [  SET_W-1:0]             find_set_t4,
     output logic         [  WAY_W-1:0]             find_way_t4,
@@ -31,8 +29,6 @@ module qd_tagc_bank
     output qd_tc_copy_t                            copy_t5,
     output logic                                   fill_done_t5,
     output logic         [ MSHR_W-1:0]             fill_mshr_t5,
-    output logic         [TLINE_W-1:0]             fill_line_t5,
-    output logic         [TLINE_NIBBLES-1:0]       fill_damaged_t5,
     output logic                                   walk_done_t5,
     output logic                                   walk_again_t5,
     // Errors found in t5
@@ -393,12 +389,6 @@ module qd_tagc_bank
   assign wb_want_t2 = !wb_allow_t2 && !wb_full_t2 &&
       ((look_t2 && !hit_t2 && prefer_found_t2 && prefer_dirty_t2 && !(|clean_free_t2)) ||
        (walk_t2 && valid_t2[op_t2.way] && free_t2[op_t2.way] && walk_dirty_t2));
-
-  // Wake the miss buffer of a lookup that ran again
-  for (genvar l = 0; l < 2; l++) begin : g_woken
-    assign woken_valid_t2[l] = look_t2 && op_t2.look[l].valid && op_t2.look[l].woken;
-    assign woken_mshr_t2[l]  = op_t2.look[l].mshr;
-  end
 
   // Find the directory errors of the valid ways that t2 read from the array
   logic [TC_WAYS-1:0] dir_bad_t2;
@@ -852,15 +842,21 @@ module qd_tagc_bank
           wen_t4    = 1'b1;
           stored_t4 = 1'b1;
         end else if (alloc_t4) begin
+          // A miss still answers the granules that the table holds as damaged
           end_t4[l].outcome = OUT_WAIT_FILL;
-        end else if (&(chunk_valid | chunk_damaged)) begin
+          end_t4[l].uncorr  = chunk_damaged;
+          end_t4[l].damaged = chunk_damaged != '0;
+          end_t4[l].known   = chunk_damaged;
+        end else begin
+          // Record the chunk as this lookup found it, in case it waits for the fill. A damaged
+          // granule counts as present and is answered as damaged.
           end_t4[l].uncorr  = chunk_damaged;
           end_t4[l].damaged = chunk_damaged != '0;
           for (int g = 0; g < GRANULES; g++) begin
             end_t4[l].atag[g*TAG_W+:TAG_W] = chunk_damaged[g] ? '0 : chunk_tags[g*TAG_W+:TAG_W];
           end
-        end else begin
-          end_t4[l].outcome = OUT_WAIT_FILL;
+          end_t4[l].known = chunk_valid | chunk_damaged;
+          if (!(&(chunk_valid | chunk_damaged))) end_t4[l].outcome = OUT_WAIT_FILL;
         end
       end
     end
@@ -969,7 +965,6 @@ module qd_tagc_bank
       row_addr_t5    <= row_addr_t4;
       row_raw_t5     <= new_raw_t4;
       row_mask_t5    <= new_mask_t4;
-      fill_damaged_t5 <= damaged_t4;
       row_line_t5    <= row_line_t4;
       dirty_t5       <= dirty_t4;
       lost_t5        <= lost_t4;
@@ -1079,9 +1074,6 @@ module qd_tagc_bank
   assign fill_mshr_t5  = op_t5.mshr;
   assign walk_done_t5  = busy_t5 && op_t5.kind == TOP_WALK && !again_t5;
   assign walk_again_t5 = busy_t5 && op_t5.kind == TOP_WALK && again_t5;
-
-  // Merged row of a fill, for the answer registers
-  assign fill_line_t5 = row_raw_t5[TLINE_W-1:0];
 
   // ---------------------------------------------------------------- t6
   always_ff @(posedge clk or negedge rst_n) begin

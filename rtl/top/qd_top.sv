@@ -294,6 +294,8 @@ module qd_top
   qd_tlook_t [1:0]               tx_tc_look;
   logic [1:0]                    tc_tx_done_valid;
   qd_tdone_t [1:0]               tc_tx_done;
+  logic [1:0]                    tc_tx_acc_valid;
+  logic [1:0][TICKET_W-1:0]      tc_tx_acc;
   qd_tag_cfg_t                   flt_tag_cfg;
   logic                          flt_tc_rop_valid;
   qd_tag_rop_t                   flt_tc_rop;
@@ -561,6 +563,8 @@ module qd_top
     .tx_tc_look        (tx_tc_look),
     .tc_tx_done_valid  (tc_tx_done_valid),
     .tc_tx_done        (tc_tx_done),
+    .tc_tx_acc_valid   (tc_tx_acc_valid),
+    .tc_tx_acc         (tc_tx_acc),
     .tx_flt_fault_valid(tx_flt_fault_valid),
     .tx_flt_fault      (tx_flt_fault),
     .tx_flt_evt        (tx_flt_evt)
@@ -576,6 +580,8 @@ module qd_top
     .tx_tc_look_valid(tx_tc_look_valid),
     .tc_tx_look_ready(tc_tx_look_ready),
     .tx_tc_look      (tx_tc_look),
+    .tc_tx_acc_valid (tc_tx_acc_valid),
+    .tc_tx_acc       (tc_tx_acc),
     .tc_tx_done_valid(tc_tx_done_valid),
     .tc_tx_done      (tc_tx_done),
     .flt_tc_rop_valid(flt_tc_rop_valid && tag_home),
