@@ -798,15 +798,16 @@ Lookups
 
    * - Case
      - Outcome
-   * - Check or fetch, every nibble of the chunk valid, or the chunk's word damaged
-     - Result with the chunk's tags, or ``uncorr`` all ones and zero tags for a damaged word
+   * - Check or fetch, every nibble of the chunk valid or damaged
+     - Result with the chunk's tags, and ``uncorr`` set with zero tags for the damaged granules
    * - Check or fetch, a nibble of the chunk invalid
      - Waits on the miss buffer of the line, which is allocated if the line has none
    * - Check or fetch that misses
-     - Allocates a way with an empty mask, then waits on a new miss buffer
+     - Allocates a way with an empty mask, then waits on a new miss buffer, with the granules that the damaged-word
+       table holds recorded as damaged
    * - Store that hits
-     - Nibbles of ``gmask`` written and made valid, line dirty, result. When the chunk's word is damaged, nothing is
-       written and the result has ``uncorr`` all ones
+     - Nibbles of ``gmask`` written and made valid, line dirty, result. The stored granules leave the damaged-word
+       table
    * - Store that misses
      - Allocates a way without a fill, with only the stored nibbles valid, line dirty, result
 
@@ -892,8 +893,7 @@ victim, and the range walker waits for it. A miss buffer reads its tag line, unl
 line, in which case it takes the line from the youngest entry for it once that entry is complete, or reads the
 carve-out once that entry's write has had its response. Such a copy gives way to read data on the tag-line port, and
 no new tag-line read is chosen while it waits. The fill data goes into the fill register and is dispatched in the
-next cycle. The fill pass reads the row, keeps every valid nibble and every damaged word, takes the fill for every
-other nibble, writes the row with a full mask and answers the waiting lookups from the raw fill. A miss buffer is
+next cycle. The fill pass reads the row, keeps every valid nibble, takes the fill for every other nibble, writes the row with a full mask and answers the waiting lookups from the raw fill. A miss buffer is
 freed when its fill has been merged. A lookup finds the miss buffer of its line in t4, and takes
 the one that the operation ahead of it in the bank found or was given in t5, which the look-up in t4 could not
 see. Only one miss buffer is allocated a cycle, by the lowest bank that needs one in t5.
@@ -903,7 +903,7 @@ Write-back buffer
 
 The write-back buffer has four entries of one tag line with a nibble-valid mask. It is filled in order, written to
 the carve-out in order and freed in order, one entry for each ``tl_wrsp``. A line enters it when a dirty line is
-evicted or the range walker flushes a line. Nibbles of a damaged word enter as invalid. An entry whose mask is full
+evicted or the range walker flushes a line. Nibbles of a word with a double error enter as invalid. An entry whose mask is full
 is written at once, without a read. Any other entry is completed first: from the youngest older entry of the same
 tag line when there is one, once that entry is complete, or from a read of the carve-out, after which its valid
 nibbles are kept and the rest taken from the read. Because an older entry of the same line is always written
@@ -948,12 +948,12 @@ forwarded from t3 or t4 count. An error does not change the decision of t2, whic
 in t3 the operation (a lookup or a walker step) takes none of its actions, writes the corrected row and runs again.
 An entry with a double error is dropped by clearing its valid bit, unless its way is pinned or held by a miss buffer,
 in which case nothing is written and the operation runs again later. A dirty line dropped this way makes a fault
-record with its set only. The operations right behind read the row before the rewrite, so they find the same errors
-and repeat it, which is harmless.
+record with its set only. The two operations right behind read the row before the rewrite and find the same errors,
+so an operation whose set was repaired by one of them just runs again, without a second rewrite, count or record.
 
 In t4 the eight data words and the eight mask words of the row are decoded. A single-bit error is corrected, and the
 row is written back, which scrubs it. A double error in data word k or mask word k of a line that the operation uses
-(a lookup that hits, a fill, a walker step that acts, or a dirty victim) makes the 16 nibbles of the word invalid in
+(a lookup that hits, a fill, a flush copy, or a dirty victim) makes the 16 nibbles of the word invalid in
 the written row, so the row is always written with a good code and never holds a damaged word. In a clean line that
 is all, and the next lookup that needs the nibbles fetches them. In a dirty line the nibbles that were valid (all 16
 for a mask word) also enter the damaged-word table. A lookup of the same pass sees them as damaged. The forwarded rows
@@ -966,8 +966,8 @@ Each bank has its own part of the table (``qd_tagc_dmg``), four entries in flops
 number and a 16-bit mask of damaged granules. In t4 the table gives the damaged nibbles of the operation's tag line,
 from its entries and from the update of the operation in t5, which is written at the end of that cycle. A lookup's
 chunk counts as present when each of its nibbles is valid or damaged, and its result marks the damaged granules in
-``uncorr`` with zero tags. A fill passes the damaged nibbles of its line with the merged row to the answer register,
-which answers in the same way.
+``uncorr`` with zero tags. A lookup that waits for a fill records its damaged granules as present, and a miss
+records those that the table holds, so its answer from the raw fill keeps them.
 
 The update of an operation is registered in t5 and written at the end of t5. Stored nibbles are cleared from every
 entry of their tag line first, and an entry whose mask becomes zero is freed. New damaged words then join the entry of

@@ -190,14 +190,19 @@ documents. The packer held in every case worked. The table lists the findings.
      - The directory and the nibble-valid masks carry no code, so a single upset in them gives a wrong check or a
        write-back to the wrong tag line without any report.
      - Medium
-     - Not fixed; the stored tags have SECDED, the directory and masks do not (README known issues).
-     - Not covered
+     - Each directory entry and each 16-bit mask word carries SECDED. A single error is corrected and rewritten, a
+       double error in a clean line makes its tags come again from the carve-out, and one in a dirty line is
+       counted and recorded like a damaged dirty word (Tag cache, SECDED).
+     - ``dir_single_clean``, ``dir_double_clean``, ``mask_single_clean``, ``mask_double_clean`` and their
+       ``_dirty`` twins in ``dv/unit/tagc``
    * - T5
      - A dirty word damaged by a double error and never looked up is filled from the carve-out at its eviction or
        flush, so 16 granules fall back to older tags and nothing is counted or recorded.
      - Medium
-     - Not fixed: the eviction and flush copy does not report a damaged word (README known issues).
-     - Not covered
+     - The operation that reads the word, an eviction or flush copy included, counts it, writes a fault record and
+       enters its granules in the damaged-word table, which goes on answering them as damaged after the write-back,
+       and range done reports the words held (Tag cache, Damaged-word table).
+     - ``dmg_flush_unseen``, ``dmg_store_one``, ``dmg_full`` and ``ecc_eviction`` in ``dv/unit/tagc``
    * - T6
      - A partial dirty line evicted just before a range command still waits in the write-back buffer for its
        completion read when the command reports done, so a reset of the home or a new carve-out base at done loses
@@ -318,8 +323,8 @@ lists the findings.
      - A pop of an empty fault ring in the cycle of a new record has no stated outcome, and the first of two records
        in one cycle is not named.
      - Low
-     - Not fixed in the specification.
-     - Not covered
+     - The specification now states that such a pop is ignored and every arriving record kept, in lane order.
+     - The empty-ring pop phase of ``qd_flt_tb`` in ``dv/unit/tagx``
    * - T20
      - The reason given for the tag-line read timing named the request handshake, and a write-back copy that waits
        in every cycle with tag-line read data has no bound.

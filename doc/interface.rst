@@ -451,7 +451,8 @@ tag line removes a word, and ``rst_n`` empties the table. ``TAG_DAMAGED`` gives 
        fetches see the carve-out's older tags for them. Fault record with the set only
 
 A double error is found by an operation that uses the row or the directory entry: a lookup that hits, a fill, a
-flush or invalidate that acts on the line, and the eviction of a dirty line. A check or fetch that finds one in its
+flush that writes the line back, and the eviction of a dirty line. A lookup or a step of a range operation reads the
+directory entries of its set. A check or fetch that finds one in its
 own pass is answered as a later one would be: with its damaged granules for a dirty word, even when the table is full,
 and after a fill from the carve-out for a clean one. A store in that pass still stores its tags. A directory error makes
 the lookup run again after the entry has been rewritten, and an entry of a line that waits for a fill, or that an

@@ -31,9 +31,11 @@ in front of a tag carve-out in DRAM.
 - Home tag checker in sync and async modes: a 64-entry same-line hazard tracker taking two requests a cycle, two
   tag lookups a cycle, read data held until its tag result is known, adapter-made completions for suppressed writes,
   tag stores and damaged tags, and fault records with the requester, pointer and allocation tags.
-- Home tag cache of 1,024 tag lines in 128 sets of 8 ways: four set banks, SECDED on the stored tags, 16 miss
-  buffers, nibble-valid masks, allocation without a fill for stores, merge on fill, a write-back buffer that fills
-  partial victims before writing them, and flush and invalidate by address range beside traffic.
+- Home tag cache of 1,024 tag lines in 128 sets of 8 ways: four set banks, SECDED on the stored tags, the
+  directory and the nibble-valid masks, a 16-word damaged-word table that keeps dirty tags lost to double errors
+  answered as damaged until they are stored again, 16 miss buffers, allocation without a fill for stores, merge on
+  fill, a write-back buffer that fills partial victims before writing them, and flush and invalidate by address
+  range beside traffic.
 - AXI4 subordinate and manager ports on both dies, 256-bit data and 64 IDs: FIXED, INCR and WRAP bursts of every
   size and length split into 64-byte line requests, write strobes packed into byte masks, per-ID order with no order
   across IDs, one R and one W beat a cycle, SLVERR for unsupported bursts and for bursts cut by a link reset, and AR
@@ -155,14 +157,14 @@ counted. The figures for each unit, from the same run, are:
   read data behind it. The tag-line memory must therefore never wait on the memory-controller port, and its read
   data must come at least a cycle after the request (interface specification, Tag-line port). Reserving read-data
   space before a checked read is issued would remove the first rule and is not built.
-- The tag cache's directory and nibble-valid masks carry no code (only the stored tags have SECDED), and a dirty word
-  damaged by a double error and never looked up is filled from the carve-out at its eviction or flush without being
-  counted. Findings T4 and T5 of the design review. No test makes a lookup answered from a fill meet a damaged word.
+- A double error in a dirty line's directory entry loses the line's stores: its tag line is not known, so its
+  granules cannot be held as damaged, and the fault record names the set only. A dirty word damaged when its bank's
+  four entries of the damaged-word table are in use also falls back to the carve-out's older tags, with interrupt
+  bit 13 and the not-held flag in its record.
 - A range command can report done while a write-back still waits, when a lookup that was already in the tag path at
   the command misses later and evicts a partial dirty line (finding T15), so wait for the write-back buffer to
   drain before you move the carve-out. Answers from a merged tag line take only result lanes that hits leave free,
   with no bound on the wait (T17), and a write-back copy waiting on tag-line read data has no bound either (T20).
-- A pop of an empty fault ring in the cycle of a new record has no stated outcome (finding T19).
 - The AXI bridge reads whole 64-byte lines at the manager port, so read-sensitive locations must not sit behind it.
   The specification does not say on which side of a link reset a burst falls when it is taken in the cycle the
   reset cuts it. The top-level check of the AW reopening after a link reset sees only old writes that still wait
