@@ -971,8 +971,9 @@ records those that the table holds, so its answer from the raw fill keeps them.
 
 The update of an operation is registered in t5 and written at the end of t5. Stored nibbles are cleared from every
 entry of their tag line first, and an entry whose mask becomes zero is freed. New damaged words then join the entry of
-the same word or take free entries, lowest word first. A word that finds no free entry is not held and raises the
-table-full event. For an eviction the table is updated for the victim's tag line, and the stores of the allocating
+the same word, or the lowest new word takes the lowest free entry. The table takes one new word a cycle, so that the
+choice stays a priority encoder, and every other new word is not held and raises the table-full event, as a word
+that finds no free entry does. The count of words held follows a cycle late. For an eviction the table is updated for the victim's tag line, and the stores of the allocating
 lookup clear nibbles of its own tag line.
 
 Every operation that finds a double error makes one report in t5: the tag line (or the set for a directory entry),

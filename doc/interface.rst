@@ -463,7 +463,9 @@ and the line is written back, so the carve-out keeps its older tags for them, wh
 them as damaged. A check or fetch of a damaged granule whose tag line was evicted still completes ``ST_TAG_ERR``.
 
 When a dirty word is found damaged and its bank's four entries are all in use, interrupt bit 13 is set, the fault
-record carries the not-held flag, and the word's granules fall back to the carve-out's older tags. Store new tags to
+record carries the not-held flag, and the word's granules fall back to the carve-out's older tags. The same happens
+to every word but the lowest when one operation finds two or more damaged dirty words of one tag line that the table
+does not hold yet, because the table takes one new word an operation. Store new tags to
 the damaged granules to empty the table.
 
 Every fault record of the tag cache (``FAULT_INFO2`` bit 4) names the first line that its tag line covers,
@@ -1154,7 +1156,7 @@ read-write registers. Counters saturate at all ones and clear when written with 
      - W1C
      - 0 fatal link error, 1 link reset done, 2 retrain, 3 corrected replay-buffer error, 4 link up, 5 new
        low-power outcome in ``LP_STATUS``, 8 fault record written, 9 fault record lost, 10 corrected tag error, 11
-       uncorrectable tag error, 12 range operation done, 13 damaged-word table full (a damaged word not held)
+       uncorrectable tag error, 12 range operation done, 13 damaged word not held (the damaged-word table was full)
    * - 0x084
      - ``IRQ_ENABLE``
      - RW

@@ -17,6 +17,8 @@ dv/chk/qd_strm_chk.sv
 dv/chk/qd_tagx_chk.sv
 dv/chk/qd_flt_tag_chk.sv
 dv/chk/qd_tagc_chk.sv
+dv/chk/qd_tagc_dmg_chk.sv
+dv/chk/qd_tagc_rpt_chk.sv
 dv/chk/qd_fifo_order_chk.sv
 dv/chk/qd_fifo_2w_order_chk.sv
 dv/chk/qd_rqueue_order_chk.sv

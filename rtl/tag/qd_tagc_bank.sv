@@ -404,6 +404,7 @@ module qd_tagc_bank
   logic [TC_WAYS-1:0]                    dir_bad_t3;
   logic [TC_WAYS-1:0][DIR_CHECK_W-1:0]   dir_check_t3;
   logic [TC_WAYS-1:0]                    busy_ways_t3;
+  logic [TC_WAYS-1:0]                    dir_dirty_t3;
   logic                                  ahead_set_t3;
   logic                                  ahead2_set_t3;
 
@@ -422,6 +423,8 @@ module qd_tagc_bank
       dir_bad_t3    <= dir_bad_t2 & {TC_WAYS{look_t2 || walk_t2}};
       dir_check_t3  <= dir_check_t2;
       busy_ways_t3  <= pinned_t2 | held_t2;
+      // A way whose dirty bit may change before t3 is pinned, and is never dropped
+      dir_dirty_t3  <= dirty_t2;
       ahead_set_t3  <= set_t3_t2_q;
       ahead2_set_t3 <= set_t4_t2_q;
     end
@@ -539,9 +542,9 @@ module qd_tagc_bank
   end
 
   // Keep what the repair found for the counters of t5
-  logic dir_corrected_t4;
-  logic dir_double_t4;
-  logic dir_lost_t4;
+  logic               dir_corrected_t4;
+  logic [TC_WAYS-1:0] dir_drop_t4;
+  logic [TC_WAYS-1:0] dir_dirty_t4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -556,8 +559,8 @@ module qd_tagc_bank
   always_ff @(posedge clk) begin
     if (busy_t3) begin
       dir_corrected_t4 <= (dir_bad_t3 & dir_single_t3) != '0;
-      dir_double_t4    <= dir_drop_t3 != '0;
-      dir_lost_t4      <= (dir_drop_t3 & dirty_q[bset_t3]) != '0;
+      dir_drop_t4      <= dir_drop_t3;
+      dir_dirty_t4     <= dir_dirty_t3;
     end
   end
 
@@ -885,7 +888,8 @@ module qd_tagc_bank
   qd_tagc_dmg u_dmg (
       .clk              (clk),
       .rst_n            (rst_n),
-      .view_tline_t4    (op_t4.tline),
+      .view_load_t3     (busy_t3),
+      .view_tline_t3    (op_t3.tline),
       .view_nibbles_t4  (table_t4),
       .update_t4        (stored_t4 || found_t4 != '0),
       .clear_tline_t4   (op_t4.tline),
@@ -970,8 +974,8 @@ module qd_tagc_bank
       lost_t5        <= lost_t4;
       single_t5      <= used_t4 && cur_single_t4 != '0;
       dir_corrected_t5 <= dir_corrected_t4;
-      dir_double_t5  <= dir_double_t4;
-      dir_lost_t5    <= dir_lost_t4;
+      dir_double_t5  <= dir_drop_t4 != '0;
+      dir_lost_t5    <= (dir_drop_t4 & dir_dirty_t4) != '0;
     end
     if (busy_t4 && (evict_t4 || copy_t4)) begin
       copy_data_t5  <= cur_data_t4;

@@ -10,8 +10,9 @@ module qd_tagc_dmg
     input logic clk,
     input logic rst_n,
 
-    // Damaged nibbles of the tag line in t4
-    input  logic [  TLINE_NUM_W-1:0] view_tline_t4,
+    // Damaged nibbles of the tag line of t4, which the table compares while it is in t3
+    input  logic                     view_load_t3,
+    input  logic [  TLINE_NUM_W-1:0] view_tline_t3,
     output logic [TLINE_NIBBLES-1:0] view_nibbles_t4,
 
     // Update of the operation in t4, written at the end of t5
@@ -73,25 +74,22 @@ module qd_tagc_dmg
     end
   end
 
-  // Clear stored nibbles, then add new damage to the entry of its word or to a free entry
+  // Clear stored nibbles, then add new damage to the entry of its word. The lowest new word of the update
+  // takes the lowest free entry. Only one new word is taken a cycle, which keeps the choice to a
+  // priority encoder, and any other new word of the update is not held.
   entry_t [ENTRIES-1:0] entry_d;
   logic   [  WORDS-1:0] word_new;
+  logic   [  WORDS-1:0] word_first;
   logic   [  WORDS-1:0] word_held;
+  logic   [ENTRIES-1:0] free_first;
 
   always_comb begin
-    logic [ENTRIES-1:0] free;
-    logic [ENTRIES-1:0] taken;
-    int unsigned        free_rank;
-    int unsigned        new_rank;
+    logic below;
 
     entry_d  = entry_q;
-    new_rank = 0;
-    free     = '0;
-    taken    = '0;
     word_new = '0;
 
     for (int e = 0; e < ENTRIES; e++) begin
-      free[e] = !entry_q[e].valid;
       if (update_t5 && entry_q[e].valid && entry_q[e].tline == clear_tline_t5) begin
         entry_d[e].nibbles = entry_q[e].nibbles & ~clear_nibbles_t5[entry_q[e].word*WORD_NIBBLES+:WORD_NIBBLES];
       end
@@ -110,42 +108,47 @@ module qd_tagc_dmg
       end
     end
 
-    // The n-th new word takes the n-th free entry
-    word_held = ~word_new;
-    free_rank = 0;
+    below = 1'b0;
+    for (int k = 0; k < WORDS; k++) begin
+      word_first[k] = word_new[k] && !below;
+      below         = below || word_new[k];
+    end
+
+    below = 1'b0;
     for (int e = 0; e < ENTRIES; e++) begin
-      if (free[e]) begin
-        new_rank = 0;
+      free_first[e] = !entry_q[e].valid && !below;
+      below         = below || !entry_q[e].valid;
+    end
+
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (free_first[e]) begin
+        entry_d[e].tline   = insert_tline_t5;
+        entry_d[e].word    = '0;
+        entry_d[e].nibbles = '0;
         for (int k = 0; k < WORDS; k++) begin
-          if (word_new[k]) begin
-            if (new_rank == free_rank) begin
-              entry_d[e].tline   = insert_tline_t5;
-              entry_d[e].word    = WORD_SEL_W'(k);
-              entry_d[e].nibbles = insert_nibbles_t5[k*WORD_NIBBLES+:WORD_NIBBLES];
-              word_held[k]       = 1'b1;
-              taken[e]           = 1'b1;
-            end
-            new_rank++;
+          if (word_first[k]) begin
+            entry_d[e].word    = WORD_SEL_W'(k);
+            entry_d[e].nibbles = insert_nibbles_t5[k*WORD_NIBBLES+:WORD_NIBBLES];
           end
         end
-        free_rank++;
       end
     end
 
     for (int e = 0; e < ENTRIES; e++) begin
-      entry_d[e].valid = entry_d[e].nibbles != '0 && (entry_q[e].valid || taken[e]);
+      entry_d[e].valid = entry_d[e].nibbles != '0 && (entry_q[e].valid || free_first[e]);
     end
   end
 
+  assign word_held = ~word_new | (free_first != '0 ? word_first : '0);
   assign not_held_t5 = word_held != '1;
 
-  // Count the entries in use
+  // Count the entries in use a cycle late, as a status
   logic [COUNT_W-1:0] count_d;
 
   always_comb begin
     count_d = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      count_d = count_d + COUNT_W'(entry_d[e].valid);
+      count_d = count_d + COUNT_W'(valid_q[e]);
     end
   end
 
@@ -153,9 +156,11 @@ module qd_tagc_dmg
     if (!rst_n) begin
       valid_q <= '0;
       count_q <= '0;
-    end else if (update_t5) begin
-      for (int e = 0; e < ENTRIES; e++) begin
-        valid_q[e] <= entry_d[e].valid;
+    end else begin
+      if (update_t5) begin
+        for (int e = 0; e < ENTRIES; e++) begin
+          valid_q[e] <= entry_d[e].valid;
+        end
       end
       count_q <= count_d;
     end
@@ -169,6 +174,22 @@ module qd_tagc_dmg
 
   assign count = count_q;
 
+  // Compare the tag line of t3 with the entries as the update of this cycle leaves them, and with the lines
+  // of the update that t4 sends, so that t4 reads the entries without a compare of its own
+  logic [ENTRIES-1:0] match_t4;
+  logic               clear_same_t4;
+  logic               insert_same_t4;
+
+  always_ff @(posedge clk) begin
+    if (view_load_t3) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        match_t4[e] <= entry_d[e].valid && entry_d[e].tline == view_tline_t3;
+      end
+      clear_same_t4  <= clear_tline_t4 == view_tline_t3;
+      insert_same_t4 <= insert_tline_t4 == view_tline_t3;
+    end
+  end
+
   // Read the entries of the tag line, with the update of t5 applied, since it is written as t4 reads
   logic [TLINE_NIBBLES-1:0] held_nibbles;
   logic [TLINE_NIBBLES-1:0] added_nibbles;
@@ -177,18 +198,18 @@ module qd_tagc_dmg
     held_nibbles  = '0;
     added_nibbles = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      if (entry_q[e].valid && entry_q[e].tline == view_tline_t4) begin
+      if (match_t4[e]) begin
         held_nibbles[entry_q[e].word*WORD_NIBBLES+:WORD_NIBBLES] = entry_q[e].nibbles;
       end
     end
-    if (update_t5 && clear_tline_t5 == view_tline_t4) begin
+    if (update_t5 && clear_same_t4) begin
       held_nibbles = held_nibbles & ~clear_nibbles_t5;
     end
     for (int k = 0; k < WORDS; k++) begin
       added_nibbles[k*WORD_NIBBLES+:WORD_NIBBLES] =
           word_held[k] ? insert_nibbles_t5[k*WORD_NIBBLES+:WORD_NIBBLES] : '0;
     end
-    if (update_t5 && insert_tline_t5 == view_tline_t4) begin
+    if (update_t5 && insert_same_t4) begin
       held_nibbles = held_nibbles | added_nibbles;
     end
   end

@@ -18,4 +18,6 @@ rtl/tag/qd_tagc_wait.sv
 rtl/tag/qd_tagc_walk.sv
 rtl/tag/qd_tagc.sv
 dv/chk/qd_tagc_chk.sv
+dv/chk/qd_tagc_dmg_chk.sv
+dv/chk/qd_tagc_rpt_chk.sv
 dv/unit/tagc/qd_tagc_tb.sv

@@ -1300,6 +1300,29 @@ void table_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                     b.final_flush();
                   }});
 
+  list.push_back({"dmg_two_words", seed + 53, [](Bench& b) {
+                    b.power_up(4);
+                    const uint64_t line = 6 * kSets + 29;
+                    prepare_line(b, line, {5, 13});
+                    int way = b.find_way(line);
+                    if (way < 0) return;
+                    // One check of word 5 finds double errors in words 1 and 3, and the table takes word 1 only
+                    b.flip(line, way, 1, 2);
+                    b.flip(line, way, 1, 61);
+                    b.flip(line, way, 3, 9);
+                    b.flip(line, way, 3, 64 + 1);
+                    check_chunks(b, line, {20});
+                    b.run(10);
+                    expect_counts(b, 1, false);
+                    expect_fault(b, line, 0x0a, false, true);
+                    if (b.table_full() != 1) b.fail("%ld table-full events, expected 1", b.table_full());
+                    if (b.damaged_words() != 1) b.fail("%d damaged words held, expected 1", b.damaged_words());
+                    b.model().damage(line, 16, 16);
+                    b.model().lose(line, 48, 16);
+                    check_chunks(b, line, {5, 4, 13, 12});
+                    b.final_flush();
+                  }});
+
   list.push_back({"dmg_full", seed + 52, [](Bench& b) {
                     b.power_up(4);
                     // Five dirty lines of bank 0, each with a double error in word 0 found by a check

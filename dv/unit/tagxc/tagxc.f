@@ -36,6 +36,8 @@ dv/chk/qd_ram_1r1w_chk.sv
 dv/chk/qd_prim_bind.sv
 dv/chk/qd_tagx_chk.sv
 dv/chk/qd_tagc_chk.sv
+dv/chk/qd_tagc_dmg_chk.sv
+dv/chk/qd_tagc_rpt_chk.sv
 dv/unit/tagx/qd_tagx_tb_pkg.sv
 dv/unit/tagx/qd_tagx_tb.sv
 dv/unit/tagxc/qd_tagx_tb_cache.sv

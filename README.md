@@ -160,7 +160,8 @@ counted. The figures for each unit, from the same run, are:
 - A double error in a dirty line's directory entry loses the line's stores: its tag line is not known, so its
   granules cannot be held as damaged, and the fault record names the set only. A dirty word damaged when its bank's
   four entries of the damaged-word table are in use also falls back to the carve-out's older tags, with interrupt
-  bit 13 and the not-held flag in its record.
+  bit 13 and the not-held flag in its record, and so does every word but the lowest when one operation finds two or
+  more new damaged dirty words in one tag line, because the table takes one new word an operation.
 - A range command can report done while a write-back still waits, when a lookup that was already in the tag path at
   the command misses later and evicts a partial dirty line (finding T15), so wait for the write-back buffer to
   drain before you move the carve-out. Answers from a merged tag line take only result lanes that hits leave free,
