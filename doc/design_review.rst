@@ -292,9 +292,9 @@ lists the findings.
        later and evicts a partial dirty line, whose write-back is neither the walk's own nor marked, so done can
        pulse while that write-back still waits for its completion read.
      - Medium
-     - Not fixed: done would also have to wait for an empty write-back buffer and no lookup in flight (README
-       known issues).
-     - Not covered
+     - Every line that enters the write-back buffer from the cycle of the command until the walk has visited the
+       last set is marked as the walk's, so done waits for its response (Tag cache, Range walker).
+     - ``range_done_after_eviction`` in ``dv/unit/tagc``, which fails without the fix
    * - T16
      - The sideband budget of a one-die round counts 13 messages, but its critical chain has 14, so the bound is
        3,724 cycles, which leaves about 372 cycles of the 4,096-cycle timeout for the main band. A full replay at x8
@@ -306,8 +306,11 @@ lists the findings.
      - Answers from the merged line only use result lanes that t6 leaves free, so checked reads that hit in both
        banks every cycle can hold them back without a bound, and the read data behind them waits in order.
      - Low
-     - Not fixed: no lane is reserved for a waiting answer.
-     - Not covered
+     - An answer that has waited eight cycles for a lane makes the dispatcher leave out the lookups of one cycle,
+       and answers are picked in batches, so each leaves within the bounds stated in the specification (Tag cache,
+       Bounded waits).
+     - ``answer_bound`` in ``dv/unit/tagc``, which fills both lanes with hits while 100 answers wait, and the
+       assertion ``a_answer_bound``
    * - T18
      - The state table of the link states did not list resynchronization as an exit of the low-power drain and of
        low power, which the one-sided wake uses.
@@ -324,6 +327,6 @@ lists the findings.
      - The reason given for the tag-line read timing named the request handshake, and a write-back copy that waits
        in every cycle with tag-line read data has no bound.
      - Low
-     - The reason now names the request choice. The copy's wait is not bounded; it can only starve with a tag-line
-       latency of about 7 cycles or less and every lookup missing.
-     - Not covered
+     - The reason now names the request choice. No tag-line read is chosen while a copy waits, so it waits for at
+       most the 20 reads already outstanding (Tag cache, Bounded waits).
+     - ``copy_bound`` in ``dv/unit/tagc``, which has not been seen to fail without the fix

@@ -666,10 +666,6 @@ module qd_tagx_tb #(
     tl_item_t          write_q [$];
     int unsigned       writes_open[logic [ADDR_W-1:0]];
 
-    // The tag cache does not accept lookups early yet
-    assign tc_tx_acc_valid = 2'b00;
-    assign tc_tx_acc = '0;
-
     qd_tagc u_tagc (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -677,6 +673,8 @@ module qd_tagx_tb #(
         .tx_tc_look_valid(tx_tc_look_valid),
         .tc_tx_look_ready(tc_tx_look_ready),
         .tx_tc_look      (tx_tc_look),
+        .tc_tx_acc_valid (tc_tx_acc_valid),
+        .tc_tx_acc       (tc_tx_acc),
         .tc_tx_done_valid(tc_tx_done_valid),
         .tc_tx_done      (tc_tx_done),
         .flt_tc_rop_valid(1'b0),
