@@ -348,14 +348,16 @@ alone with at least 50 ps to spare, because the whole design adds wire load. The
      - 84,908
    * - ``qd_tagc``
      - medium
-     - +77.0
-     - ``row_raw_t5`` of a bank, from the row read through the decode and merge of t4
-     - 167,971
+     - +51.1
+     - ``data_q`` of the write-back buffer
+     - 233,239
 
-Both units meet the clock with the 50 ps margin. The tag cache's figure comes from two consecutive runs of
-``make synth TOP=qd_tagc TOOL_THREADS=4`` on the same RTL, which gave the same netlist and +77.0 ps both times.
-Its layout estimate (note FLOW-040) meets the clock with 27 ps to spare. The next endpoints are the waiting table's
-answer registers at +89.0 ps and the other banks' rows at +124.8 ps or more. A run at high effort
+Both units meet the clock with the 50 ps margin. The tag cache's figure comes from
+``make synth TOP=qd_tagc TOOL_THREADS=2`` on the RTL with the 128-entry waiting table, the answers taken from the
+raw fill into each waiting entry and the bounded waits. Its layout estimate (note FLOW-040) meets the clock with
+41 ps to spare. The next endpoints are the waiting table's entry states at +110.7 ps and a bank's row at +116.0 ps.
+The answers taken into the entries, a 32-to-1 choice of 16 bits from the raw fill for each of the 128 entries, are
+about a fifth of the unit's gates. An earlier run at +77.0 ps, before this change, had 167,971 cells. A run at high effort
 (``make synth TOP=qd_tagc SYNTH_EFFORT=high``) on the same RTL ended at +35.2 ps, at ``data_q`` of the write-back
 buffer, from its head pointer through the choice of the source entry for a merge. It misses the margin, so the
 figure holds for the medium effort of the flow only.

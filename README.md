@@ -134,7 +134,7 @@ counted. The figures for each unit, from the same run, are:
 
 - Timing: the clock is missed at the slow corner. The whole design's worst setup slack in the last run of `make synth`
   is -124.7 ps (down from -885.5 ps), and `doc/timing.rst` lists the failing paths by unit with the fixes not yet made. Alone, the tag
-  cache meets the clock with 77.0 ps to spare at the default effort (35.2 ps at high effort), the tag checker with
+  cache meets the clock with 51.1 ps to spare at the default effort (`make synth TOP=qd_tagc`), the tag checker with
   65.8 ps, the AXI bridge with 47.3 ps and the coherent port with 11.8 ps, so the last two are short of the 50 ps
   kept for the whole design's wire load. The worst path moves between runs of nearly the same RTL. Placement,
   routing, hold timing and the fast corner were not run.
@@ -158,10 +158,10 @@ counted. The figures for each unit, from the same run, are:
 - The tag cache's directory and nibble-valid masks carry no code (only the stored tags have SECDED), and a dirty word
   damaged by a double error and never looked up is filled from the carve-out at its eviction or flush without being
   counted. Findings T4 and T5 of the design review. No test makes a lookup answered from a fill meet a damaged word.
-- A range command can report done while a write-back still waits, when a lookup that was already in the tag path at
-  the command misses later and evicts a partial dirty line (finding T15), so wait for the write-back buffer to
-  drain before you move the carve-out. Answers from a merged tag line take only result lanes that hits leave free,
-  with no bound on the wait (T17), and a write-back copy waiting on tag-line read data has no bound either (T20).
+- The test of the bound on a copy from the tag cache's write-back buffer (copy_bound in `dv/unit/tagc`, finding
+  T20) passes, but was not seen to fail on the RTL from before the fix, because its miss stream leaves gaps in the
+  tag-line read data in which the old copy also went. The Murphi model of the tag cache leaves out the result lanes
+  and their bound, and the answer and copy bounds are checked by the unit testbench alone.
 - A pop of an empty fault ring in the cycle of a new record has no stated outcome (finding T19).
 - The AXI bridge reads whole 64-byte lines at the manager port, so read-sensitive locations must not sit behind it.
   The specification does not say on which side of a link reset a burst falls when it is taken in the cycle the
