@@ -5,33 +5,33 @@ module qd_tagc_chk
   import qd_tag_pkg::*;
   import qd_tagc_pkg::*;
 (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic       [         1:0]                  tx_tc_look_valid,
-    input logic                                       tc_tx_look_ready,
-    input qd_tlook_t  [         1:0]                  tx_tc_look,
-    input logic       [         1:0]                  tc_tx_acc_valid,
-    input logic       [         1:0][   TICKET_W-1:0] tc_tx_acc,
-    input logic       [         1:0]                  tc_tx_done_valid,
-    input qd_tdone_t  [         1:0]                  tc_tx_done,
-    input logic                                       flt_tc_rop_valid,
-    input logic                                       tc_flt_rop_busy,
-    input qd_tc_evt_t                                 tc_flt_evt,
-    input logic                                       tl_req_valid,
-    input logic                                       tl_req_ready,
-    input logic                                       tl_req_write,
-    input logic       [  ADDR_W-1:0]                  tl_req_addr,
-    input logic       [  LINE_W-1:0]                  tl_req_data,
-    input logic                                       tl_rdata_ready,
-    input logic                                       tl_wrsp_valid,
-    input logic                                       tl_wrsp_ready,
-    input logic       [TC_MSHRS-1:0]                  mshr_valid,
-    input logic       [TC_MSHRS-1:0][TLINE_NUM_W-1:0] mshr_tline,
-    input logic       [TC_MSHRS-1:0][      WAY_W-1:0] mshr_way,
-    input logic                                       copy_valid,
-    input logic       [TLINE_NUM_W-1:0]               copy_tline,
-    input logic       [         1:0]                  answer_valid,
-    input logic       [         1:0]                  answer_taken
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic       [            1:0]                  tx_tc_look_valid,
+    input logic                                          tc_tx_look_ready,
+    input qd_tlook_t  [            1:0]                  tx_tc_look,
+    input logic       [            1:0]                  tc_tx_acc_valid,
+    input logic       [            1:0][   TICKET_W-1:0] tc_tx_acc,
+    input logic       [            1:0]                  tc_tx_done_valid,
+    input qd_tdone_t  [            1:0]                  tc_tx_done,
+    input logic                                          flt_tc_rop_valid,
+    input logic                                          tc_flt_rop_busy,
+    input qd_tc_evt_t                                    tc_flt_evt,
+    input logic                                          tl_req_valid,
+    input logic                                          tl_req_ready,
+    input logic                                          tl_req_write,
+    input logic       [     ADDR_W-1:0]                  tl_req_addr,
+    input logic       [     LINE_W-1:0]                  tl_req_data,
+    input logic                                          tl_rdata_ready,
+    input logic                                          tl_wrsp_valid,
+    input logic                                          tl_wrsp_ready,
+    input logic       [   TC_MSHRS-1:0]                  mshr_valid,
+    input logic       [   TC_MSHRS-1:0][TLINE_NUM_W-1:0] mshr_tline,
+    input logic       [   TC_MSHRS-1:0][      WAY_W-1:0] mshr_way,
+    input logic                                          copy_valid,
+    input logic       [TLINE_NUM_W-1:0]                  copy_tline,
+    input logic       [            1:0]                  answer_valid,
+    input logic       [            1:0]                  answer_taken
 );
 
   localparam int unsigned WRITES = 8;
@@ -54,7 +54,7 @@ module qd_tagc_chk
   logic [TAG_TICKETS-1:0] open_q;
   logic [TAG_TICKETS-1:0] store_q;
   logic [TAG_TICKETS-1:0] accepted_q;
-  logic [        1:0] look_taken;
+  logic [            1:0] look_taken;
 
   assign look_taken = tc_tx_look_ready ? tx_tc_look_valid : 2'b00;
 
@@ -160,9 +160,9 @@ module qd_tagc_chk
 
     // An answer register takes a result lane within the bound of the design
     a_answer_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        answer_valid[l] && !$past(answer_valid[l] && !answer_taken[l]) |->
-        ##[0:ANSWER_BOUND] answer_taken[l]);
+    assert property (@(posedge clk) disable iff (!rst_n) answer_valid[l] && !$past(
+        answer_valid[l] && !answer_taken[l]
+    ) |-> ##[0:ANSWER_BOUND] answer_taken[l]);
   end
 
   a_accept_distinct :
@@ -171,8 +171,9 @@ module qd_tagc_chk
 
   // A line with a fill outstanding is never evicted, flushed or written back
   a_fill_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      copy_valid |-> !(|(mshr_valid & held_line(copy_tline))));
+  assert property (@(posedge clk) disable iff (!rst_n) copy_valid |-> !(|(mshr_valid & held_line(
+      copy_tline
+  ))));
 
   a_store_result_zero :
   assert property (@(posedge clk) disable iff (!rst_n)

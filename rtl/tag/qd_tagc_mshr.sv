@@ -4,38 +4,38 @@ module qd_tagc_mshr
   import qd_tag_pkg::*;
   import qd_tagc_pkg::*;
 (
-    input  logic                                                  clk,
-    input  logic                                                  rst_n,
+    input  logic                                      clk,
+    input  logic                                      rst_n,
     // Held ways of the set in each bank's t2
-    input  logic      [TC_BANKS-1:0][      SET_W-1:0]             held_set,
-    output logic      [TC_BANKS-1:0][    TC_WAYS-1:0]             held_ways,
+    input  logic      [TC_BANKS-1:0][      SET_W-1:0] held_set,
+    output logic      [TC_BANKS-1:0][    TC_WAYS-1:0] held_ways,
     // Miss buffer of each bank's t4 line, and the queries of t5
-    input  logic      [TC_BANKS-1:0][      SET_W-1:0]             find_set,
-    input  logic      [TC_BANKS-1:0][      WAY_W-1:0]             find_way,
-    output logic      [TC_BANKS-1:0]                              find_hit,
-    output logic      [TC_BANKS-1:0][     MSHR_W-1:0]             find_mshr,
-    input  qd_tc_mq_t [TC_BANKS-1:0]                              mq,
-    output qd_tc_ma_t [TC_BANKS-1:0]                              ma,
+    input  logic      [TC_BANKS-1:0][      SET_W-1:0] find_set,
+    input  logic      [TC_BANKS-1:0][      WAY_W-1:0] find_way,
+    output logic      [TC_BANKS-1:0]                  find_hit,
+    output logic      [TC_BANKS-1:0][     MSHR_W-1:0] find_mshr,
+    input  qd_tc_mq_t [TC_BANKS-1:0]                  mq,
+    output qd_tc_ma_t [TC_BANKS-1:0]                  ma,
     // Fill merged in t5
-    input  logic                                                  fill_done,
-    input  logic      [  MSHR_W-1:0]                              fill_done_mshr,
+    input  logic                                      fill_done,
+    input  logic      [  MSHR_W-1:0]                  fill_done_mshr,
     // Entries for the write-back buffer and the fill register
-    output logic      [TC_MSHRS-1:0][TLINE_NUM_W-1:0]             entry_tline,
-    output logic      [TC_MSHRS-1:0][      WAY_W-1:0]             entry_way,
-    input  logic      [TC_MSHRS-1:0]                              wb_holds,
-    input  logic      [TC_MSHRS-1:0]                              wb_complete,
+    output logic      [TC_MSHRS-1:0][TLINE_NUM_W-1:0] entry_tline,
+    output logic      [TC_MSHRS-1:0][      WAY_W-1:0] entry_way,
+    input  logic      [TC_MSHRS-1:0]                  wb_holds,
+    input  logic      [TC_MSHRS-1:0]                  wb_complete,
     // Tag-line read
-    output logic                                                  read_valid,
-    output logic      [  MSHR_W-1:0]                              read_mshr,
-    input  logic                                                  read_taken,
+    output logic                                      read_valid,
+    output logic      [  MSHR_W-1:0]                  read_mshr,
+    input  logic                                      read_taken,
     // Copy from the write-back buffer
-    output logic                                                  copy_valid,
-    output logic      [  MSHR_W-1:0]                              copy_mshr,
-    input  logic                                                  copy_taken,
+    output logic                                      copy_valid,
+    output logic      [  MSHR_W-1:0]                  copy_mshr,
+    input  logic                                      copy_taken,
     // Read data arrived
-    input  logic                                                  rdata_fill,
-    input  logic      [  MSHR_W-1:0]                              rdata_mshr,
-    output logic                                                  free_event
+    input  logic                                      rdata_fill,
+    input  logic      [  MSHR_W-1:0]                  rdata_mshr,
+    output logic                                      free_event
 );
 
   typedef enum logic [1:0] {

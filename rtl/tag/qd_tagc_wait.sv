@@ -5,27 +5,27 @@ module qd_tagc_wait
   import qd_tag_pkg::*;
   import qd_tagc_pkg::*;
 (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
     // Lookups that leave t6 without a result
-    input  qd_tc_end_t  [       1:0]               park,
+    input  qd_tc_end_t  [        1:0]               park,
     // Fill merged in t5, with the tag line as it was read
-    input  logic                                   fill_done,
-    input  logic        [MSHR_W-1:0]               fill_mshr,
-    input  logic        [TLINE_W-1:0]              fill_raw,
-    input  logic                                   free_event,
+    input  logic                                    fill_done,
+    input  logic        [ MSHR_W-1:0]               fill_mshr,
+    input  logic        [TLINE_W-1:0]               fill_raw,
+    input  logic                                    free_event,
     // Answers of accepted lookups
-    output logic        [       1:0]               answer_valid,
-    output logic        [       1:0][TICKET_W-1:0] answer_ticket,
-    output logic        [       1:0][  ATAG_W-1:0] answer_atag,
-    output logic        [       1:0][GRANULES-1:0] answer_uncorr,
-    input  logic        [       1:0]               answer_taken,
-    output logic                                   answer_gap,
+    output logic        [        1:0]               answer_valid,
+    output logic        [        1:0][TICKET_W-1:0] answer_ticket,
+    output logic        [        1:0][  ATAG_W-1:0] answer_atag,
+    output logic        [        1:0][GRANULES-1:0] answer_uncorr,
+    input  logic        [        1:0]               answer_taken,
+    output logic                                    answer_gap,
     // Lookups to run again
-    output logic        [       1:0]               again_valid,
-    output qd_tc_park_t [       1:0]               again_look,
-    output logic        [       1:0][TICKET_W-1:0] again_ticket,
-    input  logic        [       1:0]               again_taken
+    output logic        [        1:0]               again_valid,
+    output qd_tc_park_t [        1:0]               again_look,
+    output logic        [        1:0][TICKET_W-1:0] again_ticket,
+    input  logic        [        1:0]               again_taken
 );
 
   localparam int unsigned RECENT = 6;
@@ -71,10 +71,9 @@ module qd_tagc_wait
   endfunction
 
   // Tags of a chunk: the recorded nibble where it was valid, else the raw fill
-  function automatic logic [ATAG_W-1:0] answer_of(logic [ATAG_W-1:0] recorded,
-                                                  logic [GRANULES-1:0] known,
-                                                  logic [GRANULES-1:0] uncorr,
-                                                  logic [ATAG_W-1:0] raw);
+  function automatic logic [ATAG_W-1:0] answer_of(
+      logic [ATAG_W-1:0] recorded, logic [GRANULES-1:0] known, logic [GRANULES-1:0] uncorr,
+      logic [ATAG_W-1:0] raw);
     logic [ATAG_W-1:0] tags;
     for (int g = 0; g < GRANULES; g++) begin
       tags[g*TAG_W+:TAG_W] = known[g] ? recorded[g*TAG_W+:TAG_W] : raw[g*TAG_W+:TAG_W];
@@ -96,8 +95,8 @@ module qd_tagc_wait
 
   // A miss buffer or write-back entry freed between the t1 of a lookup and its park in t6 counts for
   // it, so the lookup never waits for an event that has passed. The events arrive a cycle late.
-  logic         [ RECENT-1:0]               recent_q;
-  logic                                     recent_free;
+  logic         [     RECENT-1:0]               recent_q;
+  logic                                         recent_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,11 +109,11 @@ module qd_tagc_wait
   assign recent_free = free_event || |recent_q;
 
   // Pick the lowest and the highest ready entry
-  logic [ TAG_TICKETS-1:0] ready;
-  logic                low_found;
-  logic [TICKET_W-1:0] low_index;
-  logic                high_found;
-  logic [TICKET_W-1:0] high_index;
+  logic [TAG_TICKETS-1:0] ready;
+  logic                   low_found;
+  logic [   TICKET_W-1:0] low_index;
+  logic                   high_found;
+  logic [   TICKET_W-1:0] high_index;
 
   for (genvar t = 0; t < TAG_TICKETS; t++) begin : g_ready
     assign ready[t] = state_q[t] == WT_READY;
@@ -128,14 +127,14 @@ module qd_tagc_wait
 
   // Pick answered entries the same way, batch by batch, so that later answers with lower or higher
   // tickets cannot keep an answer waiting
-  logic [ TAG_TICKETS-1:0]               serve;
-  logic                              answer_low_found;
-  logic [TICKET_W-1:0]               answer_low_index;
-  logic                              answer_high_found;
-  logic [TICKET_W-1:0]               answer_high_index;
-  logic [         1:0]               answer_load;
-  logic [         1:0]               answer_open;
-  logic [         1:0][TICKET_W-1:0] answer_index;
+  logic [TAG_TICKETS-1:0]               serve;
+  logic                                 answer_low_found;
+  logic [   TICKET_W-1:0]               answer_low_index;
+  logic                                 answer_high_found;
+  logic [   TICKET_W-1:0]               answer_high_index;
+  logic [            1:0]               answer_load;
+  logic [            1:0]               answer_open;
+  logic [            1:0][TICKET_W-1:0] answer_index;
 
   assign serve = answer_q & batch_q;
 
@@ -244,35 +243,36 @@ module qd_tagc_wait
   always_ff @(posedge clk) begin
     for (int t = 0; t < TAG_TICKETS; t++) begin
       if (capture[t]) begin
-        tags_q[t]  <= answer_of(tags_q[t], known_q[t], uncorr_q[t],
-                                fill_raw[chunk_q[t]*ATAG_W+:ATAG_W]);
+        tags_q[t] <= answer_of(
+            tags_q[t], known_q[t], uncorr_q[t], fill_raw[chunk_q[t]*ATAG_W+:ATAG_W]
+        );
         known_q[t] <= '1;
       end
     end
     for (int p = 0; p < 2; p++) begin
       if (park_fill[p]) begin
-        mshr_q[park[p].ticket]   <= park[p].mshr;
-        chunk_q[park[p].ticket]  <= park[p].park.chunk;
+        mshr_q[park[p].ticket] <= park[p].mshr;
+        chunk_q[park[p].ticket] <= park[p].park.chunk;
         uncorr_q[park[p].ticket] <= park[p].uncorr;
-        tags_q[park[p].ticket]   <= park_answered[p] ?
-            answer_of(park[p].atag, park[p].known, park[p].uncorr,
-                      fill_raw[park[p].park.chunk*ATAG_W+:ATAG_W]) : park[p].atag;
-        known_q[park[p].ticket]  <= park_answered[p] ? '1 : park[p].known;
+        tags_q[park[p].ticket] <= park_answered[p] ? answer_of(
+            park[p].atag, park[p].known, park[p].uncorr, fill_raw[park[p].park.chunk*ATAG_W+:ATAG_W]
+        ) : park[p].atag;
+        known_q[park[p].ticket] <= park_answered[p] ? '1 : park[p].known;
       end
     end
   end
 
   // Keep the park fields of lookups that run again in RAMs, one for each park lane and pick
   // register, because the table is too large for flops. The pick registers are the read data.
-  logic [        1:0]             load;
-  logic [        1:0]             load_found;
-  logic [        1:0][TICKET_W-1:0] load_index;
-  logic [        1:0]             slot_open;
-  logic [        1:0]             slot_valid_q;
-  logic [        1:0]             taken_q;
-  logic [TAG_TICKETS-1:0]             lane_q;
-  logic [        1:0]             lane_pick_q;
-  logic [1:0][1:0][PARK_W-1:0]    park_rdata;
+  logic [            1:0]                           load;
+  logic [            1:0]                           load_found;
+  logic [            1:0][TICKET_W-1:0]             load_index;
+  logic [            1:0]                           slot_open;
+  logic [            1:0]                           slot_valid_q;
+  logic [            1:0]                           taken_q;
+  logic [TAG_TICKETS-1:0]                           lane_q;
+  logic [            1:0]                           lane_pick_q;
+  logic [            1:0][         1:0][PARK_W-1:0] park_rdata;
 
   for (genvar p = 0; p < 2; p++) begin : g_park_lane
     for (genvar s = 0; s < 2; s++) begin : g_pick
