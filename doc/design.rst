@@ -749,7 +749,7 @@ Every stage below is one cycle, and signals carry the stage as the suffix ``_t0`
      - Mask and data write. Dirty bits, miss buffer allocated, line copied into the write-back buffer, fill and
        walker outcomes
    * - t6
-     - Written row held for forwarding. Lookups leave: results, waiting table, miss buffer waiter counts
+     - Written row held for forwarding. Lookups leave: results, acceptances and parks in the waiting table
 
 The dispatcher chooses in this order: a fill, then lookups from the waiting table, then the two oldest lookups of
 the input FIFO, then the range walker. A fill always finds its bank free, because nothing else outranks it. The
