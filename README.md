@@ -136,7 +136,7 @@ counted. The figures for each unit, from the same run, are:
 
 - Timing: the clock is missed at the slow corner. The whole design's worst setup slack in the last run of `make synth`
   is -124.7 ps (down from -885.5 ps), and `doc/timing.rst` lists the failing paths by unit with the fixes not yet made. Alone, the tag
-  cache meets the clock with 77.0 ps to spare at the default effort (35.2 ps at high effort), the tag checker with
+  cache meets the clock with 51.1 ps to spare at the default effort (`make synth TOP=qd_tagc`), the tag checker with
   65.8 ps, the AXI bridge with 47.3 ps and the coherent port with 11.8 ps, so the last two are short of the 50 ps
   kept for the whole design's wire load. The worst path moves between runs of nearly the same RTL. Placement,
   routing, hold timing and the fast corner were not run.
@@ -162,10 +162,10 @@ counted. The figures for each unit, from the same run, are:
   four entries of the damaged-word table are in use also falls back to the carve-out's older tags, with interrupt
   bit 13 and the not-held flag in its record, and so does every word but the lowest when one operation finds two or
   more new damaged dirty words in one tag line, because the table takes one new word an operation.
-- A range command can report done while a write-back still waits, when a lookup that was already in the tag path at
-  the command misses later and evicts a partial dirty line (finding T15), so wait for the write-back buffer to
-  drain before you move the carve-out. Answers from a merged tag line take only result lanes that hits leave free,
-  with no bound on the wait (T17), and a write-back copy waiting on tag-line read data has no bound either (T20).
+- The test of the bound on a copy from the tag cache's write-back buffer (copy_bound in `dv/unit/tagc`, finding
+  T20) passes, but was not seen to fail on the RTL from before the fix, because its miss stream leaves gaps in the
+  tag-line read data in which the old copy also went. The Murphi model of the tag cache leaves out the result lanes
+  and their bound, and the answer and copy bounds are checked by the unit testbench alone.
 - The AXI bridge reads whole 64-byte lines at the manager port, so read-sensitive locations must not sit behind it.
   The specification does not say on which side of a link reset a burst falls when it is taken in the cycle the
   reset cuts it. The top-level check of the AW reopening after a link reset sees only old writes that still wait
