@@ -451,12 +451,12 @@ tag line removes a word, and ``rst_n`` empties the table. ``TAG_DAMAGED`` gives 
        fetches see the carve-out's older tags for them. Fault record with the set only
 
 A double error is found by an operation that uses the row or the directory entry: a lookup that hits, a fill, a
-flush that writes the line back, and the eviction of a dirty line. A lookup or a step of a range operation reads the
-directory entries of its set. A check or fetch that finds one in its
-own pass is answered as a later one would be: with its damaged granules for a dirty word, even when the table is full,
-and after a fill from the carve-out for a clean one. A store in that pass still stores its tags. A directory error makes
-the lookup run again after the entry has been rewritten, and an entry of a line that waits for a fill, or that an
-older lookup still works on, is dropped once that ends.
+flush that writes the line back, and the eviction of a dirty line. Every lookup and every step of a range operation
+reads the directory entries of its set. A check or fetch that finds a double error in its own pass is answered as a
+later one would be: with its damaged granules for a dirty word, even when the table is full, and after a fill from
+the carve-out for a clean one. A store in that pass still stores its tags. A directory error makes the lookup run
+again after the entry has been rewritten. The entry of a line that waits for a fill, or that an older lookup still
+works on, is dropped once that ends.
 
 When a dirty line with damaged granules is flushed or evicted, its damaged granules are filled from the carve-out
 and the line is written back, so the carve-out keeps its older tags for them, while the table goes on answering
@@ -465,8 +465,8 @@ them as damaged. A check or fetch of a damaged granule whose tag line was evicte
 When a dirty word is found damaged and its bank's four entries are all in use, interrupt bit 13 is set, the fault
 record carries the not-held flag, and the word's granules fall back to the carve-out's older tags. The same happens
 to every word but the lowest when one operation finds two or more damaged dirty words of one tag line that the table
-does not hold yet, because the table takes one new word an operation. Store new tags to
-the damaged granules to empty the table.
+does not hold yet, because the table takes one new word an operation. Store new tags to the damaged granules to
+empty the table.
 
 Every fault record of the tag cache (``FAULT_INFO2`` bit 4) names the first line that its tag line covers,
 ``TAG_PROT_BASE`` + tag line number x 2 KB, and lists the damaged words in ``FAULT_INFO2`` bits 15:8, bit k for word

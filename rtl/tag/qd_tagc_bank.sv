@@ -760,7 +760,6 @@ module qd_tagc_bank
   logic [    NIBBLES-1:0] kept_mask_t4;
   logic [    NIBBLES-1:0] found_t4;
   logic [    NIBBLES-1:0] table_t4;
-  logic [    NIBBLES-1:0] damaged_t4;
 
   assign look_t4 = busy_t4 && op_t4.kind == TOP_LOOK;
   assign fill_t4 = busy_t4 && op_t4.kind == TOP_FILL;
@@ -777,9 +776,6 @@ module qd_tagc_bank
     assign found_t4[MASK_LSB+:WORD_NIBBLES] = (lost_t4[k] && dirty_t4) ?
         (cur_mask_lost_t4[k] ? '1 : cur_mask_t4[MASK_LSB+:WORD_NIBBLES]) : '0;
   end
-
-  // Damaged nibbles of the operation's own tag line, held or found in this pass
-  assign damaged_t4 = table_t4 | (alloc_t4 ? '0 : found_t4);
 
   // Merge
   logic       [TLINE_W-1:0] new_data_t4;
@@ -818,8 +814,16 @@ module qd_tagc_bank
 
       for (int l = 0; l < 2; l++) begin
         word                 = op_t4.look[l].chunk[TCHUNK_W-1-:WORD_SEL_W];
-        chunk_valid          = kept_mask_t4[op_t4.look[l].chunk*GRANULES+:GRANULES];
-        chunk_damaged        = damaged_t4[op_t4.look[l].chunk*GRANULES+:GRANULES];
+        // Select the chunk before the late double-error flag of its word joins, as the wide
+        // masks of the row would put a chunk select behind the decode
+        chunk_valid          = cur_mask_t4[op_t4.look[l].chunk*GRANULES+:GRANULES];
+        chunk_damaged        = table_t4[op_t4.look[l].chunk*GRANULES+:GRANULES];
+        if (lost_t4[word]) begin
+          if (dirty_t4 && !alloc_t4) begin
+            chunk_damaged = chunk_damaged | (cur_mask_lost_t4[word] ? '1 : chunk_valid);
+          end
+          chunk_valid = '0;
+        end
         chunk_tags           = cur_data_t4[op_t4.look[l].chunk*ATAG_W+:ATAG_W];
         end_t4[l].valid      = op_t4.look[l].valid;
         end_t4[l].ticket     = op_t4.look[l].ticket;
