@@ -52,7 +52,6 @@ module qd_tagc_dmg
 
   // Register the update
   logic                     update_t5;
-  logic [  TLINE_NUM_W-1:0] clear_tline_t5;
   logic [TLINE_NIBBLES-1:0] clear_nibbles_t5;
   logic [  TLINE_NUM_W-1:0] insert_tline_t5;
   logic [TLINE_NIBBLES-1:0] insert_nibbles_t5;
@@ -65,19 +64,26 @@ module qd_tagc_dmg
     end
   end
 
+  // Compare the update's tag lines with the entries as this cycle's update leaves them, a cycle ahead
+  entry_t [ENTRIES-1:0] entry_d;
+  logic   [ENTRIES-1:0] clear_match_t5;
+  logic   [ENTRIES-1:0] insert_match_t5;
+
   always_ff @(posedge clk) begin
     if (update_t4) begin
-      clear_tline_t5    <= clear_tline_t4;
       clear_nibbles_t5  <= clear_nibbles_t4;
       insert_tline_t5   <= insert_tline_t4;
       insert_nibbles_t5 <= insert_nibbles_t4;
+      for (int e = 0; e < ENTRIES; e++) begin
+        clear_match_t5[e]  <= entry_d[e].valid && entry_d[e].tline == clear_tline_t4;
+        insert_match_t5[e] <= entry_d[e].valid && entry_d[e].tline == insert_tline_t4;
+      end
     end
   end
 
   // Clear stored nibbles, then add new damage to the entry of its word. The lowest new word of the update
   // takes the lowest free entry. Only one new word is taken a cycle, which keeps the choice to a
   // priority encoder, and any other new word of the update is not held.
-  entry_t [ENTRIES-1:0] entry_d;
   logic   [  WORDS-1:0] word_new;
   logic   [  WORDS-1:0] word_first;
   logic   [  WORDS-1:0] word_held;
@@ -90,7 +96,7 @@ module qd_tagc_dmg
     word_new = '0;
 
     for (int e = 0; e < ENTRIES; e++) begin
-      if (update_t5 && entry_q[e].valid && entry_q[e].tline == clear_tline_t5) begin
+      if (update_t5 && clear_match_t5[e]) begin
         entry_d[e].nibbles = entry_q[e].nibbles & ~clear_nibbles_t5[entry_q[e].word*WORD_NIBBLES+:WORD_NIBBLES];
       end
     end
@@ -100,8 +106,7 @@ module qd_tagc_dmg
       add         = insert_nibbles_t5[k*WORD_NIBBLES+:WORD_NIBBLES];
       word_new[k] = update_t5 && add != '0;
       for (int e = 0; e < ENTRIES; e++) begin
-        if (update_t5 && entry_q[e].valid && entry_q[e].tline == insert_tline_t5 &&
-            entry_q[e].word == WORD_SEL_W'(k)) begin
+        if (update_t5 && insert_match_t5[e] && entry_q[e].word == WORD_SEL_W'(k)) begin
           entry_d[e].nibbles = entry_d[e].nibbles | add;
           word_new[k]        = 1'b0;
         end
