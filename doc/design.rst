@@ -970,11 +970,14 @@ chunk counts as present when each of its nibbles is valid or damaged, and its re
 records those that the table holds, so its answer from the raw fill keeps them.
 
 The update of an operation is registered in t5 and written at the end of t5. Stored nibbles are cleared from every
-entry of their tag line first, and an entry whose mask becomes zero is freed. New damaged words then join the entry of
-the same word, or the lowest new word takes the lowest free entry. The table takes one new word a cycle, so that the
-choice stays a priority encoder, and every other new word is not held and raises the table-full event, as a word
-that finds no free entry does. The count of words held follows a cycle late. For an eviction the table is updated for the victim's tag line, and the stores of the allocating
-lookup clear nibbles of its own tag line.
+entry of their tag line first, and an entry whose mask becomes zero is freed. New damaged words then join the entry
+of the same word, or the lowest new word takes the lowest free entry. The table takes one new word a cycle, so that
+the choice stays a priority encoder, and every other new word is not held and raises the table-full event, as a word
+that finds no free entry does. The count of words held follows a cycle late. The table plans each update in t4,
+against the entries as the update of t5 leaves them: which entries hold its tag lines, which new word is taken and
+which free entry takes it. It compares the tag line of t3 with the entries in the same way, so neither t4 nor t5
+compares a tag line. For an eviction the table is updated for the victim's tag line, and the stores of the
+allocating lookup clear nibbles of its own tag line.
 
 Every operation that finds a double error makes one report in t5: the tag line (or the set for a directory entry),
 the damaged words, whether the line was dirty and whether any word was not held. The reports of the four banks enter

@@ -405,6 +405,11 @@ module qd_tagc_bank
   logic [TC_WAYS-1:0][DIR_CHECK_W-1:0]   dir_check_t3;
   logic [TC_WAYS-1:0]                    busy_ways_t3;
   logic [TC_WAYS-1:0]                    dir_dirty_t3;
+  logic [TC_WAYS-1:0]                    dir_single_t3;
+  logic [TC_WAYS-1:0]                    dir_double_t3;
+  logic [DIR_W-1:0]                      dir_fixed_t3;
+  logic                                  dir_blocked_t3;
+  logic [TC_WAYS-1:0]                    dir_drop_t3;
   logic                                  ahead_set_t3;
   logic                                  ahead2_set_t3;
 
@@ -489,11 +494,6 @@ module qd_tagc_bank
   // Correct the directory entries that t2 found in error. The operation then acts on nothing and
   // runs again. An operation right behind read the row before this write, so it skips its own
   // repair when the one ahead of it repaired the same set.
-  logic [    TC_WAYS-1:0] dir_single_t3;
-  logic [    TC_WAYS-1:0] dir_double_t3;
-  logic [      DIR_W-1:0] dir_fixed_t3;
-  logic                   dir_blocked_t3;
-  logic [    TC_WAYS-1:0] dir_drop_t3;
 
   for (genvar w = 0; w < TC_WAYS; w++) begin : g_dir_fix
     logic [DTAG_W-1:0] corrected;

@@ -1,7 +1,6 @@
 // Damaged-word table of one bank
 
 module qd_tagc_dmg
-  import qd_pkg::*;
   import qd_tag_pkg::*;
   import qd_tagc_pkg::*;
 #(
@@ -64,88 +63,102 @@ module qd_tagc_dmg
     end
   end
 
-  // Compare the update's tag lines with the entries as this cycle's update leaves them, a cycle ahead
+  // Plan the update a cycle ahead, against the entries as the update of this cycle leaves them. The lowest
+  // new word of an update takes the lowest free entry. Only one new word is taken an update, which keeps
+  // the choice to a priority encoder, and any other new word of the update is not held.
   entry_t [ENTRIES-1:0] entry_d;
-  logic   [ENTRIES-1:0] clear_match_t5;
-  logic   [ENTRIES-1:0] insert_match_t5;
+  logic   [ENTRIES-1:0] clear_match_d;
+  logic   [ENTRIES-1:0] insert_match_d;
+  logic   [ENTRIES-1:0] free_first_d;
+  logic   [  WORDS-1:0] word_new_d;
+  logic   [  WORDS-1:0] word_first_d;
+  logic   [  WORDS-1:0] word_held_d;
+
+  always_comb begin
+    logic below;
+
+    for (int e = 0; e < ENTRIES; e++) begin
+      clear_match_d[e]  = entry_d[e].valid && entry_d[e].tline == clear_tline_t4;
+      insert_match_d[e] = entry_d[e].valid && entry_d[e].tline == insert_tline_t4;
+    end
+
+    for (int k = 0; k < WORDS; k++) begin
+      word_new_d[k] = insert_nibbles_t4[k*WORD_NIBBLES+:WORD_NIBBLES] != '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (insert_match_d[e] && entry_d[e].word == WORD_SEL_W'(k)) word_new_d[k] = 1'b0;
+      end
+    end
+
+    below = 1'b0;
+    for (int k = 0; k < WORDS; k++) begin
+      word_first_d[k] = word_new_d[k] && !below;
+      below           = below || word_new_d[k];
+    end
+
+    below = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      free_first_d[e] = !entry_d[e].valid && !below;
+      below           = below || !entry_d[e].valid;
+    end
+
+    word_held_d = ~word_new_d | (free_first_d != '0 ? word_first_d : '0);
+  end
+
+  logic [ENTRIES-1:0] clear_match_t5;
+  logic [ENTRIES-1:0] insert_match_t5;
+  logic [ENTRIES-1:0] free_first_t5;
+  logic [  WORDS-1:0] word_first_t5;
+  logic [  WORDS-1:0] word_held_t5;
 
   always_ff @(posedge clk) begin
     if (update_t4) begin
       clear_nibbles_t5  <= clear_nibbles_t4;
       insert_tline_t5   <= insert_tline_t4;
       insert_nibbles_t5 <= insert_nibbles_t4;
-      for (int e = 0; e < ENTRIES; e++) begin
-        clear_match_t5[e]  <= entry_d[e].valid && entry_d[e].tline == clear_tline_t4;
-        insert_match_t5[e] <= entry_d[e].valid && entry_d[e].tline == insert_tline_t4;
-      end
+      clear_match_t5    <= clear_match_d;
+      insert_match_t5   <= insert_match_d;
+      free_first_t5     <= free_first_d;
+      word_first_t5     <= word_first_d;
+      word_held_t5      <= word_held_d;
     end
   end
 
-  // Clear stored nibbles, then add new damage to the entry of its word. The lowest new word of the update
-  // takes the lowest free entry. Only one new word is taken a cycle, which keeps the choice to a
-  // priority encoder, and any other new word of the update is not held.
-  logic   [  WORDS-1:0] word_new;
-  logic   [  WORDS-1:0] word_first;
-  logic   [  WORDS-1:0] word_held;
-  logic   [ENTRIES-1:0] free_first;
-
+  // Clear stored nibbles, then add new damage to the entry of its word or to the planned free entry
   always_comb begin
-    logic below;
+    logic [ENTRIES-1:0] taken;
 
-    entry_d  = entry_q;
-    word_new = '0;
+    entry_d = entry_q;
+    taken   = '0;
 
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (update_t5 && clear_match_t5[e]) begin
-        entry_d[e].nibbles = entry_q[e].nibbles & ~clear_nibbles_t5[entry_q[e].word*WORD_NIBBLES+:WORD_NIBBLES];
-      end
-    end
-
-    for (int k = 0; k < WORDS; k++) begin
-      logic [WORD_NIBBLES-1:0] add;
-      add         = insert_nibbles_t5[k*WORD_NIBBLES+:WORD_NIBBLES];
-      word_new[k] = update_t5 && add != '0;
+    if (update_t5) begin
       for (int e = 0; e < ENTRIES; e++) begin
-        if (update_t5 && insert_match_t5[e] && entry_q[e].word == WORD_SEL_W'(k)) begin
-          entry_d[e].nibbles = entry_d[e].nibbles | add;
-          word_new[k]        = 1'b0;
+        if (clear_match_t5[e]) begin
+          entry_d[e].nibbles = entry_q[e].nibbles & ~clear_nibbles_t5[entry_q[e].word*WORD_NIBBLES+:WORD_NIBBLES];
         end
-      end
-    end
-
-    below = 1'b0;
-    for (int k = 0; k < WORDS; k++) begin
-      word_first[k] = word_new[k] && !below;
-      below         = below || word_new[k];
-    end
-
-    below = 1'b0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      free_first[e] = !entry_q[e].valid && !below;
-      below         = below || !entry_q[e].valid;
-    end
-
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (free_first[e]) begin
-        entry_d[e].tline   = insert_tline_t5;
-        entry_d[e].word    = '0;
-        entry_d[e].nibbles = '0;
-        for (int k = 0; k < WORDS; k++) begin
-          if (word_first[k]) begin
-            entry_d[e].word    = WORD_SEL_W'(k);
-            entry_d[e].nibbles = insert_nibbles_t5[k*WORD_NIBBLES+:WORD_NIBBLES];
+        if (insert_match_t5[e]) begin
+          entry_d[e].nibbles = entry_d[e].nibbles | insert_nibbles_t5[entry_q[e].word*WORD_NIBBLES+:WORD_NIBBLES];
+        end
+        if (free_first_t5[e] && word_first_t5 != '0) begin
+          taken[e]           = 1'b1;
+          entry_d[e].tline   = insert_tline_t5;
+          entry_d[e].word    = '0;
+          entry_d[e].nibbles = '0;
+          for (int k = 0; k < WORDS; k++) begin
+            if (word_first_t5[k]) begin
+              entry_d[e].word    = WORD_SEL_W'(k);
+              entry_d[e].nibbles = insert_nibbles_t5[k*WORD_NIBBLES+:WORD_NIBBLES];
+            end
           end
         end
       end
     end
 
     for (int e = 0; e < ENTRIES; e++) begin
-      entry_d[e].valid = entry_d[e].nibbles != '0 && (entry_q[e].valid || free_first[e]);
+      entry_d[e].valid = entry_d[e].nibbles != '0 && (entry_q[e].valid || taken[e]);
     end
   end
 
-  assign word_held = ~word_new | (free_first != '0 ? word_first : '0);
-  assign not_held_t5 = word_held != '1;
+  assign not_held_t5 = update_t5 && word_held_t5 != '1;
 
   // Count the entries in use a cycle late, as a status
   logic [COUNT_W-1:0] count_d;
@@ -190,8 +203,8 @@ module qd_tagc_dmg
       for (int e = 0; e < ENTRIES; e++) begin
         match_t4[e] <= entry_d[e].valid && entry_d[e].tline == view_tline_t3;
       end
-      clear_same_t4  <= clear_tline_t4 == view_tline_t3;
-      insert_same_t4 <= insert_tline_t4 == view_tline_t3;
+      clear_same_t4  <= update_t4 && clear_tline_t4 == view_tline_t3;
+      insert_same_t4 <= update_t4 && insert_tline_t4 == view_tline_t3;
     end
   end
 
@@ -207,14 +220,14 @@ module qd_tagc_dmg
         held_nibbles[entry_q[e].word*WORD_NIBBLES+:WORD_NIBBLES] = entry_q[e].nibbles;
       end
     end
-    if (update_t5 && clear_same_t4) begin
+    if (clear_same_t4) begin
       held_nibbles = held_nibbles & ~clear_nibbles_t5;
     end
     for (int k = 0; k < WORDS; k++) begin
       added_nibbles[k*WORD_NIBBLES+:WORD_NIBBLES] =
-          word_held[k] ? insert_nibbles_t5[k*WORD_NIBBLES+:WORD_NIBBLES] : '0;
+          word_held_t5[k] ? insert_nibbles_t5[k*WORD_NIBBLES+:WORD_NIBBLES] : '0;
     end
-    if (update_t5 && insert_same_t4) begin
+    if (insert_same_t4) begin
       held_nibbles = held_nibbles | added_nibbles;
     end
   end

@@ -1,7 +1,6 @@
 // Report queue of double errors
 
 module qd_tagc_rpt
-  import qd_pkg::*;
   import qd_tag_pkg::*;
   import qd_tagc_pkg::*;
 (
