@@ -189,7 +189,6 @@ module qd_tagc_bank
   logic      [    TC_WAYS-1:0] way_hot_t4;
   logic      [      WAY_W-1:0] way_t5;
   logic                        dir_wen_t4;
-  logic                        dir_alloc_t3;
   logic                        dir_fwd_t3;
   logic                        repair_t3;
 
@@ -390,13 +389,17 @@ module qd_tagc_bank
       ((look_t2 && !hit_t2 && prefer_found_t2 && prefer_dirty_t2 && !(|clean_free_t2)) ||
        (walk_t2 && valid_t2[op_t2.way] && free_t2[op_t2.way] && walk_dirty_t2));
 
-  // Find the directory errors of the valid ways that t2 read from the array
+  // Find the directory errors of the valid ways that t2 read from the array. They only reach flops, so the
+  // choice of t2 and the forwarding into it never wait for the decode.
   logic [TC_WAYS-1:0] dir_bad_t2;
+  logic               repair_t2;
 
   for (genvar w = 0; w < TC_WAYS; w++) begin : g_dir_bad
     assign dir_bad_t2[w] = dir_error_t2[w] && valid_t2[w] && !(same_t3_t2 && way_hot_t3[w]) &&
         !(same_t4_t2 && way_hot_t4[w]);
   end
+
+  assign repair_t2 = (look_t2 || walk_t2) && dir_bad_t2 != '0;
 
   // ---------------------------------------------------------------- t3
   logic                                  dir_fix_t4;
@@ -415,17 +418,19 @@ module qd_tagc_bank
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_t3      <= 1'b0;
-      dir_alloc_t3 <= 1'b0;
+      busy_t3    <= 1'b0;
+      repair_t3  <= 1'b0;
+      dir_fwd_t3 <= 1'b0;
     end else begin
-      busy_t3      <= busy_t2;
-      dir_alloc_t3 <= alloc_t2;
+      busy_t3    <= busy_t2;
+      repair_t3  <= repair_t2;
+      dir_fwd_t3 <= alloc_t2 && !repair_t2;
     end
   end
 
   always_ff @(posedge clk) begin
     if (busy_t2) begin
-      dir_bad_t3    <= dir_bad_t2 & {TC_WAYS{look_t2 || walk_t2}};
+      dir_bad_t3    <= dir_bad_t2;
       dir_check_t3  <= dir_check_t2;
       busy_ways_t3  <= pinned_t2 | held_t2;
       // A way whose dirty bit may change before t3 is pinned, and is never dropped
@@ -511,11 +516,9 @@ module qd_tagc_bank
     assign dir_fixed_t3[w*DTAG_W+:DTAG_W] = dir_bad_t3[w] ? corrected : dir_view_t3[w*DTAG_W+:DTAG_W];
   end
 
-  assign repair_t3 = busy_t3 && (dir_bad_t3 != '0);
   assign dir_blocked_t3 = (dir_fix_t4 && ahead_set_t3) || (dir_fix_t5 && ahead2_set_t3) ||
       ((dir_bad_t3 & dir_double_t3 & busy_ways_t3) != '0);
   assign dir_drop_t3 = dir_bad_t3 & dir_double_t3;
-  assign dir_fwd_t3 = dir_alloc_t3 && !repair_t3;
   assign dir_wen_t3 = dir_fwd_t3 || (repair_t3 && !dir_blocked_t3);
 
   // Encode the new directory row: an allocation, or the repaired row
