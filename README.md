@@ -188,7 +188,8 @@ counted. The figures for each unit, from the same run, are:
 - Line coverage counts only lines inside procedural blocks, and code of a unit instantiated more than once counts
   once. The simulator counts no coverage, so the figures come from the Verilator runs alone.
 - `make model` runs three models. Each script finished in under five minutes on two or three threads, so the whole
-  target takes about ten.
+  target takes about ten. The tag cache's configuration with four lookups took 111 s on three idle threads and 300 s,
+  the five minutes allowed, on a machine loaded by other work.
 - The test command took 22.6 minutes in `.ci/run` on a clean clone, on eight cores with nothing else running, above
   the ten minutes aimed at for lint, test and elab and near the half hour aimed at with coverage, formal and
   mutants. In that run the two-die testbench folder, built with coverage counting, took 656 s, the longest unit
