@@ -1532,13 +1532,16 @@ void acceptance_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                       b.fail("line %llu is not waiting in the write-back buffer", (unsigned long long)copied);
                       return;
                     }
-                    // Misses on other sets keep read data coming in every cycle
+                    // Misses on other sets keep read data coming in every cycle, before and after the lookup of
+                    // the copied line
                     uint64_t fresh = 10;
-                    for (int i = 0; i < 800; i++) {
-                      uint64_t tline = fresh++ * kSets + (i % (kSets - 1) + set + 1) % kSets;
-                      b.send({false, tline, 0, 0xf, 0});
-                    }
-                    b.run(60);
+                    auto stream = [&](int count) {
+                      for (int i = 0; i < count; i++) {
+                        uint64_t tline = fresh * kSets + (fresh % (kSets - 1) + set + 1) % kSets;
+                        fresh++;
+                        b.send({false, tline, 0, 0xf, 0});
+                      }
+                    };
                     long beats = 0;
                     long accepted = -1;
                     long answered = -1;
@@ -1553,7 +1556,9 @@ void acceptance_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                         beats_at_accept = beats;
                       }
                     };
+                    stream(150);
                     b.send({false, copied, 3, 0xf, 0});
+                    stream(650);
                     run_until(b, 2000, [&] { return answered >= 0; });
                     b.on_accept = nullptr;
                     if (answered < 0) {
