@@ -523,7 +523,8 @@ Same-line order is kept by a chain per line. Each entry carries a tail flag and 
 compares its line address with the tail entries only, 64 compares a lane, and lane 1 also compares with lane 0. A hit
 makes the new entry wait on that predecessor and takes the tail flag from it. The compares read flops and the
 request as it leaves ``qd_cport``, so they fit the cycle and no RAM is searched. When an entry is freed, its number
-is broadcast and its successor stops waiting in the same cycle. An entry that is not waiting is the head of its
+is registered and broadcast, and its successor stops waiting in the next cycle, which keeps the predecessor select
+off the paths that free an entry. An entry that is not waiting is the head of its
 line, and only a head may look up its tags, go to ``mc_req`` or complete. Requests to different lines never wait on
 each other.
 
@@ -563,9 +564,12 @@ fixed the read's place in the lookup order, which takes a few cycles even when t
 
 Every lookup takes a ticket when it is picked. The 128 tickets are kept in a free vector, and the lowest and the
 highest free ticket are chosen a cycle ahead for the picks of the two banks, so a bank's lookup is picked only while
-two tickets are free. A ticket table of 128 flop rows holds the identifier, the entry and a bound flag of each ticket.
-The flag is set at the pick and cleared when the lookup of a read is accepted or answered, so an acceptance or result
-reaches the entry only while the entry still belongs to the lookup. The ticket returns to the pool with its result.
+two tickets are free. The two offered tickets are left out of the next choice whether or not they are taken, and a
+taken ticket leaves the free vector a cycle later, so the late take never reaches the vector. A ticket table of 128
+flop rows holds the identifier, the entry and a bound flag of each ticket. A row is filled from the pick register a
+cycle after the pick, before the lookup can reach the tag cache. The flag is cleared when the lookup of a read is
+accepted or answered, so an acceptance or result reaches the entry only while the entry still belongs to the lookup.
+The ticket returns to the pool with its result.
 
 The fields that the compare and the fault record need (line address, opcode, tag op, pointer tag, granules, check,
 fetch and mode) are written by identifier when a tagged request is taken, so nothing about a read stays in its entry
@@ -626,19 +630,24 @@ mismatch, damaged) and the 16-bit tag returned by a fetch. A plain read is known
 when its result is compared. Read data from ``mc_rdat`` keeps its order. It passes straight to ``qd_cport`` in the
 same cycle when nothing older waits, its result is known and ``qd_cport`` is ready, so plain reads add no cycle.
 Otherwise it waits one cycle in a two-line skid register, where it is offered again, and then enters a 256-line
-queue in two 1R1W RAM banks of 128, whose head leaves when its result is known. The skid register keeps the late pass
-decision away from the queue's counters. It also carries the known flag of each line, taken from the table with the
-updates of the cycle of arrival applied, so the table is not indexed again from the skid register. A mismatch in
+queue in two 1R1W RAM banks of 128. The queue's oldest lines wait in a four-line head register, and the first two of
+them leave when their results are known. The skid register keeps the late pass decision away from the queue's
+counters. It also carries the known flag of each line, taken from the table with the updates of the cycle of arrival
+applied, so the table is not indexed again from the skid register. The head register carries known flags in the same
+way, so no table lookup reaches the queue's pops. It is refilled, up to two lines a cycle, only into the slots that
+were free at the start of the cycle, so the ready of ``qd_cport`` does not reach the pops either. Lines that the skid
+register showed and could not send move into the head register when nothing older waits, so they stay shown. A mismatch in
 sync mode and a damaged granule replace the data with zero and set the status, and a fetch returns the tags in
 ``atag``. The ``atag`` of ``mc_rdat`` is not used.
 
-Every read reserves a line before it is loaded into its ``mc_req`` slot, and the line is released when its data
-leaves for ``qd_cport``. A registered flag allows the slots to be loaded while at most 254 lines are reserved, which
-leaves room for the two loads of the next cycle. The queue can therefore always take what arrives, and ``mc_rdat``
-is ready in every cycle out of reset. The queue is as deep as the requester's 256 identifiers and as the macro rows
-allow (128 rows a bank). At 1.43 reads a cycle, 256 lines cover 179 cycles from reservation to departure. Up to
-nine of them are spent in the slot, the skid register and the queue's output stage, which leaves the 170 cycles of
-memory latency that the specification states.
+Every read reserves a line when it is loaded into its ``mc_req`` slot, and the line is released when its data
+leaves for ``qd_cport``. The count of reserved lines is kept from loads and departures registered a cycle or two
+late, so the late picks and readies stay off the sum, and a registered flag allows the slots to be loaded while the
+count is at most 250. The six lines left over cover the loads of the three cycles that the count has not yet seen.
+The queue can therefore always take what arrives, and ``mc_rdat`` is ready in every cycle out of reset. The queue is
+as deep as the requester's 256 identifiers and as the macro rows allow (128 rows a bank). At 1.43 reads a cycle, 250
+lines cover 174 cycles from the slot load to the departure, of which the slot and the late count take a few, which
+leaves the 170 cycles of memory latency that the specification states.
 
 Because read data keeps its order, a read whose lookup waits for a tag-line fill holds back the read data behind
 it. All reads of a tag line get their results when its fill returns, so at the test latencies the queue then holds

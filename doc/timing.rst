@@ -611,6 +611,45 @@ before it takes, so both end in a transmit queue's pop. Registering the completi
 latency that the target does not allow), and preparing each transmit queue's next state for every take count as
 the two-lane FIFO now does, are the fixes not yet made.
 
+The tag checker with tickets and the 256-line read data queue
+--------------------------------------------------------------
+
+The tag checker was changed so that a checked read frees its tracker entry once its lookup is accepted. It now keeps
+a ticket pool, a ticket table, four RAMs of fields by identifier and a read data queue of 256 lines with a four-line
+head register. You synthesize it alone with::
+
+   make synth TOP=qd_tagx TOOL_THREADS=2
+
+Its first runs missed the clock in three places, and these changes were made, with no cycle added to a read's path
+from ``mc_rdat`` to ``qd_cport``:
+
+- The ticket table is written from the pick register a cycle after the pick, and a taken ticket leaves the free
+  vector a cycle later. The table's enables had hung on the tag cache's ready through a fan-out of 128 rows.
+- A successor stops waiting a cycle after its predecessor is freed, so the 64-way predecessor select is no longer
+  behind the paths that free an entry. That path had missed by 2.8 ps.
+- The reserved-line count of the read data queue takes its loads from the slot registers and its departures a cycle
+  late, which took a miss of 434.9 ps off the room flag.
+- The output select of the read data is taken from flops, the results of the three sources are looked up side by
+  side, and the queue's oldest lines wait in the head register with their known flags, so neither a table lookup nor
+  the port's ready reaches the queue's pops.
+
+.. list-table:: The tag checker alone, slow corner, 480 MHz, last run
+   :header-rows: 1
+
+   * - Run
+     - Worst setup slack (ps)
+     - Worst endpoint
+     - Cells
+   * - ``make synth TOP=qd_tagx TOOL_THREADS=2``
+     - +95.5
+     - ``wait_q`` of the tracker, from the completion pick. Into the read data +139.6, at the outputs +189.8
+     - 102,890
+
+The tag checker meets its 50 ps margin alone. Synthesis's own estimate of the layout meets the clock with 2 ps to
+spare. The netlist holds 26 ``fakeregfile_128x64`` macros (18 for the read data queue and 8 for the fields by
+identifier) and the 20 ``fakeregfile_64x64`` macros of the tracker's payload. The whole design was not synthesized
+again after this change.
+
 What was not run
 ----------------
 

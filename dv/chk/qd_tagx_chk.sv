@@ -43,6 +43,7 @@ module qd_tagx_chk
 
     // Tracker state
     input logic [TRK_ENTRIES-1:0]               trk_valid,
+    input logic [TRK_ENTRIES-1:0]               trk_freed,
     input logic [TRK_ENTRIES-1:0]               trk_wait,
     input logic [TRK_ENTRIES-1:0][TRK_ENTRY_W-1:0] trk_pred,
     input logic [TRK_ENTRIES-1:0][ LADDR_W-1:0] trk_laddr,
@@ -169,12 +170,13 @@ module qd_tagx_chk
   end
 
   // Same-line order: one head a line, and every waiting entry waits on a live entry of its line
+  // or on one freed in the cycle before
   always_comb begin
     heads_clash  = 1'b0;
     chain_broken = 1'b0;
     for (int unsigned a = 0; a < TRK_ENTRIES; a++) begin
       if (trk_valid[a] && trk_wait[a] &&
-          (!trk_valid[trk_pred[a]] || trk_laddr[trk_pred[a]] != trk_laddr[a] || trk_pred[a] == TRK_ENTRY_W'(a))) begin
+          (!(trk_valid[trk_pred[a]] || trk_freed[trk_pred[a]]) || trk_laddr[trk_pred[a]] != trk_laddr[a] || trk_pred[a] == TRK_ENTRY_W'(a))) begin
         chain_broken = 1'b1;
       end
       for (int unsigned b = a + 1; b < TRK_ENTRIES; b++) begin
@@ -339,6 +341,7 @@ bind qd_tagx qd_tagx_chk u_qd_tagx_chk (
     .tc_tx_acc         (tc_tx_acc),
     .tx_flt_fault_valid(tx_flt_fault_valid),
     .trk_valid         (u_trk.valid_q),
+    .trk_freed         (u_trk.freed_q),
     .trk_wait          (u_trk.wait_q),
     .trk_pred          (u_trk.pred_q),
     .trk_laddr         (u_trk.laddr_q),

@@ -33,8 +33,11 @@ module qd_tagx_rdat
 );
 
   localparam int unsigned DAT_W = $bits(qd_cdat_t);
+  localparam int unsigned HEAD = 4;
+  localparam int unsigned HEAD_W = $clog2(HEAD + 1);
+  localparam int unsigned HEAD_IDX_W = $clog2(HEAD);
   localparam int unsigned COUNT_W = $clog2(RDAT_DEPTH + 1);
-  localparam logic [COUNT_W-1:0] ROOM_LIMIT = COUNT_W'(RDAT_DEPTH - 2);
+  localparam logic [COUNT_W-1:0] ROOM_LIMIT = COUNT_W'(RDAT_DEPTH - 6);
 
   logic     [        1:0]             take;
   logic     [        1:0]             pass_valid;
@@ -51,8 +54,12 @@ module qd_tagx_rdat
   qd_cdat_t [        1:0]             queue_data;
   qd_cdat_t [        1:0]             source;
   logic     [        1:0]             sent;
-  logic     [COUNT_W-1:0]             reserved_d;
-  logic                               show_skid;
+  logic     [        1:0][ RES_W-1:0] res_queue;
+  logic     [        1:0][ RES_W-1:0] res_skid;
+  logic     [        1:0][ RES_W-1:0] res_mc;
+  logic     [        1:0][ATAG_W-1:0] atag_queue;
+  logic     [        1:0][ATAG_W-1:0] atag_skid;
+  logic     [        1:0][ATAG_W-1:0] atag_mc;
   logic     [        1:0]             skid_show;
   logic     [        1:0]             skid_d;
   qd_cdat_t [        1:0]             skid_data_d;
@@ -67,8 +74,23 @@ module qd_tagx_rdat
   logic     [  C_IDS-1:0][ RES_W-1:0] res_q;
   logic     [  C_IDS-1:0][ATAG_W-1:0] atag_q;
   logic     [COUNT_W-1:0]             count_q;
+  logic     [   HEAD-1:0]             head_valid_q;
+  logic     [   HEAD-1:0]             head_known_q;
+  qd_cdat_t [   HEAD-1:0]             head_q;
+  logic     [   HEAD-1:0]             head_valid_d;
+  logic     [   HEAD-1:0]             head_known_d;
+  qd_cdat_t [   HEAD-1:0]             head_d;
+  logic     [   HEAD-1:0]             stay_known;
+  logic     [ HEAD_W-1:0]             head_kept;
+  logic     [        1:0]             pop_known;
+  logic     [        1:0]             skid_stay_known;
+  logic     [        1:0]             into_head;
   logic     [COUNT_W-1:0]             reserved_q;
+  logic     [        1:0]             reserve_count_q;
+  logic     [        1:0]             sent_count_q;
   logic                               room_q;
+  logic                               queue_sel_q;
+  logic                               skid_sel_q;
   logic                               ready_q;
 
   function automatic logic [1:0] lane_count(logic [1:0] lanes);
@@ -107,9 +129,9 @@ module qd_tagx_rdat
   // Read data leaves in arrival order: first the queue, then the skid register, then new
   // arrivals, which pass straight on when nothing older waits and their result is known.
   // Arrivals that do not pass wait one cycle in the skid register and are queued from there,
-  // so the late pass decision never reaches the queue's counters.
-  assign empty = (count_q == '0);
-  assign show_skid = empty && skid_valid_q[0];
+  // so the late pass decision never reaches the queue's counters. The queue's two oldest lines
+  // wait in a head register with their known flags, so no table lookup reaches the queue's pops.
+  assign empty = !queue_sel_q;
   assign take = mc_rdat_valid & {2{ready_q}};
   assign pass_valid[0] = empty && !skid_valid_q[0] && take[0] && known_q[mc_rdat[0].id];
   assign pass_valid[1] = pass_valid[0] && take[1] && known_q[mc_rdat[1].id];
@@ -117,14 +139,25 @@ module qd_tagx_rdat
   assign skid_show[0] = skid_valid_q[0] && skid_known_q[0];
   assign skid_show[1] = skid_show[0] && skid_valid_q[1] && skid_known_q[1];
 
-  assign head_valid[0] = queue_valid[0] && known_q[queue_data[0].id];
-  assign head_valid[1] = head_valid[0] && queue_valid[1] && known_q[queue_data[1].id];
+  assign head_valid[0] = head_valid_q[0] && head_known_q[0];
+  assign head_valid[1] = head_valid[0] && head_valid_q[1] && head_known_q[1];
+
+  // Look up the result of every source, then choose the source by flops, so that the choice
+  // and the table lookups run side by side
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lookup
+    assign res_queue[lane]  = res_q[head_q[lane].id];
+    assign res_skid[lane]   = res_q[skid_q[lane].id];
+    assign res_mc[lane]     = res_q[mc_rdat[lane].id];
+    assign atag_queue[lane] = atag_q[head_q[lane].id];
+    assign atag_skid[lane]  = atag_q[skid_q[lane].id];
+    assign atag_mc[lane]    = atag_q[mc_rdat[lane].id];
+  end
 
   always_comb begin
-    if (!empty) begin
+    if (queue_sel_q) begin
       tx_cp_rdat_valid = head_valid;
-      source = queue_data;
-    end else if (show_skid) begin
+      source = head_q[1:0];
+    end else if (skid_sel_q) begin
       tx_cp_rdat_valid = skid_show;
       source = skid_q;
     end else begin
@@ -140,14 +173,16 @@ module qd_tagx_rdat
 
   // Apply the result; a failed check or damaged tags give zero data
   for (genvar lane = 0; lane < 2; lane++) begin : g_out
-    logic [RES_W-1:0] res;
+    logic [ RES_W-1:0] res;
+    logic [ATAG_W-1:0] atag;
 
-    assign res = res_q[source[lane].id];
+    assign res = queue_sel_q ? res_queue[lane] : skid_sel_q ? res_skid[lane] : res_mc[lane];
+    assign atag = queue_sel_q ? atag_queue[lane] : skid_sel_q ? atag_skid[lane] : atag_mc[lane];
     assign queue_data[lane] = qd_cdat_t'(queue_raw[lane]);
 
     always_comb begin
       tx_cp_rdat[lane] = source[lane];
-      tx_cp_rdat[lane].atag = atag_q[source[lane].id];
+      tx_cp_rdat[lane].atag = atag;
       if (res != RES_OK) begin
         tx_cp_rdat[lane].status = res_status(res);
         tx_cp_rdat[lane].data   = '0;
@@ -185,27 +220,97 @@ module qd_tagx_rdat
     end
   end
 
-  // Queue what the skid register held and did not send, and pop what the queue sent
+  // Queue what the skid register held behind older lines. With nothing older, the lines that
+  // the skid register showed and did not send move into the head register, so they stay shown.
+  assign push = empty ? 2'b00 : skid_valid_q;
+  assign push_data = skid_q;
+
   always_comb begin
-    push = skid_valid_q;
-    push_data[0] = skid_q[0];
-    push_data[1] = skid_q[1];
-    pop = '0;
-    if (!empty) begin
-      pop = sent_queue;
-    end else if (sent_skid[0]) begin
-      push = {1'b0, skid_valid_q[1] && !sent_skid[1]};
-      push_data[0] = skid_q[1];
+    into_head = '0;
+    if (empty) begin
+      if (!sent_skid[0]) begin
+        into_head = skid_valid_q;
+      end else if (!sent_skid[1]) begin
+        into_head = {1'b0, skid_valid_q[1]};
+      end
     end
   end
 
-  assign count_d = count_q + COUNT_W'(lane_count(push)) - COUNT_W'(lane_count(pop));
+  // Find whether the head lines, the queue's oldest lines and the skid lines are known next cycle
+  always_comb begin
+    for (int unsigned slot = 0; slot < HEAD; slot++) begin
+      stay_known[slot] = head_known_q[slot];
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        if (trk_rd_done_valid[lane] && trk_rd_done_id[lane] == head_q[slot].id) begin
+          stay_known[slot] = 1'b1;
+        end
+      end
+    end
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      pop_known[slot]  = known_q[queue_data[slot].id];
+      skid_stay_known[slot] = skid_known_q[slot];
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        if (trk_rd_done_valid[lane] && trk_rd_done_id[lane] == skid_q[slot].id) begin
+          skid_stay_known[slot] = 1'b1;
+        end
+        if (trk_rd_done_valid[lane] && trk_rd_done_id[lane] == queue_data[slot].id) begin
+          pop_known[slot] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Pop the queue into the head slots that were free at the start of the cycle. The head has
+  // four slots, so it refills two a cycle without waiting for this cycle's sends, which keeps
+  // the port's ready off the queue's pops.
+  assign pop[0] = !empty && queue_valid[0] && !head_valid_q[HEAD-1];
+  assign pop[1] = pop[0] && queue_valid[1] && !head_valid_q[HEAD-2];
+
+  // Keep the head lines that were not sent, in order, and add the popped lines behind them
+  always_comb begin
+    int unsigned sent_count;
+    sent_count = int'(lane_count(sent_queue));
+    head_valid_d = '0;
+    head_known_d = stay_known;
+    head_d = head_q;
+    head_kept = '0;
+    for (int unsigned slot = 0; slot < HEAD; slot++) begin
+      if (slot + sent_count < HEAD) begin
+        head_valid_d[slot] = head_valid_q[slot+sent_count];
+        head_known_d[slot] = stay_known[slot+sent_count];
+        head_d[slot] = head_q[slot+sent_count];
+      end
+      head_kept = head_kept + HEAD_W'(head_valid_d[slot]);
+    end
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      logic [HEAD_IDX_W-1:0] at;
+      at = HEAD_IDX_W'(head_kept + HEAD_W'(lane));
+      if (pop[lane]) begin
+        head_valid_d[at] = 1'b1;
+        head_known_d[at] = pop_known[lane];
+        head_d[at] = queue_data[lane];
+      end
+    end
+    if (empty) begin
+      head_valid_d = {{(HEAD - 2) {1'b0}}, into_head};
+      head_known_d[1:0] = skid_stay_known;
+      head_d[1:0] = skid_q;
+      if (sent_skid[0]) begin
+        head_known_d[0] = skid_stay_known[1];
+        head_d[0] = skid_q[1];
+      end
+    end
+  end
+
+  assign count_d = count_q + COUNT_W'(lane_count(push)) + COUNT_W'(lane_count(into_head)) -
+      COUNT_W'(lane_count(sent_queue));
 
   // Count the lines reserved from the slot load of a read to the departure of its data. The
-  // slots are loaded only while the next cycle's two loads still fit, so the queue never fills
+  // loads arrive a cycle after they happen and are counted a cycle later still, and departures
+  // are counted a cycle late too, to keep the late picks and readies off the sum. The flag leaves
+  // room for the loads of the three cycles that the sum has not seen, so the queue never fills
   // and mc_rdat never waits.
   assign sent = tx_cp_rdat_valid & {2{cp_tx_rdat_ready}};
-  assign reserved_d = reserved_q + COUNT_W'(lane_count(trk_rd_reserve)) - COUNT_W'(lane_count(sent));
 
   qd_rqueue #(
       .WIDTH(DAT_W),
@@ -229,14 +334,24 @@ module qd_tagx_rdat
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q      <= '0;
+      head_valid_q <= '0;
       reserved_q   <= '0;
+      reserve_count_q <= '0;
+      sent_count_q <= '0;
       room_q       <= 1'b0;
+      queue_sel_q  <= 1'b0;
+      skid_sel_q   <= 1'b0;
       ready_q      <= 1'b0;
       skid_valid_q <= '0;
     end else begin
       count_q      <= count_d;
-      reserved_q   <= reserved_d;
-      room_q       <= active && (reserved_d <= ROOM_LIMIT);
+      head_valid_q <= head_valid_d;
+      reserve_count_q <= lane_count(trk_rd_reserve);
+      sent_count_q <= lane_count(sent);
+      reserved_q   <= reserved_q + COUNT_W'(reserve_count_q) - COUNT_W'(sent_count_q);
+      room_q       <= active && (reserved_q + COUNT_W'(reserve_count_q) <= ROOM_LIMIT);
+      queue_sel_q  <= (count_d != '0);
+      skid_sel_q   <= (count_d == '0) && skid_d[0];
       ready_q      <= active;
       skid_valid_q <= skid_d;
     end
@@ -244,6 +359,8 @@ module qd_tagx_rdat
 
   always_ff @(posedge clk) begin
     skid_q       <= skid_data_d;
+    head_q       <= head_d;
+    head_known_q <= head_known_d;
     skid_known_q <= skid_known_d;
   end
 

@@ -71,6 +71,9 @@ module qd_tagx_trk
 
   // Picked head on its way to the lookup register
   typedef struct packed {
+    logic [CID_W-1:0]       id;
+    logic [TRK_ENTRY_W-1:0] entry;
+    logic                   read;
     logic                store;
     logic [LADDR_W-1:0]  laddr;
     logic [GRANULES-1:0] gmask;
@@ -170,9 +173,6 @@ module qd_tagx_trk
   logic       [TAG_TICKETS-1:0]            tick_left;
   logic       [        1:0]                tick_found_d;
   logic       [        1:0][ TICKET_W-1:0] tick_cand_d;
-  logic       [        1:0][    CID_W-1:0] look_id;
-  logic       [        1:0][TRK_ENTRY_W-1:0] look_entry_of;
-  logic       [        1:0]                look_read;
 
   // Lookup results
   logic       [        1:0][    CID_W-1:0] done_id;
@@ -190,6 +190,7 @@ module qd_tagx_trk
 
   // Entry state
   logic       [ENTRIES-1:0]                valid_q;
+  logic       [ENTRIES-1:0]                freed_q;
   logic       [ENTRIES-1:0]                tail_q;
   logic       [ENTRIES-1:0]                wait_q;
   logic       [ENTRIES-1:0][ TRK_ENTRY_W-1:0] pred_q;
@@ -206,6 +207,7 @@ module qd_tagx_trk
   logic       [        1:0][    ROW_W-1:0] free_row_q;
   logic                                    bank_turn_q;
   logic       [        1:0]                slot_valid_q;
+  logic       [        1:0]                slot_new_q;
   logic                                    first_bank_q;
   logic       [        1:0][    ROW_W-1:0] slot_row_q;
   logic       [        1:0]                pick_valid_q;
@@ -225,6 +227,8 @@ module qd_tagx_trk
   logic       [TAG_TICKETS-1:0]            tick_free_q;
   logic       [        1:0][ TICKET_W-1:0] tick_cand_q;
   logic                                    tick_ok_q;
+  logic       [        1:0]                tick_take_q;
+  logic       [        1:0][ TICKET_W-1:0] tick_prev_q;
   logic       [TAG_TICKETS-1:0][    CID_W-1:0] tick_id_q;
   logic       [TAG_TICKETS-1:0][TRK_ENTRY_W-1:0] tick_entry_q;
   logic       [TAG_TICKETS-1:0]            tick_read_q;
@@ -503,11 +507,11 @@ module qd_tagx_trk
 
     assign look_entry = entry_of(look_pick_row[bank], BANK);
     assign cmp_entry = entry_of(cmp_pick_row[bank], BANK);
-    assign look_entry_of[bank] = look_entry;
-    assign look_id[bank] = meta_q[look_entry].id;
-    assign look_read[bank] = meta_q[look_entry].read;
     assign tick_take[bank] = look_load && tick_ok_q && look_pick_valid[bank];
 
+    assign look_pick[bank].id = meta_q[look_entry].id;
+    assign look_pick[bank].entry = look_entry;
+    assign look_pick[bank].read = meta_q[look_entry].read;
     assign look_pick[bank].store = meta_q[look_entry].store;
     assign look_pick[bank].laddr = laddr_q[look_entry];
     assign look_pick[bank].gmask = meta_q[look_entry].gmask;
@@ -564,14 +568,15 @@ module qd_tagx_trk
   assign trk_cmp[1] = cmp_pick[1];
 
   // Pick two free tickets a cycle ahead, leaving out the two offered now whether or not they
-  // are taken, so the choice never waits for the lookup picks
+  // are taken, so the choice never waits for the lookup picks. A taken ticket leaves the free
+  // vector a cycle later, because the take arrives late with the tag cache's ready.
   always_comb begin
     tick_taken = '0;
     tick_returned = '0;
     tick_offered = '0;
     for (int unsigned lane = 0; lane < 2; lane++) begin
-      if (tick_take[lane]) begin
-        tick_taken[tick_cand_q[lane]] = 1'b1;
+      if (tick_take_q[lane]) begin
+        tick_taken[tick_prev_q[lane]] = 1'b1;
       end
       if (done_valid_q[lane]) begin
         tick_returned[done_q[lane].ticket] = 1'b1;
@@ -582,7 +587,7 @@ module qd_tagx_trk
     end
   end
 
-  assign tick_left = tick_free_q & ~tick_offered;
+  assign tick_left = tick_free_q & ~tick_offered & ~tick_taken;
   assign {tick_found_d[0], tick_cand_d[0]} = lowest_set(tick_left);
   assign {tick_found_d[1], tick_cand_d[1]} = highest_set(tick_left);
 
@@ -645,8 +650,7 @@ module qd_tagx_trk
     assign trk_rd_alloc_id[lane] = cp_tx_req[lane].id;
     assign trk_rd_alloc_known[lane] = !lane_tagged[lane];
 
-    assign trk_rd_reserve[lane] = issue_load[lane] &&
-        meta_q[entry_of(issue_pick_row[lane], 1'(lane))].read;
+    assign trk_rd_reserve[lane] = slot_new_q[lane] && meta_q[entry_of(slot_row_q[lane], 1'(lane))].read;
   end
 
   // A write keeps its entry until its result is compared. A damaged granule or a sync-mode
@@ -668,6 +672,7 @@ module qd_tagx_trk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q     <= '0;
+      freed_q     <= '0;
       tail_q      <= '0;
       wait_q      <= '0;
       pred_q      <= '0;
@@ -680,9 +685,14 @@ module qd_tagx_trk
       res_q       <= '0;
     end else begin
       valid_q <= valid_d;
+      freed_q <= free_now;
       tail_q  <= tail_q & ~tail_clear;
+
+      // Release a successor a cycle after its predecessor is freed, which keeps the wide
+      // predecessor select off the paths that free an entry. The freed entry cannot be taken
+      // again before then.
       for (int unsigned e = 0; e < ENTRIES; e++) begin
-        if (wait_q[e] && free_now[pred_q[e]]) begin
+        if (wait_q[e] && freed_q[pred_q[e]]) begin
           wait_q[e] <= 1'b0;
         end
         if (look_load_set[e]) begin
@@ -741,6 +751,7 @@ module qd_tagx_trk
       free_row_q    <= '0;
       bank_turn_q   <= 1'b0;
       slot_valid_q  <= '0;
+      slot_new_q    <= '0;
       slot_row_q    <= '0;
       first_bank_q  <= 1'b0;
       pick_valid_q  <= '0;
@@ -752,6 +763,7 @@ module qd_tagx_trk
       tick_free_q   <= '1;
       tick_cand_q   <= '0;
       tick_ok_q     <= 1'b0;
+      tick_take_q   <= '0;
       tick_bound_q  <= '0;
       fault_valid_q <= '0;
       evt_q         <= '0;
@@ -764,6 +776,7 @@ module qd_tagx_trk
       if (mc_taken || slot_valid_q == '0) begin
         first_bank_q <= !issue_load[0];
       end
+      slot_new_q <= issue_load;
       for (int unsigned bank = 0; bank < 2; bank++) begin
         if (issue_load[bank]) begin
           slot_valid_q[bank] <= 1'b1;
@@ -784,6 +797,7 @@ module qd_tagx_trk
       result_valid_q <= done_valid_q;
       tick_free_q <= (tick_free_q & ~tick_taken) | tick_returned;
       tick_cand_q <= tick_cand_d;
+      tick_take_q <= tick_take;
       tick_ok_q <= active && (&tick_found_d) && (tick_cand_d[0] != tick_cand_d[1]);
       for (int unsigned lane = 0; lane < 2; lane++) begin
         if (acc_valid_q[lane] && tick_read_q[acc_q[lane]]) begin
@@ -793,9 +807,11 @@ module qd_tagx_trk
           tick_bound_q[done_q[lane].ticket] <= 1'b0;
         end
       end
+      // Fill a ticket's row from the pick register a cycle after the take, which keeps the tag
+      // cache's ready and the tracker search off the table. The lookup leaves a cycle later still.
       for (int unsigned bank = 0; bank < 2; bank++) begin
-        if (tick_take[bank]) begin
-          tick_bound_q[tick_cand_q[bank]] <= 1'b1;
+        if (tick_take_q[bank]) begin
+          tick_bound_q[tick_prev_q[bank]] <= 1'b1;
         end
       end
       fault_valid_q <= {&fault_valid, |fault_valid};
@@ -819,11 +835,12 @@ module qd_tagx_trk
     result_entry_q <= done_entry;
     result_id_q <= done_id;
     result_read_q <= done_read;
+    tick_prev_q <= tick_cand_q;
     for (int unsigned bank = 0; bank < 2; bank++) begin
-      if (tick_take[bank]) begin
-        tick_id_q[tick_cand_q[bank]]    <= look_id[bank];
-        tick_entry_q[tick_cand_q[bank]] <= look_entry_of[bank];
-        tick_read_q[tick_cand_q[bank]]  <= look_read[bank];
+      if (tick_take_q[bank]) begin
+        tick_id_q[tick_prev_q[bank]]    <= pick_q[bank].id;
+        tick_entry_q[tick_prev_q[bank]] <= pick_q[bank].entry;
+        tick_read_q[tick_prev_q[bank]]  <= pick_q[bank].read;
       end
     end
     fault_q[0] <= fault_valid[0] ? fault[0] : fault[1];

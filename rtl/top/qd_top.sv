@@ -570,10 +570,6 @@ module qd_top
     .tx_flt_evt        (tx_flt_evt)
   );
 
-  // The tag cache does not accept lookups early yet, so every lookup is accepted by its result
-  assign tc_tx_acc_valid = 2'b00;
-  assign tc_tx_acc = '0;
-
   // Tag cache; the host holds the tag-line port idle
   assign tag_home = (role_q == ROLE_HOME);
 
@@ -586,6 +582,8 @@ module qd_top
     .tx_tc_look      (tx_tc_look),
     .tc_tx_done_valid(tc_tx_done_valid),
     .tc_tx_done      (tc_tx_done),
+    .tc_tx_acc_valid (tc_tx_acc_valid),
+    .tc_tx_acc       (tc_tx_acc),
     .flt_tc_rop_valid(flt_tc_rop_valid && tag_home),
     .flt_tc_rop      (flt_tc_rop),
     .tc_flt_rop_busy (tc_flt_rop_busy),

@@ -8,7 +8,9 @@ module qd_tagx_tb #(
   import qd_tagx_tb_pkg::*;
 
   localparam int unsigned LINES = 40;
-  localparam int unsigned MC_LONG_LATENCY = 160;
+  // Memory latency of the second throughput run, the longest that the read-data buffer covers at
+  // the full read rate
+  int unsigned mc_long_latency = 170;
   localparam logic [RANGE_W-1:0] PROT_BASE = 32'h0000_0123;
   localparam logic [RANGE_W-1:0] PROT_LIMIT = 32'h0000_0125;
   localparam logic [RANGE_W-1:0] CARVE_BASE = 32'h0000_4000;
@@ -666,10 +668,6 @@ module qd_tagx_tb #(
     tl_item_t          write_q [$];
     int unsigned       writes_open[logic [ADDR_W-1:0]];
 
-    // The tag cache does not accept lookups early yet
-    assign tc_tx_acc_valid = 2'b00;
-    assign tc_tx_acc = '0;
-
     qd_tagc u_tagc (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -679,6 +677,8 @@ module qd_tagx_tb #(
         .tx_tc_look      (tx_tc_look),
         .tc_tx_done_valid(tc_tx_done_valid),
         .tc_tx_done      (tc_tx_done),
+        .tc_tx_acc_valid (tc_tx_acc_valid),
+        .tc_tx_acc       (tc_tx_acc),
         .flt_tc_rop_valid(1'b0),
         .flt_tc_rop      ('0),
         .tc_flt_rop_busy (rop_busy),
@@ -1223,6 +1223,7 @@ module qd_tagx_tb #(
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("mc_long_latency=%d", mc_long_latency));
     void'($urandom(seed));
     $display("tag checker testbench, seed %0d", seed);
 
@@ -1292,7 +1293,7 @@ module qd_tagx_tb #(
     slow_results();
 
     read_throughput(20);
-    read_throughput(MC_LONG_LATENCY);
+    read_throughput(mc_long_latency);
 
     if (errors == 0) begin
       $display("PASS: tag checker testbench, %0d requests", completed);
