@@ -171,21 +171,21 @@ documents. The packer held in every case worked. The table lists the findings.
        the memory controller serves the tag-line port from the same scheduler, a full read-data queue stops
        ``mc_rdat``, the tag-line read of the missing tag line never issues, and the home hangs.
      - High
-     - The interface specification (Tag-line port) now requires that the tag-line port never waits on the
-       ``mc_*`` handshakes. Reserving a read-data entry before a checked read is issued, which would remove the
-       requirement, is not built.
-     - Not covered: no test shares one scheduler between the two ports (README known issues)
+     - Every read reserves a line of the 256-line read-data queue before it is issued, so ``mc_rdat_ready`` never
+       drops out of reset and the tag-line port no longer depends on ``mc_*`` (interface specification,
+       Memory-controller port).
+     - The checker's ``rdat_ready_a`` and the unit bench's own check in every run of ``dv/unit/tagx`` and
+       ``dv/unit/tagxc``, with read data held behind tag results that come 40 to 300 cycles late. No test shares
+       one scheduler between the two ports
    * - T3
      - Right after reset, sequential checked reads miss once per tag line, every lookup of the line waits for the
        fill and runs the pipeline again, and every waiting read holds a tracker entry, so checked reads reach about
        1.9 lines a flit instead of 2.85.
      - Medium
-     - Partly fixed: lookups that wait on a fill are answered from the merged line in one of two answer
-       registers, in the result lanes that the pipeline leaves free, and take no second pass (Tag cache,
-       Lookups). Every read still holds its tracker entry until its lookup returns, so the target is still
-       missed (README known issues).
-     - Checked read throughput of ``dv/unit/tagxc`` and ``targets_tag_checked_throughput`` in ``dv/top``, both
-       listed as known issues
+     - A read frees its tracker entry once ``mc_req`` has taken it and the tag cache has accepted its lookup,
+       which the cache does when it parks the lookup on the fill with its nibbles recorded. Lookups carry tickets
+       from a pool of 128 of their own (Tag checker, Rules for the tag units).
+     - Checked read throughput of ``dv/unit/tagxc`` and ``targets_tag_checked_throughput`` in ``dv/top``
    * - T4
      - The directory and the nibble-valid masks carry no code, so a single upset in them gives a wrong check or a
        write-back to the wrong tag line without any report.

@@ -29,8 +29,10 @@ in front of a tag carve-out in DRAM.
   data, 256 outstanding requests, 64 snoops, error completion of every outstanding request and snoop after a link
   reset.
 - Home tag checker in sync and async modes: a 64-entry same-line hazard tracker taking two requests a cycle, two
-  tag lookups a cycle, read data held until its tag result is known, adapter-made completions for suppressed writes,
-  tag stores and damaged tags, and fault records with the requester, pointer and allocation tags.
+  tag lookups a cycle with tickets of their own, checked reads that leave the tracker once the tag cache accepts their
+  lookups, read data held until its tag result is known in a 256-line queue reserved before each read is issued,
+  adapter-made completions for suppressed writes, tag stores and damaged tags, and fault records with the requester,
+  pointer and allocation tags.
 - Home tag cache of 1,024 tag lines in 128 sets of 8 ways: four set banks, SECDED on the stored tags, 16 miss
   buffers, nibble-valid masks, allocation without a fill for stores, merge on fill, a write-back buffer that fills
   partial victims before writing them, and flush and invalidate by address range beside traffic.
@@ -100,7 +102,7 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | Goodput with 1 flit in 1,000 corrupted each way, 30 cycles of PHY latency, 20 of memory latency | at least 95% | 95.5% | `make test` (`dv/top`, targets_goodput) |
 | 16-byte tag stores over 1 MB, then a flush: tag-line reads, and tag-line writes per 128 granules | no reads, at most 1 write | 0 reads, 1.0 write | `make test` (`dv/top`, targets_tag_flush) |
 | All 64-byte reads home to host, every read checked in sync mode, lines per flit at the host port | at least 2.85 | 2.000 | `make test` (`dv/top`, targets_tag_checked_throughput) |
-| Checked reads on sequential lines at the memory controller, tag checker with the tag cache, lines a cycle | at least 1.43 | 1.413 to 1.440 | `make test` (`dv/unit/tagxc`) |
+| Checked reads on sequential lines at the memory controller, tag checker with the tag cache, lines a cycle | at least 1.43 | 1.960 to 1.970 | `make test` (`dv/unit/tagxc`) |
 | Reads home to host at x8 against x16, lines a cycle at the host port | about half | 0.750 against 1.500 | `make test` (`dv/top`, degrade_retrain_credits) |
 | AXI W and R beats, and stream beats each way, with the link to themselves | one a cycle | 1.000 | `make test` (`dv/top`, targets_axi_rate) |
 | Tag lookups a cycle on sequential hits, tag cache alone | at least 1.43, the read rate of 2.85 lines a flit | 2.000 | `make test` (`dv/unit/tagc`) |
@@ -135,26 +137,19 @@ counted. The figures for each unit, from the same run, are:
 - Timing: the clock is missed at the slow corner. The whole design's worst setup slack in the last run of `make synth`
   is -124.7 ps (down from -885.5 ps), and `doc/timing.rst` lists the failing paths by unit with the fixes not yet made. Alone, the tag
   cache meets the clock with 77.0 ps to spare at the default effort (35.2 ps at high effort), the tag checker with
-  65.8 ps, the AXI bridge with 47.3 ps and the coherent port with 11.8 ps, so the last two are short of the 50 ps
+  95.5 ps, the AXI bridge with 47.3 ps and the coherent port with 11.8 ps, so the last two are short of the 50 ps
   kept for the whole design's wire load. The worst path moves between runs of nearly the same RTL. Placement,
   routing, hold timing and the fast corner were not run.
-- Checked reads miss their throughput target: with every read checked in sync mode the host port gets 2.000 lines a
-  flit against 2.85 (`dv/top`, targets_tag_checked_throughput), and the tag checker with the tag cache passes 1.413
-  to 1.440 checked reads a cycle to the memory controller against 1.43 (`dv/unit/tagxc`, which passes in Verilator
-  and fails in the simulator's run, so the folder is listed). Lookups that wait for a tag-line fill are answered
-  from the merged line, but every read still holds its tracker entry until its lookup returns, and sequential reads
-  miss once a tag line. With the 40-cycle tag-line memory of the two-die testbench, 64 entries cover about one read a
-  cycle.
+- Checked reads at the host port were measured at 2.000 lines a flit against 2.85 (`dv/top`,
+  targets_tag_checked_throughput) while every read held its tracker entry until its lookup returned. A read now
+  frees its entry once the tag cache has accepted its lookup, and the tag checker with the tag cache passes 1.960 to
+  1.970 checked reads a cycle (`dv/unit/tagxc`), but the top-level test has not been run since.
 - The protocols' shares of the home's flits follow the reset weights (4, 2 and 2), but not a weight of 1 for the
   coherent protocol beside 2 for AXI and stream (0.38 of the messages against 0.20) or beside 15 (0.23 against 0.03),
   because a protocol that has spent its weight still fills the half-slots that the lines of the others leave in a
   take (`dv/top`, targets_axi_share). A weight-1 protocol is not starved (at most 27 flits apart, bound 32). After a
   retrain with every class backlogged the host's flits carry four of each backlogged class. The AXI classes carry
   four a flit only from a queued backlog, because their ports deliver one message a cycle.
-- Read data keeps its order through the tag checker, so a read whose lookup waits for a tag-line fill holds back the
-  read data behind it. The tag-line memory must therefore never wait on the memory-controller port, and its read
-  data must come at least a cycle after the request (interface specification, Tag-line port). Reserving read-data
-  space before a checked read is issued would remove the first rule and is not built.
 - The tag cache's directory and nibble-valid masks carry no code (only the stored tags have SECDED), and a dirty word
   damaged by a double error and never looked up is filled from the carve-out at its eviction or flush without being
   counted. Findings T4 and T5 of the design review. No test makes a lookup answered from a fill meet a damaged word.
@@ -179,7 +174,8 @@ counted. The figures for each unit, from the same run, are:
   from before the fixes, so they are not shown to catch those faults.
 - The mutant table holds 39 rows: the first 30 were shared among the units that existed then, and the tag cache, the
   tag checker and the AXI bridge got three each when their tests first passed. One row (m41) is waived as
-  equivalent under the AXI protocol.
+  equivalent under the AXI protocol. The tag checker's row m38 is now a removed record, because its line is gone, so
+  that unit is one row short until its next draw.
 - The order proofs of the receive queue and the tag checker's hazard tracker are bounded to 9 and 6 cycles, a planted
   fault that grants into a full replay window leaves the window proof undecided rather than failed, and the AXI bridge's per-ID order
   has no formal proof. The concurrent versions of the proofs in `dv/chk` run in every top-level test but were not
