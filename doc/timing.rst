@@ -398,6 +398,66 @@ Each change above was synthesized in turn, and the worst path moved every time:
      - +77.0
      - ``row_raw_t5`` of a bank, from the row read through the decode and merge of t4
 
+SECDED on the directory and masks, and the damaged-word table
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The directory and mask codes and the damaged-word table were then added to the tag cache, on the RTL with the
+128-entry waiting table. These changes were made for timing:
+
+- The directory check of t2 only reaches flops. An error never changes the choice of t2, and the repair decision
+  and the allocation forwarded into t2 are registered, so the forwarding starts from flops.
+- The damaged-word table takes one new word an update, into its lowest free entry, with no ranking adders. Its count
+  follows a cycle late.
+- The table plans each update in t4 and compares the tag line of t3, against the entries as the update of t5 leaves
+  them, so neither t4 nor t5 compares a tag line.
+- A lookup selects its chunk from the decoded mask first, and the double-error flag of its word joins the outcome
+  last, as the damaged flag of a word did before.
+- The dirty bits that a directory repair needs are taken from t2 and carried, instead of read through the set of t3.
+
+.. list-table:: Tag cache runs with SECDED on the directory and masks, in order, medium effort (ps)
+   :header-rows: 1
+
+   * - After
+     - Worst setup slack
+     - Worst endpoint
+     - Worst bank
+   * - Codes and table as first written
+     - -443.4
+     - The table's count, through the adders that ranked new words and free entries
+     - -443.4
+   * - One new word an update, count a cycle late
+     - -78.1
+     - ``data_q`` of the write-back buffer
+     - +4.4, ``end_q_t5`` behind the double-error flag
+   * - The table's compares of t4 made in t3, merged with the other tag cache work
+     - -138.0
+     - ``data_q`` of the write-back buffer
+     - +44.0, ``end_q_t5`` behind the double-error flag
+   * - Chunk selected before the flag
+     - -340.4
+     - ``data_q`` of the write-back buffer
+     - +10.4, ``end_q_t5`` from the table's update flag
+   * - Update lines compared a cycle ahead
+     - -136.7
+     - ``data_q`` of the write-back buffer
+     - +19.5, ``end_q_t5`` from the table's update flag
+   * - Update planned a cycle ahead
+     - -75.7
+     - ``data_q`` of the write-back buffer
+     - -60.4, ``way_t3`` from the directory errors through the forwarding into t2
+   * - Repair decision registered in t2
+     - -183.6
+     - ``data_q`` of the write-back buffer, from its head pointer
+     - +21.5, ``way_hot_t3`` through the forwarding into t2
+
+Each run is one ``make synth TOP=qd_tagc TOOL_THREADS=2``. In the last run the four banks ended at +85.7, +82.8,
++71.1 and +21.5 ps, the waiting table at +135.8 ps and the report queue at +606.5 ps, with 272,589 cells. The banks
+differ only in placement, and the path of the worst one is the forwarding into t2 that existed before. The unit
+misses the clock in the write-back buffer alone, whose path from the head pointer to the merged data was at +51.1 ps
+before these changes and moves between runs by more than 200 ps. Its layout estimate (note FLOW-040) misses by
+109 ps. The tag cache alone therefore does not meet the 50 ps margin, and the write-back buffer's merge path must be
+shortened.
+
 The coherent port and the register block alone
 -----------------------------------------------
 
