@@ -186,6 +186,7 @@ module qd_tagc_bank
   logic      [      WAY_W-1:0] way_t3;
   logic      [      WAY_W-1:0] way_t4;
   logic      [    TC_WAYS-1:0] way_hot_t3;
+  logic      [      BSETS-1:0] set_hot_t3;
   logic      [    TC_WAYS-1:0] way_hot_t4;
   logic      [      WAY_W-1:0] way_t5;
   logic                        dir_wen_t4;
@@ -248,11 +249,12 @@ module qd_tagc_bank
   assign walk_t2 = busy_t2 && op_t2.kind == TOP_WALK;
   // Valid bits, with the update of t3 applied. The ways of t3 and t4 are also kept one-hot, so
   // that the forwarding into the way choice needs no decoder.
-  assign valid_t2 = valid_q[bset_t2] | ({TC_WAYS{dir_fwd_t3 && set_t3_t2_q}} & way_hot_t3);
+  logic [TC_WAYS-1:0] fwd_hot_t3;
+
+  assign valid_t2 = valid_q[bset_t2] | fwd_hot_t3;
   assign dirty_t2 = dirty_q[bset_t2];
 
   // Compare every way with the array, and with the tags allocated in t3 and t4 where they apply
-  logic same_t3_t2;
   logic same_t4_t2;
   logic match_t3_t2;
   logic match_t4_t2;
@@ -266,7 +268,6 @@ module qd_tagc_bank
     match_t4_t2 <= op_t3.tline[TLINE_NUM_W-1:SET_W] == op_t1.tline[TLINE_NUM_W-1:SET_W];
   end
 
-  assign same_t3_t2 = dir_fwd_t3 && set_t3_t2_q;
   assign same_t4_t2 = dir_wen_t4 && set_t4_t2_q;
 
   always_comb begin
@@ -275,7 +276,7 @@ module qd_tagc_bank
       if (same_t4_t2 && way_hot_t4[w]) begin
         dir_view_t2[w*DTAG_W+:DTAG_W] = op_t4.tline[TLINE_NUM_W-1:SET_W];
       end
-      if (same_t3_t2 && way_hot_t3[w]) begin
+      if (fwd_hot_t3[w]) begin
         dir_view_t2[w*DTAG_W+:DTAG_W] = op_t3.tline[TLINE_NUM_W-1:SET_W];
       end
     end
@@ -289,7 +290,7 @@ module qd_tagc_bank
     always_comb begin
       hit_ways_t2[w] = read_match;
       if (same_t4_t2 && way_hot_t4[w]) hit_ways_t2[w] = match_t4_t2;
-      if (same_t3_t2 && way_hot_t3[w]) hit_ways_t2[w] = match_t3_t2;
+      if (fwd_hot_t3[w]) hit_ways_t2[w] = match_t3_t2;
       hit_ways_t2[w] = hit_ways_t2[w] && valid_t2[w];
     end
   end
@@ -395,11 +396,22 @@ module qd_tagc_bank
   logic               repair_t2;
 
   for (genvar w = 0; w < TC_WAYS; w++) begin : g_dir_bad
-    assign dir_bad_t2[w] = dir_error_t2[w] && valid_t2[w] && !(same_t3_t2 && way_hot_t3[w]) &&
+    assign dir_bad_t2[w] = dir_error_t2[w] && valid_t2[w] && !fwd_hot_t3[w] &&
         !(same_t4_t2 && way_hot_t4[w]);
   end
 
   assign repair_t2 = (look_t2 || walk_t2) && dir_bad_t2 != '0;
+
+  // Register the allocation of t3 that t2 sees as one flop a way. The way flops of t3 drove the
+  // forwarding of every way through one unbuffered gate, which was the worst path of the bank.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_hot_t3 <= '0;
+    end else begin
+      fwd_hot_t3 <= way_hot_t2 & {TC_WAYS{alloc_t2 && !repair_t2 &&
+          op_t2.tline[SET_W-1:BANK_W] == op_t1.tline[SET_W-1:BANK_W]}};
+    end
+  end
 
   // ---------------------------------------------------------------- t3
   logic                                  dir_fix_t4;
@@ -445,6 +457,7 @@ module qd_tagc_bank
       op_t3         <= op_t2;
       way_t3        <= way_t2;
       way_hot_t3    <= way_hot_t2;
+      set_hot_t3    <= BSETS'(1) << bset_t2;
       alloc_t3      <= alloc_t2;
       evict_t3      <= evict_t2;
       again_t3      <= again_t2;
@@ -484,14 +497,18 @@ module qd_tagc_bank
       if (op_t3.kind == TOP_LOOK && !again_t3 && !repair_t3) begin
         plru_q[bset_t3] <= plru_touch(plru_q[bset_t3], way_t3);
       end
-      if (alloc_t3 && !repair_t3) begin
-        valid_q[bset_t3] <= valid_q[bset_t3] | way_hot_t3;
-      end
-      if (act_t3 && walk_t3 && in_range_t3 && walk_range.op != ROP_FLUSH && !repair_t3) begin
-        valid_q[bset_t3] <= valid_q[bset_t3] & ~way_hot_t3;
-      end
-      if (repair_t3 && !dir_blocked_t3) begin
-        valid_q[bset_t3] <= valid_q[bset_t3] & ~dir_drop_t3;
+      for (int b = 0; b < BSETS; b++) begin
+        if (set_hot_t3[b]) begin
+          if (alloc_t3 && !repair_t3) begin
+            valid_q[b] <= valid_q[b] | way_hot_t3;
+          end
+          if (act_t3 && walk_t3 && in_range_t3 && walk_range.op != ROP_FLUSH && !repair_t3) begin
+            valid_q[b] <= valid_q[b] & ~way_hot_t3;
+          end
+          if (repair_t3 && !dir_blocked_t3) begin
+            valid_q[b] <= valid_q[b] & ~dir_drop_t3;
+          end
+        end
       end
     end
   end

@@ -126,6 +126,19 @@ module qd_tagc_wb
 
   assign copy_entry = youngest[mshr_copy_id];
 
+  // Keep which entries hold the same tag line in flops, updated as a line enters, so that the
+  // choice of a merge compares no tag lines
+  logic [WB_ENTRIES-1:0][WB_ENTRIES-1:0] same_line_q;
+
+  always_ff @(posedge clk) begin
+    if (copy_in.valid) begin
+      for (int e = 0; e < WB_ENTRIES; e++) begin
+        same_line_q[tail_q][e] <= copy_in.tline == tline_q[e];
+        same_line_q[e][tail_q] <= copy_in.tline == tline_q[e];
+      end
+    end
+  end
+
   // Oldest entry to complete, and its youngest older entry of the same line
   logic            complete_found;
   logic [WB_W-1:0] complete_entry;
@@ -149,11 +162,9 @@ module qd_tagc_wb
     for (int a = 0; a < WB_ENTRIES; a++) begin
       logic [WB_W-1:0] e;
       e = head_q + WB_W'(a);
-      if (valid_q[e] && age(
-              e, head_q
-          ) < age(
+      if (valid_q[e] && WB_W'(a) < age(
               complete_entry, head_q
-          ) && tline_q[e] == tline_q[complete_entry]) begin
+          ) && same_line_q[e][complete_entry]) begin
         source_found = 1'b1;
         source_entry = e;
       end
