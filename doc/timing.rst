@@ -348,14 +348,15 @@ alone with at least 50 ps to spare, because the whole design adds wire load. The
      - 84,908
    * - ``qd_tagc``
      - medium
-     - +51.1
-     - ``data_q`` of the write-back buffer
-     - 233,239
+     - -0.8
+     - ``way_hot_t3`` of a bank, through the forwarding into t2
+     - 270,892
 
-Both units meet the clock with the 50 ps margin. The tag cache's figure comes from
+The tag checker meets the clock with the 50 ps margin. The tag cache's last figure is the last run of the section
+on the directory and mask codes below. Before those codes and the damaged-word table, its figure came from
 ``make synth TOP=qd_tagc TOOL_THREADS=2`` on the RTL with the 128-entry waiting table, the answers taken from the
-raw fill into each waiting entry and the bounded waits. Its layout estimate (note FLOW-040) meets the clock with
-41 ps to spare. The next endpoints are the waiting table's entry states at +110.7 ps and a bank's row at +116.0 ps.
+raw fill into each waiting entry and the bounded waits, which ended at +51.1 ps with 233,239 cells, at ``data_q`` of
+the write-back buffer. Its layout estimate (note FLOW-040) met the clock with 41 ps to spare. The next endpoints are the waiting table's entry states at +110.7 ps and a bank's row at +116.0 ps.
 The answers taken into the entries, a 32-to-1 choice of 16 bits from the raw fill for each of the 128 entries, are
 about a fifth of the unit's gates. An earlier run at +77.0 ps, before this change, had 167,971 cells. A run at high effort
 (``make synth TOP=qd_tagc SYNTH_EFFORT=high``) on the same RTL ended at +35.2 ps, at ``data_q`` of the write-back
@@ -449,14 +450,34 @@ The directory and mask codes and the damaged-word table were then added to the t
      - -183.6
      - ``data_q`` of the write-back buffer, from its head pointer
      - +21.5, ``way_hot_t3`` through the forwarding into t2
+   * - Same-line pairs of the write-back buffer kept in flops
+     - -12.4
+     - ``way_hot_t3`` of a bank, through the forwarding into t2
+     - -12.4
+   * - Allocation of t3 forwarded into t2 from one flop a way
+     - -8.9
+     - ``valid_q`` of a bank, from the set of t3
+     - -8.9
+   * - Valid bits written through a one-hot set of t3
+     - -0.8
+     - ``way_hot_t3`` of a bank, through the forwarding into t2
+     - -0.8
 
 Each run is one ``make synth TOP=qd_tagc TOOL_THREADS=2``. In the last run the four banks ended at +85.7, +82.8,
 +71.1 and +21.5 ps, the waiting table at +135.8 ps and the report queue at +606.5 ps, with 272,589 cells. The banks
 differ only in placement, and the path of the worst one is the forwarding into t2 that existed before. The unit
 misses the clock in the write-back buffer alone, whose path from the head pointer to the merged data was at +51.1 ps
 before these changes and moves between runs by more than 200 ps. Its layout estimate (note FLOW-040) misses by
-109 ps. The tag cache alone therefore does not meet the 50 ps margin, and the write-back buffer's merge path must be
-shortened.
+109 ps. The tag cache alone therefore did not meet the 50 ps margin.
+
+The last three runs shortened the paths that followed. The write-back buffer now keeps, for every pair of entries,
+whether they hold the same tag line, written as a line enters, so the choice of a merge source compares no tag
+lines, and its worst path went from -183.6 ps to +155.5 ps. In a bank, the allocation of t3 that t2 sees is
+registered as one flop a way, and the valid bits are written through a set decoded in t2, because the way and set
+flops of t3 each drove dozens of loads through one unbuffered gate. In the last run the write-back buffer ended at
++117.9 ps, the waiting table at +20.6 ps and the banks at -0.8 ps, with 270,892 cells, and the layout estimate
+(note FLOW-040) meets the clock with 20 ps to spare. The tag cache alone still misses the clock by 0.8 ps and the
+50 ps margin by 50.8 ps, in the forwarding of t3 into the way choice of t2.
 
 The coherent port and the register block alone
 -----------------------------------------------

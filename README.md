@@ -138,9 +138,9 @@ counted. The figures for each unit, from the same run, are:
 
 - Timing: the clock is missed at the slow corner. The whole design's worst setup slack in the last run of `make synth`
   is -124.7 ps (down from -885.5 ps), and `doc/timing.rst` lists the failing paths by unit with the fixes not yet made. Alone, the tag
-  cache misses the clock by 183.6 ps at the default effort (`make synth TOP=qd_tagc`), in the write-back buffer's
-  merge path, since the directory and mask codes and the damaged-word table were added (its banks end at +21.5 ps or
-  more). The tag checker meets it with 95.5 ps, the AXI bridge with 47.3 ps and the coherent port with 11.8 ps, so
+  cache misses the clock by 0.8 ps at the default effort (`make synth TOP=qd_tagc`), in the forwarding of t3 into
+  the way choice of t2, since the directory and mask codes and the damaged-word table were added, so it is 50.8 ps
+  short of its margin. The tag checker meets it with 95.5 ps, the AXI bridge with 47.3 ps and the coherent port with 11.8 ps, so
   the last two are short of the 50 ps kept for the whole design's wire load. The worst path moves between runs of nearly the same RTL. Placement,
   routing, hold timing and the fast corner were not run.
 - Checked reads at the host port were measured at 2.000 lines a flit against 2.85 (`dv/top`,
