@@ -93,9 +93,10 @@ Properties
      - ``qd_rply_window_chk``
    * - ``qd_tagx_trk``
      - ``qd_tagx_trk``
-     - A request never takes an entry that is still held, and a later request to a line makes no lookup, memory
-       request or completion, and is not freed, while an earlier request to that line is held
-     - Full size, 64 entries
+     - A request never takes an entry that is still held, a later request to a line makes no lookup, memory
+       request or completion, and is not freed, while an earlier request to that line is held, and a lookup never
+       takes a ticket that is still out
+     - Full size, 64 entries, 128 tickets
      - smtbmc, yices
      - Bounded, 6 cycles
      - ``qd_tagx_trk_order_chk``
@@ -117,9 +118,10 @@ the flit lies before the acked number, and a resynchronization when its number l
 before it. The window proof also proves two helper invariants that make it inductive: the window plus the granted
 flit in flight holds at most 64 flits, and the replay pointer plus that flit lies at most 64 flits behind the newest.
 
-The tracker harness cuts the payload RAM out of the proof, so the payload read back is free. It watches two
-entries picked at random, an earlier and a later one. The tag cache answers only lookups that were sent and not yet
-answered, each once. Without that rule the proof finds a false fault, in which an answer for an entry that never
+The tracker harness cuts the payload RAM and the RAMs of fields by identifier out of the proof, so what they read
+back is free. It watches two entries picked at random, an earlier and a later one. The tag cache answers only
+lookups that it has taken and not yet answered, each once, and accepts only a check or fetch that it has taken and
+neither accepted nor answered. Without that rule the proof finds a false fault, in which an answer for an entry that never
 sent a lookup suppresses a write that already waits in the memory request stage.
 
 Note that the replay pointer can fall behind the window when an ack arrives during a replay. The unit then resends

@@ -194,6 +194,7 @@ module qd_tagx_tb #(
   longint                     accept_cycle        [      C_IDS];
   longint                     finish_cycle        [      C_IDS];
   int unsigned                live_cycles = 0;
+  int unsigned                accepted_early = 0;
   int                         first_mc_delay = -1;
   bit                         in_reset = 1'b0;
   bit                         started = 1'b0;
@@ -537,6 +538,7 @@ module qd_tagx_tb #(
             fail($sformatf("acceptance of ticket %0d, which has no waiting check or fetch", tc_tx_acc[lane]));
           line_release(tc_tx_acc[lane]);
           tc_acc_tick[tc_tx_acc[lane]] = 1'b1;
+          accepted_early++;
         end
       end
       if (tc_tx_acc_valid[1] && !tc_tx_acc_valid[0]) fail("acceptance on lane 1 without lane 0");
@@ -1063,8 +1065,10 @@ module qd_tagx_tb #(
   task automatic read_throughput(int unsigned mc_latency);
     longint start_cycle;
     longint start_count;
+    int unsigned start_accepted;
     real rate;
     $display("phase: checked read throughput at %0d cycles of memory latency", mc_latency);
+    start_accepted = accepted_early;
     set_mode(1'b1, 1'b1);
     set_knobs(100, 100, 100, 100);
     mc_lat_min = mc_latency;
@@ -1109,6 +1113,7 @@ module qd_tagx_tb #(
     join
     pair_pct = 50;
     drain("checked read throughput");
+    $display("%0d lookups of the run were accepted before their results", accepted_early - start_accepted);
   endtask
 
   // Stall the memory controller until the tracker fills, then let it go
