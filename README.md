@@ -101,7 +101,7 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | All 64-byte reads home to host, lines per flit at the host port | at least 2.85 | 3.000 | `make test` (`dv/top`, targets_throughput) |
 | Goodput with 1 flit in 1,000 corrupted each way, 30 cycles of PHY latency, 20 of memory latency | at least 95% | 95.5% | `make test` (`dv/top`, targets_goodput) |
 | 16-byte tag stores over 1 MB, then a flush: tag-line reads, and tag-line writes per 128 granules | no reads, at most 1 write | 0 reads, 1.0 write | `make test` (`dv/top`, targets_tag_flush) |
-| All 64-byte reads home to host, every read checked in sync mode, lines per flit at the host port | at least 2.85 | 2.000 | `make test` (`dv/top`, targets_tag_checked_throughput) |
+| All 64-byte reads home to host, every read checked in sync mode, lines per flit at the host port | at least 2.85 | 3.000 | `make test` (`dv/top`, targets_tag_checked_throughput) |
 | Checked reads on sequential lines at the memory controller, tag checker with the tag cache, lines a cycle | at least 1.43 | 1.960 to 1.970 | `make test` (`dv/unit/tagxc`) |
 | Reads home to host at x8 against x16, lines a cycle at the host port | about half | 0.750 against 1.500 | `make test` (`dv/top`, degrade_retrain_credits) |
 | AXI W and R beats, and stream beats each way, with the link to themselves | one a cycle | 1.000 | `make test` (`dv/top`, targets_axi_rate) |
@@ -140,10 +140,14 @@ counted. The figures for each unit, from the same run, are:
   95.5 ps, the AXI bridge with 47.3 ps and the coherent port with 11.8 ps, so the last two are short of the 50 ps
   kept for the whole design's wire load. The worst path moves between runs of nearly the same RTL. Placement,
   routing, hold timing and the fast corner were not run.
-- Checked reads at the host port were measured at 2.000 lines a flit against 2.85 (`dv/top`,
-  targets_tag_checked_throughput) while every read held its tracker entry until its lookup returned. A read now
-  frees its entry once the tag cache has accepted its lookup, and the tag checker with the tag cache passes 1.960 to
-  1.970 checked reads a cycle (`dv/unit/tagxc`), but the top-level test has not been run since.
+- With the tag cache's acceptance connected, three top-level tag tests fail (`dv/top`: tag_random_sync seed 102,
+  tag_first_cycle seed 116 and tag_random_evict seed 120). In each, a sync-mode check is answered with a tag other
+  than the reference model's, so a fault record appears that the model does not expect. The same three runs pass
+  when the tag checker ignores the acceptance and holds each read's entry until its result. The checker's rule that
+  no second lookup of a line is sent while one is neither accepted nor answered held in those runs, and the cause
+  is not yet found. The other tag tests that were run pass (tag_directed, tag_random_async, tag_tracker_full,
+  tag_reset_home, tag_fetch_then_store, tag_sync_mismatch_read_behind, tag_held_write_mc_stall,
+  tag_plain_write_behind_check, tag_mshrs_busy, targets_tag_checked_throughput and targets_throughput).
 - The protocols' shares of the home's flits follow the reset weights (4, 2 and 2), but not a weight of 1 for the
   coherent protocol beside 2 for AXI and stream (0.38 of the messages against 0.20) or beside 15 (0.23 against 0.03),
   because a protocol that has spent its weight still fills the half-slots that the lines of the others leave in a
