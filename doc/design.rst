@@ -1039,7 +1039,7 @@ Reset
 ^^^^^
 
 ``rst_n`` clears every valid and dirty bit, the miss buffers, the write-back buffer, the waiting table, the input
-FIFO and the walker, so dirty tags are lost. Reads outstanding at the tag-line memory must be cancelled with it.
+FIFO, the walker, the damaged-word table and the report queue, so dirty tags are lost. Reads outstanding at the tag-line memory must be cancelled with it.
 
 Model check
 ^^^^^^^^^^^
