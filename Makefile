@@ -82,8 +82,9 @@ lint-slang-%: FORCE
 	@echo "lint: slang, $* build clean"
 
 # Tests
-# Each test folder has a Makefile whose default target builds and runs the test and fails on a failure. A folder
-# named in dv/known_issues.txt still runs, but its failure does not fail the target.
+# Each test folder has a Makefile whose default target builds and runs its tests, prints a RESULT line for each, and
+# fails on a failure that is not a known issue. Known issues are listed by test, never by folder: the unit folders'
+# in dv/known_issues.txt as folder, test and reason, and the top level's in dv/top/known_issues.txt.
 TEST_ROOT    ?= dv
 TEST_DIRS    := $(patsubst %/,%,$(sort $(wildcard $(TEST_ROOT)/unit/*/)) $(wildcard $(TEST_ROOT)/top/))
 TEST_NAMES   := $(patsubst $(TEST_ROOT)/%,%,$(TEST_DIRS))
@@ -117,25 +118,36 @@ test-summary: $(TEST_RESULTS)
 	echo "test: summary"; \
 	for name in $(TEST_NAMES); do \
 	  read -r status seconds < $(BUILD)/test/$$name.result; \
-	  reason=""; \
-	  if [ -f $(KNOWN_ISSUES) ]; then \
-	    reason=$$(awk -v name="$$name" '$$1 !~ /^#/ && ($$1 == name || $$1 == "$(TEST_ROOT)/" name || name ~ "/" $$1 "$$") { $$1 = ""; sub(/^ +/, ""); print; exit }' $(KNOWN_ISSUES)); \
-	  fi; \
-	  if [ $$status -eq 0 ]; then \
+	  log=$(BUILD)/test/$$name.log; \
+	  unlisted=$$(awk -f dv/unlisted.awk $$log); \
+	  if [ $$status -eq 0 ] && [ -z "$$unlisted" ]; then \
 	    passed=$$((passed + 1)); \
-	    if [ -n "$$reason" ]; then note=" (listed as a known issue, which can now be removed)"; else note=""; fi; \
-	    printf '  PASS  %-24s %5s s%s\n' "$$name" "$$seconds" "$$note"; \
-	    grep '^KNOWN ISSUE' $(BUILD)/test/$$name.log | sed 's/^/        /'; \
-	  elif [ -n "$$reason" ]; then \
-	    failed=$$((failed + 1)); \
-	    printf '  FAIL  %-24s %5s s  known issue: %s\n' "$$name" "$$seconds" "$$reason"; \
+	    printf '  PASS  %-24s %5s s\n' "$$name" "$$seconds"; \
+	    grep -E '^(KNOWN ISSUE|REMOVABLE) ' $$log | sort -u | sed 's/^/        /'; \
 	  else \
 	    failed=$$((failed + 1)); unexpected=$$((unexpected + 1)); \
-	    printf '  FAIL  %-24s %5s s  log %s\n' "$$name" "$$seconds" "$(BUILD)/test/$$name.log"; \
-	    tail -n 20 $(BUILD)/test/$$name.log | sed 's/^/        /'; \
+	    printf '  FAIL  %-24s %5s s  log %s\n' "$$name" "$$seconds" "$$log"; \
+	    if [ -n "$$unlisted" ]; then \
+	      echo "$$unlisted" | sed 's/^/        not a known issue: /'; \
+	    else \
+	      tail -n 20 $$log | sed 's/^/        /'; \
+	    fi; \
 	  fi; \
 	done; \
 	if [ -z "$(TEST_NAMES)" ]; then echo "test: no test folder under $(TEST_ROOT)/unit or $(TEST_ROOT)/top"; unexpected=1; fi; \
+	if [ -f $(KNOWN_ISSUES) ]; then \
+	  while read -r folder test reason; do \
+	    case "$$folder" in ''|'#'*|coverage/*) continue;; esac; \
+	    if [ -z "$$reason" ] || [ "$$folder" = top ] || [ ! -f $(TEST_ROOT)/$$folder/Makefile ]; then \
+	      echo "test: $(KNOWN_ISSUES) lists '$$folder $$test', which names no unit folder, test and reason"; \
+	      unexpected=$$((unexpected + 1)); \
+	    elif echo " $(TEST_NAMES) " | grep -q " $$folder " && \
+	      ! grep -q "^RESULT $$folder $$test: " $(BUILD)/test/$$folder.log; then \
+	      echo "test: $(KNOWN_ISSUES) lists $$folder $$test, which its folder did not run"; \
+	      unexpected=$$((unexpected + 1)); \
+	    fi; \
+	  done < $(KNOWN_ISSUES); \
+	fi; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$unexpected -eq 0
 
@@ -143,7 +155,7 @@ test-summary: $(TEST_RESULTS)
 # With COVERAGE=1 every test folder builds its Verilator testbenches to count lines, branches and cover points.
 # COVERAGE is 1 by default when coverage is among the goals, so that make test in the same call leaves the counts
 # and each testbench is built and run once. make coverage runs the tests of a folder itself only when the folder
-# left no counts, unless its failure is a known issue, because a run stopped by a failed assertion writes none. It
+# left no counts, unless one of its tests is a known issue, because a run stopped by a failed assertion writes none. It
 # then merges the counts and fails on a shortfall or a missed cover point not listed as a known issue.
 COVERAGE        ?= $(if $(filter coverage,$(MAKECMDGOALS)),1,0)
 COVERAGE_DATA   ?= $(abspath $(BUILD))/cov/data

@@ -114,15 +114,15 @@ def source_lines(field, line):
     return numbers or {line}
 
 
-# Read the test folders whose failure is a known issue
+# Read the tests whose failure is a known issue, as the known issues of each test folder
 def read_failing(path):
     failing = {}
     if os.path.isfile(path):
         with open(path, encoding="utf-8") as handle:
             for line in handle:
-                words = line.strip().split(None, 1)
-                if len(words) == 2 and not words[0].startswith("#"):
-                    failing[words[0]] = words[1]
+                words = line.strip().split(None, 2)
+                if len(words) == 3 and not words[0].startswith(("#", "coverage/")):
+                    failing.setdefault(words[0], []).append(f"{words[1]}: {words[2]}")
     return failing
 
 
@@ -164,8 +164,8 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
 
-    # Check that every testbench left counts. A run stopped by a failed assertion writes none, so a folder whose
-    # failure is a known issue may have none.
+    # Check that every testbench left counts. A run stopped by a failed assertion writes none, so a folder with a
+    # test whose failure is a known issue may have none.
     failing = read_failing(args.known)
     files = []
     for bench in args.benches.split():
@@ -174,7 +174,7 @@ def main():
         if found:
             say(f"{bench}: {len(found)} count files")
         elif bench in failing:
-            print(f"KNOWN ISSUE {bench} left no counts: {failing[bench]}", flush=True)
+            print(f"KNOWN ISSUE {bench} left no counts, its known issues: {'; '.join(failing[bench])}", flush=True)
         else:
             fail(f"no counts from {bench} in {folder}")
         files += found

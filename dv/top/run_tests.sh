@@ -66,11 +66,14 @@ for test in "$@"; do
   seed=${test##*:}
   log="$logs/$name-$seed.log"
   grep -E "^(TARGET|RESULT)" "$log" 2>/dev/null || echo "RESULT $name seed=$seed: FAIL (did not finish)"
+  reason=$(awk -v name="$name" '$1 == name { $1 = ""; sub(/^ +/, ""); print; exit }' "$known_file" 2>/dev/null)
   if [ "$(cat "$log.rc" 2>/dev/null)" = "0" ] && grep -q "^RESULT .*: PASS" "$log"; then
     passed=$((passed + 1))
+    if [ -n "$reason" ]; then
+      echo "REMOVABLE $name seed=$seed passes, so its line in the known issues can be removed"
+    fi
   else
     failed=$((failed + 1))
-    reason=$(awk -v name="$name" '$1 == name { $1 = ""; sub(/^ +/, ""); print; exit }' "$known_file" 2>/dev/null)
     if [ -n "$reason" ]; then
       echo "KNOWN ISSUE $name seed=$seed: $reason"
     else

@@ -11,6 +11,7 @@ RUN_ARGS ?= +verilator+rand+reset+2
 include $(ROOT)/tools/tools.mk
 COVERAGE_UNIT := axib
 include $(ROOT)/dv/cov/cov.mk
+include $(ROOT)/dv/known.mk
 
 # Compile the model at -O1 and its set-up code unoptimized, which halves the build for about the same run time
 VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal \
@@ -60,8 +61,10 @@ tab-build: $(TAB_BUILD)/Vqd_axib_tab
 
 # Run the burst table alone, then the bridge
 run: build
-	$(TAB_BUILD)/Vqd_axib_tab $(RUN_ARGS)
-	$(BUILD)/Vqd_axib_tb $(RUN_ARGS)
+	@status=0; \
+	$(KNOWN_RUN) table $(TAB_BUILD)/Vqd_axib_tab $(RUN_ARGS) || status=1; \
+	$(KNOWN_RUN) bridge $(BUILD)/Vqd_axib_tb $(RUN_ARGS) || status=1; \
+	exit $$status
 
 sim-build: $(SIM_BUILD)/Vqd_axib_tb
 
@@ -73,7 +76,7 @@ $(SIM_BUILD)/Vqd_axib_tb: $(SOURCES) $(HARNESS) $(BINDS)
 
 # The simulator's build runs slower, so it runs the first test only
 sim: sim-build
-	AXIB_TEST=random_few_ids $(SIM_BUILD)/Vqd_axib_tb $(RUN_ARGS)
+	@$(KNOWN_RUN) simulator env AXIB_TEST=random_few_ids $(SIM_BUILD)/Vqd_axib_tb $(RUN_ARGS)
 
 clean:
 	rm -rf $(BUILD) $(TAB_BUILD) $(SIM_BUILD)

@@ -18,6 +18,7 @@ VERILATE_FLAGS := --cc --exe --build -j 2 --assert -Wno-fatal --x-assign unique 
 include $(ROOT)/tools/tools.mk
 COVERAGE_UNIT := cport
 include $(ROOT)/dv/cov/cov.mk
+include $(ROOT)/dv/known.mk
 
 # The harness writes its own counts, to the file that +coverage_file= names
 cport_counts = $(if $(filter 1,$(COVERAGE)),+coverage_file=$(QD_COVERAGE_DIR)/$(1).dat)
@@ -49,13 +50,11 @@ $(BIN): $(SOURCES) $(HARNESS)
 run: build
 	@passed=0; failed=0; \
 	for seed in $(SEEDS); do \
-	  echo "== seed $$seed"; \
-	  if $(BIN) $(RUN_ARGS) +seed=$$seed +cycles=$(CYCLES) $(call cport_counts,seed$$seed); then \
+	  if $(KNOWN_RUN) seed$$seed $(BIN) $(RUN_ARGS) +seed=$$seed +cycles=$(CYCLES) $(call cport_counts,seed$$seed); then \
 	    passed=$$((passed+1)); \
 	  else failed=$$((failed+1)); fi; \
 	done; \
-	echo "== overflow"; \
-	if $(BIN) $(RUN_ARGS) +seed=9 +overflow +qd_cport_overflow_ok +qd_rqueue_overflow_ok $(call cport_counts,overflow); then \
+	if $(KNOWN_RUN) overflow $(BIN) $(RUN_ARGS) +seed=9 +overflow +qd_cport_overflow_ok +qd_rqueue_overflow_ok $(call cport_counts,overflow); then \
 	  passed=$$((passed+1)); else failed=$$((failed+1)); fi; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
@@ -70,8 +69,11 @@ $(SIM_BIN): $(SOURCES) $(HARNESS)
 	  (cat $(SIM_BUILD).log; exit 1)
 
 sim: sim-build
-	$(SIM_BIN) $(RUN_ARGS) +seed=1 +cycles=$(CYCLES)
-	$(SIM_BIN) $(RUN_ARGS) +seed=9 +overflow +qd_cport_overflow_ok +qd_rqueue_overflow_ok
+	@status=0; \
+	$(KNOWN_RUN) simulator_seed1 $(SIM_BIN) $(RUN_ARGS) +seed=1 +cycles=$(CYCLES) || status=1; \
+	$(KNOWN_RUN) simulator_overflow $(SIM_BIN) $(RUN_ARGS) +seed=9 +overflow +qd_cport_overflow_ok \
+	  +qd_rqueue_overflow_ok || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)/obj $(BUILD)/build.log $(SIM_BUILD) $(SIM_BUILD).log

@@ -9,6 +9,7 @@ RUN_ARGS ?= +verilator+rand+reset+2
 include $(ROOT)/tools/tools.mk
 COVERAGE_UNIT := crc
 include $(ROOT)/dv/cov/cov.mk
+include $(ROOT)/dv/known.mk
 
 SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/unit/crc/crc.f))
 HARNESS := $(ROOT)/dv/unit/crc/tb_qd_crc.cpp
@@ -39,7 +40,7 @@ $(BUILD)/Vqd_crc: $(SOURCES) $(HARNESS)
 	  (cat $(BUILD).log; exit 1)
 
 run: build
-	$(BUILD)/Vqd_crc $(RUN_ARGS)
+	@$(KNOWN_RUN) verilator $(BUILD)/Vqd_crc $(RUN_ARGS)
 
 # Build the same harness with the simulator
 sim-build: $(SIM_BUILD)/Vqd_crc
@@ -51,7 +52,7 @@ $(SIM_BUILD)/Vqd_crc: $(SOURCES) $(HARNESS)
 	  (cat $(SIM_BUILD).log; exit 1)
 
 sim: sim-build
-	$(SIM_BUILD)/Vqd_crc $(RUN_ARGS)
+	@$(KNOWN_RUN) simulator $(SIM_BUILD)/Vqd_crc $(RUN_ARGS)
 
 clean:
 	rm -rf $(BUILD) $(BUILD).log $(SIM_BUILD) $(SIM_BUILD).log

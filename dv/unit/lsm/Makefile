@@ -8,6 +8,7 @@ include $(ROOT)/tools/tools.mk
 include $(ROOT)/tools/sim.mk
 COVERAGE_UNIT := lsm
 include $(ROOT)/dv/cov/cov.mk
+include $(ROOT)/dv/known.mk
 
 RANDOM_START_MODULES := qd_lsm qd_lsm_phy qd_lsm_sb qd_lsm_lp qd_crd qd_fifo
 
@@ -43,12 +44,12 @@ all:
 	test $$failed -eq 0
 
 test: build
-	$(BUILD)/obj$(COVERAGE_SUFFIX)/Vqd_lsm_tb +verilator+seed+$(SEED) +verilator+error+limit+1000 \
+	@$(KNOWN_RUN) verilator $(BUILD)/obj$(COVERAGE_SUFFIX)/Vqd_lsm_tb +verilator+seed+$(SEED) +verilator+error+limit+1000 \
 	  $(call coverage_file,seed$(SEED))
 
 # Compile and run the same testbench in the simulator, with the units started from random values
 sim:
-	$(SIM_RUN) $(SOURCES) --top qd_lsm_tb --timescale 1ns/1ps $(call SIM_SEED_OPTS,$(SEED)) \
+	@$(KNOWN_RUN) simulator $(SIM_RUN) $(SOURCES) --top qd_lsm_tb --timescale 1ns/1ps $(call SIM_SEED_OPTS,$(SEED)) \
 	  $(call SIM_RANDOM_START_OPTS,$(SEED),$(RANDOM_START_MODULES))
 
 build: $(BUILD)/obj$(COVERAGE_SUFFIX)/Vqd_lsm_tb

@@ -9,6 +9,7 @@ RUN_ARGS ?= +verilator+rand+reset+2
 include $(ROOT)/tools/tools.mk
 COVERAGE_UNIT := pkrx
 include $(ROOT)/dv/cov/cov.mk
+include $(ROOT)/dv/known.mk
 
 VFLAGS := --cc --exe --build -j 2 --assert -Wno-fatal --x-assign unique --x-initial unique \
   -CFLAGS -O1 -CFLAGS -I$(ROOT)/dv/unit/txpk
@@ -52,8 +53,10 @@ $(BUILD)/axi/Vpkrx_axi: $(SOURCES) $(HARNESS) $(HEADERS)
 	  || (cat $(BUILD)/axi.log; exit 1)
 
 run: build
-	$(BUILD)/coh/Vpkrx $(RUN_ARGS)
-	$(BUILD)/axi/Vpkrx_axi $(RUN_ARGS)
+	@status=0; \
+	$(KNOWN_RUN) coherent $(BUILD)/coh/Vpkrx $(RUN_ARGS) || status=1; \
+	$(KNOWN_RUN) every_kind $(BUILD)/axi/Vpkrx_axi $(RUN_ARGS) || status=1; \
+	exit $$status
 
 # Build both harnesses with the simulator
 sim-build: $(SIM_BUILD)/coh/Vpkrx $(SIM_BUILD)/axi/Vpkrx_axi
@@ -71,8 +74,10 @@ $(SIM_BUILD)/axi/Vpkrx_axi: $(SOURCES) $(HARNESS) $(HEADERS)
 	  || (cat $(SIM_BUILD)/axi.log; exit 1)
 
 sim: sim-build
-	$(SIM_BUILD)/coh/Vpkrx $(RUN_ARGS)
-	$(SIM_BUILD)/axi/Vpkrx_axi $(RUN_ARGS)
+	@status=0; \
+	$(KNOWN_RUN) simulator_coherent $(SIM_BUILD)/coh/Vpkrx $(RUN_ARGS) || status=1; \
+	$(KNOWN_RUN) simulator_every_kind $(SIM_BUILD)/axi/Vpkrx_axi $(RUN_ARGS) || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD) $(BUILD)/coh.log $(BUILD)/axi.log $(SIM_BUILD)

@@ -10,6 +10,7 @@ include $(ROOT)/tools/tools.mk
 include $(ROOT)/tools/sim.mk
 COVERAGE_UNIT := prim
 include $(ROOT)/dv/cov/cov.mk
+include $(ROOT)/dv/known.mk
 
 SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/prim/prim.f $(ROOT)/dv/unit/prim/chk.f)) \
   $(wildcard $(ROOT)/dv/unit/prim/*.sv)
@@ -58,9 +59,8 @@ $(BINARY): $(SOURCES)
 run: build
 	@passed=0; failed=0; \
 	for run in $(RUNS); do \
-	  echo "== $$run run"; \
 	  if [ $$run = overflow ]; then args="$(ARGS_overflow)"; else args="$(ARGS_normal)"; fi; \
-	  if $(BINARY) $(RUN_ARGS) $$args $(call coverage_file,$$run); then \
+	  if $(KNOWN_RUN) $$run $(BINARY) $(RUN_ARGS) $$args $(call coverage_file,$$run); then \
 	    passed=$$((passed + 1)); \
 	  else \
 	    failed=$$((failed + 1)); echo "== $$run run FAILED"; \
@@ -73,8 +73,8 @@ run: build
 sim:
 	@passed=0; failed=0; \
 	$(foreach run,$(SIM_RUNS), \
-	  echo "== $(subst _, ,$(run)) run in the simulator, seed $(SIM_SEED)"; \
-	  if (cd $(ROOT) && $(SIM_RUN) -f rtl/prim/prim.f -f dv/unit/prim/chk.f $(BENCH_FILES) --top qd_prim_tb \
+	  if (cd $(ROOT) && $(KNOWN_RUN) simulator_$(run) $(SIM_RUN) -f rtl/prim/prim.f -f dv/unit/prim/chk.f \
+	    $(BENCH_FILES) --top qd_prim_tb \
 	    $(call SIM_SEED_OPTS,$(SIM_SEED)) $(SIM_ARGS_$(run))); then \
 	    passed=$$((passed + 1)); \
 	  else \

@@ -16,6 +16,7 @@ VERILATE_FLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial
 include $(ROOT)/tools/tools.mk
 COVERAGE_UNIT := rply
 include $(ROOT)/dv/cov/cov.mk
+include $(ROOT)/dv/known.mk
 
 .PHONY: all test run build sim sim-build lint clean
 
@@ -40,7 +41,7 @@ $(BUILD)/Vqd_rply_tb: $(SOURCES) $(HARNESS) $(UNIT)/rply.f
 	cd $(ROOT) && $(VERILATOR) $(VERILATE_FLAGS) -Mdir $(BUILD) -o Vqd_rply_tb > $(BUILD).log 2>&1 || (cat $(BUILD).log; exit 1)
 
 test run: build
-	$(BUILD)/Vqd_rply_tb $(RUN_ARGS)
+	@$(KNOWN_RUN) verilator $(BUILD)/Vqd_rply_tb $(RUN_ARGS)
 
 # Build the same harness with the simulator
 sim-build: $(SIM_BUILD)/Vqd_rply_tb
@@ -52,7 +53,7 @@ $(SIM_BUILD)/Vqd_rply_tb: $(SOURCES) $(HARNESS) $(UNIT)/rply.f
 	  (cat $(SIM_BUILD).log; exit 1)
 
 sim: sim-build
-	$(SIM_BUILD)/Vqd_rply_tb $(RUN_ARGS)
+	@$(KNOWN_RUN) simulator $(SIM_BUILD)/Vqd_rply_tb $(RUN_ARGS)
 
 lint:
 	cd $(ROOT) && $(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM \

@@ -11,6 +11,7 @@ RUN_ARGS ?= +verilator+rand+reset+2
 include $(ROOT)/tools/tools.mk
 COVERAGE_UNIT := rxup
 include $(ROOT)/dv/cov/cov.mk
+include $(ROOT)/dv/known.mk
 
 VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
   -Wno-SYNCASYNCNET -CFLAGS -O1 -CFLAGS -I$(ROOT)/dv/unit/rxup
@@ -53,18 +54,18 @@ $(BUILD)/axi/Vrxup_axi: $(SOURCES) $(HARNESS) $(HEADERS)
 	cd $(ROOT) && $(VERILATOR) $(AXI_FLAGS) -Mdir $(BUILD)/axi -o Vrxup_axi > $(BUILD)/axi.log 2>&1 \
 	  || (cat $(BUILD)/axi.log; exit 1)
 
-# Run both builds in folder $(1), then add up their results into one line
+# Run both builds in folder $(1) as tests named with prefix $(2), then add up their results into one line
 define run_both
 	@set -o pipefail; \
-	$(1)/coh/Vrxup $(RUN_ARGS) | tee $(1)/coh.out; coh=$$?; \
-	$(1)/axi/Vrxup_axi $(RUN_ARGS) | tee $(1)/axi.out; axi=$$?; \
-	tail -q -n 1 $(1)/coh.out $(1)/axi.out | \
+	$(KNOWN_RUN) $(2)coherent $(1)/coh/Vrxup $(RUN_ARGS) | tee $(1)/coh.out; coh=$$?; \
+	$(KNOWN_RUN) $(2)every_kind $(1)/axi/Vrxup_axi $(RUN_ARGS) | tee $(1)/axi.out; axi=$$?; \
+	{ grep 'passed,' $(1)/coh.out | tail -n 1; grep 'passed,' $(1)/axi.out | tail -n 1; } | \
 	  awk '/passed,/ { p += $$1; f += $$3; n++ } END { if (n != 2) f += 2 - n; printf "%d passed, %d failed\n", p, f }'; \
 	test $$coh -eq 0 && test $$axi -eq 0
 endef
 
 run: build
-	$(call run_both,$(BUILD))
+	$(call run_both,$(BUILD),)
 
 # Build both harnesses with the simulator
 sim-build: $(SIM_BUILD)/coh/Vrxup $(SIM_BUILD)/axi/Vrxup_axi
@@ -82,7 +83,7 @@ $(SIM_BUILD)/axi/Vrxup_axi: $(SOURCES) $(HARNESS) $(HEADERS)
 	  || (cat $(SIM_BUILD)/axi.log; exit 1)
 
 sim: sim-build
-	$(call run_both,$(SIM_BUILD))
+	$(call run_both,$(SIM_BUILD),simulator_)
 
 clean:
 	rm -rf $(BUILD)/coh $(BUILD)/axi $(BUILD)/coh.log $(BUILD)/axi.log $(BUILD)/coh.out $(BUILD)/axi.out $(SIM_BUILD)

@@ -11,6 +11,7 @@ RUN_ARGS ?= +verilator+rand+reset+2
 include $(ROOT)/tools/tools.mk
 COVERAGE_UNIT := strm
 include $(ROOT)/dv/cov/cov.mk
+include $(ROOT)/dv/known.mk
 
 # Compile the model at -O1 and its set-up code unoptimized, which halves the build for about the same run time
 VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal \
@@ -44,7 +45,7 @@ $(BUILD)/Vqd_strm_tb: $(SOURCES) $(HARNESS) $(BINDS)
 	  -o Vqd_strm_tb > $(BUILD)/build.log 2>&1 || (tail -n 40 $(BUILD)/build.log; exit 1)
 
 run: build
-	$(BUILD)/Vqd_strm_tb $(RUN_ARGS)
+	@$(KNOWN_RUN) verilator $(BUILD)/Vqd_strm_tb $(RUN_ARGS)
 
 sim-build: $(SIM_BUILD)/Vqd_strm_tb
 
@@ -56,7 +57,7 @@ $(SIM_BUILD)/Vqd_strm_tb: $(SOURCES) $(HARNESS) $(BINDS)
 
 # The simulator's build runs slower, so it runs the first test only
 sim: sim-build
-	STRM_TEST=packets $(SIM_BUILD)/Vqd_strm_tb $(RUN_ARGS)
+	@$(KNOWN_RUN) simulator env STRM_TEST=packets $(SIM_BUILD)/Vqd_strm_tb $(RUN_ARGS)
 
 clean:
 	rm -rf $(BUILD) $(SIM_BUILD)

@@ -18,6 +18,7 @@ VERILATE_FLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial
 include $(ROOT)/tools/tools.mk
 COVERAGE_UNIT := tagc
 include $(ROOT)/dv/cov/cov.mk
+include $(ROOT)/dv/known.mk
 
 .PHONY: all model test run build sim sim-build clean
 
@@ -35,7 +36,7 @@ all:
 	test $$failed -eq 0
 
 model: $(BUILD)/model_test
-	$(BUILD)/model_test
+	@$(KNOWN_RUN) model $(BUILD)/model_test
 
 $(BUILD)/model_test: $(UNIT)/test_tagc_model.cpp $(HEADERS)
 	@mkdir -p $(BUILD)
@@ -50,7 +51,7 @@ $(BUILD)/Vqd_tagc_tb: $(SOURCES) $(HARNESS) $(HEADERS) $(UNIT)/tagc.f
 	  (cat $(BUILD).log; exit 1)
 
 test run: build
-	$(BUILD)/Vqd_tagc_tb $(RUN_ARGS)
+	@$(KNOWN_RUN) verilator $(BUILD)/Vqd_tagc_tb $(RUN_ARGS)
 
 # Build the same harness with the simulator
 sim-build: $(SIM_BUILD)/Vqd_tagc_tb
@@ -62,7 +63,7 @@ $(SIM_BUILD)/Vqd_tagc_tb: $(SOURCES) $(HARNESS) $(HEADERS) $(UNIT)/tagc.f
 	  (cat $(SIM_BUILD).log; exit 1)
 
 sim: sim-build
-	$(SIM_BUILD)/Vqd_tagc_tb $(RUN_ARGS)
+	@$(KNOWN_RUN) simulator $(SIM_BUILD)/Vqd_tagc_tb $(RUN_ARGS)
 
 clean:
 	rm -rf $(BUILD) $(BUILD).log $(SIM_BUILD) $(SIM_BUILD).log

@@ -9,6 +9,7 @@ include $(ROOT)/tools/tools.mk
 include $(ROOT)/tools/sim.mk
 COVERAGE_UNIT := tagx
 include $(ROOT)/dv/cov/cov.mk
+include $(ROOT)/dv/known.mk
 
 BENCHES := tagx flt
 TOP_tagx := qd_tagx_tb
@@ -53,8 +54,8 @@ run: build
 	@passed=0; failed=0; \
 	for bench in $(BENCHES); do \
 	  for seed in $(SEEDS); do \
-	    echo "== $$bench seed $$seed"; \
-	    if $(BUILD)/$$bench/V$$(test $$bench = tagx && echo $(TOP_tagx) || echo $(TOP_flt)) \
+	    top=$$(test $$bench = tagx && echo $(TOP_tagx) || echo $(TOP_flt)); \
+	    if $(KNOWN_RUN) $${bench}_seed$$seed $(BUILD)/$$bench/V$$top \
 	      +verilator+rand+reset+2 +verilator+error+limit+100 +verilator+seed+$$seed +seed=$$seed \
 	      $(call coverage_file,$${bench}_$$seed); then \
 	      passed=$$((passed+1)); else failed=$$((failed+1)); fi; \
@@ -65,8 +66,8 @@ run: build
 
 # The simulator runs one seed of each bench with the units started from random values
 define sim_commands
-	@echo "== $(1) in the simulator"
-	cd $(ROOT) && $(SIM_RUN) -f dv/unit/tagx/$(1).f --top $(TOP_$(1)) --timescale 1ns/1ps \
+	cd $(ROOT) && $(KNOWN_RUN) simulator_$(1) $(SIM_RUN) -f dv/unit/tagx/$(1).f --top $(TOP_$(1)) \
+	  --timescale 1ns/1ps \
 	  $(call SIM_SEED_OPTS,$(SIM_SEED)) $(call SIM_RANDOM_START_OPTS,$(SIM_SEED),$(RANDOM_START_$(1))) \
 	  +seed=$(SIM_SEED)
 

@@ -9,6 +9,7 @@ include $(ROOT)/tools/tools.mk
 include $(ROOT)/tools/sim.mk
 COVERAGE_UNIT := tagxc
 include $(ROOT)/dv/cov/cov.mk
+include $(ROOT)/dv/known.mk
 
 SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/unit/tagxc/tagxc.f))
 RANDOM_START_MODULES := qd_tagx qd_tagx_trk qd_tagx_rdat qd_tagx_pick qd_rqueue qd_fifo_2w qd_cport_merge qd_tagc
@@ -42,8 +43,7 @@ $(BINARY): $(SOURCES)
 run: build
 	@passed=0; failed=0; \
 	for seed in $(SEEDS); do \
-	  echo "== seed $$seed"; \
-	  if $(BINARY) +verilator+rand+reset+2 +verilator+error+limit+100 +verilator+seed+$$seed +seed=$$seed \
+	  if $(KNOWN_RUN) seed$$seed $(BINARY) +verilator+rand+reset+2 +verilator+error+limit+100 +verilator+seed+$$seed +seed=$$seed \
 	    $(call coverage_file,seed$$seed); then \
 	    passed=$$((passed+1)); else failed=$$((failed+1)); fi; \
 	done; \
@@ -52,7 +52,7 @@ run: build
 
 # The simulator runs one seed with the units started from random values
 sim:
-	cd $(ROOT) && $(SIM_RUN) -f dv/unit/tagxc/tagxc.f --top qd_tagx_tb_cache --timescale 1ns/1ps \
+	cd $(ROOT) && $(KNOWN_RUN) simulator $(SIM_RUN) -f dv/unit/tagxc/tagxc.f --top qd_tagx_tb_cache --timescale 1ns/1ps \
 	  $(call SIM_SEED_OPTS,$(SIM_SEED)) $(call SIM_RANDOM_START_OPTS,$(SIM_SEED),$(RANDOM_START_MODULES)) \
 	  +seed=$(SIM_SEED)
 

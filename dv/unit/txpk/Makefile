@@ -9,6 +9,7 @@ RUN_ARGS ?= +verilator+rand+reset+2
 include $(ROOT)/tools/tools.mk
 COVERAGE_UNIT := txpk
 include $(ROOT)/dv/cov/cov.mk
+include $(ROOT)/dv/known.mk
 
 SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/unit/txpk/txpk.f))
 HARNESS := $(ROOT)/dv/unit/txpk/tb_qd_txpk.cpp
@@ -40,7 +41,7 @@ $(BUILD)/Vqd_txpk: $(SOURCES) $(HARNESS) $(HEADERS)
 	  (cat $(BUILD).log; exit 1)
 
 run: build
-	$(BUILD)/Vqd_txpk $(RUN_ARGS)
+	@$(KNOWN_RUN) verilator $(BUILD)/Vqd_txpk $(RUN_ARGS)
 
 # Build the same harness with the simulator
 sim-build: $(SIM_BUILD)/Vqd_txpk
@@ -52,7 +53,7 @@ $(SIM_BUILD)/Vqd_txpk: $(SOURCES) $(HARNESS) $(HEADERS)
 	  (cat $(SIM_BUILD).log; exit 1)
 
 sim: sim-build
-	$(SIM_BUILD)/Vqd_txpk $(RUN_ARGS)
+	@$(KNOWN_RUN) simulator $(SIM_BUILD)/Vqd_txpk $(RUN_ARGS)
 
 clean:
 	rm -rf $(BUILD) $(BUILD).log $(SIM_BUILD) $(SIM_BUILD).log
