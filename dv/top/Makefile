@@ -11,6 +11,7 @@ TRACE ?= 0
 SCALE ?= 1
 PAR ?= 6
 CXX ?= g++
+SANITIZE ?= 0
 
 # A coverage build also counts the corner case cover points, in Verilator only
 COVERAGE_UNIT := top
@@ -42,7 +43,7 @@ SIM_TESTS ?= link_up:1 directed_coherent:1 latency:1 first_cycle:1 stream_direct
 HARNESS := $(addprefix $(ROOT)/dv/top/,qd_tb.cpp)
 VLT := $(ROOT)/dv/top/qd_tb.vlt
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h)
-OBJ := $(BUILD)/obj$(if $(filter 1,$(TRACE)),_trace)$(COVERAGE_SUFFIX)
+OBJ := $(BUILD)/obj$(if $(filter 1,$(TRACE)),_trace)$(COVERAGE_SUFFIX)$(if $(filter 1,$(SANITIZE)),_sanitize)
 BIN := $(OBJ)/Vqd_top
 LOGS := $(BUILD)/logs
 SIM_OBJ := $(ROOT)/build/sim/top
@@ -62,6 +63,11 @@ VFLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial u
   -MAKEFLAGS OPT_FAST=$(OPT_FAST) -MAKEFLAGS OPT_SLOW=$(OPT_SLOW) -MAKEFLAGS OPT_GLOBAL=$(OPT_GLOBAL)
 ifeq ($(TRACE),1)
 VFLAGS += --trace-fst
+endif
+
+# SANITIZE=1 builds the harness and the model with the address and undefined-behaviour sanitizers
+ifeq ($(SANITIZE),1)
+VFLAGS += -CFLAGS -fsanitize=address,undefined -CFLAGS -fno-omit-frame-pointer -LDFLAGS -fsanitize=address,undefined
 endif
 
 .PHONY: all build test targets checks selftest sim sim-build clean

@@ -343,6 +343,12 @@ inline Req make_req(uint8_t op, uint64_t laddr, uint8_t tagop, uint8_t gmask = 0
   return r;
 }
 
+// Clear a test hook when the scope that holds its captures ends, on every way out
+template <class Hook> struct HookReset {
+  Hook& hook;
+  ~HookReset() { hook = nullptr; }
+};
+
 inline bool wait_quiet(Bench& b, uint64_t timeout, const char* what) {
   return b.run_until([&] { return b.host.idle(); }, timeout, what);
 }
@@ -504,6 +510,7 @@ inline void test_tag_partial_store_fill_victim(Bench& b, const TestOptions& o) {
     b.say("round %d: set %llu full of partial dirty lines, fetch of tag line %llu", round, (unsigned long long)set,
           (unsigned long long)newcomer);
     std::map<uint64_t, std::vector<std::pair<uint64_t, bool>>> seen;
+    HookReset<decltype(b.tagmem.on_request)> clear_hook{b.tagmem.on_request};
     b.tagmem.on_request = [&seen](uint64_t addr, bool write, uint64_t now) { seen[addr].push_back({now, write}); };
     b.host.issue(make_req(REQ_RD_SHARED, prot_line(b, newcomer, 3), TAGOP_FETCH));
     for (int k = 0; k <= 8; ++k) {
@@ -635,6 +642,7 @@ inline void test_tag_plain_write_behind_check(Bench& b, const TestOptions& o) {
   b.say("rq_req to mc_req takes %lld cycles", (long long)trip);
 
   uint64_t fill_at = 0;
+  HookReset<decltype(b.tagmem.on_request)> clear_hook{b.tagmem.on_request};
   b.tagmem.on_request = [&](uint64_t, bool write, uint64_t now) {
     if (!write && fill_at == 0) fill_at = now;
   };
@@ -886,10 +894,10 @@ inline void test_tag_link_reset_stores(Bench& b, const TestOptions& o) {
     for (uint64_t i = 0; i < 32 * 32; ++i) stream_lines.push_back(prot_line(b, first + i / 32, i % 32));
     first += 40;
     size_t next = 0;
-    bool armed = true;
+    bool armed = true, hit = false;
     uint64_t trigger = b.now + 200 + b.rng.below(500);
     int die = round % 2;
-    b.phy.tamper = nullptr;
+    HookReset<decltype(b.phy.tamper)> clear_tamper{b.phy.tamper};
     while (next < stream_lines.size() || !b.host.idle()) {
       if (b.errors > b.max_errors) return;
       if (next < stream_lines.size() && !b.traffic_paused() && b.host.req.queue.size() < 4 && b.host.free_ids() > 0) {
@@ -907,8 +915,8 @@ inline void test_tag_link_reset_stores(Bench& b, const TestOptions& o) {
           b.apb[die].write(0x004, 0x2);
           b.open_window(die);
         } else {
-          // An invalid slot kind with a good CRC is a fatal encoding error at the home
-          bool hit = false;
+          // An invalid slot kind with a good CRC is a fatal encoding error at the home. The flag lives as
+          // long as the round, because the hook stays installed until the stream ends.
           b.phy.tamper = [&b, &hit](int d, int half, uint32_t* data, uint64_t) {
             if (d != HOST || half != 0 || hit || (data[0] & 3) != 1) return;
             if ((get_bits(data, 19, 14) & 1) || get_bits(data, 64, 4) == 0) return;
