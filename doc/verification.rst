@@ -11,7 +11,15 @@ run in every test.
 
 Every test runs on a fixed seed and starts from random register and RAM contents. You run the whole plan with
 ``make test``. A test that fails because of a design fault that is not yet fixed stays in the lists and is named,
-with its reason, in ``dv/top/known_issues.txt`` or ``dv/known_issues.txt``.
+with its reason, as a known issue. Known issues are listed by test, never by folder. The top-level tests are listed
+by name in ``dv/top/known_issues.txt``. In a unit folder every run of a testbench is a test of its own (such as
+``seed1``, ``overflow`` or ``simulator``), and ``dv/known_issues.txt`` lists it as its folder, its name and the
+reason, for example ``unit/tagxc simulator`` followed by the reason. Each run prints a ``RESULT`` line with its folder
+and name. ``make test`` fails on any failed test that is not listed, and on a listed line that names no test its
+folder ran. A listed test that passes is reported as removable, so that you can delete its line.
+
+You can build the two-die testbench with the address and undefined-behaviour sanitizers with
+``make -C dv/top test SANITIZE=1``, which builds into a folder of its own. The tests run several times slower.
 
 Requirements and their tests
 ----------------------------
@@ -29,7 +37,16 @@ The table names the top-level tests of ``dv/top`` (``name:seed`` in its ``Makefi
        ``axi_mixed_errors``, ``axi_degrade``
    * - Every check or fetch sees the last tag stored to its granule
      - ``tag_random_sync``, ``tag_random_async``, ``tag_random_evict``, ``tag_fetch_then_store``,
-       ``tag_range_ops``
+       ``tag_range_ops``, ``tag_fill_held_line``, ``tag_shared_dram``, ``tag_range_writebacks``
+   * - A store after a check or fetch of a read to the same line does not wait for its fill, and a later check sees
+       the stored tag
+     - ``tag_fetch_then_store``
+   * - One memory controller serves the tag-line port and the memory-controller port in arrival order, in both modes,
+       with no deadlock
+     - ``tag_shared_dram``
+   * - A range operation is done only after every write-back of its range has its response, also one started by a
+       lookup already in the tag path
+     - ``tag_range_writebacks``
    * - Credits are conserved
      - ``retrain_credits``, ``degrade_retrain_credits``, ``fatal_credit``, and the credit checker in every test
    * - The corrupted flit holds the only ack for a full replay buffer
@@ -62,13 +79,46 @@ The table names the top-level tests of ``dv/top`` (``name:seed`` in its ``Makefi
      - ``rb_corrected``, ``rb_uncorrectable``
    * - Tag cache SECDED, fault ring and its overflow
      - ``tag_ecc_single``, ``tag_ecc_double``, ``tag_fault_overflow``, ``counters``
+   * - SECDED on the tag cache's directory and masks, single and double errors, clean and dirty lines
+     - ``tag_ecc_meta``
+   * - Damaged-word table: damaged granules answered ``ST_TAG_ERR`` until a new tag is stored, after flushes and
+       invalidates too, its count in range done and ``TAG_DAMAGED``, the interrupt and the tag cache's fault records
+     - ``tag_ecc_double``, ``tag_damaged_store``, ``tag_damaged_flush``
    * - Fatal link errors
      - ``fatal_encoding``, ``fatal_credit``, ``fatal_retrain``, ``fatal_retrain_oneway``, ``fatal_peer``
+
+Review findings and their tests
+-------------------------------
+
+The findings of the review of the checked-read path and of the tag cache's protection are covered at the top level
+by these tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Finding
+     - Tests
+   * - 13, a fill overtaken by a write-back or a reallocation of its line
+     - ``tag_fill_held_line``: a checked read waits on a slow fill while stores make its line fully valid, ten other
+       lines of its set press on it and a flush-and-invalidate runs; every later fetch sees the last stored tag
+   * - 15, the read-data buffer at the memory latency that the specification states it covers
+     - ``tag_checked_slow_memory``: every read checked with 170 cycles of memory latency, ``mc_rdat_ready`` high
+       throughout, and the lines a flit reported. The host's 256 outstanding reads cover less than the full read rate
+       at this latency, so the figure is not held to 2.85. ``targets_tag_checked_throughput`` holds the target at 20
+       cycles
+   * - 16, a store that re-encodes a damaged dirty word
+     - ``tag_damaged_store``: the store's own pass finds the double error, and every other granule of the word is
+       answered ``ST_TAG_ERR``
+   * - 17, a damaged dirty word that only a flush finds
+     - ``tag_damaged_flush``: range done counts the damaged word, interrupt bits 8, 11 and 12 and the tag cache's
+       fault record are seen, the carve-out keeps its older tags and later checks are answered ``ST_TAG_ERR``
 
 Measured targets
 ----------------
 
-The target checks run in the same folder and print a ``TARGET`` line each. They are ``targets_latency``,
+The target checks run in the same folder and print a ``TARGET`` line each, and a test that measures a figure
+without a target prints a ``FIGURE`` line. They are ``targets_latency``,
 ``targets_throughput``, ``targets_goodput``, ``targets_tag_flush``, ``targets_tag_checked_throughput``,
 ``targets_axi_rate``, ``targets_axi_latency`` and ``targets_axi_share``. The README gives their last results.
 

@@ -18,10 +18,13 @@ enum : uint32_t {
   REG_FAULT_COUNT = 0x120, REG_FAULT_OVERFLOW = 0x124, REG_FAULT_ADDR_LO = 0x128, REG_FAULT_ADDR_HI = 0x12C,
   REG_FAULT_INFO = 0x130, REG_FAULT_INFO2 = 0x134, REG_FAULT_POP = 0x138, REG_CNT_TAG_MISM = 0x140,
   REG_CNT_TAG_CORR = 0x144, REG_CNT_TAG_UNCORR = 0x148, REG_CNT_TAG_BADOP = 0x14C, REG_CNT_TL_READ = 0x150,
-  REG_CNT_TL_WRITE = 0x154
+  REG_CNT_TL_WRITE = 0x154, REG_TAG_DAMAGED = 0x158
 };
 enum : uint32_t { IRQ_FAULT = 1u << 8, IRQ_FAULT_LOST = 1u << 9, IRQ_TAG_CORR = 1u << 10, IRQ_TAG_UNCORR = 1u << 11,
-                  IRQ_RANGE_DONE = 1u << 12 };
+                  IRQ_RANGE_DONE = 1u << 12, IRQ_DAMAGE_FULL = 1u << 13 };
+
+// Damaged-word table: words of 16 granules, four a set bank
+enum : int { DAMAGE_WORDS_PER_BANK = 4 };
 enum : uint32_t { ROP_FLUSH = 1, ROP_INVALIDATE = 2, ROP_FLUSH_INVALIDATE = 3 };
 
 struct TagCfg {
@@ -36,16 +39,22 @@ struct FaultRec {
   uint8_t gfail = 0, id = 0, ptag = 0, opcode = 0, tagop = 0;
   uint16_t atag = 0;
   bool sync = false, uncorr = false;
+  bool cache = false, set_only = false, not_held = false;
+  uint8_t words = 0;
   bool operator==(const FaultRec& o) const {
     return laddr == o.laddr && gfail == o.gfail && id == o.id && ptag == o.ptag && opcode == o.opcode &&
-           tagop == o.tagop && atag == o.atag && sync == o.sync && uncorr == o.uncorr;
+           tagop == o.tagop && atag == o.atag && sync == o.sync && uncorr == o.uncorr && cache == o.cache &&
+           set_only == o.set_only && not_held == o.not_held && words == o.words;
   }
 };
 
 inline std::string str(const FaultRec& r) {
-  char text[200];
-  snprintf(text, sizeof text, "fault{laddr=0x%llx gfail=0x%x id=%u ptag=%u atag=0x%04x op=%u tagop=%u sync=%d uncorr=%d}",
-           (unsigned long long)r.laddr, r.gfail, r.id, r.ptag, r.atag, r.opcode, r.tagop, r.sync, r.uncorr);
+  char text[260];
+  snprintf(text, sizeof text,
+           "fault{laddr=0x%llx gfail=0x%x id=%u ptag=%u atag=0x%04x op=%u tagop=%u sync=%d uncorr=%d cache=%d "
+           "set_only=%d not_held=%d words=0x%02x}",
+           (unsigned long long)r.laddr, r.gfail, r.id, r.ptag, r.atag, r.opcode, r.tagop, r.sync, r.uncorr, r.cache,
+           r.set_only, r.not_held, r.words);
   return text;
 }
 
@@ -81,11 +90,12 @@ class TagRef {
   TagCfg cfg;
   std::map<uint64_t, uint8_t> tags;                  // granule number (byte address >> 4) to its tag
   std::map<uint64_t, std::vector<uint8_t>> unsure;   // granules whose last store may have been lost
-  std::set<uint64_t> damaged;                        // granules with uncorrectable stored tags
+  std::set<uint64_t> damaged;                        // granules held in the damaged-word table
   std::deque<Expected> faults;
   std::map<uint64_t, uint8_t> flushed;               // granules whose tags were last seen written to the carve-out
   std::function<TagLine(uint64_t)> initial = initial_tag_line;
   uint64_t mismatches = 0, badops = 0, uncorr_found = 0, faults_expected = 0, skipped = 0;
+  uint64_t cache_uncorr = 0, cache_corr = 0;  // operations of the tag cache that find double and single errors
   bool counts_exact = true;
 
   bool in_range(uint64_t laddr) const {
@@ -162,7 +172,7 @@ class TagRef {
 
     uint16_t now_tags = line_tags(r.laddr);
     uint8_t touched = p.tagop == TAGOP_FETCH ? 0xf : r.gmask;
-    uint8_t dam = touched & damaged_mask(r.laddr);
+    uint8_t dam = p.tagop == TAGOP_STORE ? 0 : uint8_t(touched & damaged_mask(r.laddr));
     p.before = now_tags;
     p.loose = (touched & unsure_mask(r.laddr)) != 0 && p.tagop != TAGOP_STORE;
 
@@ -207,6 +217,7 @@ class TagRef {
         if (r.gmask >> g & 1) {
           tags[granule(r.laddr, g)] = uint8_t((r.atag >> (4 * g)) & 0xf);
           unsure.erase(granule(r.laddr, g));
+          damaged.erase(granule(r.laddr, g));
         }
       p.after = line_tags(r.laddr);
     }
@@ -254,18 +265,85 @@ class TagRef {
     }
   }
 
-  // Invalidate of a quiet range: the cache's tags give way to the carve-out's
+  // Invalidate of a quiet range: the cache's tags give way to the carve-out's, and damaged granules stay damaged
   void invalidated(uint64_t base, uint64_t limit) {
     for (auto it = tags.begin(); it != tags.end();) {
       uint64_t a = it->first << 4;
       if (a >= base && a < limit) it = tags.erase(it);
       else ++it;
     }
-    for (auto it = damaged.begin(); it != damaged.end();) {
-      uint64_t a = *it << 4;
-      if (a >= base && a < limit) it = damaged.erase(it);
+  }
+
+  // Invalidate of a range whose dirty lines may have been written back first: a later fetch shows which
+  void invalidated_either(uint64_t base, uint64_t limit) {
+    for (auto it = tags.begin(); it != tags.end();) {
+      uint64_t a = it->first << 4;
+      uint64_t laddr = it->first >> 2;
+      int g = int(it->first & 3);
+      if (a < base || a >= limit) {
+        ++it;
+        continue;
+      }
+      uint8_t older = carve_tag(laddr, g);
+      if (older != it->second && !damaged.count(it->first)) unsure[it->first] = {it->second, older};
+      it = tags.erase(it);
+    }
+  }
+
+  // Tag line number and data word of a granule
+  uint64_t tline_of(uint64_t gr) const { return ((gr << 4) - cfg.base) >> 11; }
+  int word_of(uint64_t gr) const { return int(((((gr << 4) - cfg.base) >> 4) % 128) / 16); }
+
+  // First line address and granule of data word k of tag line t
+  uint64_t tline_first(uint64_t tline) const { return (cfg.base >> 6) + tline * 32; }
+  uint64_t word_granule(uint64_t tline, int k, int n) const { return granule(tline_first(tline) + uint64_t(4 * k + n / 4), n % 4); }
+
+  // Words held in the damaged-word table, all or of one set bank
+  int damaged_words(int bank = -1) const {
+    std::set<std::pair<uint64_t, int>> words;
+    for (uint64_t gr : damaged)
+      if (bank < 0 || int(tline_of(gr) % 4) == bank) words.insert({tline_of(gr), word_of(gr)});
+    return int(words.size());
+  }
+
+  // A double error found in data or mask word k of a dirty tag line, with the granules that become damaged (bit n
+  // for nibble 16k + n). A word that finds its bank's entries in use is not held, and its granules fall back to the
+  // carve-out's tags. Returns whether the word is held.
+  bool damage_word(uint64_t tline, int k, uint16_t granules) {
+    bool present = false;
+    for (int n = 0; n < 16; ++n) present = present || damaged.count(word_granule(tline, k, n)) != 0;
+    bool held = present || damaged_words(int(tline % 4)) < DAMAGE_WORDS_PER_BANK;
+    for (int n = 0; n < 16; ++n) {
+      if (!(granules >> n & 1)) continue;
+      uint64_t gr = word_granule(tline, k, n);
+      if (held) damaged.insert(gr);
+      else tags.erase(gr);
+    }
+    ++cache_uncorr;
+    FaultRec rec;
+    rec.laddr = tline_first(tline);
+    rec.uncorr = rec.cache = true;
+    rec.not_held = !held;
+    rec.words = uint8_t(1 << k);
+    ++faults_expected;
+    faults.push_back({rec, -1, false});
+    return held;
+  }
+
+  // A double error in the directory entry of a dirty tag line: the line is dropped and its granules read the
+  // carve-out's tags
+  void lose_line(uint64_t tline) {
+    for (auto it = tags.begin(); it != tags.end();) {
+      if (tline_of(it->first) == tline && !damaged.count(it->first)) it = tags.erase(it);
       else ++it;
     }
+    ++cache_uncorr;
+    FaultRec rec;
+    rec.laddr = tline_first(tline % 128);
+    rec.uncorr = rec.cache = rec.set_only = true;
+    rec.words = 0xff;
+    ++faults_expected;
+    faults.push_back({rec, -1, false});
   }
 
   // Match a record read from the ring. An earlier record of the same line that was passed over can only have been
@@ -275,7 +353,7 @@ class TagRef {
     for (size_t i = 0; i < faults.size(); ++i) {
       if (!(faults[i].rec == seen)) continue;
       for (size_t j = 0; j < i;) {
-        if (faults[j].rec.laddr == seen.laddr && !faults[j].optional) {
+        if (faults[j].rec.laddr == seen.laddr && !faults[j].optional && !faults[j].rec.cache && !seen.cache) {
           ++skipped;
           faults.erase(faults.begin() + long(j));
           --i;

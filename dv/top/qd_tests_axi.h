@@ -636,8 +636,15 @@ struct FlitTally {
     int halves;
   };
   std::vector<Flit> flits;
+  FlitMonitor* attached = nullptr;
+
+  // Detach from the monitor, which outlives the tally
+  ~FlitTally() {
+    if (attached) attached->on_flit = nullptr;
+  }
 
   void attach(FlitMonitor& monitor) {
+    attached = &monitor;
     monitor.on_flit = [this](const int* pool, int halves, uint64_t cycle) {
       Flit f{cycle, {}, halves};
       for (int p = 0; p < 10; ++p) f.pool[p] = pool[p];

@@ -58,7 +58,7 @@ struct TagBench {
   // Clear the tag counters and remember the models' counts
   void mark() {
     for (uint32_t r = REG_CNT_TAG_MISM; r <= REG_CNT_TL_WRITE; r += 4) reg_write(b, HOME, r, 0);
-    marks = {b.tagref.mismatches, b.tagref.badops, b.tagref.uncorr_found, b.tagmem.reads, b.tagmem.writes};
+    marks = {b.tagref.mismatches, b.tagref.badops, b.tagref.cache_uncorr, b.tagmem.reads, b.tagmem.writes};
   }
 
   // Run a range operation and wait until it is done
@@ -112,7 +112,7 @@ struct TagBench {
     for (auto& entry : b.tagref.flushed) {
       uint64_t laddr = entry.first >> 2;
       int g = int(entry.first & 3);
-      if (b.tagref.damaged.count(entry.first) || b.tagref.unsure.count(entry.first)) continue;
+      if (b.tagref.unsure.count(entry.first)) continue;
       uint8_t seen = nibble_of(b.tagmem.peek(b.tagref.tline_addr(laddr)), b.tagref.nibble(laddr, g));
       ++checked;
       if (seen != entry.second && diffs++ < 5)
@@ -146,6 +146,10 @@ struct TagBench {
       r.tagop = uint8_t(info2 & 3);
       r.sync = (info2 >> 2) & 1;
       r.uncorr = (info2 >> 3) & 1;
+      r.cache = (info2 >> 4) & 1;
+      r.set_only = (info2 >> 5) & 1;
+      r.not_held = (info2 >> 6) & 1;
+      r.words = uint8_t(info2 >> 8);
       std::string why;
       if (!b.tagref.take_fault(r, why)) b.fail("fault ring: %s", why.c_str());
       ++records;
@@ -212,9 +216,9 @@ struct TagBench {
                                                             (unsigned long long)want_mism);
     if (b.tagref.counts_exact && badop != want_badop)
       b.fail("CNT_TAG_BADOP %u, reference %llu", badop, (unsigned long long)want_badop);
-    if ((b.tagref.uncorr_found > marks.uncorr) != (uncorr > 0))
-      b.fail("CNT_TAG_UNCORR %u after %llu requests met a damaged tag", uncorr,
-             (unsigned long long)(b.tagref.uncorr_found - marks.uncorr));
+    if (uncorr != b.tagref.cache_uncorr - marks.uncorr)
+      b.fail("CNT_TAG_UNCORR %u, but the tag cache met %llu double errors", uncorr,
+             (unsigned long long)(b.tagref.cache_uncorr - marks.uncorr));
     if (compare_tl && (tl_read != reads || tl_write != writes))
       b.fail("tag-line counters read %u and write %u, the memory saw %llu and %llu", tl_read, tl_write,
              (unsigned long long)reads, (unsigned long long)writes);
@@ -1072,51 +1076,162 @@ inline void test_tag_first_cycle(Bench& b, const TestOptions& o) {
   tb.finish();
 }
 
-// A fetch of an invalid nibble and a store to the same granule right behind it
+// A fetch or check of an invalid nibble, a store to the same granule right behind it, and a second check of the
+// granule. The store does not wait for the first lookup's fill, so its completion comes before the read data.
 inline void test_tag_fetch_then_store(Bench& b, const TestOptions& o) {
   TagBench tb(b);
   if (!tag_start(b, tb, o, true)) return;
   set_backpressure(b, 1.0);
   b.host.req.pair_rate = 1.0;
-  b.tagmem.lat_min = b.tagmem.lat_max = 200;
+  int lat = 200;
+  b.tagmem.lat_min = b.tagmem.lat_max = lat;
+  int passed_reads = 0, same_line = 0;
   for (int i = 0; i < 24; ++i) {
     uint64_t x = prot_line(b, 8000 + uint64_t(i), b.rng.below(32));
     uint8_t g = uint8_t(b.rng.below(4));
     bool check = i % 2;
+    bool other_line = i % 4 == 3;
     Req f = make_req(REQ_RD_SHARED, x, check ? TAGOP_CHECK : TAGOP_FETCH, check ? uint8_t(1 << g) : 0xf);
     f.ptag = b.tagref.tag(x, g);
-    Req s = make_req(i % 3 ? REQ_WR_TAGS : REQ_WR_LINE, i % 4 == 3 ? x ^ 1 : x, TAGOP_STORE, uint8_t(1 << g));
+    Req s = make_req(i % 3 ? REQ_WR_TAGS : REQ_WR_LINE, other_line ? x ^ 1 : x, TAGOP_STORE, uint8_t(1 << g));
     s.atag = uint16_t(~b.tagref.line_tags(x));
     if (s.op == REQ_WR_LINE) s.data = b.rng.line();
+    Req again = make_req(REQ_RD_CUR, x, TAGOP_CHECK, uint8_t(1 << g));
+    again.ptag = other_line ? b.tagref.tag(x, g) : uint8_t((s.atag >> (4 * g)) & 0xf);
+    b.first_valid.clear();
     b.host.issue(f);
+    int f_id = b.host.req.queue.back().msg.id;
     b.host.issue(s);
+    int s_id = b.host.req.queue.back().msg.id;
+    b.host.issue(again);
     b.host.issue(make_req(REQ_RD_CUR, x, TAGOP_FETCH));
-    if (i % 4 == 3) wait_quiet(b, 20000, "fetches and stores");
+    wait_quiet(b, 20000, "fetches and stores");
+
+    // The read waited about the tag-line latency for its fill; the store's completion must come well before
+    uint64_t read_at = b.first_valid[{Bench::CH_RDAT, f_id}], store_at = b.first_valid[{Bench::CH_CMP, s_id}];
+    b.say("round %d: %s of tag line %d, store to %s line completed at %llu, read data at %llu", i,
+          check ? "check" : "fetch", 8000 + i, other_line ? "the next" : "the same", (unsigned long long)store_at,
+          (unsigned long long)read_at);
+    if (!other_line) ++same_line;
+    if (store_at != 0 && read_at != 0 && store_at < read_at) {
+      ++passed_reads;
+    } else if (!other_line) {
+      b.fail("round %d: the store's completion (cycle %llu) came after the data of the earlier read of its line "
+             "(cycle %llu), so the store waited for the read's tag-line fill", i, (unsigned long long)store_at,
+             (unsigned long long)read_at);
+    }
   }
-  wait_quiet(b, 20000, "fetches and stores");
+  b.say("%d of %d stores completed ahead of the read data of their line", passed_reads, same_line);
   tb.finish();
 }
 
-// Flip bits of data word k in every way of the tag line's set, in the home's tag cache macros
-inline bool flip_tag_word(Bench& b, uint64_t tline, int k, int flips) {
-  int set = int(tline & 127), bank = set % 4;
+// A 64-bit column of one row of a tag cache array in the home, through its macro's memory
+inline uint64_t* tag_array_word(Bench& b, const char* array, int bank, int row, int column) {
+  char path[200];
+  if (std::string(array) == "dir")
+    snprintf(path, sizeof path, ".g_bank[%d].u_bank.u_dir.g_macro.g_row[0].g_col[%d].g_64x64.u_macro", bank, column);
+  else
+    snprintf(path, sizeof path, ".g_bank[%d].u_bank.u_%s.g_macro.g_row[%d].g_col[%d].g_128x64.u_macro", bank, array,
+             row / 128, column);
+  return b.dut.memory_word(HOME, path, std::string(array) == "dir" ? row : row % 128);
+}
+
+// Way of the home's tag cache that holds a tag line, from the directory tags (tline bits 36:7 in the low 30 bits of
+// each 37-bit entry); -1 when no entry matches
+inline int tag_way(Bench& b, uint64_t tline) {
+  int set = int(tline & 127);
+  uint64_t row[5];
+  for (int c = 0; c < 5; ++c) {
+    uint64_t* word = tag_array_word(b, "dir", set % 4, set / 4, c);
+    if (!word) return -1;
+    row[c] = *word;
+  }
+  int found = -1;
   for (int way = 0; way < 8; ++way) {
-    int row = 8 * (set / 4) + way;
-    char path[200];
-    snprintf(path, sizeof path, ".g_bank[%d].u_bank.u_data.g_macro.g_row[%d].g_col[%d].g_128x64.u_macro", bank,
-             row / 128, k);
-    uint64_t* word = b.dut.memory_word(HOME, path, row % 128);
+    uint64_t tag = 0;
+    for (int i = 0; i < 30; ++i) {
+      int p = 37 * way + i;
+      tag |= ((row[p / 64] >> (p % 64)) & 1) << i;
+    }
+    if (tag == (tline >> 7)) found = found < 0 ? way : -2;
+  }
+  return found < 0 ? -1 : found;
+}
+
+// Flip one or two bits of a row of a tag cache array: bit positions are those of the row, columns of 64 bits
+inline bool flip_row_bits(Bench& b, const char* array, int bank, int row, int first, int second) {
+  for (int p : {first, second}) {
+    if (p < 0) continue;
+    uint64_t* word = tag_array_word(b, array, bank, row, p / 64);
     if (!word) {
-      b.fail("cannot reach the tag cache's data macro ...%s at row %d", path, row % 128);
+      b.fail("cannot reach the tag cache's %s macro of bank %d, row %d, column %d", array, bank, row, p / 64);
       return false;
     }
-    int first = int(b.rng.below(64));
-    *word ^= 1ull << first;
-    if (flips > 1) *word ^= 1ull << ((first + 1 + int(b.rng.below(63))) % 64);
+    *word ^= 1ull << (p % 64);
   }
-  b.say("flipped %d bit%s of word %d in every way of set %d (bank %d)", flips, flips > 1 ? "s" : "", k, set, bank);
   return true;
 }
+
+// Flip bits of data word k of the way that holds the tag line, or of every way of its set when the directory does
+// not show the way
+inline bool flip_tag_word(Bench& b, uint64_t tline, int k, int flips) {
+  int set = int(tline & 127), bank = set % 4;
+  int way = tag_way(b, tline);
+  for (int w = 0; w < 8; ++w) {
+    if (way >= 0 && w != way) continue;
+    int row = 8 * (set / 4) + w;
+    int first = int(b.rng.below(64));
+    int second = flips > 1 ? (first + 1 + int(b.rng.below(63))) % 64 : -1;
+    if (!flip_row_bits(b, "data", bank, row, 64 * k + first, second < 0 ? -1 : 64 * k + second)) return false;
+  }
+  if (way >= 0)
+    b.say("flipped %d bit%s of data word %d of tag line %llu (set %d, way %d)", flips, flips > 1 ? "s" : "", k,
+          (unsigned long long)tline, set, way);
+  else
+    b.say("flipped %d bit%s of data word %d in every way of set %d (bank %d)", flips, flips > 1 ? "s" : "", k, set,
+          bank);
+  return true;
+}
+
+// Flip bits of the directory entry or of mask word k of the way that holds the tag line
+inline bool flip_tag_meta(Bench& b, uint64_t tline, bool directory, int k, int flips) {
+  int set = int(tline & 127), bank = set % 4;
+  int way = tag_way(b, tline);
+  if (way < 0) {
+    b.fail("no directory entry of set %d holds tag line %llu", set, (unsigned long long)tline);
+    return false;
+  }
+  int first = int(b.rng.below(directory ? 37 : 16));
+  int second = flips > 1 ? (first + 1 + int(b.rng.below(directory ? 36 : 15))) % (directory ? 37 : 16) : -1;
+
+  // Directory bits 30 to 36 and mask bits 16 to 21 of a word are its check bits
+  auto place = [&](int i) {
+    if (i < 0) return -1;
+    if (directory) return 37 * way + i;
+    return i < 16 ? 16 * k + i : 128 + 6 * k + (i - 16);
+  };
+  bool ok = directory ? flip_row_bits(b, "dir", bank, set / 4, place(first), place(second))
+                      : flip_row_bits(b, "mask", bank, 8 * (set / 4) + way, place(first), place(second));
+  if (ok)
+    b.say("flipped %d bit%s of the %s of tag line %llu (set %d, way %d)", flips, flips > 1 ? "s" : "",
+          directory ? "directory entry" : ("mask word " + std::to_string(k)).c_str(), (unsigned long long)tline, set,
+          way);
+  return ok;
+}
+
+// Store every granule of a tag line, or of data word k of it, with new random tags
+inline void store_tag_line(Bench& b, uint64_t tline, int k = -1) {
+  for (uint64_t chunk = 0; chunk < 32; ++chunk) {
+    if (k >= 0 && chunk / 4 != uint64_t(k)) continue;
+    Req s = make_req(REQ_WR_TAGS, prot_line(b, tline, chunk), TAGOP_STORE);
+    s.atag = uint16_t(b.rng.bits());
+    b.host.issue(s);
+  }
+  wait_quiet(b, 20000, "the stores of a tag line");
+}
+
+// Range of 64 KB around a tag line
+inline uint64_t tline_range_base(Bench& b, uint64_t tline) { return (b.tagref.cfg.base + (tline << 11)) & ~0xffffull; }
 
 // Single and double errors in the stored tags, through the cache's data macros
 inline void test_tag_ecc(Bench& b, const TestOptions& o, bool twice) {
@@ -1130,29 +1245,17 @@ inline void test_tag_ecc(Bench& b, const TestOptions& o, bool twice) {
   for (int round = 0; round < 4; ++round) {
     uint64_t tline = 300 + 37 * uint64_t(round);
     int k = int(b.rng.below(8));
-    uint64_t r_base = (b.tagref.cfg.base + (tline << 11)) & ~0xffffull, r_limit = r_base + 0x10000;
+    uint64_t r_base = tline_range_base(b, tline), r_limit = r_base + 0x10000;
 
     // A fully valid tag line written to the carve-out, then new dirty tags in word k
-    for (uint64_t chunk = 0; chunk < 32; ++chunk) {
-      Req s = make_req(REQ_WR_TAGS, prot_line(b, tline, chunk), TAGOP_STORE);
-      s.atag = uint16_t(b.rng.bits());
-      b.host.issue(s);
-    }
-    wait_quiet(b, 20000, "the stores of the tag line");
+    store_tag_line(b, tline);
     tb.range_op(ROP_FLUSH, r_base, r_limit);
     b.tagref.flushed_range(r_base, r_limit);
-    for (uint64_t chunk = uint64_t(4 * k); chunk < uint64_t(4 * k + 4); ++chunk) {
-      Req s = make_req(REQ_WR_TAGS, prot_line(b, tline, chunk), TAGOP_STORE);
-      s.atag = uint16_t(b.rng.bits());
-      b.host.issue(s);
-    }
-    wait_quiet(b, 20000, "the stores to word k");
+    store_tag_line(b, tline, k);
 
     // Damage the word, then reach it with every kind of tag op
     if (!flip_tag_word(b, tline, k, twice ? 2 : 1)) return;
-    if (twice)
-      for (int c = 0; c < 4; ++c)
-        for (int g = 0; g < 4; ++g) b.tagref.damaged.insert(TagRef::granule(prot_line(b, tline, uint64_t(4 * k + c)), g));
+    if (twice) b.tagref.damage_word(tline, k, 0xffff);
     uint64_t base_line = prot_line(b, tline, uint64_t(4 * k));
     b.host.issue(make_req(REQ_RD_CUR, base_line + 1, TAGOP_FETCH));
     Req c = make_req(REQ_RD_SHARED, base_line + 2, TAGOP_CHECK, 0x1);
@@ -1174,13 +1277,16 @@ inline void test_tag_ecc(Bench& b, const TestOptions& o, bool twice) {
     expect_irq_status(b, HOME, bit, 0);
     expect_irq(b, HOME, true, twice ? "after an uncorrectable tag error" : "after a corrected tag error");
     reg_write(b, HOME, QD_REG_IRQ_STATUS, bit);
+
+    // The error is found by one operation, which scrubs or drops the word
     uint32_t count = 0;
     reg_read(b, HOME, twice ? REG_CNT_TAG_UNCORR : REG_CNT_TAG_CORR, count);
     b.say("%s reads %u", twice ? "CNT_TAG_UNCORR" : "CNT_TAG_CORR", count);
-    if (count == 0) b.fail("the %s error was not counted", twice ? "uncorrectable" : "corrected");
+    if (count != 1) b.fail("%s reads %u after one damaged word was looked up, not 1", twice ? "CNT_TAG_UNCORR" : "CNT_TAG_CORR", count);
     reg_write(b, HOME, twice ? REG_CNT_TAG_UNCORR : REG_CNT_TAG_CORR, 0);
+    tb.marks.uncorr = b.tagref.cache_uncorr;
 
-    // A flush keeps the carve-out's older tags for damaged granules; an invalidate drops the line
+    // A flush keeps the carve-out's older tags for damaged granules, and neither it nor an invalidate heals them
     tb.range_op(ROP_FLUSH, r_base, r_limit);
     b.tagref.flushed_range(r_base, r_limit);
     tb.compare_carve();
@@ -1188,8 +1294,498 @@ inline void test_tag_ecc(Bench& b, const TestOptions& o, bool twice) {
     b.tagref.invalidated(r_base, r_limit);
     for (uint64_t chunk = 0; chunk < 32; ++chunk) b.host.issue(make_req(REQ_RD_CUR, prot_line(b, tline, chunk), TAGOP_FETCH));
     wait_quiet(b, 20000, "fetches after the invalidate");
+
+    // New tags stored to every damaged granule empty the table
+    if (twice) {
+      store_tag_line(b, tline, k);
+      uint32_t held = 99;
+      reg_read(b, HOME, REG_TAG_DAMAGED, held);
+      if ((held & 0x1f) != 0) b.fail("TAG_DAMAGED reads %u after every damaged granule had a new tag stored", held);
+    }
   }
-  tb.marks.uncorr = b.tagref.uncorr_found;
+  tb.finish();
+}
+
+// Damaged granules of a dirty word stay damaged after a store to one of them: the store's pass meets the double
+// error first, and every other granule of the word is answered ST_TAG_ERR in both modes
+inline void test_tag_damaged_store(Bench& b, const TestOptions& o) {
+  TagBench tb(b);
+  if (!tag_start(b, tb, o, true)) return;
+  set_backpressure(b, 1.0);
+  b.tagmem.lat_min = b.tagmem.lat_max = 40;
+  reg_write(b, HOME, QD_REG_IRQ_ENABLE, IRQ_TAG_UNCORR);
+  reg_write(b, HOME, QD_REG_IRQ_STATUS, 0xffffffff);
+  for (int round = 0; round < 4; ++round) {
+    bool sync = round % 2 == 0;
+    tb.set_mode(sync);
+    uint64_t tline = 500 + 41 * uint64_t(round);
+    int k = int(b.rng.below(8));
+    uint64_t r_base = tline_range_base(b, tline), r_limit = r_base + 0x10000;
+
+    // A clean copy in the carve-out, then a dirty, fully valid word k
+    store_tag_line(b, tline);
+    tb.range_op(ROP_FLUSH, r_base, r_limit);
+    b.tagref.flushed_range(r_base, r_limit);
+    store_tag_line(b, tline, k);
+    if (!flip_tag_word(b, tline, k, 2)) return;
+    b.tagref.damage_word(tline, k, 0xffff);
+
+    // One granule stored first, so that the store's own pass finds the error and re-encodes the row
+    uint64_t chunk = uint64_t(4 * k) + b.rng.below(4);
+    uint8_t g = uint8_t(b.rng.below(4));
+    Req s = make_req(round < 2 ? REQ_WR_TAGS : REQ_WR_LINE, prot_line(b, tline, chunk), TAGOP_STORE, uint8_t(1 << g));
+    s.atag = uint16_t(b.rng.bits());
+    if (s.op == REQ_WR_LINE) {
+      s.mask = 0xffffull << (16 * g);
+      s.data = b.rng.line();
+    }
+    b.host.issue(s);
+    wait_quiet(b, 20000, "the store into the damaged word");
+
+    // Check every granule of the word with the tag it held before the damage, so a laundered word would pass
+    for (int c = 0; c < 4; ++c)
+      for (int h = 0; h < 4; ++h) {
+        uint64_t line = prot_line(b, tline, uint64_t(4 * k + c));
+        bool write = (c + h) % 5 == 0;
+        Req r = make_req(write ? REQ_WR_LINE : REQ_RD_SHARED, line, TAGOP_CHECK, uint8_t(1 << h));
+        r.ptag = b.tagref.tag(line, h);
+        if (write) r.data = b.rng.line();
+        b.host.issue(r);
+      }
+    wait_quiet(b, 20000, "the checks of the damaged word");
+    b.run(20);
+    expect_irq_status(b, HOME, IRQ_TAG_UNCORR, 0);
+    reg_write(b, HOME, QD_REG_IRQ_STATUS, IRQ_TAG_UNCORR);
+    uint32_t held = 0;
+    reg_read(b, HOME, REG_TAG_DAMAGED, held);
+    b.say("round %d (%s): TAG_DAMAGED reads %u, the reference holds %d words", round, sync ? "sync" : "async",
+          held & 0x1f, b.tagref.damaged_words());
+    if (int(held & 0x1f) != b.tagref.damaged_words())
+      b.fail("TAG_DAMAGED reads %u, the reference holds %d damaged words", held & 0x1f, b.tagref.damaged_words());
+    tb.settle_faults();
+  }
+  tb.finish();
+}
+
+// A double error in a dirty word that no lookup reaches, found by a flush: range done counts the damaged words, the
+// interrupt and the fault record are seen, and later checks are answered ST_TAG_ERR
+inline void test_tag_damaged_flush(Bench& b, const TestOptions& o) {
+  TagBench tb(b);
+  if (!tag_start(b, tb, o, true)) return;
+  set_backpressure(b, 1.0);
+  b.tagmem.lat_min = b.tagmem.lat_max = 40;
+  reg_write(b, HOME, QD_REG_IRQ_ENABLE, IRQ_TAG_UNCORR | IRQ_FAULT | IRQ_RANGE_DONE);
+  for (int round = 0; round < 3; ++round) {
+    uint64_t tline = 700 + 43 * uint64_t(round);
+    int k = int(b.rng.below(8));
+    uint64_t r_base = tline_range_base(b, tline), r_limit = r_base + 0x10000;
+    store_tag_line(b, tline);
+    tb.range_op(ROP_FLUSH, r_base, r_limit);
+    b.tagref.flushed_range(r_base, r_limit);
+    store_tag_line(b, tline, k);
+    tb.settle_faults();
+    reg_write(b, HOME, QD_REG_IRQ_STATUS, 0xffffffff);
+    tb.mark();
+
+    // Damage the dirty word and flush it without any lookup
+    if (!flip_tag_word(b, tline, k, 2)) return;
+    b.tagref.damage_word(tline, k, 0xffff);
+    uint32_t op = round == 1 ? ROP_FLUSH_INVALIDATE : ROP_FLUSH;
+    tb.range_op(op, r_base, r_limit);
+    b.tagref.flushed_range(r_base, r_limit);
+    if (op == ROP_FLUSH_INVALIDATE) b.tagref.invalidated(r_base, r_limit);
+    uint32_t status = 0, irq = 0, held = 0;
+    reg_read(b, HOME, REG_TAG_RANGE_STATUS, status);
+    reg_read(b, HOME, QD_REG_IRQ_STATUS, irq);
+    reg_read(b, HOME, REG_TAG_DAMAGED, held);
+    b.say("round %d: TAG_RANGE_STATUS 0x%x (%u damaged words), IRQ_STATUS 0x%x, TAG_DAMAGED %u", round, status,
+          (status >> 8) & 0x1f, irq, held & 0x1f);
+    int words = b.tagref.damaged_words();
+    if (int((status >> 8) & 0x1f) != words)
+      b.fail("range done reports %u damaged words, the reference holds %d", (status >> 8) & 0x1f, words);
+    if (int(held & 0x1f) != words) b.fail("TAG_DAMAGED reads %u, the reference holds %d", held & 0x1f, words);
+    uint32_t want = IRQ_TAG_UNCORR | IRQ_FAULT | IRQ_RANGE_DONE;
+    if ((irq & want) != want) b.fail("IRQ_STATUS 0x%x after a flush met a damaged dirty word, bits 8, 11 and 12 expected", irq);
+    expect_irq(b, HOME, true, "after a flush met a damaged dirty word");
+    tb.settle_faults();
+    tb.check_counters(true);
+    tb.compare_carve();
+
+    // Later checks and fetches of the word, with the tags it held before the damage, are answered ST_TAG_ERR
+    for (int c = 0; c < 4; ++c) {
+      uint64_t line = prot_line(b, tline, uint64_t(4 * k + c));
+      Req r = make_req(REQ_RD_SHARED, line, TAGOP_CHECK, uint8_t(1 << c));
+      r.ptag = b.tagref.tag(line, c);
+      b.host.issue(r);
+      b.host.issue(make_req(REQ_RD_CUR, line, TAGOP_FETCH));
+    }
+    wait_quiet(b, 20000, "checks after the flush");
+  }
+  tb.finish();
+}
+
+// Single and double errors in a directory entry and in a mask word, of a clean and of a dirty tag line
+inline void test_tag_ecc_meta(Bench& b, const TestOptions& o) {
+  TagBench tb(b);
+  if (!tag_start(b, tb, o, true)) return;
+  set_backpressure(b, 1.0);
+  b.tagmem.lat_min = b.tagmem.lat_max = 40;
+  reg_write(b, HOME, QD_REG_IRQ_ENABLE, IRQ_TAG_UNCORR | IRQ_TAG_CORR);
+  const char* names[2] = {"mask word", "directory entry"};
+  for (int round = 0; round < 8; ++round) {
+    bool directory = round & 1, dirty = (round >> 1) & 1, twice = (round >> 2) & 1;
+    uint64_t tline = 900 + 45 * uint64_t(round);
+    int k = int(b.rng.below(8));
+    uint64_t r_base = tline_range_base(b, tline), r_limit = r_base + 0x10000;
+    b.say("round %d: %s error in the %s of a %s tag line", round, twice ? "double" : "single", names[directory],
+          dirty ? "dirty" : "clean");
+
+    // A fully valid line, clean in the carve-out or with dirty word k
+    store_tag_line(b, tline);
+    tb.range_op(ROP_FLUSH, r_base, r_limit);
+    b.tagref.flushed_range(r_base, r_limit);
+    if (dirty) store_tag_line(b, tline, k);
+    tb.settle_faults();
+    reg_write(b, HOME, QD_REG_IRQ_STATUS, 0xffffffff);
+    for (uint32_t r : {REG_CNT_TAG_CORR, REG_CNT_TAG_UNCORR}) reg_write(b, HOME, r, 0);
+    uint64_t reads = b.tagmem.reads;
+
+    if (!flip_tag_meta(b, tline, directory, k, twice ? 2 : 1)) return;
+    if (twice && dirty && directory) b.tagref.lose_line(tline);
+    else if (twice && dirty) b.tagref.damage_word(tline, k, 0xffff);
+    else if (twice) ++b.tagref.cache_uncorr;
+
+    // Fetch a line of word k, then every line of the tag line
+    b.host.issue(make_req(REQ_RD_CUR, prot_line(b, tline, uint64_t(4 * k)), TAGOP_FETCH));
+    wait_quiet(b, 20000, "the fetch that meets the error");
+    for (uint64_t chunk = 0; chunk < 32; ++chunk) b.host.issue(make_req(REQ_RD_CUR, prot_line(b, tline, chunk), TAGOP_FETCH));
+    wait_quiet(b, 20000, "the fetches of the tag line");
+    b.run(20);
+
+    uint32_t corr = 0, uncorr = 0, irq = 0;
+    reg_read(b, HOME, REG_CNT_TAG_CORR, corr);
+    reg_read(b, HOME, REG_CNT_TAG_UNCORR, uncorr);
+    reg_read(b, HOME, QD_REG_IRQ_STATUS, irq);
+    b.say("CNT_TAG_CORR %u, CNT_TAG_UNCORR %u, IRQ_STATUS 0x%x, %llu tag-line reads", corr, uncorr, irq,
+          (unsigned long long)(b.tagmem.reads - reads));
+    if (corr != (twice ? 0u : 1u) || uncorr != (twice ? 1u : 0u))
+      b.fail("CNT_TAG_CORR %u and CNT_TAG_UNCORR %u after one %s error, expected %u and %u", corr, uncorr,
+             twice ? "double" : "single", twice ? 0u : 1u, twice ? 1u : 0u);
+    uint32_t bit = twice ? IRQ_TAG_UNCORR : IRQ_TAG_CORR;
+    if (!(irq & bit)) b.fail("IRQ_STATUS 0x%x lacks bit %d", irq, twice ? 11 : 10);
+    if (twice && !dirty && b.tagmem.reads == reads)
+      b.fail("no tag-line read after a double error in the %s of a clean line", names[directory]);
+    reg_write(b, HOME, REG_CNT_TAG_UNCORR, 0);
+    reg_write(b, HOME, REG_CNT_TAG_CORR, 0);
+    tb.settle_faults();
+    tb.marks.uncorr = b.tagref.cache_uncorr;
+  }
+  tb.finish();
+}
+
+// A checked read waits on a fill, stores make its line fully valid, lines of the same set press on it, and a
+// flush-and-invalidate runs, all before the slow fill returns; every later fetch sees the last stored tag
+inline void test_tag_fill_held_line(Bench& b, const TestOptions& o) {
+  TagBench tb(b);
+  if (!tag_start(b, tb, o, true, 256)) return;
+  set_backpressure(b, 1.0);
+  uint64_t tlines = (b.tagref.cfg.limit - b.tagref.cfg.base) >> 11;
+  for (int round = 0; round < 4; ++round) {
+    uint64_t set = b.rng.below(128);
+    uint64_t line_t = set + 128 * (1 + b.rng.below(4));
+    b.tagmem.lat_min = b.tagmem.lat_max = 40;
+
+    // A dirty, partly valid tag line
+    for (uint64_t chunk = 0; chunk < 4; ++chunk) {
+      Req s = make_req(REQ_WR_TAGS, prot_line(b, line_t, chunk), TAGOP_STORE, uint8_t(1 << b.rng.below(4)));
+      s.atag = uint16_t(b.rng.bits());
+      b.host.issue(s);
+    }
+    wait_quiet(b, 20000, "the stores that make the line dirty");
+
+    // A checked read of an invalid granule waits on the slow fill
+    int lat = 1500;
+    b.tagmem.lat_min = b.tagmem.lat_max = lat;
+    uint64_t chunk_r = 8 + b.rng.below(24);
+    uint8_t g = uint8_t(b.rng.below(4));
+    uint64_t line_r = prot_line(b, line_t, chunk_r);
+    Req r = make_req(REQ_RD_SHARED, line_r, TAGOP_CHECK, uint8_t(1 << g));
+    r.ptag = b.tagref.tag(line_r, g);
+    b.host.issue(r);
+    uint64_t fill_addr = b.tagref.tline_addr(line_r);
+    auto fill_waiting = [&] {
+      for (auto& read : b.tagmem.reads_out)
+        if (read.addr == fill_addr) return true;
+      return false;
+    };
+    if (!b.run_until(fill_waiting, 2000, "the fill of the checked read")) return;
+    uint64_t fill_due = b.now + uint64_t(lat);
+
+    // Stores to every granule of the line, the read's own granule included
+    for (uint64_t chunk = 0; chunk < 32; ++chunk) {
+      Req s = make_req(REQ_WR_TAGS, prot_line(b, line_t, chunk), TAGOP_STORE);
+      s.atag = uint16_t(b.rng.bits());
+      b.host.issue(s);
+    }
+
+    // Set pressure: stores to ten other tag lines of the set, then a flush-and-invalidate of the whole range
+    for (int j = 0; j < 10; ++j) {
+      uint64_t other = line_t + 128 * uint64_t(1 + j);
+      if (other >= tlines) other = set + 128 * uint64_t(j % 4 + 8);
+      Req s = make_req(REQ_WR_TAGS, prot_line(b, other, b.rng.below(32)), TAGOP_STORE, uint8_t(1 + b.rng.below(15)));
+      s.atag = uint16_t(b.rng.bits());
+      b.host.issue(s);
+    }
+    b.run(200);
+    reg_write(b, HOME, REG_TAG_RANGE_BASE, uint32_t(b.tagref.cfg.base >> 16));
+    reg_write(b, HOME, REG_TAG_RANGE_LIMIT, uint32_t((b.tagref.cfg.base + (4ull << 20)) >> 16));
+    reg_write(b, HOME, REG_TAG_RANGE_CMD, ROP_FLUSH_INVALIDATE);
+
+    // Another store to the read's granule, then a fetch of its line
+    Req again = make_req(REQ_WR_TAGS, line_r, TAGOP_STORE, uint8_t(1 << g));
+    again.atag = uint16_t(b.rng.bits());
+    b.host.issue(again);
+    b.host.issue(make_req(REQ_RD_CUR, line_r, TAGOP_FETCH));
+    b.say("round %d: stores, set pressure and a flush-and-invalidate sent by cycle %llu, the fill is due at %llu", round,
+          (unsigned long long)b.now, (unsigned long long)fill_due);
+    if (b.now >= fill_due) b.fail("round %d sent its stores after the fill was due, so none met the waiting fill", round);
+    tb.wait_range(nullptr, 60000);
+    wait_quiet(b, 60000, "the read, the stores and the range operation");
+
+    // Every line of the tag line and of the set fetched back with a fast tag memory
+    b.tagmem.lat_min = b.tagmem.lat_max = 40;
+    for (uint64_t chunk = 0; chunk < 32; ++chunk) b.host.issue(make_req(REQ_RD_CUR, prot_line(b, line_t, chunk), TAGOP_FETCH));
+    for (int j = 0; j < 10; ++j) {
+      uint64_t other = line_t + 128 * uint64_t(1 + j);
+      if (other >= tlines) other = set + 128 * uint64_t(j % 4 + 8);
+      for (uint64_t chunk = 0; chunk < 32; chunk += 5) b.host.issue(make_req(REQ_RD_CUR, prot_line(b, other, chunk), TAGOP_FETCH));
+    }
+    wait_quiet(b, 40000, "the fetches after the fill");
+  }
+  tb.finish();
+}
+
+// A range flush or invalidate is done only after every write-back of a line in its range has its response, also
+// one started by a lookup that was already in the tag path when the command was written
+inline void test_tag_range_writebacks(Bench& b, const TestOptions& o) {
+  TagBench tb(b);
+  if (!tag_start(b, tb, o, true, 256)) return;
+  set_backpressure(b, 1.0);
+  const TagCfg& c = b.tagref.cfg;
+  uint64_t r_base = c.base, r_limit = c.base + (4ull << 20);
+  uint64_t carve_low = b.tagref.tline_addr(r_base >> 6), carve_high = b.tagref.tline_addr((r_limit >> 6) - 1) + 64;
+  auto in_range = [&](uint64_t addr) { return addr >= carve_low && addr < carve_high; };
+
+  // Tag-line writes of the range, with the cycle each was taken
+  std::vector<std::pair<uint64_t, uint64_t>> writes;
+  HookReset<decltype(b.tagmem.on_request)> clear_hook{b.tagmem.on_request};
+  b.tagmem.on_request = [&](uint64_t addr, bool write, uint64_t now) {
+    if (write && in_range(addr)) writes.push_back({now, addr});
+  };
+
+  // Time the trip of a store from the host to its eviction's write-back, then sweep the command around it
+  int exercised = 0;
+  int64_t trip = -1;
+  for (int round = 0; round < 12; ++round) {
+    uint32_t op = round % 3 == 0 ? ROP_INVALIDATE : round % 3 == 1 ? ROP_FLUSH : ROP_FLUSH_INVALIDATE;
+    uint64_t set = b.rng.below(128);
+    b.tagmem.lat_min = b.tagmem.lat_max = 40;
+    tb.range_op(ROP_FLUSH_INVALIDATE, r_base, r_limit);
+    b.tagref.flushed_range(r_base, r_limit);
+    b.tagref.invalidated(r_base, r_limit);
+
+    // Eight dirty, partly valid lines fill the set
+    std::vector<uint64_t> stored;
+    for (int k = 0; k < 8; ++k) {
+      Req s = make_req(REQ_WR_TAGS, prot_line(b, set + 128 * uint64_t(k), b.rng.below(32)), TAGOP_STORE,
+                       uint8_t(1 << b.rng.below(4)));
+      s.atag = uint16_t(b.rng.bits());
+      stored.push_back(s.laddr);
+      b.host.issue(s);
+    }
+    wait_quiet(b, 20000, "the stores that fill the set");
+
+    // A ninth line evicts one of them, whose write-back needs a slow fill first
+    b.tagmem.lat_min = b.tagmem.lat_max = 150;
+    Req s = make_req(REQ_WR_TAGS, prot_line(b, set + 128 * 8, b.rng.below(32)), TAGOP_STORE, 0x1);
+    s.atag = uint16_t(b.rng.bits());
+    stored.push_back(s.laddr);
+    writes.clear();
+    b.host.issue(s);
+    int id = b.host.req.queue.back().msg.id;
+    b.take_cycle.erase({Bench::CH_REQ, id});
+    if (!b.run_until([&] { return b.take_cycle.count({Bench::CH_REQ, id}) != 0; }, 2000, "the evicting store")) return;
+    uint64_t taken = b.take_cycle[{Bench::CH_REQ, id}];
+    if (trip < 0) {
+      wait_quiet(b, 20000, "the timing store");
+      b.run(400);
+      if (writes.empty()) {
+        b.fail("the ninth line of a full set evicted no dirty line");
+        return;
+      }
+      trip = int64_t(writes.front().first - taken);
+      b.say("an evicting store's write-back reaches the tag-line port %lld cycles after rq_req took it", (long long)trip);
+      continue;
+    }
+
+    // Write the command between the store's arrival at the home and its write-back
+    int64_t aim = int64_t(taken) + 30 + (trip - 30) * int64_t(round % 6) / 5;
+    reg_write(b, HOME, REG_TAG_RANGE_BASE, uint32_t(r_base >> 16));
+    reg_write(b, HOME, REG_TAG_RANGE_LIMIT, uint32_t(r_limit >> 16));
+    if (int64_t(b.now) < aim) b.run(uint64_t(aim - int64_t(b.now)));
+    uint64_t command = b.now;
+    reg_write(b, HOME, REG_TAG_RANGE_CMD, op);
+
+    // At done, no write-back of the range may still wait for its response, and none may follow
+    tb.wait_range();
+    uint64_t done_at = b.now;
+    int waiting = 0;
+    for (auto& entry : b.tagmem.unanswered)
+      if (in_range(entry.first)) waiting += entry.second;
+    size_t before_done = writes.size();
+    wait_quiet(b, 20000, "the evicting store");
+    b.run(1000);
+    int after = int(writes.size() - before_done);
+    int since_command = 0;
+    for (auto& w : writes)
+      if (w.first >= command) ++since_command;
+    b.say("round %d: %s written at %llu, done seen at %llu, %d range writes taken since the command, %d waiting at "
+          "done, %d after it", round, op == ROP_FLUSH ? "flush" : op == ROP_INVALIDATE ? "invalidate" : "flush-invalidate",
+          (unsigned long long)command, (unsigned long long)done_at, since_command, waiting, after);
+    if (waiting || after)
+      b.fail("round %d: the range operation reported done with %d write-backs of its range waiting for their "
+             "responses and %d taken after done", round, waiting, after);
+    if (op == ROP_INVALIDATE && since_command > 0) ++exercised;
+
+    // Bring the reference up to date; an invalidate may or may not have met the evicted line's write-back
+    if (op == ROP_INVALIDATE) {
+      b.tagref.invalidated_either(r_base, r_limit);
+    } else {
+      b.tagref.flushed_range(r_base, r_limit);
+      if (op == ROP_FLUSH_INVALIDATE) b.tagref.invalidated(r_base, r_limit);
+    }
+    b.tagmem.lat_min = b.tagmem.lat_max = 40;
+    for (uint64_t l : stored) b.host.issue(make_req(REQ_RD_CUR, l, TAGOP_FETCH));
+    wait_quiet(b, 20000, "the fetches of the set");
+  }
+  b.say("%d invalidates met an eviction's write-back of their range after the command", exercised);
+  if (exercised == 0) b.fail("no invalidate met an eviction's write-back started before it, so the case was not run");
+  tb.finish();
+}
+
+// One DRAM queue behind the memory-controller port and the tag-line port. Answers leave in arrival order, one at a
+// time, and an answer is shown only after the one before it has been taken, so a read-data line stalled at mc_rdat
+// would hold back every tag-line answer behind it.
+class SharedDram : public BenchUnit {
+ public:
+  enum Kind { MC, TL_READ, TL_WRITE };
+  struct Entry {
+    Kind kind;
+    uint64_t due;
+    McModel::Pending item;
+  };
+  Bench& b;
+  std::deque<Entry> queue;
+  uint64_t answered = 0, longest = 0;
+  int limit = 4000;
+
+  explicit SharedDram(Bench& bench) : b(bench) {
+    b.mc.hold_completions = true;
+    reads_seen_ = b.tagmem.reads;
+    writes_seen_ = b.tagmem.writes;
+    b.units.push_back(this);
+  }
+  ~SharedDram() override {
+    b.mc.hold_completions = false;
+    b.units.erase(std::find(b.units.begin(), b.units.end(), this));
+  }
+
+  void drive(DieIo io[2], uint64_t now) override {
+    if (showing_) {
+      bool taken = shown_ == MC ? !b.mc.rdat.busy() && !b.mc.cmp.busy() : answered_tl() > left_;
+      if (!taken) {
+        if (now - shown_at_ == uint64_t(limit))
+          b.fail("DRAM queue: the %s at its head has waited %d cycles to be taken, %zu answers behind it, "
+                 "mc_rdat_ready %d, mc_cmp_ready %d", shown_ == MC ? "memory-controller answer" : "tag-line answer",
+                 limit, queue.size(), io[HOME].mc_rdat.ready, io[HOME].mc_cmp.ready);
+        return;
+      }
+      showing_ = false;
+      ++answered;
+      longest = std::max(longest, now - shown_at_);
+    }
+    if (queue.empty() || queue.front().due > now) return;
+    Entry e = queue.front();
+    queue.pop_front();
+    showing_ = true;
+    shown_ = e.kind;
+    shown_at_ = now;
+    if (e.kind == MC) {
+      if (e.item.is_data) b.mc.rdat.push(e.item.dat, e.item.token);
+      else b.mc.cmp.push(e.item.rsp, e.item.token);
+    } else {
+      left_ = answered_tl();
+      (e.kind == TL_READ ? b.tagmem.reads_out.front().due : b.tagmem.writes_out.front().due) = now;
+    }
+  }
+
+  // Queue what the two ports took this cycle, tag-line requests first. The tag-line memory's own answer times are
+  // replaced, because it never answers before the queue shows an answer.
+  void sample(DieIo io[2], uint64_t now) override {
+    (void)io;
+    auto due = [&] { return now + uint64_t(b.tagmem.lat_min) + b.rng.below(uint64_t(b.tagmem.lat_max - b.tagmem.lat_min + 1)); };
+    for (; reads_seen_ < b.tagmem.reads; ++reads_seen_) {
+      b.tagmem.reads_out[b.tagmem.reads_out.size() - size_t(b.tagmem.reads - reads_seen_)].due = UINT64_MAX;
+      queue.push_back({TL_READ, due(), {}});
+    }
+    for (; writes_seen_ < b.tagmem.writes; ++writes_seen_) {
+      b.tagmem.writes_out[b.tagmem.writes_out.size() - size_t(b.tagmem.writes - writes_seen_)].due = UINT64_MAX;
+      queue.push_back({TL_WRITE, due(), {}});
+    }
+    for (auto& item : b.mc.pending) queue.push_back({MC, item.due, item});
+    b.mc.pending.clear();
+  }
+
+  bool idle() const override { return queue.empty() && !showing_; }
+
+ private:
+  bool showing_ = false;
+  Kind shown_ = MC;
+  uint64_t left_ = 0;
+
+  // Tag-line answers taken so far
+  uint64_t answered_tl() const {
+    return b.tagmem.reads + b.tagmem.writes - b.tagmem.reads_out.size() - b.tagmem.writes_out.size();
+  }
+  uint64_t shown_at_ = 0, reads_seen_ = 0, writes_seen_ = 0;
+};
+
+// Checked reads, writes and tag stores in sync and then async mode, with one DRAM queue behind both ports
+inline void test_tag_shared_dram(Bench& b, const TestOptions& o) {
+  TagBench tb(b);
+  if (!tag_start(b, tb, o, true)) return;
+  set_backpressure(b, 1.0);
+  b.host.req.pair_rate = 1.0;
+  b.mc.lat_min = 20;
+  b.mc.lat_max = 60;
+  b.tagmem.lat_min = 30;
+  b.tagmem.lat_max = 80;
+  SharedDram dram(b);
+  TagTraffic t;
+  t.lines = tb.lines(48, 12, 8);
+  t.rate = 0.9;
+  t.bad_rate = 0;
+  for (int mode = 0; mode < 2; ++mode) {
+    if (mode == 1) {
+      wait_quiet(b, 40000, "the sync-mode traffic");
+      tb.set_mode(false);
+      b.say("async mode");
+    }
+    run_tagged(b, tb, t, uint64_t(15000 * o.scale));
+  }
+  wait_quiet(b, 40000, "the traffic through the shared DRAM queue");
+  b.say("shared DRAM queue: %llu answers, the longest wait at its head %llu cycles", (unsigned long long)dram.answered,
+        (unsigned long long)dram.longest);
   tb.finish();
 }
 
@@ -1239,8 +1835,8 @@ inline bool test_tag_flush_target(Bench& b, const TestOptions& o, double& per_gr
   return true;
 }
 
-// Reads home to host, every read a check in sync mode
-inline Figures test_tag_checked_throughput(Bench& b, const TestOptions& o) {
+// Reads home to host, every read a check in sync mode. mc_rdat_ready must stay high throughout.
+inline Figures test_tag_checked_throughput(Bench& b, const TestOptions& o, int mc_latency = 20) {
   Figures fig;
   TagBench tb(b);
 
@@ -1255,7 +1851,7 @@ inline Figures test_tag_checked_throughput(Bench& b, const TestOptions& o) {
   if (!tag_start(b, tb, o, true, 256)) return fig;
   set_backpressure(b, 1.0);
   b.host.req.pair_rate = 1.0;
-  b.mc.lat_min = b.mc.lat_max = 20;
+  b.mc.lat_min = b.mc.lat_max = mc_latency;
   b.tagmem.lat_min = b.tagmem.lat_max = 40;
   uint64_t next_line = (b.tagref.cfg.base >> 6) + 0x1000;
   auto feed = [&] {
@@ -1271,16 +1867,18 @@ inline Figures test_tag_checked_throughput(Bench& b, const TestOptions& o) {
     feed();
     b.step();
   }
-  uint64_t start_lines = b.taken_rdat_lanes;
+  uint64_t start_lines = b.taken_rdat_lanes, stalls = 0;
   for (uint64_t i = 0; i < window && b.errors <= b.max_errors; ++i) {
     feed();
     b.step();
+    if (!b.io[HOME].mc_rdat.ready && stalls++ == 0) b.fail("mc_rdat_ready low at the home in mid-traffic");
     if (i % 4000 == 3999)
       b.say("checked throughput so far: %.3f lines per flit",
             double(b.taken_rdat_lanes - start_lines) * 2.0 / double(i + 1));
   }
   fig.lines_per_flit = double(b.taken_rdat_lanes - start_lines) * 2.0 / double(window);
-  b.say("checked throughput: %.3f lines per flit at the host port (target 2.85)", fig.lines_per_flit);
+  b.say("checked throughput: %.3f lines per flit at the host port with %d cycles of memory latency, mc_rdat_ready low "
+        "in %llu cycles", fig.lines_per_flit, mc_latency, (unsigned long long)stalls);
   tb.finish(true);
   return fig;
 }
@@ -1300,7 +1898,8 @@ inline const std::vector<std::string>& tag_test_names() {
       "tag_sync_mismatch_read_behind", "tag_held_write_mc_stall", "tag_plain_write_behind_check", "tag_tracker_full",
       "tag_mshrs_busy", "tag_range_ops", "tag_reset_home", "tag_link_reset_stores", "tag_fault_overflow",
       "tag_first_cycle", "tag_fetch_then_store", "tag_ecc_single", "tag_ecc_double", "targets_tag_flush",
-      "targets_tag_checked_throughput"};
+      "targets_tag_checked_throughput", "tag_shared_dram", "tag_fill_held_line", "tag_checked_slow_memory",
+      "tag_damaged_store", "tag_damaged_flush", "tag_ecc_meta", "tag_range_writebacks"};
   return names;
 }
 
@@ -1331,6 +1930,20 @@ inline TagResult tag_test(const std::string& name, Bench& b, const TestOptions& 
   else if (name == "tag_fetch_then_store") test_tag_fetch_then_store(b, o);
   else if (name == "tag_ecc_single") test_tag_ecc(b, o, false);
   else if (name == "tag_ecc_double") test_tag_ecc(b, o, true);
+  else if (name == "tag_shared_dram") test_tag_shared_dram(b, o);
+  else if (name == "tag_fill_held_line") test_tag_fill_held_line(b, o);
+  else if (name == "tag_damaged_store") test_tag_damaged_store(b, o);
+  else if (name == "tag_damaged_flush") test_tag_damaged_flush(b, o);
+  else if (name == "tag_ecc_meta") test_tag_ecc_meta(b, o);
+  else if (name == "tag_range_writebacks") test_tag_range_writebacks(b, o);
+  else if (name == "tag_checked_slow_memory") {
+    // The specification's read-data buffer covers 170 cycles of memory latency at the full read rate. The host's
+    // 256 outstanding reads cover less at this latency, so the figure is reported, not held to 2.85.
+    Figures fig = test_tag_checked_throughput(b, o, 170);
+    snprintf(text, sizeof text, "FIGURE checked throughput at 170 cycles of memory latency: %.3f lines per flit",
+             fig.lines_per_flit);
+    r.note = text;
+  }
   else if (name == "targets_tag_flush") {
     double per = 1.0;
     uint64_t reads = 1;

@@ -65,7 +65,7 @@ for test in "$@"; do
   name=${test%%:*}
   seed=${test##*:}
   log="$logs/$name-$seed.log"
-  grep -E "^(TARGET|RESULT)" "$log" 2>/dev/null || echo "RESULT $name seed=$seed: FAIL (did not finish)"
+  grep -E "^(TARGET|FIGURE|RESULT)" "$log" 2>/dev/null || echo "RESULT $name seed=$seed: FAIL (did not finish)"
   reason=$(awk -v name="$name" '$1 == name { $1 = ""; sub(/^ +/, ""); print; exit }' "$known_file" 2>/dev/null)
   if [ "$(cat "$log.rc" 2>/dev/null)" = "0" ] && grep -q "^RESULT .*: PASS" "$log"; then
     passed=$((passed + 1))
