@@ -11,15 +11,15 @@ package qd_tagx_pkg;
   localparam logic [RES_W-1:0] RES_MISM = 2'd1;
   localparam logic [RES_W-1:0] RES_ERR = 2'd2;
 
-  // Read data waiting for its tag result
-  localparam int unsigned RDAT_DEPTH = 64;
+  // Read data waiting for its tag result, one line for every identifier
+  localparam int unsigned RDAT_DEPTH = C_IDS;
 
   // Completions made by the checker
   localparam int unsigned CMP_DEPTH = 8;
 
   // Tracker banks
   localparam int unsigned TRK_ROWS = TRK_ENTRIES / 2;
-  localparam int unsigned TRK_ROW_W = TICKET_W - 1;
+  localparam int unsigned TRK_ROW_W = TRK_ENTRY_W - 1;
 
   // Lowest set bit of a bank vector as {found, index}, by a tree of pairs rather than a ripple
   function automatic logic [TRK_ROW_W:0] first_set(logic [TRK_ROWS-1:0] vector);
