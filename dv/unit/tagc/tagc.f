@@ -9,6 +9,8 @@ rtl/prim/qd_secded_dec.sv
 rtl/prim/qd_fifo.sv
 rtl/prim/qd_fifo_2w.sv
 rtl/prim/qd_ram_1r1w.sv
+rtl/tag/qd_tagc_dmg.sv
+rtl/tag/qd_tagc_rpt.sv
 rtl/tag/qd_tagc_bank.sv
 rtl/tag/qd_tagc_mshr.sv
 rtl/tag/qd_tagc_wb.sv
@@ -16,4 +18,6 @@ rtl/tag/qd_tagc_wait.sv
 rtl/tag/qd_tagc_walk.sv
 rtl/tag/qd_tagc.sv
 dv/chk/qd_tagc_chk.sv
+dv/chk/qd_tagc_dmg_chk.sv
+dv/chk/qd_tagc_rpt_chk.sv
 dv/unit/tagc/qd_tagc_tb.sv
