@@ -94,7 +94,7 @@ class TagRef {
   std::deque<Expected> faults;
   std::map<uint64_t, uint8_t> flushed;               // granules whose tags were last seen written to the carve-out
   std::function<TagLine(uint64_t)> initial = initial_tag_line;
-  uint64_t mismatches = 0, badops = 0, uncorr_found = 0, faults_expected = 0, skipped = 0;
+  uint64_t mismatches = 0, badops = 0, uncorr_found = 0, faults_expected = 0;
   uint64_t cache_uncorr = 0, cache_corr = 0;  // operations of the tag cache that find double and single errors
   bool counts_exact = true;
 
@@ -346,21 +346,12 @@ class TagRef {
     faults.push_back({rec, -1, false});
   }
 
-  // Match a record read from the ring. An earlier record of the same line that was passed over can only have been
-  // dropped by a full ring, so it is counted in skipped and must be matched by FAULT_OVERFLOW; read later, it matches
-  // nothing and fails.
+  // Match a record read from the ring. Records of one line may enter in any order, because a later check can find
+  // its fault while an earlier one still waits for its tag line, so a record dropped by a full ring shows only as an
+  // expected record left over when the ring is settled, matched by FAULT_OVERFLOW.
   bool take_fault(const FaultRec& seen, std::string& why) {
     for (size_t i = 0; i < faults.size(); ++i) {
       if (!(faults[i].rec == seen)) continue;
-      for (size_t j = 0; j < i;) {
-        if (faults[j].rec.laddr == seen.laddr && !faults[j].optional && !faults[j].rec.cache && !seen.cache) {
-          ++skipped;
-          faults.erase(faults.begin() + long(j));
-          --i;
-        } else {
-          ++j;
-        }
-      }
       faults.erase(faults.begin() + long(i));
       return true;
     }

@@ -174,7 +174,7 @@ struct TagBench {
     while (pop_faults() > 0 && b.errors <= b.max_errors) {
     }
     read_overflow();
-    uint64_t left = b.tagref.skipped;
+    uint64_t left = 0;
     for (auto& e : b.tagref.faults)
       if (!e.optional) ++left;
     b.say("fault ring: %llu records read, %llu lost by overflow, %llu expected records not seen",
@@ -187,7 +187,6 @@ struct TagBench {
         if (!e.optional && shown++ < 3) b.say("  missing %s", str(e.rec).c_str());
     }
     b.tagref.faults.clear();
-    b.tagref.skipped = 0;
     overflow = 0;
   }
 
@@ -1113,9 +1112,10 @@ inline void test_tag_fetch_then_store(Bench& b, const TestOptions& o) {
           check ? "check" : "fetch", 8000 + i, other_line ? "the next" : "the same", (unsigned long long)store_at,
           (unsigned long long)read_at);
     if (!other_line) ++same_line;
+    if (other_line) continue;
     if (store_at != 0 && read_at != 0 && store_at < read_at) {
       ++passed_reads;
-    } else if (!other_line) {
+    } else {
       b.fail("round %d: the store's completion (cycle %llu) came after the data of the earlier read of its line "
              "(cycle %llu), so the store waited for the read's tag-line fill", i, (unsigned long long)store_at,
              (unsigned long long)read_at);
