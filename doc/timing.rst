@@ -398,6 +398,66 @@ Each change above was synthesized in turn, and the worst path moved every time:
      - +77.0
      - ``row_raw_t5`` of a bank, from the row read through the decode and merge of t4
 
+SECDED on the directory and masks, and the damaged-word table
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The directory and mask codes and the damaged-word table were then added to the tag cache, on the RTL with the
+128-entry waiting table. These changes were made for timing:
+
+- The directory check of t2 only reaches flops. An error never changes the choice of t2, and the repair decision
+  and the allocation forwarded into t2 are registered, so the forwarding starts from flops.
+- The damaged-word table takes one new word an update, into its lowest free entry, with no ranking adders. Its count
+  follows a cycle late.
+- The table plans each update in t4 and compares the tag line of t3, against the entries as the update of t5 leaves
+  them, so neither t4 nor t5 compares a tag line.
+- A lookup selects its chunk from the decoded mask first, and the double-error flag of its word joins the outcome
+  last, as the damaged flag of a word did before.
+- The dirty bits that a directory repair needs are taken from t2 and carried, instead of read through the set of t3.
+
+.. list-table:: Tag cache runs with SECDED on the directory and masks, in order, medium effort (ps)
+   :header-rows: 1
+
+   * - After
+     - Worst setup slack
+     - Worst endpoint
+     - Worst bank
+   * - Codes and table as first written
+     - -443.4
+     - The table's count, through the adders that ranked new words and free entries
+     - -443.4
+   * - One new word an update, count a cycle late
+     - -78.1
+     - ``data_q`` of the write-back buffer
+     - +4.4, ``end_q_t5`` behind the double-error flag
+   * - The table's compares of t4 made in t3, merged with the other tag cache work
+     - -138.0
+     - ``data_q`` of the write-back buffer
+     - +44.0, ``end_q_t5`` behind the double-error flag
+   * - Chunk selected before the flag
+     - -340.4
+     - ``data_q`` of the write-back buffer
+     - +10.4, ``end_q_t5`` from the table's update flag
+   * - Update lines compared a cycle ahead
+     - -136.7
+     - ``data_q`` of the write-back buffer
+     - +19.5, ``end_q_t5`` from the table's update flag
+   * - Update planned a cycle ahead
+     - -75.7
+     - ``data_q`` of the write-back buffer
+     - -60.4, ``way_t3`` from the directory errors through the forwarding into t2
+   * - Repair decision registered in t2
+     - -183.6
+     - ``data_q`` of the write-back buffer, from its head pointer
+     - +21.5, ``way_hot_t3`` through the forwarding into t2
+
+Each run is one ``make synth TOP=qd_tagc TOOL_THREADS=2``. In the last run the four banks ended at +85.7, +82.8,
++71.1 and +21.5 ps, the waiting table at +135.8 ps and the report queue at +606.5 ps, with 272,589 cells. The banks
+differ only in placement, and the path of the worst one is the forwarding into t2 that existed before. The unit
+misses the clock in the write-back buffer alone, whose path from the head pointer to the merged data was at +51.1 ps
+before these changes and moves between runs by more than 200 ps. Its layout estimate (note FLOW-040) misses by
+109 ps. The tag cache alone therefore does not meet the 50 ps margin, and the write-back buffer's merge path must be
+shortened.
+
 The coherent port and the register block alone
 -----------------------------------------------
 
@@ -612,6 +672,45 @@ the packer's take, and the AXI bridge's at the head of the coherent port's reque
 before it takes, so both end in a transmit queue's pop. Registering the completion inputs (which costs a cycle of
 latency that the target does not allow), and preparing each transmit queue's next state for every take count as
 the two-lane FIFO now does, are the fixes not yet made.
+
+The tag checker with tickets and the 256-line read data queue
+--------------------------------------------------------------
+
+The tag checker was changed so that a checked read frees its tracker entry once its lookup is accepted. It now keeps
+a ticket pool, a ticket table, four RAMs of fields by identifier and a read data queue of 256 lines with a four-line
+head register. You synthesize it alone with::
+
+   make synth TOP=qd_tagx TOOL_THREADS=2
+
+Its first runs missed the clock in three places, and these changes were made, with no cycle added to a read's path
+from ``mc_rdat`` to ``qd_cport``:
+
+- The ticket table is written from the pick register a cycle after the pick, and a taken ticket leaves the free
+  vector a cycle later. The table's enables had hung on the tag cache's ready through a fan-out of 128 rows.
+- A successor stops waiting a cycle after its predecessor is freed, so the 64-way predecessor select is no longer
+  behind the paths that free an entry. That path had missed by 2.8 ps.
+- The reserved-line count of the read data queue takes its loads from the slot registers and its departures a cycle
+  late, which took a miss of 434.9 ps off the room flag.
+- The output select of the read data is taken from flops, the results of the three sources are looked up side by
+  side, and the queue's oldest lines wait in the head register with their known flags, so neither a table lookup nor
+  the port's ready reaches the queue's pops.
+
+.. list-table:: The tag checker alone, slow corner, 480 MHz, last run
+   :header-rows: 1
+
+   * - Run
+     - Worst setup slack (ps)
+     - Worst endpoint
+     - Cells
+   * - ``make synth TOP=qd_tagx TOOL_THREADS=2``
+     - +95.5
+     - ``wait_q`` of the tracker, from the completion pick. Into the read data +139.6, at the outputs +189.8
+     - 102,890
+
+The tag checker meets its 50 ps margin alone. Synthesis's own estimate of the layout meets the clock with 2 ps to
+spare. The netlist holds 26 ``fakeregfile_128x64`` macros (18 for the read data queue and 8 for the fields by
+identifier) and the 20 ``fakeregfile_64x64`` macros of the tracker's payload. The whole design was not synthesized
+again after this change.
 
 What was not run
 ----------------

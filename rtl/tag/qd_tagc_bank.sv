@@ -189,7 +189,6 @@ module qd_tagc_bank
   logic      [    TC_WAYS-1:0] way_hot_t4;
   logic      [      WAY_W-1:0] way_t5;
   logic                        dir_wen_t4;
-  logic                        dir_alloc_t3;
   logic                        dir_fwd_t3;
   logic                        repair_t3;
 
@@ -390,13 +389,17 @@ module qd_tagc_bank
       ((look_t2 && !hit_t2 && prefer_found_t2 && prefer_dirty_t2 && !(|clean_free_t2)) ||
        (walk_t2 && valid_t2[op_t2.way] && free_t2[op_t2.way] && walk_dirty_t2));
 
-  // Find the directory errors of the valid ways that t2 read from the array
+  // Find the directory errors of the valid ways that t2 read from the array. They only reach flops, so the
+  // choice of t2 and the forwarding into it never wait for the decode.
   logic [TC_WAYS-1:0] dir_bad_t2;
+  logic               repair_t2;
 
   for (genvar w = 0; w < TC_WAYS; w++) begin : g_dir_bad
     assign dir_bad_t2[w] = dir_error_t2[w] && valid_t2[w] && !(same_t3_t2 && way_hot_t3[w]) &&
         !(same_t4_t2 && way_hot_t4[w]);
   end
+
+  assign repair_t2 = (look_t2 || walk_t2) && dir_bad_t2 != '0;
 
   // ---------------------------------------------------------------- t3
   logic                                  dir_fix_t4;
@@ -405,22 +408,29 @@ module qd_tagc_bank
   logic [TC_WAYS-1:0][DIR_CHECK_W-1:0]   dir_check_t3;
   logic [TC_WAYS-1:0]                    busy_ways_t3;
   logic [TC_WAYS-1:0]                    dir_dirty_t3;
+  logic [TC_WAYS-1:0]                    dir_single_t3;
+  logic [TC_WAYS-1:0]                    dir_double_t3;
+  logic [DIR_W-1:0]                      dir_fixed_t3;
+  logic                                  dir_blocked_t3;
+  logic [TC_WAYS-1:0]                    dir_drop_t3;
   logic                                  ahead_set_t3;
   logic                                  ahead2_set_t3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_t3      <= 1'b0;
-      dir_alloc_t3 <= 1'b0;
+      busy_t3    <= 1'b0;
+      repair_t3  <= 1'b0;
+      dir_fwd_t3 <= 1'b0;
     end else begin
-      busy_t3      <= busy_t2;
-      dir_alloc_t3 <= alloc_t2;
+      busy_t3    <= busy_t2;
+      repair_t3  <= repair_t2;
+      dir_fwd_t3 <= alloc_t2 && !repair_t2;
     end
   end
 
   always_ff @(posedge clk) begin
     if (busy_t2) begin
-      dir_bad_t3    <= dir_bad_t2 & {TC_WAYS{look_t2 || walk_t2}};
+      dir_bad_t3    <= dir_bad_t2;
       dir_check_t3  <= dir_check_t2;
       busy_ways_t3  <= pinned_t2 | held_t2;
       // A way whose dirty bit may change before t3 is pinned, and is never dropped
@@ -489,11 +499,6 @@ module qd_tagc_bank
   // Correct the directory entries that t2 found in error. The operation then acts on nothing and
   // runs again. An operation right behind read the row before this write, so it skips its own
   // repair when the one ahead of it repaired the same set.
-  logic [    TC_WAYS-1:0] dir_single_t3;
-  logic [    TC_WAYS-1:0] dir_double_t3;
-  logic [      DIR_W-1:0] dir_fixed_t3;
-  logic                   dir_blocked_t3;
-  logic [    TC_WAYS-1:0] dir_drop_t3;
 
   for (genvar w = 0; w < TC_WAYS; w++) begin : g_dir_fix
     logic [DTAG_W-1:0] corrected;
@@ -511,11 +516,9 @@ module qd_tagc_bank
     assign dir_fixed_t3[w*DTAG_W+:DTAG_W] = dir_bad_t3[w] ? corrected : dir_view_t3[w*DTAG_W+:DTAG_W];
   end
 
-  assign repair_t3 = busy_t3 && (dir_bad_t3 != '0);
   assign dir_blocked_t3 = (dir_fix_t4 && ahead_set_t3) || (dir_fix_t5 && ahead2_set_t3) ||
       ((dir_bad_t3 & dir_double_t3 & busy_ways_t3) != '0);
   assign dir_drop_t3 = dir_bad_t3 & dir_double_t3;
-  assign dir_fwd_t3 = dir_alloc_t3 && !repair_t3;
   assign dir_wen_t3 = dir_fwd_t3 || (repair_t3 && !dir_blocked_t3);
 
   // Encode the new directory row: an allocation, or the repaired row
@@ -760,7 +763,6 @@ module qd_tagc_bank
   logic [    NIBBLES-1:0] kept_mask_t4;
   logic [    NIBBLES-1:0] found_t4;
   logic [    NIBBLES-1:0] table_t4;
-  logic [    NIBBLES-1:0] damaged_t4;
 
   assign look_t4 = busy_t4 && op_t4.kind == TOP_LOOK;
   assign fill_t4 = busy_t4 && op_t4.kind == TOP_FILL;
@@ -777,9 +779,6 @@ module qd_tagc_bank
     assign found_t4[MASK_LSB+:WORD_NIBBLES] = (lost_t4[k] && dirty_t4) ?
         (cur_mask_lost_t4[k] ? '1 : cur_mask_t4[MASK_LSB+:WORD_NIBBLES]) : '0;
   end
-
-  // Damaged nibbles of the operation's own tag line, held or found in this pass
-  assign damaged_t4 = table_t4 | (alloc_t4 ? '0 : found_t4);
 
   // Merge
   logic       [TLINE_W-1:0] new_data_t4;
@@ -818,8 +817,16 @@ module qd_tagc_bank
 
       for (int l = 0; l < 2; l++) begin
         word                 = op_t4.look[l].chunk[TCHUNK_W-1-:WORD_SEL_W];
-        chunk_valid          = kept_mask_t4[op_t4.look[l].chunk*GRANULES+:GRANULES];
-        chunk_damaged        = damaged_t4[op_t4.look[l].chunk*GRANULES+:GRANULES];
+        // Select the chunk before the late double-error flag of its word joins, as the wide
+        // masks of the row would put a chunk select behind the decode
+        chunk_valid          = cur_mask_t4[op_t4.look[l].chunk*GRANULES+:GRANULES];
+        chunk_damaged        = table_t4[op_t4.look[l].chunk*GRANULES+:GRANULES];
+        if (lost_t4[word]) begin
+          if (dirty_t4 && !alloc_t4) begin
+            chunk_damaged = chunk_damaged | (cur_mask_lost_t4[word] ? '1 : chunk_valid);
+          end
+          chunk_valid = '0;
+        end
         chunk_tags           = cur_data_t4[op_t4.look[l].chunk*ATAG_W+:ATAG_W];
         end_t4[l].valid      = op_t4.look[l].valid;
         end_t4[l].ticket     = op_t4.look[l].ticket;

@@ -29,8 +29,10 @@ in front of a tag carve-out in DRAM.
   data, 256 outstanding requests, 64 snoops, error completion of every outstanding request and snoop after a link
   reset.
 - Home tag checker in sync and async modes: a 64-entry same-line hazard tracker taking two requests a cycle, two
-  tag lookups a cycle, read data held until its tag result is known, adapter-made completions for suppressed writes,
-  tag stores and damaged tags, and fault records with the requester, pointer and allocation tags.
+  tag lookups a cycle with tickets of their own, checked reads that leave the tracker once the tag cache accepts their
+  lookups, read data held until its tag result is known in a 256-line queue reserved before each read is issued,
+  adapter-made completions for suppressed writes, tag stores and damaged tags, and fault records with the requester,
+  pointer and allocation tags.
 - Home tag cache of 1,024 tag lines in 128 sets of 8 ways: four set banks, SECDED on the stored tags, the
   directory and the nibble-valid masks, a 16-word damaged-word table that keeps dirty tags lost to double errors
   answered as damaged until they are stored again, 16 miss buffers, allocation without a fill for stores, merge on
@@ -137,9 +139,10 @@ counted. The figures for each unit, from the same run, are:
 
 - Timing: the clock is missed at the slow corner. The whole design's worst setup slack in the last run of `make synth`
   is -124.7 ps (down from -885.5 ps), and `doc/timing.rst` lists the failing paths by unit with the fixes not yet made. Alone, the tag
-  cache meets the clock with 51.1 ps to spare at the default effort (`make synth TOP=qd_tagc`), the tag checker with
-  65.8 ps, the AXI bridge with 47.3 ps and the coherent port with 11.8 ps, so the last two are short of the 50 ps
-  kept for the whole design's wire load. The worst path moves between runs of nearly the same RTL. Placement,
+  cache misses the clock by 183.6 ps at the default effort (`make synth TOP=qd_tagc`), in the write-back buffer's
+  merge path, since the directory and mask codes and the damaged-word table were added (its banks end at +21.5 ps or
+  more). The tag checker meets it with 95.5 ps, the AXI bridge with 47.3 ps and the coherent port with 11.8 ps, so
+  the last two are short of the 50 ps kept for the whole design's wire load. The worst path moves between runs of nearly the same RTL. Placement,
   routing, hold timing and the fast corner were not run.
 - With 170 cycles of memory latency the host port gets 1.986 lines a flit with every read checked (`dv/top`,
   tag_checked_slow_memory). The host's 256 outstanding reads then cover a read loop of about 258 cycles, about one
@@ -150,10 +153,6 @@ counted. The figures for each unit, from the same run, are:
   take (`dv/top`, targets_axi_share). A weight-1 protocol is not starved (at most 27 flits apart, bound 32). After a
   retrain with every class backlogged the host's flits carry four of each backlogged class. The AXI classes carry
   four a flit only from a queued backlog, because their ports deliver one message a cycle.
-- Read data keeps its order through the tag checker, so a read whose lookup waits for a tag-line fill holds back the
-  read data behind it. The tag-line memory must therefore never wait on the memory-controller port, and its read
-  data must come at least a cycle after the request (interface specification, Tag-line port). Reserving read-data
-  space before a checked read is issued would remove the first rule and is not built.
 - A double error in a dirty line's directory entry loses the line's stores: its tag line is not known, so its
   granules cannot be held as damaged, and the fault record names the set only. A dirty word damaged when its bank's
   four entries of the damaged-word table are in use also falls back to the carve-out's older tags, with interrupt
@@ -179,7 +178,8 @@ counted. The figures for each unit, from the same run, are:
   from before the fixes, so they are not shown to catch those faults.
 - The mutant table holds 39 rows: the first 30 were shared among the units that existed then, and the tag cache, the
   tag checker and the AXI bridge got three each when their tests first passed. One row (m41) is waived as
-  equivalent under the AXI protocol.
+  equivalent under the AXI protocol. The tag checker's row m38 is now a removed record, because its line is gone, so
+  that unit is one row short until its next draw.
 - The order proofs of the receive queue and the tag checker's hazard tracker are bounded to 9 and 6 cycles, a planted
   fault that grants into a full replay window leaves the window proof undecided rather than failed, and the AXI bridge's per-ID order
   has no formal proof. The concurrent versions of the proofs in `dv/chk` run in every top-level test but were not
@@ -188,7 +188,8 @@ counted. The figures for each unit, from the same run, are:
 - Line coverage counts only lines inside procedural blocks, and code of a unit instantiated more than once counts
   once. The simulator counts no coverage, so the figures come from the Verilator runs alone.
 - `make model` runs three models. Each script finished in under five minutes on two or three threads, so the whole
-  target takes about ten.
+  target takes about ten. The tag cache's configuration with four lookups took 111 s on three idle threads and 300 s,
+  the five minutes allowed, on a machine loaded by other work.
 - The test command took 22.6 minutes in `.ci/run` on a clean clone, on eight cores with nothing else running, above
   the ten minutes aimed at for lint, test and elab and near the half hour aimed at with coverage, formal and
   mutants. In that run the two-die testbench folder, built with coverage counting, took 656 s, the longest unit
