@@ -104,7 +104,7 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | Goodput with 1 flit in 1,000 corrupted each way, 30 cycles of PHY latency, 20 of memory latency | at least 95% | 95.5% | `make test` (`dv/top`, targets_goodput) |
 | 16-byte tag stores over 1 MB, then a flush: tag-line reads, and tag-line writes per 128 granules | no reads, at most 1 write | 0 reads, 1.0 write | `make test` (`dv/top`, targets_tag_flush) |
 | All 64-byte reads home to host, every read checked in sync mode, lines per flit at the host port | at least 2.85 | 3.000 | `make test` (`dv/top`, targets_tag_checked_throughput) |
-| The same with 170 cycles of memory latency, which the read-data buffer covers at the full read rate | none, reported | 1.986 | `make test` (`dv/top`, tag_checked_slow_memory) |
+| The same with 170 cycles of memory latency, which the read-data buffer covers at the full read rate | none, reported | 1.965 | `make test` (`dv/top`, tag_checked_slow_memory) |
 | Checked reads on sequential lines at the memory controller, tag checker with the tag cache, lines a cycle | at least 1.43 | 1.960 to 1.967 (1.587 to 1.588 at 160 cycles of memory latency) | `make test` (`dv/unit/tagxc`) |
 | Reads home to host at x8 against x16, lines a cycle at the host port | about half | 0.750 against 1.500 | `make test` (`dv/top`, degrade_retrain_credits) |
 | AXI W and R beats, and stream beats each way, with the link to themselves | one a cycle | 1.000 | `make test` (`dv/top`, targets_axi_rate) |
@@ -144,7 +144,7 @@ counted. The figures for each unit, from the same run, are:
   more). The tag checker meets it with 95.5 ps, the AXI bridge with 47.3 ps and the coherent port with 11.8 ps, so
   the last two are short of the 50 ps kept for the whole design's wire load. The worst path moves between runs of nearly the same RTL. Placement,
   routing, hold timing and the fast corner were not run.
-- With 170 cycles of memory latency the host port gets 1.986 lines a flit with every read checked (`dv/top`,
+- With 170 cycles of memory latency the host port gets 1.965 lines a flit with every read checked (`dv/top`,
   tag_checked_slow_memory). The host's 256 outstanding reads then cover a read loop of about 258 cycles, about one
   read a cycle, so the two-die testbench cannot show the read-data buffer at the full read rate at that latency.
 - The protocols' shares of the home's flits follow the reset weights (4, 2 and 2), but not a weight of 1 for the
