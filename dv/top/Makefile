@@ -11,6 +11,7 @@ TRACE ?= 0
 SCALE ?= 1
 PAR ?= 6
 CXX ?= g++
+SANITIZE ?= 0
 
 # A coverage build also counts the corner case cover points, in Verilator only
 COVERAGE_UNIT := top
@@ -33,16 +34,18 @@ TESTS ?= link_up:1 link_up_skew_host:2 link_up_skew_home:3 directed_coherent:1 \
   tag_partial_store_fill_victim:104 tag_sync_mismatch_read_behind:105 tag_held_write_mc_stall:106 \
   tag_plain_write_behind_check:107 tag_tracker_full:108 tag_mshrs_busy:109 tag_range_ops:110 tag_range_ops:111 \
   tag_reset_home:112 tag_link_reset_stores:113 tag_fault_overflow:114 tag_fault_overflow:115 tag_first_cycle:116 \
-  tag_fetch_then_store:117 tag_ecc_single:118 tag_ecc_double:119
+  tag_fetch_then_store:117 tag_ecc_single:118 tag_ecc_double:119 tag_damaged_store:122 tag_damaged_flush:123 \
+  tag_ecc_meta:124 tag_fill_held_line:125 tag_range_writebacks:126 tag_shared_dram:127 tag_checked_slow_memory:128
 TARGETS ?= targets_latency:1 targets_throughput:1 targets_goodput:1 targets_axi_rate:1 targets_axi_share:1 \
   targets_axi_latency:1 targets_tag_flush:1 targets_tag_checked_throughput:1
 # The simulator's build of the harness runs many times slower, so it runs a short list; Verilator runs them all
-SIM_TESTS ?= link_up:1 directed_coherent:1 latency:1 first_cycle:1 stream_directed:1 axi_first_cycle:1 tag_directed:101
+SIM_TESTS ?= link_up:1 directed_coherent:1 latency:1 first_cycle:1 stream_directed:1 axi_first_cycle:1 tag_directed:101 \
+  tag_fetch_then_store:117
 
 HARNESS := $(addprefix $(ROOT)/dv/top/,qd_tb.cpp)
 VLT := $(ROOT)/dv/top/qd_tb.vlt
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h)
-OBJ := $(BUILD)/obj$(if $(filter 1,$(TRACE)),_trace)$(COVERAGE_SUFFIX)
+OBJ := $(BUILD)/obj$(if $(filter 1,$(TRACE)),_trace)$(COVERAGE_SUFFIX)$(if $(filter 1,$(SANITIZE)),_sanitize)
 BIN := $(OBJ)/Vqd_top
 LOGS := $(BUILD)/logs
 SIM_OBJ := $(ROOT)/build/sim/top
@@ -62,6 +65,11 @@ VFLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial u
   -MAKEFLAGS OPT_FAST=$(OPT_FAST) -MAKEFLAGS OPT_SLOW=$(OPT_SLOW) -MAKEFLAGS OPT_GLOBAL=$(OPT_GLOBAL)
 ifeq ($(TRACE),1)
 VFLAGS += --trace-fst
+endif
+
+# SANITIZE=1 builds the harness and the model with the address and undefined-behaviour sanitizers
+ifeq ($(SANITIZE),1)
+VFLAGS += -CFLAGS -fsanitize=address,undefined -CFLAGS -fno-omit-frame-pointer -LDFLAGS -fsanitize=address,undefined
 endif
 
 .PHONY: all build test targets checks selftest sim sim-build clean
