@@ -232,8 +232,10 @@ AXI bridge
 
 ``qd_axib`` holds the subordinate bridge (``qd_axib_rd`` for AR and R, ``qd_axib_wr`` for AW, W and B, each with a
 burst table ``qd_axib_tab``), the manager bridge (``qd_axib_mgr``) and the AXI queues. ``qd_axib_pkg`` holds the
-beat arithmetic that all three share. Every burst is walked in runs: a run is the beats of one burst that fall in one line, and one function gives, from the
-current address, size, burst type, wrap window and beats left, the length of the run and the address after it. Only
+beat arithmetic that all three share. Every burst is walked in runs: a run is the beats of one burst that go into one
+line request (the beats in one line, or up to 64 bytes of FIXED beats), and one function gives, from the current
+address, size, burst type, wrap window and beats left, the length of the run, its shape and stop, and the address
+after it. The attributes are held beside the walk and copied into every line request. Only
 address bits 11:0 move, because no accepted burst crosses 4 KB, so the arithmetic is 12 bits wide.
 
 .. list-table:: AXI pipelines
@@ -246,21 +248,23 @@ address bits 11:0 move, because no accepted burst crosses 4 KB, so the arithmeti
        transmit queue in that cycle. The splitter register then sends one line request a cycle
    * - W to link
      - A walker steps through the head burst of the AW queue, one W beat a cycle, and merges the touched lanes into
-       a line buffer. The beat that ends a run pushes the line request with itself merged in
+       a line buffer, by address or, for FIXED, into the beat's packed position. The beat that ends a run pushes the
+       line request with itself merged in and the end marker set
    * - Link to R
-     - The A_DAT queue head looks up the head burst of its ID and loads a run register with the line, the first beat
-       address and the beat count. R beats leave the run register one a cycle, and the next run loads in the cycle
-       of the last beat
+     - The A_DAT queue head looks up the head burst of its ID and loads a run register with its one or two beats.
+       R beats leave the run register one a cycle, and the next message loads in the cycle of the last beat
    * - Link to B
      - The A_RSP queue head looks up the head burst of its ID and counts the response. The last one pushes the B
        queue
    * - Link to ``m_axi``
-     - The A_REQ queue head loads the AR register, or the AW register and the two-beat W register together with the
-       A_WD queue head
+     - The A_REQ queue head is decoded into AxADDR, AxLEN and AxBURST and loads the AR register, or the AW register
+       and the W beat generator together with the A_WD queue head. The generator sends one W beat a cycle and takes
+       the next write in the cycle of its last beat
    * - ``m_axi`` to link
-     - B is pushed into the A_RSP transmit queue at its handshake. A first R beat is written into a per-ID half-line
-       RAM (64 x 256 bits) and into a register. A second beat whose ID matches the register is pushed at once,
-       otherwise the first half is read from the RAM and pushed a cycle later
+     - B is pushed into the A_RSP transmit queue at its handshake. An R beat that opens a pair is written into a
+       per-ID half-line RAM (64 x 256 bits) and into a register, and a per-ID flag records the open pair. The beat
+       that closes the pair, or a last beat with no open pair, pushes the message. A closing beat whose ID matches
+       the register is pushed at once, otherwise the first beat is read from the RAM and pushed a cycle later
 
 Per-ID order is kept by two burst tables of 64 entries, one for reads and one for writes, both built from
 ``qd_axib_tab``. An entry holds the burst's ID and a wait count, the number of older open bursts of the same ID when
@@ -294,10 +298,12 @@ handshake.
 The table also keeps the open count that closes the address channel at 64. A write burst is open until its B is
 queued, which is the free of its entry. A read burst leaves the table when its last run is loaded into the run
 register, but stays open until the first beat of that run is taken, so a stalled ``s_axi_rready`` keeps it counted.
-A read entry keeps the walk state of the next R beat. A write entry counts the line requests sent and answered, has
+A read entry keeps the walk state of its next run and the beats of that run not yet answered, because a run's data
+comes in messages of two beats. A write entry counts the line requests sent and answered, has
 a flag set by the walker once the last W beat is taken, and keeps the largest response.
 
-An unsupported burst gets an entry with its error flag set and sends nothing. When it reaches the head of its ID, an
+An unsupported burst, and an exclusive write that makes more than one line request, gets an entry with its local
+flag set and sends nothing. The entry also keeps the answer, SLVERR or OKAY. When it reaches the head of its ID, an
 error run (SLVERR, all remaining beats) is made for it, a read by the R side and a write by the B side once the
 walker has taken its W beats. The same error runs answer every open burst after a link reset, once the receive queue
 of that side is empty. From the link reset, AR stays closed until the read table has no open burst, and AW until the

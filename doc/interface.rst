@@ -550,10 +550,10 @@ AXI4 bridge
 -----------
 
 Both dies have an AXI4 subordinate port (``s_axi_*``) and an AXI4 manager port (``m_axi_*``) in both roles. A burst
-taken at the subordinate port of one die is split into line requests of at most 64 bytes. They cross the link and are
-issued as transactions at the manager port of the other die, and the responses come back the same way and are rebuilt
-into R beats and one B a burst. Both ports have 256-bit data, 6-bit IDs and 48-bit byte addresses. The other AXI4
-signals (lock, cache, protection, QoS, region and user) are not present, and every transaction is a normal access.
+taken at the subordinate port of one die is split into line requests, each holding the beats of the burst that fall
+in one 64-byte line. They cross the link and are issued as transactions at the manager port of the other die with the
+burst's own size, burst type and attributes, and the responses come back the same way and are rebuilt into R beats and
+one B a burst. Both ports have 256-bit data, 6-bit IDs and 48-bit byte addresses. The user signals are not present.
 
 .. list-table:: AXI4 ports (``s_axi_*`` as listed, ``m_axi_*`` the same names with every direction turned around)
    :header-rows: 1
@@ -562,7 +562,8 @@ signals (lock, cache, protection, QoS, region and user) are not present, and eve
      - Ports
      - Dir at ``s_axi``
    * - AW
-     - ``awvalid``, ``awready``, ``awid[5:0]``, ``awaddr[47:0]``, ``awlen[7:0]``, ``awsize[2:0]``, ``awburst[1:0]``
+     - ``awvalid``, ``awready``, ``awid[5:0]``, ``awaddr[47:0]``, ``awlen[7:0]``, ``awsize[2:0]``, ``awburst[1:0]``,
+       ``awlock``, ``awcache[3:0]``, ``awprot[2:0]``, ``awqos[3:0]``, ``awregion[3:0]``
      - in (``awready`` out)
    * - W
      - ``wvalid``, ``wready``, ``wdata[255:0]``, ``wstrb[31:0]``, ``wlast``
@@ -571,7 +572,8 @@ signals (lock, cache, protection, QoS, region and user) are not present, and eve
      - ``bvalid``, ``bready``, ``bid[5:0]``, ``bresp[1:0]``
      - out (``bready`` in)
    * - AR
-     - ``arvalid``, ``arready``, ``arid[5:0]``, ``araddr[47:0]``, ``arlen[7:0]``, ``arsize[2:0]``, ``arburst[1:0]``
+     - ``arvalid``, ``arready``, ``arid[5:0]``, ``araddr[47:0]``, ``arlen[7:0]``, ``arsize[2:0]``, ``arburst[1:0]``,
+       ``arlock``, ``arcache[3:0]``, ``arprot[2:0]``, ``arqos[3:0]``, ``arregion[3:0]``
      - in (``arready`` out)
    * - R
      - ``rvalid``, ``rready``, ``rid[5:0]``, ``rdata[255:0]``, ``rresp[1:0]``, ``rlast``
@@ -610,21 +612,28 @@ Beat addresses follow the AXI4 rules. The first beat is at AxADDR. A later beat 
 (AxLEN + 1) x 2^AxSIZE bytes, aligned to its own size (WRAP). A beat touches the bytes from its address to the end of
 its size-aligned container, all within one 64-byte line, on the byte lanes given by those addresses modulo 32.
 
-The beats of a burst are grouped into line requests in beat order. A new line request starts at the first beat, at
-every beat whose line (address bits 47:6) differs from that of the beat before, and at every beat of a FIXED burst.
-An INCR burst therefore makes one request for each line it touches, a FIXED burst one request a beat, and a WRAP
-burst one request for each run of beats in one line. A WRAP burst whose window is larger than a line and that starts
-inside a line visits that line twice and sends two requests for it. Since lines are aligned, no request crosses 4 KB.
+The beats of a burst are grouped into line requests in beat order:
 
-A write line request carries the line address, the ID, a 64-bit byte mask and the 64 bytes of the line. Mask bit i is
-set when a beat of the request touches byte i of the line and has the strobe of that byte's lane set. Strobes of lanes
-that the beat does not touch are ignored. Data bytes whose mask bit is clear are zero. A line whose mask is all ones
-is a full line. A line request with a zero mask is still sent. The subordinate takes W beats only for a burst whose AW
-it has taken, in AW order, and counts AxLEN + 1 beats without checking WLAST.
+- An INCR burst makes one line request for each line it touches.
+- A WRAP burst whose window fits in one line (at most 64 bytes) makes one line request that holds the whole burst.
+- A WRAP burst whose window is larger than a line makes one line request for each run of beats in one line. Such a
+  burst that does not start at a line boundary visits its first line twice and sends two requests for it.
+- A FIXED burst is packed by beat number, not by address. Each line request holds the next 64 / 2^AxSIZE beats, or
+  the beats that are left (16 beats of 4 bytes make one request, 16 beats of 32 bytes make eight).
 
-A read line request carries the line address and the ID. Each R beat carries as RDATA the aligned 32 bytes of the
-returned line that hold the beat's address (line bytes 0 to 31 when address bit 5 is clear, bytes 32 to 63 when it is
-set), so every lane the beat touches holds its byte. RLAST is high on the last beat of the burst.
+No line request crosses a line, so none crosses 4 KB. A burst is split only at 64-byte boundaries and its beats are
+never widened, merged with another burst or given extra beats.
+
+A write line request carries a 64-byte line and a 64-bit byte mask. For an INCR or WRAP request, byte i of the line
+is byte i of the line in memory. For a FIXED request, beat k of the request (counting from 0) occupies line bytes
+k x 2^AxSIZE to (k + 1) x 2^AxSIZE - 1, and byte j of that range holds byte lane (AxADDR aligned to the size, modulo
+32) + j of the beat. A mask bit is set when a beat of the request touches that byte and has the strobe of its lane
+set. Strobes of lanes that a beat does not touch are ignored, and data bytes whose mask bit is clear are zero. A beat
+whose strobes are all clear is still sent, and so is a request whose mask is zero. The subordinate takes W beats only
+for a burst whose AW it has taken, in AW order, and counts AxLEN + 1 beats without checking WLAST.
+
+Each R beat carries as RDATA the data beat that the far subordinate returned for it, on every lane unchanged, and its
+RRESP. RLAST is high on the last beat of the burst.
 
 .. list-table:: Responses at the subordinate port
    :header-rows: 1
@@ -632,39 +641,99 @@ set), so every lane the beat touches holds its byte. RLAST is high on the last b
    * - Response
      - Value
    * - RRESP of a beat
-     - The response of the line request that holds the beat. SLVERR with zero RDATA for an unsupported burst and
-       for a beat that a link reset ended
+     - The RRESP of that beat at the far manager port. SLVERR with zero RDATA for an unsupported burst and for a beat
+       that a link reset ended
    * - BRESP of a burst
-     - The largest RESP code among the responses of its line requests (OKAY 0, EXOKAY 1, SLVERR 2, DECERR 3). SLVERR
-       for an unsupported burst and for a burst that a link reset ended
+     - The largest RESP code among the BRESPs of its line requests (OKAY 0, EXOKAY 1, SLVERR 2, DECERR 3). OKAY for
+       an exclusive write that is not performed (see Attributes and exclusive access). SLVERR for an unsupported
+       burst and for a burst that a link reset ended
+
+Attributes and exclusive access
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+AxLOCK, AxCACHE, AxPROT, AxQOS and AxREGION of a burst cross the link with each of its line requests and are driven
+unchanged with every transaction made from it at the far manager port. The bridge does not act on AxCACHE, AxPROT,
+AxQOS or AxREGION.
+
+The bridge handles every burst as non-modifiable, whatever its AxCACHE[1]. It never widens, merges or reorders beats
+and never reads or writes a byte outside the burst, so a bridge in front of device registers and FIFOs is safe. The
+one departure from the AXI4 rule for non-modifiable transactions is that a burst that touches more than one line is
+split at 64-byte boundaries into several transactions, as the list in Bursts at the subordinate port gives. For a
+WRAP burst this means that a burst whose window fits in a line stays one WRAP transaction with its own address and
+length, and a burst whose window is larger than a line becomes INCR transactions, one for each run of beats in one
+line, issued in beat order. A FIXED burst of more than 64 bytes becomes several FIXED transactions at the same
+address.
+
+An exclusive access (AxLOCK 1) that makes exactly one line request is passed through as one transaction with AxLOCK
+1, and the far subordinate's response, EXOKAY included, is returned to the requester unchanged. Any other exclusive
+access is treated as follows:
+
+.. list-table:: Exclusive accesses that touch more than one line request
+   :header-rows: 1
+
+   * - Access
+     - Outcome
+   * - Write
+     - Sends nothing over the link and is not performed. The bridge takes its AxLEN + 1 W beats and answers one B with
+       OKAY, which the protocol defines as an exclusive failure
+   * - Read
+     - Is performed as a normal read (AxLOCK 0 on every transaction at the far manager port) and returns its data.
+       Every beat carries the RRESP of the far subordinate, OKAY when the read succeeds, so the requester sees an
+       exclusive failure
+
+An unsupported burst is answered with SLVERR whether or not it is exclusive.
 
 Transactions at the manager port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every line request is issued as one transaction with the request's ID at the line address (address bits 5:0 zero),
-with AxLEN 1, AxSIZE 5 and AxBURST INCR. A read returns the whole line in two beats, bytes 0 to 31 in the first and
-bytes 32 to 63 in the second, and the line's response is the larger RRESP of the two beats. A write sends bytes 0 to
-31 of the line with WSTRB equal to mask bits 31:0, then bytes 32 to 63 with mask bits 63:32 and WLAST, also when the
-mask is zero. The line's response is the BRESP. Because a read fetches all 64 bytes of the line whatever bytes the
-burst touched, read-sensitive locations must not be placed behind the bridge.
+Every line request is issued as one transaction with the request's ID, its AxSIZE, its attributes and only its own
+beats. AxADDR is the address of the request's first beat (AxADDR of the burst for the first request, the line start
+or the run start for later ones, the burst's address for every request of a FIXED burst).
+
+.. list-table:: Transaction made from a line request
+   :header-rows: 1
+
+   * - Burst
+     - AxBURST at ``m_axi``
+     - AxLEN at ``m_axi``
+   * - INCR
+     - INCR
+     - The beats of the burst in that line, less one
+   * - WRAP, window at most 64 bytes
+     - WRAP
+     - AxLEN of the burst
+   * - WRAP, window larger than 64 bytes
+     - INCR
+     - The beats of the run, less one
+   * - FIXED
+     - FIXED
+     - The beats packed in the request, less one
+
+The W beats of a write carry, for each beat, the data and strobes of the bytes that the beat touches, taken from the
+line request as given above. WSTRB is zero on every lane the beat does not touch. WDATA on those lanes is not
+specified. A read returns its beats unchanged to the requester, as given under Bursts at the subordinate port, and a
+write's BRESP is its line request's response.
 
 Transactions are issued in the order in which their line requests crossed the link, reads and writes in one order,
 at most one a cycle. The W beats of a write may be valid before its AW handshake, and W beats follow AW order. R beats
-of different IDs may interleave at ``m_axi``, and the manager rebuilds each line by its ID. Backpressure on every
-channel is held without loss: a transaction waits at AR, AW or W until it is taken, and ``m_axi_rready`` and
-``m_axi_bready`` fall while the response queues toward the link are full.
+of different IDs may interleave at ``m_axi``. Backpressure on every channel is held without loss: a transaction waits
+at AR, AW or W until it is taken, and ``m_axi_rready`` and ``m_axi_bready`` fall while the response queues toward the
+link are full.
+
+A request with narrow beats (AxSIZE below 5) needs more link bandwidth than the bytes it moves, because the R data
+crosses the link two beats to a message. The port rate of one R and one W beat a cycle holds for every size.
 
 Ordering
 ~~~~~~~~
 
 - The R beats of the bursts of one ID come in AR order, and the B responses of one ID in AW order.
-- Across IDs the order is free. R beats of bursts with different IDs may interleave, but only between line
-  requests: the beats of one line request are always consecutive at ``s_axi_r``.
+- Across IDs the order is free. R beats of bursts with different IDs may interleave, but only between pairs of beats:
+  beats 2m and 2m + 1 of one transaction at the far manager port are always consecutive at ``s_axi_r``.
 - Reads and writes are not ordered against each other, even with the same ID and address. A manager that needs a
   read to see its write must wait for the write's B.
 - Line requests cross the link in one order, read requests in AR order and write requests in the order of the W beat
-  that ends each line, and the far manager port issues them in that order. Two accesses of one ID therefore reach
-  the far port in order.
+  that ends each line request, and the far manager port issues them in that order. Two accesses of one ID therefore
+  reach the far port in order.
 
 .. list-table:: Outstanding limits
    :header-rows: 1
@@ -672,7 +741,7 @@ Ordering
    * - Limit
      - Value
    * - Open read bursts at ``s_axi``, from the AR handshake until the handshake of the first R beat of the
-       burst's last line request, or of the SLVERR beats that end it
+       burst's last read-data message, or of the SLVERR beats that end it
      - 64 (AR waits while 64 are open)
    * - Open write bursts at ``s_axi``, from the AW handshake until the B is queued
      - 64 (AW waits while 64 are open)
@@ -686,12 +755,16 @@ Link reset and reset of one die
 
 At the subordinate port, after a link reset, AR is not taken until no read burst taken before the link reset is
 open, and AW is not taken until no write burst taken before it is open. The two channels reopen independently, so a
-master may hold the W beats of an older write until a new read has been answered. Every line response that had been
-received before the link reset is delivered normally. Every other outstanding R beat is
-answered with SLVERR and zero data, and every outstanding write is answered by one B with SLVERR once all its W beats
-have been taken, since W beats are still taken. Per-ID order still holds, so for each ID
-a first part of the outstanding beats and bursts is answered normally and the rest with SLVERR. No line request of a
-burst taken before the link reset is sent after it.
+master may hold the W beats of an older write until a new read has been answered. A burst whose AR or AW handshake
+falls in the cycle in which the link reset starts counts as taken before the link reset: it sends nothing and is
+answered like the other bursts that the link reset ended.
+
+Every read-data message and write response that had been received before the link reset is delivered normally. Every
+other outstanding R beat is answered with SLVERR and zero data, and every outstanding write is answered by one B with
+SLVERR once all its W beats have been taken, since W beats are still taken. An exclusive write that the bridge does
+not perform is still answered OKAY. Per-ID order still holds, so for each ID a first part of the outstanding beats
+and bursts is answered normally and the rest with SLVERR. No line request of a burst taken before the link reset is
+sent after it.
 
 At the manager port, line requests that were received and not yet issued are discarded. Transactions already valid
 at ``m_axi`` complete normally, with all their W beats, and their responses are taken and discarded. No new
@@ -873,13 +946,87 @@ pointer tag 61:58, tag op 63:62, granule mask 67:64, partial 68, allocation tag 
 otherwise), the rest zero. A snoop is ``qd_slot_snp_t``: kind 3:0, opcode 7:4, id 13:8, line address 57:16, the rest
 zero. A response or a data header is ``qd_hslot_rsp_t``: kind 3:0, opcode 7:4, id 15:8, status 18:16, the rest zero.
 
-An AXI line request (``MK_A_RREQ``, ``MK_A_WREQ``) is ``qd_slot_areq_t``: kind 3:0, AXI ID 9:4, line address 51:10,
-bits 63:52 zero, and the byte mask in bits 127:64 (bit i for byte i of the line). The mask of a ``MK_A_RREQ`` is zero.
-A ``MK_A_WREQ`` always carries its mask in its own slot and never has a mask extension, whether its line is full
-(mask all ones) or partial. An AXI write response or read-data header (``MK_A_RSP``, ``MK_A_DAT``) is
-``qd_hslot_arsp_t``: kind 3:0, AXI ID 9:4, response 11:10 (the AXI RESP code), the rest zero. A stream header
-(``MK_S_DAT``) is ``qd_hslot_sdat_t``: kind 3:0, last 4, byte count 11:5, the rest zero. The lines that follow
-``MK_A_WREQ`` (pool A_WD), ``MK_A_DAT`` and ``MK_S_DAT`` carry zero allocation tags, and receivers ignore them.
+An AXI line request (``MK_A_RREQ``, ``MK_A_WREQ``) is ``qd_slot_areq_t``. Its bits 63:0 are the same for reads and
+writes, and bits 127:64 differ:
+
+.. list-table:: AXI line request (``qd_slot_areq_t``)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``kind``
+     - ``MK_A_RREQ`` or ``MK_A_WREQ``
+   * - 9:4
+     - ``id``
+     - AXI ID
+   * - 51:10
+     - ``laddr``
+     - Line address (address bits 47:6)
+   * - 57:52
+     - ``offset``
+     - Address bits 5:0 of the request's first beat, so ``{laddr, offset}`` is AxADDR at the far manager port
+   * - 60:58
+     - ``size``
+     - AxSIZE
+   * - 63:61
+     - ``shape``
+     - Burst type and extent of the request's beats, in the next table
+   * - 79:64
+     - ``attr`` (read)
+     - AxLOCK 64, AxCACHE 68:65, AxPROT 71:69, AxQOS 75:72, AxREGION 79:76
+   * - 85:80
+     - ``stop`` (read)
+     - End offset of a shape that ends early, zero otherwise
+   * - 127:86
+     - reserved (read)
+     - Zero
+   * - 127:64
+     - ``mask`` (write)
+     - Byte mask, bit i for byte i of the line, with the end marker of a shape that ends early
+
+.. list-table:: Request shapes
+   :header-rows: 1
+
+   * - ``shape``
+     - AxBURST at the far port
+     - Beats
+   * - 0
+     - FIXED
+     - Packed beats that end early: stop / 2^size beats
+   * - 1
+     - FIXED
+     - 64 / 2^size packed beats
+   * - 2
+     - INCR
+     - From ``offset`` to a stop that ends early: (stop - 1) / 2^size - offset / 2^size + 1 beats
+   * - 3
+     - INCR
+     - From ``offset`` to the end of the line: 64 / 2^size - offset / 2^size beats
+   * - 4 to 7
+     - WRAP
+     - 2, 4, 8 or 16 beats, the whole burst
+
+The stop of a shape that ends early (0 and 2) is the line offset just past the last byte of the request's last beat,
+1 to 63 (FIXED: the beats times 2^size). A read carries it in ``stop``. A write carries it as a marker: mask bit
+``stop`` is set, every mask bit above it is clear, and data byte ``stop`` is zero. A shape that ends at the line end
+(1 and 3) and a WRAP shape have no marker, and the mask of a write then holds strobes only. The far manager clears
+the marker before it drives WSTRB, because WSTRB is limited to the lanes each beat touches.
+
+A ``MK_A_WREQ`` carries its attributes in the allocation-tag nibbles of its line, which the tag slot holds for each
+data slot: AxLOCK in bit 0 of data slot 0, AxCACHE in bits 4:1, AxPROT in bits 7:5, AxQOS in bits 11:8 and AxREGION
+in bits 15:12 of the line's 16-bit allocation tag. The write form therefore uses all 128 bits of its slot and the 16
+tag bits of its line, and it never has a mask extension. ``qd_pkg`` checks at elaboration that the read and write
+forms fit.
+
+An AXI write response (``MK_A_RSP``) is ``qd_hslot_arsp_t``: kind 3:0, AXI ID 9:4, BRESP 11:10, the rest zero. A
+read-data message (``MK_A_DAT``) has the same header with RRESP of its first beat in 11:10, RRESP of its second beat in
+13:12 and bit 14 set when it carries two beats, the rest zero. Its line holds the first beat in bytes 0 to 31 and the
+second in bytes 32 to 63 (zero when there is one). The far manager pairs the R beats of each transaction in order
+(beats 0 and 1, 2 and 3, and so on) and sends a last odd beat alone. A stream header (``MK_S_DAT``) is
+``qd_hslot_sdat_t``: kind 3:0, last 4, byte count 11:5, the rest zero. The lines that follow ``MK_A_DAT`` and
+``MK_S_DAT`` carry zero allocation tags, and receivers ignore them.
 
 Lines. Every message with a line announces one line of four data slots, which carry bytes 16g to 16g+15 of the line
 in data slot g. Data slots are assigned to announced lines in announcement order (slot order, bits 63:0 before
@@ -946,9 +1093,9 @@ which the last half of the flit that carries a message is valid at ``phy_rx_data
 which the message is valid at its port. Both are measured with an idle link at x16.
 
 On the AXI ports a line request is taken with the AR handshake of its burst's first line, or with the W beat that
-ends the line, and a response with the last R beat or the B handshake at ``m_axi``. A message is valid at its port
-when the first R beat of its line, the B of a one-line write burst, or the AR or AW of its transaction at ``m_axi``
-is valid. A stream beat is taken and delivered with its own handshake.
+ends the line request, and a response with the R beat that ends its pair or the B handshake at ``m_axi``. A message
+is valid at its port when the first R beat it carries, the B of a one-request write burst, or the AR or AW of its
+transaction at ``m_axi`` is valid. A stream beat is taken and delivered with its own handshake.
 
 .. list-table:: Latency targets
    :header-rows: 1
