@@ -299,7 +299,9 @@ The table also keeps the open count that closes the address channel at 64. A wri
 queued, which is the free of its entry. A read burst leaves the table when its last run is loaded into the run
 register, but stays open until the first beat of that run is taken, so a stalled ``s_axi_rready`` keeps it counted.
 A read entry keeps the walk state of its next run and the beats of that run not yet answered, because a run's data
-comes in messages of two beats. A write entry counts the line requests sent and answered, has
+comes in messages of two beats. The length of the next run is copied into a register every cycle, so the choice of
+a message and the free of the entry start from flops. An entry whose walk state moved in the last cycle therefore
+waits one cycle before it takes a message, which costs a cycle only after a run of one beat. A write entry counts the line requests sent and answered, has
 a flag set by the walker once the last W beat is taken, and keeps the largest response.
 
 An unsupported burst, and an exclusive write that makes more than one line request, gets an entry with its local

@@ -34,6 +34,11 @@ module qd_axib_chk
     input logic [     LEN_W-1:0] m_axi_awlen,
     input logic [    SIZE_W-1:0] m_axi_awsize,
     input logic [           1:0] m_axi_awburst,
+    input logic                  m_axi_awlock,
+    input logic [           3:0] m_axi_awcache,
+    input logic [           2:0] m_axi_awprot,
+    input logic [           3:0] m_axi_awqos,
+    input logic [           3:0] m_axi_awregion,
     input logic                  m_axi_wvalid,
     input logic                  m_axi_wready,
     input logic [AXI_DATA_W-1:0] m_axi_wdata,
@@ -47,6 +52,11 @@ module qd_axib_chk
     input logic [     LEN_W-1:0] m_axi_arlen,
     input logic [    SIZE_W-1:0] m_axi_arsize,
     input logic [           1:0] m_axi_arburst,
+    input logic                  m_axi_arlock,
+    input logic [           3:0] m_axi_arcache,
+    input logic [           2:0] m_axi_arprot,
+    input logic [           3:0] m_axi_arqos,
+    input logic [           3:0] m_axi_arregion,
     input logic                  m_axi_rready,
 
     // Queues and link reset
@@ -77,22 +87,49 @@ module qd_axib_chk
   `QD_AXIB_HOLD(a_s_b, s_axi_bvalid, s_axi_bready, {s_axi_bid, s_axi_bresp})
   `QD_AXIB_HOLD(a_s_r, s_axi_rvalid, s_axi_rready, {
                 s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast})
-  `QD_AXIB_HOLD(a_m_aw, m_axi_awvalid, m_axi_awready, {m_axi_awid, m_axi_awaddr, m_axi_awlen,
-                                                       m_axi_awsize, m_axi_awburst})
+  `QD_AXIB_HOLD(a_m_aw, m_axi_awvalid, m_axi_awready, {
+                m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awlock,
+                m_axi_awcache, m_axi_awprot, m_axi_awqos, m_axi_awregion})
   `QD_AXIB_HOLD(a_m_w, m_axi_wvalid, m_axi_wready, {m_axi_wdata, m_axi_wstrb, m_axi_wlast})
-  `QD_AXIB_HOLD(a_m_ar, m_axi_arvalid, m_axi_arready, {m_axi_arid, m_axi_araddr, m_axi_arlen,
-                                                       m_axi_arsize, m_axi_arburst})
+  `QD_AXIB_HOLD(a_m_ar, m_axi_arvalid, m_axi_arready, {
+                m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arlock,
+                m_axi_arcache, m_axi_arprot, m_axi_arqos, m_axi_arregion})
 
-  // Every manager transaction is one aligned line
+  // Both forms of the AXI line request fit their slot and tag
+  initial begin
+    a_areq_fits : assert (AREQ_FITS);
+  end
+
+  // Every manager transaction stays inside one line and is a legal burst
+  function automatic logic in_line(logic [ADDR_W-1:0] addr, logic [LEN_W-1:0] len,
+                                   logic [SIZE_W-1:0] size, logic [1:0] burst);
+    logic [15:0] bytes;
+    logic [15:0] first;
+    logic [PAGE_W-1:0] align;
+
+    align = size_mask(size);
+    bytes = (16'(len) + 16'd1) << size;
+    first = 16'(addr[5:0] & ~align[5:0]);
+    case (burst)
+      BURST_FIXED: in_line = (bytes <= 16'd64);
+      BURST_WRAP:
+      in_line = (bytes <= 16'd64) && (len == 8'd1 || len == 8'd3 || len == 8'd7 || len == 8'd15) &&
+          (first == 16'(addr[5:0]));
+      BURST_INCR: in_line = (first + bytes <= 16'd64);
+      default: in_line = 1'b0;
+    endcase
+    in_line = in_line && (size <= SIZE_MAX);
+  endfunction
+
   a_m_ar_shape :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
-      m_axi_arlen == LEN_W'(1) && m_axi_arsize == SIZE_MAX && m_axi_arburst == BURST_INCR &&
-      m_axi_araddr[5:0] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> in_line(
+      m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst
+  ));
 
   a_m_aw_shape :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
-      m_axi_awlen == LEN_W'(1) && m_axi_awsize == SIZE_MAX && m_axi_awburst == BURST_INCR &&
-      m_axi_awaddr[5:0] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> in_line(
+      m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst
+  ));
 
   // No push is lost at a full transmit queue
   a_txq_req_push :

@@ -54,6 +54,9 @@ package qd_pkg;
   localparam int unsigned AXI_ID_W = 6;
   localparam int unsigned AXI_DATA_W = 256;
   localparam int unsigned AXI_STRB_W = 32;
+  localparam int unsigned AXI_SIZE_W = 3;
+  localparam int unsigned AXI_OFFSET_W = 6;
+  localparam int unsigned AXI_SHAPE_W = 3;
   localparam int unsigned APB_ADDR_W = 12;
 
   // Sideband
@@ -249,22 +252,58 @@ package qd_pkg;
     qd_kind_e         kind;
   } qd_hslot_rsp_t;
 
-  // Full-slot AXI line request image
+  // AXI attributes, also the allocation tag of an AXI write line
   typedef struct packed {
-    logic [MASK_W-1:0]   mask;
-    logic [11:0]         rsvd;
-    logic [LADDR_W-1:0]  laddr;
-    logic [AXI_ID_W-1:0] id;
-    qd_kind_e            kind;
+    logic [3:0] region;
+    logic [3:0] qos;
+    logic [2:0] prot;
+    logic [3:0] cache;
+    logic       lock;
+  } qd_axattr_t;
+
+  // Shapes of an AXI line request
+  typedef enum logic [AXI_SHAPE_W-1:0] {
+    SHAPE_FIXED_STOP = 3'd0,
+    SHAPE_FIXED_FULL = 3'd1,
+    SHAPE_INCR_STOP  = 3'd2,
+    SHAPE_INCR_END   = 3'd3,
+    SHAPE_WRAP_2     = 3'd4,
+    SHAPE_WRAP_4     = 3'd5,
+    SHAPE_WRAP_8     = 3'd6,
+    SHAPE_WRAP_16    = 3'd7
+  } qd_shape_e;
+
+  // Full-slot AXI line request image. Bits 127:64 are the byte mask of a write, or the read fields below.
+  typedef struct packed {
+    logic [MASK_W-1:0]        mask;
+    qd_shape_e                shape;
+    logic [AXI_SIZE_W-1:0]    size;
+    logic [AXI_OFFSET_W-1:0]  offset;
+    logic [LADDR_W-1:0]       laddr;
+    logic [AXI_ID_W-1:0]      id;
+    qd_kind_e                 kind;
   } qd_slot_areq_t;
+
+  typedef struct packed {
+    logic [41:0]             rsvd;
+    logic [AXI_OFFSET_W-1:0] stop;
+    qd_axattr_t              attr;
+  } qd_areq_read_t;
 
   // Half-slot AXI response and read-data header image
   typedef struct packed {
-    logic [51:0]         rsvd;
+    logic [48:0]         rsvd;
+    logic                two;
+    logic [1:0]          resp_second;
     logic [1:0]          resp;
     logic [AXI_ID_W-1:0] id;
     qd_kind_e            kind;
   } qd_hslot_arsp_t;
+
+  // Check that both forms of the AXI line request fit: the read fields in the mask half of the slot, and the
+  // write's attributes in its line's allocation tag
+  localparam bit AREQ_FITS = ($bits(qd_slot_areq_t) == SLOT_W) && ($bits(qd_areq_read_t) == MASK_W) &&
+      ($bits(qd_axattr_t) == ATAG_W) && ($bits(qd_hslot_arsp_t) == HSLOT_W);
 
   // Half-slot stream header image
   typedef struct packed {

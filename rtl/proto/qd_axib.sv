@@ -15,6 +15,11 @@ module qd_axib
     input  logic [     LEN_W-1:0] s_axi_awlen,
     input  logic [    SIZE_W-1:0] s_axi_awsize,
     input  logic [           1:0] s_axi_awburst,
+    input  logic                  s_axi_awlock,
+    input  logic [           3:0] s_axi_awcache,
+    input  logic [           2:0] s_axi_awprot,
+    input  logic [           3:0] s_axi_awqos,
+    input  logic [           3:0] s_axi_awregion,
     input  logic                  s_axi_wvalid,
     output logic                  s_axi_wready,
     input  logic [AXI_DATA_W-1:0] s_axi_wdata,
@@ -31,6 +36,11 @@ module qd_axib
     input  logic [     LEN_W-1:0] s_axi_arlen,
     input  logic [    SIZE_W-1:0] s_axi_arsize,
     input  logic [           1:0] s_axi_arburst,
+    input  logic                  s_axi_arlock,
+    input  logic [           3:0] s_axi_arcache,
+    input  logic [           2:0] s_axi_arprot,
+    input  logic [           3:0] s_axi_arqos,
+    input  logic [           3:0] s_axi_arregion,
     output logic                  s_axi_rvalid,
     input  logic                  s_axi_rready,
     output logic [  AXI_ID_W-1:0] s_axi_rid,
@@ -46,6 +56,11 @@ module qd_axib
     output logic [     LEN_W-1:0] m_axi_awlen,
     output logic [    SIZE_W-1:0] m_axi_awsize,
     output logic [           1:0] m_axi_awburst,
+    output logic                  m_axi_awlock,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
+    output logic [           3:0] m_axi_awqos,
+    output logic [           3:0] m_axi_awregion,
     output logic                  m_axi_wvalid,
     input  logic                  m_axi_wready,
     output logic [AXI_DATA_W-1:0] m_axi_wdata,
@@ -62,6 +77,11 @@ module qd_axib
     output logic [     LEN_W-1:0] m_axi_arlen,
     output logic [    SIZE_W-1:0] m_axi_arsize,
     output logic [           1:0] m_axi_arburst,
+    output logic                  m_axi_arlock,
+    output logic [           3:0] m_axi_arcache,
+    output logic [           2:0] m_axi_arprot,
+    output logic [           3:0] m_axi_arqos,
+    output logic [           3:0] m_axi_arregion,
     input  logic                  m_axi_rvalid,
     output logic                  m_axi_rready,
     input  logic [  AXI_ID_W-1:0] m_axi_rid,
@@ -94,6 +114,7 @@ module qd_axib
   localparam int unsigned LREQ_W = $bits(qd_ax_lreq_t);
   localparam int unsigned RXREQ_W = $bits(qd_ax_rxreq_t);
   localparam int unsigned RSP_W = $bits(qd_ax_rsp_t);
+  localparam int unsigned WLINE_W = $bits(qd_ax_wline_t);
   localparam int unsigned DAT_W = $bits(qd_ax_dat_t);
   localparam int unsigned RX_FREE_W = $clog2(RX_DEPTH + 1);
   localparam int unsigned TX_LINE_CNT_W = $clog2(TX_LINE_DEPTH + 1);
@@ -112,9 +133,13 @@ module qd_axib
   logic                                         rd_txq_valid;
   logic        [     AXI_ID_W-1:0]              rd_txq_id;
   logic        [      LADDR_W-1:0]              rd_txq_laddr;
+  qd_ax_geom_t                                  rd_txq_geom;
+  qd_axattr_t                                   rd_txq_attr;
   logic                                         wr_txq_valid;
   logic        [     AXI_ID_W-1:0]              wr_txq_id;
   logic        [      LADDR_W-1:0]              wr_txq_laddr;
+  qd_ax_geom_t                                  wr_txq_geom;
+  qd_axattr_t                                   wr_txq_attr;
   logic        [       MASK_W-1:0]              wr_txq_mask;
   logic        [       LINE_W-1:0]              wr_txq_data;
   qd_ax_lreq_t                                  rd_lreq;
@@ -148,9 +173,9 @@ module qd_axib
   logic        [    RX_FREE_W-1:0]              rxq_req_free;
   logic                                         rxq_req_overflow;
   logic        [              1:0]              rxq_wd_in_valid;
-  logic        [              1:0][ LINE_W-1:0] rxq_wd_in_data;
+  logic        [              1:0][WLINE_W-1:0] rxq_wd_in_data;
   logic        [              1:0]              rxq_wd_out_valid;
-  logic        [              1:0][ LINE_W-1:0] rxq_wd_out_data;
+  logic        [              1:0][WLINE_W-1:0] rxq_wd_out_data;
   logic                                         rxq_wd_pop;
   logic        [    RX_FREE_W-1:0]              rxq_wd_free;
   logic                                         rxq_wd_overflow;
@@ -206,6 +231,11 @@ module qd_axib
       .s_axi_arlen      (s_axi_arlen),
       .s_axi_arsize     (s_axi_arsize),
       .s_axi_arburst    (s_axi_arburst),
+      .s_axi_arlock     (s_axi_arlock),
+      .s_axi_arcache    (s_axi_arcache),
+      .s_axi_arprot     (s_axi_arprot),
+      .s_axi_arqos      (s_axi_arqos),
+      .s_axi_arregion   (s_axi_arregion),
       .s_axi_rvalid     (s_axi_rvalid),
       .s_axi_rready     (s_axi_rready),
       .s_axi_rid        (s_axi_rid),
@@ -215,6 +245,8 @@ module qd_axib
       .rd_txq_valid     (rd_txq_valid),
       .rd_txq_id        (rd_txq_id),
       .rd_txq_laddr     (rd_txq_laddr),
+      .rd_txq_geom      (rd_txq_geom),
+      .rd_txq_attr      (rd_txq_attr),
       .txq_rd_ready     (txq_req_ready),
       .rxq_rd_valid     (rxq_dat_out_valid[0]),
       .rxq_rd_dat       (qd_ax_dat_t'(rxq_dat_out_data[0])),
@@ -226,35 +258,42 @@ module qd_axib
   );
 
   qd_axib_wr u_wr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_axi_awvalid(s_axi_awvalid),
-      .s_axi_awready(s_axi_awready),
-      .s_axi_awid   (s_axi_awid),
-      .s_axi_awaddr (s_axi_awaddr),
-      .s_axi_awlen  (s_axi_awlen),
-      .s_axi_awsize (s_axi_awsize),
-      .s_axi_awburst(s_axi_awburst),
-      .s_axi_wvalid (s_axi_wvalid),
-      .s_axi_wready (s_axi_wready),
-      .s_axi_wdata  (s_axi_wdata),
-      .s_axi_wstrb  (s_axi_wstrb),
-      .s_axi_bvalid (s_axi_bvalid),
-      .s_axi_bready (s_axi_bready),
-      .s_axi_bid    (s_axi_bid),
-      .s_axi_bresp  (s_axi_bresp),
-      .wr_txq_valid (wr_txq_valid),
-      .wr_txq_id    (wr_txq_id),
-      .wr_txq_laddr (wr_txq_laddr),
-      .wr_txq_mask  (wr_txq_mask),
-      .wr_txq_data  (wr_txq_data),
-      .txq_wr_ready (txq_req_ready),
-      .rxq_wr_valid (rxq_rsp_out_valid[0]),
-      .rxq_wr_rsp   (qd_ax_rsp_t'(rxq_rsp_out_data[0])),
-      .rxq_wr_empty (rxq_rsp_free == RX_EMPTY),
-      .wr_rxq_pop   (rxq_rsp_pop),
-      .ax_closed    (wr_closed_q),
-      .wr_idle      (wr_idle)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axi_awvalid (s_axi_awvalid),
+      .s_axi_awready (s_axi_awready),
+      .s_axi_awid    (s_axi_awid),
+      .s_axi_awaddr  (s_axi_awaddr),
+      .s_axi_awlen   (s_axi_awlen),
+      .s_axi_awsize  (s_axi_awsize),
+      .s_axi_awburst (s_axi_awburst),
+      .s_axi_awlock  (s_axi_awlock),
+      .s_axi_awcache (s_axi_awcache),
+      .s_axi_awprot  (s_axi_awprot),
+      .s_axi_awqos   (s_axi_awqos),
+      .s_axi_awregion(s_axi_awregion),
+      .s_axi_wvalid  (s_axi_wvalid),
+      .s_axi_wready  (s_axi_wready),
+      .s_axi_wdata   (s_axi_wdata),
+      .s_axi_wstrb   (s_axi_wstrb),
+      .s_axi_bvalid  (s_axi_bvalid),
+      .s_axi_bready  (s_axi_bready),
+      .s_axi_bid     (s_axi_bid),
+      .s_axi_bresp   (s_axi_bresp),
+      .wr_txq_valid  (wr_txq_valid),
+      .wr_txq_id     (wr_txq_id),
+      .wr_txq_laddr  (wr_txq_laddr),
+      .wr_txq_geom   (wr_txq_geom),
+      .wr_txq_attr   (wr_txq_attr),
+      .wr_txq_mask   (wr_txq_mask),
+      .wr_txq_data   (wr_txq_data),
+      .txq_wr_ready  (txq_req_ready),
+      .rxq_wr_valid  (rxq_rsp_out_valid[0]),
+      .rxq_wr_rsp    (qd_ax_rsp_t'(rxq_rsp_out_data[0])),
+      .rxq_wr_empty  (rxq_rsp_free == RX_EMPTY),
+      .wr_rxq_pop    (rxq_rsp_pop),
+      .ax_closed     (wr_closed_q),
+      .wr_idle       (wr_idle)
   );
 
   qd_axib_mgr u_mgr (
@@ -267,6 +306,11 @@ module qd_axib
       .m_axi_awlen      (m_axi_awlen),
       .m_axi_awsize     (m_axi_awsize),
       .m_axi_awburst    (m_axi_awburst),
+      .m_axi_awlock     (m_axi_awlock),
+      .m_axi_awcache    (m_axi_awcache),
+      .m_axi_awprot     (m_axi_awprot),
+      .m_axi_awqos      (m_axi_awqos),
+      .m_axi_awregion   (m_axi_awregion),
       .m_axi_wvalid     (m_axi_wvalid),
       .m_axi_wready     (m_axi_wready),
       .m_axi_wdata      (m_axi_wdata),
@@ -283,6 +327,11 @@ module qd_axib
       .m_axi_arlen      (m_axi_arlen),
       .m_axi_arsize     (m_axi_arsize),
       .m_axi_arburst    (m_axi_arburst),
+      .m_axi_arlock     (m_axi_arlock),
+      .m_axi_arcache    (m_axi_arcache),
+      .m_axi_arprot     (m_axi_arprot),
+      .m_axi_arqos      (m_axi_arqos),
+      .m_axi_arregion   (m_axi_arregion),
       .m_axi_rvalid     (m_axi_rvalid),
       .m_axi_rready     (m_axi_rready),
       .m_axi_rid        (m_axi_rid),
@@ -293,7 +342,7 @@ module qd_axib
       .rxq_mgr_req      (qd_ax_rxreq_t'(rxq_req_out_data[0])),
       .mgr_rxq_req_pop  (rxq_req_pop),
       .rxq_mgr_wd_valid (rxq_wd_out_valid[0]),
-      .rxq_mgr_wd_data  (rxq_wd_out_data[0]),
+      .rxq_mgr_wd       (qd_ax_wline_t'(rxq_wd_out_data[0])),
       .mgr_rxq_wd_pop   (rxq_wd_pop),
       .mgr_txq_rsp_valid(mgr_txq_rsp_valid),
       .mgr_txq_rsp      (mgr_txq_rsp),
@@ -310,10 +359,14 @@ module qd_axib
     rd_lreq       = '0;
     rd_lreq.id    = rd_txq_id;
     rd_lreq.laddr = rd_txq_laddr;
+    rd_lreq.geom  = rd_txq_geom;
+    rd_lreq.attr  = rd_txq_attr;
     wr_lreq       = '0;
     wr_lreq.write = 1'b1;
     wr_lreq.id    = wr_txq_id;
     wr_lreq.laddr = wr_txq_laddr;
+    wr_lreq.geom  = wr_txq_geom;
+    wr_lreq.attr  = wr_txq_attr;
     wr_lreq.mask  = wr_txq_mask;
     wr_lreq.data  = wr_txq_data;
   end
@@ -382,12 +435,14 @@ module qd_axib
     ax_pk_valid[A_RSP] = txq_rsp_out_valid;
     ax_pk_valid[A_DAT] = txq_dat_out_valid;
     for (int unsigned lane = 0; lane < 2; lane++) begin
-      qd_ax_lreq_t    lreq;
-      qd_ax_rsp_t     rsp;
-      qd_ax_dat_t     dat;
-      qd_slot_areq_t  req_slot;
-      qd_hslot_arsp_t rsp_slot;
-      qd_hslot_arsp_t dat_slot;
+      qd_ax_lreq_t                 lreq;
+      qd_ax_rsp_t                  rsp;
+      qd_ax_dat_t                  dat;
+      qd_slot_areq_t               req_slot;
+      qd_areq_read_t               read_half;
+      qd_hslot_arsp_t              rsp_slot;
+      qd_hslot_arsp_t              dat_slot;
+      logic           [MASK_W-1:0] write_mask;
 
       lreq = qd_ax_lreq_t'(txq_req_out_data[lane]);
       rsp = qd_ax_rsp_t'(txq_rsp_out_data[lane]);
@@ -397,11 +452,22 @@ module qd_axib
       req_slot.kind = lreq.write ? MK_A_WREQ : MK_A_RREQ;
       req_slot.id = lreq.id;
       req_slot.laddr = lreq.laddr;
-      req_slot.mask = lreq.write ? lreq.mask : '0;
+      req_slot.offset = lreq.geom.offset;
+      req_slot.size = lreq.geom.size;
+      req_slot.shape = lreq.geom.shape;
+      read_half = '0;
+      read_half.stop = lreq.geom.stop;
+      read_half.attr = lreq.attr;
+      write_mask = lreq.mask;
+      if (lreq.geom.shape == SHAPE_FIXED_STOP || lreq.geom.shape == SHAPE_INCR_STOP) begin
+        write_mask[lreq.geom.stop] = 1'b1;
+      end
+      req_slot.mask = lreq.write ? write_mask : read_half;
       ax_pk_msg[A_REQ][lane] = '0;
       ax_pk_msg[A_REQ][lane].full = 1'b1;
       ax_pk_msg[A_REQ][lane].line = lreq.write;
       ax_pk_msg[A_REQ][lane].head = req_slot;
+      ax_pk_msg[A_REQ][lane].atag = lreq.write ? lreq.attr : '0;
       ax_pk_msg[A_REQ][lane].data = lreq.data;
 
       rsp_slot = '0;
@@ -415,6 +481,8 @@ module qd_axib
       dat_slot.kind = MK_A_DAT;
       dat_slot.id = dat.id;
       dat_slot.resp = dat.resp;
+      dat_slot.resp_second = dat.resp_second;
+      dat_slot.two = dat.two;
       ax_pk_msg[A_DAT][lane] = '0;
       ax_pk_msg[A_DAT][lane].line = 1'b1;
       ax_pk_msg[A_DAT][lane].head = SLOT_W'(dat_slot);
@@ -427,9 +495,11 @@ module qd_axib
     /* verilator lint_off UNUSEDSIGNAL */
     // The reserved fields of the images are not kept
     qd_slot_areq_t  req_slot;
+    qd_areq_read_t  read_half;
     qd_hslot_arsp_t rsp_slot;
     qd_hslot_arsp_t dat_slot;
     /* verilator lint_on UNUSEDSIGNAL */
+    qd_ax_wline_t   wline;
     qd_ax_rxreq_t   rxreq;
     qd_ax_rsp_t     rsp;
     qd_ax_dat_t     dat;
@@ -441,15 +511,25 @@ module qd_axib
     assign rxreq.write = (req_slot.kind == MK_A_WREQ);
     assign rxreq.id = req_slot.id;
     assign rxreq.laddr = req_slot.laddr;
+    assign read_half = qd_areq_read_t'(req_slot.mask);
+    assign rxreq.geom.offset = req_slot.offset;
+    assign rxreq.geom.size = req_slot.size;
+    assign rxreq.geom.shape = req_slot.shape;
+    assign rxreq.attr = read_half.attr;
     assign rxreq.mask = req_slot.mask;
+    assign rxreq.geom.stop = read_half.stop;
+    assign wline.attr = qd_axattr_t'(up_rx_ent[POOL_A_WD][lane].atag);
+    assign wline.data = up_rx_ent[POOL_A_WD][lane].data;
     assign rsp.id = rsp_slot.id;
     assign rsp.resp = rsp_slot.resp;
     assign dat.id = dat_slot.id;
     assign dat.resp = dat_slot.resp;
+    assign dat.resp_second = dat_slot.resp_second;
+    assign dat.two = dat_slot.two;
     assign dat.data = up_rx_ent[POOL_A_DAT][lane].data;
 
     assign rxq_req_in_data[lane] = rxreq;
-    assign rxq_wd_in_data[lane] = up_rx_ent[POOL_A_WD][lane].data;
+    assign rxq_wd_in_data[lane] = wline;
     assign rxq_rsp_in_data[lane] = rsp;
     assign rxq_dat_in_data[lane] = dat;
   end
@@ -475,7 +555,7 @@ module qd_axib
   );
 
   qd_rqueue #(
-      .WIDTH(LINE_W),
+      .WIDTH(WLINE_W),
       .DEPTH(RX_DEPTH)
   ) u_rxq_wd (
       .clk      (clk),

@@ -42,6 +42,7 @@ package qd_axib_pkg;
     logic [LEN_W-1:0]    len;
     logic [SIZE_W-1:0]   size;
     logic [1:0]          burst;
+    qd_axattr_t          attr;
   } qd_ax_t;
 
   // Walk state of a burst at its next beat
@@ -53,18 +54,30 @@ package qd_axib_pkg;
     logic [BEATS_W-1:0] left;
   } qd_walk_t;
 
-  // Beats of one burst in one line
+  // Beats of one burst in one line request
   typedef struct packed {
-    logic [BEATS_W-1:0] beats;
-    logic               last;
-    qd_walk_t           next;
+    logic [BEATS_W-1:0]      beats;
+    logic                    last;
+    qd_shape_e               shape;
+    logic [AXI_OFFSET_W-1:0] stop;
+    qd_walk_t                next;
   } qd_run_t;
+
+  // Where a line request's beats lie, as the far manager needs them
+  typedef struct packed {
+    logic [AXI_OFFSET_W-1:0] offset;
+    logic [SIZE_W-1:0]       size;
+    qd_shape_e               shape;
+    logic [AXI_OFFSET_W-1:0] stop;
+  } qd_ax_geom_t;
 
   // Line request on its way to the link
   typedef struct packed {
     logic                write;
     logic [AXI_ID_W-1:0] id;
     logic [LADDR_W-1:0]  laddr;
+    qd_ax_geom_t         geom;
+    qd_axattr_t          attr;
     logic [MASK_W-1:0]   mask;
     logic [LINE_W-1:0]   data;
   } qd_ax_lreq_t;
@@ -74,8 +87,16 @@ package qd_axib_pkg;
     logic                write;
     logic [AXI_ID_W-1:0] id;
     logic [LADDR_W-1:0]  laddr;
+    qd_ax_geom_t         geom;
+    qd_axattr_t          attr;
     logic [MASK_W-1:0]   mask;
   } qd_ax_rxreq_t;
+
+  // Write line as received, with the attributes from its allocation tag
+  typedef struct packed {
+    qd_axattr_t        attr;
+    logic [LINE_W-1:0] data;
+  } qd_ax_wline_t;
 
   // Response, with or without its line
   typedef struct packed {
@@ -83,8 +104,11 @@ package qd_axib_pkg;
     logic [RESP_W-1:0]   resp;
   } qd_ax_rsp_t;
 
+  // Read data: one or two R beats of one transaction, the first in bits 255:0
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
+    logic                two;
+    logic [RESP_W-1:0]   resp_second;
     logic [RESP_W-1:0]   resp;
     logic [LINE_W-1:0]   data;
   } qd_ax_dat_t;
@@ -144,36 +168,66 @@ package qd_axib_pkg;
     endcase
   endfunction
 
-  // Beats up to the end of the current line
+  // Beats of the next line request: up to the end of the current line, or up to 64 bytes of FIXED beats
   function automatic qd_run_t walk_run(qd_walk_t walk);
     logic [ PAGE_W-1:0] aligned;
     logic [        6:0] to_end;
+    logic [        6:0] per_line;
     logic [BEATS_W-1:0] rest;
     logic               fits;
+    logic               fixed_fits;
+    logic [        6:0] end_byte;
+    logic [        6:0] fixed_end;
     logic [ PAGE_W-1:0] next_line;
 
     aligned = walk.addr & ~size_mask(walk.size);
     to_end = (7'd64 - {1'b0, aligned[5:0]}) >> walk.size;
+    per_line = 7'd64 >> walk.size;
 
     // Subtract and compare side by side, since a subtraction behind the compare is too slow for the table
     rest = walk.left - BEATS_W'(to_end);
     fits = (walk.left <= BEATS_W'(to_end));
+    fixed_fits = (walk.left <= BEATS_W'(per_line));
+    end_byte = {1'b0, aligned[5:0]} + (7'(walk.left) << walk.size);
+    fixed_end = 7'(walk.left) << walk.size;
 
     // A run that leaves beats over ends at its line end, so the next run starts at the next line
     next_line = {walk.addr[PAGE_W-1:6] + 6'd1, 6'd0};
     walk_run.next = walk;
+    walk_run.stop = '0;
     if (walk.burst == BURST_FIXED) begin
-      walk_run.beats = BEATS_W'(1);
-      walk_run.last = (walk.left == BEATS_W'(1));
-      walk_run.next.left = walk.left - BEATS_W'(1);
-    end else if ((walk.burst == BURST_WRAP && walk.wrap < PAGE_W'(LINE_BYTES)) || fits) begin
+      walk_run.beats = fixed_fits ? walk.left : BEATS_W'(per_line);
+      walk_run.last = fixed_fits;
+      walk_run.next.left = fixed_fits ? '0 : walk.left - BEATS_W'(per_line);
+      walk_run.shape = SHAPE_FIXED_FULL;
+      if (fixed_fits && !fixed_end[6]) begin
+        walk_run.shape = SHAPE_FIXED_STOP;
+        walk_run.stop  = fixed_end[5:0];
+      end
+    end else if (walk.burst == BURST_WRAP && walk.wrap < PAGE_W'(LINE_BYTES)) begin
       walk_run.beats = walk.left;
       walk_run.last = 1'b1;
       walk_run.next.left = '0;
+      case (walk.left[4:1])
+        4'b0001: walk_run.shape = SHAPE_WRAP_2;
+        4'b0010: walk_run.shape = SHAPE_WRAP_4;
+        4'b0100: walk_run.shape = SHAPE_WRAP_8;
+        default: walk_run.shape = SHAPE_WRAP_16;
+      endcase
+    end else if (fits) begin
+      walk_run.beats = walk.left;
+      walk_run.last = 1'b1;
+      walk_run.next.left = '0;
+      walk_run.shape = SHAPE_INCR_END;
+      if (!end_byte[6]) begin
+        walk_run.shape = SHAPE_INCR_STOP;
+        walk_run.stop  = end_byte[5:0];
+      end
     end else begin
       walk_run.beats = BEATS_W'(to_end);
       walk_run.last = 1'b0;
       walk_run.next.left = rest;
+      walk_run.shape = SHAPE_INCR_END;
     end
     case (walk.burst)
       BURST_FIXED: walk_run.next.addr = walk.addr;
@@ -198,17 +252,98 @@ package qd_axib_pkg;
     beat_lanes = LANES'(upto & ~below);
   endfunction
 
-  // A beat that ends its line, so the next beat starts another line request
-  function automatic logic beat_ends_line(qd_walk_t walk);
+  // A beat that ends its line request, so the next beat starts another. FIXED beats are packed from byte 0, and
+  // pos is the packed position of this beat.
+  function automatic logic beat_ends_line(qd_walk_t walk, logic [5:0] pos);
     logic [PAGE_W-1:0] align;
 
     align = size_mask(walk.size);
-    if (walk.burst == BURST_FIXED || walk.left == BEATS_W'(1)) begin
+    if (walk.left == BEATS_W'(1)) begin
       beat_ends_line = 1'b1;
+    end else if (walk.burst == BURST_FIXED) begin
+      beat_ends_line = ((pos | align[5:0]) == 6'h3F);
     end else if (walk.burst == BURST_WRAP && walk.wrap < PAGE_W'(LINE_BYTES)) begin
       beat_ends_line = 1'b0;
     end else begin
       beat_ends_line = ((walk.addr[5:0] | align[5:0]) == 6'h3F);
+    end
+  endfunction
+
+  // Shape and stop of the line request that a beat ends, from that beat alone
+  function automatic qd_run_t beat_shape(qd_walk_t walk, logic [5:0] pos);
+    logic [PAGE_W-1:0] align;
+    logic [       6:0] end_byte;
+    logic [PAGE_W-1:0] wrap_beats;
+
+    align = size_mask(walk.size);
+    wrap_beats = walk.wrap >> walk.size;
+    if (walk.burst == BURST_FIXED) begin
+      end_byte = {1'b0, pos} + 7'(align) + 7'd1;
+    end else begin
+      end_byte = {1'b0, walk.addr[5:0] & ~align[5:0]} + 7'(align) + 7'd1;
+    end
+    beat_shape = '0;
+    if (walk.burst == BURST_WRAP && walk.wrap < PAGE_W'(LINE_BYTES)) begin
+      case (wrap_beats[3:0])
+        4'd1: beat_shape.shape = SHAPE_WRAP_2;
+        4'd3: beat_shape.shape = SHAPE_WRAP_4;
+        4'd7: beat_shape.shape = SHAPE_WRAP_8;
+        default: beat_shape.shape = SHAPE_WRAP_16;
+      endcase
+    end else if (end_byte[6]) begin
+      beat_shape.shape = (walk.burst == BURST_FIXED) ? SHAPE_FIXED_FULL : SHAPE_INCR_END;
+    end else begin
+      beat_shape.shape = (walk.burst == BURST_FIXED) ? SHAPE_FIXED_STOP : SHAPE_INCR_STOP;
+      beat_shape.stop  = end_byte[5:0];
+    end
+  endfunction
+
+  // AxBURST and AxLEN of the transaction made from a line request
+  function automatic logic [1:0] geom_burst(qd_ax_geom_t geom);
+    case (geom.shape)
+      SHAPE_FIXED_STOP, SHAPE_FIXED_FULL: geom_burst = BURST_FIXED;
+      SHAPE_INCR_STOP, SHAPE_INCR_END: geom_burst = BURST_INCR;
+      default: geom_burst = BURST_WRAP;
+    endcase
+  endfunction
+
+  // A stop is a multiple of the size, so the last beat's index is stop / 2^size - 1, and the length of a run
+  // takes one adder
+  function automatic logic [LEN_W-1:0] geom_len(qd_ax_geom_t geom);
+    logic [5:0] first;
+    logic [5:0] stop_beats;
+    logic [5:0] full_last;
+    logic [5:0] stop_len;
+    logic [5:0] end_len;
+
+    first = geom.offset >> geom.size;
+    stop_beats = geom.stop >> geom.size;
+    full_last = 6'(7'd63 >> geom.size);
+    stop_len = stop_beats + ~first;
+    end_len = full_last - first;
+    case (geom.shape)
+      SHAPE_FIXED_STOP: geom_len = LEN_W'(stop_beats - 6'd1);
+      SHAPE_FIXED_FULL: geom_len = LEN_W'(full_last);
+      SHAPE_INCR_STOP: geom_len = LEN_W'(stop_len);
+      SHAPE_INCR_END: geom_len = LEN_W'(end_len);
+      SHAPE_WRAP_2: geom_len = LEN_W'(1);
+      SHAPE_WRAP_4: geom_len = LEN_W'(3);
+      SHAPE_WRAP_8: geom_len = LEN_W'(7);
+      default: geom_len = LEN_W'(15);
+    endcase
+  endfunction
+
+  // Index of the highest set bit, which marks the stop of a write that ends early, in six halving steps
+  function automatic logic [5:0] mask_top(logic [MASK_W-1:0] mask);
+    logic [MASK_W-1:0] part;
+
+    part = mask;
+    for (int step = 5; step >= 0; step--) begin
+      mask_top[step] = |(part >> (1 << step));
+      if (mask_top[step]) begin
+        part = part >> (1 << step);
+      end
+      part = part & ((MASK_W'(1) << (1 << step)) - MASK_W'(1));
     end
   endfunction
 

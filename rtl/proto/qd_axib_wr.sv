@@ -15,6 +15,11 @@ module qd_axib_wr
     input  logic [     LEN_W-1:0] s_axi_awlen,
     input  logic [    SIZE_W-1:0] s_axi_awsize,
     input  logic [           1:0] s_axi_awburst,
+    input  logic                  s_axi_awlock,
+    input  logic [           3:0] s_axi_awcache,
+    input  logic [           2:0] s_axi_awprot,
+    input  logic [           3:0] s_axi_awqos,
+    input  logic [           3:0] s_axi_awregion,
     input  logic                  s_axi_wvalid,
     output logic                  s_axi_wready,
     input  logic [AXI_DATA_W-1:0] s_axi_wdata,
@@ -25,12 +30,14 @@ module qd_axib_wr
     output logic [    RESP_W-1:0] s_axi_bresp,
 
     // Line requests toward the link
-    output logic                wr_txq_valid,
-    output logic [AXI_ID_W-1:0] wr_txq_id,
-    output logic [ LADDR_W-1:0] wr_txq_laddr,
-    output logic [  MASK_W-1:0] wr_txq_mask,
-    output logic [  LINE_W-1:0] wr_txq_data,
-    input  logic                txq_wr_ready,
+    output logic                       wr_txq_valid,
+    output logic        [AXI_ID_W-1:0] wr_txq_id,
+    output logic        [ LADDR_W-1:0] wr_txq_laddr,
+    output qd_ax_geom_t                wr_txq_geom,
+    output qd_axattr_t                 wr_txq_attr,
+    output logic        [  MASK_W-1:0] wr_txq_mask,
+    output logic        [  LINE_W-1:0] wr_txq_data,
+    input  logic                       txq_wr_ready,
 
     // Write responses from the link
     input  logic       rxq_wr_valid,
@@ -57,6 +64,12 @@ module qd_axib_wr
   // AW intake
   qd_ax_t                                     aw_cmd;
   logic                                       aw_take;
+  logic                                       aw_bad;
+  logic                                       aw_unpaired;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the end of the first run tells whether an exclusive write fits one line request
+  qd_run_t                                    aw_run;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                       awq_ready;
   qd_awq_t                                    awq_in;
   logic                                       awq_valid;
@@ -73,6 +86,18 @@ module qd_axib_wr
   logic                                       walk_bad_q;
   logic       [     MASK_W-1:0]               walk_mask_q;
   logic       [     LINE_W-1:0]               walk_data_q;
+  qd_axattr_t                                 walk_attr_q;
+  logic       [            5:0]               walk_pos_q;
+  logic       [            5:0]               walk_offset_q;
+  logic                                       walk_first_q;
+  logic       [            5:0]               size_bits_q;
+  logic       [            4:0]               lane_base_q;
+  logic       [      LANES-1:0]               fixed_strb;
+  logic       [ AXI_DATA_W-1:0]               fixed_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The end shape of a run needs no walk state
+  qd_run_t                                    send_shape;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                       beat_take;
   logic                                       beat_ends;
   logic                                       beat_last;
@@ -94,6 +119,8 @@ module qd_axib_wr
   logic       [     BURSTS-1:0][ BEATS_W-1:0] ent_sent_q;
   logic       [     BURSTS-1:0][ BEATS_W-1:0] ent_done_q;
   logic       [     BURSTS-1:0][  RESP_W-1:0] ent_resp_q;
+  logic       [     BURSTS-1:0][  RESP_W-1:0] ent_local_q;
+  logic       [     RESP_W-1:0]               act_local;
 
   // Responses
   logic       [     BURSTS-1:0]               ent_head;
@@ -128,13 +155,29 @@ module qd_axib_wr
   assign aw_cmd.len = s_axi_awlen;
   assign aw_cmd.size = s_axi_awsize;
   assign aw_cmd.burst = s_axi_awburst;
+  assign aw_cmd.attr.lock = s_axi_awlock;
+  assign aw_cmd.attr.cache = s_axi_awcache;
+  assign aw_cmd.attr.prot = s_axi_awprot;
+  assign aw_cmd.attr.qos = s_axi_awqos;
+  assign aw_cmd.attr.region = s_axi_awregion;
 
   assign s_axi_awready = awq_ready && !ax_closed && !tab_full;
   assign aw_take = s_axi_awvalid && s_axi_awready;
 
+  // Answer an exclusive write of more than one line request locally, with OKAY and nothing sent
+  assign aw_bad = ax_bad(aw_cmd);
+  assign aw_run = walk_run(walk_start(aw_cmd));
+  assign aw_unpaired = s_axi_awlock && !aw_run.last;
+
   assign awq_in.ax = aw_cmd;
-  assign awq_in.bad = ax_bad(aw_cmd);
+  assign awq_in.bad = aw_bad || aw_unpaired;
   assign awq_in.idx = take_idx;
+
+  always_ff @(posedge clk) begin
+    if (aw_take) begin
+      ent_local_q[take_idx] <= aw_bad ? RESP_SLVERR : RESP_OKAY;
+    end
+  end
 
   qd_fifo #(
       .WIDTH(AWQ_W),
@@ -158,32 +201,53 @@ module qd_axib_wr
   assign awq_head = qd_awq_t'(awq_raw);
 
   // Take W beats of the burst at the walker, and hold a beat that ends a line until the queue has room
-  assign beat_ends = beat_ends_line(walk_q);
+  assign beat_ends = beat_ends_line(walk_q, walk_pos_q);
   assign beat_last = (walk_q.left == BEATS_W'(1));
   assign s_axi_wready = walk_active_q && (!beat_ends || walk_bad_q || ax_closed || txq_wr_ready);
   assign beat_take = s_axi_wvalid && s_axi_wready;
   assign line_send = beat_take && beat_ends && !walk_bad_q && !ax_closed;
   assign awq_pop = awq_valid && (!walk_active_q || (beat_take && beat_last));
 
-  // Merge the touched, strobed lanes into the line
+  // Move the beat's container down to lane 0 for FIXED packing
   assign beat_strb = s_axi_wstrb & beat_lanes(walk_q.addr, walk_q.size);
+  assign fixed_strb = beat_strb >> lane_base_q;
+  assign fixed_data = s_axi_wdata >> {lane_base_q, 3'd0};
 
+  // Merge the touched, strobed lanes into the line, by address or at the packed position
   always_comb begin
     merge_mask = walk_mask_q;
     merge_data = walk_data_q;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      if (beat_strb[lane]) begin
-        merge_mask[{walk_q.addr[5], 5'(lane)}] = 1'b1;
-        merge_data[{walk_q.addr[5], 5'(lane)}*8+:8] = s_axi_wdata[lane*8+:8];
+    for (int unsigned byte_idx = 0; byte_idx < LINE_BYTES; byte_idx++) begin
+      logic [5:0] at;
+      logic [4:0] part;
+
+      at   = 6'(byte_idx);
+      part = at[4:0] & size_bits_q[4:0];
+      if (walk_q.burst == BURST_FIXED) begin
+        if ((at & ~size_bits_q) == walk_pos_q && fixed_strb[part]) begin
+          merge_mask[byte_idx] = 1'b1;
+          merge_data[byte_idx*8+:8] = fixed_data[part*8+:8];
+        end
+      end else if (at[5] == walk_q.addr[5] && beat_strb[at[4:0]]) begin
+        merge_mask[byte_idx] = 1'b1;
+        merge_data[byte_idx*8+:8] = s_axi_wdata[at[4:0]*8+:8];
       end
     end
   end
 
+  // Work out the shape of the run that this beat ends
+  assign send_shape = beat_shape(walk_q, walk_pos_q);
+  assign wr_txq_mask = merge_mask;
+
   assign wr_txq_valid = line_send;
   assign wr_txq_id = walk_id_q;
   assign wr_txq_laddr = {walk_hi_q, walk_q.addr[PAGE_W-1:6]};
-  assign wr_txq_mask = merge_mask;
   assign wr_txq_data = merge_data;
+  assign wr_txq_geom.offset = walk_first_q ? walk_q.addr[5:0] : walk_offset_q;
+  assign wr_txq_geom.size = walk_q.size;
+  assign wr_txq_geom.shape = send_shape.shape;
+  assign wr_txq_geom.stop = send_shape.stop;
+  assign wr_txq_attr = walk_attr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -197,18 +261,28 @@ module qd_axib_wr
 
   always_ff @(posedge clk) begin
     if (awq_pop) begin
-      walk_q      <= walk_start(awq_head.ax);
-      walk_hi_q   <= awq_head.ax.addr[ADDR_W-1:PAGE_W];
-      walk_id_q   <= awq_head.ax.id;
-      walk_idx_q  <= awq_head.idx;
-      walk_bad_q  <= awq_head.bad;
-      walk_mask_q <= '0;
-      walk_data_q <= '0;
+      walk_q       <= walk_start(awq_head.ax);
+      walk_hi_q    <= awq_head.ax.addr[ADDR_W-1:PAGE_W];
+      walk_id_q    <= awq_head.ax.id;
+      walk_idx_q   <= awq_head.idx;
+      walk_bad_q   <= awq_head.bad;
+      walk_attr_q  <= awq_head.ax.attr;
+      size_bits_q  <= 6'(size_mask(awq_head.ax.size));
+      lane_base_q  <= awq_head.ax.addr[4:0] & ~5'(size_mask(awq_head.ax.size));
+      walk_mask_q  <= '0;
+      walk_data_q  <= '0;
+      walk_pos_q   <= '0;
+      walk_first_q <= 1'b1;
     end else if (beat_take) begin
-      walk_q.addr <= walk_addr(walk_q, BEATS_W'(1));
-      walk_q.left <= walk_q.left - BEATS_W'(1);
-      walk_mask_q <= beat_ends ? '0 : merge_mask;
-      walk_data_q <= beat_ends ? '0 : merge_data;
+      walk_q.addr  <= walk_addr(walk_q, BEATS_W'(1));
+      walk_q.left  <= walk_q.left - BEATS_W'(1);
+      walk_mask_q  <= beat_ends ? '0 : merge_mask;
+      walk_data_q  <= beat_ends ? '0 : merge_data;
+      walk_pos_q   <= beat_ends ? '0 : walk_pos_q + size_bits_q + 6'd1;
+      walk_first_q <= beat_ends;
+      if (walk_first_q) begin
+        walk_offset_q <= walk_q.addr[5:0];
+      end
     end
   end
 
@@ -290,11 +364,13 @@ module qd_axib_wr
     act_id = '0;
     act_one_left = 1'b0;
     act_resp = '0;
+    act_local = '0;
     for (int unsigned e = 0; e < BURSTS; e++) begin
       if (act_hot[e]) begin
         act_id = act_id | ent_id[e];
         act_one_left = act_one_left | ent_one_left[e];
         act_resp = act_resp | ent_resp_q[e];
+        act_local = act_local | ent_local_q[e];
       end
     end
   end
@@ -308,7 +384,7 @@ module qd_axib_wr
 
   assign bq_push = ent_free;
   assign bq_in.id = act_id;
-  assign bq_in.resp = act_rsp ? rsp_resp : RESP_SLVERR;
+  assign bq_in.resp = act_rsp ? rsp_resp : (act_bad ? act_local : RESP_SLVERR);
 
   qd_fifo #(
       .WIDTH(B_W),

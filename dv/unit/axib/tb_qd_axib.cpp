@@ -25,6 +25,7 @@ constexpr int kFixed = 0;
 constexpr int kIncr = 1;
 constexpr int kWrap = 2;
 constexpr int kOkay = 0;
+constexpr int kExOkay = 1;
 constexpr int kSlvErr = 2;
 constexpr int kDecErr = 3;
 constexpr uint64_t kWritePages = uint64_t{1} << 47;
@@ -46,6 +47,34 @@ int line_resp(uint64_t line) {
   return kOkay;
 }
 
+// Response of a transaction at the far subordinate: an exclusive one succeeds unless its line fails
+int far_resp(uint64_t addr, bool lock) {
+  int resp = line_resp(addr >> 6);
+  return (lock && resp == kOkay) ? kExOkay : resp;
+}
+
+struct Attr {
+  int lock = 0;
+  int cache = 0;
+  int prot = 0;
+  int qos = 0;
+  int region = 0;
+  bool operator==(const Attr& o) const {
+    return lock == o.lock && cache == o.cache && prot == o.prot && qos == o.qos && region == o.region;
+  }
+};
+
+// A burst given by a directed test
+struct Shape {
+  bool write = false;
+  int type = kIncr;
+  int size = 5;
+  int len = 0;
+  uint64_t offset = 0;
+  int lock = 0;
+  int cache = 2;
+};
+
 struct Config {
   std::string name;
   uint32_t seed = 1;
@@ -54,6 +83,7 @@ struct Config {
   int max_size = 5;
   int long_chance = 20;
   int bad_chance = 3;
+  int lock_chance = 5;
   int master_gap = 20;
   int r_ready = 80;
   int b_ready = 80;
@@ -67,12 +97,31 @@ struct Config {
   double min_rate = 0;
   bool fill_table = false;
   bool read_feeds_w = false;
+  std::vector<Shape> directed;
 };
 
 struct Beat {
   uint64_t addr = 0;
   uint32_t lanes = 0;
-  int line = 0;
+  int group = 0;
+  int index = 0;
+};
+
+// Transaction expected at the far manager port for one line request
+struct Txn {
+  uint64_t addr = 0;
+  int len = 0;
+  int size = 0;
+  int type = kIncr;
+  Attr attr;
+  int first = 0;
+  struct Burst* burst = nullptr;
+};
+
+struct FarBeat {
+  bool seen = false;
+  std::array<uint8_t, 32> data{};
+  int resp = kOkay;
 };
 
 struct Burst {
@@ -82,11 +131,14 @@ struct Burst {
   int len = 0;
   int size = 0;
   int type = kIncr;
+  Attr attr;
   bool bad = false;
+  bool unpaired = false;
   std::vector<Beat> beats;
-  std::vector<uint64_t> lines;
+  std::vector<Txn> txns;
   std::vector<std::array<uint8_t, 32>> wdata;
   std::vector<uint32_t> wstrb;
+  std::vector<FarBeat> far;
   int next = 0;
   int expect_resp = kOkay;
   bool w_done = false;
@@ -98,7 +150,7 @@ struct Burst {
   long taken = 0;
 };
 
-// Split a burst the way the specification reads
+// Split a burst into line requests and their far transactions, the way the specification reads
 void plan_burst(Burst& b) {
   uint64_t bytes = uint64_t{1} << b.size;
   uint64_t aligned = b.addr & ~(bytes - 1);
@@ -115,6 +167,8 @@ void plan_burst(Burst& b) {
   }
   uint64_t window = uint64_t(b.len + 1) * bytes;
   uint64_t base = b.addr & ~(window - 1);
+  bool small_wrap = b.type == kWrap && window <= 64;
+  int per_fixed = static_cast<int>(64 / bytes);
   for (int i = 0; i <= b.len; i++) {
     Beat beat;
     if (b.type == kFixed) {
@@ -126,26 +180,50 @@ void plan_burst(Burst& b) {
     }
     uint64_t end = beat.addr | (bytes - 1);
     for (uint64_t a = beat.addr; a <= end; a++) beat.lanes |= 1u << (a % 32);
-    bool new_line = (i == 0) || (b.type == kFixed) || ((beat.addr >> 6) != (b.beats.back().addr >> 6));
-    if (new_line) b.lines.push_back(beat.addr >> 6);
-    beat.line = static_cast<int>(b.lines.size()) - 1;
+    bool new_group = i == 0;
+    if (b.type == kFixed) {
+      new_group = new_group || (b.beats.back().index + 1 == per_fixed);
+    } else if (!small_wrap && i > 0) {
+      new_group = (beat.addr >> 6) != (b.beats.back().addr >> 6);
+    }
+    if (new_group) {
+      Txn t;
+      t.addr = beat.addr;
+      t.size = b.size;
+      t.type = b.type == kWrap ? (small_wrap ? kWrap : kIncr) : b.type;
+      t.first = i;
+      b.txns.push_back(t);
+      beat.index = 0;
+    } else {
+      beat.index = b.beats.back().index + 1;
+    }
+    beat.group = static_cast<int>(b.txns.size()) - 1;
+    b.txns.back().len = beat.index;
     b.beats.push_back(beat);
   }
+  bool one = b.txns.size() == 1;
+  b.unpaired = b.attr.lock && !one && b.write;
   b.expect_resp = kOkay;
-  for (uint64_t line : b.lines) b.expect_resp = std::max(b.expect_resp, line_resp(line));
-  b.last_start = 0;
-  while (b.beats[b.last_start].line + 1 < static_cast<int>(b.lines.size())) b.last_start++;
+  for (Txn& t : b.txns) {
+    t.attr = b.attr;
+    t.attr.lock = b.attr.lock && one;
+    t.burst = &b;
+    b.expect_resp = std::max(b.expect_resp, far_resp(t.addr, t.attr.lock));
+  }
+  if (b.unpaired) {
+    b.txns.clear();
+    b.expect_resp = kOkay;
+  }
+  b.far.resize(b.beats.size());
+
+  // The last read-data message starts at an even beat of the last transaction
+  const Txn& last = b.txns.empty() ? Txn() : b.txns.back();
+  b.last_start = last.first + 2 * (last.len / 2);
 }
 
 struct MRead {
-  int id;
-  uint64_t addr;
+  Txn txn;
   int beat = 0;
-};
-
-struct MWrite {
-  int id;
-  uint64_t addr;
 };
 
 struct MResp {
@@ -153,6 +231,24 @@ struct MResp {
   int resp;
   long ready;
 };
+
+// Address of beat k of a transaction at the far port, by the AXI rules
+uint64_t txn_beat_addr(const Txn& t, int k) {
+  uint64_t bytes = uint64_t{1} << t.size;
+  uint64_t aligned = t.addr & ~(bytes - 1);
+  if (t.type == kFixed) return t.addr;
+  if (t.type == kIncr) return k == 0 ? t.addr : aligned + uint64_t(k) * bytes;
+  uint64_t window = uint64_t(t.len + 1) * bytes;
+  uint64_t base = t.addr & ~(window - 1);
+  return base + ((t.addr - base + uint64_t(k) * bytes) % window);
+}
+
+uint32_t beat_lanes(uint64_t addr, int size) {
+  uint64_t end = addr | ((uint64_t{1} << size) - 1);
+  uint32_t lanes = 0;
+  for (uint64_t a = addr; a <= end; a++) lanes |= 1u << (a % 32);
+  return lanes;
+}
 
 class Bench {
  public:
@@ -176,6 +272,7 @@ class Bench {
   }
   Burst make_burst(bool read_only = false);
   int open_reads() const;
+  bool match_txn(std::deque<Txn>& q, const Txn& got, Txn& found, int id);
   void tick();
   void drive();
   void sample();
@@ -186,77 +283,106 @@ class Bench {
   long cycle_ = 0;
   int errors_ = 0;
   uint64_t page_ = 0;
+  size_t directed_next_ = 0;
 
   std::vector<std::unique_ptr<Burst>> all_;
   std::deque<Burst*> ar_queue_, aw_queue_, w_queue_;
   std::map<int, std::deque<Burst*>> r_expect_, b_expect_;
-  std::map<int, std::deque<uint64_t>> rd_lines_, wr_lines_;
+  std::map<int, std::deque<Txn>> rd_txns_, wr_txns_;
   int w_beat_ = 0;
   bool ar_hold_ = false, aw_hold_ = false, w_hold_ = false;
   int issued_ = 0;
 
-  // Last R beat, to check that a line request's beats stay together
+  // The first beat of a read-data pair, whose partner must follow at once
   bool r_open_ = false;
   int r_open_id_ = 0;
 
   // Memory side
   std::unordered_map<uint64_t, uint8_t> mem_;
   std::map<int, std::deque<MRead>> m_reads_;
-  std::deque<MWrite> m_aw_;
-  std::deque<std::pair<std::array<uint8_t, 32>, uint32_t>> m_w_;
+  std::deque<Txn> m_aw_;
+  struct MWBeat {
+    std::array<uint8_t, 32> data;
+    uint32_t strb;
+    bool last;
+  };
+  std::deque<MWBeat> m_w_;
+  int m_w_beat_ = 0;
   std::vector<std::deque<MResp>> m_b_ = std::vector<std::deque<MResp>>(64);
   bool m_r_hold_ = false, m_b_hold_ = false;
   int m_r_id_ = 0, m_b_id_ = 0;
+  uint64_t m_r_serial_ = 0;
+  std::array<uint8_t, 32> m_r_data_{};
   long reset_at_ = 0;
   int resets_ = 0;
   size_t peak_open_ = 0;
   bool w_gate_ = false;
   long gate_cycle_ = 0;
   int gates_ = 0;
-  long lines_read_ = 0, lines_written_ = 0, beats_r_ = 0, beats_w_ = 0;
+  long txns_read_ = 0, txns_written_ = 0, beats_r_ = 0, beats_w_ = 0, exokay_ = 0, unpaired_ = 0;
 };
 
 Burst Bench::make_burst(bool read_only) {
   Burst b;
-  b.write = chance(cfg_.write_share) && !read_only;
   b.id = static_cast<int>(rng_() % cfg_.ids);
-  int pick = static_cast<int>(rng_() % 100);
-  b.type = pick < 15 ? kFixed : (pick < 80 ? kIncr : kWrap);
-  if (cfg_.fixed_len >= 0) b.type = kIncr;
-  b.size = static_cast<int>(rng_() % (cfg_.max_size + 1));
-  if (chance(50)) b.size = cfg_.max_size;
-  if (b.type == kWrap) {
-    static const int lens[] = {1, 3, 7, 15};
-    b.len = lens[rng_() % 4];
-  } else if (b.type == kFixed) {
-    b.len = static_cast<int>(rng_() % 16);
-  } else if (cfg_.fixed_len >= 0) {
-    b.len = cfg_.fixed_len;
-  } else if (chance(cfg_.long_chance)) {
-    b.len = static_cast<int>(rng_() % 256);
-  } else {
-    b.len = static_cast<int>(rng_() % 8);
-  }
-  uint64_t bytes = uint64_t{1} << b.size;
+  b.attr.lock = chance(cfg_.lock_chance);
+  b.attr.cache = static_cast<int>(rng_() % 16);
+  b.attr.prot = static_cast<int>(rng_() % 8);
+  b.attr.qos = static_cast<int>(rng_() % 16);
+  b.attr.region = static_cast<int>(rng_() % 16);
   uint64_t page = (mix(++page_ + cfg_.seed * 1000003ull) & 0x7FFFFFFull) << 12;
-  if (b.write) page |= kWritePages;
-  uint64_t span = uint64_t(b.len + 1) * bytes;
-  uint64_t offset = span >= 4096 ? 0 : rng_() % (4096 - span + 1);
-  if (b.type == kWrap) offset &= ~(bytes - 1);
-  if (chance(50)) offset &= ~uint64_t{63};
-  if (cfg_.fixed_len >= 0) {
-    b.size = 5;
-    offset = 0;
-  }
-  b.addr = page + offset;
 
-  // Unsupported bursts of every kind
-  if (chance(cfg_.bad_chance)) {
-    switch (rng_() % 4) {
-      case 0: b.type = 3; break;
-      case 1: b.size = 6 + static_cast<int>(rng_() % 2); break;
-      case 2: b.type = kWrap; b.len = 2; break;
-      default: b.type = kIncr; b.addr = page + 4096 - bytes; b.len = 1 + static_cast<int>(rng_() % 8); break;
+  // Directed bursts in their listed order
+  if (!cfg_.directed.empty() && !read_only) {
+    const Shape& sh = cfg_.directed[directed_next_++ % cfg_.directed.size()];
+    b.write = sh.write;
+    b.type = sh.type;
+    b.size = sh.size;
+    b.len = sh.len;
+    b.attr.lock = sh.lock;
+    b.attr.cache = sh.cache;
+    if (b.write) page |= kWritePages;
+    b.addr = page + sh.offset;
+  } else {
+    b.write = chance(cfg_.write_share) && !read_only;
+    int pick = static_cast<int>(rng_() % 100);
+    b.type = pick < 15 ? kFixed : (pick < 80 ? kIncr : kWrap);
+    if (cfg_.fixed_len >= 0) b.type = kIncr;
+    b.size = static_cast<int>(rng_() % (cfg_.max_size + 1));
+    if (chance(50)) b.size = cfg_.max_size;
+    if (b.type == kWrap) {
+      static const int lens[] = {1, 3, 7, 15};
+      b.len = lens[rng_() % 4];
+    } else if (b.type == kFixed) {
+      b.len = chance(20) ? static_cast<int>(rng_() % 256) : static_cast<int>(rng_() % 16);
+    } else if (cfg_.fixed_len >= 0) {
+      b.len = cfg_.fixed_len;
+    } else if (chance(cfg_.long_chance)) {
+      b.len = static_cast<int>(rng_() % 256);
+    } else {
+      b.len = static_cast<int>(rng_() % 8);
+    }
+    uint64_t bytes = uint64_t{1} << b.size;
+    if (b.write) page |= kWritePages;
+    uint64_t span = uint64_t(b.len + 1) * bytes;
+    uint64_t offset = span >= 4096 ? 0 : rng_() % (4096 - span + 1);
+    if (b.type == kWrap) offset &= ~(bytes - 1);
+    if (chance(50)) offset &= ~uint64_t{63};
+    if (cfg_.fixed_len >= 0) {
+      b.size = 5;
+      offset = 0;
+      b.attr.lock = 0;
+    }
+    b.addr = page + offset;
+
+    // Unsupported bursts of every kind
+    if (chance(cfg_.bad_chance)) {
+      switch (rng_() % 4) {
+        case 0: b.type = 3; break;
+        case 1: b.size = 6 + static_cast<int>(rng_() % 2); break;
+        case 2: b.type = kWrap; b.len = 2; break;
+        default: b.type = kIncr; b.addr = page + 4096 - bytes; b.len = 1 + static_cast<int>(rng_() % 8); break;
+      }
     }
   }
   plan_burst(b);
@@ -267,6 +393,7 @@ Burst Bench::make_burst(bool read_only) {
       b.wdata.push_back(data);
       uint32_t strb = static_cast<uint32_t>(rng_());
       if (chance(50)) strb = 0xFFFFFFFFu;
+      if (chance(5)) strb = 0;
       b.wstrb.push_back(strb);
     }
   }
@@ -283,6 +410,25 @@ int Bench::open_reads() const {
   return open;
 }
 
+// Find the transaction at the head of its ID's queue. After a link reset, line requests that were never sent
+// are skipped.
+bool Bench::match_txn(std::deque<Txn>& q, const Txn& got, Txn& found, int id) {
+  auto same = [&](const Txn& t) {
+    return t.addr == got.addr && t.len == got.len && t.size == got.size && t.type == got.type &&
+           t.attr == got.attr;
+  };
+  if (cfg_.reset_every) {
+    while (!q.empty() && !same(q.front())) q.pop_front();
+  }
+  if (q.empty() || !same(q.front())) {
+    fail("manager transaction unexpected, out of order, or with the wrong shape or attributes", id);
+    return false;
+  }
+  found = q.front();
+  q.pop_front();
+  return true;
+}
+
 void Bench::drive() {
   auto* d = dut_.get();
 
@@ -290,6 +436,7 @@ void Bench::drive() {
   while (issued_ < cfg_.bursts && ar_queue_.size() + aw_queue_.size() < 4) {
     all_.push_back(std::make_unique<Burst>(make_burst()));
     Burst* b = all_.back().get();
+    for (Txn& t : b->txns) t.burst = b;
     (b->write ? aw_queue_ : ar_queue_).push_back(b);
     if (b->write) w_queue_.push_back(b);
     issued_++;
@@ -298,7 +445,9 @@ void Bench::drive() {
   // Keep a read waiting while W is held for one
   if (w_gate_ && ar_queue_.empty()) {
     all_.push_back(std::make_unique<Burst>(make_burst(true)));
-    ar_queue_.push_back(all_.back().get());
+    Burst* b = all_.back().get();
+    for (Txn& t : b->txns) t.burst = b;
+    ar_queue_.push_back(b);
     issued_++;
   }
 
@@ -332,6 +481,11 @@ void Bench::drive() {
     d->s_axi_arlen = b->len;
     d->s_axi_arsize = b->size;
     d->s_axi_arburst = b->type;
+    d->s_axi_arlock = b->attr.lock;
+    d->s_axi_arcache = b->attr.cache;
+    d->s_axi_arprot = b->attr.prot;
+    d->s_axi_arqos = b->attr.qos;
+    d->s_axi_arregion = b->attr.region;
   }
   if (!aw_hold_ && !aw_queue_.empty() && !chance(cfg_.master_gap)) aw_hold_ = true;
   d->s_axi_awvalid = aw_hold_;
@@ -342,6 +496,11 @@ void Bench::drive() {
     d->s_axi_awlen = b->len;
     d->s_axi_awsize = b->size;
     d->s_axi_awburst = b->type;
+    d->s_axi_awlock = b->attr.lock;
+    d->s_axi_awcache = b->attr.cache;
+    d->s_axi_awprot = b->attr.prot;
+    d->s_axi_awqos = b->attr.qos;
+    d->s_axi_awregion = b->attr.region;
   }
   if (!w_hold_ && !w_queue_.empty() && !w_gate_ && !chance(cfg_.master_gap)) w_hold_ = true;
   d->s_axi_wvalid = w_hold_;
@@ -358,7 +517,7 @@ void Bench::drive() {
   d->s_axi_rready = chance(cfg_.r_ready);
   d->s_axi_bready = chance(cfg_.b_ready);
 
-  // Memory side: ready and responses
+  // Memory side: ready and responses. Every R beat carries fresh data on all lanes, as a device FIFO would.
   d->m_axi_arready = chance(cfg_.m_ready);
   d->m_axi_awready = chance(cfg_.m_ready);
   d->m_axi_wready = chance(cfg_.m_ready);
@@ -370,20 +529,21 @@ void Bench::drive() {
     if (!ids.empty()) {
       m_r_id_ = ids[rng_() % ids.size()];
       m_r_hold_ = true;
+      uint64_t serial = mix(++m_r_serial_ + cfg_.seed);
+      for (int lane = 0; lane < 32; lane++) m_r_data_[lane] = static_cast<uint8_t>(mix(serial + lane));
     }
   }
   d->m_axi_rvalid = m_r_hold_;
   if (m_r_hold_) {
     MRead& r = m_reads_[m_r_id_].front();
-    uint64_t base = r.addr + 32 * r.beat;
     for (int word = 0; word < 8; word++) {
       uint32_t v = 0;
-      for (int k = 0; k < 4; k++) v |= uint32_t(mem(base + word * 4 + k)) << (8 * k);
+      for (int k = 0; k < 4; k++) v |= uint32_t(m_r_data_[word * 4 + k]) << (8 * k);
       d->m_axi_rdata[word] = v;
     }
     d->m_axi_rid = m_r_id_;
-    d->m_axi_rresp = line_resp(r.addr >> 6);
-    d->m_axi_rlast = r.beat == 1;
+    d->m_axi_rresp = far_resp(txn_beat_addr(r.txn, r.beat), r.txn.attr.lock);
+    d->m_axi_rlast = r.beat == r.txn.len;
   }
   if (!m_b_hold_ && chance(cfg_.m_resp)) {
     std::vector<int> ids;
@@ -415,7 +575,7 @@ void Bench::sample() {
     ar_hold_ = false;
     r_expect_[b->id].push_back(b);
     b->taken = cycle_;
-    for (uint64_t line : b->lines) rd_lines_[b->id].push_back(line);
+    for (const Txn& t : b->txns) rd_txns_[b->id].push_back(t);
   }
   if (d->s_axi_awvalid && d->s_axi_awready) {
     Burst* b = aw_queue_.front();
@@ -423,7 +583,7 @@ void Bench::sample() {
     aw_hold_ = false;
     b_expect_[b->id].push_back(b);
     b->aw_taken = true;
-    for (uint64_t line : b->lines) wr_lines_[b->id].push_back(line);
+    for (const Txn& t : b->txns) wr_txns_[b->id].push_back(t);
   }
   if (d->s_axi_wvalid && d->s_axi_wready) {
     Burst* b = w_queue_.front();
@@ -436,11 +596,11 @@ void Bench::sample() {
     }
   }
 
-  // R beats against the head burst of their ID
+  // R beats against the head burst of their ID: each is the far beat unchanged
   if (d->s_axi_rvalid && d->s_axi_rready) {
     int id = d->s_axi_rid;
     beats_r_++;
-    if (r_open_ && id != r_open_id_) fail("R beats of two line requests interleave", id);
+    if (r_open_ && id != r_open_id_) fail("R beats of one read-data pair are split", id);
     auto& q = r_expect_[id];
     if (q.empty()) {
       fail("R beat with no open burst", id);
@@ -450,23 +610,27 @@ void Bench::sample() {
       bool last = (i == b->len);
       if (bool(d->s_axi_rlast) != last) fail("RLAST wrong", id);
       bool zero = true;
-      bool match = !b->bad;
-      int resp = b->bad ? kSlvErr : line_resp(b->beats[i].addr >> 6);
-      uint64_t half = b->bad ? 0 : (b->beats[i].addr & ~uint64_t{31});
+      bool match = !b->bad && b->far[i].seen;
       for (int word = 0; word < 8; word++) {
         uint32_t got = d->s_axi_rdata[word];
         if (got != 0) zero = false;
-        if (!b->bad) {
+        if (match) {
           uint32_t want = 0;
-          for (int k = 0; k < 4; k++) want |= uint32_t(fill_byte(half + word * 4 + k)) << (8 * k);
+          for (int k = 0; k < 4; k++) want |= uint32_t(b->far[i].data[word * 4 + k]) << (8 * k);
           if (got != want) match = false;
         }
       }
-      bool normal = (int(d->s_axi_rresp) == resp) && (b->bad ? zero : match);
-      bool reset_err = b->reset_hit && int(d->s_axi_rresp) == kSlvErr && zero;
-      if (!normal && !reset_err) fail("R beat data or response wrong", id);
+      int resp = d->s_axi_rresp;
+      bool normal = b->bad ? (resp == kSlvErr && zero) : (match && resp == b->far[i].resp);
+      bool reset_err = b->reset_hit && resp == kSlvErr && zero;
+      if (!normal && !reset_err) fail("R beat data or response is not the far beat", id);
+      if (resp == kExOkay) exokay_++;
       if (!normal && reset_err) b->cut = true;
-      r_open_ = !last && !b->bad && !reset_err && (b->beats[i + 1].line == b->beats[i].line);
+      r_open_ = false;
+      if (!last && !b->bad && !reset_err) {
+        const Beat& beat = b->beats[i];
+        r_open_ = (beat.index % 2 == 0) && (b->beats[i + 1].group == beat.group);
+      }
       r_open_id_ = id;
       if (last) {
         b->answered = true;
@@ -476,8 +640,8 @@ void Bench::sample() {
     }
   }
 
-  // A read is open from its AR until the first beat of its last line, or of the SLVERR beats that cut it, is
-  // taken. A beat taken in this cycle already counts.
+  // A read is open from its AR until the first beat of its last read-data message, or of the SLVERR beats that
+  // cut it, is taken. A beat taken in this cycle already counts.
   if (d->s_axi_arvalid && d->s_axi_arready) {
     size_t open = static_cast<size_t>(open_reads());
     peak_open_ = std::max(peak_open_, open);
@@ -495,80 +659,95 @@ void Bench::sample() {
       q.pop_front();
       if (!b->w_done) fail("B before the last W beat", id);
       int resp = d->s_axi_bresp;
-      if (resp != b->expect_resp && !(b->reset_hit && resp == kSlvErr)) fail("BRESP wrong", id);
+      bool reset_ok = b->reset_hit && !b->unpaired && resp == kSlvErr;
+      if (resp != b->expect_resp && !reset_ok) fail("BRESP wrong", id);
+      if (resp == kExOkay) exokay_++;
+      if (b->unpaired) unpaired_++;
       b->answered = true;
       if (resp != b->expect_resp) b->reset_hit = true;
     }
   }
 
-  // Memory side handshakes
+  // Memory side handshakes, each against the transaction the specification gives
   if (d->m_axi_arvalid && d->m_axi_arready) {
+    Txn got;
     int id = d->m_axi_arid;
-    uint64_t addr = d->m_axi_araddr;
-    lines_read_++;
-    if (d->m_axi_arlen != 1 || d->m_axi_arsize != 5 || d->m_axi_arburst != kIncr || (addr & 63))
-      fail("manager AR shape", id);
-    auto& q = rd_lines_[id];
-    if (cfg_.reset_every) {
-      while (!q.empty() && q.front() != (addr >> 6)) q.pop_front();
-    }
-    if (q.empty() || q.front() != (addr >> 6)) {
-      fail("manager AR out of order or unexpected", id);
-    } else {
-      q.pop_front();
-    }
-    m_reads_[id].push_back({id, addr, 0});
+    got.addr = d->m_axi_araddr;
+    got.len = d->m_axi_arlen;
+    got.size = d->m_axi_arsize;
+    got.type = d->m_axi_arburst;
+    got.attr = {d->m_axi_arlock, d->m_axi_arcache, d->m_axi_arprot, d->m_axi_arqos, d->m_axi_arregion};
+    txns_read_++;
+    Txn found;
+    if (match_txn(rd_txns_[id], got, found, id)) m_reads_[id].push_back({found, 0});
   }
   if (d->m_axi_awvalid && d->m_axi_awready) {
+    Txn got;
     int id = d->m_axi_awid;
-    uint64_t addr = d->m_axi_awaddr;
-    lines_written_++;
-    if (d->m_axi_awlen != 1 || d->m_axi_awsize != 5 || d->m_axi_awburst != kIncr || (addr & 63))
-      fail("manager AW shape", id);
-    auto& q = wr_lines_[id];
-    if (cfg_.reset_every) {
-      while (!q.empty() && q.front() != (addr >> 6)) q.pop_front();
-    }
-    if (q.empty() || q.front() != (addr >> 6)) {
-      fail("manager AW out of order or unexpected", id);
+    got.addr = d->m_axi_awaddr;
+    got.len = d->m_axi_awlen;
+    got.size = d->m_axi_awsize;
+    got.type = d->m_axi_awburst;
+    got.attr = {d->m_axi_awlock, d->m_axi_awcache, d->m_axi_awprot, d->m_axi_awqos, d->m_axi_awregion};
+    txns_written_++;
+    Txn found;
+    if (match_txn(wr_txns_[id], got, found, id)) {
+      m_aw_.push_back(found);
     } else {
-      q.pop_front();
+      m_aw_.push_back(got);
     }
-    m_aw_.push_back({id, addr});
   }
   if (d->m_axi_wvalid && d->m_axi_wready) {
     std::array<uint8_t, 32> data;
     for (int word = 0; word < 8; word++) {
       for (int k = 0; k < 4; k++) data[word * 4 + k] = static_cast<uint8_t>(d->m_axi_wdata[word] >> (8 * k));
     }
-    if (bool(d->m_axi_wlast) != (m_w_.size() % 2 == 1)) fail("manager WLAST");
-
-    // Check that bytes outside the line's mask are zero
-    for (int lane = 0; lane < 32; lane++) {
-      if (!(d->m_axi_wstrb & (1u << lane)) && data[lane] != 0) {
-        fail("manager W byte with a clear strobe is not zero");
-        break;
-      }
-    }
-    m_w_.push_back({data, d->m_axi_wstrb});
+    m_w_.push_back({data, static_cast<uint32_t>(d->m_axi_wstrb), bool(d->m_axi_wlast)});
   }
-  while (!m_aw_.empty() && m_w_.size() >= 2) {
-    MWrite w = m_aw_.front();
-    m_aw_.pop_front();
-    for (int beat = 0; beat < 2; beat++) {
-      auto& [data, strb] = m_w_.front();
-      for (int lane = 0; lane < 32; lane++) {
-        if (strb & (1u << lane)) mem_[w.addr + 32 * beat + lane] = data[lane];
-      }
-      m_w_.pop_front();
+
+  // Perform each write beat once its AW is known, and compare it with the burst's own beat
+  while (!m_aw_.empty() && !m_w_.empty()) {
+    Txn& t = m_aw_.front();
+    const auto& [data, strb, wlast] = m_w_.front();
+    int beat_in_txn = m_w_beat_;
+    if (wlast != (beat_in_txn == t.len)) fail("manager WLAST wrong");
+    uint64_t addr = txn_beat_addr(t, beat_in_txn);
+    uint32_t lanes = beat_lanes(addr, t.size);
+    if (strb & ~lanes) fail("manager WSTRB outside the lanes of its beat");
+    uint64_t half = addr & ~uint64_t{31};
+    for (int lane = 0; lane < 32; lane++) {
+      if (strb & (1u << lane)) mem_[half + lane] = data[lane];
     }
-    long delay = 1 + static_cast<long>(rng_() % 20);
-    m_b_[w.id].push_back({w.id, line_resp(w.addr >> 6), cycle_ + delay});
+    if (t.burst) {
+      int i = t.first + beat_in_txn;
+      uint32_t want = t.burst->wstrb[i] & t.burst->beats[i].lanes;
+      bool same = (strb == want) && (t.burst->beats[i].addr == addr);
+      for (int lane = 0; lane < 32; lane++) {
+        if ((want & (1u << lane)) && data[lane] != t.burst->wdata[i][lane]) same = false;
+      }
+      if (!same) fail("manager W beat differs from the burst's beat", t.burst->id);
+    }
+    m_w_.pop_front();
+    if (beat_in_txn == t.len) {
+      m_w_beat_ = 0;
+      long delay = 1 + static_cast<long>(rng_() % 20);
+      int id = t.burst ? t.burst->id : 0;
+      m_b_[id].push_back({id, far_resp(t.addr, t.attr.lock), cycle_ + delay});
+      m_aw_.pop_front();
+    } else {
+      m_w_beat_++;
+    }
   }
   if (d->m_axi_rvalid && d->m_axi_rready) {
     MRead& r = m_reads_[m_r_id_].front();
     m_r_hold_ = false;
-    if (++r.beat == 2) m_reads_[m_r_id_].pop_front();
+    if (r.txn.burst) {
+      FarBeat& fb = r.txn.burst->far[r.txn.first + r.beat];
+      fb.seen = true;
+      fb.data = m_r_data_;
+      fb.resp = int(d->m_axi_rresp);
+    }
+    if (r.beat++ == r.txn.len) m_reads_[m_r_id_].pop_front();
   }
   if (d->m_axi_bvalid && d->m_axi_bready) {
     m_b_[m_b_id_].pop_front();
@@ -629,13 +808,13 @@ int Bench::run() {
     }
   }
 
-  // Line requests not issued at the manager port
+  // Transactions not issued at the manager port
   if (!cfg_.reset_every) {
-    for (auto& [id, q] : rd_lines_) {
-      if (!q.empty()) fail("read line requests missing at the manager port", id);
+    for (auto& [id, q] : rd_txns_) {
+      if (!q.empty()) fail("read transactions missing at the manager port", id);
     }
-    for (auto& [id, q] : wr_lines_) {
-      if (!q.empty()) fail("write line requests missing at the manager port", id);
+    for (auto& [id, q] : wr_txns_) {
+      if (!q.empty()) fail("write transactions missing at the manager port", id);
     }
   }
 
@@ -644,7 +823,7 @@ int Bench::run() {
   for (auto& b : all_) {
     if (!b->write || b->bad || b->reset_hit) continue;
     std::unordered_map<uint64_t, uint8_t> want;
-    for (int i = 0; i <= b->len; i++) {
+    for (int i = 0; i <= b->len && !b->unpaired; i++) {
       const Beat& beat = b->beats[i];
       uint64_t half = beat.addr & ~uint64_t{31};
       for (int lane = 0; lane < 32; lane++) {
@@ -672,9 +851,10 @@ int Bench::run() {
   if (rate < cfg_.min_rate) fail("beats a cycle below the rate");
 
   std::printf("  %.3f beats a cycle\n", rate);
-  std::printf("  %ld cycles, %d bursts, %ld R beats, %ld W beats, %ld lines read, %ld lines written, %ld writes "
-              "checked in memory, %d link resets\n",
-              cycle_, issued_, beats_r_, beats_w_, lines_read_, lines_written_, checked, resets_);
+  std::printf("  %ld cycles, %d bursts, %ld R beats, %ld W beats, %ld reads and %ld writes at the manager port, "
+              "%ld writes checked in memory, %d link resets\n",
+              cycle_, issued_, beats_r_, beats_w_, txns_read_, txns_written_, checked, resets_);
+  std::printf("  %ld EXOKAY responses, %ld exclusive writes answered without the link\n", exokay_, unpaired_);
   std::printf("  at most %zu read bursts open at an AR, %d link resets held W for a read\n", peak_open_, gates_);
   return errors_;
 }
@@ -713,6 +893,52 @@ int main(int argc, char** argv) {
                                             c.bursts = 600; c.fill_table = true; });
   add("read_feeds_w", 14, [](Config& c) { c.reset_every = 1500; c.bursts = 400; c.fill_table = false;
                                          c.read_feeds_w = true; });
+
+  // Directed bursts: each list is issued in order, with the checks of every other test
+  auto directed = [&](const char* name, uint32_t seed, std::vector<Shape> list, int repeat) {
+    add(name, seed, [&](Config& c) {
+      c.directed = list;
+      c.bursts = static_cast<int>(list.size()) * repeat;
+      c.bad_chance = 0;
+    });
+  };
+  auto both = [](Shape s) {
+    Shape w = s;
+    w.write = true;
+    return std::vector<Shape>{s, w};
+  };
+  auto join = [](std::vector<std::vector<Shape>> parts) {
+    std::vector<Shape> all;
+    for (auto& p : parts) all.insert(all.end(), p.begin(), p.end());
+    return all;
+  };
+  directed("fixed_fifo", 15,
+           join({both({false, kFixed, 2, 15, 0x40}), both({false, kFixed, 5, 15, 0x80}),
+                 both({false, kFixed, 2, 15, 0x13C}), both({false, kFixed, 0, 255, 0x7}),
+                 both({false, kFixed, 3, 8, 0x1F8})}),
+           6);
+  directed("device_access", 16,
+           join({both({false, kIncr, 0, 0, 0x11, 0, 0}), both({false, kIncr, 1, 0, 0x22, 0, 0}),
+                 both({false, kIncr, 2, 0, 0x104, 0, 0}), both({false, kIncr, 2, 0, 0x3F, 0, 0}),
+                 both({false, kIncr, 1, 0, 0x3F, 0, 0}), both({false, kIncr, 2, 3, 0x20, 0, 1}),
+                 both({false, kFixed, 2, 0, 0x8, 0, 0})}),
+           8);
+  directed("nonmodifiable_line_cross", 17,
+           join({both({false, kIncr, 2, 7, 0x30, 0, 0}), both({false, kIncr, 5, 3, 0x20, 0, 0}),
+                 both({false, kIncr, 0, 99, 0x3B, 0, 0}), both({false, kIncr, 3, 31, 0xFC8, 0, 2})}),
+           6);
+  directed("nonmodifiable_wrap", 18,
+           join({both({false, kWrap, 5, 1, 0x20, 0, 0}), both({false, kWrap, 2, 15, 0x34, 0, 0}),
+                 both({false, kWrap, 3, 3, 0x18, 0, 0}), both({false, kWrap, 5, 3, 0x60, 0, 0}),
+                 both({false, kWrap, 4, 15, 0x150, 0, 0}), both({false, kWrap, 0, 1, 0x9, 0, 0})}),
+           6);
+  directed("exclusive", 19,
+           join({both({false, kIncr, 3, 0, 0x48, 1, 3}), both({false, kIncr, 5, 1, 0x80, 1, 3}),
+                 both({false, kIncr, 4, 3, 0x40, 1, 3}), both({false, kWrap, 3, 7, 0x10, 1, 3}),
+                 both({false, kIncr, 5, 3, 0x40, 1, 3}), both({false, kIncr, 2, 1, 0x3C, 1, 3}),
+                 both({false, kFixed, 5, 3, 0x20, 1, 3}), both({false, kWrap, 5, 3, 0x20, 1, 3})}),
+           6);
+  add("random_attributes", 20, [](Config& c) { c.lock_chance = 30; c.bursts = 500; });
 
   const char* only = std::getenv("AXIB_TEST");
   int passed = 0, failed = 0;

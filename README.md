@@ -34,10 +34,13 @@ in front of a tag carve-out in DRAM.
 - Home tag cache of 1,024 tag lines in 128 sets of 8 ways: four set banks, SECDED on the stored tags, 16 miss
   buffers, nibble-valid masks, allocation without a fill for stores, merge on fill, a write-back buffer that fills
   partial victims before writing them, and flush and invalidate by address range beside traffic.
-- AXI4 subordinate and manager ports on both dies, 256-bit data and 64 IDs: FIXED, INCR and WRAP bursts of every
-  size and length split into 64-byte line requests, write strobes packed into byte masks, per-ID order with no order
-  across IDs, one R and one W beat a cycle, SLVERR for unsupported bursts and for bursts cut by a link reset, and AR
-  and AW reopened apart after a link reset, each once the older bursts of its own side are answered.
+- AXI4 subordinate and manager ports on both dies, 256-bit data, 64 IDs and the lock, cache, protection, QoS and
+  region attributes: FIXED, INCR and WRAP bursts of every size and length split only at 64-byte boundaries and
+  issued at the far manager port with their own size, burst type, attributes and beats, so device registers and
+  FIFOs are safe behind the bridge. FIXED bursts packed by beat number, exclusive accesses of one line passed
+  through with their EXOKAY, per-ID order with no order across IDs, one R and one W beat a cycle, SLVERR for
+  unsupported bursts and for bursts cut by a link reset, and AR and AW reopened apart after a link reset, each once
+  the older bursts of its own side are answered.
 - 512-bit stream ports on both dies with packet order, byte counts on last beats, and an abort beat that ends a
   packet cut by a link reset.
 - Slot packer that takes every source in one cycle, up to four messages of each class in a flit, with weighted,
@@ -163,9 +166,9 @@ counted. The figures for each unit, from the same run, are:
   drain before you move the carve-out. Answers from a merged tag line take only result lanes that hits leave free,
   with no bound on the wait (T17), and a write-back copy waiting on tag-line read data has no bound either (T20).
 - A pop of an empty fault ring in the cycle of a new record has no stated outcome (finding T19).
-- The AXI bridge reads whole 64-byte lines at the manager port, so read-sensitive locations must not sit behind it.
-  The specification does not say on which side of a link reset a burst falls when it is taken in the cycle the
-  reset cuts it. The top-level check of the AW reopening after a link reset sees only old writes that still wait
+- Read data of narrow AXI bursts crosses the link two beats to a message, so a burst of 1-byte beats needs 32
+  times the link bandwidth of the bytes it moves. An exclusive access of more than one line request is answered as
+  an exclusive failure, never passed through. The top-level check of the AW reopening after a link reset sees only old writes that still wait
   for W beats, because a write response queued inside the bridge is not visible at the ports.
 - The sideband latency must stay within 700 cycles, and the sideband must take a message at least once in every 16
   cycles (interface specification, PHY and sideband), because a round after a retrain of one die takes five sideband
