@@ -257,9 +257,9 @@ address bits 11:0 move, because no accepted burst crosses 4 KB, so the arithmeti
      - The A_RSP queue head looks up the head burst of its ID and counts the response. The last one pushes the B
        queue
    * - Link to ``m_axi``
-     - The A_REQ queue head is decoded into AxADDR, AxLEN and AxBURST and loads the AR register, or the AW register
-       and the W beat generator together with the A_WD queue head. The generator sends one W beat a cycle and takes
-       the next write in the cycle of its last beat
+     - The A_REQ queue head passes a decode stage, where a write's stop is found from its end marker. The decoded
+       request then loads the AR register, or the AW register and the W beat generator together with the A_WD queue
+       head. The generator sends one W beat a cycle and takes the next write in the cycle of its last beat
    * - ``m_axi`` to link
      - B is pushed into the A_RSP transmit queue at its handshake. An R beat that opens a pair is written into a
        per-ID half-line RAM (64 x 256 bits) and into a register, and a per-ID flag records the open pair. The beat

@@ -1014,11 +1014,11 @@ The stop of a shape that ends early (0 and 2) is the line offset just past the l
 (1 and 3) and a WRAP shape have no marker, and the mask of a write then holds strobes only. The far manager clears
 the marker before it drives WSTRB, because WSTRB is limited to the lanes each beat touches.
 
-A ``MK_A_WREQ`` carries its attributes in the allocation-tag nibbles of its line, which the tag slot holds for each
-data slot: AxLOCK in bit 0 of data slot 0, AxCACHE in bits 4:1, AxPROT in bits 7:5, AxQOS in bits 11:8 and AxREGION
-in bits 15:12 of the line's 16-bit allocation tag. The write form therefore uses all 128 bits of its slot and the 16
-tag bits of its line, and it never has a mask extension. ``qd_pkg`` checks at elaboration that the read and write
-forms fit.
+A ``MK_A_WREQ`` carries its attributes in the 16-bit allocation tag of its line, whose nibble 4g+3:4g the tag slot
+holds for data slot g. The tag has the layout of ``qd_axattr_t``: AxLOCK in bit 0, AxCACHE in bits 4:1, AxPROT in
+bits 7:5, AxQOS in bits 11:8 and AxREGION in bits 15:12. The write form therefore uses all 128 bits of its slot and the 16
+tag bits of its line, and it never has a mask extension. ``AREQ_FITS`` in ``qd_pkg`` tells whether both forms fit,
+and the bridge's checker asserts it.
 
 An AXI write response (``MK_A_RSP``) is ``qd_hslot_arsp_t``: kind 3:0, AXI ID 9:4, BRESP 11:10, the rest zero. A
 read-data message (``MK_A_DAT``) has the same header with RRESP of its first beat in 11:10, RRESP of its second beat in

@@ -456,17 +456,30 @@ compare. These changes removed them:
    * - Figure
      - Value
    * - Cells
-     - 101,598
+     - 117,703
    * - Register bits
-     - 20,484
+     - 22,416
    * - Area
-     - 24,064.9 µm²
+     - 27,162.6 µm²
    * - Worst setup slack
-     - +47.3 ps (``id_head_q`` of the read table, from ``ent_walk_q`` through the free)
-   * - Worst setup slack into the write side
-     - +120.4 ps (the write response queue ``u_bq``)
+     - +100.4 ps (``ram_count_q`` of the A_RSP receive queue)
+   * - Worst setup slack into the manager side
+     - +187.5 ps (the decode stage ``dec_q``)
+   * - Worst setup slack into the read side
+     - +190.2 ps (``ent_walk_q`` of the read table)
    * - Margin by the layout estimate of synthesis
-     - +38 ps
+     - +23 ps (from the W beat generator to ``m_axi_wstrb``)
+
+The run above is of the bridge with the AXI attributes and the exact transactions at the manager port. Three
+changes brought it from -15.5 ps to the figure above:
+
+- The length of each read entry's next run is copied into a register every cycle, so the choice of a read-data
+  message and the free of the entry start from flops. Before, the walk arithmetic of all 64 entries sat in front of
+  the free and missed the clock into ``id_head_q``.
+- The manager finds a write's stop from the end marker of its mask in a decode stage a cycle ahead of the issue.
+  The 64-bit search and the length behind it missed the clock together by 119.8 ps.
+- The W walker keeps the burst's size mask and lane offset in registers, and the end marker is set where the line
+  request leaves the transmit queue, not on the W beat's path.
 
 Before the busy vector, the whole design missed by 140.1 ps into ``alloc_idx_q`` of the read table. The pending
 flag masked the entry reserved in the cycle before, so it fanned out to every entry ahead of a ripple search. In

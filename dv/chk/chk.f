@@ -12,6 +12,7 @@ dv/chk/qd_txpk_chk.sv
 dv/chk/qd_cport_chk.sv
 dv/chk/qd_top_chk.sv
 dv/chk/qd_axib_chk.sv
+dv/chk/qd_axib_rd_chk.sv
 dv/chk/qd_axib_tab_chk.sv
 dv/chk/qd_strm_chk.sv
 dv/chk/qd_tagx_chk.sv

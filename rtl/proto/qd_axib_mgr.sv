@@ -189,7 +189,7 @@ module qd_axib_mgr
   assign req_len = geom_len(req_geom);
   assign req_burst = geom_burst(req_geom);
 
-  // Issue the queue head when its channel is free
+  // Issue the decoded request when its channel is free
   assign ar_free = !ar_valid_q || m_axi_arready;
   assign aw_free = !aw_valid_q || m_axi_awready;
   assign w_free = !w_valid_q || (w_take && w_end);

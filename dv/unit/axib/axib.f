@@ -22,5 +22,6 @@ dv/chk/qd_ram_1r1w_chk.sv
 dv/chk/qd_ram_1p_chk.sv
 dv/chk/qd_prim_bind.sv
 dv/chk/qd_axib_chk.sv
+dv/chk/qd_axib_rd_chk.sv
 dv/chk/qd_axib_tab_chk.sv
 dv/unit/axib/qd_axib_tb.sv

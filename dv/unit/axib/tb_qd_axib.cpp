@@ -92,6 +92,7 @@ struct Config {
   int link_send = 200;
   int wd_late = 40;
   int reset_every = 0;
+  bool reset_on_take = false;
   int write_share = 50;
   int fixed_len = -1;
   double min_rate = 0;
@@ -144,6 +145,7 @@ struct Burst {
   bool w_done = false;
   bool answered = false;
   bool reset_hit = false;
+  bool taken_in_reset = false;
   bool aw_taken = false;
   bool cut = false;
   int last_start = 0;
@@ -315,6 +317,7 @@ class Bench {
   std::array<uint8_t, 32> m_r_data_{};
   long reset_at_ = 0;
   int resets_ = 0;
+  int taken_in_reset_ = 0;
   size_t peak_open_ = 0;
   bool w_gate_ = false;
   long gate_cycle_ = 0;
@@ -455,7 +458,9 @@ void Bench::drive() {
   // so it may be cut as well.
   d->link_reset = 0;
   bool w_open = !w_queue_.empty() && w_queue_.front()->aw_taken;
-  if (cfg_.reset_every && cycle_ >= reset_at_ && issued_ < cfg_.bursts && (w_open || !cfg_.read_feeds_w)) {
+  // A link reset may be timed to meet an address handshake, whose ready is known from the last evaluation
+  bool meet = !cfg_.reset_on_take || (ar_hold_ && d->s_axi_arready) || (aw_hold_ && d->s_axi_awready);
+  if (cfg_.reset_every && cycle_ >= reset_at_ && issued_ < cfg_.bursts && (w_open || !cfg_.read_feeds_w) && meet) {
     d->link_reset = 1;
     resets_++;
     reset_at_ = cycle_ + cfg_.reset_every / 2 + static_cast<long>(rng_() % cfg_.reset_every);
@@ -575,6 +580,8 @@ void Bench::sample() {
     ar_hold_ = false;
     r_expect_[b->id].push_back(b);
     b->taken = cycle_;
+    b->taken_in_reset = d->link_reset;
+    taken_in_reset_ += d->link_reset;
     for (const Txn& t : b->txns) rd_txns_[b->id].push_back(t);
   }
   if (d->s_axi_awvalid && d->s_axi_awready) {
@@ -583,6 +590,8 @@ void Bench::sample() {
     aw_hold_ = false;
     b_expect_[b->id].push_back(b);
     b->aw_taken = true;
+    b->taken_in_reset = d->link_reset;
+    taken_in_reset_ += d->link_reset;
     for (const Txn& t : b->txns) wr_txns_[b->id].push_back(t);
   }
   if (d->s_axi_wvalid && d->s_axi_wready) {
@@ -624,6 +633,7 @@ void Bench::sample() {
       bool normal = b->bad ? (resp == kSlvErr && zero) : (match && resp == b->far[i].resp);
       bool reset_err = b->reset_hit && resp == kSlvErr && zero;
       if (!normal && !reset_err) fail("R beat data or response is not the far beat", id);
+      if (b->taken_in_reset && !b->bad && !reset_err) fail("read taken in the link reset cycle answered normally", id);
       if (resp == kExOkay) exokay_++;
       if (!normal && reset_err) b->cut = true;
       r_open_ = false;
@@ -661,6 +671,8 @@ void Bench::sample() {
       int resp = d->s_axi_bresp;
       bool reset_ok = b->reset_hit && !b->unpaired && resp == kSlvErr;
       if (resp != b->expect_resp && !reset_ok) fail("BRESP wrong", id);
+      if (b->taken_in_reset && !b->bad && !b->unpaired && resp != kSlvErr)
+        fail("write taken in the link reset cycle answered normally", id);
       if (resp == kExOkay) exokay_++;
       if (b->unpaired) unpaired_++;
       b->answered = true;
@@ -714,6 +726,14 @@ void Bench::sample() {
     uint64_t addr = txn_beat_addr(t, beat_in_txn);
     uint32_t lanes = beat_lanes(addr, t.size);
     if (strb & ~lanes) fail("manager WSTRB outside the lanes of its beat");
+
+    // A touched byte whose strobe is clear is zero in the line request, and so on the W channel
+    for (int lane = 0; lane < 32; lane++) {
+      if ((lanes & ~strb & (1u << lane)) && data[lane] != 0) {
+        fail("manager W byte with a clear strobe is not zero");
+        break;
+      }
+    }
     uint64_t half = addr & ~uint64_t{31};
     for (int lane = 0; lane < 32; lane++) {
       if (strb & (1u << lane)) mem_[half + lane] = data[lane];
@@ -854,7 +874,9 @@ int Bench::run() {
   std::printf("  %ld cycles, %d bursts, %ld R beats, %ld W beats, %ld reads and %ld writes at the manager port, "
               "%ld writes checked in memory, %d link resets\n",
               cycle_, issued_, beats_r_, beats_w_, txns_read_, txns_written_, checked, resets_);
-  std::printf("  %ld EXOKAY responses, %ld exclusive writes answered without the link\n", exokay_, unpaired_);
+  std::printf("  %ld EXOKAY responses, %ld exclusive writes answered without the link, %d bursts taken in a link "
+              "reset cycle\n", exokay_, unpaired_, taken_in_reset_);
+  if (cfg_.reset_on_take && taken_in_reset_ == 0) fail("no burst was taken in a link reset cycle");
   std::printf("  at most %zu read bursts open at an AR, %d link resets held W for a read\n", peak_open_, gates_);
   return errors_;
 }
@@ -939,6 +961,7 @@ int main(int argc, char** argv) {
                  both({false, kFixed, 5, 3, 0x20, 1, 3}), both({false, kWrap, 5, 3, 0x20, 1, 3})}),
            6);
   add("random_attributes", 20, [](Config& c) { c.lock_chance = 30; c.bursts = 500; });
+  add("reset_on_take", 21, [](Config& c) { c.reset_every = 400; c.reset_on_take = true; c.bursts = 500; });
 
   const char* only = std::getenv("AXIB_TEST");
   int passed = 0, failed = 0;

@@ -138,8 +138,9 @@ counted. The figures for each unit, from the same run, are:
 - Timing: the clock is missed at the slow corner. The whole design's worst setup slack in the last run of `make synth`
   is -124.7 ps (down from -885.5 ps), and `doc/timing.rst` lists the failing paths by unit with the fixes not yet made. Alone, the tag
   cache meets the clock with 77.0 ps to spare at the default effort (35.2 ps at high effort), the tag checker with
-  65.8 ps, the AXI bridge with 47.3 ps and the coherent port with 11.8 ps, so the last two are short of the 50 ps
-  kept for the whole design's wire load. The worst path moves between runs of nearly the same RTL. Placement,
+  65.8 ps, the AXI bridge with 100.4 ps (`make synth TOP=qd_axib`, after the AXI attributes) and the coherent port
+  with 11.8 ps, so the last is short of the 50 ps kept for the whole design's wire load. The whole-design figure
+  above is from before the AXI attribute change. The worst path moves between runs of nearly the same RTL. Placement,
   routing, hold timing and the fast corner were not run.
 - Checked reads miss their throughput target: with every read checked in sync mode the host port gets 2.000 lines a
   flit against 2.85 (`dv/top`, targets_tag_checked_throughput), and the tag checker with the tag cache passes 1.413
