@@ -721,7 +721,9 @@ at AR, AW or W until it is taken, and ``m_axi_rready`` and ``m_axi_bready`` fall
 link are full.
 
 A request with narrow beats (AxSIZE below 5) needs more link bandwidth than the bytes it moves, because the R data
-crosses the link two beats to a message. The port rate of one R and one W beat a cycle holds for every size.
+crosses the link two beats to a message. The ports take and give one R and one W beat a cycle for every size, with
+one exception: when a line request holds a single R beat, the next beat of the same burst can leave ``s_axi_r`` two
+cycles after it at the earliest.
 
 Ordering
 ~~~~~~~~
