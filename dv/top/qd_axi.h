@@ -19,7 +19,17 @@ struct Burst {
   uint8_t len = 0;
   uint8_t size = 5;
   uint8_t burst = BURST_INCR;
+  uint8_t lock = 0;
+  uint8_t cache = 0;
+  uint8_t prot = 0;
+  uint8_t qos = 0;
+  uint8_t region = 0;
 };
+
+inline bool same_burst(const Burst& a, const Burst& b) {
+  return a.id == b.id && a.addr == b.addr && a.len == b.len && a.size == b.size && a.burst == b.burst &&
+         a.lock == b.lock && a.cache == b.cache && a.prot == b.prot && a.qos == b.qos && a.region == b.region;
+}
 
 inline int beat_count(const Burst& b) { return int(b.len) + 1; }
 inline uint64_t beat_bytes(const Burst& b) { return 1ull << b.size; }
@@ -64,19 +74,52 @@ inline std::string unsupported(const Burst& b) {
 
 inline std::string str(const Burst& b) {
   static const char* kinds[4] = {"FIXED", "INCR", "WRAP", "RSVD"};
-  char text[120];
-  snprintf(text, sizeof text, "id %u addr 0x%llx len %u size %u %s", b.id, (unsigned long long)b.addr, b.len, b.size,
-           kinds[b.burst & 3]);
+  char text[200];
+  snprintf(text, sizeof text, "id %u addr 0x%llx len %u size %u %s lock %u cache 0x%x prot %u qos %u region %u", b.id,
+           (unsigned long long)b.addr, b.len, b.size, kinds[b.burst & 3], b.lock, b.cache, b.prot, b.qos, b.region);
   return text;
 }
 
-// Line requests of a burst: first beat of each run of beats in one line
+// Beats that one line request carries: a run of beats in one line, or up to 64 bytes of FIXED beats
+inline int fixed_beats_per_line(const Burst& b) { return b.size <= 6 ? 64 >> b.size : 1; }
+
 inline std::vector<int> run_starts(const Burst& b) {
   std::vector<int> starts;
-  for (int beat = 0; beat < beat_count(b); ++beat)
-    if (beat == 0 || b.burst == BURST_FIXED || (beat_addr(b, beat) >> 6) != (beat_addr(b, beat - 1) >> 6))
-      starts.push_back(beat);
+  for (int beat = 0; beat < beat_count(b); ++beat) {
+    bool start = beat == 0;
+    if (b.burst == BURST_FIXED) start = beat % fixed_beats_per_line(b) == 0;
+    else if (beat > 0) start = (beat_addr(b, beat) >> 6) != (beat_addr(b, beat - 1) >> 6);
+    if (start) starts.push_back(beat);
+  }
   return starts;
+}
+
+// Transaction at the far manager port for the beats first to first + count - 1 of a burst. A WRAP burst split over
+// lines goes as INCR parts, since the beats inside one line never wrap
+inline Burst far_burst(const Burst& b, int first, int count) {
+  Burst f = b;
+  f.addr = beat_addr(b, first);
+  f.len = uint8_t(count - 1);
+  if (b.burst == BURST_WRAP && count != beat_count(b)) f.burst = BURST_INCR;
+  return f;
+}
+
+// Lowest and highest byte a burst touches
+struct ByteRange {
+  uint64_t first = 0, last = 0;
+  bool overlaps(const ByteRange& r) const { return first <= r.last && r.first <= last; }
+  bool operator==(const ByteRange& r) const { return first == r.first && last == r.last; }
+};
+
+inline ByteRange burst_range(const Burst& b) {
+  ByteRange r{~0ull, 0};
+  for (int beat = 0; beat < beat_count(b); ++beat) {
+    uint64_t addr = beat_addr(b, beat);
+    uint64_t end = (addr & ~(beat_bytes(b) - 1)) + beat_bytes(b) - 1;
+    r.first = std::min(r.first, addr);
+    r.last = std::max(r.last, end);
+  }
+  return r;
 }
 
 // Initial content of the memory behind a die's manager port
@@ -84,11 +127,13 @@ inline uint8_t initial_axi_byte(int die, uint64_t addr) {
   return uint8_t(mix64((addr >> 3) * 2 + uint64_t(die) + 0x3c1ull) >> (8 * (addr & 7)));
 }
 
-// Byte image of one die's AXI memory
+// Byte image of one die's AXI memory. A byte of a counter page goes up by one each time a beat reads it, as a
+// device register would, so a byte read twice or a beat lost shows in the data
 class AxiImage {
  public:
   int die = 0;
   std::map<uint64_t, Line> lines;
+  std::set<uint64_t> counter_pages;
 
   uint8_t read(uint64_t addr) { return line(addr >> 6)[addr & 63]; }
   void write(uint64_t addr, uint8_t value) { line(addr >> 6)[addr & 63] = value; }
@@ -98,6 +143,26 @@ class AxiImage {
     Line fresh;
     for (int i = 0; i < 64; ++i) fresh[i] = initial_axi_byte(die, laddr * 64 + uint64_t(i));
     return lines[laddr] = fresh;
+  }
+
+  // Read the aligned 32 bytes that hold a beat
+  Beat read_beat(const Burst& b, int beat) {
+    uint64_t base = beat_addr(b, beat) & ~uint64_t(AXI_BYTES - 1);
+    Beat data;
+    for (int i = 0; i < AXI_BYTES; ++i) data[size_t(i)] = read(base + uint64_t(i));
+    if (counter_pages.count(base >> 12)) {
+      uint32_t lanes = beat_lanes(b, beat);
+      for (int i = 0; i < AXI_BYTES; ++i)
+        if (lanes >> i & 1) write(base + uint64_t(i), uint8_t(data[size_t(i)] + 1));
+    }
+    return data;
+  }
+
+  // Write the strobed lanes of a beat
+  void write_beat(const Burst& b, int beat, const Beat& data, uint32_t strb) {
+    uint64_t base = beat_addr(b, beat) & ~uint64_t(AXI_BYTES - 1);
+    for (int i = 0; i < AXI_BYTES; ++i)
+      if (strb >> i & 1) write(base + uint64_t(i), data[size_t(i)]);
   }
 };
 
@@ -110,13 +175,48 @@ struct ErrorPages {
   }
 };
 
-// One line request as the manager port of the far die must issue it
+// Exclusive monitor of a memory, one reservation an ID. An exclusive write succeeds when its ID holds a reservation
+// of exactly its bytes, and any performed write ends the reservations it overlaps. It can be told to fail exclusive
+// reads (answered OKAY, nothing reserved) or writes (answered OKAY, not performed)
+struct ExclusiveMonitor {
+  std::map<int, ByteRange> held;
+  int fail_reads = 0, fail_writes = 0;
+
+  bool read(int id, const ByteRange& r) {
+    if (fail_reads > 0) {
+      --fail_reads;
+      held.erase(id);
+      return false;
+    }
+    held[id] = r;
+    return true;
+  }
+
+  bool write(int id, const ByteRange& r) {
+    auto found = held.find(id);
+    bool ok = found != held.end() && found->second == r;
+    if (fail_writes > 0) {
+      --fail_writes;
+      ok = false;
+    }
+    held.erase(id);
+    if (ok) written(r);
+    return ok;
+  }
+
+  void written(const ByteRange& r) {
+    for (auto it = held.begin(); it != held.end();)
+      it = it->second.overlaps(r) ? held.erase(it) : std::next(it);
+  }
+};
+
+// One transaction as the manager port of the far die must issue it, with its W beats
 struct LineReq {
   bool write = false;
-  uint8_t id = 0;
+  Burst far;
   uint64_t laddr = 0;
-  uint64_t mask = 0;
-  Line data{};
+  std::vector<Beat> data;
+  std::vector<uint32_t> strb;
   int epoch = 0;
 };
 
@@ -130,6 +230,8 @@ struct AxiTxn {
   std::vector<Beat> expect;
   std::vector<int> run_length;  // at the first beat of each run, zero elsewhere
   uint8_t resp = RESP_OKAY;
+  bool exclusive = false;  // passes through as one exclusive transaction
+  bool refused = false;  // exclusive and larger than a line, so answered OKAY
   int epoch = 0;
   uint64_t issued = 0, taken = 0;
   int beats_done = 0;
@@ -147,6 +249,7 @@ class AxiRef {
  public:
   AxiImage image;
   ErrorPages errors;
+  ExclusiveMonitor monitor;
   std::deque<LineReq> expect_reads, expect_writes;
   std::map<uint64_t, int> readers;
   std::set<uint64_t> writers;
@@ -188,19 +291,23 @@ inline std::vector<uint64_t> burst_lines(const Burst& b) {
   return std::vector<uint64_t>(lines.begin(), lines.end());
 }
 
-// Build the expected beats and line requests of a transaction, and apply a write to the reference
+// Build the expected beats, far transactions and response of a transaction, and apply it to the reference
 inline void prepare(AxiTxn& t, AxiRef& ref) {
   int beats = beat_count(t.burst);
   t.unsupported = unsupported(t.burst);
   t.line_list = burst_lines(t.burst);
   t.run_length.assign(size_t(beats), 0);
   t.expect.assign(size_t(beats), Beat{});
+  t.requests.clear();
   if (!t.unsupported.empty()) {
     t.resp = RESP_SLVERR;
     return;
   }
-  t.resp = ref.errors.resp(t.burst.addr);
   std::vector<int> starts = run_starts(t.burst);
+  t.exclusive = t.burst.lock && starts.size() == 1;
+  t.refused = t.burst.lock && starts.size() > 1;
+
+  // One far transaction for each line request, with the original size, type and attributes
   for (size_t r = 0; r < starts.size(); ++r) {
     int first = starts[r];
     int end = r + 1 < starts.size() ? starts[r + 1] : beats;
@@ -208,35 +315,36 @@ inline void prepare(AxiTxn& t, AxiRef& ref) {
     t.last_run = first;
     LineReq req;
     req.write = t.write;
-    req.id = t.burst.id;
     req.laddr = beat_addr(t.burst, first) >> 6;
-    if (t.write) {
+    req.far = far_burst(t.burst, first, end - first);
+    if (t.refused) req.far.lock = 0;
+    if (t.write)
       for (int beat = first; beat < end; ++beat) {
-        uint64_t base = beat_addr(t.burst, beat) & ~uint64_t(AXI_BYTES - 1);
-        uint32_t lanes = beat_lanes(t.burst, beat) & t.strb[size_t(beat)];
-        for (int i = 0; i < AXI_BYTES; ++i)
-          if (lanes >> i & 1) {
-            int byte = int((base + uint64_t(i)) & 63);
-            req.mask |= 1ull << byte;
-            req.data[size_t(byte)] = t.data[size_t(beat)][size_t(i)];
-          }
+        req.data.push_back(t.data[size_t(beat)]);
+        req.strb.push_back(t.strb[size_t(beat)]);
       }
-    }
-    t.requests.push_back(req);
+    if (!(t.refused && t.write)) t.requests.push_back(req);
+  }
+
+  // Response: the page's error, else the exclusive outcome, else OKAY
+  ByteRange range = burst_range(t.burst);
+  t.resp = ref.errors.resp(t.burst.addr);
+  bool performed = t.resp == RESP_OKAY && !(t.refused && t.write);
+  if (t.resp == RESP_OKAY && t.exclusive) {
+    bool ok = t.write ? ref.monitor.write(t.burst.id, range) : ref.monitor.read(t.burst.id, range);
+    t.resp = ok ? RESP_EXOKAY : RESP_OKAY;
+    performed = ok || !t.write;
   }
   if (!t.write) {
-    for (int beat = 0; beat < beats; ++beat) {
-      uint64_t base = beat_addr(t.burst, beat) & ~uint64_t(AXI_BYTES - 1);
-      for (int i = 0; i < AXI_BYTES; ++i) t.expect[size_t(beat)][size_t(i)] = ref.image.read(base + uint64_t(i));
-    }
+    for (int beat = 0; beat < beats; ++beat) t.expect[size_t(beat)] = ref.image.read_beat(t.burst, beat);
     return;
   }
 
-  // Store nothing for a write to an error page, and let later line requests of a burst win
-  if (t.resp != RESP_OKAY) return;
-  for (const LineReq& req : t.requests)
-    for (int i = 0; i < 64; ++i)
-      if (req.mask >> i & 1) ref.image.write(req.laddr * 64 + uint64_t(i), req.data[size_t(i)]);
+  // Apply the beats in order, so that a later beat to the same byte wins
+  if (!performed) return;
+  if (!t.exclusive) ref.monitor.written(range);
+  for (int beat = 0; beat < beats; ++beat)
+    ref.image.write_beat(t.burst, beat, t.data[size_t(beat)], t.strb[size_t(beat)]);
 }
 
 // Manager agent that drives the subordinate port of one die
@@ -484,6 +592,11 @@ class AxiManager {
     a.len = b.len;
     a.size = b.size;
     a.burst = b.burst;
+    a.lock = b.lock;
+    a.cache = b.cache;
+    a.prot = b.prot;
+    a.qos = b.qos;
+    a.region = b.region;
   }
 
   void check_stable(const AxiPort& p, Bench& b) {
@@ -587,7 +700,8 @@ class AxiManager {
   }
 };
 
-// Memory on the manager port of one die: random latency, reordering across IDs and backpressure
+// Memory on the manager port of one die: random latency, reordering across IDs, backpressure and an exclusive
+// monitor. Every transaction is checked against the next one the reference expects from the other die
 class AxiMemory {
  public:
   int die = 0;
@@ -596,11 +710,15 @@ class AxiMemory {
   int lat_min = 2, lat_max = 30;
   bool interleave = true;
   AxiImage image;
+  ExclusiveMonitor monitor;
   AxiRef* ref = nullptr;
   Bench* bench = nullptr;
   uint64_t aw_count = 0, ar_count = 0, w_beats = 0, r_beats = 0, b_count = 0;
+  uint64_t exclusive_reads = 0, exclusive_writes = 0, exokay_writes = 0;
   size_t open_reads = 0, open_writes = 0, peak_reads = 0, peak_writes = 0;
   uint64_t first_valid_aw = 0, first_valid_ar = 0;
+  std::vector<Burst> seen_aw, seen_ar;
+  bool keep_seen = false;
 
   bool idle() const { return aw_.empty() && pending_b_.empty() && pending_r_.empty() && !b_shown_ && !r_shown_; }
 
@@ -652,8 +770,7 @@ class AxiMemory {
         r_.id = pr.burst.id;
         r_.resp = pr.resp;
         r_.last = pr.beat == beat_count(pr.burst) - 1;
-        uint64_t base = beat_addr(pr.burst, pr.beat) & ~uint64_t(AXI_BYTES - 1);
-        for (int i = 0; i < AXI_BYTES; ++i) r_.data[size_t(i)] = image.read(base + uint64_t(i));
+        r_.data = image.read_beat(pr.burst, pr.beat);
         r_shown_ = true;
       }
     }
@@ -673,9 +790,23 @@ class AxiMemory {
     if (p.ar.valid && !first_valid_ar) first_valid_ar = now;
     if (p.aw.valid && p.aw.ready) {
       Burst bu = burst_of(p.aw);
-      check_form(bu, "AW", b);
-      PendingW w{bu, 0, false, ref ? ref->errors.resp(bu.addr) : uint8_t(RESP_OKAY), LineReq{}, false};
+      if (keep_seen) seen_aw.push_back(bu);
+      check_legal(bu, "AW", b);
+      PendingW w;
+      w.burst = bu;
       w.known = ref && match(ref->expect_writes, bu, w.expect, "AW", b);
+      w.resp = ref ? ref->errors.resp(bu.addr) : uint8_t(RESP_OKAY);
+      w.perform = w.resp == RESP_OKAY;
+
+      // An exclusive write is performed only when its reservation holds; any other write ends the ones it meets
+      if (w.perform && bu.lock) {
+        ++exclusive_writes;
+        w.perform = monitor.write(bu.id, burst_range(bu));
+        if (w.perform) ++exokay_writes;
+        w.resp = w.perform ? RESP_EXOKAY : RESP_OKAY;
+      } else if (w.perform) {
+        monitor.written(burst_range(bu));
+      }
       aw_.push_back(w);
       ++aw_count;
       if (++open_writes > 256) b.fail("%s m_axi has more than 256 writes outstanding", name.c_str());
@@ -700,10 +831,16 @@ class AxiMemory {
     }
     if (p.ar.valid && p.ar.ready) {
       Burst bu = burst_of(p.ar);
-      check_form(bu, "AR", b);
+      if (keep_seen) seen_ar.push_back(bu);
+      check_legal(bu, "AR", b);
       LineReq expect;
       if (ref) match(ref->expect_reads, bu, expect, "AR", b);
-      pending_r_.push_back({bu, 0, ref ? ref->errors.resp(bu.addr) : uint8_t(RESP_OKAY), now + lat(b.rng)});
+      uint8_t resp = ref ? ref->errors.resp(bu.addr) : uint8_t(RESP_OKAY);
+      if (resp == RESP_OKAY && bu.lock) {
+        ++exclusive_reads;
+        resp = monitor.read(bu.id, burst_range(bu)) ? RESP_EXOKAY : RESP_OKAY;
+      }
+      pending_r_.push_back({bu, 0, resp, now + lat(b.rng)});
       ++ar_count;
       if (++open_reads > 256) b.fail("%s m_axi has more than 256 reads outstanding", name.c_str());
       peak_reads = std::max(peak_reads, open_reads);
@@ -728,11 +865,12 @@ class AxiMemory {
  private:
   struct PendingW {
     Burst burst;
-    int beat;
-    bool data_done;
-    uint8_t resp;
+    int beat = 0;
+    bool data_done = false;
+    uint8_t resp = RESP_OKAY;
+    bool perform = true;
     LineReq expect;
-    bool known;
+    bool known = false;
   };
   struct WBeat {
     Beat data;
@@ -761,6 +899,7 @@ class AxiMemory {
   bool aw_wait_ = false, ar_wait_ = false, w_wait_ = false;
   AxiAddr last_aw_, last_ar_;
   AxiW last_w_;
+  int form_reports_ = 0;
 
   int lat(Rng& rng) const { return lat_min + int(rng.below(uint64_t(lat_max - lat_min + 1))); }
 
@@ -771,12 +910,15 @@ class AxiMemory {
     b.len = a.len;
     b.size = a.size;
     b.burst = a.burst;
+    b.lock = a.lock;
+    b.cache = a.cache;
+    b.prot = a.prot;
+    b.qos = a.qos;
+    b.region = a.region;
     return b;
   }
 
-  static bool same_addr(const AxiAddr& a, const AxiAddr& b) {
-    return a.id == b.id && a.addr == b.addr && a.len == b.len && a.size == b.size && a.burst == b.burst;
-  }
+  static bool same_addr(const AxiAddr& a, const AxiAddr& b) { return same_burst(burst_of(a), burst_of(b)); }
 
   void check_stable(const AxiPort& p, Bench& b) {
     if (aw_wait_ && (!p.aw.valid || !same_addr(p.aw, last_aw_)))
@@ -793,20 +935,25 @@ class AxiMemory {
     last_w_ = p.w;
   }
 
-  // Every transaction at the manager port is one line: two beats of 32 bytes, INCR, at the line address
-  void check_form(const Burst& bu, const char* channel, Bench& b) {
-    if (bu.len != 1 || bu.size != 5 || bu.burst != BURST_INCR || (bu.addr & 63) != 0)
-      b.fail("%s m_axi %s %s is not a line transaction (AxLEN 1, AxSIZE 5, INCR, line address)", name.c_str(), channel,
-             str(bu).c_str());
+  // A manager-port transaction is a legal AXI4 burst that stays inside one line
+  void check_legal(const Burst& bu, const char* channel, Bench& b) {
+    std::string why = unsupported(bu);
+    std::vector<uint64_t> lines = burst_lines(bu);
+    if (why.empty() && lines.size() != 1) why = "touches more than one line";
+    if (!why.empty() && form_reports_++ < 3)
+      b.fail("%s m_axi %s %s is not a legal one-line transaction: %s", name.c_str(), channel, str(bu).c_str(),
+             why.c_str());
   }
 
-  // The next line request crossing from the other die, skipping those a link reset may have dropped
+  // The next transaction expected from the other die, skipping those a link reset may have dropped
   bool match(std::deque<LineReq>& queue, const Burst& bu, LineReq& out, const char* channel, Bench& b) {
     while (!queue.empty()) {
       const LineReq& front = queue.front();
-      if (front.id == bu.id && front.laddr == (bu.addr >> 6)) {
+      if (front.far.id == bu.id && front.laddr == (bu.addr >> 6)) {
         out = front;
         queue.pop_front();
+        if (!same_burst(out.far, bu))
+          b.fail("%s m_axi %s %s, reference expects %s", name.c_str(), channel, str(bu).c_str(), str(out.far).c_str());
         return true;
       }
       if (!b.tolerant(front.epoch)) break;
@@ -815,8 +962,8 @@ class AxiMemory {
     if (queue.empty())
       b.fail("%s m_axi %s %s, no line request was sent", name.c_str(), channel, str(bu).c_str());
     else
-      b.fail("%s m_axi %s %s, reference expects id %u line 0x%llx", name.c_str(), channel, str(bu).c_str(),
-             queue.front().id, (unsigned long long)queue.front().laddr);
+      b.fail("%s m_axi %s %s, reference expects %s", name.c_str(), channel, str(bu).c_str(),
+             str(queue.front().far).c_str());
     return false;
   }
 
@@ -833,23 +980,22 @@ class AxiMemory {
     if (!due.empty()) r_current_ = due[rng.below(due.size())];
   }
 
+  // Check a W beat against the one the reference expects, and store its strobed bytes
   void apply(PendingW& w, const WBeat& wb, Bench& b) {
     int beat = w.beat++;
     bool final_beat = w.beat == beat_count(w.burst);
     if (wb.last != final_beat)
       b.fail("%s m_axi W beat %d of %s has WLAST %d", name.c_str(), beat, str(w.burst).c_str(), wb.last);
-    uint64_t base = beat_addr(w.burst, beat) & ~uint64_t(AXI_BYTES - 1);
-    if (w.known) {
-      int half = int((base >> 5) & 1);
-      uint32_t strb = uint32_t(w.expect.mask >> (32 * half));
-      Beat data;
-      for (int i = 0; i < AXI_BYTES; ++i) data[size_t(i)] = w.expect.data[size_t(32 * half + i)];
-      if (wb.strb != strb || wb.data != data)
-        b.fail("%s m_axi W beat %d of %s has WSTRB 0x%08x, the line request gives 0x%08x%s", name.c_str(), beat,
-               str(w.burst).c_str(), wb.strb, strb, wb.data != data ? ", and its data differs" : "");
+    if (w.known && size_t(beat) < w.expect.strb.size()) {
+      uint32_t strb = w.expect.strb[size_t(beat)];
+      const Beat& data = w.expect.data[size_t(beat)];
+      int lane = 0;
+      while (lane < AXI_BYTES && (!(strb >> lane & 1) || wb.data[size_t(lane)] == data[size_t(lane)])) ++lane;
+      if (wb.strb != strb || lane < AXI_BYTES)
+        b.fail("%s m_axi W beat %d of %s has WSTRB 0x%08x, the reference 0x%08x%s", name.c_str(), beat,
+               str(w.burst).c_str(), wb.strb, strb, lane < AXI_BYTES ? ", and a strobed byte differs" : "");
     }
-    for (int i = 0; i < AXI_BYTES; ++i)
-      if ((wb.strb >> i & 1) && w.resp == RESP_OKAY) image.write(base + uint64_t(i), wb.data[size_t(i)]);
+    if (w.perform) image.write_beat(w.burst, beat, wb.data, wb.strb);
     if (final_beat || wb.last) w.data_done = true;
   }
 };
@@ -904,6 +1050,20 @@ class AxiUnit : public BenchUnit {
     return true;
   }
 
+  // Tell the exclusive monitor of a die's memory, and its reference, to fail the next exclusive reads or writes
+  void fail_exclusive(int die, int reads, int writes) {
+    for (ExclusiveMonitor* m : {&memory[die].monitor, &ref[die].monitor}) {
+      m->fail_reads += reads;
+      m->fail_writes += writes;
+    }
+  }
+
+  // Make a page of a die's memory count up on every read of a byte
+  void counter_page(int die, uint64_t addr) {
+    memory[die].image.counter_pages.insert(addr >> 12);
+    ref[die].image.counter_pages.insert(addr >> 12);
+  }
+
   void drive(DieIo io[2], uint64_t now) override {
     for (int d = 0; d < 2; ++d) {
       if (b.rst[d]) {
@@ -952,8 +1112,8 @@ class AxiUnit : public BenchUnit {
       for (auto* queue : {&ref[d].expect_reads, &ref[d].expect_writes})
         for (const LineReq& req : *queue)
           if (!b.tolerant(req.epoch)) {
-            b.fail("%s m_axi never issued the %s line request id %u line 0x%llx", d ? "home" : "host",
-                   req.write ? "write" : "read", req.id, (unsigned long long)req.laddr);
+            b.fail("%s m_axi never issued the %s %s", d ? "home" : "host", req.write ? "write" : "read",
+                   str(req.far).c_str());
             break;
           }
     }

@@ -24,6 +24,11 @@ struct AxiAddr {
   uint8_t len = 0;
   uint8_t size = 0;
   uint8_t burst = 0;
+  uint8_t lock = 0;
+  uint8_t cache = 0;
+  uint8_t prot = 0;
+  uint8_t qos = 0;
+  uint8_t region = 0;
 };
 
 struct AxiW {

@@ -31,6 +31,11 @@ template <class Top> void axi_inputs(Top& t, const DieIo& p) {
   t.s_axi_awlen = p.s_axi.aw.len;
   t.s_axi_awsize = p.s_axi.aw.size;
   t.s_axi_awburst = p.s_axi.aw.burst;
+  t.s_axi_awlock = p.s_axi.aw.lock;
+  t.s_axi_awcache = p.s_axi.aw.cache;
+  t.s_axi_awprot = p.s_axi.aw.prot;
+  t.s_axi_awqos = p.s_axi.aw.qos;
+  t.s_axi_awregion = p.s_axi.aw.region;
   t.s_axi_wvalid = p.s_axi.w.valid;
   bytes_to_wide(t.s_axi_wdata, p.s_axi.w.data.data(), AXI_BYTES);
   t.s_axi_wstrb = p.s_axi.w.strb;
@@ -42,6 +47,11 @@ template <class Top> void axi_inputs(Top& t, const DieIo& p) {
   t.s_axi_arlen = p.s_axi.ar.len;
   t.s_axi_arsize = p.s_axi.ar.size;
   t.s_axi_arburst = p.s_axi.ar.burst;
+  t.s_axi_arlock = p.s_axi.ar.lock;
+  t.s_axi_arcache = p.s_axi.ar.cache;
+  t.s_axi_arprot = p.s_axi.ar.prot;
+  t.s_axi_arqos = p.s_axi.ar.qos;
+  t.s_axi_arregion = p.s_axi.ar.region;
   t.s_axi_rready = p.s_axi.r.ready;
 
   t.m_axi_awready = p.m_axi.aw.ready;
@@ -83,6 +93,11 @@ template <class Top> void axi_outputs(const Top& t, DieIo& p) {
   p.m_axi.aw.len = t.m_axi_awlen;
   p.m_axi.aw.size = t.m_axi_awsize;
   p.m_axi.aw.burst = t.m_axi_awburst;
+  p.m_axi.aw.lock = t.m_axi_awlock;
+  p.m_axi.aw.cache = t.m_axi_awcache;
+  p.m_axi.aw.prot = t.m_axi_awprot;
+  p.m_axi.aw.qos = t.m_axi_awqos;
+  p.m_axi.aw.region = t.m_axi_awregion;
   p.m_axi.w.valid = t.m_axi_wvalid;
   wide_to_bytes(t.m_axi_wdata, p.m_axi.w.data.data(), AXI_BYTES);
   p.m_axi.w.strb = t.m_axi_wstrb;
@@ -94,6 +109,11 @@ template <class Top> void axi_outputs(const Top& t, DieIo& p) {
   p.m_axi.ar.len = t.m_axi_arlen;
   p.m_axi.ar.size = t.m_axi_arsize;
   p.m_axi.ar.burst = t.m_axi_arburst;
+  p.m_axi.ar.lock = t.m_axi_arlock;
+  p.m_axi.ar.cache = t.m_axi_arcache;
+  p.m_axi.ar.prot = t.m_axi_arprot;
+  p.m_axi.ar.qos = t.m_axi_arqos;
+  p.m_axi.ar.region = t.m_axi_arregion;
   p.m_axi.r.ready = t.m_axi_rready;
 
   p.st_in.ready = t.st_in_ready;

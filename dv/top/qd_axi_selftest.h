@@ -29,10 +29,12 @@ inline bool check_axi_arithmetic() {
   expect(beat_lanes(incr, 0) == 0x8u && beat_lanes(incr, 1) == 0xf0u && beat_lanes(incr, 2) == 0xf00u,
          "unaligned INCR lanes");
 
-  // FIXED beats stay at the start address, each its own line request
+  // FIXED beats stay at the start address, packed 64 bytes of beats to a line request
   Burst fixed{0, 0x2005, 3, 1, BURST_FIXED};
   expect(beat_addr(fixed, 3) == 0x2005 && beat_lanes(fixed, 3) == 0x20u, "FIXED address and lane");
-  expect(run_starts(fixed) == std::vector<int>({0, 1, 2, 3}), "FIXED line requests");
+  expect(run_starts(fixed) == std::vector<int>({0}), "FIXED of four 2-byte beats in one line request");
+  expect(run_starts(Burst{0, 0x2004, 35, 2, BURST_FIXED}) == std::vector<int>({0, 16, 32}), "FIXED of 4-byte beats");
+  expect(run_starts(Burst{0, 0x2000, 15, 5, BURST_FIXED}).size() == 8, "FIXED of 32-byte beats");
 
   // A 128-byte WRAP window starting at byte 32 of a line visits that line twice
   Burst twice{0, 0x1020, 3, 5, BURST_WRAP};
@@ -50,31 +52,88 @@ inline bool check_axi_arithmetic() {
   expect(!unsupported(Burst{0, 0x5000, 0, 5, 3}).empty(), "AxBURST 3");
   expect(unsupported(Burst{0, 0x5003, 255, 0, BURST_FIXED}).empty(), "FIXED of 256 beats");
 
-  // Write line requests carry the touched and strobed bytes, zero elsewhere
+  // Far transactions keep the size, type and attributes and carry only the beats of their line
   AxiRef ref;
-  AxiTxn t;
-  t.write = true;
-  t.burst = Burst{7, 0x103e, 2, 1, BURST_INCR};
-  for (int beat = 0; beat < 3; ++beat) {
-    Beat data;
-    for (int i = 0; i < AXI_BYTES; ++i) data[size_t(i)] = uint8_t(16 * beat + i);
-    t.data.push_back(data);
-    t.strb.push_back(0xffffffffu);
-  }
-  t.strb[2] = 0x5u;
-  prepare(t, ref);
-  expect(t.requests.size() == 2, "line requests of a write across a line end");
+  int calls = 0;
+  auto far_of = [&](bool write, Burst bu, std::vector<uint32_t> strb) {
+    AxiTxn t;
+    t.write = write;
+    t.burst = bu;
+    int call = calls++;
+    for (int beat = 0; beat < beat_count(bu) && write; ++beat) {
+      Beat data;
+      for (int i = 0; i < AXI_BYTES; ++i) data[size_t(i)] = uint8_t(16 * beat + i + 64 * call);
+      t.data.push_back(data);
+      t.strb.push_back(beat < int(strb.size()) ? strb[size_t(beat)] : beat_lanes(bu, beat));
+    }
+    prepare(t, ref);
+    return t;
+  };
+  Burst across{7, 0x103e, 2, 1, BURST_INCR, 0, 0x2, 5, 9, 3};
+  AxiTxn t = far_of(true, across, {0xc0000000u, 0x3u, 0x4u});
+  expect(t.requests.size() == 2, "parts of a write across a line end");
   if (t.requests.size() == 2) {
-    expect(t.requests[0].laddr == 0x40 && t.requests[0].mask == (3ull << 62) && t.requests[0].data[62] == 30 &&
-               t.requests[0].data[0] == 0,
-           "first line request");
-    expect(t.requests[1].laddr == 0x41 && t.requests[1].mask == 7ull && t.requests[1].data[0] == 16 &&
-               t.requests[1].data[2] == 34 && t.requests[1].data[3] == 0,
-           "second line request, with a strobe outside the beat's lanes ignored");
+    Burst first = across, second = across;
+    first.len = 0;
+    second.addr = 0x1040;
+    second.len = 1;
+    expect(same_burst(t.requests[0].far, first) && t.requests[0].strb == std::vector<uint32_t>({0xc0000000u}),
+           "first part: one 2-byte beat at 0x103e with the attributes");
+    expect(same_burst(t.requests[1].far, second) && t.requests[1].strb == std::vector<uint32_t>({0x3u, 0x4u}) &&
+               t.requests[1].data[1][2] == 34,
+           "second part: two 2-byte beats at 0x1040");
   }
   expect(ref.image.read(0x103e) == 30 && ref.image.read(0x1040) == 16 && ref.image.read(0x1042) == 34 &&
              ref.image.read(0x1043) == initial_axi_byte(0, 0x1043),
          "reference image after the write");
+
+  t = far_of(false, Burst{1, 0x3004, 35, 2, BURST_FIXED, 0, 0, 0, 0, 0}, {});
+  expect(t.requests.size() == 3 && t.requests[0].far.len == 15 && t.requests[2].far.len == 3 &&
+             t.requests[2].far.addr == 0x3004 && t.requests[2].far.burst == BURST_FIXED,
+         "FIXED read of 36 4-byte beats as FIXED parts of 16, 16 and 4 beats");
+  t = far_of(false, twice, {});
+  expect(t.requests.size() == 3 && t.requests[1].far.addr == 0x1040 && t.requests[1].far.len == 1 &&
+             t.requests[1].far.burst == BURST_INCR && t.requests[2].far.addr == 0x1000,
+         "WRAP over two lines as INCR parts");
+  t = far_of(false, Burst{2, 0x1030, 3, 2, BURST_WRAP, 0, 0, 0, 0, 0}, {});
+  expect(t.requests.size() == 1 && same_burst(t.requests[0].far, t.burst), "WRAP inside a line as itself");
+
+  // A counter page returns a new value at every read of a byte
+  ref.image.counter_pages.insert(0x6);
+  t = far_of(false, Burst{3, 0x6010, 3, 2, BURST_FIXED, 0, 0, 0, 0, 0}, {});
+  expect(t.expect[1][16] == uint8_t(t.expect[0][16] + 1) && t.expect[3][19] == uint8_t(t.expect[0][19] + 3) &&
+             t.expect[3][20] == t.expect[0][20],
+         "counter page read beat by beat");
+
+  // Exclusive pairs: EXOKAY while the reservation holds, OKAY and no write once it is lost or refused
+  Burst excl{5, 0x7040, 1, 3, BURST_INCR, 1, 0, 0, 0, 0};
+  expect(far_of(false, excl, {}).resp == RESP_EXOKAY, "exclusive read inside a line");
+  AxiTxn w = far_of(true, excl, {});
+  uint8_t stored = ref.image.read(0x7040);
+  expect(w.resp == RESP_EXOKAY && w.requests.size() == 1 && w.requests[0].far.lock == 1 && stored == w.data[0][0],
+         "exclusive write with its reservation");
+  expect(far_of(true, excl, {}).resp == RESP_OKAY && ref.image.read(0x7040) == stored, "exclusive write without one");
+  far_of(false, excl, {});
+  ref.monitor.fail_writes = 1;
+  expect(far_of(true, excl, {}).resp == RESP_OKAY && ref.image.read(0x7040) == stored,
+         "exclusive write that the far monitor fails");
+  far_of(false, excl, {});
+  Burst other = excl;
+  other.addr = 0x7048;
+  other.len = 0;
+  other.lock = 0;
+  other.id = 6;
+  far_of(true, other, {});
+  stored = ref.image.read(0x7040);
+  expect(far_of(true, excl, {}).resp == RESP_OKAY && ref.image.read(0x7040) == stored,
+         "exclusive write after another ID wrote its bytes");
+  Burst big{5, 0x7030, 3, 3, BURST_INCR, 1, 0, 0, 0, 0};
+  AxiTxn refused = far_of(true, big, {});
+  expect(refused.resp == RESP_OKAY && refused.requests.empty() && ref.image.read(0x7040) == stored,
+         "exclusive write over two lines answered OKAY, nothing sent or written");
+  AxiTxn refused_read = far_of(false, big, {});
+  expect(refused_read.resp == RESP_OKAY && refused_read.requests.size() == 2 && refused_read.requests[0].far.lock == 0,
+         "exclusive read over two lines answered OKAY as two plain reads");
   return ok;
 }
 
@@ -132,28 +191,107 @@ inline bool check_axi_faults() {
   });
   caught("RRESP other than the reference's", [&] { r_beat(2, first.expect[1], false, RESP_SLVERR); });
 
-  // Writes at the subordinate port and their line transactions at the far manager port
-  AxiTxn w = make_txn(b.rng, true, Burst{4, base + 0x3010, 0, 4, BURST_INCR}, 0);
-  axi.issue(HOST, w);
+  // Transactions at the far manager port that differ from the reference's, each reported
+  AxiMemory& far = axi.memory[HOME];
   AxiPort aw;
   aw.aw.valid = aw.aw.ready = true;
-  host.sample(aw, b);
-  AxiMemory& far = axi.memory[HOME];
-  caught("manager-port write that is not a line transaction", [&] {
+  AxiPort ar;
+  ar.ar.valid = ar.ar.ready = true;
+  auto far_aw = [&](const Burst& bu, const AxiTxn& t) {
     AxiPort m;
     m.aw.valid = m.aw.ready = true;
-    m.aw.id = 4;
-    m.aw.addr = base + 0x3010;
-    m.aw.len = 0;
-    m.aw.size = 4;
-    m.aw.burst = BURST_INCR;
-    m.w.valid = m.w.ready = m.w.last = true;
+    m.aw.id = bu.id;
+    m.aw.addr = bu.addr;
+    m.aw.len = bu.len;
+    m.aw.size = bu.size;
+    m.aw.burst = bu.burst;
+    m.aw.lock = bu.lock;
+    m.aw.cache = bu.cache;
+    m.aw.prot = bu.prot;
+    m.aw.qos = bu.qos;
+    m.aw.region = bu.region;
     far.sample(m, b);
+    for (int beat = 0; beat < beat_count(bu); ++beat) {
+      AxiPort wp;
+      wp.w.valid = wp.w.ready = true;
+      wp.w.last = beat == beat_count(bu) - 1;
+      if (beat < beat_count(t.burst)) {
+        wp.w.data = t.data[size_t(beat)];
+        wp.w.strb = t.strb[size_t(beat)];
+      }
+      far.sample(wp, b);
+    }
+  };
+  auto far_ar = [&](const Burst& bu) {
+    AxiPort m;
+    m.ar.valid = m.ar.ready = true;
+    m.ar.id = bu.id;
+    m.ar.addr = bu.addr;
+    m.ar.len = bu.len;
+    m.ar.size = bu.size;
+    m.ar.burst = bu.burst;
+    m.ar.lock = bu.lock;
+    m.ar.cache = bu.cache;
+    m.ar.prot = bu.prot;
+    m.ar.qos = bu.qos;
+    m.ar.region = bu.region;
+    far.sample(m, b);
+  };
+  auto take_write = [&](Burst bu) -> AxiTxn {
+    axi.issue(HOST, make_txn(b.rng, true, bu, 0));
+    AxiTxn t = host.aw_queue.front();
+    host.sample(aw, b);
+    for (int beat = 0; beat < beat_count(bu); ++beat) {
+      AxiPort p;
+      p.w.valid = p.w.ready = true;
+      p.w.last = beat == beat_count(bu) - 1;
+      host.sample(p, b);
+    }
+    return t;
+  };
+
+  Burst narrow{4, base + 0x3010, 0, 4, BURST_INCR, 0, 0x3, 2, 7, 1};
+  AxiTxn narrow_txn = take_write(narrow);
+  caught("manager-port write widened to a whole line", [&] {
+    Burst line = narrow;
+    line.addr = base + 0x3000;
+    line.len = 1;
+    line.size = 5;
+    far_aw(line, narrow_txn);
   });
-  AxiTxn w2 = make_txn(b.rng, true, Burst{5, base + 0x4000, 1, 5, BURST_INCR}, 0);
-  axi.issue(HOST, w2);
-  host.sample(aw, b);
-  caught("manager-port write strobes that differ from the line request", [&] {
+  for (int k = 0; k < 5; ++k) {
+    static const char* what[5] = {"AxCACHE", "AxPROT", "AxQOS", "AxREGION", "AxLOCK"};
+    Burst bu = narrow;
+    bu.id = uint8_t(10 + k);
+    bu.addr = base + 0x3100 + 0x100 * uint64_t(k);
+    AxiTxn taken = take_write(bu);
+    std::string text = std::string("manager-port write with ") + what[k] + " changed";
+    caught(text.c_str(), [&] {
+      Burst seen = bu;
+      if (k == 0) seen.cache ^= 0x2;
+      if (k == 1) seen.prot ^= 0x4;
+      if (k == 2) seen.qos ^= 0x8;
+      if (k == 3) seen.region ^= 0x1;
+      if (k == 4) seen.lock = 1;
+      far_aw(seen, taken);
+    });
+  }
+  Burst fixed{20, base + 0x3800, 15, 2, BURST_FIXED, 0, 0, 0, 0, 0};
+  AxiTxn fixed_txn = take_write(fixed);
+  caught("FIXED write issued as INCR", [&] {
+    Burst seen = fixed;
+    seen.burst = BURST_INCR;
+    far_aw(seen, fixed_txn);
+  });
+  Burst two{21, base + 0x3900, 3, 3, BURST_INCR, 0, 0, 0, 0, 0};
+  AxiTxn two_lines = take_write(two);
+  caught("manager-port write with an extra beat", [&] {
+    Burst seen = two;
+    seen.len = 4;
+    far_aw(seen, two_lines);
+  });
+  AxiTxn w2 = take_write(Burst{5, base + 0x4000, 1, 5, BURST_INCR});
+  caught("manager-port write strobes that differ from the reference's", [&] {
     AxiPort m;
     m.aw.valid = m.aw.ready = true;
     m.aw.id = 5;
@@ -166,16 +304,47 @@ inline bool check_axi_faults() {
     m.w.strb = 0x7fffffffu;
     far.sample(m, b);
   });
-  caught("manager-port read of a line no request asked for", [&] {
+  AxiPort second_beat;
+  second_beat.w.valid = second_beat.w.ready = second_beat.w.last = true;
+  second_beat.w.data = w2.data[1];
+  second_beat.w.strb = w2.strb[1];
+  far.sample(second_beat, b);
+  AxiTxn w3 = take_write(Burst{6, base + 0x4100, 0, 5, BURST_INCR});
+  caught("manager-port write with a strobed byte changed", [&] {
     AxiPort m;
-    m.ar.valid = m.ar.ready = true;
-    m.ar.id = 9;
-    m.ar.addr = base + 0x9000;
-    m.ar.len = 1;
-    m.ar.size = 5;
-    m.ar.burst = BURST_INCR;
+    m.aw.valid = m.aw.ready = true;
+    m.aw.id = 6;
+    m.aw.addr = base + 0x4100;
+    m.aw.size = 5;
+    m.aw.burst = BURST_INCR;
+    m.w.valid = m.w.ready = m.w.last = true;
+    m.w.data = w3.data[0];
+    m.w.data[9] ^= 0x40;
+    m.w.strb = w3.strb[0];
     far.sample(m, b);
   });
+  caught("manager-port read of a line no request asked for", [&] {
+    far_ar(Burst{9, base + 0x9000, 1, 5, BURST_INCR});
+  });
+  caught("manager-port read that crosses a line", [&] {
+    far_ar(Burst{9, base + 0x9020, 1, 5, BURST_INCR});
+  });
+
+  // Exclusive responses at the subordinate port
+  Burst excl{30, base + 0x5040, 1, 3, BURST_INCR, 1, 0, 0, 0, 0};
+  AxiTxn xr = take_read(excl);
+  caught("RRESP OKAY on an exclusive read the reference answers EXOKAY",
+         [&] { r_beat(30, xr.expect[0], false, RESP_OKAY); });
+  r_beat(30, xr.expect[1], true, RESP_EXOKAY);
+  AxiTxn xw = take_write(excl);
+  caught("BRESP OKAY on an exclusive write the reference answers EXOKAY", [&] {
+    AxiPort resp;
+    resp.b.valid = resp.b.ready = true;
+    resp.b.id = 30;
+    resp.b.resp = RESP_OKAY;
+    host.sample(resp, b);
+  });
+  (void)xw;
 
   // Stream beats delivered wrong
   DieIo io[2];

@@ -44,10 +44,14 @@ inline AxiTxn make_txn(Rng& rng, bool write, const Burst& burst, int style = 3) 
   return t;
 }
 
-// A legal burst of random type, size and length in a window of pages
+// A legal burst of random type, size, length and attributes in a window of pages, never exclusive
 inline Burst random_burst(Rng& rng, uint64_t window, int pages, bool long_bursts = true) {
   Burst b;
   b.id = uint8_t(rng.below(64));
+  b.cache = uint8_t(rng.below(16));
+  b.prot = uint8_t(rng.below(8));
+  b.qos = uint8_t(rng.below(16));
+  b.region = uint8_t(rng.below(16));
   int type = int(rng.below(10));
   b.burst = type < 6 ? BURST_INCR : type < 8 ? BURST_WRAP : BURST_FIXED;
   b.size = rng.chance(0.6) ? 5 : uint8_t(rng.below(6));
@@ -73,6 +77,29 @@ inline Burst random_burst(Rng& rng, uint64_t window, int pages, bool long_bursts
   return b;
 }
 
+// An exclusive burst in the page of a random one: mostly inside one line, sometimes larger, of any type
+inline Burst random_exclusive(Rng& rng, Burst b) {
+  b.lock = 1;
+  uint64_t page = b.addr & ~0xfffull;
+  b.size = uint8_t(rng.below(6));
+  uint64_t bytes = 1ull << b.size;
+  int type = int(rng.below(3));
+  b.burst = type == 0 ? BURST_FIXED : type == 1 ? BURST_INCR : BURST_WRAP;
+  if (b.burst == BURST_WRAP) {
+    static const uint8_t lens[4] = {1, 3, 7, 15};
+    b.len = lens[rng.below(4)];
+  } else {
+    b.len = uint8_t(rng.chance(0.8) ? rng.below(uint64_t(64 / bytes)) : rng.below(16));
+  }
+  uint64_t total = bytes * (uint64_t(b.len) + 1);
+  uint64_t span = b.burst == BURST_FIXED ? bytes : total;
+  uint64_t align = 1;
+  while (align < span) align <<= 1;
+  if (rng.chance(0.8)) b.addr = page + rng.below(4096 / align) * align;
+  else b.addr = page + (rng.below(4096 - span + 1) & ~(bytes - 1));
+  return b;
+}
+
 // Random AXI and stream traffic from both dies, beside the coherent traffic
 struct AxiTraffic {
   AxiUnit& axi;
@@ -88,13 +115,35 @@ struct AxiTraffic {
   uint64_t issued[2] = {0, 0}, packets[2] = {0, 0};
   int max_packet = 600;
 
+  // Exclusive bursts, which only a run without link resets can predict. An exclusive read is followed by an
+  // exclusive write of the same burst once the read is answered, unless another write gets there first
+  double exclusive_rate = 0;
+  std::deque<AxiTxn> exclusive_writes[2];
+  uint64_t exclusive_issued[2] = {0, 0};
+
   explicit AxiTraffic(AxiUnit& unit) : axi(unit) {}
 
   void tick(Bench& b) {
     if (!on || b.traffic_paused()) return;
     for (int d = 0; d < 2; ++d) {
+      if (!exclusive_writes[d].empty() && axi.manager[d].outstanding() < max_out &&
+          axi.issue(d, exclusive_writes[d].front())) {
+        exclusive_writes[d].pop_front();
+        ++issued[d];
+        ++exclusive_issued[d];
+      }
       if (axi.manager[d].outstanding() < max_out && b.rng.chance(rate[d])) {
         Burst bu = random_burst(b.rng, AXI_WINDOW[1 - d], pages, long_bursts);
+        bool write = b.rng.chance(write_share);
+        if (b.rng.chance(exclusive_rate)) {
+          bu = random_exclusive(b.rng, bu);
+          if (!write && exclusive_writes[d].size() < 4) exclusive_writes[d].push_back(make_txn(b.rng, true, bu));
+          if (axi.issue(d, make_txn(b.rng, write, bu))) {
+            ++issued[d];
+            ++exclusive_issued[d];
+          }
+          continue;
+        }
         if (b.rng.chance(unsupported_rate)) {
           int pick = int(b.rng.below(3));
           if (pick == 0) bu.burst = 3;
@@ -106,7 +155,7 @@ struct AxiTraffic {
             bu.addr = (bu.addr | 0xfff) - 63;
           }
         }
-        if (axi.issue(d, make_txn(b.rng, b.rng.chance(write_share), bu))) ++issued[d];
+        if (axi.issue(d, make_txn(b.rng, write, bu))) ++issued[d];
       }
       if (stream && stream->source[d].packets.size() < 4 && b.rng.chance(stream_rate[d])) {
         size_t length = 1 + b.rng.below(uint64_t(max_packet));
@@ -263,6 +312,7 @@ inline void test_axi_random(Bench& b, const TestOptions& o, double pressure) {
 
   // Offer W beats ahead of their AW from the host, which the subordinate must not take early
   axi.manager[HOST].w_before_aw = true;
+  t.exclusive_rate = 0.05;
   for (int d = 0; d < 2; ++d) {
     axi.memory[d].lat_min = 1;
     axi.memory[d].lat_max = 60;
@@ -274,6 +324,12 @@ inline void test_axi_random(Bench& b, const TestOptions& o, double pressure) {
   t.on = false;
   b.drain(60000);
   axi_summary(b, axi, nullptr);
+  for (int d = 0; d < 2; ++d)
+    b.say("%s issued %llu exclusive bursts; the %s m_axi saw %llu exclusive reads and %llu exclusive writes, %llu of "
+          "them performed",
+          die_name(d), (unsigned long long)t.exclusive_issued[d], die_name(1 - d),
+          (unsigned long long)axi.memory[1 - d].exclusive_reads, (unsigned long long)axi.memory[1 - d].exclusive_writes,
+          (unsigned long long)axi.memory[1 - d].exokay_writes);
 }
 
 // Sixty-four identifiers in flight from each die, several deep
