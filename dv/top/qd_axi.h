@@ -718,6 +718,8 @@ class AxiMemory {
   size_t open_reads = 0, open_writes = 0, peak_reads = 0, peak_writes = 0;
   uint64_t first_valid_aw = 0, first_valid_ar = 0;
   std::vector<Burst> seen_aw, seen_ar;
+  std::vector<Beat> seen_wdata;
+  std::vector<uint32_t> seen_wstrb;
   bool keep_seen = false;
 
   bool idle() const { return aw_.empty() && pending_b_.empty() && pending_r_.empty() && !b_shown_ && !r_shown_; }
@@ -814,6 +816,10 @@ class AxiMemory {
     }
     if (p.w.valid && p.w.ready) {
       ++w_beats;
+      if (keep_seen) {
+        seen_wdata.push_back(p.w.data);
+        seen_wstrb.push_back(p.w.strb);
+      }
       w_.push_back({p.w.data, p.w.strb, p.w.last});
     }
 

@@ -58,8 +58,10 @@ class FlitMonitor {
   std::vector<FlitMsg> log;
   bool keep_log = false;
 
-  // Per accepted new flit: messages by pool and half-slots in use
+  // Per accepted new flit: messages by pool and half-slots in use, with the half-slots of each protocol (coherent,
+  // AXI, stream) in proto_halves, where a data slot counts for the protocol of its line
   std::function<void(const int* pool_count, int halves, uint64_t cycle)> on_flit;
+  int proto_halves[3] = {0, 0, 0};
 
   // Forget the session, but keep the framing, which only a link rise sets
   void restart() {
@@ -212,6 +214,7 @@ class FlitMonitor {
     fresh_ = false;
 
     bool mask_next = false;
+    int data_halves[3] = {0, 0, 0}, mask_halves = 0;
     for (int s = first_slot; s < 14; ++s) {
       bool data_slot = (slot_map >> s) & 1;
       unsigned tag = s < 7 ? unsigned(get_bits(h0, 960 + 4 * s, 4)) : unsigned(get_bits(h1, 896 + 4 * (s - 7), 4));
@@ -221,6 +224,7 @@ class FlitMonitor {
           fail("mask slot " + std::to_string(s) + " is a data slot" + where);
           continue;
         }
+        ++mask_halves;
         half_message(h0, h1, s, 1, cycle, class_count, where);
         continue;
       }
@@ -231,6 +235,7 @@ class FlitMonitor {
         }
         FlitMsg& line = log[pending_.front()];
         int done = slot_count_[pending_.front()];
+        data_halves[line.kind == MK_S_DAT ? 2 : line.kind == MK_A_WREQ || line.kind == MK_A_DAT ? 1 : 0] += 2;
         for (int b = 0; b < 16; ++b) line.data[16 * done + b] = uint8_t(slot_bits(h0, h1, s, 8 * b, 8));
         line.tags |= uint16_t(tag << (4 * done));
         ++slot_count_[pending_.front()];
@@ -312,6 +317,10 @@ class FlitMonitor {
       half_message(h0, h1, s, 0, cycle, class_count, where);
       half_message(h0, h1, s, 1, cycle, class_count, where);
     }
+    const int* c = class_count;
+    proto_halves[0] = 2 * c[0] + 2 * c[2] + c[3] + c[4] + mask_halves + data_halves[0];
+    proto_halves[1] = 2 * c[5] + c[7] + c[8] + data_halves[1];
+    proto_halves[2] = c[9] + data_halves[2];
     if (on_flit) {
       int halves = 0;
       for (int s = 0; s < 14; ++s) {

@@ -187,6 +187,7 @@ static void check_monitor() {
   mon.half(100, h0);
   mon.half(101, h1);
   bool ok = errors.empty() && mon.messages == 5 && mon.lines == 0;
+  ok = ok && mon.proto_halves[0] == 13 && mon.proto_halves[1] == 0 && mon.proto_halves[2] == 0;
 
   // Payload flit 1 finishes the line in slot 0
   memset(h0, 0, sizeof h0);
@@ -199,7 +200,7 @@ static void check_monitor() {
   seal(h1);
   mon.half(102, h0);
   mon.half(103, h1);
-  ok = ok && errors.empty() && mon.lines == 1 && mon.log.back().complete;
+  ok = ok && errors.empty() && mon.lines == 1 && mon.log.back().complete && mon.proto_halves[0] == 2;
   const FlitMsg& dat = mon.log[4];
   ok = ok && dat.kind == MK_C_DAT && dat.id == 33 && dat.complete_cycle == 102 && (dat.tags >> 12) == 0xc;
 

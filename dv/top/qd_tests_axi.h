@@ -690,13 +690,15 @@ struct FlitTally {
     uint64_t cycle;
     int pool[10];
     int halves;
+    int proto_halves[3];
   };
   std::vector<Flit> flits;
 
   void attach(FlitMonitor& monitor) {
-    monitor.on_flit = [this](const int* pool, int halves, uint64_t cycle) {
-      Flit f{cycle, {}, halves};
+    monitor.on_flit = [this, &monitor](const int* pool, int halves, uint64_t cycle) {
+      Flit f{cycle, {}, halves, {}};
       for (int p = 0; p < 10; ++p) f.pool[p] = pool[p];
+      for (int k = 0; k < 3; ++k) f.proto_halves[k] = monitor.proto_halves[k];
       flits.push_back(f);
     };
   }
@@ -705,8 +707,6 @@ struct FlitTally {
 static const char* const POOL_NAMES[10] = {"C_REQ", "C_WD",  "C_SNP", "C_RSP", "C_DAT",
                                            "A_REQ", "A_WD",  "A_RSP", "A_DAT", "S_DAT"};
 
-// Half-slots a message of a pool takes, its line included
-inline int pool_halves(int pool) { return pool == 0 || pool == 2 || pool == 5 ? 2 : pool == 3 || pool == 7 ? 1 : 9; }
 
 // Flit composition with every class backlogged, and the protocols' shares
 inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
@@ -724,13 +724,14 @@ inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
   b.mc.snoop_lines = line_pool(b.rng, 64);
   b.mc.snoop_rate = 1.0;
 
-  // Feed evictions, snoop answers, AXI reads and write responses from the host, and the rest from the home
+  // Feed reads, evictions, snoop answers, AXI reads and write responses from the host, and the rest from the home.
+  // The reads give the home's coherent protocol lines to send, so that it can fill any share of a flit
   uint64_t next_line = 0x200000;
   uint64_t read_page = 0, write_page = 0;
   auto feed = [&](uint64_t i) {
     while (b.host.req.queue.size() < 4 && b.host.free_ids() > 0) {
       Req r;
-      r.op = REQ_EVICT;
+      r.op = next_line % 4 ? REQ_RD_SHARED : REQ_EVICT;
       r.laddr = next_line++;
       r.gmask = 0xf;
       b.host.issue(r);
@@ -797,13 +798,14 @@ inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
       double per_pool[10], halves;
       average(d, from[d], to[d], per_pool, halves);
       double proto[3] = {0, 0, 0};
-      for (int p = 0; p < 10; ++p) proto[p < 5 ? 0 : p < 9 ? 1 : 2] += per_pool[p];
+      for (size_t f = from[d]; f < to[d]; ++f)
+        for (int k = 0; k < 3; ++k) proto[k] += tally[d].flits[f].proto_halves[k];
       double total = proto[0] + proto[1] + proto[2];
       b.say("%s, home weights 0x%03x, %zu flits: messages a flit%s, %.1f of 28 half-slots used", die_name(d), wc.reg,
             to[d] - from[d], describe(per_pool).c_str(), halves);
       if (total > 0)
-        b.say("%s, home weights 0x%03x: protocol shares of messages coherent %.2f, AXI %.2f, stream %.2f", die_name(d),
-              wc.reg, proto[0] / total, proto[1] / total, proto[2] / total);
+        b.say("%s, home weights 0x%03x: protocol shares of half-slots coherent %.3f, AXI %.3f, stream %.3f",
+              die_name(d), wc.reg, proto[0] / total, proto[1] / total, proto[2] / total);
       if (d == HOME)
         for (int k = 0; k < 3; ++k) share[k] = total > 0 ? proto[k] / total : 0;
     }

@@ -3,6 +3,7 @@
 #pragma once
 
 #include "qd_tests_axi.h"
+#include "qd_tests_axi_attr.h"
 #include "qd_tests_lp.h"
 
 namespace qd {
@@ -587,7 +588,7 @@ inline void test_axi_first_cycle_out(Bench& b, const TestOptions& o) {
 
 inline bool axi_link_test_known(const std::string& name) {
   return name == "axi_burst_edges" || name == "axi_degrade" || name == "lp_axi" || name == "axi_reset_reopen" ||
-         name == "axi_first_cycle_out";
+         name == "axi_first_cycle_out" || axi_attr_test_known(name);
 }
 
 inline AxiOutcome run_axi_link_test(Bench& b, const TestOptions& o, const std::string& name) {
@@ -597,6 +598,7 @@ inline AxiOutcome run_axi_link_test(Bench& b, const TestOptions& o, const std::s
   if (name == "lp_axi") test_lp_axi(b, o);
   if (name == "axi_reset_reopen") test_axi_reset_reopen(b, o);
   if (name == "axi_first_cycle_out") test_axi_first_cycle_out(b, o);
+  if (axi_attr_test_known(name)) run_axi_attr_test(b, o, name);
   return out;
 }
 
