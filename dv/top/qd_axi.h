@@ -210,13 +210,14 @@ struct ExclusiveMonitor {
   }
 };
 
-// One transaction as the manager port of the far die must issue it, with its W beats
+// One transaction as the manager port of the far die must issue it, with its W beats. WDATA is given on the lanes
+// each beat touches (lanes), zero where the strobe is clear
 struct LineReq {
   bool write = false;
   Burst far;
   uint64_t laddr = 0;
   std::vector<Beat> data;
-  std::vector<uint32_t> strb;
+  std::vector<uint32_t> strb, lanes;
   int epoch = 0;
 };
 
@@ -228,14 +229,14 @@ struct AxiTxn {
   std::vector<Beat> data;
   std::vector<uint32_t> strb;
   std::vector<Beat> expect;
-  std::vector<int> run_length;  // at the first beat of each run, zero elsewhere
+  std::vector<int> run_length;  // beats that must stay consecutive at s_axi_r, at the first of them, zero elsewhere
   uint8_t resp = RESP_OKAY;
   bool exclusive = false;  // passes through as one exclusive transaction
   bool refused = false;  // exclusive and larger than a line, so answered OKAY
   int epoch = 0;
   uint64_t issued = 0, taken = 0;
   int beats_done = 0;
-  int last_run = 0;  // first beat of the last line request
+  int last_run = 0;  // first beat of the last read-data message
   bool error_run = false;  // the SLVERR beats that end a burst have started
   bool w_done = false;
   bool before_reset = false;  // taken before a link reset known to have happened
@@ -307,12 +308,15 @@ inline void prepare(AxiTxn& t, AxiRef& ref) {
   t.exclusive = t.burst.lock && starts.size() == 1;
   t.refused = t.burst.lock && starts.size() > 1;
 
-  // One far transaction for each line request, with the original size, type and attributes
+  // One far transaction for each line request, with the original size, type and attributes. Its R beats come back
+  // two to a message, so each pair stays together at s_axi_r
   for (size_t r = 0; r < starts.size(); ++r) {
     int first = starts[r];
     int end = r + 1 < starts.size() ? starts[r + 1] : beats;
-    t.run_length[size_t(first)] = end - first;
-    t.last_run = first;
+    for (int beat = first; beat < end; beat += 2) {
+      t.run_length[size_t(beat)] = std::min(2, end - beat);
+      t.last_run = beat;
+    }
     LineReq req;
     req.write = t.write;
     req.laddr = beat_addr(t.burst, first) >> 6;
@@ -320,8 +324,14 @@ inline void prepare(AxiTxn& t, AxiRef& ref) {
     if (t.refused) req.far.lock = 0;
     if (t.write)
       for (int beat = first; beat < end; ++beat) {
-        req.data.push_back(t.data[size_t(beat)]);
-        req.strb.push_back(t.strb[size_t(beat)]);
+        uint32_t lanes = beat_lanes(t.burst, beat);
+        uint32_t strb = t.strb[size_t(beat)] & lanes;
+        Beat data{};
+        for (int i = 0; i < AXI_BYTES; ++i)
+          if (strb >> i & 1) data[size_t(i)] = t.data[size_t(beat)][size_t(i)];
+        req.data.push_back(data);
+        req.strb.push_back(strb);
+        req.lanes.push_back(lanes);
       }
     if (!(t.refused && t.write)) t.requests.push_back(req);
   }
@@ -344,7 +354,7 @@ inline void prepare(AxiTxn& t, AxiRef& ref) {
   if (!performed) return;
   if (!t.exclusive) ref.monitor.written(range);
   for (int beat = 0; beat < beats; ++beat)
-    ref.image.write_beat(t.burst, beat, t.data[size_t(beat)], t.strb[size_t(beat)]);
+    ref.image.write_beat(t.burst, beat, t.data[size_t(beat)], t.strb[size_t(beat)] & beat_lanes(t.burst, beat));
 }
 
 // Manager agent that drives the subordinate port of one die
@@ -631,10 +641,11 @@ class AxiManager {
     --open_writes;
     bool tolerant = b.tolerant(t.epoch);
 
-    // A link reset answers the writes it ends with SLVERR. A write taken after it may already be open when the older
-    // B leaves, so the order of normal and SLVERR answers of one ID is not checked for writes
+    // A link reset answers the writes it ends with SLVERR, but an exclusive write the bridge refuses still gets OKAY.
+    // A write taken after it may already be open when the older B leaves, so the order of normal and SLVERR answers of
+    // one ID is not checked for writes
     bool ok = bb.resp == t.resp;
-    if (tolerant && !ok && bb.resp == RESP_SLVERR) {
+    if (tolerant && !ok && bb.resp == RESP_SLVERR && !t.refused) {
       if (reset_pending_ && t.epoch == b.epoch) mark_before_reset();
       ok = true;
     }
@@ -660,9 +671,9 @@ class AxiManager {
                        (t.unsupported.empty() ? "" : " (" + t.unsupported + ")");
     if (rr.last != final_beat) b.fail("%s s_axi R %s has RLAST %d", name.c_str(), what.c_str(), rr.last);
 
-    // The beats of one line request are consecutive
+    // The two beats of one read-data message are consecutive
     if (run_left_ > 0 && rr.id != run_id_ && !tolerant)
-      b.fail("%s s_axi R %s cuts into a line request of ID %d", name.c_str(), what.c_str(), run_id_);
+      b.fail("%s s_axi R %s cuts into a pair of beats of ID %d", name.c_str(), what.c_str(), run_id_);
     if (run_left_ == 0 || rr.id != run_id_) {
       run_left_ = t.run_length[size_t(beat)];
       run_id_ = rr.id;
@@ -994,12 +1005,14 @@ class AxiMemory {
       b.fail("%s m_axi W beat %d of %s has WLAST %d", name.c_str(), beat, str(w.burst).c_str(), wb.last);
     if (w.known && size_t(beat) < w.expect.strb.size()) {
       uint32_t strb = w.expect.strb[size_t(beat)];
+      uint32_t lanes = w.expect.lanes[size_t(beat)];
       const Beat& data = w.expect.data[size_t(beat)];
       int lane = 0;
-      while (lane < AXI_BYTES && (!(strb >> lane & 1) || wb.data[size_t(lane)] == data[size_t(lane)])) ++lane;
+      while (lane < AXI_BYTES && (!(lanes >> lane & 1) || wb.data[size_t(lane)] == data[size_t(lane)])) ++lane;
       if (wb.strb != strb || lane < AXI_BYTES)
         b.fail("%s m_axi W beat %d of %s has WSTRB 0x%08x, the reference 0x%08x%s", name.c_str(), beat,
-               str(w.burst).c_str(), wb.strb, strb, lane < AXI_BYTES ? ", and a strobed byte differs" : "");
+               str(w.burst).c_str(), wb.strb, strb,
+               lane < AXI_BYTES ? ", and a byte on a lane the beat touches differs" : "");
     }
     if (w.perform) image.write_beat(w.burst, beat, wb.data, wb.strb);
     if (final_beat || wb.last) w.data_done = true;

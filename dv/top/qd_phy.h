@@ -240,8 +240,8 @@ class FlitMonitor {
         line.tags |= uint16_t(tag << (4 * done));
         ++slot_count_[pending_.front()];
         if (done + 1 == 4) {
-          if (line.tags != 0 && line.kind != MK_C_WREQ && line.kind != MK_C_DAT)
-            fail("AXI or stream line with a non-zero allocation tag" + where);
+          if (line.tags != 0 && line.kind != MK_C_WREQ && line.kind != MK_C_DAT && line.kind != MK_A_WREQ)
+            fail("AXI read data or stream line with a non-zero allocation tag" + where);
           line.complete = true;
           line.complete_cycle = cycle;
           ++lines;
@@ -297,8 +297,16 @@ class FlitMonitor {
         msg.id = uint8_t(slot_bits(h0, h1, s, 4, 6));
         msg.laddr = slot_bits(h0, h1, s, 10, 42);
         msg.announce_cycle = cycle;
-        if (slot_bits(h0, h1, s, 52, 12) != 0) fail("AXI request slot reserved bits set" + where);
-        if (kind == MK_A_RREQ && slot_bits(h0, h1, s, 64, 64) != 0) fail("AXI read request with a mask" + where);
+        unsigned offset = unsigned(slot_bits(h0, h1, s, 52, 6));
+        unsigned size = unsigned(slot_bits(h0, h1, s, 58, 3));
+        unsigned shape = unsigned(slot_bits(h0, h1, s, 61, 3));
+        if (size > 5) fail("AXI request with AxSIZE " + std::to_string(size) + where);
+        if (shape >= 4 && (offset & ((1u << size) - 1)) != 0) fail("AXI WRAP request not aligned to its size" + where);
+        if (kind == MK_A_RREQ) {
+          unsigned stop = unsigned(slot_bits(h0, h1, s, 80, 6));
+          if (slot_bits(h0, h1, s, 86, 42) != 0) fail("AXI read request reserved bits set" + where);
+          if ((stop != 0) != (shape == 0 || shape == 2)) fail("AXI read request stop does not match its shape" + where);
+        }
         if (kind == MK_A_WREQ) {
           announce(msg);
         } else {
@@ -361,7 +369,8 @@ class FlitMonitor {
         msg.id = uint8_t(slot_bits(h0, h1, s, base + 4, 6));
         msg.status = uint8_t(slot_bits(h0, h1, s, base + 10, 2));
       }
-      if (slot_bits(h0, h1, s, base + 12, 52) != 0) fail("AXI or stream half-slot reserved bits set" + where);
+      int used = kind == MK_A_DAT ? 15 : 12;
+      if (slot_bits(h0, h1, s, base + used, 64 - used) != 0) fail("AXI or stream half-slot reserved bits set" + where);
       int pool = kind == MK_A_RSP ? 7 : kind == MK_A_DAT ? 8 : 9;
       ++class_count[pool];
       if (kind == MK_A_RSP) {
