@@ -5,8 +5,10 @@ The design is verified at two levels. Each unit with state that the top level re
 its own in ``dv/unit``, and the two-die testbench in ``dv/top`` joins a host and a home instance through a PHY model
 with bit flips, lane degrade, retrains and sideband delay, beside memory-controller, tag-line, AXI memory and stream
 models. A transaction-level reference model, written from the interface specification, predicts every completion,
-read line, tag result, fault record, AXI beat and response and stream byte, and zlib's CRC-32 checks every
-transmitted half. Bound checkers in ``dv/chk`` carry the assertions of the handshakes, queues and invariants, and
+read line, tag result, fault record, AXI beat and response, far AXI transaction (address, length, size, burst type,
+attributes and W beats) and stream byte, and zlib's CRC-32 checks every transmitted half. The AXI memory model has an
+exclusive monitor that a test can tell to fail, and counter pages whose bytes count up at every read, so that a byte
+read twice or a beat lost shows in the data. Bound checkers in ``dv/chk`` carry the assertions of the handshakes, queues and invariants, and
 run in every test.
 
 Every test runs on a fixed seed and starts from random register and RAM contents. You run the whole plan with
@@ -44,6 +46,17 @@ The table names the top-level tests of ``dv/top`` (``name:seed`` in its ``Makefi
      - ``degrade_retrain_credits``, ``degrade_retrain_in_resync``
    * - AXI bursts of every type, size and length, 4 KB boundary, narrow and unaligned, sparse and empty strobes
      - ``axi_directed``, ``axi_random``, ``axi_burst_edges``
+   * - AXI attributes (AxLOCK, AxCACHE, AxPROT, AxQOS, AxREGION) unchanged on every far transaction of every burst
+       type
+     - ``axi_attributes``, ``axi_random``, ``axi_random_stall``
+   * - Device accesses: 1-, 2- and 4-byte transfers issued as one beat of that size at that address, FIXED bursts
+       packed by beat number with every beat delivered
+     - ``axi_device``, ``axi_directed``
+   * - Non-modifiable INCR and WRAP bursts split only at line boundaries, with the original size and no extra beats
+     - ``axi_non_modifiable``, ``axi_burst_edges``
+   * - Exclusive access: EXOKAY through the far manager, a pair failed by the far monitor or by another write, and
+       OKAY with memory unchanged for an exclusive burst larger than a line
+     - ``axi_exclusive``, ``axi_random``, ``axi_random_stall``
    * - 64 AXI IDs in flight, per-ID order
      - ``axi_ids``, ``axi_random_stall``
    * - AXI and stream from both dies mixed with coherent traffic, with errors, retrains and degrade

@@ -373,6 +373,20 @@ class AxiManager {
   std::function<void(const AxiTxn&)> address_taken;
 
   size_t outstanding() const { return aw_queue.size() + ar_queue.size() + open_reads + open_writes; }
+
+  // An exclusive burst of this ID is queued or open
+  bool exclusive_open(int id) const {
+    for (const auto* queue : {&aw_queue, &ar_queue})
+      for (const AxiTxn& t : *queue)
+        if (t.burst.lock && t.burst.id == id) return true;
+    for (const auto* open : {&writes, &reads}) {
+      auto found = open->find(id);
+      if (found == open->end()) continue;
+      for (const AxiTxn& t : found->second)
+        if (t.burst.lock) return true;
+    }
+    return false;
+  }
   bool idle() const { return outstanding() == 0; }
 
   // Drop everything on a reset of this die

@@ -116,7 +116,9 @@ struct AxiTraffic {
   int max_packet = 600;
 
   // Exclusive bursts, which only a run without link resets can predict. An exclusive read is followed by an
-  // exclusive write of the same burst once the read is answered, unless another write gets there first
+  // exclusive write of the same burst once the read is answered, unless another write gets there first. Only one
+  // exclusive burst of an ID is in flight at a time, because the reference settles each one when it is issued and the
+  // far port may see two of one ID in another order (a read crosses at AR, a write at its last W beat)
   double exclusive_rate = 0;
   std::deque<AxiTxn> exclusive_writes[2];
   uint64_t exclusive_issued[2] = {0, 0};
@@ -127,6 +129,7 @@ struct AxiTraffic {
     if (!on || b.traffic_paused()) return;
     for (int d = 0; d < 2; ++d) {
       if (!exclusive_writes[d].empty() && axi.manager[d].outstanding() < max_out &&
+          !axi.manager[d].exclusive_open(exclusive_writes[d].front().burst.id) &&
           axi.issue(d, exclusive_writes[d].front())) {
         exclusive_writes[d].pop_front();
         ++issued[d];
@@ -136,6 +139,7 @@ struct AxiTraffic {
         Burst bu = random_burst(b.rng, AXI_WINDOW[1 - d], pages, long_bursts);
         bool write = b.rng.chance(write_share);
         if (b.rng.chance(exclusive_rate)) {
+          if (axi.manager[d].exclusive_open(bu.id)) continue;
           bu = random_exclusive(b.rng, bu);
           if (!write && exclusive_writes[d].size() < 4) exclusive_writes[d].push_back(make_txn(b.rng, true, bu));
           if (axi.issue(d, make_txn(b.rng, write, bu))) {
