@@ -58,8 +58,9 @@ class FlitMonitor {
   std::vector<FlitMsg> log;
   bool keep_log = false;
 
-  // Per accepted new flit: messages by pool and half-slots in use, with the half-slots of each protocol (coherent,
-  // AXI, stream) in proto_halves, where a data slot counts for the protocol of its line
+  // Per accepted new flit: messages by pool and half-slots in use, with the half-slots charged to each protocol
+  // (coherent, AXI, stream) in proto_halves. A data slot counts two for the protocol of its line, and the mask of a
+  // partial write two, as the arbiter charges them
   std::function<void(const int* pool_count, int halves, uint64_t cycle)> on_flit;
   int proto_halves[3] = {0, 0, 0};
 
@@ -224,7 +225,7 @@ class FlitMonitor {
           fail("mask slot " + std::to_string(s) + " is a data slot" + where);
           continue;
         }
-        ++mask_halves;
+        mask_halves += 2;
         half_message(h0, h1, s, 1, cycle, class_count, where);
         continue;
       }

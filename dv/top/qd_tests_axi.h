@@ -785,7 +785,7 @@ inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
   struct WeightCase {
     uint32_t reg;
     double weight[3];
-    int starve_bound;
+    int starve_window;
   };
   auto measure_shares = [&](const WeightCase& wc) {
     reg_write(b, HOME, QD_REG_ARB_WEIGHT_PROTO, wc.reg);
@@ -820,38 +820,42 @@ inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
     snprintf(part, sizeof part, " weights 0x%03x home shares %.2f %.2f %.2f (expected %.2f %.2f %.2f, within 0.10);",
              wc.reg, share[0], share[1], share[2], wc.weight[0] / sum, wc.weight[1] / sum, wc.weight[2] / sum);
     note += part;
+    if (to[HOME] - from[HOME] < 1000) {
+      b.say("home: only %zu flits measured, at least 1000 are needed", to[HOME] - from[HOME]);
+      ++out.missed;
+    }
     for (int k = 0; k < 3; ++k)
       if (to[HOME] == from[HOME] || std::fabs(share[k] - wc.weight[k] / sum) > 0.1) {
         b.say("home: protocol %d share %.2f is off its weight %.2f", k, share[k], wc.weight[k] / sum);
         ++out.missed;
       }
 
-    // A coherent protocol of weight 1 keeps sending, with its snoops and completions always waiting
-    if (wc.starve_bound > 0) {
+    // A coherent protocol of weight 1 gets a message into at least one flit of every window of flits
+    if (wc.starve_window > 0) {
       int run = 0, longest = 0;
       for (size_t f = from[HOME]; f < to[HOME]; ++f) {
         run = coherent(tally[HOME].flits[f]) ? 0 : run + 1;
         longest = std::max(longest, run);
       }
-      b.say("home, weights 0x%03x: at most %d flits in a row without a coherent message (bound %d)", wc.reg, longest,
-            wc.starve_bound);
-      snprintf(part, sizeof part, " coherent gap %d flits (at most %d);", longest, wc.starve_bound);
+      b.say("home, weights 0x%03x: at most %d flits in a row without a coherent message (fewer than %d allowed)",
+            wc.reg, longest, wc.starve_window);
+      snprintf(part, sizeof part, " coherent gap %d flits (below %d);", longest, wc.starve_window);
       note += part;
-      if (longest > wc.starve_bound || share[0] == 0) {
+      if (longest >= wc.starve_window || share[0] == 0) {
         b.say("home: the weight-1 coherent protocol waited %d flits", longest);
         ++out.missed;
       }
     }
   };
 
-  // Steady state at the reset weights, then at two other sets, one with weight 1 beside weight 15. A round of the
-  // weight-1 case is 31 messages, about ten home flits, so three rounds bound its gap.
-  b.say("home protocol shares at the reset weights, coherent 4, AXI 2, stream 2");
+  // Steady state at the reset weights, then at two other sets with coherent at weight 1. The bound of 64 flits is
+  // stated for weight 1 beside two of weight 15, and the refills come sooner beside weight 2, so it holds there too
+  b.say("home protocol shares of half-slots at the reset weights, coherent 4, AXI 2, stream 2");
   measure_shares(WeightCase{0x224, {4, 2, 2}, 0});
-  b.say("home protocol shares at coherent 1, AXI 2, stream 2");
-  measure_shares(WeightCase{0x221, {1, 2, 2}, 0});
-  b.say("home protocol shares at coherent 1, AXI 15, stream 15");
-  measure_shares(WeightCase{0xFF1, {1, 15, 15}, 32});
+  b.say("home protocol shares of half-slots at coherent 1, AXI 2, stream 2");
+  measure_shares(WeightCase{0x221, {1, 2, 2}, 64});
+  b.say("home protocol shares of half-slots at coherent 1, AXI 15, stream 15");
+  measure_shares(WeightCase{0xFF1, {1, 15, 15}, 64});
   reg_write(b, HOME, QD_REG_ARB_WEIGHT_PROTO, 0x224);
 
   // Drain, so that every credit is back and no host class has a message inside the adapter
