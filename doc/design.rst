@@ -165,18 +165,32 @@ flit with no slots.
 
 Arbitration is weighted round robin in three groups: the protocols (coherent, AXI and stream) with
 ``ARB_WEIGHT_PROTO``, the coherent channels with ``ARB_WEIGHT_COH``, and the three AXI channels with a weight of 1
-each. Every member of a group keeps a balance, which every message it sends lowers by one. Members with a positive
+each. Every member of a group keeps a balance. A protocol's balance counts half-slots and is lowered by the cost of
+everything it takes, masks and lines included, and a channel's balance counts messages. Members with a positive
 balance come first, in the order of the group's rotating pointer, and the others follow in the same order. When no
-requesting member of a group has a positive balance, every balance grows by its weight, up to the weight, and the
-pointer moves on. A source is ordered by its protocol first and by its channel within the protocol. The weights count
-messages and show only when the flit is the bottleneck, because every source that fits is taken. A weight of 0 counts
-as 1. Note that a protocol that has spent its balance still takes the room that the others leave in a take, so a
-protocol of small messages at a low weight beside line traffic gets more than its weight's share (coherent at weight 1
-beside AXI and stream at 15 took about a quarter of the home's messages). The balances are charged one cycle after the
-take, which keeps them off the take path.
+requesting member of a group has a positive balance, every balance grows by its weight (16 half-slots a unit for a
+protocol), up to that amount, and the pointer moves on. A protocol's balance is floored at -16 half-slots and a
+channel's at -32 messages. A source is ordered by its protocol first and by its channel within the protocol. A
+weight of 0 counts as 1.
 
-No source starves. The first requester in the order keeps its place until it sends, because no refill happens while
-it requests with a positive balance, and its head fits in a new frame.
+The take is charged from registers a cycle later, which keeps the balances off the take path. The order, however,
+is worked out from the balances less that registered charge, so a protocol that spent its balance in one take is
+already behind the others in the next, and overdraws by one take at most.
+
+A protocol that has spent its balance must get only the room that the protocols with weight left cannot use in the
+flit. A frame gets two takes, the first in the plan cycle that opens it and the second in the cycle after. In the
+first take a spent protocol fits its heads behind twice what the protocols with weight left ask for, which keeps
+their second take free, and in the second take it fits them behind what they ask for, as any later source does.
+The open frame's own takes (the second take, and every take while the plan is not granted) apply no such reserve.
+Without the reserve, a spent protocol of small messages filled the half-slots that the lines of the others left in
+the first take, and coherent at weight 1 beside AXI and stream at 2 took 0.38 of the home's messages. Note that the
+reserve only lowers what a spent protocol takes in the first take. A frame whose protocols with weight left cannot
+fill it still fills with the others in the second take, so the packer stays work-conserving.
+
+No source starves. A protocol that has spent its balance has a positive balance again after at most two refills,
+and no refill happens while it requests with a positive balance, because the refill waits for every requesting
+member to spend. Within a protocol, the first requester in the order keeps its place until it sends in the same
+way, and its head fits in a new frame.
 
 The packer counts, per frame and pool, the messages it has debited and not yet sent. A retrain can leave such
 messages in the frames while the credit unit loads the peer's CRD_INIT, which counts their entries as free, so the

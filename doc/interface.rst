@@ -937,6 +937,54 @@ A receiver that gets a message with no entry for it, or a return that takes a po
 table, raises a fatal credit overflow. The count advertised after a retrain is only the free entries, and the returns
 for the entries in use follow it, so the table's count and not the last advertised one is the limit.
 
+Arbitration
+~~~~~~~~~~~
+
+When several protocols have messages waiting, the transmitting die shares the flit's space among the coherent, AXI
+and stream protocols by the weights in ``ARB_WEIGHT_PROTO``. Space is counted in half-slots, 28 to a flit, and a
+message costs the half-slots below, its mask and line included. Inside the coherent protocol, ``ARB_WEIGHT_COH``
+shares the protocol's messages among its four channels one message at a time, and the three AXI channels have equal
+shares. A weight of 0 counts as 1.
+
+.. list-table:: Half-slots charged for a message
+   :header-rows: 1
+
+   * - Message
+     - Half-slots
+   * - Request, snoop or AXI line request
+     - 2
+   * - Response, data header, AXI response or data header, stream header
+     - 1
+   * - Byte mask of a partial coherent write
+     - 2 more
+   * - Line
+     - 8 more
+
+A protocol is backlogged when a message of it waits at the packer with credit in its pools and its class has fewer
+than four messages in the flit being built. Each protocol holds a balance of half-slots, and every half-slot it sends
+is taken off that balance. A protocol with a positive balance has weight left. The packer follows these rules:
+
+- The protocols with weight left are served first, in a round-robin order.
+- A protocol that has spent its balance gets only the space of a flit that the protocols with weight left cannot
+  use, because they are not backlogged, their class is full or their next message does not fit in the room left.
+  No backlogged message is therefore held back from room that it fits.
+- When no backlogged protocol has weight left, every balance grows by 16 half-slots for each unit of its weight, up
+  to that amount, and the round-robin order moves on by one protocol.
+- A balance never falls below -16 half-slots.
+
+With every protocol backlogged, a protocol's share of the half-slots sent is its weight divided by the sum of the
+three weights. Over at least 1,000 flits with every class backlogged, each share must lie within 0.10 of that value
+at the reset weights (4, 2, 2), at coherent 1 beside AXI and stream 2, and at coherent 1 beside AXI and stream 15.
+A protocol gets more than its share only from space that the others cannot use. It gets less when its own classes
+cannot fill the share within four messages of a class a flit. For example, a home whose coherent traffic is only
+snoops and completions can send at most 12 coherent half-slots a flit, and the rest of its share goes to the other
+protocols.
+
+A backlogged protocol that has just spent its balance has weight left again after at most two refills, and no
+refill follows while it is backlogged with weight left, so it is served before the third refill. With every class
+backlogged, a protocol of weight 1 beside two protocols of weight 15 must get a message into at least one flit in
+every 64.
+
 Latency
 -------
 
@@ -1020,11 +1068,11 @@ read-write registers. Counters saturate at all ones and clear when written with 
    * - 0x014
      - ``ARB_WEIGHT_PROTO``
      - RW
-     - 3:0 coherent, 7:4 AXI, 11:8 stream; reset 4, 2, 2
+     - 3:0 coherent, 7:4 AXI, 11:8 stream, shares of the flit's half-slots (see Arbitration); reset 4, 2, 2
    * - 0x018
      - ``ARB_WEIGHT_COH``
      - RW
-     - 3:0 REQ, 7:4 SNP, 11:8 RSP, 15:12 DAT; reset 2, 1, 2, 4
+     - 3:0 REQ, 7:4 SNP, 11:8 RSP, 15:12 DAT, shares of the coherent messages; reset 2, 1, 2, 4
    * - 0x020
      - ``LP_CTRL``
      - WO
