@@ -95,6 +95,7 @@ module qd_txpk
   logic        [      SRCS-1:0]                                               src_request;
   logic        [      SRCS-1:0]                                               plan_request;
   logic        [      SRCS-1:0][      SRCS-1:0]                               src_before;
+  logic        [      SRCS-1:0]                                               src_spent;
   logic        [      SRCS-1:0][           1:0]                               open_fit_take;
   logic        [      SRCS-1:0][    COST_W-1:0]                               open_fit_cost;
   logic        [      SRCS-1:0]                                               open_fit_line;
@@ -180,7 +181,9 @@ module qd_txpk
       .cfg_weight_coh  (cfg_weight_coh),
       .src_request     (src_request),
       .src_taken       (take),
-      .src_before      (src_before)
+      .src_cost        (take_cost),
+      .src_before      (src_before),
+      .src_spent       (src_spent)
   );
 
   qd_txpk_fit u_fit_open (
@@ -194,6 +197,7 @@ module qd_txpk
       .bound_flat_room(bound_flat_q),
       .base_line      (open_line),
       .base_single    (1'b0),
+      .src_hold       ('0),
       .src_before     (src_before),
       .src_request    (src_request),
       .src_take       (open_fit_take),
@@ -213,6 +217,7 @@ module qd_txpk
       .bound_flat_room(FLIT_HALVES),
       .base_line      (1'b0),
       .base_single    (!open_busy_q),
+      .src_hold       (src_spent),
       .src_before     (src_before),
       .src_request    (plan_request),
       .src_take       (plan_fit_take),

@@ -12,24 +12,29 @@ module qd_txpk_arb
     input  logic [C_SRCS-1:0][WEIGHT_W-1:0] cfg_weight_coh,
     input  logic [  SRCS-1:0]               src_request,
     input  logic [  SRCS-1:0][         1:0] src_taken,
-    output logic [  SRCS-1:0][    SRCS-1:0] src_before
+    input  logic [  SRCS-1:0][   COST_W-1:0] src_cost,
+    output logic [  SRCS-1:0][    SRCS-1:0] src_before,
+    output logic [  SRCS-1:0]               src_spent
 );
 
   // Three groups share one scheme: the protocols, the coherent channels and the AXI channels. Every member
-  // has a balance that each message it sends lowers by one. Members with a positive balance come first, each
-  // group in the order of its rotating pointer. When no requesting member has a positive balance, every
-  // balance grows by its weight, up to the weight, and the pointer moves on.
+  // has a balance that each message it sends lowers. Members with a positive balance come first, each group
+  // in the order of its rotating pointer. When no requesting member has a positive balance, every balance
+  // grows by its weight, up to the weight, and the pointer moves on. The protocols count half-slots and get
+  // QUANTUM half-slots per unit of weight, the channels count messages.
   localparam int unsigned GROUPS = 3;
   localparam int unsigned G_PROTO = 0;
   localparam int unsigned G_COH = 1;
   localparam int unsigned G_AXI = 2;
   localparam int unsigned GROUP_MAX = 4;
   localparam int unsigned IDX_W = 2;
-  localparam int unsigned BAL_W = 7;
-  localparam int unsigned NUM_W = 4;
+  localparam int unsigned BAL_W = 10;
+  localparam int unsigned NUM_W = 7;
   localparam int unsigned AXI_SRCS = 3;
+  localparam int unsigned QUANTUM = 16;
   localparam int unsigned GROUP_SIZE[GROUPS] = '{PROTOS, C_SRCS, AXI_SRCS};
-  localparam logic signed [BAL_W-1:0] BAL_FLOOR = -BAL_W'(32);
+  localparam int unsigned GROUP_SCALE[GROUPS] = '{QUANTUM, 1, 1};
+  localparam int unsigned GROUP_DEBT[GROUPS] = '{QUANTUM, 32, 32};
 
   // Member of each source in its protocol's group
   function automatic int unsigned src_member(int unsigned source);
@@ -48,9 +53,13 @@ module qd_txpk_arb
   logic [GROUPS-1:0][GROUP_MAX-1:0]                req_q;
   logic [GROUPS-1:0][GROUP_MAX-1:0]                req;
   logic [  SRCS-1:0][          1:0]                taken_q;
+  logic [PROTOS-1:0][      NUM_W-1:0]                cost;
+  logic [PROTOS-1:0][      NUM_W-1:0]                cost_q;
+  bal_t [GROUPS-1:0][GROUP_MAX-1:0]                charged;
   logic [GROUPS-1:0][GROUP_MAX-1:0][    NUM_W-1:0] num;
   logic [GROUPS-1:0][GROUP_MAX-1:0][ WEIGHT_W-1:0] weight;
   logic [GROUPS-1:0][GROUP_MAX-1:0][GROUP_MAX-1:0] member_before;
+  logic [GROUPS-1:0]                               refill;
 
   // Gather requests, last cycle's messages and weights by group
   always_comb begin
@@ -63,7 +72,6 @@ module qd_txpk_arb
       proto  = src_proto(source);
       member = src_member(source);
       req[G_PROTO][proto] |= src_request[source];
-      num[G_PROTO][proto] += NUM_W'(taken_q[source][0]) + NUM_W'(taken_q[source][1]);
       if (proto == PROTO_COH) begin
         req[G_COH][member] = src_request[source];
         num[G_COH][member] = NUM_W'(taken_q[source][0]) + NUM_W'(taken_q[source][1]);
@@ -75,6 +83,7 @@ module qd_txpk_arb
     end
     for (int unsigned member = 0; member < GROUP_MAX; member++) begin
       if (member < PROTOS) begin
+        num[G_PROTO][member] = cost_q[member];
         weight[G_PROTO][member] = (cfg_weight_proto[member] == '0) ? WEIGHT_W'(1) : cfg_weight_proto[member];
       end
       if (member < C_SRCS) begin
@@ -86,7 +95,25 @@ module qd_txpk_arb
     end
   end
 
-  // Order each group from the registered balances and pointer
+  // Sum each protocol's half-slots of this take
+  always_comb begin
+    cost = '0;
+    for (int unsigned source = 0; source < SRCS; source++) begin
+      cost[src_proto(source)] += NUM_W'(src_cost[source]);
+    end
+  end
+
+  // Charge the last take. The order below is taken from the charged balances, so a protocol that spent its
+  // balance in one take is behind the others in the next.
+  always_comb begin
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      for (int unsigned member = 0; member < GROUP_MAX; member++) begin
+        charged[group][member] = bal_q[group][member] - bal_t'({1'b0, num[group][member]});
+      end
+    end
+  end
+
+  // Order each group from the charged balances and the pointer
   for (genvar group = 0; group < GROUPS; group++) begin : g_order
     logic [GROUP_MAX-1:0][IDX_W:0] key;
 
@@ -97,7 +124,7 @@ module qd_txpk_arb
         if (turn[IDX_W]) begin
           turn = turn + (IDX_W + 1)'(GROUP_SIZE[group]);
         end
-        key[member] = {bal_q[group][member] <= 0, turn[IDX_W-1:0]};
+        key[member] = {charged[group][member] <= 0, turn[IDX_W-1:0]};
       end
       for (int unsigned member = 0; member < GROUP_MAX; member++) begin
         for (int unsigned other = 0; other < GROUP_MAX; other++) begin
@@ -125,33 +152,38 @@ module qd_txpk_arb
     end
   end
 
-  // Charge last cycle's messages and refill a group whose requesters have all spent their balance. The
-  // charge lags the take by one cycle to keep the balances off the take path.
+  // Keep the debt within its floor, and refill a group whose requesters have all spent their balance. The
+  // take is charged a cycle late, from registers, to keep the balances off the take path.
   always_comb begin
     for (int unsigned group = 0; group < GROUPS; group++) begin
-      logic refill;
-      refill = 1'b1;
+      refill[group] = 1'b1;
       for (int unsigned member = 0; member < GROUP_MAX; member++) begin
-        bal_t charged;
-        charged = bal_q[group][member] - bal_t'({1'b0, num[group][member]});
-        bal_d[group][member] = (charged < BAL_FLOOR) ? BAL_FLOOR : charged;
+        bal_d[group][member] = (charged[group][member] < -bal_t'(GROUP_DEBT[group])) ?
+            -bal_t'(GROUP_DEBT[group]) : charged[group][member];
         if (req_q[group][member] && (bal_d[group][member] > 0)) begin
-          refill = 1'b0;
+          refill[group] = 1'b0;
         end
       end
       ptr_d[group] = ptr_q[group];
       for (int unsigned member = 0; member < GROUP_MAX; member++) begin
         bal_t filled;
         bal_t limit;
-        limit  = bal_t'({1'b0, weight[group][member]});
+        limit  = bal_t'({1'b0, weight[group][member]}) * bal_t'(GROUP_SCALE[group]);
         filled = bal_d[group][member] + limit;
-        if (refill) begin
+        if (refill[group]) begin
           bal_d[group][member] = (filled > limit) ? limit : filled;
         end
       end
-      if (refill) begin
+      if (refill[group]) begin
         ptr_d[group] = (32'(ptr_q[group]) == GROUP_SIZE[group] - 1) ? '0 : ptr_q[group] + IDX_W'(1);
       end
+    end
+  end
+
+  // Mark the sources of a protocol that has spent its balance while another still has some
+  always_comb begin
+    for (int unsigned source = 0; source < SRCS; source++) begin
+      src_spent[source] = (charged[G_PROTO][src_proto(source)] <= 0) && !refill[G_PROTO];
     end
   end
 
@@ -161,16 +193,19 @@ module qd_txpk_arb
       ptr_q   <= '0;
       req_q   <= '0;
       taken_q <= '0;
+      cost_q  <= '0;
     end else if (lsm_pk_flush) begin
       bal_q   <= '0;
       ptr_q   <= '0;
       req_q   <= '0;
       taken_q <= '0;
+      cost_q  <= '0;
     end else if (lsm_tx_adv) begin
       bal_q   <= bal_d;
       ptr_q   <= ptr_d;
       req_q   <= req;
       taken_q <= src_taken;
+      cost_q  <= cost;
     end
   end
 

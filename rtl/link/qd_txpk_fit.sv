@@ -14,6 +14,7 @@ module qd_txpk_fit
     input  logic [USED_W-1:0]             bound_flat_room,
     input  logic                          base_line,
     input  logic                          base_single,
+    input  logic [  SRCS-1:0]             src_hold,
     input  logic [  SRCS-1:0][  SRCS-1:0] src_before,
     output logic [  SRCS-1:0]             src_request,
     output logic [  SRCS-1:0][       1:0] src_take,
@@ -30,7 +31,7 @@ module qd_txpk_fit
   // Whether a head fits alone is judged against an upper bound of the room left (bound_line_room and
   // bound_flat_room), which is known early. Judging too many heads as fitting only adds to the sums and holds back fewer sources, so the final
   // check against the exact space (base_used) stays safe, and the exact space stays off the adder tree.
-  localparam int unsigned SUM_W = 8;
+  localparam int unsigned SUM_W = 9;
 
   logic [ SRCS-1:0][COST_W-1:0] cost_one;
   logic [ SRCS-1:0][COST_W-1:0] cost_two;
@@ -108,7 +109,7 @@ module qd_txpk_fit
       held_back[source] = 1'b0;
       for (int unsigned other = 0; other < SRCS; other++) begin
         if (src_before[source][other]) begin
-          ahead[source] = ahead[source] + demand[other];
+          ahead[source] = ahead[source] + ((src_hold[source] && !src_hold[other]) ? demand[other] << 1 : demand[other]);
           ahead_line[source] = ahead_line[source] || demand_line[other];
           if ((src_proto(other) == src_proto(source)) && want_one[other] && !alone_one[other]) begin
             held_back[source] = 1'b1;

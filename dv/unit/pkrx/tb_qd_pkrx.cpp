@@ -1,6 +1,7 @@
 // Packer and unpacker pair testbench
 
 #include <algorithm>
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
@@ -38,6 +39,8 @@ constexpr int kEntHeadLsb = 592;
 constexpr int kCreditBits = 9;
 constexpr int kPlenty = 400;
 constexpr int kDrain = 1500;
+constexpr int kWarmup = 2000;
+constexpr int kServeFlits = 64;
 
 template <typename Wide>
 void extract_bytes(const Wide& port, int lsb, uint8_t* bytes, int count) {
@@ -61,6 +64,7 @@ struct Entry {
   uint16_t atag = 0;
   uint8_t data[64] = {};
   uint64_t serial = 0;
+  int halves = 0;
 };
 
 struct Config {
@@ -77,6 +81,9 @@ struct Config {
   unsigned saturate = 0;  // sources kept full
   bool reads_only = false;
   double fill_min = 0.0;  // messages a flit, at least
+  uint32_t weight_proto = 0x224;
+  double share[3] = {};  // expected shares of the half-slots, checked when set
+  int serve_flits = 0;   // longest run of flits without a protocol's message, checked when set
 };
 
 class Pair {
@@ -109,6 +116,7 @@ class Pair {
     messages = pushed_;
     flits = accepted_;
     per_flit = accepted_ ? static_cast<double>(popped_) / accepted_ : 0;
+    if (cfg_.share[0] > 0) check_shares();
     if (cfg_.fill_min > 0) {
       rep_.check(per_flit >= cfg_.fill_min, cycle_, "%.2f messages a flit, expected at least %.2f", per_flit,
                  cfg_.fill_min);
@@ -152,6 +160,27 @@ class Pair {
   long pushed_ = 0;
   long accepted_ = 0;
   long popped_ = 0;
+  long received_halves_[3] = {};
+  long gap_[3] = {};
+  long gap_max_[3] = {};
+
+  static int proto_of_pool(int pool) { return pool < kAReq ? 0 : (pool < kSDat ? 1 : 2); }
+
+  bool measuring() const { return cycle_ >= kWarmup && cycle_ < cfg_.cycles - kDrain; }
+
+  // Shares of the half-slots that reached the receive queues, against the weights
+  void check_shares() {
+    double total = static_cast<double>(received_halves_[0] + received_halves_[1] + received_halves_[2]);
+    for (int p = 0; p < 3; p++) {
+      double share = total > 0 ? received_halves_[p] / total : 0;
+      rep_.check(std::fabs(share - cfg_.share[p]) <= 0.10, cycle_, "protocol %d has %.3f of the half-slots, weight share %.3f",
+                 p, share, cfg_.share[p]);
+      rep_.check(gap_max_[p] <= cfg_.serve_flits, cycle_, "protocol %d went %ld flits without a message (bound %d)", p,
+                 gap_max_[p], cfg_.serve_flits);
+      std::printf("  %s protocol %d: %.3f of the half-slots (weight share %.3f), longest gap %ld flits\n", cfg_.name, p,
+                  share, cfg_.share[p], gap_max_[p]);
+    }
+  }
 
   bool chance(double p) { return p > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
 
@@ -172,7 +201,7 @@ class Pair {
     top_->clk = 0;
     top_->rst_n = 0;
     top_->lsm_tx_adv = 1;
-    top_->cfg_weight_proto = 0x224;
+    top_->cfg_weight_proto = cfg_.weight_proto;
     top_->cfg_weight_coh = 0x4212;
     for (int i = 0; i < 4; i++) {
       top_->clk = 0;
@@ -315,6 +344,12 @@ class Pair {
       if (slot_ == kSlotPayload) {
         have_last_ = true;
         accepted_++;
+        if (measuring()) {
+          for (int p = 0; p < 3; p++) {
+            gap_[p]++;
+            gap_max_[p] = std::max(gap_max_[p], gap_[p]);
+          }
+        }
         rep_.check(!sent_crd_.empty(), cycle_, "payload flit without a credit-return commit");
         if (!sent_crd_.empty()) {
           expected_crd_.push_back(sent_crd_.front());
@@ -340,6 +375,7 @@ class Pair {
         Msg m = queue_[s].front();
         queue_[s].pop_front();
         popped_++;
+        gap_[s < 4 ? 0 : (s < 7 ? 1 : 2)] = 0;
         expect(m);
       }
     }
@@ -350,6 +386,7 @@ class Pair {
     Entry head;
     head.serial = m.serial;
     head.has_head = true;
+    head.halves = msg_halves(m);
     head.head_bytes = m.full ? 16 : 8;
     std::memcpy(head.head, m.head, 16);
     if (!m.full) std::memset(head.head + 8, 0, 8);
@@ -399,6 +436,7 @@ class Pair {
         }
         Entry e = expected_[p].front();
         expected_[p].pop_front();
+        if (measuring()) received_halves_[proto_of_pool(p)] += e.halves;
         if (e.has_head) {
           rep_.check(std::memcmp(head, e.head, 16) == 0, cycle_, "pool %d head of serial %llu differs", p,
                      static_cast<unsigned long long>(e.serial));
@@ -513,6 +551,33 @@ int main(int argc, char** argv) {
     c.arrive = 0.0;
     c.fill_min = kAxiStream ? 17.0 : 11.9;
     tests.push_back(c);
+  }
+
+  // Protocol shares of the half-slots with every class backlogged, and the longest wait of a weight-1 protocol
+  if (kAxiStream) {
+    struct ShareCase {
+      const char* name;
+      uint32_t weights;
+      double weight[3];
+    };
+    uint64_t seed = 7;
+    for (const ShareCase& sc : {ShareCase{"share_reset", 0x224, {4, 2, 2}}, ShareCase{"share_1_2_2", 0x221, {1, 2, 2}},
+                                ShareCase{"share_1_15_15", 0xFF1, {1, 15, 15}}}) {
+      Config c;
+      c.name = sc.name;
+      c.seed = seed++;
+      c.cycles = 24000;
+      c.saturate = 0xFF;
+      c.credit_max = 0;
+      c.grant = 1.0;
+      c.duplicate = 0.0;
+      c.arrive = 0.0;
+      c.weight_proto = sc.weights;
+      double sum = sc.weight[0] + sc.weight[1] + sc.weight[2];
+      for (int p = 0; p < 3; p++) c.share[p] = sc.weight[p] / sum;
+      c.serve_flits = kServeFlits;
+      tests.push_back(c);
+    }
   }
 
   for (const Config& c : tests) {

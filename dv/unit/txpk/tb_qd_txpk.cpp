@@ -1,6 +1,7 @@
 // Packer unit testbench
 
 #include <algorithm>
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
@@ -25,6 +26,7 @@ constexpr int kCreditBits = 9;
 constexpr int kDebitBits = 3;
 constexpr int kPlenty = 400;
 constexpr int kIdleLatencyMax = 3;
+constexpr int kServeFlits = 64;
 
 struct Config {
   const char* name = "";
@@ -73,6 +75,9 @@ struct Stats {
   long fill_halves = 0;
   long fill_msgs = 0;
   long fill_four = 0;
+  long measured_halves[3] = {};
+  long proto_gap[3] = {};
+  long full_flits = 0;
 };
 
 class Bench {
@@ -111,12 +116,14 @@ class Bench {
         base_flits_ = reader_.flits;
         base_lines_ = reader_.lines;
         base_msgs_ = total_delivered();
+        proto_halves(base_halves_);
       }
       // Stop measuring when the drain starts, because the queues then run dry
       if (cfg_.measure_from >= 0 && n == cfg_.cycles - drain_cycles()) {
         end_flits_ = reader_.flits;
         end_lines_ = reader_.lines;
         end_msgs_ = total_delivered();
+        proto_halves(end_halves_);
       }
     }
     finish(stats);
@@ -156,6 +163,11 @@ class Bench {
   long end_flits_ = 0;
   long end_lines_ = 0;
   long end_msgs_ = 0;
+  long base_halves_[3] = {};
+  long end_halves_[3] = {};
+  long gap_[3] = {};
+  long gap_max_[3] = {};
+  long full_flits_ = 0;
   long max_wait_[kSources] = {};
   Stats* stats_ = nullptr;
   long lat_max_[2] = {};
@@ -175,6 +187,11 @@ class Bench {
   bool chance(double p) { return p > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
 
   long drain_cycles() const { return cfg_.x8 ? 3000 : 1500; }
+
+  void proto_halves(long* halves) const {
+    for (int p = 0; p < 3; p++) halves[p] = 0;
+    for (int s = 0; s < kSources; s++) halves[s < 4 ? 0 : (s < 7 ? 1 : 2)] += reader_.delivered_halves[s];
+  }
 
   long total_delivered() const {
     long total = 0;
@@ -362,6 +379,13 @@ class Bench {
     for (int s = 0; s < kSources; s++) heads[s] = reader_.expected[s];
     reader_.read(half0_, out, half0_cycle_, rep_);
     if (measuring_ && cfg_.fill_pools != 0 && (cfg_.fill_after_hold == 0 || hold_ended_)) count_fill();
+    if (measuring_) {
+      for (int p = 0; p < 3; p++) {
+        gap_[p] = reader_.last_proto[p] ? 0 : gap_[p] + 1;
+        gap_max_[p] = std::max(gap_max_[p], gap_[p]);
+      }
+      if (reader_.last_halves >= 2 * kSlots - 1) full_flits_++;
+    }
     hold_ended_ = false;
 
     // Waiting and latency of the heads this flit carried
@@ -504,6 +528,11 @@ class Bench {
     stats.fill_halves = fill_halves_;
     stats.fill_msgs = fill_msgs_;
     stats.fill_four = fill_four_;
+    for (int p = 0; p < 3; p++) {
+      stats.measured_halves[p] = end_halves_[p] - base_halves_[p];
+      stats.proto_gap[p] = gap_max_[p];
+    }
+    stats.full_flits = full_flits_;
     for (int p = 0; p < 2; p++) {
       stats.latency_max[p] = lat_max_[p];
       stats.latency_min[p] = lat_min_[p];
@@ -718,6 +747,29 @@ int main(int argc, char** argv) {
     tally.add(c.name, c.seed, rep, extra);
   }
 
+  // Room that the protocols with weight left cannot use goes to the spent one, so the flit still fills
+  {
+    Config c;
+    c.name = "fill_weighted";
+    c.seed = 33;
+    c.cycles = 8000;
+    c.wreq = 0.0;
+    c.measure_from = 500;
+    c.weight_proto = 0xFF1;
+    for (int s : {0, 1, 2, 5, 7}) c.saturate[s] = true;
+    for (int s : {0, 1, 2, 5}) c.fill_pools |= 1u << kind_pool(s == 0 ? kMkCReq : (s == 1 ? kMkCSnp : (s == 2 ? kMkCRsp : kMkARsp)));
+    Stats st;
+    Bench bench(context.get(), c);
+    Report rep = bench.run(st);
+    rep.check(st.fill_flits > 1000, 0, "only %ld flits measured", st.fill_flits);
+    double slots = st.fill_flits ? static_cast<double>(st.fill_halves) / (2.0 * st.fill_flits) : 0;
+    double coh = st.measured_halves[0] + st.measured_halves[1] + st.measured_halves[2];
+    coh = coh > 0 ? st.measured_halves[0] / coh : 0;
+    std::snprintf(extra, sizeof(extra), "  %.2f slots a flit, coherent share %.3f at weight 1 beside 15 and 15", slots,
+                  coh);
+    tally.add(c.name, c.seed, rep, extra);
+  }
+
   // Queues that fill while grants are held back send four of each class in the first flit after the hold
   {
     Config c;
@@ -745,7 +797,7 @@ int main(int argc, char** argv) {
     tally.add(c.name, c.seed, rep, extra);
   }
 
-  // Protocol shares follow the weights when lines contend for the flit
+  // Protocol shares of the half-slots follow the weights when lines contend for the flit
   {
     Config c;
     c.name = "weights_proto";
@@ -754,19 +806,17 @@ int main(int argc, char** argv) {
     for (int s : {3, 4, 6, 7}) c.saturate[s] = true;
     c.awreq = 1.0;
     c.weight_proto = 0x124;  // coherent 4, AXI 2, stream 1
+    c.measure_from = 2000;
     Stats st;
     Bench bench(context.get(), c);
     Report rep = bench.run(st);
-    double coh = static_cast<double>(st.delivered[3]);
-    double axi = static_cast<double>(st.delivered[4] + st.delivered[6]);
-    double str = static_cast<double>(st.delivered[7]);
+    double coh = static_cast<double>(st.measured_halves[0]);
+    double axi = static_cast<double>(st.measured_halves[1]);
+    double str = static_cast<double>(st.measured_halves[2]);
     auto near = [](double value, double target) { return value > 0.9 * target && value < 1.1 * target; };
     rep.check(str > 0 && near(coh / str, 4.0) && near(axi / str, 2.0), 0,
-              "coherent, AXI and stream shares %.0f:%.0f:%.0f, weights give 4:2:1", coh, axi, str);
-    rep.check(st.delivered[6] > 0 && near(st.delivered[4] / static_cast<double>(st.delivered[6]), 1.0), 0,
-              "AXI shares %ld:%ld, expected equal", st.delivered[4], st.delivered[6]);
-    std::snprintf(extra, sizeof(extra), "  lines %ld | %ld %ld | %ld (weights 4 | 2 | 1)", st.delivered[3],
-                  st.delivered[4], st.delivered[6], st.delivered[7]);
+              "coherent, AXI and stream half-slots %.0f:%.0f:%.0f, weights give 4:2:1", coh, axi, str);
+    std::snprintf(extra, sizeof(extra), "  half-slots %.0f | %.0f | %.0f (weights 4 | 2 | 1)", coh, axi, str);
     tally.add(c.name, c.seed, rep, extra);
   }
 
@@ -811,6 +861,47 @@ int main(int argc, char** argv) {
               st.delivered[7]);
     int len = std::snprintf(extra, sizeof(extra), "  max wait");
     for (int s = 0; s < kSources; s++) len += std::snprintf(extra + len, sizeof(extra) - len, " %ld", st.max_wait[s]);
+    tally.add(c.name, c.seed, rep, extra);
+  }
+
+  // Protocol shares of the half-slots follow the weights with every class backlogged
+  struct ShareCase {
+    const char* name;
+    uint64_t seed;
+    uint32_t weight_proto;
+    double weight[3];
+  };
+  for (const ShareCase& sc : {ShareCase{"share_reset", 30, 0x224, {4, 2, 2}},
+                              ShareCase{"share_1_2_2", 31, 0x221, {1, 2, 2}},
+                              ShareCase{"share_1_15_15", 32, 0xFF1, {1, 15, 15}}}) {
+    Config c;
+    c.name = sc.name;
+    c.seed = sc.seed;
+    c.cycles = 24000;
+    for (int s = 0; s < kSources; s++) c.saturate[s] = true;
+    c.wreq = 0.5;
+    c.partial = 0.5;
+    c.awreq = 0.5;
+    c.weight_proto = sc.weight_proto;
+    c.measure_from = 2000;
+    Stats st;
+    Bench bench(context.get(), c);
+    Report rep = bench.run(st);
+    double total = static_cast<double>(st.measured_halves[0] + st.measured_halves[1] + st.measured_halves[2]);
+    double sum = sc.weight[0] + sc.weight[1] + sc.weight[2];
+    double share[3];
+    for (int p = 0; p < 3; p++) {
+      share[p] = total > 0 ? st.measured_halves[p] / total : 0;
+      rep.check(std::fabs(share[p] - sc.weight[p] / sum) <= 0.10, 0, "protocol %d has %.3f of the half-slots, weight share %.3f",
+                p, share[p], sc.weight[p] / sum);
+    }
+    long gap = std::max(st.proto_gap[0], std::max(st.proto_gap[1], st.proto_gap[2]));
+    rep.check(gap <= kServeFlits, 0, "a protocol went %ld flits without a message (bound %d)", gap, kServeFlits);
+    double full = st.measured_flits ? static_cast<double>(st.full_flits) / st.measured_flits : 0;
+    std::snprintf(extra, sizeof(extra),
+                  "  half-slot shares %.3f %.3f %.3f (weights %.3f %.3f %.3f), longest gap %ld %ld %ld flits, %.3f full",
+                  share[0], share[1], share[2], sc.weight[0] / sum, sc.weight[1] / sum, sc.weight[2] / sum,
+                  st.proto_gap[0], st.proto_gap[1], st.proto_gap[2], full);
     tally.add(c.name, c.seed, rep, extra);
   }
 

@@ -96,6 +96,9 @@ struct Msg {
   bool visible_plan = false;
 };
 
+// Half-slots a message takes in the flit: a slot for a full-slot kind, a slot for its mask and four for its line
+inline int msg_halves(const Msg& m) { return (m.full ? 2 : 1) + (m.ext ? 2 : 0) + (m.line ? 8 : 0); }
+
 // Build a random message of a kind, with the fields the sources encode
 inline Msg make_msg(std::mt19937_64& rng, int kind, bool partial, uint64_t serial) {
   Msg m;
@@ -229,6 +232,9 @@ class FlitReader {
   int last_class[kPools] = {};
   int last_halves = 0;
   long delivered[kSources] = {};
+  long delivered_halves[kSources] = {};
+  // Protocols (coherent, AXI, stream) with a message announced in the last flit read
+  bool last_proto[3] = {};
   long lines = 0;
 
   void reset() {
@@ -284,6 +290,7 @@ class FlitReader {
 
     int class_count[kPools] = {};
     int halves = 0;
+    for (bool& seen : last_proto) seen = false;
     bool mask_next = false;
     Msg* mask_owner = nullptr;
     bool any_message = false;
@@ -410,6 +417,8 @@ class FlitReader {
               static_cast<unsigned long long>(m.serial));
     rep.check(m.kind == kind, cycle, "kind %d, expected %d", kind, m.kind);
     delivered[src]++;
+    delivered_halves[src] += msg_halves(m);
+    last_proto[src < 4 ? 0 : (src < 7 ? 1 : 2)] = true;
     if (m.line) {
       pending_lines_.push_back(Line{m, 0});
       lines++;
