@@ -336,9 +336,10 @@ inline void prepare(AxiTxn& t, AxiRef& ref) {
     if (!(t.refused && t.write)) t.requests.push_back(req);
   }
 
-  // Response: the page's error, else the exclusive outcome, else OKAY
+  // Response: OKAY for a refused exclusive write, which sends nothing, else the page's error, else the exclusive
+  // outcome, else OKAY
   ByteRange range = burst_range(t.burst);
-  t.resp = ref.errors.resp(t.burst.addr);
+  t.resp = t.refused && t.write ? uint8_t(RESP_OKAY) : ref.errors.resp(t.burst.addr);
   bool performed = t.resp == RESP_OKAY && !(t.refused && t.write);
   if (t.resp == RESP_OKAY && t.exclusive) {
     bool ok = t.write ? ref.monitor.write(t.burst.id, range) : ref.monitor.read(t.burst.id, range);

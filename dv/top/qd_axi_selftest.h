@@ -131,6 +131,9 @@ inline bool check_axi_arithmetic() {
   AxiTxn refused = far_of(true, big, {});
   expect(refused.resp == RESP_OKAY && refused.requests.empty() && ref.image.read(0x7040) == stored,
          "exclusive write over two lines answered OKAY, nothing sent or written");
+  ref.errors.pages[0x7] = RESP_SLVERR;
+  expect(far_of(true, big, {}).resp == RESP_OKAY, "exclusive write over two lines to an error page answered OKAY");
+  ref.errors.pages.clear();
   AxiTxn refused_read = far_of(false, big, {});
   expect(refused_read.resp == RESP_OKAY && refused_read.requests.size() == 2 && refused_read.requests[0].far.lock == 0,
          "exclusive read over two lines answered OKAY as two plain reads");
