@@ -106,6 +106,8 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | Checked reads on sequential lines at the memory controller, tag checker with the tag cache, lines a cycle | at least 1.43 | 1.413 to 1.440 | `make test` (`dv/unit/tagxc`) |
 | Reads home to host at x8 against x16, lines a cycle at the host port | about half | 0.750 against 1.500 | `make test` (`dv/top`, degrade_retrain_credits) |
 | AXI W and R beats, and stream beats each way, with the link to themselves | one a cycle | 1.000 | `make test` (`dv/top`, targets_axi_rate) |
+| Home's protocol shares of half-slots with every class backlogged, coherent, AXI and stream, at the weights 4-2-2, 1-2-2 and 1-15-15 | within 0.10 of 0.50 0.25 0.25, 0.20 0.40 0.40 and 0.03 0.48 0.48 | 0.49 0.26 0.24, 0.21 0.41 0.39 and 0.06 0.49 0.45 | `make test` (`dv/top`, targets_axi_share) |
+| Longest run of home flits without a coherent message at weight 1 beside 2-2 and 15-15 | below 64 flits | 5 and 39 flits | `make test` (`dv/top`, targets_axi_share) |
 | Tag lookups a cycle on sequential hits, tag cache alone | at least 1.43, the read rate of 2.85 lines a flit | 2.000 | `make test` (`dv/unit/tagc`) |
 | Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -124.7 ps | `make synth` |
 | Line coverage of `rtl/`, every testbench merged | at least 90% | 99.6% (2,251 of 2,260 lines) | `make coverage` |
@@ -148,12 +150,6 @@ counted. The figures for each unit, from the same run, are:
   from the merged line, but every read still holds its tracker entry until its lookup returns, and sequential reads
   miss once a tag line. With the 40-cycle tag-line memory of the two-die testbench, 64 entries cover about one read a
   cycle.
-- The protocols' shares of the home's flits follow the reset weights (4, 2 and 2), but not a weight of 1 for the
-  coherent protocol beside 2 for AXI and stream (0.38 of the messages against 0.20) or beside 15 (0.23 against 0.03),
-  because a protocol that has spent its weight still fills the half-slots that the lines of the others leave in a
-  take (`dv/top`, targets_axi_share). A weight-1 protocol is not starved (at most 27 flits apart, bound 32). After a
-  retrain with every class backlogged the host's flits carry four of each backlogged class. The AXI classes carry
-  four a flit only from a queued backlog, because their ports deliver one message a cycle.
 - Read data keeps its order through the tag checker, so a read whose lookup waits for a tag-line fill holds back the
   read data behind it. The tag-line memory must therefore never wait on the memory-controller port, and its read
   data must come at least a cycle after the request (interface specification, Tag-line port). Reserving read-data
