@@ -62,8 +62,9 @@ The table names the top-level tests of ``dv/top`` (``name:seed`` in its ``Makefi
    * - AXI and stream from both dies mixed with coherent traffic, with errors, retrains and degrade
      - ``axi_mixed``, ``axi_mixed_errors``, ``axi_degrade``, ``stream_random``
    * - Arbitration: with every class backlogged, each protocol's share of the half-slots sent within 0.10 of its
-       weight's share at the weights 4, 2, 2, at 1, 2, 2 and at 1, 15, 15, and a weight-1 protocol in at least one
-       flit of every 64
+       weight's share at the weights 4, 2, 2, at 1, 2, 2 and at 1, 15, 15, a weight-1 protocol in at least one flit
+       of every 64, and the space that a coherent protocol of weight 15 cannot fill with snoops and completions taken
+       by AXI and stream
      - ``targets_axi_share``
    * - Link reset and reset of either die with traffic outstanding
      - ``link_reset``, ``reset_host``, ``reset_home``, ``axi_link_reset``, ``axi_reset_host``, ``axi_reset_home``,

@@ -37,7 +37,8 @@ TESTS ?= link_up:1 link_up_skew_host:2 link_up_skew_home:3 directed_coherent:1 \
 TARGETS ?= targets_latency:1 targets_throughput:1 targets_goodput:1 targets_axi_rate:1 targets_axi_share:1 \
   targets_axi_latency:1 targets_tag_flush:1 targets_tag_checked_throughput:1
 # The simulator's build of the harness runs many times slower, so it runs a short list; Verilator runs them all
-SIM_TESTS ?= link_up:1 directed_coherent:1 latency:1 first_cycle:1 stream_directed:1 axi_first_cycle:1 tag_directed:101
+SIM_TESTS ?= link_up:1 directed_coherent:1 latency:1 first_cycle:1 stream_directed:1 axi_first_cycle:1 tag_directed:101 \
+  axi_device:97
 
 HARNESS := $(addprefix $(ROOT)/dv/top/,qd_tb.cpp)
 VLT := $(ROOT)/dv/top/qd_tb.vlt

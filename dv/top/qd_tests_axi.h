@@ -732,10 +732,11 @@ inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
   // The reads give the home's coherent protocol lines to send, so that it can fill any share of a flit
   uint64_t next_line = 0x200000;
   uint64_t read_page = 0, write_page = 0;
+  bool coherent_reads = true;
   auto feed = [&](uint64_t i) {
     while (b.host.req.queue.size() < 4 && b.host.free_ids() > 0) {
       Req r;
-      r.op = next_line % 4 ? REQ_RD_SHARED : REQ_EVICT;
+      r.op = coherent_reads && next_line % 4 ? REQ_RD_SHARED : REQ_EVICT;
       r.laddr = next_line++;
       r.gmask = 0xf;
       b.host.issue(r);
@@ -786,6 +787,7 @@ inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
     uint32_t reg;
     double weight[3];
     int starve_window;
+    bool spare = false;  // coherent cannot fill its share, and the others must take the rest
   };
   auto measure_shares = [&](const WeightCase& wc) {
     reg_write(b, HOME, QD_REG_ARB_WEIGHT_PROTO, wc.reg);
@@ -814,9 +816,25 @@ inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
         for (int k = 0; k < 3; ++k) share[k] = total > 0 ? proto[k] / total : 0;
     }
 
+    // With snoops and completions alone the home's coherent protocol sends at most 12 half-slots a flit, so AXI and
+    // stream must take the rest of the flit whatever their weights
+    char part[200];
+    if (wc.spare) {
+      int most = 0;
+      for (size_t f = from[HOME]; f < to[HOME]; ++f) most = std::max(most, tally[HOME].flits[f].proto_halves[0]);
+      double others = share[1] + share[2], floor = 1.0 - 12.0 / 28.0 - 0.1;
+      b.say("home, weights 0x%03x, coherent without lines: at most %d coherent half-slots a flit (12 allowed), AXI and "
+            "stream %.3f of the half-slots sent (at least %.3f)",
+            wc.reg, most, others, floor);
+      snprintf(part, sizeof part, " weights 0x%03x without coherent lines: AXI and stream %.2f (at least %.2f);",
+               wc.reg, others, floor);
+      note += part;
+      if (to[HOME] - from[HOME] < 1000 || most > 12 || others < floor) ++out.missed;
+      return;
+    }
+
     // Shares follow the weights where all three protocols compete for full flits
     double sum = wc.weight[0] + wc.weight[1] + wc.weight[2];
-    char part[200];
     snprintf(part, sizeof part, " weights 0x%03x home shares %.2f %.2f %.2f (expected %.2f %.2f %.2f, within 0.10);",
              wc.reg, share[0], share[1], share[2], wc.weight[0] / sum, wc.weight[1] / sum, wc.weight[2] / sum);
     note += part;
@@ -856,6 +874,9 @@ inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
   measure_shares(WeightCase{0x221, {1, 2, 2}, 64});
   b.say("home protocol shares of half-slots at coherent 1, AXI 15, stream 15");
   measure_shares(WeightCase{0xFF1, {1, 15, 15}, 64});
+  b.say("home protocol shares of half-slots at coherent 15, AXI 1, stream 1, with coherent snoops and completions only");
+  coherent_reads = false;
+  measure_shares(WeightCase{0x11F, {15, 1, 1}, 0, true});
   reg_write(b, HOME, QD_REG_ARB_WEIGHT_PROTO, 0x224);
 
   // Drain, so that every credit is back and no host class has a message inside the adapter
