@@ -178,14 +178,14 @@ is worked out from the balances less that registered charge, so a protocol that 
 already behind the others in the next, and overdraws by one take at most.
 
 A protocol that has spent its balance must get only the room that the protocols with weight left cannot use in the
-flit. A frame gets two takes, the first in the plan cycle that opens it and the second in the cycle after. In the
-first take a spent protocol fits its heads behind twice what the protocols with weight left ask for, which keeps
-their second take free, and in the second take it fits them behind what they ask for, as any later source does.
-The open frame's own takes (the second take, and every take while the plan is not granted) apply no such reserve.
-Without the reserve, a spent protocol of small messages filled the half-slots that the lines of the others left in
-the first take, and coherent at weight 1 beside AXI and stream at 2 took 0.38 of the home's messages. Note that the
-reserve only lowers what a spent protocol takes in the first take. A frame whose protocols with weight left cannot
-fill it still fills with the others in the second take, so the packer stays work-conserving.
+flit. A frame gets two takes, the first in the plan cycle that opens it and the second in the cycle after. While a
+protocol with weight left asks for a line, a spent protocol is left out of the first take, because the line of the
+other may only fit in the second take. In the second take, and in every take while the plan is not granted, it fits
+behind the protocols with weight left as any later source does. Without the hold, a spent protocol of small messages
+filled the half-slots that the lines of the others left in the first take, and coherent at weight 1 beside AXI and
+stream at 2 took 0.38 of the home's messages. Small messages are not held, because their classes fill at two a take
+and the protocols with weight left leave room in both takes. The idle fast path is never held. The hold and the
+weight flags are taken from registers, so they are known early in the take.
 
 No source starves. A protocol that has spent its balance has a positive balance again after at most two refills,
 and no refill happens while it requests with a positive balance, because the refill waits for every requesting
@@ -240,6 +240,12 @@ two a cycle, picking one even and one odd identifier from the table. It tracks s
 discards their answers after a link reset. The home side pairs each write request with its line from the line queue,
 two requests a cycle, keeps a stale bit per request identifier for requests in flight at the memory controller
 across a link reset, and tracks the 64 snoop identifiers to answer the open ones after a link reset.
+
+A completion from the memory controller is pushed into the response transmit queue with its stale bit, and a stale
+completion is dropped when it reaches the queue head, where the packer is not shown it. The stale bit is looked up
+by identifier, and that lookup behind the completion input and the tag checker's merge was too slow to gate the
+push, which also sets the queue's ready flag in the same cycle. A stale completion therefore holds a queue entry for
+a cycle or two, and the transmit latency of completions is unchanged.
 
 AXI bridge
 ----------

@@ -96,6 +96,7 @@ module qd_txpk
   logic        [      SRCS-1:0]                                               plan_request;
   logic        [      SRCS-1:0][      SRCS-1:0]                               src_before;
   logic        [      SRCS-1:0]                                               src_spent;
+  logic        [      SRCS-1:0]                                               head_line;
   logic        [      SRCS-1:0][           1:0]                               open_fit_take;
   logic        [      SRCS-1:0][    COST_W-1:0]                               open_fit_cost;
   logic        [      SRCS-1:0]                                               open_fit_line;
@@ -171,6 +172,12 @@ module qd_txpk
     end
   end
 
+  always_comb begin
+    for (int unsigned source = 0; source < SRCS; source++) begin
+      head_line[source] = src_line[source][0];
+    end
+  end
+
   // Arbitrate and fit
   qd_txpk_arb u_arb (
       .clk             (clk),
@@ -182,6 +189,7 @@ module qd_txpk
       .src_request     (src_request),
       .src_taken       (take),
       .src_cost        (take_cost),
+      .src_line        (head_line),
       .src_before      (src_before),
       .src_spent       (src_spent)
   );

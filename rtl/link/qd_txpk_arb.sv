@@ -13,6 +13,7 @@ module qd_txpk_arb
     input  logic [  SRCS-1:0]               src_request,
     input  logic [  SRCS-1:0][         1:0] src_taken,
     input  logic [  SRCS-1:0][   COST_W-1:0] src_cost,
+    input  logic [  SRCS-1:0]               src_line,
     output logic [  SRCS-1:0][    SRCS-1:0] src_before,
     output logic [  SRCS-1:0]               src_spent
 );
@@ -53,8 +54,11 @@ module qd_txpk_arb
   logic [GROUPS-1:0][GROUP_MAX-1:0]                req_q;
   logic [GROUPS-1:0][GROUP_MAX-1:0]                req;
   logic [  SRCS-1:0][          1:0]                taken_q;
-  logic [PROTOS-1:0][      NUM_W-1:0]                cost;
-  logic [PROTOS-1:0][      NUM_W-1:0]                cost_q;
+  logic [  SRCS-1:0][     COST_W-1:0]                cost_q;
+  logic [PROTOS-1:0]                               line_q;
+  logic [PROTOS-1:0]                               line;
+  logic [PROTOS-1:0]                               positive;
+  logic [PROTOS-1:0]                               spent;
   bal_t [GROUPS-1:0][GROUP_MAX-1:0]                charged;
   logic [GROUPS-1:0][GROUP_MAX-1:0][    NUM_W-1:0] num;
   logic [GROUPS-1:0][GROUP_MAX-1:0][ WEIGHT_W-1:0] weight;
@@ -72,6 +76,7 @@ module qd_txpk_arb
       proto  = src_proto(source);
       member = src_member(source);
       req[G_PROTO][proto] |= src_request[source];
+      num[G_PROTO][proto] += NUM_W'(cost_q[source]);
       if (proto == PROTO_COH) begin
         req[G_COH][member] = src_request[source];
         num[G_COH][member] = NUM_W'(taken_q[source][0]) + NUM_W'(taken_q[source][1]);
@@ -83,7 +88,6 @@ module qd_txpk_arb
     end
     for (int unsigned member = 0; member < GROUP_MAX; member++) begin
       if (member < PROTOS) begin
-        num[G_PROTO][member] = cost_q[member];
         weight[G_PROTO][member] = (cfg_weight_proto[member] == '0) ? WEIGHT_W'(1) : cfg_weight_proto[member];
       end
       if (member < C_SRCS) begin
@@ -95,11 +99,11 @@ module qd_txpk_arb
     end
   end
 
-  // Sum each protocol's half-slots of this take
+  // Sum each protocol's half-slots of the last take, and note the protocols that ask for a line
   always_comb begin
-    cost = '0;
+    line = '0;
     for (int unsigned source = 0; source < SRCS; source++) begin
-      cost[src_proto(source)] += NUM_W'(src_cost[source]);
+      line[src_proto(source)] |= src_request[source] && src_line[source];
     end
   end
 
@@ -180,10 +184,17 @@ module qd_txpk_arb
     end
   end
 
-  // Mark the sources of a protocol that has spent its balance while another still has some
+  // Hold back a spent protocol from the first take of a frame while a protocol with weight left asks for a
+  // line, which it may only fit in the second take. The flags are registered, so the hold is known early.
   always_comb begin
+    for (int unsigned proto = 0; proto < PROTOS; proto++) begin
+      positive[proto] = charged[G_PROTO][proto] > 0;
+    end
+    for (int unsigned proto = 0; proto < PROTOS; proto++) begin
+      spent[proto] = !positive[proto] && ((positive & line_q & ~(PROTOS'(1) << proto)) != '0);
+    end
     for (int unsigned source = 0; source < SRCS; source++) begin
-      src_spent[source] = (charged[G_PROTO][src_proto(source)] <= 0) && !refill[G_PROTO];
+      src_spent[source] = spent[src_proto(source)];
     end
   end
 
@@ -194,18 +205,21 @@ module qd_txpk_arb
       req_q   <= '0;
       taken_q <= '0;
       cost_q  <= '0;
+      line_q  <= '0;
     end else if (lsm_pk_flush) begin
       bal_q   <= '0;
       ptr_q   <= '0;
       req_q   <= '0;
       taken_q <= '0;
       cost_q  <= '0;
+      line_q  <= '0;
     end else if (lsm_tx_adv) begin
       bal_q   <= bal_d;
       ptr_q   <= ptr_d;
       req_q   <= req;
       taken_q <= src_taken;
-      cost_q  <= cost;
+      cost_q  <= src_cost;
+      line_q  <= line;
     end
   end
 

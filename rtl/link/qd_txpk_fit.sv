@@ -31,7 +31,8 @@ module qd_txpk_fit
   // Whether a head fits alone is judged against an upper bound of the room left (bound_line_room and
   // bound_flat_room), which is known early. Judging too many heads as fitting only adds to the sums and holds back fewer sources, so the final
   // check against the exact space (base_used) stays safe, and the exact space stays off the adder tree.
-  localparam int unsigned SUM_W = 9;
+  localparam int unsigned SUM_W = 8;
+  localparam int unsigned FIT_W = SUM_W + 2;
 
   logic [ SRCS-1:0][COST_W-1:0] cost_one;
   logic [ SRCS-1:0][COST_W-1:0] cost_two;
@@ -43,7 +44,8 @@ module qd_txpk_fit
   logic [ SRCS-1:0]             alone_two;
   logic [ SRCS-1:0][ SUM_W-1:0] demand;
   logic [ SRCS-1:0]             demand_line;
-  logic [ SRCS-1:0][ SUM_W-1:0] ahead;
+  logic [ SRCS-1:0][ FIT_W-1:0] over_one;
+  logic [ SRCS-1:0][ FIT_W-1:0] over_two;
   logic [ SRCS-1:0]             ahead_line;
   logic [ SRCS-1:0]             single;
   logic [ SRCS-1:0]             held_back;
@@ -86,7 +88,8 @@ module qd_txpk_fit
       assign credit_two = (head_credit > CRD_W'(1));
     end
 
-    assign want_one[source] = src_valid[source][0] && credit_one && (base_count[source] < CNT_W'(ENTRIES));
+    assign want_one[source] = src_valid[source][0] && credit_one && (base_count[source] < CNT_W'(ENTRIES)) &&
+        (base_single || !src_hold[source]);
     assign want_two[source] = want_one[source] && src_valid[source][1] && credit_two &&
         (base_count[source] < CNT_W'(ENTRIES - 1)) && !base_single;
     assign src_request[source] = want_one[source];
@@ -101,19 +104,37 @@ module qd_txpk_fit
     assign demand_line[source] = alone_two[source] ? line_two[source] : (alone_one[source] && line_one[source]);
   end
 
-  // Sum the demands of the earlier sources
+  // Gather the line flags and holds of the earlier sources
   always_comb begin
     for (int unsigned source = 0; source < SRCS; source++) begin
-      ahead[source] = '0;
       ahead_line[source] = 1'b0;
       held_back[source] = 1'b0;
       for (int unsigned other = 0; other < SRCS; other++) begin
         if (src_before[source][other]) begin
-          ahead[source] = ahead[source] + ((src_hold[source] && !src_hold[other]) ? demand[other] << 1 : demand[other]);
           ahead_line[source] = ahead_line[source] || demand_line[other];
           if ((src_proto(other) == src_proto(source)) && want_one[other] && !alone_one[other]) begin
             held_back[source] = 1'b1;
           end
+        end
+      end
+    end
+  end
+
+  // Sum the earlier demands together with the complement of the room each option leaves, so that the sign of one
+  // adder tree tells whether the option fits and no compare follows the tree.
+  always_comb begin
+    for (int unsigned source = 0; source < SRCS; source++) begin
+      logic [SUM_W-1:0] room_one;
+      logic [SUM_W-1:0] room_two;
+
+      room_one = (ahead_line[source] || line_one[source]) ? room_line : room_flat;
+      room_two = (ahead_line[source] || line_two[source]) ? room_line : room_flat;
+      over_one[source] = ~(FIT_W'(room_one) - FIT_W'(cost_one[source]));
+      over_two[source] = ~(FIT_W'(room_two) - FIT_W'(cost_two[source]));
+      for (int unsigned other = 0; other < SRCS; other++) begin
+        if (src_before[source][other]) begin
+          over_one[source] = over_one[source] + FIT_W'(demand[other]);
+          over_two[source] = over_two[source] + FIT_W'(demand[other]);
         end
       end
     end
@@ -134,18 +155,11 @@ module qd_txpk_fit
   // Take what fits behind the earlier demands
   always_comb begin
     for (int unsigned source = 0; source < SRCS; source++) begin
-      logic [SUM_W-1:0] room_one;
-      logic [SUM_W-1:0] room_two;
-      logic             fit_one;
-      logic             fit_two;
+      logic fit_one;
+      logic fit_two;
 
-      // Compare the earlier demands with the room left for this source's own heads
-      room_one = (ahead_line[source] || line_one[source]) ? room_line : room_flat;
-      room_two = (ahead_line[source] || line_two[source]) ? room_line : room_flat;
-      fit_one = (SUM_W'(cost_one[source]) <= room_one) &&
-          (ahead[source] <= room_one - SUM_W'(cost_one[source]));
-      fit_two = (SUM_W'(cost_two[source]) <= room_two) &&
-          (ahead[source] <= room_two - SUM_W'(cost_two[source]));
+      fit_one = over_one[source][FIT_W-1];
+      fit_two = over_two[source][FIT_W-1];
       if (base_single) begin
         src_take[source] = {1'b0, single[source]};
       end else begin
