@@ -100,10 +100,12 @@ module qd_cport
   logic         [            1:0]                    txq_snp_out_valid;
   logic         [            1:0][   SNP_HEAD_W-1:0] txq_snp_out_data;
   logic         [            1:0]                    txq_rsp_in_valid;
-  logic         [            1:0][   RSP_HEAD_W-1:0] txq_rsp_in_data;
+  qd_cp_rsp_t   [            1:0]                    txq_rsp_in_data;
   logic                                              txq_rsp_ready;
   logic         [            1:0]                    txq_rsp_out_valid;
-  logic         [            1:0][   RSP_HEAD_W-1:0] txq_rsp_out_data;
+  qd_cp_rsp_t   [            1:0]                    txq_rsp_out_data;
+  logic         [            1:0]                    txq_rsp_show;
+  logic                                              txq_rsp_drop;
   logic         [            1:0]                    txq_dat_in_valid;
   qd_cp_line_t  [            1:0]                    txq_dat_in_data;
   logic                                              txq_dat_ready;
@@ -131,6 +133,7 @@ module qd_cport
   logic         [ SNP_HEAD_W-1:0]                    home_txq_snp_data;
   logic         [            1:0]                    home_txq_rsp_valid;
   logic         [            1:0][   RSP_HEAD_W-1:0] home_txq_rsp_data;
+  logic         [            1:0]                    home_txq_rsp_stale;
   logic         [            1:0]                    home_txq_dat_valid;
   qd_cp_line_t  [            1:0]                    home_txq_dat_data;
   logic         [            1:0]                    home_rxq_req_pop;
@@ -293,6 +296,7 @@ module qd_cport
       .home_txq_rsp_valid(home_txq_rsp_valid),
       .txq_home_rsp_ready(txq_rsp_ready),
       .home_txq_rsp_data (home_txq_rsp_data),
+      .home_txq_rsp_stale(home_txq_rsp_stale),
       .home_txq_dat_valid(home_txq_dat_valid),
       .txq_home_dat_ready(txq_dat_ready),
       .home_txq_dat_data (home_txq_dat_data),
@@ -329,7 +333,10 @@ module qd_cport
   assign txq_snp_in_valid = {1'b0, home_txq_snp_valid};
   assign txq_snp_in_data = {home_txq_snp_data, home_txq_snp_data};
   assign txq_rsp_in_valid = home ? home_txq_rsp_valid : host_txq_rsp_valid;
-  assign txq_rsp_in_data = home ? home_txq_rsp_data : host_txq_rsp_data;
+  for (genvar lane = 0; lane < 2; lane++) begin : g_txq_rsp
+    assign txq_rsp_in_data[lane].stale = home && home_txq_rsp_stale[lane];
+    assign txq_rsp_in_data[lane].head  = home ? home_txq_rsp_data[lane] : host_txq_rsp_data[lane];
+  end
   assign txq_dat_in_valid = home ? home_txq_dat_valid : host_txq_dat_valid;
   assign txq_dat_in_data = home ? home_txq_dat_data : host_txq_dat_data;
 
@@ -372,7 +379,7 @@ module qd_cport
   );
 
   qd_fifo_2w #(
-      .WIDTH(RSP_HEAD_W),
+      .WIDTH($bits(qd_cp_rsp_t)),
       .DEPTH(TX_HEAD_DEPTH)
   ) u_txq_rsp (
       .clk      (clk),
@@ -383,7 +390,7 @@ module qd_cport
       .in_data  (txq_rsp_in_data),
       .out_valid(txq_rsp_out_valid),
       .out_data (txq_rsp_out_data),
-      .out_pop  (pk_cp_pop[SRC_C_RSP]),
+      .out_pop  (pk_cp_pop[SRC_C_RSP] | {1'b0, txq_rsp_drop}),
       // The queue occupancy is not needed here
       /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
@@ -409,18 +416,23 @@ module qd_cport
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // Drop a stale completion at the head, and show the packer the heads in front of one
+  assign txq_rsp_drop = txq_rsp_out_valid[0] && txq_rsp_out_data[0].stale;
+  assign txq_rsp_show[0] = txq_rsp_out_valid[0] && !txq_rsp_out_data[0].stale;
+  assign txq_rsp_show[1] = txq_rsp_show[0] && txq_rsp_out_valid[1] && !txq_rsp_out_data[1].stale;
+
   // Queue heads for the packer
   always_comb begin
     cp_pk_valid = '0;
     cp_pk_msg = '0;
     cp_pk_valid[SRC_C_REQ] = txq_req_out_valid;
     cp_pk_valid[SRC_C_SNP] = txq_snp_out_valid;
-    cp_pk_valid[SRC_C_RSP] = txq_rsp_out_valid;
+    cp_pk_valid[SRC_C_RSP] = txq_rsp_show;
     cp_pk_valid[SRC_C_DAT] = txq_dat_out_valid;
     for (int unsigned lane = 0; lane < 2; lane++) begin
       cp_pk_msg[SRC_C_REQ][lane] = req_txmsg(txq_req_out_data[lane]);
       cp_pk_msg[SRC_C_SNP][lane] = snp_txmsg(txq_snp_out_data[lane]);
-      cp_pk_msg[SRC_C_RSP][lane] = rsp_txmsg(txq_rsp_out_data[lane]);
+      cp_pk_msg[SRC_C_RSP][lane] = rsp_txmsg(txq_rsp_out_data[lane].head);
       cp_pk_msg[SRC_C_DAT][lane] = dat_txmsg(txq_dat_out_data[lane]);
     end
   end

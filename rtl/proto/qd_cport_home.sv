@@ -37,6 +37,7 @@ module qd_cport_home
     output logic        [           1:0]                 home_txq_rsp_valid,
     input  logic                                         txq_home_rsp_ready,
     output logic        [           1:0][RSP_HEAD_W-1:0] home_txq_rsp_data,
+    output logic        [           1:0]                 home_txq_rsp_stale,
     output logic        [           1:0]                 home_txq_dat_valid,
     input  logic                                         txq_home_dat_ready,
     output qd_cp_line_t [           1:0]                 home_txq_dat_data,
@@ -109,7 +110,7 @@ module qd_cport_home
   // Completions from the memory controller
   logic        [      1:0]            cmp_take;
   logic        [      1:0]            rdat_take;
-  logic        [      1:0]            cmp_keep;
+  logic        [      1:0]            cmp_stale;
   logic        [      1:0]            rdat_keep;
   logic        [      1:0][CID_W-1:0] cmp_id;
   logic        [      1:0][CID_W-1:0] rdat_id;
@@ -251,7 +252,7 @@ module qd_cport_home
   for (genvar lane = 0; lane < 2; lane++) begin : g_cmp_lane
     assign cmp_id[lane] = mc_cmp[lane].id;
     assign rdat_id[lane] = mc_rdat[lane].id;
-    assign cmp_keep[lane] = cmp_take[lane] && !stale_q[cmp_id[lane]];
+    assign cmp_stale[lane] = stale_q[cmp_id[lane]];
     assign rdat_keep[lane] = rdat_take[lane] && !stale_q[rdat_id[lane]];
   end
 
@@ -274,10 +275,12 @@ module qd_cport_home
     end
   end
 
-  // Close the gap of a dropped lane 0
-  assign home_txq_rsp_valid = {&cmp_keep, |cmp_keep};
-  assign home_txq_rsp_data[0] = rsp_head(cmp_keep[0] ? mc_cmp[0] : mc_cmp[1]);
+  // Queue every completion with its stale flag. The lookup by identifier is too slow to gate the push, which
+  // sets the queue's flags in the same cycle, so stale completions are dropped at the queue head instead.
+  assign home_txq_rsp_valid = cmp_take;
+  assign home_txq_rsp_data[0] = rsp_head(mc_cmp[0]);
   assign home_txq_rsp_data[1] = rsp_head(mc_cmp[1]);
+  assign home_txq_rsp_stale = cmp_stale;
 
   assign home_txq_dat_valid = {&rdat_keep, |rdat_keep};
   assign home_txq_dat_data[0] = dat_encode(rdat_keep[0] ? mc_rdat[0] : mc_rdat[1]);

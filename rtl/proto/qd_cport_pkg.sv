@@ -39,6 +39,12 @@ package qd_cport_pkg;
     logic [MASK_W-1:0]     mask;
   } qd_cp_rxreq_t;
 
+  // Completion waiting to be sent, with the flag that drops it at the queue head
+  typedef struct packed {
+    logic                  stale;
+    logic [RSP_HEAD_W-1:0] head;
+  } qd_cp_rsp_t;
+
   // Data header with its line, also a bare write line
   typedef struct packed {
     logic [RSP_HEAD_W-1:0] head;
