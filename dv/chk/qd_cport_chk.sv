@@ -80,6 +80,8 @@ module qd_cport_chk
     input logic [C_IDS-1:0] home_stale,
     input logic             rsp_queue_held,
     input logic [      1:0] txq_rsp_stale,
+    input logic             dat_queue_held,
+    input logic [      1:0] txq_dat_stale,
     input logic [CRD_W-1:0] home_old_req,
     input logic [CRD_W-1:0] home_old_wd,
     input logic [CRD_W-1:0] home_old_wreq,
@@ -202,23 +204,27 @@ module qd_cport_chk
       mc_snp_valid && mc_snp_ready && !cp_pk_valid[SRC_C_SNP][0] && !lsm_cp_link_reset |=>
       cp_pk_valid[SRC_C_SNP][0]);
 
-  // A stale completion waits at the response queue head for a cycle before it is dropped
+  // A stale completion or read line waits at its queue head for a cycle before it is dropped
   cmp_fast_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       mc_cmp_valid[0] && mc_cmp_ready && !home_stale[mc_cmp[0].id] &&
       !cp_pk_valid[SRC_C_RSP][0] && !rsp_queue_held && !lsm_cp_link_reset |=> cp_pk_valid[SRC_C_RSP][0]);
 
-  // Stale completions never reach the packer
+  // Stale completions and read lines never reach the packer
   for (genvar lane = 0; lane < 2; lane++) begin : g_rsp_stale
     rsp_stale_hidden_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         txq_rsp_stale[lane] |-> !cp_pk_valid[SRC_C_RSP][lane]);
+
+    dat_stale_hidden_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        txq_dat_stale[lane] |-> !cp_pk_valid[SRC_C_DAT][lane]);
   end
 
   rdat_fast_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       mc_rdat_valid[0] && mc_rdat_ready && !home_stale[mc_rdat[0].id] &&
-      !cp_pk_valid[SRC_C_DAT][0] && !lsm_cp_link_reset |=> cp_pk_valid[SRC_C_DAT][0]);
+      !cp_pk_valid[SRC_C_DAT][0] && !dat_queue_held && !lsm_cp_link_reset |=> cp_pk_valid[SRC_C_DAT][0]);
 
   // Receive pushes and credits
   for (genvar pool = 0; pool < POOLS; pool++) begin : g_pool
@@ -445,6 +451,8 @@ bind qd_cport qd_cport_chk u_qd_cport_chk (
     .home_mcout(u_home.mcout_q),
     .home_stale(u_home.stale_q),
     .rsp_queue_held(txq_rsp_out_valid[0]),
+    .dat_queue_held(txq_dat_out_valid[0]),
+    .txq_dat_stale(txq_dat_out_valid & {txq_dat_out_data[1].stale, txq_dat_out_data[0].stale}),
     .txq_rsp_stale(txq_rsp_out_valid & {txq_rsp_out_data[1].stale, txq_rsp_out_data[0].stale}),
     .home_old_req(u_home.old_req_q),
     .home_old_wd(u_home.old_wd_q),
@@ -466,7 +474,7 @@ bind qd_cport qd_cport_chk u_qd_cport_chk (
     .home_line_dropped(u_home.wd_orphan_pop[0]),
     .home_old_issued(u_home.issue_old != '0),
     .home_cmp_dropped ((u_home.cmp_take & u_home.cmp_stale) != '0 ||
-                       (u_home.rdat_take & ~u_home.rdat_keep) != '0),
+                       (u_home.rdat_take & u_home.rdat_stale) != '0),
     .home_id_pair(u_home.rxq_home_req_valid == 2'b11 && u_home.req_id[0] == u_home.req_id[1]),
     .host_snp_reuse   (u_host.snp_take && u_host.snp_old_q && u_host.rxq_host_snp_valid &&
                        u_host.snp_head_id == u_host.snp_out_id)

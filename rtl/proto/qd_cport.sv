@@ -79,6 +79,7 @@ module qd_cport
   localparam int unsigned HDAT_FREE_W = $clog2(HOME_DAT_DEPTH + 1);
   localparam int unsigned REQ_ENTRY_W = $bits(qd_cp_req_t);
   localparam int unsigned LINE_ENTRY_W = $bits(qd_cp_line_t);
+  localparam int unsigned TXDAT_ENTRY_W = $bits(qd_cp_txdat_t);
   localparam int unsigned RXREQ_ENTRY_W = $bits(qd_cp_rxreq_t);
   localparam logic [CRD_W-1:0] HOME_RSP_HIDDEN = CRD_W'(RSP_DEPTH - HOME_RSP_ENTRIES);
 
@@ -107,14 +108,16 @@ module qd_cport
   logic         [            1:0]                    txq_rsp_show;
   logic                                              txq_rsp_drop;
   logic         [            1:0]                    txq_dat_in_valid;
-  qd_cp_line_t  [            1:0]                    txq_dat_in_data;
+  qd_cp_txdat_t [            1:0]                    txq_dat_in_data;
   logic                                              txq_dat_ready;
   logic         [            1:0]                    txq_dat_out_valid;
-  qd_cp_line_t  [            1:0]                    txq_dat_out_data;
+  qd_cp_txdat_t [            1:0]                    txq_dat_out_data;
+  logic         [            1:0]                    txq_dat_show;
+  logic                                              txq_dat_drop;
   logic         [            1:0][  REQ_ENTRY_W-1:0] txq_req_in_raw;
   logic         [            1:0][  REQ_ENTRY_W-1:0] txq_req_out_raw;
-  logic         [            1:0][ LINE_ENTRY_W-1:0] txq_dat_in_raw;
-  logic         [            1:0][ LINE_ENTRY_W-1:0] txq_dat_out_raw;
+  logic         [            1:0][TXDAT_ENTRY_W-1:0] txq_dat_in_raw;
+  logic         [            1:0][TXDAT_ENTRY_W-1:0] txq_dat_out_raw;
 
   // Host ports to the queues
   logic         [            1:0]                    host_txq_req_valid;
@@ -136,6 +139,7 @@ module qd_cport
   logic         [            1:0]                    home_txq_rsp_stale;
   logic         [            1:0]                    home_txq_dat_valid;
   qd_cp_line_t  [            1:0]                    home_txq_dat_data;
+  logic         [            1:0]                    home_txq_dat_stale;
   logic         [            1:0]                    home_rxq_req_pop;
   logic         [            1:0]                    home_rxq_wd_pop;
   logic         [            1:0]                    home_rxq_rsp_pop;
@@ -300,6 +304,7 @@ module qd_cport
       .home_txq_dat_valid(home_txq_dat_valid),
       .txq_home_dat_ready(txq_dat_ready),
       .home_txq_dat_data (home_txq_dat_data),
+      .home_txq_dat_stale(home_txq_dat_stale),
       .rxq_home_req_valid(rxq_req_out_valid),
       .rxq_home_req_data (rxq_req_out_data),
       .home_rxq_req_pop  (home_rxq_req_pop),
@@ -338,7 +343,10 @@ module qd_cport
     assign txq_rsp_in_data[lane].head  = home ? home_txq_rsp_data[lane] : host_txq_rsp_data[lane];
   end
   assign txq_dat_in_valid = home ? home_txq_dat_valid : host_txq_dat_valid;
-  assign txq_dat_in_data = home ? home_txq_dat_data : host_txq_dat_data;
+  for (genvar lane = 0; lane < 2; lane++) begin : g_txq_dat
+    assign txq_dat_in_data[lane].stale = home && home_txq_dat_stale[lane];
+    assign txq_dat_in_data[lane].line  = home ? home_txq_dat_data[lane] : host_txq_dat_data[lane];
+  end
 
   qd_fifo_2w #(
       .WIDTH(REQ_ENTRY_W),
@@ -398,7 +406,7 @@ module qd_cport
   );
 
   qd_fifo_2w #(
-      .WIDTH(LINE_ENTRY_W),
+      .WIDTH(TXDAT_ENTRY_W),
       .DEPTH(TX_LINE_DEPTH)
   ) u_txq_dat (
       .clk      (clk),
@@ -409,17 +417,20 @@ module qd_cport
       .in_data  (txq_dat_in_raw),
       .out_valid(txq_dat_out_valid),
       .out_data (txq_dat_out_raw),
-      .out_pop  (pk_cp_pop[SRC_C_DAT]),
+      .out_pop  (pk_cp_pop[SRC_C_DAT] | {1'b0, txq_dat_drop}),
       // The queue occupancy is not needed here
       /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Drop a stale completion at the head, and show the packer the heads in front of one
+  // Drop a stale completion or read line at the head, and show the packer the heads in front of one
   assign txq_rsp_drop = txq_rsp_out_valid[0] && txq_rsp_out_data[0].stale;
   assign txq_rsp_show[0] = txq_rsp_out_valid[0] && !txq_rsp_out_data[0].stale;
   assign txq_rsp_show[1] = txq_rsp_show[0] && txq_rsp_out_valid[1] && !txq_rsp_out_data[1].stale;
+  assign txq_dat_drop = txq_dat_out_valid[0] && txq_dat_out_data[0].stale;
+  assign txq_dat_show[0] = txq_dat_out_valid[0] && !txq_dat_out_data[0].stale;
+  assign txq_dat_show[1] = txq_dat_show[0] && txq_dat_out_valid[1] && !txq_dat_out_data[1].stale;
 
   // Queue heads for the packer
   always_comb begin
@@ -428,12 +439,12 @@ module qd_cport
     cp_pk_valid[SRC_C_REQ] = txq_req_out_valid;
     cp_pk_valid[SRC_C_SNP] = txq_snp_out_valid;
     cp_pk_valid[SRC_C_RSP] = txq_rsp_show;
-    cp_pk_valid[SRC_C_DAT] = txq_dat_out_valid;
+    cp_pk_valid[SRC_C_DAT] = txq_dat_show;
     for (int unsigned lane = 0; lane < 2; lane++) begin
       cp_pk_msg[SRC_C_REQ][lane] = req_txmsg(txq_req_out_data[lane]);
       cp_pk_msg[SRC_C_SNP][lane] = snp_txmsg(txq_snp_out_data[lane]);
       cp_pk_msg[SRC_C_RSP][lane] = rsp_txmsg(txq_rsp_out_data[lane].head);
-      cp_pk_msg[SRC_C_DAT][lane] = dat_txmsg(txq_dat_out_data[lane]);
+      cp_pk_msg[SRC_C_DAT][lane] = dat_txmsg(txq_dat_out_data[lane].line);
     end
   end
 
@@ -559,7 +570,7 @@ module qd_cport
     assign rxq_line_in_raw[lane] = rxq_line_in_data[lane];
     assign rxq_hdat_in_raw[lane] = rxq_hdat_in_data[lane];
     assign txq_req_out_data[lane] = qd_cp_req_t'(txq_req_out_raw[lane]);
-    assign txq_dat_out_data[lane] = qd_cp_line_t'(txq_dat_out_raw[lane]);
+    assign txq_dat_out_data[lane] = qd_cp_txdat_t'(txq_dat_out_raw[lane]);
     assign rxq_req_out_data[lane] = qd_cp_rxreq_t'(rxq_req_out_raw[lane]);
     assign rxq_line_out_data[lane] = qd_cp_line_t'(rxq_line_out_raw[lane]);
     assign rxq_hdat_out_data[lane] = qd_cp_line_t'(rxq_hdat_out_raw[lane]);

@@ -41,6 +41,7 @@ module qd_cport_home
     output logic        [           1:0]                 home_txq_dat_valid,
     input  logic                                         txq_home_dat_ready,
     output qd_cp_line_t [           1:0]                 home_txq_dat_data,
+    output logic        [           1:0]                 home_txq_dat_stale,
 
     // Receive queues
     input  logic         [      1:0]                 rxq_home_req_valid,
@@ -111,7 +112,7 @@ module qd_cport_home
   logic        [      1:0]            cmp_take;
   logic        [      1:0]            rdat_take;
   logic        [      1:0]            cmp_stale;
-  logic        [      1:0]            rdat_keep;
+  logic        [      1:0]            rdat_stale;
   logic        [      1:0][CID_W-1:0] cmp_id;
   logic        [      1:0][CID_W-1:0] rdat_id;
   logic        [C_IDS-1:0]            issue_new;
@@ -253,7 +254,7 @@ module qd_cport_home
     assign cmp_id[lane] = mc_cmp[lane].id;
     assign rdat_id[lane] = mc_rdat[lane].id;
     assign cmp_stale[lane] = stale_q[cmp_id[lane]];
-    assign rdat_keep[lane] = rdat_take[lane] && !stale_q[rdat_id[lane]];
+    assign rdat_stale[lane] = stale_q[rdat_id[lane]];
   end
 
   assign issue_new = cid_set(req_issue & ~req_old, req_id);
@@ -275,16 +276,17 @@ module qd_cport_home
     end
   end
 
-  // Queue every completion with its stale flag. The lookup by identifier is too slow to gate the push, which
-  // sets the queue's flags in the same cycle, so stale completions are dropped at the queue head instead.
+  // Queue every completion and read line with its stale flag. The lookup by identifier is too slow to gate the
+  // push, which sets the queue's flags in the same cycle, so stale ones are dropped at the queue head instead.
   assign home_txq_rsp_valid = cmp_take;
   assign home_txq_rsp_data[0] = rsp_head(mc_cmp[0]);
   assign home_txq_rsp_data[1] = rsp_head(mc_cmp[1]);
   assign home_txq_rsp_stale = cmp_stale;
 
-  assign home_txq_dat_valid = {&rdat_keep, |rdat_keep};
-  assign home_txq_dat_data[0] = dat_encode(rdat_keep[0] ? mc_rdat[0] : mc_rdat[1]);
+  assign home_txq_dat_valid = rdat_take;
+  assign home_txq_dat_data[0] = dat_encode(mc_rdat[0]);
   assign home_txq_dat_data[1] = dat_encode(mc_rdat[1]);
+  assign home_txq_dat_stale = rdat_stale;
 
   // Take snoops into the transmit queue
   assign mc_snp_ready = active && txq_home_snp_ready;

@@ -52,6 +52,12 @@ package qd_cport_pkg;
     logic [LINE_W-1:0]     data;
   } qd_cp_line_t;
 
+  // Read data waiting to be sent, with the flag that drops it at the queue head
+  typedef struct packed {
+    logic        stale;
+    qd_cp_line_t line;
+  } qd_cp_txdat_t;
+
   // Identifier sets of two lanes
   function automatic logic [C_IDS-1:0] cid_set(logic [1:0] valid, logic [1:0][CID_W-1:0] id);
     cid_set = (C_IDS'(valid[0]) << id[0]) | (C_IDS'(valid[1]) << id[1]);
