@@ -173,9 +173,10 @@ protocol), up to that amount, and the pointer moves on. A protocol's balance is 
 channel's at -32 messages. A source is ordered by its protocol first and by its channel within the protocol. A
 weight of 0 counts as 1.
 
-The take is charged from registers a cycle later, which keeps the balances off the take path. The order, however,
-is worked out from the balances less that registered charge, so a protocol that spent its balance in one take is
-already behind the others in the next, and overdraws by one take at most.
+The take is charged a cycle later from registers, and the order and the hold below are taken from the registered
+balances, so the balances stay off the take path. A member can therefore overdraw its balance by one take, and the
+overdraft is charged. The floor of -16 half-slots is what bounds the wait of a protocol at weight 1: it has weight
+left again after two refills at most.
 
 A protocol that has spent its balance must get only the room that the protocols with weight left cannot use in the
 flit. A frame gets two takes, the first in the plan cycle that opens it and the second in the cycle after. While a
@@ -184,8 +185,7 @@ other may only fit in the second take. In the second take, and in every take whi
 behind the protocols with weight left as any later source does. Without the hold, a spent protocol of small messages
 filled the half-slots that the lines of the others left in the first take, and coherent at weight 1 beside AXI and
 stream at 2 took 0.38 of the home's messages. Small messages are not held, because their classes fill at two a take
-and the protocols with weight left leave room in both takes. The idle fast path is never held. The hold and the
-weight flags are taken from registers, so they are known early in the take.
+and the protocols with weight left leave room in both takes. The idle fast path is never held.
 
 No source starves. A protocol that has spent its balance has a positive balance again after at most two refills,
 and no refill happens while it requests with a positive balance, because the refill waits for every requesting

@@ -57,7 +57,7 @@ module qd_txpk_arb
   logic [  SRCS-1:0][     COST_W-1:0]                cost_q;
   logic [PROTOS-1:0]                               line_q;
   logic [PROTOS-1:0]                               line;
-  logic [PROTOS-1:0]                               positive;
+  logic [GROUPS-1:0][GROUP_MAX-1:0]                left;
   logic [PROTOS-1:0]                               spent;
   bal_t [GROUPS-1:0][GROUP_MAX-1:0]                charged;
   logic [GROUPS-1:0][GROUP_MAX-1:0][    NUM_W-1:0] num;
@@ -99,7 +99,7 @@ module qd_txpk_arb
     end
   end
 
-  // Sum each protocol's half-slots of the last take, and note the protocols that ask for a line
+  // Note the protocols that ask for a line
   always_comb begin
     line = '0;
     for (int unsigned source = 0; source < SRCS; source++) begin
@@ -107,8 +107,7 @@ module qd_txpk_arb
     end
   end
 
-  // Charge the last take. The order below is taken from the charged balances, so a protocol that spent its
-  // balance in one take is behind the others in the next.
+  // Charge the last take
   always_comb begin
     for (int unsigned group = 0; group < GROUPS; group++) begin
       for (int unsigned member = 0; member < GROUP_MAX; member++) begin
@@ -117,7 +116,17 @@ module qd_txpk_arb
     end
   end
 
-  // Order each group from the charged balances and the pointer
+  // Judge the weight left from the registered balances, so that no adder stands in front of the order. A
+  // member can therefore overdraw its balance by one take.
+  always_comb begin
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      for (int unsigned member = 0; member < GROUP_MAX; member++) begin
+        left[group][member] = bal_q[group][member] > 0;
+      end
+    end
+  end
+
+  // Order each group by the weight left and the pointer
   for (genvar group = 0; group < GROUPS; group++) begin : g_order
     logic [GROUP_MAX-1:0][IDX_W:0] key;
 
@@ -128,7 +137,7 @@ module qd_txpk_arb
         if (turn[IDX_W]) begin
           turn = turn + (IDX_W + 1)'(GROUP_SIZE[group]);
         end
-        key[member] = {charged[group][member] <= 0, turn[IDX_W-1:0]};
+        key[member] = {!left[group][member], turn[IDX_W-1:0]};
       end
       for (int unsigned member = 0; member < GROUP_MAX; member++) begin
         for (int unsigned other = 0; other < GROUP_MAX; other++) begin
@@ -188,10 +197,8 @@ module qd_txpk_arb
   // line, which it may only fit in the second take. The flags are registered, so the hold is known early.
   always_comb begin
     for (int unsigned proto = 0; proto < PROTOS; proto++) begin
-      positive[proto] = charged[G_PROTO][proto] > 0;
-    end
-    for (int unsigned proto = 0; proto < PROTOS; proto++) begin
-      spent[proto] = !positive[proto] && ((positive & line_q & ~(PROTOS'(1) << proto)) != '0);
+      spent[proto] = !left[G_PROTO][proto] &&
+          ((left[G_PROTO][PROTOS-1:0] & line_q & ~(PROTOS'(1) << proto)) != '0);
     end
     for (int unsigned source = 0; source < SRCS; source++) begin
       src_spent[source] = spent[src_proto(source)];

@@ -145,12 +145,12 @@ counted. The figures for each unit, from the same run, are:
   from the merged line, but every read still holds its tracker entry until its lookup returns, and sequential reads
   miss once a tag line. With the 40-cycle tag-line memory of the two-die testbench, 64 entries cover about one read a
   cycle.
-- The protocols' shares of the home's flits follow the reset weights (4, 2 and 2), but not a weight of 1 for the
-  coherent protocol beside 2 for AXI and stream (0.38 of the messages against 0.20) or beside 15 (0.23 against 0.03),
-  because a protocol that has spent its weight still fills the half-slots that the lines of the others leave in a
-  take (`dv/top`, targets_axi_share). A weight-1 protocol is not starved (at most 27 flits apart, bound 32). After a
-  retrain with every class backlogged the host's flits carry four of each backlogged class. The AXI classes carry
-  four a flit only from a queued backlog, because their ports deliver one message a cycle.
+- The protocol weights now share the flit's half-slots (interface specification, Arbitration), and the packer and
+  pair unit tests measure shares within 0.02 of the weight shares at 4-2-2, 1-2-2 and 1-15-15, with a weight-1
+  protocol served at least every 45 flits against the bound of 64. The top-level targets_axi_share (`dv/top`) was
+  written for message shares and was not run against the new rule. After a retrain with every class backlogged the
+  host's flits carry four of each backlogged class. The AXI classes carry four a flit only from a queued backlog,
+  because their ports deliver one message a cycle.
 - Read data keeps its order through the tag checker, so a read whose lookup waits for a tag-line fill holds back the
   read data behind it. The tag-line memory must therefore never wait on the memory-controller port, and its read
   data must come at least a cycle after the request (interface specification, Tag-line port). Reserving read-data
