@@ -967,7 +967,8 @@ is taken off that balance. A protocol with a positive balance has weight left. T
 - The protocols with weight left are served first, in a round-robin order.
 - A protocol that has spent its balance gets only the space of a flit that the protocols with weight left cannot
   use, because they are not backlogged, their class is full or their next message does not fit in the room left.
-  No backlogged message is therefore held back from room that it fits.
+  While a protocol with weight left has a line waiting, a spent protocol gets at most two messages of a class into
+  a flit, so it can leave room that it would otherwise fill.
 - When no backlogged protocol has weight left, every balance grows by 16 half-slots for each unit of its weight, up
   to that amount, and the round-robin order moves on by one protocol.
 - A balance never falls below -16 half-slots.
