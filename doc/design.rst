@@ -173,19 +173,19 @@ protocol), up to that amount, and the pointer moves on. A protocol's balance is 
 channel's at -32 messages. A source is ordered by its protocol first and by its channel within the protocol. A
 weight of 0 counts as 1.
 
-The take is charged from registers a cycle later, which keeps the balances off the take path. The order, however,
-is worked out from the balances less that registered charge, so a protocol that spent its balance in one take is
-already behind the others in the next, and overdraws by one take at most.
+The take is charged a cycle later from registers, and the order and the hold below are taken from the registered
+balances, so the balances stay off the take path. A member can therefore overdraw its balance by one take, and the
+overdraft is charged. The floor of -16 half-slots is what bounds the wait of a protocol at weight 1: it has weight
+left again after two refills at most.
 
 A protocol that has spent its balance must get only the room that the protocols with weight left cannot use in the
-flit. A frame gets two takes, the first in the plan cycle that opens it and the second in the cycle after. In the
-first take a spent protocol fits its heads behind twice what the protocols with weight left ask for, which keeps
-their second take free, and in the second take it fits them behind what they ask for, as any later source does.
-The open frame's own takes (the second take, and every take while the plan is not granted) apply no such reserve.
-Without the reserve, a spent protocol of small messages filled the half-slots that the lines of the others left in
-the first take, and coherent at weight 1 beside AXI and stream at 2 took 0.38 of the home's messages. Note that the
-reserve only lowers what a spent protocol takes in the first take. A frame whose protocols with weight left cannot
-fill it still fills with the others in the second take, so the packer stays work-conserving.
+flit. A frame gets two takes, the first in the plan cycle that opens it and the second in the cycle after. While a
+protocol with weight left asks for a line, a spent protocol is left out of the first take, because the line of the
+other may only fit in the second take. In the second take, and in every take while the plan is not granted, it fits
+behind the protocols with weight left as any later source does. Without the hold, a spent protocol of small messages
+filled the half-slots that the lines of the others left in the first take, and coherent at weight 1 beside AXI and
+stream at 2 took 0.38 of the home's messages. Small messages are not held, because their classes fill at two a take
+and the protocols with weight left leave room in both takes. The idle fast path is never held.
 
 No source starves. A protocol that has spent its balance has a positive balance again after at most two refills,
 and no refill happens while it requests with a positive balance, because the refill waits for every requesting
@@ -241,6 +241,12 @@ discards their answers after a link reset. The home side pairs each write reques
 two requests a cycle, keeps a stale bit per request identifier for requests in flight at the memory controller
 across a link reset, and tracks the 64 snoop identifiers to answer the open ones after a link reset.
 
+A completion from the memory controller is pushed into the response transmit queue with its stale bit, and a stale
+completion is dropped when it reaches the queue head, where the packer is not shown it. The stale bit is looked up
+by identifier, and that lookup behind the completion input and the tag checker's merge was too slow to gate the
+push, which also sets the queue's ready flag in the same cycle. A stale completion therefore holds a queue entry for
+a cycle or two, and the transmit latency of completions is unchanged.
+
 AXI bridge
 ----------
 
@@ -271,9 +277,9 @@ address bits 11:0 move, because no accepted burst crosses 4 KB, so the arithmeti
      - The A_RSP queue head looks up the head burst of its ID and counts the response. The last one pushes the B
        queue
    * - Link to ``m_axi``
-     - The A_REQ queue head is decoded into AxADDR, AxLEN and AxBURST and loads the AR register, or the AW register
-       and the W beat generator together with the A_WD queue head. The generator sends one W beat a cycle and takes
-       the next write in the cycle of its last beat
+     - The A_REQ queue head passes a decode stage, where a write's stop is found from its end marker. The decoded
+       request then loads the AR register, or the AW register and the W beat generator together with the A_WD queue
+       head. The generator sends one W beat a cycle and takes the next write in the cycle of its last beat
    * - ``m_axi`` to link
      - B is pushed into the A_RSP transmit queue at its handshake. An R beat that opens a pair is written into a
        per-ID half-line RAM (64 x 256 bits) and into a register, and a per-ID flag records the open pair. The beat
