@@ -106,9 +106,9 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | Checked reads on sequential lines at the memory controller, tag checker with the tag cache, lines a cycle | at least 1.43 | 1.413 to 1.440 | `make test` (`dv/unit/tagxc`) |
 | Reads home to host at x8 against x16, lines a cycle at the host port | about half | 0.750 against 1.500 | `make test` (`dv/top`, degrade_retrain_credits) |
 | AXI W and R beats, and stream beats each way, with the link to themselves | one a cycle | 1.000 | `make test` (`dv/top`, targets_axi_rate) |
-| Home's protocol shares of half-slots with every class backlogged, coherent, AXI and stream, at the weights 4-2-2, 1-2-2 and 1-15-15 | within 0.10 of 0.50 0.25 0.25, 0.20 0.40 0.40 and 0.03 0.48 0.48 | 0.49 0.26 0.24, 0.21 0.41 0.39 and 0.06 0.49 0.45 | `make test` (`dv/top`, targets_axi_share) |
-| Longest run of home flits without a coherent message at weight 1 beside 2-2 and 15-15 | below 64 flits | 5 and 39 flits | `make test` (`dv/top`, targets_axi_share) |
-| AXI and stream share of the home's half-slots at coherent 15 beside 1-1, with coherent snoops and completions only | at least 0.47 (at most 12 coherent half-slots a flit) | 0.77 | `make test` (`dv/top`, targets_axi_share) |
+| Home's protocol shares of half-slots with every class backlogged, coherent, AXI and stream, at the weights 4-2-2, 1-2-2 and 1-15-15 | within 0.10 of 0.50 0.25 0.25, 0.20 0.40 0.40 and 0.03 0.48 0.48 | 0.49 0.27 0.24, 0.21 0.40 0.39 and 0.06 0.49 0.45 | `make test` (`dv/top`, targets_axi_share) |
+| Longest run of home flits without a coherent message at weight 1 beside 2-2 and 15-15 | below 64 flits | 7 and 37 flits | `make test` (`dv/top`, targets_axi_share) |
+| AXI and stream share of the home's half-slots at coherent 15 beside 1-1, with coherent snoops and completions only | at least 0.47 (at most 12 coherent half-slots a flit) | 0.78 | `make test` (`dv/top`, targets_axi_share) |
 | Tag lookups a cycle on sequential hits, tag cache alone | at least 1.43, the read rate of 2.85 lines a flit | 2.000 | `make test` (`dv/unit/tagc`) |
 | Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -124.7 ps | `make synth` |
 | Line coverage of `rtl/`, every testbench merged | at least 90% | 99.6% (2,251 of 2,260 lines) | `make coverage` |
