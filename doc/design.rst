@@ -165,18 +165,32 @@ flit with no slots.
 
 Arbitration is weighted round robin in three groups: the protocols (coherent, AXI and stream) with
 ``ARB_WEIGHT_PROTO``, the coherent channels with ``ARB_WEIGHT_COH``, and the three AXI channels with a weight of 1
-each. Every member of a group keeps a balance, which every message it sends lowers by one. Members with a positive
+each. Every member of a group keeps a balance. A protocol's balance counts half-slots and is lowered by the cost of
+everything it takes, masks and lines included, and a channel's balance counts messages. Members with a positive
 balance come first, in the order of the group's rotating pointer, and the others follow in the same order. When no
-requesting member of a group has a positive balance, every balance grows by its weight, up to the weight, and the
-pointer moves on. A source is ordered by its protocol first and by its channel within the protocol. The weights count
-messages and show only when the flit is the bottleneck, because every source that fits is taken. A weight of 0 counts
-as 1. Note that a protocol that has spent its balance still takes the room that the others leave in a take, so a
-protocol of small messages at a low weight beside line traffic gets more than its weight's share (coherent at weight 1
-beside AXI and stream at 15 took about a quarter of the home's messages). The balances are charged one cycle after the
-take, which keeps them off the take path.
+requesting member of a group has a positive balance, every balance grows by its weight (16 half-slots a unit for a
+protocol), up to that amount, and the pointer moves on. A protocol's balance is floored at -16 half-slots and a
+channel's at -32 messages. A source is ordered by its protocol first and by its channel within the protocol. A
+weight of 0 counts as 1.
 
-No source starves. The first requester in the order keeps its place until it sends, because no refill happens while
-it requests with a positive balance, and its head fits in a new frame.
+The take is charged a cycle later from registers, and the order and the hold below are taken from the registered
+balances, so the balances stay off the take path. A member can therefore overdraw its balance by one take, and the
+overdraft is charged. The floor of -16 half-slots is what bounds the wait of a protocol at weight 1: it has weight
+left again after two refills at most.
+
+A protocol that has spent its balance must get only the room that the protocols with weight left cannot use in the
+flit. A frame gets two takes, the first in the plan cycle that opens it and the second in the cycle after. While a
+protocol with weight left asks for a line, a spent protocol is left out of the first take, because the line of the
+other may only fit in the second take. In the second take, and in every take while the plan is not granted, it fits
+behind the protocols with weight left as any later source does. Without the hold, a spent protocol of small messages
+filled the half-slots that the lines of the others left in the first take, and coherent at weight 1 beside AXI and
+stream at 2 took 0.38 of the home's messages. Small messages are not held, because their classes fill at two a take
+and the protocols with weight left leave room in both takes. The idle fast path is never held.
+
+No source starves. A protocol that has spent its balance has a positive balance again after at most two refills,
+and no refill happens while it requests with a positive balance, because the refill waits for every requesting
+member to spend. Within a protocol, the first requester in the order keeps its place until it sends in the same
+way, and its head fits in a new frame.
 
 The packer counts, per frame and pool, the messages it has debited and not yet sent. A retrain can leave such
 messages in the frames while the credit unit loads the peer's CRD_INIT, which counts their entries as free, so the
@@ -226,6 +240,12 @@ two a cycle, picking one even and one odd identifier from the table. It tracks s
 discards their answers after a link reset. The home side pairs each write request with its line from the line queue,
 two requests a cycle, keeps a stale bit per request identifier for requests in flight at the memory controller
 across a link reset, and tracks the 64 snoop identifiers to answer the open ones after a link reset.
+
+A completion from the memory controller is pushed into the response transmit queue with its stale bit, and a stale
+completion is dropped when it reaches the queue head, where the packer is not shown it. The stale bit is looked up
+by identifier, and that lookup behind the completion input and the tag checker's merge was too slow to gate the
+push, which also sets the queue's ready flag in the same cycle. A stale completion therefore holds a queue entry for
+a cycle or two, and the transmit latency of completions is unchanged.
 
 AXI bridge
 ----------

@@ -58,8 +58,11 @@ class FlitMonitor {
   std::vector<FlitMsg> log;
   bool keep_log = false;
 
-  // Per accepted new flit: messages by pool and half-slots in use
+  // Per accepted new flit: messages by pool and half-slots in use, with the half-slots charged to each protocol
+  // (coherent, AXI, stream) in proto_halves. A data slot counts two for the protocol of its line, and the mask of a
+  // partial write two, as the arbiter charges them
   std::function<void(const int* pool_count, int halves, uint64_t cycle)> on_flit;
+  int proto_halves[3] = {0, 0, 0};
 
   // Forget the session, but keep the framing, which only a link rise sets
   void restart() {
@@ -212,6 +215,7 @@ class FlitMonitor {
     fresh_ = false;
 
     bool mask_next = false;
+    int data_halves[3] = {0, 0, 0}, mask_halves = 0;
     for (int s = first_slot; s < 14; ++s) {
       bool data_slot = (slot_map >> s) & 1;
       unsigned tag = s < 7 ? unsigned(get_bits(h0, 960 + 4 * s, 4)) : unsigned(get_bits(h1, 896 + 4 * (s - 7), 4));
@@ -221,6 +225,7 @@ class FlitMonitor {
           fail("mask slot " + std::to_string(s) + " is a data slot" + where);
           continue;
         }
+        mask_halves += 2;
         half_message(h0, h1, s, 1, cycle, class_count, where);
         continue;
       }
@@ -231,12 +236,13 @@ class FlitMonitor {
         }
         FlitMsg& line = log[pending_.front()];
         int done = slot_count_[pending_.front()];
+        data_halves[line.kind == MK_S_DAT ? 2 : line.kind == MK_A_WREQ || line.kind == MK_A_DAT ? 1 : 0] += 2;
         for (int b = 0; b < 16; ++b) line.data[16 * done + b] = uint8_t(slot_bits(h0, h1, s, 8 * b, 8));
         line.tags |= uint16_t(tag << (4 * done));
         ++slot_count_[pending_.front()];
         if (done + 1 == 4) {
-          if (line.tags != 0 && line.kind != MK_C_WREQ && line.kind != MK_C_DAT)
-            fail("AXI or stream line with a non-zero allocation tag" + where);
+          if (line.tags != 0 && line.kind != MK_C_WREQ && line.kind != MK_C_DAT && line.kind != MK_A_WREQ)
+            fail("AXI read data or stream line with a non-zero allocation tag" + where);
           line.complete = true;
           line.complete_cycle = cycle;
           ++lines;
@@ -292,8 +298,16 @@ class FlitMonitor {
         msg.id = uint8_t(slot_bits(h0, h1, s, 4, 6));
         msg.laddr = slot_bits(h0, h1, s, 10, 42);
         msg.announce_cycle = cycle;
-        if (slot_bits(h0, h1, s, 52, 12) != 0) fail("AXI request slot reserved bits set" + where);
-        if (kind == MK_A_RREQ && slot_bits(h0, h1, s, 64, 64) != 0) fail("AXI read request with a mask" + where);
+        unsigned offset = unsigned(slot_bits(h0, h1, s, 52, 6));
+        unsigned size = unsigned(slot_bits(h0, h1, s, 58, 3));
+        unsigned shape = unsigned(slot_bits(h0, h1, s, 61, 3));
+        if (size > 5) fail("AXI request with AxSIZE " + std::to_string(size) + where);
+        if (shape >= 4 && (offset & ((1u << size) - 1)) != 0) fail("AXI WRAP request not aligned to its size" + where);
+        if (kind == MK_A_RREQ) {
+          unsigned stop = unsigned(slot_bits(h0, h1, s, 80, 6));
+          if (slot_bits(h0, h1, s, 86, 42) != 0) fail("AXI read request reserved bits set" + where);
+          if ((stop != 0) != (shape == 0 || shape == 2)) fail("AXI read request stop does not match its shape" + where);
+        }
         if (kind == MK_A_WREQ) {
           announce(msg);
         } else {
@@ -312,6 +326,10 @@ class FlitMonitor {
       half_message(h0, h1, s, 0, cycle, class_count, where);
       half_message(h0, h1, s, 1, cycle, class_count, where);
     }
+    const int* c = class_count;
+    proto_halves[0] = 2 * c[0] + 2 * c[2] + c[3] + c[4] + mask_halves + data_halves[0];
+    proto_halves[1] = 2 * c[5] + c[7] + c[8] + data_halves[1];
+    proto_halves[2] = c[9] + data_halves[2];
     if (on_flit) {
       int halves = 0;
       for (int s = 0; s < 14; ++s) {
@@ -352,7 +370,8 @@ class FlitMonitor {
         msg.id = uint8_t(slot_bits(h0, h1, s, base + 4, 6));
         msg.status = uint8_t(slot_bits(h0, h1, s, base + 10, 2));
       }
-      if (slot_bits(h0, h1, s, base + 12, 52) != 0) fail("AXI or stream half-slot reserved bits set" + where);
+      int used = kind == MK_A_DAT ? 15 : 12;
+      if (slot_bits(h0, h1, s, base + used, 64 - used) != 0) fail("AXI or stream half-slot reserved bits set" + where);
       int pool = kind == MK_A_RSP ? 7 : kind == MK_A_DAT ? 8 : 9;
       ++class_count[pool];
       if (kind == MK_A_RSP) {

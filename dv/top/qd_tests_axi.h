@@ -44,10 +44,14 @@ inline AxiTxn make_txn(Rng& rng, bool write, const Burst& burst, int style = 3) 
   return t;
 }
 
-// A legal burst of random type, size and length in a window of pages
+// A legal burst of random type, size, length and attributes in a window of pages, never exclusive
 inline Burst random_burst(Rng& rng, uint64_t window, int pages, bool long_bursts = true) {
   Burst b;
   b.id = uint8_t(rng.below(64));
+  b.cache = uint8_t(rng.below(16));
+  b.prot = uint8_t(rng.below(8));
+  b.qos = uint8_t(rng.below(16));
+  b.region = uint8_t(rng.below(16));
   int type = int(rng.below(10));
   b.burst = type < 6 ? BURST_INCR : type < 8 ? BURST_WRAP : BURST_FIXED;
   b.size = rng.chance(0.6) ? 5 : uint8_t(rng.below(6));
@@ -73,6 +77,29 @@ inline Burst random_burst(Rng& rng, uint64_t window, int pages, bool long_bursts
   return b;
 }
 
+// An exclusive burst in the page of a random one: mostly inside one line, sometimes larger, of any type
+inline Burst random_exclusive(Rng& rng, Burst b) {
+  b.lock = 1;
+  uint64_t page = b.addr & ~0xfffull;
+  b.size = uint8_t(rng.below(6));
+  uint64_t bytes = 1ull << b.size;
+  int type = int(rng.below(3));
+  b.burst = type == 0 ? BURST_FIXED : type == 1 ? BURST_INCR : BURST_WRAP;
+  if (b.burst == BURST_WRAP) {
+    static const uint8_t lens[4] = {1, 3, 7, 15};
+    b.len = lens[rng.below(4)];
+  } else {
+    b.len = uint8_t(rng.chance(0.8) ? rng.below(uint64_t(64 / bytes)) : rng.below(16));
+  }
+  uint64_t total = bytes * (uint64_t(b.len) + 1);
+  uint64_t span = b.burst == BURST_FIXED ? bytes : total;
+  uint64_t align = 1;
+  while (align < span) align <<= 1;
+  if (rng.chance(0.8)) b.addr = page + rng.below(4096 / align) * align;
+  else b.addr = page + (rng.below(4096 - span + 1) & ~(bytes - 1));
+  return b;
+}
+
 // Random AXI and stream traffic from both dies, beside the coherent traffic
 struct AxiTraffic {
   AxiUnit& axi;
@@ -88,13 +115,39 @@ struct AxiTraffic {
   uint64_t issued[2] = {0, 0}, packets[2] = {0, 0};
   int max_packet = 600;
 
+  // Exclusive bursts, which only a run without link resets can predict. An exclusive read is followed by an
+  // exclusive write of the same burst once the read is answered, unless another write gets there first. Only one
+  // exclusive burst of an ID is in flight at a time, because the reference settles each one when it is issued and the
+  // far port may see two of one ID in another order (a read crosses at AR, a write at its last W beat)
+  double exclusive_rate = 0;
+  std::deque<AxiTxn> exclusive_writes[2];
+  uint64_t exclusive_issued[2] = {0, 0};
+
   explicit AxiTraffic(AxiUnit& unit) : axi(unit) {}
 
   void tick(Bench& b) {
     if (!on || b.traffic_paused()) return;
     for (int d = 0; d < 2; ++d) {
+      if (!exclusive_writes[d].empty() && axi.manager[d].outstanding() < max_out &&
+          !axi.manager[d].exclusive_open(exclusive_writes[d].front().burst.id) &&
+          axi.issue(d, exclusive_writes[d].front())) {
+        exclusive_writes[d].pop_front();
+        ++issued[d];
+        ++exclusive_issued[d];
+      }
       if (axi.manager[d].outstanding() < max_out && b.rng.chance(rate[d])) {
         Burst bu = random_burst(b.rng, AXI_WINDOW[1 - d], pages, long_bursts);
+        bool write = b.rng.chance(write_share);
+        if (b.rng.chance(exclusive_rate)) {
+          if (axi.manager[d].exclusive_open(bu.id)) continue;
+          bu = random_exclusive(b.rng, bu);
+          if (!write && exclusive_writes[d].size() < 4) exclusive_writes[d].push_back(make_txn(b.rng, true, bu));
+          if (axi.issue(d, make_txn(b.rng, write, bu))) {
+            ++issued[d];
+            ++exclusive_issued[d];
+          }
+          continue;
+        }
         if (b.rng.chance(unsupported_rate)) {
           int pick = int(b.rng.below(3));
           if (pick == 0) bu.burst = 3;
@@ -106,7 +159,7 @@ struct AxiTraffic {
             bu.addr = (bu.addr | 0xfff) - 63;
           }
         }
-        if (axi.issue(d, make_txn(b.rng, b.rng.chance(write_share), bu))) ++issued[d];
+        if (axi.issue(d, make_txn(b.rng, write, bu))) ++issued[d];
       }
       if (stream && stream->source[d].packets.size() < 4 && b.rng.chance(stream_rate[d])) {
         size_t length = 1 + b.rng.below(uint64_t(max_packet));
@@ -263,6 +316,7 @@ inline void test_axi_random(Bench& b, const TestOptions& o, double pressure) {
 
   // Offer W beats ahead of their AW from the host, which the subordinate must not take early
   axi.manager[HOST].w_before_aw = true;
+  t.exclusive_rate = 0.05;
   for (int d = 0; d < 2; ++d) {
     axi.memory[d].lat_min = 1;
     axi.memory[d].lat_max = 60;
@@ -274,6 +328,12 @@ inline void test_axi_random(Bench& b, const TestOptions& o, double pressure) {
   t.on = false;
   b.drain(60000);
   axi_summary(b, axi, nullptr);
+  for (int d = 0; d < 2; ++d)
+    b.say("%s issued %llu exclusive bursts; the %s m_axi saw %llu exclusive reads and %llu exclusive writes, %llu of "
+          "them performed",
+          die_name(d), (unsigned long long)t.exclusive_issued[d], die_name(1 - d),
+          (unsigned long long)axi.memory[1 - d].exclusive_reads, (unsigned long long)axi.memory[1 - d].exclusive_writes,
+          (unsigned long long)axi.memory[1 - d].exokay_writes);
 }
 
 // Sixty-four identifiers in flight from each die, several deep
@@ -634,6 +694,7 @@ struct FlitTally {
     uint64_t cycle;
     int pool[10];
     int halves;
+    int proto_halves[3];
   };
   std::vector<Flit> flits;
   FlitMonitor* attached = nullptr;
@@ -645,9 +706,10 @@ struct FlitTally {
 
   void attach(FlitMonitor& monitor) {
     attached = &monitor;
-    monitor.on_flit = [this](const int* pool, int halves, uint64_t cycle) {
-      Flit f{cycle, {}, halves};
+    monitor.on_flit = [this, &monitor](const int* pool, int halves, uint64_t cycle) {
+      Flit f{cycle, {}, halves, {}};
       for (int p = 0; p < 10; ++p) f.pool[p] = pool[p];
+      for (int k = 0; k < 3; ++k) f.proto_halves[k] = monitor.proto_halves[k];
       flits.push_back(f);
     };
   }
@@ -656,8 +718,6 @@ struct FlitTally {
 static const char* const POOL_NAMES[10] = {"C_REQ", "C_WD",  "C_SNP", "C_RSP", "C_DAT",
                                            "A_REQ", "A_WD",  "A_RSP", "A_DAT", "S_DAT"};
 
-// Half-slots a message of a pool takes, its line included
-inline int pool_halves(int pool) { return pool == 0 || pool == 2 || pool == 5 ? 2 : pool == 3 || pool == 7 ? 1 : 9; }
 
 // Flit composition with every class backlogged, and the protocols' shares
 inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
@@ -675,13 +735,15 @@ inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
   b.mc.snoop_lines = line_pool(b.rng, 64);
   b.mc.snoop_rate = 1.0;
 
-  // Feed evictions, snoop answers, AXI reads and write responses from the host, and the rest from the home
+  // Feed reads, evictions, snoop answers, AXI reads and write responses from the host, and the rest from the home.
+  // The reads give the home's coherent protocol lines to send, so that it can fill any share of a flit
   uint64_t next_line = 0x200000;
   uint64_t read_page = 0, write_page = 0;
+  bool coherent_reads = true;
   auto feed = [&](uint64_t i) {
     while (b.host.req.queue.size() < 4 && b.host.free_ids() > 0) {
       Req r;
-      r.op = REQ_EVICT;
+      r.op = coherent_reads && next_line % 4 ? REQ_RD_SHARED : REQ_EVICT;
       r.laddr = next_line++;
       r.gmask = 0xf;
       b.host.issue(r);
@@ -731,7 +793,8 @@ inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
   struct WeightCase {
     uint32_t reg;
     double weight[3];
-    int starve_bound;
+    int starve_window;
+    bool spare = false;  // coherent cannot fill its share, and the others must take the rest
   };
   auto measure_shares = [&](const WeightCase& wc) {
     reg_write(b, HOME, QD_REG_ARB_WEIGHT_PROTO, wc.reg);
@@ -748,55 +811,79 @@ inline AxiOutcome test_axi_share(Bench& b, const TestOptions& o) {
       double per_pool[10], halves;
       average(d, from[d], to[d], per_pool, halves);
       double proto[3] = {0, 0, 0};
-      for (int p = 0; p < 10; ++p) proto[p < 5 ? 0 : p < 9 ? 1 : 2] += per_pool[p];
+      for (size_t f = from[d]; f < to[d]; ++f)
+        for (int k = 0; k < 3; ++k) proto[k] += tally[d].flits[f].proto_halves[k];
       double total = proto[0] + proto[1] + proto[2];
       b.say("%s, home weights 0x%03x, %zu flits: messages a flit%s, %.1f of 28 half-slots used", die_name(d), wc.reg,
             to[d] - from[d], describe(per_pool).c_str(), halves);
       if (total > 0)
-        b.say("%s, home weights 0x%03x: protocol shares of messages coherent %.2f, AXI %.2f, stream %.2f", die_name(d),
-              wc.reg, proto[0] / total, proto[1] / total, proto[2] / total);
+        b.say("%s, home weights 0x%03x: protocol shares of half-slots coherent %.3f, AXI %.3f, stream %.3f",
+              die_name(d), wc.reg, proto[0] / total, proto[1] / total, proto[2] / total);
       if (d == HOME)
         for (int k = 0; k < 3; ++k) share[k] = total > 0 ? proto[k] / total : 0;
     }
 
+    // With snoops and completions alone the home's coherent protocol sends at most 12 half-slots a flit, so AXI and
+    // stream must take the rest of the flit whatever their weights
+    char part[200];
+    if (wc.spare) {
+      int most = 0;
+      for (size_t f = from[HOME]; f < to[HOME]; ++f) most = std::max(most, tally[HOME].flits[f].proto_halves[0]);
+      double others = share[1] + share[2], floor = 1.0 - 12.0 / 28.0 - 0.1;
+      b.say("home, weights 0x%03x, coherent without lines: at most %d coherent half-slots a flit (12 allowed), AXI and "
+            "stream %.3f of the half-slots sent (at least %.3f)",
+            wc.reg, most, others, floor);
+      snprintf(part, sizeof part, " weights 0x%03x without coherent lines: AXI and stream %.2f (at least %.2f);",
+               wc.reg, others, floor);
+      note += part;
+      if (to[HOME] - from[HOME] < 1000 || most > 12 || others < floor) ++out.missed;
+      return;
+    }
+
     // Shares follow the weights where all three protocols compete for full flits
     double sum = wc.weight[0] + wc.weight[1] + wc.weight[2];
-    char part[200];
     snprintf(part, sizeof part, " weights 0x%03x home shares %.2f %.2f %.2f (expected %.2f %.2f %.2f, within 0.10);",
              wc.reg, share[0], share[1], share[2], wc.weight[0] / sum, wc.weight[1] / sum, wc.weight[2] / sum);
     note += part;
+    if (to[HOME] - from[HOME] < 1000) {
+      b.say("home: only %zu flits measured, at least 1000 are needed", to[HOME] - from[HOME]);
+      ++out.missed;
+    }
     for (int k = 0; k < 3; ++k)
       if (to[HOME] == from[HOME] || std::fabs(share[k] - wc.weight[k] / sum) > 0.1) {
         b.say("home: protocol %d share %.2f is off its weight %.2f", k, share[k], wc.weight[k] / sum);
         ++out.missed;
       }
 
-    // A coherent protocol of weight 1 keeps sending, with its snoops and completions always waiting
-    if (wc.starve_bound > 0) {
+    // A coherent protocol of weight 1 gets a message into at least one flit of every window of flits
+    if (wc.starve_window > 0) {
       int run = 0, longest = 0;
       for (size_t f = from[HOME]; f < to[HOME]; ++f) {
         run = coherent(tally[HOME].flits[f]) ? 0 : run + 1;
         longest = std::max(longest, run);
       }
-      b.say("home, weights 0x%03x: at most %d flits in a row without a coherent message (bound %d)", wc.reg, longest,
-            wc.starve_bound);
-      snprintf(part, sizeof part, " coherent gap %d flits (at most %d);", longest, wc.starve_bound);
+      b.say("home, weights 0x%03x: at most %d flits in a row without a coherent message (fewer than %d allowed)",
+            wc.reg, longest, wc.starve_window);
+      snprintf(part, sizeof part, " coherent gap %d flits (below %d);", longest, wc.starve_window);
       note += part;
-      if (longest > wc.starve_bound || share[0] == 0) {
+      if (longest >= wc.starve_window || share[0] == 0) {
         b.say("home: the weight-1 coherent protocol waited %d flits", longest);
         ++out.missed;
       }
     }
   };
 
-  // Steady state at the reset weights, then at two other sets, one with weight 1 beside weight 15. A round of the
-  // weight-1 case is 31 messages, about ten home flits, so three rounds bound its gap.
-  b.say("home protocol shares at the reset weights, coherent 4, AXI 2, stream 2");
+  // Steady state at the reset weights, then at two other sets with coherent at weight 1. The bound of 64 flits is
+  // stated for weight 1 beside two of weight 15, and the refills come sooner beside weight 2, so it holds there too
+  b.say("home protocol shares of half-slots at the reset weights, coherent 4, AXI 2, stream 2");
   measure_shares(WeightCase{0x224, {4, 2, 2}, 0});
-  b.say("home protocol shares at coherent 1, AXI 2, stream 2");
-  measure_shares(WeightCase{0x221, {1, 2, 2}, 0});
-  b.say("home protocol shares at coherent 1, AXI 15, stream 15");
-  measure_shares(WeightCase{0xFF1, {1, 15, 15}, 32});
+  b.say("home protocol shares of half-slots at coherent 1, AXI 2, stream 2");
+  measure_shares(WeightCase{0x221, {1, 2, 2}, 64});
+  b.say("home protocol shares of half-slots at coherent 1, AXI 15, stream 15");
+  measure_shares(WeightCase{0xFF1, {1, 15, 15}, 64});
+  b.say("home protocol shares of half-slots at coherent 15, AXI 1, stream 1, with coherent snoops and completions only");
+  coherent_reads = false;
+  measure_shares(WeightCase{0x11F, {15, 1, 1}, 0, true});
   reg_write(b, HOME, QD_REG_ARB_WEIGHT_PROTO, 0x224);
 
   // Drain, so that every credit is back and no host class has a message inside the adapter
