@@ -32,7 +32,6 @@ module qd_txpk_fit
   // bound_flat_room), which is known early. Judging too many heads as fitting only adds to the sums and holds back fewer sources, so the final
   // check against the exact space (base_used) stays safe, and the exact space stays off the adder tree.
   localparam int unsigned SUM_W = 8;
-  localparam int unsigned FIT_W = SUM_W + 2;
 
   logic [ SRCS-1:0][COST_W-1:0] cost_one;
   logic [ SRCS-1:0][COST_W-1:0] cost_two;
@@ -44,8 +43,7 @@ module qd_txpk_fit
   logic [ SRCS-1:0]             alone_two;
   logic [ SRCS-1:0][ SUM_W-1:0] demand;
   logic [ SRCS-1:0]             demand_line;
-  logic [ SRCS-1:0][ FIT_W-1:0] over_one;
-  logic [ SRCS-1:0][ FIT_W-1:0] over_two;
+  logic [ SRCS-1:0][ SUM_W-1:0] ahead;
   logic [ SRCS-1:0]             ahead_line;
   logic [ SRCS-1:0]             single;
   logic [ SRCS-1:0]             held_back;
@@ -104,37 +102,19 @@ module qd_txpk_fit
     assign demand_line[source] = alone_two[source] ? line_two[source] : (alone_one[source] && line_one[source]);
   end
 
-  // Gather the line flags and holds of the earlier sources
+  // Sum the demands of the earlier sources
   always_comb begin
     for (int unsigned source = 0; source < SRCS; source++) begin
+      ahead[source] = '0;
       ahead_line[source] = 1'b0;
       held_back[source] = 1'b0;
       for (int unsigned other = 0; other < SRCS; other++) begin
         if (src_before[source][other]) begin
+          ahead[source] = ahead[source] + demand[other];
           ahead_line[source] = ahead_line[source] || demand_line[other];
           if ((src_proto(other) == src_proto(source)) && want_one[other] && !alone_one[other]) begin
             held_back[source] = 1'b1;
           end
-        end
-      end
-    end
-  end
-
-  // Sum the earlier demands together with the complement of the room each option leaves, so that the sign of one
-  // adder tree tells whether the option fits and no compare follows the tree.
-  always_comb begin
-    for (int unsigned source = 0; source < SRCS; source++) begin
-      logic [SUM_W-1:0] room_one;
-      logic [SUM_W-1:0] room_two;
-
-      room_one = (ahead_line[source] || line_one[source]) ? room_line : room_flat;
-      room_two = (ahead_line[source] || line_two[source]) ? room_line : room_flat;
-      over_one[source] = ~(FIT_W'(room_one) - FIT_W'(cost_one[source]));
-      over_two[source] = ~(FIT_W'(room_two) - FIT_W'(cost_two[source]));
-      for (int unsigned other = 0; other < SRCS; other++) begin
-        if (src_before[source][other]) begin
-          over_one[source] = over_one[source] + FIT_W'(demand[other]);
-          over_two[source] = over_two[source] + FIT_W'(demand[other]);
         end
       end
     end
@@ -155,11 +135,19 @@ module qd_txpk_fit
   // Take what fits behind the earlier demands
   always_comb begin
     for (int unsigned source = 0; source < SRCS; source++) begin
-      logic fit_one;
-      logic fit_two;
+      logic [SUM_W-1:0] room_one;
+      logic [SUM_W-1:0] room_two;
+      logic             fit_one;
+      logic             fit_two;
 
-      fit_one = over_one[source][FIT_W-1];
-      fit_two = over_two[source][FIT_W-1];
+      // Compare the earlier demands with the room left for this source's own heads. The room comes from the
+      // open frame's size, which is summed in this cycle, so it meets the demands only at the compare.
+      room_one = (ahead_line[source] || line_one[source]) ? room_line : room_flat;
+      room_two = (ahead_line[source] || line_two[source]) ? room_line : room_flat;
+      fit_one = (SUM_W'(cost_one[source]) <= room_one) &&
+          (ahead[source] <= room_one - SUM_W'(cost_one[source]));
+      fit_two = (SUM_W'(cost_two[source]) <= room_two) &&
+          (ahead[source] <= room_two - SUM_W'(cost_two[source]));
       if (base_single) begin
         src_take[source] = {1'b0, single[source]};
       end else begin
