@@ -611,6 +611,105 @@ before it takes, so both end in a transmit queue's pop. Registering the completi
 latency that the target does not allow), and preparing each transmit queue's next state for every take count as
 the two-lane FIFO now does, are the fixes not yet made.
 
+Completions, read data and the packer after the share change
+------------------------------------------------------------
+
+The arbiter was then changed to share half-slots (see the design specification, Packer), and the coherent port's
+input paths were moved off the queue flags. These changes were made for timing:
+
+- The coherent port pushes every completion and read line taken from the memory-controller side into its transmit
+  queue with a stale bit, and drops a stale entry at the queue head. The stale lookup by identifier no longer
+  stands between ``mc_cmp_valid`` or ``mc_rdat`` and the queues' ready and valid flags.
+- The packer registers each source's take cost and sums the costs per protocol in the next cycle, on the way into
+  the balances only. Summing them behind the take missed by 90.7 ps at ``cost_q`` in the packer alone.
+- The fit adds the complement of each option's room into the adder tree of the earlier demands, so the sign of the
+  sum decides the fit and no compare follows the tree.
+- The order of the sources, and the hold of a spent protocol, come from the registered balances. Taking the order
+  from the balances less the registered charge put a subtraction and a fan-out of several hundred loads in front of
+  the fit's tree, and the whole design missed by 191.9 ps at ``buf_count_q`` of the packer.
+
+.. list-table:: Runs in order, slow corner, 480 MHz
+   :header-rows: 1
+
+   * - Run
+     - After
+     - Worst setup slack (ps)
+     - Worst endpoint
+     - Layout estimate (ps)
+   * - ``make synth TOP=qd_txpk TOOL_THREADS=3``
+     - Half-slot balances, protocol cost summed behind the take, reserve inside the tree
+     - -90.7 (outputs -22.3)
+     - ``u_arb.cost_q``, from a queue head through the take
+     - +67
+   * - ``make synth TOP=qd_txpk TOOL_THREADS=3``
+     - Hold from registered flags, cost registered per source
+     - +21.8 (flops +169.8)
+     - ``pk_crd_debit``, from a queue head through the take
+     - +66
+   * - ``make synth TOP=qd_txpk TOOL_THREADS=3``
+     - Room folded into the fit sums
+     - +28.7 (flops +147.1)
+     - ``pk_crd_debit``, from a credit count through the take
+     - +33
+   * - ``make synth TOOL_THREADS=3``
+     - Stale completions dropped at the head, order from the charged balances
+     - -191.9 (total -15,759.2)
+     - ``buf_count_q`` of the packer, from the registered take through the order
+     - +95
+   * - ``make synth TOP=qd_cport TOOL_THREADS=2``
+     - Stale completions dropped at the head
+     - -33.3 (``u_txq_rsp`` +343.6)
+     - ``ram_count_q`` of the line receive queue, from the request queue head through the home's issue decision
+     - +35
+   * - ``make synth TOOL_THREADS=3``
+     - Order from the registered balances
+     - -141.5 (total -36,637.3)
+     - ``ready_q`` of the coherent data transmit queue, from ``mc_rdat`` through the stale lookup
+     - +92
+   * - ``make synth TOP=qd_strm TOOL_THREADS=2``
+     - No change to the stream unit
+     - +172.0 (``u_txq`` +1,137.0)
+     - ``ram_count_q`` of the receive queue, from ``up_st_valid``
+     - +66
+   * - ``make synth TOP=qd_txpk TOOL_THREADS=2``
+     - Order from the registered balances, room still folded into the tree
+     - +16.0 (flops +185.8)
+     - ``pk_crd_debit``, from a queue head through the take
+     - +45
+   * - ``make synth TOOL_THREADS=2``
+     - Stale read lines dropped at the head
+     - -155.9 (total -16,207.5)
+     - ``valid_q`` of the coherent data transmit queue, from ``used_take_q`` of the packer through the take
+     - +99
+   * - ``make synth TOOL_THREADS=2``
+     - Room compared after the fit's tree again
+     - -104.1 (total -39,377.3)
+     - ``vmask_q`` of the tag cache's write-back buffer
+     - +84
+
+Folding the room into the fit's tree helped the packer alone, whose inputs arrive late, but in the whole design the
+room comes from the open frame's size, which is summed from registers in the same cycle, and the fold put that sum
+in front of the whole tree. The compare after the tree was therefore restored before the last run.
+
+The last whole-design run has 677,508 cells and 125,987 register bits, and its own estimate of the layout meets the
+clock with 84 ps to spare. Into each unit it gives: ``qd_tagc`` -104.1, ``qd_cport`` -75.1, ``qd_strm`` -75.1,
+``qd_txpk`` -61.3 and ``qd_axib`` -59.9 ps, and ``qd_flt`` +4.2, ``qd_crd`` +14.6, ``qd_tagx`` +16.8 and ``qd_rxup``
++110.3 ps. Neither the completion input nor the read data input of the coherent port is on a failing path any more.
+The failing paths of the coherent port, the stream unit and the packer all start in the packer (``used_take_q``,
+``open_busy_q`` and the line staging register) and run through its take into a transmit queue's pop or the plan
+register. The open frame's size is summed from its base and the eight take costs at the start of the cycle, and that
+sum takes about 600 ps before the room meets the demands. The stream unit's own logic on its path is the last
+multiplexer of its queue, so that path cannot be mended inside the stream unit.
+
+The clock is missed by 104.1 ps in the last run, in the tag cache, and by 75.1 ps in the units of this section. This
+is listed as a known issue. The packer alone had +16.0 ps with the fold, short of the 50 ps that a unit needs alone,
+and was not synthesized alone after the compare was restored. The coherent port alone had -33.3 ps on its request
+receive queue path, which these changes did not touch. The stream unit alone has +172.0 ps. The fixes not yet made are
+these: shorten the sum of the open frame's size, for example by keeping a partial sum of the base and the costs that
+are known before the take; give the packer the line and mask flags of the request queue heads from a small copy of the
+queue's flags, so they do not wait for the entry multiplexers; and select the receive queue's output stage by pops
+prepared for each pop count.
+
 What was not run
 ----------------
 
