@@ -172,6 +172,7 @@ module qd_txpk
     end
   end
 
+  // Show the arbiter which heads carry a line
   always_comb begin
     for (int unsigned source = 0; source < SRCS; source++) begin
       head_line[source] = src_line[source][0];
