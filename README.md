@@ -104,6 +104,8 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | Reads home to host at x8 against x16, lines a cycle at the host port | about half | 0.750 against 1.500 | `make test` (`dv/top`, degrade_retrain_credits) |
 | AXI W and R beats, and stream beats each way, with the link to themselves | one a cycle | 1.000 | `make test` (`dv/top`, targets_axi_rate) |
 | Tag lookups a cycle on sequential hits, tag cache alone | at least 1.43, the read rate of 2.85 lines a flit | 2.000 | `make test` (`dv/unit/tagc`) |
+| Protocol shares of the half-slots with every class backlogged, weights 4-2-2, 1-2-2 and 1-15-15 | within 0.10 of each weight share | within 0.02 (coherent 0.501, 0.213, 0.034) | `make test` (`dv/unit/txpk` and `dv/unit/pkrx`, share tests) |
+| Longest run of flits without a message of a backlogged weight-1 protocol beside two of weight 15 | at most 64 | 45 and 46 flits | `make test` (`dv/unit/txpk` and `dv/unit/pkrx`, share_1_15_15) |
 | Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -104.1 ps | `make synth` |
 | Line coverage of `rtl/`, every testbench merged | at least 90% | 99.6% (2,251 of 2,260 lines) | `make coverage` |
 | Branch coverage of `rtl/`, every testbench merged | at least 90% | 99.5% (1,313 of 1,320 branches) | `make coverage` |
@@ -147,12 +149,12 @@ counted. The figures for each unit, from the same run, are:
   from the merged line, but every read still holds its tracker entry until its lookup returns, and sequential reads
   miss once a tag line. With the 40-cycle tag-line memory of the two-die testbench, 64 entries cover about one read a
   cycle.
-- The protocol weights now share the flit's half-slots (interface specification, Arbitration), and the packer and
-  pair unit tests measure shares within 0.02 of the weight shares at 4-2-2, 1-2-2 and 1-15-15, with a weight-1
-  protocol served at least every 45 flits against the bound of 64. The top-level targets_axi_share (`dv/top`) was
-  written for message shares and was not run against the new rule. After a retrain with every class backlogged the
-  host's flits carry four of each backlogged class. The AXI classes carry four a flit only from a queued backlog,
-  because their ports deliver one message a cycle.
+- The protocol weights now share the flit's half-slots (interface specification, Arbitration), and the packer and pair
+  unit tests measure shares within 0.02 of the weight shares at 4-2-2, 1-2-2 and 1-15-15, with a weight-1 protocol
+  served at least every 45 flits (46 in the pair test) against the bound of 64. The top-level targets_axi_share
+  (`dv/top`) was written for message shares and was not run against the new rule. After a retrain with every class
+  backlogged the host's flits carry four of each backlogged class. The AXI classes carry four a flit only from a
+  queued backlog, because their ports deliver one message a cycle.
 - Read data keeps its order through the tag checker, so a read whose lookup waits for a tag-line fill holds back the
   read data behind it. The tag-line memory must therefore never wait on the memory-controller port, and its read
   data must come at least a cycle after the request (interface specification, Tag-line port). Reserving read-data
