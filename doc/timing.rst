@@ -686,6 +686,17 @@ input paths were moved off the queue flags. These changes were made for timing:
      - -104.1 (total -39,377.3)
      - ``vmask_q`` of the tag cache's write-back buffer
      - +84
+   * - ``make synth TOP=qd_txpk TOOL_THREADS=3``
+     - Room compared after the fit's tree again
+     - +48.5 (flops +123.8)
+     - ``pk_crd_debit``, from a credit count through the take
+     - +67
+   * - ``make synth TOP=qd_cport TOOL_THREADS=3``
+     - Stale read lines dropped at the head
+     - +125.9 (``u_txq_dat`` +430.9, ``u_txq_rsp`` +388.5)
+     - A flop of the snoop receive queue, and ``ram_count_q`` of the request and line receive queues at +152.4 and
+       +170.0
+     - +18
 
 Folding the room into the fit's tree helped the packer alone, whose inputs arrive late, but in the whole design the
 room comes from the open frame's size, which is summed from registers in the same cycle, and the fold put that sum
@@ -702,13 +713,13 @@ sum takes about 600 ps before the room meets the demands. The stream unit's own 
 multiplexer of its queue, so that path cannot be mended inside the stream unit.
 
 The clock is missed by 104.1 ps in the last run, in the tag cache, and by 75.1 ps in the units of this section. This
-is listed as a known issue. The packer alone had +16.0 ps with the fold, short of the 50 ps that a unit needs alone,
-and was not synthesized alone after the compare was restored. The coherent port alone had -33.3 ps on its request
-receive queue path, which these changes did not touch. The stream unit alone has +172.0 ps. The fixes not yet made are
-these: shorten the sum of the open frame's size, for example by keeping a partial sum of the base and the costs that
-are known before the take; give the packer the line and mask flags of the request queue heads from a small copy of the
-queue's flags, so they do not wait for the entry multiplexers; and select the receive queue's output stage by pops
-prepared for each pop count.
+is listed as a known issue. Alone, the coherent port meets the clock with 125.9 ps to spare and the stream unit with
+172.0 ps, and the packer with 48.5 ps, just short of the 50 ps that a unit needs alone. The request receive queue path
+of the coherent port, which these changes did not touch, moved from -33.3 ps to +152.4 ps between its two runs alone.
+The fixes not yet made are these: shorten the sum of the open frame's size, for example by keeping a partial sum of
+the base and the costs that are known before the take; give the packer the line and mask flags of the request queue
+heads from a small copy of the queue's flags, so they do not wait for the entry multiplexers; and select the receive
+queue's output stage by pops prepared for each pop count.
 
 What was not run
 ----------------

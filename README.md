@@ -135,13 +135,13 @@ counted. The figures for each unit, from the same run, are:
 ## Known issues
 
 - Timing: the clock is missed at the slow corner. The whole design's worst setup slack in the last run of `make synth`
-  is -104.1 ps in the tag cache (down from -885.5 ps), with the coherent port and the stream unit at -75.1 ps and the
-  packer at -61.3 ps on paths through the packer's take, and `doc/timing.rst` lists the failing paths by unit with the fixes not
-  yet made. Alone, the tag cache meets the clock with 77.0 ps to spare at the default effort (35.2 ps at high
-  effort), the tag checker with 65.8 ps, the AXI bridge with 47.3 ps and the packer with 16.0 ps, and the coherent
-  port misses it by 33.3 ps on its request receive queue, so the last three are short of the 50 ps kept for the
-  whole design's wire load. The worst path moves between runs of nearly the same RTL. Placement, routing, hold
-  timing and the fast corner were not run.
+  is -104.1 ps in the tag cache (down from -885.5 ps), with the coherent port and the stream unit at -75.1 ps and
+  the packer at -61.3 ps on paths through the packer's take, and `doc/timing.rst` lists the failing paths by unit
+  with the fixes not yet made. Alone, the tag cache meets the clock with 77.0 ps to spare at the default effort
+  (35.2 ps at high effort), the tag checker with 65.8 ps, the coherent port with 125.9 ps, the packer with 48.5 ps
+  and the AXI bridge with 47.3 ps, so the last two are short of the 50 ps kept for the whole design's wire load. The
+  worst path moves between runs of nearly the same RTL. Placement, routing, hold timing and the fast corner were not
+  run.
 - Checked reads miss their throughput target: with every read checked in sync mode the host port gets 2.000 lines a
   flit against 2.85 (`dv/top`, targets_tag_checked_throughput), and the tag checker with the tag cache passes 1.413
   to 1.440 checked reads a cycle to the memory controller against 1.43 (`dv/unit/tagxc`, which passes in Verilator
