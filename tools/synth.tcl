@@ -22,6 +22,7 @@ set dont_use    [setting SYNTH_DONT_USE none]
 set threads     [setting SYNTH_THREADS 1]
 set effort      [setting SYNTH_EFFORT medium]
 set parameters  [setting SYNTH_PARAMS none]
+set stages_dir  [setting SYNTH_STAGES none]
 set separator   "."
 
 # Read the cells first, since the first library sets the time unit (ps)
@@ -94,7 +95,13 @@ set_flatten_separator $separator
 set_design_rules -same_polarity
 
 read_sdc $sdc_file
-synthesize -effort $effort
+
+# Keep the inner stages for the equivalence check when asked
+if {$stages_dir eq "none"} {
+  synthesize -effort $effort
+} else {
+  synthesize -effort $effort -stages $stages_dir
+}
 
 # Write the netlist and the reports
 file mkdir $out_dir

@@ -1,0 +1,87 @@
+# Commands of layout, equivalence and netlist simulation
+
+LAYPNR  ?= $(shell command -v laypnr)
+EQCHECK ?= eqcheck
+
+# Threads of one unit's layout, and of one equivalence check
+PNR_THREADS ?= 1
+EQ_THREADS  ?= 1
+EQ_WALL_S   ?= 3600
+
+# Synthesis of unit $(1) for layout from the macro-free list $(2) into folder $(3), with parameters $(4) and the
+# inner stages kept for the equivalence check
+PNR_SYNTH_CMD = \
+  SYNTH_TOP='$(1)' \
+  SYNTH_FILE_LIST='$(2)' \
+  SYNTH_SDC='$(PNR_SDC)' \
+  SYNTH_OUT='$(3)' \
+  SYNTH_CELL_LIBS='$(SLOW_LIB_FILES)' \
+  SYNTH_MACRO_LIBS='$(or $(MACRO_LIB_FILES),none)' \
+  SYNTH_DONT_USE='$(DONT_USE_CELLS)' \
+  SYNTH_THREADS='$(PNR_THREADS)' \
+  SYNTH_PARAMS='$(or $(4),none)' \
+  SYNTH_EFFORT='$(SYNTH_EFFORT)' \
+  SYNTH_STAGES='$(3)/stages' \
+  $(GATESYN) --run-record $(3)/run.json tools/synth.tcl
+
+# The stock flow on unit $(1) with netlist $(2), in folder $(3)
+# Its stages run one after another, with none of the calling make's options, because some of its rules have
+# outputs that another rule does not name.
+PNR_FLOW_CMD = \
+  MAKEFLAGS= $(MAKE) --no-print-directory -j1 -C $(3) -f $(FLOW_HOME)/Makefile \
+    DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+    PNR_UNIT=$(1) \
+    PNR_NETLIST=$(abspath $(2)) \
+    OPENROAD_EXE=$(LAYPNR) \
+    NUM_CORES=$(PNR_THREADS)
+
+# Reference of unit $(1) from the macro-free list $(2), written to $(3), with parameters $(4)
+EQ_REF_CMD = \
+  $(GATESYN) ref \
+    --top $(1) \
+    $(foreach lib,$(SLOW_LIB_FILES) $(MACRO_LIB_FILES),--lib $(lib)) \
+    $(foreach macro,$(MACROS),--blackbox $(macro)) \
+    $(foreach parameter,$(4),-G $(parameter)) \
+    --findings $(3).found \
+    -o $(3) \
+    $$(cat $(2))
+
+# Job of unit $(1), whose inputs lie in the folder in/ beside the job file $(2)
+define EQ_JOB_CMD
+  { \
+    echo "input_paths:"; \
+    echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+    echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
+    echo "verilog_design1_top: '$(1)'"; \
+    echo "verilog_design2_top: '$(1)'"; \
+    echo "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach lib,$(SLOW_LIB_FILES) $(MACRO_LIB_FILES),'$(lib)'))]"; \
+    echo "mode: replace"; \
+    echo "golden_x: free"; \
+    echo "coarse_cells: true"; \
+    echo "clock: ['clk']"; \
+    echo "hints: ['in/stages']"; \
+    echo "threads: $(EQ_THREADS)"; \
+    echo "budget_wall_s: $(EQ_WALL_S)"; \
+    echo "report_json: eq.json"; \
+  } > $(2)
+endef
+comma := ,
+
+# Equivalence check of the job in folder $(1); only exit 0 is a proof
+EQ_CHECK_CMD = cd $(1) && $(EQCHECK) --config job.yaml
+
+# ASAP7 cell models for netlist simulation, timing blocks left out
+GLS_CELL_DIR    = $(PLATFORM_DIR)/verilog/stdcell
+GLS_CELL_MODELS = $(wildcard $(GLS_CELL_DIR)/*_RVT_*.v) $(GLS_CELL_DIR)/empty.v
+
+# Build the two-die C++ testbench $(3) on netlist $(1) with the macro models, in folder $(2)
+GLS_BUILD_CMD = \
+  $(POPPY) verilate --cc --exe --build -j $(PNR_THREADS) -Wno-fatal -Wno-lint -Wno-style \
+    +define+QD_RAM_INJECT --top-module qd_top \
+    -CFLAGS "-std=c++17 -I$(abspath dv/top)" -LDFLAGS -lz \
+    -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
+    $(GLS_CELL_MODELS) $(MODEL_FILES) $(1) $(3) -Mdir $(2) -o Vqd_top
+
+# Run the four-state testbench $(2) on netlist $(1) from unknown initial values, timing blocks off
+XCHECK_RUN_CMD = \
+  $(POPPY) sim -nospecify --top qd_xcheck_tb --seed 1 $(GLS_CELL_MODELS) $(MODEL_FILES) $(1) $(2)
