@@ -13,11 +13,12 @@ MACROS      := $(basename $(notdir $(MODEL_FILES)))
 
 include syn/asap7.mk
 include tools/tools.mk
+include tools/pnr.mk
 
 SHELL := bash
 .SHELLFLAGS := -o pipefail -c
 
-.PHONY: all versions lint test test-summary elab model formal synth clean FORCE
+.PHONY: all versions lint test test-summary elab model formal synth pnr eqcheck gls xcheck clean FORCE
 
 all: lint test elab
 
@@ -185,6 +186,120 @@ synth: FORCE
 	$(call flatten_list,$(FILE_LIST),$(SYNTH_DIR)/design.f)
 	@echo "synth: $(TOP) for ASAP7 at the slow corner, reports in $(SYNTH_DIR)"
 	@$(call SYNTH_CMD,$(SYNTH_DIR)/design.f,$(SYNTH_DIR)) 2>&1 | tee $(SYNTH_DIR)/synth.log
+
+# Layout
+# Each unit is synthesized and laid out alone, with its own macros, from one flow configuration and one SDC,
+# because the whole design is far too large for one run. PNR_JOBS units run at once, each on PNR_THREADS threads.
+PNR_CONFIG ?= pnr/config.mk
+PNR_SDC    ?= pnr/qd_unit.sdc
+PNR_UNITS  ?= qd_txpk qd_cport qd_axib qd_tagx qd_tagc qd_rxup qd_rply qd_lsm qd_flt qd_strm qd_crc qd_crd
+PNR_JOBS   ?= 3
+PNR_DIR    ?= $(BUILD)/pnr
+
+# Parameters of a unit as the top level sets them
+PNR_PARAMS_qd_rxup = AXI_STR_EN=1
+
+# Report a step's time into the unit's time file
+define pnr_time
+	echo "$(2) $$(( $$(date +%s) - $(3) ))" >> $(PNR_DIR)/$(1)/seconds.txt
+endef
+
+pnr: FORCE
+	$(call need_file,$(FILE_LIST),pnr)
+	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "pnr: no ASAP7 platform under '$(FLOW_HOME)'"; exit 1; }
+	$(call flatten_list,$(FILE_LIST),$(PNR_DIR)/design.f)
+	@echo "pnr: laying out $(words $(PNR_UNITS)) units, $(PNR_JOBS) at a time"
+	@status=0; $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(foreach unit,$(PNR_UNITS),pnr-$(unit)) || status=1; \
+	python3 pnr/report.py --work $(PNR_DIR) $(PNR_UNITS) && exit $$status || exit 1
+
+pnr-%: FORCE
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/in $(PNR_DIR)/$*/flow
+	@echo "pnr: $* synthesis started"
+	@start=$$(date +%s); \
+	$(call PNR_SYNTH_CMD,$*,$(PNR_DIR)/design.f,$(PNR_DIR)/$*/in,$(PNR_PARAMS_$*)) > $(PNR_DIR)/$*/synth.log 2>&1 || \
+	  { echo "pnr: $* synthesis failed, log $(PNR_DIR)/$*/synth.log"; exit 1; }; \
+	$(call pnr_time,$*,synthesis,$$start)
+	@echo "pnr: $* layout started"
+	@start=$$(date +%s); \
+	$(call PNR_FLOW_CMD,$*,$(PNR_DIR)/$*/in/$*.v,$(PNR_DIR)/$*/flow) > $(PNR_DIR)/$*/flow.log 2>&1 || \
+	  { echo "pnr: $* layout failed, log $(PNR_DIR)/$*/flow.log"; tail -n 20 $(PNR_DIR)/$*/flow.log; exit 1; }; \
+	$(call pnr_time,$*,layout,$$start)
+	@echo "pnr: $* done in $$(awk '{ total += $$2 } END { print total }' $(PNR_DIR)/$*/seconds.txt) s"
+
+# Equivalence of each routed netlist with its RTL
+# The checker takes no input through a symbolic link or in its working folder, so each unit's inputs are copied
+# into the folder in/ below the job file.
+eqcheck: FORCE
+	@echo "eqcheck: checking $(words $(PNR_UNITS)) routed units, $(PNR_JOBS) at a time"
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(foreach unit,$(PNR_UNITS),eqcheck-$(unit)); status=$$?; \
+	for unit in $(PNR_UNITS); do \
+	  printf '  %-10s %s\n' $$unit "$$(cat $(PNR_DIR)/$$unit/eq.result 2> /dev/null || echo 'not run')"; \
+	done; \
+	exit $$status
+
+eqcheck-%: FORCE
+	@rm -f $(PNR_DIR)/$*/eq.result
+	@netlist=$(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v; \
+	test -f $$netlist || { echo "eqcheck: no routed netlist of $* (run make pnr)"; echo "FAILED, no routed netlist" > $(PNR_DIR)/$*/eq.result; exit 1; }; \
+	test -d $(PNR_DIR)/$*/in/stages || { echo "eqcheck: no synthesis stages of $* (run make pnr)"; echo "FAILED, no stages" > $(PNR_DIR)/$*/eq.result; exit 1; }; \
+	cp $$netlist $(PNR_DIR)/$*/in/routed.v
+	@echo "eqcheck: $* started"
+	@start=$$(date +%s); \
+	$(call EQ_REF_CMD,$*,$(PNR_DIR)/design.f,$(PNR_DIR)/$*/in/ref.v,$(PNR_PARAMS_$*)) > $(PNR_DIR)/$*/ref.log 2>&1 || \
+	  { echo "eqcheck: $* reference failed, log $(PNR_DIR)/$*/ref.log"; echo "FAILED, no reference" > $(PNR_DIR)/$*/eq.result; exit 1; }; \
+	$(call EQ_JOB_CMD,$*,$(PNR_DIR)/$*/job.yaml); \
+	( $(call EQ_CHECK_CMD,$(PNR_DIR)/$*) ) > $(PNR_DIR)/$*/eq.log 2>&1; status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	echo "eqcheck $$seconds" >> $(PNR_DIR)/$*/seconds.txt; \
+	if [ $$status -eq 0 ]; then \
+	  echo "equivalent in $$seconds s" > $(PNR_DIR)/$*/eq.result; echo "eqcheck: $* equivalent in $$seconds s"; \
+	else \
+	  echo "FAILED, exit $$status after $$seconds s, log $(PNR_DIR)/$*/eq.log" > $(PNR_DIR)/$*/eq.result; \
+	  echo "eqcheck: $* FAILED with exit $$status, log $(PNR_DIR)/$*/eq.log"; tail -n 5 $(PNR_DIR)/$*/eq.log; exit 1; \
+	fi
+
+# Netlist simulation
+# The whole design is synthesized once for both targets. make gls runs the two-die C++ testbench with both dies as
+# netlists, and make xcheck starts two joined netlist dies from unknown values in four states and checks that every
+# control output is known in every cycle after reset.
+GLS_DIR     ?= $(BUILD)/gls
+GLS_NETLIST ?= $(GLS_DIR)/synth/$(TOP).v
+GLS_TESTS   ?= link_up:1
+GLS_HARNESS := $(abspath dv/top/qd_tb.cpp)
+XCHECK_TB   := dv/gls/qd_xcheck_tb.sv
+XCHECK_PKGS := rtl/pkg/qd_pkg.sv
+
+$(GLS_DIR)/synth/$(TOP).v: $(FILE_LIST) $(SDC) $(shell find rtl -name '*.sv')
+	@echo "gls: synthesizing $(TOP) into $(GLS_DIR)/synth"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory synth SYNTH_DIR=$(GLS_DIR)/synth > $(GLS_DIR).synth.log 2>&1 || \
+	  { echo "gls: synthesis failed, log $(GLS_DIR).synth.log"; exit 1; }; \
+	echo "gls: synthesis took $$(( $$(date +%s) - start )) s"
+
+gls: FORCE
+	@mkdir -p $(GLS_DIR)
+	@$(MAKE) --no-print-directory $(GLS_NETLIST)
+	@echo "gls: building the two-die testbench on the netlist in $(GLS_DIR)/obj"
+	@start=$$(date +%s); \
+	$(call GLS_BUILD_CMD,$(abspath $(GLS_NETLIST)),$(abspath $(GLS_DIR))/obj,$(GLS_HARNESS)) > $(GLS_DIR)/build.log 2>&1 || \
+	  { echo "gls: testbench build failed, log $(GLS_DIR)/build.log"; tail -n 20 $(GLS_DIR)/build.log; exit 1; }; \
+	echo "gls: build took $$(( $$(date +%s) - start )) s"
+	@start=$$(date +%s); \
+	bash dv/top/run_tests.sh $(GLS_DIR)/obj/Vqd_top $(GLS_DIR)/logs 1 1 $(GLS_TESTS); status=$$?; \
+	echo "gls: tests took $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+
+xcheck: FORCE
+	@mkdir -p $(GLS_DIR)
+	@$(MAKE) --no-print-directory $(GLS_NETLIST)
+	@echo "xcheck: $(TOP) netlist from unknown values, log $(GLS_DIR)/xcheck.log"
+	@start=$$(date +%s); \
+	$(call XCHECK_RUN_CMD,$(GLS_NETLIST),$(XCHECK_PKGS) $(XCHECK_TB)) > $(GLS_DIR)/xcheck.log 2>&1; status=$$?; \
+	grep '^xcheck:' $(GLS_DIR)/xcheck.log; \
+	echo "xcheck: took $$(( $$(date +%s) - start )) s"; \
+	if [ $$status -ne 0 ] || ! grep -q '^xcheck: passed' $(GLS_DIR)/xcheck.log; then \
+	  echo "xcheck: FAILED, log $(GLS_DIR)/xcheck.log"; tail -n 10 $(GLS_DIR)/xcheck.log; exit 1; \
+	fi
 
 # Murphi models
 MODEL_SCRIPTS ?= $(sort $(wildcard dv/model/*.sh))
