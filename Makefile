@@ -47,7 +47,7 @@ define flatten_list
 	    close(path); \
 	  } \
 	  BEGIN { count = split(macros, names); for (i = 1; i <= count; i++) macro[names[i]] = 1; expand(ARGV[1]); exit }' \
-	  $(1) > $(2)
+	  $(1) > $(2).tmp && mv $(2).tmp $(2)
 endef
 
 # Versions of the tools that CI needs
@@ -192,7 +192,7 @@ synth: FORCE
 # because the whole design is far too large for one run. PNR_JOBS units run at once, each on PNR_THREADS threads.
 PNR_CONFIG ?= pnr/config.mk
 PNR_SDC    ?= pnr/qd_unit.sdc
-PNR_UNITS  ?= qd_txpk qd_cport qd_axib qd_tagx qd_tagc qd_rxup qd_rply qd_lsm qd_flt qd_strm qd_crc qd_crd
+PNR_UNITS  ?= qd_strm qd_txpk qd_cport qd_axib qd_tagx qd_tagc qd_rxup qd_rply qd_lsm qd_flt qd_crc qd_crd
 PNR_JOBS   ?= 3
 PNR_DIR    ?= $(BUILD)/pnr
 
@@ -264,7 +264,7 @@ eqcheck-%: FORCE
 # control output is known in every cycle after reset.
 GLS_DIR     ?= $(BUILD)/gls
 GLS_NETLIST ?= $(GLS_DIR)/synth/$(TOP).v
-GLS_TESTS   ?= link_up:1
+GLS_TESTS   ?= link_up:1 directed_coherent:1 axi_directed:1 stream_directed:1 tag_directed:101
 GLS_HARNESS := $(abspath dv/top/qd_tb.cpp)
 XCHECK_TB   := dv/gls/qd_xcheck_tb.sv
 XCHECK_PKGS := rtl/pkg/qd_pkg.sv

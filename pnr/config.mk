@@ -23,13 +23,20 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION ?= 45
+# Pins take every second track of M4 and M6 on the left and right edges and of M5 and M7 on the top and bottom,
+# about 18 positions a micron of edge. A unit with more pins than the edge of its cells holds gets a lower
+# utilization, which lengthens the edge, with about 15% of the positions left free.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+CORE_UTILIZATION_qd_cport = 13
+CORE_UTILIZATION_qd_axib  = 22
+CORE_UTILIZATION_qd_rxup  = 17
+CORE_UTILIZATION_qd_lsm   = 16
+CORE_UTILIZATION_qd_txpk  = 35
+export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(PNR_UNIT)),45)
 export PLACE_DENSITY    ?= 0.60
-export MACRO_PLACE_HALO  = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 export GDS_ALLOW_EMPTY   = fake.*
-
-# Let pins take every track, because the widest units have more pins than every second track of the edge holds
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Report the routed nets and each corner after the final report
 export POST_FINAL_REPORT_TCL = $(abspath $(PNR_HOME)signoff.tcl)

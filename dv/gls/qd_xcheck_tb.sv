@@ -6,7 +6,7 @@ module qd_xcheck_tb;
   import qd_pkg::*;
 
   localparam int unsigned RESET_CYCLES = 8;
-  localparam int unsigned RUN_CYCLES = 400;
+  localparam int unsigned RUN_CYCLES = 2000;
   localparam int unsigned DIES = 2;
 
   logic clk;
@@ -241,8 +241,12 @@ module qd_xcheck_tb;
   // Hold reset, release it, and check every control output of both dies in every cycle after the release
   initial begin
     int unsigned errors;
+    int unsigned sideband[DIES];
+    int unsigned halves[DIES];
     string name;
     errors = 0;
+    sideband = '{default: 0};
+    halves = '{default: 0};
     rst_n = 1'b0;
     $display("xcheck: reset held for %0d cycles", RESET_CYCLES);
     repeat (RESET_CYCLES) @(posedge clk);
@@ -256,8 +260,14 @@ module qd_xcheck_tb;
           if (errors <= 10) $display("xcheck: cycle %0d after release, %s die: %s is unknown", cycle,
                                      die ? "home" : "host", name);
         end
+        sideband[die] += (sb_tx_valid[die] === 1'b1);
+        halves[die] += (phy_tx_valid[die] === 1'b1);
       end
-      if (cycle % 100 == 0) $display("xcheck: %0d cycles checked", cycle);
+      if (cycle % 500 == 0) $display("xcheck: %0d cycles checked", cycle);
+    end
+    for (int die = 0; die < DIES; die++) begin
+      $display("xcheck: %s die sent %0d sideband messages and %0d halves", die ? "home" : "host", sideband[die],
+               halves[die]);
     end
     if (errors != 0) begin
       $error("xcheck: FAILED, %0d die-cycles with an unknown control output", errors);
