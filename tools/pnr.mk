@@ -46,8 +46,11 @@ EQ_REF_CMD = \
     -o $(3) \
     $$(cat $(2))
 
-# Job of unit $(1), whose inputs lie in the folder in/ beside the job file $(2)
+# Job of unit $(1), whose inputs lie in the folder in/ beside the job file $(2). Where the reference has
+# unknown values (an index past the end of an array, say), each may take any value, as in synthesis.
+EQ_X_KINDS = ^(x|undriven|full_case|parallel_case)
 define EQ_JOB_CMD
+  if grep -qE '$(EQ_X_KINDS) ' $(dir $(2))in/ref.v.found; then golden_x=dont_care; else golden_x=free; fi; \
   { \
     echo "input_paths:"; \
     echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
@@ -56,7 +59,7 @@ define EQ_JOB_CMD
     echo "verilog_design2_top: '$(1)'"; \
     echo "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach lib,$(SLOW_LIB_FILES) $(MACRO_LIB_FILES),'$(lib)'))]"; \
     echo "mode: replace"; \
-    echo "golden_x: free"; \
+    echo "golden_x: $$golden_x"; \
     echo "coarse_cells: true"; \
     echo "clock: ['clk']"; \
     echo "hints: ['in/stages']"; \
