@@ -614,7 +614,7 @@ the two-lane FIFO now does, are the fixes not yet made.
 What was not run
 ----------------
 
-These figures cover synthesis at the slow corner only. Placement, routing, clock tree synthesis and extraction were
-not run, so no wire is timed from the layout. Hold timing, the fast corner and other threshold voltages were not
-checked, and neither were recovery and removal of the asynchronous resets, which are unbuffered until placement.
-The netlist was not checked for equivalence with the RTL.
+These figures cover synthesis of the whole design at the slow corner only, with no wire timed from a layout.
+Placement, routing, hold timing, the fast corner and recovery and removal of the asynchronous resets are checked
+unit by unit by ``make pnr``, and the equivalence of each routed unit by ``make eqcheck``, as Layout and sign-off
+describes. Other threshold voltages were not checked.

@@ -1,0 +1,382 @@
+Layout and sign-off
+===================
+
+The adapter is laid out for ASAP7 unit by unit. The whole design has about 680,000 cells, far above what one run
+of the flow should take, so each unit of ``rtl/qd.f`` is synthesized alone and then placed and routed alone, with
+the RAM macros that synthesis maps its own wrappers to. Every unit is taken from the same flow configuration
+(``pnr/config.mk``) and the same constraints (``pnr/qd_unit.sdc``), and the make variable ``PNR_UNIT`` picks the
+unit. The top level's own logic (the reset synchronizer, the strap register and the gates on the request ports) is
+not laid out alone. It is in the netlist of the netlist test and the unknown-start check below.
+
+Constraints
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+   * - Clock ``clk``
+     - 2,083 ps (480 MHz)
+   * - Input delay of every input but ``clk``, maximum and minimum
+     - 417 ps and 42 ps
+   * - Output delay of every output, maximum and minimum
+     - 417 ps and 42 ps
+   * - Timing exceptions
+     - None
+
+The port delays stand for a fifth of the period on the far side of each port, as in synthesis. A unit's ``rst_n``
+comes from flops of the top level, so it is timed like any other input, and recovery and removal of the
+asynchronous resets are checked. Synthesis of the whole design (``make synth``) keeps its false path from the
+top-level ``rst_n``, which only the reset synchronizer reads.
+
+Flow settings
+-------------
+
+Every step is timed at two corners of the platform: WC (SS cells, 0.63 V, 100 °C) and BC (FF cells, 0.77 V,
+25 °C). The cells are RVT. The macros' Liberty views have one corner, and the same view is read at both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - Utilization
+     - 45%, lower for units with many pins (see below)
+   * - Placement density
+     - 0.60
+   * - Macro halo
+     - 2 µm
+   * - Pin layers
+     - M4 and M6 on the left and right edges, M5 and M7 on the top and bottom, every second track
+   * - Routing layers
+     - M2 to M7
+
+The pins of a unit are most of its signals, and several units have more pins than the edge of their cells can
+hold. These get a lower utilization, chosen so that about 15% of the pin positions stay free:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Pins
+     - Utilization
+   * - ``qd_cport``
+     - 27,563
+     - 13%
+   * - ``qd_axib``
+     - 20,297
+     - 22%
+   * - ``qd_rxup``
+     - 15,493
+     - 17%
+   * - ``qd_txpk``
+     - 12,852
+     - 35%
+   * - ``qd_lsm``
+     - 4,434
+     - 16%
+
+Note that a change of a unit's ports changes what it needs. When the flow stops at pin placement with a message
+that asks for a longer edge, lower the unit's utilization in ``pnr/config.mk``.
+
+Running the layout
+------------------
+
+You lay out every unit with::
+
+   make pnr
+
+and one or a few units with ``make pnr PNR_UNITS="qd_crc qd_crd"``. ``PNR_JOBS`` units run at once (three by
+default), each on ``PNR_THREADS`` threads (one by default). Each unit's run is in ``build/pnr/<unit>``, and the
+flow's own results, logs and reports are in its ``flow`` folder. ``make pnr`` always starts each unit anew from its
+RTL.
+
+After the runs, ``pnr/report.py`` reads the flow's reports of each unit and prints one line a unit. It fails on a
+missing report, a missing figure or a line that it cannot parse. A unit is clean when every signal net is routed
+and has no open, the router's DRC report is empty and agrees with its log, and the worst setup and hold slack at
+both corners is zero or more. ``make pnr`` fails unless every unit is clean. The routed nets and the slack of each
+corner come from ``pnr/signoff.tcl``, which runs after the flow's final report on the extracted parasitics.
+
+Equivalence
+-----------
+
+You check each routed netlist against its RTL with::
+
+   make eqcheck
+
+after ``make pnr``. The reference is written from the unit's RTL with the macros as black boxes, and the check
+takes the inner stages of the unit's synthesis as hints. Registers are matched freely from a power-up state of the
+RTL, and the macros are compared at their pins. A unit passes only on a proof. A unit whose RTL holds unknown
+values (an index past the end of an array, for example) lets each such value be any value in the netlist, as
+synthesis does. The check was seen to fail on a copy of a routed netlist with one AND gate changed to an OR.
+
+Netlist test and unknown start
+------------------------------
+
+``make gls`` synthesizes the whole design and runs the two-die testbench of ``dv/top`` with both dies as netlists,
+built with the platform's cell models and the macro models of ``rtl/models``. It runs link_up, directed_coherent,
+axi_directed, stream_directed and tag_directed (``GLS_TESTS``), and each must pass.
+
+``make xcheck`` starts two netlist dies (host and home) from unknown values in four states, with the cell models'
+timing left out. Their PHY data and sideband are joined to each other, and every other input is held idle. Reset is
+held for 8 cycles, and the testbench ``dv/gls/qd_xcheck_tb.sv`` then checks in each of the 2,000 cycles after its
+release that every control output of both dies is 0 or 1. These outputs count as control:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Control outputs
+   * - PHY and sideband
+     - ``phy_tx_valid``, ``phy_retrain_req``, ``sb_tx_valid``
+   * - Requester port
+     - ``rq_req_ready``, ``rq_snp_valid``, ``rq_cmp_valid``, ``rq_srsp_ready``, ``rq_rdat_valid``,
+       ``rq_sdat_ready``
+   * - Memory-controller port
+     - ``mc_req_valid``, ``mc_snp_ready``, ``mc_cmp_ready``, ``mc_srsp_valid``, ``mc_rdat_ready``,
+       ``mc_sdat_valid``
+   * - Tag-line port
+     - ``tl_req_valid``, ``tl_rdata_ready``, ``tl_wrsp_ready``
+   * - AXI4
+     - ``s_axi_awready``, ``s_axi_wready``, ``s_axi_bvalid``, ``s_axi_arready``, ``s_axi_rvalid``,
+       ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``m_axi_arvalid``, ``m_axi_rready``
+   * - Stream
+     - ``st_in_ready``, ``st_out_valid``
+   * - Registers
+     - ``apb_pready``, ``apb_pslverr``, ``irq``
+
+Data outputs and the flags that a valid qualifies (``tl_req_write``, ``s_axi_rlast``, ``m_axi_wlast``,
+``st_out_last``) are not checked. The check was seen to fail when the testbench never asserts reset.
+
+Results
+-------
+
+The figures below come from the last runs of ``make pnr`` and ``make eqcheck`` on the RTL of this branch, each unit
+on one thread of a shared machine. Cells are the standard cells after layout (buffers, ties and taps included,
+fill left out), and area is that of the cells and macros. Slack is in ps.
+
+.. list-table:: Layout by unit (``make pnr``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (µm²)
+     - Macros
+     - Routed nets
+     - DRC
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Result
+   * - ``qd_txpk``
+     - 202,056
+     - 23,347.0
+     - 0
+     - 204,799 of 204,799
+     - 0
+     - 64.6
+     - 55.7
+     - 683.3
+     - 16.7
+     - clean
+   * - ``qd_rxup``
+     - 113,162
+     - 12,916.3
+     - 0
+     - 108,496 of 108,496
+     - 0
+     - 298.2
+     - 62.6
+     - 832.4
+     - 28.2
+     - clean
+   * - ``qd_crc``
+     - 29,083
+     - 3,773.1
+     - 0
+     - 30,031 of 30,031
+     - 0
+     - 764.3
+     - 33.0
+     - 1,248.3
+     - 22.8
+     - clean
+   * - ``qd_lsm``
+     - 15,008
+     - 1,518.4
+     - 0
+     - 16,446 of 16,446
+     - 0
+     - 942.6
+     - 27.2
+     - 1,158.9
+     - 17.1
+     - clean
+   * - ``qd_crd``
+     - 2,946
+     - 353.8
+     - 0
+     - 3,151 of 3,151
+     - 0
+     - 820.4
+     - 20.7
+     - 1,264.8
+     - 24.1
+     - clean
+   * - ``qd_flt``
+     - 27,622
+     - 3,800.6
+     - 0
+     - 26,756 of 26,756
+     - 0
+     - 432.7
+     - 51.3
+     - 858.6
+     - 24.1
+     - clean
+   * - ``qd_rply``
+     - 27,089
+     - 16,793.2
+     - 5
+     - 26,365 of 26,365
+     - 0
+     - 280.9
+     - -169.6
+     - 843.0
+     - -122.6
+     - hold missed
+   * - ``qd_strm``
+     - 41,589
+     - 9,735.9
+     - 18
+     - not counted
+     - 1,767
+     - (230.4)
+     - (-283.1)
+     - 
+     - 
+     - DRC, hold; extraction refused
+   * - ``qd_cport``
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run to the end
+   * - ``qd_axib``
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run to the end
+   * - ``qd_tagx``
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run to the end
+   * - ``qd_tagc``
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run to the end
+
+Seven units were laid out to the end. Five of them are clean, ``qd_rply`` routes clean and misses hold, and
+``qd_strm`` ends with router DRC violations at its macro pins, so the final extraction refuses it and its slack is
+the estimate after global routing, at the worse corner, in parentheses. The router of that run stopped after 6
+iterations (``DETAILED_ROUTE_END_ITERATION``) to fit the run into the time left, and the full 64 had left about the
+same count in an earlier run. ``qd_cport``, ``qd_axib``, ``qd_tagx`` and ``qd_tagc`` were stopped before the end.
+Earlier runs of ``qd_tagx`` and ``qd_strm`` with pins on every track of M4 and M5 left thousands of DRC violations,
+most of them at the macro pins. ``make pnr`` therefore fails, and the known issues below give the causes.
+
+.. list-table:: Equivalence by unit (``make eqcheck``)
+   :header-rows: 1
+
+   * - Unit
+     - Result
+   * - ``qd_txpk``
+     - Equivalent (606 s)
+   * - ``qd_rxup``
+     - Equivalent, unknown values of the RTL free (288 s)
+   * - ``qd_crc``
+     - Equivalent (21 s)
+   * - ``qd_lsm``
+     - Equivalent, unknown values of the RTL free (18 s)
+   * - ``qd_crd``
+     - Equivalent (5 s)
+   * - ``qd_flt``
+     - Equivalent, unknown values of the RTL free (48 s)
+   * - ``qd_rply``
+     - Equivalent, unknown values of the RTL free (30 s)
+   * - ``qd_strm``
+     - Equivalent (32 s)
+   * - ``qd_cport``, ``qd_axib``, ``qd_tagx``, ``qd_tagc``
+     - Not checked, no routed netlist
+
+``make gls`` passed link_up, directed_coherent, axi_directed, stream_directed and tag_directed with both dies as
+netlists of the whole design (679,525 cells). ``make xcheck`` passed: every control output of both dies was known in
+each of the 2,000 cycles after reset, and each die sent 1,995 halves and 2 sideband messages in that time.
+
+Run times
+---------
+
+The runs shared eight cores with other work and used one thread each, so expect shorter times on a quiet machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Time
+   * - Synthesis of a unit for layout
+     - 1 s (``qd_crd``) to 79 s (``qd_txpk``)
+   * - Layout of a unit
+     - 75 s (``qd_crd``), 186 s (``qd_crc``), 240 s (``qd_lsm``), 445 s (``qd_flt``), 495 s (``qd_rply``), 1,853 s (``qd_rxup``), 2,069 s (``qd_txpk``)
+   * - Equivalence of a unit
+     - 5 s (``qd_crd``) to 606 s (``qd_txpk``)
+   * - Synthesis of the whole design for ``make gls`` and ``make xcheck``
+     - about 5 minutes, once for both
+   * - ``make gls`` after synthesis
+     - 69 s to build, 13 s for link_up, 38 s for directed_coherent and 210 s for the other three
+   * - ``make xcheck`` after synthesis
+     - 25 s
+
+Known issues
+------------
+
+These were found in the runs above and are not fixed.
+
+- Every connected pin of a ``fakeregfile_128x64`` or ``fakeregfile_64x64`` macro leaves a router DRC violation.
+  The platform's view of these macros has its M4 obstruction 0.076 µm inside the M4 pins, and the end of each wire
+  that reaches a pin is closer to it than the rules allow ("Fixed Spacing", "Lef58EolKeepOut"). In ``qd_strm``,
+  1,872 of 1,927 violations lay within 1 µm of a macro's pin edge, and about 1,500 to 2,500 were left with a halo of
+  2, 5 and 10 µm, with pins on every track, and with wires allowed off the tracks. The ``fakeram7_256x256`` macros of
+  ``qd_rply``, whose obstruction covers the pins, route clean. Every unit with these macros is affected
+  (``qd_strm``, ``qd_cport``, ``qd_axib``, ``qd_tagx`` and ``qd_tagc``).
+- Hold fails where an input reaches a macro's data pin through little logic. The input's minimum delay of 42 ps is
+  counted from the clock port, while the macro's clock arrives about 210 ps later through the tree and the macro
+  needs 50 ps of hold, so each such input needs about 220 ps of buffers. Hold repair stopped at its limit on
+  buffers in ``qd_rply``. The fix proposed is to time the port delays against a virtual clock whose latency follows
+  the clock tree, because the flops that drive these inputs in the neighboring unit sit behind the same tree. It
+  was not tried, and it moves the setup slack of every port.

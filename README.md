@@ -81,7 +81,13 @@ tracker's order with SymbiYosys on the harnesses in `formal/`, and fails on any 
 `make mutants` runs the table of deliberate test bugs in `dv/mutants`, each against its test in quick mode, and
 after a passed `make test` in the same call it skips the runs of the unchanged tests. `make synth` synthesizes the
 design for ASAP7 at 480 MHz, and `make model` runs the Murphi models of the link, low power and the tag cache
-pipeline in `dv/model`; neither is part of CI. The tools that run each step, and their versions, are listed in
+pipeline in `dv/model`; neither is part of CI. The release is signed off with four more targets, which are not part of CI
+either. `make pnr` lays the design out unit by unit, because the whole design has about 680,000 cells: each unit is
+synthesized alone and placed and routed with the stock OpenROAD flow on ASAP7, from one flow configuration and one
+set of constraints in `pnr/`, and checked at the slow and fast corners. `make eqcheck` proves each routed unit equal
+to its RTL. `make gls` runs five top-level tests with both dies as netlists of the whole design, and `make xcheck`
+starts two netlist dies from unknown values and checks that every control output is known after reset. The
+settings, the run times and the results are described in Layout and sign-off (`doc/layout.rst`). The tools that run each step, and their versions, are listed in
 `tools/README.rst`. `.ci/run` installs what CI needs and runs the test
 command.
 
@@ -105,6 +111,10 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | AXI W and R beats, and stream beats each way, with the link to themselves | one a cycle | 1.000 | `make test` (`dv/top`, targets_axi_rate) |
 | Tag lookups a cycle on sequential hits, tag cache alone | at least 1.43, the read rate of 2.85 lines a flit | 2.000 | `make test` (`dv/unit/tagc`) |
 | Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -124.7 ps | `make synth` |
+| Units laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners | 12 of 12 | 6 of 12 (4 not run to the end) | `make pnr` |
+| Routed units proved equal to their RTL | every unit | 8 of 8 routed | `make eqcheck` |
+| Top-level tests on the netlist of the whole design, both dies | pass | 5 of 5 passed | `make gls` |
+| Control outputs known after reset from unknown values, netlist, 2,000 cycles | every one | every one | `make xcheck` |
 | Line coverage of `rtl/`, every testbench merged | at least 90% | 99.6% (2,251 of 2,260 lines) | `make coverage` |
 | Branch coverage of `rtl/`, every testbench merged | at least 90% | 99.5% (1,313 of 1,320 branches) | `make coverage` |
 | Cover points of the checkers and the corner cases | every one hit | 29 of 29 | `make coverage` |
@@ -136,8 +146,8 @@ counted. The figures for each unit, from the same run, are:
   is -124.7 ps (down from -885.5 ps), and `doc/timing.rst` lists the failing paths by unit with the fixes not yet made. Alone, the tag
   cache meets the clock with 77.0 ps to spare at the default effort (35.2 ps at high effort), the tag checker with
   65.8 ps, the AXI bridge with 47.3 ps and the coherent port with 11.8 ps, so the last two are short of the 50 ps
-  kept for the whole design's wire load. The worst path moves between runs of nearly the same RTL. Placement,
-  routing, hold timing and the fast corner were not run.
+  kept for the whole design's wire load. The worst path moves between runs of nearly the same RTL. These figures
+  come from synthesis, and the layout of each unit is described under Layout below.
 - Checked reads miss their throughput target: with every read checked in sync mode the host port gets 2.000 lines a
   flit against 2.85 (`dv/top`, targets_tag_checked_throughput), and the tag checker with the tag cache passes 1.413
   to 1.440 checked reads a cycle to the memory controller against 1.43 (`dv/unit/tagxc`, which passes in Verilator
@@ -194,4 +204,12 @@ counted. The figures for each unit, from the same run, are:
   mutants. In that run the two-die testbench folder, built with coverage counting, took 656 s, the longest unit
   folder (`dv/unit/pkrx`) 342 s, and the mutant runs 598 s. The mutant runs of the top level rebuild the testbench
   three times.
-- Placement and routing (`make pnr`) and the equivalence check of a routed netlist are not built.
+- Layout: `make pnr` fails. In its last runs `qd_txpk`, `qd_rxup`, `qd_crc`, `qd_lsm`, `qd_crd` and `qd_flt` were clean at both
+  corners, `qd_rply` routed clean and missed hold, `qd_strm` kept router DRC violations, and `qd_cport`, `qd_axib`,
+  `qd_tagx` and `qd_tagc` were not run to the end. `make eqcheck` proved all eight routed units equal to their RTL. Every connected pin of the platform's
+  `fakeregfile` macros leaves a router DRC violation, because the macro's view puts its M4 obstruction closer to
+  the pins than the wire ends may come. This affects `qd_strm` (1,767 violations after 6 iterations), `qd_cport`,
+  `qd_axib`, `qd_tagx` and `qd_tagc`. Inputs that reach a macro's data pins through little logic miss hold, because
+  their minimum delay is counted from the clock port while the macro's clock comes about 210 ps later through the
+  tree: `qd_rply` misses hold by 122.6 ps at the fast corner and 169.6 ps at the slow one. Both faults and the fixes
+  proposed are in Layout and sign-off (`doc/layout.rst`).
