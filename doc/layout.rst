@@ -358,7 +358,7 @@ The runs shared eight cores with other work and used one thread each, so expect 
    * - Synthesis of the whole design for ``make gls`` and ``make xcheck``
      - about 5 minutes, once for both
    * - ``make gls`` after synthesis
-     - 69 s to build, 13 s for link_up, 38 s for directed_coherent and 210 s for the other three
+     - 69 to 107 s to build, and 249 s for the five tests (axi_directed 165 s, directed_coherent 37 s, tag_directed 34 s, link_up 10 s, stream_directed 2 s)
    * - ``make xcheck`` after synthesis
      - 25 s
 
