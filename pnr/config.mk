@@ -1,0 +1,42 @@
+# Layout of one unit on ASAP7
+
+PNR_UNIT    ?= qd_crc
+PNR_NETLIST ?= $(error PNR_NETLIST must name the unit's synthesized netlist)
+PNR_HOME    := $(dir $(lastword $(MAKEFILE_LIST)))
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE            = $(abspath $(PNR_HOME)qd_unit.sdc)
+
+# Take the macros that synthesis put into this unit
+PNR_MACROS := $(sort $(shell grep -oE '^\s*fake(ram|regfile)[0-9a-z_]+' $(PNR_NETLIST) 2> /dev/null))
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# Time every step at the slow and the fast corner
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+# Pins take every second track of M4 and M6 on the left and right edges and of M5 and M7 on the top and bottom,
+# about 18 positions a micron of edge. A unit with more pins than the edge of its cells holds gets a lower
+# utilization, which lengthens the edge, with about 15% of the positions left free.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+CORE_UTILIZATION_qd_cport = 13
+CORE_UTILIZATION_qd_axib  = 22
+CORE_UTILIZATION_qd_rxup  = 17
+CORE_UTILIZATION_qd_lsm   = 16
+CORE_UTILIZATION_qd_txpk  = 35
+export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(PNR_UNIT)),45)
+export PLACE_DENSITY    ?= 0.60
+export MACRO_PLACE_HALO ?= 2 2
+export GDS_ALLOW_EMPTY   = fake.*
+
+# Report the routed nets and each corner after the final report
+export POST_FINAL_REPORT_TCL = $(abspath $(PNR_HOME)signoff.tcl)
