@@ -394,8 +394,9 @@ int main(int argc, char** argv) {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_r4_skew(b, o, HOME); });
   } else if (a.test == "late_seq_sync") {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_late_seq_sync(b, o); });
-  } else if (a.test == "resync_sideband_limits") {
-    errors = run_bench(a, argc, argv, [&](Bench& b) { test_resync_sideband_limits(b, o); });
+  } else if (a.test == "resync_sideband_limits" || a.test == "resync_sideband_limits_x8") {
+    bool x8 = a.test == "resync_sideband_limits_x8";
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_resync_sideband_limits(b, o, x8); });
   } else if (a.test == "degrade_retrain_credits" || a.test == "degrade_retrain_in_resync") {
     double x16 = 0, x8 = 0;
     bool nested = a.test == "degrade_retrain_in_resync";

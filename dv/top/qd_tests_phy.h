@@ -127,11 +127,23 @@ inline void test_late_seq_sync(Bench& b, const TestOptions& o) {
 // One die retrains alone under a stream while the sideband runs at its longest latency and its slowest rate, so
 // that every round takes its five sideband crossings at their slowest. Each die's round must end within the
 // resynchronization timeout, and no round may fail into a further retrain.
-inline void test_resync_sideband_limits(Bench& b, const TestOptions& o) {
+inline void test_resync_sideband_limits(Bench& b, const TestOptions& o, bool x8) {
   b.phy.cfg.sb_latency = SB_LATENCY_LIMIT;
   b.phy.cfg.sb_ready_period = SB_PERIOD_LIMIT;
   b.poll_every = 8;
   if (!power_on(b, o)) return;
+
+  // Degrade to x8 first, so that every round runs at half rate
+  if (x8) {
+    uint64_t falls_x8 = b.phy.retrains;
+    b.say("PHY retrains to x8 before the rounds");
+    b.phy.degrade(b.now, true);
+    if (!wait_relinked(b, nullptr, falls_x8)) return;
+    if (!b.phy.width_x8) {
+      b.fail("the link came back at x16");
+      return;
+    }
+  }
   set_backpressure(b, 1.0);
   b.host.req.pair_rate = 1.0;
   b.mc.lat_min = b.mc.lat_max = 20;
