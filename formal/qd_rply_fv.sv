@@ -114,9 +114,28 @@ module qd_rply_fv
 
   always_comb begin
     if (!started_q) assume (!rst_n);
-    assume (cfg_rp_timeout != '0 && cfg_rp_timeout <= 16'(TIMEOUT_MAX));
     if (started_q) assume (cfg_rp_timeout == timeout_q);
+`ifndef QD_FV_FILL
+    assume (cfg_rp_timeout != '0 && cfg_rp_timeout <= 16'(TIMEOUT_MAX));
+`else
+    assume (cfg_rp_timeout != '0);
+`endif
   end
+
+  // Fill the window from reset without an ack, nak, flush or resynchronization. A full window is first
+  // reached after about 130 cycles, which the induction of the window proof never sees from reset.
+`ifdef QD_FV_FILL
+  always_comb begin
+    if (started_q) begin
+      assume (rst_n);
+      assume (lsm_tx_adv);
+      assume (lsm_rp_active);
+      assume (!lsm_rp_flush);
+      assume (!lsm_rp_sync_valid);
+      assume (!u_dut.peer_valid_r4);
+    end
+  end
+`endif
 
   // Read the window and the peer's ack. The receive side and the buffer are cut out of the proof,
   // so the peer's acks, naks and read data are free.
