@@ -14,6 +14,7 @@ dv/chk/qd_top_chk.sv
 dv/chk/qd_axib_chk.sv
 dv/chk/qd_axib_rd_chk.sv
 dv/chk/qd_axib_tab_chk.sv
+dv/chk/qd_axib_order_chk.sv
 dv/chk/qd_strm_chk.sv
 dv/chk/qd_tagx_chk.sv
 dv/chk/qd_flt_tag_chk.sv

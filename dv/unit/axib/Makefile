@@ -22,7 +22,8 @@ BINDS :=
 
 # The burst table alone, with its checker
 TAB_BUILD := $(ROOT)/build/axib_tab
-TAB_FILES := rtl/pkg/qd_pkg.sv rtl/proto/qd_axib_pkg.sv rtl/proto/qd_axib_tab.sv dv/chk/qd_axib_tab_chk.sv
+TAB_FILES := rtl/pkg/qd_pkg.sv rtl/proto/qd_axib_pkg.sv rtl/proto/qd_axib_tab.sv dv/chk/qd_axib_tab_chk.sv \
+  dv/chk/qd_axib_order_chk.sv
 TAB_HARNESS := $(ROOT)/dv/unit/axib/tb_qd_axib_tab.cpp
 TAB_VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal \
   --top-module qd_axib_tab -CFLAGS -O2 -CFLAGS -std=c++17

@@ -24,4 +24,5 @@ dv/chk/qd_prim_bind.sv
 dv/chk/qd_axib_chk.sv
 dv/chk/qd_axib_rd_chk.sv
 dv/chk/qd_axib_tab_chk.sv
+dv/chk/qd_axib_order_chk.sv
 dv/unit/axib/qd_axib_tb.sv
