@@ -42,23 +42,16 @@ def strip_comments(lines):
     in_block = False
     for line in lines:
         text = ""
-        position = 0
-        while position < len(line):
+        while line:
             if in_block:
-                close = line.find("*/", position)
-                if close < 0:
-                    position = len(line)
-                else:
-                    in_block = False
-                    position = close + 2
-            elif line.startswith("/*", position):
-                in_block = True
-                position += 2
-            elif line.startswith("//", position):
+                close = line.find("*/")
+                in_block, line = (True, "") if close < 0 else (False, line[close + 2:])
+                continue
+            match = re.search(r"/\*|//", line)
+            text += line[:match.start()] if match else line
+            if not match or match.group() == "//":
                 break
-            else:
-                text += line[position]
-                position += 1
+            in_block, line = True, line[match.end():]
         code.append(text.rstrip())
     return code
 
@@ -132,13 +125,13 @@ def logical(region, complete, enums):
 
 
 def force_one(region, complete, enums):
-    if complete and not re.fullmatch(ONES, region.strip()) and not is_enum(region, enums):
+    if complete and not re.fullmatch(ONES, region.strip()) and region.strip() not in enums:
         return "'1"
     return None
 
 
 def stick_zero(region, complete, enums):
-    if complete and not re.fullmatch(ZEROS, region.strip()) and not is_enum(region, enums):
+    if complete and not re.fullmatch(ZEROS, region.strip()) and region.strip() not in enums:
         return "'0"
     return None
 
@@ -188,7 +181,8 @@ def literal_bit(region, complete, enums):
 
 
 def swap_arms(region, complete, enums):
-    if not complete or region.count("?") != 1 or paren_level(region, region.index("?")) != 0:
+    if not complete or region.count("?") != 1 or region[:region.index("?")].count("(") != \
+            region[:region.index("?")].count(")"):
         return None
     condition, arms = region.split("?")
     level = 0
@@ -198,14 +192,6 @@ def swap_arms(region, complete, enums):
         if char == ":" and level == 0:
             return condition + "? " + arms[position + 1:].strip() + " : " + arms[:position].strip()
     return None
-
-
-def paren_level(text, stop):
-    return text[:stop].count("(") - text[:stop].count(")")
-
-
-def is_enum(region, enums):
-    return region.strip() in enums
 
 
 OPERATORS = [invert_condition, equality, relation, logical, force_one, stick_zero, next_enum, drop_negation,
@@ -396,7 +382,6 @@ def main():
     parser = argparse.ArgumentParser(description="Draw mutants for units and append them to the table")
     parser.add_argument("units", nargs="*", help="units to draw (their share must not be drawn yet)")
     parser.add_argument("--list", action="store_true", help="count candidate lines of every unit and exit")
-    parser.add_argument("--dry-run", action="store_true", help="print the rows without writing the table")
     args = parser.parse_args()
 
     table = read_table()
@@ -461,7 +446,7 @@ def main():
     # Append the rows
     for row in rows:
         print("draw: " + "  ".join(row[1:8]) + f"\n        old  {row[8]}\n        new  {row[9]}")
-    if rows and not args.dry_run:
+    if rows:
         with open(TABLE, "a") as handle:
             for row in rows:
                 handle.write("\t".join(row) + "\n")
