@@ -301,7 +301,7 @@ lists the findings.
        and its ack round trip take most of that.
      - Low
      - Not fixed: the rate rule is kept and the margin is thin (README known issues).
-     - ``resync_sideband_limits`` in ``dv/top`` runs at the limits at x16 only
+     - ``resync_sideband_limits`` and ``resync_sideband_limits_x8`` in ``dv/top`` run at the limits at x16 and x8
    * - T17
      - Answers from the merged line only use result lanes that t6 leaves free, so checked reads that hit in both
        banks every cycle can hold them back without a bound, and the read data behind them waits in order.

@@ -57,7 +57,7 @@ The table names the top-level tests of ``dv/top`` (``name:seed`` in its ``Makefi
      - ``lp_entry_exit``, ``lp_both``, ``lp_peer_streams``, ``lp_port_at_drain_end``, ``lp_drain_faults``,
        ``lp_wake_one_sided``, ``lp_axi``
    * - Sideband at its stated latency and rate limits
-     - ``retrain_slow_sideband``, ``late_seq_sync``, ``resync_sideband_limits``
+     - ``retrain_slow_sideband``, ``late_seq_sync``, ``resync_sideband_limits``, ``resync_sideband_limits_x8``
    * - Replay-buffer SECDED, corrected and uncorrectable
      - ``rb_corrected``, ``rb_uncorrectable``
    * - Tag cache SECDED, fault ring and its overflow

@@ -79,10 +79,12 @@ synthesis read the whole design and fail on latches, combinational loops and und
 them for each unit under `rtl/` and in total, and fails when line or branch coverage is below 90% or a cover point
 is never hit. When `coverage` is among the goals, `make test` builds its Verilator testbenches with coverage
 counting, so each testbench is built and run once; the exclusions and their reasons are in `dv/cov/exclusions.txt`.
-`make formal` proves queue order, credit conservation, the replay window, the replay timeout and the hazard
-tracker's order with SymbiYosys on the harnesses in `formal/`, and fails on any proof that fails or stays undecided.
+`make formal` proves queue order, credit conservation, the replay window, the replay timeout, the hazard
+tracker's order and the AXI burst table's per-ID order with SymbiYosys on the harnesses in `formal/`, and fails on any proof that fails or stays undecided.
 `make mutants` runs the table of deliberate test bugs in `dv/mutants`, each against its test in quick mode, and
-after a passed `make test` in the same call it skips the runs of the unchanged tests. `make synth` synthesizes the
+after a passed `make test` in the same call it skips the runs of the unchanged tests. `python3 dv/mutants/plant.py` plants the
+faults of `dv/mutants/planted.tsv`, also deliberate test bugs, that show each order checker in `dv/chk` firing; it
+is a sign-off run outside CI. `make synth` synthesizes the
 design for ASAP7 at 480 MHz, and `make model` runs the Murphi models of the link, low power and the tag cache
 pipeline in `dv/model`; neither is part of CI. The tools that run each step, and their versions, are listed in
 `tools/README.rst`. `.ci/run` installs what CI needs and runs the test
@@ -174,7 +176,8 @@ counted. The figures for each unit, from the same run, are:
 - The sideband latency must stay within 700 cycles, and the sideband must take a message at least once in every 16
   cycles (interface specification, PHY and sideband), because a round after a retrain of one die takes five sideband
   crossings and must end within the resynchronization timeout. At these limits the round leaves about 372 of the
-  4,096 cycles for the main band (finding T16), and the limits were tested at x16 only.
+  4,096 cycles for the main band (finding T16). At these limits the longest one-die round took 3,008 cycles at
+  x16 (`resync_sideband_limits`) and 2,992 at x8 (`resync_sideband_limits_x8`) in `make -C dv/top test`.
 - The low-power model (`dv/model/qd_lp.m`) checks safety only, with one request and one attempt a die, and a retrain
   of both dies resets its epoch to zero. A stale DRAINED of an abandoned drain (finding T13) is covered by the model
   only.
