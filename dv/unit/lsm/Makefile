@@ -21,6 +21,7 @@ SOURCES = \
   $(ROOT)/rtl/link/qd_crd.sv \
   $(ROOT)/dv/chk/qd_lsm_chk.sv \
   $(ROOT)/dv/chk/qd_crd_chk.sv \
+  $(ROOT)/dv/chk/qd_crd_loop_chk.sv \
   qd_lsm_tb_pkg.sv \
   qd_lsm_tb_sb.sv \
   qd_lsm_tb_phy.sv \

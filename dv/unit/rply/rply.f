@@ -11,4 +11,5 @@ rtl/link/qd_rply_rb.sv
 rtl/link/qd_rply_rx.sv
 rtl/link/qd_rply.sv
 dv/chk/qd_rply_chk.sv
+dv/chk/qd_rply_window_chk.sv
 dv/unit/rply/qd_rply_tb.sv

@@ -18,5 +18,6 @@ dv/chk/qd_fifo_chk.sv
 dv/chk/qd_ram_1p_chk.sv
 dv/chk/qd_prim_bind.sv
 dv/chk/qd_tagx_chk.sv
+dv/chk/qd_tagx_trk_order_chk.sv
 dv/unit/tagx/qd_tagx_tb_pkg.sv
 dv/unit/tagx/qd_tagx_tb.sv
