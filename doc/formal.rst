@@ -1,7 +1,8 @@
 Formal proofs
 =============
 
-The queues, the credit pools, the replay unit and the tag checker's hazard tracker are proved with SymbiYosys.
+The queues, the credit pools, the replay unit, the tag checker's hazard tracker and the AXI bridge's burst table
+are proved with SymbiYosys.
 Each proof has a small harness in ``formal/`` that instantiates one unit, drives its inputs freely within the
 rules of its interface and checks the properties with immediate assertions, because the proof flow reads no SVA
 implications or sequences. Each harness starts in reset and keeps whatever auxiliary state its properties need,
@@ -14,7 +15,8 @@ covers every entry, and it shows that nothing is lost, duplicated or reordered. 
 this, because a fault can always give the watched entry data that differs from its neighbours.
 
 The same properties are written as concurrent SVA in bound checkers in ``dv/chk``, so they run in every top-level
-test in Verilator and in the simulator. In simulation the queue checkers keep a full model of the queue instead of a
+test in Verilator and in the simulator. The unit testbenches of the queues (``dv/unit/prim``), the replay unit, the
+link state machine with its credit pools, the tag checker and the AXI bridge bind them too. In simulation the queue checkers keep a full model of the queue instead of a
 watched entry.
 
 Running the proofs
@@ -27,8 +29,52 @@ You run every proof with::
 The target prints one line a proof with its result, engine, kind of proof and run time, and fails when a proof
 fails, errors, stays undecided or runs past ``FORMAL_TIMEOUT`` (300 s), when ``sby`` or ``yosys`` is missing, or when
 the result cannot be read from the log. ``FORMAL_JOBS`` (2) sets how many proofs run at once. The work folders and
-logs are written to ``build/formal``. The whole target took 4.5 minutes with two proofs at a time on a busy
-machine, and about 100 s of processor time.
+logs are written to ``build/formal``. In the last run of ``make formal`` every proof passed, and the whole target
+took 108 s with two proofs at a time. The times below are those that the target printed.
+
+.. list-table:: Last run of make formal
+   :header-rows: 1
+
+   * - Proof
+     - Result
+     - Kind
+     - Time
+   * - ``qd_fifo``
+     - Pass
+     - Unbounded
+     - 32 s
+   * - ``qd_fifo_2w``
+     - Pass
+     - Unbounded
+     - 8 s
+   * - ``qd_rqueue``
+     - Pass
+     - Bounded, 9 cycles
+     - 21 s
+   * - ``qd_crd``
+     - Pass
+     - Unbounded
+     - 13 s
+   * - ``qd_rply``
+     - Pass
+     - Unbounded
+     - 16 s
+   * - ``qd_rply_progress``
+     - Pass
+     - Unbounded
+     - 2 s
+   * - ``qd_rply_fill``
+     - Pass
+     - Bounded, 140 cycles
+     - 32 s
+   * - ``qd_tagx_trk``
+     - Pass
+     - Bounded, 6 cycles
+     - 28 s
+   * - ``qd_axib_tab``
+     - Pass
+     - Bounded, 7 cycles
+     - 26 s
 
 Properties
 ----------
@@ -91,6 +137,14 @@ Properties
      - abc pdr
      - Unbounded
      - ``qd_rply_window_chk``
+   * - ``qd_rply_fill``
+     - ``qd_rply``
+     - The window properties of ``qd_rply``, from reset with no ack, nak, flush or resynchronization, so that the
+       window fills
+     - Full size, 8-bit sequence numbers
+     - smtbmc, yices
+     - Bounded, 140 cycles
+     - ``qd_rply_window_chk``
    * - ``qd_tagx_trk``
      - ``qd_tagx_trk``
      - A request never takes an entry that is still held, and a later request to a line makes no lookup, memory
@@ -99,6 +153,14 @@ Properties
      - smtbmc, yices
      - Bounded, 6 cycles
      - ``qd_tagx_trk_order_chk``
+   * - ``qd_axib_tab``
+     - ``qd_axib_tab``
+     - The bursts of one ID are freed in request order, and only the oldest open burst of an ID carries the head
+       flag
+     - Full size, 64 entries and 64 IDs, bursts of two IDs
+     - abc bmc3
+     - Bounded, 7 cycles
+     - ``qd_axib_order_chk``
 
 Assumptions
 -----------
@@ -121,6 +183,16 @@ The tracker harness cuts the payload RAM out of the proof, so the payload read b
 entries picked at random, an earlier and a later one. The tag cache answers only lookups that were sent and not yet
 answered, each once. Without that rule the proof finds a false fault, in which an answer for an entry that never
 sent a lookup suppresses a write that already waits in the memory request stage.
+
+The fill proof adds to the replay harness the assumptions that the link stays active and advances every cycle,
+and that no ack, nak, flush or SEQ_SYNC arrives. The timeout is any fixed nonzero value. A full window is then
+reached from reset after about 130 cycles.
+
+The burst table harness watches one burst, picked at random by its ID and its number among the bursts of that ID,
+and counts the earlier bursts of its ID that are still open. The bridge frees only a head entry, by that entry's
+own ID, and it closes a burst when it frees the entry, as the write side does. Bursts of only two IDs are taken,
+the watched one and one other, both picked at random. The table treats every ID alike, and a free choice of all
+64 IDs made the seventh cycle take several minutes.
 
 Note that the replay pointer can fall behind the window when an ack arrives during a replay. The unit then resends
 flits that the peer has already taken and drops, which is harmless because their rows have not been written again.
@@ -155,6 +227,9 @@ Each proof was shown to fail on a copy of the RTL with a one-line fault. The fau
      - A new flit is granted when the window already holds 64
      - Undecided: the induction fails and the base case passes to depth 6, because a full window is first reached
        after about 130 cycles
+   * - ``qd_rply_fill``
+     - The same fault
+     - Fails at step 131 in 54 s
    * - ``qd_rply``
      - An ack moves the window one flit past the acked number
      - Fails
@@ -167,6 +242,58 @@ Each proof was shown to fail on a copy of the RTL with a one-line fault. The fau
    * - ``qd_tagx_trk``
      - A lane 0 request never waits for an earlier request to its line
      - Fails
+   * - ``qd_axib_tab``
+     - A new burst becomes the head of its ID when one earlier burst of the ID is open
+     - Fails at step 4
+
+Planted faults in the checkers
+------------------------------
+
+Each order checker was shown to fire on a copy of the RTL with a one-line fault. The faults below are deliberate test
+bugs, listed with their old and new text in ``dv/mutants/planted.tsv``, and the product never carries one. You run
+them with::
+
+   python3 dv/mutants/plant.py [-j JOBS] [NAME ...]
+
+The script copies the sources for each fault, applies it, runs the unit testbench that binds the checker, and
+reports a fault as caught only when that checker's own assertion fails and the testbench passes on the unchanged
+copy. It is a sign-off run and not part of CI. The last run took 11 minutes with two copies at a time.
+
+.. list-table:: Planted faults in the checkers
+   :header-rows: 1
+
+   * - Checker
+     - Fault
+     - Testbench
+     - Result
+   * - ``qd_fifo_order_chk``
+     - A push into an empty head skips the ring check (``qd_fifo.sv``)
+     - ``dv/unit/prim``
+     - Fires (``a_fifo_order``)
+   * - ``qd_fifo_2w_order_chk``
+     - Lane 1 writes at the lane 0 pointer (``qd_fifo_2w.sv``)
+     - ``dv/unit/prim``
+     - Fires (``a_fifo_2w_order0``)
+   * - ``qd_rqueue_order_chk``
+     - The first RAM lane always takes lane 0 data (``qd_rqueue.sv``)
+     - ``dv/unit/prim``
+     - Fires (``a_rqueue_order0``)
+   * - ``qd_crd_loop_chk``
+     - A debit is not taken off the pool (``qd_crd.sv``)
+     - ``dv/unit/lsm``
+     - Fires (``a_crd_conserved``)
+   * - ``qd_rply_window_chk``
+     - A new flit is granted into a full window (``qd_rply.sv``)
+     - ``dv/unit/rply``
+     - Fires (``a_rply_window``)
+   * - ``qd_tagx_trk_order_chk``
+     - A lane 0 request never waits for an earlier request to its line (``qd_tagx_trk.sv``)
+     - ``dv/unit/tagx``
+     - Fires (``a_trk_line_order``), in the same cycle as ``one_head_a`` of ``qd_tagx_chk``
+   * - ``qd_axib_order_chk``
+     - A read response frees any entry of its ID, not only the head (``qd_axib_rd.sv``)
+     - ``dv/unit/axib``
+     - Fires (``a_free_oldest``)
 
 Limits
 ------
@@ -177,4 +304,9 @@ with abc pdr in ten minutes. Nine cycles fill and empty all 8 entries once and w
 The hazard tracker proof is bounded to 6 cycles, because each further cycle takes several minutes. Six cycles
 reach a few requests on one line with their lookups and memory requests, far from a full tracker.
 
-The AXI bridge's per-ID order has no proof. Its tests and bound checkers cover it in simulation only.
+The replay fill proof is bounded to 140 cycles, which is enough to fill the window from reset and try one more
+grant. It covers only the run without acks, and the window proof covers the rest by induction.
+
+The burst table proof is bounded to 7 cycles, because the eighth cycle took more than two minutes. Seven cycles
+reach two bursts of one ID, the first freed, and the second made head and freed. The proof covers the table alone.
+The bridge's choice of which head entry a response frees is covered by ``qd_axib_order_chk`` in simulation.

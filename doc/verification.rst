@@ -88,3 +88,29 @@ Other checks
 ``make formal`` proves the properties listed in the formal proofs document. ``make mutants`` plants each row of the
 table in ``dv/mutants/mutants.tsv`` in a copy of the RTL and runs the row's test, which must fail. ``make model`` runs
 the Murphi models of the link, low power and the tag cache pipeline in ``dv/model``, outside CI.
+
+Tag cache scenarios
+-------------------
+
+The tag cache scenarios ``walk_drop_behind_miss`` and ``writeback_turn_in_step`` in ``dv/unit/tagc`` were written
+for two faults that the design document describes under Model check and Replacement. Neither fault was ever
+committed. The first tag cache RTL (commit 543a3a6) already lets the walker act only on a way that is neither pinned
+nor held. The write-back turn came in with its hold of up to 15 cycles in one commit (f26cb8e). Before it, write-back entries went to the lowest requesting bank,
+with no turn to keep step with. No older RTL can therefore show either scenario failing.
+
+Each fix was instead taken out of a copy of the RTL of commit 1c11503 by a one-line fault, a deliberate test bug
+listed in ``dv/mutants/planted.tsv``, and the scenario was run on that copy with ``+seed=1`` by
+``python3 dv/mutants/plant.py tagc_walk_pinned tagc_turn_no_hold``. Both scenarios pass on the unchanged copy.
+
+.. list-table:: Tag cache scenarios on the faulted copies
+   :header-rows: 1
+
+   * - Scenario
+     - Fault
+     - Result
+   * - ``writeback_turn_in_step``
+     - The turn moves on every cycle, with no hold for a refused bank (``qd_tagc.sv``)
+     - Fails: a store to set 52 gets no result within 2,000 cycles after the write responses resume
+   * - ``walk_drop_behind_miss``
+     - The walker acts on a pinned or held way (``qd_tagc_bank.sv``)
+     - Passes, so the scenario does not catch the fault it was written for

@@ -181,16 +181,17 @@ counted. The figures for each unit, from the same run, are:
 - The low-power model (`dv/model/qd_lp.m`) checks safety only, with one request and one attempt a die, and a retrain
   of both dies resets its epoch to zero. A stale DRAINED of an abandoned drain (finding T13) is covered by the model
   only.
-- The two tag cache scenarios written for the faults that the Murphi model and a random test found
-  (walk_drop_behind_miss and writeback_turn_in_step in `dv/unit/tagc`) pass, but were not seen to fail on the RTL
-  from before the fixes, so they are not shown to catch those faults.
+- walk_drop_behind_miss in `dv/unit/tagc` passes on a copy of the RTL whose walker acts on a pinned or held way, so
+  it does not catch the fault it was written for. writeback_turn_in_step fails on a copy without the write-back
+  turn's hold, as it should. No commit holds the RTL from before either fix, so both were run on planted faults
+  (`doc/verification.rst`, Tag cache scenarios).
 - The mutant table holds 39 rows: the first 30 were shared among the units that existed then, and the tag cache, the
   tag checker and the AXI bridge got three each when their tests first passed. One row (m41) is waived as
   equivalent under the AXI protocol.
-- The order proofs of the receive queue and the tag checker's hazard tracker are bounded to 9 and 6 cycles, a planted
-  fault that grants into a full replay window leaves the window proof undecided rather than failed, and the AXI bridge's per-ID order
-  has no formal proof. The concurrent versions of the proofs in `dv/chk` run in every top-level test but were not
-  shown to fail on a planted fault. The credit checker stops checking a pool after the peer returns more credits
+- The order proofs of the receive queue, the tag checker's hazard tracker and the AXI burst table are bounded to 9,
+  6 and 7 cycles, and the burst table proof takes bursts of two IDs only. A planted fault that grants into a full
+  replay window leaves the window induction undecided, and only the bounded fill proof (140 cycles, no acks) fails
+  on it. The credit checker stops checking a pool after the peer returns more credits
   than it holds (as fatal_credit does on purpose) until the next clear.
 - Line coverage counts only lines inside procedural blocks, and code of a unit instantiated more than once counts
   once. The simulator counts no coverage, so the figures come from the Verilator runs alone.
