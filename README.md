@@ -192,7 +192,9 @@ counted. The figures for each unit, from the same run, are:
   6 and 7 cycles, and the burst table proof takes bursts of two IDs only. A planted fault that grants into a full
   replay window leaves the window induction undecided, and only the bounded fill proof (140 cycles, no acks) fails
   on it. The credit checker stops checking a pool after the peer returns more credits
-  than it holds (as fatal_credit does on purpose) until the next clear.
+  than it holds (as fatal_credit does on purpose) until the next clear. In the simulator run of `dv/unit/lsm`, the credit loop
+  checker's a_crd_outstanding fires in fatal_credit_overflow, which Verilator's run passes, so the testbench binds
+  that checker in its Verilator build only.
 - Line coverage counts only lines inside procedural blocks, and code of a unit instantiated more than once counts
   once. The simulator counts no coverage, so the figures come from the Verilator runs alone.
 - `make model` runs three models. Each script finished in under five minutes on two or three threads, so the whole
