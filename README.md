@@ -80,11 +80,11 @@ them for each unit under `rtl/` and in total, and fails when line or branch cove
 is never hit. When `coverage` is among the goals, `make test` builds its Verilator testbenches with coverage
 counting, so each testbench is built and run once; the exclusions and their reasons are in `dv/cov/exclusions.txt`.
 `make formal` proves queue order, credit conservation, the replay window, the replay timeout, the hazard
-tracker's order and the AXI burst table's per-ID order with SymbiYosys on the harnesses in `formal/`, and fails on any proof that fails or stays undecided.
-`make mutants` runs the table of deliberate test bugs in `dv/mutants`, each against its test in quick mode, and
-after a passed `make test` in the same call it skips the runs of the unchanged tests. `python3 dv/mutants/plant.py` plants the
-faults of `dv/mutants/planted.tsv`, also deliberate test bugs, that show each order checker in `dv/chk` firing; it
-is a sign-off run outside CI. `make synth` synthesizes the
+tracker's order and the AXI burst table's per-ID order with SymbiYosys on the harnesses in `formal/`, and fails on
+any proof that fails or stays undecided. `make mutants` runs the table of deliberate test bugs in `dv/mutants`, each
+against its test in quick mode, and after a passed `make test` in the same call it skips the runs of the unchanged
+tests. `python3 dv/mutants/plant.py` plants the faults of `dv/mutants/planted.tsv`, also deliberate test bugs, which
+show each order checker in `dv/chk` firing. It is a sign-off run outside CI. `make synth` synthesizes the
 design for ASAP7 at 480 MHz, and `make model` runs the Murphi models of the link, low power and the tag cache
 pipeline in `dv/model`; neither is part of CI. The tools that run each step, and their versions, are listed in
 `tools/README.rst`. `.ci/run` installs what CI needs and runs the test
