@@ -667,7 +667,8 @@ Faults
 ^^^^^^
 
 A mismatch (in either mode) or a damaged touched granule makes one fault record, registered in the cycle after the
-compare, two a cycle on ``tx_flt_fault``. The tag cache sends its own records in ``tc_flt_evt``, one a cycle, with the
+compare, two a cycle on ``tx_flt_fault``. Records leave in the order of the results, so the record of a read that
+waits for a tag-line fill can follow those of later requests to its line, whose results came first. The tag cache sends its own records in ``tc_flt_evt``, one a cycle, with the
 tag line number, which ``qd_flt`` turns into a line address in a register stage. ``qd_flt`` writes the records into
 the fault ring in lane order, the tag checker's two lanes first. The ring holds 64 records in four 1R1W banks of 16,
 record n in bank n mod 4, so three records a cycle can be written. The oldest record is read continuously from its

@@ -1268,10 +1268,11 @@ Fault ring
 The home keeps the last tag faults in a ring of 64 records. A record is written for every request that mismatches, in
 either mode, for every request that meets a damaged tag, and for every operation of the tag cache that finds a double
 error in a dirty tag line (see Damaged tags). A request writes at most one record. Records enter in the order the
-faults are found, which is free across lines. A record of the tag cache enters a few cycles after its operation, so
-its order against the records of requests that meet the same damage is free. Up to three records enter in one cycle,
-in this order: the tag checker's two lanes, then the tag cache. The tag cache never drops a record on its way to the
-ring.
+faults are found, which is free across lines and also within a line. A checked read whose tag line is being fetched
+finds its fault when the fetch returns, after the records of later requests to its line that did not wait (see Tag
+order). A record of the tag cache enters a few cycles after its operation, so its order against the records of
+requests that meet the same damage is free. Up to three records enter in one cycle, in this order: the tag checker's
+two lanes, then the tag cache. The tag cache never drops a record on its way to the ring.
 
 The oldest record is read through ``FAULT_ADDR_LO``, ``FAULT_ADDR_HI``, ``FAULT_INFO`` and ``FAULT_INFO2`` and removed
 by a write to ``FAULT_POP``. When the ring is full a new record is dropped and counted in ``FAULT_OVERFLOW``, and
