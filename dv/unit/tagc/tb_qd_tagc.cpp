@@ -1627,6 +1627,43 @@ void acceptance_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                     b.final_flush();
                   }});
 
+  // A check waits for its fill, a store fills every granule of its chunk, and a fetch of the chunk finds it
+  // present. The store and the fetch finish while the fill is held, so the check's answer comes last and must
+  // still carry the older tags.
+  list.push_back({"check_store_fetch_before_fill", seed + 25, [](Bench& b) {
+                    b.power_up(4);
+                    b.memory().ready_chance = 1.0;
+                    b.memory().response_chance = 1.0;
+                    const uint64_t line = 13 * kSets + 41;
+                    const int chunk = 8;
+                    std::vector<Seen> seen;
+                    b.on_result = [&](int, const Outstanding& o, uint16_t atag) {
+                      if (o.look.tline == line) seen.push_back({o.look.store, o.cycle, b.cycle(), atag});
+                    };
+                    uint16_t older = memory_tags(b, line, chunk);
+                    uint16_t newer = static_cast<uint16_t>(~older);
+                    b.memory().hold_reads = true;
+                    b.send({false, line, chunk, 0x8, 0});
+                    b.send({true, line, chunk, 0xf, newer});
+                    b.send({false, line, chunk, 0xf, 0});
+                    if (!run_until(b, 500, [&] { return seen.size() == 2; }))
+                      b.fail("the store and the fetch did not finish while the check waited");
+                    if (b.accepts() != 1) b.fail("%ld acceptances before the fill, expected 1", b.accepts());
+                    b.memory().hold_reads = false;
+                    if (!b.finish_lookups(2000)) return;
+                    if (seen.size() != 3) {
+                      b.fail("%zu results for the line, expected 3", seen.size());
+                    } else {
+                      if (!seen[0].store) b.fail("the first result of the line is not the store's");
+                      if (seen[1].atag != newer) b.fail("fetch got %04x, expected the stored %04x", seen[1].atag, newer);
+                      if (seen[2].atag != older) b.fail("check got %04x, expected the older %04x", seen[2].atag, older);
+                      b.note("check %04x, store %04x, fetch %04x, the check's answer %ld cycles after the fetch's result",
+                             seen[2].atag, newer, seen[1].atag, seen[2].cycle - seen[1].cycle);
+                    }
+                    b.on_result = nullptr;
+                    b.final_flush();
+                  }});
+
   // Design review row 13: a checked read waits for its fill, stores make the line fully valid, and set pressure
   // and a flush-invalidate come before the fill returns. The line stays in its way until the fill has merged.
   list.push_back({"fill_held_line", seed + 21, [](Bench& b) {
