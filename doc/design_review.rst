@@ -335,3 +335,63 @@ lists the findings.
      - The reason now names the request choice. No tag-line read is chosen while a copy waits, so it waits for at
        most the 20 reads already outstanding (Tag cache, Bounded waits).
      - ``copy_bound`` in ``dv/unit/tagc``, which has not been seen to fail without the fix
+
+Review of the changed plan for checked reads, tag cache protection and AXI attributes
+-------------------------------------------------------------------------------------
+
+The plan's new rules for checked reads at the full read rate, SECDED on the tag cache's directory and masks with
+the damaged-word table, and the AXI attributes with exact accesses at the manager port were reviewed in the same
+way, from the requirements and the plan alone, before the specification was changed. The rows continue the
+numbering of the first table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 13
+     - A checked read misses on a dirty tag line, starts its fill and frees its tracker entry. Stores then make the
+       line fully valid, it is evicted and written back while the fill is in flight, a store allocates it again and
+       the fill merges its older nibble over the store. A write-back that overtakes the fill also hands the read a
+       tag stored after it.
+     - High
+     - A tag line with a fill outstanding stays in its way and is neither evicted, flushed nor written back until
+       the fill has merged. A waiting lookup is answered from the nibbles it hit and the raw fill.
+     - ``fill_held_line`` and ``fetch_store_fetch_on_fill`` in ``dv/unit/tagc``; ``tag_fill_held_line`` and
+       ``tag_fetch_then_store`` in ``dv/top``
+   * - 14
+     - A FIXED write of 16 4-byte beats to a device FIFO is packed by address, so every beat lands on bytes 0 to 3
+       and 15 are lost, and a FIXED read of 16 beats returns one value.
+     - High
+     - A FIXED burst is packed by beat number, and each line request reaches the far manager as a FIXED burst of
+       its own beats.
+     - ``fixed_fifo`` in ``dv/unit/axib``; ``axi_device`` in ``dv/top``
+   * - 15
+     - The read-data buffer sized for the average occupancy of 56 lines holds about 72 just before a tag line's
+       fill returns, and with a line reserved at issue every read also holds one through the memory latency, so
+       checked reads reach about 2.56 lines a flit.
+     - Medium
+     - The buffer has 256 lines and covers 1.43 reads a cycle over 170 cycles from issue to arrival, which the
+       interface specification states.
+     - ``targets_tag_checked_throughput`` and ``tag_checked_slow_memory`` in ``dv/top``; the 170-cycle runs of
+       ``dv/unit/tagxc``
+   * - 16
+     - A store to one granule of a dirty word that holds an unseen double error re-encodes the word, so its other
+       granules carry garbage under a good code and a later sync-mode check passes on it.
+     - High
+     - Damaged granules are held in a damaged-word table outside the rows, consulted by every lookup and cleared
+       by no re-encode. A granule leaves it only when a new tag is stored to it.
+     - ``dmg_store_one`` in ``dv/unit/tagc``; ``tag_damaged_store`` in ``dv/top``
+   * - 17
+     - After a double error in a dirty line a flush can neither write the word back as good nor mark it damaged in
+       the carve-out, so it never reports done or leaves the line dirty, and after ``rst_n`` the older carve-out
+       copy is answered as good.
+     - Medium
+     - A flush or eviction fills the damaged nibbles from the carve-out and writes the line back while the table
+       goes on answering them as damaged. Range done reports the damaged words still held, a full table raises its
+       own interrupt cause, and ``rst_n`` clears the table, as the interface specification states.
+     - ``dmg_flush_unseen`` and ``dmg_full`` in ``dv/unit/tagc``; ``tag_damaged_flush`` in ``dv/top``

@@ -856,6 +856,64 @@ the base and the costs that are known before the take; give the packer the line 
 heads from a small copy of the queue's flags, so they do not wait for the entry multiplexers; and select the receive
 queue's output stage by pops prepared for each pop count.
 
+Whole design after checked reads, AXI attributes and half-slot shares
+--------------------------------------------------------------------
+
+``make synth TOOL_THREADS=3`` was run once more on the whole design after the tag checker's tickets and read data
+queue, the tag cache's acceptance, directory and mask codes and damaged-word table, the AXI attributes and the
+half-slot shares had been joined. The run has 818,814 cells and 135,925 register bits, an area of 199,141 µm² with
+the macros, a worst setup slack of -167.8 ps and a total negative slack of -5,200 ps. Its own estimate of the layout
+meets the clock with 97 ps to spare.
+
+.. list-table:: Worst setup slack into each unit, whole design (ps)
+   :header-rows: 1
+
+   * - Unit
+     - Slack
+     - Worst endpoint
+   * - ``qd_tagc``
+     - -167.8
+     - ``plru_q`` of bank 1, from ``way_t3``
+   * - ``qd_txpk``
+     - -43.2
+     - ``buf_count_q``
+   * - ``qd_cport``
+     - -28.9
+     - ``u_txq_dat.valid_q``
+   * - ``qd_axib``
+     - -14.1
+     - ``u_txq_rsp.rd_q``
+   * - ``qd_crd``
+     - +37.7
+     - ``pending_q``
+   * - ``qd_strm``
+     - +75.6
+     - ``u_txq.valid_q``
+   * - ``qd_tagx``
+     - +97.8
+     - ``u_trk.wait_q``
+   * - ``qd_flt``
+     - +110.8
+     - ``u_tag.cache_record_q``
+   * - ``qd_rxup``
+     - +192.6
+     - ``new_pool_r3``
+   * - ``qd_rply``, ``qd_crc``, ``qd_lsm``
+     - +435.8 or more
+     -
+   * - Outputs
+     - +263.7
+     - ``apb_prdata``
+
+The worst path starts at the way number of t3 in a tag cache bank and reaches every set's replacement tree of the
+bank. The way flop drives 52 loads through one small inverter, which takes 1,080 ps before any buffering, so most
+of the miss is fan-out that the slack before repair does not count as buffered. The fix not yet made is to register
+the replacement update of the one set that t3 touches and write it a cycle later, with that update forwarded to a
+victim choice of the same set in t2. The packer, the coherent port and the AXI bridge miss on the paths through the
+packer's take described in the previous section. The clock is therefore still missed, and this is listed as a known
+issue with -104.1 ps as the best whole-design figure of this round of changes (the packer's run before the tag
+cache changes were joined).
+
 What was not run
 ----------------
 
