@@ -922,6 +922,11 @@ is taken if there is one, and otherwise the lookup runs again. The turn moves on
 refused for want of it keeps it for up to 15 cycles. Without that hold a lookup that runs again every eight cycles
 kept step with the four-cycle rotation and was refused forever, which the unit's own random test found.
 
+The new tree of a set is held in a register in t3 and written into the set's flops in t4. The tree that t2 uses is
+read in t1 and the one that t3 updates is taken in t2, each with the updates of the operations ahead of it applied,
+so the victim choice is the same as if the tree had been written in t3. Writing the trees straight from t3 made the
+way and set of t3 drive all 32 trees of the bank, and reading a tree by the set index in t2 or t3 was too slow.
+
 Miss buffers
 ^^^^^^^^^^^^
 

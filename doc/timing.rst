@@ -914,6 +914,39 @@ packer's take described in the previous section. The clock is therefore still mi
 issue with -104.1 ps as the best whole-design figure of this round of changes (the packer's run before the tag
 cache changes were joined).
 
+The replacement update a cycle later
+------------------------------------
+
+The tag cache now writes the replacement tree of a set in t4 from registers loaded in t3, instead of writing every
+set's tree from the way and set flops of t3. The tree that t2 uses is read in t1 and the one that t3 updates is
+taken in t2, each with the younger updates applied, so neither stage reads the trees through the set index. You
+repeat the run with ``make synth TOP=qd_tagc TOOL_THREADS=3``.
+
+.. list-table:: The tag cache alone, medium effort
+   :header-rows: 1
+
+   * - RTL
+     - Worst setup slack (ps)
+     - Worst endpoint
+     - Cells
+   * - Before the change (last run of the section on the directory and mask codes)
+     - -0.8
+     - ``way_hot_t3`` of a bank, through the forwarding into t2
+     - 270,892
+   * - Update registered in t3, trees still read in t2 and t3 by the set index
+     - -20.4
+     - ``way_hot_t3`` of a bank, from the set index of t2
+     - 271,054
+   * - Trees read a stage ahead
+     - +55.7
+     - ``end_q_t5`` of a bank, from the mask read
+     - 270,972
+
+The tag cache now meets the clock alone with the 50 ps margin. The way choice of t2, the forwarding of the
+allocation of t3 into it and the replacement registers have more than +195.0 ps, the slack of the last of the 200
+worst endpoints that the run lists. The run's own estimate of the layout meets the clock with 30 ps to spare. The
+whole design was not synthesized again after this change.
+
 What was not run
 ----------------
 

@@ -247,6 +247,31 @@ module qd_tagc_bank
 
   assign look_t2 = busy_t2 && op_t2.kind == TOP_LOOK;
   assign walk_t2 = busy_t2 && op_t2.kind == TOP_WALK;
+
+  // Replacement trees of t2 and t3, and the update of t4 still on its way into the trees
+  logic              plru_wen_t3;
+  logic [PLRU_W-1:0] plru_next_t3;
+  logic              plru_wen_t4;
+  logic [BSET_W-1:0] plru_set_t4;
+  logic [ BSETS-1:0] plru_set_hot_t4;
+  logic [PLRU_W-1:0] plru_next_t4;
+  logic [PLRU_W-1:0] plru_tree_t2;
+  logic [PLRU_W-1:0] plru_tree_t3;
+
+  // Read the tree of t2 a cycle ahead, with the updates of t3 and t4 applied. The update of t3 is
+  // the younger, and it already holds that of t4 when both touch the set.
+  always_ff @(posedge clk) begin
+    if (busy_t1) begin
+      if (plru_wen_t3 && bset_t3 == op_t1.tline[SET_W-1:BANK_W]) begin
+        plru_tree_t2 <= plru_next_t3;
+      end else if (plru_wen_t4 && plru_set_t4 == op_t1.tline[SET_W-1:BANK_W]) begin
+        plru_tree_t2 <= plru_next_t4;
+      end else begin
+        plru_tree_t2 <= plru_q[op_t1.tline[SET_W-1:BANK_W]];
+      end
+    end
+  end
+
   // Valid bits, with the update of t3 applied. The ways of t3 and t4 are also kept one-hot, so
   // that the forwarding into the way choice needs no decoder.
   logic [TC_WAYS-1:0] fwd_hot_t3;
@@ -316,7 +341,7 @@ module qd_tagc_bank
   assign free_t2       = ~pinned_t2 & ~held_t2;
   assign empty_free_t2 = free_t2 & ~valid_t2;
   assign clean_free_t2 = free_t2 & ~(valid_t2 & dirty_t2);
-  assign plru_way_t2   = plru_victim(plru_q[bset_t2]);
+  assign plru_way_t2   = plru_victim(plru_tree_t2);
 
   always_comb begin
     prefer_found_t2 = 1'b1;
@@ -458,6 +483,7 @@ module qd_tagc_bank
       way_t3        <= way_t2;
       way_hot_t3    <= way_hot_t2;
       set_hot_t3    <= BSETS'(1) << bset_t2;
+      plru_tree_t3  <= plru_wen_t3 && set_t3_t2_q ? plru_next_t3 : plru_tree_t2;
       alloc_t3      <= alloc_t2;
       evict_t3      <= evict_t2;
       again_t3      <= again_t2;
@@ -488,15 +514,44 @@ module qd_tagc_bank
   assign walk_t3     = op_t3.kind == TOP_WALK;
   assign in_range_t3 = walk_line_t3 >= walk_range.low && walk_line_t3 < walk_range.high;
 
-  // Update valid bits and replacement a cycle after the decision, which t2 sees forwarded
+  // Update the tree of the one set that t3 touches and write it a cycle later. Writing the trees
+  // straight from t3 made the way and set flops of t3 fan out to every set's tree, the worst path of
+  // the design. Until the write, t1 and t2 take the new tree from the update registers.
+  assign plru_wen_t3  = busy_t3 && op_t3.kind == TOP_LOOK && !again_t3 && !repair_t3;
+  assign plru_next_t3 = plru_touch(plru_tree_t3, way_t3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plru_wen_t4 <= 1'b0;
+    end else begin
+      plru_wen_t4 <= plru_wen_t3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (busy_t3) begin
+      plru_set_t4     <= bset_t3;
+      plru_set_hot_t4 <= set_hot_t3;
+      plru_next_t4    <= plru_next_t3;
+    end
+  end
+
+  // Write the registered tree
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plru_q <= '0;
+    end else if (plru_wen_t4) begin
+      for (int b = 0; b < BSETS; b++) begin
+        if (plru_set_hot_t4[b]) plru_q[b] <= plru_next_t4;
+      end
+    end
+  end
+
+  // Update valid bits a cycle after the decision, which t2 sees forwarded
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
-      plru_q  <= '0;
     end else if (busy_t3) begin
-      if (op_t3.kind == TOP_LOOK && !again_t3 && !repair_t3) begin
-        plru_q[bset_t3] <= plru_touch(plru_q[bset_t3], way_t3);
-      end
       for (int b = 0; b < BSETS; b++) begin
         if (set_hot_t3[b]) begin
           if (alloc_t3 && !repair_t3) begin
