@@ -153,6 +153,8 @@ ahead of it in the arbitration order asks for. A source whose head cannot fit ev
 it holds back the later sources of its own protocol, so that they cannot spend its protocol's turn. Whether a head
 fits alone is judged against the frame's size before the last take, which is known early, and only the final compare
 uses the exact size. The sum of the requests bounds what is taken, so the take is one adder tree deep.
+The exact size is kept as a base and the registered cost of each source's last take. These nine terms are reduced
+in carry-save form to two, and only those two are added, so a single carry chain stands in front of the fit.
 
 A plan cycle with a grant closes the open frame and sends it. A plan cycle without a grant, during a replay or while
 the link is not active, leaves the open frame open, so it keeps taking until it holds four entries of each source or

@@ -914,6 +914,84 @@ packer's take described in the previous section. The clock is therefore still mi
 issue with -104.1 ps as the best whole-design figure of this round of changes (the packer's run before the tag
 cache changes were joined).
 
+Open frame size in carry-save form
+----------------------------------
+
+The packer now reduces the base and the eight registered take costs of the open frame to two terms in carry-save
+form, and only those two are added, so one carry chain stands between the flops and the room instead of a chain of
+nine adds. The debit of a source is chosen by its lane 1 take instead of added from both lanes, because lane 1 is
+never taken without lane 0. The first run below is the packer alone before the change, and the other two were made
+after it.
+
+.. list-table:: Runs in order, slow corner, 480 MHz
+   :header-rows: 1
+
+   * - Run
+     - After
+     - Worst setup slack (ps)
+     - Worst endpoint
+     - Layout estimate (ps)
+   * - ``make synth TOP=qd_txpk TOOL_THREADS=3``
+     - No change (the branch's starting point)
+     - +48.5 (flops +123.8)
+     - ``pk_crd_debit``, from a credit count through the take
+     - +67
+   * - ``make synth TOP=qd_txpk TOOL_THREADS=3``
+     - Open frame size in carry-save form, debit chosen by lane 1
+     - +57.0 (flops +139.8)
+     - ``pk_crd_debit``, from a credit count through the take
+     - +63
+   * - ``make synth TOOL_THREADS=3``
+     - Open frame size in carry-save form, debit chosen by lane 1
+     - -71.3 (total -2,005.5)
+     - ``tags_q`` of the tag cache's wait buffer
+     - +98
+
+Alone, the packer now meets the clock with 57.0 ps to spare, which is more than the 50 ps that a unit needs alone.
+The whole-design run has 820,848 cells and 135,917 register bits. Its worst slack into each unit is shown below,
+next to the previous whole-design run.
+
+.. list-table:: Worst setup slack into each unit, whole design (ps)
+   :header-rows: 1
+
+   * - Unit
+     - Before
+     - After
+     - Worst endpoint after, and its start
+   * - ``qd_tagc``
+     - -167.8
+     - -71.3
+     - ``u_wait.tags_q``
+   * - ``qd_cport``
+     - -28.9
+     - -70.2
+     - ``u_txq_snp.valid_q``, from ``u_txq_req.rd_next_q`` through the packer's take
+   * - ``qd_strm``
+     - +75.6
+     - -61.8
+     - ``u_txq.valid_q``, from ``used_take_q`` of the packer through the take
+   * - ``qd_axib``
+     - -14.1
+     - -28.1
+     - ``u_txq_rsp.count_q``, from ``u_txq_req.rd_next_q`` of the coherent port through the packer's take
+   * - ``qd_txpk``
+     - -43.2
+     - -12.7
+     - ``buf_count_q``, from ``used_take_q``
+   * - ``qd_crd``
+     - +37.7
+     - +32.6
+     - ``debit_q``
+
+The packer's own miss fell from 43.2 ps to 12.7 ps, but the clock is still missed in the whole design, and this
+remains a known issue. The packer's path and the stream unit's still start at ``used_take_q``. On the packer's path
+the last full adder of the sum drives six loads through the smallest cell and ends at 910 ps, before any sizing,
+and the room and the compare after it take the rest of the cycle. The paths of the coherent port and the AXI bridge now start at the read pointer of the coherent
+request queue and reach the fit through the entry multiplexers of its head, which is the other fix that is not yet
+made (a small copy of the request queue's line and mask flags). The stream unit and the coherent port moved by more
+than 100 ps on paths whose logic outside the packer was not changed, so part of the difference between the two runs
+comes from how synthesis placed the shared logic, not from the change alone.
+
 What was not run
 ----------------
 

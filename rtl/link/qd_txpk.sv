@@ -110,6 +110,7 @@ module qd_txpk
   logic                                                                       single_any;
   logic        [      SRCS-1:0][     CNT_W-1:0]                               take_count;
   logic        [     LANES-1:0]                                               lane_line;
+  logic        [      SRCS-1:0][   DEBIT_W-1:0]                               src_lines;
 
   logic                                                                       plan_commit;
   logic                                                                       plan_empty;
@@ -141,12 +142,38 @@ module qd_txpk
     return (used > limit) ? '0 : limit - used;
   endfunction
 
-  // Sum the open frame
+  // Add three terms without carrying
+  function automatic logic [1:0][USED_W-1:0] compress(logic [USED_W-1:0] first, logic [USED_W-1:0] second,
+                                                       logic [USED_W-1:0] third);
+    compress[0] = first ^ second ^ third;
+    compress[1] = ((first & second) | (first & third) | (second & third)) << 1;
+  endfunction
+
+  // Sum the open frame. The base and the eight registered costs are reduced in carry-save form to two terms
+  // and only those are carried, because a chain of nine adds here put about 600 ps in front of the fit.
   always_comb begin
-    open_used = used_base_q;
+    logic [SRCS:0][USED_W-1:0] term;
+    logic [   5:0][USED_W-1:0] level1;
+    logic [   3:0][USED_W-1:0] level2;
+    logic [   2:0][USED_W-1:0] level3;
+    logic [   1:0][USED_W-1:0] level4;
+
+    term[SRCS] = used_base_q;
     for (int unsigned source = 0; source < SRCS; source++) begin
-      open_used = open_used + USED_W'(used_take_q[source]);
+      term[source] = USED_W'(used_take_q[source]);
     end
+
+    // Reduce nine terms to two
+    level1[1:0] = compress(term[0], term[1], term[2]);
+    level1[3:2] = compress(term[3], term[4], term[5]);
+    level1[5:4] = compress(term[6], term[7], term[8]);
+    level2[1:0] = compress(level1[0], level1[1], level1[2]);
+    level2[3:2] = compress(level1[3], level1[4], level1[5]);
+    level3[1:0] = compress(level2[0], level2[1], level2[2]);
+    level3[2]   = level2[3];
+    level4      = compress(level3[0], level3[1], level3[2]);
+
+    open_used = level4[0] + level4[1];
   end
 
   assign open_line   = line_base_q || (line_take_q != '0);
@@ -262,15 +289,22 @@ module qd_txpk
     end
   end
 
-  // Pop and debit what was taken
+  // Count the lines of both heads ahead of the take
+  always_comb begin
+    for (int unsigned source = 0; source < SRCS; source++) begin
+      src_lines[source] = DEBIT_W'(src_line[source][0]) + DEBIT_W'(src_line[source][1]);
+    end
+  end
+
+  // Pop and debit what was taken. Lane 1 is never taken without lane 0, so a taken lane 1 means two.
   always_comb begin
     pk_crd_debit = '0;
     for (int unsigned source = 0; source < SRCS; source++) begin
       pk_src_pop[source] = take[source];
-      pk_crd_debit[SRC_POOL[source]] = DEBIT_W'(take[source][0]) + DEBIT_W'(take[source][1]);
+      pk_crd_debit[SRC_POOL[source]] = take[source][1] ? DEBIT_W'(2) : DEBIT_W'(take[source][0]);
       if (SRC_WD[source]) begin
-        pk_crd_debit[src_line_pool(source)] = DEBIT_W'(take[source][0] && src_line[source][0]) +
-            DEBIT_W'(take[source][1] && src_line[source][1]);
+        pk_crd_debit[src_line_pool(source)] = take[source][1] ? src_lines[source] :
+            DEBIT_W'(take[source][0] && src_line[source][0]);
       end
     end
   end
