@@ -18,14 +18,24 @@ Constraints
      - Value
    * - Clock ``clk``
      - 2,083 ps (480 MHz)
-   * - Input delay of every input but ``clk``, maximum and minimum
+   * - Virtual clock ``clk_port``, same period
+     - Source latency of 200 ps in units with macros, 0 in the others (``PORT_CLOCK_LATENCY``)
+   * - Input delay of every input but ``clk``, maximum and minimum, from ``clk_port``
      - 417 ps and 42 ps
-   * - Output delay of every output, maximum and minimum
+   * - Output delay of every output, maximum and minimum, from ``clk_port``
      - 417 ps and 42 ps
    * - Timing exceptions
      - None
 
-The port delays stand for a fifth of the period on the far side of each port, as in synthesis. A unit's ``rst_n``
+The port delays stand for a fifth of the period on the far side of each port, as in synthesis. They are counted
+from the virtual clock ``clk_port``, which stands for the flops of the neighboring units. Those flops sit behind the
+same clock tree as the unit's own, so in a unit with macros the virtual clock is given the tree's insertion delay as
+a source latency. Without it, an input that reaches a macro's data pin through little logic needs about 220 ps of
+hold buffers, because the macro's clock arrives through the tree while the input is timed from the clock port. The
+200 ps is the insertion delay of the tree of ``qd_rply`` at BC, the smaller of the two corners, so hold is not
+overstated at either corner. The same figure is set as the ideal latency of ``clk`` until the tree is built. Note
+that the latency of the virtual clock must be a source latency, because the flow drops a virtual clock's network
+latency once the tree is built. A unit's ``rst_n``
 comes from flops of the top level, so it is timed like any other input, and recovery and removal of the
 asynchronous resets are checked. Synthesis of the whole design (``make synth``) keeps its false path from the
 top-level ``rst_n``, which only the reset synchronizer reads.
@@ -237,27 +247,27 @@ fill left out), and area is that of the cells and macros. Slack is in ps.
      - 24.1
      - clean
    * - ``qd_rply``
-     - 27,089
-     - 16,793.2
+     - 20,973
+     - 16,088.7
      - 5
-     - 26,365 of 26,365
+     - 18,390 of 18,390
      - 0
-     - 280.9
-     - -169.6
-     - 843.0
-     - -122.6
-     - hold missed
+     - 537.4
+     - 70.1
+     - 976.8
+     - 25.8
+     - clean
    * - ``qd_strm``
-     - 41,589
-     - 9,735.9
+     - 
+     - 
      - 18
-     - not counted
-     - 1,767
-     - (230.4)
-     - (-283.1)
+     - not all
+     - 1,694
+     - (632.1)
+     - (39.5)
      - 
-     - 
-     - DRC, hold; extraction refused
+     - (33.5)
+     - DRC, stopped after routing
    * - ``qd_cport``
      - 
      - 
@@ -281,16 +291,16 @@ fill left out), and area is that of the cells and macros. Slack is in ps.
      - 
      - not run to the end
    * - ``qd_tagx``
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run to the end
+     - 119,484
+     - 23,446.9
+     - 38
+     - 116,606 of 116,606
+     - 0
+     - 205.3
+     - 40.6
+     - 745.1
+     - 19.3
+     - clean
    * - ``qd_tagc``
      - 
      - 
@@ -303,13 +313,13 @@ fill left out), and area is that of the cells and macros. Slack is in ps.
      - 
      - not run to the end
 
-Seven units were laid out to the end. Five of them are clean, ``qd_rply`` routes clean and misses hold, and
-``qd_strm`` ends with router DRC violations at its macro pins, so the final extraction refuses it and its slack is
-the estimate after global routing, at the worse corner, in parentheses. The router of that run stopped after 6
-iterations (``DETAILED_ROUTE_END_ITERATION``) to fit the run into the time left, and the full 64 had left about the
-same count in an earlier run. ``qd_cport``, ``qd_axib``, ``qd_tagx`` and ``qd_tagc`` were stopped before the end.
-Earlier runs of ``qd_tagx`` and ``qd_strm`` with pins on every track of M4 and M5 left thousands of DRC violations,
-most of them at the macro pins. ``make pnr`` therefore fails, and the known issues below give the causes.
+The rows of ``qd_rply``, ``qd_strm`` and ``qd_tagx`` come from runs with the port clock described under
+Constraints. The other units have no macros, so their constraints did not change and their rows come from the runs
+before it. Eight units are clean. ``qd_strm`` ends with router DRC violations at the pins of its macros, and the
+flow stops after detailed routing, so its slack is the estimate after global routing in parentheses. The router of
+that run stopped after 6 iterations (``DETAILED_ROUTE_END_ITERATION``) to fit the run into the time left, and the
+full 64 had left about the same count in an earlier run. ``qd_cport``, ``qd_axib`` and ``qd_tagc`` were stopped
+before the end. ``make pnr`` therefore fails, and the known issues below give the causes.
 
 .. list-table:: Equivalence by unit (``make eqcheck``)
    :header-rows: 1
@@ -329,10 +339,10 @@ most of them at the macro pins. ``make pnr`` therefore fails, and the known issu
    * - ``qd_flt``
      - Equivalent, unknown values of the RTL free (48 s)
    * - ``qd_rply``
-     - Equivalent, unknown values of the RTL free (30 s)
-   * - ``qd_strm``
-     - Equivalent (32 s)
-   * - ``qd_cport``, ``qd_axib``, ``qd_tagx``, ``qd_tagc``
+     - Equivalent, unknown values of the RTL free (25 s)
+   * - ``qd_tagx``
+     - Equivalent, unknown values of the RTL free (349 s)
+   * - ``qd_strm``, ``qd_cport``, ``qd_axib``, ``qd_tagc``
      - Not checked, no routed netlist
 
 ``make gls`` passed link_up, directed_coherent, axi_directed, stream_directed and tag_directed with both dies as
@@ -352,7 +362,7 @@ The runs shared eight cores with other work and used one thread each, so expect 
    * - Synthesis of a unit for layout
      - 1 s (``qd_crd``) to 79 s (``qd_txpk``)
    * - Layout of a unit
-     - 75 s (``qd_crd``), 186 s (``qd_crc``), 240 s (``qd_lsm``), 445 s (``qd_flt``), 495 s (``qd_rply``), 1,853 s (``qd_rxup``), 2,069 s (``qd_txpk``)
+     - 75 s (``qd_crd``), 136 s (``qd_rply``), 186 s (``qd_crc``), 240 s (``qd_lsm``), 445 s (``qd_flt``), 997 s (``qd_tagx``), 1,853 s (``qd_rxup``), 2,069 s (``qd_txpk``)
    * - Equivalence of a unit
      - 5 s (``qd_crd``) to 606 s (``qd_txpk``)
    * - Synthesis of the whole design for ``make gls`` and ``make xcheck``
@@ -367,16 +377,20 @@ Known issues
 
 These were found in the runs above and are not fixed.
 
-- Every connected pin of a ``fakeregfile_128x64`` or ``fakeregfile_64x64`` macro leaves a router DRC violation.
-  The platform's view of these macros has its M4 obstruction 0.076 µm inside the M4 pins, and the end of each wire
-  that reaches a pin is closer to it than the rules allow ("Fixed Spacing", "Lef58EolKeepOut"). In ``qd_strm``,
-  1,872 of 1,927 violations lay within 1 µm of a macro's pin edge, and about 1,500 to 2,500 were left with a halo of
-  2, 5 and 10 µm, with pins on every track, and with wires allowed off the tracks. The ``fakeram7_256x256`` macros of
-  ``qd_rply``, whose obstruction covers the pins, route clean. Every unit with these macros is affected
-  (``qd_strm``, ``qd_cport``, ``qd_axib``, ``qd_tagx`` and ``qd_tagc``).
-- Hold fails where an input reaches a macro's data pin through little logic. The input's minimum delay of 42 ps is
-  counted from the clock port, while the macro's clock arrives about 210 ps later through the tree and the macro
-  needs 50 ps of hold, so each such input needs about 220 ps of buffers. Hold repair stopped at its limit on
-  buffers in ``qd_rply``. The fix proposed is to time the port delays against a virtual clock whose latency follows
-  the clock tree, because the flops that drive these inputs in the neighboring unit sit behind the same tree. It
-  was not tried, and it moves the setup slack of every port.
+- ``qd_strm`` keeps router DRC violations at its ``fakeregfile_128x64`` macros: 1,694 after 6 iterations, 1,653
+  of them within 1 µm of a macro's pin edge. Five of the 18 macros hold 1,567 of them (445, 376, 335, 296 and 115),
+  and the other 13 have 0 to 32 each. Most are M4 spacing and end-of-line faults, or shorts, between a wire that
+  ends on a pin and the macro's own M4 power stripes or obstruction. The platform's view of this macro starts its M4
+  power stripes 0.024 µm inside the pins, in line with 52 of its 210 pins, where ``fakeregfile_64x64`` keeps
+  0.072 µm and has no pin in line.
+
+  What makes a macro fail is not known. Trial layouts of a lone ``fakeregfile_128x64``, and of one or two
+  ``fakeregfile_64x64`` in every orientation and 2.7 µm or 12 µm apart, each with flops on every pin, routed clean,
+  and ``qd_tagx`` routes its 38 ``fakeregfile_64x64`` clean. Vias kept inside the M4 pins
+  (``VIA_IN_PIN_MIN_LAYER`` and ``VIA_IN_PIN_MAX_LAYER`` set to M4) left exactly the same count. A utilization of
+  30% with a placement density of 0.45 left 1,836, with six other macros failing (137 to 371 each), so the failing
+  macros change with the placement. Earlier runs with a halo of 2, 5 and 10 µm, with pins on every track and with
+  wires off the tracks left 1,500 to 2,500. If the cause is the view, the fix is a corrected abstract of the macro,
+  which the project does not change. ``qd_cport`` and ``qd_tagc`` hold the same macro and may fail in the same
+  way.
+- ``qd_cport``, ``qd_axib`` and ``qd_tagc`` were not laid out to the end, so they have no figures.

@@ -111,7 +111,7 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | AXI W and R beats, and stream beats each way, with the link to themselves | one a cycle | 1.000 | `make test` (`dv/top`, targets_axi_rate) |
 | Tag lookups a cycle on sequential hits, tag cache alone | at least 1.43, the read rate of 2.85 lines a flit | 2.000 | `make test` (`dv/unit/tagc`) |
 | Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -124.7 ps | `make synth` |
-| Units laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners | 12 of 12 | 6 of 12 (4 not run to the end) | `make pnr` |
+| Units laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners | 12 of 12 | 8 of 12 (3 not run to the end) | `make pnr` |
 | Routed units proved equal to their RTL | every unit | 8 of 8 routed | `make eqcheck` |
 | Top-level tests on the netlist of the whole design, both dies | pass | 5 of 5 passed | `make gls` |
 | Control outputs known after reset from unknown values, netlist, 2,000 cycles | every one | every one | `make xcheck` |
@@ -204,12 +204,8 @@ counted. The figures for each unit, from the same run, are:
   mutants. In that run the two-die testbench folder, built with coverage counting, took 656 s, the longest unit
   folder (`dv/unit/pkrx`) 342 s, and the mutant runs 598 s. The mutant runs of the top level rebuild the testbench
   three times.
-- Layout: `make pnr` fails. In its last runs `qd_txpk`, `qd_rxup`, `qd_crc`, `qd_lsm`, `qd_crd` and `qd_flt` were clean at both
-  corners, `qd_rply` routed clean and missed hold, `qd_strm` kept router DRC violations, and `qd_cport`, `qd_axib`,
-  `qd_tagx` and `qd_tagc` were not run to the end. `make eqcheck` proved all eight routed units equal to their RTL. Every connected pin of the platform's
-  `fakeregfile` macros leaves a router DRC violation, because the macro's view puts its M4 obstruction closer to
-  the pins than the wire ends may come. This affects `qd_strm` (1,767 violations after 6 iterations), `qd_cport`,
-  `qd_axib`, `qd_tagx` and `qd_tagc`. Inputs that reach a macro's data pins through little logic miss hold, because
-  their minimum delay is counted from the clock port while the macro's clock comes about 210 ps later through the
-  tree: `qd_rply` misses hold by 122.6 ps at the fast corner and 169.6 ps at the slow one. Both faults and the fixes
-  proposed are in Layout and sign-off (`doc/layout.rst`).
+- Layout: `make pnr` fails. In its last runs `qd_txpk`, `qd_rxup`, `qd_crc`, `qd_lsm`, `qd_crd`, `qd_flt`, `qd_rply`
+  and `qd_tagx` were clean at both corners, and `make eqcheck` proved all eight equal to their RTL. `qd_strm` keeps
+  1,694 router DRC violations after 6 iterations, nearly all at the pins of five of its 18 `fakeregfile_128x64`
+  macros, and its cause is not known. `qd_cport`, `qd_axib` and `qd_tagc` were not run to the end. Layout and
+  sign-off (`doc/layout.rst`) gives the figures and what was tried.
