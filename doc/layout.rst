@@ -61,6 +61,13 @@ Every step is timed at two corners of the platform: WC (SS cells, 0.63 V, 100 °
      - M4 and M6 on the left and right edges, M5 and M7 on the top and bottom, every second track
    * - Routing layers
      - M2 to M7
+   * - Macros kept off the M5 tracks over their pins
+     - ``fakeregfile_128x64`` (``OFF_TRACK_MACROS``)
+
+The ``fakeregfile_128x64`` view starts its M4 power stripes 0.024 µm inside its pins, which are 0.024 µm wide. A
+via that the router lands on an M5 track in the middle of such a pin covers M4 past the pin's inner edge, within
+spacing of the stripes. After macro placement, ``pnr/macro_tracks.tcl`` therefore moves each of these macros
+sideways by less than a track, so that its column of pins lies midway between two M5 tracks.
 
 The pins of a unit are most of its signals, and several units have more pins than the edge of their cells can
 hold. These get a lower utilization, chosen so that about 15% of the pin positions stay free:
@@ -262,11 +269,11 @@ fill left out), and area is that of the cells and macros. Slack is in ps.
      - 
      - 18
      - not all
-     - 1,694
-     - (632.1)
-     - (39.5)
+     - 247
+     - (662.8)
+     - (13.9)
      - 
-     - (33.5)
+     - (76.3)
      - DRC, stopped after routing
    * - ``qd_cport``
      - 
@@ -316,9 +323,9 @@ fill left out), and area is that of the cells and macros. Slack is in ps.
 The rows of ``qd_rply``, ``qd_strm`` and ``qd_tagx`` come from runs with the port clock described under
 Constraints. The other units have no macros, so their constraints did not change and their rows come from the runs
 before it. Eight units are clean. ``qd_strm`` ends with router DRC violations at the pins of its macros, and the
-flow stops after detailed routing, so its slack is the estimate after global routing in parentheses. The router of
-that run stopped after 6 iterations (``DETAILED_ROUTE_END_ITERATION``) to fit the run into the time left, and the
-full 64 had left about the same count in an earlier run. ``qd_cport``, ``qd_axib`` and ``qd_tagc`` were stopped
+flow stops after detailed routing, so its slack is the estimate after global routing in parentheses. Its row comes
+from the flow run alone on the netlist that ``make pnr`` synthesized, with the macros moved off the tracks, and the
+router stopped after 6 iterations (``DETAILED_ROUTE_END_ITERATION``) to fit the run into the time left. ``qd_cport``, ``qd_axib`` and ``qd_tagc`` were stopped
 before the end. ``make pnr`` therefore fails, and the known issues below give the causes.
 
 .. list-table:: Equivalence by unit (``make eqcheck``)
@@ -377,20 +384,12 @@ Known issues
 
 These were found in the runs above and are not fixed.
 
-- ``qd_strm`` keeps router DRC violations at its ``fakeregfile_128x64`` macros: 1,694 after 6 iterations, 1,653
-  of them within 1 µm of a macro's pin edge. Five of the 18 macros hold 1,567 of them (445, 376, 335, 296 and 115),
-  and the other 13 have 0 to 32 each. Most are M4 spacing and end-of-line faults, or shorts, between a wire that
-  ends on a pin and the macro's own M4 power stripes or obstruction. The platform's view of this macro starts its M4
-  power stripes 0.024 µm inside the pins, in line with 52 of its 210 pins, where ``fakeregfile_64x64`` keeps
-  0.072 µm and has no pin in line.
-
-  What makes a macro fail is not known. Trial layouts of a lone ``fakeregfile_128x64``, and of one or two
-  ``fakeregfile_64x64`` in every orientation and 2.7 µm or 12 µm apart, each with flops on every pin, routed clean,
-  and ``qd_tagx`` routes its 38 ``fakeregfile_64x64`` clean. Vias kept inside the M4 pins
-  (``VIA_IN_PIN_MIN_LAYER`` and ``VIA_IN_PIN_MAX_LAYER`` set to M4) left exactly the same count. A utilization of
-  30% with a placement density of 0.45 left 1,836, with six other macros failing (137 to 371 each), so the failing
-  macros change with the placement. Earlier runs with a halo of 2, 5 and 10 µm, with pins on every track and with
-  wires off the tracks left 1,500 to 2,500. If the cause is the view, the fix is a corrected abstract of the macro,
-  which the project does not change. ``qd_cport`` and ``qd_tagc`` hold the same macro and may fail in the same
-  way.
+- ``qd_strm`` keeps 247 router DRC violations after 6 iterations, all within 1 µm of the pin edge of eight of its 18
+  ``fakeregfile_128x64`` macros (1 to 76 each). They are M4 spacing, end-of-line and short faults between a wire
+  that ends on a pin and the macro's own M4 power stripes or obstruction, as before the macros were moved off the
+  tracks, when 1,694 were left. Vias kept inside the M4 pins (``VIA_IN_PIN_MIN_LAYER`` and
+  ``VIA_IN_PIN_MAX_LAYER`` set to M4) and a utilization of 30% with a placement density of 0.45 did not help. The
+  ``fakeregfile_64x64`` macros keep their stripes 0.072 µm from the pins, and ``qd_tagx`` routes its 38 of them
+  clean. The likely fix is a corrected abstract of ``fakeregfile_128x64`` with its stripes pulled back
+  from the pins, which the project does not change. ``qd_cport`` and ``qd_tagc`` hold the same macro.
 - ``qd_cport``, ``qd_axib`` and ``qd_tagc`` were not laid out to the end, so they have no figures.
