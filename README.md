@@ -206,6 +206,6 @@ counted. The figures for each unit, from the same run, are:
   three times.
 - Layout: `make pnr` fails. In its last runs `qd_txpk`, `qd_rxup`, `qd_crc`, `qd_lsm`, `qd_crd`, `qd_flt`, `qd_rply`
   and `qd_tagx` were clean at both corners, and `make eqcheck` proved all eight equal to their RTL. `qd_strm` keeps
-  247 router DRC violations after 6 iterations at the pins of its `fakeregfile_128x64` macros, whose view puts its
-  M4 power stripes 0.024 µm inside the pins. The likely fix is a corrected view of the macro. `qd_cport`, `qd_axib` and `qd_tagc` were not run to the end. Layout and
-  sign-off (`doc/layout.rst`) gives the figures and what was tried.
+  247 router DRC violations after 6 iterations at the pins of its `fakeregfile_128x64` macros, whose view puts its M4
+  power stripes 0.024 µm inside the pins. The likely fix is a corrected view of the macro. `qd_cport`, `qd_axib` and
+  `qd_tagc` were not run to the end. Layout and sign-off (`doc/layout.rst`) gives the figures and what was tried.
