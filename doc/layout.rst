@@ -268,8 +268,8 @@ fill left out), and area is that of the cells and macros. Slack is in ps.
      - 
      - 
      - 18
-     - not all
-     - 247
+     - not counted
+     - 6
      - (662.8)
      - (13.9)
      - 
@@ -287,16 +287,16 @@ fill left out), and area is that of the cells and macros. Slack is in ps.
      - 
      - not run to the end
    * - ``qd_axib``
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run to the end
+     - 182,186
+     - 30,642.0
+     - 42
+     - 174,750 of 174,750
+     - 0
+     - 18.0
+     - 2.4
+     - 796.0
+     - 28.8
+     - clean
    * - ``qd_tagx``
      - 119,484
      - 23,446.9
@@ -320,12 +320,14 @@ fill left out), and area is that of the cells and macros. Slack is in ps.
      - 
      - not run to the end
 
-The rows of ``qd_rply``, ``qd_strm`` and ``qd_tagx`` come from runs with the port clock described under
+The rows of ``qd_rply``, ``qd_strm``, ``qd_axib`` and ``qd_tagx`` come from runs with the port clock described under
 Constraints. The other units have no macros, so their constraints did not change and their rows come from the runs
-before it. Eight units are clean. ``qd_strm`` ends with router DRC violations at the pins of its macros, and the
-flow stops after detailed routing, so its slack is the estimate after global routing in parentheses. Its row comes
-from the flow run alone on the netlist that ``make pnr`` synthesized, with the macros moved off the tracks, and the
-router stopped after 6 iterations (``DETAILED_ROUTE_END_ITERATION``) to fit the run into the time left. ``qd_cport``, ``qd_axib`` and ``qd_tagc`` were stopped
+before it. The run of ``qd_axib`` kept vias inside the M4 pins (``VIA_IN_PIN_MIN_LAYER`` and
+``VIA_IN_PIN_MAX_LAYER`` set to M4), which is not part of the configuration. Nine units are clean. ``qd_strm`` ends
+with router DRC violations at the pins of its macros, and the flow stops after detailed routing, so its slack is the
+estimate after global routing in parentheses. Its row comes from the flow run alone on the netlist that ``make pnr``
+synthesized, with the macros moved off the tracks. The router ran 20 iterations (``DETAILED_ROUTE_END_ITERATION``)
+and left 6 violations, and the flow was not run past routing in the time left. ``qd_cport`` and ``qd_tagc`` were stopped
 before the end. ``make pnr`` therefore fails, and the known issues below give the causes.
 
 .. list-table:: Equivalence by unit (``make eqcheck``)
@@ -349,7 +351,9 @@ before the end. ``make pnr`` therefore fails, and the known issues below give th
      - Equivalent, unknown values of the RTL free (25 s)
    * - ``qd_tagx``
      - Equivalent, unknown values of the RTL free (349 s)
-   * - ``qd_strm``, ``qd_cport``, ``qd_axib``, ``qd_tagc``
+   * - ``qd_axib``
+     - Equivalent, unknown values of the RTL free (127 s)
+   * - ``qd_strm``, ``qd_cport``, ``qd_tagc``
      - Not checked, no routed netlist
 
 ``make gls`` passed link_up, directed_coherent, axi_directed, stream_directed and tag_directed with both dies as
@@ -369,7 +373,7 @@ The runs shared eight cores with other work and used one thread each, so expect 
    * - Synthesis of a unit for layout
      - 1 s (``qd_crd``) to 79 s (``qd_txpk``)
    * - Layout of a unit
-     - 75 s (``qd_crd``), 136 s (``qd_rply``), 186 s (``qd_crc``), 240 s (``qd_lsm``), 445 s (``qd_flt``), 997 s (``qd_tagx``), 1,853 s (``qd_rxup``), 2,069 s (``qd_txpk``)
+     - 75 s (``qd_crd``), 136 s (``qd_rply``), 186 s (``qd_crc``), 240 s (``qd_lsm``), 445 s (``qd_flt``), 997 s (``qd_tagx``), 1,484 s (``qd_axib``), 1,853 s (``qd_rxup``), 2,069 s (``qd_txpk``)
    * - Equivalence of a unit
      - 5 s (``qd_crd``) to 606 s (``qd_txpk``)
    * - Synthesis of the whole design for ``make gls`` and ``make xcheck``
@@ -384,12 +388,12 @@ Known issues
 
 These were found in the runs above and are not fixed.
 
-- ``qd_strm`` keeps 247 router DRC violations after 6 iterations, all within 1 µm of the pin edge of eight of its 18
-  ``fakeregfile_128x64`` macros (1 to 76 each). They are M4 spacing, end-of-line and short faults between a wire
-  that ends on a pin and the macro's own M4 power stripes or obstruction, as before the macros were moved off the
-  tracks, when 1,694 were left. Vias kept inside the M4 pins (``VIA_IN_PIN_MIN_LAYER`` and
+- ``qd_strm`` keeps 6 router DRC violations after 20 iterations, at two pins of one ``fakeregfile_128x64`` macro
+  (``u_rxq.g_bank[0]`` column 1). They are M4 spacing, end-of-line and short faults between a wire that ends on a
+  pin and the macro's own M4 power stripes or obstruction. After 6 iterations 247 were left with the macros moved
+  off the tracks, and 1,694 without the move. Vias kept inside the M4 pins (``VIA_IN_PIN_MIN_LAYER`` and
   ``VIA_IN_PIN_MAX_LAYER`` set to M4) and a utilization of 30% with a placement density of 0.45 did not help. The
   ``fakeregfile_64x64`` macros keep their stripes 0.072 µm from the pins, and ``qd_tagx`` routes its 38 of them
   clean. The likely fix is a corrected abstract of ``fakeregfile_128x64`` with its stripes pulled back
   from the pins, which the project does not change. ``qd_cport`` and ``qd_tagc`` hold the same macro.
-- ``qd_cport``, ``qd_axib`` and ``qd_tagc`` were not laid out to the end, so they have no figures.
+- ``qd_cport`` and ``qd_tagc`` were not laid out to the end, so they have no figures.

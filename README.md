@@ -111,8 +111,8 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | AXI W and R beats, and stream beats each way, with the link to themselves | one a cycle | 1.000 | `make test` (`dv/top`, targets_axi_rate) |
 | Tag lookups a cycle on sequential hits, tag cache alone | at least 1.43, the read rate of 2.85 lines a flit | 2.000 | `make test` (`dv/unit/tagc`) |
 | Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -124.7 ps | `make synth` |
-| Units laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners | 12 of 12 | 8 of 12 (3 not run to the end) | `make pnr` |
-| Routed units proved equal to their RTL | every unit | 8 of 8 routed | `make eqcheck` |
+| Units laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners | 12 of 12 | 9 of 12 (2 not run to the end) | `make pnr` |
+| Routed units proved equal to their RTL | every unit | 9 of 9 routed | `make eqcheck` |
 | Top-level tests on the netlist of the whole design, both dies | pass | 5 of 5 passed | `make gls` |
 | Control outputs known after reset from unknown values, netlist, 2,000 cycles | every one | every one | `make xcheck` |
 | Line coverage of `rtl/`, every testbench merged | at least 90% | 99.6% (2,251 of 2,260 lines) | `make coverage` |
@@ -204,8 +204,8 @@ counted. The figures for each unit, from the same run, are:
   mutants. In that run the two-die testbench folder, built with coverage counting, took 656 s, the longest unit
   folder (`dv/unit/pkrx`) 342 s, and the mutant runs 598 s. The mutant runs of the top level rebuild the testbench
   three times.
-- Layout: `make pnr` fails. In its last runs `qd_txpk`, `qd_rxup`, `qd_crc`, `qd_lsm`, `qd_crd`, `qd_flt`, `qd_rply`
-  and `qd_tagx` were clean at both corners, and `make eqcheck` proved all eight equal to their RTL. `qd_strm` keeps
-  247 router DRC violations after 6 iterations at the pins of its `fakeregfile_128x64` macros, whose view puts its M4
-  power stripes 0.024 µm inside the pins. The likely fix is a corrected view of the macro. `qd_cport`, `qd_axib` and
+- Layout: `make pnr` fails. In its last runs `qd_txpk`, `qd_rxup`, `qd_crc`, `qd_lsm`, `qd_crd`, `qd_flt`, `qd_rply`,
+  `qd_axib` and `qd_tagx` were clean at both corners, and `make eqcheck` proved all nine equal to their RTL. `qd_strm`
+  keeps 6 router DRC violations after 20 iterations at the pins of its `fakeregfile_128x64` macros, whose view puts
+  its M4 power stripes 0.024 µm inside the pins. The likely fix is a corrected view of the macro. `qd_cport` and
   `qd_tagc` were not run to the end. Layout and sign-off (`doc/layout.rst`) gives the figures and what was tried.
