@@ -396,4 +396,7 @@ These were found in the runs above and are not fixed.
   ``fakeregfile_64x64`` macros keep their stripes 0.072 µm from the pins, and ``qd_tagx`` routes its 38 of them
   clean. The likely fix is a corrected abstract of ``fakeregfile_128x64`` with its stripes pulled back
   from the pins, which the project does not change. ``qd_cport`` and ``qd_tagc`` hold the same macro.
-- ``qd_cport`` and ``qd_tagc`` were not laid out to the end, so they have no figures.
+- ``qd_cport`` and ``qd_tagc`` were not laid out to the end, so they have no figures. The run of ``qd_cport`` was
+  stopped in global routing. Its hold repair after the clock tree found 22,710 endpoints short, inserted 31,246
+  buffers and still left -453.5 ps at register inputs inside the unit (``u_txq_req.entry_q``), so expect it to
+  miss hold.
