@@ -1025,6 +1025,55 @@ made (a small copy of the request queue's line and mask flags). The stream unit 
 than 100 ps on paths whose logic outside the packer was not changed, so part of the difference between the two runs
 comes from how synthesis placed the shared logic, not from the change alone.
 
+Whole design with the replacement update and the carry-save frame size
+----------------------------------------------------------------------
+
+``make synth TOOL_THREADS=3`` was run on the whole design with both changes above. The run has 819,808 cells and
+136,129 register bits, an area of 199,066 µm² with the macros, a worst setup slack of -230.9 ps and a total negative
+slack of -126,600 ps.
+
+.. list-table:: Worst setup slack into each unit, whole design, last run (ps)
+   :header-rows: 1
+
+   * - Unit
+     - Slack
+     - Worst endpoint
+   * - ``qd_tagc``
+     - -230.9
+     - ``u_wb.data_q``, from the write-back buffer's ``head_q``
+   * - ``qd_axib``
+     - -49.4
+     - ``u_rxq_dat.stage_q``
+   * - ``qd_cport``
+     - -5.4
+     - ``u_txq_req.count_q``
+   * - ``qd_txpk``
+     - +7.2
+     - ``buf_count_q``
+   * - ``qd_crd``
+     - +14.8
+     - ``pending_q``
+   * - ``qd_flt``
+     - +54.5
+     - ``u_tag.cache_record_q``
+   * - ``qd_tagx``
+     - +58.3
+     - ``u_trk.look_out_q``
+   * - ``qd_strm``
+     - +101.5
+     - ``u_txq.rd_next_q``
+   * - Other units and the outputs
+     - +235.7 or more
+     -
+
+The replacement trees and the packer's take are no longer the worst paths. The worst path is now the merge of the
+tag cache's write-back buffer, from its head pointer through an inverter with 84 loads into every entry's data,
+which the tag cache alone had met after the same-line pairs were moved into flops. The whole design therefore still
+misses the clock. The best whole-design figure of this round of changes is -71.3 ps, from the run of the carry-save
+change before the replacement change was joined, and the figure of the last RTL is -230.9 ps. Both are listed as a
+known issue. The fix not yet made is to select the write-back entry to merge from a one-hot head register, as the
+bank's way choice already does, so the head pointer drives no decoder.
+
 What was not run
 ----------------
 
