@@ -169,8 +169,11 @@ Data outputs and the flags that a valid qualifies (``tl_req_write``, ``s_axi_rla
 Results
 -------
 
-The figures below come from the last runs of ``make pnr`` and ``make eqcheck`` on the RTL of this branch, each unit
-on one thread of a shared machine. Cells are the standard cells after layout (buffers, ties and taps included,
+The figures below come from the last runs of ``make pnr`` and ``make eqcheck``, each unit on one thread of a shared
+machine. They were run on the RTL from before the checked-read, AXI attribute, half-slot share and timing changes
+of this release. The RTL of ``qd_rply``, ``qd_crc``, ``qd_crd``, ``qd_lsm``, ``qd_rxup`` and ``qd_strm`` has not
+changed since, and ``qd_txpk``, ``qd_axib``, ``qd_tagx``, ``qd_flt``, ``qd_cport`` and ``qd_tagc`` must be laid out
+again. Cells are the standard cells after layout (buffers, ties and taps included,
 fill left out), and area is that of the cells and macros. Slack is in ps.
 
 .. list-table:: Layout by unit (``make pnr``)
@@ -357,8 +360,9 @@ before the end. ``make pnr`` therefore fails, and the known issues below give th
      - Not checked, no routed netlist
 
 ``make gls`` passed link_up, directed_coherent, axi_directed, stream_directed and tag_directed with both dies as
-netlists of the whole design (679,525 cells). ``make xcheck`` passed: every control output of both dies was known in
-each of the 2,000 cycles after reset, and each die sent 1,995 halves and 2 sideband messages in that time.
+netlists of the whole design, on the RTL of this release (819,808 cells). ``make xcheck`` passed on the same
+netlist: every control output of both dies was known in each of the 2,000 cycles after reset, and each die sent
+1,995 halves and 2 sideband messages in that time.
 
 Run times
 ---------
