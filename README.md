@@ -38,15 +38,19 @@ in front of a tag carve-out in DRAM.
   answered as damaged until they are stored again, 16 miss buffers, allocation without a fill for stores, merge on
   fill, a write-back buffer that fills partial victims before writing them, and flush and invalidate by address
   range beside traffic.
-- AXI4 subordinate and manager ports on both dies, 256-bit data and 64 IDs: FIXED, INCR and WRAP bursts of every
-  size and length split into 64-byte line requests, write strobes packed into byte masks, per-ID order with no order
-  across IDs, one R and one W beat a cycle, SLVERR for unsupported bursts and for bursts cut by a link reset, and AR
-  and AW reopened apart after a link reset, each once the older bursts of its own side are answered.
+- AXI4 subordinate and manager ports on both dies, 256-bit data, 64 IDs and the lock, cache, protection, QoS and
+  region attributes: FIXED, INCR and WRAP bursts of every size and length split only at 64-byte boundaries and
+  issued at the far manager port with their own size, burst type, attributes and beats, so device registers and
+  FIFOs are safe behind the bridge. FIXED bursts packed by beat number, exclusive accesses of one line request passed
+  through with their EXOKAY, per-ID order with no order across IDs, one R and one W beat a cycle, SLVERR for
+  unsupported bursts and for bursts cut by a link reset, and AR and AW reopened apart after a link reset, each once
+  the older bursts of its own side are answered.
 - 512-bit stream ports on both dies with packet order, byte counts on last beats, and an abort beat that ends a
   packet cut by a link reset.
-- Slot packer that takes every source in one cycle, up to four messages of each class in a flit, with weighted,
-  credit-gated round robin over the three protocols and the coherent and AXI channels, paired half-slot messages,
-  lines straddling flits, credit-only flits and an idle fast path.
+- Slot packer that takes every source in one cycle, up to four messages of each class in a flit, with credit-gated
+  arbitration that shares the flit's half-slots among the three protocols by programmable weights, round robin
+  over the coherent and AXI channels, paired half-slot messages, lines straddling flits, credit-only flits and an
+  idle fast path.
 - Unpacker with slot decode overlapped with the CRC check, straddled-line reassembly that survives replays, and
   credit-return reporting.
 - Two-stage CRC-32 generator and checker, 1,024 bits a cycle, with the ack and NAK inserted in the last stage.
@@ -62,8 +66,8 @@ in front of a tag carve-out in DRAM.
   `sw/qd_regs.h`.
 
 You can find the ports, flit format and registers in `doc/interface.rst`, the design in `doc/design.rst`, the link
-states in `doc/link_states.rst`, the design review in `doc/design_review.rst`, the timing in `doc/timing.rst`, the
-verification plan in `doc/verification.rst` and the formal proofs in `doc/formal.rst`.
+states in `doc/link_states.rst`, the design review in `doc/design_review.rst`, the timing in `doc/timing.rst`, the layout in
+`doc/layout.rst`, the verification plan in `doc/verification.rst` and the formal proofs in `doc/formal.rst`.
 
 ## Building and testing
 
@@ -80,14 +84,27 @@ synthesis read the whole design and fail on latches, combinational loops and und
 them for each unit under `rtl/` and in total, and fails when line or branch coverage is below 90% or a cover point
 is never hit. When `coverage` is among the goals, `make test` builds its Verilator testbenches with coverage
 counting, so each testbench is built and run once; the exclusions and their reasons are in `dv/cov/exclusions.txt`.
-`make formal` proves queue order, credit conservation, the replay window, the replay timeout and the hazard
-tracker's order with SymbiYosys on the harnesses in `formal/`, and fails on any proof that fails or stays undecided.
-`make mutants` runs the table of deliberate test bugs in `dv/mutants`, each against its test in quick mode, and
-after a passed `make test` in the same call it skips the runs of the unchanged tests. `make synth` synthesizes the
-design for ASAP7 at 480 MHz, and `make model` runs the Murphi models of the link, low power and the tag cache
-pipeline in `dv/model`; neither is part of CI. The tools that run each step, and their versions, are listed in
-`tools/README.rst`. `.ci/run` installs what CI needs and runs the test
-command.
+`make formal` proves queue order, credit conservation, the replay window, the replay timeout, the hazard
+tracker's order and the AXI burst table's per-ID order with SymbiYosys on the harnesses in `formal/`, and fails on
+any proof that fails or stays undecided. `make mutants` runs the table of deliberate test bugs in `dv/mutants`, each
+against its test in quick mode, and after a passed `make test` in the same call it skips the runs of the unchanged
+tests.
+
+A failing test fails `make test` unless it is listed as a known issue by its own name: unit tests in
+`dv/known_issues.txt` (folder, test and reason, with the test named as its folder's run prints it) and top-level
+tests in `dv/top/known_issues.txt`. A listed test that passes is reported so that its line can be removed.
+
+Several targets are not part of CI. `make synth` synthesizes the whole design for ASAP7 at 480 MHz, and `make model`
+runs the Murphi models of the link, low power and the tag cache pipeline in `dv/model`. The release is signed off
+with four more. `make pnr` lays the design out unit by unit, because the whole design has about 820,000 cells: each
+unit is synthesized alone and placed and routed with the stock OpenROAD flow on ASAP7, from one flow configuration
+and one set of constraints in `pnr/`, and checked at the slow and fast corners. `make eqcheck` proves each routed
+unit equal to its RTL. `make gls` runs five top-level tests with both dies as netlists of the whole design, and `make
+xcheck` starts two netlist dies from unknown values and checks that every control output is known after reset.
+`python3 dv/mutants/plant.py` plants the faults of `dv/mutants/planted.tsv`, also deliberate test bugs, which show
+each order checker in `dv/chk` firing. The settings, run times and results of the layout are in `doc/layout.rst`.
+The tools that run each step, and their versions, are listed in `tools/README.rst`. `.ci/run` installs what CI needs
+and runs the test command.
 
 In `dv/top` the simulator's pass is built and run beside the Verilator passes, and the tests and target checks share
 one pool of `PAR` runs (six by default). The runner starts the longest tests first, by the seconds listed for each
@@ -105,13 +122,20 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | 16-byte tag stores over 1 MB, then a flush: tag-line reads, and tag-line writes per 128 granules | no reads, at most 1 write | 0 reads, 1.0 write | `make test` (`dv/top`, targets_tag_flush) |
 | All 64-byte reads home to host, every read checked in sync mode, lines per flit at the host port | at least 2.85 | 3.000 | `make test` (`dv/top`, targets_tag_checked_throughput) |
 | The same with 170 cycles of memory latency, which the read-data buffer covers at the full read rate | none, reported | 1.965 | `make test` (`dv/top`, tag_checked_slow_memory) |
-| Checked reads on sequential lines at the memory controller, tag checker with the tag cache, lines a cycle | at least 1.43 | 1.960 to 1.967 (1.587 to 1.588 at 160 cycles of memory latency) | `make test` (`dv/unit/tagxc`) |
+| Checked reads on sequential lines at the memory controller, tag checker with the tag cache, lines a cycle | at least 1.43 | 1.960 to 1.970 (1.49 at 170 cycles of memory latency) | `make test` (`dv/unit/tagxc`) |
 | Reads home to host at x8 against x16, lines a cycle at the host port | about half | 0.750 against 1.500 | `make test` (`dv/top`, degrade_retrain_credits) |
 | AXI W and R beats, and stream beats each way, with the link to themselves | one a cycle | 1.000 | `make test` (`dv/top`, targets_axi_rate) |
+| Home's protocol shares of half-slots with every class backlogged, coherent, AXI and stream, at the weights 4-2-2, 1-2-2 and 1-15-15 | within 0.10 of 0.50 0.25 0.25, 0.20 0.40 0.40 and 0.03 0.48 0.48 | 0.49 0.27 0.24, 0.21 0.40 0.39 and 0.06 0.49 0.45 | `make test` (`dv/top`, targets_axi_share) |
+| Longest run of home flits without a coherent message at weight 1 beside 2-2 and 15-15 | below 64 flits | 7 and 37 flits | `make test` (`dv/top`, targets_axi_share) |
 | Tag lookups a cycle on sequential hits, tag cache alone | at least 1.43, the read rate of 2.85 lines a flit | 2.000 | `make test` (`dv/unit/tagc`) |
-| Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -124.7 ps | `make synth` |
-| Line coverage of `rtl/`, every testbench merged | at least 90% | 99.6% (2,251 of 2,260 lines) | `make coverage` |
-| Branch coverage of `rtl/`, every testbench merged | at least 90% | 99.5% (1,313 of 1,320 branches) | `make coverage` |
+| Longest one-die resynchronization round at the sideband limits, x16 and x8 | within 4,096 cycles | 3,008 and 2,992 cycles | `make test` (`dv/top`, resync_sideband_limits and resync_sideband_limits_x8) |
+| Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -230.9 ps | `make synth` |
+| Units laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners | 12 of 12 | 5 of 12 on their present RTL, 4 more on their RTL before this release | `make pnr` |
+| Routed units proved equal to their RTL | every unit | 9 of 9 routed, on the RTL each was laid out from | `make eqcheck` |
+| Top-level tests on the netlist of the whole design, both dies | pass | 5 of 5 passed | `make gls` |
+| Control outputs known after reset from unknown values, netlist, 2,000 cycles | every one | every one, 2,000 cycles, both dies | `make xcheck` |
+| Line coverage of `rtl/`, every testbench merged | at least 90% | 99.7% (2,567 of 2,576 lines) | `make coverage` |
+| Branch coverage of `rtl/`, every testbench merged | at least 90% | 99.5% (1,511 of 1,518 branches) | `make coverage` |
 | Cover points of the checkers and the corner cases | every one hit | 29 of 29 | `make coverage` |
 
 Line coverage counts the source lines that Verilator's line points span, and a line is covered when each of its
@@ -120,79 +144,96 @@ counted. The figures for each unit, from the same run, are:
 
 | Unit | Lines | Branches |
 | --- | --- | --- |
-| AXI bridge (`qd_axib`) | 100.0% (237 of 237) | 100.0% (142 of 142) |
+| AXI bridge (`qd_axib`) | 100.0% (324 of 324) | 100.0% (190 of 190) |
 | Coherent port (`qd_cport`) | 100.0% (96 of 96) | 100.0% (108 of 108) |
 | CRC (`qd_crc`) | 100.0% (12 of 12) | 100.0% (16 of 16) |
 | Credits (`qd_crd`) | 100.0% (55 of 55) | 100.0% (12 of 12) |
-| Fault ring and registers (`qd_flt`) | 96.4% (160 of 166) | 98.1% (51 of 52) |
+| Fault ring and registers (`qd_flt`) | 96.9% (190 of 196) | 98.2% (55 of 56) |
 | Link state machine (`qd_lsm`) | 99.0% (286 of 289) | 98.1% (151 of 154) |
 | Primitives (`rtl/prim`) | 100.0% (111 of 111) | 100.0% (72 of 72) |
 | Replay (`qd_rply`) | 100.0% (121 of 121) | 100.0% (64 of 64) |
 | Unpacker (`qd_rxup`) | 100.0% (195 of 195) | 100.0% (86 of 86) |
 | Streams (`qd_strm`) | 100.0% (26 of 26) | 100.0% (24 of 24) |
-| Tag cache (`qd_tagc`) | 100.0% (481 of 481) | 99.7% (301 of 302) |
-| Tag checker (`qd_tagx`) | 100.0% (112 of 112) | 100.0% (106 of 106) |
+| Tag cache (`qd_tagc`) | 100.0% (576 of 576) | 99.7% (393 of 394) |
+| Tag checker (`qd_tagx`) | 100.0% (175 of 175) | 100.0% (156 of 156) |
 | Top level (`qd_top`) | 100.0% (24 of 24) | 100.0% (8 of 8) |
-| Packer (`qd_txpk`) | 100.0% (335 of 335) | 98.9% (172 of 174) |
+| Packer (`qd_txpk`) | 100.0% (376 of 376) | 98.9% (176 of 178) |
 
 ## Known issues
 
-- Timing: the clock is missed at the slow corner. The whole design's worst setup slack in the last run of `make synth`
-  is -124.7 ps (down from -885.5 ps), and `doc/timing.rst` lists the failing paths by unit with the fixes not yet made. Alone, the tag
-  cache misses the clock by 0.8 ps at the default effort (`make synth TOP=qd_tagc`), in the forwarding of t3 into
-  the way choice of t2, since the directory and mask codes and the damaged-word table were added, so it is 50.8 ps
-  short of its margin. The tag checker meets it with 95.5 ps, the AXI bridge with 47.3 ps and the coherent port with 11.8 ps, so
-  the last two are short of the 50 ps kept for the whole design's wire load. The worst path moves between runs of nearly the same RTL. Placement,
-  routing, hold timing and the fast corner were not run.
+- Timing: the clock is missed at the slow corner. The whole design's worst setup slack in the last run of `make
+  synth` is -230.9 ps, in the merge of the tag cache's write-back buffer, whose head pointer drives every entry's
+  data through one inverter with 84 loads before any buffering. The AXI bridge misses by 49.4 ps and the coherent
+  port by 5.4 ps in the same run. The best whole-design figure of this round of changes was -71.3 ps, one run
+  earlier, before the tag cache's replacement update was moved a cycle later. Alone, the tag cache meets the clock
+  with 55.7 ps (`make synth TOP=qd_tagc`), the packer with 57.0 ps and the tag checker with 95.5 ps. Synthesis's own
+  estimate of the layout meets the clock in each whole-design run. `doc/timing.rst` lists every run and the fixes
+  not yet made.
+- Layout: `make pnr` fails. `qd_rply`, `qd_crc`, `qd_crd`, `qd_lsm` and `qd_rxup` were laid out clean at both
+  corners on their present RTL. `qd_txpk`, `qd_axib`, `qd_tagx` and `qd_flt` were laid out clean on their RTL from
+  before this release's changes to them, and must be laid out again. `qd_strm` keeps 6 router DRC violations after
+  20 iterations at the pins of its `fakeregfile_128x64` macros, whose view puts the M4 power stripes 0.024 µm inside
+  the pins. The likely fix is a corrected view of the macro. `qd_cport` was stopped in global routing, with 453.5 ps
+  of hold still missed inside the unit after repair, and `qd_tagc` was not laid out. `make eqcheck` proved the nine
+  routed units equal to the RTL they were laid out from. The top-level glue of `qd_top` (reset synchronizer, strap
+  register and port gates) is in no unit's layout. Layout and sign-off (`doc/layout.rst`) gives the figures and what
+  was tried.
+- The packer's arbitration is not fully work-conserving in one case: while a protocol with weight left has a line
+  waiting, a protocol that has spent its weight gets at most two messages of a class into a flit, so a flit can
+  leave room that the spent protocol could have filled (interface specification, Arbitration).
 - With 170 cycles of memory latency the host port gets 1.965 lines a flit with every read checked (`dv/top`,
   tag_checked_slow_memory). The host's 256 outstanding reads then cover a read loop of about 258 cycles, about one
   read a cycle, so the two-die testbench cannot show the read-data buffer at the full read rate at that latency.
-- The protocols' shares of the home's flits follow the reset weights (4, 2 and 2), but not a weight of 1 for the
-  coherent protocol beside 2 for AXI and stream (0.38 of the messages against 0.20) or beside 15 (0.23 against 0.03),
-  because a protocol that has spent its weight still fills the half-slots that the lines of the others leave in a
-  take (`dv/top`, targets_axi_share). A weight-1 protocol is not starved (at most 27 flits apart, bound 32). After a
-  retrain with every class backlogged the host's flits carry four of each backlogged class. The AXI classes carry
-  four a flit only from a queued backlog, because their ports deliver one message a cycle.
 - A double error in a dirty line's directory entry loses the line's stores: its tag line is not known, so its
   granules cannot be held as damaged, and the fault record names the set only. A dirty word damaged when its bank's
   four entries of the damaged-word table are in use also falls back to the carve-out's older tags, with interrupt
   bit 13 and the not-held flag in its record, and so does every word but the lowest when one operation finds two or
-  more new damaged dirty words in one tag line, because the table takes one new word an operation.
+  more new damaged dirty words in one tag line, because the table takes one new word an operation. The claim that
+  the tag cache's fault report queue never overflows rests on a worst-case count and an assertion, with no proof.
+- Fault records of one line can reach the ring out of the home's order, because a checked read whose tag line is
+  being fetched finds its fault after later requests to the line that did not wait (interface specification, Fault
+  ring). No unit test checks the order of records through the tag checker.
 - The test of the bound on a copy from the tag cache's write-back buffer (copy_bound in `dv/unit/tagc`, finding
   T20) passes, but was not seen to fail on the RTL from before the fix, because its miss stream leaves gaps in the
-  tag-line read data in which the old copy also went. The Murphi model of the tag cache leaves out the result lanes
-  and their bound, and the answer and copy bounds are checked by the unit testbench alone.
-- The AXI bridge reads whole 64-byte lines at the manager port, so read-sensitive locations must not sit behind it.
-  The specification does not say on which side of a link reset a burst falls when it is taken in the cycle the
-  reset cuts it. The top-level check of the AW reopening after a link reset sees only old writes that still wait
-  for W beats, because a write response queued inside the bridge is not visible at the ports.
+  tag-line read data in which the old copy also went. The 1,000-cycle bound on any answer from a fill is argued in
+  the design specification but not driven to its worst case. The Murphi model of the tag cache leaves out the result
+  lanes and their bound.
+- walk_drop_behind_miss in `dv/unit/tagc` passes on a copy of the RTL whose walker acts on a pinned or held way, so
+  it does not catch the fault it was written for. writeback_turn_in_step fails on a copy without the write-back
+  turn's hold, as it should. No commit holds the RTL from before either fix, so both were run on planted faults
+  (`doc/verification.rst`, Tag cache scenarios).
+- AXI: read data of narrow bursts crosses the link two beats to a message, so a burst of 1-byte beats needs 32 times
+  the link bandwidth of the bytes it moves. An exclusive access that makes more than one line request (a FIXED burst
+  with more than 64 bytes of beats, for example, even to one address) is answered as an exclusive failure. Exclusive
+  accesses are tested only without link resets and retrains, and the rule that a burst taken in the cycle a link
+  reset starts counts as taken before it is checked only in the unit testbench (reset_on_take in `dv/unit/axib`).
+  The top-level check of the AW reopening after a link reset sees only old writes that still wait for W beats,
+  because a write response queued inside the bridge is not visible at the ports.
 - The sideband latency must stay within 700 cycles, and the sideband must take a message at least once in every 16
   cycles (interface specification, PHY and sideband), because a round after a retrain of one die takes five sideband
-  crossings and must end within the resynchronization timeout. At these limits the round leaves about 372 of the
-  4,096 cycles for the main band (finding T16), and the limits were tested at x16 only.
+  crossings and must end within the resynchronization timeout of 4,096 cycles (finding T16).
 - The low-power model (`dv/model/qd_lp.m`) checks safety only, with one request and one attempt a die, and a retrain
   of both dies resets its epoch to zero. A stale DRAINED of an abandoned drain (finding T13) is covered by the model
   only.
-- The two tag cache scenarios written for the faults that the Murphi model and a random test found
-  (walk_drop_behind_miss and writeback_turn_in_step in `dv/unit/tagc`) pass, but were not seen to fail on the RTL
-  from before the fixes, so they are not shown to catch those faults.
 - The mutant table holds 39 rows: the first 30 were shared among the units that existed then, and the tag cache, the
   tag checker and the AXI bridge got three each when their tests first passed. One row (m41) is waived as
   equivalent under the AXI protocol. The tag checker's row m38 is now a removed record, because its line is gone, so
   that unit is one row short until its next draw.
-- The order proofs of the receive queue and the tag checker's hazard tracker are bounded to 9 and 6 cycles, a planted
-  fault that grants into a full replay window leaves the window proof undecided rather than failed, and the AXI bridge's per-ID order
-  has no formal proof. The concurrent versions of the proofs in `dv/chk` run in every top-level test but were not
-  shown to fail on a planted fault. The credit checker stops checking a pool after the peer returns more credits
-  than it holds (as fatal_credit does on purpose) until the next clear.
+- The order proofs of the receive queue, the tag checker's hazard tracker and the AXI burst table are bounded to 9,
+  6 and 7 cycles, and the burst table proof takes bursts of two IDs only. A planted fault that grants into a full
+  replay window leaves the window induction undecided, and only the bounded fill proof (140 cycles, no acks) fails
+  on it. The credit checker stops checking a pool after the peer returns more credits than it holds (as
+  fatal_credit does on purpose) until the next clear. In the simulator's run of `dv/unit/lsm`, the credit loop
+  checker's a_crd_outstanding fires in fatal_credit_overflow, which Verilator's run passes, and the cause was not
+  found, so that testbench binds the checker in its Verilator build only.
+- Built with the compiler's undefined-behaviour sanitizer, the two-die testbench reports a left shift of a negative
+  value in the code that Verilator generates for `qd_tagc_bank`. Neither sanitizer reported anything in the
+  testbench in the tests that were run.
 - Line coverage counts only lines inside procedural blocks, and code of a unit instantiated more than once counts
   once. The simulator counts no coverage, so the figures come from the Verilator runs alone.
-- `make model` runs three models. Each script finished in under five minutes on two or three threads, so the whole
-  target takes about ten. The tag cache's configuration with four lookups took 111 s on three idle threads and 300 s,
-  the five minutes allowed, on a machine loaded by other work.
-- The test command took 22.6 minutes in `.ci/run` on a clean clone, on eight cores with nothing else running, above
-  the ten minutes aimed at for lint, test and elab and near the half hour aimed at with coverage, formal and
-  mutants. In that run the two-die testbench folder, built with coverage counting, took 656 s, the longest unit
-  folder (`dv/unit/pkrx`) 342 s, and the mutant runs 598 s. The mutant runs of the top level rebuild the testbench
-  three times.
-- Placement and routing (`make pnr`) and the equivalence check of a routed netlist are not built.
+- `make model` runs three models. The tag cache's configuration with four lookups took 111 s on three idle threads
+  and 300 s, the five minutes allowed, on a machine loaded by other work.
+- The test command took 28.8 minutes in `.ci/run` on a clean clone, on eight cores, with a netlist simulation
+  running beside it at low priority. That is near the half hour aimed at with coverage, formal and mutants, and above
+  the ten minutes aimed at for lint, test and elab. In that run the two-die testbench folder, built with coverage
+  counting, took 885 s, the longest unit folder (`dv/unit/pkrx`) 470 s, and the mutant runs 700 s.
