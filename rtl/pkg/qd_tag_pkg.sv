@@ -136,4 +136,34 @@ package qd_tag_pkg;
     tline_of = TLINE_NUM_W'(offset >> TCHUNK_W);
   endfunction
 
+  // Lowest and highest set bits of a ticket vector as {found, index}, by trees of pairs, because a search chain
+  // over every ticket does not fit the cycle
+  function automatic logic [TICKET_W:0] ticket_lowest(logic [TAG_TICKETS-1:0] vector);
+    logic [TAG_TICKETS-1:0]               found;
+    logic [TAG_TICKETS-1:0][TICKET_W-1:0] index;
+    found = vector;
+    index = '0;
+    for (int unsigned level = 0; (TAG_TICKETS >> level) > 1; level++) begin
+      for (int unsigned k = 0; k < (TAG_TICKETS >> (level + 1)); k++) begin
+        index[k] = found[2*k] ? index[2*k] : (index[2*k+1] | (TICKET_W'(1) << level));
+        found[k] = found[2*k] | found[2*k+1];
+      end
+    end
+    return {found[0], index[0]};
+  endfunction
+
+  function automatic logic [TICKET_W:0] ticket_highest(logic [TAG_TICKETS-1:0] vector);
+    logic [TAG_TICKETS-1:0]               found;
+    logic [TAG_TICKETS-1:0][TICKET_W-1:0] index;
+    found = vector;
+    index = '0;
+    for (int unsigned level = 0; (TAG_TICKETS >> level) > 1; level++) begin
+      for (int unsigned k = 0; k < (TAG_TICKETS >> (level + 1)); k++) begin
+        index[k] = found[2*k+1] ? (index[2*k+1] | (TICKET_W'(1) << level)) : index[2*k];
+        found[k] = found[2*k] | found[2*k+1];
+      end
+    end
+    return {found[0], index[0]};
+  endfunction
+
 endpackage

@@ -40,36 +40,6 @@ module qd_tagc_wait
     WT_READY     = 2'd3
   } qd_wt_state_e;
 
-  // Lowest and highest set bit of a ticket vector as {found, index}, by trees of pairs, because a
-  // search chain over every ticket does not fit the cycle
-  function automatic logic [TICKET_W:0] lowest(logic [TAG_TICKETS-1:0] vector);
-    logic [TAG_TICKETS-1:0]               found;
-    logic [TAG_TICKETS-1:0][TICKET_W-1:0] index;
-    found = vector;
-    index = '0;
-    for (int unsigned level = 0; (TAG_TICKETS >> level) > 1; level++) begin
-      for (int unsigned k = 0; k < (TAG_TICKETS >> (level + 1)); k++) begin
-        index[k] = found[2*k] ? index[2*k] : (index[2*k+1] | (TICKET_W'(1) << level));
-        found[k] = found[2*k] | found[2*k+1];
-      end
-    end
-    return {found[0], index[0]};
-  endfunction
-
-  function automatic logic [TICKET_W:0] highest(logic [TAG_TICKETS-1:0] vector);
-    logic [TAG_TICKETS-1:0]               found;
-    logic [TAG_TICKETS-1:0][TICKET_W-1:0] index;
-    found = vector;
-    index = '0;
-    for (int unsigned level = 0; (TAG_TICKETS >> level) > 1; level++) begin
-      for (int unsigned k = 0; k < (TAG_TICKETS >> (level + 1)); k++) begin
-        index[k] = found[2*k+1] ? (index[2*k+1] | (TICKET_W'(1) << level)) : index[2*k];
-        found[k] = found[2*k] | found[2*k+1];
-      end
-    end
-    return {found[0], index[0]};
-  endfunction
-
   // Tags of a chunk: the recorded nibble where it was valid, else the raw fill
   function automatic logic [ATAG_W-1:0] answer_of(
       logic [ATAG_W-1:0] recorded, logic [GRANULES-1:0] known, logic [GRANULES-1:0] uncorr,
@@ -120,8 +90,8 @@ module qd_tagc_wait
   end
 
   always_comb begin
-    {low_found, low_index}   = lowest(ready);
-    {high_found, high_index} = highest(ready);
+    {low_found, low_index}   = ticket_lowest(ready);
+    {high_found, high_index} = ticket_highest(ready);
     high_found               = high_found && high_index != low_index;
   end
 
@@ -139,8 +109,8 @@ module qd_tagc_wait
   assign serve = answer_q & batch_q;
 
   always_comb begin
-    {answer_low_found, answer_low_index} = lowest(serve);
-    {answer_high_found, answer_high_index} = highest(serve);
+    {answer_low_found, answer_low_index} = ticket_lowest(serve);
+    {answer_high_found, answer_high_index} = ticket_highest(serve);
     answer_high_found = answer_high_found && answer_high_index != answer_low_index;
   end
 

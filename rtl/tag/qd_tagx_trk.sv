@@ -255,35 +255,6 @@ module qd_tagx_trk
     return {high, low[LOW_W-1:0], laddr[REGION_LSB-1:0]};
   endfunction
 
-  // Lowest and highest set bits of the ticket vector as {found, index}, by trees of pairs
-  function automatic logic [TICKET_W:0] lowest_set(logic [TAG_TICKETS-1:0] vector);
-    logic [TAG_TICKETS-1:0]               found;
-    logic [TAG_TICKETS-1:0][TICKET_W-1:0] index;
-    found = vector;
-    index = '0;
-    for (int unsigned level = 0; (TAG_TICKETS >> level) > 1; level++) begin
-      for (int unsigned k = 0; k < (TAG_TICKETS >> (level + 1)); k++) begin
-        index[k] = found[2*k] ? index[2*k] : (index[2*k+1] | (TICKET_W'(1) << level));
-        found[k] = found[2*k] | found[2*k+1];
-      end
-    end
-    return {found[0], index[0]};
-  endfunction
-
-  function automatic logic [TICKET_W:0] highest_set(logic [TAG_TICKETS-1:0] vector);
-    logic [TAG_TICKETS-1:0]               found;
-    logic [TAG_TICKETS-1:0][TICKET_W-1:0] index;
-    found = vector;
-    index = '0;
-    for (int unsigned level = 0; (TAG_TICKETS >> level) > 1; level++) begin
-      for (int unsigned k = 0; k < (TAG_TICKETS >> (level + 1)); k++) begin
-        index[k] = found[2*k+1] ? (index[2*k+1] | (TICKET_W'(1) << level)) : index[2*k];
-        found[k] = found[2*k] | found[2*k+1];
-      end
-    end
-    return {found[0], index[0]};
-  endfunction
-
   function automatic logic [ENTRIES-1:0] read_vec(meta_t [ENTRIES-1:0] meta);
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       read_vec[e] = meta[e].read;
@@ -588,8 +559,8 @@ module qd_tagx_trk
   end
 
   assign tick_left = tick_free_q & ~tick_offered & ~tick_taken;
-  assign {tick_found_d[0], tick_cand_d[0]} = lowest_set(tick_left);
-  assign {tick_found_d[1], tick_cand_d[1]} = highest_set(tick_left);
+  assign {tick_found_d[0], tick_cand_d[0]} = ticket_lowest(tick_left);
+  assign {tick_found_d[1], tick_cand_d[1]} = ticket_highest(tick_left);
 
   // Find the entry and identifier of each acceptance and result from its ticket
   always_comb begin
