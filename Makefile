@@ -18,7 +18,7 @@ include tools/pnr.mk
 SHELL := bash
 .SHELLFLAGS := -o pipefail -c
 
-.PHONY: all versions lint test test-summary elab model formal synth pnr eqcheck gls xcheck clean FORCE
+.PHONY: all versions lint test test-summary elab model formal synth pnr equiv gls xcheck clean FORCE
 
 all: lint test elab
 
@@ -241,33 +241,33 @@ pnr-%: FORCE
 # Equivalence of each routed netlist with its RTL
 # The checker takes no input through a symbolic link or in its working folder, so each unit's inputs are copied
 # into the folder in/ below the job file.
-eqcheck: FORCE
-	@echo "eqcheck: checking $(words $(PNR_UNITS)) routed units, $(PNR_JOBS) at a time"
-	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(foreach unit,$(PNR_UNITS),eqcheck-$(unit)); status=$$?; \
+equiv: FORCE
+	@echo "equiv: checking $(words $(PNR_UNITS)) routed units, $(PNR_JOBS) at a time"
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(foreach unit,$(PNR_UNITS),equiv-$(unit)); status=$$?; \
 	for unit in $(PNR_UNITS); do \
 	  printf '  %-10s %s\n' $$unit "$$(cat $(PNR_DIR)/$$unit/eq.result 2> /dev/null || echo 'not run')"; \
 	done; \
 	exit $$status
 
-eqcheck-%: FORCE
+equiv-%: FORCE
 	@rm -f $(PNR_DIR)/$*/eq.result
 	@netlist=$(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v; \
-	test -f $$netlist || { echo "eqcheck: no routed netlist of $* (run make pnr)"; echo "FAILED, no routed netlist" > $(PNR_DIR)/$*/eq.result; exit 1; }; \
-	test -d $(PNR_DIR)/$*/in/stages || { echo "eqcheck: no synthesis stages of $* (run make pnr)"; echo "FAILED, no stages" > $(PNR_DIR)/$*/eq.result; exit 1; }; \
+	test -f $$netlist || { echo "equiv: no routed netlist of $* (run make pnr)"; echo "FAILED, no routed netlist" > $(PNR_DIR)/$*/eq.result; exit 1; }; \
+	test -d $(PNR_DIR)/$*/in/stages || { echo "equiv: no synthesis stages of $* (run make pnr)"; echo "FAILED, no stages" > $(PNR_DIR)/$*/eq.result; exit 1; }; \
 	cp $$netlist $(PNR_DIR)/$*/in/routed.v
-	@echo "eqcheck: $* started"
+	@echo "equiv: $* started"
 	@start=$$(date +%s); \
 	$(call EQ_REF_CMD,$*,$(PNR_DIR)/design.f,$(PNR_DIR)/$*/in/ref.v,$(PNR_PARAMS_$*)) > $(PNR_DIR)/$*/ref.log 2>&1 || \
-	  { echo "eqcheck: $* reference failed, log $(PNR_DIR)/$*/ref.log"; echo "FAILED, no reference" > $(PNR_DIR)/$*/eq.result; exit 1; }; \
+	  { echo "equiv: $* reference failed, log $(PNR_DIR)/$*/ref.log"; echo "FAILED, no reference" > $(PNR_DIR)/$*/eq.result; exit 1; }; \
 	$(call EQ_JOB_CMD,$*,$(PNR_DIR)/$*/job.yaml); \
 	( $(call EQ_CHECK_CMD,$(PNR_DIR)/$*) ) > $(PNR_DIR)/$*/eq.log 2>&1; status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
-	echo "eqcheck $$seconds" >> $(PNR_DIR)/$*/seconds.txt; \
+	echo "equiv $$seconds" >> $(PNR_DIR)/$*/seconds.txt; \
 	if [ $$status -eq 0 ]; then \
-	  echo "equivalent in $$seconds s" > $(PNR_DIR)/$*/eq.result; echo "eqcheck: $* equivalent in $$seconds s"; \
+	  echo "equivalent in $$seconds s" > $(PNR_DIR)/$*/eq.result; echo "equiv: $* equivalent in $$seconds s"; \
 	else \
 	  echo "FAILED, exit $$status after $$seconds s, log $(PNR_DIR)/$*/eq.log" > $(PNR_DIR)/$*/eq.result; \
-	  echo "eqcheck: $* FAILED with exit $$status, log $(PNR_DIR)/$*/eq.log"; tail -n 5 $(PNR_DIR)/$*/eq.log; exit 1; \
+	  echo "equiv: $* FAILED with exit $$status, log $(PNR_DIR)/$*/eq.log"; tail -n 5 $(PNR_DIR)/$*/eq.log; exit 1; \
 	fi
 
 # Netlist simulation

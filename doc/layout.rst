@@ -120,7 +120,7 @@ Equivalence
 
 You check each routed netlist against its RTL with::
 
-   make eqcheck
+   make equiv
 
 after ``make pnr``. The reference is written from the unit's RTL with the macros as black boxes, and the check
 takes the inner stages of the unit's synthesis as hints. Registers are matched freely from a power-up state of the
@@ -169,7 +169,7 @@ Data outputs and the flags that a valid qualifies (``tl_req_write``, ``s_axi_rla
 Results
 -------
 
-The figures below come from the last runs of ``make pnr`` and ``make eqcheck``, each unit on one thread of a shared
+The figures below come from the last runs of ``make pnr`` and ``make equiv``, each unit on one thread of a shared
 machine. They were run on the RTL from before the checked-read, AXI attribute, half-slot share and timing changes
 of this release. The RTL of ``qd_rply``, ``qd_crc``, ``qd_crd``, ``qd_lsm``, ``qd_rxup`` and ``qd_strm`` has not
 changed since, and ``qd_txpk``, ``qd_axib``, ``qd_tagx``, ``qd_flt``, ``qd_cport`` and ``qd_tagc`` must be laid out
@@ -333,7 +333,7 @@ synthesized, with the macros moved off the tracks. The router ran 20 iterations 
 and left 6 violations, and the flow was not run past routing in the time left. ``qd_cport`` and ``qd_tagc`` were stopped
 before the end. ``make pnr`` therefore fails, and the known issues below give the causes.
 
-.. list-table:: Equivalence by unit (``make eqcheck``)
+.. list-table:: Equivalence by unit (``make equiv``)
    :header-rows: 1
 
    * - Unit

@@ -1079,5 +1079,5 @@ What was not run
 
 These figures cover synthesis of the whole design at the slow corner only, with no wire timed from a layout.
 Placement, routing, hold timing, the fast corner and recovery and removal of the asynchronous resets are checked
-unit by unit by ``make pnr``, and the equivalence of each routed unit by ``make eqcheck``, as Layout and sign-off
+unit by unit by ``make pnr``, and the equivalence of each routed unit by ``make equiv``, as Layout and sign-off
 describes. Other threshold voltages were not checked.

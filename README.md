@@ -98,7 +98,7 @@ Several targets are not part of CI. `make synth` synthesizes the whole design fo
 runs the Murphi models of the link, low power and the tag cache pipeline in `dv/model`. The release is signed off
 with four more. `make pnr` lays the design out unit by unit, because the whole design has about 820,000 cells: each
 unit is synthesized alone and placed and routed with the stock OpenROAD flow on ASAP7, from one flow configuration
-and one set of constraints in `pnr/`, and checked at the slow and fast corners. `make eqcheck` proves each routed
+and one set of constraints in `pnr/`, and checked at the slow and fast corners. `make equiv` proves each routed
 unit equal to its RTL. `make gls` runs five top-level tests with both dies as netlists of the whole design, and `make
 xcheck` starts two netlist dies from unknown values and checks that every control output is known after reset.
 `python3 dv/mutants/plant.py` plants the faults of `dv/mutants/planted.tsv`, also deliberate test bugs, which show
@@ -131,7 +131,7 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | Longest one-die resynchronization round at the sideband limits, x16 and x8 | within 4,096 cycles | 3,008 and 2,992 cycles | `make test` (`dv/top`, resync_sideband_limits and resync_sideband_limits_x8) |
 | Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -230.9 ps | `make synth` |
 | Units laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners | 12 of 12 | 5 of 12 on their present RTL, 4 more on their RTL before this release | `make pnr` |
-| Routed units proved equal to their RTL | every unit | 9 of 9 routed, on the RTL each was laid out from | `make eqcheck` |
+| Routed units proved equal to their RTL | every unit | 9 of 9 routed, on the RTL each was laid out from | `make equiv` |
 | Top-level tests on the netlist of the whole design, both dies | pass | 5 of 5 passed | `make gls` |
 | Control outputs known after reset from unknown values, netlist, 2,000 cycles | every one | every one, 2,000 cycles, both dies | `make xcheck` |
 | Line coverage of `rtl/`, every testbench merged | at least 90% | 99.7% (2,567 of 2,576 lines) | `make coverage` |
@@ -174,7 +174,7 @@ counted. The figures for each unit, from the same run, are:
   before this release's changes to them, and must be laid out again. `qd_strm` keeps 6 router DRC violations after
   20 iterations at the pins of its `fakeregfile_128x64` macros, whose view puts the M4 power stripes 0.024 µm inside
   the pins. The likely fix is a corrected view of the macro. `qd_cport` was stopped in global routing, with 453.5 ps
-  of hold still missed inside the unit after repair, and `qd_tagc` was not laid out. `make eqcheck` proved the nine
+  of hold still missed inside the unit after repair, and `qd_tagc` was not laid out. `make equiv` proved the nine
   routed units equal to the RTL they were laid out from. The top-level glue of `qd_top` (reset synchronizer, strap
   register and port gates) is in no unit's layout. Layout and sign-off (`doc/layout.rst`) gives the figures and what
   was tried.
