@@ -18,26 +18,30 @@ Constraints
      - Value
    * - Clock ``clk``
      - 2,083 ps (480 MHz)
-   * - Virtual clock ``clk_port``, same period
-     - Source latency of 200 ps in units with macros, 0 in the others (``PORT_CLOCK_LATENCY``)
-   * - Input delay of every input but ``clk``, maximum and minimum, from ``clk_port``
+   * - Reference of the port delays
+     - Arrival of ``clk`` at the clock pin of the unit's first flop by name (``-reference_pin``)
+   * - Input delay of every input but ``clk``, maximum and minimum
      - 417 ps and 42 ps
-   * - Output delay of every output, maximum and minimum, from ``clk_port``
+   * - Output delay of every output, maximum and minimum
      - 417 ps and 42 ps
    * - Timing exceptions
      - None
 
-The port delays stand for a fifth of the period on the far side of each port, as in synthesis. They are counted
-from the virtual clock ``clk_port``, which stands for the flops of the neighboring units. Those flops sit behind the
-same clock tree as the unit's own, so in a unit with macros the virtual clock is given the tree's insertion delay as
-a source latency. Without it, an input that reaches a macro's data pin through little logic needs about 220 ps of
-hold buffers, because the macro's clock arrives through the tree while the input is timed from the clock port. The
-200 ps is the insertion delay of the tree of ``qd_rply`` at BC, the smaller of the two corners, so hold is not
-overstated at either corner. The same figure is set as the ideal latency of ``clk`` until the tree is built. Note
-that the latency of the virtual clock must be a source latency, because the flow drops a virtual clock's network
-latency once the tree is built. A unit's ``rst_n``
-comes from flops of the top level, so it is timed like any other input, and recovery and removal of the
-asynchronous resets are checked. Synthesis of the whole design (``make synth``) keeps its false path from the
+The port delays stand for a fifth of the period on the far side of each port, as in synthesis. The flops on the far
+side sit on the same chip clock tree as the unit's own, so each port delay counts from the arrival of ``clk`` at one
+flop of the unit rather than from the clock port. Until the tree is built that arrival is the ideal clock edge.
+Afterwards it holds the tree's insertion delay at whichever corner is timed, so an input that reaches a flop or a
+macro through little logic needs no hold buffers, and an output loses no setup time to the tree. The SDC picks the
+flop by name when the flow first reads it, and the flow writes the pin into the SDC of every later stage. Synthesis
+reads the reference pin as the clock itself, with a warning, so it times the ports exactly as a plain input and
+output delay on ``clk`` would.
+
+A virtual clock whose source latency stands for the tree is not used. One latency cannot follow the tree at both
+corners, and the flow runs no hook between building the tree and repairing timing, where a measured figure could
+be set. Note that a virtual clock's network latency is dropped once the tree is built.
+
+A unit's ``rst_n`` comes from flops of the top level, so it is timed like any other input, and recovery and removal
+of the asynchronous resets are checked. Synthesis of the whole design (``make synth``) keeps its false path from the
 top-level ``rst_n``, which only the reset synchronizer reads.
 
 Flow settings

@@ -44,12 +44,5 @@ export GDS_ALLOW_EMPTY   = fake.*
 export OFF_TRACK_MACROS    ?= fakeregfile_128x64
 export POST_MACRO_PLACE_TCL = $(abspath $(PNR_HOME)macro_tracks.tcl)
 
-# Clock tree insertion delay of the units with macros
-# The port delays count from a virtual clock with this source latency, because the macros need their data to be
-# held until their clock arrives through the tree, about 200 ps after the clock port at BC in qd_rply. Units
-# without macros keep an ideal port clock.
-PORT_CLOCK_LATENCY_MACROS = 200
-export PORT_CLOCK_LATENCY ?= $(if $(PNR_MACROS),$(PORT_CLOCK_LATENCY_MACROS),0)
-
 # Report the routed nets and each corner after the final report
 export POST_FINAL_REPORT_TCL = $(abspath $(PNR_HOME)signoff.tcl)
