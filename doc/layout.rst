@@ -119,6 +119,10 @@ and has no open, the router's DRC report is empty and agrees with its log, and t
 both corners is zero or more. ``make pnr`` fails unless every unit is clean. The routed nets and the slack of each
 corner come from ``pnr/signoff.tcl``, which runs after the flow's final report on the extracted parasitics.
 
+The line also gives the buffers that timing repair inserted for hold (after the clock tree and after global
+routing) and for setup (after floorplan, the clock tree and global routing), read from the metrics of those stages.
+A port constraint that does not match the clock tree shows as thousands of hold buffers.
+
 Equivalence
 -----------
 

@@ -68,6 +68,25 @@ def count_drc(path):
     return count
 
 
+# Stages whose timing repair inserts buffers, by the metric prefix of each
+REPAIR_STAGES = {
+    "setup": (("2_1_floorplan", "floorplan"), ("4_1_cts", "cts"), ("5_1_grt", "globalroute")),
+    "hold": (("4_1_cts", "cts"), ("5_1_grt", "globalroute")),
+}
+
+
+def repair_buffers(logs, check):
+    """Add up the buffers that the timing repair of each stage inserted for one check"""
+    total = 0
+    for stage, prefix in REPAIR_STAGES[check]:
+        path = logs / f"{stage}.json"
+        count = metric(read_metrics(path), f"{prefix}__design__instance__count__{check}_buffer", path)
+        if not isinstance(count, int) or count < 0:
+            raise ReportError(f"{path}: {check} buffer count '{count}' is not a count")
+        total += count
+    return total
+
+
 def unit_result(work, unit):
     base = Path(work) / unit / "flow"
     logs = base / "logs" / "asap7" / unit / "base"
@@ -89,6 +108,8 @@ def unit_result(work, unit):
         "routed": signoff["routed"],
         "wiring": signoff["wiring_faults"],
         "drc": drc_metric,
+        "hold_buffers": repair_buffers(logs, "hold"),
+        "setup_buffers": repair_buffers(logs, "setup"),
     }
     for corner in CORNERS:
         for check in CHECKS:
@@ -121,7 +142,8 @@ def main():
 
     header = (
         f"{'unit':<10} {'cells':>7} {'area um2':>9} {'macros':>6} {'routed':>15} {'drc':>4} "
-        f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8} {'seconds':>9}  result"
+        f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8} {'hold buf':>8} {'setup buf':>9} "
+        f"{'seconds':>9}  result"
     )
     print("pnr: results by unit (slack in ps)")
     print(header)
@@ -140,7 +162,7 @@ def main():
         print(
             f"{unit:<10} {r['cells']:>7} {r['area']:>9.1f} {r['macros']:>6} {routed:>15} {r['drc']:>4} "
             f"{r['setup_WC']:>9.1f} {r['hold_WC']:>8.1f} {r['setup_BC']:>9.1f} {r['hold_BC']:>8.1f} "
-            f"{seconds(args.work, unit):>9}  {word}"
+            f"{r['hold_buffers']:>8} {r['setup_buffers']:>9} {seconds(args.work, unit):>9}  {word}"
         )
         if not r["clean"]:
             failed.append(unit)
