@@ -4,7 +4,7 @@ LAYPNR  ?= $(shell command -v laypnr)
 EQCHECK ?= eqcheck
 
 # Threads of one unit's layout, and of one equivalence check
-PNR_THREADS ?= 1
+PNR_THREADS ?= 2
 EQ_THREADS  ?= 1
 EQ_WALL_S   ?= 3600
 
