@@ -202,10 +202,11 @@ synth: FORCE
 # Layout
 # Each unit is synthesized and laid out alone, with its own macros, from one flow configuration and one SDC,
 # because the whole design is far too large for one run. PNR_JOBS units run at once, each on PNR_THREADS threads.
+# Start the units that take longest first, so that the short ones fill in behind them.
 PNR_CONFIG ?= pnr/config.mk
 PNR_SDC    ?= pnr/qd_unit.sdc
-PNR_UNITS  ?= qd_strm qd_txpk qd_cport qd_axib qd_tagx qd_tagc qd_rxup qd_rply qd_lsm qd_flt qd_crc qd_crd
-PNR_JOBS   ?= 3
+PNR_UNITS  ?= qd_cport qd_tagc qd_txpk qd_rxup qd_axib qd_tagx qd_strm qd_flt qd_lsm qd_crc qd_rply qd_crd
+PNR_JOBS   ?= 4
 PNR_DIR    ?= $(BUILD)/pnr
 
 # Parameters of a unit as the top level sets them

@@ -108,10 +108,11 @@ You lay out every unit with::
 
    make pnr
 
-and one or a few units with ``make pnr PNR_UNITS="qd_crc qd_crd"``. ``PNR_JOBS`` units run at once (three by
-default), each on ``PNR_THREADS`` threads (one by default). Each unit's run is in ``build/pnr/<unit>``, and the
-flow's own results, logs and reports are in its ``flow`` folder. ``make pnr`` always starts each unit anew from its
-RTL.
+and one or a few units with ``make pnr PNR_UNITS="qd_crc qd_crd"``. ``PNR_JOBS`` units run at once (four by
+default), each on ``PNR_THREADS`` threads (two by default), which fills eight cores. The default list starts the
+units that took longest in earlier runs, so that the short ones fill in behind them. Each unit needs up to a few
+GB of memory. Each unit's run is in ``build/pnr/<unit>``, and the flow's own results, logs and reports are in its
+``flow`` folder. ``make pnr`` always starts each unit anew from its RTL.
 
 After the runs, ``pnr/report.py`` reads the flow's reports of each unit and prints one line a unit. It fails on a
 missing report, a missing figure or a line that it cannot parse. A unit is clean when every signal net is routed
