@@ -110,9 +110,9 @@ You lay out every unit with::
 
 and one or a few units with ``make pnr PNR_UNITS="qd_crc qd_crd"``. ``PNR_JOBS`` units run at once (four by
 default), each on ``PNR_THREADS`` threads (two by default), which fills eight cores. The default list starts the
-units that took longest in earlier runs, so that the short ones fill in behind them. Each unit needs up to a few
-GB of memory. Each unit's run is in ``build/pnr/<unit>``, and the flow's own results, logs and reports are in its
-``flow`` folder. ``make pnr`` always starts each unit anew from its RTL.
+units that took longest in earlier runs, so that the short ones fill in behind them. Each unit's run is in
+``build/pnr/<unit>``, and the flow's own results, logs and reports are in its ``flow`` folder. ``make pnr`` always
+starts each unit anew from its RTL.
 
 After the runs, ``pnr/report.py`` reads the flow's reports of each unit and prints one line a unit. It fails on a
 missing report, a missing figure or a line that it cannot parse. A unit is clean when every signal net is routed
@@ -178,12 +178,12 @@ Data outputs and the flags that a valid qualifies (``tl_req_write``, ``s_axi_rla
 Results
 -------
 
-The figures below come from the last runs of ``make pnr`` and ``make equiv``, each unit on one thread of a shared
-machine. They were run on the RTL from before the checked-read, AXI attribute, half-slot share and timing changes
-of this release. The RTL of ``qd_rply``, ``qd_crc``, ``qd_crd``, ``qd_lsm``, ``qd_rxup`` and ``qd_strm`` has not
-changed since, and ``qd_txpk``, ``qd_axib``, ``qd_tagx``, ``qd_flt``, ``qd_cport`` and ``qd_tagc`` must be laid out
-again. Cells are the standard cells after layout (buffers, ties and taps included,
-fill left out), and area is that of the cells and macros. Slack is in ps.
+The figures below come from ``make pnr`` and ``make equiv`` with the port delays counted from the reference flop,
+two units at a time on two threads each, on a shared machine. Only the three units whose RTL was not changing at
+the time were run. The other nine must be laid out with these constraints on the final RTL. Cells are the standard
+cells after layout (buffers, ties and taps included, fill left out), and area is that of the cells and macros.
+Slack is in ps. Hold buffers are those that timing repair inserted after the clock tree and after global routing.
+No setup buffers were inserted in these units.
 
 .. list-table:: Layout by unit (``make pnr``)
    :header-rows: 1
@@ -198,175 +198,64 @@ fill left out), and area is that of the cells and macros. Slack is in ps.
      - Hold WC
      - Setup BC
      - Hold BC
+     - Hold buffers
      - Result
-   * - ``qd_txpk``
-     - 202,056
-     - 23,347.0
-     - 0
-     - 204,799 of 204,799
-     - 0
-     - 64.6
-     - 55.7
-     - 683.3
-     - 16.7
-     - clean
-   * - ``qd_rxup``
-     - 113,162
-     - 12,916.3
-     - 0
-     - 108,496 of 108,496
-     - 0
-     - 298.2
-     - 62.6
-     - 832.4
-     - 28.2
-     - clean
    * - ``qd_crc``
-     - 29,083
-     - 3,773.1
+     - 25,537
+     - 3,472.2
      - 0
-     - 30,031 of 30,031
+     - 26,485 of 26,485
      - 0
-     - 764.3
-     - 33.0
-     - 1,248.3
-     - 22.8
-     - clean
-   * - ``qd_lsm``
-     - 15,008
-     - 1,518.4
+     - 798.0
+     - 21.1
+     - 1,247.9
+     - 30.1
      - 0
-     - 16,446 of 16,446
-     - 0
-     - 942.6
-     - 27.2
-     - 1,158.9
-     - 17.1
-     - clean
-   * - ``qd_crd``
-     - 2,946
-     - 353.8
-     - 0
-     - 3,151 of 3,151
-     - 0
-     - 820.4
-     - 20.7
-     - 1,264.8
-     - 24.1
-     - clean
-   * - ``qd_flt``
-     - 27,622
-     - 3,800.6
-     - 0
-     - 26,756 of 26,756
-     - 0
-     - 432.7
-     - 51.3
-     - 858.6
-     - 24.1
      - clean
    * - ``qd_rply``
-     - 20,973
-     - 16,088.7
+     - 20,025
+     - 16,112.8
      - 5
-     - 18,390 of 18,390
+     - 19,301 of 19,301
      - 0
-     - 537.4
-     - 70.1
-     - 976.8
-     - 25.8
+     - 526.5
+     - 0.7
+     - 961.4
+     - 5.6
+     - 1,248
      - clean
-   * - ``qd_strm``
-     - 
-     - 
-     - 18
-     - not counted
-     - 6
-     - (662.8)
-     - (13.9)
-     - 
-     - (76.3)
-     - DRC, stopped after routing
-   * - ``qd_cport``
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run to the end
-   * - ``qd_axib``
-     - 182,186
-     - 30,642.0
-     - 42
-     - 174,750 of 174,750
+   * - ``qd_crd``
+     - 2,809
+     - 342.3
      - 0
-     - 18.0
-     - 2.4
-     - 796.0
-     - 28.8
-     - clean
-   * - ``qd_tagx``
-     - 119,484
-     - 23,446.9
-     - 38
-     - 116,606 of 116,606
+     - 3,014 of 3,014
      - 0
-     - 205.3
-     - 40.6
-     - 745.1
-     - 19.3
+     - 736.7
+     - 57.9
+     - 1,221.8
+     - 45.7
+     - 0
      - clean
-   * - ``qd_tagc``
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run to the end
 
-The rows of ``qd_rply``, ``qd_strm``, ``qd_axib`` and ``qd_tagx`` come from runs with the port clock described under
-Constraints. The other units have no macros, so their constraints did not change and their rows come from the runs
-before it. The run of ``qd_axib`` kept vias inside the M4 pins (``VIA_IN_PIN_MIN_LAYER`` and
-``VIA_IN_PIN_MAX_LAYER`` set to M4), which is not part of the configuration. Nine units are clean. ``qd_strm`` ends
-with router DRC violations at the pins of its macros, and the flow stops after detailed routing, so its slack is the
-estimate after global routing in parentheses. Its row comes from the flow run alone on the netlist that ``make pnr``
-synthesized, with the macros moved off the tracks. The router ran 20 iterations (``DETAILED_ROUTE_END_ITERATION``)
-and left 6 violations, and the flow was not run past routing in the time left. ``qd_cport`` and ``qd_tagc`` were stopped
-before the end. ``make pnr`` therefore fails, and the known issues below give the causes.
+The hold buffers of ``qd_rply`` sit in front of its macros. The macro's data pins have a 50 ps hold time, and the
+tree reaches the macros up to 250 ps before some of the flops that read them at WC. A run of ``qd_crd`` with a
+virtual port clock without latency, as before, inserted 132 hold buffers.
+
+A timing report after the clock tree shows the reference at work. In ``qd_crd`` the clock reaches the reference
+flop 78 ps after the clock port at WC and 43 ps at BC, and in ``qd_rply`` 352 ps at WC and 212 ps at BC. The port
+delays of paths from an input to a flop, and from a flop to an output, start from those arrivals.
 
 .. list-table:: Equivalence by unit (``make equiv``)
    :header-rows: 1
 
    * - Unit
      - Result
-   * - ``qd_txpk``
-     - Equivalent (606 s)
-   * - ``qd_rxup``
-     - Equivalent, unknown values of the RTL free (288 s)
    * - ``qd_crc``
-     - Equivalent (21 s)
-   * - ``qd_lsm``
-     - Equivalent, unknown values of the RTL free (18 s)
-   * - ``qd_crd``
-     - Equivalent (5 s)
-   * - ``qd_flt``
-     - Equivalent, unknown values of the RTL free (48 s)
+     - Equivalent (26 s)
    * - ``qd_rply``
-     - Equivalent, unknown values of the RTL free (25 s)
-   * - ``qd_tagx``
-     - Equivalent, unknown values of the RTL free (349 s)
-   * - ``qd_axib``
-     - Equivalent, unknown values of the RTL free (127 s)
-   * - ``qd_strm``, ``qd_cport``, ``qd_tagc``
-     - Not checked, no routed netlist
+     - Equivalent, unknown values of the RTL free (13 s)
+   * - ``qd_crd``
+     - Equivalent (7 s)
 
 ``make gls`` passed link_up, directed_coherent, axi_directed, stream_directed and tag_directed with both dies as
 netlists of the whole design, on the RTL of this release (819,808 cells). ``make xcheck`` passed on the same
@@ -376,7 +265,9 @@ netlist: every control output of both dies was known in each of the 2,000 cycles
 Run times
 ---------
 
-The runs shared eight cores with other work and used one thread each, so expect shorter times on a quiet machine.
+The layout times of ``qd_crd``, ``qd_crc`` and ``qd_rply`` come from the runs above, on two threads each while the
+eight cores ran about twice as many jobs. The others come from earlier runs on one thread each, with the constraints
+of that time, so expect shorter times on a quiet machine. ``qd_cport``, ``qd_tagc`` and ``qd_strm`` have no time.
 
 .. list-table::
    :header-rows: 1
@@ -386,7 +277,7 @@ The runs shared eight cores with other work and used one thread each, so expect 
    * - Synthesis of a unit for layout
      - 1 s (``qd_crd``) to 79 s (``qd_txpk``)
    * - Layout of a unit
-     - 75 s (``qd_crd``), 136 s (``qd_rply``), 186 s (``qd_crc``), 240 s (``qd_lsm``), 445 s (``qd_flt``), 997 s (``qd_tagx``), 1,484 s (``qd_axib``), 1,853 s (``qd_rxup``), 2,069 s (``qd_txpk``)
+     - 96 s (``qd_crd``), 103 s (``qd_rply``), 134 s (``qd_crc``), 240 s (``qd_lsm``), 445 s (``qd_flt``), 997 s (``qd_tagx``), 1,484 s (``qd_axib``), 1,853 s (``qd_rxup``), 2,069 s (``qd_txpk``)
    * - Equivalence of a unit
      - 5 s (``qd_crd``) to 606 s (``qd_txpk``)
    * - Synthesis of the whole design for ``make gls`` and ``make xcheck``
@@ -409,7 +300,7 @@ These were found in the runs above and are not fixed.
   ``fakeregfile_64x64`` macros keep their stripes 0.072 µm from the pins, and ``qd_tagx`` routes its 38 of them
   clean. The likely fix is a corrected abstract of ``fakeregfile_128x64`` with its stripes pulled back
   from the pins, which the project does not change. ``qd_cport`` and ``qd_tagc`` hold the same macro.
-- ``qd_cport`` and ``qd_tagc`` were not laid out to the end, so they have no figures. The run of ``qd_cport`` was
-  stopped in global routing. Its hold repair after the clock tree found 22,710 endpoints short, inserted 31,246
-  buffers and still left -453.5 ps at register inputs inside the unit (``u_txq_req.entry_q``), so expect it to
-  miss hold.
+- ``qd_cport`` and ``qd_tagc`` were not laid out to the end, so they have no figures. The run of ``qd_cport``, with
+  the virtual port clock of 200 ps that came before the reference flop, was stopped in global routing. Its hold
+  repair after the clock tree found 22,710 endpoints short, inserted 31,246 buffers and still left -453.5 ps at
+  register inputs inside the unit (``u_txq_req.entry_q``). It has not been run with the reference flop.
