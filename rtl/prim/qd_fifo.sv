@@ -47,6 +47,7 @@ module qd_fifo #(
   logic [RING_PTR_W-1:0] ring_wr_q;
   logic [RING_PTR_W-1:0] ring_rd_q;
   logic [     WIDTH-1:0] ring_q         [RING];
+  logic [     WIDTH-1:0] ring_head;
 
   // Take a push and a pop
   assign push = in_valid && ready_q;
@@ -107,13 +108,23 @@ module qd_fifo #(
     end
   end
 
+  // Read the ring's oldest entry, with a defined value for a pointer past the last entry
+  always_comb begin
+    ring_head = '0;
+    for (int unsigned r = 0; r < RING; r++) begin
+      if (ring_rd_q == RING_PTR_W'(r)) begin
+        ring_head = ring_q[r];
+      end
+    end
+  end
+
   // Store the data
   always_ff @(posedge clk) begin
     if (ring_write) begin
       ring_q[ring_wr_q] <= in_data;
     end
     if (head_from_ring || head_from_in) begin
-      head_data_q <= head_from_ring ? ring_q[ring_rd_q] : in_data;
+      head_data_q <= head_from_ring ? ring_head : in_data;
     end
   end
 

@@ -41,7 +41,6 @@ module qd_fifo_2w #(
   logic [  PTR_W-1:0] rd_case     [    3];
   logic [  PTR_W-1:0] rd_next_case[    3];
   logic [  PTR_W-1:0] rd_next_d;
-  logic [        1:0] pop_index;
   logic               ready_d;
   logic [        1:0] valid_d;
 
@@ -71,12 +70,28 @@ module qd_fifo_2w #(
     assign rd_next_case[p] = rd_next_q + PTR_W'(p);
   end
 
-  assign pop_index = {&out_pop, ^out_pop};
-  assign count_d = count_case[pop_index];
-  assign ready_d = ready_case[pop_index];
-  assign valid_d = valid_case[pop_index];
-  assign rd_d = rd_case[pop_index];
-  assign rd_next_d = rd_next_case[pop_index];
+  // Select by the pop count, with no index that could pass the third case
+  always_comb begin
+    if (&out_pop) begin
+      count_d   = count_case[2];
+      ready_d   = ready_case[2];
+      valid_d   = valid_case[2];
+      rd_d      = rd_case[2];
+      rd_next_d = rd_next_case[2];
+    end else if (|out_pop) begin
+      count_d   = count_case[1];
+      ready_d   = ready_case[1];
+      valid_d   = valid_case[1];
+      rd_d      = rd_case[1];
+      rd_next_d = rd_next_case[1];
+    end else begin
+      count_d   = count_case[0];
+      ready_d   = ready_case[0];
+      valid_d   = valid_case[0];
+      rd_d      = rd_case[0];
+      rd_next_d = rd_next_case[0];
+    end
+  end
 
   // Update the control state. A flush drops a push of the same cycle.
   always_ff @(posedge clk or negedge rst_n) begin

@@ -135,7 +135,17 @@ module qd_ram_1p #(
     /* verilator lint_off UNUSEDSIGNAL */
     logic [PAD_W-1:0] read_pad;
     /* verilator lint_on UNUSEDSIGNAL */
-    assign read_pad = row_rdata[read_row_q];
+
+    // Select the answering row, with a defined value for a row past the last
+    always_comb begin
+      read_pad = '0;
+      for (int unsigned r = 0; r < ROWS; r++) begin
+        if (read_row_q == ROW_W'(r)) begin
+          read_pad = row_rdata[r];
+        end
+      end
+    end
+
     assign rdata = read_pad[WIDTH-1:0];
   end
 

@@ -87,9 +87,25 @@ module qd_rqueue #(
     end
   end
 
-  assign kept = kept_by_pop[pop_count];
-  assign stage_room = room_by_pop[pop_count];
-  assign read_count = flush ? '0 : read_by_pop[pop_count];
+  // Select by the pop count, with no index that could pass the third case
+  always_comb begin
+    if (&out_pop) begin
+      kept       = kept_by_pop[2];
+      stage_room = room_by_pop[2];
+      read_count = read_by_pop[2];
+    end else if (|out_pop) begin
+      kept       = kept_by_pop[1];
+      stage_room = room_by_pop[1];
+      read_count = read_by_pop[1];
+    end else begin
+      kept       = kept_by_pop[0];
+      stage_room = room_by_pop[0];
+      read_count = read_by_pop[0];
+    end
+    if (flush) begin
+      read_count = '0;
+    end
+  end
 
   // Bypass the RAM only when nothing older sits in it or in flight from it
   assign bypass_open = (ram_count_q == '0) && (flight_count_q == '0);

@@ -152,7 +152,11 @@ module qd_flt
       default: begin
         if (apb_paddr[APB_ADDR_W-1:6] == REG_CNT_BASE[APB_ADDR_W-1:6] && apb_paddr[1:0] == 2'd0 &&
             apb_paddr[5:2] < 4'(COUNTERS)) begin
-          rdata = cnt_q[apb_paddr[5:2]];
+          for (int unsigned c = 0; c < COUNTERS; c++) begin
+            if (apb_paddr[5:2] == 4'(c)) begin
+              rdata = cnt_q[c];
+            end
+          end
         end else if (tag_hit) begin
           rdata = tag_rdata;
         end else begin

@@ -142,7 +142,11 @@ module qd_flt_tag
       default: begin
         if (reg_addr[APB_ADDR_W-1:5] == REG_CNT_TAG_BASE[APB_ADDR_W-1:5] && reg_addr[1:0] == 2'd0 &&
             reg_addr[4:2] < 3'(COUNTERS)) begin
-          reg_rdata = cnt_q[reg_addr[4:2]];
+          for (int unsigned c = 0; c < COUNTERS; c++) begin
+            if (reg_addr[4:2] == 3'(c)) begin
+              reg_rdata = cnt_q[c];
+            end
+          end
         end else begin
           reg_hit = 1'b0;
         end
