@@ -1129,11 +1129,11 @@ inline void test_tag_fetch_then_store(Bench& b, const TestOptions& o) {
 inline uint64_t* tag_array_word(Bench& b, const char* array, int bank, int row, int column) {
   char path[200];
   if (std::string(array) == "dir")
-    snprintf(path, sizeof path, ".g_bank[%d].u_bank.u_dir.g_macro.g_row[0].g_col[%d].g_64x64.u_macro", bank, column);
+    snprintf(path, sizeof path, ".g_bank[%d].u_bank.u_dir.g_macro.g_row[0].g_col[%d].u_macro", bank, column);
   else
-    snprintf(path, sizeof path, ".g_bank[%d].u_bank.u_%s.g_macro.g_row[%d].g_col[%d].g_128x64.u_macro", bank, array,
-             row / 128, column);
-  return b.dut.memory_word(HOME, path, std::string(array) == "dir" ? row : row % 128);
+    snprintf(path, sizeof path, ".g_bank[%d].u_bank.u_%s.g_macro.g_row[%d].g_col[%d].u_macro", bank, array,
+             row / 64, column);
+  return b.dut.memory_word(HOME, path, std::string(array) == "dir" ? row : row % 64);
 }
 
 // Way of the home's tag cache that holds a tag line, from the directory tags (tline bits 36:7 in the low 30 bits of

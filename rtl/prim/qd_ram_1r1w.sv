@@ -19,34 +19,10 @@ module qd_ram_1r1w #(
 
   localparam int unsigned FLOP_MAX_BITS = 4096;
 
-  // List the macro shapes: 0 is fakeregfile_128x64, 1 is fakeregfile_64x64
-  localparam int unsigned SHAPES = 2;
-  localparam int unsigned SHAPE_DEPTH[SHAPES] = '{128, 64};
-  localparam int unsigned SHAPE_WIDTH[SHAPES] = '{64, 64};
-  localparam int unsigned SHAPE_AREA[SHAPES] = '{275, 229};
-
-  // Pick the fewest macros, then the least area
-  function automatic int unsigned pick_shape();
-    int unsigned best;
-    int unsigned best_tiles;
-    int unsigned best_area;
-    best = 0;
-    best_tiles = '1;
-    best_area = '1;
-    for (int unsigned s = 0; s < SHAPES; s++) begin
-      int unsigned tiles;
-      int unsigned area;
-      tiles = ((DEPTH + SHAPE_DEPTH[s] - 1) / SHAPE_DEPTH[s]) *
-          ((WIDTH + SHAPE_WIDTH[s] - 1) / SHAPE_WIDTH[s]);
-      area = tiles * SHAPE_AREA[s];
-      if (tiles < best_tiles || (tiles == best_tiles && area < best_area)) begin
-        best = s;
-        best_tiles = tiles;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
+  // Tile with fakeregfile_64x64 only. A deeper array stacks them in rows, because the abstract of
+  // fakeregfile_128x64 puts its M4 power stripes inside its pins and cannot be routed clean.
+  localparam int unsigned MACRO_DEPTH = 64;
+  localparam int unsigned MACRO_WIDTH = 64;
 
   if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flop
     logic [WIDTH-1:0] mem_q[DEPTH];
@@ -63,9 +39,6 @@ module qd_ram_1r1w #(
 
     assign rdata = rdata_q;
   end else begin : g_macro
-    localparam int unsigned SHAPE = pick_shape();
-    localparam int unsigned MACRO_DEPTH = SHAPE_DEPTH[SHAPE];
-    localparam int unsigned MACRO_WIDTH = SHAPE_WIDTH[SHAPE];
     localparam int unsigned MACRO_ADDR_W = unsigned'($clog2(MACRO_DEPTH));
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -112,31 +85,17 @@ module qd_ram_1r1w #(
       assign read_select  = ren && (read_row == ROW);
 
       for (genvar c = 0; c < COLS; c++) begin : g_col
-        if (SHAPE == 0) begin : g_128x64
-          fakeregfile_128x64 u_macro (
-              .rclk     (clk),
-              .wclk     (clk),
-              .ren_in   (read_select),
-              .raddr_in (read_word),
-              .rdata_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wen_in   (write_select),
-              .waddr_in (write_word),
-              .wdata_in (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in ('1)
-          );
-        end else begin : g_64x64
-          fakeregfile_64x64 u_macro (
-              .rclk     (clk),
-              .wclk     (clk),
-              .ren_in   (read_select),
-              .raddr_in (read_word),
-              .rdata_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wen_in   (write_select),
-              .waddr_in (write_word),
-              .wdata_in (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in ('1)
-          );
-        end
+        fakeregfile_64x64 u_macro (
+            .rclk     (clk),
+            .wclk     (clk),
+            .ren_in   (read_select),
+            .raddr_in (read_word),
+            .rdata_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wen_in   (write_select),
+            .waddr_in (write_word),
+            .wdata_in (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in ('1)
+        );
       end
     end
 
@@ -144,7 +103,17 @@ module qd_ram_1r1w #(
     /* verilator lint_off UNUSEDSIGNAL */
     logic [PAD_W-1:0] read_pad;
     /* verilator lint_on UNUSEDSIGNAL */
-    assign read_pad = row_rdata[read_row_q];
+
+    // Select the answering row, with a defined value for a row past the last
+    always_comb begin
+      read_pad = '0;
+      for (int unsigned r = 0; r < ROWS; r++) begin
+        if (read_row_q == ROW_W'(r)) begin
+          read_pad = row_rdata[r];
+        end
+      end
+    end
+
     assign rdata = read_pad[WIDTH-1:0];
   end
 

@@ -1,6 +1,5 @@
 rtl/pkg/qd_pkg.sv
 rtl/proto/qd_axib_pkg.sv
-rtl/models/fakeregfile_128x64.sv
 rtl/models/fakeregfile_64x64.sv
 rtl/models/fakeram7_64x256.sv
 rtl/models/fakeram7_256x256.sv

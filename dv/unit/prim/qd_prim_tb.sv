@@ -69,11 +69,11 @@ module qd_prim_tb;
       .failed(failed[5])
   );
 
-  // Banks of fakeregfile_64x64
+  // Banks of one row of fakeregfile_64x64
   qd_rqueue_tb_case #(
-      .WIDTH       (160),
-      .DEPTH       (64),
-      .EXPECT_SHAPE(1),
+      .WIDTH      (160),
+      .DEPTH      (64),
+      .EXPECT_ROWS(1),
       .SEED        (32)
   ) u_rqueue_64x64 (
       .done  (done[6]),
@@ -81,13 +81,13 @@ module qd_prim_tb;
       .failed(failed[6])
   );
 
-  // Banks of fakeregfile_128x64
+  // Banks of two rows of fakeregfile_64x64
   qd_rqueue_tb_case #(
-      .WIDTH       (100),
-      .DEPTH       (256),
-      .EXPECT_SHAPE(0),
+      .WIDTH      (100),
+      .DEPTH      (256),
+      .EXPECT_ROWS(2),
       .SEED        (33)
-  ) u_rqueue_128x64 (
+  ) u_rqueue_two_rows (
       .done  (done[7]),
       .passed(passed[7]),
       .failed(failed[7])
@@ -163,13 +163,13 @@ module qd_prim_tb;
       .failed(failed[13])
   );
 
-  // Two columns of fakeregfile_128x64
+  // Two rows and two columns of fakeregfile_64x64
   qd_ram_1r1w_tb_case #(
-      .DEPTH       (128),
-      .WIDTH       (100),
-      .EXPECT_SHAPE(0),
+      .DEPTH      (128),
+      .WIDTH      (100),
+      .EXPECT_ROWS(2),
       .SEED        (47)
-  ) u_1r1w_128x64 (
+  ) u_1r1w_two_rows (
       .done  (done[14]),
       .passed(passed[14]),
       .failed(failed[14])
@@ -177,9 +177,9 @@ module qd_prim_tb;
 
   // Two columns of fakeregfile_64x64
   qd_ram_1r1w_tb_case #(
-      .DEPTH       (64),
-      .WIDTH       (100),
-      .EXPECT_SHAPE(1),
+      .DEPTH      (64),
+      .WIDTH      (100),
+      .EXPECT_ROWS(1),
       .SEED        (48)
   ) u_1r1w_64x64 (
       .done  (done[15]),
@@ -187,11 +187,11 @@ module qd_prim_tb;
       .failed(failed[15])
   );
 
-  // Three rows of fakeregfile_128x64 for a depth short of a power of two
+  // Five rows of fakeregfile_64x64 for a depth short of a power of two
   qd_ram_1r1w_tb_case #(
-      .DEPTH       (300),
-      .WIDTH       (70),
-      .EXPECT_SHAPE(0),
+      .DEPTH      (300),
+      .WIDTH      (70),
+      .EXPECT_ROWS(5),
       .SEED        (49)
   ) u_1r1w_rows (
       .done  (done[16]),

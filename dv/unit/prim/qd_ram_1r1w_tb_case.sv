@@ -3,7 +3,7 @@
 module qd_ram_1r1w_tb_case #(
     parameter int unsigned DEPTH        = 64,
     parameter int unsigned WIDTH        = 32,
-    parameter int          EXPECT_SHAPE = -1,
+    parameter int          EXPECT_ROWS  = -1,
     parameter int unsigned SEED         = 1,
     parameter int unsigned CYCLES       = 8000
 ) (
@@ -52,8 +52,8 @@ module qd_ram_1r1w_tb_case #(
 
   // Make sure the RAM really is built of macros where it should be
   logic shape_ok;
-  if (EXPECT_SHAPE >= 0) begin : g_shape
-    assign shape_ok = (int'(u_dut.g_macro.SHAPE) == EXPECT_SHAPE);
+  if (EXPECT_ROWS >= 0) begin : g_shape
+    assign shape_ok = (int'(u_dut.g_macro.ROWS) == EXPECT_ROWS);
   end else begin : g_flops
     assign shape_ok = 1'b1;
   end

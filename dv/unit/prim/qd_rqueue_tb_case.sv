@@ -3,7 +3,7 @@
 module qd_rqueue_tb_case #(
     parameter int unsigned WIDTH        = 16,
     parameter int unsigned DEPTH        = 64,
-    parameter int          EXPECT_SHAPE = -1,
+    parameter int          EXPECT_ROWS  = -1,
     parameter int unsigned SEED         = 1,
     parameter int unsigned CYCLES       = 30000
 ) (
@@ -63,8 +63,8 @@ module qd_rqueue_tb_case #(
 
   // Make sure the banks really are macros where they should be
   logic shape_ok;
-  if (EXPECT_SHAPE >= 0) begin : g_shape
-    assign shape_ok = (int'(u_dut.g_bank[0].u_ram.g_macro.SHAPE) == EXPECT_SHAPE);
+  if (EXPECT_ROWS >= 0) begin : g_shape
+    assign shape_ok = (int'(u_dut.g_bank[0].u_ram.g_macro.ROWS) == EXPECT_ROWS);
   end else begin : g_flops
     assign shape_ok = 1'b1;
   end

@@ -1,5 +1,4 @@
 rtl/pkg/qd_pkg.sv
-rtl/models/fakeregfile_128x64.sv
 rtl/models/fakeregfile_64x64.sv
 rtl/models/fakeram7_64x256.sv
 rtl/models/fakeram7_256x256.sv

@@ -123,13 +123,13 @@ module qd_tagc_tb
       .tl_wrsp_ready    (tl_wrsp_ready)
   );
 
-  // Reach the data array words through the macro models. Data row r of a bank sits in macro row r / 128 at
-  // address r mod 128. Columns 0 to 7 hold data words 0 to 7, and column 8 holds their check bits.
+  // Reach the data array words through the macro models. Data row r of a bank sits in macro row r / 64 at
+  // address r mod 64. Columns 0 to 7 hold data words 0 to 7, and column 8 holds their check bits.
   `define QD_TC_DATA(bank, row, col) \
-  u_tagc.g_bank[bank].u_bank.u_data.g_macro.g_row[row].g_col[col].g_128x64.u_macro.mem_q
+  u_tagc.g_bank[bank].u_bank.u_data.g_macro.g_row[row].g_col[col].u_macro.mem_q
 
   `define QD_TC_CASE(bank, row, col) \
-  (bank) * 18 + (row) * 9 + (col): begin \
+  (bank) * 36 + (row) * 9 + (col): begin \
     word = `QD_TC_DATA(bank, row, col)[address]; \
     `QD_TC_DATA(bank, row, col)[address] = word ^ flip; \
   end
@@ -149,17 +149,25 @@ module qd_tagc_tb
   function automatic longint data_access(input int bank, input int row, input int column, input longint flip);
     logic [63:0] word;
     int address;
-    address = row % 128;
+    address = row % 64;
     word = '0;
-    case (bank * 18 + (row / 128) * 9 + column)
+    case (bank * 36 + (row / 64) * 9 + column)
       `QD_TC_ROW(0, 0)
       `QD_TC_ROW(0, 1)
+      `QD_TC_ROW(0, 2)
+      `QD_TC_ROW(0, 3)
       `QD_TC_ROW(1, 0)
       `QD_TC_ROW(1, 1)
+      `QD_TC_ROW(1, 2)
+      `QD_TC_ROW(1, 3)
       `QD_TC_ROW(2, 0)
       `QD_TC_ROW(2, 1)
+      `QD_TC_ROW(2, 2)
+      `QD_TC_ROW(2, 3)
       `QD_TC_ROW(3, 0)
       `QD_TC_ROW(3, 1)
+      `QD_TC_ROW(3, 2)
+      `QD_TC_ROW(3, 3)
       default: $error("data_access: no bank %0d row %0d column %0d", bank, row, column);
     endcase
     return longint'(word);
@@ -172,7 +180,7 @@ module qd_tagc_tb
   `undef QD_TC_DATA
 
   // Reach the directory macros: one row of five columns, address s / 4 in bank s mod 4
-  `define QD_TC_DIR(bank, col) u_tagc.g_bank[bank].u_bank.u_dir.g_macro.g_row[0].g_col[col].g_64x64.u_macro.mem_q
+  `define QD_TC_DIR(bank, col) u_tagc.g_bank[bank].u_bank.u_dir.g_macro.g_row[0].g_col[col].u_macro.mem_q
 
   `define QD_TC_DIR_CASE(bank, col) \
   (bank) * 5 + (col): begin \
@@ -207,12 +215,12 @@ module qd_tagc_tb
   `undef QD_TC_DIR_CASE
   `undef QD_TC_DIR
 
-  // Reach the mask macros: row r of a bank in macro row r / 128 at address r mod 128, three columns
+  // Reach the mask macros: row r of a bank in macro row r / 64 at address r mod 64, three columns
   `define QD_TC_MASK(bank, row, col) \
-  u_tagc.g_bank[bank].u_bank.u_mask.g_macro.g_row[row].g_col[col].g_128x64.u_macro.mem_q
+  u_tagc.g_bank[bank].u_bank.u_mask.g_macro.g_row[row].g_col[col].u_macro.mem_q
 
   `define QD_TC_MASK_CASE(bank, row, col) \
-  (bank) * 6 + (row) * 3 + (col): begin \
+  (bank) * 12 + (row) * 3 + (col): begin \
     word = `QD_TC_MASK(bank, row, col)[address]; \
     `QD_TC_MASK(bank, row, col)[address] = word ^ flip; \
   end
@@ -226,17 +234,25 @@ module qd_tagc_tb
   function automatic longint mask_access(input int bank, input int row, input int column, input longint flip);
     logic [63:0] word;
     int address;
-    address = row % 128;
+    address = row % 64;
     word = '0;
-    case (bank * 6 + (row / 128) * 3 + column)
+    case (bank * 12 + (row / 64) * 3 + column)
       `QD_TC_MASK_ROW(0, 0)
       `QD_TC_MASK_ROW(0, 1)
+      `QD_TC_MASK_ROW(0, 2)
+      `QD_TC_MASK_ROW(0, 3)
       `QD_TC_MASK_ROW(1, 0)
       `QD_TC_MASK_ROW(1, 1)
+      `QD_TC_MASK_ROW(1, 2)
+      `QD_TC_MASK_ROW(1, 3)
       `QD_TC_MASK_ROW(2, 0)
       `QD_TC_MASK_ROW(2, 1)
+      `QD_TC_MASK_ROW(2, 2)
+      `QD_TC_MASK_ROW(2, 3)
       `QD_TC_MASK_ROW(3, 0)
       `QD_TC_MASK_ROW(3, 1)
+      `QD_TC_MASK_ROW(3, 2)
+      `QD_TC_MASK_ROW(3, 3)
       default: $error("mask_access: no bank %0d row %0d column %0d", bank, row, column);
     endcase
     return longint'(word);

@@ -2,7 +2,6 @@ rtl/pkg/qd_pkg.sv
 rtl/pkg/qd_tag_pkg.sv
 rtl/prim/qd_secded_pkg.sv
 rtl/tag/qd_tagc_pkg.sv
-rtl/models/fakeregfile_128x64.sv
 rtl/models/fakeregfile_64x64.sv
 rtl/prim/qd_secded_enc.sv
 rtl/prim/qd_secded_dec.sv

@@ -1,6 +1,5 @@
 rtl/pkg/qd_pkg.sv
 rtl/pkg/qd_tag_pkg.sv
-rtl/models/fakeregfile_128x64.sv
 rtl/models/fakeregfile_64x64.sv
 rtl/prim/qd_ram_1r1w.sv
 rtl/regs/qd_flt_ring.sv

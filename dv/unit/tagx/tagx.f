@@ -1,7 +1,6 @@
 rtl/pkg/qd_pkg.sv
 rtl/pkg/qd_tag_pkg.sv
 rtl/tag/qd_tagx_pkg.sv
-rtl/models/fakeregfile_128x64.sv
 rtl/models/fakeregfile_64x64.sv
 rtl/prim/qd_ram_1r1w.sv
 rtl/prim/qd_fifo_2w.sv

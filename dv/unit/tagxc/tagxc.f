@@ -6,7 +6,6 @@ rtl/tag/qd_tagc_pkg.sv
 rtl/models/fakeram7_64x256.sv
 rtl/models/fakeram7_256x256.sv
 rtl/models/fakeram7_128x64.sv
-rtl/models/fakeregfile_128x64.sv
 rtl/models/fakeregfile_64x64.sv
 rtl/prim/qd_fifo.sv
 rtl/prim/qd_fifo_2w.sv
