@@ -32,6 +32,14 @@ ELAB_CMD = \
     $(foreach macro,$(MACROS),--blackbox $(macro)) \
     -f $(1)
 
+# Warnings in the elaboration log $(1) that fail the check: a read that can pass the end of an array, whose value
+# differs between simulation and the netlist
+ELAB_REFUSED = SV-276
+ELAB_LOG_CHECK = \
+  if grep -E '\[($(subst $(eval) ,|,$(ELAB_REFUSED)))\]' $(1); then \
+    echo "elab: a read can pass the end of an array (lines above)"; exit 1; \
+  fi
+
 # The simulator, for test Makefiles that include this file
 SIM_RUN      = $(POPPY) sim
 SIM_VERILATE = $(POPPY) verilate
