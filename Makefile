@@ -184,8 +184,9 @@ coverage: FORCE
 elab: FORCE
 	$(call need_file,$(FILE_LIST),elab)
 	$(call flatten_list,$(FILE_LIST),$(BUILD)/elab/design.f)
-	@echo "elab: synthesis reads $(TOP) and checks for latches, loops, undriven and multiply driven nets"
-	@$(call ELAB_CMD,$(BUILD)/elab/design.f,$(BUILD)/elab)
+	@echo "elab: synthesis reads $(TOP) and checks for latches, loops, undriven and multiply driven nets, and reads past the end of an array"
+	@$(call ELAB_CMD,$(BUILD)/elab/design.f,$(BUILD)/elab) 2>&1 | tee $(BUILD)/elab/elab.log
+	@$(call ELAB_LOG_CHECK,$(BUILD)/elab/elab.log)
 	@echo "elab: $(TOP) clean"
 
 # Synthesis
