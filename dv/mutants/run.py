@@ -145,7 +145,6 @@ def main():
         rows = [row for row in rows if row not in waiting]
     if not rows:
         print("mutants: no mutant rows to run")
-        print("0 passed, 1 failed")
         return 1
     tests = sorted({row["test"] for row in rows})
     quick = {test: [] if args.full else table["quick"].get(test, []) for test in tests}
@@ -190,7 +189,7 @@ def main():
                       f"in {took:.0f} s ({elapsed} s)", flush=True)
 
     # Count only the mutants whose test passed unchanged
-    passed = failed = unwaived = 0
+    killed = waived = failed = 0
     print("mutants: summary")
     for row in rows:
         outcome = result[row["id"]]
@@ -199,18 +198,17 @@ def main():
         waiver = table["waive"].get(row["id"])
         note = ""
         if outcome == "killed":
-            passed += 1
+            killed += 1
             note = "  (waiver can be removed)" if waiver else ""
+        elif waiver and outcome == "survived":
+            waived += 1
+            note = f"  waived: {waiver}"
         else:
             failed += 1
-            if waiver and outcome == "survived":
-                note = f"  waived: {waiver}"
-            else:
-                unwaived += 1
-                note = {"survived": "  needs a new test or an equivalence proof",
-                        "gone": "  old text not found, the row must leave the table",
-                        "no-build": "  the row must leave the table",
-                        "no baseline": f"  {row['test']} fails unchanged"}.get(outcome, "")
+            note = {"survived": "  needs a new test or an equivalence proof",
+                    "gone": "  old text not found, the row must leave the table",
+                    "no-build": "  the row must leave the table",
+                    "no baseline": f"  {row['test']} fails unchanged"}.get(outcome, "")
         print(f"  {row['id']}  {row['unit']:6s} {row['kind']:8s} {row['test']:12s} {outcome:11s}"
               f"{seconds.get(row['id'], 0):5.0f} s{note}")
         print(f"       {row['file']}:{row['line']}  {row['new']}")
@@ -218,8 +216,8 @@ def main():
         if outcome != "passed":
             print(f"mutants: {test} {outcome} on unchanged RTL, log {baselines[test]}.log")
     print(f"mutants: {int(time.time() - started)} s, logs in {os.path.relpath(args.work, ROOT)}/<id>.log")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if unwaived or any(outcome != "passed" for outcome in base_result.values()) else 0
+    print(f"mutants: {killed} killed, {waived} waived, {failed} failed")
+    return 1 if failed or any(outcome != "passed" for outcome in base_result.values()) else 0
 
 
 if __name__ == "__main__":
