@@ -730,7 +730,7 @@ Arrays
 ^^^^^^
 
 Every bank keeps set 4s+b (b the bank) at row s of its directory and at rows 8s+w (w the way) of its mask and data
-arrays. The arrays are 1R1W RAMs (``qd_ram_1r1w``), which tile ``fakeregfile_128x64`` or ``fakeregfile_64x64``
+arrays. The arrays are 1R1W RAMs (``qd_ram_1r1w``), which tile ``fakeregfile_64x64``
 macros. Every array word carries the check bits of ``qd_secded_enc`` for its own data width.
 
 .. list-table:: Arrays of one bank
@@ -748,11 +748,11 @@ macros. Every array word carries the check bits of ``qd_secded_enc`` for its own
      - 256, one a line
      - Nibble-valid mask, bit n for nibble n, in bits 127:0. Mask word k (bits 16k+15:16k, the valid bits of data
        word k) has its 6 check bits in bits 128+6k+5:128+6k
-     - Two rows of three ``fakeregfile_128x64``
+     - Four rows of three ``fakeregfile_64x64``
    * - Data
      - 256, one a line
      - Eight SECDED words: data word k in bits 64k+63:64k, its eight check bits in bits 512+8k+7:512+8k
-     - Two rows of nine ``fakeregfile_128x64``
+     - Four rows of nine ``fakeregfile_64x64``
 
 The line valid bits, dirty bits and the replacement state are flops, so ``rst_n`` empties the cache at once and
 the RAMs need no reset.
@@ -768,19 +768,19 @@ flip its bits. Below the ``qd_tagc`` instance the macros are:
      - Macro
      - Address of set s, way w
    * - Directory
-     - ``g_bank[b].u_bank.u_dir.g_macro.g_row[0].g_col[c].g_64x64.u_macro``
+     - ``g_bank[b].u_bank.u_dir.g_macro.g_row[0].g_col[c].u_macro``
      - s/4
    * - Mask
-     - ``g_bank[b].u_bank.u_mask.g_macro.g_row[r/128].g_col[c].g_128x64.u_macro``
-     - r mod 128, with r = 8(s/4) + w
+     - ``g_bank[b].u_bank.u_mask.g_macro.g_row[r/64].g_col[c].u_macro``
+     - r mod 64, with r = 8(s/4) + w
    * - Data
-     - ``g_bank[b].u_bank.u_data.g_macro.g_row[r/128].g_col[c].g_128x64.u_macro``
-     - r mod 128, with r = 8(s/4) + w
+     - ``g_bank[b].u_bank.u_data.g_macro.g_row[r/64].g_col[c].u_macro``
+     - r mod 64, with r = 8(s/4) + w
 
 Here b = s mod 4 and c is the macro column of the bit. For example, to flip bit i (0 to 29) of the tag of way w of
 set s, you flip bit (37w+i) mod 64 of ``mem_q[s/4]`` in directory column (37w+i)/64 of bank s mod 4. For a check
 bit j (0 to 6) the row bit is 37w+30+j. To flip valid bit n of the mask of way w, you flip bit n mod 64 of mask
-column n/64 at address r mod 128, and mask check bit j of word k lies at row bit 128+6k+j, in column 2. To damage
+column n/64 at address r mod 64, and mask check bit j of word k lies at row bit 128+6k+j, in column 2. To damage
 data word k, you flip bits of data column k, and its check bits in column 8. Two flipped bits of one word make a
 double error and one makes a single error.
 
