@@ -65,13 +65,6 @@ Every step is timed at two corners of the platform: WC (SS cells, 0.63 V, 100 °
      - M4 and M6 on the left and right edges, M5 and M7 on the top and bottom, every second track
    * - Routing layers
      - M2 to M7
-   * - Macros kept off the M5 tracks over their pins
-     - ``fakeregfile_128x64`` (``OFF_TRACK_MACROS``)
-
-The ``fakeregfile_128x64`` view starts its M4 power stripes 0.024 µm inside its pins, which are 0.024 µm wide. A
-via that the router lands on an M5 track in the middle of such a pin covers M4 past the pin's inner edge, within
-spacing of the stripes. After macro placement, ``pnr/macro_tracks.tcl`` therefore moves each of these macros
-sideways by less than a track, so that its column of pins lies midway between two M5 tracks.
 
 The pins of a unit are most of its signals, and several units have more pins than the edge of their cells can
 hold. These get a lower utilization, chosen so that about 15% of the pin positions stay free:
@@ -290,17 +283,9 @@ of that time, so expect shorter times on a quiet machine. ``qd_cport``, ``qd_tag
 Known issues
 ------------
 
-These were found in the runs above and are not fixed.
+These are not fixed.
 
-- ``qd_strm`` keeps 6 router DRC violations after 20 iterations, at two pins of one ``fakeregfile_128x64`` macro
-  (``u_rxq.g_bank[0]`` column 1). They are M4 spacing, end-of-line and short faults between a wire that ends on a
-  pin and the macro's own M4 power stripes or obstruction. After 6 iterations 247 were left with the macros moved
-  off the tracks, and 1,694 without the move. Vias kept inside the M4 pins (``VIA_IN_PIN_MIN_LAYER`` and
-  ``VIA_IN_PIN_MAX_LAYER`` set to M4) and a utilization of 30% with a placement density of 0.45 did not help. The
-  ``fakeregfile_64x64`` macros keep their stripes 0.072 µm from the pins, and ``qd_tagx`` routes its 38 of them
-  clean. The likely fix is a corrected abstract of ``fakeregfile_128x64`` with its stripes pulled back
-  from the pins, which the project does not change. ``qd_cport`` and ``qd_tagc`` hold the same macro.
-- ``qd_cport`` and ``qd_tagc`` were not laid out to the end, so they have no figures. The run of ``qd_cport``, with
+- ``qd_cport`` and ``qd_tagc`` have never been laid out to the end, so they have no figures. The run of ``qd_cport``, with
   the virtual port clock of 200 ps that came before the reference flop, was stopped in global routing. Its hold
   repair after the clock tree found 22,710 endpoints short, inserted 31,246 buffers and still left -453.5 ps at
   register inputs inside the unit (``u_txq_req.entry_q``). It has not been run with the reference flop.

@@ -38,11 +38,5 @@ export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO ?= 2 2
 export GDS_ALLOW_EMPTY   = fake.*
 
-# Macros kept off the tracks above their pins
-# The platform's fakeregfile_128x64 starts its M4 power stripes 0.024 um inside its pins, so a via in the middle of
-# a pin breaks spacing. Other macros keep the macro placer's position.
-export OFF_TRACK_MACROS    ?= fakeregfile_128x64
-export POST_MACRO_PLACE_TCL = $(abspath $(PNR_HOME)macro_tracks.tcl)
-
 # Report the routed nets and each corner after the final report
 export POST_FINAL_REPORT_TCL = $(abspath $(PNR_HOME)signoff.tcl)
