@@ -46,11 +46,9 @@ EQ_REF_CMD = \
     -o $(3) \
     $$(cat $(2))
 
-# Job of unit $(1), whose inputs lie in the folder in/ beside the job file $(2). Where the reference has
-# unknown values (an index past the end of an array, say), each may take any value, as in synthesis.
-EQ_X_KINDS = ^(x|undriven|full_case|parallel_case)
+# Job of unit $(1), whose inputs lie in the folder in/ beside the job file $(2). An unknown value of the
+# reference must hold whatever value the netlist gives it.
 define EQ_JOB_CMD
-  if grep -qE '$(EQ_X_KINDS) ' $(dir $(2))in/ref.v.found; then golden_x=dont_care; else golden_x=free; fi; \
   { \
     echo "input_paths:"; \
     echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
@@ -59,7 +57,7 @@ define EQ_JOB_CMD
     echo "verilog_design2_top: '$(1)'"; \
     echo "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach lib,$(SLOW_LIB_FILES) $(MACRO_LIB_FILES),'$(lib)'))]"; \
     echo "mode: replace"; \
-    echo "golden_x: $$golden_x"; \
+    echo "golden_x: free"; \
     echo "coarse_cells: true"; \
     echo "clock: ['clk']"; \
     echo "hints: ['in/stages']"; \
@@ -71,7 +69,19 @@ endef
 comma := ,
 
 # Equivalence check of the job in folder $(1); only exit 0 is a proof
-EQ_CHECK_CMD = cd $(1) && $(EQCHECK) --config job.yaml
+# The check fails without running where the reference's findings list an unknown value of the RTL (an index past
+# the end of an array, an undriven net, z, or a case taken as full or parallel). A constant x is left to the proof,
+# which must hold for every value of it: the reference writes one as the default of a mux whose branches never
+# meet, such as an if chain on exclusive conditions in front of a register's enable.
+EQ_X_KINDS = ^(x|z|undriven|full_case|parallel_case)
+EQ_X_KEPT  = ^x Const
+EQ_CHECK_CMD = \
+  cd $(1) && \
+  { test -f in/ref.v.found || { echo "equiv: no findings of the reference"; exit 1; }; } && \
+  if grep -E '$(EQ_X_KINDS) ' in/ref.v.found | grep -vE '$(EQ_X_KEPT) '; then \
+    echo "equiv: the reference has the unknown values above"; exit 1; \
+  fi && \
+  $(EQCHECK) --config job.yaml
 
 # ASAP7 cell models for netlist simulation, timing blocks left out
 GLS_CELL_DIR    = $(PLATFORM_DIR)/verilog/stdcell
