@@ -126,9 +126,12 @@ You check each routed netlist against its RTL with::
 
 after ``make pnr``. The reference is written from the unit's RTL with the macros as black boxes, and the check
 takes the inner stages of the unit's synthesis as hints. Registers are matched freely from a power-up state of the
-RTL, and the macros are compared at their pins. A unit passes only on a proof. A unit whose RTL holds unknown
-values (an index past the end of an array, for example) lets each such value be any value in the netlist, as
-synthesis does. The check was seen to fail on a copy of a routed netlist with one AND gate changed to an OR.
+RTL, and the macros are compared at their pins. A unit passes only on a proof. The netlist must agree with the
+reference whatever value an unknown value of the reference holds, and a unit whose reference still holds an
+unknown value of the RTL (an index past the end of an array, for example) fails before the check runs, with each
+such value named in its ``eq.log``. A constant unknown value that the reference writes as the default of a mux
+whose branches never meet is left to the proof. The check failed on a copy of the routed netlist of ``qd_crd``
+with one AND gate changed to an OR.
 
 Netlist test and unknown start
 ------------------------------
@@ -172,8 +175,8 @@ Results
 -------
 
 The figures below come from ``make pnr`` and ``make equiv`` with the port delays counted from the reference flop,
-two units at a time on two threads each, on a shared machine. Only the three units whose RTL was not changing at
-the time were run. The other nine must be laid out with these constraints on the final RTL. Cells are the standard
+two units at a time on two threads each, on a shared machine. Only three units were run, ``qd_rply`` on the RTL
+with the reads past array ends removed. The other nine must be laid out with these constraints on the final RTL. Cells are the standard
 cells after layout (buffers, ties and taps included, fill left out), and area is that of the cells and macros.
 Slack is in ps. Hold buffers are those that timing repair inserted after the clock tree and after global routing.
 No setup buffers were inserted in these units.
@@ -206,16 +209,16 @@ No setup buffers were inserted in these units.
      - 0
      - clean
    * - ``qd_rply``
-     - 20,025
-     - 16,112.8
+     - 22,146
+     - 16,185.8
      - 5
-     - 19,301 of 19,301
+     - 19,099 of 19,099
      - 0
-     - 526.5
-     - 0.7
-     - 961.4
-     - 5.6
-     - 1,248
+     - 518.5
+     - 34.8
+     - 945.8
+     - 33.7
+     - 2
      - clean
    * - ``qd_crd``
      - 2,809
@@ -230,13 +233,12 @@ No setup buffers were inserted in these units.
      - 0
      - clean
 
-The hold buffers of ``qd_rply`` sit in front of its macros. The macro's data pins have a 50 ps hold time, and the
-tree reaches the macros up to 250 ps before some of the flops that read them at WC. A run of ``qd_crd`` with a
-virtual port clock without latency, as before, inserted 132 hold buffers.
+A run of ``qd_crd`` with a virtual port clock without latency, as before, inserted 132 hold buffers.
 
 A timing report after the clock tree shows the reference at work. In ``qd_crd`` the clock reaches the reference
-flop 78 ps after the clock port at WC and 43 ps at BC, and in ``qd_rply`` 352 ps at WC and 212 ps at BC. The port
-delays of paths from an input to a flop, and from a flop to an output, start from those arrivals.
+flop 78 ps after the clock port at WC and 43 ps at BC, and in ``qd_rply`` 355 ps at WC and 208 ps at BC. The port
+delays of paths from an input to a flop, and from a flop to an output, start from those arrivals, and each such path
+met setup and hold at both corners with 55 ps or more of slack.
 
 .. list-table:: Equivalence by unit (``make equiv``)
    :header-rows: 1
@@ -244,11 +246,11 @@ delays of paths from an input to a flop, and from a flop to an output, start fro
    * - Unit
      - Result
    * - ``qd_crc``
-     - Equivalent (26 s)
+     - Equivalent (22 s)
    * - ``qd_rply``
-     - Equivalent, unknown values of the RTL free (13 s)
+     - Equivalent (59 s)
    * - ``qd_crd``
-     - Equivalent (7 s)
+     - Equivalent (5 s)
 
 ``make gls`` passed link_up, directed_coherent, axi_directed, stream_directed and tag_directed with both dies as
 netlists of the whole design, on the RTL of this release (819,808 cells). ``make xcheck`` passed on the same
@@ -270,7 +272,7 @@ of that time, so expect shorter times on a quiet machine. ``qd_cport``, ``qd_tag
    * - Synthesis of a unit for layout
      - 1 s (``qd_crd``) to 79 s (``qd_txpk``)
    * - Layout of a unit
-     - 96 s (``qd_crd``), 103 s (``qd_rply``), 134 s (``qd_crc``), 240 s (``qd_lsm``), 445 s (``qd_flt``), 997 s (``qd_tagx``), 1,484 s (``qd_axib``), 1,853 s (``qd_rxup``), 2,069 s (``qd_txpk``)
+     - 96 s (``qd_crd``), 96 s (``qd_rply``), 134 s (``qd_crc``), 240 s (``qd_lsm``), 445 s (``qd_flt``), 997 s (``qd_tagx``), 1,484 s (``qd_axib``), 1,853 s (``qd_rxup``), 2,069 s (``qd_txpk``)
    * - Equivalence of a unit
      - 5 s (``qd_crd``) to 606 s (``qd_txpk``)
    * - Synthesis of the whole design for ``make gls`` and ``make xcheck``
