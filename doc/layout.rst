@@ -236,9 +236,9 @@ No setup buffers were inserted in these units.
 A run of ``qd_crd`` with a virtual port clock without latency, as before, inserted 132 hold buffers.
 
 A timing report after the clock tree shows the reference at work. In ``qd_crd`` the clock reaches the reference
-flop 78 ps after the clock port at WC and 43 ps at BC, and in ``qd_rply`` 355 ps at WC and 208 ps at BC. The port
-delays of paths from an input to a flop, and from a flop to an output, start from those arrivals, and each such path
-met setup and hold at both corners with 55 ps or more of slack.
+flop 78 ps after the clock port at WC and 43 ps at BC, and in ``qd_rply`` 355 ps at WC and 208 ps at BC. The reported
+paths from an input to a flop, and from a flop to an output, start their port delays from those arrivals, and met
+setup and hold at both corners with 52 ps or more of slack.
 
 .. list-table:: Equivalence by unit (``make equiv``)
    :header-rows: 1
