@@ -175,11 +175,12 @@ Results
 -------
 
 The figures below come from ``make pnr`` and ``make equiv`` with the port delays counted from the reference flop,
-two units at a time on two threads each, on a shared machine. Only three units were run, ``qd_rply`` on the RTL
-with the reads past array ends removed. The other nine must be laid out with these constraints on the final RTL. Cells are the standard
-cells after layout (buffers, ties and taps included, fill left out), and area is that of the cells and macros.
-Slack is in ps. Hold buffers are those that timing repair inserted after the clock tree and after global routing.
-No setup buffers were inserted in these units.
+two units at a time on two threads each, on a shared machine. Only the five units below were run, ``qd_rply``,
+``qd_cport`` and ``qd_strm`` on the RTL with the reads past array ends removed and the 1R1W RAMs built from
+``fakeregfile_64x64``. The other seven must be laid out with these constraints on the final RTL. Cells are the
+standard cells after layout (buffers, ties and taps included, fill left out), and area is that of the cells and
+macros. Slack is in ps. Hold buffers are those that timing repair inserted after the clock tree and after global
+routing. No setup buffers were inserted in these units.
 
 .. list-table:: Layout by unit (``make pnr``)
    :header-rows: 1
@@ -196,6 +197,30 @@ No setup buffers were inserted in these units.
      - Hold BC
      - Hold buffers
      - Result
+   * - ``qd_cport``
+     - 161,855
+     - 33,709.2
+     - 66
+     - 148,077 of 148,077
+     - 0
+     - 332.7
+     - 31.7
+     - 915.5
+     - 24.4
+     - 3,011
+     - clean
+   * - ``qd_strm``
+     - 31,812
+     - 12,090.2
+     - 36
+     - 32,016 of 32,016
+     - 0
+     - 505.7
+     - 36.8
+     - 1,102.3
+     - 33.0
+     - 187
+     - clean
    * - ``qd_crc``
      - 25,537
      - 3,472.2
@@ -233,18 +258,25 @@ No setup buffers were inserted in these units.
      - 0
      - clean
 
-A run of ``qd_crd`` with a virtual port clock without latency, as before, inserted 132 hold buffers.
+A run of ``qd_crd`` with a virtual port clock without latency, as before, inserted 132 hold buffers. The hold
+repair of ``qd_cport`` found 97 endpoints short by up to 18.2 ps after the clock tree and inserted 424 buffers, and
+94 short by up to 10.7 ps after global routing and inserted 2,587. With the virtual port clock of 200 ps, the same
+unit had found 22,710 endpoints short after the clock tree and inserted 31,246 buffers.
 
-A timing report after the clock tree shows the reference at work. In ``qd_crd`` the clock reaches the reference
-flop 78 ps after the clock port at WC and 43 ps at BC, and in ``qd_rply`` 355 ps at WC and 208 ps at BC. The reported
-paths from an input to a flop, and from a flop to an output, start their port delays from those arrivals, and met
-setup and hold at both corners with 52 ps or more of slack.
+A timing report after the clock tree shows the reference at work. In ``qd_crd`` the clock reaches the reference flop
+78 ps after the clock port at WC and 43 ps at BC, in ``qd_rply`` 355 ps at WC and 208 ps at BC, and in ``qd_cport``
+591 ps at WC and 354 ps at BC. The reported paths from an input to a flop, and from a flop to an output, start their
+port delays from those arrivals, and met setup and hold at both corners with 52 ps or more of slack.
 
 .. list-table:: Equivalence by unit (``make equiv``)
    :header-rows: 1
 
    * - Unit
      - Result
+   * - ``qd_cport``
+     - Equivalent (212 s, two threads)
+   * - ``qd_strm``
+     - Equivalent (42 s)
    * - ``qd_crc``
      - Equivalent (22 s)
    * - ``qd_rply``
@@ -260,9 +292,10 @@ netlist: every control output of both dies was known in each of the 2,000 cycles
 Run times
 ---------
 
-The layout times of ``qd_crd``, ``qd_crc`` and ``qd_rply`` come from the runs above, on two threads each while the
-eight cores ran about twice as many jobs. The others come from earlier runs on one thread each, with the constraints
-of that time, so expect shorter times on a quiet machine. ``qd_cport``, ``qd_tagc`` and ``qd_strm`` have no time.
+The layout times of ``qd_crd``, ``qd_crc``, ``qd_rply``, ``qd_strm`` and ``qd_cport`` come from the runs above, on
+two threads each while the eight cores ran about twice as many jobs. The others come from earlier runs on one
+thread each, with the constraints of that time, so expect shorter times on a quiet machine. ``qd_tagc`` has no
+time.
 
 .. list-table::
    :header-rows: 1
@@ -270,11 +303,11 @@ of that time, so expect shorter times on a quiet machine. ``qd_cport``, ``qd_tag
    * - Step
      - Time
    * - Synthesis of a unit for layout
-     - 1 s (``qd_crd``) to 79 s (``qd_txpk``)
+     - 1 s (``qd_crd``) to 102 s (``qd_cport``)
    * - Layout of a unit
-     - 96 s (``qd_crd``), 96 s (``qd_rply``), 134 s (``qd_crc``), 240 s (``qd_lsm``), 445 s (``qd_flt``), 997 s (``qd_tagx``), 1,484 s (``qd_axib``), 1,853 s (``qd_rxup``), 2,069 s (``qd_txpk``)
+     - 96 s (``qd_crd``), 96 s (``qd_rply``), 134 s (``qd_crc``), 240 s (``qd_lsm``), 297 s (``qd_strm``), 445 s (``qd_flt``), 853 s (``qd_cport``), 997 s (``qd_tagx``), 1,484 s (``qd_axib``), 1,853 s (``qd_rxup``), 2,069 s (``qd_txpk``)
    * - Equivalence of a unit
-     - 5 s (``qd_crd``) to 606 s (``qd_txpk``)
+     - 5 s (``qd_crd``) to 606 s (``qd_txpk``, one thread)
    * - Synthesis of the whole design for ``make gls`` and ``make xcheck``
      - about 5 minutes, once for both
    * - ``make gls`` after synthesis
@@ -287,7 +320,4 @@ Known issues
 
 These are not fixed.
 
-- ``qd_cport`` and ``qd_tagc`` have never been laid out to the end, so they have no figures. The run of ``qd_cport``, with
-  the virtual port clock of 200 ps that came before the reference flop, was stopped in global routing. Its hold
-  repair after the clock tree found 22,710 endpoints short, inserted 31,246 buffers and still left -453.5 ps at
-  register inputs inside the unit (``u_txq_req.entry_q``). It has not been run with the reference flop.
+- ``qd_tagc`` has never been laid out to the end, so it has no figures.
