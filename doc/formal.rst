@@ -16,11 +16,8 @@ this, because a fault can always give the watched entry data that differs from i
 
 The same properties are written as concurrent SVA in bound checkers in ``dv/chk``, so they run in every top-level
 test in Verilator and in the simulator. The unit testbenches of the queues (``dv/unit/prim``), the replay unit, the
-link state machine with its credit pools, the tag checker and the AXI bridge bind them too. The link state machine's
-testbench binds the credit loop checker in its Verilator build only. In the simulator, ``a_crd_outstanding`` fires
-in the scenario ``fatal_credit_overflow``, which makes the peer return more credits than it holds on purpose, and
-the cause of the difference between the two runs is not yet known. In simulation the queue checkers keep a full model of the queue instead of a
-watched entry.
+link state machine with its credit pools, the tag checker and the AXI bridge bind them too. In simulation the
+queue checkers keep a full model of the queue instead of a watched entry.
 
 Running the proofs
 ------------------

@@ -11,6 +11,11 @@ exclusive monitor that a test can tell to fail, and counter pages whose bytes co
 read twice or a beat lost shows in the data. Bound checkers in ``dv/chk`` carry the assertions of the handshakes, queues and invariants, and
 run in every test.
 
+A checker that stops checking after a deliberate fault tests its flag in the property, never in ``disable iff``.
+The simulator evaluates ``disable iff`` on current values, as the standard requires, and Verilator on the values
+before the clock edge, so the credit loop checker's ``a_crd_outstanding`` once fired in the simulator alone in
+``fatal_credit_overflow``, where a clear resets the flag of the overflowed pool at the same edge as its counts.
+
 Every test runs on a fixed seed and starts from random register and RAM contents. You run the whole plan with
 ``make test``. A test that fails because of a design fault that is not yet fixed stays in the lists and is named,
 with its reason, as a known issue. Known issues are listed by test, never by folder. The top-level tests are listed

@@ -76,19 +76,22 @@ module qd_crd_loop_chk
     end
   end
 
+  // Qualify with the sampled broken flag, never in disable iff. A clear resets the flag and the counts at the
+  // same edge, and disable iff reads the flag's new value against the old counts.
   for (genvar pool = 0; pool < POOLS; pool++) begin : g_pool
     // Credits plus those outstanding make up the peer's pool
     a_crd_outstanding :
-    assert property (@(posedge clk) disable iff (!rst_n || broken[pool])
-        outstanding[pool] >= 0 && outstanding[pool] <= peer_size[pool]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !broken[pool] |-> outstanding[pool] >= 0 && outstanding[pool] <= peer_size[pool]);
 
     a_crd_conserved :
-    assert property (@(posedge clk) disable iff (!rst_n || broken[pool])
-        loaded[pool] |-> int'(crd_pk_credit[pool]) + outstanding[pool] == peer_size[pool]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !broken[pool] && loaded[pool] |->
+        int'(crd_pk_credit[pool]) + outstanding[pool] == peer_size[pool]);
 
     a_crd_unloaded :
-    assert property (@(posedge clk) disable iff (!rst_n || broken[pool])
-        !loaded[pool] |-> crd_pk_credit[pool] == '0 && outstanding[pool] == 0);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !broken[pool] && !loaded[pool] |-> crd_pk_credit[pool] == '0 && outstanding[pool] == 0);
 
     // Returns on offer never exceed those owed
     a_crd_return_owed :

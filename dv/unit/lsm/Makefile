@@ -10,10 +10,6 @@ COVERAGE_UNIT := lsm
 include $(ROOT)/dv/cov/cov.mk
 include $(ROOT)/dv/known.mk
 
-# Bind the credit loop checker in the Verilator build only. In the simulator its a_crd_outstanding fires in
-# fatal_credit_overflow, where the peer returns more credits than it holds on purpose, and Verilator's run does not.
-LOOP_CHECKER := $(ROOT)/dv/chk/qd_crd_loop_chk.sv
-
 RANDOM_START_MODULES := qd_lsm qd_lsm_phy qd_lsm_sb qd_lsm_lp qd_crd qd_fifo
 
 SOURCES = \
@@ -26,6 +22,7 @@ SOURCES = \
   $(ROOT)/rtl/link/qd_crd.sv \
   $(ROOT)/dv/chk/qd_lsm_chk.sv \
   $(ROOT)/dv/chk/qd_crd_chk.sv \
+  $(ROOT)/dv/chk/qd_crd_loop_chk.sv \
   qd_lsm_tb_pkg.sv \
   qd_lsm_tb_sb.sv \
   qd_lsm_tb_phy.sv \
@@ -58,10 +55,10 @@ sim:
 
 build: $(BUILD)/obj$(COVERAGE_SUFFIX)/Vqd_lsm_tb
 
-$(BUILD)/obj$(COVERAGE_SUFFIX)/Vqd_lsm_tb: $(SOURCES) $(LOOP_CHECKER)
+$(BUILD)/obj$(COVERAGE_SUFFIX)/Vqd_lsm_tb: $(SOURCES)
 	@mkdir -p $(BUILD)
 	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND $(COVERAGE_FLAGS) \
-	  --timescale 1ns/1ps --top-module qd_lsm_tb -Mdir $(BUILD)/obj$(COVERAGE_SUFFIX) $(SOURCES) $(LOOP_CHECKER)
+	  --timescale 1ns/1ps --top-module qd_lsm_tb -Mdir $(BUILD)/obj$(COVERAGE_SUFFIX) $(SOURCES)
 
 clean:
 	rm -rf $(BUILD)/obj
