@@ -82,137 +82,141 @@ module qd_lsm
   localparam int unsigned POOL_IDX_W = $clog2(POOLS + 1);
   localparam logic [TIMEOUT_W-1:0] TIMEOUT_LAST = TIMEOUT_W'(RESYNC_TIMEOUT - 1);
   localparam logic [POOL_IDX_W-1:0] POOL_IDX_DONE = POOL_IDX_W'(POOLS);
+  localparam int unsigned POOL_IDX_SPAN = 2 ** POOL_IDX_W;
 
   // Framing and sideband
-  logic                              fr_st_link_up;
-  logic                              fr_st_link_rise;
-  logic                              fr_st_link_fall;
-  logic                              fr_st_width_x8;
-  logic                              st_sb_tx_valid;
-  qd_sb_msg_t                        st_sb_tx_msg;
-  logic                              sb_st_tx_ready;
-  logic                              sb_st_rx_valid;
-  qd_sb_msg_t                        sb_st_rx_msg;
+  logic                                         fr_st_link_up;
+  logic                                         fr_st_link_rise;
+  logic                                         fr_st_link_fall;
+  logic                                         fr_st_width_x8;
+  logic                                         st_sb_tx_valid;
+  qd_sb_msg_t                                   st_sb_tx_msg;
+  logic                                         sb_st_tx_ready;
+  logic                                         sb_st_rx_valid;
+  qd_sb_msg_t                                   sb_st_rx_msg;
 
   // State
-  qd_lstate_e                        state_q;
-  logic                              fresh_q;
-  logic                              framed_q;
+  qd_lstate_e                                   state_q;
+  logic                                         fresh_q;
+  logic                                         framed_q;
 
   // Parameter exchange
-  logic                              peer_seen_q;
-  logic                              seen_sent_q;
-  logic                              seen_rcvd_q;
-  logic                              param_pend_q;
-  logic          [PARAM_TIMER_W-1:0] param_timer_q;
-  logic                              config_bad_q;
+  logic                                         peer_seen_q;
+  logic                                         seen_sent_q;
+  logic                                         seen_rcvd_q;
+  logic                                         param_pend_q;
+  logic          [PARAM_TIMER_W-1:0]            param_timer_q;
+  logic                                         config_bad_q;
 
   // Own round
-  logic          [      EPOCH_W-1:0] epoch_q;
-  logic                              sync_sent_q;
-  logic                              sync_taken_q;
-  logic                              drained_sent_q;
-  logic                              snapped_q;
-  logic          [   POOL_IDX_W-1:0] init_idx_q;
-  logic          [        POOLS-1:0] loaded_q;
-  logic                              done_sent_q;
-  logic                              done_rcvd_q;
-  logic                              ack_hold_q;
+  logic          [      EPOCH_W-1:0]            epoch_q;
+  logic                                         sync_sent_q;
+  logic                                         sync_taken_q;
+  logic                                         drained_sent_q;
+  logic                                         snapped_q;
+  logic          [   POOL_IDX_W-1:0]            init_idx_q;
+  logic          [        POOLS-1:0]            loaded_q;
+  logic                                         done_sent_q;
+  logic                                         done_rcvd_q;
+  logic                                         ack_hold_q;
+
+  // Advertised counts, padded to every index value
+  logic          [POOL_IDX_SPAN-1:0][CRD_W-1:0] init_table;
 
   // Newest round seen from the peer
-  logic          [      EPOCH_W-1:0] peer_epoch_q;
-  logic                              peer_sync_q;
-  logic          [        SEQ_W-1:0] peer_sync_seq_q;
-  logic                              peer_drained_q;
+  logic          [      EPOCH_W-1:0]            peer_epoch_q;
+  logic                                         peer_sync_q;
+  logic          [        SEQ_W-1:0]            peer_sync_seq_q;
+  logic                                         peer_drained_q;
 
   // Retrain
-  logic                              retrain_req_q;
-  logic                              retrain_asked_q;
-  logic          [    TIMEOUT_W-1:0] timer_q;
-  logic                              timer_fired_q;
-  logic          [              3:0] fail_count_q;
+  logic                                         retrain_req_q;
+  logic                                         retrain_asked_q;
+  logic          [    TIMEOUT_W-1:0]            timer_q;
+  logic                                         timer_fired_q;
+  logic          [              3:0]            fail_count_q;
 
   // Link reset
-  qd_fatal_e                         last_fatal_q;
-  logic                              error_pend_q;
-  qd_fatal_e                         error_cause_q;
+  qd_fatal_e                                    last_fatal_q;
+  logic                                         error_pend_q;
+  qd_fatal_e                                    error_cause_q;
 
   // Registered outputs
-  logic                              sync_valid_q;
-  logic          [        SEQ_W-1:0] sync_seq_q;
-  logic                              snap_q;
-  logic                              load_valid_q;
-  qd_pool_e                          load_pool_q;
-  logic          [        CRD_W-1:0] load_count_q;
-  logic                              link_reset_q;
-  qd_ls_evt_t                        evt_q;
+  logic                                         sync_valid_q;
+  logic          [        SEQ_W-1:0]            sync_seq_q;
+  logic                                         snap_q;
+  logic                                         load_valid_q;
+  qd_pool_e                                     load_pool_q;
+  logic          [        CRD_W-1:0]            load_count_q;
+  logic                                         link_reset_q;
+  qd_ls_evt_t                                   evt_q;
 
   // Decode
-  logic                              rx_param;
-  logic                              rx_error;
-  logic                              rx_sync;
-  logic                              rx_drained;
-  logic                              rx_init;
-  logic                              rx_done;
-  qd_sb_param_t                      rx_param_body;
-  qd_sb_crd_t                        rx_crd_body;
-  logic                              rx_peer_same;
-  logic                              rx_peer_newer;
-  logic                              rx_own_round;
-  logic                              peer_take;
-  logic                              in_setup;
-  logic                              running;
-  logic                              peer_ahead;
-  logic          [      EPOCH_W-1:0] next_epoch;
+  logic                                         rx_param;
+  logic                                         rx_error;
+  logic                                         rx_sync;
+  logic                                         rx_drained;
+  logic                                         rx_init;
+  logic                                         rx_done;
+  qd_sb_param_t                                 rx_param_body;
+  qd_sb_crd_t                                   rx_crd_body;
+  logic                                         rx_peer_same;
+  logic                                         rx_peer_newer;
+  logic                                         rx_own_round;
+  logic                                         peer_take;
+  logic                                         in_setup;
+  logic                                         running;
+  logic                                         peer_ahead;
+  logic          [      EPOCH_W-1:0]            next_epoch;
 
   // Transitions
-  logic                              param_done;
-  logic                              link_ready;
-  logic                              round_start;
-  logic                              round_restart;
-  logic                              go_active;
-  logic                              go_retrain;
-  logic                              local_fatal;
-  qd_fatal_e                         local_cause;
-  logic                              peer_reset;
-  logic                              peer_error;
-  logic                              lreset_enter;
-  logic                              timer_expire;
-  logic          [              3:0] fail_count_next;
-  logic                              round_fail;
-  logic                              retrain_fatal;
-  logic                              retrain_trigger;
-  logic                              framing_trigger;
+  logic                                         param_done;
+  logic                                         link_ready;
+  logic                                         round_start;
+  logic                                         round_restart;
+  logic                                         go_active;
+  logic                                         go_retrain;
+  logic                                         local_fatal;
+  qd_fatal_e                                    local_cause;
+  logic                                         peer_reset;
+  logic                                         peer_error;
+  logic                                         lreset_enter;
+  logic                                         timer_expire;
+  logic          [              3:0]            fail_count_next;
+  logic                                         round_fail;
+  logic                                         retrain_fatal;
+  logic                                         retrain_trigger;
+  logic                                         framing_trigger;
 
   // Sideband transmit
-  logic                              send_error;
-  logic                              send_param;
-  logic                              send_sync;
-  logic                              send_drained;
-  logic                              send_init;
-  logic                              send_done;
-  logic                              tx_push;
-  logic                              lp_state;
-  logic                              send_lp;
-  logic                              rx_lp_req;
-  logic                              rx_lp_ack;
-  logic                              rx_lp_nak;
-  logic                              rx_lp_drained;
-  logic                              rx_lp_epoch;
-  logic                              lp_tx_valid;
-  qd_sb_type_e                       lp_tx_type;
-  logic          [        SEQ_W-1:0] lp_tx_seq;
-  logic          [     LP_TAG_W-1:0] lp_tx_tag;
-  logic                              lp_go_drain;
-  logic                              lp_go_active;
-  logic                              lp_go_sleep;
-  logic                              lp_wake;
-  qd_lp_result_e                     lp_result;
-  logic                              lp_event;
-  logic                              snap_now;
-  logic                              sync_now;
-  qd_sb_param_t                      tx_param_body;
-  qd_sb_crd_t                        tx_crd_body;
+  logic                                         send_error;
+  logic                                         send_param;
+  logic                                         send_sync;
+  logic                                         send_drained;
+  logic                                         send_init;
+  logic                                         send_done;
+  logic                                         tx_push;
+  logic                                         lp_state;
+  logic                                         send_lp;
+  logic                                         rx_lp_req;
+  logic                                         rx_lp_ack;
+  logic                                         rx_lp_nak;
+  logic                                         rx_lp_drained;
+  logic                                         rx_lp_epoch;
+  logic                                         lp_tx_valid;
+  qd_sb_type_e                                  lp_tx_type;
+  logic          [        SEQ_W-1:0]            lp_tx_seq;
+  logic          [     LP_TAG_W-1:0]            lp_tx_tag;
+  logic                                         lp_go_drain;
+  logic                                         lp_go_active;
+  logic                                         lp_go_sleep;
+  logic                                         lp_wake;
+  qd_lp_result_e                                lp_result;
+  logic                                         lp_event;
+  logic                                         snap_now;
+  logic                                         sync_now;
+  qd_sb_param_t                                 tx_param_body;
+  qd_sb_crd_t                                   tx_crd_body;
 
   // Epoch a is newer than b when it is one to seven rounds ahead
   function automatic logic epoch_newer(logic [EPOCH_W-1:0] a, logic [EPOCH_W-1:0] b);
@@ -353,6 +357,13 @@ module qd_lsm
       !done_sent_q;
   assign send_lp = lp_state && lp_tx_valid;
 
+  // Pad the advertised counts to every index value. The index rests past the last pool once every CRD_INIT
+  // is sent, and reads zero there.
+  always_comb begin
+    init_table            = '0;
+    init_table[POOLS-1:0] = crd_lsm_init;
+  end
+
   always_comb begin
     tx_param_body           = '0;
     tx_param_body.role      = role;
@@ -363,7 +374,7 @@ module qd_lsm
 
     tx_crd_body             = '0;
     tx_crd_body.pool        = qd_pool_e'(init_idx_q);
-    tx_crd_body.count       = crd_lsm_init[init_idx_q];
+    tx_crd_body.count       = init_table[init_idx_q];
 
     st_sb_tx_valid          = 1'b1;
     st_sb_tx_msg            = '0;
