@@ -36,8 +36,8 @@ Units
    * - ``qd_crd``
      - Credit pools, coalesced returns, credit initialization
    * - ``qd_lsm``
-     - PHY framing, sideband, parameter exchange, resynchronization with the ack hold, retrain, lane degrade,
-       low-power entry, drain and wake (``qd_lsm_lp``), link reset
+     - PHY framing, sideband, parameter exchange, resynchronization with the ack hold (``qd_lsm_round``), retrain,
+       lane degrade, low-power entry, drain and wake (``qd_lsm_lp``), link reset
    * - ``qd_tagx``
      - Home tag check, 64-entry same-line hazard tracker, read data hold, checker-made completions, fault records
    * - ``qd_tagc``

@@ -23,6 +23,7 @@ rtl/link/qd_crd.sv
 rtl/link/qd_lsm_phy.sv
 rtl/link/qd_lsm_sb.sv
 rtl/link/qd_lsm_lp.sv
+rtl/link/qd_lsm_round.sv
 rtl/link/qd_lsm.sv
 rtl/link/qd_rply_rb.sv
 rtl/link/qd_rply_rx.sv

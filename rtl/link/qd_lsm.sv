@@ -79,151 +79,120 @@ module qd_lsm
   localparam int unsigned PARAM_PERIOD = 64;
   localparam int unsigned PARAM_TIMER_W = $clog2(PARAM_PERIOD);
   localparam int unsigned TIMEOUT_W = $clog2(RESYNC_TIMEOUT + 1);
-  localparam int unsigned POOL_IDX_W = $clog2(POOLS + 1);
   localparam logic [TIMEOUT_W-1:0] TIMEOUT_LAST = TIMEOUT_W'(RESYNC_TIMEOUT - 1);
-  localparam logic [POOL_IDX_W-1:0] POOL_IDX_DONE = POOL_IDX_W'(POOLS);
-  localparam int unsigned POOL_IDX_SPAN = 2 ** POOL_IDX_W;
 
   // Framing and sideband
-  logic                                         fr_st_link_up;
-  logic                                         fr_st_link_rise;
-  logic                                         fr_st_link_fall;
-  logic                                         fr_st_width_x8;
-  logic                                         st_sb_tx_valid;
-  qd_sb_msg_t                                   st_sb_tx_msg;
-  logic                                         sb_st_tx_ready;
-  logic                                         sb_st_rx_valid;
-  qd_sb_msg_t                                   sb_st_rx_msg;
+  logic                              fr_st_link_up;
+  logic                              fr_st_link_rise;
+  logic                              fr_st_link_fall;
+  logic                              fr_st_width_x8;
+  logic                              st_sb_tx_valid;
+  qd_sb_msg_t                        st_sb_tx_msg;
+  logic                              sb_st_tx_ready;
+  logic                              sb_st_rx_valid;
+  qd_sb_msg_t                        sb_st_rx_msg;
 
   // State
-  qd_lstate_e                                   state_q;
-  logic                                         fresh_q;
-  logic                                         framed_q;
+  qd_lstate_e                        state_q;
+  logic                              fresh_q;
+  logic                              framed_q;
 
   // Parameter exchange
-  logic                                         peer_seen_q;
-  logic                                         seen_sent_q;
-  logic                                         seen_rcvd_q;
-  logic                                         param_pend_q;
-  logic          [PARAM_TIMER_W-1:0]            param_timer_q;
-  logic                                         config_bad_q;
+  logic                              peer_seen_q;
+  logic                              seen_sent_q;
+  logic                              seen_rcvd_q;
+  logic                              param_pend_q;
+  logic          [PARAM_TIMER_W-1:0] param_timer_q;
+  logic                              config_bad_q;
 
-  // Own round
-  logic          [      EPOCH_W-1:0]            epoch_q;
-  logic                                         sync_sent_q;
-  logic                                         sync_taken_q;
-  logic                                         drained_sent_q;
-  logic                                         snapped_q;
-  logic          [   POOL_IDX_W-1:0]            init_idx_q;
-  logic          [        POOLS-1:0]            loaded_q;
-  logic                                         done_sent_q;
-  logic                                         done_rcvd_q;
-  logic                                         ack_hold_q;
-
-  // Advertised counts, padded to every index value
-  logic          [POOL_IDX_SPAN-1:0][CRD_W-1:0] init_table;
-
-  // Newest round seen from the peer
-  logic          [      EPOCH_W-1:0]            peer_epoch_q;
-  logic                                         peer_sync_q;
-  logic          [        SEQ_W-1:0]            peer_sync_seq_q;
-  logic                                         peer_drained_q;
+  // Resynchronization round
+  logic          [      EPOCH_W-1:0] epoch_q;
+  logic          [        POOLS-1:0] loaded_q;
+  logic                              done_sent_q;
+  logic                              done_rcvd_q;
+  logic                              ack_hold_q;
 
   // Retrain
-  logic                                         retrain_req_q;
-  logic                                         retrain_asked_q;
-  logic          [    TIMEOUT_W-1:0]            timer_q;
-  logic                                         timer_fired_q;
-  logic          [              3:0]            fail_count_q;
+  logic                              retrain_req_q;
+  logic                              retrain_asked_q;
+  logic          [    TIMEOUT_W-1:0] timer_q;
+  logic                              timer_fired_q;
+  logic          [              3:0] fail_count_q;
 
   // Link reset
-  qd_fatal_e                                    last_fatal_q;
-  logic                                         error_pend_q;
-  qd_fatal_e                                    error_cause_q;
+  qd_fatal_e                         last_fatal_q;
+  logic                              error_pend_q;
+  qd_fatal_e                         error_cause_q;
 
   // Registered outputs
-  logic                                         sync_valid_q;
-  logic          [        SEQ_W-1:0]            sync_seq_q;
-  logic                                         snap_q;
-  logic                                         load_valid_q;
-  qd_pool_e                                     load_pool_q;
-  logic          [        CRD_W-1:0]            load_count_q;
-  logic                                         link_reset_q;
-  qd_ls_evt_t                                   evt_q;
+  logic                              sync_valid_q;
+  logic          [        SEQ_W-1:0] sync_seq_q;
+  logic                              snap_q;
+  logic                              load_valid_q;
+  qd_pool_e                          load_pool_q;
+  logic          [        CRD_W-1:0] load_count_q;
+  logic                              link_reset_q;
+  qd_ls_evt_t                        evt_q;
 
   // Decode
-  logic                                         rx_param;
-  logic                                         rx_error;
-  logic                                         rx_sync;
-  logic                                         rx_drained;
-  logic                                         rx_init;
-  logic                                         rx_done;
-  qd_sb_param_t                                 rx_param_body;
-  qd_sb_crd_t                                   rx_crd_body;
-  logic                                         rx_peer_same;
-  logic                                         rx_peer_newer;
-  logic                                         rx_own_round;
-  logic                                         peer_take;
-  logic                                         in_setup;
-  logic                                         running;
-  logic                                         peer_ahead;
-  logic          [      EPOCH_W-1:0]            next_epoch;
+  logic                              rx_param;
+  logic                              rx_error;
+  logic                              rx_sync;
+  logic                              rx_drained;
+  logic                              rx_init;
+  logic                              rx_done;
+  qd_sb_param_t                      rx_param_body;
+  qd_sb_crd_t                        rx_crd_body;
+  logic                              in_setup;
+  logic                              running;
+  logic                              peer_ahead;
 
   // Transitions
-  logic                                         param_done;
-  logic                                         link_ready;
-  logic                                         round_start;
-  logic                                         round_restart;
-  logic                                         go_active;
-  logic                                         go_retrain;
-  logic                                         local_fatal;
-  qd_fatal_e                                    local_cause;
-  logic                                         peer_reset;
-  logic                                         peer_error;
-  logic                                         lreset_enter;
-  logic                                         timer_expire;
-  logic          [              3:0]            fail_count_next;
-  logic                                         round_fail;
-  logic                                         retrain_fatal;
-  logic                                         retrain_trigger;
-  logic                                         framing_trigger;
+  logic                              param_done;
+  logic                              link_ready;
+  logic                              round_start;
+  logic                              round_restart;
+  logic                              go_active;
+  logic                              go_retrain;
+  logic                              local_fatal;
+  qd_fatal_e                         local_cause;
+  logic                              peer_reset;
+  logic                              peer_error;
+  logic                              lreset_enter;
+  logic                              timer_expire;
+  logic          [              3:0] fail_count_next;
+  logic                              round_fail;
+  logic                              retrain_fatal;
+  logic                              retrain_trigger;
+  logic                              framing_trigger;
 
   // Sideband transmit
-  logic                                         send_error;
-  logic                                         send_param;
-  logic                                         send_sync;
-  logic                                         send_drained;
-  logic                                         send_init;
-  logic                                         send_done;
-  logic                                         tx_push;
-  logic                                         lp_state;
-  logic                                         send_lp;
-  logic                                         rx_lp_req;
-  logic                                         rx_lp_ack;
-  logic                                         rx_lp_nak;
-  logic                                         rx_lp_drained;
-  logic                                         rx_lp_epoch;
-  logic                                         lp_tx_valid;
-  qd_sb_type_e                                  lp_tx_type;
-  logic          [        SEQ_W-1:0]            lp_tx_seq;
-  logic          [     LP_TAG_W-1:0]            lp_tx_tag;
-  logic                                         lp_go_drain;
-  logic                                         lp_go_active;
-  logic                                         lp_go_sleep;
-  logic                                         lp_wake;
-  qd_lp_result_e                                lp_result;
-  logic                                         lp_event;
-  logic                                         snap_now;
-  logic                                         sync_now;
-  qd_sb_param_t                                 tx_param_body;
-  qd_sb_crd_t                                   tx_crd_body;
-
-  // Epoch a is newer than b when it is one to seven rounds ahead
-  function automatic logic epoch_newer(logic [EPOCH_W-1:0] a, logic [EPOCH_W-1:0] b);
-    logic [EPOCH_W-1:0] diff;
-    diff = a - b;
-    epoch_newer = (diff != '0) && !diff[EPOCH_W-1];
-  endfunction
+  logic                              send_error;
+  logic                              send_param;
+  logic                              send_sync;
+  logic                              send_drained;
+  logic                              send_init;
+  logic                              send_done;
+  logic                              tx_push;
+  logic                              lp_state;
+  logic                              send_lp;
+  logic                              rx_lp_req;
+  logic                              rx_lp_ack;
+  logic                              rx_lp_nak;
+  logic                              rx_lp_drained;
+  logic                              rx_lp_epoch;
+  logic                              lp_tx_valid;
+  qd_sb_type_e                       lp_tx_type;
+  logic          [        SEQ_W-1:0] lp_tx_seq;
+  logic          [     LP_TAG_W-1:0] lp_tx_tag;
+  logic                              lp_go_drain;
+  logic                              lp_go_active;
+  logic                              lp_go_sleep;
+  logic                              lp_wake;
+  qd_lp_result_e                     lp_result;
+  logic                              lp_event;
+  qd_sb_param_t                      tx_param_body;
+  qd_sb_crd_t                        tx_crd_body;
 
   qd_lsm_phy u_phy (
       .clk            (clk),
@@ -263,6 +232,46 @@ module qd_lsm
       .sb_st_rx_msg  (sb_st_rx_msg)
   );
 
+  qd_lsm_round u_round (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .state_q        (state_q),
+      .running        (running),
+      .peer_seen_q    (peer_seen_q),
+      .lreset_enter   (lreset_enter),
+      .round_begin    (round_start || round_restart),
+      .fr_st_link_fall(fr_st_link_fall),
+      .rp_lsm_empty   (rp_lsm_empty),
+      .rx_sync        (rx_sync),
+      .rx_drained     (rx_drained),
+      .rx_lp_drained  (rx_lp_drained),
+      .rx_init        (rx_init),
+      .rx_done        (rx_done),
+      .rx_epoch       (sb_st_rx_msg.epoch),
+      .rx_seq         (sb_st_rx_msg.payload[SEQ_W-1:0]),
+      .rx_pool        (rx_crd_body.pool),
+      .rx_count       (rx_crd_body.count),
+      .tx_push        (tx_push),
+      .crd_lsm_init   (crd_lsm_init),
+      .send_sync      (send_sync),
+      .send_drained   (send_drained),
+      .send_init      (send_init),
+      .send_done      (send_done),
+      .tx_crd_body    (tx_crd_body),
+      .epoch_q        (epoch_q),
+      .loaded_q       (loaded_q),
+      .done_sent_q    (done_sent_q),
+      .done_rcvd_q    (done_rcvd_q),
+      .peer_ahead     (peer_ahead),
+      .ack_hold_q     (ack_hold_q),
+      .sync_valid_q   (sync_valid_q),
+      .sync_seq_q     (sync_seq_q),
+      .snap_q         (snap_q),
+      .load_valid_q   (load_valid_q),
+      .load_pool_q    (load_pool_q),
+      .load_count_q   (load_count_q)
+  );
+
   // Decode the received message
   assign rx_param = sb_st_rx_valid && sb_st_rx_msg.mtype == SB_PARAM;
   assign rx_error = sb_st_rx_valid && sb_st_rx_msg.mtype == SB_ERROR;
@@ -272,9 +281,6 @@ module qd_lsm
   assign rx_done = sb_st_rx_valid && sb_st_rx_msg.mtype == SB_CRD_DONE;
   assign rx_param_body = qd_sb_param_t'(sb_st_rx_msg.payload);
   assign rx_crd_body = qd_sb_crd_t'(sb_st_rx_msg.payload);
-  assign rx_peer_same = sb_st_rx_msg.epoch == peer_epoch_q;
-  assign rx_peer_newer = epoch_newer(sb_st_rx_msg.epoch, peer_epoch_q);
-  assign rx_own_round = (state_q == LS_RESYNC) && (sb_st_rx_msg.epoch == epoch_q);
 
   // Low-power messages belong to the current epoch. A DRAINED of that epoch outside resynchronization
   // reports a drain.
@@ -288,15 +294,6 @@ module qd_lsm
   // Split setup (reset, link reset, parameter exchange) from the running link
   assign in_setup = (state_q == LS_RESET) || (state_q == LS_LRESET) || (state_q == LS_PARAM);
   assign running = !in_setup;
-
-  // Keep SEQ_SYNC and DRAINED of the peer's newest round, once the peer's PARAM has shown that
-  // nothing of an older session is still on the way
-  assign peer_take = (running || peer_seen_q) && (rx_sync || (rx_drained && !rx_lp_drained)) &&
-      (rx_peer_newer || rx_peer_same);
-
-  // Join the peer's round when it is ahead, otherwise start the next one
-  assign peer_ahead = epoch_newer(peer_epoch_q, epoch_q);
-  assign next_epoch = peer_ahead ? peer_epoch_q : epoch_q + 1'b1;
 
   // Leave parameter exchange once both sides know they were seen
   assign param_done = (state_q == LS_PARAM) && seen_sent_q && seen_rcvd_q && !config_bad_q;
@@ -349,20 +346,7 @@ module qd_lsm
   // Choose the next sideband message, one a cycle, in protocol order
   assign send_error = (state_q == LS_LRESET) && error_pend_q;
   assign send_param = (state_q == LS_PARAM) && param_pend_q;
-  assign send_sync = (state_q == LS_RESYNC) && !sync_sent_q;
-  assign send_drained = (state_q == LS_RESYNC) && sync_sent_q && !drained_sent_q && rp_lsm_empty;
-  assign send_init    = (state_q == LS_RESYNC) && snapped_q && !snap_q &&
-      (init_idx_q != POOL_IDX_DONE);
-  assign send_done    = (state_q == LS_RESYNC) && (init_idx_q == POOL_IDX_DONE) && (&loaded_q) &&
-      !done_sent_q;
   assign send_lp = lp_state && lp_tx_valid;
-
-  // Pad the advertised counts to every index value. The index rests past the last pool once every CRD_INIT
-  // is sent, and reads zero there.
-  always_comb begin
-    init_table            = '0;
-    init_table[POOLS-1:0] = crd_lsm_init;
-  end
 
   always_comb begin
     tx_param_body           = '0;
@@ -371,10 +355,6 @@ module qd_lsm
     tx_param_body.version   = PROTO_VERSION;
     tx_param_body.x16_ok    = 1'b1;
     tx_param_body.x8_ok     = 1'b1;
-
-    tx_crd_body             = '0;
-    tx_crd_body.pool        = qd_pool_e'(init_idx_q);
-    tx_crd_body.count       = init_table[init_idx_q];
 
     st_sb_tx_valid          = 1'b1;
     st_sb_tx_msg            = '0;
@@ -406,14 +386,6 @@ module qd_lsm
   end
 
   assign tx_push = st_sb_tx_valid && sb_st_tx_ready;
-
-  // Snapshot the free entries once DRAINED has gone both ways
-  assign snap_now = (state_q == LS_RESYNC) && drained_sent_q && peer_drained_q &&
-      (peer_epoch_q == epoch_q) && !snapped_q;
-
-  // Hand the peer's SEQ_SYNC to the replay unit in the round it belongs to
-  assign sync_now = (state_q == LS_RESYNC) && peer_sync_q && (peer_epoch_q == epoch_q) &&
-      !sync_taken_q && !fr_st_link_fall;
 
   // Link state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -530,103 +502,6 @@ module qd_lsm
     end
   end
 
-  // Own round, cleared at every round start
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      epoch_q        <= '0;
-      sync_sent_q    <= 1'b0;
-      sync_taken_q   <= 1'b0;
-      drained_sent_q <= 1'b0;
-      snapped_q      <= 1'b0;
-      init_idx_q     <= '0;
-      loaded_q       <= '0;
-      done_sent_q    <= 1'b0;
-      done_rcvd_q    <= 1'b0;
-    end else if (lreset_enter) begin
-      epoch_q        <= '0;
-      sync_sent_q    <= 1'b0;
-      sync_taken_q   <= 1'b0;
-      drained_sent_q <= 1'b0;
-      snapped_q      <= 1'b0;
-      init_idx_q     <= '0;
-      loaded_q       <= '0;
-      done_sent_q    <= 1'b0;
-      done_rcvd_q    <= 1'b0;
-    end else if (round_start || round_restart) begin
-      epoch_q        <= next_epoch;
-      sync_sent_q    <= 1'b0;
-      sync_taken_q   <= 1'b0;
-      drained_sent_q <= 1'b0;
-      snapped_q      <= 1'b0;
-      init_idx_q     <= '0;
-      loaded_q       <= '0;
-      done_sent_q    <= 1'b0;
-      done_rcvd_q    <= 1'b0;
-    end else begin
-      if (tx_push && send_sync) begin
-        sync_sent_q <= 1'b1;
-      end
-      if (sync_now) begin
-        sync_taken_q <= 1'b1;
-      end
-      if (tx_push && send_drained) begin
-        drained_sent_q <= 1'b1;
-      end
-      if (snap_now) begin
-        snapped_q <= 1'b1;
-      end
-      if (tx_push && send_init) begin
-        init_idx_q <= init_idx_q + 1'b1;
-      end
-      if (rx_init && rx_own_round) begin
-        loaded_q[rx_crd_body.pool] <= 1'b1;
-      end
-      if (tx_push && send_done) begin
-        done_sent_q <= 1'b1;
-      end
-      if (rx_done && rx_own_round) begin
-        done_rcvd_q <= 1'b1;
-      end
-    end
-  end
-
-  // Hold the sent ack near the number of this die's SEQ_SYNC until the peer's SEQ_SYNC of the round is
-  // taken. A peer that is still active keeps sending new flits, and without the hold it could free 192
-  // flits past that number, so that a late SEQ_SYNC would alias into its window. A hold that is still
-  // set when a later round starts keeps its number.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ack_hold_q <= 1'b0;
-    end else if (lreset_enter || sync_now) begin
-      ack_hold_q <= 1'b0;
-    end else if (round_start || round_restart) begin
-      ack_hold_q <= 1'b1;
-    end
-  end
-
-  // Newest round of the peer. Its SEQ_SYNC and DRAINED can arrive before this die starts it.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      peer_epoch_q   <= '0;
-      peer_sync_q    <= 1'b0;
-      peer_drained_q <= 1'b0;
-    end else if (lreset_enter) begin
-      peer_epoch_q   <= '0;
-      peer_sync_q    <= 1'b0;
-      peer_drained_q <= 1'b0;
-    end else if (peer_take) begin
-      peer_epoch_q   <= sb_st_rx_msg.epoch;
-      peer_sync_q    <= (peer_sync_q && rx_peer_same) || rx_sync;
-      peer_drained_q <= (peer_drained_q && rx_peer_same) || rx_drained;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (peer_take && rx_sync) begin
-      peer_sync_seq_q <= sb_st_rx_msg.payload[SEQ_W-1:0];
-    end
-  end
-
   // Retrain request, held until the PHY acknowledges it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -738,28 +613,12 @@ module qd_lsm
       .lp_event(lp_event)
   );
 
-  // Registered pulses to the replay unit, credit pools and port
+  // Registered link reset to the port
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sync_valid_q <= 1'b0;
-      snap_q       <= 1'b0;
-      load_valid_q <= 1'b0;
       link_reset_q <= 1'b0;
     end else begin
-      sync_valid_q <= sync_now && !lreset_enter;
-      snap_q       <= snap_now && !lreset_enter;
-      load_valid_q <= rx_init && rx_own_round && !lreset_enter;
       link_reset_q <= lreset_enter;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sync_now) begin
-      sync_seq_q <= peer_sync_seq_q;
-    end
-    if (rx_init) begin
-      load_pool_q  <= rx_crd_body.pool;
-      load_count_q <= rx_crd_body.count;
     end
   end
 

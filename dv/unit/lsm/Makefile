@@ -10,7 +10,7 @@ COVERAGE_UNIT := lsm
 include $(ROOT)/dv/cov/cov.mk
 include $(ROOT)/dv/known.mk
 
-RANDOM_START_MODULES := qd_lsm qd_lsm_phy qd_lsm_sb qd_lsm_lp qd_crd qd_fifo
+RANDOM_START_MODULES := qd_lsm qd_lsm_phy qd_lsm_sb qd_lsm_lp qd_lsm_round qd_crd qd_fifo
 
 SOURCES = \
   $(ROOT)/rtl/pkg/qd_pkg.sv \
@@ -18,6 +18,7 @@ SOURCES = \
   $(ROOT)/rtl/link/qd_lsm_phy.sv \
   $(ROOT)/rtl/link/qd_lsm_sb.sv \
   $(ROOT)/rtl/link/qd_lsm_lp.sv \
+  $(ROOT)/rtl/link/qd_lsm_round.sv \
   $(ROOT)/rtl/link/qd_lsm.sv \
   $(ROOT)/rtl/link/qd_crd.sv \
   $(ROOT)/dv/chk/qd_lsm_chk.sv \
