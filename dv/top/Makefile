@@ -30,6 +30,7 @@ TESTS ?= link_up:1 link_up_skew_host:2 link_up_skew_home:3 directed_coherent:1 \
   axi_mixed:86 axi_mixed_errors:87 axi_link_reset:88 axi_reset_host:89 axi_reset_home:90 axi_first_cycle:1 \
   stream_reset:91 axi_burst_edges:92 axi_degrade:93 lp_axi:94 axi_reset_reopen:95 \
   axi_first_cycle_out:1 axi_attributes:96 axi_device:97 axi_non_modifiable:98 axi_exclusive:99 \
+  axi_exclusive_link_reset:130 axi_exclusive_retrain:131 axi_reset_on_take:132 \
   tag_directed:101 tag_random_sync:102 tag_random_async:103 tag_random_evict:120 tag_random_evict:121 \
   tag_partial_store_fill_victim:104 tag_sync_mismatch_read_behind:105 tag_held_write_mc_stall:106 \
   tag_plain_write_behind_check:107 tag_tracker_full:108 tag_mshrs_busy:109 tag_range_ops:110 tag_range_ops:111 \
@@ -41,7 +42,7 @@ TARGETS ?= targets_latency:1 targets_throughput:1 targets_goodput:1 targets_axi_
 # The simulator's build of the harness runs many times slower, so it runs a short list; Verilator runs them all
 SIM_TESTS ?= link_up:1 directed_coherent:1 latency:1 first_cycle:1 stream_directed:1 axi_first_cycle:1 tag_directed:101 \
   tag_fetch_then_store:117 \
-  axi_device:97
+  axi_device:97 axi_exclusive_link_reset:130 axi_exclusive_retrain:131 axi_reset_on_take:132
 
 HARNESS := $(addprefix $(ROOT)/dv/top/,qd_tb.cpp)
 VLT := $(ROOT)/dv/top/qd_tb.vlt

@@ -4,6 +4,7 @@
 
 #include "qd_tests_axi.h"
 #include "qd_tests_axi_attr.h"
+#include "qd_tests_axi_excl.h"
 #include "qd_tests_lp.h"
 
 namespace qd {
@@ -588,7 +589,7 @@ inline void test_axi_first_cycle_out(Bench& b, const TestOptions& o) {
 
 inline bool axi_link_test_known(const std::string& name) {
   return name == "axi_burst_edges" || name == "axi_degrade" || name == "lp_axi" || name == "axi_reset_reopen" ||
-         name == "axi_first_cycle_out" || axi_attr_test_known(name);
+         name == "axi_first_cycle_out" || axi_attr_test_known(name) || axi_excl_test_known(name);
 }
 
 inline AxiOutcome run_axi_link_test(Bench& b, const TestOptions& o, const std::string& name) {
@@ -599,6 +600,7 @@ inline AxiOutcome run_axi_link_test(Bench& b, const TestOptions& o, const std::s
   if (name == "axi_reset_reopen") test_axi_reset_reopen(b, o);
   if (name == "axi_first_cycle_out") test_axi_first_cycle_out(b, o);
   if (axi_attr_test_known(name)) run_axi_attr_test(b, o, name);
+  if (axi_excl_test_known(name)) run_axi_excl_test(b, o, name);
   return out;
 }
 
