@@ -74,6 +74,8 @@ The table names the top-level tests of ``dv/top`` (``name:seed`` in its ``Makefi
    * - Exclusive access: EXOKAY through the far manager, a pair failed by the far monitor or by another write, and
        OKAY with memory unchanged for an exclusive burst larger than a line
      - ``axi_exclusive``, ``axi_random``, ``axi_random_stall``
+   * - Exclusive pairs with a link reset or a retrain between the read and the write, and during each
+     - ``axi_exclusive_link_reset``, ``axi_exclusive_retrain``
    * - 64 AXI IDs in flight, per-ID order
      - ``axi_ids``, ``axi_random_stall``
    * - AXI and stream from both dies mixed with coherent traffic, with errors, retrains and degrade
@@ -85,7 +87,7 @@ The table names the top-level tests of ``dv/top`` (``name:seed`` in its ``Makefi
      - ``targets_axi_share``
    * - Link reset and reset of either die with traffic outstanding
      - ``link_reset``, ``reset_host``, ``reset_home``, ``axi_link_reset``, ``axi_reset_host``, ``axi_reset_home``,
-       ``axi_reset_reopen``, ``stream_reset``, ``tag_reset_home``, ``tag_link_reset_stores``, ``lp_reset``
+       ``axi_reset_reopen``, ``axi_reset_on_take``, ``stream_reset``, ``tag_reset_home``, ``tag_link_reset_stores``, ``lp_reset``
    * - A transfer at each port in the first cycle after each reset
      - ``first_cycle``, ``axi_first_cycle``, ``axi_first_cycle_out``, ``tag_first_cycle``
    * - Low power entry, drain and wake, with coherent, AXI and stream traffic outstanding
@@ -104,6 +106,51 @@ The table names the top-level tests of ``dv/top`` (``name:seed`` in its ``Makefi
      - ``tag_ecc_double``, ``tag_damaged_store``, ``tag_damaged_flush``
    * - Fatal link errors
      - ``fatal_encoding``, ``fatal_credit``, ``fatal_retrain``, ``fatal_retrain_oneway``, ``fatal_peer``
+
+Exclusive access across link events
+-----------------------------------
+
+``axi_exclusive_retrain`` and ``axi_exclusive_link_reset`` run one exclusive read and write pair of one line from
+each die at each of five points: between the read and the write, just after the AR is taken, while the far memory
+holds the read, just after the write's W beats are taken, and while the far memory holds the write's B. The far
+memory's monitor decides every exclusive outcome, so the expected response of the write follows what the far manager
+port issued. A plain read after each pair must return the written data exactly when the far memory performed the
+write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Read
+     - Write
+   * - Retrain at any of the five points
+     - EXOKAY
+     - EXOKAY, performed once
+   * - Link reset between the read and the write
+     - EXOKAY
+     - EXOKAY, because the far monitor keeps its reservation
+   * - Link reset during the read, which the far port never issued
+     - SLVERR
+     - OKAY, not performed
+   * - Link reset during the read, which the far port issued
+     - SLVERR, or EXOKAY when its data was received before the link reset
+     - EXOKAY
+   * - Link reset during the write, before the far memory answered it
+     - EXOKAY
+     - SLVERR, performed when the far port issued it
+   * - Link reset during the write, after the far memory answered it
+     - EXOKAY
+     - SLVERR, or EXOKAY when the B was received before the link reset
+
+A write answered EXOKAY must have been performed by the far memory after it issued the exclusive read, and neither
+transaction may be issued at the far port after the link comes back.
+
+``axi_reset_on_take`` offers a new AR in every cycle, and then a new one-beat write, while a software link reset
+starts and the far memory holds every response until after it. The bursts taken before the link reset are still open
+when it starts, so the channel must not take a burst in the next cycle. Every burst taken from the register write to
+the first cycle without a handshake, including the one taken in the start cycle, must therefore end with SLVERR and
+must not be issued at the far port once the link is back. No port shows the start cycle itself, so the test cannot
+tell in which of those cycles the link reset started.
 
 Review findings and their tests
 -------------------------------
