@@ -44,12 +44,25 @@ inline const char* resp_name(int resp) {
 }
 
 // Where the link event meets the pair
-enum PairCut { CUT_BETWEEN, CUT_READ_EARLY, CUT_READ_FAR, CUT_WRITE_EARLY, CUT_WRITE_FAR, CUTS };
+enum PairCut {
+  CUT_BETWEEN,
+  CUT_READ_EARLY,
+  CUT_READ_FAR,
+  CUT_READ_HELD,
+  CUT_WRITE_EARLY,
+  CUT_WRITE_FAR,
+  CUT_WRITE_HELD,
+  CUTS
+};
 
 inline const char* cut_name(int cut) {
-  static const char* names[CUTS] = {"between the read and the write", "just after the AR is taken",
-                                    "while the far memory holds the read", "just after the write's W beats are taken",
-                                    "while the far memory holds the write's B"};
+  static const char* names[CUTS] = {"between the read and the write",
+                                    "just after the AR is taken",
+                                    "while the far memory holds the read",
+                                    "while the requester holds back the received R beats",
+                                    "just after the write's W beats are taken",
+                                    "while the far memory holds the write's B",
+                                    "while the requester holds back the received B"};
   return names[cut];
 }
 
@@ -114,6 +127,12 @@ inline void test_axi_exclusive_link(Bench& b, const TestOptions& o, bool link_re
         return;
       }
       bool ok = true;
+      if (cut == CUT_READ_HELD) {
+        manager.r_ready = 0;
+        ok = b.run_until([&] { return far_memory.r_beats >= far_r_before + 2; }, 2000, "the far read data") &&
+             (b.run(200), fire());
+        manager.r_ready = 1.0;
+      }
       if (cut == CUT_READ_EARLY)
         ok = b.run_until([&] { return manager.ar_count > ar_before; }, 2000, "the exclusive AR") && fire();
       if (cut == CUT_READ_FAR)
@@ -139,6 +158,8 @@ inline void test_axi_exclusive_link(Bench& b, const TestOptions& o, bool link_re
         if (read_resp != RESP_EXOKAY || far_saw_read != 1)
           b.fail("the exclusive read must be issued once at the far port and answered EXOKAY");
       } else {
+        if (cut == CUT_READ_HELD && read_resp != RESP_EXOKAY)
+          b.fail("the read data was received before the link reset, so it must be delivered EXOKAY");
         if (read_cut_required && read_resp != RESP_SLVERR)
           b.fail("the far memory had not answered the read when the link reset came, so it must end SLVERR");
         if (read_resp != RESP_SLVERR && !(read_resp == RESP_EXOKAY && far_saw_read == 1))
@@ -170,6 +191,12 @@ inline void test_axi_exclusive_link(Bench& b, const TestOptions& o, bool link_re
       uint8_t predicted = manager.aw_queue.back().resp;
       Line new_line = ref.image.line(laddr);
       uint64_t far_b_before = far_memory.b_count;
+      if (cut == CUT_WRITE_HELD) {
+        manager.b_ready = 0;
+        ok = b.run_until([&] { return far_memory.b_count > far_b_before; }, 2000, "the far write response") &&
+             (b.run(200), fire());
+        manager.b_ready = 1.0;
+      }
       if (cut == CUT_WRITE_EARLY)
         ok = b.run_until([&] { return manager.aw_count > aw_before && manager.w_beats >= w_before + 2; }, 2000,
                          "the exclusive write's AW and W beats") &&
@@ -202,6 +229,8 @@ inline void test_axi_exclusive_link(Bench& b, const TestOptions& o, bool link_re
           b.fail("the exclusive write must be issued once at the far port and answered %s", resp_name(want));
       } else {
         bool b_back = far_memory.b_count > far_b_before && far_b_at_event > far_b_before;
+        if (cut == CUT_WRITE_HELD && write_resp != RESP_EXOKAY)
+          b.fail("the write response was received before the link reset, so it must be delivered EXOKAY");
         if (!b_back && write_resp != RESP_SLVERR)
           b.fail("the far memory had not answered the write when the link reset came, so it must end SLVERR");
         if (write_resp != RESP_SLVERR && write_resp != RESP_EXOKAY)
