@@ -111,8 +111,9 @@ Exclusive access across link events
 -----------------------------------
 
 ``axi_exclusive_retrain`` and ``axi_exclusive_link_reset`` run one exclusive read and write pair of one line from
-each die at each of five points: between the read and the write, just after the AR is taken, while the far memory
-holds the read, just after the write's W beats are taken, and while the far memory holds the write's B. The far
+each die at each of seven points: between the read and the write, just after the AR is taken, while the far memory
+holds the read, while the requester holds back the R beats it has received, just after the write's W beats are
+taken, while the far memory holds the write's B, and while the requester holds back the B it has received. The far
 memory's monitor decides every exclusive outcome, so the expected response of the write follows what the far manager
 port issued. A plain read after each pair must return the written data exactly when the far memory performed the
 write.
@@ -123,7 +124,7 @@ write.
    * - Case
      - Read
      - Write
-   * - Retrain at any of the five points
+   * - Retrain at any of the seven points
      - EXOKAY
      - EXOKAY, performed once
    * - Link reset between the read and the write
@@ -135,12 +136,18 @@ write.
    * - Link reset during the read, which the far port issued
      - SLVERR, or EXOKAY when its data was received before the link reset
      - EXOKAY
+   * - Link reset while the received R beats are held back
+     - EXOKAY
+     - EXOKAY
    * - Link reset during the write, before the far memory answered it
      - EXOKAY
      - SLVERR, performed when the far port issued it
    * - Link reset during the write, after the far memory answered it
      - EXOKAY
      - SLVERR, or EXOKAY when the B was received before the link reset
+   * - Link reset while the received B is held back
+     - EXOKAY
+     - EXOKAY, performed
 
 A write answered EXOKAY must have been performed by the far memory after it issued the exclusive read, and neither
 transaction may be issued at the far port after the link comes back.
