@@ -840,7 +840,14 @@ sent after it.
 At the manager port, line requests that were received and not yet issued are discarded. Transactions already valid
 at ``m_axi`` complete normally, with all their W beats, and their responses are taken and discarded. No new
 transaction is issued until all of them have completed. A write answered with SLVERR at the subordinate may
-therefore have been performed at the far side.
+therefore have been performed at the far side, and a read answered with SLVERR may have been performed there too.
+An exclusive read of that kind may have set a reservation in the far subordinate's monitor.
+
+A link reset sends nothing that clears a reservation at the far subordinate. An exclusive pair split by a link reset
+is therefore not failed by the bridge: the far subordinate decides the exclusive write that follows, and it may
+answer EXOKAY, also after the requester saw SLVERR on the exclusive read. The bridge returns EXOKAY only for an
+exclusive write whose response came back from the far side before the link reset. Any other outstanding exclusive
+write is answered SLVERR, although the far side may have performed it.
 
 A reset of one die resets the link for the other, which then acts as above. Nothing is taken at the ports of the die
 in reset.
