@@ -92,6 +92,9 @@ class TagMemory {
   bool hold_write_responses = false;
   bool hold_reads = false;
 
+  // Hold read data until this many reads are outstanding, then return them back to back until none is left
+  size_t gather_reads = 0;
+
   Fail fail;
   WriteCheck on_write;
   std::function<bool(uint64_t)> known_line;
@@ -171,8 +174,9 @@ class TagMemory {
 
   // Read data offered this cycle, or nullptr
   const Line* offer_read(long cycle) {
-    offer_read_ = !hold_reads && !read_queue_.empty() && read_queue_.front().due <= cycle &&
-                  chance(response_chance);
+    if (read_queue_.empty()) gathered_ = false;
+    else if (read_queue_.size() >= gather_reads) gathered_ = true;
+    offer_read_ = !hold_reads && gathered_ && read_queue_.front().due <= cycle && chance(response_chance);
     return offer_read_ ? &read_queue_.front().data : nullptr;
   }
   bool offer_write_response(long cycle) {
@@ -198,6 +202,7 @@ class TagMemory {
     read_queue_.clear();
     write_queue_.clear();
     pending_.clear();
+    gathered_ = false;
   }
 
   std::vector<uint64_t> read_log;
@@ -224,6 +229,7 @@ class TagMemory {
   std::deque<Response> write_queue_;
   bool offer_read_ = false;
   bool offer_wrsp_ = false;
+  bool gathered_ = false;
 
   bool chance(double p) { return p >= 1.0 || (p > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < p); }
   int draw(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }

@@ -229,6 +229,7 @@ class Bench {
     directed_.push_back(look);
   }
 
+  size_t queued() const { return directed_.size(); }
   bool lookups_idle() const { return directed_.empty() && !lanes_[0].valid && live_count() == 0; }
   int live_count() const {
     int count = 0;
@@ -1816,14 +1817,17 @@ void acceptance_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                     b.final_flush();
                   }});
 
-  // Worst case of a copy from the write-back buffer: read data arrives in every cycle while it waits
+  // Worst case of a copy from the write-back buffer: the memory gathers read data and returns it back to back,
+  // and a miss stream keeps reads coming, so the copy starts its wait inside an unbroken run of read data
   list.push_back({"copy_bound", seed + 24, [](Bench& b) {
                     b.power_up(4);
                     b.memory().ready_chance = 1.0;
                     b.memory().response_chance = 1.0;
-                    b.memory().read_latency_min = 2;
-                    b.memory().read_latency_max = 2;
+                    b.memory().read_latency_min = 4;
+                    b.memory().read_latency_max = 4;
                     const int set = 40;
+                    const long bound = 20;
+                    const long lead = 10;
                     uint64_t block = 900;
                     const uint64_t copied = block++ * kSets + set;
                     for (int chunk = 0; chunk < kChunks; chunk++)
@@ -1839,43 +1843,67 @@ void acceptance_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                       b.fail("line %llu is not waiting in the write-back buffer", (unsigned long long)copied);
                       return;
                     }
-                    // Misses on other sets keep read data coming in every cycle, before and after the lookup of
-                    // the copied line
+
+                    // Record every cycle with read data, and the copied line's acceptance and answer
+                    std::set<long> beats;
+                    long accepted = -1;
+                    long answered = -1;
+                    b.on_read_data = [&](uint64_t) { beats.insert(b.cycle()); };
+                    b.on_accept = [&](const Outstanding& o) {
+                      if (o.look.tline == copied) accepted = b.cycle();
+                    };
+                    b.on_result = [&](int, const Outstanding& o, uint16_t) {
+                      if (o.look.tline == copied) answered = b.cycle();
+                    };
+                    auto run_length = [&](long cycle) {
+                      long length = 0;
+                      while (beats.count(cycle - length)) length++;
+                      return length;
+                    };
+
+                    // Keep misses on other sets queued, and send the copied line's lookup once the read data
+                    // has come in every cycle for a while
+                    b.memory().gather_reads = 15;
                     uint64_t fresh = 10;
-                    auto stream = [&](int count) {
-                      for (int i = 0; i < count; i++) {
+                    bool sent = false;
+                    long longest = 0;
+                    long end = b.cycle() + 6000;
+                    while (answered < 0 && b.cycle() < end) {
+                      while (b.queued() < 4) {
                         uint64_t tline = fresh * kSets + (fresh % (kSets - 1) + set + 1) % kSets;
                         fresh++;
                         b.send({false, tline, 0, 0xf, 0});
                       }
-                    };
-                    long beats = 0;
-                    long accepted = -1;
-                    long answered = -1;
-                    b.on_read_data = [&](uint64_t) { beats++; };
-                    b.on_result = [&](int, const Outstanding& o, uint16_t) {
-                      if (o.look.tline == copied) answered = b.cycle();
-                    };
-                    long beats_at_accept = 0;
-                    b.on_accept = [&](const Outstanding& o) {
-                      if (o.look.tline == copied) {
-                        accepted = b.cycle();
-                        beats_at_accept = beats;
+                      b.step();
+                      long length = run_length(b.cycle() - 1);
+                      longest = std::max(longest, length);
+                      if (!sent && length >= lead) {
+                        b.send({false, copied, 3, 0xf, 0});
+                        sent = true;
                       }
-                    };
-                    stream(150);
-                    b.send({false, copied, 3, 0xf, 0});
-                    stream(650);
-                    run_until(b, 2000, [&] { return answered >= 0; });
+                    }
+                    b.memory().gather_reads = 0;
                     b.on_accept = nullptr;
-                    if (answered < 0) {
-                      b.fail("the lookup of line %llu, copied from the write-back buffer, got no result",
-                             (unsigned long long)copied);
+                    if (!sent) {
+                      b.fail("read data never came %ld cycles in a row, longest run %ld", lead, longest);
+                    } else if (answered < 0 || accepted < 0) {
+                      b.fail("the lookup of line %llu, copied from the write-back buffer, got no %s",
+                             (unsigned long long)copied, accepted < 0 ? "acceptance" : "result");
                     } else {
-                      long waited = beats - beats_at_accept;
-                      b.note("copy answered %ld cycles after acceptance, %ld read beats meanwhile (bound 20 and the "
-                             "answer's own path)", answered - accepted, waited);
-                      if (waited > 20 + 1) b.fail("%ld read beats passed the waiting copy", waited);
+                      long before = std::max(run_length(accepted), run_length(accepted - 1));
+                      std::string pattern;
+                      for (long c = accepted - 40; c <= answered; c++)
+                        pattern += c == accepted ? 'A' : c == answered ? 'R' : beats.count(c) ? '#' : '.';
+                      b.note("read data (#) around the acceptance (A) and the answer (R): %s", pattern.c_str());
+                      long waited = 0;
+                      for (long cycle : beats) waited += cycle > accepted && cycle <= answered ? 1 : 0;
+                      b.note("copy answered %ld cycles after acceptance, %ld read beats meanwhile (bound %ld), "
+                             "%ld beats in a row up to the acceptance, longest run %ld",
+                             answered - accepted, waited, bound, before, longest);
+                      if (before < bound)
+                        b.fail("only %ld beats in a row up to the acceptance, so the copy did not wait in a full run",
+                               before);
+                      if (waited > bound + 1) b.fail("%ld read beats passed the waiting copy, bound %ld", waited, bound);
                     }
                     b.on_read_data = nullptr;
                     b.on_result = nullptr;
