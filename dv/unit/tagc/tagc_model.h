@@ -141,6 +141,12 @@ class TagMemory {
     uint64_t tline = (address - cfg_.carve_start()) / kLineBytes;
     if (known_line && !known_line(tline)) report("tag-line access to line %llu, which no lookup named", tline);
     if (write) {
+      for (const Pending& pending : read_queue_) {
+        if (pending.tline == tline) {
+          report("tag-line write of line %llu while a read of it is outstanding", tline);
+          break;
+        }
+      }
       Line value;
       for (int n = 0; n < kNibbles; n++) value[n] = (data[n / 8] >> (4 * (n % 8))) & 0xf;
       if (on_write) on_write(tline, value);

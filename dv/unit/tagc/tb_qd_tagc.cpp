@@ -1447,6 +1447,88 @@ void walk_behind_miss(Bench& b, int op, const char* what, bool full) {
          full ? "full" : "one way short", trials);
 }
 
+// The walker meets a held way and then a pinned way in set 0. The held line is dirty, and stores make it fully
+// valid while its fill is out, so nothing but the hold keeps the walk from writing it back. The next way holds a
+// clean line, and a store to it is sent at each offset from the held line's fill, so that in some walk the store
+// passes t3 to t5 just as the walker reaches its way.
+void walk_meets_held_and_pinned(Bench& b, int op, const char* what) {
+  const uint64_t held = 40 * kSets;
+  const uint64_t pinned = 41 * kSets;
+  const uint32_t base = b.unit_of(held);
+  const uint32_t limit = b.unit_of(pinned) + 1;
+  const int pinned_chunk = 9;
+  const int last_offset = 30;
+  int written = 0;
+  int kept = 0;
+  int trials = 0;
+
+  for (int offset = 0; offset <= last_offset; offset++) {
+    // Empty the cache, so that the held line takes way 0 and the pinned line way 1
+    if (!b.quiet_range(kRopFlushInvalidate, kProtBase, kProtLimit)) return;
+    b.send({true, held, 0, 0xf, static_cast<uint16_t>(b.rng()())});
+    if (!b.finish_lookups(2000)) return;
+    b.send({false, pinned, pinned_chunk, 0xf, 0});
+    if (!b.settle_port(20000)) return;
+
+    // Miss on the held line, then store to every other chunk while its fill is out
+    long fill = -1;
+    b.on_read_data = [&](uint64_t tline) {
+      if (tline == held) fill = b.cycle();
+    };
+    long accepts = b.accepts();
+    b.send({false, held, 5, 0xf, 0});
+    for (int i = 0; i < 200 && b.accepts() == accepts; i++) b.step();
+    if (b.accepts() == accepts) {
+      b.fail("%s offset %d: the check of line %llu was not accepted", what, offset, (unsigned long long)held);
+      return;
+    }
+    for (int chunk = 1; chunk < kChunks; chunk++) b.send({true, held, chunk, 0xf, static_cast<uint16_t>(b.rng()())});
+    while (b.queued() != 0) b.step();
+    b.run(20);
+
+    // Start the walk while the fill is out, and store to the pinned line at the offset from the fill
+    size_t write_mark = b.memory().write_log.size();
+    long start = b.cycle();
+    b.start_range(op, base, limit, false);
+    while (fill < 0 && b.cycle() < start + 2000) b.step();
+    if (fill < 0) {
+      b.fail("%s offset %d: no fill of line %llu", what, offset, (unsigned long long)held);
+      return;
+    }
+    if (fill <= start)
+      b.fail("%s offset %d: the fill of line %llu came before the walk", what, offset, (unsigned long long)held);
+    while (b.cycle() < fill + offset) b.step();
+    b.send({true, pinned, pinned_chunk, 0xf, static_cast<uint16_t>(b.rng()())});
+    if (!b.wait_range(kRangeTimeout) || !b.settle_port(20000)) return;
+    b.on_read_data = nullptr;
+
+    // A flush-invalidate writes the held line back after its fill. It writes the pinned line when the store
+    // reached it before the walk, and leaves the line to the store otherwise.
+    auto from = b.memory().write_log.begin() + static_cast<long>(write_mark);
+    auto to = b.memory().write_log.end();
+    if (op == kRopFlushInvalidate) {
+      if (std::find(from, to, held) == to)
+        b.fail("%s offset %d: line %llu was not written back", what, offset, (unsigned long long)held);
+      (std::find(from, to, pinned) != to ? written : kept)++;
+    }
+
+    // Check both lines whole, which also settles what an invalidate left open
+    for (int chunk = 0; chunk < kChunks; chunk++) {
+      b.send({false, held, chunk, 0xf, 0});
+      b.send({false, pinned, chunk, 0xf, 0});
+    }
+    if (!b.finish_lookups(20000)) return;
+    trials++;
+  }
+  b.note("%s over a held and a pinned way: %d walks, the store from 0 to %d cycles after the fill", what, trials,
+         last_offset);
+  if (op == kRopFlushInvalidate) {
+    b.note("%s wrote the pinned line in %d walks and left it to the store in %d", what, written, kept);
+    if (written == 0 || kept == 0)
+      b.fail("%s: the store never crossed the walker's visit of the pinned line", what);
+  }
+}
+
 void walk_scenarios(std::vector<Scenario>& list, uint64_t seed) {
   list.push_back({"walk_drop_behind_miss", seed + 15, [](Bench& b) {
                     b.power_up(4);
@@ -1458,6 +1540,8 @@ void walk_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                       walk_behind_miss(b, kRopInvalidate, "invalidate", full);
                       walk_behind_miss(b, kRopFlushInvalidate, "flush-invalidate", full);
                     }
+                    walk_meets_held_and_pinned(b, kRopFlushInvalidate, "flush-invalidate");
+                    walk_meets_held_and_pinned(b, kRopInvalidate, "invalidate");
                     b.final_flush();
                     b.summary();
                   }});
