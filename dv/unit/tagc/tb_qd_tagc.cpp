@@ -1995,6 +1995,95 @@ void acceptance_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                     if (!b.finish_lookups(20000)) return;
                     b.final_flush();
                   }});
+
+  // Worst case of the wait of any answer from a fill. Up to 126 lookups, which leaves the two tickets that a pair of
+  // hits needs, wait on one fill, on one fill with the last of them on a second, or on sixteen fills. The reads are
+  // held until every waiter is accepted and then return back to back or one in 15 cycles, while hits keep both
+  // result lanes busy. The wait is measured from the read data, which comes before the merge.
+  list.push_back({"fill_answer_bound", seed + 26, [](Bench& b) {
+                    b.power_up(4);
+                    b.memory().ready_chance = 1.0;
+                    b.memory().response_chance = 1.0;
+                    b.memory().read_latency_min = 4;
+                    b.memory().read_latency_max = 4;
+                    const long bound = 1000;
+                    const uint64_t hit_a = 14 * kSets + 9;
+                    const uint64_t hit_b = 15 * kSets + 10;
+                    prepare_line(b, hit_a, {});
+                    prepare_line(b, hit_b, {});
+                    uint64_t block = 200;
+                    long worst = 0;
+                    int runs = 0;
+
+                    for (int waiters : {96, 112, 120, 124, 126}) {
+                      for (int shape = 0; shape < 3; shape++) {
+                        const int lines = shape == 0 ? 1 : shape == 1 ? 2 : 16;
+                        for (int spacing : {1, 15}) {
+                          // Park the waiters on their fills while the reads are held
+                          std::vector<uint64_t> waited;
+                          for (int i = 0; i < lines; i++) waited.push_back(block++ * kSets + 20 + 3 * i);
+                          std::map<uint64_t, long> fill;
+                          std::vector<std::pair<uint64_t, long>> answers;
+                          b.on_read_data = [&](uint64_t tline) {
+                            if (!fill.count(tline)) fill[tline] = b.cycle();
+                          };
+                          b.on_result = [&](int, const Outstanding& o, uint16_t) {
+                            if (std::find(waited.begin(), waited.end(), o.look.tline) != waited.end())
+                              answers.push_back({o.look.tline, b.cycle()});
+                          };
+                          b.memory().hold_reads = true;
+                          long accepts = b.accepts();
+                          for (int i = 0; i < waiters; i++) {
+                            int line = shape == 1 ? (i + 1 == waiters ? 1 : 0) : i % lines;
+                            b.send({false, waited[line], (i / lines) % kChunks, 0xf, 0});
+                          }
+                          if (!run_until(b, 4000, [&] { return b.accepts() == accepts + waiters; })) {
+                            b.fail("%ld of %d lookups accepted", b.accepts() - accepts, waiters);
+                            return;
+                          }
+
+                          // Fill both result lanes with hits, then let the fills come
+                          for (int i = 0; i < 3000; i++) {
+                            b.send({false, hit_a, i % kChunks, 0xf, 0});
+                            b.send({false, hit_b, i % kChunks, 0xf, 0});
+                          }
+                          b.run(100);
+                          long results = b.results();
+                          long released = b.cycle();
+                          while (answers.size() < static_cast<size_t>(waiters) && b.cycle() < released + 4000) {
+                            b.memory().hold_reads = (b.cycle() - released) % spacing != 0;
+                            b.step();
+                          }
+                          b.memory().hold_reads = false;
+                          if (answers.size() < static_cast<size_t>(waiters)) {
+                            b.fail("%zu of %d answers", answers.size(), waiters);
+                            return;
+                          }
+                          long drained = b.cycle();
+                          double rate = static_cast<double>(b.results() - results - waiters) /
+                                        static_cast<double>(drained - released);
+                          long longest = 0;
+                          for (auto& answer : answers) longest = std::max(longest, answer.second - fill[answer.first]);
+                          worst = std::max(worst, longest);
+                          b.note("%d waiters on %d fills, one fill in %d cycles: longest wait %ld cycles from the read "
+                                 "data, %.3f hits a cycle beside them", waiters, lines, spacing, longest, rate);
+                          if (longest > bound)
+                            b.fail("%d waiters on %d fills: an answer waited %ld cycles, bound %ld", waiters, lines,
+                                   longest, bound);
+                          if (rate < 1.75)
+                            b.fail("%d waiters on %d fills: only %.3f hits a cycle, so the result lanes were not full",
+                                   waiters, lines, rate);
+                          b.on_read_data = nullptr;
+                          b.on_result = nullptr;
+                          if (!b.finish_lookups(20000)) return;
+                          runs++;
+                        }
+                      }
+                    }
+                    b.note("%d runs, longest wait of an answer %ld cycles from its fill's read data, bound %ld", runs,
+                           worst, bound);
+                    b.final_flush();
+                  }});
 }
 
 std::vector<Scenario> scenarios(uint64_t seed) {
