@@ -314,8 +314,8 @@ lists the findings.
      - An answer that has waited eight cycles for a lane makes the dispatcher leave out the lookups of one cycle,
        and answers are picked in batches, so each leaves within the bounds stated in the specification (Tag cache,
        Bounded waits).
-     - ``answer_bound`` in ``dv/unit/tagc``, which fills both lanes with hits while 100 answers wait, and the
-       assertion ``a_answer_bound``
+     - ``answer_bound`` in ``dv/unit/tagc``, which fills both lanes with hits while 100 answers wait,
+       ``fill_answer_bound``, which does the same with up to 126, and the assertion ``a_answer_bound``
    * - T18
      - The state table of the link states did not list resynchronization as an exit of the low-power drain and of
        low power, which the one-sided wake uses.
@@ -334,7 +334,8 @@ lists the findings.
      - Low
      - The reason now names the request choice. No tag-line read is chosen while a copy waits, so it waits for at
        most the 20 reads already outstanding (Tag cache, Bounded waits).
-     - ``copy_bound`` in ``dv/unit/tagc``, which has not been seen to fail without the fix
+     - ``copy_bound`` in ``dv/unit/tagc``, which fails on a copy of the RTL without the fix (planted fault
+       ``tagc_copy_reads_on``)
 
 Review of the changed plan for checked reads, tag cache protection and AXI attributes
 -------------------------------------------------------------------------------------

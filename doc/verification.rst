@@ -160,25 +160,97 @@ the Murphi models of the link, low power and the tag cache pipeline in ``dv/mode
 Tag cache scenarios
 -------------------
 
-The tag cache scenarios ``walk_drop_behind_miss`` and ``writeback_turn_in_step`` in ``dv/unit/tagc`` were written
-for two faults that the design document describes under Model check and Replacement. Neither fault was ever
-committed. The first tag cache RTL (commit 543a3a6) already lets the walker act only on a way that is neither pinned
-nor held. The write-back turn came in with its hold of up to 15 cycles in one commit (f26cb8e). Before it, write-back entries went to the lowest requesting bank,
-with no turn to keep step with. No older RTL can therefore show either scenario failing.
+Four scenarios in ``dv/unit/tagc`` drive one rule of the tag cache each to its worst case. You run one of them alone
+with ``make -C dv/unit/tagc run "RUN_ARGS=+verilator+rand+reset+2 +seed=1 +only=NAME"``.
 
-Each fix was instead taken out of a copy of the RTL of commit 1c11503 by a one-line fault, a deliberate test bug
-listed in ``dv/mutants/planted.tsv``, and the scenario was run on that copy with ``+seed=1`` by
-``python3 dv/mutants/plant.py tagc_walk_pinned tagc_turn_no_hold``. Both scenarios pass on the unchanged copy.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Scenario
+     - What it drives
+   * - ``copy_bound``
+     - A miss buffer copies its line from a write-back entry that waits for its write response. The tag-line memory
+       gathers 15 reads and returns them back to back at a latency of 4 cycles, and a stream of misses keeps reads
+       coming. The copied line is looked up once read data has come in 10 cycles in a row. The test fails unless 20
+       or more beats came in a row up to the acceptance, and fails when more than 21 beats (the bound of 20 and one
+       beat of margin) pass between the acceptance and the answer.
+   * - ``walk_drop_behind_miss``
+     - Walks that start from 3 cycles before to 50 cycles after a check misses in set 0. Then 31 flush-invalidates
+       and 31 invalidates meet a dirty line held by its fill in way 0, made fully valid by stores while the fill is
+       out, and a clean line in way 1 that takes a store 0 to 30 cycles after that fill. A flush-invalidate must
+       write the held line after its fill, and across the 31 offsets it must both write the clean line and leave it
+       to the store, which shows that the store crossed the walker's visit.
+   * - ``writeback_turn_in_step``
+     - Store misses over dirty lines of each bank while write responses are held, resumed at each phase of the
+       write-back turn.
+   * - ``fill_answer_bound``
+     - 96 to 126 lookups wait on one fill, on one fill with the last of them on a second, or on 16 fills. Their
+       reads are held until every waiter is accepted and then return back to back or one in 15 cycles, while hits
+       on two other lines keep both result lanes busy. Each answer's wait is measured from its fill's read data and
+       must not pass 1,000 cycles. The run fails when the hits take fewer than 1.75 lanes a cycle.
+
+In every scenario the tag-line memory model fails a write of a line whose read is still outstanding, because a line
+held by its fill is never written back.
+
+Each scenario was also run on a copy of the RTL in which its fix is taken out by a one-line fault. The faults are
+deliberate test bugs, listed in ``dv/mutants/planted.tsv`` and never carried by the product. The faults of
+``walk_drop_behind_miss`` and ``writeback_turn_in_step`` were never committed, because the first tag cache RTL (commit
+543a3a6) already lets the walker act only on a way that is neither pinned nor held, and the write-back turn came in
+with its hold of up to 15 cycles (commit f26cb8e). The fault of ``copy_bound`` (design review row T20) was fixed in
+commit 5233b90, which also added ``tc_tx_acc``, so the testbench does not build on the RTL before it.
+
+``python3 dv/mutants/plant.py tagc_copy_reads_on tagc_walk_pinned tagc_answer_no_gap tagc_turn_no_hold`` ran each
+scenario with ``+seed=1`` on its faulted copy and on an unchanged copy, on the RTL of commit ac03376. Every scenario
+passed on the unchanged copy, and all four faults were caught.
 
 .. list-table:: Tag cache scenarios on the faulted copies
    :header-rows: 1
+   :widths: 20 32 48
 
    * - Scenario
      - Fault
      - Result
-   * - ``writeback_turn_in_step``
-     - The turn moves on every cycle, with no hold for a refused bank (``qd_tagc.sv``)
-     - Fails: a store to set 52 gets no result within 2,000 cycles after the write responses resume
+   * - ``copy_bound``
+     - ``tagc_copy_reads_on``: the request register chooses miss buffer reads while a copy waits
+       (``qd_tagc_wb.sv``)
+     - Fails: 33 read beats passed the waiting copy, bound 20
    * - ``walk_drop_behind_miss``
-     - The walker acts on a pinned or held way (``qd_tagc_bank.sv``)
-     - Passes, so the scenario does not catch the fault it was written for
+     - ``tagc_walk_pinned``: the walker acts on a pinned or held way (``qd_tagc_bank.sv``)
+     - Fails: the held line is written while its read is outstanding, and ``a_fill_held`` fires. The store to the
+       pinned line is lost, so a later check of line 5248 chunk 9 gets the carve-out's tags
+   * - ``writeback_turn_in_step``
+     - ``tagc_turn_no_hold``: the turn moves on every cycle, with no hold for a refused bank (``qd_tagc.sv``)
+     - Fails: a store to set 52 gets no result within 2,000 cycles after the write responses resume
+   * - ``fill_answer_bound``
+     - ``tagc_answer_no_gap``: a waiting answer never gets a cycle without lookups (``qd_tagc_wait.sv``)
+     - Fails: an answer waited 2,955 cycles, bound 1,000, and ``a_answer_bound`` fires
+
+Results on the RTL
+~~~~~~~~~~~~~~~~~~
+
+These figures come from ``make -C dv/unit/tagc``, in Verilator and in the simulator, on the RTL of commit ac03376.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Scenario
+     - Figure
+     - Bound
+   * - ``copy_bound``
+     - The copied line was accepted after 30 beats in a row, and 6 beats passed between its acceptance and its
+       answer, which came 17 cycles after the acceptance
+     - 20 beats
+   * - ``walk_drop_behind_miss``
+     - Of the 31 flush-invalidates over the held and pinned ways, 18 wrote the pinned line and 13 left it to the
+       store
+     - None
+   * - ``fill_answer_bound``
+     - Longest wait 843 cycles from the read data, with 124 or 126 waiters on one fill or with the last of them on
+       a second, at 1.83 hits a cycle. The 30 runs kept 1.79 to 1.87 hits a cycle
+     - 1,000 cycles
+
+The bound on an answer from a fill counts from the merge, which comes after the read data, so the figure of 843
+cycles is an upper bound on the wait from the merge. The bound was driven in simulation only. No proof of it was
+run.
