@@ -265,7 +265,7 @@ documents. The packer held in every case worked. The table lists the findings.
      - The same-attempt check of ``dv/model/qd_lp.m``; no top-level test makes a DRAINED cross an abandon
 
 Review of the changed bridge table, credit debit, tag cache answers and low-power join
--------------------------------------------------------------------------------------
+--------------------------------------------------------------------------------------
 
 The shared AXI burst table with its read-open rule and separate reopening, the packer's debit registered a cycle
 after the take, the open frame kept filling without a grant, the tag cache's answers from the merged line and the
