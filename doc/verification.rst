@@ -11,6 +11,11 @@ exclusive monitor that a test can tell to fail, and counter pages whose bytes co
 read twice or a beat lost shows in the data. Bound checkers in ``dv/chk`` carry the assertions of the handshakes, queues and invariants, and
 run in every test.
 
+A checker that stops checking after a deliberate fault tests its flag in the property, never in ``disable iff``.
+The simulator evaluates ``disable iff`` on current values, as the standard requires, and Verilator on the values
+before the clock edge, so the credit loop checker's ``a_crd_outstanding`` once fired in the simulator alone in
+``fatal_credit_overflow``, where a clear resets the flag of the overflowed pool at the same edge as its counts.
+
 Every test runs on a fixed seed and starts from random register and RAM contents. You run the whole plan with
 ``make test``. A test that fails because of a design fault that is not yet fixed stays in the lists and is named,
 with its reason, as a known issue. Known issues are listed by test, never by folder. The top-level tests are listed
@@ -74,6 +79,8 @@ The table names the top-level tests of ``dv/top`` (``name:seed`` in its ``Makefi
    * - Exclusive access: EXOKAY through the far manager, a pair failed by the far monitor or by another write, and
        OKAY with memory unchanged for an exclusive burst larger than a line
      - ``axi_exclusive``, ``axi_random``, ``axi_random_stall``
+   * - Exclusive pairs with a link reset or a retrain between the read and the write, and during each
+     - ``axi_exclusive_link_reset``, ``axi_exclusive_retrain``
    * - 64 AXI IDs in flight, per-ID order
      - ``axi_ids``, ``axi_random_stall``
    * - AXI and stream from both dies mixed with coherent traffic, with errors, retrains and degrade
@@ -85,7 +92,7 @@ The table names the top-level tests of ``dv/top`` (``name:seed`` in its ``Makefi
      - ``targets_axi_share``
    * - Link reset and reset of either die with traffic outstanding
      - ``link_reset``, ``reset_host``, ``reset_home``, ``axi_link_reset``, ``axi_reset_host``, ``axi_reset_home``,
-       ``axi_reset_reopen``, ``stream_reset``, ``tag_reset_home``, ``tag_link_reset_stores``, ``lp_reset``
+       ``axi_reset_reopen``, ``axi_reset_on_take``, ``stream_reset``, ``tag_reset_home``, ``tag_link_reset_stores``, ``lp_reset``
    * - A transfer at each port in the first cycle after each reset
      - ``first_cycle``, ``axi_first_cycle``, ``axi_first_cycle_out``, ``tag_first_cycle``
    * - Low power entry, drain and wake, with coherent, AXI and stream traffic outstanding
@@ -104,6 +111,58 @@ The table names the top-level tests of ``dv/top`` (``name:seed`` in its ``Makefi
      - ``tag_ecc_double``, ``tag_damaged_store``, ``tag_damaged_flush``
    * - Fatal link errors
      - ``fatal_encoding``, ``fatal_credit``, ``fatal_retrain``, ``fatal_retrain_oneway``, ``fatal_peer``
+
+Exclusive access across link events
+-----------------------------------
+
+``axi_exclusive_retrain`` and ``axi_exclusive_link_reset`` run one exclusive read and write pair of one line from
+each die at each of seven points: between the read and the write, just after the AR is taken, while the far memory
+holds the read, while the requester holds back the R beats it has received, just after the write's W beats are
+taken, while the far memory holds the write's B, and while the requester holds back the B it has received. The far
+memory's monitor decides every exclusive outcome, so the expected response of the write follows what the far manager
+port issued. A plain read after each pair must return the written data exactly when the far memory performed the
+write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Read
+     - Write
+   * - Retrain at any of the seven points
+     - EXOKAY
+     - EXOKAY, performed once
+   * - Link reset between the read and the write
+     - EXOKAY
+     - EXOKAY, because the far monitor keeps its reservation
+   * - Link reset during the read, which the far port never issued
+     - SLVERR
+     - OKAY, not performed
+   * - Link reset during the read, which the far port issued
+     - SLVERR, or EXOKAY when its data was received before the link reset
+     - EXOKAY
+   * - Link reset while the received R beats are held back
+     - EXOKAY
+     - EXOKAY
+   * - Link reset during the write, before the far memory answered it
+     - EXOKAY
+     - SLVERR, performed when the far port issued it
+   * - Link reset during the write, after the far memory answered it
+     - EXOKAY
+     - SLVERR, or EXOKAY when the B was received before the link reset
+   * - Link reset while the received B is held back
+     - EXOKAY
+     - EXOKAY, performed
+
+A write answered EXOKAY must have been performed by the far memory after it issued the exclusive read, and neither
+transaction may be issued at the far port after the link comes back.
+
+``axi_reset_on_take`` offers a new AR in every cycle, and then a new one-beat write, while a software link reset
+starts and the far memory holds every response until after it. The bursts taken before the link reset are still open
+when it starts, so the channel must not take a burst in the next cycle. Every burst taken from the register write to
+the first cycle without a handshake, including the one taken in the start cycle, must therefore end with SLVERR and
+must not be issued at the far port once the link is back. No port shows the start cycle itself, so the test cannot
+tell in which of those cycles the link reset started.
 
 Review findings and their tests
 -------------------------------
@@ -160,25 +219,97 @@ the Murphi models of the link, low power and the tag cache pipeline in ``dv/mode
 Tag cache scenarios
 -------------------
 
-The tag cache scenarios ``walk_drop_behind_miss`` and ``writeback_turn_in_step`` in ``dv/unit/tagc`` were written
-for two faults that the design document describes under Model check and Replacement. Neither fault was ever
-committed. The first tag cache RTL (commit 543a3a6) already lets the walker act only on a way that is neither pinned
-nor held. The write-back turn came in with its hold of up to 15 cycles in one commit (f26cb8e). Before it, write-back entries went to the lowest requesting bank,
-with no turn to keep step with. No older RTL can therefore show either scenario failing.
+Four scenarios in ``dv/unit/tagc`` drive one rule of the tag cache each to its worst case. You run one of them alone
+with ``make -C dv/unit/tagc run "RUN_ARGS=+verilator+rand+reset+2 +seed=1 +only=NAME"``.
 
-Each fix was instead taken out of a copy of the RTL of commit 1c11503 by a one-line fault, a deliberate test bug
-listed in ``dv/mutants/planted.tsv``, and the scenario was run on that copy with ``+seed=1`` by
-``python3 dv/mutants/plant.py tagc_walk_pinned tagc_turn_no_hold``. Both scenarios pass on the unchanged copy.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Scenario
+     - What it drives
+   * - ``copy_bound``
+     - A miss buffer copies its line from a write-back entry that waits for its write response. The tag-line memory
+       gathers 15 reads and returns them back to back at a latency of 4 cycles, and a stream of misses keeps reads
+       coming. The copied line is looked up once read data has come in 10 cycles in a row. The test fails unless 20
+       or more beats came in a row up to the acceptance, and fails when more than 21 beats (the bound of 20 and one
+       beat of margin) pass between the acceptance and the answer.
+   * - ``walk_drop_behind_miss``
+     - Walks that start from 3 cycles before to 50 cycles after a check misses in set 0. Then 31 flush-invalidates
+       and 31 invalidates meet a dirty line held by its fill in way 0, made fully valid by stores while the fill is
+       out, and a clean line in way 1 that takes a store 0 to 30 cycles after that fill. A flush-invalidate must
+       write the held line after its fill, and across the 31 offsets it must both write the clean line and leave it
+       to the store, which shows that the store crossed the walker's visit.
+   * - ``writeback_turn_in_step``
+     - Store misses over dirty lines of each bank while write responses are held, resumed at each phase of the
+       write-back turn.
+   * - ``fill_answer_bound``
+     - 96 to 126 lookups wait on one fill, on one fill with the last of them on a second, or on 16 fills. Their
+       reads are held until every waiter is accepted and then return back to back or one in 15 cycles, while hits
+       on two other lines keep both result lanes busy. Each answer's wait is measured from its fill's read data and
+       must not pass 1,000 cycles. The run fails when the hits take fewer than 1.75 lanes a cycle.
+
+In every scenario the tag-line memory model fails a write of a line whose read is still outstanding, because a line
+held by its fill is never written back.
+
+Each scenario was also run on a copy of the RTL in which its fix is taken out by a one-line fault. The faults are
+deliberate test bugs, listed in ``dv/mutants/planted.tsv`` and never carried by the product. The faults of
+``walk_drop_behind_miss`` and ``writeback_turn_in_step`` were never committed, because the first tag cache RTL (commit
+543a3a6) already lets the walker act only on a way that is neither pinned nor held, and the write-back turn came in
+with its hold of up to 15 cycles (commit f26cb8e). The fault of ``copy_bound`` (design review row T20) was fixed in
+commit 5233b90, which also added ``tc_tx_acc``, so the testbench does not build on the RTL before it.
+
+``python3 dv/mutants/plant.py tagc_copy_reads_on tagc_walk_pinned tagc_answer_no_gap tagc_turn_no_hold`` ran each
+scenario with ``+seed=1`` on its faulted copy and on an unchanged copy, on the RTL of commit ac03376. Every scenario
+passed on the unchanged copy, and all four faults were caught.
 
 .. list-table:: Tag cache scenarios on the faulted copies
    :header-rows: 1
+   :widths: 20 32 48
 
    * - Scenario
      - Fault
      - Result
-   * - ``writeback_turn_in_step``
-     - The turn moves on every cycle, with no hold for a refused bank (``qd_tagc.sv``)
-     - Fails: a store to set 52 gets no result within 2,000 cycles after the write responses resume
+   * - ``copy_bound``
+     - ``tagc_copy_reads_on``: the request register chooses miss buffer reads while a copy waits
+       (``qd_tagc_wb.sv``)
+     - Fails: 33 read beats passed the waiting copy, bound 20
    * - ``walk_drop_behind_miss``
-     - The walker acts on a pinned or held way (``qd_tagc_bank.sv``)
-     - Passes, so the scenario does not catch the fault it was written for
+     - ``tagc_walk_pinned``: the walker acts on a pinned or held way (``qd_tagc_bank.sv``)
+     - Fails: the held line is written while its read is outstanding, and ``a_fill_held`` fires. The store to the
+       pinned line is lost, so a later check of line 5248 chunk 9 gets the carve-out's tags
+   * - ``writeback_turn_in_step``
+     - ``tagc_turn_no_hold``: the turn moves on every cycle, with no hold for a refused bank (``qd_tagc.sv``)
+     - Fails: a store to set 52 gets no result within 2,000 cycles after the write responses resume
+   * - ``fill_answer_bound``
+     - ``tagc_answer_no_gap``: a waiting answer never gets a cycle without lookups (``qd_tagc_wait.sv``)
+     - Fails: an answer waited 2,955 cycles, bound 1,000, and ``a_answer_bound`` fires
+
+Results on the RTL
+~~~~~~~~~~~~~~~~~~
+
+These figures come from ``make -C dv/unit/tagc``, in Verilator and in the simulator, on the RTL of commit ac03376.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Scenario
+     - Figure
+     - Bound
+   * - ``copy_bound``
+     - The copied line was accepted after 30 beats in a row, and 6 beats passed between its acceptance and its
+       answer, which came 17 cycles after the acceptance
+     - 20 beats
+   * - ``walk_drop_behind_miss``
+     - Of the 31 flush-invalidates over the held and pinned ways, 18 wrote the pinned line and 13 left it to the
+       store
+     - None
+   * - ``fill_answer_bound``
+     - Longest wait 843 cycles from the read data, with 124 or 126 waiters on one fill or with the last of them on
+       a second, at 1.83 hits a cycle. The 30 runs kept 1.79 to 1.87 hits a cycle
+     - 1,000 cycles
+
+The bound on an answer from a fill counts from the merge, which comes after the read data, so the figure of 843
+cycles is an upper bound on the wait from the merge. The bound was driven in simulation only. No proof of it was
+run.
