@@ -175,11 +175,11 @@ Results
 -------
 
 The figures below come from ``make pnr`` and ``make equiv`` with the port delays counted from the reference flop,
-two units at a time on two threads each, on a shared machine. Only the five units below were run, ``qd_rply``,
-``qd_cport`` and ``qd_strm`` on the RTL with the reads past array ends removed and the 1R1W RAMs built from
-``fakeregfile_64x64``. The other seven must be laid out with these constraints on the final RTL. Cells are the
-standard cells after layout (buffers, ties and taps included, fill left out), and area is that of the cells and
-macros. Slack is in ps. Hold buffers are those that timing repair inserted after the clock tree and after global
+two units at a time on two threads each, on a shared machine. ``qd_crd`` and ``qd_crc`` were run before the reads
+past array ends were removed and the 1R1W RAMs were built from ``fakeregfile_64x64``, which changed neither of them,
+and the other five after. The remaining five units must be laid out with these constraints on the final RTL. Cells
+are the standard cells after layout (buffers, ties and taps included, fill left out), and area is that of the cells
+and macros. Slack is in ps. Hold buffers are those that timing repair inserted after the clock tree and after global
 routing. No setup buffers were inserted in these units.
 
 .. list-table:: Layout by unit (``make pnr``)
@@ -208,6 +208,30 @@ routing. No setup buffers were inserted in these units.
      - 915.5
      - 24.4
      - 3,011
+     - clean
+   * - ``qd_txpk``
+     - 139,581
+     - 17,155.9
+     - 0
+     - 142,339 of 142,339
+     - 0
+     - 127.9
+     - 42.1
+     - 706.6
+     - 31.7
+     - 1
+     - clean
+   * - ``qd_rxup``
+     - 98,026
+     - 11,592.8
+     - 0
+     - 93,357 of 93,357
+     - 0
+     - 748.5
+     - 58.0
+     - 1,016.9
+     - 28.2
+     - 0
      - clean
    * - ``qd_strm``
      - 31,812
@@ -275,6 +299,10 @@ port delays from those arrivals, and met setup and hold at both corners with 52 
      - Result
    * - ``qd_cport``
      - Equivalent (212 s, two threads)
+   * - ``qd_txpk``
+     - Equivalent (166 s)
+   * - ``qd_rxup``
+     - Equivalent (97 s)
    * - ``qd_strm``
      - Equivalent (42 s)
    * - ``qd_crc``
@@ -292,10 +320,9 @@ netlist: every control output of both dies was known in each of the 2,000 cycles
 Run times
 ---------
 
-The layout times of ``qd_crd``, ``qd_crc``, ``qd_rply``, ``qd_strm`` and ``qd_cport`` come from the runs above, on
-two threads each while the eight cores ran about twice as many jobs. The others come from earlier runs on one
-thread each, with the constraints of that time, so expect shorter times on a quiet machine. ``qd_tagc`` has no
-time.
+The layout times of the seven units above come from their runs, on two threads each while the eight cores ran up to
+twice as many jobs. The others come from earlier runs on one thread each, with the constraints of that time, so
+expect shorter times on a quiet machine. ``qd_tagc`` has no time.
 
 .. list-table::
    :header-rows: 1
@@ -305,9 +332,9 @@ time.
    * - Synthesis of a unit for layout
      - 1 s (``qd_crd``) to 102 s (``qd_cport``)
    * - Layout of a unit
-     - 96 s (``qd_crd``), 96 s (``qd_rply``), 134 s (``qd_crc``), 240 s (``qd_lsm``), 297 s (``qd_strm``), 445 s (``qd_flt``), 853 s (``qd_cport``), 997 s (``qd_tagx``), 1,484 s (``qd_axib``), 1,853 s (``qd_rxup``), 2,069 s (``qd_txpk``)
+     - 96 s (``qd_crd``), 96 s (``qd_rply``), 134 s (``qd_crc``), 240 s (``qd_lsm``), 297 s (``qd_strm``), 343 s (``qd_rxup``), 445 s (``qd_flt``), 563 s (``qd_txpk``), 853 s (``qd_cport``), 997 s (``qd_tagx``), 1,484 s (``qd_axib``)
    * - Equivalence of a unit
-     - 5 s (``qd_crd``) to 606 s (``qd_txpk``, one thread)
+     - 5 s (``qd_crd``) to 212 s (``qd_cport``, two threads)
    * - Synthesis of the whole design for ``make gls`` and ``make xcheck``
      - about 5 minutes, once for both
    * - ``make gls`` after synthesis
