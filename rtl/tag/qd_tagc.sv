@@ -296,6 +296,7 @@ module qd_tagc
   qd_tc_mq_t   [TC_BANKS-1:0]                          mq_t5;
   qd_tc_ma_t   [TC_BANKS-1:0]                          ma_t5;
   logic        [TC_BANKS-1:0][        1:0]             end_valid_t5;
+  logic        [TC_BANKS-1:0][        1:0][TICKET_W-1:0] end_ticket_t5;
   qd_tc_end_t  [TC_BANKS-1:0][        1:0]             end_t6;
   qd_tc_copy_t [TC_BANKS-1:0]                          copy_t5;
   logic        [TC_BANKS-1:0]                          fill_done_t5;
@@ -330,6 +331,7 @@ module qd_tagc
         .mq_t5          (mq_t5[b]),
         .ma_t5          (ma_t5[b]),
         .end_valid_t5   (end_valid_t5[b]),
+        .end_ticket_t5  (end_ticket_t5[b]),
         .end_t6         (end_t6[b]),
         .copy_t5        (copy_t5[b]),
         .fill_done_t5   (fill_done_t5[b]),
@@ -359,6 +361,11 @@ module qd_tagc
 
   assign end_valid = end_valid_t5;
 
+  // Pick the tickets of the lanes in t5 as well. The waiting table decodes them into every entry, and
+  // taken through the picks of t6 they missed the clock.
+  logic [1:0][TICKET_W-1:0] lane_ticket;
+  logic [1:0][TICKET_W-1:0] lane_ticket_t6;
+
   always_comb begin
     logic below;
     logic above;
@@ -386,6 +393,20 @@ module qd_tagc
     end
   end
 
+  always_comb begin
+    lane_ticket = '0;
+    for (int b = 0; b < TC_BANKS; b++) begin
+      for (int l = 0; l < 2; l++) begin
+        lane_ticket[0] = lane_ticket[0] | (end_ticket_t5[b][l] & {TICKET_W{first_pick[b*2+l]}});
+        lane_ticket[1] = lane_ticket[1] | (end_ticket_t5[b][l] & {TICKET_W{last_pick[b*2+l]}});
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lane_ticket_t6 <= lane_ticket;
+  end
+
   // Gather the outcomes: at most two lookups in t6, one fill and one copy in t5 a cycle
   qd_tc_end_t  [       1:0] lane_t6;
   logic                     fill_done;
@@ -402,6 +423,11 @@ module qd_tagc
         lane_t6[0] = lane_t6[0] | (end_t6[b][l] & {$bits(qd_tc_end_t) {first_pick_t6[b*2+l]}});
         lane_t6[1] = lane_t6[1] | (end_t6[b][l] & {$bits(qd_tc_end_t) {last_pick_t6[b*2+l]}});
       end
+    end
+    for (int l = 0; l < 2; l++) begin
+      lane_t6[l].ticket = lane_ticket_t6[l];
+    end
+    for (int b = 0; b < TC_BANKS; b++) begin
       if (fill_done_t5[b]) begin
         fill_done      = 1'b1;
         fill_done_mshr = fill_mshr_t5[b];

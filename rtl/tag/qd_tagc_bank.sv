@@ -25,6 +25,7 @@ module qd_tagc_bank
     output qd_tc_mq_t                              mq_t5,
     input  qd_tc_ma_t                              ma_t5,
     output logic         [        1:0]             end_valid_t5,
+    output logic         [        1:0][TICKET_W-1:0] end_ticket_t5,
     output qd_tc_end_t   [        1:0]             end_t6,
     output qd_tc_copy_t                            copy_t5,
     output logic                                   fill_done_t5,
@@ -726,6 +727,18 @@ module qd_tagc_bank
   assign bset_t4    = op_t4.tline[SET_W-1:BANK_W];
   assign has_way_t4 = busy_t4 && !again_t4;
 
+  // Decode the word of each lookup a stage early, so that the late error flags of t4 meet a one-hot
+  // select instead of a multiplexer
+  logic [1:0][WORDS-1:0] look_word_t4;
+
+  always_ff @(posedge clk) begin
+    if (busy_t3) begin
+      for (int l = 0; l < 2; l++) begin
+        look_word_t4[l] <= WORDS'(1) << op_t3.look[l].chunk[TCHUNK_W-1-:WORD_SEL_W];
+      end
+    end
+  end
+
   // Decode every word
   logic [TLINE_W-1:0] read_data_t4;
   logic [  WORDS-1:0] read_single_t4;
@@ -861,7 +874,7 @@ module qd_tagc_bank
   qd_tc_end_t [        1:0] end_t4;
 
   always_comb begin
-    logic [WORD_SEL_W-1:0] word;
+    logic                  word_lost;
     logic [  GRANULES-1:0] chunk_valid;
     logic [  GRANULES-1:0] chunk_damaged;
     logic [    ATAG_W-1:0] chunk_tags;
@@ -871,7 +884,7 @@ module qd_tagc_bank
     wen_t4            = 1'b0;
     stored_t4         = 1'b0;
     end_t4            = '0;
-    word              = '0;
+    word_lost         = 1'b0;
     chunk_valid       = '0;
     chunk_damaged     = '0;
     chunk_tags        = '0;
@@ -888,14 +901,14 @@ module qd_tagc_bank
       end
 
       for (int l = 0; l < 2; l++) begin
-        word                 = op_t4.look[l].chunk[TCHUNK_W-1-:WORD_SEL_W];
+        word_lost            = |(lost_t4 & look_word_t4[l]);
         // Select the chunk before the late double-error flag of its word joins, as the wide
         // masks of the row would put a chunk select behind the decode
         chunk_valid          = cur_mask_t4[op_t4.look[l].chunk*GRANULES+:GRANULES];
         chunk_damaged        = table_t4[op_t4.look[l].chunk*GRANULES+:GRANULES];
-        if (lost_t4[word]) begin
+        if (word_lost) begin
           if (dirty_t4 && !alloc_t4) begin
-            chunk_damaged = chunk_damaged | (cur_mask_lost_t4[word] ? '1 : chunk_valid);
+            chunk_damaged = chunk_damaged | (|(cur_mask_lost_t4 & look_word_t4[l]) ? '1 : chunk_valid);
           end
           chunk_valid = '0;
         end
@@ -907,7 +920,7 @@ module qd_tagc_bank
         end_t4[l].park.chunk = op_t4.look[l].chunk;
         end_t4[l].park.gmask = op_t4.look[l].gmask;
         end_t4[l].park.stag  = op_t4.look[l].stag;
-        end_t4[l].corrected  = !alloc_t4 && !again_t4 && cur_single_t4[word];
+        end_t4[l].corrected  = !alloc_t4 && !again_t4 && |(cur_single_t4 & look_word_t4[l]);
         end_t4[l].outcome    = OUT_DONE;
 
         if (again_t4) begin
@@ -1142,7 +1155,8 @@ module qd_tagc_bank
   end
 
   for (genvar l = 0; l < 2; l++) begin : g_end_valid
-    assign end_valid_t5[l] = end_t5[l].valid;
+    assign end_valid_t5[l]  = end_t5[l].valid;
+    assign end_ticket_t5[l] = end_t5[l].ticket;
   end
 
   // Line into the write-back buffer

@@ -78,6 +78,25 @@ module qd_tagc_wait
 
   assign recent_free = free_event || |recent_q;
 
+  // Lowest and highest set bit, one-hot, by prefix trees of ORs
+  function automatic logic [TAG_TICKETS-1:0] lowest_hot(logic [TAG_TICKETS-1:0] vector);
+    logic [TAG_TICKETS-1:0] below;
+    below = vector << 1;
+    for (int unsigned span = 1; span < TAG_TICKETS; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return vector & ~below;
+  endfunction
+
+  function automatic logic [TAG_TICKETS-1:0] highest_hot(logic [TAG_TICKETS-1:0] vector);
+    logic [TAG_TICKETS-1:0] above;
+    above = vector >> 1;
+    for (int unsigned span = 1; span < TAG_TICKETS; span = span * 2) begin
+      above = above | (above >> span);
+    end
+    return vector & ~above;
+  endfunction
+
   // Pick the lowest and the highest ready entry
   logic [TAG_TICKETS-1:0] ready;
   logic                   low_found;
@@ -311,6 +330,20 @@ module qd_tagc_wait
     end
   end
 
+  // Free the loaded entries through one-hot picks. Decoding the picked index into every entry was
+  // the worst path of the table.
+  logic [TAG_TICKETS-1:0] low_hot;
+  logic [TAG_TICKETS-1:0] high_hot;
+  logic                   load_low;
+  logic                   load_high;
+  logic [TAG_TICKETS-1:0] loaded;
+
+  assign low_hot   = lowest_hot(ready);
+  assign high_hot  = highest_hot(ready);
+  assign load_low  = |ready && (slot_open[0] || slot_open[1]);
+  assign load_high = |(ready & ~low_hot) && slot_open[0] && slot_open[1];
+  assign loaded    = (low_hot & {TAG_TICKETS{load_low}}) | (high_hot & {TAG_TICKETS{load_high}});
+
   // Entries
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -319,9 +352,7 @@ module qd_tagc_wait
       for (int t = 0; t < TAG_TICKETS; t++) begin
         if (capture[t]) state_q[t] <= WT_FREE;
         if (state_q[t] == WT_WAIT_FREE && free_event) state_q[t] <= WT_READY;
-      end
-      for (int s = 0; s < 2; s++) begin
-        if (load[s]) state_q[load_index[s]] <= WT_FREE;
+        if (loaded[t]) state_q[t] <= WT_FREE;
       end
       for (int p = 0; p < 2; p++) begin
         if (park[p].valid) begin

@@ -77,8 +77,9 @@ module qd_tagc_wb
   logic         [WB_ENTRIES-1:0][TLINE_NUM_W-1:0] tline_q;
   logic         [WB_ENTRIES-1:0][    NIBBLES-1:0] vmask_q;
   logic         [WB_ENTRIES-1:0][    TLINE_W-1:0] data_q;
-  logic         [      WB_W-1:0]                  head_q;
+  logic         [WB_ENTRIES-1:0]                  head_hot_q;
   logic         [      WB_W-1:0]                  write_q;
+  logic         [WB_ENTRIES-1:0]                  write_hot_q;
   logic         [      WB_W-1:0]                  tail_q;
   logic         [        WB_W:0]                  count_q;
 
@@ -86,17 +87,36 @@ module qd_tagc_wb
   assign tl_rdata_ready = rst_n;
   assign tl_wrsp_ready  = rst_n;
 
-  // Age of an entry, zero for the oldest
-  function automatic logic [WB_W-1:0] age(logic [WB_W-1:0] index, logic [WB_W-1:0] head);
-    return index - head;
-  endfunction
+  // Order the entries by age from the one-hot head. The head is kept one-hot, because the
+  // encoded head drove every entry's merge through its decoder and missed the clock.
+  logic [WB_ENTRIES-1:0]                 from_head;
+  logic [WB_ENTRIES-1:0][WB_ENTRIES-1:0] older;
 
-  // Youngest entry of each miss buffer's line. The lines are compared by index first, and the
-  // matches are then walked from the head, so no age is computed behind the compare.
+  always_comb begin
+    from_head = '0;
+    for (int e = 0; e < WB_ENTRIES; e++) begin
+      for (int k = 0; k <= e; k++) begin
+        from_head[e] = from_head[e] || head_hot_q[k];
+      end
+    end
+    for (int i = 0; i < WB_ENTRIES; i++) begin
+      for (int j = 0; j < WB_ENTRIES; j++) begin
+        if (i < j) begin
+          older[i][j] = from_head[i] || !from_head[j];
+        end else if (i > j) begin
+          older[i][j] = from_head[i] && !from_head[j];
+        end else begin
+          older[i][j] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Youngest entry of each miss buffer's line
   logic [  TC_MSHRS-1:0][WB_ENTRIES-1:0] line_hit;
   logic [WB_ENTRIES-1:0]                 entry_ready;
-  logic [  TC_MSHRS-1:0][      WB_W-1:0] youngest;
-  logic [      WB_W-1:0]                 copy_entry;
+  logic [  TC_MSHRS-1:0][WB_ENTRIES-1:0] youngest;
+  logic [WB_ENTRIES-1:0]                 copy_hot;
 
   always_comb begin
     for (int e = 0; e < WB_ENTRIES; e++) begin
@@ -108,23 +128,16 @@ module qd_tagc_wb
   end
 
   always_comb begin
-    mshr_holds    = '0;
-    mshr_complete = '0;
-    youngest      = '0;
     for (int m = 0; m < TC_MSHRS; m++) begin
-      mshr_holds[m] = |line_hit[m];
-      for (int a = 0; a < WB_ENTRIES; a++) begin
-        logic [WB_W-1:0] e;
-        e = head_q + WB_W'(a);
-        if (line_hit[m][e]) begin
-          mshr_complete[m] = entry_ready[e];
-          youngest[m]      = e;
-        end
+      for (int e = 0; e < WB_ENTRIES; e++) begin
+        youngest[m][e] = line_hit[m][e] && !(|(line_hit[m] & older[e]));
       end
+      mshr_holds[m]    = |line_hit[m];
+      mshr_complete[m] = |(youngest[m] & entry_ready);
     end
   end
 
-  assign copy_entry = youngest[mshr_copy_id];
+  assign copy_hot = youngest[mshr_copy_id];
 
   // Keep which entries hold the same tag line in flops, updated as a line enters, so that the
   // choice of a merge compares no tag lines
@@ -139,37 +152,44 @@ module qd_tagc_wb
     end
   end
 
-  // Oldest entry to complete, and its youngest older entry of the same line
-  logic            complete_found;
-  logic [WB_W-1:0] complete_entry;
-  logic            source_found;
-  logic [WB_W-1:0] source_entry;
-  logic            source_ready;
+  // Oldest entry to complete, and its youngest older entry of the same line, both one-hot
+  logic [WB_ENTRIES-1:0] fill_wait;
+  logic [WB_ENTRIES-1:0] complete_hot;
+  logic                  complete_found;
+  logic [      WB_W-1:0] complete_entry;
+  logic [WB_ENTRIES-1:0] source_line;
+  logic [WB_ENTRIES-1:0] source_hot;
+  logic                  source_found;
+  logic                  source_ready;
+  logic [   TLINE_W-1:0] source_data;
 
   always_comb begin
-    complete_found = 1'b0;
+    for (int e = 0; e < WB_ENTRIES; e++) begin
+      fill_wait[e] = valid_q[e] && state_q[e] == WB_FILL;
+    end
+    for (int e = 0; e < WB_ENTRIES; e++) begin
+      logic ahead;
+      ahead = 1'b0;
+      for (int k = 0; k < WB_ENTRIES; k++) begin
+        ahead = ahead || (fill_wait[k] && older[k][e]);
+      end
+      complete_hot[e] = fill_wait[e] && !ahead;
+    end
+    for (int e = 0; e < WB_ENTRIES; e++) begin
+      source_line[e] = valid_q[e] && |(complete_hot & same_line_q[e] & older[e]);
+    end
+    for (int e = 0; e < WB_ENTRIES; e++) begin
+      source_hot[e] = source_line[e] && !(|(source_line & older[e]));
+    end
+    complete_found = |fill_wait;
+    source_found   = |source_line;
+    source_ready   = |(source_hot & entry_ready);
     complete_entry = '0;
-    for (int a = WB_ENTRIES - 1; a >= 0; a--) begin
-      logic [WB_W-1:0] e;
-      e = head_q + WB_W'(a);
-      if (valid_q[e] && state_q[e] == WB_FILL) begin
-        complete_found = 1'b1;
-        complete_entry = e;
-      end
+    source_data    = '0;
+    for (int e = 0; e < WB_ENTRIES; e++) begin
+      if (complete_hot[e]) complete_entry = WB_W'(e);
+      source_data = source_data | (data_q[e] & {TLINE_W{source_hot[e]}});
     end
-    source_found = 1'b0;
-    source_entry = '0;
-    for (int a = 0; a < WB_ENTRIES; a++) begin
-      logic [WB_W-1:0] e;
-      e = head_q + WB_W'(a);
-      if (valid_q[e] && WB_W'(a) < age(
-              complete_entry, head_q
-          ) && same_line_q[e][complete_entry]) begin
-        source_found = 1'b1;
-        source_entry = e;
-      end
-    end
-    source_ready = state_q[source_entry] == WB_READY || state_q[source_entry] == WB_WSENT;
   end
 
   // Read order
@@ -218,13 +238,28 @@ module qd_tagc_wb
   logic [TLINE_NUM_W-1:0] req_tline;
   logic [    RANGE_W-1:0] req_carve;
   logic [    TLINE_W-1:0] next_data;
+  logic [TLINE_NUM_W-1:0] write_tline;
+  logic [TLINE_NUM_W-1:0] complete_tline;
   logic                   take_write;
   logic                   take_complete;
   logic                   write_ready;
   logic                   pick_valid_q;
 
   assign req_load    = !tl_req_valid || tl_req_ready;
-  assign write_ready = valid_q[write_q] && state_q[write_q] == WB_READY;
+
+  // Read the entry to write and the entry to complete through their one-hot selects
+  always_comb begin
+    write_ready    = 1'b0;
+    next_data      = '0;
+    write_tline    = '0;
+    complete_tline = '0;
+    for (int e = 0; e < WB_ENTRIES; e++) begin
+      write_ready    = write_ready || (write_hot_q[e] && valid_q[e] && state_q[e] == WB_READY);
+      next_data      = next_data | (data_q[e] & {TLINE_W{write_hot_q[e]}});
+      write_tline    = write_tline | (tline_q[e] & {TLINE_NUM_W{write_hot_q[e]}});
+      complete_tline = complete_tline | (tline_q[e] & {TLINE_NUM_W{complete_hot[e]}});
+    end
+  end
 
   always_comb begin
     take_write      = 1'b0;
@@ -233,17 +268,16 @@ module qd_tagc_wb
     next_valid      = 1'b0;
     next_write      = 1'b0;
     next_tline      = mshr_tline[mshr_read_id];
-    next_data       = data_q[write_q];
     if (req_load) begin
       if (write_ready) begin
         take_write = 1'b1;
         next_valid = 1'b1;
         next_write = 1'b1;
-        next_tline = tline_q[write_q];
+        next_tline = write_tline;
       end else if (complete_found && !source_found && !pick_valid_q) begin
         take_complete = 1'b1;
         next_valid    = 1'b1;
-        next_tline    = tline_q[complete_entry];
+        next_tline    = complete_tline;
       end else if (mshr_read_valid && !pick_valid_q) begin
         mshr_read_taken = 1'b1;
         next_valid      = 1'b1;
@@ -299,11 +333,12 @@ module qd_tagc_wb
 
   // Copy a line for a miss buffer when no read data arrives for one
   // The entry is chosen a cycle ahead, and the copy is dropped when that entry was freed meanwhile
-  logic              pick_freed_q;
-  logic [  WB_W-1:0] pick_head_q;
-  logic              pick_kept;
-  logic [MSHR_W-1:0] pick_mshr_q;
-  logic [  WB_W-1:0] pick_entry_q;
+  logic                  pick_freed_q;
+  logic [WB_ENTRIES-1:0] pick_head_q;
+  logic                  pick_kept;
+  logic [    MSHR_W-1:0] pick_mshr_q;
+  logic [WB_ENTRIES-1:0] pick_entry_q;
+  logic [   TLINE_W-1:0] pick_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -315,12 +350,19 @@ module qd_tagc_wb
 
   always_ff @(posedge clk) begin
     pick_freed_q <= tl_wrsp_valid;
-    pick_head_q  <= head_q;
+    pick_head_q  <= head_hot_q;
     pick_mshr_q  <= mshr_copy_id;
-    pick_entry_q <= copy_entry;
+    pick_entry_q <= copy_hot;
   end
 
-  assign pick_kept = !(pick_freed_q && pick_head_q == pick_entry_q);
+  assign pick_kept = !(pick_freed_q && |(pick_head_q & pick_entry_q));
+
+  always_comb begin
+    pick_data = '0;
+    for (int e = 0; e < WB_ENTRIES; e++) begin
+      pick_data = pick_data | (data_q[e] & {TLINE_W{pick_entry_q[e]}});
+    end
+  end
 
   assign mshr_copy_taken = pick_valid_q && pick_kept && mshr_copy_valid &&
       mshr_copy_id == pick_mshr_q && !tl_rdata_valid;
@@ -338,23 +380,34 @@ module qd_tagc_wb
   // by the port's valid alone.
   always_ff @(posedge clk) begin
     fill_mshr <= tl_rdata_valid ? rdata_mshr : pick_mshr_q;
-    fill_data <= tl_rdata_valid ? tl_rdata : data_q[pick_entry_q];
+    fill_data <= tl_rdata_valid ? tl_rdata : pick_data;
   end
 
   // Entries
-  logic            freed;
-  logic [WB_W-1:0] rdata_entry;
+  logic                  freed;
+  logic [      WB_W-1:0] rdata_entry;
+  logic [WB_ENTRIES-1:0] rdata_hot;
+  logic [WB_ENTRIES-1:0] merge_hot;
+  logic [   TLINE_W-1:0] merge_source;
 
   assign freed       = tl_wrsp_valid && rst_n;
   assign rdata_entry = order_head[WB_W-1:0];
+
+  assign merge_source = rdata_to_wb ? tl_rdata : source_data;
+
+  for (genvar e = 0; e < WB_ENTRIES; e++) begin : g_merge_hot
+    assign rdata_hot[e] = rdata_to_wb && rdata_entry == WB_W'(e);
+    assign merge_hot[e] = merge_from_entry && complete_hot[e];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
       state_q <= {WB_ENTRIES{WB_FILL}};
       walk_q  <= '0;
-      head_q  <= '0;
-      write_q <= '0;
+      head_hot_q  <= WB_ENTRIES'(1);
+      write_q     <= '0;
+      write_hot_q <= WB_ENTRIES'(1);
       tail_q  <= '0;
       count_q <= '0;
     end else begin
@@ -377,11 +430,16 @@ module qd_tagc_wb
       if (take_write) begin
         state_q[write_q] <= WB_WSENT;
         write_q          <= write_q + 1'b1;
+        write_hot_q      <= {write_hot_q[WB_ENTRIES-2:0], write_hot_q[WB_ENTRIES-1]};
       end
       if (freed) begin
-        valid_q[head_q] <= 1'b0;
-        walk_q[head_q]  <= 1'b0;
-        head_q          <= head_q + 1'b1;
+        for (int e = 0; e < WB_ENTRIES; e++) begin
+          if (head_hot_q[e]) begin
+            valid_q[e] <= 1'b0;
+            walk_q[e]  <= 1'b0;
+          end
+        end
+        head_hot_q <= {head_hot_q[WB_ENTRIES-2:0], head_hot_q[WB_ENTRIES-1]};
       end
       count_q <= count_q + (WB_W + 1)'(copy_in.valid) - (WB_W + 1)'(freed);
     end
@@ -393,14 +451,11 @@ module qd_tagc_wb
       vmask_q[tail_q] <= copy_in.vmask;
       data_q[tail_q]  <= copy_in.data;
     end
-    if (rdata_to_wb) begin
-      data_q[rdata_entry]  <= merge(data_q[rdata_entry], vmask_q[rdata_entry], tl_rdata);
-      vmask_q[rdata_entry] <= '1;
-    end else if (merge_from_entry) begin
-      data_q[complete_entry] <= merge(
-          data_q[complete_entry], vmask_q[complete_entry], data_q[source_entry]
-      );
-      vmask_q[complete_entry] <= '1;
+    for (int e = 0; e < WB_ENTRIES; e++) begin
+      if (rdata_hot[e] || merge_hot[e]) begin
+        data_q[e]  <= merge(data_q[e], vmask_q[e], merge_source);
+        vmask_q[e] <= '1;
+      end
     end
   end
 
