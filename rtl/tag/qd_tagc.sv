@@ -24,8 +24,9 @@ module qd_tagc
     input  logic                     flt_tc_rop_valid,
     input  qd_tag_rop_t              flt_tc_rop,
     output logic                     tc_flt_rop_busy,
-    // Counter events
+    // Counter events, with the reports of double errors taken while ready
     output qd_tc_evt_t               tc_flt_evt,
+    input  logic                     flt_tc_report_ready,
     // Tag-line port
     output logic                     tl_req_valid,
     input  logic                     tl_req_ready,
@@ -89,7 +90,7 @@ module qd_tagc
   logic         [      SET_W-1:0]                  walk_req_set;
   logic         [      WAY_W-1:0]                  walk_req_way;
   logic                                            walk_req_taken;
-  logic                                            report_busy;
+  logic                                            report_hold;
   qd_tc_range_t                                    walk_range;
   logic                                            walk_marking;
 
@@ -120,8 +121,8 @@ module qd_tagc
       op_t0[bank].mshr  = fill_mshr;
     end
 
-    // Hold lookups and the walker while error reports wait, so the report queue never overflows
-    if (report_busy) taken = '1;
+    // Hold lookups and the walker while the report queue lacks room for what they could add
+    if (report_hold) taken = '1;
 
     for (int s = 0; s < 2; s++) begin
       bank = again_look[s].tline[BANK_W-1:0];
@@ -614,6 +615,7 @@ module qd_tagc
   );
 
   // Reports of double errors, and the damaged words held in every bank
+  logic                               report_waiting;
   logic                               report_valid;
   qd_tc_report_t                      report;
   logic          [TC_DMG_COUNT_W-1:0] damaged_words;
@@ -623,10 +625,13 @@ module qd_tagc
       .rst_n     (rst_n),
       .in_valid  (report_valid_t5),
       .in_report (report_t5),
-      .out_valid (report_valid),
+      .out_valid (report_waiting),
+      .out_ready (flt_tc_report_ready),
       .out_report(report),
-      .busy      (report_busy)
+      .hold      (report_hold)
   );
+
+  assign report_valid = report_waiting && flt_tc_report_ready;
 
   always_comb begin
     damaged_words = '0;

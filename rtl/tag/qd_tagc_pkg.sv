@@ -39,6 +39,13 @@ package qd_tagc_pkg;
   localparam int unsigned WB_ENTRIES = 4;
   localparam int unsigned WB_W = $clog2(WB_ENTRIES);
 
+  // Report queue. New lookups and walker steps are held while it holds more than TC_RPT_OPEN reports,
+  // which leaves room for one report from every lookup or walker step in t1 to t5 and in t0, and from
+  // the fill of every miss buffer. Fills are never held, because the tag-line port is always ready.
+  localparam int unsigned TC_RPT_DEPTH = 64;
+  localparam int unsigned TC_RPT_RESERVE = TC_BANKS * 6 + TC_MSHRS;
+  localparam int unsigned TC_RPT_OPEN = TC_RPT_DEPTH - TC_RPT_RESERVE;
+
   // Operation kinds
   typedef enum logic [1:0] {
     TOP_LOOK = 2'd0,

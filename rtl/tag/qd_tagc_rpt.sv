@@ -11,21 +11,24 @@ module qd_tagc_rpt
     input logic          [TC_BANKS-1:0] in_valid,
     input qd_tc_report_t [TC_BANKS-1:0] in_report,
 
-    // Oldest report, taken whenever valid
+    // Oldest report
     output logic          out_valid,
+    input  logic          out_ready,
     output qd_tc_report_t out_report,
 
-    // High while any report waits
-    output logic busy
+    // Hold new lookups and walker steps
+    output logic hold
 );
 
-  localparam int unsigned DEPTH = 16;
+  localparam int unsigned DEPTH = TC_RPT_DEPTH;
   localparam int unsigned PTR_W = $clog2(DEPTH);
 
   qd_tc_report_t [DEPTH-1:0] slot_q;
   logic          [PTR_W-1:0] head_q;
   logic          [PTR_W-1:0] tail_q;
   logic          [  PTR_W:0] count_q;
+  logic          [  PTR_W:0] count_d;
+  logic                      hold_q;
 
   // Place the reports of the cycle behind the tail in bank order
   logic          [PTR_W-1:0] place       [TC_BANKS];
@@ -45,25 +48,29 @@ module qd_tagc_rpt
     end
   end
 
-  // Send one report a cycle
+  // Send the oldest report when the reader takes it
   logic pop;
 
-  assign pop = count_q != '0;
+  assign pop     = count_q != '0 && out_ready;
+  assign count_d = count_q + added - (PTR_W + 1)'(pop);
 
+  // Hold from a flop, loaded with the count of the next cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_q  <= '0;
       tail_q  <= '0;
       count_q <= '0;
+      hold_q  <= 1'b0;
     end else begin
       head_q  <= head_q + PTR_W'(pop);
       tail_q  <= tail_q + PTR_W'(added);
-      count_q <= count_q + added - (PTR_W + 1)'(pop);
+      count_q <= count_d;
+      hold_q  <= count_d > (PTR_W + 1)'(TC_RPT_OPEN);
     end
   end
 
-  assign out_valid  = pop;
+  assign out_valid  = count_q != '0;
   assign out_report = slot_q[head_q];
-  assign busy       = count_q != '0;
+  assign hold       = hold_q;
 
 endmodule

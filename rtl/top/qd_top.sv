@@ -628,6 +628,8 @@ module qd_top
     .flt_tc_rop      (flt_tc_rop),
     .tc_flt_rop_busy (tc_flt_rop_busy),
     .tc_flt_evt      (tc_flt_evt),
+    // The fault ring takes a record in every cycle
+    .flt_tc_report_ready(1'b1),
     .tl_req_valid    (tc_tl_req_valid),
     .tl_req_ready    (tl_req_ready && tag_home),
     .tl_req_write    (tl_req_write),

@@ -28,6 +28,8 @@ module qd_tagc_tb
     input  logic       [   RANGE_W-1:0]       rop_base,
     input  logic       [   RANGE_W-1:0]       rop_limit,
     output logic                              rop_busy,
+    input  logic                              report_ready,
+    output logic       [           6:0]       report_count,
     output logic       [           3:0]       evt_corrected,
     output logic                              evt_uncorrectable,
     output logic                              evt_table_full,
@@ -96,6 +98,9 @@ module qd_tagc_tb
   assign evt_tl_write      = evt.tl_write;
   assign evt_range_done    = evt.range_done;
 
+  // Reports waiting in the queue, which the test watches fill
+  assign report_count      = u_tagc.u_rpt.count_q;
+
   qd_tagc u_tagc (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -111,6 +116,7 @@ module qd_tagc_tb
       .flt_tc_rop       (rop),
       .tc_flt_rop_busy  (rop_busy),
       .tc_flt_evt       (evt),
+      .flt_tc_report_ready(report_ready),
       .tl_req_valid     (tl_req_valid),
       .tl_req_ready     (tl_req_ready),
       .tl_req_write     (tl_req_write),

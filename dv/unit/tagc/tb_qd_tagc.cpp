@@ -156,6 +156,10 @@ class Bench {
   int damaged_words() const { return damaged_words_; }
   int done_damaged_words() const { return done_damaged_; }
   const std::vector<Fault>& faults() const { return faults_; }
+  int report_peak() const { return report_peak_; }
+
+  // Hold the reader of the double-error reports, or release it
+  void hold_reports(bool hold) { report_ready_ = !hold; }
 
   void fail(const char* fmt, ...) {
     if (errors_ < kReportLimit) {
@@ -523,6 +527,9 @@ class Bench {
   std::vector<uint64_t> flushed_;
   std::map<uint64_t, Owed> owed_;
   bool injected_ = false;
+  bool report_ready_ = true;
+  bool report_ready_last_ = true;
+  int report_peak_ = 0;
 
   long taken_count_ = 0;
   long first_taken_ = -1;
@@ -640,6 +647,7 @@ class Bench {
     top_->rop_op = rop_op_;
     top_->rop_base = rop_base_;
     top_->rop_limit = rop_limit_;
+    top_->report_ready = report_ready_ ? 1 : 0;
 
     // Tag-line memory
     top_->tl_req_ready = rst_n_ && memory_.draw_ready(cycle_) ? 1 : 0;
@@ -930,6 +938,10 @@ class Bench {
     uncorrectable_ += top_->evt_uncorrectable;
     table_full_ += top_->evt_table_full;
     damaged_words_ = top_->evt_damaged_words;
+    report_peak_ = std::max(report_peak_, static_cast<int>(top_->report_count));
+    // An event shows the report taken at the previous edge
+    if (!report_ready_last_ && top_->evt_uncorrectable) fail("report taken while the reader was held");
+    report_ready_last_ = report_ready_;
     if (top_->evt_fault_valid) {
       Fault record;
       record.tline = (static_cast<uint64_t>(top_->evt_fault_tline) & ((1ULL << 37) - 1));
@@ -1355,6 +1367,72 @@ void table_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                     b.run(4);
                     if (b.damaged_words() != 0) b.fail("%d damaged words held after reset", b.damaged_words());
                     check_chunks(b, lines[1], {3, 1});
+                    b.final_flush();
+                  }});
+}
+
+// Double errors in 40 lines over every bank, found while the reader of the reports is held. Two lines of each
+// bank are dirty and make fault records, which the damaged-word table holds. The rest are clean.
+void report_scenarios(std::vector<Scenario>& list, uint64_t seed) {
+  list.push_back({"report_queue_full", seed + 54, [](Bench& b) {
+                    constexpr int kLines = 40;
+                    constexpr int kDirty = 8;
+                    // The queue holds 64 reports and stops new lookups above 24
+                    constexpr int kReportDepth = 64;
+                    constexpr int kReportOpen = 24;
+                    b.power_up(4);
+                    std::vector<uint64_t> lines;
+                    for (int i = 0; i < kLines; i++)
+                      lines.push_back(static_cast<uint64_t>(i + 2) * kSets + static_cast<uint64_t>((5 * i) % kSets));
+                    for (int i = 0; i < kLines; i++)
+                      prepare_line(b, lines[i], i < kDirty ? std::vector<int>{9} : std::vector<int>{});
+
+                    // Two bits of word 2 (chunks 8 to 11) in every line
+                    std::vector<Fault> expected;
+                    for (int i = 0; i < kLines; i++) {
+                      int way = b.find_way(lines[i]);
+                      if (way < 0) return;
+                      b.flip(lines[i], way, 2, 6);
+                      b.flip(lines[i], way, 2, 51);
+                      if (i < kDirty) {
+                        b.model().damage(lines[i], 32, 16);
+                        Fault fault;
+                        fault.tline = lines[i];
+                        fault.words = 0x04;
+                        expected.push_back(fault);
+                      }
+                    }
+
+                    // Check every line with the reader held
+                    long before = b.uncorrectable();
+                    b.hold_reports(true);
+                    for (uint64_t line : lines) b.send({false, line, 8, 0xf, 0});
+                    b.run(600);
+                    if (b.report_peak() <= kReportOpen)
+                      b.fail("report queue held at most %d reports, expected more than %d", b.report_peak(), kReportOpen);
+                    if (b.report_peak() > kReportDepth)
+                      b.fail("report queue held %d reports, more than its %d entries", b.report_peak(), kReportDepth);
+                    if (b.lookups_idle()) b.fail("every lookup finished while the report queue was full");
+                    if (b.uncorrectable() != before) b.fail("%ld reports left while the reader was held", b.uncorrectable() - before);
+                    b.note("%d reports waiting at most, %d lookups held", b.report_peak(), b.live_count());
+
+                    // Release the reader and take every report exactly once
+                    b.hold_reports(false);
+                    b.finish_lookups(20000);
+                    b.run(100);
+                    if (b.uncorrectable() - before != kLines)
+                      b.fail("%ld uncorrectable events, expected %d", b.uncorrectable() - before, kLines);
+                    if (b.faults().size() != expected.size())
+                      b.fail("%zu fault records, expected %zu", b.faults().size(), expected.size());
+                    for (const Fault& want : expected) {
+                      int seen = 0;
+                      for (const Fault& got : b.faults())
+                        if (got.tline == want.tline && got.words == want.words && !got.set_only && !got.not_held) seen++;
+                      if (seen != 1)
+                        b.fail("fault record of line %llu words %02x seen %d times", (unsigned long long)want.tline,
+                               want.words, seen);
+                    }
+                    if (b.table_full() != 0) b.fail("%ld table-full events", b.table_full());
                     b.final_flush();
                   }});
 }
@@ -2151,6 +2229,7 @@ std::vector<Scenario> scenarios(uint64_t seed) {
 
   ecc_scenarios(list, seed);
   meta_scenarios(list, seed);
+  report_scenarios(list, seed);
   table_scenarios(list, seed);
   walk_scenarios(list, seed);
   acceptance_scenarios(list, seed);

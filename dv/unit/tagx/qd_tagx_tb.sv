@@ -685,6 +685,7 @@ module qd_tagx_tb #(
         .flt_tc_rop      ('0),
         .tc_flt_rop_busy (rop_busy),
         .tc_flt_evt      (tc_evt),
+        .flt_tc_report_ready(1'b1),
         .tl_req_valid    (tl_req_valid),
         .tl_req_ready    (tl_req_ready),
         .tl_req_write    (tl_req_write),
