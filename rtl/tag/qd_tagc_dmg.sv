@@ -110,17 +110,17 @@ module qd_tagc_dmg
   logic [  WORDS-1:0] word_first_t5;
   logic [  WORDS-1:0] word_held_t5;
 
+  // Load the plan in every cycle. Its enable came from the late double-error flags of t4 and missed the
+  // clock, and every use of the plan is qualified by update_t5 or by the same-line flags of t4.
   always_ff @(posedge clk) begin
-    if (update_t4) begin
-      clear_nibbles_t5  <= clear_nibbles_t4;
-      insert_tline_t5   <= insert_tline_t4;
-      insert_nibbles_t5 <= insert_nibbles_t4;
-      clear_match_t5    <= clear_match_d;
-      insert_match_t5   <= insert_match_d;
-      free_first_t5     <= free_first_d;
-      word_first_t5     <= word_first_d;
-      word_held_t5      <= word_held_d;
-    end
+    clear_nibbles_t5  <= clear_nibbles_t4;
+    insert_tline_t5   <= insert_tline_t4;
+    insert_nibbles_t5 <= insert_nibbles_t4;
+    clear_match_t5    <= clear_match_d;
+    insert_match_t5   <= insert_match_d;
+    free_first_t5     <= free_first_d;
+    word_first_t5     <= word_first_d;
+    word_held_t5      <= word_held_d;
   end
 
   // Clear stored nibbles, then add new damage to the entry of its word or to the planned free entry
