@@ -1026,11 +1026,16 @@ allocating lookup clear nibbles of its own tag line.
 
 Every operation that finds a double error makes one report in t5: the tag line (or the set for a directory entry),
 the damaged words, whether the line was dirty and whether any word was not held. The reports of the four banks enter
-one report queue of 16 (``qd_tagc_rpt``), up to four a cycle, and leave one a cycle in ``tc_flt_evt``. Every report
-counts in ``CNT_TAG_UNCORR``, and a report of a dirty line becomes a fault record. While the queue is not empty, no
-lookup or walker step is dispatched. In the five cycles that the operations already in t1 to t5 need to leave, at most
-two lookups, one fill and one walker step a cycle add reports, about 15 in all, and afterwards only fills, one a
-cycle at most, which is the rate at which the queue drains. So no report is lost.
+one report queue of 64 (``qd_tagc_rpt``), up to four a cycle. The oldest report leaves in ``tc_flt_evt`` in every
+cycle in which the fault unit's ready is high, and the fault ring keeps it high. Every report counts in
+``CNT_TAG_UNCORR``, and a report of a dirty line becomes a fault record.
+
+While the queue holds more than 24 reports, no lookup or walker step is dispatched. The hold comes from a flop
+loaded with the next count. The 40 entries above the hold level take one report from each operation that can
+still make one: the lookups and walker steps in t1 to t5 (20), the four dispatched in the cycle that passes the
+level, and the fill of each of the 16 miss buffers. Fills are never held, because the tag-line port takes read
+data in every cycle, but no new miss buffer is allocated without a lookup. So the queue never overflows, however
+long its reader waits, and a bound checker asserts it.
 
 Stalls and bypasses
 ^^^^^^^^^^^^^^^^^^^

@@ -1468,9 +1468,11 @@ either mode, for every request that meets a damaged tag, and for every operation
 error in a dirty tag line (see Damaged tags). A request writes at most one record. Records enter in the order the
 faults are found, which is free across lines and also within a line. A checked read whose tag line is being fetched
 finds its fault when the fetch returns, after the records of later requests to its line that did not wait (see Tag
-order). A record of the tag cache enters a few cycles after its operation, so its order against the records of
-requests that meet the same damage is free. Up to three records enter in one cycle, in this order: the tag checker's
-two lanes, then the tag cache. The tag cache never drops a record on its way to the ring.
+order). A record of the tag cache enters at least six cycles after its operation, and later when other reports of
+the tag cache wait ahead of it, so its order against the records of requests that meet the same damage is free. Up
+to three records enter in one cycle, in this order: the tag checker's two lanes, then the tag cache. The tag cache
+never drops a record on its way to the ring. It holds new lookups and range operation steps while its report queue
+fills, so a burst of double errors slows tag checks instead of losing records.
 
 The oldest record is read through ``FAULT_ADDR_LO``, ``FAULT_ADDR_HI``, ``FAULT_INFO`` and ``FAULT_INFO2`` and removed
 by a write to ``FAULT_POP``. When the ring is full a new record is dropped and counted in ``FAULT_OVERFLOW``, and
