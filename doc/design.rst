@@ -818,6 +818,9 @@ the input FIFO, then the range walker. A fill always finds its bank free, becaus
 input FIFO is taken in order, so when the oldest lookup finds its bank taken, the other waits too. Two input lookups
 in one bank with different tag lines take two cycles. Results leave in the cycle after t6, lane 0 first.
 
+Each bank (``qd_tagc_bank``) holds the arrays and the line state, and runs t1 to t3. Its row pipeline
+(``qd_tagc_bank_row``) runs the work of t4 to t6 on the row read in t3, and keeps the damaged-word table of the bank.
+
 The data read and its write are two stages apart, and a read of a row that is being written returns the old
 contents. A later operation on the same row therefore takes the row from the registers of t5 or t6 instead of the
 array, the younger of the two when both match. In the same way the tags allocated in t3 and t4, and the valid bit

@@ -1,7 +1,6 @@
 // Tag cache bank pipeline
 
 module qd_tagc_bank
-  import qd_pkg::*;
   import qd_tag_pkg::*;
   import qd_tagc_pkg::*;
 (
@@ -42,54 +41,6 @@ module qd_tagc_bank
     output logic         [TC_WAYS-1:0]             walk_valid,
     output logic         [TC_WAYS-1:0]             walk_dirty
 );
-
-  localparam int unsigned NIBBLES = TLINE_NIBBLES;
-
-  // Tree pseudo-LRU victim and update
-  function automatic logic [WAY_W-1:0] plru_victim(logic [PLRU_W-1:0] tree);
-    logic top;
-    logic mid;
-    logic low;
-    top = tree[0];
-    mid = tree[1+top];
-    low = tree[3+2*top+mid];
-    return {top, mid, low};
-  endfunction
-
-  function automatic logic [PLRU_W-1:0] plru_touch(logic [PLRU_W-1:0] tree, logic [WAY_W-1:0] way);
-    logic [PLRU_W-1:0] next;
-    next = tree;
-    next[0] = !way[2];
-    next[1+way[2]] = !way[1];
-    next[3+2*way[2]+way[1]] = !way[0];
-    return next;
-  endfunction
-
-  // Lowest set bit
-  function automatic logic [WAY_W-1:0] first_way(logic [TC_WAYS-1:0] ways);
-    logic [WAY_W-1:0] way;
-    way = '0;
-    for (int w = TC_WAYS - 1; w >= 0; w--) begin
-      if (ways[w]) way = WAY_W'(w);
-    end
-    return way;
-  endfunction
-
-  // Lowest set bit, one-hot
-  function automatic logic [TC_WAYS-1:0] first_hot(logic [TC_WAYS-1:0] ways);
-    logic [TC_WAYS-1:0] hot;
-    logic               below;
-    below = 1'b0;
-    for (int w = 0; w < TC_WAYS; w++) begin
-      hot[w] = ways[w] && !below;
-      below  = below || ways[w];
-    end
-    return hot;
-  endfunction
-
-  function automatic logic [TC_WAYS-1:0] way_hot(logic [WAY_W-1:0] way);
-    return TC_WAYS'(1) << way;
-  endfunction
 
   // Line state flops
   logic [BSETS-1:0][TC_WAYS-1:0] valid_q;
@@ -161,9 +112,6 @@ module qd_tagc_bank
 
   // Later stages seen by t2
   logic      [TLINE_NUM_W-1:0] walk_line_t3;
-  logic                        same_row_t6_t5_q;
-  logic                        got_t6;
-  logic      [     MSHR_W-1:0] got_mshr_t6;
   logic                        set_t3_t2_q;
   logic                        set_t4_t2_q;
   logic                        alloc_t3;
@@ -178,7 +126,6 @@ module qd_tagc_bank
   qd_tc_op_t                   op_t4;
   logic                        busy_t3;
   logic                        busy_t4;
-  logic                        busy_t5;
   logic                        has_way_t3;
   logic                        has_way_t4;
   logic                        has_way_t5;
@@ -646,7 +593,6 @@ module qd_tagc_bank
   logic               row_wen_t5;
   logic [ BROW_W-1:0] row_addr_t5;
   logic [  ROW_W-1:0] row_raw_t5;
-  logic [NIBBLES-1:0] row_mask_t5;
   logic [  ROW_W-1:0] data_rdata_t4;
   logic [MASK_ROW_W-1:0] mask_raw_t4;
   logic [MASK_ROW_W-1:0] mask_raw_t5;
@@ -676,18 +622,6 @@ module qd_tagc_bank
       .raddr({bset_t3, way_t3}),
       .rdata(mask_raw_t4)
   );
-
-  // Encode the mask words as they are written
-  for (genvar k = 0; k < WORDS; k++) begin : g_mask_enc
-    qd_secded_enc #(
-        .DATA_W(WORD_NIBBLES)
-    ) u_enc (
-        .data_in  (row_mask_t5[k*WORD_NIBBLES+:WORD_NIBBLES]),
-        .check_out(mask_raw_t5[NIBBLES+k*MASK_CHECK_W+:MASK_CHECK_W])
-    );
-  end
-
-  assign mask_raw_t5[NIBBLES-1:0] = row_mask_t5;
 
   // ---------------------------------------------------------------- t4
   logic                   alloc_t4;
@@ -727,385 +661,73 @@ module qd_tagc_bank
   assign bset_t4    = op_t4.tline[SET_W-1:BANK_W];
   assign has_way_t4 = busy_t4 && !again_t4;
 
-  // Decode the word of each lookup a stage early, so that the late error flags of t4 meet a one-hot
-  // select instead of a multiplexer
-  logic [1:0][WORDS-1:0] look_word_t4;
-
-  always_ff @(posedge clk) begin
-    if (busy_t3) begin
-      for (int l = 0; l < 2; l++) begin
-        look_word_t4[l] <= WORDS'(1) << op_t3.look[l].chunk[TCHUNK_W-1-:WORD_SEL_W];
-      end
-    end
-  end
-
-  // Decode every word
-  logic [TLINE_W-1:0] read_data_t4;
-  logic [  WORDS-1:0] read_single_t4;
-  logic [  WORDS-1:0] read_double_t4;
-
-  for (genvar k = 0; k < WORDS; k++) begin : g_dec
-    qd_secded_dec #(
-        .DATA_W(WORD_W)
-    ) u_dec (
-        .data_in     (data_rdata_t4[k*WORD_W+:WORD_W]),
-        .check_in    (data_rdata_t4[TLINE_W+k*CHECK_W+:CHECK_W]),
-        .data_out    (read_data_t4[k*WORD_W+:WORD_W]),
-        .single_error(read_single_t4[k]),
-        .double_error(read_double_t4[k])
-    );
-  end
-
-  // Decode every mask word
-  logic [NIBBLES-1:0] read_mask_t4;
-  logic [  WORDS-1:0] mask_single_t4;
-  logic [  WORDS-1:0] mask_double_t4;
-
-  for (genvar k = 0; k < WORDS; k++) begin : g_mask_dec
-    qd_secded_dec #(
-        .DATA_W(WORD_NIBBLES)
-    ) u_dec (
-        .data_in     (mask_raw_t4[k*WORD_NIBBLES+:WORD_NIBBLES]),
-        .check_in    (mask_raw_t4[NIBBLES+k*MASK_CHECK_W+:MASK_CHECK_W]),
-        .data_out    (read_mask_t4[k*WORD_NIBBLES+:WORD_NIBBLES]),
-        .single_error(mask_single_t4[k]),
-        .double_error(mask_double_t4[k])
-    );
-  end
-
-  // Forward the rows written in t5 and t6
-  logic [TLINE_W-1:0] row_data_t6;
-  logic [NIBBLES-1:0] row_mask_t6;
-
-  logic [ BROW_W-1:0] row_addr_t4;
-  logic [TLINE_W-1:0] cur_data_t4;
-  logic [NIBBLES-1:0] cur_mask_t4;
-  logic [  WORDS-1:0] cur_double_t4;
-  logic [  WORDS-1:0] cur_single_t4;
-  logic [  WORDS-1:0] cur_mask_lost_t4;
-
-  assign row_addr_t4 = {bset_t4, way_t4};
-
-  // Compare the row with the rows ahead a cycle early, in t3, to keep the wide selects short
-  logic forward_t5_q;
-  logic forward_t6_q;
-
-  always_ff @(posedge clk) begin
-    forward_t5_q <= row_addr_t4 == {bset_t3, way_t3};
-    forward_t6_q <= row_wen_t5 && row_addr_t5 == {bset_t3, way_t3};
-  end
-
-  // Look up the line's miss buffer in t4, for t5
-  logic              found_t5;
-  logic [MSHR_W-1:0] found_mshr_t5;
-
   assign find_set_t4 = op_t4.tline[SET_W-1:0];
   assign find_way_t4 = way_t4;
 
-  always_ff @(posedge clk) begin
-    found_t5      <= find_hit_t4;
-    found_mshr_t5 <= find_mshr_t4;
-  end
+  // Row pipeline: decode, merge and encode in t4, outcomes in t5 and t6
+  logic               dirty_write_t5;
+  logic               dirty_value_t5;
+  logic [  BSETS-1:0] set_hot_t5;
+  logic [TC_WAYS-1:0] way_hot_t5;
 
-  // Select the row word by word: the write of t5, then that of t6, then the array. A forwarded row
-  // was written with a good code, so only the array can show an error.
-  for (genvar k = 0; k < WORDS; k++) begin : g_forward
-    localparam int unsigned DATA_LSB = k * WORD_W;
-    localparam int unsigned MASK_LSB = k * WORD_NIBBLES;
-
-    always_comb begin
-      cur_data_t4[DATA_LSB+:WORD_W]       = read_data_t4[DATA_LSB+:WORD_W];
-      cur_mask_t4[MASK_LSB+:WORD_NIBBLES] = read_mask_t4[MASK_LSB+:WORD_NIBBLES];
-      cur_double_t4[k]                    = read_double_t4[k] || mask_double_t4[k];
-      cur_single_t4[k]                    = read_single_t4[k] || mask_single_t4[k];
-      cur_mask_lost_t4[k]                 = mask_double_t4[k];
-      if (forward_t6_q) begin
-        cur_data_t4[DATA_LSB+:WORD_W]       = row_data_t6[DATA_LSB+:WORD_W];
-        cur_mask_t4[MASK_LSB+:WORD_NIBBLES] = row_mask_t6[MASK_LSB+:WORD_NIBBLES];
-        cur_double_t4[k]                    = 1'b0;
-        cur_single_t4[k]                    = 1'b0;
-        cur_mask_lost_t4[k]                 = 1'b0;
-      end
-      if (row_wen_t5 && forward_t5_q) begin
-        cur_data_t4[DATA_LSB+:WORD_W]       = row_raw_t5[DATA_LSB+:WORD_W];
-        cur_mask_t4[MASK_LSB+:WORD_NIBBLES] = row_mask_t5[MASK_LSB+:WORD_NIBBLES];
-        cur_double_t4[k]                    = 1'b0;
-        cur_single_t4[k]                    = 1'b0;
-        cur_mask_lost_t4[k]                 = 1'b0;
-      end
-    end
-  end
-
-  // Find the double errors of a row that the operation uses: a lookup that hits, a fill, a flush
-  // copy or a dirty victim. Their nibbles become invalid, and in a dirty line they are damaged.
-  logic                   look_t4;
-  logic                   fill_t4;
-  logic                   walk_t4;
-  logic                   used_t4;
-  logic                   dirty_t4;
-  logic [TLINE_NUM_W-1:0] row_line_t4;
-  logic [      WORDS-1:0] lost_t4;
-  logic [    NIBBLES-1:0] kept_mask_t4;
-  logic [    NIBBLES-1:0] found_t4;
-  logic [    NIBBLES-1:0] table_t4;
-
-  assign look_t4 = busy_t4 && op_t4.kind == TOP_LOOK;
-  assign fill_t4 = busy_t4 && op_t4.kind == TOP_FILL;
-  assign walk_t4 = busy_t4 && op_t4.kind == TOP_WALK;
-  assign used_t4 = (look_t4 && !again_t4 && (!alloc_t4 || evict_t4)) || fill_t4 || (walk_t4 && copy_t4);
-  assign dirty_t4 = evict_t4 || copy_t4 || dirty_q[bset_t4][way_t4];
-  assign row_line_t4 = (alloc_t4 || walk_t4) ? victim_t4 : op_t4.tline;
-  assign lost_t4 = used_t4 ? cur_double_t4 : '0;
-
-  for (genvar k = 0; k < WORDS; k++) begin : g_lost
-    localparam int unsigned MASK_LSB = k * WORD_NIBBLES;
-
-    assign kept_mask_t4[MASK_LSB+:WORD_NIBBLES] = lost_t4[k] ? '0 : cur_mask_t4[MASK_LSB+:WORD_NIBBLES];
-    assign found_t4[MASK_LSB+:WORD_NIBBLES] = (lost_t4[k] && dirty_t4) ?
-        (cur_mask_lost_t4[k] ? '1 : cur_mask_t4[MASK_LSB+:WORD_NIBBLES]) : '0;
-  end
-
-  // Merge
-  logic       [TLINE_W-1:0] new_data_t4;
-  logic       [NIBBLES-1:0] new_mask_t4;
-  logic       [NIBBLES-1:0] stored_nibbles_t4;
-  logic                     wen_t4;
-  logic                     stored_t4;
-  qd_tc_end_t [        1:0] end_t4;
-
-  always_comb begin
-    logic                  word_lost;
-    logic [  GRANULES-1:0] chunk_valid;
-    logic [  GRANULES-1:0] chunk_damaged;
-    logic [    ATAG_W-1:0] chunk_tags;
-    new_data_t4       = cur_data_t4;
-    new_mask_t4       = kept_mask_t4;
-    stored_nibbles_t4 = '0;
-    wen_t4            = 1'b0;
-    stored_t4         = 1'b0;
-    end_t4            = '0;
-    word_lost         = 1'b0;
-    chunk_valid       = '0;
-    chunk_damaged     = '0;
-    chunk_tags        = '0;
-
-    if (look_t4) begin
-      if (again_t4) begin
-        wen_t4 = 1'b0;
-      end else if (alloc_t4) begin
-        new_data_t4 = '0;
-        new_mask_t4 = '0;
-        wen_t4      = 1'b1;
-      end else if (cur_single_t4 != '0 || lost_t4 != '0) begin
-        wen_t4 = 1'b1;
-      end
-
-      for (int l = 0; l < 2; l++) begin
-        word_lost            = |(lost_t4 & look_word_t4[l]);
-        // Select the chunk before the late double-error flag of its word joins, as the wide
-        // masks of the row would put a chunk select behind the decode
-        chunk_valid          = cur_mask_t4[op_t4.look[l].chunk*GRANULES+:GRANULES];
-        chunk_damaged        = table_t4[op_t4.look[l].chunk*GRANULES+:GRANULES];
-        if (word_lost) begin
-          if (dirty_t4 && !alloc_t4) begin
-            chunk_damaged = chunk_damaged | (|(cur_mask_lost_t4 & look_word_t4[l]) ? '1 : chunk_valid);
-          end
-          chunk_valid = '0;
-        end
-        chunk_tags           = cur_data_t4[op_t4.look[l].chunk*ATAG_W+:ATAG_W];
-        end_t4[l].valid      = op_t4.look[l].valid;
-        end_t4[l].ticket     = op_t4.look[l].ticket;
-        end_t4[l].park.store = op_t4.look[l].store;
-        end_t4[l].park.tline = op_t4.tline;
-        end_t4[l].park.chunk = op_t4.look[l].chunk;
-        end_t4[l].park.gmask = op_t4.look[l].gmask;
-        end_t4[l].park.stag  = op_t4.look[l].stag;
-        end_t4[l].corrected  = !alloc_t4 && !again_t4 && |(cur_single_t4 & look_word_t4[l]);
-        end_t4[l].outcome    = OUT_DONE;
-
-        if (again_t4) begin
-          end_t4[l].outcome = again_free_t4 ? OUT_WAIT_FREE : OUT_AGAIN;
-        end else if (op_t4.look[l].store) begin
-          for (int g = 0; g < GRANULES; g++) begin
-            if (op_t4.look[l].gmask[g]) begin
-              new_data_t4[(op_t4.look[l].chunk*GRANULES+g)*TAG_W+:TAG_W] =
-                  op_t4.look[l].stag[g*TAG_W+:TAG_W];
-              new_mask_t4[op_t4.look[l].chunk*GRANULES+g] = 1'b1;
-              stored_nibbles_t4[op_t4.look[l].chunk*GRANULES+g] = 1'b1;
-            end
-          end
-          wen_t4    = 1'b1;
-          stored_t4 = 1'b1;
-        end else if (alloc_t4) begin
-          // A miss still answers the granules that the table holds as damaged
-          end_t4[l].outcome = OUT_WAIT_FILL;
-          end_t4[l].uncorr  = chunk_damaged;
-          end_t4[l].damaged = chunk_damaged != '0;
-          end_t4[l].known   = chunk_damaged;
-        end else begin
-          // Record the chunk as this lookup found it, in case it waits for the fill. A damaged
-          // granule counts as present and is answered as damaged.
-          end_t4[l].uncorr  = chunk_damaged;
-          end_t4[l].damaged = chunk_damaged != '0;
-          for (int g = 0; g < GRANULES; g++) begin
-            end_t4[l].atag[g*TAG_W+:TAG_W] = chunk_damaged[g] ? '0 : chunk_tags[g*TAG_W+:TAG_W];
-          end
-          end_t4[l].known = chunk_valid | chunk_damaged;
-          if (!(&(chunk_valid | chunk_damaged))) end_t4[l].outcome = OUT_WAIT_FILL;
-        end
-      end
-    end
-
-    // Keep every valid nibble and take the fill for the rest
-    if (fill_t4) begin
-      for (int n = 0; n < NIBBLES; n++) begin
-        if (!kept_mask_t4[n]) begin
-          new_data_t4[n*TAG_W+:TAG_W] = fill_data_t4[n*TAG_W+:TAG_W];
-        end
-      end
-      new_mask_t4 = '1;
-      wen_t4      = 1'b1;
-    end
-
-    // Scrub the row of a flush copy
-    if (walk_t4 && copy_t4 && (cur_single_t4 != '0 || lost_t4 != '0)) begin
-      wen_t4 = 1'b1;
-    end
-  end
-
-  // Damaged-word table. The stores of the pass leave it, and damage found in a victim is kept
-  // under the victim's tag line.
-  logic not_held_t5;
-
-  qd_tagc_dmg u_dmg (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .view_load_t3     (busy_t3),
-      .view_tline_t3    (op_t3.tline),
-      .view_nibbles_t4  (table_t4),
-      .update_t4        (stored_t4 || found_t4 != '0),
-      .clear_tline_t4   (op_t4.tline),
-      .clear_nibbles_t4 (stored_nibbles_t4),
-      .insert_tline_t4  (row_line_t4),
-      .insert_nibbles_t4(found_t4 & ~(alloc_t4 ? '0 : stored_nibbles_t4)),
-      .not_held_t5      (not_held_t5),
-      .count            (damaged_count)
+  qd_tagc_bank_row u_row (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .busy_t3         (busy_t3),
+      .op_t3           (op_t3),
+      .bset_t3         (bset_t3),
+      .way_t3          (way_t3),
+      .busy_t4         (busy_t4),
+      .op_t4           (op_t4),
+      .bset_t4         (bset_t4),
+      .way_t4          (way_t4),
+      .way_hot_t4      (way_hot_t4),
+      .alloc_t4        (alloc_t4),
+      .evict_t4        (evict_t4),
+      .again_t4        (again_t4),
+      .again_free_t4   (again_free_t4),
+      .act_t4          (act_t4),
+      .copy_t4         (copy_t4),
+      .victim_t4       (victim_t4),
+      .line_dirty_t4   (dirty_q[bset_t4][way_t4]),
+      .data_rdata_t4   (data_rdata_t4),
+      .mask_raw_t4     (mask_raw_t4),
+      .fill_data_t4    (fill_data_t4),
+      .find_hit_t4     (find_hit_t4),
+      .find_mshr_t4    (find_mshr_t4),
+      .dir_corrected_t4(dir_corrected_t4),
+      .dir_drop_t4     (dir_drop_t4),
+      .dir_dirty_t4    (dir_dirty_t4),
+      .dir_fix_t5      (dir_fix_t5),
+      .ma_t5           (ma_t5),
+      .row_wen_t5      (row_wen_t5),
+      .row_addr_t5     (row_addr_t5),
+      .row_raw_t5      (row_raw_t5),
+      .mask_raw_t5     (mask_raw_t5),
+      .has_way_t5      (has_way_t5),
+      .bset_t5         (bset_t5),
+      .way_t5          (way_t5),
+      .dirty_write_t5  (dirty_write_t5),
+      .dirty_value_t5  (dirty_value_t5),
+      .set_hot_t5      (set_hot_t5),
+      .way_hot_t5      (way_hot_t5),
+      .mq_t5           (mq_t5),
+      .end_valid_t5    (end_valid_t5),
+      .end_ticket_t5   (end_ticket_t5),
+      .end_t6          (end_t6),
+      .copy_t5         (copy_t5),
+      .fill_done_t5    (fill_done_t5),
+      .fill_mshr_t5    (fill_mshr_t5),
+      .walk_done_t5    (walk_done_t5),
+      .walk_again_t5   (walk_again_t5),
+      .corrected_t5    (corrected_t5),
+      .report_valid_t5 (report_valid_t5),
+      .report_t5       (report_t5),
+      .damaged_count   (damaged_count)
   );
-
-  // Encode every word of the new row
-  logic [ROW_W-1:0] new_raw_t4;
-
-  for (genvar k = 0; k < WORDS; k++) begin : g_enc
-    logic [CHECK_W-1:0] check;
-
-    qd_secded_enc #(
-        .DATA_W(WORD_W)
-    ) u_enc (
-        .data_in  (new_data_t4[k*WORD_W+:WORD_W]),
-        .check_out(check)
-    );
-
-    assign new_raw_t4[k*WORD_W+:WORD_W] = new_data_t4[k*WORD_W+:WORD_W];
-    assign new_raw_t4[TLINE_W+k*CHECK_W+:CHECK_W] = check;
-  end
-
-  // ---------------------------------------------------------------- t5
-  // The lookups of t5 travel in end_q_t5, so only the kind, line and miss buffer of op_t5 are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  qd_tc_op_t                    op_t5;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                         alloc_t5;
-  logic                         evict_t5;
-  logic                         again_t5;
-  logic                         act_t5;
-  logic                         copy_t5_q;
-  logic                         stored_t5;
-  logic       [TLINE_NUM_W-1:0] victim_t5;
-  qd_tc_end_t [            1:0] end_q_t5;
-  logic       [    TLINE_W-1:0] copy_data_t5;
-  logic       [    NIBBLES-1:0] copy_vmask_t5;
-  logic       [      BSETS-1:0] set_hot_t5;
-  logic       [    TC_WAYS-1:0] way_hot_t5;
-  logic       [TLINE_NUM_W-1:0] row_line_t5;
-  logic                         dirty_t5;
-  logic       [      WORDS-1:0] lost_t5;
-  logic                         single_t5;
-  logic                         dir_corrected_t5;
-  logic                         dir_double_t5;
-  logic                         dir_lost_t5;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy_t5    <= 1'b0;
-      row_wen_t5 <= 1'b0;
-    end else begin
-      busy_t5    <= busy_t4;
-      row_wen_t5 <= busy_t4 && wen_t4;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (busy_t4) begin
-      op_t5          <= op_t4;
-      way_t5         <= way_t4;
-      set_hot_t5     <= BSETS'(1) << bset_t4;
-      way_hot_t5     <= way_hot_t4;
-      alloc_t5       <= alloc_t4;
-      evict_t5       <= evict_t4;
-      again_t5       <= again_t4;
-      act_t5         <= act_t4;
-      copy_t5_q      <= copy_t4;
-      stored_t5      <= stored_t4;
-      victim_t5      <= victim_t4;
-      end_q_t5       <= end_t4;
-      row_addr_t5    <= row_addr_t4;
-      row_raw_t5     <= new_raw_t4;
-      row_mask_t5    <= new_mask_t4;
-      row_line_t5    <= row_line_t4;
-      dirty_t5       <= dirty_t4;
-      lost_t5        <= lost_t4;
-      single_t5      <= used_t4 && cur_single_t4 != '0;
-      dir_corrected_t5 <= dir_corrected_t4;
-      dir_double_t5  <= dir_drop_t4 != '0;
-      dir_lost_t5    <= (dir_drop_t4 & dir_dirty_t4) != '0;
-    end
-    if (busy_t4 && (evict_t4 || copy_t4)) begin
-      copy_data_t5  <= cur_data_t4;
-      copy_vmask_t5 <= kept_mask_t4;
-    end
-  end
-
-  // Report the errors that the operation found
-  assign corrected_t5 = (busy_t5 && single_t5) || (dir_fix_t5 && dir_corrected_t5);
-  assign report_valid_t5 = (busy_t5 && lost_t5 != '0) || (dir_fix_t5 && dir_double_t5);
-
-  always_comb begin
-    report_t5.fault.tline    = row_line_t5;
-    report_t5.fault.words    = lost_t5;
-    report_t5.fault.set_only = 1'b0;
-    report_t5.fault.not_held = not_held_t5;
-    report_t5.dirty          = dirty_t5;
-    if (dir_fix_t5) begin
-      report_t5.fault.tline    = TLINE_NUM_W'(op_t5.tline[SET_W-1:0]);
-      report_t5.fault.words    = '1;
-      report_t5.fault.set_only = 1'b1;
-      report_t5.fault.not_held = 1'b0;
-      report_t5.dirty          = dir_lost_t5;
-    end
-  end
-
-  assign bset_t5    = op_t5.tline[SET_W-1:BANK_W];
-  assign has_way_t5 = busy_t5 && !again_t5;
 
   // Write the dirty bits through the set and way decoded in t4. Decoding the binary way in t5 was
   // the worst path of the bank.
-  logic dirty_write_t5;
-  logic dirty_value_t5;
-
-  assign dirty_write_t5 = busy_t5 && ((op_t5.kind == TOP_LOOK && (stored_t5 || alloc_t5)) ||
-                                      (op_t5.kind == TOP_WALK && act_t5));
-  assign dirty_value_t5 = op_t5.kind == TOP_LOOK && stored_t5;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dirty_q <= '0;
@@ -1115,97 +737,6 @@ module qd_tagc_bank
           if (dirty_write_t5 && set_hot_t5[s] && way_hot_t5[w]) dirty_q[s][w] <= dirty_value_t5;
         end
       end
-    end
-  end
-
-  // Miss buffer of lookups that need a fill
-  logic look_t5;
-
-  assign look_t5 = busy_t5 && op_t5.kind == TOP_LOOK;
-
-  always_comb begin
-    mq_t5.need  = 1'b0;
-    mq_t5.found = found_t5;
-    mq_t5.mshr  = found_mshr_t5;
-    mq_t5.tline = op_t5.tline;
-    mq_t5.way   = way_t5;
-    if (got_t6 && same_row_t6_t5_q) begin
-      mq_t5.found = 1'b1;
-      mq_t5.mshr  = got_mshr_t6;
-    end
-    for (int l = 0; l < 2; l++) begin
-      if (look_t5 && end_q_t5[l].valid && end_q_t5[l].outcome == OUT_WAIT_FILL) begin
-        mq_t5.need = 1'b1;
-      end
-    end
-  end
-
-  // Lookups leaving the pipeline, registered in t6
-  qd_tc_end_t [1:0] end_t5;
-
-  always_comb begin
-    for (int l = 0; l < 2; l++) begin
-      end_t5[l]       = end_q_t5[l];
-      end_t5[l].valid = look_t5 && end_q_t5[l].valid;
-      end_t5[l].mshr  = ma_t5.mshr;
-      if (end_q_t5[l].outcome == OUT_WAIT_FILL && !ma_t5.found && !ma_t5.granted) begin
-        end_t5[l].outcome = ma_t5.none_free ? OUT_WAIT_FREE : OUT_AGAIN;
-      end
-    end
-  end
-
-  for (genvar l = 0; l < 2; l++) begin : g_end_valid
-    assign end_valid_t5[l]  = end_t5[l].valid;
-    assign end_ticket_t5[l] = end_t5[l].ticket;
-  end
-
-  // Line into the write-back buffer
-  assign copy_t5.valid = busy_t5 && (evict_t5 || (op_t5.kind == TOP_WALK && copy_t5_q));
-  assign copy_t5.walk = op_t5.kind == TOP_WALK;
-  assign copy_t5.tline = victim_t5;
-  assign copy_t5.vmask = copy_vmask_t5;
-  assign copy_t5.data = copy_data_t5;
-
-  // Fill and walker outcomes
-  assign fill_done_t5  = busy_t5 && op_t5.kind == TOP_FILL;
-  assign fill_mshr_t5  = op_t5.mshr;
-  assign walk_done_t5  = busy_t5 && op_t5.kind == TOP_WALK && !again_t5;
-  assign walk_again_t5 = busy_t5 && op_t5.kind == TOP_WALK && again_t5;
-
-  // ---------------------------------------------------------------- t6
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      end_t6 <= '0;
-    end else begin
-      end_t6 <= end_t5;
-    end
-  end
-
-  // Miss buffer that the lookups of t6 found or were given, which the t4 lookup of t5 missed. The
-  // rows are compared a cycle ahead.
-
-  always_ff @(posedge clk) begin
-    same_row_t6_t5_q <= {bset_t5, way_t5} == {bset_t4, way_t4};
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      got_t6 <= 1'b0;
-    end else begin
-      got_t6 <= look_t5 && mq_t5.need && (ma_t5.found || ma_t5.granted);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    got_mshr_t6 <= ma_t5.mshr;
-  end
-
-
-
-  always_ff @(posedge clk) begin
-    if (row_wen_t5) begin
-      row_data_t6 <= row_raw_t5[TLINE_W-1:0];
-      row_mask_t6 <= row_mask_t5;
     end
   end
 

@@ -144,4 +144,50 @@ package qd_tagc_pkg;
     logic [TLINE_NUM_W-1:0] high;
   } qd_tc_range_t;
 
+  // Tree pseudo-LRU victim and update
+  function automatic logic [WAY_W-1:0] plru_victim(logic [PLRU_W-1:0] tree);
+    logic top;
+    logic mid;
+    logic low;
+    top = tree[0];
+    mid = tree[1+top];
+    low = tree[3+2*top+mid];
+    return {top, mid, low};
+  endfunction
+
+  function automatic logic [PLRU_W-1:0] plru_touch(logic [PLRU_W-1:0] tree, logic [WAY_W-1:0] way);
+    logic [PLRU_W-1:0] next;
+    next = tree;
+    next[0] = !way[2];
+    next[1+way[2]] = !way[1];
+    next[3+2*way[2]+way[1]] = !way[0];
+    return next;
+  endfunction
+
+  // Lowest set bit
+  function automatic logic [WAY_W-1:0] first_way(logic [TC_WAYS-1:0] ways);
+    logic [WAY_W-1:0] way;
+    way = '0;
+    for (int w = TC_WAYS - 1; w >= 0; w--) begin
+      if (ways[w]) way = WAY_W'(w);
+    end
+    return way;
+  endfunction
+
+  // Lowest set bit, one-hot
+  function automatic logic [TC_WAYS-1:0] first_hot(logic [TC_WAYS-1:0] ways);
+    logic [TC_WAYS-1:0] hot;
+    logic               below;
+    below = 1'b0;
+    for (int w = 0; w < TC_WAYS; w++) begin
+      hot[w] = ways[w] && !below;
+      below  = below || ways[w];
+    end
+    return hot;
+  endfunction
+
+  function automatic logic [TC_WAYS-1:0] way_hot(logic [WAY_W-1:0] way);
+    return TC_WAYS'(1) << way;
+  endfunction
+
 endpackage
