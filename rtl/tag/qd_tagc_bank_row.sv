@@ -303,12 +303,10 @@ module qd_tagc_bank_row
           end_t4[l].known   = chunk_damaged;
         end else begin
           // Record the chunk as this lookup found it, in case it waits for the fill. A damaged
-          // granule counts as present and is answered as damaged.
+          // granule counts as present and is answered as damaged, with its tag cleared in t5.
           end_t4[l].uncorr  = chunk_damaged;
           end_t4[l].damaged = chunk_damaged != '0;
-          for (int g = 0; g < GRANULES; g++) begin
-            end_t4[l].atag[g*TAG_W+:TAG_W] = chunk_damaged[g] ? '0 : chunk_tags[g*TAG_W+:TAG_W];
-          end
+          end_t4[l].atag    = chunk_tags;
           end_t4[l].known = chunk_valid | chunk_damaged;
           if (!(&(chunk_valid | chunk_damaged))) end_t4[l].outcome = OUT_WAIT_FILL;
         end
@@ -490,6 +488,10 @@ module qd_tagc_bank_row
       end_t5[l]       = end_q_t5[l];
       end_t5[l].valid = look_t5 && end_q_t5[l].valid;
       end_t5[l].mshr  = ma_t5.mshr;
+      // Clear the tags of damaged granules here, because the damage flags of t4 come late
+      for (int g = 0; g < GRANULES; g++) begin
+        if (end_q_t5[l].uncorr[g]) end_t5[l].atag[g*TAG_W+:TAG_W] = '0;
+      end
       if (end_q_t5[l].outcome == OUT_WAIT_FILL && !ma_t5.found && !ma_t5.granted) begin
         end_t5[l].outcome = ma_t5.none_free ? OUT_WAIT_FREE : OUT_AGAIN;
       end

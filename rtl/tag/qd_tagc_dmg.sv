@@ -111,43 +111,44 @@ module qd_tagc_dmg
   logic [  WORDS-1:0] word_held_t5;
 
   // Load the plan in every cycle. Its enable came from the late double-error flags of t4 and missed the
-  // clock, and every use of the plan is qualified by update_t5 or by the same-line flags of t4.
+  // clock. The entry selects carry the update instead, and every other use of the plan is qualified by
+  // update_t5 or by the same-line flags of t4.
   always_ff @(posedge clk) begin
     clear_nibbles_t5  <= clear_nibbles_t4;
     insert_tline_t5   <= insert_tline_t4;
     insert_nibbles_t5 <= insert_nibbles_t4;
-    clear_match_t5    <= clear_match_d;
-    insert_match_t5   <= insert_match_d;
-    free_first_t5     <= free_first_d;
+    clear_match_t5    <= clear_match_d & {ENTRIES{update_t4}};
+    insert_match_t5   <= insert_match_d & {ENTRIES{update_t4}};
+    free_first_t5     <= free_first_d & {ENTRIES{update_t4}};
     word_first_t5     <= word_first_d;
     word_held_t5      <= word_held_d;
   end
 
-  // Clear stored nibbles, then add new damage to the entry of its word or to the planned free entry
+  // Clear stored nibbles, then add new damage to the entry of its word or to the planned free entry. The
+  // entry selects are clear without an update, and a valid entry always has damaged nibbles, so the entries
+  // then pass unchanged. A select of update_t5 here drove every entry field and missed the clock.
   always_comb begin
     logic [ENTRIES-1:0] taken;
 
     entry_d = entry_q;
     taken   = '0;
 
-    if (update_t5) begin
-      for (int e = 0; e < ENTRIES; e++) begin
-        if (clear_match_t5[e]) begin
-          entry_d[e].nibbles = entry_q[e].nibbles & ~clear_nibbles_t5[entry_q[e].word*WORD_NIBBLES+:WORD_NIBBLES];
-        end
-        if (insert_match_t5[e]) begin
-          entry_d[e].nibbles = entry_d[e].nibbles | insert_nibbles_t5[entry_q[e].word*WORD_NIBBLES+:WORD_NIBBLES];
-        end
-        if (free_first_t5[e] && word_first_t5 != '0) begin
-          taken[e]           = 1'b1;
-          entry_d[e].tline   = insert_tline_t5;
-          entry_d[e].word    = '0;
-          entry_d[e].nibbles = '0;
-          for (int k = 0; k < WORDS; k++) begin
-            if (word_first_t5[k]) begin
-              entry_d[e].word    = WORD_SEL_W'(k);
-              entry_d[e].nibbles = insert_nibbles_t5[k*WORD_NIBBLES+:WORD_NIBBLES];
-            end
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (clear_match_t5[e]) begin
+        entry_d[e].nibbles = entry_q[e].nibbles & ~clear_nibbles_t5[entry_q[e].word*WORD_NIBBLES+:WORD_NIBBLES];
+      end
+      if (insert_match_t5[e]) begin
+        entry_d[e].nibbles = entry_d[e].nibbles | insert_nibbles_t5[entry_q[e].word*WORD_NIBBLES+:WORD_NIBBLES];
+      end
+      if (free_first_t5[e] && word_first_t5 != '0) begin
+        taken[e]           = 1'b1;
+        entry_d[e].tline   = insert_tline_t5;
+        entry_d[e].word    = '0;
+        entry_d[e].nibbles = '0;
+        for (int k = 0; k < WORDS; k++) begin
+          if (word_first_t5[k]) begin
+            entry_d[e].word    = WORD_SEL_W'(k);
+            entry_d[e].nibbles = insert_nibbles_t5[k*WORD_NIBBLES+:WORD_NIBBLES];
           end
         end
       end
