@@ -443,6 +443,7 @@ module qd_tagc
   logic [TC_MSHRS-1:0] wb_complete;
   logic                read_valid;
   logic [  MSHR_W-1:0] read_mshr;
+  logic [TC_MSHRS-1:0] read_hot;
   logic                read_taken;
   logic                copy_valid;
   logic [  MSHR_W-1:0] copy_mshr;
@@ -469,6 +470,7 @@ module qd_tagc
       .wb_complete   (wb_complete),
       .read_valid    (read_valid),
       .read_mshr     (read_mshr),
+      .read_hot      (read_hot),
       .read_taken    (read_taken),
       .copy_valid    (copy_valid),
       .copy_mshr     (copy_mshr),
@@ -512,6 +514,7 @@ module qd_tagc
       .mshr_complete  (wb_complete),
       .mshr_read_valid(read_valid),
       .mshr_read_id   (read_mshr),
+      .mshr_read_hot  (read_hot),
       .mshr_read_taken(read_taken),
       .mshr_copy_valid(copy_valid),
       .mshr_copy_id   (copy_mshr),

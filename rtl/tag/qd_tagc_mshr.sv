@@ -27,6 +27,7 @@ module qd_tagc_mshr
     // Tag-line read
     output logic                                      read_valid,
     output logic      [  MSHR_W-1:0]                  read_mshr,
+    output logic      [TC_MSHRS-1:0]                  read_hot,
     input  logic                                      read_taken,
     // Copy from the write-back buffer
     output logic                                      copy_valid,
@@ -119,6 +120,7 @@ module qd_tagc_mshr
 
   // Requests: a read when the write-back buffer does not hold the line, else a copy once complete
   always_comb begin
+    logic below;
     read_valid = 1'b0;
     read_mshr  = '0;
     copy_valid = 1'b0;
@@ -132,6 +134,13 @@ module qd_tagc_mshr
         copy_valid = 1'b1;
         copy_mshr  = MSHR_W'(m);
       end
+    end
+
+    // Give the read one-hot as well, which selects its tag line without a decoder
+    below = 1'b0;
+    for (int m = 0; m < TC_MSHRS; m++) begin
+      read_hot[m] = entry_wait[m] && !wb_holds[m] && !below;
+      below       = below || (entry_wait[m] && !wb_holds[m]);
     end
   end
 

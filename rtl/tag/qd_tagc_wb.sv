@@ -19,6 +19,7 @@ module qd_tagc_wb
     output logic        [TC_MSHRS-1:0]                  mshr_complete,
     input  logic                                        mshr_read_valid,
     input  logic        [  MSHR_W-1:0]                  mshr_read_id,
+    input  logic        [TC_MSHRS-1:0]                  mshr_read_hot,
     output logic                                        mshr_read_taken,
     input  logic                                        mshr_copy_valid,
     input  logic        [  MSHR_W-1:0]                  mshr_copy_id,
@@ -240,6 +241,7 @@ module qd_tagc_wb
   logic [    TLINE_W-1:0] next_data;
   logic [TLINE_NUM_W-1:0] write_tline;
   logic [TLINE_NUM_W-1:0] complete_tline;
+  logic [TLINE_NUM_W-1:0] read_tline;
   logic                   take_write;
   logic                   take_complete;
   logic                   write_ready;
@@ -247,12 +249,17 @@ module qd_tagc_wb
 
   assign req_load    = !tl_req_valid || tl_req_ready;
 
-  // Read the entry to write and the entry to complete through their one-hot selects
+  // Read the entry to write, the entry to complete and the miss buffer to read through their one-hot
+  // selects
   always_comb begin
     write_ready    = 1'b0;
     next_data      = '0;
     write_tline    = '0;
     complete_tline = '0;
+    read_tline     = '0;
+    for (int m = 0; m < TC_MSHRS; m++) begin
+      read_tline = read_tline | (mshr_tline[m] & {TLINE_NUM_W{mshr_read_hot[m]}});
+    end
     for (int e = 0; e < WB_ENTRIES; e++) begin
       write_ready    = write_ready || (write_hot_q[e] && valid_q[e] && state_q[e] == WB_READY);
       next_data      = next_data | (data_q[e] & {TLINE_W{write_hot_q[e]}});
@@ -267,7 +274,7 @@ module qd_tagc_wb
     mshr_read_taken = 1'b0;
     next_valid      = 1'b0;
     next_write      = 1'b0;
-    next_tline      = mshr_tline[mshr_read_id];
+    next_tline      = read_tline;
     if (req_load) begin
       if (write_ready) begin
         take_write = 1'b1;
