@@ -1074,6 +1074,114 @@ change before the replacement change was joined, and the figure of the last RTL 
 known issue. The fix not yet made is to select the write-back entry to merge from a one-hot head register, as the
 bank's way choice already does, so the head pointer drives no decoder.
 
+One-hot selects in the tag cache
+--------------------------------
+
+The write-back buffer keeps its head and its write pointer one-hot, orders its four entries by age from the one-hot
+head, and merges each entry in place from a one-hot source, so no encoded pointer reaches the data of an entry. The
+other tag cache paths that the last whole-design run left within 100 ps of the clock were shortened in the same way:
+
+- The waiting table frees the entries that it picks through one-hot picks of the lowest and the highest ready
+  entry, instead of decoding the picked ticket into every entry.
+- The tickets of the two result lanes of t6 are picked in t5 into flops, so the waiting table decodes a ticket
+  straight from a flop.
+- The miss buffers give their read one-hot as well, and the write-back buffer selects the read's tag line through it.
+- A bank decodes the word of each lookup in t3, so the double-error flags of t4 meet a one-hot select, and the tags
+  of damaged granules are cleared in t5 instead of t4.
+- The damaged-word table loads its plan of t5 in every cycle, and its entry selects carry the update. The plan had
+  been enabled by the late double-error flags of t4, and ``update_t5`` selected every entry field.
+
+No latency seen at the ports changed. You repeat each run of the tag cache alone with
+``make synth TOP=qd_tagc TOOL_THREADS=2``. The second run was made with ``TOOL_THREADS=1``.
+
+.. list-table:: The tag cache alone, medium effort, in order
+   :header-rows: 1
+
+   * - RTL
+     - Worst setup slack (ps)
+     - Worst endpoint
+     - Cells
+   * - Before the changes
+     - +55.7
+     - ``end_q_t5`` of bank 1, from the mask read
+     - 270,972
+   * - One-hot write-back merge, waiting table picks, lane tickets and word selects
+     - -37.4
+     - ``word_held_t5`` of the damaged-word table of bank 2
+     - 266,976
+   * - Plan of the damaged-word table loaded every cycle, report queue of 64, bank split
+     - +23.7
+     - A tag in ``end_q_t5`` of bank 2, from the mask read
+     - 276,781
+   * - Damaged tags cleared in t5, update carried in the entry selects
+     - +41.5
+     - ``req_tline`` of the write-back buffer, through the miss buffers' read choice
+     - 279,639
+   * - Miss buffer read selected one-hot
+     - +111.1
+     - ``tags_q`` of the waiting table
+     - 278,090
+
+In the last run every endpoint of the tag cache has +100 ps or more, and the run's own estimate of the layout meets
+the clock with 49 ps to spare. The runs in between show how far a path that was not changed can move, for example
+the damaged-word table from +125 ps to -37.4 ps.
+
+``make synth TOOL_THREADS=2`` was then run on the whole design with the last RTL. The run has 820,655 cells and
+138,468 register bits, an area of 199,556 µm² with the macros, a worst setup slack of -129.3 ps and a total negative
+slack of -10,311 ps. Its own estimate of the layout meets the clock with 78 ps to spare.
+
+.. list-table:: Worst setup slack into each unit, whole design (ps)
+   :header-rows: 1
+
+   * - Unit
+     - Before (previous section)
+     - After
+     - Worst endpoint after
+   * - ``qd_tagc``
+     - -230.9
+     - +115.5
+     - ``valid_q`` of bank 2
+   * - ``qd_crd``
+     - +14.8
+     - -129.3
+     - ``pending_q``
+   * - ``qd_axib``
+     - -49.4
+     - -122.4
+     - ``u_txq_rsp.valid_q``
+   * - ``qd_cport``
+     - -5.4
+     - -102.3
+     - ``u_txq_snp.count_q``
+   * - ``qd_txpk``
+     - +7.2
+     - -73.9
+     - ``buf_count_q``
+   * - ``qd_strm``
+     - +101.5
+     - +24.6
+     - ``u_txq.rd_next_q``
+   * - ``qd_tagx``
+     - +58.3
+     - +76.1
+     - ``u_trk.wait_q``
+   * - ``qd_flt``
+     - +54.5
+     - +128.7
+     - ``u_tag.cnt_q``
+   * - ``qd_rxup``
+     - +235.7 or more
+     - +140.9
+     - ``new_pool_r3``
+   * - Outputs
+     - +235.7 or more
+     - +207.5
+     - ``apb_prdata``
+
+Every endpoint of the tag cache has +100 ps or more in this run as well. The RTL of the credit pools, the AXI
+bridge, the coherent port, the packer and the stream unit was not changed, yet their worst paths moved by up to
+144 ps, as described under Running synthesis. The whole design therefore still misses the clock
+outside the tag cache, and this remains a known issue.
 What was not run
 ----------------
 
