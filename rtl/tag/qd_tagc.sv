@@ -24,8 +24,9 @@ module qd_tagc
     input  logic                     flt_tc_rop_valid,
     input  qd_tag_rop_t              flt_tc_rop,
     output logic                     tc_flt_rop_busy,
-    // Counter events
+    // Counter events, with the reports of double errors taken while ready
     output qd_tc_evt_t               tc_flt_evt,
+    input  logic                     flt_tc_report_ready,
     // Tag-line port
     output logic                     tl_req_valid,
     input  logic                     tl_req_ready,
@@ -89,7 +90,7 @@ module qd_tagc
   logic         [      SET_W-1:0]                  walk_req_set;
   logic         [      WAY_W-1:0]                  walk_req_way;
   logic                                            walk_req_taken;
-  logic                                            report_busy;
+  logic                                            report_hold;
   qd_tc_range_t                                    walk_range;
   logic                                            walk_marking;
 
@@ -120,8 +121,8 @@ module qd_tagc
       op_t0[bank].mshr  = fill_mshr;
     end
 
-    // Hold lookups and the walker while error reports wait, so the report queue never overflows
-    if (report_busy) taken = '1;
+    // Hold lookups and the walker while the report queue lacks room for what they could add
+    if (report_hold) taken = '1;
 
     for (int s = 0; s < 2; s++) begin
       bank = again_look[s].tline[BANK_W-1:0];
@@ -296,6 +297,7 @@ module qd_tagc
   qd_tc_mq_t   [TC_BANKS-1:0]                          mq_t5;
   qd_tc_ma_t   [TC_BANKS-1:0]                          ma_t5;
   logic        [TC_BANKS-1:0][        1:0]             end_valid_t5;
+  logic        [TC_BANKS-1:0][        1:0][TICKET_W-1:0] end_ticket_t5;
   qd_tc_end_t  [TC_BANKS-1:0][        1:0]             end_t6;
   qd_tc_copy_t [TC_BANKS-1:0]                          copy_t5;
   logic        [TC_BANKS-1:0]                          fill_done_t5;
@@ -330,6 +332,7 @@ module qd_tagc
         .mq_t5          (mq_t5[b]),
         .ma_t5          (ma_t5[b]),
         .end_valid_t5   (end_valid_t5[b]),
+        .end_ticket_t5  (end_ticket_t5[b]),
         .end_t6         (end_t6[b]),
         .copy_t5        (copy_t5[b]),
         .fill_done_t5   (fill_done_t5[b]),
@@ -359,6 +362,11 @@ module qd_tagc
 
   assign end_valid = end_valid_t5;
 
+  // Pick the tickets of the lanes in t5 as well. The waiting table decodes them into every entry, and
+  // taken through the picks of t6 they missed the clock.
+  logic [1:0][TICKET_W-1:0] lane_ticket;
+  logic [1:0][TICKET_W-1:0] lane_ticket_t6;
+
   always_comb begin
     logic below;
     logic above;
@@ -386,6 +394,20 @@ module qd_tagc
     end
   end
 
+  always_comb begin
+    lane_ticket = '0;
+    for (int b = 0; b < TC_BANKS; b++) begin
+      for (int l = 0; l < 2; l++) begin
+        lane_ticket[0] = lane_ticket[0] | (end_ticket_t5[b][l] & {TICKET_W{first_pick[b*2+l]}});
+        lane_ticket[1] = lane_ticket[1] | (end_ticket_t5[b][l] & {TICKET_W{last_pick[b*2+l]}});
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lane_ticket_t6 <= lane_ticket;
+  end
+
   // Gather the outcomes: at most two lookups in t6, one fill and one copy in t5 a cycle
   qd_tc_end_t  [       1:0] lane_t6;
   logic                     fill_done;
@@ -402,6 +424,11 @@ module qd_tagc
         lane_t6[0] = lane_t6[0] | (end_t6[b][l] & {$bits(qd_tc_end_t) {first_pick_t6[b*2+l]}});
         lane_t6[1] = lane_t6[1] | (end_t6[b][l] & {$bits(qd_tc_end_t) {last_pick_t6[b*2+l]}});
       end
+    end
+    for (int l = 0; l < 2; l++) begin
+      lane_t6[l].ticket = lane_ticket_t6[l];
+    end
+    for (int b = 0; b < TC_BANKS; b++) begin
       if (fill_done_t5[b]) begin
         fill_done      = 1'b1;
         fill_done_mshr = fill_mshr_t5[b];
@@ -416,6 +443,7 @@ module qd_tagc
   logic [TC_MSHRS-1:0] wb_complete;
   logic                read_valid;
   logic [  MSHR_W-1:0] read_mshr;
+  logic [TC_MSHRS-1:0] read_hot;
   logic                read_taken;
   logic                copy_valid;
   logic [  MSHR_W-1:0] copy_mshr;
@@ -442,6 +470,7 @@ module qd_tagc
       .wb_complete   (wb_complete),
       .read_valid    (read_valid),
       .read_mshr     (read_mshr),
+      .read_hot      (read_hot),
       .read_taken    (read_taken),
       .copy_valid    (copy_valid),
       .copy_mshr     (copy_mshr),
@@ -485,6 +514,7 @@ module qd_tagc
       .mshr_complete  (wb_complete),
       .mshr_read_valid(read_valid),
       .mshr_read_id   (read_mshr),
+      .mshr_read_hot  (read_hot),
       .mshr_read_taken(read_taken),
       .mshr_copy_valid(copy_valid),
       .mshr_copy_id   (copy_mshr),
@@ -588,6 +618,7 @@ module qd_tagc
   );
 
   // Reports of double errors, and the damaged words held in every bank
+  logic                               report_waiting;
   logic                               report_valid;
   qd_tc_report_t                      report;
   logic          [TC_DMG_COUNT_W-1:0] damaged_words;
@@ -597,10 +628,13 @@ module qd_tagc
       .rst_n     (rst_n),
       .in_valid  (report_valid_t5),
       .in_report (report_t5),
-      .out_valid (report_valid),
+      .out_valid (report_waiting),
+      .out_ready (flt_tc_report_ready),
       .out_report(report),
-      .busy      (report_busy)
+      .hold      (report_hold)
   );
+
+  assign report_valid = report_waiting && flt_tc_report_ready;
 
   always_comb begin
     damaged_words = '0;
