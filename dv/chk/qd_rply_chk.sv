@@ -73,14 +73,16 @@ module qd_rply_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       rp_pk_grant_s1 |-> used < SEQ_W'(RPLY_FLITS));
 
-  // Check the packer's halves against the grants
+  // Check the packer's halves against the grants. The flush is a register that changes at the
+  // edge, so it is tested in the antecedent, where both simulators read its sampled value.
   a_packer_granted :
-  assert property (@(posedge clk) disable iff (!rst_n || lsm_rp_flush)
-      lsm_tx_adv && pk_rp_valid_s3 && !pk_rp_half1_s3 |-> grant_s3_q && rp_pk_plan_s1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lsm_rp_flush && lsm_tx_adv && pk_rp_valid_s3 && !pk_rp_half1_s3 |->
+      grant_s3_q && rp_pk_plan_s1);
 
   a_packer_half1 :
-  assert property (@(posedge clk) disable iff (!rst_n || lsm_rp_flush)
-      lsm_tx_adv && half0_taken_q |-> pk_rp_valid_s3 && pk_rp_half1_s3);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lsm_rp_flush && lsm_tx_adv && half0_taken_q |-> pk_rp_valid_s3 && pk_rp_half1_s3);
 
   // Send a half every stage advance, idle halves all zero
   a_always_valid :
@@ -90,14 +92,16 @@ module qd_rply_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       !rp_cc_half1_s3 && rp_cc_data_s3[1:0] == STREAM_IDLE |-> rp_cc_data_s3 == '0);
 
-  // A replayed half that failed its check goes out as all ones
+  // A replayed half that failed its check goes out as all ones. Test the error flags in the
+  // antecedent, because their sampled values cover both cycles that such a half spends at s3 at
+  // x8, and disable iff reads them one edge early and misses the second.
   logic rb_bad;
 
   assign rb_bad = rp_lsm_fatal || rp_flt_evt.rb_uncorrectable;
 
   a_no_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n || rb_bad)
-      !rp_cc_half1_s3 |-> !rp_cc_data_s3[1]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rb_bad && !rp_cc_half1_s3 |-> !rp_cc_data_s3[1]);
 
   // Keep the RAM port to one access a cycle
   a_ram_one_access :
