@@ -684,6 +684,35 @@ std::vector<Scenario> scenarios(uint64_t seed) {
     add(sc);
   }
   {
+    // The same double-bit error at x8, where the all-ones half stays two cycles at s3
+    Scenario sc;
+    sc.name = "rb_double_bit_x8";
+    sc.x8 = true;
+    sc.fill = 1.0;
+    sc.traffic = 5000;
+    auto done = std::make_shared<bool>(false);
+    auto reset_done = std::make_shared<bool>(false);
+    sc.corrupt = [done](Bench& b, int s, const Half& h) {
+      if (s != 0 || *done || h.half1 || h.stream() != 1 || h.seq() != 40) return false;
+      *done = true;
+      b.flip(0, 80, 5 * kCodeBits + 17);
+      b.flip(0, 80, 5 * kCodeBits + 40);
+      return true;
+    };
+    sc.hook = [reset_done](Bench& b) {
+      if (!*reset_done && b.evt_count[0][kRbUncorrectable] > 0 && b.cycle > b.evt_first[0][kRbUncorrectable] + 200) {
+        *reset_done = true;
+        b.link_reset(200);
+      }
+    };
+    sc.verdict = [](Bench& b) {
+      std::printf("  uncorrectable %ld, peer bad stream %ld, accepted %ld\n", b.evt_count[0][kRbUncorrectable],
+                  b.bad_streams[1], b.accepted[1]);
+      return b.evt_count[0][kRbUncorrectable] == 1 && b.bad_streams[1] >= 1 && b.accepted[1] > 300;
+    };
+    add(sc);
+  }
+  {
     // An error in an idle flit makes a NAK with nothing to replay
     Scenario sc;
     sc.name = "idle_error";
