@@ -1,11 +1,11 @@
 // Checker for qd_tagx
 
 `define QD_TAGX_TWO_LANE(NAME, VALID, READY, PAYLOAD) \
-  NAME``_lanes_a : assert property (@(posedge clk) disable iff (!rst_n || !home) VALID[1] |-> VALID[0]); \
-  NAME``_hold_a : assert property (@(posedge clk) disable iff (!rst_n || !home) \
-    VALID[0] && !READY |=> VALID[0] && $stable(PAYLOAD[0])); \
-  NAME``_hold1_a : assert property (@(posedge clk) disable iff (!rst_n || !home) \
-    VALID[1] && !READY |=> VALID[1] && $stable(PAYLOAD[1]));
+  NAME``_lanes_a : assert property (@(posedge clk) disable iff (!rst_n) home && VALID[1] |-> VALID[0]); \
+  NAME``_hold_a : assert property (@(posedge clk) disable iff (!rst_n) \
+    home && VALID[0] && !READY |=> VALID[0] && $stable(PAYLOAD[0])); \
+  NAME``_hold1_a : assert property (@(posedge clk) disable iff (!rst_n) \
+    home && VALID[1] && !READY |=> VALID[1] && $stable(PAYLOAD[1]));
 
 module qd_tagx_chk
   import qd_pkg::*;
@@ -82,6 +82,7 @@ module qd_tagx_chk
   initial armed = 1'b0;
   always @(posedge clk) armed <= 1'b1;
 
+  // Test the role in each antecedent, to keep disable iff to the reset
   assign home = (role == ROLE_HOME);
   assign req_take = cp_tx_req_valid & {2{tx_cp_req_ready}};
   assign cmp_take = tx_cp_cmp_valid & {2{cp_tx_cmp_ready}};
@@ -110,7 +111,7 @@ module qd_tagx_chk
   end
 
   rdat_ready_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !home) live_q == 2'd3 |-> mc_rdat_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) home && live_q == 2'd3 |-> mc_rdat_ready);
 
   // Two-lane handshakes, checked at the home only, where the ports are live
   `QD_TAGX_TWO_LANE(req, cp_tx_req_valid, tx_cp_req_ready, cp_tx_req)
@@ -122,12 +123,12 @@ module qd_tagx_chk
   `QD_TAGX_TWO_LANE(look, tx_tc_look_valid, tc_tx_look_ready, tx_tc_look)
 
   fault_lanes_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !home) tx_flt_fault_valid[1] |-> tx_flt_fault_valid[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) home && tx_flt_fault_valid[1] |-> tx_flt_fault_valid[0]);
 
   // The memory controller sees data fields only
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     mc_tags_zero_a :
-    assert property (@(posedge clk) disable iff (!rst_n || !home) mc_req_valid[lane] |->
+    assert property (@(posedge clk) disable iff (!rst_n) home && mc_req_valid[lane] |->
         mc_req[lane].ptag == '0 && mc_req[lane].tagop == TAGOP_NONE && mc_req[lane].gmask == '0 &&
         mc_req[lane].atag == '0);
   end
@@ -151,21 +152,21 @@ module qd_tagx_chk
   end
 
   entry_count_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !home) valid_count == held_q);
+  assert property (@(posedge clk) disable iff (!rst_n) home |-> valid_count == held_q);
 
   // An entry is freed in the cycle its last duty ends, and never before
   for (genvar e = 0; e < TRK_ENTRIES; e++) begin : g_entry
     entry_duty_a :
-    assert property (@(posedge clk) disable iff (!rst_n || !home) trk_valid[e] && !trk_free_now[e] |->
+    assert property (@(posedge clk) disable iff (!rst_n) home && trk_valid[e] && !trk_free_now[e] |->
         trk_need_mem[e] || trk_need_cmp[e] || (trk_need_look[e] && !trk_look_done[e]));
 
     free_done_a :
-    assert property (@(posedge clk) disable iff (!rst_n || !home) trk_free_now[e] |->
+    assert property (@(posedge clk) disable iff (!rst_n) home && trk_free_now[e] |->
         (!trk_need_look[e] || trk_look_done[e]) && (!trk_need_mem[e] || trk_taken_now[e]));
 
     // A read goes to the memory controller only after its lookup has been sent
     mc_after_look_a :
-    assert property (@(posedge clk) disable iff (!rst_n || !home) trk_taken_now[e] |->
+    assert property (@(posedge clk) disable iff (!rst_n) home && trk_taken_now[e] |->
         !trk_need_look[e] || trk_look_sent[e]);
   end
 
@@ -188,10 +189,10 @@ module qd_tagx_chk
   end
 
   one_head_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !home) !heads_clash);
+  assert property (@(posedge clk) disable iff (!rst_n) home |-> !heads_clash);
 
   chain_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !home) !chain_broken);
+  assert property (@(posedge clk) disable iff (!rst_n) home |-> !chain_broken);
 
   // No lookup of a line while one of it is neither accepted nor answered, and every ticket is
   // accepted at most once and answered once
@@ -235,28 +236,28 @@ module qd_tagx_chk
     end
 
     look_one_a :
-    assert property (@(posedge clk) disable iff (!rst_n || !home) look_take[lane] |->
+    assert property (@(posedge clk) disable iff (!rst_n) home && look_take[lane] |->
         !line_open && !look_open_q[tx_tc_look[lane].ticket]);
 
     done_open_a :
-    assert property (@(posedge clk) disable iff (!rst_n || !home) tc_tx_done_valid[lane] |->
+    assert property (@(posedge clk) disable iff (!rst_n) home && tc_tx_done_valid[lane] |->
         look_open_q[tc_tx_done[lane].ticket]);
 
     // The tag cache accepts only a waiting check or fetch, once
     acc_open_a :
-    assert property (@(posedge clk) disable iff (!rst_n || !home) tc_tx_acc_valid[lane] |->
+    assert property (@(posedge clk) disable iff (!rst_n) home && tc_tx_acc_valid[lane] |->
         look_open_q[tc_tx_acc[lane]] && !look_acc_q[tc_tx_acc[lane]] && !look_store_q[tc_tx_acc[lane]]);
   end
 
   acc_lanes_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !home) tc_tx_acc_valid[1] |-> tc_tx_acc_valid[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) home && tc_tx_acc_valid[1] |-> tc_tx_acc_valid[0]);
 
   acc_pair_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !home) tc_tx_acc_valid == 2'b11 |->
+  assert property (@(posedge clk) disable iff (!rst_n) home && tc_tx_acc_valid == 2'b11 |->
       tc_tx_acc[0] != tc_tx_acc[1]);
 
   look_pair_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !home) look_take == 2'b11 |->
+  assert property (@(posedge clk) disable iff (!rst_n) home && look_take == 2'b11 |->
       {tx_tc_look[0].tline, tx_tc_look[0].chunk} != {tx_tc_look[1].tline, tx_tc_look[1].chunk});
 
   // Every request reaches the memory controller at most once and completes exactly once
@@ -288,24 +289,25 @@ module qd_tagx_chk
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_once
     req_new_a :
-    assert property (@(posedge clk) disable iff (!rst_n || !home) req_take[lane] |-> !open_q[cp_tx_req[lane].id]);
+    assert property (@(posedge clk) disable iff (!rst_n) home && req_take[lane] |-> !open_q[cp_tx_req[lane].id]);
 
     mc_once_a :
-    assert property (@(posedge clk) disable iff (!rst_n || !home) mc_take[lane] |->
+    assert property (@(posedge clk) disable iff (!rst_n) home && mc_take[lane] |->
         open_q[mc_req[lane].id] && !at_mc_q[mc_req[lane].id]);
 
     cmp_once_a :
-    assert property (@(posedge clk) disable iff (!rst_n || !home) cmp_take[lane] |-> open_q[tx_cp_cmp[lane].id]);
+    assert property (@(posedge clk) disable iff (!rst_n) home && cmp_take[lane] |-> open_q[tx_cp_cmp[lane].id]);
 
     rdat_once_a :
-    assert property (@(posedge clk) disable iff (!rst_n || !home) rdat_take[lane] |-> open_q[tx_cp_rdat[lane].id]);
+    assert property (@(posedge clk) disable iff (!rst_n) home && rdat_take[lane] |-> open_q[tx_cp_rdat[lane].id]);
   end
 
   cmp_pair_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !home) cmp_take == 2'b11 |-> tx_cp_cmp[0].id != tx_cp_cmp[1].id);
+  assert property (@(posedge clk) disable iff (!rst_n) home && cmp_take == 2'b11 |->
+      tx_cp_cmp[0].id != tx_cp_cmp[1].id);
 
   rdat_pair_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !home) rdat_take == 2'b11 |->
+  assert property (@(posedge clk) disable iff (!rst_n) home && rdat_take == 2'b11 |->
       tx_cp_rdat[0].id != tx_cp_rdat[1].id);
 
 endmodule
