@@ -11,7 +11,9 @@ exclusive monitor that a test can tell to fail, and counter pages whose bytes co
 read twice or a beat lost shows in the data. Bound checkers in ``dv/chk`` carry the assertions of the handshakes, queues and invariants, and
 run in every test.
 
-A checker that stops checking after a deliberate fault tests its flag in the property, never in ``disable iff``.
+Only the reset goes in ``disable iff``. Any other condition that turns a property off, such as a flush, an
+error flag, the role or the stop flag of a checker after a deliberate fault, is tested in the antecedent, where
+both simulators read its sampled value, with ``$past`` where the property needs the value from an earlier edge.
 The simulator evaluates ``disable iff`` on current values, as the standard requires, and Verilator on the values
 before the clock edge, so the credit loop checker's ``a_crd_outstanding`` once fired in the simulator alone in
 ``fatal_credit_overflow``, where a clear resets the flag of the overflowed pool at the same edge as its counts.
