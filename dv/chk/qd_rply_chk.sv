@@ -94,7 +94,7 @@ module qd_rply_chk
 
   // A replayed half that failed its check goes out as all ones. Test the error flags in the
   // antecedent, because their sampled values cover both cycles that such a half spends at s3 at
-  // x8, and disable iff reads them one edge early and misses the second.
+  // x8. Read in disable iff on current values, as the standard requires, they miss the second.
   logic rb_bad;
 
   assign rb_bad = rp_lsm_fatal || rp_flt_evt.rb_uncorrectable;
