@@ -11,12 +11,13 @@ exclusive monitor that a test can tell to fail, and counter pages whose bytes co
 read twice or a beat lost shows in the data. Bound checkers in ``dv/chk`` carry the assertions of the handshakes, queues and invariants, and
 run in every test.
 
-Only the reset goes in ``disable iff``. Any other condition that turns a property off, such as a flush, an
-error flag, the role or the stop flag of a checker after a deliberate fault, is tested in the antecedent, where
-both simulators read its sampled value, with ``$past`` where the property needs the value from an earlier edge.
-The simulator evaluates ``disable iff`` on current values, as the standard requires, and Verilator on the values
-before the clock edge, so the credit loop checker's ``a_crd_outstanding`` once fired in the simulator alone in
-``fatal_credit_overflow``, where a clear resets the flag of the overflowed pool at the same edge as its counts.
+Only the reset goes in ``disable iff``. Any other condition that turns a property off, such as a flush, an error
+flag, the role or the stop flag of a checker after a deliberate fault, is tested in the antecedent, where both
+simulators read its sampled value, with ``$past`` where the property needs the value from an earlier edge. When it
+runs a SystemVerilog testbench, the simulator evaluates ``disable iff`` on current values, as the standard requires.
+Verilator, and the simulator's build of a C++ harness, use the values before the clock edge, so the credit loop
+checker's ``a_crd_outstanding`` once fired in the simulator alone in ``fatal_credit_overflow``, where a clear resets
+the flag of the overflowed pool at the same edge as its counts.
 
 Every test runs on a fixed seed and starts from random register and RAM contents. You run the whole plan with
 ``make test``. A test that fails because of a design fault that is not yet fixed stays in the lists and is named,
