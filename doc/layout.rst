@@ -177,7 +177,7 @@ Results
 The figures below come from ``make pnr`` and ``make equiv`` with the port delays counted from the reference flop,
 two units at a time on two threads each, on a shared machine. ``qd_crd`` and ``qd_crc`` were run before the reads
 past array ends were removed and the 1R1W RAMs were built from ``fakeregfile_64x64``, which changed neither of them,
-and the other five after. The remaining five units must be laid out with these constraints on the final RTL. Cells
+and the other seven after. The remaining three units must be laid out with these constraints on the final RTL. Cells
 are the standard cells after layout (buffers, ties and taps included, fill left out), and area is that of the cells
 and macros. Slack is in ps. Hold buffers are those that timing repair inserted after the clock tree and after global
 routing. No setup buffers were inserted in these units.
@@ -232,6 +232,30 @@ routing. No setup buffers were inserted in these units.
      - 1,016.9
      - 28.2
      - 0
+     - clean
+   * - ``qd_axib``
+     - 150,976
+     - 29,289.2
+     - 46
+     - 144,098 of 144,098
+     - 0
+     - 492.7
+     - 29.2
+     - 963.1
+     - 23.4
+     - 3,543
+     - clean
+   * - ``qd_flt``
+     - 31,148
+     - 4,311.6
+     - 0
+     - 30,273 of 30,273
+     - 0
+     - 139.0
+     - 46.6
+     - 794.8
+     - 39.3
+     - 1
      - clean
    * - ``qd_strm``
      - 31,812
@@ -303,6 +327,10 @@ port delays from those arrivals, and met setup and hold at both corners with 52 
      - Equivalent (166 s)
    * - ``qd_rxup``
      - Equivalent (97 s)
+   * - ``qd_axib``
+     - Failed before the check, with an index that can pass the end of an array in its reference
+   * - ``qd_flt``
+     - Equivalent (11 s)
    * - ``qd_strm``
      - Equivalent (42 s)
    * - ``qd_crc``
@@ -320,7 +348,7 @@ netlist: every control output of both dies was known in each of the 2,000 cycles
 Run times
 ---------
 
-The layout times of the seven units above come from their runs, on two threads each while the eight cores ran up to
+The layout times of the nine units above come from their runs, on two threads each while the eight cores ran up to
 twice as many jobs. The others come from earlier runs on one thread each, with the constraints of that time, so
 expect shorter times on a quiet machine. ``qd_tagc`` has no time.
 
@@ -332,7 +360,7 @@ expect shorter times on a quiet machine. ``qd_tagc`` has no time.
    * - Synthesis of a unit for layout
      - 1 s (``qd_crd``) to 102 s (``qd_cport``)
    * - Layout of a unit
-     - 96 s (``qd_crd``), 96 s (``qd_rply``), 134 s (``qd_crc``), 240 s (``qd_lsm``), 297 s (``qd_strm``), 343 s (``qd_rxup``), 445 s (``qd_flt``), 563 s (``qd_txpk``), 853 s (``qd_cport``), 997 s (``qd_tagx``), 1,484 s (``qd_axib``)
+     - 96 s (``qd_crd``), 96 s (``qd_rply``), 134 s (``qd_crc``), 240 s (``qd_lsm``), 131 s (``qd_flt``), 297 s (``qd_strm``), 343 s (``qd_rxup``), 422 s (``qd_axib``), 563 s (``qd_txpk``), 853 s (``qd_cport``), 997 s (``qd_tagx``)
    * - Equivalence of a unit
      - 5 s (``qd_crd``) to 212 s (``qd_cport``, two threads)
    * - Synthesis of the whole design for ``make gls`` and ``make xcheck``
@@ -348,3 +376,7 @@ Known issues
 These are not fixed.
 
 - ``qd_tagc`` has never been laid out to the end, so it has no figures.
+- ``make equiv`` fails ``qd_axib`` before the check, because its reference still lists an index that can pass the end
+  of an array. The same finding comes from ``qd_axib_mgr`` and ``qd_axib_wr`` alone, and no warning of the
+  reference's run names the read. The check run on the same job without the guard proved the unit equal in 122 s, so no
+  unknown value reaches a register or an output.
