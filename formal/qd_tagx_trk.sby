@@ -6,7 +6,7 @@ depth 6
 smtbmc yices
 
 [script]
-read_slang -DFORMAL --blackboxed-module qd_ram_1r1w qd_pkg.sv qd_tag_pkg.sv qd_tagx_pkg.sv fakeregfile_128x64.sv fakeregfile_64x64.sv qd_ram_1r1w.sv qd_tagx_pick.sv qd_tagx_trk.sv qd_tagx_trk_fv.sv --top qd_tagx_trk_fv
+read_slang -DFORMAL --blackboxed-module qd_ram_1r1w qd_pkg.sv qd_tag_pkg.sv qd_tagx_pkg.sv fakeregfile_128x64.sv fakeregfile_64x64.sv qd_ram_1r1w.sv qd_tagx_pick.sv qd_tagx_trk_res.sv qd_tagx_trk.sv qd_tagx_trk_fv.sv --top qd_tagx_trk_fv
 cutpoint -blackbox
 prep -top qd_tagx_trk_fv
 
@@ -18,5 +18,6 @@ rtl/models/fakeregfile_128x64.sv
 rtl/models/fakeregfile_64x64.sv
 rtl/prim/qd_ram_1r1w.sv
 rtl/tag/qd_tagx_pick.sv
+rtl/tag/qd_tagx_trk_res.sv
 rtl/tag/qd_tagx_trk.sv
 formal/qd_tagx_trk_fv.sv

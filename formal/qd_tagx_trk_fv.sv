@@ -191,7 +191,7 @@ module qd_tagx_trk_fv
       // A lookup never takes a ticket that is still out
       for (int unsigned bank = 0; bank < 2; bank++) begin
         if (u_dut.tick_take[bank]) begin
-          assert (u_dut.tick_free_q[u_dut.tick_cand_q[bank]] && !open_q[u_dut.tick_cand_q[bank]]);
+          assert (u_dut.u_res.tick_free_q[u_dut.tick_cand_q[bank]] && !open_q[u_dut.tick_cand_q[bank]]);
         end
       end
       if (u_dut.tick_take == 2'b11) begin

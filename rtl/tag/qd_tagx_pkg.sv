@@ -21,6 +21,18 @@ package qd_tagx_pkg;
   localparam int unsigned TRK_ROWS = TRK_ENTRIES / 2;
   localparam int unsigned TRK_ROW_W = TRK_ENTRY_W - 1;
 
+  // Fields that the tracker's compare and fault record need, kept by identifier
+  typedef struct packed {
+    logic [LADDR_W-1:0]  laddr;
+    logic [3:0]          opcode;
+    qd_tagop_e           tagop;
+    logic [TAG_W-1:0]    ptag;
+    logic [GRANULES-1:0] gmask;
+    logic                check;
+    logic                fetch;
+    logic                sync;
+  } qd_trk_field_t;
+
   // Lowest set bit of a bank vector as {found, index}, by a tree of pairs rather than a ripple
   function automatic logic [TRK_ROW_W:0] first_set(logic [TRK_ROWS-1:0] vector);
     logic [TRK_ROWS-1:0]                found;

@@ -21,12 +21,12 @@ module qd_tagx_trk
     output qd_creq_t [1:0] mc_req,
 
     // Tag cache
-    output logic      [1:0] tx_tc_look_valid,
-    input  logic            tc_tx_look_ready,
-    output qd_tlook_t [1:0] tx_tc_look,
-    input  logic      [1:0] tc_tx_done_valid,
-    input  qd_tdone_t [1:0] tc_tx_done,
-    input  logic      [1:0] tc_tx_acc_valid,
+    output logic      [1:0]               tx_tc_look_valid,
+    input  logic                          tc_tx_look_ready,
+    output qd_tlook_t [1:0]               tx_tc_look,
+    input  logic      [1:0]               tc_tx_done_valid,
+    input  qd_tdone_t [1:0]               tc_tx_done,
+    input  logic      [1:0]               tc_tx_acc_valid,
     input  logic      [1:0][TICKET_W-1:0] tc_tx_acc,
 
     // Read data buffer reservations
@@ -74,11 +74,11 @@ module qd_tagx_trk
     logic [CID_W-1:0]       id;
     logic [TRK_ENTRY_W-1:0] entry;
     logic                   read;
-    logic                store;
-    logic [LADDR_W-1:0]  laddr;
-    logic [GRANULES-1:0] gmask;
-    logic [ATAG_W-1:0]   stag;
-    logic [TICKET_W-1:0] ticket;
+    logic                   store;
+    logic [LADDR_W-1:0]     laddr;
+    logic [GRANULES-1:0]    gmask;
+    logic [ATAG_W-1:0]      stag;
+    logic [TICKET_W-1:0]    ticket;
   } pick_t;
 
   localparam int unsigned LOW_W = RANGE_W / 2;
@@ -93,149 +93,103 @@ module qd_tagx_trk
     logic                read;
   } meta_t;
 
-  // Fields that the compare and the fault record need, kept by identifier
-  typedef struct packed {
-    logic [LADDR_W-1:0]  laddr;
-    logic [3:0]          opcode;
-    qd_tagop_e           tagop;
-    logic [TAG_W-1:0]    ptag;
-    logic [GRANULES-1:0] gmask;
-    logic                check;
-    logic                fetch;
-    logic                sync;
-  } field_t;
-
-  localparam int unsigned FIELD_W = $bits(field_t);
-
   // Request decode
-  logic       [        1:0]                take;
-  logic       [        1:0]                lane_read;
-  logic       [        1:0]                lane_wline;
-  logic       [        1:0]                lane_wtags;
-  logic       [        1:0]                lane_range;
-  logic       [        1:0]                lane_fit;
-  logic       [        1:0]                lane_tagged;
-  logic       [        1:0]                lane_badop;
-  meta_t      [        1:0]                lane_meta;
-  field_t     [        1:0]                lane_field;
-  payload_t   [        1:0]                lane_payload;
+  logic          [        1:0]                  take;
+  logic          [        1:0]                  lane_read;
+  logic          [        1:0]                  lane_wline;
+  logic          [        1:0]                  lane_wtags;
+  logic          [        1:0]                  lane_range;
+  logic          [        1:0]                  lane_fit;
+  logic          [        1:0]                  lane_tagged;
+  logic          [        1:0]                  lane_badop;
+  meta_t         [        1:0]                  lane_meta;
+  logic          [        1:0][      CID_W-1:0] lane_id;
+  qd_trk_field_t [        1:0]                  lane_field;
+  payload_t      [        1:0]                  lane_payload;
 
   // Allocation
-  logic       [        1:0]                lane_bank;
-  logic       [        1:0][    ROW_W-1:0] free_row;
-  logic       [        1:0][    ROW_W-1:0] free_row_d;
-  logic       [        1:0]                free_any_d;
-  logic       [ENTRIES-1:0]                held_next;
-  logic       [        1:0][ TRK_ENTRY_W-1:0] lane_entry;
-  logic       [        1:0][  ENTRIES-1:0] lane_match;
-  logic       [        1:0][ TRK_ENTRY_W-1:0] lane_pred;
-  logic       [        1:0]                lane_wait;
-  logic                                    same_line;
-  logic       [ENTRIES-1:0]                alloc;
-  logic       [ENTRIES-1:0]                tail_clear;
+  logic          [        1:0]                  lane_bank;
+  logic          [        1:0][      ROW_W-1:0] free_row;
+  logic          [        1:0][      ROW_W-1:0] free_row_d;
+  logic          [        1:0]                  free_any_d;
+  logic          [ENTRIES-1:0]                  held_next;
+  logic          [        1:0][TRK_ENTRY_W-1:0] lane_entry;
+  logic          [        1:0][    ENTRIES-1:0] lane_match;
+  logic          [        1:0][TRK_ENTRY_W-1:0] lane_pred;
+  logic          [        1:0]                  lane_wait;
+  logic                                         same_line;
+  logic          [ENTRIES-1:0]                  alloc;
+  logic          [ENTRIES-1:0]                  tail_clear;
 
   // Entry events
-  logic       [ENTRIES-1:0]                taken_now;
-  logic       [ENTRIES-1:0]                pushed_now;
-  logic       [ENTRIES-1:0]                free_now;
-  logic       [ENTRIES-1:0]                look_req;
-  logic       [ENTRIES-1:0]                issue_req;
-  logic       [ENTRIES-1:0]                cmp_req;
-  logic       [ENTRIES-1:0]                look_load_set;
-  logic       [ENTRIES-1:0]                issue_load_set;
-  logic       [ENTRIES-1:0]                done_set;
-  logic       [ENTRIES-1:0]                answer_set;
-  logic       [ENTRIES-1:0]                suppress_set;
-  logic       [ENTRIES-1:0]                valid_d;
+  logic          [ENTRIES-1:0]                  taken_now;
+  logic          [ENTRIES-1:0]                  pushed_now;
+  logic          [ENTRIES-1:0]                  free_now;
+  logic          [ENTRIES-1:0]                  look_req;
+  logic          [ENTRIES-1:0]                  issue_req;
+  logic          [ENTRIES-1:0]                  cmp_req;
+  logic          [ENTRIES-1:0]                  look_load_set;
+  logic          [ENTRIES-1:0]                  issue_load_set;
+  logic          [ENTRIES-1:0]                  done_set;
+  logic          [ENTRIES-1:0]                  answer_set;
+  logic          [ENTRIES-1:0]                  suppress_set;
+  logic          [ENTRIES-1:0]                  valid_d;
 
   // Picks
-  logic       [        1:0]                look_pick_valid;
-  logic       [        1:0][    ROW_W-1:0] look_pick_row;
-  logic       [        1:0]                issue_pick_valid;
-  logic       [        1:0][    ROW_W-1:0] issue_pick_row;
-  logic       [        1:0]                cmp_pick_valid;
-  logic       [        1:0][    ROW_W-1:0] cmp_pick_row;
-  logic                                    look_load;
-  logic                                    out_load;
-  logic       [        1:0]                issue_load;
-  logic                                    mc_taken;
-  logic       [        1:0][PAYLOAD_W-1:0] bank_rdata;
-  pick_t      [        1:0]                look_pick;
-  qd_tlook_t  [        1:0]                look_next;
-  qd_crsp_t   [        1:0]                cmp_pick;
-  logic       [        1:0]                cmp_push;
+  logic          [        1:0]                  look_pick_valid;
+  logic          [        1:0][      ROW_W-1:0] look_pick_row;
+  logic          [        1:0]                  issue_pick_valid;
+  logic          [        1:0][      ROW_W-1:0] issue_pick_row;
+  logic          [        1:0]                  cmp_pick_valid;
+  logic          [        1:0][      ROW_W-1:0] cmp_pick_row;
+  logic                                         look_load;
+  logic                                         out_load;
+  logic          [        1:0]                  issue_load;
+  logic                                         mc_taken;
+  logic          [        1:0][  PAYLOAD_W-1:0] bank_rdata;
+  pick_t         [        1:0]                  look_pick;
+  qd_tlook_t     [        1:0]                  look_next;
+  qd_crsp_t      [        1:0]                  cmp_pick;
+  logic          [        1:0]                  cmp_push;
 
-  // Tickets
-  logic       [        1:0]                tick_take;
-  logic       [TAG_TICKETS-1:0]            tick_taken;
-  logic       [TAG_TICKETS-1:0]            tick_returned;
-  logic       [TAG_TICKETS-1:0]            tick_offered;
-  logic       [TAG_TICKETS-1:0]            tick_left;
-  logic       [        1:0]                tick_found_d;
-  logic       [        1:0][ TICKET_W-1:0] tick_cand_d;
-
-  // Lookup results
-  logic       [        1:0][    CID_W-1:0] done_id;
-  logic       [        1:0][TRK_ENTRY_W-1:0] done_entry;
-  logic       [        1:0]                done_read;
-  logic       [        1:0][ FIELD_W-1:0]  field_rdata [2];
-  logic       [        1:0]                done_err;
-  logic       [        1:0]                done_mism;
-  logic       [        1:0][ GRANULES-1:0] done_bad;
-  logic       [        1:0][ GRANULES-1:0] done_diff;
-  logic       [        1:0][   ATAG_W-1:0] done_atag;
-  logic       [        1:0][    RES_W-1:0] done_res;
-  logic       [        1:0]                fault_valid;
-  qd_fault_t  [        1:0]                fault;
+  // Tickets and lookup results
+  logic          [        1:0]                  tick_take;
+  logic          [        1:0][   TICKET_W-1:0] tick_cand_q;
+  logic                                         tick_ok_q;
+  logic          [        1:0]                  result_valid_q;
+  logic          [        1:0][TRK_ENTRY_W-1:0] result_entry_q;
+  logic          [        1:0]                  result_read_q;
+  logic          [        1:0][      RES_W-1:0] done_res;
+  logic          [        1:0]                  mismatch_event;
 
   // Entry state
-  logic       [ENTRIES-1:0]                valid_q;
-  logic       [ENTRIES-1:0]                freed_q;
-  logic       [ENTRIES-1:0]                tail_q;
-  logic       [ENTRIES-1:0]                wait_q;
-  logic       [ENTRIES-1:0][ TRK_ENTRY_W-1:0] pred_q;
-  logic       [ENTRIES-1:0]                need_look_q;
-  logic       [ENTRIES-1:0]                look_sent_q;
-  logic       [ENTRIES-1:0]                look_done_q;
-  logic       [ENTRIES-1:0]                need_mem_q;
-  logic       [ENTRIES-1:0]                issue_q;
-  logic       [ENTRIES-1:0]                need_cmp_q;
-  logic       [ENTRIES-1:0][    RES_W-1:0] res_q;
-  logic       [ENTRIES-1:0][  LADDR_W-1:0] laddr_q;
-  meta_t      [ENTRIES-1:0]                meta_q;
-  logic                                    ready_q;
-  logic       [        1:0][    ROW_W-1:0] free_row_q;
-  logic                                    bank_turn_q;
-  logic       [        1:0]                slot_valid_q;
-  logic       [        1:0]                slot_new_q;
-  logic                                    first_bank_q;
-  logic       [        1:0][    ROW_W-1:0] slot_row_q;
-  logic       [        1:0]                pick_valid_q;
-  pick_t      [        1:0]                pick_q;
-  logic       [RANGE_W-1:0]                prot_base_q;
-  logic       [        1:0]                look_valid_q;
-  qd_tlook_t  [        1:0]                look_out_q;
-  logic       [        1:0]                done_valid_q;
-  qd_tdone_t  [        1:0]                done_q;
-  logic       [        1:0]                acc_valid_q;
-  logic       [        1:0][ TICKET_W-1:0] acc_q;
-  logic       [        1:0]                result_valid_q;
-  qd_tdone_t  [        1:0]                result_q;
-  logic       [        1:0][TRK_ENTRY_W-1:0] result_entry_q;
-  logic       [        1:0][    CID_W-1:0] result_id_q;
-  logic       [        1:0]                result_read_q;
-  logic       [TAG_TICKETS-1:0]            tick_free_q;
-  logic       [        1:0][ TICKET_W-1:0] tick_cand_q;
-  logic                                    tick_ok_q;
-  logic       [        1:0]                tick_take_q;
-  logic       [        1:0][ TICKET_W-1:0] tick_prev_q;
-  logic       [TAG_TICKETS-1:0][    CID_W-1:0] tick_id_q;
-  logic       [TAG_TICKETS-1:0][TRK_ENTRY_W-1:0] tick_entry_q;
-  logic       [TAG_TICKETS-1:0]            tick_read_q;
-  logic       [TAG_TICKETS-1:0]            tick_bound_q;
-  logic       [        1:0]                fault_valid_q;
-  qd_fault_t  [        1:0]                fault_q;
-  qd_tx_evt_t                              evt_q;
+  logic          [ENTRIES-1:0]                  valid_q;
+  logic          [ENTRIES-1:0]                  freed_q;
+  logic          [ENTRIES-1:0]                  tail_q;
+  logic          [ENTRIES-1:0]                  wait_q;
+  logic          [ENTRIES-1:0][TRK_ENTRY_W-1:0] pred_q;
+  logic          [ENTRIES-1:0]                  need_look_q;
+  logic          [ENTRIES-1:0]                  look_sent_q;
+  logic          [ENTRIES-1:0]                  look_done_q;
+  logic          [ENTRIES-1:0]                  need_mem_q;
+  logic          [ENTRIES-1:0]                  issue_q;
+  logic          [ENTRIES-1:0]                  need_cmp_q;
+  logic          [ENTRIES-1:0][      RES_W-1:0] res_q;
+  logic          [ENTRIES-1:0][    LADDR_W-1:0] laddr_q;
+  meta_t         [ENTRIES-1:0]                  meta_q;
+  logic                                         ready_q;
+  logic          [        1:0][      ROW_W-1:0] free_row_q;
+  logic                                         bank_turn_q;
+  logic          [        1:0]                  slot_valid_q;
+  logic          [        1:0]                  slot_new_q;
+  logic                                         first_bank_q;
+  logic          [        1:0][      ROW_W-1:0] slot_row_q;
+  logic          [        1:0]                  pick_valid_q;
+  pick_t         [        1:0]                  pick_q;
+  logic          [RANGE_W-1:0]                  prot_base_q;
+  logic          [        1:0]                  look_valid_q;
+  qd_tlook_t     [        1:0]                  look_out_q;
+  qd_tx_evt_t                                   evt_q;
 
   function automatic logic [TRK_ENTRY_W-1:0] entry_of(logic [ROW_W-1:0] row, logic bank);
     entry_of = {row, bank};
@@ -300,6 +254,8 @@ module qd_tagx_trk
     assign lane_meta[lane].stag = req.atag;
     assign lane_meta[lane].store = lane_tagged[lane] && req.tagop == TAGOP_STORE;
     assign lane_meta[lane].read = lane_read[lane];
+
+    assign lane_id[lane] = req.id;
 
     assign lane_field[lane].laddr = req.laddr;
     assign lane_field[lane].opcode = req.opcode;
@@ -448,33 +404,10 @@ module qd_tagx_trk
         .rdata(bank_rdata[bank])
     );
 
-    // Keep the compare and fault fields of every tagged request by identifier, one pair of
-    // copies a bank, so that each result lane has a read port of each bank
-    logic             field_wen;
-    logic             field_lane;
-
-    assign field_lane = (lane_bank[0] == BANK) ? 1'b0 : 1'b1;
-    assign field_wen = take[field_lane] && lane_tagged[field_lane] && lane_bank[field_lane] == BANK;
-
-    for (genvar lane = 0; lane < 2; lane++) begin : g_field
-      qd_ram_1r1w #(
-          .DEPTH(C_IDS),
-          .WIDTH(FIELD_W)
-      ) u_field (
-          .clk  (clk),
-          .wen  (field_wen),
-          .waddr(cp_tx_req[field_lane].id),
-          .wdata(lane_field[field_lane]),
-          .ren  (done_valid_q[lane]),
-          .raddr(done_id[lane]),
-          .rdata(field_rdata[bank][lane])
-      );
-    end
-
     // Build the lookup of the picked head
     logic [TRK_ENTRY_W-1:0] look_entry;
     logic [TRK_ENTRY_W-1:0] cmp_entry;
-    logic [ LADDR_W-1:0] look_offset;
+    logic [LADDR_W-1:0] look_offset;
 
     assign look_entry = entry_of(look_pick_row[bank], BANK);
     assign cmp_entry = entry_of(cmp_pick_row[bank], BANK);
@@ -538,90 +471,49 @@ module qd_tagx_trk
   assign trk_cmp[0] = cmp_push[0] ? cmp_pick[0] : cmp_pick[1];
   assign trk_cmp[1] = cmp_pick[1];
 
-  // Pick two free tickets a cycle ahead, leaving out the two offered now whether or not they
-  // are taken, so the choice never waits for the lookup picks. A taken ticket leaves the free
-  // vector a cycle later, because the take arrives late with the tag cache's ready.
-  always_comb begin
-    tick_taken = '0;
-    tick_returned = '0;
-    tick_offered = '0;
-    for (int unsigned lane = 0; lane < 2; lane++) begin
-      if (tick_take_q[lane]) begin
-        tick_taken[tick_prev_q[lane]] = 1'b1;
-      end
-      if (done_valid_q[lane]) begin
-        tick_returned[done_q[lane].ticket] = 1'b1;
-      end
-      if (tick_ok_q) begin
-        tick_offered[tick_cand_q[lane]] = 1'b1;
-      end
-    end
-  end
+  // Tickets, results and faults
+  qd_tagx_trk_res u_res (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .active            (active),
+      .take              (take),
+      .lane_bank         (lane_bank),
+      .lane_tagged       (lane_tagged),
+      .lane_id           (lane_id),
+      .lane_field        (lane_field),
+      .tick_take         (tick_take),
+      .pick_id           ({pick_q[1].id, pick_q[0].id}),
+      .pick_entry        ({pick_q[1].entry, pick_q[0].entry}),
+      .pick_read         ({pick_q[1].read, pick_q[0].read}),
+      .tick_cand_q       (tick_cand_q),
+      .tick_ok_q         (tick_ok_q),
+      .tc_tx_done_valid  (tc_tx_done_valid),
+      .tc_tx_done        (tc_tx_done),
+      .tc_tx_acc_valid   (tc_tx_acc_valid),
+      .tc_tx_acc         (tc_tx_acc),
+      .answer_set        (answer_set),
+      .result_valid_q    (result_valid_q),
+      .result_entry_q    (result_entry_q),
+      .result_read_q     (result_read_q),
+      .done_res          (done_res),
+      .mismatch_event    (mismatch_event),
+      .trk_rd_done_valid (trk_rd_done_valid),
+      .trk_rd_done_id    (trk_rd_done_id),
+      .trk_rd_done_res   (trk_rd_done_res),
+      .trk_rd_done_atag  (trk_rd_done_atag),
+      .tx_flt_fault_valid(tx_flt_fault_valid),
+      .tx_flt_fault      (tx_flt_fault)
+  );
 
-  assign tick_left = tick_free_q & ~tick_offered & ~tick_taken;
-  assign {tick_found_d[0], tick_cand_d[0]} = ticket_lowest(tick_left);
-  assign {tick_found_d[1], tick_cand_d[1]} = ticket_highest(tick_left);
-
-  // Find the entry and identifier of each acceptance and result from its ticket
-  always_comb begin
-    answer_set = '0;
-    for (int unsigned lane = 0; lane < 2; lane++) begin
-      logic [TICKET_W-1:0] acc_ticket;
-      logic [TICKET_W-1:0] done_ticket;
-      acc_ticket = acc_q[lane];
-      done_ticket = done_q[lane].ticket;
-      done_id[lane] = tick_id_q[done_ticket];
-      done_entry[lane] = tick_entry_q[done_ticket];
-      done_read[lane] = tick_read_q[done_ticket];
-      if (acc_valid_q[lane] && tick_bound_q[acc_ticket] && tick_read_q[acc_ticket]) begin
-        answer_set[tick_entry_q[acc_ticket]] = 1'b1;
-      end
-      if (done_valid_q[lane] && tick_bound_q[done_ticket] && done_read[lane]) begin
-        answer_set[done_entry[lane]] = 1'b1;
-      end
-    end
-  end
-
-  // Compare the results with the fields kept by identifier
-  for (genvar lane = 0; lane < 2; lane++) begin : g_done
-    field_t m;
-
-    assign m = field_t'(field_rdata[result_entry_q[lane][0]][lane]);
-
-    always_comb begin
-      done_bad[lane] = result_q[lane].uncorr & (m.fetch ? {GRANULES{1'b1}} : m.gmask);
-      for (int unsigned g = 0; g < GRANULES; g++) begin
-        done_atag[lane][g*TAG_W+:TAG_W] = result_q[lane].uncorr[g] ? '0 : result_q[lane].atag[g*TAG_W+:TAG_W];
-        done_diff[lane][g] = m.gmask[g] && !result_q[lane].uncorr[g] &&
-            (result_q[lane].atag[g*TAG_W+:TAG_W] != m.ptag);
-      end
-    end
-
-    assign done_err[lane] = done_bad[lane] != '0;
-    assign done_mism[lane] = m.check && (done_diff[lane] != '0) && !done_err[lane];
-    assign done_res[lane] = done_err[lane] ? RES_ERR : (done_mism[lane] && m.sync) ? RES_MISM : RES_OK;
-
-    assign fault_valid[lane] = result_valid_q[lane] && (done_err[lane] || done_mism[lane]);
-    assign fault[lane].laddr = m.laddr;
-    assign fault[lane].gfail = done_err[lane] ? done_bad[lane] : done_diff[lane];
-    assign fault[lane].id = result_id_q[lane];
-    assign fault[lane].ptag = m.ptag;
-    assign fault[lane].atag = done_atag[lane];
-    assign fault[lane].opcode = m.opcode;
-    assign fault[lane].tagop = m.tagop;
-    assign fault[lane].sync = m.sync;
-    assign fault[lane].uncorr = done_err[lane];
-
-    assign trk_rd_done_valid[lane] = result_valid_q[lane] && result_read_q[lane];
-    assign trk_rd_done_id[lane] = result_id_q[lane];
-    assign trk_rd_done_res[lane] = done_res[lane];
-    assign trk_rd_done_atag[lane] = (m.fetch && !done_err[lane]) ? done_atag[lane] : '0;
-
+  // Read allocations and reservations
+  for (genvar lane = 0; lane < 2; lane++) begin : g_read
     assign trk_rd_alloc_valid[lane] = take[lane] && lane_read[lane];
     assign trk_rd_alloc_id[lane] = cp_tx_req[lane].id;
     assign trk_rd_alloc_known[lane] = !lane_tagged[lane];
 
-    assign trk_rd_reserve[lane] = slot_new_q[lane] && meta_q[entry_of(slot_row_q[lane], 1'(lane))].read;
+    assign trk_rd_reserve[lane] = slot_new_q[lane] && meta_q[entry_of(
+        slot_row_q[lane], 1'(lane)
+    )].read;
   end
 
   // A write keeps its entry until its result is compared. A damaged granule or a sync-mode
@@ -718,26 +610,17 @@ module qd_tagx_trk
   // Port state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q       <= 1'b0;
-      free_row_q    <= '0;
-      bank_turn_q   <= 1'b0;
-      slot_valid_q  <= '0;
-      slot_new_q    <= '0;
-      slot_row_q    <= '0;
-      first_bank_q  <= 1'b0;
-      pick_valid_q  <= '0;
-      prot_base_q   <= '0;
-      look_valid_q  <= '0;
-      done_valid_q  <= '0;
-      acc_valid_q   <= '0;
-      result_valid_q <= '0;
-      tick_free_q   <= '1;
-      tick_cand_q   <= '0;
-      tick_ok_q     <= 1'b0;
-      tick_take_q   <= '0;
-      tick_bound_q  <= '0;
-      fault_valid_q <= '0;
-      evt_q         <= '0;
+      ready_q      <= 1'b0;
+      free_row_q   <= '0;
+      bank_turn_q  <= 1'b0;
+      slot_valid_q <= '0;
+      slot_new_q   <= '0;
+      slot_row_q   <= '0;
+      first_bank_q <= 1'b0;
+      pick_valid_q <= '0;
+      prot_base_q  <= '0;
+      look_valid_q <= '0;
+      evt_q        <= '0;
     end else begin
       ready_q <= active && free_any_d[0] && free_any_d[1];
       free_row_q <= free_row_d;
@@ -763,30 +646,7 @@ module qd_tagx_trk
       if (out_load) begin
         look_valid_q <= {&pick_valid_q, |pick_valid_q};
       end
-      done_valid_q <= tc_tx_done_valid;
-      acc_valid_q <= tc_tx_acc_valid;
-      result_valid_q <= done_valid_q;
-      tick_free_q <= (tick_free_q & ~tick_taken) | tick_returned;
-      tick_cand_q <= tick_cand_d;
-      tick_take_q <= tick_take;
-      tick_ok_q <= active && (&tick_found_d) && (tick_cand_d[0] != tick_cand_d[1]);
-      for (int unsigned lane = 0; lane < 2; lane++) begin
-        if (acc_valid_q[lane] && tick_read_q[acc_q[lane]]) begin
-          tick_bound_q[acc_q[lane]] <= 1'b0;
-        end
-        if (done_valid_q[lane]) begin
-          tick_bound_q[done_q[lane].ticket] <= 1'b0;
-        end
-      end
-      // Fill a ticket's row from the pick register a cycle after the take, which keeps the tag
-      // cache's ready and the tracker search off the table. The lookup leaves a cycle later still.
-      for (int unsigned bank = 0; bank < 2; bank++) begin
-        if (tick_take_q[bank]) begin
-          tick_bound_q[tick_prev_q[bank]] <= 1'b1;
-        end
-      end
-      fault_valid_q <= {&fault_valid, |fault_valid};
-      evt_q.mismatch <= {result_valid_q[1] && done_mism[1], result_valid_q[0] && done_mism[0]};
+      evt_q.mismatch <= mismatch_event;
       evt_q.badop <= take & lane_badop;
     end
   end
@@ -800,26 +660,8 @@ module qd_tagx_trk
       look_out_q[0] <= pick_valid_q[0] ? look_next[0] : look_next[1];
       look_out_q[1] <= look_next[1];
     end
-    done_q <= tc_tx_done;
-    acc_q <= tc_tx_acc;
-    result_q <= done_q;
-    result_entry_q <= done_entry;
-    result_id_q <= done_id;
-    result_read_q <= done_read;
-    tick_prev_q <= tick_cand_q;
-    for (int unsigned bank = 0; bank < 2; bank++) begin
-      if (tick_take_q[bank]) begin
-        tick_id_q[tick_prev_q[bank]]    <= pick_q[bank].id;
-        tick_entry_q[tick_prev_q[bank]] <= pick_q[bank].entry;
-        tick_read_q[tick_prev_q[bank]]  <= pick_q[bank].read;
-      end
-    end
-    fault_q[0] <= fault_valid[0] ? fault[0] : fault[1];
-    fault_q[1] <= fault[1];
   end
 
-  assign tx_flt_fault_valid = fault_valid_q;
-  assign tx_flt_fault = fault_q;
   assign tx_flt_evt = evt_q;
 
   // The carve-out base is for the tag cache alone
