@@ -28,6 +28,7 @@ rtl/link/qd_rply_rb.sv
 rtl/link/qd_rply_rx.sv
 rtl/link/qd_rply.sv
 rtl/link/qd_rxup_dec.sv
+rtl/link/qd_rxup_half.sv
 rtl/link/qd_rxup.sv
 rtl/link/qd_txpk_pkg.sv
 rtl/link/qd_txpk_arb.sv

@@ -8,6 +8,7 @@ rtl/link/qd_txpk_line.sv
 rtl/link/qd_txpk_img.sv
 rtl/link/qd_txpk.sv
 rtl/link/qd_rxup_dec.sv
+rtl/link/qd_rxup_half.sv
 rtl/link/qd_rxup.sv
 dv/chk/qd_txpk_chk.sv
 dv/chk/qd_rxup_chk.sv
