@@ -545,17 +545,21 @@ Tag checker
 it is taken. The tracker has 64 entries in two banks of 32, even and odd entry numbers. Lane 0 is written into one
 bank and lane 1 into the other, and the bank that lane 0 takes alternates whenever a single request arrives. The free
 row of each bank is chosen a cycle ahead from the entries that are neither held nor being allocated, so an entry freed
-in a cycle can be allocated again two cycles later. The request ready is registered and is high only while each bank
-has such a free row, so a full tracker stops the home's request queue and nothing is dropped. The line address,
-identifier and lookup fields of an entry are flops. The fields that ``mc_req`` needs (opcode, identifier, line
-address, byte mask and line) are written into a 1R1W RAM per bank, so the held write data stays out of flops.
+in a cycle can be allocated again two cycles later. Each bank is searched both with and without the row it offers, and
+the take selects one result, so the request valid from ``qd_cport`` does not feed the search. The request ready is
+registered and is high only while each bank has such a free row, so a full tracker stops the home's request queue and
+nothing is dropped. The line address, identifier and lookup fields of an entry are flops. The fields that ``mc_req``
+needs (opcode, identifier, line address, byte mask and line) are written into a 1R1W RAM per bank, so the held write
+data stays out of flops.
 
 Same-line order is kept by a chain per line. Each entry carries a tail flag and a predecessor number. A new request
 compares its line address with the tail entries only, 64 compares a lane, and lane 1 also compares with lane 0. A hit
-makes the new entry wait on that predecessor and takes the tail flag from it. The compares read flops and the
-request as it leaves ``qd_cport``, so they fit the cycle and no RAM is searched. When an entry is freed, its number
-is registered and broadcast, and its successor stops waiting in the next cycle, which keeps the predecessor select
-off the paths that free an entry. An entry that is not waiting is the head of its
+makes the new entry wait on that predecessor and takes the tail flag from it. The compares read flops and the request
+as it leaves ``qd_cport``, so they fit the cycle and no RAM is searched. When an entry is freed, its number is
+registered and broadcast, and its successor stops waiting in the next cycle, which keeps the predecessor select off
+the paths that free an entry. A tail that is freed in the cycle in which a new request matches it does not hold that
+request. This case is found from the tail's own duty flags and by comparing its entry number with the picks of that
+cycle, not from the vector of freed entries, which comes too late. An entry that is not waiting is the head of its
 line, and only a head may look up its tags, go to ``mc_req`` or complete. Requests to different lines never wait on
 each other.
 

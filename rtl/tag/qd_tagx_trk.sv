@@ -81,9 +81,6 @@ module qd_tagx_trk
     logic [TICKET_W-1:0]    ticket;
   } pick_t;
 
-  localparam int unsigned LOW_W = RANGE_W / 2;
-  localparam int unsigned HIGH_W = RANGE_W - LOW_W;
-
   // Fields of an entry that its lookup and completion need
   typedef struct packed {
     logic [CID_W-1:0]    id;
@@ -112,11 +109,14 @@ module qd_tagx_trk
   logic          [        1:0][      ROW_W-1:0] free_row;
   logic          [        1:0][      ROW_W-1:0] free_row_d;
   logic          [        1:0]                  free_any_d;
-  logic          [ENTRIES-1:0]                  held_next;
   logic          [        1:0][TRK_ENTRY_W-1:0] lane_entry;
   logic          [        1:0][    ENTRIES-1:0] lane_match;
   logic          [        1:0][TRK_ENTRY_W-1:0] lane_pred;
+  logic          [        1:0][TRK_ENTRY_W-1:0] slot_entry;
+  logic          [        1:0]                  pred_held;
   logic          [        1:0]                  lane_wait;
+  logic          [        1:0]                  bank_taken;
+  logic          [        1:0]                  bank_wait;
   logic                                         same_line;
   logic          [ENTRIES-1:0]                  alloc;
   logic          [ENTRIES-1:0]                  tail_clear;
@@ -195,18 +195,35 @@ module qd_tagx_trk
     entry_of = {row, bank};
   endfunction
 
-  // Line address minus the protected base. The high half is subtracted twice, with and without
-  // the borrow of the low half, because a ripple through the whole region does not fit the cycle.
+  // Line address minus the protected base. The carries come from a log-deep tree of (generate,
+  // propagate) pairs, because synthesis folds a carry select back into a ripple through the whole
+  // region, and that ripple leaves too little of the cycle.
   function automatic logic [LADDR_W-1:0] region_offset(logic [LADDR_W-1:0] laddr,
                                                        logic [RANGE_W-1:0] base);
     logic [RANGE_W-1:0] region;
-    logic [LOW_W:0] low;
-    logic [HIGH_W-1:0] high;
+    logic [RANGE_W-1:0] half_sum;
+    logic [RANGE_W-1:0] gen;
+    logic [RANGE_W-1:0] prop;
+    logic [RANGE_W-1:0] carry;
     region = laddr[LADDR_W-1:REGION_LSB];
-    low = {1'b0, region[LOW_W-1:0]} - {1'b0, base[LOW_W-1:0]};
-    high = low[LOW_W] ? region[RANGE_W-1:LOW_W] + ~base[RANGE_W-1:LOW_W] :
-        region[RANGE_W-1:LOW_W] - base[RANGE_W-1:LOW_W];
-    return {high, low[LOW_W-1:0], laddr[REGION_LSB-1:0]};
+
+    // Add the complement of the base with a carry in of one
+    half_sum = region ^ ~base;
+    gen = region & ~base;
+    prop = half_sum;
+    for (int unsigned level = 0; (1 << level) < RANGE_W; level++) begin
+      for (int unsigned bit_index = 0; bit_index < RANGE_W; bit_index++) begin
+        // Join each bit to the group just below its own block of this level
+        if (((bit_index >> level) & 1) == 1) begin
+          gen[bit_index]  = gen[bit_index] | (prop[bit_index] & gen[((bit_index>>level)<<level)-1]);
+          prop[bit_index] = prop[bit_index] & prop[((bit_index>>level)<<level)-1];
+        end
+      end
+    end
+
+    // Carry into each bit, the carry in being one
+    carry = {gen[RANGE_W-2:0] | prop[RANGE_W-2:0], 1'b1};
+    return {half_sum ^ carry, laddr[REGION_LSB-1:0]};
   endfunction
 
   function automatic logic [ENTRIES-1:0] read_vec(meta_t [ENTRIES-1:0] meta);
@@ -279,12 +296,26 @@ module qd_tagx_trk
   assign lane_bank[0] = bank_turn_q;
   assign lane_bank[1] = !bank_turn_q;
   assign free_row = free_row_q;
-  assign held_next = valid_q | alloc;
 
+  // Search each bank with and without the row offered now, and let the take choose late. The take
+  // follows the port's valid, which arrives late, so it must not feed the search.
   for (genvar bank = 0; bank < 2; bank++) begin : g_free
-    assign {free_any_d[bank], free_row_d[bank]} = first_set(bank_of(~held_next, bank));
-  end
+    localparam logic BANK = 1'(bank);
 
+    logic [ ROWS-1:0] open_rows;
+    logic [ROW_W-1:0] keep_row;
+    logic [ROW_W-1:0] skip_row;
+    logic             keep_any;
+    logic             skip_any;
+
+    assign open_rows = bank_of(~valid_q, bank);
+    assign {keep_any, keep_row} = first_set(open_rows);
+    assign {skip_any, skip_row} = first_set(open_rows & ~(ROWS'(1) << free_row_q[bank]));
+    assign bank_taken[bank] = (take[0] && lane_bank[0] == BANK) || (take[1] && lane_bank[1] == BANK);
+    assign bank_wait[bank] = (lane_bank[0] == BANK) ? lane_wait[0] : lane_wait[1];
+    assign free_any_d[bank] = bank_taken[bank] ? skip_any : keep_any;
+    assign free_row_d[bank] = bank_taken[bank] ? skip_row : keep_row;
+  end
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_entry_of
     assign lane_entry[lane] = entry_of(free_row[lane_bank[lane]], lane_bank[lane]);
@@ -305,9 +336,37 @@ module qd_tagx_trk
 
   assign same_line = (cp_tx_req[1].laddr == cp_tx_req[0].laddr);
 
-  // A predecessor freed in this cycle no longer holds the new entry
-  assign lane_wait[0] = (lane_match[0] & ~free_now) != '0;
-  assign lane_wait[1] = same_line || ((lane_match[1] & ~free_now) != '0);
+  // Entries that the slots name
+  for (genvar bank = 0; bank < 2; bank++) begin : g_slot_entry
+    assign slot_entry[bank] = entry_of(slot_row_q[bank], 1'(bank));
+  end
+
+  // A predecessor freed in this cycle no longer holds the new entry. Its duties and its slot
+  // are read through the one-hot match, and its completion pick is found by comparing entry
+  // numbers, because the wide free vector comes through the pick trees too late here.
+  for (genvar lane = 0; lane < 2; lane++) begin : g_wait
+    logic pred_any;
+    logic pred_look;
+    logic pred_mem;
+    logic pred_cmp;
+    logic pred_taken;
+    logic pred_pushed;
+
+    assign pred_any = lane_match[lane] != '0;
+    assign pred_look = (lane_match[lane] & need_look_q & ~look_done_q) != '0;
+    assign pred_mem = (lane_match[lane] & need_mem_q) != '0;
+    assign pred_cmp = (lane_match[lane] & need_cmp_q) != '0;
+    assign pred_taken = mc_taken &&
+        ((slot_valid_q[0] && lane_match[lane][slot_entry[0]]) ||
+         (slot_valid_q[1] && lane_match[lane][slot_entry[1]]));
+    assign pred_pushed = cmp_push[lane_pred[lane][0]] &&
+        cmp_pick_row[lane_pred[lane][0]] == lane_pred[lane][TRK_ENTRY_W-1:1];
+    assign pred_held[lane] = pred_any &&
+        (pred_look || (pred_mem && !pred_taken) || (pred_cmp && !pred_pushed));
+  end
+
+  assign lane_wait[0] = pred_held[0];
+  assign lane_wait[1] = same_line || pred_held[1];
 
   always_comb begin
     alloc = '0;
@@ -583,7 +642,6 @@ module qd_tagx_trk
       for (int unsigned lane = 0; lane < 2; lane++) begin
         if (take[lane]) begin
           tail_q[lane_entry[lane]] <= (lane == 1) || !(take[1] && same_line);
-          wait_q[lane_entry[lane]] <= lane_wait[lane];
           pred_q[lane_entry[lane]] <= (lane == 1 && same_line) ? lane_entry[0] : lane_pred[lane];
           need_look_q[lane_entry[lane]] <= lane_tagged[lane];
           look_sent_q[lane_entry[lane]] <= 1'b0;
@@ -592,6 +650,13 @@ module qd_tagx_trk
           issue_q[lane_entry[lane]] <= 1'b0;
           need_cmp_q[lane_entry[lane]] <= lane_wtags[lane];
           res_q[lane_entry[lane]] <= RES_OK;
+        end
+      end
+
+      // Write the wait flag by bank, so each lane's late wait result drives one bank of flags
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        if (bank_taken[bank]) begin
+          wait_q[entry_of(free_row_q[bank], bank[0])] <= bank_wait[bank];
         end
       end
     end
