@@ -242,11 +242,11 @@ Each proof was shown to fail on a copy of the RTL with a one-line fault. The fau
      - The replay timer expires one cycle late
      - Fails
    * - ``qd_tagx_trk``
-     - The free row search leaves out the entries allocated in the same cycle
-     - Fails
+     - The free row search offers again the row taken in the same cycle
+     - Fails at step 3
    * - ``qd_tagx_trk``
      - A lane 0 request never waits for an earlier request to its line
-     - Fails
+     - Fails at step 4
    * - ``qd_axib_tab``
      - A new burst becomes the head of its ID when one earlier burst of the ID is open
      - Fails at step 4

@@ -1074,6 +1074,64 @@ change before the replacement change was joined, and the figure of the last RTL 
 known issue. The fix not yet made is to select the write-back entry to merge from a one-hot head register, as the
 bank's way choice already does, so the head pointer drives no decoder.
 
+The tag checker's tracker paths
+-------------------------------
+
+A whole-design run left four registers of the tag checker's tracker within 100 ps of the clock. Each path was
+changed in the RTL, and the latency and throughput that the tag checker's tests measure did not change.
+
+- The lookup register takes the line's offset from the protected base. The offset is now summed by a log-deep
+  tree of carry pairs, because synthesis had folded the earlier carry select of two halves back into one ripple
+  through 32 bits.
+- Each bank's free row is searched both with and without the row that the bank offers, and the take selects one
+  result. The take follows the request valid of ``qd_cport``, which arrives late, so it no longer feeds the search
+  of ``free_row_q`` and ``ready_q``.
+- A new request's wait flag no longer reads the vector of entries freed in the cycle. The tail's duties and memory
+  slot are read through the one-hot tail match, its completion pick is found by comparing entry numbers, and the
+  flag is written by bank, so each late result drives 32 flags instead of 64.
+
+.. list-table:: Setup slack of the tracker registers (ps)
+   :header-rows: 1
+
+   * - Register
+     - Whole design, before
+     - Whole design, after
+     - Unit alone, before
+     - Unit alone, after
+   * - ``look_out_q``
+     - +58.3
+     - +1,136.9
+     - above +139
+     - +922.9
+   * - ``free_row_q``
+     - +84.5
+     - +642.3
+     - above +139
+     - +561.6
+   * - ``ready_q``
+     - +95.4
+     - +607.9
+     - above +139
+     - +554.1
+   * - ``wait_q``
+     - +84.5
+     - +174.7
+     - +95.5
+     - +249.5
+   * - Worst of the tag checker
+     - +58.3
+     - +174.7
+     - +95.5
+     - +132.3 (``u_rdat.head_q``)
+
+The whole-design figures after the change come from ``make synth TOOL_THREADS=2``, and the unit figures from
+``make synth TOP=qd_tagx TOOL_THREADS=2``. The unit report lists only its 200 worst endpoints, so "above +139"
+means that the register was not among them. The worst tracker register of the unit after the change is
+``need_cmp_q`` at +150.9 ps. A whole-design run of the same RTL before the change, but with the tracker already
+split into two modules, gave ``look_out_q`` +118.4 and ``wait_q`` +107.1 ps, which shows how far these paths move
+from run to run. Between the five whole-design runs of this section, the worst slack of ``qd_txpk`` ranged from
+-19.8 to -232.2 ps with no change to its RTL.
+
 What was not run
 ----------------
 
