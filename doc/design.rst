@@ -558,10 +558,10 @@ makes the new entry wait on that predecessor and takes the tail flag from it. Th
 as it leaves ``qd_cport``, so they fit the cycle and no RAM is searched. When an entry is freed, its number is
 registered and broadcast, and its successor stops waiting in the next cycle, which keeps the predecessor select off
 the paths that free an entry. A tail that is freed in the cycle in which a new request matches it does not hold that
-request. This case is found from the tail's own duty flags and by comparing its entry number with the picks of that
-cycle, not from the vector of freed entries, which comes too late. An entry that is not waiting is the head of its
-line, and only a head may look up its tags, go to ``mc_req`` or complete. Requests to different lines never wait on
-each other.
+request. This case is found from the tail's own duty flags and from the entries that the memory slots and the
+completion picks of that cycle name, not from the vector of freed entries, which comes too late. An entry that is not
+waiting is the head of its line, and only a head may look up its tags, go to ``mc_req`` or complete. Requests to
+different lines never wait on each other.
 
 .. list-table:: Entry contents at allocation
    :header-rows: 1
