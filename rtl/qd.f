@@ -28,6 +28,7 @@ rtl/link/qd_rply_rb.sv
 rtl/link/qd_rply_rx.sv
 rtl/link/qd_rply.sv
 rtl/link/qd_rxup_dec.sv
+rtl/link/qd_rxup_half.sv
 rtl/link/qd_rxup.sv
 rtl/link/qd_txpk_pkg.sv
 rtl/link/qd_txpk_arb.sv
@@ -49,6 +50,7 @@ rtl/proto/qd_axib_mgr.sv
 rtl/proto/qd_axib.sv
 rtl/proto/qd_strm.sv
 rtl/tag/qd_tagx_pick.sv
+rtl/tag/qd_tagx_trk_res.sv
 rtl/tag/qd_tagx_trk.sv
 rtl/tag/qd_tagx_rdat.sv
 rtl/tag/qd_tagx.sv
