@@ -175,12 +175,12 @@ Results
 -------
 
 The figures below come from ``make pnr`` and ``make equiv`` with the port delays counted from the reference flop,
-two units at a time on two threads each, on a shared machine. ``qd_crd`` and ``qd_crc`` were run before the reads
-past array ends were removed and the 1R1W RAMs were built from ``fakeregfile_64x64``, which changed neither of them,
-and the other seven after. The remaining three units must be laid out with these constraints on the final RTL. Cells
-are the standard cells after layout (buffers, ties and taps included, fill left out), and area is that of the cells
-and macros. Slack is in ps. Hold buffers are those that timing repair inserted after the clock tree and after global
-routing. No setup buffers were inserted in these units.
+one or two units at a time on two threads each, on a shared machine. Each unit was run on the RTL of the day as it
+stood at the time of its run, after the reads past array ends were removed and the 1R1W RAMs were built from
+``fakeregfile_64x64``. The RTL of several units changed afterwards, so every unit must be laid out again on the
+final RTL. Cells are the standard cells after layout (buffers, ties and taps included, fill left out), and area is
+that of the cells and macros. Slack is in ps. Hold and setup buffers are those that timing repair inserted after
+floorplan, the clock tree and global routing.
 
 .. list-table:: Layout by unit (``make pnr``)
    :header-rows: 1
@@ -196,6 +196,7 @@ routing. No setup buffers were inserted in these units.
      - Setup BC
      - Hold BC
      - Hold buffers
+     - Setup buffers
      - Result
    * - ``qd_cport``
      - 161,855
@@ -208,6 +209,20 @@ routing. No setup buffers were inserted in these units.
      - 915.5
      - 24.4
      - 3,011
+     - 0
+     - clean
+   * - ``qd_tagc``
+     - 375,153
+     - 94,927.7
+     - 220
+     - 364,597 of 364,597
+     - 0
+     - 309.2
+     - 54.5
+     - 810.8
+     - 13.8
+     - 1,441
+     - 0
      - clean
    * - ``qd_txpk``
      - 139,581
@@ -220,17 +235,19 @@ routing. No setup buffers were inserted in these units.
      - 706.6
      - 31.7
      - 1
+     - 0
      - clean
    * - ``qd_rxup``
-     - 98,026
-     - 11,592.8
+     - 97,778
+     - 11,600.3
      - 0
-     - 93,357 of 93,357
+     - 93,108 of 93,108
      - 0
-     - 748.5
-     - 58.0
-     - 1,016.9
-     - 28.2
+     - 789.6
+     - 50.2
+     - 1,023.9
+     - 27.9
+     - 1
      - 0
      - clean
    * - ``qd_axib``
@@ -244,18 +261,20 @@ routing. No setup buffers were inserted in these units.
      - 963.1
      - 23.4
      - 3,543
+     - 0
      - clean
-   * - ``qd_flt``
-     - 31,148
-     - 4,311.6
+   * - ``qd_tagx``
+     - 140,761
+     - 34,071.5
+     - 72
+     - 136,554 of 136,554
      - 0
-     - 30,273 of 30,273
-     - 0
-     - 139.0
-     - 46.6
-     - 794.8
-     - 39.3
-     - 1
+     - 225.7
+     - 11.6
+     - 729.3
+     - 13.7
+     - 2,480
+     - 16
      - clean
    * - ``qd_strm``
      - 31,812
@@ -268,6 +287,33 @@ routing. No setup buffers were inserted in these units.
      - 1,102.3
      - 33.0
      - 187
+     - 0
+     - clean
+   * - ``qd_flt``
+     - 31,148
+     - 4,311.6
+     - 0
+     - 30,273 of 30,273
+     - 0
+     - 139.0
+     - 46.6
+     - 794.8
+     - 39.3
+     - 1
+     - 0
+     - clean
+   * - ``qd_lsm``
+     - 11,162
+     - 1,193.0
+     - 0
+     - 12,600 of 12,600
+     - 0
+     - 813.9
+     - 35.0
+     - 1,151.4
+     - 26.9
+     - 0
+     - 11
      - clean
    * - ``qd_crc``
      - 25,537
@@ -279,6 +325,7 @@ routing. No setup buffers were inserted in these units.
      - 21.1
      - 1,247.9
      - 30.1
+     - 0
      - 0
      - clean
    * - ``qd_rply``
@@ -292,6 +339,7 @@ routing. No setup buffers were inserted in these units.
      - 945.8
      - 33.7
      - 2
+     - 0
      - clean
    * - ``qd_crd``
      - 2,809
@@ -304,12 +352,13 @@ routing. No setup buffers were inserted in these units.
      - 1,221.8
      - 45.7
      - 0
+     - 0
      - clean
 
-A run of ``qd_crd`` with a virtual port clock without latency, as before, inserted 132 hold buffers. The hold
-repair of ``qd_cport`` found 97 endpoints short by up to 18.2 ps after the clock tree and inserted 424 buffers, and
-94 short by up to 10.7 ps after global routing and inserted 2,587. With the virtual port clock of 200 ps, the same
-unit had found 22,710 endpoints short after the clock tree and inserted 31,246 buffers.
+All twelve units are clean. A run of ``qd_crd`` with a virtual port clock without latency, as before, inserted 132
+hold buffers. The hold repair of ``qd_cport`` found 97 endpoints short by up to 18.2 ps after the clock tree and
+inserted 424 buffers, and 94 short by up to 10.7 ps after global routing and inserted 2,587. With the virtual port
+clock of 200 ps, the same unit had found 22,710 endpoints short after the clock tree and inserted 31,246 buffers.
 
 A timing report after the clock tree shows the reference at work. In ``qd_crd`` the clock reaches the reference flop
 78 ps after the clock port at WC and 43 ps at BC, in ``qd_rply`` 355 ps at WC and 208 ps at BC, and in ``qd_cport``
@@ -323,16 +372,22 @@ port delays from those arrivals, and met setup and hold at both corners with 52 
      - Result
    * - ``qd_cport``
      - Equivalent (212 s, two threads)
+   * - ``qd_tagc``
+     - Failed before the check (index past an array end in the reference). Equivalent without the guard (209 s, two threads)
    * - ``qd_txpk``
      - Equivalent (166 s)
    * - ``qd_rxup``
-     - Equivalent (97 s)
+     - Equivalent (54 s)
    * - ``qd_axib``
-     - Failed before the check, with an index that can pass the end of an array in its reference
-   * - ``qd_flt``
-     - Equivalent (11 s)
+     - Failed before the check (index past an array end in the reference). Equivalent without the guard (122 s)
+   * - ``qd_tagx``
+     - Failed before the check (index past an array end in the reference). Equivalent without the guard (89 s)
    * - ``qd_strm``
      - Equivalent (42 s)
+   * - ``qd_flt``
+     - Equivalent (11 s)
+   * - ``qd_lsm``
+     - Equivalent (2 s)
    * - ``qd_crc``
      - Equivalent (22 s)
    * - ``qd_rply``
@@ -348,9 +403,9 @@ netlist: every control output of both dies was known in each of the 2,000 cycles
 Run times
 ---------
 
-The layout times of the nine units above come from their runs, on two threads each while the eight cores ran up to
-twice as many jobs. The others come from earlier runs on one thread each, with the constraints of that time, so
-expect shorter times on a quiet machine. ``qd_tagc`` has no time.
+The times come from the runs above, on two threads each while the eight cores ran up to twice as many jobs, so
+expect shorter times on a quiet machine. The layout of ``qd_tagc`` took 5.7 GB of memory at its peak, and each other
+unit 2.7 GB or less.
 
 .. list-table::
    :header-rows: 1
@@ -358,11 +413,11 @@ expect shorter times on a quiet machine. ``qd_tagc`` has no time.
    * - Step
      - Time
    * - Synthesis of a unit for layout
-     - 1 s (``qd_crd``) to 102 s (``qd_cport``)
+     - 1 s (``qd_crd``, ``qd_lsm``) to 102 s (``qd_cport``)
    * - Layout of a unit
-     - 96 s (``qd_crd``), 96 s (``qd_rply``), 134 s (``qd_crc``), 240 s (``qd_lsm``), 131 s (``qd_flt``), 297 s (``qd_strm``), 343 s (``qd_rxup``), 422 s (``qd_axib``), 563 s (``qd_txpk``), 853 s (``qd_cport``), 997 s (``qd_tagx``)
+     - 47 s (``qd_lsm``), 96 s (``qd_crd``, ``qd_rply``), 131 s (``qd_flt``), 134 s (``qd_crc``), 253 s (``qd_rxup``), 297 s (``qd_strm``), 318 s (``qd_tagx``), 422 s (``qd_axib``), 563 s (``qd_txpk``), 776 s (``qd_tagc``), 853 s (``qd_cport``)
    * - Equivalence of a unit
-     - 5 s (``qd_crd``) to 212 s (``qd_cport``, two threads)
+     - 2 s (``qd_lsm``) to 212 s (``qd_cport``, two threads)
    * - Synthesis of the whole design for ``make gls`` and ``make xcheck``
      - about 5 minutes, once for both
    * - ``make gls`` after synthesis
@@ -375,8 +430,9 @@ Known issues
 
 These are not fixed.
 
-- ``qd_tagc`` has never been laid out to the end, so it has no figures.
-- ``make equiv`` fails ``qd_axib`` before the check, because its reference still lists an index that can pass the end
-  of an array. The same finding comes from ``qd_axib_mgr`` and ``qd_axib_wr`` alone, and no warning of the
-  reference's run names the read. The check run on the same job without the guard proved the unit equal in 122 s, so no
-  unknown value reaches a register or an output.
+- ``make equiv`` fails ``qd_axib``, ``qd_tagc`` and ``qd_tagx`` before the check, because the reference of each
+  still holds an index that can pass the end of an array, and its run gives no warning that names the read. The
+  same findings come from ``qd_tagc_bank``, ``qd_tagx_rdat``, ``qd_axib_mgr`` and ``qd_axib_wr`` alone. A read
+  that a test keeps in range gives this finding too (seen on a small module), and ``qd_tagx_rdat`` has such reads,
+  for example ``head_valid_q[slot+sent_count]`` under ``slot + sent_count < HEAD``. The check run on the same jobs
+  without the guard proved all three units equal, so no such value reaches a register or an output.
