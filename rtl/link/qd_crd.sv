@@ -42,6 +42,13 @@ module qd_crd
   logic [POOLS-1:0][  CRD_W-1:0] owed_q;
   logic [POOLS-1:0][  RET_W-1:0] ret_d;
   logic [POOLS-1:0][  RET_W-1:0] ret_q;
+  logic [POOLS-1:0][  CRD_W-1:0] owed_keep;
+  logic [POOLS-1:0][  CRD_W-1:0] owed_sent;
+  logic [POOLS-1:0][  RET_W-1:0] ret_keep;
+  logic [POOLS-1:0][  RET_W-1:0] ret_sent;
+  logic                          keep_any;
+  logic                          sent_any;
+  logic                          pending_d;
   logic                          pending_q;
   logic                          overflow_q;
 
@@ -105,22 +112,32 @@ module qd_crd
     end
   end
 
-  // Returns owed to the peer
+  // Returns owed to the peer. The packer decides late whether this cycle's flit takes the returns, so both
+  // outcomes are prepared and the decision only selects one.
   always_comb begin
+    keep_any = 1'b0;
+    sent_any = 1'b0;
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      owed_d[pool] = owed_q[pool] + CRD_W'(cp_crd_free[pool]);
-      if (pk_crd_ret_taken) begin
-        owed_d[pool] = owed_d[pool] - CRD_W'(ret_q[pool]);
-      end
+      owed_keep[pool] = owed_q[pool] + CRD_W'(cp_crd_free[pool]);
+      owed_sent[pool] = owed_keep[pool] - CRD_W'(ret_q[pool]);
+      owed_d[pool] = pk_crd_ret_taken ? owed_sent[pool] : owed_keep[pool];
 
       // The snapshot already counts every entry freed before this cycle
       if (lsm_crd_snap) begin
         owed_d[pool] = CRD_W'(cp_crd_free[pool]);
+        owed_keep[pool] = owed_d[pool];
+        owed_sent[pool] = owed_d[pool];
       end
 
-      ret_d[pool] = (owed_d[pool] > CRD_W'(RET_MAX)) ? RET_MAX : owed_d[pool][RET_W-1:0];
+      ret_keep[pool] = (owed_keep[pool] > CRD_W'(RET_MAX)) ? RET_MAX : owed_keep[pool][RET_W-1:0];
+      ret_sent[pool] = (owed_sent[pool] > CRD_W'(RET_MAX)) ? RET_MAX : owed_sent[pool][RET_W-1:0];
+      keep_any = keep_any || (owed_keep[pool] != '0);
+      sent_any = sent_any || (owed_sent[pool] != '0);
     end
   end
+
+  assign ret_d     = pk_crd_ret_taken ? ret_sent : ret_keep;
+  assign pending_d = pk_crd_ret_taken ? sent_any : keep_any;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,7 +151,7 @@ module qd_crd
     end else begin
       owed_q    <= owed_d;
       ret_q     <= ret_d;
-      pending_q <= |owed_d;
+      pending_q <= pending_d;
     end
   end
 
