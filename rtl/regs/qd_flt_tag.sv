@@ -210,9 +210,29 @@ module qd_flt_tag
   assign flt_tc_rop.base = range_base_q;
   assign flt_tc_rop.limit = range_limit_q;
 
-  // Turn a record of the tag cache into a line address, a cycle after it arrives
-  logic        cache_valid_q;
-  qd_flt_rec_t cache_record_q;
+  // Turn a record of the tag cache into a line address, a cycle after it arrives. The add is split and
+  // its upper half is chosen by the lower half's carry, because synthesis built it as one ripple chain of
+  // 32 full adders that filled the cycle.
+  localparam int unsigned ADD_SPLIT = 24;
+  localparam int unsigned ADD_HIGH_W = LADDR_W - ADD_SPLIT;
+
+  logic                  cache_valid_q;
+  qd_flt_rec_t           cache_record_q;
+  logic [   LADDR_W-1:0] cache_base;
+  logic [   LADDR_W-1:0] cache_offset;
+  logic [   ADD_SPLIT:0] cache_low;
+  logic [ADD_HIGH_W-1:0] cache_high_plain;
+  logic [ADD_HIGH_W-1:0] cache_high_carry;
+  logic [   LADDR_W-1:0] cache_laddr;
+
+  assign cache_base       = {prot_base_q, (RANGE_LSB - 6)'(0)};
+  assign cache_offset     = {tc_flt_evt.fault.tline, TCHUNK_W'(0)};
+  assign cache_low        = {1'b0, cache_base[ADD_SPLIT-1:0]} + {1'b0, cache_offset[ADD_SPLIT-1:0]};
+  assign cache_high_plain = cache_base[LADDR_W-1:ADD_SPLIT] + cache_offset[LADDR_W-1:ADD_SPLIT];
+  assign cache_high_carry = cache_base[LADDR_W-1:ADD_SPLIT] + cache_offset[LADDR_W-1:ADD_SPLIT] +
+      ADD_HIGH_W'(1);
+  assign cache_laddr      = {cache_low[ADD_SPLIT] ? cache_high_carry : cache_high_plain,
+                             cache_low[ADD_SPLIT-1:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,8 +245,7 @@ module qd_flt_tag
   always_ff @(posedge clk) begin
     if (tc_flt_evt.fault_valid) begin
       cache_record_q              <= '0;
-      cache_record_q.fault.laddr  <= {prot_base_q, (RANGE_LSB - 6)'(0)} +
-          {tc_flt_evt.fault.tline, TCHUNK_W'(0)};
+      cache_record_q.fault.laddr  <= cache_laddr;
       cache_record_q.fault.uncorr <= 1'b1;
       cache_record_q.cache        <= 1'b1;
       cache_record_q.set_only     <= tc_flt_evt.fault.set_only;
