@@ -29,9 +29,13 @@ module qd_crd
   // One spare bit keeps a count that overflows from wrapping back into range
   localparam int unsigned SUM_W = CRD_W + 1;
   localparam logic [RET_W-1:0] RET_MAX = {RET_W{1'b1}};
+  localparam logic [POOLS-1:0][SUM_W-1:0] LESS_ONE_RESET = {POOLS{SUM_W'(0) - SUM_W'(1)}};
+  localparam logic [POOLS-1:0][SUM_W-1:0] LESS_TWO_RESET = {POOLS{SUM_W'(0) - SUM_W'(2)}};
 
   logic [POOLS-1:0][  SUM_W-1:0] credit_d;
   logic [POOLS-1:0][  SUM_W-1:0] credit_q;
+  logic [POOLS-1:0][  SUM_W-1:0] less_one_q;
+  logic [POOLS-1:0][  SUM_W-1:0] less_two_q;
   logic [POOLS-1:0][DEBIT_W-1:0] debit_q;
   logic [POOLS-1:0][  SUM_W-1:0] spendable;
   logic [POOLS-1:0][  CRD_W-1:0] limit;
@@ -46,10 +50,6 @@ module qd_crd
   logic [POOLS-1:0][  CRD_W-1:0] owed_sent;
   logic [POOLS-1:0][  RET_W-1:0] ret_keep;
   logic [POOLS-1:0][  RET_W-1:0] ret_sent;
-  logic                          keep_any;
-  logic                          sent_any;
-  logic                          pending_d;
-  logic                          pending_q;
   logic                          overflow_q;
 
   logic [POOLS-1:0][  CRD_W-1:0] init_q;
@@ -62,11 +62,14 @@ module qd_crd
   end
 
   // Apply each debit a cycle after the take. The take ends late in the cycle, so the debit is registered
-  // first, and the stored count keeps it until the next cycle takes it off.
+  // first, and the stored count keeps it until the next cycle takes it off. The count is also stored less
+  // one and less two, and the registered debit selects among the three, because the packer's take starts
+  // from this count. The packer debits a pool by two at most.
   always_comb begin
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      spendable[pool] = credit_q[pool] - SUM_W'(debit_q[pool]);
-      credit_d[pool]  = spendable[pool];
+      spendable[pool] = debit_q[pool][1] ? less_two_q[pool] :
+          (debit_q[pool][0] ? less_one_q[pool] : credit_q[pool]);
+      credit_d[pool] = spendable[pool];
       if (up_crd_ret_valid) begin
         credit_d[pool] = credit_d[pool] + SUM_W'(up_crd_ret[pool]);
       end
@@ -81,14 +84,22 @@ module qd_crd
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      credit_q <= '0;
-      debit_q  <= '0;
+      credit_q   <= '0;
+      less_one_q <= LESS_ONE_RESET;
+      less_two_q <= LESS_TWO_RESET;
+      debit_q    <= '0;
     end else if (lsm_crd_clear) begin
-      credit_q <= '0;
-      debit_q  <= '0;
+      credit_q   <= '0;
+      less_one_q <= LESS_ONE_RESET;
+      less_two_q <= LESS_TWO_RESET;
+      debit_q    <= '0;
     end else begin
       credit_q <= credit_d;
-      debit_q  <= pk_crd_debit;
+      for (int unsigned pool = 0; pool < POOLS; pool++) begin
+        less_one_q[pool] <= credit_d[pool] - SUM_W'(1);
+        less_two_q[pool] <= credit_d[pool] - SUM_W'(2);
+      end
+      debit_q <= pk_crd_debit;
     end
   end
 
@@ -115,8 +126,6 @@ module qd_crd
   // Returns owed to the peer. The packer decides late whether this cycle's flit takes the returns, so both
   // outcomes are prepared and the decision only selects one.
   always_comb begin
-    keep_any = 1'b0;
-    sent_any = 1'b0;
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
       owed_keep[pool] = owed_q[pool] + CRD_W'(cp_crd_free[pool]);
       owed_sent[pool] = owed_keep[pool] - CRD_W'(ret_q[pool]);
@@ -131,27 +140,21 @@ module qd_crd
 
       ret_keep[pool] = (owed_keep[pool] > CRD_W'(RET_MAX)) ? RET_MAX : owed_keep[pool][RET_W-1:0];
       ret_sent[pool] = (owed_sent[pool] > CRD_W'(RET_MAX)) ? RET_MAX : owed_sent[pool][RET_W-1:0];
-      keep_any = keep_any || (owed_keep[pool] != '0);
-      sent_any = sent_any || (owed_sent[pool] != '0);
     end
   end
 
-  assign ret_d     = pk_crd_ret_taken ? ret_sent : ret_keep;
-  assign pending_d = pk_crd_ret_taken ? sent_any : keep_any;
+  assign ret_d = pk_crd_ret_taken ? ret_sent : ret_keep;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owed_q    <= '0;
-      ret_q     <= '0;
-      pending_q <= 1'b0;
+      owed_q <= '0;
+      ret_q  <= '0;
     end else if (lsm_crd_clear) begin
-      owed_q    <= '0;
-      ret_q     <= '0;
-      pending_q <= 1'b0;
+      owed_q <= '0;
+      ret_q  <= '0;
     end else begin
-      owed_q    <= owed_d;
-      ret_q     <= ret_d;
-      pending_q <= pending_d;
+      owed_q <= owed_d;
+      ret_q  <= ret_d;
     end
   end
 
@@ -176,7 +179,7 @@ module qd_crd
   end
 
   assign crd_pk_ret         = ret_q;
-  assign crd_pk_ret_pending = pending_q;
+  assign crd_pk_ret_pending = |owed_q;
   assign crd_lsm_init       = init_q;
   assign crd_lsm_overflow   = overflow_q;
 
