@@ -52,6 +52,13 @@ module qd_txpk
   logic        [      SRCS-1:0]                                               line_take_q;
   logic                                                                       open_busy_q;
   logic        [    USED_W-1:0]                                               open_used;
+  logic        [    USED_W-1:0]                                               size_sum;
+  logic        [    USED_W-1:0]                                               size_carry;
+  logic                                                                       open_over;
+  logic        [     SUM_W-1:0]                                               open_room_line;
+  logic        [     SUM_W-1:0]                                               open_room_flat;
+  logic        [     SUM_W-1:0]                                               plan_room_line;
+  logic        [     SUM_W-1:0]                                               plan_room_flat;
   logic                                                                       open_line;
 
   // Lines on their way into the frame
@@ -94,6 +101,7 @@ module qd_txpk
   logic        [      SRCS-1:0][           1:0]                               src_ext;
   logic        [      SRCS-1:0]                                               src_request;
   logic        [      SRCS-1:0]                                               plan_request;
+  logic        [      SRCS-1:0]                                               plan_single;
   logic        [      SRCS-1:0][      SRCS-1:0]                               src_before;
   logic        [      SRCS-1:0]                                               src_spent;
   logic        [      SRCS-1:0]                                               head_line;
@@ -142,6 +150,18 @@ module qd_txpk
     return (used > limit) ? '0 : limit - used;
   endfunction
 
+  // Subtract a size in carry-save form from a limit, with one carry chain
+  function automatic logic [SUM_W-1:0] room_from(logic [SUM_W-1:0] limit, logic [USED_W-1:0] sum,
+                                                 logic [USED_W-1:0] carry);
+    logic [SUM_W-1:0] first;
+    logic [SUM_W-1:0] second;
+    logic [SUM_W-1:0] third;
+    first  = limit + SUM_W'(2);
+    second = ~SUM_W'(sum);
+    third  = ~SUM_W'(carry);
+    return (first ^ second ^ third) + (((first & second) | (first & third) | (second & third)) << 1);
+  endfunction
+
   // Add three terms without carrying
   function automatic logic [1:0][USED_W-1:0] compress(logic [USED_W-1:0] first, logic [USED_W-1:0] second,
                                                        logic [USED_W-1:0] third);
@@ -173,11 +193,38 @@ module qd_txpk
     level3[2]   = level2[3];
     level4      = compress(level3[0], level3[1], level3[2]);
 
-    open_used = level4[0] + level4[1];
+    size_sum    = level4[0];
+    size_carry  = level4[1];
+    open_used   = size_sum + size_carry;
   end
 
   assign open_line   = line_base_q || (line_take_q != '0);
   assign open_carry  = carry_of(open_used);
+
+  // Take the rooms from the carry-save terms, so that the size's own carry chain is not followed by a
+  // subtraction. A new frame starts with the data slots the open one leaves over, which take
+  // open_used - FLIT_HALVES + open_used[0] half-slots once the open frame is over a flit.
+  always_comb begin
+    logic [SUM_W-1:0] over_line;
+    logic [SUM_W-1:0] over_flat;
+
+    open_over = open_used > FLIT_HALVES;
+    over_line = SUM_W'(STRADDLE_HALVES) + SUM_W'(FLIT_HALVES) - SUM_W'(open_used[0]);
+    over_flat = SUM_W'(FLIT_HALVES) + SUM_W'(FLIT_HALVES) - SUM_W'(open_used[0]);
+
+    open_room_line = room_from(SUM_W'(STRADDLE_HALVES), size_sum, size_carry);
+    open_room_flat = room_from(SUM_W'(FLIT_HALVES), size_sum, size_carry);
+    if (open_line) begin
+      open_room_flat = open_room_line;
+    end
+
+    plan_room_line = SUM_W'(STRADDLE_HALVES);
+    plan_room_flat = SUM_W'(FLIT_HALVES);
+    if (open_over) begin
+      plan_room_line = room_from(over_line, size_sum, size_carry);
+      plan_room_flat = room_from(over_flat, size_sum, size_carry);
+    end
+  end
 
   // Choose the frame the take goes into. Both takes are fitted, one into the open frame and one into a new
   // frame, and the flit phase selects between them late. The advance and the flush also arrive late and
@@ -228,7 +275,8 @@ module qd_txpk
       .src_ext        (src_ext),
       .crd_credit     (crd_pk_credit),
       .base_count     (buf_count_q[open_buf_q]),
-      .base_used      (open_used),
+      .room_line      (open_room_line),
+      .room_flat      (open_room_flat),
       .bound_line_room(bound_line_q),
       .bound_flat_room(bound_flat_q),
       .base_line      (open_line),
@@ -236,6 +284,7 @@ module qd_txpk
       .src_hold       ('0),
       .src_before     (src_before),
       .src_request    (src_request),
+      .src_single     (),
       .src_take       (open_fit_take),
       .take_cost      (open_fit_cost),
       .take_line      (open_fit_line)
@@ -248,7 +297,8 @@ module qd_txpk
       .src_ext        (src_ext),
       .crd_credit     (crd_pk_credit),
       .base_count     ('0),
-      .base_used      (USED_W'({open_carry, 1'b0})),
+      .room_line      (plan_room_line),
+      .room_flat      (plan_room_flat),
       .bound_line_room(STRADDLE_HALVES),
       .bound_flat_room(FLIT_HALVES),
       .base_line      (1'b0),
@@ -256,6 +306,7 @@ module qd_txpk
       .src_hold       (src_spent),
       .src_before     (src_before),
       .src_request    (plan_request),
+      .src_single     (plan_single),
       .src_take       (plan_fit_take),
       .take_cost      (plan_fit_cost),
       .take_line      (plan_fit_line)
@@ -273,12 +324,21 @@ module qd_txpk
     end
   end
 
-  assign take_any   = |take;
+  // Lane 1 is never taken without lane 0, so lane 0 alone shows a take
+  always_comb begin
+    take_any = 1'b0;
+    for (int unsigned source = 0; source < SRCS; source++) begin
+      take_any = take_any || take[source][0];
+    end
+  end
+
   assign single_any = |plan_request;
 
+  // Count the heads taken by choosing among counts prepared before the take
   always_comb begin
     for (int unsigned source = 0; source < SRCS; source++) begin
-      take_count[source] = base_count[source] + CNT_W'(take[source][0]) + CNT_W'(take[source][1]);
+      take_count[source] = take[source][1] ? base_count[source] + CNT_W'(2) :
+          (take[source][0] ? base_count[source] + CNT_W'(1) : base_count[source]);
     end
   end
 
@@ -491,7 +551,9 @@ module qd_txpk
     );
   end
 
-  // Lay out a lone message at slot 0, its mask in slot 1 and its line after both
+  // Lay out a lone message at slot 0, its mask in slot 1 and its line after both. The layout is only used
+  // when the take puts one message into an empty frame, so it is decoded from the first requester rather
+  // than from the take, which keeps it off the fit's adders.
   always_comb begin
     fast_sel = '0;
     fast_map = '0;
@@ -501,7 +563,7 @@ module qd_txpk
 
       ext = (source == SRC_MASKED) && src_ext[source][0];
       data_slot = ext ? SLOT_IDX_W'(2) : SLOT_IDX_W'(1);
-      if (plan_fit_take[source][0]) begin
+      if (plan_single[source]) begin
         fast_sel[0].kind = SRC_FULL[source] ? SEL_FULL : SEL_HALF;
         fast_sel[0].src  = SRC_W'(source);
         if (ext) begin

@@ -9,7 +9,8 @@ module qd_txpk_fit
     input  logic [  SRCS-1:0][       1:0] src_ext,
     input  logic [ POOLS-1:0][ CRD_W-1:0] crd_credit,
     input  logic [  SRCS-1:0][ CNT_W-1:0] base_count,
-    input  logic [USED_W-1:0]             base_used,
+    input  logic [ SUM_W-1:0]             room_line,
+    input  logic [ SUM_W-1:0]             room_flat,
     input  logic [USED_W-1:0]             bound_line_room,
     input  logic [USED_W-1:0]             bound_flat_room,
     input  logic                          base_line,
@@ -17,6 +18,7 @@ module qd_txpk_fit
     input  logic [  SRCS-1:0]             src_hold,
     input  logic [  SRCS-1:0][  SRCS-1:0] src_before,
     output logic [  SRCS-1:0]             src_request,
+    output logic [  SRCS-1:0]             src_single,
     output logic [  SRCS-1:0][       1:0] src_take,
     output logic [  SRCS-1:0][COST_W-1:0] take_cost,
     output logic [  SRCS-1:0]             take_line
@@ -30,8 +32,8 @@ module qd_txpk_fit
   //
   // Whether a head fits alone is judged against an upper bound of the room left (bound_line_room and
   // bound_flat_room), which is known early. Judging too many heads as fitting only adds to the sums and holds back fewer sources, so the final
-  // check against the exact space (base_used) stays safe, and the exact space stays off the adder tree.
-  localparam int unsigned SUM_W = 8;
+  // check against the exact space (room_line and room_flat) stays safe, and the exact space stays off the adder
+  // tree.
 
   logic [ SRCS-1:0][COST_W-1:0] cost_one;
   logic [ SRCS-1:0][COST_W-1:0] cost_two;
@@ -47,13 +49,9 @@ module qd_txpk_fit
   logic [ SRCS-1:0]             ahead_line;
   logic [ SRCS-1:0]             single;
   logic [ SRCS-1:0]             held_back;
-  logic [SUM_W-1:0]             room_flat;
-  logic [SUM_W-1:0]             room_line;
   logic [SUM_W-1:0]             bound_flat;
   logic [SUM_W-1:0]             bound_line;
 
-  assign room_line  = SUM_W'(STRADDLE_HALVES) - SUM_W'(base_used);
-  assign room_flat  = base_line ? room_line : SUM_W'(FLIT_HALVES) - SUM_W'(base_used);
   assign bound_line = SUM_W'(bound_line_room);
   assign bound_flat = base_line ? bound_line : SUM_W'(bound_flat_room);
 
@@ -63,6 +61,8 @@ module qd_txpk_fit
     logic             credit_one;
     logic             credit_two;
     logic [      1:0] ext;
+    logic [      3:0] bound_one;
+    logic [     15:0] bound_two;
 
     assign ext = SRC_FULL[source] ? src_ext[source] : 2'b00;
     assign cost_one[source] = msg_cost(SRC_FULL[source], src_line[source][0], ext[0]);
@@ -92,11 +92,29 @@ module qd_txpk_fit
         (base_count[source] < CNT_W'(ENTRIES - 1)) && !base_single;
     assign src_request[source] = want_one[source];
 
-    // Ask for what fits in the room alone
-    assign alone_one[source] = want_one[source] &&
-        (SUM_W'(cost_one[source]) <= (line_one[source] ? bound_line : bound_flat));
+    // Ask for what fits in the room alone. The bounds are known early, so every size a head can have is
+    // compared with them ahead of the head, which then only selects a result.
+    always_comb begin
+      for (int unsigned code = 0; code < 4; code++) begin
+        logic [COST_W-1:0] cost;
+        logic              line;
+        cost = msg_cost(SRC_FULL[source], code[1], code[0] && SRC_FULL[source]);
+        line = code[1];
+        bound_one[code] = SUM_W'(cost) <= (line ? bound_line : bound_flat);
+      end
+      for (int unsigned code = 0; code < 16; code++) begin
+        logic [COST_W-1:0] cost;
+        logic              line;
+        cost = msg_cost(SRC_FULL[source], code[1], code[0] && SRC_FULL[source]) +
+            msg_cost(SRC_FULL[source], code[3], code[2] && SRC_FULL[source]);
+        line = code[1] || code[3];
+        bound_two[code] = SUM_W'(cost) <= (line ? bound_line : bound_flat);
+      end
+    end
+
+    assign alone_one[source] = want_one[source] && bound_one[{src_line[source][0], ext[0]}];
     assign alone_two[source] = want_two[source] &&
-        (SUM_W'(cost_two[source]) <= (line_two[source] ? bound_line : bound_flat));
+        bound_two[{src_line[source][1], ext[1], src_line[source][0], ext[0]}];
     assign demand[source] = alone_two[source] ? SUM_W'(cost_two[source]) :
         (alone_one[source] ? SUM_W'(cost_one[source]) : '0);
     assign demand_line[source] = alone_two[source] ? line_two[source] : (alone_one[source] && line_one[source]);
@@ -131,6 +149,8 @@ module qd_txpk_fit
       end
     end
   end
+
+  assign src_single = single;
 
   // Take what fits behind the earlier demands
   always_comb begin

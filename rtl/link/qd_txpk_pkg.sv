@@ -20,6 +20,7 @@ package qd_txpk_pkg;
   // Space is counted in half-slots. A frame may run past the flit by one line's data slots.
   localparam int unsigned USED_W = 6;
   localparam int unsigned COST_W = 5;
+  localparam int unsigned SUM_W = 8;
   localparam logic [USED_W-1:0] FLIT_HALVES = USED_W'(2 * SLOTS);
   localparam logic [USED_W-1:0] STRADDLE_HALVES = USED_W'(2 * (SLOTS + LINE_SLOTS));
 
