@@ -102,6 +102,8 @@ module qd_txpk
   logic        [      SRCS-1:0]                                               src_request;
   logic        [      SRCS-1:0]                                               plan_request;
   logic        [      SRCS-1:0]                                               plan_single;
+  logic        [      SRCS-1:0]                                               open_single;
+  logic                                                                       unused_single;
   logic        [      SRCS-1:0][      SRCS-1:0]                               src_before;
   logic        [      SRCS-1:0]                                               src_spent;
   logic        [      SRCS-1:0]                                               head_line;
@@ -284,7 +286,7 @@ module qd_txpk
       .src_hold       ('0),
       .src_before     (src_before),
       .src_request    (src_request),
-      .src_single     (),
+      .src_single     (open_single),
       .src_take       (open_fit_take),
       .take_cost      (open_fit_cost),
       .take_line      (open_fit_line)
@@ -311,6 +313,9 @@ module qd_txpk
       .take_cost      (plan_fit_cost),
       .take_line      (plan_fit_line)
   );
+
+  // Tie off the open frame's lone requester, which only a new frame uses
+  assign unused_single = ^open_single;
 
   // Take only in an advancing cycle
   always_comb begin
