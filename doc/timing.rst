@@ -1074,6 +1074,93 @@ change before the replacement change was joined, and the figure of the last RTL 
 known issue. The fix not yet made is to select the write-back entry to merge from a one-hot head register, as the
 bank's way choice already does, so the head pointer drives no decoder.
 
+The take, the credit returns and the fault address
+--------------------------------------------------
+
+After the last run above, the registers of the packer, the credit unit and the register block that ended within
+100 ps of the clock were these: the packer's ``buf_count_q`` (+7.2 ps), ``late_debit_q``, ``open_busy_q``,
+``used_take_q``, ``line_take_q`` and ``u_arb.cost_q``, the credit unit's ``pending_q`` (+14.8 ps), ``ret_q``,
+``debit_q`` and ``owed_q``, and ``cache_record_q`` of the register block's tag part (+54.5 ps). These changes were
+made:
+
+- The credit unit prepares the owed count, the saturated return and the pending flag both for a flit that takes
+  the returns and for one that does not, and the packer's late decision only selects one. The pending flag is now
+  the OR of the registered owed counts, which the old flag register always equalled.
+- The credit unit stores its count also less one and less two, and the registered debit, which is two at most,
+  selects the spendable count among the three, so no subtraction stands between its flops and the packer's credit
+  compares.
+- The packer takes the room of the open frame from the carry-save terms of its size with one carry chain, and the
+  room of a new frame from the same terms when the open frame is over a flit (its carried data slots take
+  ``used - FLIT_HALVES + used[0]`` half-slots). Before, the size was added, the carried slots derived from it and
+  the room subtracted in turn.
+- Whether a head fits alone is looked up from compares of every possible head size with the registered bounds,
+  made before the heads arrive.
+- The lone-message layout of a new frame is decoded from the first requester instead of from the take, and the
+  frame counts are chosen among counts prepared before the take.
+- The register block splits the add of the protected base and the tag line number at bit 24, with the upper half
+  chosen by the lower half's carry. Synthesis had built it as one ripple chain.
+
+The fit was checked against the fit of the previous RTL by a combinational miter (``yosys`` and ``yosys-abc``
+``iprove``) for every frame size up to 36 half-slots, and a planted change of one room constant was found by the same
+check. This check is not part of ``make formal``.
+
+.. list-table:: Slack of the listed registers, ``make synth TOOL_THREADS=2`` (ps)
+   :header-rows: 1
+
+   * - Register
+     - Before
+     - After
+   * - ``u_txpk.buf_count_q``
+     - +7.2
+     - -10.3
+   * - ``u_txpk.late_debit_q``
+     - +17.7
+     - +48.3
+   * - ``u_txpk.open_busy_q``
+     - +38.4
+     - -77.5
+   * - ``u_txpk.used_take_q``
+     - +63.7
+     - +101.0
+   * - ``u_txpk.u_arb.cost_q``
+     - +65.4
+     - +95.6
+   * - ``u_txpk.line_take_q``
+     - +92.1
+     - +114.0
+   * - ``u_crd.pending_q``
+     - +14.8
+     - No longer a register
+   * - ``u_crd.ret_q``
+     - +26.2
+     - +224.3
+   * - ``u_crd.debit_q``
+     - +58.1
+     - +86.4
+   * - ``u_crd.owed_q``
+     - +70.4
+     - +317.4
+   * - ``u_flt.u_tag.cache_record_q``
+     - +54.5
+     - +172.5
+
+Alone, the packer's worst output (``pk_crd_debit``) moved from +57.0 ps to +85.0 ps and its worst flop from
++139.8 ps to +214.1 ps (``make synth TOP=qd_txpk TOOL_THREADS=2``), and the credit unit's worst flop from +379.1 ps
+to +419.3 ps (``make synth TOP=qd_crd``). The whole-design run after the changes has 818,679 cells and a worst slack
+of -227.3 ps, in the tag cache. Its own estimate of the layout meets the clock with 90 ps to spare.
+
+The credit unit's returns and the register block now meet the 100 ps margin that run-to-run noise asks for, but the
+packer's take does not, and ``u_crd.debit_q``, which the take ends in, has +86.4 ps. This is listed as a known
+issue. The take's worst path moves between three starts from run to run: the read pointer of a coherent transmit
+queue through its head multiplexer, the credit unit's registered debit through the credit compares, and the packer's
+``used_take_q`` through the frame size and the choice of a new frame's room. The four whole-design runs made while
+these changes were joined put the packer's worst register at -22.6, -18.3, -78.5 and -77.5 ps. In the last run the
+frame-size path ends at ``open_busy_q``, and the flag that the open frame is over a flit drives the new frame's
+rooms through inverters with 10 to 13 loads each. The fixes not yet made are these: take that flag from the
+carry-out of the size's carry-save terms, give the packer registered credit flags (at least one and at least two) in
+place of the count, and give it the line and mask flags of the request queue heads from a small copy of the queue's
+flags.
+
 What was not run
 ----------------
 
