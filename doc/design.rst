@@ -36,8 +36,8 @@ Units
    * - ``qd_crd``
      - Credit pools, coalesced returns, credit initialization
    * - ``qd_lsm``
-     - PHY framing, sideband, parameter exchange, resynchronization with the ack hold, retrain, lane degrade,
-       low-power entry, drain and wake (``qd_lsm_lp``), link reset
+     - PHY framing, sideband, parameter exchange, resynchronization with the ack hold (``qd_lsm_round``), retrain,
+       lane degrade, low-power entry, drain and wake (``qd_lsm_lp``), link reset
    * - ``qd_tagx``
      - Home tag check, 64-entry same-line hazard tracker, read data hold, checker-made completions, fault records
    * - ``qd_tagc``
@@ -730,7 +730,7 @@ Arrays
 ^^^^^^
 
 Every bank keeps set 4s+b (b the bank) at row s of its directory and at rows 8s+w (w the way) of its mask and data
-arrays. The arrays are 1R1W RAMs (``qd_ram_1r1w``), which tile ``fakeregfile_128x64`` or ``fakeregfile_64x64``
+arrays. The arrays are 1R1W RAMs (``qd_ram_1r1w``), which tile ``fakeregfile_64x64``
 macros. Every array word carries the check bits of ``qd_secded_enc`` for its own data width.
 
 .. list-table:: Arrays of one bank
@@ -748,11 +748,11 @@ macros. Every array word carries the check bits of ``qd_secded_enc`` for its own
      - 256, one a line
      - Nibble-valid mask, bit n for nibble n, in bits 127:0. Mask word k (bits 16k+15:16k, the valid bits of data
        word k) has its 6 check bits in bits 128+6k+5:128+6k
-     - Two rows of three ``fakeregfile_128x64``
+     - Four rows of three ``fakeregfile_64x64``
    * - Data
      - 256, one a line
      - Eight SECDED words: data word k in bits 64k+63:64k, its eight check bits in bits 512+8k+7:512+8k
-     - Two rows of nine ``fakeregfile_128x64``
+     - Four rows of nine ``fakeregfile_64x64``
 
 The line valid bits, dirty bits and the replacement state are flops, so ``rst_n`` empties the cache at once and
 the RAMs need no reset.
@@ -768,19 +768,19 @@ flip its bits. Below the ``qd_tagc`` instance the macros are:
      - Macro
      - Address of set s, way w
    * - Directory
-     - ``g_bank[b].u_bank.u_dir.g_macro.g_row[0].g_col[c].g_64x64.u_macro``
+     - ``g_bank[b].u_bank.u_dir.g_macro.g_row[0].g_col[c].u_macro``
      - s/4
    * - Mask
-     - ``g_bank[b].u_bank.u_mask.g_macro.g_row[r/128].g_col[c].g_128x64.u_macro``
-     - r mod 128, with r = 8(s/4) + w
+     - ``g_bank[b].u_bank.u_mask.g_macro.g_row[r/64].g_col[c].u_macro``
+     - r mod 64, with r = 8(s/4) + w
    * - Data
-     - ``g_bank[b].u_bank.u_data.g_macro.g_row[r/128].g_col[c].g_128x64.u_macro``
-     - r mod 128, with r = 8(s/4) + w
+     - ``g_bank[b].u_bank.u_data.g_macro.g_row[r/64].g_col[c].u_macro``
+     - r mod 64, with r = 8(s/4) + w
 
 Here b = s mod 4 and c is the macro column of the bit. For example, to flip bit i (0 to 29) of the tag of way w of
 set s, you flip bit (37w+i) mod 64 of ``mem_q[s/4]`` in directory column (37w+i)/64 of bank s mod 4. For a check
 bit j (0 to 6) the row bit is 37w+30+j. To flip valid bit n of the mask of way w, you flip bit n mod 64 of mask
-column n/64 at address r mod 128, and mask check bit j of word k lies at row bit 128+6k+j, in column 2. To damage
+column n/64 at address r mod 64, and mask check bit j of word k lies at row bit 128+6k+j, in column 2. To damage
 data word k, you flip bits of data column k, and its check bits in column 8. Two flipped bits of one word make a
 double error and one makes a single error.
 
@@ -817,6 +817,9 @@ The dispatcher chooses in this order: a fill, then lookups from the waiting tabl
 the input FIFO, then the range walker. A fill always finds its bank free, because nothing else outranks it. The
 input FIFO is taken in order, so when the oldest lookup finds its bank taken, the other waits too. Two input lookups
 in one bank with different tag lines take two cycles. Results leave in the cycle after t6, lane 0 first.
+
+Each bank (``qd_tagc_bank``) holds the arrays and the line state, and runs t1 to t3. Its row pipeline
+(``qd_tagc_bank_row``) runs the work of t4 to t6 on the row read in t3, and keeps the damaged-word table of the bank.
 
 The data read and its write are two stages apart, and a read of a row that is being written returns the old
 contents. A later operation on the same row therefore takes the row from the registers of t5 or t6 instead of the
@@ -1026,11 +1029,16 @@ allocating lookup clear nibbles of its own tag line.
 
 Every operation that finds a double error makes one report in t5: the tag line (or the set for a directory entry),
 the damaged words, whether the line was dirty and whether any word was not held. The reports of the four banks enter
-one report queue of 16 (``qd_tagc_rpt``), up to four a cycle, and leave one a cycle in ``tc_flt_evt``. Every report
-counts in ``CNT_TAG_UNCORR``, and a report of a dirty line becomes a fault record. While the queue is not empty, no
-lookup or walker step is dispatched. In the five cycles that the operations already in t1 to t5 need to leave, at most
-two lookups, one fill and one walker step a cycle add reports, about 15 in all, and afterwards only fills, one a
-cycle at most, which is the rate at which the queue drains. So no report is lost.
+one report queue of 64 (``qd_tagc_rpt``), up to four a cycle. The oldest report leaves in ``tc_flt_evt`` in every
+cycle in which the fault unit's ready is high, and the fault ring keeps it high. Every report counts in
+``CNT_TAG_UNCORR``, and a report of a dirty line becomes a fault record.
+
+While the queue holds more than 24 reports, no lookup or walker step is dispatched. The hold comes from a flop
+loaded with the next count. The 40 entries above the hold level take one report from each operation that can
+still make one: the lookups and walker steps in t1 to t5 (20), the four dispatched in the cycle that passes the
+level, and the fill of each of the 16 miss buffers. Fills are never held, because the tag-line port takes read
+data in every cycle, but no new miss buffer is allocated without a lookup. So the queue never overflows, however
+long its reader waits, and a bound checker asserts it.
 
 Stalls and bypasses
 ^^^^^^^^^^^^^^^^^^^

@@ -840,7 +840,14 @@ sent after it.
 At the manager port, line requests that were received and not yet issued are discarded. Transactions already valid
 at ``m_axi`` complete normally, with all their W beats, and their responses are taken and discarded. No new
 transaction is issued until all of them have completed. A write answered with SLVERR at the subordinate may
-therefore have been performed at the far side.
+therefore have been performed at the far side, and a read answered with SLVERR may have been performed there too.
+An exclusive read of that kind may have set a reservation in the far subordinate's monitor.
+
+A link reset sends nothing that clears a reservation at the far subordinate. An exclusive pair split by a link reset
+is therefore not failed by the bridge: the far subordinate decides the exclusive write that follows, and it may
+answer EXOKAY, also after the requester saw SLVERR on the exclusive read. The bridge returns EXOKAY only for an
+exclusive write whose response came back from the far side before the link reset. Any other outstanding exclusive
+write is answered SLVERR, although the far side may have performed it.
 
 A reset of one die resets the link for the other, which then acts as above. Nothing is taken at the ports of the die
 in reset.
@@ -1468,9 +1475,11 @@ either mode, for every request that meets a damaged tag, and for every operation
 error in a dirty tag line (see Damaged tags). A request writes at most one record. Records enter in the order the
 faults are found, which is free across lines and also within a line. A checked read whose tag line is being fetched
 finds its fault when the fetch returns, after the records of later requests to its line that did not wait (see Tag
-order). A record of the tag cache enters a few cycles after its operation, so its order against the records of
-requests that meet the same damage is free. Up to three records enter in one cycle, in this order: the tag checker's
-two lanes, then the tag cache. The tag cache never drops a record on its way to the ring.
+order). A record of the tag cache enters at least six cycles after its operation, and later when other reports of
+the tag cache wait ahead of it, so its order against the records of requests that meet the same damage is free. Up
+to three records enter in one cycle, in this order: the tag checker's two lanes, then the tag cache. The tag cache
+never drops a record on its way to the ring. It holds new lookups and range operation steps while its report queue
+fills, so a burst of double errors slows tag checks instead of losing records.
 
 The oldest record is read through ``FAULT_ADDR_LO``, ``FAULT_ADDR_HI``, ``FAULT_INFO`` and ``FAULT_INFO2`` and removed
 by a write to ``FAULT_POP``. When the ring is full a new record is dropped and counted in ``FAULT_OVERFLOW``, and

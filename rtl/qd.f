@@ -8,7 +8,6 @@ rtl/tag/qd_tagc_pkg.sv
 rtl/models/fakeram7_64x256.sv
 rtl/models/fakeram7_256x256.sv
 rtl/models/fakeram7_128x64.sv
-rtl/models/fakeregfile_128x64.sv
 rtl/models/fakeregfile_64x64.sv
 rtl/prim/qd_rst_sync.sv
 rtl/prim/qd_fifo.sv
@@ -23,6 +22,7 @@ rtl/link/qd_crd.sv
 rtl/link/qd_lsm_phy.sv
 rtl/link/qd_lsm_sb.sv
 rtl/link/qd_lsm_lp.sv
+rtl/link/qd_lsm_round.sv
 rtl/link/qd_lsm.sv
 rtl/link/qd_rply_rb.sv
 rtl/link/qd_rply_rx.sv
@@ -56,6 +56,7 @@ rtl/regs/qd_flt_ring.sv
 rtl/regs/qd_flt_tag.sv
 rtl/tag/qd_tagc_dmg.sv
 rtl/tag/qd_tagc_rpt.sv
+rtl/tag/qd_tagc_bank_row.sv
 rtl/tag/qd_tagc_bank.sv
 rtl/tag/qd_tagc_mshr.sv
 rtl/tag/qd_tagc_wb.sv

@@ -156,6 +156,10 @@ class Bench {
   int damaged_words() const { return damaged_words_; }
   int done_damaged_words() const { return done_damaged_; }
   const std::vector<Fault>& faults() const { return faults_; }
+  int report_peak() const { return report_peak_; }
+
+  // Hold the reader of the double-error reports, or release it
+  void hold_reports(bool hold) { report_ready_ = !hold; }
 
   void fail(const char* fmt, ...) {
     if (errors_ < kReportLimit) {
@@ -229,6 +233,7 @@ class Bench {
     directed_.push_back(look);
   }
 
+  size_t queued() const { return directed_.size(); }
   bool lookups_idle() const { return directed_.empty() && !lanes_[0].valid && live_count() == 0; }
   int live_count() const {
     int count = 0;
@@ -523,6 +528,9 @@ class Bench {
   std::vector<uint64_t> flushed_;
   std::map<uint64_t, Owed> owed_;
   bool injected_ = false;
+  bool report_ready_ = true;
+  bool report_ready_last_ = true;
+  int report_peak_ = 0;
 
   long taken_count_ = 0;
   long first_taken_ = -1;
@@ -640,6 +648,7 @@ class Bench {
     top_->rop_op = rop_op_;
     top_->rop_base = rop_base_;
     top_->rop_limit = rop_limit_;
+    top_->report_ready = report_ready_ ? 1 : 0;
 
     // Tag-line memory
     top_->tl_req_ready = rst_n_ && memory_.draw_ready(cycle_) ? 1 : 0;
@@ -930,6 +939,10 @@ class Bench {
     uncorrectable_ += top_->evt_uncorrectable;
     table_full_ += top_->evt_table_full;
     damaged_words_ = top_->evt_damaged_words;
+    report_peak_ = std::max(report_peak_, static_cast<int>(top_->report_count));
+    // An event shows the report taken at the previous edge
+    if (!report_ready_last_ && top_->evt_uncorrectable) fail("report taken while the reader was held");
+    report_ready_last_ = report_ready_;
     if (top_->evt_fault_valid) {
       Fault record;
       record.tline = (static_cast<uint64_t>(top_->evt_fault_tline) & ((1ULL << 37) - 1));
@@ -1359,6 +1372,72 @@ void table_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                   }});
 }
 
+// Double errors in 40 lines over every bank, found while the reader of the reports is held. Two lines of each
+// bank are dirty and make fault records, which the damaged-word table holds. The rest are clean.
+void report_scenarios(std::vector<Scenario>& list, uint64_t seed) {
+  list.push_back({"report_queue_full", seed + 54, [](Bench& b) {
+                    constexpr int kLines = 40;
+                    constexpr int kDirty = 8;
+                    // The queue holds 64 reports and stops new lookups above 24
+                    constexpr int kReportDepth = 64;
+                    constexpr int kReportOpen = 24;
+                    b.power_up(4);
+                    std::vector<uint64_t> lines;
+                    for (int i = 0; i < kLines; i++)
+                      lines.push_back(static_cast<uint64_t>(i + 2) * kSets + static_cast<uint64_t>((5 * i) % kSets));
+                    for (int i = 0; i < kLines; i++)
+                      prepare_line(b, lines[i], i < kDirty ? std::vector<int>{9} : std::vector<int>{});
+
+                    // Two bits of word 2 (chunks 8 to 11) in every line
+                    std::vector<Fault> expected;
+                    for (int i = 0; i < kLines; i++) {
+                      int way = b.find_way(lines[i]);
+                      if (way < 0) return;
+                      b.flip(lines[i], way, 2, 6);
+                      b.flip(lines[i], way, 2, 51);
+                      if (i < kDirty) {
+                        b.model().damage(lines[i], 32, 16);
+                        Fault fault;
+                        fault.tline = lines[i];
+                        fault.words = 0x04;
+                        expected.push_back(fault);
+                      }
+                    }
+
+                    // Check every line with the reader held
+                    long before = b.uncorrectable();
+                    b.hold_reports(true);
+                    for (uint64_t line : lines) b.send({false, line, 8, 0xf, 0});
+                    b.run(600);
+                    if (b.report_peak() <= kReportOpen)
+                      b.fail("report queue held at most %d reports, expected more than %d", b.report_peak(), kReportOpen);
+                    if (b.report_peak() > kReportDepth)
+                      b.fail("report queue held %d reports, more than its %d entries", b.report_peak(), kReportDepth);
+                    if (b.lookups_idle()) b.fail("every lookup finished while the report queue was full");
+                    if (b.uncorrectable() != before) b.fail("%ld reports left while the reader was held", b.uncorrectable() - before);
+                    b.note("%d reports waiting at most, %d lookups held", b.report_peak(), b.live_count());
+
+                    // Release the reader and take every report exactly once
+                    b.hold_reports(false);
+                    b.finish_lookups(20000);
+                    b.run(100);
+                    if (b.uncorrectable() - before != kLines)
+                      b.fail("%ld uncorrectable events, expected %d", b.uncorrectable() - before, kLines);
+                    if (b.faults().size() != expected.size())
+                      b.fail("%zu fault records, expected %zu", b.faults().size(), expected.size());
+                    for (const Fault& want : expected) {
+                      int seen = 0;
+                      for (const Fault& got : b.faults())
+                        if (got.tline == want.tline && got.words == want.words && !got.set_only && !got.not_held) seen++;
+                      if (seen != 1)
+                        b.fail("fault record of line %llu words %02x seen %d times", (unsigned long long)want.tline,
+                               want.words, seen);
+                    }
+                    if (b.table_full() != 0) b.fail("%ld table-full events", b.table_full());
+                    b.final_flush();
+                  }});
+}
+
 // Lines of set 0 around a check that misses, and a walk over four of them that reaches the set right behind it.
 // With full set the miss takes a victim way, otherwise the way left free.
 void walk_behind_miss(Bench& b, int op, const char* what, bool full) {
@@ -1446,6 +1525,88 @@ void walk_behind_miss(Bench& b, int op, const char* what, bool full) {
          full ? "full" : "one way short", trials);
 }
 
+// The walker meets a held way and then a pinned way in set 0. The held line is dirty, and stores make it fully
+// valid while its fill is out, so nothing but the hold keeps the walk from writing it back. The next way holds a
+// clean line, and a store to it is sent at each offset from the held line's fill, so that in some walk the store
+// passes t3 to t5 just as the walker reaches its way.
+void walk_meets_held_and_pinned(Bench& b, int op, const char* what) {
+  const uint64_t held = 40 * kSets;
+  const uint64_t pinned = 41 * kSets;
+  const uint32_t base = b.unit_of(held);
+  const uint32_t limit = b.unit_of(pinned) + 1;
+  const int pinned_chunk = 9;
+  const int last_offset = 30;
+  int written = 0;
+  int kept = 0;
+  int trials = 0;
+
+  for (int offset = 0; offset <= last_offset; offset++) {
+    // Empty the cache, so that the held line takes way 0 and the pinned line way 1
+    if (!b.quiet_range(kRopFlushInvalidate, kProtBase, kProtLimit)) return;
+    b.send({true, held, 0, 0xf, static_cast<uint16_t>(b.rng()())});
+    if (!b.finish_lookups(2000)) return;
+    b.send({false, pinned, pinned_chunk, 0xf, 0});
+    if (!b.settle_port(20000)) return;
+
+    // Miss on the held line, then store to every other chunk while its fill is out
+    long fill = -1;
+    b.on_read_data = [&](uint64_t tline) {
+      if (tline == held) fill = b.cycle();
+    };
+    long accepts = b.accepts();
+    b.send({false, held, 5, 0xf, 0});
+    for (int i = 0; i < 200 && b.accepts() == accepts; i++) b.step();
+    if (b.accepts() == accepts) {
+      b.fail("%s offset %d: the check of line %llu was not accepted", what, offset, (unsigned long long)held);
+      return;
+    }
+    for (int chunk = 1; chunk < kChunks; chunk++) b.send({true, held, chunk, 0xf, static_cast<uint16_t>(b.rng()())});
+    while (b.queued() != 0) b.step();
+    b.run(20);
+
+    // Start the walk while the fill is out, and store to the pinned line at the offset from the fill
+    size_t write_mark = b.memory().write_log.size();
+    long start = b.cycle();
+    b.start_range(op, base, limit, false);
+    while (fill < 0 && b.cycle() < start + 2000) b.step();
+    if (fill < 0) {
+      b.fail("%s offset %d: no fill of line %llu", what, offset, (unsigned long long)held);
+      return;
+    }
+    if (fill <= start)
+      b.fail("%s offset %d: the fill of line %llu came before the walk", what, offset, (unsigned long long)held);
+    while (b.cycle() < fill + offset) b.step();
+    b.send({true, pinned, pinned_chunk, 0xf, static_cast<uint16_t>(b.rng()())});
+    if (!b.wait_range(kRangeTimeout) || !b.settle_port(20000)) return;
+    b.on_read_data = nullptr;
+
+    // A flush-invalidate writes the held line back after its fill. It writes the pinned line when the store
+    // reached it before the walk, and leaves the line to the store otherwise.
+    auto from = b.memory().write_log.begin() + static_cast<long>(write_mark);
+    auto to = b.memory().write_log.end();
+    if (op == kRopFlushInvalidate) {
+      if (std::find(from, to, held) == to)
+        b.fail("%s offset %d: line %llu was not written back", what, offset, (unsigned long long)held);
+      (std::find(from, to, pinned) != to ? written : kept)++;
+    }
+
+    // Check both lines whole, which also settles what an invalidate left open
+    for (int chunk = 0; chunk < kChunks; chunk++) {
+      b.send({false, held, chunk, 0xf, 0});
+      b.send({false, pinned, chunk, 0xf, 0});
+    }
+    if (!b.finish_lookups(20000)) return;
+    trials++;
+  }
+  b.note("%s over a held and a pinned way: %d walks, the store from 0 to %d cycles after the fill", what, trials,
+         last_offset);
+  if (op == kRopFlushInvalidate) {
+    b.note("%s wrote the pinned line in %d walks and left it to the store in %d", what, written, kept);
+    if (written == 0 || kept == 0)
+      b.fail("%s: the store never crossed the walker's visit of the pinned line", what);
+  }
+}
+
 void walk_scenarios(std::vector<Scenario>& list, uint64_t seed) {
   list.push_back({"walk_drop_behind_miss", seed + 15, [](Bench& b) {
                     b.power_up(4);
@@ -1457,6 +1618,8 @@ void walk_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                       walk_behind_miss(b, kRopInvalidate, "invalidate", full);
                       walk_behind_miss(b, kRopFlushInvalidate, "flush-invalidate", full);
                     }
+                    walk_meets_held_and_pinned(b, kRopFlushInvalidate, "flush-invalidate");
+                    walk_meets_held_and_pinned(b, kRopInvalidate, "invalidate");
                     b.final_flush();
                     b.summary();
                   }});
@@ -1816,14 +1979,17 @@ void acceptance_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                     b.final_flush();
                   }});
 
-  // Worst case of a copy from the write-back buffer: read data arrives in every cycle while it waits
+  // Worst case of a copy from the write-back buffer: the memory gathers read data and returns it back to back,
+  // and a miss stream keeps reads coming, so the copy starts its wait inside an unbroken run of read data
   list.push_back({"copy_bound", seed + 24, [](Bench& b) {
                     b.power_up(4);
                     b.memory().ready_chance = 1.0;
                     b.memory().response_chance = 1.0;
-                    b.memory().read_latency_min = 2;
-                    b.memory().read_latency_max = 2;
+                    b.memory().read_latency_min = 4;
+                    b.memory().read_latency_max = 4;
                     const int set = 40;
+                    const long bound = 20;
+                    const long lead = 10;
                     uint64_t block = 900;
                     const uint64_t copied = block++ * kSets + set;
                     for (int chunk = 0; chunk < kChunks; chunk++)
@@ -1839,48 +2005,161 @@ void acceptance_scenarios(std::vector<Scenario>& list, uint64_t seed) {
                       b.fail("line %llu is not waiting in the write-back buffer", (unsigned long long)copied);
                       return;
                     }
-                    // Misses on other sets keep read data coming in every cycle, before and after the lookup of
-                    // the copied line
+
+                    // Record every cycle with read data, and the copied line's acceptance and answer
+                    std::set<long> beats;
+                    long accepted = -1;
+                    long answered = -1;
+                    b.on_read_data = [&](uint64_t) { beats.insert(b.cycle()); };
+                    b.on_accept = [&](const Outstanding& o) {
+                      if (o.look.tline == copied) accepted = b.cycle();
+                    };
+                    b.on_result = [&](int, const Outstanding& o, uint16_t) {
+                      if (o.look.tline == copied) answered = b.cycle();
+                    };
+                    auto run_length = [&](long cycle) {
+                      long length = 0;
+                      while (beats.count(cycle - length)) length++;
+                      return length;
+                    };
+
+                    // Keep misses on other sets queued, and send the copied line's lookup once the read data
+                    // has come in every cycle for a while
+                    b.memory().gather_reads = 15;
                     uint64_t fresh = 10;
-                    auto stream = [&](int count) {
-                      for (int i = 0; i < count; i++) {
+                    bool sent = false;
+                    long longest = 0;
+                    long end = b.cycle() + 6000;
+                    while (answered < 0 && b.cycle() < end) {
+                      while (b.queued() < 4) {
                         uint64_t tline = fresh * kSets + (fresh % (kSets - 1) + set + 1) % kSets;
                         fresh++;
                         b.send({false, tline, 0, 0xf, 0});
                       }
-                    };
-                    long beats = 0;
-                    long accepted = -1;
-                    long answered = -1;
-                    b.on_read_data = [&](uint64_t) { beats++; };
-                    b.on_result = [&](int, const Outstanding& o, uint16_t) {
-                      if (o.look.tline == copied) answered = b.cycle();
-                    };
-                    long beats_at_accept = 0;
-                    b.on_accept = [&](const Outstanding& o) {
-                      if (o.look.tline == copied) {
-                        accepted = b.cycle();
-                        beats_at_accept = beats;
+                      b.step();
+                      long length = run_length(b.cycle() - 1);
+                      longest = std::max(longest, length);
+                      if (!sent && length >= lead) {
+                        b.send({false, copied, 3, 0xf, 0});
+                        sent = true;
                       }
-                    };
-                    stream(150);
-                    b.send({false, copied, 3, 0xf, 0});
-                    stream(650);
-                    run_until(b, 2000, [&] { return answered >= 0; });
+                    }
+                    b.memory().gather_reads = 0;
                     b.on_accept = nullptr;
-                    if (answered < 0) {
-                      b.fail("the lookup of line %llu, copied from the write-back buffer, got no result",
-                             (unsigned long long)copied);
+                    if (!sent) {
+                      b.fail("read data never came %ld cycles in a row, longest run %ld", lead, longest);
+                    } else if (answered < 0 || accepted < 0) {
+                      b.fail("the lookup of line %llu, copied from the write-back buffer, got no %s",
+                             (unsigned long long)copied, accepted < 0 ? "acceptance" : "result");
                     } else {
-                      long waited = beats - beats_at_accept;
-                      b.note("copy answered %ld cycles after acceptance, %ld read beats meanwhile (bound 20 and the "
-                             "answer's own path)", answered - accepted, waited);
-                      if (waited > 20 + 1) b.fail("%ld read beats passed the waiting copy", waited);
+                      long before = std::max(run_length(accepted), run_length(accepted - 1));
+                      std::string pattern;
+                      for (long c = accepted - 40; c <= answered; c++)
+                        pattern += c == accepted ? 'A' : c == answered ? 'R' : beats.count(c) ? '#' : '.';
+                      b.note("read data (#) around the acceptance (A) and the answer (R): %s", pattern.c_str());
+                      long waited = 0;
+                      for (long cycle : beats) waited += cycle > accepted && cycle <= answered ? 1 : 0;
+                      b.note("copy answered %ld cycles after acceptance, %ld read beats meanwhile (bound %ld), "
+                             "%ld beats in a row up to the acceptance, longest run %ld",
+                             answered - accepted, waited, bound, before, longest);
+                      if (before < bound)
+                        b.fail("only %ld beats in a row up to the acceptance, so the copy did not wait in a full run",
+                               before);
+                      if (waited > bound + 1) b.fail("%ld read beats passed the waiting copy, bound %ld", waited, bound);
                     }
                     b.on_read_data = nullptr;
                     b.on_result = nullptr;
                     b.memory().hold_write_responses = false;
                     if (!b.finish_lookups(20000)) return;
+                    b.final_flush();
+                  }});
+
+  // Worst case of the wait of any answer from a fill. Up to 126 lookups, which leaves the two tickets that a pair of
+  // hits needs, wait on one fill, on one fill with the last of them on a second, or on sixteen fills. The reads are
+  // held until every waiter is accepted and then return back to back or one in 15 cycles, while hits keep both
+  // result lanes busy. The wait is measured from the read data, which comes before the merge.
+  list.push_back({"fill_answer_bound", seed + 26, [](Bench& b) {
+                    b.power_up(4);
+                    b.memory().ready_chance = 1.0;
+                    b.memory().response_chance = 1.0;
+                    b.memory().read_latency_min = 4;
+                    b.memory().read_latency_max = 4;
+                    const long bound = 1000;
+                    const uint64_t hit_a = 14 * kSets + 9;
+                    const uint64_t hit_b = 15 * kSets + 10;
+                    prepare_line(b, hit_a, {});
+                    prepare_line(b, hit_b, {});
+                    uint64_t block = 200;
+                    long worst = 0;
+                    int runs = 0;
+
+                    for (int waiters : {96, 112, 120, 124, 126}) {
+                      for (int shape = 0; shape < 3; shape++) {
+                        const int lines = shape == 0 ? 1 : shape == 1 ? 2 : 16;
+                        for (int spacing : {1, 15}) {
+                          // Park the waiters on their fills while the reads are held
+                          std::vector<uint64_t> waited;
+                          for (int i = 0; i < lines; i++) waited.push_back(block++ * kSets + 20 + 3 * i);
+                          std::map<uint64_t, long> fill;
+                          std::vector<std::pair<uint64_t, long>> answers;
+                          b.on_read_data = [&](uint64_t tline) {
+                            if (!fill.count(tline)) fill[tline] = b.cycle();
+                          };
+                          b.on_result = [&](int, const Outstanding& o, uint16_t) {
+                            if (std::find(waited.begin(), waited.end(), o.look.tline) != waited.end())
+                              answers.push_back({o.look.tline, b.cycle()});
+                          };
+                          b.memory().hold_reads = true;
+                          long accepts = b.accepts();
+                          for (int i = 0; i < waiters; i++) {
+                            int line = shape == 1 ? (i + 1 == waiters ? 1 : 0) : i % lines;
+                            b.send({false, waited[line], (i / lines) % kChunks, 0xf, 0});
+                          }
+                          if (!run_until(b, 4000, [&] { return b.accepts() == accepts + waiters; })) {
+                            b.fail("%ld of %d lookups accepted", b.accepts() - accepts, waiters);
+                            return;
+                          }
+
+                          // Fill both result lanes with hits, then let the fills come
+                          for (int i = 0; i < 3000; i++) {
+                            b.send({false, hit_a, i % kChunks, 0xf, 0});
+                            b.send({false, hit_b, i % kChunks, 0xf, 0});
+                          }
+                          b.run(100);
+                          long results = b.results();
+                          long released = b.cycle();
+                          while (answers.size() < static_cast<size_t>(waiters) && b.cycle() < released + 4000) {
+                            b.memory().hold_reads = (b.cycle() - released) % spacing != 0;
+                            b.step();
+                          }
+                          b.memory().hold_reads = false;
+                          if (answers.size() < static_cast<size_t>(waiters)) {
+                            b.fail("%zu of %d answers", answers.size(), waiters);
+                            return;
+                          }
+                          long drained = b.cycle();
+                          double rate = static_cast<double>(b.results() - results - waiters) /
+                                        static_cast<double>(drained - released);
+                          long longest = 0;
+                          for (auto& answer : answers) longest = std::max(longest, answer.second - fill[answer.first]);
+                          worst = std::max(worst, longest);
+                          b.note("%d waiters on %d fills, one fill in %d cycles: longest wait %ld cycles from the read "
+                                 "data, %.3f hits a cycle beside them", waiters, lines, spacing, longest, rate);
+                          if (longest > bound)
+                            b.fail("%d waiters on %d fills: an answer waited %ld cycles, bound %ld", waiters, lines,
+                                   longest, bound);
+                          if (rate < 1.75)
+                            b.fail("%d waiters on %d fills: only %.3f hits a cycle, so the result lanes were not full",
+                                   waiters, lines, rate);
+                          b.on_read_data = nullptr;
+                          b.on_result = nullptr;
+                          if (!b.finish_lookups(20000)) return;
+                          runs++;
+                        }
+                      }
+                    }
+                    b.note("%d runs, longest wait of an answer %ld cycles from its fill's read data, bound %ld", runs,
+                           worst, bound);
                     b.final_flush();
                   }});
 }
@@ -2151,6 +2430,7 @@ std::vector<Scenario> scenarios(uint64_t seed) {
 
   ecc_scenarios(list, seed);
   meta_scenarios(list, seed);
+  report_scenarios(list, seed);
   table_scenarios(list, seed);
   walk_scenarios(list, seed);
   acceptance_scenarios(list, seed);

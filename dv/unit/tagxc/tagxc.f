@@ -6,7 +6,6 @@ rtl/tag/qd_tagc_pkg.sv
 rtl/models/fakeram7_64x256.sv
 rtl/models/fakeram7_256x256.sv
 rtl/models/fakeram7_128x64.sv
-rtl/models/fakeregfile_128x64.sv
 rtl/models/fakeregfile_64x64.sv
 rtl/prim/qd_fifo.sv
 rtl/prim/qd_fifo_2w.sv
@@ -22,6 +21,7 @@ rtl/tag/qd_tagx_rdat.sv
 rtl/tag/qd_tagx.sv
 rtl/tag/qd_tagc_dmg.sv
 rtl/tag/qd_tagc_rpt.sv
+rtl/tag/qd_tagc_bank_row.sv
 rtl/tag/qd_tagc_bank.sv
 rtl/tag/qd_tagc_mshr.sv
 rtl/tag/qd_tagc_wb.sv
