@@ -1161,6 +1161,12 @@ carry-out of the size's carry-save terms, give the packer registered credit flag
 place of the count, and give it the line and mask flags of the request queue heads from a small copy of the queue's
 flags.
 
+A further ``make synth TOOL_THREADS=2`` was run after the one-hot selects of the next section were joined, with no
+change to the packer, the credit unit or the register block. In it ``buf_count_q`` has -44.7 ps and
+``late_debit_q`` -35.0 ps, both from the read pointer of the coherent response transmit queue, ``u_crd.debit_q``
++7.6 ps, ``u_crd.ret_q`` +163.4 ps, ``u_crd.owed_q`` +218.3 ps and ``cache_record_q`` +227.8 ps. The run has
+836,220 cells and a worst slack of -866.1 ps, in the replacement tree of a tag cache bank.
+
 One-hot selects in the tag cache
 --------------------------------
 
