@@ -141,6 +141,28 @@ foreach port [all_outputs] {
   keep_worst "(outputs)" $port
 }
 
+# List every register endpoint within the margin of the clock, a line a register with its bit count
+set near_margin [setting SYNTH_NEAR_MARGIN 100]
+array set near_slack {}
+array set near_bits {}
+foreach pin [all_registers -data_pins] {
+  set slack [get_property $pin slack_max]
+  if {$slack >= $near_margin} {
+    continue
+  }
+  set register [regsub -all {\[[0-9]+\]} [regsub {\$_.*$} [get_full_name $pin] ""] ""]
+  if {![info exists near_slack($register)] || $slack < $near_slack($register)} {
+    set near_slack($register) $slack
+  }
+  incr near_bits($register)
+}
+set near [open $out_dir/near.rpt w]
+puts $near [format "%12s %6s  %s" "slack (ps)" bits register]
+foreach register [lsort [array names near_slack]] {
+  puts $near [format "%12.1f %6d  %s" $near_slack($register) $near_bits($register) $register]
+}
+close $near
+
 # Report the worst path into each unit
 set unit_report $out_dir/units.rpt
 set summary [open $unit_report w]
