@@ -274,8 +274,8 @@ module qd_axib_mgr
       logic [4:0] part;
 
       part = 5'(lane) & w_size_bits[4:0];
-      w_fixed_data[lane*8+:8] = w_data_q[part*8+:8];
-      w_fixed_strb[lane] = w_mask_q[{1'b0, part}];
+      w_fixed_data[lane*8+:8] = 8'(w_data_q >> {part, 3'd0});
+      w_fixed_strb[lane] = 1'(w_mask_q >> part);
     end
   end
 

@@ -224,9 +224,9 @@ module qd_axib_wr
       at   = 6'(byte_idx);
       part = at[4:0] & size_bits_q[4:0];
       if (walk_q.burst == BURST_FIXED) begin
-        if ((at & ~size_bits_q) == walk_pos_q && fixed_strb[part]) begin
+        if ((at & ~size_bits_q) == walk_pos_q && 1'(fixed_strb >> part)) begin
           merge_mask[byte_idx] = 1'b1;
-          merge_data[byte_idx*8+:8] = fixed_data[part*8+:8];
+          merge_data[byte_idx*8+:8] = 8'(fixed_data >> {part, 3'd0});
         end
       end else if (at[5] == walk_q.addr[5] && beat_strb[at[4:0]]) begin
         merge_mask[byte_idx] = 1'b1;
