@@ -275,10 +275,13 @@ module qd_tagx_rdat
     head_d = head_q;
     head_kept = '0;
     for (int unsigned slot = 0; slot < HEAD; slot++) begin
-      if (slot + sent_count < HEAD) begin
-        head_valid_d[slot] = head_valid_q[slot+sent_count];
-        head_known_d[slot] = stay_known[slot+sent_count];
-        head_d[slot] = head_q[slot+sent_count];
+      // Take each shift by a constant index, since a signal offset lets the select pass the end of the head
+      for (int unsigned shift = 0; shift <= 2; shift++) begin
+        if (sent_count == shift && slot + shift < HEAD) begin
+          head_valid_d[slot] = head_valid_q[slot+shift];
+          head_known_d[slot] = stay_known[slot+shift];
+          head_d[slot] = head_q[slot+shift];
+        end
       end
       head_kept = head_kept + HEAD_W'(head_valid_d[slot]);
     end
