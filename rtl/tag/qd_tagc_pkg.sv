@@ -149,9 +149,11 @@ package qd_tagc_pkg;
     logic top;
     logic mid;
     logic low;
+    logic [3:0] leaves;
     top = tree[0];
     mid = tree[1+top];
-    low = tree[3+2*top+mid];
+    leaves = tree[6:3];
+    low = leaves[{top, mid}];
     return {top, mid, low};
   endfunction
 
