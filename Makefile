@@ -206,7 +206,7 @@ synth: FORCE
 # Start the units that take longest first, so that the short ones fill in behind them.
 PNR_CONFIG ?= pnr/config.mk
 PNR_SDC    ?= pnr/qd_unit.sdc
-PNR_UNITS  ?= qd_cport qd_tagc qd_txpk qd_rxup qd_axib qd_tagx qd_strm qd_flt qd_lsm qd_crc qd_rply qd_crd
+PNR_UNITS  ?= qd_cport qd_tagc qd_txpk qd_axib qd_tagx qd_strm qd_rxup qd_crc qd_flt qd_rply qd_crd qd_lsm
 PNR_JOBS   ?= 4
 PNR_DIR    ?= $(BUILD)/pnr
 

@@ -103,7 +103,7 @@ You lay out every unit with::
 
 and one or a few units with ``make pnr PNR_UNITS="qd_crc qd_crd"``. ``PNR_JOBS`` units run at once (four by
 default), each on ``PNR_THREADS`` threads (two by default), which fills eight cores. The default list starts the
-units that took longest in earlier runs, so that the short ones fill in behind them. Each unit's run is in
+units that took longest in the runs below, so that the short ones fill in behind them. Each unit's run is in
 ``build/pnr/<unit>``, and the flow's own results, logs and reports are in its ``flow`` folder. ``make pnr`` always
 starts each unit anew from its RTL.
 
