@@ -18,26 +18,30 @@ Constraints
      - Value
    * - Clock ``clk``
      - 2,083 ps (480 MHz)
-   * - Virtual clock ``clk_port``, same period
-     - Source latency of 200 ps in units with macros, 0 in the others (``PORT_CLOCK_LATENCY``)
-   * - Input delay of every input but ``clk``, maximum and minimum, from ``clk_port``
+   * - Reference of the port delays
+     - Arrival of ``clk`` at the clock pin of the unit's first flop by name (``-reference_pin``)
+   * - Input delay of every input but ``clk``, maximum and minimum
      - 417 ps and 42 ps
-   * - Output delay of every output, maximum and minimum, from ``clk_port``
+   * - Output delay of every output, maximum and minimum
      - 417 ps and 42 ps
    * - Timing exceptions
      - None
 
-The port delays stand for a fifth of the period on the far side of each port, as in synthesis. They are counted
-from the virtual clock ``clk_port``, which stands for the flops of the neighboring units. Those flops sit behind the
-same clock tree as the unit's own, so in a unit with macros the virtual clock is given the tree's insertion delay as
-a source latency. Without it, an input that reaches a macro's data pin through little logic needs about 220 ps of
-hold buffers, because the macro's clock arrives through the tree while the input is timed from the clock port. The
-200 ps is the insertion delay of the tree of ``qd_rply`` at BC, the smaller of the two corners, so hold is not
-overstated at either corner. The same figure is set as the ideal latency of ``clk`` until the tree is built. Note
-that the latency of the virtual clock must be a source latency, because the flow drops a virtual clock's network
-latency once the tree is built. A unit's ``rst_n``
-comes from flops of the top level, so it is timed like any other input, and recovery and removal of the
-asynchronous resets are checked. Synthesis of the whole design (``make synth``) keeps its false path from the
+The port delays stand for a fifth of the period on the far side of each port, as in synthesis. The flops on the far
+side sit on the same chip clock tree as the unit's own, so each port delay counts from the arrival of ``clk`` at one
+flop of the unit rather than from the clock port. Until the tree is built that arrival is the ideal clock edge.
+Afterwards it holds the tree's insertion delay at whichever corner is timed, so an input that reaches a flop or a
+macro through little logic needs no hold buffers, and an output loses no setup time to the tree. The SDC picks the
+flop by name when the flow first reads it, and the flow writes the pin into the SDC of every later stage. Synthesis
+reads the reference pin as the clock itself, with a warning, so it times the ports exactly as a plain input and
+output delay on ``clk`` would.
+
+A virtual clock whose source latency stands for the tree is not used. One latency cannot follow the tree at both
+corners, and the flow runs no hook between building the tree and repairing timing, where a measured figure could
+be set. Note that a virtual clock's network latency is dropped once the tree is built.
+
+A unit's ``rst_n`` comes from flops of the top level, so it is timed like any other input, and recovery and removal
+of the asynchronous resets are checked. Synthesis of the whole design (``make synth``) keeps its false path from the
 top-level ``rst_n``, which only the reset synchronizer reads.
 
 Flow settings
@@ -61,13 +65,6 @@ Every step is timed at two corners of the platform: WC (SS cells, 0.63 V, 100 °
      - M4 and M6 on the left and right edges, M5 and M7 on the top and bottom, every second track
    * - Routing layers
      - M2 to M7
-   * - Macros kept off the M5 tracks over their pins
-     - ``fakeregfile_128x64`` (``OFF_TRACK_MACROS``)
-
-The ``fakeregfile_128x64`` view starts its M4 power stripes 0.024 µm inside its pins, which are 0.024 µm wide. A
-via that the router lands on an M5 track in the middle of such a pin covers M4 past the pin's inner edge, within
-spacing of the stripes. After macro placement, ``pnr/macro_tracks.tcl`` therefore moves each of these macros
-sideways by less than a track, so that its column of pins lies midway between two M5 tracks.
 
 The pins of a unit are most of its signals, and several units have more pins than the edge of their cells can
 hold. These get a lower utilization, chosen so that about 15% of the pin positions stay free:
@@ -104,16 +101,21 @@ You lay out every unit with::
 
    make pnr
 
-and one or a few units with ``make pnr PNR_UNITS="qd_crc qd_crd"``. ``PNR_JOBS`` units run at once (three by
-default), each on ``PNR_THREADS`` threads (one by default). Each unit's run is in ``build/pnr/<unit>``, and the
-flow's own results, logs and reports are in its ``flow`` folder. ``make pnr`` always starts each unit anew from its
-RTL.
+and one or a few units with ``make pnr PNR_UNITS="qd_crc qd_crd"``. ``PNR_JOBS`` units run at once (four by
+default), each on ``PNR_THREADS`` threads (two by default), which fills eight cores. The default list starts the
+units that took longest in the runs below, so that the short ones fill in behind them. Each unit's run is in
+``build/pnr/<unit>``, and the flow's own results, logs and reports are in its ``flow`` folder. ``make pnr`` always
+starts each unit anew from its RTL.
 
 After the runs, ``pnr/report.py`` reads the flow's reports of each unit and prints one line a unit. It fails on a
 missing report, a missing figure or a line that it cannot parse. A unit is clean when every signal net is routed
 and has no open, the router's DRC report is empty and agrees with its log, and the worst setup and hold slack at
 both corners is zero or more. ``make pnr`` fails unless every unit is clean. The routed nets and the slack of each
 corner come from ``pnr/signoff.tcl``, which runs after the flow's final report on the extracted parasitics.
+
+The line also gives the buffers that timing repair inserted for hold (after the clock tree and after global
+routing) and for setup (after floorplan, the clock tree and global routing), read from the metrics of those stages.
+A port constraint that does not match the clock tree shows as thousands of hold buffers.
 
 Equivalence
 -----------
@@ -124,9 +126,12 @@ You check each routed netlist against its RTL with::
 
 after ``make pnr``. The reference is written from the unit's RTL with the macros as black boxes, and the check
 takes the inner stages of the unit's synthesis as hints. Registers are matched freely from a power-up state of the
-RTL, and the macros are compared at their pins. A unit passes only on a proof. A unit whose RTL holds unknown
-values (an index past the end of an array, for example) lets each such value be any value in the netlist, as
-synthesis does. The check was seen to fail on a copy of a routed netlist with one AND gate changed to an OR.
+RTL, and the macros are compared at their pins. A unit passes only on a proof. The netlist must agree with the
+reference whatever value an unknown value of the reference holds, and a unit whose reference still holds an
+unknown value of the RTL (an index past the end of an array, for example) fails before the check runs, with each
+such value named in its ``eq.log``. A constant unknown value that the reference writes as the default of a mux
+whose branches never meet is left to the proof. The check failed on a copy of the routed netlist of ``qd_crd``
+with one AND gate changed to an OR.
 
 Netlist test and unknown start
 ------------------------------
@@ -169,12 +174,13 @@ Data outputs and the flags that a valid qualifies (``tl_req_write``, ``s_axi_rla
 Results
 -------
 
-The figures below come from the last runs of ``make pnr`` and ``make equiv``, each unit on one thread of a shared
-machine. They were run on the RTL from before the checked-read, AXI attribute, half-slot share and timing changes
-of this release. The RTL of ``qd_rply``, ``qd_crc``, ``qd_crd``, ``qd_lsm``, ``qd_rxup`` and ``qd_strm`` has not
-changed since, and ``qd_txpk``, ``qd_axib``, ``qd_tagx``, ``qd_flt``, ``qd_cport`` and ``qd_tagc`` must be laid out
-again. Cells are the standard cells after layout (buffers, ties and taps included,
-fill left out), and area is that of the cells and macros. Slack is in ps.
+The figures below come from ``make pnr`` and ``make equiv`` with the port delays counted from the reference flop,
+one or two units at a time on two threads each, on a shared machine. Each unit was run on the RTL of the day as it
+stood at the time of its run, after the reads past array ends were removed and the 1R1W RAMs were built from
+``fakeregfile_64x64``. The RTL of several units changed afterwards, so every unit must be laid out again on the
+final RTL. Cells are the standard cells after layout (buffers, ties and taps included, fill left out), and area is
+that of the cells and macros. Slack is in ps. Hold and setup buffers are those that timing repair inserted after
+floorplan, the clock tree and global routing.
 
 .. list-table:: Layout by unit (``make pnr``)
    :header-rows: 1
@@ -189,175 +195,205 @@ fill left out), and area is that of the cells and macros. Slack is in ps.
      - Hold WC
      - Setup BC
      - Hold BC
+     - Hold buffers
+     - Setup buffers
      - Result
-   * - ``qd_txpk``
-     - 202,056
-     - 23,347.0
-     - 0
-     - 204,799 of 204,799
-     - 0
-     - 64.6
-     - 55.7
-     - 683.3
-     - 16.7
-     - clean
-   * - ``qd_rxup``
-     - 113,162
-     - 12,916.3
-     - 0
-     - 108,496 of 108,496
-     - 0
-     - 298.2
-     - 62.6
-     - 832.4
-     - 28.2
-     - clean
-   * - ``qd_crc``
-     - 29,083
-     - 3,773.1
-     - 0
-     - 30,031 of 30,031
-     - 0
-     - 764.3
-     - 33.0
-     - 1,248.3
-     - 22.8
-     - clean
-   * - ``qd_lsm``
-     - 15,008
-     - 1,518.4
-     - 0
-     - 16,446 of 16,446
-     - 0
-     - 942.6
-     - 27.2
-     - 1,158.9
-     - 17.1
-     - clean
-   * - ``qd_crd``
-     - 2,946
-     - 353.8
-     - 0
-     - 3,151 of 3,151
-     - 0
-     - 820.4
-     - 20.7
-     - 1,264.8
-     - 24.1
-     - clean
-   * - ``qd_flt``
-     - 27,622
-     - 3,800.6
-     - 0
-     - 26,756 of 26,756
-     - 0
-     - 432.7
-     - 51.3
-     - 858.6
-     - 24.1
-     - clean
-   * - ``qd_rply``
-     - 20,973
-     - 16,088.7
-     - 5
-     - 18,390 of 18,390
-     - 0
-     - 537.4
-     - 70.1
-     - 976.8
-     - 25.8
-     - clean
-   * - ``qd_strm``
-     - 
-     - 
-     - 18
-     - not counted
-     - 6
-     - (662.8)
-     - (13.9)
-     - 
-     - (76.3)
-     - DRC, stopped after routing
    * - ``qd_cport``
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run to the end
-   * - ``qd_axib``
-     - 182,186
-     - 30,642.0
-     - 42
-     - 174,750 of 174,750
+     - 161,855
+     - 33,709.2
+     - 66
+     - 148,077 of 148,077
      - 0
-     - 18.0
-     - 2.4
-     - 796.0
-     - 28.8
-     - clean
-   * - ``qd_tagx``
-     - 119,484
-     - 23,446.9
-     - 38
-     - 116,606 of 116,606
+     - 332.7
+     - 31.7
+     - 915.5
+     - 24.4
+     - 3,011
      - 0
-     - 205.3
-     - 40.6
-     - 745.1
-     - 19.3
      - clean
    * - ``qd_tagc``
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run to the end
+     - 375,153
+     - 94,927.7
+     - 220
+     - 364,597 of 364,597
+     - 0
+     - 309.2
+     - 54.5
+     - 810.8
+     - 13.8
+     - 1,441
+     - 0
+     - clean
+   * - ``qd_txpk``
+     - 139,581
+     - 17,155.9
+     - 0
+     - 142,339 of 142,339
+     - 0
+     - 127.9
+     - 42.1
+     - 706.6
+     - 31.7
+     - 1
+     - 0
+     - clean
+   * - ``qd_rxup``
+     - 97,778
+     - 11,600.3
+     - 0
+     - 93,108 of 93,108
+     - 0
+     - 789.6
+     - 50.2
+     - 1,023.9
+     - 27.9
+     - 1
+     - 0
+     - clean
+   * - ``qd_axib``
+     - 150,976
+     - 29,289.2
+     - 46
+     - 144,098 of 144,098
+     - 0
+     - 492.7
+     - 29.2
+     - 963.1
+     - 23.4
+     - 3,543
+     - 0
+     - clean
+   * - ``qd_tagx``
+     - 140,761
+     - 34,071.5
+     - 72
+     - 136,554 of 136,554
+     - 0
+     - 225.7
+     - 11.6
+     - 729.3
+     - 13.7
+     - 2,480
+     - 16
+     - clean
+   * - ``qd_strm``
+     - 31,812
+     - 12,090.2
+     - 36
+     - 32,016 of 32,016
+     - 0
+     - 505.7
+     - 36.8
+     - 1,102.3
+     - 33.0
+     - 187
+     - 0
+     - clean
+   * - ``qd_flt``
+     - 31,148
+     - 4,311.6
+     - 0
+     - 30,273 of 30,273
+     - 0
+     - 139.0
+     - 46.6
+     - 794.8
+     - 39.3
+     - 1
+     - 0
+     - clean
+   * - ``qd_lsm``
+     - 11,162
+     - 1,193.0
+     - 0
+     - 12,600 of 12,600
+     - 0
+     - 813.9
+     - 35.0
+     - 1,151.4
+     - 26.9
+     - 0
+     - 11
+     - clean
+   * - ``qd_crc``
+     - 25,537
+     - 3,472.2
+     - 0
+     - 26,485 of 26,485
+     - 0
+     - 798.0
+     - 21.1
+     - 1,247.9
+     - 30.1
+     - 0
+     - 0
+     - clean
+   * - ``qd_rply``
+     - 22,146
+     - 16,185.8
+     - 5
+     - 19,099 of 19,099
+     - 0
+     - 518.5
+     - 34.8
+     - 945.8
+     - 33.7
+     - 2
+     - 0
+     - clean
+   * - ``qd_crd``
+     - 2,809
+     - 342.3
+     - 0
+     - 3,014 of 3,014
+     - 0
+     - 736.7
+     - 57.9
+     - 1,221.8
+     - 45.7
+     - 0
+     - 0
+     - clean
 
-The rows of ``qd_rply``, ``qd_strm``, ``qd_axib`` and ``qd_tagx`` come from runs with the port clock described under
-Constraints. The other units have no macros, so their constraints did not change and their rows come from the runs
-before it. The run of ``qd_axib`` kept vias inside the M4 pins (``VIA_IN_PIN_MIN_LAYER`` and
-``VIA_IN_PIN_MAX_LAYER`` set to M4), which is not part of the configuration. Nine units are clean. ``qd_strm`` ends
-with router DRC violations at the pins of its macros, and the flow stops after detailed routing, so its slack is the
-estimate after global routing in parentheses. Its row comes from the flow run alone on the netlist that ``make pnr``
-synthesized, with the macros moved off the tracks. The router ran 20 iterations (``DETAILED_ROUTE_END_ITERATION``)
-and left 6 violations, and the flow was not run past routing in the time left. ``qd_cport`` and ``qd_tagc`` were stopped
-before the end. ``make pnr`` therefore fails, and the known issues below give the causes.
+All twelve units are clean. A run of ``qd_crd`` with a virtual port clock without latency, as before, inserted 132
+hold buffers. The hold repair of ``qd_cport`` found 97 endpoints short by up to 18.2 ps after the clock tree and
+inserted 424 buffers, and 94 short by up to 10.7 ps after global routing and inserted 2,587. With the virtual port
+clock of 200 ps, the same unit had found 22,710 endpoints short after the clock tree and inserted 31,246 buffers.
+
+A timing report after the clock tree shows the reference at work. In ``qd_crd`` the clock reaches the reference flop
+78 ps after the clock port at WC and 43 ps at BC, in ``qd_rply`` 355 ps at WC and 208 ps at BC, and in ``qd_cport``
+591 ps at WC and 354 ps at BC. The reported paths from an input to a flop, and from a flop to an output, start their
+port delays from those arrivals, and met setup and hold at both corners with 52 ps or more of slack.
 
 .. list-table:: Equivalence by unit (``make equiv``)
    :header-rows: 1
 
    * - Unit
      - Result
+   * - ``qd_cport``
+     - Equivalent (212 s, two threads)
+   * - ``qd_tagc``
+     - Failed before the check (index past an array end in the reference). Equivalent without the guard (209 s, two threads)
    * - ``qd_txpk``
-     - Equivalent (606 s)
+     - Equivalent (166 s)
    * - ``qd_rxup``
-     - Equivalent, unknown values of the RTL free (288 s)
-   * - ``qd_crc``
-     - Equivalent (21 s)
+     - Equivalent (54 s)
+   * - ``qd_axib``
+     - Failed before the check (index past an array end in the reference). Equivalent without the guard (122 s)
+   * - ``qd_tagx``
+     - Failed before the check (index past an array end in the reference). Equivalent without the guard (89 s)
+   * - ``qd_strm``
+     - Equivalent (42 s)
+   * - ``qd_flt``
+     - Equivalent (11 s)
    * - ``qd_lsm``
-     - Equivalent, unknown values of the RTL free (18 s)
+     - Equivalent (2 s)
+   * - ``qd_crc``
+     - Equivalent (22 s)
+   * - ``qd_rply``
+     - Equivalent (59 s)
    * - ``qd_crd``
      - Equivalent (5 s)
-   * - ``qd_flt``
-     - Equivalent, unknown values of the RTL free (48 s)
-   * - ``qd_rply``
-     - Equivalent, unknown values of the RTL free (25 s)
-   * - ``qd_tagx``
-     - Equivalent, unknown values of the RTL free (349 s)
-   * - ``qd_axib``
-     - Equivalent, unknown values of the RTL free (127 s)
-   * - ``qd_strm``, ``qd_cport``, ``qd_tagc``
-     - Not checked, no routed netlist
 
 ``make gls`` passed link_up, directed_coherent, axi_directed, stream_directed and tag_directed with both dies as
 netlists of the whole design, on the RTL of this release (819,808 cells). ``make xcheck`` passed on the same
@@ -367,7 +403,9 @@ netlist: every control output of both dies was known in each of the 2,000 cycles
 Run times
 ---------
 
-The runs shared eight cores with other work and used one thread each, so expect shorter times on a quiet machine.
+The times come from the runs above, on two threads each while the eight cores ran up to twice as many jobs, so
+expect shorter times on a quiet machine. The layout of ``qd_tagc`` took 5.7 GB of memory at its peak, and each other
+unit 2.7 GB or less.
 
 .. list-table::
    :header-rows: 1
@@ -375,11 +413,11 @@ The runs shared eight cores with other work and used one thread each, so expect 
    * - Step
      - Time
    * - Synthesis of a unit for layout
-     - 1 s (``qd_crd``) to 79 s (``qd_txpk``)
+     - 1 s (``qd_crd``, ``qd_lsm``) to 102 s (``qd_cport``)
    * - Layout of a unit
-     - 75 s (``qd_crd``), 136 s (``qd_rply``), 186 s (``qd_crc``), 240 s (``qd_lsm``), 445 s (``qd_flt``), 997 s (``qd_tagx``), 1,484 s (``qd_axib``), 1,853 s (``qd_rxup``), 2,069 s (``qd_txpk``)
+     - 47 s (``qd_lsm``), 96 s (``qd_crd``, ``qd_rply``), 131 s (``qd_flt``), 134 s (``qd_crc``), 253 s (``qd_rxup``), 297 s (``qd_strm``), 318 s (``qd_tagx``), 422 s (``qd_axib``), 563 s (``qd_txpk``), 776 s (``qd_tagc``), 853 s (``qd_cport``)
    * - Equivalence of a unit
-     - 5 s (``qd_crd``) to 606 s (``qd_txpk``)
+     - 2 s (``qd_lsm``) to 212 s (``qd_cport``, two threads)
    * - Synthesis of the whole design for ``make gls`` and ``make xcheck``
      - about 5 minutes, once for both
    * - ``make gls`` after synthesis
@@ -390,17 +428,11 @@ The runs shared eight cores with other work and used one thread each, so expect 
 Known issues
 ------------
 
-These were found in the runs above and are not fixed.
+These are not fixed.
 
-- ``qd_strm`` keeps 6 router DRC violations after 20 iterations, at two pins of one ``fakeregfile_128x64`` macro
-  (``u_rxq.g_bank[0]`` column 1). They are M4 spacing, end-of-line and short faults between a wire that ends on a
-  pin and the macro's own M4 power stripes or obstruction. After 6 iterations 247 were left with the macros moved
-  off the tracks, and 1,694 without the move. Vias kept inside the M4 pins (``VIA_IN_PIN_MIN_LAYER`` and
-  ``VIA_IN_PIN_MAX_LAYER`` set to M4) and a utilization of 30% with a placement density of 0.45 did not help. The
-  ``fakeregfile_64x64`` macros keep their stripes 0.072 µm from the pins, and ``qd_tagx`` routes its 38 of them
-  clean. The likely fix is a corrected abstract of ``fakeregfile_128x64`` with its stripes pulled back
-  from the pins, which the project does not change. ``qd_cport`` and ``qd_tagc`` hold the same macro.
-- ``qd_cport`` and ``qd_tagc`` were not laid out to the end, so they have no figures. The run of ``qd_cport`` was
-  stopped in global routing. Its hold repair after the clock tree found 22,710 endpoints short, inserted 31,246
-  buffers and still left -453.5 ps at register inputs inside the unit (``u_txq_req.entry_q``), so expect it to
-  miss hold.
+- ``make equiv`` fails ``qd_axib``, ``qd_tagc`` and ``qd_tagx`` before the check, because the reference of each
+  still holds an index that can pass the end of an array, and its run gives no warning that names the read. The
+  same findings come from ``qd_tagc_bank``, ``qd_tagx_rdat``, ``qd_axib_mgr`` and ``qd_axib_wr`` alone. A read
+  that a test keeps in range gives this finding too (seen on a small module), and ``qd_tagx_rdat`` has such reads,
+  for example ``head_valid_q[slot+sent_count]`` under ``slot + sent_count < HEAD``. The check run on the same jobs
+  without the guard proved all three units equal, so no such value reaches a register or an output.
