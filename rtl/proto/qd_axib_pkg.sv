@@ -122,22 +122,28 @@ package qd_axib_pkg;
 
   // Unsupported bursts
   function automatic logic ax_bad(qd_ax_t ax);
-    logic [PAGE_W+1:0] last_byte;
-    logic [PAGE_W-1:0] align;
-    logic [PAGE_W-1:0] first_byte;
+    logic [(1<<SIZE_W)-1:0] page_cross;
+    logic [(1<<SIZE_W)-1:0] unaligned;
 
-    align = size_mask(ax.size);
-    first_byte = ax.addr[PAGE_W-1:0] & ~align;
-    last_byte = (PAGE_W + 2)'(first_byte) + ((PAGE_W + 2)'(ax.len) << ax.size) + (PAGE_W + 2)'(align);
+    // Work out the page crossing and the alignment for every size, so the size only selects at the end. The
+    // last byte of the burst is the address with its size bits set, plus the length shifted by the size.
+    for (int unsigned s = 0; s < (1 << SIZE_W); s++) begin
+      logic [PAGE_W-1:0] align;
+
+      align = size_mask(SIZE_W'(s));
+      page_cross[s] = ((16'(ax.addr[PAGE_W-1:0] | align) + (16'(ax.len) << s)) >> PAGE_W) != '0;
+      unaligned[s] = (ax.addr[PAGE_W-1:0] & align) != '0;
+    end
+
     ax_bad = 1'b0;
     if (ax.burst == 2'd3 || ax.size > SIZE_MAX) begin
       ax_bad = 1'b1;
     end
     if (ax.burst == BURST_WRAP && ((ax.len != 8'd1 && ax.len != 8'd3 && ax.len != 8'd7 &&
-                                    ax.len != 8'd15) || (ax.addr[PAGE_W-1:0] & align) != '0)) begin
+                                    ax.len != 8'd15) || unaligned[ax.size])) begin
       ax_bad = 1'b1;
     end
-    if (ax.burst == BURST_INCR && last_byte[PAGE_W+1:PAGE_W] != 2'd0) begin
+    if (ax.burst == BURST_INCR && page_cross[ax.size]) begin
       ax_bad = 1'b1;
     end
   endfunction
