@@ -92,8 +92,6 @@ module qd_axib_wr
   logic                                       walk_first_q;
   logic       [            5:0]               size_bits_q;
   logic       [            4:0]               lane_base_q;
-  logic       [      LANES-1:0]               fixed_strb;
-  logic       [ AXI_DATA_W-1:0]               fixed_data;
   /* verilator lint_off UNUSEDSIGNAL */
   // The end shape of a run needs no walk state
   qd_run_t                                    send_shape;
@@ -208,25 +206,24 @@ module qd_axib_wr
   assign line_send = beat_take && beat_ends && !walk_bad_q && !ax_closed;
   assign awq_pop = awq_valid && (!walk_active_q || (beat_take && beat_last));
 
-  // Move the beat's container down to lane 0 for FIXED packing
   assign beat_strb = s_axi_wstrb & beat_lanes(walk_q.addr, walk_q.size);
-  assign fixed_strb = beat_strb >> lane_base_q;
-  assign fixed_data = s_axi_wdata >> {lane_base_q, 3'd0};
 
-  // Merge the touched, strobed lanes into the line, by address or at the packed position
+  // Merge the touched, strobed lanes into the line, by address or at the packed position. A FIXED beat's
+  // container starts at the aligned lane base, so the lane of a packed byte is the base with the byte's offset in
+  // the container set into it, and each byte is read from the bus in one step.
   always_comb begin
     merge_mask = walk_mask_q;
     merge_data = walk_data_q;
     for (int unsigned byte_idx = 0; byte_idx < LINE_BYTES; byte_idx++) begin
       logic [5:0] at;
-      logic [4:0] part;
+      logic [4:0] lane;
 
       at   = 6'(byte_idx);
-      part = at[4:0] & size_bits_q[4:0];
+      lane = lane_base_q | (at[4:0] & size_bits_q[4:0]);
       if (walk_q.burst == BURST_FIXED) begin
-        if ((at & ~size_bits_q) == walk_pos_q && fixed_strb[part]) begin
+        if ((at & ~size_bits_q) == walk_pos_q && beat_strb[lane]) begin
           merge_mask[byte_idx] = 1'b1;
-          merge_data[byte_idx*8+:8] = fixed_data[part*8+:8];
+          merge_data[byte_idx*8+:8] = s_axi_wdata[lane*8+:8];
         end
       end else if (at[5] == walk_q.addr[5] && beat_strb[at[4:0]]) begin
         merge_mask[byte_idx] = 1'b1;
