@@ -70,15 +70,15 @@ module qd_fifo_2w #(
     assign rd_next_case[p] = rd_next_q + PTR_W'(p);
   end
 
-  // Select by the pop count, with no index that could pass the third case
+  // Select by the pops themselves, with lane 1 last, because lane 1 is popped only with lane 0
   always_comb begin
-    if (&out_pop) begin
+    if (out_pop[1]) begin
       count_d   = count_case[2];
       ready_d   = ready_case[2];
       valid_d   = valid_case[2];
       rd_d      = rd_case[2];
       rd_next_d = rd_next_case[2];
-    end else if (|out_pop) begin
+    end else if (out_pop[0]) begin
       count_d   = count_case[1];
       ready_d   = ready_case[1];
       valid_d   = valid_case[1];
@@ -132,9 +132,10 @@ module qd_fifo_2w #(
     assign write_lane0 = push[0] && (wr_q == INDEX);
     assign write_lane1 = push[1] && (wr_next_q == INDEX);
 
+    // Choose the lane by the write pointer alone, so the late push only enables the write
     always_ff @(posedge clk) begin
       if (write_lane0 || write_lane1) begin
-        entry_q[i] <= write_lane0 ? in_data[0] : in_data[1];
+        entry_q[i] <= (wr_q == INDEX) ? in_data[0] : in_data[1];
       end
     end
   end
