@@ -32,42 +32,51 @@ module qd_rqueue #(
     $error("qd_rqueue needs a power-of-two DEPTH of at least 8");
   end
 
-  logic [        1:0]              accept;
-  logic [        1:0]              push_count;
-  logic [        1:0]              pop_count;
-  logic [        2:0][STAGE_W-1:0] kept_by_pop;
-  logic [        2:0][STAGE_W-1:0] room_by_pop;
-  logic [        2:0][        1:0] read_by_pop;
-  logic [STAGE_W-1:0]              kept;
-  logic [STAGE_W-1:0]              stage_room;
-  logic                            bypass_open;
-  logic [        1:0]              bypass_count;
-  logic [        1:0]              write_count;
-  logic [        1:0]              read_count;
-  logic [        1:0]              arrive_count;
-  logic [        1:0][  WIDTH-1:0] arrive_data;
-  logic [        1:0][  WIDTH-1:0] write_data;
-  logic [        1:0][  WIDTH-1:0] bank_rdata;
-  logic [STAGE_W-1:0]              stage_count_d;
+  // Next state for one pop count
+  typedef struct packed {
+    logic [STAGE_W-1:0] stage_count;
+    logic [1:0]         out_valid;
+    logic [1:0]         read_count;
+    logic [1:0]         write_count;
+    logic               bypass_one;
+    logic [COUNT_W-1:0] ram_count;
+    logic [COUNT_W-1:0] free;
+    logic [STAGE-1:0]   take_next;
+    logic [STAGE-1:0]   take_after_next;
+    logic [STAGE-1:0]   take_first;
+    logic [STAGE-1:0]   take_second;
+  } plan_t;
 
-  logic [STAGE_W-1:0]              stage_count_q;
-  logic [        1:0]              out_valid_q;
-  logic [  STAGE-1:0][  WIDTH-1:0] stage_q;
-  logic [        1:0]              flight_count_q;
-  logic                            flight_bank_q;
-  logic [  PTR_W-1:0]              wr_q;
-  logic [  PTR_W-1:0]              wr_next_q;
-  logic [  PTR_W-1:0]              rd_q;
-  logic [  PTR_W-1:0]              rd_next_q;
-  logic [COUNT_W-1:0]              ram_count_q;
-  logic [COUNT_W-1:0]              free_q;
-  logic                            overflow_q;
+  logic  [        1:0]              accept;
+  logic  [        1:0]              push_count;
+  logic  [        2:0][STAGE_W-1:0] kept_by_pop;
+  logic  [        2:0][STAGE_W-1:0] room_by_pop;
+  logic  [        2:0][        1:0] read_by_pop;
+  plan_t [        2:0]              plan_by_pop;
+  plan_t                            plan;
+  logic                             bypass_open;
+  logic  [        1:0]              read_count;
+  logic  [        1:0][  WIDTH-1:0] arrive_data;
+  logic  [        1:0][  WIDTH-1:0] write_data;
+  logic  [        1:0][  WIDTH-1:0] bank_rdata;
+
+  logic  [STAGE_W-1:0]              stage_count_q;
+  logic  [        1:0]              out_valid_q;
+  logic  [  STAGE-1:0][  WIDTH-1:0] stage_q;
+  logic  [        1:0]              flight_count_q;
+  logic                             flight_bank_q;
+  logic  [  PTR_W-1:0]              wr_q;
+  logic  [  PTR_W-1:0]              wr_next_q;
+  logic  [  PTR_W-1:0]              rd_q;
+  logic  [  PTR_W-1:0]              rd_next_q;
+  logic  [COUNT_W-1:0]              ram_count_q;
+  logic  [COUNT_W-1:0]              free_q;
+  logic                             overflow_q;
 
   // Accept what fits, lane 0 first. A lane without room is dropped and flagged.
   assign accept[0]  = in_valid[0] && !flush && (free_q != '0);
   assign accept[1]  = in_valid[1] && accept[0] && (free_q > COUNT_ONE);
   assign push_count = {1'b0, accept[0]} + {1'b0, accept[1]};
-  assign pop_count  = {1'b0, out_pop[0]} + {1'b0, out_pop[1]};
 
   // Work out the stage room and the reads for each pop count from flops alone, so that
   // out_pop only selects and stays a short path to the RAM read enables
@@ -87,55 +96,69 @@ module qd_rqueue #(
     end
   end
 
-  // Select by the pop count, with no index that could pass the third case
-  always_comb begin
-    if (&out_pop) begin
-      kept       = kept_by_pop[2];
-      stage_room = room_by_pop[2];
-      read_count = read_by_pop[2];
-    end else if (|out_pop) begin
-      kept       = kept_by_pop[1];
-      stage_room = room_by_pop[1];
-      read_count = read_by_pop[1];
-    end else begin
-      kept       = kept_by_pop[0];
-      stage_room = room_by_pop[0];
-      read_count = read_by_pop[0];
-    end
-    if (flush) begin
-      read_count = '0;
-    end
-  end
-
   // Bypass the RAM only when nothing older sits in it or in flight from it
   assign bypass_open = (ram_count_q == '0) && (flight_count_q == '0);
 
+  // Plan the bypass, the writes and the output stage for each pop count as well. Arrivals come from last
+  // cycle's RAM reads or from the bypass, and the stage shifts out the pops and appends the arrivals.
   always_comb begin
-    bypass_count = '0;
-    if (bypass_open) begin
-      bypass_count = (stage_room < STAGE_W'(push_count)) ? stage_room[1:0] : push_count;
+    for (int unsigned p = 0; p < 3; p++) begin
+      logic [1:0] bypass_count;
+      logic [1:0] arrive_count;
+
+      bypass_count = '0;
+      if (bypass_open) begin
+        bypass_count = (room_by_pop[p] < STAGE_W'(push_count)) ? room_by_pop[p][1:0] : push_count;
+      end
+      arrive_count = (flight_count_q != '0) ? flight_count_q : bypass_count;
+
+      plan_by_pop[p].stage_count = kept_by_pop[p] + STAGE_W'(arrive_count);
+      plan_by_pop[p].out_valid = {plan_by_pop[p].stage_count > STAGE_ONE, plan_by_pop[p].stage_count != '0};
+      plan_by_pop[p].read_count = read_by_pop[p];
+      plan_by_pop[p].write_count = push_count - bypass_count;
+      plan_by_pop[p].bypass_one = (bypass_count == 2'd1);
+      plan_by_pop[p].ram_count = ram_count_q + COUNT_W'(plan_by_pop[p].write_count) - COUNT_W'(read_by_pop[p]);
+      plan_by_pop[p].free = free_q - COUNT_W'(push_count) + COUNT_W'(p);
+
+      for (int unsigned i = 0; i < STAGE; i++) begin
+        logic shift;
+        logic fill;
+
+        shift = (p != 0) && (STAGE_W'(i) < kept_by_pop[p]);
+        fill = (STAGE_W'(i) >= kept_by_pop[p]) && (STAGE_W'(i) < plan_by_pop[p].stage_count);
+        plan_by_pop[p].take_next[i] = shift && (p == 1) && (i + 1 < STAGE);
+        plan_by_pop[p].take_after_next[i] = shift && (p == 2) && (i + 2 < STAGE);
+        plan_by_pop[p].take_first[i] = fill && (STAGE_W'(i) == kept_by_pop[p]);
+        plan_by_pop[p].take_second[i] = fill && (STAGE_W'(i) != kept_by_pop[p]);
+      end
     end
-    write_count = push_count - bypass_count;
   end
 
+  // Select the plan by the pops, which come late. Lane 1 is popped only with lane 0.
+  always_comb begin
+    plan = plan_by_pop[0];
+    if (out_pop[1]) begin
+      plan = plan_by_pop[2];
+    end else if (out_pop[0]) begin
+      plan = plan_by_pop[1];
+    end
+  end
+
+  assign read_count = flush ? '0 : plan.read_count;
+
   // Order the lanes written to the RAM, oldest first
-  assign write_data[0] = (bypass_count == 2'd1) ? in_data[1] : in_data[0];
+  assign write_data[0] = plan.bypass_one ? in_data[1] : in_data[0];
   assign write_data[1] = in_data[1];
 
-  // Take arrivals from last cycle's RAM reads or from the bypass
   always_comb begin
     if (flight_count_q != '0) begin
-      arrive_count   = flight_count_q;
       arrive_data[0] = bank_rdata[flight_bank_q];
       arrive_data[1] = bank_rdata[!flight_bank_q];
     end else begin
-      arrive_count   = bypass_count;
       arrive_data[0] = in_data[0];
       arrive_data[1] = in_data[1];
     end
   end
-
-  assign stage_count_d = kept + STAGE_W'(arrive_count);
 
   // Interleave the banks by entry parity
   for (genvar b = 0; b < 2; b++) begin : g_bank
@@ -148,7 +171,7 @@ module qd_rqueue #(
 
     assign write_first = (wr_q[0] == b[0]);
     assign read_first = (rd_q[0] == b[0]);
-    assign wen = write_first ? (write_count != '0) : (write_count == 2'd2);
+    assign wen = write_first ? (plan.write_count != '0) : (plan.write_count == 2'd2);
     assign ren = read_first ? (read_count != '0) : (read_count == 2'd2);
     assign waddr = write_first ? wr_q[PTR_W-1:1] : wr_next_q[PTR_W-1:1];
     assign raddr = read_first ? rd_q[PTR_W-1:1] : rd_next_q[PTR_W-1:1];
@@ -194,50 +217,47 @@ module qd_rqueue #(
       free_q         <= EMPTY_FREE;
       overflow_q     <= 1'b0;
     end else begin
-      stage_count_q  <= stage_count_d;
-      out_valid_q    <= {stage_count_d > STAGE_ONE, stage_count_d != '0};
+      stage_count_q  <= plan.stage_count;
+      out_valid_q    <= plan.out_valid;
       flight_count_q <= read_count;
       if (read_count != '0) begin
         flight_bank_q <= rd_q[0];
       end
-      if (write_count != '0) begin
-        wr_q      <= wr_q + PTR_W'(write_count);
-        wr_next_q <= wr_next_q + PTR_W'(write_count);
+      if (plan.write_count != '0) begin
+        wr_q      <= wr_q + PTR_W'(plan.write_count);
+        wr_next_q <= wr_next_q + PTR_W'(plan.write_count);
       end
       if (read_count != '0) begin
         rd_q      <= rd_q + PTR_W'(read_count);
         rd_next_q <= rd_next_q + PTR_W'(read_count);
       end
-      ram_count_q <= ram_count_q + COUNT_W'(write_count) - COUNT_W'(read_count);
-      free_q      <= free_q - COUNT_W'(push_count) + COUNT_W'(pop_count);
+      ram_count_q <= plan.ram_count;
+      free_q      <= plan.free;
       overflow_q  <= (in_valid[0] && !accept[0]) || (in_valid[1] && !accept[1]);
     end
   end
 
   // Shift the pops out of the output stage, then append the arrivals
   for (genvar i = 0; i < STAGE; i++) begin : g_stage
-    localparam logic [STAGE_W-1:0] INDEX = STAGE_W'(i);
-
-    logic             shift;
-    logic             fill;
-    logic [WIDTH-1:0] shift_data;
-    logic [WIDTH-1:0] fill_data;
-
-    assign shift = (pop_count != '0) && (INDEX < kept);
-    assign fill = (INDEX >= kept) && (INDEX < stage_count_d);
-    assign fill_data = (INDEX == kept) ? arrive_data[0] : arrive_data[1];
+    logic [WIDTH-1:0] next_data;
+    logic [WIDTH-1:0] after_next_data;
 
     if (i + 2 < int'(STAGE)) begin : g_two
-      assign shift_data = (pop_count == 2'd2) ? stage_q[i+2] : stage_q[i+1];
-    end else if (i + 1 < int'(STAGE)) begin : g_one
-      assign shift_data = stage_q[i+1];
-    end else begin : g_none
-      assign shift_data = stage_q[i];
+      assign after_next_data = stage_q[i+2];
+    end else begin : g_no_two
+      assign after_next_data = '0;
+    end
+    if (i + 1 < int'(STAGE)) begin : g_one
+      assign next_data = stage_q[i+1];
+    end else begin : g_no_one
+      assign next_data = '0;
     end
 
     always_ff @(posedge clk) begin
-      if (shift || fill) begin
-        stage_q[i] <= shift ? shift_data : fill_data;
+      if (plan.take_next[i] || plan.take_after_next[i] || plan.take_first[i] || plan.take_second[i]) begin
+        stage_q[i] <= ({WIDTH{plan.take_next[i]}} & next_data) |
+            ({WIDTH{plan.take_after_next[i]}} & after_next_data) |
+            ({WIDTH{plan.take_first[i]}} & arrive_data[0]) | ({WIDTH{plan.take_second[i]}} & arrive_data[1]);
       end
     end
   end
