@@ -82,6 +82,7 @@ module qd_cport_chk
     input logic [      1:0] txq_rsp_stale,
     input logic             dat_queue_held,
     input logic [      1:0] txq_dat_stale,
+    input logic [      2:0] txq_head_copy_ok,
     input logic [CRD_W-1:0] home_old_req,
     input logic [CRD_W-1:0] home_old_wd,
     input logic [CRD_W-1:0] home_old_wreq,
@@ -377,6 +378,10 @@ module qd_cport_chk
   home_old_issued_c :
   cover property (@(posedge clk) disable iff (!rst_n) home_old_issued);
 
+  // The head flag copies agree with the queue heads that the packer sees
+  txq_head_copy_a :
+  assert property (@(posedge clk) disable iff (!rst_n) txq_head_copy_ok == '1);
+
   home_id_pair_c :
   cover property (@(posedge clk) disable iff (!rst_n) home_id_pair);
 
@@ -454,6 +459,12 @@ bind qd_cport qd_cport_chk u_qd_cport_chk (
     .dat_queue_held(txq_dat_out_valid[0]),
     .txq_dat_stale(txq_dat_out_valid & {txq_dat_out_data[1].stale, txq_dat_out_data[0].stale}),
     .txq_rsp_stale(txq_rsp_out_valid & {txq_rsp_out_data[1].stale, txq_rsp_out_data[0].stale}),
+    .txq_head_copy_ok({
+      (txq_dat_out_valid & ({txq_dat_out_data[1].stale, txq_dat_out_data[0].stale} ^ txq_dat_head_stale)) == '0,
+      (txq_rsp_out_valid & ({txq_rsp_out_data[1].stale, txq_rsp_out_data[0].stale} ^ txq_rsp_head_stale)) == '0,
+      (!txq_req_out_valid[0] || txq_req_head_flags[0] == {txq_req_out_data[0].line, txq_req_out_data[0].ext}) &&
+      (!txq_req_out_valid[1] || txq_req_head_flags[1] == {txq_req_out_data[1].line, txq_req_out_data[1].ext})
+    }),
     .home_old_req(u_home.old_req_q),
     .home_old_wd(u_home.old_wd_q),
     .home_old_wreq(u_home.old_wreq_q),

@@ -6,6 +6,7 @@ rtl/prim/qd_rqueue.sv
 rtl/proto/qd_cport_pkg.sv
 rtl/proto/qd_cport_pick.sv
 rtl/proto/qd_cport_merge.sv
+rtl/proto/qd_cport_head.sv
 rtl/proto/qd_cport_host.sv
 rtl/proto/qd_cport_home.sv
 rtl/proto/qd_cport.sv
