@@ -21,6 +21,7 @@ module qd_fifo_2w #(
   localparam int unsigned MAX_BITS = 4096;
   localparam logic [COUNT_W-1:0] READY_LIMIT = COUNT_W'(DEPTH - 2);
   localparam logic [COUNT_W-1:0] ONE = COUNT_W'(1);
+  localparam int unsigned STEPS = 5;
 
   // Check the parameters
   if (DEPTH != 4 && DEPTH != 8) begin : g_depth_check
@@ -35,6 +36,9 @@ module qd_fifo_2w #(
   logic [COUNT_W-1:0] count_d;
   logic [  PTR_W-1:0] wr_d;
   logic [  PTR_W-1:0] rd_d;
+  logic [COUNT_W-1:0] count_step  [STEPS];
+  logic               ready_step  [STEPS];
+  logic [        1:0] valid_step  [STEPS];
   logic [COUNT_W-1:0] count_case  [    3];
   logic               ready_case  [    3];
   logic [        1:0] valid_case  [    3];
@@ -60,12 +64,32 @@ module qd_fifo_2w #(
 
   assign wr_d = wr_q + push_count;
 
-  // Prepare the count, flags and read pointers for every pop count. The pops come late from the
-  // packer, so they only select among these.
+  // Prepare the count and flags for every change of the count from -2 to +2 from flops alone. Step s is a
+  // change of s - 2.
+  for (genvar s = 0; s < STEPS; s++) begin : g_step
+    assign count_step[s] = count_q + COUNT_W'(s) - COUNT_W'(2);
+    assign ready_step[s] = count_step[s] <= READY_LIMIT;
+    assign valid_step[s] = {count_step[s] > ONE, count_step[s] != '0};
+  end
+
+  // Prepare the count, flags and read pointers for every pop count. The pushes only choose a step, and the
+  // pops come late from the packer, so they only select among these.
   for (genvar p = 0; p < 3; p++) begin : g_pop_case
-    assign count_case[p] = count_q + COUNT_W'(push_count) - COUNT_W'(p);
-    assign ready_case[p] = count_case[p] <= READY_LIMIT;
-    assign valid_case[p] = {count_case[p] > ONE, count_case[p] != '0};
+    always_comb begin
+      if (push[1]) begin
+        count_case[p] = count_step[4-p];
+        ready_case[p] = ready_step[4-p];
+        valid_case[p] = valid_step[4-p];
+      end else if (push[0]) begin
+        count_case[p] = count_step[3-p];
+        ready_case[p] = ready_step[3-p];
+        valid_case[p] = valid_step[3-p];
+      end else begin
+        count_case[p] = count_step[2-p];
+        ready_case[p] = ready_step[2-p];
+        valid_case[p] = valid_step[2-p];
+      end
+    end
     assign rd_case[p] = rd_q + PTR_W'(p);
     assign rd_next_case[p] = rd_next_q + PTR_W'(p);
   end
