@@ -26,6 +26,7 @@ module qd_rqueue #(
   localparam logic [COUNT_W-1:0] COUNT_ONE = COUNT_W'(1);
   localparam logic [COUNT_W-1:0] COUNT_TWO = COUNT_W'(2);
   localparam logic [STAGE_W-1:0] STAGE_ONE = STAGE_W'(1);
+  localparam int unsigned STEPS = 5;
 
   // Check the parameters
   if (DEPTH < 8 || (DEPTH & (DEPTH - 1)) != 0) begin : g_depth_check
@@ -39,8 +40,8 @@ module qd_rqueue #(
     logic [1:0]         read_count;
     logic [1:0]         write_count;
     logic               bypass_one;
-    logic [COUNT_W-1:0] ram_count;
-    logic [COUNT_W-1:0] free;
+    logic [STEPS-1:0]   ram_step;
+    logic [STEPS-1:0]   free_step;
     logic [STAGE-1:0]   take_next;
     logic [STAGE-1:0]   take_after_next;
     logic [STAGE-1:0]   take_first;
@@ -59,6 +60,10 @@ module qd_rqueue #(
   logic  [        1:0][  WIDTH-1:0] arrive_data;
   logic  [        1:0][  WIDTH-1:0] write_data;
   logic  [        1:0][  WIDTH-1:0] bank_rdata;
+  logic  [  STEPS-1:0][COUNT_W-1:0] ram_count_step;
+  logic  [  STEPS-1:0][COUNT_W-1:0] free_count_step;
+  logic  [COUNT_W-1:0]              ram_count_d;
+  logic  [COUNT_W-1:0]              free_d;
 
   logic  [STAGE_W-1:0]              stage_count_q;
   logic  [        1:0]              out_valid_q;
@@ -96,6 +101,13 @@ module qd_rqueue #(
     end
   end
 
+  // Prepare the RAM count and the free count for every change from -2 to +2, so that no adder follows the pop.
+  // Step s is a change of s - 2.
+  for (genvar step = 0; step < STEPS; step++) begin : g_step
+    assign ram_count_step[step]  = ram_count_q + COUNT_W'(step) - COUNT_W'(2);
+    assign free_count_step[step] = free_q + COUNT_W'(step) - COUNT_W'(2);
+  end
+
   // Bypass the RAM only when nothing older sits in it or in flight from it
   assign bypass_open = (ram_count_q == '0) && (flight_count_q == '0);
 
@@ -117,8 +129,8 @@ module qd_rqueue #(
       plan_by_pop[p].read_count = read_by_pop[p];
       plan_by_pop[p].write_count = push_count - bypass_count;
       plan_by_pop[p].bypass_one = (bypass_count == 2'd1);
-      plan_by_pop[p].ram_count = ram_count_q + COUNT_W'(plan_by_pop[p].write_count) - COUNT_W'(read_by_pop[p]);
-      plan_by_pop[p].free = free_q - COUNT_W'(push_count) + COUNT_W'(p);
+      plan_by_pop[p].ram_step = STEPS'(1) << (3'd2 + 3'(plan_by_pop[p].write_count) - 3'(read_by_pop[p]));
+      plan_by_pop[p].free_step = STEPS'(1) << (3'd2 + 3'(p) - 3'(push_count));
 
       for (int unsigned i = 0; i < STAGE; i++) begin
         logic shift;
@@ -145,6 +157,16 @@ module qd_rqueue #(
   end
 
   assign read_count = flush ? '0 : plan.read_count;
+
+  // Pick the counts by the planned step
+  always_comb begin
+    ram_count_d = '0;
+    free_d = '0;
+    for (int unsigned step = 0; step < STEPS; step++) begin
+      ram_count_d = ram_count_d | ({COUNT_W{plan.ram_step[step]}} & ram_count_step[step]);
+      free_d = free_d | ({COUNT_W{plan.free_step[step]}} & free_count_step[step]);
+    end
+  end
 
   // Order the lanes written to the RAM, oldest first
   assign write_data[0] = plan.bypass_one ? in_data[1] : in_data[0];
@@ -231,8 +253,8 @@ module qd_rqueue #(
         rd_q      <= rd_q + PTR_W'(read_count);
         rd_next_q <= rd_next_q + PTR_W'(read_count);
       end
-      ram_count_q <= plan.ram_count;
-      free_q      <= plan.free;
+      ram_count_q <= ram_count_d;
+      free_q      <= free_d;
       overflow_q  <= (in_valid[0] && !accept[0]) || (in_valid[1] && !accept[1]);
     end
   end
