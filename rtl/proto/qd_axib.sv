@@ -354,7 +354,8 @@ module qd_axib
       .lsm_ax_link_reset(lsm_ax_link_reset)
   );
 
-  // Line requests, reads in lane 0 when both come in one cycle
+  // Line requests, writes in lane 0 when both come in one cycle. The write's valid comes from flops and the W
+  // port, while the read's waits for the bad-burst check of the AR port, so only the write chooses the lane.
   always_comb begin
     rd_lreq       = '0;
     rd_lreq.id    = rd_txq_id;
@@ -372,8 +373,8 @@ module qd_axib
   end
 
   assign txq_req_in_valid   = {rd_txq_valid && wr_txq_valid, rd_txq_valid || wr_txq_valid};
-  assign txq_req_in_data[0] = rd_txq_valid ? rd_lreq : wr_lreq;
-  assign txq_req_in_data[1] = wr_lreq;
+  assign txq_req_in_data[0] = wr_txq_valid ? wr_lreq : rd_lreq;
+  assign txq_req_in_data[1] = rd_lreq;
 
   qd_fifo_2w #(
       .WIDTH(LREQ_W),
