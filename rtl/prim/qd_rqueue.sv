@@ -38,8 +38,6 @@ module qd_rqueue #(
     logic [STAGE_W-1:0] stage_count;
     logic [1:0]         out_valid;
     logic [1:0]         read_count;
-    logic [1:0]         write_count;
-    logic               bypass_one;
     logic [STEPS-1:0]   ram_step;
     logic [STEPS-1:0]   free_step;
     logic [STAGE-1:0]   take_next;
@@ -56,6 +54,9 @@ module qd_rqueue #(
   plan_t [        2:0]              plan_by_pop;
   plan_t                            plan;
   logic                             bypass_open;
+  logic  [        1:0]              bypass_count;
+  logic  [        1:0]              write_count;
+  logic  [        1:0]              arrive_count;
   logic  [        1:0]              read_count;
   logic  [        1:0][  WIDTH-1:0] arrive_data;
   logic  [        1:0][  WIDTH-1:0] write_data;
@@ -111,37 +112,39 @@ module qd_rqueue #(
   // Bypass the RAM only when nothing older sits in it or in flight from it
   assign bypass_open = (ram_count_q == '0) && (flight_count_q == '0);
 
-  // Plan the bypass, the writes and the output stage for each pop count as well. Arrivals come from last
-  // cycle's RAM reads or from the bypass, and the stage shifts out the pops and appends the arrivals.
+  // Bypass into the room that the stage has before this cycle's pops, so the RAM writes do not wait for the pop.
+  // A push that would only fit by the pop goes through the RAM.
+  always_comb begin
+    bypass_count = '0;
+    if (bypass_open) begin
+      bypass_count = (room_by_pop[0] < STAGE_W'(push_count)) ? room_by_pop[0][1:0] : push_count;
+    end
+    write_count = push_count - bypass_count;
+  end
+
+  // Take arrivals from last cycle's RAM reads or from the bypass
+  assign arrive_count = (flight_count_q != '0) ? flight_count_q : bypass_count;
+
+  // Plan the output stage and the counts for each pop count as well. The stage shifts out the pops and appends
+  // the arrivals.
   always_comb begin
     for (int unsigned p = 0; p < 3; p++) begin
-      logic [1:0] bypass_count;
-      logic [1:0] arrive_count;
-
-      bypass_count = '0;
-      if (bypass_open) begin
-        bypass_count = (room_by_pop[p] < STAGE_W'(push_count)) ? room_by_pop[p][1:0] : push_count;
-      end
-      arrive_count = (flight_count_q != '0) ? flight_count_q : bypass_count;
-
       plan_by_pop[p].stage_count = kept_by_pop[p] + STAGE_W'(arrive_count);
       plan_by_pop[p].out_valid = {plan_by_pop[p].stage_count > STAGE_ONE, plan_by_pop[p].stage_count != '0};
       plan_by_pop[p].read_count = read_by_pop[p];
-      plan_by_pop[p].write_count = push_count - bypass_count;
-      plan_by_pop[p].bypass_one = (bypass_count == 2'd1);
-      plan_by_pop[p].ram_step = STEPS'(1) << (3'd2 + 3'(plan_by_pop[p].write_count) - 3'(read_by_pop[p]));
+      plan_by_pop[p].ram_step = STEPS'(1) << (3'd2 + 3'(write_count) - 3'(read_by_pop[p]));
       plan_by_pop[p].free_step = STEPS'(1) << (3'd2 + 3'(p) - 3'(push_count));
 
+      // An arrival fills the entry right behind the kept ones, and a second one the entry after it, so the late
+      // arrival count meets no adder on its way to the stage
       for (int unsigned i = 0; i < STAGE; i++) begin
         logic shift;
-        logic fill;
 
         shift = (p != 0) && (STAGE_W'(i) < kept_by_pop[p]);
-        fill = (STAGE_W'(i) >= kept_by_pop[p]) && (STAGE_W'(i) < plan_by_pop[p].stage_count);
         plan_by_pop[p].take_next[i] = shift && (p == 1) && (i + 1 < STAGE);
         plan_by_pop[p].take_after_next[i] = shift && (p == 2) && (i + 2 < STAGE);
-        plan_by_pop[p].take_first[i] = fill && (STAGE_W'(i) == kept_by_pop[p]);
-        plan_by_pop[p].take_second[i] = fill && (STAGE_W'(i) != kept_by_pop[p]);
+        plan_by_pop[p].take_first[i] = (STAGE_W'(i) == kept_by_pop[p]) && (arrive_count != '0);
+        plan_by_pop[p].take_second[i] = (STAGE_W'(i) == kept_by_pop[p] + STAGE_W'(1)) && (arrive_count == 2'd2);
       end
     end
   end
@@ -169,7 +172,7 @@ module qd_rqueue #(
   end
 
   // Order the lanes written to the RAM, oldest first
-  assign write_data[0] = plan.bypass_one ? in_data[1] : in_data[0];
+  assign write_data[0] = (bypass_count == 2'd1) ? in_data[1] : in_data[0];
   assign write_data[1] = in_data[1];
 
   always_comb begin
@@ -193,7 +196,7 @@ module qd_rqueue #(
 
     assign write_first = (wr_q[0] == b[0]);
     assign read_first = (rd_q[0] == b[0]);
-    assign wen = write_first ? (plan.write_count != '0) : (plan.write_count == 2'd2);
+    assign wen = write_first ? (write_count != '0) : (write_count == 2'd2);
     assign ren = read_first ? (read_count != '0) : (read_count == 2'd2);
     assign waddr = write_first ? wr_q[PTR_W-1:1] : wr_next_q[PTR_W-1:1];
     assign raddr = read_first ? rd_q[PTR_W-1:1] : rd_next_q[PTR_W-1:1];
@@ -245,9 +248,9 @@ module qd_rqueue #(
       if (read_count != '0) begin
         flight_bank_q <= rd_q[0];
       end
-      if (plan.write_count != '0) begin
-        wr_q      <= wr_q + PTR_W'(plan.write_count);
-        wr_next_q <= wr_next_q + PTR_W'(plan.write_count);
+      if (write_count != '0) begin
+        wr_q      <= wr_q + PTR_W'(write_count);
+        wr_next_q <= wr_next_q + PTR_W'(write_count);
       end
       if (read_count != '0) begin
         rd_q      <= rd_q + PTR_W'(read_count);
