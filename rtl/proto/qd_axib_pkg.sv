@@ -120,20 +120,43 @@ package qd_axib_pkg;
     size_mask = PAGE_W'((13'd1 << size) - 13'd1);
   endfunction
 
+  // Carry out of an 8-bit add, as a sum of generate terms rather than an adder, so that the checks for the
+  // different sizes share no carry chain
+  function automatic logic carry_out(logic [7:0] a, logic [7:0] b);
+    logic [7:0] generate_bits;
+    logic [7:0] propagate_bits;
+
+    generate_bits = a & b;
+    propagate_bits = a | b;
+    carry_out = 1'b0;
+    for (int unsigned i = 0; i < 8; i++) begin
+      carry_out = carry_out | (generate_bits[i] && (&(propagate_bits | ((8'd1 << (i + 1)) - 8'd1))));
+    end
+  endfunction
+
   // Unsupported bursts
   function automatic logic ax_bad(qd_ax_t ax);
     logic [(1<<SIZE_W)-1:0] page_cross;
     logic [(1<<SIZE_W)-1:0] unaligned;
+    logic [     PAGE_W-1:0] page_addr;
 
-    // Work out the page crossing and the alignment for every size, so the size only selects at the end. The
-    // last byte of the burst is the address with its size bits set, plus the length shifted by the size.
+    // Work out the page crossing and the alignment for every size, so the size only selects at the end. A burst
+    // of beats of 2^s bytes crosses the page when its first beat number plus the length passes the page's last
+    // beat. The length has eight bits, so the beat number's bits above its low eight must all be set and the low
+    // eight plus the length must carry.
+    page_addr  = ax.addr[PAGE_W-1:0];
+    page_cross = '0;
     for (int unsigned s = 0; s < (1 << SIZE_W); s++) begin
-      logic [PAGE_W-1:0] align;
-
-      align = size_mask(SIZE_W'(s));
-      page_cross[s] = ((16'(ax.addr[PAGE_W-1:0] | align) + (16'(ax.len) << s)) >> PAGE_W) != '0;
-      unaligned[s] = (ax.addr[PAGE_W-1:0] & align) != '0;
+      unaligned[s] = (page_addr & size_mask(SIZE_W'(s))) != '0;
     end
+    for (int unsigned s = 0; s <= 4; s++) begin
+      logic [PAGE_W-1:0] beat_addr;
+
+      beat_addr = page_addr >> s;
+      page_cross[s] = (&(beat_addr[PAGE_W-1:8] | ~(PAGE_W - 8)'((1 << (PAGE_W - 8 - s)) - 1))) &&
+          carry_out(beat_addr[7:0], ax.len);
+    end
+    page_cross[5] = ax.len[7] || carry_out({page_addr[PAGE_W-1:5], 1'b0}, {ax.len[6:0], 1'b0});
 
     ax_bad = 1'b0;
     if (ax.burst == 2'd3 || ax.size > SIZE_MAX) begin
