@@ -64,6 +64,8 @@ module qd_rqueue #(
   logic  [  STEPS-1:0][COUNT_W-1:0] ram_count_step;
   logic  [  STEPS-1:0][COUNT_W-1:0] free_count_step;
   logic  [COUNT_W-1:0]              ram_count_d;
+  logic  [        1:0][  PTR_W-1:0] rd_step;
+  logic  [        1:0][  PTR_W-1:0] rd_next_step;
   logic  [COUNT_W-1:0]              free_d;
 
   logic  [STAGE_W-1:0]              stage_count_q;
@@ -102,11 +104,32 @@ module qd_rqueue #(
     end
   end
 
+  // Mark the step of a count that gains up and loses down, as a table rather than a sum, so that synthesis
+  // does not share one adder among the pop counts behind the pop
+  function automatic logic [STEPS-1:0] step_hot(logic [1:0] up, logic [1:0] down);
+    case ({
+      up, down
+    })
+      4'b00_10, 4'b01_11: step_hot = 5'b00001;
+      4'b00_01, 4'b01_10, 4'b10_11: step_hot = 5'b00010;
+      4'b00_00, 4'b01_01, 4'b10_10, 4'b11_11: step_hot = 5'b00100;
+      4'b01_00, 4'b10_01, 4'b11_10: step_hot = 5'b01000;
+      4'b10_00, 4'b11_01: step_hot = 5'b10000;
+      default: step_hot = '0;
+    endcase
+  endfunction
+
   // Prepare the RAM count and the free count for every change from -2 to +2, so that no adder follows the pop.
   // Step s is a change of s - 2.
   for (genvar step = 0; step < STEPS; step++) begin : g_step
     assign ram_count_step[step]  = ram_count_q + COUNT_W'(step) - COUNT_W'(2);
     assign free_count_step[step] = free_q + COUNT_W'(step) - COUNT_W'(2);
+  end
+
+  // Prepare the read pointers for one and two reads, since the read count follows the pop
+  for (genvar step = 0; step < 2; step++) begin : g_read_step
+    assign rd_step[step] = rd_q + PTR_W'(step + 1);
+    assign rd_next_step[step] = rd_next_q + PTR_W'(step + 1);
   end
 
   // Bypass the RAM only when nothing older sits in it or in flight from it
@@ -132,8 +155,8 @@ module qd_rqueue #(
       plan_by_pop[p].stage_count = kept_by_pop[p] + STAGE_W'(arrive_count);
       plan_by_pop[p].out_valid = {plan_by_pop[p].stage_count > STAGE_ONE, plan_by_pop[p].stage_count != '0};
       plan_by_pop[p].read_count = read_by_pop[p];
-      plan_by_pop[p].ram_step = STEPS'(1) << (3'd2 + 3'(write_count) - 3'(read_by_pop[p]));
-      plan_by_pop[p].free_step = STEPS'(1) << (3'd2 + 3'(p) - 3'(push_count));
+      plan_by_pop[p].ram_step = step_hot(write_count, read_by_pop[p]);
+      plan_by_pop[p].free_step = step_hot(2'(p), push_count);
 
       // An arrival fills the entry right behind the kept ones, and a second one the entry after it, so the late
       // arrival count meets no adder on its way to the stage
@@ -253,8 +276,8 @@ module qd_rqueue #(
         wr_next_q <= wr_next_q + PTR_W'(write_count);
       end
       if (read_count != '0) begin
-        rd_q      <= rd_q + PTR_W'(read_count);
-        rd_next_q <= rd_next_q + PTR_W'(read_count);
+        rd_q      <= (read_count == 2'd2) ? rd_step[1] : rd_step[0];
+        rd_next_q <= (read_count == 2'd2) ? rd_next_step[1] : rd_next_step[0];
       end
       ram_count_q <= ram_count_d;
       free_q      <= free_d;
