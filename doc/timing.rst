@@ -1074,6 +1074,121 @@ change before the replacement change was joined, and the figure of the last RTL 
 known issue. The fix not yet made is to select the write-back entry to merge from a one-hot head register, as the
 bank's way choice already does, so the head pointer drives no decoder.
 
+The AXI bridge and the coherent port queues
+-------------------------------------------
+
+In the last whole-design run above, 30 register groups of the AXI bridge and the coherent port ended within 100 ps
+of the clock. Because a path that is not the worst one moves by 100 ps or more from run to run, each of them should
+end at +100 ps or more. Most of them sit in the queue primitives, where a late pop or push met adders and compares
+before it reached wide enables. These changes were made:
+
+.. list-table:: Paths and changes
+   :header-rows: 1
+
+   * - Path
+     - Cause
+     - Change
+   * - ``u_axib.u_rxq_dat.stage_q``, from the read side's pop
+     - The pop passed the stage count, the bypass count and the fill compares before it reached the enables of the
+       four stage entries.
+     - The receive queue plans its next state for no, one and two pops from flops and pushes, and the pop selects
+       the plan. The RAM and free counts are prepared for every step from -2 to +2 and picked by the plan, because
+       synthesis otherwise shares the three count adders behind the pop. The bypass takes only the room that the
+       stage has before the pop, so the RAM writes do not wait for it, and the arrivals fill the entries right
+       behind the kept ones without an adder.
+   * - ``u_axib.u_txq_req.entry_q``, from ``s_axi_arsize``
+     - The bad-burst check shifted the length by the size and added it to the address, and its result chose the
+       lane of every entry bit.
+     - The page crossing is checked for every size at once, with the carry written as generate terms, so the size
+       selects last and the sizes share no carry chain. A write takes lane 0 when a read comes in the same cycle,
+       and an entry takes its lane by the write pointer, so the late push only enables the write.
+   * - ``u_axib.u_wr.walk_data_q``, from ``size_bits_q``
+     - A packed FIXED write byte was shifted down by the lane base and then indexed by its offset.
+     - The lane of a packed byte is the lane base with the offset set into it, so each byte is read from the bus
+       in one step.
+   * - Counters, flags and pointers of the transmit queues
+     - A push went through the count adder, and the pop through a gate, before the case was chosen.
+     - The two-lane FIFO prepares the count and its flags for every step from -2 to +2 from flops. The pushes
+       choose the step, and the pops choose the case directly, lane 1 last.
+   * - ``u_cport.u_txq_req.count_q`` and the packer's take
+     - The packer read the line and mask flags of the request heads through the queue pointers' multiplexers.
+     - Copies of the head flags are kept in flops (``qd_cport_head``): the line and mask flags of the request
+       queue and the stale flags of the completion and read-line queues. The copies apply the previous cycle's
+       pops as they are read, so the late pops load only the two head lanes. The port's checker compares them with
+       the queue heads.
+
+Each change keeps the interface and the order of every queue. The receive queue's proof, the FIFO proof and the
+burst table proof pass, and the new bad-burst check was compared with the old one for every burst type, size,
+length and page offset.
+
+.. list-table:: Worst setup slack into each register group, whole design (ps)
+   :header-rows: 1
+
+   * - Registers
+     - Before
+     - After
+   * - ``u_axib.u_rxq_dat.stage_q``
+     - -49.4
+     - +505.2
+   * - ``u_axib.u_txq_req.entry_q``
+     - -16.9
+     - +192.1
+   * - ``u_axib.u_wr.walk_data_q``
+     - +48.9
+     - +145.6
+   * - ``u_axib.u_rxq_rsp`` and ``u_cport.u_rxq_req``
+     - +53.5
+     - +239.1
+   * - ``u_axib`` transmit queues' counters, flags and pointers
+     - +50.5
+     - -124.1
+   * - ``u_cport`` transmit queues' counters, flags and pointers
+     - -5.4
+     - -130.6
+   * - ``u_cport`` head flag copies
+     -
+     - -75.7
+   * - ``qd_txpk``, for comparison
+     - +7.2
+     - -119.6
+
+The before column is the run of the previous section, and the after column is one ``make synth TOOL_THREADS=2`` on
+the changed RTL, with the worst path into each group taken from the same run. The run's worst slack is -839.1 ps,
+in the tag cache's replacement state, which these changes do not touch. The registers of the bridge and the port
+that do not follow the packer's pop now end at +145.6 ps or more. The exception is the read register of the AXI
+read data queue's RAM wrapper (``read_row_q``, +96.6 ps), which the read side's pop reaches through the read
+enable. That wrapper tiles only ``fakeregfile_64x64`` since the run of the previous section.
+
+The transmit queues' counters, flags and pointers still miss the margin, and so does the stream unit's transmit
+queue (-45.2 ps). Their paths start at the request head flags of the coherent port and run through the packer's
+take, whose pops reach the queues 1,890 to 2,020 ps after the clock edge. The queue adds three to six gates after
+the pop. These registers follow the packer's paths, which remain a known issue of the packer.
+
+The figures of the units alone are ``make synth TOP=qd_axib TOOL_THREADS=2`` and ``make synth TOP=qd_cport
+TOOL_THREADS=2``, before and after the changes, both with the RAM wrapper that tiles only ``fakeregfile_64x64``.
+
+.. list-table:: Units alone, slow corner, 480 MHz (ps)
+   :header-rows: 1
+
+   * - Unit
+     - Before
+     - After
+     - Worst endpoint after
+   * - ``qd_axib``
+     - -14.2 (``u_rxq_dat.stage_q``)
+     - +94.0
+     - ``read_row_q`` of the read data queue's RAM wrapper, from the read side's pop through the read enable
+   * - ``qd_cport``
+     - -95.2 (``u_rxq_req.ram_count_q``)
+     - -124.1
+     - ``read_row_q`` of the line receive queue's RAM wrapper, from the request queue head through the home's
+       issue decision, the line queue's pop and the read enable
+
+The port alone gets worse on the read enable of its line queue. The pop now selects the whole plan of the queue,
+so it drives more loads than before, and the read count behind it reaches the wrapper later. The fix not yet made is
+to take the read count from a smaller multiplexer of its own, or to read the RAM for the room the stage has before
+the pop, as the bypass already does, if the throughput targets allow it.
+
 What was not run
 ----------------
 
