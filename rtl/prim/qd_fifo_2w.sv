@@ -21,6 +21,7 @@ module qd_fifo_2w #(
   localparam int unsigned MAX_BITS = 4096;
   localparam logic [COUNT_W-1:0] READY_LIMIT = COUNT_W'(DEPTH - 2);
   localparam logic [COUNT_W-1:0] ONE = COUNT_W'(1);
+  localparam int unsigned STEPS = 5;
 
   // Check the parameters
   if (DEPTH != 4 && DEPTH != 8) begin : g_depth_check
@@ -35,6 +36,9 @@ module qd_fifo_2w #(
   logic [COUNT_W-1:0] count_d;
   logic [  PTR_W-1:0] wr_d;
   logic [  PTR_W-1:0] rd_d;
+  logic [COUNT_W-1:0] count_step  [STEPS];
+  logic               ready_step  [STEPS];
+  logic [        1:0] valid_step  [STEPS];
   logic [COUNT_W-1:0] count_case  [    3];
   logic               ready_case  [    3];
   logic [        1:0] valid_case  [    3];
@@ -60,25 +64,45 @@ module qd_fifo_2w #(
 
   assign wr_d = wr_q + push_count;
 
-  // Prepare the count, flags and read pointers for every pop count. The pops come late from the
-  // packer, so they only select among these.
+  // Prepare the count and flags for every change of the count from -2 to +2 from flops alone. Step s is a
+  // change of s - 2.
+  for (genvar s = 0; s < STEPS; s++) begin : g_step
+    assign count_step[s] = count_q + COUNT_W'(s) - COUNT_W'(2);
+    assign ready_step[s] = count_step[s] <= READY_LIMIT;
+    assign valid_step[s] = {count_step[s] > ONE, count_step[s] != '0};
+  end
+
+  // Prepare the count, flags and read pointers for every pop count. The pushes only choose a step, and the
+  // pops come late from the packer, so they only select among these.
   for (genvar p = 0; p < 3; p++) begin : g_pop_case
-    assign count_case[p] = count_q + COUNT_W'(push_count) - COUNT_W'(p);
-    assign ready_case[p] = count_case[p] <= READY_LIMIT;
-    assign valid_case[p] = {count_case[p] > ONE, count_case[p] != '0};
+    always_comb begin
+      if (push[1]) begin
+        count_case[p] = count_step[4-p];
+        ready_case[p] = ready_step[4-p];
+        valid_case[p] = valid_step[4-p];
+      end else if (push[0]) begin
+        count_case[p] = count_step[3-p];
+        ready_case[p] = ready_step[3-p];
+        valid_case[p] = valid_step[3-p];
+      end else begin
+        count_case[p] = count_step[2-p];
+        ready_case[p] = ready_step[2-p];
+        valid_case[p] = valid_step[2-p];
+      end
+    end
     assign rd_case[p] = rd_q + PTR_W'(p);
     assign rd_next_case[p] = rd_next_q + PTR_W'(p);
   end
 
-  // Select by the pop count, with no index that could pass the third case
+  // Select by the pops themselves, with lane 1 last, because lane 1 is popped only with lane 0
   always_comb begin
-    if (&out_pop) begin
+    if (out_pop[1]) begin
       count_d   = count_case[2];
       ready_d   = ready_case[2];
       valid_d   = valid_case[2];
       rd_d      = rd_case[2];
       rd_next_d = rd_next_case[2];
-    end else if (|out_pop) begin
+    end else if (out_pop[0]) begin
       count_d   = count_case[1];
       ready_d   = ready_case[1];
       valid_d   = valid_case[1];
@@ -132,9 +156,10 @@ module qd_fifo_2w #(
     assign write_lane0 = push[0] && (wr_q == INDEX);
     assign write_lane1 = push[1] && (wr_next_q == INDEX);
 
+    // Choose the lane by the write pointer alone, so the late push only enables the write
     always_ff @(posedge clk) begin
       if (write_lane0 || write_lane1) begin
-        entry_q[i] <= write_lane0 ? in_data[0] : in_data[1];
+        entry_q[i] <= (wr_q == INDEX) ? in_data[0] : in_data[1];
       end
     end
   end

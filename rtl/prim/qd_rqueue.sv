@@ -26,48 +26,65 @@ module qd_rqueue #(
   localparam logic [COUNT_W-1:0] COUNT_ONE = COUNT_W'(1);
   localparam logic [COUNT_W-1:0] COUNT_TWO = COUNT_W'(2);
   localparam logic [STAGE_W-1:0] STAGE_ONE = STAGE_W'(1);
+  localparam int unsigned STEPS = 5;
 
   // Check the parameters
   if (DEPTH < 8 || (DEPTH & (DEPTH - 1)) != 0) begin : g_depth_check
     $error("qd_rqueue needs a power-of-two DEPTH of at least 8");
   end
 
-  logic [        1:0]              accept;
-  logic [        1:0]              push_count;
-  logic [        1:0]              pop_count;
-  logic [        2:0][STAGE_W-1:0] kept_by_pop;
-  logic [        2:0][STAGE_W-1:0] room_by_pop;
-  logic [        2:0][        1:0] read_by_pop;
-  logic [STAGE_W-1:0]              kept;
-  logic [STAGE_W-1:0]              stage_room;
-  logic                            bypass_open;
-  logic [        1:0]              bypass_count;
-  logic [        1:0]              write_count;
-  logic [        1:0]              read_count;
-  logic [        1:0]              arrive_count;
-  logic [        1:0][  WIDTH-1:0] arrive_data;
-  logic [        1:0][  WIDTH-1:0] write_data;
-  logic [        1:0][  WIDTH-1:0] bank_rdata;
-  logic [STAGE_W-1:0]              stage_count_d;
+  // Next state for one pop count
+  typedef struct packed {
+    logic [STAGE_W-1:0] stage_count;
+    logic [1:0]         out_valid;
+    logic [1:0]         read_count;
+    logic [STEPS-1:0]   ram_step;
+    logic [STEPS-1:0]   free_step;
+    logic [STAGE-1:0]   take_next;
+    logic [STAGE-1:0]   take_after_next;
+    logic [STAGE-1:0]   take_first;
+    logic [STAGE-1:0]   take_second;
+  } plan_t;
 
-  logic [STAGE_W-1:0]              stage_count_q;
-  logic [        1:0]              out_valid_q;
-  logic [  STAGE-1:0][  WIDTH-1:0] stage_q;
-  logic [        1:0]              flight_count_q;
-  logic                            flight_bank_q;
-  logic [  PTR_W-1:0]              wr_q;
-  logic [  PTR_W-1:0]              wr_next_q;
-  logic [  PTR_W-1:0]              rd_q;
-  logic [  PTR_W-1:0]              rd_next_q;
-  logic [COUNT_W-1:0]              ram_count_q;
-  logic [COUNT_W-1:0]              free_q;
-  logic                            overflow_q;
+  logic  [        1:0]              accept;
+  logic  [        1:0]              push_count;
+  logic  [        2:0][STAGE_W-1:0] kept_by_pop;
+  logic  [        2:0][STAGE_W-1:0] room_by_pop;
+  logic  [        2:0][        1:0] read_by_pop;
+  plan_t [        2:0]              plan_by_pop;
+  plan_t                            plan;
+  logic                             bypass_open;
+  logic  [        1:0]              bypass_count;
+  logic  [        1:0]              write_count;
+  logic  [        1:0]              arrive_count;
+  logic  [        1:0]              read_count;
+  logic  [        1:0][  WIDTH-1:0] arrive_data;
+  logic  [        1:0][  WIDTH-1:0] write_data;
+  logic  [        1:0][  WIDTH-1:0] bank_rdata;
+  logic  [  STEPS-1:0][COUNT_W-1:0] ram_count_step;
+  logic  [  STEPS-1:0][COUNT_W-1:0] free_count_step;
+  logic  [COUNT_W-1:0]              ram_count_d;
+  logic  [        1:0][  PTR_W-1:0] rd_step;
+  logic  [        1:0][  PTR_W-1:0] rd_next_step;
+  logic  [COUNT_W-1:0]              free_d;
+
+  logic  [STAGE_W-1:0]              stage_count_q;
+  logic  [        1:0]              out_valid_q;
+  logic  [  STAGE-1:0][  WIDTH-1:0] stage_q;
+  logic  [        1:0]              flight_count_q;
+  logic                             flight_bank_q;
+  logic  [  PTR_W-1:0]              wr_q;
+  logic  [  PTR_W-1:0]              wr_next_q;
+  logic  [  PTR_W-1:0]              rd_q;
+  logic  [  PTR_W-1:0]              rd_next_q;
+  logic  [COUNT_W-1:0]              ram_count_q;
+  logic  [COUNT_W-1:0]              free_q;
+  logic                             overflow_q;
 
   // Accept what fits, lane 0 first. A lane without room is dropped and flagged.
   assign accept[0]  = in_valid[0] && !flush && (free_q != '0);
   assign accept[1]  = in_valid[1] && accept[0] && (free_q > COUNT_ONE);
   assign push_count = {1'b0, accept[0]} + {1'b0, accept[1]};
-  assign pop_count  = {1'b0, out_pop[0]} + {1'b0, out_pop[1]};
 
   // Work out the stage room and the reads for each pop count from flops alone, so that
   // out_pop only selects and stays a short path to the RAM read enables
@@ -87,55 +104,109 @@ module qd_rqueue #(
     end
   end
 
-  // Select by the pop count, with no index that could pass the third case
-  always_comb begin
-    if (&out_pop) begin
-      kept       = kept_by_pop[2];
-      stage_room = room_by_pop[2];
-      read_count = read_by_pop[2];
-    end else if (|out_pop) begin
-      kept       = kept_by_pop[1];
-      stage_room = room_by_pop[1];
-      read_count = read_by_pop[1];
-    end else begin
-      kept       = kept_by_pop[0];
-      stage_room = room_by_pop[0];
-      read_count = read_by_pop[0];
-    end
-    if (flush) begin
-      read_count = '0;
-    end
+  // Mark the step of a count that gains up and loses down, as a table rather than a sum, so that synthesis
+  // does not share one adder among the pop counts behind the pop
+  function automatic logic [STEPS-1:0] step_hot(logic [1:0] up, logic [1:0] down);
+    case ({
+      up, down
+    })
+      4'b00_10, 4'b01_11: step_hot = 5'b00001;
+      4'b00_01, 4'b01_10, 4'b10_11: step_hot = 5'b00010;
+      4'b00_00, 4'b01_01, 4'b10_10, 4'b11_11: step_hot = 5'b00100;
+      4'b01_00, 4'b10_01, 4'b11_10: step_hot = 5'b01000;
+      4'b10_00, 4'b11_01: step_hot = 5'b10000;
+      default: step_hot = '0;
+    endcase
+  endfunction
+
+  // Prepare the RAM count and the free count for every change from -2 to +2, so that no adder follows the pop.
+  // Step s is a change of s - 2.
+  for (genvar step = 0; step < STEPS; step++) begin : g_step
+    assign ram_count_step[step]  = ram_count_q + COUNT_W'(step) - COUNT_W'(2);
+    assign free_count_step[step] = free_q + COUNT_W'(step) - COUNT_W'(2);
+  end
+
+  // Prepare the read pointers for one and two reads, since the read count follows the pop
+  for (genvar step = 0; step < 2; step++) begin : g_read_step
+    assign rd_step[step] = rd_q + PTR_W'(step + 1);
+    assign rd_next_step[step] = rd_next_q + PTR_W'(step + 1);
   end
 
   // Bypass the RAM only when nothing older sits in it or in flight from it
   assign bypass_open = (ram_count_q == '0) && (flight_count_q == '0);
 
+  // Bypass into the room that the stage has before this cycle's pops, so the RAM writes do not wait for the pop.
+  // A push that would only fit by the pop goes through the RAM.
   always_comb begin
     bypass_count = '0;
     if (bypass_open) begin
-      bypass_count = (stage_room < STAGE_W'(push_count)) ? stage_room[1:0] : push_count;
+      bypass_count = (room_by_pop[0] < STAGE_W'(push_count)) ? room_by_pop[0][1:0] : push_count;
     end
     write_count = push_count - bypass_count;
+  end
+
+  // Take arrivals from last cycle's RAM reads or from the bypass
+  assign arrive_count = (flight_count_q != '0) ? flight_count_q : bypass_count;
+
+  // Plan the output stage and the counts for each pop count as well. The stage shifts out the pops and appends
+  // the arrivals.
+  always_comb begin
+    for (int unsigned p = 0; p < 3; p++) begin
+      plan_by_pop[p].stage_count = kept_by_pop[p] + STAGE_W'(arrive_count);
+      plan_by_pop[p].out_valid = {plan_by_pop[p].stage_count > STAGE_ONE, plan_by_pop[p].stage_count != '0};
+      plan_by_pop[p].read_count = read_by_pop[p];
+      plan_by_pop[p].ram_step = step_hot(write_count, read_by_pop[p]);
+      plan_by_pop[p].free_step = step_hot(2'(p), push_count);
+
+      // An arrival fills the entry right behind the kept ones, and a second one the entry after it, so the late
+      // arrival count meets no adder on its way to the stage
+      for (int unsigned i = 0; i < STAGE; i++) begin
+        logic shift;
+
+        shift = (p != 0) && (STAGE_W'(i) < kept_by_pop[p]);
+        plan_by_pop[p].take_next[i] = shift && (p == 1) && (i + 1 < STAGE);
+        plan_by_pop[p].take_after_next[i] = shift && (p == 2) && (i + 2 < STAGE);
+        plan_by_pop[p].take_first[i] = (STAGE_W'(i) == kept_by_pop[p]) && (arrive_count != '0);
+        plan_by_pop[p].take_second[i] = (STAGE_W'(i) == kept_by_pop[p] + STAGE_W'(1)) && (arrive_count == 2'd2);
+      end
+    end
+  end
+
+  // Select the plan by the pops, which come late. Lane 1 is popped only with lane 0.
+  always_comb begin
+    plan = plan_by_pop[0];
+    if (out_pop[1]) begin
+      plan = plan_by_pop[2];
+    end else if (out_pop[0]) begin
+      plan = plan_by_pop[1];
+    end
+  end
+
+  assign read_count = flush ? '0 : plan.read_count;
+
+  // Pick the counts by the planned step
+  always_comb begin
+    ram_count_d = '0;
+    free_d = '0;
+    for (int unsigned step = 0; step < STEPS; step++) begin
+      ram_count_d = ram_count_d | ({COUNT_W{plan.ram_step[step]}} & ram_count_step[step]);
+      free_d = free_d | ({COUNT_W{plan.free_step[step]}} & free_count_step[step]);
+    end
   end
 
   // Order the lanes written to the RAM, oldest first
   assign write_data[0] = (bypass_count == 2'd1) ? in_data[1] : in_data[0];
   assign write_data[1] = in_data[1];
 
-  // Take arrivals from last cycle's RAM reads or from the bypass
   always_comb begin
     if (flight_count_q != '0) begin
-      arrive_count   = flight_count_q;
       arrive_data[0] = bank_rdata[flight_bank_q];
       arrive_data[1] = bank_rdata[!flight_bank_q];
     end else begin
-      arrive_count   = bypass_count;
       arrive_data[0] = in_data[0];
       arrive_data[1] = in_data[1];
     end
   end
-
-  assign stage_count_d = kept + STAGE_W'(arrive_count);
 
   // Interleave the banks by entry parity
   for (genvar b = 0; b < 2; b++) begin : g_bank
@@ -194,8 +265,8 @@ module qd_rqueue #(
       free_q         <= EMPTY_FREE;
       overflow_q     <= 1'b0;
     end else begin
-      stage_count_q  <= stage_count_d;
-      out_valid_q    <= {stage_count_d > STAGE_ONE, stage_count_d != '0};
+      stage_count_q  <= plan.stage_count;
+      out_valid_q    <= plan.out_valid;
       flight_count_q <= read_count;
       if (read_count != '0) begin
         flight_bank_q <= rd_q[0];
@@ -205,39 +276,36 @@ module qd_rqueue #(
         wr_next_q <= wr_next_q + PTR_W'(write_count);
       end
       if (read_count != '0) begin
-        rd_q      <= rd_q + PTR_W'(read_count);
-        rd_next_q <= rd_next_q + PTR_W'(read_count);
+        rd_q      <= (read_count == 2'd2) ? rd_step[1] : rd_step[0];
+        rd_next_q <= (read_count == 2'd2) ? rd_next_step[1] : rd_next_step[0];
       end
-      ram_count_q <= ram_count_q + COUNT_W'(write_count) - COUNT_W'(read_count);
-      free_q      <= free_q - COUNT_W'(push_count) + COUNT_W'(pop_count);
+      ram_count_q <= ram_count_d;
+      free_q      <= free_d;
       overflow_q  <= (in_valid[0] && !accept[0]) || (in_valid[1] && !accept[1]);
     end
   end
 
   // Shift the pops out of the output stage, then append the arrivals
   for (genvar i = 0; i < STAGE; i++) begin : g_stage
-    localparam logic [STAGE_W-1:0] INDEX = STAGE_W'(i);
-
-    logic             shift;
-    logic             fill;
-    logic [WIDTH-1:0] shift_data;
-    logic [WIDTH-1:0] fill_data;
-
-    assign shift = (pop_count != '0) && (INDEX < kept);
-    assign fill = (INDEX >= kept) && (INDEX < stage_count_d);
-    assign fill_data = (INDEX == kept) ? arrive_data[0] : arrive_data[1];
+    logic [WIDTH-1:0] next_data;
+    logic [WIDTH-1:0] after_next_data;
 
     if (i + 2 < int'(STAGE)) begin : g_two
-      assign shift_data = (pop_count == 2'd2) ? stage_q[i+2] : stage_q[i+1];
-    end else if (i + 1 < int'(STAGE)) begin : g_one
-      assign shift_data = stage_q[i+1];
-    end else begin : g_none
-      assign shift_data = stage_q[i];
+      assign after_next_data = stage_q[i+2];
+    end else begin : g_no_two
+      assign after_next_data = '0;
+    end
+    if (i + 1 < int'(STAGE)) begin : g_one
+      assign next_data = stage_q[i+1];
+    end else begin : g_no_one
+      assign next_data = '0;
     end
 
     always_ff @(posedge clk) begin
-      if (shift || fill) begin
-        stage_q[i] <= shift ? shift_data : fill_data;
+      if (plan.take_next[i] || plan.take_after_next[i] || plan.take_first[i] || plan.take_second[i]) begin
+        stage_q[i] <= ({WIDTH{plan.take_next[i]}} & next_data) |
+            ({WIDTH{plan.take_after_next[i]}} & after_next_data) |
+            ({WIDTH{plan.take_first[i]}} & arrive_data[0]) | ({WIDTH{plan.take_second[i]}} & arrive_data[1]);
       end
     end
   end

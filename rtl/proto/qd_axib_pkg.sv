@@ -120,24 +120,53 @@ package qd_axib_pkg;
     size_mask = PAGE_W'((13'd1 << size) - 13'd1);
   endfunction
 
+  // Carry out of an 8-bit add, as a sum of generate terms rather than an adder, so that the checks for the
+  // different sizes share no carry chain
+  function automatic logic carry_out(logic [7:0] a, logic [7:0] b);
+    logic [7:0] generate_bits;
+    logic [7:0] propagate_bits;
+
+    generate_bits = a & b;
+    propagate_bits = a | b;
+    carry_out = 1'b0;
+    for (int unsigned i = 0; i < 8; i++) begin
+      carry_out = carry_out | (generate_bits[i] && (&(propagate_bits | ((8'd1 << (i + 1)) - 8'd1))));
+    end
+  endfunction
+
   // Unsupported bursts
   function automatic logic ax_bad(qd_ax_t ax);
-    logic [PAGE_W+1:0] last_byte;
-    logic [PAGE_W-1:0] align;
-    logic [PAGE_W-1:0] first_byte;
+    logic [(1<<SIZE_W)-1:0] page_cross;
+    logic [(1<<SIZE_W)-1:0] unaligned;
+    logic [     PAGE_W-1:0] page_addr;
 
-    align = size_mask(ax.size);
-    first_byte = ax.addr[PAGE_W-1:0] & ~align;
-    last_byte = (PAGE_W + 2)'(first_byte) + ((PAGE_W + 2)'(ax.len) << ax.size) + (PAGE_W + 2)'(align);
+    // Work out the page crossing and the alignment for every size, so the size only selects at the end. A burst
+    // of beats of 2^s bytes crosses the page when its first beat number plus the length passes the page's last
+    // beat. The length has eight bits, so the beat number's bits above its low eight must all be set and the low
+    // eight plus the length must carry.
+    page_addr  = ax.addr[PAGE_W-1:0];
+    page_cross = '0;
+    for (int unsigned s = 0; s < (1 << SIZE_W); s++) begin
+      unaligned[s] = (page_addr & size_mask(SIZE_W'(s))) != '0;
+    end
+    for (int unsigned s = 0; s <= 4; s++) begin
+      logic [PAGE_W-1:0] beat_addr;
+
+      beat_addr = page_addr >> s;
+      page_cross[s] = (&(beat_addr[PAGE_W-1:8] | ~(PAGE_W - 8)'((1 << (PAGE_W - 8 - s)) - 1))) &&
+          carry_out(beat_addr[7:0], ax.len);
+    end
+    page_cross[5] = ax.len[7] || carry_out({page_addr[PAGE_W-1:5], 1'b0}, {ax.len[6:0], 1'b0});
+
     ax_bad = 1'b0;
     if (ax.burst == 2'd3 || ax.size > SIZE_MAX) begin
       ax_bad = 1'b1;
     end
     if (ax.burst == BURST_WRAP && ((ax.len != 8'd1 && ax.len != 8'd3 && ax.len != 8'd7 &&
-                                    ax.len != 8'd15) || (ax.addr[PAGE_W-1:0] & align) != '0)) begin
+                                    ax.len != 8'd15) || unaligned[ax.size])) begin
       ax_bad = 1'b1;
     end
-    if (ax.burst == BURST_INCR && last_byte[PAGE_W+1:PAGE_W] != 2'd0) begin
+    if (ax.burst == BURST_INCR && page_cross[ax.size]) begin
       ax_bad = 1'b1;
     end
   endfunction
