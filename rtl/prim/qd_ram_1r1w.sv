@@ -53,7 +53,7 @@ module qd_ram_1r1w #(
     logic [             ROW_W-1:0]            read_row;
     logic [             PAD_W-1:0]            wdata_pad;
     logic [              ROWS-1:0][PAD_W-1:0] row_rdata;
-    logic [             ROW_W-1:0]            read_row_q;
+    logic [              ROWS-1:0]            read_hot_q;
 
     always_comb begin
       waddr_full = '0;
@@ -68,10 +68,13 @@ module qd_ram_1r1w #(
     assign read_row   = raddr_full[MACRO_ADDR_W+:ROW_W];
     assign wdata_pad  = PAD_W'(wdata);
 
-    // Remember which row answers the read
+    // Remember which row answers the read, one-hot, so that no decode sits between the flops and the
+    // select of every data bit
     always_ff @(posedge clk) begin
       if (ren) begin
-        read_row_q <= read_row;
+        for (int unsigned r = 0; r < ROWS; r++) begin
+          read_hot_q[r] <= (read_row == ROW_W'(r));
+        end
       end
     end
 
@@ -104,13 +107,11 @@ module qd_ram_1r1w #(
     logic [PAD_W-1:0] read_pad;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Select the answering row, with a defined value for a row past the last
+    // Select the answering row
     always_comb begin
       read_pad = '0;
       for (int unsigned r = 0; r < ROWS; r++) begin
-        if (read_row_q == ROW_W'(r)) begin
-          read_pad = row_rdata[r];
-        end
+        read_pad = read_pad | (row_rdata[r] & {PAD_W{read_hot_q[r]}});
       end
     end
 
