@@ -96,6 +96,13 @@ set_design_rules -same_polarity
 
 read_sdc $sdc_file
 
+# Let synthesis buffer a signal that reaches this many data pins of registers and macros, instead of leaving the
+# tree to layout. Zero keeps the default.
+set pin_trees [setting SYNTH_PIN_TREES 0]
+if {$pin_trees > 0} {
+  set_layout_estimate -figures [list pin_trees $pin_trees]
+}
+
 # Keep the inner stages for the equivalence check when asked
 if {$stages_dir eq "none"} {
   synthesize -effort $effort

@@ -5,6 +5,7 @@ POPPY   ?= poppy
 
 TOOL_THREADS ?= $(shell nproc)
 SYNTH_EFFORT ?= medium
+SYNTH_PIN_TREES ?= 0
 
 # Synthesis of $(TOP) from the macro-free list $(1) into folder $(2)
 SYNTH_CMD = \
@@ -18,6 +19,7 @@ SYNTH_CMD = \
   SYNTH_THREADS='$(TOOL_THREADS)' \
   SYNTH_PARAMS='$(PARAMS)' \
   SYNTH_EFFORT='$(SYNTH_EFFORT)' \
+  SYNTH_PIN_TREES='$(SYNTH_PIN_TREES)' \
   $(GATESYN) --run-record $(2)/run.json tools/synth.tcl
 
 # Elaboration check of $(TOP) from the macro-free list $(1), with the macro models as trusted black boxes
