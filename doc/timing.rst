@@ -37,9 +37,8 @@ the unit's own ports. ``TOOL_THREADS`` sets the threads. The reports are written
      - Cells, registers, area and cell usage
 
 Note that the slacks of these reports take the clock as ideal and wires by fan-out alone, and a net that synthesis
-leaves for layout to buffer is timed unbuffered. Synthesis also prints its own estimate of the layout (note
-FLOW-040), with wires, clock tree and port buffers, and the two can differ by hundreds of ps. Synthesis also gives
-spare time back as area, so the slack of a path that is not the worst can move by 100 ps or more from one run to
+leaves for layout to buffer is timed unbuffered. Synthesis also prints its own estimate of the layout, with wires,
+clock tree and port buffers, and the two can differ by hundreds of ps. Synthesis gives spare time back as area, so the slack of a path that is not the worst can move by 100 ps or more from one run to
 the next with no change to its RTL. A path is therefore taken as safe only at +100 ps or more.
 
 Results
