@@ -263,8 +263,9 @@ with its hold of up to 15 cycles (commit f26cb8e). The fault of ``copy_bound`` (
 commit 5233b90, which also added ``tc_tx_acc``, so the testbench does not build on the RTL before it.
 
 ``python3 dv/mutants/plant.py tagc_copy_reads_on tagc_walk_pinned tagc_answer_no_gap tagc_turn_no_hold`` ran each
-scenario with ``+seed=1`` on its faulted copy and on an unchanged copy, on the RTL of commit ac03376. Every scenario
-passed on the unchanged copy, and all four faults were caught.
+scenario with ``+seed=1`` on its faulted copy and on an unchanged copy, on the RTL of commit ac03376, and again with
+every other row of the table on the RTL of this release. Every scenario passed on the unchanged copy, and all four
+faults were caught both times.
 
 .. list-table:: Tag cache scenarios on the faulted copies
    :header-rows: 1

@@ -36,8 +36,8 @@ in front of a tag carve-out in DRAM.
 - Home tag cache of 1,024 tag lines in 128 sets of 8 ways: four set banks, SECDED on the stored tags, the
   directory and the nibble-valid masks, a 16-word damaged-word table that keeps dirty tags lost to double errors
   answered as damaged until they are stored again, 16 miss buffers, allocation without a fill for stores, merge on
-  fill, a write-back buffer that fills partial victims before writing them, and flush and invalidate by address
-  range beside traffic.
+  fill, a write-back buffer that fills partial victims before writing them, flush and invalidate by address range
+  beside traffic, and a 64-entry fault report queue that holds new lookups while it fills.
 - AXI4 subordinate and manager ports on both dies, 256-bit data, 64 IDs and the lock, cache, protection, QoS and
   region attributes: FIXED, INCR and WRAP bursts of every size and length split only at 64-byte boundaries and
   issued at the far manager port with their own size, burst type, attributes and beats, so device registers and
@@ -79,7 +79,8 @@ make lint test elab coverage formal mutants
 
 `make lint` runs Verilator `-Wall` and slang on the simulation and synthesis builds. `make test` runs every unit
 testbench in `dv/unit` and the two-die testbench in `dv/top`, each in Verilator and in the simulator. `make elab` has
-synthesis read the whole design and fail on latches, combinational loops and undriven or multiply driven nets.
+synthesis read the whole design and fail on latches, combinational loops, undriven or multiply driven nets and reads
+that can pass the end of an array.
 `make coverage` merges the line, branch and cover point counts of the Verilator runs of every testbench, reports
 them for each unit under `rtl/` and in total, and fails when line or branch coverage is below 90% or a cover point
 is never hit. When `coverage` is among the goals, `make test` builds its Verilator testbenches with coverage
@@ -96,13 +97,14 @@ tests in `dv/top/known_issues.txt`. A listed test that passes is reported so tha
 
 Several targets are not part of CI. `make synth` synthesizes the whole design for ASAP7 at 480 MHz, and `make model`
 runs the Murphi models of the link, low power and the tag cache pipeline in `dv/model`. The release is signed off
-with four more. `make pnr` lays the design out unit by unit, because the whole design has about 820,000 cells: each
+with four more. `make pnr` lays the design out unit by unit, because the whole design has about 840,000 cells: each
 unit is synthesized alone and placed and routed with the stock OpenROAD flow on ASAP7, from one flow configuration
-and one set of constraints in `pnr/`, and checked at the slow and fast corners. `make equiv` proves each routed
-unit equal to its RTL. `make gls` runs five top-level tests with both dies as netlists of the whole design, and `make
+and one set of constraints in `pnr/`, with its port delays counted from the clock's arrival at one of its own flops,
+and checked at the slow and fast corners. `make equiv` proves each routed unit equal to its RTL, and fails a unit
+whose RTL leaves any value unknown. `make gls` runs five top-level tests with both dies as netlists of the whole design, and `make
 xcheck` starts two netlist dies from unknown values and checks that every control output is known after reset.
 `python3 dv/mutants/plant.py` plants the faults of `dv/mutants/planted.tsv`, also deliberate test bugs, which show
-each order checker in `dv/chk` firing. The settings, run times and results of the layout are in `doc/layout.rst`.
+each order checker in `dv/chk` firing and each tag cache scenario test failing on the fault it was written for. The settings, run times and results of the layout are in `doc/layout.rst`.
 The tools that run each step, and their versions, are listed in `tools/README.rst`. `.ci/run` installs what CI needs
 and runs the test command.
 
@@ -161,23 +163,16 @@ counted. The figures for each unit, from the same run, are:
 
 ## Known issues
 
-- Timing: the clock is missed at the slow corner. The whole design's worst setup slack in the last run of `make
-  synth` is -230.9 ps, in the merge of the tag cache's write-back buffer, whose head pointer drives every entry's
-  data through one inverter with 84 loads before any buffering. The AXI bridge misses by 49.4 ps and the coherent
-  port by 5.4 ps in the same run. The best whole-design figure of this round of changes was -71.3 ps, one run
-  earlier, before the tag cache's replacement update was moved a cycle later. Alone, the tag cache meets the clock
-  with 55.7 ps (`make synth TOP=qd_tagc`), the packer with 57.0 ps and the tag checker with 95.5 ps. Synthesis's own
-  estimate of the layout meets the clock in each whole-design run. `doc/timing.rst` lists every run and the fixes
-  not yet made.
-- Layout: `make pnr` fails. `qd_rply`, `qd_crc`, `qd_crd`, `qd_lsm` and `qd_rxup` were laid out clean at both
-  corners on their present RTL. `qd_txpk`, `qd_axib`, `qd_tagx` and `qd_flt` were laid out clean on their RTL from
-  before this release's changes to them, and must be laid out again. `qd_strm` keeps 6 router DRC violations after
-  20 iterations at the pins of its `fakeregfile_128x64` macros, whose view puts the M4 power stripes 0.024 µm inside
-  the pins. The likely fix is a corrected view of the macro. `qd_cport` was stopped in global routing, with 453.5 ps
-  of hold still missed inside the unit after repair, and `qd_tagc` was not laid out. `make equiv` proved the nine
-  routed units equal to the RTL they were laid out from. The top-level glue of `qd_top` (reset synchronizer, strap
-  register and port gates) is in no unit's layout. Layout and sign-off (`doc/layout.rst`) gives the figures and what
-  was tried.
+- Timing: the whole design misses the clock at the slow corner. On this RTL `make synth` gives a worst setup slack
+  of -820.4 ps and a total negative slack of -137,830 ps, while its own estimate of the layout meets the clock with
+  101 ps to spare. The tag cache's failing paths start at a bank's set and row address bits, which reach 48 macro
+  address pins through one unbuffered inverter since its RAMs are built four `fakeregfile_64x64` rows deep. The AXI
+  bridge misses by 158.8 ps from the stage of its response receive queue into its write table, and the others run
+  through the packer's take into the transmit queues' pops and the packer's own counts (-93.3 ps in the coherent
+  port, -71.6 ps in the packer, -15.8 ps in the stream unit). The best whole-design figure
+  of this round was -129.3 ps, before the RAM wrapper change, and of the round before -71.3 ps. Two rounds of fixes
+  have not met the clock, so this release is not stated as 1.0. `doc/timing.rst` gives the paths and the fixes not
+  yet made.
 - The packer's arbitration is not fully work-conserving in one case: while a protocol with weight left has a line
   waiting, a protocol that has spent its weight gets at most two messages of a class into a flit, so a flit can
   leave room that the spent protocol could have filled (interface specification, Arbitration).
@@ -188,27 +183,29 @@ counted. The figures for each unit, from the same run, are:
   granules cannot be held as damaged, and the fault record names the set only. A dirty word damaged when its bank's
   four entries of the damaged-word table are in use also falls back to the carve-out's older tags, with interrupt
   bit 13 and the not-held flag in its record, and so does every word but the lowest when one operation finds two or
-  more new damaged dirty words in one tag line, because the table takes one new word an operation. The claim that
-  the tag cache's fault report queue never overflows rests on a worst-case count and an assertion, with no proof.
+  more new damaged dirty words in one tag line, because the table takes one new word an operation.
+- The tag cache's fault report queue holds new lookups and walker steps while it holds more than 24 reports, so a
+  burst of more than 24 double errors holds tag lookups. report_queue_full in `dv/unit/tagc` fills it past that
+  level (29 reports) but not to its 64 entries, and the 64-entry bound rests on the reserve argument and an
+  assertion, with no proof.
 - Fault records of one line can reach the ring out of the home's order, because a checked read whose tag line is
   being fetched finds its fault after later requests to the line that did not wait (interface specification, Fault
   ring). No unit test checks the order of records through the tag checker.
-- The test of the bound on a copy from the tag cache's write-back buffer (copy_bound in `dv/unit/tagc`, finding
-  T20) passes, but was not seen to fail on the RTL from before the fix, because its miss stream leaves gaps in the
-  tag-line read data in which the old copy also went. The 1,000-cycle bound on any answer from a fill is argued in
-  the design specification but not driven to its worst case. The Murphi model of the tag cache leaves out the result
-  lanes and their bound.
-- walk_drop_behind_miss in `dv/unit/tagc` passes on a copy of the RTL whose walker acts on a pinned or held way, so
-  it does not catch the fault it was written for. writeback_turn_in_step fails on a copy without the write-back
-  turn's hold, as it should. No commit holds the RTL from before either fix, so both were run on planted faults
-  (`doc/verification.rst`, Tag cache scenarios).
+- Tag cache scenario tests: copy_bound fails on its planted fault, but on the RTL only 6 read beats passed the
+  waiting copy against a bound of 20, so it shows that the read data has no gaps, not that many reads are
+  outstanding when the copy starts to wait. walk_drop_behind_miss catches a walker that acts on a held way through
+  the memory model's rule that no tag line is written while its read is outstanding, not through corrupted data, and
+  only its flush-invalidate walks can show a walker that acts on a pinned way. The 1,000-cycle bound on an answer
+  from a fill is driven in simulation (fill_answer_bound, worst 843 cycles counted from the read data), not proved.
+  The Murphi model of the tag cache leaves out the result lanes and their bound.
 - AXI: read data of narrow bursts crosses the link two beats to a message, so a burst of 1-byte beats needs 32 times
   the link bandwidth of the bytes it moves. An exclusive access that makes more than one line request (a FIXED burst
-  with more than 64 bytes of beats, for example, even to one address) is answered as an exclusive failure. Exclusive
-  accesses are tested only without link resets and retrains, and the rule that a burst taken in the cycle a link
-  reset starts counts as taken before it is checked only in the unit testbench (reset_on_take in `dv/unit/axib`).
-  The top-level check of the AW reopening after a link reset sees only old writes that still wait for W beats,
-  because a write response queued inside the bridge is not visible at the ports.
+  with more than 64 bytes of beats, for example, even to one address) is answered as an exclusive failure. At the top
+  level, the rule that a burst taken in the cycle a link reset starts counts as taken before it is checked only in
+  part, because no port shows that cycle (axi_reset_on_take), and the outcome of an EXOKAY whose B came back just
+  before a link reset is accepted by axi_exclusive_link_reset but never occurred in its runs. The top-level check of
+  the AW reopening after a link reset sees only old writes that still wait for W beats, because a write response
+  queued inside the bridge is not visible at the ports.
 - The sideband latency must stay within 700 cycles, and the sideband must take a message at least once in every 16
   cycles (interface specification, PHY and sideband), because a round after a retrain of one die takes five sideband
   crossings and must end within the resynchronization timeout of 4,096 cycles (finding T16).
@@ -217,15 +214,18 @@ counted. The figures for each unit, from the same run, are:
   only.
 - The mutant table holds 39 rows: the first 30 were shared among the units that existed then, and the tag cache, the
   tag checker and the AXI bridge got three each when their tests first passed. One row (m41) is waived as
-  equivalent under the AXI protocol. The tag checker's row m38 is now a removed record, because its line is gone, so
+  equivalent under the AXI protocol. The tag checker's row m38 is a removed record, because its line is gone, so
   that unit is one row short until its next draw.
 - The order proofs of the receive queue, the tag checker's hazard tracker and the AXI burst table are bounded to 9,
   6 and 7 cycles, and the burst table proof takes bursts of two IDs only. A planted fault that grants into a full
   replay window leaves the window induction undecided, and only the bounded fill proof (140 cycles, no acks) fails
   on it. The credit checker stops checking a pool after the peer returns more credits than it holds (as
-  fatal_credit does on purpose) until the next clear. In the simulator's run of `dv/unit/lsm`, the credit loop
-  checker's a_crd_outstanding fires in fatal_credit_overflow, which Verilator's run passes, and the cause was not
-  found, so that testbench binds the checker in its Verilator build only.
+  fatal_credit does on purpose) until the next clear. The replay checker's a_no_reserved waives exactly two cycles
+  after an uncorrectable read. `dv/mutants/plant.py` recognizes only Verilator's assertion messages, so a planted row
+  that runs in the simulator cannot be scored (no row does).
+- `make elab` does not catch an index that a mask or a constant offset narrows inside an unrolled loop, so only `make
+  equiv` finds such a read. The tag cache's replacement functions still read and write the tree by offset indexes,
+  which neither check flags today.
 - Built with the compiler's undefined-behaviour sanitizer, the two-die testbench reports a left shift of a negative
   value in the code that Verilator generates for `qd_tagc_bank`. Neither sanitizer reported anything in the
   testbench in the tests that were run.
@@ -233,7 +233,3 @@ counted. The figures for each unit, from the same run, are:
   once. The simulator counts no coverage, so the figures come from the Verilator runs alone.
 - `make model` runs three models. The tag cache's configuration with four lookups took 111 s on three idle threads
   and 300 s, the five minutes allowed, on a machine loaded by other work.
-- The test command took 28.8 minutes in `.ci/run` on a clean clone, on eight cores, with a netlist simulation
-  running beside it at low priority. That is near the half hour aimed at with coverage, formal and mutants, and above
-  the ten minutes aimed at for lint, test and elab. In that run the two-die testbench folder, built with coverage
-  counting, took 885 s, the longest unit folder (`dv/unit/pkrx`) 470 s, and the mutant runs 700 s.
