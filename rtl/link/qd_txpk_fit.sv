@@ -112,9 +112,11 @@ module qd_txpk_fit
       end
     end
 
-    assign alone_one[source] = want_one[source] && bound_one[{src_line[source][0], ext[0]}];
+    // Select by shift, because a source without extended messages narrows the index to its line bits and an
+    // indexed read of the narrowed table would leave its spare codes unknown
+    assign alone_one[source] = want_one[source] && 1'(bound_one >> {src_line[source][0], ext[0]});
     assign alone_two[source] = want_two[source] &&
-        bound_two[{src_line[source][1], ext[1], src_line[source][0], ext[0]}];
+        1'(bound_two >> {src_line[source][1], ext[1], src_line[source][0], ext[0]});
     assign demand[source] = alone_two[source] ? SUM_W'(cost_two[source]) :
         (alone_one[source] ? SUM_W'(cost_one[source]) : '0);
     assign demand_line[source] = alone_two[source] ? line_two[source] : (alone_one[source] && line_one[source]);
