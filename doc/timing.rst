@@ -45,10 +45,11 @@ Results
 -------
 
 The figures below come from one run of ``make synth`` on the RTL of this release (the run that ``make gls``
-makes). It has 841,074 cells and 138,693 register bits, an area of 232,977 µm² with 445 macros (440
-``fakeregfile_64x64`` and 5 ``fakeram7_256x256``), a worst setup slack of -820.4 ps and a total negative slack of
--137,830 ps. Its own estimate of the layout meets the clock with 101 ps to spare. The clock is missed, and this is a
-known issue.
+makes). It has 845,827 cells and 138,693 register bits, an area of 233,249 µm² with 445 macros (440
+``fakeregfile_64x64`` and 5 ``fakeram7_256x256``), a worst setup slack of -805.4 ps and a total negative slack of
+-134,965 ps. Its own estimate of the layout meets the clock with 108 ps to spare. The clock is missed, and this is a
+known issue. A run one change earlier, differing only in the packer's fit, gave -820.4 ps, with the packer at
+-71.6 ps and the AXI bridge at -158.8 ps.
 
 .. list-table:: Worst setup slack into each unit, whole design, ``make synth`` (ps)
    :header-rows: 1
@@ -57,47 +58,48 @@ known issue.
      - Slack
      - Worst endpoint and its start
    * - ``qd_tagc``
-     - -820.4
+     - -805.4
      - ``plru_tree_t2`` of a bank, from a set bit of ``op_t3`` through one inverter that also drives 64 macro
        address pins
    * - ``qd_axib``
-     - -158.8
-     - ``open_q`` of the write table, from the stage of the response receive queue (fan-out 69)
-   * - ``qd_cport``
-     - -93.3
-     - ``valid_q`` of the data transmit queue, from the credit unit's debit through the packer's take
+     - -184.5
+     - ``count_q`` of the response transmit queue, from the coherent port's request head flags through the packer's
+       take
    * - ``qd_txpk``
-     - -71.6
-     - ``buf_count_q``, from ``used_take_q`` through the frame size and the take
-   * - ``qd_strm``
-     - -15.8
-     - ``count_q`` of the transmit queue, from ``used_take_q`` through the take
+     - -134.2
+     - ``buf_count_q``, from the same head flags through the take
+   * - ``qd_cport``
+     - -130.6
+     - ``rd_q`` of the snoop transmit queue, from the same head flags through the take
    * - ``qd_crd``
-     - +7.4
-     - ``debit_q``, from ``used_take_q`` through the take
+     - -76.8
+     - ``debit_q``, from the same head flags through the take
+   * - ``qd_strm``
+     - -48.4
+     - ``valid_q`` of the transmit queue, from the same head flags through the take
+   * - ``qd_tagx``
+     - +123.0
+     - ``look_out_q`` of the tracker, from the protected base
    * - ``qd_flt``
-     - +153.2
+     - +151.6
      - ``cnt_q`` of the tag counters
    * - ``qd_crc``
-     - +176.9
-     - ``tx_part_s4``, the first transmit stage
+     - +197.6
+     - ``tx_part_s4``, the first transmit stage, from the replay unit's flit phase
    * - ``qd_rxup``
-     - +198.1
-     - A header register of a pool
-   * - ``qd_tagx``
-     - +212.0
-     - ``tail_q`` of the tracker
-   * - ``qd_rply``
-     - +326.4
-     - The replay buffer's read error flag, from the macro
+     - +219.7
+     - ``new_pool_r3``, from the half decode
    * - ``qd_lsm``
-     - +470.7
-     - The drain state of low power
+     - +431.1
+     - The idle timer of low power
+   * - ``qd_rply``
+     - +462.4
+     - The replay buffer's read error flag, from the macro
    * - Outputs
-     - +192.6
+     - +253.2
      - ``apb_prdata``
 
-The tag cache's failing registers (``near.rpt`` lists 17 groups of them between -820 and -371 ps) all start at a
+The tag cache's failing registers (``near.rpt`` lists 17 groups of them between -805 and -361 ps) all start at a
 set or row address bit of a bank's t3, t4 or t5 registers. Each such bit reaches the address pins of the bank's 48
 mask and data macros, which stand four rows deep since the 1R1W wrapper stopped using ``fakeregfile_128x64``, and
 synthesis leaves the tree to those pins unbuffered while its inverter also drives the bank's forwarding compares.
@@ -108,8 +110,8 @@ bridge and the queues (worst slack -354.8 ps, in the tag checker and the packer'
 meets the clock at both corners (Layout and sign-off). The fix not yet made is to drive the macro addresses from copies of the
 address flops that no logic reads.
 
-The other failing paths run through the packer's take: from the open frame's size or a queue head through the fit
-and the take, into the pops of the transmit queues, the credit unit's debit and the packer's own counts. The pops
+The other failing paths run through the packer's take: from the open frame's size, the credit debit or a queue
+head through the fit and the take, into the pops of the transmit queues, the credit unit's debit and the packer's own counts. The pops
 reach the queues 1,890 to 2,020 ps after the clock edge, and each queue adds three to six gates. The fixes not yet
 made are these: take the flag that the open frame is over a flit from the carry-out of the size's carry-save terms,
 give the packer registered credit flags (at least one and at least two) in place of the count, and give each
