@@ -1,7 +1,7 @@
 Layout and sign-off
 ===================
 
-The adapter is laid out for ASAP7 unit by unit. The whole design has about 680,000 cells, far above what one run
+The adapter is laid out for ASAP7 unit by unit. The whole design has about 850,000 cells, far above what one run
 of the flow should take, so each unit of ``rtl/qd.f`` is synthesized alone and then placed and routed alone, with
 the RAM macros that synthesis maps its own wrappers to. Every unit is taken from the same flow configuration
 (``pnr/config.mk``) and the same constraints (``pnr/qd_unit.sdc``), and the make variable ``PNR_UNIT`` picks the
@@ -115,7 +115,7 @@ corner come from ``pnr/signoff.tcl``, which runs after the flow's final report o
 
 The line also gives the buffers that timing repair inserted for hold (after the clock tree and after global
 routing) and for setup (after floorplan, the clock tree and global routing), read from the metrics of those stages.
-A port constraint that does not match the clock tree shows as thousands of hold buffers.
+A port constraint that does not match the clock tree shows as tens of thousands of hold buffers.
 
 Equivalence
 -----------
@@ -174,13 +174,12 @@ Data outputs and the flags that a valid qualifies (``tl_req_write``, ``s_axi_rla
 Results
 -------
 
-The figures below come from ``make pnr`` and ``make equiv`` with the port delays counted from the reference flop,
-one or two units at a time on two threads each, on a shared machine. Each unit was run on the RTL of the day as it
-stood at the time of its run, after the reads past array ends were removed and the 1R1W RAMs were built from
-``fakeregfile_64x64``. The RTL of several units changed afterwards, so every unit must be laid out again on the
-final RTL. Cells are the standard cells after layout (buffers, ties and taps included, fill left out), and area is
-that of the cells and macros. Slack is in ps. Hold and setup buffers are those that timing repair inserted after
-floorplan, the clock tree and global routing.
+The figures below come from ``make pnr`` and ``make equiv`` on the RTL of this release, four units at a time on two
+threads each, on a shared machine. ``qd_tagc`` and ``qd_txpk`` were run again alone on three threads: the first run
+of ``qd_tagc`` stopped when the disk filled, and ``qd_txpk`` was laid out again after the last change to its fit.
+Cells are the standard cells after layout (buffers, ties and taps included, fill left out), and area is that of the
+cells and macros. Slack is in ps. Hold and setup buffers are those that timing repair inserted after floorplan, the
+clock tree and global routing.
 
 .. list-table:: Layout by unit (``make pnr``)
    :header-rows: 1
@@ -199,42 +198,81 @@ floorplan, the clock tree and global routing.
      - Setup buffers
      - Result
    * - ``qd_cport``
-     - 161,855
-     - 33,709.2
+     - 163,891
+     - 33,820.1
      - 66
-     - 148,077 of 148,077
+     - 148,632 of 148,632
      - 0
-     - 332.7
-     - 31.7
-     - 915.5
-     - 24.4
-     - 3,011
+     - 336.2
+     - 15.6
+     - 858.6
+     - 21.2
+     - 2,579
      - 0
      - clean
    * - ``qd_tagc``
-     - 375,153
-     - 94,927.7
+     - 375,735
+     - 95,129.4
      - 220
-     - 364,597 of 364,597
+     - 361,632 of 361,632
      - 0
-     - 309.2
-     - 54.5
-     - 810.8
-     - 13.8
-     - 1,441
-     - 0
+     - 336.9
+     - 49.5
+     - 934.7
+     - 13.1
+     - 570
+     - 6
      - clean
    * - ``qd_txpk``
-     - 139,581
-     - 17,155.9
+     - 140,262
+     - 17,245.3
      - 0
-     - 142,339 of 142,339
+     - 142,999 of 142,999
      - 0
-     - 127.9
-     - 42.1
-     - 706.6
-     - 31.7
+     - 132.1
+     - 40.2
+     - 710.7
+     - 31.0
      - 1
+     - 0
+     - clean
+   * - ``qd_axib``
+     - 152,320
+     - 29,283.2
+     - 46
+     - 145,259 of 145,259
+     - 0
+     - 558.5
+     - 19.3
+     - 1,013.9
+     - 8.7
+     - 2,537
+     - 0
+     - clean
+   * - ``qd_tagx``
+     - 141,047
+     - 34,097.2
+     - 72
+     - 136,190 of 136,190
+     - 0
+     - 278.8
+     - 14.8
+     - 754.9
+     - 19.5
+     - 2,574
+     - 0
+     - clean
+   * - ``qd_strm``
+     - 33,853
+     - 12,194.5
+     - 36
+     - 32,605 of 32,605
+     - 0
+     - 842.6
+     - 47.5
+     - 1,110.5
+     - 23.4
+     - 326
      - 0
      - clean
    * - ``qd_rxup``
@@ -250,55 +288,16 @@ floorplan, the clock tree and global routing.
      - 1
      - 0
      - clean
-   * - ``qd_axib``
-     - 150,976
-     - 29,289.2
-     - 46
-     - 144,098 of 144,098
-     - 0
-     - 492.7
-     - 29.2
-     - 963.1
-     - 23.4
-     - 3,543
-     - 0
-     - clean
-   * - ``qd_tagx``
-     - 140,761
-     - 34,071.5
-     - 72
-     - 136,554 of 136,554
-     - 0
-     - 225.7
-     - 11.6
-     - 729.3
-     - 13.7
-     - 2,480
-     - 16
-     - clean
-   * - ``qd_strm``
-     - 31,812
-     - 12,090.2
-     - 36
-     - 32,016 of 32,016
-     - 0
-     - 505.7
-     - 36.8
-     - 1,102.3
-     - 33.0
-     - 187
-     - 0
-     - clean
    * - ``qd_flt``
-     - 31,148
-     - 4,311.6
+     - 30,688
+     - 4,288.3
      - 0
-     - 30,273 of 30,273
+     - 29,822 of 29,822
      - 0
-     - 139.0
-     - 46.6
-     - 794.8
-     - 39.3
+     - 278.1
+     - 27.2
+     - 826.3
+     - 29.9
      - 1
      - 0
      - clean
@@ -342,28 +341,28 @@ floorplan, the clock tree and global routing.
      - 0
      - clean
    * - ``qd_crd``
-     - 2,809
-     - 342.3
+     - 3,413
+     - 445.0
      - 0
-     - 3,014 of 3,014
+     - 3,486 of 3,486
      - 0
-     - 736.7
-     - 57.9
-     - 1,221.8
-     - 45.7
+     - 671.9
+     - 55.6
+     - 1,172.7
+     - 45.5
      - 0
      - 0
      - clean
 
-All twelve units are clean. A run of ``qd_crd`` with a virtual port clock without latency, as before, inserted 132
-hold buffers. The hold repair of ``qd_cport`` found 97 endpoints short by up to 18.2 ps after the clock tree and
-inserted 424 buffers, and 94 short by up to 10.7 ps after global routing and inserted 2,587. With the virtual port
-clock of 200 ps, the same unit had found 22,710 endpoints short after the clock tree and inserted 31,246 buffers.
+All twelve units are clean. The units whose inputs reach macro pins through little logic (``qd_cport``,
+``qd_axib``, ``qd_tagx``, ``qd_tagc`` and ``qd_strm``) take a few hundred to a few thousand hold buffers, and the
+others almost none. With the earlier virtual port clock of
+200 ps, ``qd_cport`` had needed 31,246 hold buffers and still missed hold, and ``qd_crd`` 132.
 
 A timing report after the clock tree shows the reference at work. In ``qd_crd`` the clock reaches the reference flop
 78 ps after the clock port at WC and 43 ps at BC, in ``qd_rply`` 355 ps at WC and 208 ps at BC, and in ``qd_cport``
-591 ps at WC and 354 ps at BC. The reported paths from an input to a flop, and from a flop to an output, start their
-port delays from those arrivals, and met setup and hold at both corners with 52 ps or more of slack.
+591 ps at WC and 354 ps at BC (runs of the same constraints on the RTL before the last changes). The reported paths
+from an input to a flop, and from a flop to an output, start their port delays from those arrivals.
 
 .. list-table:: Equivalence by unit (``make equiv``)
    :header-rows: 1
@@ -371,41 +370,44 @@ port delays from those arrivals, and met setup and hold at both corners with 52 
    * - Unit
      - Result
    * - ``qd_cport``
-     - Equivalent (212 s, two threads)
+     - Equivalent (120 s)
    * - ``qd_tagc``
-     - Failed before the check (index past an array end in the reference). Equivalent without the guard (209 s, two threads)
+     - Equivalent (298 s, two threads)
    * - ``qd_txpk``
-     - Equivalent (166 s)
-   * - ``qd_rxup``
-     - Equivalent (54 s)
+     - Equivalent (102 s, two threads)
    * - ``qd_axib``
-     - Failed before the check (index past an array end in the reference). Equivalent without the guard (122 s)
+     - Equivalent (116 s)
    * - ``qd_tagx``
-     - Failed before the check (index past an array end in the reference). Equivalent without the guard (89 s)
+     - Equivalent (100 s)
    * - ``qd_strm``
-     - Equivalent (42 s)
+     - Equivalent (14 s)
+   * - ``qd_rxup``
+     - Equivalent (61 s)
    * - ``qd_flt``
-     - Equivalent (11 s)
+     - Equivalent (17 s)
    * - ``qd_lsm``
-     - Equivalent (2 s)
-   * - ``qd_crc``
-     - Equivalent (22 s)
-   * - ``qd_rply``
-     - Equivalent (59 s)
-   * - ``qd_crd``
      - Equivalent (5 s)
+   * - ``qd_crc``
+     - Equivalent (14 s)
+   * - ``qd_rply``
+     - Equivalent (44 s)
+   * - ``qd_crd``
+     - Equivalent (2 s)
+
+No reference lists an unknown value other than a constant x of a multiplexer default, which the proof must hold for
+every value of.
 
 ``make gls`` passed link_up, directed_coherent, axi_directed, stream_directed and tag_directed with both dies as
-netlists of the whole design, on the RTL of this release (819,808 cells). ``make xcheck`` passed on the same
+netlists of the whole design on the RTL of this release (845,827 cells). ``make xcheck`` passed on the same
 netlist: every control output of both dies was known in each of the 2,000 cycles after reset, and each die sent
 1,995 halves and 2 sideband messages in that time.
 
 Run times
 ---------
 
-The times come from the runs above, on two threads each while the eight cores ran up to twice as many jobs, so
-expect shorter times on a quiet machine. The layout of ``qd_tagc`` took 5.7 GB of memory at its peak, and each other
-unit 2.7 GB or less.
+The times come from the runs above, on a machine shared with other work, so expect shorter times on a quiet one.
+The layout of ``qd_tagc`` took 5.7 GB of memory at its peak in an earlier run, each other unit 2.7 GB or less, and
+the flow's results of ``qd_tagc`` take about 10 GB of disk.
 
 .. list-table::
    :header-rows: 1
@@ -413,26 +415,23 @@ unit 2.7 GB or less.
    * - Step
      - Time
    * - Synthesis of a unit for layout
-     - 1 s (``qd_crd``, ``qd_lsm``) to 102 s (``qd_cport``)
+     - 1 s (``qd_crd``, ``qd_lsm``) to 64 s (``qd_tagc``)
    * - Layout of a unit
-     - 47 s (``qd_lsm``), 96 s (``qd_crd``, ``qd_rply``), 131 s (``qd_flt``), 134 s (``qd_crc``), 253 s (``qd_rxup``), 297 s (``qd_strm``), 318 s (``qd_tagx``), 422 s (``qd_axib``), 563 s (``qd_txpk``), 776 s (``qd_tagc``), 853 s (``qd_cport``)
+     - 53 s (``qd_crd``), 67 s (``qd_lsm``), 87 s (``qd_rply``), 101 s (``qd_crc``), 128 s (``qd_flt``), 193 s (``qd_strm``), 367 s (``qd_rxup``), 396 s (``qd_txpk``, three threads), 458 s (``qd_tagx``), 803 s (``qd_axib``), 841 s (``qd_tagc``, three threads), 870 s (``qd_cport``)
    * - Equivalence of a unit
-     - 2 s (``qd_lsm``) to 212 s (``qd_cport``, two threads)
+     - 2 s (``qd_crd``) to 298 s (``qd_tagc``, two threads)
    * - Synthesis of the whole design for ``make gls`` and ``make xcheck``
-     - about 5 minutes, once for both
+     - 253 s, once for both
    * - ``make gls`` after synthesis
-     - 69 to 107 s to build, and 249 s for the five tests (axi_directed 165 s, directed_coherent 37 s, tag_directed 34 s, link_up 10 s, stream_directed 2 s)
+     - 154 s to build, and 384 s for the five tests (axi_directed 268 s, tag_directed 52 s, directed_coherent 41 s, link_up 19 s, stream_directed 3 s)
    * - ``make xcheck`` after synthesis
-     - 25 s
+     - 26 s
 
 Known issues
 ------------
 
-These are not fixed.
-
-- ``make equiv`` fails ``qd_axib``, ``qd_tagc`` and ``qd_tagx`` before the check, because the reference of each
-  still holds an index that can pass the end of an array, and its run gives no warning that names the read. The
-  same findings come from ``qd_tagc_bank``, ``qd_tagx_rdat``, ``qd_axib_mgr`` and ``qd_axib_wr`` alone. A read
-  that a test keeps in range gives this finding too (seen on a small module), and ``qd_tagx_rdat`` has such reads,
-  for example ``head_valid_q[slot+sent_count]`` under ``slot + sent_count < HEAD``. The check run on the same jobs
-  without the guard proved all three units equal, so no such value reaches a register or an output.
+- The top level's own logic (the reset synchronizer, the strap register and the port gates) is in no unit's layout,
+  and the whole design was not laid out. It is in the netlist of ``make gls`` and ``make xcheck``.
+- The port delays count from the first flop of each unit by name, so the skew between that flop and the others is
+  not modelled. In ``qd_rply`` the tree's sinks spread over 248 ps at WC.
+- The whole design misses the clock in synthesis (Timing), although every unit meets it after its own layout.
