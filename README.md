@@ -101,12 +101,12 @@ with four more. `make pnr` lays the design out unit by unit, because the whole d
 unit is synthesized alone and placed and routed with the stock OpenROAD flow on ASAP7, from one flow configuration
 and one set of constraints in `pnr/`, with its port delays counted from the clock's arrival at one of its own flops,
 and checked at the slow and fast corners. `make equiv` proves each routed unit equal to its RTL, and fails a unit
-whose RTL leaves any value unknown. `make gls` runs five top-level tests with both dies as netlists of the whole design, and `make
-xcheck` starts two netlist dies from unknown values and checks that every control output is known after reset.
-`python3 dv/mutants/plant.py` plants the faults of `dv/mutants/planted.tsv`, also deliberate test bugs, which show
-each order checker in `dv/chk` firing and each tag cache scenario test failing on the fault it was written for. The settings, run times and results of the layout are in `doc/layout.rst`.
-The tools that run each step, and their versions, are listed in `tools/README.rst`. `.ci/run` installs what CI needs
-and runs the test command.
+whose RTL leaves a value unknown, such as a read past the end of an array. `make gls` runs five top-level tests with both dies as netlists of the whole
+design, and `make xcheck` starts two netlist dies from unknown values and checks that every control output is known
+after reset. `python3 dv/mutants/plant.py` plants the faults of `dv/mutants/planted.tsv`, also deliberate test bugs,
+which show each order checker in `dv/chk` firing and each tag cache scenario test failing on the fault it was written
+for. The settings, run times and results of the layout are in `doc/layout.rst`. The tools that run each step, and
+their versions, are listed in `tools/README.rst`. `.ci/run` installs what CI needs and runs the test command.
 
 In `dv/top` the simulator's pass is built and run beside the Verilator passes, and the tests and target checks share
 one pool of `PAR` runs (six by default). The runner starts the longest tests first, by the seconds listed for each
@@ -124,20 +124,20 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | 16-byte tag stores over 1 MB, then a flush: tag-line reads, and tag-line writes per 128 granules | no reads, at most 1 write | 0 reads, 1.0 write | `make test` (`dv/top`, targets_tag_flush) |
 | All 64-byte reads home to host, every read checked in sync mode, lines per flit at the host port | at least 2.85 | 3.000 | `make test` (`dv/top`, targets_tag_checked_throughput) |
 | The same with 170 cycles of memory latency, which the read-data buffer covers at the full read rate | none, reported | 1.965 | `make test` (`dv/top`, tag_checked_slow_memory) |
-| Checked reads on sequential lines at the memory controller, tag checker with the tag cache, lines a cycle | at least 1.43 | 1.960 to 1.970 (1.49 at 170 cycles of memory latency) | `make test` (`dv/unit/tagxc`) |
+| Checked reads on sequential lines at the memory controller, tag checker with the tag cache, lines a cycle | at least 1.43 | 1.963 to 1.970 (1.49 at 170 cycles of memory latency) | `make test` (`dv/unit/tagxc`) |
 | Reads home to host at x8 against x16, lines a cycle at the host port | about half | 0.750 against 1.500 | `make test` (`dv/top`, degrade_retrain_credits) |
 | AXI W and R beats, and stream beats each way, with the link to themselves | one a cycle | 1.000 | `make test` (`dv/top`, targets_axi_rate) |
-| Home's protocol shares of half-slots with every class backlogged, coherent, AXI and stream, at the weights 4-2-2, 1-2-2 and 1-15-15 | within 0.10 of 0.50 0.25 0.25, 0.20 0.40 0.40 and 0.03 0.48 0.48 | 0.49 0.27 0.24, 0.21 0.40 0.39 and 0.06 0.49 0.45 | `make test` (`dv/top`, targets_axi_share) |
+| Home's protocol shares of half-slots with every class backlogged, coherent, AXI and stream, at the weights 4-2-2, 1-2-2 and 1-15-15 | within 0.10 of 0.50 0.25 0.25, 0.20 0.40 0.40 and 0.03 0.48 0.48 | 0.49 0.27 0.24, 0.21 0.41 0.39 and 0.06 0.49 0.45 | `make test` (`dv/top`, targets_axi_share) |
 | Longest run of home flits without a coherent message at weight 1 beside 2-2 and 15-15 | below 64 flits | 7 and 37 flits | `make test` (`dv/top`, targets_axi_share) |
 | Tag lookups a cycle on sequential hits, tag cache alone | at least 1.43, the read rate of 2.85 lines a flit | 2.000 | `make test` (`dv/unit/tagc`) |
-| Longest one-die resynchronization round at the sideband limits, x16 and x8 | within 4,096 cycles | 3,008 and 2,992 cycles | `make test` (`dv/top`, resync_sideband_limits and resync_sideband_limits_x8) |
-| Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -230.9 ps | `make synth` |
-| Units laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners | 12 of 12 | 5 of 12 on their present RTL, 4 more on their RTL before this release | `make pnr` |
-| Routed units proved equal to their RTL | every unit | 9 of 9 routed, on the RTL each was laid out from | `make equiv` |
+| Longest one-die resynchronization round at the sideband limits, x16 and x8 | within 4,096 cycles | 3,008 and 3,008 cycles | `make test` (`dv/top`, resync_sideband_limits and resync_sideband_limits_x8) |
+| Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -805.4 ps | `make synth` |
+| Units laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners | 12 of 12 | 12 of 12 | `make pnr` |
+| Routed units proved equal to their RTL, with no unknown value freed | every unit | 12 of 12 | `make equiv` |
 | Top-level tests on the netlist of the whole design, both dies | pass | 5 of 5 passed | `make gls` |
 | Control outputs known after reset from unknown values, netlist, 2,000 cycles | every one | every one, 2,000 cycles, both dies | `make xcheck` |
-| Line coverage of `rtl/`, every testbench merged | at least 90% | 99.7% (2,567 of 2,576 lines) | `make coverage` |
-| Branch coverage of `rtl/`, every testbench merged | at least 90% | 99.5% (1,511 of 1,518 branches) | `make coverage` |
+| Line coverage of `rtl/`, every testbench merged | at least 90% | 99.6% (2,748 of 2,758 lines) | `make coverage` |
+| Branch coverage of `rtl/`, every testbench merged | at least 90% | 99.5% (1,547 of 1,554 branches) | `make coverage` |
 | Cover points of the checkers and the corner cases | every one hit | 29 of 29 | `make coverage` |
 
 Line coverage counts the source lines that Verilator's line points span, and a line is covered when each of its
@@ -147,32 +147,36 @@ counted. The figures for each unit, from the same run, are:
 | Unit | Lines | Branches |
 | --- | --- | --- |
 | AXI bridge (`qd_axib`) | 100.0% (324 of 324) | 100.0% (190 of 190) |
-| Coherent port (`qd_cport`) | 100.0% (96 of 96) | 100.0% (108 of 108) |
+| Coherent port (`qd_cport`) | 100.0% (104 of 104) | 100.0% (122 of 122) |
 | CRC (`qd_crc`) | 100.0% (12 of 12) | 100.0% (16 of 16) |
-| Credits (`qd_crd`) | 100.0% (55 of 55) | 100.0% (12 of 12) |
-| Fault ring and registers (`qd_flt`) | 96.9% (190 of 196) | 98.2% (55 of 56) |
-| Link state machine (`qd_lsm`) | 99.0% (286 of 289) | 98.1% (151 of 154) |
-| Primitives (`rtl/prim`) | 100.0% (111 of 111) | 100.0% (72 of 72) |
+| Credits (`qd_crd`) | 100.0% (62 of 62) | 100.0% (20 of 20) |
+| Fault ring and registers (`qd_flt`) | 97.0% (191 of 197) | 98.3% (59 of 60) |
+| Link state machine (`qd_lsm`) | 99.0% (291 of 294) | 98.1% (153 of 156) |
+| Primitives (`rtl/prim`) | 99.5% (187 of 188) | 100.0% (74 of 74) |
 | Replay (`qd_rply`) | 100.0% (121 of 121) | 100.0% (64 of 64) |
-| Unpacker (`qd_rxup`) | 100.0% (195 of 195) | 100.0% (86 of 86) |
+| Unpacker (`qd_rxup`) | 100.0% (199 of 199) | 100.0% (86 of 86) |
 | Streams (`qd_strm`) | 100.0% (26 of 26) | 100.0% (24 of 24) |
-| Tag cache (`qd_tagc`) | 100.0% (576 of 576) | 99.7% (393 of 394) |
-| Tag checker (`qd_tagx`) | 100.0% (175 of 175) | 100.0% (156 of 156) |
+| Tag cache (`qd_tagc`) | 100.0% (627 of 627) | 99.7% (387 of 388) |
+| Tag checker (`qd_tagx`) | 100.0% (165 of 165) | 100.0% (162 of 162) |
 | Top level (`qd_top`) | 100.0% (24 of 24) | 100.0% (8 of 8) |
-| Packer (`qd_txpk`) | 100.0% (376 of 376) | 98.9% (176 of 178) |
+| Packer (`qd_txpk`) | 100.0% (415 of 415) | 98.9% (182 of 184) |
 
 ## Known issues
 
 - Timing: the whole design misses the clock at the slow corner. On this RTL `make synth` gives a worst setup slack
-  of -820.4 ps and a total negative slack of -137,830 ps, while its own estimate of the layout meets the clock with
-  101 ps to spare. The tag cache's failing paths start at a bank's set and row address bits, which reach 48 macro
-  address pins through one unbuffered inverter since its RAMs are built four `fakeregfile_64x64` rows deep. The AXI
-  bridge misses by 158.8 ps from the stage of its response receive queue into its write table, and the others run
-  through the packer's take into the transmit queues' pops and the packer's own counts (-93.3 ps in the coherent
-  port, -71.6 ps in the packer, -15.8 ps in the stream unit). The best whole-design figure
-  of this round was -129.3 ps, before the RAM wrapper change, and of the round before -71.3 ps. Two rounds of fixes
-  have not met the clock, so this release is not stated as 1.0. `doc/timing.rst` gives the paths and the fixes not
-  yet made.
+  of -805.4 ps and a total negative slack of -134,965 ps, while its own estimate of the layout meets the clock with
+  108 ps to spare. The tag cache's failing paths start at a bank's set and row address bits, each of which drives
+  the address pins of the bank's mask and data macros through one unbuffered inverter, since those RAMs are built
+  four `fakeregfile_64x64` rows deep. The others run from the coherent port's request head flags through the
+  packer's take into the transmit queues' pops, the credit debit and the packer's own counts (-184.5 ps in the AXI
+  bridge, -134.2 ps in the packer, -130.6 ps in the coherent port). The best whole-design figure of this round was
+  -129.3 ps, before the RAM wrapper change, and of the round before -71.3 ps. Two rounds of fixes have not met the
+  clock, so this release is not stated as 1.0. Every unit meets the clock at both corners after its own layout.
+  `doc/timing.rst` gives the paths and the fixes not yet made.
+- Layout: every unit is laid out clean and proved equal to its RTL, but the whole design was not laid out, and the
+  top level's own logic (reset synchronizer, strap register and port gates) is in no unit's layout, only in the
+  netlist of `make gls` and `make xcheck`. Each unit's port delays count from its first flop by name, so the skew
+  between that flop and the unit's other flops is not modelled (the tree of `qd_rply` spreads over 248 ps at WC).
 - The packer's arbitration is not fully work-conserving in one case: while a protocol with weight left has a line
   waiting, a protocol that has spent its weight gets at most two messages of a class into a flit, so a flit can
   leave room that the spent protocol could have filled (interface specification, Arbitration).
@@ -233,3 +237,7 @@ counted. The figures for each unit, from the same run, are:
   once. The simulator counts no coverage, so the figures come from the Verilator runs alone.
 - `make model` runs three models. The tag cache's configuration with four lookups took 111 s on three idle threads
   and 300 s, the five minutes allowed, on a machine loaded by other work.
+- The test command took 25.5 minutes in `.ci/run` on a clean clone, on eight cores shared with layout and netlist
+  runs. That is within the half hour aimed at with coverage, formal and mutants, and above the ten minutes aimed at
+  for lint, test and elab. In that run the two-die testbench folder, built with coverage counting, took 852 s, the
+  longest unit folder (`dv/unit/pkrx`) 544 s, and the mutant runs 561 s.
