@@ -396,3 +396,47 @@ numbering of the first table.
        goes on answering them as damaged. Range done reports the damaged words still held, a full table raises its
        own interrupt cause, and ``rst_n`` clears the table, as the interface specification states.
      - ``dmg_flush_unseen`` and ``dmg_full`` in ``dv/unit/tagc``; ``tag_damaged_flush`` in ``dv/top``
+
+Review of the release changes
+-----------------------------
+
+The tag cache's report queue hold, the exclusive pairs across a link reset, the port delays of the unit layouts and
+the 1R1W wrapper built of ``fakeregfile_64x64`` rows were reviewed after they were built, from the documents and the
+RTL, by a reviewer who had no part in them. The RAM wrapper showed no fault. The rows continue the numbering.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 18
+     - With the reader held, the report queue holds 24 reports and four more arrive as the hold rises. The 20
+       operations already in the pipeline and the fills that they free can then add 36 more, which fills the 64
+       entries exactly, so any new report source would overflow it.
+     - Low
+     - None. The hold level leaves no spare room, and the count is stated in the design specification. A new report
+       source must lower the hold level.
+     - ``rpt_room_a`` of ``qd_tagc_rpt_chk``; report_queue_full in ``dv/unit/tagc`` fills the queue to 29 entries
+       only
+   * - 19
+     - An exclusive read is answered SLVERR by a link reset after it set a reservation at the far subordinate. The
+       exclusive write that follows after the link reset gets EXOKAY from the far side, which the first wording of
+       the link reset rule forbade. A two-line exclusive write cut by a link reset is answered OKAY, not SLVERR.
+     - Low
+     - The interface specification now says that an EXOKAY always comes from the far subordinate, and that an
+       outstanding exclusive write is answered SLVERR only when it was sent over the link.
+     - axi_exclusive_link_reset in ``dv/top``
+   * - 20
+     - A flop of ``qd_cport``, whose reference flop sees the clock 591 ps after the clock port at WC, drives a port
+       into ``qd_crd``, whose reference sees it 78 ps after. Each unit's layout takes a fifth of the period for the
+       other side, so both can meet timing while the joined path misses setup by the logic outside the budget plus
+       the 513 ps between the references, and hold by up to 84 ps plus the same offset the other way.
+     - Medium
+     - None in this release. The whole design is timed only by synthesis with an ideal clock. A top-level timing run
+       of the routed units with their parasitics, or port budgets that sum to the period with the measured
+       reference offsets as margin, would cover it.
+     - Not covered. Listed as a known issue of the layout

@@ -845,9 +845,10 @@ An exclusive read of that kind may have set a reservation in the far subordinate
 
 A link reset sends nothing that clears a reservation at the far subordinate. An exclusive pair split by a link reset
 is therefore not failed by the bridge: the far subordinate decides the exclusive write that follows, and it may
-answer EXOKAY, also after the requester saw SLVERR on the exclusive read. The bridge returns EXOKAY only for an
-exclusive write whose response came back from the far side before the link reset. Any other outstanding exclusive
-write is answered SLVERR, although the far side may have performed it.
+answer EXOKAY, also after the requester saw SLVERR on the exclusive read. An EXOKAY always comes from the far
+subordinate. Of the exclusive writes outstanding at a link reset, only one whose response was received before it
+can be answered EXOKAY. Any other outstanding exclusive write that was sent over the link is answered SLVERR,
+although the far side may have performed it, and one that the bridge does not perform is answered OKAY as above.
 
 A reset of one die resets the link for the other, which then acts as above. Nothing is taken at the ports of the die
 in reset.

@@ -432,6 +432,9 @@ Known issues
 
 - The top level's own logic (the reset synchronizer, the strap register and the port gates) is in no unit's layout,
   and the whole design was not laid out. It is in the netlist of ``make gls`` and ``make xcheck``.
-- The port delays count from the first flop of each unit by name, so the skew between that flop and the others is
-  not modelled. In ``qd_rply`` the tree's sinks spread over 248 ps at WC.
+- The port delays count from the first flop of each unit by name and give the far side a fifth of the period, so a
+  path between two units is not timed whole. The reference flop of ``qd_cport`` sees the clock 513 ps later than
+  that of ``qd_crd`` at WC, and the two layouts can both meet timing while the joined path misses setup or hold
+  (Design review, row 20). The spread of a unit's own tree (248 ps in ``qd_rply`` at WC) adds to it. No top-level
+  timing run of the routed units was made.
 - The whole design misses the clock in synthesis (Timing), although every unit meets it after its own layout.

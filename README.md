@@ -175,8 +175,10 @@ counted. The figures for each unit, from the same run, are:
   `doc/timing.rst` gives the paths and the fixes not yet made.
 - Layout: every unit is laid out clean and proved equal to its RTL, but the whole design was not laid out, and the
   top level's own logic (reset synchronizer, strap register and port gates) is in no unit's layout, only in the
-  netlist of `make gls` and `make xcheck`. Each unit's port delays count from its first flop by name, so the skew
-  between that flop and the unit's other flops is not modelled (the tree of `qd_rply` spreads over 248 ps at WC).
+  netlist of `make gls` and `make xcheck`. Each unit's port delays count from its first flop by name and give the
+  far side a fifth of the period, so a path between two units is not timed whole: the clock of `qd_cport`'s
+  reference flop arrives 513 ps later than that of `qd_crd` at WC, and both layouts can meet timing while the joined
+  path misses setup or hold (design review row 20). No top-level timing run of the routed units was made.
 - The packer's arbitration is not fully work-conserving in one case: while a protocol with weight left has a line
   waiting, a protocol that has spent its weight gets at most two messages of a class into a flit, so a flit can
   leave room that the spent protocol could have filled (interface specification, Arbitration).
