@@ -654,12 +654,14 @@ std::vector<Scenario> scenarios(uint64_t seed) {
     };
     add(sc);
   }
-  {
-    // A double-bit error is fatal, the peer never accepts the half, and a link reset recovers
+  // A double-bit error is fatal, the peer never accepts the half, and a link reset a while after the error
+  // recovers, as the sideband would make it. At x8 the all-ones half stays two cycles at s3.
+  auto add_double_bit = [&](const char* name, bool x8, long traffic, long reset_after) {
     Scenario sc;
-    sc.name = "rb_double_bit";
+    sc.name = name;
+    sc.x8 = x8;
     sc.fill = 1.0;
-    sc.traffic = 2500;
+    sc.traffic = traffic;
     auto done = std::make_shared<bool>(false);
     auto reset_done = std::make_shared<bool>(false);
     sc.corrupt = [done](Bench& b, int s, const Half& h) {
@@ -669,9 +671,9 @@ std::vector<Scenario> scenarios(uint64_t seed) {
       b.flip(0, 80, 5 * kCodeBits + 40);
       return true;
     };
-    sc.hook = [reset_done](Bench& b) {
-      // Reset the link a while after the fatal error, as the sideband would
-      if (!*reset_done && b.evt_count[0][kRbUncorrectable] > 0 && b.cycle > b.evt_first[0][kRbUncorrectable] + 100) {
+    sc.hook = [reset_done, reset_after](Bench& b) {
+      if (!*reset_done && b.evt_count[0][kRbUncorrectable] > 0 &&
+          b.cycle > b.evt_first[0][kRbUncorrectable] + reset_after) {
         *reset_done = true;
         b.link_reset(200);
       }
@@ -682,36 +684,9 @@ std::vector<Scenario> scenarios(uint64_t seed) {
       return b.evt_count[0][kRbUncorrectable] == 1 && b.bad_streams[1] >= 1 && b.accepted[1] > 300;
     };
     add(sc);
-  }
-  {
-    // The same double-bit error at x8, where the all-ones half stays two cycles at s3
-    Scenario sc;
-    sc.name = "rb_double_bit_x8";
-    sc.x8 = true;
-    sc.fill = 1.0;
-    sc.traffic = 5000;
-    auto done = std::make_shared<bool>(false);
-    auto reset_done = std::make_shared<bool>(false);
-    sc.corrupt = [done](Bench& b, int s, const Half& h) {
-      if (s != 0 || *done || h.half1 || h.stream() != 1 || h.seq() != 40) return false;
-      *done = true;
-      b.flip(0, 80, 5 * kCodeBits + 17);
-      b.flip(0, 80, 5 * kCodeBits + 40);
-      return true;
-    };
-    sc.hook = [reset_done](Bench& b) {
-      if (!*reset_done && b.evt_count[0][kRbUncorrectable] > 0 && b.cycle > b.evt_first[0][kRbUncorrectable] + 200) {
-        *reset_done = true;
-        b.link_reset(200);
-      }
-    };
-    sc.verdict = [](Bench& b) {
-      std::printf("  uncorrectable %ld, peer bad stream %ld, accepted %ld\n", b.evt_count[0][kRbUncorrectable],
-                  b.bad_streams[1], b.accepted[1]);
-      return b.evt_count[0][kRbUncorrectable] == 1 && b.bad_streams[1] >= 1 && b.accepted[1] > 300;
-    };
-    add(sc);
-  }
+  };
+  add_double_bit("rb_double_bit", false, 2500, 100);
+  add_double_bit("rb_double_bit_x8", true, 5000, 200);
   {
     // An error in an idle flit makes a NAK with nothing to replay
     Scenario sc;
