@@ -202,6 +202,48 @@ cycle the registered debit arrives drops it with the rest of its count, because 
 that the idle fast path sends in its own cycle is already gone, so its registered debit is marked and never added
 to a frame count.
 
+Packer interfaces
+~~~~~~~~~~~~~~~~~
+
+The packer and the units around it meet in registers, so that no unit's late logic runs into another unit. Every
+source (the four coherent transmit queues of ``qd_cport``, the three AXI transmit queues of ``qd_axib`` and the stream
+transmit queue of ``qd_strm``) shows the packer two head lanes, and the packer pops them and debits the credit unit
+from its own registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Driven by
+     - Meaning
+   * - ``pk_src_pop[s][1:0]``
+     - A packer register
+     - The lanes of source ``s`` that the packer took in the previous cycle (lane 1 only with lane 0)
+   * - ``src_pk_valid[s][1:0]``, ``src_pk_msg[s][1:0]``
+     - Source registers, selected by ``pk_src_pop``
+     - The two oldest messages that the packer has not taken, with every take up to the previous cycle removed
+   * - ``pk_crd_debit[p]``
+     - A packer register
+     - Credits of pool ``p`` spent by the previous cycle's take
+   * - ``crd_pk_avail[p][3:0]``
+     - Credit unit registers, selected by ``pk_crd_debit``
+     - Bit ``k`` is set when pool ``p`` holds at least ``k + 1`` credits after every debit up to the previous cycle's
+   * - ``pk_crd_held[p]``
+     - Packer registers
+     - Messages of pool ``p`` debited and not yet sent, the debit in ``pk_crd_debit`` included
+
+A source keeps, in registers, its queue as it stood before the packer's previous take, and the views of its two head
+lanes after none, one and two more pops. In each cycle ``pk_src_pop`` selects the view that shows the heads after
+that take, and the source applies the pop to its stored state in the same cycle. A message pushed into a source is
+in the view of the next cycle, so the heads reflect every take and every push by the cycle after, and no source is
+masked for a cycle after a take. The credit unit does the same for its count: it stores the count before the
+previous cycle's debit and the flags for every value of that debit, and ``pk_crd_debit`` selects among them.
+
+A CRD_INIT load replaces the stored count with the advertised entries less ``pk_crd_held``. The load value is
+prepared for every value of ``pk_crd_debit`` in the load cycle, so a debit that arrives in that cycle is taken off
+once, through ``pk_crd_held``, and never again through the count. The take that the packer makes in the load cycle
+arrives in ``pk_crd_debit`` a cycle later and is taken off the loaded count.
+
 Unpacker
 --------
 
