@@ -94,7 +94,11 @@ module qd_lsm
 
   // State
   qd_lstate_e                        state_q;
+  qd_lstate_e                        state_d;
   logic                              fresh_q;
+  logic                              fresh_d;
+  logic                              active_q;
+  logic                              closed_q;
   logic                              framed_q;
 
   // Parameter exchange
@@ -387,12 +391,82 @@ module qd_lsm
 
   assign tx_push = st_sb_tx_valid && sb_st_tx_ready;
 
-  // Link state
+  // Next link state
+  always_comb begin
+    state_d = state_q;
+    fresh_d = fresh_q;
+    if (lreset_enter) begin
+      state_d = LS_LRESET;
+      fresh_d = 1'b1;
+    end else begin
+      case (state_q)
+        LS_RESET: state_d = LS_PARAM;
+        LS_LRESET: begin
+          if (!error_pend_q || tx_push) begin
+            state_d = LS_PARAM;
+          end
+        end
+        LS_PARAM: begin
+          if (round_start) begin
+            state_d = LS_RESYNC;
+            fresh_d = 1'b0;
+          end else if (param_done) begin
+            state_d = LS_RETRAIN;
+          end
+        end
+        LS_RETRAIN: begin
+          if (round_start) begin
+            state_d = LS_RESYNC;
+            fresh_d = 1'b0;
+          end
+        end
+        LS_RESYNC: begin
+          if (go_retrain) begin
+            state_d = LS_RETRAIN;
+          end else if (go_active) begin
+            state_d = LS_ACTIVE;
+          end
+        end
+        LS_ACTIVE: begin
+          if (go_retrain) begin
+            state_d = LS_RETRAIN;
+          end else if (round_restart) begin
+            state_d = LS_RESYNC;
+          end else if (lp_go_drain) begin
+            state_d = LS_LP_DRAIN;
+          end
+        end
+        LS_LP_DRAIN: begin
+          if (go_retrain) begin
+            state_d = LS_RETRAIN;
+          end else if (round_restart) begin
+            state_d = LS_RESYNC;
+          end else if (lp_go_active) begin
+            state_d = LS_ACTIVE;
+          end else if (lp_go_sleep) begin
+            state_d = LS_LP;
+          end
+        end
+        LS_LP: begin
+          if (go_retrain) begin
+            state_d = LS_RETRAIN;
+          end else if (round_restart) begin
+            state_d = LS_RESYNC;
+          end
+        end
+        default:  state_d = LS_LRESET;
+      endcase
+    end
+  end
+
+  // Register the link state and the decodes that other units read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q  <= LS_RESET;
       fresh_q  <= 1'b1;
       framed_q <= 1'b0;
+      active_q <= 1'b0;
+      closed_q <= 1'b0;
     end else begin
       if (fr_st_link_fall || lreset_enter) begin
         framed_q <= 1'b0;
@@ -400,68 +474,10 @@ module qd_lsm
         framed_q <= 1'b1;
       end
 
-      if (lreset_enter) begin
-        state_q <= LS_LRESET;
-        fresh_q <= 1'b1;
-      end else begin
-        case (state_q)
-          LS_RESET: state_q <= LS_PARAM;
-          LS_LRESET: begin
-            if (!error_pend_q || tx_push) begin
-              state_q <= LS_PARAM;
-            end
-          end
-          LS_PARAM: begin
-            if (round_start) begin
-              state_q <= LS_RESYNC;
-              fresh_q <= 1'b0;
-            end else if (param_done) begin
-              state_q <= LS_RETRAIN;
-            end
-          end
-          LS_RETRAIN: begin
-            if (round_start) begin
-              state_q <= LS_RESYNC;
-              fresh_q <= 1'b0;
-            end
-          end
-          LS_RESYNC: begin
-            if (go_retrain) begin
-              state_q <= LS_RETRAIN;
-            end else if (go_active) begin
-              state_q <= LS_ACTIVE;
-            end
-          end
-          LS_ACTIVE: begin
-            if (go_retrain) begin
-              state_q <= LS_RETRAIN;
-            end else if (round_restart) begin
-              state_q <= LS_RESYNC;
-            end else if (lp_go_drain) begin
-              state_q <= LS_LP_DRAIN;
-            end
-          end
-          LS_LP_DRAIN: begin
-            if (go_retrain) begin
-              state_q <= LS_RETRAIN;
-            end else if (round_restart) begin
-              state_q <= LS_RESYNC;
-            end else if (lp_go_active) begin
-              state_q <= LS_ACTIVE;
-            end else if (lp_go_sleep) begin
-              state_q <= LS_LP;
-            end
-          end
-          LS_LP: begin
-            if (go_retrain) begin
-              state_q <= LS_RETRAIN;
-            end else if (round_restart) begin
-              state_q <= LS_RESYNC;
-            end
-          end
-          default:  state_q <= LS_LRESET;
-        endcase
-      end
+      state_q  <= state_d;
+      fresh_q  <= fresh_d;
+      active_q <= (state_d == LS_ACTIVE) || (state_d == LS_LP_DRAIN);
+      closed_q <= (state_d == LS_LP_DRAIN) || (state_d == LS_LP);
     end
   end
 
@@ -641,7 +657,7 @@ module qd_lsm
   // Outputs
   assign phy_retrain_req    = retrain_req_q;
 
-  assign lsm_rp_active      = (state_q == LS_ACTIVE) || (state_q == LS_LP_DRAIN);
+  assign lsm_rp_active      = active_q;
   assign lsm_rp_flush       = fresh_q;
   assign lsm_rp_sync_valid  = sync_valid_q;
   assign lsm_rp_sync_seq    = sync_seq_q;
@@ -655,8 +671,8 @@ module qd_lsm
 
   assign lsm_up_flush       = fresh_q;
   assign lsm_pk_flush       = fresh_q;
-  assign lsm_cp_active      = (state_q == LS_ACTIVE) || (state_q == LS_LP_DRAIN);
-  assign lsm_top_closed     = (state_q == LS_LP_DRAIN) || (state_q == LS_LP);
+  assign lsm_cp_active      = active_q;
+  assign lsm_top_closed     = closed_q;
   assign lsm_cp_link_reset  = link_reset_q;
 
   always_comb begin
