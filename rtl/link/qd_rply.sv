@@ -67,7 +67,9 @@ module qd_rply
 
   // Sequence state
   logic          [  SEQ_W-1:0] next_q;
+  logic          [  SEQ_W-1:0] next_d;
   logic          [  SEQ_W-1:0] base_q;
+  logic          [  SEQ_W-1:0] base_d;
   logic          [  SEQ_W-1:0] send_q;
   logic          [  SEQ_W-1:0] start_q;
   logic          [  SEQ_W-1:0] used;
@@ -127,6 +129,12 @@ module qd_rply
   logic          [TRIES_W-1:0] tries_next;
   logic                        retrain;
   qd_rp_evt_t                  evt_q;
+
+  // Status for the link state machine
+  logic                        slot_grant_d;
+  logic                        grant_s3_d;
+  logic                        acked_q;
+  logic                        empty_q;
 
   // Toggle the flit phase. Half 0 of the slot planned now reaches s3 two advances later.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -317,6 +325,26 @@ module qd_rply
 
   assign replay_event = restart && (restart_seq != next_q) && !lsm_rp_flush;
 
+  // Update the stored range
+  always_comb begin
+    next_d = next_q;
+    base_d = base_q;
+    if (lsm_rp_flush) begin
+      next_d = '0;
+      base_d = '0;
+    end else begin
+      if (lsm_tx_adv && take_new) begin
+        next_d = next_q + SEQ_W'(1'b1);
+      end
+
+      if (lsm_rp_sync_valid && sync_in_window) begin
+        base_d = lsm_rp_sync_seq;
+      end else if (ack_progress) begin
+        base_d = ack_start;
+      end
+    end
+  end
+
   // Update the sequence state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -324,23 +352,14 @@ module qd_rply
       base_q  <= '0;
       send_q  <= '0;
       start_q <= '0;
-    end else if (lsm_rp_flush) begin
-      next_q  <= '0;
-      base_q  <= '0;
-      send_q  <= '0;
-      start_q <= '0;
     end else begin
-      if (lsm_tx_adv && take_new) begin
-        next_q <= next_q + SEQ_W'(1'b1);
-      end
+      next_q <= next_d;
+      base_q <= base_d;
 
-      if (lsm_rp_sync_valid && sync_in_window) begin
-        base_q <= lsm_rp_sync_seq;
-      end else if (ack_progress) begin
-        base_q <= ack_start;
-      end
-
-      if (restart) begin
+      if (lsm_rp_flush) begin
+        send_q  <= '0;
+        start_q <= '0;
+      end else if (restart) begin
         send_q  <= restart_seq;
         start_q <= restart_seq;
       end else if (lsm_tx_adv && (replay_go || send_new)) begin
@@ -395,11 +414,25 @@ module qd_rply
     end
   end
 
+  // Register the empty and acknowledged flags from the next state of the range and the slots
+  assign slot_grant_d = !lsm_rp_flush && ((lsm_tx_adv && plan) ? grant : slot_s2_q.grant);
+  assign grant_s3_d = !lsm_rp_flush && ((lsm_tx_adv && !plan) ? slot_s2_q.grant : grant_s3_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acked_q <= 1'b1;
+      empty_q <= 1'b1;
+    end else begin
+      acked_q <= (next_d == base_d);
+      empty_q <= (next_d == base_d) && !slot_grant_d && !grant_s3_d;
+    end
+  end
+
   assign rp_flt_evt         = evt_q;
 
-  assign rp_lsm_empty       = (used == '0) && !slot_s2_q.grant && !grant_s3_q;
+  assign rp_lsm_empty       = empty_q;
   assign rp_lsm_tx_next     = next_q;
-  assign rp_lsm_acked       = (used == '0);
+  assign rp_lsm_acked       = acked_q;
   assign rp_lsm_retrain_req = evt_q.retrain_req;
   assign rp_lsm_fatal       = rb_uncorrectable;
   assign rp_lsm_bad_stream  = rx_bad_stream;

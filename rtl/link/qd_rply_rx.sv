@@ -60,11 +60,15 @@ module qd_rply_rx
   logic                    flit_accept;
   logic       [ SEQ_W-1:0] expected_q;
   logic       [ SEQ_W-1:0] ack_q;
+  logic       [ SEQ_W-1:0] ack_d;
   logic                    episode_q;
   logic                    owed_q;
   logic                    hold_q;
+  logic                    hold_d;
   logic       [ SEQ_W-1:0] hold_ack_q;
+  logic       [ SEQ_W-1:0] hold_ack_d;
   logic       [ SEQ_W-1:0] hold_ahead;
+  logic       [ SEQ_W-1:0] sent_ack_q;
   logic                    peer_valid_q;
   logic       [ SEQ_W-1:0] peer_ack_q;
   logic                    peer_nak_q;
@@ -138,17 +142,14 @@ module qd_rply_rx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       expected_q <= '0;
-      ack_q      <= ACK_NONE;
       episode_q  <= 1'b0;
       owed_q     <= 1'b0;
     end else if (lsm_rp_flush) begin
       expected_q <= '0;
-      ack_q      <= ACK_NONE;
       episode_q  <= 1'b0;
       owed_q     <= 1'b0;
     end else if (flit_accept) begin
       expected_q <= expected_q + SEQ_W'(1'b1);
-      ack_q      <= expected_q;
       episode_q  <= 1'b0;
       owed_q     <= 1'b0;
     end else if (flit_error && !episode_q) begin
@@ -162,23 +163,38 @@ module qd_rply_rx
   // Cap the sent ack while the link state machine holds it, at 128 past the ack of the first held cycle.
   // The peer's window then stays less than 192 past this die's SEQ_SYNC number, so the SEQ_SYNC can never
   // alias, and the peer still progresses for about 400 cycles, which keeps its replay count from asking
-  // for a retrain while the SEQ_SYNC is on its way.
+  // for a retrain while the SEQ_SYNC is on its way. The capped ack is chosen from the next state and
+  // registered, so the CRC stage takes it from a flop.
+  always_comb begin
+    ack_d = ack_q;
+    if (lsm_rp_flush) begin
+      ack_d = ACK_NONE;
+    end else if (flit_accept) begin
+      ack_d = expected_q;
+    end
+  end
+
+  assign hold_d = lsm_rp_ack_hold && !lsm_rp_flush;
+  assign hold_ack_d = (lsm_rp_ack_hold && !hold_q) ? ack_q : hold_ack_q;
+  assign hold_ahead = ack_d - hold_ack_d;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_q <= 1'b0;
+      ack_q      <= ACK_NONE;
+      hold_q     <= 1'b0;
+      sent_ack_q <= ACK_NONE;
     end else begin
-      hold_q <= lsm_rp_ack_hold && !lsm_rp_flush;
+      ack_q      <= ack_d;
+      hold_q     <= hold_d;
+      sent_ack_q <= (hold_d && (hold_ahead > ACK_CAP)) ? hold_ack_d + ACK_CAP : ack_d;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (lsm_rp_ack_hold && !hold_q) begin
-      hold_ack_q <= ack_q;
-    end
+    hold_ack_q <= hold_ack_d;
   end
 
-  assign hold_ahead = ack_q - hold_ack_q;
-  assign rx_tx_ack = (hold_q && (hold_ahead > ACK_CAP)) ? hold_ack_q + ACK_CAP : ack_q;
+  assign rx_tx_ack = sent_ack_q;
   assign rx_tx_nak = owed_q;
   assign rx_tx_next_seq = expected_q;
 
