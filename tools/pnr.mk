@@ -12,6 +12,7 @@ EQ_WALL_S   ?= 3600
 # inner stages kept for the equivalence check
 PNR_SYNTH_CMD = \
   SYNTH_TOP='$(1)' \
+  PNR_UNIT='$(1)' \
   SYNTH_FILE_LIST='$(2)' \
   SYNTH_SDC='$(PNR_SDC)' \
   SYNTH_OUT='$(3)' \

@@ -10,6 +10,7 @@ SYNTH_PIN_TREES ?= 0
 # Synthesis of $(TOP) from the macro-free list $(1) into folder $(2)
 SYNTH_CMD = \
   SYNTH_TOP='$(TOP)' \
+  PNR_UNIT='$(TOP)' \
   SYNTH_FILE_LIST='$(1)' \
   SYNTH_SDC='$(SDC)' \
   SYNTH_OUT='$(2)' \
