@@ -1,10 +1,20 @@
 # Layout constraints of one unit
 
 set clock_period 2083
-set input_delay_max 417
-set input_delay_min 42
-set output_delay_max 417
-set output_delay_min 42
+set port_delay_max 417
+set port_delay_min 42
+
+# Time left to this side of a port between units. At WC a flop, the inverter after its QN pin and the port
+# buffer take about 160 ps, and the rest covers the skew to the reference flop. A select after flops gets 150 ps
+# more.
+set flop_budget 200
+set select_budget 350
+
+# Unit
+if {![info exists ::env(PNR_UNIT)] || $::env(PNR_UNIT) eq ""} {
+  error "qd_unit.sdc: PNR_UNIT names no unit"
+}
+set unit $::env(PNR_UNIT)
 
 # Clock
 set clock_port [get_ports clk]
@@ -23,10 +33,132 @@ if {[llength $clock_sinks] > 0} {
   set reference_options [list -reference_pin [lindex [lsort -index 0 $clock_sinks] 0 1]]
 }
 
-# Port delays, a fifth of the period on the far side of each port
+# Port groups of each unit
+# reg_out ports leave a flop, and reg_in ports are driven by one in another unit. sel_out ports are selected
+# after flops by a reg_in port (a registered pop or debit), and sel_in ports are driven by them. Ports between
+# units that fit neither, and the pins of the adapter, keep the default delays.
+set port_groups {
+  qd_lsm {
+    reg_out {lsm_flt_sts lsm_flt_evt lsm_tx_adv lsm_rx_valid_r1 lsm_rx_half1_r1 lsm_rx_data_r1 lsm_rp_active
+             lsm_rp_flush lsm_rp_sync_valid lsm_rp_ack_hold lsm_rp_sync_seq lsm_crd_snap lsm_crd_load_valid
+             lsm_crd_load_pool lsm_crd_load_count lsm_crd_clear lsm_up_flush lsm_pk_flush lsm_cp_active
+             lsm_cp_link_reset lsm_top_closed}
+    reg_in  {role cfg cc_lsm_valid_s5 cc_lsm_half1_s5 cc_lsm_data_s5 rp_lsm_next_seq rp_lsm_empty
+             rp_lsm_retrain_req rp_lsm_fatal rp_lsm_bad_stream crd_lsm_init crd_lsm_overflow rp_lsm_tx_next}
+  }
+  qd_rply {
+    reg_out {rp_lsm_next_seq rp_lsm_tx_next rp_lsm_acked rp_lsm_empty rp_lsm_retrain_req rp_lsm_fatal
+             rp_cc_valid_s3 rp_cc_ack_s4 rp_cc_nak_s4 rp_lsm_bad_stream rp_flt_evt}
+    reg_in  {lsm_tx_adv cfg_rp_timeout lsm_rp_active lsm_rp_flush lsm_rp_sync_valid lsm_rp_ack_hold
+             lsm_rp_sync_seq pk_rp_valid_s3 pk_rp_half1_s3 pk_rp_data_s3 lsm_rp_rx_valid_r1 lsm_rp_rx_half1_r1
+             lsm_rp_rx_hdr_r1 cc_rx_valid_r3 cc_rx_half1_r3 cc_rx_good_r3}
+  }
+  qd_crc {
+    reg_out {cc_lsm_valid_s5 cc_lsm_half1_s5 cc_lsm_data_s5 cc_rx_valid_r3 cc_rx_half1_r3 cc_rx_good_r3}
+    reg_in  {lsm_cc_tx_adv rp_cc_valid_s3 rp_cc_ack_s4 rp_cc_nak_s4 lsm_cc_rx_valid_r1
+             lsm_cc_rx_half1_r1 lsm_cc_rx_data_r1}
+  }
+  qd_rxup {
+    reg_out {up_crd_ret up_crd_partial}
+    reg_in  {lsm_up_valid_r1 lsm_up_half1_r1 lsm_up_data_r1 lsm_up_flush}
+  }
+  qd_txpk {
+    reg_out {pk_src_pop pk_crd_debit pk_crd_held pk_rp_valid_s3 pk_rp_half1_s3 pk_rp_data_s3}
+    reg_in  {lsm_tx_adv lsm_pk_flush cfg_weight_proto cfg_weight_coh crd_pk_ret}
+    sel_in  {src_pk_valid src_pk_msg crd_pk_avail}
+  }
+  qd_crd {
+    reg_out {crd_pk_ret crd_lsm_init crd_lsm_overflow}
+    reg_in  {role pk_crd_debit pk_crd_held up_crd_ret up_crd_partial lsm_crd_snap lsm_crd_load_valid
+             lsm_crd_load_pool lsm_crd_load_count lsm_crd_clear}
+    sel_out {crd_pk_avail}
+  }
+  qd_cport {
+    reg_in  {role pk_cp_pop lsm_cp_active lsm_cp_link_reset mc_req_ready}
+    sel_out {cp_pk_valid cp_pk_msg}
+  }
+  qd_axib {
+    reg_out {ax_crd_avail}
+    reg_in  {pk_ax_pop lsm_ax_link_reset}
+    sel_out {ax_pk_valid ax_pk_msg}
+  }
+  qd_strm {
+    reg_out {st_crd_avail st_lsm_overflow}
+    reg_in  {pk_st_pop lsm_st_link_reset}
+    sel_out {st_pk_valid st_pk_msg}
+  }
+  qd_tagx {
+    reg_out {tx_cp_req_ready tx_tc_look_valid tx_tc_look tx_flt_fault_valid tx_flt_fault tx_flt_evt}
+    reg_in  {role flt_tag_cfg tc_tx_look_ready tc_tx_done_valid tc_tx_done tc_tx_acc_valid tc_tx_acc}
+  }
+  qd_tagc {
+    reg_out {tc_tx_look_ready tc_tx_done_valid tc_tx_done tc_tx_acc_valid tc_tx_acc tc_flt_evt}
+    reg_in  {flt_tag_cfg flt_tc_rop tx_tc_look_valid tx_tc_look}
+  }
+  qd_flt {
+    reg_out {flt_cfg flt_tag_cfg flt_tc_rop_valid flt_tc_rop}
+    reg_in  {role lsm_flt_sts lsm_flt_evt rp_flt_evt tx_flt_fault_valid tx_flt_fault tx_flt_evt tc_flt_evt}
+  }
+}
+
+if {![dict exists $port_groups $unit]} {
+  error "qd_unit.sdc: no port groups for unit $unit"
+}
+
+# Budgets of the groups, as input or output delay
+set group_delays [dict create \
+  reg_in  [list input $flop_budget] \
+  reg_out [list output [expr {$clock_period - $flop_budget}]] \
+  sel_in  [list input $select_budget] \
+  sel_out [list output [expr {$clock_period - $select_budget}]]]
+
+# Collect each group's ports. A name that matches no port of its direction, or a port in two groups, stops the
+# run, so a renamed port cannot fall back to the default delays unnoticed.
+set grouped [dict create]
+set group_ports [dict create]
+dict for {group names} [dict get $port_groups $unit] {
+  if {![dict exists $group_delays $group]} {
+    error "qd_unit.sdc: $unit names the unknown group $group"
+  }
+  set direction [lindex [dict get $group_delays $group] 0]
+  set ports {}
+  foreach name $names {
+    set matched [get_ports -quiet $name]
+    if {[llength $matched] == 0} {
+      set matched [get_ports -quiet "${name}\[*\]"]
+    }
+    if {[llength $matched] == 0} {
+      error "qd_unit.sdc: $unit has no port $name (group $group)"
+    }
+    foreach port $matched {
+      set port_name [get_full_name $port]
+      if {[get_property $port direction] ne $direction} {
+        error "qd_unit.sdc: $port_name of $unit is not an $direction (group $group)"
+      }
+      if {[dict exists $grouped $port_name]} {
+        error "qd_unit.sdc: $port_name of $unit is in groups [dict get $grouped $port_name] and $group"
+      }
+      dict set grouped $port_name $group
+      lappend ports $port
+    }
+  }
+  dict set group_ports $group $ports
+}
+
+# Default delays, a fifth of the period on the far side of every other port
 # The unit reset comes from flops at the top level, so it is timed like any other input.
 set inputs [delete_from_list [all_inputs] $clock_port]
-set_input_delay -max $input_delay_max -clock clk {*}$reference_options $inputs
-set_input_delay -min $input_delay_min -clock clk {*}$reference_options $inputs
-set_output_delay -max $output_delay_max -clock clk {*}$reference_options [all_outputs]
-set_output_delay -min $output_delay_min -clock clk {*}$reference_options [all_outputs]
+set_input_delay -max $port_delay_max -clock clk {*}$reference_options $inputs
+set_input_delay -min $port_delay_min -clock clk {*}$reference_options $inputs
+set_output_delay -max $port_delay_max -clock clk {*}$reference_options [all_outputs]
+set_output_delay -min $port_delay_min -clock clk {*}$reference_options [all_outputs]
+
+# Group budgets over the defaults
+dict for {group ports} $group_ports {
+  lassign [dict get $group_delays $group] direction delay
+  if {$direction eq "input"} {
+    set_input_delay -max $delay -clock clk {*}$reference_options $ports
+  } else {
+    set_output_delay -max $delay -clock clk {*}$reference_options $ports
+  }
+}
