@@ -20,21 +20,30 @@ Constraints
      - 2,083 ps (480 MHz)
    * - Reference of the port delays
      - Arrival of ``clk`` at the clock pin of the unit's first flop by name (``-reference_pin``)
-   * - Input delay of every input but ``clk``, maximum and minimum
-     - 417 ps and 42 ps
-   * - Output delay of every output, maximum and minimum
-     - 417 ps and 42 ps
+   * - Input delay of ``reg_in`` and ``sel_in`` ports, maximum
+     - 200 ps and 350 ps
+   * - Output delay of ``reg_out`` and ``sel_out`` ports, maximum
+     - 1,883 ps and 1,733 ps
+   * - Input and output delay of every other port but ``clk``, maximum
+     - 417 ps
+   * - Input and output delay of every port but ``clk``, minimum
+     - 42 ps
    * - Timing exceptions
      - None
 
-The port delays stand for a fifth of the period on the far side of each port, as in synthesis. The flops on the far
-side sit on the same chip clock tree as the unit's own, so each port delay counts from the arrival of ``clk`` at one
-flop of the unit rather than from the clock port. Until the tree is built that arrival is the ideal clock edge.
-Afterwards it holds the tree's insertion delay at whichever corner is timed, so an input that reaches a flop or a
-macro through little logic needs no hold buffers, and an output loses no setup time to the tree. The SDC picks the
-flop by name when the flow first reads it, and the flow writes the pin into the SDC of every later stage. Synthesis
-reads the reference pin as the clock itself, with a warning, so it times the ports exactly as a plain input and
-output delay on ``clk`` would.
+The port delays are budgets for the logic on the far side of each port. A port between two units whose far side
+is a flop, or a select right after flops, has a short budget by its group, and every other port keeps a fifth of
+the period, as in synthesis. The groups and their ports are listed in Timing, Budgets between units. The make
+variable ``PNR_UNIT`` picks the unit's groups in ``pnr/qd_unit.sdc``, and a group port that the unit does not have,
+or a port named in two groups, stops the run.
+
+The flops on the far side sit on the same chip clock tree as the unit's own, so each port delay counts from the
+arrival of ``clk`` at one flop of the unit rather than from the clock port. Until the tree is built that arrival is
+the ideal clock edge. Afterwards it holds the tree's insertion delay at whichever corner is timed, so an input that
+reaches a flop or a macro through little logic needs no hold buffers, and an output loses no setup time to the
+tree. The SDC picks the flop by name when the flow first reads it, and the flow writes the pin into the SDC of every
+later stage. Synthesis reads the reference pin as the clock itself, with a warning, so it times the ports exactly as
+a plain input and output delay on ``clk`` would.
 
 A virtual clock whose source latency stands for the tree is not used. One latency cannot follow the tree at both
 corners, and the flow runs no hook between building the tree and repairing timing, where a measured figure could
@@ -432,9 +441,16 @@ Known issues
 
 - The top level's own logic (the reset synchronizer, the strap register and the port gates) is in no unit's layout,
   and the whole design was not laid out. It is in the netlist of ``make gls`` and ``make xcheck``.
-- The port delays count from the first flop of each unit by name and give the far side a fifth of the period, so a
-  path between two units is not timed whole. The reference flop of ``qd_cport`` sees the clock 513 ps later than
+- The port delays count from the first flop of each unit by name and budget the far side of each port, so a path
+  between two units is not timed whole. The reference flop of ``qd_cport`` sees the clock 513 ps later than
   that of ``qd_crd`` at WC, and the two layouts can both meet timing while the joined path misses setup or hold
   (Design review, row 20). The spread of a unit's own tree (248 ps in ``qd_rply`` at WC) adds to it. No top-level
   timing run of the routed units was made.
 - The whole design misses the clock in synthesis (Timing), although every unit meets it after its own layout.
+- The packer and the credit unit are grouped for the registered interface of Design, Packer interfaces. Until they
+  have it, their runs stop at the missing port ``crd_pk_avail``. The source heads of ``qd_cport``, ``qd_axib`` and
+  ``qd_strm`` are not yet selected by a registered pop, and ``qd_strm`` missed its ``sel_out`` budget in synthesis
+  by 135.6 ps.
+- The results above were made with a fifth of the period on every port, before the port groups. With the groups,
+  ``qd_lsm`` and ``qd_rply`` were laid out again and are clean (setup 41.3 ps at WC and 125.8 ps or more at BC,
+  hold 23.7 ps or more).

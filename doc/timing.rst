@@ -41,6 +41,106 @@ leaves for layout to buffer is timed unbuffered. Synthesis also prints its own e
 clock tree and port buffers, and the two can differ by hundreds of ps. Synthesis gives spare time back as area, so the slack of a path that is not the worst can move by 100 ps or more from one run to
 the next with no change to its RTL. A path is therefore taken as safe only at +100 ps or more.
 
+Budgets between units
+---------------------
+
+Each unit is laid out alone, so the delays on its ports are budgets for the logic on the far side. A path between
+two units fits the period only where the two budgets leave room for each other. Outputs that leave a flop, or a
+select right after flops, therefore get short budgets, and so do the inputs that they drive. Every other port keeps
+a fifth of the period, and so do the pins of the adapter, whose far side is unknown.
+``pnr/qd_unit.sdc`` puts each port between units into one of these groups:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Ports
+     - Delay (maximum)
+     - Time left to this unit
+   * - ``reg_out``
+     - Outputs driven straight from a flop
+     - Output 1,883 ps
+     - 200 ps
+   * - ``reg_in``
+     - Inputs driven by a ``reg_out`` port
+     - Input 200 ps
+     - 1,883 ps
+   * - ``sel_out``
+     - Outputs selected after flops by a ``reg_in`` port, which is a registered pop or debit of the packer
+     - Output 1,733 ps
+     - 350 ps
+   * - ``sel_in``
+     - Inputs driven by a ``sel_out`` port (the source heads and the credit flags at the packer)
+     - Input 350 ps
+     - 1,733 ps
+   * - Others
+     - Every other port but ``clk``
+     - Input and output 417 ps
+     - 1,666 ps
+
+At the slow corner a flop, the inverter after its QN pin and the port buffer that layout adds take about 160 ps,
+and the clock reaches the launching flop up to 20 ps after the reference flop, so a flop output is given 200 ps. A
+select after it is given 150 ps more. Every port has a minimum delay of 42 ps. You time a unit alone with its
+groups by ``make synth TOP=qd_lsm SDC=pnr/qd_unit.sdc``, which is how ``make pnr`` synthesizes it. The packer and
+its sources are grouped for the registered interface of Design, Packer interfaces, with the credit flags
+``crd_pk_avail``.
+
+The outputs to other units below are not driven straight from a flop, so they and the inputs that they drive keep
+the default budget.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Outputs
+     - Reason
+   * - ``qd_rply``
+     - ``rp_cc_data_s3``
+     - Selects the packer's half at s3. A register would add a cycle to the transmit latency.
+   * - ``qd_rply``
+     - ``rp_up_accept_r3``, ``rp_up_done_r3``
+     - Gate the CRC checker's r3 flags. A register would add a cycle to the receive latency.
+   * - ``qd_rply``
+     - ``rp_pk_grant_s1``
+     - Compares the stored flits with the buffer size after the flops of the stored range. A registered grant
+       must be prepared for every take, ack and replay start of the cycle before, which is not done yet.
+   * - ``qd_rxup``
+     - ``up_rx_valid``, ``up_rx_ent``, ``up_crd_ret_valid``, ``up_lsm_bad_encoding``
+     - The commit of r3 gates these with the accept decision, and the entries of r3 and r4 are selected by
+       ``take_r4``. A register would add a cycle to the receive latency.
+   * - ``qd_tagx``
+     - ``tx_cp_cmp_valid``, ``tx_cp_cmp``, ``tx_cp_rdat_valid``, ``tx_cp_rdat``
+     - Merge the memory controller's completions and read data with the checker's own. A register would add a
+       cycle to every completion and read at the home.
+   * - ``qd_txpk``
+     - ``pk_src_pop``, ``pk_crd_debit``, ``pk_crd_held``, ``pk_crd_ret_taken``
+     - The take, being changed to registers
+   * - ``qd_crd``
+     - ``crd_pk_credit``, ``crd_pk_ret_pending``
+     - A count with the debit applied, being changed to registered flags, and a reduction of the owed counts
+   * - ``qd_cport``
+     - ``cp_pk_valid``, ``cp_pk_msg``, ``cp_crd_free``, ``cp_crd_avail``, ``cp_lsm_idle``, ``cp_lsm_overflow``,
+       ``mc_req_valid``, ``mc_req``, ``mc_cmp_ready``, ``mc_rdat_ready``
+     - Queue heads after the pop logic, being changed to heads selected by a registered pop, and sums and gates
+       of queue state
+   * - ``qd_axib``
+     - ``ax_pk_valid``, ``ax_pk_msg``, ``ax_crd_free``, ``ax_lsm_idle``, ``ax_lsm_overflow``
+     - The same as in ``qd_cport``
+   * - ``qd_strm``
+     - ``st_pk_msg``, ``st_crd_free``
+     - The same as in ``qd_cport``
+   * - ``qd_tagc``
+     - ``tc_flt_rop_busy``
+     - Gates the range walker's state
+
+``rp_pk_plan_s1`` and ``rp_cc_half1_s3`` leave the flit phase flop, which also selects the halves, and they reached
+their ports 206 ps after its clock at WC, so they keep the default budget too. Synthesis merges a copy of the flop
+with it.
+
+The top level also joins unit outputs by gates of its own: the freed and free entries of the receive queues, the
+overflow flags, the quiet flag of low power, and the range operation with the role. Their inputs keep the default
+budget.
+
 Results
 -------
 
