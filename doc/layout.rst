@@ -452,5 +452,5 @@ Known issues
   ``qd_strm`` are not yet selected by a registered pop, and ``qd_strm`` missed its ``sel_out`` budget in synthesis
   by 135.6 ps.
 - The results above were made with a fifth of the period on every port, before the port groups. With the groups,
-  ``qd_lsm`` and ``qd_rply`` were laid out again and are clean (setup 41.3 ps at WC and 125.8 ps or more at BC,
-  hold 23.7 ps or more).
+  ``qd_lsm``, ``qd_rply``, ``qd_crc`` and ``qd_flt`` were laid out again and are clean, with a setup slack of
+  39.3 ps or more at WC and 125.8 ps or more at BC, and a hold slack of 23.7 ps or more.
