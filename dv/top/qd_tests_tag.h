@@ -1130,8 +1130,11 @@ inline uint64_t* tag_array_word(Bench& b, const char* array, int bank, int row, 
   char path[200];
   if (std::string(array) == "dir")
     snprintf(path, sizeof path, ".g_bank[%d].u_bank.u_dir.g_macro.g_row[0].g_col[%d].u_macro", bank, column);
+  else if (std::string(array) == "data")
+    snprintf(path, sizeof path, ".g_bank[%d].u_bank.u_rows.g_data[%d].u_ram.g_macro.g_row[%d].g_col[%d].u_macro",
+             bank, column / 4, row / 64, column % 4);
   else
-    snprintf(path, sizeof path, ".g_bank[%d].u_bank.u_%s.g_macro.g_row[%d].g_col[%d].u_macro", bank, array,
+    snprintf(path, sizeof path, ".g_bank[%d].u_bank.u_rows.u_%s.g_macro.g_row[%d].g_col[%d].u_macro", bank, array,
              row / 64, column);
   return b.dut.memory_word(HOME, path, std::string(array) == "dir" ? row : row % 64);
 }

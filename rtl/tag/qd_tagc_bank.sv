@@ -70,10 +70,31 @@ module qd_tagc_bank
 
   assign set_t1 = op_t1.tline[SET_W-1:0];
 
+  // Directory pins. The read registers copy busy_t1 and the set of op_t1, and the write registers
+  // take an allocation of t2 or a repair of t3. Only the macros read them, and the keep attribute
+  // stops synthesis from joining them with the pipeline's registers.
+  (* keep *) logic                 dir_ren_t1;
+  (* keep *) logic [   BSET_W-1:0] dir_raddr_t1;
+  (* keep *) logic                 dir_wen_q;
+  (* keep *) logic [   BSET_W-1:0] dir_waddr_q;
+  (* keep *) logic [DIR_ROW_W-1:0] dir_wdata_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dir_ren_t1 <= 1'b0;
+    end else begin
+      dir_ren_t1 <= op_t0.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_t0.valid) begin
+      dir_raddr_t1 <= op_t0.tline[SET_W-1:BANK_W];
+    end
+  end
+
   // Directory array
   logic [   BSET_W-1:0] bset_t3;
-  logic                 dir_wen_t3;
-  logic [DIR_ROW_W-1:0] dir_row_t3;
   logic [DIR_ROW_W-1:0] dir_raw_t2;
 
   qd_ram_1r1w #(
@@ -81,11 +102,11 @@ module qd_tagc_bank
       .WIDTH(DIR_ROW_W)
   ) u_dir (
       .clk  (clk),
-      .wen  (dir_wen_t3),
-      .waddr(bset_t3),
-      .wdata(dir_row_t3),
-      .ren  (busy_t1),
-      .raddr(op_t1.tline[SET_W-1:BANK_W]),
+      .wen  (dir_wen_q),
+      .waddr(dir_waddr_q),
+      .wdata(dir_wdata_q),
+      .ren  (dir_ren_t1),
+      .raddr(dir_raddr_t1),
       .rdata(dir_raw_t2)
   );
 
@@ -114,6 +135,7 @@ module qd_tagc_bank
   logic      [TLINE_NUM_W-1:0] walk_line_t3;
   logic                        set_t3_t2_q;
   logic                        set_t4_t2_q;
+  logic                        set_t5_t2_q;
   logic                        alloc_t3;
   logic                        evict_t3;
   logic                        again_t3;
@@ -237,6 +259,7 @@ module qd_tagc_bank
   always_ff @(posedge clk) begin
     set_t3_t2_q <= op_t2.tline[SET_W-1:BANK_W] == op_t1.tline[SET_W-1:BANK_W];
     set_t4_t2_q <= op_t3.tline[SET_W-1:BANK_W] == op_t1.tline[SET_W-1:BANK_W];
+    set_t5_t2_q <= op_t4.tline[SET_W-1:BANK_W] == op_t1.tline[SET_W-1:BANK_W];
     match_t3_t2 <= op_t2.tline[TLINE_NUM_W-1:SET_W] == op_t1.tline[TLINE_NUM_W-1:SET_W];
     match_t4_t2 <= op_t3.tline[TLINE_NUM_W-1:SET_W] == op_t1.tline[TLINE_NUM_W-1:SET_W];
   end
@@ -308,6 +331,55 @@ module qd_tagc_bank
 
   assign prefer_dirty_t2 = |(prefer_hot_t2 & valid_t2 & dirty_t2);
 
+  // Build the directory row of an allocation in t2: the entries as read, those of t3 and t4
+  // forwarded, and the new entry in the way that a miss would take. A hit writes nothing, so the
+  // row does not wait for the tag compare. A valid way with an error makes the lookup repair
+  // instead, so the other entries keep the check bits they were read with.
+  logic [    TC_WAYS-1:0] alloc_hot_t2;
+  logic [DIR_CHECK_W-1:0] new_check_t2;
+  logic [DIR_CHECK_W-1:0] fwd_check_t3;
+  logic [DIR_CHECK_W-1:0] fwd_check_t4;
+  logic [  DIR_ROW_W-1:0] dir_alloc_row_t2;
+
+  qd_secded_enc #(
+      .DATA_W(DTAG_W)
+  ) u_new_check (
+      .data_in  (op_t2.tline[TLINE_NUM_W-1:SET_W]),
+      .check_out(new_check_t2)
+  );
+
+  qd_secded_enc #(
+      .DATA_W(DTAG_W)
+  ) u_fwd_check_t3 (
+      .data_in  (op_t3.tline[TLINE_NUM_W-1:SET_W]),
+      .check_out(fwd_check_t3)
+  );
+
+  qd_secded_enc #(
+      .DATA_W(DTAG_W)
+  ) u_fwd_check_t4 (
+      .data_in  (op_t4.tline[TLINE_NUM_W-1:SET_W]),
+      .check_out(fwd_check_t4)
+  );
+
+  assign alloc_hot_t2 = (prefer_found_t2 && (!prefer_dirty_t2 || wb_allow_t2)) ? prefer_hot_t2 :
+      first_hot(clean_free_t2);
+
+  always_comb begin
+    dir_alloc_row_t2 = dir_raw_t2;
+    for (int w = 0; w < TC_WAYS; w++) begin
+      if (same_t4_t2 && way_hot_t4[w]) begin
+        dir_alloc_row_t2[w*DIR_ENTRY_W+:DIR_ENTRY_W] = {fwd_check_t4, op_t4.tline[TLINE_NUM_W-1:SET_W]};
+      end
+      if (fwd_hot_t3[w]) begin
+        dir_alloc_row_t2[w*DIR_ENTRY_W+:DIR_ENTRY_W] = {fwd_check_t3, op_t3.tline[TLINE_NUM_W-1:SET_W]};
+      end
+      if (alloc_hot_t2[w]) begin
+        dir_alloc_row_t2[w*DIR_ENTRY_W+:DIR_ENTRY_W] = {new_check_t2, op_t2.tline[TLINE_NUM_W-1:SET_W]};
+      end
+    end
+  end
+
   // The walker's line is compared with the range in t3. A lookup of a set whose line the walker
   // may drop in t3 runs again, because the valid bit it would need is decided after its compare.
   assign walk_dirty_t2 = dirty_t2[op_t2.way] && walk_range.op != ROP_INVALIDATE;
@@ -315,7 +387,8 @@ module qd_tagc_bank
       walk_range.op != ROP_FLUSH;
 
   // Decide the way and the action. A dirty victim or a flush takes a write-back entry, which
-  // only the bank allowed in this cycle may do.
+  // only the bank allowed in this cycle may do. A lookup right behind a directory repair runs
+  // again, because the repair takes the directory's write port in the cycle of its allocation.
   always_comb begin
     way_t2        = op_t2.way;
     way_hot_t2    = way_hot(op_t2.way);
@@ -325,7 +398,7 @@ module qd_tagc_bank
     again_free_t2 = 1'b0;
     act_t2        = 1'b0;
     copy_t2       = 1'b0;
-    if (look_t2 && walk_behind_t2) begin
+    if (look_t2 && (walk_behind_t2 || repair_t3)) begin
       again_t2 = 1'b1;
     end else if (look_t2) begin
       if (hit_t2) begin
@@ -400,6 +473,8 @@ module qd_tagc_bank
   logic [TC_WAYS-1:0]                    dir_drop_t3;
   logic                                  ahead_set_t3;
   logic                                  ahead2_set_t3;
+  logic                                  ahead3_set_t3;
+  logic                                  dir_fix_t6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -422,6 +497,7 @@ module qd_tagc_bank
       dir_dirty_t3  <= dirty_t2;
       ahead_set_t3  <= set_t3_t2_q;
       ahead2_set_t3 <= set_t4_t2_q;
+      ahead3_set_t3 <= set_t5_t2_q;
     end
   end
 
@@ -516,9 +592,9 @@ module qd_tagc_bank
     end
   end
 
-  // Correct the directory entries that t2 found in error. The operation then acts on nothing and
-  // runs again. An operation right behind read the row before this write, so it skips its own
-  // repair when the one ahead of it repaired the same set.
+  // Correct the directory entries that t2 found in error, and write them in t4. The operation then
+  // acts on nothing and runs again. The three operations behind read the row before this write, so
+  // each skips its own repair when one ahead of it repaired the same set.
 
   for (genvar w = 0; w < TC_WAYS; w++) begin : g_dir_fix
     logic [DTAG_W-1:0] corrected;
@@ -537,19 +613,11 @@ module qd_tagc_bank
   end
 
   assign dir_blocked_t3 = (dir_fix_t4 && ahead_set_t3) || (dir_fix_t5 && ahead2_set_t3) ||
-      ((dir_bad_t3 & dir_double_t3 & busy_ways_t3) != '0);
+      (dir_fix_t6 && ahead3_set_t3) || ((dir_bad_t3 & dir_double_t3 & busy_ways_t3) != '0);
   assign dir_drop_t3 = dir_bad_t3 & dir_double_t3;
-  assign dir_wen_t3 = dir_fwd_t3 || (repair_t3 && !dir_blocked_t3);
 
-  // Encode the new directory row: an allocation, or the repaired row
-  logic [DIR_W-1:0] dir_tags_t3;
-
-  always_comb begin
-    dir_tags_t3 = dir_fixed_t3;
-    for (int w = 0; w < TC_WAYS; w++) begin
-      if (way_hot_t3[w] && !repair_t3) dir_tags_t3[w*DTAG_W+:DTAG_W] = op_t3.tline[TLINE_NUM_W-1:SET_W];
-    end
-  end
+  // Encode the repaired row
+  logic [DIR_ROW_W-1:0] dir_row_t3;
 
   for (genvar w = 0; w < TC_WAYS; w++) begin : g_dir_enc
     logic [DIR_CHECK_W-1:0] check;
@@ -557,11 +625,30 @@ module qd_tagc_bank
     qd_secded_enc #(
         .DATA_W(DTAG_W)
     ) u_enc (
-        .data_in  (dir_tags_t3[w*DTAG_W+:DTAG_W]),
+        .data_in  (dir_fixed_t3[w*DTAG_W+:DTAG_W]),
         .check_out(check)
     );
 
-    assign dir_row_t3[w*DIR_ENTRY_W+:DIR_ENTRY_W] = {check, dir_tags_t3[w*DTAG_W+:DTAG_W]};
+    assign dir_row_t3[w*DIR_ENTRY_W+:DIR_ENTRY_W] = {check, dir_fixed_t3[w*DTAG_W+:DTAG_W]};
+  end
+
+  // Load the directory write: the repair of t3, or else the allocation of t2
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dir_wen_q <= 1'b0;
+    end else begin
+      dir_wen_q <= (repair_t3 && !dir_blocked_t3) || (alloc_t2 && !repair_t2);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (repair_t3) begin
+      dir_waddr_q <= bset_t3;
+      dir_wdata_q <= dir_row_t3;
+    end else if (look_t2) begin
+      dir_waddr_q <= bset_t2;
+      dir_wdata_q <= dir_alloc_row_t2;
+    end
   end
 
   // Keep what the repair found for the counters of t5
@@ -573,9 +660,11 @@ module qd_tagc_bank
     if (!rst_n) begin
       dir_fix_t4 <= 1'b0;
       dir_fix_t5 <= 1'b0;
+      dir_fix_t6 <= 1'b0;
     end else begin
       dir_fix_t4 <= repair_t3 && !dir_blocked_t3;
       dir_fix_t5 <= dir_fix_t4;
+      dir_fix_t6 <= dir_fix_t5;
     end
   end
 
@@ -589,38 +678,30 @@ module qd_tagc_bank
 
   assign has_way_t3 = busy_t3 && !again_t3 && !repair_t3;
 
-  // Row arrays
-  logic               row_wen_t5;
-  logic [ BROW_W-1:0] row_addr_t5;
-  logic [  ROW_W-1:0] row_raw_t5;
-  logic [  ROW_W-1:0] data_rdata_t4;
+  // Row arrays, read in t3 and written in t5
+  logic                  read_next_t2;
+  logic                  row_write_t4;
+  logic [    BROW_W-1:0] row_addr_t4;
+  logic [     ROW_W-1:0] data_wdata_t4;
+  logic [MASK_ROW_W-1:0] mask_wdata_t4;
+  logic [     ROW_W-1:0] data_rdata_t4;
   logic [MASK_ROW_W-1:0] mask_raw_t4;
-  logic [MASK_ROW_W-1:0] mask_raw_t5;
 
-  qd_ram_1r1w #(
-      .DEPTH(BROWS),
-      .WIDTH(ROW_W)
-  ) u_data (
-      .clk  (clk),
-      .wen  (row_wen_t5),
-      .waddr(row_addr_t5),
-      .wdata(row_raw_t5),
-      .ren  (has_way_t3),
-      .raddr({bset_t3, way_t3}),
-      .rdata(data_rdata_t4)
-  );
+  assign read_next_t2 = busy_t2 && !again_t2 && !repair_t2;
 
-  qd_ram_1r1w #(
-      .DEPTH(BROWS),
-      .WIDTH(MASK_ROW_W)
-  ) u_mask (
-      .clk  (clk),
-      .wen  (row_wen_t5),
-      .waddr(row_addr_t5),
-      .wdata(mask_raw_t5),
-      .ren  (has_way_t3),
-      .raddr({bset_t3, way_t3}),
-      .rdata(mask_raw_t4)
+  qd_tagc_rows u_rows (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .read_load_t2      (busy_t2),
+      .read_next_t2      (read_next_t2),
+      .read_row_next_t2  ({bset_t2, way_t2}),
+      .data_rdata_t4     (data_rdata_t4),
+      .mask_rdata_t4     (mask_raw_t4),
+      .write_load_t4     (busy_t4),
+      .write_next_t4     (row_write_t4),
+      .write_row_next_t4 (row_addr_t4),
+      .data_wdata_next_t4(data_wdata_t4),
+      .mask_wdata_next_t4(mask_wdata_t4)
   );
 
   // ---------------------------------------------------------------- t4
@@ -700,10 +781,10 @@ module qd_tagc_bank
       .dir_dirty_t4    (dir_dirty_t4),
       .dir_fix_t5      (dir_fix_t5),
       .ma_t5           (ma_t5),
-      .row_wen_t5      (row_wen_t5),
-      .row_addr_t5     (row_addr_t5),
-      .row_raw_t5      (row_raw_t5),
-      .mask_raw_t5     (mask_raw_t5),
+      .row_write_t4    (row_write_t4),
+      .row_addr_t4     (row_addr_t4),
+      .data_wdata_t4   (data_wdata_t4),
+      .mask_wdata_t4   (mask_wdata_t4),
       .has_way_t5      (has_way_t5),
       .bset_t5         (bset_t5),
       .way_t5          (way_t5),

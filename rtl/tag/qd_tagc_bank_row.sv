@@ -40,11 +40,11 @@ module qd_tagc_bank_row
     input  logic                                       dir_fix_t5,
     // Miss buffer answer
     input  qd_tc_ma_t                                  ma_t5,
-    // Row write
-    output logic                                       row_wen_t5,
-    output logic          [   BROW_W-1:0]              row_addr_t5,
-    output logic          [    ROW_W-1:0]              row_raw_t5,
-    output logic          [MASK_ROW_W-1:0]             mask_raw_t5,
+    // Row write of t5, given a cycle ahead
+    output logic                                       row_write_t4,
+    output logic          [   BROW_W-1:0]              row_addr_t4,
+    output logic          [    ROW_W-1:0]              data_wdata_t4,
+    output logic          [MASK_ROW_W-1:0]             mask_wdata_t4,
     // Way of t5 and its dirty bit
     output logic                                       has_way_t5,
     output logic          [   BSET_W-1:0]              bset_t5,
@@ -72,22 +72,13 @@ module qd_tagc_bank_row
   localparam int unsigned NIBBLES = TLINE_NIBBLES;
 
   logic [NIBBLES-1:0] row_mask_t5;
+  logic               row_wen_t5;
+  logic [ BROW_W-1:0] row_addr_t5;
+  logic [TLINE_W-1:0] row_data_t5;
   logic               busy_t5;
   logic               same_row_t6_t5_q;
   logic               got_t6;
   logic [ MSHR_W-1:0] got_mshr_t6;
-
-  // Encode the mask words as they are written
-  for (genvar k = 0; k < WORDS; k++) begin : g_mask_enc
-    qd_secded_enc #(
-        .DATA_W(WORD_NIBBLES)
-    ) u_enc (
-        .data_in  (row_mask_t5[k*WORD_NIBBLES+:WORD_NIBBLES]),
-        .check_out(mask_raw_t5[NIBBLES+k*MASK_CHECK_W+:MASK_CHECK_W])
-    );
-  end
-
-  assign mask_raw_t5[NIBBLES-1:0] = row_mask_t5;
 
   // Decode the word of each lookup a stage early, so that the late error flags of t4 meet a one-hot
   // select instead of a multiplexer
@@ -139,7 +130,6 @@ module qd_tagc_bank_row
   logic [TLINE_W-1:0] row_data_t6;
   logic [NIBBLES-1:0] row_mask_t6;
 
-  logic [ BROW_W-1:0] row_addr_t4;
   logic [TLINE_W-1:0] cur_data_t4;
   logic [NIBBLES-1:0] cur_mask_t4;
   logic [  WORDS-1:0] cur_double_t4;
@@ -186,7 +176,7 @@ module qd_tagc_bank_row
         cur_mask_lost_t4[k]                 = 1'b0;
       end
       if (row_wen_t5 && forward_t5_q) begin
-        cur_data_t4[DATA_LSB+:WORD_W]       = row_raw_t5[DATA_LSB+:WORD_W];
+        cur_data_t4[DATA_LSB+:WORD_W]       = row_data_t5[DATA_LSB+:WORD_W];
         cur_mask_t4[MASK_LSB+:WORD_NIBBLES] = row_mask_t5[MASK_LSB+:WORD_NIBBLES];
         cur_double_t4[k]                    = 1'b0;
         cur_single_t4[k]                    = 1'b0;
@@ -366,6 +356,21 @@ module qd_tagc_bank_row
     assign new_raw_t4[TLINE_W+k*CHECK_W+:CHECK_W] = check;
   end
 
+  // Encode every mask word
+  for (genvar k = 0; k < WORDS; k++) begin : g_mask_enc
+    qd_secded_enc #(
+        .DATA_W(WORD_NIBBLES)
+    ) u_enc (
+        .data_in  (new_mask_t4[k*WORD_NIBBLES+:WORD_NIBBLES]),
+        .check_out(mask_wdata_t4[NIBBLES+k*MASK_CHECK_W+:MASK_CHECK_W])
+    );
+  end
+
+  // Hand the row write to the arrays, which register it for their pins
+  assign mask_wdata_t4[NIBBLES-1:0] = new_mask_t4;
+  assign data_wdata_t4 = new_raw_t4;
+  assign row_write_t4 = busy_t4 && wen_t4;
+
   // ---------------------------------------------------------------- t5
   // The lookups of t5 travel in end_q_t5, so only the kind, line and miss buffer of op_t5 are used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -395,7 +400,7 @@ module qd_tagc_bank_row
       row_wen_t5 <= 1'b0;
     end else begin
       busy_t5    <= busy_t4;
-      row_wen_t5 <= busy_t4 && wen_t4;
+      row_wen_t5 <= row_write_t4;
     end
   end
 
@@ -414,7 +419,7 @@ module qd_tagc_bank_row
       victim_t5      <= victim_t4;
       end_q_t5       <= end_t4;
       row_addr_t5    <= row_addr_t4;
-      row_raw_t5     <= new_raw_t4;
+      row_data_t5    <= new_data_t4;
       row_mask_t5    <= new_mask_t4;
       row_line_t5    <= row_line_t4;
       dirty_t5       <= dirty_t4;
@@ -548,7 +553,7 @@ module qd_tagc_bank_row
 
   always_ff @(posedge clk) begin
     if (row_wen_t5) begin
-      row_data_t6 <= row_raw_t5[TLINE_W-1:0];
+      row_data_t6 <= row_data_t5;
       row_mask_t6 <= row_mask_t5;
     end
   end

@@ -35,6 +35,11 @@ package qd_tagc_pkg;
   localparam int unsigned MASK_ROW_W = TLINE_NIBBLES + WORDS * MASK_CHECK_W;
   localparam int unsigned DMG_BANK_COUNT_W = $clog2(TC_DMG_ENTRIES + 1);
 
+  // Data rows are kept in parts of up to four macro columns, so every address bit meets at most 16
+  // macros when the rows stand four macros deep
+  localparam int unsigned DATA_PART_W = 256;
+  localparam int unsigned DATA_PARTS = (ROW_W + DATA_PART_W - 1) / DATA_PART_W;
+
   // Write-back buffer
   localparam int unsigned WB_ENTRIES = 4;
   localparam int unsigned WB_W = $clog2(WB_ENTRIES);

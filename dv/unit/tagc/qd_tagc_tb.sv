@@ -130,9 +130,10 @@ module qd_tagc_tb
   );
 
   // Reach the data array words through the macro models. Data row r of a bank sits in macro row r / 64 at
-  // address r mod 64. Columns 0 to 7 hold data words 0 to 7, and column 8 holds their check bits.
+  // address r mod 64. Columns 0 to 7 hold data words 0 to 7, and column 8 holds their check bits. Column c
+  // is column c mod 4 of data part c / 4.
   `define QD_TC_DATA(bank, row, col) \
-  u_tagc.g_bank[bank].u_bank.u_data.g_macro.g_row[row].g_col[col].u_macro.mem_q
+  u_tagc.g_bank[bank].u_bank.u_rows.g_data[(col) / 4].u_ram.g_macro.g_row[row].g_col[(col) % 4].u_macro.mem_q
 
   `define QD_TC_CASE(bank, row, col) \
   (bank) * 36 + (row) * 9 + (col): begin \
@@ -223,7 +224,7 @@ module qd_tagc_tb
 
   // Reach the mask macros: row r of a bank in macro row r / 64 at address r mod 64, three columns
   `define QD_TC_MASK(bank, row, col) \
-  u_tagc.g_bank[bank].u_bank.u_mask.g_macro.g_row[row].g_col[col].u_macro.mem_q
+  u_tagc.g_bank[bank].u_bank.u_rows.u_mask.g_macro.g_row[row].g_col[col].u_macro.mem_q
 
   `define QD_TC_MASK_CASE(bank, row, col) \
   (bank) * 12 + (row) * 3 + (col): begin \

@@ -10,6 +10,7 @@ rtl/prim/qd_fifo_2w.sv
 rtl/prim/qd_ram_1r1w.sv
 rtl/tag/qd_tagc_dmg.sv
 rtl/tag/qd_tagc_rpt.sv
+rtl/tag/qd_tagc_rows.sv
 rtl/tag/qd_tagc_bank_row.sv
 rtl/tag/qd_tagc_bank.sv
 rtl/tag/qd_tagc_mshr.sv
