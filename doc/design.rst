@@ -798,10 +798,47 @@ macros. Every array word carries the check bits of ``qd_secded_enc`` for its own
    * - Data
      - 256, one a line
      - Eight SECDED words: data word k in bits 64k+63:64k, its eight check bits in bits 512+8k+7:512+8k
-     - Four rows of nine ``fakeregfile_64x64``
+     - Four rows of nine ``fakeregfile_64x64``, kept as three RAMs of four, four and one macro columns
 
 The line valid bits, dirty bits and the replacement state are flops, so ``rst_n`` empties the cache at once and
 the RAMs need no reset.
+
+The address, enable and write-data pins of every macro are driven by registers that only the macros read, and no
+such register drives more than 16 macro pins. Each is loaded from the same next state as the pipeline register
+that it copies, and the pipeline's own registers go on serving the compares, the forwarding and the replacement
+logic. The data rows are split into three RAMs (bits 255:0, 511:256 and 575:512), so that an address register of
+a RAM four macros deep meets at most 16 macros. The registers carry the keep attribute, because synthesis joins
+equal registers otherwise. The RAM wrapper decodes the macro row from the top two address bits, so the enables of
+the mask and data macros pass one gate after their registers.
+
+.. list-table:: Macro pin registers of one bank
+   :header-rows: 1
+
+   * - Registers
+     - Loaded from
+     - Macro pins
+   * - ``dir_ren_t1``, ``dir_raddr_t1``
+     - The dispatched operation, as ``busy_t1`` and the set of ``op_t1``
+     - Read enable and address of the five directory macros
+   * - ``dir_wen_q``, ``dir_waddr_q``, ``dir_wdata_q``
+     - The repair of t3, or else the allocation of t2
+     - Write enable, address and data of the five directory macros, one macro a data bit
+   * - ``read_en_t3``, ``read_addr_t3`` of each data RAM and of the mask RAM
+     - The way and set decided in t2
+     - Read enable and address of 16, 16, 4 and 12 macros
+   * - ``write_en_t5``, ``write_addr_t5`` of each data RAM and of the mask RAM
+     - The row written by t4
+     - Write enable and address of 16, 16, 4 and 12 macros
+   * - ``data_wdata_t5``, ``mask_wdata_t5``
+     - The merged and encoded rows of t4
+     - Write data, four macros a bit
+
+Because the directory's write data come from registers, an allocation builds its directory row in t2, from the
+entries as read with the allocations of t3 and t4 forwarded and the new entry in the way that a miss would take,
+and the row is written in t3 as before. A repair is decoded and encoded in t3 and written in t4. A lookup right
+behind a repair runs again, since the repair holds the write port in the cycle of that lookup's allocation, and
+each of the three operations behind a repair skips its own repair of the same set. The mask row is encoded in t4,
+beside the data row.
 
 Data word k of a line holds nibbles 16k to 16k+15, that is chunks 4k to 4k+3. Bit p of a row lies in bit p mod 64
 of macro column p/64. Each macro array ``mem_q`` is marked public in the simulation model, so a C++ testbench can
@@ -817,10 +854,10 @@ flip its bits. Below the ``qd_tagc`` instance the macros are:
      - ``g_bank[b].u_bank.u_dir.g_macro.g_row[0].g_col[c].u_macro``
      - s/4
    * - Mask
-     - ``g_bank[b].u_bank.u_mask.g_macro.g_row[r/64].g_col[c].u_macro``
+     - ``g_bank[b].u_bank.u_rows.u_mask.g_macro.g_row[r/64].g_col[c].u_macro``
      - r mod 64, with r = 8(s/4) + w
    * - Data
-     - ``g_bank[b].u_bank.u_data.g_macro.g_row[r/64].g_col[c].u_macro``
+     - ``g_bank[b].u_bank.u_rows.g_data[c/4].u_ram.g_macro.g_row[r/64].g_col[c mod 4].u_macro``
      - r mod 64, with r = 8(s/4) + w
 
 Here b = s mod 4 and c is the macro column of the bit. For example, to flip bit i (0 to 29) of the tag of way w of
@@ -848,11 +885,11 @@ Every stage below is one cycle, and signals carry the stage as the suffix ``_t0`
    * - t2
      - Tag compare with the allocations of t3 and t4 forwarded, hit or victim way, write-back entry taken
    * - t3
-     - Directory write, valid and replacement update of the decision of t2. Mask and data read of the hit or victim
-       line
+     - Directory write of an allocation, valid and replacement update of the decision of t2. Mask and data read of
+       the hit or victim line
    * - t4
      - SECDED decode, forwarding of the rows written in t5 and t6, merge, encode, and the outcome of every lookup.
-       The line's miss buffer is looked up
+       The line's miss buffer is looked up. Directory write of a repair
    * - t5
      - Mask and data write. Dirty bits, miss buffer allocated, line copied into the write-back buffer, fill and
        walker outcomes
@@ -864,8 +901,9 @@ the input FIFO, then the range walker. A fill always finds its bank free, becaus
 input FIFO is taken in order, so when the oldest lookup finds its bank taken, the other waits too. Two input lookups
 in one bank with different tag lines take two cycles. Results leave in the cycle after t6, lane 0 first.
 
-Each bank (``qd_tagc_bank``) holds the arrays and the line state, and runs t1 to t3. Its row pipeline
+Each bank (``qd_tagc_bank``) holds the directory and the line state, and runs t1 to t3. Its row pipeline
 (``qd_tagc_bank_row``) runs the work of t4 to t6 on the row read in t3, and keeps the damaged-word table of the bank.
+The mask and data RAMs and their pin registers are in ``qd_tagc_rows``.
 
 The data read and its write are two stages apart, and a read of a row that is being written returns the old
 contents. A later operation on the same row therefore takes the row from the registers of t5 or t6 instead of the
@@ -1089,8 +1127,8 @@ long its reader waits, and a bound checker asserts it.
 Stalls and bypasses
 ^^^^^^^^^^^^^^^^^^^
 
-Nothing in a bank pipeline stalls. A lookup that meets a full resource leaves the pipeline for the waiting table,
-and the input FIFO takes no new lookups while it lacks room for two. The dispatcher leaves out every lookup for one
+Nothing in a bank pipeline stalls. A lookup that meets a full resource, or follows a directory repair, leaves the
+pipeline for the waiting table, and the input FIFO takes no new lookups while it lacks room for two. The dispatcher leaves out every lookup for one
 cycle when an answer has waited eight cycles for a result lane (see Bounded waits). The bypasses are the row forwarding from t5
 and t6 to t4, the tag and valid forwarding from t3 and t4 to t2, the dirty flops, which are written at the end of
 t5 and read directly, and a miss that takes its fill from the write-back buffer.

@@ -107,8 +107,15 @@ A run of the tag cache's last changes before the wrapper change, with these RAMs
 +115.5 ps. A run of ``make synth SYNTH_PIN_TREES=16``, in which synthesis buffers every signal that reaches 16 or
 more data pins of registers and macros, gave the tag cache -17.9 ps on the RTL before the last changes to the AXI
 bridge and the queues (worst slack -354.8 ps, in the tag checker and the packer's take), and the laid-out tag cache
-meets the clock at both corners (Layout and sign-off). The fix not yet made is to drive the macro addresses from copies of the
-address flops that no logic reads.
+meets the clock at both corners (Layout and sign-off).
+
+Since that run, every macro pin of the tag cache is driven by a register that only macros read, at most 16 macro
+pins a register (design specification, Tag cache, Arrays). ``make synth TOP=qd_tagc`` gave a worst setup slack of
+-945.8 ps before this change (-253,015 ps in total, the worst at the write-back buffer's line compare from a set bit
+of t5 that synthesis had joined with the data RAMs' write address) and +74.6 ps after it, with no negative slack.
+Below +100 ps, after it, are only 9 bits of the directory's write data (+88.6 ps, from the set of t2 through the
+victim choice) and 9 bits of the waiting table's tags (+74.6 ps, a path that the change did not touch). The whole
+design has not been synthesized again on this RTL.
 
 The other failing paths run through the packer's take: from the open frame's size, the credit debit or a queue
 head through the fit and the take, into the pops of the transmit queues, the credit unit's debit and the packer's own counts. The pops
@@ -129,8 +136,10 @@ Every change below keeps the latency and throughput that the tests measure, and 
    * - Unit
      - Change, and the path it shortened
    * - Tag cache
-     - The way chosen in t2, the result lanes of t6, the miss buffers' read and the write-back buffer's head, write
-       pointer and merge source are kept one-hot, so no encoded pointer fans out to a wide select. The write-back
+     - Every directory, mask and data macro pin is driven by a register of its own, loaded from the next state
+       of the pipeline register that it copies, and the data rows are split into three RAMs so that no register
+       drives more than 16 macro pins. The way chosen in t2, the result lanes of t6, the miss buffers' read and
+       the write-back buffer's head, write pointer and merge source are kept one-hot, so no encoded pointer fans out to a wide select. The write-back
        buffer keeps in flops whether each pair of entries holds the same tag line, and merges each entry in place.
        The replacement tree of a set is written in t4 from registers loaded in t3, and the tree that t2 uses is read
        a stage ahead with the younger updates applied. The directory check of t2 only reaches flops. The waiting

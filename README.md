@@ -167,9 +167,11 @@ counted. The figures for each unit, from the same run, are:
   of -805.4 ps and a total negative slack of -134,965 ps, while its own estimate of the layout meets the clock with
   108 ps to spare. The tag cache's failing paths start at a bank's set and row address bits, each of which drives
   the address pins of the bank's mask and data macros through one unbuffered inverter, since those RAMs are built
-  four `fakeregfile_64x64` rows deep. The others run from the coherent port's request head flags through the
-  packer's take into the transmit queues' pops, the credit debit and the packer's own counts (-184.5 ps in the AXI
-  bridge, -134.2 ps in the packer, -130.6 ps in the coherent port). The best whole-design figure of this round was
+  four `fakeregfile_64x64` rows deep. Every macro pin of the tag cache is now driven by a register of its own, and
+  `make synth TOP=qd_tagc` then gives the tag cache +74.6 ps, but the whole design has not been synthesized again on
+  that RTL. The others run from the coherent port's request head flags through the packer's take into the transmit
+  queues' pops, the credit debit and the packer's own counts (-184.5 ps in the AXI bridge, -134.2 ps in the packer,
+  -130.6 ps in the coherent port). The best whole-design figure of this round was
   -129.3 ps, before the RAM wrapper change, and of the round before -71.3 ps. Two rounds of fixes have not met the
   clock, so this release is not stated as 1.0. Every unit meets the clock at both corners after its own layout.
   `doc/timing.rst` gives the paths and the fixes not yet made.
