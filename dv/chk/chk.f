@@ -3,6 +3,7 @@ dv/chk/qd_fifo_2w_chk.sv
 dv/chk/qd_rqueue_chk.sv
 dv/chk/qd_ram_1p_chk.sv
 dv/chk/qd_ram_1r1w_chk.sv
+dv/chk/qd_ram_1r1w_copy_chk.sv
 dv/chk/qd_prim_bind.sv
 dv/chk/qd_crd_chk.sv
 dv/chk/qd_lsm_chk.sv

@@ -62,3 +62,14 @@ bind qd_ram_1r1w qd_ram_1r1w_chk #(
     .ren  (ren),
     .raddr(raddr)
 );
+
+bind qd_ram_1r1w_copy qd_ram_1r1w_copy_chk #(
+    .DEPTH(DEPTH)
+) u_qd_ram_1r1w_copy_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ren       (ren),
+    .raddr     (raddr),
+    .ren_next  (ren_next),
+    .raddr_next(raddr_next)
+);

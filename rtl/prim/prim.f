@@ -8,6 +8,7 @@ rtl/prim/qd_fifo.sv
 rtl/prim/qd_fifo_2w.sv
 rtl/prim/qd_ram_1p.sv
 rtl/prim/qd_ram_1r1w.sv
+rtl/prim/qd_ram_1r1w_copy.sv
 rtl/prim/qd_rqueue.sv
 rtl/prim/qd_secded_enc.sv
 rtl/prim/qd_secded_dec.sv

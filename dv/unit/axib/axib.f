@@ -8,6 +8,7 @@ rtl/prim/qd_ram_1p.sv
 rtl/prim/qd_fifo.sv
 rtl/prim/qd_fifo_2w.sv
 rtl/prim/qd_ram_1r1w.sv
+rtl/prim/qd_ram_1r1w_copy.sv
 rtl/prim/qd_rqueue.sv
 rtl/proto/qd_axib_tab.sv
 rtl/proto/qd_axib_rd.sv
@@ -18,6 +19,7 @@ dv/chk/qd_fifo_chk.sv
 dv/chk/qd_fifo_2w_chk.sv
 dv/chk/qd_rqueue_chk.sv
 dv/chk/qd_ram_1r1w_chk.sv
+dv/chk/qd_ram_1r1w_copy_chk.sv
 dv/chk/qd_ram_1p_chk.sv
 dv/chk/qd_prim_bind.sv
 dv/chk/qd_axib_chk.sv

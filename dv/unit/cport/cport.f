@@ -1,6 +1,7 @@
 rtl/pkg/qd_pkg.sv
 rtl/models/fakeregfile_64x64.sv
 rtl/prim/qd_ram_1r1w.sv
+rtl/prim/qd_ram_1r1w_copy.sv
 rtl/prim/qd_fifo_2w.sv
 rtl/prim/qd_rqueue.sv
 rtl/proto/qd_cport_pkg.sv
@@ -13,6 +14,7 @@ rtl/proto/qd_cport.sv
 dv/chk/qd_fifo_2w_chk.sv
 dv/chk/qd_rqueue_chk.sv
 dv/chk/qd_ram_1r1w_chk.sv
+dv/chk/qd_ram_1r1w_copy_chk.sv
 dv/chk/qd_fifo_chk.sv
 dv/chk/qd_ram_1p_chk.sv
 dv/chk/qd_prim_bind.sv

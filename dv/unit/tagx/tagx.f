@@ -3,6 +3,7 @@ rtl/pkg/qd_tag_pkg.sv
 rtl/tag/qd_tagx_pkg.sv
 rtl/models/fakeregfile_64x64.sv
 rtl/prim/qd_ram_1r1w.sv
+rtl/prim/qd_ram_1r1w_copy.sv
 rtl/prim/qd_fifo_2w.sv
 rtl/prim/qd_rqueue.sv
 rtl/proto/qd_cport_merge.sv
@@ -14,6 +15,7 @@ rtl/tag/qd_tagx.sv
 dv/chk/qd_fifo_2w_chk.sv
 dv/chk/qd_rqueue_chk.sv
 dv/chk/qd_ram_1r1w_chk.sv
+dv/chk/qd_ram_1r1w_copy_chk.sv
 dv/chk/qd_fifo_chk.sv
 dv/chk/qd_ram_1p_chk.sv
 dv/chk/qd_prim_bind.sv

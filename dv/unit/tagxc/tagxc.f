@@ -11,6 +11,7 @@ rtl/prim/qd_fifo.sv
 rtl/prim/qd_fifo_2w.sv
 rtl/prim/qd_ram_1p.sv
 rtl/prim/qd_ram_1r1w.sv
+rtl/prim/qd_ram_1r1w_copy.sv
 rtl/prim/qd_rqueue.sv
 rtl/prim/qd_secded_enc.sv
 rtl/prim/qd_secded_dec.sv
@@ -34,6 +35,7 @@ dv/chk/qd_fifo_2w_chk.sv
 dv/chk/qd_rqueue_chk.sv
 dv/chk/qd_ram_1p_chk.sv
 dv/chk/qd_ram_1r1w_chk.sv
+dv/chk/qd_ram_1r1w_copy_chk.sv
 dv/chk/qd_prim_bind.sv
 dv/chk/qd_tagx_chk.sv
 dv/chk/qd_tagc_chk.sv
