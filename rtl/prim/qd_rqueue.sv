@@ -66,6 +66,10 @@ module qd_rqueue #(
   logic  [COUNT_W-1:0]              ram_count_d;
   logic  [        1:0][  PTR_W-1:0] rd_step;
   logic  [        1:0][  PTR_W-1:0] rd_next_step;
+  logic  [        2:0][        1:0][BANK_ADDR_W-1:0] raddr_by_count;
+  logic  [        2:0][        1:0][BANK_ADDR_W-1:0] raddr_by_pop;
+  logic  [        1:0][BANK_ADDR_W-1:0]              raddr_next;
+  logic                                              ram_ahead;
   logic  [COUNT_W-1:0]              free_d;
 
   logic  [STAGE_W-1:0]              stage_count_q;
@@ -208,6 +212,43 @@ module qd_rqueue #(
     end
   end
 
+  // Prepare each bank's read address of the next cycle for every read count and pop count, so that the pops and
+  // the flush only select on their way to the RAMs' address copies
+  always_comb begin
+    for (int unsigned k = 0; k < 3; k++) begin
+      logic [      PTR_W-1:0] head;
+      logic [BANK_ADDR_W-1:0] after_head;
+
+      head = (k == 0) ? rd_q : rd_step[k-1];
+      after_head = (k == 0) ? rd_next_q[PTR_W-1:1] : rd_next_step[k-1][PTR_W-1:1];
+      for (int unsigned b = 0; b < 2; b++) begin
+        raddr_by_count[k][b] = (head[0] == 1'(b)) ? head[PTR_W-1:1] : after_head;
+      end
+    end
+    for (int unsigned p = 0; p < 3; p++) begin
+      raddr_by_pop[p] = raddr_by_count[0];
+      if (read_by_pop[p] == 2'd2) begin
+        raddr_by_pop[p] = raddr_by_count[2];
+      end else if (read_by_pop[p] == 2'd1) begin
+        raddr_by_pop[p] = raddr_by_count[1];
+      end
+    end
+  end
+
+  always_comb begin
+    raddr_next = raddr_by_pop[0];
+    if (flush) begin
+      raddr_next = '0;
+    end else if (out_pop[1]) begin
+      raddr_next = raddr_by_pop[2];
+    end else if (out_pop[0]) begin
+      raddr_next = raddr_by_pop[1];
+    end
+  end
+
+  // Let the RAMs read ahead whenever entries may sit in them in the next cycle
+  assign ram_ahead = (ram_count_q != '0) || (write_count != '0);
+
   // Interleave the banks by entry parity
   for (genvar b = 0; b < 2; b++) begin : g_bank
     logic                   write_first;
@@ -224,17 +265,20 @@ module qd_rqueue #(
     assign waddr = write_first ? wr_q[PTR_W-1:1] : wr_next_q[PTR_W-1:1];
     assign raddr = read_first ? rd_q[PTR_W-1:1] : rd_next_q[PTR_W-1:1];
 
-    qd_ram_1r1w #(
+    qd_ram_1r1w_copy #(
         .DEPTH(BANK_DEPTH),
         .WIDTH(WIDTH)
     ) u_ram (
-        .clk  (clk),
-        .wen  (wen),
-        .waddr(waddr),
-        .wdata(write_first ? write_data[0] : write_data[1]),
-        .ren  (ren),
-        .raddr(raddr),
-        .rdata(bank_rdata[b])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .wen       (wen),
+        .waddr     (waddr),
+        .wdata     (write_first ? write_data[0] : write_data[1]),
+        .ren       (ren),
+        .raddr     (raddr),
+        .ren_next  (ram_ahead),
+        .raddr_next(raddr_next[b]),
+        .rdata     (bank_rdata[b])
     );
   end
 

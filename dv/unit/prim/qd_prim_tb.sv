@@ -2,7 +2,7 @@
 
 module qd_prim_tb;
 
-  localparam int unsigned CASES = 21;
+  localparam int unsigned CASES = 26;
 
   logic [CASES-1:0] done;
   int unsigned passed[CASES];
@@ -91,6 +91,18 @@ module qd_prim_tb;
       .done  (done[7]),
       .passed(passed[7]),
       .failed(failed[7])
+  );
+
+  // Banks of two rows of six fakeregfile_64x64, with copied pins
+  qd_rqueue_tb_case #(
+      .WIDTH      (330),
+      .DEPTH      (256),
+      .EXPECT_ROWS(2),
+      .SEED       (34)
+  ) u_rqueue_copies (
+      .done  (done[25]),
+      .passed(passed[25]),
+      .failed(failed[25])
   );
 
   // One-port flops
@@ -234,6 +246,60 @@ module qd_prim_tb;
       .done  (done[20]),
       .passed(passed[20]),
       .failed(failed[20])
+  );
+
+  // Copied pins on flops, which ignore them
+  qd_ram_1r1w_tb_case #(
+      .DEPTH     (32),
+      .WIDTH     (64),
+      .PIN_COPIES(1'b1),
+      .SEED      (54)
+  ) u_1r1w_copy_flops (
+      .done  (done[21]),
+      .passed(passed[21]),
+      .failed(failed[21])
+  );
+
+  // Copied pins on four macros, which keep their direct pins
+  qd_ram_1r1w_tb_case #(
+      .DEPTH      (128),
+      .WIDTH      (100),
+      .EXPECT_ROWS(2),
+      .PIN_COPIES (1'b1),
+      .SEED       (55)
+  ) u_1r1w_copy_small (
+      .done  (done[22]),
+      .passed(passed[22]),
+      .failed(failed[22])
+  );
+
+  // Copied pins on five rows of two macros
+  qd_ram_1r1w_tb_case #(
+      .DEPTH        (300),
+      .WIDTH        (70),
+      .EXPECT_ROWS  (5),
+      .PIN_COPIES   (1'b1),
+      .EXPECT_COPIES(1'b1),
+      .SEED         (56)
+  ) u_1r1w_copy_rows (
+      .done  (done[23]),
+      .passed(passed[23]),
+      .failed(failed[23])
+  );
+
+  // Copied pins on two rows of 18 macros, two copies a row
+  qd_ram_1r1w_tb_case #(
+      .DEPTH        (128),
+      .WIDTH        (1100),
+      .EXPECT_ROWS  (2),
+      .PIN_COPIES   (1'b1),
+      .EXPECT_COPIES(1'b1),
+      .CYCLES       (4000),
+      .SEED         (57)
+  ) u_1r1w_copy_groups (
+      .done  (done[24]),
+      .passed(passed[24]),
+      .failed(failed[24])
   );
 
   initial begin

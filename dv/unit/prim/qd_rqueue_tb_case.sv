@@ -64,7 +64,7 @@ module qd_rqueue_tb_case #(
   // Make sure the banks really are macros where they should be
   logic shape_ok;
   if (EXPECT_ROWS >= 0) begin : g_shape
-    assign shape_ok = (int'(u_dut.g_bank[0].u_ram.g_macro.ROWS) == EXPECT_ROWS);
+    assign shape_ok = (int'(u_dut.g_bank[0].u_ram.ROWS) == EXPECT_ROWS);
   end else begin : g_flops
     assign shape_ok = 1'b1;
   end
