@@ -46,9 +46,36 @@ Units
      - APB4 registers, error counters, interrupt, tag registers and the fault ring
 
 The primitives in ``rtl/prim`` are the FIFOs (``qd_fifo``, ``qd_fifo_2w``), the RAM-backed receive queue
-(``qd_rqueue``), the RAM wrappers (``qd_ram_1p``, ``qd_ram_1r1w``), the SECDED encoder and decoder and the reset
-synchronizer. The RAM wrappers use flops up to 4,096 bits and tile ASAP7 ``fakeram7`` (one-port) or
+(``qd_rqueue``), the RAM wrappers (``qd_ram_1p``, ``qd_ram_1r1w``, ``qd_ram_1r1w_copy``), the SECDED encoder and
+decoder and the reset synchronizer. The RAM wrappers use flops up to 4,096 bits and tile ASAP7 ``fakeram7`` (one-port) or
 ``fakeregfile`` (1R1W) macros above that. ``rtl/models`` holds the project's own simulation models of those macros.
+
+The 1R1W wrapper with copied pins (``qd_ram_1r1w_copy``) drives every macro address, enable and write-data pin
+of an array of more than four macros from copy registers that no logic reads, so that no register fans out to a
+whole array. A smaller array is built by ``qd_ram_1r1w``. Its ports are those of ``qd_ram_1r1w`` and three more:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Use
+   * - ``rst_n``
+     - Resets the enable copies
+   * - ``ren_next``
+     - A read may follow in the next cycle. Every read at ``ren`` must have been announced here in the cycle
+       before, and an announced read need not happen.
+   * - ``raddr_next``
+     - The address of the announced read, which the read at ``raddr`` must match
+
+Each group of up to 16 macros of a row gets its own copy of the read and write addresses and enables, and each
+group of up to 16 rows its own copy of the write data. The copies carry the ``keep`` attribute, so synthesis does
+not join them. The write is registered and reaches the macros a cycle late, and a read of the same word in that
+cycle is answered from the wrapper's own register of the write. The macros read at every announced read, and when
+they read without a read at the port, the wrapper holds its last answer in a register. The read latency, the old
+contents returned by a read beside a write to the same word, and the hold of read data until the next read are
+therefore those of ``qd_ram_1r1w``, and the bound checker asserts that every read was announced. The receive queue
+(``qd_rqueue``) announces a read of each bank at the bank's next head whenever entries may be in the RAM, with the
+address prepared for every pop count. The replay buffer and the tag checker's payload RAMs do not use copies yet.
 
 Pipelines
 ---------

@@ -166,7 +166,8 @@ Every change below keeps the latency and throughput that the tests measure, and 
    * - Primitives
      - The two-lane FIFO prepares its count, flags and read pointers for every pop count and push step, and the
        receive queue plans its next state for every pop count, so the pops only select. The 1R1W RAM keeps the
-       answering row one-hot.
+       answering row one-hot. The receive queues drive the pins of their RAMs from copy registers
+       (``qd_ram_1r1w_copy``), with the next read address prepared for every pop count.
    * - Register block
      - The counters add an increment registered a cycle earlier, and the fault address add is split at bit 24.
 

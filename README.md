@@ -173,6 +173,12 @@ counted. The figures for each unit, from the same run, are:
   -129.3 ps, before the RAM wrapper change, and of the round before -71.3 ps. Two rounds of fixes have not met the
   clock, so this release is not stated as 1.0. Every unit meets the clock at both corners after its own layout.
   `doc/timing.rst` gives the paths and the fixes not yet made.
+- Macro pins: the receive queues drive the address, enable and write-data pins of their RAMs from copy registers,
+  each driving at most 16 macro pins and no logic, but the replay buffer (five `fakeram7_256x256`) and the tag
+  checker's two payload RAMs (ten `fakeregfile_64x64` each) still drive them from logic. The replay buffer's one-port
+  RAM cannot take its writes a cycle late without meeting the replay reads that follow a granted flit, so its
+  schedule must change first. The tracker picks the payload row to read in the cycle of the read, so no register
+  holds the next read address.
 - Layout: every unit is laid out clean and proved equal to its RTL, but the whole design was not laid out, and the
   top level's own logic (reset synchronizer, strap register and port gates) is in no unit's layout, only in the
   netlist of `make gls` and `make xcheck`. Each unit's port delays count from its first flop by name and give the
