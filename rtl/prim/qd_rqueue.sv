@@ -66,6 +66,8 @@ module qd_rqueue #(
   logic  [COUNT_W-1:0]              ram_count_d;
   logic  [        1:0][  PTR_W-1:0] rd_step;
   logic  [        1:0][  PTR_W-1:0] rd_next_step;
+  logic  [        2:0][  PTR_W-1:0]                    head_by_count;
+  logic  [        2:0][BANK_ADDR_W-1:0]                 after_head_by_count;
   logic  [        2:0][        1:0][BANK_ADDR_W-1:0] raddr_by_count;
   logic  [        2:0][        1:0][BANK_ADDR_W-1:0] raddr_by_pop;
   logic  [        1:0][BANK_ADDR_W-1:0]              raddr_next;
@@ -214,15 +216,14 @@ module qd_rqueue #(
 
   // Prepare each bank's read address of the next cycle for every read count and pop count, so that the pops and
   // the flush only select on their way to the RAMs' address copies
+  assign head_by_count = {rd_step[1], rd_step[0], rd_q};
+  assign after_head_by_count = {rd_next_step[1][PTR_W-1:1], rd_next_step[0][PTR_W-1:1], rd_next_q[PTR_W-1:1]};
+
   always_comb begin
     for (int unsigned k = 0; k < 3; k++) begin
-      logic [      PTR_W-1:0] head;
-      logic [BANK_ADDR_W-1:0] after_head;
-
-      head = (k == 0) ? rd_q : rd_step[k-1];
-      after_head = (k == 0) ? rd_next_q[PTR_W-1:1] : rd_next_step[k-1][PTR_W-1:1];
       for (int unsigned b = 0; b < 2; b++) begin
-        raddr_by_count[k][b] = (head[0] == 1'(b)) ? head[PTR_W-1:1] : after_head;
+        raddr_by_count[k][b] = (head_by_count[k][0] == 1'(b)) ? head_by_count[k][PTR_W-1:1] :
+            after_head_by_count[k];
       end
     end
     for (int unsigned p = 0; p < 3; p++) begin
