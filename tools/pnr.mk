@@ -83,6 +83,37 @@ EQ_CHECK_CMD = \
   fi && \
   $(EQCHECK) --config job.yaml
 
+# Synthesis of the top level from the macro-free list $(1) into folder $(2), with the units $(3) kept as black boxes
+STA_SYNTH_CMD = \
+  SYNTH_TOP='$(TOP)' \
+  SYNTH_FILE_LIST='$(1)' \
+  SYNTH_SDC='$(SDC)' \
+  SYNTH_OUT='$(2)' \
+  SYNTH_CELL_LIBS='$(SLOW_LIB_FILES)' \
+  SYNTH_MACRO_LIBS='$(or $(MACRO_LIB_FILES),none)' \
+  SYNTH_DONT_USE='$(DONT_USE_CELLS)' \
+  SYNTH_THREADS='$(PNR_THREADS)' \
+  SYNTH_PARAMS='$(or $(PARAMS),none)' \
+  SYNTH_EFFORT='$(SYNTH_EFFORT)' \
+  SYNTH_BLACKBOXES='$(3)' \
+  $(GATESYN) --run-record $(2)/run.json tools/synth.tcl
+
+# Joined timing at corner $(1) with the libraries $(2), on the top-level netlist $(3) and the routed units in the
+# folders $(4) (% for the unit), written to folder $(5)
+STA_CMD = \
+  env \
+  STA_CORNER='$(1)' \
+  STA_LIBS='$(2)' \
+  STA_TOP='$(TOP)' \
+  STA_TOP_NETLIST='$(3)' \
+  STA_SDC='$(SDC)' \
+  STA_UNITS='$(PNR_UNITS)' \
+  STA_RESULTS='$(4)' \
+  STA_UNCERTAINTY='$(STA_UNCERTAINTY)' \
+  STA_PATHS='$(STA_PATHS)' \
+  STA_OUT='$(5)' \
+  $(LAYPNR) -no_init -threads $(PNR_THREADS) -exit pnr/sta.tcl
+
 # ASAP7 cell models for netlist simulation, timing blocks left out
 GLS_CELL_DIR    = $(PLATFORM_DIR)/verilog/stdcell
 GLS_CELL_MODELS = $(wildcard $(GLS_CELL_DIR)/*_RVT_*.v) $(GLS_CELL_DIR)/empty.v

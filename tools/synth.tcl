@@ -23,6 +23,7 @@ set threads     [setting SYNTH_THREADS 1]
 set effort      [setting SYNTH_EFFORT medium]
 set parameters  [setting SYNTH_PARAMS none]
 set stages_dir  [setting SYNTH_STAGES none]
+set blackboxes  [setting SYNTH_BLACKBOXES none]
 set separator   "."
 
 # Read the cells first, since the first library sets the time unit (ps)
@@ -86,6 +87,11 @@ foreach define $defines {
 if {$parameters ne "none"} {
   foreach parameter $parameters {
     lappend rtl_options -parameter $parameter
+  }
+}
+if {$blackboxes ne "none"} {
+  foreach module $blackboxes {
+    lappend rtl_options -blackbox $module
   }
 }
 read_rtl {*}$rtl_options {*}$sources
