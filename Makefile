@@ -18,7 +18,7 @@ include tools/pnr.mk
 SHELL := bash
 .SHELLFLAGS := -o pipefail -c
 
-.PHONY: all versions lint test test-summary elab model formal synth pnr equiv gls xcheck clean FORCE
+.PHONY: all versions lint test test-summary elab model formal synth pnr equiv sta gls xcheck clean FORCE
 
 all: lint test elab
 
@@ -271,6 +271,53 @@ equiv-%: FORCE
 	  echo "FAILED, exit $$status after $$seconds s, log $(PNR_DIR)/$*/eq.log" > $(PNR_DIR)/$*/eq.result; \
 	  echo "equiv: $* FAILED with exit $$status, log $(PNR_DIR)/$*/eq.log"; tail -n 5 $(PNR_DIR)/$*/eq.log; exit 1; \
 	fi
+
+# Joined timing of the routed units
+# A netlist of the top level, synthesized with the units as black boxes, joins the routed units, which are timed
+# with their parasitics. Each corner runs alone, one after the other, since each has clock delays of its own.
+STA_DIR         ?= $(BUILD)/sta
+STA_CORNERS     ?= WC BC
+STA_UNCERTAINTY ?= 50
+STA_PATHS       ?= 20
+STA_LIBS_WC      = $(SLOW_LIB_FILES) $(MACRO_LIB_FILES)
+STA_LIBS_BC      = $(FAST_LIB_FILES) $(MACRO_LIB_FILES)
+STA_RESULTS      = $(PNR_DIR)/%/flow/results/asap7/%/base
+STA_TIMER       ?= /usr/bin/time
+
+sta: FORCE
+	$(call need_file,$(FILE_LIST),sta)
+	@test -x $(STA_TIMER) || { echo "sta: no $(STA_TIMER) to measure the runs"; exit 1; }
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  results=$$(echo '$(STA_RESULTS)' | sed "s/%/$$unit/g"); \
+	  if ! grep -qs '^layout ' $(PNR_DIR)/$$unit/seconds.txt; then \
+	    echo "sta: the layout of $$unit did not finish (run make pnr)"; status=1; continue; \
+	  fi; \
+	  for file in 6_final.v 6_final.spef; do \
+	    test -s $$results/$$file || { echo "sta: $$results/$$file does not exist"; status=1; }; \
+	  done; \
+	done; \
+	exit $$status
+	@rm -rf $(STA_DIR) && mkdir -p $(STA_DIR)/top
+	$(call flatten_list,$(FILE_LIST),$(STA_DIR)/design.f)
+	@echo "sta: synthesizing $(TOP) with the $(words $(PNR_UNITS)) units as black boxes"
+	@start=$$(date +%s); \
+	$(call STA_SYNTH_CMD,$(STA_DIR)/design.f,$(STA_DIR)/top,$(PNR_UNITS)) > $(STA_DIR)/top/synth.log 2>&1 || \
+	  { echo "sta: synthesis failed, log $(STA_DIR)/top/synth.log"; exit 1; }; \
+	echo "sta: synthesis took $$(( $$(date +%s) - start )) s"
+	@python3 pnr/sta_top.py --netlist $(STA_DIR)/top/$(TOP).v --out $(STA_DIR)/$(TOP).v --results '$(STA_RESULTS)' \
+	  $(foreach unit,$(PNR_UNITS),$(addprefix --parameter $(unit):,$(PNR_PARAMS_$(unit)))) $(PNR_UNITS)
+	@$(foreach corner,$(STA_CORNERS),$(MAKE) --no-print-directory sta-$(corner) &&) true
+	@python3 pnr/sta_report.py --work $(STA_DIR) --corners "$(STA_CORNERS)" $(PNR_UNITS)
+
+sta-%: FORCE
+	@test -n "$(STA_LIBS_$*)" || { echo "sta: no libraries for corner $*"; exit 1; }
+	@mkdir -p $(STA_DIR)/$*
+	@echo "sta: timing at $*, log $(STA_DIR)/$*/sta.log"
+	@$(STA_TIMER) -f '%e %M' -o $(STA_DIR)/$*/usage.txt \
+	  $(call STA_CMD,$*,$(STA_LIBS_$*),$(STA_DIR)/$(TOP).v,$(STA_RESULTS),$(STA_DIR)/$*) > $(STA_DIR)/$*/sta.log 2>&1 || \
+	  { echo "sta: timing at $* failed, log $(STA_DIR)/$*/sta.log"; tail -n 20 $(STA_DIR)/$*/sta.log; exit 1; }
+	@grep '^sta:' $(STA_DIR)/$*/sta.log
 
 # Netlist simulation
 # The whole design is synthesized once for both targets. make gls runs the two-die C++ testbench with both dies as
