@@ -436,7 +436,8 @@ RTL, by a reviewer who had no part in them. The RAM wrapper showed no fault. The
        other side, so both can meet timing while the joined path misses setup by the logic outside the budget plus
        the 513 ps between the references, and hold by up to 84 ps plus the same offset the other way.
      - Medium
-     - None in this release. The whole design is timed only by synthesis with an ideal clock. A top-level timing run
-       of the routed units with their parasitics, or port budgets that sum to the period with the measured
-       reference offsets as margin, would cover it.
-     - Not covered. Listed as a known issue of the layout
+     - ``make sta`` times the routed units joined by the top-level netlist, with their parasitics, at WC and BC.
+       Each unit's clock delay is balanced from that corner's insertion delays, with 50 ps of uncertainty between
+       units. The RTL is not fixed in this release.
+     - ``make sta``. On this RTL it misses setup at WC by up to 313.7 ps on 881 endpoints and meets hold at both
+       corners (Layout and sign-off, Joined timing results)

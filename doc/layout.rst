@@ -6,7 +6,8 @@ of the flow should take, so each unit of ``rtl/qd.f`` is synthesized alone and t
 the RAM macros that synthesis maps its own wrappers to. Every unit is taken from the same flow configuration
 (``pnr/config.mk``) and the same constraints (``pnr/qd_unit.sdc``), and the make variable ``PNR_UNIT`` picks the
 unit. The top level's own logic (the reset synchronizer, the strap register and the gates on the request ports) is
-not laid out alone. It is in the netlist of the netlist test and the unknown-start check below.
+not laid out alone. It is in the netlist of the netlist test and the unknown-start check below, and it joins the
+routed units in the joined timing run.
 
 Constraints
 -----------
@@ -170,6 +171,106 @@ release that every control output of both dies is 0 or 1. These outputs count as
 
 Data outputs and the flags that a valid qualifies (``tl_req_write``, ``s_axi_rlast``, ``m_axi_wlast``,
 ``st_out_last``) are not checked. The check was seen to fail when the testbench never asserts reset.
+
+Joined timing
+-------------
+
+Each unit's layout times its ports against budgets, so a path from a flop of one unit to a flop of another is not
+timed whole there. ``make sta`` times it whole. It joins the routed units by a netlist of the top level and times
+them together with their extracted parasitics, at WC and at BC. You run it after ``make pnr`` with the same
+``BUILD`` and ``PNR_UNITS``::
+
+   make sta
+
+``PNR_UNITS`` must name every unit of the design, as it does by default, because synthesis of the top level keeps
+exactly those units as black boxes and builds any other module into the top level's own logic.
+
+The run reads these:
+
+- the routed netlist (``6_final.v``) and the extracted parasitics (``6_final.spef``) of each unit, from the
+  results folder of its flow,
+- a netlist of the top level, synthesized from ``rtl/qd.f`` and ``syn/qd_top.sdc`` with the units as black boxes.
+  It holds the top level's own logic: the reset synchronizer, the strap register, the port gates and the quiet
+  logic.
+
+Before timing, ``pnr/sta_top.py`` checks that the top level holds one instance of each unit, and that the ports of
+each instance match those of the routed netlist by name and width, bit for bit. A parameter that the top level
+sets on a unit (``AXI_STR_EN`` of ``qd_rxup``) must equal the one that the unit was laid out with
+(``PNR_PARAMS_qd_rxup``), and is then taken off the instance, because the timer reads no parameters. After
+linking, ``pnr/sta.tcl`` checks that every instance is linked to its routed netlist and that something outside it
+drives every one of its inputs. Outputs that nothing outside reads are only counted, because synthesis of the top
+level leaves out the reads of an output that the unit's RTL holds constant.
+
+Clocks
+~~~~~~
+
+The constraints are those of the whole design (``syn/qd_top.sdc``): the clock ``clk`` at the top-level port, a
+fifth of the period on the far side of every port, and the false path from ``rst_n``. On top of these, each unit
+gets a clock of its own at its ``clk`` pin, named after the unit, and the top level's registers get one named
+``qd_top`` at their clock pins. Every clock is propagated, so each unit's clock reaches its registers and macros
+through the unit's routed tree and that tree's parasitics.
+
+The chip's clock tree is not built, so the delay from the clock source to each unit's ``clk`` pin is set as that
+tree would balance it, at each corner from that corner's delays:
+
+1. With no delay ahead of any clock pin, the insertion delay of each unit, and of the top level's registers, is
+   measured as the median arrival of the rising clock edge at its register and macro clock pins.
+2. The largest median is the target. Each unit's clock gets a source latency of the target less its own median, so
+   the median sink of every unit sees the clock at the same time.
+3. ``clk`` gets the target as its latency, so the port delays count from that same arrival, as they count from a
+   flop of the unit in the unit constraints.
+
+The median is taken rather than the mean because it is the arrival at the middle register, so that a few sinks far
+from the rest of a tree, such as macro clock pins or a lone leaf buffer, cannot move it. In the run below the median
+and the mean of every unit differ by 2.3 ps at most.
+
+Each corner is timed in a run of its own, one after the other, because its clock delays come from its own
+measurement.
+
+A clock uncertainty of 50 ps (``STA_UNCERTAINTY``), for setup and for hold, is added on every path whose launching
+and capturing registers lie in different parts of the design: two units, or a unit and the top level. It stands
+for the skew that the chip's tree would leave between units. Paths inside one unit get no uncertainty and no
+derate, as in the unit's own sign-off, and so do paths from and to the ports, as in the unit constraints.
+
+What the run does not model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The wires between units, and those of the top level's own logic, which is not placed. Each unit's parasitics end
+  at its pins. A net between two units carries the wires and pin loads of both sides, joined at the pins with no
+  wire between them, and the top level's cells see their pin loads only.
+- The chip's clock tree, beyond the balanced delays and the uncertainty. The wire from a unit's ``clk`` pin to the
+  root of its tree is timed as no delay, because the unit's clock starts at that pin. In the units' own sign-off
+  it took 0.4 ps in ``qd_crd`` and 5.4 ps in ``qd_lsm``.
+- Coupling between nets, which counts as capacitance to ground. One extraction serves both corners. Both are as in
+  the units' own sign-off.
+
+Reports
+~~~~~~~
+
+``make sta`` prints the clock delay of every unit, the worst setup and hold slack of the paths between units and of
+all paths at each corner, and the failing endpoints counted by the parts that launch and capture their worst paths.
+It fails when a unit's layout did not finish, when a routed netlist or a parasitics file is missing, when the
+top-level netlist does not match a unit, when an input of a unit is left undriven, when a register sees no clock,
+when no path between units is found, on a line of a summary that it cannot parse, and on any negative slack. Its
+files are in ``build/sta``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``top/``
+     - The synthesis of the top level with the units as black boxes
+   * - ``qd_top.v``
+     - The top-level netlist that joins the units
+   * - ``<corner>/summary.txt``
+     - The units linked, the insertion delay and clock delay of each, the worst paths and the failing endpoints
+   * - ``<corner>/setup_between.rpt``, ``<corner>/hold_between.rpt``
+     - The 20 worst paths between units (``STA_PATHS``), with their clock paths
+   * - ``<corner>/setup_groups.rpt``, ``<corner>/hold_groups.rpt``
+     - The worst path of each clock's group and of the group of paths between units
+   * - ``<corner>/sta.log``, ``<corner>/usage.txt``
+     - The run's log, and its time and peak memory
 
 Results
 -------
@@ -402,6 +503,182 @@ netlists of the whole design on the RTL of this release (845,827 cells). ``make 
 netlist: every control output of both dies was known in each of the 2,000 cycles after reset, and each die sent
 1,995 halves and 2 sideband messages in that time.
 
+Joined timing results
+~~~~~~~~~~~~~~~~~~~~~
+
+``make sta`` ran on the layouts of the RTL of this release, laid out again by ``make pnr`` two units at a time with
+the figures above. It joined 1,093,644 instances of the routed netlists (taps and fill are not in them) by a top
+level of 192 cells, four of them registers. Every input of every unit was driven. The top level reads 11 outputs
+of ``qd_cport`` and 11 of ``qd_axib`` nowhere, because the RTL of those units holds them at 0 and synthesis of the
+top level knows it. The clock delays were these (ps):
+
+.. list-table:: Clock delays of the joined run
+   :header-rows: 1
+
+   * - Part
+     - Clock sinks
+     - Median insertion WC
+     - Delay WC
+     - Median insertion BC
+     - Delay BC
+   * - ``qd_cport``
+     - 21,175
+     - 578.5
+     - 0.0
+     - 330.6
+     - 0.0
+   * - ``qd_tagc``
+     - 35,757
+     - 392.8
+     - 185.7
+     - 233.1
+     - 97.5
+   * - ``qd_txpk``
+     - 17,674
+     - 263.0
+     - 315.5
+     - 152.9
+     - 177.8
+   * - ``qd_axib``
+     - 22,453
+     - 501.7
+     - 76.8
+     - 287.0
+     - 43.6
+   * - ``qd_tagx``
+     - 19,131
+     - 463.1
+     - 115.4
+     - 267.6
+     - 63.0
+   * - ``qd_strm``
+     - 4,277
+     - 262.8
+     - 315.7
+     - 147.8
+     - 182.9
+   * - ``qd_rxup``
+     - 9,601
+     - 198.4
+     - 380.1
+     - 115.9
+     - 214.7
+   * - ``qd_crc``
+     - 3,049
+     - 128.6
+     - 449.9
+     - 73.0
+     - 257.6
+   * - ``qd_flt``
+     - 7,230
+     - 143.9
+     - 434.6
+     - 82.2
+     - 248.4
+   * - ``qd_rply``
+     - 1,194
+     - 307.4
+     - 271.1
+     - 171.1
+     - 159.5
+   * - ``qd_crd``
+     - 501
+     - 85.3
+     - 493.2
+     - 46.6
+     - 284.0
+   * - ``qd_lsm``
+     - 1,362
+     - 103.3
+     - 475.2
+     - 64.6
+     - 266.0
+   * - Top level (``qd_top``)
+     - 4
+     - 0.0
+     - 578.5
+     - 0.0
+     - 330.6
+   * - Ports (``clk``)
+     -
+     -
+     - 578.5
+     -
+     - 330.6
+
+.. list-table:: Worst slack of the joined run (ps), with the endpoints that fail
+   :header-rows: 1
+
+   * - Corner
+     - Check
+     - Between units
+     - Failing
+     - All paths
+     - Failing
+   * - WC
+     - Setup
+     - -313.7 (``qd_axib`` to ``qd_cport``)
+     - 632
+     - -313.7
+     - 881
+   * - WC
+     - Hold
+     - 83.3 (``qd_tagc`` to ``qd_flt``)
+     - 0
+     - 39.1 (inside ``qd_axib``)
+     - 0
+   * - BC
+     - Setup
+     - 886.6 (``qd_axib`` to ``qd_cport``)
+     - 0
+     - 817.4 (a port to ``qd_cport``)
+     - 0
+   * - BC
+     - Hold
+     - 6.9 (``qd_tagc`` to ``qd_flt``)
+     - 0
+     - 6.9
+     - 0
+
+Hold is met at both corners, and so is setup at BC. Setup at WC fails on 881 endpoints, and ``make sta`` fails. The
+paths run through two to four units, each of which took a fifth of the period for its far side:
+
+.. list-table:: Endpoints that fail setup at WC, by the parts that launch and capture their worst paths
+   :header-rows: 1
+
+   * - From
+     - To
+     - Endpoints
+     - Worst (ps)
+     - Path
+   * - ``qd_rply``
+     - ``qd_txpk``
+     - 528
+     - -175.3
+     - The replay unit's grant ``rp_pk_grant_s1`` into the packer's entry heads. The grant leaves the replay unit
+       836 ps after the clock reaches its flop, where the packer's layout counted on 417 ps.
+   * - Port
+     - ``qd_cport``
+     - 247
+     - -66.3
+     - Read data from ``mc_rdat`` through the tag checker into the coherent port's data transmit queue
+   * - ``qd_axib``
+     - ``qd_crd``, ``qd_cport``, ``qd_strm``, ``qd_txpk``, ``qd_axib``
+     - 30, 27, 6, 5, 2
+     - -94.2, -313.7, -162.7, -60.6, -107.2
+     - The AXI bridge's request queue read pointer through its head (``ax_pk_msg``) and the packer's take into the
+       pops of the transmit queues (``pk_src_pop``), the credit unit and the packer's own state
+   * - ``qd_lsm``
+     - ``qd_cport``, ``qd_axib``
+     - 12, 24
+     - -126.1, -31.1
+     - The link state machine's flush ``lsm_rp_flush`` through the replay unit's accept and the unpacker's valid
+       flags (``up_rx_valid``) into the receive queues
+
+The reports of these paths are in ``build/sta/WC``. A path that leaves a unit and comes back to it (``qd_axib`` to
+``qd_axib``) is launched and captured by the same unit's clock, so it gets no uncertainty and counts among all
+paths, not among those between units.
+
 Run times
 ---------
 
@@ -426,15 +703,20 @@ the flow's results of ``qd_tagc`` take about 10 GB of disk.
      - 154 s to build, and 384 s for the five tests (axi_directed 268 s, tag_directed 52 s, directed_coherent 41 s, link_up 19 s, stream_directed 3 s)
    * - ``make xcheck`` after synthesis
      - 26 s
+   * - ``make sta`` after ``make pnr``
+     - 107 s in all on two threads, of which synthesis of the top level took 3 s, WC 52 s and BC 51 s. Each
+       corner's run took 4.7 GB of memory at its peak.
 
 Known issues
 ------------
 
 - The top level's own logic (the reset synchronizer, the strap register and the port gates) is in no unit's layout,
-  and the whole design was not laid out. It is in the netlist of ``make gls`` and ``make xcheck``.
-- The port delays count from the first flop of each unit by name and give the far side a fifth of the period, so a
-  path between two units is not timed whole. The reference flop of ``qd_cport`` sees the clock 513 ps later than
-  that of ``qd_crd`` at WC, and the two layouts can both meet timing while the joined path misses setup or hold
-  (Design review, row 20). The spread of a unit's own tree (248 ps in ``qd_rply`` at WC) adds to it. No top-level
-  timing run of the routed units was made.
+  and the whole design was not laid out. It is in the netlist of ``make gls`` and ``make xcheck``, and ``make sta``
+  times it without wires.
+- A unit's own layout times its ports against budgets counted from one of its flops, so a path between two units
+  is timed whole only by ``make sta`` (Joined timing). That run leaves out the wires between units and the chip's
+  clock tree, for which it sets balanced delays and 50 ps of uncertainty.
+- ``make sta`` fails on this RTL. Setup at WC misses the clock by up to 313.7 ps on 881 endpoints, on paths through
+  two to four units, which each unit's budgets hid (Joined timing results). Hold is met at both corners, with
+  6.9 ps to spare between units at BC.
 - The whole design misses the clock in synthesis (Timing), although every unit meets it after its own layout.

@@ -97,13 +97,16 @@ tests in `dv/top/known_issues.txt`. A listed test that passes is reported so tha
 
 Several targets are not part of CI. `make synth` synthesizes the whole design for ASAP7 at 480 MHz, and `make model`
 runs the Murphi models of the link, low power and the tag cache pipeline in `dv/model`. The release is signed off
-with four more. `make pnr` lays the design out unit by unit, because the whole design has about 840,000 cells: each
+with five more. `make pnr` lays the design out unit by unit, because the whole design has about 840,000 cells: each
 unit is synthesized alone and placed and routed with the stock OpenROAD flow on ASAP7, from one flow configuration
 and one set of constraints in `pnr/`, with its port delays counted from the clock's arrival at one of its own flops,
 and checked at the slow and fast corners. `make equiv` proves each routed unit equal to its RTL, and fails a unit
-whose RTL leaves a value unknown, such as a read past the end of an array. `make gls` runs five top-level tests with both dies as netlists of the whole
-design, and `make xcheck` starts two netlist dies from unknown values and checks that every control output is known
-after reset. `python3 dv/mutants/plant.py` plants the faults of `dv/mutants/planted.tsv`, also deliberate test bugs,
+whose RTL leaves a value unknown, such as a read past the end of an array. `make sta`, run after `make pnr`, joins
+the routed units by a netlist of the top level and times the whole design with their parasitics at both corners,
+with each unit's clock delay balanced from the insertion delays of that corner and 50 ps of clock uncertainty
+between units. `make gls` runs five top-level tests with both dies as netlists of the whole design, and `make
+xcheck` starts two netlist dies from unknown values and checks that every control output is known after
+reset. `python3 dv/mutants/plant.py` plants the faults of `dv/mutants/planted.tsv`, also deliberate test bugs,
 which show each order checker in `dv/chk` firing and each tag cache scenario test failing on the fault it was written
 for. The settings, run times and results of the layout are in `doc/layout.rst`. The tools that run each step, and
 their versions, are listed in `tools/README.rst`. `.ci/run` installs what CI needs and runs the test command.
@@ -134,6 +137,7 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -805.4 ps | `make synth` |
 | Units laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners | 12 of 12 | 12 of 12 | `make pnr` |
 | Routed units proved equal to their RTL, with no unknown value freed | every unit | 12 of 12 | `make equiv` |
+| Worst slack of the routed units timed together, with 50 ps of clock uncertainty between units, setup and hold at WC and BC | 0 ps or more | setup -313.7 ps at WC (881 endpoints), +817.4 ps at BC, hold +39.1 ps at WC, +6.9 ps at BC | `make sta` |
 | Top-level tests on the netlist of the whole design, both dies | pass | 5 of 5 passed | `make gls` |
 | Control outputs known after reset from unknown values, netlist, 2,000 cycles | every one | every one, 2,000 cycles, both dies | `make xcheck` |
 | Line coverage of `rtl/`, every testbench merged | at least 90% | 99.6% (2,748 of 2,758 lines) | `make coverage` |
@@ -174,11 +178,13 @@ counted. The figures for each unit, from the same run, are:
   clock, so this release is not stated as 1.0. Every unit meets the clock at both corners after its own layout.
   `doc/timing.rst` gives the paths and the fixes not yet made.
 - Layout: every unit is laid out clean and proved equal to its RTL, but the whole design was not laid out, and the
-  top level's own logic (reset synchronizer, strap register and port gates) is in no unit's layout, only in the
-  netlist of `make gls` and `make xcheck`. Each unit's port delays count from its first flop by name and give the
-  far side a fifth of the period, so a path between two units is not timed whole: the clock of `qd_cport`'s
-  reference flop arrives 513 ps later than that of `qd_crd` at WC, and both layouts can meet timing while the joined
-  path misses setup or hold (design review row 20). No top-level timing run of the routed units was made.
+  top level's own logic (reset synchronizer, strap register and port gates) is in no unit's layout. Each unit's
+  port delays count from its first flop by name and give the far side a fifth of the period, so only `make sta`
+  times a path between two units whole, without the wires between units. On this RTL it misses setup at WC by up to
+  313.7 ps on 881 endpoints, on paths through two to four units: the replay unit's grant into the packer, the AXI
+  bridge's heads through the packer's take into the queues' pops, read data through the tag checker into the
+  coherent port, and the link state machine's flush through the replay unit and the unpacker. Hold is met at both
+  corners (`doc/layout.rst`, Joined timing results).
 - The packer's arbitration is not fully work-conserving in one case: while a protocol with weight left has a line
   waiting, a protocol that has spent its weight gets at most two messages of a class into a flit, so a flit can
   leave room that the spent protocol could have filled (interface specification, Arbitration).
