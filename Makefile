@@ -206,7 +206,9 @@ synth: FORCE
 # Start the units that take longest first, so that the short ones fill in behind them.
 PNR_CONFIG ?= pnr/config.mk
 PNR_SDC    ?= pnr/qd_unit.sdc
-PNR_UNITS  ?= qd_cport qd_tagc qd_txpk qd_axib qd_tagx qd_strm qd_rxup qd_crc qd_flt qd_rply qd_crd qd_lsm
+# Every unit of the design, which the joined timing always takes whole
+LAYOUT_UNITS := qd_cport qd_tagc qd_txpk qd_axib qd_tagx qd_strm qd_rxup qd_crc qd_flt qd_rply qd_crd qd_lsm
+PNR_UNITS    ?= $(LAYOUT_UNITS)
 PNR_JOBS   ?= 4
 PNR_DIR    ?= $(BUILD)/pnr
 
@@ -288,7 +290,7 @@ sta: FORCE
 	$(call need_file,$(FILE_LIST),sta)
 	@test -x $(STA_TIMER) || { echo "sta: no $(STA_TIMER) to measure the runs"; exit 1; }
 	@status=0; \
-	for unit in $(PNR_UNITS); do \
+	for unit in $(LAYOUT_UNITS); do \
 	  results=$$(echo '$(STA_RESULTS)' | sed "s/%/$$unit/g"); \
 	  if ! grep -qs '^layout ' $(PNR_DIR)/$$unit/seconds.txt; then \
 	    echo "sta: the layout of $$unit did not finish (run make pnr)"; status=1; continue; \
@@ -300,15 +302,15 @@ sta: FORCE
 	exit $$status
 	@rm -rf $(STA_DIR) && mkdir -p $(STA_DIR)/top
 	$(call flatten_list,$(FILE_LIST),$(STA_DIR)/design.f)
-	@echo "sta: synthesizing $(TOP) with the $(words $(PNR_UNITS)) units as black boxes"
+	@echo "sta: synthesizing $(TOP) with the $(words $(LAYOUT_UNITS)) units as black boxes"
 	@start=$$(date +%s); \
-	$(call STA_SYNTH_CMD,$(STA_DIR)/design.f,$(STA_DIR)/top,$(PNR_UNITS)) > $(STA_DIR)/top/synth.log 2>&1 || \
+	$(call STA_SYNTH_CMD,$(STA_DIR)/design.f,$(STA_DIR)/top,$(LAYOUT_UNITS)) > $(STA_DIR)/top/synth.log 2>&1 || \
 	  { echo "sta: synthesis failed, log $(STA_DIR)/top/synth.log"; exit 1; }; \
 	echo "sta: synthesis took $$(( $$(date +%s) - start )) s"
 	@python3 pnr/sta_top.py --netlist $(STA_DIR)/top/$(TOP).v --out $(STA_DIR)/$(TOP).v --results '$(STA_RESULTS)' \
-	  $(foreach unit,$(PNR_UNITS),$(addprefix --parameter $(unit):,$(PNR_PARAMS_$(unit)))) $(PNR_UNITS)
+	  $(foreach unit,$(LAYOUT_UNITS),$(addprefix --parameter $(unit):,$(PNR_PARAMS_$(unit)))) $(LAYOUT_UNITS)
 	@$(foreach corner,$(STA_CORNERS),$(MAKE) --no-print-directory sta-$(corner) &&) true
-	@python3 pnr/sta_report.py --work $(STA_DIR) --corners "$(STA_CORNERS)" $(PNR_UNITS)
+	@python3 pnr/sta_report.py --work $(STA_DIR) --corners "$(STA_CORNERS)" $(LAYOUT_UNITS)
 
 sta-%: FORCE
 	@test -n "$(STA_LIBS_$*)" || { echo "sta: no libraries for corner $*"; exit 1; }
