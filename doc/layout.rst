@@ -187,12 +187,12 @@ Joined timing
 Each unit's layout times its ports against budgets, so a path from a flop of one unit to a flop of another is not
 timed whole there. ``make sta`` times it whole. It joins the routed units by a netlist of the top level and times
 them together with their extracted parasitics, at WC and at BC. You run it after ``make pnr`` with the same
-``BUILD`` and ``PNR_UNITS``::
+``BUILD``::
 
    make sta
 
-``PNR_UNITS`` must name every unit of the design, as it does by default, because synthesis of the top level keeps
-exactly those units as black boxes and builds any other module into the top level's own logic.
+It always takes all twelve units, whatever ``PNR_UNITS`` names, and fails when the layout of any of them is missing,
+because synthesis of the top level keeps exactly those units as black boxes.
 
 The run reads these:
 
