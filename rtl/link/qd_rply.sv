@@ -71,11 +71,13 @@ module qd_rply
   logic          [  SEQ_W-1:0] base_q;
   logic          [  SEQ_W-1:0] base_d;
   logic          [  SEQ_W-1:0] send_q;
+  logic          [  SEQ_W-1:0] send_d;
   logic          [  SEQ_W-1:0] start_q;
   logic          [  SEQ_W-1:0] used;
   logic                        running;
-  logic                        room;
   logic                        grant;
+  logic                        grant_free_q;
+  logic                        phase_d;
   logic                        replay_go;
 
   // New flits at s3
@@ -137,11 +139,13 @@ module qd_rply
   logic                        empty_q;
 
   // Toggle the flit phase. Half 0 of the slot planned now reaches s3 two advances later.
+  assign phase_d = lsm_tx_adv ? !phase_q : phase_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= 1'b0;
-    end else if (lsm_tx_adv) begin
-      phase_q <= !phase_q;
+    end else begin
+      phase_q <= phase_d;
     end
   end
 
@@ -150,11 +154,11 @@ module qd_rply
   // Count stored flits
   assign used = next_q - base_q;
   assign running = (send_q != next_q);
-  assign room = (used + SEQ_W'(grant_s3_q)) < SEQ_W'(RPLY_FLITS);
 
   // Plan the slot. A replay may not follow a granted slot at once, because its reads would meet
-  // that slot's writes on the one RAM port.
-  assign grant = plan && lsm_rp_active && !lsm_rp_flush && room && !running;
+  // that slot's writes on the one RAM port. The phase, room and running terms of the grant are registered
+  // from the next state, so the packer sees the grant after one gate with the link state's flops.
+  assign grant = grant_free_q && lsm_rp_active && !lsm_rp_flush;
   assign replay_go = plan && !lsm_rp_flush && running && !grant_s3_q;
 
   always_comb begin
@@ -345,6 +349,18 @@ module qd_rply
     end
   end
 
+  // Move the send pointer
+  always_comb begin
+    send_d = send_q;
+    if (lsm_rp_flush) begin
+      send_d = '0;
+    end else if (restart) begin
+      send_d = restart_seq;
+    end else if (lsm_tx_adv && (replay_go || send_new)) begin
+      send_d = send_q + SEQ_W'(1'b1);
+    end
+  end
+
   // Update the sequence state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -355,15 +371,12 @@ module qd_rply
     end else begin
       next_q <= next_d;
       base_q <= base_d;
+      send_q <= send_d;
 
       if (lsm_rp_flush) begin
-        send_q  <= '0;
         start_q <= '0;
       end else if (restart) begin
-        send_q  <= restart_seq;
         start_q <= restart_seq;
-      end else if (lsm_tx_adv && (replay_go || send_new)) begin
-        send_q <= send_q + SEQ_W'(1'b1);
       end
     end
   end
@@ -420,11 +433,14 @@ module qd_rply
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acked_q <= 1'b1;
-      empty_q <= 1'b1;
+      acked_q      <= 1'b1;
+      empty_q      <= 1'b1;
+      grant_free_q <= 1'b1;
     end else begin
-      acked_q <= (next_d == base_d);
-      empty_q <= (next_d == base_d) && !slot_grant_d && !grant_s3_d;
+      acked_q      <= (next_d == base_d);
+      empty_q      <= (next_d == base_d) && !slot_grant_d && !grant_s3_d;
+      grant_free_q <= !phase_d && ((next_d - base_d + SEQ_W'(grant_s3_d)) < SEQ_W'(RPLY_FLITS)) &&
+          (send_d == next_d);
     end
   end
 
