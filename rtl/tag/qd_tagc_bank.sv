@@ -242,12 +242,39 @@ module qd_tagc_bank
     end
   end
 
-  // Valid bits, with the update of t3 applied. The ways of t3 and t4 are also kept one-hot, so
-  // that the forwarding into the way choice needs no decoder.
+  // Read the valid and dirty bits of t2 a cycle ahead, with the writes of t3 and t5 in that cycle
+  // applied. Indexing the bits by the set of t2 started the worst path of the bank, through the
+  // victim choice into the directory write.
+  logic [TC_WAYS-1:0] valid_read_t2;
+  logic [TC_WAYS-1:0] dirty_read_t2;
+  logic [TC_WAYS-1:0] valid_add_t3;
+  logic [TC_WAYS-1:0] valid_drop_t3;
+  logic               dirty_write_t5;
+  logic               dirty_value_t5;
+  logic [  BSETS-1:0] set_hot_t5;
+  logic [TC_WAYS-1:0] way_hot_t5;
+
+  always_ff @(posedge clk) begin
+    if (busy_t1) begin
+      valid_read_t2 <= valid_q[op_t1.tline[SET_W-1:BANK_W]];
+      if (busy_t3 && bset_t3 == op_t1.tline[SET_W-1:BANK_W]) begin
+        valid_read_t2 <= (valid_q[op_t1.tline[SET_W-1:BANK_W]] | valid_add_t3) & ~valid_drop_t3;
+      end
+      dirty_read_t2 <= dirty_q[op_t1.tline[SET_W-1:BANK_W]];
+      for (int w = 0; w < TC_WAYS; w++) begin
+        if (dirty_write_t5 && set_hot_t5[op_t1.tline[SET_W-1:BANK_W]] && way_hot_t5[w]) begin
+          dirty_read_t2[w] <= dirty_value_t5;
+        end
+      end
+    end
+  end
+
+  // Add the allocation of t3, kept one-hot like the ways of t3 and t4, so that the forwarding into
+  // the way choice needs no decoder
   logic [TC_WAYS-1:0] fwd_hot_t3;
 
-  assign valid_t2 = valid_q[bset_t2] | fwd_hot_t3;
-  assign dirty_t2 = dirty_q[bset_t2];
+  assign valid_t2 = valid_read_t2 | fwd_hot_t3;
+  assign dirty_t2 = dirty_read_t2;
 
   // Compare every way with the array, and with the tags allocated in t3 and t4 where they apply
   logic same_t4_t2;
@@ -571,23 +598,18 @@ module qd_tagc_bank
     end
   end
 
-  // Update valid bits a cycle after the decision, which t2 sees forwarded
+  // Update valid bits a cycle after the decision, which t2 sees forwarded. An allocation, a walker
+  // drop and a repair never come together.
+  assign valid_add_t3 = way_hot_t3 & {TC_WAYS{alloc_t3 && !repair_t3}};
+  assign valid_drop_t3 = (way_hot_t3 & {TC_WAYS{act_t3 && walk_t3 && in_range_t3 &&
+      walk_range.op != ROP_FLUSH && !repair_t3}}) | (dir_drop_t3 & {TC_WAYS{repair_t3 && !dir_blocked_t3}});
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
     end else if (busy_t3) begin
       for (int b = 0; b < BSETS; b++) begin
-        if (set_hot_t3[b]) begin
-          if (alloc_t3 && !repair_t3) begin
-            valid_q[b] <= valid_q[b] | way_hot_t3;
-          end
-          if (act_t3 && walk_t3 && in_range_t3 && walk_range.op != ROP_FLUSH && !repair_t3) begin
-            valid_q[b] <= valid_q[b] & ~way_hot_t3;
-          end
-          if (repair_t3 && !dir_blocked_t3) begin
-            valid_q[b] <= valid_q[b] & ~dir_drop_t3;
-          end
-        end
+        if (set_hot_t3[b]) valid_q[b] <= (valid_q[b] | valid_add_t3) & ~valid_drop_t3;
       end
     end
   end
@@ -746,11 +768,6 @@ module qd_tagc_bank
   assign find_way_t4 = way_t4;
 
   // Row pipeline: decode, merge and encode in t4, outcomes in t5 and t6
-  logic               dirty_write_t5;
-  logic               dirty_value_t5;
-  logic [  BSETS-1:0] set_hot_t5;
-  logic [TC_WAYS-1:0] way_hot_t5;
-
   qd_tagc_bank_row u_row (
       .clk             (clk),
       .rst_n           (rst_n),
