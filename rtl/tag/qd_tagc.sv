@@ -568,23 +568,24 @@ module qd_tagc
   logic [1:0]                 answer_taken;
 
   qd_tagc_wait u_wait (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .park         (park_t6),
-      .fill_done    (fill_done),
-      .fill_mshr    (fill_done_mshr),
-      .fill_raw     (fill_data_t5),
-      .free_event   (free_event_q),
-      .answer_valid (answer_valid),
-      .answer_ticket(answer_ticket),
-      .answer_atag  (answer_atag),
-      .answer_uncorr(answer_uncorr),
-      .answer_taken (answer_taken),
-      .answer_gap   (answer_gap),
-      .again_valid  (again_valid),
-      .again_look   (again_look),
-      .again_ticket (again_ticket),
-      .again_taken  (again_taken)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .park            (park_t6),
+      .park_ticket_next(lane_ticket),
+      .fill_done       (fill_done),
+      .fill_mshr       (fill_done_mshr),
+      .fill_raw        (fill_data_t5),
+      .free_event      (free_event_q),
+      .answer_valid    (answer_valid),
+      .answer_ticket   (answer_ticket),
+      .answer_atag     (answer_atag),
+      .answer_uncorr   (answer_uncorr),
+      .answer_taken    (answer_taken),
+      .answer_gap      (answer_gap),
+      .again_valid     (again_valid),
+      .again_look      (again_look),
+      .again_ticket    (again_ticket),
+      .again_taken     (again_taken)
   );
 
   // Range walker

@@ -9,6 +9,7 @@ module qd_tagc_wait
     input  logic                                    rst_n,
     // Lookups that leave t6 without a result
     input  qd_tc_end_t  [        1:0]               park,
+    input  logic        [        1:0][TICKET_W-1:0] park_ticket_next,
     // Fill merged in t5, with the tag line as it was read
     input  logic                                    fill_done,
     input  logic        [ MSHR_W-1:0]               fill_mshr,
@@ -32,6 +33,8 @@ module qd_tagc_wait
   localparam int unsigned PARK_W = $bits(qd_tc_park_t);
   localparam int unsigned PATIENCE = 8;
   localparam int unsigned PATIENCE_W = $clog2(PATIENCE + 1);
+  localparam int unsigned TICKET_LOW_W = (TICKET_W + 1) / 2;
+  localparam int unsigned TICKET_HIGH_W = TICKET_W - TICKET_LOW_W;
 
   typedef enum logic [1:0] {
     WT_FREE      = 2'd0,
@@ -194,6 +197,25 @@ module qd_tagc_wait
     end
   end
 
+  // Decode the park tickets in halves a cycle ahead, so that each entry finds its parks with one
+  // gate. Decoding the registered tickets into every entry was the worst path of the table.
+  logic [1:0][(1 << TICKET_HIGH_W)-1:0] park_high_q;
+  logic [1:0][ (1 << TICKET_LOW_W)-1:0] park_low_q;
+  logic [1:0][         TAG_TICKETS-1:0] park_hot;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      park_high_q[p] <= (1 << TICKET_HIGH_W)'(1) << park_ticket_next[p][TICKET_W-1:TICKET_LOW_W];
+      park_low_q[p]  <= (1 << TICKET_LOW_W)'(1) << park_ticket_next[p][TICKET_LOW_W-1:0];
+    end
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_park_hot
+    for (genvar t = 0; t < TAG_TICKETS; t++) begin : g_entry
+      assign park_hot[p][t] = park_high_q[p][t>>TICKET_LOW_W] && park_low_q[p][t%(1<<TICKET_LOW_W)];
+    end
+  end
+
   // Take answers into the entries: those waiting on the merged miss buffer, and those parking on it
   // in the same cycle
   logic [TAG_TICKETS-1:0] capture;
@@ -217,7 +239,9 @@ module qd_tagc_wait
     end else begin
       answer_q <= answer_q | capture;
       for (int p = 0; p < 2; p++) begin
-        if (park_answered[p]) answer_q[park[p].ticket] <= 1'b1;
+        for (int t = 0; t < TAG_TICKETS; t++) begin
+          if (park_answered[p] && park_hot[p][t]) answer_q[t] <= 1'b1;
+        end
       end
       for (int s = 0; s < 2; s++) begin
         if (answer_load[s]) begin
@@ -239,14 +263,19 @@ module qd_tagc_wait
       end
     end
     for (int p = 0; p < 2; p++) begin
-      if (park_fill[p]) begin
-        mshr_q[park[p].ticket] <= park[p].mshr;
-        chunk_q[park[p].ticket] <= park[p].park.chunk;
-        uncorr_q[park[p].ticket] <= park[p].uncorr;
-        tags_q[park[p].ticket] <= park_answered[p] ? answer_of(
-            park[p].atag, park[p].known, park[p].uncorr, fill_raw[park[p].park.chunk*ATAG_W+:ATAG_W]
-        ) : park[p].atag;
-        known_q[park[p].ticket] <= park_answered[p] ? '1 : park[p].known;
+      for (int t = 0; t < TAG_TICKETS; t++) begin
+        if (park_fill[p] && park_hot[p][t]) begin
+          mshr_q[t] <= park[p].mshr;
+          chunk_q[t] <= park[p].park.chunk;
+          uncorr_q[t] <= park[p].uncorr;
+          tags_q[t] <= park_answered[p] ? answer_of(
+              park[p].atag,
+              park[p].known,
+              park[p].uncorr,
+              fill_raw[park[p].park.chunk*ATAG_W+:ATAG_W]
+          ) : park[p].atag;
+          known_q[t] <= park_answered[p] ? '1 : park[p].known;
+        end
       end
     end
   end
@@ -280,12 +309,24 @@ module qd_tagc_wait
     end
   end
 
+  // Pick the lane flags through the one-hot picks, which the index reaches only after its encoder
+  logic [            1:0][TAG_TICKETS-1:0] pick_hot;
+  logic [TAG_TICKETS-1:0]                  low_hot;
+  logic [TAG_TICKETS-1:0]                  high_hot;
+
+  assign low_hot     = lowest_hot(ready);
+  assign high_hot    = highest_hot(ready);
+  assign pick_hot[0] = low_hot;
+  assign pick_hot[1] = slot_open[0] ? high_hot : low_hot;
+
   always_ff @(posedge clk) begin
     for (int p = 0; p < 2; p++) begin
-      if (park[p].valid) lane_q[park[p].ticket] <= 1'(p);
+      for (int t = 0; t < TAG_TICKETS; t++) begin
+        if (park[p].valid && park_hot[p][t]) lane_q[t] <= 1'(p);
+      end
     end
     for (int s = 0; s < 2; s++) begin
-      if (load[s]) lane_pick_q[s] <= lane_q[load_index[s]];
+      if (load[s]) lane_pick_q[s] <= |(lane_q & pick_hot[s]);
     end
   end
 
@@ -332,14 +373,10 @@ module qd_tagc_wait
 
   // Free the loaded entries through one-hot picks. Decoding the picked index into every entry was
   // the worst path of the table.
-  logic [TAG_TICKETS-1:0] low_hot;
-  logic [TAG_TICKETS-1:0] high_hot;
   logic                   load_low;
   logic                   load_high;
   logic [TAG_TICKETS-1:0] loaded;
 
-  assign low_hot   = lowest_hot(ready);
-  assign high_hot  = highest_hot(ready);
   assign load_low  = |ready && (slot_open[0] || slot_open[1]);
   assign load_high = |(ready & ~low_hot) && slot_open[0] && slot_open[1];
   assign loaded    = (low_hot & {TAG_TICKETS{load_low}}) | (high_hot & {TAG_TICKETS{load_high}});
@@ -355,12 +392,14 @@ module qd_tagc_wait
         if (loaded[t]) state_q[t] <= WT_FREE;
       end
       for (int p = 0; p < 2; p++) begin
-        if (park[p].valid) begin
-          case (park[p].outcome)
-            OUT_WAIT_FILL: state_q[park[p].ticket] <= park_answered[p] ? WT_FREE : WT_WAIT_FILL;
-            OUT_WAIT_FREE: state_q[park[p].ticket] <= recent_free ? WT_READY : WT_WAIT_FREE;
-            default:       state_q[park[p].ticket] <= WT_READY;
-          endcase
+        for (int t = 0; t < TAG_TICKETS; t++) begin
+          if (park[p].valid && park_hot[p][t]) begin
+            case (park[p].outcome)
+              OUT_WAIT_FILL: state_q[t] <= park_answered[p] ? WT_FREE : WT_WAIT_FILL;
+              OUT_WAIT_FREE: state_q[t] <= recent_free ? WT_READY : WT_WAIT_FREE;
+              default:       state_q[t] <= WT_READY;
+            endcase
+          end
         end
       end
     end
