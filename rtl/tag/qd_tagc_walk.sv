@@ -66,8 +66,7 @@ module qd_tagc_walk
   logic         [TC_WAYS-1:0] candidates;
   logic         [  WAY_W-1:0] first;
 
-  assign busy       = state_q != WK_IDLE;
-  assign view_set   = set_q;
+  assign view_set = set_q;
 
   // Ways still to visit in this set
   assign candidates = view_valid & (walk_range.op == ROP_FLUSH ? view_dirty : '1) & ~visited_q;
@@ -104,8 +103,11 @@ module qd_tagc_walk
     end
   end
 
+  // Keep busy in a flop, set and cleared with the moves out of and into WK_IDLE, because it leaves
+  // for the register block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      busy       <= 1'b0;
       state_q    <= WK_IDLE;
       set_q      <= '0;
       visited_q  <= '0;
@@ -116,6 +118,7 @@ module qd_tagc_walk
       case (state_q)
         WK_IDLE: begin
           if (rop_valid && rop.op != ROP_NONE) begin
+            busy    <= 1'b1;
             state_q <= WK_START;
           end
         end
@@ -152,7 +155,10 @@ module qd_tagc_walk
           end
         end
         default: begin
-          if (!wb_walk_pending) state_q <= WK_IDLE;
+          if (!wb_walk_pending) begin
+            busy    <= 1'b0;
+            state_q <= WK_IDLE;
+          end
         end
       endcase
     end
