@@ -851,7 +851,7 @@ flip its bits. Below the ``qd_tagc`` instance the macros are:
      - Macro
      - Address of set s, way w
    * - Directory
-     - ``g_bank[b].u_bank.u_dir.g_macro.g_row[0].g_col[c].u_macro``
+     - ``g_bank[b].u_bank.u_dir.u_ram.g_macro.g_row[0].g_col[c].u_macro``
      - s/4
    * - Mask
      - ``g_bank[b].u_bank.u_rows.u_mask.g_macro.g_row[r/64].g_col[c].u_macro``
@@ -901,7 +901,9 @@ the input FIFO, then the range walker. A fill always finds its bank free, becaus
 input FIFO is taken in order, so when the oldest lookup finds its bank taken, the other waits too. Two input lookups
 in one bank with different tag lines take two cycles. Results leave in the cycle after t6, lane 0 first.
 
-Each bank (``qd_tagc_bank``) holds the directory and the line state, and runs t1 to t3. Its row pipeline
+Each bank (``qd_tagc_bank``) holds the line state and the replacement trees, chooses the way and the action in t2,
+and runs t1 to t3. Its directory (``qd_tagc_bank_dir``) holds the directory RAM and its pin registers, compares the
+tags in t2, builds the row that an allocation writes, and repairs the entries found in error in t3. Its row pipeline
 (``qd_tagc_bank_row``) runs the work of t4 to t6 on the row read in t3, and keeps the damaged-word table of the bank.
 The mask and data RAMs and their pin registers are in ``qd_tagc_rows``.
 

@@ -60,6 +60,7 @@ rtl/regs/qd_flt_tag.sv
 rtl/tag/qd_tagc_dmg.sv
 rtl/tag/qd_tagc_rpt.sv
 rtl/tag/qd_tagc_rows.sv
+rtl/tag/qd_tagc_bank_dir.sv
 rtl/tag/qd_tagc_bank_row.sv
 rtl/tag/qd_tagc_bank.sv
 rtl/tag/qd_tagc_mshr.sv

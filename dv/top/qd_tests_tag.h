@@ -1129,7 +1129,7 @@ inline void test_tag_fetch_then_store(Bench& b, const TestOptions& o) {
 inline uint64_t* tag_array_word(Bench& b, const char* array, int bank, int row, int column) {
   char path[200];
   if (std::string(array) == "dir")
-    snprintf(path, sizeof path, ".g_bank[%d].u_bank.u_dir.g_macro.g_row[0].g_col[%d].u_macro", bank, column);
+    snprintf(path, sizeof path, ".g_bank[%d].u_bank.u_dir.u_ram.g_macro.g_row[0].g_col[%d].u_macro", bank, column);
   else if (std::string(array) == "data")
     snprintf(path, sizeof path, ".g_bank[%d].u_bank.u_rows.g_data[%d].u_ram.g_macro.g_row[%d].g_col[%d].u_macro",
              bank, column / 4, row / 64, column % 4);

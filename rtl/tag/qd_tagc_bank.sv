@@ -70,46 +70,6 @@ module qd_tagc_bank
 
   assign set_t1 = op_t1.tline[SET_W-1:0];
 
-  // Directory pins. The read registers copy busy_t1 and the set of op_t1, and the write registers
-  // take an allocation of t2 or a repair of t3. Only the macros read them, and the keep attribute
-  // stops synthesis from joining them with the pipeline's registers.
-  (* keep *) logic                 dir_ren_t1;
-  (* keep *) logic [   BSET_W-1:0] dir_raddr_t1;
-  (* keep *) logic                 dir_wen_q;
-  (* keep *) logic [   BSET_W-1:0] dir_waddr_q;
-  (* keep *) logic [DIR_ROW_W-1:0] dir_wdata_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dir_ren_t1 <= 1'b0;
-    end else begin
-      dir_ren_t1 <= op_t0.valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (op_t0.valid) begin
-      dir_raddr_t1 <= op_t0.tline[SET_W-1:BANK_W];
-    end
-  end
-
-  // Directory array
-  logic [   BSET_W-1:0] bset_t3;
-  logic [DIR_ROW_W-1:0] dir_raw_t2;
-
-  qd_ram_1r1w #(
-      .DEPTH(BSETS),
-      .WIDTH(DIR_ROW_W)
-  ) u_dir (
-      .clk  (clk),
-      .wen  (dir_wen_q),
-      .waddr(dir_waddr_q),
-      .wdata(dir_wdata_q),
-      .ren  (dir_ren_t1),
-      .raddr(dir_raddr_t1),
-      .rdata(dir_raw_t2)
-  );
-
   // ---------------------------------------------------------------- t2
   logic      busy_t2;
   qd_tc_op_t op_t2;
@@ -151,6 +111,7 @@ module qd_tagc_bank
   logic                        has_way_t3;
   logic                        has_way_t4;
   logic                        has_way_t5;
+  logic      [     BSET_W-1:0] bset_t3;
   logic      [     BSET_W-1:0] bset_t4;
   logic      [     BSET_W-1:0] bset_t5;
   logic      [      WAY_W-1:0] way_t3;
@@ -159,8 +120,6 @@ module qd_tagc_bank
   logic      [      BSETS-1:0] set_hot_t3;
   logic      [    TC_WAYS-1:0] way_hot_t4;
   logic      [      WAY_W-1:0] way_t5;
-  logic                        dir_wen_t4;
-  logic                        dir_fwd_t3;
   logic                        repair_t3;
 
   logic      [     BSET_W-1:0] bset_t2;
@@ -193,27 +152,6 @@ module qd_tagc_bank
   logic                        walk_behind_t2;
 
   assign bset_t2 = op_t2.tline[SET_W-1:BANK_W];
-
-  // Split the directory row into tags and check bits
-  logic [   DIR_W-1:0]                  dir_rdata_t2;
-  logic [ TC_WAYS-1:0][DIR_CHECK_W-1:0] dir_check_t2;
-  logic [ TC_WAYS-1:0]                  dir_error_t2;
-
-  for (genvar w = 0; w < TC_WAYS; w++) begin : g_dir_split
-    logic [DIR_CHECK_W-1:0] expected;
-
-    assign dir_rdata_t2[w*DTAG_W+:DTAG_W] = dir_raw_t2[w*DIR_ENTRY_W+:DTAG_W];
-    assign dir_check_t2[w] = dir_raw_t2[w*DIR_ENTRY_W+DTAG_W+:DIR_CHECK_W];
-
-    qd_secded_enc #(
-        .DATA_W(DTAG_W)
-    ) u_check (
-        .data_in  (dir_rdata_t2[w*DTAG_W+:DTAG_W]),
-        .check_out(expected)
-    );
-
-    assign dir_error_t2[w] = expected != dir_check_t2[w];
-  end
 
   assign look_t2 = busy_t2 && op_t2.kind == TOP_LOOK;
   assign walk_t2 = busy_t2 && op_t2.kind == TOP_WALK;
@@ -276,12 +214,9 @@ module qd_tagc_bank
   assign valid_t2 = valid_read_t2 | fwd_hot_t3;
   assign dirty_t2 = dirty_read_t2;
 
-  // Compare every way with the array, and with the tags allocated in t3 and t4 where they apply
-  logic same_t4_t2;
+  // Compare the tag lines a cycle ahead, while the operations are in t1, t2 and t3
   logic match_t3_t2;
   logic match_t4_t2;
-
-  // Compare the tag lines a cycle ahead, while the operations are in t1, t2 and t3
 
   always_ff @(posedge clk) begin
     set_t3_t2_q <= op_t2.tline[SET_W-1:BANK_W] == op_t1.tline[SET_W-1:BANK_W];
@@ -289,33 +224,6 @@ module qd_tagc_bank
     set_t5_t2_q <= op_t4.tline[SET_W-1:BANK_W] == op_t1.tline[SET_W-1:BANK_W];
     match_t3_t2 <= op_t2.tline[TLINE_NUM_W-1:SET_W] == op_t1.tline[TLINE_NUM_W-1:SET_W];
     match_t4_t2 <= op_t3.tline[TLINE_NUM_W-1:SET_W] == op_t1.tline[TLINE_NUM_W-1:SET_W];
-  end
-
-  assign same_t4_t2 = dir_wen_t4 && set_t4_t2_q;
-
-  always_comb begin
-    dir_view_t2 = dir_rdata_t2;
-    for (int w = 0; w < TC_WAYS; w++) begin
-      if (same_t4_t2 && way_hot_t4[w]) begin
-        dir_view_t2[w*DTAG_W+:DTAG_W] = op_t4.tline[TLINE_NUM_W-1:SET_W];
-      end
-      if (fwd_hot_t3[w]) begin
-        dir_view_t2[w*DTAG_W+:DTAG_W] = op_t3.tline[TLINE_NUM_W-1:SET_W];
-      end
-    end
-  end
-
-  for (genvar w = 0; w < TC_WAYS; w++) begin : g_hit
-    logic read_match;
-
-    assign read_match = dir_rdata_t2[w*DTAG_W+:DTAG_W] == op_t2.tline[TLINE_NUM_W-1:SET_W];
-
-    always_comb begin
-      hit_ways_t2[w] = read_match;
-      if (same_t4_t2 && way_hot_t4[w]) hit_ways_t2[w] = match_t4_t2;
-      if (fwd_hot_t3[w]) hit_ways_t2[w] = match_t3_t2;
-      hit_ways_t2[w] = hit_ways_t2[w] && valid_t2[w];
-    end
   end
 
   assign hit_t2     = |hit_ways_t2;
@@ -358,54 +266,11 @@ module qd_tagc_bank
 
   assign prefer_dirty_t2 = |(prefer_hot_t2 & valid_t2 & dirty_t2);
 
-  // Build the directory row of an allocation in t2: the entries as read, those of t3 and t4
-  // forwarded, and the new entry in the way that a miss would take. A hit writes nothing, so the
-  // row does not wait for the tag compare. A valid way with an error makes the lookup repair
-  // instead, so the other entries keep the check bits they were read with.
-  logic [    TC_WAYS-1:0] alloc_hot_t2;
-  logic [DIR_CHECK_W-1:0] new_check_t2;
-  logic [DIR_CHECK_W-1:0] fwd_check_t3;
-  logic [DIR_CHECK_W-1:0] fwd_check_t4;
-  logic [  DIR_ROW_W-1:0] dir_alloc_row_t2;
-
-  qd_secded_enc #(
-      .DATA_W(DTAG_W)
-  ) u_new_check (
-      .data_in  (op_t2.tline[TLINE_NUM_W-1:SET_W]),
-      .check_out(new_check_t2)
-  );
-
-  qd_secded_enc #(
-      .DATA_W(DTAG_W)
-  ) u_fwd_check_t3 (
-      .data_in  (op_t3.tline[TLINE_NUM_W-1:SET_W]),
-      .check_out(fwd_check_t3)
-  );
-
-  qd_secded_enc #(
-      .DATA_W(DTAG_W)
-  ) u_fwd_check_t4 (
-      .data_in  (op_t4.tline[TLINE_NUM_W-1:SET_W]),
-      .check_out(fwd_check_t4)
-  );
+  // Choose the way that a miss would take, whose directory row is built in t2
+  logic [TC_WAYS-1:0] alloc_hot_t2;
 
   assign alloc_hot_t2 = (prefer_found_t2 && (!prefer_dirty_t2 || wb_allow_t2)) ? prefer_hot_t2 :
       first_hot(clean_free_t2);
-
-  always_comb begin
-    dir_alloc_row_t2 = dir_raw_t2;
-    for (int w = 0; w < TC_WAYS; w++) begin
-      if (same_t4_t2 && way_hot_t4[w]) begin
-        dir_alloc_row_t2[w*DIR_ENTRY_W+:DIR_ENTRY_W] = {fwd_check_t4, op_t4.tline[TLINE_NUM_W-1:SET_W]};
-      end
-      if (fwd_hot_t3[w]) begin
-        dir_alloc_row_t2[w*DIR_ENTRY_W+:DIR_ENTRY_W] = {fwd_check_t3, op_t3.tline[TLINE_NUM_W-1:SET_W]};
-      end
-      if (alloc_hot_t2[w]) begin
-        dir_alloc_row_t2[w*DIR_ENTRY_W+:DIR_ENTRY_W] = {new_check_t2, op_t2.tline[TLINE_NUM_W-1:SET_W]};
-      end
-    end
-  end
 
   // The walker's line is compared with the range in t3. A lookup of a set whose line the walker
   // may drop in t3 runs again, because the valid bit it would need is decided after its compare.
@@ -463,17 +328,53 @@ module qd_tagc_bank
       ((look_t2 && !hit_t2 && prefer_found_t2 && prefer_dirty_t2 && !(|clean_free_t2)) ||
        (walk_t2 && valid_t2[op_t2.way] && free_t2[op_t2.way] && walk_dirty_t2));
 
-  // Find the directory errors of the valid ways that t2 read from the array. They only reach flops, so the
-  // choice of t2 and the forwarding into it never wait for the decode.
-  logic [TC_WAYS-1:0] dir_bad_t2;
+  // Directory: read in t1, compared and allocated in t2, repaired in t3
   logic               repair_t2;
+  logic               dir_blocked_t3;
+  logic [TC_WAYS-1:0] dir_drop_t3;
+  logic               dir_fix_t5;
+  logic               dir_corrected_t4;
+  logic [TC_WAYS-1:0] dir_drop_t4;
+  logic [TC_WAYS-1:0] dir_dirty_t4;
 
-  for (genvar w = 0; w < TC_WAYS; w++) begin : g_dir_bad
-    assign dir_bad_t2[w] = dir_error_t2[w] && valid_t2[w] && !fwd_hot_t3[w] &&
-        !(same_t4_t2 && way_hot_t4[w]);
-  end
-
-  assign repair_t2 = (look_t2 || walk_t2) && dir_bad_t2 != '0;
+  qd_tagc_bank_dir u_dir (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .read_t0     (op_t0.valid),
+      .set_t0      (op_t0.tline[SET_W-1:BANK_W]),
+      .busy_t2     (busy_t2),
+      .look_t2     (look_t2),
+      .walk_t2     (walk_t2),
+      .set_t2      (bset_t2),
+      .tag_t2      (op_t2.tline[TLINE_NUM_W-1:SET_W]),
+      .valid_t2    (valid_t2),
+      .dirty_t2    (dirty_t2),
+      .busy_ways_t2(pinned_t2 | held_t2),
+      .alloc_t2    (alloc_t2),
+      .alloc_hot_t2(alloc_hot_t2),
+      .hit_ways_t2 (hit_ways_t2),
+      .view_t2     (dir_view_t2),
+      .repair_t2   (repair_t2),
+      .set_t3_t2_q (set_t3_t2_q),
+      .set_t4_t2_q (set_t4_t2_q),
+      .set_t5_t2_q (set_t5_t2_q),
+      .match_t3_t2 (match_t3_t2),
+      .match_t4_t2 (match_t4_t2),
+      .fwd_hot_t3  (fwd_hot_t3),
+      .tag_t3      (op_t3.tline[TLINE_NUM_W-1:SET_W]),
+      .way_hot_t4  (way_hot_t4),
+      .tag_t4      (op_t4.tline[TLINE_NUM_W-1:SET_W]),
+      .busy_t3     (busy_t3),
+      .set_t3      (bset_t3),
+      .view_t3     (dir_view_t3),
+      .repair_t3   (repair_t3),
+      .blocked_t3  (dir_blocked_t3),
+      .drop_t3     (dir_drop_t3),
+      .corrected_t4(dir_corrected_t4),
+      .drop_t4     (dir_drop_t4),
+      .dirty_t4    (dir_dirty_t4),
+      .fix_t5      (dir_fix_t5)
+  );
 
   // Register the allocation of t3 that t2 sees as one flop a way. The way flops of t3 drove the
   // forwarding of every way through one unbuffered gate, which was the worst path of the bank.
@@ -487,44 +388,11 @@ module qd_tagc_bank
   end
 
   // ---------------------------------------------------------------- t3
-  logic                                  dir_fix_t4;
-  logic                                  dir_fix_t5;
-  logic [TC_WAYS-1:0]                    dir_bad_t3;
-  logic [TC_WAYS-1:0][DIR_CHECK_W-1:0]   dir_check_t3;
-  logic [TC_WAYS-1:0]                    busy_ways_t3;
-  logic [TC_WAYS-1:0]                    dir_dirty_t3;
-  logic [TC_WAYS-1:0]                    dir_single_t3;
-  logic [TC_WAYS-1:0]                    dir_double_t3;
-  logic [DIR_W-1:0]                      dir_fixed_t3;
-  logic                                  dir_blocked_t3;
-  logic [TC_WAYS-1:0]                    dir_drop_t3;
-  logic                                  ahead_set_t3;
-  logic                                  ahead2_set_t3;
-  logic                                  ahead3_set_t3;
-  logic                                  dir_fix_t6;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_t3    <= 1'b0;
-      repair_t3  <= 1'b0;
-      dir_fwd_t3 <= 1'b0;
+      busy_t3 <= 1'b0;
     end else begin
-      busy_t3    <= busy_t2;
-      repair_t3  <= repair_t2;
-      dir_fwd_t3 <= alloc_t2 && !repair_t2;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (busy_t2) begin
-      dir_bad_t3    <= dir_bad_t2;
-      dir_check_t3  <= dir_check_t2;
-      busy_ways_t3  <= pinned_t2 | held_t2;
-      // A way whose dirty bit may change before t3 is pinned, and is never dropped
-      dir_dirty_t3  <= dirty_t2;
-      ahead_set_t3  <= set_t3_t2_q;
-      ahead2_set_t3 <= set_t4_t2_q;
-      ahead3_set_t3 <= set_t5_t2_q;
+      busy_t3 <= busy_t2;
     end
   end
 
@@ -541,7 +409,6 @@ module qd_tagc_bank
       again_free_t3 <= again_free_t2;
       act_t3        <= act_t2;
       copy_t3       <= copy_t2;
-      dir_view_t3   <= dir_view_t2;
       walk_line_t3  <= {dir_view_t2[op_t2.way*DTAG_W+:DTAG_W], op_t2.tline[SET_W-1:0]};
     end
   end
@@ -614,90 +481,6 @@ module qd_tagc_bank
     end
   end
 
-  // Correct the directory entries that t2 found in error, and write them in t4. The operation then
-  // acts on nothing and runs again. The three operations behind read the row before this write, so
-  // each skips its own repair when one ahead of it repaired the same set.
-
-  for (genvar w = 0; w < TC_WAYS; w++) begin : g_dir_fix
-    logic [DTAG_W-1:0] corrected;
-
-    qd_secded_dec #(
-        .DATA_W(DTAG_W)
-    ) u_dec (
-        .data_in     (dir_view_t3[w*DTAG_W+:DTAG_W]),
-        .check_in    (dir_check_t3[w]),
-        .data_out    (corrected),
-        .single_error(dir_single_t3[w]),
-        .double_error(dir_double_t3[w])
-    );
-
-    assign dir_fixed_t3[w*DTAG_W+:DTAG_W] = dir_bad_t3[w] ? corrected : dir_view_t3[w*DTAG_W+:DTAG_W];
-  end
-
-  assign dir_blocked_t3 = (dir_fix_t4 && ahead_set_t3) || (dir_fix_t5 && ahead2_set_t3) ||
-      (dir_fix_t6 && ahead3_set_t3) || ((dir_bad_t3 & dir_double_t3 & busy_ways_t3) != '0);
-  assign dir_drop_t3 = dir_bad_t3 & dir_double_t3;
-
-  // Encode the repaired row
-  logic [DIR_ROW_W-1:0] dir_row_t3;
-
-  for (genvar w = 0; w < TC_WAYS; w++) begin : g_dir_enc
-    logic [DIR_CHECK_W-1:0] check;
-
-    qd_secded_enc #(
-        .DATA_W(DTAG_W)
-    ) u_enc (
-        .data_in  (dir_fixed_t3[w*DTAG_W+:DTAG_W]),
-        .check_out(check)
-    );
-
-    assign dir_row_t3[w*DIR_ENTRY_W+:DIR_ENTRY_W] = {check, dir_fixed_t3[w*DTAG_W+:DTAG_W]};
-  end
-
-  // Load the directory write: the repair of t3, or else the allocation of t2
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dir_wen_q <= 1'b0;
-    end else begin
-      dir_wen_q <= (repair_t3 && !dir_blocked_t3) || (alloc_t2 && !repair_t2);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (repair_t3) begin
-      dir_waddr_q <= bset_t3;
-      dir_wdata_q <= dir_row_t3;
-    end else if (look_t2) begin
-      dir_waddr_q <= bset_t2;
-      dir_wdata_q <= dir_alloc_row_t2;
-    end
-  end
-
-  // Keep what the repair found for the counters of t5
-  logic               dir_corrected_t4;
-  logic [TC_WAYS-1:0] dir_drop_t4;
-  logic [TC_WAYS-1:0] dir_dirty_t4;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dir_fix_t4 <= 1'b0;
-      dir_fix_t5 <= 1'b0;
-      dir_fix_t6 <= 1'b0;
-    end else begin
-      dir_fix_t4 <= repair_t3 && !dir_blocked_t3;
-      dir_fix_t5 <= dir_fix_t4;
-      dir_fix_t6 <= dir_fix_t5;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (busy_t3) begin
-      dir_corrected_t4 <= (dir_bad_t3 & dir_single_t3) != '0;
-      dir_drop_t4      <= dir_drop_t3;
-      dir_dirty_t4     <= dir_dirty_t3;
-    end
-  end
-
   assign has_way_t3 = busy_t3 && !again_t3 && !repair_t3;
 
   // Row arrays, read in t3 and written in t5
@@ -737,11 +520,9 @@ module qd_tagc_bank
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_t4    <= 1'b0;
-      dir_wen_t4 <= 1'b0;
+      busy_t4 <= 1'b0;
     end else begin
-      busy_t4    <= busy_t3;
-      dir_wen_t4 <= dir_fwd_t3;
+      busy_t4 <= busy_t3;
     end
   end
 

@@ -187,7 +187,7 @@ module qd_tagc_tb
   `undef QD_TC_DATA
 
   // Reach the directory macros: one row of five columns, address s / 4 in bank s mod 4
-  `define QD_TC_DIR(bank, col) u_tagc.g_bank[bank].u_bank.u_dir.g_macro.g_row[0].g_col[col].u_macro.mem_q
+  `define QD_TC_DIR(bank, col) u_tagc.g_bank[bank].u_bank.u_dir.u_ram.g_macro.g_row[0].g_col[col].u_macro.mem_q
 
   `define QD_TC_DIR_CASE(bank, col) \
   (bank) * 5 + (col): begin \

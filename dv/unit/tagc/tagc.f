@@ -11,6 +11,7 @@ rtl/prim/qd_ram_1r1w.sv
 rtl/tag/qd_tagc_dmg.sv
 rtl/tag/qd_tagc_rpt.sv
 rtl/tag/qd_tagc_rows.sv
+rtl/tag/qd_tagc_bank_dir.sv
 rtl/tag/qd_tagc_bank_row.sv
 rtl/tag/qd_tagc_bank.sv
 rtl/tag/qd_tagc_mshr.sv
