@@ -302,6 +302,8 @@ module qd_tagc
   qd_tc_copy_t [TC_BANKS-1:0]                          copy_t5;
   logic        [TC_BANKS-1:0]                          fill_done_t5;
   logic        [TC_BANKS-1:0][ MSHR_W-1:0]             fill_mshr_t5;
+  logic        [TC_BANKS-1:0]                          fill_done_next_t4;
+  logic        [TC_BANKS-1:0][ MSHR_W-1:0]             fill_mshr_next_t4;
   logic        [TC_BANKS-1:0]                          corrected_t5;
   logic        [TC_BANKS-1:0]                          report_valid_t5;
   qd_tc_report_t [TC_BANKS-1:0]                        report_t5;
@@ -314,38 +316,40 @@ module qd_tagc
 
   for (genvar b = 0; b < TC_BANKS; b++) begin : g_bank
     qd_tagc_bank u_bank (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .op_t0          (op_t0[b]),
-        .fill_data_t4   (fill_data_t4),
-        .walk_range     (walk_range),
-        .set_t1         (held_set[b]),
-        .held_t1        (held_ways[b]),
-        .wb_allow_t2    (wb_allow_t2[b]),
-        .wb_take_t2     (wb_take_t2[b]),
-        .wb_want_t2     (wb_want_t2[b]),
-        .wb_full_t2     (wb_full_t2),
-        .find_set_t4    (find_set[b]),
-        .find_way_t4    (find_way[b]),
-        .find_hit_t4    (find_hit[b]),
-        .find_mshr_t4   (find_mshr[b]),
-        .mq_t5          (mq_t5[b]),
-        .ma_t5          (ma_t5[b]),
-        .end_valid_t5   (end_valid_t5[b]),
-        .end_ticket_t5  (end_ticket_t5[b]),
-        .end_t6         (end_t6[b]),
-        .copy_t5        (copy_t5[b]),
-        .fill_done_t5   (fill_done_t5[b]),
-        .fill_mshr_t5   (fill_mshr_t5[b]),
-        .walk_done_t5   (walk_done_t5[b]),
-        .walk_again_t5  (walk_again_t5[b]),
-        .corrected_t5   (corrected_t5[b]),
-        .report_valid_t5(report_valid_t5[b]),
-        .report_t5      (report_t5[b]),
-        .damaged_count  (damaged_count[b]),
-        .walk_set       (view_set[SET_W-1:BANK_W]),
-        .walk_valid     (walk_valid[b]),
-        .walk_dirty     (walk_dirty[b])
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .op_t0            (op_t0[b]),
+        .fill_data_t4     (fill_data_t4),
+        .walk_range       (walk_range),
+        .set_t1           (held_set[b]),
+        .held_t1          (held_ways[b]),
+        .wb_allow_t2      (wb_allow_t2[b]),
+        .wb_take_t2       (wb_take_t2[b]),
+        .wb_want_t2       (wb_want_t2[b]),
+        .wb_full_t2       (wb_full_t2),
+        .find_set_t4      (find_set[b]),
+        .find_way_t4      (find_way[b]),
+        .find_hit_t4      (find_hit[b]),
+        .find_mshr_t4     (find_mshr[b]),
+        .mq_t5            (mq_t5[b]),
+        .ma_t5            (ma_t5[b]),
+        .end_valid_t5     (end_valid_t5[b]),
+        .end_ticket_t5    (end_ticket_t5[b]),
+        .end_t6           (end_t6[b]),
+        .copy_t5          (copy_t5[b]),
+        .fill_done_t5     (fill_done_t5[b]),
+        .fill_mshr_t5     (fill_mshr_t5[b]),
+        .fill_done_next_t4(fill_done_next_t4[b]),
+        .fill_mshr_next_t4(fill_mshr_next_t4[b]),
+        .walk_done_t5     (walk_done_t5[b]),
+        .walk_again_t5    (walk_again_t5[b]),
+        .corrected_t5     (corrected_t5[b]),
+        .report_valid_t5  (report_valid_t5[b]),
+        .report_t5        (report_t5[b]),
+        .damaged_count    (damaged_count[b]),
+        .walk_set         (view_set[SET_W-1:BANK_W]),
+        .walk_valid       (walk_valid[b]),
+        .walk_dirty       (walk_dirty[b])
     );
   end
 
@@ -412,12 +416,16 @@ module qd_tagc
   qd_tc_end_t  [       1:0] lane_t6;
   logic                     fill_done;
   logic        [MSHR_W-1:0] fill_done_mshr;
+  logic                     fill_done_next;
+  logic        [MSHR_W-1:0] fill_done_mshr_next;
   qd_tc_copy_t              copy;
 
   always_comb begin
     lane_t6        = '0;
-    fill_done      = 1'b0;
-    fill_done_mshr = '0;
+    fill_done           = 1'b0;
+    fill_done_mshr      = '0;
+    fill_done_next      = 1'b0;
+    fill_done_mshr_next = '0;
     copy           = '0;
     for (int b = 0; b < TC_BANKS; b++) begin
       for (int l = 0; l < 2; l++) begin
@@ -432,6 +440,10 @@ module qd_tagc
       if (fill_done_t5[b]) begin
         fill_done      = 1'b1;
         fill_done_mshr = fill_mshr_t5[b];
+      end
+      if (fill_done_next_t4[b]) begin
+        fill_done_next      = 1'b1;
+        fill_done_mshr_next = fill_mshr_next_t4[b];
       end
       if (copy_t5[b].valid) copy = copy_t5[b];
     end
@@ -572,8 +584,8 @@ module qd_tagc
       .rst_n           (rst_n),
       .park            (park_t6),
       .park_ticket_next(lane_ticket),
-      .fill_done       (fill_done),
-      .fill_mshr       (fill_done_mshr),
+      .fill_done_next  (fill_done_next),
+      .fill_mshr_next  (fill_done_mshr_next),
       .fill_raw        (fill_data_t5),
       .free_event      (free_event_q),
       .answer_valid    (answer_valid),

@@ -29,6 +29,8 @@ module qd_tagc_bank
     output qd_tc_copy_t                            copy_t5,
     output logic                                   fill_done_t5,
     output logic         [ MSHR_W-1:0]             fill_mshr_t5,
+    output logic                                   fill_done_next_t4,
+    output logic         [ MSHR_W-1:0]             fill_mshr_next_t4,
     output logic                                   walk_done_t5,
     output logic                                   walk_again_t5,
     // Errors found in t5
@@ -547,6 +549,10 @@ module qd_tagc_bank
 
   assign find_set_t4 = op_t4.tline[SET_W-1:0];
   assign find_way_t4 = way_t4;
+
+  // Give the fill of t5 a cycle ahead, for the waiting table's own registers
+  assign fill_done_next_t4 = busy_t4 && op_t4.kind == TOP_FILL;
+  assign fill_mshr_next_t4 = op_t4.mshr;
 
   // Row pipeline: decode, merge and encode in t4, outcomes in t5 and t6
   qd_tagc_bank_row u_row (

@@ -10,9 +10,9 @@ module qd_tagc_wait
     // Lookups that leave t6 without a result
     input  qd_tc_end_t  [        1:0]               park,
     input  logic        [        1:0][TICKET_W-1:0] park_ticket_next,
-    // Fill merged in t5, with the tag line as it was read
-    input  logic                                    fill_done,
-    input  logic        [ MSHR_W-1:0]               fill_mshr,
+    // Fill merged in t5, given a cycle ahead, with the tag line as it was read
+    input  logic                                    fill_done_next,
+    input  logic        [ MSHR_W-1:0]               fill_mshr_next,
     input  logic        [TLINE_W-1:0]               fill_raw,
     input  logic                                    free_event,
     // Answers of accepted lookups
@@ -214,6 +214,23 @@ module qd_tagc_wait
     for (genvar t = 0; t < TAG_TICKETS; t++) begin : g_entry
       assign park_hot[p][t] = park_high_q[p][t>>TICKET_LOW_W] && park_low_q[p][t%(1<<TICKET_LOW_W)];
     end
+  end
+
+  // Register the fill in the table, so that its compare with every entry starts at flops. Taken from
+  // the banks' results of t5, the compare and its capture missed the clock.
+  logic              fill_done;
+  logic [MSHR_W-1:0] fill_mshr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_done <= 1'b0;
+    end else begin
+      fill_done <= fill_done_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fill_mshr <= fill_mshr_next;
   end
 
   // Take answers into the entries: those waiting on the merged miss buffer, and those parking on it
