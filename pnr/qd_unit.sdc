@@ -92,12 +92,13 @@ set port_groups {
     reg_in  {role flt_tag_cfg tc_tx_look_ready tc_tx_done_valid tc_tx_done tc_tx_acc_valid tc_tx_acc}
   }
   qd_tagc {
-    reg_out {tc_tx_look_ready tc_tx_done_valid tc_tx_done tc_tx_acc_valid tc_tx_acc tc_flt_evt}
+    reg_out {tc_tx_look_ready tc_tx_done_valid tc_tx_done tc_tx_acc_valid tc_tx_acc tc_flt_evt tc_flt_rop_busy}
     reg_in  {flt_tag_cfg flt_tc_rop tx_tc_look_valid tx_tc_look}
   }
   qd_flt {
     reg_out {flt_cfg flt_tag_cfg flt_tc_rop_valid flt_tc_rop}
-    reg_in  {role lsm_flt_sts lsm_flt_evt rp_flt_evt tx_flt_fault_valid tx_flt_fault tx_flt_evt tc_flt_evt}
+    reg_in  {role lsm_flt_sts lsm_flt_evt rp_flt_evt tx_flt_fault_valid tx_flt_fault tx_flt_evt tc_flt_evt
+             tc_flt_rop_busy}
   }
 }
 
