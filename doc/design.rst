@@ -907,12 +907,14 @@ tags in t2, builds the row that an allocation writes, and repairs the entries fo
 (``qd_tagc_bank_row``) runs the work of t4 to t6 on the row read in t3, and keeps the damaged-word table of the bank.
 The mask and data RAMs and their pin registers are in ``qd_tagc_rows``.
 
-The data read and its write are two stages apart, and a read of a row that is being written returns the old
-contents. A later operation on the same row therefore takes the row from the registers of t5 or t6 instead of the
-array, the younger of the two when both match. In the same way the tags allocated in t3 and t4, and the valid bit
-set or cleared in t3, are forwarded to the compare in t2. A lookup, a store included, thus costs one pass and one
-array cycle. The way chosen in t2 is registered both as a number, which addresses the arrays in t3, and one-hot,
-which the forwarding into t2 and the valid update use, so the way choice feeds no decoder on its way back into t2.
+The data read and its write are two stages apart, and a read of a row that is being written returns the old contents.
+A later operation on the same row therefore takes the row from the registers of t5 or t6 instead of the array, the
+younger of the two when both match. In the same way the tags allocated in t3 and t4, and the valid bit set or cleared
+in t3, are forwarded to the compare in t2. The valid and dirty bits that t2 uses are read in t1, with the valid
+update of t3 and the dirty write of t5 of that cycle applied, so no set number of t2 selects flops ahead of the way
+choice. A lookup, a store included, thus costs one pass and one array cycle. The way chosen in t2 is registered both
+as a number, which addresses the arrays in t3, and one-hot, which the forwarding into t2 and the valid update use, so
+the way choice feeds no decoder on its way back into t2.
 
 A way that an operation in t3, t4, t5 or t6 of its bank works on is pinned, and is never chosen as a victim or
 acted on by the walker. Pinning keeps a line in place from its compare to the end of its write, so that a miss
@@ -949,7 +951,9 @@ older one has been accepted or has its result. A lookup that goes through the pi
 its chunk as it was when it arrived. What the cache must keep is the line as a whole: the forwarding, the pinning
 and the merge on fill make sure that no store to another chunk of the same line is lost while a lookup waits.
 
-A lookup that cannot finish is parked in the waiting table in t6, at the entry of its ticket, with its reason:
+A lookup that cannot finish is parked in the waiting table in t6, at the entry of its ticket, with one of the
+reasons below. The table takes the tickets of both lanes in t5 and decodes each into two one-hot halves of 8 and 16
+flags, so an entry finds its park with one gate.
 
 .. list-table:: Waiting reasons
    :header-rows: 1
@@ -996,7 +1000,8 @@ the carve-out before the fill has been read.
 
 When a fill passes t5, every entry that waits on its miss buffer, and every lookup that parks on it in that cycle,
 takes its answer into its own entry, so a fill never waits for the lookups it answers and the miss buffer is freed
-at once. The answered entries are picked two a cycle into a pair of answer registers, and their results leave in the
+at once. The banks give the fill a cycle ahead, and the table registers it and its miss buffer itself, so the
+compare with every entry starts at flops. The answered entries are picked two a cycle into a pair of answer registers, and their results leave in the
 result lanes that t6 leaves free, so a result from the pipeline is never delayed. The wait for a lane is bounded
 (see Bounded waits). Sequential checked reads miss once a tag line and leave nearly every lookup of the line waiting
 on that miss, so answering them from the fill keeps the lookup rate.
@@ -1052,23 +1057,23 @@ the request is chosen, so read data must come at least one cycle after its reque
 Range walker
 ^^^^^^^^^^^^
 
-The walker registers the command and turns it into tag line numbers over the next two cycles, from (base -
-protected base) x 32 to (limit - protected base) x 32, each clamped at zero. The low halves are subtracted in the
-first cycle and the high halves with the borrow in the second. It then steps through the sets in order and,
-inside a set, through the valid ways (for a flush, the valid dirty ways) that it has not yet visited, choosing from
-the flops. A set with nothing to visit takes one cycle. For every other way it dispatches one operation and waits
-for its outcome in t5. The operation compares the way's tag with the range in t2. A line in the range that is
-pinned, held by a miss buffer, or dirty without a write-back turn makes the walker try the way again. Otherwise an
-invalidate or flush-invalidate clears its valid bit in t3, and in t5 a flush or flush-invalidate copies a dirty line
-into the write-back buffer and every action clears the dirty bit. ``tc_flt_rop_busy`` stays high until the walk is
-done and every write-back it made has had its response, and then ``range_done`` pulses. The lines that are in the
-write-back buffer when the command is taken are marked as the walk's own, so done also waits for them. Without
-that, a partial line evicted just before the command could still wait for its completion read at done, and a reset
-or a new carve-out base at that point would lose or misplace it. Every line that enters the write-back buffer from
-the cycle of the command until the walk has visited the last set is marked too. This covers an eviction decided by a
-lookup that was already in the pipeline at the command, whose line reaches the buffer up to five cycles later, and an
-eviction of a line of the range before the walk reaches its set. Marking stops when the walk ends, so traffic
-cannot hold done back.
+The walker registers the command and turns it into tag line numbers over the next two cycles, from (base - protected
+base) x 32 to (limit - protected base) x 32, each clamped at zero. The low halves are subtracted in the first cycle
+and the high halves with the borrow in the second. It then steps through the sets in order and, inside a set, through
+the valid ways (for a flush, the valid dirty ways) that it has not yet visited, choosing from the flops. A set with
+nothing to visit takes one cycle. For every other way it dispatches one operation and waits for its outcome in t5.
+The operation compares the way's tag with the range in t2. A line in the range that is pinned, held by a miss buffer,
+or dirty without a write-back turn makes the walker try the way again. Otherwise an invalidate or flush-invalidate
+clears its valid bit in t3, and in t5 a flush or flush-invalidate copies a dirty line into the write-back buffer and
+every action clears the dirty bit. ``tc_flt_rop_busy`` stays high until the walk is done and every write-back it made
+has had its response, and then ``range_done`` pulses. It is a flop of its own, set when the walker leaves idle and
+cleared when it returns. The lines that are in the write-back buffer when the command is taken are marked as the
+walk's own, so done also waits for them. Without that, a partial line evicted just before the command could still
+wait for its completion read at done, and a reset or a new carve-out base at that point would lose or misplace it.
+Every line that enters the write-back buffer from the cycle of the command until the walk has visited the last set is
+marked too. This covers an eviction decided by a lookup that was already in the pipeline at the command, whose line
+reaches the buffer up to five cycles later, and an eviction of a line of the range before the walk reaches its set.
+Marking stops when the walk ends, so traffic cannot hold done back.
 
 A store counts as reached when its result has left. A flush visits a set's ways with the dirty bits of the cycle in
 which it samples the set, so every store whose result left by then is written back. A later store to a line already
@@ -1133,7 +1138,7 @@ Nothing in a bank pipeline stalls. A lookup that meets a full resource, or follo
 pipeline for the waiting table, and the input FIFO takes no new lookups while it lacks room for two. The dispatcher leaves out every lookup for one
 cycle when an answer has waited eight cycles for a result lane (see Bounded waits). The bypasses are the row forwarding from t5
 and t6 to t4, the tag and valid forwarding from t3 and t4 to t2, the dirty flops, which are written at the end of
-t5 and read directly, and a miss that takes its fill from the write-back buffer.
+t5 and read in t1 with that write applied, and a miss that takes its fill from the write-back buffer.
 
 Bounded waits
 ^^^^^^^^^^^^^

@@ -129,9 +129,6 @@ the default budget.
    * - ``qd_strm``
      - ``st_pk_msg``, ``st_crd_free``
      - The same as in ``qd_cport``
-   * - ``qd_tagc``
-     - ``tc_flt_rop_busy``
-     - Gates the range walker's state
 
 ``rp_pk_plan_s1`` and ``rp_cc_half1_s3`` leave the flit phase flop, which also selects the halves, and they reached
 their ports 206 ps after its clock at WC, so they keep the default budget too. Synthesis merges a copy of the flop
@@ -214,8 +211,19 @@ pins a register (design specification, Tag cache, Arrays). ``make synth TOP=qd_t
 -945.8 ps before this change (-253,015 ps in total, the worst at the write-back buffer's line compare from a set bit
 of t5 that synthesis had joined with the data RAMs' write address) and +74.6 ps after it, with no negative slack.
 Below +100 ps, after it, are only 9 bits of the directory's write data (+88.6 ps, from the set of t2 through the
-victim choice) and 9 bits of the waiting table's tags (+74.6 ps, a path that the change did not touch). The whole
-design has not been synthesized again on this RTL.
+victim choice) and 9 bits of the waiting table's tags (+74.6 ps, a path that the change did not touch).
+
+Both paths are now shorter. A bank reads the valid and dirty bits of t2 in t1, and the waiting table decodes the
+park tickets in t5. Two later runs each put another path of the waiting table within 100 ps of the clock, and both
+were shortened in turn: the pick of a lane flag by the binary ready index (+68.1 ps), now made through the one-hot
+picks, and the compare of the fill with every entry (+79.4 ps), now made from the table's own registers. With all of
+these changes, ``make synth TOP=qd_tagc`` gives a worst setup slack of +99.2 ps with no negative slack. The directory's
+write data and the waiting table's tags are no longer among the paths that ``near.rpt`` lists, and the worst path
+into the waiting table is +198.3 ps. The one path that it lists is a bit of a bank's data write register (+99.2 ps),
+which runs from the data macros through the SECDED decode, the merge and the encode of t4. That path and the
+damaged-word table's plan of t4 (``word_first_t5`` and ``word_held_t5``), which starts at the same decode, moved by
+about 100 ps between runs on RTL that does not change them: 94 to 140 ps for the first, and 12 ps, 64 ps and over
+100 ps for the second. Neither has been shortened yet. The whole design has not been synthesized again on this RTL.
 
 The other failing paths run through the packer's take: from the open frame's size, the credit debit or a queue
 head through the fit and the take, into the pops of the transmit queues, the credit unit's debit and the packer's own counts. The pops
@@ -242,8 +250,10 @@ Every change below keeps the latency and throughput that the tests measure, and 
        the write-back buffer's head, write pointer and merge source are kept one-hot, so no encoded pointer fans out to a wide select. The write-back
        buffer keeps in flops whether each pair of entries holds the same tag line, and merges each entry in place.
        The replacement tree of a set is written in t4 from registers loaded in t3, and the tree that t2 uses is read
-       a stage ahead with the younger updates applied. The directory check of t2 only reaches flops. The waiting
-       table picks its lowest and highest entries with trees of pairs and frees them through one-hot picks. The
+       a stage ahead with the younger updates applied, and so are the valid and dirty bits of t2. The directory
+       check of t2 only reaches flops. The waiting table picks its lowest and highest entries with trees of pairs,
+       and frees them and picks their lane flags through one-hot picks. It decodes the park tickets a cycle ahead
+       in two one-hot halves and registers the fill that it compares with its entries. The
        range walker subtracts in two cycles. A bank decodes the word of a lookup in t3 and clears damaged tags in t5,
        and the damaged-word table takes one new word an update, plans it a cycle ahead and loads its plan in every
        cycle. The read order FIFO takes each read's source a cycle after the request is chosen.

@@ -168,7 +168,7 @@ counted. The figures for each unit, from the same run, are:
   108 ps to spare. The tag cache's failing paths start at a bank's set and row address bits, each of which drives
   the address pins of the bank's mask and data macros through one unbuffered inverter, since those RAMs are built
   four `fakeregfile_64x64` rows deep. Every macro pin of the tag cache is now driven by a register of its own, and
-  `make synth TOP=qd_tagc` then gives the tag cache +74.6 ps, but the whole design has not been synthesized again on
+  `make synth TOP=qd_tagc` then gives the tag cache +99.2 ps, but the whole design has not been synthesized again on
   that RTL. The others run from the coherent port's request head flags through the packer's take into the transmit
   queues' pops, the credit debit and the packer's own counts (-184.5 ps in the AXI bridge, -134.2 ps in the packer,
   -130.6 ps in the coherent port). The best whole-design figure of this round was
