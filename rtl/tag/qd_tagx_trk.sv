@@ -156,9 +156,7 @@ module qd_tagx_trk
   logic          [        1:0]                  tick_take;
   logic          [        1:0][   TICKET_W-1:0] tick_cand_q;
   logic                                         tick_ok_q;
-  logic          [        1:0]                  result_valid_q;
-  logic          [        1:0][TRK_ENTRY_W-1:0] result_entry_q;
-  logic          [        1:0]                  result_read_q;
+  logic          [        1:0][    ENTRIES-1:0] result_write_q;
   logic          [        1:0][      RES_W-1:0] done_res;
   logic          [        1:0]                  mismatch_event;
 
@@ -551,9 +549,7 @@ module qd_tagx_trk
       .tc_tx_acc_valid   (tc_tx_acc_valid),
       .tc_tx_acc         (tc_tx_acc),
       .answer_set        (answer_set),
-      .result_valid_q    (result_valid_q),
-      .result_entry_q    (result_entry_q),
-      .result_read_q     (result_read_q),
+      .result_write_q    (result_write_q),
       .done_res          (done_res),
       .mismatch_event    (mismatch_event),
       .trk_rd_done_valid (trk_rd_done_valid),
@@ -581,11 +577,9 @@ module qd_tagx_trk
     done_set = answer_set;
     suppress_set = '0;
     for (int unsigned lane = 0; lane < 2; lane++) begin
-      if (result_valid_q[lane] && !result_read_q[lane]) begin
-        done_set[result_entry_q[lane]] = 1'b1;
-        if (done_res[lane] != RES_OK) begin
-          suppress_set[result_entry_q[lane]] = 1'b1;
-        end
+      done_set = done_set | result_write_q[lane];
+      if (done_res[lane] != RES_OK) begin
+        suppress_set = suppress_set | result_write_q[lane];
       end
     end
   end
@@ -634,9 +628,11 @@ module qd_tagx_trk
           need_cmp_q[e] <= 1'b1;
         end
       end
-      for (int unsigned lane = 0; lane < 2; lane++) begin
-        if (result_valid_q[lane] && !result_read_q[lane]) begin
-          res_q[result_entry_q[lane]] <= done_res[lane];
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        for (int unsigned lane = 0; lane < 2; lane++) begin
+          if (result_write_q[lane][e]) begin
+            res_q[e] <= done_res[lane];
+          end
         end
       end
       for (int unsigned lane = 0; lane < 2; lane++) begin

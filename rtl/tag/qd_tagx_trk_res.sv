@@ -32,9 +32,7 @@ module qd_tagx_trk_res
 
     // Results for the entries
     output logic [TRK_ENTRIES-1:0]                  answer_set,
-    output logic [            1:0]                  result_valid_q,
-    output logic [            1:0][TRK_ENTRY_W-1:0] result_entry_q,
-    output logic [            1:0]                  result_read_q,
+    output logic [            1:0][TRK_ENTRIES-1:0] result_write_q,
     output logic [            1:0][      RES_W-1:0] done_res,
     output logic [            1:0]                  mismatch_event,
 
@@ -78,7 +76,10 @@ module qd_tagx_trk_res
   logic      [            1:0]                  acc_valid_q;
   logic      [            1:0][   TICKET_W-1:0] acc_q;
   qd_tdone_t [            1:0]                  result_q;
+  logic      [            1:0]                  result_valid_q;
+  logic      [            1:0]                  result_read_q;
   logic      [            1:0][      CID_W-1:0] result_id_q;
+  logic      [            1:0]                  result_bank_q;
   logic      [TAG_TICKETS-1:0]                  tick_free_q;
   logic      [            1:0]                  tick_take_q;
   logic      [            1:0][   TICKET_W-1:0] tick_prev_q;
@@ -90,15 +91,31 @@ module qd_tagx_trk_res
   qd_fault_t [            1:0]                  fault_q;
 
   // Keep the compare and fault fields of every tagged request by identifier, one pair of
-  // copies a bank, so that each result lane has a read port of each bank
+  // copies a bank, so that each result lane has a read port of each bank. The write is registered
+  // first, because the take and the range decode come late from the port, and the fields are read
+  // only once the request's lookup has returned.
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     localparam logic BANK = 1'(bank);
 
-    logic field_wen;
-    logic field_lane;
+    logic                field_lane;
+    logic                field_wen_q;
+    logic [  CID_W-1:0]  field_id_q;
+    logic [FIELD_W-1:0]  field_data_q;
 
     assign field_lane = (lane_bank[0] == BANK) ? 1'b0 : 1'b1;
-    assign field_wen = take[field_lane] && lane_tagged[field_lane] && lane_bank[field_lane] == BANK;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        field_wen_q <= 1'b0;
+      end else begin
+        field_wen_q <= take[field_lane] && lane_tagged[field_lane] && lane_bank[field_lane] == BANK;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      field_id_q   <= lane_id[field_lane];
+      field_data_q <= lane_field[field_lane];
+    end
 
     for (genvar lane = 0; lane < 2; lane++) begin : g_field
       qd_ram_1r1w #(
@@ -106,9 +123,9 @@ module qd_tagx_trk_res
           .WIDTH(FIELD_W)
       ) u_field (
           .clk  (clk),
-          .wen  (field_wen),
-          .waddr(lane_id[field_lane]),
-          .wdata(lane_field[field_lane]),
+          .wen  (field_wen_q),
+          .waddr(field_id_q),
+          .wdata(field_data_q),
           .ren  (done_valid_q[lane]),
           .raddr(done_id[lane]),
           .rdata(field_rdata[bank][lane])
@@ -160,24 +177,54 @@ module qd_tagx_trk_res
     end
   end
 
-  // Compare the results with the fields kept by identifier
+  // Compare the results with the fields kept by identifier. Both banks' fields are compared and the
+  // entry's bank picks the outcome afterwards, because the bank bit reaches every field bit and, through
+  // the outcome, the write flags of all 64 entries.
   for (genvar lane = 0; lane < 2; lane++) begin : g_done
-    qd_trk_field_t m;
+    logic [1:0][GRANULES-1:0] bank_bad;
+    logic [1:0][GRANULES-1:0] bank_diff;
+    logic [1:0]               bank_err;
+    logic [1:0]               bank_mism;
+    logic [1:0][   RES_W-1:0] bank_res;
 
-    assign m = qd_trk_field_t'(field_rdata[result_entry_q[lane][0]][lane]);
+    // The record takes the selected bank's fields, and each bank's check only some of its own
+    /* verilator lint_off UNUSEDSIGNAL */
+    qd_trk_field_t            m;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign m = qd_trk_field_t'(field_rdata[result_bank_q[lane]][lane]);
+
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank_check
+      /* verilator lint_off UNUSEDSIGNAL */
+      qd_trk_field_t f;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign f = qd_trk_field_t'(field_rdata[bank][lane]);
+
+      always_comb begin
+        bank_bad[bank] = result_q[lane].uncorr & (f.fetch ? {GRANULES{1'b1}} : f.gmask);
+        for (int unsigned g = 0; g < GRANULES; g++) begin
+          bank_diff[bank][g] = f.gmask[g] && !result_q[lane].uncorr[g] &&
+              (result_q[lane].atag[g*TAG_W+:TAG_W] != f.ptag);
+        end
+      end
+
+      assign bank_err[bank] = bank_bad[bank] != '0;
+      assign bank_mism[bank] = f.check && (bank_diff[bank] != '0) && !bank_err[bank];
+      assign bank_res[bank] = bank_err[bank] ? RES_ERR : (bank_mism[bank] && f.sync) ? RES_MISM : RES_OK;
+    end
 
     always_comb begin
-      done_bad[lane] = result_q[lane].uncorr & (m.fetch ? {GRANULES{1'b1}} : m.gmask);
       for (int unsigned g = 0; g < GRANULES; g++) begin
         done_atag[lane][g*TAG_W+:TAG_W] = result_q[lane].uncorr[g] ? '0 : result_q[lane].atag[g*TAG_W+:TAG_W];
-        done_diff[lane][g] = m.gmask[g] && !result_q[lane].uncorr[g] &&
-            (result_q[lane].atag[g*TAG_W+:TAG_W] != m.ptag);
       end
     end
 
-    assign done_err[lane] = done_bad[lane] != '0;
-    assign done_mism[lane] = m.check && (done_diff[lane] != '0) && !done_err[lane];
-    assign done_res[lane] = done_err[lane] ? RES_ERR : (done_mism[lane] && m.sync) ? RES_MISM : RES_OK;
+    assign done_bad[lane] = bank_bad[result_bank_q[lane]];
+    assign done_diff[lane] = bank_diff[result_bank_q[lane]];
+    assign done_err[lane] = bank_err[result_bank_q[lane]];
+    assign done_mism[lane] = bank_mism[result_bank_q[lane]];
+    assign done_res[lane] = bank_res[result_bank_q[lane]];
     assign mismatch_event[lane] = result_valid_q[lane] && done_mism[lane];
 
     assign fault_valid[lane] = result_valid_q[lane] && (done_err[lane] || done_mism[lane]);
@@ -203,6 +250,7 @@ module qd_tagx_trk_res
       done_valid_q   <= '0;
       acc_valid_q    <= '0;
       result_valid_q <= '0;
+      result_write_q <= '0;
       tick_free_q    <= '1;
       tick_cand_q    <= '0;
       tick_ok_q      <= 1'b0;
@@ -213,6 +261,14 @@ module qd_tagx_trk_res
       done_valid_q <= tc_tx_done_valid;
       acc_valid_q <= tc_tx_acc_valid;
       result_valid_q <= done_valid_q;
+
+      // Decode the entry of a write's result a stage early
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        result_write_q[lane] <= '0;
+        if (done_valid_q[lane] && !done_read[lane]) begin
+          result_write_q[lane][done_entry[lane]] <= 1'b1;
+        end
+      end
       tick_free_q <= (tick_free_q & ~tick_taken) | tick_returned;
       tick_cand_q <= tick_cand_d;
       tick_take_q <= tick_take;
@@ -241,7 +297,9 @@ module qd_tagx_trk_res
     done_q <= tc_tx_done;
     acc_q <= tc_tx_acc;
     result_q <= done_q;
-    result_entry_q <= done_entry;
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      result_bank_q[lane] <= done_entry[lane][0];
+    end
     result_id_q <= done_id;
     result_read_q <= done_read;
     tick_prev_q <= tick_cand_q;
