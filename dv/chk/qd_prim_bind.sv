@@ -73,3 +73,15 @@ bind qd_ram_1r1w_copy qd_ram_1r1w_copy_chk #(
     .ren_next  (ren_next),
     .raddr_next(raddr_next)
 );
+
+bind qd_ram_1p_copy qd_ram_1p_copy_chk #(
+    .DEPTH(DEPTH)
+) u_qd_ram_1p_copy_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .en        (en),
+    .we        (we),
+    .addr      (addr),
+    .ren_next  (ren_next),
+    .raddr_next(raddr_next)
+);

@@ -95,7 +95,8 @@ LINT_SIZES := \
   qd_fifo_2w:-GWIDTH=16,-GDEPTH=4 qd_fifo_2w:-GWIDTH=512,-GDEPTH=8 \
   qd_rqueue:-GWIDTH=16,-GDEPTH=256 qd_rqueue:-GWIDTH=160,-GDEPTH=64 qd_rqueue:-GWIDTH=720,-GDEPTH=256 \
   qd_ram_1p:-GDEPTH=64,-GWIDTH=32 qd_ram_1p:-GDEPTH=320,-GWIDTH=300 qd_ram_1p:-GDEPTH=128,-GWIDTH=1152 \
-  qd_ram_1p:-GDEPTH=100,-GWIDTH=60 qd_ram_1r1w:-GDEPTH=32,-GWIDTH=64 qd_ram_1r1w:-GDEPTH=300,-GWIDTH=70 \
+  qd_ram_1p:-GDEPTH=100,-GWIDTH=60 qd_ram_1p_copy:-GDEPTH=64,-GWIDTH=32 qd_ram_1p_copy:-GDEPTH=128,-GWIDTH=1152 \
+  qd_ram_1p_copy:-GDEPTH=512,-GWIDTH=600 qd_ram_1r1w:-GDEPTH=32,-GWIDTH=64 qd_ram_1r1w:-GDEPTH=300,-GWIDTH=70 \
   qd_ram_1r1w:-GDEPTH=64,-GWIDTH=100 qd_secded_dec:-GDATA_W=64 qd_secded_dec:-GDATA_W=128
 
 lint:

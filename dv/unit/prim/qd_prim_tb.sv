@@ -2,7 +2,7 @@
 
 module qd_prim_tb;
 
-  localparam int unsigned CASES = 26;
+  localparam int unsigned CASES = 29;
 
   logic [CASES-1:0] done;
   int unsigned passed[CASES];
@@ -300,6 +300,46 @@ module qd_prim_tb;
       .done  (done[24]),
       .passed(passed[24]),
       .failed(failed[24])
+  );
+
+  // One-port copied pins on flops, on the replay buffer's five macros, and on two rows of three
+  qd_ram_1p_tb_case #(
+      .DEPTH     (64),
+      .WIDTH     (32),
+      .PIN_COPIES(1'b1),
+      .SEED      (46)
+  ) u_1p_copy_flops (
+      .done  (done[26]),
+      .passed(passed[26]),
+      .failed(failed[26])
+  );
+
+  qd_ram_1p_tb_case #(
+      .DEPTH        (128),
+      .WIDTH        (1152),
+      .EXPECT_SHAPE (1),
+      .PIN_COPIES   (1'b1),
+      .EXPECT_COPIES(1'b1),
+      .CYCLES       (4000),
+      .SEED         (47)
+  ) u_1p_copy_replay (
+      .done  (done[27]),
+      .passed(passed[27]),
+      .failed(failed[27])
+  );
+
+  qd_ram_1p_tb_case #(
+      .DEPTH        (512),
+      .WIDTH        (600),
+      .EXPECT_SHAPE (1),
+      .PIN_COPIES   (1'b1),
+      .EXPECT_COPIES(1'b1),
+      .CYCLES       (4000),
+      .SEED         (48)
+  ) u_1p_copy_rows (
+      .done  (done[28]),
+      .passed(passed[28]),
+      .failed(failed[28])
   );
 
   initial begin

@@ -18,6 +18,7 @@ dv/chk/qd_ram_1r1w_chk.sv
 dv/chk/qd_ram_1r1w_copy_chk.sv
 dv/chk/qd_fifo_chk.sv
 dv/chk/qd_ram_1p_chk.sv
+dv/chk/qd_ram_1p_copy_chk.sv
 dv/chk/qd_prim_bind.sv
 dv/chk/qd_tagx_chk.sv
 dv/chk/qd_tagx_trk_order_chk.sv
