@@ -6,7 +6,7 @@ depth 6
 smtbmc yices
 
 [script]
-read_slang -DFORMAL --blackboxed-module qd_ram_1r1w qd_pkg.sv qd_tag_pkg.sv qd_tagx_pkg.sv fakeregfile_64x64.sv qd_ram_1r1w.sv qd_tagx_pick.sv qd_tagx_trk_res.sv qd_tagx_trk.sv qd_tagx_trk_fv.sv --top qd_tagx_trk_fv
+read_slang -DFORMAL --blackboxed-module qd_ram_1r1w --blackboxed-module qd_ram_1r1w_copy qd_pkg.sv qd_tag_pkg.sv qd_tagx_pkg.sv fakeregfile_64x64.sv qd_ram_1r1w.sv qd_ram_1r1w_copy.sv qd_tagx_pick.sv qd_tagx_issue.sv qd_tagx_trk_res.sv qd_tagx_trk.sv qd_tagx_trk_fv.sv --top qd_tagx_trk_fv
 cutpoint -blackbox
 prep -top qd_tagx_trk_fv
 
@@ -16,7 +16,9 @@ rtl/pkg/qd_tag_pkg.sv
 rtl/tag/qd_tagx_pkg.sv
 rtl/models/fakeregfile_64x64.sv
 rtl/prim/qd_ram_1r1w.sv
+rtl/prim/qd_ram_1r1w_copy.sv
 rtl/tag/qd_tagx_pick.sv
+rtl/tag/qd_tagx_issue.sv
 rtl/tag/qd_tagx_trk_res.sv
 rtl/tag/qd_tagx_trk.sv
 formal/qd_tagx_trk_fv.sv

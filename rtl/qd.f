@@ -53,6 +53,7 @@ rtl/proto/qd_axib_mgr.sv
 rtl/proto/qd_axib.sv
 rtl/proto/qd_strm.sv
 rtl/tag/qd_tagx_pick.sv
+rtl/tag/qd_tagx_issue.sv
 rtl/tag/qd_tagx_trk_res.sv
 rtl/tag/qd_tagx_trk.sv
 rtl/tag/qd_tagx_rdat.sv

@@ -138,8 +138,12 @@ module qd_tagx_trk
   // Picks
   logic          [        1:0]                  look_pick_valid;
   logic          [        1:0][      ROW_W-1:0] look_pick_row;
+  logic          [        1:0]                  issue_next_valid;
+  logic          [        1:0][      ROW_W-1:0] issue_next_row;
   logic          [        1:0]                  issue_pick_valid;
   logic          [        1:0][      ROW_W-1:0] issue_pick_row;
+  logic          [        1:0]                  issue_read;
+  logic          [        1:0]                  issue_fresh;
   logic          [        1:0]                  cmp_pick_valid;
   logic          [        1:0][      ROW_W-1:0] cmp_pick_row;
   logic                                         look_load;
@@ -427,13 +431,25 @@ module qd_tagx_trk
         .pick_idx  (look_pick_row[bank])
     );
 
-    qd_tagx_pick u_issue_pick (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .req       (bank_of(issue_req, bank)),
-        .take      (issue_load[bank]),
-        .pick_valid(issue_pick_valid[bank]),
-        .pick_idx  (issue_pick_row[bank])
+    // An untagged request allocated without a wait may issue in the next cycle, as issue_req will show it
+    logic fresh_lane;
+
+    assign fresh_lane = (lane_bank[0] == BANK) ? 1'b0 : 1'b1;
+    assign issue_fresh[bank] = bank_taken[bank] && !bank_wait[bank] && !lane_tagged[fresh_lane] &&
+        !lane_wtags[fresh_lane] && (!lane_read[fresh_lane] || rd_trk_room);
+
+    // Pick the next request a cycle ahead, so the payload read is known a cycle before it is made
+    qd_tagx_issue u_issue_pick (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .req         (bank_of(issue_req, bank)),
+        .load        (issue_load[bank]),
+        .fresh_valid (issue_fresh[bank]),
+        .fresh_idx   (free_row_q[bank]),
+        .next_valid  (issue_next_valid[bank]),
+        .next_idx    (issue_next_row[bank]),
+        .pick_valid_q(issue_pick_valid[bank]),
+        .pick_idx_q  (issue_pick_row[bank])
     );
 
     qd_tagx_pick u_cmp_pick (
@@ -445,20 +461,26 @@ module qd_tagx_trk
         .pick_idx  (cmp_pick_row[bank])
     );
 
-    // Reload a slot only when it is empty or taken, so the RAM output holds the waiting request
-    assign issue_load[bank] = issue_pick_valid[bank] && (!slot_valid_q[bank] || mc_taken);
+    // Reload a slot only when it is empty or taken, so the RAM output holds the waiting request. A
+    // registered read pick is held back when the read-data buffer has lost its room since the pick.
+    assign issue_read[bank] = meta_q[entry_of(issue_pick_row[bank], BANK)].read;
+    assign issue_load[bank] = issue_pick_valid[bank] && (!issue_read[bank] || rd_trk_room) &&
+        (!slot_valid_q[bank] || mc_taken);
 
-    qd_ram_1r1w #(
+    qd_ram_1r1w_copy #(
         .DEPTH(ROWS),
         .WIDTH(PAYLOAD_W)
     ) u_payload (
-        .clk  (clk),
-        .wen  ((take[0] && lane_bank[0] == BANK) || (take[1] && lane_bank[1] == BANK)),
-        .waddr(free_row[bank]),
-        .wdata((lane_bank[0] == BANK) ? lane_payload[0] : lane_payload[1]),
-        .ren  (issue_load[bank]),
-        .raddr(issue_pick_row[bank]),
-        .rdata(bank_rdata[bank])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .wen       ((take[0] && lane_bank[0] == BANK) || (take[1] && lane_bank[1] == BANK)),
+        .waddr     (free_row[bank]),
+        .wdata     ((lane_bank[0] == BANK) ? lane_payload[0] : lane_payload[1]),
+        .ren       (issue_load[bank]),
+        .raddr     (issue_pick_row[bank]),
+        .ren_next  (issue_next_valid[bank]),
+        .raddr_next(issue_next_row[bank]),
+        .rdata     (bank_rdata[bank])
     );
 
     // Build the lookup of the picked head

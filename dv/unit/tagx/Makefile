@@ -16,7 +16,7 @@ TOP_tagx := qd_tagx_tb
 TOP_flt := qd_flt_tb
 SOURCES_tagx := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/unit/tagx/tagx.f))
 SOURCES_flt := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/unit/tagx/flt.f))
-RANDOM_START_tagx := qd_tagx qd_tagx_trk qd_tagx_trk_res qd_tagx_rdat qd_tagx_pick qd_rqueue qd_fifo_2w qd_cport_merge
+RANDOM_START_tagx := qd_tagx qd_tagx_trk qd_tagx_trk_res qd_tagx_rdat qd_tagx_pick qd_tagx_issue qd_rqueue qd_fifo_2w qd_cport_merge
 RANDOM_START_flt := qd_flt qd_flt_tag qd_flt_ring
 
 VERILATE := verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND $(COVERAGE_FLAGS) \

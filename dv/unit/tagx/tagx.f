@@ -8,6 +8,7 @@ rtl/prim/qd_fifo_2w.sv
 rtl/prim/qd_rqueue.sv
 rtl/proto/qd_cport_merge.sv
 rtl/tag/qd_tagx_pick.sv
+rtl/tag/qd_tagx_issue.sv
 rtl/tag/qd_tagx_trk_res.sv
 rtl/tag/qd_tagx_trk.sv
 rtl/tag/qd_tagx_rdat.sv

@@ -12,7 +12,7 @@ include $(ROOT)/dv/cov/cov.mk
 include $(ROOT)/dv/known.mk
 
 SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/unit/tagxc/tagxc.f))
-RANDOM_START_MODULES := qd_tagx qd_tagx_trk qd_tagx_trk_res qd_tagx_rdat qd_tagx_pick qd_rqueue qd_fifo_2w qd_cport_merge qd_tagc
+RANDOM_START_MODULES := qd_tagx qd_tagx_trk qd_tagx_trk_res qd_tagx_rdat qd_tagx_pick qd_tagx_issue qd_rqueue qd_fifo_2w qd_cport_merge qd_tagc
 BINARY = $(BUILD)/obj/Vqd_tagx_tb_cache
 
 .PHONY: all run build sim clean

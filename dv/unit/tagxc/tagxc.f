@@ -17,6 +17,7 @@ rtl/prim/qd_secded_enc.sv
 rtl/prim/qd_secded_dec.sv
 rtl/proto/qd_cport_merge.sv
 rtl/tag/qd_tagx_pick.sv
+rtl/tag/qd_tagx_issue.sv
 rtl/tag/qd_tagx_trk_res.sv
 rtl/tag/qd_tagx_trk.sv
 rtl/tag/qd_tagx_rdat.sv
