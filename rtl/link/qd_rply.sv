@@ -71,6 +71,7 @@ module qd_rply
   logic          [  SEQ_W-1:0] base_q;
   logic          [  SEQ_W-1:0] base_d;
   logic          [  SEQ_W-1:0] send_q;
+  logic          [  SEQ_W-1:0] send_d;
   logic          [  SEQ_W-1:0] start_q;
   logic          [  SEQ_W-1:0] used;
   logic                        running;
@@ -90,6 +91,10 @@ module qd_rply
   logic                        rb_read;
   logic                        rb_write;
   logic          [  ROW_W-1:0] rb_row;
+  logic                        phase_d;
+  qd_rply_slot_t               slot_s2_d;
+  logic                        rb_read_next;
+  logic          [  ROW_W-1:0] rb_row_next;
   logic          [ HALF_W-1:0] rb_rdata;
   logic                        rb_rdata_bad;
   logic                        rb_corrected;
@@ -227,6 +232,21 @@ module qd_rply
     end
   end
 
+  // Announce the next cycle's replay read from the next state, as the RAM's copied pins need it a
+  // cycle early. At x8 the next cycle may hold no advance, and its read is then made but not used.
+  assign phase_d = lsm_tx_adv ? !phase_q : phase_q;
+  assign slot_s2_d = lsm_rp_flush ? '0 : (lsm_tx_adv && plan) ? slot_plan : slot_s2_q;
+
+  always_comb begin
+    if (!phase_d) begin
+      rb_read_next = (send_d != next_d) && !grant_s3_d;
+      rb_row_next  = {send_d[IDX_W-1:0], 1'b0};
+    end else begin
+      rb_read_next = slot_s2_d.replay;
+      rb_row_next  = {slot_s2_d.seq[IDX_W-1:0], 1'b1};
+    end
+  end
+
   qd_rply_rb u_rb (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -234,6 +254,8 @@ module qd_rply
       .rp_rb_read         (rb_read),
       .rp_rb_write        (rb_write),
       .rp_rb_row          (rb_row),
+      .rp_rb_read_next    (rb_read_next),
+      .rp_rb_row_next     (rb_row_next),
       .rp_rb_wdata        (new_half),
       .rb_rp_rdata        (rb_rdata),
       .rb_rp_rdata_bad    (rb_rdata_bad),
@@ -345,6 +367,18 @@ module qd_rply
     end
   end
 
+  // Step the send position
+  always_comb begin
+    send_d = send_q;
+    if (lsm_rp_flush) begin
+      send_d = '0;
+    end else if (restart) begin
+      send_d = restart_seq;
+    end else if (lsm_tx_adv && (replay_go || send_new)) begin
+      send_d = send_q + SEQ_W'(1'b1);
+    end
+  end
+
   // Update the sequence state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -355,15 +389,12 @@ module qd_rply
     end else begin
       next_q <= next_d;
       base_q <= base_d;
+      send_q <= send_d;
 
       if (lsm_rp_flush) begin
-        send_q  <= '0;
         start_q <= '0;
       end else if (restart) begin
-        send_q  <= restart_seq;
         start_q <= restart_seq;
-      end else if (lsm_tx_adv && (replay_go || send_new)) begin
-        send_q <= send_q + SEQ_W'(1'b1);
       end
     end
   end
@@ -415,7 +446,7 @@ module qd_rply
   end
 
   // Register the empty and acknowledged flags from the next state of the range and the slots
-  assign slot_grant_d = !lsm_rp_flush && ((lsm_tx_adv && plan) ? grant : slot_s2_q.grant);
+  assign slot_grant_d = slot_s2_d.grant;
   assign grant_s3_d = !lsm_rp_flush && ((lsm_tx_adv && !plan) ? slot_s2_q.grant : grant_s3_q);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -12,6 +12,8 @@ module qd_rply_rb
     input  logic              rp_rb_read,
     input  logic              rp_rb_write,
     input  logic [ ROW_W-1:0] rp_rb_row,
+    input  logic              rp_rb_read_next,
+    input  logic [ ROW_W-1:0] rp_rb_row_next,
     input  logic [HALF_W-1:0] rp_rb_wdata,
     output logic [HALF_W-1:0] rb_rp_rdata,
     output logic              rb_rp_rdata_bad,
@@ -58,16 +60,21 @@ module qd_rply_rb
     );
   end
 
-  qd_ram_1p #(
+  // Every read is announced a cycle ahead. A write that meets an announced read waits for the next
+  // cycle without one, and a read of its row is answered from the waiting write.
+  qd_ram_1p_copy #(
       .DEPTH(ROWS),
       .WIDTH(RAM_W)
   ) u_ram (
-      .clk  (clk),
-      .en   (lsm_tx_adv && (rp_rb_read || rp_rb_write)),
-      .we   (rp_rb_write),
-      .addr (rp_rb_row),
-      .wdata(ram_wdata),
-      .rdata(ram_rdata)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .en        (lsm_tx_adv && (rp_rb_read || rp_rb_write)),
+      .we        (rp_rb_write),
+      .addr      (rp_rb_row),
+      .wdata     (ram_wdata),
+      .ren_next  (rp_rb_read_next),
+      .raddr_next(rp_rb_row_next),
+      .rdata     (ram_rdata)
   );
 
   // Track the read in flight

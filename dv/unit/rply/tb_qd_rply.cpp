@@ -641,12 +641,19 @@ std::vector<Scenario> scenarios(uint64_t seed) {
     sc.fill = 1.0;
     sc.traffic = 1500;
     auto done = std::make_shared<bool>(false);
-    sc.corrupt = [done](Bench& b, int s, const Half& h) {
+    auto pending = std::make_shared<bool>(false);
+    sc.corrupt = [done, pending](Bench& b, int s, const Half& h) {
       if (s != 0 || *done || h.half1 || h.stream() != 1 || h.seq() != 40) return false;
       *done = true;
+      *pending = true;
+      return true;
+    };
+    // Flip the stored bits in the next cycle, when the write of half 1 has reached the RAM
+    sc.hook = [pending](Bench& b) {
+      if (!*pending) return;
+      *pending = false;
       b.flip(0, 80, 5 * kCodeBits + 17);
       b.flip(0, 81, 9 * kCodeBits + 3);
-      return true;
     };
     sc.verdict = [](Bench& b) {
       return b.evt_count[0][kRbCorrected] == 2 && b.evt_count[0][kRbUncorrectable] == 0 &&
