@@ -46,9 +46,11 @@ Units
      - APB4 registers, error counters, interrupt, tag registers and the fault ring
 
 The primitives in ``rtl/prim`` are the FIFOs (``qd_fifo``, ``qd_fifo_2w``), the RAM-backed receive queue
-(``qd_rqueue``), the RAM wrappers (``qd_ram_1p``, ``qd_ram_1r1w``, ``qd_ram_1r1w_copy``), the SECDED encoder and
-decoder and the reset synchronizer. The RAM wrappers use flops up to 4,096 bits and tile ASAP7 ``fakeram7`` (one-port) or
-``fakeregfile`` (1R1W) macros above that. ``rtl/models`` holds the project's own simulation models of those macros.
+(``qd_rqueue``), the RAM wrappers (``qd_ram_1p``, ``qd_ram_1p_copy``, ``qd_ram_1r1w``, ``qd_ram_1r1w_copy``), the
+SECDED encoder and decoder and the reset synchronizer. The RAM wrappers use flops up to 4,096 bits and tile ASAP7
+``fakeram7`` (one-port) or ``fakeregfile`` (1R1W) macros above that. ``rtl/models`` holds the project's own simulation
+models of those macros.
+
 
 The 1R1W wrapper with copied pins (``qd_ram_1r1w_copy``) drives every macro address, enable and write-data pin
 of an array of more than four macros from copy registers that no logic reads, so that no register fans out to a
@@ -75,7 +77,17 @@ they read without a read at the port, the wrapper holds its last answer in a reg
 contents returned by a read beside a write to the same word, and the hold of read data until the next read are
 therefore those of ``qd_ram_1r1w``, and the bound checker asserts that every read was announced. The receive queue
 (``qd_rqueue``) announces a read of each bank at the bank's next head whenever entries may be in the RAM, with the
-address prepared for every pop count. The replay buffer and the tag checker's payload RAMs do not use copies yet.
+address prepared for every pop count.
+
+The one-port wrapper with copied pins (``qd_ram_1p_copy``) does the same for ``fakeram7`` arrays. Its ports are
+those of ``qd_ram_1p`` with ``rst_n``, ``ren_next`` and ``raddr_next`` added, used as above. Each group of up to 16
+macros of a row gets its own copy of the enable, write enable and address. An announced read takes the macros in the
+next cycle, and a write waits in the wrapper's own register until the first cycle for which no read was announced,
+which is the next cycle at the earliest. A read of the word that a waiting write is to fill is answered from that
+register. The wrapper holds one waiting write, so a second write must not arrive while the first still waits, and
+the bound checker asserts this beside the announcement of every read. The read latency and the hold of read data
+until the next read are those of ``qd_ram_1p``. The replay buffer uses this wrapper, and the tag checker's payload
+RAMs use the 1R1W one.
 
 Pipelines
 ---------
@@ -292,8 +304,16 @@ is always stored and sent, if need be as part of a replay that started meanwhile
 The replay buffer is one one-port RAM of 128 rows of 16 words of 64 bits with 8 SECDED check bits each. A new flit's
 halves are written in cycle s3. A replay reads the RAM two cycles ahead, and the corrected data is registered, so the
 transmit choice in cycle s3 is a three-way multiplexer of registers. Because the RAM has one port, a replay cannot
-use the flit slot right after a granted one and starts one flit later. A half with an uncorrectable error is sent as
-all ones, so the peer sees a reserved stream code or invalid slot kinds and never accepts it, and the link resets.
+use the flit slot right after a granted one and starts one flit later.
+
+The RAM sits in the one-port wrapper with copied pins. The replay unit announces each replay read a cycle ahead, from
+the next state of its flit phase, slots and send position. At x8 the cycle after an advance has no advance, so the
+macros read there too and the wrapper keeps the port's read data. A new half reaches the macros a cycle after s3. When
+a replay starts two slots after a granted flit, its first read meets the write of that flit's half 1, so the write
+waits until the replay's reads end, and a replay of that flit takes half 1 from the waiting write. A half with an
+uncorrectable error is sent as all ones, so the peer sees a reserved stream code or invalid slot kinds and never
+accepts it, and the link resets.
+
 
 The receive side accepts a flit when both halves' CRCs are good, it is a payload flit and its sequence number is the
 next expected one. A good duplicate is dropped without a NAK. A bad CRC or a sequence gap opens an error episode: the
@@ -619,7 +639,7 @@ the take selects one result, so the request valid from ``qd_cport`` does not fee
 registered and is high only while each bank has such a free row, so a full tracker stops the home's request queue and
 nothing is dropped. The line address, identifier and lookup fields of an entry are flops. The fields that ``mc_req``
 needs (opcode, identifier, line address, byte mask and line) are written into a 1R1W RAM per bank, so the held write
-data stays out of flops.
+data stays out of flops. A bank's RAM takes ten macros, so it is the 1R1W wrapper with copied pins.
 
 Same-line order is kept by a chain per line. Each entry carries a tail flag and a predecessor number. A new request
 compares its line address with the tail entries only, 64 compares a lane, and lane 1 also compares with lane 0. A hit
@@ -678,8 +698,9 @@ The ticket returns to the pool with its result.
 The fields that the compare and the fault record need (line address, opcode, tag op, pointer tag, granules, check,
 fetch and mode) are written by identifier when a tagged request is taken, so nothing about a read stays in its entry
 once the entry is freed. They are kept in four 1R1W RAMs of 256 rows: each bank writes its own pair, and each result
-lane reads one RAM of each pair and takes the bank's copy. A requester does not reuse an identifier before its
-completion has been taken, so a row holds its request until the result has been compared.
+lane reads one RAM of each pair, checks both, and the entry's bank picks one outcome. The write is registered and
+reaches the RAMs a cycle after the take, long before the lookup can return. A requester does not reuse an identifier
+before its completion has been taken, so a row holds its request until the result has been compared.
 
 Pipeline
 ^^^^^^^^
@@ -694,7 +715,7 @@ Pipeline
        event
    * - t1
      - Heads picked for lookup (one even, one odd entry, round robin) into the pick registers, with their line
-       address and tag fields. Heads picked for ``mc_req`` and their payload RAM read
+       address and tag fields. The ``mc_req`` pick register of each bank reads the payload RAM
    * - t2
      - Request valid at ``mc_req`` from the RAM output. Tag-line number computed from the pick registers and the
        lookup register loaded
@@ -707,7 +728,8 @@ Pipeline
    * - tn
      - Lookup result taken from the tag cache and registered. Either lane may carry a result alone
    * - tn + 1
-     - Ticket table read, ticket freed, a read's entry marked as answered, fields read by identifier
+     - Ticket table read, ticket freed, a read's entry marked as answered, fields read by identifier, a write's
+       entry decoded
    * - tn + 2
      - Result compared, a write's entry updated, read result stored by identifier, fault record and mismatch event
        registered
@@ -715,12 +737,18 @@ Pipeline
 Each bank has one output slot at ``mc_req``, the read port of its RAM. A slot is reloaded only when it is empty or
 ``mc_req`` takes it, so the payload stays stable while it waits. A read is picked for a slot only while the read data
 buffer has a line for it (see Read data). The slots hold different lines, so their lane order
-is free. The idle path adds two cycles between ``qd_cport`` and ``mc_req``. A checked read is picked for
-``mc_req`` one cycle after its lookup has been picked, and a checked write or a store one cycle after its result
-has been compared. The pick registers move into the lookup register whenever it is empty or taken, and they
-are loaded whenever they are empty or move on, so a stalled tag cache holds at most four picked lookups. The
-protected base is registered before the subtraction, so a change of ``PROT_BASE`` reaches the lookups a cycle
-later.
+is free.
+
+The pick for a slot is registered, because the payload RAM must know its read a cycle ahead. Each bank searches its
+heads for the next cycle both with and without the registered pick, and the slot's load only selects one result, so
+the late ``mc_req`` ready never reaches the search. A request taken without a wait and without a lookup is offered to
+the pick register in the cycle it is taken when no older head asks, so the idle path adds two cycles between
+``qd_cport`` and ``mc_req``. A registered read pick is loaded only while the read data buffer still has a line for it.
+A checked read reaches its slot two cycles after its lookup has been picked, and a checked write or a store two cycles
+after its result has been compared. The pick registers move into the lookup register whenever it is empty or taken,
+and they are loaded whenever they are empty or move on, so a stalled tag cache holds at most four picked lookups. The
+protected base is registered before the subtraction, so a change of ``PROT_BASE`` reaches the lookups a cycle later.
+
 
 The lookup result holds the four tags of the line and its damaged granules. A touched granule (every granule for a
 fetch, the ``gmask`` granules otherwise) that is damaged gives ``ST_TAG_ERR``. Otherwise a check compares the

@@ -217,6 +217,13 @@ Below +100 ps, after it, are only 9 bits of the directory's write data (+88.6 ps
 victim choice) and 9 bits of the waiting table's tags (+74.6 ps, a path that the change did not touch). The whole
 design has not been synthesized again on this RTL.
 
+``make synth TOP=qd_tagx`` gave -122.0 ps at the tracker's ``need_mem_q`` once the read data queue had copied pins.
+The path ran from a result lane's bank bit through the select of the field RAMs' output, the compare, and the decode
+of the entry number into the write flags of all 64 entries. With the changes listed below it gives +130.6 ps and no
+path under +100 ps, the worst at a wait flag from the request port. ``make synth TOP=qd_rply`` gives +162.6 ps with
+the replay buffer's copied pins, the worst at the address copies, from the acknowledged base through the restart
+and the next send position.
+
 The other failing paths run through the packer's take: from the open frame's size, the credit debit or a queue
 head through the fit and the take, into the pops of the transmit queues, the credit unit's debit and the packer's own counts. The pops
 reach the queues 1,890 to 2,020 ps after the clock edge, and each queue adds three to six gates. The fixes not yet
@@ -252,7 +259,10 @@ Every change below keeps the latency and throughput that the tests measure, and 
        log-deep tree of carry pairs. The ticket table is written a cycle after the pick, a successor stops waiting a
        cycle after its predecessor is freed, and each bank's free row is searched with and without the row that it
        offers, so the late take only selects. A new request's wait flag is written by bank through the one-hot tail
-       match. The read data queue's reserved-line count and output select start from flops.
+       match. The read data queue's reserved-line count and output select start from flops. Each result lane checks
+       both banks' fields and the entry's bank picks the outcome, a write's entry is decoded one-hot a stage early,
+       and the field RAMs take their write a cycle after the take. The pick for ``mc_req`` is registered for the
+       payload RAM's copied pins and searched with and without the registered pick, so the slot's load only selects.
    * - Packer
      - The take is fitted into the open frame and into a new frame, and the flit phase selects late. The open frame's
        size is kept in carry-save form, and the rooms come from its terms with one carry chain. Whether a head fits
@@ -276,7 +286,8 @@ Every change below keeps the latency and throughput that the tests measure, and 
      - The two-lane FIFO prepares its count, flags and read pointers for every pop count and push step, and the
        receive queue plans its next state for every pop count, so the pops only select. The 1R1W RAM keeps the
        answering row one-hot. The receive queues drive the pins of their RAMs from copy registers
-       (``qd_ram_1r1w_copy``), with the next read address prepared for every pop count.
+       (``qd_ram_1r1w_copy``), with the next read address prepared for every pop count. The replay buffer does the
+       same through ``qd_ram_1p_copy``, with each read announced from the replay unit's next state.
    * - Register block
      - The counters add an increment registered a cycle earlier, and the fault address add is split at bit 24.
 

@@ -124,7 +124,7 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | 16-byte tag stores over 1 MB, then a flush: tag-line reads, and tag-line writes per 128 granules | no reads, at most 1 write | 0 reads, 1.0 write | `make test` (`dv/top`, targets_tag_flush) |
 | All 64-byte reads home to host, every read checked in sync mode, lines per flit at the host port | at least 2.85 | 3.000 | `make test` (`dv/top`, targets_tag_checked_throughput) |
 | The same with 170 cycles of memory latency, which the read-data buffer covers at the full read rate | none, reported | 1.965 | `make test` (`dv/top`, tag_checked_slow_memory) |
-| Checked reads on sequential lines at the memory controller, tag checker with the tag cache, lines a cycle | at least 1.43 | 1.963 to 1.970 (1.49 at 170 cycles of memory latency) | `make test` (`dv/unit/tagxc`) |
+| Checked reads on sequential lines at the memory controller, tag checker with the tag cache, lines a cycle | at least 1.43 | 1.957 to 1.967 (1.48 at 170 cycles of memory latency) | `make test` (`dv/unit/tagxc`) |
 | Reads home to host at x8 against x16, lines a cycle at the host port | about half | 0.750 against 1.500 | `make test` (`dv/top`, degrade_retrain_credits) |
 | AXI W and R beats, and stream beats each way, with the link to themselves | one a cycle | 1.000 | `make test` (`dv/top`, targets_axi_rate) |
 | Home's protocol shares of half-slots with every class backlogged, coherent, AXI and stream, at the weights 4-2-2, 1-2-2 and 1-15-15 | within 0.10 of 0.50 0.25 0.25, 0.20 0.40 0.40 and 0.03 0.48 0.48 | 0.49 0.27 0.24, 0.21 0.41 0.39 and 0.06 0.49 0.45 | `make test` (`dv/top`, targets_axi_share) |
@@ -169,18 +169,20 @@ counted. The figures for each unit, from the same run, are:
   the address pins of the bank's mask and data macros through one unbuffered inverter, since those RAMs are built
   four `fakeregfile_64x64` rows deep. Every macro pin of the tag cache is now driven by a register of its own, and
   `make synth TOP=qd_tagc` then gives the tag cache +74.6 ps, but the whole design has not been synthesized again on
-  that RTL. The others run from the coherent port's request head flags through the packer's take into the transmit
-  queues' pops, the credit debit and the packer's own counts (-184.5 ps in the AXI bridge, -134.2 ps in the packer,
+  that RTL. The same holds for the replay buffer and the tag checker's payload RAMs, whose pins now come from copy
+  registers too: `make synth TOP=qd_tagx` gives +130.6 ps and `make synth TOP=qd_rply` +162.6 ps. The others run
+  from the coherent port's request head flags through the packer's take into the transmit queues' pops, the credit
+  debit and the packer's own counts (-184.5 ps in the AXI bridge, -134.2 ps in the packer,
   -130.6 ps in the coherent port). The best whole-design figure of this round was
   -129.3 ps, before the RAM wrapper change, and of the round before -71.3 ps. Two rounds of fixes have not met the
   clock, so this release is not stated as 1.0. Every unit meets the clock at both corners after its own layout.
   `doc/timing.rst` gives the paths and the fixes not yet made.
-- Macro pins: the receive queues drive the address, enable and write-data pins of their RAMs from copy registers,
-  each driving at most 16 macro pins and no logic, but the replay buffer (five `fakeram7_256x256`) and the tag
-  checker's two payload RAMs (ten `fakeregfile_64x64` each) still drive them from logic. The replay buffer's one-port
-  RAM cannot take its writes a cycle late without meeting the replay reads that follow a granted flit, so its
-  schedule must change first. The tracker picks the payload row to read in the cycle of the read, so no register
-  holds the next read address.
+- Macro pins: every RAM of more than four macros drives its address, enable and write-data pins from copy
+  registers, each driving at most 16 macro pins and no logic. In the replay buffer a write that meets the first read
+  of a replay waits in the one-port wrapper until the replay's reads end. The tag checker's pick for the
+  memory-controller port is registered for its payload RAM, so a checked read reaches that port two cycles after its
+  lookup is picked, and a checked write two cycles after its result. Neither change was run in the whole-design
+  synthesis or in `make pnr`.
 - Layout: every unit is laid out clean and proved equal to its RTL, but the whole design was not laid out, and the
   top level's own logic (reset synchronizer, strap register and port gates) is in no unit's layout, only in the
   netlist of `make gls` and `make xcheck`. Each unit's port delays count from its first flop by name and give the
