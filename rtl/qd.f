@@ -13,6 +13,7 @@ rtl/prim/qd_rst_sync.sv
 rtl/prim/qd_fifo.sv
 rtl/prim/qd_fifo_2w.sv
 rtl/prim/qd_ram_1p.sv
+rtl/prim/qd_ram_1p_copy.sv
 rtl/prim/qd_ram_1r1w.sv
 rtl/prim/qd_ram_1r1w_copy.sv
 rtl/prim/qd_rqueue.sv
@@ -52,6 +53,7 @@ rtl/proto/qd_axib_mgr.sv
 rtl/proto/qd_axib.sv
 rtl/proto/qd_strm.sv
 rtl/tag/qd_tagx_pick.sv
+rtl/tag/qd_tagx_issue.sv
 rtl/tag/qd_tagx_trk_res.sv
 rtl/tag/qd_tagx_trk.sv
 rtl/tag/qd_tagx_rdat.sv

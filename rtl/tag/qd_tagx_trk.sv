@@ -138,8 +138,12 @@ module qd_tagx_trk
   // Picks
   logic          [        1:0]                  look_pick_valid;
   logic          [        1:0][      ROW_W-1:0] look_pick_row;
+  logic          [        1:0]                  issue_next_valid;
+  logic          [        1:0][      ROW_W-1:0] issue_next_row;
   logic          [        1:0]                  issue_pick_valid;
   logic          [        1:0][      ROW_W-1:0] issue_pick_row;
+  logic          [        1:0]                  issue_read;
+  logic          [        1:0]                  issue_fresh;
   logic          [        1:0]                  cmp_pick_valid;
   logic          [        1:0][      ROW_W-1:0] cmp_pick_row;
   logic                                         look_load;
@@ -156,9 +160,7 @@ module qd_tagx_trk
   logic          [        1:0]                  tick_take;
   logic          [        1:0][   TICKET_W-1:0] tick_cand_q;
   logic                                         tick_ok_q;
-  logic          [        1:0]                  result_valid_q;
-  logic          [        1:0][TRK_ENTRY_W-1:0] result_entry_q;
-  logic          [        1:0]                  result_read_q;
+  logic          [        1:0][    ENTRIES-1:0] result_write_q;
   logic          [        1:0][      RES_W-1:0] done_res;
   logic          [        1:0]                  mismatch_event;
 
@@ -429,13 +431,25 @@ module qd_tagx_trk
         .pick_idx  (look_pick_row[bank])
     );
 
-    qd_tagx_pick u_issue_pick (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .req       (bank_of(issue_req, bank)),
-        .take      (issue_load[bank]),
-        .pick_valid(issue_pick_valid[bank]),
-        .pick_idx  (issue_pick_row[bank])
+    // An untagged request allocated without a wait may issue in the next cycle, as issue_req will show it
+    logic fresh_lane;
+
+    assign fresh_lane = (lane_bank[0] == BANK) ? 1'b0 : 1'b1;
+    assign issue_fresh[bank] = bank_taken[bank] && !bank_wait[bank] && !lane_tagged[fresh_lane] &&
+        !lane_wtags[fresh_lane] && (!lane_read[fresh_lane] || rd_trk_room);
+
+    // Pick the next request a cycle ahead, so the payload read is known a cycle before it is made
+    qd_tagx_issue u_issue_pick (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .req         (bank_of(issue_req, bank)),
+        .load        (issue_load[bank]),
+        .fresh_valid (issue_fresh[bank]),
+        .fresh_idx   (free_row_q[bank]),
+        .next_valid  (issue_next_valid[bank]),
+        .next_idx    (issue_next_row[bank]),
+        .pick_valid_q(issue_pick_valid[bank]),
+        .pick_idx_q  (issue_pick_row[bank])
     );
 
     qd_tagx_pick u_cmp_pick (
@@ -447,20 +461,26 @@ module qd_tagx_trk
         .pick_idx  (cmp_pick_row[bank])
     );
 
-    // Reload a slot only when it is empty or taken, so the RAM output holds the waiting request
-    assign issue_load[bank] = issue_pick_valid[bank] && (!slot_valid_q[bank] || mc_taken);
+    // Reload a slot only when it is empty or taken, so the RAM output holds the waiting request. A
+    // registered read pick is held back when the read-data buffer has lost its room since the pick.
+    assign issue_read[bank] = meta_q[entry_of(issue_pick_row[bank], BANK)].read;
+    assign issue_load[bank] = issue_pick_valid[bank] && (!issue_read[bank] || rd_trk_room) &&
+        (!slot_valid_q[bank] || mc_taken);
 
-    qd_ram_1r1w #(
+    qd_ram_1r1w_copy #(
         .DEPTH(ROWS),
         .WIDTH(PAYLOAD_W)
     ) u_payload (
-        .clk  (clk),
-        .wen  ((take[0] && lane_bank[0] == BANK) || (take[1] && lane_bank[1] == BANK)),
-        .waddr(free_row[bank]),
-        .wdata((lane_bank[0] == BANK) ? lane_payload[0] : lane_payload[1]),
-        .ren  (issue_load[bank]),
-        .raddr(issue_pick_row[bank]),
-        .rdata(bank_rdata[bank])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .wen       ((take[0] && lane_bank[0] == BANK) || (take[1] && lane_bank[1] == BANK)),
+        .waddr     (free_row[bank]),
+        .wdata     ((lane_bank[0] == BANK) ? lane_payload[0] : lane_payload[1]),
+        .ren       (issue_load[bank]),
+        .raddr     (issue_pick_row[bank]),
+        .ren_next  (issue_next_valid[bank]),
+        .raddr_next(issue_next_row[bank]),
+        .rdata     (bank_rdata[bank])
     );
 
     // Build the lookup of the picked head
@@ -551,9 +571,7 @@ module qd_tagx_trk
       .tc_tx_acc_valid   (tc_tx_acc_valid),
       .tc_tx_acc         (tc_tx_acc),
       .answer_set        (answer_set),
-      .result_valid_q    (result_valid_q),
-      .result_entry_q    (result_entry_q),
-      .result_read_q     (result_read_q),
+      .result_write_q    (result_write_q),
       .done_res          (done_res),
       .mismatch_event    (mismatch_event),
       .trk_rd_done_valid (trk_rd_done_valid),
@@ -581,11 +599,9 @@ module qd_tagx_trk
     done_set = answer_set;
     suppress_set = '0;
     for (int unsigned lane = 0; lane < 2; lane++) begin
-      if (result_valid_q[lane] && !result_read_q[lane]) begin
-        done_set[result_entry_q[lane]] = 1'b1;
-        if (done_res[lane] != RES_OK) begin
-          suppress_set[result_entry_q[lane]] = 1'b1;
-        end
+      done_set = done_set | result_write_q[lane];
+      if (done_res[lane] != RES_OK) begin
+        suppress_set = suppress_set | result_write_q[lane];
       end
     end
   end
@@ -634,9 +650,11 @@ module qd_tagx_trk
           need_cmp_q[e] <= 1'b1;
         end
       end
-      for (int unsigned lane = 0; lane < 2; lane++) begin
-        if (result_valid_q[lane] && !result_read_q[lane]) begin
-          res_q[result_entry_q[lane]] <= done_res[lane];
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        for (int unsigned lane = 0; lane < 2; lane++) begin
+          if (result_write_q[lane][e]) begin
+            res_q[e] <= done_res[lane];
+          end
         end
       end
       for (int unsigned lane = 0; lane < 2; lane++) begin

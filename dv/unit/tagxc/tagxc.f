@@ -17,6 +17,7 @@ rtl/prim/qd_secded_enc.sv
 rtl/prim/qd_secded_dec.sv
 rtl/proto/qd_cport_merge.sv
 rtl/tag/qd_tagx_pick.sv
+rtl/tag/qd_tagx_issue.sv
 rtl/tag/qd_tagx_trk_res.sv
 rtl/tag/qd_tagx_trk.sv
 rtl/tag/qd_tagx_rdat.sv
@@ -36,6 +37,7 @@ dv/chk/qd_fifo_chk.sv
 dv/chk/qd_fifo_2w_chk.sv
 dv/chk/qd_rqueue_chk.sv
 dv/chk/qd_ram_1p_chk.sv
+dv/chk/qd_ram_1p_copy_chk.sv
 dv/chk/qd_ram_1r1w_chk.sv
 dv/chk/qd_ram_1r1w_copy_chk.sv
 dv/chk/qd_prim_bind.sv
