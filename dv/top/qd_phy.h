@@ -4,6 +4,7 @@
 
 #include <zlib.h>
 
+#include <algorithm>
 #include <cstdint>
 #include <deque>
 #include <functional>
@@ -64,6 +65,9 @@ class FlitMonitor {
   std::function<void(const int* pool_count, int halves, uint64_t cycle)> on_flit;
   int proto_halves[3] = {0, 0, 0};
 
+  // Per accepted new flit: the credits it spends in each pool, its header's credit returns and its sequence number
+  std::function<void(const int* debits, uint32_t returns, unsigned seq, uint64_t cycle)> on_credit;
+
   // Forget the session, but keep the framing, which only a link rise sets
   void restart() {
     have_seq_ = false;
@@ -105,6 +109,7 @@ class FlitMonitor {
   std::deque<size_t> pending_;  // log index of each line still missing data slots
   std::map<uint8_t, std::vector<uint32_t>> stored_;
   std::vector<int> slot_count_;
+  int flit_classes_[16] = {};  // messages of the last decoded flit by class
 
   void fail(const std::string& text) {
     if (error) error(name + ": " + text);
@@ -180,7 +185,17 @@ class FlitMonitor {
     stored_.erase(uint8_t(seq - 64));
     stored_[uint8_t(seq)] = image;
     ++new_flits;
+    uint64_t writes[2] = {kinds[MK_C_WREQ], kinds[MK_A_WREQ]};
     decode(h0, h1, slot_map, cycle, seq);
+    if (on_credit) {
+      int debits[10];
+      for (int p = 0; p < 10; ++p) debits[p] = flit_classes_[p];
+
+      // Writes also spend C_WD and A_WD
+      debits[1] = int(kinds[MK_C_WREQ] - writes[0]);
+      debits[6] = int(kinds[MK_A_WREQ] - writes[1]);
+      on_credit(debits, uint32_t(crd), seq, cycle);
+    }
   }
 
   size_t record(const FlitMsg& msg) {
@@ -326,6 +341,7 @@ class FlitMonitor {
       half_message(h0, h1, s, 0, cycle, class_count, where);
       half_message(h0, h1, s, 1, cycle, class_count, where);
     }
+    std::copy(class_count, class_count + 16, flit_classes_);
     const int* c = class_count;
     proto_halves[0] = 2 * c[0] + 2 * c[2] + c[3] + c[4] + mask_halves + data_halves[0];
     proto_halves[1] = 2 * c[5] + c[7] + c[8] + data_halves[1];
@@ -446,6 +462,10 @@ class Phy {
 
   // Test hook that may change a transmitted half after the monitor has seen it
   std::function<void(int die, int half, uint32_t* data, uint64_t now)> tamper;
+
+  // Test hooks that may hold a sideband message past its due cycle, and that see each one delivered
+  std::function<uint64_t(int from, uint32_t msg, uint64_t due)> sb_schedule;
+  std::function<void(int to, uint32_t msg, uint64_t now)> sb_delivered;
   std::vector<std::pair<uint64_t, uint32_t>> sb_log[2];
 
   void start(uint64_t seed) {
@@ -559,6 +579,7 @@ class Phy {
         io[d].sb_rx_valid = true;
         io[d].sb_rx_msg = queue.front().second;
         queue.pop_front();
+        if (sb_delivered) sb_delivered(d, io[d].sb_rx_msg, now);
       }
       if (cfg.sb_ready_period > 0)
         io[d].sb_tx_ready = now % uint64_t(cfg.sb_ready_period) == 0;
@@ -608,7 +629,9 @@ class Phy {
     // Sideband
     for (int d = 0; d < 2; ++d) {
       if (io[d].sb_tx_valid && io[d].sb_tx_ready && io[d].rst_n) {
-        sb_queue_[d].push_back({now + cfg.sb_latency, io[d].sb_tx_msg});
+        uint64_t due = now + uint64_t(cfg.sb_latency);
+        if (sb_schedule) due = std::max(due, sb_schedule(d, io[d].sb_tx_msg, due));
+        sb_queue_[d].push_back({due, io[d].sb_tx_msg});
         sb_log[d].push_back({now, io[d].sb_tx_msg});
         if (sb_note) {
           static const char* names[16] = {"NONE", "PARAM", "SEQ_SYNC", "DRAINED", "CRD_INIT", "CRD_DONE", "LP_REQ",
