@@ -323,11 +323,11 @@ class HostAgent {
     reserved[id] = false;
   }
 
-  // Answer a snoop from the cache
-  void snoop(const Snp& s, int epoch) {
+  // Answer a snoop from the cache, tagging the answer with the bench's record of the snoop
+  void snoop(const Snp& s, int64_t tag) {
     auto found = cache.find(s.laddr);
     if (found == cache.end()) {
-      srsp.push(Rsp{RSP_SNP_I, s.id, ST_OK}, epoch);
+      srsp.push(Rsp{RSP_SNP_I, s.id, ST_OK}, tag);
       answered++;
       return;
     }
@@ -339,9 +339,9 @@ class HostAgent {
       d.id = s.id;
       d.atag = line.tags;
       d.data = line.data;
-      sdat.push(d, epoch);
+      sdat.push(d, tag);
     } else {
-      srsp.push(Rsp{uint8_t(s.op == SNP_INV ? RSP_SNP_I : RSP_SNP_S), s.id, ST_OK}, epoch);
+      srsp.push(Rsp{uint8_t(s.op == SNP_INV ? RSP_SNP_I : RSP_SNP_S), s.id, ST_OK}, tag);
     }
     if (s.op == SNP_INV) cache.erase(found);
     else if (s.op == SNP_SHARED) line.state = 1;

@@ -86,6 +86,7 @@ template <class T> struct Expect {
   T msg;
   int64_t token;
   int epoch;
+  uint64_t taken = 0;  // cycle the sending port took it
 };
 
 // Compare requests on the fields each opcode defines
@@ -127,6 +128,7 @@ class Bench {
   bool window_left_active = false;
   int window_die = -1;
   uint64_t window_release = 0;
+  uint64_t window_start = 0;
   std::vector<Token> tokens;
   uint64_t lost_messages = 0;
   std::vector<BenchUnit*> units;
@@ -207,6 +209,7 @@ class Bench {
 
   void open_window(int die) {
     window_open = true;
+    window_start = now;
     window_die = die;
     window_left_active = false;
     window_release = now;
@@ -386,6 +389,7 @@ class Bench {
   std::deque<Expect<Snp>> fifo_snp_;
   std::deque<Expect<Rsp>> fifo_cmp_, fifo_srsp_;
   std::deque<Expect<Dat>> fifo_rdat_, fifo_sdat_;
+  std::vector<Expect<Snp>> answered_;  // snoops delivered to the host, by the tag of their answers
   int reported_assertions_ = 0;
 
   template <class T> bool skippable(const Expect<T>& e) const {
@@ -401,11 +405,14 @@ class Bench {
       }
   }
 
-  // Match a delivered message with the oldest one sent on its channel
-  template <class T> bool match(std::deque<Expect<T>>& fifo, const T& seen, Expect<T>& out, const char* port) {
+  // Match a delivered message with the oldest one sent on its channel. A completion names the request it must belong
+  // to, so that one cut by a link reset is not taken for a later one that looks the same.
+  template <class T>
+  bool match(std::deque<Expect<T>>& fifo, const T& seen, Expect<T>& out, const char* port, int64_t token = -1) {
+    auto fits = [&](const Expect<T>& e) { return same(e.msg, seen) && (token < 0 || e.token < 0 || e.token == token); };
     while (!fifo.empty()) {
       Expect<T>& front = fifo.front();
-      if (same(front.msg, seen)) {
+      if (fits(front)) {
         out = front;
         fifo.pop_front();
         return true;
@@ -415,7 +422,7 @@ class Bench {
       fifo.pop_front();
     }
     for (size_t i = 0; i < fifo.size() && i < 512; ++i)
-      if (same(fifo[i].msg, seen)) {
+      if (fits(fifo[i])) {
         fail("%s delivered %s out of order, expected %s first", port, str(seen).c_str(), str(fifo.front().msg).c_str());
         out = fifo[i];
         fifo.erase(fifo.begin() + i);
@@ -594,20 +601,28 @@ class Bench {
       if (verbose) say("rq_req %s", str(item.msg).c_str());
     }
 
-    // Snoop answers taken
+    // Snoop answers taken. An answer taken once a link reset is over, to a snoop from before it, is discarded by
+    // the host and never reaches the home, and it may look exactly like the answer to a new snoop of its identifier.
     for (auto& item : host.srsp.taken(p.rq_srsp)) {
-      fifo_srsp_.push_back({item.msg, -1, int(item.tag)});
+      const Expect<Snp>& snoop = answered_[size_t(item.tag)];
+      if (!window_open && snoop.taken < window_start) continue;
+      fifo_srsp_.push_back({item.msg, -1, snoop.epoch});
       take_cycle[{CH_SRSP, item.msg.id}] = now;
     }
     for (auto& item : host.sdat.taken(p.rq_sdat)) {
-      fifo_sdat_.push_back({item.msg, -1, int(item.tag)});
+      const Expect<Snp>& snoop = answered_[size_t(item.tag)];
+      if (!window_open && snoop.taken < window_start) continue;
+      fifo_sdat_.push_back({item.msg, -1, snoop.epoch});
       take_cycle[{CH_SDAT, item.msg.id}] = now;
     }
 
     // Snoops delivered
     if (p.rq_snp.valid && p.rq_snp.ready) {
       Expect<Snp> e;
-      if (match(fifo_snp_, p.rq_snp.msg, e, "rq_snp")) host.snoop(p.rq_snp.msg, e.epoch);
+      if (match(fifo_snp_, p.rq_snp.msg, e, "rq_snp")) {
+        answered_.push_back(e);
+        host.snoop(p.rq_snp.msg, int64_t(answered_.size() - 1));
+      }
     }
 
     // Completions delivered
@@ -660,11 +675,11 @@ class Bench {
         int64_t matched = -1;
         if (rsp) {
           Expect<Rsp> e;
-          if (!match(fifo_cmp_, *rsp, e, port)) return;
+          if (!match(fifo_cmp_, *rsp, e, port, token)) return;
           matched = e.token;
         } else {
           Expect<Dat> e;
-          if (!match(fifo_rdat_, *dat, e, port)) return;
+          if (!match(fifo_rdat_, *dat, e, port, token)) return;
           matched = e.token;
         }
         if (matched != token) {
@@ -732,15 +747,21 @@ class Bench {
 
     // Snoops and completions taken
     for (auto& item : mc.snp.taken(p.mc_snp)) {
-      fifo_snp_.push_back({item.msg, -1, mc.open_snoops.count(item.msg.id) ? mc.open_snoops[item.msg.id].epoch : epoch});
+      fifo_snp_.push_back(
+          {item.msg, -1, mc.open_snoops.count(item.msg.id) ? mc.open_snoops[item.msg.id].epoch : epoch, now});
       take_cycle[{CH_SNP, item.msg.id}] = now;
     }
+    // A completion taken once a link reset is over, for a request from before it, is discarded by the home, and it
+    // may look exactly like the completion of a new request that reuses its identifier
+    auto discarded = [this](int64_t token) { return !window_open && token >= 0 && tokens[token].take < window_start; };
     for (auto& item : mc.cmp.taken(p.mc_cmp)) {
+      if (discarded(item.tag)) continue;
       if (item.tag >= 0) item.msg.status = tokens[item.tag].expect.status;
       fifo_cmp_.push_back({item.msg, item.tag, item.tag >= 0 ? tokens[item.tag].epoch : epoch});
       take_cycle[{CH_CMP, item.msg.id}] = now;
     }
     for (auto& item : mc.rdat.taken(p.mc_rdat)) {
+      if (discarded(item.tag)) continue;
       if (item.tag >= 0) {
         const Outcome& x = tokens[item.tag].expect;
         item.msg.status = x.status;
