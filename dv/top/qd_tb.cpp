@@ -7,6 +7,7 @@
 #include "qd_axi_ports.h"
 #include "qd_tests_axi.h"
 #include "qd_tests_axi_link.h"
+#include "qd_tests_credit.h"
 #include "qd_tests_lp.h"
 #include "qd_tests_phy.h"
 #include "qd_tests_tag.h"
@@ -424,6 +425,14 @@ int main(int argc, char** argv) {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_lp_reset(b, o); });
   } else if (a.test == "lp_wake_one_sided") {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_lp_wake_one_sided(b, o); });
+  } else if (a.test == "credit_edges") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_credit_edges(b, o); });
+  } else if (a.test == "crdinit_take") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_crdinit_take(b, o); });
+  } else if (a.test == "take_reset_x16" || a.test == "take_reset_x8" || a.test == "take_retrain_x16" ||
+             a.test == "take_retrain_x8") {
+    bool reset = a.test.find("reset") != std::string::npos, x8 = a.test.find("x8") != std::string::npos;
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_take_race(b, o, reset, x8); });
   } else if (a.test == "errors_long") {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_errors_long(b, o); });
   } else if (axi_test_known(a.test)) {
