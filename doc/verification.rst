@@ -44,7 +44,7 @@ The table names the top-level tests of ``dv/top`` (``name:seed`` in its ``Makefi
      - Tests
    * - Every message delivered exactly once, in per-channel order, across replays and retrains
      - ``random_coherent``, ``errors``, ``errors_heavy``, ``errors_long``, ``retrain``, ``retrain_nested``,
-       ``axi_mixed_errors``, ``axi_degrade``
+       ``axi_mixed_errors``, ``axi_degrade``, ``take_retrain_x16``, ``take_retrain_x8``
    * - Every check or fetch sees the last tag stored to its granule
      - ``tag_random_sync``, ``tag_random_async``, ``tag_random_evict``, ``tag_fetch_then_store``,
        ``tag_range_ops``, ``tag_fill_held_line``, ``tag_shared_dram``, ``tag_range_writebacks``
@@ -58,7 +58,8 @@ The table names the top-level tests of ``dv/top`` (``name:seed`` in its ``Makefi
        lookup already in the tag path
      - ``tag_range_writebacks``
    * - Credits are conserved
-     - ``retrain_credits``, ``degrade_retrain_credits``, ``fatal_credit``, and the credit checker in every test
+     - ``retrain_credits``, ``degrade_retrain_credits``, ``fatal_credit``, ``credit_edges``, ``crdinit_take``, and
+       the credit checker in every test
    * - The corrupted flit holds the only ack for a full replay buffer
      - ``full_buffer_ack``, ``full_buffer_timer``
    * - A NAK arrives across sequence wrap
@@ -95,7 +96,8 @@ The table names the top-level tests of ``dv/top`` (``name:seed`` in its ``Makefi
      - ``targets_axi_share``
    * - Link reset and reset of either die with traffic outstanding
      - ``link_reset``, ``reset_host``, ``reset_home``, ``axi_link_reset``, ``axi_reset_host``, ``axi_reset_home``,
-       ``axi_reset_reopen``, ``axi_reset_on_take``, ``stream_reset``, ``tag_reset_home``, ``tag_link_reset_stores``, ``lp_reset``
+       ``axi_reset_reopen``, ``axi_reset_on_take``, ``stream_reset``, ``tag_reset_home``, ``tag_link_reset_stores``, ``lp_reset``,
+       ``take_reset_x16``, ``take_reset_x8``
    * - A transfer at each port in the first cycle after each reset
      - ``first_cycle``, ``axi_first_cycle``, ``axi_first_cycle_out``, ``tag_first_cycle``
    * - Low power entry, drain and wake, with coherent, AXI and stream traffic outstanding
@@ -166,6 +168,50 @@ when it starts, so the channel must not take a burst in the next cycle. Every bu
 the first cycle without a handshake, including the one taken in the start cycle, must therefore end with SLVERR and
 must not be issued at the far port once the link is back. No port shows the start cycle itself, so the test cannot
 tell in which of those cycles the link reset started.
+
+Credits at their edges and takes against link events
+-----------------------------------------------------
+
+The packer pops its sources and debits the credit unit from registers a cycle after each take, and it reads credit
+as flags for at least one to four credits. Six top-level tests drive these interfaces at their edges. They count the
+credits of every pool as the ports show them, starting from the peer's CRD_INIT in the cycle the sideband delivers
+it. The messages of each new flit that the die sends are taken off, and the returns of each new flit that it receives
+are added from the cycle in which its half 0 can first arrive. A die's own count can only be lower, so the tests fail
+when this count falls below zero (a message sent without credit) or rises above the pool size, and when a drained run
+does not leave every pool at its full size. The credit and receive queue checkers run as in every test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it drives and checks
+   * - ``credit_edges``
+     - At x16, every source of both dies is fed while the consumers of a set of pools are held, until each of those
+       pools has stayed at zero credits for 400 cycles. The consumers are then opened one to three
+       cycles at a time, so that the senders take with 1 to 4 credits left in consecutive cycles, and released. Four
+       rounds stall every AXI and stream pool and every response pool. The home holds more requests than the host's
+       256 identifiers and the host more snoops than the home's 64, so a last round holds the consumers of C_REQ,
+       C_WD and C_SNP through a software link reset. The requests already at the home keep their entries and a snoop
+       waiting at ``rq_snp`` stays there, so fresh identifiers then stall these pools too. The log gives the messages
+       each pool sent with 4, 3, 2 and 1 credits left. Every pool must stall at least once, and the only link reset
+       is the one asked for.
+   * - ``crdinit_take``
+     - 27 retrains with every receive queue empty, so that every CRD_INIT must advertise the whole pool. The sideband
+       delivers the CRD_INIT of each pool in a cycle of its own, 40 cycles apart, and one message of each pool is
+       taken at its port from 4 cycles before to 4 cycles after that delivery, one offset a retrain. Some retrain
+       thus lands a take in each pool's load cycle whatever the depth of the pipelines. Each retrain lands the pools
+       of one of three groups, whose messages fit one flit, and then fills them with their consumers held until each
+       stalls, or until its sender has no identifier left.
+   * - ``take_reset_x16``, ``take_reset_x8``
+     - Sixteen link resets under traffic in every class of both dies. One die sends a flit with an invalid slot kind
+       and a good CRC, the peer finds the encoding error, and its ERROR reaches the first die 0 to 7 cycles from
+       half 0 of one of its flits, on each die in turn. Every request cut by a link reset must be completed once, with
+       an error where the interface specification says, nothing may be delivered twice, every protocol must carry
+       traffic again, and the causes and counters of both dies must match.
+   * - ``take_retrain_x16``, ``take_retrain_x8``
+     - Sixteen PHY retrains under the same traffic, each dropping the link 0 to 7 cycles from half 0 of a flit of each
+       die in turn. Every message must be delivered once and in order, with no link reset.
 
 Review findings and their tests
 -------------------------------
