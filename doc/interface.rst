@@ -599,7 +599,9 @@ causes). Neither die needs a reset. Each adapter does the following:
 - Host: every request taken at ``rq_req`` whose completion has not yet been delivered is completed exactly once,
   reads by an RDAT with ``ST_ERR``, zero data and zero ``atag``, other requests by a CMP ``RSP_CMP`` with ``ST_ERR``.
   Completions already received from the home are delivered normally. Snoops already delivered at ``rq_snp`` may still
-  be answered at ``rq_srsp`` and ``rq_sdat``, and those answers are taken and discarded.
+  be answered at ``rq_srsp`` and ``rq_sdat``, and those answers are taken and discarded. Of the snoops received and
+  not yet delivered, the one that ``rq_snp`` already offers stays valid until it is taken, and its answer is
+  discarded too. The others are discarded without being offered.
 - Home: every snoop taken at ``mc_snp`` that has no answer yet is answered exactly once by an SRSP ``RSP_CMP`` with
   ``ST_UNKNOWN``, never as invalid. Requests already received are still issued at ``mc_req``, and the completions the
   memory controller returns for them are taken and discarded. A new request whose identifier is still in flight at
