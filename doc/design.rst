@@ -76,8 +76,9 @@ cycle is answered from the wrapper's own register of the write. The macros read 
 they read without a read at the port, the wrapper holds its last answer in a register. The read latency, the old
 contents returned by a read beside a write to the same word, and the hold of read data until the next read are
 therefore those of ``qd_ram_1r1w``, and the bound checker asserts that every read was announced. The receive queue
-(``qd_rqueue``) announces a read of each bank at the bank's next head whenever entries may be in the RAM, with the
-address prepared for every pop count.
+(``qd_rqueue``) announces a read of each bank at the bank's next head whenever entries may be in the RAM. It
+decides its reads from the room of its six-entry output stage before the pop, so the announced address, like the
+read itself, does not depend on the pop.
 
 The one-port wrapper with copied pins (``qd_ram_1p_copy``) does the same for ``fakeram7`` arrays. Its ports are
 those of ``qd_ram_1p`` with ``rst_n``, ``ren_next`` and ``raddr_next`` added, used as above. Each group of up to 16

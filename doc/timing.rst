@@ -294,10 +294,13 @@ Every change below keeps the latency and throughput that the tests measure, and 
        step, and a write takes lane 0 when a read arrives in the same cycle.
    * - Primitives
      - The two-lane FIFO prepares its count, flags and read pointers for every pop count and push step, and the
-       receive queue plans its next state for every pop count, so the pops only select. The 1R1W RAM keeps the
+       receive queue plans its output stage for every pop count, so the pops only select. The receive queue
+       decides its RAM reads from the stage's room before the pop, which a stage of six entries allows at two pops
+       a cycle, so its RAM enables, addresses, pointers and counts do not wait for the pop. It counts the stage and
+       the reads in flight as thermometer codes, so no adder stands behind the pop. The 1R1W RAM keeps the
        answering row one-hot. The receive queues drive the pins of their RAMs from copy registers
-       (``qd_ram_1r1w_copy``), with the next read address prepared for every pop count. The replay buffer does the
-       same through ``qd_ram_1p_copy``, with each read announced from the replay unit's next state.
+       (``qd_ram_1r1w_copy``). The replay buffer does the same through ``qd_ram_1p_copy``, with each read
+       announced from the replay unit's next state.
    * - Register block
      - The counters add an increment registered a cycle earlier, and the fault address add is split at bit 24.
 

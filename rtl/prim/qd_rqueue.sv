@@ -20,12 +20,10 @@ module qd_rqueue #(
   localparam int unsigned PTR_W = unsigned'($clog2(DEPTH));
   localparam int unsigned BANK_DEPTH = DEPTH / 2;
   localparam int unsigned BANK_ADDR_W = PTR_W - 1;
-  localparam int unsigned STAGE = 4;
-  localparam int unsigned STAGE_W = unsigned'($clog2(STAGE + 1));
+  localparam int unsigned STAGE = 6;
   localparam logic [COUNT_W-1:0] EMPTY_FREE = COUNT_W'(DEPTH);
   localparam logic [COUNT_W-1:0] COUNT_ONE = COUNT_W'(1);
   localparam logic [COUNT_W-1:0] COUNT_TWO = COUNT_W'(2);
-  localparam logic [STAGE_W-1:0] STAGE_ONE = STAGE_W'(1);
   localparam int unsigned STEPS = 5;
 
   // Check the parameters
@@ -33,80 +31,95 @@ module qd_rqueue #(
     $error("qd_rqueue needs a power-of-two DEPTH of at least 8");
   end
 
-  // Next state for one pop count
+  // Next state for one pop count. The stage and its reads in flight are counted as thermometer codes, so that
+  // no plan needs an adder and synthesis has none to share behind the pop.
   typedef struct packed {
-    logic [STAGE_W-1:0] stage_count;
-    logic [1:0]         out_valid;
-    logic [1:0]         read_count;
-    logic [STEPS-1:0]   ram_step;
-    logic [STEPS-1:0]   free_step;
-    logic [STAGE-1:0]   take_next;
-    logic [STAGE-1:0]   take_after_next;
-    logic [STAGE-1:0]   take_first;
-    logic [STAGE-1:0]   take_second;
+    logic [STAGE-1:0] stage_valid;
+    logic [STAGE-1:0] busy;
+    logic [STEPS-1:0] free_step;
+    logic [STAGE-1:0] load;
+    logic [STAGE-1:0] take_next;
+    logic [STAGE-1:0] take_after_next;
+    logic [STAGE-1:0] take_first;
+    logic [STAGE-1:0] take_second;
   } plan_t;
 
-  logic  [        1:0]              accept;
-  logic  [        1:0]              push_count;
-  logic  [        2:0][STAGE_W-1:0] kept_by_pop;
-  logic  [        2:0][STAGE_W-1:0] room_by_pop;
-  logic  [        2:0][        1:0] read_by_pop;
-  plan_t [        2:0]              plan_by_pop;
-  plan_t                            plan;
-  logic                             bypass_open;
-  logic  [        1:0]              bypass_count;
-  logic  [        1:0]              write_count;
-  logic  [        1:0]              arrive_count;
-  logic  [        1:0]              read_count;
-  logic  [        1:0][  WIDTH-1:0] arrive_data;
-  logic  [        1:0][  WIDTH-1:0] write_data;
-  logic  [        1:0][  WIDTH-1:0] bank_rdata;
-  logic  [  STEPS-1:0][COUNT_W-1:0] ram_count_step;
-  logic  [  STEPS-1:0][COUNT_W-1:0] free_count_step;
-  logic  [COUNT_W-1:0]              ram_count_d;
-  logic  [        1:0][  PTR_W-1:0] rd_step;
-  logic  [        1:0][  PTR_W-1:0] rd_next_step;
-  logic  [        2:0][  PTR_W-1:0]                    head_by_count;
-  logic  [        2:0][BANK_ADDR_W-1:0]                 after_head_by_count;
-  logic  [        2:0][        1:0][BANK_ADDR_W-1:0] raddr_by_count;
-  logic  [        2:0][        1:0][BANK_ADDR_W-1:0] raddr_by_pop;
-  logic  [        1:0][BANK_ADDR_W-1:0]              raddr_next;
-  logic                                              ram_ahead;
-  logic  [COUNT_W-1:0]              free_d;
+  logic [1:0] accept;
+  logic [1:0] push_count;
+  logic [1:0] read_plan;
+  logic [2:0][STAGE-1:0] kept_by_pop;
+  logic [2:0][STAGE-1:0] first_free;
+  logic [2:0][STAGE-1:0] second_free;
+  plan_t [2:0] plan_by_pop;
+  plan_t plan;
+  logic bypass_open;
+  logic [1:0] bypass_count;
+  logic [1:0] write_count;
+  logic [1:0] arrive_count;
+  logic [1:0] read_count;
+  logic [1:0][WIDTH-1:0] arrive_data;
+  logic [1:0][WIDTH-1:0] write_data;
+  logic [1:0][WIDTH-1:0] bank_rdata;
+  logic [STEPS-1:0] ram_step;
+  logic [STEPS-1:0][COUNT_W-1:0] ram_count_step;
+  logic [STEPS-1:0][COUNT_W-1:0] free_count_step;
+  logic [COUNT_W-1:0] ram_count_d;
+  logic [COUNT_W-1:0] free_d;
+  logic [1:0][PTR_W-1:0] rd_step;
+  logic [1:0][PTR_W-1:0] rd_next_step;
+  logic [2:0][PTR_W-1:0] head_by_count;
+  logic [2:0][BANK_ADDR_W-1:0] after_head_by_count;
+  logic [2:0][1:0][BANK_ADDR_W-1:0] raddr_by_count;
+  logic [1:0][BANK_ADDR_W-1:0] raddr_next;
+  logic ram_ahead;
 
-  logic  [STAGE_W-1:0]              stage_count_q;
-  logic  [        1:0]              out_valid_q;
-  logic  [  STAGE-1:0][  WIDTH-1:0] stage_q;
-  logic  [        1:0]              flight_count_q;
-  logic                             flight_bank_q;
-  logic  [  PTR_W-1:0]              wr_q;
-  logic  [  PTR_W-1:0]              wr_next_q;
-  logic  [  PTR_W-1:0]              rd_q;
-  logic  [  PTR_W-1:0]              rd_next_q;
-  logic  [COUNT_W-1:0]              ram_count_q;
-  logic  [COUNT_W-1:0]              free_q;
-  logic                             overflow_q;
+  logic [STAGE-1:0] stage_valid_q;
+  logic [STAGE-1:0] busy_q;
+  logic [STAGE-1:0][WIDTH-1:0] stage_q;
+  logic [1:0] flight_count_q;
+  logic flight_bank_q;
+  logic [PTR_W-1:0] wr_q;
+  logic [PTR_W-1:0] wr_next_q;
+  logic [PTR_W-1:0] rd_q;
+  logic [PTR_W-1:0] rd_next_q;
+  logic [COUNT_W-1:0] ram_count_q;
+  logic [COUNT_W-1:0] free_q;
+  logic overflow_q;
+
+  // Extend a thermometer code by zero, one or two entries
+  function automatic logic [STAGE-1:0] grow(logic [STAGE-1:0] code, logic [1:0] count);
+    case (count)
+      2'd1: grow = {code[STAGE-2:0], 1'b1};
+      2'd2: grow = {code[STAGE-3:0], 2'b11};
+      default: grow = code;
+    endcase
+  endfunction
 
   // Accept what fits, lane 0 first. A lane without room is dropped and flagged.
   assign accept[0]  = in_valid[0] && !flush && (free_q != '0);
   assign accept[1]  = in_valid[1] && accept[0] && (free_q > COUNT_ONE);
   assign push_count = {1'b0, accept[0]} + {1'b0, accept[1]};
 
-  // Work out the stage room and the reads for each pop count from flops alone, so that
-  // out_pop only selects and stays a short path to the RAM read enables
+  // Read the RAM into the room that the stage has before this cycle's pops, so that no RAM pin, count or
+  // pointer waits for the pop. The stage holds six entries for this reason, since four would not sustain two
+  // pops a cycle.
+  always_comb begin
+    read_plan = 2'd0;
+    if (ram_count_q >= COUNT_TWO && !busy_q[STAGE-2]) begin
+      read_plan = 2'd2;
+    end else if (ram_count_q != '0 && !busy_q[STAGE-1]) begin
+      read_plan = 2'd1;
+    end
+  end
+
+  assign read_count = flush ? '0 : read_plan;
+
+  // Find the free entries of the stage after each pop count
   always_comb begin
     for (int unsigned p = 0; p < 3; p++) begin
-      logic [STAGE_W-1:0] read_room;
-      kept_by_pop[p] = stage_count_q - STAGE_W'(p);
-      room_by_pop[p] = STAGE_W'(STAGE) - kept_by_pop[p];
-      read_room = room_by_pop[p] - STAGE_W'(flight_count_q);
-      read_by_pop[p] = 2'd2;
-      if (ram_count_q < COUNT_TWO) begin
-        read_by_pop[p] = ram_count_q[1:0];
-      end
-      if (read_room < STAGE_W'(read_by_pop[p])) begin
-        read_by_pop[p] = read_room[1:0];
-      end
+      kept_by_pop[p] = stage_valid_q >> p;
+      first_free[p]  = ~kept_by_pop[p] & {kept_by_pop[p][STAGE-2:0], 1'b1};
+      second_free[p] = ~{kept_by_pop[p][STAGE-2:0], 1'b1} & {kept_by_pop[p][STAGE-3:0], 2'b11};
     end
   end
 
@@ -132,7 +145,7 @@ module qd_rqueue #(
     assign free_count_step[step] = free_q + COUNT_W'(step) - COUNT_W'(2);
   end
 
-  // Prepare the read pointers for one and two reads, since the read count follows the pop
+  // Prepare the read pointers for one and two reads
   for (genvar step = 0; step < 2; step++) begin : g_read_step
     assign rd_step[step] = rd_q + PTR_W'(step + 1);
     assign rd_next_step[step] = rd_next_q + PTR_W'(step + 1);
@@ -146,7 +159,11 @@ module qd_rqueue #(
   always_comb begin
     bypass_count = '0;
     if (bypass_open) begin
-      bypass_count = (room_by_pop[0] < STAGE_W'(push_count)) ? room_by_pop[0][1:0] : push_count;
+      if (push_count == 2'd2 && !stage_valid_q[STAGE-2]) begin
+        bypass_count = 2'd2;
+      end else if (push_count != '0 && !stage_valid_q[STAGE-1]) begin
+        bypass_count = 2'd1;
+      end
     end
     write_count = push_count - bypass_count;
   end
@@ -154,27 +171,21 @@ module qd_rqueue #(
   // Take arrivals from last cycle's RAM reads or from the bypass
   assign arrive_count = (flight_count_q != '0) ? flight_count_q : bypass_count;
 
-  // Plan the output stage and the counts for each pop count as well. The stage shifts out the pops and appends
-  // the arrivals.
+  // Plan the output stage for each pop count. The stage shifts out the pops and appends the arrivals. Reads and
+  // the bypass never meet, since the bypass waits for an empty RAM.
   always_comb begin
     for (int unsigned p = 0; p < 3; p++) begin
-      plan_by_pop[p].stage_count = kept_by_pop[p] + STAGE_W'(arrive_count);
-      plan_by_pop[p].out_valid = {plan_by_pop[p].stage_count > STAGE_ONE, plan_by_pop[p].stage_count != '0};
-      plan_by_pop[p].read_count = read_by_pop[p];
-      plan_by_pop[p].ram_step = step_hot(write_count, read_by_pop[p]);
+      plan_by_pop[p].stage_valid = grow(kept_by_pop[p], arrive_count);
+      plan_by_pop[p].busy = grow(busy_q >> p, read_plan + bypass_count);
       plan_by_pop[p].free_step = step_hot(2'(p), push_count);
 
-      // An arrival fills the entry right behind the kept ones, and a second one the entry after it, so the late
-      // arrival count meets no adder on its way to the stage
-      for (int unsigned i = 0; i < STAGE; i++) begin
-        logic shift;
-
-        shift = (p != 0) && (STAGE_W'(i) < kept_by_pop[p]);
-        plan_by_pop[p].take_next[i] = shift && (p == 1) && (i + 1 < STAGE);
-        plan_by_pop[p].take_after_next[i] = shift && (p == 2) && (i + 2 < STAGE);
-        plan_by_pop[p].take_first[i] = (STAGE_W'(i) == kept_by_pop[p]) && (arrive_count != '0);
-        plan_by_pop[p].take_second[i] = (STAGE_W'(i) == kept_by_pop[p] + STAGE_W'(1)) && (arrive_count == 2'd2);
-      end
+      // An arrival fills the entry right behind the kept ones, and a second one the entry after it
+      plan_by_pop[p].take_next = (p == 1) ? kept_by_pop[p] : '0;
+      plan_by_pop[p].take_after_next = (p == 2) ? kept_by_pop[p] : '0;
+      plan_by_pop[p].take_first = (arrive_count != '0) ? first_free[p] : '0;
+      plan_by_pop[p].take_second = (arrive_count == 2'd2) ? second_free[p] : '0;
+      plan_by_pop[p].load = plan_by_pop[p].take_next | plan_by_pop[p].take_after_next |
+          plan_by_pop[p].take_first | plan_by_pop[p].take_second;
     end
   end
 
@@ -188,14 +199,14 @@ module qd_rqueue #(
     end
   end
 
-  assign read_count = flush ? '0 : plan.read_count;
+  // Pick the counts by their steps
+  assign ram_step = step_hot(write_count, read_plan);
 
-  // Pick the counts by the planned step
   always_comb begin
     ram_count_d = '0;
     free_d = '0;
     for (int unsigned step = 0; step < STEPS; step++) begin
-      ram_count_d = ram_count_d | ({COUNT_W{plan.ram_step[step]}} & ram_count_step[step]);
+      ram_count_d = ram_count_d | ({COUNT_W{ram_step[step]}} & ram_count_step[step]);
       free_d = free_d | ({COUNT_W{plan.free_step[step]}} & free_count_step[step]);
     end
   end
@@ -214,10 +225,12 @@ module qd_rqueue #(
     end
   end
 
-  // Prepare each bank's read address of the next cycle for every read count and pop count, so that the pops and
-  // the flush only select on their way to the RAMs' address copies
+  // Prepare each bank's read address of the next cycle for every read count, so that the flush only selects on
+  // its way to the RAMs' address copies
   assign head_by_count = {rd_step[1], rd_step[0], rd_q};
-  assign after_head_by_count = {rd_next_step[1][PTR_W-1:1], rd_next_step[0][PTR_W-1:1], rd_next_q[PTR_W-1:1]};
+  assign after_head_by_count = {
+    rd_next_step[1][PTR_W-1:1], rd_next_step[0][PTR_W-1:1], rd_next_q[PTR_W-1:1]
+  };
 
   always_comb begin
     for (int unsigned k = 0; k < 3; k++) begin
@@ -226,24 +239,16 @@ module qd_rqueue #(
             after_head_by_count[k];
       end
     end
-    for (int unsigned p = 0; p < 3; p++) begin
-      raddr_by_pop[p] = raddr_by_count[0];
-      if (read_by_pop[p] == 2'd2) begin
-        raddr_by_pop[p] = raddr_by_count[2];
-      end else if (read_by_pop[p] == 2'd1) begin
-        raddr_by_pop[p] = raddr_by_count[1];
-      end
-    end
   end
 
   always_comb begin
-    raddr_next = raddr_by_pop[0];
+    raddr_next = raddr_by_count[0];
     if (flush) begin
       raddr_next = '0;
-    end else if (out_pop[1]) begin
-      raddr_next = raddr_by_pop[2];
-    end else if (out_pop[0]) begin
-      raddr_next = raddr_by_pop[1];
+    end else if (read_plan == 2'd2) begin
+      raddr_next = raddr_by_count[2];
+    end else if (read_plan == 2'd1) begin
+      raddr_next = raddr_by_count[1];
     end
   end
 
@@ -286,8 +291,8 @@ module qd_rqueue #(
   // Update the control state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_count_q  <= '0;
-      out_valid_q    <= '0;
+      stage_valid_q  <= '0;
+      busy_q         <= '0;
       flight_count_q <= '0;
       flight_bank_q  <= 1'b0;
       wr_q           <= '0;
@@ -298,8 +303,8 @@ module qd_rqueue #(
       free_q         <= EMPTY_FREE;
       overflow_q     <= 1'b0;
     end else if (flush) begin
-      stage_count_q  <= '0;
-      out_valid_q    <= '0;
+      stage_valid_q  <= '0;
+      busy_q         <= '0;
       flight_count_q <= '0;
       flight_bank_q  <= 1'b0;
       wr_q           <= '0;
@@ -310,8 +315,8 @@ module qd_rqueue #(
       free_q         <= EMPTY_FREE;
       overflow_q     <= 1'b0;
     end else begin
-      stage_count_q  <= plan.stage_count;
-      out_valid_q    <= plan.out_valid;
+      stage_valid_q  <= plan.stage_valid;
+      busy_q         <= plan.busy;
       flight_count_q <= read_count;
       if (read_count != '0) begin
         flight_bank_q <= rd_q[0];
@@ -347,7 +352,7 @@ module qd_rqueue #(
     end
 
     always_ff @(posedge clk) begin
-      if (plan.take_next[i] || plan.take_after_next[i] || plan.take_first[i] || plan.take_second[i]) begin
+      if (plan.load[i]) begin
         stage_q[i] <= ({WIDTH{plan.take_next[i]}} & next_data) |
             ({WIDTH{plan.take_after_next[i]}} & after_next_data) |
             ({WIDTH{plan.take_first[i]}} & arrive_data[0]) | ({WIDTH{plan.take_second[i]}} & arrive_data[1]);
@@ -355,7 +360,7 @@ module qd_rqueue #(
     end
   end
 
-  assign out_valid = out_valid_q;
+  assign out_valid = stage_valid_q[1:0];
   assign out_data[0] = stage_q[0];
   assign out_data[1] = stage_q[1];
   assign free = free_q;
