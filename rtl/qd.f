@@ -12,6 +12,7 @@ rtl/models/fakeregfile_64x64.sv
 rtl/prim/qd_rst_sync.sv
 rtl/prim/qd_fifo.sv
 rtl/prim/qd_fifo_2w.sv
+rtl/prim/qd_txq.sv
 rtl/prim/qd_ram_1p.sv
 rtl/prim/qd_ram_1r1w.sv
 rtl/prim/qd_rqueue.sv

@@ -62,3 +62,20 @@ bind qd_ram_1r1w qd_ram_1r1w_chk #(
     .ren  (ren),
     .raddr(raddr)
 );
+
+bind qd_txq qd_txq_chk #(
+    .WIDTH   (WIDTH),
+    .DEPTH   (DEPTH),
+    .IN_LANES(IN_LANES)
+) u_qd_txq_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .flush    (flush),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .out_valid(out_valid),
+    .out_data (out_data),
+    .out_pop  (out_pop),
+    .out_drop (out_drop),
+    .count    (count)
+);

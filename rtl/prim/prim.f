@@ -6,6 +6,7 @@ rtl/prim/qd_secded_pkg.sv
 rtl/prim/qd_rst_sync.sv
 rtl/prim/qd_fifo.sv
 rtl/prim/qd_fifo_2w.sv
+rtl/prim/qd_txq.sv
 rtl/prim/qd_ram_1p.sv
 rtl/prim/qd_ram_1r1w.sv
 rtl/prim/qd_rqueue.sv

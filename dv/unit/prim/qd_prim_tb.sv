@@ -2,7 +2,7 @@
 
 module qd_prim_tb;
 
-  localparam int unsigned CASES = 21;
+  localparam int unsigned CASES = 24;
 
   logic [CASES-1:0] done;
   int unsigned passed[CASES];
@@ -234,6 +234,37 @@ module qd_prim_tb;
       .done  (done[20]),
       .passed(passed[20]),
       .failed(failed[20])
+  );
+
+  qd_txq_tb_case #(
+      .WIDTH(16),
+      .DEPTH(4),
+      .SEED (61)
+  ) u_txq_d4 (
+      .done  (done[21]),
+      .passed(passed[21]),
+      .failed(failed[21])
+  );
+
+  qd_txq_tb_case #(
+      .WIDTH(600),
+      .DEPTH(6),
+      .SEED (62)
+  ) u_txq_d6 (
+      .done  (done[22]),
+      .passed(passed[22]),
+      .failed(failed[22])
+  );
+
+  qd_txq_tb_case #(
+      .WIDTH   (24),
+      .DEPTH   (8),
+      .IN_LANES(1),
+      .SEED    (63)
+  ) u_txq_d8_one (
+      .done  (done[23]),
+      .passed(passed[23]),
+      .failed(failed[23])
   );
 
   initial begin
