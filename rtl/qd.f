@@ -41,7 +41,6 @@ rtl/link/qd_txpk_img.sv
 rtl/link/qd_txpk.sv
 rtl/proto/qd_cport_pick.sv
 rtl/proto/qd_cport_merge.sv
-rtl/proto/qd_cport_head.sv
 rtl/proto/qd_cport_host.sv
 rtl/proto/qd_cport_home.sv
 rtl/proto/qd_cport.sv

@@ -82,7 +82,6 @@ module qd_cport_chk
     input logic [      1:0] txq_rsp_stale,
     input logic             dat_queue_held,
     input logic [      1:0] txq_dat_stale,
-    input logic [      2:0] txq_head_copy_ok,
     input logic [CRD_W-1:0] home_old_req,
     input logic [CRD_W-1:0] home_old_wd,
     input logic [CRD_W-1:0] home_old_wreq,
@@ -180,14 +179,15 @@ module qd_cport_chk
     pop_lanes_a :
     assert property (@(posedge clk) disable iff (!rst_n) pk_cp_pop[src][1] |-> pk_cp_pop[src][0]);
 
+    // A pop takes lanes shown in the cycle before
     pop_valid_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (pk_cp_pop[src] & ~cp_pk_valid[src]) == '0);
+        ##1 (pk_cp_pop[src] & ~$past(cp_pk_valid[src])) == '0);
 
     head_hold_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        cp_pk_valid[src][0] && !pk_cp_pop[src][0] && !lsm_cp_link_reset |=>
-        cp_pk_valid[src][0] && $stable(
+        cp_pk_valid[src][0] && !lsm_cp_link_reset ##1 !pk_cp_pop[src][0] |->
+        cp_pk_valid[src][0] && cp_pk_msg[src][0] == $past(
         cp_pk_msg[src][0]
     ));
   end
@@ -378,9 +378,22 @@ module qd_cport_chk
   home_old_issued_c :
   cover property (@(posedge clk) disable iff (!rst_n) home_old_issued);
 
-  // The head flag copies agree with the queue heads that the packer sees
-  txq_head_copy_a :
-  assert property (@(posedge clk) disable iff (!rst_n) txq_head_copy_ok == '1);
+  // A stale head behind two pops is dropped in the next cycle, when nothing is taken in front of it
+  rsp_stale_wait_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txq_rsp_stale[0] && pk_cp_pop[SRC_C_RSP][1] && !lsm_cp_link_reset |=>
+      txq_rsp_stale[0] && pk_cp_pop[SRC_C_RSP] == '0);
+
+  dat_stale_wait_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txq_dat_stale[0] && pk_cp_pop[SRC_C_DAT][1] && !lsm_cp_link_reset |=>
+      txq_dat_stale[0] && pk_cp_pop[SRC_C_DAT] == '0);
+
+  rsp_stale_behind_pop_c :
+  cover property (@(posedge clk) disable iff (!rst_n) txq_rsp_stale[0] && pk_cp_pop[SRC_C_RSP] != '0);
+
+  dat_stale_behind_pop_c :
+  cover property (@(posedge clk) disable iff (!rst_n) txq_dat_stale[0] && pk_cp_pop[SRC_C_DAT] != '0);
 
   home_id_pair_c :
   cover property (@(posedge clk) disable iff (!rst_n) home_id_pair);
@@ -459,12 +472,6 @@ bind qd_cport qd_cport_chk u_qd_cport_chk (
     .dat_queue_held(txq_dat_out_valid[0]),
     .txq_dat_stale(txq_dat_out_valid & {txq_dat_out_data[1].stale, txq_dat_out_data[0].stale}),
     .txq_rsp_stale(txq_rsp_out_valid & {txq_rsp_out_data[1].stale, txq_rsp_out_data[0].stale}),
-    .txq_head_copy_ok({
-      (txq_dat_out_valid & ({txq_dat_out_data[1].stale, txq_dat_out_data[0].stale} ^ txq_dat_head_stale)) == '0,
-      (txq_rsp_out_valid & ({txq_rsp_out_data[1].stale, txq_rsp_out_data[0].stale} ^ txq_rsp_head_stale)) == '0,
-      (!txq_req_out_valid[0] || txq_req_head_flags[0] == {txq_req_out_data[0].line, txq_req_out_data[0].ext}) &&
-      (!txq_req_out_valid[1] || txq_req_head_flags[1] == {txq_req_out_data[1].line, txq_req_out_data[1].ext})
-    }),
     .home_old_req(u_home.old_req_q),
     .home_old_wd(u_home.old_wd_q),
     .home_old_wreq(u_home.old_wreq_q),

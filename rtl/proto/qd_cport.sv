@@ -81,8 +81,6 @@ module qd_cport
   localparam int unsigned LINE_ENTRY_W = $bits(qd_cp_line_t);
   localparam int unsigned TXDAT_ENTRY_W = $bits(qd_cp_txdat_t);
   localparam int unsigned RXREQ_ENTRY_W = $bits(qd_cp_rxreq_t);
-  localparam int unsigned LINE_CNT_W = $clog2(TX_LINE_DEPTH + 1);
-  localparam int unsigned HEAD_CNT_W = $clog2(TX_HEAD_DEPTH + 1);
   localparam logic [CRD_W-1:0] HOME_RSP_HIDDEN = CRD_W'(RSP_DEPTH - HOME_RSP_ENTRIES);
 
   logic                                              host;
@@ -120,14 +118,7 @@ module qd_cport
   logic         [            1:0][  REQ_ENTRY_W-1:0] txq_req_out_raw;
   logic         [            1:0][TXDAT_ENTRY_W-1:0] txq_dat_in_raw;
   logic         [            1:0][TXDAT_ENTRY_W-1:0] txq_dat_out_raw;
-  logic         [ LINE_CNT_W-1:0]                    txq_req_count;
-  logic         [ HEAD_CNT_W-1:0]                    txq_rsp_count;
-  logic         [ LINE_CNT_W-1:0]                    txq_dat_count;
-  logic         [            1:0][              1:0] txq_req_in_flags;
-  logic         [            1:0][              1:0] txq_req_head_flags;
-  logic         [            1:0]                    txq_rsp_in_stale;
   logic         [            1:0]                    txq_rsp_head_stale;
-  logic         [            1:0]                    txq_dat_in_stale;
   logic         [            1:0]                    txq_dat_head_stale;
 
   // Host ports to the queues
@@ -359,7 +350,9 @@ module qd_cport
     assign txq_dat_in_data[lane].line  = home ? home_txq_dat_data[lane] : host_txq_dat_data[lane];
   end
 
-  qd_fifo_2w #(
+  // The packer pops from a register what it took in the previous cycle, and each queue shows its heads behind
+  // that pop
+  qd_txq #(
       .WIDTH(REQ_ENTRY_W),
       .DEPTH(TX_LINE_DEPTH)
   ) u_txq_req (
@@ -372,12 +365,17 @@ module qd_cport
       .out_valid(txq_req_out_valid),
       .out_data (txq_req_out_raw),
       .out_pop  (pk_cp_pop[SRC_C_REQ]),
-      .count    (txq_req_count)
+      .out_drop (1'b0),
+      // The queue occupancy is not needed here
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  qd_fifo_2w #(
-      .WIDTH(SNP_HEAD_W),
-      .DEPTH(TX_HEAD_DEPTH)
+  qd_txq #(
+      .WIDTH   (SNP_HEAD_W),
+      .DEPTH   (TX_HEAD_DEPTH),
+      .IN_LANES(1)
   ) u_txq_snp (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -388,13 +386,14 @@ module qd_cport
       .out_valid(txq_snp_out_valid),
       .out_data (txq_snp_out_data),
       .out_pop  (pk_cp_pop[SRC_C_SNP]),
+      .out_drop (1'b0),
       // The queue occupancy is not needed here
       /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  qd_fifo_2w #(
+  qd_txq #(
       .WIDTH($bits(qd_cp_rsp_t)),
       .DEPTH(TX_HEAD_DEPTH)
   ) u_txq_rsp (
@@ -406,11 +405,15 @@ module qd_cport
       .in_data  (txq_rsp_in_data),
       .out_valid(txq_rsp_out_valid),
       .out_data (txq_rsp_out_data),
-      .out_pop  (pk_cp_pop[SRC_C_RSP] | {1'b0, txq_rsp_drop}),
-      .count    (txq_rsp_count)
+      .out_pop  (pk_cp_pop[SRC_C_RSP]),
+      .out_drop (txq_rsp_drop),
+      // The queue occupancy is not needed here
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  qd_fifo_2w #(
+  qd_txq #(
       .WIDTH(TXDAT_ENTRY_W),
       .DEPTH(TX_LINE_DEPTH)
   ) u_txq_dat (
@@ -422,62 +425,25 @@ module qd_cport
       .in_data  (txq_dat_in_raw),
       .out_valid(txq_dat_out_valid),
       .out_data (txq_dat_out_raw),
-      .out_pop  (pk_cp_pop[SRC_C_DAT] | {1'b0, txq_dat_drop}),
-      .count    (txq_dat_count)
+      .out_pop  (pk_cp_pop[SRC_C_DAT]),
+      .out_drop (txq_dat_drop),
+      // The queue occupancy is not needed here
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Keep copies of the flags that the packer's take and the stale drops read at the queue heads. They come
-  // from flops of their own, because the read through the queue pointers is on the path into the pops.
-  for (genvar lane = 0; lane < 2; lane++) begin : g_head_in
-    assign txq_req_in_flags[lane] = {txq_req_in_data[lane].line, txq_req_in_data[lane].ext};
-    assign txq_rsp_in_stale[lane] = txq_rsp_in_data[lane].stale;
-    assign txq_dat_in_stale[lane] = txq_dat_in_data[lane].stale;
+  // Hide a stale completion or read line at the head and drop it from the queue, behind at most one pop. A stale
+  // head behind two pops waits for the next cycle, when the packer can take nothing in front of it.
+  for (genvar lane = 0; lane < 2; lane++) begin : g_head_stale
+    assign txq_rsp_head_stale[lane] = txq_rsp_out_data[lane].stale;
+    assign txq_dat_head_stale[lane] = txq_dat_out_data[lane].stale;
   end
 
-  qd_cport_head #(
-      .FLAGS(2),
-      .DEPTH(TX_LINE_DEPTH)
-  ) u_req_head (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (txq_req_in_valid & {2{txq_req_ready}}),
-      .in_flags (txq_req_in_flags),
-      .count    (txq_req_count),
-      .out_pop  (pk_cp_pop[SRC_C_REQ]),
-      .out_flags(txq_req_head_flags)
-  );
-
-  qd_cport_head #(
-      .FLAGS(1),
-      .DEPTH(TX_HEAD_DEPTH)
-  ) u_rsp_head (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (txq_rsp_in_valid & {2{txq_rsp_ready}}),
-      .in_flags (txq_rsp_in_stale),
-      .count    (txq_rsp_count),
-      .out_pop  (pk_cp_pop[SRC_C_RSP] | {1'b0, txq_rsp_drop}),
-      .out_flags(txq_rsp_head_stale)
-  );
-
-  qd_cport_head #(
-      .FLAGS(1),
-      .DEPTH(TX_LINE_DEPTH)
-  ) u_dat_head (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (txq_dat_in_valid & {2{txq_dat_ready}}),
-      .in_flags (txq_dat_in_stale),
-      .count    (txq_dat_count),
-      .out_pop  (pk_cp_pop[SRC_C_DAT] | {1'b0, txq_dat_drop}),
-      .out_flags(txq_dat_head_stale)
-  );
-
-  // Drop a stale completion or read line at the head, and show the packer the heads in front of one
-  assign txq_rsp_drop = txq_rsp_out_valid[0] && txq_rsp_head_stale[0];
+  assign txq_rsp_drop = txq_rsp_out_valid[0] && txq_rsp_head_stale[0] && !pk_cp_pop[SRC_C_RSP][1];
   assign txq_rsp_show[0] = txq_rsp_out_valid[0] && !txq_rsp_head_stale[0];
   assign txq_rsp_show[1] = txq_rsp_show[0] && txq_rsp_out_valid[1] && !txq_rsp_head_stale[1];
-  assign txq_dat_drop = txq_dat_out_valid[0] && txq_dat_head_stale[0];
+  assign txq_dat_drop = txq_dat_out_valid[0] && txq_dat_head_stale[0] && !pk_cp_pop[SRC_C_DAT][1];
   assign txq_dat_show[0] = txq_dat_out_valid[0] && !txq_dat_head_stale[0];
   assign txq_dat_show[1] = txq_dat_show[0] && txq_dat_out_valid[1] && !txq_dat_head_stale[1];
 
@@ -491,8 +457,6 @@ module qd_cport
     cp_pk_valid[SRC_C_DAT] = txq_dat_show;
     for (int unsigned lane = 0; lane < 2; lane++) begin
       cp_pk_msg[SRC_C_REQ][lane] = req_txmsg(txq_req_out_data[lane]);
-      cp_pk_msg[SRC_C_REQ][lane].line = txq_req_head_flags[lane][1];
-      cp_pk_msg[SRC_C_REQ][lane].ext = txq_req_head_flags[lane][0];
       cp_pk_msg[SRC_C_SNP][lane] = snp_txmsg(txq_snp_out_data[lane]);
       cp_pk_msg[SRC_C_RSP][lane] = rsp_txmsg(txq_rsp_out_data[lane].head);
       cp_pk_msg[SRC_C_DAT][lane] = dat_txmsg(txq_dat_out_data[lane].line);

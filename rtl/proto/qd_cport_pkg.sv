@@ -19,8 +19,8 @@ package qd_cport_pkg;
   // Entries the home advertises for C_RSP out of its response queue
   localparam int unsigned HOME_RSP_ENTRIES = 64;
 
-  // Transmit queue depths; line-bearing queues stay under the flop limit at 4
-  localparam int unsigned TX_LINE_DEPTH = 4;
+  // Transmit queue depths; line-bearing queues stay under the flop limit at 6
+  localparam int unsigned TX_LINE_DEPTH = 6;
   localparam int unsigned TX_HEAD_DEPTH = 8;
 
   // Request with its optional line and mask

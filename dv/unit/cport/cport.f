@@ -1,16 +1,15 @@
 rtl/pkg/qd_pkg.sv
 rtl/models/fakeregfile_64x64.sv
 rtl/prim/qd_ram_1r1w.sv
-rtl/prim/qd_fifo_2w.sv
+rtl/prim/qd_txq.sv
 rtl/prim/qd_rqueue.sv
 rtl/proto/qd_cport_pkg.sv
 rtl/proto/qd_cport_pick.sv
 rtl/proto/qd_cport_merge.sv
-rtl/proto/qd_cport_head.sv
 rtl/proto/qd_cport_host.sv
 rtl/proto/qd_cport_home.sv
 rtl/proto/qd_cport.sv
-dv/chk/qd_fifo_2w_chk.sv
+dv/chk/qd_txq_chk.sv
 dv/chk/qd_rqueue_chk.sv
 dv/chk/qd_ram_1r1w_chk.sv
 dv/chk/qd_fifo_chk.sv

@@ -814,6 +814,13 @@ void Bench::mc_drive() {
 }
 
 void Bench::link_drive() {
+  // Pop what was taken in the last cycle, as the packer does from its register, and read the heads behind it
+  for (int d = 0; d < 2; d++) {
+    if (!rst_n_[d]) pop_[d] = 0;
+  }
+  top_->h_pk_cp_pop = pop_[kHost];
+  top_->m_pk_cp_pop = pop_[kHome];
+  top_->eval();
   Vec valid[2] = {load(top_->h_cp_pk_valid), load(top_->m_cp_pk_valid)};
   Vec msgs[2] = {load(top_->h_cp_pk_msg), load(top_->m_cp_pk_msg)};
   for (int d = 0; d < 2; d++) {
@@ -827,7 +834,7 @@ void Bench::link_drive() {
   }
   for (int d = 0; d < 2; d++) {
     pop_[d] = 0;
-    if (!link_up_ || !rst_n_[d] || !rst_n_[1 - d]) continue;
+    if (!link_up_ || !rst_n_[d] || !rst_n_[1 - d] || pulse_[d]) continue;
     for (int src = 0; src < kSrcs; src++) {
       int lanes = get(valid[d], src * 2, 2);
       t_.check(lanes != 2, "die %d source %d offers lane 1 without lane 0", d, src);
@@ -878,8 +885,6 @@ void Bench::link_drive() {
       }
     }
   }
-  top_->h_pk_cp_pop = pop_[kHost];
-  top_->m_pk_cp_pop = pop_[kHome];
 
   // Deliver into each die, two a pool a cycle at most
   for (int die = 0; die < 2; die++) {
