@@ -68,7 +68,12 @@ module qd_axib_chk
     input logic       txq_dat_ready,
     input logic       rd_closed_q,
     input logic       wr_closed_q,
-    input logic       lsm_ax_link_reset
+    input logic       lsm_ax_link_reset,
+
+    // Packer
+    input logic      [A_SRCS-1:0][1:0] ax_pk_valid,
+    input qd_txmsg_t [A_SRCS-1:0][1:0] ax_pk_msg,
+    input logic      [A_SRCS-1:0][1:0] pk_ax_pop
 );
 
   logic armed;
@@ -143,6 +148,25 @@ module qd_axib_chk
 
   a_txq_dat_lanes :
   assert property (@(posedge clk) disable iff (!rst_n) mgr_txq_dat_valid[1] |-> mgr_txq_dat_valid[0]);
+
+  // The packer pops a cycle after its take the lanes shown then, and a head not taken stays
+  for (genvar src = 0; src < A_SRCS; src++) begin : g_src
+    a_pk_lanes :
+    assert property (@(posedge clk) disable iff (!rst_n) ax_pk_valid[src][1] |-> ax_pk_valid[src][0]);
+
+    a_pop_lanes :
+    assert property (@(posedge clk) disable iff (!rst_n) pk_ax_pop[src][1] |-> pk_ax_pop[src][0]);
+
+    a_pop_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) ##1 (pk_ax_pop[src] & ~$past(ax_pk_valid[src])) == '0);
+
+    a_head_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ax_pk_valid[src][0] && !lsm_ax_link_reset ##1 !pk_ax_pop[src][0] |->
+        ax_pk_valid[src][0] && ax_pk_msg[src][0] == $past(
+        ax_pk_msg[src][0]
+    ));
+  end
 
   // No new burst while older ones of the same side are answered after a link reset
   a_rd_closed :

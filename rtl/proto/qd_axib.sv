@@ -376,7 +376,9 @@ module qd_axib
   assign txq_req_in_data[0] = wr_txq_valid ? wr_lreq : rd_lreq;
   assign txq_req_in_data[1] = rd_lreq;
 
-  qd_fifo_2w #(
+  // The packer pops from a register what it took in the previous cycle, and each queue shows its heads behind
+  // that pop
+  qd_txq #(
       .WIDTH(LREQ_W),
       .DEPTH(TX_LINE_DEPTH)
   ) u_txq_req (
@@ -389,15 +391,17 @@ module qd_axib
       .out_valid(txq_req_out_valid),
       .out_data (txq_req_out_data),
       .out_pop  (pk_ax_pop[A_REQ]),
+      .out_drop (1'b0),
       // The queue occupancy is not needed here
       /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  qd_fifo_2w #(
-      .WIDTH(RSP_W),
-      .DEPTH(TX_RSP_DEPTH)
+  qd_txq #(
+      .WIDTH   (RSP_W),
+      .DEPTH   (TX_RSP_DEPTH),
+      .IN_LANES(1)
   ) u_txq_rsp (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -408,13 +412,14 @@ module qd_axib
       .out_valid(txq_rsp_out_valid),
       .out_data (txq_rsp_out_data),
       .out_pop  (pk_ax_pop[A_RSP]),
+      .out_drop (1'b0),
       // The queue occupancy is not needed here
       /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  qd_fifo_2w #(
+  qd_txq #(
       .WIDTH(DAT_W),
       .DEPTH(TX_LINE_DEPTH)
   ) u_txq_dat (
@@ -427,6 +432,7 @@ module qd_axib
       .out_valid(txq_dat_out_valid),
       .out_data (txq_dat_out_data),
       .out_pop  (pk_ax_pop[A_DAT]),
+      .out_drop (1'b0),
       .count    (txq_dat_count)
   );
 

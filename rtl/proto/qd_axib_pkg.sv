@@ -32,7 +32,7 @@ package qd_axib_pkg;
 
   // Queue depths
   localparam int unsigned RX_DEPTH = 128;
-  localparam int unsigned TX_LINE_DEPTH = 4;
+  localparam int unsigned TX_LINE_DEPTH = 6;
   localparam int unsigned TX_RSP_DEPTH = 8;
 
   // Address command as taken at AR or AW

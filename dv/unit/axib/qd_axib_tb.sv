@@ -237,8 +237,16 @@ module qd_axib_tb
     debit[1] = send[0] && ax_pk_msg[0][0].line;
     debit[2] = send[1];
     debit[3] = send[2];
-    for (int unsigned src = 0; src < A_SRCS; src++) begin
-      pk_ax_pop[src] = {1'b0, send[src]};
+  end
+
+  // Pop in the next cycle what was sent, as the packer does from its register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pk_ax_pop <= '0;
+    end else begin
+      for (int unsigned src = 0; src < A_SRCS; src++) begin
+        pk_ax_pop[src] <= {1'b0, send[src]};
+      end
     end
   end
 
