@@ -11,7 +11,13 @@ module qd_strm_chk
     input logic [LINE_W-1:0] st_out_data,
     input logic              st_out_last,
     input logic [       6:0] st_out_bytes,
-    input logic              abort_now
+    input logic              abort_now,
+
+    // Packer
+    input logic      [1:0] st_pk_valid,
+    input qd_txmsg_t [1:0] st_pk_msg,
+    input logic      [1:0] pk_st_pop,
+    input logic            lsm_st_link_reset
 );
 
   logic armed;
@@ -42,6 +48,22 @@ module qd_strm_chk
   a_abort_beat :
   assert property (@(posedge clk) disable iff (!rst_n) abort_now |->
       st_out_valid && st_out_last && st_out_bytes == '0 && st_out_data == '0);
+
+  // The packer pops a cycle after its take the lanes shown then, and a head not taken stays
+  a_pk_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) st_pk_valid[1] |-> st_pk_valid[0]);
+
+  a_pop_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) pk_st_pop[1] |-> pk_st_pop[0]);
+
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 (pk_st_pop & ~$past(st_pk_valid)) == '0);
+
+  a_head_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_pk_valid[0] && !lsm_st_link_reset ##1 !pk_st_pop[0] |-> st_pk_valid[0] && st_pk_msg[0] == $past(
+      st_pk_msg[0]
+  ));
 
 endmodule
 

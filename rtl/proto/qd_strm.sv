@@ -107,9 +107,12 @@ module qd_strm
     end
   end
 
-  qd_fifo_2w #(
-      .WIDTH(BEAT_W),
-      .DEPTH(TX_DEPTH)
+  // The packer pops from a register what it took in the previous cycle, and the queue shows its heads behind
+  // that pop
+  qd_txq #(
+      .WIDTH   (BEAT_W),
+      .DEPTH   (TX_DEPTH),
+      .IN_LANES(1)
   ) u_txq (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -120,6 +123,7 @@ module qd_strm
       .out_valid(txq_out_valid),
       .out_data (txq_out_data),
       .out_pop  (pk_st_pop),
+      .out_drop (1'b0),
       // The queue occupancy is not needed here
       /* verilator lint_off PINCONNECTEMPTY */
       .count    ()

@@ -65,7 +65,15 @@ module qd_strm_tb
   // Send lane 0 with a chance when a credit is left
   assign send = st_pk_valid[0] && (lfsr_q[7:0] < link_send_chance) && (credit_q != '0) && !link_reset &&
       !reinit_q;
-  assign pk_st_pop = {1'b0, send};
+
+  // Pop in the next cycle what was sent, as the packer does from its register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pk_st_pop <= '0;
+    end else begin
+      pk_st_pop <= {1'b0, send};
+    end
+  end
 
   always_comb begin
     up_st_valid = {1'b0, line_valid_q[DELAY-1]};
