@@ -111,7 +111,7 @@ module qd_axib
     input  logic lsm_ax_link_reset
 );
 
-  localparam int unsigned LREQ_W = $bits(qd_ax_lreq_t);
+  localparam int unsigned TXREQ_W = $bits(qd_ax_txreq_t);
   localparam int unsigned RXREQ_W = $bits(qd_ax_rxreq_t);
   localparam int unsigned RSP_W = $bits(qd_ax_rsp_t);
   localparam int unsigned WLINE_W = $bits(qd_ax_wline_t);
@@ -145,10 +145,10 @@ module qd_axib
   qd_ax_lreq_t                                  rd_lreq;
   qd_ax_lreq_t                                  wr_lreq;
   logic        [              1:0]              txq_req_in_valid;
-  logic        [              1:0][ LREQ_W-1:0] txq_req_in_data;
+  logic        [              1:0][TXREQ_W-1:0] txq_req_in_data;
   logic                                         txq_req_ready;
   logic        [              1:0]              txq_req_out_valid;
-  logic        [              1:0][ LREQ_W-1:0] txq_req_out_data;
+  logic        [              1:0][TXREQ_W-1:0] txq_req_out_data;
 
   // Manager to the response queues
   logic                                         mgr_txq_rsp_valid;
@@ -373,13 +373,13 @@ module qd_axib
   end
 
   assign txq_req_in_valid   = {rd_txq_valid && wr_txq_valid, rd_txq_valid || wr_txq_valid};
-  assign txq_req_in_data[0] = wr_txq_valid ? wr_lreq : rd_lreq;
-  assign txq_req_in_data[1] = rd_lreq;
+  assign txq_req_in_data[0] = wr_txq_valid ? lreq_encode(wr_lreq) : lreq_encode(rd_lreq);
+  assign txq_req_in_data[1] = lreq_encode(rd_lreq);
 
   // The packer pops from a register what it took in the previous cycle, and each queue shows its heads behind
   // that pop
   qd_txq #(
-      .WIDTH(LREQ_W),
+      .WIDTH(TXREQ_W),
       .DEPTH(TX_LINE_DEPTH)
   ) u_txq_req (
       .clk      (clk),
@@ -442,40 +442,22 @@ module qd_axib
     ax_pk_valid[A_RSP] = txq_rsp_out_valid;
     ax_pk_valid[A_DAT] = txq_dat_out_valid;
     for (int unsigned lane = 0; lane < 2; lane++) begin
-      qd_ax_lreq_t                 lreq;
-      qd_ax_rsp_t                  rsp;
-      qd_ax_dat_t                  dat;
-      qd_slot_areq_t               req_slot;
-      qd_areq_read_t               read_half;
-      qd_hslot_arsp_t              rsp_slot;
-      qd_hslot_arsp_t              dat_slot;
-      logic           [MASK_W-1:0] write_mask;
+      qd_ax_txreq_t   req;
+      qd_ax_rsp_t     rsp;
+      qd_ax_dat_t     dat;
+      qd_hslot_arsp_t rsp_slot;
+      qd_hslot_arsp_t dat_slot;
 
-      lreq = qd_ax_lreq_t'(txq_req_out_data[lane]);
+      req = qd_ax_txreq_t'(txq_req_out_data[lane]);
       rsp = qd_ax_rsp_t'(txq_rsp_out_data[lane]);
       dat = qd_ax_dat_t'(txq_dat_out_data[lane]);
 
-      req_slot = '0;
-      req_slot.kind = lreq.write ? MK_A_WREQ : MK_A_RREQ;
-      req_slot.id = lreq.id;
-      req_slot.laddr = lreq.laddr;
-      req_slot.offset = lreq.geom.offset;
-      req_slot.size = lreq.geom.size;
-      req_slot.shape = lreq.geom.shape;
-      read_half = '0;
-      read_half.stop = lreq.geom.stop;
-      read_half.attr = lreq.attr;
-      write_mask = lreq.mask;
-      if (lreq.geom.shape == SHAPE_FIXED_STOP || lreq.geom.shape == SHAPE_INCR_STOP) begin
-        write_mask[lreq.geom.stop] = 1'b1;
-      end
-      req_slot.mask = lreq.write ? write_mask : read_half;
       ax_pk_msg[A_REQ][lane] = '0;
       ax_pk_msg[A_REQ][lane].full = 1'b1;
-      ax_pk_msg[A_REQ][lane].line = lreq.write;
-      ax_pk_msg[A_REQ][lane].head = req_slot;
-      ax_pk_msg[A_REQ][lane].atag = lreq.write ? lreq.attr : '0;
-      ax_pk_msg[A_REQ][lane].data = lreq.data;
+      ax_pk_msg[A_REQ][lane].line = req.write;
+      ax_pk_msg[A_REQ][lane].head = req.head;
+      ax_pk_msg[A_REQ][lane].atag = req.atag;
+      ax_pk_msg[A_REQ][lane].data = req.data;
 
       rsp_slot = '0;
       rsp_slot.kind = MK_A_RSP;

@@ -82,6 +82,14 @@ package qd_axib_pkg;
     logic [LINE_W-1:0]   data;
   } qd_ax_lreq_t;
 
+  // Line request as the packer takes it, with its slot image built before it is queued
+  typedef struct packed {
+    logic              write;
+    logic [SLOT_W-1:0] head;
+    logic [ATAG_W-1:0] atag;
+    logic [LINE_W-1:0] data;
+  } qd_ax_txreq_t;
+
   // Line request as received, its line kept apart
   typedef struct packed {
     logic                write;
@@ -405,6 +413,35 @@ package qd_axib_pkg;
 
   function automatic logic [1:0] lane_count(logic [1:0] lanes);
     lane_count = {1'b0, lanes[0]} + {1'b0, lanes[1]};
+  endfunction
+
+  // Build a line request's slot image. A write's stop beat is marked in its byte mask, and a read carries its
+  // stop and attributes in the mask half of the slot.
+  function automatic qd_ax_txreq_t lreq_encode(qd_ax_lreq_t lreq);
+    qd_slot_areq_t              slot;
+    qd_areq_read_t              read_half;
+    logic          [MASK_W-1:0] write_mask;
+
+    slot = '0;
+    slot.kind = lreq.write ? MK_A_WREQ : MK_A_RREQ;
+    slot.id = lreq.id;
+    slot.laddr = lreq.laddr;
+    slot.offset = lreq.geom.offset;
+    slot.size = lreq.geom.size;
+    slot.shape = lreq.geom.shape;
+    read_half = '0;
+    read_half.stop = lreq.geom.stop;
+    read_half.attr = lreq.attr;
+    write_mask = lreq.mask;
+    if (lreq.geom.shape == SHAPE_FIXED_STOP || lreq.geom.shape == SHAPE_INCR_STOP) begin
+      write_mask[lreq.geom.stop] = 1'b1;
+    end
+    slot.mask = lreq.write ? write_mask : read_half;
+
+    lreq_encode.write = lreq.write;
+    lreq_encode.head = slot;
+    lreq_encode.atag = lreq.write ? lreq.attr : '0;
+    lreq_encode.data = lreq.data;
   endfunction
 
 endpackage
