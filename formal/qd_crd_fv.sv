@@ -24,7 +24,7 @@ module qd_crd_fv
   // Ghost counts are wide enough that no legal sequence wraps them
   localparam int unsigned GHOST_W = CRD_W + 2;
 
-  logic [POOLS-1:0][  CRD_W-1:0] crd_pk_credit;
+  logic [POOLS-1:0][AVAIL_W-1:0] crd_pk_avail;
   logic [POOLS-1:0][  RET_W-1:0] crd_pk_ret;
   logic                          crd_pk_ret_pending;
   logic [POOLS-1:0][  CRD_W-1:0] crd_lsm_init;
@@ -43,7 +43,7 @@ module qd_crd_fv
       .clk               (clk),
       .rst_n             (rst_n),
       .role              (role),
-      .crd_pk_credit     (crd_pk_credit),
+      .crd_pk_avail      (crd_pk_avail),
       .pk_crd_debit      (pk_crd_debit),
       .crd_pk_ret        (crd_pk_ret),
       .crd_pk_ret_pending(crd_pk_ret_pending),
@@ -84,19 +84,19 @@ module qd_crd_fv
 
   // Keep the packer, the peer and the link state machine to their rules. The packer spends at most
   // two credits a pool a cycle, never more than it holds, and takes no returns in a snapshot
-  // cycle. The peer returns only what it was sent and loads no more than its pool. Its frees
-  // never exceed the entries that the own pool holds.
+  // cycle. Its held count includes its pending debit. The peer returns only what it was sent and
+  // loads no more than its pool. Its frees never exceed the entries that the own pool holds.
   always_comb begin
     if (rst_n) begin
       assume (!(lsm_crd_snap && pk_crd_ret_taken));
       for (int unsigned pool = 0; pool < POOLS; pool++) begin
         assume (pk_crd_debit[pool] <= DEBIT_W'(2));
+        assume (GHOST_W'(pk_crd_debit[pool]) <= GHOST_W'(u_dut.credit_q[pool]));
+        assume (HELD_W'(pk_crd_debit[pool]) <= pk_crd_held[pool]);
         if (load_hit[pool]) begin
           assume (GHOST_W'(lsm_crd_load_count) <= peer_size[pool]);
-          assume (lsm_crd_load_count >= CRD_W'(pk_crd_held[pool]) + CRD_W'(pk_crd_debit[pool]));
+          assume (lsm_crd_load_count >= CRD_W'(pk_crd_held[pool]));
           assume (!up_crd_ret_valid || up_crd_ret[pool] == '0);
-        end else begin
-          assume (pk_crd_debit[pool] <= DEBIT_W'(crd_pk_credit[pool]));
         end
         if (up_crd_ret_valid) begin
           assume (GHOST_W'(up_crd_ret[pool]) <= outstanding_q[pool]);
@@ -122,8 +122,7 @@ module qd_crd_fv
       for (int unsigned pool = 0; pool < POOLS; pool++) begin
         if (load_hit[pool]) begin
           loaded_q[pool] <= 1'b1;
-          outstanding_q[pool] <= peer_size[pool] - GHOST_W'(lsm_crd_load_count) +
-              GHOST_W'(pk_crd_held[pool]) + GHOST_W'(pk_crd_debit[pool]);
+          outstanding_q[pool] <= peer_size[pool] - GHOST_W'(lsm_crd_load_count) + GHOST_W'(pk_crd_held[pool]);
         end else begin
           outstanding_q[pool] <= outstanding_q[pool] + GHOST_W'(pk_crd_debit[pool]) -
               (up_crd_ret_valid ? GHOST_W'(up_crd_ret[pool]) : '0);
@@ -138,15 +137,20 @@ module qd_crd_fv
     end
   end
 
-  // Credits plus those outstanding make up the peer's pool once a load or a clear has set it
+  // The stored count, which the pending debit has not reached yet, plus the credits outstanding make up the
+  // peer's pool once a load or a clear has set it. The flags show the count net of the pending debit.
   always_comb begin
     if (rst_n) begin
       for (int unsigned pool = 0; pool < POOLS; pool++) begin
         assert (outstanding_q[pool] <= peer_size[pool]);
         if (loaded_q[pool]) begin
-          assert (GHOST_W'(crd_pk_credit[pool]) + outstanding_q[pool] == peer_size[pool]);
+          assert (GHOST_W'(u_dut.credit_q[pool]) + outstanding_q[pool] == peer_size[pool]);
         end else begin
-          assert (crd_pk_credit[pool] == '0 && outstanding_q[pool] == '0);
+          assert (u_dut.credit_q[pool] == '0 && outstanding_q[pool] == '0);
+        end
+        for (int unsigned level = 0; level < AVAIL_W; level++) begin
+          assert (crd_pk_avail[pool][level] ==
+                  (GHOST_W'(u_dut.credit_q[pool]) >= GHOST_W'(pk_crd_debit[pool]) + GHOST_W'(level + 1)));
         end
       end
     end

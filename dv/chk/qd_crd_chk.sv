@@ -6,7 +6,7 @@ module qd_crd_chk
     input logic                              clk,
     input logic                              rst_n,
     input logic                              role,
-    input logic     [POOLS-1:0][  CRD_W-1:0] crd_pk_credit,
+    input logic     [POOLS-1:0][AVAIL_W-1:0] crd_pk_avail,
     input logic     [POOLS-1:0][DEBIT_W-1:0] pk_crd_debit,
     input logic     [POOLS-1:0][  RET_W-1:0] crd_pk_ret,
     input logic                              crd_pk_ret_pending,
@@ -23,7 +23,8 @@ module qd_crd_chk
     input qd_pool_e                          lsm_crd_load_pool,
     input logic     [CRD_W-1:0]              lsm_crd_load_count,
     input logic                              lsm_crd_clear,
-    input logic                              crd_lsm_overflow
+    input logic                              crd_lsm_overflow,
+    input logic     [POOLS-1:0][CRD_W:0]     credit_q
 );
 
   localparam int MAX_ENTRIES = 256;
@@ -35,10 +36,12 @@ module qd_crd_chk
   localparam int HOST_SIZES[POOLS] = '{0, 0, 64, 256, 256, 128, 128, 128, 128, 256};
   localparam int HOME_SIZES[POOLS] = '{256, 256, 0, 64, 64, 128, 128, 128, 128, 256};
 
-  // Independent count of spendable credits and returns owed
+  // Independent count of the credits before the pending debit, and of the returns owed
   int               credit_ghost[POOLS];
   int               owed_ghost  [POOLS];
+  int               spendable   [POOLS];
   logic [POOLS-1:0] above_ghost;
+  logic [POOLS-1:0][AVAIL_W-1:0] avail_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -54,8 +57,7 @@ module qd_crd_chk
     end else begin
       for (int pool = 0; pool < POOLS; pool++) begin
         if (lsm_crd_load_valid && lsm_crd_load_pool == qd_pool_e'(pool)) begin
-          credit_ghost[pool] <= int'(lsm_crd_load_count) - int'(pk_crd_held[pool]) -
-              int'(pk_crd_debit[pool]);
+          credit_ghost[pool] <= int'(lsm_crd_load_count) - int'(pk_crd_held[pool]);
         end else begin
           credit_ghost[pool] <= credit_ghost[pool] - int'(pk_crd_debit[pool]) +
               (up_crd_ret_valid ? int'(up_crd_ret[pool]) : 0);
@@ -72,27 +74,56 @@ module qd_crd_chk
 
   always_comb begin
     for (int pool = 0; pool < POOLS; pool++) begin
-      above_ghost[pool] = credit_ghost[pool] > ((role == ROLE_HOST) ? HOME_SIZES[pool] :
-                                                                     HOST_SIZES[pool]);
+      spendable[pool]   = credit_ghost[pool] - int'(pk_crd_debit[pool]);
+      above_ghost[pool] = spendable[pool] > ((role == ROLE_HOST) ? HOME_SIZES[pool] : HOST_SIZES[pool]);
     end
   end
 
-  // Spendable credits follow loads, debits and returns
+  // Keep the flags that the packer's last take saw
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      avail_q <= '0;
+    end else begin
+      avail_q <= crd_pk_avail;
+    end
+  end
+
+  // Tell how many credits the flags show, up to their four
+  function automatic int shown(logic [AVAIL_W-1:0] avail);
+    shown = 0;
+    for (int level = 0; level < AVAIL_W; level++) begin
+      if (avail[level]) begin
+        shown = level + 1;
+      end
+    end
+  endfunction
+
+  // The stored count follows loads, debits and returns, and the flags show it net of the pending debit
   for (genvar pool = 0; pool < POOLS; pool++) begin : g_pool
     a_credit_count :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (credit_ghost[pool] >= 0 && credit_ghost[pool] < 512) |->
-        int'(crd_pk_credit[pool]) == credit_ghost[pool])
+      (credit_ghost[pool] >= 0 && credit_ghost[pool] < 512) |-> int'(credit_q[pool]) == credit_ghost[pool])
     else begin
       failures++;
-      $error("pool %0d: credit %0d, expected %0d", pool, crd_pk_credit[pool], credit_ghost[pool]);
+      $error("pool %0d: count %0d, expected %0d", pool, credit_q[pool], credit_ghost[pool]);
     end
 
-    a_no_overspend :
-    assert property (@(posedge clk) disable iff (!rst_n) pk_crd_debit[pool] <= crd_pk_credit[pool])
+    a_credit_flags :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (spendable[pool] >= 0 && spendable[pool] < 512) |->
+        shown(crd_pk_avail[pool]) == ((spendable[pool] > AVAIL_W) ? AVAIL_W : spendable[pool]) &&
+        crd_pk_avail[pool] == AVAIL_W'((1 << shown(crd_pk_avail[pool])) - 1))
     else begin
       failures++;
-      $error("pool %0d: debit %0d above credit %0d", pool, pk_crd_debit[pool], crd_pk_credit[pool]);
+      $error("pool %0d: flags %b, expected %0d credits", pool, crd_pk_avail[pool], spendable[pool]);
+    end
+
+    // The take of the last cycle saw its credits in the flags
+    a_no_overspend :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(pk_crd_debit[pool]) <= shown(avail_q[pool]))
+    else begin
+      failures++;
+      $error("pool %0d: debit %0d above the %0d credits shown", pool, pk_crd_debit[pool], shown(avail_q[pool]));
     end
 
     a_quiet_load :

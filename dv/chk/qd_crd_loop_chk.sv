@@ -6,7 +6,8 @@ module qd_crd_loop_chk
     input logic                              clk,
     input logic                              rst_n,
     input logic                              role,
-    input logic     [POOLS-1:0][  CRD_W-1:0] crd_pk_credit,
+    input logic     [POOLS-1:0][AVAIL_W-1:0] crd_pk_avail,
+    input logic     [POOLS-1:0][    CRD_W:0] credit_q,
     input logic     [POOLS-1:0][DEBIT_W-1:0] pk_crd_debit,
     input logic     [POOLS-1:0][  RET_W-1:0] crd_pk_ret,
     input logic                              crd_pk_ret_pending,
@@ -36,8 +37,9 @@ module qd_crd_loop_chk
     end
   end
 
-  // Count the credits outstanding at the peer and the returns owed to it. A test that makes the peer
-  // return more than it holds stops the pool's checks until the link clears the pools.
+  // Count the credits outstanding at the peer and the returns owed to it. The debit in pk_crd_debit is not
+  // outstanding yet, and a load takes it off through pk_crd_held. A test that makes the peer return more than
+  // it holds stops the pool's checks until the link clears the pools.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loaded <= '0;
@@ -57,8 +59,7 @@ module qd_crd_loop_chk
       for (int pool = 0; pool < POOLS; pool++) begin
         if (load_hit[pool]) begin
           loaded[pool] <= 1'b1;
-          outstanding[pool] <= peer_size[pool] - int'(lsm_crd_load_count) +
-              int'(pk_crd_held[pool]) + int'(pk_crd_debit[pool]);
+          outstanding[pool] <= peer_size[pool] - int'(lsm_crd_load_count) + int'(pk_crd_held[pool]);
         end else begin
           outstanding[pool] <= outstanding[pool] + int'(pk_crd_debit[pool]) -
               (up_crd_ret_valid ? int'(up_crd_ret[pool]) : 0);
@@ -79,19 +80,25 @@ module qd_crd_loop_chk
   // Qualify with the sampled broken flag, never in disable iff. A clear resets the flag and the counts at the
   // same edge, and disable iff reads the flag's new value against the old counts.
   for (genvar pool = 0; pool < POOLS; pool++) begin : g_pool
-    // Credits plus those outstanding make up the peer's pool
+    // The stored count, which the pending debit has not reached yet, plus the credits outstanding make up the
+    // peer's pool
     a_crd_outstanding :
     assert property (@(posedge clk) disable iff (!rst_n)
         !broken[pool] |-> outstanding[pool] >= 0 && outstanding[pool] <= peer_size[pool]);
 
     a_crd_conserved :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !broken[pool] && loaded[pool] |->
-        int'(crd_pk_credit[pool]) + outstanding[pool] == peer_size[pool]);
+        !broken[pool] && loaded[pool] |-> int'(credit_q[pool]) + outstanding[pool] == peer_size[pool]);
 
     a_crd_unloaded :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !broken[pool] && !loaded[pool] |-> crd_pk_credit[pool] == '0 && outstanding[pool] == 0);
+        !broken[pool] && !loaded[pool] |-> credit_q[pool] == '0 && crd_pk_avail[pool] == '0 &&
+        outstanding[pool] == 0);
+
+    // The pending debit never takes the count below zero
+    a_crd_covered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !broken[pool] && loaded[pool] |-> int'(credit_q[pool]) >= int'(pk_crd_debit[pool]));
 
     // Returns on offer never exceed those owed
     a_crd_return_owed :
@@ -108,7 +115,8 @@ bind qd_crd qd_crd_loop_chk u_qd_crd_loop_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .role              (role),
-    .crd_pk_credit     (crd_pk_credit),
+    .crd_pk_avail      (crd_pk_avail),
+    .credit_q          (credit_q),
     .pk_crd_debit      (pk_crd_debit),
     .crd_pk_ret        (crd_pk_ret),
     .crd_pk_ret_pending(crd_pk_ret_pending),

@@ -6,7 +6,7 @@ module qd_crd
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic                              role,
-    output logic     [POOLS-1:0][  CRD_W-1:0] crd_pk_credit,
+    output logic     [POOLS-1:0][AVAIL_W-1:0] crd_pk_avail,
     input  logic     [POOLS-1:0][DEBIT_W-1:0] pk_crd_debit,
     output logic     [POOLS-1:0][  RET_W-1:0] crd_pk_ret,
     output logic                              crd_pk_ret_pending,
@@ -26,8 +26,11 @@ module qd_crd
     output logic                              crd_lsm_overflow
 );
 
-  // One spare bit keeps a count that overflows from wrapping back into range
+  // One spare bit keeps a count that overflows from wrapping back into range. The packer debits a pool by two
+  // at most, so the count is flagged at one to six credits and the pending debit selects four of the flags.
   localparam int unsigned SUM_W = CRD_W + 1;
+  localparam int unsigned DEBIT_MAX = 2;
+  localparam int unsigned LEVELS = AVAIL_W + DEBIT_MAX;
   localparam logic [RET_W-1:0] RET_MAX = {RET_W{1'b1}};
   localparam logic [POOLS-1:0][SUM_W-1:0] LESS_ONE_RESET = {POOLS{SUM_W'(0) - SUM_W'(1)}};
   localparam logic [POOLS-1:0][SUM_W-1:0] LESS_TWO_RESET = {POOLS{SUM_W'(0) - SUM_W'(2)}};
@@ -36,7 +39,8 @@ module qd_crd
   logic [POOLS-1:0][  SUM_W-1:0] credit_q;
   logic [POOLS-1:0][  SUM_W-1:0] less_one_q;
   logic [POOLS-1:0][  SUM_W-1:0] less_two_q;
-  logic [POOLS-1:0][DEBIT_W-1:0] debit_q;
+  logic [POOLS-1:0][ LEVELS-1:0] enough_d;
+  logic [POOLS-1:0][ LEVELS-1:0] enough_q;
   logic [POOLS-1:0][  SUM_W-1:0] spendable;
   logic [POOLS-1:0][  CRD_W-1:0] limit;
   logic [POOLS-1:0]              load_hit;
@@ -61,23 +65,31 @@ module qd_crd
     end
   end
 
-  // Apply each debit a cycle after the take. The take ends late in the cycle, so the debit is registered
-  // first, and the stored count keeps it until the next cycle takes it off. The count is also stored less
-  // one and less two, and the registered debit selects among the three, because the packer's take starts
-  // from this count. The packer debits a pool by two at most.
+  // Take the pending debit off the stored count. The packer registers its debit, so it arrives early and only
+  // selects among the count stored whole, less one and less two.
   always_comb begin
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      spendable[pool] = debit_q[pool][1] ? less_two_q[pool] :
-          (debit_q[pool][0] ? less_one_q[pool] : credit_q[pool]);
+      spendable[pool] = pk_crd_debit[pool][1] ? less_two_q[pool] :
+          (pk_crd_debit[pool][0] ? less_one_q[pool] : credit_q[pool]);
       credit_d[pool] = spendable[pool];
       if (up_crd_ret_valid) begin
         credit_d[pool] = credit_d[pool] + SUM_W'(up_crd_ret[pool]);
       end
 
       // Messages the packer debited before the load and has not sent yet take entries the peer counts as free.
-      // The held count includes the registered debit, which the load replaces.
+      // The held count includes the pending debit, so the load replaces the count whatever that debit is, and
+      // the debit is taken off once.
       if (load_hit[pool]) begin
         credit_d[pool] = SUM_W'(lsm_crd_load_count) - SUM_W'(pk_crd_held[pool]);
+      end
+    end
+  end
+
+  // Flag the next count at one to six credits
+  always_comb begin
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      for (int unsigned level = 0; level < LEVELS; level++) begin
+        enough_d[pool][level] = credit_d[pool] > SUM_W'(level);
       end
     end
   end
@@ -87,19 +99,19 @@ module qd_crd
       credit_q   <= '0;
       less_one_q <= LESS_ONE_RESET;
       less_two_q <= LESS_TWO_RESET;
-      debit_q    <= '0;
+      enough_q   <= '0;
     end else if (lsm_crd_clear) begin
       credit_q   <= '0;
       less_one_q <= LESS_ONE_RESET;
       less_two_q <= LESS_TWO_RESET;
-      debit_q    <= '0;
+      enough_q   <= '0;
     end else begin
       credit_q <= credit_d;
       for (int unsigned pool = 0; pool < POOLS; pool++) begin
         less_one_q[pool] <= credit_d[pool] - SUM_W'(1);
         less_two_q[pool] <= credit_d[pool] - SUM_W'(2);
       end
-      debit_q <= pk_crd_debit;
+      enough_q <= enough_d;
     end
   end
 
@@ -171,10 +183,11 @@ module qd_crd
     end
   end
 
-  // Outputs
+  // Show the flags net of the pending debit
   always_comb begin
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      crd_pk_credit[pool] = spendable[pool][CRD_W-1:0];
+      crd_pk_avail[pool] = pk_crd_debit[pool][1] ? enough_q[pool][DEBIT_MAX+:AVAIL_W] :
+          (pk_crd_debit[pool][0] ? enough_q[pool][1+:AVAIL_W] : enough_q[pool][0+:AVAIL_W]);
     end
   end
 

@@ -47,6 +47,7 @@ package qd_pkg;
   localparam int unsigned CRD_W = 9;
   localparam int unsigned RET_W = 3;
   localparam int unsigned DEBIT_W = 3;
+  localparam int unsigned AVAIL_W = 4;
   localparam int unsigned HELD_W = 4;
   localparam int unsigned CLASS_MAX = 4;
 

@@ -43,8 +43,9 @@ module qd_lsm_tb;
   logic                                 rp_lsm_retrain_req [DIES];
   logic                                 rp_lsm_fatal       [DIES];
   logic                                 rp_lsm_bad_stream  [DIES];
-  logic       [ POOLS-1:0][  CRD_W-1:0] crd_pk_credit      [DIES];
+  logic       [ POOLS-1:0][AVAIL_W-1:0] crd_pk_avail       [DIES];
   logic       [ POOLS-1:0][DEBIT_W-1:0] pk_crd_debit       [DIES];
+  logic       [ POOLS-1:0][DEBIT_W-1:0] next_debit         [DIES];
   logic       [ POOLS-1:0][  RET_W-1:0] crd_pk_ret         [DIES];
   logic                                 crd_pk_ret_pending [DIES];
   logic                                 pk_crd_ret_taken   [DIES];
@@ -105,7 +106,7 @@ module qd_lsm_tb;
       .rp_lsm_retrain_req (rp_lsm_retrain_req[DIE_A]),
       .rp_lsm_fatal       (rp_lsm_fatal[DIE_A]),
       .rp_lsm_bad_stream  (rp_lsm_bad_stream[DIE_A]),
-      .crd_pk_credit      (crd_pk_credit[DIE_A]),
+      .crd_pk_avail       (crd_pk_avail[DIE_A]),
       .pk_crd_debit       (pk_crd_debit[DIE_A]),
       .crd_pk_ret         (crd_pk_ret[DIE_A]),
       .crd_pk_ret_pending (crd_pk_ret_pending[DIE_A]),
@@ -165,7 +166,7 @@ module qd_lsm_tb;
       .rp_lsm_retrain_req (rp_lsm_retrain_req[DIE_B]),
       .rp_lsm_fatal       (rp_lsm_fatal[DIE_B]),
       .rp_lsm_bad_stream  (rp_lsm_bad_stream[DIE_B]),
-      .crd_pk_credit      (crd_pk_credit[DIE_B]),
+      .crd_pk_avail       (crd_pk_avail[DIE_B]),
       .pk_crd_debit       (pk_crd_debit[DIE_B]),
       .crd_pk_ret         (crd_pk_ret[DIE_B]),
       .crd_pk_ret_pending (crd_pk_ret_pending[DIE_B]),
@@ -335,7 +336,7 @@ module qd_lsm_tb;
     rp_lsm_bad_stream[die]   = 1'b0;
     up_lsm_bad_encoding[die] = 1'b0;
     cp_lsm_overflow[die]     = 1'b0;
-    pk_crd_debit[die]        = '0;
+    next_debit[die]          = '0;
     pk_crd_ret_taken[die]    = 1'b0;
     up_crd_ret_valid[die]    = 1'b0;
     up_crd_ret[die]          = (POOLS * RET_W)'($urandom());
@@ -353,6 +354,14 @@ module qd_lsm_tb;
       end
     end
     return total;
+  endfunction
+
+  // Credits of a pool net of the packer's pending debit. The flags show only up to four, so the count is read
+  // from the credit unit's register.
+  function automatic int spendable(int die, int pool);
+    int stored;
+    stored = (die == DIE_A) ? int'(u_die_a.u_crd.credit_q[pool]) : int'(u_die_b.u_crd.credit_q[pool]);
+    return stored - int'(pk_crd_debit[die][pool]);
   endfunction
 
   function automatic int rets_in_flight(int from, int to, int pool);
@@ -495,7 +504,7 @@ module qd_lsm_tb;
     if (conserve_on && lsm_rp_active[die] && rst_n[peer] && !lsm_rp_flush[peer]) begin
       conserve_checks++;
       for (int pool = 0; pool < POOLS; pool++) begin
-        total = int'(crd_pk_credit[die][pool]) + msgs_in_flight(die, peer, pool) + occ[peer][pool] +
+        total = spendable(die, pool) + msgs_in_flight(die, peer, pool) + occ[peer][pool] +
             part[peer][pool] + owed[peer][pool] + rets_in_flight(peer, die, pool);
         if (total != cap[peer][pool]) begin
           fail($sformatf(
@@ -653,11 +662,11 @@ module qd_lsm_tb;
         any  = 1'b0;
         if (traffic_on) begin
           for (int pool = 0; pool < POOLS; pool++) begin
-            if (crd_pk_credit[die][pool] != '0 && $urandom_range(1) == 1) begin
-              // The packer never debits a pool more than twice a cycle
-              count = $urandom_range(min_int(int'(crd_pk_credit[die][pool]), 2), 1);
+            if (crd_pk_avail[die][pool][0] && $urandom_range(1) == 1) begin
+              // The packer never debits a pool more than twice a cycle, and debits a cycle after its take
+              count = $urandom_range(crd_pk_avail[die][pool][1] ? 2 : 1, 1);
               flit.msgs[pool] = DEBIT_W'(count);
-              pk_crd_debit[die][pool] = DEBIT_W'(count);
+              next_debit[die][pool] = DEBIT_W'(count);
               any = 1'b1;
             end
           end
@@ -706,6 +715,13 @@ module qd_lsm_tb;
 
   task automatic step();
     cycle++;
+
+    // Debit the last cycle's take from the packer's register, and let the credit flags follow it
+    for (int die = 0; die < DIES; die++) begin
+      pk_crd_debit[die] = next_debit[die];
+    end
+    #0.1;
+
     for (int die = 0; die < DIES; die++) begin
       observe(die);
     end
@@ -913,6 +929,7 @@ module qd_lsm_tb;
       inject_msg[die]        = '0;
       model_clear(die);
       drive_idle(die);
+      pk_crd_debit[die] = '0;
       for (int pool = 0; pool < POOLS; pool++) begin
         occ[die][pool] = 0;
       end
@@ -1292,11 +1309,11 @@ module qd_lsm_tb;
     tick(200);
     for (int die = 0; die < DIES; die++) begin
       for (int pool = 0; pool < POOLS; pool++) begin
-        expect_true(int'(crd_pk_credit[die][pool]) == cap[1-die][pool], $sformatf(
+        expect_true(spendable(die, pool) == cap[1-die][pool], $sformatf(
                     "die %0d pool %0d ends with %0d credits, expected %0d",
                     die,
                     pool,
-                    crd_pk_credit[die][pool],
+                    spendable(die, pool),
                     cap[1-die][pool]
                     ), ok);
       end

@@ -44,7 +44,7 @@ module qd_lsm_tb_die
     input  logic             rp_lsm_bad_stream,
 
     // Packer, unpacker and port stand-ins
-    output logic [POOLS-1:0][  CRD_W-1:0] crd_pk_credit,
+    output logic [POOLS-1:0][AVAIL_W-1:0] crd_pk_avail,
     input  logic [POOLS-1:0][DEBIT_W-1:0] pk_crd_debit,
     output logic [POOLS-1:0][  RET_W-1:0] crd_pk_ret,
     output logic                          crd_pk_ret_pending,
@@ -150,7 +150,7 @@ module qd_lsm_tb_die
       .clk               (clk),
       .rst_n             (rst_n),
       .role              (role),
-      .crd_pk_credit     (crd_pk_credit),
+      .crd_pk_avail      (crd_pk_avail),
       .pk_crd_debit      (pk_crd_debit),
       .pk_crd_held       ('0),
       .crd_pk_ret        (crd_pk_ret),
