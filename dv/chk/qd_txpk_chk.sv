@@ -11,7 +11,7 @@ module qd_txpk_chk
     input logic       [  SRCS-1:0][           1:0]            src_pk_valid,
     input qd_txmsg_t  [  SRCS-1:0][           1:0]            src_pk_msg,
     input logic       [  SRCS-1:0][           1:0]            pk_src_pop,
-    input logic       [ POOLS-1:0][     CRD_W-1:0]            crd_pk_credit,
+    input logic       [ POOLS-1:0][   AVAIL_W-1:0]            crd_pk_avail,
     input logic       [ POOLS-1:0][   DEBIT_W-1:0]            pk_crd_debit,
     input logic                                               crd_pk_ret_pending,
     input logic                                               pk_crd_ret_taken,
@@ -22,6 +22,7 @@ module qd_txpk_chk
     input logic       [HALF_W-1:0]                            pk_rp_data_s3,
     // Frame state
     input logic                                               open_buf_q,
+    input logic       [  SRCS-1:0][     CNT_W-1:0]            open_count_q,
     input logic       [USED_W-1:0]                            open_used,
     input logic                                               open_line,
     input logic                                               open_busy_q,
@@ -46,11 +47,35 @@ module qd_txpk_chk
   initial armed = 1'b0;
   always @(posedge clk) armed <= 1'b1;
 
+  // Keep the heads, flags and phase of the last cycle, whose take the pops and debits of this cycle carry
+  logic [ SRCS-1:0][      1:0] valid_q;
+  logic [ SRCS-1:0][      1:0] line_q;
+  logic [POOLS-1:0][AVAIL_W-1:0] avail_q;
+  logic                        take_ok_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q   <= '0;
+      line_q    <= '0;
+      avail_q   <= '0;
+      take_ok_q <= 1'b0;
+    end else begin
+      valid_q   <= src_pk_valid;
+      avail_q   <= crd_pk_avail;
+      take_ok_q <= lsm_tx_adv && !lsm_pk_flush;
+      for (int unsigned source = 0; source < SRCS; source++) begin
+        for (int unsigned lane = 0; lane < 2; lane++) begin
+          line_q[source][lane] <= src_pk_msg[source][lane].line;
+        end
+      end
+    end
+  end
+
   // Check the queue lanes
   for (genvar source = 0; source < SRCS; source++) begin : g_src
     a_pop_valid :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (pk_src_pop[source] & ~src_pk_valid[source]) == '0);
+        (pk_src_pop[source] & ~valid_q[source]) == '0);
 
     a_pop_lane1 :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -69,9 +94,9 @@ module qd_txpk_chk
 
   a_pop_advance :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (pk_src_pop != '0) || (pk_crd_debit != '0) |-> lsm_tx_adv && !lsm_pk_flush);
+      (pk_src_pop != '0) || (pk_crd_debit != '0) |-> take_ok_q);
 
-  // Debits follow the pops and never exceed the credits
+  // Debits follow the pops and never exceed the credits shown to the take
   logic [POOLS-1:0][DEBIT_W-1:0] debit_expected;
 
   always_comb begin
@@ -80,10 +105,10 @@ module qd_txpk_chk
       for (int unsigned lane = 0; lane < 2; lane++) begin
         if (pk_src_pop[source][lane]) begin
           debit_expected[SRC_POOL[source]] += DEBIT_W'(1);
-          if (src_pk_msg[source][lane].line && (source == 32'(SRC_C_REQ))) begin
+          if (line_q[source][lane] && (source == 32'(SRC_C_REQ))) begin
             debit_expected[POOL_C_WD] += DEBIT_W'(1);
           end
-          if (src_pk_msg[source][lane].line && (source == 32'(SRC_A_REQ))) begin
+          if (line_q[source][lane] && (source == 32'(SRC_A_REQ))) begin
             debit_expected[POOL_A_WD] += DEBIT_W'(1);
           end
         end
@@ -94,10 +119,19 @@ module qd_txpk_chk
   a_debit_pops :
   assert property (@(posedge clk) disable iff (!rst_n) pk_crd_debit == debit_expected);
 
+  // Tell whether the flags show at least this many credits
+  function automatic logic covered(logic [AVAIL_W-1:0] avail, logic [DEBIT_W-1:0] debit);
+    covered = (debit == '0);
+    for (int unsigned level = 0; level < AVAIL_W; level++) begin
+      if (debit == DEBIT_W'(level + 1)) begin
+        covered = avail[level];
+      end
+    end
+  endfunction
+
   for (genvar pool = 0; pool < POOLS; pool++) begin : g_pool
     a_debit_credit :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        CRD_W'(pk_crd_debit[pool]) <= crd_pk_credit[pool]);
+    assert property (@(posedge clk) disable iff (!rst_n) covered(avail_q[pool], pk_crd_debit[pool]));
   end
 
   // Check the replay unit's flit phase
@@ -290,6 +324,9 @@ module qd_txpk_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       open_busy_q == ((buf_count_q[open_buf_q] != '0) || (buf_carry_in_q[open_buf_q] != '0)));
 
+  a_open_count :
+  assert property (@(posedge clk) disable iff (!rst_n) open_count_q == buf_count_q[open_buf_q]);
+
   for (genvar frame = 0; frame < 2; frame++) begin : g_frame
     for (genvar source = 0; source < SRCS; source++) begin : g_count
       a_class_room :
@@ -400,7 +437,7 @@ bind qd_txpk qd_txpk_chk u_qd_txpk_chk (
     .src_pk_valid      (src_pk_valid),
     .src_pk_msg        (src_pk_msg),
     .pk_src_pop        (pk_src_pop),
-    .crd_pk_credit     (crd_pk_credit),
+    .crd_pk_avail      (crd_pk_avail),
     .pk_crd_debit      (pk_crd_debit),
     .crd_pk_ret_pending(crd_pk_ret_pending),
     .pk_crd_ret_taken  (pk_crd_ret_taken),
@@ -410,6 +447,7 @@ bind qd_txpk qd_txpk_chk u_qd_txpk_chk (
     .pk_rp_half1_s3    (pk_rp_half1_s3),
     .pk_rp_data_s3     (pk_rp_data_s3),
     .open_buf_q        (open_buf_q),
+    .open_count_q      (open_count_q),
     .open_used       (open_used),
     .open_line       (open_line),
     .open_busy_q       (open_busy_q),

@@ -13,7 +13,7 @@ module qd_txpk
     input  logic      [  SRCS-1:0][         1:0] src_pk_valid,
     input  qd_txmsg_t [  SRCS-1:0][         1:0] src_pk_msg,
     output logic      [  SRCS-1:0][         1:0] pk_src_pop,
-    input  logic      [ POOLS-1:0][   CRD_W-1:0] crd_pk_credit,
+    input  logic      [ POOLS-1:0][ AVAIL_W-1:0] crd_pk_avail,
     output logic      [ POOLS-1:0][ DEBIT_W-1:0] pk_crd_debit,
     input  logic      [ POOLS-1:0][   RET_W-1:0] crd_pk_ret,
     input  logic                                 crd_pk_ret_pending,
@@ -26,10 +26,12 @@ module qd_txpk
     output logic      [HALF_W-1:0]               pk_rp_data_s3
 );
 
-  // A flit is built in one of two frames. Every cycle each source whose heads fit is popped into the open
+  // A flit is built in one of two frames. Every cycle each source whose heads fit is taken into the open
   // frame, which only counts the half-slots it uses. A plan cycle closes the open frame and lays out its
   // slots from the registered counts, so the slot positions never wait for the take. Lines are staged for a
   // cycle before they are written into the frame, so their write enables never wait for the take either.
+  // The pops and debits leave from registers a cycle after the take, and the heads and credit flags of
+  // that cycle already show it, because the sources and the credit unit select their prepared state by them.
   localparam int unsigned BUFS = 2;
   localparam int unsigned FRAME_HELD_W = HELD_W - 1;
   localparam int unsigned LANES = 2 * SRCS;
@@ -42,8 +44,10 @@ module qd_txpk
   logic        [      BUFS-1:0][   CARRY_W-1:0]                               buf_carry_in_q;
   logic        [      BUFS-1:0][   CARRY_W-1:0]                               buf_carry_out_q;
 
-  // Open frame, whose size is kept as a base and each source's last take
+  // Open frame, whose size is kept as a base and each source's last take. Its counts are also kept apart from
+  // the frame it is in, so that the take never waits for the frame select.
   logic                                                                       open_buf_q;
+  logic        [      SRCS-1:0][     CNT_W-1:0]                               open_count_q;
   logic        [    USED_W-1:0]                                               used_base_q;
   logic        [    USED_W-1:0]                                               bound_line_q;
   logic        [    USED_W-1:0]                                               bound_flat_q;
@@ -60,6 +64,8 @@ module qd_txpk
   logic        [     SUM_W-1:0]                                               plan_room_line;
   logic        [     SUM_W-1:0]                                               plan_room_flat;
   logic                                                                       open_line;
+  logic        [     POOLS-1:0][  TAKE_MAX-1:0]                               crd_avail;
+  logic        [     POOLS-1:0][AVAIL_W-TAKE_MAX-1:0]                         unused_avail;
 
   // Lines on their way into the frame
   logic        [      BUFS-1:0][LINE_CNT_W-1:0]                               frame_lines;
@@ -121,13 +127,17 @@ module qd_txpk
   logic        [      SRCS-1:0][     CNT_W-1:0]                               take_count;
   logic        [     LANES-1:0]                                               lane_line;
   logic        [      SRCS-1:0][   DEBIT_W-1:0]                               src_lines;
+  logic        [     POOLS-1:0][   DEBIT_W-1:0]                               take_debit;
+  logic        [      SRCS-1:0][           1:0]                               pop_q;
+  logic        [     POOLS-1:0][   DEBIT_W-1:0]                               debit_q;
 
   logic                                                                       plan_commit;
   logic                                                                       plan_empty;
   logic                                                                       fast_close;
   logic        [           1:0][     POOLS-1:0][FRAME_HELD_W-1:0]             held_d;
   logic        [           1:0][     POOLS-1:0][FRAME_HELD_W-1:0]             held_q;
-  logic        [     POOLS-1:0][   DEBIT_W-1:0]                               late_debit_q;
+  logic        [     POOLS-1:0][    HELD_W-1:0]                               held_next;
+  logic        [     POOLS-1:0][    HELD_W-1:0]                               held_out_q;
   logic                                                                       late_buf_q;
   logic                                                                       late_held_q;
   qd_pk_base_t [      BUFS-1:0]                                               buf_base;
@@ -205,17 +215,19 @@ module qd_txpk
 
   // Take the rooms from the carry-save terms, so that the size's own carry chain is not followed by a
   // subtraction. A new frame starts with the data slots the open one leaves over, which take
-  // open_used - FLIT_HALVES + open_used[0] half-slots once the open frame is over a flit.
+  // open_used - FLIT_HALVES + open_used[0] half-slots once the open frame is over a flit. That is exactly
+  // when the room of a flit turns negative, so the sign of that room gives the flag without a second carry
+  // chain.
   always_comb begin
     logic [SUM_W-1:0] over_line;
     logic [SUM_W-1:0] over_flat;
 
-    open_over = open_used > FLIT_HALVES;
-    over_line = SUM_W'(STRADDLE_HALVES) + SUM_W'(FLIT_HALVES) - SUM_W'(open_used[0]);
-    over_flat = SUM_W'(FLIT_HALVES) + SUM_W'(FLIT_HALVES) - SUM_W'(open_used[0]);
+    over_line = SUM_W'(STRADDLE_HALVES) + SUM_W'(FLIT_HALVES) - SUM_W'(size_sum[0]);
+    over_flat = SUM_W'(FLIT_HALVES) + SUM_W'(FLIT_HALVES) - SUM_W'(size_sum[0]);
 
     open_room_line = room_from(SUM_W'(STRADDLE_HALVES), size_sum, size_carry);
     open_room_flat = room_from(SUM_W'(FLIT_HALVES), size_sum, size_carry);
+    open_over = open_room_flat[SUM_W-1];
     if (open_line) begin
       open_room_flat = open_room_line;
     end
@@ -240,7 +252,7 @@ module qd_txpk
 
   always_comb begin
     for (int unsigned source = 0; source < SRCS; source++) begin
-      base_count[source] = close_open ? '0 : buf_count_q[open_buf_q][source];
+      base_count[source] = close_open ? '0 : open_count_q[source];
       for (int unsigned lane = 0; lane < 2; lane++) begin
         src_line[source][lane] = src_pk_msg[source][lane].line && SRC_LINE[source];
         src_ext[source][lane]  = src_pk_msg[source][lane].ext;
@@ -252,6 +264,15 @@ module qd_txpk
   always_comb begin
     for (int unsigned source = 0; source < SRCS; source++) begin
       head_line[source] = src_line[source][0];
+    end
+  end
+
+  // Read the flags of one and two credits. A source gives two messages a take at most, so the flags of three
+  // and four credits are not needed.
+  always_comb begin
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      crd_avail[pool]    = crd_pk_avail[pool][TAKE_MAX-1:0];
+      unused_avail[pool] = crd_pk_avail[pool][AVAIL_W-1:TAKE_MAX];
     end
   end
 
@@ -275,8 +296,8 @@ module qd_txpk
       .src_valid      (src_pk_valid),
       .src_line       (src_line),
       .src_ext        (src_ext),
-      .crd_credit     (crd_pk_credit),
-      .base_count     (buf_count_q[open_buf_q]),
+      .crd_avail      (crd_avail),
+      .base_count     (open_count_q),
       .room_line      (open_room_line),
       .room_flat      (open_room_flat),
       .bound_line_room(bound_line_q),
@@ -297,7 +318,7 @@ module qd_txpk
       .src_valid      (src_pk_valid),
       .src_line       (src_line),
       .src_ext        (src_ext),
-      .crd_credit     (crd_pk_credit),
+      .crd_avail      (crd_avail),
       .base_count     ('0),
       .room_line      (plan_room_line),
       .room_flat      (plan_room_flat),
@@ -361,18 +382,32 @@ module qd_txpk
     end
   end
 
-  // Pop and debit what was taken. Lane 1 is never taken without lane 0, so a taken lane 1 means two.
+  // Debit what was taken. Lane 1 is never taken without lane 0, so a taken lane 1 means two.
   always_comb begin
-    pk_crd_debit = '0;
+    take_debit = '0;
     for (int unsigned source = 0; source < SRCS; source++) begin
-      pk_src_pop[source] = take[source];
-      pk_crd_debit[SRC_POOL[source]] = take[source][1] ? DEBIT_W'(2) : DEBIT_W'(take[source][0]);
+      take_debit[SRC_POOL[source]] = take[source][1] ? DEBIT_W'(2) : DEBIT_W'(take[source][0]);
       if (SRC_WD[source]) begin
-        pk_crd_debit[src_line_pool(source)] = take[source][1] ? src_lines[source] :
+        take_debit[src_line_pool(source)] = take[source][1] ? src_lines[source] :
             DEBIT_W'(take[source][0] && src_line[source][0]);
       end
     end
   end
+
+  // Pop and debit from registers in the cycle after the take. A take before a flush still reaches the
+  // sources and the credit unit, as every take outside an advancing cycle is empty.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_q   <= '0;
+      debit_q <= '0;
+    end else begin
+      pop_q   <= take;
+      debit_q <= take_debit;
+    end
+  end
+
+  assign pk_src_pop   = pop_q;
+  assign pk_crd_debit = debit_q;
 
   // Commit a plan. A granted plan cycle sends the open frame, which it closes, else the one message this take
   // puts into an empty frame, else a flit with credit returns only.
@@ -383,14 +418,14 @@ module qd_txpk
 
   // Count what each frame has debited and not yet sent. A retrain can leave such messages in the frames while
   // the credit unit loads the peer's CRD_INIT, which counts their entries as free, so the load takes them off.
-  // The debit is registered before it is added to its frame, to keep the take off the counters, and a frame
-  // sent in that cycle drops it with the rest of its count.
+  // The registered debit is added to its frame in the next cycle, and a frame sent in that cycle drops it with
+  // the rest of its count.
   always_comb begin
     for (int unsigned frame = 0; frame < BUFS; frame++) begin
       held_d[frame] = held_q[frame];
       if (late_held_q && (late_buf_q == 1'(frame))) begin
         for (int unsigned pool = 0; pool < POOLS; pool++) begin
-          held_d[frame][pool] = held_d[frame][pool] + FRAME_HELD_W'(late_debit_q[pool]);
+          held_d[frame][pool] = held_d[frame][pool] + FRAME_HELD_W'(debit_q[pool]);
         end
       end
       if (plan_commit && (open_buf_q == 1'(frame))) begin
@@ -399,34 +434,41 @@ module qd_txpk
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_q       <= '0;
-      late_debit_q <= '0;
-      late_buf_q   <= 1'b0;
-      late_held_q  <= 1'b0;
-    end else if (lsm_pk_flush) begin
-      held_q       <= '0;
-      late_debit_q <= '0;
-      late_buf_q   <= 1'b0;
-      late_held_q  <= 1'b0;
-    end else if (lsm_tx_adv) begin
-      held_q       <= held_d;
-      late_debit_q <= pk_crd_debit;
-      late_buf_q   <= target_buf;
-      late_held_q  <= !fast_close;
-    end
-  end
-
-  // Report the held messages with the registered debit, which is not in a frame count yet
+  // Report the held messages with the debit of this take, which reaches a frame count only in two cycles.
+  // The sum is prepared for every debit of a pool and the debit selects it. A take that the idle fast path
+  // sends at once is never held.
   always_comb begin
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      pk_crd_held[pool] = HELD_W'(held_q[0][pool]) + HELD_W'(held_q[1][pool]);
-      if (late_held_q) begin
-        pk_crd_held[pool] = pk_crd_held[pool] + HELD_W'(late_debit_q[pool]);
+      logic [HELD_W-1:0] frames;
+      frames = HELD_W'(held_d[0][pool]) + HELD_W'(held_d[1][pool]);
+      held_next[pool] = frames;
+      if (!fast_close) begin
+        held_next[pool] = take_debit[pool][1] ? frames + HELD_W'(2) :
+            (take_debit[pool][0] ? frames + HELD_W'(1) : frames);
       end
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q      <= '0;
+      held_out_q  <= '0;
+      late_buf_q  <= 1'b0;
+      late_held_q <= 1'b0;
+    end else if (lsm_pk_flush) begin
+      held_q      <= '0;
+      held_out_q  <= '0;
+      late_buf_q  <= 1'b0;
+      late_held_q <= 1'b0;
+    end else begin
+      held_q      <= held_d;
+      held_out_q  <= held_next;
+      late_buf_q  <= target_buf;
+      late_held_q <= !fast_close;
+    end
+  end
+
+  assign pk_crd_held = held_out_q;
 
   // Update the frame state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -440,6 +482,7 @@ module qd_txpk
       line_take_q     <= '0;
       open_busy_q     <= 1'b0;
       buf_count_q     <= '0;
+      open_count_q    <= '0;
       buf_carry_in_q  <= '0;
       buf_carry_out_q <= '0;
     end else if (lsm_pk_flush) begin
@@ -452,6 +495,7 @@ module qd_txpk
       line_take_q     <= '0;
       open_busy_q     <= 1'b0;
       buf_count_q     <= '0;
+      open_count_q    <= '0;
       buf_carry_in_q  <= '0;
       buf_carry_out_q <= '0;
     end else if (lsm_tx_adv) begin
@@ -468,6 +512,7 @@ module qd_txpk
         buf_count_q[open_buf_q]     <= take_count;
         buf_carry_out_q[open_buf_q] <= '0;
         buf_count_q[!open_buf_q]    <= '0;
+        open_count_q                <= '0;
         buf_carry_in_q[!open_buf_q] <= '0;
       end else begin
         if (close_open) begin
@@ -489,6 +534,7 @@ module qd_txpk
         used_take_q             <= take_cost;
         line_take_q             <= take_line;
         buf_count_q[target_buf] <= take_count;
+        open_count_q            <= take_count;
       end
     end
   end

@@ -7,7 +7,7 @@ module qd_txpk_fit
     input  logic [  SRCS-1:0][       1:0] src_valid,
     input  logic [  SRCS-1:0][       1:0] src_line,
     input  logic [  SRCS-1:0][       1:0] src_ext,
-    input  logic [ POOLS-1:0][ CRD_W-1:0] crd_credit,
+    input  logic [ POOLS-1:0][TAKE_MAX-1:0] crd_avail,
     input  logic [  SRCS-1:0][ CNT_W-1:0] base_count,
     input  logic [ SUM_W-1:0]             room_line,
     input  logic [ SUM_W-1:0]             room_flat,
@@ -57,7 +57,7 @@ module qd_txpk_fit
 
   // Size, credit and class room of each source
   for (genvar source = 0; source < SRCS; source++) begin : g_src
-    logic [CRD_W-1:0] head_credit;
+    logic [TAKE_MAX-1:0] head_credit;
     logic             credit_one;
     logic             credit_two;
     logic [      1:0] ext;
@@ -72,18 +72,18 @@ module qd_txpk_fit
     assign line_one[source] = src_line[source][0];
     assign line_two[source] = src_line[source][0] || src_line[source][1];
 
-    assign head_credit = crd_credit[SRC_POOL[source]];
+    // Read the flags of one and two credits
+    assign head_credit = crd_avail[SRC_POOL[source]];
     if (SRC_WD[source]) begin : g_wd
-      logic [CRD_W-1:0] line_credit;
-      logic [      1:0] lines_wanted;
+      logic [TAKE_MAX-1:0] line_credit;
 
-      assign line_credit  = crd_credit[src_line_pool(source)];
-      assign lines_wanted = 2'(src_line[source][0]) + 2'(src_line[source][1]);
-      assign credit_one   = (head_credit != '0) && (!src_line[source][0] || (line_credit != '0));
-      assign credit_two   = (head_credit > CRD_W'(1)) && (CRD_W'(lines_wanted) <= line_credit);
+      assign line_credit = crd_avail[src_line_pool(source)];
+      assign credit_one  = head_credit[0] && (!src_line[source][0] || line_credit[0]);
+      assign credit_two  = head_credit[1] && ((src_line[source] == 2'b11) ? line_credit[1] :
+          ((src_line[source] == 2'b00) || line_credit[0]));
     end else begin : g_plain
-      assign credit_one = (head_credit != '0);
-      assign credit_two = (head_credit > CRD_W'(1));
+      assign credit_one = head_credit[0];
+      assign credit_two = head_credit[1];
     end
 
     assign want_one[source] = src_valid[source][0] && credit_one && (base_count[source] < CNT_W'(ENTRIES)) &&

@@ -17,6 +17,9 @@ package qd_txpk_pkg;
   localparam int unsigned GRAN_W = 2;
   localparam int unsigned POS_W = 6;
 
+  // A source gives up to two messages a take, so the fit reads the credit flags of one and two credits
+  localparam int unsigned TAKE_MAX = 2;
+
   // Space is counted in half-slots. A frame may run past the flit by one line's data slots.
   localparam int unsigned USED_W = 6;
   localparam int unsigned COST_W = 5;
