@@ -252,7 +252,7 @@ module qd_top
   qd_rxent_t [POOLS-1:0][1:0]    up_rx_ent;
 
   // Credits
-  logic [POOLS-1:0][CRD_W-1:0]   crd_pk_credit;
+  logic [POOLS-1:0][AVAIL_W-1:0] crd_pk_avail;
   logic [POOLS-1:0][DEBIT_W-1:0] pk_crd_debit;
   logic [POOLS-1:0][RET_W-1:0]   crd_pk_ret;
   logic                          crd_pk_ret_pending;
@@ -682,7 +682,7 @@ module qd_top
     .src_pk_valid       (src_pk_valid),
     .src_pk_msg         (src_pk_msg),
     .pk_src_pop         (pk_src_pop),
-    .crd_pk_credit      (crd_pk_credit),
+    .crd_pk_avail       (crd_pk_avail),
     .pk_crd_debit       (pk_crd_debit),
     .crd_pk_ret         (crd_pk_ret),
     .crd_pk_ret_pending (crd_pk_ret_pending),
@@ -776,7 +776,7 @@ module qd_top
     .clk               (clk),
     .rst_n             (rst_n_unit),
     .role              (role_q),
-    .crd_pk_credit     (crd_pk_credit),
+    .crd_pk_avail      (crd_pk_avail),
     .pk_crd_debit      (pk_crd_debit),
     .crd_pk_ret        (crd_pk_ret),
     .crd_pk_ret_pending(crd_pk_ret_pending),
