@@ -8,6 +8,7 @@
 #include <deque>
 #include <memory>
 #include <random>
+#include <unordered_set>
 #include <vector>
 
 #include "txpk_flit.h"
@@ -36,7 +37,7 @@ constexpr int kEntBits = 720;
 constexpr int kEntAtagLsb = 512;
 constexpr int kEntMaskLsb = 528;
 constexpr int kEntHeadLsb = 592;
-constexpr int kCreditBits = 9;
+constexpr int kAvailBits = 4;
 constexpr int kPlenty = 400;
 constexpr int kDrain = 1500;
 constexpr int kWarmup = 2000;
@@ -148,6 +149,7 @@ class Pair {
   std::deque<uint32_t> sent_crd_;
   int limit_[kPools] = {};
   int credit_[kPools] = {};
+  int shown_[kPools] = {};
   int owed_[kPools] = {};
   std::vector<std::pair<long, int>> returns_;
   long cycle_ = 0;
@@ -160,6 +162,7 @@ class Pair {
   long pushed_ = 0;
   long accepted_ = 0;
   long popped_ = 0;
+  std::unordered_set<uint64_t> popped_serials_;
   long received_halves_[3] = {};
   long gap_[3] = {};
   long gap_max_[3] = {};
@@ -232,10 +235,13 @@ class Pair {
       }
     }
     top_->src_pk_valid = valid;
+    // Show the credits net of every debit so far as the flags of one to four credits
+    uint64_t avail = 0;
     for (int p = 0; p < kPools; p++) {
-      uint32_t count = static_cast<uint32_t>(credit_[p]);
-      insert_bits(top_->crd_pk_credit, p * kCreditBits, &count, kCreditBits);
+      shown_[p] = std::min(credit_[p], kAvailBits);
+      avail |= static_cast<uint64_t>((1u << shown_[p]) - 1) << (kAvailBits * p);
     }
+    top_->crd_pk_avail = avail;
     uint32_t ret = 0;
     bool pending = false;
     for (int p = 0; p < kPools; p++) {
@@ -259,12 +265,22 @@ class Pair {
     bool plan = plan_phase_;
     bool flush = !draining && chance(cfg_.flush);
     bool grant = plan && (draining || chance(cfg_.grant));
+
+    // Pop and debit the last cycle's take, which the packer's registers give now, before the heads and the
+    // credit flags of this cycle are shown
+    uint32_t pops = top_->pk_src_pop;
+    uint32_t debits = top_->pk_crd_debit;
+    apply_pops(pops);
+    for (int p = 0; p < kPools; p++) {
+      int debit = static_cast<int>((debits >> (3 * p)) & 7);
+      rep_.check(debit <= shown_[p], cycle_, "pool %d debit %d, %d credits shown to the take", p, debit, shown_[p]);
+      credit_[p] -= debit;
+    }
+
     drive(plan, grant, flush);
     top_->clk = 0;
     top_->eval();
 
-    uint32_t pops = top_->pk_src_pop;
-    uint32_t debits = top_->pk_crd_debit;
     bool taken = top_->pk_crd_ret_taken;
     Half out;
     out.valid = top_->pk_rp_valid_s3;
@@ -287,8 +303,6 @@ class Pair {
     if (flush) {
       apply_flush();
     } else {
-      apply_pops(pops);
-      for (int p = 0; p < kPools; p++) credit_[p] -= static_cast<int>((debits >> (3 * p)) & 7);
       if (taken) {
         uint32_t ret = top_->crd_pk_ret;
         sent_crd_.push_back(ret);
@@ -374,6 +388,8 @@ class Pair {
       for (int i = 0; i < count && !queue_[s].empty(); i++) {
         Msg m = queue_[s].front();
         queue_[s].pop_front();
+        rep_.check(popped_serials_.insert(m.serial).second, cycle_, "serial %llu popped twice",
+                   static_cast<unsigned long long>(m.serial));
         popped_++;
         gap_[s < 4 ? 0 : (s < 7 ? 1 : 2)] = 0;
         expect(m);
@@ -528,6 +544,18 @@ int main(int argc, char** argv) {
     c.credit_max = 0;
     c.grant = 1.0;
     c.arrive = 0.05;
+    tests.push_back(c);
+  }
+  // Takes in consecutive cycles with every pool at one to four credits: every message reaches its receive queue
+  // once and in order
+  {
+    Config c;
+    c.name = "credit_edge";
+    c.seed = 10;
+    c.saturate = kAxiStream ? 0xFF : 0x0F;
+    c.credit_max = 4;
+    c.grant = 0.95;
+    c.arrive = 0.0;
     tests.push_back(c);
   }
   {

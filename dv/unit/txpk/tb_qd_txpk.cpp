@@ -8,6 +8,7 @@
 #include <deque>
 #include <memory>
 #include <random>
+#include <unordered_set>
 #include <vector>
 
 #include "Vqd_txpk.h"
@@ -22,7 +23,7 @@ using namespace txpk;
 
 namespace {
 
-constexpr int kCreditBits = 9;
+constexpr int kAvailBits = 4;
 constexpr int kDebitBits = 3;
 constexpr int kPlenty = 400;
 constexpr int kIdleLatencyMax = 3;
@@ -78,6 +79,8 @@ struct Stats {
   long measured_halves[3] = {};
   long proto_gap[3] = {};
   long full_flits = 0;
+  long tight_takes = 0;
+  long popped = 0;
 };
 
 class Bench {
@@ -89,7 +92,11 @@ class Bench {
       limit_[p] = cfg_.limit[p] < 0 ? 0 : (cfg_.limit[p] == 0 ? kPlenty : cfg_.limit[p]);
       credit_[p] = limit_[p];
     }
-    reader_.on_delivered = [this](const Msg& m, long) { schedule_return(m); };
+    reader_.on_delivered = [this](const Msg& m, long) {
+      rep_.check(delivered_serials_.insert(m.serial).second, cycle_, "serial %llu delivered twice",
+                 static_cast<unsigned long long>(m.serial));
+      schedule_return(m);
+    };
   }
 
   Report run(Stats& stats) {
@@ -146,6 +153,14 @@ class Bench {
   std::deque<Msg> queue_[kSources];
   int limit_[kPools] = {};
   int credit_[kPools] = {};
+  int shown_[kPools] = {};
+  int last_debit_[kPools] = {};
+  bool last_take_ok_ = false;
+  long stats_tight_ = 0;
+  long popped_ = 0;
+  bool flushed_ = false;
+  std::unordered_set<uint64_t> popped_serials_;
+  std::unordered_set<uint64_t> delivered_serials_;
   int owed_[kPools] = {};
   std::vector<std::pair<long, int>> returns_;
   long cycle_ = 0;
@@ -261,10 +276,13 @@ class Bench {
       }
     }
     top_->src_pk_valid = valid;
+    // Show the credits net of every debit so far as the flags of one to four credits
+    uint64_t avail = 0;
     for (int p = 0; p < kPools; p++) {
-      uint32_t count = static_cast<uint32_t>(credit_[p]);
-      insert_bits(top_->crd_pk_credit, p * kCreditBits, &count, kCreditBits);
+      shown_[p] = std::min(credit_[p], kAvailBits);
+      avail |= static_cast<uint64_t>((1u << shown_[p]) - 1) << (kAvailBits * p);
     }
+    top_->crd_pk_avail = avail;
     uint32_t ret = 0;
     bool pending = false;
     for (int p = 0; p < kPools; p++) {
@@ -279,13 +297,20 @@ class Bench {
     bool adv = !cfg_.x8 || (cycle_ % 2 == 0);
     bool plan = adv && plan_phase_;
     bool grant = plan && grant_wanted;
+
+    // The pops and debits of the last cycle's take leave the packer's registers now. The sources show their
+    // heads and the credit unit its flags with that take applied in the same cycle.
+    uint32_t pops = top_->pk_src_pop;
+    uint32_t debits = top_->pk_crd_debit;
+    check_pops(pops, debits, last_take_ok_);
+    apply_pops(pops);
+    last_take_ok_ = adv && !flush;
+
     drive(adv, plan, grant, flush);
     top_->clk = 0;
     top_->eval();
 
     // Sample what the packer did this cycle
-    uint32_t pops = top_->pk_src_pop;
-    uint32_t debits = top_->pk_crd_debit;
     bool taken = top_->pk_crd_ret_taken;
     bool out_valid = top_->pk_rp_valid_s3;
     bool out_half1 = top_->pk_rp_half1_s3;
@@ -295,7 +320,6 @@ class Bench {
       for (int b = 0; b < 4; b++) out[4 * w + b] = static_cast<uint8_t>(word >> (8 * b));
     }
 
-    check_pops(pops, debits, adv, flush);
     check_returns(taken, adv, plan, grant, flush);
     if (adv && !flush) check_output(out_valid, out_half1, out);
 
@@ -303,11 +327,7 @@ class Bench {
     top_->eval();
 
     // Apply the cycle's effects
-    if (flush) {
-      apply_flush();
-    } else {
-      apply_pops(pops);
-    }
+    if (flush) apply_flush();
     if (adv) {
       adv_count_++;
       plan_phase_ = !plan_phase_;
@@ -320,7 +340,7 @@ class Bench {
     cycle_++;
   }
 
-  void check_pops(uint32_t pops, uint32_t debits, bool adv, bool flush) {
+  void check_pops(uint32_t pops, uint32_t debits, bool take_ok) {
     int expect_debit[kPools] = {};
     for (int s = 0; s < kSources; s++) {
       bool lane0 = (pops >> (2 * s)) & 1;
@@ -328,7 +348,7 @@ class Bench {
       if (!lane0 && !lane1) continue;
       rep_.check(!lane1 || lane0, cycle_, "source %d pops lane 1 without lane 0", s);
       rep_.check(static_cast<int>(queue_[s].size()) >= (lane1 ? 2 : 1), cycle_, "source %d pops an empty lane", s);
-      rep_.check(adv && !flush, cycle_, "pop outside an advancing cycle");
+      rep_.check(take_ok, cycle_, "pop of a take outside an advancing cycle");
       for (int lane = 0; lane < (lane1 ? 2 : 1) && lane < static_cast<int>(queue_[s].size()); lane++) {
         const Msg& m = queue_[s][lane];
         expect_debit[kind_pool(m.kind)]++;
@@ -338,8 +358,11 @@ class Bench {
     for (int p = 0; p < kPools; p++) {
       int debit = static_cast<int>((debits >> (kDebitBits * p)) & 7);
       rep_.check(debit == expect_debit[p], cycle_, "pool %d debit %d, pops need %d", p, debit, expect_debit[p]);
+      rep_.check(debit <= shown_[p], cycle_, "pool %d debit %d, %d credits shown to the take", p, debit, shown_[p]);
       rep_.check(debit <= credit_[p], cycle_, "pool %d debit %d with %d credits", p, debit, credit_[p]);
       credit_[p] -= debit;
+      if (debit > 0 && credit_[p] < 4 && last_debit_[p] > 0) stats_tight_++;
+      last_debit_[p] = debit;
     }
   }
 
@@ -429,6 +452,9 @@ class Bench {
       for (int i = 0; i < count && !queue_[s].empty(); i++) {
         Msg m = queue_[s].front();
         queue_[s].pop_front();
+        rep_.check(popped_serials_.insert(m.serial).second, cycle_, "serial %llu popped twice",
+                   static_cast<unsigned long long>(m.serial));
+        popped_++;
         if (m.visible >= 0) max_wait_[s] = std::max(max_wait_[s], cycle_ - m.visible);
         reader_.expected[s].push_back(m);
       }
@@ -436,6 +462,7 @@ class Bench {
   }
 
   void apply_flush() {
+    flushed_ = true;
     reader_.reset();
     expect_half0_.clear();
     expect_half1_.clear();
@@ -506,6 +533,10 @@ class Bench {
                    reader_.expected[s].size());
       }
       rep_.check(reader_.owed_slots() == 0, cycle_, "a line is still incomplete after the drain");
+      if (!flushed_) {
+        rep_.check(static_cast<long>(delivered_serials_.size()) == popped_, cycle_,
+                   "%ld messages popped, %zu delivered", popped_, delivered_serials_.size());
+      }
     }
     if (cfg_.starve_bound > 0) {
       for (int s = 0; s < kSources; s++) {
@@ -533,6 +564,8 @@ class Bench {
       stats.proto_gap[p] = gap_max_[p];
     }
     stats.full_flits = full_flits_;
+    stats.tight_takes = stats_tight_;
+    stats.popped = popped_;
     for (int p = 0; p < 2; p++) {
       stats.latency_max[p] = lat_max_[p];
       stats.latency_min[p] = lat_min_[p];
@@ -648,6 +681,31 @@ int main(int argc, char** argv) {
     double per_flit = st.measured_flits ? static_cast<double>(st.measured_msgs) / st.measured_flits : 0;
     rep.check(per_flit >= 4.0 - 1e-9, 0, "%.3f requests per flit, below 4", per_flit);
     std::snprintf(extra, sizeof(extra), "  %.3f requests per flit over %ld flits", per_flit, st.measured_flits);
+    tally.add(c.name, c.seed, rep, extra);
+  }
+
+  // Takes in consecutive cycles with every pool at one to four credits: no message is sent twice or lost, and
+  // no pool is overdrawn by a take that follows another before its debit reached the flags
+  for (uint64_t seed : {23, 24}) {
+    Config c;
+    c.name = "credit_edge";
+    c.seed = seed;
+    c.cycles = 20000;
+    for (int s = 0; s < kSources; s++) c.saturate[s] = true;
+    for (int p = 0; p < kPools; p++) c.limit[p] = 1 + (p + static_cast<int>(seed)) % 4;
+    c.delay_min = 1;
+    c.delay_max = 6;
+    c.grant = 0.95;
+    c.wreq = 0.5;
+    c.partial = 0.5;
+    c.awreq = 0.5;
+    Stats st;
+    Bench bench(context.get(), c);
+    Report rep = bench.run(st);
+    rep.check(st.tight_takes > 1000, 0, "only %ld takes right behind another take of a pool below four credits",
+              st.tight_takes);
+    std::snprintf(extra, sizeof(extra), "  %ld messages popped and delivered once, %ld takes right behind a take",
+                  st.popped, st.tight_takes);
     tally.add(c.name, c.seed, rep, extra);
   }
 
