@@ -114,8 +114,9 @@ Packer
 ------
 
 The packer builds each flit in one of two frames. In every advancing cycle it takes from all sources at once: each
-source whose lane 0 has credit, room in its class and space in the frame is popped, with its lane 1 when that fits
-too, and the taken heads are written into the frame at the next entries of their source. A frame holds up to four
+source whose lane 0 has credit, room in its class and space in the frame is taken, with its lane 1 when that fits
+too, and the taken heads are written into the frame at the next entries of their source. The sources are popped and
+the credit unit is debited from registers in the next cycle (see Packer interfaces). A frame holds up to four
 entries a source, so a flit carries at most four messages of each class, and up to four lines. The take only counts
 the space it uses. The slot positions are worked out in the plan cycle from the frame's registered counts, and the
 cycle after the plan selects slot contents from the registered plan, so neither the positions nor the slot
@@ -154,7 +155,10 @@ it holds back the later sources of its own protocol, so that they cannot spend i
 fits alone is judged against the frame's size before the last take, which is known early, and only the final compare
 uses the exact size. The sum of the requests bounds what is taken, so the take is one adder tree deep.
 The exact size is kept as a base and the registered cost of each source's last take. These nine terms are reduced
-in carry-save form to two, and only those two are added, so a single carry chain stands in front of the fit.
+in carry-save form to two, and only those two are added, so a single carry chain stands in front of the fit. The
+open frame is over a flit exactly when the flit's room from those two terms is negative, so the sign of that room
+chooses the new frame's room. The open frame's counts are also kept in registers apart from the frame they belong to,
+so that no frame select stands in front of the fit.
 
 A plan cycle with a grant closes the open frame and sends it. A plan cycle without a grant, during a replay or while
 the link is not active, leaves the open frame open, so it keeps taking until it holds four entries of each source or
@@ -196,11 +200,12 @@ way, and its head fits in a new frame.
 
 The packer counts, per frame and pool, the messages it has debited and not yet sent. A retrain can leave such
 messages in the frames while the credit unit loads the peer's CRD_INIT, which counts their entries as free, so the
-load takes them off. The debit of a take is registered and added to its frame's count in the next cycle, and the
-count reported to the credit unit is the two frames' counts plus that registered debit. A frame that is sent in the
-cycle the registered debit arrives drops it with the rest of its count, because those messages leave in it. A take
-that the idle fast path sends in its own cycle is already gone, so its registered debit is marked and never added
-to a frame count.
+load takes them off. The debit of a take leaves in ``pk_crd_debit`` in the next cycle and is added to its frame's
+count in that cycle. ``pk_crd_held`` is a register that holds the two frames' counts and the debit in
+``pk_crd_debit``. It is loaded with the frames' next counts plus the take's debit, which are summed for every debit
+of the pool before the take is known. A frame that is sent in the cycle the debit arrives drops it with the rest of
+its count, because those messages leave in it. A take that the idle fast path sends in its own cycle is already
+gone, so it is added neither to a frame count nor to ``pk_crd_held``.
 
 Packer interfaces
 ~~~~~~~~~~~~~~~~~
@@ -217,7 +222,7 @@ from its own registers.
      - Driven by
      - Meaning
    * - ``pk_src_pop[s][1:0]``
-     - A packer register
+     - A packer register, with no logic after it
      - The lanes of source ``s`` that the packer took in the previous cycle (lane 1 only with lane 0)
    * - ``src_pk_valid[s][1:0]``, ``src_pk_msg[s][1:0]``
      - Source registers, selected by ``pk_src_pop``
@@ -237,12 +242,16 @@ lanes after none, one and two more pops. In each cycle ``pk_src_pop`` selects th
 that take, and the source applies the pop to its stored state in the same cycle. A message pushed into a source is
 in the view of the next cycle, so the heads reflect every take and every push by the cycle after, and no source is
 masked for a cycle after a take. The credit unit does the same for its count: it stores the count before the
-previous cycle's debit and the flags for every value of that debit, and ``pk_crd_debit`` selects among them.
+previous cycle's debit and the flags for every value of that debit, and ``pk_crd_debit`` selects among them. The
+packer takes at most two messages of a pool in a cycle, so it reads only the flags of one and two credits.
 
-A CRD_INIT load replaces the stored count with the advertised entries less ``pk_crd_held``. The load value is
-prepared for every value of ``pk_crd_debit`` in the load cycle, so a debit that arrives in that cycle is taken off
-once, through ``pk_crd_held``, and never again through the count. The take that the packer makes in the load cycle
+A CRD_INIT load replaces the stored count with the advertised entries less ``pk_crd_held``. The loaded value is the
+same for every value of ``pk_crd_debit`` in the load cycle, so a debit that arrives in that cycle is taken off once,
+through ``pk_crd_held``, and never again through the count. The take that the packer makes in the load cycle
 arrives in ``pk_crd_debit`` a cycle later and is taken off the loaded count.
+
+A source that is flushed by a link reset ignores a pop that arrives after its flush. The packer takes nothing in a
+flush cycle, and the pop and debit of a take made in the cycle before a flush still leave in the flush cycle.
 
 Unpacker
 --------
@@ -444,12 +453,14 @@ messages a cycle, so a corrupted flit in either direction does not stall the sen
 A partly received line holds its entry. The unpacker reports it, and the credit unit leaves it out of the count it
 advertises in CRD_INIT, because the peer already spent the credit for it when it sent the line's header.
 
-The credit unit registers the packer's debit and applies it one cycle after the take, so the take never reaches the
-credit adder. The registered debit is not yet taken off the stored count, so the count shown to the packer is the
-stored count less that debit. The count shown falls by each debit in the cycle after the take, so no message is sent
-without credit and the packer never overdraws a pool. A CRD_INIT load replaces the stored count with the advertised
-entries less the packer's held count, and the held count includes the registered debit, which is therefore taken off
-once. Credits are conserved, because every debit reaches the stored count once, through the adder or through the load.
+The packer's debit arrives from its register in the cycle after the take, and the credit unit applies it in that
+cycle, so the take never reaches the credit adder. The stored count does not include that pending debit yet. The
+count is also stored less one and less two, and flags of one to six credits are stored beside it, so the pending
+debit only selects the next count and the four flags that the packer reads (``crd_pk_avail``). The flags show the
+count net of every debit, so no message is sent without credit and the packer never overdraws a pool, even when it
+takes from a pool in consecutive cycles. A CRD_INIT load replaces the stored count with the advertised entries less
+the packer's held count, which includes the pending debit, so that debit is taken off once. Credits are conserved,
+because every debit reaches the stored count once, through the adder or through the load.
 
 Every flit the packer plans after a grant from the replay unit is sequenced and stored, even when the link leaves
 the active state in the meantime, so the credit returns in its header are part of the replay that completes before
