@@ -48,10 +48,10 @@ module qd_txpk_chk
   always @(posedge clk) armed <= 1'b1;
 
   // Keep the heads, flags and phase of the last cycle, whose take the pops and debits of this cycle carry
-  logic [ SRCS-1:0][      1:0] valid_q;
-  logic [ SRCS-1:0][      1:0] line_q;
+  logic [ SRCS-1:0][        1:0] valid_q;
+  logic [ SRCS-1:0][        1:0] line_q;
   logic [POOLS-1:0][AVAIL_W-1:0] avail_q;
-  logic                        take_ok_q;
+  logic                          take_ok_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -46,17 +46,17 @@ module qd_crd
   logic [POOLS-1:0]              load_hit;
   logic [POOLS-1:0]              above_limit;
 
-  logic [POOLS-1:0][  CRD_W-1:0] owed_d;
-  logic [POOLS-1:0][  CRD_W-1:0] owed_q;
-  logic [POOLS-1:0][  RET_W-1:0] ret_d;
-  logic [POOLS-1:0][  RET_W-1:0] ret_q;
-  logic [POOLS-1:0][  CRD_W-1:0] owed_keep;
-  logic [POOLS-1:0][  CRD_W-1:0] owed_sent;
-  logic [POOLS-1:0][  RET_W-1:0] ret_keep;
-  logic [POOLS-1:0][  RET_W-1:0] ret_sent;
-  logic                          overflow_q;
+  logic [POOLS-1:0][ CRD_W-1:0] owed_d;
+  logic [POOLS-1:0][ CRD_W-1:0] owed_q;
+  logic [POOLS-1:0][ RET_W-1:0] ret_d;
+  logic [POOLS-1:0][ RET_W-1:0] ret_q;
+  logic [POOLS-1:0][ CRD_W-1:0] owed_keep;
+  logic [POOLS-1:0][ CRD_W-1:0] owed_sent;
+  logic [POOLS-1:0][ RET_W-1:0] ret_keep;
+  logic [POOLS-1:0][ RET_W-1:0] ret_sent;
+  logic                         overflow_q;
 
-  logic [POOLS-1:0][  CRD_W-1:0] init_q;
+  logic [POOLS-1:0][ CRD_W-1:0] init_q;
 
   // Decode the pool being loaded
   always_comb begin

@@ -52,20 +52,19 @@ module qd_txpk
   logic        [    USED_W-1:0]                                               bound_line_q;
   logic        [    USED_W-1:0]                                               bound_flat_q;
   logic        [      SRCS-1:0][    COST_W-1:0]                               used_take_q;
-  logic                                                                       line_base_q;
-  logic        [      SRCS-1:0]                                               line_take_q;
+  logic                                                                       open_line_q;
   logic                                                                       open_busy_q;
   logic        [    USED_W-1:0]                                               open_used;
   logic        [    USED_W-1:0]                                               size_sum;
   logic        [    USED_W-1:0]                                               size_carry;
   logic                                                                       open_over;
-  logic        [     SUM_W-1:0]                                               open_room_line;
-  logic        [     SUM_W-1:0]                                               open_room_flat;
-  logic        [     SUM_W-1:0]                                               plan_room_line;
-  logic        [     SUM_W-1:0]                                               plan_room_flat;
+  logic        [     COSTS-1:0][    LEFT_W-1:0]                               open_left_line;
+  logic        [     COSTS-1:0][    LEFT_W-1:0]                               open_left_flat;
+  logic        [     COSTS-1:0][    LEFT_W-1:0]                               plan_left_line;
+  logic        [     COSTS-1:0][    LEFT_W-1:0]                               plan_left_flat;
   logic                                                                       open_line;
   logic        [     POOLS-1:0][  TAKE_MAX-1:0]                               crd_avail;
-  logic        [     POOLS-1:0][AVAIL_W-TAKE_MAX-1:0]                         unused_avail;
+  logic        [     POOLS-1:0][   AVAIL_W-1:0]                               unused_avail;
 
   // Lines on their way into the frame
   logic        [      BUFS-1:0][LINE_CNT_W-1:0]                               frame_lines;
@@ -136,8 +135,8 @@ module qd_txpk
   logic                                                                       fast_close;
   logic        [           1:0][     POOLS-1:0][FRAME_HELD_W-1:0]             held_d;
   logic        [           1:0][     POOLS-1:0][FRAME_HELD_W-1:0]             held_q;
-  logic        [     POOLS-1:0][    HELD_W-1:0]                               held_next;
-  logic        [     POOLS-1:0][    HELD_W-1:0]                               held_out_q;
+  logic        [     POOLS-1:0][    TAKE_MAX:0][      HELD_W-1:0]             held_next;
+  logic        [     POOLS-1:0][    TAKE_MAX:0][      HELD_W-1:0]             held_out_q;
   logic                                                                       late_buf_q;
   logic                                                                       late_held_q;
   qd_pk_base_t [      BUFS-1:0]                                               buf_base;
@@ -163,20 +162,20 @@ module qd_txpk
   endfunction
 
   // Subtract a size in carry-save form from a limit, with one carry chain
-  function automatic logic [SUM_W-1:0] room_from(logic [SUM_W-1:0] limit, logic [USED_W-1:0] sum,
-                                                 logic [USED_W-1:0] carry);
-    logic [SUM_W-1:0] first;
-    logic [SUM_W-1:0] second;
-    logic [SUM_W-1:0] third;
-    first  = limit + SUM_W'(2);
-    second = ~SUM_W'(sum);
-    third  = ~SUM_W'(carry);
+  function automatic logic [LEFT_W-1:0] left_from(logic [LEFT_W-1:0] limit, logic [USED_W-1:0] sum,
+                                                  logic [USED_W-1:0] carry);
+    logic [LEFT_W-1:0] first;
+    logic [LEFT_W-1:0] second;
+    logic [LEFT_W-1:0] third;
+    first  = limit + LEFT_W'(2);
+    second = ~LEFT_W'(sum);
+    third  = ~LEFT_W'(carry);
     return (first ^ second ^ third) + (((first & second) | (first & third) | (second & third)) << 1);
   endfunction
 
   // Add three terms without carrying
   function automatic logic [1:0][USED_W-1:0] compress(logic [USED_W-1:0] first, logic [USED_W-1:0] second,
-                                                       logic [USED_W-1:0] third);
+                                                      logic [USED_W-1:0] third);
     compress[0] = first ^ second ^ third;
     compress[1] = ((first & second) | (first & third) | (second & third)) << 1;
   endfunction
@@ -210,33 +209,33 @@ module qd_txpk
     open_used   = size_sum + size_carry;
   end
 
-  assign open_line   = line_base_q || (line_take_q != '0);
+  assign open_line   = open_line_q;
   assign open_carry  = carry_of(open_used);
 
-  // Take the rooms from the carry-save terms, so that the size's own carry chain is not followed by a
-  // subtraction. A new frame starts with the data slots the open one leaves over, which take
-  // open_used - FLIT_HALVES + open_used[0] half-slots once the open frame is over a flit. That is exactly
-  // when the room of a flit turns negative, so the sign of that room gives the flag without a second carry
-  // chain.
+  // Take the room left after every cost a source can have from the carry-save terms of the size, so that each
+  // is one carry chain from the size's terms and the heads only select among them. A new frame starts with the
+  // data slots the open one leaves over, which take open_used - FLIT_HALVES + open_used[0] half-slots once the
+  // open frame is over a flit. That is exactly when the room of a flit turns negative, so the sign of that room
+  // gives the flag without a second carry chain.
   always_comb begin
-    logic [SUM_W-1:0] over_line;
-    logic [SUM_W-1:0] over_flat;
+    logic [LEFT_W-1:0] room_flit;
+    logic [LEFT_W-1:0] over_line;
+    logic [LEFT_W-1:0] over_flat;
 
-    over_line = SUM_W'(STRADDLE_HALVES) + SUM_W'(FLIT_HALVES) - SUM_W'(size_sum[0]);
-    over_flat = SUM_W'(FLIT_HALVES) + SUM_W'(FLIT_HALVES) - SUM_W'(size_sum[0]);
-
-    open_room_line = room_from(SUM_W'(STRADDLE_HALVES), size_sum, size_carry);
-    open_room_flat = room_from(SUM_W'(FLIT_HALVES), size_sum, size_carry);
-    open_over = open_room_flat[SUM_W-1];
-    if (open_line) begin
-      open_room_flat = open_room_line;
-    end
-
-    plan_room_line = SUM_W'(STRADDLE_HALVES);
-    plan_room_flat = SUM_W'(FLIT_HALVES);
-    if (open_over) begin
-      plan_room_line = room_from(over_line, size_sum, size_carry);
-      plan_room_flat = room_from(over_flat, size_sum, size_carry);
+    over_line = LEFT_W'(STRADDLE_HALVES) + LEFT_W'(FLIT_HALVES) - LEFT_W'(size_sum[0]);
+    over_flat = LEFT_W'(FLIT_HALVES) + LEFT_W'(FLIT_HALVES) - LEFT_W'(size_sum[0]);
+    room_flit = left_from(LEFT_W'(FLIT_HALVES), size_sum, size_carry);
+    open_over = room_flit[LEFT_W-1];
+    for (int unsigned cost = 0; cost < COSTS; cost++) begin
+      open_left_line[cost] = left_from(LEFT_W'(STRADDLE_HALVES) - LEFT_W'(cost), size_sum, size_carry);
+      open_left_flat[cost] = open_line ? open_left_line[cost] :
+          left_from(LEFT_W'(FLIT_HALVES) - LEFT_W'(cost), size_sum, size_carry);
+      plan_left_line[cost] = LEFT_W'(STRADDLE_HALVES) - LEFT_W'(cost);
+      plan_left_flat[cost] = LEFT_W'(FLIT_HALVES) - LEFT_W'(cost);
+      if (open_over) begin
+        plan_left_line[cost] = left_from(over_line - LEFT_W'(cost), size_sum, size_carry);
+        plan_left_flat[cost] = left_from(over_flat - LEFT_W'(cost), size_sum, size_carry);
+      end
     end
   end
 
@@ -271,10 +270,11 @@ module qd_txpk
   // and four credits are not needed.
   always_comb begin
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      crd_avail[pool]    = crd_pk_avail[pool][TAKE_MAX-1:0];
-      unused_avail[pool] = crd_pk_avail[pool][AVAIL_W-1:TAKE_MAX];
+      crd_avail[pool] = crd_pk_avail[pool][TAKE_MAX-1:0];
     end
   end
+
+  assign unused_avail = crd_pk_avail;
 
   // Arbitrate and fit
   qd_txpk_arb u_arb (
@@ -298,8 +298,8 @@ module qd_txpk
       .src_ext        (src_ext),
       .crd_avail      (crd_avail),
       .base_count     (open_count_q),
-      .room_line      (open_room_line),
-      .room_flat      (open_room_flat),
+      .left_line      (open_left_line),
+      .left_flat      (open_left_flat),
       .bound_line_room(bound_line_q),
       .bound_flat_room(bound_flat_q),
       .base_line      (open_line),
@@ -320,8 +320,8 @@ module qd_txpk
       .src_ext        (src_ext),
       .crd_avail      (crd_avail),
       .base_count     ('0),
-      .room_line      (plan_room_line),
-      .room_flat      (plan_room_flat),
+      .left_line      (plan_left_line),
+      .left_flat      (plan_left_flat),
       .bound_line_room(STRADDLE_HALVES),
       .bound_flat_room(FLIT_HALVES),
       .base_line      (1'b0),
@@ -406,7 +406,7 @@ module qd_txpk
     end
   end
 
-  assign pk_src_pop   = pop_q;
+  assign pk_src_pop = pop_q;
   assign pk_crd_debit = debit_q;
 
   // Commit a plan. A granted plan cycle sends the open frame, which it closes, else the one message this take
@@ -428,23 +428,22 @@ module qd_txpk
           held_d[frame][pool] = held_d[frame][pool] + FRAME_HELD_W'(debit_q[pool]);
         end
       end
-      if (plan_commit && (open_buf_q == 1'(frame))) begin
+      if (plan_cycle && close_open && (open_buf_q == 1'(frame))) begin
         held_d[frame] = '0;
       end
     end
   end
 
-  // Report the held messages with the debit of this take, which reaches a frame count only in two cycles.
-  // The sum is prepared for every debit of a pool and the debit selects it. A take that the idle fast path
-  // sends at once is never held.
+  // Report the held messages with the debit in pk_crd_debit, which reaches a frame count only in the cycle
+  // after. The frames' counts are registered plus each debit a pool can take, and the debit register selects
+  // among them, so the take never reaches these counts. A take that the idle fast path sends at once is never
+  // held.
   always_comb begin
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
       logic [HELD_W-1:0] frames;
       frames = HELD_W'(held_d[0][pool]) + HELD_W'(held_d[1][pool]);
-      held_next[pool] = frames;
-      if (!fast_close) begin
-        held_next[pool] = take_debit[pool][1] ? frames + HELD_W'(2) :
-            (take_debit[pool][0] ? frames + HELD_W'(1) : frames);
+      for (int unsigned debit = 0; debit <= TAKE_MAX; debit++) begin
+        held_next[pool][debit] = (plan_cycle && take_single) ? frames : frames + HELD_W'(debit);
       end
     end
   end
@@ -468,7 +467,12 @@ module qd_txpk
     end
   end
 
-  assign pk_crd_held = held_out_q;
+  always_comb begin
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      pk_crd_held[pool] = debit_q[pool][1] ? held_out_q[pool][2] :
+          (debit_q[pool][0] ? held_out_q[pool][1] : held_out_q[pool][0]);
+    end
+  end
 
   // Update the frame state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -478,8 +482,7 @@ module qd_txpk
       bound_line_q    <= STRADDLE_HALVES;
       bound_flat_q    <= FLIT_HALVES;
       used_take_q     <= '0;
-      line_base_q     <= 1'b0;
-      line_take_q     <= '0;
+      open_line_q     <= 1'b0;
       open_busy_q     <= 1'b0;
       buf_count_q     <= '0;
       open_count_q    <= '0;
@@ -491,8 +494,7 @@ module qd_txpk
       bound_line_q    <= STRADDLE_HALVES;
       bound_flat_q    <= FLIT_HALVES;
       used_take_q     <= '0;
-      line_base_q     <= 1'b0;
-      line_take_q     <= '0;
+      open_line_q     <= 1'b0;
       open_busy_q     <= 1'b0;
       buf_count_q     <= '0;
       open_count_q    <= '0;
@@ -506,8 +508,7 @@ module qd_txpk
         bound_line_q                <= STRADDLE_HALVES;
         bound_flat_q                <= FLIT_HALVES;
         used_take_q                 <= '0;
-        line_base_q                 <= 1'b0;
-        line_take_q                 <= '0;
+        open_line_q                 <= 1'b0;
         open_busy_q                 <= 1'b0;
         buf_count_q[open_buf_q]     <= take_count;
         buf_carry_out_q[open_buf_q] <= '0;
@@ -521,7 +522,7 @@ module qd_txpk
           used_base_q                 <= USED_W'({open_carry, 1'b0});
           bound_line_q                <= room_of(STRADDLE_HALVES, USED_W'({open_carry, 1'b0}));
           bound_flat_q                <= room_of(FLIT_HALVES, USED_W'({open_carry, 1'b0}));
-          line_base_q                 <= 1'b0;
+          open_line_q                 <= take_line != '0;
           buf_carry_out_q[open_buf_q] <= open_carry;
           buf_carry_in_q[target_buf]  <= open_carry;
         end else begin
@@ -529,10 +530,9 @@ module qd_txpk
           used_base_q  <= open_used;
           bound_line_q <= room_of(STRADDLE_HALVES, open_used);
           bound_flat_q <= room_of(FLIT_HALVES, open_used);
-          line_base_q  <= open_line;
+          open_line_q  <= open_line || (take_line != '0);
         end
         used_take_q             <= take_cost;
-        line_take_q             <= take_line;
         buf_count_q[target_buf] <= take_count;
         open_count_q            <= take_count;
       end

@@ -4,24 +4,24 @@ module qd_txpk_fit
   import qd_pkg::*;
   import qd_txpk_pkg::*;
 (
-    input  logic [  SRCS-1:0][       1:0] src_valid,
-    input  logic [  SRCS-1:0][       1:0] src_line,
-    input  logic [  SRCS-1:0][       1:0] src_ext,
+    input  logic [  SRCS-1:0][         1:0] src_valid,
+    input  logic [  SRCS-1:0][         1:0] src_line,
+    input  logic [  SRCS-1:0][         1:0] src_ext,
     input  logic [ POOLS-1:0][TAKE_MAX-1:0] crd_avail,
-    input  logic [  SRCS-1:0][ CNT_W-1:0] base_count,
-    input  logic [ SUM_W-1:0]             room_line,
-    input  logic [ SUM_W-1:0]             room_flat,
-    input  logic [USED_W-1:0]             bound_line_room,
-    input  logic [USED_W-1:0]             bound_flat_room,
-    input  logic                          base_line,
-    input  logic                          base_single,
-    input  logic [  SRCS-1:0]             src_hold,
-    input  logic [  SRCS-1:0][  SRCS-1:0] src_before,
-    output logic [  SRCS-1:0]             src_request,
-    output logic [  SRCS-1:0]             src_single,
-    output logic [  SRCS-1:0][       1:0] src_take,
-    output logic [  SRCS-1:0][COST_W-1:0] take_cost,
-    output logic [  SRCS-1:0]             take_line
+    input  logic [  SRCS-1:0][   CNT_W-1:0] base_count,
+    input  logic [ COSTS-1:0][  LEFT_W-1:0] left_line,
+    input  logic [ COSTS-1:0][  LEFT_W-1:0] left_flat,
+    input  logic [USED_W-1:0]               bound_line_room,
+    input  logic [USED_W-1:0]               bound_flat_room,
+    input  logic                            base_line,
+    input  logic                            base_single,
+    input  logic [  SRCS-1:0]               src_hold,
+    input  logic [  SRCS-1:0][    SRCS-1:0] src_before,
+    output logic [  SRCS-1:0]               src_request,
+    output logic [  SRCS-1:0]               src_single,
+    output logic [  SRCS-1:0][         1:0] src_take,
+    output logic [  SRCS-1:0][  COST_W-1:0] take_cost,
+    output logic [  SRCS-1:0]               take_line
 );
 
   // Every source that has credit and room in the frame asks for its lane 0, or for both lanes. A source gets
@@ -31,9 +31,9 @@ module qd_txpk_fit
   // sources of its own protocol, which would otherwise spend the protocol's turn and starve it.
   //
   // Whether a head fits alone is judged against an upper bound of the room left (bound_line_room and
-  // bound_flat_room), which is known early. Judging too many heads as fitting only adds to the sums and holds back fewer sources, so the final
-  // check against the exact space (room_line and room_flat) stays safe, and the exact space stays off the adder
-  // tree.
+  // bound_flat_room), which is known early. Judging too many heads as fitting only adds to the sums and holds
+  // back fewer sources, so the final check against the exact room left after the source's own cost (left_line
+  // and left_flat, one for every cost) stays safe, and the exact room stays off the adder tree.
 
   logic [ SRCS-1:0][COST_W-1:0] cost_one;
   logic [ SRCS-1:0][COST_W-1:0] cost_two;
@@ -58,11 +58,11 @@ module qd_txpk_fit
   // Size, credit and class room of each source
   for (genvar source = 0; source < SRCS; source++) begin : g_src
     logic [TAKE_MAX-1:0] head_credit;
-    logic             credit_one;
-    logic             credit_two;
-    logic [      1:0] ext;
-    logic [      3:0] bound_one;
-    logic [     15:0] bound_two;
+    logic                credit_one;
+    logic                credit_two;
+    logic [         1:0] ext;
+    logic [         3:0] bound_one;
+    logic [        15:0] bound_two;
 
     assign ext = SRC_FULL[source] ? src_ext[source] : 2'b00;
     assign cost_one[source] = msg_cost(SRC_FULL[source], src_line[source][0], ext[0]);
@@ -154,22 +154,27 @@ module qd_txpk_fit
 
   assign src_single = single;
 
-  // Take what fits behind the earlier demands
+  // Take what fits behind the earlier demands. The room left after each cost a source can have is worked out
+  // from the open frame's size before the heads arrive, and a head only selects its own.
   always_comb begin
     for (int unsigned source = 0; source < SRCS; source++) begin
-      logic [SUM_W-1:0] room_one;
-      logic [SUM_W-1:0] room_two;
-      logic             fit_one;
-      logic             fit_two;
+      logic [LEFT_W-1:0] one_line;
+      logic [LEFT_W-1:0] one_flat;
+      logic [LEFT_W-1:0] two_line;
+      logic [LEFT_W-1:0] two_flat;
+      logic              fit_one;
+      logic              fit_two;
 
-      // Compare the earlier demands with the room left for this source's own heads. The room comes from the
-      // open frame's size, which is summed in this cycle, so it meets the demands only at the compare.
-      room_one = (ahead_line[source] || line_one[source]) ? room_line : room_flat;
-      room_two = (ahead_line[source] || line_two[source]) ? room_line : room_flat;
-      fit_one = (SUM_W'(cost_one[source]) <= room_one) &&
-          (ahead[source] <= room_one - SUM_W'(cost_one[source]));
-      fit_two = (SUM_W'(cost_two[source]) <= room_two) &&
-          (ahead[source] <= room_two - SUM_W'(cost_two[source]));
+      one_line = left_line[cost_one[source]];
+      one_flat = left_flat[cost_one[source]];
+      two_line = left_line[cost_two[source]];
+      two_flat = left_flat[cost_two[source]];
+      fit_one = (ahead_line[source] || line_one[source]) ?
+          (!one_line[LEFT_W-1] && (LEFT_W'(ahead[source]) <= one_line)) :
+          (!one_flat[LEFT_W-1] && (LEFT_W'(ahead[source]) <= one_flat));
+      fit_two = (ahead_line[source] || line_two[source]) ?
+          (!two_line[LEFT_W-1] && (LEFT_W'(ahead[source]) <= two_line)) :
+          (!two_flat[LEFT_W-1] && (LEFT_W'(ahead[source]) <= two_flat));
       if (base_single) begin
         src_take[source] = {1'b0, single[source]};
       end else begin

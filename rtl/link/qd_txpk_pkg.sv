@@ -24,6 +24,7 @@ package qd_txpk_pkg;
   localparam int unsigned USED_W = 6;
   localparam int unsigned COST_W = 5;
   localparam int unsigned SUM_W = 8;
+  localparam int unsigned LEFT_W = SUM_W + 1;
   localparam logic [USED_W-1:0] FLIT_HALVES = USED_W'(2 * SLOTS);
   localparam logic [USED_W-1:0] STRADDLE_HALVES = USED_W'(2 * (SLOTS + LINE_SLOTS));
 
@@ -96,6 +97,10 @@ package qd_txpk_pkg;
     end
     return cost;
   endfunction
+
+  // Costs a take of one source can have, every value of the cost's width, so that no read of a table by cost
+  // passes its end
+  localparam int unsigned COSTS = 1 << COST_W;
 
   // Data slots a frame of this size leaves to the next flit
   function automatic logic [CARRY_W-1:0] carry_of(logic [USED_W-1:0] used);
