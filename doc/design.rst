@@ -155,10 +155,11 @@ it holds back the later sources of its own protocol, so that they cannot spend i
 fits alone is judged against the frame's size before the last take, which is known early, and only the final compare
 uses the exact size. The sum of the requests bounds what is taken, so the take is one adder tree deep.
 The exact size is kept as a base and the registered cost of each source's last take. These nine terms are reduced
-in carry-save form to two, and only those two are added, so a single carry chain stands in front of the fit. The
-open frame is over a flit exactly when the flit's room from those two terms is negative, so the sign of that room
-chooses the new frame's room. The open frame's counts are also kept in registers apart from the frame they belong to,
-so that no frame select stands in front of the fit.
+in carry-save form to two, and the room left after each cost that a source can take is one carry chain from those
+two terms, so the heads only select the room left after their own cost. The open frame is over a flit exactly when
+the flit's room is negative, so the sign of that room chooses the new frame's room. The open frame's counts and
+whether it announces a line are also kept in registers apart from the frame they belong to, so that no frame select
+or sum of the last take stands in front of the fit.
 
 A plan cycle with a grant closes the open frame and sends it. A plan cycle without a grant, during a replay or while
 the link is not active, leaves the open frame open, so it keeps taking until it holds four entries of each source or
@@ -201,9 +202,9 @@ way, and its head fits in a new frame.
 The packer counts, per frame and pool, the messages it has debited and not yet sent. A retrain can leave such
 messages in the frames while the credit unit loads the peer's CRD_INIT, which counts their entries as free, so the
 load takes them off. The debit of a take leaves in ``pk_crd_debit`` in the next cycle and is added to its frame's
-count in that cycle. ``pk_crd_held`` is a register that holds the two frames' counts and the debit in
-``pk_crd_debit``. It is loaded with the frames' next counts plus the take's debit, which are summed for every debit
-of the pool before the take is known. A frame that is sent in the cycle the debit arrives drops it with the rest of
+count in that cycle. ``pk_crd_held`` shows the two frames' counts and the debit in ``pk_crd_debit``: the frames'
+next counts are registered plus each debit that a pool can take, and ``pk_crd_debit`` selects among them, so the
+take reaches none of these counts. A frame that is sent in the cycle the debit arrives drops it with the rest of
 its count, because those messages leave in it. A take that the idle fast path sends in its own cycle is already
 gone, so it is added neither to a frame count nor to ``pk_crd_held``.
 
@@ -234,7 +235,7 @@ from its own registers.
      - Credit unit registers, selected by ``pk_crd_debit``
      - Bit ``k`` is set when pool ``p`` holds at least ``k + 1`` credits after every debit up to the previous cycle's
    * - ``pk_crd_held[p]``
-     - Packer registers
+     - Packer registers, selected by ``pk_crd_debit``
      - Messages of pool ``p`` debited and not yet sent, the debit in ``pk_crd_debit`` included
 
 A source keeps, in registers, its queue as it stood before the packer's previous take, and the views of its two head
