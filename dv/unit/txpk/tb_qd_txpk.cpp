@@ -1,11 +1,13 @@
 // Packer unit testbench
 
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
 #include <deque>
+#include <map>
 #include <memory>
 #include <random>
 #include <unordered_set>
@@ -25,6 +27,7 @@ namespace {
 
 constexpr int kAvailBits = 4;
 constexpr int kDebitBits = 3;
+constexpr int kHeldBits = 4;
 constexpr int kPlenty = 400;
 constexpr int kIdleLatencyMax = 3;
 constexpr int kServeFlits = 64;
@@ -81,6 +84,7 @@ struct Stats {
   long full_flits = 0;
   long tight_takes = 0;
   long popped = 0;
+  long held_checks = 0;
 };
 
 class Bench {
@@ -161,6 +165,16 @@ class Bench {
   bool flushed_ = false;
   std::unordered_set<uint64_t> popped_serials_;
   std::unordered_set<uint64_t> delivered_serials_;
+
+  // Held count model: debits by the cycle of their take and by the cycle of the plan that sent them
+  using PoolCounts = std::array<int, kPools>;
+  std::map<long, PoolCounts> taken_at_;
+  std::map<long, PoolCounts> sent_at_;
+  std::deque<long> commits_;
+  std::deque<std::pair<long, PoolCounts>> held_seen_;
+  PoolCounts taken_run_ = {};
+  PoolCounts sent_run_ = {};
+  long held_checks_ = 0;
   int owed_[kPools] = {};
   std::vector<std::pair<long, int>> returns_;
   long cycle_ = 0;
@@ -305,6 +319,12 @@ class Bench {
     check_pops(pops, debits, last_take_ok_);
     apply_pops(pops);
     last_take_ok_ = adv && !flush;
+    PoolCounts held;
+    for (int p = 0; p < kPools; p++) {
+      held[p] = static_cast<int>((top_->pk_crd_held >> (kHeldBits * p)) & ((1u << kHeldBits) - 1));
+    }
+    held_seen_.push_back({cycle_, held});
+    check_held();
 
     drive(adv, plan, grant, flush);
     top_->clk = 0;
@@ -373,6 +393,7 @@ class Bench {
       uint32_t ret = top_->crd_pk_ret;
       reader_.expected_crd.push_back(ret);
       for (int p = 0; p < kPools; p++) owed_[p] -= static_cast<int>((ret >> (kRetBits * p)) & 7);
+      commits_.push_back(cycle_);
       expect_half0_.push_back(adv_count_ + 2);
       expect_half1_.push_back(adv_count_ + 3);
     } else {
@@ -411,11 +432,16 @@ class Bench {
     }
     hold_ended_ = false;
 
-    // Waiting and latency of the heads this flit carried
+    // Waiting and latency of the heads this flit carried, and the debits its plan sent
+    long commit = commits_.empty() ? -1 : commits_.front();
+    rep_.check(commit >= 0, cycle_, "flit with no plan");
+    if (!commits_.empty()) commits_.pop_front();
+    PoolCounts& sent = sent_at_[commit];
     for (int s = 0; s < kSources; s++) {
       size_t taken = heads[s].size() - reader_.expected[s].size();
       for (size_t i = 0; i < taken; i++) {
         const Msg& m = heads[s][i];
+        add_debit(sent, m);
         long latency = half0_cycle_ - m.visible;
         if (cfg_.idle_latency) {
           int phase = m.visible_plan ? 0 : 1;
@@ -446,6 +472,35 @@ class Bench {
                reader_.last_halves);
   }
 
+  static void add_debit(PoolCounts& counts, const Msg& m) {
+    counts[kind_pool(m.kind)]++;
+    if (kind_line_pool(m.kind) >= 0) counts[kind_line_pool(m.kind)]++;
+  }
+
+  // Check every held count once the flits of all plans before it are read: it holds every debit taken before
+  // its cycle less those of the messages that plans before its cycle sent
+  void check_held() {
+    while (!held_seen_.empty()) {
+      long t = held_seen_.front().first;
+      if (!commits_.empty() && commits_.front() <= t - 1) return;
+      while (!taken_at_.empty() && taken_at_.begin()->first <= t - 1) {
+        for (int p = 0; p < kPools; p++) taken_run_[p] += taken_at_.begin()->second[p];
+        taken_at_.erase(taken_at_.begin());
+      }
+      while (!sent_at_.empty() && sent_at_.begin()->first <= t - 1) {
+        for (int p = 0; p < kPools; p++) sent_run_[p] += sent_at_.begin()->second[p];
+        sent_at_.erase(sent_at_.begin());
+      }
+      for (int p = 0; p < kPools; p++) {
+        int expect = taken_run_[p] - sent_run_[p];
+        rep_.check(held_seen_.front().second[p] == expect, t, "pool %d held count %d, %d debited and not sent", p,
+                   held_seen_.front().second[p], expect);
+      }
+      held_checks_++;
+      held_seen_.pop_front();
+    }
+  }
+
   void apply_pops(uint32_t pops) {
     for (int s = 0; s < kSources; s++) {
       int count = static_cast<int>((pops >> (2 * s)) & 1) + static_cast<int>((pops >> (2 * s + 1)) & 1);
@@ -455,6 +510,7 @@ class Bench {
         rep_.check(popped_serials_.insert(m.serial).second, cycle_, "serial %llu popped twice",
                    static_cast<unsigned long long>(m.serial));
         popped_++;
+        add_debit(taken_at_[cycle_ - 1], m);
         if (m.visible >= 0) max_wait_[s] = std::max(max_wait_[s], cycle_ - m.visible);
         reader_.expected[s].push_back(m);
       }
@@ -464,6 +520,12 @@ class Bench {
   void apply_flush() {
     flushed_ = true;
     reader_.reset();
+    taken_at_.clear();
+    sent_at_.clear();
+    commits_.clear();
+    held_seen_.clear();
+    taken_run_ = {};
+    sent_run_ = {};
     expect_half0_.clear();
     expect_half1_.clear();
     have_half0_ = false;
@@ -566,6 +628,7 @@ class Bench {
     stats.full_flits = full_flits_;
     stats.tight_takes = stats_tight_;
     stats.popped = popped_;
+    stats.held_checks = held_checks_;
     for (int p = 0; p < 2; p++) {
       stats.latency_max[p] = lat_max_[p];
       stats.latency_min[p] = lat_min_[p];
@@ -704,8 +767,10 @@ int main(int argc, char** argv) {
     Report rep = bench.run(st);
     rep.check(st.tight_takes > 1000, 0, "only %ld takes right behind another take of a pool below four credits",
               st.tight_takes);
-    std::snprintf(extra, sizeof(extra), "  %ld messages popped and delivered once, %ld takes right behind a take",
-                  st.popped, st.tight_takes);
+    rep.check(st.held_checks > 1000, 0, "only %ld held counts checked", st.held_checks);
+    std::snprintf(extra, sizeof(extra),
+                  "  %ld messages popped and delivered once, %ld takes right behind a take, %ld held counts",
+                  st.popped, st.tight_takes, st.held_checks);
     tally.add(c.name, c.seed, rep, extra);
   }
 
