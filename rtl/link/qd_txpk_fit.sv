@@ -64,7 +64,8 @@ module qd_txpk_fit
     logic [         3:0] bound_one;
     logic [        15:0] bound_two;
 
-    assign ext = SRC_FULL[source] ? src_ext[source] : 2'b00;
+    // Only coherent requests carry a mask, so the mask flag of every other source is left out
+    assign ext = (source == SRC_MASKED) ? src_ext[source] : 2'b00;
     assign cost_one[source] = msg_cost(SRC_FULL[source], src_line[source][0], ext[0]);
     assign cost_two[source] = cost_one[source] + msg_cost(
         SRC_FULL[source], src_line[source][1], ext[1]
@@ -98,15 +99,15 @@ module qd_txpk_fit
       for (int unsigned code = 0; code < 4; code++) begin
         logic [COST_W-1:0] cost;
         logic              line;
-        cost = msg_cost(SRC_FULL[source], code[1], code[0] && SRC_FULL[source]);
+        cost = msg_cost(SRC_FULL[source], code[1], code[0] && (source == SRC_MASKED));
         line = code[1];
         bound_one[code] = SUM_W'(cost) <= (line ? bound_line : bound_flat);
       end
       for (int unsigned code = 0; code < 16; code++) begin
         logic [COST_W-1:0] cost;
         logic              line;
-        cost = msg_cost(SRC_FULL[source], code[1], code[0] && SRC_FULL[source]) +
-            msg_cost(SRC_FULL[source], code[3], code[2] && SRC_FULL[source]);
+        cost = msg_cost(SRC_FULL[source], code[1], code[0] && (source == SRC_MASKED)) +
+            msg_cost(SRC_FULL[source], code[3], code[2] && (source == SRC_MASKED));
         line = code[1] || code[3];
         bound_two[code] = SUM_W'(cost) <= (line ? bound_line : bound_flat);
       end
