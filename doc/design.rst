@@ -202,7 +202,7 @@ way, and its head fits in a new frame.
 The packer counts, per frame and pool, the messages it has debited and not yet sent. A retrain can leave such
 messages in the frames while the credit unit loads the peer's CRD_INIT, which counts their entries as free, so the
 load takes them off. The debit of a take leaves in ``pk_crd_debit`` in the next cycle and is added to its frame's
-count in that cycle. ``pk_crd_held`` shows the two frames' counts and the debit in ``pk_crd_debit``: the frames'
+count in that cycle. ``pk_crd_held`` shows the two frames' counts and the debit in ``pk_crd_debit``. The frames'
 next counts are registered plus each debit that a pool can take, and ``pk_crd_debit`` selects among them, so the
 take reaches none of these counts. A frame that is sent in the cycle the debit arrives drops it with the rest of
 its count, because those messages leave in it. A take that the idle fast path sends in its own cycle is already
@@ -457,7 +457,7 @@ advertises in CRD_INIT, because the peer already spent the credit for it when it
 The packer's debit arrives from its register in the cycle after the take, and the credit unit applies it in that
 cycle, so the take never reaches the credit adder. The stored count does not include that pending debit yet. The
 count is also stored less one and less two, and flags of one to six credits are stored beside it, so the pending
-debit only selects the next count and the four flags that the packer reads (``crd_pk_avail``). The flags show the
+debit only selects the next count and the four flags shown to the packer (``crd_pk_avail``). The flags show the
 count net of every debit, so no message is sent without credit and the packer never overdraws a pool, even when it
 takes from a pool in consecutive cycles. A CRD_INIT load replaces the stored count with the advertised entries less
 the packer's held count, which includes the pending debit, so that debit is taken off once. Credits are conserved,
