@@ -12,6 +12,7 @@ rtl/models/fakeregfile_64x64.sv
 rtl/prim/qd_rst_sync.sv
 rtl/prim/qd_fifo.sv
 rtl/prim/qd_fifo_2w.sv
+rtl/prim/qd_txq.sv
 rtl/prim/qd_ram_1p.sv
 rtl/prim/qd_ram_1p_copy.sv
 rtl/prim/qd_ram_1r1w.sv
@@ -42,7 +43,6 @@ rtl/link/qd_txpk_img.sv
 rtl/link/qd_txpk.sv
 rtl/proto/qd_cport_pick.sv
 rtl/proto/qd_cport_merge.sv
-rtl/proto/qd_cport_head.sv
 rtl/proto/qd_cport_host.sv
 rtl/proto/qd_cport_home.sv
 rtl/proto/qd_cport.sv

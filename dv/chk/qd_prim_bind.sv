@@ -85,3 +85,20 @@ bind qd_ram_1p_copy qd_ram_1p_copy_chk #(
     .ren_next  (ren_next),
     .raddr_next(raddr_next)
 );
+
+bind qd_txq qd_txq_chk #(
+    .WIDTH   (WIDTH),
+    .DEPTH   (DEPTH),
+    .IN_LANES(IN_LANES)
+) u_qd_txq_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .flush    (flush),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .out_valid(out_valid),
+    .out_data (out_data),
+    .out_pop  (out_pop),
+    .out_drop (out_drop),
+    .count    (count)
+);

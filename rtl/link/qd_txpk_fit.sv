@@ -4,24 +4,24 @@ module qd_txpk_fit
   import qd_pkg::*;
   import qd_txpk_pkg::*;
 (
-    input  logic [  SRCS-1:0][       1:0] src_valid,
-    input  logic [  SRCS-1:0][       1:0] src_line,
-    input  logic [  SRCS-1:0][       1:0] src_ext,
-    input  logic [ POOLS-1:0][ CRD_W-1:0] crd_credit,
-    input  logic [  SRCS-1:0][ CNT_W-1:0] base_count,
-    input  logic [ SUM_W-1:0]             room_line,
-    input  logic [ SUM_W-1:0]             room_flat,
-    input  logic [USED_W-1:0]             bound_line_room,
-    input  logic [USED_W-1:0]             bound_flat_room,
-    input  logic                          base_line,
-    input  logic                          base_single,
-    input  logic [  SRCS-1:0]             src_hold,
-    input  logic [  SRCS-1:0][  SRCS-1:0] src_before,
-    output logic [  SRCS-1:0]             src_request,
-    output logic [  SRCS-1:0]             src_single,
-    output logic [  SRCS-1:0][       1:0] src_take,
-    output logic [  SRCS-1:0][COST_W-1:0] take_cost,
-    output logic [  SRCS-1:0]             take_line
+    input  logic [  SRCS-1:0][         1:0] src_valid,
+    input  logic [  SRCS-1:0][         1:0] src_line,
+    input  logic [  SRCS-1:0][         1:0] src_ext,
+    input  logic [ POOLS-1:0][TAKE_MAX-1:0] crd_avail,
+    input  logic [  SRCS-1:0][   CNT_W-1:0] base_count,
+    input  logic [ COSTS-1:0][  LEFT_W-1:0] left_line,
+    input  logic [ COSTS-1:0][  LEFT_W-1:0] left_flat,
+    input  logic [USED_W-1:0]               bound_line_room,
+    input  logic [USED_W-1:0]               bound_flat_room,
+    input  logic                            base_line,
+    input  logic                            base_single,
+    input  logic [  SRCS-1:0]               src_hold,
+    input  logic [  SRCS-1:0][    SRCS-1:0] src_before,
+    output logic [  SRCS-1:0]               src_request,
+    output logic [  SRCS-1:0]               src_single,
+    output logic [  SRCS-1:0][         1:0] src_take,
+    output logic [  SRCS-1:0][  COST_W-1:0] take_cost,
+    output logic [  SRCS-1:0]               take_line
 );
 
   // Every source that has credit and room in the frame asks for its lane 0, or for both lanes. A source gets
@@ -31,9 +31,9 @@ module qd_txpk_fit
   // sources of its own protocol, which would otherwise spend the protocol's turn and starve it.
   //
   // Whether a head fits alone is judged against an upper bound of the room left (bound_line_room and
-  // bound_flat_room), which is known early. Judging too many heads as fitting only adds to the sums and holds back fewer sources, so the final
-  // check against the exact space (room_line and room_flat) stays safe, and the exact space stays off the adder
-  // tree.
+  // bound_flat_room), which is known early. Judging too many heads as fitting only adds to the sums and holds
+  // back fewer sources, so the final check against the exact room left after the source's own cost (left_line
+  // and left_flat, one for every cost) stays safe, and the exact room stays off the adder tree.
 
   logic [ SRCS-1:0][COST_W-1:0] cost_one;
   logic [ SRCS-1:0][COST_W-1:0] cost_two;
@@ -57,14 +57,15 @@ module qd_txpk_fit
 
   // Size, credit and class room of each source
   for (genvar source = 0; source < SRCS; source++) begin : g_src
-    logic [CRD_W-1:0] head_credit;
-    logic             credit_one;
-    logic             credit_two;
-    logic [      1:0] ext;
-    logic [      3:0] bound_one;
-    logic [     15:0] bound_two;
+    logic [TAKE_MAX-1:0] head_credit;
+    logic                credit_one;
+    logic                credit_two;
+    logic [         1:0] ext;
+    logic [         3:0] bound_one;
+    logic [        15:0] bound_two;
 
-    assign ext = SRC_FULL[source] ? src_ext[source] : 2'b00;
+    // Only coherent requests carry a mask, so the mask flag of every other source is left out
+    assign ext = (source == SRC_MASKED) ? src_ext[source] : 2'b00;
     assign cost_one[source] = msg_cost(SRC_FULL[source], src_line[source][0], ext[0]);
     assign cost_two[source] = cost_one[source] + msg_cost(
         SRC_FULL[source], src_line[source][1], ext[1]
@@ -72,18 +73,18 @@ module qd_txpk_fit
     assign line_one[source] = src_line[source][0];
     assign line_two[source] = src_line[source][0] || src_line[source][1];
 
-    assign head_credit = crd_credit[SRC_POOL[source]];
+    // Read the flags of one and two credits
+    assign head_credit = crd_avail[SRC_POOL[source]];
     if (SRC_WD[source]) begin : g_wd
-      logic [CRD_W-1:0] line_credit;
-      logic [      1:0] lines_wanted;
+      logic [TAKE_MAX-1:0] line_credit;
 
-      assign line_credit  = crd_credit[src_line_pool(source)];
-      assign lines_wanted = 2'(src_line[source][0]) + 2'(src_line[source][1]);
-      assign credit_one   = (head_credit != '0) && (!src_line[source][0] || (line_credit != '0));
-      assign credit_two   = (head_credit > CRD_W'(1)) && (CRD_W'(lines_wanted) <= line_credit);
+      assign line_credit = crd_avail[src_line_pool(source)];
+      assign credit_one  = head_credit[0] && (!src_line[source][0] || line_credit[0]);
+      assign credit_two  = head_credit[1] && ((src_line[source] == 2'b11) ? line_credit[1] :
+          ((src_line[source] == 2'b00) || line_credit[0]));
     end else begin : g_plain
-      assign credit_one = (head_credit != '0);
-      assign credit_two = (head_credit > CRD_W'(1));
+      assign credit_one = head_credit[0];
+      assign credit_two = head_credit[1];
     end
 
     assign want_one[source] = src_valid[source][0] && credit_one && (base_count[source] < CNT_W'(ENTRIES)) &&
@@ -98,15 +99,15 @@ module qd_txpk_fit
       for (int unsigned code = 0; code < 4; code++) begin
         logic [COST_W-1:0] cost;
         logic              line;
-        cost = msg_cost(SRC_FULL[source], code[1], code[0] && SRC_FULL[source]);
+        cost = msg_cost(SRC_FULL[source], code[1], code[0] && (source == SRC_MASKED));
         line = code[1];
         bound_one[code] = SUM_W'(cost) <= (line ? bound_line : bound_flat);
       end
       for (int unsigned code = 0; code < 16; code++) begin
         logic [COST_W-1:0] cost;
         logic              line;
-        cost = msg_cost(SRC_FULL[source], code[1], code[0] && SRC_FULL[source]) +
-            msg_cost(SRC_FULL[source], code[3], code[2] && SRC_FULL[source]);
+        cost = msg_cost(SRC_FULL[source], code[1], code[0] && (source == SRC_MASKED)) +
+            msg_cost(SRC_FULL[source], code[3], code[2] && (source == SRC_MASKED));
         line = code[1] || code[3];
         bound_two[code] = SUM_W'(cost) <= (line ? bound_line : bound_flat);
       end
@@ -154,22 +155,27 @@ module qd_txpk_fit
 
   assign src_single = single;
 
-  // Take what fits behind the earlier demands
+  // Take what fits behind the earlier demands. The room left after each cost a source can have is worked out
+  // from the open frame's size before the heads arrive, and a head only selects its own.
   always_comb begin
     for (int unsigned source = 0; source < SRCS; source++) begin
-      logic [SUM_W-1:0] room_one;
-      logic [SUM_W-1:0] room_two;
-      logic             fit_one;
-      logic             fit_two;
+      logic [LEFT_W-1:0] one_line;
+      logic [LEFT_W-1:0] one_flat;
+      logic [LEFT_W-1:0] two_line;
+      logic [LEFT_W-1:0] two_flat;
+      logic              fit_one;
+      logic              fit_two;
 
-      // Compare the earlier demands with the room left for this source's own heads. The room comes from the
-      // open frame's size, which is summed in this cycle, so it meets the demands only at the compare.
-      room_one = (ahead_line[source] || line_one[source]) ? room_line : room_flat;
-      room_two = (ahead_line[source] || line_two[source]) ? room_line : room_flat;
-      fit_one = (SUM_W'(cost_one[source]) <= room_one) &&
-          (ahead[source] <= room_one - SUM_W'(cost_one[source]));
-      fit_two = (SUM_W'(cost_two[source]) <= room_two) &&
-          (ahead[source] <= room_two - SUM_W'(cost_two[source]));
+      one_line = left_line[cost_one[source]];
+      one_flat = left_flat[cost_one[source]];
+      two_line = left_line[cost_two[source]];
+      two_flat = left_flat[cost_two[source]];
+      fit_one = (ahead_line[source] || line_one[source]) ?
+          (!one_line[LEFT_W-1] && (LEFT_W'(ahead[source]) <= one_line)) :
+          (!one_flat[LEFT_W-1] && (LEFT_W'(ahead[source]) <= one_flat));
+      fit_two = (ahead_line[source] || line_two[source]) ?
+          (!two_line[LEFT_W-1] && (LEFT_W'(ahead[source]) <= two_line)) :
+          (!two_flat[LEFT_W-1] && (LEFT_W'(ahead[source]) <= two_flat));
       if (base_single) begin
         src_take[source] = {1'b0, single[source]};
       end else begin

@@ -2,7 +2,7 @@
 
 module qd_prim_tb;
 
-  localparam int unsigned CASES = 29;
+  localparam int unsigned CASES = 32;
 
   logic [CASES-1:0] done;
   int unsigned passed[CASES];
@@ -340,6 +340,38 @@ module qd_prim_tb;
       .done  (done[28]),
       .passed(passed[28]),
       .failed(failed[28])
+  );
+
+  // Transmit queues read with a registered pop
+  qd_txq_tb_case #(
+      .WIDTH(16),
+      .DEPTH(4),
+      .SEED (61)
+  ) u_txq_d4 (
+      .done  (done[29]),
+      .passed(passed[29]),
+      .failed(failed[29])
+  );
+
+  qd_txq_tb_case #(
+      .WIDTH(600),
+      .DEPTH(6),
+      .SEED (62)
+  ) u_txq_d6 (
+      .done  (done[30]),
+      .passed(passed[30]),
+      .failed(failed[30])
+  );
+
+  qd_txq_tb_case #(
+      .WIDTH   (24),
+      .DEPTH   (8),
+      .IN_LANES(1),
+      .SEED    (63)
+  ) u_txq_d8_one (
+      .done  (done[31]),
+      .passed(passed[31]),
+      .failed(failed[31])
   );
 
   initial begin
