@@ -159,9 +159,17 @@ module qd_txq #(
     end
   end
 
-  // Read the four oldest entries
+  // Read the four oldest entries. A depth that is not a power of two leaves pointer codes that never occur, and
+  // they read zero.
   for (genvar k = 0; k < VIEWS; k++) begin : g_view
-    assign view[k] = entry_q[rd_q[k]];
+    always_comb begin
+      view[k] = '0;
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        if (rd_q[k] == PTR_W'(i)) begin
+          view[k] = entry_q[i];
+        end
+      end
+    end
   end
 
   // Show the heads after the pop. The pop only selects among views read from flops, and a pop after a flush
