@@ -441,3 +441,62 @@ RTL, by a reviewer who had no part in them. The RAM wrapper showed no fault. The
        units. The RTL is not fixed in this release.
      - ``make sta``. On this RTL it misses setup at WC by up to 313.7 ps on 881 endpoints and meets hold at both
        corners (Layout and sign-off, Joined timing results)
+
+Review of the timing between units
+----------------------------------
+
+The registered interfaces between the packer, its sources and the credit unit, the copy registers on macro pins and
+the joined timing run were reviewed from the requirements, the plan and the timing document by a reviewer who had
+no part in them. The reviewer worked cases through the new rules and reported the faults below, and the plan was
+fixed before the work was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - With every port budgeted at a fifth of the period, the heads reach the packer at 417 ps and the pops must
+       leave by 1,666 ps. That leaves 1,249 ps for a fit and take of about 1.7 to 1.9 ns, so the packer fails its
+       own layout whichever form of pop is built.
+     - High
+     - Ports that leave a flop, or only select into flops, get short budgets in the unit constraints, named by
+       port group. Every other port keeps 417 ps, and the joined timing run checks that the budgets hold.
+     - ``make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc``; ``make pnr`` of ``qd_txpk`` and its sources; ``make sta``
+   * - U2
+     - A pool holds 2 credits. The packer takes two messages and holds the debit of 2 in a register, while the
+       credit unit loads its registered flags from the undebited count. The flag for at least two stays set, and
+       the frame's next take sends two more messages on no credit.
+     - High
+     - The credit unit shows its flags net of any debit not yet applied, prepared for every debit and selected after
+       its registers. The packer reads flags for at least one to at least four credits.
+     - credit_edges in ``dv/top``, with ``qd_crd_loop_chk`` and the receive queues' bound checkers; the planted fault
+       crd_debit_lost; the one-to-four credit checks of ``dv/unit/txpk`` and ``dv/unit/pkrx``
+   * - U3
+     - With a registered pop and heads read from source registers, the data heads L0 and L1 are taken, and in the
+       frame's second take the heads still show L0 and L1. They are sent twice, or the source is masked and data
+       falls to two lines a flit.
+     - High
+     - The heads that the packer reads in the cycle after a take already reflect it. The pop is a packer register
+       and selects the source's heads prepared for none, one and two pops. No source is masked after a take.
+     - targets_throughput and targets_tag_checked_throughput at 3.000 lines a flit; the exactly-once scoreboard of
+       every x16 test in ``dv/top``; take_retrain_x16 and take_retrain_x8
+   * - U4
+     - A debit that arrives in the cycle in which the credit unit loads CRD_INIT after a retrain is not taken off the
+       loaded value, so the pool keeps one credit too many for good and a later message overflows the peer's
+       receive queue or resets the link.
+     - Medium
+     - The load value is prepared for every debit outcome of the load cycle, so a take in that cycle is taken off
+       exactly once.
+     - crdinit_take in ``dv/top``, with ``qd_crd_loop_chk``; the planted fault crd_pending_debit_dropped
+   * - U5
+     - The joined run balances the units' clock delays at one corner only, so at the other corner a false skew
+       between units hides real hold failures on the short paths from a flop to a select that the new rule creates.
+     - Medium
+     - Each unit's clock delay in the joined run is set per corner from that corner's insertion delays, and a
+       stated clock uncertainty between units is added for setup and hold.
+     - ``make sta`` at WC and at BC
