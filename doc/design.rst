@@ -1046,6 +1046,8 @@ Entries that may run again are picked, the lowest and the highest ready ticket, 
 dispatcher reads. A register that the dispatcher takes is reloaded in the next cycle, so each register offers a
 lookup every second cycle at most. The park fields that a run needs (store, tag line, chunk, granules and stored
 tags) are kept in 1R1W RAMs, one for each park lane and pick register, and the pick registers are their read data.
+The bank of every entry is also kept in flops and loaded into a register beside each pick, like the lane flag, so
+the dispatcher chooses the banks from flops and takes only the park fields from the RAMs.
 
 Acceptance
 ^^^^^^^^^^

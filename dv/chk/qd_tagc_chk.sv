@@ -31,7 +31,10 @@ module qd_tagc_chk
     input logic                                          copy_valid,
     input logic       [TLINE_NUM_W-1:0]                  copy_tline,
     input logic       [            1:0]                  answer_valid,
-    input logic       [            1:0]                  answer_taken
+    input logic       [            1:0]                  answer_taken,
+    input logic       [            1:0]                  again_valid,
+    input qd_tc_park_t [           1:0]                  again_look,
+    input logic       [            1:0][     BANK_W-1:0] again_bank
 );
 
   localparam int unsigned WRITES = 8;
@@ -165,6 +168,13 @@ module qd_tagc_chk
     ) |-> ##[0:ANSWER_BOUND] answer_taken[l]);
   end
 
+  // The bank copies of the pick registers agree with their park fields
+  for (genvar s = 0; s < 2; s++) begin : g_again
+    a_again_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        again_valid[s] |-> again_bank[s] == again_look[s].tline[BANK_W-1:0]);
+  end
+
   a_accept_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
       tc_tx_acc_valid[1] |-> tc_tx_acc[1] != tc_tx_acc[0]);
@@ -254,5 +264,8 @@ bind qd_tagc qd_tagc_chk u_qd_tagc_chk (
     .copy_valid      (copy.valid),
     .copy_tline      (copy.tline),
     .answer_valid    (answer_valid),
-    .answer_taken    (answer_taken)
+    .answer_taken    (answer_taken),
+    .again_valid     (again_valid),
+    .again_look      (again_look),
+    .again_bank      (again_bank)
 );

@@ -75,6 +75,7 @@ module qd_tagc
   logic         [            1:0]                  again_valid;
   qd_tc_park_t  [            1:0]                  again_look;
   logic         [            1:0][   TICKET_W-1:0] again_ticket;
+  logic         [            1:0][     BANK_W-1:0] again_bank;
   logic         [            1:0]                  again_taken;
   logic                                            answer_gap;
 
@@ -125,7 +126,7 @@ module qd_tagc
     if (report_hold) taken = '1;
 
     for (int s = 0; s < 2; s++) begin
-      bank = again_look[s].tline[BANK_W-1:0];
+      bank = again_bank[s];
       if (again_valid[s] && !answer_gap && !taken[bank] && used < 2'd2) begin
         taken[bank]                = 1'b1;
         used                       = used + 1'b1;
@@ -597,6 +598,7 @@ module qd_tagc
       .again_valid     (again_valid),
       .again_look      (again_look),
       .again_ticket    (again_ticket),
+      .again_bank      (again_bank),
       .again_taken     (again_taken)
   );
 

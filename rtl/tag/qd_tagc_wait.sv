@@ -26,6 +26,7 @@ module qd_tagc_wait
     output logic        [        1:0]               again_valid,
     output qd_tc_park_t [        1:0]               again_look,
     output logic        [        1:0][TICKET_W-1:0] again_ticket,
+    output logic        [        1:0][  BANK_W-1:0] again_bank,
     input  logic        [        1:0]               again_taken
 );
 
@@ -307,6 +308,8 @@ module qd_tagc_wait
   logic [            1:0]                           taken_q;
   logic [TAG_TICKETS-1:0]                           lane_q;
   logic [            1:0]                           lane_pick_q;
+  logic [     BANK_W-1:0][ TAG_TICKETS-1:0]         bank_q;
+  logic [            1:0][      BANK_W-1:0]         bank_pick_q;
   logic [            1:0][         1:0][PARK_W-1:0] park_rdata;
 
   for (genvar p = 0; p < 2; p++) begin : g_park_lane
@@ -350,6 +353,28 @@ module qd_tagc_wait
   for (genvar s = 0; s < 2; s++) begin : g_again_look
     assign again_look[s] = park_rdata[lane_pick_q[s]][s];
   end
+
+  // Keep the bank of every entry in flops as well, and pick it like the lane flag. The dispatcher
+  // decides on these copies, because the bank bits of the RAM read data came too late for the bank
+  // pipeline's t1 registers.
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      for (int t = 0; t < TAG_TICKETS; t++) begin
+        for (int b = 0; b < BANK_W; b++) begin
+          if (park[p].valid && park_hot[p][t]) bank_q[b][t] <= park[p].park.tline[b];
+        end
+      end
+    end
+    for (int s = 0; s < 2; s++) begin
+      if (load[s]) begin
+        for (int b = 0; b < BANK_W; b++) begin
+          bank_pick_q[s][b] <= |(bank_q[b] & pick_hot[s]);
+        end
+      end
+    end
+  end
+
+  assign again_bank = bank_pick_q;
 
   // Load the pick registers. A taken register is reloaded in the next cycle and hidden from the
   // dispatcher meanwhile, because the take arrives late from the dispatcher and feeds every entry.
