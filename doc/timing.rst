@@ -225,6 +225,13 @@ damaged-word table's plan of t4 (``word_first_t5`` and ``word_held_t5``), which 
 about 100 ps between runs on RTL that does not change them: 94 to 140 ps for the first, and 12 ps, 64 ps and over
 100 ps for the second. Neither has been shortened yet. The whole design has not been synthesized again on this RTL.
 
+A later whole-design run put a bank's ``op_t1`` and directory read address copies at +52.1 and +50.7 ps, from the
+ticket of a waiting table pick, whose register synthesis shares with the row select of the park RAMs, through the
+bank bits of the read data and the dispatcher. The dispatcher now takes the bank of each pick from flops (design
+specification, Tag cache, Lookups). With that change ``make synth TOP=qd_tagc`` gives +73.2 ps, again at a bit of
+the data write register, and the worst path into ``op_t1`` starts at the input FIFO with +204.3 ps. The unit run
+did not show the old path before the change either, so only a whole-design run can confirm it.
+
 ``make synth TOP=qd_tagx`` gave -122.0 ps at the tracker's ``need_mem_q`` once the read data queue had copied pins.
 The path ran from a result lane's bank bit through the select of the field RAMs' output, the compare, and the decode
 of the entry number into the write flags of all 64 entries. With the changes listed below it gives +130.6 ps and no
