@@ -5,7 +5,8 @@ POPPY   ?= poppy
 
 TOOL_THREADS ?= $(shell nproc)
 SYNTH_EFFORT ?= medium
-SYNTH_PIN_TREES ?= 0
+# Buffer every signal that reaches 16 or more data pins of registers and macros, as layout will
+SYNTH_PIN_TREES ?= 16
 
 # Synthesis of $(TOP) from the macro-free list $(1) into folder $(2)
 SYNTH_CMD = \
