@@ -116,6 +116,11 @@ module qd_axib_mgr
   qd_walk_t                                  w_walk_q;
   logic         [    LINE_W-1:0]             w_data_q;
   logic         [    MASK_W-1:0]             w_mask_q;
+  logic         [    PAGE_W-1:0]             w_span_q;
+  logic         [    PAGE_W-1:0]             w_align_q;
+  logic         [    PAGE_W-1:0]             w_aligned;
+  logic         [    PAGE_W-1:0]             w_advanced;
+  logic         [    PAGE_W-1:0]             w_next_addr;
   logic         [           5:0]             w_size_bits;
   logic         [           6:0]             w_step;
   logic         [     LANES-1:0]             w_lanes;
@@ -253,8 +258,10 @@ module qd_axib_mgr
       w_walk_q.left  <= BEATS_W'(req_len);
       w_data_q       <= wd_line.data;
       w_mask_q       <= req_mask;
+      w_span_q       <= PAGE_W'(1) << req_geom.size;
+      w_align_q      <= ~size_mask(req_geom.size);
     end else if (w_take) begin
-      w_walk_q.addr <= walk_addr(w_walk_q, BEATS_W'(1));
+      w_walk_q.addr <= w_next_addr;
       w_walk_q.left <= w_walk_q.left - BEATS_W'(1);
 
       // Shift the packed FIXED beats down, so the next one starts at byte 0
@@ -263,6 +270,18 @@ module qd_axib_mgr
         w_mask_q <= w_mask_q >> w_step;
       end
     end
+  end
+
+  // Step the address from the registered span and alignment. The size decode also steers the 512 data bits, and
+  // its fanout must stay off the adder.
+  assign w_aligned = w_walk_q.addr & w_align_q;
+  assign w_advanced = w_aligned + w_span_q;
+  always_comb begin
+    case (w_walk_q.burst)
+      BURST_FIXED: w_next_addr = w_walk_q.addr;
+      BURST_WRAP: w_next_addr = (w_aligned & ~w_walk_q.wrap) | (w_advanced & w_walk_q.wrap);
+      default: w_next_addr = w_advanced;
+    endcase
   end
 
   // Drive each beat on the lanes it touches, from its address or from the packed bytes
