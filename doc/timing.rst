@@ -81,9 +81,9 @@ a fifth of the period, and so do the pins of the adapter, whose far side is unkn
 At the slow corner a flop, the inverter after its QN pin and the port buffer that layout adds take about 160 ps,
 and the clock reaches the launching flop up to 20 ps after the reference flop, so a flop output is given 200 ps. A
 select after it is given 150 ps more. Every port has a minimum delay of 42 ps. You time a unit alone with its
-groups by ``make synth TOP=qd_lsm SDC=pnr/qd_unit.sdc``, which is how ``make pnr`` synthesizes it. The packer and
-its sources are grouped for the registered interface of Design, Packer interfaces, with the credit flags
-``crd_pk_avail``.
+groups by ``make synth TOP=qd_lsm SDC=pnr/qd_unit.sdc``, which is how ``make pnr`` synthesizes it. The packer, its
+sources and the credit unit are grouped for the registered interface of Design, Packer interfaces: the pops and
+debits leave packer registers, and the heads and credit flags are selected by them after flops.
 
 The outputs to other units below are not driven straight from a flop, so they and the inputs that they drive keep
 the default budget.
@@ -100,10 +100,6 @@ the default budget.
    * - ``qd_rply``
      - ``rp_up_accept_r3``, ``rp_up_done_r3``
      - Gate the CRC checker's r3 flags. A register would add a cycle to the receive latency.
-   * - ``qd_rply``
-     - ``rp_pk_grant_s1``
-     - Compares the stored flits with the buffer size after the flops of the stored range. A registered grant
-       must be prepared for every take, ack and replay start of the cycle before, which is not done yet.
    * - ``qd_rxup``
      - ``up_rx_valid``, ``up_rx_ent``, ``up_crd_ret_valid``, ``up_lsm_bad_encoding``
      - The commit of r3 gates these with the accept decision, and the entries of r3 and r4 are selected by
@@ -113,26 +109,28 @@ the default budget.
      - Merge the memory controller's completions and read data with the checker's own. A register would add a
        cycle to every completion and read at the home.
    * - ``qd_txpk``
-     - ``pk_src_pop``, ``pk_crd_debit``, ``pk_crd_held``, ``pk_crd_ret_taken``
-     - The take, being changed to registers
+     - ``pk_crd_ret_taken``
+     - The plan cycle's decision to send a flit, which the credit unit only uses to select between the returns
+       prepared for both outcomes
    * - ``qd_crd``
-     - ``crd_pk_credit``, ``crd_pk_ret_pending``
-     - A count with the debit applied, being changed to registered flags, and a reduction of the owed counts
+     - ``crd_pk_ret_pending``
+     - A reduction of the owed counts
    * - ``qd_cport``
-     - ``cp_pk_valid``, ``cp_pk_msg``, ``cp_crd_free``, ``cp_crd_avail``, ``cp_lsm_idle``, ``cp_lsm_overflow``,
-       ``mc_req_valid``, ``mc_req``, ``mc_cmp_ready``, ``mc_rdat_ready``
-     - Queue heads after the pop logic, being changed to heads selected by a registered pop, and sums and gates
-       of queue state
+     - ``cp_crd_free``, ``cp_crd_avail``, ``cp_lsm_idle``, ``cp_lsm_overflow``, ``mc_req_valid``, ``mc_req``,
+       ``mc_cmp_ready``, ``mc_rdat_ready``
+     - Sums and gates of queue state, and the home's request pair and readies toward the tag checker. A register
+       would add a cycle to the home's request path
    * - ``qd_axib``
-     - ``ax_pk_valid``, ``ax_pk_msg``, ``ax_crd_free``, ``ax_lsm_idle``, ``ax_lsm_overflow``
-     - The same as in ``qd_cport``
+     - ``ax_crd_free``, ``ax_lsm_idle``, ``ax_lsm_overflow``
+     - Sums and gates of queue state
    * - ``qd_strm``
-     - ``st_pk_msg``, ``st_crd_free``
-     - The same as in ``qd_cport``
+     - ``st_crd_free``
+     - The freed entries of the receive queue
 
 ``rp_pk_plan_s1`` and ``rp_cc_half1_s3`` leave the flit phase flop, which also selects the halves, and they reached
 their ports 206 ps after its clock at WC, so they keep the default budget too. Synthesis merges a copy of the flop
-with it.
+with it. ``rp_pk_grant_s1`` is a registered grant gated by the link state machine's active and flush flags, and it
+keeps the default budget as well.
 
 The top level also joins unit outputs by gates of its own: the freed and free entries of the receive queues, the
 overflow flags, the quiet flag of low power, and the range operation with the role. Their inputs keep the default
@@ -142,11 +140,10 @@ Results
 -------
 
 The figures below come from one run of ``make synth`` on the RTL of this release (the run that ``make gls``
-makes). It has 845,827 cells and 138,693 register bits, an area of 233,249 µm² with 445 macros (440
-``fakeregfile_64x64`` and 5 ``fakeram7_256x256``), a worst setup slack of -805.4 ps and a total negative slack of
--134,965 ps. Its own estimate of the layout meets the clock with 108 ps to spare. The clock is missed, and this is a
-known issue. A run one change earlier, differing only in the packer's fit, gave -820.4 ps, with the packer at
--71.6 ps and the AXI bridge at -158.8 ps.
+makes). It has 999,528 cells and 183,834 register bits, an area of 258,031 µm² with 445 macros (440
+``fakeregfile_64x64`` and 5 ``fakeram7_256x256``), a worst setup slack of -261.3 ps and a total negative slack of
+-15,051 ps. Its own estimate of the layout meets the clock with 87 ps to spare. The clock is missed, and this is a
+known issue. Every unit but the packer meets it, and the packer's failing paths all run through its take.
 
 .. list-table:: Worst setup slack into each unit, whole design, ``make synth`` (ps)
    :header-rows: 1
@@ -154,97 +151,99 @@ known issue. A run one change earlier, differing only in the packer's fit, gave 
    * - Unit
      - Slack
      - Worst endpoint and its start
-   * - ``qd_tagc``
-     - -805.4
-     - ``plru_tree_t2`` of a bank, from a set bit of ``op_t3`` through one inverter that also drives 64 macro
-       address pins
-   * - ``qd_axib``
-     - -184.5
-     - ``count_q`` of the response transmit queue, from the coherent port's request head flags through the packer's
-       take
    * - ``qd_txpk``
-     - -134.2
-     - ``buf_count_q``, from the same head flags through the take
+     - -261.3
+     - ``open_busy_q``, from a read pointer of the coherent port's request transmit queue through the head, the fit
+       and the take
+   * - ``qd_tagc``
+     - +45.6
+     - A bank's data write register of t5, from the data macros' read through the SECDED decode, the merge and the
+       encode
    * - ``qd_cport``
-     - -130.6
-     - ``rd_q`` of the snoop transmit queue, from the same head flags through the take
-   * - ``qd_crd``
-     - -76.8
-     - ``debit_q``, from the same head flags through the take
-   * - ``qd_strm``
-     - -48.4
-     - ``valid_q`` of the transmit queue, from the same head flags through the take
-   * - ``qd_tagx``
-     - +123.0
-     - ``look_out_q`` of the tracker, from the protected base
-   * - ``qd_flt``
-     - +151.6
-     - ``cnt_q`` of the tag counters
-   * - ``qd_crc``
-     - +197.6
-     - ``tx_part_s4``, the first transmit stage, from the replay unit's flit phase
+     - +86.3
+     - The data transmit queue's entries, from the ``mc_rdat`` pins through the tag checker's read data and the
+       home's read-data path
    * - ``qd_rxup``
-     - +219.7
+     - +110.9
      - ``new_pool_r3``, from the half decode
-   * - ``qd_lsm``
-     - +431.1
-     - The idle timer of low power
+   * - ``qd_axib``
+     - +161.1
+     - The request transmit queue's entries, from the ``s_axi_arlen`` pins through the burst split
+   * - ``qd_flt``
+     - +179.8
+     - The overflow counters of the tag registers
+   * - ``qd_crd``
+     - +211.5
+     - ``ret_q``, from the same read pointer through the packer's return decision
+   * - ``qd_tagx``
+     - +264.3
+     - A payload RAM's read flag, from the coherent port's request receive queue
    * - ``qd_rply``
-     - +462.4
-     - The replay buffer's read error flag, from the macro
+     - +266.0
+     - The registered grant, from the stored range
+   * - ``qd_strm``
+     - +349.0
+     - The receive queue's held read data
+   * - ``qd_crc``
+     - +618.2
+     - ``tx_part_s4``, from the replay unit's sequence number
+   * - ``qd_lsm``
+     - +641.2
+     - The loaded flags of a resynchronization round
    * - Outputs
-     - +253.2
+     - +219.2
      - ``apb_prdata``
 
-The tag cache's failing registers (``near.rpt`` lists 17 groups of them between -805 and -361 ps) all start at a
-set or row address bit of a bank's t3, t4 or t5 registers. Each such bit reaches the address pins of the bank's 48
-mask and data macros, which stand four rows deep since the 1R1W wrapper stopped using ``fakeregfile_128x64``, and
-synthesis leaves the tree to those pins unbuffered while its inverter also drives the bank's forwarding compares.
-A run of the tag cache's last changes before the wrapper change, with these RAMs two rows deep, gave the tag cache
-+115.5 ps. A run of ``make synth SYNTH_PIN_TREES=16``, in which synthesis buffers every signal that reaches 16 or
-more data pins of registers and macros, gave the tag cache -17.9 ps on the RTL before the last changes to the AXI
-bridge and the queues (worst slack -354.8 ps, in the tag checker and the packer's take), and the laid-out tag cache
-meets the clock at both corners (Layout and sign-off).
+Below +100 ps, ``near.rpt`` also lists the damaged-word table's plan of t4 in the tag cache (+83.8 and +86.4 ps),
+which starts at the same decode as the data write register. Both moved by about 100 ps between runs on RTL that
+did not change them. They are not shortened, and they are listed as known issues.
 
-Since that run, every macro pin of the tag cache is driven by a register that only macros read, at most 16 macro
-pins a register (design specification, Tag cache, Arrays). ``make synth TOP=qd_tagc`` gave a worst setup slack of
--945.8 ps before this change (-253,015 ps in total, the worst at the write-back buffer's line compare from a set bit
-of t5 that synthesis had joined with the data RAMs' write address) and +74.6 ps after it, with no negative slack.
-Below +100 ps, after it, are only 9 bits of the directory's write data (+88.6 ps, from the set of t2 through the
-victim choice) and 9 bits of the waiting table's tags (+74.6 ps, a path that the change did not touch).
+The packer's take is the one path that misses. Its registers (``open_busy_q``, ``open_count_q``, ``buf_count_q``,
+``used_take_q``, the arbiter's ``cost_q`` and ``taken_q``, ``pop_q`` and ``debit_q``) end between -261 and -80 ps.
+The path starts at a source's read pointer, reads the head through the queue's entry select and the packer's
+registered pop, and then runs the fit against the rooms of the open frame and the take, about 1.85 ns of logic after
+the head. The other start is the open frame's size, whose nine registered terms are reduced before the rooms. The
+same RTL gave the packer -76.4 ps, -129.9 ps and -261.3 ps in three whole-design runs of this round, so the result
+moves by about 200 ps from run to run. Synthesis rebuilds the fit's sums differently each time and gives spare time
+back as area elsewhere, while its estimate of the layout meets the clock in every run. Rewriting each room of the
+open frame as one sum of the nine terms, so that synthesis builds one carry network for each, gave -223.3 ps and was
+not kept.
 
-Both paths are now shorter. A bank reads the valid and dirty bits of t2 in t1, and the waiting table decodes the
-park tickets in t5. Two later runs each put another path of the waiting table within 100 ps of the clock, and both
-were shortened in turn: the pick of a lane flag by the binary ready index (+68.1 ps), now made through the one-hot
-picks, and the compare of the fill with every entry (+79.4 ps), now made from the table's own registers. With all of
-these changes, ``make synth TOP=qd_tagc`` gives a worst setup slack of +99.2 ps with no negative slack. The directory's
-write data and the waiting table's tags are no longer among the paths that ``near.rpt`` lists, and the worst path
-into the waiting table is +198.3 ps. The one path that it lists is a bit of a bank's data write register (+99.2 ps),
-which runs from the data macros through the SECDED decode, the merge and the encode of t4. That path and the
-damaged-word table's plan of t4 (``word_first_t5`` and ``word_held_t5``), which starts at the same decode, moved by
-about 100 ps between runs on RTL that does not change them: 94 to 140 ps for the first, and 12 ps, 64 ps and over
-100 ps for the second. Neither has been shortened yet. The whole design has not been synthesized again on this RTL.
+.. list-table:: Runs of ``make synth`` in this round, whole design (ps)
+   :header-rows: 1
 
-A later whole-design run put a bank's ``op_t1`` and directory read address copies at +52.1 and +50.7 ps, from the
-ticket of a waiting table pick, whose register synthesis shares with the row select of the park RAMs, through the
-bank bits of the read data and the dispatcher. The dispatcher now takes the bank of each pick from flops (design
-specification, Tag cache, Lookups). With that change ``make synth TOP=qd_tagc`` gives +73.2 ps, again at a bit of
-the data write register, and the worst path into ``op_t1`` starts at the input FIFO with +204.3 ps. The unit run
-did not show the old path before the change either, so only a whole-design run can confirm it.
+   * - RTL
+     - Worst
+     - Packer
+     - Note
+   * - Before the registered interfaces
+     - -805.4
+     - -134.2
+     - Tag cache macro pins without copies, trees left to layout
+   * - Registered interfaces and macro copies, trees left to layout
+     - -129.9
+     - -129.9
+     - AXI bridge -47.2, tag cache +50.7
+   * - The same, trees of 16 or more pins buffered
+     - -76.4
+     - -76.4
+     - Tag cache +3.3, every other unit above +100
+   * - This release
+     - -261.3
+     - -261.3
+     - Trees of 16 or more pins buffered, every other unit +45.6 or more
 
-``make synth TOP=qd_tagx`` gave -122.0 ps at the tracker's ``need_mem_q`` once the read data queue had copied pins.
-The path ran from a result lane's bank bit through the select of the field RAMs' output, the compare, and the decode
-of the entry number into the write flags of all 64 entries. With the changes listed below it gives +130.6 ps and no
-path under +100 ps, the worst at a wait flag from the request port. ``make synth TOP=qd_rply`` gives +162.6 ps with
-the replay buffer's copied pins, the worst at the address copies, from the acknowledged base through the restart
-and the next send position.
+Every ``make synth`` run now has synthesis buffer each signal that reaches 16 or more data pins of registers and
+macros (``SYNTH_PIN_TREES``, whose default is 16), as layout does. Without that, a register that drives a wide
+select or a queue's write enables was timed through one unbuffered inverter, and the tag cache, the coherent port
+and the AXI bridge came within 100 ps of the clock or past it in the run before. The macro pins do not rely on it:
+every array of more than four macros drives its address, enable and write-data pins from copy registers, each
+driving at most 16 macro pins and no logic (design specification, RAMs), and the tag cache's worst path no longer
+starts at a macro address.
 
-The other failing paths run through the packer's take: from the open frame's size, the credit debit or a queue
-head through the fit and the take, into the pops of the transmit queues, the credit unit's debit and the packer's own counts. The pops
-reach the queues 1,890 to 2,020 ps after the clock edge, and each queue adds three to six gates. The fixes not yet
-made are these: take the flag that the open frame is over a flit from the carry-out of the size's carry-save terms,
-give the packer registered credit flags (at least one and at least two) in place of the count, and give each
-transmit queue a pop that arrives registered with the next state of every take prepared.
+The fix not yet made for the packer is to give the fit its head fields from flops of their own in each source,
+selected by the registered pop, rather than through the read of the queue's entries, and to keep the open frame's
+size as fewer terms.
 
 Restructured paths
 ------------------
@@ -281,22 +280,30 @@ Every change below keeps the latency and throughput that the tests measure, and 
        and the field RAMs take their write a cycle after the take. The pick for ``mc_req`` is registered for the
        payload RAM's copied pins and searched with and without the registered pick, so the slot's load only selects.
    * - Packer
-     - The take is fitted into the open frame and into a new frame, and the flit phase selects late. The open frame's
-       size is kept in carry-save form, and the rooms come from its terms with one carry chain. Whether a head fits
-       alone is looked up from compares made before the heads arrive. Lines go through a staging register, the
-       balances are charged from the registered take, and the order of the sources comes from the registered
-       balances.
+     - The pops and debits leave registers, and the sources and the credit unit select their next heads and flags
+       by them (design specification, Packer interfaces), so the take ends in the packer's own registers. The fit
+       reads credit as flags. The take is fitted into the open frame and into a new frame, and the flit phase
+       selects late. The open frame's size is kept in carry-save form, the room left after every cost is taken from
+       its terms before the heads arrive, and the flag that the frame is over a flit is the sign of the flit's room.
+       Whether a head fits alone is looked up from compares made before the heads arrive. Lines go through a
+       staging register, the balances are charged from the registered take, and the order of the sources comes
+       from the registered balances.
    * - Credits
-     - The debit is registered and applied a cycle after the take. The count is also stored less one and less two,
-       so the registered debit only selects, and the owed counts and returns are prepared for both outcomes of the
+     - The count is stored before the packer's registered debit, also less one and less two, with flags for one to
+       six credits, so the debit only selects. The owed counts and returns are prepared for both outcomes of the
        packer's return decision.
-   * - Coherent port
-     - Completions and read lines enter the transmit queues with a stale bit, so the lookup by identifier no longer
-       stands before the queue flags. The host's and the home's pops clear the identifier tables a cycle later. The
-       line, mask and stale flags of the transmit queue heads are kept in flops (``qd_cport_head``).
+   * - Coherent port, AXI bridge, streams
+     - Every transmit queue (``qd_txq``) keeps its entries and pointers as they stood before the packer's registered
+       pop and selects its heads by it. Completions and read lines enter the transmit queues with a stale bit, so
+       the lookup by identifier no longer stands before the queue flags. An AXI line request's slot image is built
+       before it is queued.
+   * - Replay unit, link state machine
+     - The grant to the packer, the empty and acknowledged flags and the sent ack are registered from the next
+       state, and so are the link state machine's active and closed flags.
    * - AXI bridge
      - The lowest set bit is found by a prefix OR, a run's remaining beats are subtracted beside the compare, head,
-       bad and busy flags are kept in flops, and a write's stop is decoded a cycle ahead of the issue. The page
+       bad and busy flags are kept in flops, and a write's stop is decoded a cycle ahead of the issue. The far manager
+       steps its W address from a span and alignment registered at the issue. The page
        crossing of the bad-burst check is made for every size at once, a FIXED write byte is read from the bus in one
        step, and a write takes lane 0 when a read arrives in the same cycle.
    * - Primitives
