@@ -155,6 +155,18 @@ module qd_txpk_fit
 
   assign src_single = single;
 
+  // Select the room of a cost by compare, because a source's costs narrow the index and an indexed read of the
+  // narrowed table would leave its spare codes unknown
+  function automatic logic [LEFT_W-1:0] room_of_cost(logic [COSTS-1:0][LEFT_W-1:0] table_rooms,
+                                                     logic [COST_W-1:0] cost);
+    room_of_cost = '0;
+    for (int unsigned entry = 0; entry < COSTS; entry++) begin
+      if (cost == COST_W'(entry)) begin
+        room_of_cost = table_rooms[entry];
+      end
+    end
+  endfunction
+
   // Take what fits behind the earlier demands. The room left after each cost a source can have is worked out
   // from the open frame's size before the heads arrive, and a head only selects its own.
   always_comb begin
@@ -166,10 +178,10 @@ module qd_txpk_fit
       logic              fit_one;
       logic              fit_two;
 
-      one_line = left_line[cost_one[source]];
-      one_flat = left_flat[cost_one[source]];
-      two_line = left_line[cost_two[source]];
-      two_flat = left_flat[cost_two[source]];
+      one_line = room_of_cost(left_line, cost_one[source]);
+      one_flat = room_of_cost(left_flat, cost_one[source]);
+      two_line = room_of_cost(left_line, cost_two[source]);
+      two_flat = room_of_cost(left_flat, cost_two[source]);
       fit_one = (ahead_line[source] || line_one[source]) ?
           (!one_line[LEFT_W-1] && (LEFT_W'(ahead[source]) <= one_line)) :
           (!one_flat[LEFT_W-1] && (LEFT_W'(ahead[source]) <= one_flat));

@@ -97,10 +97,11 @@ tests in `dv/top/known_issues.txt`. A listed test that passes is reported so tha
 
 Several targets are not part of CI. `make synth` synthesizes the whole design for ASAP7 at 480 MHz, and `make model`
 runs the Murphi models of the link, low power and the tag cache pipeline in `dv/model`. The release is signed off
-with five more. `make pnr` lays the design out unit by unit, because the whole design has about 840,000 cells: each
+with five more. `make pnr` lays the design out unit by unit, because the whole design has about 1,000,000 cells: each
 unit is synthesized alone and placed and routed with the stock OpenROAD flow on ASAP7, from one flow configuration
-and one set of constraints in `pnr/`, with its port delays counted from the clock's arrival at one of its own flops,
-and checked at the slow and fast corners. `make equiv` proves each routed unit equal to its RTL, and fails a unit
+and one set of constraints in `pnr/`, with its port delays counted from the clock's arrival at one of its own flops
+and budgeted by port group (short budgets for ports that leave or are selected after flops, a fifth of the period
+for the others), and checked at the slow and fast corners. `make equiv` proves each routed unit equal to its RTL, and fails a unit
 whose RTL leaves a value unknown, such as a read past the end of an array. `make sta`, run after `make pnr`, joins
 the routed units by a netlist of the top level and times the whole design with their parasitics at both corners,
 with each unit's clock delay balanced from the insertion delays of that corner and 50 ps of clock uncertainty
