@@ -28,7 +28,7 @@ module qd_cov_points
     input logic       [            1:0]                  tx_done_valid,
     input logic       [            1:0]                  tx_done_read,
     input logic       [            1:0][      RES_W-1:0] tx_done_res,
-    input logic       [            1:0][TRK_ENTRY_W-1:0] tx_done_entry,
+    input logic       [            1:0][TRK_ENTRIES-1:0] tx_done_write,
     input logic       [TRK_ENTRIES-1:0]                  tx_valid,
     input logic       [TRK_ENTRIES-1:0]                  tx_wait,
     input logic       [TRK_ENTRIES-1:0][TRK_ENTRY_W-1:0] tx_pred
@@ -90,7 +90,7 @@ module qd_cov_points
     for (int lane = 0; lane < 2; lane++) begin
       for (int entry = 0; entry < TRK_ENTRIES; entry++) begin
         if (tx_done_valid[lane] && !tx_done_read[lane] && tx_done_res[lane] == RES_MISM &&
-            tx_valid[entry] && tx_wait[entry] && tx_pred[entry] == tx_done_entry[lane]) begin
+            tx_valid[entry] && tx_wait[entry] && tx_done_write[lane][tx_pred[entry]]) begin
           mismatch_write_waited = 1'b1;
         end
       end
@@ -118,10 +118,10 @@ bind qd_top qd_cov_points u_qd_cov_points (
     .tc_mshr_valid (u_tagc.u_mshr.valid_q),
     .tc_mshr_tline (u_tagc.mshr_tline),
     .tc_wb_holds   (u_tagc.wb_holds),
-    .tx_done_valid (u_tagx.u_trk.result_valid_q),
-    .tx_done_read  (u_tagx.u_trk.result_read_q),
+    .tx_done_valid (u_tagx.u_trk.u_res.result_valid_q),
+    .tx_done_read  (u_tagx.u_trk.u_res.result_read_q),
     .tx_done_res   (u_tagx.u_trk.done_res),
-    .tx_done_entry (u_tagx.u_trk.result_entry_q),
+    .tx_done_write (u_tagx.u_trk.result_write_q),
     .tx_valid      (u_tagx.u_trk.valid_q),
     .tx_wait       (u_tagx.u_trk.wait_q),
     .tx_pred       (u_tagx.u_trk.pred_q)
