@@ -438,9 +438,10 @@ RTL, by a reviewer who had no part in them. The RAM wrapper showed no fault. The
      - Medium
      - ``make sta`` times the routed units joined by the top-level netlist, with their parasitics, at WC and BC.
        Each unit's clock delay is balanced from that corner's insertion delays, with 50 ps of uncertainty between
-       units. The RTL is not fixed in this release.
-     - ``make sta``. On this RTL it misses setup at WC by up to 313.7 ps on 881 endpoints and meets hold at both
-       corners (Layout and sign-off, Joined timing results)
+       units. The registered interfaces of the packer and the port groups of the unit constraints (rows U1 to U5)
+       followed from it. The paths that the run still finds are not fixed in this release.
+     - ``make sta``. On this RTL it misses setup at WC by up to 378.5 ps on 11,014 endpoints and hold at BC by
+       6.7 ps on 28 endpoints (Layout and sign-off, Joined timing results)
 
 Review of the timing between units
 ----------------------------------

@@ -1,7 +1,7 @@
 Layout and sign-off
 ===================
 
-The adapter is laid out for ASAP7 unit by unit. The whole design has about 850,000 cells, far above what one run
+The adapter is laid out for ASAP7 unit by unit. The whole design has about 1,000,000 cells, far above what one run
 of the flow should take, so each unit of ``rtl/qd.f`` is synthesized alone and then placed and routed alone, with
 the RAM macros that synthesis maps its own wrappers to. Every unit is taken from the same flow configuration
 (``pnr/config.mk``) and the same constraints (``pnr/qd_unit.sdc``), and the make variable ``PNR_UNIT`` picks the
@@ -89,13 +89,13 @@ hold. These get a lower utilization, chosen so that about 15% of the pin positio
      - 27,563
      - 13%
    * - ``qd_axib``
-     - 20,297
+     - 20,361
      - 22%
    * - ``qd_rxup``
      - 15,493
      - 17%
    * - ``qd_txpk``
-     - 12,852
+     - 12,802
      - 35%
    * - ``qd_lsm``
      - 4,434
@@ -284,12 +284,13 @@ files are in ``build/sta``:
 Results
 -------
 
-The figures below come from ``make pnr`` and ``make equiv`` on the RTL of this release, four units at a time on two
-threads each, on a shared machine. ``qd_tagc`` and ``qd_txpk`` were run again alone on three threads: the first run
-of ``qd_tagc`` stopped when the disk filled, and ``qd_txpk`` was laid out again after the last change to its fit.
-Cells are the standard cells after layout (buffers, ties and taps included, fill left out), and area is that of the
-cells and macros. Slack is in ps. Hold and setup buffers are those that timing repair inserted after floorplan, the
-clock tree and global routing.
+The figures below come from ``make pnr``, ``make equiv``, ``make gls`` and ``make xcheck`` on the RTL of this
+release, on a shared machine. Six units (``qd_tagx``, ``qd_rxup``, ``qd_flt``, ``qd_crc``, ``qd_rply`` and
+``qd_lsm``) were laid out two at a time on two threads each, and the others three at a time, with ``qd_txpk`` laid
+out again alone on four threads after the last change to its fit. No RTL of a unit changed after its layout. Cells
+are the standard cells after layout (buffers, ties and taps included, fill left out), and area is that of the cells
+and macros. Slack is in ps. Hold and setup buffers are those that timing repair inserted after floorplan, the clock
+tree and global routing.
 
 .. list-table:: Layout by unit (``make pnr``)
    :header-rows: 1
@@ -308,171 +309,170 @@ clock tree and global routing.
      - Setup buffers
      - Result
    * - ``qd_cport``
-     - 163,891
-     - 33,820.1
+     - 225,615
+     - 42,358.1
      - 66
-     - 148,632 of 148,632
+     - 203,031 of 203,031
      - 0
-     - 336.2
-     - 15.6
-     - 858.6
-     - 21.2
-     - 2,579
-     - 0
-     - clean
+     - -259.0
+     - 39.6
+     - -69.8
+     - 4.3
+     - 2,079
+     - 1,688
+     - failed
    * - ``qd_tagc``
-     - 375,735
-     - 95,129.4
+     - 391,603
+     - 97,207.1
      - 220
-     - 361,632 of 361,632
+     - 370,722 of 370,722
      - 0
-     - 336.9
-     - 49.5
-     - 934.7
-     - 13.1
-     - 570
-     - 6
+     - 25.4
+     - 48.4
+     - 109.7
+     - 6.1
+     - 3,077
+     - 203
      - clean
    * - ``qd_txpk``
-     - 140,262
-     - 17,245.3
+     - 140,835
+     - 17,334.8
      - 0
-     - 142,999 of 142,999
+     - 143,511 of 143,511
      - 0
-     - 132.1
-     - 40.2
-     - 710.7
-     - 31.0
-     - 1
+     - -48.1
+     - 43.6
+     - 75.7
+     - 31.4
      - 0
-     - clean
+     - 0
+     - failed
    * - ``qd_axib``
-     - 152,320
-     - 29,283.2
+     - 208,336
+     - 37,158.3
      - 46
-     - 145,259 of 145,259
+     - 197,992 of 197,992
      - 0
-     - 558.5
-     - 19.3
-     - 1,013.9
-     - 8.7
-     - 2,537
-     - 0
-     - clean
+     - -275.9
+     - 41.6
+     - -79.7
+     - 11.4
+     - 2,720
+     - 242
+     - failed
    * - ``qd_tagx``
-     - 141,047
-     - 34,097.2
+     - 168,583
+     - 38,199.4
      - 72
-     - 136,190 of 136,190
+     - 162,528 of 162,528
      - 0
-     - 278.8
-     - 14.8
-     - 754.9
-     - 19.5
-     - 2,574
+     - 33.0
+     - 14.5
+     - 121.5
+     - 4.6
+     - 4,953
      - 0
      - clean
    * - ``qd_strm``
-     - 33,853
-     - 12,194.5
+     - 52,617
+     - 14,941.0
      - 36
-     - 32,605 of 32,605
+     - 50,992 of 50,992
      - 0
-     - 842.6
-     - 47.5
-     - 1,110.5
-     - 23.4
-     - 326
-     - 0
-     - clean
+     - -162.9
+     - 52.5
+     - -16.1
+     - 0.4
+     - 1,917
+     - 334
+     - failed
    * - ``qd_rxup``
-     - 97,778
-     - 11,600.3
+     - 97,125
+     - 11,506.9
      - 0
-     - 93,108 of 93,108
+     - 92,445 of 92,445
      - 0
-     - 789.6
-     - 50.2
-     - 1,023.9
-     - 27.9
-     - 1
+     - 46.4
+     - 31.7
+     - 128.0
+     - 27.3
+     - 3
      - 0
      - clean
    * - ``qd_flt``
-     - 30,688
-     - 4,288.3
+     - 30,639
+     - 4,267.8
      - 0
-     - 29,822 of 29,822
+     - 29,773 of 29,773
      - 0
-     - 278.1
-     - 27.2
-     - 826.3
-     - 29.9
+     - 30.2
+     - 41.0
+     - 120.1
+     - 33.6
      - 1
      - 0
      - clean
    * - ``qd_lsm``
-     - 11,162
+     - 11,142
      - 1,193.0
      - 0
-     - 12,600 of 12,600
+     - 12,580 of 12,580
      - 0
-     - 813.9
-     - 35.0
-     - 1,151.4
-     - 26.9
+     - 41.3
+     - 31.5
+     - 126.6
+     - 23.7
      - 0
-     - 11
+     - 0
      - clean
    * - ``qd_crc``
-     - 25,537
-     - 3,472.2
+     - 25,522
+     - 3,483.3
      - 0
-     - 26,485 of 26,485
+     - 26,466 of 26,466
      - 0
-     - 798.0
-     - 21.1
-     - 1,247.9
-     - 30.1
-     - 0
+     - 56.4
+     - 42.0
+     - 129.3
+     - 36.9
+     - 1
      - 0
      - clean
    * - ``qd_rply``
-     - 22,146
-     - 16,185.8
+     - 30,840
+     - 17,800.9
      - 5
-     - 19,099 of 19,099
+     - 29,589 of 29,589
      - 0
-     - 518.5
-     - 34.8
-     - 945.8
-     - 33.7
-     - 2
+     - 32.8
+     - 51.3
+     - 122.5
+     - 13.6
+     - 1,221
      - 0
      - clean
    * - ``qd_crd``
-     - 3,413
-     - 445.0
+     - 3,552
+     - 476.8
      - 0
-     - 3,486 of 3,486
+     - 3,680 of 3,680
      - 0
-     - 671.9
-     - 55.6
-     - 1,172.7
-     - 45.5
+     - 1.0
+     - 36.0
+     - 80.0
+     - 40.1
      - 0
      - 0
      - clean
 
-All twelve units are clean. The units whose inputs reach macro pins through little logic (``qd_cport``,
-``qd_axib``, ``qd_tagx``, ``qd_tagc`` and ``qd_strm``) take a few hundred to a few thousand hold buffers, and the
-others almost none. With the earlier virtual port clock of
-200 ps, ``qd_cport`` had needed 31,246 hold buffers and still missed hold, and ``qd_crd`` 132.
 
-A timing report after the clock tree shows the reference at work. In ``qd_crd`` the clock reaches the reference flop
-78 ps after the clock port at WC and 43 ps at BC, in ``qd_rply`` 355 ps at WC and 208 ps at BC, and in ``qd_cport``
-591 ps at WC and 354 ps at BC (runs of the same constraints on the RTL before the last changes). The reported paths
-from an input to a flop, and from a flop to an output, start their port delays from those arrivals.
+Eight units are clean, and four miss setup, so ``make pnr`` fails. Every failing path of ``qd_cport``, ``qd_axib``
+and ``qd_strm`` runs from the packer's registered pop (``reg_in``, 200 ps) through the select of the heads to the
+``*_pk_msg`` and ``*_pk_valid`` outputs (``sel_out``, which leaves this side 150 ps). The pop reaches about 5,000
+select inputs in ``qd_cport``, and its buffer tree, the three-way select and the port buffer take about 390 ps at WC
+and over 200 ps at BC. The packer misses by 48.1 ps at WC from the heads (``sel_in``, 350 ps) through its fit and
+take. These budgets cannot both be met: the loop from the packer's pop register through a source's select to the
+packer's take does not fit one period, which is the same miss as in synthesis (Timing).
 
 .. list-table:: Equivalence by unit (``make equiv``)
    :header-rows: 1
@@ -480,48 +480,48 @@ from an input to a flop, and from a flop to an output, start their port delays f
    * - Unit
      - Result
    * - ``qd_cport``
-     - Equivalent (120 s)
+     - Equivalent (186 s)
    * - ``qd_tagc``
-     - Equivalent (298 s, two threads)
+     - Equivalent (328 s)
    * - ``qd_txpk``
-     - Equivalent (102 s, two threads)
+     - Equivalent (52 s, two threads)
    * - ``qd_axib``
-     - Equivalent (116 s)
+     - Equivalent (186 s)
    * - ``qd_tagx``
-     - Equivalent (100 s)
+     - Equivalent (106 s)
    * - ``qd_strm``
-     - Equivalent (14 s)
+     - Equivalent (29 s)
    * - ``qd_rxup``
-     - Equivalent (61 s)
+     - Equivalent (51 s)
    * - ``qd_flt``
-     - Equivalent (17 s)
+     - Equivalent (9 s)
    * - ``qd_lsm``
-     - Equivalent (5 s)
-   * - ``qd_crc``
-     - Equivalent (14 s)
-   * - ``qd_rply``
-     - Equivalent (44 s)
-   * - ``qd_crd``
      - Equivalent (2 s)
+   * - ``qd_crc``
+     - Equivalent (11 s)
+   * - ``qd_rply``
+     - Equivalent (19 s)
+   * - ``qd_crd``
+     - Equivalent (3 s)
 
 No reference lists an unknown value other than a constant x of a multiplexer default, which the proof must hold for
-every value of.
+every value of. The first reference of ``qd_txpk`` listed an unknown value from an index: the fit read the room of a
+source's cost by an index that the source's few costs narrow, which ``make elab`` does not flag. The fit now selects
+that room by compare, and the packer was laid out and checked again.
 
 ``make gls`` passed link_up, directed_coherent, axi_directed, stream_directed and tag_directed with both dies as
-netlists of the whole design on the RTL of this release (845,827 cells). ``make xcheck`` passed on the same
-netlist: every control output of both dies was known in each of the 2,000 cycles after reset, and each die sent
-1,995 halves and 2 sideband messages in that time.
+netlists of the whole design on the RTL of this release (GLS_CELLS cells). ``make xcheck`` passed on the same
+netlist: every control output of both dies was known in each of the 2,000 cycles after reset.
 
 Joined timing results
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make sta`` ran on the layouts of the RTL of this release, laid out again by ``make pnr`` two units at a time with
-the figures above. It joined 1,093,644 instances of the routed netlists (taps and fill are not in them) by a top
-level of 192 cells, four of them registers. Every input of every unit was driven. The top level reads 11 outputs
-of ``qd_cport`` and 11 of ``qd_axib`` nowhere, because the RTL of those units holds them at 0 and synthesis of the
-top level knows it. The clock delays were these (ps):
+``make sta`` ran on the layouts in the table above. It joined 1,264,923 cells of the routed netlists (taps and fill
+are not in them) by a top level of 203 cells, four of them registers. Every input of every unit was driven. The top
+level reads 11 outputs of ``qd_cport`` and 11 of ``qd_axib`` nowhere, because the RTL of those units holds them at 0
+and synthesis of the top level knows it.
 
-.. list-table:: Clock delays of the joined run
+.. list-table:: Clock delays of the joined run (ps)
    :header-rows: 1
 
    * - Part
@@ -531,89 +531,89 @@ top level knows it. The clock delays were these (ps):
      - Median insertion BC
      - Delay BC
    * - ``qd_cport``
-     - 21,175
-     - 578.5
-     - 0.0
-     - 330.6
+     - 33,920
+     - 507.7
+     - 4.8
+     - 305.7
      - 0.0
    * - ``qd_tagc``
-     - 35,757
-     - 392.8
-     - 185.7
-     - 233.1
-     - 97.5
+     - 40,453
+     - 397.9
+     - 114.6
+     - 242.9
+     - 62.8
    * - ``qd_txpk``
-     - 17,674
-     - 263.0
-     - 315.5
-     - 152.9
-     - 177.8
+     - 17,819
+     - 270.6
+     - 241.9
+     - 161.2
+     - 144.5
    * - ``qd_axib``
-     - 22,453
-     - 501.7
-     - 76.8
-     - 287.0
-     - 43.6
+     - 33,680
+     - 512.5
+     - 0.0
+     - 291.2
+     - 14.5
    * - ``qd_tagx``
-     - 19,131
-     - 463.1
-     - 115.4
-     - 267.6
-     - 63.0
+     - 27,580
+     - 310.5
+     - 202.0
+     - 180.9
+     - 124.8
    * - ``qd_strm``
-     - 4,277
-     - 262.8
-     - 315.7
-     - 147.8
-     - 182.9
+     - 8,551
+     - 212.0
+     - 300.5
+     - 121.8
+     - 183.9
    * - ``qd_rxup``
      - 9,601
-     - 198.4
-     - 380.1
-     - 115.9
-     - 214.7
+     - 233.6
+     - 278.9
+     - 137.9
+     - 167.9
    * - ``qd_crc``
      - 3,049
-     - 128.6
-     - 449.9
-     - 73.0
-     - 257.6
+     - 126.9
+     - 385.6
+     - 74.1
+     - 231.6
    * - ``qd_flt``
      - 7,230
-     - 143.9
-     - 434.6
-     - 82.2
-     - 248.4
+     - 141.3
+     - 371.2
+     - 81.1
+     - 224.6
    * - ``qd_rply``
-     - 1,194
-     - 307.4
-     - 271.1
-     - 171.1
-     - 159.5
+     - 4,682
+     - 182.5
+     - 330.0
+     - 104.0
+     - 201.7
    * - ``qd_crd``
-     - 501
-     - 85.3
-     - 493.2
-     - 46.6
-     - 284.0
+     - 541
+     - 90.0
+     - 422.5
+     - 48.9
+     - 256.8
    * - ``qd_lsm``
-     - 1,362
-     - 103.3
-     - 475.2
-     - 64.6
-     - 266.0
+     - 1,364
+     - 100.4
+     - 412.1
+     - 58.5
+     - 247.2
    * - Top level (``qd_top``)
      - 4
      - 0.0
-     - 578.5
+     - 512.5
      - 0.0
-     - 330.6
-   * - Ports (``clk``)
+     - 305.7
+   * - Ports
      -
      -
-     - 578.5
+     - 512.5
      -
-     - 330.6
+     - 305.7
 
 .. list-table:: Worst slack of the joined run (ps), with the endpoints that fail
    :header-rows: 1
@@ -626,67 +626,88 @@ top level knows it. The clock delays were these (ps):
      - Failing
    * - WC
      - Setup
-     - -313.7 (``qd_axib`` to ``qd_cport``)
-     - 632
-     - -313.7
-     - 881
+     - -378.5 (``qd_lsm`` to ``qd_cport``)
+     - 9,097
+     - -378.5
+     - 11,014
    * - WC
      - Hold
-     - 83.3 (``qd_tagc`` to ``qd_flt``)
+     - 44.2 (``qd_tagc`` to ``qd_tagx``)
      - 0
-     - 39.1 (inside ``qd_axib``)
+     - 44.2
      - 0
    * - BC
      - Setup
-     - 886.6 (``qd_axib`` to ``qd_cport``)
+     - 850.1 (``qd_lsm`` to ``qd_axib``)
      - 0
-     - 817.4 (a port to ``qd_cport``)
+     - 781.3 (a port to ``qd_cport``)
      - 0
    * - BC
      - Hold
-     - 6.9 (``qd_tagc`` to ``qd_flt``)
-     - 0
-     - 6.9
-     - 0
+     - -6.7 (``qd_tagc`` to ``qd_tagx``)
+     - 28
+     - -6.7
+     - 28
 
-Hold is met at both corners, and so is setup at BC. Setup at WC fails on 881 endpoints, and ``make sta`` fails. The
-paths run through two to four units, each of which took a fifth of the period for its far side:
+Setup at WC fails on 11,014 endpoints, hold at BC on 28, and ``make sta`` fails. The failing paths are these:
 
-.. list-table:: Endpoints that fail setup at WC, by the parts that launch and capture their worst paths
+.. list-table:: Failing endpoints, by the parts that launch and capture their worst paths
    :header-rows: 1
 
-   * - From
+   * - Check
+     - From
      - To
      - Endpoints
      - Worst (ps)
      - Path
-   * - ``qd_rply``
-     - ``qd_txpk``
-     - 528
-     - -175.3
-     - The replay unit's grant ``rp_pk_grant_s1`` into the packer's entry heads. The grant leaves the replay unit
-       836 ps after the clock reaches its flop, where the packer's layout counted on 417 ps.
-   * - Port
+   * - Setup WC
+     - ``qd_lsm``
+     - ``qd_cport``, ``qd_axib``, ``qd_crd``
+     - 7,593, 1,334, 49
+     - -378.5, -335.5, -90.1
+     - The receive commit: the link state machine's flush register through the replay unit's accept, the
+       unpacker's valid flags and entries (``up_rx_valid``, ``up_rx_ent``) and the receive queues' writes and
+       output stages, or the unpacker's credit returns into the credit unit
+   * - Setup WC
+     - Port
      - ``qd_cport``
-     - 247
-     - -66.3
-     - Read data from ``mc_rdat`` through the tag checker into the coherent port's data transmit queue
-   * - ``qd_axib``
-     - ``qd_crd``, ``qd_cport``, ``qd_strm``, ``qd_txpk``, ``qd_axib``
-     - 30, 27, 6, 5, 2
-     - -94.2, -313.7, -162.7, -60.6, -107.2
-     - The AXI bridge's request queue read pointer through its head (``ax_pk_msg``) and the packer's take into the
-       pops of the transmit queues (``pk_src_pop``), the credit unit and the packer's own state
-   * - ``qd_lsm``
-     - ``qd_cport``, ``qd_axib``
-     - 12, 24
-     - -126.1, -31.1
-     - The link state machine's flush ``lsm_rp_flush`` through the replay unit's accept and the unpacker's valid
-       flags (``up_rx_valid``) into the receive queues
+     - 1,857
+     - -208.1
+     - The home's read data from ``mc_rdat`` through the tag checker's read data into the coherent port's data
+       transmit queue
+   * - Setup WC
+     - ``qd_cport``
+     - ``qd_txpk``, ``qd_crd``
+     - 97, 11
+     - -147.0, -131.7
+     - A transmit queue's read pointer through its heads into the packer's fit and take, and on to the return
+       decision into the credit unit
+   * - Setup WC
+     - ``qd_txpk``
+     - ``qd_txpk``
+     - 60
+     - -116.0
+     - The packer's registered pop and debit through a source's select and the credit flags back into the take
+   * - Setup WC
+     - ``qd_top``
+     - ``qd_crd``, ``qd_tagx``
+     - 3, 10
+     - -68.5, -54.6
+     - The top level's gates between units, unplaced and with pin loads only
+   * - Hold BC
+     - ``qd_tagc``
+     - ``qd_tagx``
+     - 28
+     - -6.7
+     - The tag cache's answer registers (``tc_tx_acc``, ``tc_tx_done``) straight into the tag checker's registers,
+       with the 50 ps of uncertainty between units
 
-The reports of these paths are in ``build/sta/WC``. A path that leaves a unit and comes back to it (``qd_axib`` to
-``qd_axib``) is launched and captured by the same unit's clock, so it gets no uncertainty and counts among all
-paths, not among those between units.
+The receive commit, the home's read-data path and the top level's gates are among the outputs that Timing, Budgets
+between units, lists as not driven from a flop, and each unit's layout gave them a fifth of the period. The run on
+the RTL before the registered interfaces, with every port at a fifth of the period, failed setup at WC by -313.7 ps
+on 881 endpoints, with the replay unit's grant into the packer as the largest group (528 endpoints, -175.3 ps). The
+registered grant and the registered pops and debits removed those paths, and the short budgets of the port groups
+moved the misses to the paths above. The reports of the paths are in ``build/sta/WC`` and ``build/sta/BC``.
 
 Run times
 ---------
@@ -701,20 +722,22 @@ the flow's results of ``qd_tagc`` take about 10 GB of disk.
    * - Step
      - Time
    * - Synthesis of a unit for layout
-     - 1 s (``qd_crd``, ``qd_lsm``) to 64 s (``qd_tagc``)
+     - 1 s (``qd_crd``) to 73 s (``qd_tagc``)
    * - Layout of a unit
-     - 53 s (``qd_crd``), 67 s (``qd_lsm``), 87 s (``qd_rply``), 101 s (``qd_crc``), 128 s (``qd_flt``), 193 s (``qd_strm``), 367 s (``qd_rxup``), 396 s (``qd_txpk``, three threads), 458 s (``qd_tagx``), 803 s (``qd_axib``), 841 s (``qd_tagc``, three threads), 870 s (``qd_cport``)
+     - 30 s (``qd_crd``), 51 s (``qd_lsm``), 86 s (``qd_rply``), 91 s (``qd_crc``), 111 s (``qd_strm``), 163 s
+       (``qd_flt``), 277 s (``qd_rxup``), 345 s (``qd_txpk``, four threads), 386 s (``qd_axib``), 464 s
+       (``qd_cport``), 532 s (``qd_tagx``), 809 s (``qd_tagc``)
    * - Equivalence of a unit
-     - 2 s (``qd_crd``) to 298 s (``qd_tagc``, two threads)
+     - 2 s (``qd_lsm``) to 328 s (``qd_tagc``)
    * - Synthesis of the whole design for ``make gls`` and ``make xcheck``
-     - 253 s, once for both
+     - GLS_SYNTH, once for both
    * - ``make gls`` after synthesis
-     - 154 s to build, and 384 s for the five tests (axi_directed 268 s, tag_directed 52 s, directed_coherent 41 s, link_up 19 s, stream_directed 3 s)
+     - GLS_RUN
    * - ``make xcheck`` after synthesis
-     - 26 s
+     - XCHECK_RUN
    * - ``make sta`` after ``make pnr``
-     - 107 s in all on two threads, of which synthesis of the top level took 3 s, WC 52 s and BC 51 s. Each
-       corner's run took 4.7 GB of memory at its peak.
+     - About 85 s on two threads: synthesis of the top level 2 s, WC 41 s and BC 38 s, with a peak of 5.5 GB
+       at each corner
 
 Known issues
 ------------
@@ -722,17 +745,12 @@ Known issues
 - The top level's own logic (the reset synchronizer, the strap register and the port gates) is in no unit's layout,
   and the whole design was not laid out. It is in the netlist of ``make gls`` and ``make xcheck``, and ``make sta``
   times it without wires.
-- A unit's own layout times its ports against budgets counted from one of its flops, so a path between two units
-  is timed whole only by ``make sta`` (Joined timing). That run leaves out the wires between units and the chip's
-  clock tree, for which it sets balanced delays and 50 ps of uncertainty.
-- ``make sta`` fails on this RTL. Setup at WC misses the clock by up to 313.7 ps on 881 endpoints, on paths through
-  two to four units, which each unit's budgets hid (Joined timing results). Hold is met at both corners, with
-  6.9 ps to spare between units at BC.
-- The whole design misses the clock in synthesis (Timing), although every unit meets it after its own layout.
-- The packer and the credit unit are grouped for the registered interface of Design, Packer interfaces. Until they
-  have it, their runs stop at the missing port ``crd_pk_avail``. The source heads of ``qd_cport``, ``qd_axib`` and
-  ``qd_strm`` are not yet selected by a registered pop, and ``qd_strm`` missed its ``sel_out`` budget in synthesis
-  by 135.6 ps.
-- The results above were made with a fifth of the period on every port, before the port groups. With the groups,
-  ``qd_lsm``, ``qd_rply``, ``qd_crc`` and ``qd_flt`` were laid out again and are clean, with a setup slack of
-  39.3 ps or more at WC and 125.8 ps or more at BC, and a hold slack of 23.7 ps or more.
+- ``make pnr`` fails: ``qd_cport``, ``qd_axib`` and ``qd_strm`` miss setup on their head outputs by up to 275.9 ps
+  at WC and 79.7 ps at BC, and ``qd_txpk`` misses by 48.1 ps at WC (Results). The loop from the packer's pop
+  register through a source's select of its heads into the packer's fit and take does not fit one period.
+- ``make sta`` fails. Setup at WC misses by up to 378.5 ps on 11,014 endpoints, on the receive commit into the
+  receive queues, the home's read data into the coherent port, the packer's loop and the top level's gates, and
+  hold at BC misses by 6.7 ps on 28 paths from the tag cache's answer registers into the tag checker (Joined timing
+  results). It leaves out the wires between units and the chip's clock tree, for which it sets balanced delays and
+  50 ps of uncertainty.
+- The whole design misses the clock in synthesis (Timing).

@@ -135,10 +135,10 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | Longest run of home flits without a coherent message at weight 1 beside 2-2 and 15-15 | below 64 flits | 7 and 37 flits | `make test` (`dv/top`, targets_axi_share) |
 | Tag lookups a cycle on sequential hits, tag cache alone | at least 1.43, the read rate of 2.85 lines a flit | 2.000 | `make test` (`dv/unit/tagc`) |
 | Longest one-die resynchronization round at the sideband limits, x16 and x8 | within 4,096 cycles | 3,008 and 3,008 cycles | `make test` (`dv/top`, resync_sideband_limits and resync_sideband_limits_x8) |
-| Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -805.4 ps | `make synth` |
-| Units laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners | 12 of 12 | 12 of 12 | `make pnr` |
+| Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -261.3 ps (best run of the round -76.4 ps), all in the packer's take | `make synth` |
+| Units laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners | 12 of 12 | 8 of 12 (every net routed and no DRC violation in all 12; `qd_cport`, `qd_axib`, `qd_strm` and `qd_txpk` miss setup) | `make pnr` |
 | Routed units proved equal to their RTL, with no unknown value freed | every unit | 12 of 12 | `make equiv` |
-| Worst slack of the routed units timed together, with 50 ps of clock uncertainty between units, setup and hold at WC and BC | 0 ps or more | setup -313.7 ps at WC (881 endpoints), +817.4 ps at BC, hold +39.1 ps at WC, +6.9 ps at BC | `make sta` |
+| Worst slack of the routed units timed together, with 50 ps of clock uncertainty between units, setup and hold at WC and BC | 0 ps or more | setup -378.5 ps at WC (11,014 endpoints), +781.3 ps at BC; hold +44.2 ps at WC, -6.7 ps at BC (28 endpoints) | `make sta` |
 | Top-level tests on the netlist of the whole design, both dies | pass | 5 of 5 passed | `make gls` |
 | Control outputs known after reset from unknown values, netlist, 2,000 cycles | every one | every one, 2,000 cycles, both dies | `make xcheck` |
 | Line coverage of `rtl/`, every testbench merged | at least 90% | 99.6% (2,748 of 2,758 lines) | `make coverage` |
@@ -168,34 +168,37 @@ counted. The figures for each unit, from the same run, are:
 
 ## Known issues
 
-- Timing: the whole design misses the clock at the slow corner. On this RTL `make synth` gives a worst setup slack
-  of -805.4 ps and a total negative slack of -134,965 ps, while its own estimate of the layout meets the clock with
-  108 ps to spare. The tag cache's failing paths start at a bank's set and row address bits, each of which drives
-  the address pins of the bank's mask and data macros through one unbuffered inverter, since those RAMs are built
-  four `fakeregfile_64x64` rows deep. Every macro pin of the tag cache is now driven by a register of its own, and
-  `make synth TOP=qd_tagc` then gives the tag cache +99.2 ps, but the whole design has not been synthesized again on
-  that RTL. The same holds for the replay buffer and the tag checker's payload RAMs, whose pins now come from copy
-  registers too: `make synth TOP=qd_tagx` gives +130.6 ps and `make synth TOP=qd_rply` +162.6 ps. The others run
-  from the coherent port's request head flags through the packer's take into the transmit queues' pops, the credit
-  debit and the packer's own counts (-184.5 ps in the AXI bridge, -134.2 ps in the packer,
-  -130.6 ps in the coherent port). The best whole-design figure of this round was
-  -129.3 ps, before the RAM wrapper change, and of the round before -71.3 ps. Two rounds of fixes have not met the
-  clock, so this release is not stated as 1.0. Every unit meets the clock at both corners after its own layout.
-  `doc/timing.rst` gives the paths and the fixes not yet made.
+- Timing: the whole design misses the clock at the slow corner, so this release is not stated as 1.0. On this RTL
+  `make synth` gives a worst setup slack of -261.3 ps and a total negative slack of -15,051 ps, all in the packer,
+  while its own estimate of the layout meets the clock with 87 ps to spare. The packer's RTL gave -76.4, -129.9 and
+  -261.3 ps in three runs of this round. Its failing paths run from a source's read pointer through the head, the
+  registered pop's select, the fit against the open frame's rooms and the take, about 1.85 ns of logic after the
+  head. Every other unit meets the clock, and the tag cache's data write register (+45.6 ps) and damaged-word plan
+  (+83.8 ps) stay within 100 ps of it (`doc/timing.rst`).
+- Layout: `make pnr` routes every net of all 12 units with no DRC violation, and 8 units meet timing at both corners,
+  but `qd_cport`, `qd_axib` and `qd_strm` miss setup on their head outputs (up to -275.9 ps at WC) and `qd_txpk` on
+  its take (-48.1 ps at WC): the loop from the packer's pop register through a source's select into the packer's
+  take does not fit the budgets of one period. `make sta` times the routed units joined and fails: setup at WC
+  misses by up to 378.5 ps on 11,014 endpoints, on the receive commit into the receive queues (through the link
+  state machine's flush, the replay unit's accept and the unpacker's valid flags), the home's read data from
+  `mc_rdat` into the coherent port, the packer's loop and the top level's gates, and hold at BC misses by 6.7 ps on
+  28 paths from the tag cache's answer registers into the tag checker. The run leaves out the wires between units
+  and the chip's clock tree, and the top level's own logic is in no unit's layout (`doc/layout.rst`).
 - Macro pins: every RAM of more than four macros drives its address, enable and write-data pins from copy
   registers, each driving at most 16 macro pins and no logic. In the replay buffer a write that meets the first read
-  of a replay waits in the one-port wrapper until the replay's reads end. The tag checker's pick for the
-  memory-controller port is registered for its payload RAM, so a checked read reaches that port two cycles after its
-  lookup is picked, and a checked write two cycles after its result. Neither change was run in the whole-design
-  synthesis or in `make pnr`.
-- Layout: every unit is laid out clean and proved equal to its RTL, but the whole design was not laid out, and the
-  top level's own logic (reset synchronizer, strap register and port gates) is in no unit's layout. Each unit's
-  port delays count from its first flop by name and give the far side a fifth of the period, so only `make sta`
-  times a path between two units whole, without the wires between units. On this RTL it misses setup at WC by up to
-  313.7 ps on 881 endpoints, on paths through two to four units: the replay unit's grant into the packer, the AXI
-  bridge's heads through the packer's take into the queues' pops, read data through the tag checker into the
-  coherent port, and the link state machine's flush through the replay unit and the unpacker. Hold is met at both
-  corners (`doc/layout.rst`, Joined timing results).
+  of a replay waits in the one-port wrapper until the replay's reads end, and the rule that a second write never
+  arrives while one waits is asserted in simulation only. The tag checker's pick for the memory-controller port is
+  registered for its payload RAM, so a checked read reaches that port two cycles after its lookup is picked, and a
+  checked write two cycles after its result; no unit test checks that delay.
+- Credit tests: at the top level the pools C_REQ, C_WD and C_SNP cannot be spent to zero while the link runs,
+  because the host runs out of its 256 identifiers first and keeps one snoop outside its queue, so credit_edges
+  spends them after a software link reset and crdinit_take only fills them until the identifiers run out. No port
+  shows whether the packer takes in the cycle of a CRD_INIT load, so crdinit_take sweeps the offset of the take
+  around the load and cannot show which run landed in it. The tests count credits from the ports, which can miss an
+  overdraw shorter than the return latency (about 8 cycles); the credit checkers cover that window.
+- Three facts of the tag cache hold by construction only, with no assertion: the waiting table's registered fill
+  equals the fill it replaced, its predecoded park tickets equal the tickets, and the range walker's registered busy
+  flag equals the walker not being idle. The transmit queue `qd_txq` has no formal proof.
 - The packer's arbitration is not fully work-conserving in one case: while a protocol with weight left has a line
   waiting, a protocol that has spent its weight gets at most two messages of a class into a flit, so a flit can
   leave room that the spent protocol could have filled (interface specification, Arbitration).
