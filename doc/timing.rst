@@ -140,9 +140,9 @@ Results
 -------
 
 The figures below come from one run of ``make synth`` on the RTL of this release (the run that ``make gls``
-makes). It has 999,528 cells and 183,834 register bits, an area of 258,031 µm² with 445 macros (440
-``fakeregfile_64x64`` and 5 ``fakeram7_256x256``), a worst setup slack of -261.3 ps and a total negative slack of
--15,051 ps. Its own estimate of the layout meets the clock with 87 ps to spare. The clock is missed, and this is a
+makes). It has 999,048 cells and 183,834 register bits, an area of 258,091 µm² with 445 macros (440
+``fakeregfile_64x64`` and 5 ``fakeram7_256x256``), a worst setup slack of -144.2 ps and a total negative slack of
+-5,194 ps. Its own estimate of the layout meets the clock with 86 ps to spare. The clock is missed, and this is a
 known issue. Every unit but the packer meets it, and the packer's failing paths all run through its take.
 
 .. list-table:: Worst setup slack into each unit, whole design, ``make synth`` (ps)
@@ -152,62 +152,63 @@ known issue. Every unit but the packer meets it, and the packer's failing paths 
      - Slack
      - Worst endpoint and its start
    * - ``qd_txpk``
-     - -261.3
-     - ``open_busy_q``, from a read pointer of the coherent port's request transmit queue through the head, the fit
+     - -144.2
+     - ``buf_count_q``, from a read pointer of the coherent port's response transmit queue through the head, the fit
        and the take
+   * - ``qd_cport``
+     - +58.4
+     - The data transmit queue's write pointer, from the ``mc_rdat`` pins through the tag checker's read data and
+       the home's read-data path
    * - ``qd_tagc``
-     - +45.6
+     - +80.0
      - A bank's data write register of t5, from the data macros' read through the SECDED decode, the merge and the
        encode
-   * - ``qd_cport``
-     - +86.3
-     - The data transmit queue's entries, from the ``mc_rdat`` pins through the tag checker's read data and the
-       home's read-data path
-   * - ``qd_rxup``
-     - +110.9
-     - ``new_pool_r3``, from the half decode
-   * - ``qd_axib``
-     - +161.1
-     - The request transmit queue's entries, from the ``s_axi_arlen`` pins through the burst split
-   * - ``qd_flt``
-     - +179.8
-     - The overflow counters of the tag registers
    * - ``qd_crd``
-     - +211.5
-     - ``ret_q``, from the same read pointer through the packer's return decision
-   * - ``qd_tagx``
-     - +264.3
-     - A payload RAM's read flag, from the coherent port's request receive queue
+     - +86.8
+     - ``owed_q``, from the AXI bridge's response receive queue through its freed entries
+   * - ``qd_axib``
+     - +141.0
+     - The read table's walk state, from the read-data receive queue's head
+   * - ``qd_flt``
+     - +147.1
+     - The tag registers' counters
    * - ``qd_rply``
-     - +266.0
+     - +178.1
      - The registered grant, from the stored range
-   * - ``qd_strm``
-     - +349.0
-     - The receive queue's held read data
+   * - ``qd_rxup``
+     - +183.8
+     - ``new_pool_r3``, from the half decode
+   * - ``qd_tagx``
+     - +265.5
+     - A tracker wait flag, from the coherent port's request receive queue
    * - ``qd_crc``
-     - +618.2
+     - +528.8
      - ``tx_part_s4``, from the replay unit's sequence number
+   * - ``qd_strm``
+     - +614.7
+     - The receive queue's write pointer, from the unpacker's commit
    * - ``qd_lsm``
-     - +641.2
-     - The loaded flags of a resynchronization round
+     - +799.5
+     - ``active_q``, from the drain state of low power
    * - Outputs
-     - +219.2
+     - +262.6
      - ``apb_prdata``
 
-Below +100 ps, ``near.rpt`` also lists the damaged-word table's plan of t4 in the tag cache (+83.8 and +86.4 ps),
-which starts at the same decode as the data write register. Both moved by about 100 ps between runs on RTL that
-did not change them. They are not shortened, and they are listed as known issues.
+Below +100 ps, ``near.rpt`` also lists the coherent port's data transmit queue entries (+91.9 ps), the damaged-word
+table's plan of t4 in the tag cache (+95.2 ps), which starts at the same decode as the data write register, and the
+credit unit's owed counts (+86.8 ps). These paths are not shortened, and they are listed as known issues. The tag
+cache's two paths moved by about 100 ps between runs on RTL that did not change them.
 
-The packer's take is the one path that misses. Its registers (``open_busy_q``, ``open_count_q``, ``buf_count_q``,
-``used_take_q``, the arbiter's ``cost_q`` and ``taken_q``, ``pop_q`` and ``debit_q``) end between -261 and -80 ps.
-The path starts at a source's read pointer, reads the head through the queue's entry select and the packer's
-registered pop, and then runs the fit against the rooms of the open frame and the take, about 1.85 ns of logic after
-the head. The other start is the open frame's size, whose nine registered terms are reduced before the rooms. The
-same RTL gave the packer -76.4 ps, -129.9 ps and -261.3 ps in three whole-design runs of this round, so the result
-moves by about 200 ps from run to run. Synthesis rebuilds the fit's sums differently each time and gives spare time
-back as area elsewhere, while its estimate of the layout meets the clock in every run. Rewriting each room of the
-open frame as one sum of the nine terms, so that synthesis builds one carry network for each, gave -223.3 ps and was
-not kept.
+The packer's take is the one path that misses. Its registers (``buf_count_q``, ``open_count_q``, ``open_busy_q``,
+``open_line_q``, ``used_take_q``, the arbiter's ``cost_q`` and ``taken_q``, the line stage and ``debit_q``) end
+between -144 and -31 ps. The path starts at a source's read pointer, reads the head through the queue's entry
+select and the packer's registered pop, and then runs the fit against the rooms of the open frame and the take,
+about 1.85 ns of logic after the head. The other start is the open frame's size, whose nine registered terms are
+reduced before the rooms. The packer gave between -76.4 ps and -261.3 ps in the whole-design runs of this round, three
+of them on the same packer RTL, so the result moves by about 200 ps from run to run. Synthesis rebuilds the fit's sums differently each time and gives
+spare time back as area elsewhere, while its estimate of the layout meets the clock in every run. Rewriting each
+room of the open frame as one sum of the nine terms, so that synthesis builds one carry network for each, gave
+-223.3 ps and was not kept.
 
 .. list-table:: Runs of ``make synth`` in this round, whole design (ps)
    :header-rows: 1
@@ -228,10 +229,14 @@ not kept.
      - -76.4
      - -76.4
      - Tag cache +3.3, every other unit above +100
-   * - This release
+   * - The same, one run later
      - -261.3
      - -261.3
      - Trees of 16 or more pins buffered, every other unit +45.6 or more
+   * - This release, with the fit's room of a cost selected by compare
+     - -144.2
+     - -144.2
+     - Trees of 16 or more pins buffered, every other unit +58.4 or more
 
 Every ``make synth`` run now has synthesis buffer each signal that reaches 16 or more data pins of registers and
 macros (``SYNTH_PIN_TREES``, whose default is 16), as layout does. Without that, a register that drives a wide

@@ -135,7 +135,7 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | Longest run of home flits without a coherent message at weight 1 beside 2-2 and 15-15 | below 64 flits | 7 and 37 flits | `make test` (`dv/top`, targets_axi_share) |
 | Tag lookups a cycle on sequential hits, tag cache alone | at least 1.43, the read rate of 2.85 lines a flit | 2.000 | `make test` (`dv/unit/tagc`) |
 | Longest one-die resynchronization round at the sideband limits, x16 and x8 | within 4,096 cycles | 3,008 and 3,008 cycles | `make test` (`dv/top`, resync_sideband_limits and resync_sideband_limits_x8) |
-| Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -261.3 ps (best run of the round -76.4 ps), all in the packer's take | `make synth` |
+| Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -144.2 ps (best run of the round -76.4 ps), all in the packer's take | `make synth` |
 | Units laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners | 12 of 12 | 8 of 12 (every net routed and no DRC violation in all 12; `qd_cport`, `qd_axib`, `qd_strm` and `qd_txpk` miss setup) | `make pnr` |
 | Routed units proved equal to their RTL, with no unknown value freed | every unit | 12 of 12 | `make equiv` |
 | Worst slack of the routed units timed together, with 50 ps of clock uncertainty between units, setup and hold at WC and BC | 0 ps or more | setup -378.5 ps at WC (11,014 endpoints), +781.3 ps at BC; hold +44.2 ps at WC, -6.7 ps at BC (28 endpoints) | `make sta` |
@@ -169,12 +169,13 @@ counted. The figures for each unit, from the same run, are:
 ## Known issues
 
 - Timing: the whole design misses the clock at the slow corner, so this release is not stated as 1.0. On this RTL
-  `make synth` gives a worst setup slack of -261.3 ps and a total negative slack of -15,051 ps, all in the packer,
-  while its own estimate of the layout meets the clock with 87 ps to spare. The packer's RTL gave -76.4, -129.9 and
-  -261.3 ps in three runs of this round. Its failing paths run from a source's read pointer through the head, the
+  `make synth` gives a worst setup slack of -144.2 ps and a total negative slack of -5,194 ps, all in the packer,
+  while its own estimate of the layout meets the clock with 86 ps to spare. The packer gave between -76.4 and
+  -261.3 ps in the runs of this round. Its failing paths run from a source's read pointer through the head, the
   registered pop's select, the fit against the open frame's rooms and the take, about 1.85 ns of logic after the
-  head. Every other unit meets the clock, and the tag cache's data write register (+45.6 ps) and damaged-word plan
-  (+83.8 ps) stay within 100 ps of it (`doc/timing.rst`).
+  head. Every other unit meets the clock, but the coherent port's data transmit queue (+58.4 ps), the tag cache's
+  data write register (+80.0 ps) and damaged-word plan (+95.2 ps) and the credit unit's owed counts (+86.8 ps) stay
+  within 100 ps of it (`doc/timing.rst`).
 - Layout: `make pnr` routes every net of all 12 units with no DRC violation, and 8 units meet timing at both corners,
   but `qd_cport`, `qd_axib` and `qd_strm` miss setup on their head outputs (up to -275.9 ps at WC) and `qd_txpk` on
   its take (-48.1 ps at WC): the loop from the packer's pop register through a source's select into the packer's
