@@ -47,10 +47,10 @@ in front of a tag carve-out in DRAM.
   the older bursts of its own side are answered.
 - 512-bit stream ports on both dies with packet order, byte counts on last beats, and an abort beat that ends a
   packet cut by a link reset.
-- Slot packer that takes every source in one cycle, up to four messages of each class in a flit, with credit-gated
-  arbitration that shares the flit's half-slots among the three protocols by programmable weights, round robin
-  over the coherent and AXI channels, paired half-slot messages, lines straddling flits, credit-only flits and an
-  idle fast path.
+- Slot packer that takes every source in one cycle and pops the sources and debits the credit pools from its own
+  registers, up to four messages of each class in a flit, with credit-gated arbitration that shares the flit's
+  half-slots among the three protocols by programmable weights, round robin over the coherent and AXI channels,
+  paired half-slot messages, lines straddling flits, credit-only flits and an idle fast path.
 - Unpacker with slot decode overlapped with the CRC check, straddled-line reassembly that survives replays, and
   credit-return reporting.
 - Two-stage CRC-32 generator and checker, 1,024 bits a cycle, with the ack and NAK inserted in the last stage.
