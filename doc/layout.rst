@@ -510,7 +510,7 @@ source's cost by an index that the source's few costs narrow, which ``make elab`
 that room by compare, and the packer was laid out and checked again.
 
 ``make gls`` passed link_up, directed_coherent, axi_directed, stream_directed and tag_directed with both dies as
-netlists of the whole design on the RTL of this release (GLS_CELLS cells). ``make xcheck`` passed on the same
+netlists of the whole design on the RTL of this release (999,048 cells). ``make xcheck`` passed on the same
 netlist: every control output of both dies was known in each of the 2,000 cycles after reset.
 
 Joined timing results
@@ -730,11 +730,12 @@ the flow's results of ``qd_tagc`` take about 10 GB of disk.
    * - Equivalence of a unit
      - 2 s (``qd_lsm``) to 328 s (``qd_tagc``)
    * - Synthesis of the whole design for ``make gls`` and ``make xcheck``
-     - GLS_SYNTH, once for both
+     - 298 s, once for both
    * - ``make gls`` after synthesis
-     - GLS_RUN
+     - 62 s to build, and 135 s for the five tests (axi_directed 86 s, tag_directed 21 s, directed_coherent 20 s,
+       link_up 6 s, stream_directed 2 s)
    * - ``make xcheck`` after synthesis
-     - XCHECK_RUN
+     - 20 s
    * - ``make sta`` after ``make pnr``
      - About 85 s on two threads: synthesis of the top level 2 s, WC 41 s and BC 38 s, with a peak of 5.5 GB
        at each corner
