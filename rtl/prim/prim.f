@@ -7,6 +7,7 @@ rtl/prim/qd_rst_sync.sv
 rtl/prim/qd_fifo.sv
 rtl/prim/qd_fifo_2w.sv
 rtl/prim/qd_txq.sv
+rtl/prim/qd_ram_pkg.sv
 rtl/prim/qd_ram_1p.sv
 rtl/prim/qd_ram_1p_copy.sv
 rtl/prim/qd_ram_1r1w.sv

@@ -1,6 +1,8 @@
 // One-port RAM with copied macro pins
 
-module qd_ram_1p_copy #(
+module qd_ram_1p_copy
+  import qd_ram_pkg::*;
+#(
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned WIDTH  = 32,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? unsigned'($clog2(DEPTH)) : 1
@@ -22,38 +24,9 @@ module qd_ram_1p_copy #(
 
   localparam int unsigned FLOP_MAX_BITS = 4096;
 
-  // List the macro shapes as qd_ram_1p does
-  localparam int unsigned SHAPES = 3;
-  localparam int unsigned SHAPE_DEPTH[SHAPES] = '{64, 256, 128};
-  localparam int unsigned SHAPE_WIDTH[SHAPES] = '{256, 256, 64};
-  localparam int unsigned SHAPE_AREA[SHAPES] = '{1517, 2752, 344};
-
-  // Pick the fewest macros, then the least area
-  function automatic int unsigned pick_shape();
-    int unsigned best;
-    int unsigned best_tiles;
-    int unsigned best_area;
-    best = 0;
-    best_tiles = '1;
-    best_area = '1;
-    for (int unsigned s = 0; s < SHAPES; s++) begin
-      int unsigned tiles;
-      int unsigned area;
-      tiles = ((DEPTH + SHAPE_DEPTH[s] - 1) / SHAPE_DEPTH[s]) *
-          ((WIDTH + SHAPE_WIDTH[s] - 1) / SHAPE_WIDTH[s]);
-      area = tiles * SHAPE_AREA[s];
-      if (tiles < best_tiles || (tiles == best_tiles && area < best_area)) begin
-        best = s;
-        best_tiles = tiles;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned SHAPE = pick_shape();
-  localparam int unsigned MACRO_DEPTH = SHAPE_DEPTH[SHAPE];
-  localparam int unsigned MACRO_WIDTH = SHAPE_WIDTH[SHAPE];
+  localparam int unsigned SHAPE = ram_1p_shape(DEPTH, WIDTH);
+  localparam int unsigned MACRO_DEPTH = RAM_1P_DEPTH[SHAPE];
+  localparam int unsigned MACRO_WIDTH = RAM_1P_WIDTH[SHAPE];
   localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
 

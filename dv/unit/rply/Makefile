@@ -58,7 +58,7 @@ sim: sim-build
 lint:
 	cd $(ROOT) && $(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM \
 	  rtl/pkg/qd_pkg.sv rtl/prim/qd_secded_pkg.sv rtl/prim/qd_secded_enc.sv rtl/prim/qd_secded_dec.sv \
-	  rtl/models/fakeram7_*.sv rtl/prim/qd_ram_1p.sv rtl/prim/qd_ram_1p_copy.sv \
+	  rtl/models/fakeram7_*.sv rtl/prim/qd_ram_pkg.sv rtl/prim/qd_ram_1p.sv rtl/prim/qd_ram_1p_copy.sv \
 	  rtl/link/qd_rply_rb.sv rtl/link/qd_rply_rx.sv rtl/link/qd_rply.sv --top-module qd_rply
 
 clean:

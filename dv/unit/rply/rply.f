@@ -5,6 +5,7 @@ rtl/prim/qd_secded_dec.sv
 rtl/models/fakeram7_64x256.sv
 rtl/models/fakeram7_256x256.sv
 rtl/models/fakeram7_128x64.sv
+rtl/prim/qd_ram_pkg.sv
 rtl/prim/qd_ram_1p.sv
 rtl/prim/qd_ram_1p_copy.sv
 rtl/link/qd_crc.sv

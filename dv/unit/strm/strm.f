@@ -3,6 +3,7 @@ rtl/models/fakeregfile_64x64.sv
 rtl/models/fakeram7_64x256.sv
 rtl/models/fakeram7_256x256.sv
 rtl/models/fakeram7_128x64.sv
+rtl/prim/qd_ram_pkg.sv
 rtl/prim/qd_ram_1p.sv
 rtl/prim/qd_fifo.sv
 rtl/prim/qd_txq.sv

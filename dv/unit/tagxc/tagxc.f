@@ -9,6 +9,7 @@ rtl/models/fakeram7_128x64.sv
 rtl/models/fakeregfile_64x64.sv
 rtl/prim/qd_fifo.sv
 rtl/prim/qd_fifo_2w.sv
+rtl/prim/qd_ram_pkg.sv
 rtl/prim/qd_ram_1p.sv
 rtl/prim/qd_ram_1r1w.sv
 rtl/prim/qd_ram_1r1w_copy.sv
