@@ -141,8 +141,8 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | Worst slack of the routed units timed together, with 50 ps of clock uncertainty between units, setup and hold at WC and BC | 0 ps or more | setup -378.5 ps at WC (11,014 endpoints), +781.3 ps at BC; hold +44.2 ps at WC, -6.7 ps at BC (28 endpoints) | `make sta` |
 | Top-level tests on the netlist of the whole design, both dies | pass | 5 of 5 passed | `make gls` |
 | Control outputs known after reset from unknown values, netlist, 2,000 cycles | every one | every one, 2,000 cycles, both dies | `make xcheck` |
-| Line coverage of `rtl/`, every testbench merged | at least 90% | 99.2% (2,956 of 2,980 lines) | `make coverage` |
-| Branch coverage of `rtl/`, every testbench merged | at least 90% | 99.5% (1,658 of 1,666 branches) | `make coverage` |
+| Line coverage of `rtl/`, every testbench merged | at least 90% | 99.7% (2,956 of 2,966 lines) | `make coverage` |
+| Branch coverage of `rtl/`, every testbench merged | at least 90% | 99.6% (1,654 of 1,660 branches) | `make coverage` |
 | Cover points of the checkers and the corner cases | every one hit | 31 of 31 | `make coverage` |
 
 Line coverage counts the source lines that Verilator's line points span, and a line is covered when each of its
@@ -157,7 +157,7 @@ counted. The figures for each unit, from the same run, are:
 | Credits (`qd_crd`) | 100.0% (66 of 66) | 100.0% (24 of 24) |
 | Fault ring and registers (`qd_flt`) | 97.0% (191 of 197) | 98.3% (59 of 60) |
 | Link state machine (`qd_lsm`) | 99.0% (294 of 297) | 98.7% (154 of 156) |
-| Primitives (`rtl/prim`) | 95.6% (329 of 344) | 98.4% (120 of 122) |
+| Primitives (`rtl/prim`) | 99.7% (329 of 330) | 100.0% (116 of 116) |
 | Replay (`qd_rply`) | 100.0% (120 of 120) | 100.0% (82 of 82) |
 | Unpacker (`qd_rxup`) | 100.0% (199 of 199) | 100.0% (86 of 86) |
 | Streams (`qd_strm`) | 100.0% (26 of 26) | 100.0% (24 of 24) |
@@ -260,7 +260,7 @@ counted. The figures for each unit, from the same run, are:
   once. The simulator counts no coverage, so the figures come from the Verilator runs alone.
 - `make model` runs three models. The tag cache's configuration with four lookups took 111 s on three idle threads
   and 300 s, the five minutes allowed, on a machine loaded by other work.
-- The test command took 21.3 minutes in `.ci/run` on a clean clone, on eight cores shared with a netlist test and
-  its synthesis. That is within the half hour aimed at with coverage, formal and mutants, and above the ten minutes
-  aimed at for lint, test and elab. In that run the two-die testbench folder, built with coverage counting, took
-  737 s, the longest unit folder (`dv/unit/pkrx`) 232 s, and the mutant runs 456 s.
+- The test command took 25.2 minutes in `.ci/run` on a clean clone, on eight cores. That is within the half hour
+  aimed at with coverage, formal and mutants, and above the ten minutes aimed at for lint, test and elab. In that
+  run the two-die testbench folder, built with coverage counting, took 851 s, the longest unit folder
+  (`dv/unit/pkrx`) 305 s, and the mutant runs 545 s.
