@@ -253,8 +253,8 @@ Packer interfaces
 
 The packer and the units around it meet in registers, so that no unit's late logic runs into another unit. Every
 source (the four coherent transmit queues of ``qd_cport``, the three AXI transmit queues of ``qd_axib`` and the stream
-transmit queue of ``qd_strm``) shows the packer two head lanes, and the packer pops them and debits the credit unit
-from its own registers.
+transmit queue of ``qd_strm``) shows the packer the fit fields of its four oldest entries and the payload of its two
+oldest, all from flops, and the packer pops it and debits the credit unit from its own registers.
 
 .. list-table::
    :header-rows: 1
@@ -262,12 +262,20 @@ from its own registers.
    * - Signal
      - Driven by
      - Meaning
+   * - ``src_pk_valid[s][3:0]``
+     - Source flops, or a valid gate after them for read data at the home
+     - Bit ``k`` is set when the ``k``-th oldest entry not yet popped is present and may be sent, before
+       ``pk_src_pop`` is applied
+   * - ``src_pk_fit[s][3:0]``
+     - Source flops
+     - The fit fields of those four entries (``qd_txfit_t``: whether it carries a line, and whether a mask slot
+       follows it)
+   * - ``src_pk_msg[s][1:0]``
+     - Source flops
+     - The payload of the two oldest entries not yet popped, before ``pk_src_pop`` is applied
    * - ``pk_src_pop[s][1:0]``
      - A packer register, with no logic after it
      - The lanes of source ``s`` that the packer took in the previous cycle (lane 1 only with lane 0)
-   * - ``src_pk_valid[s][1:0]``, ``src_pk_msg[s][1:0]``
-     - Source registers, selected by ``pk_src_pop``
-     - The two oldest messages that the packer has not taken, with every take up to the previous cycle removed
    * - ``pk_crd_debit[p]``
      - A packer register
      - Credits of pool ``p`` spent by the previous cycle's take
@@ -278,21 +286,30 @@ from its own registers.
      - Packer registers, selected by ``pk_crd_debit``
      - Messages of pool ``p`` debited and not yet sent, the debit in ``pk_crd_debit`` included
 
-A source keeps, in registers, its queue as it stood before the packer's previous take, and the views of its two head
-lanes after none, one and two more pops. In each cycle ``pk_src_pop`` selects the view that shows the heads after
-that take, and the source applies the pop to its stored state in the same cycle. A message pushed into a source is
-in the view of the next cycle, so the heads reflect every take and every push by the cycle after, and no source is
-masked for a cycle after a take. The credit unit does the same for its count: it stores the count before the
-previous cycle's debit and the flags for every value of that debit, and ``pk_crd_debit`` selects among them. The
-packer takes at most two messages of a pool in a cycle, so it reads only the flags of one and two credits.
+A source shows its state as it stood before the packer's previous take. The packer keeps that take in its own pop
+register and selects each source's two heads among the four entries by it: after a pop of ``n`` lanes the heads are
+entries ``n`` and ``n + 1``. Only the fit fields travel on the take's loop, and the pop reaches a few dozen select
+inputs in the packer, never the payload. In the same cycle the source applies ``pk_src_pop`` to its pointers and to the
+next state of its fit and payload flops, so a message pushed into a source is shown in the next cycle and no source is
+masked for a cycle after a take.
 
-A CRD_INIT load replaces the stored count with the advertised entries less ``pk_crd_held``. The loaded value is the
-same for every value of ``pk_crd_debit`` in the load cycle, so a debit that arrives in that cycle is taken off once,
-through ``pk_crd_held``, and never again through the count. The take that the packer makes in the load cycle
-arrives in ``pk_crd_debit`` a cycle later and is taken off the loaded count.
+The payload moves a cycle after its take. The entries taken in one cycle are the source's two oldest entries in the
+next, because the pop has not yet been applied there, so the packer writes lane ``k`` of a take from
+``src_pk_msg[s][k]`` of the next cycle under a registered copy of the take, with no select by the pop. A lone message
+of the idle fast path is laid out in slot 0 straight from ``src_pk_msg`` in the cycle after its take, which is the
+cycle its half is built in. No pop, take or debit flop drives more than about 64 select or enable inputs; the packer
+keeps copies instead.
+
+The credit unit stores the count before the previous cycle's debit and the flags for every value of that debit, and
+``pk_crd_debit`` selects among them. The packer takes at most two messages of a pool in a cycle, so it reads only the
+flags of one and two credits. A CRD_INIT load replaces the stored count with the advertised entries less
+``pk_crd_held``. The loaded value is the same for every value of ``pk_crd_debit`` in the load cycle, so a debit that
+arrives in that cycle is taken off once, through ``pk_crd_held``, and never again through the count. The take that
+the packer makes in the load cycle arrives in ``pk_crd_debit`` a cycle later and is taken off the loaded count.
 
 A source that is flushed by a link reset ignores a pop that arrives after its flush. The packer takes nothing in a
-flush cycle, and the pop and debit of a take made in the cycle before a flush still leave in the flush cycle.
+flush cycle, and the pop and debit of a take made in the cycle before a flush still leave in the flush cycle. A take
+whose payload cycle is a flush cycle of the packer is discarded with its frame.
 
 Unpacker
 --------

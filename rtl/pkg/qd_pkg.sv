@@ -325,6 +325,15 @@ package qd_pkg;
     logic [LINE_W-1:0] data;
   } qd_txmsg_t;
 
+  // Fields of a queued message that the packer's fit reads, kept in flops of their own at the source
+  typedef struct packed {
+    logic line;
+    logic ext;
+  } qd_txfit_t;
+
+  // Entries of a transmit queue that the packer sees: the four oldest for the fit, the two oldest for the payload
+  localparam int unsigned FIT_VIEWS = 4;
+
   // Message committed into a receive queue
   typedef struct packed {
     logic [SLOT_W-1:0] head;
