@@ -11,6 +11,7 @@
 #include "qd_tests_lp.h"
 #include "qd_tests_phy.h"
 #include "qd_tests_tag.h"
+#include "qd_tests_tag_miss.h"
 #include "svdpi.h"
 #include "verilated.h"
 
@@ -433,6 +434,9 @@ int main(int argc, char** argv) {
              a.test == "take_retrain_x8") {
     bool reset = a.test.find("reset") != std::string::npos, x8 = a.test.find("x8") != std::string::npos;
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_take_race(b, o, reset, x8); });
+  } else if (a.test == "tag_checked_miss_sync" || a.test == "tag_checked_miss_async") {
+    bool sync = a.test == "tag_checked_miss_sync";
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_tag_checked_miss(b, o, sync); });
   } else if (a.test == "errors_long") {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_errors_long(b, o); });
   } else if (axi_test_known(a.test)) {
