@@ -441,6 +441,23 @@ class Bench {
     return true;
   }
 
+  // The home answers ST_UNKNOWN only to a snoop whose answer it never received, so an answer the host gave before
+  // the link reset is lost. It must not be matched with the answer to a later snoop that reuses the identifier.
+  void drop_lost_answers(uint8_t id) {
+    auto lost = [&](auto& fifo) {
+      for (auto it = fifo.begin(); it != fifo.end();) {
+        if ((it->msg.id & 0x3f) == (id & 0x3f) && tolerant(it->epoch)) {
+          ++lost_messages;
+          it = fifo.erase(it);
+        } else {
+          ++it;
+        }
+      }
+    };
+    lost(fifo_srsp_);
+    lost(fifo_sdat_);
+  }
+
   // Fields that the memory controller must see as zero or all ones
   void check_mc_form(Req& req) {
     bool partial = req.op == REQ_WR_LINE && req.mask != ~0ull;
@@ -794,6 +811,7 @@ class Bench {
     for (auto& rsp : received(p.mc_srsp)) {
       auto open = mc.open_snoops.find(rsp.id);
       if (rsp.status == ST_UNKNOWN) {
+        drop_lost_answers(rsp.id);
         mc.answer(rsp.id, rsp.op, false, rsp.status, open != mc.open_snoops.end() && tolerant(open->second.epoch));
         continue;
       }
