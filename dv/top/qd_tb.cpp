@@ -318,13 +318,24 @@ int main(int argc, char** argv) {
   } else if (a.test == "random_coherent") {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_random(b, o); });
   } else if (a.test == "latency" || a.test == "targets_latency") {
-    Figures fig;
-    errors = run_bench(a, argc, argv, [&](Bench& b) { fig = test_latency(b, o); });
-    if (a.test == "targets_latency") {
+    Figures fig, read_data, requests;
+    bool tags = a.test == "targets_latency";
+    errors = run_bench(a, argc, argv, [&](Bench& b) {
+      fig = test_latency(b, o);
+      if (tags) test_tag_latency(b, o, read_data, requests);
+    });
+    if (tags) {
       snprintf(text, sizeof text, "TARGET latency: worst port to PHY %d (at most 6), last half to port %d (at most 8)",
                fig.worst_tx, fig.worst_rx);
       note = text;
+      snprintf(text, sizeof text, "\nTARGET checked read latency: mc_rdat to PHY %d (at most 6) with the tag line cached",
+               read_data.worst_tx);
+      note += text;
+      snprintf(text, sizeof text, "\nTARGET home receive latency: last half to mc_req %d (at most 8) through the tag checker",
+               requests.worst_rx);
+      note += text;
       if (fig.worst_tx < 0 || fig.worst_rx < 0 || fig.worst_tx > 6 || fig.worst_rx > 8) ++errors;
+      if (read_data.worst_tx < 0 || read_data.worst_tx > 6 || requests.worst_rx < 0 || requests.worst_rx > 8) ++errors;
     }
   } else if (a.test == "throughput" || a.test == "targets_throughput") {
     Figures fig;

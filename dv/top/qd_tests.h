@@ -362,6 +362,39 @@ inline void test_random(Bench& b, const TestOptions& o) {
   b.drain();
 }
 
+// Show one held message at a flit phase and measure its port to PHY and last half to port cycles
+inline void measure_latency(Bench& b, Figures& fig, const char* name, int die, int channel, int kind, int phase,
+                            double& show_rate, int id) {
+  b.first_valid.clear();
+  b.take_cycle.erase({channel, id});
+  for (int i = 0; i < 8; ++i) {
+    if (b.phy.next_half(die) == phase) break;
+    b.step();
+  }
+  show_rate = 1.0;
+  b.step();
+  show_rate = 0;
+  std::pair<int, int> key{channel, id};
+  if (!b.run_until([&] { return b.first_valid.count(key) != 0; }, 3000, name)) return;
+  uint64_t take = b.take_cycle[key];
+  const FlitMsg* found = nullptr;
+  for (const FlitMsg& m : b.phy.monitor[die].log)
+    if (m.kind == kind && m.id == id && m.announce_cycle >= take) {
+      found = &m;
+      break;
+    }
+  if (!found || !found->complete) {
+    b.fail("no transmitted flit carries the %s with id %d", name, id);
+    return;
+  }
+  int tx = int(found->announce_cycle - take);
+  int rx = int(b.first_valid[key] - (found->complete_cycle + 1 + uint64_t(b.phy.cfg.latency)));
+  b.say("latency %-20s phase %d: port to PHY %d cycles, last half to port %d cycles", name, phase, tx, rx);
+  fig.worst_tx = std::max(fig.worst_tx, tx);
+  fig.worst_rx = std::max(fig.worst_rx, rx);
+  b.run(100);
+}
+
 // Idle latency of every message kind at both flit phases
 inline Figures test_latency(Bench& b, const TestOptions& o) {
   Figures fig;
@@ -389,36 +422,8 @@ inline Figures test_latency(Bench& b, const TestOptions& o) {
       {"snoop response", HOST, Bench::CH_SRSP, MK_C_RSP},  {"snoop data", HOST, Bench::CH_SDAT, MK_C_DAT},
   };
 
-  // Show one held message at a flit phase and measure it
   auto measure = [&](const Kind& k, int phase, double& show_rate, int id) {
-    b.first_valid.clear();
-    b.take_cycle.erase({k.channel, id});
-    for (int i = 0; i < 8; ++i) {
-      if (b.phy.next_half(k.die) == phase) break;
-      b.step();
-    }
-    show_rate = 1.0;
-    b.step();
-    show_rate = 0;
-    std::pair<int, int> key{k.channel, id};
-    if (!b.run_until([&] { return b.first_valid.count(key) != 0; }, 3000, k.name)) return;
-    uint64_t take = b.take_cycle[key];
-    const FlitMsg* found = nullptr;
-    for (const FlitMsg& m : b.phy.monitor[k.die].log)
-      if (m.kind == k.kind && m.id == id && m.announce_cycle >= take) {
-        found = &m;
-        break;
-      }
-    if (!found || !found->complete) {
-      b.fail("no transmitted flit carries the %s with id %d", k.name, id);
-      return;
-    }
-    int tx = int(found->announce_cycle - take);
-    int rx = int(b.first_valid[key] - (found->complete_cycle + 1 + uint64_t(b.phy.cfg.latency)));
-    b.say("latency %-20s phase %d: port to PHY %d cycles, last half to port %d cycles", k.name, phase, tx, rx);
-    fig.worst_tx = std::max(fig.worst_tx, tx);
-    fig.worst_rx = std::max(fig.worst_rx, rx);
-    b.run(100);
+    measure_latency(b, fig, k.name, k.die, k.channel, k.kind, phase, show_rate, id);
   };
 
   uint64_t line = 0x40000;

@@ -270,4 +270,69 @@ inline void test_tag_checked_miss(Bench& b, const TestOptions& o, bool sync) {
 }
 
 
+// Idle latency through the home's tag checker with the tag lines in the tag cache: read data of a checked read
+// from mc_rdat to the PHY, and requests from their last received half to mc_req
+inline void test_tag_latency(Bench& b, const TestOptions& o, Figures& read_data, Figures& requests) {
+  (void)o;
+  TagBench tb(b);
+  tb.layout();
+  tb.configure(true, true);
+  tb.mark();
+  set_backpressure(b, 1.0);
+  b.mc.hold_completions = false;
+
+  // Warm the tag cache with a fetch of each line measured
+  uint64_t tline = b.rng.below(1024);
+  for (uint64_t chunk = 0; chunk < 16; ++chunk) b.host.issue(make_req(REQ_RD_CUR, prot_line(b, tline, chunk), TAGOP_FETCH));
+  if (!wait_quiet(b, 5000, "the fetches that warm the tag cache")) return;
+  b.run(200);
+
+  b.mc.hold_completions = true;
+  b.host.req.show_rate = b.host.srsp.show_rate = b.host.sdat.show_rate = 0;
+  b.mc.snp.show_rate = b.mc.cmp.show_rate = b.mc.rdat.show_rate = 0;
+
+  // Release the held completion of the last request, measuring read data or letting a write's response go
+  Figures plain_data;
+  auto release = [&](bool read, bool checked, int phase, int id) {
+    b.run(50);
+    b.mc.hold_completions = false;
+    b.mc.tick(b.now, b.rng, b.epoch, false);
+    b.mc.hold_completions = true;
+    if (read) {
+      measure_latency(b, checked ? read_data : plain_data, checked ? "checked read data" : "plain read data", HOME,
+                      Bench::CH_RDAT, MK_C_DAT, phase, b.mc.rdat.show_rate, id);
+    } else {
+      b.mc.cmp.show_rate = 1.0;
+      b.run_until([&] { return b.host.idle(); }, 2000, "the write's completion");
+      b.mc.cmp.show_rate = 0;
+    }
+  };
+
+  uint64_t chunk = 0, tl_reads = b.tagmem.reads;
+  for (int phase = 0; phase < 2; ++phase) {
+    for (int variant = 0; variant < 4; ++variant) {
+      uint64_t laddr = prot_line(b, tline, chunk++);
+      bool write = variant >= 2, checked = variant % 2 == 1;
+      Req r = make_req(write ? REQ_WR_LINE : REQ_RD_SHARED, laddr, checked ? TAGOP_CHECK : TAGOP_NONE, 0x1);
+      if (checked) r.ptag = b.tagref.tag(laddr, 0);
+      if (write) r.data = b.rng.line();
+      const char* names[4] = {"plain read", "checked read", "plain write", "checked write"};
+      b.host.issue(r);
+      int id = b.host.req.queue.back().msg.id;
+      measure_latency(b, requests, names[variant], HOST, Bench::CH_REQ, write ? MK_C_WREQ : MK_C_REQ, phase,
+                      b.host.req.show_rate, id);
+      release(!write, checked, phase, id);
+      if (!write) b.run_until([&] { return b.host.idle(); }, 2000, "the read data");
+    }
+  }
+  if (b.tagmem.reads != tl_reads)
+    b.fail("%llu tag-line reads during the measurements, so a lookup missed the warmed tag line",
+           (unsigned long long)(b.tagmem.reads - tl_reads));
+  b.say("latency with tag checking: checked read data from mc_rdat to PHY %d cycles (target 6), last half to mc_req "
+        "%d cycles (target 8)", read_data.worst_tx, requests.worst_rx);
+  set_backpressure(b, 1.0);
+  b.mc.hold_completions = false;
+  tb.finish();
+}
+
 }  // namespace qd
