@@ -38,7 +38,8 @@ TESTS ?= link_up:1 link_up_skew_host:2 link_up_skew_home:3 directed_coherent:1 \
   tag_fetch_then_store:117 tag_ecc_single:118 tag_ecc_double:119 tag_damaged_store:122 tag_damaged_flush:123 \
   tag_ecc_meta:124 tag_fill_held_line:125 tag_range_writebacks:126 tag_shared_dram:127 tag_checked_slow_memory:128 \
   tag_checked_miss_sync:133 tag_checked_miss_async:134 \
-  credit_edges:201 crdinit_take:202 take_reset_x16:203 take_reset_x8:204 take_retrain_x16:205 take_retrain_x8:206
+  credit_edges:201 crdinit_take:202 take_reset_x16:203 take_reset_x8:204 take_retrain_x16:205 take_retrain_x8:206 \
+  rx_commit_window_x16:207 rx_commit_window_x8:208
 TARGETS ?= targets_latency:1 targets_throughput:1 targets_goodput:1 targets_axi_rate:1 targets_axi_share:1 \
   targets_axi_latency:1 targets_tag_flush:1 targets_tag_checked_throughput:1
 # The simulator's build of the harness runs many times slower, so it runs a short list; Verilator runs them all

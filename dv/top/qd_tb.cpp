@@ -10,6 +10,7 @@
 #include "qd_tests_credit.h"
 #include "qd_tests_lp.h"
 #include "qd_tests_phy.h"
+#include "qd_tests_rx_window.h"
 #include "qd_tests_tag.h"
 #include "qd_tests_tag_miss.h"
 #include "svdpi.h"
@@ -448,6 +449,9 @@ int main(int argc, char** argv) {
   } else if (a.test == "tag_checked_miss_sync" || a.test == "tag_checked_miss_async") {
     bool sync = a.test == "tag_checked_miss_sync";
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_tag_checked_miss(b, o, sync); });
+  } else if (a.test == "rx_commit_window_x16" || a.test == "rx_commit_window_x8") {
+    bool x8 = a.test == "rx_commit_window_x8";
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_rx_commit_window(b, o, x8); });
   } else if (a.test == "errors_long") {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_errors_long(b, o); });
   } else if (axi_test_known(a.test)) {
