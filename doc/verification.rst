@@ -44,7 +44,8 @@ The table names the top-level tests of ``dv/top`` (``name:seed`` in its ``Makefi
      - Tests
    * - Every message delivered exactly once, in per-channel order, across replays and retrains
      - ``random_coherent``, ``errors``, ``errors_heavy``, ``errors_long``, ``retrain``, ``retrain_nested``,
-       ``axi_mixed_errors``, ``axi_degrade``, ``take_retrain_x16``, ``take_retrain_x8``
+       ``axi_mixed_errors``, ``axi_degrade``, ``take_retrain_x16``, ``take_retrain_x8``, ``rx_commit_window_x16``,
+       ``rx_commit_window_x8``
    * - Every check or fetch sees the last tag stored to its granule
      - ``tag_random_sync``, ``tag_random_async``, ``tag_random_evict``, ``tag_fetch_then_store``,
        ``tag_range_ops``, ``tag_fill_held_line``, ``tag_shared_dram``, ``tag_range_writebacks``
@@ -58,8 +59,8 @@ The table names the top-level tests of ``dv/top`` (``name:seed`` in its ``Makefi
        lookup already in the tag path
      - ``tag_range_writebacks``
    * - Credits are conserved
-     - ``retrain_credits``, ``degrade_retrain_credits``, ``fatal_credit``, ``credit_edges``, ``crdinit_take``, and
-       the credit checker in every test
+     - ``retrain_credits``, ``degrade_retrain_credits``, ``fatal_credit``, ``credit_edges``, ``crdinit_take``,
+       ``rx_commit_window_x16``, ``rx_commit_window_x8``, and the credit checker in every test
    * - The corrupted flit holds the only ack for a full replay buffer
      - ``full_buffer_ack``, ``full_buffer_timer``
    * - A NAK arrives across sequence wrap
@@ -68,6 +69,9 @@ The table names the top-level tests of ``dv/top`` (``name:seed`` in its ``Makefi
      - ``tag_partial_store_fill_victim``
    * - A sync-mode mismatching write has a same-line read queued behind it
      - ``tag_sync_mismatch_read_behind``
+   * - A sync-mode mismatching read sends no data over the link, also when its data reaches the home before its tag
+       line, and an async one returns its data and writes its fault record
+     - ``tag_checked_miss_sync``, ``tag_checked_miss_async``
    * - A retrain arrives during lane degrade with credits outstanding
      - ``degrade_retrain_credits``, ``degrade_retrain_in_resync``
    * - AXI bursts of every type, size and length, 4 KB boundary, narrow and unaligned, sparse and empty strobes
@@ -97,7 +101,7 @@ The table names the top-level tests of ``dv/top`` (``name:seed`` in its ``Makefi
    * - Link reset and reset of either die with traffic outstanding
      - ``link_reset``, ``reset_host``, ``reset_home``, ``axi_link_reset``, ``axi_reset_host``, ``axi_reset_home``,
        ``axi_reset_reopen``, ``axi_reset_on_take``, ``stream_reset``, ``tag_reset_home``, ``tag_link_reset_stores``, ``lp_reset``,
-       ``take_reset_x16``, ``take_reset_x8``
+       ``take_reset_x16``, ``take_reset_x8``, ``rx_commit_window_x16``, ``rx_commit_window_x8``
    * - A transfer at each port in the first cycle after each reset
      - ``first_cycle``, ``axi_first_cycle``, ``axi_first_cycle_out``, ``tag_first_cycle``
    * - Low power entry, drain and wake, with coherent, AXI and stream traffic outstanding
@@ -213,6 +217,54 @@ does not leave every pool at its full size. The credit and receive queue checker
      - Sixteen PHY retrains under the same traffic, each dropping the link 0 to 7 cycles from half 0 of a flit of each
        die in turn. Every message must be delivered once and in order, with no link reset.
 
+Link events in the receive commit window
+----------------------------------------
+
+A receiving die writes the entries of a flit into its receive queues in cycle r3, before it knows the accept, and
+makes them visible from the registered accept in r4. No port shows these cycles, so ``rx_commit_window_x16`` and
+``rx_commit_window_x8`` count from the cycle in which the last half of a payload flit is at the receiving die's PHY
+input. Every class of both dies is backlogged (coherent requests, snoops with and without data, AXI and stream), and
+the PHY latency is 60 cycles. Each test runs 16 events of each kind below, on the two dies in turn.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Event
+     - How it lands
+   * - Software link reset
+     - The access phase of the ``LINK_CTRL`` write falls 2 cycles before to 5 cycles after the last half.
+   * - Fatal link reset
+     - The receiving die sends a flit with an invalid slot kind and a good CRC, and the peer's ERROR is delivered to
+       it 1 cycle before to 6 cycles after the last half of the last payload flit that the peer sent.
+   * - PHY retrain
+     - The link drops 1 cycle before to 6 cycles after the last half.
+   * - CRC error
+     - One new payload flit arrives with 1 or 3 flipped bits in half 1, in the CRC word of half 1, in half 0 or in
+       both halves, and no other flit is touched. The corrupted halves must be seen bad and the sender must replay.
+
+Nothing may be delivered that was not sent or twice, so an entry of a flit that was never accepted shows as a
+duplicate after the replay. Every message must be delivered once across the replays and retrains, and a link reset
+must end messages as the interface specification says. Every protocol must carry traffic again after each event,
+and the credits counted at the ports must stay within the pools and come home in full once the traffic drains.
+
+Checked reads that miss the tag cache
+-------------------------------------
+
+``tag_checked_miss_sync`` and ``tag_checked_miss_async`` run 64 rounds of reads to one tag line each, a fresh tag
+line in three rounds of four. The tag-line memory answers after 120 to 298 cycles and the memory controller after 2
+to 26, so a checked read's data reaches the home well before its tag result. Each round sends, in random order, two
+mismatching checks to lines whose memory data carry a marker and the line address in every 16-byte chunk, and plain
+reads, matching checks, a fetch and a matching checked write to other lines of the tag line. No other request reads
+a marked line.
+
+Every read must be answered exactly once at ``rq_rdat``. In sync mode a mismatching read must be answered
+``ST_TAG_MISM`` with zero data, and no half that the home transmits may hold the marker of a line that a mismatching
+read used. A plain read of a marked line at the end shows that the scan finds the marker. In async mode a mismatching
+read must return its line, and the scan must find every marked line. The fault records are compared field by field
+with the reference in both modes, and a test fails when no mismatching read had its data at ``mc_rdat`` before its
+tag line arrived.
+
 Review findings and their tests
 -------------------------------
 
@@ -247,6 +299,11 @@ The target checks run in the same folder and print a ``TARGET`` line each, and a
 without a target prints a ``FIGURE`` line. They are ``targets_latency``,
 ``targets_throughput``, ``targets_goodput``, ``targets_tag_flush``, ``targets_tag_checked_throughput``,
 ``targets_axi_rate``, ``targets_axi_latency`` and ``targets_axi_share``. The README gives their last results.
+
+``targets_latency`` also turns tag checking on in sync mode and caches a tag line with fetches. It then measures the
+read data of a matching checked read from ``mc_rdat`` to the PHY against the 6-cycle bound, and a plain read, a
+checked read, a plain write and a checked write from the last received half of their flit to ``mc_req`` against the
+8-cycle bound, each at both flit phases. It fails if a tag-line read is made while it measures.
 
 Cover points
 ------------
