@@ -329,10 +329,12 @@ int main(int argc, char** argv) {
       snprintf(text, sizeof text, "TARGET latency: worst port to PHY %d (at most 6), last half to port %d (at most 8)",
                fig.worst_tx, fig.worst_rx);
       note = text;
-      snprintf(text, sizeof text, "\nTARGET checked read latency: mc_rdat to PHY %d (at most 6) with the tag line cached",
+      snprintf(text, sizeof text,
+               "\nTARGET checked read latency: mc_rdat to PHY %d (at most 6) with the tag line cached",
                read_data.worst_tx);
       note += text;
-      snprintf(text, sizeof text, "\nTARGET home receive latency: last half to mc_req %d (at most 8) through the tag checker",
+      snprintf(text, sizeof text,
+               "\nTARGET home receive latency: last half to mc_req %d (at most 8) through the tag checker",
                requests.worst_rx);
       note += text;
       if (fig.worst_tx < 0 || fig.worst_rx < 0 || fig.worst_tx > 6 || fig.worst_rx > 8) ++errors;

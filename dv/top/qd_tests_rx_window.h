@@ -159,14 +159,16 @@ inline void test_rx_commit_window(Bench& b, const TestOptions& o, bool x8) {
         pressure.step();
         b.poll = true;
         int64_t seen = int64_t(written) - int64_t(arrival);
-        b.say("%s %d at the %s: LINK_CTRL written %lld cycles from the last half at cycle %llu", window_event_name(kind),
-              event, die_name(receiver), (long long)seen, (unsigned long long)arrival);
-        if (seen != offset) b.fail("the LINK_CTRL write landed %lld cycles from the last half, not %lld", (long long)seen,
-                                   (long long)offset);
-        else ++landed;
+        b.say("%s %d at the %s: LINK_CTRL written %lld cycles from the last half at cycle %llu",
+              window_event_name(kind), event, die_name(receiver), (long long)seen, (unsigned long long)arrival);
+        if (seen != offset)
+          b.fail("the LINK_CTRL write landed %lld cycles from the last half, not %lld", (long long)seen,
+                 (long long)offset);
+        else
+          ++landed;
         if (!pressure.run_until([&] { return !b.window_open; }, 80000, "the link after the link reset")) return;
       } else if (kind == WE_FATAL_RESET) {
-        // The sender finds an encoding error and its ERROR reaches the receiver after the sender's last flit
+        // Let the sender find an encoding error, and deliver its ERROR after the last flit the sender sent
         encode_from = receiver;
         encode_next = -1;
         encoded = false;
@@ -176,13 +178,15 @@ inline void test_rx_commit_window(Bench& b, const TestOptions& o, bool x8) {
         error_from = sender;
         error_to = receiver;
         error_at = delivered_at = 0;
-        if (!pressure.run_until([&] { return delivered_at != 0; }, 3000, "the ERROR to reach the receiving die")) return;
+        if (!pressure.run_until([&] { return delivered_at != 0; }, 3000, "the ERROR to reach the receiving die"))
+          return;
         int64_t seen = int64_t(delivered_at) - int64_t(landed_on);
         b.say("%s %d: ERROR delivered to the %s %lld cycles from the last half at cycle %llu", window_event_name(kind),
               event, die_name(receiver), (long long)seen, (unsigned long long)landed_on);
         if (landed_on == 0 || seen != offset)
-          b.say("  the ERROR could not land %lld cycles from the last half", (long long)offset);
-        else ++landed;
+          b.fail("the ERROR could not be delivered %lld cycles from the last half", (long long)offset);
+        else
+          ++landed;
         if (!pressure.run_until([&] { return !b.window_open; }, 80000, "the link after the link reset")) return;
         unsigned want[2];
         want[receiver] = QD_FATAL_PEER_ERROR;
@@ -202,7 +206,10 @@ inline void test_rx_commit_window(Bench& b, const TestOptions& o, bool x8) {
         while (b.now < at && b.errors <= b.max_errors) pressure.step();
         b.say("%s %d: the link drops %lld cycles from the last half at the %s at cycle %llu", window_event_name(kind),
               event, (long long)(int64_t(b.now) - int64_t(arrival)), die_name(receiver), (unsigned long long)arrival);
-        if (b.now == at) ++landed;
+        if (b.now != at)
+          b.fail("the link drop missed cycle %llu", (unsigned long long)at);
+        else
+          ++landed;
         uint64_t falls = b.phy.retrains;
         b.phy.force_retrain(b.now);
         if (!wait_relinked(b, nullptr, falls, 40000, [&] { pressure.tick(); })) return;
@@ -230,7 +237,8 @@ inline void test_rx_commit_window(Bench& b, const TestOptions& o, bool x8) {
             b.fail("the %s never received the corrupted half %d", die_name(receiver), h);
         if (b.phy.monitor[sender].replay_starts == replays)
           b.fail("the %s never replayed after its corrupted flit", die_name(sender));
-        else ++landed;
+        else
+          ++landed;
       }
 
       // Check traffic resumes in every protocol

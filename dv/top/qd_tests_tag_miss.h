@@ -1,4 +1,4 @@
-// Checked reads that miss the tag cache
+// Checked-read miss and tag latency tests
 
 #pragma once
 
@@ -209,7 +209,8 @@ inline void test_tag_checked_miss(Bench& b, const TestOptions& o, bool sync) {
       if (item.secret) {
         ++secret_reads;
         bool zero = dat.data == Line{} && dat.atag == 0;
-        bool ok = sync ? dat.status == ST_TAG_MISM && zero : dat.status == ST_OK && dat.data == secret_line(item.req.laddr);
+        bool ok = sync ? dat.status == ST_TAG_MISM && zero
+                       : dat.status == ST_OK && dat.data == secret_line(item.req.laddr);
         if (dat.status == ST_TAG_MISM) ++mismatch_answers;
         if (!ok)
           b.fail("mismatching %s answered %s, expected %s", str(item.req).c_str(), str(dat).c_str(),
@@ -247,8 +248,8 @@ inline void test_tag_checked_miss(Bench& b, const TestOptions& o, bool sync) {
       b.fail("the home transmitted data of line 0x%llx, which only mismatching sync checks read, in %llu halves",
              (unsigned long long)laddr, (unsigned long long)found->second);
   }
-  b.say("%llu protected lines, %llu of them seen on the home's transmit side in %llu halves", (unsigned long long)secrets.size(),
-        (unsigned long long)shown, (unsigned long long)watch.halves);
+  b.say("%llu protected lines, %llu of them seen on the home's transmit side in %llu halves",
+        (unsigned long long)secrets.size(), (unsigned long long)shown, (unsigned long long)watch.halves);
   if (!sync && shown != secrets.size())
     b.fail("only %llu of %llu lines returned by async mismatching reads were found by the scan",
            (unsigned long long)shown, (unsigned long long)secrets.size());
@@ -259,7 +260,8 @@ inline void test_tag_checked_miss(Bench& b, const TestOptions& o, bool sync) {
   b.ref.mem.at(witness).data = secret_line(witness);
   one_request(b, make_req(REQ_RD_SHARED, witness, TAGOP_NONE));
   b.run(100);
-  if (!watch.seen.count(witness)) b.fail("the scan never saw the plainly read line 0x%llx", (unsigned long long)witness);
+  if (!watch.seen.count(witness))
+    b.fail("the scan never saw the plainly read line 0x%llx", (unsigned long long)witness);
 
   b.say("%llu mismatching reads answered (%llu ST_TAG_MISM), %llu of them with the memory's data ahead of their tag "
         "line; %llu matching checks, %llu plain reads and fetches",
@@ -283,7 +285,8 @@ inline void test_tag_latency(Bench& b, const TestOptions& o, Figures& read_data,
 
   // Warm the tag cache with a fetch of each line measured
   uint64_t tline = b.rng.below(1024);
-  for (uint64_t chunk = 0; chunk < 16; ++chunk) b.host.issue(make_req(REQ_RD_CUR, prot_line(b, tline, chunk), TAGOP_FETCH));
+  for (uint64_t chunk = 0; chunk < 16; ++chunk)
+    b.host.issue(make_req(REQ_RD_CUR, prot_line(b, tline, chunk), TAGOP_FETCH));
   if (!wait_quiet(b, 5000, "the fetches that warm the tag cache")) return;
   b.run(200);
 
