@@ -219,7 +219,7 @@ inline void test_tag_checked_miss(Bench& b, const TestOptions& o, bool sync) {
         // Note whether the memory controller's data came before the tag line
         auto data_at = watch.mc_data_at.find(item.id);
         uint64_t fill = watch.fill_after(b.tagref.tline_addr(item.req.laddr), item.take_from);
-        if (data_at != watch.mc_data_at.end() && (fill == 0 || data_at->second < fill)) ++data_first;
+        if (data_at != watch.mc_data_at.end() && fill != 0 && data_at->second < fill) ++data_first;
       } else {
         if (dat.status != ST_OK) b.fail("%s answered %s, expected ST_OK", str(item.req).c_str(), str(dat).c_str());
         if (item.req.tagop == TAGOP_CHECK) ++checked_answers;
