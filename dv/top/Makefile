@@ -44,7 +44,7 @@ TARGETS ?= targets_latency:1 targets_throughput:1 targets_goodput:1 targets_axi_
   targets_axi_latency:1 targets_tag_flush:1 targets_tag_checked_throughput:1
 # The simulator's build of the harness runs many times slower, so it runs a short list; Verilator runs them all
 SIM_TESTS ?= link_up:1 directed_coherent:1 latency:1 first_cycle:1 stream_directed:1 axi_first_cycle:1 tag_directed:101 \
-  tag_fetch_then_store:117 \
+  tag_fetch_then_store:117 tag_checked_miss_sync:133 \
   axi_device:97 axi_exclusive_link_reset:130 axi_exclusive_retrain:131 axi_reset_on_take:132 credit_edges:201
 
 HARNESS := $(addprefix $(ROOT)/dv/top/,qd_tb.cpp)
