@@ -10,7 +10,9 @@
 #include "qd_tests_credit.h"
 #include "qd_tests_lp.h"
 #include "qd_tests_phy.h"
+#include "qd_tests_rx_window.h"
 #include "qd_tests_tag.h"
+#include "qd_tests_tag_miss.h"
 #include "svdpi.h"
 #include "verilated.h"
 
@@ -317,13 +319,26 @@ int main(int argc, char** argv) {
   } else if (a.test == "random_coherent") {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_random(b, o); });
   } else if (a.test == "latency" || a.test == "targets_latency") {
-    Figures fig;
-    errors = run_bench(a, argc, argv, [&](Bench& b) { fig = test_latency(b, o); });
-    if (a.test == "targets_latency") {
+    Figures fig, read_data, requests;
+    bool tags = a.test == "targets_latency";
+    errors = run_bench(a, argc, argv, [&](Bench& b) {
+      fig = test_latency(b, o);
+      if (tags) test_tag_latency(b, o, read_data, requests);
+    });
+    if (tags) {
       snprintf(text, sizeof text, "TARGET latency: worst port to PHY %d (at most 6), last half to port %d (at most 8)",
                fig.worst_tx, fig.worst_rx);
       note = text;
+      snprintf(text, sizeof text,
+               "\nTARGET checked read latency: mc_rdat to PHY %d (at most 6) with the tag line cached",
+               read_data.worst_tx);
+      note += text;
+      snprintf(text, sizeof text,
+               "\nTARGET home receive latency: last half to mc_req %d (at most 8) through the tag checker",
+               requests.worst_rx);
+      note += text;
       if (fig.worst_tx < 0 || fig.worst_rx < 0 || fig.worst_tx > 6 || fig.worst_rx > 8) ++errors;
+      if (read_data.worst_tx < 0 || read_data.worst_tx > 6 || requests.worst_rx < 0 || requests.worst_rx > 8) ++errors;
     }
   } else if (a.test == "throughput" || a.test == "targets_throughput") {
     Figures fig;
@@ -433,6 +448,12 @@ int main(int argc, char** argv) {
              a.test == "take_retrain_x8") {
     bool reset = a.test.find("reset") != std::string::npos, x8 = a.test.find("x8") != std::string::npos;
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_take_race(b, o, reset, x8); });
+  } else if (a.test == "tag_checked_miss_sync" || a.test == "tag_checked_miss_async") {
+    bool sync = a.test == "tag_checked_miss_sync";
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_tag_checked_miss(b, o, sync); });
+  } else if (a.test == "rx_commit_window_x16" || a.test == "rx_commit_window_x8") {
+    bool x8 = a.test == "rx_commit_window_x8";
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_rx_commit_window(b, o, x8); });
   } else if (a.test == "errors_long") {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_errors_long(b, o); });
   } else if (axi_test_known(a.test)) {
