@@ -486,13 +486,15 @@ module qd_tagc_bank
   assign has_way_t3 = busy_t3 && !again_t3 && !repair_t3;
 
   // Row arrays, read in t3 and written in t5
-  logic                  read_next_t2;
-  logic                  row_write_t4;
-  logic [    BROW_W-1:0] row_addr_t4;
-  logic [     ROW_W-1:0] data_wdata_t4;
-  logic [MASK_ROW_W-1:0] mask_wdata_t4;
-  logic [     ROW_W-1:0] data_rdata_t4;
-  logic [MASK_ROW_W-1:0] mask_raw_t4;
+  logic                          read_next_t2;
+  logic                          row_write_t4;
+  logic [            BROW_W-1:0] row_addr_t4;
+  logic [           TLINE_W-1:0] data_wdata_t4;
+  logic [     TLINE_NIBBLES-1:0] mask_wdata_t4;
+  logic [     WORDS*CHECK_W-1:0] data_check_t5;
+  logic [WORDS*MASK_CHECK_W-1:0] mask_check_t5;
+  logic [             ROW_W-1:0] data_rdata_t4;
+  logic [        MASK_ROW_W-1:0] mask_raw_t4;
 
   assign read_next_t2 = busy_t2 && !again_t2 && !repair_t2;
 
@@ -508,7 +510,9 @@ module qd_tagc_bank
       .write_next_t4     (row_write_t4),
       .write_row_next_t4 (row_addr_t4),
       .data_wdata_next_t4(data_wdata_t4),
-      .mask_wdata_next_t4(mask_wdata_t4)
+      .mask_wdata_next_t4(mask_wdata_t4),
+      .data_check_t5     (data_check_t5),
+      .mask_check_t5     (mask_check_t5)
   );
 
   // ---------------------------------------------------------------- t4
@@ -589,6 +593,8 @@ module qd_tagc_bank
       .row_addr_t4     (row_addr_t4),
       .data_wdata_t4   (data_wdata_t4),
       .mask_wdata_t4   (mask_wdata_t4),
+      .data_check_t5   (data_check_t5),
+      .mask_check_t5   (mask_check_t5),
       .has_way_t5      (has_way_t5),
       .bset_t5         (bset_t5),
       .way_t5          (way_t5),

@@ -43,8 +43,10 @@ module qd_tagc_bank_row
     // Row write of t5, given a cycle ahead
     output logic                                       row_write_t4,
     output logic          [   BROW_W-1:0]              row_addr_t4,
-    output logic          [    ROW_W-1:0]              data_wdata_t4,
-    output logic          [MASK_ROW_W-1:0]             mask_wdata_t4,
+    output logic          [  TLINE_W-1:0]              data_wdata_t4,
+    output logic          [TLINE_NIBBLES-1:0]          mask_wdata_t4,
+    output logic          [WORDS*CHECK_W-1:0]          data_check_t5,
+    output logic          [WORDS*MASK_CHECK_W-1:0]     mask_check_t5,
     // Way of t5 and its dirty bit
     output logic                                       has_way_t5,
     output logic          [   BSET_W-1:0]              bset_t5,
@@ -70,6 +72,18 @@ module qd_tagc_bank_row
 );
 
   localparam int unsigned NIBBLES = TLINE_NIBBLES;
+
+  // Build the answer of a lookup that hits from the valid and damaged granules of its chunk
+  function automatic qd_tc_end_t hit_end(qd_tc_end_t base, logic [GRANULES-1:0] valid,
+                                         logic [GRANULES-1:0] damaged);
+    qd_tc_end_t answer;
+    answer         = base;
+    answer.uncorr  = damaged;
+    answer.damaged = damaged != '0;
+    answer.known   = valid | damaged;
+    answer.outcome = &(valid | damaged) ? OUT_DONE : OUT_WAIT_FILL;
+    return answer;
+  endfunction
 
   logic [NIBBLES-1:0] row_mask_t5;
   logic               row_wen_t5;
@@ -214,6 +228,23 @@ module qd_tagc_bank_row
         (cur_mask_lost_t4[k] ? '1 : cur_mask_t4[MASK_LSB+:WORD_NIBBLES]) : '0;
   end
 
+  // Merge a fill, keeping every valid nibble and taking the fill for the rest. A lost word takes the
+  // whole fill, chosen last because the double-error flags come late from the decode.
+  logic [TLINE_W-1:0] fill_row_t4;
+
+  for (genvar k = 0; k < WORDS; k++) begin : g_fill
+    logic [WORD_W-1:0] kept;
+
+    for (genvar n = 0; n < WORD_NIBBLES; n++) begin : g_nibble
+      localparam int unsigned LSB = (k * WORD_NIBBLES + n) * TAG_W;
+
+      assign kept[n*TAG_W+:TAG_W] = cur_mask_t4[k*WORD_NIBBLES+n] ? cur_data_t4[LSB+:TAG_W] :
+          fill_data_t4[LSB+:TAG_W];
+    end
+
+    assign fill_row_t4[k*WORD_W+:WORD_W] = lost_t4[k] ? fill_data_t4[k*WORD_W+:WORD_W] : kept;
+  end
+
   // Merge
   logic       [TLINE_W-1:0] new_data_t4;
   logic       [NIBBLES-1:0] new_mask_t4;
@@ -223,10 +254,13 @@ module qd_tagc_bank_row
   qd_tc_end_t [        1:0] end_t4;
 
   always_comb begin
-    logic                  word_lost;
-    logic [  GRANULES-1:0] chunk_valid;
-    logic [  GRANULES-1:0] chunk_damaged;
-    logic [    ATAG_W-1:0] chunk_tags;
+    logic                word_lost;
+    logic                mask_lost;
+    logic [GRANULES-1:0] chunk_valid;
+    logic [GRANULES-1:0] chunk_table;
+    qd_tc_end_t          hit_kept;
+    qd_tc_end_t          hit_data_lost;
+    qd_tc_end_t          hit_mask_lost;
     new_data_t4       = cur_data_t4;
     new_mask_t4       = kept_mask_t4;
     stored_nibbles_t4 = '0;
@@ -234,9 +268,12 @@ module qd_tagc_bank_row
     stored_t4         = 1'b0;
     end_t4            = '0;
     word_lost         = 1'b0;
+    mask_lost         = 1'b0;
     chunk_valid       = '0;
-    chunk_damaged     = '0;
-    chunk_tags        = '0;
+    chunk_table       = '0;
+    hit_kept          = '0;
+    hit_data_lost     = '0;
+    hit_mask_lost     = '0;
 
     if (look_t4) begin
       if (again_t4) begin
@@ -251,17 +288,11 @@ module qd_tagc_bank_row
 
       for (int l = 0; l < 2; l++) begin
         word_lost            = |(lost_t4 & look_word_t4[l]);
+        mask_lost            = |(cur_mask_lost_t4 & look_word_t4[l]);
         // Select the chunk before the late double-error flag of its word joins, as the wide
         // masks of the row would put a chunk select behind the decode
         chunk_valid          = cur_mask_t4[op_t4.look[l].chunk*GRANULES+:GRANULES];
-        chunk_damaged        = table_t4[op_t4.look[l].chunk*GRANULES+:GRANULES];
-        if (word_lost) begin
-          if (dirty_t4 && !alloc_t4) begin
-            chunk_damaged = chunk_damaged | (|(cur_mask_lost_t4 & look_word_t4[l]) ? '1 : chunk_valid);
-          end
-          chunk_valid = '0;
-        end
-        chunk_tags           = cur_data_t4[op_t4.look[l].chunk*ATAG_W+:ATAG_W];
+        chunk_table          = table_t4[op_t4.look[l].chunk*GRANULES+:GRANULES];
         end_t4[l].valid      = op_t4.look[l].valid;
         end_t4[l].ticket     = op_t4.look[l].ticket;
         end_t4[l].park.store = op_t4.look[l].store;
@@ -288,28 +319,27 @@ module qd_tagc_bank_row
         end else if (alloc_t4) begin
           // A miss still answers the granules that the table holds as damaged
           end_t4[l].outcome = OUT_WAIT_FILL;
-          end_t4[l].uncorr  = chunk_damaged;
-          end_t4[l].damaged = chunk_damaged != '0;
-          end_t4[l].known   = chunk_damaged;
+          end_t4[l].uncorr  = chunk_table;
+          end_t4[l].damaged = chunk_table != '0;
+          end_t4[l].known   = chunk_table;
         end else begin
           // Record the chunk as this lookup found it, in case it waits for the fill. A damaged
-          // granule counts as present and is answered as damaged, with its tag cleared in t5.
-          end_t4[l].uncorr  = chunk_damaged;
-          end_t4[l].damaged = chunk_damaged != '0;
-          end_t4[l].atag    = chunk_tags;
-          end_t4[l].known = chunk_valid | chunk_damaged;
-          if (!(&(chunk_valid | chunk_damaged))) end_t4[l].outcome = OUT_WAIT_FILL;
+          // granule counts as present and is answered as damaged, with its tag cleared in t5. The
+          // chunk is built for a kept word, a lost data word and a lost mask word, and the late
+          // double-error flags only select among them. A lost word's valid nibbles become damaged
+          // in a dirty line.
+          end_t4[l].atag = cur_data_t4[op_t4.look[l].chunk*ATAG_W+:ATAG_W];
+          hit_kept       = hit_end(end_t4[l], chunk_valid, chunk_table);
+          hit_data_lost  = hit_end(end_t4[l], '0, dirty_t4 ? chunk_table | chunk_valid : chunk_table);
+          hit_mask_lost  = hit_end(end_t4[l], '0, dirty_t4 ? '1 : chunk_table);
+          end_t4[l]      = !word_lost ? hit_kept : (mask_lost ? hit_mask_lost : hit_data_lost);
         end
       end
     end
 
-    // Keep every valid nibble and take the fill for the rest
+    // Take the merged fill
     if (fill_t4) begin
-      for (int n = 0; n < NIBBLES; n++) begin
-        if (!kept_mask_t4[n]) begin
-          new_data_t4[n*TAG_W+:TAG_W] = fill_data_t4[n*TAG_W+:TAG_W];
-        end
-      end
+      new_data_t4 = fill_row_t4;
       new_mask_t4 = '1;
       wen_t4      = 1'b1;
     end
@@ -339,37 +369,10 @@ module qd_tagc_bank_row
       .count            (damaged_count)
   );
 
-  // Encode every word of the new row
-  logic [ROW_W-1:0] new_raw_t4;
-
-  for (genvar k = 0; k < WORDS; k++) begin : g_enc
-    logic [CHECK_W-1:0] check;
-
-    qd_secded_enc #(
-        .DATA_W(WORD_W)
-    ) u_enc (
-        .data_in  (new_data_t4[k*WORD_W+:WORD_W]),
-        .check_out(check)
-    );
-
-    assign new_raw_t4[k*WORD_W+:WORD_W] = new_data_t4[k*WORD_W+:WORD_W];
-    assign new_raw_t4[TLINE_W+k*CHECK_W+:CHECK_W] = check;
-  end
-
-  // Encode every mask word
-  for (genvar k = 0; k < WORDS; k++) begin : g_mask_enc
-    qd_secded_enc #(
-        .DATA_W(WORD_NIBBLES)
-    ) u_enc (
-        .data_in  (new_mask_t4[k*WORD_NIBBLES+:WORD_NIBBLES]),
-        .check_out(mask_wdata_t4[NIBBLES+k*MASK_CHECK_W+:MASK_CHECK_W])
-    );
-  end
-
   // Hand the row write to the arrays, which register it for their pins
-  assign mask_wdata_t4[NIBBLES-1:0] = new_mask_t4;
-  assign data_wdata_t4 = new_raw_t4;
-  assign row_write_t4 = busy_t4 && wen_t4;
+  assign data_wdata_t4 = new_data_t4;
+  assign mask_wdata_t4 = new_mask_t4;
+  assign row_write_t4  = busy_t4 && wen_t4;
 
   // ---------------------------------------------------------------- t5
   // The lookups of t5 travel in end_q_t5, so only the kind, line and miss buffer of op_t5 are used
@@ -433,6 +436,23 @@ module qd_tagc_bank_row
       copy_data_t5  <= cur_data_t4;
       copy_vmask_t5 <= kept_mask_t4;
     end
+  end
+
+  // Encode the written row in t5, for the check bits of the row write
+  for (genvar k = 0; k < WORDS; k++) begin : g_enc
+    qd_secded_enc #(
+        .DATA_W(WORD_W)
+    ) u_data_enc (
+        .data_in  (row_data_t5[k*WORD_W+:WORD_W]),
+        .check_out(data_check_t5[k*CHECK_W+:CHECK_W])
+    );
+
+    qd_secded_enc #(
+        .DATA_W(WORD_NIBBLES)
+    ) u_mask_enc (
+        .data_in  (row_mask_t5[k*WORD_NIBBLES+:WORD_NIBBLES]),
+        .check_out(mask_check_t5[k*MASK_CHECK_W+:MASK_CHECK_W])
+    );
   end
 
   // Report the errors that the operation found

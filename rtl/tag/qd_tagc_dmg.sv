@@ -63,16 +63,15 @@ module qd_tagc_dmg
     end
   end
 
-  // Plan the update a cycle ahead, against the entries as the update of this cycle leaves them. The lowest
-  // new word of an update takes the lowest free entry. Only one new word is taken an update, which keeps
-  // the choice to a priority encoder, and any other new word of the update is not held.
+  // Plan the update a cycle ahead, against the entries as the update of this cycle leaves them: which
+  // entries hold its tag lines, which of its words are new and which entry is the lowest free one. The
+  // lowest new word of an update takes that entry. Only one new word is taken an update, which keeps the
+  // choice to a priority encoder, and any other new word of the update is not held.
   entry_t [ENTRIES-1:0] entry_d;
   logic   [ENTRIES-1:0] clear_match_d;
   logic   [ENTRIES-1:0] insert_match_d;
   logic   [ENTRIES-1:0] free_first_d;
   logic   [  WORDS-1:0] word_new_d;
-  logic   [  WORDS-1:0] word_first_d;
-  logic   [  WORDS-1:0] word_held_d;
 
   always_comb begin
     logic below;
@@ -90,43 +89,49 @@ module qd_tagc_dmg
     end
 
     below = 1'b0;
-    for (int k = 0; k < WORDS; k++) begin
-      word_first_d[k] = word_new_d[k] && !below;
-      below           = below || word_new_d[k];
-    end
-
-    below = 1'b0;
     for (int e = 0; e < ENTRIES; e++) begin
       free_first_d[e] = !entry_d[e].valid && !below;
       below           = below || !entry_d[e].valid;
     end
-
-    word_held_d = ~word_new_d | (free_first_d != '0 ? word_first_d : '0);
   end
 
   logic [ENTRIES-1:0] clear_match_t5;
   logic [ENTRIES-1:0] insert_match_t5;
   logic [ENTRIES-1:0] free_first_t5;
-  logic [  WORDS-1:0] word_first_t5;
-  logic [  WORDS-1:0] word_held_t5;
+  logic [  WORDS-1:0] word_new_t5;
 
-  // Load the plan in every cycle. Its enable came from the late double-error flags of t4 and missed the
-  // clock. The entry selects carry the update instead, and every other use of the plan is qualified by
-  // update_t5 or by the same-line flags of t4.
+  // Load the plan in every cycle, without the update's enable. Its enable and the new words come late from
+  // the double-error flags of t4, so only the new words are registered from them, and their priority is
+  // taken in t5. The entry selects need no update gate either: in a cycle without an update the nibbles to
+  // clear and to insert are zero, and the entries pass unchanged.
   always_ff @(posedge clk) begin
     clear_nibbles_t5  <= clear_nibbles_t4;
     insert_tline_t5   <= insert_tline_t4;
     insert_nibbles_t5 <= insert_nibbles_t4;
-    clear_match_t5    <= clear_match_d & {ENTRIES{update_t4}};
-    insert_match_t5   <= insert_match_d & {ENTRIES{update_t4}};
-    free_first_t5     <= free_first_d & {ENTRIES{update_t4}};
-    word_first_t5     <= word_first_d;
-    word_held_t5      <= word_held_d;
+    clear_match_t5    <= clear_match_d;
+    insert_match_t5   <= insert_match_d;
+    free_first_t5     <= free_first_d;
+    word_new_t5       <= word_new_d;
   end
 
-  // Clear stored nibbles, then add new damage to the entry of its word or to the planned free entry. The
-  // entry selects are clear without an update, and a valid entry always has damaged nibbles, so the entries
-  // then pass unchanged. A select of update_t5 here drove every entry field and missed the clock.
+  // Take the lowest new word, and hold it when a free entry was planned
+  logic [WORDS-1:0] word_first_t5;
+  logic [WORDS-1:0] word_held_t5;
+
+  always_comb begin
+    logic below;
+
+    below = 1'b0;
+    for (int k = 0; k < WORDS; k++) begin
+      word_first_t5[k] = word_new_t5[k] && !below;
+      below            = below || word_new_t5[k];
+    end
+
+    word_held_t5 = ~word_new_t5 | (free_first_t5 != '0 ? word_first_t5 : '0);
+  end
+
+  // Clear stored nibbles, then add new damage to the entry of its word or to the planned free entry. A
+  // select of update_t5 here drove every entry field and missed the clock.
   always_comb begin
     logic [ENTRIES-1:0] taken;
 
@@ -140,7 +145,7 @@ module qd_tagc_dmg
       if (insert_match_t5[e]) begin
         entry_d[e].nibbles = entry_d[e].nibbles | insert_nibbles_t5[entry_q[e].word*WORD_NIBBLES+:WORD_NIBBLES];
       end
-      if (free_first_t5[e] && word_first_t5 != '0) begin
+      if (free_first_t5[e] && word_new_t5 != '0) begin
         taken[e]           = 1'b1;
         entry_d[e].tline   = insert_tline_t5;
         entry_d[e].word    = '0;
@@ -204,8 +209,8 @@ module qd_tagc_dmg
       for (int e = 0; e < ENTRIES; e++) begin
         match_t4[e] <= entry_d[e].valid && entry_d[e].tline == view_tline_t3;
       end
-      clear_same_t4  <= update_t4 && clear_tline_t4 == view_tline_t3;
-      insert_same_t4 <= update_t4 && insert_tline_t4 == view_tline_t3;
+      clear_same_t4  <= clear_tline_t4 == view_tline_t3;
+      insert_same_t4 <= insert_tline_t4 == view_tline_t3;
     end
   end
 
