@@ -27,7 +27,9 @@ Constraints
      - 1,883 ps and 1,733 ps
    * - Input and output delay of every other port but ``clk``, maximum
      - 417 ps
-   * - Input and output delay of every port but ``clk``, minimum
+   * - Input and output delay of every port between units, minimum
+     - -8 ps, that is 42 ps less the clock uncertainty between units (50 ps)
+   * - Input and output delay of the pins of the adapter, minimum
      - 42 ps
    * - Timing exceptions
      - None
@@ -37,6 +39,20 @@ is a flop, or a select right after flops, has a short budget by its group, and e
 the period, as in synthesis. The groups and their ports are listed in Timing, Budgets between units. The make
 variable ``PNR_UNIT`` picks the unit's groups in ``pnr/qd_unit.sdc``, and a group port that the unit does not have,
 or a port named in two groups, stops the run.
+
+The joined timing run adds 50 ps of clock uncertainty between units to setup and hold (``unit_uncertainty`` in the
+SDC, ``STA_UNCERTAINTY`` in the run). For hold, each unit's constraints take the same 50 ps off the minimum delay of
+every port between units, so the hold check there is 50 ps tighter and each layout repairs hold on the paths that
+start or end at its boundary. The margin is given as a minimum delay because ``set_clock_uncertainty`` applies to
+clocks and cannot name ports. The maximum delays and the setup budgets are unchanged.
+
+The pins of the adapter keep the minimum delay of 42 ps, because the joined run adds no uncertainty on paths from
+and to them. ``adapter_pins`` in the SDC lists, for each unit, the ports wired straight to a pin of the adapter that
+the top level reads nowhere else, and a name that matches no port of the unit stops the run. A pin that reaches a
+unit through a gate of the top level, or an output that the top level also reads (the valid flags that its quiet
+logic watches), counts as a port between units, since a path through it can start or end in another part. Note that
+a change of the top level's pins or of its gates must be followed in that list. Every other port but ``clk``,
+``rst_n`` included, takes the margin.
 
 The flops on the far side sit on the same chip clock tree as the unit's own, so each port delay counts from the
 arrival of ``clk`` at one flop of the unit rather than from the clock port. Until the tree is built that arrival is
@@ -239,7 +255,7 @@ measurement.
 A clock uncertainty of 50 ps (``STA_UNCERTAINTY``), for setup and for hold, is added on every path whose launching
 and capturing registers lie in different parts of the design: two units, or a unit and the top level. It stands
 for the skew that the chip's tree would leave between units. Paths inside one unit get no uncertainty and no
-derate, as in the unit's own sign-off, and so do paths from and to the ports, as in the unit constraints.
+derate, as in the unit's own sign-off, and so do paths from and to the pins of the adapter.
 
 What the run does not model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -709,6 +725,60 @@ on 881 endpoints, with the replay unit's grant into the packer as the largest gr
 registered grant and the registered pops and debits removed those paths, and the short budgets of the port groups
 moved the misses to the paths above. The reports of the paths are in ``build/sta/WC`` and ``build/sta/BC``.
 
+The runs above used a minimum delay of 42 ps at every port. With the margin at the ports between units
+(Constraints), ``qd_crd`` and ``qd_lsm`` were laid out again by ``make pnr PNR_UNITS="qd_crd qd_lsm"``, one at a
+time on two threads, beside a run of the same RTL under the old constraints:
+
+.. list-table:: Hold margin at the ports between units (ps)
+   :header-rows: 1
+
+   * - Unit
+     - Minimum delay between units
+     - Cells
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Hold buffers
+   * - ``qd_crd``
+     - 42 ps
+     - 3,552
+     - 1.0
+     - 36.0
+     - 80.0
+     - 40.1
+     - 0
+   * - ``qd_crd``
+     - -8 ps
+     - 3,603
+     - 1.4
+     - 19.3
+     - 80.1
+     - 4.5
+     - 47
+   * - ``qd_lsm``
+     - 42 ps
+     - 11,142
+     - 41.3
+     - 31.5
+     - 126.6
+     - 23.7
+     - 0
+   * - ``qd_lsm``
+     - -8 ps
+     - 11,177
+     - 40.9
+     - 31.2
+     - 126.6
+     - 11.0
+     - 35
+
+Both units stay clean. An earlier run of ``qd_lsm`` that also lowered the minimum delay of the pins of the adapter
+added 1,248 hold buffers (12,394 cells), and the worst hold path through 1,218 of them started at ``phy_rx_data``
+or ``sb_rx_msg``, which is why those pins keep 42 ps. The other ten units were not laid out again, and the joined
+timing run was not repeated, so the 28 failing hold paths from the tag cache into the tag checker are not yet shown
+to be repaired.
+
 Run times
 ---------
 
@@ -753,5 +823,6 @@ Known issues
   receive queues, the home's read data into the coherent port, the packer's loop and the top level's gates, and
   hold at BC misses by 6.7 ps on 28 paths from the tag cache's answer registers into the tag checker (Joined timing
   results). It leaves out the wires between units and the chip's clock tree, for which it sets balanced delays and
-  50 ps of uncertainty.
+  50 ps of uncertainty. The unit constraints now give the ports between units 50 ps of hold margin, but only
+  ``qd_crd`` and ``qd_lsm`` were laid out with them, and neither the tag cache nor the tag checker was.
 - The whole design misses the clock in synthesis (Timing).

@@ -80,10 +80,13 @@ a fifth of the period, and so do the pins of the adapter, whose far side is unkn
 
 At the slow corner a flop, the inverter after its QN pin and the port buffer that layout adds take about 160 ps,
 and the clock reaches the launching flop up to 20 ps after the reference flop, so a flop output is given 200 ps. A
-select after it is given 150 ps more. Every port has a minimum delay of 42 ps. You time a unit alone with its
-groups by ``make synth TOP=qd_lsm SDC=pnr/qd_unit.sdc``, which is how ``make pnr`` synthesizes it. The packer, its
-sources and the credit unit are grouped for the registered interface of Design, Packer interfaces: the pops and
-debits leave packer registers, and the heads and credit flags are selected by them after flops.
+select after it is given 150 ps more. For hold, every port between units has a minimum delay of -8 ps, which is
+42 ps less the 50 ps of clock uncertainty that the joined timing run adds between units, so each unit's layout
+repairs hold on the paths that start or end at its ports. The pins of the adapter keep 42 ps (Layout and sign-off,
+Constraints). You time a unit alone with its groups by ``make synth TOP=qd_lsm SDC=pnr/qd_unit.sdc``, which is how
+``make pnr`` synthesizes it. The packer, its sources and the credit unit are grouped for the registered interface
+of Design, Packer interfaces: the pops and debits leave packer registers, and the heads and credit flags are
+selected by them after flops.
 
 The outputs to other units below are not driven straight from a flop, so they and the inputs that they drive keep
 the default budget.

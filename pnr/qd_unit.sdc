@@ -4,6 +4,9 @@ set clock_period 2083
 set port_delay_max 417
 set port_delay_min 42
 
+# Clock uncertainty between units
+set unit_uncertainty 50
+
 # Time left to this side of a port between units. At WC a flop, the inverter after its QN pin and the port
 # buffer take about 160 ps, and the rest covers the skew to the reference flop. A select after flops gets 150 ps
 # more.
@@ -106,6 +109,31 @@ if {![dict exists $port_groups $unit]} {
   error "qd_unit.sdc: no port groups for unit $unit"
 }
 
+# Pins of the adapter that meet a unit port with no gate between and that the top level reads nowhere else. Their
+# far side lies outside the adapter, where the joined timing run adds no uncertainty, so they keep the plain minimum
+# delay. Every other port but clk is between units or the top level's flops.
+set adapter_pins {
+  qd_cport {rq_req rq_snp_ready rq_snp rq_cmp_ready rq_cmp rq_srsp_valid rq_srsp_ready rq_srsp rq_rdat_ready
+            rq_rdat rq_sdat_valid rq_sdat_ready rq_sdat mc_snp mc_srsp_ready mc_srsp mc_sdat_ready mc_sdat}
+  qd_axib {s_axi_awid s_axi_awaddr s_axi_awlen s_axi_awsize s_axi_awburst s_axi_awlock s_axi_awcache
+           s_axi_awprot s_axi_awqos s_axi_awregion s_axi_wvalid s_axi_wready s_axi_wdata s_axi_wstrb
+           s_axi_wlast s_axi_bready s_axi_bid s_axi_bresp s_axi_arid s_axi_araddr s_axi_arlen s_axi_arsize
+           s_axi_arburst s_axi_arlock s_axi_arcache s_axi_arprot s_axi_arqos s_axi_arregion s_axi_rready
+           s_axi_rid s_axi_rdata s_axi_rresp s_axi_rlast m_axi_awready m_axi_awid m_axi_awaddr m_axi_awlen
+           m_axi_awsize m_axi_awburst m_axi_awlock m_axi_awcache m_axi_awprot m_axi_awqos m_axi_awregion
+           m_axi_wready m_axi_wdata m_axi_wstrb m_axi_wlast m_axi_bvalid m_axi_bready m_axi_bid m_axi_bresp
+           m_axi_arready m_axi_arid m_axi_araddr m_axi_arlen m_axi_arsize m_axi_arburst m_axi_arlock
+           m_axi_arcache m_axi_arprot m_axi_arqos m_axi_arregion m_axi_rvalid m_axi_rready m_axi_rid
+           m_axi_rdata m_axi_rresp m_axi_rlast}
+  qd_strm {st_in_data st_in_last st_in_bytes st_out_ready st_out_data st_out_last st_out_bytes}
+  qd_tagx {mc_req_ready mc_req mc_cmp_valid mc_cmp_ready mc_cmp mc_rdat_valid mc_rdat_ready mc_rdat}
+  qd_tagc {tl_req_write tl_req_addr tl_req_data tl_rdata}
+  qd_lsm {phy_tx_data phy_tx_valid phy_rx_data phy_rx_valid phy_link_up phy_width_x8 phy_retrain_req
+          phy_retrain_ack sb_tx_msg sb_tx_valid sb_tx_ready sb_rx_msg sb_rx_valid}
+  qd_flt {apb_psel apb_penable apb_pwrite apb_paddr apb_pwdata apb_pstrb apb_pprot apb_prdata apb_pready
+          apb_pslverr irq}
+}
+
 # Budgets of the groups, as input or output delay
 set group_delays [dict create \
   reg_in  [list input $flop_budget] \
@@ -146,6 +174,21 @@ dict for {group names} [dict get $port_groups $unit] {
   dict set group_ports $group $ports
 }
 
+# Collect the unit's pins of the adapter. A name that matches no port stops the run.
+set chip_ports {}
+if {[dict exists $adapter_pins $unit]} {
+  foreach name [dict get $adapter_pins $unit] {
+    set matched [get_ports -quiet $name]
+    if {[llength $matched] == 0} {
+      set matched [get_ports -quiet "${name}\[*\]"]
+    }
+    if {[llength $matched] == 0} {
+      error "qd_unit.sdc: $unit has no port $name (pins of the adapter)"
+    }
+    lappend chip_ports {*}$matched
+  }
+}
+
 # Default delays, a fifth of the period on the far side of every other port
 # The unit reset comes from flops at the top level, so it is timed like any other input.
 set inputs [delete_from_list [all_inputs] $clock_port]
@@ -153,6 +196,17 @@ set_input_delay -max $port_delay_max -clock clk {*}$reference_options $inputs
 set_input_delay -min $port_delay_min -clock clk {*}$reference_options $inputs
 set_output_delay -max $port_delay_max -clock clk {*}$reference_options [all_outputs]
 set_output_delay -min $port_delay_min -clock clk {*}$reference_options [all_outputs]
+
+# Lower the minimum delay of the ports between units by their uncertainty, as set_clock_uncertainty takes no port
+set port_hold_min [expr {$port_delay_min - $unit_uncertainty}]
+set between_inputs [delete_from_list $inputs $chip_ports]
+set between_outputs [delete_from_list [all_outputs] $chip_ports]
+if {[llength $between_inputs] > 0} {
+  set_input_delay -min $port_hold_min -clock clk {*}$reference_options $between_inputs
+}
+if {[llength $between_outputs] > 0} {
+  set_output_delay -min $port_hold_min -clock clk {*}$reference_options $between_outputs
+}
 
 # Group budgets over the defaults
 dict for {group ports} $group_ports {
