@@ -889,12 +889,13 @@ The line valid bits, dirty bits and the replacement state are flops, so ``rst_n`
 the RAMs need no reset.
 
 The address, enable and write-data pins of every macro are driven by registers that only the macros read, and no
-such register drives more than 16 macro pins. Each is loaded from the same next state as the pipeline register
-that it copies, and the pipeline's own registers go on serving the compares, the forwarding and the replacement
-logic. The data rows are split into three RAMs (bits 255:0, 511:256 and 575:512), so that an address register of
-a RAM four macros deep meets at most 16 macros. The registers carry the keep attribute, because synthesis joins
-equal registers otherwise. The RAM wrapper decodes the macro row from the top two address bits, so the enables of
-the mask and data macros pass one gate after their registers.
+such register drives more than 16 macro pins. The check bits of the mask and data rows are the exception (see
+below). Each register is loaded from the same next state as the pipeline register that it copies, and the pipeline's
+own registers go on serving the compares, the forwarding and the replacement logic. The data rows are split into
+three RAMs (bits 255:0, 511:256 and 575:512), so that an address register of a RAM four macros deep meets at most 16
+macros. The registers carry the keep attribute, because synthesis joins equal registers otherwise. The RAM wrapper
+decodes the macro row from the top two address bits, so the enables of the mask and data macros pass one gate after
+their registers.
 
 .. list-table:: Macro pin registers of one bank
    :header-rows: 1
@@ -915,15 +916,19 @@ the mask and data macros pass one gate after their registers.
      - The row written by t4
      - Write enable and address of 16, 16, 4 and 12 macros
    * - ``data_wdata_t5``, ``mask_wdata_t5``
-     - The merged and encoded rows of t4
-     - Write data, four macros a bit
+     - The merged rows of t4, without their check bits
+     - Write data of the tag and valid bits, four macros a bit
 
 Because the directory's write data come from registers, an allocation builds its directory row in t2, from the
 entries as read with the allocations of t3 and t4 forwarded and the new entry in the way that a miss would take,
 and the row is written in t3 as before. A repair is decoded and encoded in t3 and written in t4. A lookup right
 behind a repair runs again, since the repair holds the write port in the cycle of that lookup's allocation, and
-each of the three operations behind a repair skips its own repair of the same set. The mask row is encoded in t4,
-beside the data row.
+each of the three operations behind a repair skips its own repair of the same set.
+
+The check bits of a written mask and data row are encoded in t5 from the row registers of the pipeline
+(``row_data_t5``, ``row_mask_t5``), which hold the same row as the write-data registers, and they drive the
+write-data pins of the check columns through the encoders, four macros a bit. Encoded in t4, they followed the
+decode and the merge and missed the clock.
 
 Data word k of a line holds nibbles 16k to 16k+15, that is chunks 4k to 4k+3. Bit p of a row lies in bit p mod 64
 of macro column p/64. Each macro array ``mem_q`` is marked public in the simulation model, so a C++ testbench can
@@ -973,11 +978,11 @@ Every stage below is one cycle, and signals carry the stage as the suffix ``_t0`
      - Directory write of an allocation, valid and replacement update of the decision of t2. Mask and data read of
        the hit or victim line
    * - t4
-     - SECDED decode, forwarding of the rows written in t5 and t6, merge, encode, and the outcome of every lookup.
-       The line's miss buffer is looked up. Directory write of a repair
+     - SECDED decode, forwarding of the rows written in t5 and t6, merge, and the outcome of every lookup. The
+       line's miss buffer is looked up. Directory write of a repair
    * - t5
-     - Mask and data write. Dirty bits, miss buffer allocated, line copied into the write-back buffer, fill and
-       walker outcomes
+     - Check bits encoded, mask and data write. Dirty bits, miss buffer allocated, line copied into the write-back
+       buffer, fill and walker outcomes
    * - t6
      - Written row held for forwarding. Lookups leave: results, acceptances and parks in the waiting table
 
@@ -1200,8 +1205,9 @@ entry of their tag line first, and an entry whose mask becomes zero is freed. Ne
 of the same word, or the lowest new word takes the lowest free entry. The table takes one new word a cycle, so that
 the choice stays a priority encoder, and every other new word is not held and raises the table-full event, as a word
 that finds no free entry does. The count of words held follows a cycle late. The table plans each update in t4,
-against the entries as the update of t5 leaves them: which entries hold its tag lines, which new word is taken and
-which free entry takes it. It compares the tag line of t3 with the entries in the same way, so neither t4 nor t5
+against the entries as the update of t5 leaves them: which entries hold its tag lines, which of its words are new
+and which free entry comes first. The new words depend on the decode of t4, so the lowest of them is picked in t5,
+from their register. It compares the tag line of t3 with the entries in the same way, so neither t4 nor t5
 compares a tag line. For an eviction the table is updated for the victim's tag line, and the stores of the
 allocating lookup clear nibbles of its own tag line.
 

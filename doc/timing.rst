@@ -199,8 +199,9 @@ known issue. Every unit but the packer meets it, and the packer's failing paths 
 
 Below +100 ps, ``near.rpt`` also lists the coherent port's data transmit queue entries (+91.9 ps), the damaged-word
 table's plan of t4 in the tag cache (+95.2 ps), which starts at the same decode as the data write register, and the
-credit unit's owed counts (+86.8 ps). These paths are not shortened, and they are listed as known issues. The tag
-cache's two paths moved by about 100 ps between runs on RTL that did not change them.
+credit unit's owed counts (+86.8 ps). The coherent port's and the credit unit's paths are not shortened, and they
+are listed as known issues. The tag cache's two paths moved by about 100 ps between runs on RTL that did not change
+them, and they were shortened after this run (see Tag cache alone below).
 
 The packer's take is the one path that misses. Its registers (``buf_count_q``, ``open_count_q``, ``open_busy_q``,
 ``open_line_q``, ``used_take_q``, the arbiter's ``cost_q`` and ``taken_q``, the line stage and ``debit_q``) end
@@ -253,6 +254,56 @@ The fix not yet made for the packer is to give the fit its head fields from flop
 selected by the registered pop, rather than through the read of the queue's entries, and to keep the open frame's
 size as fewer terms.
 
+Tag cache alone
+~~~~~~~~~~~~~~~
+
+``make synth TOP=qd_tagc SDC=pnr/qd_unit.sdc`` times the tag cache with the unit constraints. On the RTL of this
+release it put both paths of the decode further from the clock than the whole-design run did, the data write
+registers at -166.9 ps and the damaged-word plan at -27.5 ps. The worst path into each register behind the decode
+started at the one-hot row register of a bank's mask RAM (``read_hot_q`` in ``qd_ram_1r1w``), which reached its
+176 select inputs about 380 ps after its own output.
+The check bits are now encoded in t5, the late double-error flags only select in t4, and the damaged-word table
+picks its new word in t5 (Restructured paths). Two runs of the changed RTL, with ``SYNTH_NEAR_MARGIN`` at 100 and
+400, gave the same netlist, a worst slack of +21.5 ps and no negative slack.
+
+.. list-table:: Registers of the tag cache within 100 ps of the clock, and the registers that replaced them (ps)
+   :header-rows: 1
+
+   * - Register
+     - Before
+     - After
+   * - ``data_wdata_t5`` of a bank (data write, check bits)
+     - -166.9
+     - +312.9
+   * - ``mask_wdata_t5`` of a bank (mask write, check bits)
+     - +24.9
+     - +364.0
+   * - ``word_first_t5``, ``word_held_t5`` of the damaged-word table, now ``word_new_t5``
+     - -27.5
+     - +199.7
+   * - ``end_q_t5`` of a bank (lookup outcomes)
+     - +15.1
+     - +250.6
+   * - ``free_first_t5``, ``clear_match_t5``, ``clear_same_t4``, ``insert_same_t4`` of the damaged-word table
+     - +70.3 to +89.0
+     - above +400
+   * - ``op_t1`` of a bank (dispatch)
+     - +89.0
+     - +36.2
+   * - ``dir_wdata_q`` of a bank (directory write data)
+     - above +100
+     - +89.6
+   * - ``answer_atag`` of the waiting table
+     - above +100
+     - +79.9
+   * - ``tags_q`` of the waiting table
+     - above +119.6
+     - +21.5
+
+The logic into the last four registers did not change. Their worst paths start at the input FIFO's read pointer,
+the directory's repair flag of t3, the waiting table's answer flags and the lane picks of t6, and on each of them
+synthesis left one gate driving 25 to 128 loads, with a slew of 370 to 560 ps. They are listed as known issues.
+
 Restructured paths
 ------------------
 
@@ -277,7 +328,11 @@ Every change below keeps the latency and throughput that the tests measure, and 
        in two one-hot halves and registers the fill that it compares with its entries. The
        range walker subtracts in two cycles. A bank decodes the word of a lookup in t3 and clears damaged tags in t5,
        and the damaged-word table takes one new word an update, plans it a cycle ahead and loads its plan in every
-       cycle. The read order FIFO takes each read's source a cycle after the request is chosen.
+       cycle. The read order FIFO takes each read's source a cycle after the request is chosen. The check bits of
+       a written mask and data row are encoded in t5 rather than t4, a fill's merge and each lookup's outcome are
+       prepared for a kept and a lost word so that the late double-error flags only select, and the damaged-word
+       table registers the new words of its plan and picks the lowest in t5, with its entry selects loaded
+       without the update's enable.
    * - Tag checker
      - The lookup pick is registered before the tag-line number, whose offset from the protected base is summed by a
        log-deep tree of carry pairs. The ticket table is written a cycle after the pick, a successor stops waiting a

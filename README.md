@@ -173,9 +173,11 @@ counted. The figures for each unit, from the same run, are:
   while its own estimate of the layout meets the clock with 86 ps to spare. The packer gave between -76.4 and
   -261.3 ps in the runs of this round. Its failing paths run from a source's read pointer through the head, the
   registered pop's select, the fit against the open frame's rooms and the take, about 1.85 ns of logic after the
-  head. Every other unit meets the clock, but the coherent port's data transmit queue (+58.4 ps), the tag cache's
-  data write register (+80.0 ps) and damaged-word plan (+95.2 ps) and the credit unit's owed counts (+86.8 ps) stay
-  within 100 ps of it (`doc/timing.rst`).
+  head. Every other unit meets the clock, but the coherent port's data transmit queue (+58.4 ps) and the credit
+  unit's owed counts (+86.8 ps) stay within 100 ps of it. The tag cache's data write register (+80.0 ps) and
+  damaged-word plan (+95.2 ps) of that run have since been shortened, and the tag cache's own synthesis with the
+  unit constraints now lists the waiting table's tags (+21.5 ps) and answer tags (+79.9 ps), a bank's dispatch
+  register (+36.2 ps) and its directory write data (+89.6 ps) instead (`doc/timing.rst`).
 - Layout: `make pnr` routes every net of all 12 units with no DRC violation, and 8 units meet timing at both corners,
   but `qd_cport`, `qd_axib` and `qd_strm` miss setup on their head outputs (up to -275.9 ps at WC) and `qd_txpk` on
   its take (-48.1 ps at WC): the loop from the packer's pop register through a source's select into the packer's
@@ -185,12 +187,13 @@ counted. The figures for each unit, from the same run, are:
   `mc_rdat` into the coherent port, the packer's loop and the top level's gates, and hold at BC misses by 6.7 ps on
   28 paths from the tag cache's answer registers into the tag checker. The run leaves out the wires between units
   and the chip's clock tree, and the top level's own logic is in no unit's layout (`doc/layout.rst`).
-- Macro pins: every RAM of more than four macros drives its address, enable and write-data pins from copy
-  registers, each driving at most 16 macro pins and no logic. In the replay buffer a write that meets the first read
-  of a replay waits in the one-port wrapper until the replay's reads end, and the rule that a second write never
-  arrives while one waits is asserted in simulation only. The tag checker's pick for the memory-controller port is
-  registered for its payload RAM, so a checked read reaches that port two cycles after its lookup is picked, and a
-  checked write two cycles after its result; no unit test checks that delay.
+- Macro pins: every RAM of more than four macros drives its address, enable and write-data pins from copy registers,
+  each driving at most 16 macro pins and no logic. The tag cache's check bits are the exception, encoded in the
+  cycle of their write from the row registers of its pipeline, four macro pins a bit. In the replay buffer a write
+  that meets the first read of a replay waits in the one-port wrapper until the replay's reads end, and the rule
+  that a second write never arrives while one waits is asserted in simulation only. The tag checker's pick for the
+  memory-controller port is registered for its payload RAM, so a checked read reaches that port two cycles after its
+  lookup is picked, and a checked write two cycles after its result; no unit test checks that delay.
 - Credit tests: at the top level the pools C_REQ, C_WD and C_SNP cannot be spent to zero while the link runs,
   because the host runs out of its 256 identifiers first and keeps one snoop outside its queue, so credit_edges
   spends them after a software link reset and crdinit_take only fills them until the identifiers run out. No port
