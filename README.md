@@ -186,7 +186,10 @@ counted. The figures for each unit, from the same run, are:
   state machine's flush, the replay unit's accept and the unpacker's valid flags), the home's read data from
   `mc_rdat` into the coherent port, the packer's loop and the top level's gates, and hold at BC misses by 6.7 ps on
   28 paths from the tag cache's answer registers into the tag checker. The run leaves out the wires between units
-  and the chip's clock tree, and the top level's own logic is in no unit's layout (`doc/layout.rst`).
+  and the chip's clock tree, and the top level's own logic is in no unit's layout (`doc/layout.rst`). The unit
+  constraints now tighten hold at every port between units by the 50 ps of uncertainty between units, but only
+  `qd_crd` and `qd_lsm` were laid out with them (both clean), so the tag cache's hold paths are not yet shown to
+  be repaired.
 - Macro pins: every RAM of more than four macros drives its address, enable and write-data pins from copy registers,
   each driving at most 16 macro pins and no logic. The tag cache's check bits are the exception, encoded in the
   cycle of their write from the row registers of its pipeline, four macro pins a bit. In the replay buffer a write
