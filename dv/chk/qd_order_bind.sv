@@ -48,18 +48,25 @@ bind qd_rqueue qd_rqueue_order_chk #(
 );
 
 bind qd_txq qd_txq_order_chk #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+    .WIDTH  (WIDTH),
+    .FIT_W  (FIT_W),
+    .DEPTH  (DEPTH),
+    .PATCH_W(PATCH_W)
 ) u_qd_txq_order_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .flush    (flush),
-    .in_valid (in_valid),
-    .in_ready (in_ready),
-    .in_data  (in_data),
-    .out_valid(out_valid),
-    .out_data (out_data),
-    .out_pop  (out_pop),
-    .out_drop (out_drop),
-    .count    (count)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .flush           (flush),
+    .in_valid        (in_valid),
+    .in_ready        (in_ready),
+    .in_data         (in_data),
+    .in_fit          (in_fit),
+    .in_refuse       (in_refuse),
+    .late_refuse     (late_refuse),
+    .late_patch_valid(late_patch_valid),
+    .late_patch      (late_patch),
+    .out_valid       (out_valid),
+    .out_fit         (out_fit),
+    .out_data        (out_data),
+    .out_pop         (out_pop),
+    .count           (count)
 );

@@ -88,17 +88,20 @@ bind qd_ram_1p_copy qd_ram_1p_copy_chk #(
 
 bind qd_txq qd_txq_chk #(
     .WIDTH   (WIDTH),
+    .FIT_W   (FIT_W),
     .DEPTH   (DEPTH),
     .IN_LANES(IN_LANES)
 ) u_qd_txq_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .flush    (flush),
-    .in_valid (in_valid),
-    .in_ready (in_ready),
-    .out_valid(out_valid),
-    .out_data (out_data),
-    .out_pop  (out_pop),
-    .out_drop (out_drop),
-    .count    (count)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .flush           (flush),
+    .in_valid        (in_valid),
+    .in_ready        (in_ready),
+    .late_refuse     (late_refuse),
+    .late_patch_valid(late_patch_valid),
+    .out_valid       (out_valid),
+    .out_fit         (out_fit),
+    .out_data        (out_data),
+    .out_pop         (out_pop),
+    .count           (count)
 );

@@ -2,6 +2,7 @@
 
 module qd_txq_chk #(
     parameter int unsigned WIDTH = 8,
+    parameter int unsigned FIT_W = 2,
     parameter int unsigned DEPTH = 4,
     parameter int unsigned IN_LANES = 2,
     localparam int unsigned COUNT_W = unsigned'($clog2(DEPTH + 1))
@@ -11,20 +12,26 @@ module qd_txq_chk #(
     input logic                          flush,
     input logic [        1:0]            in_valid,
     input logic                          in_ready,
-    input logic [        1:0]            out_valid,
+    input logic [        1:0]            late_refuse,
+    input logic [        1:0]            late_patch_valid,
+    input logic [        3:0]            out_valid,
+    input logic [        3:0][FIT_W-1:0] out_fit,
     input logic [        1:0][WIDTH-1:0] out_data,
     input logic [        1:0]            out_pop,
-    input logic                          out_drop,
     input logic [COUNT_W-1:0]            count
 );
 
-  localparam int unsigned WIDE = COUNT_W + 2;
+  localparam int unsigned WIDE = COUNT_W + 3;
 
   logic            armed;
   logic            flush_late;
+  logic [     1:0] push;
   logic [     1:0] pop_live;
-  logic [WIDE-1:0] shown;
+  logic [WIDE-1:0] popped;
+  logic            drop;
   logic [WIDE-1:0] count_next;
+  logic [     1:0] head_valid;
+  logic            head_held;
 
   // Wait for the first edge, which applies a reset held from time zero
   initial armed = 1'b0;
@@ -38,11 +45,17 @@ module qd_txq_chk #(
     end
   end
 
-  // Pops after a flush take nothing, and the heads are shown behind the pops
+  assign push[0] = in_valid[0] && in_ready;
+  assign push[1] = in_valid[1] && push[0];
+
+  // Pops after a flush take nothing. Behind the pop the heads are the next two places, and a held entry there
+  // that is not shown is refused and leaves with the pop.
   assign pop_live = flush_late ? 2'b00 : out_pop;
-  assign shown = WIDE'(pop_live[0]) + WIDE'(pop_live[1]);
-  assign count_next = WIDE'(count) + WIDE'(in_ready && in_valid[0]) + WIDE'(in_ready && in_valid[1]) -
-      shown - WIDE'(out_drop);
+  assign popped = WIDE'(pop_live[0]) + WIDE'(pop_live[1]);
+  assign head_valid = {out_valid[2'(popped+1)], out_valid[2'(popped)]};
+  assign head_held = WIDE'(count) > popped;
+  assign drop = head_held && !head_valid[0];
+  assign count_next = WIDE'(count) + WIDE'(push[0]) + WIDE'(push[1]) - popped - WIDE'(drop);
 
   // Closed while in reset
   a_reset_closed :
@@ -55,16 +68,18 @@ module qd_txq_chk #(
   a_pop_lane1 :
   assert property (@(posedge clk) disable iff (!rst_n) out_pop[1] |-> out_pop[0]);
 
-  a_out_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid[1] |-> out_valid[0]);
+  // A pop takes the heads shown behind the pop of the cycle before, and none after a flush
+  a_pop_shown :
+  assert property (@(posedge clk) disable iff (!rst_n) !flush ##1 1'b1 |-> (out_pop & ~$past(head_valid)) == '0);
 
-  // A pop takes lanes shown valid in the cycle before
-  a_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 (out_pop & ~$past(out_valid)) == '0);
+  // Late refusals and patches name lanes pushed in the cycle before
+  for (genvar lane = 0; lane < 2; lane++) begin : g_late
+    a_late_refuse_pushed :
+    assert property (@(posedge clk) disable iff (!rst_n) late_refuse[lane] |-> $past(push[lane]));
 
-  // A drop takes the head shown, behind at most one pop
-  a_drop_head :
-  assert property (@(posedge clk) disable iff (!rst_n) out_drop |-> out_valid[0] && !out_pop[1]);
+    a_late_patch_pushed :
+    assert property (@(posedge clk) disable iff (!rst_n) late_patch_valid[lane] |-> $past(push[lane]));
+  end
 
   // Occupancy
   a_count_bound :
@@ -74,11 +89,12 @@ module qd_txq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> count <= COUNT_W'(DEPTH - IN_LANES));
 
   a_pop_held :
-  assert property (@(posedge clk) disable iff (!rst_n) WIDE'(count) >= shown);
+  assert property (@(posedge clk) disable iff (!rst_n) WIDE'(count) >= popped);
 
-  a_valid_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid == {WIDE'(count) > shown + WIDE'(1'b1), WIDE'(count) > shown});
+  for (genvar view = 0; view < 4; view++) begin : g_view
+    a_valid_held :
+    assert property (@(posedge clk) disable iff (!rst_n) out_valid[view] |-> 32'(count) > view);
+  end
 
   a_count_step :
   assert property (@(posedge clk) disable iff (!rst_n) !flush |=> WIDE'(count) == $past(count_next));
@@ -86,17 +102,37 @@ module qd_txq_chk #(
   a_flush_empties :
   assert property (@(posedge clk) disable iff (!rst_n) flush |=> count == '0 && out_valid == '0);
 
-  // A head that is not taken stays, and the next one moves up behind a single take
-  a_head_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid[0] && !out_drop && !flush ##1 !out_pop[0] |-> out_valid[0] && out_data[0] == $past(
-      out_data[0]
-  ));
+  // A shown entry that is not popped stays where it is, and the one behind a pop moves up to the head
+  for (genvar view = 0; view < 4; view++) begin : g_stay
+    a_view_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_valid[0] && out_valid[view] && pop_live == '0 && !flush |=>
+        out_valid[view] && out_fit[view] == $past(
+        out_fit[view]
+    ));
+
+    if (view < 2) begin : g_data
+      a_data_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          out_valid[0] && out_valid[view] && pop_live == '0 && !flush |=>
+          $past(
+          late_patch_valid
+      ) != '0 || out_data[view] == $past(
+          out_data[view]
+      ));
+    end
+  end
 
   a_next_moves_up :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid[1] && !out_drop && !flush ##1 out_pop == 2'b01 |-> out_valid[0] && out_data[0] == $past(
-      out_data[1]
+      out_valid[1] && pop_live == 2'b01 && !flush |=> out_valid[0] && out_fit[0] == $past(
+      out_fit[1]
+  ));
+
+  a_third_moves_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid[2] && pop_live == 2'b11 && !flush |=> out_valid[0] && out_fit[0] == $past(
+      out_fit[2]
   ));
 
 endmodule

@@ -2,7 +2,7 @@
 
 module qd_prim_tb;
 
-  localparam int unsigned CASES = 32;
+  localparam int unsigned CASES = 33;
 
   logic [CASES-1:0] done;
   int unsigned passed[CASES];
@@ -74,7 +74,7 @@ module qd_prim_tb;
       .WIDTH      (160),
       .DEPTH      (64),
       .EXPECT_ROWS(1),
-      .SEED        (32)
+      .SEED       (32)
   ) u_rqueue_64x64 (
       .done  (done[6]),
       .passed(passed[6]),
@@ -86,7 +86,7 @@ module qd_prim_tb;
       .WIDTH      (100),
       .DEPTH      (256),
       .EXPECT_ROWS(2),
-      .SEED        (33)
+      .SEED       (33)
   ) u_rqueue_two_rows (
       .done  (done[7]),
       .passed(passed[7]),
@@ -180,7 +180,7 @@ module qd_prim_tb;
       .DEPTH      (128),
       .WIDTH      (100),
       .EXPECT_ROWS(2),
-      .SEED        (47)
+      .SEED       (47)
   ) u_1r1w_two_rows (
       .done  (done[14]),
       .passed(passed[14]),
@@ -192,7 +192,7 @@ module qd_prim_tb;
       .DEPTH      (64),
       .WIDTH      (100),
       .EXPECT_ROWS(1),
-      .SEED        (48)
+      .SEED       (48)
   ) u_1r1w_64x64 (
       .done  (done[15]),
       .passed(passed[15]),
@@ -204,7 +204,7 @@ module qd_prim_tb;
       .DEPTH      (300),
       .WIDTH      (70),
       .EXPECT_ROWS(5),
-      .SEED        (49)
+      .SEED       (49)
   ) u_1r1w_rows (
       .done  (done[16]),
       .passed(passed[16]),
@@ -354,9 +354,10 @@ module qd_prim_tb;
   );
 
   qd_txq_tb_case #(
-      .WIDTH(600),
-      .DEPTH(6),
-      .SEED (62)
+      .WIDTH  (600),
+      .DEPTH  (6),
+      .PATCH_W(20),
+      .SEED   (62)
   ) u_txq_d6 (
       .done  (done[30]),
       .passed(passed[30]),
@@ -372,6 +373,17 @@ module qd_prim_tb;
       .done  (done[31]),
       .passed(passed[31]),
       .failed(failed[31])
+  );
+
+  qd_txq_tb_case #(
+      .WIDTH  (40),
+      .DEPTH  (5),
+      .PATCH_W(8),
+      .SEED   (64)
+  ) u_txq_d5_patch (
+      .done  (done[32]),
+      .passed(passed[32]),
+      .failed(failed[32])
   );
 
   initial begin
