@@ -14,13 +14,17 @@ module qd_strm_chk
     input logic              abort_now,
 
     // Packer
-    input logic      [1:0] st_pk_valid,
-    input qd_txmsg_t [1:0] st_pk_msg,
-    input logic      [1:0] pk_st_pop,
-    input logic            lsm_st_link_reset
+    input logic      [FIT_VIEWS-1:0] st_pk_valid,
+    input qd_txfit_t [FIT_VIEWS-1:0] st_pk_fit,
+    input qd_txmsg_t [          1:0] st_pk_msg,
+    input logic      [          1:0] pk_st_pop,
+    input logic                      lsm_st_link_reset
 );
 
-  logic armed;
+  logic       armed;
+  logic       link_reset_late;
+  logic [1:0] pop_live;
+  logic [1:0] head_valid;
 
   // Wait for the first edge, which applies a reset held from time zero
   initial armed = 1'b0;
@@ -32,8 +36,7 @@ module qd_strm_chk
 
   // Output held until taken
   a_out_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) st_out_valid && !st_out_ready |=>
-      st_out_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) st_out_valid && !st_out_ready |=> st_out_valid && $stable(
       {st_out_data, st_out_last, st_out_bytes}
   ));
 
@@ -49,19 +52,45 @@ module qd_strm_chk
   assert property (@(posedge clk) disable iff (!rst_n) abort_now |->
       st_out_valid && st_out_last && st_out_bytes == '0 && st_out_data == '0);
 
-  // The packer pops a cycle after its take the lanes shown then, and a head not taken stays
-  a_pk_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n) st_pk_valid[1] |-> st_pk_valid[0]);
+  // Follow the packer's heads: behind a pop of n lanes they are entries n and n + 1. A pop after a link reset
+  // takes nothing.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_reset_late <= 1'b0;
+    end else begin
+      link_reset_late <= lsm_st_link_reset;
+    end
+  end
+
+  assign pop_live   = link_reset_late ? 2'b00 : pk_st_pop;
+  assign head_valid = pop_live[1] ? st_pk_valid[3:2] : pop_live[0] ? st_pk_valid[2:1] : st_pk_valid[1:0];
+
+  // The stream refuses nothing, so the shown entries are the oldest ones
+  for (genvar view = 1; view < FIT_VIEWS; view++) begin : g_view
+    a_pk_views :
+    assert property (@(posedge clk) disable iff (!rst_n) st_pk_valid[view] |-> st_pk_valid[view-1]);
+
+    a_pk_fit :
+    assert property (@(posedge clk) disable iff (!rst_n) st_pk_valid[view] |-> st_pk_fit[view] ==
+    '{line: 1'b1, ext: 1'b0}
+    );
+  end
 
   a_pop_lanes :
   assert property (@(posedge clk) disable iff (!rst_n) pk_st_pop[1] |-> pk_st_pop[0]);
 
-  a_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 (pk_st_pop & ~$past(st_pk_valid)) == '0);
+  // A pop takes heads shown in the cycle before, and a head not taken stays
+  a_pop_shown :
+  assert property (@(posedge clk) disable iff (!rst_n) !lsm_st_link_reset ##1 1'b1 |-> (pk_st_pop & ~$past(
+      head_valid
+  )) == '0);
 
   a_head_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      st_pk_valid[0] && !lsm_st_link_reset ##1 !pk_st_pop[0] |-> st_pk_valid[0] && st_pk_msg[0] == $past(
+      st_pk_valid[0] && pop_live == '0 && !lsm_st_link_reset |=>
+      st_pk_valid[0] && st_pk_fit[0] == $past(
+      st_pk_fit[0]
+  ) && st_pk_msg[0] == $past(
       st_pk_msg[0]
   ));
 

@@ -21,9 +21,10 @@ module qd_strm
     output logic [       6:0] st_out_bytes,
 
     // Packer
-    output logic      [1:0] st_pk_valid,
-    output qd_txmsg_t [1:0] st_pk_msg,
-    input  logic      [1:0] pk_st_pop,
+    output logic      [FIT_VIEWS-1:0] st_pk_valid,
+    output qd_txfit_t [FIT_VIEWS-1:0] st_pk_fit,
+    output qd_txmsg_t [          1:0] st_pk_msg,
+    input  logic      [          1:0] pk_st_pop,
 
     // Unpacker, S_DAT pool only
     input logic      [1:0] up_st_valid,
@@ -54,13 +55,14 @@ module qd_strm
   } qd_st_beat_t;
 
   localparam int unsigned BEAT_W = $bits(qd_st_beat_t);
+  localparam int unsigned FIT_W = $bits(qd_txfit_t);
+  localparam qd_txfit_t BEAT_FIT = '{line: 1'b1, ext: 1'b0};
 
   // Input
   logic                                 in_take;
   logic                                 in_mid_q;
   logic                                 in_drop_q;
   qd_st_beat_t                          in_beat;
-  logic        [       1:0]             txq_out_valid;
   logic        [       1:0][BEAT_W-1:0] txq_out_data;
 
   // Output
@@ -86,8 +88,7 @@ module qd_strm
   assign in_take = st_in_valid && st_in_ready;
   assign in_beat.cut = 1'b0;
   assign in_beat.last = st_in_last;
-  assign in_beat.bytes = (st_in_last && st_in_bytes != '0 && st_in_bytes <= FULL_BEAT) ? st_in_bytes :
-      FULL_BEAT;
+  assign in_beat.bytes = (st_in_last && st_in_bytes != '0 && st_in_bytes <= FULL_BEAT) ? st_in_bytes : FULL_BEAT;
   assign in_beat.data = st_in_data;
 
   // Drop the rest of a packet that a link reset cut
@@ -107,32 +108,36 @@ module qd_strm
     end
   end
 
-  // The packer pops from a register what it took in the previous cycle, and the queue shows its heads behind
-  // that pop
+  // The queue shows the packer its entries before the registered pop, from flops
   qd_txq #(
       .WIDTH   (BEAT_W),
+      .FIT_W   (FIT_W),
       .DEPTH   (TX_DEPTH),
       .IN_LANES(1)
   ) u_txq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (lsm_st_link_reset),
-      .in_valid ({1'b0, in_take && !in_drop_q}),
-      .in_ready (st_in_ready),
-      .in_data  ({in_beat, in_beat}),
-      .out_valid(txq_out_valid),
-      .out_data (txq_out_data),
-      .out_pop  (pk_st_pop),
-      .out_drop (1'b0),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (lsm_st_link_reset),
+      .in_valid        ({1'b0, in_take && !in_drop_q}),
+      .in_ready        (st_in_ready),
+      .in_data         ({in_beat, in_beat}),
+      .in_fit          ({BEAT_FIT, BEAT_FIT}),
+      .in_refuse       (2'b00),
+      .late_refuse     (2'b00),
+      .late_patch_valid(2'b00),
+      .late_patch      ('0),
+      .out_valid       (st_pk_valid),
+      .out_fit         (st_pk_fit),
+      .out_data        (txq_out_data),
+      .out_pop         (pk_st_pop),
       // The queue occupancy is not needed here
       /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
+      .count           ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Queue heads for the packer
+  // Turn the head payload into packer messages
   always_comb begin
-    st_pk_valid = txq_out_valid;
     for (int unsigned lane = 0; lane < 2; lane++) begin
       /* verilator lint_off UNUSEDSIGNAL */
       // The cut flag is used on the receive side only
@@ -195,9 +200,9 @@ module qd_strm
 
   // A packet cut by a link reset is ended before the first beat pushed after it, or at once when the queue
   // runs empty first, so that every cut is ended however many come before the output drains.
-  assign rxq_empty = !rxq_out_valid[0] && (rxq_free == FREE_W'(RX_DEPTH));
-  assign out_beat = qd_st_beat_t'(rxq_out_data[0]);
-  assign abort_now = (rxq_out_valid[0] && out_beat.cut && !cut_done_q) || (cut_pending_q && rxq_empty);
+  assign rxq_empty  = !rxq_out_valid[0] && (rxq_free == FREE_W'(RX_DEPTH));
+  assign out_beat   = qd_st_beat_t'(rxq_out_data[0]);
+  assign abort_now  = (rxq_out_valid[0] && out_beat.cut && !cut_done_q) || (cut_pending_q && rxq_empty);
   assign abort_take = abort_now && st_out_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin

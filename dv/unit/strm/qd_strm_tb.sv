@@ -24,19 +24,20 @@ module qd_strm_tb
   localparam int unsigned DELAY = 10;
   localparam int unsigned CREDITS = 256;
 
-  logic      [      1:0] st_pk_valid;
-  qd_txmsg_t [      1:0] st_pk_msg;
-  logic      [      1:0] pk_st_pop;
-  logic      [      1:0] up_st_valid;
-  qd_rxent_t [      1:0] up_st_ent;
-  logic      [      1:0] st_crd_free;
-  logic      [CRD_W-1:0] st_crd_avail;
-  logic      [CRD_W-1:0] credit_q;
-  logic                  reinit_q;
-  logic      [DELAY-1:0] line_valid_q;
-  qd_txmsg_t [DELAY-1:0] line_msg_q;
-  logic      [     15:0] lfsr_q;
-  logic                  send;
+  logic      [FIT_VIEWS-1:0] st_pk_valid;
+  qd_txfit_t [FIT_VIEWS-1:0] st_pk_fit;
+  qd_txmsg_t [          1:0] st_pk_msg;
+  logic      [          1:0] pk_st_pop;
+  logic      [          1:0] up_st_valid;
+  qd_rxent_t [          1:0] up_st_ent;
+  logic      [          1:0] st_crd_free;
+  logic      [    CRD_W-1:0] st_crd_avail;
+  logic      [    CRD_W-1:0] credit_q;
+  logic                      reinit_q;
+  logic      [    DELAY-1:0] line_valid_q;
+  qd_txmsg_t [    DELAY-1:0] line_msg_q;
+  logic      [         15:0] lfsr_q;
+  logic                      send;
 
   qd_strm u_strm (
       .clk              (clk),
@@ -52,6 +53,7 @@ module qd_strm_tb
       .st_out_last      (st_out_last),
       .st_out_bytes     (st_out_bytes),
       .st_pk_valid      (st_pk_valid),
+      .st_pk_fit        (st_pk_fit),
       .st_pk_msg        (st_pk_msg),
       .pk_st_pop        (pk_st_pop),
       .up_st_valid      (up_st_valid),
@@ -62,9 +64,10 @@ module qd_strm_tb
       .lsm_st_link_reset(link_reset)
   );
 
-  // Send lane 0 with a chance when a credit is left
-  assign send = st_pk_valid[0] && (lfsr_q[7:0] < link_send_chance) && (credit_q != '0) && !link_reset &&
-      !reinit_q;
+  // Send the head behind the last take with a chance when a credit is left. The packer's pop register holds the
+  // last take, and the head behind a pop of one lane is the second entry shown.
+  assign send = (pk_st_pop[0] ? st_pk_valid[1] : st_pk_valid[0]) && (lfsr_q[7:0] < link_send_chance) &&
+      (credit_q != '0) && !link_reset && !reinit_q;
 
   // Pop in the next cycle what was sent, as the packer does from its register
   always_ff @(posedge clk or negedge rst_n) begin
@@ -90,7 +93,7 @@ module qd_strm_tb
       reinit_q     <= 1'b0;
     end else begin
       lfsr_q       <= {lfsr_q[14:0], lfsr_q[15] ^ lfsr_q[13] ^ lfsr_q[12] ^ lfsr_q[10]};
-      line_valid_q <= link_reset ? '0 : {line_valid_q[DELAY-2:0], send};
+      line_valid_q <= link_reset ? '0 : {line_valid_q[DELAY-2:0], pk_st_pop[0]};
       reinit_q     <= link_reset;
       if (reinit_q) begin
         credit_q <= st_crd_avail;
@@ -100,6 +103,7 @@ module qd_strm_tb
     end
   end
 
+  // Read the payload of a take in the next cycle, as the oldest entry before its pop
   always_ff @(posedge clk) begin
     line_msg_q <= {line_msg_q[DELAY-2:0], st_pk_msg[0]};
   end
