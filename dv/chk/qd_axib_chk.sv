@@ -71,12 +71,16 @@ module qd_axib_chk
     input logic       lsm_ax_link_reset,
 
     // Packer
-    input logic      [A_SRCS-1:0][1:0] ax_pk_valid,
-    input qd_txmsg_t [A_SRCS-1:0][1:0] ax_pk_msg,
-    input logic      [A_SRCS-1:0][1:0] pk_ax_pop
+    input logic      [A_SRCS-1:0][FIT_VIEWS-1:0] ax_pk_valid,
+    input qd_txfit_t [A_SRCS-1:0][FIT_VIEWS-1:0] ax_pk_fit,
+    input qd_txmsg_t [A_SRCS-1:0][          1:0] ax_pk_msg,
+    input logic      [A_SRCS-1:0][          1:0] pk_ax_pop
 );
 
-  logic armed;
+  logic                   armed;
+  logic                   link_reset_late;
+  logic [A_SRCS-1:0][1:0] pop_live;
+  logic [A_SRCS-1:0][1:0] head_valid;
 
   // Wait for the first edge, which applies a reset held from time zero
   initial armed = 1'b0;
@@ -90,15 +94,14 @@ module qd_axib_chk
 
   // Outputs held until taken
   `QD_AXIB_HOLD(a_s_b, s_axi_bvalid, s_axi_bready, {s_axi_bid, s_axi_bresp})
-  `QD_AXIB_HOLD(a_s_r, s_axi_rvalid, s_axi_rready, {
-                s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast})
-  `QD_AXIB_HOLD(a_m_aw, m_axi_awvalid, m_axi_awready, {
-                m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awlock,
-                m_axi_awcache, m_axi_awprot, m_axi_awqos, m_axi_awregion})
+  `QD_AXIB_HOLD(a_s_r, s_axi_rvalid, s_axi_rready, {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast})
+  `QD_AXIB_HOLD(a_m_aw, m_axi_awvalid, m_axi_awready, {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize,
+                                                       m_axi_awburst, m_axi_awlock, m_axi_awcache, m_axi_awprot,
+                                                       m_axi_awqos, m_axi_awregion})
   `QD_AXIB_HOLD(a_m_w, m_axi_wvalid, m_axi_wready, {m_axi_wdata, m_axi_wstrb, m_axi_wlast})
-  `QD_AXIB_HOLD(a_m_ar, m_axi_arvalid, m_axi_arready, {
-                m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arlock,
-                m_axi_arcache, m_axi_arprot, m_axi_arqos, m_axi_arregion})
+  `QD_AXIB_HOLD(a_m_ar, m_axi_arvalid, m_axi_arready, {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize,
+                                                       m_axi_arburst, m_axi_arlock, m_axi_arcache, m_axi_arprot,
+                                                       m_axi_arqos, m_axi_arregion})
 
   // Both forms of the AXI line request fit their slot and tag
   initial begin
@@ -106,8 +109,8 @@ module qd_axib_chk
   end
 
   // Every manager transaction stays inside one line and is a legal burst
-  function automatic logic in_line(logic [ADDR_W-1:0] addr, logic [LEN_W-1:0] len,
-                                   logic [SIZE_W-1:0] size, logic [1:0] burst);
+  function automatic logic in_line(logic [ADDR_W-1:0] addr, logic [LEN_W-1:0] len, logic [SIZE_W-1:0] size,
+                                   logic [1:0] burst);
     logic [15:0] bytes;
     logic [15:0] first;
     logic [PAGE_W-1:0] align;
@@ -149,21 +152,51 @@ module qd_axib_chk
   a_txq_dat_lanes :
   assert property (@(posedge clk) disable iff (!rst_n) mgr_txq_dat_valid[1] |-> mgr_txq_dat_valid[0]);
 
-  // The packer pops a cycle after its take the lanes shown then, and a head not taken stays
+  // Follow the packer's heads: behind a pop of n lanes they are entries n and n + 1. A pop after a link reset
+  // takes nothing.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_reset_late <= 1'b0;
+    end else begin
+      link_reset_late <= lsm_ax_link_reset;
+    end
+  end
+
   for (genvar src = 0; src < A_SRCS; src++) begin : g_src
-    a_pk_lanes :
-    assert property (@(posedge clk) disable iff (!rst_n) ax_pk_valid[src][1] |-> ax_pk_valid[src][0]);
+    assign pop_live[src] = link_reset_late ? 2'b00 : pk_ax_pop[src];
+    assign head_valid[src] = pop_live[src][1] ? ax_pk_valid[src][3:2] :
+        pop_live[src][0] ? ax_pk_valid[src][2:1] : ax_pk_valid[src][1:0];
+
+    // The AXI queues refuse nothing, so the shown entries are the oldest ones
+    for (genvar view = 1; view < FIT_VIEWS; view++) begin : g_view
+      a_pk_views :
+      assert property (@(posedge clk) disable iff (!rst_n) ax_pk_valid[src][view] |-> ax_pk_valid[src][view-1]);
+    end
+
+    // The fit fields agree with the payload of the same entry
+    for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+      a_pk_fit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ax_pk_valid[src][lane] |->
+          ax_pk_fit[src][lane].line == ax_pk_msg[src][lane].line &&
+          ax_pk_fit[src][lane].ext == ax_pk_msg[src][lane].ext);
+    end
 
     a_pop_lanes :
     assert property (@(posedge clk) disable iff (!rst_n) pk_ax_pop[src][1] |-> pk_ax_pop[src][0]);
 
-    a_pop_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) ##1 (pk_ax_pop[src] & ~$past(ax_pk_valid[src])) == '0);
+    // A pop takes heads shown in the cycle before, and a head not taken stays
+    a_pop_shown :
+    assert property (@(posedge clk) disable iff (!rst_n) !lsm_ax_link_reset ##1 1'b1 |-> (pk_ax_pop[src] & ~$past(
+        head_valid[src]
+    )) == '0);
 
     a_head_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ax_pk_valid[src][0] && !lsm_ax_link_reset ##1 !pk_ax_pop[src][0] |->
-        ax_pk_valid[src][0] && ax_pk_msg[src][0] == $past(
+        ax_pk_valid[src][0] && pop_live[src] == '0 && !lsm_ax_link_reset |=>
+        ax_pk_valid[src][0] && ax_pk_fit[src][0] == $past(
+        ax_pk_fit[src][0]
+    ) && ax_pk_msg[src][0] == $past(
         ax_pk_msg[src][0]
     ));
   end

@@ -90,9 +90,10 @@ module qd_axib
     input  logic                  m_axi_rlast,
 
     // Packer
-    output logic      [A_SRCS-1:0][1:0] ax_pk_valid,
-    output qd_txmsg_t [A_SRCS-1:0][1:0] ax_pk_msg,
-    input  logic      [A_SRCS-1:0][1:0] pk_ax_pop,
+    output logic      [A_SRCS-1:0][FIT_VIEWS-1:0] ax_pk_valid,
+    output qd_txfit_t [A_SRCS-1:0][FIT_VIEWS-1:0] ax_pk_fit,
+    output qd_txmsg_t [A_SRCS-1:0][          1:0] ax_pk_msg,
+    input  logic      [A_SRCS-1:0][          1:0] pk_ax_pop,
 
     // Unpacker
     /* verilator lint_off UNUSEDSIGNAL */
@@ -116,6 +117,9 @@ module qd_axib
   localparam int unsigned RSP_W = $bits(qd_ax_rsp_t);
   localparam int unsigned WLINE_W = $bits(qd_ax_wline_t);
   localparam int unsigned DAT_W = $bits(qd_ax_dat_t);
+  localparam int unsigned FIT_W = $bits(qd_txfit_t);
+  localparam qd_txfit_t RSP_FIT = '{line: 1'b0, ext: 1'b0};
+  localparam qd_txfit_t DAT_FIT = '{line: 1'b1, ext: 1'b0};
   localparam int unsigned RX_FREE_W = $clog2(RX_DEPTH + 1);
   localparam int unsigned TX_LINE_CNT_W = $clog2(TX_LINE_DEPTH + 1);
   localparam logic [RX_FREE_W-1:0] RX_EMPTY = RX_FREE_W'(RX_DEPTH);
@@ -147,20 +151,18 @@ module qd_axib
   logic        [              1:0]              txq_req_in_valid;
   logic        [              1:0][TXREQ_W-1:0] txq_req_in_data;
   logic                                         txq_req_ready;
-  logic        [              1:0]              txq_req_out_valid;
+  qd_txfit_t   [              1:0]              txq_req_in_fit;
   logic        [              1:0][TXREQ_W-1:0] txq_req_out_data;
 
   // Manager to the response queues
   logic                                         mgr_txq_rsp_valid;
   qd_ax_rsp_t                                   mgr_txq_rsp;
   logic                                         txq_rsp_ready;
-  logic        [              1:0]              txq_rsp_out_valid;
   logic        [              1:0][  RSP_W-1:0] txq_rsp_out_data;
   logic        [              1:0]              mgr_txq_dat_valid;
   qd_ax_dat_t  [              1:0]              mgr_txq_dat;
   logic                                         txq_dat_ready;
   logic        [TX_LINE_CNT_W-1:0]              txq_dat_count;
-  logic        [              1:0]              txq_dat_out_valid;
   logic        [              1:0][  DAT_W-1:0] txq_dat_out_data;
 
   // Receive queues. Each is read one entry a cycle, so lane 1 of its head is not used.
@@ -375,72 +377,88 @@ module qd_axib
   assign txq_req_in_valid   = {rd_txq_valid && wr_txq_valid, rd_txq_valid || wr_txq_valid};
   assign txq_req_in_data[0] = wr_txq_valid ? lreq_encode(wr_lreq) : lreq_encode(rd_lreq);
   assign txq_req_in_data[1] = lreq_encode(rd_lreq);
+  assign txq_req_in_fit[0]  = '{line: wr_txq_valid, ext: 1'b0};
+  assign txq_req_in_fit[1]  = '{line: 1'b0, ext: 1'b0};
 
-  // The packer pops from a register what it took in the previous cycle, and each queue shows its heads behind
-  // that pop
+  // The queues show the packer their entries before the registered pop, from flops
   qd_txq #(
       .WIDTH(TXREQ_W),
+      .FIT_W(FIT_W),
       .DEPTH(TX_LINE_DEPTH)
   ) u_txq_req (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (lsm_ax_link_reset),
-      .in_valid (txq_req_in_valid),
-      .in_ready (txq_req_ready),
-      .in_data  (txq_req_in_data),
-      .out_valid(txq_req_out_valid),
-      .out_data (txq_req_out_data),
-      .out_pop  (pk_ax_pop[A_REQ]),
-      .out_drop (1'b0),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (lsm_ax_link_reset),
+      .in_valid        (txq_req_in_valid),
+      .in_ready        (txq_req_ready),
+      .in_data         (txq_req_in_data),
+      .in_fit          (txq_req_in_fit),
+      .in_refuse       (2'b00),
+      .late_refuse     (2'b00),
+      .late_patch_valid(2'b00),
+      .late_patch      ('0),
+      .out_valid       (ax_pk_valid[A_REQ]),
+      .out_fit         (ax_pk_fit[A_REQ]),
+      .out_data        (txq_req_out_data),
+      .out_pop         (pk_ax_pop[A_REQ]),
       // The queue occupancy is not needed here
       /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
+      .count           ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
   qd_txq #(
       .WIDTH   (RSP_W),
+      .FIT_W   (FIT_W),
       .DEPTH   (TX_RSP_DEPTH),
       .IN_LANES(1)
   ) u_txq_rsp (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (lsm_ax_link_reset),
-      .in_valid ({1'b0, mgr_txq_rsp_valid}),
-      .in_ready (txq_rsp_ready),
-      .in_data  ({mgr_txq_rsp, mgr_txq_rsp}),
-      .out_valid(txq_rsp_out_valid),
-      .out_data (txq_rsp_out_data),
-      .out_pop  (pk_ax_pop[A_RSP]),
-      .out_drop (1'b0),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (lsm_ax_link_reset),
+      .in_valid        ({1'b0, mgr_txq_rsp_valid}),
+      .in_ready        (txq_rsp_ready),
+      .in_data         ({mgr_txq_rsp, mgr_txq_rsp}),
+      .in_fit          ({RSP_FIT, RSP_FIT}),
+      .in_refuse       (2'b00),
+      .late_refuse     (2'b00),
+      .late_patch_valid(2'b00),
+      .late_patch      ('0),
+      .out_valid       (ax_pk_valid[A_RSP]),
+      .out_fit         (ax_pk_fit[A_RSP]),
+      .out_data        (txq_rsp_out_data),
+      .out_pop         (pk_ax_pop[A_RSP]),
       // The queue occupancy is not needed here
       /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
+      .count           ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
   qd_txq #(
       .WIDTH(DAT_W),
+      .FIT_W(FIT_W),
       .DEPTH(TX_LINE_DEPTH)
   ) u_txq_dat (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (lsm_ax_link_reset),
-      .in_valid (mgr_txq_dat_valid),
-      .in_ready (txq_dat_ready),
-      .in_data  (mgr_txq_dat),
-      .out_valid(txq_dat_out_valid),
-      .out_data (txq_dat_out_data),
-      .out_pop  (pk_ax_pop[A_DAT]),
-      .out_drop (1'b0),
-      .count    (txq_dat_count)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (lsm_ax_link_reset),
+      .in_valid        (mgr_txq_dat_valid),
+      .in_ready        (txq_dat_ready),
+      .in_data         (mgr_txq_dat),
+      .in_fit          ({DAT_FIT, DAT_FIT}),
+      .in_refuse       (2'b00),
+      .late_refuse     (2'b00),
+      .late_patch_valid(2'b00),
+      .late_patch      ('0),
+      .out_valid       (ax_pk_valid[A_DAT]),
+      .out_fit         (ax_pk_fit[A_DAT]),
+      .out_data        (txq_dat_out_data),
+      .out_pop         (pk_ax_pop[A_DAT]),
+      .count           (txq_dat_count)
   );
 
-  // Queue heads for the packer
+  // Turn the head payload into packer messages
   always_comb begin
-    ax_pk_valid[A_REQ] = txq_req_out_valid;
-    ax_pk_valid[A_RSP] = txq_rsp_out_valid;
-    ax_pk_valid[A_DAT] = txq_dat_out_valid;
     for (int unsigned lane = 0; lane < 2; lane++) begin
       qd_ax_txreq_t   req;
       qd_ax_rsp_t     rsp;
@@ -605,7 +623,6 @@ module qd_axib
     ax_crd_avail[POOL_A_DAT] = CRD_W'(rxq_dat_free);
   end
 
-  assign ax_lsm_overflow = rxq_req_overflow || rxq_wd_overflow || rxq_rsp_overflow ||
-      rxq_dat_overflow;
+  assign ax_lsm_overflow = rxq_req_overflow || rxq_wd_overflow || rxq_rsp_overflow || rxq_dat_overflow;
 
 endmodule

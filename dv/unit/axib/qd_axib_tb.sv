@@ -104,7 +104,8 @@ module qd_axib_tb
   localparam int unsigned CREDITS = 128;
   localparam int unsigned CRD_CNT_W = 9;
 
-  logic      [    A_SRCS-1:0][          1:0] ax_pk_valid;
+  logic      [    A_SRCS-1:0][FIT_VIEWS-1:0] ax_pk_valid;
+  qd_txfit_t [    A_SRCS-1:0][FIT_VIEWS-1:0] ax_pk_fit;
   qd_txmsg_t [    A_SRCS-1:0][          1:0] ax_pk_msg;
   logic      [    A_SRCS-1:0][          1:0] pk_ax_pop;
   logic      [     POOLS-1:0][          1:0] up_rx_valid;
@@ -123,6 +124,7 @@ module qd_axib_tb
   qd_txmsg_t                                 wd_msg_q;
   logic      [          31:0]                lfsr_q;
   logic      [    A_SRCS-1:0]                send;
+  qd_txfit_t [    A_SRCS-1:0]                head_fit;
   logic      [LINK_POOLS-1:0]                debit;
   logic                                      wd_late;
   logic                                      new_line;
@@ -209,6 +211,7 @@ module qd_axib_tb
       .m_axi_rresp      (m_axi_rresp),
       .m_axi_rlast      (m_axi_rlast),
       .ax_pk_valid      (ax_pk_valid),
+      .ax_pk_fit        (ax_pk_fit),
       .ax_pk_msg        (ax_pk_msg),
       .pk_ax_pop        (pk_ax_pop),
       .up_rx_valid      (up_rx_valid),
@@ -219,22 +222,24 @@ module qd_axib_tb
       .lsm_ax_link_reset(link_reset)
   );
 
-  // Send each source's head with a chance, when its pools have credit
+  // Send each source's head with a chance, when its pools have credit. The head behind the last take, which the
+  // pop register holds, is the second entry shown after a take and the first otherwise.
   always_comb begin
     logic [7:0] roll;
     debit = '0;
     for (int unsigned src = 0; src < A_SRCS; src++) begin
       roll = lfsr_q[8*src+:8];
-      send[src] = ax_pk_valid[src][0] && (roll < link_send_chance) && !link_reset && !reinit_q;
+      head_fit[src] = pk_ax_pop[src][0] ? ax_pk_fit[src][1] : ax_pk_fit[src][0];
+      send[src] = (pk_ax_pop[src][0] ? ax_pk_valid[src][1] : ax_pk_valid[src][0]) &&
+          (roll < link_send_chance) && !link_reset && !reinit_q;
       if (src == 0) begin
-        send[src] = send[src] && (credit_q[0] != '0) &&
-            (!ax_pk_msg[src][0].line || (credit_q[1] != '0));
+        send[src] = send[src] && (credit_q[0] != '0) && (!head_fit[src].line || (credit_q[1] != '0));
       end else begin
         send[src] = send[src] && (credit_q[src+1] != '0);
       end
     end
     debit[0] = send[0];
-    debit[1] = send[0] && ax_pk_msg[0][0].line;
+    debit[1] = send[0] && head_fit[0].line;
     debit[2] = send[1];
     debit[3] = send[2];
   end
@@ -296,7 +301,7 @@ module qd_axib_tb
     end else begin
       lfsr_q <= {lfsr_q[30:0], lfsr_q[31] ^ lfsr_q[21] ^ lfsr_q[1] ^ lfsr_q[0]};
       for (int unsigned src = 0; src < A_SRCS; src++) begin
-        line_valid_q[src] <= link_reset ? '0 : {line_valid_q[src][DELAY-2:0], send[src]};
+        line_valid_q[src] <= link_reset ? '0 : {line_valid_q[src][DELAY-2:0], pk_ax_pop[src][0]};
       end
       wd_hold_q <= !link_reset && new_line && (wd_hold_q || wd_late);
       reinit_q  <= link_reset;
@@ -304,13 +309,13 @@ module qd_axib_tb
         if (reinit_q) begin
           credit_q[pool] <= ax_crd_avail[POOL_A_REQ+pool];
         end else begin
-          credit_q[pool] <= credit_q[pool] - CRD_CNT_W'(debit[pool]) +
-              CRD_CNT_W'(ax_crd_free[POOL_A_REQ+pool]);
+          credit_q[pool] <= credit_q[pool] - CRD_CNT_W'(debit[pool]) + CRD_CNT_W'(ax_crd_free[POOL_A_REQ+pool]);
         end
       end
     end
   end
 
+  // Read the payload of a take in the next cycle, as the oldest entry before its pop
   always_ff @(posedge clk) begin
     for (int unsigned src = 0; src < A_SRCS; src++) begin
       line_msg_q[src] <= {line_msg_q[src][DELAY-2:0], ax_pk_msg[src][0]};
