@@ -17,54 +17,55 @@
 module qd_cport_chk
   import qd_pkg::*;
 (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              role,
-    input logic      [       1:0]            rq_req_valid,
-    input logic                              rq_req_ready,
-    input qd_creq_t  [       1:0]            rq_req,
-    input logic                              rq_snp_valid,
-    input logic                              rq_snp_ready,
-    input qd_csnp_t                          rq_snp,
-    input logic      [       1:0]            rq_cmp_valid,
-    input logic                              rq_cmp_ready,
-    input qd_crsp_t  [       1:0]            rq_cmp,
-    input logic      [       1:0]            rq_srsp_valid,
-    input logic                              rq_srsp_ready,
-    input qd_crsp_t  [       1:0]            rq_srsp,
-    input logic      [       1:0]            rq_rdat_valid,
-    input logic                              rq_rdat_ready,
-    input qd_cdat_t  [       1:0]            rq_rdat,
-    input logic      [       1:0]            rq_sdat_valid,
-    input logic                              rq_sdat_ready,
-    input qd_cdat_t  [       1:0]            rq_sdat,
-    input logic      [       1:0]            mc_req_valid,
-    input logic                              mc_req_ready,
-    input qd_creq_t  [       1:0]            mc_req,
-    input logic                              mc_snp_valid,
-    input logic                              mc_snp_ready,
-    input qd_csnp_t                          mc_snp,
-    input logic      [       1:0]            mc_cmp_valid,
-    input logic                              mc_cmp_ready,
-    input qd_crsp_t  [       1:0]            mc_cmp,
-    input logic      [       1:0]            mc_srsp_valid,
-    input logic                              mc_srsp_ready,
-    input qd_crsp_t  [       1:0]            mc_srsp,
-    input logic      [       1:0]            mc_rdat_valid,
-    input logic                              mc_rdat_ready,
-    input qd_cdat_t  [       1:0]            mc_rdat,
-    input logic      [       1:0]            mc_sdat_valid,
-    input logic                              mc_sdat_ready,
-    input qd_cdat_t  [       1:0]            mc_sdat,
-    input logic      [C_SRCS-1:0][      1:0] cp_pk_valid,
-    input qd_txmsg_t [C_SRCS-1:0][      1:0] cp_pk_msg,
-    input logic      [C_SRCS-1:0][      1:0] pk_cp_pop,
-    input logic      [ POOLS-1:0][      1:0] up_rx_valid,
-    input qd_rxent_t [ POOLS-1:0][      1:0] up_rx_ent,
-    input logic      [ POOLS-1:0][      1:0] cp_crd_free,
-    input logic      [ POOLS-1:0][CRD_W-1:0] cp_crd_avail,
-    input logic                              cp_lsm_overflow,
-    input logic                              lsm_cp_link_reset,
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  role,
+    input logic      [       1:0]                rq_req_valid,
+    input logic                                  rq_req_ready,
+    input qd_creq_t  [       1:0]                rq_req,
+    input logic                                  rq_snp_valid,
+    input logic                                  rq_snp_ready,
+    input qd_csnp_t                              rq_snp,
+    input logic      [       1:0]                rq_cmp_valid,
+    input logic                                  rq_cmp_ready,
+    input qd_crsp_t  [       1:0]                rq_cmp,
+    input logic      [       1:0]                rq_srsp_valid,
+    input logic                                  rq_srsp_ready,
+    input qd_crsp_t  [       1:0]                rq_srsp,
+    input logic      [       1:0]                rq_rdat_valid,
+    input logic                                  rq_rdat_ready,
+    input qd_cdat_t  [       1:0]                rq_rdat,
+    input logic      [       1:0]                rq_sdat_valid,
+    input logic                                  rq_sdat_ready,
+    input qd_cdat_t  [       1:0]                rq_sdat,
+    input logic      [       1:0]                mc_req_valid,
+    input logic                                  mc_req_ready,
+    input qd_creq_t  [       1:0]                mc_req,
+    input logic                                  mc_snp_valid,
+    input logic                                  mc_snp_ready,
+    input qd_csnp_t                              mc_snp,
+    input logic      [       1:0]                mc_cmp_valid,
+    input logic                                  mc_cmp_ready,
+    input qd_crsp_t  [       1:0]                mc_cmp,
+    input logic      [       1:0]                mc_srsp_valid,
+    input logic                                  mc_srsp_ready,
+    input qd_crsp_t  [       1:0]                mc_srsp,
+    input logic      [       1:0]                mc_rdat_valid,
+    input logic                                  mc_rdat_ready,
+    input qd_cdat_t  [       1:0]                mc_rdat,
+    input logic      [       1:0]                mc_sdat_valid,
+    input logic                                  mc_sdat_ready,
+    input qd_cdat_t  [       1:0]                mc_sdat,
+    input logic      [C_SRCS-1:0][FIT_VIEWS-1:0] cp_pk_valid,
+    input qd_txfit_t [C_SRCS-1:0][FIT_VIEWS-1:0] cp_pk_fit,
+    input qd_txmsg_t [C_SRCS-1:0][          1:0] cp_pk_msg,
+    input logic      [C_SRCS-1:0][          1:0] pk_cp_pop,
+    input logic      [ POOLS-1:0][          1:0] up_rx_valid,
+    input qd_rxent_t [ POOLS-1:0][          1:0] up_rx_ent,
+    input logic      [ POOLS-1:0][          1:0] cp_crd_free,
+    input logic      [ POOLS-1:0][    CRD_W-1:0] cp_crd_avail,
+    input logic                                  cp_lsm_overflow,
+    input logic                                  lsm_cp_link_reset,
 
     // Host tables
     input logic [C_IDS-1:0] host_out,
@@ -76,23 +77,23 @@ module qd_cport_chk
     input logic [S_IDS-1:0] host_snp_stale,
 
     // Home tables
-    input logic [C_IDS-1:0] home_mcout,
-    input logic [C_IDS-1:0] home_stale,
-    input logic             rsp_queue_held,
-    input logic [      1:0] txq_rsp_stale,
-    input logic             dat_queue_held,
-    input logic [      1:0] txq_dat_stale,
-    input logic [CRD_W-1:0] home_old_req,
-    input logic [CRD_W-1:0] home_old_wd,
-    input logic [CRD_W-1:0] home_old_wreq,
-    input logic [CRD_W-1:0] home_wreq_held,
-    input logic [      1:0] home_wd_issue_pop,
-    input logic [      1:0] home_wd_orphan_pop,
-    input logic [CRD_W-1:0] home_req_free,
-    input logic [CRD_W-1:0] home_wd_free,
-    input logic [S_IDS-1:0] home_snp_open,
-    input logic [S_IDS-1:0] home_snp_rcv,
-    input logic [S_IDS-1:0] home_unknown_pend,
+    input logic [                                C_IDS-1:0] home_mcout,
+    input logic [                                C_IDS-1:0] home_stale,
+    input logic [$clog2(qd_cport_pkg::TX_HEAD_DEPTH+1)-1:0] rsp_queue_count,
+    input logic [                                      1:0] rsp_refuse_push,
+    input logic [$clog2(qd_cport_pkg::TX_LINE_DEPTH+1)-1:0] dat_queue_count,
+    input logic [                                      1:0] dat_refuse_push,
+    input logic [                                CRD_W-1:0] home_old_req,
+    input logic [                                CRD_W-1:0] home_old_wd,
+    input logic [                                CRD_W-1:0] home_old_wreq,
+    input logic [                                CRD_W-1:0] home_wreq_held,
+    input logic [                                      1:0] home_wd_issue_pop,
+    input logic [                                      1:0] home_wd_orphan_pop,
+    input logic [                                CRD_W-1:0] home_req_free,
+    input logic [                                CRD_W-1:0] home_wd_free,
+    input logic [                                S_IDS-1:0] home_snp_open,
+    input logic [                                S_IDS-1:0] home_snp_rcv,
+    input logic [                                S_IDS-1:0] home_unknown_pend,
 
     // Recovery events
     input logic host_snp_held,
@@ -108,10 +109,19 @@ module qd_cport_chk
 );
 
   // A test that overflows a queue on purpose runs with +qd_cport_overflow_ok
-  logic overflow_ok;
-  logic armed;
-  logic host;
-  logic home;
+  logic                          overflow_ok;
+  logic                          armed;
+  logic                          host;
+  logic                          home;
+  logic                          rsp_queue_held;
+  logic                          dat_queue_held;
+  logic                          link_reset_late;
+  logic        [C_SRCS-1:0][1:0] pop_live;
+  logic        [C_SRCS-1:0][1:0] head_valid;
+  int unsigned                   rsp_popped;
+  int unsigned                   dat_popped;
+  logic                          rsp_refused_head;
+  logic                          dat_refused_head;
 
   initial overflow_ok = $test$plusargs("qd_cport_overflow_ok");
 
@@ -152,8 +162,7 @@ module qd_cport_chk
   `QD_CPORT_OUT2(mc_sdat, mc_sdat_valid, mc_sdat_ready, mc_sdat)
 
   rq_snp_hold_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rq_snp_valid && !rq_snp_ready |=> rq_snp_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rq_snp_valid && !rq_snp_ready |=> rq_snp_valid && $stable(
       rq_snp
   ));
 
@@ -165,32 +174,72 @@ module qd_cport_chk
   `QD_CPORT_IN2(mc_rdat, mc_rdat_valid, mc_rdat_ready, mc_rdat)
 
   mc_snp_hold_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mc_snp_valid && !mc_snp_ready |=> mc_snp_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) mc_snp_valid && !mc_snp_ready |=> mc_snp_valid && $stable(
       mc_snp
   ));
 
-  // Transmit queue heads
+  // Follow the packer's heads: behind a pop of n lanes they are entries n and n + 1. A pop after a link reset
+  // takes nothing.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_reset_late <= 1'b0;
+    end else begin
+      link_reset_late <= lsm_cp_link_reset;
+    end
+  end
+
+  assign rsp_queue_held = rsp_queue_count != '0;
+  assign dat_queue_held = dat_queue_count != '0;
+
   for (genvar src = 0; src < C_SRCS; src++) begin : g_src
-    pk_lanes_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        cp_pk_valid[src][1] |-> cp_pk_valid[src][0]);
+    assign pop_live[src] = link_reset_late ? 2'b00 : pk_cp_pop[src];
+    assign head_valid[src] = pop_live[src][1] ? cp_pk_valid[src][3:2] :
+        pop_live[src][0] ? cp_pk_valid[src][2:1] : cp_pk_valid[src][1:0];
 
     pop_lanes_a :
     assert property (@(posedge clk) disable iff (!rst_n) pk_cp_pop[src][1] |-> pk_cp_pop[src][0]);
 
-    // A pop takes lanes shown in the cycle before
+    // A pop takes heads shown in the cycle before, and a head not taken stays
     pop_valid_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ##1 (pk_cp_pop[src] & ~$past(cp_pk_valid[src])) == '0);
+    assert property (@(posedge clk) disable iff (!rst_n) !lsm_cp_link_reset ##1 1'b1 |-> (pk_cp_pop[src] & ~$past(
+        head_valid[src]
+    )) == '0);
 
     head_hold_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        cp_pk_valid[src][0] && !lsm_cp_link_reset ##1 !pk_cp_pop[src][0] |->
-        cp_pk_valid[src][0] && cp_pk_msg[src][0] == $past(
+        cp_pk_valid[src][0] && pop_live[src] == '0 && !lsm_cp_link_reset |=>
+        cp_pk_valid[src][0] && cp_pk_fit[src][0] == $past(
+        cp_pk_fit[src][0]
+    ) && cp_pk_msg[src][0] == $past(
         cp_pk_msg[src][0]
     ));
+
+    // The fit fields agree with the payload of the same entry
+    for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+      pk_fit_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cp_pk_valid[src][lane] |->
+          cp_pk_fit[src][lane].line == cp_pk_msg[src][lane].line &&
+          cp_pk_fit[src][lane].ext == cp_pk_msg[src][lane].ext);
+    end
   end
+
+  // Requests and snoops are never refused, so the shown entries are the oldest ones
+  for (genvar view = 1; view < FIT_VIEWS; view++) begin : g_view
+    req_views_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cp_pk_valid[SRC_C_REQ][view] |-> cp_pk_valid[SRC_C_REQ][view-1]);
+
+    snp_views_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cp_pk_valid[SRC_C_SNP][view] |-> cp_pk_valid[SRC_C_SNP][view-1]);
+  end
+
+  // Find a refused entry at the place behind the pop, which the queue drops there
+  assign rsp_popped = 32'(pop_live[SRC_C_RSP][0]) + 32'(pop_live[SRC_C_RSP][1]);
+  assign dat_popped = 32'(pop_live[SRC_C_DAT][0]) + 32'(pop_live[SRC_C_DAT][1]);
+  assign rsp_refused_head = 32'(rsp_queue_count) > rsp_popped && !cp_pk_valid[SRC_C_RSP][rsp_popped[1:0]];
+  assign dat_refused_head = 32'(dat_queue_count) > dat_popped && !cp_pk_valid[SRC_C_DAT][dat_popped[1:0]];
 
   // A message taken into an empty transmit queue is at its head in the next cycle
   req_fast_a :
@@ -205,41 +254,40 @@ module qd_cport_chk
       mc_snp_valid && mc_snp_ready && !cp_pk_valid[SRC_C_SNP][0] && !lsm_cp_link_reset |=>
       cp_pk_valid[SRC_C_SNP][0]);
 
-  // A stale completion or read line waits at its queue head for a cycle before it is dropped
+  // A completion or read line taken into an empty queue is shown in the next cycle unless it is stale
   cmp_fast_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       mc_cmp_valid[0] && mc_cmp_ready && !home_stale[mc_cmp[0].id] &&
-      !cp_pk_valid[SRC_C_RSP][0] && !rsp_queue_held && !lsm_cp_link_reset |=> cp_pk_valid[SRC_C_RSP][0]);
+      !rsp_queue_held && !lsm_cp_link_reset |=> cp_pk_valid[SRC_C_RSP][0]);
 
-  // Stale completions and read lines never reach the packer
+  // Stale completions and read lines are refused as they are pushed, and are never shown
   for (genvar lane = 0; lane < 2; lane++) begin : g_rsp_stale
     rsp_stale_hidden_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        txq_rsp_stale[lane] |-> !cp_pk_valid[SRC_C_RSP][lane]);
+        rsp_refuse_push[lane] && !lsm_cp_link_reset && rsp_queue_count == '0 |=>
+        !cp_pk_valid[SRC_C_RSP][lane]);
 
     dat_stale_hidden_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        txq_dat_stale[lane] |-> !cp_pk_valid[SRC_C_DAT][lane]);
+        dat_refuse_push[lane] && !lsm_cp_link_reset && dat_queue_count == '0 |=>
+        !cp_pk_valid[SRC_C_DAT][lane]);
   end
 
   rdat_fast_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       mc_rdat_valid[0] && mc_rdat_ready && !home_stale[mc_rdat[0].id] &&
-      !cp_pk_valid[SRC_C_DAT][0] && !dat_queue_held && !lsm_cp_link_reset |=> cp_pk_valid[SRC_C_DAT][0]);
+      !dat_queue_held && !lsm_cp_link_reset |=> cp_pk_valid[SRC_C_DAT][0]);
 
   // Receive pushes and credits
   for (genvar pool = 0; pool < POOLS; pool++) begin : g_pool
     push_lanes_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        up_rx_valid[pool][1] |-> up_rx_valid[pool][0]);
+    assert property (@(posedge clk) disable iff (!rst_n) up_rx_valid[pool][1] |-> up_rx_valid[pool][0]);
 
     free_range_a :
     assert property (@(posedge clk) disable iff (!rst_n) cp_crd_free[pool] != 2'd3);
 
     avail_range_a :
-    assert property (@(posedge clk) disable iff (!rst_n) cp_crd_avail[pool] <= pool_entries(
-        qd_pool_e'(pool), role
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n) cp_crd_avail[pool] <= pool_entries(qd_pool_e'(pool), role));
   end
 
   overflow_a :
@@ -308,8 +356,7 @@ module qd_cport_chk
       home_old_wreq <= home_old_req && home_wreq_held <= CRD_W'(256) - home_req_free);
 
   home_orphan_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      home_wd_issue_pop == '0 || home_wd_orphan_pop == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) home_wd_issue_pop == '0 || home_wd_orphan_pop == '0);
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_home_lane
     home_issue_a :
@@ -329,25 +376,21 @@ module qd_cport_chk
   end
 
   home_lane_ids_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mc_req_valid[1] |-> mc_req[1].id != mc_req[0].id);
+  assert property (@(posedge clk) disable iff (!rst_n) mc_req_valid[1] |-> mc_req[1].id != mc_req[0].id);
 
   home_snp_rcv_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      overflow_ok || (home_snp_rcv & ~home_snp_open) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) overflow_ok || (home_snp_rcv & ~home_snp_open) == '0);
 
   home_unknown_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       overflow_ok || (home_unknown_pend & (~home_snp_open | home_snp_rcv)) == '0);
 
   home_snp_free_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mc_snp_valid && mc_snp_ready |-> !home_snp_open[mc_snp.id]);
+  assert property (@(posedge clk) disable iff (!rst_n) mc_snp_valid && mc_snp_ready |-> !home_snp_open[mc_snp.id]);
 
   // Recovery paths the tests must reach
   host_cmp_error_c :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      rq_cmp_valid[0] && rq_cmp_ready && rq_cmp[0].status == ST_ERR);
+  cover property (@(posedge clk) disable iff (!rst_n) rq_cmp_valid[0] && rq_cmp_ready && rq_cmp[0].status == ST_ERR);
 
   host_rdat_error_pair_c :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -378,22 +421,14 @@ module qd_cport_chk
   home_old_issued_c :
   cover property (@(posedge clk) disable iff (!rst_n) home_old_issued);
 
-  // A stale head behind two pops is dropped in the next cycle, when nothing is taken in front of it
-  rsp_stale_wait_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      txq_rsp_stale[0] && pk_cp_pop[SRC_C_RSP][1] && !lsm_cp_link_reset |=>
-      txq_rsp_stale[0] && pk_cp_pop[SRC_C_RSP] == '0);
+  // A stale completion or read line reaches the place behind a pop of one and of two lanes
+  for (genvar popped = 1; popped < 3; popped++) begin : g_drop_behind
+    rsp_stale_behind_pop_c :
+    cover property (@(posedge clk) disable iff (!rst_n) rsp_refused_head && rsp_popped == popped);
 
-  dat_stale_wait_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      txq_dat_stale[0] && pk_cp_pop[SRC_C_DAT][1] && !lsm_cp_link_reset |=>
-      txq_dat_stale[0] && pk_cp_pop[SRC_C_DAT] == '0);
-
-  rsp_stale_behind_pop_c :
-  cover property (@(posedge clk) disable iff (!rst_n) txq_rsp_stale[0] && pk_cp_pop[SRC_C_RSP] != '0);
-
-  dat_stale_behind_pop_c :
-  cover property (@(posedge clk) disable iff (!rst_n) txq_dat_stale[0] && pk_cp_pop[SRC_C_DAT] != '0);
+    dat_stale_behind_pop_c :
+    cover property (@(posedge clk) disable iff (!rst_n) dat_refused_head && dat_popped == popped);
+  end
 
   home_id_pair_c :
   cover property (@(posedge clk) disable iff (!rst_n) home_id_pair);
@@ -450,6 +485,7 @@ bind qd_cport qd_cport_chk u_qd_cport_chk (
     .mc_sdat_ready(mc_sdat_ready),
     .mc_sdat(mc_sdat),
     .cp_pk_valid(cp_pk_valid),
+    .cp_pk_fit(cp_pk_fit),
     .cp_pk_msg(cp_pk_msg),
     .pk_cp_pop(pk_cp_pop),
     .up_rx_valid(up_rx_valid),
@@ -468,10 +504,10 @@ bind qd_cport qd_cport_chk u_qd_cport_chk (
     .host_snp_stale(u_host.snp_stale_q),
     .home_mcout(u_home.mcout_q),
     .home_stale(u_home.stale_q),
-    .rsp_queue_held(txq_rsp_out_valid[0]),
-    .dat_queue_held(txq_dat_out_valid[0]),
-    .txq_dat_stale(txq_dat_out_valid & {txq_dat_out_data[1].stale, txq_dat_out_data[0].stale}),
-    .txq_rsp_stale(txq_rsp_out_valid & {txq_rsp_out_data[1].stale, txq_rsp_out_data[0].stale}),
+    .rsp_queue_count(u_txq_rsp.count),
+    .rsp_refuse_push(txq_rsp_in_refuse & txq_rsp_in_valid & {2{txq_rsp_ready}}),
+    .dat_queue_count(u_txq_dat.count),
+    .dat_refuse_push(txq_dat_in_refuse & txq_dat_in_valid & {2{txq_dat_ready}}),
     .home_old_req(u_home.old_req_q),
     .home_old_wd(u_home.old_wd_q),
     .home_old_wreq(u_home.old_wreq_q),
@@ -485,14 +521,12 @@ bind qd_cport qd_cport_chk u_qd_cport_chk (
     .home_unknown_pend(u_home.u_unknown_pick.pend_q),
     .host_snp_held(u_host.rxq_host_snp_valid && u_host.snp_stale_q[u_host.snp_head_id]),
     .host_snp_old_taken(u_host.snp_take && u_host.snp_old_q),
-    .host_answer_dropped((u_host.srsp_take & ~u_host.srsp_keep) != '0 ||
-                        (u_host.sdat_take & ~u_host.sdat_keep) != '0),
+    .host_answer_dropped((u_host.srsp_take & ~u_host.srsp_keep) != '0 || (u_host.sdat_take & ~u_host.sdat_keep) != '0),
     .home_req_held(u_home.rxq_home_req_valid[0] && u_home.req_stale[0]),
     .home_req_dropped(u_home.req_drop),
     .home_line_dropped(u_home.wd_orphan_pop[0]),
     .home_old_issued(u_home.issue_old != '0),
-    .home_cmp_dropped ((u_home.cmp_take & u_home.cmp_stale) != '0 ||
-                       (u_home.rdat_take & u_home.rdat_stale) != '0),
+    .home_cmp_dropped((u_home.cmp_take & u_home.cmp_stale) != '0 || (u_home.rdat_take & u_home.rdat_stale) != '0),
     .home_id_pair(u_home.rxq_home_req_valid == 2'b11 && u_home.req_id[0] == u_home.req_id[1]),
     .host_snp_reuse   (u_host.snp_take && u_host.snp_old_q && u_host.rxq_host_snp_valid &&
                        u_host.snp_head_id == u_host.snp_out_id)

@@ -49,9 +49,10 @@ module qd_cport
     output qd_cdat_t [1:0] mc_sdat,
 
     // Packer
-    output logic      [C_SRCS-1:0][1:0] cp_pk_valid,
-    output qd_txmsg_t [C_SRCS-1:0][1:0] cp_pk_msg,
-    input  logic      [C_SRCS-1:0][1:0] pk_cp_pop,
+    output logic      [C_SRCS-1:0][FIT_VIEWS-1:0] cp_pk_valid,
+    output qd_txfit_t [C_SRCS-1:0][FIT_VIEWS-1:0] cp_pk_fit,
+    output qd_txmsg_t [C_SRCS-1:0][          1:0] cp_pk_msg,
+    input  logic      [C_SRCS-1:0][          1:0] pk_cp_pop,
 
     // Unpacker
     input logic      [POOLS-1:0][1:0] up_rx_valid,
@@ -79,7 +80,9 @@ module qd_cport
   localparam int unsigned HDAT_FREE_W = $clog2(HOME_DAT_DEPTH + 1);
   localparam int unsigned REQ_ENTRY_W = $bits(qd_cp_req_t);
   localparam int unsigned LINE_ENTRY_W = $bits(qd_cp_line_t);
-  localparam int unsigned TXDAT_ENTRY_W = $bits(qd_cp_txdat_t);
+  localparam int unsigned FIT_W = $bits(qd_txfit_t);
+  localparam qd_txfit_t HEAD_FIT = '{line: 1'b0, ext: 1'b0};
+  localparam qd_txfit_t LINE_FIT = '{line: 1'b1, ext: 1'b0};
   localparam int unsigned RXREQ_ENTRY_W = $bits(qd_cp_rxreq_t);
   localparam logic [CRD_W-1:0] HOME_RSP_HIDDEN = CRD_W'(RSP_DEPTH - HOME_RSP_ENTRIES);
 
@@ -92,34 +95,27 @@ module qd_cport
   // Transmit queues
   logic         [            1:0]                    txq_req_in_valid;
   qd_cp_req_t   [            1:0]                    txq_req_in_data;
+  qd_txfit_t    [            1:0]                    txq_req_in_fit;
   logic                                              txq_req_ready;
-  logic         [            1:0]                    txq_req_out_valid;
   qd_cp_req_t   [            1:0]                    txq_req_out_data;
   logic         [            1:0]                    txq_snp_in_valid;
   logic         [            1:0][   SNP_HEAD_W-1:0] txq_snp_in_data;
   logic                                              txq_snp_ready;
-  logic         [            1:0]                    txq_snp_out_valid;
   logic         [            1:0][   SNP_HEAD_W-1:0] txq_snp_out_data;
   logic         [            1:0]                    txq_rsp_in_valid;
-  qd_cp_rsp_t   [            1:0]                    txq_rsp_in_data;
+  logic         [            1:0][   RSP_HEAD_W-1:0] txq_rsp_in_data;
+  logic         [            1:0]                    txq_rsp_in_refuse;
   logic                                              txq_rsp_ready;
-  logic         [            1:0]                    txq_rsp_out_valid;
-  qd_cp_rsp_t   [            1:0]                    txq_rsp_out_data;
-  logic         [            1:0]                    txq_rsp_show;
-  logic                                              txq_rsp_drop;
+  logic         [            1:0][   RSP_HEAD_W-1:0] txq_rsp_out_data;
   logic         [            1:0]                    txq_dat_in_valid;
-  qd_cp_txdat_t [            1:0]                    txq_dat_in_data;
+  qd_cp_line_t  [            1:0]                    txq_dat_in_data;
+  logic         [            1:0]                    txq_dat_in_refuse;
   logic                                              txq_dat_ready;
-  logic         [            1:0]                    txq_dat_out_valid;
-  qd_cp_txdat_t [            1:0]                    txq_dat_out_data;
-  logic         [            1:0]                    txq_dat_show;
-  logic                                              txq_dat_drop;
+  qd_cp_line_t  [            1:0]                    txq_dat_out_data;
   logic         [            1:0][  REQ_ENTRY_W-1:0] txq_req_in_raw;
   logic         [            1:0][  REQ_ENTRY_W-1:0] txq_req_out_raw;
-  logic         [            1:0][TXDAT_ENTRY_W-1:0] txq_dat_in_raw;
-  logic         [            1:0][TXDAT_ENTRY_W-1:0] txq_dat_out_raw;
-  logic         [            1:0]                    txq_rsp_head_stale;
-  logic         [            1:0]                    txq_dat_head_stale;
+  logic         [            1:0][ LINE_ENTRY_W-1:0] txq_dat_in_raw;
+  logic         [            1:0][ LINE_ENTRY_W-1:0] txq_dat_out_raw;
 
   // Host ports to the queues
   logic         [            1:0]                    host_txq_req_valid;
@@ -334,132 +330,135 @@ module qd_cport
   // Report no request or snoop of this die waiting for its answer
   assign cp_lsm_idle = home ? home_idle : host_idle;
 
-  // Transmit queues, shared by the roles where both send the class
+  // Transmit queues, shared by the roles where both send the class. The home refuses a stale completion or read
+  // line as it is pushed, and the queue drops it at its head without showing it.
   assign txq_req_in_valid = host_txq_req_valid;
   assign txq_req_in_data = host_txq_req_data;
   assign txq_snp_in_valid = {1'b0, home_txq_snp_valid};
   assign txq_snp_in_data = {home_txq_snp_data, home_txq_snp_data};
   assign txq_rsp_in_valid = home ? home_txq_rsp_valid : host_txq_rsp_valid;
-  for (genvar lane = 0; lane < 2; lane++) begin : g_txq_rsp
-    assign txq_rsp_in_data[lane].stale = home && home_txq_rsp_stale[lane];
-    assign txq_rsp_in_data[lane].head  = home ? home_txq_rsp_data[lane] : host_txq_rsp_data[lane];
-  end
+  assign txq_rsp_in_refuse = home ? home_txq_rsp_stale : 2'b00;
   assign txq_dat_in_valid = home ? home_txq_dat_valid : host_txq_dat_valid;
-  for (genvar lane = 0; lane < 2; lane++) begin : g_txq_dat
-    assign txq_dat_in_data[lane].stale = home && home_txq_dat_stale[lane];
-    assign txq_dat_in_data[lane].line  = home ? home_txq_dat_data[lane] : host_txq_dat_data[lane];
+  assign txq_dat_in_refuse = home ? home_txq_dat_stale : 2'b00;
+  for (genvar lane = 0; lane < 2; lane++) begin : g_txq_in
+    assign txq_req_in_fit[lane]  = '{line: host_txq_req_data[lane].line, ext: host_txq_req_data[lane].ext};
+    assign txq_rsp_in_data[lane] = home ? home_txq_rsp_data[lane] : host_txq_rsp_data[lane];
+    assign txq_dat_in_data[lane] = home ? home_txq_dat_data[lane] : host_txq_dat_data[lane];
   end
 
-  // The packer pops from a register what it took in the previous cycle, and each queue shows its heads behind
-  // that pop
+  // The queues show the packer their entries before the registered pop, from flops
   qd_txq #(
       .WIDTH(REQ_ENTRY_W),
+      .FIT_W(FIT_W),
       .DEPTH(TX_LINE_DEPTH)
   ) u_txq_req (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (lsm_cp_link_reset),
-      .in_valid (txq_req_in_valid),
-      .in_ready (txq_req_ready),
-      .in_data  (txq_req_in_raw),
-      .out_valid(txq_req_out_valid),
-      .out_data (txq_req_out_raw),
-      .out_pop  (pk_cp_pop[SRC_C_REQ]),
-      .out_drop (1'b0),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (lsm_cp_link_reset),
+      .in_valid        (txq_req_in_valid),
+      .in_ready        (txq_req_ready),
+      .in_data         (txq_req_in_raw),
+      .in_fit          (txq_req_in_fit),
+      .in_refuse       (2'b00),
+      .late_refuse     (2'b00),
+      .late_patch_valid(2'b00),
+      .late_patch      ('0),
+      .out_valid       (cp_pk_valid[SRC_C_REQ]),
+      .out_fit         (cp_pk_fit[SRC_C_REQ]),
+      .out_data        (txq_req_out_raw),
+      .out_pop         (pk_cp_pop[SRC_C_REQ]),
       // The queue occupancy is not needed here
       /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
+      .count           ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
   qd_txq #(
       .WIDTH   (SNP_HEAD_W),
+      .FIT_W   (FIT_W),
       .DEPTH   (TX_HEAD_DEPTH),
       .IN_LANES(1)
   ) u_txq_snp (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (lsm_cp_link_reset),
-      .in_valid (txq_snp_in_valid),
-      .in_ready (txq_snp_ready),
-      .in_data  (txq_snp_in_data),
-      .out_valid(txq_snp_out_valid),
-      .out_data (txq_snp_out_data),
-      .out_pop  (pk_cp_pop[SRC_C_SNP]),
-      .out_drop (1'b0),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (lsm_cp_link_reset),
+      .in_valid        (txq_snp_in_valid),
+      .in_ready        (txq_snp_ready),
+      .in_data         (txq_snp_in_data),
+      .in_fit          ({HEAD_FIT, HEAD_FIT}),
+      .in_refuse       (2'b00),
+      .late_refuse     (2'b00),
+      .late_patch_valid(2'b00),
+      .late_patch      ('0),
+      .out_valid       (cp_pk_valid[SRC_C_SNP]),
+      .out_fit         (cp_pk_fit[SRC_C_SNP]),
+      .out_data        (txq_snp_out_data),
+      .out_pop         (pk_cp_pop[SRC_C_SNP]),
       // The queue occupancy is not needed here
       /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
+      .count           ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
   qd_txq #(
-      .WIDTH($bits(qd_cp_rsp_t)),
+      .WIDTH(RSP_HEAD_W),
+      .FIT_W(FIT_W),
       .DEPTH(TX_HEAD_DEPTH)
   ) u_txq_rsp (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (lsm_cp_link_reset),
-      .in_valid (txq_rsp_in_valid),
-      .in_ready (txq_rsp_ready),
-      .in_data  (txq_rsp_in_data),
-      .out_valid(txq_rsp_out_valid),
-      .out_data (txq_rsp_out_data),
-      .out_pop  (pk_cp_pop[SRC_C_RSP]),
-      .out_drop (txq_rsp_drop),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (lsm_cp_link_reset),
+      .in_valid        (txq_rsp_in_valid),
+      .in_ready        (txq_rsp_ready),
+      .in_data         (txq_rsp_in_data),
+      .in_fit          ({HEAD_FIT, HEAD_FIT}),
+      .in_refuse       (txq_rsp_in_refuse),
+      .late_refuse     (2'b00),
+      .late_patch_valid(2'b00),
+      .late_patch      ('0),
+      .out_valid       (cp_pk_valid[SRC_C_RSP]),
+      .out_fit         (cp_pk_fit[SRC_C_RSP]),
+      .out_data        (txq_rsp_out_data),
+      .out_pop         (pk_cp_pop[SRC_C_RSP]),
       // The queue occupancy is not needed here
       /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
+      .count           ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
   qd_txq #(
-      .WIDTH(TXDAT_ENTRY_W),
+      .WIDTH(LINE_ENTRY_W),
+      .FIT_W(FIT_W),
       .DEPTH(TX_LINE_DEPTH)
   ) u_txq_dat (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (lsm_cp_link_reset),
-      .in_valid (txq_dat_in_valid),
-      .in_ready (txq_dat_ready),
-      .in_data  (txq_dat_in_raw),
-      .out_valid(txq_dat_out_valid),
-      .out_data (txq_dat_out_raw),
-      .out_pop  (pk_cp_pop[SRC_C_DAT]),
-      .out_drop (txq_dat_drop),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (lsm_cp_link_reset),
+      .in_valid        (txq_dat_in_valid),
+      .in_ready        (txq_dat_ready),
+      .in_data         (txq_dat_in_raw),
+      .in_fit          ({LINE_FIT, LINE_FIT}),
+      .in_refuse       (txq_dat_in_refuse),
+      .late_refuse     (2'b00),
+      .late_patch_valid(2'b00),
+      .late_patch      ('0),
+      .out_valid       (cp_pk_valid[SRC_C_DAT]),
+      .out_fit         (cp_pk_fit[SRC_C_DAT]),
+      .out_data        (txq_dat_out_raw),
+      .out_pop         (pk_cp_pop[SRC_C_DAT]),
       // The queue occupancy is not needed here
       /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
+      .count           ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Hide a stale completion or read line at the head and drop it from the queue, behind at most one pop. A stale
-  // head behind two pops waits for the next cycle, when the packer can take nothing in front of it.
-  for (genvar lane = 0; lane < 2; lane++) begin : g_head_stale
-    assign txq_rsp_head_stale[lane] = txq_rsp_out_data[lane].stale;
-    assign txq_dat_head_stale[lane] = txq_dat_out_data[lane].stale;
-  end
-
-  assign txq_rsp_drop = txq_rsp_out_valid[0] && txq_rsp_head_stale[0] && !pk_cp_pop[SRC_C_RSP][1];
-  assign txq_rsp_show[0] = txq_rsp_out_valid[0] && !txq_rsp_head_stale[0];
-  assign txq_rsp_show[1] = txq_rsp_show[0] && txq_rsp_out_valid[1] && !txq_rsp_head_stale[1];
-  assign txq_dat_drop = txq_dat_out_valid[0] && txq_dat_head_stale[0] && !pk_cp_pop[SRC_C_DAT][1];
-  assign txq_dat_show[0] = txq_dat_out_valid[0] && !txq_dat_head_stale[0];
-  assign txq_dat_show[1] = txq_dat_show[0] && txq_dat_out_valid[1] && !txq_dat_head_stale[1];
-
-  // Queue heads for the packer
+  // Turn the head payload into packer messages
   always_comb begin
-    cp_pk_valid = '0;
-    cp_pk_msg = '0;
-    cp_pk_valid[SRC_C_REQ] = txq_req_out_valid;
-    cp_pk_valid[SRC_C_SNP] = txq_snp_out_valid;
-    cp_pk_valid[SRC_C_RSP] = txq_rsp_show;
-    cp_pk_valid[SRC_C_DAT] = txq_dat_show;
     for (int unsigned lane = 0; lane < 2; lane++) begin
       cp_pk_msg[SRC_C_REQ][lane] = req_txmsg(txq_req_out_data[lane]);
       cp_pk_msg[SRC_C_SNP][lane] = snp_txmsg(txq_snp_out_data[lane]);
-      cp_pk_msg[SRC_C_RSP][lane] = rsp_txmsg(txq_rsp_out_data[lane].head);
-      cp_pk_msg[SRC_C_DAT][lane] = dat_txmsg(txq_dat_out_data[lane].line);
+      cp_pk_msg[SRC_C_RSP][lane] = rsp_txmsg(txq_rsp_out_data[lane]);
+      cp_pk_msg[SRC_C_DAT][lane] = dat_txmsg(txq_dat_out_data[lane]);
     end
   end
 
@@ -585,7 +584,7 @@ module qd_cport
     assign rxq_line_in_raw[lane] = rxq_line_in_data[lane];
     assign rxq_hdat_in_raw[lane] = rxq_hdat_in_data[lane];
     assign txq_req_out_data[lane] = qd_cp_req_t'(txq_req_out_raw[lane]);
-    assign txq_dat_out_data[lane] = qd_cp_txdat_t'(txq_dat_out_raw[lane]);
+    assign txq_dat_out_data[lane] = qd_cp_line_t'(txq_dat_out_raw[lane]);
     assign rxq_req_out_data[lane] = qd_cp_rxreq_t'(rxq_req_out_raw[lane]);
     assign rxq_line_out_data[lane] = qd_cp_line_t'(rxq_line_out_raw[lane]);
     assign rxq_hdat_out_data[lane] = qd_cp_line_t'(rxq_hdat_out_raw[lane]);
@@ -606,14 +605,13 @@ module qd_cport
     cp_crd_free  = '0;
     cp_crd_avail = '0;
     if (home) begin
-      cp_crd_free[POOL_C_REQ] = lane_count(rxq_req_pop);
-      cp_crd_free[POOL_C_WD] = lane_count(rxq_line_pop);
-      cp_crd_free[POOL_C_RSP] = lane_count(rxq_rsp_pop);
-      cp_crd_free[POOL_C_DAT] = lane_count(rxq_hdat_pop);
+      cp_crd_free[POOL_C_REQ]  = lane_count(rxq_req_pop);
+      cp_crd_free[POOL_C_WD]   = lane_count(rxq_line_pop);
+      cp_crd_free[POOL_C_RSP]  = lane_count(rxq_rsp_pop);
+      cp_crd_free[POOL_C_DAT]  = lane_count(rxq_hdat_pop);
       cp_crd_avail[POOL_C_REQ] = rxq_req_free;
-      cp_crd_avail[POOL_C_WD] = rxq_line_free;
-      cp_crd_avail[POOL_C_RSP] =
-          (rxq_rsp_free > HOME_RSP_HIDDEN) ? rxq_rsp_free - HOME_RSP_HIDDEN : '0;
+      cp_crd_avail[POOL_C_WD]  = rxq_line_free;
+      cp_crd_avail[POOL_C_RSP] = (rxq_rsp_free > HOME_RSP_HIDDEN) ? rxq_rsp_free - HOME_RSP_HIDDEN : '0;
       cp_crd_avail[POOL_C_DAT] = CRD_W'(rxq_hdat_free);
     end else begin
       cp_crd_free[POOL_C_SNP]  = lane_count(rxq_snp_pop);

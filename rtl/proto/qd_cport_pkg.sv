@@ -39,24 +39,12 @@ package qd_cport_pkg;
     logic [MASK_W-1:0]     mask;
   } qd_cp_rxreq_t;
 
-  // Completion waiting to be sent, with the flag that drops it at the queue head
-  typedef struct packed {
-    logic                  stale;
-    logic [RSP_HEAD_W-1:0] head;
-  } qd_cp_rsp_t;
-
   // Data header with its line, also a bare write line
   typedef struct packed {
     logic [RSP_HEAD_W-1:0] head;
     logic [ATAG_W-1:0]     atag;
     logic [LINE_W-1:0]     data;
   } qd_cp_line_t;
-
-  // Read data waiting to be sent, with the flag that drops it at the queue head
-  typedef struct packed {
-    logic        stale;
-    qd_cp_line_t line;
-  } qd_cp_txdat_t;
 
   // Identifier sets of two lanes
   function automatic logic [C_IDS-1:0] cid_set(logic [1:0] valid, logic [1:0][CID_W-1:0] id);
@@ -115,8 +103,8 @@ package qd_cport_pkg;
   endfunction
 
   // Encode a response or data half slot
-  function automatic logic [RSP_HEAD_W-1:0] rsp_encode(qd_kind_e kind, logic [3:0] opcode,
-                                                       logic [CID_W-1:0] id, qd_status_e status);
+  function automatic logic [RSP_HEAD_W-1:0] rsp_encode(qd_kind_e kind, logic [3:0] opcode, logic [CID_W-1:0] id,
+                                                       qd_status_e status);
     qd_hslot_rsp_t slot;
 
     slot = '0;

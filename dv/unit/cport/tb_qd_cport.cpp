@@ -27,6 +27,9 @@ constexpr int kPoolReq = 0, kPoolWd = 1, kPoolSnp = 2, kPoolRsp = 3, kPoolDat = 
 constexpr int kPools = 10;
 constexpr int kSrcReq = 0, kSrcSnp = 1, kSrcRsp = 2, kSrcDat = 3;
 constexpr int kSrcs = 4;
+constexpr int kViews = 4;
+constexpr int kFitW = 2;
+constexpr int kSrcPool[kSrcs] = {kPoolReq, kPoolSnp, kPoolRsp, kPoolDat};
 constexpr unsigned kRdShared = 0, kRdUnique = 1, kRdCur = 2, kWrLine = 4, kWrTags = 5, kEvict = 6;
 constexpr unsigned kRspCmp = 0, kRspSnpI = 1, kRspSnpS = 2;
 constexpr unsigned kDatRdS = 0, kDatRdU = 1, kDatRdI = 2, kDatSnpI = 3, kDatSnpS = 4;
@@ -413,6 +416,16 @@ class Bench {
   Vec rx_ent_[2];
   uint32_t rx_valid_[2] = {0, 0};
   uint8_t pop_[2] = {0, 0};
+
+  // What each lane of the last take was taken as, to check its payload against
+  struct Take {
+    int pool = 0;
+    bool wd = false;
+    bool line = false;
+    bool ext = false;
+    long ready = 0;
+  };
+  Take take_[2][kSrcs][2];
 
   // Reset and link state
   bool rst_n_[2] = {false, false};
@@ -814,7 +827,8 @@ void Bench::mc_drive() {
 }
 
 void Bench::link_drive() {
-  // Pop what was taken in the last cycle, as the packer does from its register, and read the heads behind it
+  // Pop what was taken in the last cycle, as the packer does from its register. The heads are the entries
+  // behind that pop, and the payload of the last take is read now from the two oldest entries.
   for (int d = 0; d < 2; d++) {
     if (!rst_n_[d]) pop_[d] = 0;
   }
@@ -822,35 +836,38 @@ void Bench::link_drive() {
   top_->m_pk_cp_pop = pop_[kHome];
   top_->eval();
   Vec valid[2] = {load(top_->h_cp_pk_valid), load(top_->m_cp_pk_valid)};
+  Vec fits[2] = {load(top_->h_cp_pk_fit), load(top_->m_cp_pk_fit)};
   Vec msgs[2] = {load(top_->h_cp_pk_msg), load(top_->m_cp_pk_msg)};
+  auto popped = [&](int d, int src) { return static_cast<int>((pop_[d] >> (src * 2)) & 1) +
+                                             static_cast<int>((pop_[d] >> (src * 2 + 1)) & 1); };
   for (int d = 0; d < 2; d++) {
     for (int src = 0; src < kSrcs; src++) {
       if (phase_ != Phase::kLatency || tx_take_at_[d][src] != now_ - 1) continue;
-      bool head = get(valid[d], src * 2, 1);
+      bool head = get(valid[d], src * kViews + popped(d, src), 1);
       t_.check(head, "die %d source %d: message taken last cycle is not at the queue head", d, src);
       if (head) lat_tx_worst_ = std::max(lat_tx_worst_, 1L);
       tx_count_++;
     }
   }
+
+  // Read the payload of the last take. A take whose payload cycle resets the die is thrown away with it, and so
+  // is one that the link model has dropped since its take.
   for (int d = 0; d < 2; d++) {
-    pop_[d] = 0;
-    if (!link_up_ || !rst_n_[d] || !rst_n_[1 - d] || pulse_[d]) continue;
     for (int src = 0; src < kSrcs; src++) {
-      int lanes = get(valid[d], src * 2, 2);
-      t_.check(lanes != 2, "die %d source %d offers lane 1 without lane 0", d, src);
-      int count = (lanes == 3) ? 2 : (lanes & 1);
-      int take = rng_.chance(0.2) ? rng_.range(0, count) : count;
-      for (int lane = 0; lane < take; lane++) {
+      for (int lane = 0; lane < 2; lane++) {
+        if (!((pop_[d] >> (src * 2 + lane)) & 1) || !rst_n_[d] || pulse_[d] || !deliver_ok_) continue;
+        const Take& k = take_[d][src][lane];
         TxMsg m = unpack_tx(msgs[d], (src * 2 + lane) * kTxL.width());
         int pool = 0;
         RxEnt ent, line_ent;
         std::string why;
         if (!t_.check(convert(src, m, pool, ent, line_ent, why), "die %d source %d: %s", d, src,
                       why.c_str())) {
-          break;
+          continue;
         }
         bool wd = (src == kSrcReq) && m.line;
-        if (credit_[d][pool] == 0 || (wd && credit_[d][kPoolWd] == 0)) break;
+        t_.check(pool == k.pool && wd == k.wd && m.line == k.line && m.ext == k.ext,
+                 "die %d source %d lane %d: payload does not match the fit fields it was taken by", d, src, lane);
 
         // Find the request in the requester's order; a link reset may have flushed earlier ones
         long sent = -1;
@@ -866,14 +883,9 @@ void Bench::link_drive() {
           }
           t_.check(sent >= 0, "request id %u leaves the host out of order", id);
         }
-        credit_[d][pool]--;
-        if (wd) credit_[d][kPoolWd]--;
-        pop_[d] |= 1u << (src * 2 + lane);
-        popped_[d]++;
 
         // Keep each pool in order; a write line may land a little before or after its request
-        long delay = (phase_ == Phase::kLatency) ? 1 : rng_.range(2, link_delay_max_);
-        long ready = now_ + delay;
+        long ready = k.ready;
         if (!flight_[1 - d][pool].empty()) ready = std::max(ready, flight_[1 - d][pool].back().ready);
         flight_[1 - d][pool].push_back({ready, ent, sent, false});
         if (wd) {
@@ -884,6 +896,34 @@ void Bench::link_drive() {
         }
       }
     }
+  }
+
+  // Take the heads by their fit fields, lane 1 only with lane 0, when their pools have credit
+  for (int d = 0; d < 2; d++) {
+    uint8_t take = 0;
+    if (link_up_ && rst_n_[d] && rst_n_[1 - d] && !pulse_[d]) {
+      for (int src = 0; src < kSrcs; src++) {
+        int base = src * kViews + popped(d, src);
+        int lanes = get(valid[d], base, 2);
+        int count = (lanes == 3) ? 2 : (lanes & 1);
+        int limit = rng_.chance(0.2) ? rng_.range(0, count) : count;
+        for (int lane = 0; lane < limit; lane++) {
+          int fit = get(fits[d], (base + lane) * kFitW, kFitW);
+          Take& k = take_[d][src][lane];
+          k.line = (fit >> 1) & 1;
+          k.ext = fit & 1;
+          k.pool = kSrcPool[src];
+          k.wd = (src == kSrcReq) && k.line;
+          if (credit_[d][k.pool] == 0 || (k.wd && credit_[d][kPoolWd] == 0)) break;
+          credit_[d][k.pool]--;
+          if (k.wd) credit_[d][kPoolWd]--;
+          take |= 1u << (src * 2 + lane);
+          popped_[d]++;
+          k.ready = now_ + ((phase_ == Phase::kLatency) ? 1 : rng_.range(2, link_delay_max_));
+        }
+      }
+    }
+    pop_[d] = take;
   }
 
   // Deliver into each die, two a pool a cycle at most
