@@ -222,7 +222,8 @@ module qd_top
 
   // Transmit pipeline
   logic                          lsm_tx_adv;
-  logic [SRCS-1:0][1:0]          src_pk_valid;
+  logic [SRCS-1:0][FIT_VIEWS-1:0]      src_pk_valid;
+  qd_txfit_t [SRCS-1:0][FIT_VIEWS-1:0] src_pk_fit;
   qd_txmsg_t [SRCS-1:0][1:0]     src_pk_msg;
   logic [SRCS-1:0][1:0]          pk_src_pop;
   logic                          rp_pk_plan_s1;
@@ -352,14 +353,17 @@ module qd_top
   logic                          ax_lsm_idle;
 
   // Coherent port queues
-  logic [C_SRCS-1:0][1:0]        cp_pk_valid;
+  logic [C_SRCS-1:0][FIT_VIEWS-1:0]      cp_pk_valid;
+  qd_txfit_t [C_SRCS-1:0][FIT_VIEWS-1:0] cp_pk_fit;
   qd_txmsg_t [C_SRCS-1:0][1:0]   cp_pk_msg;
   logic [C_SRCS-1:0][1:0]        pk_cp_pop;
 
   // AXI and stream queues
-  logic [A_SRCS-1:0][1:0]        ax_pk_valid;
+  logic [A_SRCS-1:0][FIT_VIEWS-1:0]      ax_pk_valid;
+  qd_txfit_t [A_SRCS-1:0][FIT_VIEWS-1:0] ax_pk_fit;
   qd_txmsg_t [A_SRCS-1:0][1:0]   ax_pk_msg;
-  logic [1:0]                    st_pk_valid;
+  logic [FIT_VIEWS-1:0]          st_pk_valid;
+  qd_txfit_t [FIT_VIEWS-1:0]     st_pk_fit;
   qd_txmsg_t [1:0]               st_pk_msg;
 
   // Give the coherent port the coherent pools only
@@ -445,6 +449,7 @@ module qd_top
     .mc_sdat_ready    (mc_sdat_ready),
     .mc_sdat          (mc_sdat),
     .cp_pk_valid      (cp_pk_valid),
+    .cp_pk_fit        (cp_pk_fit),
     .cp_pk_msg        (cp_pk_msg),
     .pk_cp_pop        (pk_cp_pop),
     .up_rx_valid      (up_cp_valid),
@@ -539,6 +544,7 @@ module qd_top
     .m_axi_rresp      (m_axi_rresp),
     .m_axi_rlast      (m_axi_rlast),
     .ax_pk_valid      (ax_pk_valid),
+    .ax_pk_fit        (ax_pk_fit),
     .ax_pk_msg        (ax_pk_msg),
     .pk_ax_pop        (pk_src_pop[SRC_A_DAT:SRC_A_REQ]),
     .up_rx_valid      (up_rx_valid),
@@ -564,6 +570,7 @@ module qd_top
     .st_out_last      (st_out_last),
     .st_out_bytes     (st_out_bytes),
     .st_pk_valid      (st_pk_valid),
+    .st_pk_fit        (st_pk_fit),
     .st_pk_msg        (st_pk_msg),
     .pk_st_pop        (pk_src_pop[SRC_S_DAT]),
     .up_st_valid      (up_rx_valid[POOL_S_DAT]),
@@ -650,13 +657,16 @@ module qd_top
   always_comb begin
     for (int unsigned src = 0; src < C_SRCS; src++) begin
       src_pk_valid[src] = cp_pk_valid[src];
+      src_pk_fit[src]   = cp_pk_fit[src];
       src_pk_msg[src]   = cp_pk_msg[src];
     end
     for (int unsigned src = 0; src < A_SRCS; src++) begin
       src_pk_valid[32'(SRC_A_REQ)+src] = ax_pk_valid[src];
+      src_pk_fit[32'(SRC_A_REQ)+src]   = ax_pk_fit[src];
       src_pk_msg[32'(SRC_A_REQ)+src]   = ax_pk_msg[src];
     end
     src_pk_valid[SRC_S_DAT] = st_pk_valid;
+    src_pk_fit[SRC_S_DAT]   = st_pk_fit;
     src_pk_msg[SRC_S_DAT]   = st_pk_msg;
   end
 
@@ -680,6 +690,7 @@ module qd_top
     .cfg_weight_proto   (flt_cfg.weight_proto),
     .cfg_weight_coh     (flt_cfg.weight_coh),
     .src_pk_valid       (src_pk_valid),
+    .src_pk_fit         (src_pk_fit),
     .src_pk_msg         (src_pk_msg),
     .pk_src_pop         (pk_src_pop),
     .crd_pk_avail       (crd_pk_avail),
