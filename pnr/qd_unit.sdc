@@ -37,6 +37,9 @@ if {[llength $clock_sinks] > 0} {
 # reg_out ports leave a flop, and reg_in ports are driven by one in another unit. sel_out ports are selected
 # after flops by a reg_in port (a registered pop or debit), and sel_in ports are driven by them. Ports between
 # units that fit neither, and the pins of the adapter, keep the default delays.
+# The transmit queues' valid bits, fit fields and head payload toward the packer leave flops. At the home the
+# RSP and DAT valid bits may also pass the AND gate of a refusal made a cycle late, whose input is a flop, and
+# they stay in reg_out with it.
 set port_groups {
   qd_lsm {
     reg_out {lsm_flt_sts lsm_flt_evt lsm_tx_adv lsm_rx_valid_r1 lsm_rx_half1_r1 lsm_rx_data_r1 lsm_rp_active
@@ -74,18 +77,16 @@ set port_groups {
     sel_out {crd_pk_avail}
   }
   qd_cport {
+    reg_out {cp_pk_valid cp_pk_fit cp_pk_msg}
     reg_in  {role pk_cp_pop lsm_cp_active lsm_cp_link_reset mc_req_ready}
-    sel_out {cp_pk_valid cp_pk_msg}
   }
   qd_axib {
-    reg_out {ax_crd_avail}
+    reg_out {ax_crd_avail ax_pk_valid ax_pk_fit ax_pk_msg}
     reg_in  {pk_ax_pop lsm_ax_link_reset}
-    sel_out {ax_pk_valid ax_pk_msg}
   }
   qd_strm {
-    reg_out {st_crd_avail st_lsm_overflow}
+    reg_out {st_crd_avail st_lsm_overflow st_pk_valid st_pk_fit st_pk_msg}
     reg_in  {pk_st_pop lsm_st_link_reset}
-    sel_out {st_pk_valid st_pk_msg}
   }
   qd_tagx {
     reg_out {tx_cp_req_ready tx_tc_look_valid tx_tc_look tx_flt_fault_valid tx_flt_fault tx_flt_evt}
