@@ -90,6 +90,7 @@ module qd_txq #(
   logic [    HEADS-1:0][DATA_SPAN-1:0]              pick_old;
   logic [    HEADS-1:0][          1:0]              pick_lane;
   logic [    HEADS-1:0]                             head_load;
+  logic [    HEADS-1:0][    WIDTH-1:0]              held_d;
   logic [    HEADS-1:0][    WIDTH-1:0]              head_d;
 
   logic                                             ready_q;
@@ -302,19 +303,16 @@ module qd_txq #(
     end
   end
 
+  // Select a pushed lane last, so that in_data passes two selects on its way to a head
   always_comb begin
     for (int unsigned head = 0; head < HEADS; head++) begin
-      head_d[head] = '0;
+      held_d[head] = '0;
       for (int unsigned place = 0; place < DATA_SPAN; place++) begin
         if (pick_old[head][place]) begin
-          head_d[head] = head_d[head] | old_data[place];
+          held_d[head] = held_d[head] | old_data[place];
         end
       end
-      for (int unsigned lane = 0; lane < 2; lane++) begin
-        if (pick_lane[head][lane]) begin
-          head_d[head] = head_d[head] | in_data[lane];
-        end
-      end
+      head_d[head] = pick_lane[head][0] ? in_data[0] : pick_lane[head][1] ? in_data[1] : held_d[head];
     end
   end
 
