@@ -311,6 +311,95 @@ A source that is flushed by a link reset ignores a pop that arrives after its fl
 flush cycle, and the pop and debit of a take made in the cycle before a flush still leave in the flush cycle. A take
 whose payload cycle is a flush cycle of the packer is discarded with its frame.
 
+Transmit queue
+~~~~~~~~~~~~~~
+
+Every source builds its transmit queues from ``qd_txq``. The queue holds its entries in flops and keeps three views
+of them in flops of their own, as they stand before the packer's registered pop: the valid bits and fit fields of the
+four oldest entries, and the payload of the two oldest. Those flops drive ``out_fit`` and ``out_data`` with no logic
+after them, and ``out_valid`` through the gate of a late refusal only, and the source drives its packer ports from
+them. A source may convert the
+payload on its way out (``dat_txmsg``, for example), because the payload is not on the take's loop.
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Meaning
+   * - ``WIDTH``
+     - Bits of an entry's payload
+   * - ``FIT_W``
+     - Bits of an entry's fit fields, ``$bits(qd_txfit_t)`` at every source
+   * - ``DEPTH``
+     - Entries, at least 4. Payload and fit fields together hold at most 4,096 bits.
+   * - ``IN_LANES``
+     - Lanes the source pushes, 1 or 2. The queue is ready while it holds at most ``DEPTH - IN_LANES`` entries.
+   * - ``PATCH_W``
+     - Low payload bits that a late patch overwrites, 0 for a queue without patches
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``in_valid[1:0]``, ``in_ready``
+     - In, out
+     - Push of up to two entries, lane 1 only with lane 0. ``in_ready`` comes from a flop.
+   * - ``in_data[1:0]``, ``in_fit[1:0]``
+     - In
+     - The payload of each pushed entry and its fit fields, which the source computes from what it pushes
+   * - ``in_refuse[1:0]``
+     - In
+     - The entry is pushed but never shown
+   * - ``late_refuse[1:0]``
+     - In
+     - From a source register: refuses the lane pushed in the previous cycle
+   * - ``late_patch_valid[1:0]``, ``late_patch[1:0]``
+     - In
+     - From source registers: overwrite the low ``PATCH_W`` bits of the lane pushed in the previous cycle
+   * - ``out_valid[3:0]``, ``out_fit[3:0]``
+     - Out
+     - Bit ``k`` is set when the ``k``-th oldest entry is held and not refused, before ``out_pop``. The fit fields
+       of the same entries.
+   * - ``out_data[1:0]``
+     - Out
+     - The payload of the two oldest entries, before ``out_pop``
+   * - ``out_pop[1:0]``
+     - In
+     - The packer's registered take of the previous cycle, lane 1 only with lane 0
+   * - ``count``
+     - Out
+     - Entries held before ``out_pop``, refused ones included
+   * - ``flush``
+     - In
+     - Empties the queue
+
+In each cycle the queue removes the entries popped and then, when the entry behind them is refused, that entry too,
+so a pop of ``n`` lanes removes ``n`` or ``n + 1`` entries. The packer looks at entries ``n`` and ``n + 1`` after a pop
+of ``n``, and it cannot take behind a refused entry there, because lane 0 is not shown, so a refused entry is dropped
+in the first cycle in which it is the packer's head. It holds a queue entry for a cycle or two and is never popped.
+A pop may take only entries that were shown in the cycle before its take.
+
+The pop reaches only a select of four one-hot leave bits, one set prepared for each pop from the views. The leave and
+the head selects decoded from it and from the registered count drive the wide selects of the next fit and payload
+views. Those selects choose among the views, the entries read at places 2 to 6 behind the head through a one-hot
+read pointer, and the pushed lanes. A pushed entry therefore reaches the views in the next cycle when fewer than
+four entries are held, and a message pushed into an empty queue can be taken in the cycle after its push.
+``in_data`` reaches the entry flops through nothing but the lane select of the registered write pointer, with the
+push as the enable. It reaches the head payload flops through two selects, which the registered count and the leave
+decide, so at a source whose pushed payload is late both paths are about as long.
+
+``late_refuse`` clears the valid bit of its entry through a gate after the view flops, in the cycle after the push,
+which is the first cycle in which the entry is shown, and the entry is dropped like one refused at its push. A late
+patch is stored beside its entry and applied to the payload views, so nothing stands in front of the entry's write.
+In the cycle after its push an entry's ``out_data`` does not yet carry its patch. The packer reads the payload of a
+take only in the next cycle, so it always reads the patched payload.
+
+A flush empties the queue and sets ``in_ready``. A push in the flush cycle is dropped, and a pop in the cycle after
+the flush is ignored, because the entries it took went with the flush. The bound checkers ``qd_txq_chk`` and
+``qd_txq_order_chk`` assert these rules and compare every view with a model of the queue built from its ports.
+
 Unpacker
 --------
 
@@ -360,9 +449,9 @@ discards their answers after a link reset. The home side pairs each write reques
 two requests a cycle, keeps a stale bit per request identifier for requests in flight at the memory controller
 across a link reset, and tracks the 64 snoop identifiers to answer the open ones after a link reset.
 
-A completion from the memory controller is pushed into the response transmit queue with its stale bit, and a stale
-completion is dropped when it reaches the queue head, where the packer is not shown it. The stale bit is looked up
-by identifier, and that lookup behind the completion input and the tag checker's merge was too slow to gate the
+A completion or read line from the memory controller is pushed into its transmit queue refused when its identifier
+is stale (``in_refuse``), and the queue drops it at its head without showing it to the packer. The stale bit is looked
+up by identifier, and that lookup behind the completion input and the tag checker's merge was too slow to gate the
 push, which also sets the queue's ready flag in the same cycle. A stale completion therefore holds a queue entry for
 a cycle or two, and the transmit latency of completions is unchanged.
 
