@@ -66,11 +66,11 @@ a fifth of the period, and so do the pins of the adapter, whose far side is unkn
      - Input 200 ps
      - 1,883 ps
    * - ``sel_out``
-     - Outputs selected after flops by a ``reg_in`` port, which is a registered pop or debit of the packer
+     - Outputs selected after flops by a ``reg_in`` port, which is a registered debit of the packer
      - Output 1,733 ps
      - 350 ps
    * - ``sel_in``
-     - Inputs driven by a ``sel_out`` port (the source heads and the credit flags at the packer)
+     - Inputs driven by a ``sel_out`` port (the credit flags at the packer)
      - Input 350 ps
      - 1,733 ps
    * - Others
@@ -83,7 +83,10 @@ and the clock reaches the launching flop up to 20 ps after the reference flop, s
 select after it is given 150 ps more. Every port has a minimum delay of 42 ps. You time a unit alone with its
 groups by ``make synth TOP=qd_lsm SDC=pnr/qd_unit.sdc``, which is how ``make pnr`` synthesizes it. The packer, its
 sources and the credit unit are grouped for the registered interface of Design, Packer interfaces: the pops and
-debits leave packer registers, and the heads and credit flags are selected by them after flops.
+debits leave packer registers, every source's valid bits, fit fields and head payload leave its transmit queues'
+flops (``reg_out``), and the credit flags are selected by the debit after flops. At the home the valid bits of the
+RSP and DAT queues may also pass the gate of a refusal made a cycle late, whose input is a source flop, and they keep
+the ``reg_out`` budget with it.
 
 The outputs to other units below are not driven straight from a flop, so they and the inputs that they drive keep
 the default budget.
@@ -246,9 +249,9 @@ every array of more than four macros drives its address, enable and write-data p
 driving at most 16 macro pins and no logic (design specification, RAMs), and the tag cache's worst path no longer
 starts at a macro address.
 
-The fix not yet made for the packer is to give the fit its head fields from flops of their own in each source,
-selected by the registered pop, rather than through the read of the queue's entries, and to keep the open frame's
-size as fewer terms.
+The figures above come from the RTL before the sources showed the packer their fit fields from flops of their own
+(Design, Packer interfaces). The packer's selection of its heads by its own pop register and an open frame's size
+kept as fewer terms are the rest of that fix.
 
 Restructured paths
 ------------------
@@ -298,10 +301,11 @@ Every change below keeps the latency and throughput that the tests measure, and 
        six credits, so the debit only selects. The owed counts and returns are prepared for both outcomes of the
        packer's return decision.
    * - Coherent port, AXI bridge, streams
-     - Every transmit queue (``qd_txq``) keeps its entries and pointers as they stood before the packer's registered
-       pop and selects its heads by it. Completions and read lines enter the transmit queues with a stale bit, so
-       the lookup by identifier no longer stands before the queue flags. An AXI line request's slot image is built
-       before it is queued.
+     - Every transmit queue (``qd_txq``) shows the valid bits and fit fields of its four oldest entries and the
+       payload of its two oldest from flops of their own, as they stood before the packer's registered pop, and the
+       pop only selects their next state through four leave bits. Stale completions and read lines are refused at
+       their push and dropped at the head, so the lookup by identifier no longer stands before the queue flags. An
+       AXI line request's slot image is built before it is queued.
    * - Replay unit, link state machine
      - The grant to the packer, the empty and acknowledged flags and the sent ack are registered from the next
        state, and so are the link state machine's active and closed flags.
