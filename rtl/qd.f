@@ -40,6 +40,7 @@ rtl/link/qd_txpk_fit.sv
 rtl/link/qd_txpk_plan.sv
 rtl/link/qd_txpk_slot.sv
 rtl/link/qd_txpk_line.sv
+rtl/link/qd_txpk_ent.sv
 rtl/link/qd_txpk_img.sv
 rtl/link/qd_txpk.sv
 rtl/proto/qd_cport_pick.sv

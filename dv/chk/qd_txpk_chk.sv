@@ -8,7 +8,8 @@ module qd_txpk_chk
     input logic                                               rst_n,
     input logic                                               lsm_tx_adv,
     input logic                                               lsm_pk_flush,
-    input logic       [  SRCS-1:0][           1:0]            src_pk_valid,
+    input logic       [  SRCS-1:0][ FIT_VIEWS-1:0]            src_pk_valid,
+    input qd_txfit_t  [  SRCS-1:0][ FIT_VIEWS-1:0]            src_pk_fit,
     input qd_txmsg_t  [  SRCS-1:0][           1:0]            src_pk_msg,
     input logic       [  SRCS-1:0][           1:0]            pk_src_pop,
     input logic       [ POOLS-1:0][   AVAIL_W-1:0]            crd_pk_avail,
@@ -22,11 +23,10 @@ module qd_txpk_chk
     input logic       [HALF_W-1:0]                            pk_rp_data_s3,
     // Frame state
     input logic                                               open_buf_q,
-    input logic       [  SRCS-1:0][     CNT_W-1:0]            open_count_q,
     input logic       [USED_W-1:0]                            open_used,
     input logic                                               open_line,
-    input logic                                               open_busy_q,
-    input logic       [       1:0][      SRCS-1:0][CNT_W-1:0] buf_count_q,
+    input logic                                               open_busy,
+    input logic       [       1:0][      SRCS-1:0][CNT_W-1:0] frame_count,
     input logic       [       1:0][   ENTRIES-1:0]            ent_ext_q,
     input logic       [       1:0][LINE_CNT_W-1:0]            frame_lines,
     input logic       [       1:0][   CARRY_W-1:0]            buf_carry_in_q,
@@ -47,11 +47,25 @@ module qd_txpk_chk
   initial armed = 1'b0;
   always @(posedge clk) armed <= 1'b1;
 
-  // Keep the heads, flags and phase of the last cycle, whose take the pops and debits of this cycle carry
+  // Keep the heads, flags and phase of the last cycle, whose take the pops and debits of this cycle carry. The
+  // heads are the entries after the pop of that cycle.
+  logic [ SRCS-1:0][        1:0] head_valid;
+  logic [ SRCS-1:0][        1:0] head_line;
   logic [ SRCS-1:0][        1:0] valid_q;
   logic [ SRCS-1:0][        1:0] line_q;
   logic [POOLS-1:0][AVAIL_W-1:0] avail_q;
   logic                          take_ok_q;
+
+  always_comb begin
+    for (int unsigned source = 0; source < SRCS; source++) begin
+      int unsigned popped;
+      popped = 32'(pk_src_pop[source][0]) + 32'(pk_src_pop[source][1]);
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        head_valid[source][lane] = src_pk_valid[source][popped+lane];
+        head_line[source][lane]  = src_pk_fit[source][popped+lane].line;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -60,26 +74,20 @@ module qd_txpk_chk
       avail_q   <= '0;
       take_ok_q <= 1'b0;
     end else begin
-      valid_q   <= src_pk_valid;
+      valid_q   <= head_valid;
+      line_q    <= head_line;
       avail_q   <= crd_pk_avail;
       take_ok_q <= lsm_tx_adv && !lsm_pk_flush;
-      for (int unsigned source = 0; source < SRCS; source++) begin
-        for (int unsigned lane = 0; lane < 2; lane++) begin
-          line_q[source][lane] <= src_pk_msg[source][lane].line;
-        end
-      end
     end
   end
 
   // Check the queue lanes
   for (genvar source = 0; source < SRCS; source++) begin : g_src
     a_pop_valid :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (pk_src_pop[source] & ~valid_q[source]) == '0);
+    assert property (@(posedge clk) disable iff (!rst_n) (pk_src_pop[source] & ~valid_q[source]) == '0);
 
     a_pop_lane1 :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        pk_src_pop[source][1] |-> pk_src_pop[source][0]);
+    assert property (@(posedge clk) disable iff (!rst_n) pk_src_pop[source][1] |-> pk_src_pop[source][0]);
   end
 
   // Every head has the size of its source, and only requests carry a mask
@@ -89,12 +97,16 @@ module qd_txpk_chk
       assert property (@(posedge clk) disable iff (!rst_n)
           src_pk_valid[source][lane] |-> src_pk_msg[source][lane].full == SRC_FULL[source] &&
           (!src_pk_msg[source][lane].ext || (source == SRC_MASKED)));
+
+      a_fit_payload :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          src_pk_valid[source][lane] |-> src_pk_fit[source][lane].line == src_pk_msg[source][lane].line &&
+          src_pk_fit[source][lane].ext == src_pk_msg[source][lane].ext);
     end
   end
 
   a_pop_advance :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (pk_src_pop != '0) || (pk_crd_debit != '0) |-> take_ok_q);
+  assert property (@(posedge clk) disable iff (!rst_n) (pk_src_pop != '0) || (pk_crd_debit != '0) |-> take_ok_q);
 
   // Debits follow the pops and never exceed the credits shown to the take
   logic [POOLS-1:0][DEBIT_W-1:0] debit_expected;
@@ -136,12 +148,10 @@ module qd_txpk_chk
 
   // Check the replay unit's flit phase
   a_grant_plan :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lsm_tx_adv && rp_pk_grant_s1 |-> rp_pk_plan_s1);
+  assert property (@(posedge clk) disable iff (!rst_n) lsm_tx_adv && rp_pk_grant_s1 |-> rp_pk_plan_s1);
 
   a_plan_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lsm_tx_adv && rp_pk_plan_s1 |=> !(lsm_tx_adv && rp_pk_plan_s1));
+  assert property (@(posedge clk) disable iff (!rst_n) lsm_tx_adv && rp_pk_plan_s1 |=> !(lsm_tx_adv && rp_pk_plan_s1));
 
   // Credit returns ride on a plan and never wait for traffic
   a_taken_grant :
@@ -234,8 +244,7 @@ module qd_txpk_chk
       /* verilator lint_on UNUSEDSIGNAL */
 
       slot = SLOT_IDX_W'(index + (pk_rp_half1_s3 ? HALF_SLOTS : 0));
-      content = pk_rp_half1_s3 ? pk_rp_data_s3[index*SLOT_W+:SLOT_W] :
-          pk_rp_data_s3[SLOT0_LSB+index*SLOT_W+:SLOT_W];
+      content = pk_rp_half1_s3 ? pk_rp_data_s3[index*SLOT_W+:SLOT_W] : pk_rp_data_s3[SLOT0_LSB+index*SLOT_W+:SLOT_W];
 
       if (!pk_rp_half1_s3 && (OWED_W'(slot) < owed_q) && !slot_map[slot]) begin
         bad_carry = 1'b1;
@@ -306,31 +315,26 @@ module qd_txpk_chk
   assert property (@(posedge clk) disable iff (!rst_n) sample && pk_rp_half1_s3 |-> !mask_next_d);
 
   a_one_incomplete_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sample && pk_rp_half1_s3 |-> owed_d <= OWED_W'(LINE_SLOTS));
+  assert property (@(posedge clk) disable iff (!rst_n) sample && pk_rp_half1_s3 |-> owed_d <= OWED_W'(LINE_SLOTS));
 
   for (genvar pool = 0; pool < POOLS; pool++) begin : g_class
     a_class_limit :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        sample |-> class_d[pool] <= NUM_W'(CLASS_MAX));
+    assert property (@(posedge clk) disable iff (!rst_n) sample |-> class_d[pool] <= NUM_W'(CLASS_MAX));
   end
 
   // Keep the open frame within one flit, or one line's data slots past it
   a_open_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      open_used <= (open_line ? STRADDLE_HALVES : FLIT_HALVES));
+  assert property (@(posedge clk) disable iff (!rst_n) open_used <= (open_line ? STRADDLE_HALVES : FLIT_HALVES));
 
   a_open_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      open_busy_q == ((buf_count_q[open_buf_q] != '0) || (buf_carry_in_q[open_buf_q] != '0)));
+      open_busy == ((frame_count[open_buf_q] != '0) || (buf_carry_in_q[open_buf_q] != '0)));
 
-  a_open_count :
-  assert property (@(posedge clk) disable iff (!rst_n) open_count_q == buf_count_q[open_buf_q]);
 
   for (genvar frame = 0; frame < 2; frame++) begin : g_frame
     for (genvar source = 0; source < SRCS; source++) begin : g_count
       a_class_room :
-      assert property (@(posedge clk) disable iff (!rst_n) buf_count_q[frame][source] <= CNT_W'(ENTRIES));
+      assert property (@(posedge clk) disable iff (!rst_n) frame_count[frame][source] <= CNT_W'(ENTRIES));
     end
 
     a_line_room :
@@ -384,7 +388,7 @@ module qd_txpk_chk
       a_head_once :
       assert property (@(posedge clk) disable iff (!rst_n)
           img_half0_q && !plan_empty_q |->
-          head_seen[source][entry] == ((entry < 32'(buf_count_q[plan_buf_q][source])) ? 3'd1 : 3'd0));
+          head_seen[source][entry] == ((entry < 32'(frame_count[plan_buf_q][source])) ? 3'd1 : 3'd0));
     end
   end
 
@@ -392,7 +396,7 @@ module qd_txpk_chk
     a_mask_once :
     assert property (@(posedge clk) disable iff (!rst_n)
         img_half0_q && !plan_empty_q |->
-        mask_seen[entry] == ((entry < 32'(buf_count_q[plan_buf_q][SRC_MASKED])) &&
+        mask_seen[entry] == ((entry < 32'(frame_count[plan_buf_q][SRC_MASKED])) &&
         ent_ext_q[plan_buf_q][entry] ? 3'd1 : 3'd0));
   end
 
@@ -435,6 +439,7 @@ bind qd_txpk qd_txpk_chk u_qd_txpk_chk (
     .lsm_tx_adv        (lsm_tx_adv),
     .lsm_pk_flush      (lsm_pk_flush),
     .src_pk_valid      (src_pk_valid),
+    .src_pk_fit        (src_pk_fit),
     .src_pk_msg        (src_pk_msg),
     .pk_src_pop        (pk_src_pop),
     .crd_pk_avail      (crd_pk_avail),
@@ -447,12 +452,11 @@ bind qd_txpk qd_txpk_chk u_qd_txpk_chk (
     .pk_rp_half1_s3    (pk_rp_half1_s3),
     .pk_rp_data_s3     (pk_rp_data_s3),
     .open_buf_q        (open_buf_q),
-    .open_count_q      (open_count_q),
-    .open_used       (open_used),
-    .open_line       (open_line),
-    .open_busy_q       (open_busy_q),
-    .buf_count_q       (buf_count_q),
-    .ent_ext_q         (ent_ext_q),
+    .open_used         (open_used),
+    .open_line         (open_line),
+    .open_busy         (open_busy),
+    .frame_count       (frame_count),
+    .ent_ext_q         (ent_ext),
     .frame_lines       (frame_lines),
     .buf_carry_in_q    (buf_carry_in_q),
     .buf_carry_out_q   (buf_carry_out_q),

@@ -4,154 +4,178 @@ module qd_txpk
   import qd_pkg::*;
   import qd_txpk_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 lsm_tx_adv,
-    input  logic                                 lsm_pk_flush,
-    input  logic      [PROTOS-1:0][WEIGHT_W-1:0] cfg_weight_proto,
-    input  logic      [C_SRCS-1:0][WEIGHT_W-1:0] cfg_weight_coh,
-    input  logic      [  SRCS-1:0][         1:0] src_pk_valid,
-    input  qd_txmsg_t [  SRCS-1:0][         1:0] src_pk_msg,
-    output logic      [  SRCS-1:0][         1:0] pk_src_pop,
-    input  logic      [ POOLS-1:0][ AVAIL_W-1:0] crd_pk_avail,
-    output logic      [ POOLS-1:0][ DEBIT_W-1:0] pk_crd_debit,
-    input  logic      [ POOLS-1:0][   RET_W-1:0] crd_pk_ret,
-    input  logic                                 crd_pk_ret_pending,
-    output logic                                 pk_crd_ret_taken,
-    output logic      [ POOLS-1:0][  HELD_W-1:0] pk_crd_held,
-    input  logic                                 rp_pk_plan_s1,
-    input  logic                                 rp_pk_grant_s1,
-    output logic                                 pk_rp_valid_s3,
-    output logic                                 pk_rp_half1_s3,
-    output logic      [HALF_W-1:0]               pk_rp_data_s3
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  lsm_tx_adv,
+    input  logic                                  lsm_pk_flush,
+    input  logic      [PROTOS-1:0][ WEIGHT_W-1:0] cfg_weight_proto,
+    input  logic      [C_SRCS-1:0][ WEIGHT_W-1:0] cfg_weight_coh,
+    input  logic      [  SRCS-1:0][FIT_VIEWS-1:0] src_pk_valid,
+    input  qd_txfit_t [  SRCS-1:0][FIT_VIEWS-1:0] src_pk_fit,
+    input  qd_txmsg_t [  SRCS-1:0][          1:0] src_pk_msg,
+    output logic      [  SRCS-1:0][          1:0] pk_src_pop,
+    input  logic      [ POOLS-1:0][  AVAIL_W-1:0] crd_pk_avail,
+    output logic      [ POOLS-1:0][  DEBIT_W-1:0] pk_crd_debit,
+    input  logic      [ POOLS-1:0][    RET_W-1:0] crd_pk_ret,
+    input  logic                                  crd_pk_ret_pending,
+    output logic                                  pk_crd_ret_taken,
+    output logic      [ POOLS-1:0][   HELD_W-1:0] pk_crd_held,
+    input  logic                                  rp_pk_plan_s1,
+    input  logic                                  rp_pk_grant_s1,
+    output logic                                  pk_rp_valid_s3,
+    output logic                                  pk_rp_half1_s3,
+    output logic      [HALF_W-1:0]                pk_rp_data_s3
 );
 
-  // A flit is built in one of two frames. Every cycle each source whose heads fit is taken into the open
-  // frame, which only counts the half-slots it uses. A plan cycle closes the open frame and lays out its
-  // slots from the registered counts, so the slot positions never wait for the take. Lines are staged for a
-  // cycle before they are written into the frame, so their write enables never wait for the take either.
-  // The pops and debits leave from registers a cycle after the take, and the heads and credit flags of
-  // that cycle already show it, because the sources and the credit unit select their prepared state by them.
   localparam int unsigned BUFS = 2;
   localparam int unsigned FRAME_HELD_W = HELD_W - 1;
   localparam int unsigned LANES = 2 * SRCS;
+  localparam int unsigned PAIRS = SRCS / 2;
+  localparam int unsigned SIZE_TERMS = PAIRS;
+  localparam int unsigned TAKES = 9;
+  localparam int unsigned SIZE_COPIES = 2;
 
   // Frames
-  logic        [      BUFS-1:0][      SRCS-1:0][     ENTRIES-1:0][SLOT_W-1:0] ent_head_q;
-  logic        [      BUFS-1:0][   ENTRIES-1:0][      MASK_W-1:0]             ent_mask_q;
-  logic        [      BUFS-1:0][   ENTRIES-1:0]                               ent_ext_q;
-  logic        [      BUFS-1:0][      SRCS-1:0][       CNT_W-1:0]             buf_count_q;
-  logic        [      BUFS-1:0][   CARRY_W-1:0]                               buf_carry_in_q;
-  logic        [      BUFS-1:0][   CARRY_W-1:0]                               buf_carry_out_q;
+  logic        [       BUFS-1:0][   ENTRIES-1:0]                               ent_ext;
+  logic        [       BUFS-1:0][      SRCS-1:0][       CNT_W-1:0]             buf_count_q;
+  logic        [       BUFS-1:0][   CARRY_W-1:0]                               buf_carry_in_q;
+  logic        [       BUFS-1:0][   CARRY_W-1:0]                               buf_carry_out_q;
 
-  // Open frame, whose size is kept as a base and each source's last take. Its counts are also kept apart from
-  // the frame it is in, so that the take never waits for the frame select.
-  logic                                                                       open_buf_q;
-  logic        [      SRCS-1:0][     CNT_W-1:0]                               open_count_q;
-  logic        [    USED_W-1:0]                                               used_base_q;
-  logic        [    USED_W-1:0]                                               bound_line_q;
-  logic        [    USED_W-1:0]                                               bound_flat_q;
-  logic        [      SRCS-1:0][    COST_W-1:0]                               used_take_q;
-  logic                                                                       open_line_q;
-  logic                                                                       open_busy_q;
-  logic        [    USED_W-1:0]                                               open_used;
-  logic        [    USED_W-1:0]                                               size_sum;
-  logic        [    USED_W-1:0]                                               size_carry;
-  logic                                                                       open_over;
-  logic        [     COSTS-1:0][    LEFT_W-1:0]                               open_left_line;
-  logic        [     COSTS-1:0][    LEFT_W-1:0]                               open_left_flat;
-  logic        [     COSTS-1:0][    LEFT_W-1:0]                               plan_left_line;
-  logic        [     COSTS-1:0][    LEFT_W-1:0]                               plan_left_flat;
-  logic                                                                       open_line;
-  logic        [     POOLS-1:0][  TAKE_MAX-1:0]                               crd_avail;
-  logic        [     POOLS-1:0][   AVAIL_W-1:0]                               unused_avail;
+  // Open frame
+  logic                                                                        open_buf_q;
+  logic        [       SRCS-1:0][     CNT_W-1:0]                               open_count;
+  logic        [       BUFS-1:0][      SRCS-1:0][       CNT_W-1:0]             frame_count;
+  logic        [       SRCS-1:0][     CNT_W-1:0]                               count_base_q;
+  (* keep *)logic        [       SRCS-1:0][           1:0]                               count_take_q;
+  logic                                                                        count_buf_q;
+  logic        [       SRCS-1:0][     CNT_W-1:0]                               count_pend;
+  logic        [       SRCS-1:0][           2:0]                               count_one_q;
+  logic        [       SRCS-1:0][           2:0]                               count_two_q;
+  logic        [       SRCS-1:0]                                               open_room_one;
+  logic        [       SRCS-1:0]                                               open_room_two;
+  logic        [     LEFT_W-1:0]                                               open_room_sum;
+  logic        [     LEFT_W-1:0]                                               open_room_carry;
+  logic                                                                        open_over;
+  logic        [     LEFT_W-1:0]                                               over_room_sum;
+  logic        [     LEFT_W-1:0]                                               over_room_carry;
+  logic        [     LEFT_W-1:0]                                               over_room_line;
+  logic        [     LEFT_W-1:0]                                               over_room_flat;
+  logic        [       SRCS-1:0][           1:0]                               over_fit_take;
+  logic        [       SRCS-1:0][    COST_W-1:0]                               over_fit_cost;
+  logic        [       SRCS-1:0]                                               over_request;
+  logic        [       SRCS-1:0]                                               over_single;
+  logic        [     USED_W-1:0]                                               bound_line_q;
+  logic        [     USED_W-1:0]                                               bound_flat_q;
+  logic        [SIZE_COPIES-1:0][SIZE_TERMS-1:0][      USED_W-1:0]             size_term;
+  logic        [ SIZE_TERMS-1:0][     TAKES-1:0][      USED_W-1:0]             size_pick_d;
+  (* keep *)logic        [SIZE_COPIES-1:0][SIZE_TERMS-1:0][       TAKES-1:0][USED_W-1:0] size_pick_q;
+  (* keep *)logic        [SIZE_COPIES-1:0][      SRCS-1:0][             1:0]             size_take_q;
+  logic                                                                        open_line_q;
+  logic                                                                        open_busy_q;
+  logic                                                                        took_line;
+  logic                                                                        took_any;
+  logic        [       SRCS-1:0][           1:0]                               count_line_q;
+  logic                                                                        open_busy;
+  logic        [     USED_W-1:0]                                               open_used;
+  logic        [SIZE_COPIES-1:0][    USED_W-1:0]                               size_sum;
+  logic        [SIZE_COPIES-1:0][    USED_W-1:0]                               size_carry;
+  logic        [     LEFT_W-1:0]                                               open_room_line;
+  logic        [     LEFT_W-1:0]                                               open_room_flat;
+  logic                                                                        open_line;
+  logic        [      POOLS-1:0][  TAKE_MAX-1:0]                               crd_avail;
+  logic        [      POOLS-1:0][   AVAIL_W-1:0]                               unused_avail;
 
   // Lines on their way into the frame
-  logic        [      BUFS-1:0][LINE_CNT_W-1:0]                               frame_lines;
-  logic        [     LANES-1:0][    LINE_W-1:0]                               lane_data;
-  logic        [     LANES-1:0][    ATAG_W-1:0]                               lane_atag;
-  logic        [     LANES-1:0][     KEY_W-1:0]                               lane_key;
-  logic                                                                       clear_valid;
-  logic                                                                       clear_buf;
-  logic        [      BUFS-1:0][     LINES-1:0][      LINE_W-1:0]             line_data;
-  logic        [      BUFS-1:0][     LINES-1:0][      ATAG_W-1:0]             line_atag;
-  logic        [      BUFS-1:0][     LINES-1:0][       KEY_W-1:0]             line_key;
+  logic        [       BUFS-1:0][LINE_CNT_W-1:0]                               frame_lines;
+  logic        [      LANES-1:0][    LINE_W-1:0]                               lane_data;
+  logic        [      LANES-1:0][    ATAG_W-1:0]                               lane_atag;
+  logic        [      LANES-1:0][     KEY_W-1:0]                               lane_key;
+  logic                                                                        clear_valid;
+  logic                                                                        clear_buf;
+  logic        [       BUFS-1:0][     LINES-1:0][      LINE_W-1:0]             line_data;
+  logic        [       BUFS-1:0][     LINES-1:0][      ATAG_W-1:0]             line_atag;
+  logic        [       BUFS-1:0][     LINES-1:0][       KEY_W-1:0]             line_key;
 
   // Plan and image stages
-  logic                                                                       plan_empty_q;
-  logic                                                                       plan_buf_q;
-  logic        [     POOLS-1:0][     RET_W-1:0]                               plan_crd_q;
-  qd_pk_sel_t  [     SLOTS-1:0]                                               plan_sel_q;
-  logic        [     SLOTS-1:0]                                               plan_map_q;
-  logic                                                                       img_half0_q;
-  logic                                                                       img_half1_q;
-  logic        [    LINE_W-1:0]                                               carry_data_q;
-  logic        [    ATAG_W-1:0]                                               carry_atag_q;
-  logic                                                                       out_valid_q;
-  logic                                                                       out_half1_q;
-  logic        [    HALF_W-1:0]                                               out_data_q;
+  logic                                                                        plan_empty_q;
+  logic                                                                        plan_buf_q;
+  logic        [      POOLS-1:0][     RET_W-1:0]                               plan_crd_q;
+  qd_pk_sel_t  [      SLOTS-1:0]                                               plan_sel_q;
+  logic        [      SLOTS-1:0]                                               plan_map_q;
+  logic                                                                        img_half0_q;
+  logic                                                                        img_half1_q;
+  logic        [     LINE_W-1:0]                                               carry_data_q;
+  logic        [     ATAG_W-1:0]                                               carry_atag_q;
+  logic                                                                        out_valid_q;
+  logic                                                                        out_half1_q;
+  logic        [     HALF_W-1:0]                                               out_data_q;
 
   // Take stage
-  logic                                                                       plan_cycle;
-  logic                                                                       take_enable;
-  logic                                                                       plan_take;
-  logic                                                                       close_open;
-  logic                                                                       take_single;
-  logic                                                                       target_buf;
-  logic        [   CARRY_W-1:0]                                               open_carry;
-  logic        [      SRCS-1:0][     CNT_W-1:0]                               base_count;
-  logic        [LINE_CNT_W-1:0]                                               base_lines;
+  logic                                                                        plan_cycle;
+  logic                                                                        take_enable;
+  logic                                                                        plan_take;
+  logic                                                                        close_open;
+  logic                                                                        take_single;
+  logic                                                                        target_buf;
+  logic        [    CARRY_W-1:0]                                               open_carry;
+  logic        [       SRCS-1:0][     CNT_W-1:0]                               base_count;
+  logic        [ LINE_CNT_W-1:0]                                               base_lines;
 
-  logic        [      SRCS-1:0][           1:0]                               src_line;
-  logic        [      SRCS-1:0][           1:0]                               src_ext;
-  logic        [      SRCS-1:0]                                               src_request;
-  logic        [      SRCS-1:0]                                               plan_request;
-  logic        [      SRCS-1:0]                                               plan_single;
-  logic        [      SRCS-1:0]                                               open_single;
-  logic                                                                       unused_single;
-  logic        [      SRCS-1:0][      SRCS-1:0]                               src_before;
-  logic        [      SRCS-1:0]                                               src_spent;
-  logic        [      SRCS-1:0]                                               head_line;
-  logic        [      SRCS-1:0][           1:0]                               open_fit_take;
-  logic        [      SRCS-1:0][    COST_W-1:0]                               open_fit_cost;
-  logic        [      SRCS-1:0]                                               open_fit_line;
-  logic        [      SRCS-1:0][           1:0]                               plan_fit_take;
-  logic        [      SRCS-1:0][    COST_W-1:0]                               plan_fit_cost;
-  logic        [      SRCS-1:0]                                               plan_fit_line;
-  logic        [      SRCS-1:0][           1:0]                               take;
-  logic        [      SRCS-1:0][    COST_W-1:0]                               take_cost;
-  logic        [      SRCS-1:0]                                               take_line;
-  logic                                                                       take_any;
-  logic                                                                       single_any;
-  logic        [      SRCS-1:0][     CNT_W-1:0]                               take_count;
-  logic        [     LANES-1:0]                                               lane_line;
-  logic        [      SRCS-1:0][   DEBIT_W-1:0]                               src_lines;
-  logic        [     POOLS-1:0][   DEBIT_W-1:0]                               take_debit;
-  logic        [      SRCS-1:0][           1:0]                               pop_q;
-  logic        [     POOLS-1:0][   DEBIT_W-1:0]                               debit_q;
+  logic        [       SRCS-1:0][           1:0]                               src_line;
+  logic        [       SRCS-1:0][           1:0]                               src_ext;
+  logic        [       SRCS-1:0]                                               src_request;
+  logic        [       SRCS-1:0]                                               plan_request;
+  logic        [       SRCS-1:0]                                               plan_single;
+  logic        [       SRCS-1:0]                                               open_single;
+  logic                                                                        unused_single;
+  logic        [       SRCS-1:0][      SRCS-1:0]                               src_before;
+  logic        [       SRCS-1:0]                                               src_spent;
+  logic        [       SRCS-1:0]                                               head_line;
+  logic        [       SRCS-1:0][           1:0]                               open_fit_take;
+  logic        [       SRCS-1:0][    COST_W-1:0]                               open_fit_cost;
+  logic        [       SRCS-1:0][           1:0]                               plan_fit_take;
+  logic        [       SRCS-1:0][    COST_W-1:0]                               plan_fit_cost;
+  logic        [       SRCS-1:0][           1:0]                               take;
+  logic        [       SRCS-1:0][    COST_W-1:0]                               take_cost;
+  logic                                                                        single_any;
+  logic        [      LANES-1:0]                                               lane_line;
+  logic        [       SRCS-1:0][   DEBIT_W-1:0]                               src_lines;
+  logic        [      POOLS-1:0][   DEBIT_W-1:0]                               take_debit;
+  logic        [       SRCS-1:0][           1:0]                               pop_q;
+  (* keep *)logic        [       SRCS-1:0][           1:0]                               head_pop_q;
+  logic        [       SRCS-1:0][ FIT_VIEWS-1:0]                               fit_line;
+  logic        [       SRCS-1:0][ FIT_VIEWS-1:0]                               fit_ext;
+  logic        [       SRCS-1:0][           1:0][      COST_W-1:0]             head_cost;
 
-  logic                                                                       plan_commit;
-  logic                                                                       plan_empty;
-  logic                                                                       fast_close;
-  logic        [           1:0][     POOLS-1:0][FRAME_HELD_W-1:0]             held_d;
-  logic        [           1:0][     POOLS-1:0][FRAME_HELD_W-1:0]             held_q;
-  logic        [     POOLS-1:0][    TAKE_MAX:0][      HELD_W-1:0]             held_next;
-  logic        [     POOLS-1:0][    TAKE_MAX:0][      HELD_W-1:0]             held_out_q;
-  logic                                                                       late_buf_q;
-  logic                                                                       late_held_q;
-  qd_pk_base_t [      BUFS-1:0]                                               buf_base;
-  qd_pk_base_t                                                                plan_base_q;
-  logic                                                                       plan_fast_q;
-  qd_pk_sel_t  [     SLOTS-1:0]                                               slot_sel;
-  logic        [     SLOTS-1:0]                                               slot_map;
-  logic        [LINE_IDX_W-1:0]                                               slot_last;
-  qd_pk_sel_t  [     SLOTS-1:0]                                               img_sel;
-  logic        [     SLOTS-1:0]                                               img_map;
-  qd_pk_sel_t  [     SLOTS-1:0]                                               fast_sel;
-  logic        [     SLOTS-1:0]                                               fast_map;
+  logic        [       SRCS-1:0][   ENTRIES-1:0][      SLOT_W-1:0]             view_head;
+  logic        [    ENTRIES-1:0][    MASK_W-1:0]                               view_mask;
+  logic        [      LINES-1:0][    LINE_W-1:0]                               view_data;
+  logic        [      LINES-1:0][    ATAG_W-1:0]                               view_atag;
+  logic        [      POOLS-1:0][   DEBIT_W-1:0]                               debit_q;
+  (* keep *)logic        [      POOLS-1:0][    TAKE_MAX:0]                               held_pick_q;
 
-  logic        [    HALF_W-1:0]                                               img_data;
-  logic                                                                       img_active;
+  logic                                                                        plan_commit;
+  logic                                                                        plan_empty;
+  logic                                                                        fast_close;
+  logic        [            1:0][     POOLS-1:0][FRAME_HELD_W-1:0]             held_d;
+  logic        [            1:0][     POOLS-1:0][FRAME_HELD_W-1:0]             held_q;
+  logic        [      POOLS-1:0][    TAKE_MAX:0][      HELD_W-1:0]             held_next;
+  logic        [      POOLS-1:0][    TAKE_MAX:0][      HELD_W-1:0]             held_out_q;
+  logic                                                                        late_buf_q;
+  logic                                                                        late_held_q;
+  qd_pk_base_t [       BUFS-1:0]                                               buf_base;
+  qd_pk_base_t                                                                 plan_base_q;
+  logic                                                                        plan_fast_q;
+  qd_pk_sel_t  [      SLOTS-1:0]                                               slot_sel;
+  logic        [      SLOTS-1:0]                                               slot_map;
+  logic        [ LINE_IDX_W-1:0]                                               slot_last;
+  qd_pk_sel_t  [      SLOTS-1:0]                                               img_sel;
+  logic        [      SLOTS-1:0]                                               img_map;
+  qd_pk_sel_t  [      SLOTS-1:0]                                               fast_sel;
+  logic        [      SLOTS-1:0]                                               fast_map;
+
+  logic        [     HALF_W-1:0]                                               img_data;
+  logic                                                                        img_active;
 
   assign plan_cycle  = lsm_tx_adv && rp_pk_plan_s1 && !lsm_pk_flush;
   assign take_enable = lsm_tx_adv && !lsm_pk_flush;
@@ -161,18 +185,6 @@ module qd_txpk
     return (used > limit) ? '0 : limit - used;
   endfunction
 
-  // Subtract a size in carry-save form from a limit, with one carry chain
-  function automatic logic [LEFT_W-1:0] left_from(logic [LEFT_W-1:0] limit, logic [USED_W-1:0] sum,
-                                                  logic [USED_W-1:0] carry);
-    logic [LEFT_W-1:0] first;
-    logic [LEFT_W-1:0] second;
-    logic [LEFT_W-1:0] third;
-    first  = limit + LEFT_W'(2);
-    second = ~LEFT_W'(sum);
-    third  = ~LEFT_W'(carry);
-    return (first ^ second ^ third) + (((first & second) | (first & third) | (second & third)) << 1);
-  endfunction
-
   // Add three terms without carrying
   function automatic logic [1:0][USED_W-1:0] compress(logic [USED_W-1:0] first, logic [USED_W-1:0] second,
                                                       logic [USED_W-1:0] third);
@@ -180,81 +192,115 @@ module qd_txpk
     compress[1] = ((first & second) | (first & third) | (second & third)) << 1;
   endfunction
 
-  // Sum the open frame. The base and the eight registered costs are reduced in carry-save form to two terms
-  // and only those are carried, because a chain of nine adds here put about 600 ps in front of the fit.
+  // Sum both copies of the size terms. The open fit reads the first, and the fit behind a straddle and the
+  // size read the second, which halves the load of each term.
   always_comb begin
-    logic [SRCS:0][USED_W-1:0] term;
-    logic [   5:0][USED_W-1:0] level1;
-    logic [   3:0][USED_W-1:0] level2;
-    logic [   2:0][USED_W-1:0] level3;
-    logic [   1:0][USED_W-1:0] level4;
+    for (int unsigned copy = 0; copy < SIZE_COPIES; copy++) begin
+      logic [1:0][USED_W-1:0] level1;
+      logic [1:0][USED_W-1:0] level2;
 
-    term[SRCS] = used_base_q;
+      level1           = compress(size_term[copy][0], size_term[copy][1], size_term[copy][2]);
+      level2           = compress(level1[0], level1[1], size_term[copy][3]);
+      size_sum[copy]   = level2[0];
+      size_carry[copy] = level2[1];
+    end
+    open_used = size_sum[1] + size_carry[1];
+  end
+
+  // Find what the last take added to the open frame
+  always_comb begin
+    logic pending;
+
+    pending   = count_buf_q == open_buf_q;
+    took_any  = 1'b0;
+    took_line = 1'b0;
     for (int unsigned source = 0; source < SRCS; source++) begin
-      term[source] = USED_W'(used_take_q[source]);
+      took_any = took_any || (pending && count_take_q[source][0]);
+      took_line = took_line || (pending && (count_take_q[source][1] ? count_line_q[source][1] :
+          (count_take_q[source][0] && count_line_q[source][0])));
     end
-
-    // Reduce nine terms to two
-    level1[1:0] = compress(term[0], term[1], term[2]);
-    level1[3:2] = compress(term[3], term[4], term[5]);
-    level1[5:4] = compress(term[6], term[7], term[8]);
-    level2[1:0] = compress(level1[0], level1[1], level1[2]);
-    level2[3:2] = compress(level1[3], level1[4], level1[5]);
-    level3[1:0] = compress(level2[0], level2[1], level2[2]);
-    level3[2]   = level2[3];
-    level4      = compress(level3[0], level3[1], level3[2]);
-
-    size_sum    = level4[0];
-    size_carry  = level4[1];
-    open_used   = size_sum + size_carry;
   end
 
-  assign open_line   = open_line_q;
-  assign open_carry  = carry_of(open_used);
+  assign open_line  = open_line_q || took_line;
+  assign open_busy  = open_busy_q || took_any;
+  assign open_carry = carry_of(open_used);
 
-  // Take the room left after every cost a source can have from the carry-save terms of the size, so that each
-  // is one carry chain from the size's terms and the heads only select among them. A new frame starts with the
-  // data slots the open one leaves over, which take open_used - FLIT_HALVES + open_used[0] half-slots once the
-  // open frame is over a flit. That is exactly when the room of a flit turns negative, so the sign of that room
-  // gives the flag without a second carry chain.
+  // Give the fits the rooms of the open frame and of a new frame as a base and two terms of the size, which
+  // they add to the sums ahead. A new frame starts with the data slots that the open one leaves over, twice
+  // their number being the size less a flit, rounded up to even. Whether the open frame is over a flit is
+  // known only after its size is carried, so a new frame is fitted both ways and that flag only selects.
   always_comb begin
-    logic [LEFT_W-1:0] room_flit;
-    logic [LEFT_W-1:0] over_line;
-    logic [LEFT_W-1:0] over_flat;
+    logic [LEFT_W-1:0] parity;
 
-    over_line = LEFT_W'(STRADDLE_HALVES) + LEFT_W'(FLIT_HALVES) - LEFT_W'(size_sum[0]);
-    over_flat = LEFT_W'(FLIT_HALVES) + LEFT_W'(FLIT_HALVES) - LEFT_W'(size_sum[0]);
-    room_flit = left_from(LEFT_W'(FLIT_HALVES), size_sum, size_carry);
-    open_over = room_flit[LEFT_W-1];
-    for (int unsigned cost = 0; cost < COSTS; cost++) begin
-      open_left_line[cost] = left_from(LEFT_W'(STRADDLE_HALVES) - LEFT_W'(cost), size_sum, size_carry);
-      open_left_flat[cost] = open_line ? open_left_line[cost] :
-          left_from(LEFT_W'(FLIT_HALVES) - LEFT_W'(cost), size_sum, size_carry);
-      plan_left_line[cost] = LEFT_W'(STRADDLE_HALVES) - LEFT_W'(cost);
-      plan_left_flat[cost] = LEFT_W'(FLIT_HALVES) - LEFT_W'(cost);
-      if (open_over) begin
-        plan_left_line[cost] = left_from(over_line - LEFT_W'(cost), size_sum, size_carry);
-        plan_left_flat[cost] = left_from(over_flat - LEFT_W'(cost), size_sum, size_carry);
-      end
+    parity          = LEFT_W'(size_sum[1][0]);
+    open_over       = open_used > FLIT_HALVES;
+    open_room_sum   = LEFT_W'(size_sum[0]);
+    open_room_carry = LEFT_W'(size_carry[0]);
+    over_room_sum   = LEFT_W'(size_sum[1]);
+    over_room_carry = LEFT_W'(size_carry[1]);
+    open_room_line  = LEFT_W'(STRADDLE_HALVES);
+    open_room_flat  = open_line ? LEFT_W'(STRADDLE_HALVES) : LEFT_W'(FLIT_HALVES);
+    over_room_line  = LEFT_W'(STRADDLE_HALVES) + LEFT_W'(FLIT_HALVES) - parity;
+    over_room_flat  = LEFT_W'(FLIT_HALVES) + LEFT_W'(FLIT_HALVES) - parity;
+  end
+
+  // Tell the open fit which sources have room for one and two more entries, from flags registered for every
+  // take the last cycle could make. A frame that the fast path sent is not the open one.
+  always_comb begin
+    for (int unsigned source = 0; source < SRCS; source++) begin
+      logic pending;
+
+      pending = count_buf_q == open_buf_q;
+      open_room_one[source] = !pending || (count_take_q[source][1] ? count_one_q[source][2] :
+          (count_take_q[source][0] ? count_one_q[source][1] : count_one_q[source][0]));
+      open_room_two[source] = !pending || (count_take_q[source][1] ? count_two_q[source][2] :
+          (count_take_q[source][0] ? count_two_q[source][1] : count_two_q[source][0]));
     end
   end
 
-  // Choose the frame the take goes into. Both takes are fitted, one into the open frame and one into a new
-  // frame, and the flit phase selects between them late. The advance and the flush also arrive late and
+  // Choose the frame the take goes into. The take is fitted into the open frame and into a new frame, and the
+  // flit phase selects between them late. The advance and the flush also arrive late and
   // gate only the take, because no state moves without them. Without a grant the open frame stays open and
   // keeps filling, so a flit that waits out a replay or a retrain leaves full.
   assign plan_take   = rp_pk_plan_s1 && rp_pk_grant_s1;
-  assign close_open  = plan_take && open_busy_q;
-  assign take_single = plan_take && !open_busy_q;
+  assign close_open  = plan_take && open_busy;
+  assign take_single = plan_take && !open_busy;
   assign target_buf  = close_open ? !open_buf_q : open_buf_q;
   assign base_lines  = close_open ? '0 : frame_lines[open_buf_q];
 
   always_comb begin
     for (int unsigned source = 0; source < SRCS; source++) begin
-      base_count[source] = close_open ? '0 : open_count_q[source];
+      base_count[source] = close_open ? '0 : open_count[source];
+    end
+  end
+
+  // Split the fit fields of every entry shown
+  always_comb begin
+    for (int unsigned source = 0; source < SRCS; source++) begin
+      for (int unsigned view = 0; view < FIT_VIEWS; view++) begin
+        fit_line[source][view] = src_pk_fit[source][view].line && SRC_LINE[source];
+        fit_ext[source][view]  = src_pk_fit[source][view].ext;
+      end
+    end
+  end
+
+  // Pick each source's heads among its four oldest entries for the debit, the lines and the layout. The
+  // sources have not yet applied the last pop, so after a pop of n lanes the heads are entries n and n + 1.
+  always_comb begin
+    for (int unsigned source = 0; source < SRCS; source++) begin
       for (int unsigned lane = 0; lane < 2; lane++) begin
-        src_line[source][lane] = src_pk_msg[source][lane].line && SRC_LINE[source];
-        src_ext[source][lane]  = src_pk_msg[source][lane].ext;
+        qd_txfit_t fit;
+
+        if (head_pop_q[source][1]) begin
+          fit = src_pk_fit[source][lane+2];
+        end else if (head_pop_q[source][0]) begin
+          fit = src_pk_fit[source][lane+1];
+        end else begin
+          fit = src_pk_fit[source][lane];
+        end
+        src_line[source][lane] = fit.line && SRC_LINE[source];
+        src_ext[source][lane] = fit.ext;
+        head_cost[source][lane] = msg_cost(SRC_FULL[source], src_line[source][lane], fit.ext && (source == SRC_MASKED));
       end
     end
   end
@@ -294,12 +340,16 @@ module qd_txpk
 
   qd_txpk_fit u_fit_open (
       .src_valid      (src_pk_valid),
-      .src_line       (src_line),
-      .src_ext        (src_ext),
+      .src_line       (fit_line),
+      .src_ext        (fit_ext),
+      .src_pop        (head_pop_q),
       .crd_avail      (crd_avail),
-      .base_count     (open_count_q),
-      .left_line      (open_left_line),
-      .left_flat      (open_left_flat),
+      .count_room_one (open_room_one),
+      .count_room_two (open_room_two),
+      .room_line      (open_room_line),
+      .room_flat      (open_room_flat),
+      .room_sum       (open_room_sum),
+      .room_carry     (open_room_carry),
       .bound_line_room(bound_line_q),
       .bound_flat_room(bound_flat_q),
       .base_line      (open_line),
@@ -309,63 +359,136 @@ module qd_txpk
       .src_request    (src_request),
       .src_single     (open_single),
       .src_take       (open_fit_take),
-      .take_cost      (open_fit_cost),
-      .take_line      (open_fit_line)
+      .take_cost      (open_fit_cost)
   );
 
   // Fit a new frame, which starts with the data slots the open one leaves over, or one lone message
   qd_txpk_fit u_fit_plan (
       .src_valid      (src_pk_valid),
-      .src_line       (src_line),
-      .src_ext        (src_ext),
+      .src_line       (fit_line),
+      .src_ext        (fit_ext),
+      .src_pop        (head_pop_q),
       .crd_avail      (crd_avail),
-      .base_count     ('0),
-      .left_line      (plan_left_line),
-      .left_flat      (plan_left_flat),
+      .count_room_one ('1),
+      .count_room_two ('1),
+      .room_line      (LEFT_W'(STRADDLE_HALVES)),
+      .room_flat      (LEFT_W'(FLIT_HALVES)),
+      .room_sum       ('0),
+      .room_carry     ('0),
       .bound_line_room(STRADDLE_HALVES),
       .bound_flat_room(FLIT_HALVES),
       .base_line      (1'b0),
-      .base_single    (!open_busy_q),
+      .base_single    (!open_busy),
       .src_hold       (src_spent),
       .src_before     (src_before),
       .src_request    (plan_request),
       .src_single     (plan_single),
       .src_take       (plan_fit_take),
-      .take_cost      (plan_fit_cost),
-      .take_line      (plan_fit_line)
+      .take_cost      (plan_fit_cost)
   );
 
-  // Tie off the open frame's lone requester, which only a new frame uses
-  assign unused_single = ^open_single;
+  qd_txpk_fit u_fit_over (
+      .src_valid      (src_pk_valid),
+      .src_line       (fit_line),
+      .src_ext        (fit_ext),
+      .src_pop        (head_pop_q),
+      .crd_avail      (crd_avail),
+      .count_room_one ('1),
+      .count_room_two ('1),
+      .room_line      (over_room_line),
+      .room_flat      (over_room_flat),
+      .room_sum       (over_room_sum),
+      .room_carry     (over_room_carry),
+      .bound_line_room(STRADDLE_HALVES),
+      .bound_flat_room(FLIT_HALVES),
+      .base_line      (1'b0),
+      .base_single    (!open_busy),
+      .src_hold       (src_spent),
+      .src_before     (src_before),
+      .src_request    (over_request),
+      .src_single     (over_single),
+      .src_take       (over_fit_take),
+      .take_cost      (over_fit_cost)
+  );
+
+  // Tie off the lone requesters and requests that the plan fit gives already
+  assign unused_single = ^{open_single, over_single, over_request};
 
   // Take only in an advancing cycle
   always_comb begin
     take      = '0;
     take_cost = '0;
-    take_line = '0;
-    if (take_enable) begin
-      take      = plan_take ? plan_fit_take : open_fit_take;
-      take_cost = plan_take ? plan_fit_cost : open_fit_cost;
-      take_line = plan_take ? plan_fit_line : open_fit_line;
+    if (take_enable && plan_take && open_over) begin
+      take      = over_fit_take;
+      take_cost = over_fit_cost;
+    end else if (take_enable && plan_take) begin
+      take      = plan_fit_take;
+      take_cost = plan_fit_cost;
+    end else if (take_enable) begin
+      take      = open_fit_take;
+      take_cost = open_fit_cost;
     end
   end
 
-  // Lane 1 is never taken without lane 0, so lane 0 alone shows a take
-  always_comb begin
-    take_any = 1'b0;
-    for (int unsigned source = 0; source < SRCS; source++) begin
-      take_any = take_any || take[source][0];
-    end
-  end
 
   assign single_any = |plan_request;
 
-  // Count the heads taken by choosing among counts prepared before the take
+  // Keep the size as the running size with the first pair's take and the takes of the other three pairs of
+  // sources. Each pair's sum is prepared for every take the pair can make and registered with a copy of the
+  // take, which selects one in the next cycle, so no logic stands between the take and these registers.
+  always_comb begin
+    logic [USED_W-1:0] base_next;
+
+    base_next = close_open ? USED_W'({open_carry, 1'b0}) : open_used;
+    for (int unsigned pair = 0; pair < PAIRS; pair++) begin
+      logic [2:0][USED_W-1:0] first_cost;
+      logic [2:0][USED_W-1:0] second_cost;
+
+      first_cost[0]  = '0;
+      first_cost[1]  = USED_W'(head_cost[2*pair][0]);
+      first_cost[2]  = USED_W'(head_cost[2*pair][0]) + USED_W'(head_cost[2*pair][1]);
+      second_cost[0] = '0;
+      second_cost[1] = USED_W'(head_cost[2*pair+1][0]);
+      second_cost[2] = USED_W'(head_cost[2*pair+1][0]) + USED_W'(head_cost[2*pair+1][1]);
+      for (int unsigned first = 0; first < 3; first++) begin
+        for (int unsigned second = 0; second < 3; second++) begin
+          size_pick_d[pair][3*first+second] = first_cost[first] + second_cost[second] + ((pair == 0) ? base_next : '0);
+        end
+      end
+    end
+  end
+
+  // Select each pair's term by the registered take
+  always_comb begin
+    for (int unsigned copy = 0; copy < SIZE_COPIES; copy++) begin
+      for (int unsigned pair = 0; pair < PAIRS; pair++) begin
+        logic [1:0] first;
+        logic [1:0] second;
+
+        first = size_take_q[copy][2*pair];
+        second = size_take_q[copy][2*pair+1];
+        size_term[copy][pair] = '0;
+        for (int unsigned take_first = 0; take_first < 3; take_first++) begin
+          for (int unsigned take_second = 0; take_second < 3; take_second++) begin
+            if ((32'(first[0]) + 32'(first[1]) == take_first) && (32'(second[0]) + 32'(second[1]) == take_second)) begin
+              size_term[copy][pair] |= size_pick_q[copy][pair][3*take_first+take_second];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Count each source's entries in the open frame from the count before the last take and a copy of that take.
+  // The count of the frame that the last take went into is pending in the same way.
   always_comb begin
     for (int unsigned source = 0; source < SRCS; source++) begin
-      take_count[source] = take[source][1] ? base_count[source] + CNT_W'(2) :
-          (take[source][0] ? base_count[source] + CNT_W'(1) : base_count[source]);
+      count_pend[source] = count_base_q[source] + CNT_W'(count_take_q[source][0]) + CNT_W'(count_take_q[source][1]);
     end
+    for (int unsigned frame = 0; frame < BUFS; frame++) begin
+      frame_count[frame] = (count_buf_q == 1'(frame)) ? count_pend : buf_count_q[frame];
+    end
+    open_count = frame_count[open_buf_q];
   end
 
   // Mark the lines taken
@@ -395,14 +518,23 @@ module qd_txpk
   end
 
   // Pop and debit from registers in the cycle after the take. A take before a flush still reaches the
-  // sources and the credit unit, as every take outside an advancing cycle is empty.
+  // sources and the credit unit, as every take outside an advancing cycle is empty. The fit picks its heads
+  // by a copy of the pop, so the port flop drives nothing else.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pop_q   <= '0;
-      debit_q <= '0;
+      pop_q       <= '0;
+      head_pop_q  <= '0;
+      debit_q     <= '0;
+      held_pick_q <= '0;
     end else begin
-      pop_q   <= take;
-      debit_q <= take_debit;
+      pop_q      <= take;
+      head_pop_q <= take;
+      debit_q    <= take_debit;
+      for (int unsigned pool = 0; pool < POOLS; pool++) begin
+        for (int unsigned debit = 0; debit <= TAKE_MAX; debit++) begin
+          held_pick_q[pool][debit] <= take_debit[pool] == DEBIT_W'(debit);
+        end
+      end
     end
   end
 
@@ -412,8 +544,8 @@ module qd_txpk
   // Commit a plan. A granted plan cycle sends the open frame, which it closes, else the one message this take
   // puts into an empty frame, else a flit with credit returns only.
   assign fast_close = plan_cycle && take_single && single_any;
-  assign plan_commit = plan_cycle && rp_pk_grant_s1 && (open_busy_q || single_any || crd_pk_ret_pending);
-  assign plan_empty = !(open_busy_q || single_any);
+  assign plan_commit = plan_cycle && rp_pk_grant_s1 && (open_busy || single_any || crd_pk_ret_pending);
+  assign plan_empty = !(open_busy || single_any);
   assign pk_crd_ret_taken = plan_commit;
 
   // Count what each frame has debited and not yet sent. A retrain can leave such messages in the frames while
@@ -435,9 +567,9 @@ module qd_txpk
   end
 
   // Report the held messages with the debit in pk_crd_debit, which reaches a frame count only in the cycle
-  // after. The frames' counts are registered plus each debit a pool can take, and the debit register selects
-  // among them, so the take never reaches these counts. A take that the idle fast path sends at once is never
-  // held.
+  // after. The frames' counts are registered plus each debit a pool can take, and a one-hot copy of the debit
+  // register selects among them, so the take never reaches these counts and the port is one gate after flops.
+  // A take that the idle fast path sends at once is never held.
   always_comb begin
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
       logic [HELD_W-1:0] frames;
@@ -469,8 +601,10 @@ module qd_txpk
 
   always_comb begin
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      pk_crd_held[pool] = debit_q[pool][1] ? held_out_q[pool][2] :
-          (debit_q[pool][0] ? held_out_q[pool][1] : held_out_q[pool][0]);
+      pk_crd_held[pool] = '0;
+      for (int unsigned debit = 0; debit <= TAKE_MAX; debit++) begin
+        pk_crd_held[pool] |= held_pick_q[pool][debit] ? held_out_q[pool][debit] : '0;
+      end
     end
   end
 
@@ -478,87 +612,112 @@ module qd_txpk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_buf_q      <= 1'b0;
-      used_base_q     <= '0;
+      size_pick_q     <= '0;
+      size_take_q     <= '0;
       bound_line_q    <= STRADDLE_HALVES;
       bound_flat_q    <= FLIT_HALVES;
-      used_take_q     <= '0;
       open_line_q     <= 1'b0;
       open_busy_q     <= 1'b0;
       buf_count_q     <= '0;
-      open_count_q    <= '0;
+      count_base_q    <= '0;
+      count_take_q    <= '0;
+      count_one_q     <= '1;
+      count_two_q     <= '1;
+      count_line_q    <= '0;
+      count_buf_q     <= 1'b0;
       buf_carry_in_q  <= '0;
       buf_carry_out_q <= '0;
     end else if (lsm_pk_flush) begin
       open_buf_q      <= 1'b0;
-      used_base_q     <= '0;
+      size_pick_q     <= '0;
+      size_take_q     <= '0;
       bound_line_q    <= STRADDLE_HALVES;
       bound_flat_q    <= FLIT_HALVES;
-      used_take_q     <= '0;
       open_line_q     <= 1'b0;
       open_busy_q     <= 1'b0;
       buf_count_q     <= '0;
-      open_count_q    <= '0;
+      count_base_q    <= '0;
+      count_take_q    <= '0;
+      count_one_q     <= '1;
+      count_two_q     <= '1;
+      count_line_q    <= '0;
+      count_buf_q     <= 1'b0;
       buf_carry_in_q  <= '0;
       buf_carry_out_q <= '0;
     end else if (lsm_tx_adv) begin
       if (fast_close) begin
         // The frame goes out with only this message, which never straddles from an empty frame
         open_buf_q                  <= !open_buf_q;
-        used_base_q                 <= '0;
+        size_pick_q                 <= '0;
+        size_take_q                 <= '0;
         bound_line_q                <= STRADDLE_HALVES;
         bound_flat_q                <= FLIT_HALVES;
-        used_take_q                 <= '0;
         open_line_q                 <= 1'b0;
         open_busy_q                 <= 1'b0;
-        buf_count_q[open_buf_q]     <= take_count;
-        buf_carry_out_q[open_buf_q] <= '0;
+        buf_count_q[count_buf_q]    <= count_pend;
         buf_count_q[!open_buf_q]    <= '0;
-        open_count_q                <= '0;
+        count_buf_q                 <= open_buf_q;
+        count_base_q                <= '0;
+        count_take_q                <= take;
+        count_one_q                 <= '1;
+        count_two_q                 <= '1;
+        count_line_q                <= '0;
+        buf_carry_out_q[open_buf_q] <= '0;
         buf_carry_in_q[!open_buf_q] <= '0;
       end else begin
         if (close_open) begin
           open_buf_q                  <= !open_buf_q;
-          open_busy_q                 <= take_any || (open_carry != '0);
-          used_base_q                 <= USED_W'({open_carry, 1'b0});
+          open_busy_q                 <= open_carry != '0;
           bound_line_q                <= room_of(STRADDLE_HALVES, USED_W'({open_carry, 1'b0}));
           bound_flat_q                <= room_of(FLIT_HALVES, USED_W'({open_carry, 1'b0}));
-          open_line_q                 <= take_line != '0;
+          open_line_q                 <= 1'b0;
           buf_carry_out_q[open_buf_q] <= open_carry;
           buf_carry_in_q[target_buf]  <= open_carry;
         end else begin
-          open_busy_q  <= open_busy_q || take_any;
-          used_base_q  <= open_used;
+          open_busy_q  <= open_busy;
           bound_line_q <= room_of(STRADDLE_HALVES, open_used);
           bound_flat_q <= room_of(FLIT_HALVES, open_used);
-          open_line_q  <= open_line || (take_line != '0);
+          open_line_q  <= open_line;
         end
-        used_take_q             <= take_cost;
-        buf_count_q[target_buf] <= take_count;
-        open_count_q            <= take_count;
-      end
-    end
-  end
-
-  // Store the heads at the next entries of their source, since entries past the count are free
-  always_ff @(posedge clk) begin
-    if (lsm_tx_adv) begin
-      for (int unsigned source = 0; source < SRCS; source++) begin
-        for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-          for (int unsigned lane = 0; lane < 2; lane++) begin
-            if (CNT_W'(entry) == base_count[source] + CNT_W'(lane)) begin
-              ent_head_q[target_buf][source][entry] <= src_pk_msg[source][lane].head;
-              if (source == SRC_MASKED) begin
-                ent_mask_q[target_buf][entry] <= src_pk_msg[source][lane].mask;
-                ent_ext_q[target_buf][entry]  <= src_pk_msg[source][lane].ext;
-              end
-            end
+        size_pick_q              <= {SIZE_COPIES{size_pick_d}};
+        size_take_q              <= {SIZE_COPIES{take}};
+        buf_count_q[count_buf_q] <= count_pend;
+        count_buf_q              <= target_buf;
+        count_base_q             <= base_count;
+        count_take_q             <= take;
+        for (int unsigned source = 0; source < SRCS; source++) begin
+          count_line_q[source] <= {src_line[source][0] || src_line[source][1], src_line[source][0]};
+          for (int unsigned taken = 0; taken < 3; taken++) begin
+            count_one_q[source][taken] <= base_count[source] + CNT_W'(taken) < CNT_W'(ENTRIES);
+            count_two_q[source][taken] <= base_count[source] + CNT_W'(taken) < CNT_W'(ENTRIES - 1);
           end
         end
       end
     end
   end
 
-  // Stage the lines and keep them in the frames
+  // Keep the heads and masks of both frames
+  qd_txpk_ent u_ent (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lsm_tx_adv(lsm_tx_adv),
+      .take      (take),
+      .take_fast (fast_close),
+      .base_count(base_count),
+      .target_buf(target_buf),
+      .head_ext  (src_ext[SRC_MASKED]),
+      .src_pk_msg(src_pk_msg),
+      .plan_buf  (plan_buf_q),
+      .line_data (line_data),
+      .line_atag (line_atag),
+      .ent_ext   (ent_ext),
+      .view_head (view_head),
+      .view_mask (view_mask),
+      .view_data (view_data),
+      .view_atag (view_atag)
+  );
+
+  // Stage the lines and keep them in the frames. The payload lanes carry the last take's lines.
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       lane_data[lane] = src_pk_msg[lane/2][lane%2].data;
@@ -593,8 +752,8 @@ module qd_txpk
   // and the slots are decoded from it in the next cycle.
   for (genvar frame = 0; frame < BUFS; frame++) begin : g_plan
     qd_txpk_plan u_plan (
-        .frame_count(buf_count_q[frame]),
-        .frame_ext  (ent_ext_q[frame]),
+        .frame_count(frame_count[frame]),
+        .frame_ext  (ent_ext[frame]),
         .frame_carry(buf_carry_in_q[frame]),
         .frame_lines(frame_lines[frame]),
         .frame_key  (line_key[frame]),
@@ -693,10 +852,10 @@ module qd_txpk
       .img_empty (plan_empty_q),
       .img_sel   (img_sel),
       .img_map   (img_map),
-      .ent_head  (ent_head_q[plan_buf_q]),
-      .ent_mask  (ent_mask_q[plan_buf_q]),
-      .line_data (line_data[plan_buf_q]),
-      .line_atag (line_atag[plan_buf_q]),
+      .ent_head  (view_head),
+      .ent_mask  (view_mask),
+      .line_data (view_data),
+      .line_atag (view_atag),
       .carry_data(carry_data_q),
       .carry_atag(carry_atag_q),
       .img_crd   (plan_crd_q),

@@ -25,14 +25,13 @@ module qd_txpk_line
     output logic [      BUFS-1:0][     LINES-1:0][ KEY_W-1:0] line_key
 );
 
-  // A taken line waits one cycle in the staging register and is then written into its frame, so the write
-  // enables come from registers. Reads see a staged line before it is written.
+  // A taken line is written into its frame in the cycle after its take, when its payload arrives, so the
+  // write enables come from registers. The count and key are read through until written, because the plan
+  // of that cycle already counts the line.
   logic [      BUFS-1:0][     LINES-1:0][LINE_W-1:0] line_data_q;
   logic [      BUFS-1:0][     LINES-1:0][ATAG_W-1:0] line_atag_q;
   logic [      BUFS-1:0][     LINES-1:0][ KEY_W-1:0] line_key_q;
   logic [      BUFS-1:0][LINE_CNT_W-1:0]             buf_lines_q;
-  logic [     LANES-1:0][    LINE_W-1:0]             stage_data_q;
-  logic [     LANES-1:0][    ATAG_W-1:0]             stage_atag_q;
   logic [     LANES-1:0]                             stage_line_q;
   logic [     LANES-1:0][LINE_CNT_W-1:0]             stage_idx;
   logic [LINE_CNT_W-1:0]                             stage_base_q;
@@ -44,18 +43,8 @@ module qd_txpk_line
   logic [     LINES-1:0][    ATAG_W-1:0]             stage_atag;
   logic [     LINES-1:0][     KEY_W-1:0]             stage_key;
 
-  // Stage every line lane, and the place in the frame of those taken
-  always_ff @(posedge clk) begin
-    if (lsm_tx_adv) begin
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        if (SRC_LINE[lane/2]) begin
-          stage_data_q[lane] <= lane_data[lane];
-          stage_atag_q[lane] <= lane_atag[lane];
-        end
-      end
-    end
-  end
-
+  // Stage the place in the frame of every line taken. The stage is loaded in every cycle, so at x8 it is
+  // empty again in the payload cycle's successor.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_line_q <= '0;
@@ -64,7 +53,7 @@ module qd_txpk_line
       stage_buf_q  <= 1'b0;
     end else if (lsm_pk_flush) begin
       stage_line_q <= '0;
-    end else if (lsm_tx_adv) begin
+    end else begin
       stage_line_q <= lane_line;
       stage_base_q <= take_base;
       stage_buf_q  <= take_buf;
@@ -72,11 +61,10 @@ module qd_txpk_line
     end
   end
 
-  // Number the staged lines after the frame's own, and count them into their frame at the next advance
+  // Number the staged lines after the frame's own, and count them into their frame
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      stage_idx[lane] = stage_base_q +
-          LINE_CNT_W'($countones(stage_line_q & ((LANES'(1) << lane) - LANES'(1))));
+      stage_idx[lane] = stage_base_q + LINE_CNT_W'($countones(stage_line_q & ((LANES'(1) << lane) - LANES'(1))));
     end
     stage_count = LINE_CNT_W'($countones(stage_line_q));
     for (int unsigned frame = 0; frame < BUFS; frame++) begin
@@ -89,15 +77,15 @@ module qd_txpk_line
       buf_lines_q <= '0;
     end else if (lsm_pk_flush) begin
       buf_lines_q <= '0;
-    end else if (lsm_tx_adv) begin
+    end else begin
       buf_lines_q <= frame_lines;
-      if (clear_valid) begin
+      if (lsm_tx_adv && clear_valid) begin
         buf_lines_q[clear_buf] <= '0;
       end
     end
   end
 
-  // Select the staged line of each frame line
+  // Select the payload lane of each frame line
   always_comb begin
     stage_hit  = '0;
     stage_data = '0;
@@ -107,15 +95,15 @@ module qd_txpk_line
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         if (SRC_LINE[lane/2] && stage_line_q[lane] && (stage_idx[lane] == LINE_CNT_W'(line))) begin
           stage_hit[line] = 1'b1;
-          stage_data[line] |= stage_data_q[lane];
-          stage_atag[line] |= stage_atag_q[lane];
+          stage_data[line] |= lane_data[lane];
+          stage_atag[line] |= lane_atag[lane];
           stage_key[line] |= stage_key_q[lane];
         end
       end
     end
   end
 
-  // Write the staged lines, and read them through until written
+  // Write the staged lines, and read their keys through until written
   always_ff @(posedge clk) begin
     for (int unsigned line = 0; line < LINES; line++) begin
       if (stage_hit[line]) begin
@@ -126,17 +114,16 @@ module qd_txpk_line
     end
   end
 
+  assign line_data = line_data_q;
+  assign line_atag = line_atag_q;
+
   always_comb begin
     for (int unsigned frame = 0; frame < BUFS; frame++) begin
       for (int unsigned line = 0; line < LINES; line++) begin
         if (stage_hit[line] && (stage_buf_q == 1'(frame))) begin
-          line_data[frame][line] = stage_data[line];
-          line_atag[frame][line] = stage_atag[line];
-          line_key[frame][line]  = stage_key[line];
+          line_key[frame][line] = stage_key[line];
         end else begin
-          line_data[frame][line] = line_data_q[frame][line];
-          line_atag[frame][line] = line_atag_q[frame][line];
-          line_key[frame][line]  = line_key_q[frame][line];
+          line_key[frame][line] = line_key_q[frame][line];
         end
       end
     end

@@ -98,10 +98,6 @@ package qd_txpk_pkg;
     return cost;
   endfunction
 
-  // Costs a take of one source can have, every value of the cost's width, so that no read of a table by cost
-  // passes its end
-  localparam int unsigned COSTS = 1 << COST_W;
-
   // Data slots a frame of this size leaves to the next flit
   function automatic logic [CARRY_W-1:0] carry_of(logic [USED_W-1:0] used);
     logic [USED_W-1:0] over;

@@ -5,6 +5,7 @@ rtl/link/qd_txpk_arb.sv
 rtl/link/qd_txpk_plan.sv
 rtl/link/qd_txpk_slot.sv
 rtl/link/qd_txpk_line.sv
+rtl/link/qd_txpk_ent.sv
 rtl/link/qd_txpk_img.sv
 rtl/link/qd_txpk.sv
 rtl/link/qd_rxup_dec.sv

@@ -42,6 +42,8 @@ constexpr int kPlenty = 400;
 constexpr int kDrain = 1500;
 constexpr int kWarmup = 2000;
 constexpr int kServeFlits = 64;
+constexpr int kFitViews = 4;
+constexpr int kFitBits = 2;
 
 template <typename Wide>
 void extract_bytes(const Wide& port, int lsb, uint8_t* bytes, int count) {
@@ -85,6 +87,10 @@ struct Config {
   uint32_t weight_proto = 0x224;
   double share[3] = {};  // expected shares of the half-slots, checked when set
   int serve_flits = 0;   // longest run of flits without a protocol's message, checked when set
+  double stale = 0.0;    // share of messages that their source hides and drops
+  double flush_payload = 0.0;  // chance of a flush in the cycle after a take
+  bool flush_sources = false;  // a flush also empties the sources
+  bool take_runs = false;      // every source takes none, one and two entries in consecutive cycles
 };
 
 class Pair {
@@ -111,6 +117,22 @@ class Pair {
       rep_.check(queue_[s].empty(), cycle_, "source %d not drained", s);
     }
     rep_.check(expected_crd_.empty(), cycle_, "%zu credit-return fields never arrived", expected_crd_.size());
+    rep_.check(entries_expected_ == pushed_ + discarded_, cycle_,
+               "%ld receive entries expected, %ld pushed and %ld discarded by a flush", entries_expected_, pushed_,
+               discarded_);
+    if (cfg_.flush_payload > 0) {
+      rep_.check(payload_flushes_ > 10, cycle_, "only %ld flushes in a payload cycle", payload_flushes_);
+    }
+    if (cfg_.stale > 0) rep_.check(drops_between_ > 100, cycle_, "only %ld stale heads dropped behind a pop", drops_between_);
+    if (cfg_.take_runs) {
+      for (int s = 0; s < sources_; s++) {
+        for (int a = 0; a < 3; a++) {
+          for (int b = 0; b < 3; b++) {
+            rep_.check(take_pairs_[s][a][b] > 0, cycle_, "source %d never took %d then %d entries", s, a, b);
+          }
+        }
+      }
+    }
     rep_.check(top_->up_crd_partial == 0, cycle_, "partial line flags still set after the drain");
     rep_.check(context_->errorCount() == errors_before, cycle_, "%d checker assertions failed",
                context_->errorCount() - errors_before);
@@ -164,6 +186,13 @@ class Pair {
   long popped_ = 0;
   std::unordered_set<uint64_t> popped_serials_;
   long received_halves_[3] = {};
+  int pending_pop_[kSources] = {};
+  int last_take_[kSources] = {};
+  long take_pairs_[kSources][3][3] = {};
+  long drops_between_ = 0;
+  long payload_flushes_ = 0;
+  long entries_expected_ = 0;
+  long discarded_ = 0;
   long gap_[3] = {};
   long gap_max_[3] = {};
 
@@ -221,12 +250,23 @@ class Pair {
     top_->lsm_up_flush = flush;
     top_->rp_pk_plan_s1 = plan;
     top_->rp_pk_grant_s1 = grant;
+    // Each source shows its four oldest entries as they stood before the pop that leaves the packer now. A stale
+    // entry hides itself and every entry behind it.
     uint32_t valid = 0;
+    uint64_t fit = 0;
     uint32_t words[kMsgWords];
     for (int s = 0; s < kSources; s++) {
+      int depth = static_cast<int>(queue_[s].size());
+      bool shown = true;
+      for (int k = 0; k < kFitViews && k < depth; k++) {
+        const Msg& m = queue_[s][k];
+        shown = shown && !m.stale;
+        if (shown) valid |= 1u << (kFitViews * s + k);
+        uint64_t fields = (m.line ? 2u : 0u) | (m.ext ? 1u : 0u);
+        fit |= fields << (kFitBits * (kFitViews * s + k));
+      }
       for (int lane = 0; lane < 2; lane++) {
-        if (static_cast<int>(queue_[s].size()) > lane) {
-          valid |= 1u << (2 * s + lane);
+        if (depth > lane) {
           pack_msg(queue_[s][lane], words);
         } else {
           std::memset(words, 0, sizeof(words));
@@ -235,6 +275,7 @@ class Pair {
       }
     }
     top_->src_pk_valid = valid;
+    top_->src_pk_fit = fit;
     // Show the credits net of every debit so far as the flags of one to four credits
     uint64_t avail = 0;
     for (int p = 0; p < kPools; p++) {
@@ -266,11 +307,16 @@ class Pair {
     bool flush = !draining && chance(cfg_.flush);
     bool grant = plan && (draining || chance(cfg_.grant));
 
-    // Pop and debit the last cycle's take, which the packer's registers give now, before the heads and the
-    // credit flags of this cycle are shown
+    // Take the last cycle's pops and debits from the packer's registers. The sources apply the pops at the end
+    // of this cycle, so the packer reads the taken entries' payload now.
     uint32_t pops = top_->pk_src_pop;
     uint32_t debits = top_->pk_crd_debit;
     apply_pops(pops);
+    count_takes(pops);
+    if (!flush && !draining && pops != 0 && chance(cfg_.flush_payload)) {
+      flush = true;
+      payload_flushes_++;
+    }
     for (int p = 0; p < kPools; p++) {
       int debit = static_cast<int>((debits >> (3 * p)) & 7);
       rep_.check(debit <= shown_[p], cycle_, "pool %d debit %d, %d credits shown to the take", p, debit, shown_[p]);
@@ -300,6 +346,7 @@ class Pair {
     top_->clk = 1;
     top_->eval();
 
+    settle_sources(flush);
     if (flush) {
       apply_flush();
     } else {
@@ -382,12 +429,35 @@ class Pair {
   SlotKind slot_ = kSlotIdle;
   bool framed_ = false;
 
+  // Count the takes of every source in consecutive cycles
+  void count_takes(uint32_t pops) {
+    for (int s = 0; s < kSources; s++) {
+      int count = static_cast<int>((pops >> (2 * s)) & 1) + static_cast<int>((pops >> (2 * s + 1)) & 1);
+      take_pairs_[s][last_take_[s]][count]++;
+      last_take_[s] = count;
+    }
+  }
+
+  // Apply the pops at the end of the cycle, then drop a stale head behind them. A flush that is a link reset of
+  // the sources empties them too.
+  void settle_sources(bool flush) {
+    for (int s = 0; s < kSources; s++) {
+      for (int i = 0; i < pending_pop_[s]; i++) queue_[s].pop_front();
+      if (!queue_[s].empty() && queue_[s].front().stale) {
+        if (pending_pop_[s] > 0) drops_between_++;
+        queue_[s].pop_front();
+      }
+      pending_pop_[s] = 0;
+      if (flush && cfg_.flush_sources) queue_[s].clear();
+    }
+  }
+
   void apply_pops(uint32_t pops) {
     for (int s = 0; s < kSources; s++) {
       int count = static_cast<int>((pops >> (2 * s)) & 1) + static_cast<int>((pops >> (2 * s + 1)) & 1);
-      for (int i = 0; i < count && !queue_[s].empty(); i++) {
-        Msg m = queue_[s].front();
-        queue_[s].pop_front();
+      pending_pop_[s] = std::min(count, static_cast<int>(queue_[s].size()));
+      for (int i = 0; i < pending_pop_[s]; i++) {
+        const Msg& m = queue_[s][i];
         rep_.check(popped_serials_.insert(m.serial).second, cycle_, "serial %llu popped twice",
                    static_cast<unsigned long long>(m.serial));
         popped_++;
@@ -421,6 +491,7 @@ class Pair {
       std::memcpy(head.data, m.data, 64);
     }
     expected_[kind_pool(m.kind)].push_back(head);
+    entries_expected_++;
     if (m.line && line_pool >= 0) {
       Entry line;
       line.serial = m.serial;
@@ -428,6 +499,7 @@ class Pair {
       line.atag = m.atag;
       std::memcpy(line.data, m.data, 64);
       expected_[line_pool].push_back(line);
+      entries_expected_++;
     }
   }
 
@@ -475,7 +547,10 @@ class Pair {
   }
 
   void apply_flush() {
-    for (auto& q : expected_) q.clear();
+    for (auto& q : expected_) {
+      discarded_ += static_cast<long>(q.size());
+      q.clear();
+    }
     expected_crd_.clear();
     sent_crd_.clear();
     decisions_.clear();
@@ -504,14 +579,26 @@ class Pair {
     }
   }
 
+  Msg new_msg(int source) {
+    Msg m = make_msg(rng_, pick_kind(source), chance(0.4), serial_++);
+    m.stale = chance(cfg_.stale);
+    return m;
+  }
+
+  // A take-run test keeps the sources of one protocol that the build sends full in every other stretch of 300
+  // cycles, a protocol at a time, so that queues both run dry and fill up
   void arrivals() {
+    long stretch = cycle_ / 300;
+    long protos = kAxiStream ? 3 : 1;
+    int full_proto = cfg_.take_runs && stretch % 2 == 1 ? static_cast<int>((stretch / 2) % protos) : -1;
     for (int s = 0; s < sources_; s++) {
-      if (((cfg_.saturate >> s) & 1) && !draining_) {
-        while (queue_[s].size() < 8) queue_[s].push_back(make_msg(rng_, pick_kind(s), chance(0.4), serial_++));
+      bool full = (s < 4 ? 0 : (s < 7 ? 1 : 2)) == full_proto;
+      if ((((cfg_.saturate >> s) & 1) || full) && !draining_) {
+        while (queue_[s].size() < 8) queue_[s].push_back(new_msg(s));
       } else if (cfg_.saturate_dat && s == 3) {
-        while (queue_[s].size() < 8) queue_[s].push_back(make_msg(rng_, pick_kind(s), chance(0.4), serial_++));
+        while (queue_[s].size() < 8) queue_[s].push_back(new_msg(s));
       } else if (chance(cfg_.arrive) && queue_[s].size() < 8) {
-        queue_[s].push_back(make_msg(rng_, pick_kind(s), chance(0.4), serial_++));
+        queue_[s].push_back(new_msg(s));
       }
     }
   }
@@ -563,6 +650,38 @@ int main(int argc, char** argv) {
     c.name = "link_reset";
     c.seed = 5;
     c.flush = 0.002;
+    tests.push_back(c);
+  }
+
+  // Takes of none, one and two entries from every source in consecutive cycles, with the payload read a
+  // cycle after each take
+  {
+    Config c;
+    c.name = "take_runs";
+    c.seed = 11;
+    c.cycles = 40000;
+    c.arrive = 0.3;
+    c.credit_max = 0;
+    c.take_runs = true;
+    tests.push_back(c);
+  }
+  // Stale heads that their source hides and drops between takes
+  {
+    Config c;
+    c.name = "stale_drop";
+    c.seed = 12;
+    c.arrive = 0.4;
+    c.stale = 0.15;
+    tests.push_back(c);
+  }
+  // A flush, and a link reset of the sources too, in the cycle between a take and its payload read
+  for (bool sources : {false, true}) {
+    Config c;
+    c.name = sources ? "payload_reset" : "payload_flush";
+    c.seed = sources ? 14 : 13;
+    c.arrive = 0.35;
+    c.flush_payload = 0.01;
+    c.flush_sources = sources;
     tests.push_back(c);
   }
 

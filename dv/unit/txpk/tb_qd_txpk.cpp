@@ -31,6 +31,8 @@ constexpr int kHeldBits = 4;
 constexpr int kPlenty = 400;
 constexpr int kIdleLatencyMax = 3;
 constexpr int kServeFlits = 64;
+constexpr int kFitViews = 4;
+constexpr int kFitBits = 2;
 
 struct Config {
   const char* name = "";
@@ -59,6 +61,10 @@ struct Config {
   bool idle_latency = false;
   unsigned fill_pools = 0;  // pools whose flits must carry four each, or fill the flit
   int fill_after_hold = 0;  // check only the first flit after a grant hold of at least this many cycles
+  double stale = 0.0;       // share of pushed messages that their source hides and drops
+  double flush_payload = 0.0;  // chance of a flush in the cycle after a take, its payload cycle
+  bool link_reset = false;  // a flush also empties the sources, as a link reset does
+  long swing = 0;           // cycles between changes of the arrival rates, which then triple every other time
 };
 
 struct Stats {
@@ -85,6 +91,10 @@ struct Stats {
   long tight_takes = 0;
   long popped = 0;
   long held_checks = 0;
+  long take_pairs[kSources][3][3] = {};
+  long drops_between = 0;
+  long payload_flushes = 0;
+  long discarded = 0;
 };
 
 class Bench {
@@ -163,6 +173,14 @@ class Bench {
   long stats_tight_ = 0;
   long popped_ = 0;
   bool flushed_ = false;
+  int pending_pop_[kSources] = {};
+  bool last_adv_ = false;
+  int last_take_[kSources] = {};
+  long take_pairs_[kSources][3][3] = {};
+  long drops_between_ = 0;
+  long payload_flushes_ = 0;
+  long discarded_ = 0;
+  long source_dropped_ = 0;
   std::unordered_set<uint64_t> popped_serials_;
   std::unordered_set<uint64_t> delivered_serials_;
 
@@ -243,6 +261,7 @@ class Bench {
 
   void push(int source, int kind) {
     Msg m = make_msg(rng_, kind, chance(cfg_.partial), serial_++);
+    m.stale = chance(cfg_.stale);
     queue_[source].push_back(m);
   }
 
@@ -271,18 +290,29 @@ class Bench {
     top_->lsm_pk_flush = flush;
     top_->rp_pk_plan_s1 = plan;
     top_->rp_pk_grant_s1 = grant;
+    // Show each source as it stood before the pop now leaving the packer: the fit fields of its four oldest
+    // entries and the payload of its two oldest. A stale entry hides itself and every entry behind it.
     uint32_t valid = 0;
+    uint64_t fit = 0;
     uint32_t words[kMsgWords];
     for (int s = 0; s < kSources; s++) {
+      int depth = static_cast<int>(queue_[s].size());
+      bool shown = true;
+      for (int k = 0; k < kFitViews; k++) {
+        if (k >= depth) break;
+        Msg& m = queue_[s][k];
+        shown = shown && !m.stale;
+        if (shown) valid |= 1u << (kFitViews * s + k);
+        uint64_t fields = (m.line ? 2u : 0u) | (m.ext ? 1u : 0u);
+        fit |= fields << (kFitBits * (kFitViews * s + k));
+        if (shown && k == pending_pop_[s] && m.visible < 0) {
+          m.visible = cycle_;
+          m.visible_plan = plan;
+        }
+      }
       for (int lane = 0; lane < 2; lane++) {
-        if (static_cast<int>(queue_[s].size()) > lane) {
-          Msg& m = queue_[s][lane];
-          if (lane == 0 && m.visible < 0) {
-            m.visible = cycle_;
-            m.visible_plan = plan;
-          }
-          valid |= 1u << (2 * s + lane);
-          pack_msg(m, words);
+        if (depth > lane) {
+          pack_msg(queue_[s][lane], words);
         } else {
           std::memset(words, 0, sizeof(words));
         }
@@ -290,6 +320,7 @@ class Bench {
       }
     }
     top_->src_pk_valid = valid;
+    top_->src_pk_fit = fit;
     // Show the credits net of every debit so far as the flags of one to four credits
     uint64_t avail = 0;
     for (int p = 0; p < kPools; p++) {
@@ -312,12 +343,18 @@ class Bench {
     bool plan = adv && plan_phase_;
     bool grant = plan && grant_wanted;
 
-    // The pops and debits of the last cycle's take leave the packer's registers now. The sources show their
-    // heads and the credit unit its flags with that take applied in the same cycle.
+    // The pops and debits of the last cycle's take leave the packer's registers now. The sources apply the
+    // pops at the end of this cycle, so the packer still sees the taken entries, and reads their payload.
     uint32_t pops = top_->pk_src_pop;
     uint32_t debits = top_->pk_crd_debit;
     check_pops(pops, debits, last_take_ok_);
     apply_pops(pops);
+    count_takes(pops, last_adv_);
+    last_adv_ = adv;
+    if (!flush && !draining && pops != 0 && chance(cfg_.flush_payload)) {
+      flush = true;
+      payload_flushes_++;
+    }
     last_take_ok_ = adv && !flush;
     PoolCounts held;
     for (int p = 0; p < kPools; p++) {
@@ -348,6 +385,7 @@ class Bench {
 
     // Apply the cycle's effects
     if (flush) apply_flush();
+    settle_sources(flush);
     if (adv) {
       adv_count_++;
       plan_phase_ = !plan_phase_;
@@ -501,12 +539,13 @@ class Bench {
     }
   }
 
+  // Note the entries that the pops take. They leave their source at the end of the cycle.
   void apply_pops(uint32_t pops) {
     for (int s = 0; s < kSources; s++) {
       int count = static_cast<int>((pops >> (2 * s)) & 1) + static_cast<int>((pops >> (2 * s + 1)) & 1);
-      for (int i = 0; i < count && !queue_[s].empty(); i++) {
-        Msg m = queue_[s].front();
-        queue_[s].pop_front();
+      pending_pop_[s] = std::min(count, static_cast<int>(queue_[s].size()));
+      for (int i = 0; i < pending_pop_[s]; i++) {
+        const Msg& m = queue_[s][i];
         rep_.check(popped_serials_.insert(m.serial).second, cycle_, "serial %llu popped twice",
                    static_cast<unsigned long long>(m.serial));
         popped_++;
@@ -517,8 +556,38 @@ class Bench {
     }
   }
 
+  // Count the takes of every source in consecutive cycles
+  void count_takes(uint32_t pops, bool take_cycle) {
+    if (!take_cycle) return;
+    for (int s = 0; s < kSources; s++) {
+      int count = static_cast<int>((pops >> (2 * s)) & 1) + static_cast<int>((pops >> (2 * s + 1)) & 1);
+      take_pairs_[s][last_take_[s]][count]++;
+      last_take_[s] = count;
+    }
+  }
+
+  // Apply the pops at the end of the cycle, then drop a stale head behind them. A link reset empties the
+  // sources, and the pop that leaves the packer in its cycle goes with them.
+  void settle_sources(bool flush) {
+    for (int s = 0; s < kSources; s++) {
+      for (int i = 0; i < pending_pop_[s]; i++) queue_[s].pop_front();
+      if (!queue_[s].empty() && queue_[s].front().stale) {
+        if (pending_pop_[s] > 0) drops_between_++;
+        queue_[s].pop_front();
+        source_dropped_++;
+      }
+      pending_pop_[s] = 0;
+      if (flush && cfg_.link_reset) {
+        source_dropped_ += static_cast<long>(queue_[s].size());
+        queue_[s].clear();
+      }
+    }
+  }
+
   void apply_flush() {
     flushed_ = true;
+    for (int s = 0; s < kSources; s++) discarded_ += static_cast<long>(reader_.expected[s].size());
+    discarded_ += reader_.waiting_lines();
     reader_.reset();
     taken_at_.clear();
     sent_at_.clear();
@@ -556,6 +625,11 @@ class Bench {
     }
   }
 
+  double arrive_rate(int source) const {
+    bool high = cfg_.swing > 0 && (cycle_ / cfg_.swing) % 2 == 1;
+    return high ? std::min(0.9, 3 * cfg_.arrive[source]) : cfg_.arrive[source];
+  }
+
   void arrivals() {
     for (int s = 0; s < kSources; s++) {
       int depth = static_cast<int>(queue_[s].size());
@@ -564,7 +638,7 @@ class Bench {
           push(s, pick_kind(s));
           depth++;
         }
-      } else if (chance(cfg_.arrive[s]) && depth < cfg_.queue_depth) {
+      } else if (chance(arrive_rate(s)) && depth < cfg_.queue_depth) {
         push(s, pick_kind(s));
         if (chance(0.5) && depth + 1 < cfg_.queue_depth) push(s, pick_kind(s));
       }
@@ -595,10 +669,9 @@ class Bench {
                    reader_.expected[s].size());
       }
       rep_.check(reader_.owed_slots() == 0, cycle_, "a line is still incomplete after the drain");
-      if (!flushed_) {
-        rep_.check(static_cast<long>(delivered_serials_.size()) == popped_, cycle_,
-                   "%ld messages popped, %zu delivered", popped_, delivered_serials_.size());
-      }
+      rep_.check(static_cast<long>(delivered_serials_.size()) + discarded_ == popped_, cycle_,
+                 "%ld messages popped, %zu delivered and %ld discarded by a flush", popped_,
+                 delivered_serials_.size(), discarded_);
     }
     if (cfg_.starve_bound > 0) {
       for (int s = 0; s < kSources; s++) {
@@ -629,6 +702,10 @@ class Bench {
     stats.tight_takes = stats_tight_;
     stats.popped = popped_;
     stats.held_checks = held_checks_;
+    std::memcpy(stats.take_pairs, take_pairs_, sizeof(take_pairs_));
+    stats.drops_between = drops_between_;
+    stats.payload_flushes = payload_flushes_;
+    stats.discarded = discarded_;
     for (int p = 0; p < 2; p++) {
       stats.latency_max[p] = lat_max_[p];
       stats.latency_min[p] = lat_min_[p];
@@ -808,6 +885,69 @@ int main(int argc, char** argv) {
     gather(st);
     std::snprintf(extra, sizeof(extra), "  %ld flits, %ld messages", st.flits, st.msgs);
     tally.add(c.name, c.seed, rep, extra);
+  }
+
+  // Takes of none, one and two entries from every source in consecutive take cycles, each payload read in
+  // the cycle after its take
+  for (bool x8 : {false, true}) {
+    Config c = base_mixed(x8 ? "take_runs_x8" : "take_runs_x16", x8 ? 41 : 40);
+    c.cycles = 30000;
+    c.x8 = x8;
+    for (int s = 0; s < kSources; s++) c.arrive[s] = 0.12;
+    for (int p = 0; p < kPools; p++) c.limit[p] = 0;
+    c.swing = 300;
+    c.grant = 0.9;
+    c.owed_rate = 0.0;
+    Stats st;
+    Bench bench(context.get(), c);
+    Report rep = bench.run(st);
+    long fewest = -1;
+    for (int s = 0; s < kSources; s++) {
+      for (int a = 0; a < 3; a++) {
+        for (int b = 0; b < 3; b++) {
+          rep.check(st.take_pairs[s][a][b] > 0, 0, "source %d never took %d then %d entries", s, a, b);
+          if (fewest < 0 || st.take_pairs[s][a][b] < fewest) fewest = st.take_pairs[s][a][b];
+        }
+      }
+    }
+    std::snprintf(extra, sizeof(extra), "  %ld messages, every source and pair of takes seen %ld times or more",
+                  st.popped, fewest);
+    tally.add(c.name, c.seed, rep, extra);
+  }
+
+  // Stale heads that their source drops between two takes
+  for (bool x8 : {false, true}) {
+    Config c = base_mixed(x8 ? "stale_drop_x8" : "stale_drop_x16", x8 ? 43 : 42);
+    c.cycles = 30000;
+    c.x8 = x8;
+    c.stale = 0.15;
+    Stats st;
+    Bench bench(context.get(), c);
+    Report rep = bench.run(st);
+    rep.check(st.drops_between > 200, 0, "only %ld heads dropped right behind a pop", st.drops_between);
+    std::snprintf(extra, sizeof(extra), "  %ld messages, %ld stale heads dropped right behind a pop", st.popped,
+                  st.drops_between);
+    tally.add(c.name, c.seed, rep, extra);
+  }
+
+  // A flush, and a link reset that also empties the sources, in the cycle between a take and its payload read
+  for (bool reset : {false, true}) {
+    for (bool x8 : {false, true}) {
+      const char* name = reset ? (x8 ? "payload_reset_x8" : "payload_reset_x16")
+                               : (x8 ? "payload_flush_x8" : "payload_flush_x16");
+      Config c = base_mixed(name, 44 + (reset ? 2 : 0) + (x8 ? 1 : 0));
+      c.cycles = 30000;
+      c.x8 = x8;
+      c.flush_payload = 0.01;
+      c.link_reset = reset;
+      Stats st;
+      Bench bench(context.get(), c);
+      Report rep = bench.run(st);
+      rep.check(st.payload_flushes > 20, 0, "only %ld flushes in a payload cycle", st.payload_flushes);
+      std::snprintf(extra, sizeof(extra), "  %ld popped, %ld discarded by %ld flushes in a payload cycle", st.popped,
+                    st.discarded, st.payload_flushes);
+      tally.add(c.name, c.seed, rep, extra);
+    }
   }
 
   // Every source saturated: nobody starves, weights shape the shares

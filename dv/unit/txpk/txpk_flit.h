@@ -94,6 +94,7 @@ struct Msg {
   uint8_t data[64] = {};
   long visible = -1;  // cycle in which it first showed at lane 0
   bool visible_plan = false;
+  bool stale = false;  // hidden from the packer and dropped by its source
 };
 
 // Half-slots a message takes in the flit: a slot for a full-slot kind, a slot for its mask and four for its line
@@ -242,6 +243,9 @@ class FlitReader {
     expected_crd.clear();
     pending_lines_.clear();
   }
+
+  // Messages whose header has arrived and whose line has not
+  int waiting_lines() const { return static_cast<int>(pending_lines_.size()); }
 
   int owed_slots() const {
     int total = 0;
