@@ -64,8 +64,8 @@ set port_groups {
   }
   qd_txpk {
     reg_out {pk_src_pop pk_crd_debit pk_crd_held pk_rp_valid_s3 pk_rp_half1_s3 pk_rp_data_s3}
-    reg_in  {lsm_tx_adv lsm_pk_flush cfg_weight_proto cfg_weight_coh crd_pk_ret}
-    sel_in  {src_pk_valid src_pk_msg crd_pk_avail}
+    reg_in  {lsm_tx_adv lsm_pk_flush cfg_weight_proto cfg_weight_coh crd_pk_ret src_pk_valid src_pk_fit src_pk_msg}
+    sel_in  {crd_pk_avail}
   }
   qd_crd {
     reg_out {crd_pk_ret crd_lsm_init crd_lsm_overflow}
