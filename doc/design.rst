@@ -183,32 +183,39 @@ The plan lays out a frame in a fixed order: the continued data slots of a stradd
 messages by source (coherent requests, each partial write followed by its mask slot, then snoops, then AXI requests),
 then the half-slot messages paired two a slot by source (coherent responses, coherent data, AXI responses, AXI data,
 stream data), then the data slots of every announced line in the order of their headers. The upper half of a mask
-slot is left empty, so that the layout uses exactly the space the take counted. Each line is staged for one cycle
-after its take and then written into one of the frame's four line entries, so the line write enables do not depend on
-the take. Reads of the frame see a staged line before it is written.
+slot is left empty, so that the layout uses exactly the space the take counted. The payload of a take is written
+into the frame in the cycle after the take, when the source shows the taken entries as its two oldest (see Packer
+interfaces). The heads and masks are written under registered copies of the take, each of which drives at most 64
+data pins. The place of each line among the frame's four line entries is staged at the take, and the line is
+written there in the payload cycle. The plan of that cycle already counts the line and reads its key through.
 
-The take is fitted twice in every cycle, once into the open frame and once into a new frame that starts with the data
-slots the open frame leaves over. The flit phase and the grant choose between the two at the end, and the advance and
-the flush only gate the result. A source takes what it asks for when that fits behind the sum of what every source
-ahead of it in the arbitration order asks for. A source whose head cannot fit even alone is left out of that sum, and
-it holds back the later sources of its own protocol, so that they cannot spend its protocol's turn. Whether a head
-fits alone is judged against the frame's size before the last take, which is known early, and only the final compare
-uses the exact size. The sum of the requests bounds what is taken, so the take is one adder tree deep.
-The exact size is kept as a base and the registered cost of each source's last take. These nine terms are reduced
-in carry-save form to two, and the room left after each cost that a source can take is one carry chain from those
-two terms, so the heads only select the room left after their own cost. The open frame is over a flit exactly when
-the flit's room is negative, so the sign of that room chooses the new frame's room. The open frame's counts and
-whether it announces a line are also kept in registers apart from the frame they belong to, so that no frame select
-or sum of the last take stands in front of the fit.
+The take is fitted in every cycle into the open frame and into a new frame that starts with the data slots the open
+frame leaves over. The new frame is fitted twice, once empty and once behind those slots, and whether the open frame
+is over a flit chooses between the two. The flit phase and the grant choose between the open frame and a new frame at
+the end, and the advance and the flush only gate the result. A source takes what it asks for when that fits behind the
+sum of what every source ahead of it in the arbitration order asks for. A source whose head cannot fit even alone is
+left out of that sum, and it holds back the later sources of its own protocol, so that they cannot spend its
+protocol's turn. Whether a head fits alone is judged against the frame's size before the last take, which is known
+early, and only the final compare uses the exact size. The sum of the requests bounds what is taken, so the take is
+one adder tree deep. Each source works out its request for each of the three places that the registered pop can give
+its heads, and for each outcome of the credit flags, so the pop and the flags only select. The sum of the requests
+ahead of a source is kept in carry-save form together with the open frame's size, and the fit of a head is one carry
+chain from that sum and the room less the head's own cost. The size is kept in four terms: the running size with the
+take of the first pair of sources, and the takes of the other three pairs. Each pair's term is prepared for all nine
+takes that the pair can make and registered with a copy of the take, which selects one in the next cycle. The data
+slots that the open frame leaves over take its size less a flit, rounded up to even. The open frame's counts, its room
+for one and two more entries of each source, whether it announces a line and whether it holds anything are kept in the
+same way, as their values before the last take and a copy of that take.
 
 A plan cycle with a grant closes the open frame and sends it. A plan cycle without a grant, during a replay or while
 the link is not active, leaves the open frame open, so it keeps taking until it holds four entries of each source or
 runs out of room, and the first flit after a replay or a retrain leaves as full as the queues allow. When the frame is
 empty, the plan cycle takes only the lane 0 of the first requester in arbitration order and sends it at once (the idle
 fast path). Its head is placed in slot 0, a mask in slot 1 and a line in the four slots after them, so the message
-reaches half 0 two cycles after the plan cycle. A message that arrives in the other cycle is taken into the open frame
-and planned in the next cycle. A granted plan cycle with nothing to send and credit returns owed produces a payload
-flit with no slots.
+reaches half 0 two cycles after the plan cycle. At x16 that half is built in the payload cycle, so the lone message is
+read straight from the source into it. At x8 the half is built a cycle later, from the frame entries written in the
+payload cycle. A message that arrives in the other cycle is taken into the open frame and planned in the next cycle. A
+granted plan cycle with nothing to send and credit returns owed produces a payload flit with no slots.
 
 Arbitration is weighted round robin in three groups: the protocols (coherent, AXI and stream) with
 ``ARB_WEIGHT_PROTO``, the coherent channels with ``ARB_WEIGHT_COH``, and the three AXI channels with a weight of 1

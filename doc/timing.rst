@@ -70,7 +70,7 @@ a fifth of the period, and so do the pins of the adapter, whose far side is unkn
      - Output 1,733 ps
      - 350 ps
    * - ``sel_in``
-     - Inputs driven by a ``sel_out`` port (the source heads and the credit flags at the packer)
+     - Inputs driven by a ``sel_out`` port (the credit flags at the packer)
      - Input 350 ps
      - 1,733 ps
    * - Others
@@ -83,7 +83,8 @@ and the clock reaches the launching flop up to 20 ps after the reference flop, s
 select after it is given 150 ps more. Every port has a minimum delay of 42 ps. You time a unit alone with its
 groups by ``make synth TOP=qd_lsm SDC=pnr/qd_unit.sdc``, which is how ``make pnr`` synthesizes it. The packer, its
 sources and the credit unit are grouped for the registered interface of Design, Packer interfaces: the pops and
-debits leave packer registers, and the heads and credit flags are selected by them after flops.
+debits leave packer registers, the sources show the fit fields and payload of their entries from flops, and the
+credit flags are selected after flops by the registered debit.
 
 The outputs to other units below are not driven straight from a flop, so they and the inputs that they drive keep
 the default budget.
@@ -246,9 +247,70 @@ every array of more than four macros drives its address, enable and write-data p
 driving at most 16 macro pins and no logic (design specification, RAMs), and the tag cache's worst path no longer
 starts at a macro address.
 
-The fix not yet made for the packer is to give the fit its head fields from flops of their own in each source,
-selected by the registered pop, rather than through the read of the queue's entries, and to keep the open frame's
-size as fewer terms.
+The figures above come from the packer before its present source interface (design specification, Packer
+interfaces). You time the packer of this release alone with::
+
+   make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc TOOL_THREADS=2
+
+.. list-table:: The packer alone, ``make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc``
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Cells, registers, area
+     - 104,548 cells, 13,398 of them registers, 14,064 µm²
+   * - Worst setup slack, total negative slack
+     - -144.3 ps, -14,075 ps
+   * - Synthesis estimate of the layout
+     - Misses the clock by 103 ps, on the path from ``held_pick_q`` to ``pk_crd_held``
+   * - Worst endpoint
+     - ``ent_write_q`` of the frame entries (-144.3 ps), from ``count_take_q``. ``debit_q`` (-133.3 ps), the
+       arbiter's ``cost_q`` (-142.8 ps) and the line stage (-80.5 ps) end on the same take.
+
+The clock is missed, and this is a known issue. Every failing path ends at a register that the take loads, and
+the take is the end of one path through the fit: a head's request for each place of the heads and each outcome of
+the credit flags, the carry-save sum of the requests ahead with the open frame's size, and one carry chain. The
+starts are the registered copies of the last take, which select the open frame's size terms and room flags, and
+the credit flags. The runs below were made on the way to this RTL, each on the packer alone.
+
+.. list-table:: Runs of ``make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc`` in this round (ps)
+   :header-rows: 1
+
+   * - RTL
+     - Worst
+     - Worst endpoint
+   * - Heads picked by the packer's pop, payload written a cycle after the take, size in four terms selected by the
+       take
+     - -129.6
+     - ``size_term_q``
+   * - The room of each frame as one value, the sums ahead in carry-save form
+     - -135.8
+     - ``open_busy_q``
+   * - Requests worked out for every place of the heads, the room in the first level of the sums ahead
+     - -290.2
+     - ``size_term_q``
+   * - The room back in the last level, the credit flags gating the requests last
+     - -139.6
+     - ``size_term_q``
+   * - Size terms and counts selected in the cycle after the take
+     - -123.0
+     - ``ent_write_q``
+   * - Room flags prepared for every take, the room reduced with the size before the sums ahead
+     - -234.0
+     - ``size_pick_q``
+   * - The size terms in the sums ahead, the pairs' sums added as a tree
+     - -276.4
+     - ``took_any_q``
+   * - A new frame fitted both empty and behind the open frame's leftover slots
+     - -171.4
+     - ``took_line_q``
+   * - Two copies of the size terms, the open frame's flags from the copy of the take, a one-hot debit copy for
+       ``pk_crd_held`` (this release)
+     - -144.3
+     - ``ent_write_q``
+   * - The hold and the fast path taken out of the requests' room, not kept
+     - -280.1
+     - ``debit_q``
 
 Restructured paths
 ------------------
@@ -285,14 +347,18 @@ Every change below keeps the latency and throughput that the tests measure, and 
        and the field RAMs take their write a cycle after the take. The pick for ``mc_req`` is registered for the
        payload RAM's copied pins and searched with and without the registered pick, so the slot's load only selects.
    * - Packer
-     - The pops and debits leave registers, and the sources and the credit unit select their next heads and flags
-       by them (design specification, Packer interfaces), so the take ends in the packer's own registers. The fit
-       reads credit as flags. The take is fitted into the open frame and into a new frame, and the flit phase
-       selects late. The open frame's size is kept in carry-save form, the room left after every cost is taken from
-       its terms before the heads arrive, and the flag that the frame is over a flit is the sign of the flit's room.
-       Whether a head fits alone is looked up from compares made before the heads arrive. Lines go through a
-       staging register, the balances are charged from the registered take, and the order of the sources comes
-       from the registered balances.
+     - The pops and debits leave registers. The sources show the fit fields of their four oldest entries and the
+       payload of their two oldest from flops, and the packer picks each source's heads by its own copy of the pop
+       (design specification, Packer interfaces). Every place the pop can give the heads has its request worked
+       out for each outcome of the credit flags, so the pop and the flags only select. The payload is written a
+       cycle after the take under registered copies of the take. The take is fitted into the open frame, into a
+       new frame and into a new frame behind the data slots that the open one leaves over, and the flit phase and
+       the open frame's size select late. The sum ahead of each source is reduced with the open frame's size in
+       carry-save form, and one carry chain gives the fit. The size is kept as four terms, each selected in the
+       cycle after the take from the sums prepared for every take of a pair of sources, and the open frame's
+       counts, rooms and flags are kept as their values before the last take with a copy of that take. Whether a
+       head fits alone is looked up from compares made before the heads arrive. The balances are charged from the
+       registered take, and the order of the sources comes from the registered balances.
    * - Credits
      - The count is stored before the packer's registered debit, also less one and less two, with flags for one to
        six credits, so the debit only selects. The owed counts and returns are prepared for both outcomes of the
