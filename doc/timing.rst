@@ -314,6 +314,38 @@ the credit flags. The runs below were made on the way to this RTL, each on the p
      - -280.1
      - ``debit_q``
 
+The packer's sources were synthesized alone in the same way, each on the RTL before its transmit queues showed their
+views from flops and on the RTL of this release. Before, every worst path ran from the packer's pop port through the
+select of the heads to the ``*_pk_msg`` outputs.
+
+.. list-table:: The sources alone, ``make synth TOP=<unit> SDC=pnr/qd_unit.sdc`` (ps)
+   :header-rows: 1
+
+   * - Unit
+     - Heads selected by the pop
+     - Views from flops
+     - Worst endpoints with views from flops
+   * - ``qd_cport``
+     - -453.3
+     - +81.5
+     - The ``cp_pk_valid`` outputs (+81.5), the home's ``wd_old_q`` (+81.7), the data queue's entries (+131.2)
+   * - ``qd_axib``
+     - -470.9
+     - +36.6
+     - The manager's ``dec_q`` (+36.6), the ``ax_crd_avail`` outputs (+62.4), the A_DAT queue's entries (+83.1)
+       and the A_REQ queue's head payload (+80.0)
+   * - ``qd_strm``
+     - -330.5
+     - +78.7
+     - The ``st_crd_avail`` and ``st_pk_*`` outputs (+78.7), the receive queue (+438.7)
+
+A flop output of the ``reg_out`` group ends 60 to 100 ps inside its 200 ps budget in these runs, because the flop and
+the inverter after its QN pin take 120 to 140 ps without a port buffer. The A_REQ queue of ``qd_axib`` takes a write's
+line request from the W walker's merge about 1.8 ns after the clock. Its entries ended at -108.7 ps on the older RTL,
+and its head payload at -86.5 ps in a run made before the pushed lane was moved to the last select in front of the
+head flops. These paths, the manager's decode register and the home's ``wd_old_q`` are within 100 ps of the clock
+and are not shortened, and this is a known issue.
+
 Restructured paths
 ------------------
 

@@ -176,6 +176,10 @@ counted. The figures for each unit, from the same run, are:
   head. Every other unit meets the clock, but the coherent port's data transmit queue (+58.4 ps), the tag cache's
   data write register (+80.0 ps) and damaged-word plan (+95.2 ps) and the credit unit's owed counts (+86.8 ps) stay
   within 100 ps of it (`doc/timing.rst`).
+- Timing of the packer's sources alone with the unit constraints: `qd_axib` ends at +36.6 ps in the manager's
+  decode register, and its A_REQ and A_DAT transmit queues at +80.0 and +83.1 ps, where the W walker's and the
+  manager's pushes arrive late. The home's `wd_old_q` in `qd_cport` ends at +81.7 ps. These paths stay within
+  100 ps of the clock (`doc/timing.rst`).
 - Layout: `make pnr` routes every net of all 12 units with no DRC violation, and 8 units meet timing at both corners,
   but `qd_cport`, `qd_axib` and `qd_strm` miss setup on their head outputs (up to -275.9 ps at WC) and `qd_txpk` on
   its take (-48.1 ps at WC): the loop from the packer's pop register through a source's select into the packer's
