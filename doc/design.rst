@@ -183,32 +183,39 @@ The plan lays out a frame in a fixed order: the continued data slots of a stradd
 messages by source (coherent requests, each partial write followed by its mask slot, then snoops, then AXI requests),
 then the half-slot messages paired two a slot by source (coherent responses, coherent data, AXI responses, AXI data,
 stream data), then the data slots of every announced line in the order of their headers. The upper half of a mask
-slot is left empty, so that the layout uses exactly the space the take counted. Each line is staged for one cycle
-after its take and then written into one of the frame's four line entries, so the line write enables do not depend on
-the take. Reads of the frame see a staged line before it is written.
+slot is left empty, so that the layout uses exactly the space the take counted. The payload of a take is written
+into the frame in the cycle after the take, when the source shows the taken entries as its two oldest (see Packer
+interfaces). The heads and masks are written under registered copies of the take, each of which drives at most 64
+data pins. The place of each line among the frame's four line entries is staged at the take, and the line is
+written there in the payload cycle. The plan of that cycle already counts the line and reads its key through.
 
-The take is fitted twice in every cycle, once into the open frame and once into a new frame that starts with the data
-slots the open frame leaves over. The flit phase and the grant choose between the two at the end, and the advance and
-the flush only gate the result. A source takes what it asks for when that fits behind the sum of what every source
-ahead of it in the arbitration order asks for. A source whose head cannot fit even alone is left out of that sum, and
-it holds back the later sources of its own protocol, so that they cannot spend its protocol's turn. Whether a head
-fits alone is judged against the frame's size before the last take, which is known early, and only the final compare
-uses the exact size. The sum of the requests bounds what is taken, so the take is one adder tree deep.
-The exact size is kept as a base and the registered cost of each source's last take. These nine terms are reduced
-in carry-save form to two, and the room left after each cost that a source can take is one carry chain from those
-two terms, so the heads only select the room left after their own cost. The open frame is over a flit exactly when
-the flit's room is negative, so the sign of that room chooses the new frame's room. The open frame's counts and
-whether it announces a line are also kept in registers apart from the frame they belong to, so that no frame select
-or sum of the last take stands in front of the fit.
+The take is fitted in every cycle into the open frame and into a new frame that starts with the data slots the open
+frame leaves over. The new frame is fitted twice, once empty and once behind those slots, and whether the open frame
+is over a flit chooses between the two. The flit phase and the grant choose between the open frame and a new frame at
+the end, and the advance and the flush only gate the result. A source takes what it asks for when that fits behind the
+sum of what every source ahead of it in the arbitration order asks for. A source whose head cannot fit even alone is
+left out of that sum, and it holds back the later sources of its own protocol, so that they cannot spend its
+protocol's turn. Whether a head fits alone is judged against the frame's size before the last take, which is known
+early, and only the final compare uses the exact size. The sum of the requests bounds what is taken, so the take is
+one adder tree deep. Each source works out its request for each of the three places that the registered pop can give
+its heads, and for each outcome of the credit flags, so the pop and the flags only select. The sum of the requests
+ahead of a source is kept in carry-save form together with the open frame's size, and the fit of a head is one carry
+chain from that sum and the room less the head's own cost. The size is kept in four terms: the running size with the
+take of the first pair of sources, and the takes of the other three pairs. Each pair's term is prepared for all nine
+takes that the pair can make and registered with a copy of the take, which selects one in the next cycle. The data
+slots that the open frame leaves over take its size less a flit, rounded up to even. The open frame's counts, its room
+for one and two more entries of each source, whether it announces a line and whether it holds anything are kept in the
+same way, as their values before the last take and a copy of that take.
 
 A plan cycle with a grant closes the open frame and sends it. A plan cycle without a grant, during a replay or while
 the link is not active, leaves the open frame open, so it keeps taking until it holds four entries of each source or
 runs out of room, and the first flit after a replay or a retrain leaves as full as the queues allow. When the frame is
 empty, the plan cycle takes only the lane 0 of the first requester in arbitration order and sends it at once (the idle
 fast path). Its head is placed in slot 0, a mask in slot 1 and a line in the four slots after them, so the message
-reaches half 0 two cycles after the plan cycle. A message that arrives in the other cycle is taken into the open frame
-and planned in the next cycle. A granted plan cycle with nothing to send and credit returns owed produces a payload
-flit with no slots.
+reaches half 0 two cycles after the plan cycle. At x16 that half is built in the payload cycle, so the lone message is
+read straight from the source into it. At x8 the half is built a cycle later, from the frame entries written in the
+payload cycle. A message that arrives in the other cycle is taken into the open frame and planned in the next cycle. A
+granted plan cycle with nothing to send and credit returns owed produces a payload flit with no slots.
 
 Arbitration is weighted round robin in three groups: the protocols (coherent, AXI and stream) with
 ``ARB_WEIGHT_PROTO``, the coherent channels with ``ARB_WEIGHT_COH``, and the three AXI channels with a weight of 1
@@ -311,6 +318,95 @@ A source that is flushed by a link reset ignores a pop that arrives after its fl
 flush cycle, and the pop and debit of a take made in the cycle before a flush still leave in the flush cycle. A take
 whose payload cycle is a flush cycle of the packer is discarded with its frame.
 
+Transmit queue
+~~~~~~~~~~~~~~
+
+Every source builds its transmit queues from ``qd_txq``. The queue holds its entries in flops and keeps three views
+of them in flops of their own, as they stand before the packer's registered pop: the valid bits and fit fields of the
+four oldest entries, and the payload of the two oldest. Those flops drive ``out_fit`` and ``out_data`` with no logic
+after them, and ``out_valid`` through the gate of a late refusal only, and the source drives its packer ports from
+them. A source may convert the
+payload on its way out (``dat_txmsg``, for example), because the payload is not on the take's loop.
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Meaning
+   * - ``WIDTH``
+     - Bits of an entry's payload
+   * - ``FIT_W``
+     - Bits of an entry's fit fields, ``$bits(qd_txfit_t)`` at every source
+   * - ``DEPTH``
+     - Entries, at least 4. Payload and fit fields together hold at most 4,096 bits.
+   * - ``IN_LANES``
+     - Lanes the source pushes, 1 or 2. The queue is ready while it holds at most ``DEPTH - IN_LANES`` entries.
+   * - ``PATCH_W``
+     - Low payload bits that a late patch overwrites, 0 for a queue without patches
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``in_valid[1:0]``, ``in_ready``
+     - In, out
+     - Push of up to two entries, lane 1 only with lane 0. ``in_ready`` comes from a flop.
+   * - ``in_data[1:0]``, ``in_fit[1:0]``
+     - In
+     - The payload of each pushed entry and its fit fields, which the source computes from what it pushes
+   * - ``in_refuse[1:0]``
+     - In
+     - The entry is pushed but never shown
+   * - ``late_refuse[1:0]``
+     - In
+     - From a source register: refuses the lane pushed in the previous cycle
+   * - ``late_patch_valid[1:0]``, ``late_patch[1:0]``
+     - In
+     - From source registers: overwrite the low ``PATCH_W`` bits of the lane pushed in the previous cycle
+   * - ``out_valid[3:0]``, ``out_fit[3:0]``
+     - Out
+     - Bit ``k`` is set when the ``k``-th oldest entry is held and not refused, before ``out_pop``. The fit fields
+       of the same entries.
+   * - ``out_data[1:0]``
+     - Out
+     - The payload of the two oldest entries, before ``out_pop``
+   * - ``out_pop[1:0]``
+     - In
+     - The packer's registered take of the previous cycle, lane 1 only with lane 0
+   * - ``count``
+     - Out
+     - Entries held before ``out_pop``, refused ones included
+   * - ``flush``
+     - In
+     - Empties the queue
+
+In each cycle the queue removes the entries popped and then, when the entry behind them is refused, that entry too,
+so a pop of ``n`` lanes removes ``n`` or ``n + 1`` entries. The packer looks at entries ``n`` and ``n + 1`` after a pop
+of ``n``, and it cannot take behind a refused entry there, because lane 0 is not shown, so a refused entry is dropped
+in the first cycle in which it is the packer's head. It holds a queue entry for a cycle or two and is never popped.
+A pop may take only entries that were shown in the cycle before its take.
+
+The pop reaches only a select of four one-hot leave bits, one set prepared for each pop from the views. The leave and
+the head selects decoded from it and from the registered count drive the wide selects of the next fit and payload
+views. Those selects choose among the views, the entries read at places 2 to 6 behind the head through a one-hot
+read pointer, and the pushed lanes. A pushed entry therefore reaches the views in the next cycle when fewer than
+four entries are held, and a message pushed into an empty queue can be taken in the cycle after its push.
+``in_data`` reaches the entry flops through nothing but the lane select of the registered write pointer, with the
+push as the enable. It reaches the head payload flops through two selects, which the registered count and the leave
+decide, so at a source whose pushed payload is late both paths are about as long.
+
+``late_refuse`` clears the valid bit of its entry through a gate after the view flops, in the cycle after the push,
+which is the first cycle in which the entry is shown, and the entry is dropped like one refused at its push. A late
+patch is stored beside its entry and applied to the payload views, so nothing stands in front of the entry's write.
+In the cycle after its push an entry's ``out_data`` does not yet carry its patch. The packer reads the payload of a
+take only in the next cycle, so it always reads the patched payload.
+
+A flush empties the queue and sets ``in_ready``. A push in the flush cycle is dropped, and a pop in the cycle after
+the flush is ignored, because the entries it took went with the flush. The bound checkers ``qd_txq_chk`` and
+``qd_txq_order_chk`` assert these rules and compare every view with a model of the queue built from its ports.
+
 Unpacker
 --------
 
@@ -360,9 +456,9 @@ discards their answers after a link reset. The home side pairs each write reques
 two requests a cycle, keeps a stale bit per request identifier for requests in flight at the memory controller
 across a link reset, and tracks the 64 snoop identifiers to answer the open ones after a link reset.
 
-A completion from the memory controller is pushed into the response transmit queue with its stale bit, and a stale
-completion is dropped when it reaches the queue head, where the packer is not shown it. The stale bit is looked up
-by identifier, and that lookup behind the completion input and the tag checker's merge was too slow to gate the
+A completion or read line from the memory controller is pushed into its transmit queue refused when its identifier
+is stale (``in_refuse``), and the queue drops it at its head without showing it to the packer. The stale bit is looked
+up by identifier, and that lookup behind the completion input and the tag checker's merge was too slow to gate the
 push, which also sets the queue's ready flag in the same cycle. A stale completion therefore holds a queue entry for
 a cycle or two, and the transmit latency of completions is unchanged.
 

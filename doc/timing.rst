@@ -66,11 +66,11 @@ a fifth of the period, and so do the pins of the adapter, whose far side is unkn
      - Input 200 ps
      - 1,883 ps
    * - ``sel_out``
-     - Outputs selected after flops by a ``reg_in`` port, which is a registered pop or debit of the packer
+     - Outputs selected after flops by a ``reg_in`` port, which is a registered debit of the packer
      - Output 1,733 ps
      - 350 ps
    * - ``sel_in``
-     - Inputs driven by a ``sel_out`` port (the source heads and the credit flags at the packer)
+     - Inputs driven by a ``sel_out`` port (the credit flags at the packer)
      - Input 350 ps
      - 1,733 ps
    * - Others
@@ -85,8 +85,10 @@ select after it is given 150 ps more. For hold, every port between units has a m
 repairs hold on the paths that start or end at its ports. The pins of the adapter keep 42 ps (Layout and sign-off,
 Constraints). You time a unit alone with its groups by ``make synth TOP=qd_lsm SDC=pnr/qd_unit.sdc``, which is how
 ``make pnr`` synthesizes it. The packer, its sources and the credit unit are grouped for the registered interface
-of Design, Packer interfaces: the pops and debits leave packer registers, and the heads and credit flags are
-selected by them after flops.
+of Design, Packer interfaces: the pops and debits leave packer registers, every source's valid bits, fit fields and
+head payload leave its transmit queues' flops (``reg_out``), and the credit flags are selected after flops by the
+registered debit. At the home the valid bits of the RSP and DAT queues may also pass the gate of a refusal made a
+cycle late, whose input is a source flop, and they keep the ``reg_out`` budget with it.
 
 The outputs to other units below are not driven straight from a flop, so they and the inputs that they drive keep
 the default budget.
@@ -250,9 +252,102 @@ every array of more than four macros drives its address, enable and write-data p
 driving at most 16 macro pins and no logic (design specification, RAMs), and the tag cache's worst path no longer
 starts at a macro address.
 
-The fix not yet made for the packer is to give the fit its head fields from flops of their own in each source,
-selected by the registered pop, rather than through the read of the queue's entries, and to keep the open frame's
-size as fewer terms.
+The figures above come from the packer before its present source interface (design specification, Packer
+interfaces). You time the packer of this release alone with::
+
+   make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc TOOL_THREADS=2
+
+.. list-table:: The packer alone, ``make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc``
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Cells, registers, area
+     - 104,548 cells, 13,398 of them registers, 14,064 µm²
+   * - Worst setup slack, total negative slack
+     - -144.3 ps, -14,075 ps
+   * - Synthesis estimate of the layout
+     - Misses the clock by 103 ps, on the path from ``held_pick_q`` to ``pk_crd_held``
+   * - Worst endpoint
+     - ``ent_write_q`` of the frame entries (-144.3 ps), from ``count_take_q``. ``debit_q`` (-133.3 ps), the
+       arbiter's ``cost_q`` (-142.8 ps) and the line stage (-80.5 ps) end on the same take.
+
+The clock is missed, and this is a known issue. Every failing path ends at a register that the take loads, and
+the take is the end of one path through the fit: a head's request for each place of the heads and each outcome of
+the credit flags, the carry-save sum of the requests ahead with the open frame's size, and one carry chain. The
+starts are the registered copies of the last take, which select the open frame's size terms and room flags, and
+the credit flags. The runs below were made on the way to this RTL, each on the packer alone.
+
+.. list-table:: Runs of ``make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc`` in this round (ps)
+   :header-rows: 1
+
+   * - RTL
+     - Worst
+     - Worst endpoint
+   * - Heads picked by the packer's pop, payload written a cycle after the take, size in four terms selected by the
+       take
+     - -129.6
+     - ``size_term_q``
+   * - The room of each frame as one value, the sums ahead in carry-save form
+     - -135.8
+     - ``open_busy_q``
+   * - Requests worked out for every place of the heads, the room in the first level of the sums ahead
+     - -290.2
+     - ``size_term_q``
+   * - The room back in the last level, the credit flags gating the requests last
+     - -139.6
+     - ``size_term_q``
+   * - Size terms and counts selected in the cycle after the take
+     - -123.0
+     - ``ent_write_q``
+   * - Room flags prepared for every take, the room reduced with the size before the sums ahead
+     - -234.0
+     - ``size_pick_q``
+   * - The size terms in the sums ahead, the pairs' sums added as a tree
+     - -276.4
+     - ``took_any_q``
+   * - A new frame fitted both empty and behind the open frame's leftover slots
+     - -171.4
+     - ``took_line_q``
+   * - Two copies of the size terms, the open frame's flags from the copy of the take, a one-hot debit copy for
+       ``pk_crd_held`` (this release)
+     - -144.3
+     - ``ent_write_q``
+   * - The hold and the fast path taken out of the requests' room, not kept
+     - -280.1
+     - ``debit_q``
+
+The packer's sources were synthesized alone in the same way, each on the RTL before its transmit queues showed their
+views from flops and on the RTL of this release. Before, every worst path ran from the packer's pop port through the
+select of the heads to the ``*_pk_msg`` outputs.
+
+.. list-table:: The sources alone, ``make synth TOP=<unit> SDC=pnr/qd_unit.sdc`` (ps)
+   :header-rows: 1
+
+   * - Unit
+     - Heads selected by the pop
+     - Views from flops
+     - Worst endpoints with views from flops
+   * - ``qd_cport``
+     - -453.3
+     - +81.5
+     - The ``cp_pk_valid`` outputs (+81.5), the home's ``wd_old_q`` (+81.7), the data queue's entries (+131.2)
+   * - ``qd_axib``
+     - -470.9
+     - +36.6
+     - The manager's ``dec_q`` (+36.6), the ``ax_crd_avail`` outputs (+62.4), the A_DAT queue's entries (+83.1)
+       and the A_REQ queue's head payload (+80.0)
+   * - ``qd_strm``
+     - -330.5
+     - +78.7
+     - The ``st_crd_avail`` and ``st_pk_*`` outputs (+78.7), the receive queue (+438.7)
+
+A flop output of the ``reg_out`` group ends 60 to 100 ps inside its 200 ps budget in these runs, because the flop and
+the inverter after its QN pin take 120 to 140 ps without a port buffer. The A_REQ queue of ``qd_axib`` takes a write's
+line request from the W walker's merge about 1.8 ns after the clock. Its entries ended at -108.7 ps on the older RTL,
+and its head payload at -86.5 ps in a run made before the pushed lane was moved to the last select in front of the
+head flops. These paths, the manager's decode register and the home's ``wd_old_q`` are within 100 ps of the clock
+and are not shortened, and this is a known issue.
 
 Tag cache alone
 ~~~~~~~~~~~~~~~
@@ -343,23 +438,28 @@ Every change below keeps the latency and throughput that the tests measure, and 
        and the field RAMs take their write a cycle after the take. The pick for ``mc_req`` is registered for the
        payload RAM's copied pins and searched with and without the registered pick, so the slot's load only selects.
    * - Packer
-     - The pops and debits leave registers, and the sources and the credit unit select their next heads and flags
-       by them (design specification, Packer interfaces), so the take ends in the packer's own registers. The fit
-       reads credit as flags. The take is fitted into the open frame and into a new frame, and the flit phase
-       selects late. The open frame's size is kept in carry-save form, the room left after every cost is taken from
-       its terms before the heads arrive, and the flag that the frame is over a flit is the sign of the flit's room.
-       Whether a head fits alone is looked up from compares made before the heads arrive. Lines go through a
-       staging register, the balances are charged from the registered take, and the order of the sources comes
-       from the registered balances.
+     - The pops and debits leave registers. The sources show the fit fields of their four oldest entries and the
+       payload of their two oldest from flops, and the packer picks each source's heads by its own copy of the pop
+       (design specification, Packer interfaces). Every place the pop can give the heads has its request worked
+       out for each outcome of the credit flags, so the pop and the flags only select. The payload is written a
+       cycle after the take under registered copies of the take. The take is fitted into the open frame, into a
+       new frame and into a new frame behind the data slots that the open one leaves over, and the flit phase and
+       the open frame's size select late. The sum ahead of each source is reduced with the open frame's size in
+       carry-save form, and one carry chain gives the fit. The size is kept as four terms, each selected in the
+       cycle after the take from the sums prepared for every take of a pair of sources, and the open frame's
+       counts, rooms and flags are kept as their values before the last take with a copy of that take. Whether a
+       head fits alone is looked up from compares made before the heads arrive. The balances are charged from the
+       registered take, and the order of the sources comes from the registered balances.
    * - Credits
      - The count is stored before the packer's registered debit, also less one and less two, with flags for one to
        six credits, so the debit only selects. The owed counts and returns are prepared for both outcomes of the
        packer's return decision.
    * - Coherent port, AXI bridge, streams
-     - Every transmit queue (``qd_txq``) keeps its entries and pointers as they stood before the packer's registered
-       pop and selects its heads by it. Completions and read lines enter the transmit queues with a stale bit, so
-       the lookup by identifier no longer stands before the queue flags. An AXI line request's slot image is built
-       before it is queued.
+     - Every transmit queue (``qd_txq``) shows the valid bits and fit fields of its four oldest entries and the
+       payload of its two oldest from flops of their own, as they stood before the packer's registered pop, and the
+       pop only selects their next state through four leave bits. Stale completions and read lines are refused at
+       their push and dropped at the head, so the lookup by identifier no longer stands before the queue flags. An
+       AXI line request's slot image is built before it is queued.
    * - Replay unit, link state machine
      - The grant to the packer, the empty and acknowledged flags and the sent ack are registered from the next
        state, and so are the link state machine's active and closed flags.
