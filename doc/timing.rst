@@ -311,6 +311,9 @@ the credit flags. The runs below were made on the way to this RTL, each on the p
    * - The hold and the fast path taken out of the requests' room, not kept
      - -280.1
      - ``debit_q``
+   * - Whether the last take added anything registered again, not kept
+     - -149.5
+     - ``debit_q``
 
 Restructured paths
 ------------------
