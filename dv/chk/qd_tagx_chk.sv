@@ -23,6 +23,9 @@ module qd_tagx_chk
     input logic      [1:0] tx_cp_rdat_valid,
     input logic            cp_tx_rdat_ready,
     input qd_cdat_t  [1:0] tx_cp_rdat,
+    input logic      [1:0] tx_cp_rdat_pass,
+    input logic      [1:0] tx_cp_rdat_zero,
+    input qd_status_e [1:0] tx_cp_rdat_status,
     input logic      [1:0] mc_req_valid,
     input logic            mc_req_ready,
     input qd_creq_t  [1:0] mc_req,
@@ -40,6 +43,9 @@ module qd_tagx_chk
     input logic      [1:0] tc_tx_acc_valid,
     input logic      [1:0][TICKET_W-1:0] tc_tx_acc,
     input logic      [1:0] tx_flt_fault_valid,
+
+    // Read data shown straight from mc_rdat
+    input logic            rdat_direct,
 
     // Tracker state
     input logic [TRK_ENTRIES-1:0]               trk_valid,
@@ -66,6 +72,9 @@ module qd_tagx_chk
   logic [            1:0]              req_take;
   logic [            1:0]              cmp_take;
   logic [            1:0]              rdat_take;
+  logic [            1:0]              rdat_take_q;
+  logic [      1:0][CID_W-1:0]         rdat_id_q;
+  logic [            1:0]              rdat_done;
   logic [            1:0]              look_take;
   logic [            1:0]              mc_take;
   logic                                heads_clash;
@@ -116,7 +125,31 @@ module qd_tagx_chk
   // Two-lane handshakes, checked at the home only, where the ports are live
   `QD_TAGX_TWO_LANE(req, cp_tx_req_valid, tx_cp_req_ready, cp_tx_req)
   `QD_TAGX_TWO_LANE(cmp, tx_cp_cmp_valid, cp_tx_cmp_ready, tx_cp_cmp)
-  `QD_TAGX_TWO_LANE(rdat, tx_cp_rdat_valid, cp_tx_rdat_ready, tx_cp_rdat)
+  // A read line shown straight from mc_rdat and not taken waits in the skid register and is shown
+  // again only once its result is known, so the hold applies to the buffer's own lines
+  rdat_lanes_a :
+  assert property (@(posedge clk) disable iff (!rst_n) home && tx_cp_rdat_valid[1] |-> tx_cp_rdat_valid[0]);
+
+  rdat_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    home && tx_cp_rdat_valid[0] && !cp_tx_rdat_ready && !rdat_direct |=>
+      tx_cp_rdat_valid[0] && $stable(tx_cp_rdat[0]));
+
+  rdat_hold1_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    home && tx_cp_rdat_valid[1] && !cp_tx_rdat_ready && !rdat_direct |=>
+      tx_cp_rdat_valid[1] && $stable(tx_cp_rdat[1]));
+
+  // A line taken on lane 1 never passes a refused lane 0, and zero data comes with a failed status
+  rdat_pass_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    home && rdat_take_q == 2'b11 && tx_cp_rdat_pass[1] |-> tx_cp_rdat_pass[0]);
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_zero
+    rdat_zero_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      home && rdat_take_q[lane] && tx_cp_rdat_zero[lane] |-> tx_cp_rdat_status[lane] != ST_OK);
+  end
   `QD_TAGX_TWO_LANE(mc_req, mc_req_valid, mc_req_ready, mc_req)
   `QD_TAGX_TWO_LANE(mc_cmp, mc_cmp_valid, mc_cmp_ready, mc_cmp)
   `QD_TAGX_TWO_LANE(mc_rdat, mc_rdat_valid, mc_rdat_ready, mc_rdat)
@@ -260,7 +293,23 @@ module qd_tagx_chk
   assert property (@(posedge clk) disable iff (!rst_n) home && look_take == 2'b11 |->
       {tx_tc_look[0].tline, tx_tc_look[0].chunk} != {tx_tc_look[1].tline, tx_tc_look[1].chunk});
 
-  // Every request reaches the memory controller at most once and completes exactly once
+  // Every request reaches the memory controller at most once and completes exactly once. A read
+  // line completes when its pass flag is seen, a cycle after it was taken.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdat_take_q <= '0;
+    end else begin
+      rdat_take_q <= rdat_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rdat_id_q[0] <= tx_cp_rdat[0].id;
+    rdat_id_q[1] <= tx_cp_rdat[1].id;
+  end
+
+  assign rdat_done = rdat_take_q & tx_cp_rdat_pass;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q  <= '0;
@@ -271,9 +320,9 @@ module qd_tagx_chk
           open_q[tx_cp_cmp[lane].id]  <= 1'b0;
           at_mc_q[tx_cp_cmp[lane].id] <= 1'b0;
         end
-        if (rdat_take[lane]) begin
-          open_q[tx_cp_rdat[lane].id]  <= 1'b0;
-          at_mc_q[tx_cp_rdat[lane].id] <= 1'b0;
+        if (rdat_done[lane]) begin
+          open_q[rdat_id_q[lane]]  <= 1'b0;
+          at_mc_q[rdat_id_q[lane]] <= 1'b0;
         end
         if (mc_take[lane]) begin
           at_mc_q[mc_req[lane].id] <= 1'b1;
@@ -310,6 +359,14 @@ module qd_tagx_chk
   assert property (@(posedge clk) disable iff (!rst_n) home && rdat_take == 2'b11 |->
       tx_cp_rdat[0].id != tx_cp_rdat[1].id);
 
+  // A line taken again is never the one taken in the cycle before, whose outcome is not yet seen
+  for (genvar lane = 0; lane < 2; lane++) begin : g_again
+    rdat_again_a :
+    assert property (@(posedge clk) disable iff (!rst_n) home && rdat_take[lane] |->
+        !(rdat_take_q[0] && rdat_id_q[0] == tx_cp_rdat[lane].id) &&
+        !(rdat_take_q[1] && rdat_id_q[1] == tx_cp_rdat[lane].id));
+  end
+
 endmodule
 
 bind qd_tagx qd_tagx_chk u_qd_tagx_chk (
@@ -325,6 +382,9 @@ bind qd_tagx qd_tagx_chk u_qd_tagx_chk (
     .tx_cp_rdat_valid  (tx_cp_rdat_valid),
     .cp_tx_rdat_ready  (cp_tx_rdat_ready),
     .tx_cp_rdat        (tx_cp_rdat),
+    .tx_cp_rdat_pass   (tx_cp_rdat_pass),
+    .tx_cp_rdat_zero   (tx_cp_rdat_zero),
+    .tx_cp_rdat_status (tx_cp_rdat_status),
     .mc_req_valid      (mc_req_valid),
     .mc_req_ready      (mc_req_ready),
     .mc_req            (mc_req),
@@ -342,6 +402,7 @@ bind qd_tagx qd_tagx_chk u_qd_tagx_chk (
     .tc_tx_acc_valid   (tc_tx_acc_valid),
     .tc_tx_acc         (tc_tx_acc),
     .tx_flt_fault_valid(tx_flt_fault_valid),
+    .rdat_direct       (u_rdat.direct),
     .trk_valid         (u_trk.valid_q),
     .trk_freed         (u_trk.freed_q),
     .trk_wait          (u_trk.wait_q),

@@ -21,6 +21,12 @@ module qd_tagx
     input  logic           cp_tx_rdat_ready,
     output qd_cdat_t [1:0] tx_cp_rdat,
 
+    // Outcome of the read lines taken in the previous cycle
+    output logic       [1:0]             tx_cp_rdat_pass,
+    output logic       [1:0]             tx_cp_rdat_zero,
+    output qd_status_e [1:0]             tx_cp_rdat_status,
+    output logic       [1:0][ATAG_W-1:0] tx_cp_rdat_atag,
+
     // Memory-controller port
     output logic     [1:0] mc_req_valid,
     input  logic           mc_req_ready,
@@ -135,7 +141,11 @@ module qd_tagx
       .mc_rdat           (mc_rdat),
       .tx_cp_rdat_valid  (tx_cp_rdat_valid),
       .cp_tx_rdat_ready  (cp_tx_rdat_ready),
-      .tx_cp_rdat        (tx_cp_rdat)
+      .tx_cp_rdat        (tx_cp_rdat),
+      .tx_cp_rdat_pass   (tx_cp_rdat_pass),
+      .tx_cp_rdat_zero   (tx_cp_rdat_zero),
+      .tx_cp_rdat_status (tx_cp_rdat_status),
+      .tx_cp_rdat_atag   (tx_cp_rdat_atag)
   );
 
   // Queue the completions made here

@@ -32,6 +32,10 @@ module qd_tagx_tb #(
   logic        [1:0] tx_cp_rdat_valid;
   logic              cp_tx_rdat_ready;
   qd_cdat_t    [1:0] tx_cp_rdat;
+  logic        [1:0] tx_cp_rdat_pass;
+  logic        [1:0] tx_cp_rdat_zero;
+  qd_status_e  [1:0] tx_cp_rdat_status;
+  logic        [1:0][ATAG_W-1:0] tx_cp_rdat_atag;
   logic        [1:0] mc_req_valid;
   logic              mc_req_ready;
   qd_creq_t    [1:0] mc_req;
@@ -75,6 +79,10 @@ module qd_tagx_tb #(
       .tx_cp_rdat_valid  (tx_cp_rdat_valid),
       .cp_tx_rdat_ready  (cp_tx_rdat_ready),
       .tx_cp_rdat        (tx_cp_rdat),
+      .tx_cp_rdat_pass   (tx_cp_rdat_pass),
+      .tx_cp_rdat_zero   (tx_cp_rdat_zero),
+      .tx_cp_rdat_status (tx_cp_rdat_status),
+      .tx_cp_rdat_atag   (tx_cp_rdat_atag),
       .mc_req_valid      (mc_req_valid),
       .mc_req_ready      (mc_req_ready),
       .mc_req            (mc_req),
@@ -112,6 +120,10 @@ module qd_tagx_tb #(
       .tx_cp_rdat_valid  (host_rdat_valid),
       .cp_tx_rdat_ready  (cp_tx_rdat_ready),
       .tx_cp_rdat        (),
+      .tx_cp_rdat_pass   (),
+      .tx_cp_rdat_zero   (),
+      .tx_cp_rdat_status (),
+      .tx_cp_rdat_atag   (),
       .mc_req_valid      (host_mc_req_valid),
       .mc_req_ready      (mc_req_ready),
       .mc_req            (),
@@ -149,6 +161,7 @@ module qd_tagx_tb #(
   int unsigned                cp_ready_pct = 80;
   int unsigned                damage_rate = 0;
   bit                         mc_hold = 0;
+  bit                         spread = 0;
 
   int unsigned                errors = 0;
   longint                     now = 0;
@@ -198,6 +211,13 @@ module qd_tagx_tb #(
   int                         first_mc_delay = -1;
   bit                         in_reset = 1'b0;
   bit                         started = 1'b0;
+
+  // Read lines taken at the coherent port, which learns their outcome a cycle later
+  qd_cdat_t                   rdat_taken          [          $];
+  int unsigned                rdat_order          [          $];
+  int unsigned                refused_lines = 0;
+  int unsigned                mism_reads_expect = 0;
+  int unsigned                mism_reads_zero = 0;
 
   function automatic void fail(string text);
     errors++;
@@ -341,6 +361,7 @@ module qd_tagx_tb #(
     end
     if (record_valid) fault_expect.push_back(record);
 
+    if (read && e.status == ST_TAG_MISM) mism_reads_expect++;
     if (outstanding[req.id]) fail($sformatf("identifier %0d reused while outstanding", req.id));
     exp_by_id[req.id] = e;
     outstanding[req.id] = 1'b1;
@@ -359,6 +380,8 @@ module qd_tagx_tb #(
     req.id = CID_W'(id);
     if (chance(8)) begin
       req.laddr = {PROT_LIMIT, 10'd0} + LADDR_W'(pick(0, 7));
+    end else if (spread) begin
+      req.laddr = {PROT_BASE, 10'd0} + LADDR_W'(pick(0, 2047));
     end else begin
       req.laddr = LINE_BASE + LADDR_W'(pick(0, LINES - 1));
     end
@@ -455,7 +478,12 @@ module qd_tagx_tb #(
         end
       end
       if (mc_cmp_valid[0] && mc_cmp_ready) mc_cmp_valid <= '0;
-      if (mc_rdat_valid[0] && mc_rdat_ready) mc_rdat_valid <= '0;
+      if (mc_rdat_valid[0] && mc_rdat_ready) begin
+        for (int unsigned lane = 0; lane < 2; lane++) begin
+          if (mc_rdat_valid[lane]) rdat_order.push_back(mc_rdat[lane].id);
+        end
+        mc_rdat_valid <= '0;
+      end
       if (!(mc_cmp_valid[0] && !mc_cmp_ready)) mc_show(1'b0);
       if (!(mc_rdat_valid[0] && !mc_rdat_ready)) mc_show(1'b1);
       mc_req_ready <= !mc_hold && chance(mc_ready_pct);
@@ -751,15 +779,17 @@ module qd_tagx_tb #(
     if (!rst_n) begin
       cp_tx_cmp_ready  <= 1'b0;
       cp_tx_rdat_ready <= 1'b0;
+      rdat_taken.delete();
     end else begin
       if (tx_cp_cmp_valid[0] && cp_tx_cmp_ready) begin
         for (int unsigned lane = 0; lane < 2; lane++) begin
           if (tx_cp_cmp_valid[lane]) check_cmp(tx_cp_cmp[lane]);
         end
       end
+      rdat_outcome();
       if (tx_cp_rdat_valid[0] && cp_tx_rdat_ready) begin
         for (int unsigned lane = 0; lane < 2; lane++) begin
-          if (tx_cp_rdat_valid[lane]) check_rdat(tx_cp_rdat[lane]);
+          if (tx_cp_rdat_valid[lane]) rdat_taken.push_back(tx_cp_rdat[lane]);
         end
       end
       cp_tx_cmp_ready  <= chance(cp_ready_pct);
@@ -789,6 +819,35 @@ module qd_tagx_tb #(
            "completion of %0d: memory access %0d, expected %0d", cmp.id, mem_seen[cmp.id], e.mem));
     end
     finish_id(cmp.id);
+  endfunction
+
+  // Apply the pass flags and results of the lines taken in the previous cycle, as the coherent port
+  // does. A refused line must come again later, and the lines that pass keep the arrival order.
+  function automatic void rdat_outcome();
+    for (int unsigned lane = 0; lane < rdat_taken.size(); lane++) begin
+      qd_cdat_t dat;
+      dat = rdat_taken[lane];
+      if (!tx_cp_rdat_pass[lane]) begin
+        refused_lines++;
+        if (!outstanding[dat.id]) fail($sformatf("refused read data of %0d, which is not outstanding", dat.id));
+        continue;
+      end
+      if (lane == 1 && !tx_cp_rdat_pass[0]) fail($sformatf("read data of %0d passes a refused line", dat.id));
+      if (tx_cp_rdat_zero[lane] != (tx_cp_rdat_status[lane] != ST_OK))
+        fail($sformatf("read data of %0d: zero flag %0d with status %0d", dat.id, tx_cp_rdat_zero[lane],
+                       tx_cp_rdat_status[lane]));
+      dat.status = tx_cp_rdat_status[lane];
+      dat.atag = tx_cp_rdat_atag[lane];
+      if (tx_cp_rdat_zero[lane]) dat.data = '0;
+      if (rdat_order.size() == 0 || rdat_order[0] != dat.id) begin
+        fail($sformatf("read data of %0d leaves out of arrival order", dat.id));
+      end else begin
+        void'(rdat_order.pop_front());
+      end
+      if (dat.status == ST_TAG_MISM && dat.data == '0) mism_reads_zero++;
+      check_rdat(dat);
+    end
+    rdat_taken.delete();
   endfunction
 
   function automatic void check_rdat(qd_cdat_t dat);
@@ -890,9 +949,13 @@ module qd_tagx_tb #(
       fail($sformatf("%s: %0d mismatch events, expected %0d", name, mism_seen, mism_expect));
     if (badop_seen != badop_expect)
       fail($sformatf("%s: %0d bad-op events, expected %0d", name, badop_seen, badop_expect));
+    if (mism_reads_zero != mism_reads_expect)
+      fail($sformatf("%s: %0d mismatching sync reads answered with TagMismatch and zero data, expected %0d", name,
+                     mism_reads_zero, mism_reads_expect));
+    if (rdat_order.size() != 0) fail($sformatf("%s: %0d read lines never passed", name, rdat_order.size()));
     $display(
-        "%0d: %s done, %0d requests completed, %0d fault records, %0d mismatches, %0d bad ops, %0d errors",
-        now, name, completed, faults_seen, mism_seen, badop_seen, errors);
+        "%0d: %s done, %0d requests completed, %0d fault records, %0d mismatches, %0d bad ops, %0d refused lines, %0d errors",
+        now, name, completed, faults_seen, mism_seen, badop_seen, refused_lines, errors);
   endtask
 
   function automatic int unsigned outstanding_count();
@@ -910,6 +973,7 @@ module qd_tagx_tb #(
   task automatic reset_models();
     drive_q.delete();
     mc_pending.delete();
+    rdat_order.delete();
     tc_pending.delete();
     tc_acc_pending.delete();
     tc_busy_line.delete();
@@ -933,6 +997,8 @@ module qd_tagx_tb #(
     ref_line = mc_line;
     mism_expect = 0;
     mism_seen = 0;
+    mism_reads_expect = 0;
+    mism_reads_zero = 0;
     badop_expect = 0;
     badop_seen = 0;
   endtask
@@ -1226,6 +1292,39 @@ module qd_tagx_tb #(
     pair_pct = 50;
   endtask
 
+  // Checked reads, sparse enough that the buffer drains between them, whose data comes before their
+  // tag results. Each line goes straight on, is refused a cycle later and is sent again from the
+  // buffer once its result is in, with mismatches among them. The reads spread over the whole
+  // protected range, and the tag cache starts empty, so its lookups miss.
+  task automatic data_before_result(logic sync);
+    int unsigned refused_start;
+    int unsigned mism_start;
+    $display("phase: data before result, %0s mode", sync ? "sync" : "async");
+    if (REAL_CACHE) apply_reset(5);
+    spread = 1'b1;
+    refused_start = refused_lines;
+    mism_start = mism_expect;
+    set_mode(1'b1, sync);
+    set_knobs(4, 100, 100, sync ? 100 : 70);
+    mc_lat_min = 1;
+    mc_lat_max = 3;
+    look_lat_min = 10;
+    look_lat_max = 20;
+    miss_pct = 20;
+    queue_requests(200, 1);
+    drain(sync ? "data before result, sync" : "data before result, async");
+    spread = 1'b0;
+    if (refused_lines == refused_start) fail("no read line was refused after it was taken");
+    if (mism_expect == mism_start) fail("no checked read mismatched");
+    $display("%0d lines refused a cycle after they were taken and sent again, %0d mismatches",
+             refused_lines - refused_start, mism_expect - mism_start);
+    mc_lat_min = 2;
+    mc_lat_max = 30;
+    look_lat_min = 1;
+    look_lat_max = 20;
+    miss_pct = 10;
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1297,6 +1396,9 @@ module qd_tagx_tb #(
 
     $display("phase: slow tag results");
     slow_results();
+
+    data_before_result(1'b1);
+    data_before_result(1'b0);
 
     read_throughput(20);
     read_throughput(mc_long_latency);
