@@ -789,21 +789,48 @@ Read data
 
 The read result of every identifier is kept in three tables of 256 entries: a known flag, a 2-bit status (OK,
 mismatch, damaged) and the 16-bit tag returned by a fetch. A plain read is known when it is taken, and a checked read
-when its result is compared. Read data from ``mc_rdat`` keeps its order. It passes straight to ``qd_cport`` in the
-same cycle when nothing older waits, its result is known and ``qd_cport`` is ready, so plain reads add no cycle.
-Otherwise it waits one cycle in a two-line skid register, where it is offered again, and then enters a 256-line
-queue in two 1R1W RAM banks of 128. The queue's oldest lines wait in a four-line head register, and the first two of
-them leave when their results are known. The skid register keeps the late pass decision away from the queue's
-counters. It also carries the known flag of each line, taken from the table with the updates of the cycle of arrival
-applied, so the table is not indexed again from the skid register. The head register carries known flags in the same
-way, so no table lookup reaches the queue's pops. It is refilled, up to two lines a cycle, only into the slots that
-were free at the start of the cycle, so the ready of ``qd_cport`` does not reach the pops either. Lines that the skid
-register showed and could not send move into the head register when nothing older waits, so they stay shown. A mismatch in
-sync mode and a damaged granule replace the data with zero and set the status, and a fetch returns the tags in
-``atag``. The ``atag`` of ``mc_rdat`` is not used.
+when its result is compared. Read data from ``mc_rdat`` keeps its order. When nothing older waits, a line goes
+straight on to ``qd_cport`` in its arrival cycle through a select, with no lookup in its way, so plain reads add no
+cycle. Beside that write the checker looks up the line's known flag, status and tag by identifier, with the
+updates of the same cycle, and registers them. In the next cycle it gives ``qd_cport`` these flops for each line
+taken in the previous cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``tx_cp_rdat_pass``
+     - The line may be sent. Lane 1 passes only behind a passing lane 0, so a refused line is never overtaken.
+   * - ``tx_cp_rdat_status``
+     - The status to send: the tag result when it failed, otherwise the status from ``mc_rdat``
+   * - ``tx_cp_rdat_atag``
+     - The tags returned by a fetch, zero for every other read
+   * - ``tx_cp_rdat_zero``
+     - The data is replaced with zero, because of a mismatch in sync mode or a damaged granule
+
+``qd_cport`` applies them to the entries pushed in the previous cycle, and the pass flag gates the entry's valid
+toward the packer in the cycle the entry is first shown, so no line is taken before its check allows and the flag
+costs no cycle. A refused entry is dropped at the head of the DAT queue, and the line is sent again later from the
+checker's buffer.
+
+Every line taken from ``mc_rdat`` waits one cycle in a two-line skid register. A line that went straight on leaves
+it when its registered pass flag is set. The lines that are held (refused, not taken by ``qd_cport``, or arrived
+behind older lines) are offered again from the skid register when their result is already known, and otherwise
+enter a 256-line queue in two 1R1W RAM banks of 128. The queue's oldest lines wait in a four-line head register, and
+the first two of them leave when their results are known. The skid register keeps the pass decision away from the
+queue's counters and from the write into ``qd_cport``. It also carries the known flag of each line, taken from the
+table with the updates of the cycle of arrival applied, so the table is not indexed again from the skid register.
+A refused line is therefore never known in the cycle after its arrival, and it is sent again at the earliest two
+cycles after it was refused. The head register carries known flags in the same way, so no table lookup reaches the
+queue's pops. It is refilled, up to two lines a cycle, only into the slots that were free at the start of the cycle,
+so the ready of ``qd_cport`` does not reach the pops either. Lines that the skid register showed and could not send
+move into the head register when nothing older waits, so they stay shown. A line sent from the skid or head
+register always passes, and its status, tag and zero flag are looked up from its flops and registered in the same
+way as for an arrival. The ``atag`` of ``mc_rdat`` is not used.
 
 Every read reserves a line when it is loaded into its ``mc_req`` slot, and the line is released when its data
-leaves for ``qd_cport``. The count of reserved lines is kept from loads and departures registered a cycle or two
+leaves for ``qd_cport`` and passes. The count of reserved lines is kept from loads and departures registered a cycle or two
 late, so the late picks and readies stay off the sum, and a registered flag allows the slots to be loaded while the
 count is at most 250. The six lines left over cover the loads of the three cycles that the count has not yet seen.
 The queue can therefore always take what arrives, and ``mc_rdat`` is ready in every cycle out of reset. The queue is

@@ -106,8 +106,9 @@ the default budget.
        ``take_r4``. A register would add a cycle to the receive latency.
    * - ``qd_tagx``
      - ``tx_cp_cmp_valid``, ``tx_cp_cmp``, ``tx_cp_rdat_valid``, ``tx_cp_rdat``
-     - Merge the memory controller's completions and read data with the checker's own. A register would add a
-       cycle to every completion and read at the home.
+     - Select between ``mc_cmp`` or ``mc_rdat`` and the checker's own registered messages, with no lookup after
+       the pins. A register would add a cycle to every completion and read at the home. The pass flag, status, tags
+       and zero flag of each read line leave flops a cycle later.
    * - ``qd_txpk``
      - ``pk_crd_ret_taken``
      - The plan cycle's decision to send a flit, which the credit unit only uses to select between the returns
