@@ -88,7 +88,8 @@ set port_groups {
     sel_out {st_pk_valid st_pk_msg}
   }
   qd_tagx {
-    reg_out {tx_cp_req_ready tx_tc_look_valid tx_tc_look tx_flt_fault_valid tx_flt_fault tx_flt_evt}
+    reg_out {tx_cp_req_ready tx_cp_rdat_pass tx_cp_rdat_zero tx_cp_rdat_status tx_cp_rdat_atag tx_tc_look_valid
+             tx_tc_look tx_flt_fault_valid tx_flt_fault tx_flt_evt}
     reg_in  {role flt_tag_cfg tc_tx_look_ready tc_tx_done_valid tc_tx_done tc_tx_acc_valid tc_tx_acc}
   }
   qd_tagc {
