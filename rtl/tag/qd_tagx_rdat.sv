@@ -56,7 +56,6 @@ module qd_tagx_rdat
   logic       [        1:0]             queue_valid;
   logic       [        1:0][ DAT_W-1:0] queue_raw;
   qd_cdat_t   [        1:0]             queue_data;
-  qd_cdat_t   [        1:0]             source;
   logic       [        1:0]             sent;
   logic       [        1:0][ RES_W-1:0] res_queue;
   logic       [        1:0][ RES_W-1:0] res_skid;
