@@ -53,6 +53,7 @@ module qd_cport_chk
     input logic      [       1:0]                mc_rdat_valid,
     input logic                                  mc_rdat_ready,
     input qd_cdat_t  [       1:0]                mc_rdat,
+    input logic      [       1:0]                mc_rdat_pass,
     input logic      [       1:0]                mc_sdat_valid,
     input logic                                  mc_sdat_ready,
     input qd_cdat_t  [       1:0]                mc_sdat,
@@ -80,9 +81,12 @@ module qd_cport_chk
     input logic [                                C_IDS-1:0] home_mcout,
     input logic [                                C_IDS-1:0] home_stale,
     input logic [$clog2(qd_cport_pkg::TX_HEAD_DEPTH+1)-1:0] rsp_queue_count,
-    input logic [                                      1:0] rsp_refuse_push,
+    input logic [                                      1:0] rsp_push,
+    input logic [                                      1:0] rsp_late_refuse,
     input logic [$clog2(qd_cport_pkg::TX_LINE_DEPTH+1)-1:0] dat_queue_count,
-    input logic [                                      1:0] dat_refuse_push,
+    input logic [                                      1:0] dat_push,
+    input logic [                                      1:0] dat_late_refuse,
+    input logic [                                      1:0] dat_late_patch,
     input logic [                                CRD_W-1:0] home_old_req,
     input logic [                                CRD_W-1:0] home_old_wd,
     input logic [                                CRD_W-1:0] home_old_wreq,
@@ -171,7 +175,10 @@ module qd_cport_chk
   `QD_CPORT_IN2(rq_srsp, rq_srsp_valid, rq_srsp_ready, rq_srsp)
   `QD_CPORT_IN2(rq_sdat, rq_sdat_valid, rq_sdat_ready, rq_sdat)
   `QD_CPORT_IN2(mc_cmp, mc_cmp_valid, mc_cmp_ready, mc_cmp)
-  `QD_CPORT_IN2(mc_rdat, mc_rdat_valid, mc_rdat_ready, mc_rdat)
+  // The tag checker withdraws a read line that it showed straight from mc_rdat and that was not taken, and shows
+  // it again once its result is known, so read data keeps only the lane rule
+  mc_rdat_lanes_a :
+  assert property (@(posedge clk) disable iff (!rst_n) mc_rdat_valid[1] |-> mc_rdat_valid[0]);
 
   mc_snp_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n) mc_snp_valid && !mc_snp_ready |=> mc_snp_valid && $stable(
@@ -205,9 +212,12 @@ module qd_cport_chk
         head_valid[src]
     )) == '0);
 
+    // The data queue writes the tag checker's outcome into a line pushed in the cycle before, so its payload
+    // settles a cycle after it is first shown, before the packer reads it
     head_hold_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        cp_pk_valid[src][0] && pop_live[src] == '0 && !lsm_cp_link_reset |=>
+        cp_pk_valid[src][0] && pop_live[src] == '0 && !lsm_cp_link_reset &&
+        (src != SRC_C_DAT || dat_late_patch == '0) |=>
         cp_pk_valid[src][0] && cp_pk_fit[src][0] == $past(
         cp_pk_fit[src][0]
     ) && cp_pk_msg[src][0] == $past(
@@ -260,23 +270,24 @@ module qd_cport_chk
       mc_cmp_valid[0] && mc_cmp_ready && !home_stale[mc_cmp[0].id] &&
       !rsp_queue_held && !lsm_cp_link_reset |=> cp_pk_valid[SRC_C_RSP][0]);
 
-  // Stale completions and read lines are refused as they are pushed, and are never shown
+  // Stale completions and read lines that the tag checker refused are refused a cycle after their push, in the
+  // cycle they would first be shown, and are never shown
   for (genvar lane = 0; lane < 2; lane++) begin : g_rsp_stale
     rsp_stale_hidden_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rsp_refuse_push[lane] && !lsm_cp_link_reset && rsp_queue_count == '0 |=>
+        rsp_late_refuse[lane] && $past(rsp_push[lane] && !lsm_cp_link_reset && rsp_queue_count == '0) |->
         !cp_pk_valid[SRC_C_RSP][lane]);
 
     dat_stale_hidden_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        dat_refuse_push[lane] && !lsm_cp_link_reset && dat_queue_count == '0 |=>
+        dat_late_refuse[lane] && $past(dat_push[lane] && !lsm_cp_link_reset && dat_queue_count == '0) |->
         !cp_pk_valid[SRC_C_DAT][lane]);
   end
 
   rdat_fast_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       mc_rdat_valid[0] && mc_rdat_ready && !home_stale[mc_rdat[0].id] &&
-      !dat_queue_held && !lsm_cp_link_reset |=> cp_pk_valid[SRC_C_DAT][0]);
+      !dat_queue_held && !lsm_cp_link_reset |=> cp_pk_valid[SRC_C_DAT][0] || !mc_rdat_pass[0]);
 
   // Receive pushes and credits
   for (genvar pool = 0; pool < POOLS; pool++) begin : g_pool
@@ -481,6 +492,7 @@ bind qd_cport qd_cport_chk u_qd_cport_chk (
     .mc_rdat_valid(mc_rdat_valid),
     .mc_rdat_ready(mc_rdat_ready),
     .mc_rdat(mc_rdat),
+    .mc_rdat_pass(mc_rdat_pass),
     .mc_sdat_valid(mc_sdat_valid),
     .mc_sdat_ready(mc_sdat_ready),
     .mc_sdat(mc_sdat),
@@ -505,9 +517,12 @@ bind qd_cport qd_cport_chk u_qd_cport_chk (
     .home_mcout(u_home.mcout_q),
     .home_stale(u_home.stale_q),
     .rsp_queue_count(u_txq_rsp.count),
-    .rsp_refuse_push(txq_rsp_in_refuse & txq_rsp_in_valid & {2{txq_rsp_ready}}),
+    .rsp_push(txq_rsp_in_valid & {2{txq_rsp_ready}}),
+    .rsp_late_refuse(txq_rsp_late_refuse),
     .dat_queue_count(u_txq_dat.count),
-    .dat_refuse_push(txq_dat_in_refuse & txq_dat_in_valid & {2{txq_dat_ready}}),
+    .dat_push(txq_dat_in_valid & {2{txq_dat_ready}}),
+    .dat_late_refuse(txq_dat_late_refuse),
+    .dat_late_patch(txq_dat_late_patch_valid),
     .home_old_req(u_home.old_req_q),
     .home_old_wd(u_home.old_wd_q),
     .home_old_wreq(u_home.old_wreq_q),

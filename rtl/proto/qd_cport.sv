@@ -44,9 +44,15 @@ module qd_cport
     input  logic     [1:0] mc_rdat_valid,
     output logic           mc_rdat_ready,
     input  qd_cdat_t [1:0] mc_rdat,
-    output logic     [1:0] mc_sdat_valid,
-    input  logic           mc_sdat_ready,
-    output qd_cdat_t [1:0] mc_sdat,
+
+    // Tag checker's outcome of the read lines taken in the previous cycle
+    input  logic       [1:0]             mc_rdat_pass,
+    input  logic       [1:0]             mc_rdat_zero,
+    input  qd_status_e [1:0]             mc_rdat_status,
+    input  logic       [1:0][ATAG_W-1:0] mc_rdat_atag,
+    output logic       [1:0]             mc_sdat_valid,
+    input  logic                         mc_sdat_ready,
+    output qd_cdat_t   [1:0]             mc_sdat,
 
     // Packer
     output logic      [C_SRCS-1:0][FIT_VIEWS-1:0] cp_pk_valid,
@@ -80,6 +86,7 @@ module qd_cport
   localparam int unsigned HDAT_FREE_W = $clog2(HOME_DAT_DEPTH + 1);
   localparam int unsigned REQ_ENTRY_W = $bits(qd_cp_req_t);
   localparam int unsigned LINE_ENTRY_W = $bits(qd_cp_line_t);
+  localparam int unsigned TXDAT_ENTRY_W = $bits(qd_cp_txdat_t);
   localparam int unsigned FIT_W = $bits(qd_txfit_t);
   localparam qd_txfit_t HEAD_FIT = '{line: 1'b0, ext: 1'b0};
   localparam qd_txfit_t LINE_FIT = '{line: 1'b1, ext: 1'b0};
@@ -104,18 +111,20 @@ module qd_cport
   logic         [            1:0][   SNP_HEAD_W-1:0] txq_snp_out_data;
   logic         [            1:0]                    txq_rsp_in_valid;
   logic         [            1:0][   RSP_HEAD_W-1:0] txq_rsp_in_data;
-  logic         [            1:0]                    txq_rsp_in_refuse;
+  logic         [            1:0]                    txq_rsp_late_refuse;
   logic                                              txq_rsp_ready;
   logic         [            1:0][   RSP_HEAD_W-1:0] txq_rsp_out_data;
   logic         [            1:0]                    txq_dat_in_valid;
-  qd_cp_line_t  [            1:0]                    txq_dat_in_data;
-  logic         [            1:0]                    txq_dat_in_refuse;
+  qd_cp_txdat_t [            1:0]                    txq_dat_in_data;
+  logic         [            1:0]                    txq_dat_late_refuse;
+  logic         [            1:0]                    txq_dat_late_patch_valid;
+  qd_cp_patch_t [            1:0]                    txq_dat_late_patch;
   logic                                              txq_dat_ready;
-  qd_cp_line_t  [            1:0]                    txq_dat_out_data;
+  qd_cp_txdat_t [            1:0]                    txq_dat_out_data;
   logic         [            1:0][  REQ_ENTRY_W-1:0] txq_req_in_raw;
   logic         [            1:0][  REQ_ENTRY_W-1:0] txq_req_out_raw;
-  logic         [            1:0][ LINE_ENTRY_W-1:0] txq_dat_in_raw;
-  logic         [            1:0][ LINE_ENTRY_W-1:0] txq_dat_out_raw;
+  logic         [            1:0][TXDAT_ENTRY_W-1:0] txq_dat_in_raw;
+  logic         [            1:0][TXDAT_ENTRY_W-1:0] txq_dat_out_raw;
 
   // Host ports to the queues
   logic         [            1:0]                    host_txq_req_valid;
@@ -134,10 +143,11 @@ module qd_cport
   logic         [ SNP_HEAD_W-1:0]                    home_txq_snp_data;
   logic         [            1:0]                    home_txq_rsp_valid;
   logic         [            1:0][   RSP_HEAD_W-1:0] home_txq_rsp_data;
-  logic         [            1:0]                    home_txq_rsp_stale;
+  logic         [            1:0]                    home_txq_rsp_refuse;
   logic         [            1:0]                    home_txq_dat_valid;
   qd_cp_line_t  [            1:0]                    home_txq_dat_data;
-  logic         [            1:0]                    home_txq_dat_stale;
+  logic         [            1:0]                    home_txq_dat_late;
+  logic         [            1:0]                    home_txq_dat_refuse;
   logic         [            1:0]                    home_rxq_req_pop;
   logic         [            1:0]                    home_rxq_wd_pop;
   logic         [            1:0]                    home_rxq_rsp_pop;
@@ -269,81 +279,88 @@ module qd_cport
   );
 
   qd_cport_home u_home (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .active            (home),
-      .lsm_cp_link_reset (lsm_cp_link_reset),
-      .link_reset_late   (link_reset_late_q),
-      .mc_req_valid      (mc_req_valid),
-      .mc_req_ready      (mc_req_ready),
-      .mc_req            (mc_req),
-      .mc_snp_valid      (mc_snp_valid),
-      .mc_snp_ready      (mc_snp_ready),
-      .mc_snp            (mc_snp),
-      .mc_cmp_valid      (mc_cmp_valid),
-      .mc_cmp_ready      (mc_cmp_ready),
-      .mc_cmp            (mc_cmp),
-      .mc_srsp_valid     (mc_srsp_valid),
-      .mc_srsp_ready     (mc_srsp_ready),
-      .mc_srsp           (mc_srsp),
-      .mc_rdat_valid     (mc_rdat_valid),
-      .mc_rdat_ready     (mc_rdat_ready),
-      .mc_rdat           (mc_rdat),
-      .mc_sdat_valid     (mc_sdat_valid),
-      .mc_sdat_ready     (mc_sdat_ready),
-      .mc_sdat           (mc_sdat),
-      .home_txq_snp_valid(home_txq_snp_valid),
-      .txq_home_snp_ready(txq_snp_ready),
-      .home_txq_snp_data (home_txq_snp_data),
-      .home_txq_rsp_valid(home_txq_rsp_valid),
-      .txq_home_rsp_ready(txq_rsp_ready),
-      .home_txq_rsp_data (home_txq_rsp_data),
-      .home_txq_rsp_stale(home_txq_rsp_stale),
-      .home_txq_dat_valid(home_txq_dat_valid),
-      .txq_home_dat_ready(txq_dat_ready),
-      .home_txq_dat_data (home_txq_dat_data),
-      .home_txq_dat_stale(home_txq_dat_stale),
-      .rxq_home_req_valid(rxq_req_out_valid),
-      .rxq_home_req_data (rxq_req_out_data),
-      .home_rxq_req_pop  (home_rxq_req_pop),
-      .rxq_home_req_free (home_req_free),
-      .rxq_home_wd_valid (rxq_line_out_valid),
-      .rxq_home_wd_data  (rxq_line_out_data),
-      .home_rxq_wd_pop   (home_rxq_wd_pop),
-      .rxq_home_wd_free  (home_wd_free),
-      .rxq_home_rsp_valid(rxq_rsp_out_valid),
-      .rxq_home_rsp_data (rxq_rsp_out_data),
-      .home_rxq_rsp_pop  (home_rxq_rsp_pop),
-      .rxq_home_dat_valid(rxq_hdat_out_valid),
-      .rxq_home_dat_data (rxq_hdat_out_data),
-      .home_rxq_dat_pop  (home_rxq_dat_pop),
-      .up_home_req_push  (rxq_req_in_valid),
-      .up_home_wreq_push (rxq_wreq_in_valid),
-      .up_home_wd_push   (home ? rxq_line_in_valid : 2'b00),
-      .up_home_rsp_push  (home ? rxq_rsp_in_valid : 2'b00),
-      .up_home_rsp_id    (rsp_push_sid),
-      .up_home_dat_push  (rxq_hdat_in_valid),
-      .up_home_dat_id    (dat_push_sid),
-      .home_lsm_idle     (home_idle)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .active             (home),
+      .lsm_cp_link_reset  (lsm_cp_link_reset),
+      .link_reset_late    (link_reset_late_q),
+      .mc_req_valid       (mc_req_valid),
+      .mc_req_ready       (mc_req_ready),
+      .mc_req             (mc_req),
+      .mc_snp_valid       (mc_snp_valid),
+      .mc_snp_ready       (mc_snp_ready),
+      .mc_snp             (mc_snp),
+      .mc_cmp_valid       (mc_cmp_valid),
+      .mc_cmp_ready       (mc_cmp_ready),
+      .mc_cmp             (mc_cmp),
+      .mc_srsp_valid      (mc_srsp_valid),
+      .mc_srsp_ready      (mc_srsp_ready),
+      .mc_srsp            (mc_srsp),
+      .mc_rdat_valid      (mc_rdat_valid),
+      .mc_rdat_ready      (mc_rdat_ready),
+      .mc_rdat            (mc_rdat),
+      .mc_rdat_pass       (mc_rdat_pass),
+      .mc_sdat_valid      (mc_sdat_valid),
+      .mc_sdat_ready      (mc_sdat_ready),
+      .mc_sdat            (mc_sdat),
+      .home_txq_snp_valid (home_txq_snp_valid),
+      .txq_home_snp_ready (txq_snp_ready),
+      .home_txq_snp_data  (home_txq_snp_data),
+      .home_txq_rsp_valid (home_txq_rsp_valid),
+      .txq_home_rsp_ready (txq_rsp_ready),
+      .home_txq_rsp_data  (home_txq_rsp_data),
+      .home_txq_rsp_refuse(home_txq_rsp_refuse),
+      .home_txq_dat_valid (home_txq_dat_valid),
+      .txq_home_dat_ready (txq_dat_ready),
+      .home_txq_dat_data  (home_txq_dat_data),
+      .home_txq_dat_late  (home_txq_dat_late),
+      .home_txq_dat_refuse(home_txq_dat_refuse),
+      .rxq_home_req_valid (rxq_req_out_valid),
+      .rxq_home_req_data  (rxq_req_out_data),
+      .home_rxq_req_pop   (home_rxq_req_pop),
+      .rxq_home_req_free  (home_req_free),
+      .rxq_home_wd_valid  (rxq_line_out_valid),
+      .rxq_home_wd_data   (rxq_line_out_data),
+      .home_rxq_wd_pop    (home_rxq_wd_pop),
+      .rxq_home_wd_free   (home_wd_free),
+      .rxq_home_rsp_valid (rxq_rsp_out_valid),
+      .rxq_home_rsp_data  (rxq_rsp_out_data),
+      .home_rxq_rsp_pop   (home_rxq_rsp_pop),
+      .rxq_home_dat_valid (rxq_hdat_out_valid),
+      .rxq_home_dat_data  (rxq_hdat_out_data),
+      .home_rxq_dat_pop   (home_rxq_dat_pop),
+      .up_home_req_push   (rxq_req_in_valid),
+      .up_home_wreq_push  (rxq_wreq_in_valid),
+      .up_home_wd_push    (home ? rxq_line_in_valid : 2'b00),
+      .up_home_rsp_push   (home ? rxq_rsp_in_valid : 2'b00),
+      .up_home_rsp_id     (rsp_push_sid),
+      .up_home_dat_push   (rxq_hdat_in_valid),
+      .up_home_dat_id     (dat_push_sid),
+      .home_lsm_idle      (home_idle)
   );
 
   // Report no request or snoop of this die waiting for its answer
   assign cp_lsm_idle = home ? home_idle : host_idle;
 
-  // Transmit queues, shared by the roles where both send the class. The home refuses a stale completion or read
-  // line as it is pushed, and the queue drops it at its head without showing it.
+  // Transmit queues, shared by the roles where both send the class. A cycle after the push the home refuses a
+  // stale completion or read line and a read line that the tag checker refused, and patches each read line with
+  // the checker's outcome. The queue drops a refused entry at its head without showing it.
   assign txq_req_in_valid = host_txq_req_valid;
   assign txq_req_in_data = host_txq_req_data;
   assign txq_snp_in_valid = {1'b0, home_txq_snp_valid};
   assign txq_snp_in_data = {home_txq_snp_data, home_txq_snp_data};
   assign txq_rsp_in_valid = home ? home_txq_rsp_valid : host_txq_rsp_valid;
-  assign txq_rsp_in_refuse = home ? home_txq_rsp_stale : 2'b00;
+  assign txq_rsp_late_refuse = home ? home_txq_rsp_refuse : 2'b00;
   assign txq_dat_in_valid = home ? home_txq_dat_valid : host_txq_dat_valid;
-  assign txq_dat_in_refuse = home ? home_txq_dat_stale : 2'b00;
+  assign txq_dat_late_refuse = home ? home_txq_dat_refuse : 2'b00;
+  assign txq_dat_late_patch_valid = home ? home_txq_dat_late : 2'b00;
   for (genvar lane = 0; lane < 2; lane++) begin : g_txq_in
-    assign txq_req_in_fit[lane]  = '{line: host_txq_req_data[lane].line, ext: host_txq_req_data[lane].ext};
+    assign txq_req_in_fit[lane] = '{line: host_txq_req_data[lane].line, ext: host_txq_req_data[lane].ext};
     assign txq_rsp_in_data[lane] = home ? home_txq_rsp_data[lane] : host_txq_rsp_data[lane];
-    assign txq_dat_in_data[lane] = home ? home_txq_dat_data[lane] : host_txq_dat_data[lane];
+    assign txq_dat_in_data[lane] = txdat_of(home ? home_txq_dat_data[lane] : host_txq_dat_data[lane]);
+    assign txq_dat_late_patch[lane].status = mc_rdat_status[lane];
+    assign txq_dat_late_patch[lane].atag = mc_rdat_atag[lane];
+    assign txq_dat_late_patch[lane].zero = mc_rdat_zero[lane];
   end
 
   // The queues show the packer their entries before the registered pop, from flops
@@ -412,8 +429,8 @@ module qd_cport
       .in_ready        (txq_rsp_ready),
       .in_data         (txq_rsp_in_data),
       .in_fit          ({HEAD_FIT, HEAD_FIT}),
-      .in_refuse       (txq_rsp_in_refuse),
-      .late_refuse     (2'b00),
+      .in_refuse       (2'b00),
+      .late_refuse     (txq_rsp_late_refuse),
       .late_patch_valid(2'b00),
       .late_patch      ('0),
       .out_valid       (cp_pk_valid[SRC_C_RSP]),
@@ -427,9 +444,10 @@ module qd_cport
   );
 
   qd_txq #(
-      .WIDTH(LINE_ENTRY_W),
-      .FIT_W(FIT_W),
-      .DEPTH(TX_LINE_DEPTH)
+      .WIDTH  (TXDAT_ENTRY_W),
+      .FIT_W  (FIT_W),
+      .DEPTH  (TX_LINE_DEPTH),
+      .PATCH_W(DAT_PATCH_W)
   ) u_txq_dat (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -438,10 +456,10 @@ module qd_cport
       .in_ready        (txq_dat_ready),
       .in_data         (txq_dat_in_raw),
       .in_fit          ({LINE_FIT, LINE_FIT}),
-      .in_refuse       (txq_dat_in_refuse),
-      .late_refuse     (2'b00),
-      .late_patch_valid(2'b00),
-      .late_patch      ('0),
+      .in_refuse       (2'b00),
+      .late_refuse     (txq_dat_late_refuse),
+      .late_patch_valid(txq_dat_late_patch_valid),
+      .late_patch      (txq_dat_late_patch),
       .out_valid       (cp_pk_valid[SRC_C_DAT]),
       .out_fit         (cp_pk_fit[SRC_C_DAT]),
       .out_data        (txq_dat_out_raw),
@@ -584,7 +602,7 @@ module qd_cport
     assign rxq_line_in_raw[lane] = rxq_line_in_data[lane];
     assign rxq_hdat_in_raw[lane] = rxq_hdat_in_data[lane];
     assign txq_req_out_data[lane] = qd_cp_req_t'(txq_req_out_raw[lane]);
-    assign txq_dat_out_data[lane] = qd_cp_line_t'(txq_dat_out_raw[lane]);
+    assign txq_dat_out_data[lane] = qd_cp_txdat_t'(txq_dat_out_raw[lane]);
     assign rxq_req_out_data[lane] = qd_cp_rxreq_t'(rxq_req_out_raw[lane]);
     assign rxq_line_out_data[lane] = qd_cp_line_t'(rxq_line_out_raw[lane]);
     assign rxq_hdat_out_data[lane] = qd_cp_line_t'(rxq_hdat_out_raw[lane]);

@@ -26,6 +26,7 @@ module qd_cport_home
     input  logic     [1:0] mc_rdat_valid,
     output logic           mc_rdat_ready,
     input  qd_cdat_t [1:0] mc_rdat,
+    input  logic     [1:0] mc_rdat_pass,
     output logic     [1:0] mc_sdat_valid,
     input  logic           mc_sdat_ready,
     output qd_cdat_t [1:0] mc_sdat,
@@ -37,11 +38,12 @@ module qd_cport_home
     output logic        [           1:0]                 home_txq_rsp_valid,
     input  logic                                         txq_home_rsp_ready,
     output logic        [           1:0][RSP_HEAD_W-1:0] home_txq_rsp_data,
-    output logic        [           1:0]                 home_txq_rsp_stale,
+    output logic        [           1:0]                 home_txq_rsp_refuse,
     output logic        [           1:0]                 home_txq_dat_valid,
     input  logic                                         txq_home_dat_ready,
     output qd_cp_line_t [           1:0]                 home_txq_dat_data,
-    output logic        [           1:0]                 home_txq_dat_stale,
+    output logic        [           1:0]                 home_txq_dat_late,
+    output logic        [           1:0]                 home_txq_dat_refuse,
 
     // Receive queues
     input  logic         [      1:0]                 rxq_home_req_valid,
@@ -118,6 +120,7 @@ module qd_cport_home
   logic        [C_IDS-1:0]            issue_new;
   logic        [C_IDS-1:0]            issue_old;
   logic        [C_IDS-1:0]            done;
+  logic        [      1:0]            rdat_done;
   logic        [C_IDS-1:0]            mcout_next;
   logic        [C_IDS-1:0]            stale_next;
 
@@ -157,6 +160,11 @@ module qd_cport_home
   logic        [      1:0]            wd_old_q;
   logic        [S_IDS-1:0]            snp_open_q;
   logic        [S_IDS-1:0]            snp_rcv_q;
+  logic        [      1:0]            cmp_take_q;
+  logic        [      1:0]            cmp_stale_q;
+  logic        [      1:0]            rdat_stale_q;
+  logic        [      1:0]            rdat_take_q;
+  logic        [      1:0][CID_W-1:0] rdat_id_q;
 
   // Link reset window covers the cycle after the pulse, when the unpacker can still commit
   assign window = lsm_cp_link_reset || link_reset_late;
@@ -257,9 +265,12 @@ module qd_cport_home
     assign rdat_stale[lane] = stale_q[rdat_id[lane]];
   end
 
+  // A read line is done only once the tag checker lets it pass, a cycle after it was taken. A refused
+  // line comes again later and keeps its identifier stale or at the memory controller until then.
+  assign rdat_done = rdat_take_q & mc_rdat_pass;
   assign issue_new = cid_set(req_issue & ~req_old, req_id);
   assign issue_old = cid_set(req_issue & req_old, req_id);
-  assign done = cid_set(cmp_take, cmp_id) | cid_set(rdat_take, rdat_id);
+  assign done = cid_set(cmp_take, cmp_id) | cid_set(rdat_done, rdat_id_q);
   assign mcout_next = (mcout_q & ~done) | issue_new;
   assign stale_next = (stale_q & ~done) | issue_old;
 
@@ -276,17 +287,35 @@ module qd_cport_home
     end
   end
 
-  // Queue every completion and read line with its stale flag. The lookup by identifier is too slow to gate the
-  // push, which sets the queue's flags in the same cycle, so stale ones are dropped at the queue head instead.
-  assign home_txq_rsp_valid = cmp_take;
+  // Queue every completion and read line, and register the stale lookup beside the write. In the next cycle
+  // the queue refuses a stale entry and a read line that the tag checker refused, and drops them at its head.
+  assign home_txq_rsp_valid   = cmp_take;
   assign home_txq_rsp_data[0] = rsp_head(mc_cmp[0]);
   assign home_txq_rsp_data[1] = rsp_head(mc_cmp[1]);
-  assign home_txq_rsp_stale = cmp_stale;
 
-  assign home_txq_dat_valid = rdat_take;
+  assign home_txq_dat_valid   = rdat_take;
   assign home_txq_dat_data[0] = dat_encode(mc_rdat[0]);
   assign home_txq_dat_data[1] = dat_encode(mc_rdat[1]);
-  assign home_txq_dat_stale = rdat_stale;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_take_q  <= '0;
+      rdat_take_q <= '0;
+    end else begin
+      cmp_take_q  <= cmp_take;
+      rdat_take_q <= rdat_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cmp_stale_q  <= cmp_stale;
+    rdat_stale_q <= rdat_stale;
+    rdat_id_q    <= rdat_id;
+  end
+
+  assign home_txq_rsp_refuse = cmp_take_q & cmp_stale_q;
+  assign home_txq_dat_late = rdat_take_q;
+  assign home_txq_dat_refuse = rdat_take_q & (rdat_stale_q | ~mc_rdat_pass);
 
   // Take snoops into the transmit queue
   assign mc_snp_ready = active && txq_home_snp_ready;

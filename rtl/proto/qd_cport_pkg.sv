@@ -46,6 +46,25 @@ package qd_cport_pkg;
     logic [LINE_W-1:0]     data;
   } qd_cp_line_t;
 
+  // Data waiting to be sent. The status, tags and zero flag sit in the low bits, where the queue writes the tag
+  // checker's outcome a cycle after the push.
+  localparam int unsigned STATUS_W = $bits(qd_status_e);
+  localparam int unsigned DAT_PATCH_W = STATUS_W + ATAG_W + 1;
+
+  typedef struct packed {
+    logic [RSP_HEAD_W-STATUS_W-1:0] head;
+    logic [LINE_W-1:0]              data;
+    qd_status_e                     status;
+    logic [ATAG_W-1:0]              atag;
+    logic                           zero;
+  } qd_cp_txdat_t;
+
+  typedef struct packed {
+    qd_status_e        status;
+    logic [ATAG_W-1:0] atag;
+    logic              zero;
+  } qd_cp_patch_t;
+
   // Identifier sets of two lanes
   function automatic logic [C_IDS-1:0] cid_set(logic [1:0] valid, logic [1:0][CID_W-1:0] id);
     cid_set = (C_IDS'(valid[0]) << id[0]) | (C_IDS'(valid[1]) << id[1]);
@@ -148,12 +167,20 @@ package qd_cport_pkg;
     rsp_txmsg.head = SLOT_W'(head);
   endfunction
 
-  function automatic qd_txmsg_t dat_txmsg(qd_cp_line_t entry);
+  function automatic qd_cp_txdat_t txdat_of(qd_cp_line_t line);
+    txdat_of.head   = line.head[RSP_HEAD_W-STATUS_W-1:0];
+    txdat_of.data   = line.data;
+    txdat_of.status = qd_status_e'(line.head[RSP_HEAD_W-1-:STATUS_W]);
+    txdat_of.atag   = line.atag;
+    txdat_of.zero   = 1'b0;
+  endfunction
+
+  function automatic qd_txmsg_t dat_txmsg(qd_cp_txdat_t entry);
     dat_txmsg = '0;
     dat_txmsg.line = 1'b1;
-    dat_txmsg.head = SLOT_W'(entry.head);
+    dat_txmsg.head = SLOT_W'({entry.status, entry.head});
     dat_txmsg.atag = entry.atag;
-    dat_txmsg.data = entry.data;
+    dat_txmsg.data = entry.zero ? '0 : entry.data;
   endfunction
 
   // Decode receive entries for the ports

@@ -310,6 +310,10 @@ module qd_top
   logic [1:0]                    tx_cp_rdat_valid;
   logic                          cp_tx_rdat_ready;
   qd_cdat_t [1:0]                tx_cp_rdat;
+  logic [1:0]                    tx_cp_rdat_pass;
+  logic [1:0]                    tx_cp_rdat_zero;
+  qd_status_e [1:0]              tx_cp_rdat_status;
+  logic [1:0][ATAG_W-1:0]        tx_cp_rdat_atag;
   logic [1:0]                    tx_tc_look_valid;
   logic                          tc_tx_look_ready;
   qd_tlook_t [1:0]               tx_tc_look;
@@ -445,6 +449,10 @@ module qd_top
     .mc_rdat_valid    (tx_cp_rdat_valid),
     .mc_rdat_ready    (cp_tx_rdat_ready),
     .mc_rdat          (tx_cp_rdat),
+    .mc_rdat_pass     (tx_cp_rdat_pass),
+    .mc_rdat_zero     (tx_cp_rdat_zero),
+    .mc_rdat_status   (tx_cp_rdat_status),
+    .mc_rdat_atag     (tx_cp_rdat_atag),
     .mc_sdat_valid    (mc_sdat_valid),
     .mc_sdat_ready    (mc_sdat_ready),
     .mc_sdat          (mc_sdat),
@@ -596,6 +604,10 @@ module qd_top
     .tx_cp_rdat_valid  (tx_cp_rdat_valid),
     .cp_tx_rdat_ready  (cp_tx_rdat_ready),
     .tx_cp_rdat        (tx_cp_rdat),
+    .tx_cp_rdat_pass   (tx_cp_rdat_pass),
+    .tx_cp_rdat_zero   (tx_cp_rdat_zero),
+    .tx_cp_rdat_status (tx_cp_rdat_status),
+    .tx_cp_rdat_atag   (tx_cp_rdat_atag),
     .mc_req_valid      (mc_req_valid),
     .mc_req_ready      (mc_req_ready),
     .mc_req            (mc_req),

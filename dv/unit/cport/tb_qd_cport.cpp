@@ -339,6 +339,16 @@ struct Completion {
   Dat line;
 };
 
+// Read lines taken by the home, with the outcome that the tag checker gives them a cycle later
+struct Judged {
+  int lanes = 0;
+  Dat line[2];
+  bool pass[2] = {true, true};
+  bool zero[2] = {false, false};
+  unsigned status[2] = {0, 0};
+  unsigned atag[2] = {0, 0};
+};
+
 struct Pending {
   long ready;
   RxEnt ent;
@@ -481,6 +491,11 @@ class Bench {
   std::deque<McPending> mc_pending_;
   Offer<Rsp> cmp_offer_;
   Offer<Dat> rdat_offer_;
+  Judged judged_;
+  double refuse_rate_ = 0.0;
+  long refused_ = 0, zeroed_ = 0;
+  void judge_drive();
+  void judge_sample();
   std::vector<unsigned> mc_free_sids_;
   std::deque<SentSnp> sent_snps_;
   std::size_t snp_ptr_ = 0;
@@ -600,6 +615,7 @@ void Bench::home_die_reset() {
   mc_pending_.clear();
   cmp_offer_ = Offer<Rsp>{};
   rdat_offer_ = Offer<Dat>{};
+  judged_ = Judged{};
   mc_open_.clear();
   mc_free_sids_.clear();
   for (unsigned id = 0; id < 64; id++) mc_free_sids_.push_back(id);
@@ -792,6 +808,7 @@ void Bench::mc_drive() {
   store(top_->m_mc_rdat, m_rdat_);
   top_->m_mc_cmp_valid = (1u << cmp_offer_.lanes) - 1;
   top_->m_mc_rdat_valid = (1u << rdat_offer_.lanes) - 1;
+  judge_drive();
 
   // Snoops, with identifiers not open at the memory controller
   if (!snp_offered_ && issue_ && rst_n_[kHome] && !mc_free_sids_.empty() &&
@@ -1148,8 +1165,19 @@ void Bench::mc_sample() {
     if (phase_ == Phase::kLatency) tx_take_at_[kHome][kSrcRsp] = now_;
     cmp_offer_.lanes = 0;
   }
+  judge_sample();
   if (top_->m_mc_rdat_ready && rdat_offer_.lanes) {
-    for (int lane = 0; lane < rdat_offer_.lanes; lane++) mc_flight_.erase(rdat_offer_.msg[lane].id);
+    // Decide now what the tag checker will say of these lines in the next cycle. A refused lane 0
+    // refuses lane 1 too, as the checker keeps its lines in order.
+    judged_.lanes = rdat_offer_.lanes;
+    for (int lane = 0; lane < rdat_offer_.lanes; lane++) {
+      const Dat& d = rdat_offer_.msg[lane];
+      judged_.line[lane] = d;
+      judged_.pass[lane] = !(lane == 1 && !judged_.pass[0]) && !rng_.chance(refuse_rate_);
+      judged_.zero[lane] = refuse_rate_ > 0.0 && rng_.chance(0.15);
+      judged_.status[lane] = judged_.zero[lane] ? kStTagMism : d.status;
+      judged_.atag[lane] = rng_.range(0, 65535);
+    }
     if (phase_ == Phase::kLatency) tx_take_at_[kHome][kSrcDat] = now_;
     rdat_offer_.lanes = 0;
   }
@@ -1244,6 +1272,50 @@ void Bench::link_sample() {
       release_at_[die] = -1;
     }
   }
+}
+
+// Drive the outcome of the read lines taken in the previous cycle
+void Bench::judge_drive() {
+  uint8_t pass = 3, zero = 0;
+  uint32_t status = 0, atag = 0;
+  for (int lane = 0; lane < judged_.lanes; lane++) {
+    if (!judged_.pass[lane]) pass &= ~(1u << lane);
+    if (judged_.zero[lane]) zero |= 1u << lane;
+    status |= judged_.status[lane] << (3 * lane);
+    atag |= judged_.atag[lane] << (16 * lane);
+  }
+  top_->m_mc_rdat_pass = pass;
+  top_->m_mc_rdat_zero = zero;
+  top_->m_mc_rdat_status = status;
+  top_->m_mc_rdat_atag = atag;
+}
+
+// A refused line is offered again later; a passing one is done at the memory controller and must
+// reach the requester with its outcome applied
+void Bench::judge_sample() {
+  for (int lane = 0; lane < judged_.lanes; lane++) {
+    Dat d = judged_.line[lane];
+    if (!judged_.pass[lane]) {
+      Completion c;
+      c.dat = true;
+      c.line = d;
+      mc_pending_.push_back({now_ + rng_.range(2, 30), c});
+      refused_++;
+      continue;
+    }
+    auto it = mc_flight_.find(d.id);
+    if (it != mc_flight_.end()) {
+      d.status = judged_.status[lane];
+      d.atag = judged_.atag[lane];
+      if (judged_.zero[lane]) {
+        d.data = Line{};
+        zeroed_++;
+      }
+      mc_resp_[it->second].line = d;
+      mc_flight_.erase(it);
+    }
+  }
+  judged_.lanes = 0;
 }
 
 void Bench::sample() {
@@ -1443,8 +1515,10 @@ int Bench::run() {
   } else {
     latency_test();
 
-    std::printf("random: %ld cycles with link resets and die resets\n", random_cycles_);
+    std::printf("random: %ld cycles with link resets and die resets, a fifth of the read lines "
+                "refused by the tag checker a cycle late\n", random_cycles_);
     phase_ = Phase::kRandom;
+    refuse_rate_ = 0.2;
     req_rate_ = 0.5;
     snp_rate_ = 0.15;
     long end = now_ + random_cycles_;
@@ -1484,9 +1558,11 @@ int Bench::run() {
       }
     }
     std::printf("seed %lu: %ld completions (%ld errors), %ld snoop answers (%ld unknown), "
-                "%d episodes (%d die resets), %ld messages over the link\n",
+                "%d episodes (%d die resets), %ld messages over the link, %ld read lines refused "
+                "a cycle late and %ld zeroed\n",
                 static_cast<unsigned long>(seed_), host_done_, host_errors_, snoops_done_,
-                unknowns_, episodes_, die_resets_, popped_[0] + popped_[1]);
+                unknowns_, episodes_, die_resets_, popped_[0] + popped_[1], refused_, zeroed_);
+    t_.check(refused_ > 0 && zeroed_ > 0, "no read line was refused or zeroed");
   }
   top_->final();
 #if VM_COVERAGE
