@@ -6,6 +6,7 @@ module qd_txq #(
     parameter int unsigned DEPTH = 4,
     parameter int unsigned IN_LANES = 2,
     parameter int unsigned PATCH_W = 0,
+    parameter int unsigned CLEAR_W = 0,
     localparam int unsigned COUNT_W = unsigned'($clog2(DEPTH + 1)),
     localparam int unsigned PATCH_PORT_W = (PATCH_W > 0) ? PATCH_W : 1
 ) (
@@ -51,6 +52,9 @@ module qd_txq #(
   end
   if (PATCH_W > WIDTH) begin : g_patch_check
     $error("qd_txq patches at most WIDTH bits");
+  end
+  if (CLEAR_W > 0 && (PATCH_W == 0 || PATCH_W + CLEAR_W > WIDTH)) begin : g_clear_check
+    $error("qd_txq clears bits above a patch and within WIDTH");
   end
 
   // Move a one-hot pointer up by a fixed number of entries
@@ -186,6 +190,9 @@ module qd_txq #(
         for (int unsigned lane = 0; lane < 2; lane++) begin
           if (late_q[place][lane] && late_patch_valid[lane]) begin
             old_data[place][PATCH_W-1:0] = late_patch[lane][PATCH_W-1:0];
+            if (CLEAR_W > 0 && late_patch[lane][PATCH_W-1]) begin
+              old_data[place][PATCH_W+:CLEAR_W] = '0;
+            end
           end
         end
       end
@@ -426,6 +433,9 @@ module qd_txq #(
         entry_word[i] = entry_q[i];
         if (patched_q) begin
           entry_word[i][PATCH_W-1:0] = patch_q;
+          if (CLEAR_W > 0 && patch_q[PATCH_W-1]) begin
+            entry_word[i][PATCH_W+:CLEAR_W] = '0;
+          end
         end
       end
     end else begin : g_plain
