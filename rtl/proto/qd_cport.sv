@@ -350,10 +350,12 @@ module qd_cport
   assign txq_snp_in_valid = {1'b0, home_txq_snp_valid};
   assign txq_snp_in_data = {home_txq_snp_data, home_txq_snp_data};
   assign txq_rsp_in_valid = home ? home_txq_rsp_valid : host_txq_rsp_valid;
-  assign txq_rsp_late_refuse = home ? home_txq_rsp_refuse : 2'b00;
+  // The home's late flags leave its take flops, which stay clear at the host, so no role select delays the gate
+  // on the packer's valid bits
+  assign txq_rsp_late_refuse = home_txq_rsp_refuse;
   assign txq_dat_in_valid = home ? home_txq_dat_valid : host_txq_dat_valid;
-  assign txq_dat_late_refuse = home ? home_txq_dat_refuse : 2'b00;
-  assign txq_dat_late_patch_valid = home ? home_txq_dat_late : 2'b00;
+  assign txq_dat_late_refuse = home_txq_dat_refuse;
+  assign txq_dat_late_patch_valid = home_txq_dat_late;
   for (genvar lane = 0; lane < 2; lane++) begin : g_txq_in
     assign txq_req_in_fit[lane] = '{line: host_txq_req_data[lane].line, ext: host_txq_req_data[lane].ext};
     assign txq_rsp_in_data[lane] = home ? home_txq_rsp_data[lane] : host_txq_rsp_data[lane];
@@ -447,7 +449,8 @@ module qd_cport
       .WIDTH  (TXDAT_ENTRY_W),
       .FIT_W  (FIT_W),
       .DEPTH  (TX_LINE_DEPTH),
-      .PATCH_W(DAT_PATCH_W)
+      .PATCH_W(DAT_PATCH_W),
+      .CLEAR_W(LINE_W)
   ) u_txq_dat (
       .clk             (clk),
       .rst_n           (rst_n),

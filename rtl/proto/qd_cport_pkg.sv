@@ -46,23 +46,23 @@ package qd_cport_pkg;
     logic [LINE_W-1:0]     data;
   } qd_cp_line_t;
 
-  // Data waiting to be sent. The status, tags and zero flag sit in the low bits, where the queue writes the tag
-  // checker's outcome a cycle after the push.
+  // Data waiting to be sent. The zero flag, status and tags sit in the low bits, where the queue writes the tag
+  // checker's outcome a cycle after the push, and a set zero flag clears the data above them.
   localparam int unsigned STATUS_W = $bits(qd_status_e);
-  localparam int unsigned DAT_PATCH_W = STATUS_W + ATAG_W + 1;
+  localparam int unsigned DAT_PATCH_W = 1 + STATUS_W + ATAG_W;
 
   typedef struct packed {
     logic [RSP_HEAD_W-STATUS_W-1:0] head;
     logic [LINE_W-1:0]              data;
+    logic                           zero;
     qd_status_e                     status;
     logic [ATAG_W-1:0]              atag;
-    logic                           zero;
   } qd_cp_txdat_t;
 
   typedef struct packed {
+    logic              zero;
     qd_status_e        status;
     logic [ATAG_W-1:0] atag;
-    logic              zero;
   } qd_cp_patch_t;
 
   // Identifier sets of two lanes
@@ -180,7 +180,7 @@ package qd_cport_pkg;
     dat_txmsg.line = 1'b1;
     dat_txmsg.head = SLOT_W'({entry.status, entry.head});
     dat_txmsg.atag = entry.atag;
-    dat_txmsg.data = entry.zero ? '0 : entry.data;
+    dat_txmsg.data = entry.data;
   endfunction
 
   // Decode receive entries for the ports
