@@ -38,8 +38,8 @@ if {[llength $clock_sinks] > 0} {
 # after flops by a reg_in port (a registered pop or debit), and sel_in ports are driven by them. Ports between
 # units that fit neither, and the pins of the adapter, keep the default delays.
 # The transmit queues' valid bits, fit fields and head payload toward the packer leave flops. At the home the
-# RSP and DAT valid bits may also pass the AND gate of a refusal made a cycle late, whose input is a flop, and
-# they stay in reg_out with it.
+# DAT valid bits are also gated by the tag checker's registered pass flags, which arrive at the flop budget, so
+# the coherent port's valid bits take the select budget that the packer gives src_pk_valid.
 set port_groups {
   qd_lsm {
     reg_out {lsm_flt_sts lsm_flt_evt lsm_tx_adv lsm_rx_valid_r1 lsm_rx_half1_r1 lsm_rx_data_r1 lsm_rp_active
@@ -77,8 +77,10 @@ set port_groups {
     sel_out {crd_pk_avail}
   }
   qd_cport {
-    reg_out {cp_pk_valid cp_pk_fit cp_pk_msg}
-    reg_in  {role pk_cp_pop lsm_cp_active lsm_cp_link_reset mc_req_ready}
+    reg_out {cp_pk_fit cp_pk_msg}
+    reg_in  {role pk_cp_pop lsm_cp_active lsm_cp_link_reset mc_req_ready mc_rdat_pass mc_rdat_zero mc_rdat_status
+             mc_rdat_atag}
+    sel_out {cp_pk_valid}
   }
   qd_axib {
     reg_out {ax_crd_avail ax_pk_valid ax_pk_fit ax_pk_msg}
