@@ -360,11 +360,17 @@ discards their answers after a link reset. The home side pairs each write reques
 two requests a cycle, keeps a stale bit per request identifier for requests in flight at the memory controller
 across a link reset, and tracks the 64 snoop identifiers to answer the open ones after a link reset.
 
-A completion from the memory controller is pushed into the response transmit queue with its stale bit, and a stale
-completion is dropped when it reaches the queue head, where the packer is not shown it. The stale bit is looked up
-by identifier, and that lookup behind the completion input and the tag checker's merge was too slow to gate the
-push, which also sets the queue's ready flag in the same cycle. A stale completion therefore holds a queue entry for
-a cycle or two, and the transmit latency of completions is unchanged.
+Completions and read data from the tag checker reach the response and data transmit queues through no more than a
+select after the pins, and each one is pushed in the cycle it is taken. Its stale bit is looked up by identifier
+beside the queue's write and registered. In the next cycle, which is the first in which the queue can show the
+entry, the queue refuses a stale entry and, in the data queue, a read line whose registered pass flag from the tag
+checker refuses it. The refusal gates the entry's valid toward the packer, and the refused entry is dropped when it
+reaches the queue head. In the same cycle the data queue writes the tag checker's zero flag, status and tags into the
+low bits of each line pushed in the cycle before, and a set zero flag clears the line's data as the queue reads it
+into its head payload flops. The packer reads a line's payload a cycle after its take, so the line it sends always
+carries them. A read line is done at the memory controller only once it passes, because a
+refused line is sent again later from the tag checker's buffer, and its identifier stays in flight or stale until
+then. The transmit latency of completions and read data is unchanged.
 
 AXI bridge
 ----------

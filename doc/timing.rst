@@ -66,7 +66,8 @@ a fifth of the period, and so do the pins of the adapter, whose far side is unkn
      - Input 200 ps
      - 1,883 ps
    * - ``sel_out``
-     - Outputs selected after flops by a ``reg_in`` port, which is a registered pop or debit of the packer
+     - Outputs selected or gated after flops by a ``reg_in`` port, which is a registered pop or debit of the
+       packer or the tag checker's pass flag
      - Output 1,733 ps
      - 350 ps
    * - ``sel_in``
@@ -83,7 +84,9 @@ and the clock reaches the launching flop up to 20 ps after the reference flop, s
 select after it is given 150 ps more. Every port has a minimum delay of 42 ps. You time a unit alone with its
 groups by ``make synth TOP=qd_lsm SDC=pnr/qd_unit.sdc``, which is how ``make pnr`` synthesizes it. The packer, its
 sources and the credit unit are grouped for the registered interface of Design, Packer interfaces: the pops and
-debits leave packer registers, and the heads and credit flags are selected by them after flops.
+debits leave packer registers, and the heads and credit flags are selected by them after flops. The coherent port's
+``cp_pk_valid`` is in ``sel_out``, because the home's read data valid bits are gated by the tag checker's registered
+pass flags (``mc_rdat_pass``, in ``reg_in`` with the status, tags and zero flags).
 
 The outputs to other units below are not driven straight from a flop, so they and the inputs that they drive keep
 the default budget.
