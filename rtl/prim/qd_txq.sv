@@ -39,6 +39,7 @@ module qd_txq #(
   localparam int unsigned DATA_SPAN = HEADS + LEAVES - 1;
   localparam int unsigned LANE_SPAN = SPAN + LEAVES - 1;
   localparam logic [COUNT_W-1:0] READY_LIMIT = COUNT_W'(DEPTH - IN_LANES);
+  localparam logic [WIDTH-1:0] CLEAR_MASK = ~({WIDTH{1'b1}} << CLEAR_W) << PATCH_W;
 
   // Check the parameters
   if (DEPTH < VIEWS) begin : g_depth_check
@@ -191,7 +192,7 @@ module qd_txq #(
           if (late_q[place][lane] && late_patch_valid[lane]) begin
             old_data[place][PATCH_W-1:0] = late_patch[lane][PATCH_W-1:0];
             if (CLEAR_W > 0 && late_patch[lane][PATCH_W-1]) begin
-              old_data[place][PATCH_W+:CLEAR_W] = '0;
+              old_data[place] = old_data[place] & ~CLEAR_MASK;
             end
           end
         end
@@ -434,7 +435,7 @@ module qd_txq #(
         if (patched_q) begin
           entry_word[i][PATCH_W-1:0] = patch_q;
           if (CLEAR_W > 0 && patch_q[PATCH_W-1]) begin
-            entry_word[i][PATCH_W+:CLEAR_W] = '0;
+            entry_word[i] = entry_word[i] & ~CLEAR_MASK;
           end
         end
       end
