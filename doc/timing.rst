@@ -66,7 +66,8 @@ a fifth of the period, and so do the pins of the adapter, whose far side is unkn
      - Input 200 ps
      - 1,883 ps
    * - ``sel_out``
-     - Outputs selected after flops by a ``reg_in`` port, which is a registered debit of the packer
+     - Outputs selected or gated after flops by a ``reg_in`` port, which is a registered debit of the
+       packer or the tag checker's pass flag
      - Output 1,733 ps
      - 350 ps
    * - ``sel_in``
@@ -87,8 +88,8 @@ Constraints). You time a unit alone with its groups by ``make synth TOP=qd_lsm S
 ``make pnr`` synthesizes it. The packer, its sources and the credit unit are grouped for the registered interface
 of Design, Packer interfaces: the pops and debits leave packer registers, every source's valid bits, fit fields and
 head payload leave its transmit queues' flops (``reg_out``), and the credit flags are selected after flops by the
-registered debit. At the home the valid bits of the RSP and DAT queues may also pass the gate of a refusal made a
-cycle late, whose input is a source flop, and they keep the ``reg_out`` budget with it.
+registered debit. The coherent port's ``cp_pk_valid`` is in ``sel_out``, because the home's read data valid bits are gated by the
+tag checker's registered pass flags (``mc_rdat_pass``, in ``reg_in`` with the status, tags and zero flags).
 
 The outputs to other units below are not driven straight from a flop, so they and the inputs that they drive keep
 the default budget.
@@ -111,8 +112,9 @@ the default budget.
        ``take_r4``. A register would add a cycle to the receive latency.
    * - ``qd_tagx``
      - ``tx_cp_cmp_valid``, ``tx_cp_cmp``, ``tx_cp_rdat_valid``, ``tx_cp_rdat``
-     - Merge the memory controller's completions and read data with the checker's own. A register would add a
-       cycle to every completion and read at the home.
+     - Select between ``mc_cmp`` or ``mc_rdat`` and the checker's own registered messages, with no lookup after
+       the pins. A register would add a cycle to every completion and read at the home. The pass flag, status, tags
+       and zero flag of each read line leave flops a cycle later.
    * - ``qd_txpk``
      - ``pk_crd_ret_taken``
      - The plan cycle's decision to send a flit, which the credit unit only uses to select between the returns

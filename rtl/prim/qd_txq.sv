@@ -6,6 +6,7 @@ module qd_txq #(
     parameter int unsigned DEPTH = 4,
     parameter int unsigned IN_LANES = 2,
     parameter int unsigned PATCH_W = 0,
+    parameter int unsigned CLEAR_W = 0,
     localparam int unsigned COUNT_W = unsigned'($clog2(DEPTH + 1)),
     localparam int unsigned PATCH_PORT_W = (PATCH_W > 0) ? PATCH_W : 1
 ) (
@@ -38,6 +39,7 @@ module qd_txq #(
   localparam int unsigned DATA_SPAN = HEADS + LEAVES - 1;
   localparam int unsigned LANE_SPAN = SPAN + LEAVES - 1;
   localparam logic [COUNT_W-1:0] READY_LIMIT = COUNT_W'(DEPTH - IN_LANES);
+  localparam logic [WIDTH-1:0] CLEAR_MASK = ~({WIDTH{1'b1}} << CLEAR_W) << PATCH_W;
 
   // Check the parameters
   if (DEPTH < VIEWS) begin : g_depth_check
@@ -51,6 +53,9 @@ module qd_txq #(
   end
   if (PATCH_W > WIDTH) begin : g_patch_check
     $error("qd_txq patches at most WIDTH bits");
+  end
+  if (CLEAR_W > 0 && (PATCH_W == 0 || PATCH_W + CLEAR_W > WIDTH)) begin : g_clear_check
+    $error("qd_txq clears bits above a patch and within WIDTH");
   end
 
   // Move a one-hot pointer up by a fixed number of entries
@@ -187,6 +192,9 @@ module qd_txq #(
         for (int unsigned lane = 0; lane < 2; lane++) begin
           if (late_q[place][lane] && late_patch_valid[lane]) begin
             old_data[place][PATCH_W-1:0] = late_patch[lane][PATCH_W-1:0];
+            if (CLEAR_W > 0 && late_patch[lane][PATCH_W-1]) begin
+              old_data[place] = old_data[place] & ~CLEAR_MASK;
+            end
           end
         end
       end
@@ -424,6 +432,9 @@ module qd_txq #(
         entry_word[i] = entry_q[i];
         if (patched_q) begin
           entry_word[i][PATCH_W-1:0] = patch_q;
+          if (CLEAR_W > 0 && patch_q[PATCH_W-1]) begin
+            entry_word[i] = entry_word[i] & ~CLEAR_MASK;
+          end
         end
       end
     end else begin : g_plain
