@@ -51,7 +51,8 @@ bind qd_txq qd_txq_order_chk #(
     .WIDTH  (WIDTH),
     .FIT_W  (FIT_W),
     .DEPTH  (DEPTH),
-    .PATCH_W(PATCH_W)
+    .PATCH_W(PATCH_W),
+    .CLEAR_W(CLEAR_W)
 ) u_qd_txq_order_chk (
     .clk             (clk),
     .rst_n           (rst_n),

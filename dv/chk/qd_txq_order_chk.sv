@@ -5,6 +5,7 @@ module qd_txq_order_chk #(
     parameter  int unsigned FIT_W        = 2,
     parameter  int unsigned DEPTH        = 4,
     parameter  int unsigned PATCH_W      = 0,
+    parameter  int unsigned CLEAR_W      = 0,
     localparam int unsigned COUNT_W      = unsigned'($clog2(DEPTH + 1)),
     localparam int unsigned PATCH_PORT_W = (PATCH_W > 0) ? PATCH_W : 1
 ) (
@@ -27,6 +28,7 @@ module qd_txq_order_chk #(
 );
 
   localparam logic [WIDTH-1:0] PATCH_MASK = ~({WIDTH{1'b1}} << PATCH_W);
+  localparam logic [WIDTH-1:0] CLEAR_MASK = ~({WIDTH{1'b1}} << CLEAR_W) << PATCH_W;
 
   typedef struct packed {
     logic [WIDTH-1:0] data;
@@ -60,6 +62,10 @@ module qd_txq_order_chk #(
         end
         if (PATCH_W > 0 && late_patch_valid[now[place].lane]) begin
           now[place].data = (now[place].data & ~PATCH_MASK) | (WIDTH'(late_patch[now[place].lane]) & PATCH_MASK);
+          // A set top bit of the patch clears the bits above it
+          if (CLEAR_W > 0 && late_patch[now[place].lane][PATCH_PORT_W-1]) begin
+            now[place].data = now[place].data & ~CLEAR_MASK;
+          end
         end
       end
     end
