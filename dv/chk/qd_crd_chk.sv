@@ -213,6 +213,45 @@ module qd_crd_chk
   cover property (@(posedge clk) disable iff (!rst_n)
     crd_pk_ret_pending && crd_pk_ret[POOL_C_RSP] == 3'd7);
 
+  // Debit arriving in a pool's CRD_INIT load cycle
+  logic [POOLS-1:0] load_debit;
+
+  always_comb begin
+    for (int pool = 0; pool < POOLS; pool++) begin
+      load_debit[pool] = lsm_crd_load_valid && lsm_crd_load_pool == qd_pool_e'(pool) && pk_crd_debit[pool] != '0;
+    end
+  end
+
+  c_load_debit_c_req :
+  cover property (@(posedge clk) disable iff (!rst_n) load_debit[POOL_C_REQ]);
+
+  c_load_debit_c_wd :
+  cover property (@(posedge clk) disable iff (!rst_n) load_debit[POOL_C_WD]);
+
+  c_load_debit_c_snp :
+  cover property (@(posedge clk) disable iff (!rst_n) load_debit[POOL_C_SNP]);
+
+  c_load_debit_c_rsp :
+  cover property (@(posedge clk) disable iff (!rst_n) load_debit[POOL_C_RSP]);
+
+  c_load_debit_c_dat :
+  cover property (@(posedge clk) disable iff (!rst_n) load_debit[POOL_C_DAT]);
+
+  c_load_debit_a_req :
+  cover property (@(posedge clk) disable iff (!rst_n) load_debit[POOL_A_REQ]);
+
+  c_load_debit_a_wd :
+  cover property (@(posedge clk) disable iff (!rst_n) load_debit[POOL_A_WD]);
+
+  c_load_debit_a_rsp :
+  cover property (@(posedge clk) disable iff (!rst_n) load_debit[POOL_A_RSP]);
+
+  c_load_debit_a_dat :
+  cover property (@(posedge clk) disable iff (!rst_n) load_debit[POOL_A_DAT]);
+
+  c_load_debit_s_dat :
+  cover property (@(posedge clk) disable iff (!rst_n) load_debit[POOL_S_DAT]);
+
 endmodule
 
 bind qd_crd qd_crd_chk u_crd_chk (.*);
