@@ -265,6 +265,40 @@ Other checks
 table in ``dv/mutants/mutants.tsv`` in a copy of the RTL and runs the row's test, which must fail. ``make model`` runs
 the Murphi models of the link, low power and the tag cache pipeline in ``dv/model``, outside CI.
 
+A row leaves the mutant table only when its line is gone or it does not build. It is then kept as a removed record
+with its reason, and ``dv/mutants/draw.py`` draws the row that takes its place in the unit's share. The rows m03 and
+m31 had been carried by hand to other text after their lines went, m03 to another line of the receive queue with
+another fault and m31 to the rewritten line, so they were removed and drawn again.
+
+.. list-table:: Removed mutant rows
+   :header-rows: 1
+   :widths: 12 10 58 20
+
+   * - Row
+     - Unit
+     - Reason
+     - Replaced by
+   * - m03
+     - prim
+     - Its line in ``qd_rqueue.sv`` is gone, because the receive queue decides its RAM reads before the pop
+     - m44
+   * - m07 to m10
+     - txpk
+     - Their lines are gone, because the packer was rebuilt to fill the flit
+     - m31 to m34
+   * - m31
+     - txpk
+     - Its line in ``qd_txpk_fit.sv`` is gone, because the packer fits against credit flags instead of the count
+     - m45
+   * - m38
+     - tagx
+     - Its line in ``qd_tagx_trk.sv`` is gone, because a lookup pick also needs a free ticket
+     - m46
+   * - m46
+     - tagx
+     - It does not build, because a replication of zero is legal only inside a concatenation
+     - m47
+
 Tag cache scenarios
 -------------------
 
