@@ -493,7 +493,8 @@ fixed before the work was built.
      - Medium
      - The load value is prepared for every debit outcome of the load cycle, so a take in that cycle is taken off
        exactly once.
-     - crdinit_take in ``dv/top``, with ``qd_crd_loop_chk``; the planted fault crd_pending_debit_dropped
+     - crdinit_take in ``dv/top``, with ``qd_crd_loop_chk`` and the load-cycle cover points of ``qd_crd_chk``; the
+       planted fault crd_pending_debit_dropped
    * - U5
      - The joined run balances the units' clock delays at one corner only, so at the other corner a false skew
        between units hides real hold failures on the short paths from a flop to a select that the new rule creates.

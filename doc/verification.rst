@@ -202,7 +202,8 @@ does not leave every pool at its full size. The credit and receive queue checker
        taken at its port from 4 cycles before to 4 cycles after that delivery, one offset a retrain. Some retrain
        thus lands a take in each pool's load cycle whatever the depth of the pipelines. Each retrain lands the pools
        of one of three groups, whose messages fit one flit, and then fills them with their consumers held until each
-       stalls, or until its sender has no identifier left.
+       stalls, or until its sender has no identifier left. The credit checker's cover points ``c_load_debit_c_req``
+       to ``c_load_debit_s_dat`` count a debit that arrives in the load cycle of each pool.
    * - ``take_reset_x16``, ``take_reset_x8``
      - Sixteen link resets under traffic in every class of both dies. One die sends a flit with an invalid slot kind
        and a good CRC, the peer finds the encoding error, and its ERROR reaches the first die 0 to 7 cycles from

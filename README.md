@@ -195,7 +195,11 @@ counted. The figures for each unit, from the same run, are:
   because the host runs out of its 256 identifiers first and keeps one snoop outside its queue, so credit_edges
   spends them after a software link reset and crdinit_take only fills them until the identifiers run out. No port
   shows whether the packer takes in the cycle of a CRD_INIT load, so crdinit_take sweeps the offset of the take
-  around the load and cannot show which run landed in it. The tests count credits from the ports, which can miss an
+  around the load, and the credit checker's cover points `c_load_debit_c_req` to `c_load_debit_s_dat` count a
+  debit that arrives in a pool's load cycle. Each point counts both dies together. In a run of crdinit_take alone
+  every pool was hit, once by each die that can spend it. The host's C_SNP and the home's C_REQ and C_WD are never
+  hit, because the peer advertises no entries for them. The ten points were added after the last `make coverage`,
+  so its figure of 31 cover points leaves them out. The tests count credits from the ports, which can miss an
   overdraw shorter than the return latency (about 8 cycles); the credit checkers cover that window.
 - Three facts of the tag cache hold by construction only, with no assertion: the waiting table's registered fill
   equals the fill it replaced, its predecoded park tickets equal the tickets, and the range walker's registered busy
