@@ -295,6 +295,10 @@ another fault and m31 to the rewritten line, so they were removed and drawn agai
      - tagx
      - Its line in ``qd_tagx_trk.sv`` is gone, because a lookup pick also needs a free ticket
      - m46
+   * - m44
+     - prim
+     - Its line in ``qd_txq.sv`` is gone, because the transmit queue was rewritten to show its views from flops
+     - m48
    * - m46
      - tagx
      - It does not build, because a replication of zero is legal only inside a concatenation

@@ -245,9 +245,9 @@ counted. The figures for each unit, from the same run, are:
   only.
 - The mutant table holds 39 rows: the first 30 were shared among the units that existed then, and the tag cache, the
   tag checker and the AXI bridge got three each when their tests first passed. One row (m41) is waived as
-  equivalent under the AXI protocol. Rows whose lines went (m03, m07 to m10, m31 and m38) or that did not build
-  (m46) are kept as removed records and were drawn again (`doc/verification.rst`). The new rows m44, m45 and m47
-  were each run alone and killed.
+  equivalent under the AXI protocol. Rows whose lines went (m03, m07 to m10, m31, m38 and m44) or that did not
+  build (m46) are kept as removed records and were drawn again (`doc/verification.rst`). The new rows m45, m47 and
+  m48 were each run alone and killed.
 - The order proofs of the receive queue, the tag checker's hazard tracker and the AXI burst table are bounded to 9,
   6 and 7 cycles, and the burst table proof takes bursts of two IDs only. A planted fault that grants into a full
   replay window leaves the window induction undecided, and only the bounded fill proof (140 cycles, no acks) fails
