@@ -44,6 +44,7 @@ module qd_txq_order_chk #(
   qd_txq_ent_t                  now        [$];
   logic        [3:0]            shown;
   logic        [1:0]            fresh;
+  logic        [1:0]            refused;
   logic        [3:0][FIT_W-1:0] fit;
   logic        [1:0][WIDTH-1:0] data;
 
@@ -67,6 +68,7 @@ module qd_txq_order_chk #(
     held = unsigned'(now.size());
     shown = '0;
     fresh = '0;
+    refused = '0;
     fit = '0;
     data = '0;
     for (int unsigned view = 0; view < 4; view++) begin
@@ -75,7 +77,8 @@ module qd_txq_order_chk #(
         fit[view]   = now[view].fit;
         if (view < 2) begin
           fresh[view] = now[view].fresh;
-          data[view]  = now[view].data;
+          refused[view] = now[view].refused;
+          data[view] = now[view].data;
         end
       end
     end
@@ -134,6 +137,9 @@ module qd_txq_order_chk #(
     a_txq_taken :
     assert property (@(posedge clk) disable iff (!rst_n)
         out_pop[head] && !flush_late |-> held > head && !fresh[head] && out_data[head] == data[head]);
+
+    a_txq_taken_shown :
+    assert property (@(posedge clk) disable iff (!rst_n) out_pop[head] && !flush_late |-> !refused[head]);
   end
 
   a_txq_held :
