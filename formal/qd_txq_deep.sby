@@ -1,0 +1,16 @@
+[options]
+mode bmc
+depth 12
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -DFORMAL qd_pkg.sv qd_txq.sv qd_txq_fv.sv --top qd_txq_fv -G DEPTH=6
+prep -top qd_txq_fv
+memory_map
+
+[files]
+rtl/pkg/qd_pkg.sv
+rtl/prim/qd_txq.sv
+formal/qd_txq_fv.sv
