@@ -14,6 +14,12 @@ the same number returns it. Because the number is free, the proof
 covers every entry, and it shows that nothing is lost, duplicated or reordered. A data width of 2 bits is enough for
 this, because a fault can always give the watched entry data that differs from its neighbours.
 
+The transmit queue harness keeps a watched entry of its own, because its entries can also leave without a pop. It
+follows the entry from its push to the pop or drop that takes it off, with the late refusal and patch of the cycle
+after its push applied, and it counts a drop whenever the queue holds an entry behind the pop that it does not show.
+A hidden entry that was never refused, or a refused head that stays, then breaks the count or the watched entry's
+checks.
+
 The same properties are written as concurrent SVA in bound checkers in ``dv/chk``, so they run in every top-level
 test in Verilator and in the simulator. The unit testbenches of the queues (``dv/unit/prim``), the replay unit, the
 link state machine with its credit pools, the tag checker and the AXI bridge bind them too. In simulation the
@@ -30,7 +36,7 @@ The target prints one line a proof with its result, engine, kind of proof and ru
 fails, errors, stays undecided or runs past ``FORMAL_TIMEOUT`` (300 s), when ``sby`` or ``yosys`` is missing, or when
 the result cannot be read from the log. ``FORMAL_JOBS`` (2) sets how many proofs run at once. The work folders and
 logs are written to ``build/formal``. In the last run of ``make formal`` every proof passed, and the whole target
-took 108 s with two proofs at a time. The times below are those that the target printed.
+took 66 s with two proofs at a time. The times below are those that the target printed.
 
 .. list-table:: Last run of make formal
    :header-rows: 1
@@ -42,39 +48,47 @@ took 108 s with two proofs at a time. The times below are those that the target 
    * - ``qd_fifo``
      - Pass
      - Unbounded
-     - 32 s
+     - 10 s
    * - ``qd_fifo_2w``
      - Pass
      - Unbounded
-     - 8 s
+     - 3 s
    * - ``qd_rqueue``
      - Pass
      - Bounded, 9 cycles
-     - 21 s
+     - 8 s
    * - ``qd_crd``
      - Pass
      - Unbounded
-     - 13 s
+     - 10 s
    * - ``qd_rply``
      - Pass
      - Unbounded
-     - 16 s
+     - 3 s
    * - ``qd_rply_progress``
      - Pass
      - Unbounded
-     - 2 s
+     - 0 s
    * - ``qd_rply_fill``
      - Pass
      - Bounded, 140 cycles
-     - 32 s
+     - 11 s
    * - ``qd_tagx_trk``
      - Pass
      - Bounded, 6 cycles
-     - 28 s
+     - 17 s
    * - ``qd_axib_tab``
      - Pass
      - Bounded, 7 cycles
-     - 26 s
+     - 9 s
+   * - ``qd_txq``
+     - Pass
+     - Unbounded
+     - 15 s
+   * - ``qd_txq_deep``
+     - Pass
+     - Bounded, 12 cycles
+     - 19 s
 
 Properties
 ----------
@@ -162,6 +176,23 @@ Properties
      - abc bmc3
      - Bounded, 7 cycles
      - ``qd_axib_order_chk``
+   * - ``qd_txq``
+     - ``qd_txq``
+     - An entry that leaves by a pop is the push of the same number, not refused and not pushed in the cycle before,
+       with its payload at the popped lane. An entry leaves without a pop only when it is refused. The count equals
+       pushes less leaves, no view shows a place that is not held, and a held entry is shown in its place exactly
+       when it is not refused, with its fit and, at the two heads, its payload from the cycle after its push
+     - 4 entries of 2 bits, 1 fit bit, 1 patch bit
+     - abc pdr
+     - Unbounded
+     - ``qd_txq_order_chk``, ``qd_txq_chk``
+   * - ``qd_txq_deep``
+     - ``qd_txq``
+     - The same, with the places past the four views read from the entry flops
+     - 6 entries of 2 bits, 1 fit bit, 1 patch bit
+     - abc bmc3
+     - Bounded, 12 cycles
+     - ``qd_txq_order_chk``, ``qd_txq_chk``
 
 Assumptions
 -----------
@@ -196,6 +227,11 @@ own ID, and it closes a burst when it frees the entry, as the write side does. B
 the watched one and one other, both picked at random. The table treats every ID alike, and a free choice of all
 64 IDs made the seventh cycle take several minutes.
 
+The transmit queue harness takes a lane 1 push only with lane 0 and a lane 1 pop only with lane 0. The packer pops
+only heads that it saw shown behind its own pop in the cycle before, which includes the cycle after a flush, where
+the queue ignores the pop. The source refuses or patches late only a lane that it pushed in the cycle before. Every
+other input is free, so pushes, refusals at the push, late refusals, patches, pops and flushes come in any mix.
+
 Note that the replay pointer can fall behind the window when an ack arrives during a replay. The unit then resends
 flits that the peer has already taken and drops, which is harmless because their rows have not been written again.
 
@@ -203,6 +239,8 @@ Fault checks
 ------------
 
 Each proof was shown to fail on a copy of the RTL with a one-line fault. The faulted copies are not kept.
+``dv/mutants/plant.py`` runs only the testbenches under ``dv``, so it cannot score a proof, and these runs were made
+by hand with the proof's job file pointed at the faulted copy.
 
 .. list-table:: Faults
    :header-rows: 1
@@ -247,6 +285,24 @@ Each proof was shown to fail on a copy of the RTL with a one-line fault. The fau
    * - ``qd_axib_tab``
      - A new burst becomes the head of its ID when one earlier burst of the ID is open
      - Fails at step 4
+   * - ``qd_txq``
+     - Lane 1 writes at the lane 0 pointer
+     - Fails at step 5
+   * - ``qd_txq``
+     - A refused head behind the pop is never dropped
+     - Fails at step 4
+   * - ``qd_txq``
+     - A view's refused flag leaves out the late refusal of its cycle
+     - Fails at step 4
+   * - ``qd_txq``
+     - The pop in the cycle after a flush is applied
+     - Fails at step 5
+   * - ``qd_txq_deep``
+     - Lane 1 writes at the lane 0 pointer
+     - Fails at step 5
+   * - ``qd_txq_deep``
+     - An entry past the views loses the refusal it was pushed with
+     - Fails at step 6
 
 Planted faults in the checkers
 ------------------------------
@@ -298,6 +354,10 @@ its line was rewritten for the credit unit's select of the spendable count.
      - A read response frees any entry of its ID, not only the head (``qd_axib_rd.sv``)
      - ``dv/unit/axib``
      - Fires (``a_free_oldest``)
+   * - ``qd_txq_order_chk``
+     - Lane 1 writes at the lane 0 pointer (``qd_txq.sv``)
+     - ``dv/unit/prim``
+     - Fires (``a_txq_payload``)
 
 Limits
 ------
@@ -310,6 +370,12 @@ reach a few requests on one line with their lookups and memory requests, far fro
 
 The replay fill proof is bounded to 140 cycles, which is enough to fill the window from reset and try one more
 grant. It covers only the run without acks, and the window proof covers the rest by induction.
+
+The transmit queue proof is unbounded at 4 entries, the stream unit's depth, where every held entry sits in a view
+and only payload is read from the entry flops. At 5 and 6 entries abc pdr proved the same properties in 452 s and
+407 s, with other work on the machine, which is past ``FORMAL_TIMEOUT``. The proof at 6 entries, the depth of the
+line queues, is therefore bounded to 12 cycles. The queue can be full at step 5, and a refusal lost at place 4 or 5
+fails at step 6.
 
 The burst table proof is bounded to 7 cycles, because the eighth cycle took more than two minutes. Seven cycles
 reach two bursts of one ID, the first freed, and the second made head and freed. The proof covers the table alone.

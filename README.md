@@ -203,7 +203,7 @@ counted. The figures for each unit, from the same run, are:
   overdraw shorter than the return latency (about 8 cycles); the credit checkers cover that window.
 - Three facts of the tag cache hold by construction only, with no assertion: the waiting table's registered fill
   equals the fill it replaced, its predecoded park tickets equal the tickets, and the range walker's registered busy
-  flag equals the walker not being idle. The transmit queue `qd_txq` has no formal proof.
+  flag equals the walker not being idle.
 - The packer's arbitration is not fully work-conserving in one case: while a protocol with weight left has a line
   waiting, a protocol that has spent its weight gets at most two messages of a class into a flit, so a flit can
   leave room that the spent protocol could have filled (interface specification, Arbitration).
@@ -249,12 +249,14 @@ counted. The figures for each unit, from the same run, are:
   build (m46) are kept as removed records and were drawn again (`doc/verification.rst`). The new rows m45, m47 and
   m48 were each run alone and killed.
 - The order proofs of the receive queue, the tag checker's hazard tracker and the AXI burst table are bounded to 9,
-  6 and 7 cycles, and the burst table proof takes bursts of two IDs only. A planted fault that grants into a full
+  6 and 7 cycles, and the burst table proof takes bursts of two IDs only. The transmit queue's proof is unbounded
+  at 4 entries only, and at 6 entries it is bounded to 12 cycles. A planted fault that grants into a full
   replay window leaves the window induction undecided, and only the bounded fill proof (140 cycles, no acks) fails
   on it. The credit checker stops checking a pool after the peer returns more credits than it holds (as
   fatal_credit does on purpose) until the next clear. The replay checker's a_no_reserved waives exactly two cycles
   after an uncorrectable read. `dv/mutants/plant.py` recognizes only Verilator's assertion messages, so a planted row
-  that runs in the simulator cannot be scored (no row does).
+  that runs in the simulator cannot be scored (no row does), and it runs only testbenches, so it cannot score a
+  proof.
 - `make elab` does not catch an index that a mask or a constant offset narrows inside an unrolled loop, so only `make
   equiv` finds such a read. The tag cache's replacement functions still read and write the tree by offset indexes,
   which neither check flags today.
