@@ -372,10 +372,10 @@ The replay fill proof is bounded to 140 cycles, which is enough to fill the wind
 grant. It covers only the run without acks, and the window proof covers the rest by induction.
 
 The transmit queue proof is unbounded at 4 entries, the stream unit's depth, where every held entry sits in a view
-and only payload is read from the entry flops. At 5 and 6 entries abc pdr proved the same properties in 452 s and
-407 s, with other work on the machine, which is past ``FORMAL_TIMEOUT``. The proof at 6 entries, the depth of the
-line queues, is therefore bounded to 12 cycles. The queue can be full at step 5, and a refusal lost at place 4 or 5
-fails at step 6.
+and only payload is read from the entry flops. At 5 entries abc pdr proved the same properties in 452 s, and at 6
+entries in 407 s and 420 s in two runs, with other work on the machine, all past ``FORMAL_TIMEOUT``. The proof at
+6 entries, the depth of the line queues, is therefore bounded to 12 cycles. The queue can be full at step 5, and a
+refusal lost at place 4 or 5 fails at step 6.
 
 The burst table proof is bounded to 7 cycles, because the eighth cycle took more than two minutes. Seven cycles
 reach two bursts of one ID, the first freed, and the second made head and freed. The proof covers the table alone.
