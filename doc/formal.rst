@@ -317,7 +317,8 @@ The script copies the sources for each fault, applies it, runs the unit testbenc
 reports a fault as caught only when that checker's own assertion fails and the testbench passes on the unchanged
 copy. It is a sign-off run and not part of CI. On the RTL of this release every row of the table was caught, the
 tag cache scenario rows included, in about 8 minutes with two copies at a time. The credit row was run alone after
-its line was rewritten for the credit unit's select of the spendable count.
+its line was rewritten for the credit unit's select of the spendable count. The transmit queue row was run alone
+after the queue was rewritten.
 
 .. list-table:: Planted faults in the checkers
    :header-rows: 1
