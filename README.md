@@ -205,11 +205,15 @@ counted. The figures for each unit, from the same run, are:
   because the host runs out of its 256 identifiers first and keeps one snoop outside its queue, so credit_edges
   spends them after a software link reset and crdinit_take only fills them until the identifiers run out. No port
   shows whether the packer takes in the cycle of a CRD_INIT load, so crdinit_take sweeps the offset of the take
-  around the load and cannot show which run landed in it. The tests count credits from the ports, which can miss an
+  around the load, and the credit checker's cover points `c_load_debit_c_req` to `c_load_debit_s_dat` count a
+  debit that arrives in a pool's load cycle. Each point counts both dies together. In a run of crdinit_take alone
+  every pool was hit, once by each die that can spend it. The host's C_SNP and the home's C_REQ and C_WD are never
+  hit, because the peer advertises no entries for them. The ten points were added after the last `make coverage`,
+  so its figure of 31 cover points leaves them out. The tests count credits from the ports, which can miss an
   overdraw shorter than the return latency (about 8 cycles); the credit checkers cover that window.
 - Three facts of the tag cache hold by construction only, with no assertion: the waiting table's registered fill
   equals the fill it replaced, its predecoded park tickets equal the tickets, and the range walker's registered busy
-  flag equals the walker not being idle. The transmit queue `qd_txq` has no formal proof.
+  flag equals the walker not being idle.
 - The packer's arbitration is not fully work-conserving in one case: while a protocol with weight left has a line
   waiting, a protocol that has spent its weight gets at most two messages of a class into a flit, so a flit can
   leave room that the spent protocol could have filled (interface specification, Arbitration).
@@ -251,15 +255,18 @@ counted. The figures for each unit, from the same run, are:
   only.
 - The mutant table holds 39 rows: the first 30 were shared among the units that existed then, and the tag cache, the
   tag checker and the AXI bridge got three each when their tests first passed. One row (m41) is waived as
-  equivalent under the AXI protocol. The tag checker's row m38 is a removed record, because its line is gone, so
-  that unit is one row short until its next draw.
+  equivalent under the AXI protocol. Rows whose lines went (m03, m07 to m10, m31, m38 and m44) or that did not
+  build (m46) are kept as removed records and were drawn again (`doc/verification.rst`). The new rows m45, m47 and
+  m48 were each run alone and killed.
 - The order proofs of the receive queue, the tag checker's hazard tracker and the AXI burst table are bounded to 9,
-  6 and 7 cycles, and the burst table proof takes bursts of two IDs only. A planted fault that grants into a full
+  6 and 7 cycles, and the burst table proof takes bursts of two IDs only. The transmit queue's proof is unbounded
+  at 4 entries only, and at 6 entries it is bounded to 12 cycles. A planted fault that grants into a full
   replay window leaves the window induction undecided, and only the bounded fill proof (140 cycles, no acks) fails
   on it. The credit checker stops checking a pool after the peer returns more credits than it holds (as
   fatal_credit does on purpose) until the next clear. The replay checker's a_no_reserved waives exactly two cycles
   after an uncorrectable read. `dv/mutants/plant.py` recognizes only Verilator's assertion messages, so a planted row
-  that runs in the simulator cannot be scored (no row does).
+  that runs in the simulator cannot be scored (no row does), and it runs only testbenches, so it cannot score a
+  proof.
 - `make elab` does not catch an index that a mask or a constant offset narrows inside an unrolled loop, so only `make
   equiv` finds such a read. The tag cache's replacement functions still read and write the tree by offset indexes,
   which neither check flags today.
