@@ -103,11 +103,16 @@ module qd_tagc_walk
     end
   end
 
-  // Keep busy in a flop, set and cleared with the moves out of and into WK_IDLE, because it leaves
-  // for the register block
+  // Keep busy in a flop as its complement, set and cleared with the moves out of and into WK_IDLE.
+  // Busy then leaves the flop's inverted output for the register block with no gate after it. Stored
+  // as it is, it passed an inverter and came within 100 ps of its budget.
+  logic idle_q;
+
+  assign busy = !idle_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy       <= 1'b0;
+      idle_q     <= 1'b1;
       state_q    <= WK_IDLE;
       set_q      <= '0;
       visited_q  <= '0;
@@ -118,7 +123,7 @@ module qd_tagc_walk
       case (state_q)
         WK_IDLE: begin
           if (rop_valid && rop.op != ROP_NONE) begin
-            busy    <= 1'b1;
+            idle_q  <= 1'b0;
             state_q <= WK_START;
           end
         end
@@ -156,7 +161,7 @@ module qd_tagc_walk
         end
         default: begin
           if (!wb_walk_pending) begin
-            busy    <= 1'b0;
+            idle_q  <= 1'b1;
             state_q <= WK_IDLE;
           end
         end
