@@ -211,13 +211,19 @@ module qd_tagc_bank_dir
   logic                                ahead2_set_t3;
   logic                                ahead3_set_t3;
 
+  // Select the directory write by a copy of repair_t3 of its own. The shared flop drove the 301 selects
+  // of the write registers besides the choice of t2, and came within 100 ps of the clock.
+  (* keep *) logic repair_write_t3;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      repair_t3  <= 1'b0;
-      dir_fwd_t3 <= 1'b0;
+      repair_t3       <= 1'b0;
+      repair_write_t3 <= 1'b0;
+      dir_fwd_t3      <= 1'b0;
     end else begin
-      repair_t3  <= repair_t2;
-      dir_fwd_t3 <= alloc_t2 && !repair_t2;
+      repair_t3       <= repair_t2;
+      repair_write_t3 <= repair_t2;
+      dir_fwd_t3      <= alloc_t2 && !repair_t2;
     end
   end
 
@@ -285,7 +291,7 @@ module qd_tagc_bank_dir
   end
 
   always_ff @(posedge clk) begin
-    if (repair_t3) begin
+    if (repair_write_t3) begin
       dir_waddr_q <= set_t3;
       dir_wdata_q <= dir_row_t3;
     end else if (look_t2) begin
