@@ -64,10 +64,10 @@ module qd_tagc_bank
     end
   end
 
+  // Load op_t1 in every cycle, which is empty without a dispatch. The dispatch's valid was the last
+  // signal to settle and enabled every bit of the register.
   always_ff @(posedge clk) begin
-    if (op_t0.valid) begin
-      op_t1 <= op_t0;
-    end
+    op_t1 <= op_t0;
   end
 
   assign set_t1 = op_t1.tline[SET_W-1:0];
