@@ -45,13 +45,37 @@ module qd_tagc
   localparam int unsigned RESERVE_STAGES = 3;
 
   // Input FIFO
-  logic      [1:0]             in_valid;
-  logic      [1:0][LOOK_W-1:0] in_data;
-  logic      [1:0]             in_pop;
-  qd_tlook_t [1:0]             in_look;
+  logic      [1:0]           in_valid;
+  // The first head's mark is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [1:0][LOOK_W:0] in_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [1:0]           in_pop;
+  qd_tlook_t [1:0]           in_look;
+  logic                      in_same;
+
+  // Queue with every lookup whether it names the tag line of the lookup queued just before it, which
+  // is the lookup ahead of it at the FIFO's head. Compared after the FIFO's read, the two heads' tag
+  // lines were the worst path into the banks' t1 registers.
+  logic [            1:0]           push;
+  logic [            1:0][LOOK_W:0] queue_in;
+  logic [TLINE_NUM_W-1:0]           last_tline_q;
+
+  assign push[0] = tx_tc_look_valid[0] && tc_tx_look_ready;
+  assign push[1] = tx_tc_look_valid[1] && push[0];
+  assign queue_in[0] = {tx_tc_look[0].tline == last_tline_q, tx_tc_look[0]};
+  assign queue_in[1] = {tx_tc_look[1].tline == tx_tc_look[0].tline, tx_tc_look[1]};
+
+  always_ff @(posedge clk) begin
+    if (push[1]) begin
+      last_tline_q <= tx_tc_look[1].tline;
+    end else if (push[0]) begin
+      last_tline_q <= tx_tc_look[0].tline;
+    end
+  end
 
   qd_fifo_2w #(
-      .WIDTH(LOOK_W),
+      .WIDTH(LOOK_W + 1),
       .DEPTH(INPUT_DEPTH)
   ) u_input (
       .clk      (clk),
@@ -59,7 +83,7 @@ module qd_tagc
       .flush    (1'b0),
       .in_valid (tx_tc_look_valid),
       .in_ready (tc_tx_look_ready),
-      .in_data  (tx_tc_look),
+      .in_data  (queue_in),
       .out_valid(in_valid),
       .out_data (in_data),
       .out_pop  (in_pop),
@@ -69,7 +93,11 @@ module qd_tagc
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign in_look = in_data;
+  for (genvar l = 0; l < 2; l++) begin : g_in_look
+    assign in_look[l] = in_data[l][LOOK_W-1:0];
+  end
+
+  assign in_same = in_data[1][LOOK_W];
 
   // Units around the banks
   logic         [            1:0]                  again_valid;
@@ -160,7 +188,7 @@ module qd_tagc
 
       bank                             = in_look[1].tline[BANK_W-1:0];
       if (in_valid[1] && used < 2'd2) begin
-        if (in_look[1].tline == in_look[0].tline) begin
+        if (in_same) begin
           in_pop[1]                        = 1'b1;
           op_t0[first_bank].look[1].valid  = 1'b1;
           op_t0[first_bank].look[1].store  = in_look[1].store;
