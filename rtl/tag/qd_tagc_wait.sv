@@ -162,12 +162,32 @@ module qd_tagc_wait
     end
   end
 
+  // Read the answers through one-hot picks. Through the picked index, the select of 128 entries
+  // waited for the encoder and its decode.
+  logic [1:0][TAG_TICKETS-1:0] answer_hot;
+  logic [1:0][     ATAG_W-1:0] answer_atag_next;
+  logic [1:0][   GRANULES-1:0] answer_uncorr_next;
+
+  assign answer_hot[0] = lowest_hot(serve);
+  assign answer_hot[1] = answer_open[0] ? highest_hot(serve) : answer_hot[0];
+
+  always_comb begin
+    answer_atag_next   = '0;
+    answer_uncorr_next = '0;
+    for (int s = 0; s < 2; s++) begin
+      for (int t = 0; t < TAG_TICKETS; t++) begin
+        answer_atag_next[s]   = answer_atag_next[s] | (tags_q[t] & {ATAG_W{answer_hot[s][t]}});
+        answer_uncorr_next[s] = answer_uncorr_next[s] | (uncorr_q[t] & {GRANULES{answer_hot[s][t]}});
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int s = 0; s < 2; s++) begin
       if (answer_load[s]) begin
         answer_ticket[s] <= answer_index[s];
-        answer_atag[s]   <= tags_q[answer_index[s]];
-        answer_uncorr[s] <= uncorr_q[answer_index[s]];
+        answer_atag[s]   <= answer_atag_next[s];
+        answer_uncorr[s] <= answer_uncorr_next[s];
       end
     end
   end
@@ -262,9 +282,11 @@ module qd_tagc_wait
         end
       end
       for (int s = 0; s < 2; s++) begin
-        if (answer_load[s]) begin
-          answer_q[answer_index[s]] <= 1'b0;
-          batch_q[answer_index[s]]  <= 1'b0;
+        for (int t = 0; t < TAG_TICKETS; t++) begin
+          if (answer_load[s] && answer_hot[s][t]) begin
+            answer_q[t] <= 1'b0;
+            batch_q[t]  <= 1'b0;
+          end
         end
       end
       if (!(|serve)) batch_q <= answer_q;
