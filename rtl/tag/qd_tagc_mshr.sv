@@ -71,22 +71,15 @@ module qd_tagc_mshr
     end
   end
 
-  // Find the entry of each query, and grant one new entry to the lowest bank without one
-  logic              any_free;
-  logic [MSHR_W-1:0] free_index;
-  logic              granted;
-  logic [BANK_W-1:0] granted_bank;
-
-  always_comb begin
-    any_free   = 1'b0;
-    free_index = '0;
-    for (int m = TC_MSHRS - 1; m >= 0; m--) begin
-      if (!valid_q[m]) begin
-        any_free   = 1'b1;
-        free_index = MSHR_W'(m);
-      end
-    end
-  end
+  // Find the entry of each query, and grant one new entry to the lowest bank without one. The first
+  // free entry is kept in flops, loaded from the next valid bits, because its search over the valid
+  // flops stood before the answers of t5 and the writes of the granted entry.
+  logic                granted;
+  logic [TC_BANKS-1:0] granted_hot;
+  logic                any_free_q;
+  logic [  MSHR_W-1:0] free_index_q;
+  logic [TC_MSHRS-1:0] free_hot_q;
+  logic [TC_MSHRS-1:0] valid_d;
 
   always_comb begin
     find_hit  = '0;
@@ -102,23 +95,64 @@ module qd_tagc_mshr
   end
 
   always_comb begin
-    ma           = '0;
-    granted      = 1'b0;
-    granted_bank = '0;
+    ma          = '0;
+    granted     = 1'b0;
+    granted_hot = '0;
     for (int b = 0; b < TC_BANKS; b++) begin
       ma[b].found     = mq[b].need && mq[b].found;
       ma[b].mshr      = mq[b].mshr;
-      ma[b].none_free = !any_free;
-      if (mq[b].need && !mq[b].found && any_free && !granted) begin
-        granted       = 1'b1;
-        granted_bank  = BANK_W'(b);
-        ma[b].granted = 1'b1;
-        ma[b].mshr    = free_index;
+      ma[b].none_free = !any_free_q;
+      if (mq[b].need && !mq[b].found && any_free_q && !granted) begin
+        granted        = 1'b1;
+        granted_hot[b] = 1'b1;
+        ma[b].granted  = 1'b1;
+        ma[b].mshr     = free_index_q;
       end
     end
   end
 
+  // Pick the first free entry of the next cycle
+  logic                any_free_d;
+  logic [  MSHR_W-1:0] free_index_d;
+  logic [TC_MSHRS-1:0] free_hot_d;
+
+  always_comb begin
+    logic below;
+    valid_d = valid_q;
+    for (int m = 0; m < TC_MSHRS; m++) begin
+      if (fill_done && fill_done_mshr == MSHR_W'(m)) valid_d[m] = 1'b0;
+      if (granted && free_hot_q[m]) valid_d[m] = 1'b1;
+    end
+    any_free_d   = 1'b0;
+    free_index_d = '0;
+    for (int m = TC_MSHRS - 1; m >= 0; m--) begin
+      if (!valid_d[m]) begin
+        any_free_d   = 1'b1;
+        free_index_d = MSHR_W'(m);
+      end
+    end
+    below = 1'b0;
+    for (int m = 0; m < TC_MSHRS; m++) begin
+      free_hot_d[m] = !valid_d[m] && !below;
+      below         = below || !valid_d[m];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      any_free_q   <= 1'b1;
+      free_index_q <= '0;
+      free_hot_q   <= TC_MSHRS'(1);
+    end else begin
+      any_free_q   <= any_free_d;
+      free_index_q <= free_index_d;
+      free_hot_q   <= free_hot_d;
+    end
+  end
+
   // Requests: a read when the write-back buffer does not hold the line, else a copy once complete
+  logic [TC_MSHRS-1:0] copy_hot;
+
   always_comb begin
     logic below;
     read_valid = 1'b0;
@@ -142,6 +176,11 @@ module qd_tagc_mshr
       read_hot[m] = entry_wait[m] && !wb_holds[m] && !below;
       below       = below || (entry_wait[m] && !wb_holds[m]);
     end
+    below = 1'b0;
+    for (int m = 0; m < TC_MSHRS; m++) begin
+      copy_hot[m] = entry_wait[m] && wb_holds[m] && wb_complete[m] && !below;
+      below       = below || (entry_wait[m] && wb_holds[m] && wb_complete[m]);
+    end
   end
 
   // Free a miss buffer when its fill has merged. Its waiting lookups took their answers in the
@@ -153,23 +192,36 @@ module qd_tagc_mshr
       valid_q <= '0;
       state_q <= {TC_MSHRS{MS_WAIT}};
     end else begin
+      valid_q <= valid_d;
+      // Update the entries through the one-hot picks, which the takes reach without a decoder
       for (int m = 0; m < TC_MSHRS; m++) begin
-        if (read_taken && read_mshr == MSHR_W'(m)) state_q[m] <= MS_SENT;
-        if (copy_taken && copy_mshr == MSHR_W'(m)) state_q[m] <= MS_FILLING;
+        if (read_taken && read_hot[m]) state_q[m] <= MS_SENT;
+        if (copy_taken && copy_hot[m]) state_q[m] <= MS_FILLING;
         if (rdata_fill && rdata_mshr == MSHR_W'(m)) state_q[m] <= MS_FILLING;
-        if (fill_done && fill_done_mshr == MSHR_W'(m)) valid_q[m] <= 1'b0;
-      end
-      if (granted) begin
-        valid_q[free_index] <= 1'b1;
-        state_q[free_index] <= MS_WAIT;
+        if (granted && free_hot_q[m]) state_q[m] <= MS_WAIT;
       end
     end
   end
 
+  // Write the granted entry through the one-hot picks of the entry and the bank
+  logic [TLINE_NUM_W-1:0] granted_tline;
+  logic [      WAY_W-1:0] granted_way;
+
+  always_comb begin
+    granted_tline = '0;
+    granted_way   = '0;
+    for (int b = 0; b < TC_BANKS; b++) begin
+      granted_tline = granted_tline | (mq[b].tline & {TLINE_NUM_W{granted_hot[b]}});
+      granted_way   = granted_way | (mq[b].way & {WAY_W{granted_hot[b]}});
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (granted) begin
-      tline_q[free_index] <= mq[granted_bank].tline;
-      way_q[free_index]   <= mq[granted_bank].way;
+    for (int m = 0; m < TC_MSHRS; m++) begin
+      if (granted && free_hot_q[m]) begin
+        tline_q[m] <= granted_tline;
+        way_q[m]   <= granted_way;
+      end
     end
   end
 
