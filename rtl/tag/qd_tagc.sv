@@ -325,9 +325,7 @@ module qd_tagc
   logic        [TC_BANKS-1:0][ MSHR_W-1:0]             find_mshr;
   qd_tc_mq_t   [TC_BANKS-1:0]                          mq_t5;
   qd_tc_ma_t   [TC_BANKS-1:0]                          ma_t5;
-  logic        [TC_BANKS-1:0][        1:0]             end_valid_t5;
-  logic        [TC_BANKS-1:0][        1:0][TICKET_W-1:0] end_ticket_t5;
-  qd_tc_end_t  [TC_BANKS-1:0][        1:0]             end_t6;
+  qd_tc_end_t  [TC_BANKS-1:0][        1:0]             end_t5;
   qd_tc_copy_t [TC_BANKS-1:0]                          copy_t5;
   logic        [TC_BANKS-1:0]                          fill_done_t5;
   logic        [TC_BANKS-1:0][ MSHR_W-1:0]             fill_mshr_t5;
@@ -362,9 +360,7 @@ module qd_tagc
         .find_mshr_t4     (find_mshr[b]),
         .mq_t5            (mq_t5[b]),
         .ma_t5            (ma_t5[b]),
-        .end_valid_t5     (end_valid_t5[b]),
-        .end_ticket_t5    (end_ticket_t5[b]),
-        .end_t6           (end_t6[b]),
+        .end_t5           (end_t5[b]),
         .copy_t5          (copy_t5[b]),
         .fill_done_t5     (fill_done_t5[b]),
         .fill_mshr_t5     (fill_mshr_t5[b]),
@@ -382,23 +378,20 @@ module qd_tagc
     );
   end
 
-  // Pick the lanes of t6 a cycle ahead from the valid bits of t5: the first lookup goes to lane 0
-  // and the last to lane 1. The picks are one-hot flops, because the priority chain over the banks'
-  // outcomes was the worst path into the waiting table.
+  // Pick the lanes of t6 in t5 and register them, so the results, acceptances and parks of t6 start
+  // at flops. The first lookup goes to lane 0 and the last to lane 1. Selected in t6 by registered
+  // picks, the lanes were the worst path into the waiting table.
   localparam int unsigned ENDS = TC_BANKS * 2;
 
-  logic [ENDS-1:0] end_valid;
-  logic [ENDS-1:0] first_pick;
-  logic [ENDS-1:0] last_pick;
-  logic [ENDS-1:0] first_pick_t6;
-  logic [ENDS-1:0] last_pick_t6;
+  logic       [ENDS-1:0]               end_valid;
+  logic       [ENDS-1:0]               first_pick;
+  logic       [ENDS-1:0]               last_pick;
+  qd_tc_end_t [     1:0]               lane_t5;
+  qd_tc_end_t [     1:0]               lane_t6;
 
-  assign end_valid = end_valid_t5;
-
-  // Pick the tickets of the lanes in t5 as well. The waiting table decodes them into every entry, and
-  // taken through the picks of t6 they missed the clock.
-  logic [1:0][TICKET_W-1:0] lane_ticket;
-  logic [1:0][TICKET_W-1:0] lane_ticket_t6;
+  for (genvar e = 0; e < ENDS; e++) begin : g_end_valid
+    assign end_valid[e] = end_t5[e/2][e%2].valid;
+  end
 
   always_comb begin
     logic below;
@@ -417,32 +410,43 @@ module qd_tagc
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      first_pick_t6 <= '0;
-      last_pick_t6  <= '0;
-    end else begin
-      first_pick_t6 <= first_pick;
-      last_pick_t6  <= last_pick;
-    end
-  end
-
   always_comb begin
-    lane_ticket = '0;
+    lane_t5 = '0;
     for (int b = 0; b < TC_BANKS; b++) begin
       for (int l = 0; l < 2; l++) begin
-        lane_ticket[0] = lane_ticket[0] | (end_ticket_t5[b][l] & {TICKET_W{first_pick[b*2+l]}});
-        lane_ticket[1] = lane_ticket[1] | (end_ticket_t5[b][l] & {TICKET_W{last_pick[b*2+l]}});
+        lane_t5[0] = lane_t5[0] | (end_t5[b][l] & {$bits(qd_tc_end_t) {first_pick[b*2+l]}});
+        lane_t5[1] = lane_t5[1] | (end_t5[b][l] & {$bits(qd_tc_end_t) {last_pick[b*2+l]}});
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    lane_ticket_t6 <= lane_ticket;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_t6 <= '0;
+    end else begin
+      lane_t6 <= lane_t5;
+    end
   end
 
-  // Gather the outcomes: at most two lookups in t6, one fill and one copy in t5 a cycle
-  qd_tc_end_t  [       1:0] lane_t6;
+  // Take the chunk of the fill in t4 for every lookup of t5, and pick the lanes' chunks as above. A
+  // lookup that parks in t6 is answered from the fill of t5, which this is. Taken after the picks,
+  // the chunk's select came within 100 ps of the clock.
+  logic [ENDS-1:0][ATAG_W-1:0] end_raw;
+  logic [     1:0][ATAG_W-1:0] lane_raw_t5;
+
+  for (genvar e = 0; e < ENDS; e++) begin : g_end_raw
+    assign end_raw[e] = fill_data_t4[end_t5[e/2][e%2].park.chunk*ATAG_W+:ATAG_W];
+  end
+
+  always_comb begin
+    lane_raw_t5 = '0;
+    for (int e = 0; e < ENDS; e++) begin
+      lane_raw_t5[0] = lane_raw_t5[0] | (end_raw[e] & {ATAG_W{first_pick[e]}});
+      lane_raw_t5[1] = lane_raw_t5[1] | (end_raw[e] & {ATAG_W{last_pick[e]}});
+    end
+  end
+
+  // Gather the fill and the copy of t5
   logic                     fill_done;
   logic        [MSHR_W-1:0] fill_done_mshr;
   logic                     fill_done_next;
@@ -450,21 +454,11 @@ module qd_tagc
   qd_tc_copy_t              copy;
 
   always_comb begin
-    lane_t6        = '0;
     fill_done           = 1'b0;
     fill_done_mshr      = '0;
     fill_done_next      = 1'b0;
     fill_done_mshr_next = '0;
-    copy           = '0;
-    for (int b = 0; b < TC_BANKS; b++) begin
-      for (int l = 0; l < 2; l++) begin
-        lane_t6[0] = lane_t6[0] | (end_t6[b][l] & {$bits(qd_tc_end_t) {first_pick_t6[b*2+l]}});
-        lane_t6[1] = lane_t6[1] | (end_t6[b][l] & {$bits(qd_tc_end_t) {last_pick_t6[b*2+l]}});
-      end
-    end
-    for (int l = 0; l < 2; l++) begin
-      lane_t6[l].ticket = lane_ticket_t6[l];
-    end
+    copy                = '0;
     for (int b = 0; b < TC_BANKS; b++) begin
       if (fill_done_t5[b]) begin
         fill_done      = 1'b1;
@@ -581,12 +575,15 @@ module qd_tagc
       .tl_wrsp_ready  (tl_wrsp_ready)
   );
 
-  // Waiting table
+  // Waiting table, given the parks and the fill's raw data a cycle ahead as well
+  qd_tc_end_t [1:0] park_t5;
   qd_tc_end_t [1:0] park_t6;
 
   always_comb begin
+    park_t5 = lane_t5;
     park_t6 = lane_t6;
     for (int l = 0; l < 2; l++) begin
+      park_t5[l].valid = lane_t5[l].valid && lane_t5[l].outcome != OUT_DONE;
       park_t6[l].valid = lane_t6[l].valid && lane_t6[l].outcome != OUT_DONE;
     end
   end
@@ -612,10 +609,11 @@ module qd_tagc
       .clk             (clk),
       .rst_n           (rst_n),
       .park            (park_t6),
-      .park_ticket_next(lane_ticket),
+      .park_next       (park_t5),
       .fill_done_next  (fill_done_next),
       .fill_mshr_next  (fill_done_mshr_next),
       .fill_raw        (fill_data_t5),
+      .park_raw_next   (lane_raw_t5),
       .free_event      (free_event_q),
       .answer_valid    (answer_valid),
       .answer_ticket   (answer_ticket),

@@ -57,9 +57,7 @@ module qd_tagc_bank_row
     output logic          [  TC_WAYS-1:0]              way_hot_t5,
     // Outcomes
     output qd_tc_mq_t                                  mq_t5,
-    output logic          [          1:0]              end_valid_t5,
-    output logic          [          1:0][TICKET_W-1:0] end_ticket_t5,
-    output qd_tc_end_t    [          1:0]              end_t6,
+    output qd_tc_end_t    [          1:0]              end_t5,
     output qd_tc_copy_t                                copy_t5,
     output logic                                       fill_done_t5,
     output logic          [   MSHR_W-1:0]              fill_mshr_t5,
@@ -505,9 +503,7 @@ module qd_tagc_bank_row
     end
   end
 
-  // Lookups leaving the pipeline, registered in t6
-  qd_tc_end_t [1:0] end_t5;
-
+  // Lookups leaving the pipeline, whose lanes are registered for t6 outside the banks
   always_comb begin
     for (int l = 0; l < 2; l++) begin
       end_t5[l]       = end_q_t5[l];
@@ -521,11 +517,6 @@ module qd_tagc_bank_row
         end_t5[l].outcome = ma_t5.none_free ? OUT_WAIT_FREE : OUT_AGAIN;
       end
     end
-  end
-
-  for (genvar l = 0; l < 2; l++) begin : g_end_valid
-    assign end_valid_t5[l]  = end_t5[l].valid;
-    assign end_ticket_t5[l] = end_t5[l].ticket;
   end
 
   // Line into the write-back buffer
@@ -542,14 +533,6 @@ module qd_tagc_bank_row
   assign walk_again_t5 = busy_t5 && op_t5.kind == TOP_WALK && again_t5;
 
   // ---------------------------------------------------------------- t6
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      end_t6 <= '0;
-    end else begin
-      end_t6 <= end_t5;
-    end
-  end
-
   // Miss buffer that the lookups of t6 found or were given, which the t4 lookup of t5 missed. The
   // rows are compared a cycle ahead.
 

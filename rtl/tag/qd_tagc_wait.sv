@@ -9,11 +9,12 @@ module qd_tagc_wait
     input  logic                                    rst_n,
     // Lookups that leave t6 without a result
     input  qd_tc_end_t  [        1:0]               park,
-    input  logic        [        1:0][TICKET_W-1:0] park_ticket_next,
+    input  qd_tc_end_t  [        1:0]               park_next,
     // Fill merged in t5, given a cycle ahead, with the tag line as it was read
     input  logic                                    fill_done_next,
     input  logic        [ MSHR_W-1:0]               fill_mshr_next,
     input  logic        [TLINE_W-1:0]               fill_raw,
+    input  logic        [        1:0][  ATAG_W-1:0] park_raw_next,
     input  logic                                    free_event,
     // Answers of accepted lookups
     output logic        [        1:0]               answer_valid,
@@ -226,8 +227,8 @@ module qd_tagc_wait
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < 2; p++) begin
-      park_high_q[p] <= (1 << TICKET_HIGH_W)'(1) << park_ticket_next[p][TICKET_W-1:TICKET_LOW_W];
-      park_low_q[p]  <= (1 << TICKET_LOW_W)'(1) << park_ticket_next[p][TICKET_LOW_W-1:0];
+      park_high_q[p] <= (1 << TICKET_HIGH_W)'(1) << park_next[p].ticket[TICKET_W-1:TICKET_LOW_W];
+      park_low_q[p]  <= (1 << TICKET_LOW_W)'(1) << park_next[p].ticket[TICKET_LOW_W-1:0];
     end
   end
 
@@ -262,12 +263,42 @@ module qd_tagc_wait
     assign capture[t] = fill_done && state_q[t] == WT_WAIT_FILL && mshr_q[t] == fill_mshr;
   end
 
-  logic [1:0] park_fill;
-  logic [1:0] park_answered;
+  // Decide a cycle ahead which parks the fill of their cycle answers, and build their tags, so that
+  // the writes into every entry start at flops. Decided from the parks of t6, they were the worst
+  // path into the table.
+  logic [1:0]                 park_fill_next;
+  logic [1:0]                 park_answered_next;
+  logic [1:0]                 park_fill;
+  logic [1:0]                 park_answered;
+  logic [1:0][    ATAG_W-1:0] park_tags;
+  logic [1:0][  GRANULES-1:0] park_known;
 
   for (genvar p = 0; p < 2; p++) begin : g_park_fill
-    assign park_fill[p] = park[p].valid && park[p].outcome == OUT_WAIT_FILL;
-    assign park_answered[p] = park_fill[p] && fill_done && park[p].mshr == fill_mshr;
+    assign park_fill_next[p] = park_next[p].valid && park_next[p].outcome == OUT_WAIT_FILL;
+    assign park_answered_next[p] = park_fill_next[p] && fill_done_next &&
+        park_next[p].mshr == fill_mshr_next;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_fill     <= '0;
+      park_answered <= '0;
+    end else begin
+      park_fill     <= park_fill_next;
+      park_answered <= park_answered_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      park_tags[p] <= park_answered_next[p] ? answer_of(
+          park_next[p].atag,
+          park_next[p].known,
+          park_next[p].uncorr,
+          park_raw_next[p]
+      ) : park_next[p].atag;
+      park_known[p] <= park_answered_next[p] ? '1 : park_next[p].known;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -308,13 +339,8 @@ module qd_tagc_wait
           mshr_q[t] <= park[p].mshr;
           chunk_q[t] <= park[p].park.chunk;
           uncorr_q[t] <= park[p].uncorr;
-          tags_q[t] <= park_answered[p] ? answer_of(
-              park[p].atag,
-              park[p].known,
-              park[p].uncorr,
-              fill_raw[park[p].park.chunk*ATAG_W+:ATAG_W]
-          ) : park[p].atag;
-          known_q[t] <= park_answered[p] ? '1 : park[p].known;
+          tags_q[t] <= park_tags[p];
+          known_q[t] <= park_known[p];
         end
       end
     end
