@@ -177,7 +177,7 @@ module qd_tagc_wait
     answer_uncorr_next = '0;
     for (int s = 0; s < 2; s++) begin
       for (int t = 0; t < TAG_TICKETS; t++) begin
-        answer_atag_next[s]   = answer_atag_next[s] | (tags_q[t] & {ATAG_W{answer_hot[s][t]}});
+        answer_atag_next[s] = answer_atag_next[s] | (tags_q[t] & {ATAG_W{answer_hot[s][t]}});
         answer_uncorr_next[s] = answer_uncorr_next[s] | (uncorr_q[t] & {GRANULES{answer_hot[s][t]}});
       end
     end
@@ -266,12 +266,12 @@ module qd_tagc_wait
   // Decide a cycle ahead which parks the fill of their cycle answers, and build their tags, so that
   // the writes into every entry start at flops. Decided from the parks of t6, they were the worst
   // path into the table.
-  logic [1:0]                 park_fill_next;
-  logic [1:0]                 park_answered_next;
-  logic [1:0]                 park_fill;
-  logic [1:0]                 park_answered;
-  logic [1:0][    ATAG_W-1:0] park_tags;
-  logic [1:0][  GRANULES-1:0] park_known;
+  logic [1:0]               park_fill_next;
+  logic [1:0]               park_answered_next;
+  logic [1:0]               park_fill;
+  logic [1:0]               park_answered;
+  logic [1:0][  ATAG_W-1:0] park_tags;
+  logic [1:0][GRANULES-1:0] park_known;
 
   for (genvar p = 0; p < 2; p++) begin : g_park_fill
     assign park_fill_next[p] = park_next[p].valid && park_next[p].outcome == OUT_WAIT_FILL;
@@ -292,10 +292,7 @@ module qd_tagc_wait
   always_ff @(posedge clk) begin
     for (int p = 0; p < 2; p++) begin
       park_tags[p] <= park_answered_next[p] ? answer_of(
-          park_next[p].atag,
-          park_next[p].known,
-          park_next[p].uncorr,
-          park_raw_next[p]
+          park_next[p].atag, park_next[p].known, park_next[p].uncorr, park_raw_next[p]
       ) : park_next[p].atag;
       park_known[p] <= park_answered_next[p] ? '1 : park_next[p].known;
     end
