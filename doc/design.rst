@@ -961,6 +961,8 @@ Lookup pipeline
 ^^^^^^^^^^^^^^^
 
 Lookups enter a two-lane input FIFO of eight entries. ``tc_tx_look_ready`` is high while the FIFO has room for two.
+Each entry also carries a flag that is set when its tag line is that of the lookup queued just before it, so the
+dispatcher reads from the FIFO whether its two oldest lookups share a line.
 Every stage below is one cycle, and signals carry the stage as the suffix ``_t0`` to ``_t6``.
 
 .. list-table:: Bank pipeline
@@ -1042,8 +1044,9 @@ its chunk as it was when it arrived. What the cache must keep is the line as a w
 and the merge on fill make sure that no store to another chunk of the same line is lost while a lookup waits.
 
 A lookup that cannot finish is parked in the waiting table in t6, at the entry of its ticket, with one of the
-reasons below. The table takes the tickets of both lanes in t5 and decodes each into two one-hot halves of 8 and 16
-flags, so an entry finds its park with one gate.
+reasons below. The two lanes of t6 are picked from the banks' outcomes in t5 and registered, and the table takes
+both lanes in t5 as well. It decodes each ticket into two one-hot halves of 8 and 16 flags, so an entry finds its
+park with one gate, and it decides in t5 which parks the fill of their cycle answers (see below).
 
 .. list-table:: Waiting reasons
    :header-rows: 1
@@ -1093,7 +1096,9 @@ the carve-out before the fill has been read.
 When a fill passes t5, every entry that waits on its miss buffer, and every lookup that parks on it in that cycle,
 takes its answer into its own entry, so a fill never waits for the lookups it answers and the miss buffer is freed
 at once. The banks give the fill a cycle ahead, and the table registers it and its miss buffer itself, so the
-compare with every entry starts at flops. The answered entries are picked two a cycle into a pair of answer registers, and their results leave in the
+compare with every entry starts at flops. A lookup that parks on the fill's miss buffer in the same cycle has its
+answer built a cycle ahead, from its lane of t5 and its chunk of the fill in t4, which reaches t5 in the cycle of
+the park. The answered entries are picked two a cycle into a pair of answer registers, and their results leave in the
 result lanes that t6 leaves free, so a result from the pipeline is never delayed. The wait for a lane is bounded
 (see Bounded waits). Sequential checked reads miss once a tag line and leave nearly every lookup of the line waiting
 on that miss, so answering them from the fill keeps the lookup rate.
