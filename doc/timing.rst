@@ -300,9 +300,54 @@ picks its new word in t5 (Restructured paths). Two runs of the changed RTL, with
      - above +119.6
      - +21.5
 
-The logic into the last four registers did not change. Their worst paths start at the input FIFO's read pointer,
-the directory's repair flag of t3, the waiting table's answer flags and the lane picks of t6, and on each of them
-synthesis left one gate driving 25 to 128 loads, with a slew of 370 to 560 ps. They are listed as known issues.
+The logic into the last four registers had not changed. Their worst paths started at the input FIFO's read
+pointer, the directory's repair flag of t3, the waiting table's answer flags and the lane picks of t6, and on each
+of them synthesis left one gate driving 25 to 128 loads, with a slew of 370 to 560 ps. The output
+``tc_flt_rop_busy`` (+84.5 ps) left the walker's busy flop through an inverter that also fed the walker's start.
+These paths were then shortened as the table below shows, with no change of latency or throughput, and the tag
+cache's unit test printed the same cycle counts and rates as before. On that RTL no register of the tag cache ends within 100
+ps of the clock. The worst register is the damaged-word table's ``word_new_t5`` of one bank at +106.8 ps, on logic
+that did not change.
+
+.. list-table:: Second round of the tag cache alone (ps)
+   :header-rows: 1
+
+   * - Register or output
+     - Before
+     - After
+     - Change
+   * - ``tags_q`` of the waiting table
+     - +21.5
+     - +391.9
+     - The lanes of t6 are picked and registered in t5, and the table decides in t5 which parks the fill of
+       their cycle answers and builds their tags, from each lookup's chunk of the fill in t4
+   * - ``op_t1`` of a bank
+     - +36.2
+     - +211.1
+     - Each input FIFO entry carries whether it names the tag line of the entry ahead of it, and ``op_t1`` loads
+       in every cycle instead of by the dispatch's valid
+   * - ``answer_atag`` of the waiting table
+     - +79.9
+     - +332.7
+     - The answer registers read and free their entries through one-hot picks
+   * - ``dir_wdata_q`` of a bank
+     - +89.6
+     - +268.6
+     - A copy of ``repair_t3`` of its own (``repair_write_t3``) selects the directory write registers
+   * - ``tc_flt_rop_busy``
+     - +84.5
+     - +112.4
+     - The walker stores busy as its complement (``idle_q``), so the pin leaves the flop's inverted output
+
+Runs made between these changes put the miss buffers' state at -12.9 ps and the new park registers at +19.9
+ps, on paths through the search for a free miss buffer and the select of a lane's chunk after the lane picks.
+The miss buffers therefore keep their first free entry in flops, loaded from the next valid bits, and update their
+entries through one-hot picks, and every lookup of t5 takes its chunk of the fill before the lanes are picked.
+
+The other outputs that leave flops for other units pass a flop and an inverter, as ``tc_flt_rop_busy`` did, and
+stay within 100 ps of their 200 ps budget: ``tc_tx_look_ready`` (+83.3 ps, from the input FIFO's ready flop),
+``tc_flt_evt`` and ``tc_tx_acc_valid`` (+85.8 ps), ``tc_tx_done_valid`` (+92.1 ps) and ``tc_tx_done`` (+97.1
+ps). They are listed as known issues.
 
 Restructured paths
 ------------------
@@ -332,7 +377,11 @@ Every change below keeps the latency and throughput that the tests measure, and 
        a written mask and data row are encoded in t5 rather than t4, a fill's merge and each lookup's outcome are
        prepared for a kept and a lost word so that the late double-error flags only select, and the damaged-word
        table registers the new words of its plan and picks the lowest in t5, with its entry selects loaded
-       without the update's enable.
+       without the update's enable. The lanes of t6 are picked and registered in t5, and the waiting table decides and
+       builds the answers to parks a cycle ahead and reads its answers through one-hot picks. Each input FIFO
+       entry carries whether it names the line of the entry ahead of it, and ``op_t1`` loads in every cycle. A
+       copy of the repair flag selects the directory write, the miss buffers keep their first free entry in flops,
+       and the walker stores busy as its complement for the pin.
    * - Tag checker
      - The lookup pick is registered before the tag-line number, whose offset from the protected base is summed by a
        log-deep tree of carry pairs. The ticket table is written a cycle after the pick, a successor stops waiting a

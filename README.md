@@ -176,8 +176,11 @@ counted. The figures for each unit, from the same run, are:
   head. Every other unit meets the clock, but the coherent port's data transmit queue (+58.4 ps) and the credit
   unit's owed counts (+86.8 ps) stay within 100 ps of it. The tag cache's data write register (+80.0 ps) and
   damaged-word plan (+95.2 ps) of that run have since been shortened, and the tag cache's own synthesis with the
-  unit constraints now lists the waiting table's tags (+21.5 ps) and answer tags (+79.9 ps), a bank's dispatch
-  register (+36.2 ps) and its directory write data (+89.6 ps) instead (`doc/timing.rst`).
+  unit constraints now leaves every register of the tag cache at +106.8 ps or more (`doc/timing.rst`).
+- Tag cache outputs: in the tag cache's own synthesis with the unit constraints, the outputs that leave a flop
+  through an inverter stay within 100 ps of their budget, `tc_tx_look_ready` (+83.3 ps), `tc_flt_evt` and
+  `tc_tx_acc_valid` (+85.8 ps), `tc_tx_done_valid` (+92.1 ps) and `tc_tx_done` (+97.1 ps). Only
+  `tc_flt_rop_busy` is stored as its complement, which takes the inverter off its path (+112.4 ps).
 - Layout: `make pnr` routes every net of all 12 units with no DRC violation, and 8 units meet timing at both corners,
   but `qd_cport`, `qd_axib` and `qd_strm` miss setup on their head outputs (up to -275.9 ps at WC) and `qd_txpk` on
   its take (-48.1 ps at WC): the loop from the packer's pop register through a source's select into the packer's
