@@ -28,6 +28,12 @@ module qd_tagc_chk
     input logic       [   TC_MSHRS-1:0]                  mshr_valid,
     input logic       [   TC_MSHRS-1:0][TLINE_NUM_W-1:0] mshr_tline,
     input logic       [   TC_MSHRS-1:0][      WAY_W-1:0] mshr_way,
+    input logic                                          mshr_any_free,
+    input logic       [     MSHR_W-1:0]                  mshr_free_index,
+    input logic       [   TC_MSHRS-1:0]                  mshr_free_hot,
+    input logic       [            1:0]                  head_valid,
+    input qd_tlook_t  [            1:0]                  head_look,
+    input logic                                          head_same,
     input logic                                          copy_valid,
     input logic       [TLINE_NUM_W-1:0]                  copy_tline,
     input logic       [            1:0]                  answer_valid,
@@ -226,6 +232,18 @@ module qd_tagc_chk
     end
   end
 
+  // The first free miss buffer, kept in flops, is the lowest without a line
+  a_mshr_free_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_free_hot == (~mshr_valid & (mshr_valid + TC_MSHRS'(1))) &&
+      mshr_any_free == (mshr_valid != '1) &&
+      (!mshr_any_free || mshr_free_hot == (TC_MSHRS'(1) << mshr_free_index)));
+
+  // The queued mark of the second head tells whether both heads name one tag line
+  a_head_same_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid[1] |-> head_same == (head_look[1].tline == head_look[0].tline));
+
   // Range operations
   a_rop_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) flt_tc_rop_valid |-> !tc_flt_rop_busy);
@@ -261,6 +279,12 @@ bind qd_tagc qd_tagc_chk u_qd_tagc_chk (
     .mshr_valid      (u_mshr.valid_q),
     .mshr_tline      (u_mshr.tline_q),
     .mshr_way        (u_mshr.way_q),
+    .mshr_any_free   (u_mshr.any_free_q),
+    .mshr_free_index (u_mshr.free_index_q),
+    .mshr_free_hot   (u_mshr.free_hot_q),
+    .head_valid      (in_valid),
+    .head_look       (in_look),
+    .head_same       (in_same),
     .copy_valid      (copy.valid),
     .copy_tline      (copy.tline),
     .answer_valid    (answer_valid),
