@@ -429,8 +429,8 @@ module qd_tagc
   end
 
   // Take the chunk of the fill in t4 for every lookup of t5, and pick the lanes' chunks as above. A
-  // lookup that parks in t6 is answered from the fill of t5, which this is. Taken after the picks,
-  // the chunk's select came within 100 ps of the clock.
+  // lookup that parks in t6 is answered from the fill that is then in t5, the one now in t4. Taken
+  // after the picks, the chunk's select came within 100 ps of the clock.
   logic [ENDS-1:0][ATAG_W-1:0] end_raw;
   logic [     1:0][ATAG_W-1:0] lane_raw_t5;
 
