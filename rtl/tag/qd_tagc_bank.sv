@@ -23,9 +23,7 @@ module qd_tagc_bank
     input  logic         [ MSHR_W-1:0]             find_mshr_t4,
     output qd_tc_mq_t                              mq_t5,
     input  qd_tc_ma_t                              ma_t5,
-    output logic         [        1:0]             end_valid_t5,
-    output logic         [        1:0][TICKET_W-1:0] end_ticket_t5,
-    output qd_tc_end_t   [        1:0]             end_t6,
+    output qd_tc_end_t   [        1:0]             end_t5,
     output qd_tc_copy_t                            copy_t5,
     output logic                                   fill_done_t5,
     output logic         [ MSHR_W-1:0]             fill_mshr_t5,
@@ -64,10 +62,10 @@ module qd_tagc_bank
     end
   end
 
+  // Load op_t1 in every cycle, which is empty without a dispatch. The dispatch's valid was the last
+  // signal to settle and enabled every bit of the register.
   always_ff @(posedge clk) begin
-    if (op_t0.valid) begin
-      op_t1 <= op_t0;
-    end
+    op_t1 <= op_t0;
   end
 
   assign set_t1 = op_t1.tline[SET_W-1:0];
@@ -603,9 +601,7 @@ module qd_tagc_bank
       .set_hot_t5      (set_hot_t5),
       .way_hot_t5      (way_hot_t5),
       .mq_t5           (mq_t5),
-      .end_valid_t5    (end_valid_t5),
-      .end_ticket_t5   (end_ticket_t5),
-      .end_t6          (end_t6),
+      .end_t5          (end_t5),
       .copy_t5         (copy_t5),
       .fill_done_t5    (fill_done_t5),
       .fill_mshr_t5    (fill_mshr_t5),
