@@ -54,6 +54,10 @@ module qd_crd
   logic [POOLS-1:0][ CRD_W-1:0] owed_sent;
   logic [POOLS-1:0][ RET_W-1:0] ret_keep;
   logic [POOLS-1:0][ RET_W-1:0] ret_sent;
+  logic [POOLS-1:0]             owed_keep_any;
+  logic [POOLS-1:0]             owed_sent_any;
+  logic                         pending_d;
+  logic                         pending_q;
   logic                         overflow_q;
 
   logic [POOLS-1:0][ CRD_W-1:0] init_q;
@@ -152,21 +156,29 @@ module qd_crd
 
       ret_keep[pool] = (owed_keep[pool] > CRD_W'(RET_MAX)) ? RET_MAX : owed_keep[pool][RET_W-1:0];
       ret_sent[pool] = (owed_sent[pool] > CRD_W'(RET_MAX)) ? RET_MAX : owed_sent[pool][RET_W-1:0];
+      owed_keep_any[pool] = (owed_keep[pool] != '0);
+      owed_sent_any[pool] = (owed_sent[pool] != '0);
     end
   end
 
   assign ret_d = pk_crd_ret_taken ? ret_sent : ret_keep;
 
+  // Flag pending returns from the next owed counts, so the flag leaves a flop and equals the owed counts
+  assign pending_d = pk_crd_ret_taken ? (|owed_sent_any) : (|owed_keep_any);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owed_q <= '0;
-      ret_q  <= '0;
+      owed_q    <= '0;
+      ret_q     <= '0;
+      pending_q <= 1'b0;
     end else if (lsm_crd_clear) begin
-      owed_q <= '0;
-      ret_q  <= '0;
+      owed_q    <= '0;
+      ret_q     <= '0;
+      pending_q <= 1'b0;
     end else begin
-      owed_q <= owed_d;
-      ret_q  <= ret_d;
+      owed_q    <= owed_d;
+      ret_q     <= ret_d;
+      pending_q <= pending_d;
     end
   end
 
@@ -192,7 +204,7 @@ module qd_crd
   end
 
   assign crd_pk_ret         = ret_q;
-  assign crd_pk_ret_pending = |owed_q;
+  assign crd_pk_ret_pending = pending_q;
   assign crd_lsm_init       = init_q;
   assign crd_lsm_overflow   = overflow_q;
 
