@@ -160,7 +160,9 @@ module qd_strm
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign slot = qd_hslot_sdat_t'(up_st_ent[lane].head[HSLOT_W-1:0]);
-    assign rx_beat[lane].cut = (lane == 0) && cut_pending_q && !abort_take;
+    // Only an abort sent for an empty queue ends the pending cut. An abort taken for an older cut at the head
+    // leaves it to mark the beat pushed now.
+    assign rx_beat[lane].cut = (lane == 0) && cut_pending_q && !(abort_take && !rxq_out_valid[0]);
     assign rx_beat[lane].last = slot.last;
     assign rx_beat[lane].bytes = slot.bytes;
     assign rx_beat[lane].data = up_st_ent[lane].data;
