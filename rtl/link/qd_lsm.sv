@@ -61,19 +61,32 @@ module qd_lsm
     input  logic     [POOLS-1:0][CRD_W-1:0] crd_lsm_init,
     input  logic                            crd_lsm_overflow,
 
-    // Unpacker, packer and coherent port
+    // Unpacker, packer and protocol units
     output logic lsm_up_flush,
     input  logic up_lsm_bad_encoding,
     output logic lsm_pk_flush,
     output logic lsm_cp_active,
     output logic lsm_cp_link_reset,
     input  logic cp_lsm_overflow,
+    input  logic ax_lsm_overflow,
+    input  logic st_lsm_overflow,
 
     // Low power
-    input  logic             top_lsm_quiet,
-    input  logic             top_lsm_port_wait,
+    input  logic             rp_lsm_acked,
     input  logic [SEQ_W-1:0] rp_lsm_tx_next,
-    output logic             lsm_top_closed
+    input  logic             crd_lsm_ret_pending,
+    input  logic             cp_lsm_idle,
+    input  logic             ax_lsm_idle,
+    input  logic             st_lsm_idle,
+    input  logic [      1:0] tx_lsm_req_valid,
+    output logic             lsm_cp_closed,
+
+    // Request pins, watched while the ports are closed
+    input logic [1:0] rq_req_valid,
+    input logic       mc_snp_valid,
+    input logic       s_axi_awvalid,
+    input logic       s_axi_arvalid,
+    input logic       st_in_valid
 );
 
   localparam int unsigned PARAM_PERIOD = 64;
@@ -100,6 +113,10 @@ module qd_lsm
   logic                              active_q;
   logic                              closed_q;
   logic                              framed_q;
+
+  // Low power
+  logic                              die_quiet;
+  logic                              port_wait;
 
   // Parameter exchange
   logic                              peer_seen_q;
@@ -327,7 +344,7 @@ module qd_lsm
       local_cause = FATAL_RB_UNCORR;
     end else if (rp_lsm_bad_stream || up_lsm_bad_encoding) begin
       local_cause = FATAL_ENCODING;
-    end else if (crd_lsm_overflow || cp_lsm_overflow) begin
+    end else if (crd_lsm_overflow || cp_lsm_overflow || ax_lsm_overflow || st_lsm_overflow) begin
       local_cause = FATAL_CRD_OVF;
     end else if (retrain_fatal) begin
       local_cause = FATAL_RETRAIN;
@@ -594,6 +611,14 @@ module qd_lsm
     end
   end
 
+  // The die is quiet when nothing waits to be sent, acknowledged, returned, consumed or answered
+  assign die_quiet = rp_lsm_acked && !crd_lsm_ret_pending && cp_lsm_idle && ax_lsm_idle && st_lsm_idle &&
+      (tx_lsm_req_valid == 2'b00);
+
+  // Note a request offered at a port of this role
+  assign port_wait = ((role == ROLE_HOST) && (rq_req_valid != 2'b00)) || ((role == ROLE_HOME) && mc_snp_valid) ||
+      s_axi_awvalid || s_axi_arvalid || st_in_valid;
+
   qd_lsm_lp u_lp (
       .clk(clk),
       .rst_n(rst_n),
@@ -611,8 +636,8 @@ module qd_lsm
       .rx_lp_drained_seq(sb_st_rx_msg.payload[SEQ_W-1:0]),
       .rx_lp_tag(sb_st_rx_msg.payload[SEQ_W+:LP_TAG_W]),
       .role(role),
-      .top_lsm_quiet(top_lsm_quiet),
-      .top_lsm_port_wait(top_lsm_port_wait),
+      .die_quiet(die_quiet),
+      .port_wait(port_wait),
       .rp_lsm_next_seq(rp_lsm_next_seq),
       .rp_lsm_tx_next(rp_lsm_tx_next),
       .lp_tx_valid(lp_tx_valid),
@@ -672,7 +697,7 @@ module qd_lsm
   assign lsm_up_flush       = fresh_q;
   assign lsm_pk_flush       = fresh_q;
   assign lsm_cp_active      = active_q;
-  assign lsm_top_closed     = closed_q;
+  assign lsm_cp_closed      = closed_q;
   assign lsm_cp_link_reset  = link_reset_q;
 
   always_comb begin

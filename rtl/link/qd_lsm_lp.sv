@@ -23,8 +23,8 @@ module qd_lsm_lp
     input logic                role,
 
     // Drain state of this die
-    input logic             top_lsm_quiet,
-    input logic             top_lsm_port_wait,
+    input logic             die_quiet,
+    input logic             port_wait,
     input logic [SEQ_W-1:0] rp_lsm_next_seq,
     input logic [SEQ_W-1:0] rp_lsm_tx_next,
 
@@ -86,6 +86,7 @@ module qd_lsm_lp
   logic          [ TIMER_W-1:0] drain_q;
   logic                         quiet_q;
   logic          [ QUIET_W-1:0] quiet_run_q;
+  logic          [   SEQ_W-1:0] seq_late_q     [2];
   logic          [   SEQ_W-1:0] quiet_seq_q;
   logic                         drained_pend_q;
   logic                         drained_sent_q;
@@ -117,12 +118,12 @@ module qd_lsm_lp
       calm_q <= '0;
       idle_q <= '0;
     end else begin
-      if (top_lsm_port_wait || !active) begin
+      if (port_wait || !active) begin
         calm_q <= '0;
       end else if (calm_q != CALM_DONE) begin
         calm_q <= calm_q + 1'b1;
       end
-      if (!active || !quiet_q || top_lsm_port_wait || req_pend_q || asked_q || result_valid) begin
+      if (!active || !quiet_q || port_wait || req_pend_q || asked_q || result_valid) begin
         idle_q <= '0;
       end else if (idle_q != '1) begin
         idle_q <= idle_q + 1'b1;
@@ -130,7 +131,7 @@ module qd_lsm_lp
     end
   end
 
-  assign busy = top_lsm_port_wait || (calm_q != CALM_DONE);
+  assign busy = port_wait || (calm_q != CALM_DONE);
 
   // Name every attempt by its requester and request number. An answer counts only for the request it
   // names, and a DRAINED or LP_NAK only for the drain it names, so that a message of an abandoned attempt
@@ -148,15 +149,15 @@ module qd_lsm_lp
   assign answer_nak = active && rx_lp_req && busy && !host_wins;
 
   // Take the peer's answer to this die's request. A request that waits at a port by then abandons at once.
-  assign ack_taken = active && rx_ours && rx_lp_ack && !top_lsm_port_wait;
-  assign ack_port = active && rx_ours && rx_lp_ack && top_lsm_port_wait;
+  assign ack_taken = active && rx_ours && rx_lp_ack && !port_wait;
+  assign ack_port = active && rx_ours && rx_lp_ack && port_wait;
   assign refused = active && rx_ours && rx_lp_nak;
 
   assign lp_go_drain = answer_ack || ack_taken;
 
   // Abandon the drain on its timer, on a request at a closed port, or when the peer abandons
   assign abandon_timer = draining && (drain_q >= cfg_lp_drain);
-  assign abandon_port = draining && top_lsm_port_wait;
+  assign abandon_port = draining && port_wait;
   assign abandon_peer = draining && rx_lp_nak && rx_this_drain;
   assign abandon = abandon_timer || abandon_port || abandon_peer;
   assign lp_go_active = abandon;
@@ -171,7 +172,7 @@ module qd_lsm_lp
       peer_drained_q && (peer_seq_q == rp_lsm_tx_next);
   assign lp_go_sleep = sleep;
 
-  assign lp_wake = sleeping && (cfg_lp_wake || top_lsm_port_wait || (rx_lp_nak && rx_this_drain));
+  assign lp_wake = sleeping && (cfg_lp_wake || port_wait || (rx_lp_nak && rx_this_drain));
 
   // Pending requests and answers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -258,12 +259,12 @@ module qd_lsm_lp
     end else begin
       // Count quiet cycles in a row. A message the packer took just before the count began reaches the
       // replay buffer within a few flit periods, so sixteen cycles make the quiet state exact.
-      if (!top_lsm_quiet) begin
+      if (!die_quiet) begin
         quiet_run_q <= '0;
       end else if (quiet_run_q != QUIET_DONE) begin
         quiet_run_q <= quiet_run_q + 1'b1;
       end
-      quiet_q <= top_lsm_quiet && (quiet_run_q == QUIET_DONE);
+      quiet_q <= die_quiet && (quiet_run_q == QUIET_DONE);
       if (!draining || leave) begin
         drain_q        <= '0;
         drained_pend_q <= 1'b0;
@@ -286,8 +287,13 @@ module qd_lsm_lp
     end
   end
 
+  // Pair the quiet flag with a receive sequence number no newer than the state it shows. The flag arrives a
+  // register after the receive queues' counts, and a committed flit can reach those counts a cycle after the
+  // number moves, so the number is delayed by two cycles.
   always_ff @(posedge clk) begin
-    quiet_seq_q <= rp_lsm_next_seq;
+    seq_late_q[0] <= rp_lsm_next_seq;
+    seq_late_q[1] <= seq_late_q[0];
+    quiet_seq_q   <= seq_late_q[1];
     if (drained_due) begin
       drained_seq_q <= quiet_seq_q;
     end

@@ -108,7 +108,8 @@ module qd_axib
     // Link state
     output logic ax_lsm_overflow,
     output logic ax_lsm_idle,
-    input  logic lsm_ax_link_reset
+    input  logic lsm_ax_link_reset,
+    input  logic lsm_ax_closed
 );
 
   localparam int unsigned TXREQ_W = $bits(qd_ax_txreq_t);
@@ -118,6 +119,7 @@ module qd_axib
   localparam int unsigned DAT_W = $bits(qd_ax_dat_t);
   localparam int unsigned RX_FREE_W = $clog2(RX_DEPTH + 1);
   localparam int unsigned TX_LINE_CNT_W = $clog2(TX_LINE_DEPTH + 1);
+  localparam int unsigned TX_RSP_CNT_W = $clog2(TX_RSP_DEPTH + 1);
   localparam logic [RX_FREE_W-1:0] RX_EMPTY = RX_FREE_W'(RX_DEPTH);
   localparam int unsigned A_REQ = 0;
   localparam int unsigned A_RSP = 1;
@@ -128,6 +130,24 @@ module qd_axib
   logic                                         unused_wlast;
   logic                                         rd_idle;
   logic                                         wr_idle;
+
+  // Request ports as the bridge sees them, shut while the link drains or sleeps
+  logic                                         open_awvalid;
+  logic                                         open_awready;
+  logic                                         open_arvalid;
+  logic                                         open_arready;
+
+  // Credit sums and flags, registered for the credit unit and the link state machine
+  logic        [        POOLS-1:0][        1:0] crd_free_d;
+  logic        [        POOLS-1:0][  CRD_W-1:0] crd_avail_d;
+  logic        [        POOLS-1:0][        1:0] crd_free_q;
+  logic        [        POOLS-1:0][  CRD_W-1:0] crd_avail_q;
+  logic                                         pools_full;
+  logic                                         outputs_idle;
+  logic                                         idle_q;
+  logic                                         overflow_q;
+  logic        [TX_LINE_CNT_W-1:0]              txq_req_count;
+  logic        [ TX_RSP_CNT_W-1:0]              txq_rsp_count;
 
   // Subordinate to the request queue
   logic                                         rd_txq_valid;
@@ -196,8 +216,8 @@ module qd_axib
   // Count W beats by AWLEN
   assign unused_wlast = s_axi_wlast;
 
-  // Report no open burst, for the low-power drain
-  assign ax_lsm_idle  = rd_idle && wr_idle;
+  // Report the bridge idle, registered below
+  assign ax_lsm_idle  = idle_q;
 
   // Close AR and AW from a link reset until the older bursts of their own side are answered. They reopen
   // apart, so a master that feeds old W beats from a new read makes progress.
@@ -221,11 +241,18 @@ module qd_axib
     end
   end
 
+  // Close AW and AR in low power by gating valid and ready. W beats of bursts already taken keep flowing, so
+  // a drain can finish.
+  assign open_awvalid  = s_axi_awvalid && !lsm_ax_closed;
+  assign s_axi_awready = open_awready && !lsm_ax_closed;
+  assign open_arvalid  = s_axi_arvalid && !lsm_ax_closed;
+  assign s_axi_arready = open_arready && !lsm_ax_closed;
+
   qd_axib_rd u_rd (
       .clk              (clk),
       .rst_n            (rst_n),
-      .s_axi_arvalid    (s_axi_arvalid),
-      .s_axi_arready    (s_axi_arready),
+      .s_axi_arvalid    (open_arvalid),
+      .s_axi_arready    (open_arready),
       .s_axi_arid       (s_axi_arid),
       .s_axi_araddr     (s_axi_araddr),
       .s_axi_arlen      (s_axi_arlen),
@@ -260,8 +287,8 @@ module qd_axib
   qd_axib_wr u_wr (
       .clk           (clk),
       .rst_n         (rst_n),
-      .s_axi_awvalid (s_axi_awvalid),
-      .s_axi_awready (s_axi_awready),
+      .s_axi_awvalid (open_awvalid),
+      .s_axi_awready (open_awready),
       .s_axi_awid    (s_axi_awid),
       .s_axi_awaddr  (s_axi_awaddr),
       .s_axi_awlen   (s_axi_awlen),
@@ -392,10 +419,7 @@ module qd_axib
       .out_data (txq_req_out_data),
       .out_pop  (pk_ax_pop[A_REQ]),
       .out_drop (1'b0),
-      // The queue occupancy is not needed here
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count    (txq_req_count)
   );
 
   qd_txq #(
@@ -413,10 +437,7 @@ module qd_axib
       .out_data (txq_rsp_out_data),
       .out_pop  (pk_ax_pop[A_RSP]),
       .out_drop (1'b0),
-      // The queue occupancy is not needed here
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count    (txq_rsp_count)
   );
 
   qd_txq #(
@@ -593,19 +614,49 @@ module qd_axib
 
   // Entries freed and advertised per pool
   always_comb begin
-    ax_crd_free = '0;
-    ax_crd_avail = '0;
-    ax_crd_free[POOL_A_REQ] = {1'b0, rxq_req_pop};
-    ax_crd_free[POOL_A_WD] = {1'b0, rxq_wd_pop};
-    ax_crd_free[POOL_A_RSP] = {1'b0, rxq_rsp_pop};
-    ax_crd_free[POOL_A_DAT] = {1'b0, rxq_dat_pop};
-    ax_crd_avail[POOL_A_REQ] = CRD_W'(rxq_req_free);
-    ax_crd_avail[POOL_A_WD] = CRD_W'(rxq_wd_free);
-    ax_crd_avail[POOL_A_RSP] = CRD_W'(rxq_rsp_free);
-    ax_crd_avail[POOL_A_DAT] = CRD_W'(rxq_dat_free);
+    crd_free_d = '0;
+    crd_avail_d = '0;
+    crd_free_d[POOL_A_REQ] = {1'b0, rxq_req_pop};
+    crd_free_d[POOL_A_WD] = {1'b0, rxq_wd_pop};
+    crd_free_d[POOL_A_RSP] = {1'b0, rxq_rsp_pop};
+    crd_free_d[POOL_A_DAT] = {1'b0, rxq_dat_pop};
+    crd_avail_d[POOL_A_REQ] = CRD_W'(rxq_req_free);
+    crd_avail_d[POOL_A_WD] = CRD_W'(rxq_wd_free);
+    crd_avail_d[POOL_A_RSP] = CRD_W'(rxq_rsp_free);
+    crd_avail_d[POOL_A_DAT] = CRD_W'(rxq_dat_free);
   end
 
-  assign ax_lsm_overflow = rxq_req_overflow || rxq_wd_overflow || rxq_rsp_overflow ||
-      rxq_dat_overflow;
+  // Note every AXI pool at its full size and no message left at an output
+  always_comb begin
+    pools_full = 1'b1;
+    for (int unsigned pool = 32'(POOL_A_REQ); pool <= 32'(POOL_A_DAT); pool++) begin
+      if (crd_avail_d[pool] != CRD_W'(RX_DEPTH)) begin
+        pools_full = 1'b0;
+      end
+    end
+  end
+
+  assign outputs_idle = !s_axi_bvalid && !s_axi_rvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid;
+
+  // Register the credit sums and the flags. The freed and the free entries take the same cycle of delay, so
+  // the CRD_INIT snapshot still counts every entry once.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crd_free_q  <= '0;
+      crd_avail_q <= '0;
+      idle_q      <= 1'b0;
+      overflow_q  <= 1'b0;
+    end else begin
+      crd_free_q <= crd_free_d;
+      crd_avail_q <= crd_avail_d;
+      idle_q      <= rd_idle && wr_idle && (txq_req_count == '0) && (txq_rsp_count == '0) &&
+          (txq_dat_count == '0) && pools_full && outputs_idle;
+      overflow_q <= rxq_req_overflow || rxq_wd_overflow || rxq_rsp_overflow || rxq_dat_overflow;
+    end
+  end
+
+  assign ax_crd_free     = crd_free_q;
+  assign ax_crd_avail    = crd_avail_q;
+  assign ax_lsm_overflow = overflow_q;
 
 endmodule

@@ -68,6 +68,7 @@ module qd_cport
     output logic cp_lsm_overflow,
     output logic cp_lsm_idle,
     input  logic lsm_cp_link_reset,
+    input  logic lsm_cp_closed,
     // Requests are taken whether or not the link is up, so the link state is not used here
     /* verilator lint_off UNUSEDSIGNAL */
     (* unused *)
@@ -82,12 +83,20 @@ module qd_cport
   localparam int unsigned TXDAT_ENTRY_W = $bits(qd_cp_txdat_t);
   localparam int unsigned RXREQ_ENTRY_W = $bits(qd_cp_rxreq_t);
   localparam logic [CRD_W-1:0] HOME_RSP_HIDDEN = CRD_W'(RSP_DEPTH - HOME_RSP_ENTRIES);
+  localparam int unsigned TX_LINE_COUNT_W = $clog2(TX_LINE_DEPTH + 1);
+  localparam int unsigned TX_HEAD_COUNT_W = $clog2(TX_HEAD_DEPTH + 1);
 
   logic                                              host;
   logic                                              home;
   logic                                              link_reset_late_q;
   logic                                              host_idle;
   logic                                              home_idle;
+
+  // Request ports as the roles see them, shut while the link drains or sleeps
+  logic         [            1:0]                    open_req_valid;
+  logic                                              open_req_ready;
+  logic                                              open_snp_valid;
+  logic                                              open_snp_ready;
 
   // Transmit queues
   logic         [            1:0]                    txq_req_in_valid;
@@ -208,6 +217,17 @@ module qd_cport
   logic         [      CRD_W-1:0]                    home_rsp_need;
   logic                                              home_rsp_over;
   logic                                              overflow_q;
+  logic                                              overflow_flag_q;
+
+  // Credit sums and the idle flag, registered for the credit unit and the link state machine
+  logic         [      POOLS-1:0][              1:0] crd_free_d;
+  logic         [      POOLS-1:0][        CRD_W-1:0] crd_avail_d;
+  logic         [      POOLS-1:0][              1:0] crd_free_q;
+  logic         [      POOLS-1:0][        CRD_W-1:0] crd_avail_q;
+  logic                                              pools_full;
+  logic                                              txq_empty;
+  logic                                              outputs_idle;
+  logic                                              idle_q;
 
   assign host = (role == ROLE_HOST);
   assign home = (role == ROLE_HOME);
@@ -221,6 +241,13 @@ module qd_cport
     end
   end
 
+  // Close the request ports in low power by gating valid and ready. A request offered at a closed port
+  // abandons the drain or wakes the link, which the link state machine sees at the pins.
+  assign open_req_valid = lsm_cp_closed ? 2'b00 : rq_req_valid;
+  assign rq_req_ready   = open_req_ready && !lsm_cp_closed;
+  assign open_snp_valid = mc_snp_valid && !lsm_cp_closed;
+  assign mc_snp_ready   = open_snp_ready && !lsm_cp_closed;
+
   // Requester and memory-controller ports
   qd_cport_host u_host (
       .clk               (clk),
@@ -228,8 +255,8 @@ module qd_cport
       .active            (host),
       .lsm_cp_link_reset (lsm_cp_link_reset),
       .link_reset_late   (link_reset_late_q),
-      .rq_req_valid      (rq_req_valid),
-      .rq_req_ready      (rq_req_ready),
+      .rq_req_valid      (open_req_valid),
+      .rq_req_ready      (open_req_ready),
       .rq_req            (rq_req),
       .rq_snp_valid      (rq_snp_valid),
       .rq_snp_ready      (rq_snp_ready),
@@ -281,8 +308,8 @@ module qd_cport
       .mc_req_valid      (mc_req_valid),
       .mc_req_ready      (mc_req_ready),
       .mc_req            (mc_req),
-      .mc_snp_valid      (mc_snp_valid),
-      .mc_snp_ready      (mc_snp_ready),
+      .mc_snp_valid      (open_snp_valid),
+      .mc_snp_ready      (open_snp_ready),
       .mc_snp            (mc_snp),
       .mc_cmp_valid      (mc_cmp_valid),
       .mc_cmp_ready      (mc_cmp_ready),
@@ -331,8 +358,8 @@ module qd_cport
       .home_lsm_idle     (home_idle)
   );
 
-  // Report no request or snoop of this die waiting for its answer
-  assign cp_lsm_idle = home ? home_idle : host_idle;
+  // Report the die's coherent side idle, registered below
+  assign cp_lsm_idle = idle_q;
 
   // Transmit queues, shared by the roles where both send the class
   assign txq_req_in_valid = host_txq_req_valid;
@@ -352,6 +379,11 @@ module qd_cport
 
   // The packer pops from a register what it took in the previous cycle, and each queue shows its heads behind
   // that pop
+  logic [TX_LINE_COUNT_W-1:0] txq_req_count;
+  logic [TX_HEAD_COUNT_W-1:0] txq_snp_count;
+  logic [TX_HEAD_COUNT_W-1:0] txq_rsp_count;
+  logic [TX_LINE_COUNT_W-1:0] txq_dat_count;
+
   qd_txq #(
       .WIDTH(REQ_ENTRY_W),
       .DEPTH(TX_LINE_DEPTH)
@@ -366,10 +398,7 @@ module qd_cport
       .out_data (txq_req_out_raw),
       .out_pop  (pk_cp_pop[SRC_C_REQ]),
       .out_drop (1'b0),
-      // The queue occupancy is not needed here
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count    (txq_req_count)
   );
 
   qd_txq #(
@@ -387,10 +416,7 @@ module qd_cport
       .out_data (txq_snp_out_data),
       .out_pop  (pk_cp_pop[SRC_C_SNP]),
       .out_drop (1'b0),
-      // The queue occupancy is not needed here
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count    (txq_snp_count)
   );
 
   qd_txq #(
@@ -407,10 +433,7 @@ module qd_cport
       .out_data (txq_rsp_out_data),
       .out_pop  (pk_cp_pop[SRC_C_RSP]),
       .out_drop (txq_rsp_drop),
-      // The queue occupancy is not needed here
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count    (txq_rsp_count)
   );
 
   qd_txq #(
@@ -427,10 +450,7 @@ module qd_cport
       .out_data (txq_dat_out_raw),
       .out_pop  (pk_cp_pop[SRC_C_DAT]),
       .out_drop (txq_dat_drop),
-      // The queue occupancy is not needed here
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count    (txq_dat_count)
   );
 
   // Hide a stale completion or read line at the head and drop it from the queue, behind at most one pop. A stale
@@ -603,27 +623,59 @@ module qd_cport
 
   // Entries freed and advertised per pool
   always_comb begin
-    cp_crd_free  = '0;
-    cp_crd_avail = '0;
+    crd_free_d  = '0;
+    crd_avail_d = '0;
     if (home) begin
-      cp_crd_free[POOL_C_REQ] = lane_count(rxq_req_pop);
-      cp_crd_free[POOL_C_WD] = lane_count(rxq_line_pop);
-      cp_crd_free[POOL_C_RSP] = lane_count(rxq_rsp_pop);
-      cp_crd_free[POOL_C_DAT] = lane_count(rxq_hdat_pop);
-      cp_crd_avail[POOL_C_REQ] = rxq_req_free;
-      cp_crd_avail[POOL_C_WD] = rxq_line_free;
-      cp_crd_avail[POOL_C_RSP] =
+      crd_free_d[POOL_C_REQ] = lane_count(rxq_req_pop);
+      crd_free_d[POOL_C_WD] = lane_count(rxq_line_pop);
+      crd_free_d[POOL_C_RSP] = lane_count(rxq_rsp_pop);
+      crd_free_d[POOL_C_DAT] = lane_count(rxq_hdat_pop);
+      crd_avail_d[POOL_C_REQ] = rxq_req_free;
+      crd_avail_d[POOL_C_WD] = rxq_line_free;
+      crd_avail_d[POOL_C_RSP] =
           (rxq_rsp_free > HOME_RSP_HIDDEN) ? rxq_rsp_free - HOME_RSP_HIDDEN : '0;
-      cp_crd_avail[POOL_C_DAT] = CRD_W'(rxq_hdat_free);
+      crd_avail_d[POOL_C_DAT] = CRD_W'(rxq_hdat_free);
     end else begin
-      cp_crd_free[POOL_C_SNP]  = lane_count(rxq_snp_pop);
-      cp_crd_free[POOL_C_RSP]  = lane_count(rxq_rsp_pop);
-      cp_crd_free[POOL_C_DAT]  = lane_count(rxq_line_pop);
-      cp_crd_avail[POOL_C_SNP] = CRD_W'(rxq_snp_free);
-      cp_crd_avail[POOL_C_RSP] = rxq_rsp_free;
-      cp_crd_avail[POOL_C_DAT] = rxq_line_free;
+      crd_free_d[POOL_C_SNP]  = lane_count(rxq_snp_pop);
+      crd_free_d[POOL_C_RSP]  = lane_count(rxq_rsp_pop);
+      crd_free_d[POOL_C_DAT]  = lane_count(rxq_line_pop);
+      crd_avail_d[POOL_C_SNP] = CRD_W'(rxq_snp_free);
+      crd_avail_d[POOL_C_RSP] = rxq_rsp_free;
+      crd_avail_d[POOL_C_DAT] = rxq_line_free;
     end
   end
+
+  // Note every receive pool of the role at its full size, with nothing left to consume
+  always_comb begin
+    pools_full = 1'b1;
+    for (int unsigned pool = 0; pool <= POOL_C_DAT; pool++) begin
+      if (crd_avail_d[pool] != pool_entries(qd_pool_e'(pool), role)) begin
+        pools_full = 1'b0;
+      end
+    end
+  end
+
+  assign txq_empty = (txq_req_count == '0) && (txq_snp_count == '0) && (txq_rsp_count == '0) &&
+      (txq_dat_count == '0);
+  assign outputs_idle = !rq_snp_valid && (rq_cmp_valid == 2'b00) && (rq_rdat_valid == 2'b00) &&
+      (mc_srsp_valid == 2'b00) && (mc_sdat_valid == 2'b00);
+
+  // Register the credit sums and the idle flag. The freed and the free entries take the same cycle of delay,
+  // so the CRD_INIT snapshot still counts every entry once.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crd_free_q  <= '0;
+      crd_avail_q <= '0;
+      idle_q      <= 1'b0;
+    end else begin
+      crd_free_q  <= crd_free_d;
+      crd_avail_q <= crd_avail_d;
+      idle_q      <= (home ? home_idle : host_idle) && txq_empty && pools_full && outputs_idle;
+    end
+  end
+
+  assign cp_crd_free  = crd_free_q;
+  assign cp_crd_avail = crd_avail_q;
 
   // A push into a pool this role does not take, or past an advertised count, is an overflow
   always_comb begin
@@ -656,7 +708,16 @@ module qd_cport
     end
   end
 
-  assign cp_lsm_overflow = overflow_q || rxq_req_overflow || rxq_line_overflow ||
-      rxq_snp_overflow || rxq_rsp_overflow || rxq_hdat_overflow;
+  // Join the overflow flags in a register of their own
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overflow_flag_q <= 1'b0;
+    end else begin
+      overflow_flag_q <= overflow_q || rxq_req_overflow || rxq_line_overflow || rxq_snp_overflow ||
+          rxq_rsp_overflow || rxq_hdat_overflow;
+    end
+  end
+
+  assign cp_lsm_overflow = overflow_flag_q;
 
 endmodule

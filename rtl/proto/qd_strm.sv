@@ -38,12 +38,15 @@ module qd_strm
 
     // Link state
     output logic st_lsm_overflow,
-    input  logic lsm_st_link_reset
+    output logic st_lsm_idle,
+    input  logic lsm_st_link_reset,
+    input  logic lsm_st_closed
 );
 
   localparam int unsigned TX_DEPTH = 4;
   localparam int unsigned RX_DEPTH = 256;
   localparam int unsigned FREE_W = $clog2(RX_DEPTH + 1);
+  localparam int unsigned COUNT_W = $clog2(TX_DEPTH + 1);
   localparam logic [6:0] FULL_BEAT = 7'd64;
 
   typedef struct packed {
@@ -56,6 +59,8 @@ module qd_strm
   localparam int unsigned BEAT_W = $bits(qd_st_beat_t);
 
   // Input
+  logic                                 open_valid;
+  logic                                 open_ready;
   logic                                 in_take;
   logic                                 in_mid_q;
   logic                                 in_drop_q;
@@ -82,8 +87,17 @@ module qd_strm
   logic                                 abort_now;
   logic                                 abort_take;
 
+  // Credit sums and the idle flag, registered for the credit unit and the link state machine
+  logic        [       1:0]             crd_free_q;
+  logic        [ CRD_W-1:0]             crd_avail_q;
+  logic                                 idle_q;
+
+  // Close the input in low power by gating valid and ready
+  assign open_valid = st_in_valid && !lsm_st_closed;
+  assign st_in_ready = open_ready && !lsm_st_closed;
+
   // Take a beat, and give non-last beats and bad counts a full count
-  assign in_take = st_in_valid && st_in_ready;
+  assign in_take = open_valid && open_ready;
   assign in_beat.cut = 1'b0;
   assign in_beat.last = st_in_last;
   assign in_beat.bytes = (st_in_last && st_in_bytes != '0 && st_in_bytes <= FULL_BEAT) ? st_in_bytes :
@@ -109,6 +123,8 @@ module qd_strm
 
   // The packer pops from a register what it took in the previous cycle, and the queue shows its heads behind
   // that pop
+  logic [COUNT_W-1:0] txq_count;
+
   qd_txq #(
       .WIDTH   (BEAT_W),
       .DEPTH   (TX_DEPTH),
@@ -118,16 +134,13 @@ module qd_strm
       .rst_n    (rst_n),
       .flush    (lsm_st_link_reset),
       .in_valid ({1'b0, in_take && !in_drop_q}),
-      .in_ready (st_in_ready),
+      .in_ready (open_ready),
       .in_data  ({in_beat, in_beat}),
       .out_valid(txq_out_valid),
       .out_data (txq_out_data),
       .out_pop  (pk_st_pop),
       .out_drop (1'b0),
-      // The queue occupancy is not needed here
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count    (txq_count)
   );
 
   // Queue heads for the packer
@@ -230,7 +243,22 @@ module qd_strm
   assign st_out_last = abort_now || out_beat.last;
   assign st_out_bytes = abort_now ? '0 : out_beat.bytes;
 
-  assign st_crd_free = {1'b0, rxq_pop};
-  assign st_crd_avail = CRD_W'(rxq_free);
+  // Register the credit sums and the idle flag. The freed and the free entries take the same cycle of delay,
+  // so the CRD_INIT snapshot still counts every entry once.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crd_free_q  <= '0;
+      crd_avail_q <= '0;
+      idle_q      <= 1'b0;
+    end else begin
+      crd_free_q  <= {1'b0, rxq_pop};
+      crd_avail_q <= CRD_W'(rxq_free);
+      idle_q      <= (txq_count == '0) && (rxq_free == FREE_W'(RX_DEPTH)) && !st_out_valid;
+    end
+  end
+
+  assign st_crd_free  = crd_free_q;
+  assign st_crd_avail = crd_avail_q;
+  assign st_lsm_idle  = idle_q;
 
 endmodule

@@ -7,6 +7,7 @@ module qd_tagc
 (
     input  logic                     clk,
     input  logic                     rst_n,
+    input  logic                     role,
     // The cache needs only the protected and carve-out bases
     /* verilator lint_off UNUSEDSIGNAL */
     input  qd_tag_cfg_t              flt_tag_cfg,
@@ -512,7 +513,20 @@ module qd_tagc
   logic tl_read_event;
   logic tl_write_event;
 
-  assign walk_start = flt_tc_rop_valid && flt_tc_rop.op != ROP_NONE && !tc_flt_rop_busy;
+  logic home;
+  logic rop_valid;
+  logic wb_req_valid;
+  logic wb_rdata_ready;
+  logic wb_wrsp_ready;
+
+  // Hold the range operations and the tag-line port idle on the host
+  assign home           = (role == ROLE_HOME);
+  assign rop_valid      = flt_tc_rop_valid && home;
+  assign tl_req_valid   = wb_req_valid && home;
+  assign tl_rdata_ready = wb_rdata_ready && home;
+  assign tl_wrsp_ready  = wb_wrsp_ready && home;
+
+  assign walk_start = rop_valid && flt_tc_rop.op != ROP_NONE && !tc_flt_rop_busy;
 
   qd_tagc_wb u_wb (
       .clk            (clk),
@@ -541,16 +555,16 @@ module qd_tagc
       .walk_pending   (walk_pending),
       .tl_read_event  (tl_read_event),
       .tl_write_event (tl_write_event),
-      .tl_req_valid   (tl_req_valid),
-      .tl_req_ready   (tl_req_ready),
+      .tl_req_valid   (wb_req_valid),
+      .tl_req_ready   (tl_req_ready && home),
       .tl_req_write   (tl_req_write),
       .tl_req_addr    (tl_req_addr),
       .tl_req_data    (tl_req_data),
-      .tl_rdata_valid (tl_rdata_valid),
-      .tl_rdata_ready (tl_rdata_ready),
+      .tl_rdata_valid (tl_rdata_valid && home),
+      .tl_rdata_ready (wb_rdata_ready),
       .tl_rdata       (tl_rdata),
-      .tl_wrsp_valid  (tl_wrsp_valid),
-      .tl_wrsp_ready  (tl_wrsp_ready)
+      .tl_wrsp_valid  (tl_wrsp_valid && home),
+      .tl_wrsp_ready  (wb_wrsp_ready)
   );
 
   // Waiting table
@@ -614,7 +628,7 @@ module qd_tagc
       .clk            (clk),
       .rst_n          (rst_n),
       .prot_base      (flt_tag_cfg.prot_base),
-      .rop_valid      (flt_tc_rop_valid),
+      .rop_valid      (rop_valid),
       .rop            (flt_tc_rop),
       .busy           (tc_flt_rop_busy),
       .walk_range     (walk_range),

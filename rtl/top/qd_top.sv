@@ -261,10 +261,13 @@ module qd_top
   logic                          up_crd_ret_valid;
   logic [POOLS-1:0][RET_W-1:0]   up_crd_ret;
   logic [POOLS-1:0]              up_crd_partial;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Each unit drives zero for the pools of the others, which are not read
   logic [POOLS-1:0][1:0]         cp_crd_free;
   logic [POOLS-1:0][CRD_W-1:0]   cp_crd_avail;
   logic [POOLS-1:0][1:0]         ax_crd_free;
   logic [POOLS-1:0][CRD_W-1:0]   ax_crd_avail;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0]                    st_crd_free;
   logic [CRD_W-1:0]              st_crd_avail;
   logic [POOLS-1:0][1:0]         port_crd_free;
@@ -297,7 +300,6 @@ module qd_top
   logic                          cp_lsm_overflow;
   logic                          ax_lsm_overflow;
   logic                          st_lsm_overflow;
-  logic                          port_lsm_overflow;
 
   // Home tag path
   logic [1:0]                    cp_tx_req_valid;
@@ -324,32 +326,14 @@ module qd_top
   qd_fault_t [1:0]               tx_flt_fault;
   qd_tx_evt_t                    tx_flt_evt;
   qd_tc_evt_t                    tc_flt_evt;
-  logic                          tag_home;
-  logic                          tc_tl_req_valid;
-  logic                          tc_tl_rdata_ready;
-  logic                          tc_tl_wrsp_ready;
   logic                          cp_lsm_idle;
 
   // Low power
-  logic                          lsm_top_closed;
-  logic                          top_lsm_port_wait;
-  logic                          top_lsm_quiet;
+  logic                          lsm_cp_closed;
   logic [SEQ_W-1:0]              rp_lsm_tx_next;
   logic                          rp_lsm_acked;
-  logic [1:0]                    port_rq_req_valid;
-  logic                          port_rq_req_ready;
-  logic                          port_mc_snp_valid;
-  logic                          port_mc_snp_ready;
-  logic                          rx_pools_free;
-  logic                          ports_out_idle;
-  logic                          ports_out_idle_coh;
-  logic                          port_s_axi_awvalid;
-  logic                          port_s_axi_awready;
-  logic                          port_s_axi_arvalid;
-  logic                          port_s_axi_arready;
-  logic                          port_st_in_valid;
-  logic                          port_st_in_ready;
   logic                          ax_lsm_idle;
+  logic                          st_lsm_idle;
 
   // Coherent port queues
   logic [C_SRCS-1:0][1:0]        cp_pk_valid;
@@ -372,44 +356,12 @@ module qd_top
     end
   end
 
-  // Close the request ports in low power by gating valid and ready. A request offered at a closed port
-  // abandons the drain or wakes the link. W beats of bursts already taken keep flowing, so a drain can finish.
-  assign port_rq_req_valid = lsm_top_closed ? 2'b00 : rq_req_valid;
-  assign rq_req_ready      = port_rq_req_ready && !lsm_top_closed;
-  assign port_mc_snp_valid = mc_snp_valid && !lsm_top_closed;
-  assign mc_snp_ready      = port_mc_snp_ready && !lsm_top_closed;
-  assign port_s_axi_awvalid = s_axi_awvalid && !lsm_top_closed;
-  assign s_axi_awready      = port_s_axi_awready && !lsm_top_closed;
-  assign port_s_axi_arvalid = s_axi_arvalid && !lsm_top_closed;
-  assign s_axi_arready      = port_s_axi_arready && !lsm_top_closed;
-  assign port_st_in_valid   = st_in_valid && !lsm_top_closed;
-  assign st_in_ready        = port_st_in_ready && !lsm_top_closed;
-  assign top_lsm_port_wait = ((role_q == ROLE_HOST) && (rq_req_valid != 2'b00)) ||
-      ((role_q == ROLE_HOME) && mc_snp_valid) || s_axi_awvalid || s_axi_arvalid || st_in_valid;
-
-  // The die is quiet when nothing waits to be sent, acknowledged, returned, consumed or answered
-  always_comb begin
-    rx_pools_free = 1'b1;
-    for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      if (port_crd_avail[pool] != pool_entries(qd_pool_e'(pool), role_q)) begin
-        rx_pools_free = 1'b0;
-      end
-    end
-  end
-
-  assign ports_out_idle_coh = !rq_snp_valid && (rq_cmp_valid == 2'b00) && (rq_rdat_valid == 2'b00) &&
-      (mc_req_valid == 2'b00) && (mc_srsp_valid == 2'b00) && (mc_sdat_valid == 2'b00);
-  assign ports_out_idle = ports_out_idle_coh && !s_axi_bvalid && !s_axi_rvalid && !m_axi_awvalid &&
-      !m_axi_wvalid && !m_axi_arvalid && !st_out_valid;
-  assign top_lsm_quiet = rp_lsm_acked && !crd_pk_ret_pending && (cp_pk_valid == '0) && (ax_pk_valid == '0) &&
-      (st_pk_valid == '0) && cp_lsm_idle && ax_lsm_idle && rx_pools_free && ports_out_idle;
-
   qd_cport u_cport (
     .clk              (clk),
     .rst_n            (rst_n_unit),
     .role             (role_q),
-    .rq_req_valid     (port_rq_req_valid),
-    .rq_req_ready     (port_rq_req_ready),
+    .rq_req_valid     (rq_req_valid),
+    .rq_req_ready     (rq_req_ready),
     .rq_req           (rq_req),
     .rq_snp_valid     (rq_snp_valid),
     .rq_snp_ready     (rq_snp_ready),
@@ -429,8 +381,8 @@ module qd_top
     .mc_req_valid     (cp_tx_req_valid),
     .mc_req_ready     (tx_cp_req_ready),
     .mc_req           (cp_tx_req),
-    .mc_snp_valid     (port_mc_snp_valid),
-    .mc_snp_ready     (port_mc_snp_ready),
+    .mc_snp_valid     (mc_snp_valid),
+    .mc_snp_ready     (mc_snp_ready),
     .mc_snp           (mc_snp),
     .mc_cmp_valid     (tx_cp_cmp_valid),
     .mc_cmp_ready     (cp_tx_cmp_ready),
@@ -454,14 +406,15 @@ module qd_top
     .cp_lsm_overflow  (cp_lsm_overflow),
     .cp_lsm_idle      (cp_lsm_idle),
     .lsm_cp_active    (lsm_cp_active),
-    .lsm_cp_link_reset(lsm_cp_link_reset)
+    .lsm_cp_link_reset(lsm_cp_link_reset),
+    .lsm_cp_closed    (lsm_cp_closed)
   );
 
   qd_axib u_axib (
     .clk              (clk),
     .rst_n            (rst_n_unit),
-    .s_axi_awvalid    (port_s_axi_awvalid),
-    .s_axi_awready    (port_s_axi_awready),
+    .s_axi_awvalid    (s_axi_awvalid),
+    .s_axi_awready    (s_axi_awready),
     .s_axi_awid       (s_axi_awid),
     .s_axi_awaddr     (s_axi_awaddr),
     .s_axi_awlen      (s_axi_awlen),
@@ -481,8 +434,8 @@ module qd_top
     .s_axi_bready     (s_axi_bready),
     .s_axi_bid        (s_axi_bid),
     .s_axi_bresp      (s_axi_bresp),
-    .s_axi_arvalid    (port_s_axi_arvalid),
-    .s_axi_arready    (port_s_axi_arready),
+    .s_axi_arvalid    (s_axi_arvalid),
+    .s_axi_arready    (s_axi_arready),
     .s_axi_arid       (s_axi_arid),
     .s_axi_araddr     (s_axi_araddr),
     .s_axi_arlen      (s_axi_arlen),
@@ -547,14 +500,15 @@ module qd_top
     .ax_crd_avail     (ax_crd_avail),
     .ax_lsm_overflow  (ax_lsm_overflow),
     .ax_lsm_idle      (ax_lsm_idle),
-    .lsm_ax_link_reset(lsm_cp_link_reset)
+    .lsm_ax_link_reset(lsm_cp_link_reset),
+    .lsm_ax_closed    (lsm_cp_closed)
   );
 
   qd_strm u_strm (
     .clk              (clk),
     .rst_n            (rst_n_unit),
-    .st_in_valid      (port_st_in_valid),
-    .st_in_ready      (port_st_in_ready),
+    .st_in_valid      (st_in_valid),
+    .st_in_ready      (st_in_ready),
     .st_in_data       (st_in_data),
     .st_in_last       (st_in_last),
     .st_in_bytes      (st_in_bytes),
@@ -571,7 +525,9 @@ module qd_top
     .st_crd_free      (st_crd_free),
     .st_crd_avail     (st_crd_avail),
     .st_lsm_overflow  (st_lsm_overflow),
-    .lsm_st_link_reset(lsm_cp_link_reset)
+    .st_lsm_idle      (st_lsm_idle),
+    .lsm_st_link_reset(lsm_cp_link_reset),
+    .lsm_st_closed    (lsm_cp_closed)
   );
 
   // Tag checker between the memory-controller side of the port and the mc_* ports
@@ -611,11 +567,10 @@ module qd_top
   );
 
   // Tag cache; the host holds the tag-line port idle
-  assign tag_home = (role_q == ROLE_HOME);
-
   qd_tagc u_tagc (
     .clk             (clk),
     .rst_n           (rst_n_unit),
+    .role            (role_q),
     .flt_tag_cfg     (flt_tag_cfg),
     .tx_tc_look_valid(tx_tc_look_valid),
     .tc_tx_look_ready(tc_tx_look_ready),
@@ -624,27 +579,23 @@ module qd_top
     .tc_tx_done      (tc_tx_done),
     .tc_tx_acc_valid (tc_tx_acc_valid),
     .tc_tx_acc       (tc_tx_acc),
-    .flt_tc_rop_valid(flt_tc_rop_valid && tag_home),
+    .flt_tc_rop_valid(flt_tc_rop_valid),
     .flt_tc_rop      (flt_tc_rop),
     .tc_flt_rop_busy (tc_flt_rop_busy),
     .tc_flt_evt      (tc_flt_evt),
     // The fault ring takes a record in every cycle
     .flt_tc_report_ready(1'b1),
-    .tl_req_valid    (tc_tl_req_valid),
-    .tl_req_ready    (tl_req_ready && tag_home),
+    .tl_req_valid    (tl_req_valid),
+    .tl_req_ready    (tl_req_ready),
     .tl_req_write    (tl_req_write),
     .tl_req_addr     (tl_req_addr),
     .tl_req_data     (tl_req_data),
-    .tl_rdata_valid  (tl_rdata_valid && tag_home),
-    .tl_rdata_ready  (tc_tl_rdata_ready),
+    .tl_rdata_valid  (tl_rdata_valid),
+    .tl_rdata_ready  (tl_rdata_ready),
     .tl_rdata        (tl_rdata),
-    .tl_wrsp_valid   (tl_wrsp_valid && tag_home),
-    .tl_wrsp_ready   (tc_tl_wrsp_ready)
+    .tl_wrsp_valid   (tl_wrsp_valid),
+    .tl_wrsp_ready   (tl_wrsp_ready)
   );
-
-  assign tl_req_valid   = tc_tl_req_valid && tag_home;
-  assign tl_rdata_ready = tc_tl_rdata_ready && tag_home;
-  assign tl_wrsp_ready  = tc_tl_wrsp_ready && tag_home;
 
   // Connect the sources in the packer's order
   always_comb begin
@@ -662,15 +613,9 @@ module qd_top
 
   assign pk_cp_pop = pk_src_pop[C_SRCS-1:0];
 
-  // Merge the freed and free entries; each pool belongs to exactly one unit
-  always_comb begin
-    port_crd_free  = cp_crd_free | ax_crd_free;
-    port_crd_avail = cp_crd_avail | ax_crd_avail;
-    port_crd_free[POOL_S_DAT]  = st_crd_free;
-    port_crd_avail[POOL_S_DAT] = st_crd_avail;
-  end
-
-  assign port_lsm_overflow = cp_lsm_overflow || ax_lsm_overflow || st_lsm_overflow;
+  // Take each pool's freed and free entries from the unit that holds its queue
+  assign port_crd_free  = {st_crd_free, ax_crd_free[POOL_A_DAT:POOL_A_REQ], cp_crd_free[POOL_C_DAT:POOL_C_REQ]};
+  assign port_crd_avail = {st_crd_avail, ax_crd_avail[POOL_A_DAT:POOL_A_REQ], cp_crd_avail[POOL_C_DAT:POOL_C_REQ]};
 
   qd_txpk u_txpk (
     .clk                (clk),
@@ -845,11 +790,22 @@ module qd_top
     .lsm_pk_flush       (lsm_pk_flush),
     .lsm_cp_active      (lsm_cp_active),
     .lsm_cp_link_reset  (lsm_cp_link_reset),
-    .cp_lsm_overflow    (port_lsm_overflow),
-    .top_lsm_quiet      (top_lsm_quiet),
-    .top_lsm_port_wait  (top_lsm_port_wait),
+    .cp_lsm_overflow    (cp_lsm_overflow),
+    .ax_lsm_overflow    (ax_lsm_overflow),
+    .st_lsm_overflow    (st_lsm_overflow),
+    .rp_lsm_acked       (rp_lsm_acked),
     .rp_lsm_tx_next     (rp_lsm_tx_next),
-    .lsm_top_closed     (lsm_top_closed)
+    .crd_lsm_ret_pending(crd_pk_ret_pending),
+    .cp_lsm_idle        (cp_lsm_idle),
+    .ax_lsm_idle        (ax_lsm_idle),
+    .st_lsm_idle        (st_lsm_idle),
+    .tx_lsm_req_valid   (mc_req_valid),
+    .lsm_cp_closed      (lsm_cp_closed),
+    .rq_req_valid       (rq_req_valid),
+    .mc_snp_valid       (mc_snp_valid),
+    .s_axi_awvalid      (s_axi_awvalid),
+    .s_axi_arvalid      (s_axi_arvalid),
+    .st_in_valid        (st_in_valid)
   );
 
   qd_flt u_flt (

@@ -114,7 +114,7 @@ module qd_axib_tb
 
   // Credits of A_REQ, A_WD, A_RSP and A_DAT
   logic      [LINK_POOLS-1:0][CRD_CNT_W-1:0] credit_q;
-  logic                                      reinit_q;
+  logic                                [1:0] reinit_q;
 
   // Delay line of the three sources
   logic      [    A_SRCS-1:0][    DELAY-1:0] line_valid_q;
@@ -216,7 +216,8 @@ module qd_axib_tb
       .ax_crd_free      (ax_crd_free),
       .ax_crd_avail     (ax_crd_avail),
       .ax_lsm_overflow  (overflow),
-      .lsm_ax_link_reset(link_reset)
+      .lsm_ax_link_reset(link_reset),
+      .lsm_ax_closed    (1'b0)
   );
 
   // Send each source's head with a chance, when its pools have credit
@@ -225,7 +226,7 @@ module qd_axib_tb
     debit = '0;
     for (int unsigned src = 0; src < A_SRCS; src++) begin
       roll = lfsr_q[8*src+:8];
-      send[src] = ax_pk_valid[src][0] && (roll < link_send_chance) && !link_reset && !reinit_q;
+      send[src] = ax_pk_valid[src][0] && (roll < link_send_chance) && !link_reset && (reinit_q == '0);
       if (src == 0) begin
         send[src] = send[src] && (credit_q[0] != '0) &&
             (!ax_pk_msg[src][0].line || (credit_q[1] != '0));
@@ -289,7 +290,7 @@ module qd_axib_tb
       line_valid_q <= '0;
       wd_hold_q    <= 1'b0;
       lfsr_q       <= 32'h1234_5679;
-      reinit_q     <= 1'b0;
+      reinit_q     <= '0;
       for (int unsigned pool = 0; pool < LINK_POOLS; pool++) begin
         credit_q[pool] <= CRD_CNT_W'(CREDITS);
       end
@@ -299,9 +300,10 @@ module qd_axib_tb
         line_valid_q[src] <= link_reset ? '0 : {line_valid_q[src][DELAY-2:0], send[src]};
       end
       wd_hold_q <= !link_reset && new_line && (wd_hold_q || wd_late);
-      reinit_q  <= link_reset;
+      // Load the credits two cycles after the link reset, when the registered free entries show the flush
+      reinit_q  <= {reinit_q[0], link_reset};
       for (int unsigned pool = 0; pool < LINK_POOLS; pool++) begin
-        if (reinit_q) begin
+        if (reinit_q[1]) begin
           credit_q[pool] <= ax_crd_avail[POOL_A_REQ+pool];
         end else begin
           credit_q[pool] <= credit_q[pool] - CRD_CNT_W'(debit[pool]) +

@@ -154,7 +154,8 @@ module qd_cport_tb
       .cp_crd_avail     (h_cp_crd_avail),
       .cp_lsm_overflow  (h_cp_lsm_overflow),
       .lsm_cp_active    (h_lsm_cp_active),
-      .lsm_cp_link_reset(h_lsm_cp_link_reset)
+      .lsm_cp_link_reset(h_lsm_cp_link_reset),
+      .lsm_cp_closed    (1'b0)
   );
 
   qd_cport u_home (
@@ -206,7 +207,8 @@ module qd_cport_tb
       .cp_crd_avail     (m_cp_crd_avail),
       .cp_lsm_overflow  (m_cp_lsm_overflow),
       .lsm_cp_active    (m_lsm_cp_active),
-      .lsm_cp_link_reset(m_lsm_cp_link_reset)
+      .lsm_cp_link_reset(m_lsm_cp_link_reset),
+      .lsm_cp_closed    (1'b0)
   );
 
   // Count any sign of life on the idle ports

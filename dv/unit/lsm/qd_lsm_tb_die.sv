@@ -140,10 +140,21 @@ module qd_lsm_tb_die
       .lsm_cp_active      (lsm_cp_active),
       .lsm_cp_link_reset  (lsm_cp_link_reset),
       .cp_lsm_overflow    (cp_lsm_overflow),
-      .top_lsm_quiet      (1'b0),
-      .top_lsm_port_wait  (1'b0),
+      .ax_lsm_overflow    (1'b0),
+      .st_lsm_overflow    (1'b0),
+      .rp_lsm_acked       (1'b0),
       .rp_lsm_tx_next     ('0),
-      .lsm_top_closed     ()
+      .crd_lsm_ret_pending(crd_pk_ret_pending),
+      .cp_lsm_idle        (1'b0),
+      .ax_lsm_idle        (1'b0),
+      .st_lsm_idle        (1'b0),
+      .tx_lsm_req_valid   (2'b00),
+      .lsm_cp_closed      (),
+      .rq_req_valid       (2'b00),
+      .mc_snp_valid       (1'b0),
+      .s_axi_awvalid      (1'b0),
+      .s_axi_arvalid      (1'b0),
+      .st_in_valid        (1'b0)
   );
 
   qd_crd u_crd (

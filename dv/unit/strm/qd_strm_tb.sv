@@ -6,6 +6,7 @@ module qd_strm_tb
     input  logic              clk,
     input  logic              rst_n,
     input  logic              link_reset,
+    input  logic              closed,
     input  logic [       7:0] link_send_chance,
     input  logic              st_in_valid,
     output logic              st_in_ready,
@@ -18,6 +19,7 @@ module qd_strm_tb
     output logic              st_out_last,
     output logic [       6:0] st_out_bytes,
     output logic              overflow,
+    output logic              idle,
     output logic              credit_error
 );
 
@@ -32,7 +34,7 @@ module qd_strm_tb
   logic      [      1:0] st_crd_free;
   logic      [CRD_W-1:0] st_crd_avail;
   logic      [CRD_W-1:0] credit_q;
-  logic                  reinit_q;
+  logic      [      1:0] reinit_q;
   logic      [DELAY-1:0] line_valid_q;
   qd_txmsg_t [DELAY-1:0] line_msg_q;
   logic      [     15:0] lfsr_q;
@@ -59,12 +61,14 @@ module qd_strm_tb
       .st_crd_free      (st_crd_free),
       .st_crd_avail     (st_crd_avail),
       .st_lsm_overflow  (overflow),
-      .lsm_st_link_reset(link_reset)
+      .st_lsm_idle      (idle),
+      .lsm_st_link_reset(link_reset),
+      .lsm_st_closed    (closed)
   );
 
   // Send lane 0 with a chance when a credit is left
   assign send = st_pk_valid[0] && (lfsr_q[7:0] < link_send_chance) && (credit_q != '0) && !link_reset &&
-      !reinit_q;
+      (reinit_q == '0);
 
   // Pop in the next cycle what was sent, as the packer does from its register
   always_ff @(posedge clk or negedge rst_n) begin
@@ -87,12 +91,13 @@ module qd_strm_tb
       line_valid_q <= '0;
       lfsr_q       <= 16'hACE1;
       credit_q     <= CRD_W'(CREDITS);
-      reinit_q     <= 1'b0;
+      reinit_q     <= '0;
     end else begin
       lfsr_q       <= {lfsr_q[14:0], lfsr_q[15] ^ lfsr_q[13] ^ lfsr_q[12] ^ lfsr_q[10]};
       line_valid_q <= link_reset ? '0 : {line_valid_q[DELAY-2:0], send};
-      reinit_q     <= link_reset;
-      if (reinit_q) begin
+      // Load the credits two cycles after the link reset, when the registered free entries have settled
+      reinit_q     <= {reinit_q[0], link_reset};
+      if (reinit_q[1]) begin
         credit_q <= st_crd_avail;
       end else begin
         credit_q <= credit_q - CRD_W'(send) + CRD_W'(st_crd_free);

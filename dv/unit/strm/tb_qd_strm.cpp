@@ -35,6 +35,7 @@ struct Config {
   int out_ready = 80;
   int link_send = 200;
   int reset_every = 0;
+  int close_every = 0;
   double min_rate = 0;
 };
 
@@ -75,6 +76,7 @@ class Bench {
   long out_beats_ = 0, out_packets_ = 0, aborts_ = 0;
   int resets_ = 0;
   long reset_at_ = 0;
+  long closed_cycles_ = 0;
 };
 
 void Bench::new_packet() {
@@ -159,6 +161,7 @@ int Bench::run() {
 
   long limit = 1000 + cfg_.packets * 200L;
   long idle = 0;
+  bool out_shown = false;
   while (cycle_ < limit && idle < 2000) {
     d->clk = 0;
     d->eval();
@@ -179,7 +182,16 @@ int Bench::run() {
       d->st_in_bytes = b.bytes;
     }
     d->st_out_ready = chance(cfg_.out_ready);
+
+    // Close the input for a stretch now and then, as the link state machine does in low power
+    d->closed = cfg_.close_every && (cycle_ % cfg_.close_every) < cfg_.close_every / 4;
+    if (d->closed) closed_cycles_++;
     d->eval();
+
+    // Check the gate and the registered idle flag
+    if (d->closed && d->st_in_ready) fail("input ready while closed");
+    if (out_shown && d->idle) fail("idle flag set in the cycle after an output beat was shown");
+    out_shown = d->st_out_valid;
 
     // Take the handshakes
     if (d->overflow) fail("receive queue overflow");
@@ -211,9 +223,10 @@ int Bench::run() {
   if (cfg_.reset_every && out_open_) fail("a cut packet was never ended");
   double rate = double(out_beats_) / double(cycle_ - idle);
   if (rate < cfg_.min_rate) fail("output below one beat a cycle");
+  if (!d->idle) fail("idle flag low after the unit drained");
   std::printf("  %ld cycles, %zu packets sent, %ld delivered whole, %ld ended by an abort beat, %ld beats out, "
-              "%d link resets, %.3f beats a cycle\n",
-              cycle_, sent_.size(), out_packets_, aborts_, out_beats_, resets_, rate);
+              "%d link resets, %ld cycles closed, %.3f beats a cycle\n",
+              cycle_, sent_.size(), out_packets_, aborts_, out_beats_, resets_, closed_cycles_, rate);
   return errors_;
 }
 
@@ -235,6 +248,7 @@ int main(int argc, char** argv) {
   add("backpressure", 3, [](Config& c) { c.out_ready = 10; c.link_send = 255; c.packets = 200; });
   add("link_reset", 4, [](Config& c) { c.reset_every = 400; c.packets = 600; });
   add("link_reset_stalled", 5, [](Config& c) { c.reset_every = 300; c.packets = 600; c.out_ready = 20; });
+  add("closed_input", 6, [](Config& c) { c.close_every = 64; c.in_gap = 0; c.link_send = 255; });
 
   const char* only = std::getenv("STRM_TEST");
   int passed = 0, failed = 0;

@@ -104,6 +104,7 @@ module qd_tagc_tb
   qd_tagc u_tagc (
       .clk              (clk),
       .rst_n            (rst_n),
+      .role             (ROLE_HOME),
       .flt_tag_cfg      (tag_cfg),
       .tx_tc_look_valid (look_valid),
       .tc_tx_look_ready (look_ready),

@@ -673,6 +673,7 @@ module qd_tagx_tb #(
     qd_tagc u_tagc (
         .clk             (clk),
         .rst_n           (rst_n),
+        .role            (ROLE_HOME),
         .flt_tag_cfg     (cfg),
         .tx_tc_look_valid(tx_tc_look_valid),
         .tc_tx_look_ready(tc_tx_look_ready),
