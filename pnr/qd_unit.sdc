@@ -42,9 +42,11 @@ set port_groups {
     reg_out {lsm_flt_sts lsm_flt_evt lsm_tx_adv lsm_rx_valid_r1 lsm_rx_half1_r1 lsm_rx_data_r1 lsm_rp_active
              lsm_rp_flush lsm_rp_sync_valid lsm_rp_ack_hold lsm_rp_sync_seq lsm_crd_snap lsm_crd_load_valid
              lsm_crd_load_pool lsm_crd_load_count lsm_crd_clear lsm_up_flush lsm_pk_flush lsm_cp_active
-             lsm_cp_link_reset lsm_top_closed}
+             lsm_cp_link_reset lsm_cp_closed}
     reg_in  {role cfg cc_lsm_valid_s5 cc_lsm_half1_s5 cc_lsm_data_s5 rp_lsm_next_seq rp_lsm_empty
-             rp_lsm_retrain_req rp_lsm_fatal rp_lsm_bad_stream crd_lsm_init crd_lsm_overflow rp_lsm_tx_next}
+             rp_lsm_retrain_req rp_lsm_fatal rp_lsm_bad_stream crd_lsm_init crd_lsm_overflow rp_lsm_tx_next
+             rp_lsm_acked crd_lsm_ret_pending cp_lsm_idle ax_lsm_idle st_lsm_idle cp_lsm_overflow
+             ax_lsm_overflow st_lsm_overflow}
   }
   qd_rply {
     reg_out {rp_lsm_next_seq rp_lsm_tx_next rp_lsm_acked rp_lsm_empty rp_lsm_retrain_req rp_lsm_fatal
@@ -64,27 +66,28 @@ set port_groups {
   }
   qd_txpk {
     reg_out {pk_src_pop pk_crd_debit pk_crd_held pk_rp_valid_s3 pk_rp_half1_s3 pk_rp_data_s3}
-    reg_in  {lsm_tx_adv lsm_pk_flush cfg_weight_proto cfg_weight_coh crd_pk_ret}
+    reg_in  {lsm_tx_adv lsm_pk_flush cfg_weight_proto cfg_weight_coh crd_pk_ret crd_pk_ret_pending}
     sel_in  {src_pk_valid src_pk_msg crd_pk_avail}
   }
   qd_crd {
-    reg_out {crd_pk_ret crd_lsm_init crd_lsm_overflow}
-    reg_in  {role pk_crd_debit pk_crd_held up_crd_ret up_crd_partial lsm_crd_snap lsm_crd_load_valid
-             lsm_crd_load_pool lsm_crd_load_count lsm_crd_clear}
+    reg_out {crd_pk_ret crd_pk_ret_pending crd_lsm_init crd_lsm_overflow}
+    reg_in  {role pk_crd_debit pk_crd_held up_crd_ret up_crd_partial cp_crd_free cp_crd_avail lsm_crd_snap
+             lsm_crd_load_valid lsm_crd_load_pool lsm_crd_load_count lsm_crd_clear}
     sel_out {crd_pk_avail}
   }
   qd_cport {
-    reg_in  {role pk_cp_pop lsm_cp_active lsm_cp_link_reset mc_req_ready}
+    reg_out {cp_crd_free cp_crd_avail cp_lsm_idle cp_lsm_overflow}
+    reg_in  {role pk_cp_pop lsm_cp_active lsm_cp_link_reset lsm_cp_closed mc_req_ready}
     sel_out {cp_pk_valid cp_pk_msg}
   }
   qd_axib {
-    reg_out {ax_crd_avail}
-    reg_in  {pk_ax_pop lsm_ax_link_reset}
+    reg_out {ax_crd_free ax_crd_avail ax_lsm_idle ax_lsm_overflow}
+    reg_in  {pk_ax_pop lsm_ax_link_reset lsm_ax_closed}
     sel_out {ax_pk_valid ax_pk_msg}
   }
   qd_strm {
-    reg_out {st_crd_avail st_lsm_overflow}
-    reg_in  {pk_st_pop lsm_st_link_reset}
+    reg_out {st_crd_free st_crd_avail st_lsm_idle st_lsm_overflow}
+    reg_in  {pk_st_pop lsm_st_link_reset lsm_st_closed}
     sel_out {st_pk_valid st_pk_msg}
   }
   qd_tagx {
@@ -93,7 +96,7 @@ set port_groups {
   }
   qd_tagc {
     reg_out {tc_tx_look_ready tc_tx_done_valid tc_tx_done tc_tx_acc_valid tc_tx_acc tc_flt_evt tc_flt_rop_busy}
-    reg_in  {flt_tag_cfg flt_tc_rop tx_tc_look_valid tx_tc_look}
+    reg_in  {role flt_tag_cfg flt_tc_rop tx_tc_look_valid tx_tc_look}
   }
   qd_flt {
     reg_out {flt_cfg flt_tag_cfg flt_tc_rop_valid flt_tc_rop}
