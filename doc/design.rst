@@ -17,7 +17,7 @@ Units
    * - Unit
      - Contents
    * - ``qd_top``
-     - Reset synchronizer, strap capture, unit wiring, idle ports of units not built yet
+     - Reset synchronizer, strap capture and the wiring between units, with no gate on a path between units
    * - ``qd_cport``
      - Coherent requester port (host) and memory-controller port (home), transmit queues, receive queues, the host's
        outstanding table, snoop tracking and error completion
@@ -366,6 +366,14 @@ by identifier, and that lookup behind the completion input and the tag checker's
 push, which also sets the queue's ready flag in the same cycle. A stale completion therefore holds a queue entry for
 a cycle or two, and the transmit latency of completions is unchanged.
 
+The port closes its own request port in low power. While ``lsm_cp_closed`` is high it holds ``rq_req_ready`` and
+``mc_snp_ready`` low and hides ``rq_req_valid`` and ``mc_snp_valid`` from the host and home sides, so nothing is
+taken. The freed and free receive entries of each coherent pool (``cp_crd_free``, ``cp_crd_avail``), the overflow
+flag and the idle flag leave flops. The idle flag is high when no request or snoop of the die waits for its answer,
+the four transmit queues are empty, every coherent pool of the role is at its full size and no coherent output port
+shows a message. The home's request pair toward the tag checker (``mc_req_valid``, ``mc_req``) is not registered,
+because the receive latency at the home is counted to ``mc_req``.
+
 AXI bridge
 ----------
 
@@ -454,6 +462,13 @@ makes progress. The walker and splitter send nothing for the old bursts, so no s
 The manager counts its outstanding reads and writes. After a link reset it flushes its A_REQ and A_WD receive queues,
 finishes the transactions it holds, drops their responses and issues nothing new until both counts reach zero.
 
+While ``lsm_ax_closed`` is high the bridge holds ``s_axi_awready`` and ``s_axi_arready`` low and hides AW and AR
+from its subordinate side. W beats of bursts already taken keep flowing, so a drain can finish. The freed and free
+entries of the four AXI pools, the overflow flag and the idle flag leave flops. The idle flag is high when neither
+burst table has an open burst, the three transmit queues are empty, every AXI pool holds its 128 entries free and
+no AXI output (``s_axi_bvalid``, ``s_axi_rvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``) is
+high.
+
 Stream unit
 -----------
 
@@ -462,8 +477,13 @@ cycle. The receive queue holds 256 lines, and its head drives ``st_out`` directl
 last beat pushed into the receive queue ended a packet. When a link reset leaves a packet open, the first beat pushed
 after it carries a cut flag, and the output sends the abort beat in front of that beat. If the queue runs empty
 before any beat follows, the abort beat is sent at once. Because the mark travels in the queue, every cut packet is
-ended, however many link resets come while the output is stalled. On the input side, a link reset in the middle of a
-packet sets a flag that drops the input beats up to the packet's last beat.
+ended, however many link resets come while the output is stalled. An abort taken for an older cut at the queue head
+leaves a newer pending cut in place for the beat pushed in the same cycle. On the input side, a link reset in the
+middle of a packet sets a flag that drops the input beats up to the packet's last beat.
+
+While ``lsm_st_closed`` is high the unit holds ``st_in_ready`` low and takes no beat. Its freed and free receive
+entries leave flops, and so does its idle flag (``st_lsm_idle``), which is high when the transmit queue and the
+receive queue are empty and ``st_out_valid`` is low.
 
 Link layer
 ----------
@@ -471,6 +491,44 @@ Link layer
 The link states, the resynchronization round, retrain and link reset are described in ``doc/link_states.rst``, and
 the replay, ack and resynchronization rules in ``doc/link.rst``. Both were checked against the Murphi model in
 ``dv/model``, which ``make model`` runs.
+
+``qd_lsm`` forms the quiet flag of low power and the flag of a request waiting at a closed port from the ports
+below, and it joins the overflow flags of the port units with its own credit overflow. Every flag from another
+unit leaves a flop there, except the tag checker's request valid flags, which are a gate after its slot flops.
+
+.. list-table:: Low-power and overflow ports of ``qd_lsm``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``cp_lsm_idle``, ``ax_lsm_idle``, ``st_lsm_idle``
+     - In
+     - Registered idle flags of the coherent port, the AXI bridge and the stream unit
+   * - ``rp_lsm_acked``
+     - In
+     - Every flit in the replay buffer is acknowledged
+   * - ``crd_lsm_ret_pending``
+     - In
+     - The credit unit owes returns to the peer (the packer's ``crd_pk_ret_pending``)
+   * - ``tx_lsm_req_valid``
+     - In
+     - The tag checker's ``mc_req_valid``
+   * - ``cp_lsm_overflow``, ``ax_lsm_overflow``, ``st_lsm_overflow``
+     - In
+     - Registered receive queue overflow flags, fatal like a credit overflow
+   * - ``rq_req_valid``, ``mc_snp_valid``, ``s_axi_awvalid``, ``s_axi_arvalid``, ``st_in_valid``
+     - In
+     - Request pins. The coherent pin of the die's role, or any of the others, is a request waiting at a port
+   * - ``lsm_cp_closed``
+     - Out
+     - Registered. High in the drain and in low power, and the port units close their request ports with it
+
+The die is quiet when the three idle flags and ``rp_lsm_acked`` are high, ``crd_lsm_ret_pending`` is low and the
+tag checker shows no request. The idle flags leave
+their units a register after the receive queues' counts, and a committed flit can reach those counts a cycle after
+the receive sequence number moves, so the drain pairs its quiet flag with the sequence number of two cycles
+earlier (``doc/link_states.rst``, Low power).
 
 Credit pools
 ------------
@@ -518,6 +576,15 @@ messages a cycle, so a corrupted flit in either direction does not stall the sen
 
 A partly received line holds its entry. The unpacker reports it, and the credit unit leaves it out of the count it
 advertises in CRD_INIT, because the peer already spent the credit for it when it sent the line's header.
+
+The port units register the entries they free in a cycle and the free entries of each pool before these reach the
+credit unit (``cp_crd_free``, ``cp_crd_avail`` from ``qd_cport``, ``ax_crd_*`` from ``qd_axib`` and ``st_crd_*``
+from ``qd_strm``, each pool wired from the unit that holds its queue). Both take the same cycle, so at the CRD_INIT
+snapshot the free count leaves out exactly the entries freed in the cycle before, which the snapshot puts in the
+owed returns. An entry pushed in the cycle before the snapshot would be advertised as free. No push comes then,
+because a die takes the snapshot only after the peer's DRAINED of the round, and the peer sends it only once this
+die has acknowledged every flit that the peer sent. The flag of owed returns (``crd_pk_ret_pending``) is registered from the next
+owed counts, so it equals them with no cycle of delay.
 
 The packer's debit arrives from its register in the cycle after the take, and the credit unit applies it in that
 cycle, so the take never reaches the credit adder. The stored count does not include that pending debit yet. The
@@ -855,7 +922,8 @@ own copy of the lookup pipeline, its own directory, mask and data arrays, and it
 lookups a cycle go ahead when they fall in different banks, or when they name the same tag line, in which case they
 share one pass through the pipeline. A lookup that does not finish in the pipeline waits in a table of 128
 entries (``TAG_TICKETS``), indexed by ticket. A check or fetch that waits for its line's fill is accepted and later
-answered from the fill, and a lookup that waits for a resource goes through the pipeline again.
+answered from the fill, and a lookup that waits for a resource goes through the pipeline again. The cache takes
+the role and, on the host, ignores range operations and holds the tag-line port idle.
 
 Arrays
 ^^^^^^

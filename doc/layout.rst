@@ -199,8 +199,7 @@ The run reads these:
 - the routed netlist (``6_final.v``) and the extracted parasitics (``6_final.spef``) of each unit, from the
   results folder of its flow,
 - a netlist of the top level, synthesized from ``rtl/qd.f`` and ``syn/qd_top.sdc`` with the units as black boxes.
-  It holds the top level's own logic: the reset synchronizer, the strap register, the port gates and the quiet
-  logic.
+  It holds the top level's own logic, the reset synchronizer and the strap register.
 
 Before timing, ``pnr/sta_top.py`` checks that the top level holds one instance of each unit, and that the ports of
 each instance match those of the routed netlist by name and width, bit for bit. A parameter that the top level
@@ -743,7 +742,7 @@ the flow's results of ``qd_tagc`` take about 10 GB of disk.
 Known issues
 ------------
 
-- The top level's own logic (the reset synchronizer, the strap register and the port gates) is in no unit's layout,
+- The top level's own logic (the reset synchronizer and the strap register) is in no unit's layout,
   and the whole design was not laid out. It is in the netlist of ``make gls`` and ``make xcheck``, and ``make sta``
   times it without wires.
 - ``make pnr`` fails: ``qd_cport``, ``qd_axib`` and ``qd_strm`` miss setup on their head outputs by up to 275.9 ps

@@ -159,9 +159,12 @@ answers the host's request by the rule above and withdraws its own. A die that t
 its port abandons at once.
 
 A die is quiet when its replay buffer is empty, no credit return is owed, no transmit queue holds a message, every
-receive pool is free, no output port holds a message and no request or snoop of its own waits for an answer
-(``cp_lsm_idle``). Whenever a draining die has been quiet for a cycle with a receive sequence number it has not yet
-reported, it sends DRAINED with that number (its next expected sequence number). It enters low power when it is
+receive pool is free, no output port holds a message and no request or snoop of its own waits for an answer. The
+coherent port, the AXI bridge and the stream unit each report their part in a registered idle flag
+(``cp_lsm_idle``, ``ax_lsm_idle``, ``st_lsm_idle``). Whenever a draining die has been quiet with a receive
+sequence number it has not yet reported, it sends DRAINED with that number. The number is the next expected
+sequence number of two cycles before the quiet flag, because the idle flags show the receive queues a cycle late
+and a flit's messages can reach the queues a cycle after the number moves. The die enters low power when it is
 still quiet, its last DRAINED carries its current next expected number, and the peer's last DRAINED carries this
 die's next transmit sequence number. The peer's DRAINED then shows that the peer was quiet after it had accepted
 every flit of this die, so neither die can be given new work again, and the die's own DRAINED shows the same to the
@@ -274,8 +277,9 @@ Outputs to other units
      - Framed receive half, registered
    * - ``lsm_rp_active``, ``lsm_cp_active``
      - High in the active state and in the low-power drain
-   * - ``lsm_top_closed``
-     - High in the low-power drain and in low power; the top level gates the request ports with it
+   * - ``lsm_cp_closed``
+     - High in the low-power drain and in low power. The coherent port, the AXI bridge and the stream unit close
+       their request ports with it
    * - ``lsm_rp_sync_valid``, ``lsm_rp_sync_seq``
      - One pulse a round with the peer's next expected sequence number
    * - ``lsm_rp_ack_hold``

@@ -112,29 +112,48 @@ the default budget.
      - ``pk_crd_ret_taken``
      - The plan cycle's decision to send a flit, which the credit unit only uses to select between the returns
        prepared for both outcomes
-   * - ``qd_crd``
-     - ``crd_pk_ret_pending``
-     - A reduction of the owed counts
    * - ``qd_cport``
-     - ``cp_crd_free``, ``cp_crd_avail``, ``cp_lsm_idle``, ``cp_lsm_overflow``, ``mc_req_valid``, ``mc_req``,
-       ``mc_cmp_ready``, ``mc_rdat_ready``
-     - Sums and gates of queue state, and the home's request pair and readies toward the tag checker. A register
-       would add a cycle to the home's request path
-   * - ``qd_axib``
-     - ``ax_crd_free``, ``ax_lsm_idle``, ``ax_lsm_overflow``
-     - Sums and gates of queue state
-   * - ``qd_strm``
-     - ``st_crd_free``
-     - The freed entries of the receive queue
+     - ``mc_req_valid``, ``mc_req``
+     - The home's request pair toward the tag checker, decoded from the heads of the request and line queues.
+       The receive latency at the home is counted to ``mc_req`` behind the tag checker, and a register here would
+       add a cycle to every request at the home, a checked read included.
+   * - ``qd_cport``
+     - ``mc_cmp_ready``, ``mc_rdat_ready``
+     - The transmit queues' registered ready flags toward the tag checker, gated by the role
+   * - ``qd_tagx``
+     - ``mc_req_valid`` to ``qd_lsm``
+     - The two request slots' valid flags joined by a gate. The link state machine counts them in its quiet flag
+       through a 16-cycle run, so their timing does not matter there.
 
 ``rp_pk_plan_s1`` and ``rp_cc_half1_s3`` leave the flit phase flop, which also selects the halves, and they reached
 their ports 206 ps after its clock at WC, so they keep the default budget too. Synthesis merges a copy of the flop
 with it. ``rp_pk_grant_s1`` is a registered grant gated by the link state machine's active and flush flags, and it
 keeps the default budget as well.
 
-The top level also joins unit outputs by gates of its own: the freed and free entries of the receive queues, the
-overflow flags, the quiet flag of low power, and the range operation with the role. Their inputs keep the default
-budget.
+The top level holds no gate on a path between units. It keeps the reset synchronizer and the strap register, and
+every other signal that it passes is a wire. The gates that it held moved into the units that read them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gate
+     - Now in
+   * - Freed and free entries of the receive queues, joined by pool
+     - Each pool is wired from the unit that holds its queue, and the port units register their sums
+   * - Overflow flags of the port units
+     - ``qd_lsm``, which joins the registered flags of the three port units
+   * - Quiet flag of low power, with the idle outputs and the full receive pools
+     - ``qd_lsm`` joins the registered idle flags of the port units, the replay unit's acknowledged flag, the
+       credit unit's pending-return flag and the tag checker's request valid flags
+   * - Request port closing with ``lsm_cp_closed``
+     - ``qd_cport``, ``qd_axib`` and ``qd_strm``, which take the pins and the closed flag
+   * - Requests waiting at closed ports
+     - ``qd_lsm``, which takes the request pins and the role
+   * - Range operation and tag-line port with the role
+     - ``qd_tagc``, which takes the role
+
+The port units register their freed and free entries in the same cycle, so the credit unit's CRD_INIT snapshot
+sees both a cycle late and counts every entry once (Design, Credit pools).
 
 Results
 -------
