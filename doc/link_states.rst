@@ -161,10 +161,12 @@ its port abandons at once.
 A die is quiet when its replay buffer is empty, no credit return is owed, no transmit queue holds a message, every
 receive pool is free, no output port holds a message and no request or snoop of its own waits for an answer. The
 coherent port, the AXI bridge and the stream unit each report their part in a registered idle flag
-(``cp_lsm_idle``, ``ax_lsm_idle``, ``st_lsm_idle``). Whenever a draining die has been quiet with a receive
-sequence number it has not yet reported, it sends DRAINED with that number. The number is the next expected
-sequence number of two cycles before the quiet flag, because the idle flags show the receive queues a cycle late
-and a flit's messages can reach the queues a cycle after the number moves. The die enters low power when it is
+(``cp_lsm_idle``, ``ax_lsm_idle``, ``st_lsm_idle``). A die counts its quiet cycles again from the start of a
+drain, because the last request that a port can take before it closes reaches the idle flags in the drain's first
+cycle. Whenever a draining die has been quiet with a receive sequence number it has not yet reported, it sends
+DRAINED with that number. The number is the next expected sequence number of two cycles before the quiet flag,
+because the idle flags show the receive queues a cycle late and a flit's messages can reach the queues a cycle
+after the number moves. The die enters low power when it is
 still quiet, its last DRAINED carries its current next expected number, and the peer's last DRAINED carries this
 die's next transmit sequence number. The peer's DRAINED then shows that the peer was quiet after it had accepted
 every flit of this die, so neither die can be given new work again, and the die's own DRAINED shows the same to the

@@ -257,14 +257,16 @@ module qd_lsm_lp
       drained_sent_q <= 1'b0;
       peer_drained_q <= 1'b0;
     end else begin
-      // Count quiet cycles in a row. A message the packer took just before the count began reaches the
-      // replay buffer within a few flit periods, so sixteen cycles make the quiet state exact.
-      if (!die_quiet) begin
+      // Count quiet cycles in a row, again from the start of a drain. A message the packer took just before
+      // the count began reaches the replay buffer within a few flit periods, and the last request that a port
+      // can take before it closes reaches the registered idle flags in the drain's first cycle, so sixteen
+      // cycles make the quiet state exact.
+      if (!die_quiet || lp_go_drain) begin
         quiet_run_q <= '0;
       end else if (quiet_run_q != QUIET_DONE) begin
         quiet_run_q <= quiet_run_q + 1'b1;
       end
-      quiet_q <= die_quiet && (quiet_run_q == QUIET_DONE);
+      quiet_q <= die_quiet && (quiet_run_q == QUIET_DONE) && !lp_go_drain;
       if (!draining || leave) begin
         drain_q        <= '0;
         drained_pend_q <= 1'b0;
