@@ -237,6 +237,7 @@ module qd_tagc_chk
 
 endmodule
 
+// The checks see the cache's own side of the role gates, which hold the tag-line port idle on the host
 bind qd_tagc qd_tagc_chk u_qd_tagc_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -247,17 +248,17 @@ bind qd_tagc qd_tagc_chk u_qd_tagc_chk (
     .tc_tx_acc       (tc_tx_acc),
     .tc_tx_done_valid(tc_tx_done_valid),
     .tc_tx_done      (tc_tx_done),
-    .flt_tc_rop_valid(flt_tc_rop_valid),
+    .flt_tc_rop_valid(rop_valid),
     .tc_flt_rop_busy (tc_flt_rop_busy),
     .tc_flt_evt      (tc_flt_evt),
-    .tl_req_valid    (tl_req_valid),
-    .tl_req_ready    (tl_req_ready),
+    .tl_req_valid    (wb_req_valid),
+    .tl_req_ready    (tl_req_ready && home),
     .tl_req_write    (tl_req_write),
     .tl_req_addr     (tl_req_addr),
     .tl_req_data     (tl_req_data),
-    .tl_rdata_ready  (tl_rdata_ready),
-    .tl_wrsp_valid   (tl_wrsp_valid),
-    .tl_wrsp_ready   (tl_wrsp_ready),
+    .tl_rdata_ready  (wb_rdata_ready),
+    .tl_wrsp_valid   (tl_wrsp_valid && home),
+    .tl_wrsp_ready   (wb_wrsp_ready),
     .mshr_valid      (u_mshr.valid_q),
     .mshr_tline      (u_mshr.tline_q),
     .mshr_way        (u_mshr.way_q),

@@ -88,7 +88,11 @@ module qd_top_chk
     input logic                  apb_penable,
     input logic                  apb_pready,
     input logic                  apb_pslverr,
-    input logic                  irq
+    input logic                  irq,
+
+    // Internal nets of the top level
+    input logic                  lsm_crd_snap,
+    input logic [POOLS-1:0][1:0] up_rx_valid
 );
 
   localparam int unsigned START_EDGES = 4;
@@ -173,6 +177,12 @@ module qd_top_chk
   retrain_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     phy_retrain_req && !phy_retrain_ack |=> phy_retrain_req);
+
+  // The port units register their free entries, so the CRD_INIT snapshot counts the queues of the cycle before.
+  // No receive queue push may fall in that cycle or in the snapshot's own.
+  snap_no_push_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lsm_crd_snap |-> (up_rx_valid == '0) && ($past(up_rx_valid) == '0));
 
   // Registers without wait states
   apb_ready_a :
