@@ -1359,6 +1359,14 @@ void Bench::overflow_test() {
   top_->clk = 1;
   top_->eval();
   now_++;
+
+  // The overflow flag leaves a second register, so it shows two cycles after the push
+  drive();
+  eval_low();
+  t_.check(!top_->h_cp_lsm_overflow, "overflow shown one cycle after the push");
+  top_->clk = 1;
+  top_->eval();
+  now_++;
   drive();
   eval_low();
   t_.check(top_->h_cp_lsm_overflow, "no overflow after a push into a pool the host does not take");
@@ -1366,8 +1374,8 @@ void Bench::overflow_test() {
   top_->eval();
   now_++;
 
-  // The home advertises 64 response entries
-  for (int n = 0; n < 66; n++) {
+  // The home advertises 64 response entries, and the flag shows two cycles after the answer that overflows
+  for (int n = 0; n < 67; n++) {
     drive();
     top_->m_mc_srsp_ready = 0;
     srsp_ready_ = false;
@@ -1379,7 +1387,7 @@ void Bench::overflow_test() {
     eval_low();
     t_.cycle = now_;
     bool over = top_->m_cp_lsm_overflow;
-    if (n <= 64) {
+    if (n <= 65) {
       t_.check(!over, "home overflow after %d answers", n);
     } else {
       t_.check(over, "no home overflow after %d answers", n);
