@@ -376,7 +376,8 @@ ends with a line of passed and failed scenarios and stops with an error when a s
 
 The stand-ins never report a quiet die, so the testbench does not reach the low-power states. The drain, the
 abandon cases and the wake are tested at the top level (``lp_entry_exit``, ``lp_both``, ``lp_peer_streams``,
-``lp_port_at_drain_end``, ``lp_drain_faults``, ``lp_reset`` and ``lp_wake_one_sided`` in ``dv/top``).
+``lp_port_at_drain_end``, ``lp_port_at_drain_start``, ``lp_drain_faults``, ``lp_reset`` and ``lp_wake_one_sided`` in
+``dv/top``).
 
 The testbench checks every received half against the sender's numbering, every load against the peer's snapshot,
 every SEQ_SYNC hand-over against the message that carried it, the CRD_INIT and CRD_DONE of the round at every

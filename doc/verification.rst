@@ -101,8 +101,8 @@ The table names the top-level tests of ``dv/top`` (``name:seed`` in its ``Makefi
    * - A transfer at each port in the first cycle after each reset
      - ``first_cycle``, ``axi_first_cycle``, ``axi_first_cycle_out``, ``tag_first_cycle``
    * - Low power entry, drain and wake, with coherent, AXI and stream traffic outstanding
-     - ``lp_entry_exit``, ``lp_both``, ``lp_peer_streams``, ``lp_port_at_drain_end``, ``lp_drain_faults``,
-       ``lp_wake_one_sided``, ``lp_axi``
+     - ``lp_entry_exit``, ``lp_both``, ``lp_peer_streams``, ``lp_port_at_drain_end``, ``lp_port_at_drain_start``,
+       ``lp_drain_faults``, ``lp_wake_one_sided``, ``lp_axi``
    * - Sideband at its stated latency and rate limits
      - ``retrain_slow_sideband``, ``late_seq_sync``, ``resync_sideband_limits``, ``resync_sideband_limits_x8``
    * - Replay-buffer SECDED, corrected and uncorrectable

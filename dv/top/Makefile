@@ -25,7 +25,7 @@ TESTS ?= link_up:1 link_up_skew_host:2 link_up_skew_home:3 directed_coherent:1 \
   fatal_encoding:67 fatal_credit:68 fatal_retrain:69 fatal_retrain_oneway:70 fatal_peer:71 r1_straddle:72 \
   r2_snoop_unknown:73 r4_skew_host:74 r4_skew_home:75 late_seq_sync:76 degrade_retrain_credits:77 \
   degrade_retrain_in_resync:78 rb_corrected:79 rb_uncorrectable:80 lp_entry_exit:81 lp_both:82 lp_peer_streams:83 \
-  lp_port_at_drain_end:84 lp_drain_faults:85 lp_reset:86 lp_wake_one_sided:87 resync_sideband_limits:88 resync_sideband_limits_x8:89 \
+  lp_port_at_drain_end:84 lp_port_at_drain_start:133 lp_drain_faults:85 lp_reset:86 lp_wake_one_sided:87 resync_sideband_limits:88 resync_sideband_limits_x8:89 \
   axi_directed:1 axi_random:81 axi_random:82 axi_random_stall:83 axi_ids:84 stream_directed:1 stream_random:85 \
   axi_mixed:86 axi_mixed_errors:87 axi_link_reset:88 axi_reset_host:89 axi_reset_home:90 axi_first_cycle:1 \
   stream_reset:91 axi_burst_edges:92 axi_degrade:93 lp_axi:94 axi_reset_reopen:95 \

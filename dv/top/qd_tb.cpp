@@ -419,6 +419,8 @@ int main(int argc, char** argv) {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_lp_peer_streams(b, o); });
   } else if (a.test == "lp_port_at_drain_end") {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_lp_port_at_drain_end(b, o); });
+  } else if (a.test == "lp_port_at_drain_start") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_lp_port_at_drain_start(b, o); });
   } else if (a.test == "lp_drain_faults") {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_lp_drain_faults(b, o); });
   } else if (a.test == "lp_reset") {

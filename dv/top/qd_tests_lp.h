@@ -270,6 +270,59 @@ inline void test_lp_port_at_drain_end(Bench& b, const TestOptions& o) {
   b.drain();
 }
 
+// A request offered around the cycle in which the host's ports close for a drain. A request taken just before
+// the ports close reaches the host's idle flags a cycle into the drain, and the drain must still wait for it.
+inline void test_lp_port_at_drain_start(Bench& b, const TestOptions& o) {
+  b.phy.cfg.sb_ready_rate = 1.0;
+  if (!power_on(b, o)) return;
+  set_backpressure(b, 1.0);
+  b.run(200);
+
+  // Measure the cycles from the request's register write to the closing of the host's request port, which is
+  // otherwise always ready here
+  reg_write(b, HOST, QD_REG_LP_CTRL, QD_LP_CTRL_REQUEST);
+  uint64_t written = b.now;
+  if (!b.run_until([&] { return !b.io[HOST].rq_req.ready; }, 20000, "the host's request port to close")) return;
+  uint64_t span = b.now - written;
+  b.say("the host closed its request port %llu cycles after the request was written", (unsigned long long)span);
+  if (!wait_low_power(b) || !wake(b, 1)) return;
+
+  int before = 0, abandoned = 0, woken = 0;
+  for (int offset = -8; offset <= 4; ++offset) {
+    b.run(300);
+    reg_write(b, HOST, QD_REG_LP_CTRL, QD_LP_CTRL_REQUEST);
+    b.run(uint64_t(int64_t(span) + offset));
+    Req r;
+    r.op = REQ_RD_UNIQUE;
+    r.laddr = 0x7e0000 + uint64_t(offset + 10);
+    r.gmask = 0xf;
+    b.host.issue(r);
+    uint64_t done = b.completed;
+    if (!b.run_until([&] { return b.completed > done && b.host.idle() && b.mc.idle(); }, 20000,
+                     "the request offered at the start of the drain to complete"))
+      return;
+    b.run(300);
+    unsigned result = lp_result(b, HOST);
+    b.say("offset %d: the request completed, host result %s", offset, lp_result_name(result));
+    if (result == QD_LP_ENTERED) {
+      ++before;
+      if (!wait_low_power(b) || !wake(b, 1)) return;
+    } else if (result == QD_LP_PORT) {
+      ++abandoned;
+    } else if (result == QD_LP_WOKEN) {
+      ++woken;
+    } else {
+      b.fail("offset %d: host low-power result %s, expected entered, port request or woken", offset,
+             lp_result_name(result));
+    }
+    if (!b.run_until([&] { return b.both_active(); }, 20000, "both links active")) return;
+  }
+  b.say("requests taken before the ports closed %d times, drains abandoned by the request %d times, low power "
+        "woken by it %d times", before, abandoned, woken);
+  if (before == 0 || abandoned == 0) b.fail("the offsets did not reach both sides of the closing of the ports");
+  b.drain();
+}
+
 // A drain timeout, a retrain and a link reset while the dies drain
 inline void test_lp_drain_faults(Bench& b, const TestOptions& o) {
   if (!power_on(b, o)) return;
