@@ -41,6 +41,7 @@ bind qd_rqueue qd_rqueue_order_chk #(
     .flush    (flush),
     .in_valid (in_valid),
     .in_data  (in_data),
+    .in_commit(in_commit),
     .out_valid(out_valid),
     .out_data (out_data),
     .out_pop  (out_pop),

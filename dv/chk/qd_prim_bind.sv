@@ -38,6 +38,7 @@ bind qd_rqueue qd_rqueue_chk #(
     .rst_n    (rst_n),
     .flush    (flush),
     .in_valid (in_valid),
+    .in_commit(in_commit),
     .out_valid(out_valid),
     .out_data (out_data),
     .out_pop  (out_pop),

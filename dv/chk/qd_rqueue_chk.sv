@@ -9,6 +9,7 @@ module qd_rqueue_chk #(
     input logic                          rst_n,
     input logic                          flush,
     input logic [        1:0]            in_valid,
+    input logic                          in_commit,
     input logic [        1:0]            out_valid,
     input logic [        1:0][WIDTH-1:0] out_data,
     input logic [        1:0]            out_pop,
@@ -18,11 +19,14 @@ module qd_rqueue_chk #(
 
   // A test that overflows the queue on purpose runs with +qd_rqueue_overflow_ok
   logic overflow_ok;
-  localparam logic [COUNT_W-1:0] COUNT_ONE = COUNT_W'(1);
 
   logic armed;
   logic [1:0] accepted;
-  logic [COUNT_W+1:0] free_next;
+  logic [1:0] accepted_q;
+  logic dropped_q;
+  logic step_ok_q;
+  logic [COUNT_W+1:0] free_next_q;
+  logic [COUNT_W+1:0] free_expected;
 
   initial overflow_ok = $test$plusargs("qd_rqueue_overflow_ok");
 
@@ -30,10 +34,28 @@ module qd_rqueue_chk #(
   initial armed = 1'b0;
   always @(posedge clk) armed <= 1'b1;
 
+  // Writes take the rows that the free count shows, lane 0 first
   assign accepted[0] = in_valid[0] && (free != '0);
-  assign accepted[1] = in_valid[1] && accepted[0] && (free > COUNT_ONE);
-  assign free_next = (COUNT_W + 2)'(free) - (COUNT_W + 2)'(accepted[0]) -
-      (COUNT_W + 2)'(accepted[1]) + (COUNT_W + 2)'(out_pop[0]) + (COUNT_W + 2)'(out_pop[1]);
+  assign accepted[1] = in_valid[1] && accepted[0] && (free > COUNT_W'(1));
+
+  // Remember last cycle's writes, which this cycle's commit counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted_q  <= '0;
+      dropped_q   <= 1'b0;
+      step_ok_q   <= 1'b0;
+      free_next_q <= '0;
+    end else begin
+      accepted_q <= flush ? 2'b00 : accepted;
+      dropped_q <= !flush && ((in_valid & ~accepted) != '0);
+      step_ok_q <= !flush;
+      free_next_q <= (COUNT_W + 2)'(free) + (COUNT_W + 2)'(out_pop[0]) + (COUNT_W + 2)'(out_pop[1]);
+    end
+  end
+
+  // The free count takes this cycle's commit off
+  assign free_expected = free_next_q - (in_commit ? ((COUNT_W + 2)'(accepted_q[0]) +
+      (COUNT_W + 2)'(accepted_q[1])) : '0);
 
   // Closed while in reset
   a_reset_closed :
@@ -52,10 +74,10 @@ module qd_rqueue_chk #(
   a_out_lanes :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid[1] |-> out_valid[0]);
 
-  // Credits: the sender never pushes without room
-  a_push_room :
+  // Credits: a committed write always found its row
+  a_commit_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !flush && !overflow_ok |-> accepted == in_valid);
+      in_commit && !flush && !overflow_ok |-> !dropped_q);
 
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !overflow || overflow_ok);
@@ -65,9 +87,8 @@ module qd_rqueue_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) free <= COUNT_W'(DEPTH));
 
   a_free_step :
-  assert property (@(posedge clk) disable iff (!rst_n) !flush |=> (COUNT_W + 2)'(free) == $past(
-      free_next
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_ok_q |-> (COUNT_W + 2)'(free) == free_expected);
 
   a_flush_empties :
   assert property (@(posedge clk) disable iff (!rst_n)

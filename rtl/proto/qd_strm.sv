@@ -176,6 +176,7 @@ module qd_strm
       .flush    (1'b0),
       .in_valid (up_st_valid),
       .in_data  (rxq_in_data),
+      .in_commit(1'b1),
       .out_valid(rxq_out_valid),
       .out_data (rxq_out_data),
       .out_pop  ({1'b0, rxq_pop}),

@@ -324,6 +324,7 @@ module qd_tagx_rdat
       .flush    (1'b0),
       .in_valid (push),
       .in_data  (push_data),
+      .in_commit(1'b1),
       .out_valid(queue_valid),
       .out_data (queue_raw),
       .out_pop  (pop),
