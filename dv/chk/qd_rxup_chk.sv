@@ -11,6 +11,7 @@ module qd_rxup_chk
     input logic                  rp_up_accept_r3,
     input logic                  lsm_up_flush,
     input logic [POOLS-1:0][1:0] up_rx_valid,
+    input logic [POOLS-1:0][1:0] up_rx_commit,
     input logic                  up_crd_ret_valid,
     input logic [POOLS-1:0]      up_crd_partial,
     input logic                  up_lsm_bad_encoding,
@@ -42,17 +43,16 @@ module qd_rxup_chk
     end
   end
 
-  // Count line pushes of one flit
+  // Count the lines that one flit commits
   always_comb begin
     lines_r3 = '0;
     lines_r4 = '0;
     for (int unsigned p = 0; p < POOLS; p++) begin
       if (LINE_POOLS[p]) begin
-        if (take_r3) begin
-          lines_r3 = lines_r3 + 4'(up_rx_valid[p][0]) + 4'(up_rx_valid[p][1]);
-        end
         if (take_r4) begin
-          lines_r4 = lines_r4 + 4'(up_rx_valid[p][0]) + 4'(up_rx_valid[p][1]);
+          lines_r3 = lines_r3 + 4'(up_rx_commit[p][0]) + 4'(up_rx_commit[p][1]);
+        end else begin
+          lines_r4 = lines_r4 + 4'(up_rx_commit[p][0]) + 4'(up_rx_commit[p][1]);
         end
       end
     end
@@ -79,33 +79,45 @@ module qd_rxup_chk
   commit_spacing_a :
   assert property (@(posedge clk) disable iff (!rst_n) take_r3 |-> !take_r4);
 
-  // Lane 1 only with lane 0, and pushes only in the two commit cycles
+  // Lane 1 only with lane 0, writes only for a decoded flit or in the second cycle of an accepted one, and a
+  // commit only of the whole pair written in the cycle before, after an accept
   generate
     for (genvar p = 0; p < POOLS; p++) begin : g_pool
       lane_order_a :
       assert property (@(posedge clk) disable iff (!rst_n) up_rx_valid[p][1] |-> up_rx_valid[p][0]);
+
+      commit_whole_pair_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        up_rx_commit[p] != '0 |-> up_rx_commit[p] == $past(
+          up_rx_valid[p]
+      ));
     end
   endgenerate
 
-  push_in_commit_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (|up_rx_valid) |-> take_r3 || take_r4);
+  write_in_window_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (|up_rx_valid) |-> flit_valid_r3 || take_r4);
+
+  commit_after_accept_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (|up_rx_commit) |-> $past(
+      take_r3 || take_r4
+  ));
 
   // A flit completes at most three lines
   lines_per_flit_a :
-  assert property (@(posedge clk) disable iff (!rst_n) take_r3 |=> lines_r4 + $past(
+  assert property (@(posedge clk) disable iff (!rst_n) take_r4 |=> lines_r4 + $past(
       lines_r3
   ) <= 4'd3);
 
   // A bad flit commits nothing, and nothing commits until the flush
   bad_commits_nothing_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    up_lsm_bad_encoding |-> !(|up_rx_valid) && !up_crd_ret_valid ##1 !(|up_rx_valid));
+    up_lsm_bad_encoding |-> !(|up_rx_commit) && !up_crd_ret_valid ##1 !(|up_rx_commit));
 
   hold_until_flush_a :
   assert property (@(posedge clk) disable iff (!rst_n) bad_hold && !lsm_up_flush |-> !take_r3);
 
   credit_with_commit_a :
-  assert property (@(posedge clk) disable iff (!rst_n) up_crd_ret_valid |-> rp_up_accept_r3);
+  assert property (@(posedge clk) disable iff (!rst_n) up_crd_ret_valid |-> $past(rp_up_accept_r3));
 
   // At most one line is partly received, always of a line pool
   partial_onehot_a :
@@ -127,14 +139,14 @@ module qd_rxup_chk
   // Outputs are known out of reset
   known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {up_rx_valid, up_crd_ret_valid, up_crd_partial, up_lsm_bad_encoding}
+      {up_rx_valid, up_rx_commit, up_crd_ret_valid, up_crd_partial, up_lsm_bad_encoding}
   ));
 
   // Coverage
   straddle_c :
   cover property (@(posedge clk) disable iff (!rst_n) take_r3 && pend_cont == 3'd4);
   three_lines_c :
-  cover property (@(posedge clk) disable iff (!rst_n) take_r3 ##1 lines_r4 + $past(
+  cover property (@(posedge clk) disable iff (!rst_n) take_r4 ##1 lines_r4 + $past(
       lines_r3
   ) == 4'd3);
   bad_c :
@@ -151,6 +163,7 @@ bind qd_rxup qd_rxup_chk u_qd_rxup_chk (
     .rp_up_accept_r3    (rp_up_accept_r3),
     .lsm_up_flush       (lsm_up_flush),
     .up_rx_valid        (up_rx_valid),
+    .up_rx_commit       (up_rx_commit),
     .up_crd_ret_valid   (up_crd_ret_valid),
     .up_crd_partial     (up_crd_partial),
     .up_lsm_bad_encoding(up_lsm_bad_encoding),

@@ -15,6 +15,7 @@ module qd_rxup
     input  logic                              lsm_up_flush,
     output logic      [ POOLS-1:0][      1:0] up_rx_valid,
     output qd_rxent_t [ POOLS-1:0][      1:0] up_rx_ent,
+    output logic      [ POOLS-1:0][      1:0] up_rx_commit,
     output logic                              up_crd_ret_valid,
     output logic      [ POOLS-1:0][RET_W-1:0] up_crd_ret,
     output logic      [ POOLS-1:0]            up_crd_partial,
@@ -405,19 +406,35 @@ module qd_rxup
     end
   end
 
-  // Commit in r3 and r4
+  // Decide the flit in r3
 
   logic commit_r3;
   logic take_r3;
   logic take_r4;
   logic bad_hold;
+  logic bad_r4;
+
+  // Keep the credit return valid apart from take_r4, which drives the entry selects, so that the port leaves a
+  // flop of its own
+  (* keep *)logic crd_ret_r4;
 
   assign commit_r3 = flit_valid_r3 && rp_up_done_r3 && rp_up_accept_r3 && !lsm_up_flush &&
       !bad_hold;
   assign take_r3 = commit_r3 && !(|err_r3);
 
-  assign up_lsm_bad_encoding = commit_r3 && (|err_r3);
-  assign up_crd_ret_valid = take_r3;
+  // Report the decision from registers in r4
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bad_r4     <= 1'b0;
+      crd_ret_r4 <= 1'b0;
+    end else begin
+      bad_r4     <= commit_r3 && (|err_r3);
+      crd_ret_r4 <= take_r3;
+    end
+  end
+
+  assign up_lsm_bad_encoding = bad_r4;
+  assign up_crd_ret_valid = crd_ret_r4;
   assign up_crd_ret = crd_r3;
 
   // Commit nothing after a bad flit until the link reset, because the line state no longer
@@ -427,7 +444,7 @@ module qd_rxup
       bad_hold <= 1'b0;
     end else if (lsm_up_flush) begin
       bad_hold <= 1'b0;
-    end else if (up_lsm_bad_encoding) begin
+    end else if (commit_r3 && (|err_r3)) begin
       bad_hold <= 1'b1;
     end
   end
@@ -485,22 +502,50 @@ module qd_rxup
 
   assign up_crd_partial = pend_pool;
 
-  // Send the pending and first new line in r3, the next two in r4
+  // Write the pending and first new line in r3, the next two in r4
   logic [LINE_SLOTS-1:0][GRAN_W-1:0] line_a_gran;
   logic [LINE_SLOTS-1:0][GRAN_W-1:0] line_b_gran;
   logic [   HSLOT_W-1:0]             line_a_head;
   logic [   HSLOT_W-1:0]             line_b_head;
   logic [     POOLS-1:0]             line_a_hit;
   logic [     POOLS-1:0]             line_b_hit;
-  logic                              take_any;
+  logic [     POOLS-1:0]             line_a_next_r3;
+  logic [     POOLS-1:0]             line_b_next_r3;
 
-  assign take_any    = take_r3 || take_r4;
   assign line_a_gran = take_r4 ? lane_gran_r3[LANE_N1] : lane_gran_r3[LANE_P];
   assign line_b_gran = take_r4 ? lane_gran_r3[LANE_N2] : lane_gran_r3[LANE_N0];
   assign line_a_head = take_r4 ? lane_head_r3[LANE_N1] : lane_head_r3[LANE_P];
   assign line_b_head = take_r4 ? lane_head_r3[LANE_N2] : lane_head_r3[LANE_N0];
-  assign line_a_hit  = take_r4 ? line_third_r3 : line_first_r3;
-  assign line_b_hit  = take_r4 ? line_fourth_r3 : line_second_r3;
+  assign line_a_hit = take_r4 ? line_third_r3 : line_first_r3;
+  assign line_b_hit = take_r4 ? line_fourth_r3 : line_second_r3;
+  assign line_a_next_r3 = pend_exists ? pend_pool : '0;
+  assign line_b_next_r3 = new_complete[0] ? new_pool[0] : '0;
+
+  // Write every decoded flit's first pair ahead of its decision, and the second pair of an accepted flit after
+  // it. The pair written in one cycle commits in the next when the flit was accepted.
+  logic [POOLS-1:0][1:0] write_r3;
+  logic [POOLS-1:0][1:0] write_r4;
+  logic [POOLS-1:0][1:0] write_q;
+  logic [POOLS-1:0][1:0] commit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q  <= '0;
+      commit_q <= '0;
+    end else begin
+      if (flit_valid_r2 && !lsm_up_flush) begin
+        write_q <= write_r3;
+      end else if (take_r3) begin
+        write_q <= write_r4;
+      end else begin
+        write_q <= '0;
+      end
+      commit_q <= (take_r3 || take_r4) ? write_q : '0;
+    end
+  end
+
+  assign up_rx_valid  = write_q;
+  assign up_rx_commit = commit_q;
 
   // Pack a line into a receive entry
   function automatic qd_rxent_t line_ent(logic [LINE_SLOTS-1:0][GRAN_W-1:0] gran,
@@ -525,20 +570,21 @@ module qd_rxup
 
   for (genvar p = 0; p < POOLS; p++) begin : g_pool
     if (!pool_en(qd_pool_e'(p))) begin : g_off
-      assign up_rx_valid[p] = '0;
-      assign up_rx_ent[p]   = '0;
+      assign write_r3[p]  = '0;
+      assign write_r4[p]  = '0;
+      assign up_rx_ent[p] = '0;
     end else if (pool_hdr(qd_pool_e'(p))) begin : g_hdr
       localparam int unsigned HEAD_W = pool_full(qd_pool_e'(p)) ? SLOT_W : HSLOT_W;
       localparam logic HAS_MASK = (p == POOL_C_REQ);
       localparam logic ONES_MASK = (p == POOL_A_REQ);
 
-      logic [MSGS-1:0]             valid_r3;
+      logic [     1:0]             late_valid_r3;
       logic [MSGS-1:0][HEAD_W-1:0] head_r3;
       logic [MSGS-1:0][MASK_W-1:0] mask_r3;
 
       always_ff @(posedge clk) begin
         if (flit_valid_r2) begin
-          valid_r3 <= hdr_valid[p];
+          late_valid_r3 <= hdr_valid[p][3:2];
           for (int unsigned m = 0; m < MSGS; m++) begin
             head_r3[m] <= hdr_head[p][m][HEAD_W-1:0];
           end
@@ -555,9 +601,10 @@ module qd_rxup
         assign mask_r3 = ONES_MASK ? '1 : '0;
       end
 
-      // Send messages 0 and 1 in r3, 2 and 3 in r4
+      // Write messages 0 and 1 in r3, 2 and 3 in r4
       for (genvar l = 0; l < 2; l++) begin : g_lane
-        assign up_rx_valid[p][l] = (take_r3 && valid_r3[l]) || (take_r4 && valid_r3[2+l]);
+        assign write_r3[p][l] = hdr_valid[p][l];
+        assign write_r4[p][l] = late_valid_r3[l];
         assign up_rx_ent[p][l] = take_r4 ? hdr_ent(
             SLOT_W'(head_r3[2+l]), mask_r3[2+l]
         ) : hdr_ent(
@@ -567,8 +614,10 @@ module qd_rxup
     end else begin : g_line
       localparam logic WITH_HEAD = pool_dat(qd_pool_e'(p));
 
-      assign up_rx_valid[p][0] = take_any && (line_a_hit[p] || line_b_hit[p]);
-      assign up_rx_valid[p][1] = take_any && line_a_hit[p] && line_b_hit[p];
+      assign write_r3[p][0] = line_a_next_r3[p] || line_b_next_r3[p];
+      assign write_r3[p][1] = line_a_next_r3[p] && line_b_next_r3[p];
+      assign write_r4[p][0] = line_third_r3[p] || line_fourth_r3[p];
+      assign write_r4[p][1] = line_third_r3[p] && line_fourth_r3[p];
       assign up_rx_ent[p][0] = line_a_hit[p] ? line_ent(
           line_a_gran, line_a_head, WITH_HEAD
       ) : line_ent(
@@ -585,6 +634,8 @@ module qd_rxup
                        hdr_head,
                        new_complete[NEW_LINES-1],
                        line_a_hit,
-                       line_b_hit};
+                       line_b_hit,
+                       line_a_next_r3,
+                       line_b_next_r3};
 
 endmodule

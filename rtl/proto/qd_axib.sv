@@ -99,6 +99,7 @@ module qd_axib
     // Only the AXI pools have queues here, and each keeps the fields its class uses
     input logic      [POOLS-1:0][1:0] up_rx_valid,
     input qd_rxent_t [POOLS-1:0][1:0] up_rx_ent,
+    input logic      [POOLS-1:0][1:0] up_rx_commit,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Credits
@@ -536,7 +537,7 @@ module qd_axib
       .flush    (lsm_ax_link_reset),
       .in_valid (rxq_req_in_valid),
       .in_data  (rxq_req_in_data),
-      .in_commit(1'b1),
+      .in_commit(up_rx_commit[POOL_A_REQ][0]),
       .out_valid(rxq_req_out_valid),
       .out_data (rxq_req_out_data),
       .out_pop  ({1'b0, rxq_req_pop}),
@@ -553,7 +554,7 @@ module qd_axib
       .flush    (lsm_ax_link_reset),
       .in_valid (rxq_wd_in_valid),
       .in_data  (rxq_wd_in_data),
-      .in_commit(1'b1),
+      .in_commit(up_rx_commit[POOL_A_WD][0]),
       .out_valid(rxq_wd_out_valid),
       .out_data (rxq_wd_out_data),
       .out_pop  ({1'b0, rxq_wd_pop}),
@@ -570,7 +571,7 @@ module qd_axib
       .flush    (1'b0),
       .in_valid (up_rx_valid[POOL_A_RSP]),
       .in_data  (rxq_rsp_in_data),
-      .in_commit(1'b1),
+      .in_commit(up_rx_commit[POOL_A_RSP][0]),
       .out_valid(rxq_rsp_out_valid),
       .out_data (rxq_rsp_out_data),
       .out_pop  ({1'b0, rxq_rsp_pop}),
@@ -587,7 +588,7 @@ module qd_axib
       .flush    (1'b0),
       .in_valid (up_rx_valid[POOL_A_DAT]),
       .in_data  (rxq_dat_in_data),
-      .in_commit(1'b1),
+      .in_commit(up_rx_commit[POOL_A_DAT][0]),
       .out_valid(rxq_dat_out_valid),
       .out_data (rxq_dat_out_data),
       .out_pop  ({1'b0, rxq_dat_pop}),

@@ -54,10 +54,11 @@ module qd_cport
     input  logic      [C_SRCS-1:0][1:0] pk_cp_pop,
 
     // Unpacker
-    input logic      [POOLS-1:0][1:0] up_rx_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the coherent pools have queues here, and each keeps the fields its class uses
+    input logic      [POOLS-1:0][1:0] up_rx_valid,
     input qd_rxent_t [POOLS-1:0][1:0] up_rx_ent,
+    input logic      [POOLS-1:0][1:0] up_rx_commit,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Credits
@@ -193,19 +194,28 @@ module qd_cport
   logic         [HDAT_FREE_W-1:0]                    rxq_hdat_free;
   logic                                              rxq_hdat_overflow;
 
-  // Pushes seen by the trackers
-  logic         [            1:0]                    rxq_wreq_in_valid;
+  // Commits seen by the trackers
+  logic         [            1:0]                    rxq_req_commit;
+  logic         [            1:0]                    rxq_line_commit;
+  logic                                              rxq_snp_commit;
+  logic         [            1:0]                    rxq_rsp_commit;
+  logic         [            1:0]                    rxq_hdat_commit;
+  logic         [            1:0]                    rxq_wreq_commit;
+  logic         [            1:0]                    wreq_written_q;
   logic         [      CRD_W-1:0]                    home_req_free;
   logic         [      CRD_W-1:0]                    home_wd_free;
-  logic         [            1:0][        CID_W-1:0] rsp_push_id;
-  logic         [            1:0][        CID_W-1:0] dat_push_id;
-  logic         [            1:0][        SID_W-1:0] rsp_push_sid;
-  logic         [            1:0][        SID_W-1:0] dat_push_sid;
+  logic         [            1:0][        CID_W-1:0] rsp_write_id;
+  logic         [            1:0][        CID_W-1:0] dat_write_id;
+  logic         [            1:0][        SID_W-1:0] rsp_write_sid;
+  logic         [            1:0][        SID_W-1:0] dat_write_sid;
+  logic         [            1:0][        CID_W-1:0] rsp_commit_id_q;
+  logic         [            1:0][        CID_W-1:0] dat_commit_id_q;
+  logic         [            1:0][        SID_W-1:0] rsp_commit_sid_q;
+  logic         [            1:0][        SID_W-1:0] dat_commit_sid_q;
 
   // Overflow
   logic         [      POOLS-1:0]                    pool_taken;
   logic                                              stray_push;
-  logic         [      CRD_W-1:0]                    home_rsp_need;
   logic                                              home_rsp_over;
   logic                                              overflow_q;
 
@@ -265,10 +275,10 @@ module qd_cport
       .rxq_host_snp_data (rxq_snp_out_data[0]),
       .host_rxq_snp_pop  (host_rxq_snp_pop),
       .host_rxq_snp_flush(host_rxq_snp_flush),
-      .up_host_rsp_push  (host ? rxq_rsp_in_valid : 2'b00),
-      .up_host_rsp_id    (rsp_push_id),
-      .up_host_dat_push  (host ? rxq_line_in_valid : 2'b00),
-      .up_host_dat_id    (dat_push_id),
+      .up_host_rsp_push  (host ? rxq_rsp_commit : 2'b00),
+      .up_host_rsp_id    (rsp_commit_id_q),
+      .up_host_dat_push  (host ? rxq_line_commit : 2'b00),
+      .up_host_dat_id    (dat_commit_id_q),
       .host_lsm_idle     (host_idle)
   );
 
@@ -321,13 +331,13 @@ module qd_cport
       .rxq_home_dat_valid(rxq_hdat_out_valid),
       .rxq_home_dat_data (rxq_hdat_out_data),
       .home_rxq_dat_pop  (home_rxq_dat_pop),
-      .up_home_req_push  (rxq_req_in_valid),
-      .up_home_wreq_push (rxq_wreq_in_valid),
-      .up_home_wd_push   (home ? rxq_line_in_valid : 2'b00),
-      .up_home_rsp_push  (home ? rxq_rsp_in_valid : 2'b00),
-      .up_home_rsp_id    (rsp_push_sid),
-      .up_home_dat_push  (rxq_hdat_in_valid),
-      .up_home_dat_id    (dat_push_sid),
+      .up_home_req_push  (rxq_req_commit),
+      .up_home_wreq_push (rxq_wreq_commit),
+      .up_home_wd_push   (home ? rxq_line_commit : 2'b00),
+      .up_home_rsp_push  (home ? rxq_rsp_commit : 2'b00),
+      .up_home_rsp_id    (rsp_commit_sid_q),
+      .up_home_dat_push  (rxq_hdat_commit),
+      .up_home_dat_id    (dat_commit_sid_q),
       .home_lsm_idle     (home_idle)
   );
 
@@ -463,12 +473,18 @@ module qd_cport
     end
   end
 
-  // Route the unpacker's pushes; the line queue holds C_WD at the home and C_DAT at the host
-  assign rxq_req_in_valid  = home ? up_rx_valid[POOL_C_REQ] : 2'b00;
+  // Route the unpacker's writes and commits; the line queue holds C_WD at the home and C_DAT at the host
+  assign rxq_req_in_valid = home ? up_rx_valid[POOL_C_REQ] : 2'b00;
   assign rxq_line_in_valid = home ? up_rx_valid[POOL_C_WD] : up_rx_valid[POOL_C_DAT];
-  assign rxq_snp_in_valid  = host ? up_rx_valid[POOL_C_SNP] : 2'b00;
-  assign rxq_rsp_in_valid  = up_rx_valid[POOL_C_RSP];
+  assign rxq_snp_in_valid = host ? up_rx_valid[POOL_C_SNP] : 2'b00;
+  assign rxq_rsp_in_valid = up_rx_valid[POOL_C_RSP];
   assign rxq_hdat_in_valid = home ? up_rx_valid[POOL_C_DAT] : 2'b00;
+
+  assign rxq_req_commit = home ? up_rx_commit[POOL_C_REQ] : 2'b00;
+  assign rxq_line_commit = home ? up_rx_commit[POOL_C_WD] : up_rx_commit[POOL_C_DAT];
+  assign rxq_snp_commit = host && up_rx_commit[POOL_C_SNP][0];
+  assign rxq_rsp_commit = up_rx_commit[POOL_C_RSP];
+  assign rxq_hdat_commit = home ? up_rx_commit[POOL_C_DAT] : 2'b00;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_push
     /* verilator lint_off UNUSEDSIGNAL */
@@ -489,12 +505,24 @@ module qd_cport
     assign rxq_hdat_in_data[lane].atag = up_rx_ent[POOL_C_DAT][lane].atag;
     assign rxq_hdat_in_data[lane].data = up_rx_ent[POOL_C_DAT][lane].data;
 
-    assign rxq_wreq_in_valid[lane] = rxq_req_in_valid[lane] && req_has_line(rxq_req_in_data[lane]);
-    assign rsp_push_id[lane] = rsp_decode(rxq_rsp_in_data[lane]).id;
-    assign dat_push_id[lane] = rsp_decode(rxq_line_in_data[lane].head).id;
-    assign rsp_push_sid[lane] = rsp_sid(rxq_rsp_in_data[lane]);
-    assign dat_push_sid[lane] = rsp_sid(rxq_hdat_in_data[lane].head);
+    assign rsp_write_id[lane] = rsp_decode(rxq_rsp_in_data[lane]).id;
+    assign dat_write_id[lane] = rsp_decode(rxq_line_in_data[lane].head).id;
+    assign rsp_write_sid[lane] = rsp_sid(rxq_rsp_in_data[lane]);
+    assign dat_write_sid[lane] = rsp_sid(rxq_hdat_in_data[lane].head);
   end
+
+  // Keep the fields that the trackers read from each written pair until its commit in the next cycle
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      wreq_written_q[lane]   <= req_has_line(rxq_req_in_data[lane]);
+      rsp_commit_id_q[lane]  <= rsp_write_id[lane];
+      dat_commit_id_q[lane]  <= dat_write_id[lane];
+      rsp_commit_sid_q[lane] <= rsp_write_sid[lane];
+      dat_commit_sid_q[lane] <= dat_write_sid[lane];
+    end
+  end
+
+  assign rxq_wreq_commit = rxq_req_commit & wreq_written_q;
 
   // Receive queues
   qd_rqueue #(
@@ -506,7 +534,7 @@ module qd_cport
       .flush    (1'b0),
       .in_valid (rxq_req_in_valid),
       .in_data  (rxq_req_in_raw),
-      .in_commit(1'b1),
+      .in_commit(rxq_req_commit[0]),
       .out_valid(rxq_req_out_valid),
       .out_data (rxq_req_out_raw),
       .out_pop  (rxq_req_pop),
@@ -523,7 +551,7 @@ module qd_cport
       .flush    (1'b0),
       .in_valid (rxq_line_in_valid),
       .in_data  (rxq_line_in_raw),
-      .in_commit(1'b1),
+      .in_commit(rxq_line_commit[0]),
       .out_valid(rxq_line_out_valid),
       .out_data (rxq_line_out_raw),
       .out_pop  (rxq_line_pop),
@@ -540,7 +568,7 @@ module qd_cport
       .flush    (host_rxq_snp_flush),
       .in_valid (rxq_snp_in_valid),
       .in_data  (rxq_snp_in_data),
-      .in_commit(1'b1),
+      .in_commit(rxq_snp_commit),
       .out_valid(rxq_snp_out_valid),
       .out_data (rxq_snp_out_data),
       .out_pop  (rxq_snp_pop),
@@ -557,7 +585,7 @@ module qd_cport
       .flush    (1'b0),
       .in_valid (rxq_rsp_in_valid),
       .in_data  (rxq_rsp_in_data),
-      .in_commit(1'b1),
+      .in_commit(rxq_rsp_commit[0]),
       .out_valid(rxq_rsp_out_valid),
       .out_data (rxq_rsp_out_data),
       .out_pop  (rxq_rsp_pop),
@@ -574,7 +602,7 @@ module qd_cport
       .flush    (1'b0),
       .in_valid (rxq_hdat_in_valid),
       .in_data  (rxq_hdat_in_raw),
-      .in_commit(1'b1),
+      .in_commit(rxq_hdat_commit[0]),
       .out_valid(rxq_hdat_out_valid),
       .out_data (rxq_hdat_out_raw),
       .out_pop  (rxq_hdat_pop),
@@ -597,14 +625,18 @@ module qd_cport
   end
 
   // The home trackers count the request and write-line queues only in the home role
-  assign home_req_free = rxq_req_free;
-  assign home_wd_free  = home ? rxq_line_free : CRD_W'(LINE_DEPTH);
+  // The queues' free counts take off the entries committed in this cycle, which the home trackers count as
+  // arrivals instead, so the home sees the counts from before the commit
+  assign home_req_free = rxq_req_free + CRD_W'(lane_count(rxq_req_commit));
+  assign home_wd_free = home ? rxq_line_free + CRD_W'(lane_count(
+      rxq_line_commit
+  )) : CRD_W'(LINE_DEPTH);
 
-  assign rxq_req_pop   = home_rxq_req_pop;
-  assign rxq_line_pop  = home ? home_rxq_wd_pop : host_rxq_dat_pop;
-  assign rxq_snp_pop   = {1'b0, host_rxq_snp_pop};
-  assign rxq_rsp_pop   = home ? home_rxq_rsp_pop : host_rxq_rsp_pop;
-  assign rxq_hdat_pop  = home_rxq_dat_pop;
+  assign rxq_req_pop = home_rxq_req_pop;
+  assign rxq_line_pop = home ? home_rxq_wd_pop : host_rxq_dat_pop;
+  assign rxq_snp_pop = {1'b0, host_rxq_snp_pop};
+  assign rxq_rsp_pop = home ? home_rxq_rsp_pop : host_rxq_rsp_pop;
+  assign rxq_hdat_pop = home_rxq_dat_pop;
 
   // Entries freed and advertised per pool
   always_comb begin
@@ -643,15 +675,15 @@ module qd_cport
     pool_taken[POOL_C_DAT] = 1'b1;
 
     stray_push = 1'b0;
-    for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      if (!pool_taken[pool] && (up_rx_valid[pool] != '0)) begin
+    for (int unsigned pool = 0; pool <= POOL_C_DAT; pool++) begin
+      if (!pool_taken[pool] && (up_rx_commit[pool] != '0)) begin
         stray_push = 1'b1;
       end
     end
   end
 
-  assign home_rsp_need = HOME_RSP_HIDDEN + CRD_W'(lane_count(rxq_rsp_in_valid));
-  assign home_rsp_over = home && (rxq_rsp_free < home_rsp_need);
+  // The home advertises only part of the response queue, so a commit into the hidden rows overflows it
+  assign home_rsp_over = home && (rxq_rsp_commit != '0) && (rxq_rsp_free < HOME_RSP_HIDDEN);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

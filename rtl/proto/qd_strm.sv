@@ -31,6 +31,7 @@ module qd_strm
     // Only the stream header half of the slot image is used
     input qd_rxent_t [1:0] up_st_ent,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [1:0] up_st_commit,
 
     // Credits
     output logic [      1:0] st_crd_free,
@@ -74,6 +75,8 @@ module qd_strm
   logic                                 rxq_pop;
   logic        [FREE_W-1:0]             rxq_free;
   qd_st_beat_t                          out_beat;
+  logic        [       1:0]             last_written_q;
+  logic                                 link_reset_late_q;
   logic                                 tail_open_q;
   logic                                 tail_open_d;
   logic                                 cut_pending_q;
@@ -160,7 +163,7 @@ module qd_strm
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign slot = qd_hslot_sdat_t'(up_st_ent[lane].head[HSLOT_W-1:0]);
-    assign rx_beat[lane].cut = (lane == 0) && cut_pending_q && !abort_take;
+    assign rx_beat[lane].cut = (lane == 0) && cut_pending_q && !abort_take && !up_st_commit[0];
     assign rx_beat[lane].last = slot.last;
     assign rx_beat[lane].bytes = slot.bytes;
     assign rx_beat[lane].data = up_st_ent[lane].data;
@@ -176,7 +179,7 @@ module qd_strm
       .flush    (1'b0),
       .in_valid (up_st_valid),
       .in_data  (rxq_in_data),
-      .in_commit(1'b1),
+      .in_commit(up_st_commit[0]),
       .out_valid(rxq_out_valid),
       .out_data (rxq_out_data),
       .out_pop  ({1'b0, rxq_pop}),
@@ -184,13 +187,27 @@ module qd_strm
       .overflow (st_lsm_overflow)
   );
 
-  // Track whether the queue tail leaves a packet open
+  // Track whether the committed tail of the queue leaves a packet open. The last commits of a flit accepted
+  // before a link reset come a cycle after it, so the cut is judged a cycle late.
+  always_ff @(posedge clk) begin
+    last_written_q[0] <= rx_beat[0].last;
+    last_written_q[1] <= rx_beat[1].last;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_reset_late_q <= 1'b0;
+    end else begin
+      link_reset_late_q <= lsm_st_link_reset;
+    end
+  end
+
   always_comb begin
     tail_open_d = tail_open_q;
-    if (up_st_valid[1]) begin
-      tail_open_d = !rx_beat[1].last;
-    end else if (up_st_valid[0]) begin
-      tail_open_d = !rx_beat[0].last;
+    if (up_st_commit[1]) begin
+      tail_open_d = !last_written_q[1];
+    end else if (up_st_commit[0]) begin
+      tail_open_d = !last_written_q[0];
     end
   end
 
@@ -207,10 +224,10 @@ module qd_strm
       cut_pending_q <= 1'b0;
       cut_done_q    <= 1'b0;
     end else begin
-      tail_open_q <= lsm_st_link_reset ? 1'b0 : tail_open_d;
-      if (lsm_st_link_reset && tail_open_d) begin
+      tail_open_q <= link_reset_late_q ? 1'b0 : tail_open_d;
+      if (link_reset_late_q && tail_open_d) begin
         cut_pending_q <= 1'b1;
-      end else if (up_st_valid[0] || (abort_take && !rxq_out_valid[0])) begin
+      end else if (up_st_commit[0] || (abort_take && !rxq_out_valid[0])) begin
         cut_pending_q <= 1'b0;
       end
       if (rxq_pop) begin

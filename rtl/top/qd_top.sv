@@ -250,6 +250,7 @@ module qd_top
   logic                          rp_up_accept_r3;
   logic [POOLS-1:0][1:0]         up_rx_valid;
   qd_rxent_t [POOLS-1:0][1:0]    up_rx_ent;
+  logic [POOLS-1:0][1:0]         up_rx_commit;
 
   // Credits
   logic [POOLS-1:0][AVAIL_W-1:0] crd_pk_avail;
@@ -449,6 +450,7 @@ module qd_top
     .pk_cp_pop        (pk_cp_pop),
     .up_rx_valid      (up_cp_valid),
     .up_rx_ent        (up_rx_ent),
+    .up_rx_commit     (up_rx_commit),
     .cp_crd_free      (cp_crd_free),
     .cp_crd_avail     (cp_crd_avail),
     .cp_lsm_overflow  (cp_lsm_overflow),
@@ -543,6 +545,7 @@ module qd_top
     .pk_ax_pop        (pk_src_pop[SRC_A_DAT:SRC_A_REQ]),
     .up_rx_valid      (up_rx_valid),
     .up_rx_ent        (up_rx_ent),
+    .up_rx_commit     (up_rx_commit),
     .ax_crd_free      (ax_crd_free),
     .ax_crd_avail     (ax_crd_avail),
     .ax_lsm_overflow  (ax_lsm_overflow),
@@ -568,6 +571,7 @@ module qd_top
     .pk_st_pop        (pk_src_pop[SRC_S_DAT]),
     .up_st_valid      (up_rx_valid[POOL_S_DAT]),
     .up_st_ent        (up_rx_ent[POOL_S_DAT]),
+    .up_st_commit     (up_rx_commit[POOL_S_DAT]),
     .st_crd_free      (st_crd_free),
     .st_crd_avail     (st_crd_avail),
     .st_lsm_overflow  (st_lsm_overflow),
@@ -766,6 +770,7 @@ module qd_top
     .lsm_up_flush       (lsm_up_flush),
     .up_rx_valid        (up_rx_valid),
     .up_rx_ent          (up_rx_ent),
+    .up_rx_commit       (up_rx_commit),
     .up_crd_ret_valid   (up_crd_ret_valid),
     .up_crd_ret         (up_crd_ret),
     .up_crd_partial     (up_crd_partial),

@@ -109,6 +109,7 @@ module qd_axib_tb
   logic      [    A_SRCS-1:0][          1:0] pk_ax_pop;
   logic      [     POOLS-1:0][          1:0] up_rx_valid;
   qd_rxent_t [     POOLS-1:0][          1:0] up_rx_ent;
+  logic      [     POOLS-1:0][          1:0] up_rx_commit;
   logic      [     POOLS-1:0][          1:0] ax_crd_free;
   logic      [     POOLS-1:0][    CRD_W-1:0] ax_crd_avail;
 
@@ -213,6 +214,7 @@ module qd_axib_tb
       .pk_ax_pop        (pk_ax_pop),
       .up_rx_valid      (up_rx_valid),
       .up_rx_ent        (up_rx_ent),
+      .up_rx_commit     (up_rx_commit),
       .ax_crd_free      (ax_crd_free),
       .ax_crd_avail     (ax_crd_avail),
       .ax_lsm_overflow  (overflow),
@@ -247,6 +249,15 @@ module qd_axib_tb
       for (int unsigned src = 0; src < A_SRCS; src++) begin
         pk_ax_pop[src] <= {1'b0, send[src]};
       end
+    end
+  end
+
+  // Commit every written pair in the next cycle, as the unpacker does for an accepted flit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_rx_commit <= '0;
+    end else begin
+      up_rx_commit <= up_rx_valid;
     end
   end
 

@@ -105,6 +105,26 @@ module qd_cport_tb
     junk_dat = '1;
   end
 
+  // Commit every written pair in the next cycle, as the unpacker does for an accepted flit
+  logic [POOLS-1:0][1:0] h_up_rx_commit;
+  logic [POOLS-1:0][1:0] m_up_rx_commit;
+
+  always_ff @(posedge clk or negedge h_rst_n) begin
+    if (!h_rst_n) begin
+      h_up_rx_commit <= '0;
+    end else begin
+      h_up_rx_commit <= h_up_rx_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge m_rst_n) begin
+    if (!m_rst_n) begin
+      m_up_rx_commit <= '0;
+    end else begin
+      m_up_rx_commit <= m_up_rx_valid;
+    end
+  end
+
   qd_cport u_host (
       .clk              (clk),
       .rst_n            (h_rst_n),
@@ -150,6 +170,7 @@ module qd_cport_tb
       .pk_cp_pop        (h_pk_cp_pop),
       .up_rx_valid      (h_up_rx_valid),
       .up_rx_ent        (h_up_rx_ent),
+      .up_rx_commit     (h_up_rx_commit),
       .cp_crd_free      (h_cp_crd_free),
       .cp_crd_avail     (h_cp_crd_avail),
       .cp_lsm_overflow  (h_cp_lsm_overflow),
@@ -202,6 +223,7 @@ module qd_cport_tb
       .pk_cp_pop        (m_pk_cp_pop),
       .up_rx_valid      (m_up_rx_valid),
       .up_rx_ent        (m_up_rx_ent),
+      .up_rx_commit     (m_up_rx_commit),
       .cp_crd_free      (m_cp_crd_free),
       .cp_crd_avail     (m_cp_crd_avail),
       .cp_lsm_overflow  (m_cp_lsm_overflow),

@@ -625,7 +625,8 @@ void Bench::start_episode(int kind, int fixed_skew) {
     int first = rng_.range(0, 1);
     pulse_at_[first] = now_;
     pulse_at_[1 - first] = now_ + skew;
-    deliver_until_ = now_ + 1;
+    // The last entries that commit are written in the cycle of the first pulse and commit in the next
+    deliver_until_ = now_;
     last = now_ + skew;
   } else {
     int die = (kind == 1) ? kHost : kHome;
@@ -1359,6 +1360,13 @@ void Bench::overflow_test() {
   top_->clk = 1;
   top_->eval();
   now_++;
+
+  // The written entry commits in the next cycle, and the flag follows the commit
+  drive();
+  eval_low();
+  top_->clk = 1;
+  top_->eval();
+  now_++;
   drive();
   eval_low();
   t_.check(top_->h_cp_lsm_overflow, "no overflow after a push into a pool the host does not take");
@@ -1366,8 +1374,9 @@ void Bench::overflow_test() {
   top_->eval();
   now_++;
 
-  // The home advertises 64 response entries
-  for (int n = 0; n < 66; n++) {
+  // The home advertises 64 response entries. Each answer commits in the cycle after it is written, and the
+  // flag follows the commit of the 65th.
+  for (int n = 0; n < 67; n++) {
     drive();
     top_->m_mc_srsp_ready = 0;
     srsp_ready_ = false;
@@ -1379,7 +1388,7 @@ void Bench::overflow_test() {
     eval_low();
     t_.cycle = now_;
     bool over = top_->m_cp_lsm_overflow;
-    if (n <= 64) {
+    if (n <= 65) {
       t_.check(!over, "home overflow after %d answers", n);
     } else {
       t_.check(over, "no home overflow after %d answers", n);

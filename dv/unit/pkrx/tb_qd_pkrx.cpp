@@ -160,6 +160,10 @@ class Pair {
   bool have_last_ = false;
   std::deque<std::pair<long, bool>> decisions_;
   long pushed_ = 0;
+  uint32_t written_valid_ = 0;
+  bool decided_now_ = false;
+  int free_after_flush_[kPools] = {};
+  std::vector<uint32_t> written_ = std::vector<uint32_t>(kPools * 2 * kEntBits / 32, 0);
   long accepted_ = 0;
   long popped_ = 0;
   std::unordered_set<uint64_t> popped_serials_;
@@ -256,6 +260,7 @@ class Pair {
     top_->lsm_up_half1_r1 = link_.half1;
     for (int w = 0; w < 32; w++) top_->lsm_up_data_r1[w] = link_.words[w];
     bool done = !decisions_.empty() && decisions_.front().first == cycle_;
+    decided_now_ = done;
     top_->rp_up_done_r3 = done;
     top_->rp_up_accept_r3 = done && decisions_.front().second;
     if (done) decisions_.pop_front();
@@ -431,20 +436,23 @@ class Pair {
     }
   }
 
+  // A pair written in one cycle is delivered when the next cycle commits it
   void check_pushes() {
-    uint32_t valid = top_->up_rx_valid;
+    uint32_t commit = top_->up_rx_commit;
     for (int p = 0; p < kPools; p++) {
-      bool lane0 = (valid >> (2 * p)) & 1;
-      bool lane1 = (valid >> (2 * p + 1)) & 1;
-      rep_.check(!lane1 || lane0, cycle_, "pool %d pushes lane 1 without lane 0", p);
+      bool lane0 = (commit >> (2 * p)) & 1;
+      bool lane1 = (commit >> (2 * p + 1)) & 1;
+      rep_.check(!lane1 || lane0, cycle_, "pool %d commits lane 1 without lane 0", p);
       for (int lane = 0; lane < 2; lane++) {
-        if (!((valid >> (2 * p + lane)) & 1)) continue;
+        if (!((commit >> (2 * p + lane)) & 1)) continue;
+        rep_.check((written_valid_ >> (2 * p + lane)) & 1, cycle_, "pool %d commits lane %d that was not written",
+                   p, lane);
         int base = (2 * p + lane) * kEntBits;
         uint8_t head[16], mask[8], data[64], atag[2];
-        extract_bytes(top_->up_rx_ent, base + kEntHeadLsb, head, 16);
-        extract_bytes(top_->up_rx_ent, base + kEntMaskLsb, mask, 8);
-        extract_bytes(top_->up_rx_ent, base + kEntAtagLsb, atag, 2);
-        extract_bytes(top_->up_rx_ent, base, data, 64);
+        extract_bytes(written_, base + kEntHeadLsb, head, 16);
+        extract_bytes(written_, base + kEntMaskLsb, mask, 8);
+        extract_bytes(written_, base + kEntAtagLsb, atag, 2);
+        extract_bytes(written_, base, data, 64);
         pushed_++;
         if (expected_[p].empty()) {
           rep_.check(false, cycle_, "pool %d push with nothing outstanding", p);
@@ -468,14 +476,29 @@ class Pair {
           rep_.check(tag == e.atag, cycle_, "pool %d tag %04x of serial %llu, expected %04x", p, tag,
                      static_cast<unsigned long long>(e.serial), e.atag);
         }
-        // The receiver frees the entry some time later
-        returns_.push_back({cycle_ + 3 + static_cast<long>(rng_() % 30), p});
+        // The receiver frees the entry some time later. An entry committed after a flush counts as free in the
+        // credits that the flush restored.
+        if (free_after_flush_[p] > 0) {
+          free_after_flush_[p]--;
+        } else {
+          returns_.push_back({cycle_ + 3 + static_cast<long>(rng_() % 30), p});
+        }
       }
     }
+
+    // Keep this cycle's writes for the next cycle's commit
+    written_valid_ = top_->up_rx_valid;
+    for (size_t w = 0; w < written_.size(); w++) written_[w] = top_->up_rx_ent[w];
   }
 
+  // A flush drops what is not yet committed, except the second pair of a flit accepted in the cycle before,
+  // which was written in this cycle and commits in the next whatever the flush
   void apply_flush() {
-    for (auto& q : expected_) q.clear();
+    for (int p = 0; p < kPools; p++) {
+      size_t keep = decided_now_ ? 0 : static_cast<size_t>(__builtin_popcount((written_valid_ >> (2 * p)) & 3));
+      if (expected_[p].size() > keep) expected_[p].resize(keep);
+      free_after_flush_[p] = static_cast<int>(expected_[p].size());
+    }
     expected_crd_.clear();
     sent_crd_.clear();
     decisions_.clear();

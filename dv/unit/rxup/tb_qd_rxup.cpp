@@ -106,6 +106,7 @@ struct Stats {
   long partial_writes = 0;
   long mutated_legal = 0;
   long killed_accepted = 0;
+  long writes = 0;
 };
 
 class Bench {
@@ -164,6 +165,7 @@ class Bench {
   }
 
   bool valid(int pool, int lane) const { return (dut_->up_rx_valid >> (pool * 2 + lane)) & 1; }
+  bool committed(int pool, int lane) const { return (dut_->up_rx_commit >> (pool * 2 + lane)) & 1; }
 
   void reset() {
     dut_->clk = 0;
@@ -371,12 +373,12 @@ class Bench {
     stats_.accepted++;
     if (b.bad) {
       stats_.bad++;
-      exp_bad_.insert(cycle_);
+      exp_bad_.insert(cycle_ + 1);
       hold_ = true;
       schedule_flush(cycle_ + 1 + static_cast<long>(rng_() % 4), 1 + static_cast<int>(rng_() % 2));
       return;
     }
-    exp_crd_[cycle_] = b.flit.crd();
+    exp_crd_[cycle_ + 1] = b.flit.crd();
     Window w;
     w.id = sh.id;
     w.decide = cycle_;
@@ -487,20 +489,27 @@ class Bench {
       check(dut_->up_crd_ret == crd->second, "credit return value");
     }
 
+    // The pair written in one cycle commits in the next, the first pair a cycle after the decision and the
+    // second pair a cycle later
     Window* w = nullptr;
     for (auto& x : windows_) {
-      if (cycle_ >= x.decide && cycle_ <= x.decide + 1) w = &x;
+      if (cycle_ >= x.decide + 1 && cycle_ <= x.decide + 2) w = &x;
     }
     for (int p = 0; p < kPools; p++) {
-      if (valid(p, 1) && !valid(p, 0)) fail(std::string("lane 1 without lane 0 in ") + pool_name(p));
+      if (valid(p, 1) && !valid(p, 0)) fail(std::string("lane 1 written without lane 0 in ") + pool_name(p));
+      if (committed(p, 1) && !committed(p, 0)) fail(std::string("lane 1 committed without lane 0 in ") + pool_name(p));
       for (int l = 0; l < 2; l++) {
-        if (!valid(p, l)) continue;
+        if (!committed(p, l)) continue;
         stats_.checks++;
-        if (!w || w->pool[p].empty()) {
-          fail(std::string("unexpected push into ") + pool_name(p));
+        if (l >= static_cast<int>(written_[p].size())) {
+          fail(std::string("commit of a lane not written in ") + pool_name(p));
           continue;
         }
-        Bits got = entry(p, l);
+        if (!w || w->pool[p].empty()) {
+          fail(std::string("unexpected commit into ") + pool_name(p));
+          continue;
+        }
+        const Bits& got = written_[p][l];
         if (got != w->pool[p].front()) {
           fail(std::string("wrong entry in ") + pool_name(p) + "\n    got  " + got.hex() +
                "\n    want " + w->pool[p].front().hex());
@@ -508,12 +517,26 @@ class Bench {
         w->pool[p].pop_front();
         stats_.pushes[p]++;
       }
+      if (committed(p, 0)) {
+        check(committed(p, 1) == (written_[p].size() > 1), std::string("whole pair committed in ") + pool_name(p));
+      }
     }
-    while (!windows_.empty() && windows_.front().decide + 1 <= cycle_) {
+    while (!windows_.empty() && windows_.front().decide + 2 <= cycle_) {
       for (int p = 0; p < kPools; p++) {
-        check(windows_.front().pool[p].empty(), std::string("missing push into ") + pool_name(p));
+        check(windows_.front().pool[p].empty(), std::string("missing commit into ") + pool_name(p));
       }
       windows_.pop_front();
+    }
+
+    // Keep this cycle's writes for the next cycle's commit
+    for (int p = 0; p < kPools; p++) {
+      written_[p].clear();
+      for (int l = 0; l < 2; l++) {
+        if (valid(p, l)) {
+          written_[p].push_back(entry(p, l));
+          stats_.writes++;
+        }
+      }
     }
 
     while (!partial_changes_.empty() && partial_changes_.front().first <= cycle_) {
@@ -557,6 +580,7 @@ class Bench {
 
   // Receiver model
   long rx_expected_ = 0;
+  std::array<std::vector<Bits>, kPools> written_;
   bool hold_ = false;
   std::set<long> exp_bad_;
   std::map<long, uint32_t> exp_crd_;
@@ -1037,13 +1061,21 @@ int main(int argc, char** argv) {
     total.mutated_legal += st.mutated_legal;
     total.bad += st.bad;
     total.killed_accepted += st.killed_accepted;
+    total.writes += st.writes;
     bool ok = st.fails == 0 && st.checks > 0;
     std::printf("%-36s %s  flits %5ld  pushes %6ld  bad %3ld  flushes %3ld  checks %7ld\n", sc.name.c_str(),
                 ok ? "pass" : "FAIL", st.accepted, pushes, st.bad, st.flushes, st.checks);
     std::fflush(stdout);
     (ok ? passed : failed)++;
   }
-  std::printf("pushes by pool:");
+  long commits = 0;
+  for (int p = 0; p < kPools; p++) commits += total.pushes[p];
+  std::printf("entries written ahead %ld, committed %ld\n", total.writes, commits);
+  if (total.writes <= commits) {
+    std::printf("FAIL no entry was written ahead of a flit that was not accepted\n");
+    failed++;
+  }
+  std::printf("commits by pool:");
   for (int p = 0; p < kPools; p++) std::printf(" %s %ld", pool_name(p), total.pushes[p]);
   std::printf("\nstraddle continuation lengths 0..4:");
   for (int c = 0; c < 5; c++) std::printf(" %ld", total.cont_seen[c]);

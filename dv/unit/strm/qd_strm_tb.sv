@@ -29,6 +29,7 @@ module qd_strm_tb
   logic      [      1:0] pk_st_pop;
   logic      [      1:0] up_st_valid;
   qd_rxent_t [      1:0] up_st_ent;
+  logic      [      1:0] up_st_commit;
   logic      [      1:0] st_crd_free;
   logic      [CRD_W-1:0] st_crd_avail;
   logic      [CRD_W-1:0] credit_q;
@@ -56,6 +57,7 @@ module qd_strm_tb
       .pk_st_pop        (pk_st_pop),
       .up_st_valid      (up_st_valid),
       .up_st_ent        (up_st_ent),
+      .up_st_commit     (up_st_commit),
       .st_crd_free      (st_crd_free),
       .st_crd_avail     (st_crd_avail),
       .st_lsm_overflow  (overflow),
@@ -72,6 +74,15 @@ module qd_strm_tb
       pk_st_pop <= '0;
     end else begin
       pk_st_pop <= {1'b0, send};
+    end
+  end
+
+  // Commit every written beat in the next cycle, as the unpacker does for an accepted flit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_st_commit <= '0;
+    end else begin
+      up_st_commit <= up_st_valid;
     end
   end
 
