@@ -249,20 +249,38 @@ module qd_rxup
     end
   end
 
-  // Select the headers of new lines
+  // Select the headers of new lines. Half 1 compares its own counts with the line number less half 0's lines,
+  // which are registered, so that no adder stands between the counts and the selects.
   logic [NEW_LINES-1:0]              new_exists;
   logic [NEW_LINES-1:0][HSLOT_W-1:0] new_head;
   logic [NEW_LINES-1:0][  POOLS-1:0] new_pool;
+  logic [NEW_LINES-1:0][    CNT_W:0] line_left;
+  logic [ HALF_POS-1:0][  CNT_W-1:0] h1_line_below;
+  logic [    CNT_W-1:0]              h1_line_tot;
+
+  always_comb begin
+    for (int unsigned h = 0; h < HALF_POS; h++) begin
+      h1_line_below[h] = count_below(line_pos[POS-1:HALF_POS], h);
+    end
+    h1_line_tot = CNT_W'($countones(line_pos[POS-1:HALF_POS]));
+    for (int unsigned j = 0; j < NEW_LINES; j++) begin
+      line_left[j] = (CNT_W + 1)'(j) - (CNT_W + 1)'(h0_line_tot_r2);
+    end
+  end
 
   always_comb begin
     for (int unsigned j = 0; j < NEW_LINES; j++) begin
-      new_exists[j] = line_tot > CNT_W'(j);
+      new_exists[j] = $signed({1'b0, h1_line_tot}) > $signed(line_left[j]);
       new_head[j]   = '0;
       new_pool[j]   = '0;
-      for (int unsigned h = 0; h < POS; h++) begin
-        if (line_pos[h] && line_pre[h] == CNT_W'(j)) begin
+      for (int unsigned h = 0; h < HALF_POS; h++) begin
+        if (line_pos[h] && h0_line_pre_r2[h] == CNT_W'(j)) begin
           new_head[j] = new_head[j] | half_img[h];
           new_pool[j] = new_pool[j] | line_pool_pos[h];
+        end
+        if (line_pos[HALF_POS+h] && {1'b0, h1_line_below[h]} == line_left[j]) begin
+          new_head[j] = new_head[j] | half_img[HALF_POS+h];
+          new_pool[j] = new_pool[j] | line_pool_pos[HALF_POS+h];
         end
       end
     end
