@@ -161,7 +161,7 @@ module qd_crd_fv
     if (rst_n) begin
       for (int unsigned pool = 0; pool < POOLS; pool++) begin
         assert (GHOST_W'(crd_pk_ret[pool]) <= owed_ghost_q[pool]);
-        assert (GHOST_W'(u_dut.owed_q[pool]) == owed_ghost_q[pool]);
+        assert (GHOST_W'(u_dut.owed_q[pool]) + GHOST_W'(u_dut.freed_q[pool]) == owed_ghost_q[pool]);
       end
       assert (crd_pk_ret_pending == (owed_ghost_q != '0));
       assert (!crd_lsm_overflow);

@@ -36,9 +36,11 @@ module qd_crd_chk
   localparam int HOST_SIZES[POOLS] = '{0, 0, 64, 256, 256, 128, 128, 128, 128, 256};
   localparam int HOME_SIZES[POOLS] = '{256, 256, 0, 64, 64, 128, 128, 128, 128, 256};
 
-  // Independent count of the credits before the pending debit, and of the returns owed
+  // Independent count of the credits before the pending debit, and of the returns owed. The unit offers the
+  // frees of the last cycle a cycle later.
   int               credit_ghost[POOLS];
   int               owed_ghost  [POOLS];
+  int               freed_ghost [POOLS];
   int               spendable   [POOLS];
   logic [POOLS-1:0] above_ghost;
   logic [POOLS-1:0][AVAIL_W-1:0] avail_q;
@@ -48,14 +50,17 @@ module qd_crd_chk
       for (int pool = 0; pool < POOLS; pool++) begin
         credit_ghost[pool] <= 0;
         owed_ghost[pool]   <= 0;
+        freed_ghost[pool]  <= 0;
       end
     end else if (lsm_crd_clear) begin
       for (int pool = 0; pool < POOLS; pool++) begin
         credit_ghost[pool] <= 0;
         owed_ghost[pool]   <= 0;
+        freed_ghost[pool]  <= 0;
       end
     end else begin
       for (int pool = 0; pool < POOLS; pool++) begin
+        freed_ghost[pool] <= int'(cp_crd_free[pool]);
         if (lsm_crd_load_valid && lsm_crd_load_pool == qd_pool_e'(pool)) begin
           credit_ghost[pool] <= int'(lsm_crd_load_count) - int'(pk_crd_held[pool]);
         end else begin
@@ -145,10 +150,12 @@ module qd_crd_chk
 
     a_return_offer :
     assert property (@(posedge clk) disable iff (!rst_n)
-      int'(crd_pk_ret[pool]) == ((owed_ghost[pool] > RET_MAX) ? RET_MAX : owed_ghost[pool]))
+      int'(crd_pk_ret[pool]) == ((owed_ghost[pool] - freed_ghost[pool] > RET_MAX) ? RET_MAX :
+          owed_ghost[pool] - freed_ghost[pool]))
     else begin
       failures++;
-      $error("pool %0d: offers %0d returns, owes %0d", pool, crd_pk_ret[pool], owed_ghost[pool]);
+      $error("pool %0d: offers %0d returns, owes %0d of which %0d were freed in the last cycle", pool,
+             crd_pk_ret[pool], owed_ghost[pool], freed_ghost[pool]);
     end
 
     a_owed_bound :

@@ -46,6 +46,7 @@ module qd_crd
   logic [POOLS-1:0]              load_hit;
   logic [POOLS-1:0]              above_limit;
 
+  logic [POOLS-1:0][       1:0] freed_q;
   logic [POOLS-1:0][ CRD_W-1:0] owed_d;
   logic [POOLS-1:0][ CRD_W-1:0] owed_q;
   logic [POOLS-1:0][ RET_W-1:0] ret_d;
@@ -135,19 +136,32 @@ module qd_crd
     end
   end
 
+  // Register the entries freed at the ports, so that the owed counts start from flops. The returns follow the
+  // frees a cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freed_q <= '0;
+    end else if (lsm_crd_clear) begin
+      freed_q <= '0;
+    end else begin
+      freed_q <= cp_crd_free;
+    end
+  end
+
   // Returns owed to the peer. The packer decides late whether this cycle's flit takes the returns, so both
   // outcomes are prepared and the decision only selects one.
   always_comb begin
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      owed_keep[pool] = owed_q[pool] + CRD_W'(cp_crd_free[pool]);
+      owed_keep[pool] = owed_q[pool] + CRD_W'(freed_q[pool]);
       owed_sent[pool] = owed_keep[pool] - CRD_W'(ret_q[pool]);
       owed_d[pool] = pk_crd_ret_taken ? owed_sent[pool] : owed_keep[pool];
 
-      // The snapshot already counts every entry freed before this cycle
+      // The snapshot already counts every entry freed before this cycle, and this cycle's frees wait in their
+      // register
       if (lsm_crd_snap) begin
-        owed_d[pool] = CRD_W'(cp_crd_free[pool]);
-        owed_keep[pool] = owed_d[pool];
-        owed_sent[pool] = owed_d[pool];
+        owed_d[pool] = '0;
+        owed_keep[pool] = '0;
+        owed_sent[pool] = '0;
       end
 
       ret_keep[pool] = (owed_keep[pool] > CRD_W'(RET_MAX)) ? RET_MAX : owed_keep[pool][RET_W-1:0];
@@ -192,7 +206,7 @@ module qd_crd
   end
 
   assign crd_pk_ret         = ret_q;
-  assign crd_pk_ret_pending = |owed_q;
+  assign crd_pk_ret_pending = (owed_q != '0) || (freed_q != '0);
   assign crd_lsm_init       = init_q;
   assign crd_lsm_overflow   = overflow_q;
 

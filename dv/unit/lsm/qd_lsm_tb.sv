@@ -268,6 +268,7 @@ module qd_lsm_tb;
   int                      occ                   [DIES] [POOLS];
   int                      part                  [DIES] [POOLS];
   int                      owed                  [DIES] [POOLS];
+  int                      freed_last            [DIES] [POOLS];
   int                      cap                   [DIES] [POOLS];
   int                      snap_init             [DIES] [POOLS];
   bit                      snap_valid            [DIES];
@@ -323,6 +324,7 @@ module qd_lsm_tb;
     for (int pool = 0; pool < POOLS; pool++) begin
       part[die][pool] = 0;
       owed[die][pool] = 0;
+      freed_last[die][pool] = 0;
     end
     for (int epoch = 0; epoch < 16; epoch++) begin
       peer_init[die][epoch] = '0;
@@ -485,10 +487,11 @@ module qd_lsm_tb;
       end
     end
 
-    // Returns on offer match the model's count
+    // Returns on offer match the model's count, less the entries freed in the last cycle, which the credit unit
+    // registers first
     if (!lsm_rp_flush[die]) begin
       for (int pool = 0; pool < POOLS; pool++) begin
-        if (int'(crd_pk_ret[die][pool]) != min_int(owed[die][pool], 7)) begin
+        if (int'(crd_pk_ret[die][pool]) != min_int(owed[die][pool] - freed_last[die][pool], 7)) begin
           fail($sformatf(
                "die %0d: pool %0d offers %0d returns, owes %0d",
                die,
@@ -696,6 +699,7 @@ module qd_lsm_tb;
       end
       cp_crd_free[die][pool] = 2'(count);
       occ[die][pool] -= count;
+      freed_last[die][pool] = lsm_rp_flush[die] ? 0 : count;
       if (lsm_rp_flush[die]) begin
         owed[die][pool] = 0;
       end else if (lsm_crd_snap[die]) begin
