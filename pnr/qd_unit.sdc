@@ -59,7 +59,7 @@ set port_groups {
              lsm_cc_rx_half1_r1 lsm_cc_rx_data_r1}
   }
   qd_rxup {
-    reg_out {up_crd_ret up_crd_partial}
+    reg_out {up_rx_valid up_rx_commit up_crd_ret_valid up_crd_ret up_crd_partial up_lsm_bad_encoding}
     reg_in  {lsm_up_valid_r1 lsm_up_half1_r1 lsm_up_data_r1 lsm_up_flush}
   }
   qd_txpk {
@@ -69,22 +69,21 @@ set port_groups {
   }
   qd_crd {
     reg_out {crd_pk_ret crd_lsm_init crd_lsm_overflow}
-    reg_in  {role pk_crd_debit pk_crd_held up_crd_ret up_crd_partial lsm_crd_snap lsm_crd_load_valid
-             lsm_crd_load_pool lsm_crd_load_count lsm_crd_clear}
+    reg_in  {role pk_crd_debit pk_crd_held up_crd_ret_valid up_crd_ret up_crd_partial lsm_crd_snap
+             lsm_crd_load_valid lsm_crd_load_pool lsm_crd_load_count lsm_crd_clear}
     sel_out {crd_pk_avail}
   }
   qd_cport {
-    reg_in  {role pk_cp_pop lsm_cp_active lsm_cp_link_reset mc_req_ready}
+    reg_in  {role pk_cp_pop up_rx_valid up_rx_commit lsm_cp_active lsm_cp_link_reset mc_req_ready}
     sel_out {cp_pk_valid cp_pk_msg}
   }
   qd_axib {
-    reg_out {ax_crd_avail}
-    reg_in  {pk_ax_pop lsm_ax_link_reset}
+    reg_in  {pk_ax_pop up_rx_valid up_rx_commit lsm_ax_link_reset}
     sel_out {ax_pk_valid ax_pk_msg}
   }
   qd_strm {
-    reg_out {st_crd_avail st_lsm_overflow}
-    reg_in  {pk_st_pop lsm_st_link_reset}
+    reg_out {st_lsm_overflow}
+    reg_in  {pk_st_pop up_st_valid up_st_commit lsm_st_link_reset}
     sel_out {st_pk_valid st_pk_msg}
   }
   qd_tagx {
