@@ -80,6 +80,17 @@ therefore those of ``qd_ram_1r1w``, and the bound checker asserts that every rea
 decides its reads from the room of its six-entry output stage before the pop, so the announced address, like the
 read itself, does not depend on the pop.
 
+The receive queue takes a pair of writes each cycle (``in_valid``, ``in_data``) into the rows behind its committed
+entries, or behind the last pair when ``in_commit`` commits that pair in the same cycle. A write goes into the
+output stage only when the RAM holds nothing and nothing is on its way from it, and otherwise into the RAM. In the
+next cycle ``in_commit`` either commits the pair, which sets its valid flags, write pointer and count, or drops it,
+and the rows are used again. The stage shows a committed entry at once, gated by ``in_commit``, and the RAM rows of
+a pair can be read in the cycle of their commit. The queue therefore plans its stage, counts and reads for both
+outcomes of the commit as well as for each pop, and the commit and the pop only select. A write that finds no free
+row is dropped, and ``overflow`` is raised only when its pair commits. A flush drops the pair too. The tag checker's
+read-data queue ties ``in_commit`` high, which makes every write final a cycle later and gives the queue the
+behaviour of a plain FIFO.
+
 The one-port wrapper with copied pins (``qd_ram_1p_copy``) does the same for ``fakeram7`` arrays. Its ports are
 those of ``qd_ram_1p`` with ``rst_n``, ``ren_next`` and ``raddr_next`` added, used as above. Each group of up to 16
 macros of a row gets its own copy of the enable, write enable and address. An announced read takes the macros in the
@@ -139,16 +150,18 @@ CRC computed over the rest of the half, and a transmitted ack is never older tha
      - Half registered and framed; CRC stage 1; slot decode starts
    * - r2
      - ``qd_crc``, ``qd_rxup``
-     - CRC stage 2; decode finishes
+     - CRC stage 2; decode finishes and the first two messages of each class are registered for writing
    * - r3
-     - ``qd_rply``, ``qd_rxup``
-     - CRC result of half 1; accept decision; commit of the first two messages of each class
+     - ``qd_rply``, ``qd_rxup``, receive queues
+     - CRC result of half 1; accept decision registered in the unpacker; first two messages of each class written
+       into free rows
    * - r4
-     - ``qd_rxup``
-     - Commit of the remaining messages
+     - ``qd_rxup``, receive queues
+     - Registered accept commits the first two messages and returns the flit's credits; the committed entries show
+       at the queue heads; the next two messages are written
    * - r5
-     - ``qd_cport``
-     - Receive queue head, message at the port
+     - Receive queues, ``qd_cport``
+     - Commit of the next two messages; message at the port
 
 Packer
 ------
@@ -315,12 +328,45 @@ Unpacker
 --------
 
 The unpacker decodes half 0 as it arrives and half 1 in the next cycle, gathers the data slots into order, and builds
-the message lists, line lanes and encoding checks in the cycle after. It commits on the replay unit's decision:
-header classes push their first two messages in cycle r3 and the next two in r4, and line classes push the carried
-line and the first new line in r3 and the next two new lines in r4. A line is pushed only when its four data slots
-are in. A data slot before its own line's header is a slot with no announced line. The continuation of a straddled
-line must take exactly the first slots of the next accepted payload flit. After an encoding error nothing of that
-flit is committed, and the link reset that follows flushes the unpacker.
+the message lists, line lanes and encoding checks in the cycle after. Header classes carry their first two messages
+in cycle r3 and the next two in r4, and line classes carry the pending line and the first new line in r3 and the
+next two new lines in r4. A line is carried only when its four data slots are in. A data slot before its own line's
+header is a slot with no announced line. The continuation of a straddled line must take exactly the first slots of
+the next accepted payload flit. After an encoding error nothing of that flit is committed, and the link reset that
+follows flushes the unpacker.
+
+The replay unit's decision, the link state machine's flush and the slot decode end in registers of the unpacker, and
+no receive queue waits for them. Every decoded flit writes its first pair of each class in r3, whatever the
+decision, into rows that the queue's registered count shows free. The decision is registered in r3, and in r4 the
+registered accept commits that pair. An accepted flit writes its second pair in r4, and it commits in r5. A queue
+shows a written entry from the cycle of its commit, so the commit costs no cycle of receive latency. A queue takes at
+most one pair a cycle, and a pair that is not committed is written over by the next one. The unpacker's outputs to
+the queues are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``up_rx_valid``
+     - Lanes of each pool written in this cycle, from flops
+   * - ``up_rx_ent``
+     - Entries of those lanes, selected after flops by the registered accept of the flit's first cycle
+   * - ``up_rx_commit``
+     - Lanes of each pool written in the last cycle that commit now, from flops. A commit always takes the whole pair.
+   * - ``up_crd_ret_valid``, ``up_crd_ret``
+     - The accepted flit's credit returns in r4, from flops
+   * - ``up_lsm_bad_encoding``
+     - An accepted flit broke an encoding rule, in r4 from a flop
+
+A flush, link reset or retrain in r4 does not stop the commits of a flit that was accepted in r3, so its second
+pair still commits in r5. A flit whose CRC fails, or that is a duplicate, leaves its pair written but never
+committed, and its credits are not returned. The trackers of the coherent port count an entry at its commit, from
+fields of the written entry that they keep for a cycle. The coherent port's link reset window covers the cycle of
+the pulse and the one after, which are the last cycles in which an accepted flit commits.
+
+A receive queue's free count (``free``) counts the entries committed up to and including this cycle. The home's
+trackers, which also count the commits of the cycle as arrivals, add them back.
 
 Replay unit
 -----------
@@ -462,7 +508,9 @@ cycle. The receive queue holds 256 lines, and its head drives ``st_out`` directl
 last beat pushed into the receive queue ended a packet. When a link reset leaves a packet open, the first beat pushed
 after it carries a cut flag, and the output sends the abort beat in front of that beat. If the queue runs empty
 before any beat follows, the abort beat is sent at once. Because the mark travels in the queue, every cut packet is
-ended, however many link resets come while the output is stalled. On the input side, a link reset in the middle of a
+ended, however many link resets come while the output is stalled. The unit follows the beats committed into the
+queue, and it judges whether a link reset left a packet open a cycle after the reset, because an accepted flit's
+last beats commit in that cycle. A beat written while a committed beat takes the mark does not carry it again. On the input side, a link reset in the middle of a
 packet sets a flag that drops the input beats up to the packet's last beat.
 
 Link layer
@@ -527,6 +575,9 @@ count net of every debit, so no message is sent without credit and the packer ne
 takes from a pool in consecutive cycles. A CRD_INIT load replaces the stored count with the advertised entries less
 the packer's held count, which includes the pending debit, so that debit is taken off once. Credits are conserved,
 because every debit reaches the stored count once, through the adder or through the load.
+
+The entries freed at the ports are registered before they are added to the owed returns, so the owed counts start
+from flops and a freed entry is offered a cycle later. The pending flag also shows the registered frees.
 
 Every flit the packer plans after a grant from the replay unit is sequenced and stored, even when the link leaves
 the active state in the meantime, so the credit returns in its header are part of the replay that completes before
