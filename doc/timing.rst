@@ -99,11 +99,12 @@ the default budget.
      - Selects the packer's half at s3. A register would add a cycle to the transmit latency.
    * - ``qd_rply``
      - ``rp_up_accept_r3``, ``rp_up_done_r3``
-     - Gate the CRC checker's r3 flags. A register would add a cycle to the receive latency.
+     - Gate the CRC checker's r3 flags. They end in registers of the unpacker, and a register here would add a
+       cycle to the receive latency.
    * - ``qd_rxup``
-     - ``up_rx_valid``, ``up_rx_ent``, ``up_crd_ret_valid``, ``up_lsm_bad_encoding``
-     - The commit of r3 gates these with the accept decision, and the entries of r3 and r4 are selected by
-       ``take_r4``. A register would add a cycle to the receive latency.
+     - ``up_rx_ent``
+     - The entries of r3 and r4 are selected after flops by ``take_r4``, the registered accept of the flit's first
+       cycle
    * - ``qd_tagx``
      - ``tx_cp_cmp_valid``, ``tx_cp_cmp``, ``tx_cp_rdat_valid``, ``tx_cp_rdat``
      - Merge the memory controller's completions and read data with the checker's own. A register would add a
@@ -114,18 +115,18 @@ the default budget.
        prepared for both outcomes
    * - ``qd_crd``
      - ``crd_pk_ret_pending``
-     - A reduction of the owed counts
+     - A reduction of the owed counts and the registered frees
    * - ``qd_cport``
      - ``cp_crd_free``, ``cp_crd_avail``, ``cp_lsm_idle``, ``cp_lsm_overflow``, ``mc_req_valid``, ``mc_req``,
        ``mc_cmp_ready``, ``mc_rdat_ready``
-     - Sums and gates of queue state, and the home's request pair and readies toward the tag checker. A register
-       would add a cycle to the home's request path
+     - Sums and gates of queue state, the free counts after the unpacker's commit, and the home's request pair and
+       readies toward the tag checker. A register would add a cycle to the home's request path
    * - ``qd_axib``
-     - ``ax_crd_free``, ``ax_lsm_idle``, ``ax_lsm_overflow``
-     - Sums and gates of queue state
+     - ``ax_crd_free``, ``ax_crd_avail``, ``ax_lsm_idle``, ``ax_lsm_overflow``
+     - Sums and gates of queue state, and the free counts after the unpacker's commit
    * - ``qd_strm``
-     - ``st_crd_free``
-     - The freed entries of the receive queue
+     - ``st_crd_free``, ``st_crd_avail``
+     - The freed entries of the receive queue, and its free count after the unpacker's commit
 
 ``rp_pk_plan_s1`` and ``rp_cc_half1_s3`` leave the flit phase flop, which also selects the halves, and they reached
 their ports 206 ps after its clock at WC, so they keep the default budget too. Synthesis merges a copy of the flop
@@ -296,7 +297,13 @@ Every change below keeps the latency and throughput that the tests measure, and 
    * - Credits
      - The count is stored before the packer's registered debit, also less one and less two, with flags for one to
        six credits, so the debit only selects. The owed counts and returns are prepared for both outcomes of the
-       packer's return decision.
+       packer's return decision. The entries freed at the ports are registered before they reach the owed counts.
+   * - Receive commit
+     - The receive queues write each decoded pair into free rows from the unpacker's flops ahead of the accept, and
+       the unpacker's registered accept commits it in the next cycle (design specification, Unpacker), so the link
+       state machine's flush, the replay unit's accept and the slot decode end in the unpacker's registers. Each
+       queue plans its stage, counts and reads for both outcomes of the commit, which only selects. Half 1's new
+       lines are selected by comparing its own counts with the line number less half 0's registered count.
    * - Coherent port, AXI bridge, streams
      - Every transmit queue (``qd_txq``) keeps its entries and pointers as they stood before the packer's registered
        pop and selects its heads by it. Completions and read lines enter the transmit queues with a stale bit, so
@@ -322,6 +329,47 @@ Every change below keeps the latency and throughput that the tests measure, and 
        announced from the replay unit's next state.
    * - Register block
      - The counters add an increment registered a cycle earlier, and the fault address add is split at bit 24.
+
+Unit runs of the receive commit
+-------------------------------
+
+The unpacker and the credit unit were synthesized alone with ``pnr/qd_unit.sdc`` (``make synth TOP=qd_rxup
+SDC=pnr/qd_unit.sdc``), once on the RTL before the receive queues took their writes ahead of the accept and once
+after. In the run before, the unpacker's valid flags, entries and credit return valid were in the default group.
+``near.rpt`` lists no register in any of the four runs.
+
+.. list-table:: Unit synthesis of the receive commit (ps)
+   :header-rows: 1
+
+   * - Unit
+     - RTL
+     - Worst register and its start
+     - Worst output
+   * - ``qd_rxup``
+     - Before
+     - +107.3, ``line_fourth_r3`` from half 1's line flags
+     - +90.0, ``up_crd_partial``
+   * - ``qd_rxup``
+     - After
+     - +245.2, ``pend_sel_r3`` from half 1's line flags
+     - +90.0, ``up_crd_partial``
+   * - ``qd_crd``
+     - Before
+     - +428.8, ``enough_q``
+     - +57.5, ``crd_pk_avail``
+   * - ``qd_crd``
+     - After
+     - +435.9, ``less_one_q``
+     - +49.4, ``crd_pk_avail``
+
+Every flop output of the unpacker, the new write, commit and return flags included, leaves its 200 ps budget with
+90 to 98 ps, which is the time of the flop and its inverter. Synthesis's own estimate of the layout adds a port
+buffer and puts them 34 ps past the budget, which holds for a flop output of any unit. A first run of the new RTL
+joined the credit return valid with ``take_r4``, which drives the entry selects, and that port missed its budget by
+35.8 ps, so the flop now carries the ``keep`` attribute. The same run had ``lane_head_r3`` at +80.8 ps, through
+half 1's line counts, the add of half 0's count and the compare. The credit unit's owed counts now start from the
+register of the freed entries and do not appear among its 200 worst endpoints. Its worst output is the credit flags,
+a select by the packer's registered debit with a 350 ps budget, which the change does not touch.
 
 What was not run
 ----------------
