@@ -50,11 +50,11 @@ took 108 s with two proofs at a time. The times below are those that the target 
    * - ``qd_rqueue``
      - Pass
      - Bounded, 9 cycles
-     - 21 s
+     - 24 s
    * - ``qd_crd``
      - Pass
      - Unbounded
-     - 13 s
+     - 9 s
    * - ``qd_rply``
      - Pass
      - Unbounded
@@ -106,8 +106,9 @@ Properties
      - ``qd_fifo_2w_order_chk``
    * - ``qd_rqueue``
      - ``qd_rqueue``
-     - The same through the RAM banks and the output stage, free entries equal the depth less what is held, and
-       nothing is dropped while the sender keeps to its credits
+     - The same through the RAM banks and the output stage, with each pair of writes decided when it is written and
+       counted at its commit in the next cycle. Free entries equal the depth less what is committed, no entry shows
+       that was not committed, and nothing is dropped while a committed pair keeps to the free rows
      - 8 entries of 2 bits
      - abc bmc3
      - Bounded, 9 cycles
@@ -115,8 +116,9 @@ Properties
    * - ``qd_crd``
      - ``qd_crd``
      - Credits plus those held by the peer equal the peer's pool after a load or a clear, the peer never holds more
-       than its pool, returns on offer never exceed those owed, every freed entry is owed once, the pending flag
-       matches the returns owed, and the overflow flag stays low
+       than its pool, returns on offer never exceed those owed, every freed entry is owed once (in the owed count or
+       the register of last cycle's frees), the pending flag matches the returns owed, and the overflow flag stays
+       low
      - Full size, 10 pools
      - smtbmc, yices
      - Unbounded, k-induction at depth 3
@@ -218,13 +220,16 @@ Each proof was shown to fail on a copy of the RTL with a one-line fault. The fau
      - Fails
    * - ``qd_rqueue``
      - The first RAM lane always takes lane 0 data, also when lane 0 went through the bypass
-     - Fails
+     - Fails at step 7
+   * - ``qd_rqueue``
+     - A written entry shows in the stage before its commit
+     - Fails at step 2
    * - ``qd_crd``
      - A debit of one credit is not taken off the pool
      - Fails
    * - ``qd_crd``
      - A snapshot drops the entries freed in its own cycle
-     - Fails
+     - Fails in the base case
    * - ``qd_rply``
      - A new flit is granted when the window already holds 64
      - Undecided: the induction fails and the base case passes to depth 6, because a full window is first reached
@@ -261,7 +266,10 @@ The script copies the sources for each fault, applies it, runs the unit testbenc
 reports a fault as caught only when that checker's own assertion fails and the testbench passes on the unchanged
 copy. It is a sign-off run and not part of CI. On the RTL of this release every row of the table was caught, the
 tag cache scenario rows included, in about 8 minutes with two copies at a time. The credit row was run alone after
-its line was rewritten for the credit unit's select of the spendable count.
+its line was rewritten for the credit unit's select of the spendable count. The two receive queue rows
+(``rqueue_bypass_lane`` and ``rx_visible_early_rqueue``) were run alone on the queue that takes writes ahead of
+their commit, and both were caught. The row ``rx_visible_early`` plants the same fault as
+``rx_visible_early_rqueue`` against the top-level test ``rx_commit_window_x16``.
 
 .. list-table:: Planted faults in the checkers
    :header-rows: 1
@@ -282,6 +290,10 @@ its line was rewritten for the credit unit's select of the spendable count.
      - The first RAM lane always takes lane 0 data (``qd_rqueue.sv``)
      - ``dv/unit/prim``
      - Fires (``a_rqueue_order0``)
+   * - ``qd_rqueue_order_chk``
+     - A written entry shows in the stage before its commit (``qd_rqueue.sv``)
+     - ``dv/unit/prim``
+     - Fires (``a_rqueue_shown0``)
    * - ``qd_crd_loop_chk``
      - A debit is not taken off the pool (``qd_crd.sv``)
      - ``dv/unit/lsm``
