@@ -61,6 +61,7 @@ module qd_cport_chk
     input logic      [C_SRCS-1:0][      1:0] pk_cp_pop,
     input logic      [ POOLS-1:0][      1:0] up_rx_valid,
     input qd_rxent_t [ POOLS-1:0][      1:0] up_rx_ent,
+    input logic      [ POOLS-1:0][      1:0] up_rx_commit,
     input logic      [ POOLS-1:0][      1:0] cp_crd_free,
     input logic      [ POOLS-1:0][CRD_W-1:0] cp_crd_avail,
     input logic                              cp_lsm_overflow,
@@ -257,22 +258,25 @@ module qd_cport_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (host_cmp_pend & host_read) == '0 && (host_rdat_pend & ~host_read) == '0);
 
+  // A completion is counted when its entry commits, a cycle after it was written
   for (genvar lane = 0; lane < 2; lane++) begin : g_host_lane
-    logic [CID_W-1:0] rsp_id;
-    logic [CID_W-1:0] dat_id;
+    logic [CID_W-1:0] rsp_id_q;
+    logic [CID_W-1:0] dat_id_q;
 
-    assign rsp_id = up_rx_ent[POOL_C_RSP][lane].head[15:8];
-    assign dat_id = up_rx_ent[POOL_C_DAT][lane].head[15:8];
+    always_ff @(posedge clk) begin
+      rsp_id_q <= up_rx_ent[POOL_C_RSP][lane].head[15:8];
+      dat_id_q <= up_rx_ent[POOL_C_DAT][lane].head[15:8];
+    end
 
     host_rsp_push_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        host && !overflow_ok && up_rx_valid[POOL_C_RSP][lane] |->
-        host_out[rsp_id] && !host_rcv[rsp_id]);
+        host && !overflow_ok && up_rx_commit[POOL_C_RSP][lane] |->
+        host_out[rsp_id_q] && !host_rcv[rsp_id_q]);
 
     host_dat_push_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        host && !overflow_ok && up_rx_valid[POOL_C_DAT][lane] |->
-        host_out[dat_id] && !host_rcv[dat_id]);
+        host && !overflow_ok && up_rx_commit[POOL_C_DAT][lane] |->
+        host_out[dat_id_q] && !host_rcv[dat_id_q]);
 
     host_req_free_a :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -454,6 +458,7 @@ bind qd_cport qd_cport_chk u_qd_cport_chk (
     .pk_cp_pop(pk_cp_pop),
     .up_rx_valid(up_rx_valid),
     .up_rx_ent(up_rx_ent),
+    .up_rx_commit(up_rx_commit),
     .cp_crd_free(cp_crd_free),
     .cp_crd_avail(cp_crd_avail),
     .cp_lsm_overflow(cp_lsm_overflow),
