@@ -363,7 +363,9 @@ A flush, link reset or retrain in r4 does not stop the commits of a flit that wa
 pair still commits in r5. A flit whose CRC fails, or that is a duplicate, leaves its pair written but never
 committed, and its credits are not returned. The trackers of the coherent port count an entry at its commit, from
 fields of the written entry that they keep for a cycle. The coherent port's link reset window covers the cycle of
-the pulse and the one after, which are the last cycles in which an accepted flit commits.
+the pulse and the one after, which are the last cycles in which an accepted flit commits. An entry that commits in
+the cycle after the pulse shows in that cycle, so at the home it joins the flags of old requests and lines in that
+cycle as well as the old counts.
 
 A receive queue's free count (``free``) counts the entries committed up to and including this cycle. The home's
 trackers, which also count the commits of the cycle as arrivals, add them back.

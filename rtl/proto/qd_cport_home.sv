@@ -82,6 +82,7 @@ module qd_cport_home
   logic        [      1:0]            req_stale;
   logic        [      1:0]            req_old;
   logic        [      1:0]            line_old;
+  logic        [      1:0]            wd_old;
   logic        [      1:0]            req_show;
   logic        [      1:0]            req_issue;
   logic        [      1:0]            req_pop;
@@ -158,6 +159,12 @@ module qd_cport_home
   logic        [S_IDS-1:0]            snp_open_q;
   logic        [S_IDS-1:0]            snp_rcv_q;
 
+  // Flag the old head lanes, given the old entries held and the lanes committed behind them
+  function automatic logic [1:0] old_heads(logic [1:0] held, logic [1:0] commit);
+    old_heads[0] = held[0] || commit[0];
+    old_heads[1] = held[1] || (held[0] && commit[0]) || commit[1];
+  endfunction
+
   // Link reset window covers the cycle after the pulse, when the unpacker can still commit
   assign window = lsm_cp_link_reset || link_reset_late;
 
@@ -169,7 +176,9 @@ module qd_cport_home
   assign old_req_avail = lsm_cp_link_reset ? req_held : old_req_q;
   assign old_wreq_avail = lsm_cp_link_reset ? wreq_held_q : old_wreq_q;
   assign old_wd_avail = lsm_cp_link_reset ? wd_held : old_wd_q;
-  assign req_old = req_old_q;
+  // Entries committed in the cycle after the link reset show in that cycle and are old, so they join the flags
+  assign req_old = link_reset_late ? old_heads(req_old_q, up_home_req_push) : req_old_q;
+  assign wd_old = link_reset_late ? old_heads(wd_old_q, up_home_wd_push) : wd_old_q;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_req_lane
     assign req_write[lane] = req_has_line(rxq_home_req_data[lane]);
@@ -178,8 +187,8 @@ module qd_cport_home
   end
 
   // An old write pairs only with an old line and a new write only with a new one
-  assign line_old[0] = wd_old_q[0];
-  assign line_old[1] = req_write[0] ? wd_old_q[1] : wd_old_q[0];
+  assign line_old[0] = wd_old[0];
+  assign line_old[1] = req_write[0] ? wd_old[1] : wd_old[0];
   assign lane1_line_valid = req_write[0] ? rxq_home_wd_valid[1] : rxq_home_wd_valid[0];
   assign lane1_line = req_write[0] ? rxq_home_wd_data[1] : rxq_home_wd_data[0];
 
@@ -212,9 +221,9 @@ module qd_cport_home
   assign home_rxq_wd_pop = wd_issue_pop | wd_orphan_pop;
 
   // Count old entries down as they leave, and count what arrives in the window as old
-  assign old_req_pop = lsm_cp_link_reset ? req_pop : req_pop & req_old_q;
+  assign old_req_pop = lsm_cp_link_reset ? req_pop : req_pop & req_old;
   assign old_wreq_pop = old_req_pop & req_write;
-  assign old_wd_pop = lsm_cp_link_reset ? home_rxq_wd_pop : home_rxq_wd_pop & wd_old_q;
+  assign old_wd_pop = lsm_cp_link_reset ? home_rxq_wd_pop : home_rxq_wd_pop & wd_old;
   assign old_req_arrive = window ? count(up_home_req_push) : '0;
   assign old_wreq_arrive = window ? count(up_home_wreq_push) : '0;
   assign old_wd_arrive = window ? count(up_home_wd_push) : '0;
