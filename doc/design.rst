@@ -150,18 +150,18 @@ CRC computed over the rest of the half, and a transmitted ack is never older tha
      - Half registered and framed; CRC stage 1; slot decode starts
    * - r2
      - ``qd_crc``, ``qd_rxup``
-     - CRC stage 2; decode finishes and the first two messages of each class are registered for writing
+     - CRC stage 2. The decode finishes, and the first two messages of each class are registered for writing
    * - r3
      - ``qd_rply``, ``qd_rxup``, receive queues
-     - CRC result of half 1; accept decision registered in the unpacker; first two messages of each class written
-       into free rows
+     - CRC result of half 1. The accept decision is registered in the unpacker, and the first two messages of each
+       class are written into free rows
    * - r4
      - ``qd_rxup``, receive queues
-     - Registered accept commits the first two messages and returns the flit's credits; the committed entries show
-       at the queue heads; the next two messages are written
+     - The registered accept commits the first two messages and returns the flit's credits. The committed entries
+       show at the queue heads, and the next two messages are written
    * - r5
      - Receive queues, ``qd_cport``
-     - Commit of the next two messages; message at the port
+     - The next two messages commit, and the first message is at the port
 
 Packer
 ------
