@@ -367,8 +367,9 @@ the pulse and the one after, which are the last cycles in which an accepted flit
 the cycle after the pulse shows in that cycle, so at the home it joins the flags of old requests and lines in that
 cycle as well as the old counts.
 
-A receive queue's free count (``free``) counts the entries committed up to and including this cycle. The home's
-trackers, which also count the commits of the cycle as arrivals, add them back.
+A receive queue's free count (``free``) gives the rows left free after this cycle's commit, so that a credit
+snapshot in that cycle does not advertise them. The home's trackers, which count the commits of the cycle as
+arrivals, add them back.
 
 Replay unit
 -----------
