@@ -67,7 +67,7 @@ set port_groups {
              lsm_cc_rx_half1_r1 lsm_cc_rx_data_r1}
   }
   qd_rxup {
-    reg_out {up_crd_ret up_crd_partial}
+    reg_out {up_rx_valid up_rx_commit up_crd_ret_valid up_crd_ret up_crd_partial up_lsm_bad_encoding}
     reg_in  {lsm_up_valid_r1 lsm_up_half1_r1 lsm_up_data_r1 lsm_up_flush}
   }
   qd_txpk {
@@ -78,23 +78,23 @@ set port_groups {
   }
   qd_crd {
     reg_out {crd_pk_ret crd_pk_ret_pending crd_lsm_init crd_lsm_overflow}
-    reg_in  {role pk_crd_debit pk_crd_held up_crd_ret up_crd_partial cp_crd_free cp_crd_avail lsm_crd_snap
+    reg_in  {role pk_crd_debit pk_crd_held up_crd_ret_valid up_crd_ret up_crd_partial cp_crd_free cp_crd_avail lsm_crd_snap
              lsm_crd_load_valid lsm_crd_load_pool lsm_crd_load_count lsm_crd_clear}
     sel_out {crd_pk_avail}
   }
   qd_cport {
     reg_out {cp_pk_fit cp_pk_msg cp_crd_free cp_crd_avail cp_lsm_idle cp_lsm_overflow}
-    reg_in  {role pk_cp_pop lsm_cp_active lsm_cp_link_reset lsm_cp_closed mc_req_ready mc_rdat_pass mc_rdat_zero
-             mc_rdat_status mc_rdat_atag}
+    reg_in  {role pk_cp_pop up_rx_valid up_rx_commit lsm_cp_active lsm_cp_link_reset lsm_cp_closed mc_req_ready
+             mc_rdat_pass mc_rdat_zero mc_rdat_status mc_rdat_atag}
     sel_out {cp_pk_valid}
   }
   qd_axib {
     reg_out {ax_crd_free ax_crd_avail ax_lsm_idle ax_lsm_overflow ax_pk_valid ax_pk_fit ax_pk_msg}
-    reg_in  {pk_ax_pop lsm_ax_link_reset lsm_ax_closed}
+    reg_in  {pk_ax_pop up_rx_valid up_rx_commit lsm_ax_link_reset lsm_ax_closed}
   }
   qd_strm {
     reg_out {st_crd_free st_crd_avail st_lsm_idle st_lsm_overflow st_pk_valid st_pk_fit st_pk_msg}
-    reg_in  {pk_st_pop lsm_st_link_reset lsm_st_closed}
+    reg_in  {pk_st_pop up_st_valid up_st_commit lsm_st_link_reset lsm_st_closed}
   }
   qd_tagx {
     reg_out {tx_cp_req_ready tx_cp_rdat_pass tx_cp_rdat_zero tx_cp_rdat_status tx_cp_rdat_atag tx_tc_look_valid

@@ -100,6 +100,7 @@ module qd_axib
     // Only the AXI pools have queues here, and each keeps the fields its class uses
     input logic      [POOLS-1:0][1:0] up_rx_valid,
     input qd_rxent_t [POOLS-1:0][1:0] up_rx_ent,
+    input logic      [POOLS-1:0][1:0] up_rx_commit,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Credits
@@ -575,6 +576,7 @@ module qd_axib
       .flush    (lsm_ax_link_reset),
       .in_valid (rxq_req_in_valid),
       .in_data  (rxq_req_in_data),
+      .in_commit(up_rx_commit[POOL_A_REQ][0]),
       .out_valid(rxq_req_out_valid),
       .out_data (rxq_req_out_data),
       .out_pop  ({1'b0, rxq_req_pop}),
@@ -591,6 +593,7 @@ module qd_axib
       .flush    (lsm_ax_link_reset),
       .in_valid (rxq_wd_in_valid),
       .in_data  (rxq_wd_in_data),
+      .in_commit(up_rx_commit[POOL_A_WD][0]),
       .out_valid(rxq_wd_out_valid),
       .out_data (rxq_wd_out_data),
       .out_pop  ({1'b0, rxq_wd_pop}),
@@ -607,6 +610,7 @@ module qd_axib
       .flush    (1'b0),
       .in_valid (up_rx_valid[POOL_A_RSP]),
       .in_data  (rxq_rsp_in_data),
+      .in_commit(up_rx_commit[POOL_A_RSP][0]),
       .out_valid(rxq_rsp_out_valid),
       .out_data (rxq_rsp_out_data),
       .out_pop  ({1'b0, rxq_rsp_pop}),
@@ -623,6 +627,7 @@ module qd_axib
       .flush    (1'b0),
       .in_valid (up_rx_valid[POOL_A_DAT]),
       .in_data  (rxq_dat_in_data),
+      .in_commit(up_rx_commit[POOL_A_DAT][0]),
       .out_valid(rxq_dat_out_valid),
       .out_data (rxq_dat_out_data),
       .out_pop  ({1'b0, rxq_dat_pop}),

@@ -654,7 +654,8 @@ void Bench::start_episode(int kind, int fixed_skew) {
     int first = rng_.range(0, 1);
     pulse_at_[first] = now_;
     pulse_at_[1 - first] = now_ + skew;
-    deliver_until_ = now_ + 1;
+    // The last entries that commit are written in the cycle of the first pulse and commit in the next
+    deliver_until_ = now_;
     last = now_ + skew;
   } else {
     int die = (kind == 1) ? kHost : kHome;
@@ -1472,10 +1473,17 @@ void Bench::overflow_test() {
   top_->eval();
   now_++;
 
-  // The overflow flag leaves a second register, so it shows two cycles after the push
+  // The written entry commits in the next cycle, and the overflow flag leaves a second register after the
+  // commit, so it shows three cycles after the push
   drive();
   eval_low();
   t_.check(!top_->h_cp_lsm_overflow, "overflow shown one cycle after the push");
+  top_->clk = 1;
+  top_->eval();
+  now_++;
+  drive();
+  eval_low();
+  t_.check(!top_->h_cp_lsm_overflow, "overflow shown two cycles after the push");
   top_->clk = 1;
   top_->eval();
   now_++;
@@ -1486,8 +1494,9 @@ void Bench::overflow_test() {
   top_->eval();
   now_++;
 
-  // The home advertises 64 response entries, and the flag shows two cycles after the answer that overflows
-  for (int n = 0; n < 67; n++) {
+  // The home advertises 64 response entries. Each answer commits in the cycle after it is written, and the flag
+  // shows two cycles after the commit of the 65th.
+  for (int n = 0; n < 68; n++) {
     drive();
     top_->m_mc_srsp_ready = 0;
     srsp_ready_ = false;
@@ -1499,7 +1508,7 @@ void Bench::overflow_test() {
     eval_low();
     t_.cycle = now_;
     bool over = top_->m_cp_lsm_overflow;
-    if (n <= 65) {
+    if (n <= 66) {
       t_.check(!over, "home overflow after %d answers", n);
     } else {
       t_.check(over, "no home overflow after %d answers", n);
