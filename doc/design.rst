@@ -179,15 +179,17 @@ data slots of its last line can run up to four slots into the next payload flit.
    * - Line, added to its header
      - 8
 
-The plan lays out a frame in a fixed order: the continued data slots of a straddled line, then the full-slot
-messages by source (coherent requests, each partial write followed by its mask slot, then snoops, then AXI requests),
-then the half-slot messages paired two a slot by source (coherent responses, coherent data, AXI responses, AXI data,
-stream data), then the data slots of every announced line in the order of their headers. The upper half of a mask
-slot is left empty, so that the layout uses exactly the space the take counted. The payload of a take is written
-into the frame in the cycle after the take, when the source shows the taken entries as its two oldest (see Packer
-interfaces). The heads and masks are written under registered copies of the take, each of which drives at most 64
-data pins. The place of each line among the frame's four line entries is staged at the take, and the line is
-written there in the payload cycle. The plan of that cycle already counts the line and reads its key through.
+The plan lays out a frame in a fixed order: the continued data slots of a straddled line, then the full-slot messages
+by source (coherent requests, each partial write followed by its mask slot, then snoops, then AXI requests), then the
+half-slot messages paired two a slot by source (coherent responses, coherent data, AXI responses, AXI data, stream
+data), then the data slots of every announced line in the order of their headers. The upper half of a mask slot is
+left empty, so that the layout uses exactly the space the take counted. The payload of a take is written into the
+frame in the cycle after the take, when the source shows the taken entries as its two oldest (see Packer interfaces).
+The write enables of the heads and masks are decoded in that cycle from a registered copy of the take, the registered
+compares of each entry with the frame's count before the take and the registered frame, so nothing stands between the
+take and a register. Each of these registers drives at most 64 data pins. The place of each line among the frame's
+four line entries is staged at the take, and the line is written there in the payload cycle. The plan of that cycle
+already counts the line and reads its key through.
 
 The take is fitted in every cycle into the open frame and into a new frame that starts with the data slots the open
 frame leaves over. The new frame is fitted twice, once empty and once behind those slots, and whether the open frame

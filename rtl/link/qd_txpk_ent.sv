@@ -34,10 +34,13 @@ module qd_txpk_ent
   logic [BUFS-1:0][ENTRIES-1:0] ent_ext_q;
   logic [SRCS-1:0] take_lead;
 
-  // Payload writes of the last take, kept in copies so that no flop drives more than 64 data pins
-  (* keep *) logic [BUFS-1:0][SRCS-1:0][ENTRIES-1:0][HEAD_CHUNKS-1:0] ent_write_q;
+  // Payload writes of the last take, decoded from copies of the take, its base counts and its frame
+  (* keep *) logic [SRCS-1:0][1:0] write_take_q;
+  (* keep *) logic [SRCS-1:0][ENTRIES-1:0][HEAD_CHUNKS-1:0] write_first_q;
   (* keep *) logic [SRCS-1:0][ENTRIES-1:0][HEAD_CHUNKS-1:0] ent_lane_q;
-  (* keep *) logic [BUFS-1:0][ENTRIES-1:0] mask_write_q;
+  (* keep *) logic [BUFS-1:0][SRCS-1:0][ENTRIES-1:0][HEAD_CHUNKS-1:0] write_buf_q;
+  logic [BUFS-1:0][SRCS-1:0][ENTRIES-1:0][HEAD_CHUNKS-1:0] ent_write;
+  logic [BUFS-1:0][ENTRIES-1:0] mask_write;
   (* keep *) logic [ENTRIES-1:0] mask_lane_q;
   (* keep *) logic [SRCS-1:0][HEAD_CHUNKS-1:0] fast_head_q;
   (* keep *) logic fast_mask_q;
@@ -68,34 +71,24 @@ module qd_txpk_ent
   // oldest in the next cycle, so lane k is written from src_pk_msg[s][k] with no select by the pop.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ent_write_q  <= '0;
-      ent_lane_q   <= '0;
-      mask_write_q <= '0;
-      mask_lane_q  <= '0;
+      write_take_q  <= '0;
+      write_first_q <= '0;
+      write_buf_q   <= '0;
+      ent_lane_q    <= '0;
+      mask_lane_q   <= '0;
       fast_head_q  <= '0;
       fast_mask_q  <= 1'b0;
       fast_line_q  <= '0;
       fast_any_q   <= '0;
     end else begin
+      write_take_q <= take;
       for (int unsigned source = 0; source < SRCS; source++) begin
         for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-          logic first;
-          logic second;
-
-          first  = CNT_W'(entry) == base_count[source];
-          second = CNT_W'(entry) == base_count[source] + CNT_W'(1);
+          write_first_q[source][entry] <= {HEAD_CHUNKS{CNT_W'(entry) == base_count[source]}};
+          ent_lane_q[source][entry] <= {HEAD_CHUNKS{CNT_W'(entry) == base_count[source] + CNT_W'(1)}};
           for (int unsigned frame = 0; frame < BUFS; frame++) begin
-            ent_write_q[frame][source][entry] <= {HEAD_CHUNKS{(target_buf == 1'(frame)) &&
-                ((take[source][0] && first) || (take[source][1] && second))}};
+            write_buf_q[frame][source][entry] <= {HEAD_CHUNKS{target_buf == 1'(frame)}};
           end
-          ent_lane_q[source][entry] <= {HEAD_CHUNKS{second}};
-        end
-      end
-      for (int unsigned frame = 0; frame < BUFS; frame++) begin
-        for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-          mask_write_q[frame][entry] <= (target_buf == 1'(frame)) &&
-              ((take[SRC_MASKED][0] && (CNT_W'(entry) == base_count[SRC_MASKED])) ||
-              (take[SRC_MASKED][1] && (CNT_W'(entry) == base_count[SRC_MASKED] + CNT_W'(1))));
         end
       end
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
@@ -110,13 +103,31 @@ module qd_txpk_ent
     end
   end
 
+  // Decode the payload writes of the last take
+  always_comb begin
+    for (int unsigned frame = 0; frame < BUFS; frame++) begin
+      for (int unsigned source = 0; source < SRCS; source++) begin
+        for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+          for (int unsigned chunk = 0; chunk < HEAD_CHUNKS; chunk++) begin
+            ent_write[frame][source][entry][chunk] = write_buf_q[frame][source][entry][chunk] &&
+                ((write_take_q[source][0] && write_first_q[source][entry][chunk]) ||
+                (write_take_q[source][1] && ent_lane_q[source][entry][chunk]));
+          end
+        end
+      end
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        mask_write[frame][entry] = ent_write[frame][SRC_MASKED][entry][0];
+      end
+    end
+  end
+
   // Write the payload of the last take into its frame
   always_ff @(posedge clk) begin
     for (int unsigned frame = 0; frame < BUFS; frame++) begin
       for (int unsigned source = 0; source < SRCS; source++) begin
         for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
           for (int unsigned chunk = 0; chunk < HEAD_CHUNKS; chunk++) begin
-            if (ent_write_q[frame][source][entry][chunk]) begin
+            if (ent_write[frame][source][entry][chunk]) begin
               ent_head_q[frame][source][entry][chunk*CHUNK_W+:CHUNK_W] <= ent_lane_q[source][entry][chunk] ?
                   src_pk_msg[source][1].head[chunk*CHUNK_W+:CHUNK_W] :
                   src_pk_msg[source][0].head[chunk*CHUNK_W+:CHUNK_W];
@@ -125,7 +136,7 @@ module qd_txpk_ent
         end
       end
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (mask_write_q[frame][entry]) begin
+        if (mask_write[frame][entry]) begin
           ent_mask_q[frame][entry] <= mask_lane_q[entry] ? src_pk_msg[SRC_MASKED][1].mask :
               src_pk_msg[SRC_MASKED][0].mask;
         end
