@@ -229,10 +229,11 @@ protocol), up to that amount, and the pointer moves on. A protocol's balance is 
 channel's at -32 messages. A source is ordered by its protocol first and by its channel within the protocol. A
 weight of 0 counts as 1.
 
-The take is charged a cycle later from registers, and the order and the hold below are taken from the registered
-balances, so the balances stay off the take path. A member can therefore overdraw its balance by one take, and the
-overdraft is charged. The floor of -16 half-slots is what bounds the wait of a protocol at weight 1: it has weight
-left again after two refills at most.
+The take is charged a cycle later from registers. Its cost is formed in that cycle from a registered copy of the take
+and the registered costs of one and two heads, which are known before the take. The order and the hold below are taken
+from the registered balances, so the balances stay off the take path. A member can therefore overdraw its balance by
+one take, and the overdraft is charged. The floor of -16 half-slots is what bounds the wait of a protocol at weight 1:
+it has weight left again after two refills at most.
 
 A protocol that has spent its balance must get only the room that the protocols with weight left cannot use in the
 flit. A frame gets two takes, the first in the plan cycle that opens it and the second in the cycle after. While a

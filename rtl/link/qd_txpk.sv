@@ -61,7 +61,6 @@ module qd_txpk
   logic        [     LEFT_W-1:0]                                               over_room_line;
   logic        [     LEFT_W-1:0]                                               over_room_flat;
   logic        [       SRCS-1:0][           1:0]                               over_fit_take;
-  logic        [       SRCS-1:0][    COST_W-1:0]                               over_fit_cost;
   logic        [       SRCS-1:0]                                               over_request;
   logic        [       SRCS-1:0]                                               over_single;
   logic        [     USED_W-1:0]                                               bound_line_q;
@@ -132,11 +131,10 @@ module qd_txpk
   logic        [       SRCS-1:0]                                               src_spent;
   logic        [       SRCS-1:0]                                               head_line;
   logic        [       SRCS-1:0][           1:0]                               open_fit_take;
-  logic        [       SRCS-1:0][    COST_W-1:0]                               open_fit_cost;
   logic        [       SRCS-1:0][           1:0]                               plan_fit_take;
-  logic        [       SRCS-1:0][    COST_W-1:0]                               plan_fit_cost;
   logic        [       SRCS-1:0][           1:0]                               take;
-  logic        [       SRCS-1:0][    COST_W-1:0]                               take_cost;
+  logic        [       SRCS-1:0][    COST_W-1:0]                               take_cost_one;
+  logic        [       SRCS-1:0][    COST_W-1:0]                               take_cost_two;
   logic                                                                        single_any;
   logic        [      LANES-1:0]                                               lane_line;
   logic        [       SRCS-1:0][   DEBIT_W-1:0]                               src_lines;
@@ -305,10 +303,12 @@ module qd_txpk
     end
   end
 
-  // Show the arbiter which heads carry a line
+  // Show the arbiter which heads carry a line, and what one and two heads cost
   always_comb begin
     for (int unsigned source = 0; source < SRCS; source++) begin
       head_line[source] = src_line[source][0];
+      take_cost_one[source] = head_cost[source][0];
+      take_cost_two[source] = head_cost[source][0] + head_cost[source][1];
     end
   end
 
@@ -332,7 +332,8 @@ module qd_txpk
       .cfg_weight_coh  (cfg_weight_coh),
       .src_request     (src_request),
       .src_taken       (take),
-      .src_cost        (take_cost),
+      .src_cost_one    (take_cost_one),
+      .src_cost_two    (take_cost_two),
       .src_line        (head_line),
       .src_before      (src_before),
       .src_spent       (src_spent)
@@ -358,8 +359,7 @@ module qd_txpk
       .src_before     (src_before),
       .src_request    (src_request),
       .src_single     (open_single),
-      .src_take       (open_fit_take),
-      .take_cost      (open_fit_cost)
+      .src_take       (open_fit_take)
   );
 
   // Fit a new frame, which starts with the data slots the open one leaves over, or one lone message
@@ -383,8 +383,7 @@ module qd_txpk
       .src_before     (src_before),
       .src_request    (plan_request),
       .src_single     (plan_single),
-      .src_take       (plan_fit_take),
-      .take_cost      (plan_fit_cost)
+      .src_take       (plan_fit_take)
   );
 
   qd_txpk_fit u_fit_over (
@@ -407,8 +406,7 @@ module qd_txpk
       .src_before     (src_before),
       .src_request    (over_request),
       .src_single     (over_single),
-      .src_take       (over_fit_take),
-      .take_cost      (over_fit_cost)
+      .src_take       (over_fit_take)
   );
 
   // Tie off the lone requesters and requests that the plan fit gives already
@@ -416,17 +414,13 @@ module qd_txpk
 
   // Take only in an advancing cycle
   always_comb begin
-    take      = '0;
-    take_cost = '0;
+    take = '0;
     if (take_enable && plan_take && open_over) begin
-      take      = over_fit_take;
-      take_cost = over_fit_cost;
+      take = over_fit_take;
     end else if (take_enable && plan_take) begin
-      take      = plan_fit_take;
-      take_cost = plan_fit_cost;
+      take = plan_fit_take;
     end else if (take_enable) begin
-      take      = open_fit_take;
-      take_cost = open_fit_cost;
+      take = open_fit_take;
     end
   end
 

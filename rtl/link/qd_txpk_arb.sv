@@ -12,7 +12,8 @@ module qd_txpk_arb
     input  logic [C_SRCS-1:0][WEIGHT_W-1:0] cfg_weight_coh,
     input  logic [  SRCS-1:0]               src_request,
     input  logic [  SRCS-1:0][         1:0] src_taken,
-    input  logic [  SRCS-1:0][   COST_W-1:0] src_cost,
+    input  logic [  SRCS-1:0][  COST_W-1:0] src_cost_one,
+    input  logic [  SRCS-1:0][  COST_W-1:0] src_cost_two,
     input  logic [  SRCS-1:0]               src_line,
     output logic [  SRCS-1:0][    SRCS-1:0] src_before,
     output logic [  SRCS-1:0]               src_spent
@@ -54,7 +55,9 @@ module qd_txpk_arb
   logic [GROUPS-1:0][GROUP_MAX-1:0]                req_q;
   logic [GROUPS-1:0][GROUP_MAX-1:0]                req;
   logic [  SRCS-1:0][          1:0]                taken_q;
-  logic [  SRCS-1:0][     COST_W-1:0]                cost_q;
+  logic [  SRCS-1:0][   COST_W-1:0]                cost_one_q;
+  logic [  SRCS-1:0][   COST_W-1:0]                cost_two_q;
+  logic [  SRCS-1:0][   COST_W-1:0]                cost;
   logic [PROTOS-1:0]                               line_q;
   logic [PROTOS-1:0]                               line;
   logic [GROUPS-1:0][GROUP_MAX-1:0]                left;
@@ -64,6 +67,13 @@ module qd_txpk_arb
   logic [GROUPS-1:0][GROUP_MAX-1:0][ WEIGHT_W-1:0] weight;
   logic [GROUPS-1:0][GROUP_MAX-1:0][GROUP_MAX-1:0] member_before;
   logic [GROUPS-1:0]                               refill;
+
+  // Price last cycle's take from the costs of its heads, which are known ahead of the take
+  always_comb begin
+    for (int unsigned source = 0; source < SRCS; source++) begin
+      cost[source] = taken_q[source][1] ? cost_two_q[source] : (taken_q[source][0] ? cost_one_q[source] : '0);
+    end
+  end
 
   // Gather requests, last cycle's messages and weights by group
   always_comb begin
@@ -76,7 +86,7 @@ module qd_txpk_arb
       proto  = src_proto(source);
       member = src_member(source);
       req[G_PROTO][proto] |= src_request[source];
-      num[G_PROTO][proto] += NUM_W'(cost_q[source]);
+      num[G_PROTO][proto] += NUM_W'(cost[source]);
       if (proto == PROTO_COH) begin
         req[G_COH][member] = src_request[source];
         num[G_COH][member] = NUM_W'(taken_q[source][0]) + NUM_W'(taken_q[source][1]);
@@ -207,26 +217,29 @@ module qd_txpk_arb
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bal_q   <= '0;
-      ptr_q   <= '0;
-      req_q   <= '0;
-      taken_q <= '0;
-      cost_q  <= '0;
-      line_q  <= '0;
+      bal_q      <= '0;
+      ptr_q      <= '0;
+      req_q      <= '0;
+      taken_q    <= '0;
+      cost_one_q <= '0;
+      cost_two_q <= '0;
+      line_q     <= '0;
     end else if (lsm_pk_flush) begin
-      bal_q   <= '0;
-      ptr_q   <= '0;
-      req_q   <= '0;
-      taken_q <= '0;
-      cost_q  <= '0;
-      line_q  <= '0;
+      bal_q      <= '0;
+      ptr_q      <= '0;
+      req_q      <= '0;
+      taken_q    <= '0;
+      cost_one_q <= '0;
+      cost_two_q <= '0;
+      line_q     <= '0;
     end else if (lsm_tx_adv) begin
-      bal_q   <= bal_d;
-      ptr_q   <= ptr_d;
-      req_q   <= req;
-      taken_q <= src_taken;
-      cost_q  <= src_cost;
-      line_q  <= line;
+      bal_q      <= bal_d;
+      ptr_q      <= ptr_d;
+      req_q      <= req;
+      taken_q    <= src_taken;
+      cost_one_q <= src_cost_one;
+      cost_two_q <= src_cost_two;
+      line_q     <= line;
     end
   end
 

@@ -23,8 +23,7 @@ module qd_txpk_fit
     input  logic [  SRCS-1:0][     SRCS-1:0] src_before,
     output logic [  SRCS-1:0]                src_request,
     output logic [  SRCS-1:0]                src_single,
-    output logic [  SRCS-1:0][          1:0] src_take,
-    output logic [  SRCS-1:0][   COST_W-1:0] take_cost
+    output logic [  SRCS-1:0][          1:0] src_take
 );
 
   // Every source that has credit and room in the frame asks for its lane 0, or for both lanes. A source gets
@@ -269,12 +268,6 @@ module qd_txpk_fit
       end else begin
         src_take[source][1] = alone_two[source] && fit_two && !held_back[source];
         src_take[source][0] = ((alone_two[source] && fit_two) || (alone_one[source] && fit_one)) && !held_back[source];
-      end
-      take_cost[source] = '0;
-      if (src_take[source][1]) begin
-        take_cost[source] = cost_two[source];
-      end else if (src_take[source][0]) begin
-        take_cost[source] = cost_one[source];
       end
     end
   end
