@@ -198,16 +198,18 @@ the end, and the advance and the flush only gate the result. A source takes what
 sum of what every source ahead of it in the arbitration order asks for. A source whose head cannot fit even alone is
 left out of that sum, and it holds back the later sources of its own protocol, so that they cannot spend its
 protocol's turn. Whether a head fits alone is judged against the frame's size before the last take, which is known
-early, and only the final compare uses the exact size. The sum of the requests bounds what is taken, so the take is
-one adder tree deep. Each source works out its request for each of the three places that the registered pop can give
-its heads, and for each outcome of the credit flags, so the pop and the flags only select. The sum of the requests
-ahead of a source is kept in carry-save form together with the open frame's size, and the fit of a head is one carry
-chain from that sum and the room less the head's own cost. The size is kept in four terms: the running size with the
-take of the first pair of sources, and the takes of the other three pairs. Each pair's term is prepared for all nine
-takes that the pair can make and registered with a copy of the take, which selects one in the next cycle. The data
-slots that the open frame leaves over take its size less a flit, rounded up to even. The open frame's counts, its room
-for one and two more entries of each source, whether it announces a line and whether it holds anything are kept in the
-same way, as their values before the last take and a copy of that take.
+early, and only the final compare uses the exact size. The new frame is fitted as if the open frame held something,
+because a lone take of the idle fast path does not use the sums, and whether the open frame is empty only chooses the
+lone requests at the end. The sum of the requests bounds what is taken, so the take is one adder tree deep. Each
+source works out its request for each of the three places that the registered pop can give its heads, and for each
+outcome of the credit flags, so the pop and the flags only select. The sum of the requests ahead of a source is kept
+in carry-save form together with the open frame's size, and the fit of a head is one carry chain from that sum and the
+room less the head's own cost. The size is kept in four terms: the running size with the take of the first pair of
+sources, and the takes of the other three pairs. Each pair's term is prepared for all nine takes that the pair can
+make and registered with a copy of the take, which selects one in the next cycle. The data slots that the open frame
+leaves over take its size less a flit, rounded up to even. The open frame's counts, its room for one and two more
+entries of each source, whether it announces a line and whether it holds anything are kept in the same way, as their
+values before the last take and a copy of that take.
 
 A plan cycle with a grant closes the open frame and sends it. A plan cycle without a grant, during a replay or while
 the link is not active, leaves the open frame open, so it keeps taking until it holds four entries of each source or

@@ -44,6 +44,7 @@ module qd_txpk_fit
   logic [ SRCS-1:0]             line_one;
   logic [ SRCS-1:0]             line_two;
   logic [ SRCS-1:0]             want_one;
+  logic [ SRCS-1:0]             want_lone;
   logic [ SRCS-1:0]             alone_one;
   logic [ SRCS-1:0]             alone_two;
   logic [ SRCS-1:0][ SUM_W-1:0] demand;
@@ -67,6 +68,7 @@ module qd_txpk_fit
     logic [         2:0]             place_line_one;
     logic [         2:0]             place_line_two;
     logic [         2:0]             place_want_one;
+    logic [         2:0]             place_want_lone;
     logic [         2:0]             place_alone_one;
     logic [         2:0]             place_alone_two;
     logic [         2:0][ SUM_W-1:0] place_demand;
@@ -77,6 +79,7 @@ module qd_txpk_fit
     logic [TAKE_MAX-1:0]             line_credit;
     logic                            room_one;
     logic                            room_two;
+    logic                            room_lone;
 
     // Decode the registered pop into the place of the heads
     assign place[0] = !src_pop[source][0];
@@ -85,8 +88,11 @@ module qd_txpk_fit
 
     assign head_credit = crd_avail[SRC_POOL[source]];
     assign line_credit = SRC_WD[source] ? crd_avail[src_line_pool(source)] : '1;
-    assign room_one = count_room_one[source] && (base_single || !src_hold[source]);
-    assign room_two = count_room_two[source] && !base_single;
+    // Fit the frame as if it were busy, because a lone take ignores the sums. The busy flag of the open frame
+    // arrives late, so it only selects the lone requests at the end.
+    assign room_one = count_room_one[source] && !src_hold[source];
+    assign room_two = count_room_two[source];
+    assign room_lone = count_room_one[source];
 
     // Ask for what fits in the room alone. The bounds are known early, so every size a head can have is
     // compared with them ahead of the head, which then only selects a result.
@@ -140,6 +146,7 @@ module qd_txpk_fit
         credit_one = head_credit[0] && (!line[0] || line_credit[0]);
         credit_two = head_credit[1] && ((line == 2'b11) ? line_credit[1] : ((line == 2'b00) || line_credit[0]));
         place_want_one[first] = src_valid[source][first] && room_one && credit_one;
+        place_want_lone[first] = src_valid[source][first] && room_lone && credit_one;
         place_alone_one[first] = fit_one && credit_one;
         place_demand[first] = !credit_one ? '0 : (credit_two ? demand_both : demand_lone);
         place_demand_line[first] = credit_one && ((credit_two && fit_two) ? place_line_two[first] :
@@ -155,6 +162,7 @@ module qd_txpk_fit
       line_one[source]    = 1'b0;
       line_two[source]    = 1'b0;
       want_one[source]    = 1'b0;
+      want_lone[source]   = 1'b0;
       alone_one[source]   = 1'b0;
       alone_two[source]   = 1'b0;
       demand[source]      = '0;
@@ -165,6 +173,7 @@ module qd_txpk_fit
         line_one[source] |= place[first] && place_line_one[first];
         line_two[source] |= place[first] && place_line_two[first];
         want_one[source] |= place[first] && place_want_one[first];
+        want_lone[source] |= place[first] && place_want_lone[first];
         alone_one[source] |= place[first] && place_alone_one[first];
         alone_two[source] |= place[first] && place_alone_two[first];
         demand[source] |= place[first] ? place_demand[first] : '0;
@@ -172,7 +181,7 @@ module qd_txpk_fit
       end
     end
 
-    assign src_request[source] = want_one[source];
+    assign src_request[source] = base_single ? want_lone[source] : want_one[source];
   end
 
   // Add three terms without carrying
@@ -229,9 +238,9 @@ module qd_txpk_fit
   // An empty frame in a plan cycle goes out at once with the first requester's lane 0
   always_comb begin
     for (int unsigned source = 0; source < SRCS; source++) begin
-      single[source] = want_one[source];
+      single[source] = want_lone[source];
       for (int unsigned other = 0; other < SRCS; other++) begin
-        if (src_before[source][other] && want_one[other]) begin
+        if (src_before[source][other] && want_lone[other]) begin
           single[source] = 1'b0;
         end
       end
