@@ -265,20 +265,44 @@ interfaces). You time the packer of this release alone with::
    * - Result
      - Value
    * - Cells, registers, area
-     - 104,548 cells, 13,398 of them registers, 14,064 µm²
+     - 105,609 cells, 13,472 of them registers, 14,185 µm²
    * - Worst setup slack, total negative slack
-     - -144.3 ps, -14,075 ps
+     - -137.4 ps, -10,453 ps
    * - Synthesis estimate of the layout
-     - Misses the clock by 103 ps, on the path from ``held_pick_q`` to ``pk_crd_held``
+     - Misses the clock by 109 ps
    * - Worst endpoint
-     - ``ent_write_q`` of the frame entries (-144.3 ps), from ``count_take_q``. ``debit_q`` (-133.3 ps), the
-       arbiter's ``cost_q`` (-142.8 ps) and the line stage (-80.5 ps) end on the same take.
+     - ``debit_q`` and ``held_pick_q`` (-137.4 ps), from ``size_take_q`` through the open frame's size terms, the
+       sums ahead and the take
 
-The clock is missed, and this is a known issue. Every failing path ends at a register that the take loads, and
-the take is the end of one path through the fit: a head's request for each place of the heads and each outcome of
-the credit flags, the carry-save sum of the requests ahead with the open frame's size, and one carry chain. The
-starts are the registered copies of the last take, which select the open frame's size terms and room flags, and
-the credit flags. The runs below were made on the way to this RTL, each on the packer alone.
+.. list-table:: Registers of the packer alone below +100 ps (ps)
+   :header-rows: 1
+
+   * - Register
+     - Slack
+   * - ``debit_q``, ``held_pick_q``
+     - -137.4
+   * - ``count_take_q``
+     - -128.5
+   * - ``taken_q`` of the arbiter
+     - -128.2
+   * - ``stage_line_q`` of the line store
+     - -126.1
+   * - ``size_take_q``
+     - -112.3
+   * - ``pop_q``, ``head_pop_q``, ``write_take_q`` of the frame entries
+     - -101.4
+   * - ``plan_base_q``
+     - +61.2
+
+The clock is missed, and this is a known issue. Every failing register is loaded by the take itself, and the take
+is the end of one path through the fit: a head's request for each place of the heads and each outcome of the credit
+flags, the carry-save sum of the requests ahead with the open frame's size, and one carry chain. The starts are the
+registered copies of the last take, which select the open frame's size terms and room flags, and the credit flags.
+The frame entries' write enables are decoded in the payload cycle from a registered copy of the take, and the
+arbiter forms the cost of a take from its own copy and the registered costs of one and two heads. The debit and the
+line stage still decode the take before their registers. The copies that take the take directly (``pop_q`` and ``head_pop_q``) end
+at -101.4 ps, so the fit itself is about 200 ps short of the +100 ps target. The runs below were made on the way to
+this RTL, each on the packer alone.
 
 .. list-table:: Runs of ``make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc`` in this round (ps)
    :header-rows: 1
@@ -312,7 +336,7 @@ the credit flags. The runs below were made on the way to this RTL, each on the p
      - -171.4
      - ``took_line_q``
    * - Two copies of the size terms, the open frame's flags from the copy of the take, a one-hot debit copy for
-       ``pk_crd_held`` (this release)
+       ``pk_crd_held``
      - -144.3
      - ``ent_write_q``
    * - The hold and the fast path taken out of the requests' room, not kept
@@ -321,6 +345,44 @@ the credit flags. The runs below were made on the way to this RTL, each on the p
    * - Whether the last take added anything registered again, not kept
      - -149.5
      - ``debit_q``
+   * - Write enables of the frame entries and the arbiter's cost decoded a cycle after the take, the new frame
+       fitted as if the open frame were busy (this release)
+     - -137.4
+     - ``debit_q``
+   * - The same, with the fit's final carry chain written as a prefix tree, not kept
+     - -184.3
+     - ``count_take_q``
+   * - The same as the last, with the size terms selected by a registered one-hot take of each pair, not kept
+     - -208.3
+     - ``count_take_q``
+   * - This release with the one-hot select and without the prefix tree, not kept
+     - -146.0
+     - ``size_hot_q``
+   * - This release with the heads selected by the pop before the credit flags apply, and both compares with the
+       frame's line flag prepared, not kept
+     - -141.2
+     - ``fast_any_q``
+   * - The same, with the idle fast path's registers loaded from the lone requester instead of the take, not kept
+     - -143.5
+     - ``debit_q``
+   * - The same, with the one-hot select of each pair, not kept
+     - -136.5
+     - ``size_hot_q``
+   * - The same, with the one-hot select of each source, not kept
+     - -141.1
+     - ``held_pick_q``
+   * - The same as the one-hot select of each pair, with the prefix tree, not kept
+     - -167.1
+     - ``size_hot_q``
+   * - Two size terms of four sources each, prepared for all 81 takes, not kept
+     - -174.7
+     - ``size_hot_q``
+   * - The one-hot select of each pair with exact counts, not kept
+     - -173.0
+     - ``size_hot_q``
+   * - This release with only the idle fast path's registers loaded from the lone requester, not kept
+     - -135.5
+     - ``count_take_q``
 
 The packer's sources were synthesized alone in the same way, each on the RTL before its transmit queues showed their
 views from flops and on the RTL of this release. Before, every worst path ran from the packer's pop port through the
