@@ -192,15 +192,17 @@ data slots of its last line can run up to four slots into the next payload flit.
    * - Line, added to its header
      - 8
 
-The plan lays out a frame in a fixed order: the continued data slots of a straddled line, then the full-slot
-messages by source (coherent requests, each partial write followed by its mask slot, then snoops, then AXI requests),
-then the half-slot messages paired two a slot by source (coherent responses, coherent data, AXI responses, AXI data,
-stream data), then the data slots of every announced line in the order of their headers. The upper half of a mask
-slot is left empty, so that the layout uses exactly the space the take counted. The payload of a take is written
-into the frame in the cycle after the take, when the source shows the taken entries as its two oldest (see Packer
-interfaces). The heads and masks are written under registered copies of the take, each of which drives at most 64
-data pins. The place of each line among the frame's four line entries is staged at the take, and the line is
-written there in the payload cycle. The plan of that cycle already counts the line and reads its key through.
+The plan lays out a frame in a fixed order: the continued data slots of a straddled line, then the full-slot messages
+by source (coherent requests, each partial write followed by its mask slot, then snoops, then AXI requests), then the
+half-slot messages paired two a slot by source (coherent responses, coherent data, AXI responses, AXI data, stream
+data), then the data slots of every announced line in the order of their headers. The upper half of a mask slot is
+left empty, so that the layout uses exactly the space the take counted. The payload of a take is written into the
+frame in the cycle after the take, when the source shows the taken entries as its two oldest (see Packer interfaces).
+The write enables of the heads and masks are decoded in that cycle from a registered copy of the take, the registered
+compares of each entry with the frame's count before the take and the registered frame, so nothing stands between the
+take and a register. Each of these registers drives at most 64 data pins. The place of each line among the frame's
+four line entries is staged at the take, and the line is written there in the payload cycle. The plan of that cycle
+already counts the line and reads its key through.
 
 The take is fitted in every cycle into the open frame and into a new frame that starts with the data slots the open
 frame leaves over. The new frame is fitted twice, once empty and once behind those slots, and whether the open frame
@@ -209,16 +211,18 @@ the end, and the advance and the flush only gate the result. A source takes what
 sum of what every source ahead of it in the arbitration order asks for. A source whose head cannot fit even alone is
 left out of that sum, and it holds back the later sources of its own protocol, so that they cannot spend its
 protocol's turn. Whether a head fits alone is judged against the frame's size before the last take, which is known
-early, and only the final compare uses the exact size. The sum of the requests bounds what is taken, so the take is
-one adder tree deep. Each source works out its request for each of the three places that the registered pop can give
-its heads, and for each outcome of the credit flags, so the pop and the flags only select. The sum of the requests
-ahead of a source is kept in carry-save form together with the open frame's size, and the fit of a head is one carry
-chain from that sum and the room less the head's own cost. The size is kept in four terms: the running size with the
-take of the first pair of sources, and the takes of the other three pairs. Each pair's term is prepared for all nine
-takes that the pair can make and registered with a copy of the take, which selects one in the next cycle. The data
-slots that the open frame leaves over take its size less a flit, rounded up to even. The open frame's counts, its room
-for one and two more entries of each source, whether it announces a line and whether it holds anything are kept in the
-same way, as their values before the last take and a copy of that take.
+early, and only the final compare uses the exact size. The new frame is fitted as if the open frame held something,
+because a lone take of the idle fast path does not use the sums, and whether the open frame is empty only chooses the
+lone requests at the end. The sum of the requests bounds what is taken, so the take is one adder tree deep. Each
+source works out its request for each of the three places that the registered pop can give its heads, and for each
+outcome of the credit flags, so the pop and the flags only select. The sum of the requests ahead of a source is kept
+in carry-save form together with the open frame's size, and the fit of a head is one carry chain from that sum and the
+room less the head's own cost. The size is kept in four terms: the running size with the take of the first pair of
+sources, and the takes of the other three pairs. Each pair's term is prepared for all nine takes that the pair can
+make and registered with a copy of the take, which selects one in the next cycle. The data slots that the open frame
+leaves over take its size less a flit, rounded up to even. The open frame's counts, its room for one and two more
+entries of each source, whether it announces a line and whether it holds anything are kept in the same way, as their
+values before the last take and a copy of that take.
 
 A plan cycle with a grant closes the open frame and sends it. A plan cycle without a grant, during a replay or while
 the link is not active, leaves the open frame open, so it keeps taking until it holds four entries of each source or
@@ -240,10 +244,11 @@ protocol), up to that amount, and the pointer moves on. A protocol's balance is 
 channel's at -32 messages. A source is ordered by its protocol first and by its channel within the protocol. A
 weight of 0 counts as 1.
 
-The take is charged a cycle later from registers, and the order and the hold below are taken from the registered
-balances, so the balances stay off the take path. A member can therefore overdraw its balance by one take, and the
-overdraft is charged. The floor of -16 half-slots is what bounds the wait of a protocol at weight 1: it has weight
-left again after two refills at most.
+The take is charged a cycle later from registers. Its cost is formed in that cycle from a registered copy of the take
+and the registered costs of one and two heads, which are known before the take. The order and the hold below are taken
+from the registered balances, so the balances stay off the take path. A member can therefore overdraw its balance by
+one take, and the overdraft is charged. The floor of -16 half-slots is what bounds the wait of a protocol at weight 1:
+it has weight left again after two refills at most.
 
 A protocol that has spent its balance must get only the room that the protocols with weight left cannot use in the
 flit. A frame gets two takes, the first in the plan cycle that opens it and the second in the cycle after. While a
