@@ -177,8 +177,8 @@ module qd_crd
 
   assign ret_d = pk_crd_ret_taken ? ret_sent : ret_keep;
 
-  // Flag pending returns from the next owed counts, so the flag leaves a flop and equals the owed counts
-  assign pending_d = pk_crd_ret_taken ? (|owed_sent_any) : (|owed_keep_any);
+  // Flag pending returns from the next owed counts and the next registered frees, so the flag leaves a flop
+  assign pending_d = (pk_crd_ret_taken ? (|owed_sent_any) : (|owed_keep_any)) || (cp_crd_free != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
