@@ -360,6 +360,19 @@ another fault and m31 to the rewritten line, so they were removed and drawn agai
      - tagx
      - It does not build, because a replication of zero is legal only inside a concatenation
      - m47
+   * - m18
+     - lsm
+     - Its line in ``qd_crd.sv`` is gone, because the credit unit registers the freed entries before the owed counts
+     - m49
+   * - m35
+     - tagc
+     - Its line in ``qd_tagc_mshr.sv`` is gone, because the miss buffers keep their first free entry in flops
+     - m50
+   * - m47
+     - tagx
+     - Its line in ``qd_tagx_rdat.sv`` is gone, because read data is sent on through a select and passed or refused
+       a cycle later
+     - m51
 
 Tag cache scenarios
 -------------------
