@@ -30,7 +30,8 @@ in front of a tag carve-out in DRAM.
   reset.
 - Home tag checker in sync and async modes: a 64-entry same-line hazard tracker taking two requests a cycle, two
   tag lookups a cycle with tickets of their own, checked reads that leave the tracker once the tag cache accepts their
-  lookups, read data held until its tag result is known in a 256-line queue reserved before each read is issued,
+  lookups, read data sent on through a select and passed or refused by a registered flag a cycle later, refused
+  lines held until their tag result is known in a 256-line queue reserved before each read is issued,
   adapter-made completions for suppressed writes, tag stores and damaged tags, and fault records with the requester,
   pointer and allocation tags.
 - Home tag cache of 1,024 tag lines in 128 sets of 8 ways: four set banks, SECDED on the stored tags, the
@@ -47,12 +48,14 @@ in front of a tag carve-out in DRAM.
   the older bursts of its own side are answered.
 - 512-bit stream ports on both dies with packet order, byte counts on last beats, and an abort beat that ends a
   packet cut by a link reset.
-- Slot packer that takes every source in one cycle and pops the sources and debits the credit pools from its own
-  registers, up to four messages of each class in a flit, with credit-gated arbitration that shares the flit's
+- Slot packer that takes every source in one cycle, chooses each source's two heads among the fit fields of its
+  four oldest entries by its own registered pop, reads the payload a cycle after the take, and pops the sources and
+  debits the credit pools from its own registers, up to four messages of each class in a flit, with credit-gated arbitration that shares the flit's
   half-slots among the three protocols by programmable weights, round robin over the coherent and AXI channels,
   paired half-slot messages, lines straddling flits, credit-only flits and an idle fast path.
 - Unpacker with slot decode overlapped with the CRC check, straddled-line reassembly that survives replays, and
-  credit-return reporting.
+  credit-return reporting. The receive queues write a flit's entries ahead of the accept, and the unpacker's
+  registered accept commits them a cycle later.
 - Two-stage CRC-32 generator and checker, 1,024 bits a cycle, with the ack and NAK inserted in the last stage.
 - Replay unit with a 64-flit replay buffer in a one-port RAM with SECDED, ack in every flit, one NAK per error
   episode, replay timer and retrain escalation.
