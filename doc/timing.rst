@@ -371,6 +371,42 @@ half 1's line counts, the add of half 0's count and the compare. The credit unit
 register of the freed entries and do not appear among its 200 worst endpoints. Its worst output is the credit flags,
 a select by the packer's registered debit with a 350 ps budget, which the change does not touch.
 
+The coherent port was synthesized alone in the same way, before and after, to see the receive queues from the
+other side. Its transmit outputs to the packer miss their budget in both runs (-453.3 and -571.1 ps at
+``cp_pk_msg``), and those paths are not part of this change.
+
+.. list-table:: Receive side of ``qd_cport``, unit synthesis (ps)
+   :header-rows: 1
+
+   * - Registers
+     - Before
+     - After
+     - Start of the worst path after
+   * - Snoop queue (``u_rxq_snp``)
+     - -151.6
+     - -6.2
+     - ``lsm_cp_link_reset``, through the host's flush of the queue into its flop RAM
+   * - Request queue (``u_rxq_req``)
+     - -7.3
+     - +89.7
+     - The request queue's head, through the home's issue and pop
+   * - Line queue (``u_rxq_line``)
+     - +250.0
+     - -17.3
+     - The request queue's head, through the home's issue and the pop of its line
+   * - Response queue (``u_rxq_rsp``)
+     - +253.6
+     - +31.0
+     - ``up_rx_commit``, through the shown head, the port's pop and the stage's plan
+   * - Home trackers (``u_home``)
+     - +1.8
+     - +183.9
+     - The request queue's head, into ``req_old_q``
+
+The commit now reaches the pops, because a committed entry shows in its commit cycle and the port pops it in the
+same cycle. The stage registers of the line, snoop and response queues remain within 100 ps of the clock or past it
+in unit synthesis, and this is a known issue.
+
 What was not run
 ----------------
 
