@@ -185,6 +185,11 @@ counted. The figures for each unit, from the same run, are:
   `mc_rdat` into the coherent port, the packer's loop and the top level's gates, and hold at BC misses by 6.7 ps on
   28 paths from the tag cache's answer registers into the tag checker. The run leaves out the wires between units
   and the chip's clock tree, and the top level's own logic is in no unit's layout (`doc/layout.rst`).
+- Receive commit: the receive queues now take their writes ahead of the accept and commit them from the unpacker's
+  registered accept, but in unit synthesis of `qd_cport` the stage registers of the line queue (-17.3 ps), the
+  snoop queue (-6.2 ps) and the response queue (+31.0 ps) stay within 100 ps of the clock or past it, because a
+  committed entry shows in its commit cycle and the port's pop of it reaches the stage's plan in the same cycle. The
+  layout and the joined timing run were not repeated on this RTL (`doc/timing.rst`).
 - Macro pins: every RAM of more than four macros drives its address, enable and write-data pins from copy
   registers, each driving at most 16 macro pins and no logic. In the replay buffer a write that meets the first read
   of a replay waits in the one-port wrapper until the replay's reads end, and the rule that a second write never
