@@ -200,6 +200,11 @@ counted. The figures for each unit, from the same run, are:
   constraints now tighten hold at every port between units by the 50 ps of uncertainty between units, but only
   `qd_crd` and `qd_lsm` were laid out with them (both clean), so the tag cache's hold paths are not yet shown to
   be repaired.
+- Receive commit: the receive queues now take their writes ahead of the accept and commit them from the unpacker's
+  registered accept, but in unit synthesis of `qd_cport` the stage registers of the line queue (-17.3 ps), the
+  snoop queue (-6.2 ps) and the response queue (+31.0 ps) stay within 100 ps of the clock or past it, because a
+  committed entry shows in its commit cycle and the port's pop of it reaches the stage's plan in the same cycle. The
+  layout and the joined timing run were not repeated on this RTL (`doc/timing.rst`).
 - Macro pins: every RAM of more than four macros drives its address, enable and write-data pins from copy registers,
   each driving at most 16 macro pins and no logic. The tag cache's check bits are the exception, encoded in the
   cycle of their write from the row registers of its pipeline, four macro pins a bit. In the replay buffer a write
