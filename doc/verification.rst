@@ -364,6 +364,10 @@ another fault and m31 to the rewritten line, so they were removed and drawn agai
      - lsm
      - Its line in ``qd_crd.sv`` is gone, because the credit unit registers the freed entries before the owed counts
      - m49
+   * - m49
+     - lsm
+     - It does not build, because Verilator refuses the bit value for the pool type
+     - m52
    * - m35
      - tagc
      - Its line in ``qd_tagc_mshr.sv`` is gone, because the miss buffers keep their first free entry in flops
