@@ -502,3 +502,53 @@ fixed before the work was built.
      - Each unit's clock delay in the joined run is set per corner from that corner's insertion delays, and a
        stated clock uncertainty between units is added for setup and hold.
      - ``make sta`` at WC and at BC
+
+Review of the changes after the joined timing run
+-------------------------------------------------
+
+The rules that the joined timing run added (fit fields from source flops, the payload a cycle after its take, the
+home's read data behind registered pass flags, receive writes ahead of a registered accept, no gates in the top level
+and hold margin at the unit ports) were reviewed from the requirements, the plan and the timing, layout and pipeline
+documents by a reviewer who had no part in them. Consecutive takes at x16, two lanes a source, a dropped head, a flush
+after a take, straddled lines and x8 gave no failing case. The plan was fixed for the faults below before the work was
+built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U6
+     - A sync-mode checked read misses in the tag cache, and its data reaches the data transmit queue through a
+       select with its result applied a cycle later. The packer takes the line in the next cycle and sends protected
+       data with status OK, while the check fails 20 cycles later. Keeping the lookup of the pass flag by identifier
+       in front of the queue's write keeps the failing path.
+     - High
+     - The read's known and stale flags are looked up in its arrival cycle and registered, and that register gates
+       the new entry's valid toward the packer in the next cycle. A refused entry is dropped at the queue's head and
+       the line is sent later from the tag checker's read-data buffer.
+     - tag_checked_miss_sync and tag_checked_miss_async in ``dv/top``; the planted fault home_pass_early;
+       targets_latency with a checked read whose result is known on arrival
+   * - U7
+     - Registering the accept in front of the receive queues' write adds a cycle, and at the home the port is
+       ``mc_req``, behind the tag checker. An idle checked read then reaches ``mc_req`` at cycle 9 of an 8-cycle
+       budget.
+     - Medium
+     - The receive queues write the decoded entries of r3 into free rows whatever the accept, and the registered
+       accept sets only valid flags, write pointers and credit returns in r4, so the commit costs no cycle. The
+       budget is counted to ``mc_req`` at the home, checked reads included.
+     - targets_latency measured at ``mc_req``; rx_commit_window_x16 and rx_commit_window_x8 in ``dv/top``; the
+       receive queue cases of ``dv/unit/prim``; the planted fault rx_visible_early
+   * - U8
+     - Moving the payload leaves the fit fields as a select after flops in the source. The routed packer needs
+       1,781 ps from the heads through the fit and take, so with the 350 ps select budget the loop is 2,131 ps
+       against the 2,083 ps period, and its failing endpoints hold counts and costs, not payload.
+     - Medium
+     - Each source shows the fit fields of its four oldest entries straight from flops, at the flop budget, and the
+       packer selects its two heads with its own pop register. The open frame's size is kept in fewer terms.
+     - ``make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc`` and the same for each source; ``make pnr`` of ``qd_txpk``,
+       ``qd_cport``, ``qd_axib`` and ``qd_strm``; ``make sta``
