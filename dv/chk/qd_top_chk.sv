@@ -92,7 +92,7 @@ module qd_top_chk
 
     // Internal nets of the top level
     input logic                  lsm_crd_snap,
-    input logic [POOLS-1:0][1:0] up_rx_valid
+    input logic [POOLS-1:0][1:0] up_rx_commit
 );
 
   localparam int unsigned START_EDGES = 4;
@@ -179,10 +179,11 @@ module qd_top_chk
     phy_retrain_req && !phy_retrain_ack |=> phy_retrain_req);
 
   // The port units register their free entries, so the CRD_INIT snapshot counts the queues of the cycle before.
-  // No receive queue push may fall in that cycle or in the snapshot's own.
+  // No receive queue commit may fall in that cycle or in the snapshot's own. Writes ahead of the accept take no
+  // free entry until they commit.
   snap_no_push_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    lsm_crd_snap |-> (up_rx_valid == '0) && ($past(up_rx_valid) == '0));
+    lsm_crd_snap |-> (up_rx_commit == '0) && ($past(up_rx_commit) == '0));
 
   // Registers without wait states
   apb_ready_a :
