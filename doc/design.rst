@@ -17,7 +17,7 @@ Units
    * - Unit
      - Contents
    * - ``qd_top``
-     - Reset synchronizer, strap capture, unit wiring, idle ports of units not built yet
+     - Reset synchronizer, strap capture and the wiring between units, with no gate on a path between units
    * - ``qd_cport``
      - Coherent requester port (host) and memory-controller port (home), transmit queues, receive queues, the host's
        outstanding table, snoop tracking and error completion
@@ -80,6 +80,17 @@ therefore those of ``qd_ram_1r1w``, and the bound checker asserts that every rea
 decides its reads from the room of its six-entry output stage before the pop, so the announced address, like the
 read itself, does not depend on the pop.
 
+The receive queue takes a pair of writes each cycle (``in_valid``, ``in_data``) into the rows behind its committed
+entries, or behind the last pair when ``in_commit`` commits that pair in the same cycle. A write goes into the
+output stage only when the RAM holds nothing and nothing is on its way from it, and otherwise into the RAM. In the
+next cycle ``in_commit`` either commits the pair, which sets its valid flags, write pointer and count, or drops it,
+and the rows are used again. The stage shows a committed entry at once, gated by ``in_commit``, and the RAM rows of
+a pair can be read in the cycle of their commit. The queue therefore plans its stage, counts and reads for both
+outcomes of the commit as well as for each pop, and the commit and the pop only select. A write that finds no free
+row is dropped, and ``overflow`` is raised only when its pair commits. A flush drops the pair too. The tag checker's
+read-data queue ties ``in_commit`` high, which makes every write final a cycle later and gives the queue the
+behaviour of a plain FIFO.
+
 The one-port wrapper with copied pins (``qd_ram_1p_copy``) does the same for ``fakeram7`` arrays. Its ports are
 those of ``qd_ram_1p`` with ``rst_n``, ``ren_next`` and ``raddr_next`` added, used as above. Each group of up to 16
 macros of a row gets its own copy of the enable, write enable and address. An announced read takes the macros in the
@@ -139,16 +150,18 @@ CRC computed over the rest of the half, and a transmitted ack is never older tha
      - Half registered and framed; CRC stage 1; slot decode starts
    * - r2
      - ``qd_crc``, ``qd_rxup``
-     - CRC stage 2; decode finishes
+     - CRC stage 2. The decode finishes, and the first two messages of each class are registered for writing
    * - r3
-     - ``qd_rply``, ``qd_rxup``
-     - CRC result of half 1; accept decision; commit of the first two messages of each class
+     - ``qd_rply``, ``qd_rxup``, receive queues
+     - CRC result of half 1. The accept decision is registered in the unpacker, and the first two messages of each
+       class are written into free rows
    * - r4
-     - ``qd_rxup``
-     - Commit of the remaining messages
+     - ``qd_rxup``, receive queues
+     - The registered accept commits the first two messages and returns the flit's credits. The committed entries
+       show at the queue heads, and the next two messages are written
    * - r5
-     - ``qd_cport``
-     - Receive queue head, message at the port
+     - Receive queues, ``qd_cport``
+     - The next two messages commit, and the first message is at the port
 
 Packer
 ------
@@ -179,36 +192,47 @@ data slots of its last line can run up to four slots into the next payload flit.
    * - Line, added to its header
      - 8
 
-The plan lays out a frame in a fixed order: the continued data slots of a straddled line, then the full-slot
-messages by source (coherent requests, each partial write followed by its mask slot, then snoops, then AXI requests),
-then the half-slot messages paired two a slot by source (coherent responses, coherent data, AXI responses, AXI data,
-stream data), then the data slots of every announced line in the order of their headers. The upper half of a mask
-slot is left empty, so that the layout uses exactly the space the take counted. Each line is staged for one cycle
-after its take and then written into one of the frame's four line entries, so the line write enables do not depend on
-the take. Reads of the frame see a staged line before it is written.
+The plan lays out a frame in a fixed order: the continued data slots of a straddled line, then the full-slot messages
+by source (coherent requests, each partial write followed by its mask slot, then snoops, then AXI requests), then the
+half-slot messages paired two a slot by source (coherent responses, coherent data, AXI responses, AXI data, stream
+data), then the data slots of every announced line in the order of their headers. The upper half of a mask slot is
+left empty, so that the layout uses exactly the space the take counted. The payload of a take is written into the
+frame in the cycle after the take, when the source shows the taken entries as its two oldest (see Packer interfaces).
+The write enables of the heads and masks are decoded in that cycle from a registered copy of the take, the registered
+compares of each entry with the frame's count before the take and the registered frame, so nothing stands between the
+take and a register. Each of these registers drives at most 64 data pins. The place of each line among the frame's
+four line entries is staged at the take, and the line is written there in the payload cycle. The plan of that cycle
+already counts the line and reads its key through.
 
-The take is fitted twice in every cycle, once into the open frame and once into a new frame that starts with the data
-slots the open frame leaves over. The flit phase and the grant choose between the two at the end, and the advance and
-the flush only gate the result. A source takes what it asks for when that fits behind the sum of what every source
-ahead of it in the arbitration order asks for. A source whose head cannot fit even alone is left out of that sum, and
-it holds back the later sources of its own protocol, so that they cannot spend its protocol's turn. Whether a head
-fits alone is judged against the frame's size before the last take, which is known early, and only the final compare
-uses the exact size. The sum of the requests bounds what is taken, so the take is one adder tree deep.
-The exact size is kept as a base and the registered cost of each source's last take. These nine terms are reduced
-in carry-save form to two, and the room left after each cost that a source can take is one carry chain from those
-two terms, so the heads only select the room left after their own cost. The open frame is over a flit exactly when
-the flit's room is negative, so the sign of that room chooses the new frame's room. The open frame's counts and
-whether it announces a line are also kept in registers apart from the frame they belong to, so that no frame select
-or sum of the last take stands in front of the fit.
+The take is fitted in every cycle into the open frame and into a new frame that starts with the data slots the open
+frame leaves over. The new frame is fitted twice, once empty and once behind those slots, and whether the open frame
+is over a flit chooses between the two. The flit phase and the grant choose between the open frame and a new frame at
+the end, and the advance and the flush only gate the result. A source takes what it asks for when that fits behind the
+sum of what every source ahead of it in the arbitration order asks for. A source whose head cannot fit even alone is
+left out of that sum, and it holds back the later sources of its own protocol, so that they cannot spend its
+protocol's turn. Whether a head fits alone is judged against the frame's size before the last take, which is known
+early, and only the final compare uses the exact size. The new frame is fitted as if the open frame held something,
+because a lone take of the idle fast path does not use the sums, and whether the open frame is empty only chooses the
+lone requests at the end. The sum of the requests bounds what is taken, so the take is one adder tree deep. Each
+source works out its request for each of the three places that the registered pop can give its heads, and for each
+outcome of the credit flags, so the pop and the flags only select. The sum of the requests ahead of a source is kept
+in carry-save form together with the open frame's size, and the fit of a head is one carry chain from that sum and the
+room less the head's own cost. The size is kept in four terms: the running size with the take of the first pair of
+sources, and the takes of the other three pairs. Each pair's term is prepared for all nine takes that the pair can
+make and registered with a copy of the take, which selects one in the next cycle. The data slots that the open frame
+leaves over take its size less a flit, rounded up to even. The open frame's counts, its room for one and two more
+entries of each source, whether it announces a line and whether it holds anything are kept in the same way, as their
+values before the last take and a copy of that take.
 
 A plan cycle with a grant closes the open frame and sends it. A plan cycle without a grant, during a replay or while
 the link is not active, leaves the open frame open, so it keeps taking until it holds four entries of each source or
 runs out of room, and the first flit after a replay or a retrain leaves as full as the queues allow. When the frame is
 empty, the plan cycle takes only the lane 0 of the first requester in arbitration order and sends it at once (the idle
 fast path). Its head is placed in slot 0, a mask in slot 1 and a line in the four slots after them, so the message
-reaches half 0 two cycles after the plan cycle. A message that arrives in the other cycle is taken into the open frame
-and planned in the next cycle. A granted plan cycle with nothing to send and credit returns owed produces a payload
-flit with no slots.
+reaches half 0 two cycles after the plan cycle. At x16 that half is built in the payload cycle, so the lone message is
+read straight from the source into it. At x8 the half is built a cycle later, from the frame entries written in the
+payload cycle. A message that arrives in the other cycle is taken into the open frame and planned in the next cycle. A
+granted plan cycle with nothing to send and credit returns owed produces a payload flit with no slots.
 
 Arbitration is weighted round robin in three groups: the protocols (coherent, AXI and stream) with
 ``ARB_WEIGHT_PROTO``, the coherent channels with ``ARB_WEIGHT_COH``, and the three AXI channels with a weight of 1
@@ -220,10 +244,11 @@ protocol), up to that amount, and the pointer moves on. A protocol's balance is 
 channel's at -32 messages. A source is ordered by its protocol first and by its channel within the protocol. A
 weight of 0 counts as 1.
 
-The take is charged a cycle later from registers, and the order and the hold below are taken from the registered
-balances, so the balances stay off the take path. A member can therefore overdraw its balance by one take, and the
-overdraft is charged. The floor of -16 half-slots is what bounds the wait of a protocol at weight 1: it has weight
-left again after two refills at most.
+The take is charged a cycle later from registers. Its cost is formed in that cycle from a registered copy of the take
+and the registered costs of one and two heads, which are known before the take. The order and the hold below are taken
+from the registered balances, so the balances stay off the take path. A member can therefore overdraw its balance by
+one take, and the overdraft is charged. The floor of -16 half-slots is what bounds the wait of a protocol at weight 1:
+it has weight left again after two refills at most.
 
 A protocol that has spent its balance must get only the room that the protocols with weight left cannot use in the
 flit. A frame gets two takes, the first in the plan cycle that opens it and the second in the cycle after. While a
@@ -311,16 +336,141 @@ A source that is flushed by a link reset ignores a pop that arrives after its fl
 flush cycle, and the pop and debit of a take made in the cycle before a flush still leave in the flush cycle. A take
 whose payload cycle is a flush cycle of the packer is discarded with its frame.
 
+Transmit queue
+~~~~~~~~~~~~~~
+
+Every source builds its transmit queues from ``qd_txq``. The queue holds its entries in flops and keeps three views
+of them in flops of their own, as they stand before the packer's registered pop: the valid bits and fit fields of the
+four oldest entries, and the payload of the two oldest. Those flops drive ``out_fit`` and ``out_data`` with no logic
+after them, and ``out_valid`` through the gate of a late refusal only, and the source drives its packer ports from
+them. A source may convert the
+payload on its way out (``dat_txmsg``, for example), because the payload is not on the take's loop.
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Meaning
+   * - ``WIDTH``
+     - Bits of an entry's payload
+   * - ``FIT_W``
+     - Bits of an entry's fit fields, ``$bits(qd_txfit_t)`` at every source
+   * - ``DEPTH``
+     - Entries, at least 4. Payload and fit fields together hold at most 4,096 bits.
+   * - ``IN_LANES``
+     - Lanes the source pushes, 1 or 2. The queue is ready while it holds at most ``DEPTH - IN_LANES`` entries.
+   * - ``PATCH_W``
+     - Low payload bits that a late patch overwrites, 0 for a queue without patches
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``in_valid[1:0]``, ``in_ready``
+     - In, out
+     - Push of up to two entries, lane 1 only with lane 0. ``in_ready`` comes from a flop.
+   * - ``in_data[1:0]``, ``in_fit[1:0]``
+     - In
+     - The payload of each pushed entry and its fit fields, which the source computes from what it pushes
+   * - ``in_refuse[1:0]``
+     - In
+     - The entry is pushed but never shown
+   * - ``late_refuse[1:0]``
+     - In
+     - From a source register: refuses the lane pushed in the previous cycle
+   * - ``late_patch_valid[1:0]``, ``late_patch[1:0]``
+     - In
+     - From source registers: overwrite the low ``PATCH_W`` bits of the lane pushed in the previous cycle
+   * - ``out_valid[3:0]``, ``out_fit[3:0]``
+     - Out
+     - Bit ``k`` is set when the ``k``-th oldest entry is held and not refused, before ``out_pop``. The fit fields
+       of the same entries.
+   * - ``out_data[1:0]``
+     - Out
+     - The payload of the two oldest entries, before ``out_pop``
+   * - ``out_pop[1:0]``
+     - In
+     - The packer's registered take of the previous cycle, lane 1 only with lane 0
+   * - ``count``
+     - Out
+     - Entries held before ``out_pop``, refused ones included
+   * - ``flush``
+     - In
+     - Empties the queue
+
+In each cycle the queue removes the entries popped and then, when the entry behind them is refused, that entry too,
+so a pop of ``n`` lanes removes ``n`` or ``n + 1`` entries. The packer looks at entries ``n`` and ``n + 1`` after a pop
+of ``n``, and it cannot take behind a refused entry there, because lane 0 is not shown, so a refused entry is dropped
+in the first cycle in which it is the packer's head. It holds a queue entry for a cycle or two and is never popped.
+A pop may take only entries that were shown in the cycle before its take.
+
+The pop reaches only a select of four one-hot leave bits, one set prepared for each pop from the views. The leave and
+the head selects decoded from it and from the registered count drive the wide selects of the next fit and payload
+views. Those selects choose among the views, the entries read at places 2 to 6 behind the head through a one-hot
+read pointer, and the pushed lanes. A pushed entry therefore reaches the views in the next cycle when fewer than
+four entries are held, and a message pushed into an empty queue can be taken in the cycle after its push.
+``in_data`` reaches the entry flops through nothing but the lane select of the registered write pointer, with the
+push as the enable. It reaches the head payload flops through two selects, which the registered count and the leave
+decide, so at a source whose pushed payload is late both paths are about as long.
+
+``late_refuse`` clears the valid bit of its entry through a gate after the view flops, in the cycle after the push,
+which is the first cycle in which the entry is shown, and the entry is dropped like one refused at its push. A late
+patch is stored beside its entry and applied to the payload views, so nothing stands in front of the entry's write.
+In the cycle after its push an entry's ``out_data`` does not yet carry its patch. The packer reads the payload of a
+take only in the next cycle, so it always reads the patched payload.
+
+A flush empties the queue and sets ``in_ready``. A push in the flush cycle is dropped, and a pop in the cycle after
+the flush is ignored, because the entries it took went with the flush. The bound checkers ``qd_txq_chk`` and
+``qd_txq_order_chk`` assert these rules and compare every view with a model of the queue built from its ports.
+
 Unpacker
 --------
 
 The unpacker decodes half 0 as it arrives and half 1 in the next cycle, gathers the data slots into order, and builds
-the message lists, line lanes and encoding checks in the cycle after. It commits on the replay unit's decision:
-header classes push their first two messages in cycle r3 and the next two in r4, and line classes push the carried
-line and the first new line in r3 and the next two new lines in r4. A line is pushed only when its four data slots
-are in. A data slot before its own line's header is a slot with no announced line. The continuation of a straddled
-line must take exactly the first slots of the next accepted payload flit. After an encoding error nothing of that
-flit is committed, and the link reset that follows flushes the unpacker.
+the message lists, line lanes and encoding checks in the cycle after. Header classes carry their first two messages
+in cycle r3 and the next two in r4, and line classes carry the pending line and the first new line in r3 and the
+next two new lines in r4. A line is carried only when its four data slots are in. A data slot before its own line's
+header is a slot with no announced line. The continuation of a straddled line must take exactly the first slots of
+the next accepted payload flit. After an encoding error nothing of that flit is committed, and the link reset that
+follows flushes the unpacker.
+
+The replay unit's decision, the link state machine's flush and the slot decode end in registers of the unpacker, and
+no receive queue waits for them. Every decoded flit writes its first pair of each class in r3, whatever the
+decision, into rows that the queue's registered count shows free. The decision is registered in r3, and in r4 the
+registered accept commits that pair. An accepted flit writes its second pair in r4, and it commits in r5. A queue
+shows a written entry from the cycle of its commit, so the commit costs no cycle of receive latency. A queue takes at
+most one pair a cycle, and a pair that is not committed is written over by the next one. The unpacker's outputs to
+the queues are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``up_rx_valid``
+     - Lanes of each pool written in this cycle, from flops
+   * - ``up_rx_ent``
+     - Entries of those lanes, selected after flops by the registered accept of the flit's first cycle
+   * - ``up_rx_commit``
+     - Lanes of each pool written in the last cycle that commit now, from flops. A commit always takes the whole pair.
+   * - ``up_crd_ret_valid``, ``up_crd_ret``
+     - The accepted flit's credit returns in r4, from flops
+   * - ``up_lsm_bad_encoding``
+     - An accepted flit broke an encoding rule, in r4 from a flop
+
+A flush, link reset or retrain in r4 does not stop the commits of a flit that was accepted in r3, so its second
+pair still commits in r5. A flit whose CRC fails, or that is a duplicate, leaves its pair written but never
+committed, and its credits are not returned. The trackers of the coherent port count an entry at its commit, from
+fields of the written entry that they keep for a cycle. The coherent port's link reset window covers the cycle of
+the pulse and the one after, which are the last cycles in which an accepted flit commits. An entry that commits in
+the cycle after the pulse shows in that cycle, so at the home it joins the flags of old requests and lines in that
+cycle as well as the old counts.
+
+A receive queue's free count (``free``) gives the rows left free after this cycle's commit, so that a credit
+snapshot in that cycle does not advertise them. The home's trackers, which count the commits of the cycle as
+arrivals, add them back.
 
 Replay unit
 -----------
@@ -360,11 +510,25 @@ discards their answers after a link reset. The home side pairs each write reques
 two requests a cycle, keeps a stale bit per request identifier for requests in flight at the memory controller
 across a link reset, and tracks the 64 snoop identifiers to answer the open ones after a link reset.
 
-A completion from the memory controller is pushed into the response transmit queue with its stale bit, and a stale
-completion is dropped when it reaches the queue head, where the packer is not shown it. The stale bit is looked up
-by identifier, and that lookup behind the completion input and the tag checker's merge was too slow to gate the
-push, which also sets the queue's ready flag in the same cycle. A stale completion therefore holds a queue entry for
-a cycle or two, and the transmit latency of completions is unchanged.
+Completions and read data from the tag checker reach the response and data transmit queues through no more than a
+select after the pins, and each one is pushed in the cycle it is taken. Its stale bit is looked up by identifier
+beside the queue's write and registered. In the next cycle, which is the first in which the queue can show the
+entry, the queue refuses a stale entry and, in the data queue, a read line whose registered pass flag from the tag
+checker refuses it. The refusal gates the entry's valid toward the packer, and the refused entry is dropped when it
+reaches the queue head. In the same cycle the data queue writes the tag checker's zero flag, status and tags into the
+low bits of each line pushed in the cycle before, and a set zero flag clears the line's data as the queue reads it
+into its head payload flops. The packer reads a line's payload a cycle after its take, so the line it sends always
+carries them. A read line is done at the memory controller only once it passes, because a
+refused line is sent again later from the tag checker's buffer, and its identifier stays in flight or stale until
+then. The transmit latency of completions and read data is unchanged.
+
+The port closes its own request port in low power. While ``lsm_cp_closed`` is high it holds ``rq_req_ready`` and
+``mc_snp_ready`` low and hides ``rq_req_valid`` and ``mc_snp_valid`` from the host and home sides, so nothing is
+taken. The freed and free receive entries of each coherent pool (``cp_crd_free``, ``cp_crd_avail``), the overflow
+flag and the idle flag leave flops. The idle flag is high when no request or snoop of the die waits for its answer,
+the four transmit queues are empty, every coherent pool of the role is at its full size and no coherent output port
+shows a message. The home's request pair toward the tag checker (``mc_req_valid``, ``mc_req``) is not registered,
+because the receive latency at the home is counted to ``mc_req``.
 
 AXI bridge
 ----------
@@ -454,6 +618,13 @@ makes progress. The walker and splitter send nothing for the old bursts, so no s
 The manager counts its outstanding reads and writes. After a link reset it flushes its A_REQ and A_WD receive queues,
 finishes the transactions it holds, drops their responses and issues nothing new until both counts reach zero.
 
+While ``lsm_ax_closed`` is high the bridge holds ``s_axi_awready`` and ``s_axi_arready`` low and hides AW and AR
+from its subordinate side. W beats of bursts already taken keep flowing, so a drain can finish. The freed and free
+entries of the four AXI pools, the overflow flag and the idle flag leave flops. The idle flag is high when neither
+burst table has an open burst, the three transmit queues are empty, every AXI pool holds its 128 entries free and
+no AXI output (``s_axi_bvalid``, ``s_axi_rvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``) is
+high.
+
 Stream unit
 -----------
 
@@ -462,8 +633,16 @@ cycle. The receive queue holds 256 lines, and its head drives ``st_out`` directl
 last beat pushed into the receive queue ended a packet. When a link reset leaves a packet open, the first beat pushed
 after it carries a cut flag, and the output sends the abort beat in front of that beat. If the queue runs empty
 before any beat follows, the abort beat is sent at once. Because the mark travels in the queue, every cut packet is
-ended, however many link resets come while the output is stalled. On the input side, a link reset in the middle of a
-packet sets a flag that drops the input beats up to the packet's last beat.
+ended, however many link resets come while the output is stalled. The unit follows the beats committed into the
+queue, and it judges whether a link reset left a packet open a cycle after the reset, because an accepted flit's
+last beats commit in that cycle. A beat written while a committed beat takes the mark does not carry it again, and an
+abort taken for an older cut at the queue head leaves a newer pending cut in place for the beat written in the same
+cycle. On the input side, a link reset in the middle of a packet sets a flag that drops the input beats up to the
+packet's last beat.
+
+While ``lsm_st_closed`` is high the unit holds ``st_in_ready`` low and takes no beat. Its freed and free receive
+entries leave flops, and so does its idle flag (``st_lsm_idle``), which is high when the transmit queue and the
+receive queue are empty and ``st_out_valid`` is low.
 
 Link layer
 ----------
@@ -471,6 +650,44 @@ Link layer
 The link states, the resynchronization round, retrain and link reset are described in ``doc/link_states.rst``, and
 the replay, ack and resynchronization rules in ``doc/link.rst``. Both were checked against the Murphi model in
 ``dv/model``, which ``make model`` runs.
+
+``qd_lsm`` forms the quiet flag of low power and the flag of a request waiting at a closed port from the ports
+below, and it joins the overflow flags of the port units with its own credit overflow. Every flag from another
+unit leaves a flop there, except the tag checker's request valid flags, which are a gate after its slot flops.
+
+.. list-table:: Low-power and overflow ports of ``qd_lsm``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``cp_lsm_idle``, ``ax_lsm_idle``, ``st_lsm_idle``
+     - In
+     - Registered idle flags of the coherent port, the AXI bridge and the stream unit
+   * - ``rp_lsm_acked``
+     - In
+     - Every flit in the replay buffer is acknowledged
+   * - ``crd_lsm_ret_pending``
+     - In
+     - The credit unit owes returns to the peer (the packer's ``crd_pk_ret_pending``)
+   * - ``tx_lsm_req_valid``
+     - In
+     - The tag checker's ``mc_req_valid``
+   * - ``cp_lsm_overflow``, ``ax_lsm_overflow``, ``st_lsm_overflow``
+     - In
+     - Registered receive queue overflow flags, fatal like a credit overflow
+   * - ``rq_req_valid``, ``mc_snp_valid``, ``s_axi_awvalid``, ``s_axi_arvalid``, ``st_in_valid``
+     - In
+     - Request pins. The coherent pin of the die's role, or any of the others, is a request waiting at a port
+   * - ``lsm_cp_closed``
+     - Out
+     - Registered. High in the drain and in low power, and the port units close their request ports with it
+
+The die is quiet when the three idle flags and ``rp_lsm_acked`` are high, ``crd_lsm_ret_pending`` is low and the
+tag checker shows no request. The idle flags leave
+their units a register after the receive queues' counts, and a committed flit can reach those counts a cycle after
+the receive sequence number moves, so the drain pairs its quiet flag with the sequence number of two cycles
+earlier (``doc/link_states.rst``, Low power).
 
 Credit pools
 ------------
@@ -519,6 +736,15 @@ messages a cycle, so a corrupted flit in either direction does not stall the sen
 A partly received line holds its entry. The unpacker reports it, and the credit unit leaves it out of the count it
 advertises in CRD_INIT, because the peer already spent the credit for it when it sent the line's header.
 
+The port units register the entries they free in a cycle and the free entries of each pool before these reach the
+credit unit (``cp_crd_free``, ``cp_crd_avail`` from ``qd_cport``, ``ax_crd_*`` from ``qd_axib`` and ``st_crd_*``
+from ``qd_strm``, each pool wired from the unit that holds its queue). Both take the same cycle, so at the CRD_INIT
+snapshot the free count leaves out exactly the entries freed in the cycle before, which the snapshot puts in the
+owed returns. An entry pushed in the cycle before the snapshot would be advertised as free. No push comes then,
+because a die takes the snapshot only after the peer's DRAINED of the round, and the peer sends it only once this
+die has acknowledged every flit that the peer sent. The flag of owed returns (``crd_pk_ret_pending``) is registered from the next
+owed counts, so it equals them with no cycle of delay.
+
 The packer's debit arrives from its register in the cycle after the take, and the credit unit applies it in that
 cycle, so the take never reaches the credit adder. The stored count does not include that pending debit yet. The
 count is also stored less one and less two, and flags of one to six credits are stored beside it, so the pending
@@ -527,6 +753,9 @@ count net of every debit, so no message is sent without credit and the packer ne
 takes from a pool in consecutive cycles. A CRD_INIT load replaces the stored count with the advertised entries less
 the packer's held count, which includes the pending debit, so that debit is taken off once. Credits are conserved,
 because every debit reaches the stored count once, through the adder or through the load.
+
+The entries freed at the ports are registered before they are added to the owed returns, so the owed counts start
+from flops and a freed entry is offered a cycle later. The pending flag also shows the registered frees.
 
 Every flit the packer plans after a grant from the replay unit is sequenced and stored, even when the link leaves
 the active state in the meantime, so the credit returns in its header are part of the replay that completes before
@@ -789,21 +1018,48 @@ Read data
 
 The read result of every identifier is kept in three tables of 256 entries: a known flag, a 2-bit status (OK,
 mismatch, damaged) and the 16-bit tag returned by a fetch. A plain read is known when it is taken, and a checked read
-when its result is compared. Read data from ``mc_rdat`` keeps its order. It passes straight to ``qd_cport`` in the
-same cycle when nothing older waits, its result is known and ``qd_cport`` is ready, so plain reads add no cycle.
-Otherwise it waits one cycle in a two-line skid register, where it is offered again, and then enters a 256-line
-queue in two 1R1W RAM banks of 128. The queue's oldest lines wait in a four-line head register, and the first two of
-them leave when their results are known. The skid register keeps the late pass decision away from the queue's
-counters. It also carries the known flag of each line, taken from the table with the updates of the cycle of arrival
-applied, so the table is not indexed again from the skid register. The head register carries known flags in the same
-way, so no table lookup reaches the queue's pops. It is refilled, up to two lines a cycle, only into the slots that
-were free at the start of the cycle, so the ready of ``qd_cport`` does not reach the pops either. Lines that the skid
-register showed and could not send move into the head register when nothing older waits, so they stay shown. A mismatch in
-sync mode and a damaged granule replace the data with zero and set the status, and a fetch returns the tags in
-``atag``. The ``atag`` of ``mc_rdat`` is not used.
+when its result is compared. Read data from ``mc_rdat`` keeps its order. When nothing older waits, a line goes
+straight on to ``qd_cport`` in its arrival cycle through a select, with no lookup in its way, so plain reads add no
+cycle. Beside that write the checker looks up the line's known flag, status and tag by identifier, with the
+updates of the same cycle, and registers them. In the next cycle it gives ``qd_cport`` these flops for each line
+taken in the previous cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``tx_cp_rdat_pass``
+     - The line may be sent. Lane 1 passes only behind a passing lane 0, so a refused line is never overtaken.
+   * - ``tx_cp_rdat_status``
+     - The status to send: the tag result when it failed, otherwise the status from ``mc_rdat``
+   * - ``tx_cp_rdat_atag``
+     - The tags returned by a fetch, zero for every other read
+   * - ``tx_cp_rdat_zero``
+     - The data is replaced with zero, because of a mismatch in sync mode or a damaged granule
+
+``qd_cport`` applies them to the entries pushed in the previous cycle, and the pass flag gates the entry's valid
+toward the packer in the cycle the entry is first shown, so no line is taken before its check allows and the flag
+costs no cycle. A refused entry is dropped at the head of the DAT queue, and the line is sent again later from the
+checker's buffer.
+
+Every line taken from ``mc_rdat`` waits one cycle in a two-line skid register. A line that went straight on leaves
+it when its registered pass flag is set. The lines that are held (refused, not taken by ``qd_cport``, or arrived
+behind older lines) are offered again from the skid register when their result is already known, and otherwise
+enter a 256-line queue in two 1R1W RAM banks of 128. The queue's oldest lines wait in a four-line head register, and
+the first two of them leave when their results are known. The skid register keeps the pass decision away from the
+queue's counters and from the write into ``qd_cport``. It also carries the known flag of each line, taken from the
+table with the updates of the cycle of arrival applied, so the table is not indexed again from the skid register.
+A refused line is therefore never known in the cycle after its arrival, and it is sent again at the earliest two
+cycles after it was refused. The head register carries known flags in the same way, so no table lookup reaches the
+queue's pops. It is refilled, up to two lines a cycle, only into the slots that were free at the start of the cycle,
+so the ready of ``qd_cport`` does not reach the pops either. Lines that the skid register showed and could not send
+move into the head register when nothing older waits, so they stay shown. A line sent from the skid or head
+register always passes, and its status, tag and zero flag are looked up from its flops and registered in the same
+way as for an arrival. The ``atag`` of ``mc_rdat`` is not used.
 
 Every read reserves a line when it is loaded into its ``mc_req`` slot, and the line is released when its data
-leaves for ``qd_cport``. The count of reserved lines is kept from loads and departures registered a cycle or two
+leaves for ``qd_cport`` and passes. The count of reserved lines is kept from loads and departures registered a cycle or two
 late, so the late picks and readies stay off the sum, and a registered flag allows the slots to be loaded while the
 count is at most 250. The six lines left over cover the loads of the three cycles that the count has not yet seen.
 The queue can therefore always take what arrives, and ``mc_rdat`` is ready in every cycle out of reset. The queue is
@@ -855,7 +1111,8 @@ own copy of the lookup pipeline, its own directory, mask and data arrays, and it
 lookups a cycle go ahead when they fall in different banks, or when they name the same tag line, in which case they
 share one pass through the pipeline. A lookup that does not finish in the pipeline waits in a table of 128
 entries (``TAG_TICKETS``), indexed by ticket. A check or fetch that waits for its line's fill is accepted and later
-answered from the fill, and a lookup that waits for a resource goes through the pipeline again.
+answered from the fill, and a lookup that waits for a resource goes through the pipeline again. The cache takes
+the role and, on the host, ignores range operations and holds the tag-line port idle.
 
 Arrays
 ^^^^^^
@@ -961,6 +1218,8 @@ Lookup pipeline
 ^^^^^^^^^^^^^^^
 
 Lookups enter a two-lane input FIFO of eight entries. ``tc_tx_look_ready`` is high while the FIFO has room for two.
+Each entry also carries a flag that is set when its tag line is that of the lookup queued just before it, so the
+dispatcher reads from the FIFO whether its two oldest lookups share a line.
 Every stage below is one cycle, and signals carry the stage as the suffix ``_t0`` to ``_t6``.
 
 .. list-table:: Bank pipeline
@@ -1042,8 +1301,9 @@ its chunk as it was when it arrived. What the cache must keep is the line as a w
 and the merge on fill make sure that no store to another chunk of the same line is lost while a lookup waits.
 
 A lookup that cannot finish is parked in the waiting table in t6, at the entry of its ticket, with one of the
-reasons below. The table takes the tickets of both lanes in t5 and decodes each into two one-hot halves of 8 and 16
-flags, so an entry finds its park with one gate.
+reasons below. The two lanes of t6 are picked from the banks' outcomes in t5 and registered, and the table takes
+both lanes in t5 as well. It decodes each ticket into two one-hot halves of 8 and 16 flags, so an entry finds its
+park with one gate, and it decides in t5 which parks the fill of their cycle answers (see below).
 
 .. list-table:: Waiting reasons
    :header-rows: 1
@@ -1093,7 +1353,9 @@ the carve-out before the fill has been read.
 When a fill passes t5, every entry that waits on its miss buffer, and every lookup that parks on it in that cycle,
 takes its answer into its own entry, so a fill never waits for the lookups it answers and the miss buffer is freed
 at once. The banks give the fill a cycle ahead, and the table registers it and its miss buffer itself, so the
-compare with every entry starts at flops. The answered entries are picked two a cycle into a pair of answer registers, and their results leave in the
+compare with every entry starts at flops. A lookup that parks on the fill's miss buffer in the same cycle has its
+answer built a cycle ahead, from its lane of t5 and its chunk of the fill in t4, which reaches t5 in the cycle of
+the park. The answered entries are picked two a cycle into a pair of answer registers, and their results leave in the
 result lanes that t6 leaves free, so a result from the pipeline is never delayed. The wait for a lane is bounded
 (see Bounded waits). Sequential checked reads miss once a tag line and leave nearly every lookup of the line waiting
 on that miss, so answering them from the fill keeps the lookup rate.

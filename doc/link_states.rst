@@ -159,9 +159,14 @@ answers the host's request by the rule above and withdraws its own. A die that t
 its port abandons at once.
 
 A die is quiet when its replay buffer is empty, no credit return is owed, no transmit queue holds a message, every
-receive pool is free, no output port holds a message and no request or snoop of its own waits for an answer
-(``cp_lsm_idle``). Whenever a draining die has been quiet for a cycle with a receive sequence number it has not yet
-reported, it sends DRAINED with that number (its next expected sequence number). It enters low power when it is
+receive pool is free, no output port holds a message and no request or snoop of its own waits for an answer. The
+coherent port, the AXI bridge and the stream unit each report their part in a registered idle flag
+(``cp_lsm_idle``, ``ax_lsm_idle``, ``st_lsm_idle``). A die counts its quiet cycles again from the start of a
+drain, because the last request that a port can take before it closes reaches the idle flags in the drain's first
+cycle. Whenever a draining die has been quiet with a receive sequence number it has not yet reported, it sends
+DRAINED with that number. The number is the next expected sequence number of two cycles before the quiet flag,
+because the idle flags show the receive queues a cycle late and a flit's messages can reach the queues a cycle
+after the number moves. The die enters low power when it is
 still quiet, its last DRAINED carries its current next expected number, and the peer's last DRAINED carries this
 die's next transmit sequence number. The peer's DRAINED then shows that the peer was quiet after it had accepted
 every flit of this die, so neither die can be given new work again, and the die's own DRAINED shows the same to the
@@ -274,8 +279,9 @@ Outputs to other units
      - Framed receive half, registered
    * - ``lsm_rp_active``, ``lsm_cp_active``
      - High in the active state and in the low-power drain
-   * - ``lsm_top_closed``
-     - High in the low-power drain and in low power; the top level gates the request ports with it
+   * - ``lsm_cp_closed``
+     - High in the low-power drain and in low power. The coherent port, the AXI bridge and the stream unit close
+       their request ports with it
    * - ``lsm_rp_sync_valid``, ``lsm_rp_sync_seq``
      - One pulse a round with the peer's next expected sequence number
    * - ``lsm_rp_ack_hold``
@@ -370,7 +376,8 @@ ends with a line of passed and failed scenarios and stops with an error when a s
 
 The stand-ins never report a quiet die, so the testbench does not reach the low-power states. The drain, the
 abandon cases and the wake are tested at the top level (``lp_entry_exit``, ``lp_both``, ``lp_peer_streams``,
-``lp_port_at_drain_end``, ``lp_drain_faults``, ``lp_reset`` and ``lp_wake_one_sided`` in ``dv/top``).
+``lp_port_at_drain_end``, ``lp_port_at_drain_start``, ``lp_drain_faults``, ``lp_reset`` and ``lp_wake_one_sided`` in
+``dv/top``).
 
 The testbench checks every received half against the sender's numbering, every load against the peer's snapshot,
 every SEQ_SYNC hand-over against the message that carried it, the CRD_INIT and CRD_DONE of the round at every

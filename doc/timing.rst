@@ -66,11 +66,12 @@ a fifth of the period, and so do the pins of the adapter, whose far side is unkn
      - Input 200 ps
      - 1,883 ps
    * - ``sel_out``
-     - Outputs selected after flops by a ``reg_in`` port, which is a registered pop or debit of the packer
+     - Outputs selected or gated after flops by a ``reg_in`` port, which is a registered debit of the
+       packer or the tag checker's pass flag
      - Output 1,733 ps
      - 350 ps
    * - ``sel_in``
-     - Inputs driven by a ``sel_out`` port (the source heads and the credit flags at the packer)
+     - Inputs driven by a ``sel_out`` port (the credit flags at the packer)
      - Input 350 ps
      - 1,733 ps
    * - Others
@@ -85,8 +86,10 @@ select after it is given 150 ps more. For hold, every port between units has a m
 repairs hold on the paths that start or end at its ports. The pins of the adapter keep 42 ps (Layout and sign-off,
 Constraints). You time a unit alone with its groups by ``make synth TOP=qd_lsm SDC=pnr/qd_unit.sdc``, which is how
 ``make pnr`` synthesizes it. The packer, its sources and the credit unit are grouped for the registered interface
-of Design, Packer interfaces: the pops and debits leave packer registers, and the heads and credit flags are
-selected by them after flops.
+of Design, Packer interfaces: the pops and debits leave packer registers, every source's valid bits, fit fields and
+head payload leave its transmit queues' flops (``reg_out``), and the credit flags are selected after flops by the
+registered debit. The coherent port's ``cp_pk_valid`` is in ``sel_out``, because the home's read data valid bits are gated by the
+tag checker's registered pass flags (``mc_rdat_pass``, in ``reg_in`` with the status, tags and zero flags).
 
 The outputs to other units below are not driven straight from a flop, so they and the inputs that they drive keep
 the default budget.
@@ -102,42 +105,63 @@ the default budget.
      - Selects the packer's half at s3. A register would add a cycle to the transmit latency.
    * - ``qd_rply``
      - ``rp_up_accept_r3``, ``rp_up_done_r3``
-     - Gate the CRC checker's r3 flags. A register would add a cycle to the receive latency.
+     - Gate the CRC checker's r3 flags. They end in registers of the unpacker, and a register here would add a
+       cycle to the receive latency.
    * - ``qd_rxup``
-     - ``up_rx_valid``, ``up_rx_ent``, ``up_crd_ret_valid``, ``up_lsm_bad_encoding``
-     - The commit of r3 gates these with the accept decision, and the entries of r3 and r4 are selected by
-       ``take_r4``. A register would add a cycle to the receive latency.
+     - ``up_rx_ent``
+     - The entries of r3 and r4 are selected after flops by ``take_r4``, the registered accept of the flit's first
+       cycle
    * - ``qd_tagx``
      - ``tx_cp_cmp_valid``, ``tx_cp_cmp``, ``tx_cp_rdat_valid``, ``tx_cp_rdat``
-     - Merge the memory controller's completions and read data with the checker's own. A register would add a
-       cycle to every completion and read at the home.
+     - Select between ``mc_cmp`` or ``mc_rdat`` and the checker's own registered messages, with no lookup after
+       the pins. A register would add a cycle to every completion and read at the home. The pass flag, status, tags
+       and zero flag of each read line leave flops a cycle later.
    * - ``qd_txpk``
      - ``pk_crd_ret_taken``
      - The plan cycle's decision to send a flit, which the credit unit only uses to select between the returns
        prepared for both outcomes
-   * - ``qd_crd``
-     - ``crd_pk_ret_pending``
-     - A reduction of the owed counts
    * - ``qd_cport``
-     - ``cp_crd_free``, ``cp_crd_avail``, ``cp_lsm_idle``, ``cp_lsm_overflow``, ``mc_req_valid``, ``mc_req``,
-       ``mc_cmp_ready``, ``mc_rdat_ready``
-     - Sums and gates of queue state, and the home's request pair and readies toward the tag checker. A register
-       would add a cycle to the home's request path
-   * - ``qd_axib``
-     - ``ax_crd_free``, ``ax_lsm_idle``, ``ax_lsm_overflow``
-     - Sums and gates of queue state
-   * - ``qd_strm``
-     - ``st_crd_free``
-     - The freed entries of the receive queue
+     - ``mc_req_valid``, ``mc_req``
+     - The home's request pair toward the tag checker, decoded from the heads of the request and line queues.
+       The receive latency at the home is counted to ``mc_req`` behind the tag checker, and a register here would
+       add a cycle to every request at the home, a checked read included.
+   * - ``qd_cport``
+     - ``mc_cmp_ready``, ``mc_rdat_ready``
+     - The transmit queues' registered ready flags toward the tag checker, gated by the role
+   * - ``qd_tagx``
+     - ``mc_req_valid`` to ``qd_lsm``
+     - The two request slots' valid flags joined by a gate. The link state machine counts them in its quiet flag
+       through a 16-cycle run, so their timing does not matter there.
 
 ``rp_pk_plan_s1`` and ``rp_cc_half1_s3`` leave the flit phase flop, which also selects the halves, and they reached
 their ports 206 ps after its clock at WC, so they keep the default budget too. Synthesis merges a copy of the flop
 with it. ``rp_pk_grant_s1`` is a registered grant gated by the link state machine's active and flush flags, and it
 keeps the default budget as well.
 
-The top level also joins unit outputs by gates of its own: the freed and free entries of the receive queues, the
-overflow flags, the quiet flag of low power, and the range operation with the role. Their inputs keep the default
-budget.
+The top level holds no gate on a path between units. It keeps the reset synchronizer and the strap register, and
+every other signal that it passes is a wire. The gates that it held moved into the units that read them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gate
+     - Now in
+   * - Freed and free entries of the receive queues, joined by pool
+     - Each pool is wired from the unit that holds its queue, and the port units register their sums
+   * - Overflow flags of the port units
+     - ``qd_lsm``, which joins the registered flags of the three port units
+   * - Quiet flag of low power, with the idle outputs and the full receive pools
+     - ``qd_lsm`` joins the registered idle flags of the port units, the replay unit's acknowledged flag, the
+       credit unit's pending-return flag and the tag checker's request valid flags
+   * - Request port closing with ``lsm_cp_closed``
+     - ``qd_cport``, ``qd_axib`` and ``qd_strm``, which take the pins and the closed flag
+   * - Requests waiting at closed ports
+     - ``qd_lsm``, which takes the request pins and the role
+   * - Range operation and tag-line port with the role
+     - ``qd_tagc``, which takes the role
+
+The port units register their freed and free entries in the same cycle, so the credit unit's CRD_INIT snapshot
+sees both a cycle late and counts every entry once (Design, Credit pools).
 
 Results
 -------
@@ -250,9 +274,167 @@ every array of more than four macros drives its address, enable and write-data p
 driving at most 16 macro pins and no logic (design specification, RAMs), and the tag cache's worst path no longer
 starts at a macro address.
 
-The fix not yet made for the packer is to give the fit its head fields from flops of their own in each source,
-selected by the registered pop, rather than through the read of the queue's entries, and to keep the open frame's
-size as fewer terms.
+The figures above come from the packer before its present source interface (design specification, Packer
+interfaces). You time the packer of this release alone with::
+
+   make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc TOOL_THREADS=2
+
+.. list-table:: The packer alone, ``make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc``
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Cells, registers, area
+     - 105,609 cells, 13,472 of them registers, 14,185 µm²
+   * - Worst setup slack, total negative slack
+     - -137.4 ps, -10,453 ps
+   * - Synthesis estimate of the layout
+     - Misses the clock by 109 ps
+   * - Worst endpoint
+     - ``debit_q`` and ``held_pick_q`` (-137.4 ps), from ``size_take_q`` through the open frame's size terms, the
+       sums ahead and the take
+
+.. list-table:: Registers of the packer alone below +100 ps (ps)
+   :header-rows: 1
+
+   * - Register
+     - Slack
+   * - ``debit_q``, ``held_pick_q``
+     - -137.4
+   * - ``count_take_q``
+     - -128.5
+   * - ``taken_q`` of the arbiter
+     - -128.2
+   * - ``stage_line_q`` of the line store
+     - -126.1
+   * - ``size_take_q``
+     - -112.3
+   * - ``pop_q``, ``head_pop_q``, ``write_take_q`` of the frame entries
+     - -101.4
+   * - ``plan_base_q``
+     - +61.2
+
+The clock is missed, and this is a known issue. Every failing register is loaded by the take itself, and the take
+is the end of one path through the fit: a head's request for each place of the heads and each outcome of the credit
+flags, the carry-save sum of the requests ahead with the open frame's size, and one carry chain. The starts are the
+registered copies of the last take, which select the open frame's size terms and room flags, and the credit flags.
+The frame entries' write enables are decoded in the payload cycle from a registered copy of the take, and the
+arbiter forms the cost of a take from its own copy and the registered costs of one and two heads. The debit and the
+line stage still decode the take before their registers. The copies that take the take directly (``pop_q`` and ``head_pop_q``) end
+at -101.4 ps, so the fit itself is about 200 ps short of the +100 ps target. The runs below were made on the way to
+this RTL, each on the packer alone.
+
+.. list-table:: Runs of ``make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc`` in this round (ps)
+   :header-rows: 1
+
+   * - RTL
+     - Worst
+     - Worst endpoint
+   * - Heads picked by the packer's pop, payload written a cycle after the take, size in four terms selected by the
+       take
+     - -129.6
+     - ``size_term_q``
+   * - The room of each frame as one value, the sums ahead in carry-save form
+     - -135.8
+     - ``open_busy_q``
+   * - Requests worked out for every place of the heads, the room in the first level of the sums ahead
+     - -290.2
+     - ``size_term_q``
+   * - The room back in the last level, the credit flags gating the requests last
+     - -139.6
+     - ``size_term_q``
+   * - Size terms and counts selected in the cycle after the take
+     - -123.0
+     - ``ent_write_q``
+   * - Room flags prepared for every take, the room reduced with the size before the sums ahead
+     - -234.0
+     - ``size_pick_q``
+   * - The size terms in the sums ahead, the pairs' sums added as a tree
+     - -276.4
+     - ``took_any_q``
+   * - A new frame fitted both empty and behind the open frame's leftover slots
+     - -171.4
+     - ``took_line_q``
+   * - Two copies of the size terms, the open frame's flags from the copy of the take, a one-hot debit copy for
+       ``pk_crd_held``
+     - -144.3
+     - ``ent_write_q``
+   * - The hold and the fast path taken out of the requests' room, not kept
+     - -280.1
+     - ``debit_q``
+   * - Whether the last take added anything registered again, not kept
+     - -149.5
+     - ``debit_q``
+   * - Write enables of the frame entries and the arbiter's cost decoded a cycle after the take, the new frame
+       fitted as if the open frame were busy (this release)
+     - -137.4
+     - ``debit_q``
+   * - The same, with the fit's final carry chain written as a prefix tree, not kept
+     - -184.3
+     - ``count_take_q``
+   * - The same as the last, with the size terms selected by a registered one-hot take of each pair, not kept
+     - -208.3
+     - ``count_take_q``
+   * - This release with the one-hot select and without the prefix tree, not kept
+     - -146.0
+     - ``size_hot_q``
+   * - This release with the heads selected by the pop before the credit flags apply, and both compares with the
+       frame's line flag prepared, not kept
+     - -141.2
+     - ``fast_any_q``
+   * - The same, with the idle fast path's registers loaded from the lone requester instead of the take, not kept
+     - -143.5
+     - ``debit_q``
+   * - The same, with the one-hot select of each pair, not kept
+     - -136.5
+     - ``size_hot_q``
+   * - The same, with the one-hot select of each source, not kept
+     - -141.1
+     - ``held_pick_q``
+   * - The same as the one-hot select of each pair, with the prefix tree, not kept
+     - -167.1
+     - ``size_hot_q``
+   * - Two size terms of four sources each, prepared for all 81 takes, not kept
+     - -174.7
+     - ``size_hot_q``
+   * - The one-hot select of each pair with exact counts, not kept
+     - -173.0
+     - ``size_hot_q``
+   * - This release with only the idle fast path's registers loaded from the lone requester, not kept
+     - -135.5
+     - ``count_take_q``
+
+The packer's sources were synthesized alone in the same way, each on the RTL before its transmit queues showed their
+views from flops and on the RTL of this release. Before, every worst path ran from the packer's pop port through the
+select of the heads to the ``*_pk_msg`` outputs.
+
+.. list-table:: The sources alone, ``make synth TOP=<unit> SDC=pnr/qd_unit.sdc`` (ps)
+   :header-rows: 1
+
+   * - Unit
+     - Heads selected by the pop
+     - Views from flops
+     - Worst endpoints with views from flops
+   * - ``qd_cport``
+     - -453.3
+     - +81.5
+     - The ``cp_pk_valid`` outputs (+81.5), the home's ``wd_old_q`` (+81.7), the data queue's entries (+131.2)
+   * - ``qd_axib``
+     - -470.9
+     - +36.6
+     - The manager's ``dec_q`` (+36.6), the ``ax_crd_avail`` outputs (+62.4), the A_DAT queue's entries (+83.1)
+       and the A_REQ queue's head payload (+80.0)
+   * - ``qd_strm``
+     - -330.5
+     - +78.7
+     - The ``st_crd_avail`` and ``st_pk_*`` outputs (+78.7), the receive queue (+438.7)
+
+A flop output of the ``reg_out`` group ends 60 to 100 ps inside its 200 ps budget in these runs, because the flop and
+the inverter after its QN pin take 120 to 140 ps without a port buffer. The A_REQ queue of ``qd_axib`` takes a write's
+line request from the W walker's merge about 1.8 ns after the clock. Its entries ended at -108.7 ps on the older RTL,
+and its head payload at -86.5 ps in a run made before the pushed lane was moved to the last select in front of the
+head flops. These paths, the manager's decode register and the home's ``wd_old_q`` are within 100 ps of the clock
+and are not shortened, and this is a known issue.
 
 Tag cache alone
 ~~~~~~~~~~~~~~~
@@ -300,9 +482,54 @@ picks its new word in t5 (Restructured paths). Two runs of the changed RTL, with
      - above +119.6
      - +21.5
 
-The logic into the last four registers did not change. Their worst paths start at the input FIFO's read pointer,
-the directory's repair flag of t3, the waiting table's answer flags and the lane picks of t6, and on each of them
-synthesis left one gate driving 25 to 128 loads, with a slew of 370 to 560 ps. They are listed as known issues.
+The logic into the last four registers had not changed. Their worst paths started at the input FIFO's read
+pointer, the directory's repair flag of t3, the waiting table's answer flags and the lane picks of t6, and on each
+of them synthesis left one gate driving 25 to 128 loads, with a slew of 370 to 560 ps. The output
+``tc_flt_rop_busy`` (+84.5 ps) left the walker's busy flop through an inverter that also fed the walker's start.
+These paths were then shortened as the table below shows, with no change of latency or throughput, and the tag
+cache's unit test printed the same cycle counts and rates as before. On that RTL no register of the tag cache ends within 100
+ps of the clock. The worst register is the damaged-word table's ``word_new_t5`` of one bank at +106.8 ps, on logic
+that did not change.
+
+.. list-table:: Second round of the tag cache alone (ps)
+   :header-rows: 1
+
+   * - Register or output
+     - Before
+     - After
+     - Change
+   * - ``tags_q`` of the waiting table
+     - +21.5
+     - +391.9
+     - The lanes of t6 are picked and registered in t5, and the table decides in t5 which parks the fill of
+       their cycle answers and builds their tags, from each lookup's chunk of the fill in t4
+   * - ``op_t1`` of a bank
+     - +36.2
+     - +211.1
+     - Each input FIFO entry carries whether it names the tag line of the entry ahead of it, and ``op_t1`` loads
+       in every cycle instead of by the dispatch's valid
+   * - ``answer_atag`` of the waiting table
+     - +79.9
+     - +332.7
+     - The answer registers read and free their entries through one-hot picks
+   * - ``dir_wdata_q`` of a bank
+     - +89.6
+     - +268.6
+     - A copy of ``repair_t3`` of its own (``repair_write_t3``) selects the directory write registers
+   * - ``tc_flt_rop_busy``
+     - +84.5
+     - +112.4
+     - The walker stores busy as its complement (``idle_q``), so the pin leaves the flop's inverted output
+
+Runs made between these changes put the miss buffers' state at -12.9 ps and the new park registers at +19.9
+ps, on paths through the search for a free miss buffer and the select of a lane's chunk after the lane picks.
+The miss buffers therefore keep their first free entry in flops, loaded from the next valid bits, and update their
+entries through one-hot picks, and every lookup of t5 takes its chunk of the fill before the lanes are picked.
+
+The other outputs that leave flops for other units pass a flop and an inverter, as ``tc_flt_rop_busy`` did, and
+stay within 100 ps of their 200 ps budget: ``tc_tx_look_ready`` (+83.3 ps, from the input FIFO's ready flop),
+``tc_flt_evt`` and ``tc_tx_acc_valid`` (+85.8 ps), ``tc_tx_done_valid`` (+92.1 ps) and ``tc_tx_done`` (+97.1
+ps). They are listed as known issues.
 
 Restructured paths
 ------------------
@@ -332,7 +559,11 @@ Every change below keeps the latency and throughput that the tests measure, and 
        a written mask and data row are encoded in t5 rather than t4, a fill's merge and each lookup's outcome are
        prepared for a kept and a lost word so that the late double-error flags only select, and the damaged-word
        table registers the new words of its plan and picks the lowest in t5, with its entry selects loaded
-       without the update's enable.
+       without the update's enable. The lanes of t6 are picked and registered in t5, and the waiting table decides and
+       builds the answers to parks a cycle ahead and reads its answers through one-hot picks. Each input FIFO
+       entry carries whether it names the line of the entry ahead of it, and ``op_t1`` loads in every cycle. A
+       copy of the repair flag selects the directory write, the miss buffers keep their first free entry in flops,
+       and the walker stores busy as its complement for the pin.
    * - Tag checker
      - The lookup pick is registered before the tag-line number, whose offset from the protected base is summed by a
        log-deep tree of carry pairs. The ticket table is written a cycle after the pick, a successor stops waiting a
@@ -343,23 +574,34 @@ Every change below keeps the latency and throughput that the tests measure, and 
        and the field RAMs take their write a cycle after the take. The pick for ``mc_req`` is registered for the
        payload RAM's copied pins and searched with and without the registered pick, so the slot's load only selects.
    * - Packer
-     - The pops and debits leave registers, and the sources and the credit unit select their next heads and flags
-       by them (design specification, Packer interfaces), so the take ends in the packer's own registers. The fit
-       reads credit as flags. The take is fitted into the open frame and into a new frame, and the flit phase
-       selects late. The open frame's size is kept in carry-save form, the room left after every cost is taken from
-       its terms before the heads arrive, and the flag that the frame is over a flit is the sign of the flit's room.
-       Whether a head fits alone is looked up from compares made before the heads arrive. Lines go through a
-       staging register, the balances are charged from the registered take, and the order of the sources comes
-       from the registered balances.
+     - The pops and debits leave registers. The sources show the fit fields of their four oldest entries and the
+       payload of their two oldest from flops, and the packer picks each source's heads by its own copy of the pop
+       (design specification, Packer interfaces). Every place the pop can give the heads has its request worked
+       out for each outcome of the credit flags, so the pop and the flags only select. The payload is written a
+       cycle after the take under registered copies of the take. The take is fitted into the open frame, into a
+       new frame and into a new frame behind the data slots that the open one leaves over, and the flit phase and
+       the open frame's size select late. The sum ahead of each source is reduced with the open frame's size in
+       carry-save form, and one carry chain gives the fit. The size is kept as four terms, each selected in the
+       cycle after the take from the sums prepared for every take of a pair of sources, and the open frame's
+       counts, rooms and flags are kept as their values before the last take with a copy of that take. Whether a
+       head fits alone is looked up from compares made before the heads arrive. The balances are charged from the
+       registered take, and the order of the sources comes from the registered balances.
    * - Credits
      - The count is stored before the packer's registered debit, also less one and less two, with flags for one to
        six credits, so the debit only selects. The owed counts and returns are prepared for both outcomes of the
-       packer's return decision.
+       packer's return decision. The entries freed at the ports are registered before they reach the owed counts.
+   * - Receive commit
+     - The receive queues write each decoded pair into free rows from the unpacker's flops ahead of the accept, and
+       the unpacker's registered accept commits it in the next cycle (design specification, Unpacker), so the link
+       state machine's flush, the replay unit's accept and the slot decode end in the unpacker's registers. Each
+       queue plans its stage, counts and reads for both outcomes of the commit, which only selects. Half 1's new
+       lines are selected by comparing its own counts with the line number less half 0's registered count.
    * - Coherent port, AXI bridge, streams
-     - Every transmit queue (``qd_txq``) keeps its entries and pointers as they stood before the packer's registered
-       pop and selects its heads by it. Completions and read lines enter the transmit queues with a stale bit, so
-       the lookup by identifier no longer stands before the queue flags. An AXI line request's slot image is built
-       before it is queued.
+     - Every transmit queue (``qd_txq``) shows the valid bits and fit fields of its four oldest entries and the
+       payload of its two oldest from flops of their own, as they stood before the packer's registered pop, and the
+       pop only selects their next state through four leave bits. Stale completions and read lines are refused at
+       their push and dropped at the head, so the lookup by identifier no longer stands before the queue flags. An
+       AXI line request's slot image is built before it is queued.
    * - Replay unit, link state machine
      - The grant to the packer, the empty and acknowledged flags and the sent ack are registered from the next
        state, and so are the link state machine's active and closed flags.
@@ -380,6 +622,83 @@ Every change below keeps the latency and throughput that the tests measure, and 
        announced from the replay unit's next state.
    * - Register block
      - The counters add an increment registered a cycle earlier, and the fault address add is split at bit 24.
+
+Unit runs of the receive commit
+-------------------------------
+
+The unpacker and the credit unit were synthesized alone with ``pnr/qd_unit.sdc`` (``make synth TOP=qd_rxup
+SDC=pnr/qd_unit.sdc``), once on the RTL before the receive queues took their writes ahead of the accept and once
+after. In the run before, the unpacker's valid flags, entries and credit return valid were in the default group.
+``near.rpt`` lists no register in any of the four runs.
+
+.. list-table:: Unit synthesis of the receive commit (ps)
+   :header-rows: 1
+
+   * - Unit
+     - RTL
+     - Worst register and its start
+     - Worst output
+   * - ``qd_rxup``
+     - Before
+     - +107.3, ``line_fourth_r3`` from half 1's line flags
+     - +90.0, ``up_crd_partial``
+   * - ``qd_rxup``
+     - After
+     - +245.2, ``pend_sel_r3`` from half 1's line flags
+     - +90.0, ``up_crd_partial``
+   * - ``qd_crd``
+     - Before
+     - +428.8, ``enough_q``
+     - +57.5, ``crd_pk_avail``
+   * - ``qd_crd``
+     - After
+     - +435.9, ``less_one_q``
+     - +49.4, ``crd_pk_avail``
+
+Every flop output of the unpacker, the new write, commit and return flags included, leaves its 200 ps budget with
+90 to 98 ps, which is the time of the flop and its inverter. Synthesis's own estimate of the layout adds a port
+buffer and puts them 34 ps past the budget, which holds for a flop output of any unit. A first run of the new RTL
+joined the credit return valid with ``take_r4``, which drives the entry selects, and that port missed its budget by
+35.8 ps, so the flop now carries the ``keep`` attribute. The same run had ``lane_head_r3`` at +80.8 ps, through
+half 1's line counts, the add of half 0's count and the compare. The credit unit's owed counts now start from the
+register of the freed entries and do not appear among its 200 worst endpoints. Its worst output is the credit flags,
+a select by the packer's registered debit with a 350 ps budget, which the change does not touch.
+
+The coherent port was synthesized alone in the same way, before and after, to see the receive queues from the
+other side. Its transmit outputs to the packer miss their budget in both runs (-453.3 and -571.1 ps at
+``cp_pk_msg``), and those paths are not part of this change.
+
+.. list-table:: Receive side of ``qd_cport``, unit synthesis (ps)
+   :header-rows: 1
+
+   * - Registers
+     - Before
+     - After
+     - Start of the worst path after
+   * - Snoop queue (``u_rxq_snp``)
+     - -151.6
+     - -6.2
+     - ``lsm_cp_link_reset``, through the host's flush of the queue into its flop RAM
+   * - Request queue (``u_rxq_req``)
+     - -7.3
+     - +89.7
+     - The request queue's head, through the home's issue and pop
+   * - Line queue (``u_rxq_line``)
+     - +250.0
+     - -17.3
+     - The request queue's head, through the home's issue and the pop of its line
+   * - Response queue (``u_rxq_rsp``)
+     - +253.6
+     - +31.0
+     - ``up_rx_commit``, through the shown head, the port's pop and the stage's plan
+   * - Home trackers (``u_home``)
+     - +1.8
+     - +183.9
+     - The request queue's head, into ``req_old_q``
+
+The commit now reaches the pops, because a committed entry shows in its commit cycle and the port pops it in the
+same cycle. The stage registers of the line, snoop and response queues remain within 100 ps of the clock or past it
+in unit synthesis, and this is a known issue.
 
 What was not run
 ----------------

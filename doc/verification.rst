@@ -105,8 +105,8 @@ The table names the top-level tests of ``dv/top`` (``name:seed`` in its ``Makefi
    * - A transfer at each port in the first cycle after each reset
      - ``first_cycle``, ``axi_first_cycle``, ``axi_first_cycle_out``, ``tag_first_cycle``
    * - Low power entry, drain and wake, with coherent, AXI and stream traffic outstanding
-     - ``lp_entry_exit``, ``lp_both``, ``lp_peer_streams``, ``lp_port_at_drain_end``, ``lp_drain_faults``,
-       ``lp_wake_one_sided``, ``lp_axi``
+     - ``lp_entry_exit``, ``lp_both``, ``lp_peer_streams``, ``lp_port_at_drain_end``, ``lp_port_at_drain_start``,
+       ``lp_drain_faults``, ``lp_wake_one_sided``, ``lp_axi``
    * - Sideband at its stated latency and rate limits
      - ``retrain_slow_sideband``, ``late_seq_sync``, ``resync_sideband_limits``, ``resync_sideband_limits_x8``
    * - Replay-buffer SECDED, corrected and uncorrectable
@@ -206,7 +206,8 @@ does not leave every pool at its full size. The credit and receive queue checker
        taken at its port from 4 cycles before to 4 cycles after that delivery, one offset a retrain. Some retrain
        thus lands a take in each pool's load cycle whatever the depth of the pipelines. Each retrain lands the pools
        of one of three groups, whose messages fit one flit, and then fills them with their consumers held until each
-       stalls, or until its sender has no identifier left.
+       stalls, or until its sender has no identifier left. The credit checker's cover points ``c_load_debit_c_req``
+       to ``c_load_debit_s_dat`` count a debit that arrives in the load cycle of each pool.
    * - ``take_reset_x16``, ``take_reset_x8``
      - Sixteen link resets under traffic in every class of both dies. One die sends a flit with an invalid slot kind
        and a good CRC, the peer finds the encoding error, and its ERROR reaches the first die 0 to 7 cycles from
@@ -321,6 +322,61 @@ Other checks
 ``make formal`` proves the properties listed in the formal proofs document. ``make mutants`` plants each row of the
 table in ``dv/mutants/mutants.tsv`` in a copy of the RTL and runs the row's test, which must fail. ``make model`` runs
 the Murphi models of the link, low power and the tag cache pipeline in ``dv/model``, outside CI.
+
+A row leaves the mutant table only when its line is gone or it does not build. It is then kept as a removed record
+with its reason, and ``dv/mutants/draw.py`` draws the row that takes its place in the unit's share. The rows m03 and
+m31 had been carried by hand to other text after their lines went, m03 to another line of the receive queue with
+another fault and m31 to the rewritten line, so they were removed and drawn again.
+
+.. list-table:: Removed mutant rows
+   :header-rows: 1
+   :widths: 12 10 58 20
+
+   * - Row
+     - Unit
+     - Reason
+     - Replaced by
+   * - m03
+     - prim
+     - Its line in ``qd_rqueue.sv`` is gone, because the receive queue decides its RAM reads before the pop
+     - m44
+   * - m07 to m10
+     - txpk
+     - Their lines are gone, because the packer was rebuilt to fill the flit
+     - m31 to m34
+   * - m31
+     - txpk
+     - Its line in ``qd_txpk_fit.sv`` is gone, because the packer fits against credit flags instead of the count
+     - m45
+   * - m38
+     - tagx
+     - Its line in ``qd_tagx_trk.sv`` is gone, because a lookup pick also needs a free ticket
+     - m46
+   * - m44
+     - prim
+     - Its line in ``qd_txq.sv`` is gone, because the transmit queue was rewritten to show its views from flops
+     - m48
+   * - m46
+     - tagx
+     - It does not build, because a replication of zero is legal only inside a concatenation
+     - m47
+   * - m18
+     - lsm
+     - Its line in ``qd_crd.sv`` is gone, because the credit unit registers the freed entries before the owed counts
+     - m49
+   * - m49
+     - lsm
+     - It does not build, because Verilator refuses the bit value for the pool type
+     - m52
+   * - m35
+     - tagc
+     - Its line in ``qd_tagc_mshr.sv`` is gone, because the miss buffers keep their first free entry in flops
+     - m50
+   * - m47
+     - tagx
+     - Its line in ``qd_tagx_rdat.sv`` is gone, because read data is sent on through a select and passed or refused
+       a cycle later
+     - m51
 
 Tag cache scenarios
 -------------------

@@ -90,15 +90,17 @@ module qd_axib
     input  logic                  m_axi_rlast,
 
     // Packer
-    output logic      [A_SRCS-1:0][1:0] ax_pk_valid,
-    output qd_txmsg_t [A_SRCS-1:0][1:0] ax_pk_msg,
-    input  logic      [A_SRCS-1:0][1:0] pk_ax_pop,
+    output logic      [A_SRCS-1:0][FIT_VIEWS-1:0] ax_pk_valid,
+    output qd_txfit_t [A_SRCS-1:0][FIT_VIEWS-1:0] ax_pk_fit,
+    output qd_txmsg_t [A_SRCS-1:0][          1:0] ax_pk_msg,
+    input  logic      [A_SRCS-1:0][          1:0] pk_ax_pop,
 
     // Unpacker
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the AXI pools have queues here, and each keeps the fields its class uses
     input logic      [POOLS-1:0][1:0] up_rx_valid,
     input qd_rxent_t [POOLS-1:0][1:0] up_rx_ent,
+    input logic      [POOLS-1:0][1:0] up_rx_commit,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Credits
@@ -108,7 +110,8 @@ module qd_axib
     // Link state
     output logic ax_lsm_overflow,
     output logic ax_lsm_idle,
-    input  logic lsm_ax_link_reset
+    input  logic lsm_ax_link_reset,
+    input  logic lsm_ax_closed
 );
 
   localparam int unsigned TXREQ_W = $bits(qd_ax_txreq_t);
@@ -116,8 +119,12 @@ module qd_axib
   localparam int unsigned RSP_W = $bits(qd_ax_rsp_t);
   localparam int unsigned WLINE_W = $bits(qd_ax_wline_t);
   localparam int unsigned DAT_W = $bits(qd_ax_dat_t);
+  localparam int unsigned FIT_W = $bits(qd_txfit_t);
+  localparam qd_txfit_t RSP_FIT = '{line: 1'b0, ext: 1'b0};
+  localparam qd_txfit_t DAT_FIT = '{line: 1'b1, ext: 1'b0};
   localparam int unsigned RX_FREE_W = $clog2(RX_DEPTH + 1);
   localparam int unsigned TX_LINE_CNT_W = $clog2(TX_LINE_DEPTH + 1);
+  localparam int unsigned TX_RSP_CNT_W = $clog2(TX_RSP_DEPTH + 1);
   localparam logic [RX_FREE_W-1:0] RX_EMPTY = RX_FREE_W'(RX_DEPTH);
   localparam int unsigned A_REQ = 0;
   localparam int unsigned A_RSP = 1;
@@ -128,6 +135,24 @@ module qd_axib
   logic                                         unused_wlast;
   logic                                         rd_idle;
   logic                                         wr_idle;
+
+  // Request ports as the bridge sees them, shut while the link drains or sleeps
+  logic                                         open_awvalid;
+  logic                                         open_awready;
+  logic                                         open_arvalid;
+  logic                                         open_arready;
+
+  // Credit sums and flags, registered for the credit unit and the link state machine
+  logic        [        POOLS-1:0][        1:0] crd_free_d;
+  logic        [        POOLS-1:0][  CRD_W-1:0] crd_avail_d;
+  logic        [        POOLS-1:0][        1:0] crd_free_q;
+  logic        [        POOLS-1:0][  CRD_W-1:0] crd_avail_q;
+  logic                                         pools_full;
+  logic                                         outputs_idle;
+  logic                                         idle_q;
+  logic                                         overflow_q;
+  logic        [TX_LINE_CNT_W-1:0]              txq_req_count;
+  logic        [ TX_RSP_CNT_W-1:0]              txq_rsp_count;
 
   // Subordinate to the request queue
   logic                                         rd_txq_valid;
@@ -147,20 +172,18 @@ module qd_axib
   logic        [              1:0]              txq_req_in_valid;
   logic        [              1:0][TXREQ_W-1:0] txq_req_in_data;
   logic                                         txq_req_ready;
-  logic        [              1:0]              txq_req_out_valid;
+  qd_txfit_t   [              1:0]              txq_req_in_fit;
   logic        [              1:0][TXREQ_W-1:0] txq_req_out_data;
 
   // Manager to the response queues
   logic                                         mgr_txq_rsp_valid;
   qd_ax_rsp_t                                   mgr_txq_rsp;
   logic                                         txq_rsp_ready;
-  logic        [              1:0]              txq_rsp_out_valid;
   logic        [              1:0][  RSP_W-1:0] txq_rsp_out_data;
   logic        [              1:0]              mgr_txq_dat_valid;
   qd_ax_dat_t  [              1:0]              mgr_txq_dat;
   logic                                         txq_dat_ready;
   logic        [TX_LINE_CNT_W-1:0]              txq_dat_count;
-  logic        [              1:0]              txq_dat_out_valid;
   logic        [              1:0][  DAT_W-1:0] txq_dat_out_data;
 
   // Receive queues. Each is read one entry a cycle, so lane 1 of its head is not used.
@@ -196,8 +219,8 @@ module qd_axib
   // Count W beats by AWLEN
   assign unused_wlast = s_axi_wlast;
 
-  // Report no open burst, for the low-power drain
-  assign ax_lsm_idle  = rd_idle && wr_idle;
+  // Report the bridge idle, registered below
+  assign ax_lsm_idle  = idle_q;
 
   // Close AR and AW from a link reset until the older bursts of their own side are answered. They reopen
   // apart, so a master that feeds old W beats from a new read makes progress.
@@ -221,11 +244,18 @@ module qd_axib
     end
   end
 
+  // Close AW and AR in low power by gating valid and ready. W beats of bursts already taken keep flowing, so
+  // a drain can finish.
+  assign open_awvalid  = s_axi_awvalid && !lsm_ax_closed;
+  assign s_axi_awready = open_awready && !lsm_ax_closed;
+  assign open_arvalid  = s_axi_arvalid && !lsm_ax_closed;
+  assign s_axi_arready = open_arready && !lsm_ax_closed;
+
   qd_axib_rd u_rd (
       .clk              (clk),
       .rst_n            (rst_n),
-      .s_axi_arvalid    (s_axi_arvalid),
-      .s_axi_arready    (s_axi_arready),
+      .s_axi_arvalid    (open_arvalid),
+      .s_axi_arready    (open_arready),
       .s_axi_arid       (s_axi_arid),
       .s_axi_araddr     (s_axi_araddr),
       .s_axi_arlen      (s_axi_arlen),
@@ -260,8 +290,8 @@ module qd_axib
   qd_axib_wr u_wr (
       .clk           (clk),
       .rst_n         (rst_n),
-      .s_axi_awvalid (s_axi_awvalid),
-      .s_axi_awready (s_axi_awready),
+      .s_axi_awvalid (open_awvalid),
+      .s_axi_awready (open_awready),
       .s_axi_awid    (s_axi_awid),
       .s_axi_awaddr  (s_axi_awaddr),
       .s_axi_awlen   (s_axi_awlen),
@@ -375,72 +405,82 @@ module qd_axib
   assign txq_req_in_valid   = {rd_txq_valid && wr_txq_valid, rd_txq_valid || wr_txq_valid};
   assign txq_req_in_data[0] = wr_txq_valid ? lreq_encode(wr_lreq) : lreq_encode(rd_lreq);
   assign txq_req_in_data[1] = lreq_encode(rd_lreq);
+  assign txq_req_in_fit[0]  = '{line: wr_txq_valid, ext: 1'b0};
+  assign txq_req_in_fit[1]  = '{line: 1'b0, ext: 1'b0};
 
-  // The packer pops from a register what it took in the previous cycle, and each queue shows its heads behind
-  // that pop
+  // The queues show the packer their entries before the registered pop, from flops
   qd_txq #(
       .WIDTH(TXREQ_W),
+      .FIT_W(FIT_W),
       .DEPTH(TX_LINE_DEPTH)
   ) u_txq_req (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (lsm_ax_link_reset),
-      .in_valid (txq_req_in_valid),
-      .in_ready (txq_req_ready),
-      .in_data  (txq_req_in_data),
-      .out_valid(txq_req_out_valid),
-      .out_data (txq_req_out_data),
-      .out_pop  (pk_ax_pop[A_REQ]),
-      .out_drop (1'b0),
-      // The queue occupancy is not needed here
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (lsm_ax_link_reset),
+      .in_valid        (txq_req_in_valid),
+      .in_ready        (txq_req_ready),
+      .in_data         (txq_req_in_data),
+      .in_fit          (txq_req_in_fit),
+      .in_refuse       (2'b00),
+      .late_refuse     (2'b00),
+      .late_patch_valid(2'b00),
+      .late_patch      ('0),
+      .out_valid       (ax_pk_valid[A_REQ]),
+      .out_fit         (ax_pk_fit[A_REQ]),
+      .out_data        (txq_req_out_data),
+      .out_pop         (pk_ax_pop[A_REQ]),
+      .count           (txq_req_count)
   );
 
   qd_txq #(
       .WIDTH   (RSP_W),
+      .FIT_W   (FIT_W),
       .DEPTH   (TX_RSP_DEPTH),
       .IN_LANES(1)
   ) u_txq_rsp (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (lsm_ax_link_reset),
-      .in_valid ({1'b0, mgr_txq_rsp_valid}),
-      .in_ready (txq_rsp_ready),
-      .in_data  ({mgr_txq_rsp, mgr_txq_rsp}),
-      .out_valid(txq_rsp_out_valid),
-      .out_data (txq_rsp_out_data),
-      .out_pop  (pk_ax_pop[A_RSP]),
-      .out_drop (1'b0),
-      // The queue occupancy is not needed here
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (lsm_ax_link_reset),
+      .in_valid        ({1'b0, mgr_txq_rsp_valid}),
+      .in_ready        (txq_rsp_ready),
+      .in_data         ({mgr_txq_rsp, mgr_txq_rsp}),
+      .in_fit          ({RSP_FIT, RSP_FIT}),
+      .in_refuse       (2'b00),
+      .late_refuse     (2'b00),
+      .late_patch_valid(2'b00),
+      .late_patch      ('0),
+      .out_valid       (ax_pk_valid[A_RSP]),
+      .out_fit         (ax_pk_fit[A_RSP]),
+      .out_data        (txq_rsp_out_data),
+      .out_pop         (pk_ax_pop[A_RSP]),
+      .count           (txq_rsp_count)
   );
 
   qd_txq #(
       .WIDTH(DAT_W),
+      .FIT_W(FIT_W),
       .DEPTH(TX_LINE_DEPTH)
   ) u_txq_dat (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (lsm_ax_link_reset),
-      .in_valid (mgr_txq_dat_valid),
-      .in_ready (txq_dat_ready),
-      .in_data  (mgr_txq_dat),
-      .out_valid(txq_dat_out_valid),
-      .out_data (txq_dat_out_data),
-      .out_pop  (pk_ax_pop[A_DAT]),
-      .out_drop (1'b0),
-      .count    (txq_dat_count)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (lsm_ax_link_reset),
+      .in_valid        (mgr_txq_dat_valid),
+      .in_ready        (txq_dat_ready),
+      .in_data         (mgr_txq_dat),
+      .in_fit          ({DAT_FIT, DAT_FIT}),
+      .in_refuse       (2'b00),
+      .late_refuse     (2'b00),
+      .late_patch_valid(2'b00),
+      .late_patch      ('0),
+      .out_valid       (ax_pk_valid[A_DAT]),
+      .out_fit         (ax_pk_fit[A_DAT]),
+      .out_data        (txq_dat_out_data),
+      .out_pop         (pk_ax_pop[A_DAT]),
+      .count           (txq_dat_count)
   );
 
-  // Queue heads for the packer
+  // Turn the head payload into packer messages
   always_comb begin
-    ax_pk_valid[A_REQ] = txq_req_out_valid;
-    ax_pk_valid[A_RSP] = txq_rsp_out_valid;
-    ax_pk_valid[A_DAT] = txq_dat_out_valid;
     for (int unsigned lane = 0; lane < 2; lane++) begin
       qd_ax_txreq_t   req;
       qd_ax_rsp_t     rsp;
@@ -536,6 +576,7 @@ module qd_axib
       .flush    (lsm_ax_link_reset),
       .in_valid (rxq_req_in_valid),
       .in_data  (rxq_req_in_data),
+      .in_commit(up_rx_commit[POOL_A_REQ][0]),
       .out_valid(rxq_req_out_valid),
       .out_data (rxq_req_out_data),
       .out_pop  ({1'b0, rxq_req_pop}),
@@ -552,6 +593,7 @@ module qd_axib
       .flush    (lsm_ax_link_reset),
       .in_valid (rxq_wd_in_valid),
       .in_data  (rxq_wd_in_data),
+      .in_commit(up_rx_commit[POOL_A_WD][0]),
       .out_valid(rxq_wd_out_valid),
       .out_data (rxq_wd_out_data),
       .out_pop  ({1'b0, rxq_wd_pop}),
@@ -568,6 +610,7 @@ module qd_axib
       .flush    (1'b0),
       .in_valid (up_rx_valid[POOL_A_RSP]),
       .in_data  (rxq_rsp_in_data),
+      .in_commit(up_rx_commit[POOL_A_RSP][0]),
       .out_valid(rxq_rsp_out_valid),
       .out_data (rxq_rsp_out_data),
       .out_pop  ({1'b0, rxq_rsp_pop}),
@@ -584,6 +627,7 @@ module qd_axib
       .flush    (1'b0),
       .in_valid (up_rx_valid[POOL_A_DAT]),
       .in_data  (rxq_dat_in_data),
+      .in_commit(up_rx_commit[POOL_A_DAT][0]),
       .out_valid(rxq_dat_out_valid),
       .out_data (rxq_dat_out_data),
       .out_pop  ({1'b0, rxq_dat_pop}),
@@ -593,19 +637,49 @@ module qd_axib
 
   // Entries freed and advertised per pool
   always_comb begin
-    ax_crd_free = '0;
-    ax_crd_avail = '0;
-    ax_crd_free[POOL_A_REQ] = {1'b0, rxq_req_pop};
-    ax_crd_free[POOL_A_WD] = {1'b0, rxq_wd_pop};
-    ax_crd_free[POOL_A_RSP] = {1'b0, rxq_rsp_pop};
-    ax_crd_free[POOL_A_DAT] = {1'b0, rxq_dat_pop};
-    ax_crd_avail[POOL_A_REQ] = CRD_W'(rxq_req_free);
-    ax_crd_avail[POOL_A_WD] = CRD_W'(rxq_wd_free);
-    ax_crd_avail[POOL_A_RSP] = CRD_W'(rxq_rsp_free);
-    ax_crd_avail[POOL_A_DAT] = CRD_W'(rxq_dat_free);
+    crd_free_d = '0;
+    crd_avail_d = '0;
+    crd_free_d[POOL_A_REQ] = {1'b0, rxq_req_pop};
+    crd_free_d[POOL_A_WD] = {1'b0, rxq_wd_pop};
+    crd_free_d[POOL_A_RSP] = {1'b0, rxq_rsp_pop};
+    crd_free_d[POOL_A_DAT] = {1'b0, rxq_dat_pop};
+    crd_avail_d[POOL_A_REQ] = CRD_W'(rxq_req_free);
+    crd_avail_d[POOL_A_WD] = CRD_W'(rxq_wd_free);
+    crd_avail_d[POOL_A_RSP] = CRD_W'(rxq_rsp_free);
+    crd_avail_d[POOL_A_DAT] = CRD_W'(rxq_dat_free);
   end
 
-  assign ax_lsm_overflow = rxq_req_overflow || rxq_wd_overflow || rxq_rsp_overflow ||
-      rxq_dat_overflow;
+  // Note every AXI pool at its full size and no message left at an output
+  always_comb begin
+    pools_full = 1'b1;
+    for (int unsigned pool = 32'(POOL_A_REQ); pool <= 32'(POOL_A_DAT); pool++) begin
+      if (crd_avail_d[pool] != CRD_W'(RX_DEPTH)) begin
+        pools_full = 1'b0;
+      end
+    end
+  end
+
+  assign outputs_idle = !s_axi_bvalid && !s_axi_rvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid;
+
+  // Register the credit sums and the flags. The freed and the free entries take the same cycle of delay, so
+  // the CRD_INIT snapshot still counts every entry once.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crd_free_q  <= '0;
+      crd_avail_q <= '0;
+      idle_q      <= 1'b0;
+      overflow_q  <= 1'b0;
+    end else begin
+      crd_free_q <= crd_free_d;
+      crd_avail_q <= crd_avail_d;
+      idle_q      <= rd_idle && wr_idle && (txq_req_count == '0) && (txq_rsp_count == '0) &&
+          (txq_dat_count == '0) && pools_full && outputs_idle;
+      overflow_q <= rxq_req_overflow || rxq_wd_overflow || rxq_rsp_overflow || rxq_dat_overflow;
+    end
+  end
+
+  assign ax_crd_free     = crd_free_q;
+  assign ax_crd_avail    = crd_avail_q;
+  assign ax_lsm_overflow = overflow_q;
 
 endmodule

@@ -26,6 +26,7 @@ module qd_cport_home
     input  logic     [1:0] mc_rdat_valid,
     output logic           mc_rdat_ready,
     input  qd_cdat_t [1:0] mc_rdat,
+    input  logic     [1:0] mc_rdat_pass,
     output logic     [1:0] mc_sdat_valid,
     input  logic           mc_sdat_ready,
     output qd_cdat_t [1:0] mc_sdat,
@@ -37,11 +38,12 @@ module qd_cport_home
     output logic        [           1:0]                 home_txq_rsp_valid,
     input  logic                                         txq_home_rsp_ready,
     output logic        [           1:0][RSP_HEAD_W-1:0] home_txq_rsp_data,
-    output logic        [           1:0]                 home_txq_rsp_stale,
+    output logic        [           1:0]                 home_txq_rsp_refuse,
     output logic        [           1:0]                 home_txq_dat_valid,
     input  logic                                         txq_home_dat_ready,
     output qd_cp_line_t [           1:0]                 home_txq_dat_data,
-    output logic        [           1:0]                 home_txq_dat_stale,
+    output logic        [           1:0]                 home_txq_dat_late,
+    output logic        [           1:0]                 home_txq_dat_refuse,
 
     // Receive queues
     input  logic         [      1:0]                 rxq_home_req_valid,
@@ -82,6 +84,7 @@ module qd_cport_home
   logic        [      1:0]            req_stale;
   logic        [      1:0]            req_old;
   logic        [      1:0]            line_old;
+  logic        [      1:0]            wd_old;
   logic        [      1:0]            req_show;
   logic        [      1:0]            req_issue;
   logic        [      1:0]            req_pop;
@@ -118,6 +121,7 @@ module qd_cport_home
   logic        [C_IDS-1:0]            issue_new;
   logic        [C_IDS-1:0]            issue_old;
   logic        [C_IDS-1:0]            done;
+  logic        [      1:0]            rdat_done;
   logic        [C_IDS-1:0]            mcout_next;
   logic        [C_IDS-1:0]            stale_next;
 
@@ -157,6 +161,17 @@ module qd_cport_home
   logic        [      1:0]            wd_old_q;
   logic        [S_IDS-1:0]            snp_open_q;
   logic        [S_IDS-1:0]            snp_rcv_q;
+  logic        [      1:0]            cmp_take_q;
+  logic        [      1:0]            cmp_stale_q;
+  logic        [      1:0]            rdat_stale_q;
+  logic        [      1:0]            rdat_take_q;
+  logic        [      1:0][CID_W-1:0] rdat_id_q;
+
+  // Flag the old head lanes, given the old entries held and the lanes committed behind them
+  function automatic logic [1:0] old_heads(logic [1:0] held, logic [1:0] commit);
+    old_heads[0] = held[0] || commit[0];
+    old_heads[1] = held[1] || (held[0] && commit[0]) || commit[1];
+  endfunction
 
   // Link reset window covers the cycle after the pulse, when the unpacker can still commit
   assign window = lsm_cp_link_reset || link_reset_late;
@@ -169,7 +184,9 @@ module qd_cport_home
   assign old_req_avail = lsm_cp_link_reset ? req_held : old_req_q;
   assign old_wreq_avail = lsm_cp_link_reset ? wreq_held_q : old_wreq_q;
   assign old_wd_avail = lsm_cp_link_reset ? wd_held : old_wd_q;
-  assign req_old = req_old_q;
+  // Entries committed in the cycle after the link reset show in that cycle and are old, so they join the flags
+  assign req_old = link_reset_late ? old_heads(req_old_q, up_home_req_push) : req_old_q;
+  assign wd_old = link_reset_late ? old_heads(wd_old_q, up_home_wd_push) : wd_old_q;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_req_lane
     assign req_write[lane] = req_has_line(rxq_home_req_data[lane]);
@@ -178,8 +195,8 @@ module qd_cport_home
   end
 
   // An old write pairs only with an old line and a new write only with a new one
-  assign line_old[0] = wd_old_q[0];
-  assign line_old[1] = req_write[0] ? wd_old_q[1] : wd_old_q[0];
+  assign line_old[0] = wd_old[0];
+  assign line_old[1] = req_write[0] ? wd_old[1] : wd_old[0];
   assign lane1_line_valid = req_write[0] ? rxq_home_wd_valid[1] : rxq_home_wd_valid[0];
   assign lane1_line = req_write[0] ? rxq_home_wd_data[1] : rxq_home_wd_data[0];
 
@@ -212,9 +229,9 @@ module qd_cport_home
   assign home_rxq_wd_pop = wd_issue_pop | wd_orphan_pop;
 
   // Count old entries down as they leave, and count what arrives in the window as old
-  assign old_req_pop = lsm_cp_link_reset ? req_pop : req_pop & req_old_q;
+  assign old_req_pop = lsm_cp_link_reset ? req_pop : req_pop & req_old;
   assign old_wreq_pop = old_req_pop & req_write;
-  assign old_wd_pop = lsm_cp_link_reset ? home_rxq_wd_pop : home_rxq_wd_pop & wd_old_q;
+  assign old_wd_pop = lsm_cp_link_reset ? home_rxq_wd_pop : home_rxq_wd_pop & wd_old;
   assign old_req_arrive = window ? count(up_home_req_push) : '0;
   assign old_wreq_arrive = window ? count(up_home_wreq_push) : '0;
   assign old_wd_arrive = window ? count(up_home_wd_push) : '0;
@@ -257,9 +274,12 @@ module qd_cport_home
     assign rdat_stale[lane] = stale_q[rdat_id[lane]];
   end
 
+  // A read line is done only once the tag checker lets it pass, a cycle after it was taken. A refused
+  // line comes again later and keeps its identifier stale or at the memory controller until then.
+  assign rdat_done = rdat_take_q & mc_rdat_pass;
   assign issue_new = cid_set(req_issue & ~req_old, req_id);
   assign issue_old = cid_set(req_issue & req_old, req_id);
-  assign done = cid_set(cmp_take, cmp_id) | cid_set(rdat_take, rdat_id);
+  assign done = cid_set(cmp_take, cmp_id) | cid_set(rdat_done, rdat_id_q);
   assign mcout_next = (mcout_q & ~done) | issue_new;
   assign stale_next = (stale_q & ~done) | issue_old;
 
@@ -276,17 +296,35 @@ module qd_cport_home
     end
   end
 
-  // Queue every completion and read line with its stale flag. The lookup by identifier is too slow to gate the
-  // push, which sets the queue's flags in the same cycle, so stale ones are dropped at the queue head instead.
-  assign home_txq_rsp_valid = cmp_take;
+  // Queue every completion and read line, and register the stale lookup beside the write. In the next cycle
+  // the queue refuses a stale entry and a read line that the tag checker refused, and drops them at its head.
+  assign home_txq_rsp_valid   = cmp_take;
   assign home_txq_rsp_data[0] = rsp_head(mc_cmp[0]);
   assign home_txq_rsp_data[1] = rsp_head(mc_cmp[1]);
-  assign home_txq_rsp_stale = cmp_stale;
 
-  assign home_txq_dat_valid = rdat_take;
+  assign home_txq_dat_valid   = rdat_take;
   assign home_txq_dat_data[0] = dat_encode(mc_rdat[0]);
   assign home_txq_dat_data[1] = dat_encode(mc_rdat[1]);
-  assign home_txq_dat_stale = rdat_stale;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_take_q  <= '0;
+      rdat_take_q <= '0;
+    end else begin
+      cmp_take_q  <= cmp_take;
+      rdat_take_q <= rdat_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cmp_stale_q  <= cmp_stale;
+    rdat_stale_q <= rdat_stale;
+    rdat_id_q    <= rdat_id;
+  end
+
+  assign home_txq_rsp_refuse = cmp_take_q & cmp_stale_q;
+  assign home_txq_dat_late = rdat_take_q;
+  assign home_txq_dat_refuse = rdat_take_q & (rdat_stale_q | ~mc_rdat_pass);
 
   // Take snoops into the transmit queue
   assign mc_snp_ready = active && txq_home_snp_ready;

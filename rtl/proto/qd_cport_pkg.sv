@@ -39,12 +39,6 @@ package qd_cport_pkg;
     logic [MASK_W-1:0]     mask;
   } qd_cp_rxreq_t;
 
-  // Completion waiting to be sent, with the flag that drops it at the queue head
-  typedef struct packed {
-    logic                  stale;
-    logic [RSP_HEAD_W-1:0] head;
-  } qd_cp_rsp_t;
-
   // Data header with its line, also a bare write line
   typedef struct packed {
     logic [RSP_HEAD_W-1:0] head;
@@ -52,11 +46,24 @@ package qd_cport_pkg;
     logic [LINE_W-1:0]     data;
   } qd_cp_line_t;
 
-  // Read data waiting to be sent, with the flag that drops it at the queue head
+  // Data waiting to be sent. The zero flag, status and tags sit in the low bits, where the queue writes the tag
+  // checker's outcome a cycle after the push, and a set zero flag clears the data above them.
+  localparam int unsigned STATUS_W = $bits(qd_status_e);
+  localparam int unsigned DAT_PATCH_W = 1 + STATUS_W + ATAG_W;
+
   typedef struct packed {
-    logic        stale;
-    qd_cp_line_t line;
+    logic [RSP_HEAD_W-STATUS_W-1:0] head;
+    logic [LINE_W-1:0]              data;
+    logic                           zero;
+    qd_status_e                     status;
+    logic [ATAG_W-1:0]              atag;
   } qd_cp_txdat_t;
+
+  typedef struct packed {
+    logic              zero;
+    qd_status_e        status;
+    logic [ATAG_W-1:0] atag;
+  } qd_cp_patch_t;
 
   // Identifier sets of two lanes
   function automatic logic [C_IDS-1:0] cid_set(logic [1:0] valid, logic [1:0][CID_W-1:0] id);
@@ -115,8 +122,8 @@ package qd_cport_pkg;
   endfunction
 
   // Encode a response or data half slot
-  function automatic logic [RSP_HEAD_W-1:0] rsp_encode(qd_kind_e kind, logic [3:0] opcode,
-                                                       logic [CID_W-1:0] id, qd_status_e status);
+  function automatic logic [RSP_HEAD_W-1:0] rsp_encode(qd_kind_e kind, logic [3:0] opcode, logic [CID_W-1:0] id,
+                                                       qd_status_e status);
     qd_hslot_rsp_t slot;
 
     slot = '0;
@@ -160,10 +167,18 @@ package qd_cport_pkg;
     rsp_txmsg.head = SLOT_W'(head);
   endfunction
 
-  function automatic qd_txmsg_t dat_txmsg(qd_cp_line_t entry);
+  function automatic qd_cp_txdat_t txdat_of(qd_cp_line_t line);
+    txdat_of.head   = line.head[RSP_HEAD_W-STATUS_W-1:0];
+    txdat_of.data   = line.data;
+    txdat_of.status = qd_status_e'(line.head[RSP_HEAD_W-1-:STATUS_W]);
+    txdat_of.atag   = line.atag;
+    txdat_of.zero   = 1'b0;
+  endfunction
+
+  function automatic qd_txmsg_t dat_txmsg(qd_cp_txdat_t entry);
     dat_txmsg = '0;
     dat_txmsg.line = 1'b1;
-    dat_txmsg.head = SLOT_W'(entry.head);
+    dat_txmsg.head = SLOT_W'({entry.status, entry.head});
     dat_txmsg.atag = entry.atag;
     dat_txmsg.data = entry.data;
   endfunction

@@ -43,31 +43,37 @@ module qd_cport_tb
     input  logic     [1:0] m_mc_rdat_valid,
     output logic           m_mc_rdat_ready,
     input  qd_cdat_t [1:0] m_mc_rdat,
+    input  logic       [1:0]             m_mc_rdat_pass,
+    input  logic       [1:0]             m_mc_rdat_zero,
+    input  qd_status_e [1:0]             m_mc_rdat_status,
+    input  logic       [1:0][ATAG_W-1:0] m_mc_rdat_atag,
     output logic     [1:0] m_mc_sdat_valid,
     input  logic           m_mc_sdat_ready,
     output qd_cdat_t [1:0] m_mc_sdat,
 
     // Link side of each die
-    output logic      [C_SRCS-1:0][      1:0] h_cp_pk_valid,
-    output qd_txmsg_t [C_SRCS-1:0][      1:0] h_cp_pk_msg,
-    input  logic      [C_SRCS-1:0][      1:0] h_pk_cp_pop,
-    input  logic      [ POOLS-1:0][      1:0] h_up_rx_valid,
-    input  qd_rxent_t [ POOLS-1:0][      1:0] h_up_rx_ent,
-    output logic      [ POOLS-1:0][      1:0] h_cp_crd_free,
-    output logic      [ POOLS-1:0][CRD_W-1:0] h_cp_crd_avail,
-    output logic                              h_cp_lsm_overflow,
-    input  logic                              h_lsm_cp_active,
-    input  logic                              h_lsm_cp_link_reset,
-    output logic      [C_SRCS-1:0][      1:0] m_cp_pk_valid,
-    output qd_txmsg_t [C_SRCS-1:0][      1:0] m_cp_pk_msg,
-    input  logic      [C_SRCS-1:0][      1:0] m_pk_cp_pop,
-    input  logic      [ POOLS-1:0][      1:0] m_up_rx_valid,
-    input  qd_rxent_t [ POOLS-1:0][      1:0] m_up_rx_ent,
-    output logic      [ POOLS-1:0][      1:0] m_cp_crd_free,
-    output logic      [ POOLS-1:0][CRD_W-1:0] m_cp_crd_avail,
-    output logic                              m_cp_lsm_overflow,
-    input  logic                              m_lsm_cp_active,
-    input  logic                              m_lsm_cp_link_reset,
+    output logic      [C_SRCS-1:0][FIT_VIEWS-1:0] h_cp_pk_valid,
+    output qd_txfit_t [C_SRCS-1:0][FIT_VIEWS-1:0] h_cp_pk_fit,
+    output qd_txmsg_t [C_SRCS-1:0][          1:0] h_cp_pk_msg,
+    input  logic      [C_SRCS-1:0][          1:0] h_pk_cp_pop,
+    input  logic      [ POOLS-1:0][          1:0] h_up_rx_valid,
+    input  qd_rxent_t [ POOLS-1:0][          1:0] h_up_rx_ent,
+    output logic      [ POOLS-1:0][          1:0] h_cp_crd_free,
+    output logic      [ POOLS-1:0][    CRD_W-1:0] h_cp_crd_avail,
+    output logic                                  h_cp_lsm_overflow,
+    input  logic                                  h_lsm_cp_active,
+    input  logic                                  h_lsm_cp_link_reset,
+    output logic      [C_SRCS-1:0][FIT_VIEWS-1:0] m_cp_pk_valid,
+    output qd_txfit_t [C_SRCS-1:0][FIT_VIEWS-1:0] m_cp_pk_fit,
+    output qd_txmsg_t [C_SRCS-1:0][          1:0] m_cp_pk_msg,
+    input  logic      [C_SRCS-1:0][          1:0] m_pk_cp_pop,
+    input  logic      [ POOLS-1:0][          1:0] m_up_rx_valid,
+    input  qd_rxent_t [ POOLS-1:0][          1:0] m_up_rx_ent,
+    output logic      [ POOLS-1:0][          1:0] m_cp_crd_free,
+    output logic      [ POOLS-1:0][    CRD_W-1:0] m_cp_crd_avail,
+    output logic                                  m_cp_lsm_overflow,
+    input  logic                                  m_lsm_cp_active,
+    input  logic                                  m_lsm_cp_link_reset,
 
     // Ports of the other role on each die, which must stay idle
     output logic idle_fault
@@ -103,6 +109,26 @@ module qd_cport_tb
     junk_snp = '1;
     junk_rsp = '1;
     junk_dat = '1;
+  end
+
+  // Commit every written pair in the next cycle, as the unpacker does for an accepted flit
+  logic [POOLS-1:0][1:0] h_up_rx_commit;
+  logic [POOLS-1:0][1:0] m_up_rx_commit;
+
+  always_ff @(posedge clk or negedge h_rst_n) begin
+    if (!h_rst_n) begin
+      h_up_rx_commit <= '0;
+    end else begin
+      h_up_rx_commit <= h_up_rx_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge m_rst_n) begin
+    if (!m_rst_n) begin
+      m_up_rx_commit <= '0;
+    end else begin
+      m_up_rx_commit <= m_up_rx_valid;
+    end
   end
 
   qd_cport u_host (
@@ -142,19 +168,26 @@ module qd_cport_tb
       .mc_rdat_valid    (2'b11),
       .mc_rdat_ready    (h_mc_rdat_ready),
       .mc_rdat          (junk_dat),
+      .mc_rdat_pass     (2'b11),
+      .mc_rdat_zero     (2'b11),
+      .mc_rdat_status   ({ST_TAG_MISM, ST_TAG_MISM}),
+      .mc_rdat_atag     ('1),
       .mc_sdat_valid    (h_mc_sdat_valid),
       .mc_sdat_ready    (1'b1),
       .mc_sdat          (h_mc_sdat),
       .cp_pk_valid      (h_cp_pk_valid),
+      .cp_pk_fit        (h_cp_pk_fit),
       .cp_pk_msg        (h_cp_pk_msg),
       .pk_cp_pop        (h_pk_cp_pop),
       .up_rx_valid      (h_up_rx_valid),
       .up_rx_ent        (h_up_rx_ent),
+      .up_rx_commit     (h_up_rx_commit),
       .cp_crd_free      (h_cp_crd_free),
       .cp_crd_avail     (h_cp_crd_avail),
       .cp_lsm_overflow  (h_cp_lsm_overflow),
       .lsm_cp_active    (h_lsm_cp_active),
-      .lsm_cp_link_reset(h_lsm_cp_link_reset)
+      .lsm_cp_link_reset(h_lsm_cp_link_reset),
+      .lsm_cp_closed    (1'b0)
   );
 
   qd_cport u_home (
@@ -194,19 +227,26 @@ module qd_cport_tb
       .mc_rdat_valid    (m_mc_rdat_valid),
       .mc_rdat_ready    (m_mc_rdat_ready),
       .mc_rdat          (m_mc_rdat),
+      .mc_rdat_pass     (m_mc_rdat_pass),
+      .mc_rdat_zero     (m_mc_rdat_zero),
+      .mc_rdat_status   (m_mc_rdat_status),
+      .mc_rdat_atag     (m_mc_rdat_atag),
       .mc_sdat_valid    (m_mc_sdat_valid),
       .mc_sdat_ready    (m_mc_sdat_ready),
       .mc_sdat          (m_mc_sdat),
       .cp_pk_valid      (m_cp_pk_valid),
+      .cp_pk_fit        (m_cp_pk_fit),
       .cp_pk_msg        (m_cp_pk_msg),
       .pk_cp_pop        (m_pk_cp_pop),
       .up_rx_valid      (m_up_rx_valid),
       .up_rx_ent        (m_up_rx_ent),
+      .up_rx_commit     (m_up_rx_commit),
       .cp_crd_free      (m_cp_crd_free),
       .cp_crd_avail     (m_cp_crd_avail),
       .cp_lsm_overflow  (m_cp_lsm_overflow),
       .lsm_cp_active    (m_lsm_cp_active),
-      .lsm_cp_link_reset(m_lsm_cp_link_reset)
+      .lsm_cp_link_reset(m_lsm_cp_link_reset),
+      .lsm_cp_closed    (1'b0)
   );
 
   // Count any sign of life on the idle ports

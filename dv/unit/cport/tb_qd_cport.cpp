@@ -27,6 +27,9 @@ constexpr int kPoolReq = 0, kPoolWd = 1, kPoolSnp = 2, kPoolRsp = 3, kPoolDat = 
 constexpr int kPools = 10;
 constexpr int kSrcReq = 0, kSrcSnp = 1, kSrcRsp = 2, kSrcDat = 3;
 constexpr int kSrcs = 4;
+constexpr int kViews = 4;
+constexpr int kFitW = 2;
+constexpr int kSrcPool[kSrcs] = {kPoolReq, kPoolSnp, kPoolRsp, kPoolDat};
 constexpr unsigned kRdShared = 0, kRdUnique = 1, kRdCur = 2, kWrLine = 4, kWrTags = 5, kEvict = 6;
 constexpr unsigned kRspCmp = 0, kRspSnpI = 1, kRspSnpS = 2;
 constexpr unsigned kDatRdS = 0, kDatRdU = 1, kDatRdI = 2, kDatSnpI = 3, kDatSnpS = 4;
@@ -336,6 +339,16 @@ struct Completion {
   Dat line;
 };
 
+// Read lines taken by the home, with the outcome that the tag checker gives them a cycle later
+struct Judged {
+  int lanes = 0;
+  Dat line[2];
+  bool pass[2] = {true, true};
+  bool zero[2] = {false, false};
+  unsigned status[2] = {0, 0};
+  unsigned atag[2] = {0, 0};
+};
+
 struct Pending {
   long ready;
   RxEnt ent;
@@ -414,6 +427,16 @@ class Bench {
   uint32_t rx_valid_[2] = {0, 0};
   uint8_t pop_[2] = {0, 0};
 
+  // What each lane of the last take was taken as, to check its payload against
+  struct Take {
+    int pool = 0;
+    bool wd = false;
+    bool line = false;
+    bool ext = false;
+    long ready = 0;
+  };
+  Take take_[2][kSrcs][2];
+
   // Reset and link state
   bool rst_n_[2] = {false, false};
   bool link_up_ = false;
@@ -468,6 +491,11 @@ class Bench {
   std::deque<McPending> mc_pending_;
   Offer<Rsp> cmp_offer_;
   Offer<Dat> rdat_offer_;
+  Judged judged_;
+  double refuse_rate_ = 0.0;
+  long refused_ = 0, zeroed_ = 0;
+  void judge_drive();
+  void judge_sample();
   std::vector<unsigned> mc_free_sids_;
   std::deque<SentSnp> sent_snps_;
   std::size_t snp_ptr_ = 0;
@@ -587,6 +615,7 @@ void Bench::home_die_reset() {
   mc_pending_.clear();
   cmp_offer_ = Offer<Rsp>{};
   rdat_offer_ = Offer<Dat>{};
+  judged_ = Judged{};
   mc_open_.clear();
   mc_free_sids_.clear();
   for (unsigned id = 0; id < 64; id++) mc_free_sids_.push_back(id);
@@ -625,7 +654,8 @@ void Bench::start_episode(int kind, int fixed_skew) {
     int first = rng_.range(0, 1);
     pulse_at_[first] = now_;
     pulse_at_[1 - first] = now_ + skew;
-    deliver_until_ = now_ + 1;
+    // The last entries that commit are written in the cycle of the first pulse and commit in the next
+    deliver_until_ = now_;
     last = now_ + skew;
   } else {
     int die = (kind == 1) ? kHost : kHome;
@@ -779,6 +809,7 @@ void Bench::mc_drive() {
   store(top_->m_mc_rdat, m_rdat_);
   top_->m_mc_cmp_valid = (1u << cmp_offer_.lanes) - 1;
   top_->m_mc_rdat_valid = (1u << rdat_offer_.lanes) - 1;
+  judge_drive();
 
   // Snoops, with identifiers not open at the memory controller
   if (!snp_offered_ && issue_ && rst_n_[kHome] && !mc_free_sids_.empty() &&
@@ -814,7 +845,8 @@ void Bench::mc_drive() {
 }
 
 void Bench::link_drive() {
-  // Pop what was taken in the last cycle, as the packer does from its register, and read the heads behind it
+  // Pop what was taken in the last cycle, as the packer does from its register. The heads are the entries
+  // behind that pop, and the payload of the last take is read now from the two oldest entries.
   for (int d = 0; d < 2; d++) {
     if (!rst_n_[d]) pop_[d] = 0;
   }
@@ -822,35 +854,38 @@ void Bench::link_drive() {
   top_->m_pk_cp_pop = pop_[kHome];
   top_->eval();
   Vec valid[2] = {load(top_->h_cp_pk_valid), load(top_->m_cp_pk_valid)};
+  Vec fits[2] = {load(top_->h_cp_pk_fit), load(top_->m_cp_pk_fit)};
   Vec msgs[2] = {load(top_->h_cp_pk_msg), load(top_->m_cp_pk_msg)};
+  auto popped = [&](int d, int src) { return static_cast<int>((pop_[d] >> (src * 2)) & 1) +
+                                             static_cast<int>((pop_[d] >> (src * 2 + 1)) & 1); };
   for (int d = 0; d < 2; d++) {
     for (int src = 0; src < kSrcs; src++) {
       if (phase_ != Phase::kLatency || tx_take_at_[d][src] != now_ - 1) continue;
-      bool head = get(valid[d], src * 2, 1);
+      bool head = get(valid[d], src * kViews + popped(d, src), 1);
       t_.check(head, "die %d source %d: message taken last cycle is not at the queue head", d, src);
       if (head) lat_tx_worst_ = std::max(lat_tx_worst_, 1L);
       tx_count_++;
     }
   }
+
+  // Read the payload of the last take. A take whose payload cycle resets the die is thrown away with it, and so
+  // is one that the link model has dropped since its take.
   for (int d = 0; d < 2; d++) {
-    pop_[d] = 0;
-    if (!link_up_ || !rst_n_[d] || !rst_n_[1 - d] || pulse_[d]) continue;
     for (int src = 0; src < kSrcs; src++) {
-      int lanes = get(valid[d], src * 2, 2);
-      t_.check(lanes != 2, "die %d source %d offers lane 1 without lane 0", d, src);
-      int count = (lanes == 3) ? 2 : (lanes & 1);
-      int take = rng_.chance(0.2) ? rng_.range(0, count) : count;
-      for (int lane = 0; lane < take; lane++) {
+      for (int lane = 0; lane < 2; lane++) {
+        if (!((pop_[d] >> (src * 2 + lane)) & 1) || !rst_n_[d] || pulse_[d] || !deliver_ok_) continue;
+        const Take& k = take_[d][src][lane];
         TxMsg m = unpack_tx(msgs[d], (src * 2 + lane) * kTxL.width());
         int pool = 0;
         RxEnt ent, line_ent;
         std::string why;
         if (!t_.check(convert(src, m, pool, ent, line_ent, why), "die %d source %d: %s", d, src,
                       why.c_str())) {
-          break;
+          continue;
         }
         bool wd = (src == kSrcReq) && m.line;
-        if (credit_[d][pool] == 0 || (wd && credit_[d][kPoolWd] == 0)) break;
+        t_.check(pool == k.pool && wd == k.wd && m.line == k.line && m.ext == k.ext,
+                 "die %d source %d lane %d: payload does not match the fit fields it was taken by", d, src, lane);
 
         // Find the request in the requester's order; a link reset may have flushed earlier ones
         long sent = -1;
@@ -866,14 +901,9 @@ void Bench::link_drive() {
           }
           t_.check(sent >= 0, "request id %u leaves the host out of order", id);
         }
-        credit_[d][pool]--;
-        if (wd) credit_[d][kPoolWd]--;
-        pop_[d] |= 1u << (src * 2 + lane);
-        popped_[d]++;
 
         // Keep each pool in order; a write line may land a little before or after its request
-        long delay = (phase_ == Phase::kLatency) ? 1 : rng_.range(2, link_delay_max_);
-        long ready = now_ + delay;
+        long ready = k.ready;
         if (!flight_[1 - d][pool].empty()) ready = std::max(ready, flight_[1 - d][pool].back().ready);
         flight_[1 - d][pool].push_back({ready, ent, sent, false});
         if (wd) {
@@ -884,6 +914,34 @@ void Bench::link_drive() {
         }
       }
     }
+  }
+
+  // Take the heads by their fit fields, lane 1 only with lane 0, when their pools have credit
+  for (int d = 0; d < 2; d++) {
+    uint8_t take = 0;
+    if (link_up_ && rst_n_[d] && rst_n_[1 - d] && !pulse_[d]) {
+      for (int src = 0; src < kSrcs; src++) {
+        int base = src * kViews + popped(d, src);
+        int lanes = get(valid[d], base, 2);
+        int count = (lanes == 3) ? 2 : (lanes & 1);
+        int limit = rng_.chance(0.2) ? rng_.range(0, count) : count;
+        for (int lane = 0; lane < limit; lane++) {
+          int fit = get(fits[d], (base + lane) * kFitW, kFitW);
+          Take& k = take_[d][src][lane];
+          k.line = (fit >> 1) & 1;
+          k.ext = fit & 1;
+          k.pool = kSrcPool[src];
+          k.wd = (src == kSrcReq) && k.line;
+          if (credit_[d][k.pool] == 0 || (k.wd && credit_[d][kPoolWd] == 0)) break;
+          credit_[d][k.pool]--;
+          if (k.wd) credit_[d][kPoolWd]--;
+          take |= 1u << (src * 2 + lane);
+          popped_[d]++;
+          k.ready = now_ + ((phase_ == Phase::kLatency) ? 1 : rng_.range(2, link_delay_max_));
+        }
+      }
+    }
+    pop_[d] = take;
   }
 
   // Deliver into each die, two a pool a cycle at most
@@ -1108,8 +1166,19 @@ void Bench::mc_sample() {
     if (phase_ == Phase::kLatency) tx_take_at_[kHome][kSrcRsp] = now_;
     cmp_offer_.lanes = 0;
   }
+  judge_sample();
   if (top_->m_mc_rdat_ready && rdat_offer_.lanes) {
-    for (int lane = 0; lane < rdat_offer_.lanes; lane++) mc_flight_.erase(rdat_offer_.msg[lane].id);
+    // Decide now what the tag checker will say of these lines in the next cycle. A refused lane 0
+    // refuses lane 1 too, as the checker keeps its lines in order.
+    judged_.lanes = rdat_offer_.lanes;
+    for (int lane = 0; lane < rdat_offer_.lanes; lane++) {
+      const Dat& d = rdat_offer_.msg[lane];
+      judged_.line[lane] = d;
+      judged_.pass[lane] = !(lane == 1 && !judged_.pass[0]) && !rng_.chance(refuse_rate_);
+      judged_.zero[lane] = refuse_rate_ > 0.0 && rng_.chance(0.15);
+      judged_.status[lane] = judged_.zero[lane] ? kStTagMism : d.status;
+      judged_.atag[lane] = rng_.range(0, 65535);
+    }
     if (phase_ == Phase::kLatency) tx_take_at_[kHome][kSrcDat] = now_;
     rdat_offer_.lanes = 0;
   }
@@ -1204,6 +1273,50 @@ void Bench::link_sample() {
       release_at_[die] = -1;
     }
   }
+}
+
+// Drive the outcome of the read lines taken in the previous cycle
+void Bench::judge_drive() {
+  uint8_t pass = 3, zero = 0;
+  uint32_t status = 0, atag = 0;
+  for (int lane = 0; lane < judged_.lanes; lane++) {
+    if (!judged_.pass[lane]) pass &= ~(1u << lane);
+    if (judged_.zero[lane]) zero |= 1u << lane;
+    status |= judged_.status[lane] << (3 * lane);
+    atag |= judged_.atag[lane] << (16 * lane);
+  }
+  top_->m_mc_rdat_pass = pass;
+  top_->m_mc_rdat_zero = zero;
+  top_->m_mc_rdat_status = status;
+  top_->m_mc_rdat_atag = atag;
+}
+
+// A refused line is offered again later; a passing one is done at the memory controller and must
+// reach the requester with its outcome applied
+void Bench::judge_sample() {
+  for (int lane = 0; lane < judged_.lanes; lane++) {
+    Dat d = judged_.line[lane];
+    if (!judged_.pass[lane]) {
+      Completion c;
+      c.dat = true;
+      c.line = d;
+      mc_pending_.push_back({now_ + rng_.range(2, 30), c});
+      refused_++;
+      continue;
+    }
+    auto it = mc_flight_.find(d.id);
+    if (it != mc_flight_.end()) {
+      d.status = judged_.status[lane];
+      d.atag = judged_.atag[lane];
+      if (judged_.zero[lane]) {
+        d.data = Line{};
+        zeroed_++;
+      }
+      mc_resp_[it->second].line = d;
+      mc_flight_.erase(it);
+    }
+  }
+  judged_.lanes = 0;
 }
 
 void Bench::sample() {
@@ -1359,6 +1472,21 @@ void Bench::overflow_test() {
   top_->clk = 1;
   top_->eval();
   now_++;
+
+  // The written entry commits in the next cycle, and the overflow flag leaves a second register after the
+  // commit, so it shows three cycles after the push
+  drive();
+  eval_low();
+  t_.check(!top_->h_cp_lsm_overflow, "overflow shown one cycle after the push");
+  top_->clk = 1;
+  top_->eval();
+  now_++;
+  drive();
+  eval_low();
+  t_.check(!top_->h_cp_lsm_overflow, "overflow shown two cycles after the push");
+  top_->clk = 1;
+  top_->eval();
+  now_++;
   drive();
   eval_low();
   t_.check(top_->h_cp_lsm_overflow, "no overflow after a push into a pool the host does not take");
@@ -1366,8 +1494,9 @@ void Bench::overflow_test() {
   top_->eval();
   now_++;
 
-  // The home advertises 64 response entries
-  for (int n = 0; n < 66; n++) {
+  // The home advertises 64 response entries. Each answer commits in the cycle after it is written, and the flag
+  // shows two cycles after the commit of the 65th.
+  for (int n = 0; n < 68; n++) {
     drive();
     top_->m_mc_srsp_ready = 0;
     srsp_ready_ = false;
@@ -1379,7 +1508,7 @@ void Bench::overflow_test() {
     eval_low();
     t_.cycle = now_;
     bool over = top_->m_cp_lsm_overflow;
-    if (n <= 64) {
+    if (n <= 66) {
       t_.check(!over, "home overflow after %d answers", n);
     } else {
       t_.check(over, "no home overflow after %d answers", n);
@@ -1403,8 +1532,10 @@ int Bench::run() {
   } else {
     latency_test();
 
-    std::printf("random: %ld cycles with link resets and die resets\n", random_cycles_);
+    std::printf("random: %ld cycles with link resets and die resets, a fifth of the read lines "
+                "refused by the tag checker a cycle late\n", random_cycles_);
     phase_ = Phase::kRandom;
+    refuse_rate_ = 0.2;
     req_rate_ = 0.5;
     snp_rate_ = 0.15;
     long end = now_ + random_cycles_;
@@ -1444,9 +1575,11 @@ int Bench::run() {
       }
     }
     std::printf("seed %lu: %ld completions (%ld errors), %ld snoop answers (%ld unknown), "
-                "%d episodes (%d die resets), %ld messages over the link\n",
+                "%d episodes (%d die resets), %ld messages over the link, %ld read lines refused "
+                "a cycle late and %ld zeroed\n",
                 static_cast<unsigned long>(seed_), host_done_, host_errors_, snoops_done_,
-                unknowns_, episodes_, die_resets_, popped_[0] + popped_[1]);
+                unknowns_, episodes_, die_resets_, popped_[0] + popped_[1], refused_, zeroed_);
+    t_.check(refused_ > 0 && zeroed_ > 0, "no read line was refused or zeroed");
   }
   top_->final();
 #if VM_COVERAGE

@@ -30,7 +30,8 @@ in front of a tag carve-out in DRAM.
   reset.
 - Home tag checker in sync and async modes: a 64-entry same-line hazard tracker taking two requests a cycle, two
   tag lookups a cycle with tickets of their own, checked reads that leave the tracker once the tag cache accepts their
-  lookups, read data held until its tag result is known in a 256-line queue reserved before each read is issued,
+  lookups, read data sent on through a select and passed or refused by a registered flag a cycle later, refused
+  lines held until their tag result is known in a 256-line queue reserved before each read is issued,
   adapter-made completions for suppressed writes, tag stores and damaged tags, and fault records with the requester,
   pointer and allocation tags.
 - Home tag cache of 1,024 tag lines in 128 sets of 8 ways: four set banks, SECDED on the stored tags, the
@@ -47,12 +48,14 @@ in front of a tag carve-out in DRAM.
   the older bursts of its own side are answered.
 - 512-bit stream ports on both dies with packet order, byte counts on last beats, and an abort beat that ends a
   packet cut by a link reset.
-- Slot packer that takes every source in one cycle and pops the sources and debits the credit pools from its own
-  registers, up to four messages of each class in a flit, with credit-gated arbitration that shares the flit's
+- Slot packer that takes every source in one cycle, chooses each source's two heads among the fit fields of its
+  four oldest entries by its own registered pop, reads the payload a cycle after the take, and pops the sources and
+  debits the credit pools from its own registers, up to four messages of each class in a flit, with credit-gated arbitration that shares the flit's
   half-slots among the three protocols by programmable weights, round robin over the coherent and AXI channels,
   paired half-slot messages, lines straddling flits, credit-only flits and an idle fast path.
 - Unpacker with slot decode overlapped with the CRC check, straddled-line reassembly that survives replays, and
-  credit-return reporting.
+  credit-return reporting. The receive queues write a flit's entries ahead of the accept, and the unpacker's
+  registered accept commits them a cycle later.
 - Two-stage CRC-32 generator and checker, 1,024 bits a cycle, with the ack and NAK inserted in the last stage.
 - Replay unit with a 64-flit replay buffer in a one-port RAM with SECDED, ack in every flit, one NAK per error
   episode, replay timer and retrain escalation.
@@ -176,8 +179,15 @@ counted. The figures for each unit, from the same run, are:
   head. Every other unit meets the clock, but the coherent port's data transmit queue (+58.4 ps) and the credit
   unit's owed counts (+86.8 ps) stay within 100 ps of it. The tag cache's data write register (+80.0 ps) and
   damaged-word plan (+95.2 ps) of that run have since been shortened, and the tag cache's own synthesis with the
-  unit constraints now lists the waiting table's tags (+21.5 ps) and answer tags (+79.9 ps), a bank's dispatch
-  register (+36.2 ps) and its directory write data (+89.6 ps) instead (`doc/timing.rst`).
+  unit constraints now leaves every register of the tag cache at +106.8 ps or more (`doc/timing.rst`).
+- Timing of the packer's sources alone with the unit constraints: `qd_axib` ends at +36.6 ps in the manager's
+  decode register, and its A_REQ and A_DAT transmit queues at +80.0 and +83.1 ps, where the W walker's and the
+  manager's pushes arrive late. The home's `wd_old_q` in `qd_cport` ends at +81.7 ps. These paths stay within
+  100 ps of the clock (`doc/timing.rst`).
+- Tag cache outputs: in the tag cache's own synthesis with the unit constraints, the outputs that leave a flop
+  through an inverter stay within 100 ps of their budget, `tc_tx_look_ready` (+83.3 ps), `tc_flt_evt` and
+  `tc_tx_acc_valid` (+85.8 ps), `tc_tx_done_valid` (+92.1 ps) and `tc_tx_done` (+97.1 ps). Only
+  `tc_flt_rop_busy` is stored as its complement, which takes the inverter off its path (+112.4 ps).
 - Layout: `make pnr` routes every net of all 12 units with no DRC violation, and 8 units meet timing at both corners,
   but `qd_cport`, `qd_axib` and `qd_strm` miss setup on their head outputs (up to -275.9 ps at WC) and `qd_txpk` on
   its take (-48.1 ps at WC): the loop from the packer's pop register through a source's select into the packer's
@@ -190,6 +200,11 @@ counted. The figures for each unit, from the same run, are:
   constraints now tighten hold at every port between units by the 50 ps of uncertainty between units, but only
   `qd_crd` and `qd_lsm` were laid out with them (both clean), so the tag cache's hold paths are not yet shown to
   be repaired.
+- Receive commit: the receive queues now take their writes ahead of the accept and commit them from the unpacker's
+  registered accept, but in unit synthesis of `qd_cport` the stage registers of the line queue (-17.3 ps), the
+  snoop queue (-6.2 ps) and the response queue (+31.0 ps) stay within 100 ps of the clock or past it, because a
+  committed entry shows in its commit cycle and the port's pop of it reaches the stage's plan in the same cycle. The
+  layout and the joined timing run were not repeated on this RTL (`doc/timing.rst`).
 - Macro pins: every RAM of more than four macros drives its address, enable and write-data pins from copy registers,
   each driving at most 16 macro pins and no logic. The tag cache's check bits are the exception, encoded in the
   cycle of their write from the row registers of its pipeline, four macro pins a bit. In the replay buffer a write
@@ -201,11 +216,15 @@ counted. The figures for each unit, from the same run, are:
   because the host runs out of its 256 identifiers first and keeps one snoop outside its queue, so credit_edges
   spends them after a software link reset and crdinit_take only fills them until the identifiers run out. No port
   shows whether the packer takes in the cycle of a CRD_INIT load, so crdinit_take sweeps the offset of the take
-  around the load and cannot show which run landed in it. The tests count credits from the ports, which can miss an
+  around the load, and the credit checker's cover points `c_load_debit_c_req` to `c_load_debit_s_dat` count a
+  debit that arrives in a pool's load cycle. Each point counts both dies together. In a run of crdinit_take alone
+  every pool was hit, once by each die that can spend it. The host's C_SNP and the home's C_REQ and C_WD are never
+  hit, because the peer advertises no entries for them. The ten points were added after the last `make coverage`,
+  so its figure of 31 cover points leaves them out. The tests count credits from the ports, which can miss an
   overdraw shorter than the return latency (about 8 cycles); the credit checkers cover that window.
 - Three facts of the tag cache hold by construction only, with no assertion: the waiting table's registered fill
   equals the fill it replaced, its predecoded park tickets equal the tickets, and the range walker's registered busy
-  flag equals the walker not being idle. The transmit queue `qd_txq` has no formal proof.
+  flag equals the walker not being idle.
 - The packer's arbitration is not fully work-conserving in one case: while a protocol with weight left has a line
   waiting, a protocol that has spent its weight gets at most two messages of a class into a flit, so a flit can
   leave room that the spent protocol could have filled (interface specification, Arbitration).
@@ -247,15 +266,18 @@ counted. The figures for each unit, from the same run, are:
   only.
 - The mutant table holds 39 rows: the first 30 were shared among the units that existed then, and the tag cache, the
   tag checker and the AXI bridge got three each when their tests first passed. One row (m41) is waived as
-  equivalent under the AXI protocol. The tag checker's row m38 is a removed record, because its line is gone, so
-  that unit is one row short until its next draw.
+  equivalent under the AXI protocol. Rows whose lines went (m03, m07 to m10, m31, m38 and m44) or that did not
+  build (m46) are kept as removed records and were drawn again (`doc/verification.rst`). The new rows m45, m47 and
+  m48 were each run alone and killed.
 - The order proofs of the receive queue, the tag checker's hazard tracker and the AXI burst table are bounded to 9,
-  6 and 7 cycles, and the burst table proof takes bursts of two IDs only. A planted fault that grants into a full
+  6 and 7 cycles, and the burst table proof takes bursts of two IDs only. The transmit queue's proof is unbounded
+  at 4 entries only, and at 6 entries it is bounded to 12 cycles. A planted fault that grants into a full
   replay window leaves the window induction undecided, and only the bounded fill proof (140 cycles, no acks) fails
   on it. The credit checker stops checking a pool after the peer returns more credits than it holds (as
   fatal_credit does on purpose) until the next clear. The replay checker's a_no_reserved waives exactly two cycles
   after an uncorrectable read. `dv/mutants/plant.py` recognizes only Verilator's assertion messages, so a planted row
-  that runs in the simulator cannot be scored (no row does).
+  that runs in the simulator cannot be scored (no row does), and it runs only testbenches, so it cannot score a
+  proof.
 - `make elab` does not catch an index that a mask or a constant offset narrows inside an unrolled loop, so only `make
   equiv` finds such a read. The tag cache's replacement functions still read and write the tree by offset indexes,
   which neither check flags today.
