@@ -71,15 +71,17 @@ set port_groups {
     reg_in  {lsm_up_valid_r1 lsm_up_half1_r1 lsm_up_data_r1 lsm_up_flush}
   }
   qd_txpk {
-    reg_out {pk_src_pop pk_crd_debit pk_crd_held pk_rp_valid_s3 pk_rp_half1_s3 pk_rp_data_s3}
+    reg_out {pk_src_pop pk_crd_debit pk_rp_valid_s3 pk_rp_half1_s3 pk_rp_data_s3}
+    sel_out {pk_crd_held}
     reg_in  {lsm_tx_adv lsm_pk_flush cfg_weight_proto cfg_weight_coh crd_pk_ret crd_pk_ret_pending src_pk_fit
              src_pk_msg}
     sel_in  {src_pk_valid crd_pk_avail}
   }
   qd_crd {
     reg_out {crd_pk_ret crd_pk_ret_pending crd_lsm_init crd_lsm_overflow}
-    reg_in  {role pk_crd_debit pk_crd_held up_crd_ret_valid up_crd_ret up_crd_partial cp_crd_free cp_crd_avail lsm_crd_snap
+    reg_in  {role pk_crd_debit up_crd_ret_valid up_crd_ret up_crd_partial cp_crd_free cp_crd_avail lsm_crd_snap
              lsm_crd_load_valid lsm_crd_load_pool lsm_crd_load_count lsm_crd_clear}
+    sel_in  {pk_crd_held}
     sel_out {crd_pk_avail}
   }
   qd_cport {

@@ -126,18 +126,20 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | --- | --- | --- | --- |
 | Idle latency, port to PHY transmit, worst over both flit phases | at most 6 cycles | 6 cycles | `make test` (`dv/top`, targets_latency) |
 | Idle latency, last received half to port | at most 8 cycles | 6 cycles | `make test` (`dv/top`, targets_latency) |
+| Idle latency at the home, checked read data with its tag line cached, `mc_rdat` to PHY transmit | at most 6 cycles | 6 cycles | `make test` (`dv/top`, targets_latency) |
+| Idle latency at the home, last received half to `mc_req` through the tag checker: plain read, plain write, checked read, sync-mode checked write | at most 8 cycles | 6, 6, 8 and 20 cycles (the checked write misses, see Known issues) | `make test` (`dv/top`, targets_latency) |
 | All 64-byte reads home to host, lines per flit at the host port | at least 2.85 | 3.000 | `make test` (`dv/top`, targets_throughput) |
 | Goodput with 1 flit in 1,000 corrupted each way, 30 cycles of PHY latency, 20 of memory latency | at least 95% | 95.5% | `make test` (`dv/top`, targets_goodput) |
 | 16-byte tag stores over 1 MB, then a flush: tag-line reads, and tag-line writes per 128 granules | no reads, at most 1 write | 0 reads, 1.0 write | `make test` (`dv/top`, targets_tag_flush) |
 | All 64-byte reads home to host, every read checked in sync mode, lines per flit at the host port | at least 2.85 | 3.000 | `make test` (`dv/top`, targets_tag_checked_throughput) |
-| The same with 170 cycles of memory latency, which the read-data buffer covers at the full read rate | none, reported | 1.965 | `make test` (`dv/top`, tag_checked_slow_memory) |
+| The same with 170 cycles of memory latency, which the read-data buffer covers at the full read rate | none, reported | 1.974 | `make test` (`dv/top`, tag_checked_slow_memory) |
 | Checked reads on sequential lines at the memory controller, tag checker with the tag cache, lines a cycle | at least 1.43 | 1.957 to 1.967 (1.48 at 170 cycles of memory latency) | `make test` (`dv/unit/tagxc`) |
 | Reads home to host at x8 against x16, lines a cycle at the host port | about half | 0.750 against 1.500 | `make test` (`dv/top`, degrade_retrain_credits) |
 | AXI W and R beats, and stream beats each way, with the link to themselves | one a cycle | 1.000 | `make test` (`dv/top`, targets_axi_rate) |
-| Home's protocol shares of half-slots with every class backlogged, coherent, AXI and stream, at the weights 4-2-2, 1-2-2 and 1-15-15 | within 0.10 of 0.50 0.25 0.25, 0.20 0.40 0.40 and 0.03 0.48 0.48 | 0.49 0.27 0.24, 0.21 0.41 0.39 and 0.06 0.49 0.45 | `make test` (`dv/top`, targets_axi_share) |
-| Longest run of home flits without a coherent message at weight 1 beside 2-2 and 15-15 | below 64 flits | 7 and 37 flits | `make test` (`dv/top`, targets_axi_share) |
+| Home's protocol shares of half-slots with every class backlogged, coherent, AXI and stream, at the weights 4-2-2, 1-2-2 and 1-15-15 | within 0.10 of 0.50 0.25 0.25, 0.20 0.40 0.40 and 0.03 0.48 0.48 | 0.49 0.27 0.24, 0.20 0.42 0.38 and 0.06 0.51 0.43 | `make test` (`dv/top`, targets_axi_share) |
+| Longest run of home flits without a coherent message at weight 1 beside 2-2 and 15-15 | below 64 flits | 7 and 38 flits | `make test` (`dv/top`, targets_axi_share) |
 | Tag lookups a cycle on sequential hits, tag cache alone | at least 1.43, the read rate of 2.85 lines a flit | 2.000 | `make test` (`dv/unit/tagc`) |
-| Longest one-die resynchronization round at the sideband limits, x16 and x8 | within 4,096 cycles | 3,008 and 3,008 cycles | `make test` (`dv/top`, resync_sideband_limits and resync_sideband_limits_x8) |
+| Longest one-die resynchronization round at the sideband limits, x16 and x8 | within 4,096 cycles | 3,000 and 3,000 cycles | `make test` (`dv/top`, resync_sideband_limits and resync_sideband_limits_x8) |
 | Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -144.2 ps (best run of the round -76.4 ps), all in the packer's take | `make synth` |
 | Units laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners | 12 of 12 | 8 of 12 (every net routed and no DRC violation in all 12; `qd_cport`, `qd_axib`, `qd_strm` and `qd_txpk` miss setup) | `make pnr` |
 | Routed units proved equal to their RTL, with no unknown value freed | every unit | 12 of 12 | `make equiv` |
@@ -171,40 +173,38 @@ counted. The figures for each unit, from the same run, are:
 
 ## Known issues
 
-- Timing: the whole design misses the clock at the slow corner, so this release is not stated as 1.0. On this RTL
-  `make synth` gives a worst setup slack of -144.2 ps and a total negative slack of -5,194 ps, all in the packer,
-  while its own estimate of the layout meets the clock with 86 ps to spare. The packer gave between -76.4 and
-  -261.3 ps in the runs of this round. Its failing paths run from a source's read pointer through the head, the
-  registered pop's select, the fit against the open frame's rooms and the take, about 1.85 ns of logic after the
-  head. Every other unit meets the clock, but the coherent port's data transmit queue (+58.4 ps) and the credit
-  unit's owed counts (+86.8 ps) stay within 100 ps of it. The tag cache's data write register (+80.0 ps) and
-  damaged-word plan (+95.2 ps) of that run have since been shortened, and the tag cache's own synthesis with the
-  unit constraints now leaves every register of the tag cache at +106.8 ps or more (`doc/timing.rst`).
-- Timing of the packer's sources alone with the unit constraints: `qd_axib` ends at +36.6 ps in the manager's
-  decode register, and its A_REQ and A_DAT transmit queues at +80.0 and +83.1 ps, where the W walker's and the
-  manager's pushes arrive late. The home's `wd_old_q` in `qd_cport` ends at +81.7 ps. These paths stay within
-  100 ps of the clock (`doc/timing.rst`).
+- Release: this release is not stated as 1.0, because `make synth`, `make pnr` and `make sta` do not pass on its
+  RTL. `make equiv`, `make gls` and `make xcheck` pass on it (Measured results).
+- Timing of the packer: the packer alone with the unit constraints (`make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc`)
+  misses the clock by 137.4 ps (total -10,453 ps), after two attempts on the new source interface (-144.3 ps, then
+  -137.4 ps). Every failing register is loaded by the take, and the registered copies of the take end at -101.4 ps,
+  so the fit's adder tree itself is about 200 ps short of the +100 ps margin. WHOLE_SYNTH Its layout comes within
+  3.4 ps of the clock at WC (`doc/timing.rst`, `doc/layout.rst`).
+- Timing of the packer's sources and the coherent port: with the unit constraints `qd_axib` ends at +36.6 ps in the
+  manager's decode register and at +80.0 and +83.1 ps in its A_REQ and A_DAT transmit queues, where the W walker's
+  and the manager's pushes arrive late, and the home's `wd_old_q` in `qd_cport` ends at +81.7 ps. The coherent
+  port's receive queues end at -17.3 ps (line queue), -6.2 ps (snoop queue) and +31.0 ps (response queue), because
+  a committed entry shows in its commit cycle and the port's pop of it reaches the stage's plan in the same cycle.
+  These paths are not shortened (`doc/timing.rst`).
 - Tag cache outputs: in the tag cache's own synthesis with the unit constraints, the outputs that leave a flop
-  through an inverter stay within 100 ps of their budget, `tc_tx_look_ready` (+83.3 ps), `tc_flt_evt` and
-  `tc_tx_acc_valid` (+85.8 ps), `tc_tx_done_valid` (+92.1 ps) and `tc_tx_done` (+97.1 ps). Only
-  `tc_flt_rop_busy` is stored as its complement, which takes the inverter off its path (+112.4 ps).
-- Layout: `make pnr` routes every net of all 12 units with no DRC violation, and 8 units meet timing at both corners,
-  but `qd_cport`, `qd_axib` and `qd_strm` miss setup on their head outputs (up to -275.9 ps at WC) and `qd_txpk` on
-  its take (-48.1 ps at WC): the loop from the packer's pop register through a source's select into the packer's
-  take does not fit the budgets of one period. `make sta` times the routed units joined and fails: setup at WC
-  misses by up to 378.5 ps on 11,014 endpoints, on the receive commit into the receive queues (through the link
-  state machine's flush, the replay unit's accept and the unpacker's valid flags), the home's read data from
-  `mc_rdat` into the coherent port, the packer's loop and the top level's gates, and hold at BC misses by 6.7 ps on
-  28 paths from the tag cache's answer registers into the tag checker. The run leaves out the wires between units
-  and the chip's clock tree, and the top level's own logic is in no unit's layout (`doc/layout.rst`). The unit
-  constraints now tighten hold at every port between units by the 50 ps of uncertainty between units, but only
-  `qd_crd` and `qd_lsm` were laid out with them (both clean), so the tag cache's hold paths are not yet shown to
-  be repaired.
-- Receive commit: the receive queues now take their writes ahead of the accept and commit them from the unpacker's
-  registered accept, but in unit synthesis of `qd_cport` the stage registers of the line queue (-17.3 ps), the
-  snoop queue (-6.2 ps) and the response queue (+31.0 ps) stay within 100 ps of the clock or past it, because a
-  committed entry shows in its commit cycle and the port's pop of it reaches the stage's plan in the same cycle. The
-  layout and the joined timing run were not repeated on this RTL (`doc/timing.rst`).
+  through an inverter end within 100 ps of their 200 ps budget, `tc_tx_look_ready` (+83.3 ps), `tc_flt_evt` and
+  `tc_tx_acc_valid` (+85.8 ps), `tc_tx_done_valid` (+92.1 ps) and `tc_tx_done` (+97.1 ps). Every flop output of
+  the `reg_out` group ends 60 to 100 ps inside that budget in a unit's synthesis, because the flop and its inverter
+  take 120 to 140 ps.
+- Layout: `make pnr` routes every net of all 12 units with no DRC violation, and 9 units are clean at both corners.
+  `qd_cport` misses setup by 167.3 ps at WC and 33.9 ps at BC, `qd_txpk` misses setup by 3.4 ps at WC, and
+  `qd_axib` misses hold by 1.2 ps at BC (`doc/layout.rst`).
+- Joined timing: `make sta` fails setup at WC by up to 114.0 ps on 55 endpoints, and holds at both corners. 41
+  endpoints run from the top level's strap register through the coherent port's role gate of its readies toward the
+  tag checker into the tag checker's read-data registers, because the strap register drives every unit and the units
+  buffer it through about 500 ps. 14 run from the tag checker's registered pass flags through the home's late gate
+  of the data queue's valid bits into the packer's take and, through the packer's plan, into the credit unit's
+  pending flag (-63.1 and -48.2 ps). The run leaves out the wires between units and the chip's clock tree
+  (`doc/layout.rst`).
+- Home receive latency: a sync-mode checked write reaches `mc_req` 20 cycles after the last half of its flit, above
+  the 8-cycle receive bound, because it is issued only after its tags are checked, which takes a tag cache lookup
+  behind the tag checker's hazard check. Plain reads and writes take 6 cycles and a checked read 8, so
+  targets_latency fails on the checked write alone and is listed in `dv/top/known_issues.txt`.
 - Macro pins: every RAM of more than four macros drives its address, enable and write-data pins from copy registers,
   each driving at most 16 macro pins and no logic. The tag cache's check bits are the exception, encoded in the
   cycle of their write from the row registers of its pipeline, four macro pins a bit. In the replay buffer a write
@@ -212,6 +212,10 @@ counted. The figures for each unit, from the same run, are:
   that a second write never arrives while one waits is asserted in simulation only. The tag checker's pick for the
   memory-controller port is registered for its payload RAM, so a checked read reaches that port two cycles after its
   lookup is picked, and a checked write two cycles after its result; no unit test checks that delay.
+- Transmit queues: a refused entry at the packer's head blocks its source for the cycle before it is dropped, and a
+  refused line stays in a data queue entry (six deep) until it reaches the head. No top-level throughput run
+  refuses lines. The late refusal and patch inputs of the transmit queue are used only by the home's response and
+  data queues.
 - Credit tests: at the top level the pools C_REQ, C_WD and C_SNP cannot be spent to zero while the link runs,
   because the host runs out of its 256 identifiers first and keeps one snoop outside its queue, so credit_edges
   spends them after a software link reset and crdinit_take only fills them until the identifiers run out. No port
@@ -228,7 +232,7 @@ counted. The figures for each unit, from the same run, are:
 - The packer's arbitration is not fully work-conserving in one case: while a protocol with weight left has a line
   waiting, a protocol that has spent its weight gets at most two messages of a class into a flit, so a flit can
   leave room that the spent protocol could have filled (interface specification, Arbitration).
-- With 170 cycles of memory latency the host port gets 1.965 lines a flit with every read checked (`dv/top`,
+- With 170 cycles of memory latency the host port gets 1.974 lines a flit with every read checked (`dv/top`,
   tag_checked_slow_memory). The host's 256 outstanding reads then cover a read loop of about 258 cycles, about one
   read a cycle, so the two-die testbench cannot show the read-data buffer at the full read rate at that latency.
 - A double error in a dirty line's directory entry loses the line's stores: its tag line is not known, so its
@@ -266,9 +270,8 @@ counted. The figures for each unit, from the same run, are:
   only.
 - The mutant table holds 39 rows: the first 30 were shared among the units that existed then, and the tag cache, the
   tag checker and the AXI bridge got three each when their tests first passed. One row (m41) is waived as
-  equivalent under the AXI protocol. Rows whose lines went (m03, m07 to m10, m31, m38 and m44) or that did not
-  build (m46) are kept as removed records and were drawn again (`doc/verification.rst`). The new rows m45, m47 and
-  m48 were each run alone and killed.
+  equivalent under the AXI protocol. Rows whose lines went (m03, m07 to m10, m18, m31, m35, m38, m44 and m47) or
+  that did not build (m46 and m49) are kept as removed records and were drawn again (`doc/verification.rst`).
 - The order proofs of the receive queue, the tag checker's hazard tracker and the AXI burst table are bounded to 9,
   6 and 7 cycles, and the burst table proof takes bursts of two IDs only. The transmit queue's proof is unbounded
   at 4 entries only, and at 6 entries it is bounded to 12 cycles. A planted fault that grants into a full
@@ -286,8 +289,11 @@ counted. The figures for each unit, from the same run, are:
   testbench in the tests that were run.
 - Line coverage counts only lines inside procedural blocks, and code of a unit instantiated more than once counts
   once. The simulator counts no coverage, so the figures come from the Verilator runs alone.
-- `make model` runs three models. The tag cache's configuration with four lookups took 111 s on three idle threads
-  and 300 s, the five minutes allowed, on a machine loaded by other work.
+- `make model` runs three models, and every configuration passed on this release on two threads: the link model
+  in 116 s (replay), 128 s (resync) and 10 s (one-sided), the low-power model in 90 s, and the tag cache model in
+  150 s (lookups) and 155 s (walk), with its merged configuration finding its expected counterexample in 43 s. The
+  tag cache's configuration with four lookups took 300 s, the five minutes allowed, in an earlier run on a machine
+  loaded by other work.
 - The test command took 25.2 minutes in `.ci/run` on a clean clone, on eight cores. That is within the half hour
   aimed at with coverage, formal and mutants, and above the ten minutes aimed at for lint, test and elab. In that
   run the two-die testbench folder, built with coverage counting, took 851 s, the longest unit folder
