@@ -66,12 +66,13 @@ a fifth of the period, and so do the pins of the adapter, whose far side is unkn
      - Input 200 ps
      - 1,883 ps
    * - ``sel_out``
-     - Outputs selected or gated after flops by a ``reg_in`` port, which is a registered debit of the
-       packer or the tag checker's pass flag
+     - Outputs selected or gated after flops by a registered debit of the packer (``crd_pk_avail``,
+       ``pk_crd_held``) or by the tag checker's registered pass flags (``cp_pk_valid`` at the home)
      - Output 1,733 ps
      - 350 ps
    * - ``sel_in``
-     - Inputs driven by a ``sel_out`` port (the credit flags at the packer)
+     - Inputs driven by a ``sel_out`` port (the credit flags and the source valid bits at the packer, the held
+       counts at the credit unit)
      - Input 350 ps
      - 1,733 ps
    * - Others
