@@ -300,12 +300,13 @@ Results
 -------
 
 The figures below come from ``make pnr``, ``make equiv``, ``make gls`` and ``make xcheck`` on the RTL of this
-release, on a shared machine. Six units (``qd_tagx``, ``qd_rxup``, ``qd_flt``, ``qd_crc``, ``qd_rply`` and
-``qd_lsm``) were laid out two at a time on two threads each, and the others three at a time, with ``qd_txpk`` laid
-out again alone on four threads after the last change to its fit. No RTL of a unit changed after its layout. Cells
-are the standard cells after layout (buffers, ties and taps included, fill left out), and area is that of the cells
-and macros. Slack is in ps. Hold and setup buffers are those that timing repair inserted after floorplan, the clock
-tree and global routing.
+release, on a shared machine. The units were laid out three at a time on two threads each. The credit unit was laid
+out again alone after the last change to its RTL (its pending-return flag), and the packer and the credit unit again,
+two at a time on three threads, after their held counts were put in the select groups of the constraints. No RTL of a
+unit changed after its layout. Cells are the standard cells after layout (buffers, ties and taps included, fill left
+out), and area is that of the cells and macros. Slack is in ps. Hold and setup buffers are those that timing repair
+inserted after floorplan, the clock tree and global routing. Every port between units has a minimum delay of -8 ps
+(Constraints).
 
 .. list-table:: Layout by unit (``make pnr``)
    :header-rows: 1
@@ -324,170 +325,171 @@ tree and global routing.
      - Setup buffers
      - Result
    * - ``qd_cport``
-     - 225,615
-     - 42,358.1
+     - 244,505
+     - 44,600.0
      - 66
-     - 203,031 of 203,031
+     - 222,504 of 222,504
      - 0
-     - -259.0
-     - 39.6
-     - -69.8
-     - 4.3
-     - 2,079
-     - 1,688
+     - -167.3
+     - 20.5
+     - -33.9
+     - 4.1
+     - 9,670
+     - 80
      - failed
    * - ``qd_tagc``
-     - 391,603
-     - 97,207.1
+     - 395,879
+     - 97,755.7
      - 220
-     - 370,722 of 370,722
+     - 383,997 of 383,997
      - 0
-     - 25.4
-     - 48.4
-     - 109.7
-     - 6.1
-     - 3,077
-     - 203
+     - 28.6
+     - 26.2
+     - 107.6
+     - 2.4
+     - 8,840
+     - 0
      - clean
    * - ``qd_txpk``
-     - 140,835
-     - 17,334.8
+     - 135,292
+     - 15,956.5
      - 0
-     - 143,511 of 143,511
+     - 138,521 of 138,521
      - 0
-     - -48.1
-     - 43.6
-     - 75.7
-     - 31.4
-     - 0
-     - 0
-     - failed
+     - 40.0
+     - 40.0
+     - 116.8
+     - 8.1
+     - 1,972
+     - 159
+     - clean
    * - ``qd_axib``
-     - 208,336
-     - 37,158.3
+     - 216,315
+     - 38,021.3
      - 46
-     - 197,992 of 197,992
+     - 204,495 of 204,495
      - 0
-     - -275.9
-     - 41.6
-     - -79.7
-     - 11.4
-     - 2,720
-     - 242
+     - 17.9
+     - 22.8
+     - 113.1
+     - -1.2
+     - 6,843
+     - 3
      - failed
    * - ``qd_tagx``
-     - 168,583
-     - 38,199.4
+     - 177,772
+     - 38,988.9
      - 72
-     - 162,528 of 162,528
+     - 170,368 of 170,368
      - 0
-     - 33.0
-     - 14.5
-     - 121.5
-     - 4.6
-     - 4,953
+     - 30.1
+     - 26.3
+     - 127.5
+     - 9.3
+     - 8,434
      - 0
      - clean
    * - ``qd_strm``
-     - 52,617
-     - 14,941.0
+     - 52,642
+     - 15,055.6
      - 36
-     - 50,992 of 50,992
+     - 52,380 of 52,380
      - 0
-     - -162.9
-     - 52.5
-     - -16.1
-     - 0.4
-     - 1,917
-     - 334
-     - failed
+     - 26.1
+     - 20.2
+     - 116.3
+     - 3.0
+     - 2,519
+     - 0
+     - clean
    * - ``qd_rxup``
-     - 97,125
-     - 11,506.9
+     - 99,291
+     - 11,673.4
      - 0
-     - 92,445 of 92,445
+     - 94,632 of 94,632
      - 0
-     - 46.4
-     - 31.7
-     - 128.0
-     - 27.3
-     - 3
-     - 0
-     - clean
-   * - ``qd_flt``
-     - 30,639
-     - 4,267.8
-     - 0
-     - 29,773 of 29,773
-     - 0
-     - 30.2
-     - 41.0
-     - 120.1
-     - 33.6
-     - 1
-     - 0
-     - clean
-   * - ``qd_lsm``
-     - 11,142
-     - 1,193.0
-     - 0
-     - 12,580 of 12,580
-     - 0
-     - 41.3
-     - 31.5
-     - 126.6
-     - 23.7
-     - 0
+     - 40.3
+     - 19.9
+     - 126.3
+     - 6.6
+     - 1,142
      - 0
      - clean
    * - ``qd_crc``
-     - 25,522
-     - 3,483.3
+     - 26,221
+     - 3,534.3
      - 0
-     - 26,466 of 26,466
+     - 27,165 of 27,165
      - 0
-     - 56.4
-     - 42.0
+     - 53.8
+     - 17.0
      - 129.3
-     - 36.9
-     - 1
+     - 0.9
+     - 697
+     - 0
+     - clean
+   * - ``qd_flt``
+     - 30,788
+     - 4,280.1
+     - 0
+     - 29,922 of 29,922
+     - 0
+     - 30.6
+     - 45.5
+     - 120.6
+     - 12.2
+     - 117
      - 0
      - clean
    * - ``qd_rply``
-     - 30,840
-     - 17,800.9
+     - 31,003
+     - 17,818.0
      - 5
-     - 29,589 of 29,589
+     - 29,752 of 29,752
      - 0
-     - 32.8
-     - 51.3
-     - 122.5
-     - 13.6
-     - 1,221
+     - 35.5
+     - 23.6
+     - 123.9
+     - 5.0
+     - 1,361
      - 0
      - clean
    * - ``qd_crd``
-     - 3,552
-     - 476.8
+     - 3,772
+     - 504.2
      - 0
-     - 3,680 of 3,680
+     - 3,895 of 3,895
      - 0
-     - 1.0
-     - 36.0
-     - 80.0
-     - 40.1
+     - 5.5
+     - 27.1
+     - 79.5
+     - 5.2
+     - 101
+     - 5
+     - clean
+   * - ``qd_lsm``
+     - 11,254
+     - 1,203.8
      - 0
+     - 12,702 of 12,702
+     - 0
+     - 35.3
+     - 36.3
+     - 121.4
+     - 14.3
+     - 29
      - 0
      - clean
 
-
-Eight units are clean, and four miss setup, so ``make pnr`` fails. Every failing path of ``qd_cport``, ``qd_axib``
-and ``qd_strm`` runs from the packer's registered pop (``reg_in``, 200 ps) through the select of the heads to the
-``*_pk_msg`` and ``*_pk_valid`` outputs (``sel_out``, which leaves this side 150 ps). The pop reaches about 5,000
-select inputs in ``qd_cport``, and its buffer tree, the three-way select and the port buffer take about 390 ps at WC
-and over 200 ps at BC. The packer misses by 48.1 ps at WC from the heads (``sel_in``, 350 ps) through its fit and
-take. These budgets cannot both be met: the loop from the packer's pop register through a source's select to the
-packer's take does not fit one period, which is the same miss as in synthesis (Timing).
+Ten units are clean and two are not, so ``make pnr`` fails. ``qd_cport`` misses setup by 167.3 ps at WC and 33.9
+ps at BC on its paths from port to port, from the tag checker's registered pass flags (``mc_rdat_pass``, ``reg_in``)
+through the late gate of the response and data queues' valid bits to ``cp_pk_valid`` (``sel_out``). The two budgets
+leave 150 ps inside the unit, and the gate with its buffers took about 320 ps. ``qd_axib`` misses hold by 1.2 ps at
+BC, from the unpacker's entries (``up_rx_ent``) into the write-data copy registers of a receive queue's RAM, after
+timing repair inserted 6,843 hold buffers. In the first layout of this RTL the packer missed setup by 3.4 ps at WC on
+its held counts (``pk_crd_held``), which leave a one-hot select after its registers and had been put in ``reg_out``.
+They are now in ``sel_out`` at the packer and ``sel_in`` at the credit unit, and the packer's take, which misses by
+137.4 ps in synthesis, meets the clock with 40.0 ps to spare after layout.
 
 .. list-table:: Equivalence by unit (``make equiv``)
    :header-rows: 1
@@ -495,46 +497,44 @@ packer's take does not fit one period, which is the same miss as in synthesis (T
    * - Unit
      - Result
    * - ``qd_cport``
-     - Equivalent (186 s)
+     - Equivalent (219 s)
    * - ``qd_tagc``
-     - Equivalent (328 s)
+     - Equivalent (314 s)
    * - ``qd_txpk``
-     - Equivalent (52 s, two threads)
+     - Equivalent (138 s)
    * - ``qd_axib``
-     - Equivalent (186 s)
+     - Equivalent (188 s)
    * - ``qd_tagx``
-     - Equivalent (106 s)
+     - Equivalent (144 s)
    * - ``qd_strm``
-     - Equivalent (29 s)
+     - Equivalent (28 s)
    * - ``qd_rxup``
-     - Equivalent (51 s)
+     - Equivalent (77 s)
    * - ``qd_flt``
-     - Equivalent (9 s)
+     - Equivalent (13 s)
    * - ``qd_lsm``
-     - Equivalent (2 s)
+     - Equivalent (4 s)
    * - ``qd_crc``
-     - Equivalent (11 s)
+     - Equivalent (12 s)
    * - ``qd_rply``
-     - Equivalent (19 s)
+     - Equivalent (23 s)
    * - ``qd_crd``
-     - Equivalent (3 s)
+     - Equivalent (4 s)
 
 No reference lists an unknown value other than a constant x of a multiplexer default, which the proof must hold for
-every value of. The first reference of ``qd_txpk`` listed an unknown value from an index: the fit read the room of a
-source's cost by an index that the source's few costs narrow, which ``make elab`` does not flag. The fit now selects
-that room by compare, and the packer was laid out and checked again.
+every value of.
 
 ``make gls`` passed link_up, directed_coherent, axi_directed, stream_directed and tag_directed with both dies as
-netlists of the whole design on the RTL of this release (999,048 cells). ``make xcheck`` passed on the same
+netlists of the whole design on the RTL of this release (1,016,335 cells). ``make xcheck`` passed on the same
 netlist: every control output of both dies was known in each of the 2,000 cycles after reset.
 
 Joined timing results
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make sta`` ran on the layouts in the table above. It joined 1,264,923 cells of the routed netlists (taps and fill
-are not in them) by a top level of 203 cells, four of them registers. Every input of every unit was driven. The top
-level reads 11 outputs of ``qd_cport`` and 11 of ``qd_axib`` nowhere, because the RTL of those units holds them at 0
-and synthesis of the top level knows it.
+``make sta`` ran on the layouts in the table above. It joined 1,311,567 cells of the routed netlists (taps and fill
+are not in them) by a top level that holds only the reset synchronizer and the strap register. Every input of every
+unit was driven. The top level reads 55 outputs of ``qd_cport`` and 66 of ``qd_axib`` nowhere, because the RTL of
+those units holds them at a constant and synthesis of the top level knows it.
 
 .. list-table:: Clock delays of the joined run (ps)
    :header-rows: 1
@@ -546,89 +546,83 @@ and synthesis of the top level knows it.
      - Median insertion BC
      - Delay BC
    * - ``qd_cport``
-     - 33,920
-     - 507.7
-     - 4.8
-     - 305.7
-     - 0.0
+     - 36,968
+     - 445.2
+     - 57.0
+     - 265.9
+     - 32.4
    * - ``qd_tagc``
-     - 40,453
-     - 397.9
-     - 114.6
-     - 242.9
-     - 62.8
+     - 39,664
+     - 378.6
+     - 123.6
+     - 224.4
+     - 73.9
    * - ``qd_txpk``
-     - 17,819
-     - 270.6
-     - 241.9
-     - 161.2
-     - 144.5
+     - 13,360
+     - 251.6
+     - 250.6
+     - 147.6
+     - 150.8
    * - ``qd_axib``
-     - 33,680
-     - 512.5
+     - 36,212
+     - 502.2
      - 0.0
-     - 291.2
-     - 14.5
+     - 298.3
+     - 0.0
    * - ``qd_tagx``
-     - 27,580
-     - 310.5
-     - 202.0
-     - 180.9
-     - 124.8
+     - 27,856
+     - 294.5
+     - 207.7
+     - 165.6
+     - 132.7
    * - ``qd_strm``
-     - 8,551
-     - 212.0
-     - 300.5
-     - 121.8
-     - 183.9
+     - 9,637
+     - 206.6
+     - 295.6
+     - 117.3
+     - 181.0
    * - ``qd_rxup``
-     - 9,601
-     - 233.6
-     - 278.9
-     - 137.9
-     - 167.9
+     - 9,628
+     - 198.7
+     - 303.5
+     - 114.5
+     - 183.9
    * - ``qd_crc``
      - 3,049
-     - 126.9
-     - 385.6
-     - 74.1
-     - 231.6
+     - 126.7
+     - 375.5
+     - 74.0
+     - 224.3
    * - ``qd_flt``
      - 7,230
-     - 141.3
-     - 371.2
-     - 81.1
-     - 224.6
+     - 141.4
+     - 360.8
+     - 81.2
+     - 217.1
    * - ``qd_rply``
      - 4,682
      - 182.5
-     - 330.0
-     - 104.0
-     - 201.7
+     - 319.7
+     - 104.1
+     - 194.3
    * - ``qd_crd``
-     - 541
-     - 90.0
-     - 422.5
-     - 48.9
-     - 256.8
+     - 562
+     - 88.4
+     - 413.8
+     - 48.0
+     - 250.3
    * - ``qd_lsm``
-     - 1,364
-     - 100.4
-     - 412.1
-     - 58.5
-     - 247.2
-   * - Top level (``qd_top``)
+     - 1,380
+     - 99.4
+     - 402.8
+     - 61.2
+     - 237.2
+   * - ``qd_top``
      - 4
      - 0.0
-     - 512.5
+     - 502.2
      - 0.0
-     - 305.7
-   * - Ports
-     -
-     -
-     - 512.5
-     -
-     - 305.7
+     - 298.3
 
 .. list-table:: Worst slack of the joined run (ps), with the endpoints that fail
    :header-rows: 1
@@ -641,30 +635,31 @@ and synthesis of the top level knows it.
      - Failing
    * - WC
      - Setup
-     - -378.5 (``qd_lsm`` to ``qd_cport``)
-     - 9,097
-     - -378.5
-     - 11,014
+     - -114.5 (``qd_top`` to ``qd_tagx``)
+     - 46
+     - -114.5
+     - 46
    * - WC
      - Hold
-     - 44.2 (``qd_tagc`` to ``qd_tagx``)
+     - 87.9 (``qd_axib`` to ``qd_crd``)
      - 0
-     - 44.2
+     - 25.1
      - 0
    * - BC
      - Setup
-     - 850.1 (``qd_lsm`` to ``qd_axib``)
+     - 955.9 (``qd_top`` to ``qd_tagx``)
      - 0
-     - 781.3 (a port to ``qd_cport``)
+     - 809.5
      - 0
    * - BC
      - Hold
-     - -6.7 (``qd_tagc`` to ``qd_tagx``)
-     - 28
-     - -6.7
-     - 28
+     - 7.6 (``qd_axib`` to ``qd_crd``)
+     - 0
+     - 2.4
+     - 0
 
-Setup at WC fails on 11,014 endpoints, hold at BC on 28, and ``make sta`` fails. The failing paths are these:
+Setup at WC fails on 46 endpoints, and ``make sta`` fails. Hold is met at both corners with the margin at the ports
+between units. The failing paths are these:
 
 .. list-table:: Failing endpoints, by the parts that launch and capture their worst paths
    :header-rows: 1
@@ -676,107 +671,34 @@ Setup at WC fails on 11,014 endpoints, hold at BC on 28, and ``make sta`` fails.
      - Worst (ps)
      - Path
    * - Setup WC
-     - ``qd_lsm``
-     - ``qd_cport``, ``qd_axib``, ``qd_crd``
-     - 7,593, 1,334, 49
-     - -378.5, -335.5, -90.1
-     - The receive commit: the link state machine's flush register through the replay unit's accept, the
-       unpacker's valid flags and entries (``up_rx_valid``, ``up_rx_ent``) and the receive queues' writes and
-       output stages, or the unpacker's credit returns into the credit unit
-   * - Setup WC
-     - Port
-     - ``qd_cport``
-     - 1,857
-     - -208.1
-     - The home's read data from ``mc_rdat`` through the tag checker's read data into the coherent port's data
-       transmit queue
-   * - Setup WC
-     - ``qd_cport``
-     - ``qd_txpk``, ``qd_crd``
-     - 97, 11
-     - -147.0, -131.7
-     - A transmit queue's read pointer through its heads into the packer's fit and take, and on to the return
-       decision into the credit unit
-   * - Setup WC
-     - ``qd_txpk``
-     - ``qd_txpk``
-     - 60
-     - -116.0
-     - The packer's registered pop and debit through a source's select and the credit flags back into the take
-   * - Setup WC
      - ``qd_top``
-     - ``qd_crd``, ``qd_tagx``
-     - 3, 10
-     - -68.5, -54.6
-     - The top level's gates between units, unplaced and with pin loads only
-   * - Hold BC
-     - ``qd_tagc``
      - ``qd_tagx``
-     - 28
-     - -6.7
-     - The tag cache's answer registers (``tc_tx_acc``, ``tc_tx_done``) straight into the tag checker's registers,
-       with the 50 ps of uncertainty between units
+     - 43
+     - -114.5
+     - The strap register (``role_q``) through the coherent port's role gate of its readies toward the tag checker
+       (``mc_rdat_ready``) into the tag checker's read-data registers. The strap register drives every unit, and the
+       units buffer it through about 500 ps before the gate.
+   * - Setup WC
+     - ``qd_tagx``
+     - ``qd_txpk``
+     - 2
+     - -4.2
+     - The tag checker's registered pass flags through the home's late gate of the data queue's valid bits into the
+       packer's take
+   * - Setup WC
+     - ``qd_tagx``
+     - ``qd_crd``
+     - 1
+     - -2.3
+     - The same gate through the packer's plan into the credit unit's pending flag
 
-The receive commit, the home's read-data path and the top level's gates are among the outputs that Timing, Budgets
-between units, lists as not driven from a flop, and each unit's layout gave them a fifth of the period. The run on
-the RTL before the registered interfaces, with every port at a fifth of the period, failed setup at WC by -313.7 ps
-on 881 endpoints, with the replay unit's grant into the packer as the largest group (528 endpoints, -175.3 ps). The
-registered grant and the registered pops and debits removed those paths, and the short budgets of the port groups
-moved the misses to the paths above. The reports of the paths are in ``build/sta/WC`` and ``build/sta/BC``.
-
-The runs above used a minimum delay of 42 ps at every port. With the margin at the ports between units
-(Constraints), ``qd_crd`` and ``qd_lsm`` were laid out again by ``make pnr PNR_UNITS="qd_crd qd_lsm"``, one at a
-time on two threads, beside a run of the same RTL under the old constraints:
-
-.. list-table:: Hold margin at the ports between units (ps)
-   :header-rows: 1
-
-   * - Unit
-     - Minimum delay between units
-     - Cells
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-     - Hold buffers
-   * - ``qd_crd``
-     - 42 ps
-     - 3,552
-     - 1.0
-     - 36.0
-     - 80.0
-     - 40.1
-     - 0
-   * - ``qd_crd``
-     - -8 ps
-     - 3,603
-     - 1.4
-     - 19.3
-     - 80.1
-     - 4.5
-     - 47
-   * - ``qd_lsm``
-     - 42 ps
-     - 11,142
-     - 41.3
-     - 31.5
-     - 126.6
-     - 23.7
-     - 0
-   * - ``qd_lsm``
-     - -8 ps
-     - 11,177
-     - 40.9
-     - 31.2
-     - 126.6
-     - 11.0
-     - 35
-
-Both units stay clean. An earlier run of ``qd_lsm`` that also lowered the minimum delay of the pins of the adapter
-added 1,248 hold buffers (12,394 cells), and the worst hold path through 1,218 of them started at ``phy_rx_data``
-or ``sb_rx_msg``, which is why those pins keep 42 ps. The other ten units were not laid out again, and the joined
-timing run was not repeated, so the 28 failing hold paths from the tag cache into the tag checker are not yet shown
-to be repaired.
+The run of the previous release failed setup at WC by -378.5 ps on 11,014 endpoints (the receive commit, the home's
+read data into the coherent port, the packer's loop and the top level's gates) and hold at BC by -6.7 ps on 28
+endpoints (the tag cache's answer registers into the tag checker). The registered receive commit, the fit fields
+and payload from source flops, the registered pass flags, the gates moved out of the top level and the hold margin
+at the unit ports removed those paths. A run on the first layouts of this RTL, before the packer's held counts were
+put in the select groups, failed by -114.0 ps on 55 endpoints, with the pass-flag paths at -63.1 ps (13 endpoints)
+and -48.2 ps (1 endpoint). The reports of the paths are in ``build/sta/WC`` and ``build/sta/BC``.
 
 Run times
 ---------
@@ -791,22 +713,20 @@ the flow's results of ``qd_tagc`` take about 10 GB of disk.
    * - Step
      - Time
    * - Synthesis of a unit for layout
-     - 1 s (``qd_crd``) to 73 s (``qd_tagc``)
-   * - Layout of a unit
-     - 30 s (``qd_crd``), 51 s (``qd_lsm``), 86 s (``qd_rply``), 91 s (``qd_crc``), 111 s (``qd_strm``), 163 s
-       (``qd_flt``), 277 s (``qd_rxup``), 345 s (``qd_txpk``, four threads), 386 s (``qd_axib``), 464 s
-       (``qd_cport``), 532 s (``qd_tagx``), 809 s (``qd_tagc``)
+     - 1 s (``qd_crd``) to 153 s (``qd_axib``)
+   * - Layout of a unit, three at a time on two threads each
+     - 42 s (``qd_crd``), 54 s (``qd_lsm``), 94 s (``qd_rply``), 96 s (``qd_flt``), 116 s (``qd_crc``), 226 s
+       (``qd_strm``), 317 s (``qd_rxup``), 727 s (``qd_tagx``), 975 s (``qd_axib``), 1,096 s (``qd_txpk``), 1,413 s
+       (``qd_cport``), 2,060 s (``qd_tagc``), with other work on the machine; ``qd_txpk`` took 281 s two at a time on
+       three threads
    * - Equivalence of a unit
-     - 2 s (``qd_lsm``) to 328 s (``qd_tagc``)
-   * - Synthesis of the whole design for ``make gls`` and ``make xcheck``
-     - 298 s, once for both
-   * - ``make gls`` after synthesis
-     - 62 s to build, and 135 s for the five tests (axi_directed 86 s, tag_directed 21 s, directed_coherent 20 s,
-       link_up 6 s, stream_directed 2 s)
+     - 3 s (``qd_crd``) to 314 s (``qd_tagc``)
+   * - ``make gls``, with the synthesis of the whole design
+     - 902 s on a loaded machine, the five tests included
    * - ``make xcheck`` after synthesis
-     - 20 s
+     - 24 s
    * - ``make sta`` after ``make pnr``
-     - About 85 s on two threads: synthesis of the top level 2 s, WC 41 s and BC 38 s, with a peak of 5.5 GB
+     - 145 s on a loaded machine: synthesis of the top level 3 s, WC 75 s and BC 66 s, with a peak of 5.4 GB
        at each corner
 
 Known issues
@@ -815,13 +735,10 @@ Known issues
 - The top level's own logic (the reset synchronizer and the strap register) is in no unit's layout,
   and the whole design was not laid out. It is in the netlist of ``make gls`` and ``make xcheck``, and ``make sta``
   times it without wires.
-- ``make pnr`` fails: ``qd_cport``, ``qd_axib`` and ``qd_strm`` miss setup on their head outputs by up to 275.9 ps
-  at WC and 79.7 ps at BC, and ``qd_txpk`` misses by 48.1 ps at WC (Results). The loop from the packer's pop
-  register through a source's select of its heads into the packer's fit and take does not fit one period.
-- ``make sta`` fails. Setup at WC misses by up to 378.5 ps on 11,014 endpoints, on the receive commit into the
-  receive queues, the home's read data into the coherent port, the packer's loop and the top level's gates, and
-  hold at BC misses by 6.7 ps on 28 paths from the tag cache's answer registers into the tag checker (Joined timing
-  results). It leaves out the wires between units and the chip's clock tree, for which it sets balanced delays and
-  50 ps of uncertainty. The unit constraints now give the ports between units 50 ps of hold margin, but only
-  ``qd_crd`` and ``qd_lsm`` were laid out with them, and neither the tag cache nor the tag checker was.
+- ``make pnr`` fails: ``qd_cport`` misses setup by 167.3 ps at WC and 33.9 ps at BC on the late gate of its valid
+  bits toward the packer, and ``qd_axib`` misses hold by 1.2 ps at BC (Results).
+- ``make sta`` fails setup at WC by up to 114.5 ps on 46 endpoints, from the strap register through the coherent
+  port's role gate into the tag checker and from the tag checker's pass flags through the late gate into the packer
+  and the credit unit (Joined timing results). It leaves out the wires between units and the chip's clock tree, for
+  which it sets balanced delays and 50 ps of uncertainty.
 - The whole design misses the clock in synthesis (Timing).

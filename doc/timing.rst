@@ -168,78 +168,65 @@ Results
 -------
 
 The figures below come from one run of ``make synth`` on the RTL of this release (the run that ``make gls``
-makes). It has 999,048 cells and 183,834 register bits, an area of 258,091 µm² with 445 macros (440
-``fakeregfile_64x64`` and 5 ``fakeram7_256x256``), a worst setup slack of -144.2 ps and a total negative slack of
--5,194 ps. Its own estimate of the layout meets the clock with 86 ps to spare. The clock is missed, and this is a
-known issue. Every unit but the packer meets it, and the packer's failing paths all run through its take.
+makes). It has 1,016,335 cells and 186,371 register bits, an area of 259,944 µm² with 445 macros (440
+``fakeregfile_64x64`` and 5 ``fakeram7_256x256``), a worst setup slack of -281.2 ps and a total negative slack of
+-26,411 ps. Its own estimate of the layout meets the clock with 9 ps to spare, and names a tag cache path as the
+latest. The clock is missed, and this is a known issue. The packer misses by up to 281.2 ps on its take, and the tag
+cache by up to 21.5 ps on its damaged-word plan and directory write data (``word_new_t5``, ``update_t5``,
+``dir_wdata_q``), which the tag cache's own synthesis with the unit constraints put at +106.8 ps and above. The two
+runs give the same logic different slacks, because synthesis trades the spare time of each path for area.
 
 .. list-table:: Worst setup slack into each unit, whole design, ``make synth`` (ps)
    :header-rows: 1
 
    * - Unit
      - Slack
-     - Worst endpoint and its start
+     - Worst endpoint
    * - ``qd_txpk``
-     - -144.2
-     - ``buf_count_q``, from a read pointer of the coherent port's response transmit queue through the head, the fit
-       and the take
-   * - ``qd_cport``
-     - +58.4
-     - The data transmit queue's write pointer, from the ``mc_rdat`` pins through the tag checker's read data and
-       the home's read-data path
+     - -281.2
+     - ``u_ent.fast_any_q[0]``
    * - ``qd_tagc``
-     - +80.0
-     - A bank's data write register of t5, from the data macros' read through the SECDED decode, the merge and the
-       encode
-   * - ``qd_crd``
-     - +86.8
-     - ``owed_q``, from the AXI bridge's response receive queue through its freed entries
+     - -21.5
+     - ``g_bank[0].u_bank.u_row.u_dmg.word_new_t5[1]``
    * - ``qd_axib``
-     - +141.0
-     - The read table's walk state, from the read-data receive queue's head
+     - +40.7
+     - ``u_rxq_rsp.stage_q[16]``
    * - ``qd_flt``
-     - +147.1
-     - The tag registers' counters
+     - +72.3
+     - ``u_tag.cnt_q[165]``
+   * - ``qd_cport``
+     - +106.8
+     - ``u_home.wreq_old_q``
    * - ``qd_rply``
-     - +178.1
-     - The registered grant, from the stored range
+     - +111.2
+     - ``grant_free_q``
    * - ``qd_rxup``
-     - +183.8
-     - ``new_pool_r3``, from the half decode
-   * - ``qd_tagx``
-     - +265.5
-     - A tracker wait flag, from the coherent port's request receive queue
-   * - ``qd_crc``
-     - +528.8
-     - ``tx_part_s4``, from the replay unit's sequence number
-   * - ``qd_strm``
-     - +614.7
-     - The receive queue's write pointer, from the unpacker's commit
-   * - ``qd_lsm``
-     - +799.5
-     - ``active_q``, from the drain state of low power
+     - +166.6
+     - ``g_pool[2].g_hdr.head_r3[263]``
    * - Outputs
-     - +262.6
-     - ``apb_prdata``
+     - +170.1
+     - ``apb_prdata[11]``
+   * - ``qd_tagx``
+     - +250.1
+     - ``u_rdat.u_queue.g_bank[1].u_ram.g_macro.held_q[14]``
+   * - ``qd_strm``
+     - +390.9
+     - ``u_rxq.stage_q[2446]``
+   * - ``qd_crc``
+     - +454.9
+     - ``tx_part_s4[377]``
+   * - ``qd_crd``
+     - +485.7
+     - ``owed_q[7]``
+   * - ``qd_lsm``
+     - +595.9
+     - ``u_lp.idle_q[2]``
 
-Below +100 ps, ``near.rpt`` also lists the coherent port's data transmit queue entries (+91.9 ps), the damaged-word
-table's plan of t4 in the tag cache (+95.2 ps), which starts at the same decode as the data write register, and the
-credit unit's owed counts (+86.8 ps). The coherent port's and the credit unit's paths are not shortened, and they
-are listed as known issues. The tag cache's two paths moved by about 100 ps between runs on RTL that did not change
-them, and they were shortened after this run (see Tag cache alone below).
+Below +100 ps, ``near.rpt`` of this run also lists the AXI bridge's response receive queue (+40.7 ps), the tag
+registers' counters of ``qd_flt`` (+72.3 ps) and the tag cache's t5 row registers (+21.6 to +93.1 ps). The runs of
+earlier RTL are below.
 
-The packer's take is the one path that misses. Its registers (``buf_count_q``, ``open_count_q``, ``open_busy_q``,
-``open_line_q``, ``used_take_q``, the arbiter's ``cost_q`` and ``taken_q``, the line stage and ``debit_q``) end
-between -144 and -31 ps. The path starts at a source's read pointer, reads the head through the queue's entry
-select and the packer's registered pop, and then runs the fit against the rooms of the open frame and the take,
-about 1.85 ns of logic after the head. The other start is the open frame's size, whose nine registered terms are
-reduced before the rooms. The packer gave between -76.4 ps and -261.3 ps in the whole-design runs of this round, three
-of them on the same packer RTL, so the result moves by about 200 ps from run to run. Synthesis rebuilds the fit's sums differently each time and gives
-spare time back as area elsewhere, while its estimate of the layout meets the clock in every run. Rewriting each
-room of the open frame as one sum of the nine terms, so that synthesis builds one carry network for each, gave
--223.3 ps and was not kept.
-
-.. list-table:: Runs of ``make synth`` in this round, whole design (ps)
+.. list-table:: Runs of ``make synth``, whole design (ps)
    :header-rows: 1
 
    * - RTL
@@ -262,10 +249,15 @@ room of the open frame as one sum of the nine terms, so that synthesis builds on
      - -261.3
      - -261.3
      - Trees of 16 or more pins buffered, every other unit +45.6 or more
-   * - This release, with the fit's room of a cost selected by compare
+   * - The fit's room of a cost selected by compare
      - -144.2
      - -144.2
      - Trees of 16 or more pins buffered, every other unit +58.4 or more
+   * - This release: fit fields and payload from source flops, the home's read data behind registered pass flags,
+       receive writes ahead of a registered accept
+     - -281.2
+     - -281.2
+     - Tag cache -21.5, every other unit +40.7 or more; the estimate of the layout meets the clock by 9 ps
 
 Every ``make synth`` run now has synthesis buffer each signal that reaches 16 or more data pins of registers and
 macros (``SYNTH_PIN_TREES``, whose default is 16), as layout does. Without that, a register that drives a wide

@@ -88,7 +88,7 @@ that can pass the end of an array.
 them for each unit under `rtl/` and in total, and fails when line or branch coverage is below 90% or a cover point
 is never hit. When `coverage` is among the goals, `make test` builds its Verilator testbenches with coverage
 counting, so each testbench is built and run once; the exclusions and their reasons are in `dv/cov/exclusions.txt`.
-`make formal` proves queue order, credit conservation, the replay window, the replay timeout, the hazard
+`make formal` proves the order of the receive, FIFO and transmit queues with nothing lost or duplicated, credit conservation, the replay window, the replay timeout, the hazard
 tracker's order and the AXI burst table's per-ID order with SymbiYosys on the harnesses in `formal/`, and fails on
 any proof that fails or stays undecided. `make mutants` runs the table of deliberate test bugs in `dv/mutants`, each
 against its test in quick mode, and after a passed `make test` in the same call it skips the runs of the unchanged
@@ -140,11 +140,13 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | Longest run of home flits without a coherent message at weight 1 beside 2-2 and 15-15 | below 64 flits | 7 and 38 flits | `make test` (`dv/top`, targets_axi_share) |
 | Tag lookups a cycle on sequential hits, tag cache alone | at least 1.43, the read rate of 2.85 lines a flit | 2.000 | `make test` (`dv/unit/tagc`) |
 | Longest one-die resynchronization round at the sideband limits, x16 and x8 | within 4,096 cycles | 3,000 and 3,000 cycles | `make test` (`dv/top`, resync_sideband_limits and resync_sideband_limits_x8) |
-| Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -144.2 ps (best run of the round -76.4 ps), all in the packer's take | `make synth` |
-| Units laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners | 12 of 12 | 8 of 12 (every net routed and no DRC violation in all 12; `qd_cport`, `qd_axib`, `qd_strm` and `qd_txpk` miss setup) | `make pnr` |
+| Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -281.2 ps, total -26,411 ps (packer's take; tag cache -21.5 ps) | `make synth` (the run of `make gls`) |
+| Worst setup slack of the packer alone with the unit constraints | 0 ps or more | -137.4 ps, after two attempts (-144.3 and -137.4 ps) | `make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc` |
+| Units laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners | 12 of 12 | 10 of 12 (every net routed and no DRC violation in all 12; `qd_cport` misses setup by 167.3 ps at WC, `qd_axib` hold by 1.2 ps at BC) | `make pnr` |
 | Routed units proved equal to their RTL, with no unknown value freed | every unit | 12 of 12 | `make equiv` |
-| Worst slack of the routed units timed together, with 50 ps of clock uncertainty between units, setup and hold at WC and BC | 0 ps or more | setup -378.5 ps at WC (11,014 endpoints), +781.3 ps at BC; hold +44.2 ps at WC, -6.7 ps at BC (28 endpoints) | `make sta` |
+| Worst slack of the routed units timed together, with 50 ps of clock uncertainty between units, setup and hold at WC and BC | 0 ps or more | setup -114.5 ps at WC (46 endpoints), +809.5 ps at BC; hold +25.1 ps at WC, +2.4 ps at BC | `make sta` |
 | Top-level tests on the netlist of the whole design, both dies | pass | 5 of 5 passed | `make gls` |
+| Murphi models of the link, low power and the tag cache pipeline | every configuration passes | 7 of 7 (the tag cache's merged configuration finds its expected counterexample) | `make model` |
 | Control outputs known after reset from unknown values, netlist, 2,000 cycles | every one | every one, 2,000 cycles, both dies | `make xcheck` |
 | Line coverage of `rtl/`, every testbench merged | at least 90% | 99.7% (2,956 of 2,966 lines) | `make coverage` |
 | Branch coverage of `rtl/`, every testbench merged | at least 90% | 99.6% (1,654 of 1,660 branches) | `make coverage` |
@@ -178,8 +180,10 @@ counted. The figures for each unit, from the same run, are:
 - Timing of the packer: the packer alone with the unit constraints (`make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc`)
   misses the clock by 137.4 ps (total -10,453 ps), after two attempts on the new source interface (-144.3 ps, then
   -137.4 ps). Every failing register is loaded by the take, and the registered copies of the take end at -101.4 ps,
-  so the fit's adder tree itself is about 200 ps short of the +100 ps margin. WHOLE_SYNTH Its layout comes within
-  3.4 ps of the clock at WC (`doc/timing.rst`, `doc/layout.rst`).
+  so the fit's adder tree itself is about 200 ps short of the +100 ps margin. In `make synth` of the whole design
+  the packer misses by 281.2 ps (total -26,411 ps) and the tag cache by 21.5 ps, while synthesis's own estimate of
+  the layout meets the clock by 9 ps. The packer's own layout meets the clock with 40.0 ps to spare at WC
+  (`doc/timing.rst`, `doc/layout.rst`).
 - Timing of the packer's sources and the coherent port: with the unit constraints `qd_axib` ends at +36.6 ps in the
   manager's decode register and at +80.0 and +83.1 ps in its A_REQ and A_DAT transmit queues, where the W walker's
   and the manager's pushes arrive late, and the home's `wd_old_q` in `qd_cport` ends at +81.7 ps. The coherent
@@ -191,16 +195,17 @@ counted. The figures for each unit, from the same run, are:
   `tc_tx_acc_valid` (+85.8 ps), `tc_tx_done_valid` (+92.1 ps) and `tc_tx_done` (+97.1 ps). Every flop output of
   the `reg_out` group ends 60 to 100 ps inside that budget in a unit's synthesis, because the flop and its inverter
   take 120 to 140 ps.
-- Layout: `make pnr` routes every net of all 12 units with no DRC violation, and 9 units are clean at both corners.
-  `qd_cport` misses setup by 167.3 ps at WC and 33.9 ps at BC, `qd_txpk` misses setup by 3.4 ps at WC, and
-  `qd_axib` misses hold by 1.2 ps at BC (`doc/layout.rst`).
-- Joined timing: `make sta` fails setup at WC by up to 114.0 ps on 55 endpoints, and holds at both corners. 41
+- Layout: `make pnr` routes every net of all 12 units with no DRC violation, and 10 units are clean at both corners.
+  `qd_cport` misses setup by 167.3 ps at WC and 33.9 ps at BC on its paths from the tag checker's registered pass
+  flags through the late gate of the response and data queues' valid bits to `cp_pk_valid`, and `qd_axib` misses
+  hold by 1.2 ps at BC on a write-data copy register of a receive queue's RAM (`doc/layout.rst`).
+- Joined timing: `make sta` fails setup at WC by up to 114.5 ps on 46 endpoints and holds at both corners. 43
   endpoints run from the top level's strap register through the coherent port's role gate of its readies toward the
-  tag checker into the tag checker's read-data registers, because the strap register drives every unit and the units
-  buffer it through about 500 ps. 14 run from the tag checker's registered pass flags through the home's late gate
-  of the data queue's valid bits into the packer's take and, through the packer's plan, into the credit unit's
-  pending flag (-63.1 and -48.2 ps). The run leaves out the wires between units and the chip's clock tree
-  (`doc/layout.rst`).
+  tag checker into the tag checker's read-data registers, because the strap register drives every unit and the
+  units buffer it through about 500 ps; a copy of the strap register for each unit, or units that leave reset a
+  cycle after it, would take these paths off the clock. The other 3 run from the tag checker's registered pass flags
+  through the home's late gate of the data queue's valid bits into the packer's take (-4.2 ps) and the credit unit's
+  pending flag (-2.3 ps). The run leaves out the wires between units and the chip's clock tree (`doc/layout.rst`).
 - Home receive latency: a sync-mode checked write reaches `mc_req` 20 cycles after the last half of its flit, above
   the 8-cycle receive bound, because it is issued only after its tags are checked, which takes a tag cache lookup
   behind the tag checker's hazard check. Plain reads and writes take 6 cycles and a checked read 8, so
