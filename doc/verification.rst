@@ -266,6 +266,22 @@ read must return its line, and the scan must find every marked line. The fault r
 with the reference in both modes, and a test fails when no mismatching read had its data at ``mc_rdat`` before its
 tag line arrived.
 
+Takes, payload reads and writes ahead of the accept in the unit testbenches
+------------------------------------------------------------------------------
+
+The packer's testbenches in ``dv/unit/txpk`` and ``dv/unit/pkrx`` model each source as the packer sees it: the fit
+fields of the four oldest entries and the payload of the two oldest, before the registered pop, with the pop applied
+a cycle after the take. The packer's own testbench takes 0, 1 and 2 entries from every source in consecutive cycles
+(every pair of takes), drops a refused head between takes, and lands a flush and a link reset that empties the
+sources in the cycle between a take and its payload read, at x16 and at x8. The pair testbench runs the same takes at
+x16 into the unpacker. Every popped message must be sent exactly once with the payload of the entry that was taken,
+or be counted as discarded by a flush.
+
+The receive queue cases of ``dv/unit/prim`` write two entries a cycle ahead of their commit, at full and empty, with
+pops of 0 to 2 and commits that arrive or do not, and a flush between the write and the commit. The transmit queue
+cases push 0 to 2 and pop 0 to 2 in every combination, refuse entries at the push and a cycle late, patch them a
+cycle late and flush with a pop in the next cycle. Both check every entry against the test's own model.
+
 Review findings and their tests
 -------------------------------
 
