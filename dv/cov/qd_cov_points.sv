@@ -20,7 +20,7 @@ module qd_cov_points
     input logic       [      POOLS-1:0][        CRD_W:0] crd_credit,
     input logic       [      POOLS-1:0][      CRD_W-1:0] crd_limit,
     // Tag cache
-    input qd_tc_end_t [   TC_BANKS-1:0][            1:0] tc_end,
+    input qd_tc_end_t [            1:0]                  tc_end,
     input logic       [   TC_MSHRS-1:0]                  tc_mshr_valid,
     input logic       [   TC_MSHRS-1:0][TLINE_NUM_W-1:0] tc_mshr_tline,
     input logic       [   TC_MSHRS-1:0]                  tc_wb_holds,
@@ -65,15 +65,12 @@ module qd_cov_points
 
   always_comb begin
     partial_store_fill_victim = 1'b0;
-    for (int bank = 0; bank < TC_BANKS; bank++) begin
-      for (int lane = 0; lane < 2; lane++) begin
-        for (int mshr = 0; mshr < TC_MSHRS; mshr++) begin
-          if (tc_end[bank][lane].valid && tc_end[bank][lane].outcome == OUT_DONE &&
-              tc_end[bank][lane].park.store && !(&tc_end[bank][lane].park.gmask) &&
-              tc_mshr_valid[mshr] && tc_wb_holds[mshr] &&
-              tc_mshr_tline[mshr] == tc_end[bank][lane].park.tline) begin
-            partial_store_fill_victim = 1'b1;
-          end
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int mshr = 0; mshr < TC_MSHRS; mshr++) begin
+        if (tc_end[lane].valid && tc_end[lane].outcome == OUT_DONE && tc_end[lane].park.store &&
+            !(&tc_end[lane].park.gmask) && tc_mshr_valid[mshr] && tc_wb_holds[mshr] &&
+            tc_mshr_tline[mshr] == tc_end[lane].park.tline) begin
+          partial_store_fill_victim = 1'b1;
         end
       end
     end
@@ -114,7 +111,7 @@ bind qd_top qd_cov_points u_qd_cov_points (
     .ls_width_x8   (u_lsm.fr_st_width_x8),
     .crd_credit    (u_crd.credit_q),
     .crd_limit     (u_crd.limit),
-    .tc_end        (u_tagc.end_t6),
+    .tc_end        (u_tagc.lane_t6),
     .tc_mshr_valid (u_tagc.u_mshr.valid_q),
     .tc_mshr_tline (u_tagc.mshr_tline),
     .tc_wb_holds   (u_tagc.wb_holds),
