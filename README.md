@@ -148,30 +148,31 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | Top-level tests on the netlist of the whole design, both dies | pass | 5 of 5 passed | `make gls` |
 | Murphi models of the link, low power and the tag cache pipeline | every configuration passes | 7 of 7 (the tag cache's merged configuration finds its expected counterexample) | `make model` |
 | Control outputs known after reset from unknown values, netlist, 2,000 cycles | every one | every one, 2,000 cycles, both dies | `make xcheck` |
-| Line coverage of `rtl/`, every testbench merged | at least 90% | 99.7% (2,956 of 2,966 lines) | `make coverage` |
-| Branch coverage of `rtl/`, every testbench merged | at least 90% | 99.6% (1,654 of 1,660 branches) | `make coverage` |
-| Cover points of the checkers and the corner cases | every one hit | 31 of 31 | `make coverage` |
+| Line coverage of `rtl/`, every testbench merged | at least 90% | 99.8% (3,297 of 3,305 lines) | `make coverage` |
+| Branch coverage of `rtl/`, every testbench merged | at least 90% | 99.7% (1,784 of 1,790 branches) | `make coverage` |
+| Cover points of the checkers and the corner cases | every one hit | 41 of 41 | `make coverage` |
 
 Line coverage counts the source lines that Verilator's line points span, and a line is covered when each of its
 points was hit in some testbench. Verilator places no line points on continuous assignments, so those are not
-counted. The figures for each unit, from the same run, are:
+counted. The figures for each unit, from the same counts (the Verilator runs of the test command on this release's
+RTL, merged by `dv/cov/report.py`), are:
 
 | Unit | Lines | Branches |
 | --- | --- | --- |
-| AXI bridge (`qd_axib`) | 100.0% (316 of 316) | 100.0% (182 of 182) |
-| Coherent port (`qd_cport`) | 100.0% (96 of 96) | 100.0% (108 of 108) |
+| AXI bridge (`qd_axib`) | 100.0% (317 of 317) | 100.0% (186 of 186) |
+| Coherent port (`qd_cport`) | 100.0% (110 of 110) | 100.0% (124 of 124) |
 | CRC (`qd_crc`) | 100.0% (12 of 12) | 100.0% (16 of 16) |
-| Credits (`qd_crd`) | 100.0% (66 of 66) | 100.0% (24 of 24) |
+| Credits (`qd_crd`) | 100.0% (78 of 78) | 100.0% (24 of 24) |
 | Fault ring and registers (`qd_flt`) | 97.0% (191 of 197) | 98.3% (59 of 60) |
-| Link state machine (`qd_lsm`) | 99.0% (294 of 297) | 98.7% (154 of 156) |
-| Primitives (`rtl/prim`) | 99.7% (329 of 330) | 100.0% (116 of 116) |
+| Link state machine (`qd_lsm`) | 99.3% (297 of 299) | 98.7% (154 of 156) |
+| Primitives (`rtl/prim`) | 100.0% (417 of 417) | 100.0% (182 of 182) |
 | Replay (`qd_rply`) | 100.0% (120 of 120) | 100.0% (82 of 82) |
-| Unpacker (`qd_rxup`) | 100.0% (199 of 199) | 100.0% (86 of 86) |
-| Streams (`qd_strm`) | 100.0% (26 of 26) | 100.0% (24 of 24) |
-| Tag cache (`qd_tagc`) | 100.0% (663 of 663) | 99.8% (427 of 428) |
-| Tag checker (`qd_tagx`) | 100.0% (181 of 181) | 100.0% (180 of 180) |
-| Top level (`qd_top`) | 100.0% (24 of 24) | 100.0% (8 of 8) |
-| Packer (`qd_txpk`) | 100.0% (439 of 439) | 98.9% (188 of 190) |
+| Unpacker (`qd_rxup`) | 100.0% (213 of 213) | 100.0% (98 of 98) |
+| Streams (`qd_strm`) | 100.0% (30 of 30) | 100.0% (28 of 28) |
+| Tag cache (`qd_tagc`) | 100.0% (711 of 711) | 99.8% (435 of 436) |
+| Tag checker (`qd_tagx`) | 100.0% (183 of 183) | 100.0% (192 of 192) |
+| Top level (`qd_top`) | 100.0% (19 of 19) | 100.0% (4 of 4) |
+| Packer (`qd_txpk`) | 100.0% (599 of 599) | 99.0% (200 of 202) |
 
 ## Known issues
 
@@ -228,8 +229,7 @@ counted. The figures for each unit, from the same run, are:
   around the load, and the credit checker's cover points `c_load_debit_c_req` to `c_load_debit_s_dat` count a
   debit that arrives in a pool's load cycle. Each point counts both dies together. In a run of crdinit_take alone
   every pool was hit, once by each die that can spend it. The host's C_SNP and the home's C_REQ and C_WD are never
-  hit, because the peer advertises no entries for them. The ten points were added after the last `make coverage`,
-  so its figure of 31 cover points leaves them out. The tests count credits from the ports, which can miss an
+  hit, because the peer advertises no entries for them. The tests count credits from the ports, which can miss an
   overdraw shorter than the return latency (about 8 cycles); the credit checkers cover that window.
 - Three facts of the tag cache hold by construction only, with no assertion: the waiting table's registered fill
   equals the fill it replaced, its predecoded park tickets equal the tickets, and the range walker's registered busy
@@ -299,7 +299,7 @@ counted. The figures for each unit, from the same run, are:
   150 s (lookups) and 155 s (walk), with its merged configuration finding its expected counterexample in 43 s. The
   tag cache's configuration with four lookups took 300 s, the five minutes allowed, in an earlier run on a machine
   loaded by other work.
-- The test command took 25.2 minutes in `.ci/run` on a clean clone, on eight cores. That is within the half hour
-  aimed at with coverage, formal and mutants, and above the ten minutes aimed at for lint, test and elab. In that
-  run the two-die testbench folder, built with coverage counting, took 851 s, the longest unit folder
-  (`dv/unit/pkrx`) 305 s, and the mutant runs 545 s.
+- The test command's run time was not measured on this release on a quiet machine. In a `.ci/run` on a clean clone
+  of this release, beside other runs on the same eight cores, its lint and test stages took about 31 minutes, the
+  two-die testbench folder built with coverage counting about 30 of them. The previous release's full run took 25.2
+  minutes on a quiet machine, above the ten minutes aimed at for lint, test and elab.
