@@ -209,6 +209,41 @@ inline void test_lp_peer_streams(Bench& b, const TestOptions& o) {
   b.drain();
 }
 
+// Offer a request at each offset from first to 4 cycles around span after a low-power request, and count how the
+// host's attempt ended. Returns false once the bench has failed.
+inline bool sweep_lp_requests(Bench& b, uint64_t span, int first, uint64_t base, const char* waiting,
+                              const char* expected, int& before, int& abandoned, int& woken) {
+  for (int offset = first; offset <= 4; ++offset) {
+    b.run(300);
+    reg_write(b, HOST, QD_REG_LP_CTRL, QD_LP_CTRL_REQUEST);
+    b.run(uint64_t(int64_t(span) + offset));
+    Req r;
+    r.op = REQ_RD_UNIQUE;
+    r.laddr = base + uint64_t(offset + 10);
+    r.gmask = 0xf;
+    b.host.issue(r);
+    uint64_t done = b.completed;
+    if (!b.run_until([&] { return b.completed > done && b.host.idle() && b.mc.idle(); }, 20000, waiting))
+      return false;
+    // A request taken before the ports closed is drained, and low power follows
+    b.run(300);
+    unsigned result = lp_result(b, HOST);
+    b.say("offset %d: the request completed, host result %s", offset, lp_result_name(result));
+    if (result == QD_LP_ENTERED) {
+      ++before;
+      if (!wait_low_power(b) || !wake(b, 1)) return false;
+    } else if (result == QD_LP_WOKEN) {
+      ++woken;
+    } else if (result == QD_LP_PORT) {
+      ++abandoned;
+    } else {
+      b.fail("offset %d: host low-power result %s, %s", offset, lp_result_name(result), expected);
+    }
+    if (!b.run_until([&] { return b.both_active(); }, 20000, "both links active")) return false;
+  }
+  return true;
+}
+
 // A request at the host's port in every cycle around the one in which the drain completes
 inline void test_lp_port_at_drain_end(Bench& b, const TestOptions& o) {
   b.phy.cfg.sb_ready_rate = 1.0;
@@ -234,36 +269,9 @@ inline void test_lp_port_at_drain_end(Bench& b, const TestOptions& o) {
   if (!wake(b, 1)) return;
 
   int woken = 0, abandoned = 0, before = 0;
-  for (int offset = -12; offset <= 4; ++offset) {
-    b.run(300);
-    reg_write(b, HOST, QD_REG_LP_CTRL, QD_LP_CTRL_REQUEST);
-    b.run(uint64_t(int64_t(span) + offset));
-    Req r;
-    r.op = REQ_RD_UNIQUE;
-    r.laddr = 0x7d0000 + uint64_t(offset + 10);
-    r.gmask = 0xf;
-    b.host.issue(r);
-    uint64_t done = b.completed;
-    if (!b.run_until([&] { return b.completed > done && b.host.idle() && b.mc.idle(); }, 20000,
-                     "the request offered at the end of the drain to complete"))
-      return;
-    // A request taken before the ports closed is drained, and low power follows
-    b.run(300);
-    unsigned result = lp_result(b, HOST);
-    b.say("offset %d: the request completed, host result %s", offset, lp_result_name(result));
-    if (result == QD_LP_ENTERED) {
-      ++before;
-      if (!wait_low_power(b) || !wake(b, 1)) return;
-    } else if (result == QD_LP_WOKEN) {
-      ++woken;
-    } else if (result == QD_LP_PORT) {
-      ++abandoned;
-    } else {
-      b.fail("offset %d: host low-power result %s, expected entered, woken or port request", offset,
-             lp_result_name(result));
-    }
-    if (!b.run_until([&] { return b.both_active(); }, 20000, "both links active")) return;
-  }
+  if (!sweep_lp_requests(b, span, -12, 0x7d0000, "the request offered at the end of the drain to complete",
+                         "expected entered, woken or port request", before, abandoned, woken))
+    return;
   b.say("requests taken before the ports closed %d times, drains abandoned by the request %d times, low power "
         "woken by it %d times", before, abandoned, woken);
   if (woken == 0 || abandoned == 0) b.fail("the offsets did not reach both sides of the end of the drain");
@@ -288,35 +296,9 @@ inline void test_lp_port_at_drain_start(Bench& b, const TestOptions& o) {
   if (!wait_low_power(b) || !wake(b, 1)) return;
 
   int before = 0, abandoned = 0, woken = 0;
-  for (int offset = -8; offset <= 4; ++offset) {
-    b.run(300);
-    reg_write(b, HOST, QD_REG_LP_CTRL, QD_LP_CTRL_REQUEST);
-    b.run(uint64_t(int64_t(span) + offset));
-    Req r;
-    r.op = REQ_RD_UNIQUE;
-    r.laddr = 0x7e0000 + uint64_t(offset + 10);
-    r.gmask = 0xf;
-    b.host.issue(r);
-    uint64_t done = b.completed;
-    if (!b.run_until([&] { return b.completed > done && b.host.idle() && b.mc.idle(); }, 20000,
-                     "the request offered at the start of the drain to complete"))
-      return;
-    b.run(300);
-    unsigned result = lp_result(b, HOST);
-    b.say("offset %d: the request completed, host result %s", offset, lp_result_name(result));
-    if (result == QD_LP_ENTERED) {
-      ++before;
-      if (!wait_low_power(b) || !wake(b, 1)) return;
-    } else if (result == QD_LP_PORT) {
-      ++abandoned;
-    } else if (result == QD_LP_WOKEN) {
-      ++woken;
-    } else {
-      b.fail("offset %d: host low-power result %s, expected entered, port request or woken", offset,
-             lp_result_name(result));
-    }
-    if (!b.run_until([&] { return b.both_active(); }, 20000, "both links active")) return;
-  }
+  if (!sweep_lp_requests(b, span, -8, 0x7e0000, "the request offered at the start of the drain to complete",
+                         "expected entered, port request or woken", before, abandoned, woken))
+    return;
   b.say("requests taken before the ports closed %d times, drains abandoned by the request %d times, low power "
         "woken by it %d times", before, abandoned, woken);
   if (before == 0 || abandoned == 0) b.fail("the offsets did not reach both sides of the closing of the ports");
