@@ -16,9 +16,13 @@ module qd_rply_chk
     input logic                    rp_pk_grant_s1,
     input logic                    pk_rp_valid_s3,
     input logic                    pk_rp_half1_s3,
+    input logic       [HALF_W-1:0] pk_rp_data_s3,
     input logic                    rp_cc_valid_s3,
     input logic                    rp_cc_half1_s3,
     input logic       [HALF_W-1:0] rp_cc_data_s3,
+    input logic       [ SEQ_W-1:0] rp_cc_ack_s4,
+    input logic                    rp_cc_nak_s4,
+    input logic       [ SEQ_W-1:0] rp_lsm_next_seq,
     input logic                    cc_rx_valid_r3,
     input logic                    cc_rx_half1_r3,
     input logic                    rp_up_done_r3,
@@ -26,6 +30,8 @@ module qd_rply_chk
     input qd_rp_evt_t              rp_flt_evt,
     input logic                    rb_read,
     input logic                    rb_write,
+    input logic       [HALF_W-1:0] rb_rdata,
+    input logic                    rb_rdata_bad,
     input logic       [ SEQ_W-1:0] used,
     input logic       [ SEQ_W-1:0] next_q,
     input logic       [ SEQ_W-1:0] send_q
@@ -103,6 +109,56 @@ module qd_rply_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       !rb_bad && !rp_cc_half1_s3 |-> !rp_cc_data_s3[1]);
 
+  // Follow the source of each half 0 that the CRC stage takes: idle, the packer's new half with its stream and
+  // sequence number inserted, or the replay buffer's half
+  localparam logic [HALF_W-1:0] INSERTED = HALF_W'({SEQ_W{1'b1}}) << HDR_SEQ_LSB | HALF_W'(2'b11);
+
+  logic [HALF_W-1:0] stored_half;
+  logic              new_half0;
+  logic              stored_half0;
+  logic              h1_idle_q;
+  logic              h1_new_q;
+  logic              h1_stored_q;
+
+  assign stored_half = rb_rdata_bad ? '1 : rb_rdata;
+  assign new_half0 = pk_rp_valid_s3 && !pk_rp_half1_s3 && rp_cc_data_s3[1:0] == STREAM_PAYLOAD &&
+      ((rp_cc_data_s3 ^ pk_rp_data_s3) & ~INSERTED) == '0;
+  assign stored_half0 = rp_cc_data_s3 != '0 && rp_cc_data_s3 == stored_half;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h1_idle_q   <= 1'b0;
+      h1_new_q    <= 1'b0;
+      h1_stored_q <= 1'b0;
+    end else if (lsm_tx_adv) begin
+      h1_idle_q   <= !rp_cc_half1_s3 && rp_cc_data_s3 == '0;
+      h1_new_q    <= !rp_cc_half1_s3 && new_half0;
+      h1_stored_q <= !rp_cc_half1_s3 && stored_half0;
+    end
+  end
+
+  // Send each half 1 from the source of its half 0, also when a flush or link reset comes between them. Both
+  // halves leave with a good CRC, so any other half 1 would reach the peer as good.
+  a_half1_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsm_tx_adv && rp_cc_half1_s3 |->
+      (h1_idle_q && rp_cc_data_s3 == '0) || (h1_new_q && rp_cc_data_s3 == pk_rp_data_s3) ||
+      (h1_stored_q && rp_cc_data_s3 == stored_half));
+
+  // Judge nothing received under a flush: no accept, event or stream error, no NAK or ack progress, and an empty
+  // buffer and reset sequence numbers from the next cycle
+  a_flush_no_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) lsm_rp_flush |-> !rp_up_accept_r3);
+
+  a_flush_no_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsm_rp_flush |=> !rp_flt_evt.crc_err_h0 && !rp_flt_evt.crc_err_h1 && !rp_flt_evt.nak_rcvd &&
+      !rp_flt_evt.nak_sent && !rp_flt_evt.replay && !rp_flt_evt.timer_expiry && !rp_lsm_bad_stream);
+
+  a_flush_reset_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsm_rp_flush |=> rp_cc_ack_s4 == '1 && !rp_cc_nak_s4 && rp_lsm_next_seq == '0 && used == '0);
+
   // Keep the RAM port to one access a cycle
   a_ram_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(rb_read && rb_write));
@@ -117,6 +173,11 @@ module qd_rply_chk
   a_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       rp_lsm_empty |-> used == '0 && !grant_s2_q && !grant_s3_q);
+
+  // Stay empty after a flush until the first grant, because the flush leaves no flit stored or on its way
+  a_empty_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(lsm_rp_flush) && !lsm_rp_flush && !rp_pk_grant_s1 |=> rp_lsm_empty);
 
   // Answer every half 1 exactly once
   a_done :
@@ -157,9 +218,13 @@ bind qd_rply qd_rply_chk u_qd_rply_chk (
     .rp_pk_grant_s1    (rp_pk_grant_s1),
     .pk_rp_valid_s3    (pk_rp_valid_s3),
     .pk_rp_half1_s3    (pk_rp_half1_s3),
+    .pk_rp_data_s3     (pk_rp_data_s3),
     .rp_cc_valid_s3    (rp_cc_valid_s3),
     .rp_cc_half1_s3    (rp_cc_half1_s3),
     .rp_cc_data_s3     (rp_cc_data_s3),
+    .rp_cc_ack_s4      (rp_cc_ack_s4),
+    .rp_cc_nak_s4      (rp_cc_nak_s4),
+    .rp_lsm_next_seq   (rp_lsm_next_seq),
     .cc_rx_valid_r3    (cc_rx_valid_r3),
     .cc_rx_half1_r3    (cc_rx_half1_r3),
     .rp_up_done_r3     (rp_up_done_r3),
@@ -167,6 +232,8 @@ bind qd_rply qd_rply_chk u_qd_rply_chk (
     .rp_flt_evt        (rp_flt_evt),
     .rb_read           (rb_read),
     .rb_write          (rb_write),
+    .rb_rdata          (rb_rdata),
+    .rb_rdata_bad      (rb_rdata_bad),
     .used              (used),
     .next_q            (next_q),
     .send_q            (send_q)

@@ -173,18 +173,30 @@ module qd_rply
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_s2_q   <= '0;
-      grant_s3_q  <= 1'b0;
-      replay_s3_q <= 1'b0;
+      slot_s2_q  <= '0;
+      grant_s3_q <= 1'b0;
     end else if (lsm_rp_flush) begin
-      slot_s2_q   <= '0;
-      grant_s3_q  <= 1'b0;
-      replay_s3_q <= 1'b0;
+      slot_s2_q  <= '0;
+      grant_s3_q <= 1'b0;
     end else if (lsm_tx_adv) begin
       if (plan) begin
         slot_s2_q <= slot_plan;
       end else begin
-        grant_s3_q  <= slot_s2_q.grant;
+        grant_s3_q <= slot_s2_q.grant;
+      end
+    end
+  end
+
+  // Change the replay flag only as half 1 leaves, so a flush stops a replay at a flit boundary. A replayed
+  // half 0 that has gone to the CRC stage must be followed by its own half 1, or the peer gets a sealed flit
+  // with a zero half 1.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_s3_q <= 1'b0;
+    end else if (lsm_tx_adv && !plan) begin
+      if (lsm_rp_flush) begin
+        replay_s3_q <= 1'b0;
+      end else begin
         replay_s3_q <= slot_s2_q.replay;
       end
     end
@@ -198,14 +210,13 @@ module qd_rply
   assign take_new = plan && grant_s3_q && pk_rp_valid_s3 && !pk_rp_half1_s3 && !lsm_rp_flush;
   assign send_new = take_new && !running;
 
+  // Load the half 1 flags at every plan advance and never clear them on a flush. A flush stops a new flit
+  // through take_new before its half 0 goes, and once half 0 has gone, half 1 must follow as formed.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       new_h1_q      <= 1'b0;
       send_new_h1_q <= 1'b0;
       new_seq_q     <= '0;
-    end else if (lsm_rp_flush) begin
-      new_h1_q      <= 1'b0;
-      send_new_h1_q <= 1'b0;
     end else if (lsm_tx_adv && plan) begin
       new_h1_q      <= take_new;
       send_new_h1_q <= send_new;
@@ -437,7 +448,7 @@ module qd_rply
       evt_q.crc_err_h0       <= rx_crc_err_h0;
       evt_q.crc_err_h1       <= rx_crc_err_h1;
       evt_q.nak_sent         <= nak_sent;
-      evt_q.nak_rcvd         <= peer_valid_r4 && peer_nak_r4;
+      evt_q.nak_rcvd         <= peer_valid_r4 && peer_nak_r4 && !lsm_rp_flush;
       evt_q.replay           <= replay_event;
       evt_q.timer_expiry     <= timer_expire && !lsm_rp_flush;
       evt_q.retrain_req      <= retrain;

@@ -44,6 +44,9 @@ enum Event {
   kEvents
 };
 
+const char* const kEventNames[kEvents] = {"rb_uncorrectable", "rb_corrected", "retrain_req", "timer_expiry", "replay",
+                                          "nak_rcvd",         "nak_sent",     "crc_err_h1",  "crc_err_h0"};
+
 struct Half {
   bool half1 = false;
   bool bad = false;
@@ -138,6 +141,14 @@ class Bench {
   bool ack_hold[2] = {false, false};
   int hold_base[2] = {-1, -1};
   int hold_ahead_max[2] = {0, 0};
+  // Receive faults the hooks turn on: halves framed at the wrong parity, and a share of halves damaged
+  bool rx_misframe[2] = {false, false};
+  double rx_damage[2] = {0.0, 0.0};
+  long rx_in_flush[2] = {};
+  long rx_reserved_in_flush[2] = {};
+  long rx_bad_in_flush[2] = {};
+  long cut_flits[2] = {};
+  long flits_checked[2] = {};
   int errors = 0;
 
   void fail(const char* fmt, ...) {
@@ -153,6 +164,11 @@ class Bench {
   }
 
   bool empty(int side) const { return (top_->empty >> side) & 1; }
+  // The flush of a side was high the given number of cycles ago
+  bool flush_at(int side, long back) const {
+    long c = cycle - back;
+    return c >= 0 && c < static_cast<long>(flush_log_[side].size()) && flush_log_[side][c];
+  }
   int next_seq(int side) const { return (top_->next_seq >> (8 * side)) & kSeqMask; }
   void flip(int side, int row, int bit) { flip_bit(side, row, bit); }
 
@@ -252,6 +268,13 @@ class Bench {
   uint64_t next_serial_[2] = {};
   uint64_t delivered_serial_[2] = {};
   std::map<uint64_t, std::pair<Half, Half>> sent_[2];
+  std::map<uint64_t, std::pair<Half, Half>> formed_[2];
+  std::map<uint64_t, int> formed_seq_[2];
+  std::vector<char> flush_log_[2];
+  std::vector<long> adv_cycle_[2];
+  Half tx_h0_[2];
+  long tx_h0_adv_[2] = {};
+  bool tx_have_h0_[2] = {};
   std::map<long, Half> rx_r1_[2];
   Half last_h0_[2];
   bool have_h0_[2] = {};
@@ -330,6 +353,10 @@ class Bench {
     bool adv_now[2];
     for (int s = 0; s < 2; s++) adv_now[s] = !sc_.x8 || (cycle % 2 == 0);
     top_->adv = (adv_now[0] ? 1 : 0) | (adv_now[1] ? 2 : 0);
+    for (int s = 0; s < 2; s++) {
+      flush_log_[s].push_back(flush[s]);
+      if (adv_now[s]) adv_cycle_[s].push_back(cycle);
+    }
     // Leave the active state at the end, as for a resynchronization, so that rp_lsm_empty can rise
     bool hold = !traffic_on;
     top_->active = (active[0] && !hold ? 1 : 0) | (active[1] && !hold ? 2 : 0);
@@ -353,21 +380,33 @@ class Bench {
       bool valid = !wire_[d].empty() && wire_[d].front().due == cycle;
       top_->rx_valid = (top_->rx_valid & ~(1u << r)) | ((valid ? 1u : 0u) << r);
       if (valid) {
-        const Half& h = wire_[d].front().half;
+        Half h = wire_[d].front().half;
+        if (rx_misframe[r]) h.half1 = !h.half1;
+        if (chance(rx_damage[r])) {
+          int bit = static_cast<int>(rng_() % 992);
+          h.w[bit / 32] ^= 1u << (bit % 32);
+          h.bad = true;
+        }
         top_->rx_half1 = (top_->rx_half1 & ~(1u << r)) | ((h.half1 ? 1u : 0u) << r);
         for (int i = 0; i < kWords; i++) top_->rx_data[r * kWords + i] = h.w[i];
         rx_r1_[r][cycle] = h;
         wire_[d].pop_front();
+        if (flush[r]) {
+          rx_in_flush[r]++;
+          if (h.bad) rx_bad_in_flush[r]++;
+          if (!h.bad && !h.half1 && h.stream() >= 2) rx_reserved_in_flush[r]++;
+        }
       }
     }
 
     top_->clk = 0;
     top_->eval();
 
-    // Compare the receive sequence state with the model
+    // Compare the receive sequence state with the model. A flush in the last cycle returns it to zero.
     for (int r = 0; r < 2; r++) {
       if (!flush[r] && next_seq(r) != model_expected_[r])
         fail("side %d next_seq %d, model %d", r, next_seq(r), model_expected_[r]);
+      if (flush_at(r, 1) && next_seq(r) != 0) fail("side %d next_seq %d after a flush cycle", r, next_seq(r));
     }
 
     // An empty replay unit has every flit it was granted accepted by the peer
@@ -383,6 +422,7 @@ class Bench {
       observe_tx(s, adv_now[s]);
       observe_rx(s);
       uint32_t evt = (top_->evt >> (9 * s)) & 0x1ff;
+      check_flush_events(s, evt);
       for (int e = 0; e < kEvents; e++) {
         if ((evt >> e) & 1) {
           if (evt_count[s][e] == 0) evt_first[s][e] = cycle;
@@ -414,6 +454,7 @@ class Bench {
         Half h0, h1;
         make_flit(s, next_serial_[s], h0, h1);
         sent_[s][next_serial_[s]] = {h0, h1};
+        formed_[s][next_serial_[s]] = {h0, h1};
         packer_[s][adv_count_[s] + 2] = {h0, next_serial_[s]};
         packer_[s][adv_count_[s] + 3] = {h1, next_serial_[s]};
         next_serial_[s]++;
@@ -435,6 +476,7 @@ class Bench {
       hold_ahead_max[s] = std::max(hold_ahead_max[s], (h.ack() - hold_base[s]) & kSeqMask);
     }
     if (!h.half1 && h.stream() == 1) sent_new_seq_count[s][h.seq()]++;
+    check_formed(s, h);
     if (!link_up) return;
     if (!framed_[s]) {
       if (h.half1) return;
@@ -462,6 +504,93 @@ class Bench {
     idle_checked[s]++;
   }
 
+  static bool all_ones(const Half& h, uint32_t first_mask) {
+    bool ones = (h.w[0] & first_mask) == first_mask;
+    for (int i = 1; i < 31; i++) ones = ones && h.w[i] == ~0u;
+    return ones;
+  }
+
+  // Check every flit that leaves the CRC stage, whatever the link does: it is idle, exactly as the packer formed it,
+  // or a flit that the peer never accepts (a replayed half that failed its check goes out as all ones). Each half
+  // leaves with a good CRC, so a half altered on its way to the CRC stage would reach the peer as good.
+  void check_formed(int s, const Half& h) {
+    long s3_adv = adv_count_[s] - 2;
+    if (!h.half1) {
+      tx_h0_[s] = h;
+      tx_h0_adv_[s] = s3_adv;
+      tx_have_h0_[s] = true;
+      // A half 0 stamped after two flush cycles carries the reset ack and no NAK
+      if (flush_at(s, 3) && flush_at(s, 2) && (h.ack() != kSeqMask || h.nak()))
+        fail("side %d sent ack %d nak %d under a flush", s, h.ack(), h.nak());
+      return;
+    }
+    if (!tx_have_h0_[s]) {
+      fail("side %d sent a half 1 without its half 0", s);
+      return;
+    }
+    tx_have_h0_[s] = false;
+    const Half& h0 = tx_h0_[s];
+    if (s3_adv != tx_h0_adv_[s] + 1) fail("side %d sent the halves of a flit at advances %ld and %ld", s,
+                                          tx_h0_adv_[s], s3_adv);
+    flits_checked[s]++;
+    if (all_ones(h0, ~0x7fc00u)) return;
+    if (h0.stream() == 0) {
+      bool zero = (h0.w[0] & ~0x7fc00u) == 0;
+      for (int i = 1; i < 31; i++) zero = zero && h0.w[i] == 0;
+      for (int i = 0; i < 31; i++) zero = zero && h.w[i] == 0;
+      if (!zero) fail("side %d sent an idle flit with a non-zero field", s);
+      return;
+    }
+    if (h0.stream() != 1) {
+      fail("side %d sent stream %d", s, h0.stream());
+      return;
+    }
+
+    // Count the flits whose half 1 was still due when the flush was high
+    long from = adv_cycle_[s][s3_adv - 1];
+    long to = adv_cycle_[s][s3_adv];
+    bool cut = false;
+    for (long c = from; c < to; c++) cut = cut || flush_log_[s][c];
+    if (cut) cut_flits[s]++;
+
+    uint64_t serial = h0.w[2];
+    auto ref = formed_[s].find(serial);
+    if (ref == formed_[s].end()) {
+      fail("side %d sent serial %llu that was never formed", s, (unsigned long long)serial);
+      return;
+    }
+    auto seq = formed_seq_[s].emplace(serial, h0.seq()).first;
+    if (seq->second != h0.seq()) fail("side %d sent serial %llu as seq %d, first as %d", s,
+                                      (unsigned long long)serial, h0.seq(), seq->second);
+    for (int i = 0; i < 31; i++) {
+      uint32_t mask = (i == 0) ? ~0x7fffcu : ~0u;
+      if ((h0.w[i] ^ ref->second.first.w[i]) & mask) {
+        fail("side %d sent serial %llu with half 0 word %d altered%s", s, (unsigned long long)serial, i,
+             cut ? " after a flush" : "");
+        return;
+      }
+    }
+    if (all_ones(h, ~0u)) return;
+    for (int i = 0; i < 31; i++) {
+      if (h.w[i] != ref->second.second.w[i]) {
+        fail("side %d sent serial %llu with half 1 word %d altered%s", s, (unsigned long long)serial, i,
+             cut ? " after a flush" : "");
+        return;
+      }
+    }
+  }
+
+  // Nothing received while the flush is high is judged or counted, and no NAK or replay comes of it. The events
+  // are registered, so an event in this cycle was decided in the last one.
+  void check_flush_events(int s, uint32_t evt) {
+    if (!flush_at(s, 1)) return;
+    static const int kJudged[] = {kCrcErrH0, kCrcErrH1, kNakRcvd, kNakSent, kReplay, kTimerExpiry, kRetrainReq};
+    for (int e : kJudged) {
+      if ((evt >> e) & 1) fail("side %d %s event after a flush cycle", s, kEventNames[e]);
+    }
+    if ((top_->bad_stream >> s) & 1) fail("side %d bad stream after a flush cycle", s);
+  }
+
   // Check each flit decision against the model of the receiver
   void observe_rx(int r) {
     int sender = 1 - r;
@@ -474,13 +603,16 @@ class Bench {
       have_h0_[r] = true;
     }
     if (done != expect_done) fail("side %d done %d, expected %d", r, done, expect_done);
-    if (it != rx_r1_[r].end()) rx_r1_[r].erase(it);
+    Half h1;
+    if (it != rx_r1_[r].end()) {
+      h1 = it->second;
+      rx_r1_[r].erase(it);
+    }
     if (!expect_done) {
       if (accept) fail("side %d accept without done", r);
       return;
     }
     const Half& h0 = last_h0_[r];
-    const Half& h1 = it->second;
     bool model = !flush[r] && have_h0_[r] && !h0.bad && !h1.bad && h0.stream() == 1 && h0.seq() == model_expected_[r];
     int behind = (model_expected_[r] - h0.seq()) & kSeqMask;
     if (have_h0_[r] && !h0.bad && !h1.bad && h0.stream() == 1 && behind >= 1 && behind <= 64) duplicates[r]++;
@@ -906,6 +1038,116 @@ std::vector<Scenario> scenarios(uint64_t seed) {
     };
     add(sc);
   }
+
+  // Raise the flush of side 0 alone, with the link up, as a link reset that this die enters does, once at each
+  // offset from a trigger: the replay event of a NAK for one corrupted half, or a fixed cycle of new traffic. A
+  // replay's first flits reach s3 within three flit slots of its event, so its offsets start there. The offsets
+  // cover every cycle of two or more flits, so the flush rises between the halves of some of them. A link reset of
+  // both dies then recovers, and the next round starts. Every flit sent must stay as it was formed.
+  auto add_flush_cut = [&](const char* name, bool x8, bool replay, int offsets, long min_cuts) {
+    Scenario sc;
+    sc.name = name;
+    sc.x8 = x8;
+    sc.fill = 1.0;
+    sc.traffic = (x8 ? 900 : 700) * offsets + 600;
+    struct Sweep {
+      int round = 0;
+      long start = 600;
+      bool corrupt = false;
+      bool waiting = false;
+      long replays = 0;
+      long rise = -1;
+    };
+    auto sweep = std::make_shared<Sweep>();
+    sc.corrupt = [sweep](Bench&, int s, const Half& h) {
+      if (s != 0 || !sweep->corrupt || h.half1 || h.stream() != 1) return false;
+      sweep->corrupt = false;
+      return true;
+    };
+    long lead = replay ? (x8 ? 12 : 6) : 0;
+    sc.hook = [sweep, replay, offsets, lead](Bench& b) {
+      if (sweep->round >= offsets) return;
+      bool calm = b.link_up && b.active[0] && b.active[1] && !b.flush[0] && !b.flush[1];
+      if (sweep->rise < 0 && !sweep->waiting && calm && b.cycle >= sweep->start) {
+        if (replay) {
+          sweep->corrupt = true;
+          sweep->waiting = true;
+          sweep->replays = b.evt_count[0][kReplay];
+        } else {
+          sweep->rise = b.cycle + sweep->round;
+        }
+      }
+      if (sweep->waiting && b.evt_count[0][kReplay] > sweep->replays) {
+        sweep->waiting = false;
+        sweep->rise = b.cycle + lead + sweep->round;
+      }
+      if (b.cycle == sweep->rise) b.flush[0] = true;
+      if (sweep->rise >= 0 && b.cycle == sweep->rise + 40) {
+        b.link_reset(100);
+        sweep->round++;
+        sweep->rise = -1;
+        sweep->start = b.cycle + 400;
+      }
+    };
+    sc.verdict = [sweep, offsets, min_cuts](Bench& b) {
+      std::printf("  rounds %d, flits checked %ld, flits cut by the flush %ld\n", sweep->round, b.flits_checked[0],
+                  b.cut_flits[0]);
+      return sweep->round == offsets && b.cut_flits[0] >= min_cuts;
+    };
+    add(sc);
+  };
+  add_flush_cut("flush_cut_replay_x16", false, true, 8, 4);
+  add_flush_cut("flush_cut_replay_x8", true, true, 16, 8);
+  add_flush_cut("flush_cut_new_x8", true, false, 16, 4);
+  add_flush_cut("flush_cut_new_x16", false, false, 8, 0);
+
+  // Flush side 1 alone while side 0 streams to it, as after a reset of side 1 with the link left up, and feed it
+  // halves framed at either parity or damaged. Nothing it receives under the flush may be judged or counted. A
+  // link reset of both dies then recovers.
+  auto add_rx_flush = [&](const char* name, bool x8, bool misframe, double damage) {
+    Scenario sc;
+    sc.name = name;
+    sc.x8 = x8;
+    sc.traffic = 3000;
+    auto counts = std::make_shared<std::vector<long>>();
+    auto snapshot = [](Bench& b) {
+      std::vector<long> v;
+      for (int e = 0; e < kEvents; e++) v.push_back(b.evt_count[1][e]);
+      v.push_back(b.bad_streams[1]);
+      v.push_back(b.naks_on_wire[1]);
+      v.push_back(b.accepted[1]);
+      return v;
+    };
+    auto quiet = std::make_shared<bool>(false);
+    sc.hook = [=](Bench& b) {
+      if (b.cycle == 1000) {
+        b.flush[1] = true;
+        b.rx_misframe[1] = misframe;
+        b.rx_damage[1] = damage;
+      }
+      // Take the counts once the last half judged before the flush has had its events
+      if (b.cycle == 1002) *counts = snapshot(b);
+      if (b.cycle == 1500) {
+        b.rx_misframe[1] = false;
+        b.rx_damage[1] = 0.0;
+        b.link_reset(300);
+      }
+      if (b.cycle == 1600) *quiet = snapshot(b) == *counts;
+    };
+    sc.verdict = [=](Bench& b) {
+      std::printf("  halves received under the flush %ld, reserved streams %ld, damaged %ld, quiet %d\n",
+                  b.rx_in_flush[1], b.rx_reserved_in_flush[1], b.rx_bad_in_flush[1], *quiet);
+      bool fed = b.rx_in_flush[1] > (x8 ? 100 : 300);
+      if (misframe) fed = fed && b.rx_reserved_in_flush[1] > 0;
+      if (damage > 0) fed = fed && b.rx_bad_in_flush[1] > 0;
+      return *quiet && fed;
+    };
+    add(sc);
+  };
+  add_rx_flush("rx_flush_x16_framed", false, false, 0.05);
+  add_rx_flush("rx_flush_x16_misframed", false, true, 0.0);
+  add_rx_flush("rx_flush_x8_misframed", true, true, 0.5);
+  add_rx_flush("rx_flush_x8_framed", true, false, 0.5);
   return list;
 }
 
