@@ -198,7 +198,8 @@ module qd_rply_rx
   assign rx_tx_nak = owed_q;
   assign rx_tx_next_seq = expected_q;
 
-  // Pass the peer's ack and nak from every good half 0
+  // Pass the peer's ack and nak from every good half 0. Judge and count nothing received under a flush,
+  // because after a reset with the link up the halves have no known boundary until the retrain.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       peer_valid_q <= 1'b0;
@@ -207,7 +208,7 @@ module qd_rply_rx
       bad_stream_q <= 1'b0;
     end else begin
       peer_valid_q <= h0_good && !lsm_rp_flush;
-      bad_stream_q <= h0_good && rx_stream[1];
+      bad_stream_q <= h0_good && rx_stream[1] && !lsm_rp_flush;
       if (h0_good) begin
         peer_ack_q <= rx_ack;
         peer_nak_q <= rx_nak;
@@ -220,7 +221,7 @@ module qd_rply_rx
   assign rx_tx_peer_nak_r4 = peer_nak_q;
 
   assign rx_bad_stream = bad_stream_q;
-  assign rx_crc_err_h0 = half0_done && !cc_rx_good_r3;
-  assign rx_crc_err_h1 = half1_done && !cc_rx_good_r3;
+  assign rx_crc_err_h0 = half0_done && !cc_rx_good_r3 && !lsm_rp_flush;
+  assign rx_crc_err_h1 = half1_done && !cc_rx_good_r3 && !lsm_rp_flush;
 
 endmodule
