@@ -56,6 +56,7 @@ module qd_lsm_chk
   int unsigned               failures = 0;
 
   logic                      push;
+  logic                      drained_of_drain;
   logic                      push_round;
   qd_sb_crd_t                push_crd;
   logic                      round_new;
@@ -72,10 +73,13 @@ module qd_lsm_chk
 
   assign push = st_sb_tx_valid && sb_st_tx_ready;
   assign push_crd = qd_sb_crd_t'(st_sb_tx_msg.payload);
-  // A DRAINED in the low-power drain reports the drain and is not part of a round
+  // A DRAINED that reports a drain is not part of a round. The low-power unit queues it a cycle or more before
+  // the push and drops it in the first cycle outside the drain, so it is classified by the state of the cycle
+  // before the push. One queued in the cycle in which the drain is abandoned is pushed in the active state.
+  assign drained_of_drain = state_last_q == LS_LP_DRAIN && state_q inside {LS_LP_DRAIN, LS_ACTIVE};
   assign push_round = push &&
       st_sb_tx_msg.mtype inside {SB_SEQ_SYNC, SB_DRAINED, SB_CRD_INIT, SB_CRD_DONE} &&
-      !(st_sb_tx_msg.mtype == SB_DRAINED && state_q == LS_LP_DRAIN);
+      !(st_sb_tx_msg.mtype == SB_DRAINED && drained_of_drain);
 
   // A round begins in the first cycle of a new epoch or of resynchronization
   assign round_new = state_q == LS_LRESET || epoch_q != epoch_last_q ||
@@ -356,6 +360,9 @@ module qd_lsm_chk
   c_resync_retrain :
   cover property (@(posedge clk) disable iff (!rst_n)
     state_q == LS_RESYNC ##1 state_q == LS_RETRAIN);
+  c_drained_after_drain :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    push && st_sb_tx_msg.mtype == SB_DRAINED && state_q == LS_ACTIVE && state_last_q == LS_LP_DRAIN);
 
 endmodule
 

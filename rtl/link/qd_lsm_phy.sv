@@ -36,8 +36,10 @@ module qd_lsm_phy
   localparam int unsigned BEAT_W = HALF_W / 2;
 
   logic              link_rise_now;
-  logic              armed_q;
+  logic              link_framed;
+  logic              down_seen_q;
   logic              up_q;
+  logic              framed_q;
   logic              rise_q;
   logic              fall_q;
   logic              x8_q;
@@ -66,19 +68,27 @@ module qd_lsm_phy
   // Track the link and sample the width as it comes up
   assign link_rise_now = phy_link_up && !up_q;
 
-  // A link already up when reset ends is not reported as a rise, because its flit boundary is unknown
+  // A link already up when reset ends has no known flit boundary in either direction. Send, receive and
+  // report a rise only once it has fallen and come up again, because the peer may still be waiting for the
+  // half 1 of a flit that the reset cut.
+  assign link_framed   = phy_link_up && down_seen_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      armed_q <= 1'b0;
-      up_q    <= 1'b0;
-      rise_q  <= 1'b0;
-      fall_q  <= 1'b0;
-      x8_q    <= 1'b0;
+      down_seen_q <= 1'b0;
+      up_q        <= 1'b0;
+      framed_q    <= 1'b0;
+      rise_q      <= 1'b0;
+      fall_q      <= 1'b0;
+      x8_q        <= 1'b0;
     end else begin
-      armed_q <= 1'b1;
-      up_q    <= phy_link_up;
-      rise_q  <= link_rise_now && armed_q;
-      fall_q <= !phy_link_up && up_q;
+      if (!phy_link_up) begin
+        down_seen_q <= 1'b1;
+      end
+      up_q     <= phy_link_up;
+      framed_q <= link_framed;
+      rise_q   <= link_rise_now && down_seen_q;
+      fall_q   <= !phy_link_up && up_q;
       if (link_rise_now) begin
         x8_q <= phy_width_x8;
       end
@@ -105,13 +115,13 @@ module qd_lsm_phy
   // Stop at the next flit boundary while low power holds st_fr_tx_stop
   assign tx_start     = !cc_lsm_half1_s5 && !tx_beat_q;
   assign tx_stop      = st_fr_tx_stop && tx_start;
-  assign phy_tx_valid = up_q && cc_lsm_valid_s5 && !tx_stop && (tx_on_q || tx_start);
+  assign phy_tx_valid = framed_q && cc_lsm_valid_s5 && !tx_stop && (tx_on_q || tx_start);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_on_q <= 1'b0;
     end else begin
-      tx_on_q <= up_q && !tx_stop && (tx_on_q || (cc_lsm_valid_s5 && tx_start));
+      tx_on_q <= framed_q && !tx_stop && (tx_on_q || (cc_lsm_valid_s5 && tx_start));
     end
   end
 
@@ -129,7 +139,7 @@ module qd_lsm_phy
 
   // Count received halves and beats from link-up
   assign rx_x8        = up_q ? x8_q : phy_width_x8;
-  assign rx_take      = phy_link_up && phy_rx_valid;
+  assign rx_take      = link_framed && phy_rx_valid;
   assign rx_low_en    = rx_take && !(rx_x8 && rx_beat_q);
   assign rx_high_en   = rx_take && !(rx_x8 && !rx_beat_q);
   assign rx_half_done = rx_high_en;
@@ -140,7 +150,7 @@ module qd_lsm_phy
       rx_half_q  <= 1'b0;
       rx_valid_q <= 1'b0;
       rx_half1_q <= 1'b0;
-    end else if (!phy_link_up) begin
+    end else if (!link_framed) begin
       rx_beat_q  <= 1'b0;
       rx_half_q  <= 1'b0;
       rx_valid_q <= 1'b0;

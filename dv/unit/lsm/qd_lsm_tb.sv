@@ -886,6 +886,124 @@ module qd_lsm_tb;
     phase_end(ok);
   endtask
 
+  // Watch die A after a release with its link up. It must send and receive nothing until its link falls and
+  // rises, and its first half after the rise must be half 0, on the first beat at x8.
+  bit          cut_watch = 1'b0;
+  bit          cut_down = 1'b0;
+  bit          cut_rose = 1'b0;
+  bit          cut_started = 1'b0;
+  int unsigned cut_early_tx = 0;
+  int unsigned cut_early_rx = 0;
+
+  always @(posedge clk) begin
+    #0.3;
+    if (cut_watch && rst_n[DIE_A]) begin
+      if (!phy_link_up[DIE_A]) begin
+        cut_down = 1'b1;
+      end else if (cut_down) begin
+        cut_rose = 1'b1;
+      end
+      if (!cut_rose) begin
+        if (phy_tx_valid[DIE_A]) begin
+          if (cut_early_tx == 0) begin
+            fail("die A sends before its link has risen since reset");
+          end
+          cut_early_tx++;
+        end
+        if (u_die_a.lsm_rx_valid_r1) begin
+          if (cut_early_rx == 0) begin
+            fail("die A receives before its link has risen since reset");
+          end
+          cut_early_rx++;
+        end
+      end else if (phy_tx_valid[DIE_A]) begin
+        if (u_die_a.cc_lsm_half1_s5 || (u_phy.x8 && lsm_tx_adv[DIE_A])) begin
+          fail("die A's first transfer after the rise is not the first beat of a half 0");
+        end
+        cut_started = 1'b1;
+        cut_watch   = 1'b0;
+      end
+    end
+  end
+
+  // Reset die A between the two halves of a flit while its link stays up, with both receive checks on
+  task automatic reset_mid_flit(string name, bit x8);
+    bit          ok = 1'b1;
+    int unsigned peer_resets;
+    int unsigned requested;
+    int unsigned hold;
+    int unsigned halves;
+    int unsigned waited = 0;
+    phase_start(name);
+    allow_lreset = 1'b1;
+    if (sts[DIE_A].width_x8 != x8) begin
+      u_phy.next_x8       = x8;
+      u_phy.force_retrain = 1'b1;
+      tick(5);
+      wait_active(4000, ok);
+      tick(500);
+    end
+    expect_true(sts[DIE_A].width_x8 == x8 && rx_check_en[DIE_A] && rx_check_en[DIE_B],
+                "link must run at the width under test with receive checks on", ok);
+    peer_resets = peer_rst_count[DIE_B];
+    requested = u_phy.requested;
+
+    // Slow the sideband, so that die B is still active when die A's first halves after its release arrive
+    u_sb_ab.latency = 100;
+    u_sb_ba.latency = 100;
+
+    // Find the last beat of a half 0 on die A's transmit pins
+    while (!(phy_tx_valid[DIE_A] && !u_die_a.cc_lsm_half1_s5 && lsm_tx_adv[DIE_A]) && waited < 200)
+    begin
+      tick(1);
+      waited++;
+    end
+    expect_true(waited < 200, "die A must send a half 0", ok);
+
+    // Reset die A in the next cycle, so its half 1 is never sent
+    @(posedge clk);
+    #0.3;
+    rst_n[DIE_A] = 1'b0;
+    cut_watch    = 1'b1;
+    cut_down     = 1'b0;
+    cut_rose     = 1'b0;
+    cut_started  = 1'b0;
+    cut_early_tx = 0;
+    cut_early_rx = 0;
+    hold         = $urandom_range(12, 3);
+    tick(hold);
+    expect_true(u_phy.up && phy_link_up[DIE_A], "link must stay up through the reset", ok);
+    rst_n[DIE_A] = 1'b1;
+    $display("[%0d] die A released after %0d cycles", cycle, hold);
+
+    wait_active(20000, ok);
+    expect_true(cut_started, "die A must start sending after its link rises", ok);
+    expect_true(
+        cut_early_tx == 0 && cut_early_rx == 0, $sformatf(
+        "die A sent %0d and received %0d transfers before its link rose", cut_early_tx, cut_early_rx
+        ), ok);
+    expect_true(peer_rst_count[DIE_B] == peer_resets + 1, "die B must see one peer reset", ok);
+    expect_true(u_phy.requested > requested, "a retrain must restore the flit boundary", ok);
+    expect_true(sts[DIE_A].width_x8 == x8, "link must come back at the same width", ok);
+    cut_watch       = 1'b0;
+    allow_lreset    = 1'b0;
+    u_sb_ab.latency = 8;
+    u_sb_ba.latency = 8;
+    halves          = u_die_b.rx_halves;
+    tick(2000);
+    expect_true(u_die_b.rx_halves > halves + 500, "halves from die A must flow again", ok);
+
+    // Return to x16 for the scenarios that follow
+    if (x8) begin
+      u_phy.next_x8       = 1'b0;
+      u_phy.force_retrain = 1'b1;
+      tick(5);
+      wait_active(4000, ok);
+      tick(1500);
+    end
+    phase_end(ok);
+  endtask
+
   // Capacity of every pool at the die that receives it
   task automatic set_roles(bit role_a, bit role_b);
     role[DIE_A] = role_a;
@@ -1197,6 +1315,10 @@ module qd_lsm_tb;
     allow_lreset = 1'b0;
     tick(2000);
     phase_end(ok);
+
+    // Reset of die A between the halves of a flit, at both widths
+    reset_mid_flit("reset_mid_flit_x16", 1'b0);
+    reset_mid_flit("reset_mid_flit_x8", 1'b1);
 
     // Power-on with the link already up and resets released far apart
     phase_start("power_on_far_apart");
