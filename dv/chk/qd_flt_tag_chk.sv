@@ -1,4 +1,4 @@
-// Checker for the tag registers and fault ring of qd_flt
+// Checker for the APB port, tag registers and fault ring of qd_flt
 
 module qd_flt_tag_chk
   import qd_pkg::*;
@@ -9,6 +9,12 @@ module qd_flt_tag_chk
 ) (
     input logic                        clk,
     input logic                        rst_n,
+    input logic                        apb_psel,
+    input logic                        apb_penable,
+    input logic                        apb_pwrite,
+    input logic                        apb_pready,
+    input logic                        apb_wr,
+    input logic                        apb_rd,
     input logic                        reg_wr,
     input logic [APB_ADDR_W-1:0]       reg_addr,
     input logic                        flt_tc_rop_valid,
@@ -29,6 +35,38 @@ module qd_flt_tag_chk
   localparam logic [APB_ADDR_W-1:0] REG_CNT_TAG_BASE = 12'h140;
 
   logic [COUNT_W-1:0] expect_count;
+  logic               apb_done;
+
+  // Start with no edge seen, because simulation applies the asynchronous reset only at an edge
+  logic               reset_held_q = 1'b0;
+  logic               out_of_reset_q = 1'b0;
+
+  // Note a reset held over an edge, and an edge already taken out of reset
+  always_ff @(posedge clk) begin
+    reset_held_q   <= !rst_n;
+    out_of_reset_q <= rst_n;
+  end
+
+  assign apb_done = apb_psel && apb_penable && apb_pready;
+
+  // The port is closed in reset and at the first edge out of it, and has no wait states after that
+  apb_reset_quiet_a :
+  assert property (@(posedge clk) !rst_n && reset_held_q |-> !apb_pready);
+
+  apb_first_edge_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !out_of_reset_q |-> !apb_pready);
+
+  apb_no_wait_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset_q && apb_psel && apb_penable |-> apb_pready);
+
+  // Only a completed access reaches the registers, so no write, clear or pop comes from one that waits
+  apb_write_done_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_wr == (apb_done && apb_pwrite) && reg_wr == apb_wr);
+
+  apb_read_done_a :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_rd == (apb_done && !apb_pwrite));
 
   // The ring holds at most 64 records and counts every write and pop
   assign expect_count = ring_count + COUNT_W'(ring_accept[0]) + COUNT_W'(ring_accept[1]) +
@@ -88,20 +126,26 @@ module qd_flt_tag_chk
 
 endmodule
 
-bind qd_flt_tag qd_flt_tag_chk u_qd_flt_tag_chk (
+bind qd_flt qd_flt_tag_chk u_qd_flt_tag_chk (
     .clk               (clk),
     .rst_n             (rst_n),
-    .reg_wr            (reg_wr),
-    .reg_addr          (reg_addr),
-    .flt_tc_rop_valid  (flt_tc_rop_valid),
-    .tc_flt_rop_busy   (tc_flt_rop_busy),
-    .tx_flt_fault_valid(tx_flt_fault_valid),
-    .ring_count        (ring_count),
-    .ring_head_valid   (head_valid),
-    .ring_valid        (ring_valid),
-    .ring_accept       (u_ring.accept),
-    .ring_pop          (pop),
-    .ring_dropped      (dropped),
-    .cnt               (cnt_q),
-    .overflow          (overflow_q)
+    .apb_psel          (apb_psel),
+    .apb_penable       (apb_penable),
+    .apb_pwrite        (apb_pwrite),
+    .apb_pready        (apb_pready),
+    .apb_wr            (apb_wr),
+    .apb_rd            (apb_rd),
+    .reg_wr            (u_tag.reg_wr),
+    .reg_addr          (u_tag.reg_addr),
+    .flt_tc_rop_valid  (u_tag.flt_tc_rop_valid),
+    .tc_flt_rop_busy   (u_tag.tc_flt_rop_busy),
+    .tx_flt_fault_valid(u_tag.tx_flt_fault_valid),
+    .ring_count        (u_tag.ring_count),
+    .ring_head_valid   (u_tag.head_valid),
+    .ring_valid        (u_tag.ring_valid),
+    .ring_accept       (u_tag.u_ring.accept),
+    .ring_pop          (u_tag.pop),
+    .ring_dropped      (u_tag.dropped),
+    .cnt               (u_tag.cnt_q),
+    .overflow          (u_tag.overflow_q)
 );

@@ -83,6 +83,7 @@ module qd_flt
   localparam int unsigned IRQ_TAG_BITS = 6;
   localparam int unsigned IRQ_LP = 5;
 
+  logic                              apb_open_q;
   logic                              apb_access;
   logic                              apb_wr;
   logic                              apb_rd;
@@ -111,8 +112,17 @@ module qd_flt
   logic [31:0]                       tag_rdata;
   logic [IRQ_TAG_BITS-1:0]           tag_irq_set;
 
-  // Decode the access phase
-  assign apb_access = apb_psel && apb_penable;
+  // Open the port at the first edge out of reset, like the registered readies of the other ports
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_open_q <= 1'b0;
+    end else if (!apb_open_q) begin
+      apb_open_q <= 1'b1;
+    end
+  end
+
+  // Decode the access phase that completes in this cycle
+  assign apb_access = apb_psel && apb_penable && apb_open_q;
   assign apb_wr     = apb_access && apb_pwrite;
   assign apb_rd     = apb_access && !apb_pwrite;
 
@@ -166,8 +176,8 @@ module qd_flt
     endcase
   end
 
-  // Respond in the access phase without wait states
-  assign apb_pready  = apb_psel;
+  // Respond in the access phase without wait states once open, and hold pready low in reset
+  assign apb_pready  = apb_psel && apb_open_q;
   assign apb_pslverr = apb_access && !addr_hit;
   assign apb_prdata  = apb_rd ? rdata : '0;
 
