@@ -15,7 +15,7 @@ module qd_rply_window_chk
     input logic [SEQ_W-1:0] send_q,
     input logic             take_new,
     input logic             ack_progress,
-    input logic             restart,
+    input logic             timer_expire,
     input logic             peer_valid_r4,
     input logic [SEQ_W-1:0] peer_ack_r4
 );
@@ -56,9 +56,9 @@ module qd_rply_window_chk
         watch_q <= 1'b0;
       end
 
-      // Start the count again when software changes the timeout
-      if (lsm_rp_flush || used == '0 || ack_progress || restart || lsm_rp_sync_valid ||
-          cfg_rp_timeout != timeout_q) begin
+      // Count the cycles without ack progress as the replay timer does. A NAK and a write of the timeout leave
+      // the count running.
+      if (lsm_rp_flush || used == '0 || ack_progress || timer_expire || lsm_rp_sync_valid) begin
         wait_cycles <= 0;
       end else begin
         wait_cycles <= wait_cycles + 1;
@@ -86,9 +86,20 @@ module qd_rply_window_chk
   a_rply_release :
   assert property (@(posedge clk) disable iff (!rst_n) watch_q |-> watch_offset < used);
 
-  // A window that waits for an ack replays within the timeout
+  // A window that waits for an ack replays within the timeout. A write below the count expires the timer in the
+  // cycle of the write, so that cycle alone is exempt.
   a_rply_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_cycles < int'(cfg_rp_timeout) || wait_cycles == 0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wait_cycles < int'(cfg_rp_timeout) || wait_cycles == 0 || cfg_rp_timeout != timeout_q);
+
+  // The timer expires only once the count has reached the timeout
+  a_rply_expiry_due :
+  assert property (@(posedge clk) disable iff (!rst_n) timer_expire |-> wait_cycles + 1 >= int'(cfg_rp_timeout));
+
+  // Coverage
+  c_timeout_below_count :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cfg_rp_timeout != timeout_q && wait_cycles != 0 && wait_cycles >= int'(cfg_rp_timeout));
 
 endmodule
 
@@ -105,7 +116,7 @@ bind qd_rply qd_rply_window_chk u_qd_rply_window_chk (
     .send_q           (send_q),
     .take_new         (take_new),
     .ack_progress     (ack_progress),
-    .restart          (restart),
+    .timer_expire     (timer_expire),
     .peer_valid_r4    (peer_valid_r4),
     .peer_ack_r4      (peer_ack_r4)
 );
