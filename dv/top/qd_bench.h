@@ -133,6 +133,9 @@ class Bench {
   uint64_t lost_messages = 0;
   std::vector<BenchUnit*> units;
 
+  // Test hook that may change the port inputs last, after every agent, before the dies settle
+  std::function<void(DieIo io[2], uint64_t now)> before_settle;
+
   // Per-channel counts of transfers at the ports
   uint64_t taken_rdat_lanes = 0;
   uint64_t completed = 0;
@@ -262,6 +265,7 @@ class Bench {
         apb[d].drive(io[d]);
       }
     }
+    if (before_settle) before_settle(io, now);
     dut.settle(io);
     for (int d = 0; d < 2; ++d) {
       if (rst[d] && now > 0) quiet_in_reset(d);

@@ -5,11 +5,13 @@
 #include "Vqd_top.h"
 #include "Vqd_top__Dpi.h"
 #include "qd_axi_ports.h"
+#include "qd_tests_chk.h"
 #include "qd_tests_axi.h"
 #include "qd_tests_axi_link.h"
 #include "qd_tests_credit.h"
 #include "qd_tests_lp.h"
 #include "qd_tests_phy.h"
+#include "qd_tests_reset_cut.h"
 #include "qd_tests_rx_window.h"
 #include "qd_tests_tag.h"
 #include "qd_tests_tag_miss.h"
@@ -458,6 +460,10 @@ int main(int argc, char** argv) {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_rx_commit_window(b, o, x8); });
   } else if (a.test == "errors_long") {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_errors_long(b, o); });
+  } else if (a.test == "lp_nak_at_quiet") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_lp_nak_at_quiet(b, o); });
+  } else if (a.test == "replay_timeout_lowered") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_replay_timeout_lowered(b, o); });
   } else if (axi_test_known(a.test)) {
     AxiOutcome outcome;
     errors = run_bench(a, argc, argv, [&](Bench& b) { outcome = run_axi_test(b, o, a.test); });
@@ -468,6 +474,8 @@ int main(int argc, char** argv) {
     errors = run_bench(a, argc, argv, [&](Bench& b) { outcome = run_axi_link_test(b, o, a.test); });
     errors += outcome.missed;
     note = outcome.note;
+  } else if (reset_cut_test_known(a.test)) {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { run_reset_cut_test(b, o, a.test); });
   } else if (is_tag_test(a.test)) {
     TagResult r;
     errors = run_bench(a, argc, argv, [&](Bench& b) { r = tag_test(a.test, b, o); });
