@@ -8,9 +8,12 @@ module qd_xcheck_tb;
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned RUN_CYCLES = 2000;
   localparam int unsigned DIES = 2;
+  localparam int unsigned LINK_CYCLES = 16;
 
   logic clk;
   logic rst_n;
+  logic link_up;
+  int unsigned link_wait;
 
   // Outputs of each die
   logic [HALF_W-1:0] phy_tx_data[DIES];
@@ -66,7 +69,7 @@ module qd_xcheck_tb;
       .phy_tx_valid   (phy_tx_valid[die]),
       .phy_rx_data    (phy_tx_data[DIES-1-die]),
       .phy_rx_valid   (phy_tx_valid[DIES-1-die]),
-      .phy_link_up    (rst_n),
+      .phy_link_up    (link_up),
       .phy_width_x8   (1'b0),
       .phy_retrain_req(phy_retrain_req[die]),
       .phy_retrain_ack(phy_retrain_ack[die]),
@@ -202,9 +205,26 @@ module qd_xcheck_tb;
       .irq            (irq[die])
     );
 
-    // Answer a retrain request a cycle later
-    always_ff @(posedge clk) begin
-      phy_retrain_ack[die] <= rst_n && phy_retrain_req[die];
+  end
+
+  // Bring the link up a while after reset, and take it down for a while on every retrain request. A link that
+  // is already up at the release would be held idle until it falls, so the dies would send no half.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_up         <= 1'b0;
+      link_wait       <= LINK_CYCLES;
+      phy_retrain_ack <= '0;
+    end else begin
+      phy_retrain_ack <= '0;
+      if (link_up && (phy_retrain_req != '0)) begin
+        link_up         <= 1'b0;
+        link_wait       <= LINK_CYCLES;
+        phy_retrain_ack <= phy_retrain_req;
+      end else if (link_wait != 0) begin
+        link_wait <= link_wait - 1;
+      end else begin
+        link_up <= 1'b1;
+      end
     end
   end
 
