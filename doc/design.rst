@@ -51,6 +51,9 @@ SECDED encoder and decoder and the reset synchronizer. The RAM wrappers use flop
 ``fakeram7`` (one-port) or ``fakeregfile`` (1R1W) macros above that. ``rtl/models`` holds the project's own simulation
 models of those macros.
 
+A read of ``qd_ram_1p`` (``en`` high, ``we`` low) shows the word at ``rdata`` from the next cycle and holds it until
+the next read. A write (``en`` and ``we`` high) and an idle cycle leave ``rdata`` unchanged. ``addr`` must be below
+``DEPTH``.
 
 The 1R1W wrapper with copied pins (``qd_ram_1r1w_copy``) drives every macro address, enable and write-data pin
 of an array of more than four macros from copy registers that no logic reads, so that no register fans out to a
@@ -500,6 +503,12 @@ taken only from flits whose half 0 is good. The replay timer counts clock cycles
 unacknowledged. Four replays without ack progress ask the link state machine for a retrain. A SEQ_SYNC frees the flits
 before the peer's next expected number and replays the rest.
 
+A link reset (``lsm_rp_flush``) stops the transmitter at a flit boundary. A flit whose half 0 has gone to the CRC
+stage, new or replayed, is completed with its own half 1, and the flits after it are idle. The receive side judges
+nothing while the flush is high. It accepts no flit, counts no CRC error, reports no reserved stream code, takes no ack
+or NAK and owes no NAK. A die reset with its link up therefore ignores the halves it receives until its retrain gives
+them a flit boundary.
+
 Coherent ports
 --------------
 
@@ -651,6 +660,13 @@ The link states, the resynchronization round, retrain and link reset are describ
 the replay, ack and resynchronization rules in ``doc/link.rst``. Both were checked against the Murphi model in
 ``dv/model``, which ``make model`` runs.
 
+``qd_lsm_phy`` sends and receives halves only while the link is up on a known flit boundary, that is, after a rise
+of ``phy_link_up`` since reset. A link that is already up when ``rst_n`` is released has no known boundary, and the
+peer may still be waiting for the half 1 of a flit that the reset cut. The die therefore sends and receives nothing
+until its link has fallen and risen again, which the retrain it asks for after parameter exchange brings. Until then
+only the x8 cadence of ``lsm_tx_adv``, the status in ``LINK_STATUS`` and that retrain request follow
+``phy_link_up``.
+
 ``qd_lsm`` forms the quiet flag of low power and the flag of a request waiting at a closed port from the ports
 below, and it joins the overflow flags of the port units with its own credit overflow. Every flag from another
 unit leaves a flop there, except the tag checker's request valid flags, which are a gate after its slot flops.
@@ -768,6 +784,17 @@ Reset of one die
 initialization and performs a link reset: it completes its own outstanding requests with ``ST_ERR``, answers its open
 snoops with ``ST_UNKNOWN``, discards its transmit queues, replay buffer and reassembly state, and initializes again.
 Requests it has already received still go to its memory controller, and their completions are discarded.
+
+Register block
+--------------
+
+``qd_flt`` decodes APB4 in the access phase and answers without wait states. A flag set at the first edge out of
+reset opens the port. ``apb_pready`` is ``apb_psel`` gated by that flag, one gate from the pin, so it is low in
+reset and at that first edge. The access decode takes the same flag, so a register write, a write-one-to-clear, a
+counter clear or a ``FAULT_POP`` happens only in the cycle in which the access completes. With the reset
+synchronizer and the strap cycle of ``qd_top``, the first access completes at the fifth rising edge after
+``rst_n`` rises. ``qd_flt_tag`` holds the tag registers, their counters and the fault ring (``qd_flt_ring``) and
+takes its writes from the same decode.
 
 Limits
 ------

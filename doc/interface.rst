@@ -16,7 +16,10 @@ There is one clock, ``clk``, at 480 MHz. ``rst_n`` is an active-low asynchronous
 synchronizer. The strap is captured in the first cycle after the release and must be stable from then on. The units
 leave reset one cycle after the strap is captured, and the port readies are registered, so the first rising edge at
 which a port can take a transfer is the fifth after ``rst_n`` rises (two synchronizer stages, one strap cycle, the
-units' first cycle out of reset and the first registered ready).
+units' first cycle out of reset and the first registered ready). ``tl_rdata_ready`` and ``tl_wrsp_ready`` are high
+from the fourth edge after ``rst_n`` rises, and ``mc_rdat_ready`` from the sixth. No transfer can arrive at these
+ports before the adapter has issued a request. The request ports take transfers also while the link is down, and
+what they take waits in the transmit queues until the link is active.
 
 No port accepts a transfer while the adapter is in reset. Every ready and valid output is low during reset.
 
@@ -196,11 +199,11 @@ The same channels, turned around: ``mc_req`` (out), ``mc_snp`` (in), ``mc_cmp`` 
 controller), ``mc_srsp`` (out, snoop responses), ``mc_rdat`` (in, read data), ``mc_sdat`` (out, snoop data), with the
 same handshakes and payload types.
 
-At the home, ``mc_rdat_ready`` is high whenever the adapter is out of reset. The adapter reserves a line of its
-256-line read-data buffer before it issues a read at ``mc_req`` and frees it when the read data leaves for the link,
-so read data never waits at ``mc_rdat``, even while its tag result is outstanding. At the full read rate of 1.43
-reads a cycle the buffer covers up to 170 cycles from the cycle ``mc_req`` takes a read to the cycle its data arrives.
-A memory controller that answers more slowly sees reads issued more slowly, never a stalled ``mc_rdat``.
+At the home, ``mc_rdat_ready`` is high from the sixth edge after ``rst_n`` rises until the next reset. The adapter
+reserves a line of its 256-line read-data buffer before it issues a read at ``mc_req`` and frees it when the read data
+leaves for the link, so read data never waits at ``mc_rdat``, even while its tag result is outstanding. At the full read
+rate of 1.43 reads a cycle the buffer covers up to 170 cycles from the cycle ``mc_req`` takes a read to the cycle its
+data arrives. A memory controller that answers more slowly sees reads issued more slowly, never a stalled ``mc_rdat``.
 
 Tag-line port, AXI4, stream and APB4
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -315,8 +318,9 @@ every snoop exactly once: with an SRSP (``RSP_SNP_I`` or ``RSP_SNP_S``) when it 
 (``DAT_SNP_I`` or ``DAT_SNP_S``) when it returns the line. The snoop's identifier goes in the answer's ``id`` field,
 bits 5:0.
 
-A response (``qd_crsp_t``) has opcode, identifier and status. Data (``qd_cdat_t``) has opcode, identifier, status,
-the line's 16-bit allocation tag and the line.
+A response (``qd_crsp_t``) has a 4-bit opcode (``RSP_CMP`` 0, ``RSP_SNP_I`` 1, ``RSP_SNP_S`` 2), an identifier and a
+status. Data (``qd_cdat_t``) has a 4-bit opcode (``DAT_RD_S`` 0, ``DAT_RD_U`` 1, ``DAT_RD_I`` 2, ``DAT_SNP_I`` 3,
+``DAT_SNP_S`` 4), an identifier, a status, the line's 16-bit allocation tag and the line.
 
 .. list-table:: Status codes (``qd_status_e``)
    :header-rows: 1
@@ -349,7 +353,7 @@ Memory is tagged in 16-byte granules, one 4-bit allocation tag each, so a line h
 allocation tag (granule g in bits 4g+3:4g). The host carries ``ptag``, ``tagop``, ``gmask`` and ``atag`` of every
 request to the home unchanged, and the home adapter performs the tag op itself. The memory controller keeps data
 only: at ``mc_req`` the fields ``ptag``, ``tagop``, ``gmask`` and ``atag`` are zero, and the ``atag`` of ``mc_rdat``
-is ignored.
+is ignored. The ``atag`` of ``rq_sdat`` reaches ``mc_sdat`` unchanged.
 
 Tag checking is on when ``TAG_CTRL.enable`` is set. A request performs its tag op only when tag checking is on and
 its line lies in the protected range, ``TAG_PROT_BASE`` <= address < ``TAG_PROT_LIMIT``. Every other request behaves
@@ -558,11 +562,11 @@ response. Every address is 64-byte aligned and lies in the carve-out.
      - 1, 1
      - Write response, in write request order
 
-The host holds the port idle. At the home, ``tl_rdata_ready`` and ``tl_wrsp_ready`` are high whenever the adapter is
-out of reset. Read data must arrive at least one cycle after the cycle in which its request is accepted, because the
-adapter records the destination of each read one cycle after it chooses the request. The tag-line port never waits
-on an ``mc_*`` handshake, and ``mc_rdat`` never waits on the tag-line port, so one memory controller may serve both
-ports in any order.
+The host holds the port idle. At the home, ``tl_rdata_ready`` and ``tl_wrsp_ready`` are high from the fourth edge after
+``rst_n`` rises until the next reset. Read data must arrive at least one cycle after the cycle in which its request is
+accepted, because the adapter records the destination of each read one cycle after it chooses the request. The tag-line
+port never waits on an ``mc_*`` handshake, and ``mc_rdat`` never waits on the tag-line port, so one memory controller
+may serve both ports in any order.
 
 Reset of the tag path
 ~~~~~~~~~~~~~~~~~~~~~
@@ -593,8 +597,13 @@ taken, and a memory controller must not reuse a snoop identifier before the answ
 Errors and link reset
 ~~~~~~~~~~~~~~~~~~~~~
 
-A fatal link error or a peer reset causes a link reset of both adapters (see the design specification for the
-causes). Neither die needs a reset. Each adapter does the following:
+A fatal link error or a peer reset causes a link reset of both adapters (see the Link states specification, section
+Link reset, for the causes). Neither die needs a reset. The link reset starts two cycles after the access phase of
+the ``LINK_CTRL`` write, or after the cycle in which ``sb_rx_valid`` brings the ERROR or the PARAM that causes it.
+For the other causes, a fault found in a received flit among them, the cycle is free. From then on the adapter
+completes a flit whose half 0 it has sent with that flit's own half 1 and sends only idle flits, and it counts no CRC
+error and reports no encoding error in the halves it receives, until its next round of resynchronization starts.
+Each adapter does the following:
 
 - Host: every request taken at ``rq_req`` whose completion has not yet been delivered is completed exactly once,
   reads by an RDAT with ``ST_ERR``, zero data and zero ``atag``, other requests by a CMP ``RSP_CMP`` with ``ST_ERR``.
@@ -615,7 +624,10 @@ the remaining open snoops with ``ST_UNKNOWN``, with bits 7:6 of the identifier z
 identifier bits 5:0; bits 7:6 of an answer's identifier pass through unchanged.
 
 Afterwards the link initializes again and new traffic flows. Completions and answers after the link reset belong to
-requests and snoops taken after it.
+requests and snoops taken after it. A transfer taken at a request port after the cycle in which the link reset starts
+is kept and sent once the link is active again. The W beats of a burst taken before the link reset and the rest of a
+stream packet that the link reset cut are the exceptions, as given under Link reset and reset of one die and under
+Stream.
 
 AXI4 bridge
 -----------
@@ -817,7 +829,7 @@ Ordering
        burst's last read-data message, or of the SLVERR beats that end it
      - 64 (AR waits while 64 are open)
    * - Open write bursts at ``s_axi``, from the AW handshake until the B is queued
-     - 64 (AW waits while 64 are open)
+     - 64 (AW waits while 64 are open). AW can also wait while earlier bursts wait for their W beats
    * - Read transactions outstanding at ``m_axi``
      - 256
    * - Write transactions outstanding at ``m_axi``
@@ -921,7 +933,8 @@ A flit is 256 bytes in two halves of 128 bytes. Byte i of a half is bits 8i+7:8i
      - Slots 0 to 6, slot s at bits 64+128s+127:64+128s
    * - 120 to 123
      - 0
-     - Tag slot part A: 4-bit allocation tag of slot s (0 to 6) at bits 4s+3:4s of the part, bits 31:28 zero
+     - Tag slot part A: 4-bit allocation tag of slot s (0 to 6) at bits 4s+3:4s of the part, bits 31:28 zero. The
+       nibble of a slot that is not a data slot is zero, and receivers ignore it
    * - 124 to 127
      - 0
      - CRC-32 of bytes 0 to 123
@@ -930,7 +943,8 @@ A flit is 256 bytes in two halves of 128 bytes. Byte i of a half is bits 8i+7:8i
      - Slots 7 to 13, slot s at bits 128(s-7)+127:128(s-7)
    * - 112 to 123
      - 1
-     - Tag slot part B: tag of slot s (7 to 13) at bits 4(s-7)+3:4(s-7) of the part, bits 95:28 zero
+     - Tag slot part B: tag of slot s (7 to 13) at bits 4(s-7)+3:4(s-7) of the part, bits 95:28 zero. The nibble of
+       a slot that is not a data slot is zero, and receivers ignore it
    * - 124 to 127
      - 1
      - CRC-32 of bytes 0 to 123
@@ -966,8 +980,9 @@ The CRC is IEEE CRC-32 in zlib's convention (``crc32()``: reflected, initial val
      - reserved
      - Zero
 
-Idle flits carry ``ack`` and ``nak`` only: every other field and every slot is zero. Only payload flits are sequenced
-and carry slots and credit returns. A payload flit may hold no message at all when it only returns credits.
+Idle flits carry ``ack`` and ``nak`` only: every other field and every slot is zero. A receiver ignores every field of
+an idle flit but ``ack`` and ``nak``. Only payload flits are sequenced and carry slots and credit returns. A payload
+flit may hold no message at all when it only returns credits.
 
 Slots and messages
 ~~~~~~~~~~~~~~~~~~
@@ -1124,40 +1139,62 @@ Limits. A flit holds at most four messages of any one class (counting each line-
 
 Encoding errors. A CRC-good, in-sequence payload flit that breaks any rule above (invalid kind, data slot with no
 announced line, a missing straddle continuation, a mask slot that is a data slot or outside the flit, more than one
-incomplete line, more than four messages of a class, a non-zero idle flit field) is a fatal encoding error.
+incomplete line, more than four messages of a class) is a fatal encoding error. Whether the other messages of such a
+flit are delivered is free.
 
 Credits
 ~~~~~~~
 
 Every pool counts receive entries at the die that takes the class. A sender may send a message only with a credit in
 each pool it debits. The receiver returns one credit for every entry it frees, coalesced in the header's 3-bit
-counts. The counts advertised at initialization are:
+counts. The pool number is the one that CRD_INIT and the header's ``crd`` field use. The counts advertised at
+initialization are:
 
 .. list-table:: Receive entries advertised
    :header-rows: 1
 
    * - Pool
+     - Number
      - Host
      - Home
    * - C_REQ
      - 0
+     - 0
      - 256
    * - C_WD
+     - 1
      - 0
      - 256
    * - C_SNP
+     - 2
      - 64
      - 0
    * - C_RSP
+     - 3
      - 256
      - 64
    * - C_DAT
+     - 4
      - 256
      - 64
-   * - A_REQ, A_WD, A_RSP, A_DAT
-     - 128 each
-     - 128 each
+   * - A_REQ
+     - 5
+     - 128
+     - 128
+   * - A_WD
+     - 6
+     - 128
+     - 128
+   * - A_RSP
+     - 7
+     - 128
+     - 128
+   * - A_DAT
+     - 8
+     - 128
+     - 128
    * - S_DAT
+     - 9
      - 256
      - 256
 
@@ -1241,8 +1278,9 @@ Low power
 ---------
 
 Software asks for low power through ``LP_CTRL`` bit 0, or the adapter asks by itself after ``LP_IDLE`` quiet cycles.
-The adapter then sends LP_REQ. A peer whose request ports saw a request within the last 64 cycles answers LP_NAK,
-and the outcome is refused. Otherwise the peer answers LP_ACK and both dies drain.
+The adapter then sends LP_REQ. The peer answers LP_NAK when a request was valid at one of its request ports within the
+last 64 cycles, or when it entered the active state within the last 64 cycles, and LP_ACK otherwise. After an
+LP_NAK the outcome is refused, and after an LP_ACK both dies drain.
 
 During the drain the request ports are closed: ``rq_req_ready`` (host), ``mc_snp_ready`` (home) and the readies of
 the AXI4 subordinate's request channels and of the stream input are held low. Every other channel keeps running, so
@@ -1259,12 +1297,21 @@ through resynchronization, and the request waiting at the port is taken once the
 and the waiting request is taken exactly once. Each outcome is recorded in ``LP_STATUS`` and sets ``IRQ_STATUS`` bit
 5.
 
+A request that a retrain of either die or a link reset cuts before its answer records no outcome. The die that did
+not wake the link records 6 as well, when its own link falls or when it joins the waking die's round. An LP_NAK that
+arrives as the die enters low power finds it either draining (outcome 5) or in low power (it wakes, outcome 6), and
+which is free. A DRAINED queued in the cycle a drain is abandoned can still be sent, and the peer drops it.
+
 Registers
 ---------
 
-The registers are 32 bits wide on APB4 at ``clk``. Accesses complete with ``apb_pready`` high in the access phase
-(no wait states). An access to an unmapped address completes with ``apb_pslverr``. Byte strobes are honoured for
-read-write registers. Counters saturate at all ones and clear when written with any value.
+The registers are 32 bits wide on APB4 at ``clk``. ``apb_pready`` is low in reset and through the fourth edge after
+``rst_n`` rises, so an access completes at the fifth edge at the earliest. From then on every access completes with
+``apb_pready`` high in its access phase (no wait states). An access to an unmapped address completes with
+``apb_pslverr``. A write to an RO register is ignored and completes without ``apb_pslverr``. WO registers read as
+zero. Byte strobes are honoured for read-write registers and apply to W1C bits as well. Counters saturate at all
+ones, and a write clears a counter whatever its data and strobes. Write bits outside the fields as zero; what they
+read is not defined.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1285,11 +1332,14 @@ read-write registers. Counters saturate at all ones and clear when written with 
      - ``LINK_STATUS``
      - RO
      - 3:0 link state (``qd_lstate_e``), 4 link up, 5 width x8, 11:8 epoch, 15:12 last fatal cause
-       (``qd_fatal_e``; 7 is a peer of the same role or another version)
+       (``qd_fatal_e``). Cause 7 (``FATAL_CONFIG``) is a PARAM from a peer of the same role or another version, and
+       it stays until the next link reset
    * - 0x00C
      - ``REPLAY_TIMEOUT``
      - RW
-     - 15:0 replay timer in cycles, reset 256
+     - 15:0 replay timer in cycles, reset 256. Set it above the round trip of a flit and its ack. Below that, timer
+       replays come before the ack, and when four of them come before it they ask for a retrain. A round in which
+       that happens before the link is active counts against ``RETRAIN_LIMIT``
    * - 0x010
      - ``RETRAIN_LIMIT``
      - RW
@@ -1334,7 +1384,8 @@ read-write registers. Counters saturate at all ones and clear when written with 
    * - 0x04C
      - ``CNT_NAK_RCVD``
      - RC
-     - NAKs received
+     - NAK bits of every received half 0 with a good CRC, stale ones included, except from a reset or a link reset
+       until the next round starts
    * - 0x050
      - ``CNT_REPLAY``
      - RC
@@ -1346,7 +1397,8 @@ read-write registers. Counters saturate at all ones and clear when written with 
    * - 0x058
      - ``CNT_RETRAIN``
      - RC
-     - Retrains
+     - Falls of ``phy_link_up`` in resynchronization, the active state, the low-power drain or low power, the fall
+       that a wake causes included
    * - 0x05C
      - ``CNT_LINK_RESET``
      - RC
@@ -1362,7 +1414,8 @@ read-write registers. Counters saturate at all ones and clear when written with 
    * - 0x080
      - ``IRQ_STATUS``
      - W1C
-     - 0 fatal link error, 1 link reset done, 2 retrain, 3 corrected replay-buffer error, 4 link up, 5 new
+     - 0 fatal link error, set by every link reset whose cause is not 0 (a configuration error, cause 7, sets no bit), 1
+       link reset done, 2 retrain (as counted in ``CNT_RETRAIN``), 3 corrected replay-buffer error, 4 link up, 5 new
        low-power outcome in ``LP_STATUS``, 8 fault record written, 9 fault record lost, 10 corrected tag error, 11
        uncorrectable tag error, 12 range operation done, 13 damaged word not held (the damaged-word table was full)
    * - 0x084

@@ -104,7 +104,10 @@ back. ``rp_lsm_empty`` is high when nothing is unacknowledged and no granted fli
 buffer, and DRAINED follows it.
 
 A link reset (``lsm_rp_flush``) empties the replay buffer, returns the next sequence number and the next expected
-number to 0, closes any error episode, cancels any replay and clears the replay count and the timer.
+number to 0, closes any error episode, cancels any replay and clears the replay count and the timer. It takes effect
+at a flit boundary: a flit whose half 0 has been sent is completed with its own half 1, new or replayed, and idle
+flits follow. While the flush is high, nothing received is accepted or counted, and no ack, NAK, stream code or CRC
+error is taken from it.
 
 Model
 -----

@@ -32,7 +32,7 @@ The state is visible in ``LINK_STATUS`` bits 3:0.
      - Active, or retrain on a link fall
    * - 3
      - Active
-     - Sends new payload flits and takes new port traffic
+     - Sends new payload flits
      - Retrain on a link fall, resynchronization when the peer starts a newer round, low-power drain
    * - 4
      - Retrain
@@ -52,20 +52,22 @@ The state is visible in ``LINK_STATUS`` bits 3:0.
      - Pulses the link reset, flushes, sends ERROR when this die found the error
      - Parameter exchange
 
-A fatal error, a received ERROR or a peer reset moves every state after parameter exchange to link reset.
+A fatal error, a received ERROR or a peer reset moves every state after parameter exchange to link reset. The request
+ports take traffic in every state but the low-power drain and low power (see the interface specification, section Clock,
+reset and roles).
 
 Parameter exchange
 ------------------
 
-PARAM carries the role, ``peer_seen``, version 1 and both widths as supported. ``peer_seen`` is set once any PARAM
-of the peer has arrived, and a PARAM is sent at once when it becomes set. The adapter repeats PARAM every 64 cycles
-and leaves the state when it has received a PARAM with ``peer_seen`` set and has sent at least one itself. Neither die
-therefore depends on the other leaving reset first, and a die that stops repeating has always told the other that
-it was seen.
+PARAM carries the role, ``peer_seen``, version 1 and both widths as supported. Any PARAM of the peer sets ``peer_seen``,
+one of the wrong role or version included, and a PARAM is sent at once when it becomes set. The adapter repeats PARAM
+every 64 cycles and leaves the state when it has received a PARAM with ``peer_seen`` set and has sent at least one
+itself. Neither die therefore depends on the other leaving reset first, and a die that stops repeating has always told
+the other that it was seen.
 
 A PARAM from a peer of the same role or of another version is a configuration error. The adapter stays in parameter
-exchange and shows cause 7 in ``LINK_STATUS`` bits 15:12 until a correct PARAM arrives. ``qd_fatal_e`` has no name
-for this cause yet.
+exchange until a correct PARAM arrives, and shows cause 7 (``FATAL_CONFIG``) in ``LINK_STATUS`` bits 15:12 from then
+until the next link reset.
 
 After parameter exchange the adapter needs the link up on a known flit boundary. A boundary is known after a rise of
 ``phy_link_up`` that this die has seen since its last link reset. A link that is already up when ``rst_n`` is
@@ -76,9 +78,10 @@ Framing
 -------
 
 At x16 the CRC stage register drives ``phy_tx_data`` directly and the transmit pipeline advances every cycle.
-``phy_tx_valid`` follows the pipeline's own valid flag while the link is up, starting at the first half 0 after
-link-up. The receive side registers every valid half and counts halves from link-up, so the first valid half after
-a rise is half 0.
+``phy_tx_valid`` follows the pipeline's own valid flag while the link is up on a known boundary, starting at the
+first half 0 after link-up. The receive side registers every valid half and counts halves from link-up, so the first
+valid half after a rise is half 0. When ``rst_n`` is released with ``phy_link_up`` already high, the adapter keeps
+``phy_tx_valid`` low and takes no half from ``phy_rx_data`` until ``phy_link_up`` has fallen and risen again.
 
 The width is sampled when ``phy_link_up`` rises. At x8 the pipeline advances every other cycle. A half goes out as
 bits 511:0 then bits 1023:512, both in bits 511:0 of ``phy_tx_data``, and bits 1023:512 are zero. On receive the first
@@ -150,13 +153,13 @@ clears when the link becomes active.
 Low power
 ---------
 
-A die asks for low power when software writes ``LP_CTRL`` bit 0, or when ``LP_IDLE`` is not zero and the die has
-been quiet with no request at its ports for that many cycles. It sends LP_REQ in the active state. The peer answers
-LP_NAK when a request was valid at one of its request ports within the last 64 cycles, and LP_ACK otherwise. A die
-that answers LP_ACK, or that takes LP_ACK for its own request, enters the drain. Requests that cross are joined into
-the host's attempt: a host whose own request is on the way ignores the home's LP_REQ, and a home in the same case
-answers the host's request by the rule above and withdraws its own. A die that takes LP_ACK while a request waits at
-its port abandons at once.
+A die asks for low power when software writes ``LP_CTRL`` bit 0, or when ``LP_IDLE`` is not zero and the die has been
+quiet with no request at its ports for that many cycles. It sends LP_REQ in the active state. The peer answers LP_NAK
+when a request was valid at one of its request ports within the last 64 cycles, or when it entered the active state
+within the last 64 cycles, and LP_ACK otherwise. A die that answers LP_ACK, or that takes LP_ACK for its own request,
+enters the drain. Requests that cross are joined into the host's attempt: a host whose own request is on the way ignores
+the home's LP_REQ, and a home in the same case answers the host's request by the rule above and withdraws its own. A die
+that takes LP_ACK while a request waits at its port abandons at once.
 
 A die is quiet when its replay buffer is empty, no credit return is owed, no transmit queue holds a message, every
 receive pool is free, no output port holds a message and no request or snoop of its own waits for an answer. The
@@ -197,7 +200,8 @@ The peer leaves low power when its own link falls, or, when the PHY retrains onl
 die's SEQ_SYNC of the new epoch arrives. The peer then joins that round as it would from the active state, so the link
 reopens without a second retrain, and the round fits the timeout as any one-die retrain does. Every LP message carries
 the current epoch, and messages of another epoch are dropped. A DRAINED of the current epoch that arrives outside a
-drain is dropped as well.
+drain is dropped as well. The interface specification, section Low power, gives the outcome that each die records
+when a retrain, a wake or an LP_NAK meets an attempt.
 
 Every LP message names its attempt by the requester's role and a 3-bit request number that the requester counts
 up. A die takes LP_ACK or a refusing LP_NAK only for its own outstanding request, and DRAINED or an abandoning LP_NAK
@@ -253,7 +257,8 @@ Link reset
 When several sources fire in one cycle, the lowest cause number wins. On entry the adapter pulses
 ``lsm_cp_link_reset`` for one cycle and raises ``lsm_rp_flush``, ``lsm_up_flush``, ``lsm_pk_flush`` and
 ``lsm_crd_clear``. The four flush outputs stay high through parameter exchange and the retrain that follows, until the
-first round starts, so nothing of the old session reaches the new one. ERROR, when it is sent, goes ahead of the
+first round starts, so nothing of the old session reaches the new one. The transmitter ends the flit it has
+started, so the peer never receives a half 1 other than the one formed with its half 0. ERROR, when it is sent, goes ahead of the
 first PARAM. An ERROR that arrives during parameter exchange is ignored, because the in-order sideband delivers the
 echo of a link reset before the peer's first PARAM. A die in reset sends nothing on the sideband.
 
@@ -262,7 +267,9 @@ Reset of one die
 
 The die that was reset starts in parameter exchange with its link up and no known flit boundary. The running die
 sees its PARAM with ``peer_seen`` clear and performs a link reset without sending ERROR. Both then ask for a retrain,
-and the link comes back with a new boundary in both directions. A die in parameter exchange repeats PARAM for as long
+and the link comes back with a new boundary in both directions. Until then the die that was reset sends no half, so
+a flit that its reset cut after half 0 is never completed by another flit's half, and it judges and counts no half
+it receives. A die in parameter exchange repeats PARAM for as long
 as the peer stays in reset.
 
 Outputs to other units
@@ -302,7 +309,8 @@ Status and events
 -----------------
 
 ``LINK_STATUS`` shows the state, ``phy_link_up`` as registered, the width sampled at the last link-up, the epoch and the
-cause of the last link reset. The events are one-cycle pulses.
+last fatal cause, which is the cause of the last link reset or 7 after a configuration error (see Parameter exchange).
+The events are one-cycle pulses.
 
 .. list-table::
    :header-rows: 1
@@ -310,7 +318,8 @@ cause of the last link reset. The events are one-cycle pulses.
    * - Event
      - Pulses when
    * - ``retrain``
-     - ``phy_link_up`` falls in resynchronization or the active state
+     - ``phy_link_up`` falls in resynchronization, the active state, the low-power drain or low power, the fall that a
+       wake causes included
    * - ``retrain_fail``
      - A round times out
    * - ``link_reset``

@@ -102,6 +102,7 @@
 #define QD_FATAL_RETRAIN     4u
 #define QD_FATAL_PEER_RESET  5u
 #define QD_FATAL_PEER_ERROR  6u
+#define QD_FATAL_CONFIG      7u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define QD_IRQ_FATAL       (1u << 0)
