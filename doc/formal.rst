@@ -326,7 +326,8 @@ its line was rewritten for the credit unit's select of the spendable count. The 
 after the queue was rewritten. The two receive queue rows (``rqueue_bypass_lane`` and ``rx_visible_early_rqueue``)
 were run alone on the queue that takes writes ahead of their commit, and both were caught. The row
 ``rx_visible_early`` plants the same fault as ``rx_visible_early_rqueue`` against the top-level test
-``rx_commit_window_x16``.
+``rx_commit_window_x16``. The rows for the replay timer and the order of the credit pools at init were added after
+that run, and no result is recorded for them.
 
 .. list-table:: Planted faults in the checkers
    :header-rows: 1
@@ -371,6 +372,16 @@ were run alone on the queue that takes writes ahead of their commit, and both we
      - Lane 1 writes at the lane 0 pointer (``qd_txq.sv``)
      - ``dv/unit/prim``
      - Fires (``a_txq_payload``)
+   * - ``qd_rply_window_chk``
+     - The replay timer expires one cycle before its count reaches the timeout (``qd_rply.sv``,
+       ``rply_timer_early``)
+     - ``dv/unit/rply``
+     - No result recorded. ``a_rply_expiry_due`` checks the expiry
+   * - ``qd_lsm_chk``
+     - Each CRD_INIT names the pool with the lowest bit of its number flipped (``qd_lsm_round.sv``,
+       ``lsm_init_pool_order``)
+     - ``dv/unit/lsm``
+     - No result recorded. ``a_sb_order`` checks the pool of each CRD_INIT
 
 Limits
 ------

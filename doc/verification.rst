@@ -101,12 +101,14 @@ The table names the top-level tests of ``dv/top`` (``name:seed`` in its ``Makefi
    * - Link reset and reset of either die with traffic outstanding
      - ``link_reset``, ``reset_host``, ``reset_home``, ``axi_link_reset``, ``axi_reset_host``, ``axi_reset_home``,
        ``axi_reset_reopen``, ``axi_reset_on_take``, ``stream_reset``, ``tag_reset_home``, ``tag_link_reset_stores``, ``lp_reset``,
-       ``take_reset_x16``, ``take_reset_x8``, ``rx_commit_window_x16``, ``rx_commit_window_x8``
+       ``take_reset_x16``, ``take_reset_x8``, ``rx_commit_window_x16``, ``rx_commit_window_x8``,
+       ``link_reset_mid_flit_x16``, ``link_reset_mid_flit_x8``, ``link_reset_new_flit_x8``, ``reset_mid_flit``,
+       ``reset_link_up_rx_x16``, ``reset_link_up_rx_x8``
    * - A transfer at each port in the first cycle after each reset
-     - ``first_cycle``, ``axi_first_cycle``, ``axi_first_cycle_out``, ``tag_first_cycle``
+     - ``first_cycle``, ``axi_first_cycle``, ``axi_first_cycle_out``, ``tag_first_cycle``, ``apb_reset_access``
    * - Low power entry, drain and wake, with coherent, AXI and stream traffic outstanding
      - ``lp_entry_exit``, ``lp_both``, ``lp_peer_streams``, ``lp_port_at_drain_end``, ``lp_port_at_drain_start``,
-       ``lp_drain_faults``, ``lp_wake_one_sided``, ``lp_axi``
+       ``lp_drain_faults``, ``lp_wake_one_sided``, ``lp_axi``, ``lp_nak_at_quiet``
    * - Sideband at its stated latency and rate limits
      - ``retrain_slow_sideband``, ``late_seq_sync``, ``resync_sideband_limits``, ``resync_sideband_limits_x8``
    * - Replay-buffer SECDED, corrected and uncorrectable
@@ -249,6 +251,194 @@ duplicate after the replay. Every message must be delivered once across the repl
 must end messages as the interface specification says. Every protocol must carry traffic again after each event,
 and the credits counted at the ports must stay within the pools and come home in full once the traffic drains.
 
+Resets that cut a flit
+----------------------
+
+A link reset, or a reset of one die with its link left up, can come between the two halves of a flit. The flit must
+then leave whole, and a die released with its link up must send and receive nothing until its link has fallen and
+risen again. Seven top-level tests place these cuts. The ``LINK_CTRL`` tests count from the first beat of a flit at
+the sending die's PHY output.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it drives and checks
+   * - ``link_reset_mid_flit_x16``, ``link_reset_mid_flit_x8``
+     - Every class of both dies is backlogged, and the sideband takes 100 to 300 cycles, so the peer is still active
+       when the ERROR reaches it. One new flit of a die gets 1 to 3 flipped bits in half 0 or half 1 under its old
+       CRC, and the peer's NAK starts a replay. The access phase of a ``LINK_CTRL`` link reset on that die is then
+       placed 24 down to 0 cycles after the first flit of the replay starts, on the two dies in turn, with up to four
+       attempts an offset. Offsets below 2 (below 3 at x8) fall before the replay shows at the PHY, so they are
+       placed from the NAK with the delay to the replay measured at the larger offsets. Every offset must land in a
+       replayed flit. A flit sent again with the sequence number and half 0 of an earlier one, both halves good on
+       the wire, must carry the half 1 first sent with it (ack, NAK and CRC aside), and at least one such flit must
+       be compared.
+   * - ``link_reset_new_flit_x8``
+     - The same traffic and link resets without a corrupted flit. The access phase is placed at each of the four
+       cycles of a new flit, three times each in up to six attempts.
+   * - ``reset_mid_flit``
+     - The reset die streams packets to its peer. Each die in turn is reset in the cycle after it sent half 0 of a
+       new payload flit, so its half 1 is never sent, with the PHY left up and the sideband at 100 to 300 cycles.
+       Every hold from 3 to 12 cycles is run on both dies (20 resets). The die must send no half in the first cycle
+       of its reset, and the peer must not acknowledge the cut flit before the PHY falls, unless its number is 255,
+       which is also the ack after a link reset. The peer must show cause 5 and count one link reset, the reset die
+       none, and neither may count a protocol error or send an ERROR. The peer's stream output must have delivered
+       beats since just before the reset when it is checked, 600 cycles after the link is back. The log counts the
+       resets after which the die sent again before its peer's ack fell back to 255.
+   * - ``apb_reset_access``
+     - Each die in turn is reset for 4 to 8 cycles, and an ``LP_IDLE`` write is driven with its setup phase at edge
+       0 (``apb_psel`` high in reset and ``apb_penable`` at the release) to edge 6 after ``rst_n`` rises, 14 cases
+       in all. ``apb_pready`` must stay low in reset and before the fifth edge, the write must complete at the fifth
+       edge or in its own access phase if that is later, and the value must read back. A write of 0 then clears it,
+       so that the idle timer never asks for low power.
+   * - ``reset_link_up_rx_x16``, ``reset_link_up_rx_x8``
+     - Both dies stream packets, at x8 after a lane degrade. Each die in turn is reset just after the last beat of a
+       flit of its own, with the PHY left up, and released when a chosen half (x16) or beat (x8) of the peer's
+       flits is at its receive port. Every place in the flit is chosen on both dies, twice at x16 and once at x8,
+       so each test makes 8 resets. ``LINK_STATUS`` of the reset die is read at the fifth edge after the release.
+       Payload of the peer must arrive in the 60 cycles after every release, and no damaged half may be on the
+       wire. Neither die may count a CRC or protocol error or send an ERROR. The peer must count one link reset and
+       show cause 5 and ``IRQ_STATUS`` bit 1. The reset die must count none, keep the cause it showed at the fifth
+       edge, and have ``IRQ_STATUS`` bits 0 and 1 clear.
+
+After every link reset of the three ``LINK_CTRL`` tests, the writing die must show cause 0 and its peer cause 6, and
+every protocol must carry traffic again. At the end ``CNT_LINK_RESET`` must equal the number of link resets on both
+dies and ``CNT_PROTO_ERR`` must be zero. The credits counted at the ports must stay within the pools and come home in
+full once the traffic drains.
+
+The testbenches of the replay unit and the link state machine cut flits too. In every scenario of ``dv/unit/rply`` the
+bench checks each flit that leaves the CRC stage. It must be idle, exactly as the packer formed it under one sequence
+number, or all ones (a replayed half that failed its check), and its halves must leave at consecutive advances. A half
+0 that leaves after two flush cycles must carry ack 255 and no NAK. After a flush cycle the receive sequence number
+must be zero, and no CRC error, NAK, replay, timer expiry or retrain request event and no bad stream may follow. You
+run one scenario alone with ``make -C dv/unit/rply run "RUN_ARGS=+verilator+rand+reset+2 +seed=1 +only=NAME"``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 24 64
+
+   * - Testbench
+     - Scenario
+     - What it drives and checks
+   * - ``dv/unit/rply``
+     - ``flush_cut_replay_x16``, ``flush_cut_replay_x8``
+     - The flush of side 0 rises alone with the link up, as in a link reset that this die enters. One new half 0 of
+       side 0 is corrupted, and the flush rises 6 to 13 cycles (12 to 27 at x8) after the replay event that the NAK
+       causes, one offset a round. A link reset of both sides follows 40 cycles later. Every round must run, and at
+       least 4 flits (8 at x8) must have the flush high between their halves.
+   * - ``dv/unit/rply``
+     - ``flush_cut_new_x16``, ``flush_cut_new_x8``
+     - The same with new traffic only, the flush rising 0 to 7 cycles (0 to 15 at x8) after the first calm cycle of
+       each round. At least 4 flits must be cut at x8, and no number is required at x16.
+   * - ``dv/unit/rply``
+     - ``rx_flush_x16_framed``, ``rx_flush_x16_misframed``, ``rx_flush_x8_framed``, ``rx_flush_x8_misframed``
+     - The flush of side 1 rises alone at cycle 1000 while side 0 streams to it, as after a reset of side 1 with the
+       link left up, and a link reset of both sides follows at cycle 1500. The misframed scenarios invert the half 1
+       flag of every half that side 1 receives under the flush, and one bit is flipped in 5% of the halves in
+       ``rx_flush_x16_framed`` and in 50% at x8. The event counts, bad streams, NAKs on the wire and accepts of side
+       1 must not change from cycle 1002 to 1600. More than 300 halves (100 at x8) must arrive under the flush, with
+       reserved stream codes among them when misframed and damaged halves when damaged.
+   * - ``dv/unit/lsm``
+     - ``reset_mid_flit_x16``, ``reset_mid_flit_x8``
+     - Die A is reset for 3 to 12 cycles in the cycle after the last beat of a half 0, with its link up, both
+       receive checks on and the sideband at 100 cycles. Die A must send and receive nothing until its link falls
+       and rises, and its first transfer after the rise must be the first beat of a half 0. Die B must see one peer
+       reset, a retrain must be requested, the link must come back at the same width, and die B must receive more
+       than 500 halves from die A in the next 2,000 cycles.
+
+Abandoned drains and a lowered replay timeout
+---------------------------------------------
+
+Two top-level tests drive an abandoned drain against the requester's quiet cycle and a replay timeout written
+below a running count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it drives and checks
+   * - ``lp_nak_at_quiet``
+     - Each die in turn asks for low power while the peer's drain timer (``LP_DRAIN``) is 12 to 30 cycles, at
+       sideband latencies of 4, 17 and 40 cycles. The peer abandons the drain on its timer, so its LP_NAK reaches
+       the requester in the cycles around the one in which the requester becomes quiet and queues its DRAINED. An
+       attempt in which both dies reach low power first is woken by software. The requester must end with outcome
+       5 or 6 and the peer with 3 or 6, and both must return to the active state. For each requester at least one
+       attempt must get the LP_NAK with no DRAINED sent, and in at least one the last DRAINED must leave in or after
+       the cycle in which the LP_NAK arrives. Coherent requests must complete afterwards.
+   * - ``replay_timeout_lowered``
+     - Each die in turn sends one flit with ``REPLAY_TIMEOUT`` at 1000, and its message is held at the other die's
+       port. The other die's timeout is 0xffff, and every half it sends is damaged, so that no ack arrives.
+       ``REPLAY_TIMEOUT`` is then written below the count, to 100 at about 150 cycles into the wait, 157 at 457,
+       300 at 700 and 450 at 900. No replay may come before the write, and the timer replay must reach the PHY within
+       24 cycles of it. The sender must then count one timer expiry and one replay, with no retrain and no link reset.
+       The planted fault ``rply_timer_equal``, whose timer expires only when its count equals the timeout, must fail
+       this test.
+
+Checker assertions for flushes, resets and the replay timer
+-----------------------------------------------------------
+
+These assertions run in every test that binds their checker. ``qd_flt_tag_chk`` is bound to ``qd_flt`` and works on
+the register unit's reset, which ``qd_top`` releases after its reset synchronizer and strap cycle, so its first edge
+out of reset comes later than the edges that ``apb_reset_access`` counts from ``rst_n``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 58
+
+   * - Checker
+     - Assertion
+     - What it checks
+   * - ``qd_rply_chk``
+     - ``a_half1_follows``
+     - Every half 1 that the CRC stage sends comes from the source of its half 0, also across a flush or a link
+       reset. It is zero after an idle half 0, the packer's half after a new one, and the replay buffer's half (all
+       ones when uncorrectable) after a stored one.
+   * - ``qd_rply_chk``
+     - ``a_flush_no_accept``
+     - No flit is accepted in a flush cycle.
+   * - ``qd_rply_chk``
+     - ``a_flush_no_event``
+     - In the cycle after a flush cycle there is no CRC error, NAK received or sent, replay or timer expiry event,
+       and no bad stream.
+   * - ``qd_rply_chk``
+     - ``a_flush_reset_state``
+     - In the cycle after a flush cycle the ack sent is 255, no NAK is sent, the next expected sequence number is 0
+       and the window is empty.
+   * - ``qd_rply_chk``
+     - ``a_empty_after_flush``
+     - When no grant comes in the first cycle after the flush falls, ``rp_lsm_empty`` is high in the next cycle.
+   * - ``qd_rply_window_chk``
+     - ``a_rply_progress``
+     - The wait count restarts as the timer does, on a flush, an empty window, ack progress, a timer expiry or a
+       SEQ_SYNC, and a NAK or a write of ``REPLAY_TIMEOUT`` leaves it running. The count must stay below the timeout
+       except in the cycle in which the timeout changes.
+   * - ``qd_rply_window_chk``
+     - ``a_rply_expiry_due``
+     - The timer expires only when the count plus one has reached the timeout.
+   * - ``qd_lsm_chk``
+     - ``a_sb_order``
+     - A DRAINED pushed in the low-power drain or the active state, when the cycle before was in the drain,
+       reports the drain and is not taken as a round message. One that the low-power unit queued as the drain was
+       abandoned is pushed in the active state.
+   * - ``qd_flt_tag_chk``
+     - ``apb_reset_quiet_a``
+     - ``apb_pready`` is low in a reset that has been held over an edge.
+   * - ``qd_flt_tag_chk``
+     - ``apb_first_edge_a``
+     - ``apb_pready`` is low at the first edge out of reset.
+   * - ``qd_flt_tag_chk``
+     - ``apb_no_wait_a``
+     - After that edge every access phase completes with ``apb_pready`` high.
+   * - ``qd_flt_tag_chk``
+     - ``apb_write_done_a``
+     - A register write comes only from a completed write access, and every completed write reaches the registers.
+   * - ``qd_flt_tag_chk``
+     - ``apb_read_done_a``
+     - A register read comes only from a completed read access.
+
 Checked reads that miss the tag cache
 -------------------------------------
 
@@ -326,11 +516,14 @@ Cover points
 ------------
 
 ``make coverage`` reports every cover property of the checkers and five corner-case points of
-``dv/cov/qd_cov_points.sv``: a corrupted flit at a full replay buffer, a NAK whose replay crosses the sequence wrap,
-a partial tag store on a line whose fill waits behind its victim write-back, a retrain at x8 with credits
-outstanding, and a sync-mode mismatching write with a same-line access waiting on it. The target fails when a point
-is never hit. It also reports line and branch coverage of ``rtl/`` over every testbench, with the exclusions and
-their reasons in ``dv/cov/exclusions.txt``.
+``dv/cov/qd_cov_points.sv``: a corrupted flit at a full replay buffer, a NAK whose replay crosses the sequence wrap, a
+partial tag store on a line whose fill waits behind its victim write-back, a retrain at x8 with credits outstanding,
+and a sync-mode mismatching write with a same-line access waiting on it. The target fails when a point is never hit.
+It also reports line and branch coverage of ``rtl/`` over every testbench, with the exclusions and their reasons in
+``dv/cov/exclusions.txt``. Two cover points of the checkers mark the cases that ``lp_nak_at_quiet`` and
+``replay_timeout_lowered`` drive. ``c_drained_after_drain`` of ``qd_lsm_chk`` is a DRAINED pushed in the active state
+in the cycle after the low-power drain, and ``c_timeout_below_count`` of ``qd_rply_window_chk`` is a timeout changed
+to a value at or below a running count.
 
 Other checks
 ------------
@@ -393,6 +586,10 @@ another fault and m31 to the rewritten line, so they were removed and drawn agai
      - Its line in ``qd_tagx_rdat.sv`` is gone, because read data is sent on through a select and passed or refused
        a cycle later
      - m51
+   * - m25
+     - rply
+     - Its line in ``qd_rply.sv`` is gone, because a flush no longer clears the half 1 flags of the replay unit
+     - m53
 
 Tag cache scenarios
 -------------------
