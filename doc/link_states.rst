@@ -412,6 +412,9 @@ activation, and credit conservation in every cycle in which a die is active. The
      - Causes, ERROR only from the die that found the error, recovery
    * - Reset of either die, resets far apart, link up during parameter exchange
      - PARAM repeat, peer reset, retrain for the flit boundary, parameter exchange straight into a round
+   * - Reset of one die a cycle after its half 0, x16 and x8
+     - Nothing sent or taken by the released die before its link falls and rises, one peer reset, halves flowing
+       again at the same width
    * - Same role
      - Configuration error held in parameter exchange
    * - SEQ_SYNC and DRAINED ahead of link-up
