@@ -336,12 +336,21 @@ int main(int argc, char** argv) {
                read_data.worst_tx);
       note += text;
       snprintf(text, sizeof text,
-               "\nTARGET home receive latency: last half to mc_req %d (at most 8) through the tag checker",
+               "\nTARGET home receive latency: last half to mc_req %d (at most 8) through the tag checker, plain "
+               "read, checked read and plain write",
                requests.worst_rx);
       note += text;
       if (fig.worst_tx < 0 || fig.worst_rx < 0 || fig.worst_tx > 6 || fig.worst_rx > 8) ++errors;
       if (read_data.worst_tx < 0 || read_data.worst_tx > 6 || requests.worst_rx < 0 || requests.worst_rx > 8) ++errors;
     }
+  } else if (a.test == "targets_latency_checked_write") {
+    Figures requests;
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_checked_write_latency(b, o, requests); });
+    snprintf(text, sizeof text,
+             "TARGET checked write latency: last half to mc_req %d (at most 8) in sync mode with the tag line cached",
+             requests.worst_rx);
+    note = text;
+    if (requests.worst_rx < 0 || requests.worst_rx > 8) ++errors;
   } else if (a.test == "throughput" || a.test == "targets_throughput") {
     Figures fig;
     errors = run_bench(a, argc, argv, [&](Bench& b) { fig = test_throughput(b, o, 0.0); });

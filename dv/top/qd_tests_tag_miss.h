@@ -273,8 +273,10 @@ inline void test_tag_checked_miss(Bench& b, const TestOptions& o, bool sync) {
 
 
 // Idle latency through the home's tag checker with the tag lines in the tag cache: read data of a checked read
-// from mc_rdat to the PHY, and requests from their last received half to mc_req
-inline void test_tag_latency(Bench& b, const TestOptions& o, Figures& read_data, Figures& requests) {
+// from mc_rdat to the PHY, and requests from their last received half to mc_req. With checked_write set, only a
+// sync-mode checked write is measured.
+inline void test_tag_latency(Bench& b, const TestOptions& o, Figures& read_data, Figures& requests,
+                             bool checked_write = false) {
   (void)o;
   TagBench tb(b);
   tb.layout();
@@ -312,8 +314,9 @@ inline void test_tag_latency(Bench& b, const TestOptions& o, Figures& read_data,
   };
 
   uint64_t chunk = 0, tl_reads = b.tagmem.reads;
+  std::vector<int> variants = checked_write ? std::vector<int>{3} : std::vector<int>{0, 1, 2};
   for (int phase = 0; phase < 2; ++phase) {
-    for (int variant = 0; variant < 4; ++variant) {
+    for (int variant : variants) {
       uint64_t laddr = prot_line(b, tline, chunk++);
       bool write = variant >= 2, checked = variant % 2 == 1;
       Req r = make_req(write ? REQ_WR_LINE : REQ_RD_SHARED, laddr, checked ? TAGOP_CHECK : TAGOP_NONE, 0x1);
@@ -331,11 +334,25 @@ inline void test_tag_latency(Bench& b, const TestOptions& o, Figures& read_data,
   if (b.tagmem.reads != tl_reads)
     b.fail("%llu tag-line reads during the measurements, so a lookup missed the warmed tag line",
            (unsigned long long)(b.tagmem.reads - tl_reads));
-  b.say("latency with tag checking: checked read data from mc_rdat to PHY %d cycles (target 6), last half to mc_req "
-        "%d cycles (target 8)", read_data.worst_tx, requests.worst_rx);
+  if (checked_write)
+    b.say("latency of a sync-mode checked write: last half to mc_req %d cycles (target 8)", requests.worst_rx);
+  else
+    b.say("latency with tag checking: checked read data from mc_rdat to PHY %d cycles (target 6), last half to "
+          "mc_req %d cycles (target 8)", read_data.worst_tx, requests.worst_rx);
   set_backpressure(b, 1.0);
   b.mc.hold_completions = false;
   tb.finish();
+}
+
+// Idle latency of a sync-mode checked write from its last received half to mc_req, with its tag line cached
+inline void test_checked_write_latency(Bench& b, const TestOptions& o, Figures& requests) {
+  if (!power_on(b, o)) return;
+  b.phy.monitor[0].keep_log = b.phy.monitor[1].keep_log = true;
+  set_backpressure(b, 1.0);
+  b.run(500);
+
+  Figures read_data;
+  test_tag_latency(b, o, read_data, requests, true);
 }
 
 }  // namespace qd
