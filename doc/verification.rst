@@ -313,14 +313,15 @@ Measured targets
 ----------------
 
 The target checks run in the same folder and print a ``TARGET`` line each, and a test that measures a figure
-without a target prints a ``FIGURE`` line. They are ``targets_latency``,
+without a target prints a ``FIGURE`` line. They are ``targets_latency``, ``targets_latency_checked_write``,
 ``targets_throughput``, ``targets_goodput``, ``targets_tag_flush``, ``targets_tag_checked_throughput``,
 ``targets_axi_rate``, ``targets_axi_latency`` and ``targets_axi_share``. The README gives their last results.
 
 ``targets_latency`` also turns tag checking on in sync mode and caches a tag line with fetches. It then measures the
 read data of a matching checked read from ``mc_rdat`` to the PHY against the 6-cycle bound, and a plain read, a
-checked read, a plain write and a checked write from the last received half of their flit to ``mc_req`` against the
-8-cycle bound, each at both flit phases. It fails if a tag-line read is made while it measures.
+checked read and a plain write from the last received half of their flit to ``mc_req`` against the 8-cycle bound,
+each at both flit phases. ``targets_latency_checked_write`` measures a sync-mode checked write in the same way and
+against the same bound. Both fail if a tag-line read is made while they measure.
 
 Cover points
 ------------

@@ -127,7 +127,8 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | Idle latency, port to PHY transmit, worst over both flit phases | at most 6 cycles | 6 cycles | `make test` (`dv/top`, targets_latency) |
 | Idle latency, last received half to port | at most 8 cycles | 6 cycles | `make test` (`dv/top`, targets_latency) |
 | Idle latency at the home, checked read data with its tag line cached, `mc_rdat` to PHY transmit | at most 6 cycles | 6 cycles | `make test` (`dv/top`, targets_latency) |
-| Idle latency at the home, last received half to `mc_req` through the tag checker: plain read, plain write, checked read, sync-mode checked write | at most 8 cycles | 6, 6, 8 and 20 cycles (the checked write misses, see Known issues) | `make test` (`dv/top`, targets_latency) |
+| Idle latency at the home, last received half to `mc_req` through the tag checker: plain read, plain write, checked read | at most 8 cycles | 6, 6 and 8 cycles | `make test` (`dv/top`, targets_latency) |
+| Idle latency at the home, last received half to `mc_req` through the tag checker: sync-mode checked write with its tag line cached | at most 8 cycles | 20 cycles (misses, see Known issues) | `make test` (`dv/top`, targets_latency_checked_write) |
 | All 64-byte reads home to host, lines per flit at the host port | at least 2.85 | 3.000 | `make test` (`dv/top`, targets_throughput) |
 | Goodput with 1 flit in 1,000 corrupted each way, 30 cycles of PHY latency, 20 of memory latency | at least 95% | 95.5% | `make test` (`dv/top`, targets_goodput) |
 | 16-byte tag stores over 1 MB, then a flush: tag-line reads, and tag-line writes per 128 granules | no reads, at most 1 write | 0 reads, 1.0 write | `make test` (`dv/top`, targets_tag_flush) |
@@ -209,8 +210,8 @@ RTL, merged by `dv/cov/report.py`), are:
   pending flag (-2.3 ps). The run leaves out the wires between units and the chip's clock tree (`doc/layout.rst`).
 - Home receive latency: a sync-mode checked write reaches `mc_req` 20 cycles after the last half of its flit, above
   the 8-cycle receive bound, because it is issued only after its tags are checked, which takes a tag cache lookup
-  behind the tag checker's hazard check. Plain reads and writes take 6 cycles and a checked read 8, so
-  targets_latency fails on the checked write alone and is listed in `dv/top/known_issues.txt`.
+  behind the tag checker's hazard check. Plain reads and writes take 6 cycles and a checked read 8.
+  targets_latency_checked_write measures the checked write on its own and is listed in `dv/top/known_issues.txt`.
 - Macro pins: every RAM of more than four macros drives its address, enable and write-data pins from copy registers,
   each driving at most 16 macro pins and no logic. The tag cache's check bits are the exception, encoded in the
   cycle of their write from the row registers of its pipeline, four macro pins a bit. In the replay buffer a write
