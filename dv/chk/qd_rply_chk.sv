@@ -155,6 +155,18 @@ module qd_rply_chk
       lsm_rp_flush |=> !rp_flt_evt.crc_err_h0 && !rp_flt_evt.crc_err_h1 && !rp_flt_evt.nak_rcvd &&
       !rp_flt_evt.nak_sent && !rp_flt_evt.replay && !rp_flt_evt.timer_expiry && !rp_lsm_bad_stream);
 
+  // Judge nothing taken from the PHY under the flush either. Such a half reaches the CRC check two cycles later,
+  // after the flush may have ended, its events follow a cycle after that and its NAK one more.
+  a_flush_taken_no_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(lsm_rp_flush, 3) |-> !rp_flt_evt.crc_err_h0 && !rp_flt_evt.crc_err_h1 && !rp_lsm_bad_stream);
+
+  a_flush_taken_no_nak :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(lsm_rp_flush, 4) |-> !rp_flt_evt.nak_rcvd);
+
+  a_flush_taken_no_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(lsm_rp_flush, 2) |-> !rp_up_accept_r3);
+
   a_flush_reset_state :
   assert property (@(posedge clk) disable iff (!rst_n)
       lsm_rp_flush |=> rp_cc_ack_s4 == '1 && !rp_cc_nak_s4 && rp_lsm_next_seq == '0 && used == '0);

@@ -50,6 +50,7 @@ const char* const kEventNames[kEvents] = {"rb_uncorrectable", "rb_corrected", "r
 struct Half {
   bool half1 = false;
   bool bad = false;
+  bool flushed = false;
   uint32_t w[kWords] = {};
   int stream() const { return w[0] & 3; }
   int seq() const { return (w[0] >> 2) & kSeqMask; }
@@ -144,9 +145,11 @@ class Bench {
   // Receive faults the hooks turn on: halves framed at the wrong parity, and a share of halves damaged
   bool rx_misframe[2] = {false, false};
   double rx_damage[2] = {0.0, 0.0};
+  bool rx_damage_flush[2] = {false, false};
   long rx_in_flush[2] = {};
   long rx_reserved_in_flush[2] = {};
   long rx_bad_in_flush[2] = {};
+  long rx_bad_at_flush_end[2] = {};
   long cut_flits[2] = {};
   long flits_checked[2] = {};
   int errors = 0;
@@ -275,6 +278,7 @@ class Bench {
   Half tx_h0_[2];
   long tx_h0_adv_[2] = {};
   bool tx_have_h0_[2] = {};
+  long last_bad_in_flush_[2] = {-10, -10};
   std::map<long, Half> rx_r1_[2];
   Half last_h0_[2];
   bool have_h0_[2] = {};
@@ -312,6 +316,8 @@ class Bench {
       flush[0] = flush[1] = false;
       flush_until_ = -1;
       for (int s = 0; s < 2; s++) {
+        // Note a damaged half taken in one of the last two flush cycles
+        if (last_bad_in_flush_[s] >= cycle - 2) rx_bad_at_flush_end[s]++;
         // Discard what was in flight: the new session starts with the next flit generated. Halves still on a
         // live link are idle and keep their place in the receive pipeline.
         packer_[s].clear();
@@ -382,18 +388,23 @@ class Bench {
       if (valid) {
         Half h = wire_[d].front().half;
         if (rx_misframe[r]) h.half1 = !h.half1;
-        if (chance(rx_damage[r])) {
+        bool damage = chance(rx_damage[r]);
+        if (damage || (rx_damage_flush[r] && flush[r])) {
           int bit = static_cast<int>(rng_() % 992);
           h.w[bit / 32] ^= 1u << (bit % 32);
           h.bad = true;
         }
         top_->rx_half1 = (top_->rx_half1 & ~(1u << r)) | ((h.half1 ? 1u : 0u) << r);
         for (int i = 0; i < kWords; i++) top_->rx_data[r * kWords + i] = h.w[i];
+        if (flush[r]) h.flushed = true;
         rx_r1_[r][cycle] = h;
         wire_[d].pop_front();
         if (flush[r]) {
           rx_in_flush[r]++;
-          if (h.bad) rx_bad_in_flush[r]++;
+          if (h.bad) {
+            rx_bad_in_flush[r]++;
+            last_bad_in_flush_[r] = cycle;
+          }
           if (!h.bad && !h.half1 && h.stream() >= 2) rx_reserved_in_flush[r]++;
         }
       }
@@ -613,7 +624,9 @@ class Bench {
       return;
     }
     const Half& h0 = last_h0_[r];
-    bool model = !flush[r] && have_h0_[r] && !h0.bad && !h1.bad && h0.stream() == 1 && h0.seq() == model_expected_[r];
+    // Neither half may be taken or judged under the flush
+    bool model = !flush[r] && !flush_at(r, 1) && !h0.flushed && !h1.flushed && have_h0_[r] && !h0.bad && !h1.bad &&
+                 h0.stream() == 1 && h0.seq() == model_expected_[r];
     int behind = (model_expected_[r] - h0.seq()) & kSeqMask;
     if (have_h0_[r] && !h0.bad && !h1.bad && h0.stream() == 1 && behind >= 1 && behind <= 64) duplicates[r]++;
     have_h0_[r] = false;
@@ -1148,6 +1161,29 @@ std::vector<Scenario> scenarios(uint64_t seed) {
   add_rx_flush("rx_flush_x16_misframed", false, true, 0.0);
   add_rx_flush("rx_flush_x8_misframed", true, true, 0.5);
   add_rx_flush("rx_flush_x8_framed", true, false, 0.5);
+
+  // End held link resets with the link up while side 1 takes every half under the flush damaged. The halves taken
+  // in the last cycles of the flush reach the CRC check after it ends, and none of them may be counted or owe a NAK.
+  auto add_rx_flush_end = [&](const char* name, bool x8) {
+    Scenario sc;
+    sc.name = name;
+    sc.x8 = x8;
+    sc.traffic = 8000;
+    sc.hook = [](Bench& b) {
+      b.rx_damage_flush[1] = true;
+      if (b.cycle == 3000) b.link_reset_held(300, 41, true);
+      if (b.cycle == 5000) b.link_reset_held(300, 41, false);
+    };
+    sc.verdict = [](Bench& b) {
+      long crc_errors = b.evt_count[1][kCrcErrH0] + b.evt_count[1][kCrcErrH1];
+      std::printf("  damaged halves under the flush %ld, flush ends right after one %ld, crc errors %ld, naks %ld\n",
+                  b.rx_bad_in_flush[1], b.rx_bad_at_flush_end[1], crc_errors, b.evt_count[1][kNakSent]);
+      return b.rx_bad_at_flush_end[1] == 2 && crc_errors == 0 && b.evt_count[1][kNakSent] == 0;
+    };
+    add(sc);
+  };
+  add_rx_flush_end("rx_flush_end_x16", false);
+  add_rx_flush_end("rx_flush_end_x8", true);
   return list;
 }
 
