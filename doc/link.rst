@@ -107,7 +107,8 @@ A link reset (``lsm_rp_flush``) empties the replay buffer, returns the next sequ
 number to 0, closes any error episode, cancels any replay and clears the replay count and the timer. It takes effect
 at a flit boundary: a flit whose half 0 has been sent is completed with its own half 1, new or replayed, and idle
 flits follow. While the flush is high, nothing received is accepted or counted, and no ack, NAK, stream code or CRC
-error is taken from it.
+error is taken from it. This also holds for a half that arrives in the last two cycles of the flush and is checked
+after it has ended.
 
 Model
 -----

@@ -73,6 +73,23 @@ module qd_rply_rx
   logic       [ SEQ_W-1:0] peer_ack_q;
   logic                    peer_nak_q;
   logic                    bad_stream_q;
+  logic                    flush_r2_q;
+  logic                    flush_r3_q;
+  logic                    rx_flush;
+
+  // Follow the flush down the receive pipeline. A half taken under the flush reaches the CRC check two cycles
+  // later, when the flush may have ended, and must still be neither judged nor counted, as the unpacker drops it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_r2_q <= 1'b1;
+      flush_r3_q <= 1'b1;
+    end else begin
+      flush_r2_q <= lsm_rp_flush;
+      flush_r3_q <= flush_r2_q;
+    end
+  end
+
+  assign rx_flush = lsm_rp_flush || flush_r2_q || flush_r3_q;
 
   // Carry the header of each half 0 alongside its CRC check
   always_ff @(posedge clk or negedge rst_n) begin
@@ -111,7 +128,7 @@ module qd_rply_rx
       h0_good_q   <= 1'b0;
       h0_accept_q <= 1'b0;
       h0_gap_q    <= 1'b0;
-    end else if (lsm_rp_flush) begin
+    end else if (rx_flush) begin
       h0_seen_q   <= 1'b0;
       h0_good_q   <= 1'b0;
       h0_accept_q <= 1'b0;
@@ -132,7 +149,7 @@ module qd_rply_rx
   // Decide the flit when half 1 is checked. A half 1 without its half 0 is the tail of a flit cut by
   // the end of a flush and opens no episode, because nothing would close that episode until the peer
   // sends payload, and the NAK of a later real loss would be held back until then.
-  assign flit_accept = half1_done && h0_accept_q && cc_rx_good_r3 && !lsm_rp_flush;
+  assign flit_accept = half1_done && h0_accept_q && cc_rx_good_r3 && !rx_flush;
   assign flit_error = half1_done && h0_seen_q && (!h0_good_q || !cc_rx_good_r3 || h0_gap_q);
 
   assign rp_up_done_r3 = half1_done;
@@ -207,8 +224,8 @@ module qd_rply_rx
       peer_nak_q   <= 1'b0;
       bad_stream_q <= 1'b0;
     end else begin
-      peer_valid_q <= h0_good && !lsm_rp_flush;
-      bad_stream_q <= h0_good && rx_stream[1] && !lsm_rp_flush;
+      peer_valid_q <= h0_good && !rx_flush;
+      bad_stream_q <= h0_good && rx_stream[1] && !rx_flush;
       if (h0_good) begin
         peer_ack_q <= rx_ack;
         peer_nak_q <= rx_nak;
@@ -221,7 +238,7 @@ module qd_rply_rx
   assign rx_tx_peer_nak_r4 = peer_nak_q;
 
   assign rx_bad_stream = bad_stream_q;
-  assign rx_crc_err_h0 = half0_done && !cc_rx_good_r3 && !lsm_rp_flush;
-  assign rx_crc_err_h1 = half1_done && !cc_rx_good_r3 && !lsm_rp_flush;
+  assign rx_crc_err_h0 = half0_done && !cc_rx_good_r3 && !rx_flush;
+  assign rx_crc_err_h1 = half1_done && !cc_rx_good_r3 && !rx_flush;
 
 endmodule
