@@ -9,6 +9,7 @@ module qd_lsm_chk
     // PHY
     input logic [HALF_W-1:0] phy_tx_data,
     input logic              phy_tx_valid,
+    input logic              phy_link_up,
     input logic              phy_retrain_req,
     input logic              phy_retrain_ack,
     input logic              lsm_tx_adv,
@@ -70,6 +71,7 @@ module qd_lsm_chk
   logic                      tx_half1_q;
   logic                      rx_have_q;
   logic                      rx_half1_q;
+  logic                      down_seen_q;
 
   assign push = st_sb_tx_valid && sb_st_tx_ready;
   assign push_crd = qd_sb_crd_t'(st_sb_tx_msg.payload);
@@ -86,7 +88,7 @@ module qd_lsm_chk
       (state_q == LS_RESYNC && state_last_q != LS_RESYNC);
   assign order_now = round_new ? 0 : order_q;
 
-  // Track the messages of the current round, the last halves sent and received
+  // Track the messages of the current round, the last halves sent and received, and a fall of the link
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_last_q <= LS_RESET;
@@ -98,6 +100,7 @@ module qd_lsm_chk
       tx_half1_q <= 1'b0;
       rx_have_q  <= 1'b0;
       rx_half1_q <= 1'b0;
+      down_seen_q <= 1'b0;
     end else begin
       state_last_q <= state_q;
       epoch_last_q <= epoch_q;
@@ -112,6 +115,9 @@ module qd_lsm_chk
       end
       if (lsm_rp_sync_valid) begin
         synced_q <= 1'b1;
+      end
+      if (!phy_link_up) begin
+        down_seen_q <= 1'b1;
       end
 
       if (!fr_st_link_up) begin
@@ -201,6 +207,15 @@ module qd_lsm_chk
   else begin
     failures++;
     $error("transmitted halves do not alternate from half 0");
+  end
+
+  // A link that is up when reset ends has no known flit boundary, so no half may cross it until the link has
+  // fallen once
+  a_framed_after_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) phy_tx_valid || lsm_rx_valid_r1 |-> down_seen_q)
+  else begin
+    failures++;
+    $error("half sent or received before the link fell once out of reset");
   end
 
   // Receive framing
