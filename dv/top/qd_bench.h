@@ -394,6 +394,7 @@ class Bench {
   std::deque<Expect<Rsp>> fifo_cmp_, fifo_srsp_;
   std::deque<Expect<Dat>> fifo_rdat_, fifo_sdat_;
   std::vector<Expect<Snp>> answered_;  // snoops delivered to the host, by the tag of their answers
+  std::map<int, uint64_t> unknown_at_;  // last ST_UNKNOWN answer at mc_srsp, by identifier bits 5:0
   int reported_assertions_ = 0;
 
   template <class T> bool skippable(const Expect<T>& e) const {
@@ -460,6 +461,13 @@ class Bench {
     };
     lost(fifo_srsp_);
     lost(fifo_sdat_);
+  }
+
+  // An identifier is not reused before its answer is taken, so an ST_UNKNOWN for it after the snoop was taken at
+  // mc_snp was the home's answer to that snoop
+  bool answered_unknown(const Expect<Snp>& snoop) const {
+    auto found = unknown_at_.find(snoop.msg.id & 0x3f);
+    return found != unknown_at_.end() && found->second > snoop.taken;
   }
 
   // Fields that the memory controller must see as zero or all ones
@@ -624,15 +632,19 @@ class Bench {
 
     // Snoop answers taken. An answer taken once a link reset is over, to a snoop from before it, is discarded by
     // the host and never reaches the home, and it may look exactly like the answer to a new snoop of its identifier.
+    // So is an answer to a snoop that the home has already answered with ST_UNKNOWN, which happens when the home's
+    // link reset starts before the host's.
     for (auto& item : host.srsp.taken(p.rq_srsp)) {
       const Expect<Snp>& snoop = answered_[size_t(item.tag)];
       if (!window_open && snoop.taken < window_start) continue;
+      if (answered_unknown(snoop)) continue;
       fifo_srsp_.push_back({item.msg, -1, snoop.epoch});
       take_cycle[{CH_SRSP, item.msg.id}] = now;
     }
     for (auto& item : host.sdat.taken(p.rq_sdat)) {
       const Expect<Snp>& snoop = answered_[size_t(item.tag)];
       if (!window_open && snoop.taken < window_start) continue;
+      if (answered_unknown(snoop)) continue;
       fifo_sdat_.push_back({item.msg, -1, snoop.epoch});
       take_cycle[{CH_SDAT, item.msg.id}] = now;
     }
@@ -815,6 +827,7 @@ class Bench {
     for (auto& rsp : received(p.mc_srsp)) {
       auto open = mc.open_snoops.find(rsp.id);
       if (rsp.status == ST_UNKNOWN) {
+        unknown_at_[rsp.id & 0x3f] = now;
         drop_lost_answers(rsp.id);
         mc.answer(rsp.id, rsp.op, false, rsp.status, open != mc.open_snoops.end() && tolerant(open->second.epoch));
         continue;
