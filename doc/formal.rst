@@ -320,14 +320,11 @@ them with::
 
 The script copies the sources for each fault, applies it, runs the unit testbench that binds the checker, and
 reports a fault as caught only when that checker's own assertion fails and the testbench passes on the unchanged
-copy. It is a sign-off run and not part of CI. On the RTL of this release every row of the table was caught, the
-tag cache scenario rows included, in about 8 minutes with two copies at a time. The credit row was run alone after
-its line was rewritten for the credit unit's select of the spendable count. The transmit queue row was run alone
-after the queue was rewritten. The two receive queue rows (``rqueue_bypass_lane`` and ``rx_visible_early_rqueue``)
-were run alone on the queue that takes writes ahead of their commit, and both were caught. The row
-``rx_visible_early`` plants the same fault as ``rx_visible_early_rqueue`` against the top-level test
-``rx_commit_window_x16``. The rows for the replay timer and the order of the credit pools at init were added after
-that run, and no result is recorded for them.
+copy. It is a sign-off run and not part of CI. On the RTL of this release ``python3 dv/mutants/plant.py -j 2`` ran
+all 23 rows in 32 minutes beside other work on the machine, and 22 were caught. In the one other row
+(``home_pass_early_unit``) the cport testbench failed, but ``a_pop_held`` of ``qd_txq_chk`` stopped the run before
+``qd_cport_chk`` fired, so the script scores it as caught by another checker. The top-level row ``home_pass_early``
+plants the same fault and was caught. The table below gives the assertion that stopped each checker row.
 
 .. list-table:: Planted faults in the checkers
    :header-rows: 1
@@ -352,8 +349,12 @@ that run, and no result is recorded for them.
      - A written entry shows in the stage before its commit (``qd_rqueue.sv``)
      - ``dv/unit/prim``
      - Fires (``a_rqueue_shown0``)
+   * - ``qd_crd_chk``
+     - The available count ignores a double debit (``qd_crd.sv``, ``crd_debit_lost``)
+     - ``dv/unit/lsm``
+     - Fires (``a_credit_flags``)
    * - ``qd_crd_loop_chk``
-     - A debit is not taken off the pool (``qd_crd.sv``)
+     - A pending debit is not taken off the spendable count (``qd_crd.sv``, ``crd_pending_debit_dropped``)
      - ``dv/unit/lsm``
      - Fires (``a_crd_conserved``)
    * - ``qd_rply_window_chk``
@@ -376,12 +377,22 @@ that run, and no result is recorded for them.
      - The replay timer expires one cycle before its count reaches the timeout (``qd_rply.sv``,
        ``rply_timer_early``)
      - ``dv/unit/rply``
-     - No result recorded. ``a_rply_expiry_due`` checks the expiry
+     - Fires (``a_rply_expiry_due``)
    * - ``qd_lsm_chk``
      - Each CRD_INIT names the pool with the lowest bit of its number flipped (``qd_lsm_round.sv``,
        ``lsm_init_pool_order``)
      - ``dv/unit/lsm``
-     - No result recorded. ``a_sb_order`` checks the pool of each CRD_INIT
+     - Fires (``a_sb_order``)
+   * - ``qd_lsm_chk``
+     - A die released with its link up sends and receives before the link falls (``qd_lsm_phy.sv``,
+       ``lsm_framed_before_fall``)
+     - ``dv/unit/lsm``
+     - Fires (``a_framed_after_fall``)
+   * - ``qd_cport_chk``
+     - A queue view shows its entry in the cycle in which a late refusal holds it (``qd_txq.sv``,
+       ``home_pass_early_unit``)
+     - ``dv/unit/cport``
+     - The testbench fails on ``a_pop_held`` of ``qd_txq_chk`` first
 
 Limits
 ------
