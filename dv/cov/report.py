@@ -24,6 +24,9 @@ COVER_FOLDERS = ("dv/chk/", "dv/cov/")
 # Source file field of a point's key
 SOURCE_FIELD = re.compile("\x01f\x02([^\x01']*)")
 
+# Row of the exclusion list
+EXCLUSION = re.compile(r'(\S+)\s+"((?:[^"\\]|\\.)+)"\s+(\S.*)')
+
 
 def say(text):
     print("coverage: " + text, flush=True)
@@ -66,7 +69,8 @@ def read_counts(path):
     return points
 
 
-# Read the exclusion list: a file under rtl/, an optional line or line range, and a reason
+# Read the exclusion list: a file under rtl/, an optional line or line range, an anchor in double quotes, and a
+# reason
 def read_exclusions(path):
     exclusions = []
     with open(path, encoding="utf-8") as handle:
@@ -74,21 +78,65 @@ def read_exclusions(path):
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
-            words = line.split(None, 1)
-            if len(words) < 2:
-                fail(f"exclusion on line {number} of {path} gives no reason")
-            where, reason = words
+            match = EXCLUSION.fullmatch(line)
+            if not match:
+                fail(f"exclusion on line {number} of {path} is not a location, a quoted anchor and a reason: {line}")
+            where, anchor, reason = match.groups()
             file_name, _, lines = where.partition(":")
             if not file_name.startswith("rtl/") or not os.path.isfile(os.path.join(ROOT, file_name)):
                 fail(f"exclusion on line {number} of {path} names no file under rtl/: {file_name}")
             first, last = 0, 1 << 30
             if lines:
+                if not re.fullmatch(r"\d+(-\d+)?", lines):
+                    fail(f"exclusion on line {number} of {path} gives no line or line range: {where}")
                 low, _, high = lines.partition("-")
                 first = int(low)
                 last = int(high) if high else first
-            exclusions.append({"file": file_name, "first": first, "last": last, "reason": reason, "line": number,
-                               "points": 0})
+            try:
+                pattern = re.compile(anchor, re.DOTALL | re.MULTILINE)
+            except re.error as error:
+                fail(f"exclusion on line {number} of {path} has an anchor that is no regular expression: {error}")
+            exclusions.append({"file": file_name, "where": where, "whole": not lines, "first": first, "last": last,
+                               "anchor": anchor, "pattern": pattern, "reason": reason, "line": number, "points": 0})
     return exclusions
+
+
+# Give the text of lines low to high of a file, counted from 1, without the blank space around it
+def range_text(text, low, high):
+    return "\n".join(text[low - 1:high]).strip()
+
+
+def range_ends(text, low, high):
+    return f"line {low} '{text[low - 1].strip()}' to line {high} '{text[high - 1].strip()}'"
+
+
+# Check that each exclusion still holds what its reason names. The text of a range must match the anchor from its
+# first line to its last, and no shorter range inside it may, so a range that has moved, grown or shrunk fails. A
+# whole file must contain the anchor.
+def check_anchors(exclusions, path):
+    for rule in exclusions:
+        with open(os.path.join(ROOT, rule["file"]), encoding="utf-8") as handle:
+            text = handle.read().splitlines()
+        label = f"exclusion on line {rule['line']} of {path} ({rule['where']})"
+        anchor = rule["pattern"]
+        if rule["whole"]:
+            if not anchor.search("\n".join(text)):
+                fail(f"{label}: the file does not contain the anchor \"{rule['anchor']}\"")
+            continue
+
+        first, last = rule["first"], rule["last"]
+        if first < 1 or last < first or last > len(text):
+            fail(f"{label}: the range is not inside the file's {len(text)} lines")
+        if not anchor.fullmatch(range_text(text, first, last)):
+            fail(f"{label}: the range does not match the anchor \"{rule['anchor']}\", it runs from "
+                 f"{range_ends(text, first, last)}")
+
+        shorter = [(first, end) for end in range(first, last)] + [(start, last) for start in range(first + 1, last + 1)]
+        for low, high in shorter:
+            if anchor.fullmatch(range_text(text, low, high)):
+                fail(f"{label}: the anchor \"{rule['anchor']}\" already matches from {range_ends(text, low, high)}, "
+                     f"so the range holds more than it names")
+    say(f"{len(exclusions)} exclusions hold their anchors")
 
 
 # Read the known issues that cover a coverage shortfall, keyed by the names that start with coverage/
@@ -164,6 +212,10 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
 
+    # Check the exclusions against the sources
+    exclusions = read_exclusions(args.exclusions)
+    check_anchors(exclusions, os.path.relpath(args.exclusions, ROOT))
+
     # Check that every testbench left counts. A run stopped by a failed assertion writes none, so a folder with a
     # test whose failure is a known issue may have none.
     failing = read_failing(args.known)
@@ -237,7 +289,6 @@ def main():
         fail("the merged counts hold no line or branch point of a file under rtl/")
 
     # Leave out the excluded points
-    exclusions = read_exclusions(args.exclusions)
     tally = collections.defaultdict(lambda: [0, 0, 0, 0])
     lines = {}
     misses = []
