@@ -212,6 +212,9 @@ RTL, merged by `dv/cov/report.py`), are:
   the 8-cycle receive bound, because it is issued only after its tags are checked, which takes a tag cache lookup
   behind the tag checker's hazard check. Plain reads and writes take 6 cycles and a checked read 8.
   targets_latency_checked_write measures the checked write on its own and is listed in `dv/top/known_issues.txt`.
+- A NAK owed in the first cycle of a flush is still sealed into the half 0 that is then at the CRC stage and sent,
+  but the replay unit does not count it in CNT_NAK_SENT, while a peer that is still active counts it in
+  CNT_NAK_RCVD. This was found by reading the replay unit, and no test shows it.
 - Macro pins: every RAM of more than four macros drives its address, enable and write-data pins from copy registers,
   each driving at most 16 macro pins and no logic. The tag cache's check bits are the exception, encoded in the
   cycle of their write from the row registers of its pipeline, four macro pins a bit. In the replay buffer a write
@@ -272,8 +275,9 @@ RTL, merged by `dv/cov/report.py`), are:
   cycles (interface specification, PHY and sideband), because a round after a retrain of one die takes five sideband
   crossings and must end within the resynchronization timeout of 4,096 cycles (finding T16).
 - The low-power model (`dv/model/qd_lp.m`) checks safety only, with one request and one attempt a die, and a retrain
-  of both dies resets its epoch to zero. A stale DRAINED of an abandoned drain (finding T13) is covered by the model
-  only.
+  of both dies resets its epoch to zero. A DRAINED queued as a drain is abandoned (finding T13) is also sent in the
+  two-die testbench, where lp_nak_at_quiet checks that the peer drops it and that both dies return to the active
+  state.
 - The mutant table holds 39 rows: the first 30 were shared among the units that existed then, and the tag cache, the
   tag checker and the AXI bridge got three each when their tests first passed. One row (m41) is waived as
   equivalent under the AXI protocol. Rows whose lines went (m03, m07 to m10, m18, m31, m35, m38, m44 and m47) or
@@ -286,7 +290,9 @@ RTL, merged by `dv/cov/report.py`), are:
   fatal_credit does on purpose) until the next clear. The replay checker's a_no_reserved waives exactly two cycles
   after an uncorrectable read. `dv/mutants/plant.py` recognizes only Verilator's assertion messages, so a planted row
   that runs in the simulator cannot be scored (no row does), and it runs only testbenches, so it cannot score a
-  proof.
+  proof. On this release it caught 22 of its 23 rows. In home_pass_early_unit the transmit queue's checker
+  stops the cport testbench before the coherent port's checker fires, so that row no longer shows the port's
+  checker catching the fault (`doc/formal.rst`).
 - `make elab` does not catch an index that a mask or a constant offset narrows inside an unrolled loop, so only `make
   equiv` finds such a read. The tag cache's replacement functions still read and write the tree by offset indexes,
   which neither check flags today.
