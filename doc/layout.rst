@@ -300,10 +300,8 @@ Results
 -------
 
 The figures below come from ``make pnr``, ``make equiv``, ``make gls`` and ``make xcheck`` on the RTL of this
-release, on a shared machine. The units were laid out three at a time on two threads each. The credit unit was laid
-out again alone after the last change to its RTL (its pending-return flag), and the packer and the credit unit again,
-two at a time on three threads, after their held counts were put in the select groups of the constraints. No RTL of a
-unit changed after its layout. Cells are the standard cells after layout (buffers, ties and taps included, fill left
+release, on a shared machine. All 12 units were laid out in one run, three at a time on two threads each, and no RTL
+of a unit changed after its layout. Cells are the standard cells after layout (buffers, ties and taps included, fill left
 out), and area is that of the cells and macros. Slack is in ps. Hold and setup buffers are those that timing repair
 inserted after floorplan, the clock tree and global routing. Every port between units has a minimum delay of -8 ps
 (Constraints).
@@ -429,29 +427,29 @@ inserted after floorplan, the clock tree and global routing. Every port between 
      - 0
      - clean
    * - ``qd_flt``
-     - 30,788
-     - 4,280.1
+     - 30,840
+     - 4,283.4
      - 0
-     - 29,922 of 29,922
+     - 29,974 of 29,974
      - 0
-     - 30.6
-     - 45.5
-     - 120.6
-     - 12.2
-     - 117
+     - 35.8
+     - 35.8
+     - 125.1
+     - 8.8
+     - 91
      - 0
      - clean
    * - ``qd_rply``
-     - 31,003
-     - 17,818.0
+     - 31,949
+     - 17,856.6
      - 5
-     - 29,752 of 29,752
+     - 30,377 of 30,377
      - 0
-     - 35.5
-     - 23.6
-     - 123.9
-     - 5.0
-     - 1,361
+     - 53.6
+     - 22.4
+     - 132.7
+     - 6.1
+     - 1,519
      - 0
      - clean
    * - ``qd_crd``
@@ -468,17 +466,17 @@ inserted after floorplan, the clock tree and global routing. Every port between 
      - 5
      - clean
    * - ``qd_lsm``
-     - 11,254
-     - 1,203.8
+     - 11,200
+     - 1,206.3
      - 0
-     - 12,702 of 12,702
+     - 12,645 of 12,645
      - 0
-     - 35.3
-     - 36.3
-     - 121.4
-     - 14.3
-     - 29
-     - 0
+     - 24.7
+     - 30.2
+     - 118.3
+     - 9.3
+     - 28
+     - 1
      - clean
 
 Ten units are clean and two are not, so ``make pnr`` fails. ``qd_cport`` misses setup by 167.3 ps at WC and 33.9
@@ -497,41 +495,41 @@ They are now in ``sel_out`` at the packer and ``sel_in`` at the credit unit, and
    * - Unit
      - Result
    * - ``qd_cport``
-     - Equivalent (219 s)
+     - Equivalent (195 s)
    * - ``qd_tagc``
      - Equivalent (314 s)
    * - ``qd_txpk``
-     - Equivalent (138 s)
+     - Equivalent (137 s)
    * - ``qd_axib``
-     - Equivalent (188 s)
+     - Equivalent (199 s)
    * - ``qd_tagx``
-     - Equivalent (144 s)
+     - Equivalent (157 s)
    * - ``qd_strm``
-     - Equivalent (28 s)
+     - Equivalent (34 s)
    * - ``qd_rxup``
-     - Equivalent (77 s)
-   * - ``qd_flt``
-     - Equivalent (13 s)
-   * - ``qd_lsm``
-     - Equivalent (4 s)
+     - Equivalent (89 s)
    * - ``qd_crc``
-     - Equivalent (12 s)
-   * - ``qd_rply``
+     - Equivalent (17 s)
+   * - ``qd_flt``
      - Equivalent (23 s)
+   * - ``qd_rply``
+     - Equivalent (33 s)
    * - ``qd_crd``
-     - Equivalent (4 s)
+     - Equivalent (6 s)
+   * - ``qd_lsm``
+     - Equivalent (7 s)
 
 No reference lists an unknown value other than a constant x of a multiplexer default, which the proof must hold for
 every value of.
 
 ``make gls`` passed link_up, directed_coherent, axi_directed, stream_directed and tag_directed with both dies as
-netlists of the whole design on the RTL of this release (1,016,335 cells). ``make xcheck`` passed on the same
+netlists of the whole design on the RTL of this release (1,016,499 cells). ``make xcheck`` passed on the same
 netlist: every control output of both dies was known in each of the 2,000 cycles after reset.
 
 Joined timing results
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make sta`` ran on the layouts in the table above. It joined 1,311,567 cells of the routed netlists (taps and fill
+``make sta`` ran on the layouts in the table above. It joined 1,312,188 cells of the routed netlists (taps and fill
 are not in them) by a top level that holds only the reset synchronizer and the strap register. Every input of every
 unit was driven. The top level reads 55 outputs of ``qd_cport`` and 66 of ``qd_axib`` nowhere, because the RTL of
 those units holds them at a constant and synthesis of the top level knows it.
@@ -594,17 +592,17 @@ those units holds them at a constant and synthesis of the top level knows it.
      - 74.0
      - 224.3
    * - ``qd_flt``
-     - 7,230
-     - 141.4
-     - 360.8
-     - 81.2
-     - 217.1
+     - 7,231
+     - 144.3
+     - 357.9
+     - 82.7
+     - 215.7
    * - ``qd_rply``
-     - 4,682
-     - 182.5
-     - 319.7
-     - 104.1
-     - 194.3
+     - 4,684
+     - 185.2
+     - 317.0
+     - 103.5
+     - 194.8
    * - ``qd_crd``
      - 562
      - 88.4
@@ -612,11 +610,11 @@ those units holds them at a constant and synthesis of the top level knows it.
      - 48.0
      - 250.3
    * - ``qd_lsm``
-     - 1,380
-     - 99.4
-     - 402.8
-     - 61.2
-     - 237.2
+     - 1,381
+     - 102.4
+     - 399.8
+     - 60.6
+     - 237.8
    * - ``qd_top``
      - 4
      - 0.0
@@ -635,10 +633,10 @@ those units holds them at a constant and synthesis of the top level knows it.
      - Failing
    * - WC
      - Setup
-     - -114.5 (``qd_top`` to ``qd_tagx``)
-     - 46
-     - -114.5
-     - 46
+     - -115.1 (``qd_top`` to ``qd_tagx``)
+     - 48
+     - -115.1
+     - 48
    * - WC
      - Hold
      - 87.9 (``qd_axib`` to ``qd_crd``)
@@ -647,9 +645,9 @@ those units holds them at a constant and synthesis of the top level knows it.
      - 0
    * - BC
      - Setup
-     - 955.9 (``qd_top`` to ``qd_tagx``)
+     - 955.6 (``qd_top`` to ``qd_tagx``)
      - 0
-     - 809.5
+     - 794.5
      - 0
    * - BC
      - Hold
@@ -658,7 +656,7 @@ those units holds them at a constant and synthesis of the top level knows it.
      - 2.4
      - 0
 
-Setup at WC fails on 46 endpoints, and ``make sta`` fails. Hold is met at both corners with the margin at the ports
+Setup at WC fails on 48 endpoints, and ``make sta`` fails. Hold is met at both corners with the margin at the ports
 between units. The failing paths are these:
 
 .. list-table:: Failing endpoints, by the parts that launch and capture their worst paths
@@ -673,8 +671,8 @@ between units. The failing paths are these:
    * - Setup WC
      - ``qd_top``
      - ``qd_tagx``
-     - 43
-     - -114.5
+     - 44
+     - -115.1
      - The strap register (``role_q``) through the coherent port's role gate of its readies toward the tag checker
        (``mc_rdat_ready``) into the tag checker's read-data registers. The strap register drives every unit, and the
        units buffer it through about 500 ps before the gate.
@@ -691,6 +689,13 @@ between units. The failing paths are these:
      - 1
      - -2.3
      - The same gate through the packer's plan into the credit unit's pending flag
+   * - Setup WC
+     - ``qd_rply``
+     - ``qd_crc``
+     - 1
+     - -1.3
+     - One path from the replay unit into the CRC stage, after the replay unit's new layout. It is not among the
+       20 paths that the reports list, so its registers are not named here.
 
 The run of the previous release failed setup at WC by -378.5 ps on 11,014 endpoints (the receive commit, the home's
 read data into the coherent port, the packer's loop and the top level's gates) and hold at BC by -6.7 ps on 28
@@ -698,7 +703,8 @@ endpoints (the tag cache's answer registers into the tag checker). The registere
 and payload from source flops, the registered pass flags, the gates moved out of the top level and the hold margin
 at the unit ports removed those paths. A run on the first layouts of this RTL, before the packer's held counts were
 put in the select groups, failed by -114.0 ps on 55 endpoints, with the pass-flag paths at -63.1 ps (13 endpoints)
-and -48.2 ps (1 endpoint). The reports of the paths are in ``build/sta/WC`` and ``build/sta/BC``.
+and -48.2 ps (1 endpoint). The run of the previous layouts of this release, before the replay unit's receive
+pipeline carried the flush, failed by -114.5 ps on 46 endpoints, with no path from the replay unit. The reports of the paths are in ``build/sta/WC`` and ``build/sta/BC``.
 
 Run times
 ---------
@@ -713,21 +719,19 @@ the flow's results of ``qd_tagc`` take about 10 GB of disk.
    * - Step
      - Time
    * - Synthesis of a unit for layout
-     - 1 s (``qd_crd``) to 153 s (``qd_axib``)
+     - 1 s (``qd_crd``) to 144 s (``qd_tagx``)
    * - Layout of a unit, three at a time on two threads each
-     - 42 s (``qd_crd``), 54 s (``qd_lsm``), 94 s (``qd_rply``), 96 s (``qd_flt``), 116 s (``qd_crc``), 226 s
-       (``qd_strm``), 317 s (``qd_rxup``), 727 s (``qd_tagx``), 975 s (``qd_axib``), 1,096 s (``qd_txpk``), 1,413 s
-       (``qd_cport``), 2,060 s (``qd_tagc``), with other work on the machine; ``qd_txpk`` took 281 s two at a time on
-       three threads
+     - 45 s (``qd_crd``), 52 s (``qd_lsm``), 138 s (``qd_rply``), 226 s (``qd_crc``), 260 s (``qd_flt``), 471 s
+       (``qd_strm``), 570 s (``qd_rxup``), 1,052 s (``qd_tagx``), 1,084 s (``qd_txpk``), 1,714 s (``qd_axib``),
+       2,260 s (``qd_cport``), 3,213 s (``qd_tagc``), with test runs on the same machine
    * - Equivalence of a unit
-     - 3 s (``qd_crd``) to 314 s (``qd_tagc``)
+     - 6 s (``qd_crd``) to 314 s (``qd_tagc``)
    * - ``make gls``, with the synthesis of the whole design
-     - 902 s on a loaded machine, the five tests included
+     - 642 s: synthesis 273 s, the testbench's build 71 s and the five tests 298 s
    * - ``make xcheck`` after synthesis
-     - 24 s
+     - 23 s
    * - ``make sta`` after ``make pnr``
-     - 145 s on a loaded machine: synthesis of the top level 3 s, WC 75 s and BC 66 s, with a peak of 5.4 GB
-       at each corner
+     - 162 s: synthesis of the top level 4 s, WC 76 s and BC 81 s, with a peak of 5.5 GB at WC and 5.4 GB at BC
 
 Known issues
 ------------
@@ -737,8 +741,8 @@ Known issues
   times it without wires.
 - ``make pnr`` fails: ``qd_cport`` misses setup by 167.3 ps at WC and 33.9 ps at BC on the late gate of its valid
   bits toward the packer, and ``qd_axib`` misses hold by 1.2 ps at BC (Results).
-- ``make sta`` fails setup at WC by up to 114.5 ps on 46 endpoints, from the strap register through the coherent
-  port's role gate into the tag checker and from the tag checker's pass flags through the late gate into the packer
-  and the credit unit (Joined timing results). It leaves out the wires between units and the chip's clock tree, for
+- ``make sta`` fails setup at WC by up to 115.1 ps on 48 endpoints, from the strap register through the coherent
+  port's role gate into the tag checker, from the tag checker's pass flags through the late gate into the packer
+  and the credit unit, and on one endpoint from the replay unit into the CRC stage (Joined timing results). It leaves out the wires between units and the chip's clock tree, for
   which it sets balanced delays and 50 ps of uncertainty.
 - The whole design misses the clock in synthesis (Timing).

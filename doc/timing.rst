@@ -168,13 +168,15 @@ Results
 -------
 
 The figures below come from one run of ``make synth`` on the RTL of this release (the run that ``make gls``
-makes). It has 1,016,335 cells and 186,371 register bits, an area of 259,944 µm² with 445 macros (440
-``fakeregfile_64x64`` and 5 ``fakeram7_256x256``), a worst setup slack of -281.2 ps and a total negative slack of
--26,411 ps. Its own estimate of the layout meets the clock with 9 ps to spare, and names a tag cache path as the
-latest. The clock is missed, and this is a known issue. The packer misses by up to 281.2 ps on its take, and the tag
-cache by up to 21.5 ps on its damaged-word plan and directory write data (``word_new_t5``, ``update_t5``,
-``dir_wdata_q``), which the tag cache's own synthesis with the unit constraints put at +106.8 ps and above. The two
-runs give the same logic different slacks, because synthesis trades the spare time of each path for area.
+makes). It has 1,016,499 cells and 186,375 register bits, an area of 259,843 µm² with 445 macros (440
+``fakeregfile_64x64`` and 5 ``fakeram7_256x256``), a worst setup slack of -281.5 ps and a total negative slack of
+-20,642 ps. Its own estimate of the layout meets the clock with 1 ps to spare, and names a tag cache path as the
+latest. The clock is missed, and this is a known issue. The packer misses by up to 281.5 ps on its take. The coherent
+port misses by up to 181.8 ps on the home's old-request flags (``wreq_old_q``, ``req_old_q``, ``old_wreq_q``), the
+tag checker by up to 94.4 ps on its tracker's ready and wait registers, and the AXI bridge by up to 94.2 ps on its
+write table. A run on the previous release's RTL, which differs only in the replay unit, the link state machine and
+the registers, put the coherent port at +106.8 ps, the AXI bridge at +40.7 ps and the tag cache at -21.5 ps, so
+these misses move between runs of the same logic, because synthesis trades the spare time of each path for area.
 
 .. list-table:: Worst setup slack into each unit, whole design, ``make synth`` (ps)
    :header-rows: 1
@@ -183,48 +185,46 @@ runs give the same logic different slacks, because synthesis trades the spare ti
      - Slack
      - Worst endpoint
    * - ``qd_txpk``
-     - -281.2
+     - -281.5
      - ``u_ent.fast_any_q[0]``
-   * - ``qd_tagc``
-     - -21.5
-     - ``g_bank[0].u_bank.u_row.u_dmg.word_new_t5[1]``
-   * - ``qd_axib``
-     - +40.7
-     - ``u_rxq_rsp.stage_q[16]``
-   * - ``qd_flt``
-     - +72.3
-     - ``u_tag.cnt_q[165]``
    * - ``qd_cport``
-     - +106.8
+     - -181.8
      - ``u_home.wreq_old_q``
-   * - ``qd_rply``
-     - +111.2
-     - ``grant_free_q``
-   * - ``qd_rxup``
-     - +166.6
-     - ``g_pool[2].g_hdr.head_r3[263]``
-   * - Outputs
-     - +170.1
-     - ``apb_prdata[11]``
    * - ``qd_tagx``
-     - +250.1
-     - ``u_rdat.u_queue.g_bank[1].u_ram.g_macro.held_q[14]``
-   * - ``qd_strm``
-     - +390.9
-     - ``u_rxq.stage_q[2446]``
-   * - ``qd_crc``
-     - +454.9
-     - ``tx_part_s4[377]``
-   * - ``qd_crd``
-     - +485.7
-     - ``owed_q[7]``
+     - -94.4
+     - ``u_trk.ready_q``
+   * - ``qd_axib``
+     - -94.2
+     - ``u_wr.u_tab.open_q[5]``
+   * - ``qd_tagc``
+     - +55.7
+     - ``g_bank[1].u_bank.u_row.u_dmg.update_t5``
+   * - ``qd_rply``
+     - +140.8
+     - ``grant_free_q``
+   * - ``qd_flt``
+     - +151.8
+     - ``u_tag.cnt_q[61]``
+   * - ``qd_rxup``
+     - +209.2
+     - ``new_pool_r3[34]``
+   * - Outputs
+     - +253.8
+     - ``apb_prdata[10]``
    * - ``qd_lsm``
-     - +595.9
+     - +300.3
      - ``u_lp.idle_q[2]``
+   * - ``qd_strm``
+     - +395.0
+     - ``u_rxq.g_bank[1].u_ram.g_macro.held_q[428]``
+   * - ``qd_crc``
+     - +439.4
+     - ``tx_part_s4[0]``
+   * - ``qd_crd``
+     - +477.6
+     - ``owed_q[6]``
 
-Below +100 ps, ``near.rpt`` of this run also lists the AXI bridge's response receive queue (+40.7 ps), the tag
-registers' counters of ``qd_flt`` (+72.3 ps) and the tag cache's t5 row registers (+21.6 to +93.1 ps). The runs of
-earlier RTL are below.
+The runs of earlier RTL are below.
 
 .. list-table:: Runs of ``make synth``, whole design (ps)
    :header-rows: 1
@@ -253,11 +253,17 @@ earlier RTL are below.
      - -144.2
      - -144.2
      - Trees of 16 or more pins buffered, every other unit +58.4 or more
-   * - This release: fit fields and payload from source flops, the home's read data behind registered pass flags,
+   * - Fit fields and payload from source flops, the home's read data behind registered pass flags,
        receive writes ahead of a registered accept
      - -281.2
      - -281.2
      - Tag cache -21.5, every other unit +40.7 or more; the estimate of the layout meets the clock by 9 ps
+   * - This release, a flush carried down the replay unit's receive pipeline, the transmitter held until a rise after
+       reset, the register port opened after reset
+     - -281.5
+     - -281.5
+     - Coherent port -181.8, tag checker -94.4, AXI bridge -94.2, tag cache +55.7; the estimate meets the clock by
+       1 ps
 
 Every ``make synth`` run now has synthesis buffer each signal that reaches 16 or more data pins of registers and
 macros (``SYNTH_PIN_TREES``, whose default is 16), as layout does. Without that, a register that drives a wide

@@ -141,11 +141,11 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | Longest run of home flits without a coherent message at weight 1 beside 2-2 and 15-15 | below 64 flits | 7 and 38 flits | `make test` (`dv/top`, targets_axi_share) |
 | Tag lookups a cycle on sequential hits, tag cache alone | at least 1.43, the read rate of 2.85 lines a flit | 2.000 | `make test` (`dv/unit/tagc`) |
 | Longest one-die resynchronization round at the sideband limits, x16 and x8 | within 4,096 cycles | 3,000 and 3,000 cycles | `make test` (`dv/top`, resync_sideband_limits and resync_sideband_limits_x8) |
-| Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -281.2 ps, total -26,411 ps (packer's take; tag cache -21.5 ps) | `make synth` (the run of `make gls`) |
+| Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -281.5 ps, total -20,642 ps (packer's take; coherent port -181.8 ps, tag checker -94.4 ps, AXI bridge -94.2 ps) | `make synth` (the run of `make gls`) |
 | Worst setup slack of the packer alone with the unit constraints | 0 ps or more | -137.4 ps, after two attempts (-144.3 and -137.4 ps) | `make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc` |
 | Units laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners | 12 of 12 | 10 of 12 (every net routed and no DRC violation in all 12; `qd_cport` misses setup by 167.3 ps at WC, `qd_axib` hold by 1.2 ps at BC) | `make pnr` |
 | Routed units proved equal to their RTL, with no unknown value freed | every unit | 12 of 12 | `make equiv` |
-| Worst slack of the routed units timed together, with 50 ps of clock uncertainty between units, setup and hold at WC and BC | 0 ps or more | setup -114.5 ps at WC (46 endpoints), +809.5 ps at BC; hold +25.1 ps at WC, +2.4 ps at BC | `make sta` |
+| Worst slack of the routed units timed together, with 50 ps of clock uncertainty between units, setup and hold at WC and BC | 0 ps or more | setup -115.1 ps at WC (48 endpoints), +794.5 ps at BC; hold +25.1 ps at WC, +2.4 ps at BC | `make sta` |
 | Top-level tests on the netlist of the whole design, both dies | pass | 5 of 5 passed | `make gls` |
 | Murphi models of the link, low power and the tag cache pipeline | every configuration passes | 7 of 7 (the tag cache's merged configuration finds its expected counterexample) | `make model` |
 | Control outputs known after reset from unknown values, netlist, 2,000 cycles | every one | every one, 2,000 cycles, both dies | `make xcheck` |
@@ -183,8 +183,10 @@ RTL, merged by `dv/cov/report.py`), are:
   misses the clock by 137.4 ps (total -10,453 ps), after two attempts on the new source interface (-144.3 ps, then
   -137.4 ps). Every failing register is loaded by the take, and the registered copies of the take end at -101.4 ps,
   so the fit's adder tree itself is about 200 ps short of the +100 ps margin. In `make synth` of the whole design
-  the packer misses by 281.2 ps (total -26,411 ps) and the tag cache by 21.5 ps, while synthesis's own estimate of
-  the layout meets the clock by 9 ps. The packer's own layout meets the clock with 40.0 ps to spare at WC
+  the packer misses by 281.5 ps (total -20,642 ps), the coherent port by 181.8 ps, the tag checker by 94.4 ps and
+  the AXI bridge by 94.2 ps, while synthesis's own estimate of the layout meets the clock by 1 ps. A run on the
+  previous release's RTL, which differs only in the link units and the registers, put the coherent port and the AXI
+  bridge above +40 ps, so these three misses move between runs of the same logic. The packer's own layout meets the clock with 40.0 ps to spare at WC
   (`doc/timing.rst`, `doc/layout.rst`).
 - Timing of the packer's sources and the coherent port: with the unit constraints `qd_axib` ends at +36.6 ps in the
   manager's decode register and at +80.0 and +83.1 ps in its A_REQ and A_DAT transmit queues, where the W walker's
@@ -201,13 +203,14 @@ RTL, merged by `dv/cov/report.py`), are:
   `qd_cport` misses setup by 167.3 ps at WC and 33.9 ps at BC on its paths from the tag checker's registered pass
   flags through the late gate of the response and data queues' valid bits to `cp_pk_valid`, and `qd_axib` misses
   hold by 1.2 ps at BC on a write-data copy register of a receive queue's RAM (`doc/layout.rst`).
-- Joined timing: `make sta` fails setup at WC by up to 114.5 ps on 46 endpoints and holds at both corners. 43
+- Joined timing: `make sta` fails setup at WC by up to 115.1 ps on 48 endpoints and holds at both corners. 44
   endpoints run from the top level's strap register through the coherent port's role gate of its readies toward the
   tag checker into the tag checker's read-data registers, because the strap register drives every unit and the
   units buffer it through about 500 ps; a copy of the strap register for each unit, or units that leave reset a
-  cycle after it, would take these paths off the clock. The other 3 run from the tag checker's registered pass flags
+  cycle after it, would take these paths off the clock. Three run from the tag checker's registered pass flags
   through the home's late gate of the data queue's valid bits into the packer's take (-4.2 ps) and the credit unit's
-  pending flag (-2.3 ps). The run leaves out the wires between units and the chip's clock tree (`doc/layout.rst`).
+  pending flag (-2.3 ps), and one from the replay unit into the CRC stage (-1.3 ps), which came with the replay
+  unit's new layout. The run leaves out the wires between units and the chip's clock tree (`doc/layout.rst`).
 - Home receive latency: a sync-mode checked write reaches `mc_req` 20 cycles after the last half of its flit, above
   the 8-cycle receive bound, because it is issued only after its tags are checked, which takes a tag cache lookup
   behind the tag checker's hazard check. Plain reads and writes take 6 cycles and a checked read 8.
@@ -280,7 +283,7 @@ RTL, merged by `dv/cov/report.py`), are:
   state.
 - The mutant table holds 39 rows: the first 30 were shared among the units that existed then, and the tag cache, the
   tag checker and the AXI bridge got three each when their tests first passed. One row (m41) is waived as
-  equivalent under the AXI protocol. Rows whose lines went (m03, m07 to m10, m18, m31, m35, m38, m44 and m47) or
+  equivalent under the AXI protocol. Rows whose lines went (m03, m07 to m10, m18, m25, m31, m35, m38, m44 and m47) or
   that did not build (m46 and m49) are kept as removed records and were drawn again (`doc/verification.rst`).
 - The order proofs of the receive queue, the tag checker's hazard tracker and the AXI burst table are bounded to 9,
   6 and 7 cycles, and the burst table proof takes bursts of two IDs only. The transmit queue's proof is unbounded
