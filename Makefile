@@ -164,6 +164,9 @@ COVERAGE_OUT    ?= $(BUILD)/cov
 COVERAGE_TARGET ?= 90
 COVERAGE_ARGS   := COVERAGE=$(COVERAGE) COVERAGE_DATA=$(COVERAGE_DATA)
 
+# Other checkouts of the same sources that counted into COVERAGE_DATA, named as in the counts' absolute paths
+COVERAGE_CHECKOUTS ?=
+
 .PHONY: coverage
 
 coverage: FORCE
@@ -178,7 +181,8 @@ coverage: FORCE
 	    COVERAGE=1 COVERAGE_DATA=$(COVERAGE_DATA) TEST_NAMES="$$missing" || exit 1; \
 	fi
 	@python3 dv/cov/report.py --data $(COVERAGE_DATA) --benches "$(TEST_NAMES)" \
-	  --exclusions dv/cov/exclusions.txt --known $(KNOWN_ISSUES) --out $(COVERAGE_OUT) --target $(COVERAGE_TARGET)
+	  --exclusions dv/cov/exclusions.txt --known $(KNOWN_ISSUES) --out $(COVERAGE_OUT) --target $(COVERAGE_TARGET) \
+	  $(addprefix --other-checkout ,$(COVERAGE_CHECKOUTS))
 
 # Elaboration check
 elab: FORCE

@@ -3,6 +3,7 @@
 
 import argparse
 import collections
+import filecmp
 import glob
 import os
 import re
@@ -174,6 +175,20 @@ def read_failing(path):
     return failing
 
 
+# Check that another checkout holds the same RTL and cover point sources as this one, file for file
+def check_same_sources(checkout):
+    for folder in ("rtl",) + tuple(name.rstrip("/") for name in COVER_FOLDERS):
+        names = set()
+        for base in (ROOT, checkout):
+            for path in glob.glob(os.path.join(base, folder, "**", "*.sv"), recursive=True):
+                names.add(os.path.relpath(path, base))
+        for name in sorted(names):
+            ours, theirs = os.path.join(ROOT, name), os.path.join(checkout, name)
+            if not (os.path.isfile(ours) and os.path.isfile(theirs) and filecmp.cmp(ours, theirs, shallow=False)):
+                fail(f"{name} differs between this checkout and {checkout}")
+    say(f"{checkout} holds the same sources")
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -183,10 +198,15 @@ def figure(hit, total):
 
 
 # Give a source path as the counts hold it relative to the repository. A testbench that names its sources from
-# its own folder leaves paths that start with ../ there.
-def source_name(path):
+# its own folder leaves paths that start with ../ there. An absolute path must lie in this checkout or in one of the
+# other checkouts given, because a point dropped for its path would count as neither hit nor missed.
+def source_name(path, checkouts=(ROOT,)):
     if os.path.isabs(path):
-        return os.path.relpath(path, ROOT)
+        for checkout in checkouts:
+            name = os.path.relpath(path, checkout)
+            if not name.startswith("../"):
+                return name
+        fail(f"the counts name {path}, which lies outside {' and '.join(checkouts)} (see --other-checkout)")
     while path.startswith(("../", "./")):
         path = path.split("/", 1)[1]
     return path
@@ -209,7 +229,12 @@ def main():
     parser.add_argument("--known", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--other-checkout", action="append", default=[],
+                        help="another checkout of the same sources, whose absolute paths the counts may hold")
     args = parser.parse_args()
+    checkouts = (ROOT,) + tuple(os.path.abspath(folder) for folder in args.other_checkout)
+    for checkout in checkouts[1:]:
+        check_same_sources(checkout)
     os.makedirs(args.out, exist_ok=True)
 
     # Check the exclusions against the sources
@@ -247,8 +272,8 @@ def main():
                 match = SOURCE_FIELD.search(line)
                 if line.startswith("#"):
                     kept.append(line)
-                elif match and source_name(match.group(1)).startswith(("rtl/",) + COVER_FOLDERS):
-                    kept.append(line[:match.start(1)] + source_name(match.group(1)) + line[match.end(1):])
+                elif match and source_name(match.group(1), checkouts).startswith(("rtl/",) + COVER_FOLDERS):
+                    kept.append(line[:match.start(1)] + source_name(match.group(1), checkouts) + line[match.end(1):])
         copy = os.path.join(inputs, f"{index:05d}.dat")
         with open(copy, "w", encoding="utf-8", errors="surrogateescape") as handle:
             handle.writelines(kept)
