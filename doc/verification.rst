@@ -330,7 +330,9 @@ Cover points
 a partial tag store on a line whose fill waits behind its victim write-back, a retrain at x8 with credits
 outstanding, and a sync-mode mismatching write with a same-line access waiting on it. The target fails when a point
 is never hit. It also reports line and branch coverage of ``rtl/`` over every testbench, with the exclusions and
-their reasons in ``dv/cov/exclusions.txt``.
+their reasons in ``dv/cov/exclusions.txt``. Each exclusion also carries an anchor that names the code it leaves out,
+and the target fails when an anchor no longer matches its lines. To report counts that were made in another
+checkout of the same sources, name that checkout in ``COVERAGE_CHECKOUTS``.
 
 Other checks
 ------------
