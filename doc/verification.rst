@@ -518,13 +518,15 @@ Cover points
 
 ``make coverage`` reports every cover property of the checkers and five corner-case points of
 ``dv/cov/qd_cov_points.sv``: a corrupted flit at a full replay buffer, a NAK whose replay crosses the sequence wrap, a
-partial tag store on a line whose fill waits behind its victim write-back, a retrain at x8 with credits outstanding,
-and a sync-mode mismatching write with a same-line access waiting on it. The target fails when a point is never hit.
-It also reports line and branch coverage of ``rtl/`` over every testbench, with the exclusions and their reasons in
-``dv/cov/exclusions.txt``. Two cover points of the checkers mark the cases that ``lp_nak_at_quiet`` and
-``replay_timeout_lowered`` drive. ``c_drained_after_drain`` of ``qd_lsm_chk`` is a DRAINED pushed in the active state
-in the cycle after the low-power drain, and ``c_timeout_below_count`` of ``qd_rply_window_chk`` is a timeout changed
-to a value at or below a running count.
+partial tag store on a line whose fill waits behind its victim write-back, a retrain at x8 with credits outstanding, and
+a sync-mode mismatching write with a same-line access waiting on it. The target fails when a point is never hit. It also
+reports line and branch coverage of ``rtl/`` over every testbench, with the exclusions and their reasons in
+``dv/cov/exclusions.txt``. Each exclusion also carries an anchor that names the code it leaves out, and the target fails
+when an anchor no longer matches its lines. To report counts that were made in another checkout of the same sources,
+name that checkout in ``COVERAGE_CHECKOUTS``. Two cover points of the checkers mark the cases that ``lp_nak_at_quiet``
+and ``replay_timeout_lowered`` drive. ``c_drained_after_drain`` of ``qd_lsm_chk`` is a DRAINED pushed in the active
+state in the cycle after the low-power drain, and ``c_timeout_below_count`` of ``qd_rply_window_chk`` is a timeout
+changed to a value at or below a running count.
 
 Other checks
 ------------
