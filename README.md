@@ -149,14 +149,14 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | Top-level tests on the netlist of the whole design, both dies | pass | 5 of 5 passed | `make gls` |
 | Murphi models of the link, low power and the tag cache pipeline | every configuration passes | 7 of 7 (the tag cache's merged configuration finds its expected counterexample) | `make model` |
 | Control outputs known after reset from unknown values, netlist, 2,000 cycles | every one | every one, 2,000 cycles, both dies | `make xcheck` |
-| Line coverage of `rtl/`, every testbench merged | at least 90% | 99.8% (3,303 of 3,311 lines) | `make coverage` |
-| Branch coverage of `rtl/`, every testbench merged | at least 90% | 99.7% (1,800 of 1,806 branches) | `make coverage` |
+| Line coverage of `rtl/`, every testbench merged | at least 90% | 99.8% (3,304 of 3,312 lines) | `make coverage` |
+| Branch coverage of `rtl/`, every testbench merged | at least 90% | 99.7% (1,802 of 1,808 branches) | `make coverage` |
 | Cover points of the checkers and the corner cases | every one hit | 43 of 43 | `make coverage` |
 
 Line coverage counts the source lines that Verilator's line points span, and a line is covered when each of its
 points was hit in some testbench. Verilator places no line points on continuous assignments, so those are not
-counted. The figures for each unit, from the same run of `make coverage` over the Verilator counts of every
-testbench on this release's RTL, are:
+counted. The figures for each unit, from the same run of `make coverage` (in `.ci/run`) over the Verilator counts
+of every testbench on this release's RTL, are:
 
 | Unit | Lines | Branches |
 | --- | --- | --- |
@@ -167,7 +167,7 @@ testbench on this release's RTL, are:
 | Fault ring and registers (`qd_flt`) | 97.0% (194 of 200) | 98.4% (61 of 62) |
 | Link state machine (`qd_lsm`) | 99.3% (297 of 299) | 98.7% (156 of 158) |
 | Primitives (`rtl/prim`) | 100.0% (418 of 418) | 100.0% (190 of 190) |
-| Replay (`qd_rply`) | 100.0% (118 of 118) | 100.0% (86 of 86) |
+| Replay (`qd_rply`) | 100.0% (119 of 119) | 100.0% (88 of 88) |
 | Unpacker (`qd_rxup`) | 100.0% (217 of 217) | 100.0% (98 of 98) |
 | Streams (`qd_strm`) | 100.0% (30 of 30) | 100.0% (28 of 28) |
 | Tag cache (`qd_tagc`) | 100.0% (711 of 711) | 99.8% (435 of 436) |
