@@ -242,7 +242,7 @@ Fault checks
 
 Each proof was shown to fail on a copy of the RTL with a one-line fault. The faulted copies are not kept.
 ``dv/mutants/plant.py`` runs only the testbenches under ``dv``, so it cannot score a proof, and these runs were made
-by hand with the proof's job file pointed at the faulted copy.
+outside it, each with the proof's job file pointed at the faulted copy.
 
 .. list-table:: Faults
    :header-rows: 1

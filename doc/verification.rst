@@ -537,8 +537,8 @@ the Murphi models of the link, low power and the tag cache pipeline in ``dv/mode
 
 A row leaves the mutant table only when its line is gone or it does not build. It is then kept as a removed record
 with its reason, and ``dv/mutants/draw.py`` draws the row that takes its place in the unit's share. The rows m03 and
-m31 had been carried by hand to other text after their lines went, m03 to another line of the receive queue with
-another fault and m31 to the rewritten line, so they were removed and drawn again.
+m31 had been moved without the script to other text after their lines went, m03 to another line of the receive
+queue with another fault and m31 to the rewritten line, so they were removed and drawn again.
 
 .. list-table:: Removed mutant rows
    :header-rows: 1

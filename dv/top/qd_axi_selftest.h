@@ -7,7 +7,7 @@
 
 namespace qd {
 
-// Beat addresses, lanes and line requests worked by hand from the AXI4 rules
+// Beat addresses, lanes and line requests written out from the AXI4 rules
 inline bool check_axi_arithmetic() {
   bool ok = true;
   auto expect = [&](bool good, const char* what) {

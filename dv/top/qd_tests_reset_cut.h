@@ -504,7 +504,7 @@ inline void test_apb_reset_access(Bench& b, const TestOptions& o) {
   // Allow the errors of every case, so that each setup edge shows how it ends
   b.max_errors = 200;
 
-  // Drive the access by hand, after the bench's register master
+  // Drive the APB pins directly, after the bench's register master
   struct Access {
     bool active = false;
     int die = 0;
