@@ -198,6 +198,16 @@ inline bool wait_relinked(Bench& b, Traffic* t, uint64_t falls_before, uint64_t 
       timeout, "both links active after the retrain");
 }
 
+// Degrade the PHY's lanes to x8 and wait for both links to be active again, calling each in every cycle
+inline bool degrade_to_x8(Bench& b, std::function<void()> each) {
+  b.say("lane degrade to x8");
+  uint64_t falls = b.phy.retrains;
+  b.phy.degrade(b.now, true);
+  if (!wait_relinked(b, nullptr, falls, 40000, each)) return false;
+  if (!b.phy.width_x8) b.fail("the link came back at x16 after the degrade");
+  return true;
+}
+
 inline bool wait_window(Bench& b, Traffic* t, uint64_t timeout = 80000) {
   return until_with(b, t, [&] { return !b.window_open; }, timeout, "the link to come back after the link reset");
 }

@@ -112,13 +112,7 @@ inline void test_link_reset_mid_flit(Bench& b, const TestOptions& o, bool x8, bo
   b.mc.lat_max = 20;
   Pressure pressure(b, axi, st, watch);
   pressure.requests = Pressure::REQ_MIXED;
-  if (x8) {
-    b.say("lane degrade to x8");
-    uint64_t falls = b.phy.retrains;
-    b.phy.degrade(b.now, true);
-    if (!wait_relinked(b, nullptr, falls, 40000, [&] { pressure.tick(); })) return;
-    if (!b.phy.width_x8) b.fail("the link came back at x16 after the degrade");
-  }
+  if (x8 && !degrade_to_x8(b, [&] { pressure.tick(); })) return;
   clear_counters(b);
   const uint64_t latency = uint64_t(b.phy.cfg.latency);
   const uint64_t period = x8 ? 4 : 2;
@@ -205,9 +199,26 @@ inline void test_link_reset_mid_flit(Bench& b, const TestOptions& o, bool x8, bo
     return written != 0;
   };
 
-  // Check the causes and that every protocol carries traffic again
+  // Start each link reset on the two dies in turn after a stretch of traffic, noting what every protocol had
+  // delivered, then check the causes and that every protocol carries traffic again
+  struct Delivered {
+    uint64_t completed = 0, beats = 0, axi_done = 0;
+  };
   int events = 0;
-  auto recover = [&](int die, uint64_t completed, uint64_t beats, uint64_t axi_done) {
+  auto traffic = [&] {
+    b.phy.cfg.sb_latency = 100 + int(b.rng.below(201));
+    pressure.snoop_data = events % 4 >= 2;
+    pressure.run(uint64_t(50 * o.scale) + b.rng.below(100));
+  };
+  auto begin_event = [&](int& die, Delivered& before) {
+    die = events % 2;
+    ++events;
+    traffic();
+    before = {b.completed, st.delivered_beats[0] + st.delivered_beats[1], axi.completed_txns};
+    b.poll = false;
+    return pressure.run_until([&] { return b.apb[die].idle(); }, 200, "the register port to go idle");
+  };
+  auto recover = [&](int die, const Delivered& before) {
     b.poll = true;
     if (!pressure.run_until([&] { return !b.window_open; }, 80000, "the link after the link reset")) return false;
     unsigned want[2];
@@ -219,14 +230,9 @@ inline void test_link_reset_mid_flit(Bench& b, const TestOptions& o, bool x8, bo
     }
     pressure.run(uint64_t(250 * o.scale));
     uint64_t beats_now = st.delivered_beats[0] + st.delivered_beats[1];
-    if (b.completed == completed || axi.completed_txns == axi_done || beats_now == beats)
+    if (b.completed == before.completed || axi.completed_txns == before.axi_done || beats_now == before.beats)
       b.fail("traffic did not resume in every protocol after link reset %d", events);
     return true;
-  };
-  auto traffic = [&] {
-    b.phy.cfg.sb_latency = 100 + int(b.rng.below(201));
-    pressure.snoop_data = events % 4 >= 2;
-    pressure.run(uint64_t(50 * o.scale) + b.rng.below(100));
   };
 
   // Sweep the offsets into the replay downwards, so that the NAK to replay delay is known for the two offsets that
@@ -237,15 +243,11 @@ inline void test_link_reset_mid_flit(Bench& b, const TestOptions& o, bool x8, bo
   for (int offset = LAST_OFFSET; offset >= 0 && !new_flits && b.errors <= b.max_errors; --offset) {
     bool landed = false;
     for (int attempt = 0; attempt < ATTEMPTS && !landed && b.errors <= b.max_errors; ++attempt) {
-      int die = events % 2;
-      ++events;
-      traffic();
-      uint64_t completed = b.completed, beats = st.delivered_beats[0] + st.delivered_beats[1];
-      uint64_t axi_done = axi.completed_txns;
+      int die = 0;
+      Delivered before;
+      if (!begin_event(die, before)) return;
 
       // Corrupt one new flit of the swept die and wait for its replay, or for the peer's NAK
-      b.poll = false;
-      if (!pressure.run_until([&] { return b.apb[die].idle(); }, 200, "the register port to go idle")) return;
       cut_die = die;
       corrupt_half = offset % 3 == 0 ? 0 : 1;
       corrupt_armed = true;
@@ -289,7 +291,7 @@ inline void test_link_reset_mid_flit(Bench& b, const TestOptions& o, bool x8, bo
             at ? at->seq : 0u, b.phy.cfg.sb_latency);
       if (replay_start && seen == offset && at && !at->replayed)
         b.fail("the replay of the %s had ended %d cycles after it started", die_name(die), offset);
-      if (!recover(die, completed, beats, axi_done)) return;
+      if (!recover(die, before)) return;
     }
     if (!landed) {
       ++missed;
@@ -303,13 +305,9 @@ inline void test_link_reset_mid_flit(Bench& b, const TestOptions& o, bool x8, bo
     for (int offset = 0; offset < int(period) && b.errors <= b.max_errors; ++offset) {
       int hits = 0;
       for (int attempt = 0; attempt < 2 * HITS && hits < HITS && b.errors <= b.max_errors; ++attempt) {
-        int die = events % 2;
-        ++events;
-        traffic();
-        uint64_t completed = b.completed, beats = st.delivered_beats[0] + st.delivered_beats[1];
-        uint64_t axi_done = axi.completed_txns;
-        b.poll = false;
-        if (!pressure.run_until([&] { return b.apb[die].idle(); }, 200, "the register port to go idle")) return;
+        int die = 0;
+        Delivered before;
+        if (!begin_event(die, before)) return;
         uint64_t base = sent[die].back().start, start = base;
         while (start < b.now + 4) start += period;
         if (!write_link_reset(die, start + uint64_t(offset))) {
@@ -324,7 +322,7 @@ inline void test_link_reset_mid_flit(Bench& b, const TestOptions& o, bool x8, bo
               events, die_name(die), (unsigned long long)written, (long long)(int64_t(written) - int64_t(start)),
               at ? (at->fresh ? "new" : at->replayed ? "replayed" : at->payload ? "payload" : "idle") : "no",
               at ? at->seq : 0u, (unsigned long long)start, b.phy.cfg.sb_latency);
-        if (!recover(die, completed, beats, axi_done)) return;
+        if (!recover(die, before)) return;
       }
       if (hits < HITS) {
         ++missed;
@@ -621,13 +619,7 @@ inline void test_reset_link_up_rx(Bench& b, const TestOptions& o, bool x8) {
       b.step();
     }
   };
-  if (x8) {
-    b.say("lane degrade to x8");
-    uint64_t falls = b.phy.retrains;
-    b.phy.degrade(b.now, true);
-    if (!wait_relinked(b, nullptr, falls, 40000, feed)) return;
-    if (!b.phy.width_x8) b.fail("the link came back at x16 after the degrade");
-  }
+  if (x8 && !degrade_to_x8(b, feed)) return;
   const uint64_t latency = uint64_t(b.phy.cfg.latency);
   const int period = x8 ? 4 : 2;
 

@@ -33,13 +33,7 @@ inline void test_rx_commit_window(Bench& b, const TestOptions& o, bool x8) {
   b.mc.lat_max = 20;
   Pressure pressure(b, axi, st, watch);
   pressure.requests = Pressure::REQ_MIXED;
-  if (x8) {
-    b.say("lane degrade to x8");
-    uint64_t falls = b.phy.retrains;
-    b.phy.degrade(b.now, true);
-    if (!wait_relinked(b, nullptr, falls, 40000, [&] { pressure.tick(); })) return;
-    if (!b.phy.width_x8) b.fail("the link came back at x16 after the degrade");
-  }
+  if (x8 && !degrade_to_x8(b, [&] { pressure.tick(); })) return;
   const uint64_t latency = uint64_t(b.phy.cfg.latency);
 
   // Fault plans, armed by the event loop
