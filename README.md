@@ -48,11 +48,11 @@ in front of a tag carve-out in DRAM.
   the older bursts of its own side are answered.
 - 512-bit stream ports on both dies with packet order, byte counts on last beats, and an abort beat that ends a
   packet cut by a link reset.
-- Slot packer that takes every source in one cycle, chooses each source's two heads among the fit fields of its
-  four oldest entries by its own registered pop, reads the payload a cycle after the take, and pops the sources and
-  debits the credit pools from its own registers, up to four messages of each class in a flit, with credit-gated arbitration that shares the flit's
-  half-slots among the three protocols by programmable weights, round robin over the coherent and AXI channels,
-  paired half-slot messages, lines straddling flits, credit-only flits and an idle fast path.
+- Slot packer that takes every source in one cycle, chooses each source's two heads among the fit fields of its four
+  oldest entries by its own registered pop, reads the payload a cycle after the take, and pops the sources and debits
+  the credit pools from its own registers, up to four messages of each class in a flit, with credit-gated arbitration
+  that shares the flit's half-slots among the three protocols by programmable weights, round robin over the coherent
+  and AXI channels, paired half-slot messages, lines straddling flits, credit-only flits and an idle fast path.
 - Unpacker with slot decode overlapped with the CRC check, straddled-line reassembly that survives replays, and
   credit-return reporting. The receive queues write a flit's entries ahead of the accept, and the unpacker's
   registered accept commits them a cycle later.
@@ -69,8 +69,8 @@ in front of a tag carve-out in DRAM.
   `sw/qd_regs.h`.
 
 You can find the ports, flit format and registers in `doc/interface.rst`, the design in `doc/design.rst`, the link
-states in `doc/link_states.rst`, the design review in `doc/design_review.rst`, the timing in `doc/timing.rst`, the layout in
-`doc/layout.rst`, the verification plan in `doc/verification.rst` and the formal proofs in `doc/formal.rst`.
+states in `doc/link_states.rst`, the design review in `doc/design_review.rst`, the timing in `doc/timing.rst`, the
+layout in `doc/layout.rst`, the verification plan in `doc/verification.rst` and the formal proofs in `doc/formal.rst`.
 
 ## Building and testing
 
@@ -83,37 +83,36 @@ make lint test elab coverage formal mutants
 `make lint` runs Verilator `-Wall` and slang on the simulation and synthesis builds. `make test` runs every unit
 testbench in `dv/unit` and the two-die testbench in `dv/top`, each in Verilator and in the simulator. `make elab` has
 synthesis read the whole design and fail on latches, combinational loops, undriven or multiply driven nets and reads
-that can pass the end of an array.
-`make coverage` merges the line, branch and cover point counts of the Verilator runs of every testbench, reports
-them for each unit under `rtl/` and in total, and fails when line or branch coverage is below 90% or a cover point
-is never hit. When `coverage` is among the goals, `make test` builds its Verilator testbenches with coverage
-counting, so each testbench is built and run once; the exclusions and their reasons are in `dv/cov/exclusions.txt`.
-`make formal` proves the order of the receive, FIFO and transmit queues with nothing lost or duplicated, credit conservation, the replay window, the replay timeout, the hazard
-tracker's order and the AXI burst table's per-ID order with SymbiYosys on the harnesses in `formal/`, and fails on
-any proof that fails or stays undecided. `make mutants` runs the table of deliberate test bugs in `dv/mutants`, each
-against its test in quick mode, and after a passed `make test` in the same call it skips the runs of the unchanged
-tests.
+that can pass the end of an array. `make coverage` merges the line, branch and cover point counts of the Verilator
+runs of every testbench, reports them for each unit under `rtl/` and in total, and fails when line or branch coverage
+is below 90% or a cover point is never hit. When `coverage` is among the goals, `make test` builds its Verilator
+testbenches with coverage counting, so each testbench is built and run once; the exclusions and their reasons are in
+`dv/cov/exclusions.txt`. `make formal` proves the order of the receive, FIFO and transmit queues with nothing lost or
+duplicated, credit conservation, the replay window, the replay timeout, the hazard tracker's order and the AXI burst
+table's per-ID order with SymbiYosys on the harnesses in `formal/`, and fails on any proof that fails or stays
+undecided. `make mutants` runs the table of deliberate test bugs in `dv/mutants`, each against its test in quick mode,
+and after a passed `make test` in the same call it skips the runs of the unchanged tests.
 
 A failing test fails `make test` unless it is listed as a known issue by its own name: unit tests in
 `dv/known_issues.txt` (folder, test and reason, with the test named as its folder's run prints it) and top-level
 tests in `dv/top/known_issues.txt`. A listed test that passes is reported so that its line can be removed.
 
 Several targets are not part of CI. `make synth` synthesizes the whole design for ASAP7 at 480 MHz, and `make model`
-runs the Murphi models of the link, low power and the tag cache pipeline in `dv/model`. The release is signed off
-with five more. `make pnr` lays the design out unit by unit, because the whole design has about 1,000,000 cells: each
-unit is synthesized alone and placed and routed with the stock OpenROAD flow on ASAP7, from one flow configuration
-and one set of constraints in `pnr/`, with its port delays counted from the clock's arrival at one of its own flops
-and budgeted by port group (short budgets for ports that leave or are selected after flops, a fifth of the period
-for the others), and checked at the slow and fast corners. `make equiv` proves each routed unit equal to its RTL, and fails a unit
-whose RTL leaves a value unknown, such as a read past the end of an array. `make sta`, run after `make pnr`, joins
-the routed units by a netlist of the top level and times the whole design with their parasitics at both corners,
-with each unit's clock delay balanced from the insertion delays of that corner and 50 ps of clock uncertainty
-between units. `make gls` runs five top-level tests with both dies as netlists of the whole design, and `make
-xcheck` starts two netlist dies from unknown values and checks that every control output is known after
-reset. `python3 dv/mutants/plant.py` plants the faults of `dv/mutants/planted.tsv`, also deliberate test bugs,
-which show each order checker in `dv/chk` firing and each tag cache scenario test failing on the fault it was written
-for. The settings, run times and results of the layout are in `doc/layout.rst`. The tools that run each step, and
-their versions, are listed in `tools/README.rst`. `.ci/run` installs what CI needs and runs the test command.
+runs the Murphi models of the link, low power and the tag cache pipeline in `dv/model`. The release is signed off with
+five more. `make pnr` lays the design out unit by unit, because the whole design has about 1,000,000 cells: each unit
+is synthesized alone and placed and routed with the stock OpenROAD flow on ASAP7, from one flow configuration and one
+set of constraints in `pnr/`, with its port delays counted from the clock's arrival at one of its own flops and
+budgeted by port group (short budgets for ports that leave or are selected after flops, a fifth of the period for the
+others), and checked at the slow and fast corners. `make equiv` proves each routed unit equal to its RTL, and fails a
+unit whose RTL leaves a value unknown, such as a read past the end of an array. `make sta`, run after `make pnr`,
+joins the routed units by a netlist of the top level and times the whole design with their parasitics at both corners,
+with each unit's clock delay balanced from the insertion delays of that corner and 50 ps of clock uncertainty between
+units. `make gls` runs five top-level tests with both dies as netlists of the whole design, and `make xcheck` starts
+two netlist dies from unknown values and checks that every control output is known after reset. `python3
+dv/mutants/plant.py` plants the faults of `dv/mutants/planted.tsv`, also deliberate test bugs, which show each order
+checker in `dv/chk` firing and each tag cache scenario test failing on the fault it was written for. The settings, run
+times and results of the layout are in `doc/layout.rst`. The tools that run each step, and their versions, are listed
+in `tools/README.rst`. `.ci/run` installs what CI needs and runs the test command.
 
 In `dv/top` the simulator's pass is built and run beside the Verilator passes, and the tests and target checks share
 one pool of `PAR` runs (six by default). The runner starts the longest tests first, by the seconds listed for each
@@ -181,13 +180,13 @@ of every testbench on this release's RTL, are:
   RTL. `make equiv`, `make gls` and `make xcheck` pass on it (Measured results).
 - Timing of the packer: the packer alone with the unit constraints (`make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc`)
   misses the clock by 137.4 ps (total -10,453 ps), after two attempts on the new source interface (-144.3 ps, then
-  -137.4 ps). Every failing register is loaded by the take, and the registered copies of the take end at -101.4 ps,
-  so the fit's adder tree itself is about 200 ps short of the +100 ps margin. In `make synth` of the whole design
-  the packer misses by 281.5 ps (total -20,642 ps), the coherent port by 181.8 ps, the tag checker by 94.4 ps and
-  the AXI bridge by 94.2 ps, while synthesis's own estimate of the layout meets the clock by 1 ps. A run on the
-  previous release's RTL, which differs only in the link units and the registers, put the coherent port and the AXI
-  bridge above +40 ps, so these three misses move between runs of the same logic. The packer's own layout meets the clock with 40.0 ps to spare at WC
-  (`doc/timing.rst`, `doc/layout.rst`).
+  -137.4 ps). Every failing register is loaded by the take, and the registered copies of the take end at -101.4 ps, so
+  the fit's adder tree itself is about 200 ps short of the +100 ps margin. In `make synth` of the whole design the
+  packer misses by 281.5 ps (total -20,642 ps), the coherent port by 181.8 ps, the tag checker by 94.4 ps and the AXI
+  bridge by 94.2 ps, while synthesis's own estimate of the layout meets the clock by 1 ps. A run on the previous
+  release's RTL, which differs only in the link units and the registers, put the coherent port and the AXI bridge
+  above +40 ps, so these three misses move between runs of the same logic. The packer's own layout meets the clock
+  with 40.0 ps to spare at WC (`doc/timing.rst`, `doc/layout.rst`).
 - Timing of the packer's sources and the coherent port: with the unit constraints `qd_axib` ends at +36.6 ps in the
   manager's decode register and at +80.0 and +83.1 ps in its A_REQ and A_DAT transmit queues, where the W walker's
   and the manager's pushes arrive late, and the home's `wd_old_q` in `qd_cport` ends at +81.7 ps. The coherent
@@ -309,7 +308,9 @@ of every testbench on this release's RTL, are:
   150 s (lookups) and 155 s (walk), with its merged configuration finding its expected counterexample in 43 s. The
   tag cache's configuration with four lookups took 300 s, the five minutes allowed, in an earlier run on a machine
   loaded by other work.
-- The test command's run time was not measured on this release on a quiet machine. In a `.ci/run` on a clean clone
-  of this release, beside other runs on the same eight cores, its lint and test stages took about 31 minutes, the
-  two-die testbench folder built with coverage counting about 30 of them. The previous release's full run took 25.2
-  minutes on a quiet machine, above the ten minutes aimed at for lint, test and elab.
+- The test command's run time is above the ten minutes aimed at for lint, test and elab. In a `.ci/run` on a clean
+  clone of this release, on an otherwise quiet machine with eight cores, the whole run took 33.7 minutes: package
+  installation, lint and test 22.7 minutes, of which the two-die testbench folder built with coverage counting took
+  1,325 s, then elab and coverage about a minute, formal under a minute and mutants 573 s. The two-die folder's
+  limit is 3,600 s, and an earlier regression run of that folder with coverage counting, beside a layout run on the
+  same cores, reached it.
