@@ -242,7 +242,7 @@ Fault checks
 
 Each proof was shown to fail on a copy of the RTL with a one-line fault. The faulted copies are not kept.
 ``dv/mutants/plant.py`` runs only the testbenches under ``dv``, so it cannot score a proof, and these runs were made
-by hand with the proof's job file pointed at the faulted copy.
+outside it, each with the proof's job file pointed at the faulted copy.
 
 .. list-table:: Faults
    :header-rows: 1
@@ -320,13 +320,11 @@ them with::
 
 The script copies the sources for each fault, applies it, runs the unit testbench that binds the checker, and
 reports a fault as caught only when that checker's own assertion fails and the testbench passes on the unchanged
-copy. It is a sign-off run and not part of CI. On the RTL of this release every row of the table was caught, the
-tag cache scenario rows included, in about 8 minutes with two copies at a time. The credit row was run alone after
-its line was rewritten for the credit unit's select of the spendable count. The transmit queue row was run alone
-after the queue was rewritten. The two receive queue rows (``rqueue_bypass_lane`` and ``rx_visible_early_rqueue``)
-were run alone on the queue that takes writes ahead of their commit, and both were caught. The row
-``rx_visible_early`` plants the same fault as ``rx_visible_early_rqueue`` against the top-level test
-``rx_commit_window_x16``.
+copy. It is a sign-off run and not part of CI. On the RTL of this release ``python3 dv/mutants/plant.py -j 2`` ran
+all 23 rows in 32 minutes beside other work on the machine, and 22 were caught. In the one other row
+(``home_pass_early_unit``) the cport testbench failed, but ``a_pop_held`` of ``qd_txq_chk`` stopped the run before
+``qd_cport_chk`` fired, so the script scores it as caught by another checker. The top-level row ``home_pass_early``
+plants the same fault and was caught. The table below gives the assertion that stopped each checker row.
 
 .. list-table:: Planted faults in the checkers
    :header-rows: 1
@@ -351,8 +349,12 @@ were run alone on the queue that takes writes ahead of their commit, and both we
      - A written entry shows in the stage before its commit (``qd_rqueue.sv``)
      - ``dv/unit/prim``
      - Fires (``a_rqueue_shown0``)
+   * - ``qd_crd_chk``
+     - The available count ignores a double debit (``qd_crd.sv``, ``crd_debit_lost``)
+     - ``dv/unit/lsm``
+     - Fires (``a_credit_flags``)
    * - ``qd_crd_loop_chk``
-     - A debit is not taken off the pool (``qd_crd.sv``)
+     - A pending debit is not taken off the spendable count (``qd_crd.sv``, ``crd_pending_debit_dropped``)
      - ``dv/unit/lsm``
      - Fires (``a_crd_conserved``)
    * - ``qd_rply_window_chk``
@@ -371,6 +373,26 @@ were run alone on the queue that takes writes ahead of their commit, and both we
      - Lane 1 writes at the lane 0 pointer (``qd_txq.sv``)
      - ``dv/unit/prim``
      - Fires (``a_txq_payload``)
+   * - ``qd_rply_window_chk``
+     - The replay timer expires one cycle before its count reaches the timeout (``qd_rply.sv``,
+       ``rply_timer_early``)
+     - ``dv/unit/rply``
+     - Fires (``a_rply_expiry_due``)
+   * - ``qd_lsm_chk``
+     - Each CRD_INIT names the pool with the lowest bit of its number flipped (``qd_lsm_round.sv``,
+       ``lsm_init_pool_order``)
+     - ``dv/unit/lsm``
+     - Fires (``a_sb_order``)
+   * - ``qd_lsm_chk``
+     - A die released with its link up sends and receives before the link falls (``qd_lsm_phy.sv``,
+       ``lsm_framed_before_fall``)
+     - ``dv/unit/lsm``
+     - Fires (``a_framed_after_fall``)
+   * - ``qd_cport_chk``
+     - A queue view shows its entry in the cycle in which a late refusal holds it (``qd_txq.sv``,
+       ``home_pass_early_unit``)
+     - ``dv/unit/cport``
+     - The testbench fails on ``a_pop_held`` of ``qd_txq_chk`` first
 
 Limits
 ------

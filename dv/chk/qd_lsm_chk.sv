@@ -9,6 +9,7 @@ module qd_lsm_chk
     // PHY
     input logic [HALF_W-1:0] phy_tx_data,
     input logic              phy_tx_valid,
+    input logic              phy_link_up,
     input logic              phy_retrain_req,
     input logic              phy_retrain_ack,
     input logic              lsm_tx_adv,
@@ -56,6 +57,7 @@ module qd_lsm_chk
   int unsigned               failures = 0;
 
   logic                      push;
+  logic                      drained_of_drain;
   logic                      push_round;
   qd_sb_crd_t                push_crd;
   logic                      round_new;
@@ -69,20 +71,24 @@ module qd_lsm_chk
   logic                      tx_half1_q;
   logic                      rx_have_q;
   logic                      rx_half1_q;
+  logic                      down_seen_q;
 
   assign push = st_sb_tx_valid && sb_st_tx_ready;
   assign push_crd = qd_sb_crd_t'(st_sb_tx_msg.payload);
-  // A DRAINED in the low-power drain reports the drain and is not part of a round
+  // A DRAINED that reports a drain is not part of a round. The low-power unit queues it a cycle or more before
+  // the push and drops it in the first cycle outside the drain, so it is classified by the state of the cycle
+  // before the push. One queued in the cycle in which the drain is abandoned is pushed in the active state.
+  assign drained_of_drain = state_last_q == LS_LP_DRAIN && state_q inside {LS_LP_DRAIN, LS_ACTIVE};
   assign push_round = push &&
       st_sb_tx_msg.mtype inside {SB_SEQ_SYNC, SB_DRAINED, SB_CRD_INIT, SB_CRD_DONE} &&
-      !(st_sb_tx_msg.mtype == SB_DRAINED && state_q == LS_LP_DRAIN);
+      !(st_sb_tx_msg.mtype == SB_DRAINED && drained_of_drain);
 
   // A round begins in the first cycle of a new epoch or of resynchronization
   assign round_new = state_q == LS_LRESET || epoch_q != epoch_last_q ||
       (state_q == LS_RESYNC && state_last_q != LS_RESYNC);
   assign order_now = round_new ? 0 : order_q;
 
-  // Track the messages of the current round, the last halves sent and received
+  // Track the messages of the current round, the last halves sent and received, and a fall of the link
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_last_q <= LS_RESET;
@@ -94,6 +100,7 @@ module qd_lsm_chk
       tx_half1_q <= 1'b0;
       rx_have_q  <= 1'b0;
       rx_half1_q <= 1'b0;
+      down_seen_q <= 1'b0;
     end else begin
       state_last_q <= state_q;
       epoch_last_q <= epoch_q;
@@ -108,6 +115,9 @@ module qd_lsm_chk
       end
       if (lsm_rp_sync_valid) begin
         synced_q <= 1'b1;
+      end
+      if (!phy_link_up) begin
+        down_seen_q <= 1'b1;
       end
 
       if (!fr_st_link_up) begin
@@ -197,6 +207,15 @@ module qd_lsm_chk
   else begin
     failures++;
     $error("transmitted halves do not alternate from half 0");
+  end
+
+  // A link that is up when reset ends has no known flit boundary, so no half may cross it until the link has
+  // fallen once
+  a_framed_after_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) phy_tx_valid || lsm_rx_valid_r1 |-> down_seen_q)
+  else begin
+    failures++;
+    $error("half sent or received before the link fell once out of reset");
   end
 
   // Receive framing
@@ -356,6 +375,9 @@ module qd_lsm_chk
   c_resync_retrain :
   cover property (@(posedge clk) disable iff (!rst_n)
     state_q == LS_RESYNC ##1 state_q == LS_RETRAIN);
+  c_drained_after_drain :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    push && st_sb_tx_msg.mtype == SB_DRAINED && state_q == LS_ACTIVE && state_last_q == LS_LP_DRAIN);
 
 endmodule
 

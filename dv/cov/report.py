@@ -3,6 +3,7 @@
 
 import argparse
 import collections
+import filecmp
 import glob
 import os
 import re
@@ -23,6 +24,9 @@ COVER_FOLDERS = ("dv/chk/", "dv/cov/")
 
 # Source file field of a point's key
 SOURCE_FIELD = re.compile("\x01f\x02([^\x01']*)")
+
+# Row of the exclusion list
+EXCLUSION = re.compile(r'(\S+)\s+"((?:[^"\\]|\\.)+)"\s+(\S.*)')
 
 
 def say(text):
@@ -66,7 +70,8 @@ def read_counts(path):
     return points
 
 
-# Read the exclusion list: a file under rtl/, an optional line or line range, and a reason
+# Read the exclusion list: a file under rtl/, an optional line or line range, an anchor in double quotes, and a
+# reason
 def read_exclusions(path):
     exclusions = []
     with open(path, encoding="utf-8") as handle:
@@ -74,21 +79,65 @@ def read_exclusions(path):
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
-            words = line.split(None, 1)
-            if len(words) < 2:
-                fail(f"exclusion on line {number} of {path} gives no reason")
-            where, reason = words
+            match = EXCLUSION.fullmatch(line)
+            if not match:
+                fail(f"exclusion on line {number} of {path} is not a location, a quoted anchor and a reason: {line}")
+            where, anchor, reason = match.groups()
             file_name, _, lines = where.partition(":")
             if not file_name.startswith("rtl/") or not os.path.isfile(os.path.join(ROOT, file_name)):
                 fail(f"exclusion on line {number} of {path} names no file under rtl/: {file_name}")
             first, last = 0, 1 << 30
             if lines:
+                if not re.fullmatch(r"\d+(-\d+)?", lines):
+                    fail(f"exclusion on line {number} of {path} gives no line or line range: {where}")
                 low, _, high = lines.partition("-")
                 first = int(low)
                 last = int(high) if high else first
-            exclusions.append({"file": file_name, "first": first, "last": last, "reason": reason, "line": number,
-                               "points": 0})
+            try:
+                pattern = re.compile(anchor, re.DOTALL | re.MULTILINE)
+            except re.error as error:
+                fail(f"exclusion on line {number} of {path} has an anchor that is no regular expression: {error}")
+            exclusions.append({"file": file_name, "where": where, "whole": not lines, "first": first, "last": last,
+                               "anchor": anchor, "pattern": pattern, "reason": reason, "line": number, "points": 0})
     return exclusions
+
+
+# Give the text of lines low to high of a file, counted from 1, without the blank space around it
+def range_text(text, low, high):
+    return "\n".join(text[low - 1:high]).strip()
+
+
+def range_ends(text, low, high):
+    return f"line {low} '{text[low - 1].strip()}' to line {high} '{text[high - 1].strip()}'"
+
+
+# Check that each exclusion still holds what its reason names. The text of a range must match the anchor from its
+# first line to its last, and no shorter range inside it may, so a range that has moved, grown or shrunk fails. A
+# whole file must contain the anchor.
+def check_anchors(exclusions, path):
+    for rule in exclusions:
+        with open(os.path.join(ROOT, rule["file"]), encoding="utf-8") as handle:
+            text = handle.read().splitlines()
+        label = f"exclusion on line {rule['line']} of {path} ({rule['where']})"
+        anchor = rule["pattern"]
+        if rule["whole"]:
+            if not anchor.search("\n".join(text)):
+                fail(f"{label}: the file does not contain the anchor \"{rule['anchor']}\"")
+            continue
+
+        first, last = rule["first"], rule["last"]
+        if first < 1 or last < first or last > len(text):
+            fail(f"{label}: the range is not inside the file's {len(text)} lines")
+        if not anchor.fullmatch(range_text(text, first, last)):
+            fail(f"{label}: the range does not match the anchor \"{rule['anchor']}\", it runs from "
+                 f"{range_ends(text, first, last)}")
+
+        shorter = [(first, end) for end in range(first, last)] + [(start, last) for start in range(first + 1, last + 1)]
+        for low, high in shorter:
+            if anchor.fullmatch(range_text(text, low, high)):
+                fail(f"{label}: the anchor \"{rule['anchor']}\" already matches from {range_ends(text, low, high)}, "
+                     f"so the range holds more than it names")
+    say(f"{len(exclusions)} exclusions hold their anchors")
 
 
 # Read the known issues that cover a coverage shortfall, keyed by the names that start with coverage/
@@ -126,6 +175,20 @@ def read_failing(path):
     return failing
 
 
+# Check that another checkout holds the same RTL and cover point sources as this one, file for file
+def check_same_sources(checkout):
+    for folder in ("rtl",) + tuple(name.rstrip("/") for name in COVER_FOLDERS):
+        names = set()
+        for base in (ROOT, checkout):
+            for path in glob.glob(os.path.join(base, folder, "**", "*.sv"), recursive=True):
+                names.add(os.path.relpath(path, base))
+        for name in sorted(names):
+            ours, theirs = os.path.join(ROOT, name), os.path.join(checkout, name)
+            if not (os.path.isfile(ours) and os.path.isfile(theirs) and filecmp.cmp(ours, theirs, shallow=False)):
+                fail(f"{name} differs between this checkout and {checkout}")
+    say(f"{checkout} holds the same sources")
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -135,10 +198,15 @@ def figure(hit, total):
 
 
 # Give a source path as the counts hold it relative to the repository. A testbench that names its sources from
-# its own folder leaves paths that start with ../ there.
-def source_name(path):
+# its own folder leaves paths that start with ../ there. An absolute path must lie in this checkout or in one of the
+# other checkouts given, because a point dropped for its path would count as neither hit nor missed.
+def source_name(path, checkouts=(ROOT,)):
     if os.path.isabs(path):
-        return os.path.relpath(path, ROOT)
+        for checkout in checkouts:
+            name = os.path.relpath(path, checkout)
+            if not name.startswith("../"):
+                return name
+        fail(f"the counts name {path}, which lies outside {' and '.join(checkouts)} (see --other-checkout)")
     while path.startswith(("../", "./")):
         path = path.split("/", 1)[1]
     return path
@@ -161,8 +229,17 @@ def main():
     parser.add_argument("--known", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--other-checkout", action="append", default=[],
+                        help="another checkout of the same sources, whose absolute paths the counts may hold")
     args = parser.parse_args()
+    checkouts = (ROOT,) + tuple(os.path.abspath(folder) for folder in args.other_checkout)
+    for checkout in checkouts[1:]:
+        check_same_sources(checkout)
     os.makedirs(args.out, exist_ok=True)
+
+    # Check the exclusions against the sources
+    exclusions = read_exclusions(args.exclusions)
+    check_anchors(exclusions, os.path.relpath(args.exclusions, ROOT))
 
     # Check that every testbench left counts. A run stopped by a failed assertion writes none, so a folder with a
     # test whose failure is a known issue may have none.
@@ -195,8 +272,8 @@ def main():
                 match = SOURCE_FIELD.search(line)
                 if line.startswith("#"):
                     kept.append(line)
-                elif match and source_name(match.group(1)).startswith(("rtl/",) + COVER_FOLDERS):
-                    kept.append(line[:match.start(1)] + source_name(match.group(1)) + line[match.end(1):])
+                elif match and source_name(match.group(1), checkouts).startswith(("rtl/",) + COVER_FOLDERS):
+                    kept.append(line[:match.start(1)] + source_name(match.group(1), checkouts) + line[match.end(1):])
         copy = os.path.join(inputs, f"{index:05d}.dat")
         with open(copy, "w", encoding="utf-8", errors="surrogateescape") as handle:
             handle.writelines(kept)
@@ -237,7 +314,6 @@ def main():
         fail("the merged counts hold no line or branch point of a file under rtl/")
 
     # Leave out the excluded points
-    exclusions = read_exclusions(args.exclusions)
     tally = collections.defaultdict(lambda: [0, 0, 0, 0])
     lines = {}
     misses = []

@@ -5,11 +5,13 @@
 #include "Vqd_top.h"
 #include "Vqd_top__Dpi.h"
 #include "qd_axi_ports.h"
+#include "qd_tests_chk.h"
 #include "qd_tests_axi.h"
 #include "qd_tests_axi_link.h"
 #include "qd_tests_credit.h"
 #include "qd_tests_lp.h"
 #include "qd_tests_phy.h"
+#include "qd_tests_reset_cut.h"
 #include "qd_tests_rx_window.h"
 #include "qd_tests_tag.h"
 #include "qd_tests_tag_miss.h"
@@ -334,12 +336,21 @@ int main(int argc, char** argv) {
                read_data.worst_tx);
       note += text;
       snprintf(text, sizeof text,
-               "\nTARGET home receive latency: last half to mc_req %d (at most 8) through the tag checker",
+               "\nTARGET home receive latency: last half to mc_req %d (at most 8) through the tag checker, plain "
+               "read, checked read and plain write",
                requests.worst_rx);
       note += text;
       if (fig.worst_tx < 0 || fig.worst_rx < 0 || fig.worst_tx > 6 || fig.worst_rx > 8) ++errors;
       if (read_data.worst_tx < 0 || read_data.worst_tx > 6 || requests.worst_rx < 0 || requests.worst_rx > 8) ++errors;
     }
+  } else if (a.test == "targets_latency_checked_write") {
+    Figures requests;
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_checked_write_latency(b, o, requests); });
+    snprintf(text, sizeof text,
+             "TARGET checked write latency: last half to mc_req %d (at most 8) in sync mode with the tag line cached",
+             requests.worst_rx);
+    note = text;
+    if (requests.worst_rx < 0 || requests.worst_rx > 8) ++errors;
   } else if (a.test == "throughput" || a.test == "targets_throughput") {
     Figures fig;
     errors = run_bench(a, argc, argv, [&](Bench& b) { fig = test_throughput(b, o, 0.0); });
@@ -458,6 +469,10 @@ int main(int argc, char** argv) {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_rx_commit_window(b, o, x8); });
   } else if (a.test == "errors_long") {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_errors_long(b, o); });
+  } else if (a.test == "lp_nak_at_quiet") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_lp_nak_at_quiet(b, o); });
+  } else if (a.test == "replay_timeout_lowered") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_replay_timeout_lowered(b, o); });
   } else if (axi_test_known(a.test)) {
     AxiOutcome outcome;
     errors = run_bench(a, argc, argv, [&](Bench& b) { outcome = run_axi_test(b, o, a.test); });
@@ -468,6 +483,8 @@ int main(int argc, char** argv) {
     errors = run_bench(a, argc, argv, [&](Bench& b) { outcome = run_axi_link_test(b, o, a.test); });
     errors += outcome.missed;
     note = outcome.note;
+  } else if (reset_cut_test_known(a.test)) {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { run_reset_cut_test(b, o, a.test); });
   } else if (is_tag_test(a.test)) {
     TagResult r;
     errors = run_bench(a, argc, argv, [&](Bench& b) { r = tag_test(a.test, b, o); });

@@ -48,11 +48,11 @@ in front of a tag carve-out in DRAM.
   the older bursts of its own side are answered.
 - 512-bit stream ports on both dies with packet order, byte counts on last beats, and an abort beat that ends a
   packet cut by a link reset.
-- Slot packer that takes every source in one cycle, chooses each source's two heads among the fit fields of its
-  four oldest entries by its own registered pop, reads the payload a cycle after the take, and pops the sources and
-  debits the credit pools from its own registers, up to four messages of each class in a flit, with credit-gated arbitration that shares the flit's
-  half-slots among the three protocols by programmable weights, round robin over the coherent and AXI channels,
-  paired half-slot messages, lines straddling flits, credit-only flits and an idle fast path.
+- Slot packer that takes every source in one cycle, chooses each source's two heads among the fit fields of its four
+  oldest entries by its own registered pop, reads the payload a cycle after the take, and pops the sources and debits
+  the credit pools from its own registers, up to four messages of each class in a flit, with credit-gated arbitration
+  that shares the flit's half-slots among the three protocols by programmable weights, round robin over the coherent
+  and AXI channels, paired half-slot messages, lines straddling flits, credit-only flits and an idle fast path.
 - Unpacker with slot decode overlapped with the CRC check, straddled-line reassembly that survives replays, and
   credit-return reporting. The receive queues write a flit's entries ahead of the accept, and the unpacker's
   registered accept commits them a cycle later.
@@ -69,8 +69,8 @@ in front of a tag carve-out in DRAM.
   `sw/qd_regs.h`.
 
 You can find the ports, flit format and registers in `doc/interface.rst`, the design in `doc/design.rst`, the link
-states in `doc/link_states.rst`, the design review in `doc/design_review.rst`, the timing in `doc/timing.rst`, the layout in
-`doc/layout.rst`, the verification plan in `doc/verification.rst` and the formal proofs in `doc/formal.rst`.
+states in `doc/link_states.rst`, the design review in `doc/design_review.rst`, the timing in `doc/timing.rst`, the
+layout in `doc/layout.rst`, the verification plan in `doc/verification.rst` and the formal proofs in `doc/formal.rst`.
 
 ## Building and testing
 
@@ -83,37 +83,36 @@ make lint test elab coverage formal mutants
 `make lint` runs Verilator `-Wall` and slang on the simulation and synthesis builds. `make test` runs every unit
 testbench in `dv/unit` and the two-die testbench in `dv/top`, each in Verilator and in the simulator. `make elab` has
 synthesis read the whole design and fail on latches, combinational loops, undriven or multiply driven nets and reads
-that can pass the end of an array.
-`make coverage` merges the line, branch and cover point counts of the Verilator runs of every testbench, reports
-them for each unit under `rtl/` and in total, and fails when line or branch coverage is below 90% or a cover point
-is never hit. When `coverage` is among the goals, `make test` builds its Verilator testbenches with coverage
-counting, so each testbench is built and run once; the exclusions and their reasons are in `dv/cov/exclusions.txt`.
-`make formal` proves the order of the receive, FIFO and transmit queues with nothing lost or duplicated, credit conservation, the replay window, the replay timeout, the hazard
-tracker's order and the AXI burst table's per-ID order with SymbiYosys on the harnesses in `formal/`, and fails on
-any proof that fails or stays undecided. `make mutants` runs the table of deliberate test bugs in `dv/mutants`, each
-against its test in quick mode, and after a passed `make test` in the same call it skips the runs of the unchanged
-tests.
+that can pass the end of an array. `make coverage` merges the line, branch and cover point counts of the Verilator
+runs of every testbench, reports them for each unit under `rtl/` and in total, and fails when line or branch coverage
+is below 90% or a cover point is never hit. When `coverage` is among the goals, `make test` builds its Verilator
+testbenches with coverage counting, so each testbench is built and run once; the exclusions and their reasons are in
+`dv/cov/exclusions.txt`. `make formal` proves the order of the receive, FIFO and transmit queues with nothing lost or
+duplicated, credit conservation, the replay window, the replay timeout, the hazard tracker's order and the AXI burst
+table's per-ID order with SymbiYosys on the harnesses in `formal/`, and fails on any proof that fails or stays
+undecided. `make mutants` runs the table of deliberate test bugs in `dv/mutants`, each against its test in quick mode,
+and after a passed `make test` in the same call it skips the runs of the unchanged tests.
 
 A failing test fails `make test` unless it is listed as a known issue by its own name: unit tests in
 `dv/known_issues.txt` (folder, test and reason, with the test named as its folder's run prints it) and top-level
 tests in `dv/top/known_issues.txt`. A listed test that passes is reported so that its line can be removed.
 
 Several targets are not part of CI. `make synth` synthesizes the whole design for ASAP7 at 480 MHz, and `make model`
-runs the Murphi models of the link, low power and the tag cache pipeline in `dv/model`. The release is signed off
-with five more. `make pnr` lays the design out unit by unit, because the whole design has about 1,000,000 cells: each
-unit is synthesized alone and placed and routed with the stock OpenROAD flow on ASAP7, from one flow configuration
-and one set of constraints in `pnr/`, with its port delays counted from the clock's arrival at one of its own flops
-and budgeted by port group (short budgets for ports that leave or are selected after flops, a fifth of the period
-for the others), and checked at the slow and fast corners. `make equiv` proves each routed unit equal to its RTL, and fails a unit
-whose RTL leaves a value unknown, such as a read past the end of an array. `make sta`, run after `make pnr`, joins
-the routed units by a netlist of the top level and times the whole design with their parasitics at both corners,
-with each unit's clock delay balanced from the insertion delays of that corner and 50 ps of clock uncertainty
-between units. `make gls` runs five top-level tests with both dies as netlists of the whole design, and `make
-xcheck` starts two netlist dies from unknown values and checks that every control output is known after
-reset. `python3 dv/mutants/plant.py` plants the faults of `dv/mutants/planted.tsv`, also deliberate test bugs,
-which show each order checker in `dv/chk` firing and each tag cache scenario test failing on the fault it was written
-for. The settings, run times and results of the layout are in `doc/layout.rst`. The tools that run each step, and
-their versions, are listed in `tools/README.rst`. `.ci/run` installs what CI needs and runs the test command.
+runs the Murphi models of the link, low power and the tag cache pipeline in `dv/model`. The release is signed off with
+five more. `make pnr` lays the design out unit by unit, because the whole design has about 1,000,000 cells: each unit
+is synthesized alone and placed and routed with the stock OpenROAD flow on ASAP7, from one flow configuration and one
+set of constraints in `pnr/`, with its port delays counted from the clock's arrival at one of its own flops and
+budgeted by port group (short budgets for ports that leave or are selected after flops, a fifth of the period for the
+others), and checked at the slow and fast corners. `make equiv` proves each routed unit equal to its RTL, and fails a
+unit whose RTL leaves a value unknown, such as a read past the end of an array. `make sta`, run after `make pnr`,
+joins the routed units by a netlist of the top level and times the whole design with their parasitics at both corners,
+with each unit's clock delay balanced from the insertion delays of that corner and 50 ps of clock uncertainty between
+units. `make gls` runs five top-level tests with both dies as netlists of the whole design, and `make xcheck` starts
+two netlist dies from unknown values and checks that every control output is known after reset. `python3
+dv/mutants/plant.py` plants the faults of `dv/mutants/planted.tsv`, also deliberate test bugs, which show each order
+checker in `dv/chk` firing and each tag cache scenario test failing on the fault it was written for. The settings, run
+times and results of the layout are in `doc/layout.rst`. The tools that run each step, and their versions, are listed
+in `tools/README.rst`. `.ci/run` installs what CI needs and runs the test command.
 
 In `dv/top` the simulator's pass is built and run beside the Verilator passes, and the tests and target checks share
 one pool of `PAR` runs (six by default). The runner starts the longest tests first, by the seconds listed for each
@@ -127,7 +126,8 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | Idle latency, port to PHY transmit, worst over both flit phases | at most 6 cycles | 6 cycles | `make test` (`dv/top`, targets_latency) |
 | Idle latency, last received half to port | at most 8 cycles | 6 cycles | `make test` (`dv/top`, targets_latency) |
 | Idle latency at the home, checked read data with its tag line cached, `mc_rdat` to PHY transmit | at most 6 cycles | 6 cycles | `make test` (`dv/top`, targets_latency) |
-| Idle latency at the home, last received half to `mc_req` through the tag checker: plain read, plain write, checked read, sync-mode checked write | at most 8 cycles | 6, 6, 8 and 20 cycles (the checked write misses, see Known issues) | `make test` (`dv/top`, targets_latency) |
+| Idle latency at the home, last received half to `mc_req` through the tag checker: plain read, plain write, checked read | at most 8 cycles | 6, 6 and 8 cycles | `make test` (`dv/top`, targets_latency) |
+| Idle latency at the home, last received half to `mc_req` through the tag checker: sync-mode checked write with its tag line cached | at most 8 cycles | 20 cycles (misses, see Known issues) | `make test` (`dv/top`, targets_latency_checked_write) |
 | All 64-byte reads home to host, lines per flit at the host port | at least 2.85 | 3.000 | `make test` (`dv/top`, targets_throughput) |
 | Goodput with 1 flit in 1,000 corrupted each way, 30 cycles of PHY latency, 20 of memory latency | at least 95% | 95.5% | `make test` (`dv/top`, targets_goodput) |
 | 16-byte tag stores over 1 MB, then a flush: tag-line reads, and tag-line writes per 128 granules | no reads, at most 1 write | 0 reads, 1.0 write | `make test` (`dv/top`, targets_tag_flush) |
@@ -140,22 +140,22 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | Longest run of home flits without a coherent message at weight 1 beside 2-2 and 15-15 | below 64 flits | 7 and 38 flits | `make test` (`dv/top`, targets_axi_share) |
 | Tag lookups a cycle on sequential hits, tag cache alone | at least 1.43, the read rate of 2.85 lines a flit | 2.000 | `make test` (`dv/unit/tagc`) |
 | Longest one-die resynchronization round at the sideband limits, x16 and x8 | within 4,096 cycles | 3,000 and 3,000 cycles | `make test` (`dv/top`, resync_sideband_limits and resync_sideband_limits_x8) |
-| Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -281.2 ps, total -26,411 ps (packer's take; tag cache -21.5 ps) | `make synth` (the run of `make gls`) |
+| Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -281.5 ps, total -20,642 ps (packer's take; coherent port -181.8 ps, tag checker -94.4 ps, AXI bridge -94.2 ps) | `make synth` (the run of `make gls`) |
 | Worst setup slack of the packer alone with the unit constraints | 0 ps or more | -137.4 ps, after two attempts (-144.3 and -137.4 ps) | `make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc` |
 | Units laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners | 12 of 12 | 10 of 12 (every net routed and no DRC violation in all 12; `qd_cport` misses setup by 167.3 ps at WC, `qd_axib` hold by 1.2 ps at BC) | `make pnr` |
 | Routed units proved equal to their RTL, with no unknown value freed | every unit | 12 of 12 | `make equiv` |
-| Worst slack of the routed units timed together, with 50 ps of clock uncertainty between units, setup and hold at WC and BC | 0 ps or more | setup -114.5 ps at WC (46 endpoints), +809.5 ps at BC; hold +25.1 ps at WC, +2.4 ps at BC | `make sta` |
+| Worst slack of the routed units timed together, with 50 ps of clock uncertainty between units, setup and hold at WC and BC | 0 ps or more | setup -115.1 ps at WC (48 endpoints), +794.5 ps at BC; hold +25.1 ps at WC, +2.4 ps at BC | `make sta` |
 | Top-level tests on the netlist of the whole design, both dies | pass | 5 of 5 passed | `make gls` |
 | Murphi models of the link, low power and the tag cache pipeline | every configuration passes | 7 of 7 (the tag cache's merged configuration finds its expected counterexample) | `make model` |
 | Control outputs known after reset from unknown values, netlist, 2,000 cycles | every one | every one, 2,000 cycles, both dies | `make xcheck` |
-| Line coverage of `rtl/`, every testbench merged | at least 90% | 99.8% (3,297 of 3,305 lines) | `make coverage` |
-| Branch coverage of `rtl/`, every testbench merged | at least 90% | 99.7% (1,784 of 1,790 branches) | `make coverage` |
-| Cover points of the checkers and the corner cases | every one hit | 41 of 41 | `make coverage` |
+| Line coverage of `rtl/`, every testbench merged | at least 90% | 99.8% (3,304 of 3,312 lines) | `make coverage` |
+| Branch coverage of `rtl/`, every testbench merged | at least 90% | 99.7% (1,802 of 1,808 branches) | `make coverage` |
+| Cover points of the checkers and the corner cases | every one hit | 43 of 43 | `make coverage` |
 
 Line coverage counts the source lines that Verilator's line points span, and a line is covered when each of its
 points was hit in some testbench. Verilator places no line points on continuous assignments, so those are not
-counted. The figures for each unit, from the same counts (the Verilator runs of the test command on this release's
-RTL, merged by `dv/cov/report.py`), are:
+counted. The figures for each unit, from the same run of `make coverage` (in `.ci/run`) over the Verilator counts
+of every testbench on this release's RTL, are:
 
 | Unit | Lines | Branches |
 | --- | --- | --- |
@@ -163,11 +163,11 @@ RTL, merged by `dv/cov/report.py`), are:
 | Coherent port (`qd_cport`) | 100.0% (110 of 110) | 100.0% (124 of 124) |
 | CRC (`qd_crc`) | 100.0% (12 of 12) | 100.0% (16 of 16) |
 | Credits (`qd_crd`) | 100.0% (78 of 78) | 100.0% (24 of 24) |
-| Fault ring and registers (`qd_flt`) | 97.0% (191 of 197) | 98.3% (59 of 60) |
-| Link state machine (`qd_lsm`) | 99.3% (297 of 299) | 98.7% (154 of 156) |
-| Primitives (`rtl/prim`) | 100.0% (417 of 417) | 100.0% (182 of 182) |
-| Replay (`qd_rply`) | 100.0% (120 of 120) | 100.0% (82 of 82) |
-| Unpacker (`qd_rxup`) | 100.0% (213 of 213) | 100.0% (98 of 98) |
+| Fault ring and registers (`qd_flt`) | 97.0% (194 of 200) | 98.4% (61 of 62) |
+| Link state machine (`qd_lsm`) | 99.3% (297 of 299) | 98.7% (156 of 158) |
+| Primitives (`rtl/prim`) | 100.0% (418 of 418) | 100.0% (190 of 190) |
+| Replay (`qd_rply`) | 100.0% (119 of 119) | 100.0% (88 of 88) |
+| Unpacker (`qd_rxup`) | 100.0% (217 of 217) | 100.0% (98 of 98) |
 | Streams (`qd_strm`) | 100.0% (30 of 30) | 100.0% (28 of 28) |
 | Tag cache (`qd_tagc`) | 100.0% (711 of 711) | 99.8% (435 of 436) |
 | Tag checker (`qd_tagx`) | 100.0% (183 of 183) | 100.0% (192 of 192) |
@@ -180,11 +180,13 @@ RTL, merged by `dv/cov/report.py`), are:
   RTL. `make equiv`, `make gls` and `make xcheck` pass on it (Measured results).
 - Timing of the packer: the packer alone with the unit constraints (`make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc`)
   misses the clock by 137.4 ps (total -10,453 ps), after two attempts on the new source interface (-144.3 ps, then
-  -137.4 ps). Every failing register is loaded by the take, and the registered copies of the take end at -101.4 ps,
-  so the fit's adder tree itself is about 200 ps short of the +100 ps margin. In `make synth` of the whole design
-  the packer misses by 281.2 ps (total -26,411 ps) and the tag cache by 21.5 ps, while synthesis's own estimate of
-  the layout meets the clock by 9 ps. The packer's own layout meets the clock with 40.0 ps to spare at WC
-  (`doc/timing.rst`, `doc/layout.rst`).
+  -137.4 ps). Every failing register is loaded by the take, and the registered copies of the take end at -101.4 ps, so
+  the fit's adder tree itself is about 200 ps short of the +100 ps margin. In `make synth` of the whole design the
+  packer misses by 281.5 ps (total -20,642 ps), the coherent port by 181.8 ps, the tag checker by 94.4 ps and the AXI
+  bridge by 94.2 ps, while synthesis's own estimate of the layout meets the clock by 1 ps. A run on the previous
+  release's RTL, which differs only in the link units and the registers, put the coherent port and the AXI bridge
+  above +40 ps, so these three misses move between runs of the same logic. The packer's own layout meets the clock
+  with 40.0 ps to spare at WC (`doc/timing.rst`, `doc/layout.rst`).
 - Timing of the packer's sources and the coherent port: with the unit constraints `qd_axib` ends at +36.6 ps in the
   manager's decode register and at +80.0 and +83.1 ps in its A_REQ and A_DAT transmit queues, where the W walker's
   and the manager's pushes arrive late, and the home's `wd_old_q` in `qd_cport` ends at +81.7 ps. The coherent
@@ -200,17 +202,21 @@ RTL, merged by `dv/cov/report.py`), are:
   `qd_cport` misses setup by 167.3 ps at WC and 33.9 ps at BC on its paths from the tag checker's registered pass
   flags through the late gate of the response and data queues' valid bits to `cp_pk_valid`, and `qd_axib` misses
   hold by 1.2 ps at BC on a write-data copy register of a receive queue's RAM (`doc/layout.rst`).
-- Joined timing: `make sta` fails setup at WC by up to 114.5 ps on 46 endpoints and holds at both corners. 43
+- Joined timing: `make sta` fails setup at WC by up to 115.1 ps on 48 endpoints and holds at both corners. 44
   endpoints run from the top level's strap register through the coherent port's role gate of its readies toward the
   tag checker into the tag checker's read-data registers, because the strap register drives every unit and the
   units buffer it through about 500 ps; a copy of the strap register for each unit, or units that leave reset a
-  cycle after it, would take these paths off the clock. The other 3 run from the tag checker's registered pass flags
+  cycle after it, would take these paths off the clock. Three run from the tag checker's registered pass flags
   through the home's late gate of the data queue's valid bits into the packer's take (-4.2 ps) and the credit unit's
-  pending flag (-2.3 ps). The run leaves out the wires between units and the chip's clock tree (`doc/layout.rst`).
+  pending flag (-2.3 ps), and one from the replay unit into the CRC stage (-1.3 ps), which came with the replay
+  unit's new layout. The run leaves out the wires between units and the chip's clock tree (`doc/layout.rst`).
 - Home receive latency: a sync-mode checked write reaches `mc_req` 20 cycles after the last half of its flit, above
   the 8-cycle receive bound, because it is issued only after its tags are checked, which takes a tag cache lookup
-  behind the tag checker's hazard check. Plain reads and writes take 6 cycles and a checked read 8, so
-  targets_latency fails on the checked write alone and is listed in `dv/top/known_issues.txt`.
+  behind the tag checker's hazard check. Plain reads and writes take 6 cycles and a checked read 8.
+  targets_latency_checked_write measures the checked write on its own and is listed in `dv/top/known_issues.txt`.
+- A NAK owed in the first cycle of a flush is still sealed into the half 0 that is then at the CRC stage and sent,
+  but the replay unit does not count it in CNT_NAK_SENT, while a peer that is still active counts it in
+  CNT_NAK_RCVD. This was found by reading the replay unit, and no test shows it.
 - Macro pins: every RAM of more than four macros drives its address, enable and write-data pins from copy registers,
   each driving at most 16 macro pins and no logic. The tag cache's check bits are the exception, encoded in the
   cycle of their write from the row registers of its pipeline, four macro pins a bit. In the replay buffer a write
@@ -271,11 +277,12 @@ RTL, merged by `dv/cov/report.py`), are:
   cycles (interface specification, PHY and sideband), because a round after a retrain of one die takes five sideband
   crossings and must end within the resynchronization timeout of 4,096 cycles (finding T16).
 - The low-power model (`dv/model/qd_lp.m`) checks safety only, with one request and one attempt a die, and a retrain
-  of both dies resets its epoch to zero. A stale DRAINED of an abandoned drain (finding T13) is covered by the model
-  only.
+  of both dies resets its epoch to zero. A DRAINED queued as a drain is abandoned (finding T13) is also sent in the
+  two-die testbench, where lp_nak_at_quiet checks that the peer drops it and that both dies return to the active
+  state.
 - The mutant table holds 39 rows: the first 30 were shared among the units that existed then, and the tag cache, the
   tag checker and the AXI bridge got three each when their tests first passed. One row (m41) is waived as
-  equivalent under the AXI protocol. Rows whose lines went (m03, m07 to m10, m18, m31, m35, m38, m44 and m47) or
+  equivalent under the AXI protocol. Rows whose lines went (m03, m07 to m10, m18, m25, m31, m35, m38, m44 and m47) or
   that did not build (m46 and m49) are kept as removed records and were drawn again (`doc/verification.rst`).
 - The order proofs of the receive queue, the tag checker's hazard tracker and the AXI burst table are bounded to 9,
   6 and 7 cycles, and the burst table proof takes bursts of two IDs only. The transmit queue's proof is unbounded
@@ -285,7 +292,9 @@ RTL, merged by `dv/cov/report.py`), are:
   fatal_credit does on purpose) until the next clear. The replay checker's a_no_reserved waives exactly two cycles
   after an uncorrectable read. `dv/mutants/plant.py` recognizes only Verilator's assertion messages, so a planted row
   that runs in the simulator cannot be scored (no row does), and it runs only testbenches, so it cannot score a
-  proof.
+  proof. On this release it caught 22 of its 23 rows. In home_pass_early_unit the transmit queue's checker
+  stops the cport testbench before the coherent port's checker fires, so that row no longer shows the port's
+  checker catching the fault (`doc/formal.rst`).
 - `make elab` does not catch an index that a mask or a constant offset narrows inside an unrolled loop, so only `make
   equiv` finds such a read. The tag cache's replacement functions still read and write the tree by offset indexes,
   which neither check flags today.
@@ -299,7 +308,9 @@ RTL, merged by `dv/cov/report.py`), are:
   150 s (lookups) and 155 s (walk), with its merged configuration finding its expected counterexample in 43 s. The
   tag cache's configuration with four lookups took 300 s, the five minutes allowed, in an earlier run on a machine
   loaded by other work.
-- The test command's run time was not measured on this release on a quiet machine. In a `.ci/run` on a clean clone
-  of this release, beside other runs on the same eight cores, its lint and test stages took about 31 minutes, the
-  two-die testbench folder built with coverage counting about 30 of them. The previous release's full run took 25.2
-  minutes on a quiet machine, above the ten minutes aimed at for lint, test and elab.
+- The test command's run time is above the ten minutes aimed at for lint, test and elab. In a `.ci/run` on a clean
+  clone of this release, on an otherwise quiet machine with eight cores, the whole run took 33.7 minutes: package
+  installation, lint and test 22.7 minutes, of which the two-die testbench folder built with coverage counting took
+  1,325 s, then elab and coverage about a minute, formal under a minute and mutants 573 s. The two-die folder's
+  limit is 3,600 s, and an earlier regression run of that folder with coverage counting, beside a layout run on the
+  same cores, reached it.
