@@ -99,6 +99,7 @@ module qd_lsm
   logic                              fr_st_link_rise;
   logic                              fr_st_link_fall;
   logic                              fr_st_width_x8;
+  logic                              fr_st_tx_nak;
   logic                              st_sb_tx_valid;
   qd_sb_msg_t                        st_sb_tx_msg;
   logic                              sb_st_tx_ready;
@@ -235,7 +236,8 @@ module qd_lsm
       .fr_st_link_up  (fr_st_link_up),
       .fr_st_link_rise(fr_st_link_rise),
       .fr_st_link_fall(fr_st_link_fall),
-      .fr_st_width_x8 (fr_st_width_x8)
+      .fr_st_width_x8 (fr_st_width_x8),
+      .fr_st_tx_nak   (fr_st_tx_nak)
   );
 
   qd_lsm_sb u_sb (
@@ -676,6 +678,7 @@ module qd_lsm
       evt_q.peer_reset   <= lreset_enter && !local_fatal && peer_reset;
       evt_q.link_up      <= go_active && !lreset_enter;
       evt_q.lp           <= lp_event;
+      evt_q.nak_sent     <= fr_st_tx_nak;
     end
   end
 

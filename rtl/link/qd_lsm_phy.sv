@@ -30,7 +30,8 @@ module qd_lsm_phy
     output logic fr_st_link_up,
     output logic fr_st_link_rise,
     output logic fr_st_link_fall,
-    output logic fr_st_width_x8
+    output logic fr_st_width_x8,
+    output logic fr_st_tx_nak
 );
 
   localparam int unsigned BEAT_W = HALF_W / 2;
@@ -136,6 +137,11 @@ module qd_lsm_phy
   end
 
   assign lsm_tx_adv   = tx_adv_q;
+
+  // A NAK is sent when the last beat of a half 0 that carries it goes to the PHY while the link is up. Halves
+  // handed over while the PHY is down, or cut by its fall, are lost.
+  assign fr_st_tx_nak = phy_tx_valid && phy_link_up && !cc_lsm_half1_s5 && (!tx_x8_q || tx_beat_q) &&
+      cc_lsm_data_s5[HDR_NAK_BIT];
 
   // Count received halves and beats from link-up
   assign rx_x8        = up_q ? x8_q : phy_width_x8;

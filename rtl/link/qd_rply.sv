@@ -103,7 +103,7 @@ module qd_rply
   // Transmit stage 4
   logic                        valid_s4_q;
   logic                        half1_s4_q;
-  logic                        nak_sent;
+  logic                        nak_placed;
 
   // Receive side
   logic          [  SEQ_W-1:0] rx_ack;
@@ -300,7 +300,9 @@ module qd_rply
     end
   end
 
-  assign nak_sent = lsm_tx_adv && valid_s4_q && !half1_s4_q && rx_nak && !lsm_rp_flush;
+  // The owed NAK goes into the next half 0 that leaves s4, also in the first cycle of a flush, whose
+  // flit is still completed. The link state machine counts it where the half reaches the PHY.
+  assign nak_placed = lsm_tx_adv && valid_s4_q && !half1_s4_q;
   assign rp_cc_ack_s4 = rx_ack;
   assign rp_cc_nak_s4 = rx_nak;
 
@@ -317,7 +319,7 @@ module qd_rply
       .cc_rx_good_r3      (cc_rx_good_r3),
       .rp_up_done_r3      (rp_up_done_r3),
       .rp_up_accept_r3    (rp_up_accept_r3),
-      .tx_rx_nak_sent     (nak_sent),
+      .tx_rx_nak_placed   (nak_placed),
       .rx_tx_ack          (rx_ack),
       .rx_tx_nak          (rx_nak),
       .rx_tx_next_seq     (rp_lsm_next_seq),
@@ -447,7 +449,6 @@ module qd_rply
     end else begin
       evt_q.crc_err_h0       <= rx_crc_err_h0;
       evt_q.crc_err_h1       <= rx_crc_err_h1;
-      evt_q.nak_sent         <= nak_sent;
       evt_q.nak_rcvd         <= peer_valid_r4 && peer_nak_r4 && !lsm_rp_flush;
       evt_q.replay           <= replay_event;
       evt_q.timer_expiry     <= timer_expire && !lsm_rp_flush;

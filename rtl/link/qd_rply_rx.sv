@@ -20,7 +20,7 @@ module qd_rply_rx
     output logic             rp_up_done_r3,
     output logic             rp_up_accept_r3,
     // Ack and nak to send
-    input  logic             tx_rx_nak_sent,
+    input  logic             tx_rx_nak_placed,
     output logic [SEQ_W-1:0] rx_tx_ack,
     output logic             rx_tx_nak,
     output logic [SEQ_W-1:0] rx_tx_next_seq,
@@ -172,7 +172,7 @@ module qd_rply_rx
     end else if (flit_error && !episode_q) begin
       episode_q <= 1'b1;
       owed_q    <= 1'b1;
-    end else if (tx_rx_nak_sent) begin
+    end else if (tx_rx_nak_placed) begin
       owed_q <= 1'b0;
     end
   end

@@ -405,7 +405,6 @@ package qd_pkg;
   typedef struct packed {
     logic crc_err_h0;
     logic crc_err_h1;
-    logic nak_sent;
     logic nak_rcvd;
     logic replay;
     logic timer_expiry;
@@ -424,6 +423,7 @@ package qd_pkg;
     logic peer_reset;
     logic link_up;
     logic lp;
+    logic nak_sent;
   } qd_ls_evt_t;
 
   // Low-power attempt tag in LP_REQ, LP_ACK, LP_NAK and a drain's DRAINED: requester role, request number

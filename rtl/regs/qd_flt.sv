@@ -249,7 +249,7 @@ module qd_flt
     cnt_inc                 = '0;
     cnt_inc[CNT_CRC_ERR_H0] = rp_flt_evt.crc_err_h0;
     cnt_inc[CNT_CRC_ERR_H1] = rp_flt_evt.crc_err_h1;
-    cnt_inc[CNT_NAK_SENT]   = rp_flt_evt.nak_sent;
+    cnt_inc[CNT_NAK_SENT]   = lsm_flt_evt.nak_sent;
     cnt_inc[CNT_NAK_RCVD]   = rp_flt_evt.nak_rcvd;
     cnt_inc[CNT_REPLAY]     = rp_flt_evt.replay;
     cnt_inc[CNT_TIMER]      = rp_flt_evt.timer_expiry;
