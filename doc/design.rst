@@ -667,6 +667,12 @@ until its link has fallen and risen again, which the retrain it asks for after p
 only the x8 cadence of ``lsm_tx_adv``, the status in ``LINK_STATUS`` and that retrain request follow
 ``phy_link_up``.
 
+``CNT_NAK_SENT`` is counted where a half leaves the die. ``qd_lsm_phy`` raises an event for the NAK bit of every
+half 0 whose last beat it hands to the PHY while ``phy_link_up`` is high, and ``qd_lsm`` registers it for
+``qd_flt``. The replay unit places the owed NAK in the next half 0 that leaves its last stage, also in the first
+cycle of a link reset's flush, whose flit is still completed. A NAK placed in a half that the PHY then drops, while
+the link is down or as it falls, is not counted.
+
 ``qd_lsm`` forms the quiet flag of low power and the flag of a request waiting at a closed port from the ports
 below, and it joins the overflow flags of the port units with its own credit overflow. Every flag from another
 unit leaves a flop there, except the tag checker's request valid flags, which are a gate after its slot flops.

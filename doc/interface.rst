@@ -1380,7 +1380,8 @@ read is not defined.
    * - 0x048
      - ``CNT_NAK_SENT``
      - RC
-     - NAKs sent
+     - NAK bits of every half 0 whose last beat is sent while ``phy_link_up`` is high, the half 0 completed at the
+       start of a link reset included
    * - 0x04C
      - ``CNT_NAK_RCVD``
      - RC

@@ -401,8 +401,9 @@ out of reset comes later than the edges that ``apb_reset_access`` counts from ``
      - No flit is accepted in a flush cycle.
    * - ``qd_rply_chk``
      - ``a_flush_no_event``
-     - In the cycle after a flush cycle there is no CRC error, NAK received or sent, replay or timer expiry event,
-       and no bad stream.
+     - In the cycle after a flush cycle there is no CRC error, NAK received, replay or timer expiry event, and no
+       bad stream. A NAK owed in the first flush cycle is still placed in the half 0 then leaving the unit, and
+       ``a_nak_counted`` of ``qd_lsm_chk`` checks its count.
    * - ``qd_rply_chk``
      - ``a_flush_reset_state``
      - In the cycle after a flush cycle the ack sent is 255, no NAK is sent, the next expected sequence number is 0
@@ -418,6 +419,14 @@ out of reset comes later than the edges that ``apb_reset_access`` counts from ``
    * - ``qd_rply_window_chk``
      - ``a_rply_expiry_due``
      - The timer expires only when the count plus one has reached the timeout.
+   * - ``qd_lsm_chk``
+     - ``a_nak_counted``
+     - The NAK bit of every half 0 whose last beat goes to the PHY while ``phy_link_up`` is high is counted in the
+       next cycle. The checker follows the order of halves on the wire from link-up itself, and at x8 it takes the
+       NAK bit from the first beat.
+   * - ``qd_lsm_chk``
+     - ``a_nak_count_sent``
+     - Nothing else is counted as a NAK sent, so a NAK in a half that the PHY drops is not counted.
    * - ``qd_lsm_chk``
      - ``a_sb_order``
      - A DRAINED pushed in the low-power drain or the active state, when the cycle before was in the drain,
