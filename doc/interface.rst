@@ -1390,7 +1390,8 @@ read is not defined.
    * - 0x050
      - ``CNT_REPLAY``
      - RC
-     - Replays started
+     - Replays started, also one that a link reset cancels or a retrain drops before its first half is sent, and each
+       restart of a running replay
    * - 0x054
      - ``CNT_TIMER``
      - RC
