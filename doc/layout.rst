@@ -300,8 +300,11 @@ Results
 -------
 
 The figures below come from ``make pnr``, ``make equiv``, ``make gls`` and ``make xcheck`` on the RTL of this
-release, on a shared machine. All 12 units were laid out in one run, three at a time on two threads each, and no RTL
-of a unit changed after its layout. Cells are the standard cells after layout (buffers, ties and taps included, fill left
+release, on a shared machine. Nine units were laid out in one run, three at a time on two threads each, and the
+replay unit, the link state machine and the register unit, whose RTL changed with the count of sent NAKs, in a
+second run of three beside it. Those three are new layouts from the same flow, not ECOs of the earlier ones, so no
+ECO script exists for them. The nine others reproduced the figures of their earlier layouts, and no RTL of a unit
+changed after its layout. Cells are the standard cells after layout (buffers, ties and taps included, fill left
 out), and area is that of the cells and macros. Slack is in ps. Hold and setup buffers are those that timing repair
 inserted after floorplan, the clock tree and global routing. Every port between units has a minimum delay of -8 ps
 (Constraints).
@@ -427,29 +430,29 @@ inserted after floorplan, the clock tree and global routing. Every port between 
      - 0
      - clean
    * - ``qd_flt``
-     - 30,840
-     - 4,283.4
+     - 30,838
+     - 4,289.8
      - 0
-     - 29,974 of 29,974
+     - 29,972 of 29,972
      - 0
      - 35.8
-     - 35.8
-     - 125.1
-     - 8.8
-     - 91
+     - 36.8
+     - 124.3
+     - 8.2
+     - 53
      - 0
      - clean
    * - ``qd_rply``
-     - 31,949
-     - 17,856.6
+     - 31,053
+     - 17,813.5
      - 5
-     - 30,377 of 30,377
+     - 29,793 of 29,793
      - 0
-     - 53.6
-     - 22.4
-     - 132.7
-     - 6.1
-     - 1,519
+     - 31.4
+     - 28.7
+     - 118.9
+     - 6.0
+     - 1,492
      - 0
      - clean
    * - ``qd_crd``
@@ -466,17 +469,17 @@ inserted after floorplan, the clock tree and global routing. Every port between 
      - 5
      - clean
    * - ``qd_lsm``
-     - 11,200
-     - 1,206.3
+     - 11,232
+     - 1,207.2
      - 0
-     - 12,645 of 12,645
+     - 12,677 of 12,677
      - 0
-     - 24.7
+     - 34.4
      - 30.2
-     - 118.3
-     - 9.3
-     - 28
-     - 1
+     - 121.0
+     - 11.4
+     - 29
+     - 0
      - clean
 
 Ten units are clean and two are not, so ``make pnr`` fails. ``qd_cport`` misses setup by 167.3 ps at WC and 33.9
@@ -495,41 +498,41 @@ They are now in ``sel_out`` at the packer and ``sel_in`` at the credit unit, and
    * - Unit
      - Result
    * - ``qd_cport``
-     - Equivalent (195 s)
+     - Equivalent (430 s)
    * - ``qd_tagc``
-     - Equivalent (314 s)
+     - Equivalent (691 s)
    * - ``qd_txpk``
-     - Equivalent (137 s)
+     - Equivalent (290 s)
    * - ``qd_axib``
-     - Equivalent (199 s)
+     - Equivalent (436 s)
    * - ``qd_tagx``
-     - Equivalent (157 s)
+     - Equivalent (393 s)
    * - ``qd_strm``
-     - Equivalent (34 s)
+     - Equivalent (70 s)
    * - ``qd_rxup``
-     - Equivalent (89 s)
+     - Equivalent (164 s)
    * - ``qd_crc``
-     - Equivalent (17 s)
+     - Equivalent (30 s)
    * - ``qd_flt``
-     - Equivalent (23 s)
+     - Equivalent (36 s)
    * - ``qd_rply``
-     - Equivalent (33 s)
+     - Equivalent (45 s)
    * - ``qd_crd``
-     - Equivalent (6 s)
+     - Equivalent (8 s)
    * - ``qd_lsm``
-     - Equivalent (7 s)
+     - Equivalent (9 s)
 
 No reference lists an unknown value other than a constant x of a multiplexer default, which the proof must hold for
 every value of.
 
 ``make gls`` passed link_up, directed_coherent, axi_directed, stream_directed and tag_directed with both dies as
-netlists of the whole design on the RTL of this release (1,016,499 cells). ``make xcheck`` passed on the same
+netlists of the whole design on the RTL of this release (1,016,322 cells). ``make xcheck`` passed on the same
 netlist: every control output of both dies was known in each of the 2,000 cycles after reset.
 
 Joined timing results
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make sta`` ran on the layouts in the table above. It joined 1,312,188 cells of the routed netlists (taps and fill
+``make sta`` ran on the layouts in the table above. It joined 1,311,632 cells of the routed netlists (taps and fill
 are not in them) by a top level that holds only the reset synchronizer and the strap register. Every input of every
 unit was driven. The top level reads 55 outputs of ``qd_cport`` and 66 of ``qd_axib`` nowhere, because the RTL of
 those units holds them at a constant and synthesis of the top level knows it.
@@ -593,16 +596,16 @@ those units holds them at a constant and synthesis of the top level knows it.
      - 224.3
    * - ``qd_flt``
      - 7,231
-     - 144.3
-     - 357.9
-     - 82.7
-     - 215.7
+     - 141.7
+     - 360.5
+     - 82.0
+     - 216.4
    * - ``qd_rply``
-     - 4,684
-     - 185.2
-     - 317.0
-     - 103.5
-     - 194.8
+     - 4,683
+     - 178.8
+     - 323.4
+     - 102.7
+     - 195.6
    * - ``qd_crd``
      - 562
      - 88.4
@@ -610,11 +613,11 @@ those units holds them at a constant and synthesis of the top level knows it.
      - 48.0
      - 250.3
    * - ``qd_lsm``
-     - 1,381
-     - 102.4
-     - 399.8
-     - 60.6
-     - 237.8
+     - 1,382
+     - 102.9
+     - 399.3
+     - 60.7
+     - 237.7
    * - ``qd_top``
      - 4
      - 0.0
@@ -633,10 +636,10 @@ those units holds them at a constant and synthesis of the top level knows it.
      - Failing
    * - WC
      - Setup
-     - -115.1 (``qd_top`` to ``qd_tagx``)
-     - 48
-     - -115.1
-     - 48
+     - -59.8 (``qd_top`` to ``qd_tagx``)
+     - 10
+     - -59.8
+     - 10
    * - WC
      - Hold
      - 87.9 (``qd_axib`` to ``qd_crd``)
@@ -645,9 +648,9 @@ those units holds them at a constant and synthesis of the top level knows it.
      - 0
    * - BC
      - Setup
-     - 955.6 (``qd_top`` to ``qd_tagx``)
+     - 980.3 (``qd_top`` to ``qd_tagx``)
      - 0
-     - 794.5
+     - 790.5
      - 0
    * - BC
      - Hold
@@ -656,7 +659,7 @@ those units holds them at a constant and synthesis of the top level knows it.
      - 2.4
      - 0
 
-Setup at WC fails on 48 endpoints, and ``make sta`` fails. Hold is met at both corners with the margin at the ports
+Setup at WC fails on 10 endpoints, and ``make sta`` fails. Hold is met at both corners with the margin at the ports
 between units. The failing paths are these:
 
 .. list-table:: Failing endpoints, by the parts that launch and capture their worst paths
@@ -671,8 +674,8 @@ between units. The failing paths are these:
    * - Setup WC
      - ``qd_top``
      - ``qd_tagx``
-     - 44
-     - -115.1
+     - 7
+     - -59.8
      - The strap register (``role_q``) through the coherent port's role gate of its readies toward the tag checker
        (``mc_rdat_ready``) into the tag checker's read-data registers. The strap register drives every unit, and the
        units buffer it through about 500 ps before the gate.
@@ -689,13 +692,6 @@ between units. The failing paths are these:
      - 1
      - -2.3
      - The same gate through the packer's plan into the credit unit's pending flag
-   * - Setup WC
-     - ``qd_rply``
-     - ``qd_crc``
-     - 1
-     - -1.3
-     - One path from the replay unit into the CRC stage, after the replay unit's new layout. It is not among the
-       20 paths that the reports list, so its registers are not named here.
 
 The run of the previous release failed setup at WC by -378.5 ps on 11,014 endpoints (the receive commit, the home's
 read data into the coherent port, the packer's loop and the top level's gates) and hold at BC by -6.7 ps on 28
@@ -704,7 +700,12 @@ and payload from source flops, the registered pass flags, the gates moved out of
 at the unit ports removed those paths. A run on the first layouts of this RTL, before the packer's held counts were
 put in the select groups, failed by -114.0 ps on 55 endpoints, with the pass-flag paths at -63.1 ps (13 endpoints)
 and -48.2 ps (1 endpoint). The run of the previous layouts of this release, before the replay unit's receive
-pipeline carried the flush, failed by -114.5 ps on 46 endpoints, with no path from the replay unit. The reports of the paths are in ``build/sta/WC`` and ``build/sta/BC``.
+pipeline carried the flush, failed by -114.5 ps on 46 endpoints, with no path from the replay unit, and the run after
+it, before the count of sent NAKs moved to the link state machine, by -115.1 ps on 48 endpoints: 44 from the strap
+register and one from the replay unit into the CRC stage (-1.3 ps). The new layouts of the replay unit, the link
+state machine and the register unit have no failing endpoint. The strap paths run through the same layouts of the
+coherent port and the tag checker as before, and the cause of their smaller miss in this run (the top level's netlist
+or the clock delays) was not traced. The reports of the paths are in ``build/sta/WC`` and ``build/sta/BC``.
 
 Run times
 ---------
@@ -719,19 +720,19 @@ the flow's results of ``qd_tagc`` take about 10 GB of disk.
    * - Step
      - Time
    * - Synthesis of a unit for layout
-     - 1 s (``qd_crd``) to 144 s (``qd_tagx``)
+     - 1 s (``qd_crd``) to 181 s (``qd_tagc``)
    * - Layout of a unit, three at a time on two threads each
-     - 45 s (``qd_crd``), 52 s (``qd_lsm``), 138 s (``qd_rply``), 226 s (``qd_crc``), 260 s (``qd_flt``), 471 s
-       (``qd_strm``), 570 s (``qd_rxup``), 1,052 s (``qd_tagx``), 1,084 s (``qd_txpk``), 1,714 s (``qd_axib``),
-       2,260 s (``qd_cport``), 3,213 s (``qd_tagc``), with test runs on the same machine
-   * - Equivalence of a unit
-     - 6 s (``qd_crd``) to 314 s (``qd_tagc``)
+     - 67 s (``qd_crd``), 135 s (``qd_lsm``), 144 s (``qd_crc``), 209 s (``qd_flt``), 224 s (``qd_rply``), 444 s
+       (``qd_strm``), 705 s (``qd_rxup``), 714 s (``qd_txpk``), 982 s (``qd_tagx``), 1,156 s (``qd_axib``), 1,395 s
+       (``qd_cport``), 2,034 s (``qd_tagc``), with the second run of three and test runs on the same machine
+   * - Equivalence of a unit, three at a time
+     - 8 s (``qd_crd``) to 691 s (``qd_tagc``)
    * - ``make gls``, with the synthesis of the whole design
-     - 642 s: synthesis 273 s, the testbench's build 71 s and the five tests 298 s
+     - 750 s: synthesis 309 s, the testbench's build 91 s and the five tests 350 s
    * - ``make xcheck`` after synthesis
-     - 23 s
+     - 43 s
    * - ``make sta`` after ``make pnr``
-     - 162 s: synthesis of the top level 4 s, WC 76 s and BC 81 s, with a peak of 5.5 GB at WC and 5.4 GB at BC
+     - About 320 s: synthesis of the top level 8 s, WC 161 s and BC 149 s, with a peak of 5.4 GB at each corner
 
 Known issues
 ------------
@@ -741,8 +742,8 @@ Known issues
   times it without wires.
 - ``make pnr`` fails: ``qd_cport`` misses setup by 167.3 ps at WC and 33.9 ps at BC on the late gate of its valid
   bits toward the packer, and ``qd_axib`` misses hold by 1.2 ps at BC (Results).
-- ``make sta`` fails setup at WC by up to 115.1 ps on 48 endpoints, from the strap register through the coherent
-  port's role gate into the tag checker, from the tag checker's pass flags through the late gate into the packer
-  and the credit unit, and on one endpoint from the replay unit into the CRC stage (Joined timing results). It leaves out the wires between units and the chip's clock tree, for
+- ``make sta`` fails setup at WC by up to 59.8 ps on 10 endpoints, from the strap register through the coherent
+  port's role gate into the tag checker, and from the tag checker's pass flags through the late gate into the packer
+  and the credit unit (Joined timing results). It leaves out the wires between units and the chip's clock tree, for
   which it sets balanced delays and 50 ps of uncertainty.
 - The whole design misses the clock in synthesis (Timing).

@@ -168,15 +168,14 @@ Results
 -------
 
 The figures below come from one run of ``make synth`` on the RTL of this release (the run that ``make gls``
-makes). It has 1,016,499 cells and 186,375 register bits, an area of 259,843 µm² with 445 macros (440
-``fakeregfile_64x64`` and 5 ``fakeram7_256x256``), a worst setup slack of -281.5 ps and a total negative slack of
--20,642 ps. Its own estimate of the layout meets the clock with 1 ps to spare, and names a tag cache path as the
-latest. The clock is missed, and this is a known issue. The packer misses by up to 281.5 ps on its take. The coherent
-port misses by up to 181.8 ps on the home's old-request flags (``wreq_old_q``, ``req_old_q``, ``old_wreq_q``), the
-tag checker by up to 94.4 ps on its tracker's ready and wait registers, and the AXI bridge by up to 94.2 ps on its
-write table. A run on the previous release's RTL, which differs only in the replay unit, the link state machine and
-the registers, put the coherent port at +106.8 ps, the AXI bridge at +40.7 ps and the tag cache at -21.5 ps, so
-these misses move between runs of the same logic, because synthesis trades the spare time of each path for area.
+makes). It has 1,016,322 cells and 186,374 register bits, an area of 259,696 µm² with 445 macros (440
+``fakeregfile_64x64`` and 5 ``fakeram7_256x256``), a worst setup slack of -284.6 ps and a total negative slack of
+-28,555 ps. Its own estimate of the layout meets the clock with 1 ps to spare, and names a tag cache path as the
+latest. The clock is missed, and this is a known issue. Only the packer misses, by up to 284.6 ps on its take. In the
+run before this one, on RTL that differed only in where the link state machine, the replay unit and the registers
+count a sent NAK, the coherent port missed by 181.8 ps, the tag checker by 94.4 ps and the AXI bridge by 94.2 ps,
+and here they end at +245.0, +204.5 and +111.1 ps. These figures move between runs of the same logic, because
+synthesis trades the spare time of each path for area.
 
 .. list-table:: Worst setup slack into each unit, whole design, ``make synth`` (ps)
    :header-rows: 1
@@ -185,44 +184,44 @@ these misses move between runs of the same logic, because synthesis trades the s
      - Slack
      - Worst endpoint
    * - ``qd_txpk``
-     - -281.5
-     - ``u_ent.fast_any_q[0]``
-   * - ``qd_cport``
-     - -181.8
-     - ``u_home.wreq_old_q``
-   * - ``qd_tagx``
-     - -94.4
-     - ``u_trk.ready_q``
-   * - ``qd_axib``
-     - -94.2
-     - ``u_wr.u_tab.open_q[5]``
-   * - ``qd_tagc``
-     - +55.7
-     - ``g_bank[1].u_bank.u_row.u_dmg.update_t5``
-   * - ``qd_rply``
-     - +140.8
-     - ``grant_free_q``
-   * - ``qd_flt``
-     - +151.8
-     - ``u_tag.cnt_q[61]``
+     - -284.6
+     - ``size_take_q[20]``
    * - ``qd_rxup``
-     - +209.2
-     - ``new_pool_r3[34]``
-   * - Outputs
-     - +253.8
-     - ``apb_prdata[10]``
+     - +36.9
+     - ``g_pool[5].g_hdr.head_r3[482]``
+   * - ``qd_flt``
+     - +97.1
+     - ``u_tag.cnt_q[164]``
+   * - ``qd_rply``
+     - +99.8
+     - ``grant_free_q``
    * - ``qd_lsm``
-     - +300.3
-     - ``u_lp.idle_q[2]``
+     - +104.0
+     - ``u_lp.idle_q[1]``
+   * - ``qd_axib``
+     - +111.1
+     - ``u_rxq_dat.stage_q[1]``
+   * - ``qd_tagc``
+     - +143.5
+     - ``g_bank[1].u_bank.u_row.end_q_t5[203]``
+   * - ``qd_tagx``
+     - +204.5
+     - ``u_trk.g_bank[1].u_payload.g_macro.read_pending_q``
+   * - Outputs
+     - +233.3
+     - ``apb_prdata[10]``
+   * - ``qd_cport``
+     - +245.0
+     - ``u_home.wd_old_q[0]``
    * - ``qd_strm``
-     - +395.0
-     - ``u_rxq.g_bank[1].u_ram.g_macro.held_q[428]``
+     - +318.9
+     - ``u_rxq.g_bank[0].u_ram.g_macro.held_q[22]``
    * - ``qd_crc``
-     - +439.4
-     - ``tx_part_s4[0]``
+     - +375.3
+     - ``tx_part_s4[384]``
    * - ``qd_crd``
-     - +477.6
-     - ``owed_q[6]``
+     - +566.4
+     - ``owed_q[0]``
 
 The runs of earlier RTL are below.
 
@@ -258,12 +257,16 @@ The runs of earlier RTL are below.
      - -281.2
      - -281.2
      - Tag cache -21.5, every other unit +40.7 or more; the estimate of the layout meets the clock by 9 ps
-   * - This release, a flush carried down the replay unit's receive pipeline, the transmitter held until a rise after
+   * - A flush carried down the replay unit's receive pipeline, the transmitter held until a rise after
        reset, the register port opened after reset
      - -281.5
      - -281.5
      - Coherent port -181.8, tag checker -94.4, AXI bridge -94.2, tag cache +55.7; the estimate meets the clock by
        1 ps
+   * - This release, a sent NAK counted where its half 0 goes to the PHY
+     - -284.6
+     - -284.6
+     - Every other unit +36.9 or more; the estimate meets the clock by 1 ps
 
 Every ``make synth`` run now has synthesis buffer each signal that reaches 16 or more data pins of registers and
 macros (``SYNTH_PIN_TREES``, whose default is 16), as layout does. Without that, a register that drives a wide

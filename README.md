@@ -140,11 +140,11 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | Longest run of home flits without a coherent message at weight 1 beside 2-2 and 15-15 | below 64 flits | 7 and 38 flits | `make test` (`dv/top`, targets_axi_share) |
 | Tag lookups a cycle on sequential hits, tag cache alone | at least 1.43, the read rate of 2.85 lines a flit | 2.000 | `make test` (`dv/unit/tagc`) |
 | Longest one-die resynchronization round at the sideband limits, x16 and x8 | within 4,096 cycles | 3,000 and 3,000 cycles | `make test` (`dv/top`, resync_sideband_limits and resync_sideband_limits_x8) |
-| Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -281.5 ps, total -20,642 ps (packer's take; coherent port -181.8 ps, tag checker -94.4 ps, AXI bridge -94.2 ps) | `make synth` (the run of `make gls`) |
+| Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -284.6 ps, total -28,555 ps (packer's take; every other unit +36.9 ps or more) | `make synth` (the run of `make gls`) |
 | Worst setup slack of the packer alone with the unit constraints | 0 ps or more | -137.4 ps, after two attempts (-144.3 and -137.4 ps) | `make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc` |
 | Units laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners | 12 of 12 | 10 of 12 (every net routed and no DRC violation in all 12; `qd_cport` misses setup by 167.3 ps at WC, `qd_axib` hold by 1.2 ps at BC) | `make pnr` |
 | Routed units proved equal to their RTL, with no unknown value freed | every unit | 12 of 12 | `make equiv` |
-| Worst slack of the routed units timed together, with 50 ps of clock uncertainty between units, setup and hold at WC and BC | 0 ps or more | setup -115.1 ps at WC (48 endpoints), +794.5 ps at BC; hold +25.1 ps at WC, +2.4 ps at BC | `make sta` |
+| Worst slack of the routed units timed together, with 50 ps of clock uncertainty between units, setup and hold at WC and BC | 0 ps or more | setup -59.8 ps at WC (10 endpoints), +790.5 ps at BC; hold +25.1 ps at WC, +2.4 ps at BC | `make sta` |
 | Top-level tests on the netlist of the whole design, both dies | pass | 5 of 5 passed | `make gls` |
 | Murphi models of the link, low power and the tag cache pipeline | every configuration passes | 7 of 7 (the tag cache's merged configuration finds its expected counterexample) | `make model` |
 | Control outputs known after reset from unknown values, netlist, 2,000 cycles | every one | every one, 2,000 cycles, both dies | `make xcheck` |
@@ -182,11 +182,11 @@ of every testbench on this release's RTL, are:
   misses the clock by 137.4 ps (total -10,453 ps), after two attempts on the new source interface (-144.3 ps, then
   -137.4 ps). Every failing register is loaded by the take, and the registered copies of the take end at -101.4 ps, so
   the fit's adder tree itself is about 200 ps short of the +100 ps margin. In `make synth` of the whole design the
-  packer misses by 281.5 ps (total -20,642 ps), the coherent port by 181.8 ps, the tag checker by 94.4 ps and the AXI
-  bridge by 94.2 ps, while synthesis's own estimate of the layout meets the clock by 1 ps. A run on the previous
-  release's RTL, which differs only in the link units and the registers, put the coherent port and the AXI bridge
-  above +40 ps, so these three misses move between runs of the same logic. The packer's own layout meets the clock
-  with 40.0 ps to spare at WC (`doc/timing.rst`, `doc/layout.rst`).
+  packer misses by 284.6 ps (total -28,555 ps) and every other unit meets the clock, while synthesis's own estimate of
+  the layout meets it by 1 ps. The coherent port, the tag checker and the AXI bridge missed by up to 181.8 ps in a
+  run on RTL that differed only in where a sent NAK is counted, so their figures move between runs of the same logic.
+  The packer's own layout meets the clock with 40.0 ps to spare at WC
+  (`doc/timing.rst`, `doc/layout.rst`).
 - Timing of the packer's sources and the coherent port: with the unit constraints `qd_axib` ends at +36.6 ps in the
   manager's decode register and at +80.0 and +83.1 ps in its A_REQ and A_DAT transmit queues, where the W walker's
   and the manager's pushes arrive late, and the home's `wd_old_q` in `qd_cport` ends at +81.7 ps. The coherent
@@ -202,21 +202,25 @@ of every testbench on this release's RTL, are:
   `qd_cport` misses setup by 167.3 ps at WC and 33.9 ps at BC on its paths from the tag checker's registered pass
   flags through the late gate of the response and data queues' valid bits to `cp_pk_valid`, and `qd_axib` misses
   hold by 1.2 ps at BC on a write-data copy register of a receive queue's RAM (`doc/layout.rst`).
-- Joined timing: `make sta` fails setup at WC by up to 115.1 ps on 48 endpoints and holds at both corners. 44
+- Joined timing: `make sta` fails setup at WC by up to 59.8 ps on 10 endpoints and holds at both corners. Seven
   endpoints run from the top level's strap register through the coherent port's role gate of its readies toward the
   tag checker into the tag checker's read-data registers, because the strap register drives every unit and the
   units buffer it through about 500 ps; a copy of the strap register for each unit, or units that leave reset a
   cycle after it, would take these paths off the clock. Three run from the tag checker's registered pass flags
   through the home's late gate of the data queue's valid bits into the packer's take (-4.2 ps) and the credit unit's
-  pending flag (-2.3 ps), and one from the replay unit into the CRC stage (-1.3 ps), which came with the replay
-  unit's new layout. The run leaves out the wires between units and the chip's clock tree (`doc/layout.rst`).
+  pending flag (-2.3 ps). No endpoint of the replay unit, the link state machine or the register unit fails. The
+  run leaves out the wires between units and the chip's clock tree (`doc/layout.rst`).
 - Home receive latency: a sync-mode checked write reaches `mc_req` 20 cycles after the last half of its flit, above
   the 8-cycle receive bound, because it is issued only after its tags are checked, which takes a tag cache lookup
   behind the tag checker's hazard check. Plain reads and writes take 6 cycles and a checked read 8.
   targets_latency_checked_write measures the checked write on its own and is listed in `dv/top/known_issues.txt`.
-- A NAK owed in the first cycle of a flush is still sealed into the half 0 that is then at the CRC stage and sent,
-  but the replay unit does not count it in CNT_NAK_SENT, while a peer that is still active counts it in
-  CNT_NAK_RCVD. This was found by reading the replay unit, and no test shows it.
+- Counters and interrupts in rare cases of one cycle: a fall of `phy_link_up` in the cycle in which a link reset
+  starts is not counted in CNT_RETRAIN, a `LINK_CTRL` link reset written in the cycle of a fatal cause 1 to 4 is
+  recorded with that cause and sets interrupt bit 0 although the link state specification lets the lowest cause number
+  win, CNT_PROTO_ERR counts the link resets that encoding errors and credit overflows cause (none when an
+  uncorrectable replay-buffer error comes in the same cycle, because its cause wins), and a drain abandoned back to
+  the active state gives no link-up interrupt. These came from reading the RTL against the register map and the link
+  state specification, and no test shows them.
 - Macro pins: every RAM of more than four macros drives its address, enable and write-data pins from copy registers,
   each driving at most 16 macro pins and no logic. The tag cache's check bits are the exception, encoded in the
   cycle of their write from the row registers of its pipeline, four macro pins a bit. In the replay buffer a write
