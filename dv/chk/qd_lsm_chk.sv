@@ -20,6 +20,7 @@ module qd_lsm_chk
     input logic              lsm_rx_half1_r1,
     input logic              fr_st_link_up,
     input logic              fr_st_width_x8,
+    input qd_ls_evt_t        lsm_flt_evt,
 
     // Sideband
     input logic       [SB_W-1:0] sb_tx_msg,
@@ -72,6 +73,8 @@ module qd_lsm_chk
   logic                      rx_have_q;
   logic                      rx_half1_q;
   logic                      down_seen_q;
+  logic                      tx_nak_beat_q;
+  logic                      tx_nak_out;
 
   assign push = st_sb_tx_valid && sb_st_tx_ready;
   assign push_crd = qd_sb_crd_t'(st_sb_tx_msg.payload);
@@ -207,6 +210,32 @@ module qd_lsm_chk
   else begin
     failures++;
     $error("transmitted halves do not alternate from half 0");
+  end
+
+  // Count every NAK that leaves on the wire, and nothing else: the NAK bit of a half 0 whose last beat goes to
+  // the PHY while its link is up. The half is told from the wire's own order of halves since link-up, and at x8
+  // the NAK bit travels in the first beat.
+  always_ff @(posedge clk) begin
+    if (phy_tx_valid && !lsm_tx_adv) begin
+      tx_nak_beat_q <= phy_tx_data[HDR_NAK_BIT];
+    end
+  end
+
+  assign tx_nak_out = phy_tx_valid && lsm_tx_adv && phy_link_up && !(tx_have_q && !tx_half1_q) &&
+      (fr_st_width_x8 ? tx_nak_beat_q : phy_tx_data[HDR_NAK_BIT]);
+
+  a_nak_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_nak_out |=> lsm_flt_evt.nak_sent)
+  else begin
+    failures++;
+    $error("a NAK left on the wire and was not counted");
+  end
+
+  a_nak_count_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) lsm_flt_evt.nak_sent |-> $past(tx_nak_out))
+  else begin
+    failures++;
+    $error("a NAK was counted that did not leave on the wire");
   end
 
   // A link that is up when reset ends has no known flit boundary, so no half may cross it until the link has
@@ -375,6 +404,8 @@ module qd_lsm_chk
   c_resync_retrain :
   cover property (@(posedge clk) disable iff (!rst_n)
     state_q == LS_RESYNC ##1 state_q == LS_RETRAIN);
+  c_nak_in_flush :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_nak_out && lsm_rp_flush);
   c_drained_after_drain :
   cover property (@(posedge clk) disable iff (!rst_n)
     push && st_sb_tx_msg.mtype == SB_DRAINED && state_q == LS_ACTIVE && state_last_q == LS_LP_DRAIN);

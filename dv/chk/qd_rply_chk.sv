@@ -145,15 +145,16 @@ module qd_rply_chk
       (h1_idle_q && rp_cc_data_s3 == '0) || (h1_new_q && rp_cc_data_s3 == pk_rp_data_s3) ||
       (h1_stored_q && rp_cc_data_s3 == stored_half));
 
-  // Judge nothing received under a flush: no accept, event or stream error, no NAK or ack progress, and an empty
-  // buffer and reset sequence numbers from the next cycle
+  // Judge nothing received under a flush: no accept, event or stream error, no NAK taken or ack progress, and an
+  // empty buffer and reset sequence numbers from the next cycle. A NAK owed in the first cycle of the flush is still
+  // placed in the half 0 then leaving s4, and the link state machine's checker asserts that it is counted.
   a_flush_no_accept :
   assert property (@(posedge clk) disable iff (!rst_n) lsm_rp_flush |-> !rp_up_accept_r3);
 
   a_flush_no_event :
   assert property (@(posedge clk) disable iff (!rst_n)
       lsm_rp_flush |=> !rp_flt_evt.crc_err_h0 && !rp_flt_evt.crc_err_h1 && !rp_flt_evt.nak_rcvd &&
-      !rp_flt_evt.nak_sent && !rp_flt_evt.replay && !rp_flt_evt.timer_expiry && !rp_lsm_bad_stream);
+      !rp_flt_evt.replay && !rp_flt_evt.timer_expiry && !rp_lsm_bad_stream);
 
   // Judge nothing taken from the PHY under the flush either. Such a half reaches the CRC check two cycles later,
   // after the flush may have ended, its events follow a cycle after that and its NAK one more.
