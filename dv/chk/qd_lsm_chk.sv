@@ -75,6 +75,9 @@ module qd_lsm_chk
   logic                      down_seen_q;
   logic                      tx_nak_beat_q;
   logic                      tx_nak_out;
+  logic                      flush_q;
+  logic                      lsm_tx_adv_q;
+  logic        [        1:0] flush_rise_adv_q;
 
   assign push = st_sb_tx_valid && sb_st_tx_ready;
   assign push_crd = qd_sb_crd_t'(st_sb_tx_msg.payload);
@@ -214,15 +217,31 @@ module qd_lsm_chk
 
   // Count every NAK that leaves on the wire, and nothing else: the NAK bit of a half 0 whose last beat goes to
   // the PHY while its link is up. The half is told from the wire's own order of halves since link-up, and at x8
-  // the NAK bit travels in the first beat.
-  always_ff @(posedge clk) begin
-    if (phy_tx_valid && !lsm_tx_adv) begin
-      tx_nak_beat_q <= phy_tx_data[HDR_NAK_BIT];
+  // the NAK bit travels in the first beat. The first beat is sampled in every first-beat slot, sent or not, so
+  // that a second beat sent without its first one never carries an older NAK.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_nak_beat_q <= 1'b0;
+    end else if (!lsm_tx_adv) begin
+      tx_nak_beat_q <= phy_tx_valid && phy_tx_data[HDR_NAK_BIT];
     end
   end
 
   assign tx_nak_out = phy_tx_valid && lsm_tx_adv && phy_link_up && !(tx_have_q && !tx_half1_q) &&
       (fr_st_width_x8 ? tx_nak_beat_q : phy_tx_data[HDR_NAK_BIT]);
+
+  // Note the advances in the first cycle of a flush for the cover point
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q          <= 1'b1;
+      lsm_tx_adv_q     <= 1'b0;
+      flush_rise_adv_q <= '0;
+    end else begin
+      flush_q          <= lsm_rp_flush;
+      lsm_tx_adv_q     <= lsm_tx_adv;
+      flush_rise_adv_q <= {flush_rise_adv_q[0], lsm_rp_flush && !flush_q && lsm_tx_adv};
+    end
+  end
 
   a_nak_counted :
   assert property (@(posedge clk) disable iff (!rst_n) tx_nak_out |=> lsm_flt_evt.nak_sent)
@@ -404,8 +423,10 @@ module qd_lsm_chk
   c_resync_retrain :
   cover property (@(posedge clk) disable iff (!rst_n)
     state_q == LS_RESYNC ##1 state_q == LS_RETRAIN);
+  // The half 0 that leaves the replay unit in the first cycle of a flush reaches the wire one advance later
   c_nak_in_flush :
-  cover property (@(posedge clk) disable iff (!rst_n) tx_nak_out && lsm_rp_flush);
+  cover property (@(posedge clk) disable iff (!rst_n)
+    tx_nak_out && (flush_rise_adv_q[0] || (flush_rise_adv_q[1] && !lsm_tx_adv_q)));
   c_drained_after_drain :
   cover property (@(posedge clk) disable iff (!rst_n)
     push && st_sb_tx_msg.mtype == SB_DRAINED && state_q == LS_ACTIVE && state_last_q == LS_LP_DRAIN);
