@@ -30,8 +30,13 @@ module qd_rply_tb
     output logic [ 1:0]             bad_stream,
     output logic [ 1:0]             done,
     output logic [ 1:0]             accept,
-    output logic [ 1:0][       8:0] evt
+    output logic [ 1:0][       7:0] evt
 );
+
+  // Check the event width against the harness's list of events
+  if ($bits(qd_rp_evt_t) != 8) begin : g_evt_check
+    $error("qd_rply_tb: the harness reads 8 replay events");
+  end
 
   for (genvar side = 0; side < 2; side++) begin : g_side
     logic                    rp_cc_valid_s3;

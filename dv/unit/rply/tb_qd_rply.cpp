@@ -38,14 +38,13 @@ enum Event {
   kTimerExpiry,
   kReplay,
   kNakRcvd,
-  kNakSent,
   kCrcErrH1,
   kCrcErrH0,
   kEvents
 };
 
-const char* const kEventNames[kEvents] = {"rb_uncorrectable", "rb_corrected", "retrain_req", "timer_expiry", "replay",
-                                          "nak_rcvd",         "nak_sent",     "crc_err_h1",  "crc_err_h0"};
+const char* const kEventNames[kEvents] = {"rb_uncorrectable", "rb_corrected", "retrain_req", "timer_expiry",
+                                          "replay",           "nak_rcvd",     "crc_err_h1",  "crc_err_h0"};
 
 struct Half {
   bool half1 = false;
@@ -56,6 +55,12 @@ struct Half {
   int seq() const { return (w[0] >> 2) & kSeqMask; }
   int ack() const { return (w[0] >> 10) & kSeqMask; }
   bool nak() const { return (w[0] >> 18) & 1; }
+};
+
+// A half 0 that left s4, by the cycle it left, and its NAK bit
+struct Placed {
+  long cycle = 0;
+  bool nak = false;
 };
 
 struct InFlight {
@@ -128,7 +133,9 @@ class Bench {
   long accepted[2] = {};
   long generated[2] = {};
   long bad_streams[2] = {};
-  long naks_on_wire[2] = {};
+  long naks_placed[2] = {};
+  std::vector<Placed> placed[2];
+  long bad_rx_cycle[2] = {-1, -1};
   long stale_syncs[2] = {};
   long duplicates[2] = {};
   long duplicates_at_sync[2] = {};
@@ -243,7 +250,7 @@ class Bench {
 #endif
     std::printf("  %s: %ld cycles, flits %ld/%ld, replays %ld/%ld, naks %ld/%ld, timer %ld/%ld, crc errors %ld/%ld\n",
                 sc_.name.c_str(), cycle, generated[0], generated[1], evt_count[0][kReplay], evt_count[1][kReplay],
-                evt_count[0][kNakSent], evt_count[1][kNakSent], evt_count[0][kTimerExpiry],
+                naks_placed[0], naks_placed[1], evt_count[0][kTimerExpiry],
                 evt_count[1][kTimerExpiry], evt_count[0][kCrcErrH0] + evt_count[0][kCrcErrH1],
                 evt_count[1][kCrcErrH0] + evt_count[1][kCrcErrH1]);
     return errors == 0;
@@ -394,6 +401,7 @@ class Bench {
           h.w[bit / 32] ^= 1u << (bit % 32);
           h.bad = true;
         }
+        if (h.bad) bad_rx_cycle[r] = cycle;
         top_->rx_half1 = (top_->rx_half1 & ~(1u << r)) | ((h.half1 ? 1u : 0u) << r);
         for (int i = 0; i < kWords; i++) top_->rx_data[r * kWords + i] = h.w[i];
         if (flush[r]) h.flushed = true;
@@ -432,7 +440,7 @@ class Bench {
     for (int s = 0; s < 2; s++) {
       observe_tx(s, adv_now[s]);
       observe_rx(s);
-      uint32_t evt = (top_->evt >> (9 * s)) & 0x1ff;
+      uint32_t evt = (top_->evt >> (kEvents * s)) & ((1u << kEvents) - 1);
       check_flush_events(s, evt);
       for (int e = 0; e < kEvents; e++) {
         if ((evt >> e) & 1) {
@@ -479,7 +487,7 @@ class Bench {
     Half h;
     h.half1 = (top_->tx_half1 >> s) & 1;
     for (int i = 0; i < kWords; i++) h.w[i] = top_->tx_data[s * kWords + i];
-    if (!h.half1 && h.nak()) naks_on_wire[s]++;
+    if (!h.half1) note_placed(s, h);
 
     // Track how far the sent ack runs past its value when the hold began
     if (!h.half1 && ack_hold[s]) {
@@ -502,6 +510,18 @@ class Bench {
       h.bad = true;
     }
     wire_[s].push_back({cycle + kLatency, h});
+  }
+
+  // Count the NAKs the unit places in the half 0s leaving s4. The owed NAK is cleared by a flush at the next edge,
+  // so a half 0 that leaves s4 in the first cycle of a flush still carries it, and none that leaves in the cycle
+  // after a flush cycle may.
+  void note_placed(int s, const Half& h) {
+    if (adv_count_[s] < 1) return;
+    long left = adv_cycle_[s][adv_count_[s] - 1];
+    placed[s].push_back({left, h.nak()});
+    if (!h.nak()) return;
+    naks_placed[s]++;
+    if (left > 0 && flush_log_[s][left - 1]) fail("side %d placed a NAK in the cycle after a flush cycle", s);
   }
 
   // Check that an idle flit carries ack and NAK only, with every other field and slot zero, CRC aside
@@ -595,7 +615,7 @@ class Bench {
   // are registered, so an event in this cycle was decided in the last one.
   void check_flush_events(int s, uint32_t evt) {
     if (!flush_at(s, 1)) return;
-    static const int kJudged[] = {kCrcErrH0, kCrcErrH1, kNakRcvd, kNakSent, kReplay, kTimerExpiry, kRetrainReq};
+    static const int kJudged[] = {kCrcErrH0, kCrcErrH1, kNakRcvd, kReplay, kTimerExpiry, kRetrainReq};
     for (int e : kJudged) {
       if ((evt >> e) & 1) fail("side %d %s event after a flush cycle", s, kEventNames[e]);
     }
@@ -673,8 +693,8 @@ std::vector<Scenario> scenarios(uint64_t seed) {
     Scenario sc;
     sc.name = "clean_x16";
     sc.verdict = [](Bench& b) {
-      return b.evt_count[0][kReplay] == 0 && b.evt_count[1][kReplay] == 0 && b.naks_on_wire[0] == 0 &&
-             b.naks_on_wire[1] == 0 && b.generated[0] > 1000;
+      return b.evt_count[0][kReplay] == 0 && b.evt_count[1][kReplay] == 0 && b.naks_placed[0] == 0 &&
+             b.naks_placed[1] == 0 && b.generated[0] > 1000;
     };
     add(sc);
   }
@@ -732,7 +752,7 @@ std::vector<Scenario> scenarios(uint64_t seed) {
     sc.corrupt = [](Bench& b, int s, const Half&) { return s == 1 && b.cycle >= 100 && b.cycle < 800; };
     sc.verdict = [](Bench& b) {
       return b.plans_stalled[0] > 20 && b.evt_count[0][kTimerExpiry] >= 1 && b.evt_count[0][kRetrainReq] == 0 &&
-             b.evt_count[1][kNakSent] == 0;
+             b.naks_placed[1] == 0;
     };
     add(sc);
   }
@@ -852,7 +872,7 @@ std::vector<Scenario> scenarios(uint64_t seed) {
       return true;
     };
     sc.verdict = [hits](Bench& b) {
-      return *hits == 1 && b.evt_count[1][kNakSent] == 1 && b.evt_count[0][kNakRcvd] == 1 &&
+      return *hits == 1 && b.naks_placed[1] == 1 && b.evt_count[0][kNakRcvd] == 1 &&
              b.evt_count[0][kReplay] == 0;
     };
     add(sc);
@@ -902,7 +922,7 @@ std::vector<Scenario> scenarios(uint64_t seed) {
       return false;
     };
     sc.verdict = [hits](Bench& b) {
-      return *hits == 2 && b.naks_on_wire[1] == 1 && b.evt_count[0][kNakRcvd] == 0 &&
+      return *hits == 2 && b.naks_placed[1] == 1 && b.evt_count[0][kNakRcvd] == 0 &&
              b.evt_count[0][kTimerExpiry] >= 1;
     };
     add(sc);
@@ -1127,7 +1147,7 @@ std::vector<Scenario> scenarios(uint64_t seed) {
       std::vector<long> v;
       for (int e = 0; e < kEvents; e++) v.push_back(b.evt_count[1][e]);
       v.push_back(b.bad_streams[1]);
-      v.push_back(b.naks_on_wire[1]);
+      v.push_back(b.naks_placed[1]);
       v.push_back(b.accepted[1]);
       return v;
     };
@@ -1177,13 +1197,93 @@ std::vector<Scenario> scenarios(uint64_t seed) {
     sc.verdict = [](Bench& b) {
       long crc_errors = b.evt_count[1][kCrcErrH0] + b.evt_count[1][kCrcErrH1];
       std::printf("  damaged halves under the flush %ld, flush ends right after one %ld, crc errors %ld, naks %ld\n",
-                  b.rx_bad_in_flush[1], b.rx_bad_at_flush_end[1], crc_errors, b.evt_count[1][kNakSent]);
-      return b.rx_bad_at_flush_end[1] == 2 && crc_errors == 0 && b.evt_count[1][kNakSent] == 0;
+                  b.rx_bad_in_flush[1], b.rx_bad_at_flush_end[1], crc_errors, b.naks_placed[1]);
+      return b.rx_bad_at_flush_end[1] == 2 && crc_errors == 0 && b.naks_placed[1] == 0;
     };
     add(sc);
   };
   add_rx_flush_end("rx_flush_end_x16", false);
   add_rx_flush_end("rx_flush_end_x8", true);
+
+  // Corrupt one half 1 from side 0, so that side 1 owes a NAK from the third cycle after it takes that half, and
+  // raise the flush of side 1 alone at each offset from a cycle before then. The owed NAK goes into the first half 0
+  // that leaves s4 from that cycle on, unless the flush rose before it left. One offset makes the flush rise as it
+  // leaves, and the NAK must still be placed. A link reset of both dies then recovers.
+  auto add_nak_at_flush = [&](const char* name, bool x8) {
+    Scenario sc;
+    sc.name = name;
+    sc.x8 = x8;
+    sc.fill = 1.0;
+    int offsets = x8 ? 6 : 4;
+    sc.traffic = 700 * offsets + 600;
+    struct Sweep {
+      int round = 0;
+      long start = 600;
+      long armed = -1;
+      bool corrupt = false;
+      long rise = -1;
+      long owed_from = -1;
+      int before = 0;
+      int at_rise = 0;
+      int after = 0;
+    };
+    auto sweep = std::make_shared<Sweep>();
+    sc.corrupt = [sweep](Bench&, int s, const Half& h) {
+      if (s != 0 || !sweep->corrupt || !h.half1) return false;
+      sweep->corrupt = false;
+      return true;
+    };
+    sc.hook = [sweep, offsets](Bench& b) {
+      if (sweep->round >= offsets) return;
+      bool calm = b.link_up && b.active[0] && b.active[1] && !b.flush[0] && !b.flush[1];
+      if (sweep->armed < 0 && calm && b.cycle >= sweep->start) {
+        sweep->armed = b.cycle;
+        sweep->corrupt = true;
+        b.bad_rx_cycle[1] = -1;
+      }
+      if (sweep->armed >= 0 && sweep->rise < 0 && b.bad_rx_cycle[1] >= 0) {
+        sweep->owed_from = b.bad_rx_cycle[1] + 3;
+        sweep->rise = sweep->owed_from + sweep->round - 1;
+      }
+      if (b.cycle == sweep->rise) b.flush[1] = true;
+      if (sweep->rise < 0 || b.cycle != sweep->rise + 40) return;
+
+      // Judge the round from the half 0s side 1 placed since it was armed
+      const Placed* owner = nullptr;
+      for (const Placed& p : b.placed[1]) {
+        if (p.cycle < sweep->armed) continue;
+        if (!owner && p.cycle >= sweep->owed_from) {
+          owner = &p;
+          continue;
+        }
+        if (p.nak) b.fail("side 1 placed a NAK at cycle %ld, not in the half 0 that was owed it", p.cycle);
+      }
+      if (!owner) {
+        b.fail("side 1 placed no half 0 after the NAK was owed");
+      } else {
+        bool want = sweep->rise >= owner->cycle;
+        if (owner->nak != want)
+          b.fail("side 1 NAK %d in the half 0 that left s4 at cycle %ld, flush rose at %ld, expected %d", owner->nak,
+                 owner->cycle, sweep->rise, want);
+        if (sweep->rise < owner->cycle) sweep->before++;
+        if (sweep->rise == owner->cycle) sweep->at_rise++;
+        if (sweep->rise > owner->cycle) sweep->after++;
+      }
+      b.link_reset(100);
+      sweep->round++;
+      sweep->armed = -1;
+      sweep->rise = -1;
+      sweep->start = b.cycle + 400;
+    };
+    sc.verdict = [sweep, offsets](Bench& b) {
+      std::printf("  rounds %d, flush rose before the owed half 0 left %d, as it left %d, after %d, naks %ld\n",
+                  sweep->round, sweep->before, sweep->at_rise, sweep->after, b.naks_placed[1]);
+      return sweep->round == offsets && sweep->before >= 1 && sweep->at_rise >= 1 && sweep->after >= 1;
+    };
+    add(sc);
+  };
+  add_nak_at_flush("nak_at_flush_x16", false);
+  add_nak_at_flush("nak_at_flush_x8", true);
   return list;
 }
 
