@@ -203,6 +203,8 @@ module qd_lsm_tb;
       .a_width_x8   (phy_width_x8[DIE_A]),
       .a_retrain_req(phy_retrain_req[DIE_A]),
       .a_retrain_ack(phy_retrain_ack[DIE_A]),
+      .a_rst_n      (rst_n[DIE_A]),
+      .a_nak_sent   (evt[DIE_A].nak_sent),
       .b_tx_data    (phy_tx_data[DIE_B]),
       .b_tx_valid   (phy_tx_valid[DIE_B]),
       .b_rx_data    (phy_rx_data[DIE_B]),
@@ -210,7 +212,9 @@ module qd_lsm_tb;
       .b_link_up    (phy_link_up[DIE_B]),
       .b_width_x8   (phy_width_x8[DIE_B]),
       .b_retrain_req(phy_retrain_req[DIE_B]),
-      .b_retrain_ack(phy_retrain_ack[DIE_B])
+      .b_retrain_ack(phy_retrain_ack[DIE_B]),
+      .b_rst_n      (rst_n[DIE_B]),
+      .b_nak_sent   (evt[DIE_B].nak_sent)
   );
 
   qd_lsm_tb_sb u_sb_ab (
@@ -761,7 +765,7 @@ module qd_lsm_tb;
   string       phase_name;
 
   function automatic int unsigned all_errors();
-    return errors + u_die_a.rx_errors + u_die_b.rx_errors + u_sb_ab.errors + u_sb_ba.errors +
+    return errors + u_phy.errors + u_die_a.rx_errors + u_die_b.rx_errors + u_sb_ab.errors + u_sb_ba.errors +
         u_die_a.u_lsm.u_lsm_chk.failures + u_die_b.u_lsm.u_lsm_chk.failures +
         u_die_a.u_crd.u_crd_chk.failures + u_die_b.u_crd.u_crd_chk.failures;
   endfunction
@@ -1004,6 +1008,53 @@ module qd_lsm_tb;
     phase_end(ok);
   endtask
 
+  // NAKs taken from a die whose event is due by now, leaving out the one taken in the last cycle
+  function automatic int unsigned nak_settled(int die);
+    return u_phy.nak_taken[die] - int'(u_phy.nak_due[die]);
+  endfunction
+
+  // Run at one width and retrain until each die has lost a NAK on its way to the PHY. Every NAK taken must be
+  // counted in the next cycle, which the PHY model checks, and no other.
+  task automatic nak_width(bit x8, int unsigned least, inout bit ok);
+    int unsigned taken  [DIES];
+    int unsigned counted[DIES];
+    int unsigned lost   [DIES];
+    int unsigned half1  [DIES];
+    int unsigned tries = 0;
+    if (sts[DIE_A].width_x8 != x8) begin
+      u_phy.next_x8       = x8;
+      u_phy.force_retrain = 1'b1;
+      tick(5);
+      wait_active(4000, ok);
+    end
+    for (int die = 0; die < DIES; die++) begin
+      taken[die]   = nak_settled(die);
+      counted[die] = u_phy.nak_counted[die];
+      lost[die]    = u_phy.nak_lost[die];
+      half1[die]   = u_phy.nak_half1[die];
+    end
+    tick(2000);
+    while ((u_phy.nak_lost[DIE_A] == lost[DIE_A] || u_phy.nak_lost[DIE_B] == lost[DIE_B]) && tries < 40) begin
+      u_phy.force_retrain = 1'b1;
+      tick(5);
+      wait_active(4000, ok);
+      tick($urandom_range(300, 100));
+      tries++;
+    end
+    for (int die = 0; die < DIES; die++) begin
+      $display("[%0d] die %0d at x%0d: %0d NAKs taken, %0d counted, %0d lost, %0d half 1s with the bit, %0d retrains",
+               cycle, die + 1, x8 ? 8 : 16, nak_settled(die) - taken[die],
+               u_phy.nak_counted[die] - counted[die], u_phy.nak_lost[die] - lost[die],
+               u_phy.nak_half1[die] - half1[die], tries);
+      expect_true(nak_settled(die) - taken[die] > least, "too few NAKs taken from the die", ok);
+      expect_true(u_phy.nak_counted[die] - counted[die] == nak_settled(die) - taken[die],
+                  "NAKs counted must equal the NAKs taken", ok);
+      expect_true(u_phy.nak_lost[die] > lost[die], "a NAK must be handed over while the link is down", ok);
+      expect_true(u_phy.nak_half1[die] > half1[die], "half 1s must carry the NAK bit too", ok);
+    end
+    expect_true(sts[DIE_A].width_x8 == x8, "link must run at the width under test", ok);
+  endtask
+
   // Capacity of every pool at the die that receives it
   task automatic set_roles(bit role_a, bit role_b);
     role[DIE_A] = role_a;
@@ -1139,6 +1190,18 @@ module qd_lsm_tb;
     tick(5);
     wait_active(4000, ok);
     expect_true(!sts[DIE_A].width_x8, "width must read x16 again", ok);
+    tick(1500);
+    phase_end(ok);
+
+    // NAK count at both widths, with halves lost at each fall of the link
+    phase_start("nak_count");
+    ok = 1'b1;
+    nak_width(1'b0, 300, ok);
+    nak_width(1'b1, 150, ok);
+    u_phy.next_x8       = 1'b0;
+    u_phy.force_retrain = 1'b1;
+    tick(5);
+    wait_active(4000, ok);
     tick(1500);
     phase_end(ok);
 

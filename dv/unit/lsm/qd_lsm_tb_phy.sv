@@ -14,6 +14,8 @@ module qd_lsm_tb_phy
     output logic              a_width_x8,
     input  logic              a_retrain_req,
     output logic              a_retrain_ack,
+    input  logic              a_rst_n,
+    input  logic              a_nak_sent,
 
     // Die B
     input  logic [HALF_W-1:0] b_tx_data,
@@ -23,7 +25,9 @@ module qd_lsm_tb_phy
     output logic              b_link_up,
     output logic              b_width_x8,
     input  logic              b_retrain_req,
-    output logic              b_retrain_ack
+    output logic              b_retrain_ack,
+    input  logic              b_rst_n,
+    input  logic              b_nak_sent
 );
 
   localparam int unsigned BEAT_W = HALF_W / 2;
@@ -52,6 +56,17 @@ module qd_lsm_tb_phy
   int unsigned requested = 0;
   beat_t       to_a                 [$];
   beat_t       to_b                 [$];
+
+  // NAKs taken from each die, die A first
+  int unsigned errors = 0;
+  int unsigned nak_taken[2] = '{0, 0};
+  int unsigned nak_counted[2] = '{0, 0};
+  int unsigned nak_lost[2] = '{0, 0};
+  int unsigned nak_half1[2] = '{0, 0};
+  bit          nak_due[2] = '{1'b0, 1'b0};
+  bit          first_held[2] = '{1'b0, 1'b0};
+  bit          first_half1[2] = '{1'b0, 1'b0};
+  bit          first_nak[2] = '{1'b0, 1'b0};
 
   initial begin
     a_rx_data     = '0;
@@ -83,6 +98,63 @@ module qd_lsm_tb_phy
     to_a.delete();
     to_b.delete();
     retrains++;
+  endtask
+
+  // Tell a half 0 header with the NAK bit set from the sending die's pattern
+  function automatic bit nak_header(int unsigned die, logic [31:0] head);
+    return head[31:24] == 8'(die + 1) && head[15:0] == 16'h5A5A && !head[16] && head[HDR_NAK_BIT];
+  endfunction
+
+  // Check the die's NAK event against the half 0 taken in the last cycle, then follow this cycle's transfer. A
+  // half counts when its last beat is taken with the link up, which at x8 is the second beat since link-up. The
+  // event of a die in reset is cleared, so it is not compared.
+  task automatic watch_nak(int unsigned die, logic [HALF_W-1:0] data, logic valid, logic link_up, logic rst_n,
+                           logic nak_sent);
+    logic [31:0] head;
+    bit          half1;
+    bit          nak;
+
+    if (rst_n && nak_sent != nak_due[die]) begin
+      errors++;
+      if (errors < 10) begin
+        $display("ERROR PHY: die %0d NAK event %0d, the half 0 taken in the last cycle gives %0d", die + 1,
+                 nak_sent, nak_due[die]);
+      end
+    end
+    if (rst_n && nak_sent) begin
+      nak_counted[die]++;
+    end
+    nak_due[die] = 1'b0;
+    head = data[31:0];
+
+    // Halves handed over while the link is down, or cut by its fall between beats, are lost
+    if (!rst_n || !up || !link_up) begin
+      if (first_held[die] && !first_half1[die] && first_nak[die]) begin
+        nak_lost[die]++;
+      end else if (!first_held[die] && valid && nak_header(die, head)) begin
+        nak_lost[die]++;
+      end
+      first_held[die] = 1'b0;
+      return;
+    end
+    if (!valid) begin
+      return;
+    end
+    if (x8 && !first_held[die]) begin
+      first_held[die]  = 1'b1;
+      first_half1[die] = head[16];
+      first_nak[die]   = head[HDR_NAK_BIT];
+      return;
+    end
+    half1 = x8 ? first_half1[die] : head[16];
+    nak   = x8 ? first_nak[die] : head[HDR_NAK_BIT];
+    first_held[die] = 1'b0;
+    if (nak && !half1) begin
+      nak_due[die] = 1'b1;
+      nak_taken[die]++;
+    end else if (nak) begin
+      nak_half1[die]++;
+    end
   endtask
 
   always @(negedge clk) begin
@@ -139,6 +211,9 @@ module qd_lsm_tb_phy
     b_link_up  = up && (up_cycles >= skew_b);
     a_width_x8 = x8;
     b_width_x8 = x8;
+
+    watch_nak(0, a_tx_data, a_tx_valid, a_link_up, a_rst_n, a_nak_sent);
+    watch_nak(1, b_tx_data, b_tx_valid, b_link_up, b_rst_n, b_nak_sent);
 
     // Carry data with a fixed latency, on lanes 0 to 7 only at x8
     if (up && a_tx_valid && a_link_up) begin

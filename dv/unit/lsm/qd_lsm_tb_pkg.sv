@@ -27,7 +27,15 @@ package qd_lsm_tb_pkg;
     logic [SB_W-1:0] msg;
   } tb_sb_t;
 
-  // Half-flit pattern that names its die, flit count and half
+  // NAK bit of a half, set in about half of the halves of either kind
+  function automatic logic tb_nak(int unsigned count, logic half1);
+    logic [31:0] mixed;
+    mixed = count * 32'h9E37_79B1;
+    return half1 ? mixed[20] : mixed[27];
+  endfunction
+
+  // Half-flit pattern that names its die, flit count and half. The NAK bit lies in the zero field above the
+  // half flag, and half 1s carry it too, although only that of a half 0 is a NAK.
   function automatic logic [HALF_W-1:0] tb_pattern(int unsigned die, int unsigned count,
                                                    logic half1);
     logic [HALF_W-1:0] data;
@@ -40,6 +48,7 @@ package qd_lsm_tb_pkg;
         data[32*word+:32] = (count * 32'h9E37_79B1) ^ (word * 32'h85EB_CA6B) ^ {31'(die), half1};
       end
     end
+    data[HDR_NAK_BIT] = tb_nak(count, half1);
     return data;
   endfunction
 
