@@ -311,9 +311,9 @@ full once the traffic drains.
 The testbenches of the replay unit and the link state machine cut flits too. In every scenario of ``dv/unit/rply`` the
 bench checks each flit that leaves the CRC stage. It must be idle, exactly as the packer formed it under one sequence
 number, or all ones (a replayed half that failed its check), and its halves must leave at consecutive advances. A half
-0 that leaves after two flush cycles must carry ack 255 and no NAK. After a flush cycle the receive sequence number
-must be zero, and no CRC error, NAK, replay, timer expiry or retrain request event and no bad stream may follow. You
-run one scenario alone with ``make -C dv/unit/rply run "RUN_ARGS=+verilator+rand+reset+2 +seed=1 +only=NAME"``.
+0 that leaves after two flush cycles must carry ack 255 and no NAK, and one that left s4 in the cycle after a flush
+cycle must carry no NAK. After a flush cycle the receive sequence number must be zero, and no CRC error, NAK received,
+replay, timer expiry or retrain request event and no bad stream may follow. You run one scenario alone with ``make -C dv/unit/rply run "RUN_ARGS=+verilator+rand+reset+2 +seed=1 +only=NAME"``.
 
 .. list-table::
    :header-rows: 1
@@ -347,6 +347,38 @@ run one scenario alone with ``make -C dv/unit/rply run "RUN_ARGS=+verilator+rand
        and rises, and its first transfer after the rise must be the first beat of a half 0. Die B must see one peer
        reset, a retrain must be requested, the link must come back at the same width, and die B must receive more
        than 500 halves from die A in the next 2,000 cycles.
+
+NAKs placed and counted
+-----------------------
+
+The replay unit places its owed NAK in the next half 0 that leaves s4, also in the first cycle of a flush, whose flit
+is still completed and sent. ``CNT_NAK_SENT`` counts the NAK bit of every half 0 whose last beat goes to the PHY while
+``phy_link_up`` is high, so a half handed over while the link is down, or cut between its beats by the fall, is not
+counted. The replay unit's testbench counts the NAKs that each side places from the half 0s that leave its CRC stage,
+and the link state machine's testbench checks the count against its PHY model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 24 64
+
+   * - Testbench
+     - Scenario
+     - What it drives and checks
+   * - ``dv/unit/rply``
+     - ``nak_at_flush_x16``, ``nak_at_flush_x8``
+     - One half 1 of side 0 is corrupted, so side 1 owes a NAK from the third cycle after it takes that half. The
+       flush of side 1 rises alone from one cycle before then to 2 cycles after it (4 at x8), one offset a round,
+       and a link reset of both sides follows 40 cycles later. The NAK must be in the first half 0 that leaves s4
+       from the cycle it is owed when the flush rises in that cycle or later, and in no other half 0 of the round.
+       At least one round must have the flush rise before that half 0 leaves, one as it leaves and one after.
+   * - ``dv/unit/lsm``
+     - ``nak_count``
+     - The bench's halves carry the NAK bit in about half of the half 0s and half 1s. In every scenario the PHY model
+       follows the beats it takes from each die since link-up, and ``lsm_flt_evt.nak_sent`` must be high exactly in
+       the cycles after it takes the last beat of a half 0 with the bit set. This scenario runs 2,000 cycles at x16
+       and then at x8, and retrains at each width until each die has handed over a half 0 with the bit while its
+       link was down. Each die must send more than 300 NAKs at x16 and 150 at x8, all counted, and half 1s with the
+       bit.
 
 Abandoned drains and a lowered replay timeout
 ---------------------------------------------
@@ -401,8 +433,8 @@ out of reset comes later than the edges that ``apb_reset_access`` counts from ``
      - No flit is accepted in a flush cycle.
    * - ``qd_rply_chk``
      - ``a_flush_no_event``
-     - In the cycle after a flush cycle there is no CRC error, NAK received or sent, replay or timer expiry event,
-       and no bad stream.
+     - In the cycle after a flush cycle there is no CRC error, NAK received, replay or timer expiry event, and no bad
+       stream.
    * - ``qd_rply_chk``
      - ``a_flush_reset_state``
      - In the cycle after a flush cycle the ack sent is 255, no NAK is sent, the next expected sequence number is 0
@@ -418,6 +450,14 @@ out of reset comes later than the edges that ``apb_reset_access`` counts from ``
    * - ``qd_rply_window_chk``
      - ``a_rply_expiry_due``
      - The timer expires only when the count plus one has reached the timeout.
+   * - ``qd_lsm_chk``
+     - ``a_nak_counted``
+     - ``lsm_flt_evt.nak_sent`` is high in the cycle after the last beat of a half 0 with the NAK bit goes to the PHY
+       while ``phy_link_up`` is high. The half is told from the order of halves sent since link-up, and at x8 the bit
+       is read from the first beat.
+   * - ``qd_lsm_chk``
+     - ``a_nak_count_sent``
+     - ``lsm_flt_evt.nak_sent`` is high in no other cycle.
    * - ``qd_lsm_chk``
      - ``a_sb_order``
      - A DRAINED pushed in the low-power drain or the active state, when the cycle before was in the drain,
@@ -526,7 +566,8 @@ when an anchor no longer matches its lines. To report counts that were made in a
 name that checkout in ``COVERAGE_CHECKOUTS``. Two cover points of the checkers mark the cases that ``lp_nak_at_quiet``
 and ``replay_timeout_lowered`` drive. ``c_drained_after_drain`` of ``qd_lsm_chk`` is a DRAINED pushed in the active
 state in the cycle after the low-power drain, and ``c_timeout_below_count`` of ``qd_rply_window_chk`` is a timeout
-changed to a value at or below a running count.
+changed to a value at or below a running count. ``c_nak_in_flush`` of ``qd_lsm_chk`` is a NAK sent in the half 0
+that left s4 in the first cycle of a flush.
 
 Other checks
 ------------
