@@ -65,6 +65,8 @@ The table names the top-level tests of ``dv/top`` (``name:seed`` in its ``Makefi
      - ``full_buffer_ack``, ``full_buffer_timer``
    * - A NAK arrives across sequence wrap
      - ``seq_wrap``
+   * - A NAK placed in a half 0 that the PHY never carries, around a fall of ``phy_link_up``, is not counted
+     - ``nak_count_link_fall_x16``, ``nak_count_link_fall_x8``
    * - A partial tag store hits a line whose fill and victim write-back are both pending
      - ``tag_partial_store_fill_victim``
    * - A sync-mode mismatching write has a same-line read queued behind it
@@ -376,6 +378,21 @@ below a running count.
        24 cycles of it. The sender must then count one timer expiry and one replay, with no retrain and no link reset.
        The planted fault ``rply_timer_equal``, whose timer expires only when its count equals the timeout, must fail
        this test.
+
+NAKs at a PHY fall
+------------------
+
+A die that judges a corrupted half just after its link falls places the NAK in a half 0 that the PHY drops, and that
+NAK must not be counted in ``CNT_NAK_SENT``. ``nak_count_link_fall_x16`` and ``nak_count_link_fall_x8`` run coherent
+traffic both ways, at x8 after a lane degrade, and make 18 sweeps. Each sweep corrupts half 0 or half 1 of one flit
+that a die sends under its old CRC, and the PHY falls a chosen number of cycles after the cycle in which that half is
+at the other die's PHY input: 1 to 9 at x16, and the odd numbers from 1 to 17 at x8. Every offset is run once on each
+die. After each relink the corrupted half must have reached the receiving die, and no other damaged half may have
+been on the wire. At the end ``CNT_NAK_SENT`` of each die must equal the NAK bits of the halves 0 that the PHY took
+from it with its link up. ``CNT_RETRAIN`` must equal the falls, ``CNT_CRC_ERR_H0``, ``CNT_CRC_ERR_H1`` and
+``CNT_NAK_RCVD`` must match what the PHY delivered, and no link reset or protocol error may be counted. At least 4
+sweeps must have the corrupted half counted in the receiver's CRC counter, and at least 2 of those must have no NAK
+from the receiver on the wire between that half's arrival and the fall.
 
 Checker assertions for flushes, resets and the replay timer
 -----------------------------------------------------------

@@ -41,7 +41,7 @@ TESTS ?= link_up:1 link_up_skew_host:2 link_up_skew_home:3 directed_coherent:1 \
   credit_edges:201 crdinit_take:202 take_reset_x16:203 take_reset_x8:204 take_retrain_x16:205 take_retrain_x8:206 \
   rx_commit_window_x16:207 rx_commit_window_x8:208 link_reset_mid_flit_x16:301 link_reset_mid_flit_x8:302 \
   link_reset_new_flit_x8:307 reset_mid_flit:303 apb_reset_access:304 reset_link_up_rx_x16:305 reset_link_up_rx_x8:306 \
-  lp_nak_at_quiet:301 replay_timeout_lowered:302
+  lp_nak_at_quiet:301 replay_timeout_lowered:302 nak_count_link_fall_x16:341 nak_count_link_fall_x8:342
 TARGETS ?= targets_latency:1 targets_latency_checked_write:1 targets_throughput:1 targets_goodput:1 targets_axi_rate:1 \
   targets_axi_share:1 targets_axi_latency:1 targets_tag_flush:1 targets_tag_checked_throughput:1
 # The simulator's build of the harness runs many times slower, so it runs a short list; Verilator runs them all

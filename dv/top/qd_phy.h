@@ -450,6 +450,7 @@ class Phy {
   uint64_t injected[2] = {0, 0};
   uint64_t flits[2] = {0, 0};
   uint64_t retrains = 0;
+  uint64_t last_fall = 0;
   uint64_t one_die_drops[2] = {0, 0};
   uint64_t halves_tx[2] = {0, 0};
   bool link_up = false;
@@ -488,6 +489,9 @@ class Phy {
   // Drop the link now, as a PHY does when it retrains on its own
   void force_retrain(uint64_t now) { take_down(now); }
 
+  // Drop the link at the start of a later cycle, which the dies then see with phy_link_up low
+  void fall_at(uint64_t cycle) { fall_at_ = cycle; }
+
   // Retrain into a new width, which the dies sample at the next rise
   void degrade(uint64_t now, bool x8) {
     next_x8_ = x8;
@@ -514,6 +518,7 @@ class Phy {
       }
       if (note) note(std::string("phy link up at ") + (width_x8 ? "x8" : "x16"));
     }
+    if (link_up && fall_at_ != 0 && now >= fall_at_) take_down(now);
     for (int d = 0; d < 2; ++d) {
       if (link_up && drop_pending_[d] && !die_down_[d] && half_phase_[d] == 0 && beat_[d] == 0) {
         drop_pending_[d] = false;
@@ -659,7 +664,7 @@ class Phy {
   std::vector<Stage> ring_[2];
   std::deque<std::pair<uint64_t, uint32_t>> sb_queue_[2];
   std::mt19937_64 rng_;
-  uint64_t up_at_ = 0, retrain_at_ = 0;
+  uint64_t up_at_ = 0, retrain_at_ = 0, fall_at_ = 0;
   bool req_seen_[2] = {false, false};
   bool acked_[2] = {false, false};
   int half_phase_[2] = {0, 0};
@@ -696,6 +701,8 @@ class Phy {
   void take_down(uint64_t now) {
     link_up = false;
     ++retrains;
+    last_fall = now;
+    fall_at_ = 0;
     up_at_ = now + cfg.down_cycles + rng_() % 100;
     for (int d = 0; d < 2; ++d) {
       for (Stage& stage : ring_[d]) stage.valid = false;

@@ -10,6 +10,7 @@
 #include "qd_tests_axi_link.h"
 #include "qd_tests_credit.h"
 #include "qd_tests_lp.h"
+#include "qd_tests_nak_fall.h"
 #include "qd_tests_phy.h"
 #include "qd_tests_reset_cut.h"
 #include "qd_tests_rx_window.h"
@@ -485,6 +486,8 @@ int main(int argc, char** argv) {
     note = outcome.note;
   } else if (reset_cut_test_known(a.test)) {
     errors = run_bench(a, argc, argv, [&](Bench& b) { run_reset_cut_test(b, o, a.test); });
+  } else if (nak_fall_test_known(a.test)) {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { run_nak_fall_test(b, o, a.test); });
   } else if (is_tag_test(a.test)) {
     TagResult r;
     errors = run_bench(a, argc, argv, [&](Bench& b) { r = tag_test(a.test, b, o); });
