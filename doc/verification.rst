@@ -417,13 +417,14 @@ NAKs at the start of a link reset
 ---------------------------------
 
 A die completes the flit whose half 0 it has sent when its link reset starts, and a NAK in that half 0 must be counted
-in ``CNT_NAK_SENT``. ``nak_count_link_reset_x16`` and ``nak_count_link_reset_x8`` run traffic both ways, at x8 after
-a lane degrade, and make 24 link resets, the dies taking turns. Each damages half 1 of a new payload flit of one die
-and writes ``LINK_CTRL`` bit 1 on the other die with the access phase 0 to 5 cycles (x16) or 2 to 7 cycles (x8) after
-the cycle R in which the damaged half reaches it, so the reset starts on both sides of the cycle in which the owed
-NAK enters a half 0. At the end ``CNT_NAK_SENT`` of each die must equal the NAK bits of the halves 0 that the PHY took
-from it, ``CNT_LINK_RESET`` must be 24 on each die, and the link reset cause must be 0 on the resetting die. At least
-4 resets must have a NAK of the resetting die reach the wire after the write, and at least 2 after the reset's start.
+in ``CNT_NAK_SENT``. ``nak_count_link_reset_x16`` and ``nak_count_link_reset_x8`` run traffic both ways, at x8 after a
+lane degrade, and make 24 link resets, the dies taking turns. Each damages half 1 of a new payload flit of one die and
+writes ``LINK_CTRL`` bit 1 on the other die with the access phase 0 to 5 cycles (x16) or 2 to 7 cycles (x8) after the
+cycle R in which the damaged half reaches it, so the reset starts on both sides of the cycle in which the owed NAK
+enters a half 0. At the end ``CNT_NAK_SENT`` of each die must equal the NAK bits of the halves 0 that the PHY took
+from it, ``CNT_LINK_RESET`` must be 24 on each die, and the last link reset cause must be 0 on the resetting die and 6
+on its peer. At least 4 resets must have a NAK of the resetting die reach the wire after the write, and at least 2
+after the reset's start.
 
 NAKs at a PHY fall
 ------------------
