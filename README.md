@@ -103,16 +103,17 @@ five more. `make pnr` lays the design out unit by unit, because the whole design
 is synthesized alone and placed and routed with the stock OpenROAD flow on ASAP7, from one flow configuration and one
 set of constraints in `pnr/`, with its port delays counted from the clock's arrival at one of its own flops and
 budgeted by port group (short budgets for ports that leave or are selected after flops, a fifth of the period for the
-others), and checked at the slow and fast corners. `make equiv` proves each routed unit equal to its RTL, and fails a
-unit whose RTL leaves a value unknown, such as a read past the end of an array. `make sta`, run after `make pnr`,
-joins the routed units by a netlist of the top level and times the whole design with their parasitics at both corners,
-with each unit's clock delay balanced from the insertion delays of that corner and 50 ps of clock uncertainty between
-units. `make gls` runs five top-level tests with both dies as netlists of the whole design, and `make xcheck` starts
-two netlist dies from unknown values and checks that every control output is known after reset. `python3
-dv/mutants/plant.py` plants the faults of `dv/mutants/planted.tsv`, also deliberate test bugs, which show each order
-checker in `dv/chk` firing and each tag cache scenario test failing on the fault it was written for. The settings, run
-times and results of the layout are in `doc/layout.rst`. The tools that run each step, and their versions, are listed
-in `tools/README.rst`. `.ci/run` installs what CI needs and runs the test command.
+others), and checked at the slow and fast corners. Every unit is laid out whole from its RTL, and none carries an ECO
+or a metal change. `make equiv` proves each routed unit equal to its RTL, and fails a unit whose RTL leaves a value
+unknown, such as a read past the end of an array. `make sta`, run after `make pnr`, joins the routed units by a
+netlist of the top level and times the whole design with their parasitics at both corners, with each unit's clock
+delay balanced from the insertion delays of that corner and 50 ps of clock uncertainty between units. `make gls` runs
+five top-level tests with both dies as netlists of the whole design, and `make xcheck` starts two netlist dies from
+unknown values and checks that every control output is known after reset. `python3 dv/mutants/plant.py` plants the
+faults of `dv/mutants/planted.tsv`, also deliberate test bugs, which show each order checker in `dv/chk` firing and
+each tag cache scenario test failing on the fault it was written for. The settings, run times and results of the
+layout are in `doc/layout.rst`. The tools that run each step, and their versions, are listed in `tools/README.rst`.
+`.ci/run` installs what CI needs and runs the test command.
 
 In `dv/top` the simulator's pass is built and run beside the Verilator passes, and the tests and target checks share
 one pool of `PAR` runs (six by default). The runner starts the longest tests first, by the seconds listed for each
