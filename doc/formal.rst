@@ -320,8 +320,8 @@ them with::
 
 The script copies the sources for each fault, applies it, runs the unit testbench that binds the checker, and
 reports a fault as caught only when that checker's own assertion fails and the testbench passes on the unchanged
-copy. It is a sign-off run and not part of CI. On the RTL of this release ``python3 dv/mutants/plant.py -j 2`` ran
-all 23 rows in 32 minutes beside other work on the machine, and 22 were caught. In the one other row
+copy. It is a sign-off run and not part of CI. On the RTL of this release ``python3 dv/mutants/plant.py -j 3`` ran
+all 24 rows in 41 minutes beside a CI run on the machine, and 23 were caught. In the one other row
 (``home_pass_early_unit``) the cport testbench failed, but ``a_pop_held`` of ``qd_txq_chk`` stopped the run before
 ``qd_cport_chk`` fired, so the script scores it as caught by another checker. The top-level row ``home_pass_early``
 plants the same fault and was caught. The table below gives the assertion that stopped each checker row.
@@ -388,6 +388,11 @@ plants the same fault and was caught. The table below gives the assertion that s
        ``lsm_framed_before_fall``)
      - ``dv/unit/lsm``
      - Fires (``a_framed_after_fall``)
+   * - ``qd_lsm_chk``
+     - A NAK is counted in a half 0 handed to the PHY while its link is down (``qd_lsm_phy.sv``,
+       ``lsm_nak_link_down``)
+     - ``dv/unit/lsm``
+     - Fires (``a_nak_count_sent``)
    * - ``qd_cport_chk``
      - A queue view shows its entry in the cycle in which a late refusal holds it (``qd_txq.sv``,
        ``home_pass_early_unit``)

@@ -297,7 +297,7 @@ of every testbench on this release's RTL, are:
   fatal_credit does on purpose) until the next clear. The replay checker's a_no_reserved waives exactly two cycles
   after an uncorrectable read. `dv/mutants/plant.py` recognizes only Verilator's assertion messages, so a planted row
   that runs in the simulator cannot be scored (no row does), and it runs only testbenches, so it cannot score a
-  proof. On this release it caught 22 of its 23 rows. In home_pass_early_unit the transmit queue's checker
+  proof. On this release it caught 23 of its 24 rows. In home_pass_early_unit the transmit queue's checker
   stops the cport testbench before the coherent port's checker fires, so that row no longer shows the port's
   checker catching the fault (`doc/formal.rst`).
 - `make elab` does not catch an index that a mask or a constant offset narrows inside an unrolled loop, so only `make
