@@ -46,7 +46,7 @@ TESTS ?= link_up:1 link_up_skew_host:2 link_up_skew_home:3 directed_coherent:1 \
 TARGETS ?= targets_latency:1 targets_latency_checked_write:1 targets_throughput:1 targets_goodput:1 targets_axi_rate:1 \
   targets_axi_share:1 targets_axi_latency:1 targets_tag_flush:1 targets_tag_checked_throughput:1
 # The simulator's build of the harness runs many times slower, so it runs a short list; Verilator runs them all.
-# credit_edges is left out, because it takes about 48 minutes in the simulator alone.
+# credit_edges is left out, because it takes about 50 minutes in the simulator.
 SIM_TESTS ?= link_up:1 directed_coherent:1 latency:1 first_cycle:1 stream_directed:1 axi_first_cycle:1 tag_directed:101 \
   tag_fetch_then_store:117 tag_checked_miss_sync:133 \
   axi_device:97 axi_exclusive_link_reset:130 axi_exclusive_retrain:131 axi_reset_on_take:132

@@ -314,10 +314,10 @@ of every testbench on this release's RTL, are:
   tag cache's configuration with four lookups took 300 s, the five minutes allowed, in an earlier run on a machine
   loaded by other work.
 - The simulator ran top-level tests about nine times slower on the machine of this release than when its list in
-  `dv/top` was set, on the previous release's RTL as well as on this one: credit_edges took about 48 minutes alone,
-  where 314 s had been recorded, and held the two-die folder past its 3,600 s limit in a `.ci/run`. credit_edges is
-  therefore run in Verilator only, and the simulator runs the other 13 tests of its list. The cause of the slowdown
-  was not found.
+  `dv/top` was set, on the previous release's RTL as well as on this one: credit_edges took 3,131 s on the previous
+  release's RTL, beside a test run for most of that time, where 314 s had been recorded, and held the two-die folder
+  past its 3,600 s limit in a `.ci/run` of this release. credit_edges is therefore run in Verilator only, and the
+  simulator runs the other 13 tests of its list. The cause of the slowdown was not found.
 - The test command's run time is above the ten minutes aimed at for lint, test and elab. In a `.ci/run` on a clean
   clone of this release, on an otherwise quiet machine with eight cores, the whole run took 33.7 minutes: package
   installation, lint and test 22.7 minutes, of which the two-die testbench folder built with coverage counting took
