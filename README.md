@@ -151,7 +151,7 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | Control outputs known after reset from unknown values, netlist, 2,000 cycles | every one | every one, 2,000 cycles, both dies | `make xcheck` |
 | Line coverage of `rtl/`, every testbench merged | at least 90% | 99.8% (3,304 of 3,312 lines) | `make coverage` |
 | Branch coverage of `rtl/`, every testbench merged | at least 90% | 99.7% (1,802 of 1,808 branches) | `make coverage` |
-| Cover points of the checkers and the corner cases | every one hit | 43 of 43 | `make coverage` |
+| Cover points of the checkers and the corner cases | every one hit | 44 of 44 | `make coverage` |
 
 Line coverage counts the source lines that Verilator's line points span, and a line is covered when each of its
 points was hit in some testbench. Verilator places no line points on continuous assignments, so those are not
@@ -319,8 +319,7 @@ of every testbench on this release's RTL, are:
   past its 3,600 s limit in a `.ci/run` of this release. credit_edges is therefore run in Verilator only, and the
   simulator runs the other 13 tests of its list. The cause of the slowdown was not found.
 - The test command's run time is above the ten minutes aimed at for lint, test and elab. In a `.ci/run` on a clean
-  clone of this release, on an otherwise quiet machine with eight cores, the whole run took 33.7 minutes: package
-  installation, lint and test 22.7 minutes, of which the two-die testbench folder built with coverage counting took
-  1,325 s, then elab and coverage about a minute, formal under a minute and mutants 573 s. The two-die folder's
-  limit is 3,600 s, and an earlier regression run of that folder with coverage counting, beside a layout run on the
-  same cores, reached it.
+  clone of this release, on a machine with eight cores where one other simulation ran during its first 14 minutes, the
+  whole run took 55.9 minutes, of which the two-die testbench folder built with coverage counting took 1,748 s and
+  mutants 1,277 s. The two-die folder's limit is 3,600 s. A run before credit_edges left the simulator's list, beside
+  a planted-fault run on the same cores, reached that limit.
