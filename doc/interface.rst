@@ -1417,9 +1417,10 @@ read is not defined.
      - ``IRQ_STATUS``
      - W1C
      - 0 fatal link error, set by every link reset whose cause is not 0 (a configuration error, cause 7, sets no bit), 1
-       link reset done, 2 retrain (as counted in ``CNT_RETRAIN``), 3 corrected replay-buffer error, 4 link up, 5 new
-       low-power outcome in ``LP_STATUS``, 8 fault record written, 9 fault record lost, 10 corrected tag error, 11
-       uncorrectable tag error, 12 range operation done, 13 damaged word not held (the damaged-word table was full)
+       link reset done, 2 retrain (as counted in ``CNT_RETRAIN``), 3 corrected replay-buffer error, 4 link up (the
+       active state entered from resynchronization), 5 new low-power outcome in ``LP_STATUS``, 8 fault record written,
+       9 fault record lost, 10 corrected tag error, 11 uncorrectable tag error, 12 range operation done, 13 damaged
+       word not held (the damaged-word table was full)
    * - 0x084
      - ``IRQ_ENABLE``
      - RW

@@ -331,7 +331,7 @@ The events are one-cycle pulses.
    * - ``peer_reset``
      - Link reset is entered for a peer reset
    * - ``link_up``
-     - The active state is entered
+     - The active state is entered from resynchronization
    * - ``lp``
      - A low-power attempt has a new outcome
 

@@ -218,10 +218,9 @@ of every testbench on this release's RTL, are:
 - Counters and interrupts in rare cases of one cycle: a fall of `phy_link_up` in the cycle in which a link reset
   starts is not counted in CNT_RETRAIN, a `LINK_CTRL` link reset written in the cycle of a fatal cause 1 to 4 is
   recorded with that cause and sets interrupt bit 0 although the link state specification lets the lowest cause number
-  win, CNT_PROTO_ERR counts the link resets that encoding errors and credit overflows cause (none when an
-  uncorrectable replay-buffer error comes in the same cycle, because its cause wins), and a drain abandoned back to
-  the active state gives no link-up interrupt. These came from reading the RTL against the register map and the link
-  state specification, and no test shows them.
+  win, and CNT_PROTO_ERR counts the link resets that encoding errors and credit overflows cause (none when an
+  uncorrectable replay-buffer error comes in the same cycle, because its cause wins). These came from reading the RTL
+  against the register map and the link state specification, and no test shows them.
 - Macro pins: every RAM of more than four macros drives its address, enable and write-data pins from copy registers,
   each driving at most 16 macro pins and no logic. The tag cache's check bits are the exception, encoded in the
   cycle of their write from the row registers of its pipeline, four macro pins a bit. In the replay buffer a write
