@@ -38,5 +38,12 @@ export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO ?= 2 2
 export GDS_ALLOW_EMPTY   = fake.*
 
+# Pins of a path from port to port sit side by side
+export PRE_IO_PLACEMENT_TCL = $(abspath $(PNR_HOME)pins.tcl)
+
+# Repair hold to 10 ps after the clock tree and global routing, because detailed routing moves the slack of a
+# repaired path by a few ps either way
+export HOLD_SLACK_MARGIN = 10
+
 # Report the routed nets and each corner after the final report
 export POST_FINAL_REPORT_TCL = $(abspath $(PNR_HOME)signoff.tcl)
