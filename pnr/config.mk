@@ -41,9 +41,9 @@ export GDS_ALLOW_EMPTY   = fake.*
 # Pins of a path from port to port sit side by side
 export PRE_IO_PLACEMENT_TCL = $(abspath $(PNR_HOME)pins.tcl)
 
-# Repair hold to 25 ps after the clock tree and global routing, because detailed routing moved the slack of a
+# Repair hold to 15 ps after the clock tree and global routing, because detailed routing moved the slack of a
 # repaired path by up to 15 ps
-export HOLD_SLACK_MARGIN = 25
+export HOLD_SLACK_MARGIN = 15
 
 # Report the routed nets and each corner after the final report
 export POST_FINAL_REPORT_TCL = $(abspath $(PNR_HOME)signoff.tcl)
