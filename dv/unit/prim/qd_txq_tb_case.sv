@@ -368,13 +368,16 @@ module qd_txq_tb_case #(
       flush_late = flush;
     end
 
-    // Pop the last take, then leave the queue idle and send what is left
+    // Pop the last take, then leave the queue idle and send what is left. Clear the pop a cycle later, because the
+    // queue keeps running while the other cases finish.
     @(negedge clk);
     out_pop = flush_late ? 2'b00 : take;
     flush = 1'b0;
     in_valid = '0;
     late_refuse = '0;
     late_patch_valid = '0;
+    @(negedge clk);
+    out_pop = '0;
     $display("qd_txq W%0d D%0d L%0d P%0d: %0d pushed, %0d sent, %0d refused, %0d lost to flushes, %0d left", WIDTH,
              DEPTH, IN_LANES, PATCH_W, serial, delivered, refused, lost, expected.size());
 
