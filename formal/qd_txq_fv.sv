@@ -15,6 +15,8 @@ module qd_txq_fv #(
     input logic [1:0][  FIT_W-1:0] in_fit,
     input logic [1:0]              in_refuse,
     input logic [1:0]              late_refuse,
+    input logic [1:0]              late_check,
+    input logic [1:0]              late_pass,
     input logic [1:0]              late_patch_valid,
     input logic [1:0][PATCH_W-1:0] late_patch,
     input logic [1:0]              out_pop
@@ -73,6 +75,8 @@ module qd_txq_fv #(
       .in_fit          (in_fit),
       .in_refuse       (in_refuse),
       .late_refuse     (late_refuse),
+      .late_check      (late_check),
+      .late_pass       (late_pass),
       .late_patch_valid(late_patch_valid),
       .late_patch      (late_patch),
       .out_valid       (out_valid),
@@ -99,13 +103,14 @@ module qd_txq_fv #(
   assign head_valid = {out_valid[popped+2'd1], out_valid[popped]};
 
   // Keep the rules of the packer and the source. The packer pops only heads that it saw shown in the cycle before,
-  // and the source refuses or patches late only what it pushed in the cycle before.
+  // and the source refuses, checks or patches late only what it pushed in the cycle before. The pass flags are free.
   always_comb begin
     if (rst_n) begin
       assume (!in_valid[1] || in_valid[0]);
       assume (!out_pop[1] || out_pop[0]);
       assume ((out_pop & ~head_valid_q) == '0);
       assume ((late_refuse & ~push_q) == '0);
+      assume ((late_check & ~push_q) == '0);
       assume ((late_patch_valid & ~push_q) == '0);
     end
   end
@@ -129,7 +134,7 @@ module qd_txq_fv #(
   always_comb begin
     refused_now = refused_q;
     data_now = data_q;
-    if (fresh_q && late_refuse[lane_q]) begin
+    if (fresh_q && (late_refuse[lane_q] || (late_check[lane_q] && !late_pass[lane_q]))) begin
       refused_now = 1'b1;
     end
     if (fresh_q && late_patch_valid[lane_q]) begin

@@ -526,7 +526,8 @@ bind qd_cport qd_cport_chk u_qd_cport_chk (
     .rsp_late_refuse(txq_rsp_late_refuse),
     .dat_queue_count(u_txq_dat.count),
     .dat_push(txq_dat_in_valid & {2{txq_dat_ready}}),
-    .dat_late_refuse(txq_dat_late_refuse),
+    // Refuse a data queue lane as the queue does, by its stale flag or a low pass flag
+    .dat_late_refuse(txq_dat_late_refuse | (txq_dat_late_check & ~txq_dat_late_pass)),
     .dat_late_patch(txq_dat_late_patch_valid),
     .home_old_req(u_home.old_req_q),
     .home_old_wd(u_home.old_wd_q),

@@ -64,6 +64,8 @@ bind qd_txq qd_txq_order_chk #(
     .in_fit          (in_fit),
     .in_refuse       (in_refuse),
     .late_refuse     (late_refuse),
+    .late_check      (late_check),
+    .late_pass       (late_pass),
     .late_patch_valid(late_patch_valid),
     .late_patch      (late_patch),
     .out_valid       (out_valid),

@@ -99,6 +99,7 @@ bind qd_txq qd_txq_chk #(
     .in_valid        (in_valid),
     .in_ready        (in_ready),
     .late_refuse     (late_refuse),
+    .late_check      (late_check),
     .late_patch_valid(late_patch_valid),
     .out_valid       (out_valid),
     .out_fit         (out_fit),

@@ -13,6 +13,7 @@ module qd_txq_chk #(
     input logic [        1:0]            in_valid,
     input logic                          in_ready,
     input logic [        1:0]            late_refuse,
+    input logic [        1:0]            late_check,
     input logic [        1:0]            late_patch_valid,
     input logic [        3:0]            out_valid,
     input logic [        3:0][FIT_W-1:0] out_fit,
@@ -72,10 +73,13 @@ module qd_txq_chk #(
   a_pop_shown :
   assert property (@(posedge clk) disable iff (!rst_n) !flush ##1 1'b1 |-> (out_pop & ~$past(head_valid)) == '0);
 
-  // Late refusals and patches name lanes pushed in the cycle before
+  // Late refusals, checks and patches name lanes pushed in the cycle before
   for (genvar lane = 0; lane < 2; lane++) begin : g_late
     a_late_refuse_pushed :
     assert property (@(posedge clk) disable iff (!rst_n) late_refuse[lane] |-> $past(push[lane]));
+
+    a_late_check_pushed :
+    assert property (@(posedge clk) disable iff (!rst_n) late_check[lane] |-> $past(push[lane]));
 
     a_late_patch_pushed :
     assert property (@(posedge clk) disable iff (!rst_n) late_patch_valid[lane] |-> $past(push[lane]));

@@ -18,6 +18,8 @@ module qd_txq_order_chk #(
     input logic [        1:0][       FIT_W-1:0] in_fit,
     input logic [        1:0]                   in_refuse,
     input logic [        1:0]                   late_refuse,
+    input logic [        1:0]                   late_check,
+    input logic [        1:0]                   late_pass,
     input logic [        1:0]                   late_patch_valid,
     input logic [        1:0][PATCH_PORT_W-1:0] late_patch,
     input logic [        3:0]                   out_valid,
@@ -53,12 +55,13 @@ module qd_txq_order_chk #(
   assign push[0] = in_valid[0] && in_ready;
   assign push[1] = in_valid[1] && push[0];
 
-  // Apply this cycle's late refusals and patches to the entries pushed in the cycle before
+  // Apply this cycle's late refusals and patches to the entries pushed in the cycle before. A checked lane is
+  // refused when its pass flag is low.
   always_comb begin
     now = model;
     for (int unsigned place = 0; place < unsigned'(now.size()); place++) begin
       if (now[place].fresh) begin
-        if (late_refuse[now[place].lane]) begin
+        if (late_refuse[now[place].lane] || (late_check[now[place].lane] && !late_pass[now[place].lane])) begin
           now[place].refused = 1'b1;
         end
         if (PATCH_W > 0 && late_patch_valid[now[place].lane]) begin

@@ -19,6 +19,8 @@ module qd_txq #(
     input  logic [        1:0][       FIT_W-1:0] in_fit,
     input  logic [        1:0]                   in_refuse,
     input  logic [        1:0]                   late_refuse,
+    input  logic [        1:0]                   late_check,
+    input  logic [        1:0]                   late_pass,
     input  logic [        1:0]                   late_patch_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // A queue without patches leaves the patch unused
@@ -66,6 +68,7 @@ module qd_txq #(
   endfunction
 
   logic [          1:0]                             push;
+  logic [          1:0]                             late_refuse_all;
   logic [          1:0]                             late_kill_lane;
   logic [          2:0][   LEAVES-1:0]              leave_case;
   logic [   LEAVES-1:0]                             leave;
@@ -132,14 +135,15 @@ module qd_txq #(
     assign lane_at[place][1] = 32'(count_q) + 1 == place;
   end
 
-  // Mark the entries of the last cycle's pushes that the source refuses now. The places of those entries carry
-  // their own marks in late_q.
-  assign late_kill_lane = late_refuse & last_push_q;
+  // Mark the entries of the last cycle's pushes that the source refuses now, from its flops or by a low pass flag
+  // on a checked lane. The places of those entries carry their own marks in late_q.
+  assign late_refuse_all = late_refuse | (late_check & ~late_pass);
+  assign late_kill_lane = late_refuse_all & last_push_q;
 
   // Read the held entries: the views from their flops, the places past them from the entries
   for (genvar place = 0; place < SPAN; place++) begin : g_old
     if (place < VIEWS) begin : g_view
-      assign old_refused[place] = !show_q[place] || (late_q[place] & late_refuse) != '0;
+      assign old_refused[place] = !show_q[place] || (late_q[place] & late_refuse_all) != '0;
       assign old_fit[place] = fit_q[place];
     end else if (place < DEPTH) begin : g_read
       logic [DEPTH-1:0] at;
@@ -147,7 +151,7 @@ module qd_txq #(
       assign at = rotate(read_q, place);
 
       always_comb begin
-        old_refused[place] = (late_q[place] & late_refuse) != '0;
+        old_refused[place] = (late_q[place] & late_refuse_all) != '0;
         old_fit[place] = '0;
         for (int unsigned i = 0; i < DEPTH; i++) begin
           if (at[i]) begin
@@ -447,9 +451,15 @@ module qd_txq #(
   assign out_fit = fit_q;
   assign out_data = head_q;
 
-  // Hide an entry that its source refuses a cycle late
+  // Hide an entry that its source refuses a cycle late. Combine the flops first and AND each pass flag in last,
+  // because the pass flags arrive late in the cycle.
   for (genvar view = 0; view < VIEWS; view++) begin : g_out_valid
-    assign out_valid[view] = show_q[view] && (late_q[view] & late_refuse) == '0;
+    logic       show_early;
+    logic [1:0] wait_pass;
+
+    assign show_early = show_q[view] && (late_q[view] & late_refuse) == '0;
+    assign wait_pass = late_q[view] & late_check;
+    assign out_valid[view] = show_early && (late_pass[0] || !wait_pass[0]) && (late_pass[1] || !wait_pass[1]);
   end
 
 endmodule

@@ -324,7 +324,7 @@ module qd_cport_home
 
   assign home_txq_rsp_refuse = cmp_take_q & cmp_stale_q;
   assign home_txq_dat_late = rdat_take_q;
-  assign home_txq_dat_refuse = rdat_take_q & (rdat_stale_q | ~mc_rdat_pass);
+  assign home_txq_dat_refuse = rdat_take_q & rdat_stale_q;
 
   // Take snoops into the transmit queue
   assign mc_snp_ready = active && txq_home_snp_ready;

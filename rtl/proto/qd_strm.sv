@@ -143,6 +143,8 @@ module qd_strm
       .in_fit          ({BEAT_FIT, BEAT_FIT}),
       .in_refuse       (2'b00),
       .late_refuse     (2'b00),
+      .late_check      (2'b00),
+      .late_pass       (2'b11),
       .late_patch_valid(2'b00),
       .late_patch      ('0),
       .out_valid       (st_pk_valid),

@@ -45,6 +45,8 @@ module qd_txq_tb_case #(
   logic [        1:0][       FIT_W-1:0] in_fit;
   logic [        1:0]                   in_refuse;
   logic [        1:0]                   late_refuse;
+  logic [        1:0]                   late_check;
+  logic [        1:0]                   late_pass;
   logic [        1:0]                   late_patch_valid;
   logic [        1:0][PATCH_PORT_W-1:0] late_patch;
   logic [        3:0]                   out_valid;
@@ -69,6 +71,8 @@ module qd_txq_tb_case #(
       .in_fit          (in_fit),
       .in_refuse       (in_refuse),
       .late_refuse     (late_refuse),
+      .late_check      (late_check),
+      .late_pass       (late_pass),
       .late_patch_valid(late_patch_valid),
       .late_patch      (late_patch),
       .out_valid       (out_valid),
@@ -121,6 +125,8 @@ module qd_txq_tb_case #(
     int unsigned       at_empty;
     int unsigned       late_refusals;
     int unsigned       late_at_head;
+    int unsigned       pass_refusals;
+    int unsigned       pass_ignored;
     int unsigned       patched_taken;
     int unsigned       pop_after_flush;
 
@@ -139,6 +145,8 @@ module qd_txq_tb_case #(
     at_empty = 0;
     late_refusals = 0;
     late_at_head = 0;
+    pass_refusals = 0;
+    pass_ignored = 0;
     patched_taken = 0;
     pop_after_flush = 0;
     push_pop = '{default: 0};
@@ -159,6 +167,8 @@ module qd_txq_tb_case #(
     in_fit = '0;
     in_refuse = '0;
     late_refuse = '0;
+    late_check = '0;
+    late_pass = '0;
     late_patch_valid = '0;
     late_patch = '0;
     out_pop = '0;
@@ -218,13 +228,17 @@ module qd_txq_tb_case #(
         endcase
       end
 
-      // Pop what was taken in the last cycle, refuse or patch the last pushes, and flush now and then
+      // Pop what was taken in the last cycle, refuse, check or patch the last pushes, and flush now and then. The
+      // pass flag is drawn on every lane, so that a low flag on a lane without a check is met too.
       out_pop = take;
       flush = rng.chance(1);
       late_refuse = '0;
+      late_check = '0;
       late_patch_valid = '0;
       for (int lane = 0; lane < 2; lane++) begin
         late_refuse[lane] = last_pushed[lane] && rng.chance(refuse_percent);
+        late_check[lane] = last_pushed[lane] && rng.chance(50);
+        late_pass[lane] = late_check[lane] ? !rng.chance(refuse_percent) : rng.chance(50);
         late_patch_valid[lane] = PATCH_W > 0 && last_pushed[lane] && rng.chance(50);
         late_patch[lane] = PATCH_PORT_W'(rng.next());
       end
@@ -235,9 +249,13 @@ module qd_txq_tb_case #(
         if (queue[place].fresh) begin
           int unsigned lane;
           lane = queue[place].lane;
-          if (late_refuse[lane] && !queue[place].refused) begin
+          if (!late_check[lane] && !late_pass[lane] && !late_refuse[lane] && !queue[place].refused) begin
+            pass_ignored++;
+          end
+          if ((late_refuse[lane] || (late_check[lane] && !late_pass[lane])) && !queue[place].refused) begin
             queue[place].refused = 1'b1;
             late_refusals++;
+            if (!late_refuse[lane]) pass_refusals++;
             if (place == 0) late_at_head++;
             foreach (expected[index]) begin
               if (expected[index].serial == queue[place].serial) begin
@@ -375,6 +393,8 @@ module qd_txq_tb_case #(
     flush = 1'b0;
     in_valid = '0;
     late_refuse = '0;
+    late_check = '0;
+    late_pass = '0;
     late_patch_valid = '0;
     @(negedge clk);
     out_pop = '0;
@@ -399,6 +419,8 @@ module qd_txq_tb_case #(
     tally.check(at_full > 0, "met pops of a full queue");
     tally.check(at_empty > 0, "met pushes into an empty queue");
     tally.check(late_refusals > 0 && late_at_head > 0, "met late refusals, at the head too");
+    tally.check(pass_refusals > 0, "met late refusals by a low pass flag alone");
+    tally.check(pass_ignored > 0, "met low pass flags on lanes without a check");
     tally.check(pop_after_flush > 0, "met a pop in the cycle after a flush");
     if (PATCH_W > 0) begin
       tally.check(patched_taken > 0, "met patched messages sent");
