@@ -14,8 +14,8 @@ module qd_txq_fv #(
     input logic [1:0][  WIDTH-1:0] in_data,
     input logic [1:0][  FIT_W-1:0] in_fit,
     input logic [1:0]              in_refuse,
+    input logic [1:0]              in_check,
     input logic [1:0]              late_refuse,
-    input logic [1:0]              late_check,
     input logic [1:0]              late_pass,
     input logic [1:0]              late_patch_valid,
     input logic [1:0][PATCH_W-1:0] late_patch,
@@ -56,6 +56,7 @@ module qd_txq_fv #(
   logic                          fresh_q;
   logic                          lane_q;
   logic                          refused_q;
+  logic                          checked_q;
   logic [  WIDTH-1:0]            data_q;
   logic [  FIT_W-1:0]            fit_q;
 
@@ -74,8 +75,8 @@ module qd_txq_fv #(
       .in_data         (in_data),
       .in_fit          (in_fit),
       .in_refuse       (in_refuse),
+      .in_check        (in_check),
       .late_refuse     (late_refuse),
-      .late_check      (late_check),
       .late_pass       (late_pass),
       .late_patch_valid(late_patch_valid),
       .late_patch      (late_patch),
@@ -103,14 +104,14 @@ module qd_txq_fv #(
   assign head_valid = {out_valid[popped+2'd1], out_valid[popped]};
 
   // Keep the rules of the packer and the source. The packer pops only heads that it saw shown in the cycle before,
-  // and the source refuses, checks or patches late only what it pushed in the cycle before. The pass flags are free.
+  // and the source refuses or patches late only what it pushed in the cycle before. The checks and the pass flags
+  // are free.
   always_comb begin
     if (rst_n) begin
       assume (!in_valid[1] || in_valid[0]);
       assume (!out_pop[1] || out_pop[0]);
       assume ((out_pop & ~head_valid_q) == '0);
       assume ((late_refuse & ~push_q) == '0);
-      assume ((late_check & ~push_q) == '0);
       assume ((late_patch_valid & ~push_q) == '0);
     end
   end
@@ -134,7 +135,7 @@ module qd_txq_fv #(
   always_comb begin
     refused_now = refused_q;
     data_now = data_q;
-    if (fresh_q && (late_refuse[lane_q] || (late_check[lane_q] && !late_pass[lane_q]))) begin
+    if (fresh_q && (late_refuse[lane_q] || (checked_q && !late_pass[lane_q]))) begin
       refused_now = 1'b1;
     end
     if (fresh_q && late_patch_valid[lane_q]) begin
@@ -178,6 +179,7 @@ module qd_txq_fv #(
     if (push_watch != '0) begin
       lane_q    <= push_watch[1];
       refused_q <= push_watch[1] ? in_refuse[1] : in_refuse[0];
+      checked_q <= push_watch[1] ? in_check[1] : in_check[0];
       data_q    <= push_data;
       fit_q     <= push_watch[1] ? in_fit[1] : in_fit[0];
     end else begin

@@ -86,7 +86,9 @@ module qd_cport_chk
     input logic [                                      1:0] rsp_late_refuse,
     input logic [$clog2(qd_cport_pkg::TX_LINE_DEPTH+1)-1:0] dat_queue_count,
     input logic [                                      1:0] dat_push,
+    input logic [                                      1:0] dat_check,
     input logic [                                      1:0] dat_late_refuse,
+    input logic [                                      1:0] dat_pass,
     input logic [                                      1:0] dat_late_patch,
     input logic [                                CRD_W-1:0] home_old_req,
     input logic [                                CRD_W-1:0] home_old_wd,
@@ -281,7 +283,8 @@ module qd_cport_chk
 
     dat_stale_hidden_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        dat_late_refuse[lane] && $past(dat_push[lane] && !lsm_cp_link_reset && dat_queue_count == '0) |->
+        (dat_late_refuse[lane] || (!dat_pass[lane] && $past(dat_check[lane]))) &&
+        $past(dat_push[lane] && !lsm_cp_link_reset && dat_queue_count == '0) |->
         !cp_pk_valid[SRC_C_DAT][lane]);
   end
 
@@ -526,8 +529,9 @@ bind qd_cport qd_cport_chk u_qd_cport_chk (
     .rsp_late_refuse(txq_rsp_late_refuse),
     .dat_queue_count(u_txq_dat.count),
     .dat_push(txq_dat_in_valid & {2{txq_dat_ready}}),
-    // Refuse a data queue lane as the queue does, by its stale flag or a low pass flag
-    .dat_late_refuse(txq_dat_late_refuse | (txq_dat_late_check & ~txq_dat_late_pass)),
+    .dat_check(txq_dat_in_check),
+    .dat_late_refuse(txq_dat_late_refuse),
+    .dat_pass(txq_dat_late_pass),
     .dat_late_patch(txq_dat_late_patch_valid),
     .home_old_req(u_home.old_req_q),
     .home_old_wd(u_home.old_wd_q),

@@ -99,11 +99,13 @@ bind qd_txq qd_txq_chk #(
     .in_valid        (in_valid),
     .in_ready        (in_ready),
     .late_refuse     (late_refuse),
-    .late_check      (late_check),
     .late_patch_valid(late_patch_valid),
     .out_valid       (out_valid),
     .out_fit         (out_fit),
     .out_data        (out_data),
     .out_pop         (out_pop),
-    .count           (count)
+    .count           (count),
+    .late_mark       (late_q[3:0]),
+    .wait_mark       (wait_q),
+    .check_mark      (check_q)
 );

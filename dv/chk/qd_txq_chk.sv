@@ -13,13 +13,15 @@ module qd_txq_chk #(
     input logic [        1:0]            in_valid,
     input logic                          in_ready,
     input logic [        1:0]            late_refuse,
-    input logic [        1:0]            late_check,
     input logic [        1:0]            late_patch_valid,
     input logic [        3:0]            out_valid,
     input logic [        3:0][FIT_W-1:0] out_fit,
     input logic [        1:0][WIDTH-1:0] out_data,
     input logic [        1:0]            out_pop,
-    input logic [COUNT_W-1:0]            count
+    input logic [COUNT_W-1:0]            count,
+    input logic [        3:0][      1:0] late_mark,
+    input logic [        3:0][      1:0] wait_mark,
+    input logic [        1:0]            check_mark
 );
 
   localparam int unsigned WIDE = COUNT_W + 3;
@@ -73,16 +75,19 @@ module qd_txq_chk #(
   a_pop_shown :
   assert property (@(posedge clk) disable iff (!rst_n) !flush ##1 1'b1 |-> (out_pop & ~$past(head_valid)) == '0);
 
-  // Late refusals, checks and patches name lanes pushed in the cycle before
+  // Late refusals and patches name lanes pushed in the cycle before
   for (genvar lane = 0; lane < 2; lane++) begin : g_late
     a_late_refuse_pushed :
     assert property (@(posedge clk) disable iff (!rst_n) late_refuse[lane] |-> $past(push[lane]));
 
-    a_late_check_pushed :
-    assert property (@(posedge clk) disable iff (!rst_n) late_check[lane] |-> $past(push[lane]));
-
     a_late_patch_pushed :
     assert property (@(posedge clk) disable iff (!rst_n) late_patch_valid[lane] |-> $past(push[lane]));
+  end
+
+  // Keep each view's wait flops equal to its late mark of a checked push
+  for (genvar view = 0; view < 4; view++) begin : g_wait
+    a_wait_mark :
+    assert property (@(posedge clk) disable iff (!rst_n) wait_mark[view] == (late_mark[view] & check_mark));
   end
 
   // Occupancy

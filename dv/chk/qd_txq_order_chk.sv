@@ -17,8 +17,8 @@ module qd_txq_order_chk #(
     input logic [        1:0][       WIDTH-1:0] in_data,
     input logic [        1:0][       FIT_W-1:0] in_fit,
     input logic [        1:0]                   in_refuse,
+    input logic [        1:0]                   in_check,
     input logic [        1:0]                   late_refuse,
-    input logic [        1:0]                   late_check,
     input logic [        1:0]                   late_pass,
     input logic [        1:0]                   late_patch_valid,
     input logic [        1:0][PATCH_PORT_W-1:0] late_patch,
@@ -36,6 +36,7 @@ module qd_txq_order_chk #(
     logic [WIDTH-1:0] data;
     logic [FIT_W-1:0] fit;
     logic             refused;
+    logic             checked;
     logic             fresh;
     logic             lane;
   } qd_txq_ent_t;
@@ -55,13 +56,13 @@ module qd_txq_order_chk #(
   assign push[0] = in_valid[0] && in_ready;
   assign push[1] = in_valid[1] && push[0];
 
-  // Apply this cycle's late refusals and patches to the entries pushed in the cycle before. A checked lane is
-  // refused when its pass flag is low.
+  // Apply this cycle's late refusals and patches to the entries pushed in the cycle before. An entry pushed with
+  // its check set is refused when the pass flag of its lane is low.
   always_comb begin
     now = model;
     for (int unsigned place = 0; place < unsigned'(now.size()); place++) begin
       if (now[place].fresh) begin
-        if (late_refuse[now[place].lane] || (late_check[now[place].lane] && !late_pass[now[place].lane])) begin
+        if (late_refuse[now[place].lane] || (now[place].checked && !late_pass[now[place].lane])) begin
           now[place].refused = 1'b1;
         end
         if (PATCH_W > 0 && late_patch_valid[now[place].lane]) begin
@@ -119,8 +120,8 @@ module qd_txq_order_chk #(
       end
       for (int lane = 0; lane < 2; lane++) begin
         if (push[lane]) begin
-          next.push_back('{data: in_data[lane], fit: in_fit[lane], refused: in_refuse[lane], fresh: 1'b1,
-                         lane: lane[0]});
+          next.push_back('{data: in_data[lane], fit: in_fit[lane], refused: in_refuse[lane],
+                         checked: in_check[lane], fresh: 1'b1, lane: lane[0]});
         end
       end
       model <= next;

@@ -18,8 +18,8 @@ module qd_txq #(
     input  logic [        1:0][       WIDTH-1:0] in_data,
     input  logic [        1:0][       FIT_W-1:0] in_fit,
     input  logic [        1:0]                   in_refuse,
+    input  logic [        1:0]                   in_check,
     input  logic [        1:0]                   late_refuse,
-    input  logic [        1:0]                   late_check,
     input  logic [        1:0]                   late_pass,
     input  logic [        1:0]                   late_patch_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -95,6 +95,7 @@ module qd_txq #(
   logic [    VIEWS-1:0]                             show_d;
   logic [    VIEWS-1:0][    FIT_W-1:0]              fit_d;
   logic [     SPAN-1:0][          1:0]              late_d;
+  logic [    VIEWS-1:0][          1:0]              wait_d;
   logic [    HEADS-1:0][DATA_SPAN-1:0]              pick_old;
   logic [    HEADS-1:0][          1:0]              pick_lane;
   logic [    HEADS-1:0]                             head_load;
@@ -109,9 +110,11 @@ module qd_txq #(
   logic [    DEPTH-1:0]                             write_next_q;
   logic [          1:0][    DEPTH-1:0]              last_write_q;
   logic [          1:0]                             last_push_q;
+  logic [          1:0]                             check_q;
   logic [    VIEWS-1:0]                             show_q;
   logic [    VIEWS-1:0][    FIT_W-1:0]              fit_q;
   logic [     SPAN-1:0][          1:0]              late_q;
+  logic [    VIEWS-1:0][          1:0]              wait_q;
   logic [    HEADS-1:0][    WIDTH-1:0]              head_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // A queue of four entries reads every held entry from its views
@@ -136,8 +139,8 @@ module qd_txq #(
   end
 
   // Mark the entries of the last cycle's pushes that the source refuses now, from its flops or by a low pass flag
-  // on a checked lane. The places of those entries carry their own marks in late_q.
-  assign late_refuse_all = late_refuse | (late_check & ~late_pass);
+  // on a lane pushed with its check set. The places of those entries carry their own marks in late_q.
+  assign late_refuse_all = late_refuse | (check_q & ~late_pass);
   assign late_kill_lane = late_refuse_all & last_push_q;
 
   // Read the held entries: the views from their flops, the places past them from the entries
@@ -300,6 +303,12 @@ module qd_txq #(
     end
   end
 
+  // Mark the views that wait for a pass flag in the next cycle. These marks equal late_q & check_q, but they are
+  // flops of their own, so that synthesis cannot merge them with other terms in front of the pass flag's gate.
+  for (genvar view = 0; view < VIEWS; view++) begin : g_wait
+    assign wait_d[view] = late_d[view] & in_check;
+  end
+
   // Decode the head payload selects from the leave, so the wide selects hang off these few nets
   always_comb begin
     pick_old  = '0;
@@ -339,9 +348,11 @@ module qd_txq #(
       write_next_q <= DEPTH'(2);
       last_write_q <= '0;
       last_push_q  <= '0;
+      check_q      <= '0;
       show_q       <= '0;
       fit_q        <= '0;
       late_q       <= '0;
+      wait_q       <= '0;
     end else if (flush) begin
       ready_q      <= 1'b1;
       flush_late_q <= 1'b1;
@@ -351,9 +362,11 @@ module qd_txq #(
       write_next_q <= DEPTH'(2);
       last_write_q <= '0;
       last_push_q  <= '0;
+      check_q      <= '0;
       show_q       <= '0;
       fit_q        <= '0;
       late_q       <= '0;
+      wait_q       <= '0;
     end else begin
       ready_q      <= ready_d;
       flush_late_q <= 1'b0;
@@ -363,9 +376,11 @@ module qd_txq #(
       write_next_q <= rotate(write_d, 1);
       last_write_q <= {write_next_q, write_q};
       last_push_q  <= push;
+      check_q      <= push & in_check;
       show_q       <= show_d;
       fit_q        <= fit_d;
       late_q       <= late_d;
+      wait_q       <= wait_d;
     end
   end
 
@@ -451,15 +466,13 @@ module qd_txq #(
   assign out_fit = fit_q;
   assign out_data = head_q;
 
-  // Hide an entry that its source refuses a cycle late. Combine the flops first and AND each pass flag in last,
-  // because the pass flags arrive late in the cycle.
+  // Hide an entry that its source refuses a cycle late. The pass flags arrive late in the cycle, so they meet only
+  // the wait flops and are ANDed in last.
   for (genvar view = 0; view < VIEWS; view++) begin : g_out_valid
-    logic       show_early;
-    logic [1:0] wait_pass;
+    logic show_early;
 
     assign show_early = show_q[view] && (late_q[view] & late_refuse) == '0;
-    assign wait_pass = late_q[view] & late_check;
-    assign out_valid[view] = show_early && (late_pass[0] || !wait_pass[0]) && (late_pass[1] || !wait_pass[1]);
+    assign out_valid[view] = show_early && (late_pass[0] || !wait_q[view][0]) && (late_pass[1] || !wait_q[view][1]);
   end
 
 endmodule

@@ -126,8 +126,8 @@ module qd_cport
   logic         [            1:0][   RSP_HEAD_W-1:0] txq_rsp_out_data;
   logic         [            1:0]                    txq_dat_in_valid;
   qd_cp_txdat_t [            1:0]                    txq_dat_in_data;
+  logic         [            1:0]                    txq_dat_in_check;
   logic         [            1:0]                    txq_dat_late_refuse;
-  logic         [            1:0]                    txq_dat_late_check;
   logic         [            1:0]                    txq_dat_late_pass;
   logic         [            1:0]                    txq_dat_late_patch_valid;
   qd_cp_patch_t [            1:0]                    txq_dat_late_patch;
@@ -390,12 +390,12 @@ module qd_cport
   assign txq_snp_in_data = {home_txq_snp_data, home_txq_snp_data};
   assign txq_rsp_in_valid = home ? home_txq_rsp_valid : host_txq_rsp_valid;
   // The home's late flags leave its take flops, which stay clear at the host, so no role select delays the gate
-  // on the packer's valid bits. The pass flags go straight from the pins to the last gate of the data queue's valid
-  // bits, and only the lanes that the home took wait for them.
+  // on the packer's valid bits. Every line that the home pushes is a read line and waits for its pass flag, which
+  // goes straight from the pins to the last gate of the data queue's valid bits.
   assign txq_rsp_late_refuse = home_txq_rsp_refuse;
   assign txq_dat_in_valid = home ? home_txq_dat_valid : host_txq_dat_valid;
+  assign txq_dat_in_check = {2{home}};
   assign txq_dat_late_refuse = home_txq_dat_refuse;
-  assign txq_dat_late_check = home_txq_dat_late;
   assign txq_dat_late_pass = mc_rdat_pass;
   assign txq_dat_late_patch_valid = home_txq_dat_late;
   for (genvar lane = 0; lane < 2; lane++) begin : g_txq_in
@@ -426,8 +426,8 @@ module qd_cport
       .in_data         (txq_req_in_raw),
       .in_fit          (txq_req_in_fit),
       .in_refuse       (2'b00),
+      .in_check        (2'b00),
       .late_refuse     (2'b00),
-      .late_check      (2'b00),
       .late_pass       (2'b11),
       .late_patch_valid(2'b00),
       .late_patch      ('0),
@@ -452,8 +452,8 @@ module qd_cport
       .in_data         (txq_snp_in_data),
       .in_fit          ({HEAD_FIT, HEAD_FIT}),
       .in_refuse       (2'b00),
+      .in_check        (2'b00),
       .late_refuse     (2'b00),
-      .late_check      (2'b00),
       .late_pass       (2'b11),
       .late_patch_valid(2'b00),
       .late_patch      ('0),
@@ -477,8 +477,8 @@ module qd_cport
       .in_data         (txq_rsp_in_data),
       .in_fit          ({HEAD_FIT, HEAD_FIT}),
       .in_refuse       (2'b00),
+      .in_check        (2'b00),
       .late_refuse     (txq_rsp_late_refuse),
-      .late_check      (2'b00),
       .late_pass       (2'b11),
       .late_patch_valid(2'b00),
       .late_patch      ('0),
@@ -504,8 +504,8 @@ module qd_cport
       .in_data         (txq_dat_in_raw),
       .in_fit          ({LINE_FIT, LINE_FIT}),
       .in_refuse       (2'b00),
+      .in_check        (txq_dat_in_check),
       .late_refuse     (txq_dat_late_refuse),
-      .late_check      (txq_dat_late_check),
       .late_pass       (txq_dat_late_pass),
       .late_patch_valid(txq_dat_late_patch_valid),
       .late_patch      (txq_dat_late_patch),

@@ -28,6 +28,7 @@ module qd_txq_tb_case #(
     logic [WIDTH-1:0] data;
     logic [FIT_W-1:0] fit;
     logic             refused;
+    logic             checked;
     logic             fresh;
     logic             patched;
     int unsigned      lane;
@@ -44,8 +45,8 @@ module qd_txq_tb_case #(
   logic [        1:0][       WIDTH-1:0] in_data;
   logic [        1:0][       FIT_W-1:0] in_fit;
   logic [        1:0]                   in_refuse;
+  logic [        1:0]                   in_check;
   logic [        1:0]                   late_refuse;
-  logic [        1:0]                   late_check;
   logic [        1:0]                   late_pass;
   logic [        1:0]                   late_patch_valid;
   logic [        1:0][PATCH_PORT_W-1:0] late_patch;
@@ -70,8 +71,8 @@ module qd_txq_tb_case #(
       .in_data         (in_data),
       .in_fit          (in_fit),
       .in_refuse       (in_refuse),
+      .in_check        (in_check),
       .late_refuse     (late_refuse),
-      .late_check      (late_check),
       .late_pass       (late_pass),
       .late_patch_valid(late_patch_valid),
       .late_patch      (late_patch),
@@ -102,6 +103,7 @@ module qd_txq_tb_case #(
     qd_txq_msg_t       expected        [$];
     qd_txq_msg_t       message;
     logic        [1:0] last_pushed;
+    logic        [1:0] last_checked;
     logic        [1:0] take;
     logic              flush_late;
     logic              ready_expected;
@@ -158,6 +160,7 @@ module qd_txq_tb_case #(
     take = '0;
     flush_late = 1'b0;
     last_pushed = '0;
+    last_checked = '0;
 
     // Start in reset
     rst_n = 1'b0;
@@ -166,8 +169,8 @@ module qd_txq_tb_case #(
     in_data = '0;
     in_fit = '0;
     in_refuse = '0;
+    in_check = '0;
     late_refuse = '0;
-    late_check = '0;
     late_pass = '0;
     late_patch_valid = '0;
     late_patch = '0;
@@ -191,6 +194,7 @@ module qd_txq_tb_case #(
         take = '0;
         flush_late = 1'b0;
         last_pushed = '0;
+        last_checked = '0;
         quiet = 0;
         @(negedge clk);
         $display("qd_txq W%0d D%0d L%0d P%0d: reset at cycle %0d", WIDTH, DEPTH, IN_LANES, PATCH_W, cycle);
@@ -228,17 +232,15 @@ module qd_txq_tb_case #(
         endcase
       end
 
-      // Pop what was taken in the last cycle, refuse, check or patch the last pushes, and flush now and then. The
-      // pass flag is drawn on every lane, so that a low flag on a lane without a check is met too.
+      // Pop what was taken in the last cycle, refuse or patch the last pushes, and flush now and then. The pass flag
+      // is drawn on every lane, so that a low flag on a lane pushed without a check is met too.
       out_pop = take;
       flush = rng.chance(1);
       late_refuse = '0;
-      late_check = '0;
       late_patch_valid = '0;
       for (int lane = 0; lane < 2; lane++) begin
         late_refuse[lane] = last_pushed[lane] && rng.chance(refuse_percent);
-        late_check[lane] = last_pushed[lane] && rng.chance(50);
-        late_pass[lane] = late_check[lane] ? !rng.chance(refuse_percent) : rng.chance(50);
+        late_pass[lane] = last_checked[lane] ? !rng.chance(refuse_percent) : rng.chance(50);
         late_patch_valid[lane] = PATCH_W > 0 && last_pushed[lane] && rng.chance(50);
         late_patch[lane] = PATCH_PORT_W'(rng.next());
       end
@@ -249,10 +251,10 @@ module qd_txq_tb_case #(
         if (queue[place].fresh) begin
           int unsigned lane;
           lane = queue[place].lane;
-          if (!late_check[lane] && !late_pass[lane] && !late_refuse[lane] && !queue[place].refused) begin
+          if (!queue[place].checked && !late_pass[lane] && !late_refuse[lane] && !queue[place].refused) begin
             pass_ignored++;
           end
-          if ((late_refuse[lane] || (late_check[lane] && !late_pass[lane])) && !queue[place].refused) begin
+          if ((late_refuse[lane] || (queue[place].checked && !late_pass[lane])) && !queue[place].refused) begin
             queue[place].refused = 1'b1;
             late_refusals++;
             if (!late_refuse[lane]) pass_refusals++;
@@ -339,11 +341,13 @@ module qd_txq_tb_case #(
         in_data[lane][WIDTH-1-:SERIAL_W] = SERIAL_W'(serial + unsigned'(lane));
         in_fit[lane] = FIT_W'(rng.next());
         in_refuse[lane] = rng.chance(refuse_percent);
+        in_check[lane] = rng.chance(50);
       end
 
       // Step the model through the coming edge
       quiet++;
       last_pushed = '0;
+      last_checked = '0;
       if (flush) begin
         lost += unsigned'(expected.size());
         queue.delete();
@@ -367,6 +371,7 @@ module qd_txq_tb_case #(
               message.data = in_data[lane];
               message.fit = in_fit[lane];
               message.refused = in_refuse[lane];
+              message.checked = in_check[lane];
               message.fresh = 1'b1;
               message.patched = 1'b0;
               message.lane = unsigned'(lane);
@@ -377,6 +382,7 @@ module qd_txq_tb_case #(
                 expected.push_back(message);
               end
               last_pushed[lane] = 1'b1;
+              last_checked[lane] = in_check[lane];
               serial++;
             end
           end
@@ -392,8 +398,8 @@ module qd_txq_tb_case #(
     out_pop = flush_late ? 2'b00 : take;
     flush = 1'b0;
     in_valid = '0;
+    in_check = '0;
     late_refuse = '0;
-    late_check = '0;
     late_pass = '0;
     late_patch_valid = '0;
     @(negedge clk);
