@@ -467,9 +467,10 @@ module qd_txq #(
   assign out_data = head_q;
 
   // Hide an entry that its source refuses a cycle late. The pass flags arrive late in the cycle, so they meet only
-  // the wait flops and are ANDed in last.
+  // the wait flops and are ANDed in last. Keep show_early as a net, because without it synthesis merges the pass
+  // flags with show_q ahead of the late refusal terms when the path has slack.
   for (genvar view = 0; view < VIEWS; view++) begin : g_out_valid
-    logic show_early;
+    (* keep *) logic show_early;
 
     assign show_early = show_q[view] && (late_q[view] & late_refuse) == '0;
     assign out_valid[view] = show_early && (late_pass[0] || !wait_q[view][0]) && (late_pass[1] || !wait_q[view][1]);
