@@ -380,15 +380,16 @@ payload on its way out (``dat_txmsg``, for example), because the payload is not 
    * - ``in_refuse[1:0]``
      - In
      - The entry is pushed but never shown
+   * - ``in_check[1:0]``
+     - In
+     - The pushed entry waits for its lane's pass flag in the next cycle
    * - ``late_refuse[1:0]``
      - In
      - From a source register: refuses the lane pushed in the previous cycle
-   * - ``late_check[1:0]``
-     - In
-     - From a source register: the lane pushed in the previous cycle waits for its pass flag
    * - ``late_pass[1:0]``
      - In
-     - The late pass flag of each lane. A checked lane whose flag is low is refused, and an unchecked lane ignores it.
+     - The late pass flag of each lane. An entry pushed in the previous cycle with its check set is refused when the
+       flag is low, and other entries ignore it.
    * - ``late_patch_valid[1:0]``, ``late_patch[1:0]``
      - In
      - From source registers: overwrite the low ``PATCH_W`` bits of the lane pushed in the previous cycle
@@ -426,17 +427,20 @@ decide, so at a source whose pushed payload is late both paths are about as long
 
 A late refusal clears the valid bit of its entry through a gate after the view flops, in the cycle after the push,
 which is the first cycle in which the entry is shown, and the entry is dropped like one refused at its push. The
-entry is refused when ``late_refuse`` is set, or when ``late_check`` is set and ``late_pass`` is low. Everything but
-``late_pass`` comes from flops and is combined with the view flops first, and each pass flag is ANDed into
-``out_valid`` last, because it arrives late in the cycle. Sources without a late check tie ``late_check`` to 0 and
-``late_pass`` to 1. A late patch is stored beside its entry and applied to the payload views, so nothing stands in
-front of the entry's write.
+entry is refused when ``late_refuse`` is set, or when it was pushed with ``in_check`` set and ``late_pass`` is low.
+The queue registers ``in_check`` beside the views' late marks, so each view has its own wait flop per lane. The
+pass flags arrive late in the cycle, so each one meets only these wait flops in its first gate, and that gate is
+ANDed last with the rest of the view's valid, which is built from flops alone. The rest carries the ``keep``
+attribute, because without it synthesis merges the pass flags into the flop terms. Sources without a pass flag tie
+``in_check`` to 0 and ``late_pass`` to 1. A late patch is stored beside its entry and applied to the payload views,
+so nothing stands in front of the entry's write.
 In the cycle after its push an entry's ``out_data`` does not yet carry its patch. The packer reads the payload of a
 take only in the next cycle, so it always reads the patched payload.
 
 A flush empties the queue and sets ``in_ready``. A push in the flush cycle is dropped, and a pop in the cycle after
 the flush is ignored, because the entries it took went with the flush. The bound checkers ``qd_txq_chk`` and
 ``qd_txq_order_chk`` assert these rules and compare every view with a model of the queue built from its ports.
+``qd_txq_chk`` also asserts that each wait flop equals its late mark ANDed with the registered check.
 
 Unpacker
 --------
@@ -534,9 +538,9 @@ select after the pins, and each one is pushed in the cycle it is taken. Its stal
 beside the queue's write and registered. In the next cycle, which is the first in which the queue can show the
 entry, the queue refuses a stale entry and, in the data queue, a read line whose registered pass flag from the tag
 checker refuses it. The refusal gates the entry's valid toward the packer, and the refused entry is dropped when it
-reaches the queue head. The home drives the data queue's ``late_refuse`` from its take and stale flops and its
-``late_check`` from its take flops, and ``mc_rdat_pass`` goes straight to ``late_pass``. The host's own lines do not
-wait for the pass flag, because the take flops stay clear at the host.
+reaches the queue head. The home drives the data queue's ``late_refuse`` from its take and stale flops, and
+``mc_rdat_pass`` goes straight to ``late_pass``. In the home role every line pushed into the data queue is a read
+line, so ``in_check`` is set on both lanes. The host's own lines do not wait for the pass flag.
 In the same cycle the data queue writes the tag checker's zero flag, status and tags into the
 low bits of each line pushed in the cycle before, and a set zero flag clears the line's data as the queue reads it
 into its head payload flops. The packer reads a line's payload a cycle after its take, so the line it sends always

@@ -231,8 +231,8 @@ the watched one and one other, both picked at random. The table treats every ID 
 
 The transmit queue harness takes a lane 1 push only with lane 0 and a lane 1 pop only with lane 0. The packer pops
 only heads that it saw shown behind its own pop in the cycle before, which includes the cycle after a flush, where
-the queue ignores the pop. The source refuses, checks or patches late only a lane that it pushed in the cycle before.
-Every other input is free, the pass flags included, so pushes, refusals at the push, late refusals, checks, pass
+the queue ignores the pop. The source refuses or patches late only a lane that it pushed in the cycle before. Every
+other input is free, the checks and pass flags included, so pushes, refusals at the push, checks, late refusals, pass
 flags, patches, pops and flushes come in any mix.
 
 Note that the replay pointer can fall behind the window when an ack arrives during a replay. The unit then resends

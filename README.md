@@ -231,7 +231,7 @@ of every testbench on this release's RTL, are:
 - Transmit queues: a refused entry at the packer's head blocks its source for the cycle before it is dropped, and a
   refused line stays in a data queue entry (six deep) until it reaches the head. No top-level throughput run
   refuses lines. The late refusal and patch inputs of the transmit queue are used only by the home's response and
-  data queues, and its late check and pass inputs only by the home's data queue.
+  data queues, and its check and pass inputs only by the home's data queue.
 - Credit tests: at the top level the pools C_REQ, C_WD and C_SNP cannot be spent to zero while the link runs,
   because the host runs out of its 256 identifiers first and keeps one snoop outside its queue, so credit_edges
   spends them after a software link reset and crdinit_take only fills them until the identifiers run out. No port
