@@ -104,5 +104,8 @@ bind qd_txq qd_txq_chk #(
     .out_fit         (out_fit),
     .out_data        (out_data),
     .out_pop         (out_pop),
-    .count           (count)
+    .count           (count),
+    .late_mark       (late_q[3:0]),
+    .wait_mark       (wait_q),
+    .check_mark      (check_q)
 );

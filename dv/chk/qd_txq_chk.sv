@@ -18,7 +18,10 @@ module qd_txq_chk #(
     input logic [        3:0][FIT_W-1:0] out_fit,
     input logic [        1:0][WIDTH-1:0] out_data,
     input logic [        1:0]            out_pop,
-    input logic [COUNT_W-1:0]            count
+    input logic [COUNT_W-1:0]            count,
+    input logic [        3:0][      1:0] late_mark,
+    input logic [        3:0][      1:0] wait_mark,
+    input logic [        1:0]            check_mark
 );
 
   localparam int unsigned WIDE = COUNT_W + 3;
@@ -79,6 +82,12 @@ module qd_txq_chk #(
 
     a_late_patch_pushed :
     assert property (@(posedge clk) disable iff (!rst_n) late_patch_valid[lane] |-> $past(push[lane]));
+  end
+
+  // Keep each view's wait flops equal to its late mark of a checked push
+  for (genvar view = 0; view < 4; view++) begin : g_wait
+    a_wait_mark :
+    assert property (@(posedge clk) disable iff (!rst_n) wait_mark[view] == (late_mark[view] & check_mark));
   end
 
   // Occupancy

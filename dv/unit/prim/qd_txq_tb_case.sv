@@ -28,6 +28,7 @@ module qd_txq_tb_case #(
     logic [WIDTH-1:0] data;
     logic [FIT_W-1:0] fit;
     logic             refused;
+    logic             checked;
     logic             fresh;
     logic             patched;
     int unsigned      lane;
@@ -44,7 +45,9 @@ module qd_txq_tb_case #(
   logic [        1:0][       WIDTH-1:0] in_data;
   logic [        1:0][       FIT_W-1:0] in_fit;
   logic [        1:0]                   in_refuse;
+  logic [        1:0]                   in_check;
   logic [        1:0]                   late_refuse;
+  logic [        1:0]                   late_pass;
   logic [        1:0]                   late_patch_valid;
   logic [        1:0][PATCH_PORT_W-1:0] late_patch;
   logic [        3:0]                   out_valid;
@@ -68,7 +71,9 @@ module qd_txq_tb_case #(
       .in_data         (in_data),
       .in_fit          (in_fit),
       .in_refuse       (in_refuse),
+      .in_check        (in_check),
       .late_refuse     (late_refuse),
+      .late_pass       (late_pass),
       .late_patch_valid(late_patch_valid),
       .late_patch      (late_patch),
       .out_valid       (out_valid),
@@ -98,6 +103,7 @@ module qd_txq_tb_case #(
     qd_txq_msg_t       expected        [$];
     qd_txq_msg_t       message;
     logic        [1:0] last_pushed;
+    logic        [1:0] last_checked;
     logic        [1:0] take;
     logic              flush_late;
     logic              ready_expected;
@@ -121,6 +127,8 @@ module qd_txq_tb_case #(
     int unsigned       at_empty;
     int unsigned       late_refusals;
     int unsigned       late_at_head;
+    int unsigned       pass_refusals;
+    int unsigned       pass_ignored;
     int unsigned       patched_taken;
     int unsigned       pop_after_flush;
 
@@ -139,6 +147,8 @@ module qd_txq_tb_case #(
     at_empty = 0;
     late_refusals = 0;
     late_at_head = 0;
+    pass_refusals = 0;
+    pass_ignored = 0;
     patched_taken = 0;
     pop_after_flush = 0;
     push_pop = '{default: 0};
@@ -150,6 +160,7 @@ module qd_txq_tb_case #(
     take = '0;
     flush_late = 1'b0;
     last_pushed = '0;
+    last_checked = '0;
 
     // Start in reset
     rst_n = 1'b0;
@@ -158,7 +169,9 @@ module qd_txq_tb_case #(
     in_data = '0;
     in_fit = '0;
     in_refuse = '0;
+    in_check = '0;
     late_refuse = '0;
+    late_pass = '0;
     late_patch_valid = '0;
     late_patch = '0;
     out_pop = '0;
@@ -181,6 +194,7 @@ module qd_txq_tb_case #(
         take = '0;
         flush_late = 1'b0;
         last_pushed = '0;
+        last_checked = '0;
         quiet = 0;
         @(negedge clk);
         $display("qd_txq W%0d D%0d L%0d P%0d: reset at cycle %0d", WIDTH, DEPTH, IN_LANES, PATCH_W, cycle);
@@ -218,13 +232,15 @@ module qd_txq_tb_case #(
         endcase
       end
 
-      // Pop what was taken in the last cycle, refuse or patch the last pushes, and flush now and then
+      // Pop what was taken in the last cycle, refuse or patch the last pushes, and flush now and then. The pass flag
+      // is drawn on every lane, so that a low flag on a lane pushed without a check is met too.
       out_pop = take;
       flush = rng.chance(1);
       late_refuse = '0;
       late_patch_valid = '0;
       for (int lane = 0; lane < 2; lane++) begin
         late_refuse[lane] = last_pushed[lane] && rng.chance(refuse_percent);
+        late_pass[lane] = last_checked[lane] ? !rng.chance(refuse_percent) : rng.chance(50);
         late_patch_valid[lane] = PATCH_W > 0 && last_pushed[lane] && rng.chance(50);
         late_patch[lane] = PATCH_PORT_W'(rng.next());
       end
@@ -235,9 +251,13 @@ module qd_txq_tb_case #(
         if (queue[place].fresh) begin
           int unsigned lane;
           lane = queue[place].lane;
-          if (late_refuse[lane] && !queue[place].refused) begin
+          if (!queue[place].checked && !late_pass[lane] && !late_refuse[lane] && !queue[place].refused) begin
+            pass_ignored++;
+          end
+          if ((late_refuse[lane] || (queue[place].checked && !late_pass[lane])) && !queue[place].refused) begin
             queue[place].refused = 1'b1;
             late_refusals++;
+            if (!late_refuse[lane]) pass_refusals++;
             if (place == 0) late_at_head++;
             foreach (expected[index]) begin
               if (expected[index].serial == queue[place].serial) begin
@@ -321,11 +341,13 @@ module qd_txq_tb_case #(
         in_data[lane][WIDTH-1-:SERIAL_W] = SERIAL_W'(serial + unsigned'(lane));
         in_fit[lane] = FIT_W'(rng.next());
         in_refuse[lane] = rng.chance(refuse_percent);
+        in_check[lane] = rng.chance(50);
       end
 
       // Step the model through the coming edge
       quiet++;
       last_pushed = '0;
+      last_checked = '0;
       if (flush) begin
         lost += unsigned'(expected.size());
         queue.delete();
@@ -349,6 +371,7 @@ module qd_txq_tb_case #(
               message.data = in_data[lane];
               message.fit = in_fit[lane];
               message.refused = in_refuse[lane];
+              message.checked = in_check[lane];
               message.fresh = 1'b1;
               message.patched = 1'b0;
               message.lane = unsigned'(lane);
@@ -359,6 +382,7 @@ module qd_txq_tb_case #(
                 expected.push_back(message);
               end
               last_pushed[lane] = 1'b1;
+              last_checked[lane] = in_check[lane];
               serial++;
             end
           end
@@ -368,13 +392,18 @@ module qd_txq_tb_case #(
       flush_late = flush;
     end
 
-    // Pop the last take, then leave the queue idle and send what is left
+    // Pop the last take, then leave the queue idle and send what is left. Clear the pop a cycle later, because the
+    // queue keeps running while the other cases finish.
     @(negedge clk);
     out_pop = flush_late ? 2'b00 : take;
     flush = 1'b0;
     in_valid = '0;
+    in_check = '0;
     late_refuse = '0;
+    late_pass = '0;
     late_patch_valid = '0;
+    @(negedge clk);
+    out_pop = '0;
     $display("qd_txq W%0d D%0d L%0d P%0d: %0d pushed, %0d sent, %0d refused, %0d lost to flushes, %0d left", WIDTH,
              DEPTH, IN_LANES, PATCH_W, serial, delivered, refused, lost, expected.size());
 
@@ -396,6 +425,8 @@ module qd_txq_tb_case #(
     tally.check(at_full > 0, "met pops of a full queue");
     tally.check(at_empty > 0, "met pushes into an empty queue");
     tally.check(late_refusals > 0 && late_at_head > 0, "met late refusals, at the head too");
+    tally.check(pass_refusals > 0, "met late refusals by a low pass flag alone");
+    tally.check(pass_ignored > 0, "met low pass flags on lanes without a check");
     tally.check(pop_after_flush > 0, "met a pop in the cycle after a flush");
     if (PATCH_W > 0) begin
       tally.check(patched_taken > 0, "met patched messages sent");
