@@ -5,6 +5,3 @@ lint_off -rule SYNCASYNCNET -file "*rtl/prim/qd_rst_sync.sv"
 
 // Packages also serve the testbenches and checkers, which use parameters that the RTL does not.
 lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
-
-// The strap is captured in the last cycle of the units' reset, so that flop also drives their reset.
-lint_off -rule SYNCASYNCNET -file "*rtl/top/qd_top.sv" -match "*strap_done*"

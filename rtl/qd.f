@@ -74,4 +74,5 @@ rtl/tag/qd_tagc_wait.sv
 rtl/tag/qd_tagc_walk.sv
 rtl/tag/qd_tagc.sv
 rtl/regs/qd_flt.sv
+rtl/top/qd_reset.sv
 rtl/top/qd_top.sv

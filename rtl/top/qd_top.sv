@@ -189,30 +189,16 @@ module qd_top
 );
 
   // Reset and strap
-  logic rst_n_sync;
   logic rst_n_unit;
-  logic strap_done;
-  logic role_q;
+  logic role;
 
-  qd_rst_sync u_rst_sync (
+  qd_reset u_reset (
     .clk       (clk),
     .rst_n     (rst_n),
-    .rst_n_sync(rst_n_sync)
+    .role_home (role_home),
+    .rst_n_unit(rst_n_unit),
+    .role      (role)
   );
-
-  // Capture the strap in the first cycle after release; the units leave reset one cycle later
-  always_ff @(posedge clk or negedge rst_n_sync) begin
-    if (!rst_n_sync) begin
-      strap_done <= 1'b0;
-      role_q     <= ROLE_HOST;
-    end else if (!strap_done) begin
-      strap_done <= 1'b1;
-      role_q     <= role_home;
-    end
-  end
-
-  // Assert the units' reset with the synchronized reset itself, so it never waits for a clock edge
-  assign rst_n_unit = strap_done && rst_n_sync;
 
   // Registers
   qd_cfg_t    flt_cfg;
@@ -368,7 +354,7 @@ module qd_top
   qd_cport u_cport (
     .clk              (clk),
     .rst_n            (rst_n_unit),
-    .role             (role_q),
+    .role             (role),
     .rq_req_valid     (rq_req_valid),
     .rq_req_ready     (rq_req_ready),
     .rq_req           (rq_req),
@@ -553,7 +539,7 @@ module qd_top
   qd_tagx u_tagx (
     .clk               (clk),
     .rst_n             (rst_n_unit),
-    .role              (role_q),
+    .role              (role),
     .flt_tag_cfg       (flt_tag_cfg),
     .cp_tx_req_valid   (cp_tx_req_valid),
     .tx_cp_req_ready   (tx_cp_req_ready),
@@ -593,7 +579,7 @@ module qd_top
   qd_tagc u_tagc (
     .clk             (clk),
     .rst_n           (rst_n_unit),
-    .role            (role_q),
+    .role            (role),
     .flt_tag_cfg     (flt_tag_cfg),
     .tx_tc_look_valid(tx_tc_look_valid),
     .tc_tx_look_ready(tc_tx_look_ready),
@@ -748,7 +734,7 @@ module qd_top
   qd_crd u_crd (
     .clk               (clk),
     .rst_n             (rst_n_unit),
-    .role              (role_q),
+    .role              (role),
     .crd_pk_avail      (crd_pk_avail),
     .pk_crd_debit      (pk_crd_debit),
     .crd_pk_ret        (crd_pk_ret),
@@ -772,7 +758,7 @@ module qd_top
   qd_lsm u_lsm (
     .clk                (clk),
     .rst_n              (rst_n_unit),
-    .role               (role_q),
+    .role               (role),
     .cfg                (flt_cfg),
     .lsm_flt_sts        (lsm_flt_sts),
     .lsm_flt_evt        (lsm_flt_evt),
@@ -839,7 +825,7 @@ module qd_top
   qd_flt u_flt (
     .clk        (clk),
     .rst_n      (rst_n_unit),
-    .role       (role_q),
+    .role       (role),
     .apb_psel   (apb_psel),
     .apb_penable(apb_penable),
     .apb_pwrite (apb_pwrite),
