@@ -211,7 +211,8 @@ synth: FORCE
 PNR_CONFIG ?= pnr/config.mk
 PNR_SDC    ?= pnr/qd_unit.sdc
 # Every unit of the design, which the joined timing always takes whole
-LAYOUT_UNITS := qd_cport qd_tagc qd_txpk qd_axib qd_tagx qd_strm qd_rxup qd_crc qd_flt qd_rply qd_crd qd_lsm
+LAYOUT_UNITS := qd_cport qd_tagc qd_txpk qd_axib qd_tagx qd_strm qd_rxup qd_crc qd_flt qd_rply qd_crd qd_lsm \
+  qd_reset
 PNR_UNITS    ?= $(LAYOUT_UNITS)
 PNR_JOBS   ?= 4
 PNR_DIR    ?= $(BUILD)/pnr

@@ -112,6 +112,9 @@ set port_groups {
     reg_in  {role lsm_flt_sts lsm_flt_evt rp_flt_evt tx_flt_fault_valid tx_flt_fault tx_flt_evt tc_flt_evt
              tc_flt_rop_busy}
   }
+  qd_reset {
+    reg_out {role}
+  }
 }
 
 if {![dict exists $port_groups $unit]} {
@@ -120,7 +123,7 @@ if {![dict exists $port_groups $unit]} {
 
 # Pins of the adapter that meet a unit port with no gate between and that the top level reads nowhere else. Their
 # far side lies outside the adapter, where the joined timing run adds no uncertainty, so they keep the plain minimum
-# delay. Every other port but clk is between units or the top level's flops.
+# delay. Every other port but clk is between units.
 set adapter_pins {
   qd_cport {rq_req rq_snp_ready rq_snp rq_cmp_ready rq_cmp rq_srsp_valid rq_srsp_ready rq_srsp rq_rdat_ready
             rq_rdat rq_sdat_valid rq_sdat_ready rq_sdat mc_snp mc_srsp_ready mc_srsp mc_sdat_ready mc_sdat}
@@ -141,6 +144,7 @@ set adapter_pins {
           phy_retrain_ack sb_tx_msg sb_tx_valid sb_tx_ready sb_rx_msg sb_rx_valid}
   qd_flt {apb_psel apb_penable apb_pwrite apb_paddr apb_pwdata apb_pstrb apb_pprot apb_prdata apb_pready
           apb_pslverr irq}
+  qd_reset {rst_n role_home}
 }
 
 # Budgets of the groups, as input or output delay
@@ -199,7 +203,8 @@ if {[dict exists $adapter_pins $unit]} {
 }
 
 # Default delays, a fifth of the period on the far side of every other port
-# The unit reset comes from flops at the top level, so it is timed like any other input.
+# The units' reset comes from the reset unit, so it is timed like any other input. The adapter's rst_n, which only
+# the reset unit reads, is timed the same way, so recovery and removal at its synchronizer are checked.
 set inputs [delete_from_list [all_inputs] $clock_port]
 set_input_delay -max $port_delay_max -clock clk {*}$reference_options $inputs
 set_input_delay -min $port_delay_min -clock clk {*}$reference_options $inputs
