@@ -132,7 +132,7 @@ if {[llength $port_clocks] == 0} {
 set period [get_property [lindex $port_clocks 0] period]
 
 # Give every unit a clock of its own at its clock pin, named after the unit
-# The top level's own registers get one named after the top, at their clock pins.
+# The top level holds no registers of its own. Any that it gains get a clock named after the top at their clock pins.
 set parts {}
 foreach unit $units {
   set pin [get_pins -quiet $instance_of($unit)/$clock_pin]
@@ -165,6 +165,7 @@ foreach part $parts {
 }
 
 # Measure each part's insertion delay, the median arrival at its register and macro clock pins
+# A clock pin that only data reaches has an arrival too, so it must also carry a clock.
 puts "sta: $corner: measuring the insertion delays"
 array set arrivals {}
 set unclocked 0
@@ -172,7 +173,7 @@ foreach pin [all_registers -clock_pins] {
   set first [lindex [split [get_full_name $pin] /] 0]
   set part [expr {[info exists unit_of($first)] ? $unit_of($first) : $top}]
   set arrival [get_property $pin arrival_max_rise]
-  if {![string is double -strict $arrival] || abs($arrival) > 1e6} {
+  if {[llength [get_property $pin clocks]] == 0 || ![string is double -strict $arrival] || abs($arrival) > 1e6} {
     incr unclocked
     continue
   }
