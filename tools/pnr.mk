@@ -47,6 +47,13 @@ EQ_REF_CMD = \
     -o $(3) \
     $$(cat $(2))
 
+# Keys added to the job of one unit, written with no blank after the colon
+# qd_reset clears its flops from its own synchronizer, and eqcheck cannot pair free registers for its glitch rule
+# (control-hazard, no partner of its own). That unit drops the rule and takes controls: plain, which refuses a
+# clock or clear that does not come from one input or the last stage of one synchronizer through buffers,
+# inverters and tied gates.
+EQ_JOB_KEYS_qd_reset = control_rule:off controls:plain
+
 # Job of unit $(1), whose inputs lie in the folder in/ beside the job file $(2). An unknown value of the
 # reference must hold whatever value the netlist gives it.
 define EQ_JOB_CMD
@@ -65,6 +72,7 @@ define EQ_JOB_CMD
     echo "threads: $(EQ_THREADS)"; \
     echo "budget_wall_s: $(EQ_WALL_S)"; \
     echo "report_json: eq.json"; \
+    $(foreach key,$(EQ_JOB_KEYS_$(1)),echo "$(subst :,: ,$(key))";) \
   } > $(2)
 endef
 comma := ,
