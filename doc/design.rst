@@ -17,7 +17,9 @@ Units
    * - Unit
      - Contents
    * - ``qd_top``
-     - Reset synchronizer, strap capture and the wiring between units, with no gate on a path between units
+     - The units and the wiring between them, with no logic of its own
+   * - ``qd_reset``
+     - Reset synchronizer, strap capture and the units' reset
    * - ``qd_cport``
      - Coherent requester port (host) and memory-controller port (home), transmit queues, receive queues, the host's
        outstanding table, snoop tracking and error completion
@@ -783,6 +785,39 @@ Every flit the packer plans after a grant from the replay unit is sequenced and 
 the active state in the meantime, so the credit returns in its header are part of the replay that completes before
 DRAINED. Messages that the packer has debited but not yet planned are taken off the next credit load (see Packer).
 
+Reset unit
+----------
+
+``qd_reset`` holds the reset synchronizer and the strap register, and gives every other unit its reset and role.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``clk``
+     - In
+     - Clock
+   * - ``rst_n``
+     - In
+     - Reset of the adapter, asynchronous, active low
+   * - ``role_home``
+     - In
+     - Strap, 1 for the home
+   * - ``rst_n_unit``
+     - Out
+     - Reset of every other unit, active low
+   * - ``role``
+     - Out
+     - Registered strap, ``ROLE_HOST`` while in reset
+
+``rst_n`` clears both synchronizer stages at once, and the synchronized reset rises at the second rising edge of
+``clk`` after ``rst_n`` rises. At the third edge the strap register takes ``role_home`` and the units' reset is
+released, so the other units see their first edge out of reset at the fourth, with the role already fixed. The
+units' reset is the synchronized reset joined by a gate with the strap register's done flag, so it asserts together
+with the synchronized reset as soon as ``rst_n`` falls.
+
 Reset of one die
 ----------------
 
@@ -798,7 +833,7 @@ Register block
 reset opens the port. ``apb_pready`` is ``apb_psel`` gated by that flag, one gate from the pin, so it is low in
 reset and at that first edge. The access decode takes the same flag, so a register write, a write-one-to-clear, a
 counter clear or a ``FAULT_POP`` happens only in the cycle in which the access completes. With the reset
-synchronizer and the strap cycle of ``qd_top``, the first access completes at the fifth rising edge after
+synchronizer and the strap cycle of ``qd_reset``, the first access completes at the fifth rising edge after
 ``rst_n`` rises. ``qd_flt_tag`` holds the tag registers, their counters and the fault ring (``qd_flt_ring``) and
 takes its writes from the same decode.
 

@@ -5,9 +5,8 @@ The adapter is laid out for ASAP7 unit by unit. The whole design has about 1,000
 of the flow should take, so each unit of ``rtl/qd.f`` is synthesized alone and then placed and routed alone, with
 the RAM macros that synthesis maps its own wrappers to. Every unit is taken from the same flow configuration
 (``pnr/config.mk``) and the same constraints (``pnr/qd_unit.sdc``), and the make variable ``PNR_UNIT`` picks the
-unit. The top level's own logic (the reset synchronizer, the strap register and the gates on the request ports) is
-not laid out alone. It is in the netlist of the netlist test and the unknown-start check below, and it joins the
-routed units in the joined timing run.
+unit. The top level holds only the units and the wires between them. Its reset synchronizer, strap register and
+unit reset are in the unit ``qd_reset``, so the units' layouts hold all of its logic.
 
 Constraints
 -----------
@@ -51,8 +50,8 @@ and to them. ``adapter_pins`` in the SDC lists, for each unit, the ports wired s
 the top level reads nowhere else, and a name that matches no port of the unit stops the run. A pin that reaches a
 unit through a gate of the top level, or an output that the top level also reads (the valid flags that its quiet
 logic watches), counts as a port between units, since a path through it can start or end in another part. Note that
-a change of the top level's pins or of its gates must be followed in that list. Every other port but ``clk``,
-``rst_n`` included, takes the margin.
+a change of the top level's pins or of its gates must be followed in that list. Every other port but ``clk``, the
+unit reset ``rst_n`` included, takes the margin.
 
 The flops on the far side sit on the same chip clock tree as the unit's own, so each port delay counts from the
 arrival of ``clk`` at one flop of the unit rather than from the clock port. Until the tree is built that arrival is
@@ -66,9 +65,11 @@ A virtual clock whose source latency stands for the tree is not used. One latenc
 corners, and the flow runs no hook between building the tree and repairing timing, where a measured figure could
 be set. Note that a virtual clock's network latency is dropped once the tree is built.
 
-A unit's ``rst_n`` comes from flops of the top level, so it is timed like any other input, and recovery and removal
-of the asynchronous resets are checked. Synthesis of the whole design (``make synth``) keeps its false path from the
-top-level ``rst_n``, which only the reset synchronizer reads.
+A unit's ``rst_n`` comes from ``qd_reset``, so it is timed like any other input, and recovery and removal of the
+asynchronous resets are checked. The adapter's ``rst_n`` reaches only the reset synchronizer in ``qd_reset``. There it
+is a pin of the adapter with the default delays and no false path, so its recovery and removal at the synchronizer
+are checked as well. Synthesis of the whole design (``make synth``) keeps its false path from the top-level
+``rst_n``.
 
 Flow settings
 -------------
@@ -159,6 +160,14 @@ such value named in its ``eq.log``. A constant unknown value that the reference 
 whose branches never meet is left to the proof. The check failed on a copy of the routed netlist of ``qd_crd``
 with one AND gate changed to an OR.
 
+The check also refuses a pulse on a clock or a clear that the RTL cannot make. In every unit but ``qd_reset`` the
+clears come from the unit's ``rst_n`` pin. ``qd_reset`` clears its strap register from its own synchronizer, and
+the checker cannot pair that synchronizer's last stage with the reference's, because registers are matched freely.
+That unit is therefore checked without the pulse rule, and with a rule on the netlist's form instead: every clock
+must come from ``clk`` and every clear from ``rst_n`` or from the last stage of the synchronizer, through buffers,
+inverters and gates tied off. The check failed on a copy of the routed netlist of ``qd_reset`` in which the strap
+register's clear was also gated by ``rst_n``. ``tools/README.rst`` gives the settings.
+
 Netlist test and unknown start
 ------------------------------
 
@@ -207,7 +216,7 @@ them together with their extracted parasitics, at WC and at BC. You run it after
 
    make sta
 
-It always takes all twelve units, whatever ``PNR_UNITS`` names, and fails when the layout of any of them is missing,
+It always takes all thirteen units, whatever ``PNR_UNITS`` names, and fails when the layout of any of them is missing,
 because synthesis of the top level keeps exactly those units as black boxes.
 
 The run reads these:
@@ -215,7 +224,7 @@ The run reads these:
 - the routed netlist (``6_final.v``) and the extracted parasitics (``6_final.spef``) of each unit, from the
   results folder of its flow,
 - a netlist of the top level, synthesized from ``rtl/qd.f`` and ``syn/qd_top.sdc`` with the units as black boxes.
-  It holds the top level's own logic, the reset synchronizer and the strap register.
+  It holds the wires between the units and two tie cells for the unit inputs that the top level holds constant.
 
 Before timing, ``pnr/sta_top.py`` checks that the top level holds one instance of each unit, and that the ports of
 each instance match those of the routed netlist by name and width, bit for bit. A parameter that the top level
@@ -230,15 +239,16 @@ Clocks
 
 The constraints are those of the whole design (``syn/qd_top.sdc``): the clock ``clk`` at the top-level port, a
 fifth of the period on the far side of every port, and the false path from ``rst_n``. On top of these, each unit
-gets a clock of its own at its ``clk`` pin, named after the unit, and the top level's registers get one named
-``qd_top`` at their clock pins. Every clock is propagated, so each unit's clock reaches its registers and macros
-through the unit's routed tree and that tree's parasitics.
+gets a clock of its own at its ``clk`` pin, named after the unit. The top level has no registers of its own, so no
+other clock is made. A register that it gained would get a clock named ``qd_top`` at its clock pin. Every clock is
+propagated, so each unit's clock reaches its registers and macros through the unit's routed tree and that tree's
+parasitics.
 
 The chip's clock tree is not built, so the delay from the clock source to each unit's ``clk`` pin is set as that
 tree would balance it, at each corner from that corner's delays:
 
-1. With no delay ahead of any clock pin, the insertion delay of each unit, and of the top level's registers, is
-   measured as the median arrival of the rising clock edge at its register and macro clock pins.
+1. With no delay ahead of any clock pin, the insertion delay of each unit is measured as the median arrival of the
+   rising clock edge at its register and macro clock pins.
 2. The largest median is the target. Each unit's clock gets a source latency of the target less its own median, so
    the median sink of every unit sees the clock at the same time.
 3. ``clk`` gets the target as its latency, so the port delays count from that same arrival, as they count from a
@@ -252,16 +262,15 @@ Each corner is timed in a run of its own, one after the other, because its clock
 measurement.
 
 A clock uncertainty of 50 ps (``STA_UNCERTAINTY``), for setup and for hold, is added on every path whose launching
-and capturing registers lie in different parts of the design: two units, or a unit and the top level. It stands
-for the skew that the chip's tree would leave between units. Paths inside one unit get no uncertainty and no
-derate, as in the unit's own sign-off, and so do paths from and to the pins of the adapter.
+and capturing registers lie in two different units. It stands for the skew that the chip's tree would leave between
+units. Paths inside one unit get no uncertainty and no derate, as in the unit's own sign-off, and so do paths from
+and to the pins of the adapter.
 
 What the run does not model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The wires between units, and those of the top level's own logic, which is not placed. Each unit's parasitics end
-  at its pins. A net between two units carries the wires and pin loads of both sides, joined at the pins with no
-  wire between them, and the top level's cells see their pin loads only.
+- The wires between units. Each unit's parasitics end at its pins. A net between two units carries the wires and
+  pin loads of both sides, joined at the pins with no wire between them.
 - The chip's clock tree, beyond the balanced delays and the uncertainty. The wire from a unit's ``clk`` pin to the
   root of its tree is timed as no delay, because the unit's clock starts at that pin. In the units' own sign-off
   it took 0.4 ps in ``qd_crd`` and 5.4 ps in ``qd_lsm``.
@@ -275,8 +284,8 @@ Reports
 all paths at each corner, and the failing endpoints counted by the parts that launch and capture their worst paths.
 It fails when a unit's layout did not finish, when a routed netlist or a parasitics file is missing, when the
 top-level netlist does not match a unit, when an input of a unit is left undriven, when a register sees no clock,
-when no path between units is found, on a line of a summary that it cannot parse, and on any negative slack. Its
-files are in ``build/sta``:
+when no path between units is found, on a line of a summary that it cannot parse, and on any negative slack. A
+register counts as clocked only when a clock reaches its clock pin, not data alone. Its files are in ``build/sta``:
 
 .. list-table::
    :header-rows: 1
@@ -533,9 +542,10 @@ Joined timing results
 ~~~~~~~~~~~~~~~~~~~~~
 
 ``make sta`` ran on the layouts in the table above. It joined 1,311,632 cells of the routed netlists (taps and fill
-are not in them) by a top level that holds only the reset synchronizer and the strap register. Every input of every
-unit was driven. The top level reads 55 outputs of ``qd_cport`` and 66 of ``qd_axib`` nowhere, because the RTL of
-those units holds them at a constant and synthesis of the top level knows it.
+are not in them) by a top level that still held the reset synchronizer and the strap register, before they moved
+into ``qd_reset`` (the row ``qd_top`` below). Every input of every unit was driven. The top level reads 55 outputs
+of ``qd_cport`` and 66 of ``qd_axib`` nowhere, because the RTL of those units holds them at a constant and synthesis
+of the top level knows it.
 
 .. list-table:: Clock delays of the joined run (ps)
    :header-rows: 1
@@ -737,9 +747,8 @@ the flow's results of ``qd_tagc`` take about 10 GB of disk.
 Known issues
 ------------
 
-- The top level's own logic (the reset synchronizer and the strap register) is in no unit's layout,
-  and the whole design was not laid out. It is in the netlist of ``make gls`` and ``make xcheck``, and ``make sta``
-  times it without wires.
+- The figures in Results come from the RTL before the reset synchronizer and the strap register moved from the top
+  level into ``qd_reset``. That unit has no row in them, and ``make sta`` has not been run with it.
 - ``make pnr`` fails: ``qd_cport`` misses setup by 167.3 ps at WC and 33.9 ps at BC on the late gate of its valid
   bits toward the packer, and ``qd_axib`` misses hold by 1.2 ps at BC (Results).
 - ``make sta`` fails setup at WC by up to 59.8 ps on 10 endpoints, from the strap register through the coherent

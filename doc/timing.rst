@@ -133,14 +133,18 @@ the default budget.
      - ``mc_req_valid`` to ``qd_lsm``
      - The two request slots' valid flags joined by a gate. The link state machine counts them in its quiet flag
        through a 16-cycle run, so their timing does not matter there.
+   * - ``qd_reset``
+     - ``rst_n_unit``
+     - The synchronized reset joined by a gate with the strap register's done flag, so that the units' reset asserts
+       with the synchronized reset and needs no clock edge
 
 ``rp_pk_plan_s1`` and ``rp_cc_half1_s3`` leave the flit phase flop, which also selects the halves, and they reached
 their ports 206 ps after its clock at WC, so they keep the default budget too. Synthesis merges a copy of the flop
 with it. ``rp_pk_grant_s1`` is a registered grant gated by the link state machine's active and flush flags, and it
 keeps the default budget as well.
 
-The top level holds no gate on a path between units. It keeps the reset synchronizer and the strap register, and
-every other signal that it passes is a wire. The gates that it held moved into the units that read them:
+The top level holds no logic, and every signal that it passes is a wire. The gates and flops that it held moved into
+the units that read them, or into a unit of their own:
 
 .. list-table::
    :header-rows: 1
@@ -160,6 +164,8 @@ every other signal that it passes is a wire. The gates that it held moved into t
      - ``qd_lsm``, which takes the request pins and the role
    * - Range operation and tag-line port with the role
      - ``qd_tagc``, which takes the role
+   * - Reset synchronizer, strap register and the units' reset
+     - ``qd_reset``, whose registered role is in ``reg_out``
 
 The port units register their freed and free entries in the same cycle, so the credit unit's CRD_INIT snapshot
 sees both a cycle late and counts every entry once (Design, Credit pools).

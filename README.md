@@ -103,9 +103,11 @@ five more. `make pnr` lays the design out unit by unit, because the whole design
 is synthesized alone and placed and routed with the stock OpenROAD flow on ASAP7, from one flow configuration and one
 set of constraints in `pnr/`, with its port delays counted from the clock's arrival at one of its own flops and
 budgeted by port group (short budgets for ports that leave or are selected after flops, a fifth of the period for the
-others), and checked at the slow and fast corners. Every unit is laid out whole from its RTL, and none carries an ECO
-or a metal change. `make equiv` proves each routed unit equal to its RTL, and fails a unit whose RTL leaves a value
-unknown, such as a read past the end of an array. `make sta`, run after `make pnr`, joins the routed units by a
+others), and checked at the slow and fast corners. The top level only wires the units together, and its reset
+synchronizer and strap register form a unit of their own (`qd_reset`), so the layouts hold all of the design's logic.
+Every unit is laid out whole from its RTL, and none carries an ECO or a metal change. `make equiv` proves each routed
+unit equal to its RTL, and fails a unit whose RTL leaves a value unknown, such as a read past the end of an array.
+`make sta`, run after `make pnr`, joins the routed units by a
 netlist of the top level and times the whole design with their parasitics at both corners, with each unit's clock
 delay balanced from the insertion delays of that corner and 50 ps of clock uncertainty between units. `make gls` runs
 five top-level tests with both dies as netlists of the whole design, and `make xcheck` starts two netlist dies from
@@ -143,7 +145,7 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | Longest one-die resynchronization round at the sideband limits, x16 and x8 | within 4,096 cycles | 3,000 and 3,000 cycles | `make test` (`dv/top`, resync_sideband_limits and resync_sideband_limits_x8) |
 | Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -284.6 ps, total -28,555 ps (packer's take; every other unit +36.9 ps or more) | `make synth` (the run of `make gls`) |
 | Worst setup slack of the packer alone with the unit constraints | 0 ps or more | -137.4 ps, after two attempts (-144.3 and -137.4 ps) | `make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc` |
-| Units laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners | 12 of 12 | 10 of 12 (every net routed and no DRC violation in all 12; `qd_cport` misses setup by 167.3 ps at WC, `qd_axib` hold by 1.2 ps at BC) | `make pnr` |
+| Units laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners | every unit | 10 of 12 (every net routed and no DRC violation in all 12; `qd_cport` misses setup by 167.3 ps at WC, `qd_axib` hold by 1.2 ps at BC) | `make pnr` |
 | Routed units proved equal to their RTL, with no unknown value freed | every unit | 12 of 12 | `make equiv` |
 | Worst slack of the routed units timed together, with 50 ps of clock uncertainty between units, setup and hold at WC and BC | 0 ps or more | setup -59.8 ps at WC (10 endpoints), +790.5 ps at BC; hold +25.1 ps at WC, +2.4 ps at BC | `make sta` |
 | Top-level tests on the netlist of the whole design, both dies | pass | 5 of 5 passed | `make gls` |
