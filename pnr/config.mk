@@ -38,12 +38,18 @@ export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO ?= 2 2
 export GDS_ALLOW_EMPTY   = fake.*
 
-# Pins of a path from port to port sit side by side
+# Pins of a path from port to port sit side by side, and the macros of a unit with many pins keep off the edges
 export PRE_IO_PLACEMENT_TCL = $(abspath $(PNR_HOME)pins.tcl)
+export PRE_MACRO_PLACE_TCL  = $(abspath $(PNR_HOME)macros.tcl)
 
-# Repair hold to 15 ps after the clock tree and global routing, because detailed routing moved the slack of a
-# repaired path by up to 15 ps
+# Repair hold to 15 ps after the clock tree and global routing, because detailed routing took up to 12 ps off the
+# slack of a repaired path
 export HOLD_SLACK_MARGIN = 15
+
+# Repair setup of the coherent port to 20 ps. Without it, hold repair padded the port's flop outputs, which have
+# 200 ps to their pins, until detailed routing left them short of setup.
+SETUP_SLACK_MARGIN_qd_cport = 20
+export SETUP_SLACK_MARGIN = $(or $(SETUP_SLACK_MARGIN_$(PNR_UNIT)),0)
 
 # Report the routed nets and each corner after the final report
 export POST_FINAL_REPORT_TCL = $(abspath $(PNR_HOME)signoff.tcl)

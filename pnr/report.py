@@ -46,7 +46,9 @@ def read_signoff(path):
             continue
         match = re.fullmatch(r"corner (\S+) (setup|hold) (-?\d+(?:\.\d+)?)", line.strip())
         if match:
-            figures[(match[1], match[2])] = float(match[3])
+            # A slack printed with a minus sign is negative, even where it rounds to zero
+            slack = float(match[3])
+            figures[(match[1], match[2])] = -1e-9 if match[3].startswith("-") and slack == 0 else slack
             continue
         raise ReportError(f"{path}:{number}: cannot parse '{line}'")
     needed = ["nets", "routed", "wiring_faults"] + [(corner, check) for corner in CORNERS for check in CHECKS]

@@ -29,7 +29,7 @@ puts $signoff "wiring_faults [check_wiring]"
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup -max hold -min} {
     set slack [worst_slack $delay -corner $corner]
-    puts $signoff [format "corner %s %s %.1f" $corner $check $slack]
+    puts $signoff [format "corner %s %s %.3f" $corner $check $slack]
   }
 }
 
