@@ -88,10 +88,18 @@ Every step is timed at two corners of the platform: WC (SS cells, 0.63 V, 100 °
      - 0.60
    * - Macro halo
      - 2 µm
+   * - Macro fence
+     - 40 µm inside every edge of the core for ``qd_cport``, none for the others
    * - Pin layers
      - M4 and M6 on the left and right edges, M5 and M7 on the top and bottom, every second track
+   * - Pin groups
+     - ``mc_rdat_pass`` with ``cp_pk_valid[15:12]`` in ``qd_cport``
    * - Routing layers
      - M2 to M7
+   * - Hold repair margin
+     - 15 ps
+   * - Setup repair margin
+     - 20 ps for ``qd_cport``, 0 for the others
 
 The pins of a unit are most of its signals, and several units have more pins than the edge of their cells can
 hold. These get a lower utilization, chosen so that about 15% of the pin positions stay free:
@@ -121,6 +129,22 @@ hold. These get a lower utilization, chosen so that about 15% of the pin positio
 Note that a change of a unit's ports changes what it needs. When the flow stops at pin placement with a message
 that asks for a longer edge, lower the unit's utilization in ``pnr/config.mk``.
 
+A path from an input to an output of a unit has only what the two port budgets leave inside the unit. In
+``qd_cport`` the tag checker's pass flags gate the data queue's valid bits toward the packer, with 150 ps between
+the two ports. ``pnr/pins.tcl`` runs before pin placement and keeps the pins of such a path side by side, so that
+the gate sits between them. The pin placer had put ``mc_rdat_pass`` and ``cp_pk_valid`` on two edges of the die,
+and the wire across it cost about 190 ps. A name in the hook's list that matches no port stops the run.
+
+``pnr/macros.tcl`` runs before macro placement and gives the macros of ``qd_cport`` a fence 40 µm inside the core.
+Its receive RAMs had been placed against the die edge, and global routing failed for lack of tracks for the pins
+behind them.
+
+Timing repair takes hold to 15 ps rather than 0 after the clock tree and global routing, because detailed routing
+took up to 12 ps off the hold slack of repaired paths next to RAM macros. The coherent port also repairs setup to
+20 ps. Without that margin, hold repair padded its flop outputs toward the packer, which have 200 ps to their pins,
+and after detailed routing they ended 8.7 ps short of setup at WC. The margins make the repair stricter and change
+no constraint.
+
 Running the layout
 ------------------
 
@@ -138,7 +162,8 @@ After the runs, ``pnr/report.py`` reads the flow's reports of each unit and prin
 missing report, a missing figure or a line that it cannot parse. A unit is clean when every signal net is routed
 and has no open, the router's DRC report is empty and agrees with its log, and the worst setup and hold slack at
 both corners is zero or more. ``make pnr`` fails unless every unit is clean. The routed nets and the slack of each
-corner come from ``pnr/signoff.tcl``, which runs after the flow's final report on the extracted parasitics.
+corner come from ``pnr/signoff.tcl``, which runs after the flow's final report on the extracted parasitics. It
+prints each slack to 0.001 ps, and a slack printed with a minus sign counts as negative even where it reads as zero.
 
 The line also gives the buffers that timing repair inserted for hold (after the clock tree and after global
 routing) and for setup (after floorplan, the clock tree and global routing), read from the metrics of those stages.
@@ -256,7 +281,7 @@ tree would balance it, at each corner from that corner's delays:
 
 The median is taken rather than the mean because it is the arrival at the middle register, so that a few sinks far
 from the rest of a tree, such as macro clock pins or a lone leaf buffer, cannot move it. In the run below the median
-and the mean of every unit differ by 2.3 ps at most.
+and the mean of every unit differ by 6.9 ps at most.
 
 Each corner is timed in a run of its own, one after the other, because its clock delays come from its own
 measurement.
@@ -308,12 +333,11 @@ register counts as clocked only when a clock reaches its clock pin, not data alo
 Results
 -------
 
-The figures below come from ``make pnr``, ``make equiv``, ``make gls`` and ``make xcheck`` on the RTL of this
-release, on a shared machine. Nine units were laid out in one run, three at a time on two threads each, and the
-replay unit, the link state machine and the register unit, whose RTL changed with the count of sent NAKs, in a
-second run of three beside it. Those three are new layouts from the same flow, not ECOs of the earlier ones, so no
-ECO script exists for them. The nine others reproduced the figures of their earlier layouts, and no RTL of a unit
-changed after its layout. Cells are the standard cells after layout (buffers, ties and taps included, fill left
+The figures below come from ``make pnr``, ``make equiv``, ``make sta``, ``make gls`` and ``make xcheck`` on the RTL of
+this release, run from a clean checkout with the default settings (four units at a time on two threads each) on a
+machine that ran the test suite at the same time. Every unit was laid out anew from its RTL in that one run, and no
+RTL or layout setting changed after it. The layout was seen to give the same figures for the same netlist and settings
+on two and on four threads. Cells are the standard cells after layout (buffers, ties and taps included, fill left
 out), and area is that of the cells and macros. Slack is in ps. Hold and setup buffers are those that timing repair
 inserted after floorplan, the clock tree and global routing. Every port between units has a minimum delay of -8 ps
 (Constraints).
@@ -335,171 +359,183 @@ inserted after floorplan, the clock tree and global routing. Every port between 
      - Setup buffers
      - Result
    * - ``qd_cport``
-     - 244,505
-     - 44,600.0
+     - 244,771
+     - 44,682.6
      - 66
-     - 222,504 of 222,504
+     - 222,765 of 222,765
      - 0
-     - -167.3
-     - 20.5
-     - -33.9
-     - 4.1
-     - 9,670
-     - 80
-     - failed
+     - 13.8
+     - 24.9
+     - 94.5
+     - 2.5
+     - 8,196
+     - 1,277
+     - clean
    * - ``qd_tagc``
-     - 395,879
-     - 97,755.7
+     - 396,799
+     - 97,841.5
      - 220
-     - 383,997 of 383,997
+     - 384,917 of 384,917
      - 0
-     - 28.6
-     - 26.2
-     - 107.6
-     - 2.4
-     - 8,840
-     - 0
+     - 15.2
+     - 27.1
+     - 107.4
+     - 8.1
+     - 9,759
+     - 1
      - clean
    * - ``qd_txpk``
-     - 135,292
-     - 15,956.5
+     - 136,437
+     - 16,062.7
      - 0
-     - 138,521 of 138,521
+     - 139,666 of 139,666
      - 0
-     - 40.0
-     - 40.0
-     - 116.8
-     - 8.1
-     - 1,972
-     - 159
+     - 44.0
+     - 51.6
+     - 117.3
+     - 14.1
+     - 3,176
+     - 100
      - clean
    * - ``qd_axib``
-     - 216,315
-     - 38,021.3
+     - 219,349
+     - 38,222.2
      - 46
-     - 204,495 of 204,495
+     - 207,684 of 207,684
      - 0
-     - 17.9
-     - 22.8
-     - 113.1
-     - -1.2
-     - 6,843
-     - 3
-     - failed
+     - 28.6
+     - 38.4
+     - 110.2
+     - 15.2
+     - 7,577
+     - 0
+     - clean
    * - ``qd_tagx``
-     - 177,772
-     - 38,988.9
+     - 177,688
+     - 39,012.9
      - 72
-     - 170,368 of 170,368
+     - 170,284 of 170,284
      - 0
-     - 30.1
-     - 26.3
+     - 29.7
+     - 24.9
      - 127.5
-     - 9.3
-     - 8,434
+     - 13.2
+     - 8,349
      - 0
      - clean
    * - ``qd_strm``
-     - 52,642
-     - 15,055.6
+     - 55,225
+     - 15,209.8
      - 36
-     - 52,380 of 52,380
+     - 53,895 of 53,895
      - 0
-     - 26.1
-     - 20.2
-     - 116.3
-     - 3.0
-     - 2,519
+     - 46.7
+     - 21.6
+     - 125.3
+     - 10.8
+     - 3,837
      - 0
      - clean
    * - ``qd_rxup``
-     - 99,291
-     - 11,673.4
+     - 100,099
+     - 11,743.8
      - 0
-     - 94,632 of 94,632
+     - 95,440 of 95,440
      - 0
-     - 40.3
-     - 19.9
-     - 126.3
-     - 6.6
-     - 1,142
+     - 41.6
+     - 23.0
+     - 127.9
+     - 11.0
+     - 1,950
      - 0
      - clean
    * - ``qd_crc``
-     - 26,221
-     - 3,534.3
+     - 26,773
+     - 3,592.0
      - 0
-     - 27,165 of 27,165
+     - 27,717 of 27,717
      - 0
-     - 53.8
-     - 17.0
-     - 129.3
-     - 0.9
-     - 697
+     - 55.3
+     - 45.3
+     - 129.0
+     - 13.9
+     - 1,249
      - 0
      - clean
    * - ``qd_flt``
-     - 30,838
-     - 4,289.8
+     - 30,851
+     - 4,290.2
      - 0
-     - 29,972 of 29,972
+     - 29,985 of 29,985
      - 0
-     - 35.8
-     - 36.8
-     - 124.3
-     - 8.2
-     - 53
+     - 35.9
+     - 40.4
+     - 124.4
+     - 12.9
+     - 66
      - 0
      - clean
    * - ``qd_rply``
-     - 31,053
-     - 17,813.5
+     - 31,998
+     - 17,885.2
      - 5
-     - 29,793 of 29,793
+     - 30,738 of 30,738
      - 0
-     - 31.4
-     - 28.7
-     - 118.9
-     - 6.0
-     - 1,492
+     - 29.9
+     - 36.5
+     - 118.1
+     - 11.7
+     - 2,437
      - 0
      - clean
    * - ``qd_crd``
-     - 3,772
-     - 504.2
+     - 3,763
+     - 504.7
      - 0
-     - 3,895 of 3,895
+     - 3,886 of 3,886
      - 0
-     - 5.5
-     - 27.1
-     - 79.5
-     - 5.2
-     - 101
+     - 0.9
+     - 40.0
+     - 79.2
+     - 14.9
+     - 112
      - 5
      - clean
    * - ``qd_lsm``
-     - 11,232
-     - 1,207.2
+     - 11,235
+     - 1,207.8
      - 0
-     - 12,677 of 12,677
+     - 12,680 of 12,680
      - 0
-     - 34.4
+     - 34.3
      - 30.2
      - 121.0
-     - 11.4
-     - 29
+     - 16.9
+     - 32
+     - 0
+     - clean
+   * - ``qd_reset``
+     - 32
+     - 2.8
+     - 0
+     - 21 of 21
+     - 0
+     - 63.8
+     - 25.8
+     - 138.4
+     - 25.9
+     - 0
      - 0
      - clean
 
-Ten units are clean and two are not, so ``make pnr`` fails. ``qd_cport`` misses setup by 167.3 ps at WC and 33.9
-ps at BC on its paths from port to port, from the tag checker's registered pass flags (``mc_rdat_pass``, ``reg_in``)
-through the late gate of the response and data queues' valid bits to ``cp_pk_valid`` (``sel_out``). The two budgets
-leave 150 ps inside the unit, and the gate with its buffers took about 320 ps. ``qd_axib`` misses hold by 1.2 ps at
-BC, from the unpacker's entries (``up_rx_ent``) into the write-data copy registers of a receive queue's RAM, after
-timing repair inserted 6,843 hold buffers. In the first layout of this RTL the packer missed setup by 3.4 ps at WC on
-its held counts (``pk_crd_held``), which leave a one-hot select after its registers and had been put in ``reg_out``.
-They are now in ``sel_out`` at the packer and ``sel_in`` at the credit unit, and the packer's take, which misses by
-137.4 ps in synthesis, meets the clock with 40.0 ps to spare after layout.
+Every unit is clean, so ``make pnr`` passes. The closest figures are the credit unit's setup at WC (0.9 ps, on its
+path from the packer's debit to ``crd_pk_avail``, which has the 150 ps between a ``reg_in`` and a ``sel_out`` port)
+and the coherent port's hold at BC (2.5 ps). In the layout of the previous RTL ``qd_cport`` missed setup by 167.3 ps
+at WC on the same kind of path, from ``mc_rdat_pass`` through the data queue's late gate to ``cp_pk_valid``, which
+passed five gates and a wire across the die. The pass flag now meets only the view's wait flops in its first gate and
+the pins of the path sit together. The unit's worst setup path at WC is now a flop output toward the packer
+(``cp_pk_msg``, 13.8 ps). ``qd_axib`` had missed hold by 1.2 ps at BC on a RAM's write-data copy register with hold
+repaired to 0 ps, and ends at 15.2 ps with the 15 ps margin.
 
 .. list-table:: Equivalence by unit (``make equiv``)
    :header-rows: 1
@@ -507,45 +543,46 @@ They are now in ``sel_out`` at the packer and ``sel_in`` at the credit unit, and
    * - Unit
      - Result
    * - ``qd_cport``
-     - Equivalent (430 s)
+     - Equivalent (232 s)
    * - ``qd_tagc``
-     - Equivalent (691 s)
+     - Equivalent (496 s)
    * - ``qd_txpk``
-     - Equivalent (290 s)
+     - Equivalent (510 s)
    * - ``qd_axib``
-     - Equivalent (436 s)
+     - Equivalent (196 s)
    * - ``qd_tagx``
-     - Equivalent (393 s)
+     - Equivalent (413 s)
    * - ``qd_strm``
-     - Equivalent (70 s)
+     - Equivalent (99 s)
    * - ``qd_rxup``
-     - Equivalent (164 s)
+     - Equivalent (256 s)
    * - ``qd_crc``
-     - Equivalent (30 s)
+     - Equivalent (82 s)
    * - ``qd_flt``
-     - Equivalent (36 s)
+     - Equivalent (76 s)
    * - ``qd_rply``
-     - Equivalent (45 s)
+     - Equivalent (57 s)
    * - ``qd_crd``
      - Equivalent (8 s)
    * - ``qd_lsm``
-     - Equivalent (9 s)
+     - Equivalent (7 s)
+   * - ``qd_reset``
+     - Equivalent (2 s)
 
 No reference lists an unknown value other than a constant x of a multiplexer default, which the proof must hold for
 every value of.
 
 ``make gls`` passed link_up, directed_coherent, axi_directed, stream_directed and tag_directed with both dies as
-netlists of the whole design on the RTL of this release (1,016,322 cells). ``make xcheck`` passed on the same
+netlists of the whole design on the RTL of this release (1,016,333 cells). ``make xcheck`` passed on the same
 netlist: every control output of both dies was known in each of the 2,000 cycles after reset.
 
 Joined timing results
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make sta`` ran on the layouts in the table above. It joined 1,311,632 cells of the routed netlists (taps and fill
-are not in them) by a top level that still held the reset synchronizer and the strap register, before they moved
-into ``qd_reset`` (the row ``qd_top`` below). Every input of every unit was driven. The top level reads 55 outputs
-of ``qd_cport`` and 66 of ``qd_axib`` nowhere, because the RTL of those units holds them at a constant and synthesis
-of the top level knows it.
+``make sta`` ran on the layouts in the table above. It joined 1,320,908 cells of the routed netlists (taps and fill
+are not in them) by a top level that holds only wires and two tie cells. Every input of every unit was driven. The
+top level reads 55 outputs of ``qd_cport`` and 66 of ``qd_axib`` nowhere, because the RTL of those units holds them
+at a constant and synthesis of the top level knows it.
 
 .. list-table:: Clock delays of the joined run (ps)
    :header-rows: 1
@@ -557,85 +594,85 @@ of the top level knows it.
      - Median insertion BC
      - Delay BC
    * - ``qd_cport``
-     - 36,968
-     - 445.2
-     - 57.0
-     - 265.9
-     - 32.4
+     - 36,980
+     - 492.2
+     - 35.1
+     - 289.4
+     - 22.6
    * - ``qd_tagc``
      - 39,664
-     - 378.6
-     - 123.6
-     - 224.4
-     - 73.9
+     - 378.8
+     - 148.5
+     - 224.7
+     - 87.3
    * - ``qd_txpk``
      - 13,360
      - 251.6
-     - 250.6
-     - 147.6
-     - 150.8
+     - 275.7
+     - 147.3
+     - 164.7
    * - ``qd_axib``
      - 36,212
-     - 502.2
+     - 527.3
      - 0.0
-     - 298.3
+     - 312.0
      - 0.0
    * - ``qd_tagx``
      - 27,856
-     - 294.5
-     - 207.7
-     - 165.6
-     - 132.7
+     - 295.0
+     - 232.3
+     - 165.8
+     - 146.2
    * - ``qd_strm``
      - 9,637
-     - 206.6
-     - 295.6
-     - 117.3
-     - 181.0
+     - 193.8
+     - 333.5
+     - 111.0
+     - 201.0
    * - ``qd_rxup``
      - 9,628
-     - 198.7
-     - 303.5
-     - 114.5
-     - 183.9
+     - 201.4
+     - 325.9
+     - 116.9
+     - 195.1
    * - ``qd_crc``
      - 3,049
-     - 126.7
-     - 375.5
-     - 74.0
-     - 224.3
+     - 126.9
+     - 400.3
+     - 74.3
+     - 237.8
    * - ``qd_flt``
      - 7,231
-     - 141.7
-     - 360.5
-     - 82.0
-     - 216.4
+     - 141.8
+     - 385.4
+     - 82.1
+     - 229.9
    * - ``qd_rply``
      - 4,683
-     - 178.8
-     - 323.4
-     - 102.7
-     - 195.6
+     - 179.6
+     - 347.7
+     - 103.2
+     - 208.8
    * - ``qd_crd``
      - 562
-     - 88.4
-     - 413.8
+     - 88.3
+     - 439.0
      - 48.0
-     - 250.3
+     - 264.1
    * - ``qd_lsm``
      - 1,382
      - 102.9
-     - 399.3
-     - 60.7
-     - 237.7
-   * - ``qd_top``
+     - 424.4
+     - 60.6
+     - 251.4
+   * - ``qd_reset``
      - 4
-     - 0.0
-     - 502.2
-     - 0.0
-     - 298.3
+     - 24.5
+     - 502.8
+     - 12.7
+     - 299.4
 
-.. list-table:: Worst slack of the joined run (ps), with the endpoints that fail
+.. list-table:: Worst slack of the joined run (ps)
    :header-rows: 1
 
    * - Corner
@@ -646,83 +683,46 @@ of the top level knows it.
      - Failing
    * - WC
      - Setup
-     - -59.8 (``qd_top`` to ``qd_tagx``)
-     - 10
-     - -59.8
-     - 10
+     - 68.5 (``qd_tagx`` to ``qd_cport``)
+     - 0
+     - 68.5
+     - 0
    * - WC
      - Hold
-     - 87.9 (``qd_axib`` to ``qd_crd``)
+     - 103.1 (``qd_axib`` to ``qd_crd``)
      - 0
-     - 25.1
+     - 40.3
      - 0
    * - BC
      - Setup
-     - 980.3 (``qd_top`` to ``qd_tagx``)
+     - 1,096.6 (``qd_tagx`` to ``qd_cport``)
      - 0
-     - 790.5
+     - 791.2
      - 0
    * - BC
      - Hold
-     - 7.6 (``qd_axib`` to ``qd_crd``)
+     - 11.6 (``qd_axib`` to ``qd_crd``)
      - 0
-     - 2.4
+     - 2.5
      - 0
 
-Setup at WC fails on 10 endpoints, and ``make sta`` fails. Hold is met at both corners with the margin at the ports
-between units. The failing paths are these:
+No endpoint fails at either corner, so ``make sta`` passes. The worst setup path between units runs from the tag
+checker into the coherent port, and the worst hold path overall is inside ``qd_cport``, as in its own layout.
 
-.. list-table:: Failing endpoints, by the parts that launch and capture their worst paths
-   :header-rows: 1
-
-   * - Check
-     - From
-     - To
-     - Endpoints
-     - Worst (ps)
-     - Path
-   * - Setup WC
-     - ``qd_top``
-     - ``qd_tagx``
-     - 7
-     - -59.8
-     - The strap register (``role_q``) through the coherent port's role gate of its readies toward the tag checker
-       (``mc_rdat_ready``) into the tag checker's read-data registers. The strap register drives every unit, and the
-       units buffer it through about 500 ps before the gate.
-   * - Setup WC
-     - ``qd_tagx``
-     - ``qd_txpk``
-     - 2
-     - -4.2
-     - The tag checker's registered pass flags through the home's late gate of the data queue's valid bits into the
-       packer's take
-   * - Setup WC
-     - ``qd_tagx``
-     - ``qd_crd``
-     - 1
-     - -2.3
-     - The same gate through the packer's plan into the credit unit's pending flag
-
-The run of the previous release failed setup at WC by -378.5 ps on 11,014 endpoints (the receive commit, the home's
-read data into the coherent port, the packer's loop and the top level's gates) and hold at BC by -6.7 ps on 28
-endpoints (the tag cache's answer registers into the tag checker). The registered receive commit, the fit fields
-and payload from source flops, the registered pass flags, the gates moved out of the top level and the hold margin
-at the unit ports removed those paths. A run on the first layouts of this RTL, before the packer's held counts were
-put in the select groups, failed by -114.0 ps on 55 endpoints, with the pass-flag paths at -63.1 ps (13 endpoints)
-and -48.2 ps (1 endpoint). The run of the previous layouts of this release, before the replay unit's receive
-pipeline carried the flush, failed by -114.5 ps on 46 endpoints, with no path from the replay unit, and the run after
-it, before the count of sent NAKs moved to the link state machine, by -115.1 ps on 48 endpoints: 44 from the strap
-register and one from the replay unit into the CRC stage (-1.3 ps). The new layouts of the replay unit, the link
-state machine and the register unit have no failing endpoint. The strap paths run through the same layouts of the
-coherent port and the tag checker as before, and the cause of their smaller miss in this run (the top level's netlist
-or the clock delays) was not traced. The reports of the paths are in ``build/sta/WC`` and ``build/sta/BC``.
+The run of the previous layouts failed setup at WC by up to 59.8 ps on 10 endpoints. Seven ran from the strap
+register, then held by the top level, through the coherent port's role gate into the tag checker's read-data
+registers, and three from the tag checker's pass flags through the home's late gate of the data queue's valid bits
+into the packer and the credit unit (-4.2 and -2.3 ps). With the strap register in ``qd_reset`` and the pass flags on
+the last gate of the valid bits, none of those paths fails. The reports of the paths are in ``build/sta/WC`` and
+``build/sta/BC``.
 
 Run times
 ---------
 
-The times come from the runs above, on a machine shared with other work, so expect shorter times on a quiet one.
-The layout of ``qd_tagc`` took 5.7 GB of memory at its peak in an earlier run, each other unit 2.7 GB or less, and
-the flow's results of ``qd_tagc`` take about 10 GB of disk.
+The times come from the runs above, on a machine that ran the test suite at the same time, so expect shorter times
+on a quiet one. The whole ``make pnr`` took 50 minutes. The layout of ``qd_tagc`` took 5.7 GB of memory at its peak
+in an earlier run, each other unit 2.7 GB or less, and the flow's results of ``qd_tagc`` take about 10 GB of disk.
+The thirteen units take about 40 GB together, so make sure that much is free before you run ``make pnr``.
 
 .. list-table::
    :header-rows: 1
@@ -730,29 +730,26 @@ the flow's results of ``qd_tagc`` take about 10 GB of disk.
    * - Step
      - Time
    * - Synthesis of a unit for layout
-     - 1 s (``qd_crd``) to 181 s (``qd_tagc``)
-   * - Layout of a unit, three at a time on two threads each
-     - 67 s (``qd_crd``), 135 s (``qd_lsm``), 144 s (``qd_crc``), 209 s (``qd_flt``), 224 s (``qd_rply``), 444 s
-       (``qd_strm``), 705 s (``qd_rxup``), 714 s (``qd_txpk``), 982 s (``qd_tagx``), 1,156 s (``qd_axib``), 1,395 s
-       (``qd_cport``), 2,034 s (``qd_tagc``), with the second run of three and test runs on the same machine
-   * - Equivalence of a unit, three at a time
-     - 8 s (``qd_crd``) to 691 s (``qd_tagc``)
+     - 1 s (``qd_reset``, ``qd_crd``) to 145 s (``qd_tagc``)
+   * - Layout of a unit, four at a time on two threads each
+     - 70 s (``qd_crd``), 123 s (``qd_lsm``), 162 s (``qd_reset``), 170 s (``qd_crc``), 185 s (``qd_rply``), 220 s
+       (``qd_flt``), 406 s (``qd_strm``), 811 s (``qd_txpk``), 990 s (``qd_tagx``), 1,010 s (``qd_rxup``), 1,344 s
+       (``qd_axib``), 1,855 s (``qd_cport``), 2,841 s (``qd_tagc``)
+   * - Equivalence of a unit, two or three at a time
+     - 2 s (``qd_reset``) to 510 s (``qd_txpk``)
    * - ``make gls``, with the synthesis of the whole design
-     - 750 s: synthesis 309 s, the testbench's build 91 s and the five tests 350 s
+     - 690 s: synthesis 352 s, the testbench's build 53 s and the five tests 285 s
    * - ``make xcheck`` after synthesis
-     - 43 s
+     - 32 s
    * - ``make sta`` after ``make pnr``
-     - About 320 s: synthesis of the top level 8 s, WC 161 s and BC 149 s, with a peak of 5.4 GB at each corner
+     - About 290 s: synthesis of the top level 4 s, WC 191 s and BC 96 s, with a peak of 5.5 GB at each corner
 
 Known issues
 ------------
 
-- The figures in Results come from the RTL before the reset synchronizer and the strap register moved from the top
-  level into ``qd_reset``. That unit has no row in them, and ``make sta`` has not been run with it.
-- ``make pnr`` fails: ``qd_cport`` misses setup by 167.3 ps at WC and 33.9 ps at BC on the late gate of its valid
-  bits toward the packer, and ``qd_axib`` misses hold by 1.2 ps at BC (Results).
-- ``make sta`` fails setup at WC by up to 59.8 ps on 10 endpoints, from the strap register through the coherent
-  port's role gate into the tag checker, and from the tag checker's pass flags through the late gate into the packer
-  and the credit unit (Joined timing results). It leaves out the wires between units and the chip's clock tree, for
-  which it sets balanced delays and 50 ps of uncertainty.
-- The whole design misses the clock in synthesis (Timing).
+- The whole design misses the clock in synthesis (Timing), although every unit's layout meets it.
+- ``make sta`` leaves out the wires between units and the chip's clock tree, for which it sets balanced delays and
+  50 ps of uncertainty.
+- The credit unit's setup at WC (0.9 ps) and the coherent port's hold at BC (2.5 ps) are the thinnest margins of the
+  layouts. The layout was seen to give the same figures again for the same netlist and settings, but a
+  change of either unit's RTL or of the flow can take them below zero.

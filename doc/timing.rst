@@ -174,14 +174,15 @@ Results
 -------
 
 The figures below come from one run of ``make synth`` on the RTL of this release (the run that ``make gls``
-makes). It has 1,016,322 cells and 186,374 register bits, an area of 259,696 µm² with 445 macros (440
-``fakeregfile_64x64`` and 5 ``fakeram7_256x256``), a worst setup slack of -284.6 ps and a total negative slack of
--28,555 ps. Its own estimate of the layout meets the clock with 1 ps to spare, and names a tag cache path as the
-latest. The clock is missed, and this is a known issue. Only the packer misses, by up to 284.6 ps on its take. In the
-run before this one, on RTL that differed only in where the link state machine, the replay unit and the registers
-count a sent NAK, the coherent port missed by 181.8 ps, the tag checker by 94.4 ps and the AXI bridge by 94.2 ps,
-and here they end at +245.0, +204.5 and +111.1 ps. These figures move between runs of the same logic, because
-synthesis trades the spare time of each path for area.
+makes). It has 1,016,333 cells and 186,385 register bits, an area of 259,758 µm² with 445 macros (440
+``fakeregfile_64x64`` and 5 ``fakeram7_256x256``), a worst setup slack of -297.8 ps and a total negative slack of
+-31,820 ps. Its own estimate of the layout meets the clock with 5 ps to spare, and names the packer's take as the
+latest path. The clock is missed, and this is a known issue. The packer misses by up to 297.8 ps on its take, and
+the AXI bridge (-100.6 ps), the coherent port (-38.4 ps) and the tag cache (-21.7 ps) miss as well. In the run
+before this one, on RTL that differed in the coherent port's late gate, the reset unit and the AXI bridge's and the
+streams unit's tied queue inputs, every unit but the packer met the clock, the AXI bridge with +111.1 ps. These
+figures move between runs of nearly the same logic, because synthesis trades the spare time of each path for area.
+Every unit's layout meets the clock (Layout and sign-off, Results).
 
 .. list-table:: Worst setup slack into each unit, whole design, ``make synth`` (ps)
    :header-rows: 1
@@ -190,44 +191,47 @@ synthesis trades the spare time of each path for area.
      - Slack
      - Worst endpoint
    * - ``qd_txpk``
-     - -284.6
-     - ``size_take_q[20]``
-   * - ``qd_rxup``
-     - +36.9
-     - ``g_pool[5].g_hdr.head_r3[482]``
-   * - ``qd_flt``
-     - +97.1
-     - ``u_tag.cnt_q[164]``
-   * - ``qd_rply``
-     - +99.8
-     - ``grant_free_q``
-   * - ``qd_lsm``
-     - +104.0
-     - ``u_lp.idle_q[1]``
+     - -297.8
+     - ``u_ent.fast_any_q[0]``
    * - ``qd_axib``
-     - +111.1
-     - ``u_rxq_dat.stage_q[1]``
-   * - ``qd_tagc``
-     - +143.5
-     - ``g_bank[1].u_bank.u_row.end_q_t5[203]``
-   * - ``qd_tagx``
-     - +204.5
-     - ``u_trk.g_bank[1].u_payload.g_macro.read_pending_q``
-   * - Outputs
-     - +233.3
-     - ``apb_prdata[10]``
+     - -100.6
+     - ``u_wr.u_tab.open_q[6]``
    * - ``qd_cport``
-     - +245.0
-     - ``u_home.wd_old_q[0]``
+     - -38.4
+     - ``u_txq_rsp.entry_q[7][8]``
+   * - ``qd_tagc``
+     - -21.7
+     - ``g_bank[1].u_bank.u_row.end_q_t5[203]``
+   * - Outputs
+     - +105.1
+     - ``apb_prdata[10]``
+   * - ``qd_rply``
+     - +136.5
+     - ``grant_free_q``
+   * - ``qd_flt``
+     - +156.4
+     - ``u_tag.cnt_q[32]``
+   * - ``qd_tagx``
+     - +158.3
+     - ``u_rdat.atag_out_q[9]``
+   * - ``qd_rxup``
+     - +180.7
+     - ``u_half.h0_csel_r1[40]``
    * - ``qd_strm``
-     - +318.9
-     - ``u_rxq.g_bank[0].u_ram.g_macro.held_q[22]``
+     - +192.9
+     - ``u_rxq.stage_q[1638]``
+   * - ``qd_lsm``
+     - +291.4
+     - ``u_lp.idle_q[1]``
    * - ``qd_crc``
-     - +375.3
-     - ``tx_part_s4[384]``
+     - +473.8
+     - ``tx_part_s4[71]``
    * - ``qd_crd``
-     - +566.4
-     - ``owed_q[0]``
+     - +489.9
+     - ``owed_q[25]``
+   * - ``qd_reset``
+     - +1593.6
+     - ``role_q``
 
 The runs of earlier RTL are below.
 
@@ -269,10 +273,14 @@ The runs of earlier RTL are below.
      - -281.5
      - Coherent port -181.8, tag checker -94.4, AXI bridge -94.2, tag cache +55.7; the estimate meets the clock by
        1 ps
-   * - This release, a sent NAK counted where its half 0 goes to the PHY
+   * - A sent NAK counted where its half 0 goes to the PHY
      - -284.6
      - -284.6
      - Every other unit +36.9 or more; the estimate meets the clock by 1 ps
+   * - This release, the pass flags on the last gate of the coherent port's valid bits, the reset unit
+     - -297.8
+     - -297.8
+     - AXI bridge -100.6, coherent port -38.4, tag cache -21.7; the estimate meets the clock by 5 ps
 
 Every ``make synth`` run now has synthesis buffer each signal that reaches 16 or more data pins of registers and
 macros (``SYNTH_PIN_TREES``, whose default is 16), as layout does. Without that, a register that drives a wide
@@ -425,24 +433,26 @@ select of the heads to the ``*_pk_msg`` outputs.
      - Worst endpoints with views from flops
    * - ``qd_cport``
      - -453.3
-     - +81.5
-     - The ``cp_pk_valid`` outputs (+81.5), the home's ``wd_old_q`` (+81.7), the data queue's entries (+131.2)
+     - +83.1
+     - The ``cp_pk_valid`` outputs (+83.1), the ``cp_pk_fit`` outputs (+83.8), the home's ``old_wreq_q`` (+163.1)
    * - ``qd_axib``
      - -470.9
-     - +36.6
-     - The manager's ``dec_q`` (+36.6), the ``ax_crd_avail`` outputs (+62.4), the A_DAT queue's entries (+83.1)
-       and the A_REQ queue's head payload (+80.0)
+     - -75.0
+     - The A_REQ queue's head payload (-75.0), the W walker's ``walk_mask_q`` (-62.7), the A_DAT queue's entries
+       (-14.7), the ``ax_pk_valid`` outputs (+81.5)
    * - ``qd_strm``
      - -330.5
-     - +78.7
-     - The ``st_crd_avail`` and ``st_pk_*`` outputs (+78.7), the receive queue (+438.7)
+     - +87.1
+     - The ``st_pk_valid`` outputs (+87.1), the receive queue (+436.1)
 
 A flop output of the ``reg_out`` group ends 60 to 100 ps inside its 200 ps budget in these runs, because the flop and
 the inverter after its QN pin take 120 to 140 ps without a port buffer. The A_REQ queue of ``qd_axib`` takes a write's
 line request from the W walker's merge about 1.8 ns after the clock. Its entries ended at -108.7 ps on the older RTL,
 and its head payload at -86.5 ps in a run made before the pushed lane was moved to the last select in front of the
-head flops. These paths, the manager's decode register and the home's ``wd_old_q`` are within 100 ps of the clock
-and are not shortened, and this is a known issue.
+head flops. On the RTL of this release its head payload misses by 75.0 ps again, with the W walker's mask at
+-62.7 ps, although the bridge's RTL changed only by tied inputs of its transmit queues and the run before ended at
++36.6 ps. These paths are not shortened, and this is a known issue. The bridge's layout meets the clock (Layout and
+sign-off, Results).
 
 Tag cache alone
 ~~~~~~~~~~~~~~~
@@ -705,8 +715,8 @@ other side. Its transmit outputs to the packer miss their budget in both runs (-
      - The request queue's head, into ``req_old_q``
 
 The commit now reaches the pops, because a committed entry shows in its commit cycle and the port pops it in the
-same cycle. The stage registers of the line, snoop and response queues remain within 100 ps of the clock or past it
-in unit synthesis, and this is a known issue.
+same cycle. In the unit synthesis of this release's RTL the stage registers of the line, snoop and response queues
+end at +365.4, +203.4 and +273.0 ps, so these figures too move between runs of nearly the same logic.
 
 What was not run
 ----------------

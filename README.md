@@ -143,15 +143,15 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | Longest run of home flits without a coherent message at weight 1 beside 2-2 and 15-15 | below 64 flits | 7 and 38 flits | `make test` (`dv/top`, targets_axi_share) |
 | Tag lookups a cycle on sequential hits, tag cache alone | at least 1.43, the read rate of 2.85 lines a flit | 2.000 | `make test` (`dv/unit/tagc`) |
 | Longest one-die resynchronization round at the sideband limits, x16 and x8 | within 4,096 cycles | 3,000 and 3,000 cycles | `make test` (`dv/top`, resync_sideband_limits and resync_sideband_limits_x8) |
-| Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -284.6 ps, total -28,555 ps (packer's take; every other unit +36.9 ps or more) | `make synth` (the run of `make gls`) |
+| Worst setup slack at 480 MHz, ASAP7 slow corner, whole design | 0 ps or more | -297.8 ps, total -31,820 ps (packer's take; AXI bridge -100.6 ps, coherent port -38.4 ps, tag cache -21.7 ps, every other unit +136.5 ps or more) | `make synth` (the run of `make gls`) |
 | Worst setup slack of the packer alone with the unit constraints | 0 ps or more | -137.4 ps, after two attempts (-144.3 and -137.4 ps) | `make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc` |
-| Units laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners | every unit | 10 of 12 (every net routed and no DRC violation in all 12; `qd_cport` misses setup by 167.3 ps at WC, `qd_axib` hold by 1.2 ps at BC) | `make pnr` |
-| Routed units proved equal to their RTL, with no unknown value freed | every unit | 12 of 12 | `make equiv` |
-| Worst slack of the routed units timed together, with 50 ps of clock uncertainty between units, setup and hold at WC and BC | 0 ps or more | setup -59.8 ps at WC (10 endpoints), +790.5 ps at BC; hold +25.1 ps at WC, +2.4 ps at BC | `make sta` |
+| Units laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners | every unit | 13 of 13 (worst setup +0.9 ps at WC in `qd_crd`, worst hold +2.5 ps at BC in `qd_cport`) | `make pnr` |
+| Routed units proved equal to their RTL, with no unknown value freed | every unit | 13 of 13 | `make equiv` |
+| Worst slack of the routed units timed together, with 50 ps of clock uncertainty between units, setup and hold at WC and BC | 0 ps or more | setup +68.5 ps at WC, +791.2 ps at BC; hold +40.3 ps at WC, +2.5 ps at BC | `make sta` |
 | Top-level tests on the netlist of the whole design, both dies | pass | 5 of 5 passed | `make gls` |
 | Murphi models of the link, low power and the tag cache pipeline | every configuration passes | 7 of 7 (the tag cache's merged configuration finds its expected counterexample) | `make model` |
 | Control outputs known after reset from unknown values, netlist, 2,000 cycles | every one | every one, 2,000 cycles, both dies | `make xcheck` |
-| Line coverage of `rtl/`, every testbench merged | at least 90% | 99.8% (3,304 of 3,312 lines) | `make coverage` |
+| Line coverage of `rtl/`, every testbench merged | at least 90% | 99.8% (3,310 of 3,318 lines) | `make coverage` |
 | Branch coverage of `rtl/`, every testbench merged | at least 90% | 99.7% (1,802 of 1,808 branches) | `make coverage` |
 | Cover points of the checkers and the corner cases | every one hit | 44 of 44 | `make coverage` |
 
@@ -168,51 +168,44 @@ of every testbench on this release's RTL, are:
 | Credits (`qd_crd`) | 100.0% (78 of 78) | 100.0% (24 of 24) |
 | Fault ring and registers (`qd_flt`) | 97.0% (194 of 200) | 98.4% (61 of 62) |
 | Link state machine (`qd_lsm`) | 99.3% (297 of 299) | 98.7% (156 of 158) |
-| Primitives (`rtl/prim`) | 100.0% (418 of 418) | 100.0% (190 of 190) |
+| Primitives (`rtl/prim`) | 100.0% (424 of 424) | 100.0% (190 of 190) |
+| Reset unit (`qd_reset`) | 100.0% (4 of 4) | 100.0% (2 of 2) |
 | Replay (`qd_rply`) | 100.0% (119 of 119) | 100.0% (88 of 88) |
 | Unpacker (`qd_rxup`) | 100.0% (217 of 217) | 100.0% (98 of 98) |
 | Streams (`qd_strm`) | 100.0% (30 of 30) | 100.0% (28 of 28) |
 | Tag cache (`qd_tagc`) | 100.0% (711 of 711) | 99.8% (435 of 436) |
 | Tag checker (`qd_tagx`) | 100.0% (183 of 183) | 100.0% (192 of 192) |
-| Top level (`qd_top`) | 100.0% (19 of 19) | 100.0% (4 of 4) |
+| Top level (`qd_top`) | 100.0% (15 of 15) | 100.0% (2 of 2) |
 | Packer (`qd_txpk`) | 100.0% (599 of 599) | 99.0% (200 of 202) |
 
 ## Known issues
 
-- Release: this release is not stated as 1.0, because `make synth`, `make pnr` and `make sta` do not pass on its
-  RTL. `make equiv`, `make gls` and `make xcheck` pass on it (Measured results).
+- Release: this release is not stated as 1.0, because the whole design misses 480 MHz in `make synth`. `make pnr`,
+  `make equiv`, `make sta`, `make gls` and `make xcheck` pass on its RTL (Measured results).
 - Timing of the packer: the packer alone with the unit constraints (`make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc`)
   misses the clock by 137.4 ps (total -10,453 ps), after two attempts on the new source interface (-144.3 ps, then
   -137.4 ps). Every failing register is loaded by the take, and the registered copies of the take end at -101.4 ps, so
   the fit's adder tree itself is about 200 ps short of the +100 ps margin. In `make synth` of the whole design the
-  packer misses by 284.6 ps (total -28,555 ps) and every other unit meets the clock, while synthesis's own estimate of
-  the layout meets it by 1 ps. The coherent port, the tag checker and the AXI bridge missed by up to 181.8 ps in a
-  run on RTL that differed only in where a sent NAK is counted, so their figures move between runs of the same logic.
-  The packer's own layout meets the clock with 40.0 ps to spare at WC
-  (`doc/timing.rst`, `doc/layout.rst`).
-- Timing of the packer's sources and the coherent port: with the unit constraints `qd_axib` ends at +36.6 ps in the
-  manager's decode register and at +80.0 and +83.1 ps in its A_REQ and A_DAT transmit queues, where the W walker's
-  and the manager's pushes arrive late, and the home's `wd_old_q` in `qd_cport` ends at +81.7 ps. The coherent
-  port's receive queues end at -17.3 ps (line queue), -6.2 ps (snoop queue) and +31.0 ps (response queue), because
-  a committed entry shows in its commit cycle and the port's pop of it reaches the stage's plan in the same cycle.
-  These paths are not shortened (`doc/timing.rst`).
+  packer misses by 297.8 ps (total -31,820 ps), and the AXI bridge (-100.6 ps), the coherent port (-38.4 ps) and the
+  tag cache (-21.7 ps) miss too, while synthesis's own estimate of the layout meets the clock by 5 ps. The figures of
+  these three units move between runs on RTL that differs little (the AXI bridge's RTL changed here only by tied
+  inputs of its transmit queues), and each of their layouts meets the clock. The packer's own layout meets it with
+  44.0 ps to spare at WC (`doc/timing.rst`, `doc/layout.rst`).
+- Timing of the packer's sources: with the unit constraints (`make synth TOP=qd_axib SDC=pnr/qd_unit.sdc`) `qd_axib`
+  misses the clock by 75.0 ps in its A_REQ transmit queue's head payload, by 62.7 ps in the W walker's mask and by
+  14.7 ps in its A_DAT queue's entries, where the W walker's and the manager's pushes arrive late. On RTL that
+  differed only by those queues' tied inputs the same command ended at +36.6 ps. These paths are not shortened, and the
+  unit's layout meets the clock with 28.6 ps to spare at WC. The coherent port alone ends at +83.1 ps, at the data
+  queue's valid bits toward the packer, and the streams unit at +87.1 ps (`doc/timing.rst`).
 - Tag cache outputs: in the tag cache's own synthesis with the unit constraints, the outputs that leave a flop
   through an inverter end within 100 ps of their 200 ps budget, `tc_tx_look_ready` (+83.3 ps), `tc_flt_evt` and
   `tc_tx_acc_valid` (+85.8 ps), `tc_tx_done_valid` (+92.1 ps) and `tc_tx_done` (+97.1 ps). Every flop output of
   the `reg_out` group ends 60 to 100 ps inside that budget in a unit's synthesis, because the flop and its inverter
   take 120 to 140 ps.
-- Layout: `make pnr` routes every net of all 12 units with no DRC violation, and 10 units are clean at both corners.
-  `qd_cport` misses setup by 167.3 ps at WC and 33.9 ps at BC on its paths from the tag checker's registered pass
-  flags through the late gate of the response and data queues' valid bits to `cp_pk_valid`, and `qd_axib` misses
-  hold by 1.2 ps at BC on a write-data copy register of a receive queue's RAM (`doc/layout.rst`).
-- Joined timing: `make sta` fails setup at WC by up to 59.8 ps on 10 endpoints and holds at both corners. Seven
-  endpoints run from the top level's strap register through the coherent port's role gate of its readies toward the
-  tag checker into the tag checker's read-data registers, because the strap register drives every unit and the
-  units buffer it through about 500 ps; a copy of the strap register for each unit, or units that leave reset a
-  cycle after it, would take these paths off the clock. Three run from the tag checker's registered pass flags
-  through the home's late gate of the data queue's valid bits into the packer's take (-4.2 ps) and the credit unit's
-  pending flag (-2.3 ps). No endpoint of the replay unit, the link state machine or the register unit fails. The
-  run leaves out the wires between units and the chip's clock tree (`doc/layout.rst`).
+- Layout margins: the thinnest margins of `make pnr` are the credit unit's setup at WC (+0.9 ps, on the select of its
+  credit flags by the packer's registered debit) and the coherent port's hold at BC (+2.5 ps). The coherent port's
+  layout needs a macro fence, a group of pins and a setup repair margin of its own (`doc/layout.rst`). The joined
+  timing of `make sta` leaves out the wires between units and the chip's clock tree.
 - Home receive latency: a sync-mode checked write reaches `mc_req` 20 cycles after the last half of its flit, above
   the 8-cycle receive bound, because it is issued only after its tags are checked, which takes a tag cache lookup
   behind the tag checker's hazard check. Plain reads and writes take 6 cycles and a checked read 8.
