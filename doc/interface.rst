@@ -602,7 +602,8 @@ Link reset, for the causes). Neither die needs a reset. The link reset starts tw
 the ``LINK_CTRL`` write, or after the cycle in which ``sb_rx_valid`` brings the ERROR or the PARAM that causes it.
 For the other causes, a fault found in a received flit among them, the cycle is free. From then on the adapter
 completes a flit whose half 0 it has sent with that flit's own half 1 and sends only idle flits, and it counts no CRC
-error and reports no encoding error in the halves it receives, until its next round of resynchronization starts.
+error and reports no encoding error in the halves it receives, until its next round of resynchronization starts. A half
+received in the four cycles before the start may or may not be counted or reported.
 Each adapter does the following:
 
 - Host: every request taken at ``rq_req`` whose completion has not yet been delivered is completed exactly once,

@@ -108,7 +108,8 @@ number to 0, closes any error episode, cancels any replay and clears the replay 
 at a flit boundary: a flit whose half 0 has been sent is completed with its own half 1, new or replayed, and idle
 flits follow. While the flush is high, nothing received is accepted or counted, and no ack, NAK, stream code or CRC
 error is taken from it. This also holds for a half that arrives in the last two cycles of the flush and is checked
-after it has ended.
+after it has ended. A half that arrives in the four cycles before the flush rises may or may not be
+counted or reported.
 
 Model
 -----
