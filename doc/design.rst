@@ -366,6 +366,9 @@ payload on its way out (``dat_txmsg``, for example), because the payload is not 
      - Lanes the source pushes, 1 or 2. The queue is ready while it holds at most ``DEPTH - IN_LANES`` entries.
    * - ``PATCH_W``
      - Low payload bits that a late patch overwrites, 0 for a queue without patches
+   * - ``LATE_CHECK``
+     - 1 for a queue whose entries can wait for a late pass flag. At 0 the queue has no wait flops and ignores
+       ``in_check`` and ``late_pass``.
 
 .. list-table:: Ports
    :header-rows: 1
@@ -433,7 +436,8 @@ entry is refused when ``late_refuse`` is set, or when it was pushed with ``in_ch
 The queue registers ``in_check`` beside the views' late marks, so each view has its own wait flop per lane. The
 pass flags arrive late in the cycle, so each one meets only these wait flops in its first gate, and that gate is
 ANDed last with the rest of the view's valid, which is built from flops alone. The rest carries the ``keep``
-attribute, because without it synthesis merges the pass flags into the flop terms. Sources without a pass flag tie
+attribute, because without it synthesis merges the pass flags into the flop terms. Only the coherent port's data
+queue sets ``LATE_CHECK``. The other queues are built without the wait flops and the kept net, and their sources tie
 ``in_check`` to 0 and ``late_pass`` to 1. A late patch is stored beside its entry and applied to the payload views,
 so nothing stands in front of the entry's write.
 In the cycle after its push an entry's ``out_data`` does not yet carry its patch. The packer reads the payload of a

@@ -85,6 +85,10 @@ took 66 s with two proofs at a time. The times below are those that the target p
      - Pass
      - Unbounded
      - 15 s
+   * - ``qd_txq_plain``
+     - Pass
+     - Unbounded
+     - 25 s
    * - ``qd_txq_deep``
      - Pass
      - Bounded, 12 cycles
@@ -184,6 +188,13 @@ Properties
        with its payload at the popped lane. An entry leaves without a pop only when it is refused. The count equals
        pushes less leaves, no view shows a place that is not held, and a held entry is shown in its place exactly
        when it is not refused, with its fit and, at the two heads, its payload from the cycle after its push
+     - 4 entries of 2 bits, 1 fit bit, 1 patch bit
+     - abc pdr
+     - Unbounded
+     - ``qd_txq_order_chk``, ``qd_txq_chk``
+   * - ``qd_txq_plain``
+     - ``qd_txq``
+     - The same, for a queue built without late checks (``LATE_CHECK`` 0), whose source sets no check
      - 4 entries of 2 bits, 1 fit bit, 1 patch bit
      - abc pdr
      - Unbounded

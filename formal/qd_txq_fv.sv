@@ -5,6 +5,7 @@ module qd_txq_fv #(
     parameter  int unsigned FIT_W   = 1,
     parameter  int unsigned DEPTH   = 4,
     parameter  int unsigned PATCH_W = 1,
+    parameter  bit          LATE_CHECK = 1'b1,
     localparam int unsigned COUNT_W = unsigned'($clog2(DEPTH + 1))
 ) (
     input logic                    clk,
@@ -65,7 +66,8 @@ module qd_txq_fv #(
       .FIT_W   (FIT_W),
       .DEPTH   (DEPTH),
       .IN_LANES(2),
-      .PATCH_W (PATCH_W)
+      .PATCH_W   (PATCH_W),
+      .LATE_CHECK(LATE_CHECK)
   ) u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -105,9 +107,10 @@ module qd_txq_fv #(
 
   // Keep the rules of the packer and the source. The packer pops only heads that it saw shown in the cycle before,
   // and the source refuses or patches late only what it pushed in the cycle before. The checks and the pass flags
-  // are free.
+  // are free, but for a queue without late checks, whose source sets no check.
   always_comb begin
     if (rst_n) begin
+      assume (LATE_CHECK || in_check == '0);
       assume (!in_valid[1] || in_valid[0]);
       assume (!out_pop[1] || out_pop[0]);
       assume ((out_pop & ~head_valid_q) == '0);

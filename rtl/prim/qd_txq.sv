@@ -7,6 +7,7 @@ module qd_txq #(
     parameter int unsigned IN_LANES = 2,
     parameter int unsigned PATCH_W = 0,
     parameter int unsigned CLEAR_W = 0,
+    parameter bit          LATE_CHECK = 1'b0,
     localparam int unsigned COUNT_W = unsigned'($clog2(DEPTH + 1)),
     localparam int unsigned PATCH_PORT_W = (PATCH_W > 0) ? PATCH_W : 1
 ) (
@@ -18,9 +19,12 @@ module qd_txq #(
     input  logic [        1:0][       WIDTH-1:0] in_data,
     input  logic [        1:0][       FIT_W-1:0] in_fit,
     input  logic [        1:0]                   in_refuse,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A queue without late checks leaves the check and pass flags unused
     input  logic [        1:0]                   in_check,
-    input  logic [        1:0]                   late_refuse,
     input  logic [        1:0]                   late_pass,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [        1:0]                   late_refuse,
     input  logic [        1:0]                   late_patch_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // A queue without patches leaves the patch unused
@@ -95,7 +99,6 @@ module qd_txq #(
   logic [    VIEWS-1:0]                             show_d;
   logic [    VIEWS-1:0][    FIT_W-1:0]              fit_d;
   logic [     SPAN-1:0][          1:0]              late_d;
-  logic [    VIEWS-1:0][          1:0]              wait_d;
   logic [    HEADS-1:0][DATA_SPAN-1:0]              pick_old;
   logic [    HEADS-1:0][          1:0]              pick_lane;
   logic [    HEADS-1:0]                             head_load;
@@ -114,7 +117,10 @@ module qd_txq #(
   logic [    VIEWS-1:0]                             show_q;
   logic [    VIEWS-1:0][    FIT_W-1:0]              fit_q;
   logic [     SPAN-1:0][          1:0]              late_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A queue without late checks ties its wait marks to 0 and reads none
   logic [    VIEWS-1:0][          1:0]              wait_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [    HEADS-1:0][    WIDTH-1:0]              head_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // A queue of four entries reads every held entry from its views
@@ -303,12 +309,6 @@ module qd_txq #(
     end
   end
 
-  // Mark the views that wait for a pass flag in the next cycle. These marks equal late_q & check_q, but they are
-  // flops of their own, so that synthesis cannot merge them with other terms in front of the pass flag's gate.
-  for (genvar view = 0; view < VIEWS; view++) begin : g_wait
-    assign wait_d[view] = late_d[view] & in_check;
-  end
-
   // Decode the head payload selects from the leave, so the wide selects hang off these few nets
   always_comb begin
     pick_old  = '0;
@@ -348,11 +348,9 @@ module qd_txq #(
       write_next_q <= DEPTH'(2);
       last_write_q <= '0;
       last_push_q  <= '0;
-      check_q      <= '0;
       show_q       <= '0;
       fit_q        <= '0;
       late_q       <= '0;
-      wait_q       <= '0;
     end else if (flush) begin
       ready_q      <= 1'b1;
       flush_late_q <= 1'b1;
@@ -362,11 +360,9 @@ module qd_txq #(
       write_next_q <= DEPTH'(2);
       last_write_q <= '0;
       last_push_q  <= '0;
-      check_q      <= '0;
       show_q       <= '0;
       fit_q        <= '0;
       late_q       <= '0;
-      wait_q       <= '0;
     end else begin
       ready_q      <= ready_d;
       flush_late_q <= 1'b0;
@@ -376,11 +372,9 @@ module qd_txq #(
       write_next_q <= rotate(write_d, 1);
       last_write_q <= {write_next_q, write_q};
       last_push_q  <= push;
-      check_q      <= push & in_check;
       show_q       <= show_d;
       fit_q        <= fit_d;
       late_q       <= late_d;
-      wait_q       <= wait_d;
     end
   end
 
@@ -466,14 +460,45 @@ module qd_txq #(
   assign out_fit = fit_q;
   assign out_data = head_q;
 
-  // Hide an entry that its source refuses a cycle late. The pass flags arrive late in the cycle, so they meet only
-  // the wait flops and are ANDed in last. Keep show_early as a net, because without it synthesis merges the pass
-  // flags with show_q ahead of the late refusal terms when the path has slack.
-  for (genvar view = 0; view < VIEWS; view++) begin : g_out_valid
-    (* keep *) logic show_early;
+  // Hide an entry that its source refuses a cycle late
+  if (LATE_CHECK) begin : g_check
+    logic [VIEWS-1:0][1:0] wait_d;
 
-    assign show_early = show_q[view] && (late_q[view] & late_refuse) == '0;
-    assign out_valid[view] = show_early && (late_pass[0] || !wait_q[view][0]) && (late_pass[1] || !wait_q[view][1]);
+    // Mark the views that wait for a pass flag in the next cycle. These marks equal late_q & check_q, but they are
+    // flops of their own, so that synthesis cannot merge them with other terms in front of the pass flag's gate.
+    for (genvar view = 0; view < VIEWS; view++) begin : g_wait
+      assign wait_d[view] = late_d[view] & in_check;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        check_q <= '0;
+        wait_q  <= '0;
+      end else if (flush) begin
+        check_q <= '0;
+        wait_q  <= '0;
+      end else begin
+        check_q <= push & in_check;
+        wait_q  <= wait_d;
+      end
+    end
+
+    // Gate the pass flags in last. They arrive late in the cycle, so they meet only the wait flops. Keep show_early
+    // as a net, because without it synthesis merges the pass flags with show_q ahead of the late refusal terms when
+    // the path has slack.
+    for (genvar view = 0; view < VIEWS; view++) begin : g_out_valid
+      (* keep *) logic show_early;
+
+      assign show_early = show_q[view] && (late_q[view] & late_refuse) == '0;
+      assign out_valid[view] = show_early && (late_pass[0] || !wait_q[view][0]) && (late_pass[1] || !wait_q[view][1]);
+    end
+  end else begin : g_plain_valid
+    assign check_q = '0;
+    assign wait_q  = '0;
+
+    for (genvar view = 0; view < VIEWS; view++) begin : g_out_valid
+      assign out_valid[view] = show_q[view] && (late_q[view] & late_refuse) == '0;
+    end
   end
 
 endmodule

@@ -493,8 +493,9 @@ module qd_cport
       .WIDTH  (TXDAT_ENTRY_W),
       .FIT_W  (FIT_W),
       .DEPTH  (TX_LINE_DEPTH),
-      .PATCH_W(DAT_PATCH_W),
-      .CLEAR_W(LINE_W)
+      .PATCH_W   (DAT_PATCH_W),
+      .CLEAR_W   (LINE_W),
+      .LATE_CHECK(1'b1)
   ) u_txq_dat (
       .clk             (clk),
       .rst_n           (rst_n),

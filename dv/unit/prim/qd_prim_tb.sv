@@ -344,9 +344,10 @@ module qd_prim_tb;
 
   // Transmit queues read with a registered pop
   qd_txq_tb_case #(
-      .WIDTH(16),
-      .DEPTH(4),
-      .SEED (61)
+      .WIDTH     (16),
+      .DEPTH     (4),
+      .LATE_CHECK(1'b0),
+      .SEED      (61)
   ) u_txq_d4 (
       .done  (done[29]),
       .passed(passed[29]),
@@ -367,8 +368,9 @@ module qd_prim_tb;
   qd_txq_tb_case #(
       .WIDTH   (24),
       .DEPTH   (8),
-      .IN_LANES(1),
-      .SEED    (63)
+      .IN_LANES  (1),
+      .LATE_CHECK(1'b0),
+      .SEED      (63)
   ) u_txq_d8_one (
       .done  (done[31]),
       .passed(passed[31]),

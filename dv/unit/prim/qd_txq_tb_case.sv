@@ -5,6 +5,7 @@ module qd_txq_tb_case #(
     parameter int unsigned DEPTH    = 4,
     parameter int unsigned IN_LANES = 2,
     parameter int unsigned PATCH_W  = 0,
+    parameter bit          LATE_CHECK = 1'b1,
     parameter int unsigned SEED     = 1,
     parameter int unsigned CYCLES   = 20000
 ) (
@@ -61,7 +62,8 @@ module qd_txq_tb_case #(
       .FIT_W   (FIT_W),
       .DEPTH   (DEPTH),
       .IN_LANES(IN_LANES),
-      .PATCH_W (PATCH_W)
+      .PATCH_W   (PATCH_W),
+      .LATE_CHECK(LATE_CHECK)
   ) u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -341,7 +343,7 @@ module qd_txq_tb_case #(
         in_data[lane][WIDTH-1-:SERIAL_W] = SERIAL_W'(serial + unsigned'(lane));
         in_fit[lane] = FIT_W'(rng.next());
         in_refuse[lane] = rng.chance(refuse_percent);
-        in_check[lane] = rng.chance(50);
+        in_check[lane] = LATE_CHECK && rng.chance(50);
       end
 
       // Step the model through the coming edge
@@ -425,7 +427,9 @@ module qd_txq_tb_case #(
     tally.check(at_full > 0, "met pops of a full queue");
     tally.check(at_empty > 0, "met pushes into an empty queue");
     tally.check(late_refusals > 0 && late_at_head > 0, "met late refusals, at the head too");
-    tally.check(pass_refusals > 0, "met late refusals by a low pass flag alone");
+    if (LATE_CHECK) begin
+      tally.check(pass_refusals > 0, "met late refusals by a low pass flag alone");
+    end
     tally.check(pass_ignored > 0, "met low pass flags on lanes without a check");
     tally.check(pop_after_flush > 0, "met a pop in the cycle after a flush");
     if (PATCH_W > 0) begin
