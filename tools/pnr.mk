@@ -23,6 +23,7 @@ PNR_SYNTH_CMD = \
   SYNTH_PARAMS='$(or $(4),none)' \
   SYNTH_EFFORT='$(SYNTH_EFFORT)' \
   SYNTH_STAGES='$(3)/stages' \
+  SYNTH_AIM='1' \
   $(GATESYN) --run-record $(3)/run.json tools/synth.tcl
 
 # The stock flow on unit $(1) with netlist $(2), in folder $(3)
@@ -105,6 +106,7 @@ STA_SYNTH_CMD = \
   SYNTH_PARAMS='$(or $(PARAMS),none)' \
   SYNTH_EFFORT='$(SYNTH_EFFORT)' \
   SYNTH_BLACKBOXES='$(3)' \
+  SYNTH_AIM='1' \
   $(GATESYN) --run-record $(2)/run.json tools/synth.tcl
 
 # Joined timing at corner $(1) with the libraries $(2), on the top-level netlist $(3) and the routed units in the

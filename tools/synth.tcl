@@ -105,8 +105,18 @@ read_sdc $sdc_file
 # Let synthesis buffer a signal that reaches this many data pins of registers and macros, instead of leaving the
 # tree to layout. Zero keeps the default.
 set pin_trees [setting SYNTH_PIN_TREES 0]
+set figures {}
 if {$pin_trees > 0} {
-  set_layout_estimate -figures [list pin_trees $pin_trees]
+  lappend figures pin_trees $pin_trees
+}
+
+# Aim at a share of the period by the estimate of the layout. One keeps the default.
+set aim [setting SYNTH_AIM 1]
+if {$aim != 1} {
+  lappend figures aim $aim
+}
+if {[llength $figures] > 0} {
+  set_layout_estimate -figures $figures
 }
 
 # Keep the inner stages for the equivalence check when asked

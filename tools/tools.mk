@@ -7,6 +7,9 @@ TOOL_THREADS ?= $(shell nproc)
 SYNTH_EFFORT ?= medium
 # Buffer every signal that reaches 16 or more data pins of registers and macros, as layout will
 SYNTH_PIN_TREES ?= 16
+# Aim at 85% of the period by synthesis's estimate of the layout. The estimate counts on the buffers and cell sizes
+# that layout adds, and the timing report of make synth counts none of them.
+SYNTH_AIM ?= 0.85
 
 # Synthesis of $(TOP) from the macro-free list $(1) into folder $(2)
 SYNTH_CMD = \
@@ -22,6 +25,7 @@ SYNTH_CMD = \
   SYNTH_PARAMS='$(PARAMS)' \
   SYNTH_EFFORT='$(SYNTH_EFFORT)' \
   SYNTH_PIN_TREES='$(SYNTH_PIN_TREES)' \
+  SYNTH_AIM='$(SYNTH_AIM)' \
   $(GATESYN) --run-record $(2)/run.json tools/synth.tcl
 
 # Elaboration check of $(TOP) from the macro-free list $(1), with the macro models as trusted black boxes
