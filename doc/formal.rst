@@ -140,8 +140,9 @@ Properties
    * - ``qd_rply``
      - ``qd_rply``
      - The window holds at most 64 flits with the granted flit in flight, acks move the window forward and never past
-       the newest flit, a replay reads only rows not yet written again, and a stored flit stays in the window until
-       an ack or a resynchronization covers it
+       the newest flit, a replay reads only rows not yet written again, a stored flit stays in the window until
+       an ack or a resynchronization covers it, and the replay pointer falls behind the newest flit only with a
+       replay event, so no flit is sent again uncounted
      - Full size, 8-bit sequence numbers
      - smtbmc, yices
      - Unbounded, k-induction at depth 6
@@ -279,6 +280,10 @@ outside it, each with the proof's job file pointed at the faulted copy.
    * - ``qd_rply``
      - An ack moves the window one flit past the acked number
      - Fails
+   * - ``qd_rply``
+     - A NAK or SEQ_SYNC that starts at the next sequence number with no replay running still restarts, so the
+       replay pointer falls one behind a flit stored and sent as new in that cycle (the code before it was mended)
+     - Fails at step 4
    * - ``qd_rply_progress``
      - The replay timer expires one cycle late
      - Fails

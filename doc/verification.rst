@@ -317,7 +317,9 @@ bench checks each flit that leaves the CRC stage. It must be idle, exactly as th
 number, or all ones (a replayed half that failed its check), and its halves must leave at consecutive advances. A half
 0 that leaves after two flush cycles must carry ack 255 and no NAK, and one that left s4 in the cycle after a flush
 cycle must carry no NAK. After a flush cycle the receive sequence number must be zero, and no CRC error, NAK received,
-replay, timer expiry or retrain request event and no bad stream may follow. You run one scenario alone with ``make -C dv/unit/rply run "RUN_ARGS=+verilator+rand+reset+2 +seed=1 +only=NAME"``.
+replay, timer expiry or retrain request event and no bad stream may follow. A flit may leave again only after a
+replay event decided in or after the advance in which its last sending was planned.
+You run one scenario alone with ``make -C dv/unit/rply run "RUN_ARGS=+verilator+rand+reset+2 +seed=1 +only=NAME"``.
 
 .. list-table::
    :header-rows: 1
@@ -383,6 +385,40 @@ and the link state machine's testbench checks the count against its PHY model.
        and then at x8, and retrains at each width until each die has handed over a half 0 with the bit while its
        link was down. Each die must send more than 300 NAKs at x16 and 150 at x8, all counted, and half 1s with the
        bit.
+
+Replay events at the next sequence number
+-----------------------------------------
+
+A NAK or SEQ_SYNC that starts at the next sequence number while no replay runs has nothing to replay. It must do
+nothing, also in the cycle in which the replay unit stores a granted flit: that flit leaves once, as new, and no
+replay or replay event follows. ``a_replay_counted`` of ``qd_rply_chk``, in every test that binds it, and the
+``qd_rply`` proof check the general rule: the send position falls behind the newest stored flit only with a replay
+event, which ``CNT_REPLAY`` and the retrain count follow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 24 64
+
+   * - Testbench
+     - Scenario
+     - What it drives and checks
+   * - ``dv/unit/rply``
+     - ``nak_at_next_x16``, ``nak_at_next_x8``
+     - Side 1 sends no payload and its halves reach side 0 after 33 cycles, so that a NAK can take effect in a plan
+       advance. An idle flit of side 0 is corrupted, with every flit of side 0 acknowledged before it in even rounds
+       and one flit sent just before it in odd rounds, whose ack only the NAK carries. Side 1's NAK then asks for
+       side 0's next sequence number. Side 0 forms one flit at a grant swept one offset a round, 6 offsets (12 at
+       x8), so that its half 0 is offered at s3 before, in or after the cycle in which the NAK takes effect. The flit
+       must leave twice with one replay event when it was offered before that cycle, else once with none, and side
+       0 must take one NAK. Each kind of round must have the flit offered in that cycle at least once, and before
+       it at least once.
+   * - ``dv/unit/rply``
+     - ``seq_sync_at_next_x16``, ``seq_sync_at_next_x8``
+     - Side 0 forms one flit at a grant and leaves the active state in the next cycle, as when the peer's SEQ_SYNC
+       starts its round. A SEQ_SYNC for side 0 follows 1 to 4 cycles (1 to 7 at x8) after the grant, one offset a
+       round. Its number is side 0's next sequence number in even rounds and a stale one in odd rounds, which falls
+       back to the oldest unacknowledged flit, with nothing unacknowledged the next one. The flit and replay checks
+       are those of the NAK scenarios.
 
 Abandoned drains and a lowered replay timeout
 ---------------------------------------------

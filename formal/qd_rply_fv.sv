@@ -66,6 +66,7 @@ module qd_rply_fv
   logic       [WAIT_W-1:0] wait_q;
   logic       [      15:0] timeout_q;
   logic                    flush_q;
+  logic                    running_q;
 
   qd_rply u_dut (
       .clk               (clk),
@@ -158,15 +159,17 @@ module qd_rply_fv
   // Follow the watched flit from its write into the buffer until its ack
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q  <= 1'b0;
-      base_q  <= '0;
-      used_q  <= '0;
-      flush_q <= 1'b0;
-      wait_q  <= '0;
+      held_q    <= 1'b0;
+      base_q    <= '0;
+      used_q    <= '0;
+      flush_q   <= 1'b0;
+      wait_q    <= '0;
+      running_q <= 1'b0;
     end else begin
-      base_q  <= base;
-      used_q  <= used;
-      flush_q <= lsm_rp_flush;
+      base_q    <= base;
+      used_q    <= used;
+      flush_q   <= lsm_rp_flush;
+      running_q <= (behind != '0);
       if (lsm_rp_flush) begin
         held_q <= 1'b0;
       end else if (u_dut.take_new && lsm_tx_adv && next == watch_q) begin
@@ -200,6 +203,12 @@ module qd_rply_fv
       // A stored flit stays in the window until an ack or a resynchronization covers it
       if (held_q) begin
         assert (stored);
+      end
+
+      // The replay pointer falls behind the newest flit only with a replay event, so no flit is sent again
+      // without one being counted
+      if (behind != '0 && !running_q) begin
+        assert (u_dut.evt_q.replay);
       end
     end
   end

@@ -183,6 +183,13 @@ module qd_rply_chk
   a_send_window :
   assert property (@(posedge clk) disable iff (!rst_n) (next_q - send_q) <= SEQ_W'(RPLY_FLITS));
 
+  // Fall behind the newest flit only with a replay event, which CNT_REPLAY and the retrain count follow, so no
+  // flit goes out again uncounted. A NAK or SEQ_SYNC that starts at the next sequence number replays nothing, also
+  // in the cycle in which a granted flit is stored and sent as new.
+  a_replay_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_q != next_q && $past(send_q == next_q) |-> rp_flt_evt.replay);
+
   a_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       rp_lsm_empty |-> used == '0 && !grant_s2_q && !grant_s3_q);

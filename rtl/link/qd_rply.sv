@@ -121,6 +121,8 @@ module qd_rply
   logic                        ack_in_window;
   logic                        ack_progress;
   logic                        nak_taken;
+  logic                        nak_none;
+  logic                        sync_none;
   logic          [  SEQ_W-1:0] sync_span;
   logic                        sync_in_window;
   logic          [  SEQ_W-1:0] sync_start;
@@ -337,17 +339,25 @@ module qd_rply
   assign ack_in_window = peer_valid_r4 && (ack_span <= used);
   assign ack_progress = ack_in_window && (ack_span != '0) && !lsm_rp_sync_valid;
   assign nak_taken = ack_in_window && peer_nak_r4 && !lsm_rp_sync_valid &&
-      !(running && (ack_start == start_q));
+      !(running && (ack_start == start_q)) && !nak_none;
 
   // Free up to the peer's next expected number, or replay everything when it lies outside
   assign sync_span = lsm_rp_sync_seq - base_q;
   assign sync_in_window = (sync_span <= used);
   assign sync_start = sync_in_window ? lsm_rp_sync_seq : base_q;
 
-  // Pick the replay start
+  // A NAK or SEQ_SYNC that starts at next_q while no replay runs has nothing to replay and is no restart: a NAK
+  // whose ack is the newest flit, and a SEQ_SYNC whose number is next_q or that finds nothing unacknowledged and
+  // falls back to base_q. The send position then stays with next_q and steps past a granted flit that is stored
+  // and sent as new in the same cycle. Moved to next_q instead, it would fall one behind and send that flit
+  // again without a replay event. Both tests compare registers beside the window checks.
+  assign nak_none = !running && (peer_ack_r4 == (next_q - SEQ_W'(1'b1)));
+  assign sync_none = !running && ((lsm_rp_sync_seq == next_q) || acked_q);
+
+  // Pick the replay start. The timer expires only with flits unacknowledged, so never at next_q.
   assign timer_expire = (used != '0) && !ack_progress && !lsm_rp_sync_valid &&
       ({1'b0, timer_q} + 17'd1 >= {1'b0, cfg_rp_timeout});
-  assign restart = lsm_rp_sync_valid || timer_expire || nak_taken;
+  assign restart = (lsm_rp_sync_valid && !sync_none) || timer_expire || nak_taken;
 
   always_comb begin
     if (lsm_rp_sync_valid) begin

@@ -103,6 +103,8 @@ struct Scenario {
   double fill_side1 = -1.0;
   double loss[2] = {0.0, 0.0};
   long sync_latency[2] = {kSidebandLatency, kSidebandLatency};
+  // Main band latency of the halves each side sends
+  long latency[2] = {kLatency, kLatency};
   int timeout = 256;
   long drain_limit = 60000;
   // Optional hooks: per-cycle control and a corruption choice per transmitted half
@@ -145,6 +147,15 @@ class Bench {
   long idle_checked[2] = {};
   long releases_up[2] = {};
   std::vector<long> replay_cycles[2];
+  // A hook may have one flit formed at the first grant from a cycle on, whatever the fill
+  long gen_at[2] = {-1, -1};
+  uint64_t last_serial[2] = {};
+  long last_gen_cycle[2] = {-1, -1};
+  // The cycle of the advance at which each flit's half 0 is offered at s3, the number of times each flit's half 0
+  // left the CRC stage, and the cycle at which the last NAK a side sent reaches the peer
+  std::map<uint64_t, long> take_cycle[2];
+  std::map<uint64_t, int> sends[2];
+  long nak_due[2] = {-1, -1};
   bool traffic_on = true;
   bool ack_hold[2] = {false, false};
   int hold_base[2] = {-1, -1};
@@ -181,6 +192,11 @@ class Bench {
   }
   int next_seq(int side) const { return (top_->next_seq >> (8 * side)) & kSeqMask; }
   void flip(int side, int row, int bit) { flip_bit(side, row, bit); }
+  // Deliver a SEQ_SYNC with the given number to a side at a later cycle, outside any round
+  void send_sync(int side, int value, long at) {
+    sync_due_[side] = at;
+    sync_val_[side] = value & kSeqMask;
+  }
 
   // Start a resynchronization round: each die sends its next expected number over the sideband
   void start_round() {
@@ -280,6 +296,7 @@ class Bench {
   std::map<uint64_t, std::pair<Half, Half>> sent_[2];
   std::map<uint64_t, std::pair<Half, Half>> formed_[2];
   std::map<uint64_t, int> formed_seq_[2];
+  std::map<uint64_t, long> last_plan_cycle_[2];
   std::vector<char> flush_log_[2];
   std::vector<long> adv_cycle_[2];
   Half tx_h0_[2];
@@ -382,6 +399,7 @@ class Bench {
       bool valid = it != packer_[s].end();
       top_->pk_valid = (top_->pk_valid & ~(1u << s)) | ((valid ? 1u : 0u) << s);
       const Half* h = valid ? &it->second.first : nullptr;
+      if (valid && !h->half1 && adv_now[s]) take_cycle[s][it->second.second] = cycle;
       top_->pk_half1 = (top_->pk_half1 & ~(1u << s)) | (((valid && h->half1) ? 1u : 0u) << s);
       // Data without valid is meaningless, so drive it with junk
       for (int i = 0; i < kWords; i++) top_->pk_data[s * kWords + i] = valid ? h->w[i] : junk_();
@@ -469,7 +487,11 @@ class Bench {
     if (plan && active[s] && !grant) plans_stalled[s]++;
     if (plan && grant) {
       double fill = (s == 1 && sc_.fill_side1 >= 0) ? sc_.fill_side1 : sc_.fill;
-      if (traffic_on && chance(fill)) {
+      bool forced = gen_at[s] >= 0 && cycle >= gen_at[s];
+      if (traffic_on && (chance(fill) || forced)) {
+        if (forced) gen_at[s] = -1;
+        last_serial[s] = next_serial_[s];
+        last_gen_cycle[s] = cycle;
         Half h0, h1;
         make_flit(s, next_serial_[s], h0, h1);
         sent_[s][next_serial_[s]] = {h0, h1};
@@ -509,7 +531,8 @@ class Bench {
       h.w[bit / 32] ^= 1u << (bit % 32);
       h.bad = true;
     }
-    wire_[s].push_back({cycle + kLatency, h});
+    if (!h.half1 && h.nak() && !h.bad) nak_due[s] = cycle + sc_.latency[s];
+    wire_[s].push_back({cycle + sc_.latency[s], h});
   }
 
   // Count the NAKs the unit places in the half 0s leaving s4. The owed NAK is cleared by a flush at the next edge,
@@ -593,6 +616,7 @@ class Bench {
     auto seq = formed_seq_[s].emplace(serial, h0.seq()).first;
     if (seq->second != h0.seq()) fail("side %d sent serial %llu as seq %d, first as %d", s,
                                       (unsigned long long)serial, h0.seq(), seq->second);
+    check_resend(s, serial, tx_h0_adv_[s]);
     for (int i = 0; i < 31; i++) {
       uint32_t mask = (i == 0) ? ~0x7fffcu : ~0u;
       if ((h0.w[i] ^ ref->second.first.w[i]) & mask) {
@@ -609,6 +633,21 @@ class Bench {
         return;
       }
     }
+  }
+
+  // Send a flit again only after a replay event that can include it. A flit planned at an advance is sent as
+  // planned, so an event decided from that advance on, which the registered events show a cycle later, may resend
+  // it. Every such event is counted, in CNT_REPLAY and toward the retrain.
+  void check_resend(int s, uint64_t serial, long s3_adv) {
+    sends[s][serial]++;
+    auto last = last_plan_cycle_[s].find(serial);
+    long plan_cycle = adv_cycle_[s][std::max(0L, s3_adv - 2)];
+    if (last != last_plan_cycle_[s].end()) {
+      if (replay_cycles[s].empty() || replay_cycles[s].back() <= last->second)
+        fail("side %d sent serial %llu seq %d again without a replay event since it was planned at cycle %ld", s,
+             (unsigned long long)serial, formed_seq_[s][serial], last->second);
+    }
+    last_plan_cycle_[s][serial] = plan_cycle;
   }
 
   // Nothing received while the flush is high is judged or counted, and no NAK or replay comes of it. The events
@@ -1284,6 +1323,188 @@ std::vector<Scenario> scenarios(uint64_t seed) {
   };
   add_nak_at_flush("nak_at_flush_x16", false);
   add_nak_at_flush("nak_at_flush_x8", true);
+
+  // Side 0 takes a replay event whose start is its next sequence number, while nothing is being replayed, and
+  // side 1 sends no payload. The event does nothing, also in the cycle in which side 0 stores a granted flit: that
+  // flit goes out once, as new, and no replay follows. Only an event after the flit is stored replays it, and that
+  // replay is counted. Each round forms one flit at a grant swept around the event, so that its half 0 is offered
+  // at s3 before, at or after the advance in which the event takes effect.
+  struct AtNext {
+    int round = 0;
+    int step = 0;
+    long start = 600;
+    long effect = -1;
+    long judge = -1;
+    uint64_t serial = 0;
+    long replays = 0;
+    long naks = 0;
+    int seq = 0;
+    bool corrupt = false;
+    bool hide_ack = false;
+    int hits[2] = {};
+    int replayed[2] = {};
+  };
+  auto judge_at_next = [](Bench& b, AtNext& w, int variant, const char* event) {
+    auto take = b.take_cycle[0].find(w.serial);
+    if (take == b.take_cycle[0].end()) {
+      b.fail("round %d: the flit formed at cycle %ld was never offered", w.round, b.last_gen_cycle[0]);
+      return;
+    }
+    bool replay = take->second < w.effect;
+    int want = replay ? 2 : 1;
+    long replays = b.evt_count[0][kReplay] - w.replays;
+    if (b.sends[0][w.serial] != want || replays != (replay ? 1 : 0))
+      b.fail("round %d: %s at cycle %ld, flit offered at %ld: sent %d times, %ld replay events, expected %d and %d",
+             w.round, event, w.effect, take->second, b.sends[0][w.serial], replays, want, replay ? 1 : 0);
+    if (take->second == w.effect) w.hits[variant]++;
+    if (replay) w.replayed[variant]++;
+  };
+
+  // A NAK from side 1 whose ack is side 0's newest stored flit: with every flit acknowledged before it, or with the
+  // newest flit acknowledged by the NAK itself. Side 1 places the NAK after a corrupted idle flit of side 0. The
+  // latency from side 1 is odd, and one past a multiple of four, so that the NAK can take effect in a plan advance.
+  auto add_nak_at_next = [&](const char* name, bool x8) {
+    Scenario sc;
+    sc.name = name;
+    sc.x8 = x8;
+    sc.fill = 0.0;
+    sc.latency[1] = kLatency + 3;
+    int lead = x8 ? 4 : 2;
+    int offsets = x8 ? 12 : 6;
+    sc.traffic = 600 + 2 * offsets * 500;
+    auto w = std::make_shared<AtNext>();
+    sc.corrupt = [w](Bench&, int s, const Half& h) {
+      if (h.half1) return false;
+      if (s == 0 && w->corrupt && h.stream() == 0) {
+        w->corrupt = false;
+        return true;
+      }
+      // Keep the newest ack from side 0 until the NAK carries it
+      return s == 1 && w->hide_ack && !h.nak() && h.ack() == w->seq;
+    };
+    sc.hook = [w, lead, offsets, judge_at_next](Bench& b) {
+      if (w->round >= 2 * offsets) return;
+      int variant = w->round % 2;
+      int offset = w->round / 2;
+      // Every flit of side 0 is accepted, and its ack has had a hundred cycles to return
+      bool calm = b.link_up && b.active[0] && b.active[1] && !b.flush[0] && !b.flush[1] &&
+                  b.accepted[1] == b.generated[0];
+      switch (w->step) {
+        case 0:
+          if (!calm || b.cycle < w->start) return;
+          w->replays = b.evt_count[0][kReplay];
+          w->naks = b.evt_count[0][kNakRcvd];
+          w->seq = b.next_seq(1);
+          b.nak_due[1] = -1;
+          if (variant == 1) {
+            // Send one flit first, and corrupt the idle flit after it
+            b.gen_at[0] = b.cycle;
+            w->hide_ack = true;
+            w->step = 1;
+          } else {
+            w->corrupt = true;
+            w->step = 2;
+          }
+          return;
+        case 1:
+          if (b.gen_at[0] >= 0 || b.sends[0][b.last_serial[0]] == 0) return;
+          w->corrupt = true;
+          w->step = 2;
+          return;
+        case 2:
+          if (b.nak_due[1] < 0) return;
+          // The NAK reaches side 0 at r1 and takes effect three cycles later
+          w->hide_ack = false;
+          w->effect = b.nak_due[1] + 3;
+          b.gen_at[0] = w->effect - 2 * lead - 1 + offset;
+          w->step = 3;
+          return;
+        case 3:
+          if (b.gen_at[0] >= 0) return;
+          w->serial = b.last_serial[0];
+          w->judge = w->effect + 300;
+          w->step = 4;
+          return;
+        default:
+          if (b.cycle < w->judge) return;
+          judge_at_next(b, *w, variant, "NAK");
+          if (b.evt_count[0][kNakRcvd] - w->naks != 1)
+            b.fail("round %d: side 0 took %ld NAKs", w->round, b.evt_count[0][kNakRcvd] - w->naks);
+          w->round++;
+          w->step = 0;
+          w->start = b.cycle + 100;
+          return;
+      }
+    };
+    sc.verdict = [w, offsets](Bench& b) {
+      std::printf("  rounds %d, NAK in the advance that stores the flit %d/%d, replays of a flit stored before %d/%d\n",
+                  w->round, w->hits[0], w->hits[1], w->replayed[0], w->replayed[1]);
+      return w->round == 2 * offsets && w->hits[0] >= 1 && w->hits[1] >= 1 && w->replayed[0] >= 1 &&
+             w->replayed[1] >= 1;
+    };
+    add(sc);
+  };
+  add_nak_at_next("nak_at_next_x16", false);
+  add_nak_at_next("nak_at_next_x8", true);
+
+  // A SEQ_SYNC for side 0 whose number is side 0's next sequence number, or a stale number while nothing is
+  // unacknowledged, which replays from the oldest unacknowledged flit, that is from the next one. As when the peer's
+  // SEQ_SYNC starts this die's round, side 0 leaves the active state after its last grant and takes the SEQ_SYNC
+  // around the advance that stores the granted flit.
+  auto add_sync_at_next = [&](const char* name, bool x8) {
+    Scenario sc;
+    sc.name = name;
+    sc.x8 = x8;
+    sc.fill = 0.0;
+    int offsets = x8 ? 7 : 4;
+    sc.traffic = 600 + 2 * offsets * 400;
+    auto w = std::make_shared<AtNext>();
+    sc.hook = [w, offsets, judge_at_next](Bench& b) {
+      if (w->round >= 2 * offsets) return;
+      int variant = w->round % 2;
+      int offset = w->round / 2;
+      // Every flit of side 0 is accepted, and its ack has had a hundred cycles to return
+      bool calm = b.link_up && b.active[0] && b.active[1] && !b.flush[0] && !b.flush[1] &&
+                  b.accepted[1] == b.generated[0];
+      switch (w->step) {
+        case 0:
+          if (!calm || b.cycle < w->start) return;
+          w->replays = b.evt_count[0][kReplay];
+          b.gen_at[0] = b.cycle;
+          w->step = 1;
+          return;
+        case 1: {
+          if (b.gen_at[0] >= 0) return;
+          w->serial = b.last_serial[0];
+          b.active[0] = false;
+          // Side 1 has accepted every flit before this one, so its next expected number is this flit's
+          int value = variant == 0 ? b.next_seq(1) : b.next_seq(1) + 128;
+          w->effect = b.last_gen_cycle[0] + 1 + offset;
+          b.send_sync(0, value, w->effect);
+          w->judge = w->effect + 300;
+          w->step = 2;
+          return;
+        }
+        default:
+          if (b.cycle == w->effect + 10) b.active[0] = true;
+          if (b.cycle < w->judge) return;
+          judge_at_next(b, *w, variant, "SEQ_SYNC");
+          w->round++;
+          w->step = 0;
+          w->start = b.cycle + 100;
+          return;
+      }
+    };
+    sc.verdict = [w, offsets](Bench& b) {
+      std::printf("  rounds %d, SEQ_SYNC in the advance that stores the flit %d/%d, replays of a flit stored "
+                  "before %d/%d\n", w->round, w->hits[0], w->hits[1], w->replayed[0], w->replayed[1]);
+      return w->round == 2 * offsets && w->hits[0] >= 1 && w->hits[1] >= 1 && w->replayed[0] >= 1 &&
+             w->replayed[1] >= 1;
+    };
+    add(sc);
+  };
+  add_sync_at_next("seq_sync_at_next_x16", false);
+  add_sync_at_next("seq_sync_at_next_x8", true);
   return list;
 }
 
