@@ -65,6 +65,9 @@ The table names the top-level tests of ``dv/top`` (``name:seed`` in its ``Makefi
      - ``full_buffer_ack``, ``full_buffer_timer``
    * - A NAK arrives across sequence wrap
      - ``seq_wrap``
+   * - A NAK that finds nothing unacknowledged starts no replay, also in the cycle in which a granted flit is
+       stored, and every replay is counted
+     - ``nak_at_grant``
    * - A NAK in the half 0 that a die completes as its link reset starts is counted
      - ``nak_count_link_reset_x16``, ``nak_count_link_reset_x8``
    * - A NAK placed in a half 0 that the PHY never carries, around a fall of ``phy_link_up``, is not counted
@@ -440,6 +443,24 @@ from it with its link up. ``CNT_RETRAIN`` must equal the falls, ``CNT_CRC_ERR_H0
 ``CNT_NAK_RCVD`` must match what the PHY delivered, and no link reset or protocol error may be counted. At least 4
 sweeps must have the corrupted half counted in the receiver's CRC counter, and at least 2 of those must have no NAK
 from the receiver on the wire between that half's arrival and the fall.
+
+A NAK against a granted flit
+----------------------------
+
+A NAK whose ack is the die's newest flit finds nothing unacknowledged and starts no replay, even when the packer has
+been granted a flit that is stored in the cycle in which the NAK is taken. If the flit was stored earlier, the NAK
+replays it, and that replay is counted. ``nak_at_grant`` lets each die in turn go quiet with every flit acknowledged
+and corrupts half 0 of one of its idle flits, so that the peer sends a NAK with the ack of the die's newest flit. The
+die's port then takes a message (two reads at the host, one snoop at the home) from 10 cycles before to 30 cycles
+after the cycle in which the NAK's half 0 is at the die's PHY input, one offset an iteration, with the link quiet in
+between.
+
+In every iteration the NAK must be counted once on each die, the message must go in the die's next new flit, and the
+replay timer must not expire. A replay must start at that flit and be a single start, and a flit that left before
+the NAK arrived must be replayed. ``CNT_REPLAY`` must rise by exactly the replay starts that the die shows on the
+wire. The wire cannot show whether the flit was stored before the NAK was taken, so a replay at any offset passes if
+it is counted. The sweep of each die must have offsets with a replay and offsets without one, and at the end the
+counters of both dies are compared with the wire as in ``seq_wrap``.
 
 Checker assertions for flushes, resets and the replay timer
 -----------------------------------------------------------

@@ -42,14 +42,14 @@ TESTS ?= link_up:1 link_up_skew_host:2 link_up_skew_home:3 directed_coherent:1 \
   rx_commit_window_x16:207 rx_commit_window_x8:208 link_reset_mid_flit_x16:301 link_reset_mid_flit_x8:302 \
   link_reset_new_flit_x8:307 reset_mid_flit:303 apb_reset_access:304 reset_link_up_rx_x16:305 reset_link_up_rx_x8:306 \
   lp_nak_at_quiet:301 replay_timeout_lowered:302 nak_count_link_reset_x16:308 nak_count_link_reset_x8:309 \
-  nak_count_link_fall_x16:341 nak_count_link_fall_x8:342
+  nak_count_link_fall_x16:341 nak_count_link_fall_x8:342 nak_at_grant:343
 TARGETS ?= targets_latency:1 targets_latency_checked_write:1 targets_throughput:1 targets_goodput:1 targets_axi_rate:1 \
   targets_axi_share:1 targets_axi_latency:1 targets_tag_flush:1 targets_tag_checked_throughput:1
 # The simulator's build of the harness runs many times slower, so it runs a short list; Verilator runs them all.
 # credit_edges is left out, because it takes about 50 minutes in the simulator.
 SIM_TESTS ?= link_up:1 directed_coherent:1 latency:1 first_cycle:1 stream_directed:1 axi_first_cycle:1 tag_directed:101 \
   tag_fetch_then_store:117 tag_checked_miss_sync:133 \
-  axi_device:97 axi_exclusive_link_reset:130 axi_exclusive_retrain:131 axi_reset_on_take:132
+  axi_device:97 axi_exclusive_link_reset:130 axi_exclusive_retrain:131 axi_reset_on_take:132 nak_at_grant:343
 
 HARNESS := $(addprefix $(ROOT)/dv/top/,qd_tb.cpp)
 VLT := $(ROOT)/dv/top/qd_tb.vlt

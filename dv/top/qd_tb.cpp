@@ -11,6 +11,7 @@
 #include "qd_tests_credit.h"
 #include "qd_tests_lp.h"
 #include "qd_tests_nak_fall.h"
+#include "qd_tests_nak_grant.h"
 #include "qd_tests_nak_reset.h"
 #include "qd_tests_phy.h"
 #include "qd_tests_reset_cut.h"
@@ -475,6 +476,8 @@ int main(int argc, char** argv) {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_lp_nak_at_quiet(b, o); });
   } else if (a.test == "replay_timeout_lowered") {
     errors = run_bench(a, argc, argv, [&](Bench& b) { test_replay_timeout_lowered(b, o); });
+  } else if (a.test == "nak_at_grant") {
+    errors = run_bench(a, argc, argv, [&](Bench& b) { test_nak_at_grant(b, o); });
   } else if (axi_test_known(a.test)) {
     AxiOutcome outcome;
     errors = run_bench(a, argc, argv, [&](Bench& b) { outcome = run_axi_test(b, o, a.test); });
