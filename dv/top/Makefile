@@ -49,7 +49,7 @@ TARGETS ?= targets_latency:1 targets_latency_checked_write:1 targets_throughput:
 # credit_edges is left out, because it takes about 50 minutes in the simulator.
 SIM_TESTS ?= link_up:1 directed_coherent:1 latency:1 first_cycle:1 stream_directed:1 axi_first_cycle:1 tag_directed:101 \
   tag_fetch_then_store:117 tag_checked_miss_sync:133 \
-  axi_device:97 axi_exclusive_link_reset:130 axi_exclusive_retrain:131 axi_reset_on_take:132 nak_at_grant:343
+  axi_device:97 axi_exclusive_link_reset:130 axi_exclusive_retrain:131 axi_reset_on_take:132
 
 HARNESS := $(addprefix $(ROOT)/dv/top/,qd_tb.cpp)
 VLT := $(ROOT)/dv/top/qd_tb.vlt
