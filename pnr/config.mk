@@ -38,9 +38,11 @@ export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO ?= 2 2
 export GDS_ALLOW_EMPTY   = fake.*
 
-# Pins of a path from port to port sit side by side, and the macros of a unit with many pins keep off the edges
+# Pins of a path from port to port sit side by side, the macros of a unit with many pins keep off the edges, and
+# the flops of some outputs are moved beside their pins
 export PRE_IO_PLACEMENT_TCL = $(abspath $(PNR_HOME)pins.tcl)
 export PRE_MACRO_PLACE_TCL  = $(abspath $(PNR_HOME)macros.tcl)
+export POST_GLOBAL_PLACE_TCL = $(abspath $(PNR_HOME)flops.tcl)
 
 # Repair hold to 15 ps after the clock tree and global routing, because detailed routing took up to 12 ps off the
 # slack of a repaired path
