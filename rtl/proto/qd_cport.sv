@@ -246,17 +246,9 @@ module qd_cport
   logic                                              txq_empty;
   logic                                              outputs_idle;
   logic                                              idle_q;
-  logic                                              home_port_q;
 
   assign host = (role == ROLE_HOST);
   assign home = (role == ROLE_HOME);
-
-  // Copy the role for the home's port gates toward the tag checker. The role also selects every lane of the shared
-  // queues, and its tree made those gates late. The copy follows the role a cycle late after reset, while every
-  // term it gates is still low.
-  always_ff @(posedge clk) begin
-    home_port_q <= home;
-  end
 
   // Delay the link reset by one cycle for the trackers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -328,7 +320,7 @@ module qd_cport
   qd_cport_home u_home (
       .clk                (clk),
       .rst_n              (rst_n),
-      .active             (home_port_q),
+      .active             (home),
       .lsm_cp_link_reset  (lsm_cp_link_reset),
       .link_reset_late    (link_reset_late_q),
       .mc_req_valid       (mc_req_valid),
