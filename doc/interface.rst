@@ -1392,7 +1392,8 @@ read is not defined.
      - ``CNT_REPLAY``
      - RC
      - Replays started, also one that a link reset cancels or a retrain drops before its first half is sent, and each
-       restart of a running replay
+       restart of a running replay. A NAK or SEQ_SYNC that ends a running replay with nothing left unacknowledged is
+       not counted.
    * - 0x054
      - ``CNT_TIMER``
      - RC

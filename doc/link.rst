@@ -92,7 +92,8 @@ events:
 * The peer's SEQ_SYNC with its next expected number *N*. If *N* - 1 is an ack in the window, every flit before *N* is
   freed and the replay starts at *N*. Otherwise *N* is stale and the replay starts at the oldest unacknowledged flit.
 
-A replay event with nothing unacknowledged does nothing. An event during a replay restarts it. New payload flits are
+A replay event with nothing unacknowledged does nothing. An event during a replay restarts it, except that a NAK or
+SEQ_SYNC that leaves nothing unacknowledged ends the replay, which is not counted. New payload flits are
 not granted while a replay is in progress. A flit granted before the replay started is still stored under the next
 sequence number, and the replay includes it.
 

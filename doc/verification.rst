@@ -65,8 +65,8 @@ The table names the top-level tests of ``dv/top`` (``name:seed`` in its ``Makefi
      - ``full_buffer_ack``, ``full_buffer_timer``
    * - A NAK arrives across sequence wrap
      - ``seq_wrap``
-   * - A NAK that finds nothing unacknowledged starts no replay, also in the cycle in which a granted flit is
-       stored, and every replay is counted
+   * - Every replay is counted when a NAK against the die's newest flit is taken around the cycle in which a
+       granted flit is stored
      - ``nak_at_grant``
    * - A NAK in the half 0 that a die completes as its link reset starts is counted
      - ``nak_count_link_reset_x16``, ``nak_count_link_reset_x8``
@@ -495,7 +495,8 @@ In every iteration the NAK must be counted once on each die, the message must go
 replay timer must not expire. A replay must start at that flit and be a single start, and a flit that left before
 the NAK arrived must be replayed. ``CNT_REPLAY`` must rise by exactly the replay starts that the die shows on the
 wire. The wire cannot show whether the flit was stored before the NAK was taken, so a replay at any offset passes if
-it is counted. The sweep of each die must have offsets with a replay and offsets without one, and at the end the
+it is counted. That no replay starts when the flit is stored in the NAK's own cycle is checked by the replay unit's
+``nak_at_next`` scenarios. The sweep of each die must have offsets with a replay and offsets without one, and at the end the
 counters of both dies are compared with the wire as in ``seq_wrap``.
 
 Checker assertions for flushes, resets and the replay timer
