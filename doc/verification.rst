@@ -413,14 +413,16 @@ event, which ``CNT_REPLAY`` and the retrain count follow.
        side 0's next sequence number. Side 0 forms one flit at a grant swept one offset a round, 6 offsets (12 at
        x8), so that its half 0 is offered at s3 before, in or after the cycle in which the NAK takes effect. The flit
        must leave twice with one replay event when it was offered before that cycle, else once with none, and side
-       0 must take one NAK. Each kind of round must have the flit offered in that cycle at least once, and before
-       it at least once.
+       0 must take one NAK. The NAK's ack must be side 0's newest sent flit, and in odd rounds no earlier half of
+       side 1 may bring that ack to side 0. Each kind of round must have the flit offered in that cycle at least
+       once, and before it at least once.
    * - ``dv/unit/rply``
      - ``seq_sync_at_next_x16``, ``seq_sync_at_next_x8``
      - Side 0 forms one flit at a grant and leaves the active state in the next cycle, as when the peer's SEQ_SYNC
        starts its round. A SEQ_SYNC for side 0 follows 1 to 4 cycles (1 to 7 at x8) after the grant, one offset a
        round. Its number is side 0's next sequence number in even rounds and a stale one in odd rounds, which falls
-       back to the oldest unacknowledged flit, with nothing unacknowledged the next one. The flit and replay checks
+       back to the oldest unacknowledged flit, with nothing unacknowledged the next one. The number must equal the
+       seq under which the flit leaves in even rounds and be 128 past it in odd rounds. The flit and replay checks
        are those of the NAK scenarios.
 
 Abandoned drains and a lowered replay timeout

@@ -121,6 +121,8 @@ class Bench {
     ctx_->fatalOnError(false);
     top_.reset(new Vqd_rply_tb{ctx_.get()});
     svSetScope(svGetScopeFromName("TOP.qd_rply_tb"));
+    for (auto& side : rx_ack_since)
+      for (long& since : side) since = -1;
   }
 
   // Public state for the hooks
@@ -156,6 +158,11 @@ class Bench {
   std::map<uint64_t, long> take_cycle[2];
   std::map<uint64_t, int> sends[2];
   long nak_due[2] = {-1, -1};
+  int nak_ack[2] = {};
+  // One past the seq of the newest flit each side has sent, from its half 0s on the wire
+  int tx_next_seq[2] = {};
+  // The cycle from which each side has taken each ack, set when a good half 0 at r1 carries a new ack
+  long rx_ack_since[2][256];
   bool traffic_on = true;
   bool ack_hold[2] = {false, false};
   int hold_base[2] = {-1, -1};
@@ -191,6 +198,11 @@ class Bench {
     return c >= 0 && c < static_cast<long>(flush_log_[side].size()) && flush_log_[side][c];
   }
   int next_seq(int side) const { return (top_->next_seq >> (8 * side)) & kSeqMask; }
+  // The seq under which a side first sent a flit, or -1 while it has not left
+  int sent_seq(int side, uint64_t serial) const {
+    auto it = formed_seq_[side].find(serial);
+    return it == formed_seq_[side].end() ? -1 : it->second;
+  }
   void flip(int side, int row, int bit) { flip_bit(side, row, bit); }
   // Deliver a SEQ_SYNC with the given number to a side at a later cycle, outside any round
   void send_sync(int side, int value, long at) {
@@ -308,6 +320,9 @@ class Bench {
   bool have_h0_[2] = {};
   int model_expected_[2] = {};
   bool model_h0_ok_[2] = {};
+  int rx_ack_[2] = {-1, -1};
+  bool tx_sent_any_[2] = {};
+  uint32_t tx_newest_serial_[2] = {};
 
   bool chance(double p) { return p > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
 
@@ -346,6 +361,7 @@ class Bench {
         // live link are idle and keep their place in the receive pipeline.
         packer_[s].clear();
         sent_[s].clear();
+        tx_next_seq[s] = 0;
         delivered_serial_[1 - s] = next_serial_[s];
         model_expected_[1 - s] = 0;
         have_h0_[1 - s] = false;
@@ -423,6 +439,12 @@ class Bench {
         top_->rx_half1 = (top_->rx_half1 & ~(1u << r)) | ((h.half1 ? 1u : 0u) << r);
         for (int i = 0; i < kWords; i++) top_->rx_data[r * kWords + i] = h.w[i];
         if (flush[r]) h.flushed = true;
+
+        // Note the cycle from which the receiver holds each ack
+        if (!h.half1 && !h.bad && !h.flushed && !rx_misframe[r] && h.ack() != rx_ack_[r]) {
+          rx_ack_[r] = h.ack();
+          rx_ack_since[r][h.ack()] = cycle;
+        }
         rx_r1_[r][cycle] = h;
         wire_[d].pop_front();
         if (flush[r]) {
@@ -517,6 +539,13 @@ class Bench {
       hold_ahead_max[s] = std::max(hold_ahead_max[s], (h.ack() - hold_base[s]) & kSeqMask);
     }
     if (!h.half1 && h.stream() == 1) sent_new_seq_count[s][h.seq()]++;
+
+    // Follow the newest flit sent. A replay only sends older serials.
+    if (!h.half1 && h.stream() == 1 && (!tx_sent_any_[s] || h.w[2] > tx_newest_serial_[s])) {
+      tx_sent_any_[s] = true;
+      tx_newest_serial_[s] = h.w[2];
+      tx_next_seq[s] = (h.seq() + 1) & kSeqMask;
+    }
     check_formed(s, h);
     if (!link_up) return;
     if (!framed_[s]) {
@@ -531,7 +560,10 @@ class Bench {
       h.w[bit / 32] ^= 1u << (bit % 32);
       h.bad = true;
     }
-    if (!h.half1 && h.nak() && !h.bad) nak_due[s] = cycle + sc_.latency[s];
+    if (!h.half1 && h.nak() && !h.bad) {
+      nak_due[s] = cycle + sc_.latency[s];
+      nak_ack[s] = h.ack();
+    }
     wire_[s].push_back({cycle + sc_.latency[s], h});
   }
 
@@ -1339,6 +1371,8 @@ std::vector<Scenario> scenarios(uint64_t seed) {
     long replays = 0;
     long naks = 0;
     int seq = 0;
+    int nak_ack = 0;
+    long nak_rx = -1;
     bool corrupt = false;
     bool hide_ack = false;
     int hits[2] = {};
@@ -1413,6 +1447,14 @@ std::vector<Scenario> scenarios(uint64_t seed) {
           return;
         case 2:
           if (b.nak_due[1] < 0) return;
+
+          // Check that the NAK acknowledges the newest flit side 0 has sent
+          w->nak_ack = b.nak_ack[1];
+          w->nak_rx = b.nak_due[1];
+          if (((w->nak_ack + 1) & kSeqMask) != b.tx_next_seq[0])
+            b.fail("round %d: side 1 sent a NAK with ack %d, but side 0's newest flit is seq %d", w->round,
+                   w->nak_ack, (b.tx_next_seq[0] - 1) & kSeqMask);
+
           // The NAK reaches side 0 at r1 and takes effect three cycles later
           w->hide_ack = false;
           w->effect = b.nak_due[1] + 3;
@@ -1430,6 +1472,16 @@ std::vector<Scenario> scenarios(uint64_t seed) {
           judge_at_next(b, *w, variant, "NAK");
           if (b.evt_count[0][kNakRcvd] - w->naks != 1)
             b.fail("round %d: side 0 took %ld NAKs", w->round, b.evt_count[0][kNakRcvd] - w->naks);
+
+          // Check that the NAK asked for the flit formed at the grant, the first one after its ack
+          if (b.sent_seq(0, w->serial) != ((w->nak_ack + 1) & kSeqMask))
+            b.fail("round %d: the flit formed at the grant left as seq %d, but the NAK asked for %d", w->round,
+                   b.sent_seq(0, w->serial), (w->nak_ack + 1) & kSeqMask);
+
+          // Check that the flit sent before the NAK had its ack reach side 0 only with the NAK
+          if (variant == 1 && b.rx_ack_since[0][w->nak_ack] != w->nak_rx)
+            b.fail("round %d: side 0 has taken ack %d since cycle %ld, but the NAK carrying it arrived at %ld",
+                   w->round, w->nak_ack, b.rx_ack_since[0][w->nak_ack], w->nak_rx);
           w->round++;
           w->step = 0;
           w->start = b.cycle + 100;
@@ -1479,6 +1531,7 @@ std::vector<Scenario> scenarios(uint64_t seed) {
           b.active[0] = false;
           // Side 1 has accepted every flit before this one, so its next expected number is this flit's
           int value = variant == 0 ? b.next_seq(1) : b.next_seq(1) + 128;
+          w->seq = value & kSeqMask;
           w->effect = b.last_gen_cycle[0] + 1 + offset;
           b.send_sync(0, value, w->effect);
           w->judge = w->effect + 300;
@@ -1489,6 +1542,13 @@ std::vector<Scenario> scenarios(uint64_t seed) {
           if (b.cycle == w->effect + 10) b.active[0] = true;
           if (b.cycle < w->judge) return;
           judge_at_next(b, *w, variant, "SEQ_SYNC");
+
+          // Check the number against the flit formed at the grant: its seq in even rounds, 128 past it in odd ones
+          int seq = b.sent_seq(0, w->serial);
+          int ahead = variant == 0 ? 0 : 128;
+          if (seq < 0 || ((w->seq - seq) & kSeqMask) != ahead)
+            b.fail("round %d: SEQ_SYNC number %d, but the flit formed at the grant left as seq %d", w->round,
+                   w->seq, seq);
           w->round++;
           w->step = 0;
           w->start = b.cycle + 100;
