@@ -13,6 +13,11 @@ set unit_uncertainty 50
 set flop_budget 200
 set select_budget 350
 
+# Time left to the far side of the tag checker's ports toward the coherent port that keep the default budget there.
+# The coherent port's layout uses up to about 1,010 ps at WC on its side of them, and the tag checker keeps the rest
+# of the period.
+set far_budget 1100
+
 # Unit
 if {![info exists ::env(PNR_UNIT)] || $::env(PNR_UNIT) eq ""} {
   error "qd_unit.sdc: PNR_UNIT names no unit"
@@ -38,8 +43,9 @@ if {[llength $clock_sinks] > 0} {
 
 # Port groups of each unit
 # reg_out ports leave a flop, and reg_in ports are driven by one in another unit. sel_out ports are selected
-# after flops by a reg_in port (a registered pop or debit), and sel_in ports are driven by them. Ports between
-# units that fit neither, and the pins of the adapter, keep the default delays.
+# after flops by a reg_in port (a registered pop or debit), and sel_in ports are driven by them. far_in and far_out
+# ports meet a port of the other unit that keeps the default delays. Ports between units that fit none of these,
+# and the pins of the adapter, keep the default delays.
 # The transmit queues' valid bits, fit fields and head payload toward the packer leave flops. At the home the
 # DAT valid bits are also gated by the tag checker's registered pass flags, which arrive at the flop budget, so
 # the coherent port's valid bits take the select budget that the packer gives src_pk_valid.
@@ -102,6 +108,8 @@ set port_groups {
     reg_out {tx_cp_req_ready tx_cp_rdat_pass tx_cp_rdat_zero tx_cp_rdat_status tx_cp_rdat_atag tx_tc_look_valid
              tx_tc_look tx_flt_fault_valid tx_flt_fault tx_flt_evt}
     reg_in  {role flt_tag_cfg tc_tx_look_ready tc_tx_done_valid tc_tx_done tc_tx_acc_valid tc_tx_acc}
+    far_in  {cp_tx_req_valid cp_tx_req cp_tx_cmp_ready cp_tx_rdat_ready}
+    far_out {tx_cp_cmp_valid tx_cp_cmp tx_cp_rdat_valid tx_cp_rdat}
   }
   qd_tagc {
     reg_out {tc_tx_look_ready tc_tx_done_valid tc_tx_done tc_tx_acc_valid tc_tx_acc tc_flt_evt tc_flt_rop_busy}
@@ -152,7 +160,9 @@ set group_delays [dict create \
   reg_in  [list input $flop_budget] \
   reg_out [list output [expr {$clock_period - $flop_budget}]] \
   sel_in  [list input $select_budget] \
-  sel_out [list output [expr {$clock_period - $select_budget}]]]
+  sel_out [list output [expr {$clock_period - $select_budget}]] \
+  far_in  [list input $far_budget] \
+  far_out [list output $far_budget]]
 
 # Collect each group's ports. A name that matches no port of its direction, or a port in two groups, stops the
 # run, so a renamed port cannot fall back to the default delays unnoticed.
