@@ -72,8 +72,8 @@ so.
      - Checked reads at one tag lookup a cycle cap the link at 2.0 lines a flit.
      - High
      - Two lookups a cycle, and two accesses to one tag line share a lookup.
-     - Lookup rate of ``dv/unit/tagc`` (2.0 a cycle on hits); ``targets_tag_checked_throughput`` in ``dv/top``, which
-       misses its target (see the README's known issues)
+     - Lookup rate of ``dv/unit/tagc`` (2.0 a cycle on hits); ``targets_tag_checked_throughput`` in ``dv/top``, whose
+       result is given in the README's Measured results
    * - 10
      - At 1 in 1,000 corrupted flits each way, a C_DAT pool of 192 stalls the home and goodput falls to about 94%.
      - High
@@ -438,10 +438,12 @@ RTL, by a reviewer who had no part in them. The RAM wrapper showed no fault. The
      - Medium
      - ``make sta`` times the routed units joined by the top-level netlist, with their parasitics, at WC and BC.
        Each unit's clock delay is balanced from that corner's insertion delays, with 50 ps of uncertainty between
-       units. The registered interfaces of the packer and the port groups of the unit constraints (rows U1 to U5)
-       followed from it. The paths that the run still finds are not fixed in this release.
-     - ``make sta``. On this RTL it misses setup at WC by up to 378.5 ps on 11,014 endpoints and hold at BC by
-       6.7 ps on 28 endpoints (Layout and sign-off, Joined timing results)
+       units. The paths that it found were fixed in the RTL and the unit constraints: registered interfaces between
+       the packer, its sources and the credit unit with port budgets by group (rows U1 to U8), no gates in the top
+       level, hold margin at the unit ports, the strap register in the reset unit and the tag checker's pass flags
+       on the last gate of the valid bits.
+     - ``make sta`` at WC and BC. The joined timing is given in the README's Measured results (Layout and sign-off,
+       Joined timing results)
 
 Review of the timing between units
 ----------------------------------
