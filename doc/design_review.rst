@@ -262,7 +262,9 @@ documents. The packer held in every case worked. The table lists the findings.
      - Fixed by the attempt named in every LP message: a die counts a DRAINED only in the drain of the attempt it
        names, and the in-order sideband delivers the peer's DRAINED of an abandoned attempt before the peer's LP_REQ or
        LP_ACK that starts any later drain.
-     - The same-attempt check of ``dv/model/qd_lp.m``; no top-level test makes a DRAINED cross an abandon
+     - The same-attempt check of ``dv/model/qd_lp.m``; ``lp_nak_at_quiet`` in ``dv/top``, which steps the peer's
+       LP_NAK around the cycle in which the requester becomes quiet, so that a DRAINED of the abandoned attempt
+       crosses it, and checks that the peer drops it and that both dies return to the active state
 
 Review of the changed bridge table, credit debit, tag cache answers and low-power join
 --------------------------------------------------------------------------------------
