@@ -679,9 +679,9 @@ receive queue are empty and ``st_out_valid`` is low.
 Link layer
 ----------
 
-The link states, the resynchronization round, retrain and link reset are described in ``doc/link_states.rst``, and
-the replay, ack and resynchronization rules in ``doc/link.rst``. Both were checked against the Murphi model in
-``dv/model``, which ``make model`` runs.
+The link states, the resynchronization round, retrain and link reset are described in the Link states
+specification, and the replay, ack and resynchronization rules in the Link replay specification. Both were checked
+against the Murphi models in ``dv/model``, which ``make model`` runs.
 
 ``qd_lsm_phy`` sends and receives halves only while the link is up on a known flit boundary, that is, after a rise
 of ``phy_link_up`` since reset. A link that is already up when ``rst_n`` is released has no known boundary, and the
@@ -732,7 +732,7 @@ The die is quiet when the three idle flags and ``rp_lsm_acked`` are high, ``crd_
 tag checker shows no request. The idle flags leave
 their units a register after the receive queues' counts, and a committed flit can reach those counts a cycle after
 the receive sequence number moves, so the drain pairs its quiet flag with the sequence number of two cycles
-earlier (``doc/link_states.rst``, Low power).
+earlier (Link states specification, Low power).
 
 Credit pools
 ------------

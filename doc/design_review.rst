@@ -90,7 +90,7 @@ so.
      - Credit check, weighted arbitration and a running sum of slot sizes take about 2.7 ns, more than a cycle.
      - Medium
      - Two-cycle allocation with an idle fast path.
-     - ``latency`` and ``targets_latency`` in ``dv/top``; ``make synth`` timing of ``qd_txpk`` (``doc/timing.rst``)
+     - ``latency`` and ``targets_latency`` in ``dv/top``; ``make synth`` timing of ``qd_txpk`` (Timing, Results)
    * - R1
      - A straddled line's header was accepted before a retrain. The receiver's queue is empty, so CRD_INIT
        advertises every entry, and the rest of the line arrives after the load without a new debit: one line more
