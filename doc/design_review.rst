@@ -303,11 +303,12 @@ lists the findings.
        last set is marked as the walk's, so done waits for its response (Tag cache, Range walker).
      - ``range_done_after_eviction`` in ``dv/unit/tagc``, which fails without the fix
    * - T16
-     - The sideband budget of a one-die round counts 13 messages, but its critical chain has 14, so the bound is
-       3,724 cycles, which leaves about 372 cycles of the 4,096-cycle timeout for the main band. A full replay at x8
-       and its ack round trip take most of that.
+     - The sideband budget of a one-die round counts the 13 messages that each die sends, but its critical chain
+       runs through both dies and holds 14. The main band is then left less time than the budget says, and a full
+       replay at x8 and its ack round trip take most of it.
      - Low
-     - Not fixed: the rate rule is kept and the margin is thin (README known issues).
+     - The interface specification gives the bound with the chain of 14 (PHY and sideband). The rate rule is kept,
+       and the margin is thin.
      - ``resync_sideband_limits`` and ``resync_sideband_limits_x8`` in ``dv/top`` run at the limits at x16 and x8
    * - T17
      - Answers from the merged line only use result lanes that t6 leaves free, so checked reads that hit in both

@@ -124,9 +124,12 @@ its framing.
 The sideband is reliable and in order, with its own latency and rate. The latency from a transfer on ``sb_tx_*`` to
 ``sb_rx_valid`` at the peer must be at most 700 cycles, and ``sb_tx_ready`` must be high at least once in every 16
 cycles while ``sb_tx_valid`` is high. A retrain that only one die sees takes up to five sideband crossings to
-resynchronize, and each die sends 13 messages in the round. At both limits that is at most 3,708 cycles of sideband
-time, which leaves the flits and acks on the main band room within the resynchronization timeout of 4,096 cycles. The
-sideband carries the messages in the table below, one a transfer, each ``{type[31:28], epoch[27:24], payload[23:0]}``.
+resynchronize. Each die sends 13 messages in the round (SEQ_SYNC, DRAINED, ten CRD_INIT and CRD_DONE), and the
+longest chain through both dies holds 14 of them: the retraining die's SEQ_SYNC, the peer's SEQ_SYNC, the retraining
+die's DRAINED, the peer's ten CRD_INIT and the retraining die's CRD_DONE. At both limits that is at most 3,724
+cycles of sideband time, which leaves the flits and acks on the main band about 370 cycles of the resynchronization
+timeout of 4,096 cycles. The sideband carries the messages in the table below, one a transfer, each
+``{type[31:28], epoch[27:24], payload[23:0]}``.
 
 .. list-table:: Sideband messages
    :header-rows: 1
