@@ -1634,7 +1634,7 @@ be found in the cache, the write-back buffer, a write in flight or the carve-out
 that a flush writes back every store that reached the cache, that a line with a fill outstanding is never evicted,
 flushed or written back, that no miss buffer holds an invalid line, that no read passes a write of its own line, and
 that no state is stuck with lookups waiting. ``make model`` runs ``dv/model/qd_tagc.sh`` in three configurations,
-with these results on three threads:
+with these outcomes. The run times of this release are given in the README.
 
 .. list-table:: Model runs
    :header-rows: 1
@@ -1642,20 +1642,16 @@ with these results on three threads:
    * - Configuration
      - Outcome
      - States
-     - Time
-   * - Four lookups, accepted lookups answered from the merged line, as before acceptance
+   * - Four lookups, accepted lookups answered from the merged line, as before acceptance (``merged``)
      - Counterexample, as required
      - 22,197 explored
-     - under 1 s
-   * - Four lookups, accepted lookups answered from their recorded nibbles and the raw fill
+   * - Four lookups, accepted lookups answered from their recorded nibbles and the raw fill (``lookups``)
      - Pass
      - 4,619,097
-     - 111 s
    * - Two lookups with flushes and flush-invalidates, with the proof that every lookup can always get its result
-       and every walk can end
+       and every walk can end (``walk``)
      - Pass
      - 1,230,628
-     - 141 s
 
 The counterexample is the case of the design review: a fetch misses and is accepted on a new miss buffer, a store
 to the same granule hits the allocated line, the fill merges with the stored nibble winning, and the fetch is
@@ -1679,6 +1675,6 @@ dispatched after the fill reads the merged row. The fill-held rule is checked as
 flush and write-back rather than by a run without it, because without it a miss buffer would merge into a way that
 another line has taken, which the design never allows.
 
-An earlier version of the model found that a walker operation behind a lookup that had just allocated a line could
-drop that line before the lookup allocated its miss buffer in t5, leaving a miss buffer on an invalid way. The
-walker now acts only on a way that is neither pinned nor held.
+The walker acts only on a way that is neither pinned nor held. Otherwise a walker operation behind a lookup that
+has just allocated a line could drop that line before the lookup allocates its miss buffer in t5, and leave a miss
+buffer on an invalid way.
