@@ -638,7 +638,10 @@ Measured targets
 The target checks run in the same folder and print a ``TARGET`` line each, and a test that measures a figure
 without a target prints a ``FIGURE`` line. They are ``targets_latency``, ``targets_latency_checked_write``,
 ``targets_throughput``, ``targets_goodput``, ``targets_tag_flush``, ``targets_tag_checked_throughput``,
-``targets_axi_rate``, ``targets_axi_latency`` and ``targets_axi_share``. The README gives their last results.
+``targets_axi_rate``, ``targets_axi_latency`` and ``targets_axi_share``. The README gives the last results of all
+but ``targets_axi_latency``. That check sends AXI read and write requests, write responses, read data and stream
+beats from each die, eight of each kind, over both flit phases, and fails unless the worst of them meets both idle
+latency targets (interface specification, Latency).
 
 ``targets_latency`` also turns tag checking on in sync mode and caches a tag line with fetches. It then measures the
 read data of a matching checked read from ``mc_rdat`` to the PHY against the 6-cycle bound, and a plain read, a
