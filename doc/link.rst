@@ -249,11 +249,11 @@ case against the RTL.
      - Epoch not checked. A second retrain during resynchronization leaves messages of the first round.
      - Unexpected DRAINED
      - qd_rply, qd_lsm
-   * - ``crd_done_race``
+   * - ``slow_sideband``
      - Active on loading CRD_INIT, without waiting for the peer's CRD_DONE.
      - Credit conservation
      - qd_lsm
-   * - ``returns_at_crd_init``
+   * - ``phy_retrain``
      - Pending returns kept after CRD_INIT, or counted as entries in use in it.
      - Credit conservation
      - qd_lsm
@@ -267,6 +267,14 @@ case against the RTL.
        SEQ_SYNC waits on the sideband, and the SEQ_SYNC frees flits that were never accepted.
      - Ack aliasing
      - top level, qd_rply (``ack_hold_cap``)
+
+The link state machine testbench has no scenario written for the two CRD_INIT faults alone, and its checks run in
+every scenario. ``slow_sideband`` makes the sideband slower than the main band's round trip, so that a die that
+became active on its loads would send credit returns ahead of the peer's load, and the testbench fails a die that
+becomes active without every CRD_INIT and the CRD_DONE of its round. ``phy_retrain`` and the later retrain
+scenarios run under traffic, and at each CRD_INIT snapshot the testbench checks that the counts leave out only the
+entries in use and the partly received lines, and that no return from before it stays on offer. At the top level
+``retrain_slow_sideband`` and ``retrain_credits`` cover the same rules (Design review, row 3).
 
 Faults that the model tolerated, with the link still correct but slower: acks taken only when both halves are good,
 a NAK applied before its ack, SEQ_SYNC without its replay, and an episode that never closes.
