@@ -15,9 +15,10 @@ Only the reset goes in ``disable iff``. Any other condition that turns a propert
 flag, the role or the stop flag of a checker after a deliberate fault, is tested in the antecedent, where both
 simulators read its sampled value, with ``$past`` where the property needs the value from an earlier edge. When it
 runs a SystemVerilog testbench, the simulator evaluates ``disable iff`` on current values, as the standard requires.
-Verilator, and the simulator's build of a C++ harness, use the values before the clock edge, so the credit loop
-checker's ``a_crd_outstanding`` once fired in the simulator alone in ``fatal_credit_overflow``, where a clear resets
-the flag of the overflowed pool at the same edge as its counts.
+Verilator, and the simulator's build of a C++ harness, use the values before the clock edge. A condition in
+``disable iff`` that changes at the same edge as the values the property reads would therefore let a property fire
+in one simulator alone. In ``fatal_credit_overflow``, for example, a clear resets the credit loop checker's flag of
+the overflowed pool at the same edge as its counts, and ``a_crd_outstanding`` tests that flag in its antecedent.
 
 Every test runs on a fixed seed and starts from random register and RAM contents. You run the whole plan with
 ``make test``. A test that fails because of a design fault that is not yet fixed stays in the lists and is named,
@@ -673,9 +674,8 @@ table in ``dv/mutants/mutants.tsv`` in a copy of the RTL and runs the row's test
 the Murphi models of the link, low power and the tag cache pipeline in ``dv/model``, outside CI.
 
 A row leaves the mutant table only when its line is gone or it does not build. It is then kept as a removed record
-with its reason, and ``dv/mutants/draw.py`` draws the row that takes its place in the unit's share. The rows m03 and
-m31 had been moved without the script to other text after their lines went, m03 to another line of the receive
-queue with another fault and m31 to the rewritten line, so they were removed and drawn again.
+with its reason, and ``dv/mutants/draw.py`` draws the row that takes its place in the unit's share. A row is
+never moved to another line or given another fault.
 
 .. list-table:: Removed mutant rows
    :header-rows: 1
@@ -767,17 +767,15 @@ with ``make -C dv/unit/tagc run "RUN_ARGS=+verilator+rand+reset+2 +seed=1 +only=
 In every scenario the tag-line memory model fails a write of a line whose read is still outstanding, because a line
 held by its fill is never written back.
 
-Each scenario was also run on a copy of the RTL in which its fix is taken out by a one-line fault. The faults are
-deliberate test bugs, listed in ``dv/mutants/planted.tsv`` and never carried by the product. The faults of
-``walk_drop_behind_miss`` and ``writeback_turn_in_step`` were never committed, because the first tag cache RTL (commit
-543a3a6) already lets the walker act only on a way that is neither pinned nor held, and the write-back turn came in
-with its hold of up to 15 cycles (commit f26cb8e). The fault of ``copy_bound`` (design review row T20) was fixed in
-commit 5233b90, which also added ``tc_tx_acc``, so the testbench does not build on the RTL before it.
+Each scenario also runs on a copy of the RTL in which a one-line fault takes out the rule that it drives. The
+faults are deliberate test bugs, listed in ``dv/mutants/planted.tsv`` and never carried by the product. This command
+runs each scenario with ``+seed=1`` on its faulted copy and on an unchanged copy::
 
-``python3 dv/mutants/plant.py tagc_copy_reads_on tagc_walk_pinned tagc_answer_no_gap tagc_turn_no_hold`` ran each
-scenario with ``+seed=1`` on its faulted copy and on an unchanged copy, on the RTL of commit ac03376, and again with
-every other row of the table on the RTL of this release. Every scenario passed on the unchanged copy, and all four
-faults were caught both times.
+   python3 dv/mutants/plant.py tagc_copy_reads_on tagc_walk_pinned tagc_answer_no_gap tagc_turn_no_hold
+
+On this release's RTL, in a run of every row of the planted table, every scenario passed on its unchanged copy and
+all four faults were caught. The figures in the Result column below were measured on an earlier RTL of the tag
+cache.
 
 .. list-table:: Tag cache scenarios on the faulted copies
    :header-rows: 1
@@ -804,7 +802,8 @@ faults were caught both times.
 Results on the RTL
 ~~~~~~~~~~~~~~~~~~
 
-These figures come from ``make -C dv/unit/tagc``, in Verilator and in the simulator, on the RTL of commit ac03376.
+``make -C dv/unit/tagc`` prints these figures as the scenarios run, in Verilator and in the simulator. The figures
+below were measured with it on an earlier RTL of the tag cache.
 
 .. list-table::
    :header-rows: 1
