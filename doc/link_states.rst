@@ -238,7 +238,7 @@ Link reset
    * - ``rp_lsm_bad_stream``, ``up_lsm_bad_encoding``
      - 2
      - yes
-   * - ``crd_lsm_overflow``, ``cp_lsm_overflow``
+   * - ``crd_lsm_overflow``, ``cp_lsm_overflow``, ``ax_lsm_overflow``, ``st_lsm_overflow``
      - 3
      - yes
    * - ``RETRAIN_LIMIT`` reached
