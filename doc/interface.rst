@@ -309,8 +309,8 @@ Requests (``qd_creq_t``)
      - one CMP, ``RSP_CMP``
 
 Every request is completed exactly once, by the one message in the last column. The adapter passes any opcode
-through. Which opcodes a memory controller accepts with which tag op is its own rule: the plan allows check and
-fetch on reads, and check and store on writes.
+through, and which opcodes a memory controller accepts is its own rule. A read can carry a check or a fetch, and a
+write a check or a store. Tags gives the outcome of every other pairing.
 
 Snoops, responses and data
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
