@@ -259,9 +259,9 @@ A protocol that has spent its balance must get only the room that the protocols 
 flit. A frame gets two takes, the first in the plan cycle that opens it and the second in the cycle after. While a
 protocol with weight left asks for a line, a spent protocol is left out of the first take, because the line of the
 other may only fit in the second take. In the second take, and in every take while the plan is not granted, it fits
-behind the protocols with weight left as any later source does. Without the hold, a spent protocol of small messages
-filled the half-slots that the lines of the others left in the first take, and coherent at weight 1 beside AXI and
-stream at 2 took 0.38 of the home's messages. Small messages are not held, because their classes fill at two a take
+behind the protocols with weight left as any later source does. The hold keeps a spent protocol of small messages
+from filling the half-slots that the lines of the others leave in the first take, which would take its share well
+above its weight. Small messages are not held, because their classes fill at two a take
 and the protocols with weight left leave room in both takes. The idle fast path is never held.
 
 No source starves. A protocol that has spent its balance has a positive balance again after at most two refills,
@@ -1273,8 +1273,8 @@ each of the three operations behind a repair skips its own repair of the same se
 
 The check bits of a written mask and data row are encoded in t5 from the row registers of the pipeline
 (``row_data_t5``, ``row_mask_t5``), which hold the same row as the write-data registers, and they drive the
-write-data pins of the check columns through the encoders, four macros a bit. Encoded in t4, they followed the
-decode and the merge and missed the clock.
+write-data pins of the check columns through the encoders, four macros a bit. They are not encoded in t4, because
+there the encoders would follow the decode and the merge in the same cycle, which is too long for the clock.
 
 Data word k of a line holds nibbles 16k to 16k+15, that is chunks 4k to 4k+3. Bit p of a row lies in bit p mod 64
 of macro column p/64. Each macro array ``mem_q`` is marked public in the simulation model, so a C++ testbench can
@@ -1459,12 +1459,13 @@ may take one in t2, and only while two entries are free beyond those taken in t3
 the write-back buffer a cycle and the turn can be computed from flops. When the bank may not take one, a clean way
 is taken if there is one, and otherwise the lookup runs again. The turn moves on every cycle, but a bank that was
 refused for want of it keeps it for up to 15 cycles. Without that hold a lookup that runs again every eight cycles
-kept step with the four-cycle rotation and was refused forever, which the unit's own random test found.
+could keep step with the four-cycle rotation and be refused forever.
 
 The new tree of a set is held in a register in t3 and written into the set's flops in t4. The tree that t2 uses is
 read in t1 and the one that t3 updates is taken in t2, each with the updates of the operations ahead of it applied,
-so the victim choice is the same as if the tree had been written in t3. Writing the trees straight from t3 made the
-way and set of t3 drive all 32 trees of the bank, and reading a tree by the set index in t2 or t3 was too slow.
+so the victim choice is the same as if the tree had been written in t3. The trees are not written straight from
+t3, because the way and set of t3 would then drive all 32 trees of the bank, and a tree is not read by the set index
+in t2 or t3, because that read is too slow.
 
 Miss buffers
 ^^^^^^^^^^^^
