@@ -367,8 +367,9 @@ payload on its way out (``dat_txmsg``, for example), because the payload is not 
    * - ``PATCH_W``
      - Low payload bits that a late patch overwrites, 0 for a queue without patches
    * - ``LATE_CHECK``
-     - 1 for a queue whose entries can wait for a late pass flag. At 0 the queue has no wait flops and ignores
-       ``in_check`` and ``late_pass``.
+     - 1 for a queue whose entries can wait for a late pass flag. At 0 the queue has no wait flops, and its source
+       must tie ``in_check`` to 0 and ``late_pass`` to 1, because the queue's bound checker models ``in_check``
+       whatever ``LATE_CHECK`` is.
 
 .. list-table:: Ports
    :header-rows: 1
@@ -437,8 +438,7 @@ The queue registers ``in_check`` beside the views' late marks, so each view has 
 pass flags arrive late in the cycle, so each one meets only these wait flops in its first gate, and that gate is
 ANDed last with the rest of the view's valid, which is built from flops alone. The rest carries the ``keep``
 attribute, because without it synthesis merges the pass flags into the flop terms. Only the coherent port's data
-queue sets ``LATE_CHECK``. The other queues are built without the wait flops and the kept net, and their sources tie
-``in_check`` to 0 and ``late_pass`` to 1. A late patch is stored beside its entry and applied to the payload views,
+queue sets ``LATE_CHECK``. The other queues are built without the wait flops and the kept net. A late patch is stored beside its entry and applied to the payload views,
 so nothing stands in front of the entry's write.
 In the cycle after its push an entry's ``out_data`` does not yet carry its patch. The packer reads the payload of a
 take only in the next cycle, so it always reads the patched payload.
