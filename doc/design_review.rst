@@ -98,8 +98,7 @@ so.
        returns credits that CRD_INIT already counted.
      - High
      - A partly received line reserves its entry and is left out of CRD_INIT. Every granted flit is sequenced, and
-       the messages the packer has debited but not yet planned are taken off the credit load. The second part was
-       found by ``retrain`` in ``dv/top``, which saw a credit overflow before it was fixed.
+       the messages the packer has debited but not yet planned are taken off the credit load.
      - ``r1_straddle``, ``retrain`` and ``retrain_credits`` in ``dv/top``; the resynchronization configuration of
        the Murphi model
    * - R2
@@ -290,8 +289,8 @@ lists the findings.
        frame that was sent, the held count would stay one too high, and each CRD_INIT load after an idle message
        would take one credit off a pool for good.
      - High
-     - The packer marks the registered debit of a fast-path take and never adds it to a frame count. This was
-       already built and is now written in the design specification (Packer).
+     - The packer marks the registered debit of a fast-path take and never adds it to a frame count (design
+       specification, Packer).
      - The credit checker of every top-level test, which checks conservation after each CRD_INIT load; no test
        aims a retrain at the cycle after a fast-path take
    * - T15
