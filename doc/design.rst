@@ -259,9 +259,9 @@ A protocol that has spent its balance must get only the room that the protocols 
 flit. A frame gets two takes, the first in the plan cycle that opens it and the second in the cycle after. While a
 protocol with weight left asks for a line, a spent protocol is left out of the first take, because the line of the
 other may only fit in the second take. In the second take, and in every take while the plan is not granted, it fits
-behind the protocols with weight left as any later source does. Without the hold, a spent protocol of small messages
-filled the half-slots that the lines of the others left in the first take, and coherent at weight 1 beside AXI and
-stream at 2 took 0.38 of the home's messages. Small messages are not held, because their classes fill at two a take
+behind the protocols with weight left as any later source does. The hold keeps a spent protocol of small messages
+from filling the half-slots that the lines of the others leave in the first take, which would take its share well
+above its weight. Small messages are not held, because their classes fill at two a take
 and the protocols with weight left leave room in both takes. The idle fast path is never held.
 
 No source starves. A protocol that has spent its balance has a positive balance again after at most two refills,
@@ -367,8 +367,9 @@ payload on its way out (``dat_txmsg``, for example), because the payload is not 
    * - ``PATCH_W``
      - Low payload bits that a late patch overwrites, 0 for a queue without patches
    * - ``LATE_CHECK``
-     - 1 for a queue whose entries can wait for a late pass flag. At 0 the queue has no wait flops and ignores
-       ``in_check`` and ``late_pass``.
+     - 1 for a queue whose entries can wait for a late pass flag. At 0 the queue has no wait flops, and its source
+       must tie ``in_check`` to 0 and ``late_pass`` to 1, because the queue's bound checker models ``in_check``
+       whatever ``LATE_CHECK`` is.
 
 .. list-table:: Ports
    :header-rows: 1
@@ -437,8 +438,7 @@ The queue registers ``in_check`` beside the views' late marks, so each view has 
 pass flags arrive late in the cycle, so each one meets only these wait flops in its first gate, and that gate is
 ANDed last with the rest of the view's valid, which is built from flops alone. The rest carries the ``keep``
 attribute, because without it synthesis merges the pass flags into the flop terms. Only the coherent port's data
-queue sets ``LATE_CHECK``. The other queues are built without the wait flops and the kept net, and their sources tie
-``in_check`` to 0 and ``late_pass`` to 1. A late patch is stored beside its entry and applied to the payload views,
+queue sets ``LATE_CHECK``. The other queues are built without the wait flops and the kept net. A late patch is stored beside its entry and applied to the payload views,
 so nothing stands in front of the entry's write.
 In the cycle after its push an entry's ``out_data`` does not yet carry its patch. The packer reads the payload of a
 take only in the next cycle, so it always reads the patched payload.
@@ -679,9 +679,9 @@ receive queue are empty and ``st_out_valid`` is low.
 Link layer
 ----------
 
-The link states, the resynchronization round, retrain and link reset are described in ``doc/link_states.rst``, and
-the replay, ack and resynchronization rules in ``doc/link.rst``. Both were checked against the Murphi model in
-``dv/model``, which ``make model`` runs.
+The link states, the resynchronization round, retrain and link reset are described in the Link states
+specification, and the replay, ack and resynchronization rules in the Link replay specification. Both were checked
+against the Murphi models in ``dv/model``, which ``make model`` runs.
 
 ``qd_lsm_phy`` sends and receives halves only while the link is up on a known flit boundary, that is, after a rise
 of ``phy_link_up`` since reset. A link that is already up when ``rst_n`` is released has no known boundary, and the
@@ -732,7 +732,7 @@ The die is quiet when the three idle flags and ``rp_lsm_acked`` are high, ``crd_
 tag checker shows no request. The idle flags leave
 their units a register after the receive queues' counts, and a committed flit can reach those counts a cycle after
 the receive sequence number moves, so the drain pairs its quiet flag with the sequence number of two cycles
-earlier (``doc/link_states.rst``, Low power).
+earlier (Link states specification, Low power).
 
 Credit pools
 ------------
@@ -1273,8 +1273,8 @@ each of the three operations behind a repair skips its own repair of the same se
 
 The check bits of a written mask and data row are encoded in t5 from the row registers of the pipeline
 (``row_data_t5``, ``row_mask_t5``), which hold the same row as the write-data registers, and they drive the
-write-data pins of the check columns through the encoders, four macros a bit. Encoded in t4, they followed the
-decode and the merge and missed the clock.
+write-data pins of the check columns through the encoders, four macros a bit. They are not encoded in t4, because
+there the encoders would follow the decode and the merge in the same cycle, which is too long for the clock.
 
 Data word k of a line holds nibbles 16k to 16k+15, that is chunks 4k to 4k+3. Bit p of a row lies in bit p mod 64
 of macro column p/64. Each macro array ``mem_q`` is marked public in the simulation model, so a C++ testbench can
@@ -1459,12 +1459,13 @@ may take one in t2, and only while two entries are free beyond those taken in t3
 the write-back buffer a cycle and the turn can be computed from flops. When the bank may not take one, a clean way
 is taken if there is one, and otherwise the lookup runs again. The turn moves on every cycle, but a bank that was
 refused for want of it keeps it for up to 15 cycles. Without that hold a lookup that runs again every eight cycles
-kept step with the four-cycle rotation and was refused forever, which the unit's own random test found.
+could keep step with the four-cycle rotation and be refused forever.
 
 The new tree of a set is held in a register in t3 and written into the set's flops in t4. The tree that t2 uses is
 read in t1 and the one that t3 updates is taken in t2, each with the updates of the operations ahead of it applied,
-so the victim choice is the same as if the tree had been written in t3. Writing the trees straight from t3 made the
-way and set of t3 drive all 32 trees of the bank, and reading a tree by the set index in t2 or t3 was too slow.
+so the victim choice is the same as if the tree had been written in t3. The trees are not written straight from
+t3, because the way and set of t3 would then drive all 32 trees of the bank, and a tree is not read by the set index
+in t2 or t3, because that read is too slow.
 
 Miss buffers
 ^^^^^^^^^^^^
@@ -1634,7 +1635,7 @@ be found in the cache, the write-back buffer, a write in flight or the carve-out
 that a flush writes back every store that reached the cache, that a line with a fill outstanding is never evicted,
 flushed or written back, that no miss buffer holds an invalid line, that no read passes a write of its own line, and
 that no state is stuck with lookups waiting. ``make model`` runs ``dv/model/qd_tagc.sh`` in three configurations,
-with these results on three threads:
+with these outcomes. The run times of this release are given in the README.
 
 .. list-table:: Model runs
    :header-rows: 1
@@ -1642,20 +1643,16 @@ with these results on three threads:
    * - Configuration
      - Outcome
      - States
-     - Time
-   * - Four lookups, accepted lookups answered from the merged line, as before acceptance
+   * - Four lookups, accepted lookups answered from the merged line, as before acceptance (``merged``)
      - Counterexample, as required
      - 22,197 explored
-     - under 1 s
-   * - Four lookups, accepted lookups answered from their recorded nibbles and the raw fill
+   * - Four lookups, accepted lookups answered from their recorded nibbles and the raw fill (``lookups``)
      - Pass
      - 4,619,097
-     - 111 s
    * - Two lookups with flushes and flush-invalidates, with the proof that every lookup can always get its result
-       and every walk can end
+       and every walk can end (``walk``)
      - Pass
      - 1,230,628
-     - 141 s
 
 The counterexample is the case of the design review: a fetch misses and is accepted on a new miss buffer, a store
 to the same granule hits the allocated line, the fill merges with the stored nibble winning, and the fetch is
@@ -1679,6 +1676,6 @@ dispatched after the fill reads the merged row. The fill-held rule is checked as
 flush and write-back rather than by a run without it, because without it a miss buffer would merge into a way that
 another line has taken, which the design never allows.
 
-An earlier version of the model found that a walker operation behind a lookup that had just allocated a line could
-drop that line before the lookup allocated its miss buffer in t5, leaving a miss buffer on an invalid way. The
-walker now acts only on a way that is neither pinned nor held.
+The walker acts only on a way that is neither pinned nor held. Otherwise a walker operation behind a lookup that
+has just allocated a line could drop that line before the lookup allocates its miss buffer in t5, and leave a miss
+buffer on an invalid way.

@@ -72,8 +72,8 @@ so.
      - Checked reads at one tag lookup a cycle cap the link at 2.0 lines a flit.
      - High
      - Two lookups a cycle, and two accesses to one tag line share a lookup.
-     - Lookup rate of ``dv/unit/tagc`` (2.0 a cycle on hits); ``targets_tag_checked_throughput`` in ``dv/top``, which
-       misses its target (see the README's known issues)
+     - Lookup rate of ``dv/unit/tagc`` (2.0 a cycle on hits); ``targets_tag_checked_throughput`` in ``dv/top``, whose
+       result is given in the README's Measured results
    * - 10
      - At 1 in 1,000 corrupted flits each way, a C_DAT pool of 192 stalls the home and goodput falls to about 94%.
      - High
@@ -90,7 +90,7 @@ so.
      - Credit check, weighted arbitration and a running sum of slot sizes take about 2.7 ns, more than a cycle.
      - Medium
      - Two-cycle allocation with an idle fast path.
-     - ``latency`` and ``targets_latency`` in ``dv/top``; ``make synth`` timing of ``qd_txpk`` (``doc/timing.rst``)
+     - ``latency`` and ``targets_latency`` in ``dv/top``; ``make synth`` timing of ``qd_txpk`` (Timing, Results)
    * - R1
      - A straddled line's header was accepted before a retrain. The receiver's queue is empty, so CRD_INIT
        advertises every entry, and the rest of the line arrives after the load without a new debit: one line more
@@ -98,8 +98,7 @@ so.
        returns credits that CRD_INIT already counted.
      - High
      - A partly received line reserves its entry and is left out of CRD_INIT. Every granted flit is sequenced, and
-       the messages the packer has debited but not yet planned are taken off the credit load. The second part was
-       found by ``retrain`` in ``dv/top``, which saw a credit overflow before it was fixed.
+       the messages the packer has debited but not yet planned are taken off the credit load.
      - ``r1_straddle``, ``retrain`` and ``retrain_credits`` in ``dv/top``; the resynchronization configuration of
        the Murphi model
    * - R2
@@ -262,7 +261,9 @@ documents. The packer held in every case worked. The table lists the findings.
      - Fixed by the attempt named in every LP message: a die counts a DRAINED only in the drain of the attempt it
        names, and the in-order sideband delivers the peer's DRAINED of an abandoned attempt before the peer's LP_REQ or
        LP_ACK that starts any later drain.
-     - The same-attempt check of ``dv/model/qd_lp.m``; no top-level test makes a DRAINED cross an abandon
+     - The same-attempt check of ``dv/model/qd_lp.m``; ``lp_nak_at_quiet`` in ``dv/top``, which steps the peer's
+       LP_NAK around the cycle in which the requester becomes quiet, so that a DRAINED of the abandoned attempt
+       crosses it, and checks that the peer drops it and that both dies return to the active state
 
 Review of the changed bridge table, credit debit, tag cache answers and low-power join
 --------------------------------------------------------------------------------------
@@ -288,8 +289,8 @@ lists the findings.
        frame that was sent, the held count would stay one too high, and each CRD_INIT load after an idle message
        would take one credit off a pool for good.
      - High
-     - The packer marks the registered debit of a fast-path take and never adds it to a frame count. This was
-       already built and is now written in the design specification (Packer).
+     - The packer marks the registered debit of a fast-path take and never adds it to a frame count (design
+       specification, Packer).
      - The credit checker of every top-level test, which checks conservation after each CRD_INIT load; no test
        aims a retrain at the cycle after a fast-path take
    * - T15
@@ -301,11 +302,12 @@ lists the findings.
        last set is marked as the walk's, so done waits for its response (Tag cache, Range walker).
      - ``range_done_after_eviction`` in ``dv/unit/tagc``, which fails without the fix
    * - T16
-     - The sideband budget of a one-die round counts 13 messages, but its critical chain has 14, so the bound is
-       3,724 cycles, which leaves about 372 cycles of the 4,096-cycle timeout for the main band. A full replay at x8
-       and its ack round trip take most of that.
+     - The sideband budget of a one-die round counts the 13 messages that each die sends, but its critical chain
+       runs through both dies and holds 14. The main band is then left less time than the budget says, and a full
+       replay at x8 and its ack round trip take most of it.
      - Low
-     - Not fixed: the rate rule is kept and the margin is thin (README known issues).
+     - The interface specification gives the bound with the chain of 14 (PHY and sideband). The rate rule is kept,
+       and the margin is thin.
      - ``resync_sideband_limits`` and ``resync_sideband_limits_x8`` in ``dv/top`` run at the limits at x16 and x8
    * - T17
      - Answers from the merged line only use result lanes that t6 leaves free, so checked reads that hit in both
@@ -438,10 +440,12 @@ RTL, by a reviewer who had no part in them. The RAM wrapper showed no fault. The
      - Medium
      - ``make sta`` times the routed units joined by the top-level netlist, with their parasitics, at WC and BC.
        Each unit's clock delay is balanced from that corner's insertion delays, with 50 ps of uncertainty between
-       units. The registered interfaces of the packer and the port groups of the unit constraints (rows U1 to U5)
-       followed from it. The paths that the run still finds are not fixed in this release.
-     - ``make sta``. On this RTL it misses setup at WC by up to 378.5 ps on 11,014 endpoints and hold at BC by
-       6.7 ps on 28 endpoints (Layout and sign-off, Joined timing results)
+       units. The paths that it found were fixed in the RTL and the unit constraints: registered interfaces between
+       the packer, its sources and the credit unit with port budgets by group (rows U1 to U8), no gates in the top
+       level, hold margin at the unit ports, the strap register in the reset unit and the tag checker's pass flags
+       on the last gate of the valid bits.
+     - ``make sta`` at WC and BC. The joined timing is given in the README's Measured results (Layout and sign-off,
+       Joined timing results)
 
 Review of the timing between units
 ----------------------------------
