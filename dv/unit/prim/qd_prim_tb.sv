@@ -2,7 +2,7 @@
 
 module qd_prim_tb;
 
-  localparam int unsigned CASES = 33;
+  localparam int unsigned CASES = 35;
 
   logic [CASES-1:0] done;
   int unsigned passed[CASES];
@@ -344,14 +344,24 @@ module qd_prim_tb;
 
   // Transmit queues read with a registered pop
   qd_txq_tb_case #(
-      .WIDTH     (16),
-      .DEPTH     (4),
-      .LATE_CHECK(1'b0),
-      .SEED      (61)
+      .WIDTH(16),
+      .DEPTH(4),
+      .SEED (61)
   ) u_txq_d4 (
       .done  (done[29]),
       .passed(passed[29]),
       .failed(failed[29])
+  );
+
+  qd_txq_tb_case #(
+      .WIDTH     (16),
+      .DEPTH     (4),
+      .LATE_CHECK(1'b0),
+      .SEED      (65)
+  ) u_txq_d4_plain (
+      .done  (done[30]),
+      .passed(passed[30]),
+      .failed(failed[30])
   );
 
   qd_txq_tb_case #(
@@ -360,21 +370,32 @@ module qd_prim_tb;
       .PATCH_W(20),
       .SEED   (62)
   ) u_txq_d6 (
-      .done  (done[30]),
-      .passed(passed[30]),
-      .failed(failed[30])
+      .done  (done[31]),
+      .passed(passed[31]),
+      .failed(failed[31])
   );
 
   qd_txq_tb_case #(
       .WIDTH   (24),
       .DEPTH   (8),
+      .IN_LANES(1),
+      .SEED    (63)
+  ) u_txq_d8_one (
+      .done  (done[32]),
+      .passed(passed[32]),
+      .failed(failed[32])
+  );
+
+  qd_txq_tb_case #(
+      .WIDTH     (24),
+      .DEPTH     (8),
       .IN_LANES  (1),
       .LATE_CHECK(1'b0),
-      .SEED      (63)
-  ) u_txq_d8_one (
-      .done  (done[31]),
-      .passed(passed[31]),
-      .failed(failed[31])
+      .SEED      (66)
+  ) u_txq_d8_one_plain (
+      .done  (done[33]),
+      .passed(passed[33]),
+      .failed(failed[33])
   );
 
   qd_txq_tb_case #(
@@ -383,9 +404,9 @@ module qd_prim_tb;
       .PATCH_W(8),
       .SEED   (64)
   ) u_txq_d5_patch (
-      .done  (done[32]),
-      .passed(passed[32]),
-      .failed(failed[32])
+      .done  (done[34]),
+      .passed(passed[34]),
+      .failed(failed[34])
   );
 
   initial begin
