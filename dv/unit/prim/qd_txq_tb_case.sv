@@ -101,6 +101,7 @@ module qd_txq_tb_case #(
   initial begin
     qd_tb_rng          rng;
     qd_tb_tally        tally;
+    string             name;
     qd_txq_msg_t       queue           [$];
     qd_txq_msg_t       expected        [$];
     qd_txq_msg_t       message;
@@ -135,7 +136,8 @@ module qd_txq_tb_case #(
     int unsigned       pop_after_flush;
 
     rng = new(64'(SEED));
-    tally = new($sformatf("qd_txq W%0d D%0d L%0d P%0d", WIDTH, DEPTH, IN_LANES, PATCH_W));
+    name = $sformatf("qd_txq W%0d D%0d L%0d P%0d C%0d", WIDTH, DEPTH, IN_LANES, PATCH_W, LATE_CHECK);
+    tally = new(name);
     done = 1'b0;
     serial = 0;
     quiet = 0;
@@ -179,7 +181,7 @@ module qd_txq_tb_case #(
     out_pop = '0;
     ready_expected = 1'b0;
     repeat (3) @(posedge clk);
-    $display("qd_txq W%0d D%0d L%0d P%0d: %0d cycles", WIDTH, DEPTH, IN_LANES, PATCH_W, CYCLES);
+    $display("%s: %0d cycles", name, CYCLES);
 
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
@@ -199,7 +201,7 @@ module qd_txq_tb_case #(
         last_checked = '0;
         quiet = 0;
         @(negedge clk);
-        $display("qd_txq W%0d D%0d L%0d P%0d: reset at cycle %0d", WIDTH, DEPTH, IN_LANES, PATCH_W, cycle);
+        $display("%s: reset at cycle %0d", name, cycle);
       end
       rst_n = 1'b1;
 
@@ -406,8 +408,8 @@ module qd_txq_tb_case #(
     late_patch_valid = '0;
     @(negedge clk);
     out_pop = '0;
-    $display("qd_txq W%0d D%0d L%0d P%0d: %0d pushed, %0d sent, %0d refused, %0d lost to flushes, %0d left", WIDTH,
-             DEPTH, IN_LANES, PATCH_W, serial, delivered, refused, lost, expected.size());
+    $display("%s: %0d pushed, %0d sent, %0d refused, %0d lost to flushes, %0d left", name, serial, delivered, refused,
+             lost, expected.size());
 
     // Queues of six or more keep taking input at full rate with the pops a cycle late
     if (DEPTH >= 6 || IN_LANES == 1) begin
@@ -438,8 +440,7 @@ module qd_txq_tb_case #(
     tally.check(delivered + lost + unsigned'(expected.size()) + refused + late_refusals == serial,
                 "every message sent once, refused or lost to a flush or reset");
 
-    $display("qd_txq W%0d D%0d L%0d P%0d: %0d passed, %0d failed", WIDTH, DEPTH, IN_LANES, PATCH_W, tally.passed,
-             tally.failed);
+    $display("%s: %0d passed, %0d failed", name, tally.passed, tally.failed);
     passed = tally.passed;
     failed = tally.failed;
     done   = 1'b1;
