@@ -1,13 +1,13 @@
 // qd_txq test case
 
 module qd_txq_tb_case #(
-    parameter int unsigned WIDTH    = 24,
-    parameter int unsigned DEPTH    = 4,
-    parameter int unsigned IN_LANES = 2,
-    parameter int unsigned PATCH_W  = 0,
+    parameter int unsigned WIDTH      = 24,
+    parameter int unsigned DEPTH      = 4,
+    parameter int unsigned IN_LANES   = 2,
+    parameter int unsigned PATCH_W    = 0,
     parameter bit          LATE_CHECK = 1'b1,
-    parameter int unsigned SEED     = 1,
-    parameter int unsigned CYCLES   = 20000
+    parameter int unsigned SEED       = 1,
+    parameter int unsigned CYCLES     = 20000
 ) (
     output logic        done,
     output int unsigned passed,
@@ -58,10 +58,10 @@ module qd_txq_tb_case #(
   logic [COUNT_W-1:0]                   count;
 
   qd_txq #(
-      .WIDTH   (WIDTH),
-      .FIT_W   (FIT_W),
-      .DEPTH   (DEPTH),
-      .IN_LANES(IN_LANES),
+      .WIDTH     (WIDTH),
+      .FIT_W     (FIT_W),
+      .DEPTH     (DEPTH),
+      .IN_LANES  (IN_LANES),
       .PATCH_W   (PATCH_W),
       .LATE_CHECK(LATE_CHECK)
   ) u_dut (
