@@ -94,6 +94,7 @@ LINT_SIZES := \
   qd_fifo:-GWIDTH=8,-GDEPTH=2 qd_fifo:-GWIDTH=33,-GDEPTH=5 \
   qd_fifo_2w:-GWIDTH=16,-GDEPTH=4 qd_fifo_2w:-GWIDTH=512,-GDEPTH=8 \
   qd_txq:-GWIDTH=16,-GDEPTH=4 qd_txq:-GWIDTH=600,-GDEPTH=6,-GPATCH_W=20 qd_txq:-GWIDTH=24,-GDEPTH=8,-GIN_LANES=1 \
+  qd_txq:-GWIDTH=600,-GDEPTH=6,-GPATCH_W=20,-GLATE_CHECK=1 \
   qd_rqueue:-GWIDTH=16,-GDEPTH=256 qd_rqueue:-GWIDTH=160,-GDEPTH=64 qd_rqueue:-GWIDTH=720,-GDEPTH=256 \
   qd_ram_1p:-GDEPTH=64,-GWIDTH=32 qd_ram_1p:-GDEPTH=320,-GWIDTH=300 qd_ram_1p:-GDEPTH=128,-GWIDTH=1152 \
   qd_ram_1p:-GDEPTH=100,-GWIDTH=60 qd_ram_1p_copy:-GDEPTH=64,-GWIDTH=32 qd_ram_1p_copy:-GDEPTH=128,-GWIDTH=1152 \
