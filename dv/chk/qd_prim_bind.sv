@@ -88,16 +88,18 @@ bind qd_ram_1p_copy qd_ram_1p_copy_chk #(
 );
 
 bind qd_txq qd_txq_chk #(
-    .WIDTH   (WIDTH),
-    .FIT_W   (FIT_W),
-    .DEPTH   (DEPTH),
-    .IN_LANES(IN_LANES)
+    .WIDTH     (WIDTH),
+    .FIT_W     (FIT_W),
+    .DEPTH     (DEPTH),
+    .IN_LANES  (IN_LANES),
+    .LATE_CHECK(LATE_CHECK)
 ) u_qd_txq_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .flush           (flush),
     .in_valid        (in_valid),
     .in_ready        (in_ready),
+    .in_check        (in_check),
     .late_refuse     (late_refuse),
     .late_patch_valid(late_patch_valid),
     .out_valid       (out_valid),

@@ -5,6 +5,7 @@ module qd_txq_chk #(
     parameter int unsigned FIT_W = 2,
     parameter int unsigned DEPTH = 4,
     parameter int unsigned IN_LANES = 2,
+    parameter bit LATE_CHECK = 1'b0,
     localparam int unsigned COUNT_W = unsigned'($clog2(DEPTH + 1))
 ) (
     input logic                          clk,
@@ -12,6 +13,10 @@ module qd_txq_chk #(
     input logic                          flush,
     input logic [        1:0]            in_valid,
     input logic                          in_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the checker of a plain queue reads in_check
+    input logic [        1:0]            in_check,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [        1:0]            late_refuse,
     input logic [        1:0]            late_patch_valid,
     input logic [        3:0]            out_valid,
@@ -74,6 +79,12 @@ module qd_txq_chk #(
   // A pop takes the heads shown behind the pop of the cycle before, and none after a flush
   a_pop_shown :
   assert property (@(posedge clk) disable iff (!rst_n) !flush ##1 1'b1 |-> (out_pop & ~$past(head_valid)) == '0);
+
+  // A plain queue ignores in_check and late_pass, and would send an entry that its source refuses by a low pass flag
+  if (!LATE_CHECK) begin : g_plain
+    a_plain_no_check :
+    assert property (@(posedge clk) in_check == '0);
+  end
 
   // Late refusals and patches name lanes pushed in the cycle before
   for (genvar lane = 0; lane < 2; lane++) begin : g_late
