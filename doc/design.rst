@@ -368,8 +368,8 @@ payload on its way out (``dat_txmsg``, for example), because the payload is not 
      - Low payload bits that a late patch overwrites, 0 for a queue without patches
    * - ``LATE_CHECK``
      - 1 for a queue whose entries can wait for a late pass flag. At 0 the queue has no wait flops, and its source
-       must tie ``in_check`` to 0 and ``late_pass`` to 1, because the queue's bound checker models ``in_check``
-       whatever ``LATE_CHECK`` is.
+       must tie ``in_check`` to 0 and ``late_pass`` to 1. The queue's bound checker asserts that ``in_check`` stays
+       0 (``a_plain_no_check``).
 
 .. list-table:: Ports
    :header-rows: 1
