@@ -48,10 +48,9 @@ export POST_GLOBAL_PLACE_TCL = $(abspath $(PNR_HOME)flops.tcl)
 # slack of a repaired path
 export HOLD_SLACK_MARGIN = 15
 
-# Repair setup of the coherent port and the tag checker to 20 ps. Without it, hold repair padded their flop outputs,
-# which have 200 ps to their pins, until detailed routing left them short of setup.
+# Repair setup of the coherent port to 20 ps. Without it, hold repair padded the port's flop outputs, which have
+# 200 ps to their pins, until detailed routing left them short of setup.
 SETUP_SLACK_MARGIN_qd_cport = 20
-SETUP_SLACK_MARGIN_qd_tagx  = 20
 export SETUP_SLACK_MARGIN = $(or $(SETUP_SLACK_MARGIN_$(PNR_UNIT)),0)
 
 # Report the routed nets and each corner after the final report
