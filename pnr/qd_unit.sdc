@@ -14,8 +14,8 @@ set flop_budget 200
 set select_budget 350
 
 # Time left to the far side of the tag checker's ports toward the coherent port that keep the default budget there.
-# The coherent port's layout uses up to about 1,010 ps at WC on its side of them, and the tag checker keeps the rest
-# of the period.
+# The coherent port's layout fits its side of them within this share, which only the joined timing checks, and the
+# tag checker keeps the rest of the period.
 set far_budget 1100
 
 # Unit
