@@ -36,7 +36,7 @@ The target prints one line a proof with its result, engine, kind of proof and ru
 fails, errors, stays undecided or runs past ``FORMAL_TIMEOUT`` (300 s), when ``sby`` or ``yosys`` is missing, or when
 the result cannot be read from the log. ``FORMAL_JOBS`` (2) sets how many proofs run at once. The work folders and
 logs are written to ``build/formal``. In the last run of ``make formal`` every proof passed, and the whole target
-took 66 s with two proofs at a time. The times below are those that the target printed.
+took 153 s with two proofs at a time, beside a layout and a synthesis run. The times below are those that the target printed.
 
 .. list-table:: Last run of make formal
    :header-rows: 1
@@ -48,51 +48,51 @@ took 66 s with two proofs at a time. The times below are those that the target p
    * - ``qd_fifo``
      - Pass
      - Unbounded
-     - 10 s
+     - 13 s
    * - ``qd_fifo_2w``
      - Pass
      - Unbounded
-     - 3 s
+     - 4 s
    * - ``qd_rqueue``
      - Pass
      - Bounded, 9 cycles
-     - 24 s
+     - 32 s
    * - ``qd_crd``
      - Pass
      - Unbounded
-     - 9 s
+     - 10 s
    * - ``qd_rply``
      - Pass
      - Unbounded
-     - 3 s
+     - 8 s
    * - ``qd_rply_progress``
      - Pass
      - Unbounded
-     - 0 s
+     - 1 s
    * - ``qd_rply_fill``
      - Pass
      - Bounded, 140 cycles
-     - 11 s
+     - 19 s
    * - ``qd_tagx_trk``
      - Pass
      - Bounded, 6 cycles
-     - 17 s
+     - 35 s
    * - ``qd_axib_tab``
      - Pass
      - Bounded, 7 cycles
-     - 9 s
+     - 11 s
    * - ``qd_txq``
      - Pass
      - Unbounded
-     - 15 s
+     - 27 s
    * - ``qd_txq_plain``
      - Pass
      - Unbounded
-     - 25 s
+     - 37 s
    * - ``qd_txq_deep``
      - Pass
      - Bounded, 12 cycles
-     - 19 s
+     - 70 s
 
 Properties
 ----------

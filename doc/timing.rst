@@ -38,8 +38,16 @@ the unit's own ports. ``TOOL_THREADS`` sets the threads. The reports are written
 
 Note that the slacks of these reports take the clock as ideal and wires by fan-out alone, and a net that synthesis
 leaves for layout to buffer is timed unbuffered. Synthesis also prints its own estimate of the layout, with wires,
-clock tree and port buffers, and the two can differ by hundreds of ps. Synthesis gives spare time back as area, so the slack of a path that is not the worst can move by 100 ps or more from one run to
-the next with no change to its RTL. A path is therefore taken as safe only at +100 ps or more.
+clock tree and port buffers, and the two can differ by hundreds of ps. Synthesis gives spare time back as area, so
+the slack of a path that is not the worst can move by 100 ps or more from one run to the next with no change to its
+RTL. A path is therefore taken as safe only at +100 ps or more.
+
+The estimate counts on the buffers and cell sizes that layout adds, so at the full period synthesis stops short of
+what the reports need: on the RTL before this release the estimate met the clock with 5 ps to spare while the
+reports missed it by 297.8 ps in the packer. ``make synth`` therefore has synthesis aim at 85% of the period by its
+estimate (``SYNTH_AIM``, 0.85 by default). The clock, the constraints and the reports are the same, and the
+synthesis of each unit for layout keeps the full period, because layout repairs its own timing (``tools/``). The
+runs recorded below that name no aim were made at the full period.
 
 Budgets between units
 ---------------------
@@ -75,6 +83,16 @@ a fifth of the period, and so do the pins of the adapter, whose far side is unkn
        counts at the credit unit)
      - Input 350 ps
      - 1,733 ps
+   * - ``far_in``
+     - Inputs of the tag checker driven by a coherent port output that keeps the default budget
+       (``cp_tx_req_valid``, ``cp_tx_req``, ``cp_tx_cmp_ready``, ``cp_tx_rdat_ready``)
+     - Input 1,100 ps
+     - 983 ps
+   * - ``far_out``
+     - Outputs of the tag checker that drive a coherent port input with the default budget (``tx_cp_cmp_valid``,
+       ``tx_cp_cmp``, ``tx_cp_rdat_valid``, ``tx_cp_rdat``)
+     - Output 1,100 ps
+     - 983 ps
    * - Others
      - Every other port but ``clk``
      - Input and output 417 ps
@@ -85,15 +103,21 @@ and the clock reaches the launching flop up to 20 ps after the reference flop, s
 select after it is given 150 ps more. For hold, every port between units has a minimum delay of -8 ps, which is
 42 ps less the 50 ps of clock uncertainty that the joined timing run adds between units, so each unit's layout
 repairs hold on the paths that start or end at its ports. The pins of the adapter keep 42 ps (Layout and sign-off,
-Constraints). You time a unit alone with its groups by ``make synth TOP=qd_lsm SDC=pnr/qd_unit.sdc``, which is how
-``make pnr`` synthesizes it. The packer, its sources and the credit unit are grouped for the registered interface
+Constraints). You time a unit alone with its groups by ``make synth TOP=qd_lsm SDC=pnr/qd_unit.sdc``, which aims at
+85% of the period, and ``make pnr`` synthesizes it with the same constraints at the full period (``SYNTH_AIM=1``). The packer, its sources and the credit unit are grouped for the registered interface
 of Design, Packer interfaces: the pops and debits leave packer registers, every source's valid bits, fit fields and
 head payload leave its transmit queues' flops (``reg_out``), and the credit flags are selected after flops by the
 registered debit. The coherent port's ``cp_pk_valid`` is in ``sel_out``, because the home's read data valid bits are gated by the
 tag checker's registered pass flags (``mc_rdat_pass``, in ``reg_in`` with the status, tags and zero flags).
 
 The outputs to other units below are not driven straight from a flop, so they and the inputs that they drive keep
-the default budget.
+the default budget, except at the tag checker. Between the coherent port and the tag checker, logic follows the flops
+on both sides of the request pair, the readies and the checker's completions and read data. With the default budget
+at both ends, each side could take 1,666 ps and the pair would not fit the period. The tag checker's ends of these
+ports are therefore in ``far_in`` and ``far_out``, which leave 1,100 ps to the coherent port and 983 ps to the
+checker. The coherent port keeps the default budget on its own ends, so only ``make sta`` shows that its layout fits
+within 1,100 ps on them. It does for the layout of this release (Layout and sign-off, Joined timing results), and a
+new layout of the coherent port must pass ``make sta`` again before the budgets are taken to hold.
 
 .. list-table::
    :header-rows: 1
@@ -173,16 +197,13 @@ sees both a cycle late and counts every entry once (Design, Credit pools).
 Results
 -------
 
-The figures below come from one run of ``make synth`` on the RTL of this release (the run that ``make gls``
-makes). It has 1,016,333 cells and 186,385 register bits, an area of 259,758 µm² with 445 macros (440
-``fakeregfile_64x64`` and 5 ``fakeram7_256x256``), a worst setup slack of -297.8 ps and a total negative slack of
--31,820 ps. Its own estimate of the layout meets the clock with 5 ps to spare, and names the packer's take as the
-latest path. The clock is missed, and this is a known issue. The packer misses by up to 297.8 ps on its take, and
-the AXI bridge (-100.6 ps), the coherent port (-38.4 ps) and the tag cache (-21.7 ps) miss as well. In the run
-before this one, on RTL that differed in the coherent port's late gate, the reset unit and the AXI bridge's and the
-streams unit's tied queue inputs, every unit but the packer met the clock, the AXI bridge with +111.1 ps. These
-figures move between runs of nearly the same logic, because synthesis trades the spare time of each path for area.
-Every unit's layout meets the clock (Layout and sign-off, Results).
+The figures below come from one run of ``make synth`` on the RTL of this release, with the default settings. It has
+1,020,426 cells and 186,328 register bits, an area of 260,529 µm² with 445 macros (440 ``fakeregfile_64x64`` and 5
+``fakeram7_256x256``), a worst setup slack of +144.1 ps and no negative slack, so the whole design meets 480 MHz at
+the slow corner. No register ends within 100 ps of the clock. Synthesis's own estimate of the layout meets the clock
+with 344 ps to spare and names a path of the replay buffer's read as the latest. Every unit's layout but the tag
+checker's meets the clock, and the tag checker's misses its own budget on one output pin by 2.5 ps (Layout and
+sign-off, Results).
 
 .. list-table:: Worst setup slack into each unit, whole design, ``make synth`` (ps)
    :header-rows: 1
@@ -191,46 +212,46 @@ Every unit's layout meets the clock (Layout and sign-off, Results).
      - Slack
      - Worst endpoint
    * - ``qd_txpk``
-     - -297.8
-     - ``u_ent.fast_any_q[0]``
-   * - ``qd_axib``
-     - -100.6
-     - ``u_wr.u_tab.open_q[6]``
+     - +144.1
+     - ``count_take_q[10]``
    * - ``qd_cport``
-     - -38.4
-     - ``u_txq_rsp.entry_q[7][8]``
-   * - ``qd_tagc``
-     - -21.7
-     - ``g_bank[1].u_bank.u_row.end_q_t5[203]``
-   * - Outputs
-     - +105.1
-     - ``apb_prdata[10]``
+     - +258.9
+     - ``u_rxq_rsp.g_bank[1].u_ram.g_plain.u_ram.g_flop.mem_q[56][17]``
+   * - ``qd_axib``
+     - +250.0
+     - ``u_txq_dat.entry_q[0][260]``
    * - ``qd_rply``
-     - +136.5
+     - +273.7
      - ``grant_free_q``
-   * - ``qd_flt``
-     - +156.4
-     - ``u_tag.cnt_q[32]``
+   * - ``qd_tagc``
+     - +335.9
+     - ``u_mshr.state_q[15]``
    * - ``qd_tagx``
-     - +158.3
-     - ``u_rdat.atag_out_q[9]``
+     - +365.8
+     - ``u_rdat.status_q[5]``
+   * - ``qd_flt``
+     - +384.5
+     - ``u_tag.cnt_q[96]``
    * - ``qd_rxup``
-     - +180.7
-     - ``u_half.h0_csel_r1[40]``
+     - +389.1
+     - ``pend_sel_r3[0]``
    * - ``qd_strm``
-     - +192.9
-     - ``u_rxq.stage_q[1638]``
-   * - ``qd_lsm``
-     - +291.4
-     - ``u_lp.idle_q[1]``
+     - +482.2
+     - ``u_rxq.wr_spec_next_q[7]``
+   * - Outputs
+     - +491.6
+     - ``apb_prdata[12]``
    * - ``qd_crc``
-     - +473.8
-     - ``tx_part_s4[71]``
+     - +559.4
+     - ``tx_part_s4[131]``
    * - ``qd_crd``
-     - +489.9
-     - ``owed_q[25]``
+     - +672.3
+     - ``owed_q[89]``
+   * - ``qd_lsm``
+     - +722.2
+     - ``u_sb.u_tx_fifo.ring_q[0][29]``
    * - ``qd_reset``
-     - +1593.6
+     - +1604.2
      - ``role_q``
 
 The runs of earlier RTL are below.
@@ -277,10 +298,23 @@ The runs of earlier RTL are below.
      - -284.6
      - -284.6
      - Every other unit +36.9 or more; the estimate meets the clock by 1 ps
-   * - This release, the pass flags on the last gate of the coherent port's valid bits, the reset unit
+   * - The pass flags on the last gate of the coherent port's valid bits, the reset unit
      - -297.8
      - -297.8
      - AXI bridge -100.6, coherent port -38.4, tag cache -21.7; the estimate meets the clock by 5 ps
+   * - The same, synthesis aiming at 85% of the period
+     - +112.8
+     - +112.8
+     - Every other unit +157.4 or more; the estimate meets the clock by 381 ps
+   * - The wait flops of the transmit queues built only where a source checks late, at the full period
+     - -265.9
+     - -265.9
+     - Tag cache +17.8, every other unit +119.5 or more; the estimate meets the clock by 12 ps
+   * - This release: the same, a replay restart at the next sequence number only while a replay runs, synthesis
+       aiming at 85% of the period
+     - +144.1
+     - +144.1
+     - Every other unit +250.0 or more; the estimate meets the clock by 344 ps
 
 Every ``make synth`` run now has synthesis buffer each signal that reaches 16 or more data pins of registers and
 macros (``SYNTH_PIN_TREES``, whose default is 16), as layout does. Without that, a register that drives a wide
@@ -290,8 +324,7 @@ every array of more than four macros drives its address, enable and write-data p
 driving at most 16 macro pins and no logic (design specification, RAMs), and the tag cache's worst path no longer
 starts at a macro address.
 
-The figures above come from the packer before its present source interface (design specification, Packer
-interfaces). You time the packer of this release alone with::
+You time the packer alone with::
 
    make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc TOOL_THREADS=2
 
@@ -301,44 +334,42 @@ interfaces). You time the packer of this release alone with::
    * - Result
      - Value
    * - Cells, registers, area
-     - 105,609 cells, 13,472 of them registers, 14,185 µm²
+     - 106,136 cells, 13,472 of them registers, 14,199 µm²
    * - Worst setup slack, total negative slack
-     - -137.4 ps, -10,453 ps
+     - +24.8 ps, none
    * - Synthesis estimate of the layout
-     - Misses the clock by 109 ps
+     - Meets the clock with 209 ps to spare
    * - Worst endpoint
-     - ``debit_q`` and ``held_pick_q`` (-137.4 ps), from ``size_take_q`` through the open frame's size terms, the
-       sums ahead and the take
+     - ``held_pick_q`` (+24.8 ps), from the credit flags ``crd_pk_avail`` through the requests, the sums ahead and
+       the take
 
 .. list-table:: Registers of the packer alone below +100 ps (ps)
    :header-rows: 1
 
    * - Register
      - Slack
-   * - ``debit_q``, ``held_pick_q``
-     - -137.4
+   * - ``held_pick_q``
+     - +24.8
+   * - ``debit_q``
+     - +67.3
    * - ``count_take_q``
-     - -128.5
+     - +74.0
    * - ``taken_q`` of the arbiter
-     - -128.2
-   * - ``stage_line_q`` of the line store
-     - -126.1
+     - +74.3
    * - ``size_take_q``
-     - -112.3
-   * - ``pop_q``, ``head_pop_q``, ``write_take_q`` of the frame entries
-     - -101.4
-   * - ``plan_base_q``
-     - +61.2
+     - +83.4
+   * - ``stage_line_q`` of the line store
+     - +95.7
 
-The clock is missed, and this is a known issue. Every failing register is loaded by the take itself, and the take
-is the end of one path through the fit: a head's request for each place of the heads and each outcome of the credit
-flags, the carry-save sum of the requests ahead with the open frame's size, and one carry chain. The starts are the
-registered copies of the last take, which select the open frame's size terms and room flags, and the credit flags.
-The frame entries' write enables are decoded in the payload cycle from a registered copy of the take, and the
-arbiter forms the cost of a take from its own copy and the registered costs of one and two heads. The debit and the
-line stage still decode the take before their registers. The copies that take the take directly (``pop_q`` and ``head_pop_q``) end
-at -101.4 ps, so the fit itself is about 200 ps short of the +100 ps target. The runs below were made on the way to
-this RTL, each on the packer alone.
+The packer alone meets the clock, but six of its registers end within the +100 ps that a path needs to be taken as
+safe, and this is a known issue. Every one of them is loaded by the take itself, and the take is the end of one path
+through the fit: a head's request for each place of the heads and each outcome of the credit flags, the carry-save
+sum of the requests ahead with the open frame's size, and one carry chain. The starts are the registered copies of the
+last take, which select the open frame's size terms and room flags, and the credit flags. The frame entries' write
+enables are decoded in the payload cycle from a registered copy of the take, and the arbiter forms the cost of a take
+from its own copy and the registered costs of one and two heads. The debit and the line stage still decode the take
+before their registers. The runs below were made on the way to this RTL, each on the packer alone and at the full
+period, where the same RTL ended at -137.4 ps.
 
 .. list-table:: Runs of ``make synth TOP=qd_txpk SDC=pnr/qd_unit.sdc`` in this round (ps)
    :header-rows: 1
@@ -382,7 +413,7 @@ this RTL, each on the packer alone.
      - -149.5
      - ``debit_q``
    * - Write enables of the frame entries and the arbiter's cost decoded a cycle after the take, the new frame
-       fitted as if the open frame were busy (this release)
+       fitted as if the open frame were busy (the RTL of this release)
      - -137.4
      - ``debit_q``
    * - The same, with the fit's final carry chain written as a prefix tree, not kept
@@ -419,46 +450,53 @@ this RTL, each on the packer alone.
    * - This release with only the idle fast path's registers loaded from the lone requester, not kept
      - -135.5
      - ``count_take_q``
+   * - This release, synthesis aiming at 85% of the period
+     - +24.8
+     - ``held_pick_q``
 
-The packer's sources were synthesized alone in the same way, each on the RTL before its transmit queues showed their
-views from flops and on the RTL of this release. Before, every worst path ran from the packer's pop port through the
-select of the heads to the ``*_pk_msg`` outputs.
+The packer's sources were synthesized alone in the same way: on the RTL before their transmit queues showed their
+views from flops and on the RTL of the release before this one, both at the full period, and on the RTL of this
+release. Before the views came from flops, every worst path ran from the packer's pop port through the select of the
+heads to the ``*_pk_msg`` outputs.
 
 .. list-table:: The sources alone, ``make synth TOP=<unit> SDC=pnr/qd_unit.sdc`` (ps)
    :header-rows: 1
 
    * - Unit
      - Heads selected by the pop
-     - Views from flops
-     - Worst endpoints with views from flops
+     - Views from flops, full period
+     - This release
+     - Worst endpoints of this release
    * - ``qd_cport``
      - -453.3
      - +83.1
-     - The ``cp_pk_valid`` outputs (+83.1), the ``cp_pk_fit`` outputs (+83.8), the home's ``old_wreq_q`` (+163.1)
+     - +83.1
+     - The ``cp_pk_valid`` outputs behind the pass flags (+83.1), the ``cp_pk_fit`` and ``cp_pk_msg`` outputs
+       (+83.8), the response queue's count (+221.8)
    * - ``qd_axib``
      - -470.9
      - -75.0
-     - The A_REQ queue's head payload (-75.0), the W walker's ``walk_mask_q`` (-62.7), the A_DAT queue's entries
-       (-14.7), the ``ax_pk_valid`` outputs (+81.5)
+     - +81.6
+     - The ``ax_pk_valid`` and ``ax_pk_fit`` outputs (+81.6), the A_REQ queue's head payload (+212.0), the W
+       walker (+273.0)
    * - ``qd_strm``
      - -330.5
      - +87.1
-     - The ``st_pk_valid`` outputs (+87.1), the receive queue (+436.1)
+     - +89.7
+     - The ``st_pk_valid`` and ``st_pk_fit`` outputs (+89.7), the receive queue (+580.1)
 
 A flop output of the ``reg_out`` group ends 60 to 100 ps inside its 200 ps budget in these runs, because the flop and
 the inverter after its QN pin take 120 to 140 ps without a port buffer. The A_REQ queue of ``qd_axib`` takes a write's
-line request from the W walker's merge about 1.8 ns after the clock. Its entries ended at -108.7 ps on the older RTL,
-and its head payload at -86.5 ps in a run made before the pushed lane was moved to the last select in front of the
-head flops. On the RTL of this release its head payload misses by 75.0 ps again, with the W walker's mask at
--62.7 ps, although the bridge's RTL changed only by tied inputs of its transmit queues and the run before ended at
-+36.6 ps. These paths are not shortened, and this is a known issue. The bridge's layout meets the clock (Layout and
-sign-off, Results).
+line request from the W walker's merge about 1.8 ns after the clock. At the full period its head payload missed by
+75.0 ps and the W walker's mask by 62.7 ps, on RTL that differed from the run before (+36.6 ps) only by tied inputs of
+its transmit queues. With synthesis aiming at 85% of the period both end above +200 ps. The bridge's layout meets the
+clock (Layout and sign-off, Results).
 
 Tag cache alone
 ~~~~~~~~~~~~~~~
 
-``make synth TOP=qd_tagc SDC=pnr/qd_unit.sdc`` times the tag cache with the unit constraints. On the RTL of this
-release it put both paths of the decode further from the clock than the whole-design run did, the data write
+``make synth TOP=qd_tagc SDC=pnr/qd_unit.sdc`` times the tag cache with the unit constraints. On the RTL before the paths below were
+restructured it put both paths of the decode further from the clock than the whole-design run did, the data write
 registers at -166.9 ps and the damaged-word plan at -27.5 ps. The worst path into each register behind the decode
 started at the one-hot row register of a bank's mask RAM (``read_hot_q`` in ``qd_ram_1r1w``), which reached its
 176 select inputs about 380 ps after its own output.
@@ -544,10 +582,11 @@ ps, on paths through the search for a free miss buffer and the select of a lane'
 The miss buffers therefore keep their first free entry in flops, loaded from the next valid bits, and update their
 entries through one-hot picks, and every lookup of t5 takes its chunk of the fill before the lanes are picked.
 
-The other outputs that leave flops for other units pass a flop and an inverter, as ``tc_flt_rop_busy`` did, and
-stay within 100 ps of their 200 ps budget: ``tc_tx_look_ready`` (+83.3 ps, from the input FIFO's ready flop),
-``tc_flt_evt`` and ``tc_tx_acc_valid`` (+85.8 ps), ``tc_tx_done_valid`` (+92.1 ps) and ``tc_tx_done`` (+97.1
-ps). They are listed as known issues.
+The runs above were made at the full period. In the run of this release, with synthesis aiming at 85% of the
+period, every register of the tag cache ends at +208.7 ps or more. The other outputs that leave flops for other
+units pass a flop and an inverter, as ``tc_flt_rop_busy`` did, and stay within 100 ps of their 200 ps budget:
+``tc_flt_evt`` (+85.8 ps), ``tc_tx_look_ready`` (+88.3 ps, from the input FIFO's ready flop), ``tc_tx_acc_valid``
+and ``tc_tx_done_valid`` (+92.1 ps) and ``tc_tx_done`` (+97.1 ps). They are listed as known issues.
 
 Restructured paths
 ------------------
