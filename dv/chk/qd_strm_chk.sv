@@ -72,8 +72,7 @@ module qd_strm_chk
 
     a_pk_fit :
     assert property (@(posedge clk) disable iff (!rst_n) st_pk_valid[view] |-> st_pk_fit[view] ==
-    '{line: 1'b1, ext: 1'b0}
-    );
+    qd_txfit_t'{line: 1'b1, ext: 1'b0});
   end
 
   a_pop_lanes :
