@@ -35,8 +35,8 @@ You run every proof with::
 The target prints one line a proof with its result, engine, kind of proof and run time, and fails when a proof
 fails, errors, stays undecided or runs past ``FORMAL_TIMEOUT`` (300 s), when ``sby`` or ``yosys`` is missing, or when
 the result cannot be read from the log. ``FORMAL_JOBS`` (2) sets how many proofs run at once. The work folders and
-logs are written to ``build/formal``. In the last run of ``make formal`` every proof passed, and the whole target
-took 153 s with two proofs at a time, beside a layout and a synthesis run. The times below are those that the target printed.
+logs are written to ``build/formal``. In the last run of ``make formal``, in ``.ci/run``, every proof passed with
+two proofs at a time. The times below are those that the target printed.
 
 .. list-table:: Last run of make formal
    :header-rows: 1
@@ -48,7 +48,7 @@ took 153 s with two proofs at a time, beside a layout and a synthesis run. The t
    * - ``qd_fifo``
      - Pass
      - Unbounded
-     - 13 s
+     - 14 s
    * - ``qd_fifo_2w``
      - Pass
      - Unbounded
@@ -56,43 +56,43 @@ took 153 s with two proofs at a time, beside a layout and a synthesis run. The t
    * - ``qd_rqueue``
      - Pass
      - Bounded, 9 cycles
-     - 32 s
+     - 20 s
    * - ``qd_crd``
      - Pass
      - Unbounded
-     - 10 s
+     - 6 s
    * - ``qd_rply``
      - Pass
      - Unbounded
-     - 8 s
+     - 6 s
    * - ``qd_rply_progress``
      - Pass
      - Unbounded
-     - 1 s
+     - 0 s
    * - ``qd_rply_fill``
      - Pass
      - Bounded, 140 cycles
-     - 19 s
+     - 12 s
    * - ``qd_tagx_trk``
      - Pass
      - Bounded, 6 cycles
-     - 35 s
+     - 21 s
    * - ``qd_axib_tab``
      - Pass
      - Bounded, 7 cycles
-     - 11 s
+     - 7 s
    * - ``qd_txq``
      - Pass
      - Unbounded
-     - 27 s
+     - 20 s
    * - ``qd_txq_plain``
      - Pass
      - Unbounded
-     - 37 s
+     - 18 s
    * - ``qd_txq_deep``
      - Pass
      - Bounded, 12 cycles
-     - 70 s
+     - 51 s
 
 Properties
 ----------
@@ -293,7 +293,8 @@ outside it, each with the proof's job file pointed at the faulted copy.
      - Fails
    * - ``qd_rply``
      - A NAK or SEQ_SYNC that starts at the next sequence number with no replay running still restarts, so the
-       replay pointer falls one behind a flit stored and sent as new in that cycle (the code before it was mended)
+       replay pointer falls one behind a flit stored and sent as new in that cycle (the RTL without ``nak_none`` and
+       ``sync_none``)
      - Fails at step 4
    * - ``qd_rply_progress``
      - The replay timer expires one cycle late
@@ -337,8 +338,8 @@ them with::
 
 The script copies the sources for each fault, applies it, runs the unit testbench that binds the checker, and
 reports a fault as caught only when that checker's own assertion fails and the testbench passes on the unchanged
-copy. It is a sign-off run and not part of CI. On the RTL of this release ``python3 dv/mutants/plant.py -j 3`` ran
-all 24 rows in 41 minutes beside a CI run on the machine, and 23 were caught. In the one other row
+copy. It is a sign-off run and not part of CI. On the RTL of this release ``python3 dv/mutants/plant.py -j 4`` ran
+all 24 rows in 15 minutes, and 23 were caught. In the one other row
 (``home_pass_early_unit``) the cport testbench failed, but ``a_pop_held`` of ``qd_txq_chk`` stopped the run before
 ``qd_cport_chk`` fired, so the script scores it as caught by another checker. The top-level row ``home_pass_early``
 plants the same fault and was caught. The table below gives the assertion that stopped each checker row.

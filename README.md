@@ -134,6 +134,7 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | --- | --- | --- | --- |
 | Idle latency, port to PHY transmit, worst over both flit phases | at most 6 cycles | 6 cycles | `make test` (`dv/top`, targets_latency) |
 | Idle latency, last received half to port | at most 8 cycles | 6 cycles | `make test` (`dv/top`, targets_latency) |
+| Idle latency of AXI and stream messages, worst of both dies and flit phases: port to PHY transmit, and last received half to port | at most 6 and 8 cycles | 6 and 6 cycles | `make test` (`dv/top`, targets_axi_latency) |
 | Idle latency at the home, checked read data with its tag line cached, `mc_rdat` to PHY transmit | at most 6 cycles | 6 cycles | `make test` (`dv/top`, targets_latency) |
 | Idle latency at the home, last received half to `mc_req` through the tag checker: plain read, plain write, checked read | at most 8 cycles | 6, 6 and 8 cycles | `make test` (`dv/top`, targets_latency) |
 | Idle latency at the home, last received half to `mc_req` through the tag checker: sync-mode checked write with its tag line cached | at most 8 cycles | 20 cycles (misses, see Known issues) | `make test` (`dv/top`, targets_latency_checked_write) |
@@ -157,7 +158,7 @@ listed there starts ahead of the others, so add a line for each new test once yo
 | Top-level tests on the netlist of the whole design, both dies | pass | 5 of 5 passed | `make gls` |
 | Murphi models of the link, low power and the tag cache pipeline | every configuration passes | 7 of 7 (the tag cache's merged configuration finds its expected counterexample) | `make model` |
 | Control outputs known after reset from unknown values, netlist, 2,000 cycles | every one | every one, 2,000 cycles, both dies | `make xcheck` |
-| Line coverage of `rtl/`, every testbench merged | at least 90% | 99.8% (3,310 of 3,318 lines) | `make coverage` |
+| Line coverage of `rtl/`, every testbench merged | at least 90% | 99.8% (3,314 of 3,322 lines) | `make coverage` |
 | Branch coverage of `rtl/`, every testbench merged | at least 90% | 99.7% (1,802 of 1,808 branches) | `make coverage` |
 | Cover points of the checkers and the corner cases | every one hit | 44 of 44 | `make coverage` |
 
@@ -174,7 +175,7 @@ of every testbench on this release's RTL, are:
 | Credits (`qd_crd`) | 100.0% (78 of 78) | 100.0% (24 of 24) |
 | Fault ring and registers (`qd_flt`) | 97.0% (194 of 200) | 98.4% (61 of 62) |
 | Link state machine (`qd_lsm`) | 99.3% (297 of 299) | 98.7% (156 of 158) |
-| Primitives (`rtl/prim`) | 100.0% (424 of 424) | 100.0% (190 of 190) |
+| Primitives (`rtl/prim`) | 100.0% (428 of 428) | 100.0% (190 of 190) |
 | Reset unit (`qd_reset`) | 100.0% (4 of 4) | 100.0% (2 of 2) |
 | Replay (`qd_rply`) | 100.0% (119 of 119) | 100.0% (88 of 88) |
 | Unpacker (`qd_rxup`) | 100.0% (217 of 217) | 100.0% (98 of 98) |
@@ -304,6 +305,11 @@ of every testbench on this release's RTL, are:
   proof. On this release it caught 23 of its 24 rows. In home_pass_early_unit the transmit queue's checker
   stops the cport testbench before the coherent port's checker fires, so that row no longer shows the port's
   checker catching the fault (formal proofs, Planted faults).
+- `make -C dv/unit/prim lint`, which is not part of the test command, fails. Its slang pass enables every warning
+  and stops on signed and unsigned operands mixed in the pointer sums of `qd_fifo_2w` and `qd_rqueue`, on packed
+  arrays converted to vectors and on set but unread `unused_*` signals in the RAM copy wrappers, and on sign
+  conversions and comparisons in the queue checkers. `make lint`, with the strictness and waivers of `lint/slang.f`,
+  is clean on the whole design.
 - `make elab` does not catch an index that a mask or a constant offset narrows inside an unrolled loop, so only `make
   equiv` finds such a read. The tag cache's replacement functions still read and write the tree by offset indexes,
   which neither check flags today.
@@ -320,7 +326,6 @@ of every testbench on this release's RTL, are:
 - The simulator runs the two-die tests many times slower than Verilator, so it runs only the 13 tests of `SIM_TESTS`.
   credit_edges (about 50 minutes in the simulator) and nak_at_grant (about 14 minutes) run in Verilator only.
 - The test command's run time is above the ten minutes aimed at for lint, test and elab. In a `.ci/run` on a clean
-  clone of this release, on a machine with eight cores where one other simulation ran during its first 14 minutes, the
-  whole run took 55.9 minutes, of which the two-die testbench folder built with coverage counting took 1,748 s and
-  mutants 1,277 s. The two-die folder's limit is 3,600 s. A run before credit_edges left the simulator's list, beside
-  a planted-fault run on the same cores, reached that limit.
+  clone of this release, on a machine with eight cores and no other work, the whole run took 35.2 minutes, of which
+  the two-die testbench folder built with coverage counting took 1,164 s and mutants 773 s. The two-die folder's
+  limit is 3,600 s.
