@@ -326,6 +326,6 @@ of every testbench on this release's RTL, are:
 - The simulator runs the two-die tests many times slower than Verilator, so it runs only the 13 tests of `SIM_TESTS`.
   credit_edges (about 50 minutes in the simulator) and nak_at_grant (about 14 minutes) run in Verilator only.
 - The test command's run time is above the ten minutes aimed at for lint, test and elab. In a `.ci/run` on a clean
-  clone of this release, on a machine with eight cores and no other work, the whole run took 35.2 minutes, of which
+  clone of this release, on a machine with eight cores and only a short lint run beside it, the whole run took 35.2 minutes, of which
   the two-die testbench folder built with coverage counting took 1,164 s and mutants 773 s. The two-die folder's
   limit is 3,600 s.
